@@ -1,0 +1,106 @@
+// Two-port RAM wrapper: one read port, one write port, one clock
+module bsq_ram_1r1w #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 64,
+    parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i,
+    input  logic [Width-1:0] wr_mask_i
+);
+
+`ifdef BSQ_ASAP7_MACROS
+  localparam bit UseMacro = Depth * Width > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef BSQ_ASAP7_MACROS
+    // Tile ASAP7 register files, 64 bits a macro, 64 or 128 words deep
+    localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 128;
+    localparam int unsigned Tiles = (Width + 63) / 64;
+    logic [Tiles*64-1:0] rd_wide;
+    logic [Tiles*64-1:0] wr_wide;
+    logic [Tiles*64-1:0] mask_wide;
+    logic [$clog2(MacroDepth)-1:0] rd_addr_m;
+    logic [$clog2(MacroDepth)-1:0] wr_addr_m;
+
+    assign wr_wide   = {{(Tiles * 64 - Width) {1'b0}}, wr_data_i};
+    assign mask_wide = {{(Tiles * 64 - Width) {1'b0}}, wr_mask_i};
+    assign rd_addr_m = {{($clog2(MacroDepth) - AddrW) {1'b0}}, rd_addr_i};
+    assign wr_addr_m = {{($clog2(MacroDepth) - AddrW) {1'b0}}, wr_addr_i};
+    assign rd_data_o = rd_wide[Width-1:0];
+
+    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+      if (MacroDepth == 64) begin : g_64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (rd_addr_m),
+            .rdata_out(rd_wide[tile*64+:64]),
+            .wen_in   (wr_en_i),
+            .waddr_in (wr_addr_m),
+            .wdata_in (wr_wide[tile*64+:64]),
+            .wmask_in (mask_wide[tile*64+:64])
+        );
+      end else begin : g_128
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (rd_addr_m),
+            .rdata_out(rd_wide[tile*64+:64]),
+            .wen_in   (wr_en_i),
+            .waddr_in (wr_addr_m),
+            .wdata_in (wr_wide[tile*64+:64]),
+            .wmask_in (mask_wide[tile*64+:64])
+        );
+      end
+    end
+`endif
+  end else begin : g_flops
+    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] rd_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= (mem[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      end
+    end
+
+    // A read of the word written in the same cycle is undefined, so clients
+    // must forward. The model returns X to make a missing bypass visible.
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+`ifndef SYNTHESIS
+        if (wr_en_i && wr_addr_i == rd_addr_i && wr_mask_i != '0) rd_q <= 'x;
+        else rd_q <= mem[rd_addr_i];
+`else
+        rd_q <= mem[rd_addr_i];
+`endif
+      end
+    end
+
+    assign rd_data_o = rd_q;
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial begin
+    assert (Depth <= (1 << AddrW))
+    else $fatal(1, "bsq_ram_1r1w: depth does not fit the address");
+  end
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) assert (int'(rd_addr_i) < Depth);
+    if (wr_en_i) assert (int'(wr_addr_i) < Depth);
+  end
+`endif
+
+endmodule

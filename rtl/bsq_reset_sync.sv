@@ -1,0 +1,24 @@
+// Reset synchronizer: asynchronous assert, two-flop synchronized release
+module bsq_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sync_q <= 2'b00;
+    else sync_q <= {sync_q[0], 1'b1};
+  end
+
+  assign rst_no = sync_q[1];
+
+`ifndef SYNTHESIS
+  // Assertions
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) assert (!rst_no);
+  end
+`endif
+
+endmodule
