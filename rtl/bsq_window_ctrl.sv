@@ -1,0 +1,631 @@
+// Window controller.
+// Each stored round steps a per-basis window schedule, and every window that
+// becomes ready is queued as a descriptor, lost already when it holds a bad
+// round. When the basis scheduler grants a basis, its queue head is started on
+// the engine, or sent on the lost path when it is lost or empty. The ring
+// guard checks every round about to be written against the waiting windows
+// and the window being loaded.
+module bsq_window_ctrl
+  import bsq_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type begin_t = round_begin_t,
+    parameter type round_t = round_evt_t,
+    parameter type desc_t = win_desc_t,
+    parameter type retire_t = bsq_pkg::retire_t,
+    parameter type event_t = bsq_pkg::event_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    output logic    [ TimeW-1:0]            now_o,
+    input  logic                            init_done_i,
+    input  logic                            begin_valid_i,
+    output logic                            begin_ready_o,
+    input  begin_t                          begin_i,
+    input  logic                            round_valid_i,
+    output logic                            round_ready_o,
+    input  round_t                          round_i,
+    output logic    [       1:0]            cand_valid_o,
+    output logic    [       1:0][TimeW-1:0] cand_time_o,
+    input  logic                            grant_valid_i,
+    input  logic                            grant_basis_i,
+    input  logic                            engine_idle_i,
+    output logic                            start_o,
+    output desc_t                           start_desc_o,
+    input  logic                            load_done_i,
+    output logic                            lost_valid_o,
+    input  logic                            lost_ready_i,
+    output desc_t                           lost_desc_o,
+    input  logic                            retire_valid_i,
+    input  retire_t                         retire_i,
+    output logic    [RoundW-1:0]            keep_round_o,
+    output logic                            engine_busy_o,
+    output event_t                          event_o
+);
+
+  // The queue holds WaitMax windows waiting to be decoded. The extra entries
+  // only hold lost windows until their records can be sent. When every entry
+  // of a basis is taken, round events wait.
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned WaitMax = 4;
+  localparam int unsigned IdxW = $clog2(QueueDepth);
+  localparam int unsigned CountW = IdxW + 1;
+  localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
+  localparam int unsigned KeepTerms = 6;
+
+  // Cycle counter
+  logic [TimeW-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+  end
+
+  assign now_o = now_q;
+
+  // Queue entry: the descriptor fields that are not derived at dispatch
+  typedef struct packed {
+    logic [WinIdxW-1:0] index;
+    logic [RoundW-1:0]  first_round;
+    logic [RoundW-1:0]  first_layer;
+    logic [SlotW-1:0]   first_slot;
+    logic [WinLenW-1:0] num_layers;
+    logic               final_win;
+    logic               raw_observable;
+    logic [TimeW-1:0]   ready_time;
+    sess_cfg_t          cfg;
+  } entry_t;
+
+  // Queue state, declared early for the ready terms
+  logic   [CountW-1:0] count_q       [2];
+  logic   [       1:0] queue_room;
+
+  // Round capture
+  logic                evt_valid_q;
+  round_t              evt_q;
+  logic   [RoundW-1:0] evt_layer_q;
+  logic   [RoundW-1:0] start_round_q;
+  logic   [RoundW-1:0] next_round_q;
+  logic                round_take;
+
+  assign queue_room[0] = count_q[0] < CountW'(QueueDepth);
+  assign queue_room[1] = count_q[1] < CountW'(QueueDepth);
+  assign round_ready_o = !evt_valid_q && &queue_room;
+  assign round_take = round_valid_i && round_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q   <= 1'b0;
+      evt_q         <= '0;
+      evt_layer_q   <= '0;
+      start_round_q <= '0;
+      next_round_q  <= '0;
+    end else begin
+      evt_valid_q <= round_take;
+      if (round_take) begin
+        evt_q        <= round_i;
+        evt_layer_q  <= round_i.session_start ? '0 : round_i.round - start_round_q;
+        next_round_q <= round_i.round + 1'b1;
+        if (round_i.session_start) start_round_q <= round_i.round;
+      end
+    end
+  end
+
+  // Bad rounds seen in the session
+  logic              sess_start;
+  logic              taint_seen_q;
+  logic [RoundW-1:0] taint_layer_q;
+  logic              ers_seen_q;
+  logic [RoundW-1:0] ers_layer_q;
+  logic              taint_seen;
+  logic [RoundW-1:0] taint_layer;
+  logic              ers_seen;
+  logic [RoundW-1:0] ers_layer;
+
+  assign sess_start  = evt_q.session_start;
+  assign taint_seen  = (taint_seen_q && !sess_start) || evt_q.tainted;
+  assign taint_layer = evt_q.tainted ? evt_layer_q : taint_layer_q;
+  assign ers_seen    = (ers_seen_q && !sess_start) || evt_q.erasure_lost;
+  assign ers_layer   = evt_q.erasure_lost ? evt_layer_q : ers_layer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taint_seen_q  <= 1'b0;
+      taint_layer_q <= '0;
+      ers_seen_q    <= 1'b0;
+      ers_layer_q   <= '0;
+    end else if (evt_valid_q) begin
+      taint_seen_q  <= taint_seen;
+      taint_layer_q <= taint_layer;
+      ers_seen_q    <= ers_seen;
+      ers_layer_q   <= ers_layer;
+    end
+  end
+
+  // Window schedule per basis
+  logic   [       1:0] make;
+  entry_t              make_entry  [2];
+  lost_e  [       1:0] make_lost;
+  logic   [RoundW-1:0] future_round[2];
+  logic   [       1:0] future_open;
+
+  for (genvar b = 0; b < 2; b++) begin : g_schedule
+    logic [ RoundW-1:0] next_start_q;
+    logic [ RoundW-1:0] next_ready_q;
+    logic [WinIdxW-1:0] index_q;
+    logic               open_q;
+    logic               is_session;
+    logic [WinLenW-1:0] half_commit;
+    logic [ RoundW-1:0] start_layer;
+    logic [ RoundW-1:0] ready_layer;
+    logic [WinIdxW-1:0] index;
+    logic               open;
+    logic               regular;
+    logic               closing;
+    logic [WinLenW-1:0] span;
+    logic [WinLenW-1:0] num_layers;
+    logic [    SlotW:0] slot_back;
+    logic [  SlotW-1:0] first_slot;
+    logic [ RoundW-1:0] taint_gap;
+    logic [ RoundW-1:0] ers_gap;
+    logic               has_taint;
+    logic               has_ers_lost;
+
+    assign is_session  = evt_q.cfg.basis == 1'(b);
+    assign half_commit = (evt_q.cfg.commit_len + 1'b1) >> 1;
+
+    // A session start replaces the state left by the previous session
+    always_comb begin
+      if (sess_start) begin
+        start_layer = is_session ? '0 : RoundW'(1);
+        ready_layer = is_session ? RoundW'(evt_q.cfg.commit_len) + RoundW'(evt_q.cfg.buffer_len) -
+            1'b1 : RoundW'(half_commit) + RoundW'(evt_q.cfg.buffer_len);
+        index = '0;
+        open = 1'b1;
+      end else begin
+        start_layer = next_start_q;
+        ready_layer = next_ready_q;
+        index       = index_q;
+        open        = open_q;
+      end
+    end
+
+    // Regular and final windows
+    assign regular = evt_valid_q && open && !evt_q.readout && !evt_q.last_round &&
+        evt_layer_q == ready_layer;
+    assign closing = evt_valid_q && open &&
+        (is_session ? evt_q.readout : evt_q.last_round && !evt_q.readout);
+
+    // The span wraps to all ones for the empty final window, so its layer
+    // count comes out as zero.
+    assign span = evt_layer_q[WinLenW-1:0] - start_layer[WinLenW-1:0];
+    assign num_layers = span + 1'b1;
+
+    assign slot_back = {1'b0, evt_q.slot} - {1'b0, span[SlotW-1:0]};
+    assign first_slot = (num_layers == '0) ? evt_q.slot :
+        slot_back[SlotW] ? slot_back[SlotW-1:0] + SlotW'(RingSlots) : slot_back[SlotW-1:0];
+
+    // Bad rounds inside the window
+    assign taint_gap = taint_layer - start_layer;
+    assign ers_gap = ers_layer - start_layer;
+    assign has_taint = taint_seen && !taint_gap[RoundW-1] && num_layers != '0;
+    assign has_ers_lost = ers_seen && !ers_gap[RoundW-1] && num_layers != '0;
+
+    always_comb begin
+      if (has_taint || (closing && is_session && (evt_q.session_tainted || taint_seen))) begin
+        make_lost[b] = LostMalformed;
+      end else if (has_ers_lost) begin
+        make_lost[b] = LostErasure;
+      end else begin
+        make_lost[b] = LostNone;
+      end
+    end
+
+    always_comb begin
+      make_entry[b].index          = index;
+      make_entry[b].first_round    = start_round_q + start_layer;
+      make_entry[b].first_layer    = start_layer;
+      make_entry[b].first_slot     = first_slot;
+      make_entry[b].num_layers     = num_layers;
+      make_entry[b].final_win      = closing;
+      make_entry[b].raw_observable = closing && is_session && evt_q.raw_observable;
+      make_entry[b].ready_time     = evt_q.arrival;
+      make_entry[b].cfg            = evt_q.cfg;
+    end
+
+    assign make[b] = regular || closing;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_start_q <= '0;
+        next_ready_q <= '0;
+        index_q      <= '0;
+        open_q       <= 1'b0;
+      end else if (evt_valid_q) begin
+        next_start_q <= regular ? start_layer + RoundW'(num_layers - evt_q.cfg.buffer_len) :
+            start_layer;
+        next_ready_q <= regular ? ready_layer + RoundW'(evt_q.cfg.commit_len) : ready_layer;
+        index_q <= make[b] ? index + 1'b1 : index;
+        open_q <= open && !closing;
+      end
+    end
+
+    assign future_round[b] = start_round_q + next_start_q;
+    assign future_open[b]  = open_q;
+  end
+
+  // Dispatch state
+  logic                desc_valid_q;
+  logic                start_q;
+  logic                lost_valid_q;
+  desc_t               desc_q;
+  logic                engine_busy_q;
+  logic                eng_basis_q;
+  logic  [WinIdxW-1:0] eng_index_q;
+  logic  [ RoundW-1:0] eng_first_round_q;
+  logic                loading_q;
+  logic  [ RoundW-1:0] load_first_round_q;
+  logic  [        1:0] wait_retire_q;
+  logic  [        1:0] prev_lost_q;
+  logic  [        1:0] sess_lost_q;
+
+  // Ring guard on the window being loaded
+  logic                begin_take;
+  logic  [ RoundW-1:0] load_gap;
+  logic                load_conflict;
+  logic  [        1:0] fault_guard;
+
+  assign load_gap      = begin_i.round - load_first_round_q;
+  assign load_conflict = loading_q && !load_gap[RoundW-1] && load_gap >= RingRounds;
+  assign begin_ready_o = !load_conflict;
+  assign begin_take    = begin_valid_i && begin_ready_o;
+
+  // Queue per basis: a ring of entries with a lost reason each
+  logic   [       1:0] pop;
+  entry_t              head_entry    [2];
+  lost_e  [       1:0] head_lost;
+  logic   [       1:0] ok_present;
+  logic   [RoundW-1:0] ok_first_round[2];
+
+  for (genvar b = 0; b < 2; b++) begin : g_queue
+    entry_t                  entry_q    [QueueDepth];
+    lost_e  [QueueDepth-1:0] lost_q;
+    logic   [QueueDepth-1:0] valid_q;
+    logic   [      IdxW-1:0] head_q;
+    logic   [      IdxW-1:0] tail_q;
+    logic   [QueueDepth-1:0] guard_hit;
+    logic   [QueueDepth-1:0] ok;
+    logic   [QueueDepth-1:0] ok_waiting;
+    logic   [QueueDepth-1:0] ok_age;
+    logic   [QueueDepth-1:0] evict;
+    logic   [    CountW-1:0] ok_count;
+    logic   [      IdxW-1:0] ok_oldest;
+    logic                    ok_any;
+    logic                    push_good;
+
+    assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
+
+    // Every begin moves the ring on by one slot, so a waiting window first
+    // loses its oldest slot exactly when the round of its first slot comes
+    // around again. Comparing slots is enough.
+    for (genvar i = 0; i < QueueDepth; i++) begin : g_guard
+      assign guard_hit[i] = begin_take && valid_q[i] && lost_q[i] == LostNone &&
+          entry_q[i].num_layers != '0 && begin_i.slot == entry_q[i].first_slot;
+      assign ok[i] = valid_q[i] && lost_q[i] == LostNone && !guard_hit[i];
+    end
+
+    // Good windows in age order, oldest first
+    assign ok_waiting = ok & ~(QueueDepth'(pop[b]) << head_q);
+    assign ok_age = QueueDepth'({ok_waiting, ok_waiting} >> head_q);
+
+    always_comb begin
+      ok_count = '0;
+      for (int i = 0; i < QueueDepth; i++) ok_count += CountW'(ok_waiting[i]);
+    end
+
+    always_comb begin
+      ok_any    = 1'b0;
+      ok_oldest = '0;
+      for (int k = QueueDepth - 1; k >= 0; k--) begin
+        if (ok_age[k]) begin
+          ok_any    = 1'b1;
+          ok_oldest = head_q + IdxW'(k);
+        end
+      end
+    end
+
+    // A new good window over a full wait list pushes out the oldest good one
+    assign push_good = make[b] && make_lost[b] == LostNone;
+    assign evict = (push_good && ok_count >= CountW'(WaitMax)) ? QueueDepth'(1) << ok_oldest : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lost_q <= '0;
+        valid_q <= '0;
+        head_q <= '0;
+        tail_q <= '0;
+        count_q[b] <= '0;
+      end else begin
+        for (int i = 0; i < QueueDepth; i++) begin
+          if (guard_hit[i]) lost_q[i] <= LostRingGuard;
+          if (evict[i]) lost_q[i] <= LostQueue;
+        end
+        if (pop[b]) begin
+          valid_q[head_q] <= 1'b0;
+          head_q <= head_q + 1'b1;
+        end
+        if (make[b]) begin
+          valid_q[tail_q] <= 1'b1;
+          lost_q[tail_q] <= make_lost[b];
+          tail_q <= tail_q + 1'b1;
+        end
+        count_q[b] <= count_q[b] + CountW'(make[b]) - CountW'(pop[b]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (make[b]) entry_q[tail_q] <= make_entry[b];
+    end
+
+    // Head, with this cycle's ring guard applied
+    assign head_entry[b] = entry_q[head_q];
+    assign head_lost[b] = guard_hit[head_q] ? LostRingGuard : lost_q[head_q];
+
+    // Oldest good window, for the keep round. A head being started still
+    // counts in this cycle, so the keep round has no gap before the engine
+    // term takes over.
+    assign ok_present[b] = ok[head_q] || ok_any;
+    assign ok_first_round[b] = ok[head_q] ? entry_q[head_q].first_round :
+        entry_q[ok_oldest].first_round;
+
+    assign fault_guard[b] = |guard_hit || |evict;
+  end
+
+  // Candidates for the basis scheduler
+  logic dispatch_free;
+
+  assign dispatch_free = init_done_i && !engine_busy_q && !desc_valid_q && !grant_valid_i;
+
+  for (genvar b = 0; b < 2; b++) begin : g_cand
+    assign cand_valid_o[b] = dispatch_free && count_q[b] != '0 && !wait_retire_q[b];
+    assign cand_time_o[b]  = head_entry[b].ready_time;
+  end
+
+  // Granted head as a descriptor, with the lost history of its basis
+  entry_t grant_entry;
+  desc_t  grant_desc;
+  logic   grant_lost;
+  logic   grant_first;
+  logic   grant_session;
+
+  assign grant_entry   = head_entry[grant_basis_i];
+  assign grant_lost    = head_lost[grant_basis_i] != LostNone;
+  assign grant_first   = grant_entry.index == '0;
+  assign grant_session = grant_entry.cfg.basis == grant_basis_i;
+
+  always_comb begin
+    grant_desc = '0;
+    grant_desc.basis = grant_basis_i;
+    grant_desc.index = grant_entry.index;
+    grant_desc.first_round = grant_entry.first_round;
+    grant_desc.first_layer = grant_entry.first_layer;
+    grant_desc.first_slot = grant_entry.first_slot;
+    grant_desc.num_layers = grant_entry.num_layers;
+    grant_desc.commit_layers  = grant_entry.final_win ? grant_entry.num_layers :
+        grant_entry.num_layers - grant_entry.cfg.buffer_len;
+    grant_desc.open_bottom = grant_first ? !grant_session : prev_lost_q[grant_basis_i];
+    grant_desc.open_top = !(grant_entry.final_win && grant_session);
+    grant_desc.final_win = grant_entry.final_win;
+    grant_desc.session_final = grant_entry.final_win && grant_session;
+    grant_desc.obs_invalid    = grant_entry.final_win && grant_session &&
+        (grant_lost || (sess_lost_q[grant_basis_i] && !grant_first));
+    grant_desc.raw_observable = grant_entry.raw_observable;
+    grant_desc.lost = head_lost[grant_basis_i];
+    grant_desc.ready_time = grant_entry.ready_time;
+    grant_desc.cfg = grant_entry.cfg;
+  end
+
+  // Start, lost path and retire bookkeeping. One descriptor register serves
+  // both outputs, because nothing is dispatched while the engine holds a
+  // window or a lost descriptor waits.
+  logic retire_engine;
+
+  assign retire_engine = retire_valid_i && engine_busy_q && retire_i.basis == eng_basis_q &&
+      retire_i.index == eng_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q       <= 1'b0;
+      start_q            <= 1'b0;
+      lost_valid_q       <= 1'b0;
+      desc_q             <= '0;
+      engine_busy_q      <= 1'b0;
+      eng_basis_q        <= 1'b0;
+      eng_index_q        <= '0;
+      eng_first_round_q  <= '0;
+      loading_q          <= 1'b0;
+      load_first_round_q <= '0;
+      wait_retire_q      <= '0;
+      prev_lost_q        <= '0;
+      sess_lost_q        <= '0;
+    end else begin
+      start_q <= 1'b0;
+      if (start_q || (lost_valid_q && lost_ready_i)) desc_valid_q <= 1'b0;
+      if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
+      if (load_done_i) loading_q <= 1'b0;
+      if (retire_engine) engine_busy_q <= 1'b0;
+
+      if (retire_valid_i) begin
+        wait_retire_q[retire_i.basis] <= 1'b0;
+        if (retire_i.lost) begin
+          prev_lost_q[retire_i.basis] <= 1'b1;
+          sess_lost_q[retire_i.basis] <= 1'b1;
+        end
+      end
+
+      if (grant_valid_i) begin
+        desc_valid_q                 <= 1'b1;
+        desc_q                       <= grant_desc;
+        wait_retire_q[grant_basis_i] <= 1'b1;
+        prev_lost_q[grant_basis_i]   <= grant_lost;
+        sess_lost_q[grant_basis_i]   <= grant_lost || (sess_lost_q[grant_basis_i] && !grant_first);
+        if (grant_lost || grant_entry.num_layers == '0) begin
+          lost_valid_q <= 1'b1;
+        end else begin
+          start_q            <= 1'b1;
+          engine_busy_q      <= 1'b1;
+          eng_basis_q        <= grant_basis_i;
+          eng_index_q        <= grant_entry.index;
+          eng_first_round_q  <= grant_entry.first_round;
+          loading_q          <= 1'b1;
+          load_first_round_q <= grant_entry.first_round;
+        end
+      end
+    end
+  end
+
+  assign start_o       = start_q;
+  assign start_desc_o  = desc_q;
+  assign lost_valid_o  = lost_valid_q;
+  assign lost_desc_o   = desc_q;
+  assign engine_busy_o = engine_busy_q;
+
+  // Keep round: the oldest round any good window may still read. Every term
+  // is measured as an age below the next round and the largest age wins. The
+  // register stages only delay it, and a late keep round is an older one. The
+  // last captured round is always kept, because its session may only become
+  // known in the next cycle.
+  logic [KeepTerms-1:0]             keep_term_valid;
+  logic [KeepTerms-1:0][RoundW-1:0] keep_term;
+  logic [KeepTerms-1:0][RoundW-1:0] keep_age_q;
+  logic [          1:0][RoundW-1:0] keep_half;
+  logic [          1:0][RoundW-1:0] keep_half_q;
+  logic [   RoundW-1:0]             keep_base_q;
+  logic [   RoundW-1:0]             keep_base2_q;
+  logic [   RoundW-1:0]             keep_round_q;
+
+  assign keep_term_valid = {
+    1'b1, engine_busy_q, ok_present[1], ok_present[0], future_open[1], future_open[0]
+  };
+  assign keep_term = {
+    next_round_q - 1'b1,
+    eng_first_round_q,
+    ok_first_round[1],
+    ok_first_round[0],
+    future_round[1],
+    future_round[0]
+  };
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      keep_half[h] = keep_age_q[3*h];
+      for (int i = 1; i < 3; i++) begin
+        if (keep_age_q[3*h+i] > keep_half[h]) keep_half[h] = keep_age_q[3*h+i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_age_q   <= '0;
+      keep_half_q  <= '0;
+      keep_base_q  <= '0;
+      keep_base2_q <= '0;
+      keep_round_q <= '0;
+    end else begin
+      for (int i = 0; i < KeepTerms; i++) begin
+        keep_age_q[i] <= keep_term_valid[i] ? next_round_q - keep_term[i] : '0;
+      end
+      keep_half_q <= keep_half;
+      keep_base_q <= next_round_q;
+      keep_base2_q <= keep_base_q;
+      keep_round_q <= keep_base2_q -
+          ((keep_half_q[1] > keep_half_q[0]) ? keep_half_q[1] : keep_half_q[0]);
+    end
+  end
+
+  assign keep_round_o = keep_round_q;
+
+  // Events
+  logic fault_guard_q;
+  logic fault_erasure_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_guard_q   <= 1'b0;
+      fault_erasure_q <= 1'b0;
+    end else begin
+      fault_guard_q <= |fault_guard;
+      fault_erasure_q <= (make[0] && make_lost[0] == LostErasure) ||
+          (make[1] && make_lost[1] == LostErasure);
+    end
+  end
+
+  always_comb begin
+    event_o                  = '0;
+    event_o.fault_ring_guard = fault_guard_q;
+    event_o.fault_erasure    = fault_erasure_q;
+    event_o.engine_busy      = engine_busy_q;
+  end
+
+  // Unused fields
+  logic unused;
+  assign unused = ^{Cfg, engine_idle_i, retire_i, evt_q.round};
+
+`ifndef SYNTHESIS
+  // Newest round begun, to check the slot comparison of the ring guard
+  logic [RoundW-1:0] begun_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begun_q <= '0;
+    else if (begin_take) begun_q <= begin_i.round;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_assert
+    logic [RoundW-1:0] fresh_gap;
+
+    assign fresh_gap = begun_q - make_entry[b].first_round;
+
+    a_queue_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(make[b] && !pop[b] && count_q[b] == CountW'(QueueDepth)));
+    a_desc_layers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(make[b] && make_entry[b].num_layers > WinLenW'(WindowLayersMax)));
+    a_desc_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(make[b] && !make_entry[b].final_win &&
+          make_entry[b].num_layers <= make_entry[b].cfg.buffer_len));
+    a_created_in_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(make[b] && make_entry[b].num_layers != '0 && !fresh_gap[RoundW-1] &&
+          fresh_gap >= RingRounds));
+  end
+
+  a_grant_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(grant_valid_i && count_q[grant_basis_i] == '0));
+  a_grant_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(grant_valid_i && (engine_busy_q || desc_valid_q || wait_retire_q[grant_basis_i])));
+  a_one_in_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> !$past(engine_busy_q));
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> engine_idle_i);
+  a_start_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(start_o && (start_desc_o.num_layers == '0 ||
+        start_desc_o.num_layers > WinLenW'(WindowLayersMax) ||
+        start_desc_o.commit_layers > start_desc_o.num_layers ||
+        start_desc_o.lost != LostNone)));
+  a_lost_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_valid_o && !lost_ready_i |=> lost_valid_o && $stable(
+      lost_desc_o
+  ));
+  a_round_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      round_valid_i && !round_ready_o |=> round_valid_i);
+`endif
+
+endmodule
