@@ -1,0 +1,823 @@
+// Syndrome ingress: AXI4-Stream sink, decompressor, session sequencing and round output.
+// Beats wait in an elastic buffer and are decoded one word a cycle. The
+// sequencer checks each packet against the session state and turns it into a
+// token stream (begin, event, erasure and readout words, end), which the output
+// stage replays in order onto the begin, word, erasure and round ports. The
+// output stage also keeps the running raw frame of the session basis and builds
+// the closed final layer from the readout.
+module bsq_ingress
+  import bsq_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type sess_t = bsq_pkg::sess_cfg_t,
+    parameter type begin_t = bsq_pkg::round_begin_t,
+    parameter type word_t = bsq_pkg::ev_word_t,
+    parameter type ers_t = bsq_pkg::ers_entry_t,
+    parameter type round_t = bsq_pkg::round_evt_t,
+    parameter type stat_t = bsq_pkg::event_t
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                init_done_i,
+    input  logic   [ TimeW-1:0] now_i,
+    input  sess_t               reg_cfg_i,
+    input  logic                s_tvalid_i,
+    output logic                s_tready_o,
+    input  logic   [      63:0] s_tdata_i,
+    input  logic                s_tlast_i,
+    input  logic   [TuserW-1:0] s_tuser_i,
+    output logic                begin_valid_o,
+    input  logic                begin_ready_i,
+    output begin_t              begin_o,
+    output logic                word_valid_o,
+    input  logic                word_ready_i,
+    output word_t               word_o,
+    output logic                ers_valid_o,
+    input  logic                ers_full_i,
+    output ers_t                ers_o,
+    output logic                round_valid_o,
+    input  logic                round_ready_i,
+    output round_t              round_o,
+    output logic                session_open_o,
+    output stat_t               event_o
+);
+
+  localparam int unsigned FramePad = FrameWords * 64;
+  localparam int unsigned SessW = $bits(sess_t);
+
+  // Elastic buffer
+  logic               head_one;
+  logic               head_two;
+  logic  [      63:0] head0_data;
+  logic               head0_last;
+  logic  [      63:0] head1_data;
+  logic               head1_last;
+  logic  [       1:0] pop;
+  logic  [TuserW-1:0] packet_user;
+  sess_t              packet_cfg;
+  logic  [ TimeW-1:0] packet_arrival;
+  logic               packet_pop;
+  logic               stall;
+
+  bsq_ingress_buffer #(
+      .sess_t(sess_t)
+  ) u_buffer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .now_i           (now_i),
+      .reg_cfg_i       (reg_cfg_i),
+      .s_tvalid_i      (s_tvalid_i),
+      .s_tready_o      (s_tready_o),
+      .s_tdata_i       (s_tdata_i),
+      .s_tlast_i       (s_tlast_i),
+      .s_tuser_i       (s_tuser_i),
+      .stall_o         (stall),
+      .head_one_o      (head_one),
+      .head_two_o      (head_two),
+      .head0_data_o    (head0_data),
+      .head0_last_o    (head0_last),
+      .head1_data_o    (head1_data),
+      .head1_last_o    (head1_last),
+      .pop_i           (pop),
+      .packet_user_o   (packet_user),
+      .packet_cfg_o    (packet_cfg),
+      .packet_arrival_o(packet_arrival),
+      .packet_pop_i    (packet_pop)
+  );
+
+  // Decompressor
+  logic        first_valid;
+  logic        cmd_valid;
+  logic        cmd_skip;
+  logic [ 3:0] cmd_words;
+  logic        item_valid;
+  logic        item_ready;
+  logic        item_has_word;
+  logic [63:0] item_word;
+  logic        item_end;
+
+  bsq_ingress_unpack u_unpack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_one_i     (head_one),
+      .head_two_i     (head_two),
+      .head0_data_i   (head0_data),
+      .head0_last_i   (head0_last),
+      .head1_data_i   (head1_data),
+      .head1_last_i   (head1_last),
+      .pop_o          (pop),
+      .first_valid_o  (first_valid),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_skip_i     (cmd_skip),
+      .cmd_words_i    (cmd_words),
+      .item_valid_o   (item_valid),
+      .item_ready_i   (item_ready),
+      .item_has_word_o(item_has_word),
+      .item_word_o    (item_word),
+      .item_end_o     (item_end)
+  );
+
+  // Tokens from the sequencer to the output stage
+  typedef enum logic [2:0] {
+    TokBegin,
+    TokEvent,
+    TokErasure,
+    TokReadout,
+    TokFinal,
+    TokEnd
+  } token_kind_e;
+
+  // The data field carries the session values of a begin token and the
+  // arrival time of an end token.
+  typedef struct packed {
+    token_kind_e kind;
+    logic        basis;
+    logic [3:0]  index;
+    logic        session_start;
+    logic        readout;
+    logic        last_round;
+    logic        tainted;
+    logic        session_tainted;
+    logic [63:0] data;
+  } token_t;
+
+  typedef enum logic [2:0] {
+    SessIdle,
+    SessOpen,
+    SessWait,
+    SessRefusedOpen,
+    SessRefusedWait
+  } sess_state_e;
+
+  typedef enum logic [2:0] {
+    SeqStart,
+    SeqParse,
+    SeqWaitEnd,
+    SeqDrop,
+    SeqZero,
+    SeqFinal,
+    SeqEnd
+  } seq_state_e;
+
+  typedef enum logic [1:0] {
+    PhaseX,
+    PhaseZ,
+    PhaseErasure,
+    PhaseReadout
+  } phase_e;
+
+  // Sequencer state
+  sess_state_e             sess_state_q;
+  sess_state_e             sess_state_d;
+  sess_t                   sess_cfg_q;
+  sess_t                   sess_cfg_d;
+  logic                    sess_taint_q;
+  logic                    sess_taint_d;
+  seq_state_e              seq_q;
+  seq_state_e              seq_d;
+  phase_e                  phase_q;
+  phase_e                  phase_d;
+  logic        [      3:0] index_q;
+  logic        [      3:0] index_d;
+  logic        [      1:0] event_words_q;
+  logic        [      1:0] event_words_d;
+  logic        [      3:0] data_words_q;
+  logic        [      3:0] data_words_d;
+  logic                    pkt_readout_q;
+  logic                    pkt_readout_d;
+  logic                    pkt_erasure_q;
+  logic                    pkt_erasure_d;
+  logic                    pkt_last_q;
+  logic                    pkt_last_d;
+  logic                    pkt_tainted_q;
+  logic                    pkt_tainted_d;
+  logic                    pkt_zero_q;
+  logic                    pkt_zero_d;
+  logic                    end_seen_q;
+  logic                    end_seen_d;
+  logic        [TimeW-1:0] arrival_q;
+  logic                    malformed_d;
+  logic                    refused_d;
+
+  // Token queue, two entries
+  token_t                  tok_mem       [2];
+  logic        [      1:0] tok_count_q;
+  logic                    tok_wr_q;
+  logic                    tok_rd_q;
+  logic                    tok_space;
+  logic                    tok_push;
+  token_t                  tok_in;
+  logic                    tok_pop;
+  token_t                  tok_head;
+
+  assign tok_space = tok_count_q != 2'd2;
+
+  // Packet classification
+  logic             user_readout;
+  logic             user_start;
+  logic             user_last;
+  logic             user_erasure;
+  logic             refuse;
+  logic [DistW-1:0] start_distance;
+  logic [      1:0] start_event_words;
+  logic [      3:0] start_data_words;
+
+  assign user_readout = packet_user[TuserReadout];
+  assign user_start = packet_user[TuserSessionStart];
+  assign user_last = packet_user[TuserLastRound];
+  assign user_erasure = packet_user[TuserErasure];
+  assign refuse = 7'(packet_cfg.commit_len) + 7'(packet_cfg.buffer_len) > 7'(WindowSumMax);
+  assign start_distance = (sess_state_q == SessIdle) ? packet_cfg.distance : sess_cfg_q.distance;
+
+  // ceil((d+1)/8) event words a basis and ceil(d/2) data words, for odd d
+  assign start_event_words = 2'((start_distance + DistW'(8)) >> 3);
+  assign start_data_words = 4'((start_distance + DistW'(1)) >> 1);
+
+  // Schedule position. Event words past ceil((d+1)/8) go out as zero fill, so
+  // a ring slot never keeps rows of an older round with a larger distance.
+  logic real_slot;
+  logic slot_last;
+  logic schedule_done;
+
+  assign real_slot = (phase_q == PhaseX || phase_q == PhaseZ) ? index_q < 4'(event_words_q) : 1'b1;
+  assign slot_last = (phase_q == PhaseZ) ? (!pkt_erasure_q && index_q == 4'(event_words_q) - 4'd1) :
+      (phase_q == PhaseErasure || phase_q == PhaseReadout) ? index_q == data_words_q - 4'd1 : 1'b0;
+
+  always_comb begin
+    sess_state_d = sess_state_q;
+    sess_cfg_d = sess_cfg_q;
+    sess_taint_d = sess_taint_q;
+    seq_d = seq_q;
+    phase_d = phase_q;
+    index_d = index_q;
+    event_words_d = event_words_q;
+    data_words_d = data_words_q;
+    pkt_readout_d = pkt_readout_q;
+    pkt_erasure_d = pkt_erasure_q;
+    pkt_last_d = pkt_last_q;
+    pkt_tainted_d = pkt_tainted_q;
+    pkt_zero_d = pkt_zero_q;
+    end_seen_d = end_seen_q;
+    malformed_d = 1'b0;
+    refused_d = 1'b0;
+    cmd_valid = 1'b0;
+    cmd_skip = 1'b0;
+    cmd_words = '0;
+    item_ready = 1'b0;
+    tok_push = 1'b0;
+    tok_in = '0;
+    schedule_done = 1'b0;
+
+    unique case (seq_q)
+      SeqStart: begin
+        if (first_valid && tok_space) begin
+          cmd_valid = 1'b1;
+          cmd_skip = 1'b1;
+          seq_d = SeqDrop;
+          pkt_readout_d = user_readout;
+          pkt_erasure_d = user_erasure && !user_readout;
+          pkt_last_d = user_last && !user_readout;
+          pkt_tainted_d = 1'b0;
+          pkt_zero_d = 1'b0;
+          end_seen_d = 1'b0;
+          phase_d = user_readout ? PhaseReadout : PhaseX;
+          index_d = '0;
+          event_words_d = start_event_words;
+          data_words_d = start_data_words;
+          tok_in.kind = TokBegin;
+          tok_in.readout = user_readout;
+          tok_in.data = 64'(sess_cfg_q);
+
+          unique case (sess_state_q)
+            SessIdle: begin
+              if (!user_readout && user_start) begin
+                if (refuse) begin
+                  refused_d = 1'b1;
+                  sess_state_d = user_last ? SessRefusedWait : SessRefusedOpen;
+                end else begin
+                  sess_state_d = user_last ? SessWait : SessOpen;
+                  sess_cfg_d = packet_cfg;
+                  sess_taint_d = 1'b0;
+                  cmd_skip = 1'b0;
+                  tok_push = 1'b1;
+                  tok_in.session_start = 1'b1;
+                  tok_in.data = 64'(packet_cfg);
+                end
+              end else begin
+                malformed_d = 1'b1;
+              end
+            end
+            SessOpen: begin
+              if (!user_readout && !user_start) begin
+                if (user_last) sess_state_d = SessWait;
+                cmd_skip = 1'b0;
+                tok_push = 1'b1;
+              end else begin
+                malformed_d  = 1'b1;
+                sess_taint_d = 1'b1;
+              end
+            end
+            SessWait: begin
+              if (user_readout) begin
+                // The readout closes the session even when it carries the
+                // erasure bit, then as an all-zero tainted final layer.
+                sess_state_d = SessIdle;
+                tok_push = 1'b1;
+                if (user_erasure) begin
+                  malformed_d = 1'b1;
+                  sess_taint_d = 1'b1;
+                  pkt_tainted_d = 1'b1;
+                  pkt_zero_d = 1'b1;
+                end else begin
+                  cmd_skip = 1'b0;
+                end
+              end else begin
+                malformed_d  = 1'b1;
+                sess_taint_d = 1'b1;
+              end
+            end
+            SessRefusedOpen: begin
+              if (!user_readout && !user_start) begin
+                if (user_last) sess_state_d = SessRefusedWait;
+              end else begin
+                malformed_d = 1'b1;
+              end
+            end
+            SessRefusedWait: begin
+              if (user_readout) begin
+                sess_state_d = SessIdle;
+                malformed_d  = user_erasure;
+              end else begin
+                malformed_d = 1'b1;
+              end
+            end
+            default: sess_state_d = SessIdle;
+          endcase
+
+          if (!cmd_skip) seq_d = SeqParse;
+          if (user_readout) cmd_words = start_data_words;
+          else cmd_words = 4'({start_event_words, 1'b0}) + (user_erasure ? start_data_words : 4'd0);
+        end
+      end
+
+      SeqParse: begin
+        tok_in.basis = phase_q == PhaseZ;
+        tok_in.index = index_q;
+        tok_in.kind = (phase_q == PhaseErasure) ? TokErasure :
+            (phase_q == PhaseReadout) ? TokReadout : TokEvent;
+        if (real_slot) begin
+          item_ready  = tok_space;
+          tok_in.data = item_word;
+          if (item_valid && tok_space) begin
+            if (item_has_word) begin
+              tok_push = 1'b1;
+              if (slot_last) end_seen_d = item_end;
+              schedule_done = slot_last && (phase_q == PhaseErasure || phase_q == PhaseReadout);
+            end else begin
+              malformed_d = 1'b1;
+              sess_taint_d = 1'b1;
+              pkt_tainted_d = 1'b1;
+              seq_d = SeqZero;
+              index_d = '0;
+            end
+          end
+        end else if (tok_space) begin
+          tok_push = 1'b1;
+        end
+
+        if (tok_push) begin
+          index_d = index_q + 1'b1;
+          if ((phase_q == PhaseX || phase_q == PhaseZ) && index_q == 4'(FrameWords - 1)) begin
+            index_d = '0;
+            if (phase_q == PhaseX) phase_d = PhaseZ;
+            else if (pkt_erasure_q) phase_d = PhaseErasure;
+            else schedule_done = 1'b1;
+          end
+        end
+
+        if (schedule_done) begin
+          index_d = '0;
+          if (!end_seen_d) seq_d = SeqWaitEnd;
+          else if (pkt_readout_q) seq_d = SeqFinal;
+          else seq_d = SeqEnd;
+        end
+      end
+
+      SeqWaitEnd: begin
+        item_ready = 1'b1;
+        if (item_valid) begin
+          malformed_d = 1'b1;
+          sess_taint_d = 1'b1;
+          pkt_tainted_d = 1'b1;
+          seq_d = SeqZero;
+          index_d = '0;
+        end
+      end
+
+      SeqDrop: begin
+        item_ready = 1'b1;
+        if (item_valid) begin
+          index_d = '0;
+          seq_d   = pkt_zero_q ? SeqZero : SeqStart;
+        end
+      end
+
+      SeqZero: begin
+        tok_in.kind = TokEvent;
+        if (pkt_readout_q) begin
+          tok_in.basis = sess_cfg_q.basis;
+          tok_in.index = index_q;
+        end else begin
+          tok_in.basis = index_q >= 4'(FrameWords);
+          tok_in.index = (index_q >= 4'(FrameWords)) ? index_q - 4'(FrameWords) : index_q;
+        end
+        if (tok_space) begin
+          tok_push = 1'b1;
+          index_d  = index_q + 1'b1;
+          if (index_q == (pkt_readout_q ? 4'(FrameWords - 1) : 4'(2 * FrameWords - 1))) begin
+            seq_d = SeqEnd;
+          end
+        end
+      end
+
+      SeqFinal: begin
+        tok_in.kind  = TokFinal;
+        tok_in.basis = sess_cfg_q.basis;
+        tok_in.index = index_q;
+        if (tok_space) begin
+          tok_push = 1'b1;
+          index_d  = index_q + 1'b1;
+          if (index_q == 4'(FrameWords - 1)) seq_d = SeqEnd;
+        end
+      end
+
+      SeqEnd: begin
+        tok_in.kind = TokEnd;
+        tok_in.readout = pkt_readout_q;
+        tok_in.last_round = pkt_last_q;
+        tok_in.tainted = pkt_tainted_q;
+        tok_in.session_tainted = sess_taint_q;
+        tok_in.data = 64'(arrival_q);
+        if (tok_space) begin
+          tok_push = 1'b1;
+          seq_d = SeqStart;
+        end
+      end
+
+      default: seq_d = SeqStart;
+    endcase
+  end
+
+  // The buffer's packet entry is released with the TLAST beat
+  assign packet_pop = item_valid && item_ready && item_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sess_state_q <= SessIdle;
+      sess_cfg_q <= '0;
+      sess_taint_q <= 1'b0;
+      seq_q <= SeqStart;
+      phase_q <= PhaseX;
+      index_q <= '0;
+      event_words_q <= '0;
+      data_words_q <= '0;
+      pkt_readout_q <= 1'b0;
+      pkt_erasure_q <= 1'b0;
+      pkt_last_q <= 1'b0;
+      pkt_tainted_q <= 1'b0;
+      pkt_zero_q <= 1'b0;
+      end_seen_q <= 1'b0;
+      arrival_q <= '0;
+    end else begin
+      sess_state_q <= sess_state_d;
+      sess_cfg_q <= sess_cfg_d;
+      sess_taint_q <= sess_taint_d;
+      seq_q <= seq_d;
+      phase_q <= phase_d;
+      index_q <= index_d;
+      event_words_q <= event_words_d;
+      data_words_q <= data_words_d;
+      pkt_readout_q <= pkt_readout_d;
+      pkt_erasure_q <= pkt_erasure_d;
+      pkt_last_q <= pkt_last_d;
+      pkt_tainted_q <= pkt_tainted_d;
+      pkt_zero_q <= pkt_zero_d;
+      end_seen_q <= end_seen_d;
+      if (packet_pop) arrival_q <= packet_arrival;
+    end
+  end
+
+  // Token queue
+  always_ff @(posedge clk_i) begin
+    if (tok_push) tok_mem[tok_wr_q] <= tok_in;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_count_q <= '0;
+      tok_wr_q <= 1'b0;
+      tok_rd_q <= 1'b0;
+    end else begin
+      tok_count_q <= tok_count_q + 2'(tok_push) - 2'(tok_pop);
+      if (tok_push) tok_wr_q <= !tok_wr_q;
+      if (tok_pop) tok_rd_q <= !tok_rd_q;
+    end
+  end
+
+  assign tok_head = tok_mem[tok_rd_q];
+
+  // Output stage context, set by a begin token
+  sess_t                  ctx_cfg_q;
+  logic                   ctx_start_q;
+  logic                   ctx_readout_q;
+  logic   [   RoundW-1:0] cur_round_q;
+  logic   [    SlotW-1:0] cur_slot_q;
+  logic   [   RoundW-1:0] next_round_q;
+  logic   [    SlotW-1:0] next_slot_q;
+  logic                   ers_lost_q;
+  logic                   begin_valid_q;
+  begin_t                 begin_q;
+  logic                   word_valid_q;
+  word_t                  word_q;
+  logic                   round_valid_q;
+  round_t                 round_q;
+  logic   [FrameBits-1:0] raw_q;
+  logic   [ FramePad-1:0] raw_update;
+
+  // Corner of the frame that carries stabilizers: x < (d-1)/2 and y <= d
+  logic   [ FramePad-1:0] corner;
+
+  always_comb begin
+    corner = '0;
+    for (int y = 0; y < int'(RowsMax); y++) begin
+      for (int x = 0; x < int'(ColsMax); x++) begin
+        corner[RowStride*y+x] = (x < int'(ctx_cfg_q.distance[DistW-1:1])) &&
+            (y <= int'(ctx_cfg_q.distance));
+      end
+    end
+  end
+
+  // Readout store and final layer
+  logic                 readout_clear;
+  logic                 readout_write;
+  logic [FrameBits-1:0] readout_frame;
+  logic                 readout_observable;
+  logic [ FramePad-1:0] final_layer;
+
+  bsq_ingress_readout u_readout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .distance_i   (ctx_cfg_q.distance),
+      .basis_i      (ctx_cfg_q.basis),
+      .clear_i      (readout_clear),
+      .write_i      (readout_write),
+      .write_index_i(tok_head.index),
+      .write_data_i (tok_head.data),
+      .frame_o      (readout_frame),
+      .observable_o (readout_observable)
+  );
+
+  assign final_layer = FramePad'(readout_frame ^ raw_q) & corner;
+
+  // Erasure scanner
+  logic ers_load;
+  logic ers_free;
+  logic ers_idle;
+  logic ers_lost;
+
+  if (Cfg.erasure) begin : g_erasure
+    bsq_ingress_erasure #(
+        .ers_t(ers_t)
+    ) u_erasure (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .distance_i  (ctx_cfg_q.distance),
+        .round_i     (cur_round_q),
+        .load_i      (ers_load),
+        .load_index_i(tok_head.index),
+        .load_data_i (tok_head.data),
+        .free_o      (ers_free),
+        .idle_o      (ers_idle),
+        .ers_valid_o (ers_valid_o),
+        .ers_full_i  (ers_full_i),
+        .ers_o       (ers_o),
+        .lost_o      (ers_lost)
+    );
+  end else begin : g_no_erasure
+    // Erasure words are parsed and dropped
+    logic unused_erasure;
+
+    assign unused_erasure = ^{ers_full_i, ers_load};
+    assign ers_free = 1'b1;
+    assign ers_idle = 1'b1;
+    assign ers_lost = 1'b0;
+    assign ers_valid_o = 1'b0;
+    assign ers_o = '0;
+  end
+
+  // Token replay
+  logic             word_free;
+  logic             tok_valid;
+  logic [     63:0] event_data;
+  logic [     63:0] word_mask;
+  logic             force_zero;
+  logic [SlotW-1:0] slot_after;
+
+  assign tok_valid  = tok_count_q != '0;
+  assign word_free  = !word_valid_q || word_ready_i;
+  assign word_mask  = corner[64*tok_head.index[1:0]+:64];
+  assign force_zero = ctx_start_q && tok_head.basis != ctx_cfg_q.basis;
+  assign event_data = force_zero ? '0 : tok_head.data & word_mask;
+  assign slot_after = (next_slot_q == SlotW'(RingSlots - 1)) ? '0 : next_slot_q + 1'b1;
+
+  always_comb begin
+    raw_update = FramePad'(raw_q);
+    raw_update[64*tok_head.index[1:0]+:64] ^= event_data;
+  end
+
+  always_comb begin
+    tok_pop = 1'b0;
+    if (tok_valid && !begin_valid_q) begin
+      unique case (tok_head.kind)
+        // A round begins only once the previous round event has been taken
+        TokBegin: tok_pop = !round_valid_q;
+        TokEvent, TokFinal: tok_pop = word_free;
+        TokErasure: tok_pop = ers_free;
+        TokReadout: tok_pop = 1'b1;
+        TokEnd: tok_pop = !word_valid_q && ers_idle && !round_valid_q;
+        default: tok_pop = 1'b1;
+      endcase
+    end
+  end
+
+  assign readout_clear = tok_pop && tok_head.kind == TokBegin && tok_head.readout;
+  assign readout_write = tok_pop && tok_head.kind == TokReadout;
+  assign ers_load = tok_pop && tok_head.kind == TokErasure && Cfg.erasure;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_cfg_q <= '0;
+      ctx_start_q <= 1'b0;
+      ctx_readout_q <= 1'b0;
+      cur_round_q <= '0;
+      cur_slot_q <= '0;
+      next_round_q <= '0;
+      next_slot_q <= '0;
+      ers_lost_q <= 1'b0;
+      begin_valid_q <= 1'b0;
+      begin_q <= '0;
+      word_valid_q <= 1'b0;
+      word_q <= '0;
+      round_valid_q <= 1'b0;
+      round_q <= '0;
+      raw_q <= '0;
+    end else begin
+      if (begin_valid_q && begin_ready_i) begin_valid_q <= 1'b0;
+      if (word_valid_q && word_ready_i) word_valid_q <= 1'b0;
+      if (round_valid_q && round_ready_i) round_valid_q <= 1'b0;
+      if (ers_lost) ers_lost_q <= 1'b1;
+
+      if (tok_pop) begin
+        unique case (tok_head.kind)
+          TokBegin: begin
+            ctx_cfg_q <= sess_t'(tok_head.data[SessW-1:0]);
+            ctx_start_q <= tok_head.session_start;
+            ctx_readout_q <= tok_head.readout;
+            cur_round_q <= next_round_q;
+            cur_slot_q <= next_slot_q;
+            next_round_q <= next_round_q + 1'b1;
+            next_slot_q <= slot_after;
+            ers_lost_q <= 1'b0;
+            begin_valid_q <= 1'b1;
+            begin_q.round <= next_round_q;
+            begin_q.slot <= next_slot_q;
+            if (tok_head.session_start) raw_q <= '0;
+          end
+          TokEvent: begin
+            word_valid_q <= 1'b1;
+            word_q.basis <= tok_head.basis;
+            word_q.index <= tok_head.index[1:0];
+            word_q.slot  <= cur_slot_q;
+            word_q.data  <= event_data;
+            if (tok_head.basis == ctx_cfg_q.basis) begin
+              raw_q <= raw_update[FrameBits-1:0];
+            end
+          end
+          TokFinal: begin
+            word_valid_q <= 1'b1;
+            word_q.basis <= ctx_cfg_q.basis;
+            word_q.index <= tok_head.index[1:0];
+            word_q.slot  <= cur_slot_q;
+            word_q.data  <= final_layer[64*tok_head.index[1:0]+:64];
+          end
+          TokEnd: begin
+            round_valid_q <= 1'b1;
+            round_q.round <= cur_round_q;
+            round_q.slot <= cur_slot_q;
+            round_q.readout <= ctx_readout_q;
+            round_q.session_start <= ctx_start_q;
+            round_q.last_round <= tok_head.last_round;
+            round_q.tainted <= tok_head.tainted;
+            round_q.session_tainted <= tok_head.session_tainted;
+            round_q.erasure_lost <= ers_lost_q;
+            round_q.raw_observable <= ctx_readout_q && !tok_head.tainted && readout_observable;
+            round_q.arrival <= tok_head.data[TimeW-1:0];
+            round_q.cfg <= ctx_cfg_q;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign begin_valid_o = begin_valid_q;
+  assign begin_o = begin_q;
+  assign word_valid_o = word_valid_q;
+  assign word_o = word_q;
+  assign round_valid_o = round_valid_q;
+  assign round_o = round_q;
+
+  // Status and fault events
+  logic malformed_q;
+  logic refused_q;
+  logic stall_q;
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      malformed_q <= 1'b0;
+      refused_q <= 1'b0;
+      stall_q <= 1'b0;
+      open_q <= 1'b0;
+    end else begin
+      malformed_q <= malformed_d;
+      refused_q <= refused_d;
+      stall_q <= stall;
+      open_q <= sess_state_d == SessOpen || sess_state_d == SessWait;
+    end
+  end
+
+  always_comb begin
+    event_o = '0;
+    event_o.fault_malformed = malformed_q;
+    event_o.fault_refused = refused_q;
+    event_o.ingress_stall = stall_q;
+  end
+
+  assign session_open_o = open_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_hold(logic valid, logic ready, logic [255:0] payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_begin_hold :
+  assert property (p_hold(begin_valid_o, begin_ready_i, 256'(begin_o)));
+  a_word_hold :
+  assert property (p_hold(word_valid_o, word_ready_i, 256'(word_o)));
+  a_round_hold :
+  assert property (p_hold(round_valid_o, round_ready_i, 256'(round_o)));
+
+  // The same holds as single expressions, for formal tools without implication
+  logic   word_stalled_q;
+  logic   round_stalled_q;
+  word_t  word_seen_q;
+  round_t round_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    word_stalled_q <= word_valid_o && !word_ready_i;
+    round_stalled_q <= round_valid_o && !round_ready_i;
+    word_seen_q <= word_o;
+    round_seen_q <= round_o;
+  end
+
+  a_word_hold_expr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !word_stalled_q || (word_valid_o && word_o == word_seen_q));
+  a_round_hold_expr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !round_stalled_q || (round_valid_o && round_o == round_seen_q));
+
+  a_begin_before_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_valid_o && word_valid_o));
+  a_round_after_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(round_valid_o && (word_valid_o || ers_valid_o || begin_valid_o)));
+  a_token_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tok_count_q <= 2'd2);
+  a_token_push_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tok_push || tok_space);
+  a_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(next_slot_q) < RingSlots);
+  a_wait_end_is_long :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(seq_q == SeqWaitEnd && item_valid) || (item_end && !item_has_word));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !s_tready_o);
+`endif
+
+endmodule
