@@ -147,7 +147,10 @@ module bsq_decoder
   logic                   uf_merge_rsp_valid;
   uf_merge_rsp_t          uf_merge_rsp;
   logic                   uf_update_valid;
+  logic                   uf_update_ready;
   uf_update_t             uf_update;
+  logic [ClusterSizeW-1:0] uf_active_count;
+  logic                   uf_oversize;
   logic                   uf_peel_find_valid;
   logic                   uf_peel_find_ready;
   uf_find_req_t           uf_peel_find_req;
@@ -440,7 +443,10 @@ module bsq_decoder
       .uf_merge_rsp_valid_i (uf_merge_rsp_valid),
       .uf_merge_rsp_i       (uf_merge_rsp),
       .uf_update_valid_o    (uf_update_valid),
+      .uf_update_ready_i    (uf_update_ready),
       .uf_update_o          (uf_update),
+      .uf_active_count_i    (uf_active_count),
+      .uf_oversize_i        (uf_oversize),
       .ers_q_valid_o        (grow_ers_q_valid),
       .ers_q_o              (grow_ers_q),
       .ers_a_i              (ers_a),
@@ -474,12 +480,15 @@ module bsq_decoder
       .merge_rsp_valid_o   (uf_merge_rsp_valid),
       .merge_rsp_o         (uf_merge_rsp),
       .update_valid_i      (uf_update_valid),
+      .update_ready_o      (uf_update_ready),
       .update_i            (uf_update),
       .peel_find_valid_i   (uf_peel_find_valid),
       .peel_find_ready_o   (uf_peel_find_ready),
       .peel_find_i         (uf_peel_find_req),
       .peel_find_rsp_valid_o(uf_peel_find_rsp_valid),
-      .peel_find_rsp_o     (uf_peel_find_rsp)
+      .peel_find_rsp_o     (uf_peel_find_rsp),
+      .active_count_o      (uf_active_count),
+      .oversize_o          (uf_oversize)
   );
 
   // Peeler

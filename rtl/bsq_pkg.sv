@@ -81,6 +81,10 @@ package bsq_pkg;
 
   typedef logic [LabelWMax-1:0] label_t;
 
+  // The helpers below take whole configuration structs and coordinates and
+  // use only some of their bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Reserved label codes sit at the top of the label space: eight of them,
   // BFS parent marks for slots 0 to 5, the BFS root mark, then untouched.
   function automatic label_t label_mark(cfg_t cfg, int unsigned code);
@@ -93,6 +97,7 @@ package bsq_pkg;
   function automatic int unsigned vertex_bits(cfg_t cfg);
     return int'(cfg.label_w) + GrowW + 2;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingress packet kind bits (TUSER of the first beat)
   localparam int unsigned TuserReadout = 0;
@@ -260,6 +265,7 @@ package bsq_pkg;
   localparam int unsigned VpAddrW = 6;
   localparam int unsigned PairsPerBank = (RowPairs + 1) / 2;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [2:0] vp_bank(logic [1:0] t_res, logic [3:0] pair);
     return {t_res, 1'b0} + {2'b00, pair[0]};
   endfunction
@@ -271,9 +277,23 @@ package bsq_pkg;
   function automatic logic [3:0] vp_lane(logic [YW-1:0] y, logic [XW-1:0] x);
     return {y[0], x};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Frontier list entry: four to a 64-bit word
   localparam int unsigned FrontierEntryW = 16;
+
+  // One neighbor slot of a vertex in the growth engine: the other end lies in
+  // one of four plane words (own pair, other pair, layer below, layer above)
+  typedef struct packed {
+    logic              exists;
+    logic              boundary;
+    logic              space;
+    logic [1:0]        word;
+    logic [3:0]        lane;
+    logic [LayerW-1:0] t;
+    logic [YW-1:0]     row;
+    logic [YW-1:0]     col;
+  } slot_info_t;
 
   // Vertex coordinate inside a window
   typedef struct packed {
@@ -282,9 +302,11 @@ package bsq_pkg;
     logic [XW-1:0]     x;
   } vtx_t;
 
-  // Cluster root attributes
+  // Cluster root attributes. A cluster can hold every vertex of a window.
+  localparam int unsigned ClusterSizeW = 13;
+
   typedef struct packed {
-    logic [9:0] size;
+    logic [ClusterSizeW-1:0] size;
     logic       parity;
     logic       boundary;
     logic       commit;
@@ -359,10 +381,11 @@ package bsq_pkg;
   } uf_alloc_rsp_t;
 
   typedef struct packed {
-    label_t     label;
-    logic [9:0] add_size;
-    logic       set_boundary;
-    logic       set_commit;
+    label_t label;
+    logic   add_size;
+    logic   flip_parity;
+    logic   set_boundary;
+    logic   set_commit;
   } uf_update_t;
 
   // Statistics and fault events to the register block

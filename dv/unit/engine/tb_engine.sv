@@ -268,6 +268,7 @@ module tb_engine;
   logic                             uf_update_ready;
   uf_update_t                       uf_update;
   logic          [ClusterSizeW-1:0] uf_active_count;
+  logic                             uf_oversize;
   logic                             e_peel_find_valid;
   logic                             e_peel_find_ready;
   uf_find_req_t                     e_peel_find_req;
@@ -367,6 +368,7 @@ module tb_engine;
       .uf_update_ready_i   (uf_update_ready),
       .uf_update_o         (uf_update),
       .uf_active_count_i   (uf_active_count),
+      .uf_oversize_i       (uf_oversize),
       .ers_q_valid_o       (g_ers_q_valid),
       .ers_q_o             (g_ers_q),
       .ers_a_i             (e_ers_a),
@@ -406,7 +408,8 @@ module tb_engine;
       .peel_find_i          (e_peel_find_req),
       .peel_find_rsp_valid_o(e_peel_find_rsp_valid),
       .peel_find_rsp_o      (e_peel_find_rsp),
-      .active_count_o       (uf_active_count)
+      .active_count_o       (uf_active_count),
+      .oversize_o           (uf_oversize)
   );
 
   bsq_peeler #(
@@ -928,7 +931,6 @@ module tb_engine;
   initial begin
     int index;
     int unsigned seed;
-    int known;
     int budget;
     int peel_only;
     bit engine;
@@ -941,12 +943,10 @@ module tb_engine;
     engine = 1'b1;
     dists = '{3, 5, 9, 17};
     ps = '{1_000, 5_000, 10_000, 20_000};
-    known = 0;
     budget = 20;
     peel_only = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("peel_only=%d", peel_only));
-    void'($value$plusargs("known=%d", known));
     void'($value$plusargs("budget=%d", budget));
     engine = peel_only == 0;
     rng = new(longint'(seed));
@@ -1004,16 +1004,14 @@ module tb_engine;
     run_both("overflow", w, index++, engine);
     require("overflow", w.lost == LostClusters);
 
-    // Known issue, run on request only: one defect in a closed d = 17 window
-    // grows a cluster of 1,022 vertices, which the model decodes but the peel
-    // list of 512 entries cannot hold, so the peeler reports frontier full.
-    if (known != 0) begin
-      w = blank(17, 0, 34, 34, 1'b0, 1'b0);
-      w.ws = 2;
-      w.wt = 1;
-      w.events[17][frame_bit(8, 4)] = 1'b1;
-      run_both("large cluster", w, index++, engine);
-    end
+    // One defect in a closed d = 17 window grows a cluster of 1,022 vertices,
+    // more than the peel's search list holds, so the window is lost
+    w = blank(17, 0, 34, 34, 1'b0, 1'b0);
+    w.ws = 2;
+    w.wt = 1;
+    w.events[17][frame_bit(8, 4)] = 1'b1;
+    run_both("large cluster", w, index++, engine);
+    require("large cluster", w.lost == LostFrontier);
 
     // Latency budget point
     if (budget != 0) begin
