@@ -1,0 +1,1504 @@
+// Boneset-QEC reference model
+//
+// Window decode (class bsq_window), usable on its own by unit testbenches:
+//
+//   bsq_window w = new(d, basis, num_layers, commit_layers, open_bottom,
+//                      open_top, first_layer);
+//   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 1 to 3
+//   w.predecode = 1;                    // and cluster_cap, frontier_cap
+//   w.events[t] = ...;                  // 144-bit frame per window layer t,
+//                                       // carry-in already XORed into t = 0
+//   w.erased[t] = ...;                  // data-qubit map of the round of
+//                                       // layer t, PHYSICAL coordinates,
+//                                       // stride 32 (as in the packets)
+//   w.set_erased_frame(t, r, c);        // same, from frame coordinates
+//   w.decode();
+//
+// Results after decode(): lost (LostNone, LostClusters or LostFrontier),
+// edges (committed edges in peel order; layer is the session layer
+// first_layer + t), frame (physical, stride 32), logical_parity, carry_out
+// (144-bit frame), load_items (what the defect extractor hands the growth
+// engine, in load order, last set on the final item or on a bare end marker)
+// and work (counts of the decode). w.build_load() gives load_items alone.
+// Defaults of predecode and the capacities follow bsq_pkg::CfgDefault.
+// describe() prints the window input and the model's edges on one line.
+//
+// Class bsq_model holds the session, window schedule and carry of the whole
+// block and checks records (check_record); bsq_scoreboard drives it from the
+// top-level ports.
+package bsq_model_pkg;
+  import bsq_pkg::*;
+
+  // Slot ends
+  typedef enum int {
+    EndNone,
+    EndVertex,
+    EndLeft,
+    EndRight,
+    EndBelow,
+    EndAbove
+  } end_e;
+
+  typedef struct {
+    end_e kind;
+    int   t;
+    int   y;
+    int   x;
+    int   row;
+    int   col;
+  } slot_end_t;
+
+  typedef struct {
+    edge_kind_e kind;
+    int         layer;
+    int         row;
+    int         col;
+  } model_edge_t;
+
+  typedef struct {
+    int basis;
+    int index;
+    int session;
+    int latency;
+    int layers;
+    int defects;
+    int pairs;
+    int clusters;
+    int frontier_visits;
+    int absorbs;
+    int merges;
+    int growth_steps;
+    int peak_frontier;
+    int bfs_vertices;
+    int edges;
+  } work_t;
+
+  typedef logic [FrameBits-1:0] frame_bits_t;
+  typedef logic [DataBits-1:0] data_bits_t;
+
+  // Geometry of one basis frame
+  function automatic int stab_cols(int d);
+    return (d - 1) / 2;
+  endfunction
+
+  function automatic int data_words(int d);
+    return (d + 1) / 2;
+  endfunction
+
+  function automatic int rho(int y, bit basis);
+    return (y + int'(basis)) % 2;
+  endfunction
+
+  function automatic int corner_col(int y, int x, bit basis);
+    return 2 * x + 2 - rho(y, basis);
+  endfunction
+
+  function automatic int frame_bit(int y, int x);
+    return RowStride * y + x;
+  endfunction
+
+  function automatic bit stab_exists(int d, int y, int x);
+    return y >= 0 && y <= d && x >= 0 && x < stab_cols(d);
+  endfunction
+
+  // Stabilizer of the basis at frame corner (i, j), or x = -1 when the corner has none
+  function automatic int corner_stab_x(int d, bit basis, int i, int j);
+    if (i < 0 || i > d || j < 1 || j > d - 1) return -1;
+    if ((i + j + int'(basis)) % 2 != 0) return -1;
+    return (j - 2 + rho(i, basis)) / 2;
+  endfunction
+
+  function automatic void frame_to_phys(bit basis, int r, int c, output int pr, output int pc);
+    if (basis) begin
+      pr = c;
+      pc = r;
+    end else begin
+      pr = r;
+      pc = c;
+    end
+  endfunction
+
+  function automatic int data_bit(int pr, int pc);
+    return DataStride * pr + pc;
+  endfunction
+
+  function automatic int frame_qubit_bit(bit basis, int r, int c);
+    int pr, pc;
+    frame_to_phys(basis, r, c, pr, pc);
+    return data_bit(pr, pc);
+  endfunction
+
+  function automatic data_bits_t data_mask(int d);
+    data_bits_t m = '0;
+    for (int r = 0; r < d; r++) for (int c = 0; c < d; c++) m[data_bit(r, c)] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic frame_bits_t frame_mask(int d);
+    frame_bits_t m = '0;
+    for (int y = 0; y <= d; y++) for (int x = 0; x < stab_cols(d); x++) m[frame_bit(y, x)] = 1'b1;
+    return m;
+  endfunction
+
+  // Logical observable of the basis: parity of frame column 0
+  function automatic bit logical_of_data(int d, bit basis, data_bits_t data);
+    bit p = 1'b0;
+    for (int r = 0; r < d; r++) p ^= data[frame_qubit_bit(basis, r, 0)];
+    return p;
+  endfunction
+
+  // Stabilizer values of the basis from a physical data-qubit map
+  function automatic frame_bits_t stab_parity(int d, bit basis, data_bits_t data);
+    frame_bits_t s = '0;
+    for (int y = 0; y <= d; y++) begin
+      for (int x = 0; x < stab_cols(d); x++) begin
+        int j = corner_col(y, x, basis);
+        bit p = 1'b0;
+        for (int dr = -1; dr <= 0; dr++) begin
+          for (int dc = -1; dc <= 0; dc++) begin
+            int r = y + dr;
+            int c = j + dc;
+            if (r >= 0 && r < d && c >= 0 && c < d) p ^= data[frame_qubit_bit(basis, r, c)];
+          end
+        end
+        s[frame_bit(y, x)] = p;
+      end
+    end
+    return s;
+  endfunction
+
+  // Other end of slot 0..5 of vertex (t, y, x) in a window of num_layers layers
+  function automatic slot_end_t slot_end(int d, bit basis, int num_layers, bit open_bottom,
+                                         bit open_top, int t, int y, int x, int slot);
+    slot_end_t e;
+    int rh = rho(y, basis);
+    int j = corner_col(y, x, basis);
+    int last_col = stab_cols(d) - 1;
+    e.kind = EndNone;
+    e.t = t;
+    e.y = y;
+    e.x = x;
+    e.row = -1;
+    e.col = -1;
+    if (slot < 4) begin
+      bit up = (slot < 2);
+      bit right = (slot % 2) == 1;
+      e.y = up ? y - 1 : y + 1;
+      if (e.y < 0 || e.y > d) return e;
+      e.row = up ? y - 1 : y;
+      e.col = right ? j : j - 1;
+      if (!right && rh == 1 && x == 0) e.kind = EndLeft;
+      else if (right && rh == 0 && x == last_col) e.kind = EndRight;
+      else begin
+        e.kind = EndVertex;
+        if (rh == 0) e.x = right ? x + 1 : x;
+        else e.x = right ? x : x - 1;
+      end
+    end else if (slot == 4) begin
+      if (t > 0) begin
+        e.kind = EndVertex;
+        e.t = t - 1;
+      end else if (open_bottom) e.kind = EndBelow;
+    end else begin
+      if (t < num_layers - 1) begin
+        e.kind = EndVertex;
+        e.t = t + 1;
+      end else if (open_top) e.kind = EndAbove;
+    end
+    return e;
+  endfunction
+
+  // Edge named by slot of vertex (t, y, x), layer in window layers
+  function automatic model_edge_t slot_edge(slot_end_t e, int t, int y, int x, int slot);
+    model_edge_t m;
+    m.layer = t;
+    m.row   = y;
+    m.col   = x;
+    if (slot < 4) begin
+      m.kind = EdgeSpace;
+      m.row  = e.row;
+      m.col  = e.col;
+    end else if (e.kind == EndBelow) m.kind = EdgeTimeBelow;
+    else if (e.kind == EndAbove) m.kind = EdgeTimeAbove;
+    else begin
+      m.kind = EdgeTime;
+      if (slot == 4) m.layer = t - 1;
+    end
+    return m;
+  endfunction
+
+  // Record edge entry
+  function automatic logic [31:0] edge_entry(model_edge_t e);
+    logic [31:0] w = '0;
+    w[31] = 1'b1;
+    w[30:29] = e.kind;
+    w[28:13] = 16'(e.layer);
+    w[12:8] = 5'(e.row);
+    w[7:3] = 5'(e.col);
+    return w;
+  endfunction
+
+  function automatic model_edge_t entry_edge(logic [31:0] w);
+    model_edge_t e;
+    e.kind  = edge_kind_e'(w[30:29]);
+    e.layer = int'(w[28:13]);
+    e.row   = int'(w[12:8]);
+    e.col   = int'(w[7:3]);
+    return e;
+  endfunction
+
+  function automatic string edge_str(model_edge_t e);
+    string k;
+    case (e.kind)
+      EdgeSpace: k = "space";
+      EdgeTime: k = "time";
+      EdgeTimeBelow: k = "below";
+      default: k = "above";
+    endcase
+    return $sformatf("%s@%0d(%0d,%0d)", k, e.layer, e.row, e.col);
+  endfunction
+
+  // Window decode
+  class bsq_window;
+    int d;
+    bit basis;
+    int num_layers;
+    int commit_layers;
+    bit open_bottom;
+    bit open_top;
+    int first_layer;
+    int ws;
+    int wt;
+    bit predecode;
+    int cluster_cap;
+    int frontier_cap;
+    frame_bits_t events[];
+    data_bits_t erased[];
+
+    model_edge_t edges[$];
+    data_bits_t frame;
+    bit logical_parity;
+    frame_bits_t carry_out;
+    lost_e lost;
+    load_item_t load_items[$];
+    work_t work;
+
+    // Vertex plane
+    local int cols;
+    local int rows;
+    local int verts;
+    int label[];
+    int grow[];
+    bit pending[];
+    bit defect[];
+    bit touches_erased[];
+    int partner[];
+
+    // Cluster table
+    int cl_parent[$];
+    int cl_size[$];
+    bit cl_parity[$];
+    bit cl_boundary[$];
+    bit cl_commit[$];
+    int cl_seed[$];
+
+    local int frontier[$];
+
+    function new(int distance, bit win_basis, int layers, int commit, bit bottom, bit top,
+                 int first);
+      d = distance;
+      basis = win_basis;
+      num_layers = layers;
+      commit_layers = commit;
+      open_bottom = bottom;
+      open_top = top;
+      first_layer = first;
+      ws = 2;
+      wt = 2;
+      predecode = CfgDefault.predecode;
+      cluster_cap = int'(CfgDefault.cluster_cap);
+      frontier_cap = int'(CfgDefault.frontier_depth);
+      events = new[num_layers];
+      erased = new[num_layers];
+      foreach (events[t]) begin
+        events[t] = '0;
+        erased[t] = '0;
+      end
+    endfunction
+
+    function void set_erased_frame(int t, int r, int c);
+      erased[t][frame_qubit_bit(basis, r, c)] = 1'b1;
+    endfunction
+
+    function int vid(int t, int y, int x);
+      return (t * rows + y) * cols + x;
+    endfunction
+
+    function void vcoord(int v, output int t, output int y, output int x);
+      x = v % cols;
+      y = (v / cols) % rows;
+      t = v / (cols * rows);
+    endfunction
+
+    function slot_end_t vslot(int v, int slot);
+      int t, y, x;
+      vcoord(v, t, y, x);
+      return slot_end(d, basis, num_layers, open_bottom, open_top, t, y, x, slot);
+    endfunction
+
+    function int vlayer(int v);
+      return v / (cols * rows);
+    endfunction
+
+    function bit slot_erased(int v, slot_end_t e, int slot);
+      if (slot >= 4 || e.kind == EndNone) return 1'b0;
+      return erased[vlayer(v)][frame_qubit_bit(basis, e.row, e.col)];
+    endfunction
+
+    function int slot_weight(int v, slot_end_t e, int slot);
+      if (slot < 4) return slot_erased(v, e, slot) ? 0 : ws;
+      return wt;
+    endfunction
+
+    function bit slot_complete(int v, int slot);
+      slot_end_t e = vslot(v, slot);
+      int support;
+      if (e.kind == EndNone) return 1'b0;
+      support = grow[v];
+      if (e.kind == EndVertex) support += grow[vid(e.t, e.y, e.x)];
+      return support >= slot_weight(v, e, slot);
+    endfunction
+
+    function int find(int l);
+      while (cl_parent[l] != l) l = cl_parent[l];
+      return l;
+    endfunction
+
+    function bit active(int root);
+      return cl_parity[root] && !cl_boundary[root];
+    endfunction
+
+    function bit any_active();
+      foreach (cl_parent[l]) if (cl_parent[l] == l && active(l)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function int alloc(int v, bit parity);
+      int l;
+      if (cl_parent.size() >= cluster_cap) begin
+        lost = LostClusters;
+        return -1;
+      end
+      l = cl_parent.size();
+      cl_parent.push_back(l);
+      cl_size.push_back(1);
+      cl_parity.push_back(parity);
+      cl_boundary.push_back(1'b0);
+      cl_commit.push_back(vlayer(v) < commit_layers);
+      cl_seed.push_back(v);
+      label[v] = l;
+      return l;
+    endfunction
+
+    function void unite(int a, int b);
+      int ra = find(a);
+      int rb = find(b);
+      int keep, gone;
+      if (ra == rb) return;
+      if (cl_size[ra] > cl_size[rb] || (cl_size[ra] == cl_size[rb] && ra < rb)) begin
+        keep = ra;
+        gone = rb;
+      end else begin
+        keep = rb;
+        gone = ra;
+      end
+      cl_parent[gone] = keep;
+      cl_size[keep] += cl_size[gone];
+      cl_parity[keep] ^= cl_parity[gone];
+      cl_boundary[keep] |= cl_boundary[gone];
+      cl_commit[keep] |= cl_commit[gone];
+      work.merges++;
+    endfunction
+
+    function bit push(int v);
+      if (frontier.size() >= frontier_cap) begin
+        lost = LostFrontier;
+        return 1'b0;
+      end
+      frontier.push_back(v);
+      if (frontier.size() > work.peak_frontier) work.peak_frontier = frontier.size();
+      return 1'b1;
+    endfunction
+
+    // Defects, erasure contacts and isolated pairs
+    local function void prepare();
+      cols = stab_cols(d);
+      rows = d + 1;
+      verts = num_layers * rows * cols;
+      label = new[verts];
+      grow = new[verts];
+      pending = new[verts];
+      defect = new[verts];
+      touches_erased = new[verts];
+      partner = new[verts];
+      cl_parent.delete();
+      cl_size.delete();
+      cl_parity.delete();
+      cl_boundary.delete();
+      cl_commit.delete();
+      cl_seed.delete();
+      frontier.delete();
+      edges.delete();
+      load_items.delete();
+      frame = '0;
+      logical_parity = 1'b0;
+      carry_out = '0;
+      lost = LostNone;
+      work = '{default: 0};
+      work.layers = num_layers;
+      for (int v = 0; v < verts; v++) begin
+        int t, y, x;
+        vcoord(v, t, y, x);
+        label[v] = -1;
+        grow[v] = 0;
+        defect[v] = events[t][frame_bit(y, x)];
+        pending[v] = defect[v];
+        partner[v] = -1;
+        touches_erased[v] = 1'b0;
+        for (int s = 0; s < 4; s++) begin
+          slot_end_t e = vslot(v, s);
+          if (slot_erased(v, e, s)) touches_erased[v] = 1'b1;
+        end
+      end
+      if (!predecode) return;
+      for (int v = 0; v < verts; v++) begin
+        int only;
+        if (!defect[v] || touches_erased[v]) continue;
+        only = sole_defect_neighbor(v);
+        if (only < 0 || touches_erased[only]) continue;
+        if (sole_defect_neighbor(only) == v) partner[v] = only;
+      end
+    endfunction
+
+    local function int sole_defect_neighbor(int v);
+      int found = -1;
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e = vslot(v, s);
+        int n;
+        if (e.kind != EndVertex) continue;
+        n = vid(e.t, e.y, e.x);
+        if (!defect[n]) continue;
+        if (found >= 0) return -1;
+        found = n;
+      end
+      return found;
+    endfunction
+
+    // Extractor view of the window
+    function void build_load();
+      load_item_t item;
+      int last_v;
+      prepare();
+      last_v = verts - 1;
+      for (int v = 0; v < verts; v++) begin
+        int t, y, x;
+        if (!defect[v] && !touches_erased[v]) continue;
+        vcoord(v, t, y, x);
+        item = '0;
+        item.t = LayerW'(t);
+        item.y = YW'(y);
+        item.x = XW'(x);
+        item.defect = defect[v];
+        item.erased = touches_erased[v];
+        item.pair = PairNone;
+        if (partner[v] >= 0 && partner[v] < v) begin
+          slot_end_t up_left = vslot(v, int'(SlotUpLeft));
+          if (t > 0 && vid(t - 1, y, x) == partner[v]) item.pair = PairBelow;
+          else if (up_left.kind == EndVertex && vid(t, up_left.y, up_left.x) == partner[v])
+            item.pair = PairUpLeft;
+          else item.pair = PairUpRight;
+        end
+        item.last = (v == last_v);
+        load_items.push_back(item);
+      end
+      if (load_items.size() == 0 || !load_items[$].last) begin
+        int t, y, x;
+        vcoord(last_v, t, y, x);
+        item = '0;
+        item.t = LayerW'(t);
+        item.y = YW'(y);
+        item.x = XW'(x);
+        item.pair = PairNone;
+        item.last = 1'b1;
+        load_items.push_back(item);
+      end
+    endfunction
+
+    local function bit load();
+      for (int v = 0; v < verts; v++) begin
+        int t, y, x;
+        if (!defect[v] && !touches_erased[v]) continue;
+        vcoord(v, t, y, x);
+        if (defect[v]) work.defects++;
+        if (defect[v] && partner[v] >= 0 && partner[v] < v) begin
+          int p = partner[v];
+          int w = (t > 0 && vid(t - 1, y, x) == p) ? wt : ws;
+          int r = find(label[p]);
+          label[v] = r;
+          cl_size[r] += 1;
+          cl_parity[r] ^= 1'b1;
+          cl_commit[r] |= (t < commit_layers);
+          grow[v] = (w + 1) / 2;
+          grow[p] = (w + 1) / 2;
+          work.pairs++;
+        end else if (alloc(v, defect[v]) < 0) return 1'b0;
+        if (!push(v)) return 1'b0;
+        if (!touches_erased[v]) continue;
+        for (int s = 0; s < 4; s++) begin
+          slot_end_t e = vslot(v, s);
+          if (!slot_erased(v, e, s)) continue;
+          if (e.kind == EndVertex && s < 2) unite(label[v], label[vid(e.t, e.y, e.x)]);
+          else if (e.kind == EndLeft || e.kind == EndRight) cl_boundary[find(label[v])] = 1'b1;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    local function bit grow_clusters();
+      while (any_active()) begin
+        int n = frontier.size();
+        work.growth_steps++;
+        if (work.growth_steps > 64 * verts + 64) $fatal(1, "bsq_window: growth does not end");
+        for (int i = 0; i < n; i++) begin
+          int v = frontier.pop_front();
+          int r = find(label[v]);
+          bit all_complete = 1'b1;
+          work.frontier_visits++;
+          if (!active(r)) begin
+            if (!push(v)) return 1'b0;
+            continue;
+          end
+          if (grow[v] < 3) grow[v]++;
+          for (int s = 0; s < 6; s++) begin
+            slot_end_t e = vslot(v, s);
+            int nb;
+            if (e.kind == EndNone) continue;
+            if (!slot_complete(v, s)) begin
+              all_complete = 1'b0;
+              continue;
+            end
+            if (e.kind != EndVertex) begin
+              cl_boundary[find(label[v])] = 1'b1;
+              continue;
+            end
+            nb = vid(e.t, e.y, e.x);
+            if (label[nb] < 0) begin
+              int root = find(label[v]);
+              label[nb] = root;
+              grow[nb]  = 0;
+              cl_size[root] += 1;
+              cl_commit[root] |= (e.t < commit_layers);
+              work.absorbs++;
+              if (!push(nb)) return 1'b0;
+            end else if (find(label[nb]) != find(label[v])) unite(label[v], label[nb]);
+          end
+          if (!all_complete && !push(v)) return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    local function void emit(int v, int slot);
+      int t, y, x;
+      slot_end_t   e = vslot(v, slot);
+      model_edge_t m;
+      vcoord(v, t, y, x);
+      m = slot_edge(e, t, y, x, slot);
+      if (m.layer >= commit_layers) return;
+      if (m.kind == EdgeSpace) begin
+        frame[frame_qubit_bit(basis, m.row, m.col)] ^= 1'b1;
+        if (m.col == 0) logical_parity ^= 1'b1;
+      end
+      if (m.kind == EdgeTime && m.layer == commit_layers - 1) carry_out[frame_bit(y, x)] ^= 1'b1;
+      m.layer += first_layer;
+      edges.push_back(m);
+    endfunction
+
+    local function void peel();
+      int stamp[];
+      int parent_v[];
+      int parent_slot[];
+      stamp = new[verts];
+      parent_v = new[verts];
+      parent_slot = new[verts];
+      foreach (stamp[v]) stamp[v] = -1;
+      for (int l = 0; l < cl_parent.size(); l++) begin
+        int order[$];
+        int bnd_v = -1;
+        int bnd_slot = -1;
+        if (cl_parent[l] != l || !cl_commit[l]) continue;
+        order.push_back(cl_seed[l]);
+        stamp[cl_seed[l]] = l;
+        parent_v[cl_seed[l]] = -1;
+        for (int head = 0; head < order.size(); head++) begin
+          int u = order[head];
+          for (int s = 0; s < 6; s++) begin
+            slot_end_t e = vslot(u, s);
+            int nb;
+            if (e.kind == EndNone || !slot_complete(u, s)) continue;
+            if (e.kind != EndVertex) begin
+              if (bnd_v < 0) begin
+                bnd_v = u;
+                bnd_slot = s;
+              end
+              continue;
+            end
+            nb = vid(e.t, e.y, e.x);
+            if (label[nb] < 0 || find(label[nb]) != l || stamp[nb] == l) continue;
+            stamp[nb] = l;
+            parent_v[nb] = u;
+            parent_slot[nb] = s;
+            order.push_back(nb);
+          end
+        end
+        work.bfs_vertices += order.size();
+        if (cl_parity[l]) begin
+          if (bnd_v < 0) $fatal(1, "bsq_window: odd cluster %0d without a boundary edge", l);
+          pending[bnd_v] ^= 1'b1;
+          emit(bnd_v, bnd_slot);
+        end
+        for (int i = order.size() - 1; i > 0; i--) begin
+          int u = order[i];
+          if (!pending[u]) continue;
+          pending[u] = 1'b0;
+          pending[parent_v[u]] ^= 1'b1;
+          emit(parent_v[u], parent_slot[u]);
+        end
+        if (pending[order[0]]) $fatal(1, "bsq_window: seed of cluster %0d still pending", l);
+      end
+    endfunction
+
+    function void decode();
+      if (num_layers == 0) begin
+        prepare();
+        return;
+      end
+      build_load();
+      if (load() && grow_clusters() && peel_fits()) begin
+        work.clusters = cl_parent.size();
+        peel();
+      end else begin
+        work.clusters = cl_parent.size();
+        edges.delete();
+        frame = '0;
+        logical_parity = 1'b0;
+        carry_out = '0;
+      end
+      work.edges = edges.size();
+    endfunction
+
+    // The peel search list shares the frontier memory, so a cluster larger
+    // than the frontier capacity loses the window, committed or not
+    local function bit peel_fits();
+      foreach (cl_parent[l]) begin
+        if (cl_parent[l] == l && cl_size[l] > frontier_cap) begin
+          lost = LostFrontier;
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // One-line account of the window input and the model's answer
+    function string describe();
+      string s;
+      s = $sformatf(
+          "d=%0d basis=%0d L=%0d K=%0d bottom=%0d top=%0d first=%0d ws=%0d wt=%0d pd=%0d events:",
+          d,
+          basis,
+          num_layers,
+          commit_layers,
+          open_bottom,
+          open_top,
+          first_layer,
+          ws,
+          wt,
+          predecode
+      );
+      for (int t = 0; t < num_layers; t++)
+      for (int y = 0; y <= d; y++)
+      for (int x = 0; x < stab_cols(d); x++)
+      if (events[t][frame_bit(y, x)]) s = {s, $sformatf(" (t%0d,y%0d,x%0d)", t, y, x)};
+      s = {s, " erased:"};
+      for (int t = 0; t < num_layers; t++)
+      for (int r = 0; r < d; r++)
+      for (int c = 0; c < d; c++)
+      if (erased[t][frame_qubit_bit(basis, r, c)]) s = {s, $sformatf(" (t%0d,r%0d,c%0d)", t, r, c)};
+      s = {s, " model edges:"};
+      foreach (edges[i]) s = {s, " ", edge_str(edges[i])};
+      if (lost != LostNone) s = {s, $sformatf(" lost %0d", lost)};
+      return s;
+    endfunction
+
+    // Every cluster even or touching a boundary
+    function bit settled();
+      foreach (cl_parent[l]) if (cl_parent[l] == l && active(l)) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // First invariant of a window's listed edges; empty string when it holds
+  function automatic string check_invariant(bsq_window w, model_edge_t list[$]);
+    frame_bits_t ends[];
+    ends = new[w.commit_layers + 1];
+    foreach (ends[t]) ends[t] = '0;
+    foreach (list[i]) begin
+      model_edge_t e = list[i];
+      int t = e.layer - w.first_layer;
+      if (t < 0 || t >= w.commit_layers)
+        return $sformatf("edge %s outside committed layers", edge_str(e));
+      if (e.kind == EdgeSpace) begin
+        if (e.row < 0 || e.row >= w.d || e.col < 0 || e.col >= w.d)
+          return $sformatf("edge %s off the lattice", edge_str(e));
+        for (int k = 0; k < 4; k++) begin
+          int ci = e.row + k / 2;
+          int cj = e.col + k % 2;
+          int x = corner_stab_x(w.d, w.basis, ci, cj);
+          if (x >= 0) ends[t][frame_bit(ci, x)] ^= 1'b1;
+        end
+      end else begin
+        if (!stab_exists(w.d, e.row, e.col))
+          return $sformatf("edge %s off the lattice", edge_str(e));
+        if (e.kind == EdgeTimeBelow && !(t == 0 && w.open_bottom))
+          return $sformatf("edge %s is no time boundary of the window", edge_str(e));
+        if (e.kind == EdgeTimeAbove && !(t == w.num_layers - 1 && w.open_top))
+          return $sformatf("edge %s is no time boundary of the window", edge_str(e));
+        if (e.kind == EdgeTime && t + 1 >= w.num_layers)
+          return $sformatf("edge %s leaves the window", edge_str(e));
+        ends[t][frame_bit(e.row, e.col)] ^= 1'b1;
+        if (e.kind == EdgeTime) ends[t+1][frame_bit(e.row, e.col)] ^= 1'b1;
+      end
+    end
+    for (int t = 0; t < w.commit_layers; t++) begin
+      if (ends[t] != (w.events[t] & frame_mask(w.d)))
+        return $sformatf(
+            "endpoints of layer %0d differ from its events: %h",
+            w.first_layer + t,
+            ends[t] ^ w.events[t]
+        );
+    end
+    if (w.commit_layers < w.num_layers && ends[w.commit_layers] != w.carry_out)
+      return $sformatf(
+          "layer-K endpoints differ from the carry: %h", ends[w.commit_layers] ^ w.carry_out
+      );
+    return "";
+  endfunction
+
+  // Nibble stream decoder of one packet
+  class bsq_unpacker;
+    int expected;
+    logic [63:0] words[$];
+    bit too_short;
+    bit too_long;
+    local int count;
+    local int nibbles_left;
+    local logic [63:0] word;
+    local bit done_on_beat;
+
+    function void start(int num_words);
+      expected = num_words;
+      words.delete();
+      too_short = 1'b0;
+      too_long = 1'b0;
+      count = -1;
+      nibbles_left = 0;
+      word = '0;
+    endfunction
+
+    // Returns 1 when the packet ends on this beat
+    function bit beat(logic [63:0] data, bit last);
+      done_on_beat = 1'b0;
+      for (int n = 15; n >= 0; n--) begin
+        logic [3:0] nib = data[4*n+:4];
+        if (words.size() >= expected) break;
+        if (count < 0) begin
+          count = int'(nib);
+          nibbles_left = 16 - count;
+          word = '0;
+        end else begin
+          word = {word[59:0], nib};
+          nibbles_left--;
+          if (nibbles_left == 0) begin
+            words.push_back(word);
+            count = -1;
+            if (words.size() == expected) done_on_beat = 1'b1;
+          end
+        end
+      end
+      if (last) begin
+        if (words.size() < expected) too_short = 1'b1;
+        return 1'b1;
+      end
+      if (done_on_beat) too_long = 1'b1;
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Nibble stream encoder, for tests: each word with a random count nibble
+  // no larger than its leading zero nibbles allow
+  function automatic void pack_words(logic [63:0] words[$], int unsigned seed_salt,
+                                     ref logic [63:0] beats[$]);
+    logic [3:0] nibbles[$];
+    foreach (words[i]) begin
+      int lead = 0;
+      int c;
+      while (lead < 15 && words[i][63-4*lead-:4] == 4'h0) lead++;
+      c = (seed_salt == 0) ? lead : int'($urandom_range(lead, 0));
+      nibbles.push_back(4'(c));
+      for (int n = 15 - c; n >= 0; n--) nibbles.push_back(words[i][4*n+:4]);
+    end
+    while (nibbles.size() % 16 != 0) nibbles.push_back(4'(seed_salt == 0 ? 0 : $urandom));
+    for (int b = 0; b < nibbles.size() / 16; b++) begin
+      logic [63:0] beat = '0;
+      for (int n = 0; n < 16; n++) beat[63-4*n-:4] = nibbles[16*b+n];
+      beats.push_back(beat);
+    end
+  endfunction
+
+  // One window as scheduled by the block
+  typedef struct {
+    int          session;
+    bit          basis;
+    int          index;
+    int          first_layer;
+    int          layers;
+    int          commit;
+    bit          first_open;
+    bit          open_top;
+    bit          final_win;
+    bit          session_basis;
+    bit          malformed;
+    bit          raw_observable;
+    longint      ready_cycle;
+    sess_cfg_t   cfg;
+    frame_bits_t events[];
+    data_bits_t  erased[];
+  } window_desc_t;
+
+  // One record as seen at the source port
+  typedef struct {
+    rec_type_e   rtype;
+    bit          basis;
+    bit          final_win;
+    bit          session_basis;
+    int          layers;
+    int          commit;
+    int          index;
+    int          first_layer;
+    int          seq;
+    logic [31:0] entries[$];
+    logic [63:0] frame_words[$];
+    int          length;
+    int          edges;
+    bit          late;
+    bit          obs_valid;
+    bit          obs;
+    bit          parity;
+    int          reason;
+    bit          lost;
+    logic [63:0] status;
+    int          beats;
+  } record_t;
+
+  // Result of checking one record
+  typedef struct {
+    string  errors[$];
+    work_t  work;
+    longint ready_cycle;
+    bit     known;
+    bit     timing_lost;
+    string  window;
+    int     reason;
+    bit     basis;
+    int     index;
+  } check_t;
+
+  typedef enum int {
+    SessIdle,
+    SessRounds,
+    SessWaitReadout
+  } sess_state_e;
+
+  function automatic int event_words(int d);
+    return (d + 1 + 7) / 8;
+  endfunction
+
+  function automatic sess_cfg_t reset_regs();
+    sess_cfg_t c;
+    c.distance = 5'd17;
+    c.basis = 1'b0;
+    c.commit_len = 6'd17;
+    c.buffer_len = 6'd17;
+    c.weight_space = 2'd2;
+    c.weight_time = 2'd2;
+    c.edge_list_en = 1'b1;
+    return c;
+  endfunction
+
+  // Block-level model: sessions, window schedule, carry and expected records
+  class bsq_model;
+    bit           predecode;
+    bit           erasure;
+    int           cluster_cap;
+    int           frontier_cap;
+    bit           allow_erasure_loss;
+    bit           debug;
+
+    // Session in progress
+    sess_state_e  state;
+    bit           refused;
+    bit           tainted;
+    int           session;
+    sess_cfg_t    cfg;
+    int           rounds;
+    frame_bits_t  layer_events       [2] [$];
+    data_bits_t   layer_erased       [$];
+    bit           layer_tainted      [$];
+    frame_bits_t  raw;
+    int           next_start         [2];
+    int           next_index         [2];
+    int           sessions_opened;
+    int           sessions_refused;
+    int           malformed_packets;
+
+    // Decode state per basis
+    window_desc_t queue              [2] [$];
+    frame_bits_t  carry              [2];
+    bit           after_lost         [2];
+    int           carry_session      [2];
+    bit           obs_parity[int];
+    bit           obs_invalid[int];
+
+    function new();
+      predecode = CfgDefault.predecode;
+      erasure = CfgDefault.erasure;
+      cluster_cap = int'(CfgDefault.cluster_cap);
+      frontier_cap = int'(CfgDefault.frontier_depth);
+      allow_erasure_loss = 1'b0;
+      session = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      state   = SessIdle;
+      refused = 1'b0;
+      tainted = 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        queue[b].delete();
+        carry[b] = '0;
+        after_lost[b] = 1'b0;
+        carry_session[b] = -1;
+      end
+      obs_parity.delete();
+      obs_invalid.delete();
+    endfunction
+
+    function int pending();
+      return queue[0].size() + queue[1].size();
+    endfunction
+
+    // Words the packet must hold, from its kind and the distance in force
+    function int packet_words(logic [3:0] kind, sess_cfg_t regs);
+      int d = (state == SessIdle) ? int'(regs.distance) : int'(cfg.distance);
+      if (kind[TuserReadout]) return data_words(d);
+      return 2 * event_words(d) + (kind[TuserErasure] ? data_words(d) : 0);
+    endfunction
+
+    function void open_session(sess_cfg_t regs);
+      session++;
+      cfg = regs;
+      state = SessRounds;
+      tainted = 1'b0;
+      rounds = 0;
+      raw = '0;
+      refused = int'(regs.commit_len) + int'(regs.buffer_len) > int'(WindowSumMax);
+      for (int b = 0; b < 2; b++) begin
+        layer_events[b].delete();
+        next_index[b] = 0;
+      end
+      layer_erased.delete();
+      layer_tainted.delete();
+      next_start[cfg.basis]  = 0;
+      next_start[!cfg.basis] = 1;
+      if (refused) sessions_refused++;
+      else sessions_opened++;
+    endfunction
+
+    function void store_round(logic [63:0] words[$], bit erasure_words, bit bad, bit last_round,
+                              longint cycle);
+      int d = int'(cfg.distance);
+      int ew = event_words(d);
+      frame_bits_t ev[2];
+      data_bits_t er = '0;
+      for (int b = 0; b < 2; b++) begin
+        logic [191:0] wide = '0;
+        if (!bad) for (int k = 0; k < ew; k++) wide[64*k+:64] = words[b*ew+k];
+        ev[b] = wide[FrameBits-1:0] & frame_mask(d);
+      end
+      if (!bad && erasure_words && erasure)
+        for (int k = 0; k < data_words(d); k++) er[64*k+:64] = words[2*ew+k];
+      er &= data_mask(d);
+      if (rounds == 0) ev[!cfg.basis] = '0;
+      raw ^= ev[cfg.basis];
+      for (int b = 0; b < 2; b++) layer_events[b].push_back(ev[b]);
+      layer_erased.push_back(er);
+      layer_tainted.push_back(bad);
+      rounds++;
+      if (refused) return;
+
+      // Regular windows end on this round unless it is the last one
+      if (!last_round) begin
+        for (int b = 0; b < 2; b++) begin
+          int len = regular_len(b);
+          if (next_start[b] + len - 1 == rounds - 1)
+            schedule(b, next_start[b], len, regular_commit(b), 1'b0, cycle, 1'b0);
+        end
+      end else begin
+        int ob = cfg.basis ? 0 : 1;
+        schedule(ob, next_start[ob], rounds - next_start[ob], rounds - next_start[ob], 1'b1, cycle,
+                 1'b0);
+      end
+    endfunction
+
+    function int regular_commit(int b);
+      int c = int'(cfg.commit_len);
+      if (b != int'(cfg.basis) && next_index[b] == 0) return (c + 1) / 2;
+      return c;
+    endfunction
+
+    function int regular_len(int b);
+      return regular_commit(b) + int'(cfg.buffer_len);
+    endfunction
+
+    function void schedule(int b, int start, int len, int commit, bit final_win, longint cycle,
+                           bit raw_obs);
+      window_desc_t w;
+      if (len < 0) len = 0;
+      if (commit < 0) commit = 0;
+      w.session = session;
+      w.basis = b[0];
+      w.index = next_index[b];
+      w.first_layer = start;
+      w.layers = len;
+      w.commit = commit;
+      w.session_basis = (b == int'(cfg.basis));
+      w.first_open = !w.session_basis && w.index == 0;
+      w.open_top = !final_win || !w.session_basis;
+      w.final_win = final_win;
+      w.raw_observable = raw_obs;
+      w.ready_cycle = cycle;
+      w.cfg = cfg;
+      w.malformed = final_win && w.session_basis && tainted;
+      w.events = new[len];
+      w.erased = new[len];
+      for (int t = 0; t < len; t++) begin
+        int l = start + t;
+        if (l < layer_events[b].size()) begin
+          w.events[t] = layer_events[b][l];
+          w.erased[t] = layer_erased[l];
+          if (layer_tainted[l]) w.malformed = 1'b1;
+        end else begin
+          w.events[t] = '0;
+          w.erased[t] = '0;
+        end
+      end
+      queue[b].push_back(w);
+      next_index[b]++;
+      next_start[b] = start + commit;
+    endfunction
+
+    function void readout(logic [63:0] words[$], bit bad, longint cycle);
+      int d = int'(cfg.distance);
+      data_bits_t data = '0;
+      int sb = int'(cfg.basis);
+      if (!bad) for (int k = 0; k < data_words(d); k++) data[64*k+:64] = words[k];
+      data &= data_mask(d);
+      if (bad) tainted = 1'b1;
+      if (debug)
+        $display(
+            "model readout session %0d: data %h raw %h closed layer %h",
+            session,
+            data[127:0],
+            raw,
+            raw ^ stab_parity(
+                d, cfg.basis, data
+            )
+        );
+      state = SessIdle;
+      if (refused) return;
+      layer_events[sb].push_back(raw ^ stab_parity(d, cfg.basis, data));
+      layer_erased.push_back('0);
+      layer_tainted.push_back(1'b0);
+      schedule(sb, next_start[sb], rounds + 1 - next_start[sb], rounds + 1 - next_start[sb], 1'b1,
+               cycle, logical_of_data(d, cfg.basis, data));
+    endfunction
+
+    // A whole packet has been accepted. regs are the session registers in
+    // force when its first beat was accepted.
+    function void packet(logic [3:0] kind, logic [63:0] words[$], bit bad_length, sess_cfg_t regs,
+                         longint cycle);
+      bit is_readout = kind[TuserReadout];
+      bit start = kind[TuserSessionStart];
+      bit last = kind[TuserLastRound];
+      case (state)
+        SessIdle: begin
+          if (is_readout || !start) begin
+            malformed_packets++;
+            return;
+          end
+          // A session start of the wrong length still opens its session, with
+          // a tainted all-zero round 0
+          open_session(regs);
+          if (bad_length && !refused) begin
+            malformed_packets++;
+            tainted = 1'b1;
+          end
+          store_round(words, kind[TuserErasure], bad_length, last, cycle);
+          if (last) state = SessWaitReadout;
+        end
+        SessRounds: begin
+          if (is_readout || start) begin
+            malformed_packets++;
+            tainted = 1'b1;
+            return;
+          end
+          if (bad_length) begin
+            malformed_packets++;
+            tainted = 1'b1;
+          end
+          store_round(words, kind[TuserErasure], bad_length, last, cycle);
+          if (last) state = SessWaitReadout;
+        end
+        default: begin
+          if (!is_readout) begin
+            malformed_packets++;
+            tainted = 1'b1;
+            return;
+          end
+          if (bad_length || kind[TuserErasure]) malformed_packets++;
+          readout(words, bad_length || kind[TuserErasure], cycle);
+        end
+      endcase
+    endfunction
+
+    // Decode of the head window of a basis, with the carry state in force
+    function bsq_window build(window_desc_t w);
+      bsq_window win;
+      bit bottom = w.first_open || after_lost[w.basis];
+      win =
+          new(int'(w.cfg.distance), w.basis, w.layers, w.commit, bottom, w.open_top, w.first_layer);
+      win.ws = int'(w.cfg.weight_space);
+      win.wt = int'(w.cfg.weight_time);
+      win.predecode = predecode;
+      win.cluster_cap = cluster_cap;
+      win.frontier_cap = frontier_cap;
+      for (int t = 0; t < w.layers; t++) begin
+        win.events[t] = w.events[t];
+        win.erased[t] = w.erased[t];
+      end
+      if (w.layers > 0 && !bottom) win.events[0] ^= carry[w.basis];
+      return win;
+    endfunction
+
+    // Head window of a basis, decoded with the carry state in force
+    function bsq_window resolve(bit basis, output window_desc_t w);
+      bsq_window win;
+      w = queue[basis].pop_front();
+      if (carry_session[basis] != w.session) begin
+        carry_session[basis] = w.session;
+        carry[basis] = '0;
+        after_lost[basis] = 1'b0;
+      end
+      win = build(w);
+      if (w.malformed) win.lost = LostMalformed;
+      else win.decode();
+      win.work.basis   = int'(w.basis);
+      win.work.index   = w.index;
+      win.work.session = w.session;
+      return win;
+    endfunction
+
+    // Outcome of a window: carry, bottom of the next window, observable
+    function void settle(window_desc_t w, bsq_window win, bit lost, output bit obs_valid,
+                         output bit obs);
+      obs_valid = 1'b0;
+      obs = 1'b0;
+      if (lost) begin
+        after_lost[w.basis] = 1'b1;
+        carry[w.basis] = '0;
+      end else begin
+        after_lost[w.basis] = 1'b0;
+        carry[w.basis] = win.carry_out;
+      end
+      if (!w.session_basis) return;
+      if (!obs_parity.exists(w.session)) begin
+        obs_parity[w.session]  = 1'b0;
+        obs_invalid[w.session] = 1'b0;
+      end
+      if (lost) obs_invalid[w.session] = 1'b1;
+      else obs_parity[w.session] ^= win.logical_parity;
+      if (w.final_win) begin
+        obs_valid = !obs_invalid[w.session];
+        obs = w.raw_observable ^ obs_parity[w.session];
+      end
+    endfunction
+
+    // Check one record against the head window of its basis
+    function check_t check_record(logic [63:0] beats[$], int seq_expected, bit late_expected,
+                                  bit late_known);
+      check_t ck;
+      record_t rec;
+      window_desc_t w;
+      bsq_window win;
+      int dw;
+      int edge_beats;
+      bit exp_lost;
+      lost_e exp_reason;
+      bit obs_valid;
+      bit obs;
+      ck.known = 1'b0;
+      ck.timing_lost = 1'b0;
+      ck.ready_cycle = 0;
+      ck.work = '{default: 0};
+      ck.reason = 0;
+      ck.basis = 1'b0;
+      ck.index = -1;
+      if (beats.size() < 2) begin
+        ck.errors.push_back($sformatf("record of %0d beat(s)", beats.size()));
+        return ck;
+      end
+
+      // Header and status
+      rec.rtype = rec_type_e'(beats[0][63:62]);
+      rec.basis = beats[0][61];
+      rec.final_win = beats[0][60];
+      rec.session_basis = beats[0][59];
+      rec.layers = int'(beats[0][58:53]);
+      rec.commit = int'(beats[0][52:47]);
+      rec.index = int'(beats[0][46:32]);
+      rec.first_layer = int'(beats[0][31:16]);
+      rec.seq = int'(beats[0][15:0]);
+      rec.status = beats[$];
+      rec.length = int'(rec.status[63:48]);
+      rec.edges = int'(rec.status[47:32]);
+      rec.late = rec.status[11];
+      rec.obs_valid = rec.status[10];
+      rec.obs = rec.status[9];
+      rec.parity = rec.status[8];
+      rec.reason = int'(rec.status[7:4]);
+      rec.lost = rec.status[0];
+      rec.beats = beats.size();
+      ck.basis = rec.basis;
+      ck.index = rec.index;
+      ck.reason = rec.reason;
+
+      if (rec.seq != (seq_expected & 32'hffff))
+        ck.errors.push_back($sformatf("sequence %0d, expected %0d", rec.seq, seq_expected & 32'hffff
+                            ));
+      if (rec.length != rec.beats)
+        ck.errors.push_back($sformatf(
+                            "length field %0d, record has %0d beats", rec.length, rec.beats));
+      if (rec.status[31:12] != '0 || rec.status[3:1] != '0)
+        ck.errors.push_back($sformatf("status zero bits set: %h", rec.status));
+      if (rec.rtype > RecLost) ck.errors.push_back($sformatf("header type %0d", rec.rtype));
+      if (late_known && rec.late != late_expected)
+        ck.errors.push_back($sformatf("late bit %0d, expected %0d", rec.late, late_expected));
+      if (queue[rec.basis].size() == 0) begin
+        ck.errors.push_back(
+            $sformatf("record of basis %0d index %0d with no window pending", rec.basis, rec.index
+            ));
+        return ck;
+      end
+
+      win = resolve(rec.basis, w);
+      ck.window = win.describe();
+      ck.known = 1'b1;
+      ck.ready_cycle = w.ready_cycle;
+      ck.work = win.work;
+      dw = data_words(int'(w.cfg.distance));
+      exp_lost = win.lost != LostNone;
+      exp_reason = win.lost;
+
+      // Header fields common to both record types
+      if (rec.basis != w.basis || rec.final_win != w.final_win ||
+          rec.session_basis != w.session_basis || rec.layers != w.layers ||
+          rec.commit != w.commit || rec.index != (w.index & 32'h7fff) ||
+          rec.first_layer != (w.first_layer & 32'hffff))
+        ck.errors.push_back($sformatf(
+                            "header basis %0d final %0d sb %0d layers %0d commit %0d index %0d first %0d, expected %0d %0d %0d %0d %0d %0d %0d",
+                            rec.basis,
+                            rec.final_win,
+                            rec.session_basis,
+                            rec.layers,
+                            rec.commit,
+                            rec.index,
+                            rec.first_layer,
+                            w.basis,
+                            w.final_win,
+                            w.session_basis,
+                            w.layers,
+                            w.commit,
+                            w.index,
+                            w.first_layer
+                            ));
+
+      // Lost windows the model cannot foresee
+      if (rec.rtype == RecLost && rec.lost &&
+          (rec.reason == int'(LostRingGuard) || rec.reason == int'(LostQueue) ||
+           (rec.reason == int'(LostErasure) && allow_erasure_loss))) begin
+        ck.timing_lost = 1'b1;
+        exp_lost = 1'b1;
+        exp_reason = lost_e'(rec.reason);
+      end
+      settle(w, win, exp_lost, obs_valid, obs);
+
+      if (exp_lost) begin
+        if (rec.rtype != RecLost || !rec.lost || rec.reason != int'(exp_reason))
+          ck.errors.push_back($sformatf(
+                              "type %0d lost %0d reason %0d, expected a lost record of reason %0d",
+                              rec.rtype,
+                              rec.lost,
+                              rec.reason,
+                              exp_reason
+                              ));
+        if (rec.beats != 2) ck.errors.push_back($sformatf("lost record of %0d beats", rec.beats));
+        if (rec.edges != 0 || rec.parity || rec.obs_valid || (!w.final_win && rec.obs))
+          ck.errors.push_back($sformatf("lost record status %h", rec.status));
+        return ck;
+      end
+
+      // Decoded window
+      if (rec.rtype != RecWindow || rec.lost || rec.reason != 0) begin
+        ck.errors.push_back($sformatf(
+                            "type %0d lost %0d reason %0d, expected a window record",
+                            rec.rtype,
+                            rec.lost,
+                            rec.reason
+                            ));
+        return ck;
+      end
+      if (rec.parity != win.logical_parity)
+        ck.errors.push_back($sformatf(
+                            "logical parity %0d, expected %0d", rec.parity, win.logical_parity));
+      if (rec.obs_valid != obs_valid || (obs_valid && rec.obs != obs) || (!w.final_win && rec.obs))
+        ck.errors.push_back($sformatf(
+                            "observable valid %0d value %0d, expected %0d %0d",
+                            rec.obs_valid,
+                            rec.obs,
+                            obs_valid,
+                            obs
+                            ));
+
+      edge_beats = rec.beats - 2 - dw;
+      if (edge_beats < 0) begin
+        ck.errors.push_back($sformatf("record of %0d beats is too short for the frame", rec.beats));
+        return ck;
+      end
+      if (!w.cfg.edge_list_en) begin
+        if (edge_beats != 0 || rec.edges != 0)
+          ck.errors.push_back(
+              $sformatf(
+              "%0d edge beats and edge count %0d with the edge list off", edge_beats, rec.edges));
+      end else begin
+        int valid = 0;
+        for (int i = 0; i < 2 * edge_beats; i++) begin
+          logic [31:0] e = beats[1+i/2][32*(i%2)+:32];
+          if (e[31]) begin
+            if (e[2:0] != 0)
+              ck.errors.push_back($sformatf("edge entry %h has its zero bits set", e));
+            rec.entries.push_back(e);
+            valid++;
+          end else if (i != 2 * edge_beats - 1)
+            ck.errors.push_back($sformatf("empty edge entry at position %0d", i));
+        end
+        if (rec.edges != valid)
+          ck.errors.push_back($sformatf("edge count %0d, %0d entries listed", rec.edges, valid));
+        if (valid != win.edges.size())
+          ck.errors.push_back($sformatf("%0d edges listed, expected %0d", valid, win.edges.size()));
+        if (edge_beats != (win.edges.size() + 1) / 2)
+          ck.errors.push_back($sformatf("%0d edge beats", edge_beats));
+        compare_edges(win, rec.entries, ck.errors);
+      end
+      for (int k = 0; k < dw; k++) begin
+        logic [63:0] got = beats[1+edge_beats+k];
+        logic [63:0] want = win.frame[64*k+:64];
+        if (got != want)
+          ck.errors.push_back($sformatf("frame word %0d %h, expected %h", k, got, want));
+      end
+      return ck;
+    endfunction
+
+    // Record beats of a resolved window, as the block must send them
+    function void make_record(window_desc_t w, bsq_window win, lost_e reason, bit obs_valid,
+                              bit obs, int seq, bit late, ref logic [63:0] beats[$]);
+      logic [63:0] header = '0;
+      logic [63:0] status = '0;
+      bit lost = reason != LostNone;
+      beats.delete();
+      header[63:62] = lost ? RecLost : RecWindow;
+      header[61] = w.basis;
+      header[60] = w.final_win;
+      header[59] = w.session_basis;
+      header[58:53] = 6'(w.layers);
+      header[52:47] = 6'(w.commit);
+      header[46:32] = 15'(w.index);
+      header[31:16] = 16'(w.first_layer);
+      header[15:0] = 16'(seq);
+      beats.push_back(header);
+      status[11] = late;
+      if (lost) begin
+        status[7:4] = reason;
+        status[0]   = 1'b1;
+      end else begin
+        if (w.cfg.edge_list_en) begin
+          for (int i = 0; i < win.edges.size(); i += 2) begin
+            logic [63:0] pair = '0;
+            pair[31:0] = edge_entry(win.edges[i]);
+            if (i + 1 < win.edges.size()) pair[63:32] = edge_entry(win.edges[i+1]);
+            beats.push_back(pair);
+          end
+          status[47:32] = 16'(win.edges.size());
+        end
+        for (int k = 0; k < data_words(int'(w.cfg.distance)); k++)
+        beats.push_back(win.frame[64*k+:64]);
+        status[10] = obs_valid;
+        status[9]  = obs_valid & obs;
+        status[8]  = win.logical_parity;
+      end
+      status[63:48] = 16'(beats.size() + 1);
+      beats.push_back(status);
+    endfunction
+
+    // Listed edges against the model, as sets modulo two, and the first invariant
+    function void compare_edges(bsq_window win, logic [31:0] entries[$], ref string errors[$]);
+      int count[logic [31:0]];
+      model_edge_t listed[$];
+      string inv;
+      foreach (entries[i]) begin
+        logic [31:0] key = {1'b1, entries[i][30:3], 3'b000};
+        count[key] = count.exists(key) ? count[key] + 1 : 1;
+        listed.push_back(entry_edge(entries[i]));
+      end
+      foreach (win.edges[i]) begin
+        logic [31:0] key = edge_entry(win.edges[i]);
+        count[key] = count.exists(key) ? count[key] + 1 : 1;
+      end
+      foreach (count[key])
+      if (count[key] % 2 != 0)
+        errors.push_back($sformatf("edge %s differs from the model", edge_str(entry_edge(key))));
+      inv = check_invariant(win, listed);
+      if (inv != "") errors.push_back({"first invariant: ", inv});
+    endfunction
+  endclass
+
+endpackage

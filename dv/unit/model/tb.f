@@ -1,0 +1,4 @@
+--top-module tb_model
+rtl/bsq_pkg.sv
+dv/model/bsq_model_pkg.sv
+dv/unit/model/tb_model.sv

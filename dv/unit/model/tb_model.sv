@@ -1,0 +1,522 @@
+// Self-test of the reference model
+module tb_model;
+  import bsq_pkg::*;
+  import bsq_model_pkg::*;
+
+  int failures = 0;
+  int windows_run = 0;
+
+  function automatic void fail(string msg);
+    $display("FAIL %s", msg);
+    failures++;
+  endfunction
+
+  function automatic string edges_str(model_edge_t list[$]);
+    string s = "";
+    foreach (list[i]) s = {s, " ", edge_str(list[i])};
+    return s;
+  endfunction
+
+  // Edge lists as sets modulo two
+  function automatic bit same_edges(model_edge_t got[$], model_edge_t want[$]);
+    int count[logic [31:0]];
+    foreach (got[i]) begin
+      logic [31:0] key = edge_entry(got[i]);
+      count[key] = count.exists(key) ? count[key] + 1 : 1;
+    end
+    foreach (want[i]) begin
+      logic [31:0] key = edge_entry(want[i]);
+      count[key] = count.exists(key) ? count[key] + 1 : 1;
+    end
+    foreach (count[key]) if (count[key] % 2 != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic model_edge_t mk_edge(edge_kind_e kind, int layer, int row, int col);
+    model_edge_t e;
+    e.kind  = kind;
+    e.layer = layer;
+    e.row   = row;
+    e.col   = col;
+    return e;
+  endfunction
+
+  // Frame and logical parity rebuilt from the committed space edges
+  function automatic void check_frame(bsq_window w, string tag);
+    data_bits_t frame = '0;
+    bit parity = 1'b0;
+    foreach (w.edges[i]) begin
+      if (w.edges[i].kind != EdgeSpace) continue;
+      frame[frame_qubit_bit(w.basis, w.edges[i].row, w.edges[i].col)] ^= 1'b1;
+      if (w.edges[i].col == 0) parity ^= 1'b1;
+    end
+    if (frame != w.frame) fail({tag, " frame differs from the committed space edges"});
+    if (parity != w.logical_parity) fail({tag, " logical parity differs from the edges"});
+  endfunction
+
+  // Properties every decoded window must have
+  function automatic void check_window(bsq_window w, string tag);
+    string inv;
+    windows_run++;
+    if (w.lost != LostNone) return;
+    inv = check_invariant(w, w.edges);
+    if (inv != "") fail({tag, " invariant: ", inv});
+    if (!w.settled()) fail({tag, " an odd cluster is left without a boundary"});
+    check_frame(w, tag);
+    foreach (w.edges[i]) begin
+      if (w.edges[i].layer < w.first_layer || w.edges[i].layer >= w.first_layer + w.commit_layers)
+        fail({tag, " uncommitted edge listed: ", edge_str(w.edges[i])});
+    end
+  endfunction
+
+  // Events of one error edge
+  function automatic void apply_space(bsq_window w, int t, int r, int c);
+    for (int k = 0; k < 4; k++) begin
+      int x = corner_stab_x(w.d, w.basis, r + k / 2, c + k % 2);
+      if (x >= 0) w.events[t][frame_bit(r+k/2, x)] ^= 1'b1;
+    end
+  endfunction
+
+  function automatic void apply_time(bsq_window w, int t, int y, int x);
+    w.events[t][frame_bit(y, x)] ^= 1'b1;
+    w.events[t+1][frame_bit(y, x)] ^= 1'b1;
+  endfunction
+
+  // Hand-worked cases at d = 3
+  task automatic hand_cases();
+    bsq_window   w;
+    model_edge_t want[$];
+
+    // Data error on qubit (1,1), X basis: defects (y1, x0) and (y2, x0)
+    for (int pd = 0; pd < 2; pd++) begin
+      w = new(3, 1'b0, 1, 1, 1'b0, 1'b0, 5);
+      w.predecode = pd[0];
+      w.events[0][frame_bit(1, 0)] = 1'b1;
+      w.events[0][frame_bit(2, 0)] = 1'b1;
+      w.decode();
+      want = '{mk_edge(EdgeSpace, 5, 1, 1)};
+      if (!same_edges(w.edges, want) || w.edges.size() != 1)
+        fail($sformatf("hand data error pd=%0d:%s", pd, edges_str(w.edges)));
+      if (w.frame != (data_bits_t'(1) << 33) || w.logical_parity)
+        fail($sformatf("hand data error pd=%0d frame", pd));
+      if (w.work.pairs != pd) fail($sformatf("hand data error pd=%0d pairs %0d", pd, w.work.pairs));
+      if (pd == 0 && w.work.growth_steps != 1)
+        fail($sformatf("hand data error growth steps %0d, expected 1", w.work.growth_steps));
+      check_window(w, "hand data error");
+    end
+
+    // Measurement error of (y1, x0) in round 1, closed window of three layers
+    w = new(3, 1'b0, 3, 3, 1'b0, 1'b0, 0);
+    w.predecode = 1'b0;
+    w.events[1][frame_bit(1, 0)] = 1'b1;
+    w.events[2][frame_bit(1, 0)] = 1'b1;
+    w.decode();
+    want = '{mk_edge(EdgeTime, 1, 1, 0)};
+    if (!same_edges(w.edges, want) || w.edges.size() != 1)
+      fail($sformatf("hand measurement error:%s", edges_str(w.edges)));
+    if (w.frame != '0 || w.logical_parity) fail("hand measurement error frame");
+    check_window(w, "hand measurement error");
+
+    // The same with an uncommitted upper layer: the time edge from K-1 = 1
+    // to K = 2 is committed and goes to the carry
+    w = new(3, 1'b0, 3, 2, 1'b0, 1'b1, 0);
+    w.predecode = 1'b0;
+    w.events[1][frame_bit(1, 0)] = 1'b1;
+    w.events[2][frame_bit(1, 0)] = 1'b1;
+    w.decode();
+    if (!same_edges(w.edges, want) || w.carry_out != (frame_bits_t'(1) << frame_bit(1, 0)))
+      fail($sformatf("hand carry:%s carry %h", edges_str(w.edges), w.carry_out));
+    check_window(w, "hand carry");
+
+    // Isolated pair, Z basis: frame qubit (0,1), physical (1,0), joins (y0) and (y1)
+    w = new(3, 1'b1, 1, 1, 1'b0, 1'b0, 0);
+    w.predecode = 1'b1;
+    w.events[0][frame_bit(0, 0)] = 1'b1;
+    w.events[0][frame_bit(1, 0)] = 1'b1;
+    w.decode();
+    want = '{mk_edge(EdgeSpace, 0, 0, 1)};
+    if (!same_edges(w.edges, want) || w.edges.size() != 1)
+      fail($sformatf("hand pair:%s", edges_str(w.edges)));
+    if (w.frame != (data_bits_t'(1) << 32)) fail("hand pair frame");
+    if (w.work.pairs != 1 || w.work.growth_steps != 0 || w.work.clusters != 1)
+      fail($sformatf(
+           "hand pair work pairs %0d steps %0d clusters %0d",
+           w.work.pairs,
+           w.work.growth_steps,
+           w.work.clusters
+           ));
+    if (w.load_items.size() != 3 || w.load_items[1].pair != PairUpLeft ||
+        w.load_items[0].pair != PairNone || !w.load_items[2].last || w.load_items[2].defect)
+      fail("hand pair load items");
+    check_window(w, "hand pair");
+
+    // Single defect (y1, x0) from qubit (0,0): up-left boundary comes first
+    w = new(3, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.events[0][frame_bit(1, 0)] = 1'b1;
+    w.decode();
+    want = '{mk_edge(EdgeSpace, 0, 0, 0)};
+    if (!same_edges(w.edges, want) || !w.logical_parity || w.frame != data_bits_t'(1))
+      fail($sformatf("hand boundary:%s", edges_str(w.edges)));
+    if (w.work.growth_steps != 2 || w.work.absorbs != 2)
+      fail($sformatf("hand boundary work steps %0d absorbs %0d", w.work.growth_steps, w.work.absorbs
+           ));
+    check_window(w, "hand boundary");
+
+    // Open bottom with a defect in layer 0 only: below boundary (weight 1) wins
+    w = new(3, 1'b0, 2, 1, 1'b1, 1'b1, 1);
+    w.ws = 3;
+    w.wt = 1;
+    w.events[0][frame_bit(2, 0)] = 1'b1;
+    w.decode();
+    want = '{mk_edge(EdgeTimeBelow, 1, 2, 0)};
+    if (!same_edges(w.edges, want)) fail($sformatf("hand time boundary:%s", edges_str(w.edges)));
+    check_window(w, "hand time boundary");
+
+    // Erased qubit (1,1) with defects on both ends: weight 0, no growth
+    w = new(3, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.events[0][frame_bit(1, 0)] = 1'b1;
+    w.events[0][frame_bit(2, 0)] = 1'b1;
+    w.set_erased_frame(0, 1, 1);
+    w.decode();
+    want = '{mk_edge(EdgeSpace, 0, 1, 1)};
+    if (!same_edges(
+            w.edges, want
+        ) || w.work.growth_steps != 0 || w.work.pairs != 0 || w.work.merges != 1)
+      fail($sformatf("hand erasure:%s steps %0d", edges_str(w.edges), w.work.growth_steps));
+    check_window(w, "hand erasure");
+  endtask
+
+  // One defect in a long closed d = 17 window grows a cluster past the
+  // frontier capacity, which loses the window because the peel list shares
+  // the frontier memory
+  task automatic big_cluster_case();
+    bsq_window w[2];
+    for (int k = 0; k < 2; k++) begin
+      w[k] = new(17, 1'b0, 34, 34, 1'b0, 1'b0, 0);
+      w[k].ws = 2;
+      w[k].wt = 1;
+      w[k].frontier_cap = (k == 0) ? 512 : 4096;
+      w[k].events[17][frame_bit(8, 4)] = 1'b1;
+      w[k].decode();
+    end
+    if (w[1].lost != LostNone || w[1].work.bfs_vertices <= 512 || w[1].work.peak_frontier > 512)
+      fail($sformatf(
+           "big cluster: lost %0d, %0d BFS vertices, peak frontier %0d",
+           w[1].lost,
+           w[1].work.bfs_vertices,
+           w[1].work.peak_frontier
+           ));
+    if (w[0].lost != LostFrontier || w[0].edges.size() != 0)
+      fail($sformatf("big cluster with 512 entries: lost %0d", w[0].lost));
+    check_window(w[1], "big cluster");
+  endtask
+
+  // Random windows: invariant, settled clusters, frame
+  task automatic random_windows(int d, int count);
+    for (int n = 0; n < count; n++) begin
+      int layers = $urandom_range(8, 1);
+      bsq_window w = new(
+          d,
+          1'($urandom),
+          layers,
+          $urandom_range(
+              layers, 1
+          ),
+          1'($urandom),
+          1'($urandom),
+          $urandom_range(
+              100, 0
+          )
+      );
+      int density = $urandom_range(30, 1);
+      w.ws = $urandom_range(3, 1);
+      w.wt = $urandom_range(3, 1);
+      w.predecode = 1'($urandom);
+      w.cluster_cap = 4096;
+      w.frontier_cap = 8192;
+      for (int t = 0; t < layers; t++) begin
+        w.events[t] = '0;
+        for (int y = 0; y <= d; y++)
+        for (int x = 0; x < stab_cols(d); x++)
+        w.events[t][frame_bit(y, x)] = ($urandom_range(99, 0) < density);
+        for (int r = 0; r < d; r++)
+        for (int c = 0; c < d; c++)
+        if ($urandom_range(99, 0) < density / 4) w.set_erased_frame(t, r, c);
+      end
+      w.decode();
+      if (w.lost != LostNone) fail($sformatf("random d=%0d lost with large capacities", d));
+      check_window(w, $sformatf("random d=%0d n=%0d", d, n));
+    end
+  endtask
+
+  // Errors of weight up to (d-1)/2 in a closed window are corrected
+  task automatic low_weight(int d, int count);
+    int limit = (d - 1) / 2;
+    for (int n = 0; n < count; n++) begin
+      int layers = $urandom_range(6, 1);
+      bit basis = 1'($urandom);
+      int weight = $urandom_range(limit, 1);
+      int wgt = $urandom_range(3, 1);
+      bit error_parity = 1'b0;
+      bsq_window w[2];
+      for (int pd = 0; pd < 2; pd++) begin
+        w[pd] = new(d, basis, layers, layers, 1'b0, 1'b0, 0);
+        w[pd].ws = wgt;
+        w[pd].wt = wgt;
+        w[pd].predecode = pd[0];
+      end
+      for (int e = 0; e < weight; e++) begin
+        int t = $urandom_range(layers - 1, 0);
+        if (layers > 1 && t < layers - 1 && $urandom_range(2, 0) == 0) begin
+          int y = $urandom_range(d, 0);
+          int x = $urandom_range(stab_cols(d) - 1, 0);
+          for (int pd = 0; pd < 2; pd++) apply_time(w[pd], t, y, x);
+        end else begin
+          int r = $urandom_range(d - 1, 0);
+          int c = $urandom_range(d - 1, 0);
+          for (int pd = 0; pd < 2; pd++) apply_space(w[pd], t, r, c);
+          if (c == 0) error_parity ^= 1'b1;
+        end
+      end
+      for (int pd = 0; pd < 2; pd++) begin
+        string tag = $sformatf("low weight d=%0d n=%0d pd=%0d", d, n, pd);
+        w[pd].decode();
+        if (w[pd].lost != LostNone) fail({tag, " window lost"});
+        check_window(w[pd], tag);
+        if (w[pd].logical_parity != error_parity) fail({tag, " logical failure"});
+      end
+    end
+  endtask
+
+  // Errors only on erased qubits, fewer than d erasures: always corrected,
+  // and no cluster ever grows
+  task automatic erasure_only(int d, int count);
+    for (int n = 0; n < count; n++) begin
+      int layers = $urandom_range(4, 1);
+      bit basis = 1'($urandom);
+      int erasures = $urandom_range(d - 1, 1);
+      int wgt = $urandom_range(3, 1);
+      bit error_parity = 1'b0;
+      bsq_window w[2];
+      for (int pd = 0; pd < 2; pd++) begin
+        w[pd] = new(d, basis, layers, layers, 1'b0, 1'b0, 0);
+        w[pd].ws = wgt;
+        w[pd].wt = wgt;
+        w[pd].predecode = pd[0];
+      end
+      for (int e = 0; e < erasures; e++) begin
+        int t = $urandom_range(layers - 1, 0);
+        int r = $urandom_range(d - 1, 0);
+        int c = $urandom_range(d - 1, 0);
+        if (w[0].erased[t][frame_qubit_bit(basis, r, c)]) continue;
+        for (int pd = 0; pd < 2; pd++) w[pd].set_erased_frame(t, r, c);
+        if ($urandom_range(1, 0) == 0) begin
+          for (int pd = 0; pd < 2; pd++) apply_space(w[pd], t, r, c);
+          if (c == 0) error_parity ^= 1'b1;
+        end
+      end
+      for (int pd = 0; pd < 2; pd++) begin
+        string tag = $sformatf("erasure d=%0d n=%0d pd=%0d", d, n, pd);
+        w[pd].decode();
+        if (w[pd].lost != LostNone) fail({tag, " window lost"});
+        check_window(w[pd], tag);
+        if (w[pd].logical_parity != error_parity) fail({tag, " logical failure"});
+        if (w[pd].work.growth_steps != 0) fail({tag, " erased clusters grew"});
+      end
+    end
+  endtask
+
+  // d = 9, one data row: errors on zigzag edges 0-1, 2-3, 3-4 and 4-5,
+  // which are the frame qubits (r,1), (r,3), (r,4) and (r,5)
+  task automatic row_case();
+    for (int b = 0; b < 2; b++) begin
+      for (int r = 0; r < 9; r++) begin
+        for (int pd = 0; pd < 2; pd++) begin
+          for (int layers = 1; layers <= 3; layers += 2) begin
+            string tag = $sformatf("row case b=%0d r=%0d pd=%0d L=%0d", b, r, pd, layers);
+            bsq_window w = new(9, b[0], layers, layers, 1'b0, 1'b0, 0);
+            int t = layers / 2;
+            w.predecode = pd[0];
+            apply_space(w, t, r, 1);
+            apply_space(w, t, r, 3);
+            apply_space(w, t, r, 4);
+            apply_space(w, t, r, 5);
+            w.decode();
+            check_window(w, tag);
+            if (w.logical_parity) fail({tag, " logical failure"});
+          end
+        end
+      end
+    end
+  endtask
+
+  // Nibble coding round trip
+  task automatic unpacker_cases();
+    bsq_unpacker u = new();
+    for (int n = 0; n < 200; n++) begin
+      logic [63:0] words[$];
+      logic [63:0] beats[$];
+      int num = $urandom_range(15, 1);
+      bit ended = 1'b0;
+      for (int k = 0; k < num; k++) begin
+        int zeros = $urandom_range(16, 0);
+        logic [63:0] v = {$urandom, $urandom};
+        words.push_back(zeros == 16 ? 64'h0 : v >> (4 * zeros));
+      end
+      pack_words(words, 32'(n), beats);
+      u.start(num);
+      foreach (beats[b]) ended = u.beat(beats[b], b == beats.size() - 1);
+      if (!ended || u.too_short || u.too_long || u.words != words)
+        fail($sformatf("unpacker round trip %0d", n));
+
+      // A missing TLAST on the final beat makes it too long, an early one too short
+      if (beats.size() > 1) begin
+        u.start(num);
+        void'(u.beat(beats[0], 1'b1));
+        if (!u.too_short) fail($sformatf("unpacker short %0d", n));
+      end
+      u.start(num);
+      foreach (beats[b]) void'(u.beat(beats[b], 1'b0));
+      void'(u.beat('0, 1'b1));
+      if (!u.too_long || u.words != words) fail($sformatf("unpacker long %0d", n));
+    end
+  endtask
+
+  // Windows of a session commit every layer of a basis exactly once
+  task automatic schedule_cases();
+    for (int n = 0; n < 300; n++) begin
+      bsq_model m = new();
+      sess_cfg_t regs = reset_regs();
+      int rounds = $urandom_range(60, 1);
+      logic [63:0] words[$];
+      int covered[2][$];
+      regs.distance = 5'd3;
+      regs.basis = 1'($urandom);
+      regs.commit_len = 6'($urandom_range(8, 1));
+      regs.buffer_len = 6'($urandom_range(8, 1));
+      for (int k = 0; k < 2 * event_words(3); k++) words.push_back(64'h0);
+      for (int r = 0; r < rounds; r++) begin
+        logic [3:0] kind = '0;
+        kind[TuserSessionStart] = (r == 0);
+        kind[TuserLastRound] = (r == rounds - 1);
+        m.packet(kind, words, 1'b0, regs, longint'(r));
+      end
+      words = '{64'h0, 64'h0};
+      m.packet(4'b0001, words, 1'b0, regs, longint'(rounds));
+      for (int b = 0; b < 2; b++) begin
+        int next = (b == int'(regs.basis)) ? 0 : 1;
+        int last = (b == int'(regs.basis)) ? rounds : rounds - 1;
+        int finals = 0;
+        foreach (m.queue[b][i]) begin
+          window_desc_t w = m.queue[b][i];
+          if (w.index != i || w.first_layer != next || w.commit > w.layers)
+            fail($sformatf(
+                 "schedule n=%0d b=%0d window %0d starts at %0d, expected %0d",
+                 n,
+                 b,
+                 i,
+                 w.first_layer,
+                 next
+                 ));
+          if (w.layers > int'(regs.commit_len) + int'(regs.buffer_len) + 1)
+            fail($sformatf("schedule n=%0d window of %0d layers", n, w.layers));
+          if (w.final_win) finals++;
+          if (w.final_win && w.commit != w.layers) fail("final window commits part of its layers");
+          next += w.commit;
+        end
+        if (next != last + 1 || finals != 1 || !m.queue[b][$].final_win)
+          fail($sformatf(
+               "schedule n=%0d b=%0d R=%0d C=%0d B=%0d ends at %0d, finals %0d",
+               n,
+               b,
+               rounds,
+               regs.commit_len,
+               regs.buffer_len,
+               next,
+               finals
+               ));
+      end
+    end
+  endtask
+
+  // Closed final layer from the readout, worked by hand at d = 3: X session
+  // with readout qubit (1,2) gives stabilizer (y2, x0); Z session with
+  // physical qubit (2,1), frame (1,2), gives (y1, x0); qubit (0,0) flips
+  // the raw observable of both
+  task automatic closed_layer_cases();
+    int want_bit[2] = '{frame_bit(2, 0), frame_bit(1, 0)};
+    int qubit[2] = '{data_bit(1, 2), data_bit(2, 1)};
+    for (int b = 0; b < 2; b++) begin
+      for (int flip_obs = 0; flip_obs < 2; flip_obs++) begin
+        bsq_model m = new();
+        sess_cfg_t regs = reset_regs();
+        logic [63:0] words[$];
+        data_bits_t readout = '0;
+        window_desc_t w;
+        regs.distance = 5'd3;
+        regs.basis = b[0];
+        regs.commit_len = 6'd2;
+        regs.buffer_len = 6'd2;
+        words = '{64'h0, 64'h0};
+        for (int r = 0; r < 5; r++) begin
+          logic [3:0] kind = '0;
+          kind[TuserSessionStart] = (r == 0);
+          kind[TuserLastRound] = (r == 4);
+          m.packet(kind, words, 1'b0, regs, longint'(r));
+        end
+        readout[qubit[b]] = 1'b1;
+        if (flip_obs) readout[data_bit(0, 0)] = 1'b1;
+        words = '{readout[63:0], readout[127:64]};
+        m.packet(4'b0001, words, 1'b0, regs, 64'd5);
+        w = m.queue[b][$];
+        if (!w.final_win || w.first_layer + w.layers != 6)
+          fail($sformatf("closed layer b=%0d: final window %0d+%0d", b, w.first_layer, w.layers));
+        else begin
+          frame_bits_t want = frame_bits_t'(1) << want_bit[b];
+          if (flip_obs)
+            want ^= (b == 0) ? (frame_bits_t'(1) << frame_bit(
+                1, 0
+            )) : (frame_bits_t'(1) << frame_bit(
+                0, 0
+            ));
+          if (w.events[w.layers-1] != want)
+            fail($sformatf(
+                 "closed layer b=%0d obs=%0d: %h, expected %h",
+                 b,
+                 flip_obs,
+                 w.events[w.layers-1],
+                 want
+                 ));
+          if (w.raw_observable != flip_obs[0])
+            fail($sformatf("raw observable b=%0d: %0d", b, w.raw_observable));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(32'd20261));
+    hand_cases();
+    unpacker_cases();
+    schedule_cases();
+    closed_layer_cases();
+    big_cluster_case();
+    row_case();
+    random_windows(3, 2000);
+    random_windows(5, 1000);
+    random_windows(9, 300);
+    random_windows(17, 60);
+    low_weight(3, 3000);
+    low_weight(5, 3000);
+    low_weight(9, 1500);
+    low_weight(17, 300);
+    erasure_only(3, 2000);
+    erasure_only(5, 2000);
+    erasure_only(9, 800);
+    erasure_only(17, 200);
+    $display("model self-test: %0d windows checked, %0d failure(s)", windows_run, failures);
+    if (failures != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
