@@ -1,0 +1,140 @@
+# Boneset-QEC lint, test, elaboration, mutant and synthesis targets
+
+SHELL := bash
+B := build
+BUILDS := default no_predecode no_erasure no_stats
+TOP := bsq_decoder
+JOBS ?= 2
+BUILD_JOBS ?= 1
+LONG ?= 0
+ifeq ($(LONG),1)
+TEST_TIMEOUT ?= 7200
+endif
+TEST_TIMEOUT ?= 300
+UNIT_OPT ?= -O0
+TOP_OPT ?=
+export BUILD_JOBS TEST_TIMEOUT
+
+# Verilator runtime objects are the same in every model, so cache them
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/$(B)/ccache
+endif
+
+RTL_SV := $(wildcard rtl/*.sv)
+RTL_F := $(wildcard rtl/*.f)
+DV_SRC := $(shell find dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
+
+.PHONY: all lint test elab mutants synth pnr clean
+.SECONDARY:
+.PHONY: lint-results test-results elab-results
+
+all: lint test elab
+
+# Lint
+
+LINT_DIR := $(B)/lint/results
+LINT_CHECKS := filelist header \
+	$(foreach b,$(BUILDS),verilator_$(b) synthesis_$(b) slang_$(b))
+
+lint:
+	rm -rf $(LINT_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) lint-results
+	scripts/summary.sh $(LINT_DIR)
+
+lint-results: $(addprefix $(LINT_DIR)/,$(addsuffix .result,$(LINT_CHECKS)))
+
+# Every rtl/*.sv must be in the file list, the package first
+$(LINT_DIR)/filelist.result:
+	scripts/check.sh $@ bash -c 'head -n 1 rtl/bsq_files.f | grep -qx rtl/bsq_pkg.sv && \
+		diff <(sort rtl/bsq_files.f) <(ls rtl/*.sv | sort)'
+
+$(LINT_DIR)/header.result:
+	scripts/check.sh $@ gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/bsq_regs.h
+
+$(LINT_DIR)/verilator_%.result:
+	scripts/check.sh $@ verilator --lint-only -Wall --top-module $(TOP) \
+		lint/verilator.vlt lint/verilator_sva.vlt -f rtl/bsq_$*.f
+
+# Without the assertions, so the reset waiver for them is not needed
+$(LINT_DIR)/synthesis_%.result:
+	scripts/check.sh $@ verilator --lint-only -Wall --top-module $(TOP) +define+SYNTHESIS \
+		lint/verilator.vlt -f rtl/bsq_$*.f
+
+$(LINT_DIR)/slang_%.result:
+	scripts/check.sh $@ slang -Werror --top $(TOP) -f rtl/bsq_$*.f
+
+# Tests
+
+TEST_DIR := $(B)/test/results
+TEST_LIST := dv/tests/tests.list
+UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNIT_RESULTS := $(foreach u,$(UNITS),$(TEST_DIR)/unit_$(u).result)
+
+TOP_RESULTS :=
+TEST_LIST_BAD :=
+ifneq ($(wildcard $(TEST_LIST)),)
+$(shell mkdir -p $(B)/test && awk -v B=$(B) -v LONG=$(LONG) -f scripts/tests_mk.awk $(TEST_LIST) > $(B)/test/tests.mk)
+include $(B)/test/tests.mk
+endif
+
+test:
+	rm -rf $(TEST_DIR)
+	mkdir -p $(TEST_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) test-results
+	scripts/summary.sh $(TEST_DIR)
+
+test-results: $(TEST_DIR)/tests_list.result $(UNIT_RESULTS) $(TOP_RESULTS)
+
+# A missing or unreadable test list fails
+$(TEST_DIR)/tests_list.result:
+	scripts/check.sh $@ bash -c 'test -f $(TEST_LIST) && test -z "$(TEST_LIST_BAD)" || \
+		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }'
+
+$(B)/test/unit_%/build.done: dv/unit/%/tb.f $(RTL_SV) $(DV_SRC)
+	OPT=$(UNIT_OPT) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
+
+$(TEST_DIR)/unit_%.result: $(B)/test/unit_%/build.done
+	scripts/run_test.sh $@ $(<D)
+
+$(B)/test/top_%/build.done: $(RTL_SV) $(RTL_F) $(DV_SRC)
+	OPT=$(TOP_OPT) scripts/vl_build.sh $(@D) --top-module tb_top -f rtl/bsq_$*.f -f dv/tb/tb.f
+
+# Elaboration
+
+ELAB_DIR := $(B)/elab/results
+
+elab:
+	rm -rf $(ELAB_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) elab-results
+	scripts/summary.sh $(ELAB_DIR)
+
+elab-results: $(foreach b,$(BUILDS),$(ELAB_DIR)/elab_$(b).result)
+
+$(ELAB_DIR)/elab_%.result:
+	scripts/check.sh $@ scripts/elab.sh $* $(B)/elab
+
+# Mutants
+
+mutants:
+	python3 scripts/mutants.py --table dv/mutants/mutants.tsv run --build $(B) --out $(B)/mutants --jobs $(JOBS)
+
+# Synthesis and layout
+
+# Counts generic Yosys cells. The ASAP7 cell count comes from make pnr.
+synth:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(B)/synth
+	mkdir -p $(B)/synth
+	SYNTH_OUT=$(B)/synth yosys -q -l $(B)/synth/synth.log -c syn/synth.tcl
+	grep -q "design hierarchy" $(B)/synth/cells.txt
+	sed -n '/design hierarchy/,$$p' $(B)/synth/cells.txt
+
+pnr:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(B)/pnr
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(CURDIR)/$(B)/pnr NUM_CORES=$$(nproc)
+
+clean:
+	rm -rf $(B)

@@ -1,0 +1,1 @@
+-f rtl/bsq_files.f

@@ -1,0 +1,26 @@
+rtl/bsq_pkg.sv
+rtl/bsq_basis_sched.sv
+rtl/bsq_decoder.sv
+rtl/bsq_defect_extractor.sv
+rtl/bsq_erasure_list.sv
+rtl/bsq_frame_acc.sv
+rtl/bsq_growth_ahead.sv
+rtl/bsq_growth_engine.sv
+rtl/bsq_growth_frontier.sv
+rtl/bsq_growth_neighbors.sv
+rtl/bsq_ingress.sv
+rtl/bsq_ingress_buffer.sv
+rtl/bsq_ingress_erasure.sv
+rtl/bsq_ingress_readout.sv
+rtl/bsq_ingress_unpack.sv
+rtl/bsq_peeler.sv
+rtl/bsq_peeler_scan.sv
+rtl/bsq_predecoder.sv
+rtl/bsq_ram_1p.sv
+rtl/bsq_ram_1r1w.sv
+rtl/bsq_regs.sv
+rtl/bsq_reset_sync.sv
+rtl/bsq_uf_table.sv
+rtl/bsq_vertex_plane.sv
+rtl/bsq_window_ctrl.sv
+rtl/bsq_window_store.sv

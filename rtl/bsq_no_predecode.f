@@ -1,0 +1,2 @@
++define+BSQ_NO_PREDECODE
+-f rtl/bsq_files.f

@@ -1,0 +1,2 @@
++define+BSQ_NO_STATS
+-f rtl/bsq_files.f

@@ -1,0 +1,36 @@
+# Boneset-QEC on ASAP7 with the OpenROAD flow scripts
+BSQ_HOME := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = bsq_decoder
+export DESIGN_NICKNAME = boneset_qec
+
+# Default build, RAM wrappers mapped onto the ASAP7 macros
+export VERILOG_FILES = $(addprefix $(BSQ_HOME)/,$(shell grep -v '^[-+/]' $(BSQ_HOME)/rtl/bsq_files.f))
+export VERILOG_DEFINES = -D BSQ_ASAP7_MACROS \
+	$(patsubst +define+%,-D %,$(shell grep '^+define+' $(BSQ_HOME)/rtl/bsq_default.f))
+export SDC_FILE = $(BSQ_HOME)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners: setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros
+BSQ_MACROS = fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BSQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BSQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

@@ -1,0 +1,21 @@
+# Boneset-QEC timing constraints, 600 MHz (times in ps)
+current_design bsq_decoder
+
+set clock_period 1667
+create_clock -name core_clock -period $clock_period [get_ports clk]
+
+# Ports: the logic outside the block takes up to 30 % of the period, and the
+# receiving flops need 50 ps of hold (the negative minimum output delay).
+set input_max [expr {0.30 * $clock_period}]
+set input_min 50
+set output_max [expr {0.30 * $clock_period}]
+set output_min -50
+
+set_input_delay -max $input_max -clock core_clock [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock core_clock [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
+
+# rst_n is asserted asynchronously and only reaches the two-flop reset
+# synchronizer, which releases it on the clock, so no path from it is timed.
+set_false_path -from [get_ports rst_n]
