@@ -1,0 +1,484 @@
+// Testbench helpers: random source, lattice geometry, nibble code, records
+package bsq_tb_pkg;
+  import bsq_pkg::*;
+
+  typedef logic [FrameBits-1:0] frame_t;
+  typedef logic [DataBits-1:0] qubits_t;
+
+  // Random source
+  // splitmix64, so a seed gives the same stream on every simulator
+  class tb_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h5bd1_e995_2f6b_a3c1;
+    endfunction
+
+    function longint unsigned next64();
+      longint unsigned z;
+      state = state + 64'h9e37_79b9_7f4a_7c15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return z ^ (z >> 31);
+    endfunction
+
+    // Uniform in [0, n)
+    function int unsigned below(int unsigned n);
+      if (n == 0) return 0;
+      return int'(next64() % longint'(n));
+    endfunction
+
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+
+    // True with probability ppm / 1e6
+    function bit chance(int unsigned ppm);
+      return (next64() % 64'd1_000_000) < longint'(ppm);
+    endfunction
+  endclass
+
+  // Lattice geometry
+  function automatic int unsigned half_cols(int unsigned d);
+    return (d - 1) / 2;
+  endfunction
+
+  function automatic int unsigned event_words(int unsigned d);
+    return (d + 1 + 7) / 8;
+  endfunction
+
+  function automatic int unsigned data_words(int unsigned d);
+    return (d + 1) / 2;
+  endfunction
+
+  function automatic int unsigned corner_col(bit basis, int unsigned x, int unsigned y);
+    return 2 * x + 2 - ((y + basis) % 2);
+  endfunction
+
+  // Frame qubit (r, c) of a basis in the physical bit map
+  function automatic int unsigned phys_bit(bit basis, int unsigned r, int unsigned c);
+    return basis ? DataStride * c + r : DataStride * r + c;
+  endfunction
+
+  // Window schedule of the specification, one window a row
+  typedef struct {
+    int unsigned first;
+    int unsigned layers;
+    int unsigned commit;
+    bit          final_win;
+    int unsigned ready_layer;
+  } win_plan_t;
+
+  // Heavier lattice helpers are static methods, so the simulator compiles
+  // them once instead of inlining them at every call.
+  class lattice;
+    // Frame corner (i, j) is a stabilizer of the basis; gives its x
+    static function bit corner_stab(int unsigned d, bit basis, int i, int j, output int unsigned x);
+      x = 0;
+      if (i < 0 || i > int'(d) || j < 1 || j > int'(d) - 1) return 1'b0;
+      if (((i + j + int'(basis)) % 2) != 0) return 1'b0;
+      x = unsigned'(j - 2 + ((i + int'(basis)) % 2)) / 2;
+      return 1'b1;
+    endfunction
+
+    static function frame_t stab_mask(int unsigned d);
+      frame_t mask = '0;
+      for (int unsigned y = 0; y <= d; y++)
+      for (int unsigned x = 0; x < half_cols(d); x++) mask[RowStride*y+x] = 1'b1;
+      return mask;
+    endfunction
+
+    // Stabilizer values of one basis for a physical error map
+    static function frame_t syndrome(int unsigned d, bit basis, qubits_t errors);
+      frame_t values = '0;
+      for (int unsigned y = 0; y <= d; y++) begin
+        for (int unsigned x = 0; x < half_cols(d); x++) begin
+          int j = int'(corner_col(basis, x, y));
+          bit parity = 1'b0;
+          for (int dr = -1; dr <= 0; dr++) begin
+            for (int dc = -1; dc <= 0; dc++) begin
+              int r = int'(y) + dr;
+              int c = j + dc;
+              if (r >= 0 && r < int'(d) && c >= 0 && c < int'(d))
+                parity ^= errors[phys_bit(basis, unsigned'(r), unsigned'(c))];
+            end
+          end
+          values[RowStride*y+x] = parity;
+        end
+      end
+      return values;
+    endfunction
+
+    // Stabilizers touched by a frame qubit, as a frame bit mask
+    static function frame_t qubit_stabs(int unsigned d, bit basis, int unsigned r, int unsigned c);
+      frame_t mask = '0;
+      for (int i = int'(r); i <= int'(r) + 1; i++) begin
+        for (int j = int'(c); j <= int'(c) + 1; j++) begin
+          int unsigned x;
+          if (corner_stab(d, basis, i, j, x)) mask[RowStride*i+x] = 1'b1;
+        end
+      end
+      return mask;
+    endfunction
+
+    // Logical operator of a basis: frame column 0
+    static function qubits_t logical_mask(int unsigned d, bit basis);
+      qubits_t mask = '0;
+      for (int unsigned r = 0; r < d; r++) mask[phys_bit(basis, r, 0)] = 1'b1;
+      return mask;
+    endfunction
+
+    // Error chain across the patch that flips the logical: frame row 0
+    static function qubits_t logical_chain(int unsigned d, bit basis);
+      qubits_t chain = '0;
+      for (int unsigned c = 0; c < d; c++) chain[phys_bit(basis, 0, c)] = 1'b1;
+      return chain;
+    endfunction
+
+    static function qubits_t data_mask(int unsigned d);
+      qubits_t mask = '0;
+      for (int unsigned r = 0; r < d; r++)
+      for (int unsigned c = 0; c < d; c++) mask[DataStride*r+c] = 1'b1;
+      return mask;
+    endfunction
+
+    // Nibble code
+    static function int unsigned max_count(logic [63:0] word);
+      int unsigned count = 0;
+      for (int n = 15; n >= 0; n--) begin
+        if (word[4*n+:4] != 4'd0 || count == 15) break;
+        count++;
+      end
+      return count;
+    endfunction
+
+    // Appends the code of one word with count c to a nibble queue
+    static function void code_word(logic [63:0] word, int unsigned count,
+                                   ref logic [3:0] nibbles[$]);
+      nibbles.push_back(4'(count));
+      for (int n = 15 - int'(count); n >= 0; n--) nibbles.push_back(word[4*n+:4]);
+    endfunction
+
+    // Window schedule of the specification, one window a row
+    static function void plan_windows(bit session_basis, int unsigned rounds, int unsigned commit,
+                                      int unsigned buffer, ref win_plan_t plan[$]);
+      int unsigned start;
+      int unsigned last_layer;
+      int unsigned len;
+      bit first_win = 1'b1;
+      plan.delete();
+      start = session_basis ? 0 : 1;
+      last_layer = session_basis ? rounds : rounds - 1;
+      forever begin
+        len = (!session_basis && first_win) ? (commit + 1) / 2 : commit;
+        // A regular window needs its last layer to be a round without the last-round bit
+        if (start + len + buffer - 1 < rounds - 1) begin
+          plan.push_back('{start, len + buffer, len, 1'b0, start + len + buffer - 1});
+          start += len;
+          first_win = 1'b0;
+        end else begin
+          if (start > last_layer) plan.push_back('{start, 0, 0, 1'b1, rounds - 1});
+          else
+            plan.push_back('{start, last_layer - start + 1, last_layer - start + 1, 1'b1, last_layer
+                           });
+          break;
+        end
+      end
+    endfunction
+  endclass
+
+  // Phenomenological noise on one patch. Each data qubit flips with
+  // p_data_ppm per round in each error type, each measurement with p_meas_ppm,
+  // and an erased qubit takes a random error of each type.
+  class tb_noise;
+    tb_rng       rng;
+    int unsigned p_data_ppm        = 0;
+    int unsigned p_meas_ppm        = 0;
+    int unsigned p_erase_ppm       = 0;
+    bit          shrink_codes      = 1'b0;
+
+    int unsigned d                 = 3;
+    bit          basis             = 1'b0;
+    int unsigned round_index       = 0;
+    bit          logical_in        = 1'b0;
+    qubits_t     errors       [2];
+    qubits_t     errors_seen  [2];
+    frame_t      measured     [2];
+    frame_t      gauge;
+
+    // Directed extras for the next round or readout, cleared after use
+    qubits_t     inject       [2];
+    frame_t      inject_meas  [2];
+    qubits_t     inject_erase;
+
+    function new(tb_rng rng);
+      this.rng = rng;
+      clear_injections();
+    endfunction
+
+    function void clear_injections();
+      inject[0] = '0;
+      inject[1] = '0;
+      inject_meas[0] = '0;
+      inject_meas[1] = '0;
+      inject_erase = '0;
+    endfunction
+
+    // The other basis starts from random stabilizer values (gauge)
+    function void open(int unsigned distance, bit session_basis);
+      d = distance;
+      basis = session_basis;
+      round_index = 0;
+      logical_in = rng.next64() & 1;
+      for (int b = 0; b < 2; b++) begin
+        errors[b] = '0;
+        errors_seen[b] = '0;
+        measured[b] = '0;
+      end
+      gauge = {16'(rng.next64()), rng.next64(), rng.next64()} & lattice::stab_mask(d);
+    endfunction
+
+    function qubits_t random_flips(int unsigned ppm);
+      qubits_t flips = '0;
+      if (ppm == 0) return flips;
+      for (int unsigned r = 0; r < d; r++)
+      for (int unsigned c = 0; c < d; c++) flips[DataStride*r+c] = rng.chance(ppm);
+      return flips;
+    endfunction
+
+    function frame_t random_meas(int unsigned ppm);
+      frame_t flips = '0;
+      if (ppm == 0) return flips;
+      for (int unsigned y = 0; y <= d; y++)
+      for (int unsigned x = 0; x < half_cols(d); x++) flips[RowStride*y+x] = rng.chance(ppm);
+      return flips;
+    endfunction
+
+    // Events of one round, as sent (first round of the other basis random)
+    function void make_round(output frame_t events[2], output qubits_t erased);
+      qubits_t flips;
+      erased = random_flips(p_erase_ppm) | inject_erase;
+      for (int b = 0; b < 2; b++) begin
+        flips = random_flips(p_data_ppm) ^ inject[b] ^ (erased & random_flips(500_000));
+        errors[b] ^= flips;
+        if (round_index > 0 || b == int'(basis)) errors_seen[b] ^= flips;
+      end
+      for (int b = 0; b < 2; b++) begin
+        frame_t value = lattice::syndrome(d, b[0], errors[b]);
+        value ^= random_meas(p_meas_ppm) ^ inject_meas[b];
+        if (b != int'(basis)) value ^= gauge;
+        events[b]   = value ^ measured[b];
+        measured[b] = value;
+      end
+      clear_injections();
+      round_index++;
+    endfunction
+
+    // Readout of the session basis after one more round of data errors
+    function qubits_t make_readout(output bit raw, output frame_t final_layer);
+      qubits_t readout;
+      qubits_t flips = random_flips(p_data_ppm) ^ inject[basis];
+      errors[basis] ^= flips;
+      errors_seen[basis] ^= flips;
+      clear_injections();
+      readout = errors[basis];
+      if (logical_in) readout ^= lattice::logical_chain(d, basis);
+      raw = ^(readout & lattice::logical_mask(d, basis));
+      final_layer = measured[basis] ^ lattice::syndrome(d, basis, errors[basis]);
+      return readout;
+    endfunction
+
+    function void code_words(logic [63:0] words[$], ref logic [3:0] nibbles[$]);
+      foreach (words[k]) begin
+        int unsigned count = lattice::max_count(words[k]);
+        if (shrink_codes) count = rng.below(count + 1);
+        lattice::code_word(words[k], count, nibbles);
+      end
+    endfunction
+
+    function void syndrome_words(frame_t events[2], qubits_t erased, bit with_erasure,
+                                 ref logic [63:0] words[$]);
+      for (int b = 0; b < 2; b++)
+      for (int unsigned k = 0; k < event_words(d); k++) words.push_back(events[b][64*k+:64]);
+      if (with_erasure)
+        for (int unsigned k = 0; k < data_words(d); k++) words.push_back(erased[64*k+:64]);
+    endfunction
+  endclass
+
+  // Parsed output record
+  typedef struct {
+    logic [63:0] header;
+    logic [63:0] status;
+    logic [63:0] body[$];
+    logic [31:0] edges[$];
+    qubits_t     frame_bits;
+    int unsigned beats;
+    longint      done_cycle;
+    longint      offer_cycle;
+  } record_t;
+
+  function automatic int unsigned rec_type(logic [63:0] h);
+    return h[63:62];
+  endfunction
+  function automatic bit rec_basis(logic [63:0] h);
+    return h[61];
+  endfunction
+  function automatic bit rec_final(logic [63:0] h);
+    return h[60];
+  endfunction
+  function automatic bit rec_sbasis(logic [63:0] h);
+    return h[59];
+  endfunction
+  function automatic int unsigned rec_layers(logic [63:0] h);
+    return h[58:53];
+  endfunction
+  function automatic int unsigned rec_commit(logic [63:0] h);
+    return h[52:47];
+  endfunction
+  function automatic int unsigned rec_index(logic [63:0] h);
+    return h[46:32];
+  endfunction
+  function automatic int unsigned rec_first(logic [63:0] h);
+    return h[31:16];
+  endfunction
+  function automatic int unsigned rec_seq(logic [63:0] h);
+    return h[15:0];
+  endfunction
+
+  function automatic int unsigned st_length(logic [63:0] s);
+    return s[63:48];
+  endfunction
+  function automatic int unsigned st_edges(logic [63:0] s);
+    return s[47:32];
+  endfunction
+  function automatic bit st_late(logic [63:0] s);
+    return s[11];
+  endfunction
+  function automatic bit st_obs_valid(logic [63:0] s);
+    return s[10];
+  endfunction
+  function automatic bit st_obs(logic [63:0] s);
+    return s[9];
+  endfunction
+  function automatic bit st_parity(logic [63:0] s);
+    return s[8];
+  endfunction
+  function automatic int unsigned st_reason(logic [63:0] s);
+    return s[7:4];
+  endfunction
+  function automatic bit st_lost(logic [63:0] s);
+    return s[0];
+  endfunction
+
+  // One session as the testbench tracks it
+  class tb_session;
+    int          id;
+    int unsigned d;
+    bit          basis;
+    int unsigned rounds;
+    int unsigned commit;
+    int unsigned buffer;
+    bit          edge_list                   = 1'b1;
+    bit          strict                      = 1'b0;
+    bit          check_other                 = 1'b0;
+    bit          tainted                     = 1'b0;
+    bit          tainted_round[int];
+    win_plan_t   plan               [2] [$];
+    int unsigned seen               [2];
+    bit          any_lost           [2];
+    bit          open_bottom        [2];
+    frame_t      carry              [2];
+    qubits_t     frame_total        [2];
+    bit          parity_total       [2];
+
+    function new(int id, int unsigned d, bit basis, int unsigned rounds, int unsigned commit,
+                 int unsigned buffer);
+      this.id = id;
+      this.d = d;
+      this.basis = basis;
+      this.rounds = rounds;
+      this.commit = commit;
+      this.buffer = buffer;
+      for (int b = 0; b < 2; b++) begin
+        lattice::plan_windows(b == int'(basis), rounds, commit, buffer, plan[b]);
+        seen[b] = 0;
+        any_lost[b] = 1'b0;
+        open_bottom[b] = (b != int'(basis));
+        carry[b] = '0;
+        frame_total[b] = '0;
+        parity_total[b] = 1'b0;
+      end
+    endfunction
+
+    function automatic int unsigned windows();
+      return plan[0].size() + plan[1].size();
+    endfunction
+  endclass
+
+  // APB access with its expected outcome
+  typedef enum int {
+    ExpectOk,
+    ExpectValue,
+    ExpectError
+  } expect_e;
+
+  class apb_request;
+    bit             write;
+    logic    [11:0] addr;
+    logic    [31:0] data;
+    logic    [ 3:0] strb;
+    expect_e        expect_kind;
+    logic    [31:0] expected;
+    string          what;
+    logic    [31:0] rdata;
+    bit             err;
+    int             waits;
+    bit             done         = 1'b0;
+
+    function new(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                 expect_e expect_kind, logic [31:0] expected = 0, string what = "");
+      this.write = write;
+      this.addr = addr;
+      this.data = data;
+      this.strb = strb;
+      this.expect_kind = expect_kind;
+      this.expected = expected;
+      this.what = what;
+    endfunction
+  endclass
+
+  // Register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegDistance = 12'h008;
+  localparam logic [11:0] RegBasis = 12'h00C;
+  localparam logic [11:0] RegCommit = 12'h010;
+  localparam logic [11:0] RegBuffer = 12'h014;
+  localparam logic [11:0] RegWeight = 12'h018;
+  localparam logic [11:0] RegLatBound = 12'h01C;
+  localparam logic [11:0] RegFault = 12'h020;
+  localparam logic [11:0] RegIrqEn = 12'h024;
+  localparam logic [11:0] RegStatus = 12'h028;
+  localparam logic [11:0] RegLatMax = 12'h02C;
+  localparam logic [11:0] RegLatLast = 12'h030;
+  localparam logic [11:0] RegLateCount = 12'h034;
+  localparam logic [11:0] RegWindows = 12'h040;
+  localparam logic [11:0] RegLost = 12'h044;
+  localparam logic [11:0] RegDefects = 12'h048;
+  localparam logic [11:0] RegPairs = 12'h04C;
+  localparam logic [11:0] RegGrowthSteps = 12'h050;
+  localparam logic [11:0] RegBusy = 12'h054;
+  localparam logic [11:0] RegStalls = 12'h058;
+  localparam logic [11:0] RegCycles = 12'h05C;
+
+  // Fault bits
+  localparam int unsigned FaultMalformed = 0;
+  localparam int unsigned FaultRefused = 1;
+  localparam int unsigned FaultClusters = 2;
+  localparam int unsigned FaultFrontier = 3;
+  localparam int unsigned FaultErasure = 4;
+  localparam int unsigned FaultRingGuard = 5;
+  localparam int unsigned FaultLate = 6;
+
+endpackage

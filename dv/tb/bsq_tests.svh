@@ -1,0 +1,1125 @@
+// Test bodies of tb_top, selected by +TEST
+
+// Noise and pacing of the controller, backpressure of the sink
+task automatic set_traffic(int unsigned p_ppm, int unsigned stall_ppm = 0,
+                           int unsigned period = 600, int unsigned erase_ppm = 0);
+  u_ctrl.noise.p_data_ppm = p_ppm;
+  u_ctrl.noise.p_meas_ppm = p_ppm;
+  u_ctrl.noise.p_erase_ppm = erase_ppm;
+  u_ctrl.period = period;
+  u_sink.stall_ppm = stall_ppm;
+endtask
+
+task automatic expect_fault(int unsigned bit_index, bit value, string what);
+  logic [31:0] fault;
+  u_apb.read_fault(fault);
+  if (fault[bit_index] != value) fail($sformatf("%s: FAULT = 0x%02x", what, fault));
+endtask
+
+// Smoke
+task automatic test_smoke();
+  tb_session s;
+  set_traffic(10_000);
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(3, b[0], 10, 3, 3);
+    run_session(s);
+  end
+  drain();
+  min_windows = 12;
+endtask
+
+// Registers
+task automatic check_reset_values();
+  u_apb.read_expect(RegId, 32'h4253_5101, "ID");
+  u_apb.read_expect(RegCtrl, 32'h1, "CTRL");
+  u_apb.read_expect(RegDistance, 32'd17, "DISTANCE");
+  u_apb.read_expect(RegBasis, 32'd0, "BASIS");
+  u_apb.read_expect(RegCommit, 32'd17, "COMMIT");
+  u_apb.read_expect(RegBuffer, 32'd17, "BUFFER");
+  u_apb.read_expect(RegWeight, 32'h202, "WEIGHT");
+  u_apb.read_expect(RegLatBound, 32'd1200, "LAT_BOUND");
+  u_apb.read_expect(RegFault, 32'd0, "FAULT");
+  u_apb.read_expect(RegIrqEn, 32'd0, "IRQ_EN");
+  u_apb.read_expect(RegStatus, 32'd0, "STATUS");
+  u_apb.read_expect(RegLatMax, 32'd0, "LAT_MAX");
+  u_apb.read_expect(RegLatLast, 32'd0, "LAT_LAST");
+  u_apb.read_expect(RegLateCount, 32'd0, "LATE_COUNT");
+  if (CfgDefault.stats) begin
+    u_apb.read_expect(RegWindows, 32'd0, "WINDOWS");
+    u_apb.read_expect(RegLost, 32'd0, "LOST");
+    u_apb.read_expect(RegDefects, 32'd0, "DEFECTS");
+    u_apb.read_expect(RegPairs, 32'd0, "PAIRS");
+    u_apb.read_expect(RegGrowthSteps, 32'd0, "GROWTH_STEPS");
+    u_apb.read_expect(RegBusy, 32'd0, "BUSY");
+    u_apb.read_expect(RegStalls, 32'd0, "STALLS");
+  end
+endtask
+
+// Legal write and read-back, with every unlisted bit set on the write
+task automatic rw_field(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, string what);
+  u_apb.write(addr, value | ~mask);
+  u_apb.read_expect(addr, value & mask, what);
+endtask
+
+// Illegal value or strobe: PSLVERR and no change
+task automatic rw_refused(logic [11:0] addr, logic [31:0] value, logic [3:0] strb, string what);
+  logic [31:0] previous;
+  u_apb.read(addr, previous);
+  u_apb.write_expect_error(addr, value, strb);
+  u_apb.read_expect(addr, previous, what);
+endtask
+
+task automatic test_registers();
+  logic [31:0] value;
+  logic [31:0] cycles_before;
+  tb_session s;
+  logic [11:0] read_only[$];
+  logic [11:0] unmapped[$];
+  logic [11:0] counters[$] = '{
+      RegWindows,
+      RegLost,
+      RegDefects,
+      RegPairs,
+      RegGrowthSteps,
+      RegBusy,
+      RegStalls
+  };
+  logic [31:0] values[$];
+  logic [31:0] bounds[$];
+  int unsigned weight_sum;
+  int unsigned parity_sum;
+  longint stalls_at_clear;
+  int records_at_clear;
+  int work_at_clear;
+
+  check_reset_values();
+
+  // Every field
+  rw_field(RegCtrl, 32'h0, 32'h1, "CTRL.EDGE_LIST clear");
+  rw_field(RegCtrl, 32'h1, 32'h1, "CTRL.EDGE_LIST set");
+  for (int unsigned d = 3; d <= 17; d += 2) rw_field(RegDistance, d, 32'h1f, "DISTANCE");
+  rw_field(RegBasis, 1, 32'h1, "BASIS");
+  rw_field(RegBasis, 0, 32'h1, "BASIS");
+  for (int unsigned c = 1; c <= 32; c++) rw_field(RegCommit, c, 32'h3f, "COMMIT");
+  for (int unsigned b = 1; b <= 32; b++) rw_field(RegBuffer, b, 32'h3f, "BUFFER");
+  for (int unsigned ws = 1; ws <= 3; ws++)
+    for (int unsigned wt = 1; wt <= 3; wt++) rw_field(RegWeight, (wt << 8) | ws, 32'h303, "WEIGHT");
+  bounds = '{1, 2, 600, 1200, 40000, 65535};
+  foreach (bounds[k]) rw_field(RegLatBound, bounds[k], 32'hffff, "LAT_BOUND");
+  for (int unsigned k = 0; k < 7; k++) rw_field(RegIrqEn, 1 << k, 32'h7f, "IRQ_EN");
+  rw_field(RegIrqEn, 32'h7f, 32'h7f, "IRQ_EN");
+  rw_field(RegIrqEn, 32'h0, 32'h7f, "IRQ_EN");
+
+  // Illegal values
+  values = '{0, 1, 2, 4, 16, 18, 19, 21, 31};
+  foreach (values[k]) rw_refused(RegDistance, values[k], 4'hf, "DISTANCE after illegal value");
+  values = '{0, 33, 40, 63};
+  foreach (values[k]) begin
+    rw_refused(RegCommit, values[k], 4'hf, "COMMIT after illegal value");
+    rw_refused(RegBuffer, values[k], 4'hf, "BUFFER after illegal value");
+  end
+  values = '{32'h000, 32'h001, 32'h100, 32'h200, 32'h002, 32'h300};
+  foreach (values[k]) rw_refused(RegWeight, values[k], 4'hf, "WEIGHT after illegal value");
+  rw_refused(RegLatBound, 32'h0, 4'hf, "LAT_BOUND after zero");
+  rw_refused(RegLatBound, 32'hffff_0000, 4'hf, "LAT_BOUND after zero field");
+
+  // Partial strobes
+  values = '{4'h0, 4'h1, 4'h3, 4'h7, 4'he, 4'h8};
+  foreach (values[k]) begin
+    rw_refused(RegDistance, 32'd5, 4'(values[k]), "DISTANCE after partial strobe");
+    rw_refused(RegIrqEn, 32'h7f, 4'(values[k]), "IRQ_EN after partial strobe");
+  end
+
+  // Read-only registers
+  read_only = '{RegId, RegStatus, RegLatMax, RegLatLast, RegLateCount};
+  if (CfgDefault.stats) foreach (counters[k]) read_only.push_back(counters[k]);
+  foreach (read_only[k]) rw_refused(read_only[k], 32'hffff_ffff, 4'hf, "read-only register");
+
+  // Unmapped addresses, and bits 1:0 ignored
+  unmapped = '{12'h038, 12'h03C, 12'h060, 12'h100, 12'h7FC, 12'hFFC};
+  if (!CfgDefault.stats) foreach (counters[k]) unmapped.push_back(counters[k]);
+  foreach (unmapped[k]) begin
+    u_apb.read_expect_error(unmapped[k]);
+    u_apb.write_expect_error(unmapped[k], 32'h1);
+  end
+  u_apb.write(RegDistance, 32'd9);
+  u_apb.read_expect(RegDistance | 12'h3, 32'd9, "DISTANCE at byte address 0x00B");
+
+  // CYCLES counts
+  if (CfgDefault.stats) begin
+    u_apb.read_cycles(cycles_before);
+    wait_cycles(50);
+    u_apb.read_cycles(value);
+    if (value - cycles_before < 50 || value - cycles_before > 60)
+      fail($sformatf("CYCLES went from %0d to %0d over about 54 cycles", cycles_before, value));
+  end
+
+  // Malformed fault, RW1C and IRQ
+  if (irq) fail("irq high with IRQ_EN clear");
+  u_ctrl.send_words(4'b0000, 2);
+  wait_cycles(50);
+  expect_fault(FaultMalformed, 1'b1, "stray packet outside a session");
+  if (irq) fail("irq high with the fault disabled");
+  u_apb.write_irq_en(7'h1);
+  wait_cycles(2);
+  if (!irq) fail("irq low with FAULT.malformed set and enabled");
+  u_apb.clear_fault(7'h0);
+  expect_fault(FaultMalformed, 1'b1, "FAULT after writing 0");
+  u_apb.write(RegFault, 32'hffff_ff80);
+  expect_fault(FaultMalformed, 1'b1, "FAULT after writing 1 to unlisted bits");
+  u_apb.clear_fault(7'h1);
+  expect_fault(FaultMalformed, 1'b0, "FAULT after W1C");
+  wait_cycles(2);
+  if (irq) fail("irq high after the fault was cleared");
+
+  // Refused session
+  u_apb.write_irq_en(7'h2);
+  s = new_session(5, 1'b0, 4, 17, 18);
+  run_session(s);
+  wait_cycles(100);
+  expect_fault(FaultRefused, 1'b1, "session with C + B = 35");
+  if (!irq) fail("irq low with FAULT.refused set and enabled");
+  u_apb.clear_fault(7'h2);
+  u_apb.write_irq_en(7'h0);
+
+  // Session open and counters over a short session
+  u_apb.write_ctrl(1'b1, 1'b1);
+  u_apb.read_expect(RegCtrl, 32'h1, "CTRL after CLEAR");
+  stalls_at_clear = u_ctrl.stall_cycles;
+  records_at_clear = u_sink.received;
+  work_at_clear = u_scoreboard.work_log.size();
+  worst_latency = 0;
+  set_traffic(20_000);
+  s = new_session(5, 1'b1, 12, 4, 4);
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    u_ctrl.send_round(r == s.rounds - 1);
+    if (r == 0) begin
+      u_apb.read_status(value);
+      if (!value[0]) fail($sformatf("STATUS = 0x%x inside a session", value));
+    end
+  end
+  u_ctrl.send_readout();
+  drain();
+  u_apb.read_status(value);
+  if (value != 0) fail($sformatf("STATUS = 0x%x after the session drained", value));
+  u_apb.read_lat_last(value);
+  u_apb.read_lat_max(value);
+  if (value != worst_latency)
+    fail($sformatf("LAT_MAX %0d, worst latency at the ports %0d", value, worst_latency));
+  if (CfgDefault.stats) begin
+    u_apb.read_windows(value);
+    if (value != u_sink.received - records_at_clear)
+      fail($sformatf("WINDOWS %0d, records %0d", value, u_sink.received - records_at_clear));
+    u_apb.read_lost(value);
+    if (value != 0) fail($sformatf("LOST %0d", value));
+    weight_sum = 0;
+    parity_sum = 0;
+    for (int k = work_at_clear; k < u_scoreboard.work_log.size(); k++) begin
+      weight_sum += u_scoreboard.work_log[k].defects;
+      parity_sum += u_scoreboard.work_log[k].pairs;
+    end
+    u_apb.read_defects(value);
+    if (value != weight_sum) fail($sformatf("DEFECTS %0d, model %0d", value, weight_sum));
+    u_apb.read_pairs(value);
+    if (value != parity_sum) fail($sformatf("PAIRS %0d, model %0d", value, parity_sum));
+    u_apb.read_stalls(value);
+    if (value != u_ctrl.stall_cycles - stalls_at_clear)
+      fail($sformatf("STALLS %0d, stream %0d", value, u_ctrl.stall_cycles - stalls_at_clear));
+    u_apb.read_busy(value);
+    u_apb.read_cycles(cycles_before);
+    if (value == 0 || value > cycles_before)
+      fail($sformatf("BUSY %0d of CYCLES %0d", value, cycles_before));
+    u_apb.write_ctrl(1'b1, 1'b1);
+    foreach (counters[k]) u_apb.read_expect(counters[k], 32'd0, "counter after CLEAR");
+  end
+  u_apb.read_expect(RegLatMax, 32'd0, "LAT_MAX after CLEAR");
+  u_apb.read_expect(RegLatLast, 32'd0, "LAT_LAST after CLEAR");
+
+  // Late records with a bound of one cycle
+  lat_bound = 1;
+  sb_lat_bound = 1;
+  u_apb.write_lat_bound(1);
+  u_apb.write_irq_en(7'h40);
+  late_bits = 0;
+  late_seen = 0;
+  s = new_session(3, 1'b0, 4, 2, 2);
+  run_session(s);
+  drain();
+  if (late_bits == 0) fail("no record was late with a bound of one cycle");
+  expect_fault(FaultLate, 1'b1, "late records");
+  if (!irq) fail("irq low with FAULT.late set and enabled");
+  u_apb.read_late_count(value);
+  if (value != late_seen)
+    fail($sformatf("LATE_COUNT %0d, records over the bound at the ports %0d", value, late_seen));
+  u_apb.read_lat_last(value);
+  if (value == 0) fail("LAT_LAST is zero after records");
+  u_apb.clear_fault(7'h7f);
+  u_apb.write_irq_en(7'h0);
+  min_windows = 6;
+endtask
+
+// Random windows across distances, noise, bases and settings
+task automatic test_random(int unsigned distances[$], int unsigned target, int unsigned stall_ppm,
+                           bit erasures = 1'b1, bit long_windows = 1'b0);
+  int unsigned planned = 0;
+  int unsigned p_list[$] = '{1_000, 5_000, 10_000, 20_000};
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  allowed_lost |= (1 << LostRingGuard) | (1 << LostQueue);
+  u_sink.stall_ppm = stall_ppm;
+  u_ctrl.period = 600;
+  while (planned < target) begin
+    tb_session s;
+    int unsigned d = distances[u_ctrl.rng.below(distances.size())];
+    // Short commits at large distances ask more of the engine than the
+    // 600-cycle round allows, so they start at 4 there
+    int unsigned commit = long_windows ? u_ctrl.rng.range(
+        4, 20
+    ) : u_ctrl.rng.range(
+        d >= 9 ? 4 : 1, 8
+    );
+    int unsigned buffer = long_windows ? u_ctrl.rng.range(1, 34 - commit) : u_ctrl.rng.range(1, 8);
+    int unsigned rounds = u_ctrl.rng.range(1, 3 * (commit + buffer) + 4);
+    int unsigned p = p_list[u_ctrl.rng.below(d>=17?2 : d>=9?3 : 4)];
+    s = new_session(d, u_ctrl.rng.below(2), rounds, commit, buffer);
+    s.edge_list = u_ctrl.rng.below(10) != 0;
+    u_ctrl.noise.p_data_ppm = p;
+    u_ctrl.noise.p_meas_ppm = p;
+    u_ctrl.noise.p_erase_ppm = (erasures && CfgDefault.erasure && u_ctrl.rng.below(3) == 0) ?
+        1_000 : 0;
+    u_ctrl.noise.shrink_codes = u_ctrl.rng.below(4) == 0;
+    u_ctrl.gap_ppm = u_ctrl.rng.below(4) == 0 ? 200_000 : 0;
+    run_session(s, 1'b1, u_ctrl.rng.range(1, 3), u_ctrl.rng.range(1, 3));
+    planned += s.windows();
+  end
+  drain();
+  if (20 * (lost_seen[LostRingGuard] + lost_seen[LostQueue]) > planned)
+    fail($sformatf("%0d of %0d windows lost to the ring guard or queue",
+                   lost_seen[LostRingGuard] + lost_seen[LostQueue], planned));
+  min_windows = target * 9 / 10;
+endtask
+
+// A measurement error on both sides of the seam, and a time chain across it
+task automatic test_seam();
+  tb_session s;
+  set_traffic(0);
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(5, b[0], 20, 4, 4);
+    s.strict = 1'b1;
+    s.check_other = 1'b1;
+    u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      // Session basis: commit ends after layer 3; other basis: after layer 2
+      if (r == 3) u_ctrl.noise.inject_meas[s.basis][RowStride*2+1] = 1'b1;
+      if (r == 2) u_ctrl.noise.inject_meas[!s.basis][RowStride*3+0] = 1'b1;
+      if (r == 7) u_ctrl.noise.inject[s.basis][phys_bit(s.basis, 2, 2)] = 1'b1;
+      if (r == 8) u_ctrl.noise.inject_meas[s.basis][RowStride*1+1] = 1'b1;
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+  end
+  drain();
+  min_windows = 10;
+endtask
+
+// A readout flip next to the left boundary gives one defect in the closed
+// final layer, which can only reach the boundary in that layer
+task automatic test_final_boundary();
+  tb_session s;
+  set_traffic(0);
+  for (int b = 0; b < 2; b++) begin
+    for (int unsigned row = 0; row < 5; row += 2) begin
+      s = new_session(5, b[0], 6, 3, 3);
+      s.strict = 1'b1;
+      u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+      pending[0].push_back(s);
+      pending[1].push_back(s);
+      u_ctrl.open_session(s.d, s.basis, s.id);
+      for (int unsigned r = 0; r < s.rounds; r++) u_ctrl.send_round(r == s.rounds - 1);
+      u_ctrl.noise.inject[s.basis][phys_bit(s.basis, row, 0)] = 1'b1;
+      u_ctrl.send_readout();
+    end
+  end
+  drain();
+  min_windows = 6;
+endtask
+
+task automatic test_one_round();
+  tb_session   s;
+  int unsigned distances[$] = '{3, 9, 17};
+  set_traffic(20_000);
+  for (int b = 0; b < 2; b++) begin
+    foreach (distances[k]) begin
+      s = new_session(distances[k], b[0], 1, 4, 4);
+      run_session(s);
+    end
+  end
+  drain();
+  min_windows = 12;
+endtask
+
+// First windows at several commit lengths
+task automatic test_first_windows();
+  tb_session   s;
+  int unsigned commits[$] = '{1, 2, 3, 4, 5, 8, 16, 17, 32};
+  set_traffic(5_000);
+  foreach (commits[k]) begin
+    int unsigned commit = commits[k];
+    int unsigned buffer = commit == 32 ? 2 : 3;
+    s = new_session(5, k % 2, 2 * commit + buffer + 3, commit, buffer);
+    run_session(s);
+  end
+  drain();
+  min_windows = 30;
+endtask
+
+// Session ends exactly on a window boundary: session-basis final of C+B+1 layers
+task automatic test_end_on_boundary();
+  tb_session   s;
+  int unsigned commits[$] = '{1, 3, 5, 17};
+  int unsigned buffers[$] = '{1, 4, 5, 17};
+  set_traffic(10_000);
+  foreach (commits[k]) begin
+    int unsigned commit = commits[k];
+    int unsigned buffer = buffers[k];
+    for (int b = 0; b < 2; b++) begin
+      s = new_session(5, b[0], 2 * commit + buffer, commit, buffer);
+      run_session(s);
+      if (s.plan[b][$].layers != commit + buffer + 1)
+        fail($sformatf("schedule gives a final window of %0d layers", s.plan[b][$].layers));
+    end
+  end
+  drain();
+  min_windows = 20;
+endtask
+
+// Reset while a record is at the sink, then both ports in the first cycle
+task automatic test_reset();
+  tb_session  s;
+  apb_request first;
+  set_traffic(5_000, 900_000);
+  s = new_session(9, 1'b0, 40, 2, 2);
+  fork
+    run_session(s);
+  join_none
+  while (u_sink.beats.size() == 0) @(posedge clk);
+  wait_cycles(1);
+  u_apb.write_distance(3);
+
+  @(negedge clk);
+  rst_n = 1'b0;
+  u_ctrl.abort();
+  pending[0].delete();
+  pending[1].delete();
+  expected_seq = 0;
+  wait_cycles(3);
+  u_ctrl.aborting = 1'b0;
+  u_sink.stall_ppm = 100_000;
+
+  // rst_n rises with an APB access and a session start already waiting.
+  // The session takes the reset values of the registers.
+  s = new_session(17, 1'b0, 6, 17, 17);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.next_start = 0;
+  first = u_apb.request(1'b0, RegDistance, 0, 0, ExpectValue, 32'd17,
+                        "DISTANCE in the first cycle after reset");
+  @(negedge clk);
+  rst_n = 1'b1;
+  u_apb.post(first);
+  fork
+    u_ctrl.run_session(s.d, s.basis, s.id, s.rounds);
+  join_none
+  while (!first.done) @(posedge clk);
+  if (first.waits == 0) fail("APB access in the first cycle after reset did not wait");
+  check_reset_registers();
+  wait_ready();
+  wait_cycles(1);
+  $display("APB waited %0d cycles, s_axis_tready first high %0d cycles after rst_n rose",
+           first.waits, u_checks.first_ready);
+  drain();
+  if (u_sink.truncated != 1)
+    fail($sformatf("%0d truncated records at the sink, expected 1", u_sink.truncated));
+  s = new_session(5, 1'b0, 10, 3, 3);
+  run_session(s);
+  drain();
+  min_windows = 3;
+endtask
+
+task automatic check_reset_registers();
+  u_apb.read_expect(RegCommit, 32'd17, "COMMIT after reset");
+  u_apb.read_expect(RegBuffer, 32'd17, "BUFFER after reset");
+  u_apb.read_expect(RegFault, 32'd0, "FAULT after reset");
+endtask
+
+// New distance while windows of the old session wait
+task automatic test_distance_change();
+  tb_session first;
+  tb_session second;
+  set_traffic(10_000, 300_000, 120);
+  allowed_lost = (1 << LostRingGuard) | (1 << LostQueue);
+  first = new_session(5, 1'b0, 40, 2, 3);
+  second = new_session(9, 1'b1, 30, 3, 2);
+  u_apb.set_session(first.d, first.basis, first.commit, first.buffer);
+  pending[0].push_back(first);
+  pending[1].push_back(first);
+  u_ctrl.open_session(first.d, first.basis, first.id);
+  for (int unsigned r = 0; r < first.rounds; r++) begin
+    u_ctrl.send_round(r == first.rounds - 1);
+    if (r == 5) u_apb.set_session(second.d, second.basis, second.commit, second.buffer);
+  end
+  u_ctrl.send_readout();
+  pending[0].push_back(second);
+  pending[1].push_back(second);
+  u_ctrl.run_session(second.d, second.basis, second.id, second.rounds);
+  u_apb.set_session(3, 1'b0, 2, 2);
+  begin
+    tb_session third = new_session(3, 1'b0, 12, 2, 2);
+    pending[0].push_back(third);
+    pending[1].push_back(third);
+    u_ctrl.run_session(third.d, third.basis, third.id, third.rounds);
+  end
+  drain();
+  min_windows = 40;
+endtask
+
+// Malformed packets, then 200 good rounds that must not stall
+task automatic test_malformed();
+  tb_session s;
+  longint stalls_before;
+  logic [31:0] fault;
+  set_traffic(5_000);
+  allowed_lost = 0;
+
+  // Short and long rounds inside a session taint it
+  for (int k = 0; k < 2; k++) begin
+    s = new_session(5, k[0], 12, 3, 3);
+    s.tainted = 1'b1;
+    s.tainted_round[5] = 1'b1;
+    u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++)
+    u_ctrl.send_round(r == s.rounds - 1,
+                      r == 5 ? (k == 0 ? u_ctrl.MalShort : u_ctrl.MalLong) : u_ctrl.MalNone);
+    u_ctrl.send_readout();
+  end
+
+  // Out of sequence inside a session: a second session start is dropped whole
+  s = new_session(5, 1'b0, 12, 3, 3);
+  s.tainted = 1'b1;
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    u_ctrl.send_round(r == s.rounds - 1);
+    if (r == 6) u_ctrl.send_words(4'b0010, 2 * event_words(s.d));
+    if (r == 8) u_ctrl.send_words(4'b0001, data_words(s.d));
+  end
+  u_ctrl.send_readout();
+
+  // Readout with the erasure bit, then the proper readout
+  s = new_session(5, 1'b1, 8, 3, 3);
+  s.tainted = 1'b1;
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+  for (int unsigned r = 0; r < s.rounds; r++) u_ctrl.send_round(r == s.rounds - 1);
+  u_ctrl.send_readout(u_ctrl.MalErasureReadout);
+  u_ctrl.send_readout();
+
+  // Outside any session
+  u_ctrl.send_words(4'b0000, 2);
+  u_ctrl.send_words(4'b0100, 2);
+  u_ctrl.send_words(4'b0001, 3);
+  drain();
+  expect_fault(FaultMalformed, 1'b1, "malformed packets");
+  u_apb.clear_fault(7'h7f);
+
+  // 200 good rounds
+  stalls_before = u_ctrl.stall_cycles;
+  s = new_session(9, 1'b0, 200, 8, 8);
+  run_session(s);
+  drain();
+  if (u_ctrl.stall_cycles != stalls_before)
+    fail($sformatf("%0d stall cycles on the good rounds", u_ctrl.stall_cycles - stalls_before));
+  u_apb.read_fault(fault);
+  if (fault != 0) fail($sformatf("FAULT 0x%02x after the good rounds", fault));
+  min_windows = 50;
+endtask
+
+// A session start of the wrong length still opens its session, tainted
+task automatic test_malformed_start();
+  tb_session s;
+  set_traffic(5_000);
+  for (int k = 0; k < 2; k++) begin
+    s = new_session(5, k[0], 10, 3, 3);
+    s.tainted = 1'b1;
+    s.tainted_round[0] = 1'b1;
+    u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++)
+      u_ctrl.send_round(r == s.rounds - 1,
+                        r != 0 ? u_ctrl.MalNone : k == 0 ? u_ctrl.MalShort : u_ctrl.MalLong);
+    u_ctrl.send_readout();
+  end
+  drain();
+  expect_fault(FaultMalformed, 1'b1, "session start of the wrong length");
+  u_apb.clear_fault(7'h7f);
+  s = new_session(5, 1'b0, 10, 3, 3);
+  run_session(s);
+  drain();
+  expect_fault(FaultMalformed, 1'b0, "good session after a malformed start");
+  min_windows = 10;
+endtask
+
+// C + B over 34 is refused, and the next session runs
+task automatic test_refused();
+  tb_session   s;
+  int unsigned commits[$] = '{17, 32, 3};
+  int unsigned buffers[$] = '{18, 3, 32};
+  set_traffic(5_000);
+  foreach (commits[k]) begin
+    s = new_session(5, k[0], 10, commits[k], buffers[k]);
+    run_session(s);
+    wait_cycles(200);
+    expect_fault(FaultRefused, 1'b1, "refused session");
+    u_apb.clear_fault(7'h2);
+  end
+  s = new_session(5, 1'b0, 10, 17, 17);
+  run_session(s);
+  drain();
+  expect_fault(FaultRefused, 1'b0, "legal session after refused ones");
+  min_windows = 2;
+endtask
+
+// Isolated measurement errors, one cluster each: count clusters in window 0
+task automatic cluster_burst(int unsigned clusters, bit basis);
+  tb_session   s;
+  int unsigned placed = 0;
+  s = new_session(17, basis, 60, 17, 17);
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    if (r % 3 == 0 && r + 1 < 34) begin
+      for (int unsigned y = 0; y <= 16 && placed < clusters; y += 2)
+      for (int unsigned x = 0; x < 8 && placed < clusters; x++) begin
+        u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
+        placed++;
+      end
+    end
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.send_readout();
+  if (placed != clusters) fail($sformatf("placed %0d clusters of %0d", placed, clusters));
+endtask
+
+task automatic test_cluster_full();
+  int unsigned lost_before;
+  set_traffic(0, 0, 2_000);
+  allowed_lost = 1 << LostClusters;
+  cluster_burst(CfgDefault.cluster_cap, 1'b0);
+  drain();
+  if (lost_seen[LostClusters] != 0) fail("window lost at exactly the cluster capacity");
+  expect_fault(FaultClusters, 1'b0, "clusters at capacity");
+  cluster_burst(CfgDefault.cluster_cap + 1, 1'b1);
+  drain();
+  if (lost_seen[LostClusters] != 1)
+    fail($sformatf("%0d windows lost for clusters at capacity + 1, expected 1",
+                   lost_seen[LostClusters]));
+  expect_fault(FaultClusters, 1'b1, "clusters at capacity + 1");
+  min_windows = 8;
+endtask
+
+// The window after a lost one has an open bottom and no carry
+task automatic test_lost_open_bottom();
+  tb_session s;
+  set_traffic(0, 0, 2_000);
+  allowed_lost = 1 << LostClusters;
+  s = new_session(17, 1'b0, 60, 17, 17);
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    if (r < 17 && r % 3 == 0)
+      for (int unsigned y = 0; y <= 16; y += 2)
+      for (int unsigned x = 0; x < 8; x++) u_ctrl.noise.inject_meas[0][RowStride*y+x] = 1'b1;
+    // A cluster across the seam of the lost window
+    if (r == 16) u_ctrl.noise.inject_meas[0][RowStride*5+3] = 1'b1;
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.send_readout();
+  drain();
+  if (lost_seen[LostClusters] == 0) fail("the burst did not lose window 0");
+  if (obs_invalid != 1) fail("observable not invalidated after a lost session-basis window");
+  min_windows = 4;
+endtask
+
+// Erasure flags on a whole row
+task automatic test_erasure_row();
+  tb_session s;
+  set_traffic(2_000);
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(9, b[0], 16, 4, 4);
+    u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      if (r == 5 || r == 10)
+        for (int unsigned c = 0; c < s.d; c++)
+        u_ctrl.noise.inject_erase[DataStride*(r==5?4 : 0)+c] = 1'b1;
+      if (r == 7)
+        for (int unsigned q = 0; q < s.d; q++) u_ctrl.noise.inject_erase[DataStride*q+3] = 1'b1;
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+  end
+  drain();
+  min_windows = 10;
+endtask
+
+// d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 of one round
+task automatic test_predecode_row();
+  tb_session   s;
+  int unsigned columns[$] = '{1, 3, 4, 5};
+  set_traffic(0);
+  for (int b = 0; b < 2; b++) begin
+    for (int unsigned row = 0; row < 9; row += 4) begin
+      s = new_session(9, b[0], 12, 4, 4);
+      s.strict = 1'b1;
+      s.check_other = 1'b1;
+      u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+      pending[0].push_back(s);
+      pending[1].push_back(s);
+      u_ctrl.open_session(s.d, s.basis, s.id);
+      for (int unsigned r = 0; r < s.rounds; r++) begin
+        if (r == 5)
+          foreach (columns[k]) begin
+            u_ctrl.noise.inject[0][phys_bit(1'b0, row, columns[k])] = 1'b1;
+            u_ctrl.noise.inject[1][phys_bit(1'b1, row, columns[k])] = 1'b1;
+          end
+        u_ctrl.send_round(r == s.rounds - 1);
+      end
+      u_ctrl.send_readout();
+    end
+  end
+  drain();
+  min_windows = 12;
+endtask
+
+// Random errors of weight at most (d-1)/2 inside one window span
+task automatic test_invariant();
+  tb_session   s;
+  int unsigned distances[$] = '{3, 5, 9, 17};
+  set_traffic(0);
+  repeat (40) begin
+    int unsigned d = distances[u_ctrl.rng.below(4)];
+    int unsigned weight = u_ctrl.rng.range(1, (d - 1) / 2);
+    int unsigned commit = u_ctrl.rng.range(2, 8);
+    int unsigned buffer = u_ctrl.rng.range(d, 17);
+    int unsigned span_start = d + 2;
+    int unsigned rounds = span_start + commit + buffer + d + 2;
+    bit basis = u_ctrl.rng.below(2);
+    bit [1:0] which[int];
+    int unsigned at_round[$];
+    int unsigned at_row[$];
+    int unsigned at_col[$];
+    bit [1:0] kinds[$];
+    s = new_session(d, basis, rounds, commit, buffer);
+    s.strict = 1'b1;
+    s.check_other = 1'b1;
+    s.edge_list = 1'b1;
+    repeat (weight) begin
+      at_round.push_back(span_start + u_ctrl.rng.below(commit + buffer));
+      at_row.push_back(u_ctrl.rng.below(d + 1));
+      at_col.push_back(u_ctrl.rng.below(d));
+      kinds.push_back(2'(u_ctrl.rng.below(3)));
+    end
+    u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      foreach (at_round[k]) begin
+        if (at_round[k] != r) continue;
+        // Kind 0 and 1: data error of either error type; 2: measurement error
+        case (kinds[k])
+          0, 1:
+          u_ctrl.noise.inject[kinds[k][0]][phys_bit(kinds[k][0], at_row[k]%d, at_col[k])] ^= 1'b1;
+          default:
+          u_ctrl.noise.inject_meas[at_col[k]%2][RowStride*at_row[k]+(at_col[k]%((d-1)/2))] ^= 1'b1;
+        endcase
+      end
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+  end
+  drain();
+  min_windows = 100;
+endtask
+
+// Latency at d = 17, p = 0.5 %, 10 % backpressure
+task automatic test_latency(int unsigned rounds);
+  tb_session   s;
+  int unsigned done = 0;
+  set_traffic(5_000, 100_000);
+  while (done < rounds) begin
+    s = new_session(17, done / 1000 % 2, rounds - done < 1000 ? rounds - done : 1000, 17, 17);
+    run_session(s);
+    done += s.rounds;
+  end
+  drain();
+  print_windows();
+  print_worst();
+  $display("latency: worst %0d cycles, %0d windows over %0d", worst_latency, late_seen, lat_bound);
+  if (worst_latency > 1200 || late_seen != 0)
+    fail($sformatf("latency target missed: worst %0d cycles, %0d late windows", worst_latency,
+                   late_seen));
+  min_windows = rounds / 10;
+endtask
+
+// Throughput at d = 17, p = 1 %
+task automatic test_throughput(int unsigned rounds);
+  tb_session s;
+  int unsigned done = 0;
+  logic [31:0] busy;
+  logic [31:0] cycles;
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  set_traffic(10_000);
+  u_apb.write_ctrl(1'b1, 1'b1);
+  while (done < rounds) begin
+    s = new_session(17, done / 1000 % 2, rounds - done < 1000 ? rounds - done : 1000, 17, 17);
+    run_session(s);
+    done += s.rounds;
+  end
+  drain();
+  print_windows();
+  print_worst();
+  if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
+  if (lost_seen[LostRingGuard] + lost_seen[LostQueue] != 0)
+    fail("windows lost to the ring guard or queue");
+  if (CfgDefault.stats) begin
+    u_apb.read_busy(busy);
+    u_apb.read_cycles(cycles);
+    $display("throughput: engine busy %0d of %0d cycles (%0.1f %%), %0d cluster, %0d frontier loss",
+             busy, cycles, 100.0 * real'(busy) / real'(cycles), lost_seen[LostClusters],
+             lost_seen[LostFrontier]);
+  end
+  min_windows = rounds / 10;
+endtask
+
+// Logical failures of d = 9 at most half those of d = 5
+task automatic test_accuracy(int unsigned rounds);
+  tb_session   s;
+  int unsigned distances[$] = '{5, 9};
+  int unsigned failures [2];
+  int unsigned sessions [2];
+  int unsigned invalid  [2];
+  set_traffic(10_000, 0, 600);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  foreach (distances[k]) begin
+    int unsigned d = distances[k];
+    int unsigned done = 0;
+    int failures_before = logical_failures;
+    int invalid_before = obs_invalid;
+    int sessions_before = obs_checked;
+    while (done < rounds) begin
+      s = new_session(d, done / 20 % 2, 20, 10, 10);
+      run_session(s);
+      done += s.rounds;
+    end
+    drain();
+    failures[k] = logical_failures - failures_before;
+    sessions[k] = obs_checked - sessions_before;
+    invalid[k]  = obs_invalid - invalid_before;
+    $display("accuracy: d = %0d, %0d rounds, %0d logical failures in %0d sessions, %0d invalid", d,
+             rounds, failures[k], sessions[k], invalid[k]);
+  end
+  if (failures[0] == 0) fail("d = 5 gave no logical failure, so the comparison decides nothing");
+  if (2 * (failures[1] + invalid[1]) > failures[0])
+    fail($sformatf("d = 9 failures %0d (+%0d invalid) exceed half of d = 5 failures %0d",
+                   failures[1], invalid[1], failures[0]));
+  min_windows = rounds / 10;
+endtask
+
+// Build variants run random traffic; without statistics the counters are unmapped
+task automatic test_no_stats();
+  logic [11:0] counters[$] = '{
+      RegWindows,
+      RegLost,
+      RegDefects,
+      RegPairs,
+      RegGrowthSteps,
+      RegBusy,
+      RegStalls,
+      RegCycles
+  };
+  foreach (counters[k]) u_apb.read_expect_error(counters[k]);
+endtask
+
+// Test selection
+// Each test body sits in its own process, which keeps every generated
+// function small enough to compile quickly.
+bit test_started = 1'b0;
+bit test_finished = 1'b0;
+
+function automatic bit known_test(string name);
+  string names[$] = '{
+      "smoke", "registers", "random_d3", "random_d5", "random_d9", "random_d17", "random_mix",
+      "seam", "final_boundary", "one_round", "first_windows", "end_on_boundary", "reset",
+      "distance_change", "malformed", "malformed_start", "refused", "cluster_full",
+      "lost_open_bottom", "erasure_row", "predecode_row", "invariant", "latency",
+      "latency_short", "throughput", "throughput_short", "accuracy", "accuracy_short",
+      "build_no_predecode", "build_no_erasure", "build_no_stats"
+  };
+  foreach (names[k]) if (names[k] == name) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Random traffic settings by test name: distances, windows, stall ppm, erasures, long windows
+function automatic void random_setup(string name, ref int unsigned distances[$],
+                                     output int unsigned target, output int unsigned stall_ppm,
+                                     output bit erasures, output bit long_windows);
+  erasures = 1'b1;
+  long_windows = 1'b0;
+  case (name)
+    "random_d3": begin
+      distances = '{3};
+      target = 600;
+      stall_ppm = 200_000;
+    end
+    "random_d5": begin
+      distances = '{5};
+      target = 500;
+      stall_ppm = 300_000;
+    end
+    "random_d9": begin
+      distances = '{9};
+      target = 500;
+      stall_ppm = 100_000;
+      long_windows = 1'b1;
+    end
+    "random_d17": begin
+      distances = '{17};
+      target = 400;
+      stall_ppm = 200_000;
+      long_windows = 1'b1;
+    end
+    "build_no_predecode": begin
+      distances = '{5, 9, 17};
+      target = 300;
+      stall_ppm = 200_000;
+    end
+    "build_no_erasure": begin
+      distances = '{3, 9};
+      target = 300;
+      stall_ppm = 200_000;
+      erasures = 1'b0;
+    end
+    "build_no_stats": begin
+      distances = '{3, 9};
+      target = 200;
+      stall_ppm = 200_000;
+    end
+    default: begin
+      distances = '{3, 5, 9, 17};
+      target = 300;
+      stall_ppm = 500_000;
+    end
+  endcase
+endfunction
+
+function automatic bit is_random(string name);
+  return name.substr(0, 6) == "random_" || name.substr(0, 5) == "build_";
+endfunction
+
+initial begin
+  int unsigned distances[$];
+  int unsigned target;
+  int unsigned stall_ppm;
+  bit erasures;
+  bit long_windows;
+  wait (test_started);
+  if (is_random(test_name)) begin
+    random_setup(test_name, distances, target, stall_ppm, erasures, long_windows);
+    test_random(distances, target, stall_ppm, erasures, long_windows);
+    if (test_name == "build_no_stats") test_no_stats();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  case (test_name)
+    "latency", "latency_short": test_latency(test_name == "latency" ? 20_000 : 2_000);
+    default: ;
+  endcase
+  if (test_name.substr(0, 6) == "latency") test_finished = 1'b1;
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "throughput" || test_name == "throughput_short") begin
+    test_throughput(test_name == "throughput" ? 20_000 : 2_000);
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "accuracy" || test_name == "accuracy_short") begin
+    test_accuracy(test_name == "accuracy" ? 20_000 : 2_000);
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "smoke") begin
+    test_smoke();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "registers") begin
+    test_registers();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "seam") begin
+    test_seam();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "final_boundary") begin
+    test_final_boundary();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "one_round") begin
+    test_one_round();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "first_windows") begin
+    test_first_windows();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "end_on_boundary") begin
+    test_end_on_boundary();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset") begin
+    test_reset();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "distance_change") begin
+    test_distance_change();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "malformed") begin
+    test_malformed();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "malformed_start") begin
+    test_malformed_start();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "refused") begin
+    test_refused();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "cluster_full") begin
+    test_cluster_full();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "lost_open_bottom") begin
+    test_lost_open_bottom();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "erasure_row") begin
+    test_erasure_row();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "predecode_row") begin
+    test_predecode_row();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "invariant") begin
+    test_invariant();
+    test_finished = 1'b1;
+  end
+end

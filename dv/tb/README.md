@@ -1,0 +1,153 @@
+# Top-level testbench
+
+The testbench drives the decoder top through its own ports only. A controller
+model sends noisy syndrome rounds on `s_axis`, a sink takes the records from
+`m_axis` under random backpressure, and an APB4 master sets the session
+registers. Every record is compared with the reference model by the
+scoreboard. On top of that, the testbench checks each record against the true
+error that the controller model injected, so a record that agrees with a wrong
+model still fails.
+
+## Files
+
+| File | Contents |
+|---|---|
+| `tb_top.sv` | clock, reset, DUT and BFM instances, cycle watchdog, session tracking, record checks, verdict |
+| `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
+| `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, record and APB types |
+| `bsq_ctrl_bfm.sv` | controller model and syndrome stream sender |
+| `bsq_sink_bfm.sv` | record sink with backpressure |
+| `bsq_apb_bfm.sv` | APB4 master with a task for every register |
+| `bsq_protocol_checks.sv` | stream, APB and reset assertions |
+| `bsq_scoreboard.sv` | record comparison with the reference model (`dv/model`) |
+| `tb.f` | file list, used after one of the `rtl/bsq_<build>.f` lists |
+| `../tests/tests.list` | one line per test: name, plusargs, build |
+
+## Running
+
+`make test` builds one Verilator model per build and runs every line of
+`dv/tests/tests.list` except those tagged `+LONG`, which `make test LONG=1`
+adds. A single test is run by hand like this:
+
+```
+verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --top-module tb_top -f rtl/bsq_default.f -f dv/tb/tb.f --Mdir build/sim -o sim
+build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
+```
+
+| Plusarg | Use |
+|---|---|
+| `+TEST=name` | test to run (default `smoke`) |
+| `+SEED=n` | seed of the noise, the backpressure and the random choices |
+| `+WATCHDOG=n` | cycles without progress before the test fails (default 100,000) |
+| `+WINDOW_LOG` | one line per record with its latency at the ports |
+| `+PACKET_LOG` | the words of every packet sent, for writing up a case |
+| `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
+
+A test passes when it prints `TEST PASSED`. Any error of the testbench, the
+sink, the APB master, the protocol checks or the scoreboard, a watchdog expiry
+or too few checked windows prints `TEST FAILED` and ends with `$fatal`.
+
+## Controller model
+
+The noise is phenomenological. In every round each data qubit takes an X and a
+Z error with probability p each, and each stabilizer measurement flips with
+probability p. Erased qubits are chosen with their own probability and take a
+random error of both kinds. The readout sees one more round of data errors.
+The prepared logical state is random, so the true outcome is known and is not
+always zero. The non-session basis starts from random stabilizer values, so
+its first round carries random events, which the block must force to zero.
+
+Every word is sent with the nibble-count code. The count is the largest the
+word allows, or a random smaller one in some random sessions. Padding and the
+TUSER bits of later beats are random. Rounds start every 600 cycles unless a
+test asks for another period, and beats go out one a cycle unless a test asks
+for random idle cycles. Malformed packets are made as follows: short (last word
+dropped, zero padding so that the padding cannot complete the missing word),
+long (one extra beat), out of sequence, and a readout with the erasure bit.
+
+## Checks
+
+| Check | Where | Independent of the model |
+|---|---|---|
+| record equals the model's record | scoreboard | no |
+| header against the window schedule (first layer, layers, commit, final, index, session-basis bit) | `tb_top` | yes |
+| sequence numbers from 0 after reset | `tb_top`, scoreboard | yes |
+| status length, edge count, empty entries, zero fields, frame bits outside the patch | sink, `tb_top` | yes |
+| frame equals the XOR of the listed space edges | `tb_top` | yes |
+| logical parity equals the parity of left-boundary edges | `tb_top` | yes |
+| edges lie in committed layers, time boundaries only at open ends | `tb_top` | yes |
+| first invariant: edge endpoints equal the committed events, carry passed on | `tb_top` | yes |
+| tainted windows lost with reason 1, other losses only for reasons the test allows | `tb_top` | yes |
+| observable valid exactly when no session-basis window was lost and the session was not tainted | `tb_top` | yes |
+| observable equals raw observable XOR window parities | `tb_top` | yes |
+| true error XOR frames leaves no syndrome, and the observable matches its logical parity | `tb_top` | yes |
+| late bit against the port latency and LAT_BOUND | `tb_top`, scoreboard | yes |
+| AXI4-Stream handshake and stability on both streams | `bsq_protocol_checks` | yes |
+| APB master rules, no wait states after the internal reset, idle ports in reset, no `s_axis` beat during the sweep | `bsq_protocol_checks` | yes |
+| progress within the watchdog limit | `tb_top` | yes |
+
+The second invariant is checked in the tests marked strict below. There a
+session-basis logical failure is an error, and for the other basis the frames
+must leave no syndrome and no logical flip either.
+
+One reading is the testbench's own: a window-lost record is expected to carry
+the same header fields (first layer, layers, commit, final, index) as the
+window would have.
+
+The late bit is checked against the latency at which the status beat was
+first offered, while the latency figures and the late count use the latency
+at acceptance. The two differ only when the sink holds the status beat.
+
+## Tests
+
+All tests run with assertions on and random initial state.
+
+| Test | Build | What it does |
+|---|---|---|
+| `smoke` | default | d = 3, one ten-round session of each basis, p = 1 % |
+| `registers` | default | reset values, every field, illegal values, partial strobes, read-only and unmapped addresses, RW1C, IRQ, CLEAR, counters against the ports and the model, STATUS, LAT_MAX, LAT_LAST, LATE_COUNT |
+| `random_d3`, `random_d5`, `random_d9`, `random_d17`, `random_mix` | default | random sessions with random C, B, weights, p (0.1 % to 2 %), basis, length, erasures, shrunk codes, idle beats and 10 % to 50 % backpressure (2,325 windows checked together in `make test`) |
+| `seam` | default | measurement errors across the seam of both bases (carry), strict |
+| `final_boundary` | default | a readout flip next to the left boundary, reachable only in the closed final layer, strict |
+| `one_round` | default | one-round sessions at d = 3, 9 and 17 |
+| `first_windows` | default | C = 1, 2, 3, 4, 5, 8, 16, 17 and 32, first commit of the other basis ceil(C/2) |
+| `end_on_boundary` | default | sessions of 2C + B rounds, so the session-basis final window has C + B + 1 layers |
+| `reset` | default | reset with a record cut short at the sink, then an APB access and a session start in the first cycle after reset |
+| `distance_change` | default | d = 5 to 9 to 3 between sessions, registers written while windows of the old session wait, 120-cycle rounds |
+| `malformed` | default | short, long, out-of-sequence and erasure-readout packets, stray packets, then 200 good rounds without a stall |
+| `malformed_start` | default | session starts that are too short or too long open a tainted session, then a clean session |
+| `refused` | default | sessions with C + B of 35 refused, then a legal one |
+| `cluster_full` | default | 248 isolated clusters in a window decode, 249 lose it with reason 2 and set the fault |
+| `lost_open_bottom` | default | a window lost to the cluster table, then a cluster across its seam decoded with an open bottom, observable invalid |
+| `erasure_row` | default | erasure flags on whole rows and a whole column |
+| `predecode_row` | default | d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8, strict |
+| `invariant` | default | 40 sessions with random errors of weight at most (d-1)/2 inside one window span, strict |
+| `latency_short`, `latency` | default | d = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000 rounds, every window within 1,200 cycles |
+| `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, no stall, no ring-guard or queue loss, busy fraction from BUSY and CYCLES |
+| `accuracy_short`, `accuracy` | default | p = 1 %, 2,000 and 20,000 rounds of each of d = 5 and d = 9, failures of d = 9 at most half those of d = 5 |
+| `build_no_predecode`, `build_no_erasure`, `build_no_stats` | named build | random traffic on that build, and unmapped counters without statistics |
+
+The random tests allow windows lost to the cluster table or frontier, which
+the model predicts, and ring-guard or queue losses up to 5 % of the windows.
+At d of 9 and more they draw C from 4 up, because much shorter commits give
+more windows than a 600-cycle round can decode.
+
+## Known issues
+
+| Test | Status | Reason |
+|---|---|---|
+| `latency_short` | fails | worst window 2,228 cycles and 117 of 234 windows over the 1,200-cycle bound at d = 17, p = 0.5 % (`make build/test/results/top_latency_short.result`) |
+| `throughput_short` | fails | one window lost to the ring guard at d = 17, p = 1 %, engine busy 64.4 % of cycles, worst latency 8,249 cycles (`make build/test/results/top_throughput_short.result`) |
+| `latency`, `throughput`, `accuracy` | outside the ten-minute run | 20,000-round runs that take several minutes each in Verilator, so they run only with `make test LONG=1` |
+
+Other limits of the testbench:
+
+* Verilator is a two-state simulator, so no check looks for X or Z on the
+  outputs. Random initial state stands in for it.
+* The non-session basis is only checked against the true error in strict
+  tests, because its open top lets a correct decoder leave a residual syndrome
+  near the end of a session.
+* The accuracy test counts a session without a valid observable against d = 9
+  and not against d = 5, and it fails when d = 5 shows no failure at all,
+  because the comparison then decides nothing.
