@@ -1,0 +1,516 @@
+// Frame accumulator records against a model of the record format. Edge
+// entries and frame bits come from the reference model's helpers.
+module tb_frame_acc;
+  import bsq_pkg::*;
+  import bsq_model_pkg::edge_entry;
+  import bsq_model_pkg::frame_qubit_bit;
+  import bsq_model_pkg::model_edge_t;
+  import bsq_model_pkg::data_bits_t;
+
+  localparam int unsigned Steps = 600;
+  localparam int unsigned Watchdog = 3_000_000;
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic      [    TimeW-1:0] now;
+  logic      [         15:0] latency_bound;
+  logic                      start;
+  win_desc_t                 start_desc;
+  logic                      lost_valid;
+  logic                      lost_ready;
+  win_desc_t                 lost_desc;
+  logic                      edge_valid;
+  logic                      edge_ready;
+  edge_t                     edge_item;
+  logic                      m_tvalid;
+  logic                      m_tready;
+  logic      [         63:0] m_tdata;
+  logic                      m_tlast;
+  logic                      carry_valid;
+  logic                      carry_basis;
+  logic      [FrameBits-1:0] carry;
+  logic                      retire_valid;
+  retire_t                   retire;
+  logic                      idle;
+  event_t                    events;
+
+  always #5 clk = !clk;
+
+  bsq_frame_acc u_frame_acc (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .now_i          (now),
+      .latency_bound_i(latency_bound),
+      .start_i        (start),
+      .start_desc_i   (start_desc),
+      .lost_valid_i   (lost_valid),
+      .lost_ready_o   (lost_ready),
+      .lost_desc_i    (lost_desc),
+      .edge_valid_i   (edge_valid),
+      .edge_ready_o   (edge_ready),
+      .edge_i         (edge_item),
+      .m_tvalid_o     (m_tvalid),
+      .m_tready_i     (m_tready),
+      .m_tdata_o      (m_tdata),
+      .m_tlast_o      (m_tlast),
+      .carry_valid_o  (carry_valid),
+      .carry_basis_o  (carry_basis),
+      .carry_o        (carry),
+      .retire_valid_o (retire_valid),
+      .retire_o       (retire),
+      .idle_o         (idle),
+      .event_o        (events)
+  );
+
+  // Expected record
+  class record_c;
+    logic      [         63:0] beats       [$];
+    win_desc_t                 desc;
+    logic                      engine;
+    logic                      lost;
+    logic                      carry_valid;
+    logic      [FrameBits-1:0] carry;
+  endclass
+
+  record_c        expected           [$];
+  int             errors;
+  int             records_checked;
+  int             lost_records;
+  int             late_records;
+  int             late_taken_records;
+  int             carry_records;
+  int             observable_records;
+  int             done_events;
+  int             lost_events;
+  int             late_events;
+  int             tready_percent;
+  bit             tight;
+  logic    [15:0] model_sequence;
+  logic    [ 1:0] model_obs;
+
+  // Model of one record from its descriptor and committed edges
+  function automatic record_c model_record(win_desc_t desc, logic engine, lost_e lost,
+                                           edge_t edges[$]);
+    record_c rec;
+    data_bits_t frame;
+    model_edge_t listed;
+    logic [FrameBits-1:0] carry_bits;
+    logic [63:0] word;
+    logic parity;
+    logic obs;
+    logic empty;
+    int count;
+    logic [31:0] entries[$];
+
+    rec = new();
+    rec.desc = desc;
+    rec.engine = engine;
+    rec.lost = lost != LostNone;
+    empty = !engine && lost == LostNone;
+    frame = '0;
+    carry_bits = '0;
+    parity = 1'b0;
+    if (engine && !rec.lost) begin
+      foreach (edges[i]) begin
+        if (edges[i].kind == EdgeSpace) begin
+          frame[frame_qubit_bit(desc.basis, edges[i].row, edges[i].col)] ^= 1'b1;
+        end
+        if (edges[i].carry) carry_bits[8*edges[i].row+edges[i].col] ^= 1'b1;
+        parity ^= edges[i].left_boundary;
+        if (desc.cfg.edge_list_en) begin
+          listed.kind  = edges[i].kind;
+          listed.layer = int'(edges[i].layer);
+          listed.row   = int'(edges[i].row);
+          listed.col   = int'(edges[i].col);
+          entries.push_back(edge_entry(listed));
+        end
+      end
+    end
+
+    word = '0;
+    word[63:62] = rec.lost ? 2'd1 : 2'd0;
+    word[61] = desc.basis;
+    word[60] = desc.final_win;
+    word[59] = desc.basis == desc.cfg.basis;
+    word[58:53] = empty ? '0 : desc.num_layers;
+    word[52:47] = empty ? '0 : desc.commit_layers;
+    word[46:32] = desc.index[14:0];
+    word[31:16] = desc.first_layer;
+    word[15:0] = model_sequence;
+    model_sequence++;
+    rec.beats.push_back(word);
+
+    if (!rec.lost) begin
+      for (int i = 0; i < entries.size(); i += 2) begin
+        word = '0;
+        word[31:0] = entries[i];
+        if (i + 1 < entries.size()) word[63:32] = entries[i+1];
+        rec.beats.push_back(word);
+      end
+      for (int k = 0; k < (desc.cfg.distance + 1) / 2; k++) begin
+        rec.beats.push_back(frame[64*k+:64]);
+      end
+    end
+
+    // Session observable: parities of OK session-basis windows since index 0
+    obs = desc.index == 0 ? 1'b0 : model_obs[desc.basis];
+    if (!rec.lost) obs ^= parity;
+    if (desc.basis == desc.cfg.basis) model_obs[desc.basis] = obs;
+
+    word = '0;
+    word[63:48] = 16'(rec.beats.size() + 1);
+    word[47:32] = rec.lost ? 16'd0 : 16'(entries.size());
+    word[10] = desc.session_final && !desc.obs_invalid && !rec.lost;
+    word[9] = desc.session_final && (desc.raw_observable ^ obs);
+    word[8] = !rec.lost && parity;
+    word[7:4] = lost;
+    word[0] = rec.lost;
+    rec.beats.push_back(word);
+
+    rec.carry_valid = engine && !rec.lost && !desc.final_win;
+    rec.carry = carry_bits;
+    return rec;
+  endfunction
+
+  // Random descriptor
+  logic [WinIdxW-1:0] next_index[2];
+
+  function automatic win_desc_t random_desc();
+    win_desc_t desc;
+    desc = '0;
+    desc.basis = $urandom % 2;
+    if ($urandom % 6 == 0) next_index[desc.basis] = 0;
+    desc.index = next_index[desc.basis];
+    next_index[desc.basis]++;
+    desc.first_layer = $urandom;
+    desc.first_round = $urandom;
+    desc.num_layers = $urandom;
+    desc.commit_layers = $urandom;
+    desc.final_win = $urandom % 4 == 0;
+    desc.cfg.basis = $urandom % 3 == 0 ? !desc.basis : desc.basis;
+    desc.session_final = desc.final_win && desc.basis == desc.cfg.basis;
+    desc.obs_invalid = $urandom % 5 == 0;
+    desc.raw_observable = $urandom % 2;
+    desc.cfg.distance = DistW'(3 + 2 * ($urandom % 8));
+    desc.cfg.edge_list_en = $urandom % 4 != 0;
+    desc.ready_time = now - TimeW'(tight ? $urandom % 16 : $urandom % 400);
+    return desc;
+  endfunction
+
+  function automatic edge_t random_edge(win_desc_t desc);
+    edge_t item;
+    int d;
+    d = desc.cfg.distance;
+    item = '0;
+    item.kind = edge_kind_e'($urandom % 4);
+    item.layer = $urandom;
+    if (item.kind == EdgeSpace) begin
+      item.row = YW'($urandom % d);
+      item.col = YW'($urandom % d);
+      item.left_boundary = item.col == 0 && $urandom % 2;
+    end else begin
+      item.row   = YW'($urandom % (d + 1));
+      item.col   = YW'($urandom % ((d - 1) / 2));
+      item.carry = item.kind == EdgeTime && $urandom % 2;
+    end
+    return item;
+  endfunction
+
+  // Drivers change inputs one time unit after the clock edge
+  logic edge_fire_q;
+  logic lost_fire_q;
+
+  always @(posedge clk) begin
+    edge_fire_q <= edge_valid && edge_ready;
+    lost_fire_q <= lost_valid && lost_ready;
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic send_edge(edge_t item);
+    while ($urandom % 4 == 0) tick();
+    edge_valid = 1'b1;
+    edge_item  = item;
+    do tick(); while (!edge_fire_q);
+    edge_valid = 1'b0;
+    edge_item  = 'x;
+  endtask
+
+  task automatic send_lost(win_desc_t desc);
+    lost_valid = 1'b1;
+    lost_desc  = desc;
+    do tick(); while (!lost_fire_q);
+    lost_valid = 1'b0;
+    lost_desc  = 'x;
+  endtask
+
+  task automatic wait_idle();
+    int cycles;
+    cycles = 0;
+    while ((!idle || expected.size() != 0) && cycles < 100000) begin
+      tick();
+      cycles++;
+    end
+    if (cycles >= 100000) begin
+      $display("ERROR: no return to idle");
+      errors++;
+    end
+  endtask
+
+  task automatic start_window(win_desc_t desc);
+    start = 1'b1;
+    start_desc = desc;
+    tick();
+    start = 1'b0;
+  endtask
+
+  // One engine window; a lost-path record goes before its first item or after it
+  task automatic engine_step(int mode);
+    win_desc_t desc;
+    win_desc_t other;
+    edge_t edges[$];
+    edge_t done;
+    lost_e lost;
+    record_c rec;
+    record_c lost_rec;
+    int count;
+
+    desc  = random_desc();
+    lost  = $urandom % 8 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
+    count = lost != LostNone ? 0 : ($urandom % 3 == 0 ? 0 : $urandom % 70);
+    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    done = '0;
+    done.done = 1'b1;
+    done.lost = lost;
+
+    other = random_desc();
+    other.lost = $urandom % 3 == 0 ? LostNone : lost_e'(1 + $urandom % 6);
+
+    if (mode == 1) begin
+      lost_rec = model_record(other, 1'b0, other.lost, edges);
+      expected.push_back(lost_rec);
+    end
+    rec = model_record(desc, 1'b1, lost, edges);
+    expected.push_back(rec);
+    if (mode == 2) begin
+      lost_rec = model_record(other, 1'b0, other.lost, edges);
+      expected.push_back(lost_rec);
+    end
+
+    start_window(desc);
+    repeat ($urandom % 5) tick();
+    if (mode == 1) send_lost(other);
+    fork
+      begin
+        foreach (edges[i]) send_edge(edges[i]);
+        send_edge(done);
+      end
+      begin
+        if (mode == 2) begin
+          while (!(edge_fire_q)) tick();
+          send_lost(other);
+        end
+      end
+    join
+    wait_idle();
+  endtask
+
+  task automatic lost_step();
+    win_desc_t desc;
+    record_c rec;
+    edge_t none[$];
+    desc = random_desc();
+    desc.lost = $urandom % 3 == 0 ? LostNone : lost_e'(1 + $urandom % 6);
+    rec = model_record(desc, 1'b0, desc.lost, none);
+    expected.push_back(rec);
+    send_lost(desc);
+    wait_idle();
+  endtask
+
+  // Time base and sink
+  logic    [     63:0] beats       [$];
+  logic                status_seen;
+  logic    [TimeW-1:0] status_time;
+  logic                held_valid;
+  logic    [     63:0] held_data;
+  logic                held_last;
+  record_c             current;
+  record_c             due;
+  logic                retire_due;
+  logic    [TimeW-1:0] due_taken;
+  logic    [     15:0] due_bound;
+
+  always @(posedge clk) begin
+    now <= now + 1'b1;
+    if (rst_n) begin
+      m_tready <= $urandom % 100 < tready_percent;
+
+      if (held_valid && !(m_tvalid && m_tdata == held_data && m_tlast == held_last)) begin
+        $display("ERROR: record beat changed before it was taken");
+        errors++;
+      end
+      held_valid <= m_tvalid && !m_tready;
+      held_data  <= m_tdata;
+      held_last  <= m_tlast;
+
+      if (m_tvalid && m_tlast && !status_seen) begin
+        status_seen <= 1'b1;
+        status_time <= now;
+      end
+
+      if (events.window_done) done_events++;
+      if (events.window_lost) lost_events++;
+      if (events.fault_late) late_events++;
+
+      // Retire and carry follow the last beat by one cycle
+      retire_due <= 1'b0;
+      if (retire_due) begin
+        if (!retire_valid) begin
+          $display("ERROR: no retire after the last beat");
+          errors++;
+        end else if (retire.basis !== due.desc.basis || retire.index !== due.desc.index ||
+                     retire.engine !== due.engine || retire.lost !== due.lost ||
+                     retire.late !== (due_taken > TimeW'(due_bound)) ||
+                     retire.latency !== (due_taken > 65535 ? 16'hffff : due_taken[15:0])) begin
+          $display("ERROR: retire %p", retire);
+          $display("       want basis %0d index %0d engine %0d lost %0d late %0d latency %0d",
+                   due.desc.basis, due.desc.index, due.engine, due.lost,
+                   due_taken > TimeW'(due_bound), due_taken);
+          errors++;
+        end
+        if (carry_valid !== due.carry_valid ||
+            (due.carry_valid && (carry !== due.carry || carry_basis !== due.desc.basis))) begin
+          $display("ERROR: carry valid %0d basis %0d %h, want valid %0d %h", carry_valid,
+                   carry_basis, carry, due.carry_valid, due.carry);
+          errors++;
+        end
+      end else if (retire_valid || carry_valid) begin
+        $display("ERROR: retire without a last beat");
+        errors++;
+      end
+
+      if (m_tvalid && m_tready) begin
+        beats.push_back(m_tdata);
+        if (m_tlast) begin
+          logic [TimeW-1:0] presented;
+          logic [TimeW-1:0] taken;
+          logic [63:0] want_status;
+          logic late;
+          status_seen <= 1'b0;
+          if (expected.size() == 0) begin
+            $display("ERROR: unexpected record");
+            errors++;
+          end else begin
+            current = expected.pop_front();
+            presented = (status_seen ? status_time : now) - current.desc.ready_time;
+            taken = now - current.desc.ready_time;
+            late = presented > TimeW'(latency_bound);
+            want_status = current.beats[current.beats.size()-1];
+            want_status[11] = late;
+            current.beats[current.beats.size()-1] = want_status;
+            if (beats.size() != current.beats.size()) begin
+              $display("ERROR: record of %0d beats, want %0d", beats.size(), current.beats.size());
+              errors++;
+            end else begin
+              foreach (beats[i]) begin
+                if (beats[i] !== current.beats[i]) begin
+                  $display("ERROR: beat %0d of %0d is %h, want %h", i, beats.size(), beats[i],
+                           current.beats[i]);
+                  errors++;
+                end
+              end
+            end
+            retire_due <= 1'b1;
+            due <= current;
+            due_taken <= taken;
+            due_bound <= latency_bound;
+            records_checked++;
+            if (current.lost) lost_records++;
+            if (late) late_records++;
+            if (taken > TimeW'(latency_bound)) late_taken_records++;
+            if (current.carry_valid && current.carry != 0) carry_records++;
+            if (want_status[10]) observable_records++;
+          end
+          beats.delete();
+        end
+      end
+
+    end
+  end
+
+  initial begin
+    void'($urandom(32'h5eed_0002));
+    now = TimeW'(-3000);
+    latency_bound = 16'd100;
+    start = 1'b0;
+    start_desc = '0;
+    lost_valid = 1'b0;
+    lost_desc = '0;
+    edge_valid = 1'b0;
+    edge_item = '0;
+    m_tready = 1'b0;
+    errors = 0;
+    records_checked = 0;
+    lost_records = 0;
+    late_records = 0;
+    late_taken_records = 0;
+    carry_records = 0;
+    observable_records = 0;
+    done_events = 0;
+    lost_events = 0;
+    late_events = 0;
+    status_seen = 1'b0;
+    retire_due = 1'b0;
+    held_valid = 1'b0;
+    tready_percent = 100;
+    tight = 1'b0;
+    model_sequence = '0;
+    model_obs = '0;
+    next_index[0] = '0;
+    next_index[1] = '0;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    repeat (3) tick();
+
+    for (int step = 0; step < Steps; step++) begin
+      tready_percent = step % 5 == 0 ? 100 : 10 + $urandom % 91;
+      // Tight steps put the latency near the bound, so the boundary case is hit
+      tight = step % 3 == 0;
+      latency_bound = tight ? 16'(20 + $urandom % 31) : 16'(1 + $urandom % 300);
+      if ($urandom % 4 == 0) lost_step();
+      else engine_step($urandom % 3);
+      if (errors > 20) break;
+    end
+    repeat (5) tick();
+
+    if (done_events != records_checked || lost_events != lost_records ||
+        late_events != late_taken_records) begin
+      $display("ERROR: events done %0d lost %0d late %0d, want %0d %0d %0d", done_events,
+               lost_events, late_events, records_checked, lost_records, late_taken_records);
+      errors++;
+    end
+    if (expected.size() != 0) begin
+      $display("ERROR: %0d records never came", expected.size());
+      errors++;
+    end
+    $display("records %0d, lost %0d, late %0d, with carry %0d, observable valid %0d, errors %0d",
+             records_checked, lost_records, late_records, carry_records, observable_records,
+             errors);
+    if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
+        carry_records > 0 && observable_records > 0)
+      $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("ERROR: watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

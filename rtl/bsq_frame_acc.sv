@@ -1,0 +1,490 @@
+// Frame accumulator and record source.
+// Committed edges of the engine's window flip the frame, the logical parity and
+// the carry bits, and go out as edge entries two to a beat. Records are built
+// beat by beat into one output register, the header going out when the first
+// item of the window arrives. The window controller's lost path sends
+// window-lost records and empty final windows between engine records.
+module bsq_frame_acc #(
+    parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
+    parameter type desc_t = bsq_pkg::win_desc_t,
+    parameter type edge_t = bsq_pkg::edge_t,
+    parameter type retire_t = bsq_pkg::retire_t,
+    parameter type event_t = bsq_pkg::event_t
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic    [    bsq_pkg::TimeW-1:0] now_i,
+    input  logic    [                  15:0] latency_bound_i,
+    input  logic                             start_i,
+    input  desc_t                            start_desc_i,
+    input  logic                             lost_valid_i,
+    output logic                             lost_ready_o,
+    input  desc_t                            lost_desc_i,
+    input  logic                             edge_valid_i,
+    output logic                             edge_ready_o,
+    input  edge_t                            edge_i,
+    output logic                             m_tvalid_o,
+    input  logic                             m_tready_i,
+    output logic    [                  63:0] m_tdata_o,
+    output logic                             m_tlast_o,
+    output logic                             carry_valid_o,
+    output logic                             carry_basis_o,
+    output logic    [bsq_pkg::FrameBits-1:0] carry_o,
+    output logic                             retire_valid_o,
+    output retire_t                          retire_o,
+    output logic                             idle_o,
+    output event_t                           event_o
+);
+
+  import bsq_pkg::*;
+
+  localparam int unsigned Dist = DistMax;
+  localparam int unsigned CountW = 16;
+
+  typedef enum logic [2:0] {
+    RecIdle,
+    RecEdges,
+    RecFrame,
+    RecStatus,
+    RecDone,
+    RecRetire
+  } rec_state_e;
+
+  typedef logic [EdgeEntryW-1:0] entry_t;
+
+  function automatic logic [15:0] saturate(logic [TimeW-1:0] value);
+    return |value[TimeW-1:16] ? 16'hffff : value[15:0];
+  endfunction
+
+  // Record state
+  rec_state_e              state_q;
+  logic                    eng_pending_q;
+  desc_t                   eng_desc_q;
+  logic                    src_lost_q;
+  logic                    rec_lost_q;
+  lost_e                   rec_reason_q;
+  logic                    rec_empty_q;
+  logic       [       3:0] word_q;
+  logic       [CountW-1:0] beats_q;
+  logic       [CountW-1:0] edges_q;
+  logic       [CountW-1:0] sequence_q;
+  logic       [       1:0] obs_acc_q;
+  logic       [ TimeW-1:0] latency_q;
+  logic       [      15:0] retire_latency_q;
+  logic                    retire_late_q;
+  desc_t                   desc;
+
+  assign desc = src_lost_q ? lost_desc_i : eng_desc_q;
+
+  // Window correction
+  logic   [     Dist-1:0][Dist-1:0] frame_q;
+  logic   [FrameBits-1:0]           carry_q;
+  logic                             parity_q;
+  entry_t                           held_q;
+  logic                             held_valid_q;
+
+  // Two-entry output queue. Its room is a register, so the sink's ready only
+  // reaches flops.
+  logic   [          1:0]           out_valid_q;
+  logic   [          1:0][    64:0] out_q;
+  logic                             out_free;
+  logic                             out_pop;
+  logic                             last_taken;
+
+  assign out_free = !out_valid_q[1];
+  assign out_pop = out_valid_q[0] && m_tready_i;
+  assign last_taken = out_pop && out_q[0][64];
+
+  // The late bit is set as the status beat enters the head, one cycle before
+  // it is first offered, from the latency it will have then.
+  function automatic logic [64:0] offered(logic [64:0] entry, logic late);
+    logic [64:0] result;
+    result = entry;
+    if (entry[64]) result[11] = late;
+    return result;
+  endfunction
+
+  // Header and edge entry
+  logic          engine_head;
+  logic          first_lost;
+  desc_t         head_desc;
+  logic          head_lost;
+  logic   [63:0] header_word;
+  entry_t        entry;
+
+  assign engine_head = eng_pending_q && edge_valid_i;
+  assign first_lost  = edge_i.done && edge_i.lost != LostNone;
+  assign head_desc   = engine_head ? eng_desc_q : lost_desc_i;
+  assign head_lost   = engine_head ? first_lost : lost_desc_i.lost != LostNone;
+
+  always_comb begin
+    header_word = '0;
+    header_word[63:62] = head_lost ? RecLost : RecWindow;
+    header_word[61] = head_desc.basis;
+    header_word[60] = head_desc.final_win;
+    header_word[59] = head_desc.basis == head_desc.cfg.basis;
+    header_word[46:32] = head_desc.index[14:0];
+    header_word[31:16] = head_desc.first_layer;
+    header_word[15:0] = sequence_q;
+    // An empty final window comes from the lost path with no reason
+    if (!head_lost && !engine_head) begin
+      header_word[58:53] = '0;
+      header_word[52:47] = '0;
+    end else begin
+      header_word[58:53] = head_desc.num_layers;
+      header_word[52:47] = head_desc.commit_layers;
+    end
+  end
+
+  always_comb begin
+    entry = '0;
+    entry[31] = 1'b1;
+    entry[30:29] = edge_i.kind;
+    entry[28:13] = edge_i.layer;
+    entry[12:8] = edge_i.row;
+    entry[7:3] = edge_i.col;
+  end
+
+  // Beat selection
+  logic              first_item;
+  logic              lost_start;
+  logic              edge_take;
+  logic              done_take;
+  logic              list_en;
+  logic              beat_load;
+  logic              beat_last;
+  logic       [63:0] beat;
+  logic       [ 3:0] word_index;
+  logic       [ 3:0] last_word;
+  logic       [63:0] frame_word;
+  logic              retire_fire;
+  rec_state_e        state_d;
+
+  assign list_en = eng_desc_q.cfg.edge_list_en;
+  assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
+  assign retire_fire = state_q == RecRetire;
+
+  always_comb begin
+    frame_word = '0;
+    if (!rec_empty_q) begin
+      for (int k = 0; k <= int'(Dist) / 2; k++) begin
+        if (word_index == 4'(k)) begin
+          frame_word[Dist-1:0] = frame_q[2*k];
+          if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
+        end
+      end
+    end
+  end
+
+  // Status word
+  logic        session_basis;
+  logic        rec_parity;
+  logic        obs_base;
+  logic        obs_next;
+  logic [63:0] status_word;
+  logic        late_now;
+
+  assign session_basis = desc.basis == desc.cfg.basis;
+  assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
+  assign rec_parity = !src_lost_q && !rec_lost_q && parity_q;
+  assign obs_next = obs_base ^ rec_parity;
+  assign late_now = latency_q >= TimeW'(latency_bound_i);
+
+  always_comb begin
+    status_word = '0;
+    status_word[63:48] = beats_q + 1'b1;
+    status_word[47:32] = edges_q;
+    status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
+    status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
+    status_word[8] = rec_parity;
+    status_word[7:4] = rec_lost_q ? rec_reason_q : LostNone;
+    status_word[0] = rec_lost_q;
+  end
+
+  always_comb begin
+    state_d      = state_q;
+    first_item   = 1'b0;
+    lost_start   = 1'b0;
+    edge_take    = 1'b0;
+    done_take    = 1'b0;
+    edge_ready_o = 1'b0;
+    beat_load    = 1'b0;
+    beat_last    = 1'b0;
+    beat         = '0;
+    word_index   = word_q;
+
+    unique case (state_q)
+      RecIdle: begin
+        if (engine_head) begin
+          if (out_free) begin
+            first_item   = 1'b1;
+            edge_ready_o = 1'b1;
+            edge_take    = !edge_i.done;
+            done_take    = edge_i.done;
+            beat_load    = 1'b1;
+            beat         = header_word;
+            if (first_lost) state_d = RecStatus;
+            else if (edge_i.done) state_d = RecFrame;
+            else state_d = RecEdges;
+          end
+        end else if (lost_valid_i && out_free) begin
+          lost_start = 1'b1;
+          beat_load  = 1'b1;
+          beat       = header_word;
+          state_d    = lost_desc_i.lost != LostNone ? RecStatus : RecFrame;
+        end
+      end
+
+      RecEdges: begin
+        if (edge_i.done) begin
+          edge_ready_o = out_free;
+          if (edge_valid_i && out_free) begin
+            done_take = 1'b1;
+            if (first_lost) begin
+              state_d = RecStatus;
+            end else if (held_valid_q) begin
+              beat_load = 1'b1;
+              beat      = {32'b0, held_q};
+              state_d   = RecFrame;
+            end else begin
+              beat_load  = 1'b1;
+              word_index = '0;
+              beat       = frame_word;
+              state_d    = RecFrame;
+            end
+          end
+        end else begin
+          edge_ready_o = !list_en || !held_valid_q || out_free;
+          if (edge_valid_i && edge_ready_o) begin
+            edge_take = 1'b1;
+            if (list_en && held_valid_q) begin
+              beat_load = 1'b1;
+              beat      = {entry, held_q};
+            end
+          end
+        end
+      end
+
+      RecFrame: begin
+        if (out_free) begin
+          beat_load = 1'b1;
+          beat      = frame_word;
+          if (word_q == last_word) state_d = RecStatus;
+        end
+      end
+
+      RecStatus: begin
+        if (out_free) begin
+          beat_load = 1'b1;
+          beat_last = 1'b1;
+          beat      = status_word;
+          state_d   = RecDone;
+        end
+      end
+
+      RecDone: begin
+        if (last_taken) state_d = RecRetire;
+      end
+
+      RecRetire: state_d = RecIdle;
+
+      default: state_d = RecIdle;
+    endcase
+  end
+
+  // Record control. The latency follows the record that would start if the
+  // output were free, so it does not wait on the sink's ready.
+  logic             next_src_lost;
+  logic [TimeW-1:0] ready_time;
+
+  assign next_src_lost = state_q == RecIdle ? !engine_head : src_lost_q;
+  assign ready_time = next_src_lost ? lost_desc_i.ready_time : eng_desc_q.ready_time;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= RecIdle;
+      eng_pending_q    <= 1'b0;
+      src_lost_q       <= 1'b0;
+      rec_lost_q       <= 1'b0;
+      rec_reason_q     <= LostNone;
+      rec_empty_q      <= 1'b0;
+      word_q           <= '0;
+      beats_q          <= '0;
+      edges_q          <= '0;
+      sequence_q       <= '0;
+      obs_acc_q        <= '0;
+      latency_q        <= '0;
+      held_valid_q     <= 1'b0;
+      out_valid_q      <= '0;
+      retire_latency_q <= '0;
+      retire_late_q    <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      latency_q <= now_i + TimeW'(1) - ready_time;
+
+      if (start_i) eng_pending_q <= 1'b1;
+      else if (retire_fire && !src_lost_q) eng_pending_q <= 1'b0;
+
+      if (first_item || lost_start) begin
+        src_lost_q   <= lost_start;
+        rec_lost_q   <= lost_start ? lost_desc_i.lost != LostNone : first_lost;
+        rec_reason_q <= lost_start ? lost_desc_i.lost : edge_i.lost;
+        rec_empty_q  <= lost_start && lost_desc_i.lost == LostNone;
+        beats_q      <= CountW'(1);
+        sequence_q   <= sequence_q + 1'b1;
+      end else if (beat_load) begin
+        beats_q <= beats_q + 1'b1;
+      end
+
+      if (first_item || lost_start) edges_q <= CountW'(edge_take && list_en);
+      else if (edge_take && list_en) edges_q <= edges_q + 1'b1;
+
+      if (state_q == RecEdges && done_take && first_lost) begin
+        rec_lost_q   <= 1'b1;
+        rec_reason_q <= edge_i.lost;
+      end
+
+      if (edge_take && list_en) held_valid_q <= !held_valid_q;
+      else if (done_take) held_valid_q <= 1'b0;
+
+      if (state_q == RecEdges && done_take && !held_valid_q) word_q <= 4'd1;
+      else if (state_q != RecFrame) word_q <= '0;
+      else if (beat_load) word_q <= word_q + 1'b1;
+
+      if (retire_fire && session_basis) obs_acc_q[desc.basis] <= obs_next;
+
+      unique case ({
+        beat_load, out_pop
+      })
+        2'b10:   out_valid_q <= {out_valid_q[0], 1'b1};
+        2'b01:   out_valid_q <= {1'b0, out_valid_q[1]};
+        default: ;
+      endcase
+
+      if (last_taken) begin
+        retire_latency_q <= saturate(latency_q);
+        retire_late_q    <= latency_q > TimeW'(latency_bound_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) eng_desc_q <= start_desc_i;
+    if (edge_take && list_en && !held_valid_q) held_q <= entry;
+    if (out_pop) out_q[0] <= offered(out_valid_q[1] ? out_q[1] : {beat_last, beat}, late_now);
+    else if (beat_load && !out_valid_q[0]) out_q[0] <= offered({beat_last, beat}, late_now);
+    if (beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0])) out_q[1] <= {beat_last, beat};
+  end
+
+  // Frame, logical parity and carry
+  logic [YW-1:0] phys_row;
+  logic [YW-1:0] phys_col;
+  logic          space_flip;
+  logic          carry_flip;
+
+  assign phys_row   = eng_desc_q.basis ? edge_i.col : edge_i.row;
+  assign phys_col   = eng_desc_q.basis ? edge_i.row : edge_i.col;
+  assign space_flip = edge_take && edge_i.kind == EdgeSpace;
+  assign carry_flip = edge_take && edge_i.carry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q  <= '0;
+      carry_q  <= '0;
+      parity_q <= 1'b0;
+    end else if (start_i) begin
+      frame_q  <= '0;
+      carry_q  <= '0;
+      parity_q <= 1'b0;
+    end else if (edge_take) begin
+      for (int r = 0; r < Dist; r++) begin
+        for (int c = 0; c < Dist; c++) begin
+          if (space_flip && phys_row == YW'(r) && phys_col == YW'(c)) begin
+            frame_q[r][c] <= !frame_q[r][c];
+          end
+        end
+      end
+      for (int v = 0; v < FrameBits; v++) begin
+        if (carry_flip && {edge_i.row, edge_i.col[XW-1:0]} == 8'(v)) carry_q[v] <= !carry_q[v];
+      end
+      parity_q <= parity_q ^ edge_i.left_boundary;
+    end
+  end
+
+  // Outputs
+  assign m_tvalid_o = out_valid_q[0];
+  assign m_tdata_o = out_q[0][63:0];
+  assign m_tlast_o = out_q[0][64];
+
+  assign lost_ready_o = retire_fire && src_lost_q;
+
+  assign carry_valid_o = retire_fire && !src_lost_q && !rec_lost_q && !eng_desc_q.final_win;
+  assign carry_basis_o = eng_desc_q.basis;
+  assign carry_o = carry_q;
+
+  assign retire_valid_o = retire_fire;
+  always_comb begin
+    retire_o = '0;
+    retire_o.basis = desc.basis;
+    retire_o.index = desc.index;
+    retire_o.engine = !src_lost_q;
+    retire_o.lost = rec_lost_q;
+    retire_o.late = retire_late_q;
+    retire_o.latency = retire_latency_q;
+  end
+
+  always_comb begin
+    event_o = '0;
+    event_o.window_done = retire_fire;
+    event_o.window_lost = retire_fire && rec_lost_q;
+    event_o.fault_late = retire_fire && retire_late_q;
+  end
+
+  assign idle_o = !eng_pending_q && state_q == RecIdle && !out_valid_q[0];
+
+  logic unused;
+  assign unused = ^{Cfg, start_desc_i, head_desc, desc, edge_i};
+
+`ifndef SYNTHESIS
+  a_m_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(
+      m_tdata_o
+  ) && $stable(
+      m_tlast_o
+  ));
+  a_lost_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_valid_i && !lost_ready_o |=> lost_valid_i && $stable(
+      lost_desc_i
+  ));
+  a_edge_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      edge_valid_i && !edge_ready_o |=> edge_valid_i && $stable(
+      edge_i
+  ));
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
+  a_done_holds_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != RecDone || out_valid_q[0]);
+  a_queue_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid_q[1] || out_valid_q[0]);
+  a_held_in_edges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_valid_q || state_q == RecEdges);
+  a_edge_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_i |-> eng_pending_q);
+  a_lost_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RecEdges && edge_valid_i && edge_i.done |-> edge_i.lost == LostNone);
+  a_frame_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      space_flip |-> edge_i.row < eng_desc_q.cfg.distance && edge_i.col < eng_desc_q.cfg.distance);
+  a_carry_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      carry_flip |-> edge_i.row <= YW'(RowsMax - 1) && edge_i.col < YW'(RowStride));
+  // Latency and the late bit assume that now_i advances by one every cycle
+  a_now_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_o |=> now_i == $past(now_i) + 1'b1);
+`endif
+
+endmodule
