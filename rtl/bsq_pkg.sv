@@ -334,7 +334,7 @@ package bsq_pkg;
   } grown_t;
 
   // Peeler to frame accumulator: one committed edge, or (done set) the end of
-  // the window, which carries no edge. Space edges name their frame qubit in
+  // the window, which carries no edge and has every other field but lost zero. Space edges name their frame qubit in
   // row and col; time edges name the vertex (row = y, col = x) of their lower
   // layer, or of the window layer for the two time-boundary kinds.
   typedef struct packed {

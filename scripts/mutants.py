@@ -348,10 +348,12 @@ def apply_row(tree, row):
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if not (1 <= number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        # The file has moved on since the draw: take the copy of the line
+        # nearest to where it was drawn
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return "line is gone"
-        number = matches[0]
+        number = min(matches, key=lambda match: abs(match - number))
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]

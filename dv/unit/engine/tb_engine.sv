@@ -690,6 +690,15 @@ module tb_engine;
       $display("%s: done item lost reason %0d, model %0d", name, got[$].lost, w.lost);
       bad++;
     end
+    begin
+      edge_t bare = '0;
+      bare.done = 1'b1;
+      bare.lost = got[$].lost;
+      if (got[$] != bare) begin
+        $display("%s: done item carries edge fields", name);
+        bad++;
+      end
+    end
     if (w.lost != LostNone) begin
       if (got.size() != 1) begin
         $display("%s: lost window gave %0d edges", name, got.size() - 1);

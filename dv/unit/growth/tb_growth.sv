@@ -354,6 +354,8 @@ module tb_growth;
   int unsigned errors = 0;
   int unsigned windows_run = 0;
   int unsigned worst_load = 0;
+  longint unsigned latency_grow_cycles = 0;
+  longint unsigned latency_visits = 0;
   int unsigned worst_grow = 0;
   string worst_name = "";
 
@@ -482,6 +484,10 @@ module tb_growth;
     load_len = int'((load_cycle == 0 ? grown_cycle : load_cycle) - start_cycle);
     grow_len = int'(grown_cycle - start_cycle) - load_len;
     windows_run++;
+    if (w.lost == LostNone && latency_set) begin
+      latency_grow_cycles += grow_len;
+      latency_visits += w.work.frontier_visits;
+    end
     if (w.lost == LostNone && latency_set && load_len + grow_len > worst_load + worst_grow) begin
       worst_load = load_len;
       worst_grow = grow_len;
@@ -680,6 +686,16 @@ module tb_growth;
     end
 
     $display("windows %0d, errors %0d", windows_run, errors);
+    $display("growth at d = 17, p = 0.5%%: %0d cycles for %0d frontier visits", latency_grow_cycles,
+             latency_visits);
+
+    // The look-ahead of roots keeps growth within three cycles a frontier
+    // visit. Losing it costs about a third more cycles, which this catches.
+    if (latency_grow_cycles > 3 * latency_visits) begin
+      $display("growth throughput: %0d cycles for %0d visits, more than three a visit",
+               latency_grow_cycles, latency_visits);
+      errors++;
+    end
     $display("worst window at d = 17, p = 0.5%%: %s, load %0d cycles, growth %0d cycles",
              worst_name, worst_load, worst_grow);
     if (errors == 0 && windows_run > 100) begin

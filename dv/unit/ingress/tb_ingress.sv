@@ -254,6 +254,7 @@ module tb_ingress;
   logic          [63:0] m_raw               [3];
   int                   m_malformed;
   int                   m_refused;
+  int                   m_opened;
 
   // Model coverage
   int                   cov_short;
@@ -451,6 +452,7 @@ module tb_ingress;
             m_cfg   = latched;
             m_taint = 0;
             m_state = last ? MWait : MOpen;
+            m_opened++;
             if (last) cov_one_round++;
             model_syndrome(beats, 1, last, erasure, arrival);
           end
@@ -589,11 +591,17 @@ module tb_ingress;
   int                   refused_seen;
   int                   stall_events;
   int                   lost_rounds;
+  int                   open_rises;
+  logic                 open_before;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_round = 0;
+      open_before = 1'b0;
     end else begin
+      if (session_open && !open_before) open_rises++;
+      open_before = session_open;
+
       // The begin of a round can come before its TLAST beat, so the round is
       // compared with the model at its round event.
       if (begin_valid && begin_ready) begin
@@ -986,6 +994,9 @@ module tb_ingress;
       if (cov_final[b][3] == 0 || cov_final[b][5] == 0 || cov_final[b][17] == 0) begin
         fail("final layer not covered at d = 3, 5 and 17");
       end
+    end
+    if (open_rises != m_opened) begin
+      fail($sformatf("session_open rose %0d times for %0d accepted sessions", open_rises, m_opened));
     end
     if (ErasureOn && (entries_seen == 0 || entries_dropped == 0 || lost_rounds == 0)) begin
       fail("erasure entries not covered");
