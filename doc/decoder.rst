@@ -182,10 +182,14 @@ cluster:
   processed even if the cluster stops being active on the way. Afterwards v
   is pushed back unless every existing edge of v is complete.
 
-Growth ends at the first step boundary at which no cluster is active. A list
-that would hold more entries than the frontier capacity makes the window
+Growth ends at the first step boundary at which no cluster is active. The list
+counts the entries not yet taken plus those pushed, and a push that would
+take it past the frontier capacity makes the window
 lost (frontier full), and so does a label allocation beyond the cluster
-capacity (cluster table full).
+capacity (cluster table full). The peel keeps a cluster's search list in the
+frontier memory, so a window in which any cluster grows larger than the
+frontier capacity is lost as well (frontier full). This is judged on cluster
+sizes at the end of growth, whether or not the cluster is committed.
 
 Peel
 ----

@@ -238,7 +238,8 @@ accepted: the value of each register at the end of the previous cycle counts.
    * - anything else
      - malformed (below)
 
-The session values must be legal together: C + B at most 34. A session whose
+The session values are latched in the cycle that accepts the first beat of
+the session-start packet. The session values must be legal together: C + B at most 34. A session whose
 latched values are not is refused. The refused fault is set and every packet
 up to and including its readout is dropped without a record.
 
@@ -252,12 +253,21 @@ is dropped whole. Either kind taints the open session. Every window that
 contains a tainted round, and the final window of the session basis, whose
 closed layer depends on all rounds, is emitted as window-lost with reason
 malformed. A malformed packet outside any session is dropped and only sets
-the fault.
+the fault. A session-start packet of the wrong length still opens its
+session, with an all-zero tainted round 0, because its TUSER bits were read.
+A readout packet that is malformed while the session waits for its readout
+still ends the session, which is then tainted. TUSER bits 1 and 2 are ignored
+on a readout packet.
+
+A refused session keeps the normal packet sequence. Its rounds, its last
+round and its readout are dropped, and the session ends at its readout.
 
 The ingress never stalls a legal round stream. After the clear sweep it keeps
-``s_axis_tready`` high for packets arriving back to back at one beat a cycle,
-and the syndrome rounds of a session may come as fast as every 16 cycles for
-short bursts. The throughput target assumes one round every 600 cycles.
+``s_axis_tready`` high for packets that arrive at one beat a cycle, one round
+every round period (600 cycles at 600 MHz). Its buffer holds two packets of
+the largest size, so short bursts of faster rounds are absorbed too. A stream
+faster than that for long may see ``s_axis_tready`` low, as AXI4-Stream
+allows, and those cycles are counted in STALLS.
 
 Windows
 -------
@@ -395,6 +405,13 @@ Status beat:
      - lost
      - the window is lost, no correction of it is given
 
+An empty final window (a basis with no layers left) gives a window record
+whose first layer is the basis' next commit start, with zero layers, zero
+commit, no edges, the zero frame words and status OK. The edge count is zero
+when the edge list is off. The observable bits are zero in every record but
+the session-basis final one. A lost record has zero logical parity and edge
+count.
+
 A window-lost record is a header with type 1, no edge or frame beats, and a
 status beat with the lost bit set, so it has a length of 2. A lost window
 never gives a frame. The observable-valid bit is clear in the session-basis
@@ -409,9 +426,16 @@ the status word's length keeps the last length beats as the new record and
 discards the rest as truncated.
 
 Latency of a window is counted from the cycle in which the TLAST beat of its
-last packet is accepted to the cycle in which its record's TLAST beat is
+last packet is accepted (the round holding its last layer, the last syndrome
+round for the non-session final window, the readout for the session-basis
+final window) to the cycle in which its record's TLAST beat is
 accepted. A record that leaves later than the latency bound register is still
-sent, with the late bit set, and the late fault and counter are raised.
+sent, and the late fault and counter are raised. The latency registers and
+the late counter use the latency at acceptance. The late bit of the status
+beat must stay stable while the beat waits for TREADY, so it tells whether
+the bound had passed when the status beat was first offered. Under
+backpressure a record can therefore be counted late with its late bit
+clear.
 
 Faults and lost windows
 -----------------------
@@ -627,7 +651,7 @@ Meeting requests
    * - a round arriving while the window holding its slot waits
      - the waiting window is lost (ring guard), the round is stored
    * - a round arriving while the window holding its slot is being loaded
-     - the round waits in the ingress buffer until the load has read the
-       slot, and the stream is not stalled
+     - the round waits in the ingress buffer until the load has finished,
+       and the stream is not stalled
    * - CLEAR and a counter event in one cycle
      - the counter reads zero afterwards

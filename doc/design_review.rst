@@ -1,0 +1,182 @@
+Boneset-QEC design review
+=========================
+
+The plan was reviewed before design work by reviewers who had not written
+it and who had only the requirements and the plan. They worked concrete cases
+through it (operations that meet on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. A second review of the
+plan added rows S1 to S6. Every row below gives the failing case, its
+severity, the change made, and the test or run that covers it. Test names are
+those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Both final windows of a session became ready on the readout. The
+       second one decoded finished 1,800 to 2,300 cycles after its last
+       round, and the non-session final could not meet 1,200 cycles.
+     - serious
+     - TUSER marks the last syndrome round, so the non-session final is
+       ready one round before the readout. The scheduler takes the earliest
+       deadline first.
+     - ``unit_window_ctrl`` (finals on the last round and the readout, earliest-ready order), ``end_on_boundary``. The bound itself is measured by ``latency_short`` and ``latency``, which fail (known issue).
+   * - R2
+     - A 1,200-cycle abort lost 8 to 10% of windows at d = 17 and p = 1%,
+       so the throughput run passed only by dropping windows.
+     - serious
+     - The latency bound is measured and counted, never enforced. Only the
+       ring guard abandons a window, and only one that has not been loaded.
+     - ``unit_window_ctrl`` (ring guard). ``throughput_short`` and ``throughput`` print the lost, late and busy figures and fail on a ring-guard loss (known issue).
+   * - R3
+     - Without the predecoder, about 268 defects a window at d = 17 and
+       p = 1% met 248 labels, and most windows overflowed.
+     - serious
+     - Label width, cluster capacity and frontier depth come from the build
+       configuration (9-bit labels, 496 clusters and 1,024 entries without
+       the predecoder).
+     - ``build_no_predecode`` runs random traffic on that build. A run at d = 17 and p = 1% without overflow does not exist yet.
+   * - R4
+     - Two 1R1W banks holding whole cluster entries could not serve the two
+       root reads and two writes of a merge when both roots shared a bank.
+     - serious
+     - Parents and root attributes sit in separate banks, each in two
+       lockstep copies.
+     - ``unit_uf_table`` (back-to-back merges on roots of one word, one merge a cycle asserted).
+   * - R5
+     - A whole-row erasure needed 17 list entries per round per basis, and
+       the list could not be searched without a loop.
+     - serious
+     - Only data-qubit erasures are taken, one entry serving both graphs, in
+       a 64-entry associative list with a per-vertex flag. A full list loses
+       the windows of the round with reason 4.
+     - ``erasure_row``. The full list is tested in ``unit_ingress`` and ``unit_window_ctrl``. A top-level overflow test does not exist yet.
+   * - R6
+     - After a malformed packet two windows could never load, their rounds
+       were never freed and TREADY stayed low for good.
+     - serious
+     - Rounds are freed when their window is loaded or lost, so the ring
+       always moves on.
+     - ``malformed`` (malformed packets, then 200 good rounds with no stall).
+   * - R7
+     - C = B = 20 was accepted, and the first window needed 40 rounds in a
+       39-round ring. An even or out-of-range d broke the geometry.
+     - serious
+     - Illegal d, C, B and weights get PSLVERR. A session whose C + B is over
+       34 is refused.
+     - ``registers`` (illegal values), ``refused``.
+   * - R8
+     - At d = 3, two erased data qubits with errors made an isolated-looking
+       pair, which the predecoder removed, and the window failed.
+     - serious
+     - A pair whose vertex touches an erased edge is never marked.
+     - ``unit_predecoder_extractor`` (no mark on a vertex touching an erased edge), ``erasure_row``.
+   * - R9
+     - A record with only a summed frame hid predecoded measurement errors
+       and double flips, so the first invariant could not be checked at the
+       port.
+     - serious
+     - Records carry the committed edge list, time edges included.
+     - Every top-level test. The scoreboard and the testbench check the first invariant on every record.
+   * - R10
+     - The latency budget fitted the typical window, while about one window
+       in ten carries 15% more faults than the mean.
+     - serious
+     - The budget is for the worst window. The model reports each window's
+       work beside the RTL's cycles.
+     - ``latency_short`` and ``latency`` print each window's latency beside the model's work for it, and the worst window.
+   * - R11
+     - A reset in mid-record left the sink without TLAST, and it merged the
+       partial record with the next.
+     - minor
+     - Records carry their length and a sequence number that restarts at
+       zero after reset.
+     - ``reset`` (a record cut short at the sink).
+   * - R12
+     - APB was said to be served in the first cycle after reset while the
+       synchronized reset was still held.
+     - minor
+     - PREADY stays low until the synchronized reset is released.
+     - ``reset`` (an access on each port in the first cycle after reset).
+   * - R13
+     - A dropped round left the running raw values wrong, and the closed
+       final layer was decoded as if it were good.
+     - minor
+     - A malformed packet taints its session, and the session-basis final
+       window is lost.
+     - ``malformed``, ``malformed_start``.
+   * - R14
+     - A one-round session left the non-session basis with no layers and no
+       defined record.
+     - minor
+     - A basis with no layers left sends an empty final record.
+     - ``one_round``.
+   * - R15
+     - Early load could pick the session-basis window at session start
+       although the non-session window is ready first.
+     - minor
+     - This release has no early load. A window is loaded when the scheduler
+       grants it, in deadline order.
+     - No test, because there is no early load.
+   * - R16
+     - The non-session basis has no layer 0, so its first commit was off by
+       one.
+     - minor
+     - It starts at layer 1, and its first window commits ceil(C/2) layers.
+     - ``first_windows``.
+   * - R17
+     - A 256-entry cluster table has only 248 labels once codes are
+       reserved.
+     - minor
+     - The capacity is given as 248 in the specification.
+     - ``cluster_full`` (248 clusters decode, 249 lose the window).
+   * - S1
+     - At d = 9, errors on edges 0-1, 2-3, 3-4 and 4-5 of one row gave
+       defects at 1, 2 and 5. Removing the isolated pair 1-2 left 5 to match
+       to the right boundary, a logical failure from an error of weight
+       (d-1)/2.
+     - serious
+     - Isolated pairs are no longer removed. They are loaded as one even
+       cluster with a complete joining edge, which later growth can join.
+     - ``predecode_row``, ``unit_model`` (the d = 9 row case).
+   * - S2
+     - After a lost window the next window lacked the carry, met an
+       unpartnered event from a measurement error and matched it to a side
+       boundary, a wrong frame marked OK.
+     - serious
+     - The window after a lost window has a time boundary below its first
+       layer.
+     - ``lost_open_bottom``.
+   * - S3
+     - A lost session-basis window left its correction out of the logical
+       parity, and the final record gave a wrong observable marked OK.
+     - serious
+     - The final record's observable-valid bit is cleared when any
+       session-basis window of the session was lost.
+     - ``lost_open_bottom`` (observable-valid cleared).
+   * - S4
+     - Commit slots were held until the record left, so the ring guard
+       abandoned a decode 3,600 cycles after its window became ready.
+     - serious
+     - Slots are freed when the window's load completes. A window being
+       decoded is never abandoned.
+     - ``unit_window_ctrl`` (a window being loaded is waited for, not abandoned). ``throughput`` measures the effect (known issue).
+   * - S5
+     - A session of 34 rounds at d = 17 made three windows ready within one
+       round of each other, and the later ones missed their bounds.
+     - serious
+     - The session-basis final window holds up to C + B + 1 layers, so a
+       session never ends with three windows at once.
+     - ``end_on_boundary`` (a session-basis final of C + B + 1 layers). Its latency is measured by ``latency`` (known issue).
+   * - S6
+     - With every data error flagged as erased at d = 17 and p = 1%, a window
+       needs about 98 list entries against 64, so flagging loses windows.
+     - serious
+     - Not fixed in this release. It is listed as a known issue.
+     - None, a known issue.
