@@ -1,0 +1,418 @@
+Boneset-QEC design
+==================
+
+Boneset-QEC is built as a front end that stores syndrome rounds as they
+arrive and a decode engine that takes one window at a time out of that store
+and turns it into a record. Everything runs on one clock. The ports, packets
+and registers are specified in *Boneset-QEC interface specification* and the
+content of a record in *Boneset-QEC decoding algorithm*. This page describes
+the block as it is built in ``rtl/``.
+
+Data path
+---------
+
+A packet enters the ingress (``bsq_ingress``), which buffers its beats,
+expands the nibble code into 64-bit words and checks the packet against the
+session state. Every stored round is written into the window store
+(``bsq_window_store``) as three event words per basis, in the slot that its
+round number gives in a ring of 39 slots per basis. Erased data qubits go
+into the erasure list of the store, one entry a qubit. Once the round is
+written, the ingress sends a round event to the window controller.
+
+The window controller (``bsq_window_ctrl``) steps the window schedule of each
+basis on every round event and queues each window that becomes ready as a
+descriptor (``win_desc_t``). The basis scheduler (``bsq_basis_sched``) grants
+the engine to the basis whose head window became ready first. The controller
+then starts that window on the engine, or hands its descriptor to the frame
+accumulator on the lost path when the window is lost or is an empty final
+window.
+
+A started window passes through the engine in this order:
+
+1. The window store reads the window's layers from its RAM, XORs the carry
+   of the previous window into layer 0 and sends each layer with the bitmap
+   of stabilizers that touch an erased edge.
+2. The predecoder (``bsq_predecoder``) marks isolated pairs on the later
+   vertex of each pair.
+3. The defect extractor (``bsq_defect_extractor``) turns each layer into
+   load items in (t, y, x) order.
+4. The growth engine (``bsq_growth_engine``) loads the items into the vertex
+   plane (``bsq_vertex_plane``) and the cluster table (``bsq_uf_table``),
+   then grows the clusters over the frontier list until none is active.
+5. The peeler (``bsq_peeler``) searches every committed cluster from its
+   seed and peels it, sending the committed edges.
+6. The frame accumulator (``bsq_frame_acc``) sends the record on
+   ``m_axis``, flips the frame, the logical parity and the carry bits, and
+   reports the retire of the window to the controller and the registers.
+
+Only one window is in the engine at a time. The scheduler grants a basis only
+when the engine is idle, which means the previous record has retired, the
+vertex plane has finished its clear sweep and every engine unit reports idle.
+Load, growth, peel, sweep and record output of successive windows therefore
+never overlap. There is no early load either. A window is read from the store
+only after the scheduler has granted it.
+
+As an example, take d = 17 with C = B = 17. A regular window then holds 34
+layers of 144 frame bits, and each basis makes one window every 17 rounds, or
+every 10,200 cycles at one round per 600 cycles. The engine thus has to
+finish two windows in that time on average, and each of them within the
+1,200-cycle latency bound of its last round.
+
+The register block (``bsq_regs``) sits on APB4. The ingress latches the
+session registers (``sess_cfg_t``) when it takes the first beat of a
+session-start packet, and the latched values travel with every round event and
+window descriptor, so a register write never reaches a session in flight.
+Every unit reports faults and counter events on one ``event_t`` bus, which
+the top ORs together for the register block.
+
+Units
+-----
+
+Ingress
+~~~~~~~
+
+The ingress holds beats in an elastic buffer (``bsq_ingress_buffer``) of 32
+beats, kept in two banks of 16 flops each with TLAST, plus a table of 16
+packet entries with TUSER, the session values and the arrival time. It holds
+two packets of the largest size (16 beats each). ``s_axis_tready`` comes from
+a registered room flag and stays low until the clear sweep after reset has
+ended. The decompressor (``bsq_ingress_unpack``) keeps a window of two beats
+and decodes one word a cycle at its nibble pointer. The sequencer checks the
+packet kind and length against the session state and produces a token stream
+(begin, event word, erasure word, readout word, end) through a two-entry
+queue, and the output stage replays the tokens in order on the begin, word,
+erasure and round ports of the store and the controller.
+
+Two helpers sit beside the output stage. The erasure scanner
+(``bsq_ingress_erasure``) turns each erasure word into entries, one erased
+qubit a cycle, lowest bit first. The readout unit (``bsq_ingress_readout``)
+stores the readout bits, computes the stabilizer values and the raw
+observable of the session basis, and the output stage XORs them with the
+running raw frame (``raw_q``, 144 flops) to make the closed final layer.
+
+Round numbers count every stored round, the readout included, and carry on
+across sessions. Every stored round writes all three words of each basis,
+with zero beyond ceil((d+1)/8), and its arrival time is the cycle counter at
+its TLAST handshake.
+
+Window store and erasure list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The event words live in one single-port RAM of 256 words of 64 bits, of which
+2 x 39 x 3 = 234 are used (basis, slot, word). Ingress writes always win the
+port, and a load read waits for a free cycle. A load reads the layers of its
+window in ring order, one to three words a layer depending on d, XORs the
+basis' carry register (144 bits a basis) into layer 0 unless the window has an
+open bottom or is the first of its basis, and sends the layer from an output
+register with its erased bitmap. The designers' estimate is about words + 2
+cycles a layer, five at d = 17, and ``load_done`` is raised with the read of
+the last word so that a held round can be written.
+
+The erasure list (``bsq_erasure_list``) holds 64 entries of {round, physical
+row, column} in flops, filled in round order and freed from the oldest end
+once its round is older than the controller's keep round. It answers a point
+query (one frame qubit of one basis) one cycle later. A layer scan walks the
+entries of one round with a priority encoder, one entry a cycle, to build the
+bitmap of stabilizers touching an erased edge. An entry offered while the
+list is full is dropped by the ingress, which marks its round as
+erasure-lost.
+
+Window controller
+~~~~~~~~~~~~~~~~~
+
+The controller keeps a free-running 20-bit cycle counter (``now``) for the
+whole block. It captures each round event, steps the window schedule of both
+bases and queues a descriptor for every window that becomes ready, already
+marked lost when it holds a tainted or erasure-lost round. The queue has
+eight entries per basis. At most four good windows wait per basis, and a new
+good window beyond four marks the oldest good one lost with reason 6. The
+other entries only hold lost windows until their records can be sent. When
+all eight entries of a basis are taken, ``round_ready`` stays low and the
+ingress waits.
+
+The ring guard compares the slot of every round about to be written with the
+first slot of each waiting window, and a hit makes that window lost with
+reason 5. A round whose slot belongs to the window being loaded is held at
+the begin handshake until ``load_done``, and the ingress buffer absorbs the
+wait. The keep round sent to the erasure list covers the window in the
+engine until its retire, the oldest good waiting window of each basis, the
+next window start of each open basis and the last captured round.
+
+At dispatch the controller completes the descriptor of the granted head
+with the commit length, the open ends and the observable-invalid flag. A
+window of a basis is dispatched only after the previous window of that basis
+has retired, so its carry is always in place. One descriptor register serves
+both the start and the lost outputs.
+
+Basis scheduler
+~~~~~~~~~~~~~~~
+
+The scheduler compares the ready times of the two queue heads by the sign of
+their 20-bit difference, which stays right across the counter wrap, and takes
+the earlier one, X on a tie. The grant is a registered one-cycle pulse, given
+only while the engine is idle and never in two consecutive cycles. An
+assertion checks that a waiting window is passed only by a window that was
+ready before it.
+
+Predecoder
+~~~~~~~~~~
+
+The predecoder holds two layer registers, the layer before (events and lone
+marks) and the layer being marked (events and erased bits), and reads the
+layer after from its input, which is held until the marked layer has gone.
+A lone defect is a defect that touches no erased edge and has exactly one
+defect among its six neighbors in the window. Boundaries do not count. Two
+adjacent lone defects form an isolated pair, and the later one gets the
+direction of its partner (``PairUpLeft``, ``PairUpRight`` or ``PairBelow``).
+The unit passes one layer a cycle when the extractor is ready. It exists only
+in builds with the predecoder. Without it the top wires the store's layers
+straight to the extractor with no pair marks.
+
+Defect extractor
+~~~~~~~~~~~~~~~~
+
+The extractor emits one load item a cycle for every vertex inside the d
+corner that is a defect or touches an erased edge, lowest row first and lowest
+column first within a row. It keeps a consumed mask against the input layer
+and selects the first row before the first column. A layer without items is
+accepted in one cycle. The last layer of a window ends with a bare end marker
+(t = L-1, y = d, x = (d-3)/2, no flags) when its last vertex has no item of
+its own. Items leave through a two-entry queue whose room is a register, so
+the growth engine's ready does not reach the layer handshake. The extractor
+also raises the DEFECTS and PAIRS counter events.
+
+Vertex plane and frontier RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vertex plane stores the state of every vertex of the window in six
+banks of 64 words. Bank and address come from the layer as a quotient and
+residue by 3, so no divide is needed. The bank is (t mod 3, row-pair parity)
+and each word holds one row pair of one layer, 16 vertices of 12 bits in the
+default build (label, growth count g, pending bit, erasure flag). The six
+neighbors of a vertex then lie in four words in four different banks (own
+row pair, other row pair, layer below, layer above), which the growth engine
+reads in one cycle. An untouched vertex has the all-ones label, a reserved
+code.
+
+The frontier RAM holds four 16-bit list entries ({t, y, x}) in each 64-bit
+word, 512 entries in the default build. The growth engine uses it for the
+frontier list and the peeler for its visit order. The two clients take turns
+on every port through ``owner_i`` (high while the peeler is active), and each
+does its own read-modify-write and forwarding, because a read of a word
+written in the same cycle returns X.
+
+Cluster table
+~~~~~~~~~~~~~
+
+The cluster table is a union-find over the labels of one window. Parent
+pointers and root attributes (size, parity, boundary, commit, seed) sit in
+separate banks, each in two lockstep copies, so that the two operands of a
+merge read in the same cycle. The parent bank holds eight 8-bit labels a
+word and the attribute bank two 30-bit entries a word. Requests (alloc,
+merge, attribute update, two finds and the peel find) are accepted in that
+priority, one a cycle, with two finds counting as one, and finish in an
+execute stage a cycle later. An operand that is not a root yet sends its
+operation back with its parent (a hop), and the operation behind it is
+replayed. A find answers two cycles after acceptance for a root, plus one
+cycle a hop. Union is by size, the smaller root label winning a tie. The
+table keeps a count of active roots (odd parity, no boundary) for the end of
+growth, and an oversize flag, set when a root grows larger than the frontier
+capacity. The capacity is 248 labels in the default build, because the top
+eight label codes are reserved for the untouched mark and the peel marks.
+
+Growth engine
+~~~~~~~~~~~~~
+
+The growth engine loads the window first. For each load item it reads the
+plane words, allocates a label (the engine predicts labels, which count up
+from 0), writes the vertex and pushes it onto the frontier list. The later
+vertex of an isolated pair joins its partner's cluster and both get
+g = ceil(w/2). Erased edges of a loaded vertex are found by a point query to
+the erasure list and united at once.
+
+Growth then runs in steps over the frontier list (``bsq_growth_frontier``),
+a circular list whose tail word is kept in a register and written through on
+every push. The engine works on one vertex at a time from its four plane
+words. A look-ahead unit (``bsq_growth_ahead``) takes up to six entries ahead
+of the current one, reads their plane words and looks their labels up on the
+table's second find port, so the root is often known when the engine takes
+the entry. A union or a boundary mark can change any root, so the look-ahead
+answers are then marked stale and asked again. Slot geometry comes from
+``bsq_growth_neighbors``.
+
+A vertex with nothing to do takes three cycles, or two when its label was the
+last one found. An absorb or a boundary mark adds one cycle, a union three,
+and a missed look-ahead two. The growth testbench (``dv/unit/growth``, run by
+``make test``) prints the load and growth cycles of 20 windows at d = 17,
+C = B = 17, p = 0.5 %. Over those windows the load takes about 1.5 cycles an
+item and growth about 3 cycles a frontier visit, and the testbench fails
+above three. The engine takes one
+frontier entry at a time. A wider engine with two entries in flight is not
+built.
+
+Growth ends at the first step boundary with no active cluster. A push past
+the frontier capacity ends it with reason 3, and an allocation past the
+cluster capacity with reason 2. When the table's oversize flag is set at the
+end of growth, the window is lost with reason 3, because the peel keeps its
+visit order in the frontier RAM. The result goes to the peeler as a
+``grown_t`` with the number of labels and the lost reason.
+
+Peeler
+~~~~~~
+
+A label scan (``bsq_peeler_scan``) finds every label on the peel find port
+in order and queues the committed roots, up to eight at once. For each root
+the peeler searches breadth first from the seed, one vertex a cycle, marking
+visits and parent slots in the label field of the plane and writing the
+visit order into the frontier RAM. It then walks that order backwards and
+peels every pending vertex onto its parent. A cluster of one vertex, or an
+even cluster of two, takes a short path. Erased slots are resolved by a point
+query to the erasure list. Edges leave through a four-entry queue, and only
+committed edges are sent. The peeler asserts ``done`` at the end of the
+window, which starts the clear sweep. It keeps its own list-overflow check,
+which loses the window with reason 3. The engine testbench
+(``dv/unit/engine``, run by ``make test``) prints the worst peel of 20 windows
+at d = 17, C = B = 17, p = 0.5 % on its budget point line.
+
+Frame accumulator
+~~~~~~~~~~~~~~~~~
+
+The frame accumulator builds each record beat by beat into a two-entry output
+queue. Its room is a register, so ``m_axis_tready`` only pops the queue and
+never reaches the edge or lost handshakes. The header goes out with the first
+item of the window, then edge entries two to a beat when the session's edge
+list is on, then ceil(d/2) frame words and the status beat. The frame (17 x 17
+flops), the 144-bit carry and the logical parity are flipped as edges arrive.
+A lost-path record can go out before the engine's first edge item. Once the
+engine header is out, the lost path waits for that record to retire. A new
+record starts only after the status beat of the previous one has been taken
+and its window has retired. The status late bit is judged when the status beat
+is first offered, while the retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late
+fault use the latency at the TLAST handshake. The retire follows one cycle
+after that handshake with the basis, index, lost and late flags and the
+latency, and the carry bits go to the store with it or before it.
+
+Registers
+~~~~~~~~~
+
+The register block decodes every access combinationally in the access phase,
+so an access completes in its first cycle once the synchronized reset is
+released. PREADY is low before that. A write that fails its checks (range,
+read-only, unmapped address, partial strobe) gets PSLVERR and changes
+nothing. Each counter is split into two 16-bit halves with registered
+all-ones flags, so that no 32-bit carry chain is needed, and saturates.
+
+Build options
+-------------
+
+Three defines in the build file lists set ``CfgDefault`` in ``bsq_pkg``.
+Every build has its own file list, ``rtl/bsq_<build>.f``, and each is linted,
+elaborated and simulated by the make targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Build
+     - Define
+     - What changes
+   * - ``default``
+     - none
+     - predecoder, erasure list and statistics counters present. 8-bit
+       labels, 248 clusters, 512 frontier entries, 64 erasure entries.
+   * - ``no_predecode``
+     - ``BSQ_NO_PREDECODE``
+     - no predecoder, no pair marks. 9-bit labels, 496 clusters, 1,024
+       frontier entries. Vertex words grow to 208 bits, parent words to 72
+       bits (64 words) and attribute words to four entries (120 bits).
+   * - ``no_erasure``
+     - ``BSQ_NO_ERASURE``
+     - no erasure list and no erasure scanner. Erasure words of a syndrome
+       packet are still parsed and then ignored, so no edge is erased and no
+       window is lost with reason 4.
+   * - ``no_stats``
+     - ``BSQ_NO_STATS``
+     - counters 0x040 to 0x05C are left out and their addresses are
+       unmapped. LATE_COUNT stays.
+
+Reset and the clear sweep
+-------------------------
+
+``rst_n`` resets the control state of every unit asynchronously, and
+``bsq_reset_sync`` releases the internal reset two cycles after ``rst_n``
+rises. No logic relies on initial values. Data registers that are always
+written before use and the RAM contents are not reset. Instead, the vertex
+plane writes every word of its
+six banks back to untouched in a sweep of 64 cycles, one address a cycle in
+all banks at once. The first sweep starts with the reset release and raises
+``init_done``. The ingress keeps ``s_axis_tready`` low and the controller
+grants nothing until then. The same sweep runs after every window, started
+by the peeler's ``done``, and the engine counts as busy until it ends, so a
+window waiting behind it starts up to 64 cycles later. The growth engine
+clears the cluster table at the start of each window. The event ring and the
+frontier RAM are not cleared, because a slot is written by its round before
+a load reads it and a list entry is pushed before it is read.
+
+Memories and budget
+-------------------
+
+RAMs are reached only through ``bsq_ram_1p`` and ``bsq_ram_1r1w``, which
+have a one-cycle read latency. With ``BSQ_ASAP7_MACROS`` defined the
+one-port wrapper maps 256 x 64 onto ``fakeram_256x64``, and the 1R1W wrapper
+maps any shape above 4,096 bits onto 64-bit wide tiles of
+``fakeregfile_64x64`` (up to 64 words) or ``fakeregfile_128x64`` (up to 128
+words). Smaller shapes stay in flops. The default build uses these memories:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 30 12 24
+
+   * - Memory
+     - Unit
+     - Organization
+     - kbit
+     - ASAP7 mapping
+   * - event ring
+     - window store
+     - 256 x 64, one port (234 words used)
+     - 16
+     - 1 x ``fakeram_256x64``
+   * - vertex banks
+     - vertex plane
+     - 6 banks of 64 x 192
+     - 72
+     - 18 x ``fakeregfile_64x64``
+   * - frontier list
+     - vertex plane
+     - 128 x 64 (512 entries)
+     - 8
+     - 1 x ``fakeregfile_128x64``
+   * - cluster attributes
+     - cluster table
+     - 2 copies of 128 x 60
+     - 16
+     - 2 x ``fakeregfile_128x64``
+   * - cluster parents
+     - cluster table
+     - 2 copies of 32 x 64
+     - 0
+     - 4,096 flops
+
+The macros add up to 22, or 112 kbit against the limit of 128 kbit. This
+macro list is the one ``make synth`` reports for the default build. The
+parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
+stay in flops together with their read multiplexers.
+
+Other state sits in flop arrays. The largest are the ingress beat buffer
+(32 x 65 bits) and packet table (16 entries), the erasure list (64 entries of
+26 bits), the window queues (2 x 8 entries of about 105 bits), the
+predecoder's two layer registers, the store's two carry registers and output
+layer, and the frame accumulator's frame and carry.
+
+The ``no_predecode`` build does not fit the budget. Its vertex banks take 24
+``fakeregfile_64x64`` (96 kbit), the parents four more of them and the
+attributes four ``fakeregfile_128x64``. Its frontier RAM is 256 x 64, a
+shape the 1R1W wrapper has no macro for, so with ``BSQ_ASAP7_MACROS`` that
+build does not elaborate. Counted as two ``fakeregfile_128x64``, the
+frontier would bring the build to 176 kbit. ``make synth`` covers only the
+default build, and the other builds are simulated with flop models only.

@@ -1,0 +1,457 @@
+Boneset-QEC verification
+========================
+
+We verify Boneset-QEC in simulation against a reference model that decodes
+every window at transaction level. Every record the block sends is compared
+field by field with the model's record. On top of that, the top-level
+testbench checks each record against the error that its controller model
+injected, without the model, so a record that agrees with a wrong model
+still fails. All simulations run in Verilator with assertions on and random
+initial state (``--x-assign unique --x-initial unique`` and
+``+verilator+rand+reset+2``). The rules that fix a record are those of
+*Boneset-QEC decoding algorithm* and *Boneset-QEC interface specification*.
+
+Reference model
+---------------
+
+The model (``dv/model/bsq_model_pkg.sv``) has two levels. Class
+``bsq_window`` decodes one window from its layers, erased qubits, weights,
+commit length and open ends. It loads, grows and peels exactly as the
+decoding algorithm describes and follows its tie-break rules to the letter:
+slot order, load order (t, y, x), union by size with the smaller root label
+winning a tie, peel roots in increasing label order, breadth-first order
+from the seed, and the first complete boundary edge of the search. Its
+results are the committed edges, the frame, the logical parity, the carry,
+the lost reason, the load items the extractor must produce, the state after
+growth and a count of the work done (defects, pairs, clusters, growth steps,
+frontier visits, merges, BFS vertices, edges). Unit testbenches use this
+class directly.
+
+Class ``bsq_model`` holds the sessions, the window schedule of both bases,
+the carries and the lost history of the whole block, and checks a record with
+``check_record``. It has no notion of cycles, so it accepts a record lost with
+reason 5 (ring guard) or 6 (queue full) as a timing outcome. Tests that must
+not lose windows require both counts to be zero, and reason 4 is accepted
+only where a test allows it. Two more readings fill gaps of the
+specification. In the build without erasure, erasure words are parsed and
+ignored. The vertices of an isolated pair do not mark their cluster's
+boundary at load, even when a weight-1 boundary edge is already complete.
+
+Scoreboard
+----------
+
+The scoreboard (``dv/tb/bsq_scoreboard.sv``) only observes the ports of the
+top. It decodes the nibble stream of ``s_axis`` into packets and hands them
+to the model in acceptance order. It mirrors every APB write, checks its
+PSLVERR and applies it, so a session start takes the register values of the
+previous cycle. A reset flushes everything in flight. For each record it
+checks:
+
+* every header and status field, the edge list as a set modulo two, and the
+  frame words against the model's record,
+* the first invariant of the listed edges (``check_invariant``),
+* the sequence number, from 0 after reset, and the length against the beats
+  received, keeping only the last beats of a record cut short by a reset,
+* the latency, from the TLAST handshake of the window's last packet to the
+  TLAST handshake of the record,
+* the late bit. When the status beat is accepted in its first valid cycle,
+  late must equal latency > LAT_BOUND. When the sink holds the beat, late = 1
+  needs the latency at acceptance over the bound and late = 0 needs the
+  latency at the first offer within it.
+
+It counts errors, records checked, lost records by reason, late records and
+the worst latency, and logs the model's work of every window beside its
+latency. A test passes only with zero scoreboard errors. At the end a test
+drains until neither the testbench nor the model expects a record, and it
+fails when a session of the testbench still waits for records after the
+drain limit.
+
+Top-level testbench
+-------------------
+
+``tb_top`` drives the block through its ports only. The controller model
+(``bsq_ctrl_bfm``) makes phenomenological noise. Each data qubit takes an X
+and a Z error with probability p each round, each measurement flips with
+probability p, and erased qubits take a random error of both kinds. It
+packs each word with the nibble code, sometimes with a smaller count than
+the word allows, and sends one round every 600 cycles unless a test sets
+another period. It can make short, long and out-of-sequence packets and a
+readout with the erasure bit. The sink (``bsq_sink_bfm``) applies random
+backpressure and checks the record format on its own. The APB master
+(``bsq_apb_bfm``) has a task for every register and counts every read value
+or PSLVERR that differs from what the task expects.
+
+Beside the scoreboard, ``tb_top`` checks every record without the model:
+the header against its own window schedule, the frame and logical parity
+against the listed edges, the first invariant, the reasons of lost windows
+and the observable. In strict tests the corrected frames must also leave no
+syndrome and no logical flip against the true error. ``dv/tb/README.md``
+lists these checks in full.
+
+``bsq_protocol_checks`` holds assertions on the ports. Both streams must hold
+TVALID and keep their data stable until the handshake. The APB master must
+follow setup and access order. The slave must complete every access in its
+first access cycle once the internal reset is released. Every port must be
+idle while ``rst_n`` is low, and no ``s_axis`` beat may be taken before the
+clear sweep has ended. Every RTL unit carries its own assertions, and any
+assertion that fires stops the simulation with a non-zero exit.
+
+A cycle watchdog ends the test as failed when no beat is accepted on either
+stream and no APB access completes for 100,000 cycles (``+WATCHDOG=n``
+changes the limit). A test also fails when it checks fewer windows than it
+set out to, so a run that stops early cannot pass.
+
+Unit testbenches
+----------------
+
+Each unit testbench under ``dv/unit`` builds from its own ``tb.f`` in the
+default build and ends with ``TEST PASSED`` or ``TEST FAILED``. Most of them
+count the special cases they reach and fail when one is never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Testbench
+     - Units
+     - What it checks
+   * - ``ingress``
+     - ``bsq_ingress`` and its submodules
+     - its own packet encoder and ingress model: every count nibble, codes
+       across beats, all distances, slot wrap, malformed packets of every
+       kind, refused and one-round sessions, closed final layer and raw
+       observable at d = 3, 5 and 17, erasure entries against a full list,
+       random ready on every output, overload, reset in mid-packet,
+       ``session_open`` against the model's session state
+   * - ``window_ctrl``
+     - window controller, basis scheduler, window store, erasure list
+     - window shapes and commit lengths from the schedule rules, layer data
+       with carry and erased bitmaps, lost reasons 1, 4, 5 and 6, open bottom
+       after a lost window, observable validity, grant order (earliest ready
+       first, X on a tie), keep round, begin stalls behind a load, reset
+       with windows waiting, loading and decoding
+   * - ``uf_table``
+     - cluster table
+     - every response against a behavioral union-find, directed merges on
+       roots sharing one word, long find chains, random windows at full rate,
+       capacity and the full response
+   * - ``uf_formal_props``
+     - cluster table
+     - the properties of the formal harness (``formal/``) in simulation on
+       random requests
+   * - ``growth``
+     - growth engine, cluster table, vertex plane
+     - state after growth vertex by vertex (label root, g, pending, erasure)
+       and root by root against ``bsq_window``, frontier capacity reached
+       exactly and exceeded by one, heavy erasure, and no more than three
+       growth cycles a frontier visit over 20 windows at d = 17,
+       p = 0.5 %
+   * - ``engine``
+     - growth engine, cluster table, vertex plane, peeler
+     - committed edges modulo two, frame, logical parity, carry and lost
+       reason against ``bsq_window`` over d = 3 to 17, p = 0.1 to 2 %, both
+       bases, open and closed ends, erasures and directed windows, plus the
+       peel cycles at d = 17. A closed d = 17 window with one defect, whose
+       cluster outgrows the frontier capacity, must be lost with reason 3
+   * - ``predecoder_extractor``
+     - predecoder, defect extractor
+     - every load item (order, flags, pair direction, end marker) against
+       the model's load items on 400 random windows with planted pairs and
+       erasures, and the model's slot geometry against a second model
+   * - ``frame_acc``
+     - frame accumulator
+     - every record beat against a record model built from the descriptor
+       and the committed edges, with lost-path records before and after
+       engine items and random backpressure
+   * - ``model``
+     - reference model
+     - hand-worked windows at d = 3, the first invariant and settled clusters
+       on random windows, correction of random errors of weight up to (d-1)/2,
+       the d = 9 row case of the predecoder, erasure-only errors, nibble
+       coding, commit coverage of a session and the closed final layer
+   * - ``scoreboard``
+     - scoreboard
+     - a behavioral stand-in of the block with planted faults, which the
+       scoreboard must report, and a reset that cuts a record
+
+Top-level tests
+---------------
+
+Every line of ``dv/tests/tests.list`` names a test body of
+``dv/tb/bsq_tests.svh``, its seed and its build. Every test also runs the
+scoreboard and all the checks above. The rows column names the rows of the
+design review table that the test addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 33 28 12
+
+   * - Test
+     - Build
+     - Drives
+     - Own checks
+     - Rows
+   * - ``smoke``
+     - default
+     - d = 3, one ten-round session of each basis, p = 1 %
+     - at least 12 windows
+     - R9
+   * - ``registers``
+     - default
+     - every register and field, illegal values, partial strobes,
+       read-only and unmapped addresses
+     - reset values, PSLVERR, RW1C, IRQ, CLEAR, counters against the ports
+       and the model, STATUS, LAT_MAX, LAT_LAST, LATE_COUNT
+     - R2, R7
+   * - ``random_d3``, ``random_d5``, ``random_d9``, ``random_d17``,
+       ``random_mix``
+     - default
+     - random sessions with random C, B, weights, p from 0.1 to 2 %, basis,
+       length, erasures, shorter codes, idle beats and 10 to 50 %
+       backpressure
+     - ring-guard and queue losses at most 5 % of windows, at least 90 %
+       of the target window count checked
+     - R5, R9, R16
+   * - ``seam``
+     - default
+     - measurement errors across the seam of both bases
+     - strict
+     - R9
+   * - ``final_boundary``
+     - default
+     - a readout flip next to the left boundary, seen only in the closed
+       final layer
+     - strict
+     - none
+   * - ``one_round``
+     - default
+     - one-round sessions at d = 3, 9 and 17
+     - common checks, which include the empty final record
+     - R14
+   * - ``first_windows``
+     - default
+     - C = 1, 2, 3, 4, 5, 8, 16, 17 and 32
+     - first commit of the other basis is ceil(C/2)
+     - R16
+   * - ``end_on_boundary``
+     - default
+     - sessions of 2C + B rounds
+     - session-basis final window of C + B + 1 layers
+     - R1, S5
+   * - ``reset``
+     - default
+     - reset while a record is at the sink, then an APB access and a session
+       start in the first cycle after reset
+     - one truncated record, APB waits until the internal reset is
+       released, reset values, sequence from 0
+     - R11, R12
+   * - ``distance_change``
+     - default
+     - d = 5, 9 and 3 in turn, registers written while windows of the old
+       session wait, 120-cycle rounds
+     - common checks, which compare the latched values
+     - none
+   * - ``malformed``
+     - default
+     - short, long, out-of-sequence and erasure-readout packets inside and
+       outside sessions, then 200 good rounds
+     - tainted windows lost, malformed fault, no stall and no fault on the
+       good rounds
+     - R6, R13
+   * - ``malformed_start``
+     - default
+     - a session-start packet too short, then one too long, each opening a
+       session, then a good session
+     - round 0 tainted and its windows lost, malformed fault, no fault on
+       the good session
+     - R13
+   * - ``refused``
+     - default
+     - sessions with C + B of 35, then a legal one
+     - refused fault after each, clear after the legal session
+     - R7
+   * - ``cluster_full``
+     - default
+     - 248 and then 249 isolated clusters in one window
+     - no loss at 248, one loss with reason 2 and the cluster fault at 249
+     - R3, R17
+   * - ``lost_open_bottom``
+     - default
+     - a window lost to the cluster table, then a cluster across its seam
+     - next window decoded with an open bottom, observable invalid
+     - S2, S3
+   * - ``erasure_row``
+     - default
+     - erasure flags on whole rows and a whole column
+     - common checks
+     - R5, R8
+   * - ``predecode_row``
+     - default
+     - d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8
+     - strict
+     - S1
+   * - ``invariant``
+     - default
+     - 40 sessions, random errors of weight up to (d-1)/2 in one window span
+     - strict, with the edge list on
+     - R9, S1
+   * - ``latency_short``, ``latency``
+     - default
+     - d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000
+       rounds
+     - every window within 1,200 cycles, none late. Prints each window's
+       latency beside the model's work
+     - R1, R2, R10
+   * - ``throughput_short``, ``throughput``
+     - default
+     - d = 17, C = B = 17, p = 1 %, no backpressure, 2,000 and 20,000 rounds
+     - no stall on ``s_axis``, no loss with reason 5 or 6, prints BUSY over
+       CYCLES
+     - R2, S4
+   * - ``accuracy_short``, ``accuracy``
+     - default
+     - p = 1 %, 20-round sessions at d = 5 and d = 9, 2,000 and 20,000
+       rounds of each
+     - failures at d = 9 (invalid observables included) at most half those
+       at d = 5, and d = 5 must show a failure
+     - none
+   * - ``build_no_predecode``
+     - no_predecode
+     - random traffic at d = 5, 9 and 17
+     - common checks with 496 clusters and 1,024 frontier entries
+     - R3
+   * - ``build_no_erasure``
+     - no_erasure
+     - random traffic at d = 3 and 9 without erasures
+     - common checks
+     - none
+   * - ``build_no_stats``
+     - no_stats
+     - random traffic at d = 3 and 9
+     - counter addresses answer with PSLVERR
+     - none
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 46 38
+
+   * - Target
+     - Figure
+     - Measured by
+   * - latency
+     - every record within 1,200 cycles of its last packet at d = 17,
+       C = B = 17, p = 0.5 %
+     - ``latency_short`` in ``make test``, ``latency`` in
+       ``make test LONG=1``
+   * - throughput
+     - one round every 600 cycles at d = 17, C = B = 17, p = 1 %, with no
+       stall and no window lost to the ring guard or the queue
+     - ``throughput_short`` in ``make test``, ``throughput`` in
+       ``make test LONG=1``
+   * - accuracy
+     - at p = 1 %, logical failures at d = 9 at most half those at d = 5
+     - ``accuracy_short`` in ``make test``, ``accuracy`` in
+       ``make test LONG=1``
+   * - clock
+     - 600 MHz on ASAP7 (1.667 ns, ``syn/constraint.sdc``)
+     - ``make pnr``
+   * - area
+     - under 40,000 cells
+     - ``make pnr`` (``make synth`` counts generic Yosys cells, not ASAP7
+       cells)
+   * - memory
+     - at most 128 kbit of SRAM macros
+     - ``make synth`` (macro list of the default build)
+
+``make pnr`` needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and
+runs outside CI. The README gives
+the measured figures and the targets that are not met.
+
+Cover points
+------------
+
+The testbench has no cover properties of its own. The cover points are the
+rows of the design review table, each reached by the tests named here. The
+unit testbenches also fail when one of their counted cases is never
+reached.
+
+* R1: ``window_ctrl`` (finals and grant order), ``end_on_boundary``,
+  ``latency_short``, ``latency``
+* R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
+  ``registers``
+* R3, R17: ``cluster_full``, ``build_no_predecode``
+* R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
+* R5: ``erasure_row``, the random tests, full-list cases of ``ingress`` and
+  ``window_ctrl``
+* R6, R13: ``malformed``, ``malformed_start``, ``window_ctrl``
+* R7: ``registers``, ``refused``
+* R8: ``predecoder_extractor``, ``erasure_row``
+* R9: every top-level test, with ``invariant`` and ``seam`` as directed
+  cases
+* R10: ``latency_short``, ``latency``
+* R11, R12: ``reset``, ``scoreboard``, the APB assertions
+* R14: ``one_round``
+* R15: nothing to cover, because early load is not built
+* R16: ``first_windows``, ``window_ctrl``
+* S1: ``predecode_row``, ``invariant``, the d = 9 row case of ``model``
+* S2, S3: ``lost_open_bottom``, ``window_ctrl``
+* S4: ``throughput_short``, keep-round checks of ``window_ctrl``
+* S5: ``end_on_boundary``
+* S6: not fixed and not tested
+
+Running
+-------
+
+``make test`` builds one model for every unit testbench and one top-level
+model for every build, then runs every unit testbench once and every line
+of ``dv/tests/tests.list``. The three 20,000-round lines carry ``+LONG`` and
+are reported as skipped. ``make test LONG=1`` runs them too, with a time-out
+of 7,200 s a test instead of 300 s. The run ends with the count of passed,
+failed and skipped checks, and each skip is printed by name.
+
+A test named in ``dv/tests/known_failures.list`` (result name and reason)
+still runs. While it fails it is reported as known with its reason and
+counted apart from the passed and failed checks, so it does not fail CI.
+When it passes it counts as failed until its line is removed. The README
+gives the reason of each listed test.
+
+A test passes when its simulation exits with status 0, prints
+``TEST PASSED`` and prints no ``TEST FAILED``. A model that fails to build,
+a crash, a wall-clock time-out, a missing test list and a line of it that
+cannot be read all count as failures. Every unit and top-level test runs with
+``+verilator+rand+reset+2``.
+
+One test is run by naming its result file, for example
+``make build/test/results/top_smoke.result`` or
+``make build/test/results/unit_engine.result``. The log is written next to
+it. ``B=`` moves the whole build folder. For a run by hand, the plusargs
+``+TEST``, ``+SEED``, ``+WATCHDOG``, ``+WINDOW_LOG`` and ``+PACKET_LOG`` are
+described in ``dv/tb/README.md``.
+
+``make lint``, ``make elab`` and ``make mutants`` are the other checks of
+CI. Every row of the mutant table ``dv/mutants/mutants.tsv`` is a
+deliberate test bug, which ``scripts/mutants.py`` applies to a copy of the
+RTL, never to the product. A row runs when its active column is yes, which
+is set once the unit's own test passes, and a row waived as equivalent
+carries its reason in the table. The bounded proofs of the cluster table
+(``formal/bsq_uf_table.sby``) run with ``formal/run.sh``, which fails unless
+every task reports PASS. No make target runs them.
+
+What is not checked
+-------------------
+
+* Verilator simulates two states, so no check looks for X or Z on the
+  outputs. Random initial state stands in for it.
+* The non-session basis is compared with the true error only in strict
+  tests, because its open top lets a correct decoder leave a residual
+  syndrome near the end of a session.
+* Unit testbenches run in the default build with one seed. The other builds
+  are exercised only by the three ``build_*`` tests.
+* The proofs of the cluster table are bounded, are not run by ``make`` and
+  add no result to CI.
+* Timing and the ASAP7 cell count come only from ``make pnr``, which is not
+  part of CI. The ``no_predecode`` build is not synthesized.
+* Erasure flagging beyond the list size (design review row S6) has no test.
