@@ -1,7 +1,7 @@
 // Frame accumulator and record source.
 // Committed edges of the engine's window flip the frame, the logical parity and
 // the carry bits, and go out as edge entries two to a beat. Records are built
-// beat by beat into one output register, the header going out when the first
+// beat by beat into a two-entry output queue, the header going out when the first
 // item of the window arrives. The window controller's lost path sends
 // window-lost records and empty final windows between engine records.
 module bsq_frame_acc #(

@@ -516,6 +516,8 @@ module tb_top;
     if (pending[0].size() != 0 || pending[1].size() != 0)
       fail($sformatf("drain: %0d X and %0d Z sessions still wait for records", pending[0].size(),
                      pending[1].size()));
+    if (u_scoreboard.pending() != 0)
+      fail($sformatf("drain: the model still expects %0d windows", u_scoreboard.pending()));
     wait_cycles(20);
   endtask
 
