@@ -25,7 +25,7 @@ RTL_SV := $(wildcard rtl/*.sv)
 RTL_F := $(wildcard rtl/*.f)
 DV_SRC := $(shell find dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 
-.PHONY: all lint test elab mutants synth pnr clean
+.PHONY: all lint test elab mutants formal synth pnr clean
 .SECONDARY:
 .PHONY: lint-results test-results elab-results
 
@@ -118,6 +118,12 @@ $(ELAB_DIR)/elab_%.result:
 
 mutants:
 	python3 scripts/mutants.py --table dv/mutants/mutants.tsv run --build $(B) --out $(B)/mutants --jobs $(JOBS)
+
+# Bounded proof of the cluster table, outside CI because it takes about
+# twenty minutes
+
+formal:
+	formal/run.sh
 
 # Synthesis and layout
 

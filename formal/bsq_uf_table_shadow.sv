@@ -1,0 +1,211 @@
+// Shadow of the cluster table's parent and attribute stores, bound into the table
+module bsq_uf_table_shadow
+  import bsq_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             clear_i,
+    input logic                             alloc_accept_i,
+    input uf_alloc_req_t                    alloc_i,
+    input logic                             update_accept_i,
+    input uf_update_t                       update_i,
+    input logic                             rsp_accept_i,
+    input logic                             rsp_valid_i,
+    input logic                             alloc_rsp_valid_i,
+    input uf_alloc_rsp_t                    alloc_rsp_i,
+    input logic                             par_wr_en_i,
+    input label_t                           par_wr_label_i,
+    input label_t                           par_wr_value_i,
+    input logic                             attr_wr_en_i,
+    input label_t                           attr_wr_label_i,
+    input uf_attr_t                         attr_wr_value_i,
+    input logic          [             1:0] par_collide_i,
+    input logic          [             1:0] attr_collide_i,
+    input logic                             exec_live_i,
+    input logic          [             1:0] exec_valid_i,
+    input label_t        [             1:0] exec_label_i,
+    input logic                             fwd_par_valid_i,
+    input label_t                           fwd_par_label_i,
+    input logic                             fwd_attr_valid_i,
+    input label_t                           fwd_attr_label_i,
+    input logic          [ClusterSizeW-1:0] active_count_i
+);
+
+  localparam int unsigned Labels = int'(Cfg.cluster_cap);
+  localparam int unsigned CountW = LabelWMax + 1;
+
+  // Store contents, written from the table's own write ports
+  label_t   parent[Labels];
+  uf_attr_t attr  [Labels];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < Labels; index++) begin
+      if (par_wr_en_i && par_wr_label_i == label_t'(index)) parent[index] <= par_wr_value_i;
+      if (attr_wr_en_i && attr_wr_label_i == label_t'(index)) attr[index] <= attr_wr_value_i;
+    end
+  end
+
+  // Totals from the requests, and drain tracking
+  logic [    CountW-1:0] accepted_q;
+  logic [    CountW-1:0] live_q;
+  logic [ClusterSizeW:0] total_size_q;
+  logic                  total_parity_q;
+  logic [           2:0] outstanding_q;
+  logic                  trailing_update_q;
+  logic                  alloc_new;
+  logic                  quiet;
+
+  assign alloc_new = alloc_accept_i && accepted_q < CountW'(Labels);
+  assign quiet     = outstanding_q == '0 && !trailing_update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q        <= '0;
+      live_q            <= '0;
+      total_size_q      <= '0;
+      total_parity_q    <= 1'b0;
+      outstanding_q     <= '0;
+      trailing_update_q <= 1'b0;
+    end else begin
+      outstanding_q <= outstanding_q + 3'(alloc_accept_i || rsp_accept_i) -
+          3'(alloc_rsp_valid_i || rsp_valid_i);
+      if (update_accept_i) trailing_update_q <= 1'b1;
+      else if (alloc_accept_i || rsp_accept_i) trailing_update_q <= 1'b0;
+      if (clear_i) begin
+        accepted_q     <= '0;
+        live_q         <= '0;
+        total_size_q   <= '0;
+        total_parity_q <= 1'b0;
+      end else begin
+        if (alloc_new) begin
+          accepted_q     <= accepted_q + 1'b1;
+          total_size_q   <= total_size_q + (ClusterSizeW + 1)'(alloc_i.attr.size);
+          total_parity_q <= total_parity_q ^ alloc_i.attr.parity;
+        end
+        if (update_accept_i) begin
+          total_size_q   <= total_size_q + (ClusterSizeW + 1)'(update_i.add_size);
+          total_parity_q <= total_parity_q ^ update_i.flip_parity;
+        end
+        if (alloc_rsp_valid_i && !alloc_rsp_i.full) live_q <= live_q + 1'b1;
+      end
+    end
+  end
+
+  // Root walk of every label, and root totals
+  logic                    parents_in_range;
+  logic                    chains_end_at_roots;
+  logic [  ClusterSizeW:0] root_size;
+  logic                    root_parity;
+  logic                    first_is_root;
+  logic [ClusterSizeW-1:0] root_active;
+
+  always_comb begin
+    parents_in_range = 1'b1;
+    chains_end_at_roots = 1'b1;
+    root_size = '0;
+    root_parity = 1'b0;
+    root_active = '0;
+    first_is_root = parent[0] == label_t'(0);
+    for (int unsigned index = 0; index < Labels; index++) begin
+      automatic label_t node = label_t'(index);
+      if (CountW'(index) < live_q) begin
+        if (CountW'(parent[index]) >= live_q) parents_in_range = 1'b0;
+        for (int unsigned step = 1; step < Labels; step++) begin
+          for (int unsigned other = 0; other < Labels; other++) begin
+            if (node == label_t'(other)) node = parent[other];
+          end
+        end
+        for (int unsigned other = 0; other < Labels; other++) begin
+          if (node == label_t'(other) && parent[other] != node) chains_end_at_roots = 1'b0;
+        end
+        if (parent[index] == label_t'(index)) begin
+          root_size   = root_size + (ClusterSizeW + 1)'(attr[index].size);
+          root_parity = root_parity ^ attr[index].parity;
+          root_active = root_active + ClusterSizeW'(attr[index].parity && !attr[index].boundary);
+        end
+      end
+    end
+  end
+
+  // Reads that met a write in the same word
+  logic [1:0] par_collide_q;
+  logic [1:0] attr_collide_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_collide_q  <= '0;
+      attr_collide_q <= '0;
+    end else begin
+      par_collide_q  <= par_collide_i;
+      attr_collide_q <= attr_collide_i;
+    end
+  end
+
+  logic [1:0] par_used_ok;
+  logic [1:0] attr_used_ok;
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      par_used_ok[side] = !(exec_live_i && exec_valid_i[side] && par_collide_q[side]) ||
+          (fwd_par_valid_i && fwd_par_label_i == exec_label_i[side]);
+      attr_used_ok[side] = !(exec_live_i && exec_valid_i[side] && attr_collide_q[side]) ||
+          (fwd_attr_valid_i && fwd_attr_label_i == exec_label_i[side]);
+    end
+  end
+
+  // Properties
+  a_writes_allocated :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   ((!par_wr_en_i || CountW'(par_wr_label_i) < accepted_q) &&
+                    (!attr_wr_en_i || CountW'(attr_wr_label_i) < accepted_q)));
+  a_parents_in_range :
+  assert property (@(posedge clk_i) !rst_ni || parents_in_range);
+  a_chains_acyclic :
+  assert property (@(posedge clk_i) !rst_ni || chains_end_at_roots);
+  a_all_written :
+  assert property (@(posedge clk_i) !rst_ni || !quiet || live_q == accepted_q);
+  a_size_kept :
+  assert property (@(posedge clk_i) !rst_ni || !quiet || root_size == total_size_q);
+  a_parity_kept :
+  assert property (@(posedge clk_i) !rst_ni || !quiet || root_parity == total_parity_q);
+  a_active_count :
+  assert property (@(posedge clk_i) !rst_ni || !quiet || root_active == active_count_i);
+  a_parent_read_forwarded :
+  assert property (@(posedge clk_i) !rst_ni || &par_used_ok);
+  a_attr_read_forwarded :
+  assert property (@(posedge clk_i) !rst_ni || &attr_used_ok);
+
+`ifndef FORMAL
+  s_all_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> live_q == accepted_q);
+  s_size_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_size == total_size_q);
+  s_parity_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_parity == total_parity_q);
+  s_active_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_active == active_count_i);
+  s_parent_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   par_wr_en_i |-> CountW'(par_wr_label_i) < accepted_q);
+  s_attr_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   attr_wr_en_i |-> CountW'(attr_wr_label_i) < accepted_q);
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    s_parent_read_forwarded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     exec_live_i && exec_valid_i[side] && par_collide_q[side] |->
+                     fwd_par_valid_i && fwd_par_label_i == exec_label_i[side]);
+    s_attr_read_forwarded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     exec_live_i && exec_valid_i[side] && attr_collide_q[side] |->
+                     fwd_attr_valid_i && fwd_attr_label_i == exec_label_i[side]);
+  end
+`endif
+
+  // Reachability
+  c_quiet_merged :
+  cover property (@(posedge clk_i) rst_ni && quiet && live_q >= 3 && !first_is_root);
+
+endmodule
