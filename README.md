@@ -1,0 +1,159 @@
+# Boneset-QEC
+
+Boneset-QEC is a streaming union-find decoder for rotated surface-code memory
+patches of odd distance 3 to 17, written in SystemVerilog for one 600 MHz
+clock on ASAP7. It takes compressed syndrome rounds on AXI4-Stream, decodes
+the X and Z detector graphs on one engine in overlapping windows, and sends
+one record per committed window (header, committed edge list, Pauli-frame
+update words and a status word) on AXI4-Stream. Configuration, faults and
+counters sit on an APB4 slave.
+
+```
+            +-----------+   words   +--------------+  layers  +------------+  layers  +-----------+
+ s_axis --->|  ingress  |---------->| window store |--------->| predecoder |--------->|  defect   |
+ (64 bit)   | unpack,   |           | X/Z rings,   |          | isolated   |          | extractor |
+            | raw, final|           | erasure list |          | pairs      |          +-----------+
+            +-----------+           +--------------+                                       | items
+               | rounds              ^ load    ^ carry                                      v
+               v                     |         |            +-------------+  find/merge  +---------+
+            +----------------+ start |         |            | vertex plane|<------------>| growth  |
+            | window ctrl    |-------+         |            | + frontier  |              | engine  |
+            | basis sched    |                 |            +-------------+<--+          +---------+
+            +----------------+                 |                  ^          |            |  ^
+               ^ retire                        |                  |          |     +-------------+
+               |                        +-------------+  edges  +--------+    |     | cluster     |
+               +------------------------| frame acc   |<--------| peeler |----+---->| table       |
+                                        +-------------+         +--------+          +-------------+
+                                               | m_axis (records)
+                                               v
+ APB4 <---> registers (session values, faults, latency, counters) ---> irq
+```
+
+## Features
+
+- Ingress: AXI4-Stream sink with the leading-zero code of Ratanaworabhan, Ke
+  and Burtscher, "Fast Lossless Compression of Scientific Floating-Point
+  Data" (section 2), without its hash predictor: each 64-bit word is sent as
+  a 4-bit count of 4-bit leading-zero groups and the remaining nibbles. Syndrome words are already XORed with the previous
+  round. First-round forcing, the closed final layer from the data readout,
+  erasure flags, malformed-packet and session checks.
+- Windows of C committed and B buffer layers per basis (registers, default d
+  each), seam carry between windows, final windows, and an earliest-deadline
+  scheduler sharing one engine between X and Z.
+- Union-find decoding with weighted half-edge growth on the spacetime graph
+  (space, time and boundary edges, integer weights 1 to 3, erased edges of
+  weight 0), union by size with path compression, spanning-tree peel
+  restricted to the commit region.
+- Predecoder that finds isolated defect pairs and loads each as one even
+  cluster, so the (d-1)/2 guarantee holds.
+- Records carry the committed edge list, so the first invariant is checkable
+  at the port, plus a length and a sequence number for truncation after reset.
+- Lost windows (cluster table or frontier full, erasure list full, ring guard,
+  malformed round) give window-lost records, never a wrong frame.
+- Build options PREDECODE, ERASURE and STATS as fields of one configuration
+  struct (`bsq_pkg::cfg_t`), all on by default.
+
+The documents are in `doc/`: the interface specification (`interface.rst`),
+the decoding algorithm with its tie-break rules (`decoder.rst`), the design as
+built (`design.rst`), the verification plan (`verification.rst`) and the
+design review table (`design_review.rst`). The C register header is
+`sw/bsq_regs.h`.
+
+## Running
+
+```
+make lint     # Verilator -Wall and slang on the four builds
+make test     # unit and top-level tests, fixed seeds, random initial state
+make elab     # Yosys read_slang: no latch, loop, undriven or multiply driven net
+make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
+.ci/run       # all of the above with a closing "N passed, N failed" line
+```
+
+## Measured results
+
+Each figure was measured by the make target or test named beside it. The
+targets are those of the requirements. The 20,000-round runs used the
+committed RTL with a testbench that lacked only its last check (a drained
+test now also fails while the model still expects windows).
+
+| Check | Target | Measured | By |
+| --- | --- | --- | --- |
+| Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
+| Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
+| Unit and top-level tests | all pass | 10 unit and 26 top-level tests pass, 2 known failures, 3 long runs left to `LONG=1` | `make test` |
+| Windows matched record for record with the model | 2,000 | 2,325 windows in the five random tests at d = 3, 5, 9 and 17, 5,035 in all top-level tests | `make test` (random tests) |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles | worst 2,228 cycles, 117 of 234 windows late | `make test` (`latency_short`, known failure) |
+| Latency, as above, 20,000 rounds | every window within 1,200 cycles | worst 3,093 cycles, 1,299 of 2,340 windows late | `make test LONG=1` (`latency`) |
+| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall (the test also requires no lost window) | no stall, engine busy 64.4%, one window lost to the ring guard and one to the cluster table | `make test` (`throughput_short`, known failure) |
+| Throughput, as above, 20,000 rounds | as above | no stall, engine busy 61.9%, one window lost to the ring guard and one to the cluster table | `make test LONG=1` (`throughput`) |
+| Accuracy, p = 1%, 2,000 rounds | d = 9 at most half the failures of d = 5 | d = 5: 3 failures in 100 sessions, d = 9: 0 | `make test` (`accuracy_short`) |
+| Accuracy, p = 1%, 20,000 rounds | as above | d = 5: 24 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
+| Cells, default build at d = 17 | under 40,000 | 153,842 generic Yosys cells (not ASAP7 cells) | `make synth` |
+| SRAM, default build | under 128 kbit | 112 kbit: 1 fakeram_256x64, 3 fakeregfile_128x64, 18 fakeregfile_64x64 | `make synth` |
+| Clock | 600 MHz | not measured by a make target, see known issues | |
+| Mutants | every active row killed | 27 killed, 1 known survivor, 2 waived as equivalent | `make mutants` |
+| CI | about ten minutes on two cores | 82 passed, 0 failed, 3 long runs skipped, in 7 minutes on eight cores | `.ci/run` |
+
+The ASAP7 cell count and the timing at 600 MHz come from `make pnr`, which
+was not run for this release (see known issues).
+
+The proof of the cluster table is run by `make formal`, outside CI because
+it takes about twenty minutes. It proves, to a depth of 13 steps with four
+labels, that a union never loses size or parity, that root chains stay
+acyclic and that every find answer matches a reference union-find
+(`formal/README.md`).
+
+## Known issues
+
+The release misses four of the requirements' targets. Each is listed with
+its best figure and what it comes from.
+
+- Latency. Windows at d = 17 and p = 0.5% leave up to 3,093 cycles after
+  their last round against 1,200. The growth engine takes one frontier entry
+  at a time (about 2.7 cycles a visit), the load takes about one item a
+  cycle, only one window is in the engine at a time, there is no early load,
+  and the vertex plane is swept for 64 cycles after every window. The tests
+  `latency_short` and `latency` fail on this and stay in the suite
+  (`dv/tests/known_failures.list`).
+- Throughput. At d = 17 and p = 1% the ingress never stalls, as required,
+  but in 2,000 and in 20,000 rounds one window is lost to the ring guard and
+  one to the cluster table, so `throughput_short` and `throughput`, which
+  allow no lost window, fail. Isolated pairs
+  are loaded as clusters rather than removed, so at p = 1% a window can need
+  more than 248 clusters.
+- Area. `make synth` gives 153,842 generic Yosys cells against 40,000 ASAP7
+  cells. The growth engine, peeler and cluster table work on whole 192-bit
+  plane words and forward them in flops, the ingress buffer and the cluster
+  parents are flops, and the erasure list and window controller queue are
+  large. The SRAM (112 kbit) is within its limit.
+- Clock. A mapping of the whole design to ASAP7 at the slow corner without
+  placement, outside the make targets, gave a worst slack of about -1.5 ns at
+  600 MHz. The worst paths run from a vertex-plane read through the peeler or
+  growth engine to the next read address, and through the cluster table's
+  combinational ready. `make pnr` was not run for this release.
+- The erasure list holds 64 entries. With every data error flagged at
+  d = 17 and p = 1% a window needs about 98, so those windows are lost.
+- The build without the predecoder needs a 256 x 64 frontier memory, which
+  the RAM wrapper does not map to a macro, and about 176 kbit of SRAM. It is
+  simulated only, and no test runs it at d = 17 and p = 1%.
+- Mutant 31 (`dv/mutants/mutants.tsv`) survives. It changes the path taken
+  when the cluster table holds back the allocation for an erased vertex,
+  which no test forces yet. Mutants 9 and 24 are waived as equivalent, with
+  their reasons in the table.
+- The random top-level tests accept losses to the ring guard or the queue
+  in up to 5% of windows, because at small C the engine cannot keep up. The
+  scoreboard does not check register reads, `irq` or the counters, which the
+  `registers` test checks instead.
+- There is no top-level test of an erasure-list overflow, which is tested in
+  the unit testbenches only.
+- The `registers` test run on the build without statistics, which is not in
+  the test list, was seen to read non-zero LAT_MAX and LAT_LAST after CLEAR.
+  This was not investigated.
+- CI takes longer than ten minutes on two cores. `make test` took about
+  12 minutes with two jobs, and every active mutant builds its own model.
+- The 20,000-round runs take 10 to 20 minutes each and run only with
+  `make test LONG=1`.
+
+The memory macros are the ASAP7 fakeram and fakeregfile models of the
+OpenROAD flow scripts. They have no simulation models, so the RAM wrappers
+carry their own behavioural ones.
