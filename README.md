@@ -62,12 +62,21 @@ design review table (`design_review.rst`). The C register header is
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on the four builds
-make test     # unit and top-level tests, fixed seeds, random initial state
-make elab     # Yosys read_slang: no latch, loop, undriven or multiply driven net
-make mutants  # one-line RTL faults of dv/mutants/mutants.tsv against their tests
-.ci/run       # all of the above with a closing "N passed, N failed" line
+make lint          # Verilator -Wall and slang on the four builds
+make test          # unit and top-level tests, fixed seeds, random initial state
+make elab          # Yosys read_slang: no latch, loop, undriven or multiply driven net
+make mutants       # one-line RTL faults of dv/mutants/mutants.tsv against their tests
+.ci/run            # the four above, ending with an "N passed, N failed" line
+make test LONG=1   # adds the 20,000-round latency, throughput and accuracy runs
+make formal        # bounded proof of the cluster table
+make synth         # generic Yosys synthesis of the default build
+make pnr           # OpenROAD flow on ASAP7 (syn/config.mk), not run for this release
 ```
+
+The four builds are the default one and one each without the predecoder,
+erasure support or statistics counters (`rtl/bsq_*.f`). Tests that fail on a
+known issue are listed in `dv/tests/known_failures.list` and reported apart,
+so they do not fail CI.
 
 ## Measured results
 
