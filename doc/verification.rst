@@ -435,10 +435,12 @@ described in ``dv/tb/README.md``.
 CI. Every row of the mutant table ``dv/mutants/mutants.tsv`` is a
 deliberate test bug, which ``scripts/mutants.py`` applies to a copy of the
 RTL, never to the product. A row runs when its active column is yes, which
-is set once the unit's own test passes, and a row waived as equivalent
-carries its reason in the table. The bounded proofs of the cluster table
-(``formal/bsq_uf_table.sby``) run with ``formal/run.sh``, which fails unless
-every task reports PASS. No make target runs them.
+is set once the unit's own test passes. A row waived as equivalent carries
+its reason in the table, and a row marked known is a survivor listed in the
+README, which still runs and must still survive. The bounded proofs of the
+cluster table (``formal/bsq_uf_table.sby``) run with ``make formal`` (that
+is, ``formal/run.sh``), which fails unless every task reports PASS. CI does
+not run them.
 
 What is not checked
 -------------------
@@ -450,8 +452,7 @@ What is not checked
   syndrome near the end of a session.
 * Unit testbenches run in the default build with one seed. The other builds
   are exercised only by the three ``build_*`` tests.
-* The proofs of the cluster table are bounded, are not run by ``make`` and
-  add no result to CI.
+* The proofs of the cluster table are bounded and add no result to CI.
 * Timing and the ASAP7 cell count come only from ``make pnr``, which is not
   part of CI. The ``no_predecode`` build is not synthesized.
 * Erasure flagging beyond the list size (design review row S6) has no test.
