@@ -34,9 +34,10 @@ counters sit on an APB4 slave.
 - Ingress: AXI4-Stream sink with the leading-zero code of Ratanaworabhan, Ke
   and Burtscher, "Fast Lossless Compression of Scientific Floating-Point
   Data" (section 2), without its hash predictor: each 64-bit word is sent as
-  a 4-bit count of 4-bit leading-zero groups and the remaining nibbles. Syndrome words are already XORed with the previous
-  round. First-round forcing, the closed final layer from the data readout,
-  erasure flags, malformed-packet and session checks.
+  a 4-bit count of 4-bit leading-zero groups and the remaining nibbles.
+  Syndrome words are already XORed with the previous round. First-round
+  forcing, the closed final layer from the data readout, erasure flags,
+  malformed-packet and session checks.
 - Windows of C committed and B buffer layers per basis (registers, default d
   each), seam carry between windows, final windows, and an earliest-deadline
   scheduler sharing one engine between X and Z.
