@@ -126,6 +126,7 @@ module bsq_growth_engine
   label_t                        root_q;
   logic   [    9:0]              clusters_q;
   lost_e                         lost_q;
+  logic                          oversize_lost;
   logic   [ListW:0]              step_left_q;
   logic   [    5:0]              done_q;
   logic   [    5:0]              queried_q;
@@ -919,8 +920,8 @@ module bsq_growth_engine
     end
 
     if (take_next) dirty_next = '0;
-    event_o.fault_frontier = (list_push && list_full_held) || (grown_valid_o && grown_ready_i &&
-        lost_q == LostNone && uf_oversize_i);
+    event_o.fault_frontier = (list_push && list_full_held) ||
+        (grown_valid_o && grown_ready_i && oversize_lost);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1002,14 +1003,16 @@ module bsq_growth_engine
     if (state_q == StMergeWait && uf_merge_rsp_valid_i) root_q <= uf_merge_rsp_i.root;
   end
 
+  assign oversize_lost = lost_q == LostNone && uf_oversize_i;
+
   // A window whose cluster outgrew the frontier memory is lost here, before
   // the peel has sent any edge of it
   assign grown_o = '{
           desc: desc_q,
           clusters: clusters_q,
-          lost: (lost_q == LostNone && uf_oversize_i) ? LostFrontier : lost_q
+          lost: oversize_lost ? LostFrontier : lost_q
       };
-  assign idle_o  = state_q == StIdle;
+  assign idle_o = state_q == StIdle;
 
   // Labels are counted here, so the table's allocation answer is not needed
   logic unused_inputs;
