@@ -127,20 +127,35 @@ formal:
 
 # Synthesis and layout
 
-# Counts generic Yosys cells. The ASAP7 cell count comes from make pnr.
+# make synth runs the flow's own synthesis of one build (BUILD) or of one
+# module of the default build as the top (UNIT), times it at the slow
+# corner before placement and prints cells, SRAM and slack.
+BUILD ?= default
+UNIT ?=
+NUM_CORES ?= 2
+SYNTH_DIR = $(B)/synth/$(or $(UNIT),$(BUILD))
+SYNTH_REPORTS = $(SYNTH_DIR)/reports/asap7/boneset_qec/base
+FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	BSQ_BUILD=$(BUILD) BSQ_TOP=$(or $(UNIT),$(TOP)) NUM_CORES=$(NUM_CORES)
+
 synth:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	rm -rf $(B)/synth
-	mkdir -p $(B)/synth
-	SYNTH_OUT=$(B)/synth yosys -q -l $(B)/synth/synth.log -c syn/synth.tcl
-	grep -q "design hierarchy" $(B)/synth/cells.txt
-	sed -n '/design hierarchy/,$$p' $(B)/synth/cells.txt
+	test -f rtl/bsq_$(BUILD).f || { echo "no build $(BUILD)"; exit 1; }
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(FLOW) WORK_HOME=$(abspath $(SYNTH_DIR)) synth > $(SYNTH_DIR)/synth.log 2>&1 || \
+		{ tail -n 30 $(SYNTH_DIR)/synth.log; echo "FAIL synthesis, see $(SYNTH_DIR)/synth.log"; exit 1; }
+	$(FLOW) WORK_HOME=$(abspath $(SYNTH_DIR)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+		RUN_LOG_NAME_STEM=synth_timing > $(SYNTH_DIR)/timing.log 2>&1 || \
+		{ tail -n 30 $(SYNTH_DIR)/timing.log; echo "FAIL timing, see $(SYNTH_DIR)/timing.log"; exit 1; }
+	set -o pipefail; scripts/synth_report.py $(SYNTH_REPORTS) \
+		$(if $(UNIT),,--budget syn/budget.tsv $(if $(filter default,$(BUILD)),--require-all)) | \
+		tee $(SYNTH_DIR)/summary.txt
 
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(B)/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(B)/pnr NUM_CORES=$$(nproc)
+	$(FLOW) WORK_HOME=$(CURDIR)/$(B)/pnr
 
 clean:
 	rm -rf $(B)

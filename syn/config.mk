@@ -1,19 +1,26 @@
 # Boneset-QEC on ASAP7 with the OpenROAD flow scripts
 BSQ_HOME := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
+# Build (default, no_predecode, no_erasure or no_stats) and top module. A unit
+# as the top keeps the default parameters of its build.
+BSQ_BUILD ?= default
+BSQ_TOP ?= bsq_decoder
+
 export PLATFORM = asap7
-export DESIGN_NAME = bsq_decoder
+export DESIGN_NAME = $(BSQ_TOP)
 export DESIGN_NICKNAME = boneset_qec
 
-# Default build, RAM wrappers mapped onto the ASAP7 macros
+# RAM wrappers mapped onto the ASAP7 macros
 export VERILOG_FILES = $(addprefix $(BSQ_HOME)/,$(shell grep -v '^[-+/]' $(BSQ_HOME)/rtl/bsq_files.f))
 export VERILOG_DEFINES = -D BSQ_ASAP7_MACROS \
-	$(patsubst +define+%,-D %,$(shell grep '^+define+' $(BSQ_HOME)/rtl/bsq_default.f))
+	$(patsubst +define+%,-D %,$(shell grep '^+define+' $(BSQ_HOME)/rtl/bsq_$(BSQ_BUILD).f))
 export SDC_FILE = $(BSQ_HOME)/syn/constraint.sdc
 
-# Synthesis
+# Synthesis keeps every module, so cells can be counted per unit
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE :=
 
 # Corners: setup at the slow corner, hold at both

@@ -1,14 +1,21 @@
 # Boneset-QEC timing constraints, 600 MHz (times in ps)
-current_design bsq_decoder
-
-set clock_period 1667
-create_clock -name core_clock -period $clock_period [get_ports clk]
+# The same file constrains a single unit as the top, whose ports are clk_i
+# and rst_ni.
+set clk_period 1667
+if {[llength [get_ports -quiet clk]]} {
+  set clock_port clk
+  set reset_port rst_n
+} else {
+  set clock_port clk_i
+  set reset_port rst_ni
+}
+create_clock -name core_clock -period $clk_period [get_ports $clock_port]
 
 # Ports: the logic outside the block takes up to 30 % of the period, and the
 # receiving flops need 50 ps of hold (the negative minimum output delay).
-set input_max [expr {0.30 * $clock_period}]
+set input_max [expr {0.30 * $clk_period}]
 set input_min 50
-set output_max [expr {0.30 * $clock_period}]
+set output_max [expr {0.30 * $clk_period}]
 set output_min -50
 
 set_input_delay -max $input_max -clock core_clock [all_inputs -no_clocks]
@@ -18,4 +25,6 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # rst_n is asserted asynchronously and only reaches the two-flop reset
 # synchronizer, which releases it on the clock, so no path from it is timed.
-set_false_path -from [get_ports rst_n]
+if {[llength [get_ports -quiet $reset_port]]} {
+  set_false_path -from [get_ports $reset_port]
+}

@@ -70,7 +70,9 @@ make mutants       # one-line RTL faults of dv/mutants/mutants.tsv against their
 .ci/run            # the four above, ending with an "N passed, N failed" line
 make test LONG=1   # adds the 20,000-round latency, throughput and accuracy runs
 make formal        # bounded proof of the cluster table
-make synth         # generic Yosys synthesis of the default build
+make synth         # flow synthesis of the default build on ASAP7: cells per unit, SRAM, slack at 600 MHz
+make synth BUILD=no_predecode   # the same for another build
+make synth UNIT=bsq_peeler      # one module of the default build as the top: cells and slack
 make pnr           # OpenROAD flow on ASAP7 (syn/config.mk), not run for this release
 ```
 
@@ -98,14 +100,56 @@ test now also fails while the model still expects windows).
 | Throughput, as above, 20,000 rounds | as above | no stall, engine busy 61.9%, one window lost to the ring guard and one to the cluster table | `make test LONG=1` (`throughput`) |
 | Accuracy, p = 1%, 2,000 rounds | d = 9 at most half the failures of d = 5 | d = 5: 3 failures in 100 sessions, d = 9: 0 | `make test` (`accuracy_short`) |
 | Accuracy, p = 1%, 20,000 rounds | as above | d = 5: 24 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
-| Cells, default build at d = 17 | under 40,000 | 153,842 generic Yosys cells (not ASAP7 cells) | `make synth` |
+| Cells, default build at d = 17 | under 40,000 | 186,357 ASAP7 cells, per unit below | `make synth` |
 | SRAM, default build | under 128 kbit | 112 kbit: 1 fakeram_256x64, 3 fakeregfile_128x64, 18 fakeregfile_64x64 | `make synth` |
-| Clock | 600 MHz | not measured by a make target, see known issues | |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | worst setup slack -1,425.3 ps, 4,417 failing endpoints | `make synth` |
 | Mutants | every active row killed | 27 killed, 1 known survivor, 2 waived as equivalent | `make mutants` |
 | CI | about ten minutes on two cores | 82 passed, 0 failed, 3 long runs skipped, in 7 minutes on eight cores | `.ci/run` |
 
-The ASAP7 cell count and the timing at 600 MHz come from `make pnr`, which
-was not run for this release (see known issues).
+`make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
+and times its netlist with OpenSTA at the slow corner before placement.
+Only data pins are timed there, because the reset tree is not buffered
+until placement, so recovery and removal checks and the paths from the
+reset synchronizer are left to `make pnr`, which was not run for this
+release. Cells are standard cells, with the SRAM macros counted apart, and a
+submodule counts toward the unit that instantiates it (`syn/budget.tsv`).
+
+The figures below are those of the RTL before the engine rework, measured
+by `make synth` on the default build at d = 17.
+
+| Unit | Budget (cells) | Cells | Worst setup slack (ps) |
+| --- | --- | --- | --- |
+| ingress | 4,000 | 25,090 | met |
+| window store with both rings | 1,500 | 18,143 | -314.1 |
+| window controller and basis scheduler | 3,000 | 15,822 | -11.5 |
+| predecoder | 2,500 | 6,247 | met |
+| defect extractor | 1,500 | 2,997 | -988.4 |
+| growth engine with frontier, fusion list and word hold buffer | 9,500 | 41,039 | -1,268.3 |
+| vertex plane banking | 2,000 | 6,370 | -1,278.3 |
+| cluster table with root flags | 3,000 | 32,657 | -1,425.3 |
+| peeler with scan and word hold buffer | 5,000 | 30,933 | -670.7 |
+| frame accumulator and record source | 3,000 | 4,490 | met |
+| registers and counters | 2,000 | 2,471 | -1,176.4 |
+| top level (reset synchronizer) | | 98 | met |
+| total | 40,000 | 186,357 | -1,425.3 |
+
+A unit's slack is that of the worst path ending in it. The SRAM is 112 kbit
+of the 128 kbit limit: one fakeram_256x64 in the window store, two
+fakeregfile_128x64 in the cluster table, and one fakeregfile_128x64 and 18
+fakeregfile_64x64 in the vertex plane. The ten worst paths were these.
+
+| Slack (ps) | Start point | End point |
+| --- | --- | --- |
+| -1,425.3 | `u_uf_table/e_q[73]$_DFFE_PP_/Q` | `u_uf_table/fwd_attr_label_q[0]$_DFF_P_/D` |
+| -1,278.3 | `u_growth_engine/uf_alloc_o[3]$_DFFE_PP_/Q` | `u_vertex_plane/g_bank[1].u_ram/g_macro.g_tile[0].g_64.u_macro/raddr_in[2]` |
+| -1,278.3 | same | same bank, `g_tile[1]`, `raddr_in[2]` |
+| -1,278.3 | same | same bank, `g_tile[2]`, `raddr_in[2]` |
+| -1,277.6 | same | `u_vertex_plane/g_bank[5].u_ram/g_macro.g_tile[0].g_64.u_macro/raddr_in[3]` |
+| -1,277.6 | same | same bank, `g_tile[0]`, `raddr_in[4]` |
+| -1,277.6 | same | same bank, `g_tile[1]`, `raddr_in[3]` |
+| -1,277.6 | same | same bank, `g_tile[1]`, `raddr_in[4]` |
+| -1,277.6 | same | same bank, `g_tile[2]`, `raddr_in[3]` |
+| -1,277.6 | same | same bank, `g_tile[2]`, `raddr_in[4]` |
 
 The proof of the cluster table is run by `make formal`, outside CI because
 it takes about twenty minutes. It proves, to a depth of 13 steps with four
@@ -131,16 +175,18 @@ its best figure and what it comes from.
   allow no lost window, fail. Isolated pairs
   are loaded as clusters rather than removed, so at p = 1% a window can need
   more than 248 clusters.
-- Area. `make synth` gives 153,842 generic Yosys cells against 40,000 ASAP7
-  cells. The growth engine, peeler and cluster table work on whole 192-bit
-  plane words and forward them in flops, the ingress buffer and the cluster
-  parents are flops, and the erasure list and window controller queue are
-  large. The SRAM (112 kbit) is within its limit.
-- Clock. A mapping of the whole design to ASAP7 at the slow corner without
-  placement, outside the make targets, gave a worst slack of about -1.5 ns at
-  600 MHz. The worst paths run from a vertex-plane read through the peeler or
-  growth engine to the next read address, and through the cluster table's
-  combinational ready. `make pnr` was not run for this release.
+- Area. `make synth` gives 186,357 ASAP7 cells against 40,000. The growth
+  engine, peeler and cluster table work on whole 192-bit plane words and
+  forward them in flops, the ingress buffer and the cluster parents are
+  flops, and the erasure list and window controller queue are large. The
+  SRAM (112 kbit) is within its limit.
+- Clock. `make synth` gives a worst setup slack of -1,425.3 ps at 600 MHz
+  at the slow corner before placement, with 4,417 failing endpoints. The
+  worst path stays inside the cluster table and ends in one AO21x1 gate
+  that drives 61 flops (1.9 ns), a net that is not buffered before
+  placement. The next ones run from the growth engine's allocation register
+  to the vertex-plane read addresses. `make pnr` was not run for this
+  release.
 - The erasure list holds 64 entries. With every data error flagged at
   d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
