@@ -38,6 +38,12 @@ package bsq_pkg;
   localparam int unsigned BufferMax = 32;
   localparam int unsigned WindowSumMax = 34;
   localparam int unsigned RingSlots = 39;
+
+  // Erasure ring: one packed 289-bit data-qubit bitmap per round, deeper than
+  // the event ring because growth and peeling read it until the window retires
+  localparam int unsigned ErsDepth = 42;
+  localparam int unsigned ErsSlotW = 6;
+  localparam int unsigned ErsWordW = 4;
   localparam int unsigned LatencyBoundReset = 1200;
 
   // Widths
@@ -169,24 +175,37 @@ package bsq_pkg;
 
   // Ingress to window controller: one round (or the closed final layer) is stored
   typedef struct packed {
-    logic [RoundW-1:0] round;
-    logic [SlotW-1:0]  slot;
-    logic              readout;
-    logic              session_start;
-    logic              last_round;
-    logic              tainted;
-    logic              session_tainted;
-    logic              erasure_lost;
-    logic              raw_observable;
-    logic [TimeW-1:0]  arrival;
-    sess_cfg_t         cfg;
+    logic [RoundW-1:0]   round;
+    logic [SlotW-1:0]    slot;
+    logic                readout;
+    logic                session_start;
+    logic                last_round;
+    logic                tainted;
+    logic                session_tainted;
+    logic                erasure_lost;
+    logic                raw_observable;
+    logic [TimeW-1:0]    arrival;
+    logic [ErsSlotW-1:0] ers_slot;
+    logic                erasure;
+    sess_cfg_t           cfg;
   } round_evt_t;
 
-  // Ingress to window controller: a round is about to be written (ring guard check)
+  // Ingress to window controller and store: a round is about to be written
+  // (ring guard check), and erasure says whether erasure words follow
   typedef struct packed {
-    logic [RoundW-1:0] round;
-    logic [SlotW-1:0]  slot;
+    logic [RoundW-1:0]   round;
+    logic [SlotW-1:0]    slot;
+    logic [ErsSlotW-1:0] ers_slot;
+    logic                erasure;
   } round_begin_t;
+
+  // Ingress to window store: one erasure word of a round, physical data rows
+  // 2*index and 2*index+1 at stride DataStride
+  typedef struct packed {
+    logic [ErsSlotW-1:0] slot;
+    logic [ErsWordW-1:0] index;
+    logic [63:0]         data;
+  } ers_word_t;
 
   // Ingress to erasure list: one erased data qubit of one round
   typedef struct packed {
@@ -209,22 +228,23 @@ package bsq_pkg;
 
   // Window descriptor: travels with a window from the controller to every unit
   typedef struct packed {
-    logic               basis;
-    logic [WinIdxW-1:0] index;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  first_layer;
-    logic [SlotW-1:0]   first_slot;
-    logic [WinLenW-1:0] num_layers;
-    logic [WinLenW-1:0] commit_layers;
-    logic               open_bottom;
-    logic               open_top;
-    logic               final_win;
-    logic               session_final;
-    logic               obs_invalid;
-    logic               raw_observable;
-    lost_e              lost;
-    logic [TimeW-1:0]   ready_time;
-    sess_cfg_t          cfg;
+    logic                basis;
+    logic [WinIdxW-1:0]  index;
+    logic [RoundW-1:0]   first_round;
+    logic [RoundW-1:0]   first_layer;
+    logic [SlotW-1:0]    first_slot;
+    logic [ErsSlotW-1:0] first_ers_slot;
+    logic [WinLenW-1:0]  num_layers;
+    logic [WinLenW-1:0]  commit_layers;
+    logic                open_bottom;
+    logic                open_top;
+    logic                final_win;
+    logic                session_final;
+    logic                obs_invalid;
+    logic                raw_observable;
+    lost_e               lost;
+    logic [TimeW-1:0]    ready_time;
+    sess_cfg_t           cfg;
   } win_desc_t;
 
   // Window store to predecoder: one window layer
