@@ -10,7 +10,6 @@ rtl/bsq_growth_frontier.sv
 rtl/bsq_growth_neighbors.sv
 rtl/bsq_ingress.sv
 rtl/bsq_ingress_buffer.sv
-rtl/bsq_ingress_erasure.sv
 rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv

@@ -1,10 +1,10 @@
 // Syndrome ingress: AXI4-Stream sink, decompressor, session sequencing and round output.
-// Beats wait in an elastic buffer and are decoded one word a cycle. The
+// Beats wait in a short elastic buffer and are decoded one word a cycle. The
 // sequencer checks each packet against the session state and turns it into a
 // token stream (begin, event, erasure and readout words, end), which the output
 // stage replays in order onto the begin, word, erasure and round ports. The
-// output stage also keeps the running raw frame of the session basis and builds
-// the closed final layer from the readout.
+// output stage also keeps the running raw frame of the session basis and folds
+// the readout words into it, which gives the closed final layer.
 module bsq_ingress
   import bsq_pkg::*;
 #(
@@ -12,34 +12,33 @@ module bsq_ingress
     parameter type sess_t = bsq_pkg::sess_cfg_t,
     parameter type begin_t = bsq_pkg::round_begin_t,
     parameter type word_t = bsq_pkg::ev_word_t,
-    parameter type ers_t = bsq_pkg::ers_entry_t,
+    parameter type ers_word_t = bsq_pkg::ers_word_t,
     parameter type round_t = bsq_pkg::round_evt_t,
     parameter type stat_t = bsq_pkg::event_t
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                init_done_i,
-    input  logic   [ TimeW-1:0] now_i,
-    input  sess_t               reg_cfg_i,
-    input  logic                s_tvalid_i,
-    output logic                s_tready_o,
-    input  logic   [      63:0] s_tdata_i,
-    input  logic                s_tlast_i,
-    input  logic   [TuserW-1:0] s_tuser_i,
-    output logic                begin_valid_o,
-    input  logic                begin_ready_i,
-    output begin_t              begin_o,
-    output logic                word_valid_o,
-    input  logic                word_ready_i,
-    output word_t               word_o,
-    output logic                ers_valid_o,
-    input  logic                ers_full_i,
-    output ers_t                ers_o,
-    output logic                round_valid_o,
-    input  logic                round_ready_i,
-    output round_t              round_o,
-    output logic                session_open_o,
-    output stat_t               event_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   init_done_i,
+    input  logic      [ TimeW-1:0] now_i,
+    input  sess_t                  reg_cfg_i,
+    input  logic                   s_tvalid_i,
+    output logic                   s_tready_o,
+    input  logic      [      63:0] s_tdata_i,
+    input  logic                   s_tlast_i,
+    input  logic      [TuserW-1:0] s_tuser_i,
+    output logic                   begin_valid_o,
+    input  logic                   begin_ready_i,
+    output begin_t                 begin_o,
+    output logic                   word_valid_o,
+    input  logic                   word_ready_i,
+    output word_t                  word_o,
+    output logic                   ers_word_valid_o,
+    output ers_word_t              ers_word_o,
+    output logic                   round_valid_o,
+    input  logic                   round_ready_i,
+    output round_t                 round_o,
+    output logic                   session_open_o,
+    output stat_t                  event_o
 );
 
   localparam int unsigned FramePad = FrameWords * 64;
@@ -136,6 +135,7 @@ module bsq_ingress
     logic [3:0]  index;
     logic        session_start;
     logic        readout;
+    logic        erasure;
     logic        last_round;
     logic        tainted;
     logic        session_tainted;
@@ -287,6 +287,7 @@ module bsq_ingress
           data_words_d = start_data_words;
           tok_in.kind = TokBegin;
           tok_in.readout = user_readout;
+          tok_in.erasure = user_erasure && !user_readout;
           tok_in.data = 64'(sess_cfg_q);
 
           unique case (sess_state_q)
@@ -528,25 +529,29 @@ module bsq_ingress
   assign tok_head = tok_mem[tok_rd_q];
 
   // Output stage context, set by a begin token
-  sess_t                  ctx_cfg_q;
-  logic                   ctx_start_q;
-  logic                   ctx_readout_q;
-  logic   [   RoundW-1:0] cur_round_q;
-  logic   [    SlotW-1:0] cur_slot_q;
-  logic   [   RoundW-1:0] next_round_q;
-  logic   [    SlotW-1:0] next_slot_q;
-  logic                   ers_lost_q;
-  logic                   begin_valid_q;
-  begin_t                 begin_q;
-  logic                   word_valid_q;
-  word_t                  word_q;
-  logic                   round_valid_q;
-  round_t                 round_q;
-  logic   [FrameBits-1:0] raw_q;
-  logic   [ FramePad-1:0] raw_update;
+  sess_t                     ctx_cfg_q;
+  logic                      ctx_start_q;
+  logic                      ctx_readout_q;
+  logic                      ctx_erasure_q;
+  logic      [   RoundW-1:0] cur_round_q;
+  logic      [    SlotW-1:0] cur_slot_q;
+  logic      [ ErsSlotW-1:0] cur_ers_slot_q;
+  logic      [   RoundW-1:0] next_round_q;
+  logic      [    SlotW-1:0] next_slot_q;
+  logic      [ ErsSlotW-1:0] next_ers_slot_q;
+  logic                      begin_valid_q;
+  begin_t                    begin_q;
+  logic                      word_valid_q;
+  word_t                     word_q;
+  logic                      ers_word_valid_q;
+  ers_word_t                 ers_word_q;
+  logic                      round_valid_q;
+  round_t                    round_q;
+  logic      [FrameBits-1:0] raw_q;
+  logic      [ FramePad-1:0] raw_update;
 
   // Corner of the frame that carries stabilizers: x < (d-1)/2 and y <= d
-  logic   [ FramePad-1:0] corner;
+  logic      [ FramePad-1:0] corner;
 
   always_comb begin
     corner = '0;
@@ -558,78 +563,56 @@ module bsq_ingress
     end
   end
 
-  // Readout store and final layer
+  // Data-qubit words (erasure and readout) keep only the d by d grid
+  logic [DataStride-1:0] col_mask;
+  logic [     DistW-1:0] data_row;
+  logic [          63:0] data_word;
+
+  always_comb begin
+    for (int c = 0; c < int'(DataStride); c++) col_mask[c] = c < int'(ctx_cfg_q.distance);
+  end
+
+  assign data_row = {tok_head.index, 1'b0};
+  assign data_word = tok_head.data & {
+    (data_row + DistW'(1) < ctx_cfg_q.distance) ? col_mask : '0,
+    (data_row < ctx_cfg_q.distance) ? col_mask : '0
+  };
+
+  // Readout folding
   logic                 readout_clear;
   logic                 readout_write;
-  logic [FrameBits-1:0] readout_frame;
+  logic [FrameBits-1:0] readout_share;
   logic                 readout_observable;
-  logic [ FramePad-1:0] final_layer;
 
   bsq_ingress_readout u_readout (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .distance_i   (ctx_cfg_q.distance),
       .basis_i      (ctx_cfg_q.basis),
       .clear_i      (readout_clear),
       .write_i      (readout_write),
       .write_index_i(tok_head.index),
-      .write_data_i (tok_head.data),
-      .frame_o      (readout_frame),
+      .write_data_i (data_word),
+      .share_o      (readout_share),
       .observable_o (readout_observable)
   );
 
-  assign final_layer = FramePad'(readout_frame ^ raw_q) & corner;
-
-  // Erasure scanner
-  logic ers_load;
-  logic ers_free;
-  logic ers_idle;
-  logic ers_lost;
-
-  if (Cfg.erasure) begin : g_erasure
-    bsq_ingress_erasure #(
-        .ers_t(ers_t)
-    ) u_erasure (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .distance_i  (ctx_cfg_q.distance),
-        .round_i     (cur_round_q),
-        .load_i      (ers_load),
-        .load_index_i(tok_head.index),
-        .load_data_i (tok_head.data),
-        .free_o      (ers_free),
-        .idle_o      (ers_idle),
-        .ers_valid_o (ers_valid_o),
-        .ers_full_i  (ers_full_i),
-        .ers_o       (ers_o),
-        .lost_o      (ers_lost)
-    );
-  end else begin : g_no_erasure
-    // Erasure words are parsed and dropped
-    logic unused_erasure;
-
-    assign unused_erasure = ^{ers_full_i, ers_load};
-    assign ers_free = 1'b1;
-    assign ers_idle = 1'b1;
-    assign ers_lost = 1'b0;
-    assign ers_valid_o = 1'b0;
-    assign ers_o = '0;
-  end
-
   // Token replay
-  logic             word_free;
-  logic             tok_valid;
-  logic [     63:0] event_data;
-  logic [     63:0] word_mask;
-  logic             force_zero;
-  logic [SlotW-1:0] slot_after;
+  logic                word_free;
+  logic                tok_valid;
+  logic [        63:0] event_data;
+  logic [        63:0] word_mask;
+  logic                force_zero;
+  logic [   SlotW-1:0] slot_after;
+  logic [ErsSlotW-1:0] ers_slot_after;
 
-  assign tok_valid  = tok_count_q != '0;
-  assign word_free  = !word_valid_q || word_ready_i;
-  assign word_mask  = corner[64*tok_head.index[1:0]+:64];
+  assign tok_valid = tok_count_q != '0;
+  assign word_free = !word_valid_q || word_ready_i;
+  assign word_mask = corner[64*tok_head.index[1:0]+:64];
   assign force_zero = ctx_start_q && tok_head.basis != ctx_cfg_q.basis;
   assign event_data = force_zero ? '0 : tok_head.data & word_mask;
   assign slot_after = (next_slot_q == SlotW'(RingSlots - 1)) ? '0 : next_slot_q + 1'b1;
+  assign ers_slot_after = (next_ers_slot_q == ErsSlotW'(ErsDepth - 1)) ? '0 :
+      next_ers_slot_q + 1'b1;
 
   always_comb begin
     raw_update = FramePad'(raw_q);
@@ -643,9 +626,7 @@ module bsq_ingress
         // A round begins only once the previous round event has been taken
         TokBegin: tok_pop = !round_valid_q;
         TokEvent, TokFinal: tok_pop = word_free;
-        TokErasure: tok_pop = ers_free;
-        TokReadout: tok_pop = 1'b1;
-        TokEnd: tok_pop = !word_valid_q && ers_idle && !round_valid_q;
+        TokEnd: tok_pop = !word_valid_q && !round_valid_q;
         default: tok_pop = 1'b1;
       endcase
     end
@@ -653,22 +634,24 @@ module bsq_ingress
 
   assign readout_clear = tok_pop && tok_head.kind == TokBegin && tok_head.readout;
   assign readout_write = tok_pop && tok_head.kind == TokReadout;
-  assign ers_load = tok_pop && tok_head.kind == TokErasure && Cfg.erasure;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_cfg_q <= '0;
       ctx_start_q <= 1'b0;
       ctx_readout_q <= 1'b0;
+      ctx_erasure_q <= 1'b0;
       cur_round_q <= '0;
       cur_slot_q <= '0;
+      cur_ers_slot_q <= '0;
       next_round_q <= '0;
       next_slot_q <= '0;
-      ers_lost_q <= 1'b0;
+      next_ers_slot_q <= '0;
       begin_valid_q <= 1'b0;
       begin_q <= '0;
       word_valid_q <= 1'b0;
       word_q <= '0;
+      ers_word_valid_q <= 1'b0;
       round_valid_q <= 1'b0;
       round_q <= '0;
       raw_q <= '0;
@@ -676,7 +659,7 @@ module bsq_ingress
       if (begin_valid_q && begin_ready_i) begin_valid_q <= 1'b0;
       if (word_valid_q && word_ready_i) word_valid_q <= 1'b0;
       if (round_valid_q && round_ready_i) round_valid_q <= 1'b0;
-      if (ers_lost) ers_lost_q <= 1'b1;
+      ers_word_valid_q <= tok_pop && tok_head.kind == TokErasure && Cfg.erasure;
 
       if (tok_pop) begin
         unique case (tok_head.kind)
@@ -684,14 +667,21 @@ module bsq_ingress
             ctx_cfg_q <= sess_t'(tok_head.data[SessW-1:0]);
             ctx_start_q <= tok_head.session_start;
             ctx_readout_q <= tok_head.readout;
+            ctx_erasure_q <= tok_head.erasure && Cfg.erasure;
             cur_round_q <= next_round_q;
             cur_slot_q <= next_slot_q;
             next_round_q <= next_round_q + 1'b1;
             next_slot_q <= slot_after;
-            ers_lost_q <= 1'b0;
             begin_valid_q <= 1'b1;
             begin_q.round <= next_round_q;
             begin_q.slot <= next_slot_q;
+            begin_q.erasure <= tok_head.erasure && Cfg.erasure;
+            // A readout takes no erasure slot
+            begin_q.ers_slot <= next_ers_slot_q;
+            if (!tok_head.readout) begin
+              cur_ers_slot_q  <= next_ers_slot_q;
+              next_ers_slot_q <= ers_slot_after;
+            end
             if (tok_head.session_start) raw_q <= '0;
           end
           TokEvent: begin
@@ -704,23 +694,26 @@ module bsq_ingress
               raw_q <= raw_update[FrameBits-1:0];
             end
           end
+          TokReadout: raw_q <= raw_q ^ readout_share;
           TokFinal: begin
             word_valid_q <= 1'b1;
             word_q.basis <= ctx_cfg_q.basis;
             word_q.index <= tok_head.index[1:0];
             word_q.slot  <= cur_slot_q;
-            word_q.data  <= final_layer[64*tok_head.index[1:0]+:64];
+            word_q.data  <= word_mask & 64'(raw_q >> (64 * tok_head.index[1:0]));
           end
           TokEnd: begin
             round_valid_q <= 1'b1;
             round_q.round <= cur_round_q;
             round_q.slot <= cur_slot_q;
+            round_q.ers_slot <= cur_ers_slot_q;
+            round_q.erasure <= ctx_erasure_q;
             round_q.readout <= ctx_readout_q;
             round_q.session_start <= ctx_start_q;
             round_q.last_round <= tok_head.last_round;
             round_q.tainted <= tok_head.tainted;
             round_q.session_tainted <= tok_head.session_tainted;
-            round_q.erasure_lost <= ers_lost_q;
+            round_q.erasure_lost <= 1'b0;
             round_q.raw_observable <= ctx_readout_q && !tok_head.tainted && readout_observable;
             round_q.arrival <= tok_head.data[TimeW-1:0];
             round_q.cfg <= ctx_cfg_q;
@@ -730,6 +723,18 @@ module bsq_ingress
       end
     end
   end
+
+  // Erasure words go to the store as they are decoded, with no ready
+  always_ff @(posedge clk_i) begin
+    if (tok_pop && tok_head.kind == TokErasure) begin
+      ers_word_q.slot  <= cur_ers_slot_q;
+      ers_word_q.index <= ErsWordW'(tok_head.index);
+      ers_word_q.data  <= data_word;
+    end
+  end
+
+  assign ers_word_valid_o = ers_word_valid_q;
+  assign ers_word_o = ers_word_q;
 
   assign begin_valid_o = begin_valid_q;
   assign begin_o = begin_q;
@@ -806,7 +811,7 @@ module bsq_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_valid_o && word_valid_o));
   a_round_after_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(round_valid_o && (word_valid_o || ers_valid_o || begin_valid_o)));
+      !(round_valid_o && (word_valid_o || ers_word_valid_o || begin_valid_o)));
   a_token_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tok_count_q <= 2'd2);
   a_token_push_space :

@@ -1,10 +1,13 @@
-// Ingress elastic buffer: stream beats plus one entry of packet values per packet
+// Ingress elastic buffer: a few stream beats plus the values of each packet in flight.
+// The decompressor retires one word a cycle and a word costs 8 to 68 bits, so
+// a round arriving at one beat a cycle runs only a few beats ahead of it. The
+// beat store is sized from that rate rather than from the largest packet.
 module bsq_ingress_buffer
   import bsq_pkg::*;
 #(
     parameter type sess_t = bsq_pkg::sess_cfg_t,
-    parameter int unsigned Depth = 32,
-    parameter int unsigned PacketDepth = 16
+    parameter int unsigned Depth = 8,
+    parameter int unsigned PacketDepth = 2
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -33,63 +36,64 @@ module bsq_ingress_buffer
     input  logic               packet_pop_i
 );
 
-  localparam int unsigned BankDepth = Depth / 2;
   localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned BankDepth = Depth / 2;
   localparam int unsigned BankAddrW = AddrW - 1;
   localparam int unsigned PacketAddrW = $clog2(PacketDepth);
+  localparam int unsigned BeatW = 65;
 
-  // Beats sit in an even and an odd bank, so the two oldest beats are read
-  // through one 16-way multiplexer each.
-  logic  [         63:0] bank_data      [          2] [BankDepth];
-  logic                  bank_last      [          2] [BankDepth];
-  logic  [      AddrW:0] write_ptr_q;
-  logic  [      AddrW:0] read_ptr_q;
-  logic  [      AddrW:0] beat_count;
-  logic                  room_q;
-  logic                  push;
+  typedef logic [BeatW-1:0] beat_t;
+
+  // Beats sit in an even and an odd bank, so each head is one small multiplexer
+  beat_t           bank        [2][BankDepth];
+  logic  [AddrW:0] write_ptr_q;
+  logic  [AddrW:0] read_ptr_q;
+  logic  [AddrW:0] beat_count;
+  logic            room_q;
+  logic            push;
 
   // Packet values
-  logic  [   TuserW-1:0] packet_user    [PacketDepth];
-  sess_t                 packet_cfg     [PacketDepth];
-  logic  [    TimeW-1:0] packet_arrival [PacketDepth];
-  logic  [PacketAddrW:0] packet_write_q;
-  logic  [PacketAddrW:0] packet_read_q;
-  logic  [PacketAddrW:0] packet_count;
-  logic                  in_packet_q;
+  typedef struct packed {
+    logic [TuserW-1:0] user;
+    sess_t             cfg;
+    logic [TimeW-1:0]  arrival;
+  } packet_t;
+
+  packet_t                 packet         [PacketDepth];
+  logic    [PacketAddrW:0] packet_write_q;
+  logic    [PacketAddrW:0] packet_read_q;
+  logic    [PacketAddrW:0] packet_count;
+  logic                    in_packet_q;
 
   assign push = s_tvalid_i && s_tready_o;
   assign s_tready_o = room_q && init_done_i;
   assign stall_o = s_tvalid_i && !room_q && init_done_i;
   assign beat_count = write_ptr_q - read_ptr_q;
-
-  // The pop count arrives late from the decompressor, so both sums are ready
-  logic [AddrW:0] read_plus_one;
-  logic [AddrW:0] read_plus_two;
-
-  assign read_plus_one = read_ptr_q + 1'b1;
-  assign read_plus_two = read_ptr_q + (AddrW + 1)'(2);
-  assign packet_count  = packet_write_q - packet_read_q;
+  assign packet_count = packet_write_q - packet_read_q;
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      bank_data[write_ptr_q[0]][write_ptr_q[AddrW-1:1]] <= s_tdata_i;
-      bank_last[write_ptr_q[0]][write_ptr_q[AddrW-1:1]] <= s_tlast_i;
-    end
+    if (push) bank[write_ptr_q[0]][write_ptr_q[AddrW-1:1]] <= {s_tlast_i, s_tdata_i};
   end
 
-  // A packet entry is taken by the first beat, which brings the kind bits and
-  // latches the session values, and completed by the last beat, which stamps
-  // the arrival time.
+  // The first beat of a packet brings the kind bits and latches the session
+  // values, and the last beat stamps the arrival time.
   always_ff @(posedge clk_i) begin
     if (push && !in_packet_q) begin
-      packet_user[packet_write_q[PacketAddrW-1:0]] <= s_tuser_i;
-      packet_cfg[packet_write_q[PacketAddrW-1:0]]  <= reg_cfg_i;
+      packet[packet_write_q[PacketAddrW-1:0]].user <= s_tuser_i;
+      packet[packet_write_q[PacketAddrW-1:0]].cfg  <= reg_cfg_i;
     end
-    if (push && s_tlast_i) packet_arrival[packet_write_q[PacketAddrW-1:0]] <= now_i;
+    if (push && s_tlast_i) packet[packet_write_q[PacketAddrW-1:0]].arrival <= now_i;
   end
 
-  // Room is registered and ignores pops of the same cycle, so ready can drop
-  // one cycle early when the buffer is nearly full.
+  // Room is registered and ignores the pops of the same cycle, so TREADY only
+  // drives a flop. It can drop one cycle early when the buffer is nearly full.
+  logic [AddrW:0] beats_next;
+  logic           packets_full;
+
+  assign beats_next = beat_count + (AddrW + 1)'(push);
+  assign packets_full = (push && s_tlast_i) ? packet_count >= (PacketAddrW + 1)'(PacketDepth - 1) :
+      packet_count == (PacketAddrW + 1)'(PacketDepth);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -104,34 +108,40 @@ module bsq_ingress_buffer
         in_packet_q <= !s_tlast_i;
         if (s_tlast_i) packet_write_q <= packet_write_q + 1'b1;
       end
-      read_ptr_q <= pop_i[1] ? read_plus_two : pop_i[0] ? read_plus_one : read_ptr_q;
+      read_ptr_q <= read_ptr_q + (AddrW + 1)'(pop_i);
       if (packet_pop_i) packet_read_q <= packet_read_q + 1'b1;
-      room_q <= (32'(beat_count) + 32'(push) < Depth) &&
-          ((push ? !s_tlast_i : in_packet_q) ||
-           (32'(packet_count) + 32'(push && s_tlast_i) < PacketDepth));
+      room_q <= beats_next < (AddrW + 1)'(Depth) &&
+          ((push ? !s_tlast_i : in_packet_q) || !packets_full);
     end
   end
 
   // Heads
-  logic [BankAddrW-1:0] even_addr;
-  logic [BankAddrW-1:0] odd_addr;
-  logic                 odd_first;
+  logic  [BankAddrW-1:0] even_addr;
+  logic  [BankAddrW-1:0] odd_addr;
+  logic                  odd_first;
+  beat_t                 even_beat;
+  beat_t                 odd_beat;
 
   assign odd_first = read_ptr_q[0];
   assign odd_addr = read_ptr_q[AddrW-1:1];
   assign even_addr = read_ptr_q[AddrW-1:1] + BankAddrW'(odd_first);
+  assign even_beat = bank[0][even_addr];
+  assign odd_beat = bank[1][odd_addr];
   assign head_one_o = beat_count != '0;
   assign head_two_o = beat_count > 1;
-  assign head0_data_o = odd_first ? bank_data[1][odd_addr] : bank_data[0][even_addr];
-  assign head0_last_o = odd_first ? bank_last[1][odd_addr] : bank_last[0][even_addr];
-  assign head1_data_o = odd_first ? bank_data[0][even_addr] : bank_data[1][odd_addr];
-  assign head1_last_o = odd_first ? bank_last[0][even_addr] : bank_last[1][odd_addr];
-  assign packet_user_o = packet_user[packet_read_q[PacketAddrW-1:0]];
-  assign packet_cfg_o = packet_cfg[packet_read_q[PacketAddrW-1:0]];
-  assign packet_arrival_o = packet_arrival[packet_read_q[PacketAddrW-1:0]];
+  assign {head0_last_o, head0_data_o} = odd_first ? odd_beat : even_beat;
+  assign {head1_last_o, head1_data_o} = odd_first ? even_beat : odd_beat;
+  assign packet_user_o = packet[packet_read_q[PacketAddrW-1:0]].user;
+  assign packet_cfg_o = packet[packet_read_q[PacketAddrW-1:0]].cfg;
+  assign packet_arrival_o = packet[packet_read_q[PacketAddrW-1:0]].arrival;
 
   // Assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (Depth >= 4 && (1 << AddrW) == Depth);
+    assert (PacketDepth >= 2 && (1 << PacketAddrW) == PacketDepth);
+  end
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_count) <= Depth);
   a_no_packet_overflow :

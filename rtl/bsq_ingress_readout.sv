@@ -1,82 +1,103 @@
-// Readout store with the stabilizer values and raw observable of the session basis
+// Readout word folding: final stabilizer values and raw observable of the session basis.
+// We never store the data bits. Word k holds data rows 2k and 2k+1, which
+// touch only frame rows 2k to 2k+2 of the X frame and frame columns k-1 and k
+// of the Z frame, so each word's share of the final layer is XORed into the
+// running raw frame as the word goes by.
 module bsq_ingress_readout
   import bsq_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic [    DistW-1:0] distance_i,
     input  logic                 basis_i,
     input  logic                 clear_i,
     input  logic                 write_i,
     input  logic [          3:0] write_index_i,
     input  logic [         63:0] write_data_i,
-    output logic [FrameBits-1:0] frame_o,
+    output logic [FrameBits-1:0] share_o,
     output logic                 observable_o
 );
 
-  localparam int unsigned Size = DistMax;
+  localparam int unsigned Rows = RowsMax;
+  localparam int unsigned Cols = RowStride;
+  localparam int unsigned HalfW = DataStride;
 
-  // Physical data bits, row by row
-  logic [Size-1:0] bits_q[Size];
-  logic [Size-1:0] col_mask;
+  // Data rows 2k and 2k+1, already zero outside the d by d grid
+  logic [HalfW-1:0] low_row;
+  logic [HalfW-1:0] high_row;
+
+  assign low_row  = write_data_i[HalfW-1:0];
+  assign high_row = write_data_i[2*HalfW-1:HalfW];
+
+  // X frame. Stabilizer (x, y) sits at corner (y, 2x + 2 - y mod 2), so row
+  // 2k takes data row 2k, row 2k+1 both rows and row 2k+2 data row 2k+1.
+  logic [Cols-1:0] x_first;
+  logic [Cols-1:0] x_middle;
+  logic [Cols-1:0] x_last;
 
   always_comb begin
-    for (int c = 0; c < Size; c++) col_mask[c] = c < int'(distance_i);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int r = 0; r < Size; r++) bits_q[r] <= '0;
-    end else if (clear_i) begin
-      for (int r = 0; r < Size; r++) bits_q[r] <= '0;
-    end else if (write_i) begin
-      for (int r = 0; r < Size; r++) begin
-        if (r / 2 == int'(write_index_i) && r < int'(distance_i)) begin
-          bits_q[r] <= write_data_i[32*(r%2)+:Size] & col_mask;
-        end
-      end
+    for (int x = 0; x < int'(Cols); x++) begin
+      x_first[x]  = low_row[2*x+1] ^ low_row[2*x+2];
+      x_middle[x] = low_row[2*x] ^ low_row[2*x+1] ^ high_row[2*x] ^ high_row[2*x+1];
+      x_last[x]   = high_row[2*x+1] ^ high_row[2*x+2];
     end
   end
 
-  // Frame qubit (r, c) of each basis, zero outside the grid
-  function automatic logic frame_bit(logic [Size-1:0] bits[Size], int basis, int r, int c);
-    if (r < 0 || c < 0 || r >= int'(Size) || c >= int'(Size)) return 1'b0;
-    return (basis == 0) ? bits[r][c] : bits[c][r];
+  // Z frame, the transpose. Data row 2k is frame column 2k, so an odd frame
+  // row y gets its share in columns k-1 (data row 2k) and k (data row 2k+1),
+  // and an even frame row gets both data rows in column k.
+  logic [Rows-1:0] z_left;
+  logic [Rows-1:0] z_right;
+
+  function automatic logic pair_bits(logic [HalfW-1:0] row, int y);
+    return ((y >= 1) ? row[y-1] : 1'b0) ^ row[y];
   endfunction
 
-  // Stabilizer (x, y) sits at frame corner (y, 2x + 2 - rho) and touches the
-  // frame qubits on both sides of it in rows y-1 and y.
-  logic [FrameBits-1:0] frame_x;
-  logic [FrameBits-1:0] frame_z;
-
   always_comb begin
-    frame_x = '0;
-    frame_z = '0;
-    for (int y = 0; y < int'(RowsMax); y++) begin
-      for (int x = 0; x < int'(ColsMax); x++) begin
-        automatic int j_x = 2 * x + 2 - (y % 2);
-        automatic int j_z = 2 * x + 2 - ((y + 1) % 2);
-        frame_x[RowStride*y+x] = frame_bit(bits_q, 0, y - 1, j_x - 1) ^
-            frame_bit(bits_q, 0, y - 1, j_x) ^ frame_bit(bits_q, 0, y, j_x - 1) ^
-            frame_bit(bits_q, 0, y, j_x);
-        frame_z[RowStride*y+x] = frame_bit(bits_q, 1, y - 1, j_z - 1) ^
-            frame_bit(bits_q, 1, y - 1, j_z) ^ frame_bit(bits_q, 1, y, j_z - 1) ^
-            frame_bit(bits_q, 1, y, j_z);
+    for (int y = 0; y < int'(Rows); y++) begin
+      if (y % 2 == 1) begin
+        z_left[y]  = pair_bits(low_row, y);
+        z_right[y] = pair_bits(high_row, y);
+      end else begin
+        z_left[y]  = 1'b0;
+        z_right[y] = pair_bits(low_row, y) ^ pair_bits(high_row, y);
       end
     end
   end
 
-  // Frame column 0 holds the logical operator
-  logic parity_col;
-  logic parity_row;
+  // Placement by word index
+  logic [FrameBits-1:0] x_share;
+  logic [FrameBits-1:0] z_share;
 
   always_comb begin
-    parity_col = 1'b0;
-    for (int r = 0; r < Size; r++) parity_col ^= bits_q[r][0];
+    for (int y = 0; y < int'(Rows); y++) begin
+      for (int x = 0; x < int'(Cols); x++) begin
+        if (y % 2 == 1) begin
+          x_share[Cols*y+x] = write_index_i == 4'(y / 2) && x_middle[x];
+        end else begin
+          x_share[Cols*y+x] = (write_index_i == 4'(y / 2) && x_first[x]) ||
+              (y >= 2 && write_index_i == 4'(y / 2 - 1) && x_last[x]);
+        end
+        z_share[Cols*y+x] = (write_index_i == 4'(x) && z_right[y]) ||
+            (write_index_i == 4'(x + 1) && z_left[y]);
+      end
+    end
   end
 
-  assign parity_row = ^bits_q[0];
-  assign frame_o = basis_i ? frame_z : frame_x;
-  assign observable_o = basis_i ? parity_row : parity_col;
+  assign share_o = basis_i ? z_share : x_share;
+
+  // The logical operator is frame column 0: data column 0 for X, data row 0 for Z
+  logic observable_q;
+  logic observable_share;
+
+  assign observable_share = basis_i ? (write_index_i == 4'd0 && ^low_row) :
+      low_row[0] ^ high_row[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) observable_q <= 1'b0;
+    else if (clear_i) observable_q <= 1'b0;
+    else if (write_i) observable_q <= observable_q ^ observable_share;
+  end
+
+  assign observable_o = observable_q;
 
 endmodule

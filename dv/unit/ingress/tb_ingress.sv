@@ -26,9 +26,8 @@ module tb_ingress;
   logic                      word_valid;
   logic                      word_ready;
   ev_word_t                  word;
-  logic                      ers_valid;
-  logic                      ers_full;
-  ers_entry_t                ers_entry;
+  logic                      ers_word_valid;
+  ers_word_t                 ers_word;
   logic                      round_valid;
   logic                      round_ready;
   round_evt_t                round_evt;
@@ -38,30 +37,29 @@ module tb_ingress;
   bsq_ingress #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_i   (init_done),
-      .now_i         (now),
-      .reg_cfg_i     (reg_cfg),
-      .s_tvalid_i    (s_tvalid),
-      .s_tready_o    (s_tready),
-      .s_tdata_i     (s_tdata),
-      .s_tlast_i     (s_tlast),
-      .s_tuser_i     (s_tuser),
-      .begin_valid_o (begin_valid),
-      .begin_ready_i (begin_ready),
-      .begin_o       (round_begin),
-      .word_valid_o  (word_valid),
-      .word_ready_i  (word_ready),
-      .word_o        (word),
-      .ers_valid_o   (ers_valid),
-      .ers_full_i    (ers_full),
-      .ers_o         (ers_entry),
-      .round_valid_o (round_valid),
-      .round_ready_i (round_ready),
-      .round_o       (round_evt),
-      .session_open_o(session_open),
-      .event_o       (events)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_i     (init_done),
+      .now_i           (now),
+      .reg_cfg_i       (reg_cfg),
+      .s_tvalid_i      (s_tvalid),
+      .s_tready_o      (s_tready),
+      .s_tdata_i       (s_tdata),
+      .s_tlast_i       (s_tlast),
+      .s_tuser_i       (s_tuser),
+      .begin_valid_o   (begin_valid),
+      .begin_ready_i   (begin_ready),
+      .begin_o         (round_begin),
+      .word_valid_o    (word_valid),
+      .word_ready_i    (word_ready),
+      .word_o          (word),
+      .ers_word_valid_o(ers_word_valid),
+      .ers_word_o      (ers_word),
+      .round_valid_o   (round_valid),
+      .round_ready_i   (round_ready),
+      .round_o         (round_evt),
+      .session_open_o  (session_open),
+      .event_o         (events)
   );
 
   always @(posedge clk) now <= now + 1'b1;
@@ -219,6 +217,19 @@ module tb_ingress;
     send_readout(d, Normal, gap, 0, count_mode);
   endtask
 
+  // Every word of the packet coded with count c, so each costs 68 - 4c bits
+  task automatic send_fixed_count(int d, bit start, bit last, bit erasure, int c, int gap,
+                                  bit readout = 0);
+    logic [63:0] words[$];
+    int forced[$];
+    int total = readout ? (d + 1) / 2 : 2 * ((d + 8) / 8) + (erasure ? (d + 1) / 2 : 0);
+    for (int i = 0; i < total; i++) begin
+      words.push_back(stim64() & (64'hffff_ffff_ffff_ffff >> (4 * c)));
+      forced.push_back(c);
+    end
+    encode_packet(words, readout ? 4'b0001 : {erasure, last, start, 1'b0}, 0, forced, Normal, gap);
+  endtask
+
   // Ingress model
   typedef enum int {
     MIdle,
@@ -241,8 +252,10 @@ module tb_ingress;
     sess_cfg_t        cfg;
     logic      [63:0] frame           [2] [3];
     bit               check           [2];
-    int               erasures        [$];
-    bit               erasures_subset;
+    int               ers_slot;
+    bit               erasure;
+    logic      [63:0] ers_words       [$];
+    bit               ers_prefix;
   endclass
 
   expected_round        exp_q               [$];
@@ -251,6 +264,7 @@ module tb_ingress;
   bit                   m_taint;
   int                   m_round;
   int                   m_slot;
+  int                   m_ers_slot;
   logic          [63:0] m_raw               [3];
   int                   m_malformed;
   int                   m_refused;
@@ -266,14 +280,16 @@ module tb_ingress;
   int                   cov_one_round;
   int                   cov_final           [2] [18];
   int                   cov_slot_wrap;
+  int                   cov_ers_slot_wrap;
   int                   cov_round_wrap;
 
   function automatic void model_reset();
     m_state = MIdle;
-    m_cfg   = '0;
+    m_cfg = '0;
     m_taint = 0;
     m_round = 0;
-    m_slot  = 0;
+    m_slot = 0;
+    m_ers_slot = 0;
     for (int k = 0; k < 3; k++) m_raw[k] = '0;
     exp_q.delete();
   endfunction
@@ -339,6 +355,7 @@ module tb_ingress;
     expected_round e = new();
     e.round = m_round;
     e.slot = m_slot;
+    e.ers_slot = m_ers_slot;
     e.readout = readout;
     e.arrival = arrival;
     e.cfg = m_cfg;
@@ -347,6 +364,10 @@ module tb_ingress;
     if (m_round == 65535) cov_round_wrap++;
     m_round = (m_round + 1) % 65536;
     m_slot  = (m_slot + 1) % Slots;
+    if (!readout) begin
+      if (m_ers_slot == ErsDepth - 1) cov_ers_slot_wrap++;
+      m_ers_slot = (m_ers_slot + 1) % ErsDepth;
+    end
     return e;
   endfunction
 
@@ -368,7 +389,7 @@ module tb_ingress;
       m_malformed++;
       m_taint = 1;
       e.tainted = 1;
-      e.erasures_subset = 1;
+      e.ers_prefix = 1;
       cov_tainted++;
       if (status == Short) cov_short++;
       else cov_long++;
@@ -382,13 +403,16 @@ module tb_ingress;
         end
       end
     end
-    if (erasure && ErasureOn) begin
-      for (int r = 0; r < d; r++) begin
-        for (int c = 0; c < d; c++) begin
-          int g = 32 * r + c;
-          int n = 2 * event_words + g / 64;
-          if (n < words.size() && words[n][g%64]) e.erasures.push_back(32 * r + c);
+    // Erasure words leave as they are decoded, each cut to the d by d grid,
+    // so a short packet gives those decoded before it ran out
+    e.erasure = erasure && ErasureOn;
+    if (e.erasure) begin
+      for (int k = 0; k < data_words && 2 * event_words + k < words.size(); k++) begin
+        logic [63:0] w = '0;
+        for (int r = 2 * k; r < 2 * k + 2 && r < d; r++) begin
+          for (int c = 0; c < d; c++) w[32*(r-2*k)+c] = words[2*event_words+k][32*(r-2*k)+c];
         end
+        e.ers_words.push_back(w);
       end
     end
     e.session_tainted = m_taint;
@@ -543,18 +567,15 @@ module tb_ingress;
   // Sinks: always ready, or random ready with a delayed begin handshake
   int sink_mode;
   int begin_delay_max;
-  int ers_full_pct;
   int begin_wait;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       begin_ready <= 1'b0;
-      word_ready <= 1'b0;
+      word_ready  <= 1'b0;
       round_ready <= 1'b0;
-      ers_full <= 1'b0;
       begin_wait = -1;
     end else begin
-      ers_full <= int'(sink(100)) < ers_full_pct;
       if (sink_mode == 0) begin
         begin_ready <= 1'b1;
         word_ready  <= 1'b1;
@@ -577,21 +598,20 @@ module tb_ingress;
   end
 
   // Output monitor
-  logic          [63:0] ring             [2] [Slots][3];
+  logic          [63:0] ring           [2] [Slots][3];
   bit                   in_round;
   int                   begin_round;
   int                   begin_slot;
   expected_round        cur;
-  int                   got_erasures     [$];
-  int                   dropped_erasures;
+  logic          [63:0] got_ers_words  [$];
+  int                   begin_ers_slot;
+  bit                   begin_erasure;
   int                   rounds_checked;
   int                   words_seen;
-  int                   entries_seen;
-  int                   entries_dropped;
+  int                   ers_words_seen;
   int                   malformed_seen;
   int                   refused_seen;
   int                   stall_events;
-  int                   lost_rounds;
   int                   open_rises;
   logic                 open_before;
 
@@ -610,8 +630,9 @@ module tb_ingress;
         in_round = 1;
         begin_round = int'(round_begin.round);
         begin_slot = int'(round_begin.slot);
-        got_erasures.delete();
-        dropped_erasures = 0;
+        begin_ers_slot = int'(round_begin.ers_slot);
+        begin_erasure = round_begin.erasure;
+        got_ers_words.delete();
         for (int b = 0; b < 2; b++) for (int k = 0; k < 3; k++) ring[b][begin_slot][k] = stim64();
       end
       if (word_valid && word_ready) begin
@@ -621,13 +642,13 @@ module tb_ingress;
         ring[word.basis][word.slot][word.index] = word.data;
         words_seen++;
       end
-      if (ers_valid) begin
-        if (!in_round) fail("erasure entry outside a round");
-        if (int'(ers_entry.round) != begin_round) fail("erasure entry of the wrong round");
-        if (ers_full) dropped_erasures++;
-        else got_erasures.push_back(32 * int'(ers_entry.row) + int'(ers_entry.col));
-        if (ers_full) entries_dropped++;
-        else entries_seen++;
+      if (ers_word_valid) begin
+        if (!in_round) fail("erasure word outside a round");
+        if (!begin_erasure) fail("erasure word in a round without the erasure bit");
+        if (int'(ers_word.slot) != begin_ers_slot) fail("erasure word to the wrong slot");
+        if (int'(ers_word.index) != got_ers_words.size()) fail("erasure word out of order");
+        got_ers_words.push_back(ers_word.data);
+        ers_words_seen++;
       end
       if (round_valid && round_ready) begin
         if (!in_round) fail("round event without begin");
@@ -643,7 +664,6 @@ module tb_ingress;
   end
 
   function automatic void check_round(expected_round e);
-    int total = got_erasures.size() + dropped_erasures;
     string id = $sformatf("round %0d", e.round);
     if (begin_round != e.round || begin_slot != e.slot) begin
       fail(
@@ -678,16 +698,22 @@ module tb_ingress;
         end
       end
     end
-    // Erasure entries, received or dropped, as a set
-    if (round_evt.erasure_lost != (dropped_erasures != 0)) fail({id, ": erasure_lost"});
-    if (round_evt.erasure_lost) lost_rounds++;
-    if (!e.erasures_subset && total != e.erasures.size()) begin
-      fail($sformatf("%s: %0d erasure entries, expected %0d", id, total, e.erasures.size()));
+    // Erasure slot and words. A readout takes no erasure slot.
+    if (!e.readout) begin
+      if (begin_ers_slot != e.ers_slot) fail({id, ": erasure slot of the begin"});
+      if (int'(round_evt.ers_slot) != e.ers_slot) fail({id, ": erasure slot"});
     end
-    foreach (got_erasures[i]) begin
-      int hits [$] = e.erasures.find_index with (item == got_erasures[i]);
-      int again[$] = got_erasures.find_index with (item == got_erasures[i]);
-      if (hits.size() != 1 || again.size() != 1) fail({id, ": unexpected erasure entry"});
+    if (begin_erasure != e.erasure || round_evt.erasure != e.erasure) fail({id, ": erasure bit"});
+    if (e.ers_prefix ? got_ers_words.size() > e.ers_words.size() :
+        got_ers_words.size() != e.ers_words.size()) begin
+      fail($sformatf(
+           "%s: %0d erasure words, expected %0d", id, got_ers_words.size(), e.ers_words.size()));
+    end
+    foreach (got_ers_words[k]) begin
+      if (got_ers_words[k] !== e.ers_words[k]) begin
+        fail($sformatf(
+             "%s: erasure word %0d is %h, expected %h", id, k, got_ers_words[k], e.ers_words[k]));
+      end
     end
   endfunction
 
@@ -738,11 +764,10 @@ module tb_ingress;
     phase_stall_base = stall_cycles;
   endtask
 
-  task automatic start_phase(bit legal, int mode, int full_pct, int delay_max = 0);
+  task automatic start_phase(bit legal, int mode, int delay_max = 0);
     phase_legal = legal;
     phase_stall_base = stall_cycles;
     sink_mode = mode;
-    ers_full_pct = full_pct;
     begin_delay_max = delay_max;
   endtask
 
@@ -774,13 +799,12 @@ module tb_ingress;
     s_tlast = 1'b0;
     s_tuser = '0;
     sink_mode = 0;
-    ers_full_pct = 0;
     begin_delay_max = 0;
     model_reset();
 
     // Beat offered in the first cycle after reset, taken after the sweep
     set_cfg(3, 0);
-    start_phase(0, 0, 0);
+    start_phase(0, 0);
     send_session(3, 3, 0, 1);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -790,7 +814,7 @@ module tb_ingress;
     drain("reset_first_beat");
 
     // Final layer and raw observable, X and Z, d = 3, 5 and 17
-    start_phase(1, 0, 0);
+    start_phase(1, 0);
     for (int i = 0; i < 3; i++) begin
       automatic int d = (i == 0) ? 3 : (i == 1) ? 5 : 17;
       for (int b = 0; b < 2; b++) begin
@@ -803,7 +827,7 @@ module tb_ingress;
     end
 
     // Every count, codes across beats, padding, all distances, slot wrap
-    start_phase(1, 0, 0);
+    start_phase(1, 0);
     for (int s = 0; s < 12; s++) begin
       automatic int d = 3 + 2 * int'(stim(8));
       set_cfg(d, 1'(stim(2)), 1 + int'(stim(17)), 1 + int'(stim(17)));
@@ -846,8 +870,9 @@ module tb_ingress;
     send_session(45, 5, 12, 0);
     drain("slot_wrap");
 
-    // Back-to-back pairs of the largest packets, then a round period
-    start_phase(1, 0, 0);
+    // Back-to-back pairs of the largest packets, then a round period. Rounds
+    // faster than one a period may see TREADY low, so only the data is checked.
+    start_phase(0, 0);
     set_cfg(17, 0);
     for (int r = 0; r < 8; r += 2) begin
       send_syndrome(17, r == 0, 0, 1, Normal, 600, 2);
@@ -861,8 +886,26 @@ module tb_ingress;
     send_readout(5, Normal, 0);
     drain("back_to_back_d5");
 
+    // Worst-case words at one beat a cycle, one round a period, every count
+    start_phase(1, 0);
+    for (int c = 0; c < 16; c++) begin
+      set_cfg(17, 1'(c % 2));
+      send_fixed_count(17, 1, 0, 1, c, 600);
+      send_fixed_count(17, 0, 1, 1, c, 600);
+      send_fixed_count(17, 0, 0, 0, c, 600, 1);
+    end
+    drain("worst_words_d17");
+    for (int i = 0; i < 16; i++) begin
+      automatic int d = 3 + 2 * int'(stim(8));
+      automatic int c = int'(stim(16));
+      set_cfg(d, 1'(stim(2)));
+      send_fixed_count(d, 1, 1, 1'(stim(2)), c, 600);
+      send_fixed_count(d, 0, 0, 0, c, 600, 1);
+    end
+    drain("worst_words_mixed");
+
     // Malformed packets of every kind
-    start_phase(1, 0, 0);
+    start_phase(1, 0);
     set_cfg(7, 0);
     send_syndrome(7, 0, 0, 0, Normal, 20);  // syndrome outside a session
     send_readout(7, Normal, 20);  // readout outside a session
@@ -902,7 +945,7 @@ module tb_ingress;
     end
 
     // Refused session, then a normal one
-    start_phase(1, 0, 0);
+    start_phase(1, 0);
     set_cfg(5, 0, 20, 15);
     send_session(4, 5, 20, 1);
     drain("refused");
@@ -932,8 +975,8 @@ module tb_ingress;
       drain("register_write_at_start");
     end
 
-    // Erasure entries against a full erasure list
-    start_phase(1, 0, 30);
+    // Dense erasure words and whole erased rows
+    start_phase(1, 0);
     ers_density = 60;
     for (int s = 0; s < 4; s++) begin
       set_cfg(11 + 2 * s, 1'(s));
@@ -941,11 +984,12 @@ module tb_ingress;
       send_syndrome(11 + 2 * s, r == 0, r == 4, 1, Normal, 400, 0, r == 2);
       send_readout(11 + 2 * s, Normal, 50);
     end
-    drain("erasure_full");
+    drain("erasure_dense");
     ers_density = 30;
 
-    // Random ready, begin held up to 300 cycles, one round every 600 cycles
-    start_phase(1, 1, 10, 300);
+    // Random ready, begin held up to 300 cycles, one round every 600 cycles.
+    // A held port backs up the short buffer, so TREADY may drop here.
+    start_phase(0, 1, 300);
     for (int s = 0; s < 4; s++) begin
       automatic int d = 3 + 2 * int'(stim(8));
       set_cfg(d, 1'(stim(2)));
@@ -954,7 +998,7 @@ module tb_ingress;
     drain("random_ready");
 
     // Overload: largest packets back to back, TREADY may drop
-    start_phase(0, 1, 0, 40);
+    start_phase(0, 1, 40);
     set_cfg(17, 1);
     for (int r = 0; r < 10; r++) send_syndrome(17, r == 0, r == 9, 1, Normal, 0, 2);
     send_readout(17, Normal, 0);
@@ -963,7 +1007,7 @@ module tb_ingress;
 
     // Round counter wrap, only with +round_wrap because it takes 65,600 rounds
     if ($test$plusargs("round_wrap")) begin
-      start_phase(0, 0, 0);
+      start_phase(0, 0);
       set_cfg(3, 0);
       for (int r = 0; r < 65600; r++) send_syndrome(3, r == 0, r == 65599, 0, Normal, 0, 1);
       send_readout(3, Normal, 0);
@@ -974,12 +1018,12 @@ module tb_ingress;
     end
 
     // Reset in the middle of a packet
-    start_phase(0, 0, 0);
+    start_phase(0, 0);
     set_cfg(17, 0);
     send_syndrome(17, 1, 0, 1, Normal, 5, 2);
     while (tx_q.size() > 10) @(posedge clk);
     apply_reset(64);
-    start_phase(1, 0, 0);
+    start_phase(1, 0);
     set_cfg(5, 1);
     send_session(3, 5, 20, 1);
     drain("after_reset");
@@ -1000,15 +1044,17 @@ module tb_ingress;
     // A reset can cut off a session that the design had opened before the
     // model took its packet, so each reset allows one extra rise
     if (open_rises < m_opened || open_rises > m_opened + resets_applied) begin
-      fail($sformatf("session_open rose %0d times for %0d accepted sessions and %0d resets",
-                     open_rises, m_opened, resets_applied));
+      fail($sformatf(
+           "session_open rose %0d times for %0d accepted sessions and %0d resets",
+           open_rises,
+           m_opened,
+           resets_applied
+           ));
     end
-    if (ErasureOn && (entries_seen == 0 || entries_dropped == 0 || lost_rounds == 0)) begin
-      fail("erasure entries not covered");
-    end
-    $display(
-        "rounds %0d, words %0d, erasure entries %0d taken %0d dropped, malformed %0d, refused %0d",
-        rounds_checked, words_seen, entries_seen, entries_dropped, m_malformed, m_refused);
+    if (ErasureOn && ers_words_seen == 0) fail("erasure words not covered");
+    if (cov_ers_slot_wrap == 0) fail("erasure slot wrap not covered");
+    $display("rounds %0d, words %0d, erasure words %0d, malformed %0d, refused %0d",
+             rounds_checked, words_seen, ers_words_seen, m_malformed, m_refused);
     $display("short %0d, long %0d, out of sequence %0d, tainted %0d, stall cycles %0d", cov_short,
              cov_long, cov_sequence, cov_tainted, stall_cycles);
     $display("TEST PASSED");
