@@ -4,7 +4,8 @@
 // row. A consumed mask is kept against the upstream layer, which is held until
 // its last item has gone. A layer without items is accepted in one cycle, and
 // the window's last layer ends with a bare end marker when its final vertex
-// has no item of its own.
+// has no item of its own. An early-load abort drops the queued items and the
+// consumed mask.
 module bsq_defect_extractor #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -16,6 +17,7 @@ module bsq_defect_extractor #(
     input  logic       rst_ni,
     input  logic       start_i,
     input  desc_t      start_desc_i,
+    input  logic       load_abort_i,
     input  logic       layer_valid_i,
     output logic       layer_ready_o,
     input  pd_layer_t  layer_i,
@@ -169,6 +171,9 @@ module bsq_defect_extractor #(
     if (!rst_ni) begin
       item_valid_q <= '0;
       consumed_q   <= '0;
+    end else if (load_abort_i) begin
+      item_valid_q <= '0;
+      consumed_q   <= '0;
     end else begin
       unique case ({
         emit, item_pop
@@ -206,12 +211,12 @@ module bsq_defect_extractor #(
 `ifndef SYNTHESIS
   a_item_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      item_valid_o && !item_ready_i |=> item_valid_o && $stable(
+      item_valid_o && !item_ready_i && !load_abort_i |=> item_valid_o && $stable(
       item_o
   ));
   a_layer_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      layer_valid_i && !layer_ready_o |=> layer_valid_i && $stable(
+      layer_valid_i && !layer_ready_o && !load_abort_i |=> layer_valid_i && $stable(
       layer_i
   ));
   a_start_idle :
@@ -219,7 +224,12 @@ module bsq_defect_extractor #(
   a_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !item_valid_q[1] || item_valid_q[0]);
   a_consumed_in_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consumed_q == '0 || layer_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      consumed_q == '0 || layer_valid_i || $past(
+      load_abort_i
+  ));
+  a_abort_not_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // layer after is read from the input, which is held until the marked layer has
 // gone. A lone defect is a defect that is not erased and has exactly one defect
 // neighbor in the window. Two adjacent lone defects are an isolated pair, and
-// its later vertex gets the direction to its partner.
+// its later vertex gets the direction to its partner. An early-load abort
+// empties the line buffer, like a start.
 module bsq_predecoder #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -15,6 +16,7 @@ module bsq_predecoder #(
     input  logic      rst_ni,
     input  logic      start_i,
     input  desc_t     start_desc_i,
+    input  logic      load_abort_i,
     input  logic      layer_valid_i,
     output logic      layer_ready_o,
     input  layer_t    layer_i,
@@ -178,7 +180,7 @@ module bsq_predecoder #(
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (start_i || load_abort_i) begin
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
@@ -213,14 +215,16 @@ module bsq_predecoder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !b_valid_q);
   a_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      layer_valid_i && !layer_ready_o |=> layer_valid_i && $stable(
+      layer_valid_i && !layer_ready_o && !load_abort_i |=> layer_valid_i && $stable(
       layer_i
   ));
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_valid_o && !out_ready_i && !load_abort_i |=> out_valid_o && $stable(
       out_o
   ));
+  a_abort_not_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
   a_last_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_valid_q && b_last_q && in_fire));
 `endif

@@ -10,6 +10,7 @@ module tb_predecoder_extractor;
   logic       rst_n = 1'b0;
   logic       start;
   win_desc_t  desc;
+  logic       load_abort;
   logic       layer_valid;
   logic       layer_ready;
   layer_t     layer;
@@ -31,6 +32,7 @@ module tb_predecoder_extractor;
       .rst_ni       (rst_n),
       .start_i      (start),
       .start_desc_i (desc),
+      .load_abort_i (load_abort),
       .layer_valid_i(layer_valid),
       .layer_ready_o(layer_ready),
       .layer_i      (layer),
@@ -46,6 +48,7 @@ module tb_predecoder_extractor;
       .rst_ni       (rst_n),
       .start_i      (start),
       .start_desc_i (desc),
+      .load_abort_i (load_abort),
       .layer_valid_i(pd_valid),
       .layer_ready_o(pd_ready),
       .layer_i      (pd_layer),
@@ -77,6 +80,9 @@ module tb_predecoder_extractor;
   int                         direction_pairs  [4 ];
   int                         ready_percent;
   int                         valid_percent;
+  bit                         after_abort;
+  int                         aborts;
+  int                         abort_items;
 
   function automatic bit in_corner(int y, int x);
     return y >= 0 && y <= distance && x >= 0 && x < (distance - 1) / 2;
@@ -302,10 +308,14 @@ module tb_predecoder_extractor;
     layer = 'x;
   endtask
 
-  // Item checker
+  // Item checker. After an abort nothing may come out until the next start.
   always @(posedge clk) begin
     if (rst_n) begin
       item_ready <= $urandom % 100 < ready_percent;
+      if (after_abort && (item_valid || pd_valid || !pd_idle || !ex_idle)) begin
+        $display("ERROR: output or busy after an abort");
+        errors++;
+      end
       if (ex_event.pair) seen_pairs++;
       if (ex_event.defect) seen_defects++;
       if (item_valid && item_ready) begin
@@ -326,6 +336,60 @@ module tb_predecoder_extractor;
     end
   end
 
+  task automatic start_window();
+    desc = '0;
+    desc.basis = basis[0];
+    desc.num_layers = WinLenW'(num_layers);
+    desc.cfg.distance = DistW'(distance);
+    desc.cfg.basis = $urandom % 2;
+    #1;
+    after_abort = 1'b0;
+    start = 1'b1;
+    @(posedge clk);
+    #1;
+    start = 1'b0;
+  endtask
+
+  // A window cut off at a random cycle of its load. Items taken before the
+  // abort must match the model's; none may follow.
+  task automatic aborted_window();
+    int wait_cycles;
+    make_window();
+    start_window();
+    wait_cycles = 1 + $urandom % (2 * num_layers + 2);
+    fork
+      drive_window();
+      repeat (wait_cycles) @(posedge clk);
+    join_any
+    disable fork;
+    // A layer taken at this edge is not offered again
+    #1;
+    if (layer_fire_q) begin
+      layer_valid = 1'b0;
+      layer = 'x;
+    end
+    if (expected.size() == 0) begin
+      // Every item already went out, so no abort is legal any more
+      layer_valid = 1'b0;
+      layer = 'x;
+      repeat (4) @(posedge clk);
+      return;
+    end
+    // The store drops its layer at the same edge as the units
+    load_abort = 1'b1;
+    @(posedge clk);
+    #1;
+    load_abort = 1'b0;
+    layer_valid = 1'b0;
+    layer = 'x;
+    after_abort = 1'b1;
+    aborts++;
+    abort_items += window.load_items.size() - expected.size();
+    repeat (1 + $urandom % 4) @(posedge clk);
+    #1;
+    expected.delete();
+  endtask
+
   initial begin
     int cycles;
     void'($urandom(32'h5eed_0001));
@@ -333,6 +397,10 @@ module tb_predecoder_extractor;
     desc = '0;
     layer_valid = 1'b0;
     layer = '0;
+    load_abort = 1'b0;
+    after_abort = 1'b0;
+    aborts = 0;
+    abort_items = 0;
     item_ready = 1'b0;
     errors = 0;
     geometry_errors = 0;
@@ -347,22 +415,14 @@ module tb_predecoder_extractor;
     repeat (3) @(posedge clk);
 
     for (int w = 0; w < Windows; w++) begin
-      make_window();
-      cross_check();
       ready_percent = w % 4 == 0 ? 100 : 20 + $urandom % 81;
       valid_percent = w % 3 == 0 ? 100 : 20 + $urandom % 81;
-      seen_pairs = 0;
+      if (w % 5 == 2) aborted_window();
+      make_window();
+      cross_check();
+      seen_pairs   = 0;
       seen_defects = 0;
-      desc = '0;
-      desc.basis = basis[0];
-      desc.num_layers = WinLenW'(num_layers);
-      desc.cfg.distance = DistW'(distance);
-      desc.cfg.basis = $urandom % 2;
-      #1;
-      start = 1'b1;
-      @(posedge clk);
-      #1;
-      start = 1'b0;
+      start_window();
       drive_window();
       cycles = 0;
       while ((expected.size() != 0 || !pd_idle || !ex_idle) && cycles < 20000) begin
@@ -395,8 +455,10 @@ module tb_predecoder_extractor;
              total_pairs, erased_vertices);
     $display("pairs up-left %0d, up-right %0d, below %0d", direction_pairs[PairUpLeft],
              direction_pairs[PairUpRight], direction_pairs[PairBelow]);
+    $display("aborted windows %0d after %0d items", aborts, abort_items);
     $display("errors %0d, geometry model errors %0d", errors, geometry_errors);
     if (errors == 0 && geometry_errors == 0 && items_checked > 0 && erased_vertices > 0 &&
+        aborts > 40 && abort_items > 0 &&
         direction_pairs[PairUpLeft] > 0 && direction_pairs[PairUpRight] > 0 &&
         direction_pairs[PairBelow] > 0)
       $display("TEST PASSED");
