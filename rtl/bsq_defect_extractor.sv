@@ -1,11 +1,12 @@
 // Defect extractor.
 // Every vertex of the layer inside the d corner that is a defect or erased
 // becomes one load item, lowest row first and lowest column first within a
-// row. A consumed mask is kept against the upstream layer, which is held until
-// its last item has gone. A layer without items is accepted in one cycle, and
-// the window's last layer ends with a bare end marker when its final vertex
-// has no item of its own. An early-load abort drops the queued items and the
-// consumed mask.
+// row. We copy the layer's item bits into a pending mask in the cycle after
+// it is offered and clear one bit per item, so the priority encoder starts
+// from flops. The upstream layer is held until its last item has gone and
+// gives the defect, erasure and pair fields. The window's last layer ends
+// with a bare end marker when no item of its own was the final vertex. An
+// early-load abort drops the mask and the queued items.
 module bsq_defect_extractor #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -32,8 +33,6 @@ module bsq_defect_extractor #(
 
   localparam int unsigned Rows = RowsMax;
   localparam int unsigned Cols = RowStride;
-  // The end marker is an extra row holding one bit, after every vertex
-  localparam int unsigned Lines = Rows + 1;
 
   // Window geometry
   logic [Rows-1:0] row_ok_q;
@@ -59,89 +58,92 @@ module bsq_defect_extractor #(
     end
   end
 
-  // Items left in the layer
-  logic [Lines-1:0][Cols-1:0] left;
-  logic [Lines-1:0][Cols-1:0] consumed_q;
-  logic [Lines-1:0]           line_any;
-  logic                       last_has_item;
-
-  assign last_has_item = layer_i.events[{last_y_q, last_x_q}] ||
-      layer_i.erased[{last_y_q, last_x_q}];
+  // Item bits of the offered layer
+  logic [Rows-1:0][Cols-1:0] layer_bits;
 
   always_comb begin
-    left = '0;
+    layer_bits = '0;
     for (int y = 0; y < Rows; y++) begin
       for (int x = 0; x < Cols; x++) begin
-        left[y][x] = (layer_i.events[y*Cols+x] || layer_i.erased[y*Cols+x]) && row_ok_q[y] &&
-            col_ok_q[x] && !consumed_q[y][x];
+        layer_bits[y][x] = (layer_i.events[y*Cols+x] || layer_i.erased[y*Cols+x]) &&
+            row_ok_q[y] && col_ok_q[x];
       end
     end
-    left[Rows][0] = layer_i.last && !last_has_item && !consumed_q[Rows][0];
-    for (int y = 0; y < Lines; y++) begin
-      line_any[y] = |left[y];
-    end
+  end
+
+  // Pending mask of the held layer
+  logic [Rows-1:0][Cols-1:0] pending_q;
+  logic                      loaded_q;
+  logic [Rows-1:0]           line_any;
+
+  always_comb begin
+    for (int y = 0; y < Rows; y++) line_any[y] = |pending_q[y];
   end
 
   // First item: first line, then first column in it
+  logic [Rows-1:0] line_first;
+  logic [Cols-1:0] first_line;
+  logic [Cols-1:0] column_first;
   logic [  YW-1:0] first_y;
   logic [  XW-1:0] first_x;
-  logic [Cols-1:0] first_line;
   logic            any_left;
   logic            more_left;
+  logic            two_lines;
+  logic            two_columns;
 
   always_comb begin
+    line_first = '0;
     first_y = '0;
-    for (int y = Lines - 1; y >= 0; y--) begin
-      if (line_any[y]) first_y = YW'(y);
+    for (int y = Rows - 1; y >= 0; y--) begin
+      if (line_any[y]) begin
+        line_first = '0;
+        line_first[y] = 1'b1;
+        first_y = YW'(y);
+      end
     end
-    first_line = left[first_y];
+
+    first_line = '0;
+    for (int y = 0; y < Rows; y++) begin
+      if (line_first[y]) first_line |= pending_q[y];
+    end
+
+    column_first = '0;
     first_x = '0;
     for (int x = Cols - 1; x >= 0; x--) begin
-      if (first_line[x]) first_x = XW'(x);
-    end
-  end
-
-  // At least two items left, as a balanced tree so that the ready does not
-  // wait for the priority encoder
-  localparam int unsigned TreeLevels = $clog2(Lines * Cols);
-
-  logic [TreeLevels:0][(1<<TreeLevels)-1:0] tree_any;
-  logic [TreeLevels:0][(1<<TreeLevels)-1:0] tree_two;
-
-  always_comb begin
-    tree_any = '0;
-    tree_two = '0;
-    tree_any[0][Lines*Cols-1:0] = left;
-    for (int level = 1; level <= TreeLevels; level++) begin
-      for (int n = 0; n < (1 << (TreeLevels - level)); n++) begin
-        tree_any[level][n] = tree_any[level-1][2*n] || tree_any[level-1][2*n+1];
-        tree_two[level][n] = tree_two[level-1][2*n] || tree_two[level-1][2*n+1] ||
-            (tree_any[level-1][2*n] && tree_any[level-1][2*n+1]);
+      if (first_line[x]) begin
+        column_first = '0;
+        column_first[x] = 1'b1;
+        first_x = XW'(x);
       end
     end
   end
 
-  assign any_left  = tree_any[TreeLevels][0];
-  assign more_left = tree_two[TreeLevels][0];
+  // Two or more items left: in two lines, or twice in the first line
+  assign any_left = |line_any;
+  assign two_lines = (line_any & (line_any - 1'b1)) != '0;
+  assign two_columns = (first_line & (first_line - 1'b1)) != '0;
+  assign more_left = two_lines || two_columns;
 
-  // Fields of the first item, taken from its row
+  // Fields of the first item, taken from its row of the held layer
   logic       [Cols-1:0]      row_events;
   logic       [Cols-1:0]      row_erased;
   logic       [Cols-1:0][1:0] row_pair;
   logic                       marker;
   load_item_t                 item_next;
 
-  assign marker = first_y == YW'(Rows);
+  // The final vertex is the last of the corner, so the last layer needs the
+  // marker only when its mask runs out before an item at that vertex.
+  assign marker = !any_left && layer_i.last;
 
   always_comb begin
     row_events = '0;
     row_erased = '0;
     row_pair   = '0;
     for (int y = 0; y < Rows; y++) begin
-      if (first_y == YW'(y)) begin
-        row_events = layer_i.events[y*Cols+:Cols];
-        row_erased = layer_i.erased[y*Cols+:Cols];
-        row_pair   = layer_i.pair[2*y*Cols+:2*Cols];
+      if (line_first[y]) begin
+        row_events |= layer_i.events[y*Cols+:Cols];
+        row_erased |= layer_i.erased[y*Cols+:Cols];
+        row_pair |= layer_i.pair[2*y*Cols+:2*Cols];
       end
     end
   end
@@ -150,9 +152,12 @@ module bsq_defect_extractor #(
     item_next.t = layer_i.t;
     item_next.y = marker ? last_y_q : first_y;
     item_next.x = marker ? last_x_q : first_x;
-    item_next.defect = !marker && row_events[first_x];
-    item_next.erased = !marker && row_erased[first_x];
-    item_next.pair = marker ? PairNone : pair_e'(row_pair[first_x]);
+    item_next.defect = !marker && |(row_events & column_first);
+    item_next.erased = !marker && |(row_erased & column_first);
+    item_next.pair = PairNone;
+    for (int x = 0; x < Cols; x++) begin
+      if (!marker && column_first[x]) item_next.pair = pair_e'(row_pair[x]);
+    end
     item_next.last = layer_i.last && (marker || (first_y == last_y_q && first_x == last_x_q));
   end
 
@@ -162,18 +167,25 @@ module bsq_defect_extractor #(
   load_item_t [1:0] item_q;
   logic             emit;
   logic             item_pop;
+  logic             load;
+  logic             left_or_marker;
 
-  assign emit = layer_valid_i && any_left && !item_valid_q[1];
+  assign left_or_marker = any_left || marker;
+  assign load = layer_valid_i && !loaded_q;
+  assign emit = loaded_q && left_or_marker && !item_valid_q[1];
   assign item_pop = item_valid_q[0] && item_ready_i;
-  assign layer_ready_o = layer_valid_i && (!any_left || (emit && !more_left));
+  assign layer_ready_o = loaded_q && (!left_or_marker || (emit && (marker || (!more_left &&
+      !(layer_i.last && !item_next.last)))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_valid_q <= '0;
-      consumed_q   <= '0;
-    end else if (load_abort_i) begin
-      item_valid_q <= '0;
-      consumed_q   <= '0;
+      pending_q    <= '0;
+      loaded_q     <= 1'b0;
+    end else if (start_i || load_abort_i) begin
+      item_valid_q <= load_abort_i ? '0 : item_valid_q;
+      pending_q    <= '0;
+      loaded_q     <= 1'b0;
     end else begin
       unique case ({
         emit, item_pop
@@ -183,8 +195,18 @@ module bsq_defect_extractor #(
         default: ;
       endcase
 
-      if (start_i || (layer_valid_i && layer_ready_o)) consumed_q <= '0;
-      else if (emit) consumed_q[first_y][first_x] <= 1'b1;
+      // The last item of a layer clears the last pending bit
+      if (load) begin
+        pending_q <= layer_bits;
+        loaded_q  <= 1'b1;
+      end else begin
+        if (layer_ready_o) loaded_q <= 1'b0;
+        if (emit) begin
+          for (int y = 0; y < Rows; y++) begin
+            if (line_first[y]) pending_q[y] <= pending_q[y] & ~column_first;
+          end
+        end
+      end
     end
   end
 
@@ -196,7 +218,7 @@ module bsq_defect_extractor #(
 
   assign item_valid_o = item_valid_q[0];
   assign item_o = item_q[0];
-  assign idle_o = !item_valid_q[0] && !layer_valid_i;
+  assign idle_o = !item_valid_q[0] && !layer_valid_i && !loaded_q;
 
   // Defect and pair statistics, a pair counted at its later vertex
   always_comb begin
@@ -220,13 +242,20 @@ module bsq_defect_extractor #(
       layer_i
   ));
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !layer_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !layer_valid_i && !loaded_q);
   a_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !item_valid_q[1] || item_valid_q[0]);
-  a_consumed_in_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      consumed_q == '0 || layer_valid_i || $past(
+  a_loaded_with_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !loaded_q || layer_valid_i || $past(
       load_abort_i
+  ));
+  a_empty_after_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loaded_q || pending_q == '0);
+  a_one_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      line_first
+  ) && $onehot0(
+      column_first
   ));
   a_abort_not_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));

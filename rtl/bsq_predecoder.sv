@@ -100,8 +100,9 @@ module bsq_predecoder #(
   plane_t               lone_below;
   logic   [2*Verts-1:0] pair;
 
-  assign below = a_valid_q ? a_events_q & corner : '0;
-  assign here = b_events_q & corner;
+  // Layer B is stored cut to the corner and passed on to A as it is
+  assign below = a_valid_q ? a_events_q : '0;
+  assign here = b_events_q;
   assign above = layer_valid_i && !b_last_q ? layer_i.events & corner : '0;
   assign lone_below = a_valid_q ? a_lone_q : '0;
 
@@ -123,8 +124,20 @@ module bsq_predecoder #(
         neighbors[SlotAbove] = above[V];
       end
 
-      assign lone[V] = here[V] && !b_erased_q[V] && neighbors != '0 &&
-          (neighbors & (neighbors - 1'b1)) == '0;
+      // Exactly one neighbor, from the two halves of the slot list
+      logic first_any;
+      logic second_any;
+      logic first_many;
+      logic second_many;
+
+      assign first_any = |neighbors[2:0];
+      assign second_any = |neighbors[5:3];
+      assign first_many = (neighbors[0] && neighbors[1]) || (neighbors[0] && neighbors[2]) ||
+          (neighbors[1] && neighbors[2]);
+      assign second_many = (neighbors[3] && neighbors[4]) || (neighbors[3] && neighbors[5]) ||
+          (neighbors[4] && neighbors[5]);
+      assign lone[V] = here[V] && !b_erased_q[V] && (first_any != second_any) && !first_many &&
+          !second_many;
     end
   end
 
@@ -197,7 +210,7 @@ module bsq_predecoder #(
     if (in_fire) begin
       b_t_q      <= layer_i.t;
       b_last_q   <= layer_i.last;
-      b_events_q <= layer_i.events;
+      b_events_q <= layer_i.events & corner;
       b_erased_q <= layer_i.erased;
     end
   end
