@@ -15,9 +15,9 @@ A packet enters the ingress (``bsq_ingress``), which buffers its beats,
 expands the nibble code into 64-bit words and checks the packet against the
 session state. Every stored round is written into the window store
 (``bsq_window_store``) as three event words per basis, in the slot that its
-round number gives in a ring of 39 slots per basis. Erased data qubits go
-into the erasure list of the store, one entry a qubit. Once the round is
-written, the ingress sends a round event to the window controller.
+round number gives in a ring of 39 slots per basis. Erasure words go to the
+store as they are decoded, one 64-bit word of two data rows a cycle. Once the
+round is written, the ingress sends a round event to the window controller.
 
 The window controller (``bsq_window_ctrl``) steps the window schedule of each
 basis on every round event and queues each window that becomes ready as a
@@ -71,24 +71,37 @@ Units
 Ingress
 ~~~~~~~
 
-The ingress holds beats in an elastic buffer (``bsq_ingress_buffer``) of 32
-beats, kept in two banks of 16 flops each with TLAST, plus a table of 16
-packet entries with TUSER, the session values and the arrival time. It holds
-two packets of the largest size (16 beats each). ``s_axis_tready`` comes from
-a registered room flag and stays low until the clear sweep after reset has
-ended. The decompressor (``bsq_ingress_unpack``) keeps a window of two beats
-and decodes one word a cycle at its nibble pointer. The sequencer checks the
-packet kind and length against the session state and produces a token stream
-(begin, event word, erasure word, readout word, end) through a two-entry
-queue, and the output stage replays the tokens in order on the begin, word,
-erasure and round ports of the store and the controller.
+The decompressor (``bsq_ingress_unpack``) keeps a window of two beats and
+decodes one word a cycle at its nibble pointer. A word costs 8 to 68 bits, so
+a round arriving at one beat a cycle gets ahead of the decompressor by only a
+few beats, most when its words are about half a beat long. We therefore keep
+the elastic buffer (``bsq_ingress_buffer``) short: eight beats in two banks of
+four flops each with TLAST, plus two packet entries with TUSER, the session
+values and the arrival time. ``s_axis_tready`` comes from a registered room
+flag and stays low until the clear sweep after reset has ended. With four
+beats the ingress unit testbench sees TREADY drop for a d = 17 round of
+worst-case words, and with eight it sees none. The ingress relies on the
+store and the controller taking its words and round events at once, because a
+held port backs up the short buffer within a few cycles.
 
-Two helpers sit beside the output stage. The erasure scanner
-(``bsq_ingress_erasure``) turns each erasure word into entries, one erased
-qubit a cycle, lowest bit first. The readout unit (``bsq_ingress_readout``)
-stores the readout bits, computes the stabilizer values and the raw
-observable of the session basis, and the output stage XORs them with the
-running raw frame (``raw_q``, 144 flops) to make the closed final layer.
+The sequencer checks the packet kind and length against the session state and
+produces a token stream (begin, event word, erasure word, readout word, end)
+through a two-entry queue. The output stage replays the tokens in order on
+the begin, word, erasure and round ports of the store and the controller.
+Erasure words leave as ``ers_word_t`` with the round's erasure-ring slot and
+the word index, cut to the d by d grid, and have no ready. The ingress keeps
+the erasure-slot counter, which steps on every syndrome round and wraps at 42.
+The round's begin and round event carry that slot and the packet's erasure
+bit. In a build without erasure the words are parsed and dropped, and the
+erasure bit reads 0.
+
+The readout words are never stored. Word k holds data rows 2k and 2k+1,
+which touch only frame rows 2k to 2k+2 of the X frame and frame columns k-1
+and k of the Z frame, so the readout unit (``bsq_ingress_readout``) works out
+that word's share of the stabilizer values with a few XORs. The output stage
+XORs the share into the running raw frame (``raw_q``, 144 flops), which after
+the last readout word is the closed final layer. The raw observable of the
+session basis is folded in the same way.
 
 Round numbers count every stored round, the readout included, and carry on
 across sessions. Every stored round writes all three words of each basis,
@@ -158,28 +171,34 @@ Predecoder
 ~~~~~~~~~~
 
 The predecoder holds two layer registers, the layer before (events and lone
-marks) and the layer being marked (events and erased bits), and reads the
-layer after from its input, which is held until the marked layer has gone.
+marks) and the layer being marked (events cut to the d corner and erased
+bits), and reads the layer after from its input, which is held until the
+marked layer has gone.
 A lone defect is a defect that touches no erased edge and has exactly one
 defect among its six neighbors in the window. Boundaries do not count. Two
 adjacent lone defects form an isolated pair, and the later one gets the
 direction of its partner (``PairUpLeft``, ``PairUpRight`` or ``PairBelow``).
-The unit passes one layer a cycle when the extractor is ready. It exists only
-in builds with the predecoder. Without it the top wires the store's layers
-straight to the extractor with no pair marks.
+The unit passes one layer a cycle when the extractor is ready. An early-load
+abort (``load_abort_i``) empties both layer registers, as a start does. It
+exists only in builds with the predecoder. Without it the top wires the
+store's layers straight to the extractor with no pair marks.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
 
 The extractor emits one load item a cycle for every vertex inside the d
 corner that is a defect or touches an erased edge, lowest row first and lowest
-column first within a row. It keeps a consumed mask against the input layer
-and selects the first row before the first column. A layer without items is
-accepted in one cycle. The last layer of a window ends with a bare end marker
-(t = L-1, y = d, x = (d-3)/2, no flags) when its last vertex has no item of
-its own. Items leave through a two-entry queue whose room is a register, so
-the growth engine's ready does not reach the layer handshake. The extractor
-also raises the DEFECTS and PAIRS counter events.
+column first within a row. In the cycle after a layer is offered it copies the
+layer's item bits into a pending mask, and each item clears its bit, so the
+row and column priority encoders start from flops. The defect, erasure and
+pair flags of an item are read from the input layer, which is held until its
+last item has gone. A layer of n items therefore takes n + 1 cycles, and a
+layer without items two. The last layer of a window ends with a bare end
+marker (t = L-1, y = d, x = (d-3)/2, no flags) when its mask runs out before
+an item at that vertex, which is the last of the corner. Items leave through
+a two-entry queue whose room is a register, so the growth engine's ready does
+not reach the layer handshake. An early-load abort clears the mask and the
+queue. The extractor also raises the DEFECTS and PAIRS counter events.
 
 Vertex plane and frontier RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,7 +346,7 @@ elaborated and simulated by the make targets.
        bits (64 words) and attribute words to four entries (120 bits).
    * - ``no_erasure``
      - ``BSQ_NO_ERASURE``
-     - no erasure list and no erasure scanner. Erasure words of a syndrome
+     - no erasure list. Erasure words of a syndrome
        packet are still parsed and then ignored, so no edge is erased and no
        window is lost with reason 4.
    * - ``no_stats``
@@ -404,7 +423,7 @@ parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
 stay in flops together with their read multiplexers.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
-(32 x 65 bits) and packet table (16 entries), the erasure list (64 entries of
+(8 x 65 bits) and packet table (2 entries), the erasure list (64 entries of
 26 bits), the window queues (2 x 8 entries of about 105 bits), the
 predecoder's two layer registers, the store's two carry registers and output
 layer, and the frame accumulator's frame and carry.

@@ -264,10 +264,11 @@ round and its readout are dropped, and the session ends at its readout.
 
 The ingress never stalls a legal round stream. After the clear sweep it keeps
 ``s_axis_tready`` high for packets that arrive at one beat a cycle, one round
-every round period (600 cycles at 600 MHz). Its buffer holds two packets of
-the largest size, so short bursts of faster rounds are absorbed too. A stream
-faster than that for long may see ``s_axis_tready`` low, as AXI4-Stream
-allows, and those cycles are counted in STALLS.
+every round period (600 cycles at 600 MHz), whatever the counts of their
+words. Its buffer holds a few beats, not a whole packet, so rounds that
+arrive faster than one a period (back to back, for example) may see
+``s_axis_tready`` low, as AXI4-Stream allows. Those cycles are counted in
+STALLS.
 
 Windows
 -------
@@ -603,7 +604,8 @@ PSLVERR and returns zero.
      - cycles since reset or the last CLEAR
 
 The counters from 0x040 to 0x05C exist only in builds with statistics. In a
-build without them these addresses are unmapped. Counters saturate at
+build without them these addresses are unmapped, and CLEAR still clears
+LAT_MAX, LAT_LAST and LATE_COUNT. Counters saturate at
 0xFFFFFFFF. In the same cycle, a fault event wins over a W1C write of its bit,
 and a counter event is lost if CLEAR is written in that cycle.
 
