@@ -234,3 +234,46 @@ The closed final layer is the XOR of the last raw round of the session basis
 with the stabilizer values computed from the readout. A stabilizer value is
 the parity of the readout bits of the data qubits it touches, so a weight-4
 stabilizer takes four bits and a boundary stabilizer two.
+
+Operating envelope
+------------------
+
+The engine must keep pace with the round stream for every session inside
+the limits below. Inside them no window is lost to the ring guard (reason 5)
+or the queue (reason 6). Windows lost to the cluster table or the frontier
+are decided by the rules above and are not timing losses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Envelope
+   * - distance d
+     - every odd d from 3 to 17
+   * - commit length C
+     - at least d
+   * - buffer length B
+     - at least d and at most C (C + B is at most 34 in every session)
+   * - data and measurement error rates
+     - at most 1 % each per round, phenomenological
+   * - erasure flags
+     - at most 2 % of the data qubits per round, enough to flag every data
+       error at 1 %
+   * - space and time weights
+     - at most 2 (the reset value)
+   * - round period
+     - at least 600 cycles
+   * - record sink
+     - takes a beat in at least half of the cycles
+
+The smallest windows allowed, C = B = d, are the hardest case at each
+distance, because they give the most windows per round. Outside the
+envelope windows can be lost to the ring guard or the queue, but the ingress
+never stalls a legal stream and no wrong frame is sent. A session that
+starts while windows of a session outside the envelope still wait counts as
+outside too, until those windows have left.
+
+The random top-level tests mark every session inside or outside these limits
+and fail on a ring-guard or queue loss inside them (``make test``). They
+print the losses outside them.

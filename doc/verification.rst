@@ -209,8 +209,9 @@ design review table that the test addresses.
      - random sessions with random C, B, weights, p from 0.1 to 2 %, basis,
        length, erasures, shorter codes, idle beats and 10 to 50 %
        backpressure
-     - ring-guard and queue losses at most 5 % of windows, at least 90 %
-       of the target window count checked
+     - each session marked inside or outside the operating envelope, no
+       ring-guard or queue loss inside it, losses outside it printed, at
+       least 90 % of the target window count checked
      - R5, R9, R16
    * - ``seam``
      - default
@@ -330,6 +331,92 @@ design review table that the test addresses.
      - random traffic at d = 3 and 9
      - counter addresses answer with PSLVERR
      - none
+   * - ``random_envelope``
+     - default
+     - random sessions drawn only inside the operating envelope, every odd
+       d from 3 to 17, d <= B <= C, p up to 1 %, weights up to 2
+     - no ring-guard or queue loss
+     - R2
+   * - ``erasure_ring_row``
+     - default
+     - d = 9, a whole row flagged in every round of a window and in one
+       later round; d = 17, a whole row, a whole column and four rounds of
+       the last row
+     - no lost window of any reason, no fault
+     - R5, R8
+   * - ``erasure_flag_all``
+     - default
+     - d = 17, C = B = 17, p = 1 %, every data error flagged, 1,000 rounds
+     - no window lost to erasure capacity (reason 4), the ring guard or the
+       queue, prints BUSY over CYCLES
+     - R5, S6
+   * - ``ring_guard_erasure``
+     - default
+     - d = 17, p = 1 %, a different qubit flagged in every round, rounds
+       every 24 cycles for 70 rounds and then every 600
+     - the first window of the other basis, loaded but not retired when
+       its first erasure slot is needed again, is lost with reason 5, the
+       ring-guard fault is set, both final windows are decoded
+     - R2, R5
+   * - ``erasure_gain_d5_short``, ``erasure_gain_d9_short``,
+       ``erasure_gain_d17_short``, ``erasure_gain_d9``, ``erasure_gain_d17``
+     - default
+     - the same errors on one seed unflagged and then with every data
+       error flagged, p = 1 %, C = B = d, sessions of 4d rounds, 2,000
+       rounds of each (500 at d = 17) in the short tests and 20,000 in
+       the long ones, rounds every 200 cycles at d = 5, 300 at d = 9 and
+       600 at d = 17
+     - prints both failure counts. Flagged failures, invalid observables
+       included, must be fewer than unflagged ones, and no unflagged
+       failure at all fails the test as undecided
+     - R8
+   * - ``early_load_end``
+     - default
+     - d = 5 and 17, C = B = d, sessions of (k + 1)C + B rounds (k = 1, 2),
+       so the last syndrome round completes a session-basis window that is
+       being loaded early
+     - session-basis final of C + B + 1 layers, non-session final record
+       first, every record within 1,200 cycles, no stall
+     - R1, R15, D1
+   * - ``early_load_reset``
+     - default
+     - d = 17, reset while the session-basis window 0 is loaded early (two
+       rounds after the first record, and right after a first record), an
+       APB access and a session start in the first cycle after each reset
+     - APB waits until the internal reset is released, reset values,
+       decoding from a clean state after reset, no lost or late record
+     - R12, R15
+   * - ``early_load_distance``
+     - default
+     - d = 17, 5 and 9 in turn, each session ending on the ready round of a
+       session-basis window, the next session's registers written three
+       rounds before the end
+     - no lost or late record, no stall
+     - R15
+   * - ``early_load_start``
+     - default
+     - six 40-round sessions at d = 17, C = B = 17, p = 1 %
+     - the first record of each session is window 0 of the other basis,
+       LAT_LAST equals its latency at the ports, every record within
+       1,200 cycles
+     - R15
+   * - ``registers_no_predecode``, ``registers_no_erasure``,
+       ``registers_no_stats``
+     - named build
+     - the ``registers`` test body
+     - as ``registers``, with the counters unmapped without statistics
+     - R7
+   * - ``accuracy_short_no_predecode``, ``accuracy_no_predecode``
+     - no_predecode
+     - the ``accuracy_short`` and ``accuracy`` bodies
+     - as ``accuracy``
+     - R3
+   * - ``no_predecode_d17``
+     - no_predecode
+     - d = 17, C = B = 17, p = 1 %, 1,000 rounds
+     - no window lost to the cluster table or the frontier, no ring-guard
+       or queue loss
+     - R3
 
 Targets
 -------
@@ -382,9 +469,10 @@ reached.
   ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
   ``registers``
-* R3, R17: ``cluster_full``, ``build_no_predecode``
+* R3, R17: ``cluster_full``, ``build_no_predecode``, ``no_predecode_d17``
 * R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
-* R5: ``erasure_row``, the random tests, full-list cases of ``ingress`` and
+* R5: ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``,
+  ``ring_guard_erasure``, the random tests, full-list cases of ``ingress`` and
   ``window_ctrl``
 * R6, R13: ``malformed``, ``malformed_start``, ``window_ctrl``
 * R7: ``registers``, ``refused``
@@ -394,7 +482,10 @@ reached.
 * R10: ``latency_short``, ``latency``
 * R11, R12: ``reset``, ``scoreboard``, the APB assertions
 * R14: ``one_round``
-* R15: nothing to cover, because early load is not built
+* R15: ``early_load_start``, ``early_load_end``, ``early_load_reset``,
+  ``early_load_distance``. The ports cannot show which window the engine
+  loads early, so a wrong choice is caught only when its cost pushes a
+  record past the latency bound
 * R16: ``first_windows``, ``window_ctrl``
 * S1: ``predecode_row``, ``invariant``, the d = 9 row case of ``model``
 * S2, S3: ``lost_open_bottom``, ``window_ctrl``
@@ -407,7 +498,7 @@ Running
 
 ``make test`` builds one model for every unit testbench and one top-level
 model for every build, then runs every unit testbench once and every line
-of ``dv/tests/tests.list``. The three 20,000-round lines carry ``+LONG`` and
+of ``dv/tests/tests.list``. The 20,000-round lines carry ``+LONG`` and
 are reported as skipped. ``make test LONG=1`` runs them too, with a time-out
 of 7,200 s a test instead of 300 s. The run ends with the count of passed,
 failed and skipped checks, and each skip is printed by name.
@@ -455,4 +546,9 @@ What is not checked
 * The proofs of the cluster table are bounded and add no result to CI.
 * Timing and the ASAP7 cell count come only from ``make pnr``, which is not
   part of CI. The ``no_predecode`` build is not synthesized.
-* Erasure flagging beyond the list size (design review row S6) has no test.
+* At p = 1 % the unflagged errors give few logical failures at d = 9 and
+  almost none at d = 17, so the erasure gain tests at those distances can
+  end undecided, which fails them. ``erasure_gain_d5_short`` is the
+  decisive comparison in ``make test``.
+* The operating envelope is checked on the sessions the tests draw. A
+  session after one outside the envelope counts as outside until a drain.

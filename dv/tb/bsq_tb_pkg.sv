@@ -197,6 +197,7 @@ package bsq_tb_pkg;
     int unsigned p_meas_ppm        = 0;
     int unsigned p_erase_ppm       = 0;
     bit          shrink_codes      = 1'b0;
+    bit          flag_errors       = 1'b0;
 
     int unsigned d                 = 3;
     bit          basis             = 1'b0;
@@ -256,14 +257,20 @@ package bsq_tb_pkg;
     endfunction
 
     // Events of one round, as sent (first round of the other basis random)
+    // With flag_errors every data error of the round is also sent as an
+    // erasure flag. The draws do not depend on it, so one seed gives the same
+    // errors flagged and unflagged.
     function void make_round(output frame_t events[2], output qubits_t erased);
       qubits_t flips;
+      qubits_t data_flips[2];
       erased = random_flips(p_erase_ppm) | inject_erase;
       for (int b = 0; b < 2; b++) begin
-        flips = random_flips(p_data_ppm) ^ inject[b] ^ (erased & random_flips(500_000));
+        data_flips[b] = random_flips(p_data_ppm) ^ inject[b];
+        flips = data_flips[b] ^ (erased & random_flips(500_000));
         errors[b] ^= flips;
         if (round_index > 0 || b == int'(basis)) errors_seen[b] ^= flips;
       end
+      if (flag_errors) erased |= data_flips[0] | data_flips[1];
       for (int b = 0; b < 2; b++) begin
         frame_t value = lattice::syndrome(d, b[0], errors[b]);
         value ^= random_meas(p_meas_ppm) ^ inject_meas[b];
@@ -391,6 +398,10 @@ package bsq_tb_pkg;
     frame_t      carry              [2];
     qubits_t     frame_total        [2];
     bit          parity_total       [2];
+    bit          envelope                    = 1'b0;
+    int unsigned outcome            [2] [$];
+    int          record_seq         [2] [$];
+    longint      latency            [2] [$];
 
     function new(int id, int unsigned d, bit basis, int unsigned rounds, int unsigned commit,
                  int unsigned buffer);
@@ -415,6 +426,30 @@ package bsq_tb_pkg;
       return plan[0].size() + plan[1].size();
     endfunction
   endclass
+
+  // Operating envelope of the decoding algorithm specification: the settings
+  // at which no window may be lost to the ring guard or the queue
+  typedef struct {
+    int unsigned d;
+    int unsigned commit;
+    int unsigned buffer;
+    int unsigned p_data_ppm;
+    int unsigned p_meas_ppm;
+    int unsigned p_erase_ppm;
+    bit          flag_errors;
+    int unsigned space_weight;
+    int unsigned time_weight;
+    int unsigned period;
+    int unsigned stall_ppm;
+  } traffic_t;
+
+  function automatic bit inside_envelope(traffic_t t);
+    int unsigned erase_ppm = t.p_erase_ppm + (t.flag_errors ? 2 * t.p_data_ppm : 0);
+    return t.d >= 3 && t.d <= 17 && t.d % 2 == 1 && t.commit >= t.d && t.buffer >= t.d &&
+        t.buffer <= t.commit && t.commit + t.buffer <= WindowSumMax && t.p_data_ppm <= 10_000 &&
+        t.p_meas_ppm <= 10_000 && erase_ppm <= 20_000 && t.space_weight <= 2 &&
+        t.time_weight <= 2 && t.period >= 600 && t.stall_ppm <= 500_000;
+  endfunction
 
   // APB access with its expected outcome
   typedef enum int {

@@ -262,9 +262,12 @@ task automatic test_registers();
   min_windows = 6;
 endtask
 
-// Random windows across distances, noise, bases and settings
+// Random windows across distances, noise, bases and settings. Ring-guard and
+// queue losses fail a session inside the operating envelope and are counted
+// outside it.
 task automatic test_random(int unsigned distances[$], int unsigned target, int unsigned stall_ppm,
-                           bit erasures = 1'b1, bit long_windows = 1'b0);
+                           bit erasures = 1'b1, bit long_windows = 1'b0,
+                           bit envelope_only = 1'b0);
   int unsigned planned = 0;
   int unsigned p_list[$] = '{1_000, 5_000, 10_000, 20_000};
   allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
@@ -274,16 +277,24 @@ task automatic test_random(int unsigned distances[$], int unsigned target, int u
   while (planned < target) begin
     tb_session s;
     int unsigned d = distances[u_ctrl.rng.below(distances.size())];
-    // Short commits at large distances ask more of the engine than the
-    // 600-cycle round allows, so they start at 4 there
-    int unsigned commit = long_windows ? u_ctrl.rng.range(
-        4, 20
-    ) : u_ctrl.rng.range(
-        d >= 9 ? 4 : 1, 8
-    );
-    int unsigned buffer = long_windows ? u_ctrl.rng.range(1, 34 - commit) : u_ctrl.rng.range(1, 8);
-    int unsigned rounds = u_ctrl.rng.range(1, 3 * (commit + buffer) + 4);
-    int unsigned p = p_list[u_ctrl.rng.below(d>=17?2 : d>=9?3 : 4)];
+    int unsigned commit;
+    int unsigned buffer;
+    int unsigned rounds;
+    int unsigned p;
+    int unsigned space;
+    int unsigned time_weight;
+    if (envelope_only) begin
+      commit = u_ctrl.rng.range(d, WindowSumMax - d);
+      buffer = u_ctrl.rng.range(d, commit < WindowSumMax - commit ? commit : WindowSumMax - commit);
+      p = p_list[u_ctrl.rng.below(3)];
+    end else begin
+      // Short commits at large distances ask more of the engine than the
+      // 600-cycle round allows, so they start at 4 there
+      commit = long_windows ? u_ctrl.rng.range(4, 20) : u_ctrl.rng.range(d >= 9 ? 4 : 1, 8);
+      buffer = long_windows ? u_ctrl.rng.range(1, 34 - commit) : u_ctrl.rng.range(1, 8);
+    end
+    rounds = u_ctrl.rng.range(1, 3 * (commit + buffer) + 4);
+    if (!envelope_only) p = p_list[u_ctrl.rng.below(d>=17?2 : d>=9?3 : 4)];
     s = new_session(d, u_ctrl.rng.below(2), rounds, commit, buffer);
     s.edge_list = u_ctrl.rng.below(10) != 0;
     u_ctrl.noise.p_data_ppm = p;
@@ -292,13 +303,18 @@ task automatic test_random(int unsigned distances[$], int unsigned target, int u
         1_000 : 0;
     u_ctrl.noise.shrink_codes = u_ctrl.rng.below(4) == 0;
     u_ctrl.gap_ppm = u_ctrl.rng.below(4) == 0 ? 200_000 : 0;
-    run_session(s, 1'b1, u_ctrl.rng.range(1, 3), u_ctrl.rng.range(1, 3));
+    space = u_ctrl.rng.range(1, envelope_only ? 2 : 3);
+    time_weight = u_ctrl.rng.range(1, envelope_only ? 2 : 3);
+    // A session inside the envelope starts on an empty queue
+    if (backlog && inside_envelope(traffic_now(s, space, time_weight))) drain();
+    mark_envelope(s, space, time_weight);
+    if (envelope_only && !s.envelope) fail($sformatf("session %0d drawn outside the envelope", s.id));
+    run_session(s, 1'b1, space, time_weight);
     planned += s.windows();
   end
   drain();
-  if (20 * (lost_seen[LostRingGuard] + lost_seen[LostQueue]) > planned)
-    fail($sformatf("%0d of %0d windows lost to the ring guard or queue",
-                   lost_seen[LostRingGuard] + lost_seen[LostQueue], planned));
+  $display("random: %0d windows planned, %0d lost to the ring guard or queue outside the envelope",
+           planned, outside_lost);
   min_windows = target * 9 / 10;
 endtask
 
@@ -857,6 +873,365 @@ task automatic test_accuracy(int unsigned rounds);
   min_windows = rounds / 10;
 endtask
 
+// Session registers, then the session opened at the controller and tracked
+task automatic open_tracked(tb_session s);
+  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
+  pending[0].push_back(s);
+  pending[1].push_back(s);
+  u_ctrl.open_session(s.d, s.basis, s.id);
+endtask
+
+// Erasure flags on a whole row, in every round of a window and in one round
+task automatic test_erasure_ring_row();
+  tb_session s;
+  int unsigned planned = 0;
+  logic [31:0] fault;
+  set_traffic(5_000);
+  allowed_lost = 0;
+
+  // d = 9: physical row 4 in every round of the first session-basis window,
+  // row 0 once in the second
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(9, b[0], 40, 9, 9);
+    mark_envelope(s);
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      if (r < 18) for (int unsigned c = 0; c < 9; c++) u_ctrl.noise.inject_erase[DataStride*4+c] = 1'b1;
+      if (r == 24) for (int unsigned c = 0; c < 9; c++) u_ctrl.noise.inject_erase[c] = 1'b1;
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+    planned += s.windows();
+  end
+
+  // d = 17: one whole row and one whole column in single rounds, and the
+  // last row in four rounds in a row
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(17, b[0], 60, 17, 17);
+    mark_envelope(s);
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      if (r == 5) for (int unsigned c = 0; c < 17; c++) u_ctrl.noise.inject_erase[DataStride*8+c] = 1'b1;
+      if (r == 20) for (int unsigned q = 0; q < 17; q++) u_ctrl.noise.inject_erase[DataStride*q+16] = 1'b1;
+      if (r >= 30 && r < 34)
+        for (int unsigned c = 0; c < 17; c++) u_ctrl.noise.inject_erase[DataStride*16+c] = 1'b1;
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+    planned += s.windows();
+  end
+  drain();
+
+  u_apb.read_fault(fault);
+  if (fault[5:0] != 0) fail($sformatf("FAULT 0x%02x after whole-row erasures", fault));
+  min_windows = planned;
+endtask
+
+// d = 17, p = 1 % with every data error flagged
+task automatic test_erasure_flag_all(int unsigned rounds);
+  tb_session s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  logic [31:0] busy;
+  logic [31:0] cycles;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(10_000);
+  u_ctrl.noise.flag_errors = 1'b1;
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  u_apb.write_ctrl(1'b1, 1'b1);
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, 100, 17, 17);
+    mark_envelope(s);
+    run_session(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  if (lost_seen[LostErasure] != 0)
+    fail($sformatf("%0d windows lost to erasure capacity", lost_seen[LostErasure]));
+  $display("flagged errors: %0d of %0d windows decoded, %0d lost to the cluster table, %0d to the frontier",
+           windows_checked, planned, lost_seen[LostClusters], lost_seen[LostFrontier]);
+  if (CfgDefault.stats) begin
+    u_apb.read_busy(busy);
+    u_apb.read_cycles(cycles);
+    $display("flagged errors: engine busy %0d of %0d cycles (%0.1f %%), %0d cluster, %0d frontier loss",
+             busy, cycles, 100.0 * real'(busy) / real'(cycles), lost_seen[LostClusters],
+             lost_seen[LostFrontier]);
+  end
+  min_windows = planned * 9 / 10;
+endtask
+
+// Erasure ring guard. Rounds come every 24 cycles, far outside the envelope.
+// The first non-session window (layers 1 to 26) is loaded early and is ready
+// at round 26, so its event slots are free long before round 40 needs them.
+// Its erasure slots are needed again from round 43 on, 17 rounds (408 cycles)
+// after it is ready, which is shorter than a decode at p = 1 %, so it must be
+// abandoned as lost with reason 5. Every round flags a different qubit, so a
+// window decoded from overwritten erasure data differs from the model.
+task automatic test_ring_guard_erasure();
+  tb_session s;
+  logic [31:0] fault;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(10_000, 0, 24);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier) | (1 << LostRingGuard) | (1 << LostQueue);
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(17, b[0], 160, 17, 17);
+    u_ctrl.period = 24;
+    mark_envelope(s);
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      if (r == 70) u_ctrl.period = 600;
+      u_ctrl.noise.inject_erase[DataStride*(r%2)+(r%17)] = 1'b1;
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+    drain();
+    if (s.outcome[!s.basis].size() == 0 || s.outcome[!s.basis][0] != LostRingGuard)
+      fail($sformatf("session %0d: first window of basis %0d not lost to the ring guard", s.id,
+                     !s.basis));
+    for (int k = 0; k < 2; k++)
+      if (s.outcome[k].size() != 0 && s.outcome[k][$] != 0)
+        fail($sformatf("session %0d: final window of basis %0d lost after the ring caught up",
+                       s.id, k));
+    expect_fault(FaultRingGuard, 1'b1, "erasure ring overrun");
+    u_apb.clear_fault(7'h7f);
+  end
+  min_windows = 8;
+endtask
+
+// The same errors on one seed, unflagged and then flagged as erasures.
+// Rounds come faster than 600 cycles at small d to save simulation time,
+// and any timing loss still fails the test.
+task automatic test_erasure_gain(int unsigned d, int unsigned rounds);
+  tb_session   s;
+  int unsigned failures[2];
+  int unsigned invalid [2];
+  int unsigned sessions[2];
+  int unsigned planned = 0;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(10_000, 0, d <= 5 ? 200 : d <= 9 ? 300 : 600);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  for (int flagged = 0; flagged < 2; flagged++) begin
+    int unsigned done = 0;
+    int failures_before = logical_failures;
+    int invalid_before = obs_invalid;
+    int sessions_before = obs_checked;
+    u_ctrl.noise.rng = new(seed ^ 64'h0e7a_5e00);
+    u_ctrl.noise.flag_errors = flagged[0];
+    while (done < rounds) begin
+      s = new_session(d, done / (4 * d) % 2, 4 * d, d, d);
+      mark_envelope(s);
+      run_session(s);
+      done += s.rounds;
+      planned += s.windows();
+    end
+    drain();
+    failures[flagged] = logical_failures - failures_before;
+    invalid[flagged]  = obs_invalid - invalid_before;
+    sessions[flagged] = obs_checked - sessions_before;
+  end
+  $display("erasure gain: d = %0d, %0d rounds, unflagged %0d logical failures (%0d invalid) in %0d sessions, flagged %0d (%0d invalid) in %0d",
+           d, rounds, failures[0], invalid[0], sessions[0], failures[1], invalid[1], sessions[1]);
+  if (failures[0] == 0)
+    fail("the unflagged errors gave no logical failure, so the comparison decides nothing");
+  else if (failures[1] + invalid[1] >= failures[0])
+    fail($sformatf("flagged %0d failures (+%0d invalid) are not fewer than unflagged %0d",
+                   failures[1], invalid[1], failures[0]));
+  min_windows = planned * 9 / 10;
+endtask
+
+// Sessions that end on the ready round of a session-basis window. That window
+// is being loaded early when the last round arrives, and the non-session final
+// window, ready on the same round, must go first.
+task automatic test_early_load_end();
+  tb_session   s;
+  tb_session   sessions[$];
+  int unsigned distances[$] = '{5, 17};
+  int unsigned planned = 0;
+  logic [31:0] stalls_before;
+  set_traffic(5_000);
+  allowed_lost = 0;
+  foreach (distances[i]) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int unsigned k = 1; k <= 2; k++) begin
+        int unsigned d = distances[i];
+        s = new_session(d, b[0], (k + 1) * d + d, d, d);
+        if (s.plan[b][$].layers != 2 * d + 1)
+          fail($sformatf("schedule gives a final window of %0d layers", s.plan[b][$].layers));
+        mark_envelope(s);
+        run_session(s);
+        sessions.push_back(s);
+        planned += s.windows();
+      end
+    end
+  end
+  drain();
+  foreach (sessions[i]) begin
+    s = sessions[i];
+    if (s.record_seq[!s.basis][$] > s.record_seq[s.basis][$])
+      fail($sformatf("session %0d: session-basis final record before the other basis' final",
+                     s.id));
+  end
+  if (late_seen != 0 || worst_latency > longint'(lat_bound))
+    fail($sformatf("%0d records over %0d cycles, worst %0d", late_seen, lat_bound, worst_latency));
+  if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
+  min_windows = planned;
+endtask
+
+// Reset while the session-basis window waits in early load, each time with an
+// APB access and a session start waiting in the first cycle after reset
+task automatic reset_in_early_load(tb_session next, int unsigned records, int unsigned delay);
+  apb_request first;
+  while (u_sink.received < records) @(posedge clk);
+  wait_cycles(delay);
+  while (!s_axis_tvalid) @(posedge clk);
+
+  @(negedge clk);
+  rst_n = 1'b0;
+  u_ctrl.abort();
+  pending[0].delete();
+  pending[1].delete();
+  expected_seq = 0;
+  backlog = 1'b0;
+  wait_cycles(3);
+  u_ctrl.aborting = 1'b0;
+
+  pending[0].push_back(next);
+  pending[1].push_back(next);
+  u_ctrl.next_start = 0;
+  first = u_apb.request(1'b0, RegDistance, 0, 0, ExpectValue, 32'd17,
+                        "DISTANCE in the first cycle after reset");
+  @(negedge clk);
+  rst_n = 1'b1;
+  u_apb.post(first);
+  fork
+    u_ctrl.run_session(next.d, next.basis, next.id, next.rounds);
+  join_none
+  while (!first.done) @(posedge clk);
+  if (first.waits == 0) fail("APB access in the first cycle after reset did not wait");
+  check_reset_registers();
+endtask
+
+task automatic test_early_load_reset();
+  tb_session s;
+  set_traffic(5_000);
+  allowed_lost = 0;
+
+  // Two rounds after the first record, the session-basis window 0 (ready at
+  // round 33) is part loaded
+  s = new_session(17, 1'b0, 60, 17, 17);
+  fork
+    run_session(s);
+  join_none
+  // The sessions after reset take the reset values of the registers
+  s = new_session(17, 1'b0, 60, 17, 17);
+  reset_in_early_load(s, 1, 1_200);
+
+  // Right after the first record of the new session, as early load starts
+  reset_in_early_load(new_session(17, 1'b0, 40, 17, 17), u_sink.received + 1, 0);
+  drain();
+  if (late_seen != 0) fail($sformatf("%0d records over %0d cycles", late_seen, lat_bound));
+  s = new_session(9, 1'b1, 30, 9, 9);
+  run_session(s);
+  drain();
+  min_windows = 4;
+endtask
+
+// A new distance written while the old session ends with an early load in
+// progress, twice in a row
+task automatic test_early_load_distance();
+  tb_session sessions[3];
+  int unsigned distances[3] = '{17, 5, 9};
+  int unsigned planned = 0;
+  set_traffic(5_000);
+  allowed_lost = 0;
+  foreach (distances[i])
+    sessions[i] = new_session(distances[i], i % 2, 3 * distances[i], distances[i], distances[i]);
+  u_apb.set_session(sessions[0].d, sessions[0].basis, sessions[0].commit, sessions[0].buffer);
+  foreach (sessions[i]) begin
+    tb_session s = sessions[i];
+    mark_envelope(s);
+    pending[0].push_back(s);
+    pending[1].push_back(s);
+    u_ctrl.open_session(s.d, s.basis, s.id);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      u_ctrl.send_round(r == s.rounds - 1);
+      if (r == s.rounds - 3 && i < 2)
+        u_apb.set_session(sessions[i+1].d, sessions[i+1].basis, sessions[i+1].commit,
+                          sessions[i+1].buffer);
+    end
+    u_ctrl.send_readout();
+    planned += s.windows();
+  end
+  drain();
+  if (late_seen != 0) fail($sformatf("%0d records over %0d cycles", late_seen, lat_bound));
+  if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
+  min_windows = planned;
+endtask
+
+// Session start: the non-session window 0 is ready first (round h + B - 1 + 1
+// against C + B - 1) and must be the first record, within the bound, with
+// LAT_LAST showing its latency. The ports cannot show which window the engine
+// loaded early, only the latency that a wrong choice costs.
+task automatic test_early_load_start();
+  tb_session   sessions[$];
+  int unsigned planned = 0;
+  set_traffic(10_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  for (int k = 0; k < 6; k++) begin
+    tb_session s = new_session(17, k % 2, 40, 17, 17);
+    mark_envelope(s);
+    sessions.push_back(s);
+    fork
+      begin
+        logic [31:0] last;
+        while (s.outcome[0].size() + s.outcome[1].size() == 0) @(posedge clk);
+        u_apb.read_lat_last(last);
+        if (s.outcome[!s.basis].size() != 1 || s.latency[!s.basis].size() != 1)
+          fail($sformatf("session %0d: first record is not window 0 of basis %0d", s.id,
+                         !s.basis));
+        else if (longint'(last) != s.latency[!s.basis][0])
+          fail($sformatf("session %0d: LAT_LAST %0d, first record latency at the ports %0d",
+                         s.id, last, s.latency[!s.basis][0]));
+        else
+          $display("session %0d: first record basis %0d window 0, latency %0d cycles", s.id,
+                   !s.basis, last);
+      end
+    join_none
+    run_session(s);
+    planned += s.windows();
+  end
+  drain();
+  foreach (sessions[i])
+    if (sessions[i].record_seq[!sessions[i].basis][0] > sessions[i].record_seq[sessions[i].basis][0])
+      fail($sformatf("session %0d: session-basis window 0 left first", sessions[i].id));
+  if (late_seen != 0) fail($sformatf("%0d records over %0d cycles", late_seen, lat_bound));
+  min_windows = planned * 9 / 10;
+endtask
+
+// Build without the predecoder at d = 17, p = 1 %: no window lost to the
+// cluster table or the frontier
+task automatic test_no_predecode_d17(int unsigned rounds);
+  tb_session s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  if (CfgDefault.predecode) fail("this test needs the build without the predecoder");
+  set_traffic(10_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, 100, 17, 17);
+    mark_envelope(s);
+    run_session(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  if (lost_seen[LostClusters] + lost_seen[LostFrontier] != 0)
+    fail($sformatf("%0d windows lost to the cluster table and %0d to the frontier",
+                   lost_seen[LostClusters], lost_seen[LostFrontier]));
+  min_windows = planned * 9 / 10;
+endtask
+
 // Build variants run random traffic; without statistics the counters are unmapped
 task automatic test_no_stats();
   logic [11:0] counters[$] = '{
@@ -885,7 +1260,10 @@ function automatic bit known_test(string name);
       "distance_change", "malformed", "malformed_start", "refused", "cluster_full",
       "lost_open_bottom", "erasure_row", "predecode_row", "invariant", "latency",
       "latency_short", "throughput", "throughput_short", "accuracy", "accuracy_short",
-      "build_no_predecode", "build_no_erasure", "build_no_stats"
+      "build_no_predecode", "build_no_erasure", "build_no_stats", "random_envelope",
+      "erasure_ring_row", "erasure_flag_all", "ring_guard_erasure", "erasure_gain",
+      "erasure_gain_short", "early_load_end", "early_load_reset", "early_load_distance",
+      "early_load_start", "no_predecode_d17"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -936,6 +1314,11 @@ function automatic void random_setup(string name, ref int unsigned distances[$],
       target = 200;
       stall_ppm = 200_000;
     end
+    "random_envelope": begin
+      distances = '{3, 5, 7, 9, 11, 13, 15, 17};
+      target = 400;
+      stall_ppm = 100_000;
+    end
     default: begin
       distances = '{3, 5, 9, 17};
       target = 300;
@@ -957,7 +1340,8 @@ initial begin
   wait (test_started);
   if (is_random(test_name)) begin
     random_setup(test_name, distances, target, stall_ppm, erasures, long_windows);
-    test_random(distances, target, stall_ppm, erasures, long_windows);
+    test_random(distances, target, stall_ppm, erasures, long_windows,
+                test_name == "random_envelope");
     if (test_name == "build_no_stats") test_no_stats();
     test_finished = 1'b1;
   end
@@ -1122,4 +1506,26 @@ initial begin
     test_invariant();
     test_finished = 1'b1;
   end
+end
+
+initial begin
+  int unsigned distance = 9;
+  bit finished;
+  wait (test_started);
+  void'($value$plusargs("DISTANCE=%d", distance));
+  finished = 1'b1;
+  case (test_name)
+    "erasure_ring_row": test_erasure_ring_row();
+    "erasure_flag_all": test_erasure_flag_all(1_000);
+    "ring_guard_erasure": test_ring_guard_erasure();
+    "erasure_gain": test_erasure_gain(distance, 20_000);
+    "erasure_gain_short": test_erasure_gain(distance, distance >= 17 ? 500 : 2_000);
+    "early_load_end": test_early_load_end();
+    "early_load_reset": test_early_load_reset();
+    "early_load_distance": test_early_load_distance();
+    "early_load_start": test_early_load_start();
+    "no_predecode_d17": test_no_predecode_d17(1_000);
+    default: finished = 1'b0;
+  endcase
+  if (finished) test_finished = 1'b1;
 end

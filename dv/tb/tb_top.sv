@@ -196,6 +196,15 @@ module tb_top;
   int              late_bits = 0;
   int              min_windows = 1;
 
+  // Operating envelope
+  // A session that starts while windows of a session outside the envelope
+  // may still wait counts as outside too, until a drain.
+  bit              backlog = 1'b0;
+  int              envelope_sessions = 0;
+  int              outside_sessions = 0;
+  int              envelope_lost = 0;
+  int              outside_lost = 0;
+
   function automatic void fail(string text);
     errors++;
     $display("[%0d] TB ERROR %s", cycle, text);
@@ -393,6 +402,7 @@ module tb_top;
     end
     plan  = s.plan[basis][s.seen[basis]];
     where = $sformatf("session %0d basis %0d window %0d", s.id, basis, s.seen[basis]);
+    s.record_seq[basis].push_back(expected_seq - 1);
 
     // Header against the window schedule
     if (rec_type(rec.header) > 1) fail({where, ": bad record type"});
@@ -420,6 +430,7 @@ module tb_top;
       if (st_late(rec.status) != late)
         fail($sformatf("%s: late bit %0d, offered at latency %0d", where, st_late(rec.status),
                        offered));
+      s.latency[basis].push_back(latency);
       if (window_log)
         $display("window basis %0d session %0d index %0d layers %0d latency %0d", basis, s.id,
                  s.seen[basis], plan.layers, latency);
@@ -436,8 +447,15 @@ module tb_top;
         fail({where, ": type and lost bit disagree"});
       if (rec.beats != 2) fail($sformatf("%s: window-lost record of %0d beats", where, rec.beats));
       lost_seen[reason]++;
+      s.outcome[basis].push_back(reason);
       if (st_parity(rec.status) || st_edges(rec.status) != 0)
         fail({where, ": logical parity or edge count set on a lost record"});
+      if (!expect_taint && (reason == LostRingGuard || reason == LostQueue)) begin
+        if (s.envelope) begin
+          envelope_lost++;
+          fail($sformatf("%s: lost with reason %0d inside the operating envelope", where, reason));
+        end else outside_lost++;
+      end
       if (expect_taint) begin
         if (reason != LostMalformed)
           fail($sformatf("%s: tainted window lost with reason %0d", where, reason));
@@ -448,6 +466,7 @@ module tb_top;
       s.open_bottom[basis] = 1'b1;
       s.carry[basis] = '0;
     end else begin
+      s.outcome[basis].push_back(0);
       if (expect_taint) fail({where, ": window holding a tainted round was decoded"});
       if (st_reason(rec.status) != 0) fail({where, ": reason set on a decoded window"});
       if (split_record(s, rec)) begin
@@ -491,6 +510,34 @@ module tb_top;
     return s;
   endfunction
 
+  // Traffic of a session under the current controller and sink settings
+  function automatic traffic_t traffic_now(tb_session s, int unsigned space,
+                                           int unsigned time_weight);
+    traffic_t t;
+    t.d = s.d;
+    t.commit = s.commit;
+    t.buffer = s.buffer;
+    t.p_data_ppm = u_ctrl.noise.p_data_ppm;
+    t.p_meas_ppm = u_ctrl.noise.p_meas_ppm;
+    t.p_erase_ppm = u_ctrl.noise.p_erase_ppm;
+    t.flag_errors = u_ctrl.noise.flag_errors;
+    t.space_weight = space;
+    t.time_weight = time_weight;
+    t.period = u_ctrl.period;
+    t.stall_ppm = u_sink.stall_ppm;
+    return t;
+  endfunction
+
+  // Marks a session inside or outside the envelope
+  function automatic void mark_envelope(tb_session s, int unsigned space = 2,
+                                        int unsigned time_weight = 2);
+    traffic_t t = traffic_now(s, space, time_weight);
+    s.envelope = inside_envelope(t) && !backlog;
+    if (!inside_envelope(t)) backlog = 1'b1;
+    if (s.envelope) envelope_sessions++;
+    else outside_sessions++;
+  endfunction
+
   // Registers first, then the rounds; a refused session is not tracked
   task automatic run_session(tb_session s, bit write_regs = 1'b1, int unsigned space = 2,
                              int unsigned time_weight = 2);
@@ -519,6 +566,7 @@ module tb_top;
     if (u_scoreboard.pending() != 0)
       fail($sformatf("drain: the model still expects %0d windows", u_scoreboard.pending()));
     wait_cycles(20);
+    backlog = 1'b0;
   endtask
 
   task automatic apply_reset(int unsigned low_cycles = 4);
@@ -528,6 +576,7 @@ module tb_top;
     pending[0].delete();
     pending[1].delete();
     expected_seq = 0;
+    backlog = 1'b0;
     repeat (low_cycles) @(negedge clk);
     u_ctrl.aborting = 1'b0;
     rst_n = 1'b1;
@@ -567,6 +616,9 @@ module tb_top;
     $display("worst latency %0d cycles, late %0d", worst_latency, late_seen);
     $display("lost by reason 1 to 6: %0d %0d %0d %0d %0d %0d", lost_seen[1], lost_seen[2],
              lost_seen[3], lost_seen[4], lost_seen[5], lost_seen[6]);
+    if (envelope_sessions + outside_sessions != 0)
+      $display("envelope: %0d sessions inside, %0d outside; ring-guard and queue losses %0d inside, %0d outside",
+               envelope_sessions, outside_sessions, envelope_lost, outside_lost);
     $display("controller: %0d packets, %0d stall cycles; sink: %0d records, %0d truncated",
              u_ctrl.packets_sent, u_ctrl.stall_cycles, u_sink.received, u_sink.truncated);
     u_scoreboard.summary();

@@ -42,6 +42,7 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+WATCHDOG=n` | cycles without progress before the test fails (default 100,000) |
 | `+WINDOW_LOG` | one line per record with its latency at the ports |
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
+| `+DISTANCE=n` | distance of the erasure gain tests (default 9) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
 A test passes when it prints `TEST PASSED`. Any error of the testbench, the
@@ -127,11 +128,32 @@ All tests run with assertions on and random initial state.
 | `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, no stall, no ring-guard or queue loss, busy fraction from BUSY and CYCLES |
 | `accuracy_short`, `accuracy` | default | p = 1 %, 2,000 and 20,000 rounds of each of d = 5 and d = 9, failures of d = 9 at most half those of d = 5 |
 | `build_no_predecode`, `build_no_erasure`, `build_no_stats` | named build | random traffic on that build, and unmapped counters without statistics |
+| `random_envelope` | default | random sessions drawn only inside the operating envelope, d from 3 to 17 |
+| `erasure_ring_row` | default | whole-row erasure flags in every round of a window (d = 9) and in single rounds (d = 17), no lost window |
+| `erasure_flag_all` | default | d = 17, p = 1 %, every data error flagged, 1,000 rounds, no loss to erasure capacity, the ring guard or the queue |
+| `ring_guard_erasure` | default | rounds every 24 cycles overrun the erasure ring while the first window of the other basis decodes, which must be lost with reason 5 |
+| `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `erasure_gain_d9`, `erasure_gain_d17` | default | the same errors on one seed unflagged and flagged, p = 1 %, 2,000 (500 at d = 17) or 20,000 rounds, flagged must fail less often |
+| `early_load_end` | default | sessions that end while a session-basis window is loaded early, the non-session final first and within the bound |
+| `early_load_reset` | default | reset during early load, APB access and session start in the first cycle after reset |
+| `early_load_distance` | default | distance changes 17 to 5 to 9, each session ending during an early load |
+| `early_load_start` | default | the first record of a session is window 0 of the other basis, LAT_LAST equals its latency |
+| `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats` | named build | the `registers` body on the other builds |
+| `accuracy_short_no_predecode`, `accuracy_no_predecode` | no_predecode | the accuracy bodies on the build without the predecoder |
+| `no_predecode_d17` | no_predecode | d = 17, p = 1 %, 1,000 rounds, no loss to the cluster table or frontier |
 
 The random tests allow windows lost to the cluster table or frontier, which
-the model predicts, and ring-guard or queue losses up to 5 % of the windows.
-At d of 9 and more they draw C from 4 up, because much shorter commits give
-more windows than a 600-cycle round can decode.
+the model predicts. Each session is marked inside or outside the operating
+envelope of the decoding algorithm specification (`inside_envelope` in
+`bsq_tb_pkg.sv`). A ring-guard or queue loss fails a session inside it and
+is counted and printed for a session outside it. A session that follows one
+outside the envelope without a drain counts as outside. At d of 9 and more
+the older random tests draw C from 4 up, so most of their sessions are
+outside the envelope, and `random_envelope` draws only inside it.
+
+The erasure gain tests run the same seed twice, first with the errors only
+and then with every data error also sent as an erasure flag. The noise has
+its own random source there, so the packet lengths, which differ between
+the two runs, cannot change the errors.
 
 ## Known issues
 
@@ -139,6 +161,12 @@ more windows than a 600-cycle round can decode.
 |---|---|---|
 | `latency_short` | fails | worst window 2,228 cycles and 117 of 234 windows over the 1,200-cycle bound at d = 17, p = 0.5 % (`make build/test/results/top_latency_short.result`) |
 | `throughput_short` | fails | one window lost to the ring guard at d = 17, p = 1 %, engine busy 64.4 % of cycles, worst latency 8,249 cycles (`make build/test/results/top_throughput_short.result`) |
+| `erasure_ring_row`, `ring_guard_erasure` | fail | the erasure list of 64 entries is still in the RTL: whole-row flags lose windows with reason 4, and there is no erasure ring guard |
+| `erasure_flag_all` | fails | with every data error flagged at d = 17, p = 1 %, the model loses every window to the cluster table, because each erased component takes one of the 248 labels |
+| `erasure_gain_d9_short`, `erasure_gain_d17_short` | fail | at p = 1 % the unflagged runs give no logical failure at d = 9 or 17, so the comparison is undecided; at d = 17 the flagged windows are also lost to the cluster table |
+| `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start` | fail | records at d = 17 leave later than 1,200 cycles after their last packet, as in `latency_short` |
+| `registers_no_stats` | fails | LAT_MAX and LAT_LAST read non-zero after CTRL.CLEAR in the build without statistics |
+| `erasure_gain_d9`, `erasure_gain_d17`, `accuracy_no_predecode` | not run yet | 20,000-round runs, only with `make test LONG=1` |
 | `latency`, `throughput`, `accuracy` | outside the ten-minute run | 20,000-round runs that take several minutes each in Verilator, so they run only with `make test LONG=1` |
 
 Other limits of the testbench:
