@@ -108,6 +108,19 @@ first invariant: the endpoints in committed layers of the listed edges,
 counted modulo two, are exactly the committed detection events, and the
 endpoints in layer K are exactly the carry bits passed on.
 
+Early load. The block may load a window into the engine before it is ready,
+layer by layer as its rounds arrive, and drop that load again when another
+window becomes ready first. A dropped load leaves nothing behind, and the
+carry is still applied when the window is loaded again, so whether a window
+was loaded early never changes its record. Its latency is still counted from
+its last round.
+
+Erasure data. The erasure flags of a round are kept for 42 rounds. A window
+whose first round is 42 or more rounds older than a round that begins while
+it is still being decoded is lost with reason 5 (ring guard), so no window is
+decoded with flags of a later round. There is no other limit on the number of
+erased qubits, and reason 4 is not used.
+
 Predecoder
 ----------
 

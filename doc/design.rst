@@ -29,9 +29,10 @@ window.
 
 A started window passes through the engine in this order:
 
-1. The window store reads the window's layers from its RAM, XORs the carry
-   of the previous window into layer 0 and sends each layer with the bitmap
-   of stabilizers that touch an erased edge.
+1. The window store reads the window's layers from its RAM as their rounds
+   are stored, XORs the carry of the previous window into layer 0 and sends
+   each layer with the bitmap of stabilizers that touch an erased edge,
+   built from the erasure ring.
 2. The predecoder (``bsq_predecoder``) marks isolated pairs on the later
    vertex of each pair.
 3. The defect extractor (``bsq_defect_extractor``) turns each layer into
@@ -45,12 +46,13 @@ A started window passes through the engine in this order:
    ``m_axis``, flips the frame, the logical parity and the carry bits, and
    reports the retire of the window to the controller and the registers.
 
-Only one window is in the engine at a time. The scheduler grants a basis only
-when the engine is idle, which means the previous record has retired, the
-vertex plane has finished its clear sweep and every engine unit reports idle.
-Load, growth, peel, sweep and record output of successive windows therefore
-never overlap. There is no early load either. A window is read from the store
-only after the scheduler has granted it.
+Only one window is in the engine at a time. A window is started only when
+the engine is idle, which means the previous record has left, the vertex
+plane has finished its clear sweep and every engine unit reports idle. Load,
+growth, peel, sweep and record output of successive windows therefore never
+overlap. While the engine is idle and no window waits, the controller starts
+the window that will be ready first before it is ready (early load), so that
+only its last layer is left to load when its last round arrives.
 
 As an example, take d = 17 with C = B = 17. A regular window then holds 34
 layers of 144 frame bits, and each basis makes one window every 17 rounds, or
@@ -108,54 +110,122 @@ across sessions. Every stored round writes all three words of each basis,
 with zero beyond ceil((d+1)/8), and its arrival time is the cycle counter at
 its TLAST handshake.
 
-Window store and erasure list
+Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The event words live in one single-port RAM of 256 words of 64 bits, of which
 2 x 39 x 3 = 234 are used (basis, slot, word). Ingress writes always win the
-port, and a load read waits for a free cycle. A load reads the layers of its
-window in ring order, one to three words a layer depending on d, XORs the
-basis' carry register (144 bits a basis) into layer 0 unless the window has an
-open bottom or is the first of its basis, and sends the layer from an output
-register with its erased bitmap. The designers' estimate is about words + 2
-cycles a layer, five at d = 17, and ``load_done`` is raised with the read of
-the last word so that a held round can be written.
+port, and a load read waits for a free cycle. A load streams the layers of its
+window in ring order. A layer is filled only once the controller reports its
+round as stored (``stored_round``), so an early-loaded window simply waits
+between layers. The layer register is filled in place: the event words land
+in it one to three a layer, and the erased bitmap stays in the erasure ring's
+scan register, so the next layer starts only after the predecoder has taken
+the current one. The basis' carry register (144 bits a basis) is XORed into
+layer 0 unless the window has an open bottom or is the first of its basis.
+The carry is cleared when the load completes rather than when layer 0 leaves,
+because a dropped early load must apply it again. ``load_done`` is raised one
+cycle after the last layer is filled, and ``load_abort`` returns the store to
+idle and drops the layer register.
 
-The erasure list (``bsq_erasure_list``) holds 64 entries of {round, physical
-row, column} in flops, filled in round order and freed from the oldest end
-once its round is older than the controller's keep round. It answers a point
-query (one frame qubit of one basis) one cycle later. A layer scan walks the
-entries of one round with a priority encoder, one entry a cycle, to build the
-bitmap of stabilizers touching an erased edge. An entry offered while the
-list is full is dropped by the ingress, which marks its round as
-erasure-lost.
+The erasure ring (``bsq_erasure_ring``) keeps the 289-bit data-qubit bitmap of
+every round (17 rows of 17 bits, row r at bit 17r) packed without gaps in one
+register file of 64 lines of 192 bits. The line is three ``fakeregfile_64x64``
+macros side by side, 12 kbit in all, and slot s starts at bit 289s, so the 42
+slots take 12,138 of the 12,288 bits. A constant table gives the line, column
+and bit offset where each slot starts, and the ring keeps word positions as
+(line, column) pairs, so nothing is divided. For example, slot 3 starts at
+bit 867, which is bit 35 of word 13 (line 4, column 1), and its data row 2
+starts at bit 5 of word 14. A slot is marked present at its round's begin
+when the packet carries erasure words, and a slot that is not present reads
+as zero.
+
+The register files have no bit mask, so the packer merges the ingress words
+(word k holds rows 2k and 2k+1 and lands 34k bits into its slot) into a held
+64-bit word and writes a word once it moves on. A word that a chunk runs out
+of goes to a second register and is written in the next free cycle. Writes go
+through a registered write stage whose column enable picks one macro, kept in
+two flops per column so no single driver loads all 64 mask pins. The last
+word of a round holds only row 16, and its empty upper half is dropped so the
+held word never runs into the next slot. The first word of a round is shared
+with the tail of the previous slot, and the held word still holds that tail
+when the round follows on. Otherwise the tail holds rows beyond the distance,
+which nobody reads. The write stage waits while a query reads a line of the
+same slot, because the model returns X for a read and a write of one line in
+a cycle.
+
+A point query (round, basis, frame row and column) is answered two cycles
+later. Stage 0 maps the round to a slot from the first round and first erasure
+slot of the window the store last started and turns the qubit into the bit
+offset 17r + c. Stage 1 adds the slot start and reads the line. In stage 2 the
+answer is one column select and one bit select after the register-file
+output, so it is not a flop. A layer scan builds a layer's erased bitmap from
+a window of two ring words, one data row a step, fetching the next word one
+step before it is needed. Step r joins data rows r-1 and r and marks a column
+j when columns j-1 or j are erased in either row. The X scan writes frame row
+r from it, and the Z scan writes frame column (r-1)/2 of the rows of the other
+parity, because Z is the transpose. A layer takes d + 1 steps plus the fetch
+stalls, about 25 cycles at d = 17, and a slot that is not present takes none.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
 
 The controller keeps a free-running 20-bit cycle counter (``now``) for the
 whole block. It captures each round event, steps the window schedule of both
-bases and queues a descriptor for every window that becomes ready, already
-marked lost when it holds a tainted or erasure-lost round. The queue has
-eight entries per basis. At most four good windows wait per basis, and a new
-good window beyond four marks the oldest good one lost with reason 6. The
-other entries only hold lost windows until their records can be sent. When
-all eight entries of a basis are taken, ``round_ready`` stays low and the
-ingress waits.
+bases, queues a descriptor for every window that becomes ready, already
+marked lost when it holds a tainted round, and then reports the round as
+stored to the store. The queue has four entries per basis. At most two good
+windows wait per basis, which covers the operating envelope, and a new good
+window beyond two marks the oldest good one lost with reason 6. The other
+entries only hold lost windows until their records can be sent. When all four
+entries of a basis are taken, ``round_ready`` stays low. An entry holds the
+window's first round and layer, first event slot, layer count, final and
+observable flags, ready time and session values. Windows of a basis leave the
+queue in index order, so an entry keeps only a flag for the first window of
+a session and the index is counted at the head. The first erasure slot is
+worked out at dispatch from the newest round's slot.
 
-The ring guard compares the slot of every round about to be written with the
-first slot of each waiting window, and a hit makes that window lost with
-reason 5. A round whose slot belongs to the window being loaded is held at
-the begin handshake until ``load_done``, and the ingress buffer absorbs the
-wait. The keep round sent to the erasure list covers the window in the
-engine until its retire, the oldest good waiting window of each basis, the
-next window start of each open basis and the last captured round.
+Early load. When the engine is idle, no window is queued and the basis has no
+record outstanding, so its carry is in the store, the controller starts the
+next window of the basis whose next regular window would be ready first, X on
+a tie. Its descriptor is predicted from the schedule: first round and layer,
+both slots (counted back from the newest round, one wrap at most), C + B
+layers (ceil(C/2) + B for the first window of the other basis) and the open
+bottom. The store, predecoder, extractor and engine then load it layer by
+layer as its rounds arrive. When the window becomes ready with the predicted
+shape, the controller notes its ready time and the load finishes with the
+last layer. When another window becomes ready first, the window turns out to
+be a final window, or a new session starts, the controller pulses
+``load_abort``. Every load unit drops the window, the engine sweeps the
+plane, and the window is started again later from its queue entry, so the
+result is the same. The record source takes the descriptor with
+``record_start`` one cycle after ``load_done``, because only then are the
+shape and the ready time known. Latency is still measured from the window's
+last round.
+
+As an example, take d = 17 with C = B = 17 and X as the session basis. At
+session start the first Z window (layers 1 to 26) is ready at round 26 and the
+first X window (layers 0 to 33) at round 33, so the Z window is started early
+and loads one layer a round from round 1 on. When round 26 arrives only layer
+26 is left to read.
+
+Ring guard. The ingress is never held, ``begin_ready`` is tied high. Every
+begin compares its event slot with the first slot of each waiting window, and
+a hit marks that window lost with reason 5. The erasure ring is deeper, so a
+waiting window always loses its first event slot first. A round 39 or more
+after the first round of the window being loaded aborts the load, and the
+window goes out on the lost path with reason 5, unless its load completes in
+that cycle. An early window that is not yet ready spans at most 35 rounds and
+never meets this case. After the load only the erasure rows matter. A round
+42 or more after the first round of the window in the engine raises
+``abandon`` once, in the cycle after its begin, and the record source must
+then close that record as lost with reason 5.
 
 At dispatch the controller completes the descriptor of the granted head
 with the commit length, the open ends and the observable-invalid flag. A
 window of a basis is dispatched only after the previous window of that basis
 has retired, so its carry is always in place. One descriptor register serves
-both the start and the lost outputs.
+the start, record and lost outputs.
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -337,8 +407,8 @@ elaborated and simulated by the make targets.
      - What changes
    * - ``default``
      - none
-     - predecoder, erasure list and statistics counters present. 8-bit
-       labels, 248 clusters, 512 frontier entries, 64 erasure entries.
+     - predecoder, erasure ring and statistics counters present. 8-bit
+       labels, 248 clusters, 512 frontier entries.
    * - ``no_predecode``
      - ``BSQ_NO_PREDECODE``
      - no predecoder, no pair marks. 9-bit labels, 496 clusters, 1,024
@@ -346,9 +416,8 @@ elaborated and simulated by the make targets.
        bits (64 words) and attribute words to four entries (120 bits).
    * - ``no_erasure``
      - ``BSQ_NO_ERASURE``
-     - no erasure list. Erasure words of a syndrome
-       packet are still parsed and then ignored, so no edge is erased and no
-       window is lost with reason 4.
+     - no erasure ring. Erasure words of a syndrome
+       packet are still parsed and then ignored, so no edge is erased.
    * - ``no_stats``
      - ``BSQ_NO_STATS``
      - counters 0x040 to 0x05C are left out and their addresses are
@@ -396,6 +465,11 @@ words). Smaller shapes stay in flops. The default build uses these memories:
      - 256 x 64, one port (234 words used)
      - 16
      - 1 x ``fakeram_256x64``
+   * - erasure ring
+     - window store
+     - 64 x 192, 42 slots of 289 bits
+     - 12
+     - 3 x ``fakeregfile_64x64``
    * - vertex banks
      - vertex plane
      - 6 banks of 64 x 192
@@ -417,14 +491,16 @@ words). Smaller shapes stay in flops. The default build uses these memories:
      - 0
      - 4,096 flops
 
-The macros add up to 22, or 112 kbit against the limit of 128 kbit. This
-macro list is the one ``make synth`` reports for the default build. The
+The macros add up to 25, or 124 kbit against the limit of 128 kbit. Without
+the erasure ring this macro list is the one ``make synth`` reports for the
+default build. The erasure ring has not been through a full-design
+``make synth`` run yet. The
 parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
 stay in flops together with their read multiplexers.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
-(8 x 65 bits) and packet table (2 entries), the erasure list (64 entries of
-26 bits), the window queues (2 x 8 entries of about 105 bits), the
+(8 x 65 bits) and packet table (2 entries), the window queues (2 x 4 entries
+of about 90 bits), the
 predecoder's two layer registers, the store's two carry registers and output
 layer, and the frame accumulator's frame and carry.
 

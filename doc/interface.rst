@@ -397,8 +397,8 @@ Status beat:
      - parity of committed left-boundary edges in this window
    * - 7:4
      - reason
-     - 0 none, 1 malformed, 2 cluster table full, 3 frontier full, 4 erasure
-       list full, 5 ring guard, 6 queue full
+     - 0 none, 1 malformed, 2 cluster table full, 3 frontier full, 4
+       reserved, 5 ring guard, 6 queue full
    * - 3:1
      - zero
      -
@@ -455,14 +455,12 @@ Faults and lost windows
      - cluster fault, the window is lost with reason 2
    * - frontier list full (512 entries in the default build)
      - frontier fault, the window is lost with reason 3
-   * - erasure list full (64 entries)
-     - erasure fault, every window holding a round whose erasure could not be
-       stored is lost with reason 4
-   * - a round arrives whose ring slot holds a round of a window that has not
-       been loaded yet
+   * - a round begins whose event slot (39 rounds a basis) holds a round of a
+       window that waits or is being loaded, or whose erasure slot (42
+       rounds) holds a round of the window being decoded
      - ring-guard fault, that window is lost with reason 5, the stream never
        stalls
-   * - more windows waiting than the queue holds (4 a basis)
+   * - more good windows waiting than the queue holds (2 a basis)
      - ring-guard fault, the oldest waiting window is lost with reason 6
    * - record later than the latency bound
      - late fault, record still sent
@@ -535,7 +533,7 @@ PSLVERR and returns zero.
      - RW1C
      - 0
      - sticky: [0] malformed, [1] refused, [2] clusters, [3] frontier,
-       [4] erasure, [5] ring guard, [6] late
+       [4] reserved (never set), [5] ring guard, [6] late
    * - 0x024
      - IRQ_EN
      - RW
@@ -653,7 +651,14 @@ Meeting requests
    * - a round arriving while the window holding its slot waits
      - the waiting window is lost (ring guard), the round is stored
    * - a round arriving while the window holding its slot is being loaded
-     - the round waits in the ingress buffer until the load has finished,
-       and the stream is not stalled
+     - the load is dropped and that window is lost (ring guard), the round is
+       stored
+   * - a round arriving while the window holding its erasure slot is being
+       decoded
+     - that window is lost (ring guard), the round is stored
+   * - a window becoming ready while another window, not yet ready, is being
+       loaded ahead of time
+     - the early load is dropped and loaded again later, the records do not
+       change
    * - CLEAR and a counter event in one cycle
      - the counter reads zero afterwards

@@ -71,9 +71,8 @@ module bsq_decoder
   logic               word_valid;
   logic               word_ready;
   ev_word_t           word;
-  logic               ers_valid;
-  logic               ers_full;
-  ers_entry_t         ers_entry;
+  logic               ers_word_valid;
+  ers_word_t          ers_word;
   logic               round_valid;
   logic               round_ready;
   round_evt_t         round_evt;
@@ -86,10 +85,15 @@ module bsq_decoder
   logic                   start;
   win_desc_t              start_desc;
   logic                   load_done;
+  logic                   load_abort;
+  logic                   stored_valid;
+  logic [RoundW-1:0]      stored_round;
+  logic                   record_start;
+  win_desc_t              record_desc;
+  logic                   engine_abandon;
   logic                   lost_valid;
   logic                   lost_ready;
   win_desc_t              lost_desc;
-  logic [RoundW-1:0]      keep_round;
 
   // Load path
   logic               layer_valid;
@@ -246,32 +250,35 @@ module bsq_decoder
       .event_o        (ev_ingress)
   );
 
-  // Window store and erasure list
+  // Window store with the event and erasure rings
   bsq_window_store #(
       .Cfg(Cfg)
   ) u_window_store (
-      .clk_i         (clk),
-      .rst_ni        (rst_sync_n),
-      .word_valid_i  (word_valid),
-      .word_ready_o  (word_ready),
-      .word_i        (word),
-      .ers_valid_i   (ers_valid),
-      .ers_full_o    (ers_full),
-      .ers_i         (ers_entry),
-      .keep_round_i  (keep_round),
-      .start_i       (start),
-      .start_desc_i  (start_desc),
-      .load_done_o   (load_done),
-      .layer_valid_o (layer_valid),
-      .layer_ready_i (layer_ready),
-      .layer_o       (layer),
-      .carry_valid_i (carry_valid),
-      .carry_basis_i (carry_basis),
-      .carry_i       (carry),
-      .ers_q_valid_i (ers_q_valid),
-      .ers_q_i       (ers_q),
-      .ers_a_o       (ers_a),
-      .idle_o        (idle_store)
+      .clk_i            (clk),
+      .rst_ni           (rst_sync_n),
+      .word_valid_i     (word_valid),
+      .word_ready_o     (word_ready),
+      .word_i           (word),
+      .begin_valid_i    (begin_valid && begin_ready),
+      .begin_i          (round_begin),
+      .ers_word_valid_i (ers_word_valid),
+      .ers_word_i       (ers_word),
+      .stored_valid_i   (stored_valid),
+      .stored_round_i   (stored_round),
+      .start_i          (start),
+      .start_desc_i     (start_desc),
+      .load_abort_i     (load_abort),
+      .load_done_o      (load_done),
+      .layer_valid_o    (layer_valid),
+      .layer_ready_i    (layer_ready),
+      .layer_o          (layer),
+      .carry_valid_i    (carry_valid),
+      .carry_basis_i    (carry_basis),
+      .carry_i          (carry),
+      .ers_q_valid_i    (ers_q_valid),
+      .ers_q_i          (ers_q),
+      .ers_a_o          (ers_a),
+      .idle_o           (idle_store)
   );
 
   // Window controller
@@ -288,6 +295,8 @@ module bsq_decoder
       .round_valid_i  (round_valid),
       .round_ready_o  (round_ready),
       .round_i        (round_evt),
+      .stored_valid_o (stored_valid),
+      .stored_round_o (stored_round),
       .cand_valid_o   (cand_valid),
       .cand_time_o    (cand_time),
       .grant_valid_i  (grant_valid),
@@ -295,16 +304,23 @@ module bsq_decoder
       .engine_idle_i  (engine_idle),
       .start_o        (start),
       .start_desc_o   (start_desc),
+      .load_abort_o   (load_abort),
       .load_done_i    (load_done),
+      .record_start_o (record_start),
+      .record_desc_o  (record_desc),
+      .abandon_o      (engine_abandon),
       .lost_valid_o   (lost_valid),
       .lost_ready_i   (lost_ready),
       .lost_desc_o    (lost_desc),
       .retire_valid_i (retire_valid),
       .retire_i       (retire),
-      .keep_round_o   (keep_round),
       .engine_busy_o  (engine_busy),
       .event_o        (ev_window_ctrl)
   );
+
+  // The record source does not yet close an abandoned engine window as lost
+  logic unused_abandon;
+  assign unused_abandon = engine_abandon;
 
   // Basis scheduler
   bsq_basis_sched u_basis_sched (
@@ -540,8 +556,8 @@ module bsq_decoder
       .rst_ni          (rst_sync_n),
       .now_i           (now),
       .latency_bound_i (latency_bound),
-      .start_i         (start),
-      .start_desc_i    (start_desc),
+      .start_i         (record_start),
+      .start_desc_i    (record_desc),
       .lost_valid_i    (lost_valid),
       .lost_ready_o    (lost_ready),
       .lost_desc_i     (lost_desc),

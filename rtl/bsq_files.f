@@ -2,7 +2,7 @@ rtl/bsq_pkg.sv
 rtl/bsq_basis_sched.sv
 rtl/bsq_decoder.sv
 rtl/bsq_defect_extractor.sv
-rtl/bsq_erasure_list.sv
+rtl/bsq_erasure_ring.sv
 rtl/bsq_frame_acc.sv
 rtl/bsq_growth_ahead.sv
 rtl/bsq_growth_engine.sv

@@ -2,9 +2,11 @@
 // Each stored round steps a per-basis window schedule, and every window that
 // becomes ready is queued as a descriptor, lost already when it holds a bad
 // round. When the basis scheduler grants a basis, its queue head is started on
-// the engine, or sent on the lost path when it is lost or empty. The ring
-// guard checks every round about to be written against the waiting windows
-// and the window being loaded.
+// the engine, or sent on the lost path when it is lost or empty. While the
+// engine is idle, the window that will be ready first is started early and
+// loads as its rounds arrive. It is dropped with load_abort when another
+// window becomes ready first or its shape turns out different. The ring guard
+// abandons windows instead of holding the ingress.
 module bsq_window_ctrl
   import bsq_pkg::*;
 #(
@@ -25,6 +27,8 @@ module bsq_window_ctrl
     input  logic                            round_valid_i,
     output logic                            round_ready_o,
     input  round_t                          round_i,
+    output logic                            stored_valid_o,
+    output logic    [RoundW-1:0]            stored_round_o,
     output logic    [       1:0]            cand_valid_o,
     output logic    [       1:0][TimeW-1:0] cand_time_o,
     input  logic                            grant_valid_i,
@@ -32,26 +36,30 @@ module bsq_window_ctrl
     input  logic                            engine_idle_i,
     output logic                            start_o,
     output desc_t                           start_desc_o,
+    output logic                            load_abort_o,
     input  logic                            load_done_i,
+    output logic                            record_start_o,
+    output desc_t                           record_desc_o,
+    output logic                            abandon_o,
     output logic                            lost_valid_o,
     input  logic                            lost_ready_i,
     output desc_t                           lost_desc_o,
     input  logic                            retire_valid_i,
     input  retire_t                         retire_i,
-    output logic    [RoundW-1:0]            keep_round_o,
     output logic                            engine_busy_o,
     output event_t                          event_o
 );
 
-  // The queue holds WaitMax windows waiting to be decoded. The extra entries
-  // only hold lost windows until their records can be sent. When every entry
-  // of a basis is taken, round events wait.
-  localparam int unsigned QueueDepth = 8;
-  localparam int unsigned WaitMax = 4;
+  // The queue holds WaitMax windows waiting to be decoded, which covers the
+  // operating envelope, where at most one window of a basis waits. The extra
+  // entries only hold lost windows until their records can be sent. When every
+  // entry of a basis is taken, round events wait.
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned WaitMax = 2;
   localparam int unsigned IdxW = $clog2(QueueDepth);
   localparam int unsigned CountW = IdxW + 1;
   localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
-  localparam int unsigned KeepTerms = 6;
+  localparam logic [RoundW-1:0] ErsRounds = RoundW'(ErsDepth);
 
   // Cycle counter
   logic [TimeW-1:0] now_q;
@@ -63,9 +71,11 @@ module bsq_window_ctrl
 
   assign now_o = now_q;
 
-  // Queue entry: the descriptor fields that are not derived at dispatch
+  // Queue entry: the descriptor fields that are not derived at dispatch.
+  // Windows of a basis leave the queue in index order, so an entry keeps only
+  // whether it is the first of its session, and the index is counted at the head.
   typedef struct packed {
-    logic [WinIdxW-1:0] index;
+    logic               first;
     logic [RoundW-1:0]  first_round;
     logic [RoundW-1:0]  first_layer;
     logic [SlotW-1:0]   first_slot;
@@ -76,8 +86,27 @@ module bsq_window_ctrl
     sess_cfg_t          cfg;
   } entry_t;
 
+  // Ring slot of a round near the newest stored round, one wrap at most
+  function automatic logic [SlotW-1:0] ring_slot(
+      logic [RoundW-1:0] round, logic [RoundW-1:0] ref_round, logic [SlotW-1:0] ref_slot);
+    logic [SlotW+1:0] sum;
+    sum = {2'b00, ref_slot} + (SlotW + 2)'(round - ref_round);
+    if (sum[SlotW+1]) return SlotW'(sum + (SlotW + 2)'(RingSlots));
+    else if (sum >= (SlotW + 2)'(RingSlots)) return SlotW'(sum - (SlotW + 2)'(RingSlots));
+    else return sum[SlotW-1:0];
+  endfunction
+
+  function automatic logic [ErsSlotW-1:0] ers_slot(
+      logic [RoundW-1:0] round, logic [RoundW-1:0] ref_round, logic [ErsSlotW-1:0] ref_slot);
+    logic [ErsSlotW+1:0] sum;
+    sum = {2'b00, ref_slot} + (ErsSlotW + 2)'(round - ref_round);
+    if (sum[ErsSlotW+1]) return ErsSlotW'(sum + (ErsSlotW + 2)'(ErsDepth));
+    else if (sum >= (ErsSlotW + 2)'(ErsDepth)) return ErsSlotW'(sum - (ErsSlotW + 2)'(ErsDepth));
+    else return sum[ErsSlotW-1:0];
+  endfunction
+
   // Queue state, declared early for the ready terms
-  logic   [CountW-1:0] count_q       [2];
+  logic   [CountW-1:0] count_q        [2];
   logic   [       1:0] queue_room;
 
   // Round capture
@@ -85,8 +114,9 @@ module bsq_window_ctrl
   round_t              evt_q;
   logic   [RoundW-1:0] evt_layer_q;
   logic   [RoundW-1:0] start_round_q;
-  logic   [RoundW-1:0] next_round_q;
   logic                round_take;
+  logic                stored_valid_q;
+  logic   [RoundW-1:0] stored_round_q;
 
   assign queue_room[0] = count_q[0] < CountW'(QueueDepth);
   assign queue_room[1] = count_q[1] < CountW'(QueueDepth);
@@ -95,59 +125,61 @@ module bsq_window_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_valid_q   <= 1'b0;
-      evt_q         <= '0;
-      evt_layer_q   <= '0;
-      start_round_q <= '0;
-      next_round_q  <= '0;
+      evt_valid_q    <= 1'b0;
+      evt_q          <= '0;
+      evt_layer_q    <= '0;
+      start_round_q  <= '0;
+      stored_valid_q <= 1'b0;
+      stored_round_q <= '0;
     end else begin
       evt_valid_q <= round_take;
       if (round_take) begin
-        evt_q        <= round_i;
-        evt_layer_q  <= round_i.session_start ? '0 : round_i.round - start_round_q;
-        next_round_q <= round_i.round + 1'b1;
+        evt_q       <= round_i;
+        evt_layer_q <= round_i.session_start ? '0 : round_i.round - start_round_q;
         if (round_i.session_start) start_round_q <= round_i.round;
+      end
+
+      // A round is handed to the load only once its windows are known
+      if (evt_valid_q) begin
+        stored_valid_q <= 1'b1;
+        stored_round_q <= evt_q.round;
       end
     end
   end
+
+  assign stored_valid_o = stored_valid_q;
+  assign stored_round_o = stored_round_q;
 
   // Bad rounds seen in the session
   logic              sess_start;
   logic              taint_seen_q;
   logic [RoundW-1:0] taint_layer_q;
-  logic              ers_seen_q;
-  logic [RoundW-1:0] ers_layer_q;
   logic              taint_seen;
   logic [RoundW-1:0] taint_layer;
-  logic              ers_seen;
-  logic [RoundW-1:0] ers_layer;
 
   assign sess_start  = evt_q.session_start;
   assign taint_seen  = (taint_seen_q && !sess_start) || evt_q.tainted;
   assign taint_layer = evt_q.tainted ? evt_layer_q : taint_layer_q;
-  assign ers_seen    = (ers_seen_q && !sess_start) || evt_q.erasure_lost;
-  assign ers_layer   = evt_q.erasure_lost ? evt_layer_q : ers_layer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taint_seen_q  <= 1'b0;
       taint_layer_q <= '0;
-      ers_seen_q    <= 1'b0;
-      ers_layer_q   <= '0;
     end else if (evt_valid_q) begin
       taint_seen_q  <= taint_seen;
       taint_layer_q <= taint_layer;
-      ers_seen_q    <= ers_seen;
-      ers_layer_q   <= ers_layer;
     end
   end
 
   // Window schedule per basis
-  logic   [       1:0] make;
-  entry_t              make_entry  [2];
-  lost_e  [       1:0] make_lost;
-  logic   [RoundW-1:0] future_round[2];
-  logic   [       1:0] future_open;
+  logic   [        1:0] make;
+  entry_t               make_entry  [2];
+  lost_e  [        1:0] make_lost;
+  logic   [        1:0] future_open;
+  logic   [ RoundW-1:0] future_start[2];
+  logic   [ RoundW-1:0] future_ready[2];
+  logic   [WinIdxW-1:0] future_index[2];
+  logic   [WinIdxW-1:0] make_index  [2];
 
   for (genvar b = 0; b < 2; b++) begin : g_schedule
     logic [ RoundW-1:0] next_start_q;
@@ -167,9 +199,7 @@ module bsq_window_ctrl
     logic [    SlotW:0] slot_back;
     logic [  SlotW-1:0] first_slot;
     logic [ RoundW-1:0] taint_gap;
-    logic [ RoundW-1:0] ers_gap;
     logic               has_taint;
-    logic               has_ers_lost;
 
     assign is_session  = evt_q.cfg.basis == 1'(b);
     assign half_commit = (evt_q.cfg.commit_len + 1'b1) >> 1;
@@ -207,22 +237,18 @@ module bsq_window_ctrl
 
     // Bad rounds inside the window
     assign taint_gap = taint_layer - start_layer;
-    assign ers_gap = ers_layer - start_layer;
     assign has_taint = taint_seen && !taint_gap[RoundW-1] && num_layers != '0;
-    assign has_ers_lost = ers_seen && !ers_gap[RoundW-1] && num_layers != '0;
 
     always_comb begin
       if (has_taint || (closing && is_session && (evt_q.session_tainted || taint_seen))) begin
         make_lost[b] = LostMalformed;
-      end else if (has_ers_lost) begin
-        make_lost[b] = LostErasure;
       end else begin
         make_lost[b] = LostNone;
       end
     end
 
     always_comb begin
-      make_entry[b].index          = index;
+      make_entry[b].first          = index == '0;
       make_entry[b].first_round    = start_round_q + start_layer;
       make_entry[b].first_layer    = start_layer;
       make_entry[b].first_slot     = first_slot;
@@ -232,8 +258,8 @@ module bsq_window_ctrl
       make_entry[b].ready_time     = evt_q.arrival;
       make_entry[b].cfg            = evt_q.cfg;
     end
-
     assign make[b] = regular || closing;
+    assign make_index[b] = index;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -250,42 +276,60 @@ module bsq_window_ctrl
       end
     end
 
-    assign future_round[b] = start_round_q + next_start_q;
+    // Next window of the basis as a regular window, for an early load
     assign future_open[b]  = open_q;
+    assign future_start[b] = next_start_q;
+    assign future_ready[b] = next_ready_q;
+    assign future_index[b] = index_q;
   end
 
   // Dispatch state
-  logic                desc_valid_q;
-  logic                start_q;
-  logic                lost_valid_q;
-  desc_t               desc_q;
-  logic                engine_busy_q;
-  logic                eng_basis_q;
-  logic  [WinIdxW-1:0] eng_index_q;
-  logic  [ RoundW-1:0] eng_first_round_q;
-  logic                loading_q;
-  logic  [ RoundW-1:0] load_first_round_q;
-  logic  [        1:0] wait_retire_q;
-  logic  [        1:0] prev_lost_q;
-  logic  [        1:0] sess_lost_q;
+  logic                             desc_valid_q;
+  logic                             start_q;
+  logic                             lost_valid_q;
+  desc_t                            desc_q;
+  logic                             engine_busy_q;
+  logic                             eng_basis_q;
+  logic  [WinIdxW-1:0]              eng_index_q;
+  logic  [ RoundW-1:0]              eng_first_round_q;
+  logic                             loading_q;
+  logic                             early_q;
+  logic                             early_ready_q;
+  logic                             abandoned_q;
+  logic                             abort_q;
+  logic                             abandon_q;
+  logic  [        1:0][WinIdxW-1:0] next_index_q;
+  logic                             record_q;
+  logic  [        1:0]              wait_retire_q;
+  logic  [        1:0]              prev_lost_q;
+  logic  [        1:0]              sess_lost_q;
 
-  // Ring guard on the window being loaded
-  logic                begin_take;
-  logic  [ RoundW-1:0] load_gap;
-  logic                load_conflict;
-  logic  [        1:0] fault_guard;
+  // Ring guard on the window in the engine. While it loads, a round that
+  // would overwrite its events or erasure rows aborts the load and the window
+  // goes out lost. After its load only the erasure ring matters, and the
+  // window is flagged for the record source to close as lost.
+  logic                             begin_take;
+  logic  [ RoundW-1:0]              engine_gap;
+  logic                             load_conflict;
+  logic                             decode_conflict;
+  logic                             guard_abort;
 
-  assign load_gap      = begin_i.round - load_first_round_q;
-  assign load_conflict = loading_q && !load_gap[RoundW-1] && load_gap >= RingRounds;
-  assign begin_ready_o = !load_conflict;
-  assign begin_take    = begin_valid_i && begin_ready_o;
+  assign begin_ready_o = 1'b1;
+  assign begin_take = begin_valid_i;
+  assign engine_gap = begin_i.round - eng_first_round_q;
+  assign load_conflict   = begin_take && loading_q && !engine_gap[RoundW-1] &&
+      engine_gap >= RingRounds;
+  assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
+      !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
+  // A load that completes in this cycle no longer needs the ring
+  assign guard_abort = load_conflict && (!early_q || early_ready_q) && !load_done_i;
 
   // Queue per basis: a ring of entries with a lost reason each
-  logic   [       1:0] pop;
-  entry_t              head_entry    [2];
-  lost_e  [       1:0] head_lost;
-  logic   [       1:0] ok_present;
-  logic   [RoundW-1:0] ok_first_round[2];
+  logic   [1:0] pop;
+  logic   [1:0] push;
+  entry_t       head_entry  [2];
+  lost_e  [1:0] head_lost;
+  logic   [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
     entry_t                  entry_q    [QueueDepth];
@@ -300,14 +344,13 @@ module bsq_window_ctrl
     logic   [QueueDepth-1:0] evict;
     logic   [    CountW-1:0] ok_count;
     logic   [      IdxW-1:0] ok_oldest;
-    logic                    ok_any;
     logic                    push_good;
 
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
 
-    // Every begin moves the ring on by one slot, so a waiting window first
-    // loses its oldest slot exactly when the round of its first slot comes
-    // around again. Comparing slots is enough.
+    // Every begin moves both rings on by one slot, so a waiting window first
+    // loses data exactly when the round of its first event slot comes around
+    // again. The erasure ring is deeper, so comparing event slots is enough.
     for (genvar i = 0; i < QueueDepth; i++) begin : g_guard
       assign guard_hit[i] = begin_take && valid_q[i] && lost_q[i] == LostNone &&
           entry_q[i].num_layers != '0 && begin_i.slot == entry_q[i].first_slot;
@@ -324,18 +367,14 @@ module bsq_window_ctrl
     end
 
     always_comb begin
-      ok_any    = 1'b0;
       ok_oldest = '0;
       for (int k = QueueDepth - 1; k >= 0; k--) begin
-        if (ok_age[k]) begin
-          ok_any    = 1'b1;
-          ok_oldest = head_q + IdxW'(k);
-        end
+        if (ok_age[k]) ok_oldest = head_q + IdxW'(k);
       end
     end
 
     // A new good window over a full wait list pushes out the oldest good one
-    assign push_good = make[b] && make_lost[b] == LostNone;
+    assign push_good = push[b] && make_lost[b] == LostNone;
     assign evict = (push_good && ok_count >= CountW'(WaitMax)) ? QueueDepth'(1) << ok_oldest : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,38 +393,85 @@ module bsq_window_ctrl
           valid_q[head_q] <= 1'b0;
           head_q <= head_q + 1'b1;
         end
-        if (make[b]) begin
+        if (push[b]) begin
           valid_q[tail_q] <= 1'b1;
           lost_q[tail_q] <= make_lost[b];
           tail_q <= tail_q + 1'b1;
         end
-        count_q[b] <= count_q[b] + CountW'(make[b]) - CountW'(pop[b]);
+        count_q[b] <= count_q[b] + CountW'(push[b]) - CountW'(pop[b]);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (make[b]) entry_q[tail_q] <= make_entry[b];
+      if (push[b]) entry_q[tail_q] <= make_entry[b];
     end
 
     // Head, with this cycle's ring guard applied
-    assign head_entry[b] = entry_q[head_q];
-    assign head_lost[b] = guard_hit[head_q] ? LostRingGuard : lost_q[head_q];
-
-    // Oldest good window, for the keep round. A head being started still
-    // counts in this cycle, so the keep round has no gap before the engine
-    // term takes over.
-    assign ok_present[b] = ok[head_q] || ok_any;
-    assign ok_first_round[b] = ok[head_q] ? entry_q[head_q].first_round :
-        entry_q[ok_oldest].first_round;
-
+    assign head_entry[b]  = entry_q[head_q];
+    assign head_lost[b]   = guard_hit[head_q] ? LostRingGuard : lost_q[head_q];
     assign fault_guard[b] = |guard_hit || |evict;
   end
 
-  // Candidates for the basis scheduler
-  logic dispatch_free;
+  // Early load: the next window of the basis that is ready first, started
+  // once that basis has no record outstanding, so its carry is in the store
+  logic                dispatch_free;
+  logic                queues_empty;
+  logic                early_basis;
+  logic  [ RoundW-1:0] early_order;
+  logic                early_go;
+  desc_t               early_desc;
+  logic  [WinLenW-1:0] early_layers;
 
   assign dispatch_free = init_done_i && !engine_busy_q && !desc_valid_q && !grant_valid_i;
+  assign queues_empty  = count_q[0] == '0 && count_q[1] == '0;
+  assign early_order   = future_ready[1] - future_ready[0];
 
+  always_comb begin
+    unique case (future_open)
+      2'b01:   early_basis = 1'b0;
+      2'b10:   early_basis = 1'b1;
+      default: early_basis = early_order[RoundW-1];
+    endcase
+  end
+
+  assign early_layers = WinLenW'(future_ready[early_basis] - future_start[early_basis]) + 1'b1;
+  assign early_go = dispatch_free && engine_idle_i && queues_empty && !evt_valid_q &&
+      |future_open && !wait_retire_q[early_basis];
+
+  always_comb begin
+    early_desc = '0;
+    early_desc.basis = early_basis;
+    early_desc.index = future_index[early_basis];
+    early_desc.first_round = start_round_q + future_start[early_basis];
+    early_desc.first_layer = future_start[early_basis];
+    early_desc.first_slot = ring_slot(early_desc.first_round, evt_q.round, evt_q.slot);
+    early_desc.first_ers_slot = ers_slot(early_desc.first_round, evt_q.round, evt_q.ers_slot);
+    early_desc.num_layers = early_layers;
+    early_desc.commit_layers = early_layers - evt_q.cfg.buffer_len;
+    early_desc.open_bottom    = (future_index[early_basis] == '0) ?
+        evt_q.cfg.basis != early_basis : prev_lost_q[early_basis];
+    early_desc.open_top = 1'b1;
+    early_desc.lost = LostNone;
+    early_desc.cfg = evt_q.cfg;
+  end
+
+  // The early window becomes ready as predicted, or the load is dropped
+  logic early_match;
+  logic early_miss;
+
+  assign early_match = early_q && !early_ready_q && make[eng_basis_q] &&
+      make_lost[eng_basis_q] == LostNone && !make_entry[eng_basis_q].final_win &&
+      make_index[eng_basis_q] == eng_index_q &&
+      make_entry[eng_basis_q].num_layers == desc_q.num_layers;
+  assign early_miss = early_q && !early_ready_q && evt_valid_q && !early_match &&
+      (|make || sess_start);
+
+  always_comb begin
+    push = make;
+    if (early_match) push[eng_basis_q] = 1'b0;
+  end
+
+  // Candidates for the basis scheduler
   for (genvar b = 0; b < 2; b++) begin : g_cand
     assign cand_valid_o[b] = dispatch_free && count_q[b] != '0 && !wait_retire_q[b];
     assign cand_time_o[b]  = head_entry[b].ready_time;
@@ -393,23 +479,26 @@ module bsq_window_ctrl
 
   // Granted head as a descriptor, with the lost history of its basis
   entry_t grant_entry;
-  desc_t  grant_desc;
-  logic   grant_lost;
-  logic   grant_first;
-  logic   grant_session;
+  logic [WinIdxW-1:0] grant_index;
+  desc_t grant_desc;
+  logic grant_lost;
+  logic grant_first;
+  logic grant_session;
 
   assign grant_entry   = head_entry[grant_basis_i];
   assign grant_lost    = head_lost[grant_basis_i] != LostNone;
-  assign grant_first   = grant_entry.index == '0;
+  assign grant_index   = grant_entry.first ? '0 : next_index_q[grant_basis_i];
+  assign grant_first   = grant_entry.first;
   assign grant_session = grant_entry.cfg.basis == grant_basis_i;
 
   always_comb begin
     grant_desc = '0;
     grant_desc.basis = grant_basis_i;
-    grant_desc.index = grant_entry.index;
+    grant_desc.index = grant_index;
     grant_desc.first_round = grant_entry.first_round;
     grant_desc.first_layer = grant_entry.first_layer;
     grant_desc.first_slot = grant_entry.first_slot;
+    grant_desc.first_ers_slot = ers_slot(grant_entry.first_round, evt_q.round, evt_q.ers_slot);
     grant_desc.num_layers = grant_entry.num_layers;
     grant_desc.commit_layers  = grant_entry.final_win ? grant_entry.num_layers :
         grant_entry.num_layers - grant_entry.cfg.buffer_len;
@@ -426,34 +515,46 @@ module bsq_window_ctrl
   end
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
-  // both outputs, because nothing is dispatched while the engine holds a
+  // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   logic retire_engine;
 
-  assign retire_engine = retire_valid_i && engine_busy_q && retire_i.basis == eng_basis_q &&
-      retire_i.index == eng_index_q;
+  assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
+      retire_i.basis == eng_basis_q && retire_i.index == eng_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_valid_q       <= 1'b0;
-      start_q            <= 1'b0;
-      lost_valid_q       <= 1'b0;
-      desc_q             <= '0;
-      engine_busy_q      <= 1'b0;
-      eng_basis_q        <= 1'b0;
-      eng_index_q        <= '0;
-      eng_first_round_q  <= '0;
-      loading_q          <= 1'b0;
-      load_first_round_q <= '0;
-      wait_retire_q      <= '0;
-      prev_lost_q        <= '0;
-      sess_lost_q        <= '0;
+      desc_valid_q      <= 1'b0;
+      start_q           <= 1'b0;
+      lost_valid_q      <= 1'b0;
+      desc_q            <= '0;
+      engine_busy_q     <= 1'b0;
+      eng_basis_q       <= 1'b0;
+      eng_index_q       <= '0;
+      eng_first_round_q <= '0;
+      loading_q         <= 1'b0;
+      early_q           <= 1'b0;
+      early_ready_q     <= 1'b0;
+      abandoned_q       <= 1'b0;
+      abort_q           <= 1'b0;
+      abandon_q         <= 1'b0;
+      next_index_q      <= '0;
+      record_q          <= 1'b0;
+      wait_retire_q     <= '0;
+      prev_lost_q       <= '0;
+      sess_lost_q       <= '0;
     end else begin
-      start_q <= 1'b0;
-      if (start_q || (lost_valid_q && lost_ready_i)) desc_valid_q <= 1'b0;
-      if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
-      if (load_done_i) loading_q <= 1'b0;
+      start_q   <= 1'b0;
+      abort_q   <= 1'b0;
+      abandon_q <= decode_conflict;
+      record_q  <= 1'b0;
+      if (start_q && !lost_valid_q) desc_valid_q <= 1'b0;
+      if (lost_valid_q && lost_ready_i) begin
+        lost_valid_q <= 1'b0;
+        desc_valid_q <= 1'b0;
+      end
       if (retire_engine) engine_busy_q <= 1'b0;
+      if (decode_conflict) abandoned_q <= 1'b1;
 
       if (retire_valid_i) begin
         wait_retire_q[retire_i.basis] <= 1'b0;
@@ -463,7 +564,40 @@ module bsq_window_ctrl
         end
       end
 
+      // Load complete: the record source takes the final descriptor
+      if (load_done_i && loading_q) begin
+        loading_q <= 1'b0;
+        record_q  <= 1'b1;
+      end
+
+      // The early window became ready as predicted
+      if (early_match) begin
+        next_index_q[eng_basis_q]  <= eng_index_q + 1'b1;
+        early_ready_q              <= 1'b1;
+        desc_q.ready_time          <= evt_q.arrival;
+        wait_retire_q[eng_basis_q] <= 1'b1;
+        prev_lost_q[eng_basis_q]   <= 1'b0;
+        sess_lost_q[eng_basis_q]   <= sess_lost_q[eng_basis_q] && eng_index_q != '0;
+      end
+
+      // Drop the early window. Nothing of it has reached the record source.
+      if (early_miss) begin
+        abort_q       <= 1'b1;
+        engine_busy_q <= 1'b0;
+        loading_q     <= 1'b0;
+        early_q       <= 1'b0;
+      end else if (guard_abort) begin
+        abort_q            <= 1'b1;
+        engine_busy_q      <= 1'b0;
+        loading_q          <= 1'b0;
+        early_q            <= 1'b0;
+        desc_valid_q       <= 1'b1;
+        lost_valid_q       <= 1'b1;
+        desc_q.lost        <= LostRingGuard;
+        desc_q.obs_invalid <= desc_q.session_final;
+      end
       if (grant_valid_i) begin
+        next_index_q[grant_basis_i]  <= grant_index + 1'b1;
         desc_valid_q                 <= 1'b1;
         desc_q                       <= grant_desc;
         wait_retire_q[grant_basis_i] <= 1'b1;
@@ -472,105 +606,60 @@ module bsq_window_ctrl
         if (grant_lost || grant_entry.num_layers == '0) begin
           lost_valid_q <= 1'b1;
         end else begin
-          start_q            <= 1'b1;
-          engine_busy_q      <= 1'b1;
-          eng_basis_q        <= grant_basis_i;
-          eng_index_q        <= grant_entry.index;
-          eng_first_round_q  <= grant_entry.first_round;
-          loading_q          <= 1'b1;
-          load_first_round_q <= grant_entry.first_round;
+          start_q           <= 1'b1;
+          engine_busy_q     <= 1'b1;
+          eng_basis_q       <= grant_basis_i;
+          eng_index_q       <= grant_index;
+          eng_first_round_q <= grant_entry.first_round;
+          loading_q         <= 1'b1;
+          early_q           <= 1'b0;
+          early_ready_q     <= 1'b0;
+          abandoned_q       <= 1'b0;
         end
+      end else if (early_go) begin
+        desc_valid_q      <= 1'b1;
+        desc_q            <= early_desc;
+        start_q           <= 1'b1;
+        engine_busy_q     <= 1'b1;
+        eng_basis_q       <= early_basis;
+        eng_index_q       <= early_desc.index;
+        eng_first_round_q <= early_desc.first_round;
+        loading_q         <= 1'b1;
+        early_q           <= 1'b1;
+        early_ready_q     <= 1'b0;
+        abandoned_q       <= 1'b0;
       end
     end
   end
 
-  assign start_o       = start_q;
-  assign start_desc_o  = desc_q;
-  assign lost_valid_o  = lost_valid_q;
-  assign lost_desc_o   = desc_q;
-  assign engine_busy_o = engine_busy_q;
-
-  // Keep round: the oldest round any good window may still read. Every term
-  // is measured as an age below the next round and the largest age wins. The
-  // register stages only delay it, and a late keep round is an older one. The
-  // last captured round is always kept, because its session may only become
-  // known in the next cycle.
-  logic [KeepTerms-1:0]             keep_term_valid;
-  logic [KeepTerms-1:0][RoundW-1:0] keep_term;
-  logic [KeepTerms-1:0][RoundW-1:0] keep_age_q;
-  logic [          1:0][RoundW-1:0] keep_half;
-  logic [          1:0][RoundW-1:0] keep_half_q;
-  logic [   RoundW-1:0]             keep_base_q;
-  logic [   RoundW-1:0]             keep_base2_q;
-  logic [   RoundW-1:0]             keep_round_q;
-
-  assign keep_term_valid = {
-    1'b1, engine_busy_q, ok_present[1], ok_present[0], future_open[1], future_open[0]
-  };
-  assign keep_term = {
-    next_round_q - 1'b1,
-    eng_first_round_q,
-    ok_first_round[1],
-    ok_first_round[0],
-    future_round[1],
-    future_round[0]
-  };
-
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      keep_half[h] = keep_age_q[3*h];
-      for (int i = 1; i < 3; i++) begin
-        if (keep_age_q[3*h+i] > keep_half[h]) keep_half[h] = keep_age_q[3*h+i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_age_q   <= '0;
-      keep_half_q  <= '0;
-      keep_base_q  <= '0;
-      keep_base2_q <= '0;
-      keep_round_q <= '0;
-    end else begin
-      for (int i = 0; i < KeepTerms; i++) begin
-        keep_age_q[i] <= keep_term_valid[i] ? next_round_q - keep_term[i] : '0;
-      end
-      keep_half_q <= keep_half;
-      keep_base_q <= next_round_q;
-      keep_base2_q <= keep_base_q;
-      keep_round_q <= keep_base2_q -
-          ((keep_half_q[1] > keep_half_q[0]) ? keep_half_q[1] : keep_half_q[0]);
-    end
-  end
-
-  assign keep_round_o = keep_round_q;
+  assign start_o        = start_q;
+  assign start_desc_o   = desc_q;
+  assign load_abort_o   = abort_q;
+  assign record_start_o = record_q;
+  assign record_desc_o  = desc_q;
+  assign abandon_o      = abandon_q;
+  assign lost_valid_o   = lost_valid_q;
+  assign lost_desc_o    = desc_q;
+  assign engine_busy_o  = engine_busy_q && (!early_q || early_ready_q);
 
   // Events
   logic fault_guard_q;
-  logic fault_erasure_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_guard_q   <= 1'b0;
-      fault_erasure_q <= 1'b0;
-    end else begin
-      fault_guard_q <= |fault_guard;
-      fault_erasure_q <= (make[0] && make_lost[0] == LostErasure) ||
-          (make[1] && make_lost[1] == LostErasure);
-    end
+    if (!rst_ni) fault_guard_q <= 1'b0;
+    else fault_guard_q <= |fault_guard || guard_abort || decode_conflict;
   end
 
   always_comb begin
     event_o                  = '0;
     event_o.fault_ring_guard = fault_guard_q;
-    event_o.fault_erasure    = fault_erasure_q;
-    event_o.engine_busy      = engine_busy_q;
+    event_o.engine_busy      = engine_busy_o;
   end
 
   // Unused fields
   logic unused;
-  assign unused = ^{Cfg, engine_idle_i, retire_i, evt_q.round};
+  assign unused = ^{Cfg, retire_i, begin_i.ers_slot, begin_i.erasure, evt_q.erasure,
+                    evt_q.erasure_lost};
 
 `ifndef SYNTHESIS
   // Newest round begun, to check the slot comparison of the ring guard
@@ -588,7 +677,7 @@ module bsq_window_ctrl
 
     a_queue_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(make[b] && !pop[b] && count_q[b] == CountW'(QueueDepth)));
+        !(push[b] && !pop[b] && count_q[b] == CountW'(QueueDepth)));
     a_desc_layers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(make[b] && make_entry[b].num_layers > WinLenW'(WindowLayersMax)));
@@ -618,6 +707,17 @@ module bsq_window_ctrl
         start_desc_o.num_layers > WinLenW'(WindowLayersMax) ||
         start_desc_o.commit_layers > start_desc_o.num_layers ||
         start_desc_o.lost != LostNone)));
+  a_abort_while_loading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_o |-> $past(loading_q));
+  a_early_never_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(load_conflict && early_q && !early_ready_q));
+  a_record_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start_o |-> !$past(
+      early_q
+  ) || $past(
+      early_ready_q
+  ));
   a_lost_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lost_valid_o && !lost_ready_i |=> lost_valid_o && $stable(

@@ -1,15 +1,16 @@
 // Window store.
-// Event words of every round are kept in one single-port RAM, as a ring of
-// RingSlots slots per basis with three words a slot. A load reads the layers
-// of one window in order, only the words the distance needs, and sends each
-// layer with its erased-stabilizer bitmap from the erasure list. Ingress
-// writes always win the RAM port, and a load read waits for a free cycle.
+// Event words of every round sit in one single-port RAM, a ring of RingSlots
+// slots per basis with three words a slot, and erasure bitmaps sit in the
+// erasure ring. A load streams the layers of one window in order, each as soon
+// as the controller reports its round stored, so an early load simply waits
+// between layers. Ingress writes always win the event RAM port.
 module bsq_window_store
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type word_t = ev_word_t,
-    parameter type ers_entry_t = bsq_pkg::ers_entry_t,
+    parameter type ers_word_t = bsq_pkg::ers_word_t,
+    parameter type begin_t = round_begin_t,
     parameter type desc_t = win_desc_t,
     parameter type layer_t = bsq_pkg::layer_t,
     parameter type ers_query_t = bsq_pkg::ers_query_t,
@@ -20,12 +21,15 @@ module bsq_window_store
     input  logic                        word_valid_i,
     output logic                        word_ready_o,
     input  word_t                       word_i,
-    input  logic                        ers_valid_i,
-    output logic                        ers_full_o,
-    input  ers_entry_t                  ers_i,
-    input  logic        [   RoundW-1:0] keep_round_i,
+    input  logic                        begin_valid_i,
+    input  begin_t                      begin_i,
+    input  logic                        ers_word_valid_i,
+    input  ers_word_t                   ers_word_i,
+    input  logic                        stored_valid_i,
+    input  logic        [   RoundW-1:0] stored_round_i,
     input  logic                        start_i,
     input  desc_t                       start_desc_i,
+    input  logic                        load_abort_i,
     output logic                        load_done_o,
     output logic                        layer_valid_o,
     input  logic                        layer_ready_i,
@@ -74,31 +78,39 @@ module bsq_window_store
   );
 
   // Load state
-  logic                   active_q;
-  logic                   basis_q;
-  logic   [   RoundW-1:0] first_round_q;
-  logic   [  WinLenW-1:0] num_layers_q;
-  logic                   use_carry_q;
-  logic   [    DistW-1:0] distance_q;
-  logic   [   LayerW-1:0] t_q;
-  logic   [    SlotW-1:0] slot_q;
-  logic   [ RamAddrW-1:0] slot_addr_q;
-  logic   [          1:0] issued_q;
-  logic   [          1:0] landed_q;
-  logic                   rd_pending_q;
-  logic   [          1:0] rd_word_q;
-  logic                   layer_begin_q;
-  logic                   load_done_q;
-  logic   [FrameBits-1:0] events_q;
-  logic   [          1:0] words;
-  logic                   last_layer;
-  logic                   layer_filled;
-  logic                   scan_busy;
-  logic   [FrameBits-1:0] erased;
-  logic                   out_valid_q;
-  layer_t                 out_q;
-  logic                   out_free;
-  logic                   handoff;
+  logic                 active_q;
+  logic                 filling_q;
+  logic                 basis_q;
+  logic [   RoundW-1:0] first_round_q;
+  logic [   RoundW-1:0] layer_round_q;
+  logic [ ErsSlotW-1:0] first_ers_slot_q;
+  logic [ ErsSlotW-1:0] ers_slot_q;
+  logic [  WinLenW-1:0] num_layers_q;
+  logic                 use_carry_q;
+  logic [    DistW-1:0] distance_q;
+  logic [   LayerW-1:0] t_q;
+  logic [    SlotW-1:0] slot_q;
+  logic [ RamAddrW-1:0] slot_addr_q;
+  logic [          1:0] issued_q;
+  logic [          1:0] landed_q;
+  logic                 rd_pending_q;
+  logic [          1:0] rd_word_q;
+  logic                 layer_begin_q;
+  logic                 load_done_q;
+  logic [FrameBits-1:0] events_q;
+  logic                 out_valid_q;
+  logic                 out_last_q;
+  logic [   LayerW-1:0] out_t_q;
+  logic [          1:0] words;
+  logic                 last_layer;
+  logic [   RoundW-1:0] stored_gap;
+  logic                 round_stored;
+  logic                 ring_clean;
+  logic                 fill_start;
+  logic                 layer_filled;
+  logic                 scan_busy;
+  logic [FrameBits-1:0] erased;
+  logic [FrameBits-1:0] land_carry;
 
   // Words a layer needs: frame rows 8k to 8k+7 are in word k
   always_comb begin
@@ -107,26 +119,28 @@ module bsq_window_store
     else words = 2'd3;
   end
 
+  // A layer is filled in place once its round is stored and the previous
+  // layer has been taken. The layer register is the only copy, so the
+  // erasure bitmap stays in the ring's scan register until the next fill.
+  assign stored_gap   = stored_round_i - layer_round_q;
+  assign round_stored = stored_valid_i && !stored_gap[RoundW-1];
   assign last_layer   = WinLenW'(t_q) == num_layers_q - 1'b1;
-  assign load_read    = active_q && issued_q != words && !word_valid_i;
+  assign fill_start   = active_q && !filling_q && !out_valid_q && round_stored && ring_clean;
+  assign load_read    = filling_q && !layer_begin_q && issued_q != words && !word_valid_i;
   assign read_addr    = slot_addr_q + RamAddrW'(issued_q);
-  assign layer_filled = active_q && landed_q == words && !layer_begin_q && !scan_busy;
-  assign out_free     = !out_valid_q || layer_ready_i;
-  assign handoff      = layer_filled && out_free;
+  assign layer_filled = filling_q && !layer_begin_q && landed_q == words && !scan_busy;
 
-  // Carry of each basis, applied to layer 0 of its next window
-  logic [          1:0][FrameBits-1:0] carry_q;
-  logic                                carry_apply;
-  logic [FrameBits-1:0]                layer_events;
+  // Carry of each basis, applied to layer 0 of its next window. It is kept
+  // until the load completes, because an aborted early load applies it again.
+  logic [1:0][FrameBits-1:0] carry_q;
 
-  assign carry_apply  = t_q == '0 && use_carry_q;
-  assign layer_events = carry_apply ? events_q ^ carry_q[basis_q] : events_q;
+  assign land_carry = (t_q == '0 && use_carry_q) ? carry_q[basis_q] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q <= '0;
     end else begin
-      if (handoff && t_q == '0) carry_q[basis_q] <= '0;
+      if (load_done_q) carry_q[basis_q] <= '0;
       if (carry_valid_i) carry_q[carry_basis_i] <= carry_i;
     end
   end
@@ -134,62 +148,85 @@ module bsq_window_store
   // Layer reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      active_q         <= 1'b0;
+      filling_q        <= 1'b0;
+      basis_q          <= 1'b0;
+      first_round_q    <= '0;
+      layer_round_q    <= '0;
+      first_ers_slot_q <= '0;
+      ers_slot_q       <= '0;
+      num_layers_q     <= '0;
+      use_carry_q      <= 1'b0;
+      distance_q       <= '0;
+      t_q              <= '0;
+      slot_q           <= '0;
+      slot_addr_q      <= '0;
+      issued_q         <= '0;
+      landed_q         <= '0;
+      rd_pending_q     <= 1'b0;
+      rd_word_q        <= '0;
+      layer_begin_q    <= 1'b0;
+      load_done_q      <= 1'b0;
+      events_q         <= '0;
+      out_valid_q      <= 1'b0;
+      out_last_q       <= 1'b0;
+      out_t_q          <= '0;
+    end else if (load_abort_i) begin
       active_q      <= 1'b0;
-      basis_q       <= 1'b0;
-      first_round_q <= '0;
-      num_layers_q  <= '0;
-      use_carry_q   <= 1'b0;
-      distance_q    <= '0;
-      t_q           <= '0;
-      slot_q        <= '0;
-      slot_addr_q   <= '0;
-      issued_q      <= '0;
-      landed_q      <= '0;
+      filling_q     <= 1'b0;
       rd_pending_q  <= 1'b0;
-      rd_word_q     <= '0;
       layer_begin_q <= 1'b0;
       load_done_q   <= 1'b0;
-      events_q      <= '0;
+      out_valid_q   <= 1'b0;
     end else begin
-      layer_begin_q <= 1'b0;
+      layer_begin_q <= fill_start;
       rd_pending_q  <= load_read;
       rd_word_q     <= issued_q;
-      load_done_q   <= load_read && last_layer && issued_q == words - 1'b1;
+      load_done_q   <= layer_filled && last_layer;
       if (load_read) issued_q <= issued_q + 1'b1;
+      if (out_valid_q && layer_ready_i) out_valid_q <= 1'b0;
 
       if (rd_pending_q) begin
         landed_q <= landed_q + 1'b1;
         unique case (rd_word_q)
-          2'd0: events_q[63:0] <= ram_rd_data;
-          2'd1: events_q[127:64] <= ram_rd_data;
-          default: events_q[FrameBits-1:128] <= ram_rd_data[LastWordBits-1:0];
+          2'd0: events_q[63:0] <= ram_rd_data ^ events_q[63:0];
+          2'd1: events_q[127:64] <= ram_rd_data ^ events_q[127:64];
+          default:
+          events_q[FrameBits-1:128] <= ram_rd_data[LastWordBits-1:0] ^ events_q[FrameBits-1:128];
         endcase
       end
 
       if (start_i) begin
         active_q <= 1'b1;
+        filling_q <= 1'b0;
         basis_q <= start_desc_i.basis;
         first_round_q <= start_desc_i.first_round;
+        layer_round_q <= start_desc_i.first_round;
+        first_ers_slot_q <= start_desc_i.first_ers_slot;
+        ers_slot_q <= start_desc_i.first_ers_slot;
         num_layers_q <= start_desc_i.num_layers;
         use_carry_q <= !start_desc_i.open_bottom && start_desc_i.index != '0;
         distance_q <= start_desc_i.cfg.distance;
         t_q <= '0;
         slot_q <= start_desc_i.first_slot;
-        slot_addr_q   <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
+        slot_addr_q      <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
             RamAddrW'(start_desc_i.first_slot) * RamAddrW'(SlotWords);
-        issued_q <= '0;
-        landed_q <= '0;
-        layer_begin_q <= 1'b1;
-        events_q <= '0;
-      end else if (handoff) begin
+      end else if (fill_start) begin
+        filling_q <= 1'b1;
+        issued_q  <= '0;
+        landed_q  <= '0;
+        events_q  <= land_carry;
+      end else if (layer_filled) begin
+        filling_q   <= 1'b0;
+        out_valid_q <= 1'b1;
+        out_last_q  <= last_layer;
+        out_t_q     <= t_q;
         if (last_layer) begin
           active_q <= 1'b0;
         end else begin
           t_q           <= t_q + 1'b1;
-          issued_q      <= '0;
-          landed_q      <= '0;
-          layer_begin_q <= 1'b1;
-          events_q      <= '0;
+          layer_round_q <= layer_round_q + 1'b1;
+          ers_slot_q    <= (int'(ers_slot_q) == ErsDepth - 1) ? '0 : ers_slot_q + 1'b1;
           if (int'(slot_q) == RingSlots - 1) begin
             slot_q      <= '0;
             slot_addr_q <= basis_q ? RamAddrW'(BasisWords) : '0;
@@ -204,62 +241,55 @@ module bsq_window_store
 
   assign load_done_o = load_done_q;
 
-  // Layer output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_q       <= '0;
-    end else if (handoff) begin
-      out_valid_q  <= 1'b1;
-      out_q.t      <= t_q;
-      out_q.last   <= last_layer;
-      out_q.events <= layer_events;
-      out_q.erased <= erased;
-    end else if (layer_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
+  always_comb begin
+    layer_o        = '0;
+    layer_o.t      = out_t_q;
+    layer_o.last   = out_last_q;
+    layer_o.events = events_q;
+    layer_o.erased = erased;
   end
 
   assign layer_valid_o = out_valid_q;
-  assign layer_o       = out_q;
   assign idle_o        = !active_q && !out_valid_q;
 
-  // Erasure list
+  // Erasure ring
   if (Cfg.erasure) begin : g_erasure
-    logic [RoundW-1:0] scan_round;
-
-    assign scan_round = first_round_q + RoundW'(t_q);
-
-    bsq_erasure_list #(
-        .Cfg     (Cfg),
-        .entry_t (ers_entry_t),
+    bsq_erasure_ring #(
+        .word_t  (ers_word_t),
+        .begin_t (begin_t),
         .query_t (ers_query_t),
         .answer_t(ers_answer_t)
-    ) u_erasure_list (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .ins_valid_i    (ers_valid_i),
-        .ins_i          (ers_i),
-        .full_o         (ers_full_o),
-        .keep_round_i   (keep_round_i),
-        .query_valid_i  (ers_q_valid_i),
-        .query_i        (ers_q_i),
-        .answer_o       (ers_a_o),
-        .scan_start_i   (layer_begin_q),
-        .scan_round_i   (scan_round),
-        .scan_basis_i   (basis_q),
-        .scan_distance_i(distance_q),
-        .scan_busy_o    (scan_busy),
-        .erased_o       (erased)
+    ) u_erasure_ring (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .begin_valid_i    (begin_valid_i),
+        .begin_i          (begin_i),
+        .word_valid_i     (ers_word_valid_i),
+        .word_i           (ers_word_i),
+        .win_first_round_i(first_round_q),
+        .win_first_slot_i (first_ers_slot_q),
+        .query_valid_i    (ers_q_valid_i),
+        .query_i          (ers_q_i),
+        .answer_o         (ers_a_o),
+        .scan_start_i     (layer_begin_q),
+        .scan_abort_i     (load_abort_i),
+        .scan_slot_i      (ers_slot_q),
+        .scan_basis_i     (basis_q),
+        .scan_distance_i  (distance_q),
+        .scan_busy_o      (scan_busy),
+        .erased_o         (erased),
+        .clean_o          (ring_clean)
     );
   end else begin : g_no_erasure
     logic unused_ers;
+    logic unused_win;
 
-    assign unused_ers = ^{ers_valid_i, ers_i, keep_round_i, ers_q_valid_i, ers_q_i, first_round_q};
-    assign ers_full_o = 1'b0;
+    assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i};
+    assign unused_win = ^{ers_q_valid_i, ers_q_i, first_round_q, first_ers_slot_q, ers_slot_q};
     assign ers_a_o    = '0;
     assign scan_busy  = 1'b0;
     assign erased     = '0;
+    assign ring_clean = 1'b1;
   end
 
   // Descriptor fields the load does not use
@@ -274,6 +304,8 @@ module bsq_window_store
       !(start_i && (start_desc_i.num_layers == '0 ||
       start_desc_i.num_layers > WinLenW'(WindowLayersMax) ||
       start_desc_i.commit_layers > start_desc_i.num_layers)));
+  a_abort_while_loading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_i |-> active_q || out_valid_q);
   a_read_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(load_read && read_addr >= RamAddrW'(2 * BasisWords)));
@@ -282,7 +314,7 @@ module bsq_window_store
       !(word_valid_i && (int'(word_i.slot) >= RingSlots || word_i.index == 2'd3)));
   a_layer_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      layer_valid_o && !layer_ready_i |=> layer_valid_o && $stable(
+      layer_valid_o && !layer_ready_i && !load_abort_i |=> layer_valid_o && $stable(
       layer_o
   ));
 `endif

@@ -5,6 +5,8 @@ module tb_window_ctrl;
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned Watchdog = 3_000_000;
   localparam int unsigned Ring = RingSlots;
+  localparam int unsigned ErsRing = ErsDepth;
+  localparam int unsigned QueueWait = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,20 +29,24 @@ module tb_window_ctrl;
   logic                                    start;
   win_desc_t                               start_desc;
   logic                                    load_done;
+  logic                                    load_abort;
+  logic                                    stored_valid;
+  logic         [   RoundW-1:0]            stored_round;
+  logic                                    record_start;
+  win_desc_t                               record_desc;
+  logic                                    abandon;
   logic                                    lost_valid;
   logic                                    lost_ready;
   win_desc_t                               lost_desc;
   logic                                    retire_valid;
   retire_t                                 retire;
-  logic         [   RoundW-1:0]            keep_round;
   logic                                    engine_busy;
   event_t                                  events;
   logic                                    word_valid;
   logic                                    word_ready;
   ev_word_t                                word;
-  logic                                    ers_valid;
-  logic                                    ers_full;
-  ers_entry_t                              ers_entry;
+  logic                                    ers_word_valid;
+  ers_word_t                               ers_word;
   logic                                    layer_valid;
   logic                                    layer_ready;
   layer_t                                  layer;
@@ -65,6 +71,8 @@ module tb_window_ctrl;
       .round_valid_i (round_valid),
       .round_ready_o (round_ready),
       .round_i       (round_evt),
+      .stored_valid_o(stored_valid),
+      .stored_round_o(stored_round),
       .cand_valid_o  (cand_valid),
       .cand_time_o   (cand_time),
       .grant_valid_i (grant_valid),
@@ -72,13 +80,16 @@ module tb_window_ctrl;
       .engine_idle_i (engine_idle),
       .start_o       (start),
       .start_desc_o  (start_desc),
+      .load_abort_o  (load_abort),
       .load_done_i   (load_done),
+      .record_start_o(record_start),
+      .record_desc_o (record_desc),
+      .abandon_o     (abandon),
       .lost_valid_o  (lost_valid),
       .lost_ready_i  (lost_ready),
       .lost_desc_o   (lost_desc),
       .retire_valid_i(retire_valid),
       .retire_i      (retire),
-      .keep_round_o  (keep_round),
       .engine_busy_o (engine_busy),
       .event_o       (events)
   );
@@ -96,28 +107,31 @@ module tb_window_ctrl;
   bsq_window_store #(
       .Cfg(Cfg)
   ) u_window_store (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .word_valid_i (word_valid),
-      .word_ready_o (word_ready),
-      .word_i       (word),
-      .ers_valid_i  (ers_valid),
-      .ers_full_o   (ers_full),
-      .ers_i        (ers_entry),
-      .keep_round_i (keep_round),
-      .start_i      (start),
-      .start_desc_i (start_desc),
-      .load_done_o  (load_done),
-      .layer_valid_o(layer_valid),
-      .layer_ready_i(layer_ready),
-      .layer_o      (layer),
-      .carry_valid_i(carry_valid),
-      .carry_basis_i(carry_basis),
-      .carry_i      (carry),
-      .ers_q_valid_i(ers_q_valid),
-      .ers_q_i      (ers_q),
-      .ers_a_o      (ers_a),
-      .idle_o       (store_idle)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .word_valid_i    (word_valid),
+      .word_ready_o    (word_ready),
+      .word_i          (word),
+      .begin_valid_i   (begin_valid && begin_ready),
+      .begin_i         (begin_req),
+      .ers_word_valid_i(ers_word_valid),
+      .ers_word_i      (ers_word),
+      .stored_valid_i  (stored_valid),
+      .stored_round_i  (stored_round),
+      .start_i         (start),
+      .start_desc_i    (start_desc),
+      .load_abort_i    (load_abort),
+      .load_done_o     (load_done),
+      .layer_valid_o   (layer_valid),
+      .layer_ready_i   (layer_ready),
+      .layer_o         (layer),
+      .carry_valid_i   (carry_valid),
+      .carry_basis_i   (carry_basis),
+      .carry_i         (carry),
+      .ers_q_valid_i   (ers_q_valid),
+      .ers_q_i         (ers_q),
+      .ers_a_o         (ers_a),
+      .idle_o          (store_idle)
   );
 
   int unsigned cycle = 0;
@@ -144,10 +158,10 @@ module tb_window_ctrl;
     int unsigned decode_max;
     int unsigned layer_pct;
     int unsigned ers_max;
+    int unsigned ers_lines_pct;
     int          taint_layer;
     int          order_taint_layer;
     int unsigned engine_lost_pct;
-    bit          drops_allowed;
     int          cut_after;
   } plan_t;
 
@@ -176,17 +190,17 @@ module tb_window_ctrl;
   logic [FrameBits-1:0] mem[2][int unsigned];
   int unsigned arrival_of[int unsigned];
   int unsigned taken_at[int unsigned];
-  bit ers_lost_round[int unsigned];
   typedef struct {
     int unsigned round;
     int unsigned row;
     int unsigned col;
   } ers_t;
   ers_t ers_list[$];
-  bit drops_allowed = 1'b0;
 
   int unsigned round_ctr = 0;
   int unsigned max_begun = 0;
+  int unsigned load_begun = 0;
+  int unsigned begun_prev = 0;
   bit begun_any = 1'b0;
   int unsigned rounds_done = 0;
 
@@ -199,7 +213,13 @@ module tb_window_ctrl;
   int unsigned n_begin_stall = 0;
   int unsigned n_erased_layers = 0;
   int unsigned n_query_hits = 0;
-  int unsigned n_drops = 0;
+  int unsigned n_early = 0;
+  int unsigned n_early_drop = 0;
+  int unsigned n_early_redone = 0;
+  int unsigned n_guard_abort = 0;
+  int unsigned n_abandon = 0;
+  int unsigned n_reset_early = 0;
+  int unsigned n_line_rounds = 0;
   int unsigned n_sessions = 0;
   int unsigned n_resets = 0;
   int unsigned n_reset_busy = 0;
@@ -314,11 +334,14 @@ module tb_window_ctrl;
     exp_q[basis].push_back(e);
   endfunction
 
-  function automatic bit covers_ers_lost(exp_t e);
-    for (int unsigned l = 0; l < e.num_layers; l++) begin
-      if (ers_lost_round.exists(e.first_round + l)) return 1'b1;
-    end
-    return 1'b0;
+  // Ready round of the next window of a basis if the session went on, which
+  // is what an early load can know
+  function automatic int unsigned regular_ready(exp_t e);
+    int unsigned len;
+    if (!e.final_win) return e.ready_round;
+    len = (e.index == 0 && e.basis != e.cfg.basis) ? (e.cfg.commit_len + 1) / 2 + e.cfg.buffer_len :
+        e.cfg.commit_len + e.cfg.buffer_len;
+    return e.first_round + len - 1;
   endfunction
 
   function automatic string shape_str(int unsigned index, int unsigned first, int unsigned n,
@@ -343,7 +366,6 @@ module tb_window_ctrl;
 
   function automatic void check_dispatch(win_desc_t desc, bit started);
     exp_t e;
-    bit ers_bad;
     bit is_lost;
     int unsigned newer;
     bit exp_open_bottom;
@@ -352,9 +374,14 @@ module tb_window_ctrl;
       return;
     end
     e = exp_q[desc.basis].pop_front();
-    if (started) begin
-      cur_exp  = e;
-      cur_desc = desc;
+    if (started && (desc.basis != cur_desc.basis || desc.index != cur_desc.index)) begin
+      fail($sformatf(
+           "record for basis %0d window %0d, engine holds basis %0d window %0d",
+           desc.basis,
+           desc.index,
+           cur_desc.basis,
+           cur_desc.index
+           ));
     end
     if (desc.index != WinIdxW'(e.index) || desc.first_layer != RoundW'(e.first_layer) ||
         desc.num_layers != WinLenW'(e.num_layers) ||
@@ -410,8 +437,7 @@ module tb_window_ctrl;
     end
 
     // Lost reason
-    ers_bad = covers_ers_lost(e);
-    newer   = 0;
+    newer = 0;
     foreach (exp_q[desc.basis][i]) begin
       if (rounds_done > exp_q[desc.basis][i].ready_round) newer++;
     end
@@ -420,18 +446,12 @@ module tb_window_ctrl;
         fail($sformatf(
              "basis %0d window %0d: expected malformed, got %0d", desc.basis, desc.index, desc.lost
              ));
-    end else if (ers_bad) begin
-      if (desc.lost != LostErasure)
-        fail($sformatf(
-             "basis %0d window %0d: expected erasure lost, got %0d",
-             desc.basis,
-             desc.index,
-             desc.lost
-             ));
     end else begin
       unique case (desc.lost)
         LostNone: begin
-          if (e.num_layers != 0 && begun_any && diff_ge(max_begun, e.first_round, Ring))
+          if (e.num_layers != 0 && begun_any && diff_ge(
+                  started ? load_begun : max_begun, e.first_round, Ring
+              ))
             fail($sformatf(
                  "basis %0d window %0d: started after round %0d reused its slot",
                  desc.basis,
@@ -445,7 +465,7 @@ module tb_window_ctrl;
                  "basis %0d window %0d: ring guard without a conflict", desc.basis, desc.index));
         end
         LostQueue: begin
-          if (newer < 4)
+          if (newer < QueueWait)
             fail($sformatf(
                  "basis %0d window %0d: queue loss with %0d newer windows",
                  desc.basis,
@@ -458,30 +478,6 @@ module tb_window_ctrl;
              "basis %0d window %0d: unexpected reason %0d", desc.basis, desc.index, desc.lost));
       endcase
     end
-    // A started window never had four good windows waiting behind it. Only
-    // windows whose round was taken three cycles ago surely exist already.
-    if (started) begin
-      int unsigned behind = 0;
-      foreach (exp_q[desc.basis][i]) begin
-        exp_t n = exp_q[desc.basis][i];
-        if (taken_at.exists(
-                n.ready_round
-            ) && taken_at[n.ready_round] + 3 <= cycle && !n.malformed && !covers_ers_lost(
-                n
-            )) begin
-          behind++;
-        end
-      end
-      if (behind >= 4) begin
-        fail($sformatf(
-             "basis %0d window %0d started with %0d good windows behind it",
-             desc.basis,
-             desc.index,
-             behind
-             ));
-      end
-    end
-
     is_lost = desc.lost != LostNone;
     if (started != (!is_lost && e.num_layers != 0)) begin
       fail($sformatf(
@@ -526,6 +522,99 @@ module tb_window_ctrl;
     n_lost_reason[desc.lost]++;
   endfunction
 
+
+  // A start, early or not, names the next window of its basis. An early start
+  // comes before that window is ready and takes the basis whose next window
+  // would be ready first if the session went on, X on a tie.
+  bit cur_early = 1'b0;
+  bit cur_ready = 1'b0;
+  bit cur_record = 1'b0;
+  bit cur_abandoned = 1'b0;
+  bit dropped[logic [WinIdxW:0]];
+  bit abandon_want = 1'b0;
+  bit cur_loaded = 1'b0;
+  bit cur_retired = 1'b0;
+
+  function automatic void on_start(win_desc_t desc);
+    exp_t e;
+    if (exp_q[desc.basis].size() == 0) begin
+      fail($sformatf("basis %0d window %0d started, none expected", desc.basis, desc.index));
+      return;
+    end
+    e = exp_q[desc.basis][0];
+    cur_exp = e;
+    cur_desc = desc;
+    cur_early = !taken_at.exists(e.ready_round);
+    cur_ready = !cur_early;
+    cur_record = 1'b0;
+    cur_abandoned = 1'b0;
+    cur_loaded = 1'b0;
+    cur_retired = 1'b0;
+    if (desc.index != WinIdxW'(e.index) || desc.first_round != RoundW'(e.first_round) ||
+        desc.first_slot != SlotW'(e.first_round % Ring) ||
+        desc.first_ers_slot != ErsSlotW'(e.first_round % ErsRing) || desc.cfg != e.cfg) begin
+      fail($sformatf(
+           "basis %0d start: index %0d round %0d slots %0d %0d, expected %0d %0d %0d %0d",
+           desc.basis,
+           desc.index,
+           desc.first_round,
+           desc.first_slot,
+           desc.first_ers_slot,
+           e.index,
+           e.first_round,
+           e.first_round % Ring,
+           e.first_round % ErsRing
+           ));
+    end
+    if (cur_early) begin
+      n_early++;
+      if (exp_q[!desc.basis].size() != 0) begin
+        int unsigned mine = regular_ready(e);
+        int unsigned other = regular_ready(exp_q[!desc.basis][0]);
+        if (other < mine || (other == mine && desc.basis == 1'b1))
+          fail($sformatf(
+               "early start of basis %0d (ready %0d) while basis %0d is ready at %0d",
+               desc.basis,
+               mine,
+               !desc.basis,
+               other
+               ));
+      end
+      if (!e.final_win && desc.num_layers != WinLenW'(e.num_layers))
+        fail($sformatf(
+             "early start of basis %0d window %0d with %0d layers, expected %0d",
+             desc.basis,
+             desc.index,
+             desc.num_layers,
+             e.num_layers
+             ));
+    end else begin
+      // A started window never had QueueWait good windows waiting behind it. Only
+      // windows whose round was taken three cycles ago surely exist already.
+      begin
+        int unsigned behind = 0;
+        foreach (exp_q[desc.basis][i]) begin
+          exp_t n = exp_q[desc.basis][i];
+          if (i == 0) continue;
+          if (taken_at.exists(
+                  n.ready_round
+              ) && taken_at[n.ready_round] + 3 <= cycle && !n.malformed) begin
+            behind++;
+          end
+        end
+        if (behind >= QueueWait) begin
+          fail($sformatf(
+               "basis %0d window %0d started with %0d good windows behind it",
+               desc.basis,
+               desc.index,
+               behind
+               ));
+        end
+      end
+
+    end
+  endfunction
+
   // Retire queue shared by the engine and the lost path
   typedef struct {
     int unsigned due;
@@ -546,8 +635,11 @@ module tb_window_ctrl;
   bit lost_busy = 1'b0;
   int unsigned lost_wait = 0;
   plan_t cur_plan;
+  int unsigned eng_sweep = 0;
   bit q_issued = 1'b0;
   bit q_pending = 1'b0;
+  bit q_pending2 = 1'b0;
+  bit q_expect2 = 1'b0;
   bit q_expect_issued = 1'b0;
   bit q_expect = 1'b0;
 
@@ -557,10 +649,93 @@ module tb_window_ctrl;
     if (rst_n) begin
       if (start) begin
         if (eng_busy) fail("start while the engine holds a window");
-        check_dispatch(start_desc, 1'b1);
+        on_start(start_desc);
         eng_busy    <= 1'b1;
         eng_loading <= 1'b1;
         eng_t       <= 0;
+      end
+
+      // Ready as predicted: nothing to do but note it
+      if (eng_busy && cur_early && !cur_ready && taken_at.exists(cur_exp.ready_round)) begin
+        cur_ready = 1'b1;
+      end
+
+      // Abort: the window was early and another one became ready first, its
+      // shape changed at the session end, or the ring guard hit its load
+      if (load_abort) begin
+        bit other_ready;
+        if (!eng_busy || !eng_loading) fail("load abort outside a load");
+        other_ready = exp_q[!cur_desc.basis].size() != 0 &&
+            taken_at.exists(exp_q[!cur_desc.basis][0].ready_round);
+        if (diff_ge(max_begun, cur_exp.first_round, Ring)) begin
+          if (!taken_at.exists(cur_exp.ready_round)) fail("ring guard on a window not ready yet");
+          n_guard_abort++;
+        end else if (!cur_early) begin
+          fail($sformatf("load of basis %0d window %0d dropped", cur_desc.basis, cur_desc.index));
+        end else if (taken_at.exists(cur_exp.ready_round) ? !cur_exp.final_win : !other_ready) begin
+          fail($sformatf(
+               "early load of basis %0d window %0d dropped without cause",
+               cur_desc.basis,
+               cur_desc.index
+               ));
+        end else begin
+          n_early_drop++;
+          dropped[{cur_desc.basis, cur_desc.index}] = 1'b1;
+        end
+        eng_loading <= 1'b0;
+        eng_wait    <= 0;
+        eng_sweep   <= 1 + $urandom_range(8);
+      end
+      if (eng_sweep != 0) begin
+        eng_sweep <= eng_sweep - 1;
+        if (eng_sweep == 1) eng_busy <= 1'b0;
+      end
+
+      // Load complete: the record source takes the final descriptor
+      // Newest round begun before the load completed. A round begun in the
+      // same cycle is written only after the last read.
+      if (load_done) begin
+        load_begun = begun_prev;
+        cur_loaded = 1'b1;
+      end
+      if (begin_valid && begin_ready) begun_prev = begin_req.round;
+
+      if (record_start) begin
+        if (!eng_busy || cur_record) fail("record start without a loaded window");
+        if (dropped.exists({record_desc.basis, record_desc.index})) begin
+          n_early_redone++;
+          dropped.delete({record_desc.basis, record_desc.index});
+        end
+        check_dispatch(record_desc, 1'b1);
+        carry_model[record_desc.basis] = '0;
+        cur_record = 1'b1;
+      end
+
+      // Ring guard on the erasure rows of the window being decoded, flagged
+      // in the cycle after the round begins
+      if (abandon != abandon_want)
+        fail($sformatf(
+             "abandon %0d, expected %0d after round %0d", abandon, abandon_want, begun_prev));
+      abandon_want <= 1'b0;
+      if (begin_valid && begin_ready) begin
+        bit want;
+        want = cur_loaded && !cur_retired && !cur_abandoned && eng_sweep == 0 &&
+            diff_ge(begin_req.round, cur_exp.first_round, ErsRing);
+        abandon_want <= want;
+        if (want) begin
+          cur_abandoned = 1'b1;
+          n_abandon++;
+          foreach (retire_q[i]) begin
+            if (retire_q[i].engine && retire_q[i].basis == cur_desc.basis &&
+                retire_q[i].index == cur_desc.index) begin
+              retire_q[i].lost = 1'b1;
+            end
+          end
+        end
+      end
+      if (retire_valid && retire.engine && retire.basis == cur_desc.basis &&
+          retire.index == cur_desc.index) begin
+        cur_retired = 1'b1;
       end
       if (layer_valid && layer_ready) begin
         logic [FrameBits-1:0] want;
@@ -568,12 +743,13 @@ module tb_window_ctrl;
         int unsigned round;
         round = cur_exp.first_round + eng_t;
         if (!eng_loading) fail("layer outside a load");
+        if (!taken_at.exists(round))
+          fail($sformatf("layer of round %0d before it was stored", round));
         want = mem[cur_desc.basis].exists(round) ? mem[cur_desc.basis][round] : 'x;
         if (eng_t == 0 && !cur_desc.open_bottom && cur_desc.index != 0) begin
           want ^= carry_model[cur_desc.basis];
           if (carry_model[cur_desc.basis] != '0) n_carry_applied++;
         end
-        if (eng_t == 0) carry_model[cur_desc.basis] = '0;
         want_erased = Cfg.erasure ? exp_erased(cur_desc.basis, round, cur_desc.cfg.distance) : '0;
         if (want_erased != '0) n_erased_layers++;
         if (layer.t != LayerW'(eng_t) || layer.last != (eng_t == cur_exp.num_layers - 1)) begin
@@ -608,17 +784,22 @@ module tb_window_ctrl;
       end
       layer_ready <= ($urandom_range(99) < cur_plan.layer_pct);
 
-      // Erasure queries while the window decodes, answered one cycle later
+      // Erasure queries while the window decodes, answered two cycles later
       ers_q_valid <= 1'b0;
-      if (q_pending) begin
-        if (ers_a.hit != q_expect)
-          fail($sformatf("erasure query: hit %0d, expected %0d", ers_a.hit, q_expect));
-        if (q_expect) n_query_hits++;
+      // Once the window is abandoned its rows may be overwritten
+      if (q_pending2 && !cur_abandoned) begin
+        if (ers_a.hit != q_expect2)
+          fail($sformatf("erasure query: hit %0d, expected %0d", ers_a.hit, q_expect2));
+        if (q_expect2) n_query_hits++;
+      end else if (ers_a.hit && !q_pending2) begin
+        fail("erasure hit without a query");
       end
-      q_pending <= q_issued;
-      q_expect  <= q_expect_issued;
-      q_issued  <= 1'b0;
-      if (eng_busy && !eng_loading && eng_wait > 0) begin
+      q_pending2 <= q_pending;
+      q_expect2  <= q_expect;
+      q_pending  <= q_issued;
+      q_expect   <= q_expect_issued;
+      q_issued   <= 1'b0;
+      if (eng_busy && !eng_loading && eng_wait > 0 && cur_record) begin
         if ($urandom_range(3) == 0) begin
           ers_query_t  q;
           int unsigned round;
@@ -649,19 +830,13 @@ module tb_window_ctrl;
           item.basis      = cur_desc.basis;
           item.index      = cur_desc.index;
           item.engine     = 1'b1;
-          item.lost       = $urandom_range(99) < cur_plan.engine_lost_pct;
+          item.lost       = cur_abandoned || $urandom_range(99) < cur_plan.engine_lost_pct;
           // A record with a zero carry may come without a carry write
           item.with_carry = !item.lost && !cur_desc.final_win && $urandom_range(3) != 0;
           retire_q.push_back(item);
         end
       end
 
-      // The keep round never passes the window in the engine
-      if (eng_busy && !diff_ge(cur_exp.first_round, keep_round, 0)) begin
-        fail($sformatf(
-             "keep round %0d passes engine window first round %0d", keep_round, cur_exp.first_round
-             ));
-      end
 
       // Lost path
       if (lost_valid && lost_ready) begin
@@ -713,6 +888,9 @@ module tb_window_ctrl;
       eng_busy     <= 1'b0;
       eng_loading  <= 1'b0;
       eng_wait     <= 0;
+      eng_sweep    <= 0;
+      abandon_want <= 1'b0;
+      cur_loaded = 1'b0;
       lost_busy    <= 1'b0;
       lost_wait    <= 0;
       layer_ready  <= 1'b0;
@@ -722,6 +900,7 @@ module tb_window_ctrl;
       ers_q_valid  <= 1'b0;
       q_issued     <= 1'b0;
       q_pending    <= 1'b0;
+      q_pending2   <= 1'b0;
       retire_q.delete();
       exp_q[0].delete();
       exp_q[1].delete();
@@ -755,17 +934,11 @@ module tb_window_ctrl;
     end
   end
 
-  // Begin stalls only behind a window being loaded
+  // The ring guard never holds the ingress
   always @(posedge clk) begin
     if (rst_n && begin_valid && !begin_ready) begin
       n_begin_stall++;
-      if (!(start && diff_ge(
-              begin_req.round, start_desc.first_round, Ring
-          )) && !(eng_loading && diff_ge(
-              begin_req.round, cur_exp.first_round, Ring
-          ))) begin
-        fail($sformatf("begin of round %0d held without a conflicting load", begin_req.round));
-      end
+      fail($sformatf("begin of round %0d held", begin_req.round));
     end
   end
 
@@ -788,16 +961,56 @@ module tb_window_ctrl;
     mem[basis][r] = frame;
   endtask
 
+  // Erasure bitmap of one round: scattered qubits, sometimes whole data rows
+  // or columns, or nothing at all with the erasure flag still set
+  task automatic make_erasure(plan_t p, int unsigned r, output logic [16:0] rows[17],
+                              output bit flagged);
+    foreach (rows[i]) rows[i] = '0;
+    flagged = $urandom_range(99) < 70;
+    if (!flagged) return;
+    if ($urandom_range(99) < p.ers_lines_pct) begin
+      int unsigned line = $urandom_range(p.d - 1);
+      n_line_rounds++;
+      if ($urandom_range(1)) begin
+        for (int c = 0; c < int'(p.d); c++) rows[line][c] = 1'b1;
+      end else begin
+        for (int q = 0; q < int'(p.d); q++) rows[q][line] = 1'b1;
+      end
+    end
+    for (int unsigned i = $urandom_range(p.ers_max); i > 0; i--) begin
+      rows[$urandom_range(p.d-1)][$urandom_range(p.d-1)] = 1'b1;
+    end
+    for (int q = 0; q < int'(p.d); q++) begin
+      for (int c = 0; c < int'(p.d); c++) begin
+        if (rows[q][c]) begin
+          ers_t e;
+          e.round = r;
+          e.row   = q;
+          e.col   = c;
+          ers_list.push_back(e);
+        end
+      end
+    end
+  endtask
+
   task automatic send_round(plan_t p, int unsigned layer, bit session_start, bit last_round,
                             bit readout, bit tainted, bit sess_tainted, bit raw_obs,
                             sess_cfg_t cfg);
     int unsigned r = round_ctr;
     int unsigned slot = r % Ring;
+    int unsigned ers_slot = r % ErsRing;
+    logic [16:0] rows[17];
+    bit flagged = 1'b0;
 
-    // Ring guard check before any word of the round is written
+    if (!readout) make_erasure(p, r, rows, flagged);
+
+    // Ring guard check before any word of the round is written. A readout
+    // takes a slot of both rings, with no erasure.
     begin_valid <= 1'b1;
     begin_req.round <= RoundW'(r);
     begin_req.slot <= SlotW'(slot);
+    begin_req.ers_slot <= ErsSlotW'(ers_slot);
+    begin_req.erasure <= flagged;
     do @(posedge clk); while (!begin_ready);
     begin_valid <= 1'b0;
     max_begun = r;
@@ -809,28 +1022,24 @@ module tb_window_ctrl;
     end
     word_valid <= 1'b0;
 
-    // Erasures of this round
-    if (!readout) begin
-      int unsigned n = $urandom_range(p.ers_max);
-      for (int unsigned i = 0; i < n; i++) begin
-        ers_t e;
-        e.round = r;
-        e.row   = $urandom_range(p.d - 1);
-        e.col   = $urandom_range(p.d - 1);
-        ers_valid <= 1'b1;
-        ers_entry.round <= RoundW'(r);
-        ers_entry.row <= YW'(e.row);
-        ers_entry.col <= YW'(e.col);
+    // Erasure words of this round, rows 2k and 2k+1 at stride 32, sometimes
+    // with idle cycles between them
+    if (flagged) begin
+      for (int k = 0; k < (int'(p.d) + 1) / 2; k++) begin
+        logic [63:0] data = '0;
+        data[16:0] = rows[2*k];
+        if (2 * k + 1 < 17) data[48:32] = rows[2*k+1];
+        ers_word_valid <= 1'b1;
+        ers_word.slot  <= ErsSlotW'(ers_slot);
+        ers_word.index <= ErsWordW'(k);
+        ers_word.data  <= data;
         @(posedge clk);
-        if (ers_full) begin
-          ers_lost_round[r] = 1'b1;
-          n_drops++;
-          if (!drops_allowed) fail($sformatf("erasure of round %0d dropped", r));
-        end else begin
-          ers_list.push_back(e);
+        if ($urandom_range(3) == 0) begin
+          ers_word_valid <= 1'b0;
+          repeat (1 + $urandom_range(2)) @(posedge clk);
         end
       end
-      ers_valid <= 1'b0;
+      ers_word_valid <= 1'b0;
     end
 
     // Round event
@@ -844,7 +1053,8 @@ module tb_window_ctrl;
     round_evt.last_round <= last_round;
     round_evt.tainted <= tainted;
     round_evt.session_tainted <= sess_tainted;
-    round_evt.erasure_lost <= ers_lost_round.exists(r);
+    round_evt.ers_slot <= ErsSlotW'(ers_slot);
+    round_evt.erasure <= flagged;
     round_evt.raw_observable <= readout && raw_obs;
     round_evt.arrival <= now;
     round_evt.cfg <= cfg;
@@ -868,7 +1078,6 @@ module tb_window_ctrl;
     cfg.weight_time  = 2'd2;
     cfg.edge_list_en = 1'b1;
     cur_plan         = p;
-    drops_allowed    = p.drops_allowed;
     plan_windows(p, n_sessions, round_ctr, raw_obs, cfg);
     n_sessions++;
     for (int l = 0; l < int'(p.r); l++) begin
@@ -892,10 +1101,10 @@ module tb_window_ctrl;
     p.decode_max = 40;
     p.layer_pct = 80;
     p.ers_max = 1;
+    p.ers_lines_pct = 5;
     p.taint_layer = -1;
     p.order_taint_layer = -1;
     p.engine_lost_pct = 0;
-    p.drops_allowed = 1'b0;
     p.cut_after = -1;
     return p;
   endfunction
@@ -907,14 +1116,17 @@ module tb_window_ctrl;
     if (engine_busy) n_reset_busy++;
     if (!store_idle) n_reset_loading++;
     if (u_window_ctrl.count_q[0] != '0 || u_window_ctrl.count_q[1] != '0) n_reset_queued++;
+    if (eng_busy && eng_loading && cur_early && !cur_ready) n_reset_early++;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     round_ctr   = 0;
     rounds_done = 0;
     max_begun   = 0;
+    load_begun  = 0;
+    begun_prev  = 0;
     begun_any   = 1'b0;
     ers_list.delete();
-    ers_lost_round.delete();
+    dropped.delete();
     arrival_of.delete();
     taken_at.delete();
     mem[0].delete();
@@ -922,7 +1134,7 @@ module tb_window_ctrl;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     if (start || lost_valid || engine_busy || cand_valid != '0 || !store_idle || layer_valid ||
-        keep_round != '0) begin
+        stored_valid || load_abort || record_start) begin
       fail("window state left over after reset");
     end
     n_resets++;
@@ -945,23 +1157,23 @@ module tb_window_ctrl;
   initial begin
     plan_t p;
     int unsigned seed;
-    begin_valid  = 1'b0;
-    begin_req    = '0;
-    round_valid  = 1'b0;
-    round_evt    = '0;
-    word_valid   = 1'b0;
-    word         = '0;
-    ers_valid    = 1'b0;
-    ers_entry    = '0;
-    layer_ready  = 1'b0;
-    lost_ready   = 1'b0;
-    retire_valid = 1'b0;
-    retire       = '0;
-    carry_valid  = 1'b0;
-    carry_basis  = 1'b0;
-    carry        = '0;
-    ers_q_valid  = 1'b0;
-    ers_q        = '0;
+    begin_valid    = 1'b0;
+    begin_req      = '0;
+    round_valid    = 1'b0;
+    round_evt      = '0;
+    word_valid     = 1'b0;
+    word           = '0;
+    ers_word_valid = 1'b0;
+    ers_word       = '0;
+    layer_ready    = 1'b0;
+    lost_ready     = 1'b0;
+    retire_valid   = 1'b0;
+    retire         = '0;
+    carry_valid    = 1'b0;
+    carry_basis    = 1'b0;
+    carry          = '0;
+    ers_q_valid    = 1'b0;
+    ers_q          = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
     cur_plan = mk(3, 0, 1, 1, 1);
@@ -1009,10 +1221,22 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
-    // Erasure list overflow
-    p = mk(9, 0, 4, 4, 40);
-    p.ers_max = 12;
-    p.drops_allowed = 1'b1;
+    // Dense erasure with whole rows and columns: the ring has no limit of its own
+    p = mk(17, 0, 17, 17, 80);
+    p.ers_max = 60;
+    p.ers_lines_pct = 50;
+    run_session(p);
+    p = mk(17, 1, 5, 9, 60);
+    p.ers_max = 300;
+    p.ers_lines_pct = 30;
+    run_session(p);
+    drain();
+
+    // Slow decode of long windows: the erasure ring guard abandons them
+    p = mk(17, 1, 3, 31, 120);
+    p.decode_max = 5000;
+    p.gap = 10;
+    p.ers_max = 4;
     run_session(p);
     drain();
 
@@ -1025,7 +1249,8 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
-    // Slow load of a long window: the round waits for the load
+    // Slow load of a long window: the ring guard drops the load and the
+    // window goes out lost
     p = mk(17, 0, 1, 33, 70);
     p.layer_pct = 2;
     p.gap = 10;
@@ -1033,7 +1258,7 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
-    // Reset with windows waiting, loading and decoding
+    // Reset with windows waiting, loading early, loading and decoding
     p = mk(9, 0, 2, 4, 60);
     p.decode_max = 800;
     p.ers_max = 2;
@@ -1043,6 +1268,16 @@ module tb_window_ctrl;
     p = mk(7, 1, 3, 3, 15);
     p.cut_after = 7;
     p.layer_pct = 1;
+    run_session(p);
+    reset_all();
+    p = mk(11, 0, 5, 5, 30);
+    p.decode_max = 5;
+    p.cut_after = 17;
+    run_session(p);
+    reset_all();
+    p = mk(17, 0, 17, 17, 60);
+    p.decode_max = 5;
+    p.cut_after = 40;
     run_session(p);
     reset_all();
     run_session(mk(9, 1, 4, 4, 30));
@@ -1065,19 +1300,21 @@ module tb_window_ctrl;
 
     // Coverage of the special cases
     $display("sessions %0d, started %0d, empty finals %0d", n_sessions, n_started, n_empty);
-    $display("resets %0d, with the engine busy %0d, a load running %0d, windows queued %0d",
-             n_resets, n_reset_busy, n_reset_loading, n_reset_queued);
-    $display("lost: malformed %0d, erasure %0d, ring guard %0d, queue %0d", n_lost_reason[1],
-             n_lost_reason[4], n_lost_reason[5], n_lost_reason[6]);
+    $display("resets %0d, engine busy %0d, load running %0d, early load %0d, windows queued %0d",
+             n_resets, n_reset_busy, n_reset_loading, n_reset_early, n_reset_queued);
+    $display("lost: malformed %0d, ring guard %0d, queue %0d", n_lost_reason[1], n_lost_reason[5],
+             n_lost_reason[6]);
+    $display("early starts %0d, dropped %0d, redone %0d, load guard aborts %0d, abandoned %0d",
+             n_early, n_early_drop, n_early_redone, n_guard_abort, n_abandon);
     $display("carry applied %0d, open bottom after loss %0d, begin stalls %0d", n_carry_applied,
              n_open_after_lost, n_begin_stall);
-    $display("erased layers %0d, query hits %0d, erasure drops %0d", n_erased_layers, n_query_hits,
-             n_drops);
-    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 ||
-        n_lost_reason[6] == 0 || n_empty == 0 || n_carry_applied == 0 ||
-        n_open_after_lost == 0 || n_begin_stall == 0 || n_reset_busy == 0 || n_reset_loading == 0 ||
-        n_reset_queued == 0 ||
-        (Cfg.erasure && (n_lost_reason[4] == 0 || n_erased_layers == 0 || n_query_hits == 0))) begin
+    $display("erased layers %0d, line rounds %0d, query hits %0d", n_erased_layers, n_line_rounds,
+             n_query_hits);
+    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] == 0 || n_empty == 0 ||
+        n_carry_applied == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
+        n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 || n_early == 0 ||
+        n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon == 0 ||
+        (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0))) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
