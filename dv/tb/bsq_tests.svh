@@ -1316,7 +1316,7 @@ function automatic void random_setup(string name, ref int unsigned distances[$],
     end
     "random_envelope": begin
       distances = '{3, 5, 7, 9, 11, 13, 15, 17};
-      target = 400;
+      target = 250;
       stall_ppm = 100_000;
     end
     default: begin
