@@ -348,7 +348,7 @@ design review table that the test addresses.
      - default
      - d = 17, C = B = 17, p = 1 %, every data error flagged, 1,000 rounds
      - no window lost to erasure capacity (reason 4), the ring guard or the
-       queue, prints BUSY over CYCLES
+       queue, at least 90 % of the windows decoded, prints BUSY over CYCLES
      - R5, S6
    * - ``ring_guard_erasure``
      - default

@@ -130,7 +130,7 @@ All tests run with assertions on and random initial state.
 | `build_no_predecode`, `build_no_erasure`, `build_no_stats` | named build | random traffic on that build, and unmapped counters without statistics |
 | `random_envelope` | default | random sessions drawn only inside the operating envelope, d from 3 to 17 |
 | `erasure_ring_row` | default | whole-row erasure flags in every round of a window (d = 9) and in single rounds (d = 17), no lost window |
-| `erasure_flag_all` | default | d = 17, p = 1 %, every data error flagged, 1,000 rounds, no loss to erasure capacity, the ring guard or the queue |
+| `erasure_flag_all` | default | d = 17, p = 1 %, every data error flagged, 1,000 rounds, no loss to erasure capacity, the ring guard or the queue, at least 90 % of the windows decoded |
 | `ring_guard_erasure` | default | rounds every 24 cycles overrun the erasure ring while the first window of the other basis decodes, which must be lost with reason 5 |
 | `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `erasure_gain_d9`, `erasure_gain_d17` | default | the same errors on one seed unflagged and flagged, p = 1 %, 2,000 (500 at d = 17) or 20,000 rounds, flagged must fail less often |
 | `early_load_end` | default | sessions that end while a session-basis window is loaded early, the non-session final first and within the bound |
