@@ -412,7 +412,8 @@ module bsq_frame_acc #(
   end
 
   // Outputs
-  assign m_tvalid_o = out_valid_q[0];
+  // Reset gates the valid directly, as for the ingress ready
+  assign m_tvalid_o = out_valid_q[0] && rst_ni;
   assign m_tdata_o = out_q[0][63:0];
   assign m_tlast_o = out_q[0][64];
 

@@ -529,29 +529,30 @@ module bsq_ingress
   assign tok_head = tok_mem[tok_rd_q];
 
   // Output stage context, set by a begin token
-  sess_t                     ctx_cfg_q;
-  logic                      ctx_start_q;
-  logic                      ctx_readout_q;
-  logic                      ctx_erasure_q;
-  logic      [   RoundW-1:0] cur_round_q;
-  logic      [    SlotW-1:0] cur_slot_q;
-  logic      [ ErsSlotW-1:0] cur_ers_slot_q;
-  logic      [   RoundW-1:0] next_round_q;
-  logic      [    SlotW-1:0] next_slot_q;
-  logic      [ ErsSlotW-1:0] next_ers_slot_q;
-  logic                      begin_valid_q;
-  begin_t                    begin_q;
-  logic                      word_valid_q;
-  word_t                     word_q;
-  logic                      ers_word_valid_q;
-  ers_word_t                 ers_word_q;
-  logic                      round_valid_q;
-  round_t                    round_q;
-  logic      [FrameBits-1:0] raw_q;
-  logic      [ FramePad-1:0] raw_update;
+  sess_t                  ctx_cfg_q;
+  logic                   ctx_start_q;
+  logic                   ctx_readout_q;
+  logic                   ctx_erasure_q;
+  logic   [   RoundW-1:0] cur_round_q;
+  logic   [    SlotW-1:0] cur_slot_q;
+  logic   [ ErsSlotW-1:0] cur_ers_slot_q;
+  logic   [   RoundW-1:0] next_round_q;
+  logic   [    SlotW-1:0] next_slot_q;
+  logic   [ ErsSlotW-1:0] next_ers_slot_q;
+  logic                   begin_valid_q;
+  begin_t                 begin_q;
+  logic                   word_valid_q;
+  word_t                  word_q;
+  logic                   ers_word_valid_q;
+  logic   [ ErsSlotW-1:0] ers_out_slot_q;
+  logic   [ ErsWordW-1:0] ers_out_index_q;
+  logic                   round_valid_q;
+  round_t                 round_q;
+  logic   [FrameBits-1:0] raw_q;
+  logic   [ FramePad-1:0] raw_update;
 
   // Corner of the frame that carries stabilizers: x < (d-1)/2 and y <= d
-  logic      [ FramePad-1:0] corner;
+  logic   [ FramePad-1:0] corner;
 
   always_comb begin
     corner = '0;
@@ -625,7 +626,8 @@ module bsq_ingress
       unique case (tok_head.kind)
         // A round begins only once the previous round event has been taken
         TokBegin: tok_pop = !round_valid_q;
-        TokEvent, TokFinal: tok_pop = word_free;
+        // Erasure words share the data register with event words
+        TokEvent, TokFinal, TokErasure: tok_pop = word_free;
         TokEnd: tok_pop = !word_valid_q && !round_valid_q;
         default: tok_pop = 1'b1;
       endcase
@@ -689,7 +691,6 @@ module bsq_ingress
             word_q.basis <= tok_head.basis;
             word_q.index <= tok_head.index[1:0];
             word_q.slot  <= cur_slot_q;
-            word_q.data  <= event_data;
             if (tok_head.basis == ctx_cfg_q.basis) begin
               raw_q <= raw_update[FrameBits-1:0];
             end
@@ -700,7 +701,6 @@ module bsq_ingress
             word_q.basis <= ctx_cfg_q.basis;
             word_q.index <= tok_head.index[1:0];
             word_q.slot  <= cur_slot_q;
-            word_q.data  <= word_mask & 64'(raw_q >> (64 * tok_head.index[1:0]));
           end
           TokEnd: begin
             round_valid_q <= 1'b1;
@@ -725,21 +725,37 @@ module bsq_ingress
   end
 
   // Erasure words go to the store as they are decoded, with no ready
+  logic [63:0] data_q;
+
   always_ff @(posedge clk_i) begin
-    if (tok_pop && tok_head.kind == TokErasure) begin
-      ers_word_q.slot  <= cur_ers_slot_q;
-      ers_word_q.index <= ErsWordW'(tok_head.index);
-      ers_word_q.data  <= data_word;
+    if (tok_pop) begin
+      unique case (tok_head.kind)
+        TokEvent: data_q <= event_data;
+        TokFinal: data_q <= word_mask & 64'(raw_q >> (64 * tok_head.index[1:0]));
+        TokErasure: begin
+          data_q <= data_word;
+          ers_out_slot_q <= cur_ers_slot_q;
+          ers_out_index_q <= ErsWordW'(tok_head.index);
+        end
+        default:  ;
+      endcase
     end
   end
 
+  always_comb begin
+    word_o = word_q;
+    word_o.data = data_q;
+    ers_word_o = '0;
+    ers_word_o.slot = ers_out_slot_q;
+    ers_word_o.index = ers_out_index_q;
+    ers_word_o.data = data_q;
+  end
+
   assign ers_word_valid_o = ers_word_valid_q;
-  assign ers_word_o = ers_word_q;
 
   assign begin_valid_o = begin_valid_q;
   assign begin_o = begin_q;
   assign word_valid_o = word_valid_q;
-  assign word_o = word_q;
   assign round_valid_o = round_valid_q;
   assign round_o = round_q;
 

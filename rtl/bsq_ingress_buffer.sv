@@ -66,7 +66,9 @@ module bsq_ingress_buffer
   logic                    in_packet_q;
 
   assign push = s_tvalid_i && s_tready_o;
-  assign s_tready_o = room_q && init_done_i;
+  // Reset gates the ready directly, so it is low as soon as reset is asserted
+  // and does not wait for a clock edge to clear the room flag.
+  assign s_tready_o = room_q && init_done_i && rst_ni;
   assign stall_o = s_tvalid_i && !room_q && init_done_i;
   assign beat_count = write_ptr_q - read_ptr_q;
   assign packet_count = packet_write_q - packet_read_q;

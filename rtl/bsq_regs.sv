@@ -254,7 +254,8 @@ module bsq_regs #(
     end
   end
 
-  assign irq_o = irq_q;
+  // Reset gates the interrupt directly, as for the stream ports
+  assign irq_o = irq_q && rst_ni;
 
   // Latency registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -42,7 +42,8 @@
 #define BSQ_FAULT_RESET 0u
 #define BSQ_IRQ_EN_RESET 0u
 
-/* CTRL */
+/* CTRL. CLEAR zeroes LAT_MAX, LAT_LAST, LATE_COUNT and the statistics
+   counters of builds that have them. */
 #define BSQ_CTRL_EDGE_LIST_SHIFT 0u
 #define BSQ_CTRL_EDGE_LIST_MASK 0x1u
 #define BSQ_CTRL_CLEAR_SHIFT 1u
