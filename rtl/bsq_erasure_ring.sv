@@ -297,6 +297,15 @@ module bsq_erasure_ring
   assign query_col = query_i.basis ? query_i.row : query_i.col;
   assign query_offset = {query_row, 4'd0} + 9'(query_row) + 9'(query_col);
 
+  // Queries and scans never meet, so they share one slot lookup
+  logic      [ErsSlotW-1:0] lookup_slot;
+  ring_pos_t                lookup_start;
+  logic                     lookup_present;
+
+  assign lookup_slot    = scan_start_i ? scan_slot_i : query_slot;
+  assign lookup_start   = SlotStart[lookup_slot];
+  assign lookup_present = present_q[lookup_slot];
+
   logic            q1_valid_q;
   logic            q1_present_q;
   ring_pos_t       q1_base_q;
@@ -311,8 +320,8 @@ module bsq_erasure_ring
     end else begin
       q1_valid_q <= query_valid_i;
       if (query_valid_i) begin
-        q1_present_q <= present_q[query_slot];
-        q1_base_q    <= SlotStart[query_slot];
+        q1_present_q <= lookup_present;
+        q1_base_q    <= lookup_start;
         q1_offset_q  <= query_offset;
       end
     end
@@ -443,16 +452,16 @@ module bsq_erasure_ring
       scan_q       <= 1'b0;
       fetch_wait_q <= 1'b0;
     end else if (scan_start_i) begin
-      scan_q          <= present_q[scan_slot_i];
+      scan_q          <= lookup_present;
       scan_basis_q    <= scan_basis_i;
       scan_distance_q <= scan_distance_i;
       step_q          <= '0;
-      fetch_line_q    <= SlotStart[scan_slot_i].line;
-      fetch_col_q     <= SlotStart[scan_slot_i].col;
+      fetch_line_q    <= lookup_start.line;
+      fetch_col_q     <= lookup_start.col;
       fetch_wait_q    <= 1'b0;
       lo_valid_q      <= 1'b0;
       hi_valid_q      <= 1'b0;
-      row_offset_q    <= SlotStart[scan_slot_i].offset;
+      row_offset_q    <= lookup_start.offset;
       prev_row_q      <= '0;
       col_mask_q      <= RowW'((RowW + 1)'(1) << scan_distance_i) - 1'b1;
     end else begin
@@ -502,21 +511,16 @@ module bsq_erasure_ring
 
   assign row_exists = RowsMax'(((RowsMax + 1)'(1) << (scan_distance_q + 1'b1)) - 1'b1);
 
-  logic [FrameBits-1:0] erased_d;
+  // Each bit is set at most once in a scan, so the bitmap only accumulates
+  logic [FrameBits-1:0] erased_set;
 
   always_comb begin
-    erased_d = erased_q;
     for (int y = 0; y < RowsMax; y++) begin
       for (int x = 0; x < RowStride; x++) begin
-        if (!scan_basis_q) begin
-          if (row_hit[y]) begin
-            erased_d[y*RowStride+x] = touch[2*x+2-(y%2)] &&
-                YW'(2 * x + 2 - (y % 2)) < YW'(scan_distance_q);
-          end
-        end else if (step_q == StepW'(2 * x + 2 - ((y + 1) % 2)) &&
-                     YW'(2 * x + 2 - ((y + 1) % 2)) < YW'(scan_distance_q)) begin
-          erased_d[y*RowStride+x] = touch[y] && row_exists[y];
-        end
+        erased_set[y*RowStride+x] = scan_basis_q ?
+            step_q == StepW'(2 * x + 2 - ((y + 1) % 2)) &&
+            YW'(2 * x + 2 - ((y + 1) % 2)) < YW'(scan_distance_q) && touch[y] && row_exists[y] :
+            row_hit[y] && touch[2*x+2-(y%2)] && YW'(2 * x + 2 - (y % 2)) < YW'(scan_distance_q);
       end
     end
   end
@@ -524,7 +528,7 @@ module bsq_erasure_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) erased_q <= '0;
     else if (scan_start_i) erased_q <= '0;
-    else if (step) erased_q <= erased_d;
+    else if (step) erased_q <= erased_q | erased_set;
   end
 
   assign scan_busy_o = scan_q;
@@ -575,6 +579,8 @@ module bsq_erasure_ring
   a_no_read_write_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rd_en && wr_en && rd_line == stage_line_q));
+  a_query_not_starting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(query_valid_i && scan_start_i));
   a_query_not_scanning :
   assert property (@(posedge clk_i) disable iff (!rst_ni) query_valid_i |-> !scan_q);
   a_scan_idle_start :

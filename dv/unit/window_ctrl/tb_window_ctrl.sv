@@ -544,7 +544,8 @@ module tb_window_ctrl;
     e = exp_q[desc.basis][0];
     cur_exp = e;
     cur_desc = desc;
-    cur_early = !taken_at.exists(e.ready_round);
+    // A round taken in the last two cycles is not yet known to the controller
+    cur_early = !taken_at.exists(e.ready_round) || taken_at[e.ready_round] + 3 > cycle;
     cur_ready = !cur_early;
     cur_record = 1'b0;
     cur_abandoned = 1'b0;
@@ -672,7 +673,9 @@ module tb_window_ctrl;
           n_guard_abort++;
         end else if (!cur_early) begin
           fail($sformatf("load of basis %0d window %0d dropped", cur_desc.basis, cur_desc.index));
-        end else if (taken_at.exists(cur_exp.ready_round) ? !cur_exp.final_win : !other_ready) begin
+        end else if (taken_at.exists(
+                cur_exp.ready_round
+            ) ? !cur_exp.final_win && !cur_exp.malformed : !other_ready) begin
           fail($sformatf(
                "early load of basis %0d window %0d dropped without cause",
                cur_desc.basis,

@@ -134,15 +134,37 @@ its best figure and what it comes from.
 - Area. `make synth` gives 153,842 generic Yosys cells against 40,000 ASAP7
   cells. The growth engine, peeler and cluster table work on whole 192-bit
   plane words and forward them in flops, the ingress buffer and the cluster
-  parents are flops, and the erasure list and window controller queue are
-  large. The SRAM (112 kbit) is within its limit.
+  parents are flops, and the window store and window controller are large.
+  The SRAM (124 kbit with the erasure ring) is within its limit.
 - Clock. A mapping of the whole design to ASAP7 at the slow corner without
   placement, outside the make targets, gave a worst slack of about -1.5 ns at
   600 MHz. The worst paths run from a vertex-plane read through the peeler or
   growth engine to the next read address, and through the cluster table's
   combinational ready. `make pnr` was not run for this release.
-- The erasure list holds 64 entries. With every data error flagged at
-  d = 17 and p = 1% a window needs about 98, so those windows are lost.
+- Window store and controller area. Mapped alone with the flow's synthesis
+  at the slow corner before placement, outside the make targets, the window
+  store with both rings takes 9,137 cells (erasure ring 5,843) against 1,500,
+  and the window controller and basis scheduler 8,968 (8,888 and 80)
+  against 3,000. All three meet 600 MHz there. The largest parts are the erasure
+  ring's packer, two-word scan window and layer bitmap, the two 144-bit
+  carry registers and the controller's descriptor queue and arithmetic on
+  16-bit round numbers.
+- A window whose erasure rows are overwritten while it is decoded is flagged
+  by the controller (``abandon``), but the frame accumulator does not yet
+  close its record as lost, so such a record can carry a frame decoded with
+  the flags of a later round. This needs a decode of more than about seven
+  rounds after the window became ready.
+- The growth engine does not yet take ``load_abort``. A dropped early load
+  (usually at a session end) leaves a half-loaded window in the engine of
+  this build until it is connected.
+- The erasure ring's layer scan is designed for about 25 cycles a layer at
+  d = 17 when the round carries erasure words, which no test measures yet. A
+  window loaded whole, such as the session-basis final window, would then
+  take about 900 cycles to load and leave little of the 1,800-cycle
+  session-end budget for growth and peel.
+- The window controller testbench sends a round every 30 to 100 cycles
+  rather than every 600, so many loads are dropped by the ring guard there.
+  Each is checked to be a real conflict.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
   the RAM wrapper does not map to a macro, and about 176 kbit of SRAM. It is
   simulated only, and no test runs it at d = 17 and p = 1%.
@@ -154,8 +176,6 @@ its best figure and what it comes from.
   in up to 5% of windows, because at small C the engine cannot keep up. The
   scoreboard does not check register reads, `irq` or the counters, which the
   `registers` test checks instead.
-- There is no top-level test of an erasure-list overflow, which is tested in
-  the unit testbenches only.
 - The `registers` test run on the build without statistics, which is not in
   the test list, was seen to read non-zero LAT_MAX and LAT_LAST after CLEAR.
   This was not investigated.
