@@ -359,7 +359,8 @@ module bsq_decoder
         last: layer.last,
         events: layer.events,
         erased: layer.erased,
-        pair: '0
+        pair: '0,
+        pair_first: '0
     };
     assign idle_predecoder = 1'b1;
     assign ev_predecoder   = '0;

@@ -128,6 +128,7 @@ module bsq_defect_extractor #(
   logic       [Cols-1:0]      row_events;
   logic       [Cols-1:0]      row_erased;
   logic       [Cols-1:0][1:0] row_pair;
+  logic       [Cols-1:0]      row_pair_first;
   logic                       marker;
   load_item_t                 item_next;
 
@@ -138,12 +139,14 @@ module bsq_defect_extractor #(
   always_comb begin
     row_events = '0;
     row_erased = '0;
-    row_pair   = '0;
+    row_pair = '0;
+    row_pair_first = '0;
     for (int y = 0; y < Rows; y++) begin
       if (line_first[y]) begin
         row_events |= layer_i.events[y*Cols+:Cols];
         row_erased |= layer_i.erased[y*Cols+:Cols];
         row_pair |= layer_i.pair[2*y*Cols+:2*Cols];
+        row_pair_first |= layer_i.pair_first[y*Cols+:Cols];
       end
     end
   end
@@ -155,6 +158,7 @@ module bsq_defect_extractor #(
     item_next.defect = !marker && |(row_events & column_first);
     item_next.erased = !marker && |(row_erased & column_first);
     item_next.pair = PairNone;
+    item_next.pair_first = !marker && |(row_pair_first & column_first);
     for (int x = 0; x < Cols; x++) begin
       if (!marker && column_first[x]) item_next.pair = pair_e'(row_pair[x]);
     end

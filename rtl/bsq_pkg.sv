@@ -255,13 +255,15 @@ package bsq_pkg;
     logic [FrameBits-1:0] erased;
   } layer_t;
 
-  // Predecoder to defect extractor: the layer with pair marks
+  // Predecoder to defect extractor: the layer with pair marks, the partner
+  // direction on the later defect of a pair and pair_first on the earlier
   typedef struct packed {
     logic [LayerW-1:0]      t;
     logic                   last;
     logic [FrameBits-1:0]   events;
     logic [FrameBits-1:0]   erased;
     logic [FrameBits*2-1:0] pair;
+    logic [FrameBits-1:0]   pair_first;
   } pd_layer_t;
 
   // Defect extractor to growth engine: one vertex to load, in (t, y, x) order
@@ -272,10 +274,12 @@ package bsq_pkg;
     logic              defect;
     logic              erased;
     pair_e             pair;
+    logic              pair_first;
     logic              last;
   } load_item_t;
   // A load item with neither defect nor erased set is the bare end marker of
-  // a window whose last vertex needs no load.
+  // a window whose last vertex needs no load. pair_first marks the earlier
+  // defect of a predecoded pair, whose partner follows with pair set.
 
   // Vertex plane organization: six banks by (layer mod 3, row-pair parity),
   // one word per row pair holding rows 2p and 2p+1, eight vertices each.

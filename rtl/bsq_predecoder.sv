@@ -1,10 +1,12 @@
 // Isolated-pair predecoder.
-// Two layer registers hold the layer before and the layer being marked, and the
-// layer after is read from the input, which is held until the marked layer has
-// gone. A lone defect is a defect that is not erased and has exactly one defect
-// neighbor in the window. Two adjacent lone defects are an isolated pair, and
-// its later vertex gets the direction to its partner. An early-load abort
-// empties the line buffer, like a start.
+// A lone defect is a defect that is not erased and has exactly one defect
+// neighbor in the window. Two adjacent lone defects are an isolated pair. The
+// later vertex gets the direction to its partner and the earlier one the
+// pair_first mark. We find the lone defects of layer B from layer A below it
+// and the input layer above it, which is held until B moves on. Layer A goes
+// out one step later than B is judged, so that its pair_first marks can use
+// the lone defects of B, and its own marks come from flops only. An
+// early-load abort empties the line buffer, like a start.
 module bsq_predecoder #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -81,9 +83,14 @@ module bsq_predecoder #(
     end
   end
 
-  // Line buffer: A before, B being marked
+  // Line buffer: Z below A (lone marks only), A going out, B being judged
+  logic                 z_valid_q;
+  plane_t               z_lone_q;
   logic                 a_valid_q;
+  logic   [ LayerW-1:0] a_t_q;
+  logic                 a_last_q;
   plane_t               a_events_q;
+  plane_t               a_erased_q;
   plane_t               a_lone_q;
   logic                 b_valid_q;
   logic   [ LayerW-1:0] b_t_q;
@@ -93,18 +100,23 @@ module bsq_predecoder #(
 
   logic                 in_fire;
   logic                 out_fire;
+  logic                 judge;
+  logic                 shift;
   plane_t               below;
   plane_t               here;
   plane_t               above;
   plane_t               lone;
+  plane_t               lone_above;
   plane_t               lone_below;
   logic   [2*Verts-1:0] pair;
+  plane_t               pair_first;
 
-  // Layer B is stored cut to the corner and passed on to A as it is
+  // Layers are stored cut to the corner
   assign below = a_valid_q ? a_events_q : '0;
   assign here = b_events_q;
   assign above = layer_valid_i && !b_last_q ? layer_i.events & corner : '0;
-  assign lone_below = a_valid_q ? a_lone_q : '0;
+  assign lone_above = b_valid_q ? lone : '0;
+  assign lone_below = z_valid_q ? z_lone_q : '0;
 
   // Lone defects of layer B
   for (genvar y = 0; y < Rows; y++) begin : g_lone_row
@@ -141,70 +153,91 @@ module bsq_predecoder #(
     end
   end
 
-  // Pair marks on the later vertex
+  // Marks of layer A. A lone defect has one defect neighbor, so a lone
+  // neighbor is always its partner.
   for (genvar y = 0; y < Rows; y++) begin : g_pair_row
     for (genvar x = 0; x < Cols; x++) begin : g_pair_col
       localparam int V = y * Cols + x;
       logic  rho;
       logic  up_left;
       logic  up_right;
+      logic  down_left;
+      logic  down_right;
       pair_e mark;
 
       assign rho = (y % 2 == 1) ^ basis_q;
 
       always_comb begin
-        up_left  = slot_bit(lone, y, x, SlotUpLeft, 0);
-        up_right = slot_bit(lone, y, x, SlotUpRight, 0);
+        up_left    = slot_bit(a_lone_q, y, x, SlotUpLeft, 0);
+        up_right   = slot_bit(a_lone_q, y, x, SlotUpRight, 0);
+        down_left  = slot_bit(a_lone_q, y, x, SlotDownLeft, 0);
+        down_right = slot_bit(a_lone_q, y, x, SlotDownRight, 0);
         if (rho) begin
-          up_left  = slot_bit(lone, y, x, SlotUpLeft, 1);
-          up_right = slot_bit(lone, y, x, SlotUpRight, 1);
+          up_left    = slot_bit(a_lone_q, y, x, SlotUpLeft, 1);
+          up_right   = slot_bit(a_lone_q, y, x, SlotUpRight, 1);
+          down_left  = slot_bit(a_lone_q, y, x, SlotDownLeft, 1);
+          down_right = slot_bit(a_lone_q, y, x, SlotDownRight, 1);
         end
       end
 
       always_comb begin
         mark = PairNone;
-        if (lone[V]) begin
+        if (a_lone_q[V]) begin
           if (up_left) mark = PairUpLeft;
           else if (up_right) mark = PairUpRight;
           else if (lone_below[V]) mark = PairBelow;
         end
       end
 
-      assign pair[2*V+:2] = mark;
+      assign pair[2*V+:2]  = mark;
+      assign pair_first[V] = a_lone_q[V] && (down_left || down_right || lone_above[V]);
     end
   end
 
-  // Output handshake
-  assign out_valid_o = b_valid_q && (layer_valid_i || b_last_q);
+  // Handshakes. B is judged once the layer above it is known, and moves to A
+  // when A is empty or leaving. A leaves once B is judged, or at once when it
+  // is the last layer.
+  assign judge = b_valid_q && (layer_valid_i || b_last_q);
+  assign out_valid_o = a_valid_q && (a_last_q || judge);
   assign out_fire = out_valid_o && out_ready_i;
-  assign layer_ready_o = !b_valid_q || out_fire;
+  assign shift = judge && (!a_valid_q || out_fire);
+  assign layer_ready_o = !b_valid_q || shift;
   assign in_fire = layer_valid_i && layer_ready_o;
 
   assign out_o = '{
-          t: b_t_q,
-          last: b_last_q,
-          events: b_events_q,
-          erased: b_erased_q,
-          pair: pair
+          t: a_t_q,
+          last: a_last_q,
+          events: a_events_q,
+          erased: a_erased_q,
+          pair: pair,
+          pair_first: pair_first
       };
 
   // Buffer shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else if (start_i || load_abort_i) begin
+      z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      if (out_fire) a_valid_q <= !b_last_q;
-      if (out_fire || in_fire) b_valid_q <= in_fire;
+      if (shift) z_valid_q <= a_valid_q;
+      else if (out_fire) z_valid_q <= 1'b0;
+      if (shift || out_fire) a_valid_q <= shift;
+      if (shift || in_fire) b_valid_q <= in_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_fire) begin
+    if (shift) begin
+      z_lone_q   <= a_lone_q;
+      a_t_q      <= b_t_q;
+      a_last_q   <= b_last_q;
       a_events_q <= b_events_q;
+      a_erased_q <= b_erased_q;
       a_lone_q   <= lone;
     end
     if (in_fire) begin
@@ -218,14 +251,14 @@ module bsq_predecoder #(
   // Pairs are counted by the extractor as it loads their later vertex
   assign event_o = '0;
 
-  assign idle_o  = !b_valid_q;
+  assign idle_o  = !a_valid_q && !b_valid_q;
 
   logic unused_desc;
   assign unused_desc = ^{Cfg, start_desc_i};
 
 `ifndef SYNTHESIS
   a_start_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !b_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !a_valid_q && !b_valid_q);
   a_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       layer_valid_i && !layer_ready_o && !load_abort_i |=> layer_valid_i && $stable(
@@ -240,6 +273,8 @@ module bsq_predecoder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
   a_last_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_valid_q && b_last_q && in_fire));
+  a_nothing_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(a_valid_q && a_last_q && b_valid_q));
 `endif
 
 endmodule

@@ -69,6 +69,8 @@ module tb_predecoder_extractor;
   load_item_t                 expected         [$ ];
   load_item_t                 geometry         [$ ];
   int                         expected_pairs;
+  int                         expected_firsts;
+  int                         total_firsts;
   int                         geometry_errors;
   int                         erased_vertices;
   int                         expected_defects;
@@ -163,6 +165,35 @@ module tb_predecoder_extractor;
     return PairNone;
   endfunction
 
+  // The earlier vertex of a pair: a lone defect whose partner, its one defect
+  // neighbor, is lone and comes later in (t, y, x) order
+  function automatic bit pair_first_of(int t, int y, int x);
+    int nt;
+    int ny;
+    int nx;
+    if (!lone(t, y, x)) return 1'b0;
+    for (int s = 2; s < 6; s++) begin
+      if (s == 4) continue;
+      if (neighbor(t, y, x, s, nt, ny, nx) && lone(nt, ny, nx)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // pair_first of the model's items. A model without the field leaves it
+  // clear everywhere, and then the geometry model fills it in.
+  task automatic mark_pair_first();
+    int model_firsts;
+    model_firsts = 0;
+    foreach (expected[i]) if (expected[i].pair_first) model_firsts++;
+    foreach (expected[i]) begin
+      bit first;
+      first = (expected[i].defect || expected[i].erased) &&
+          pair_first_of(int'(expected[i].t), int'(expected[i].y), int'(expected[i].x));
+      if (model_firsts == 0) expected[i].pair_first = first;
+      else if (expected[i].pair_first != first) geometry_errors++;
+    end
+  endtask
+
   // Random window, sometimes with pairs planted on purpose. The reference
   // model takes erasures as data qubits, and the vertex flags of the layers
   // are its erasure contacts, as the window store would send them.
@@ -228,6 +259,7 @@ module tb_predecoder_extractor;
         end
       end
     end
+    mark_pair_first();
   endtask
 
   // Second model from the corner geometry, checked against the reference model
@@ -238,6 +270,7 @@ module tb_predecoder_extractor;
     nxs = (distance - 1) / 2;
     geometry.delete();
     expected_pairs = 0;
+    expected_firsts = 0;
     expected_defects = 0;
     last_has_item = 1'b0;
     for (int t = 0; t < num_layers; t++) begin
@@ -250,6 +283,8 @@ module tb_predecoder_extractor;
             entry.defect = is_defect(t, y, x);
             entry.erased = is_erased(t, y, x);
             entry.pair = pair_of(t, y, x);
+            entry.pair_first = pair_first_of(t, y, x);
+            if (entry.pair_first) expected_firsts++;
             entry.last = t == num_layers - 1 && y == distance && x == nxs - 1;
             if (entry.last) last_has_item = 1'b1;
             if (entry.pair != PairNone) expected_pairs++;
@@ -267,9 +302,15 @@ module tb_predecoder_extractor;
       entry.defect = 1'b0;
       entry.erased = 1'b0;
       entry.pair = PairNone;
+      entry.pair_first = 1'b0;
       entry.last = 1'b1;
       geometry.push_back(entry);
     end
+    if (expected_firsts != expected_pairs) begin
+      $display("ERROR: %0d earlier and %0d later pair vertices", expected_firsts, expected_pairs);
+      geometry_errors++;
+    end
+    total_firsts += expected_firsts;
     if (geometry.size() != expected.size()) begin
       $display("ERROR: geometry check has %0d items, reference model %0d", geometry.size(),
                expected.size());
@@ -408,6 +449,7 @@ module tb_predecoder_extractor;
     erased_vertices = 0;
     items_checked = 0;
     total_pairs = 0;
+    total_firsts = 0;
     ready_percent = 100;
     valid_percent = 100;
     repeat (3) @(posedge clk);
@@ -455,12 +497,13 @@ module tb_predecoder_extractor;
              total_pairs, erased_vertices);
     $display("pairs up-left %0d, up-right %0d, below %0d", direction_pairs[PairUpLeft],
              direction_pairs[PairUpRight], direction_pairs[PairBelow]);
-    $display("aborted windows %0d after %0d items", aborts, abort_items);
+    $display("aborted windows %0d after %0d items, earlier pair vertices %0d", aborts, abort_items,
+             total_firsts);
     $display("errors %0d, geometry model errors %0d", errors, geometry_errors);
     if (errors == 0 && geometry_errors == 0 && items_checked > 0 && erased_vertices > 0 &&
         aborts > 40 && abort_items > 0 &&
         direction_pairs[PairUpLeft] > 0 && direction_pairs[PairUpRight] > 0 &&
-        direction_pairs[PairBelow] > 0)
+        direction_pairs[PairBelow] > 0 && total_firsts == total_pairs)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
