@@ -240,18 +240,25 @@ ready before it.
 Predecoder
 ~~~~~~~~~~
 
-The predecoder holds two layer registers, the layer before (events and lone
-marks) and the layer being marked (events cut to the d corner and erased
-bits), and reads the layer after from its input, which is held until the
-marked layer has gone.
 A lone defect is a defect that touches no erased edge and has exactly one
 defect among its six neighbors in the window. Boundaries do not count. Two
-adjacent lone defects form an isolated pair, and the later one gets the
-direction of its partner (``PairUpLeft``, ``PairUpRight`` or ``PairBelow``).
-The unit passes one layer a cycle when the extractor is ready. An early-load
-abort (``load_abort_i``) empties both layer registers, as a start does. It
-exists only in builds with the predecoder. Without it the top wires the
-store's layers straight to the extractor with no pair marks.
+adjacent lone defects form an isolated pair. The later one gets the
+direction of its partner (``PairUpLeft``, ``PairUpRight`` or ``PairBelow``)
+and the earlier one the ``pair_first`` mark. Since a lone defect has only one
+defect neighbor, a lone neighbor is always its partner.
+
+The predecoder judges layer B, which is held in flops with its events cut to
+the d corner and its erased bits, from layer A below it and the input layer
+above it, which is held until B moves on. It sends layer A, not B. When B
+has been judged it moves to A, and A's lone marks move to a fourth register
+(Z) that only keeps lone marks. A's pair directions then come from the lone
+marks of Z and A, both flops, and its ``pair_first`` marks from its own lone
+marks and those of B. A layer therefore leaves once the layer two above it
+has arrived, or at once when it is the window's last layer. The unit passes
+one layer a cycle when the extractor is ready. An early-load abort
+(``load_abort_i``) empties the registers, as a start does. It exists only in
+builds with the predecoder. Without it the top wires the store's layers
+straight to the extractor with no pair marks.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -261,8 +268,9 @@ corner that is a defect or touches an erased edge, lowest row first and lowest
 column first within a row. In the cycle after a layer is offered it copies the
 layer's item bits into a pending mask, and each item clears its bit, so the
 row and column priority encoders start from flops. The defect, erasure and
-pair flags of an item are read from the input layer, which is held until its
-last item has gone. A layer of n items therefore takes n + 1 cycles, and a
+pair flags (direction and ``pair_first``) of an item are read from the input
+layer, which is held until its last item has gone. A layer of n items
+therefore takes n + 1 cycles, and a
 layer without items two. The last layer of a window ends with a bare end
 marker (t = L-1, y = d, x = (d-3)/2, no flags) when its mask runs out before
 an item at that vertex, which is the last of the corner. Items leave through
