@@ -161,12 +161,14 @@ the two runs, cannot change the errors.
 |---|---|---|
 | `latency_short` | fails | worst window 2,228 cycles and 117 of 234 windows over the 1,200-cycle bound at d = 17, p = 0.5 % (`make build/test/results/top_latency_short.result`) |
 | `throughput_short` | fails | one window lost to the ring guard at d = 17, p = 1 %, engine busy 64.4 % of cycles, worst latency 8,249 cycles (`make build/test/results/top_throughput_short.result`) |
-| `erasure_ring_row`, `ring_guard_erasure` | fail | the erasure list of 64 entries is still in the RTL: whole-row flags lose windows with reason 4, and there is no erasure ring guard |
+| `erasure_ring_row` | fails | records of windows with a whole row flagged differ from the model in their edge lists |
+| `ring_guard_erasure`, `erasure_flag_all` | fail | the erasure ring's assertion `a_query_not_scanning` fires |
 | `erasure_flag_all` | fails | with every data error flagged at d = 17, p = 1 %, the model loses every window to the cluster table, because each erased component takes one of the 248 labels |
 | `erasure_gain_d9_short`, `erasure_gain_d17_short` | fail | at p = 1 % the unflagged runs give no logical failure at d = 9 or 17, so the comparison is undecided; at d = 17 the flagged windows are also lost to the cluster table |
-| `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start` | fail | records at d = 17 leave later than 1,200 cycles after their last packet, as in `latency_short` |
+| `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start`, `random_envelope`, `erasure_gain_d5_short` | fail | the decoder stops sending records after a few windows and the watchdog ends the test |
 | `registers_no_stats` | fails | LAT_MAX and LAT_LAST read non-zero after CTRL.CLEAR in the build without statistics |
-| `erasure_gain_d9`, `erasure_gain_d17`, `accuracy_no_predecode` | not run yet | 20,000-round runs, only with `make test LONG=1` |
+| `erasure_gain_d9` | passed on the erasure-list RTL | 20,000 rounds: 2 unflagged and 0 flagged logical failures, not run again since |
+| `erasure_gain_d17`, `accuracy_no_predecode` | not run | 20,000-round runs, only with `make test LONG=1` |
 | `latency`, `throughput`, `accuracy` | outside the ten-minute run | 20,000-round runs that take several minutes each in Verilator, so they run only with `make test LONG=1` |
 
 Other limits of the testbench:
