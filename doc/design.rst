@@ -182,8 +182,8 @@ entries of a basis are taken, ``round_ready`` stays low. An entry holds the
 window's first round and layer, first event slot, layer count, final and
 observable flags, ready time and session values. Windows of a basis leave the
 queue in index order, so an entry keeps only a flag for the first window of
-a session and the index is counted at the head. The first erasure slot is
-worked out at dispatch from the newest round's slot.
+a session and the index is counted at the head. Each entry also holds the first erasure slot, counted back from the ready
+round like the first event slot.
 
 Early load. When the engine is idle, no window is queued and the basis has no
 record outstanding, so its carry is in the store, the controller starts the

@@ -75,15 +75,16 @@ module bsq_window_ctrl
   // Windows of a basis leave the queue in index order, so an entry keeps only
   // whether it is the first of its session, and the index is counted at the head.
   typedef struct packed {
-    logic               first;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  first_layer;
-    logic [SlotW-1:0]   first_slot;
-    logic [WinLenW-1:0] num_layers;
-    logic               final_win;
-    logic               raw_observable;
-    logic [TimeW-1:0]   ready_time;
-    sess_cfg_t          cfg;
+    logic                first;
+    logic [RoundW-1:0]   first_round;
+    logic [RoundW-1:0]   first_layer;
+    logic [SlotW-1:0]    first_slot;
+    logic [ErsSlotW-1:0] first_ers_slot;
+    logic [WinLenW-1:0]  num_layers;
+    logic                final_win;
+    logic                raw_observable;
+    logic [TimeW-1:0]    ready_time;
+    sess_cfg_t           cfg;
   } entry_t;
 
   // Ring slot of a round near the newest stored round, one wrap at most
@@ -182,24 +183,26 @@ module bsq_window_ctrl
   logic   [WinIdxW-1:0] make_index  [2];
 
   for (genvar b = 0; b < 2; b++) begin : g_schedule
-    logic [ RoundW-1:0] next_start_q;
-    logic [ RoundW-1:0] next_ready_q;
-    logic [WinIdxW-1:0] index_q;
-    logic               open_q;
-    logic               is_session;
-    logic [WinLenW-1:0] half_commit;
-    logic [ RoundW-1:0] start_layer;
-    logic [ RoundW-1:0] ready_layer;
-    logic [WinIdxW-1:0] index;
-    logic               open;
-    logic               regular;
-    logic               closing;
-    logic [WinLenW-1:0] span;
-    logic [WinLenW-1:0] num_layers;
-    logic [    SlotW:0] slot_back;
-    logic [  SlotW-1:0] first_slot;
-    logic [ RoundW-1:0] taint_gap;
-    logic               has_taint;
+    logic [  RoundW-1:0] next_start_q;
+    logic [  RoundW-1:0] next_ready_q;
+    logic [ WinIdxW-1:0] index_q;
+    logic                open_q;
+    logic                is_session;
+    logic [ WinLenW-1:0] half_commit;
+    logic [  RoundW-1:0] start_layer;
+    logic [  RoundW-1:0] ready_layer;
+    logic [ WinIdxW-1:0] index;
+    logic                open;
+    logic                regular;
+    logic                closing;
+    logic [ WinLenW-1:0] span;
+    logic [ WinLenW-1:0] num_layers;
+    logic [     SlotW:0] slot_back;
+    logic [   SlotW-1:0] first_slot;
+    logic [  ErsSlotW:0] ers_back;
+    logic [ErsSlotW-1:0] first_ers_slot;
+    logic [  RoundW-1:0] taint_gap;
+    logic                has_taint;
 
     assign is_session  = evt_q.cfg.basis == 1'(b);
     assign half_commit = (evt_q.cfg.commit_len + 1'b1) >> 1;
@@ -235,6 +238,11 @@ module bsq_window_ctrl
     assign first_slot = (num_layers == '0) ? evt_q.slot :
         slot_back[SlotW] ? slot_back[SlotW-1:0] + SlotW'(RingSlots) : slot_back[SlotW-1:0];
 
+    // The erasure slot is counted back from the ready round like the event slot
+    assign ers_back = {1'b0, evt_q.ers_slot} - {1'b0, span[ErsSlotW-1:0]};
+    assign first_ers_slot = (num_layers == '0) ? evt_q.ers_slot :
+        ers_back[ErsSlotW] ? ers_back[ErsSlotW-1:0] + ErsSlotW'(ErsDepth) : ers_back[ErsSlotW-1:0];
+
     // Bad rounds inside the window
     assign taint_gap = taint_layer - start_layer;
     assign has_taint = taint_seen && !taint_gap[RoundW-1] && num_layers != '0;
@@ -252,6 +260,7 @@ module bsq_window_ctrl
       make_entry[b].first_round    = start_round_q + start_layer;
       make_entry[b].first_layer    = start_layer;
       make_entry[b].first_slot     = first_slot;
+      make_entry[b].first_ers_slot = first_ers_slot;
       make_entry[b].num_layers     = num_layers;
       make_entry[b].final_win      = closing;
       make_entry[b].raw_observable = closing && is_session && evt_q.raw_observable;
@@ -498,7 +507,7 @@ module bsq_window_ctrl
     grant_desc.first_round = grant_entry.first_round;
     grant_desc.first_layer = grant_entry.first_layer;
     grant_desc.first_slot = grant_entry.first_slot;
-    grant_desc.first_ers_slot = ers_slot(grant_entry.first_round, evt_q.round, evt_q.ers_slot);
+    grant_desc.first_ers_slot = grant_entry.first_ers_slot;
     grant_desc.num_layers = grant_entry.num_layers;
     grant_desc.commit_layers  = grant_entry.final_win ? grant_entry.num_layers :
         grant_entry.num_layers - grant_entry.cfg.buffer_len;

@@ -141,20 +141,20 @@ its best figure and what it comes from.
   600 MHz. The worst paths run from a vertex-plane read through the peeler or
   growth engine to the next read address, and through the cluster table's
   combinational ready. `make pnr` was not run for this release.
-- Window store and controller area. Mapped alone with the flow's synthesis
-  at the slow corner before placement, outside the make targets, the window
-  store with both rings takes 9,137 cells (erasure ring 5,843) against 1,500,
-  and the window controller and basis scheduler 8,968 (8,888 and 80)
-  against 3,000. All three meet 600 MHz there. The largest parts are the erasure
-  ring's packer, two-word scan window and layer bitmap, the two 144-bit
-  carry registers and the controller's descriptor queue and arithmetic on
-  16-bit round numbers.
+- Window store and controller area. `make synth UNIT=bsq_window_store`
+  gives 9,133 cells (erasure ring 5,843) against 1,500, and
+  `make synth UNIT=bsq_window_ctrl` and `UNIT=bsq_basis_sched` give 9,209
+  and 80 cells against 3,000 for the two. All three meet 600 MHz at the slow
+  corner before placement (worst slack 356, 264 and 845 ps). The largest
+  parts are the erasure ring's packer, two-word scan window and layer bitmap,
+  the two 144-bit carry registers, and the controller's descriptor queue and
+  arithmetic on 16-bit round numbers.
 - A window whose erasure rows are overwritten while it is decoded is flagged
-  by the controller (``abandon``), but the frame accumulator does not yet
+  by the controller (`abandon`), but the frame accumulator does not yet
   close its record as lost, so such a record can carry a frame decoded with
   the flags of a later round. This needs a decode of more than about seven
   rounds after the window became ready.
-- The growth engine does not yet take ``load_abort``. A dropped early load
+- The growth engine does not yet take `load_abort`. A dropped early load
   (usually at a session end) leaves a half-loaded window in the engine of
   this build until it is connected.
 - The erasure ring's layer scan is designed for about 25 cycles a layer at
