@@ -177,8 +177,24 @@ its best figure and what it comes from.
   scoreboard does not check register reads, `irq` or the counters, which the
   `registers` test checks instead.
 - The `registers` test run on the build without statistics, which is not in
-  the test list, was seen to read non-zero LAT_MAX and LAT_LAST after CLEAR.
-  This was not investigated.
+  the test list, reads non-zero LAT_MAX and LAT_LAST "after CLEAR" because
+  the test writes CLEAR only in its branch for builds with statistics, so it
+  reads the latencies of the session it has just run. The register block
+  clears both in every build, as the specification now states. The test
+  still has to move that write out of the branch.
+- Front-end unit area. `make synth UNIT=<module>` gives the ingress 10,145
+  cells against 4,000, the predecoder 7,451 against 2,500, the defect
+  extractor 2,124 against 1,500, the frame accumulator 4,499 against 3,000
+  and the registers 2,482 against 2,000. All five meet 600 MHz there. The
+  largest parts are the ingress's eight-beat buffer, two-beat decode window,
+  two-entry token queue and output registers, the predecoder's four layer
+  registers with the lone and pair logic of a whole layer, and the frame and
+  carry flops of the frame accumulator.
+- The growth engine of this tree does not read the `pair_first` bit of a
+  load item yet, so Verilator lint warns about it until the engine that
+  does is merged.
+- `make test` builds the ingress unit testbench with erasure on only. Built
+  with `BSQ_NO_ERASURE` it passes as well, but no make target runs it.
 - CI takes longer than ten minutes on two cores. `make test` took about
   12 minutes with two jobs, and every active mutant builds its own model.
 - The 20,000-round runs take 10 to 20 minutes each and run only with
