@@ -297,15 +297,6 @@ module bsq_erasure_ring
   assign query_col = query_i.basis ? query_i.row : query_i.col;
   assign query_offset = {query_row, 4'd0} + 9'(query_row) + 9'(query_col);
 
-  // Queries and scans never meet, so they share one slot lookup
-  logic      [ErsSlotW-1:0] lookup_slot;
-  ring_pos_t                lookup_start;
-  logic                     lookup_present;
-
-  assign lookup_slot    = scan_start_i ? scan_slot_i : query_slot;
-  assign lookup_start   = SlotStart[lookup_slot];
-  assign lookup_present = present_q[lookup_slot];
-
   logic            q1_valid_q;
   logic            q1_present_q;
   ring_pos_t       q1_base_q;
@@ -320,8 +311,8 @@ module bsq_erasure_ring
     end else begin
       q1_valid_q <= query_valid_i;
       if (query_valid_i) begin
-        q1_present_q <= lookup_present;
-        q1_base_q    <= lookup_start;
+        q1_present_q <= present_q[query_slot];
+        q1_base_q    <= SlotStart[query_slot];
         q1_offset_q  <= query_offset;
       end
     end
@@ -407,12 +398,12 @@ module bsq_erasure_ring
   assign shift = step && !last_step && offset_sum[6];
   assign words_held = 2'(lo_valid_q) + 2'(hi_valid_q) + 2'(fetch_wait_q);
 
-  // A fetch waits for a cycle in which the packer writes another line
+  // A fetch gives the read port to a query and waits for the packer to leave its line
   assign fetch_blocked = stage_valid_q && stage_line_q == fetch_line_q;
   // The word after the window is fetched one step before the shift that needs it
   assign prefetch = lo_valid_q && hi_valid_q && !fetch_wait_q && step && !shift &&
       offset_sum[5:0] >= 6'(64 - RowW);
-  assign fetch = scan_q && !last_step && !fetch_blocked &&
+  assign fetch = scan_q && !last_step && !fetch_blocked && !q1_valid_q &&
       (words_held < 2'd2 || (words_held == 2'd2 && shift) || prefetch);
   assign fetch_word = rd_data[fetch_col_wait_q*64+:64];
 
@@ -452,16 +443,16 @@ module bsq_erasure_ring
       scan_q       <= 1'b0;
       fetch_wait_q <= 1'b0;
     end else if (scan_start_i) begin
-      scan_q          <= lookup_present;
+      scan_q          <= present_q[scan_slot_i];
       scan_basis_q    <= scan_basis_i;
       scan_distance_q <= scan_distance_i;
       step_q          <= '0;
-      fetch_line_q    <= lookup_start.line;
-      fetch_col_q     <= lookup_start.col;
+      fetch_line_q    <= SlotStart[scan_slot_i].line;
+      fetch_col_q     <= SlotStart[scan_slot_i].col;
       fetch_wait_q    <= 1'b0;
       lo_valid_q      <= 1'b0;
       hi_valid_q      <= 1'b0;
-      row_offset_q    <= lookup_start.offset;
+      row_offset_q    <= SlotStart[scan_slot_i].offset;
       prev_row_q      <= '0;
       col_mask_q      <= RowW'((RowW + 1)'(1) << scan_distance_i) - 1'b1;
     end else begin
@@ -579,10 +570,6 @@ module bsq_erasure_ring
   a_no_read_write_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rd_en && wr_en && rd_line == stage_line_q));
-  a_query_not_starting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(query_valid_i && scan_start_i));
-  a_query_not_scanning :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) query_valid_i |-> !scan_q);
   a_scan_idle_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_start_i |-> !scan_q);
   a_scan_distance :

@@ -220,6 +220,7 @@ module tb_window_ctrl;
   int unsigned n_abandon = 0;
   int unsigned n_reset_early = 0;
   int unsigned n_line_rounds = 0;
+  int unsigned n_load_queries = 0;
   int unsigned n_sessions = 0;
   int unsigned n_resets = 0;
   int unsigned n_reset_busy = 0;
@@ -802,26 +803,33 @@ module tb_window_ctrl;
       q_pending  <= q_issued;
       q_expect   <= q_expect_issued;
       q_issued   <= 1'b0;
-      if (eng_busy && !eng_loading && eng_wait > 0 && cur_record) begin
-        if ($urandom_range(3) == 0) begin
-          ers_query_t  q;
-          int unsigned round;
-          round   = cur_exp.first_round + $urandom_range(cur_exp.num_layers - 1);
-          q.round = RoundW'(round);
-          q.basis = cur_desc.basis;
-          q.row   = YW'($urandom_range(cur_desc.cfg.distance - 1));
-          q.col   = YW'($urandom_range(cur_desc.cfg.distance - 1));
-          foreach (ers_list[e]) begin
-            if (ers_list[e].round == round && $urandom_range(1)) begin
-              q.row = YW'(cur_desc.basis ? ers_list[e].col : ers_list[e].row);
-              q.col = YW'(cur_desc.basis ? ers_list[e].row : ers_list[e].col);
-            end
+      // The growth engine asks while it loads, about layers it already has,
+      // and growth and peel ask while the window decodes
+      if (eng_busy && eng_sweep == 0 && (eng_loading ? eng_t > 0 : eng_wait > 0 && cur_record) &&
+          $urandom_range(
+              3
+          ) == 0) begin
+        ers_query_t  q;
+        int unsigned round;
+        round = cur_exp.first_round +
+            $urandom_range((eng_loading ? eng_t : cur_exp.num_layers) - 1);
+        q.round = RoundW'(round);
+        q.basis = cur_desc.basis;
+        q.row = YW'($urandom_range(cur_desc.cfg.distance - 1));
+        q.col = YW'($urandom_range(cur_desc.cfg.distance - 1));
+        foreach (ers_list[e]) begin
+          if (ers_list[e].round == round && $urandom_range(1)) begin
+            q.row = YW'(cur_desc.basis ? ers_list[e].col : ers_list[e].row);
+            q.col = YW'(cur_desc.basis ? ers_list[e].row : ers_list[e].col);
           end
-          ers_q_valid     <= 1'b1;
-          ers_q           <= q;
-          q_issued        <= 1'b1;
-          q_expect_issued <= Cfg.erasure && exp_hit(round, q.basis, q.row, q.col);
         end
+        ers_q_valid     <= 1'b1;
+        ers_q           <= q;
+        q_issued        <= 1'b1;
+        q_expect_issued <= Cfg.erasure && exp_hit(round, q.basis, q.row, q.col);
+        if (eng_loading) n_load_queries++;
+      end
+      if (eng_busy && !eng_loading && eng_wait > 0 && cur_record) begin
         eng_wait <= eng_wait - 1;
 
         // The engine goes idle before its record has left, so the retire
@@ -1311,13 +1319,14 @@ module tb_window_ctrl;
              n_early, n_early_drop, n_early_redone, n_guard_abort, n_abandon);
     $display("carry applied %0d, open bottom after loss %0d, begin stalls %0d", n_carry_applied,
              n_open_after_lost, n_begin_stall);
-    $display("erased layers %0d, line rounds %0d, query hits %0d", n_erased_layers, n_line_rounds,
-             n_query_hits);
+    $display("erased layers %0d, line rounds %0d, query hits %0d, queries during loads %0d",
+             n_erased_layers, n_line_rounds, n_query_hits, n_load_queries);
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] == 0 || n_empty == 0 ||
         n_carry_applied == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
         n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 || n_early == 0 ||
         n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon == 0 ||
-        (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0))) begin
+        (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0 ||
+                         n_load_queries == 0))) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
