@@ -161,7 +161,9 @@ offset 17r + c. Stage 1 adds the slot start and reads the line. In stage 2 the
 answer is one column select and one bit select after the register-file
 output, so it is not a flop. A layer scan builds a layer's erased bitmap from
 a window of two ring words, one data row a step, fetching the next word one
-step before it is needed. Step r joins data rows r-1 and r and marks a column
+step before it is needed. The growth engine queries while it loads, and a
+query takes the read port from the scan, which fetches in the next free
+cycle. Step r joins data rows r-1 and r and marks a column
 j when columns j-1 or j are erased in either row. The X scan writes frame row
 r from it, and the Z scan writes frame column (r-1)/2 of the rows of the other
 parity, because Z is the transpose. A layer takes d + 1 steps plus the fetch

@@ -142,10 +142,10 @@ its best figure and what it comes from.
   growth engine to the next read address, and through the cluster table's
   combinational ready. `make pnr` was not run for this release.
 - Window store and controller area. `make synth UNIT=bsq_window_store`
-  gives 9,133 cells (erasure ring 5,843) against 1,500, and
+  gives 9,343 cells (erasure ring 5,981) against 1,500, and
   `make synth UNIT=bsq_window_ctrl` and `UNIT=bsq_basis_sched` give 9,209
   and 80 cells against 3,000 for the two. All three meet 600 MHz at the slow
-  corner before placement (worst slack 356, 264 and 845 ps). The largest
+  corner before placement (worst slack 186, 264 and 845 ps). The largest
   parts are the erasure ring's packer, two-word scan window and layer bitmap,
   the two 144-bit carry registers, and the controller's descriptor queue and
   arithmetic on 16-bit round numbers.
