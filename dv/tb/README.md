@@ -162,9 +162,8 @@ the two runs, cannot change the errors.
 | `latency_short` | fails | worst window 2,228 cycles and 117 of 234 windows over the 1,200-cycle bound at d = 17, p = 0.5 % (`make build/test/results/top_latency_short.result`) |
 | `throughput_short` | fails | one window lost to the ring guard at d = 17, p = 1 %, engine busy 64.4 % of cycles, worst latency 8,249 cycles (`make build/test/results/top_throughput_short.result`) |
 | `erasure_ring_row` | fails | records of windows with a whole row flagged differ from the model in their edge lists |
-| `ring_guard_erasure`, `erasure_flag_all` | fail | the erasure ring's assertion `a_query_not_scanning` fires |
 | `erasure_flag_all` | fails | with every data error flagged at d = 17, p = 1 %, the model loses every window to the cluster table, because each erased component takes one of the 248 labels |
-| `random_envelope`, `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start`, `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats`, `accuracy_short_no_predecode`, `no_predecode_d17` | fail | the decoder stops sending records after a few windows and the watchdog ends the test. `no_predecode_d17` also loses a window to the ring guard inside the envelope first |
+| `ring_guard_erasure`, `erasure_flag_all`, `random_envelope`, `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start`, `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats`, `accuracy_short_no_predecode`, `no_predecode_d17` | fail | the decoder stops sending records after a few windows and the watchdog ends the test. `no_predecode_d17` also loses a window to the ring guard inside the envelope first |
 | `erasure_gain_d9_short`, `erasure_gain_d17_short` | failed on the erasure-list RTL | no unflagged logical failure at p = 1 % in the short runs, so the comparison was undecided; at d = 17 the flagged windows are lost to the cluster table |
 | `registers_no_stats` | failed on the erasure-list RTL | LAT_MAX and LAT_LAST read non-zero after CTRL.CLEAR |
 | `erasure_gain_d9` | passed on the erasure-list RTL | 20,000 rounds: 2 unflagged and 0 flagged logical failures, not run again since |
