@@ -542,7 +542,9 @@ module bsq_ingress
   logic                   begin_valid_q;
   begin_t                 begin_q;
   logic                   word_valid_q;
-  word_t                  word_q;
+  logic                   word_basis_q;
+  logic   [          1:0] word_index_q;
+  logic   [    SlotW-1:0] word_slot_q;
   logic                   ers_word_valid_q;
   logic   [ ErsSlotW-1:0] ers_out_slot_q;
   logic   [ ErsWordW-1:0] ers_out_index_q;
@@ -652,7 +654,9 @@ module bsq_ingress
       begin_valid_q <= 1'b0;
       begin_q <= '0;
       word_valid_q <= 1'b0;
-      word_q <= '0;
+      word_basis_q <= 1'b0;
+      word_index_q <= '0;
+      word_slot_q <= '0;
       ers_word_valid_q <= 1'b0;
       round_valid_q <= 1'b0;
       round_q <= '0;
@@ -688,9 +692,9 @@ module bsq_ingress
           end
           TokEvent: begin
             word_valid_q <= 1'b1;
-            word_q.basis <= tok_head.basis;
-            word_q.index <= tok_head.index[1:0];
-            word_q.slot  <= cur_slot_q;
+            word_basis_q <= tok_head.basis;
+            word_index_q <= tok_head.index[1:0];
+            word_slot_q  <= cur_slot_q;
             if (tok_head.basis == ctx_cfg_q.basis) begin
               raw_q <= raw_update[FrameBits-1:0];
             end
@@ -698,9 +702,9 @@ module bsq_ingress
           TokReadout: raw_q <= raw_q ^ readout_share;
           TokFinal: begin
             word_valid_q <= 1'b1;
-            word_q.basis <= ctx_cfg_q.basis;
-            word_q.index <= tok_head.index[1:0];
-            word_q.slot  <= cur_slot_q;
+            word_basis_q <= ctx_cfg_q.basis;
+            word_index_q <= tok_head.index[1:0];
+            word_slot_q  <= cur_slot_q;
           end
           TokEnd: begin
             round_valid_q <= 1'b1;
@@ -743,7 +747,10 @@ module bsq_ingress
   end
 
   always_comb begin
-    word_o = word_q;
+    word_o = '0;
+    word_o.basis = word_basis_q;
+    word_o.index = word_index_q;
+    word_o.slot = word_slot_q;
     word_o.data = data_q;
     ers_word_o = '0;
     ers_word_o.slot = ers_out_slot_q;
