@@ -182,7 +182,7 @@ its best figure and what it comes from.
   reads the latencies of the session it has just run. The register block
   clears both in every build, as the specification now states. The test
   still has to move that write out of the branch.
-- Front-end unit area. `make synth UNIT=<module>` gives the ingress 10,145
+- Front-end unit area. `make synth UNIT=<module>` gives the ingress 10,129
   cells against 4,000, the predecoder 7,451 against 2,500, the defect
   extractor 2,124 against 1,500, the frame accumulator 4,499 against 3,000
   and the registers 2,482 against 2,000. All five meet 600 MHz there. The
