@@ -2,7 +2,7 @@ rtl/bsq_pkg.sv
 rtl/bsq_basis_sched.sv
 rtl/bsq_decoder.sv
 rtl/bsq_defect_extractor.sv
-rtl/bsq_erasure_list.sv
+rtl/bsq_erasure_ring.sv
 rtl/bsq_frame_acc.sv
 rtl/bsq_growth_ahead.sv
 rtl/bsq_growth_engine.sv
@@ -10,7 +10,6 @@ rtl/bsq_growth_frontier.sv
 rtl/bsq_growth_neighbors.sv
 rtl/bsq_ingress.sv
 rtl/bsq_ingress_buffer.sv
-rtl/bsq_ingress_erasure.sv
 rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv

@@ -10,6 +10,7 @@ module tb_predecoder_extractor;
   logic       rst_n = 1'b0;
   logic       start;
   win_desc_t  desc;
+  logic       load_abort;
   logic       layer_valid;
   logic       layer_ready;
   layer_t     layer;
@@ -31,6 +32,7 @@ module tb_predecoder_extractor;
       .rst_ni       (rst_n),
       .start_i      (start),
       .start_desc_i (desc),
+      .load_abort_i (load_abort),
       .layer_valid_i(layer_valid),
       .layer_ready_o(layer_ready),
       .layer_i      (layer),
@@ -46,6 +48,7 @@ module tb_predecoder_extractor;
       .rst_ni       (rst_n),
       .start_i      (start),
       .start_desc_i (desc),
+      .load_abort_i (load_abort),
       .layer_valid_i(pd_valid),
       .layer_ready_o(pd_ready),
       .layer_i      (pd_layer),
@@ -66,6 +69,8 @@ module tb_predecoder_extractor;
   load_item_t                 expected         [$ ];
   load_item_t                 geometry         [$ ];
   int                         expected_pairs;
+  int                         expected_firsts;
+  int                         total_firsts;
   int                         geometry_errors;
   int                         erased_vertices;
   int                         expected_defects;
@@ -77,6 +82,9 @@ module tb_predecoder_extractor;
   int                         direction_pairs  [4 ];
   int                         ready_percent;
   int                         valid_percent;
+  bit                         after_abort;
+  int                         aborts;
+  int                         abort_items;
 
   function automatic bit in_corner(int y, int x);
     return y >= 0 && y <= distance && x >= 0 && x < (distance - 1) / 2;
@@ -157,6 +165,35 @@ module tb_predecoder_extractor;
     return PairNone;
   endfunction
 
+  // The earlier vertex of a pair: a lone defect whose partner, its one defect
+  // neighbor, is lone and comes later in (t, y, x) order
+  function automatic bit pair_first_of(int t, int y, int x);
+    int nt;
+    int ny;
+    int nx;
+    if (!lone(t, y, x)) return 1'b0;
+    for (int s = 2; s < 6; s++) begin
+      if (s == 4) continue;
+      if (neighbor(t, y, x, s, nt, ny, nx) && lone(nt, ny, nx)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // pair_first of the model's items. A model without the field leaves it
+  // clear everywhere, and then the geometry model fills it in.
+  task automatic mark_pair_first();
+    int model_firsts;
+    model_firsts = 0;
+    foreach (expected[i]) if (expected[i].pair_first) model_firsts++;
+    foreach (expected[i]) begin
+      bit first;
+      first = (expected[i].defect || expected[i].erased) &&
+          pair_first_of(int'(expected[i].t), int'(expected[i].y), int'(expected[i].x));
+      if (model_firsts == 0) expected[i].pair_first = first;
+      else if (expected[i].pair_first != first) geometry_errors++;
+    end
+  endtask
+
   // Random window, sometimes with pairs planted on purpose. The reference
   // model takes erasures as data qubits, and the vertex flags of the layers
   // are its erasure contacts, as the window store would send them.
@@ -222,6 +259,7 @@ module tb_predecoder_extractor;
         end
       end
     end
+    mark_pair_first();
   endtask
 
   // Second model from the corner geometry, checked against the reference model
@@ -232,6 +270,7 @@ module tb_predecoder_extractor;
     nxs = (distance - 1) / 2;
     geometry.delete();
     expected_pairs = 0;
+    expected_firsts = 0;
     expected_defects = 0;
     last_has_item = 1'b0;
     for (int t = 0; t < num_layers; t++) begin
@@ -244,6 +283,8 @@ module tb_predecoder_extractor;
             entry.defect = is_defect(t, y, x);
             entry.erased = is_erased(t, y, x);
             entry.pair = pair_of(t, y, x);
+            entry.pair_first = pair_first_of(t, y, x);
+            if (entry.pair_first) expected_firsts++;
             entry.last = t == num_layers - 1 && y == distance && x == nxs - 1;
             if (entry.last) last_has_item = 1'b1;
             if (entry.pair != PairNone) expected_pairs++;
@@ -261,9 +302,15 @@ module tb_predecoder_extractor;
       entry.defect = 1'b0;
       entry.erased = 1'b0;
       entry.pair = PairNone;
+      entry.pair_first = 1'b0;
       entry.last = 1'b1;
       geometry.push_back(entry);
     end
+    if (expected_firsts != expected_pairs) begin
+      $display("ERROR: %0d earlier and %0d later pair vertices", expected_firsts, expected_pairs);
+      geometry_errors++;
+    end
+    total_firsts += expected_firsts;
     if (geometry.size() != expected.size()) begin
       $display("ERROR: geometry check has %0d items, reference model %0d", geometry.size(),
                expected.size());
@@ -302,10 +349,14 @@ module tb_predecoder_extractor;
     layer = 'x;
   endtask
 
-  // Item checker
+  // Item checker. After an abort nothing may come out until the next start.
   always @(posedge clk) begin
     if (rst_n) begin
       item_ready <= $urandom % 100 < ready_percent;
+      if (after_abort && (item_valid || pd_valid || !pd_idle || !ex_idle)) begin
+        $display("ERROR: output or busy after an abort");
+        errors++;
+      end
       if (ex_event.pair) seen_pairs++;
       if (ex_event.defect) seen_defects++;
       if (item_valid && item_ready) begin
@@ -326,6 +377,60 @@ module tb_predecoder_extractor;
     end
   end
 
+  task automatic start_window();
+    desc = '0;
+    desc.basis = basis[0];
+    desc.num_layers = WinLenW'(num_layers);
+    desc.cfg.distance = DistW'(distance);
+    desc.cfg.basis = $urandom % 2;
+    #1;
+    after_abort = 1'b0;
+    start = 1'b1;
+    @(posedge clk);
+    #1;
+    start = 1'b0;
+  endtask
+
+  // A window cut off at a random cycle of its load. Items taken before the
+  // abort must match the model's; none may follow.
+  task automatic aborted_window();
+    int wait_cycles;
+    make_window();
+    start_window();
+    wait_cycles = 1 + $urandom % (2 * num_layers + 2);
+    fork
+      drive_window();
+      repeat (wait_cycles) @(posedge clk);
+    join_any
+    disable fork;
+    // A layer taken at this edge is not offered again
+    #1;
+    if (layer_fire_q) begin
+      layer_valid = 1'b0;
+      layer = 'x;
+    end
+    if (expected.size() == 0) begin
+      // Every item already went out, so no abort is legal any more
+      layer_valid = 1'b0;
+      layer = 'x;
+      repeat (4) @(posedge clk);
+      return;
+    end
+    // The store drops its layer at the same edge as the units
+    load_abort = 1'b1;
+    @(posedge clk);
+    #1;
+    load_abort = 1'b0;
+    layer_valid = 1'b0;
+    layer = 'x;
+    after_abort = 1'b1;
+    aborts++;
+    abort_items += window.load_items.size() - expected.size();
+    repeat (1 + $urandom % 4) @(posedge clk);
+    #1;
+    expected.delete();
+  endtask
+
   initial begin
     int cycles;
     void'($urandom(32'h5eed_0001));
@@ -333,6 +438,10 @@ module tb_predecoder_extractor;
     desc = '0;
     layer_valid = 1'b0;
     layer = '0;
+    load_abort = 1'b0;
+    after_abort = 1'b0;
+    aborts = 0;
+    abort_items = 0;
     item_ready = 1'b0;
     errors = 0;
     geometry_errors = 0;
@@ -340,6 +449,7 @@ module tb_predecoder_extractor;
     erased_vertices = 0;
     items_checked = 0;
     total_pairs = 0;
+    total_firsts = 0;
     ready_percent = 100;
     valid_percent = 100;
     repeat (3) @(posedge clk);
@@ -347,22 +457,14 @@ module tb_predecoder_extractor;
     repeat (3) @(posedge clk);
 
     for (int w = 0; w < Windows; w++) begin
-      make_window();
-      cross_check();
       ready_percent = w % 4 == 0 ? 100 : 20 + $urandom % 81;
       valid_percent = w % 3 == 0 ? 100 : 20 + $urandom % 81;
-      seen_pairs = 0;
+      if (w % 5 == 2) aborted_window();
+      make_window();
+      cross_check();
+      seen_pairs   = 0;
       seen_defects = 0;
-      desc = '0;
-      desc.basis = basis[0];
-      desc.num_layers = WinLenW'(num_layers);
-      desc.cfg.distance = DistW'(distance);
-      desc.cfg.basis = $urandom % 2;
-      #1;
-      start = 1'b1;
-      @(posedge clk);
-      #1;
-      start = 1'b0;
+      start_window();
       drive_window();
       cycles = 0;
       while ((expected.size() != 0 || !pd_idle || !ex_idle) && cycles < 20000) begin
@@ -395,10 +497,13 @@ module tb_predecoder_extractor;
              total_pairs, erased_vertices);
     $display("pairs up-left %0d, up-right %0d, below %0d", direction_pairs[PairUpLeft],
              direction_pairs[PairUpRight], direction_pairs[PairBelow]);
+    $display("aborted windows %0d after %0d items, earlier pair vertices %0d", aborts, abort_items,
+             total_firsts);
     $display("errors %0d, geometry model errors %0d", errors, geometry_errors);
     if (errors == 0 && geometry_errors == 0 && items_checked > 0 && erased_vertices > 0 &&
+        aborts > 40 && abort_items > 0 &&
         direction_pairs[PairUpLeft] > 0 && direction_pairs[PairUpRight] > 0 &&
-        direction_pairs[PairBelow] > 0)
+        direction_pairs[PairBelow] > 0 && total_firsts == total_pairs)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

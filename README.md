@@ -187,8 +187,30 @@ its best figure and what it comes from.
   placement. The next ones run from the growth engine's allocation register
   to the vertex-plane read addresses. `make pnr` was not run for this
   release.
-- The erasure list holds 64 entries. With every data error flagged at
-  d = 17 and p = 1% a window needs about 98, so those windows are lost.
+- Window store and controller area. `make synth UNIT=bsq_window_store`
+  gives 9,343 cells (erasure ring 5,981) against 1,500, and
+  `make synth UNIT=bsq_window_ctrl` and `UNIT=bsq_basis_sched` give 9,209
+  and 80 cells against 3,000 for the two. All three meet 600 MHz at the slow
+  corner before placement (worst slack 186, 264 and 845 ps). The largest
+  parts are the erasure ring's packer, two-word scan window and layer bitmap,
+  the two 144-bit carry registers, and the controller's descriptor queue and
+  arithmetic on 16-bit round numbers.
+- A window whose erasure rows are overwritten while it is decoded is flagged
+  by the controller (`abandon`), but the frame accumulator does not yet
+  close its record as lost, so such a record can carry a frame decoded with
+  the flags of a later round. This needs a decode of more than about seven
+  rounds after the window became ready.
+- The growth engine does not yet take `load_abort`. A dropped early load
+  (usually at a session end) leaves a half-loaded window in the engine of
+  this build until it is connected.
+- The erasure ring's layer scan is designed for about 25 cycles a layer at
+  d = 17 when the round carries erasure words, which no test measures yet. A
+  window loaded whole, such as the session-basis final window, would then
+  take about 900 cycles to load and leave little of the 1,800-cycle
+  session-end budget for growth and peel.
+- The window controller testbench sends a round every 30 to 100 cycles
+  rather than every 600, so many loads are dropped by the ring guard there.
+  Each is checked to be a real conflict.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
   the RAM wrapper does not map to a macro, and about 176 kbit of SRAM. It is
   simulated only, and no test runs it at d = 17 and p = 1%.
@@ -200,11 +222,25 @@ its best figure and what it comes from.
   in up to 5% of windows, because at small C the engine cannot keep up. The
   scoreboard does not check register reads, `irq` or the counters, which the
   `registers` test checks instead.
-- There is no top-level test of an erasure-list overflow, which is tested in
-  the unit testbenches only.
 - The `registers` test run on the build without statistics, which is not in
-  the test list, was seen to read non-zero LAT_MAX and LAT_LAST after CLEAR.
-  This was not investigated.
+  the test list, reads non-zero LAT_MAX and LAT_LAST "after CLEAR" because
+  the test writes CLEAR only in its branch for builds with statistics, so it
+  reads the latencies of the session it has just run. The register block
+  clears both in every build, as the specification now states. The test
+  still has to move that write out of the branch.
+- Front-end unit area. `make synth UNIT=<module>` gives the ingress 10,129
+  cells against 4,000, the predecoder 7,451 against 2,500, the defect
+  extractor 2,124 against 1,500, the frame accumulator 4,499 against 3,000
+  and the registers 2,482 against 2,000. All five meet 600 MHz there. The
+  largest parts are the ingress's eight-beat buffer, two-beat decode window,
+  two-entry token queue and output registers, the predecoder's four layer
+  registers with the lone and pair logic of a whole layer, and the frame and
+  carry flops of the frame accumulator.
+- The growth engine of this tree does not read the `pair_first` bit of a
+  load item yet, so Verilator lint warns about it until the engine that
+  does is merged.
+- `make test` builds the ingress unit testbench with erasure on only. Built
+  with `BSQ_NO_ERASURE` it passes as well, but no make target runs it.
 - CI takes longer than ten minutes on two cores. `make test` took about
   12 minutes with two jobs, and every active mutant builds its own model.
 - The 20,000-round runs take 10 to 20 minutes each and run only with
