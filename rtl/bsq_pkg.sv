@@ -67,6 +67,7 @@ package bsq_pkg;
     logic [9:0]  cluster_cap;
     logic [10:0] frontier_depth;
     logic [7:0]  erasure_entries;
+    logic [8:0]  fusion_depth;
   } cfg_t;
 
   localparam cfg_t CfgDefault = '{
@@ -76,7 +77,8 @@ package bsq_pkg;
       label_w: BuildPredecode ? 4'd8 : 4'd9,
       cluster_cap: BuildPredecode ? 10'd248 : 10'd496,
       frontier_depth: BuildPredecode ? 11'd512 : 11'd1024,
-      erasure_entries: 8'd64
+      erasure_entries: 8'd64,
+      fusion_depth: 9'd64
   };
 
   typedef logic [LabelWMax-1:0] label_t;
@@ -93,10 +95,6 @@ package bsq_pkg;
   localparam int unsigned MarkRoot = 6;
   localparam int unsigned MarkUntouched = 7;
 
-  // Vertex plane word: label, growth count, pending, erasure flag
-  function automatic int unsigned vertex_bits(cfg_t cfg);
-    return int'(cfg.label_w) + GrowW + 2;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingress packet kind bits (TUSER of the first beat)
@@ -279,6 +277,152 @@ package bsq_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Vertex plane word, grouped by 64-bit macro column. The labels of the 16
+  // lanes fill the low columns (lane l at l*label_w, padded to whole columns)
+  // and the last column holds {erased, pending, g} in 4 bits a lane, so a g
+  // update rewrites one column and an absorb at most three.
+  localparam int unsigned VpColW = 64;
+  localparam int unsigned VpLabelColsMax = (PairVerts * LabelWMax + VpColW - 1) / VpColW;
+  localparam int unsigned VpColsMax = VpLabelColsMax + 1;
+  localparam int unsigned VpWordWMax = VpColsMax * VpColW;
+  localparam int unsigned VpStateW = 4;
+
+  typedef logic [VpWordWMax-1:0] vp_word_t;
+  typedef logic [VpColsMax-1:0] vp_cols_t;
+
+  typedef struct packed {
+    logic             erased;
+    logic             pending;
+    logic [GrowW-1:0] grow;
+    label_t           label;
+  } vp_vertex_t;
+
+  typedef vp_vertex_t [PairVerts-1:0] vp_lanes_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned vp_label_cols(cfg_t cfg);
+    return (PairVerts * int'(cfg.label_w) + VpColW - 1) / VpColW;
+  endfunction
+
+  function automatic int unsigned vp_cols(cfg_t cfg);
+    return vp_label_cols(cfg) + 1;
+  endfunction
+
+  function automatic int unsigned vp_word_bits(cfg_t cfg);
+    return vp_cols(cfg) * VpColW;
+  endfunction
+
+  // Lanes are picked with one-hot selects, because a shift by a variable
+  // multiple of the label width costs a barrel shifter per use
+  function automatic vp_vertex_t vp_get(cfg_t cfg, vp_word_t word, logic [3:0] lane);
+    vp_vertex_t vertex;
+    int unsigned width;
+    int unsigned state_at;
+    width = int'(cfg.label_w);
+    state_at = vp_label_cols(cfg) * VpColW;
+    vertex = '0;
+    for (int index = 0; index < PairVerts; index++) begin
+      if (lane == 4'(index)) begin
+        for (int bit_index = 0; bit_index < LabelWMax; bit_index++) begin
+          if (bit_index < width) vertex.label[bit_index] = word[index*width+bit_index];
+        end
+        {vertex.erased, vertex.pending, vertex.grow} = word[state_at+index*VpStateW+:VpStateW];
+      end
+    end
+    return vertex;
+  endfunction
+
+  function automatic vp_word_t vp_set_label(cfg_t cfg, vp_word_t word, logic [3:0] lane,
+                                            label_t label);
+    vp_word_t result;
+    int unsigned width;
+    width = int'(cfg.label_w);
+    result = word;
+    for (int index = 0; index < PairVerts; index++) begin
+      if (lane == 4'(index)) begin
+        for (int bit_index = 0; bit_index < LabelWMax; bit_index++) begin
+          if (bit_index < width) result[index*width+bit_index] = label[bit_index];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic vp_word_t vp_set_state(cfg_t cfg, vp_word_t word, logic [3:0] lane,
+                                            logic [GrowW-1:0] grow, logic pending, logic erased);
+    vp_word_t result;
+    int unsigned state_at;
+    state_at = vp_label_cols(cfg) * VpColW;
+    result = word;
+    for (int index = 0; index < PairVerts; index++) begin
+      if (lane == 4'(index)) result[state_at+index*VpStateW+:VpStateW] = {erased, pending, grow};
+    end
+    return result;
+  endfunction
+
+  function automatic vp_word_t vp_set(cfg_t cfg, vp_word_t word, logic [3:0] lane,
+                                      vp_vertex_t vertex);
+    return vp_set_state(cfg, vp_set_label(cfg, word, lane, vertex.label), lane, vertex.grow,
+                        vertex.pending, vertex.erased);
+  endfunction
+
+  function automatic vp_lanes_t vp_unpack(cfg_t cfg, vp_word_t word);
+    vp_lanes_t lanes;
+    for (int index = 0; index < PairVerts; index++) begin
+      lanes[index] = vp_get(cfg, word, 4'(index));
+    end
+    return lanes;
+  endfunction
+
+  function automatic vp_word_t vp_pack(cfg_t cfg, vp_lanes_t lanes);
+    vp_word_t word;
+    word = '0;
+    for (int index = 0; index < PairVerts; index++) begin
+      word = vp_set(cfg, word, 4'(index), lanes[index]);
+    end
+    return word;
+  endfunction
+
+  // Column write enables: the columns holding a lane's label, the state column
+  function automatic vp_cols_t vp_label_col_en(cfg_t cfg, logic [3:0] lane);
+    vp_cols_t cols;
+    int unsigned width;
+    width = int'(cfg.label_w);
+    cols = '0;
+    for (int index = 0; index < PairVerts; index++) begin
+      if (lane == 4'(index)) begin
+        cols[(index*width)/VpColW] = 1'b1;
+        cols[(index*width+width-1)/VpColW] = 1'b1;
+      end
+    end
+    return cols;
+  endfunction
+
+  function automatic vp_cols_t vp_state_col_en(cfg_t cfg);
+    vp_cols_t cols;
+    cols = '0;
+    cols[vp_label_cols(cfg)] = 1'b1;
+    return cols;
+  endfunction
+
+  // Bit mask of the enabled columns
+  function automatic vp_word_t vp_col_mask(vp_cols_t cols);
+    vp_word_t mask;
+    for (int col = 0; col < VpColsMax; col++) mask[col*VpColW+:VpColW] = {VpColW{cols[col]}};
+    return mask;
+  endfunction
+
+  // Word of 16 untouched vertices (label all ones, state zero)
+  function automatic vp_word_t vp_clear_word(cfg_t cfg);
+    vp_word_t word;
+    word = '0;
+    for (int index = 0; index < PairVerts; index++) begin
+      word = vp_set_label(cfg, word, 4'(index), label_mark(cfg, MarkUntouched));
+    end
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Frontier list entry: four to a 64-bit word
   localparam int unsigned FrontierEntryW = 16;
 
@@ -310,7 +454,6 @@ package bsq_pkg;
     logic       parity;
     logic       boundary;
     logic       commit;
-    vtx_t       seed;
   } uf_attr_t;
 
   // Cluster table find port

@@ -400,8 +400,7 @@ module bsq_uf_table
         size: attr_a.size + attr_b.size,
         parity: attr_a.parity ^ attr_b.parity,
         boundary: attr_a.boundary | attr_b.boundary,
-        commit: attr_a.commit | attr_b.commit,
-        seed: a_wins ? attr_a.seed : attr_b.seed
+        commit: attr_a.commit | attr_b.commit
     };
 
     updated = attr_a;

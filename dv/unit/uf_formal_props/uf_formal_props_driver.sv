@@ -37,7 +37,6 @@ module uf_formal_props_driver
     attr.parity   = 1'($urandom);
     attr.boundary = ($urandom % 6) == 0;
     attr.commit   = 1'($urandom);
-    attr.seed     = vtx_t'($urandom);
     return attr;
   endfunction
 

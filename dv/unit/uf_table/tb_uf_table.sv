@@ -196,7 +196,6 @@ module tb_uf_table;
     attr.parity   = 1'($urandom);
     attr.boundary = ($urandom % 8) == 0;
     attr.commit   = 1'($urandom);
-    attr.seed     = vtx_t'($urandom);
     return attr;
   endfunction
 
