@@ -137,21 +137,27 @@ order. A label is allocated as below.
 3. A vertex that is not a defect and touches an erased edge gets a new
    cluster of size 1 and parity 0.
 
-A new cluster's seed is its first vertex. Every defect has its pending bit
-set. Every loaded vertex is pushed onto the frontier list in load order.
-Then, for a vertex that touches an erased edge, the slots up-left and up-right
-are taken in that order: an erased edge to a vertex unites the two clusters,
-and an erased edge to a boundary marks the cluster as touching a boundary.
-Erased boundary edges in slots down-left and down-right also mark it. An
-erased edge to a lower row is united when that row's vertex is loaded.
+Every defect has its pending bit set. Then, for a vertex that touches an
+erased edge, the slots up-left and up-right are taken in that order: an
+erased edge to a vertex unites the two clusters, and an erased edge to a
+boundary marks the cluster as touching a boundary. Erased boundary edges in
+slots down-left and down-right also mark it. An erased edge to a lower row is
+united when that row's vertex is loaded.
+
+Every loaded vertex is pushed onto the frontier list in load order, except
+the two vertices of an isolated pair. A pair's cluster is even and cannot
+grow, so its vertices stay off the list until the cluster is first merged
+with another one (see Growth).
 
 A cluster's commit flag is set when any of its vertices lies in a committed
-layer. Its boundary flag is set when one of its boundary edges is complete.
+layer. Its boundary flag is set when one of its boundary edges is found
+complete in growth, or at load by an erased boundary edge.
 
 Union. Two clusters unite by size: the root of the larger keeps its label as
 the root. On equal size the smaller root label survives. This is a tie-break
-rule. The survivor's size is the sum, its parity the XOR, its boundary and
-commit flags the OR, and it keeps its own seed.
+rule. The survivor's size is the sum, its parity the XOR, and its boundary
+and commit flags the OR. The cluster table holds exactly these four
+attributes for each root.
 
 Growth
 ------
@@ -162,43 +168,89 @@ edge g(u). An edge is complete when its support reaches its weight, so an
 erased edge is complete from the start. A cluster is active when its parity
 is odd and it does not touch a boundary.
 
-Growth runs in steps. A step is one pass over the frontier list as it stands
-when the step starts, in list order. Entries pushed during a step are
-processed in the next step. For each entry v, with r the current root of v's
-cluster:
+Growth runs in steps, and each step has a grow phase followed by a fusion
+phase. The grow phase takes the frontier list as it stands at the start of
+the step, entry by entry in list order. Entries pushed during the phase form
+the next step's list. No union happens in the grow phase, and no parity or
+boundary flag changes, so every cluster is judged as it was at the start of
+the step. For an entry v, with r the root of v's cluster:
 
-* If r is not active, v is pushed back to the end of the list unchanged.
-* Otherwise g(v) goes up by one. Then the slots of v are taken in slot order.
-  For each existing slot whose edge is now complete:
+1. If r's cluster touches a boundary, the entry is dropped. Such a cluster
+   never grows again.
+2. Otherwise, if r's cluster is not active, v is pushed back unchanged.
+3. Otherwise g(v) goes up by one. Then the existing slots of v are taken in
+   slot order, and every edge that this increment completes is acted on. An
+   edge is completed by the increment when its support was below its weight
+   before it and reaches the weight after it. Supports are read with the g
+   values written by earlier entries of the same phase.
 
-  - a boundary marks v's cluster as touching a boundary;
-  - an untouched vertex n is absorbed: it takes v's current root as its
-    label, the cluster grows by one, its commit flag takes n's layer into
-    account, and n is pushed to the end of the list with g(n) = 0;
-  - a vertex of another cluster is united with v's cluster;
-  - a vertex of v's own cluster needs nothing.
+   * An untouched vertex n is absorbed at once. It takes r as its label, the
+     cluster grows by one, its commit flag takes n's layer into account, and
+     n is pushed onto the next step's list with g(n) = 0.
+   * A vertex whose label differs from r, or a boundary, appends the pair
+     (r, label of n) or (r, boundary) to the fusion list. A vertex of r's own
+     cluster under an older label is appended as well, and its entry has no
+     effect in the fusion phase.
+   * A vertex labelled r needs nothing.
 
-  Activity is judged once, when the entry is taken, and the slots are all
-  processed even if the cluster stops being active on the way. Afterwards v
-  is pushed back unless every existing edge of v is complete.
+   Afterwards v is pushed back unless every existing edge of v is complete at
+   that moment.
 
-Growth ends at the first step boundary at which no cluster is active. The list
-counts the entries not yet taken plus those pushed, and a push that would
-take it past the frontier capacity makes the window
-lost (frontier full), and so does a label allocation beyond the cluster
-capacity (cluster table full). The peel keeps a cluster's search list in the
-frontier memory, so a window in which any cluster grows larger than the
+Note that an edge is acted on only by the increment that completes it, so an
+edge between two growing vertices is found exactly once, whichever is taken
+first. An edge that is complete before either end grows is never acted on in
+growth. Apart from erased edges, which load has already handled, this only
+happens next to an isolated pair whose growth count ceil(w/2) reaches the
+weight of another edge of its vertices (for example every edge of weight 1).
+
+The fusion phase then applies the fusion list in order. For a pair of labels
+both are resolved to their roots, and two different roots unite by the rule
+above. For a boundary entry the root of the cluster is marked as touching a
+boundary. When a union takes in a cluster that is still exactly its isolated
+pair, the pair's two vertices are pushed onto the next step's list, the
+earlier in (t, y, x) order first. Pairs merged in one phase are pushed in
+fusion-list order.
+
+Steps repeat until, at a step boundary, no cluster is active.
+
+Order within a step. Cluster membership, the parity, boundary flag and size
+of every cluster, and every g after a step do not depend on the order of the
+frontier list. Which vertex absorbs a contested untouched vertex and which
+label becomes a root do depend on it, and so do the number of fusion-list
+entries and the next step's list. The next list can differ only by vertices
+whose edges are all complete at the end of the phase: such a vertex is pushed
+back when it is taken before the neighbor that completes its last edge, and
+is dropped otherwise. When its cluster grows in a later step its g rises once
+more and completes nothing. The block processes the list in list order, and
+its growth counts, labels and fusion list equal those of the rule above. An
+implementation that reorders entries inside a phase must give the same
+membership and g, and this caveat is the only difference it may show.
+
+Limits. The frontier list counts the entries not yet taken plus those pushed,
+and a push that would take it past the frontier capacity makes the window
+lost (frontier full). The fusion list holds at most the fusion depth (64
+entries in every build) in one step, and an append past it also makes the
+window lost (frontier full). A label allocation beyond the cluster capacity
+makes it lost (cluster table full). The peel keeps a cluster's search list in
+the frontier memory, so a window in which any cluster grows larger than the
 frontier capacity is lost as well (frontier full). This is judged on cluster
 sizes at the end of growth, whether or not the cluster is committed.
 
 Peel
 ----
 
-Peeling takes the roots in increasing label order, a tie-break rule. A label
-is peeled when it is a root whose commit flag is set. Clusters with the
-commit flag clear are left to the next window.
+The peel scans the vertices of the window in (t, y, x) order, a tie-break
+rule. The first vertex of a cluster that the scan meets is the cluster's
+start vertex, and a cluster is peeled there when its commit flag is set.
+Clusters with the commit flag clear are left to the next window. A cluster
+that holds no defect has no pending vertex and emits nothing, so the block
+may skip it.
 
-For each such cluster a breadth-first search starts at its seed. The seed is
+A cluster that is still exactly its isolated pair emits the pair's edge, when
+it is committed, without a search. A search from the earlier vertex would
+give the same edge.
+
+Any other cluster is searched breadth first from its start vertex, which is
 visited first. The search takes visited vertices from a first-in first-out
 list, and for each one it takes the slots in slot order. A neighbor is added
 when it is a vertex of the same cluster, it has not been visited, and the
@@ -211,14 +263,25 @@ search is the cluster's boundary edge, and its vertex is the boundary vertex.
 
 When the cluster's parity is odd, its boundary vertex has its pending bit
 toggled and its boundary edge is emitted. Then the visited vertices are taken
-in reverse visit order. A vertex other than the seed whose pending bit is set
-emits the edge to its parent and toggles the parent's pending bit. The seed
-ends with its pending bit clear.
+in reverse visit order. A vertex other than the start vertex whose pending
+bit is set emits the edge to its parent and toggles the parent's pending bit.
+The start vertex ends with its pending bit clear.
 
 Only committed edges are emitted. A committed space edge flips its data qubit
 in the frame. A committed left-boundary edge flips the window's logical
 parity. A committed time edge from layer K-1 to layer K flips the carry bit
 of its vertex.
+
+Edge order. The record lists the emitted edges in the order in which the peel
+emits them: clusters in the scan order of their start vertices, and inside a
+cluster the boundary edge first, then the edges of the reverse pass. This
+order is a tie-break rule.
+
+For example, at d = 5 in the X basis, two defects at (y2, x0) and (y2, x1) of
+a single closed layer with both weights 1 grow in one step into a cluster
+that also holds (y1, x0), (y1, x1), (y3, x0) and (y3, x1). Its start vertex
+is (y1, x0), which is no defect, and the record lists the edge from (y2, x1)
+to (y1, x1) and then the edge from (y1, x1) to (y2, x0).
 
 Records
 -------
