@@ -35,7 +35,8 @@ module bsq_decoder
     output logic        irq
 );
 
-  localparam int unsigned VpWordW = PairVerts * vertex_bits(Cfg);
+  localparam int unsigned VpWordW = vp_word_bits(Cfg);
+  localparam int unsigned VpCols = vp_cols(Cfg);
   localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
   localparam int unsigned FrAddrW = $clog2(FrDepth);
 
@@ -107,6 +108,7 @@ module bsq_decoder
   logic [VpBanks-1:0][VpAddrW-1:0]   vpa_rd_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpa_rd_data;
   logic [VpBanks-1:0]                vpa_wr_en;
+  logic [VpBanks-1:0][VpCols-1:0]    vpa_wr_col;
   logic [VpBanks-1:0][VpAddrW-1:0]   vpa_wr_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpa_wr_data;
   logic                              fra_rd_en;
@@ -378,6 +380,7 @@ module bsq_decoder
       .a_rd_addr_i    (vpa_rd_addr),
       .a_rd_data_o    (vpa_rd_data),
       .a_wr_en_i      (vpa_wr_en),
+      .a_wr_col_i     (vpa_wr_col),
       .a_wr_addr_i    (vpa_wr_addr),
       .a_wr_data_i    (vpa_wr_data),
       .a_fr_rd_en_i   (fra_rd_en),
@@ -390,6 +393,7 @@ module bsq_decoder
       .b_rd_addr_i    (vpb_rd_addr),
       .b_rd_data_o    (vpb_rd_data),
       .b_wr_en_i      (vpb_wr_en),
+      .b_wr_col_i     ('1),
       .b_wr_addr_i    (vpb_wr_addr),
       .b_wr_data_i    (vpb_wr_data),
       .b_fr_rd_en_i   (frb_rd_en),
@@ -418,6 +422,7 @@ module bsq_decoder
       .vp_rd_addr_o         (vpa_rd_addr),
       .vp_rd_data_i         (vpa_rd_data),
       .vp_wr_en_o           (vpa_wr_en),
+      .vp_wr_col_o          (vpa_wr_col),
       .vp_wr_addr_o         (vpa_wr_addr),
       .vp_wr_data_o         (vpa_wr_data),
       .fr_rd_en_o           (fra_rd_en),

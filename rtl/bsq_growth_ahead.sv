@@ -9,7 +9,7 @@ module bsq_growth_ahead
     parameter cfg_t Cfg = CfgDefault,
     parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
-    localparam int unsigned VpWordW = PairVerts * vertex_bits(Cfg),
+    localparam int unsigned VpWordW = vp_word_bits(Cfg),
     localparam int unsigned AheadW = 3,
     localparam int unsigned Slots = 1 << AheadW
 ) (
@@ -42,8 +42,6 @@ module bsq_growth_ahead
     input  find_rsp_t                            find_rsp_i
 );
 
-  localparam int unsigned LabelW = int'(Cfg.label_w);
-  localparam int unsigned VertexW = vertex_bits(Cfg);
 
   typedef logic [AheadW-1:0] slot_t;
 
@@ -210,7 +208,7 @@ module bsq_growth_ahead
       rd_lane_q <= vp_lane(vertex_q[read_slot].y, vertex_q[read_slot].x);
     end
     if (rd_pending_q) begin
-      label_q[rd_slot_q] <= label_t'(rd_data_i[rd_bank_q][rd_lane_q*VertexW+:LabelW]);
+      label_q[rd_slot_q] <= vp_get(Cfg, vp_word_t'(rd_data_i[rd_bank_q]), rd_lane_q).label;
     end
     if (answer_live) begin
       root_q[answer_slot]   <= find_rsp_i.root;

@@ -21,7 +21,8 @@ module bsq_growth_engine
     parameter type ers_answer_t = bsq_pkg::ers_answer_t,
     parameter type grown_t = bsq_pkg::grown_t,
     parameter type event_t = bsq_pkg::event_t,
-    localparam int unsigned VpWordW = PairVerts * vertex_bits(Cfg),
+    localparam int unsigned VpWordW = vp_word_bits(Cfg),
+    localparam int unsigned VpCols = vp_cols(Cfg),
     localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
     localparam int unsigned FrAddrW = $clog2(FrDepth)
 ) (
@@ -39,6 +40,7 @@ module bsq_growth_engine
     output logic        [     VpBanks-1:0][VpAddrW-1:0] vp_rd_addr_o,
     input  logic        [     VpBanks-1:0][VpWordW-1:0] vp_rd_data_i,
     output logic        [     VpBanks-1:0]              vp_wr_en_o,
+    output logic        [     VpBanks-1:0][ VpCols-1:0] vp_wr_col_o,
     output logic        [     VpBanks-1:0][VpAddrW-1:0] vp_wr_addr_o,
     output logic        [     VpBanks-1:0][VpWordW-1:0] vp_wr_data_o,
     // Frontier RAM, client a
@@ -142,12 +144,9 @@ module bsq_growth_engine
   // Lanes are picked with one-hot selects, because a shift by a variable
   // multiple of the field width costs a barrel shifter per use
   function automatic logic [VertexW-1:0] field(logic [VpWordW-1:0] word, logic [3:0] lane);
-    logic [VertexW-1:0] result;
-    result = '0;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) result = result | word[index*VertexW+:VertexW];
-    end
-    return result;
+    vp_vertex_t vertex;
+    vertex = vp_get(Cfg, vp_word_t'(word), lane);
+    return {vertex.erased, vertex.pending, vertex.grow, vertex.label[LabelW-1:0]};
   endfunction
 
   function automatic label_t field_label(logic [VpWordW-1:0] word, logic [3:0] lane);
@@ -171,24 +170,19 @@ module bsq_growth_engine
   function automatic logic [VpWordW-1:0] set_vertex(logic [VpWordW-1:0] word, logic [3:0] lane,
                                                     label_t label, logic [GrowW-1:0] grow,
                                                     logic pending, logic erasure);
-    logic [VpWordW-1:0] result;
-    result = word;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) begin
-        result[index*VertexW+:VertexW] = {erasure, pending, grow, label[LabelW-1:0]};
-      end
-    end
-    return result;
+    return VpWordW'(vp_set(
+        Cfg,
+        vp_word_t'(word),
+        lane,
+        '{erased: erasure, pending: pending, grow: grow, label: label}
+    ));
   endfunction
 
   function automatic logic [VpWordW-1:0] set_grow(logic [VpWordW-1:0] word, logic [3:0] lane,
                                                   logic [GrowW-1:0] grow);
-    logic [VpWordW-1:0] result;
-    result = word;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) result[index*VertexW+GrowAt+:GrowW] = grow;
-    end
-    return result;
+    vp_vertex_t vertex;
+    vertex = vp_get(Cfg, vp_word_t'(word), lane);
+    return VpWordW'(vp_set_state(Cfg, vp_word_t'(word), lane, grow, vertex.pending, vertex.erased));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -402,6 +396,7 @@ module bsq_growth_engine
     vp_rd_en_o   = '0;
     vp_rd_addr_o = '0;
     vp_wr_en_o   = '0;
+    vp_wr_col_o  = '1;
     vp_wr_addr_o = '0;
     vp_wr_data_o = '0;
     if (state_q == StRead) begin
@@ -481,8 +476,7 @@ module bsq_growth_engine
         size: ClusterSizeW'(1),
         parity: item_q.defect,
         boundary: 1'b0,
-        commit: commit_self,
-        seed: vertex_q
+        commit: commit_self
     };
     alloc_label = label_t'(clusters_q);
     clusters_full = clusters_q == Cfg.cluster_cap;

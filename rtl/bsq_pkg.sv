@@ -95,6 +95,10 @@ package bsq_pkg;
   localparam int unsigned MarkRoot = 6;
   localparam int unsigned MarkUntouched = 7;
 
+  // Bits of one vertex in the plane word
+  function automatic int unsigned vertex_bits(cfg_t cfg);
+    return int'(cfg.label_w) + GrowW + 2;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingress packet kind bits (TUSER of the first beat)

@@ -2,13 +2,15 @@
 // Six vertex banks hold one row pair of one layer per word, and the frontier
 // RAM holds four list entries per word. The growth engine (client a) and the
 // peeler (client b) take turns on every port, selected by owner_i, and do
-// their own read-modify-write and forwarding. A sweep writes every vertex
-// word back to untouched after reset and on request.
+// their own read-modify-write and forwarding. A write changes only the 64-bit
+// columns whose enable is set. A sweep writes every vertex word back to
+// untouched after reset and on request.
 module bsq_vertex_plane
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    localparam int unsigned VpWordW = PairVerts * vertex_bits(Cfg),
+    localparam int unsigned VpWordW = vp_word_bits(Cfg),
+    localparam int unsigned VpCols = vp_cols(Cfg),
     localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
     localparam int unsigned FrAddrW = $clog2(FrDepth)
 ) (
@@ -20,6 +22,7 @@ module bsq_vertex_plane
     input  logic [VpBanks-1:0][VpAddrW-1:0] a_rd_addr_i,
     output logic [VpBanks-1:0][VpWordW-1:0] a_rd_data_o,
     input  logic [VpBanks-1:0]              a_wr_en_i,
+    input  logic [VpBanks-1:0][ VpCols-1:0] a_wr_col_i,
     input  logic [VpBanks-1:0][VpAddrW-1:0] a_wr_addr_i,
     input  logic [VpBanks-1:0][VpWordW-1:0] a_wr_data_i,
     input  logic                            a_fr_rd_en_i,
@@ -33,6 +36,7 @@ module bsq_vertex_plane
     input  logic [VpBanks-1:0][VpAddrW-1:0] b_rd_addr_i,
     output logic [VpBanks-1:0][VpWordW-1:0] b_rd_data_o,
     input  logic [VpBanks-1:0]              b_wr_en_i,
+    input  logic [VpBanks-1:0][ VpCols-1:0] b_wr_col_i,
     input  logic [VpBanks-1:0][VpAddrW-1:0] b_wr_addr_i,
     input  logic [VpBanks-1:0][VpWordW-1:0] b_wr_data_i,
     input  logic                            b_fr_rd_en_i,
@@ -47,18 +51,8 @@ module bsq_vertex_plane
     output logic                            init_done_o
 );
 
-  localparam int unsigned VertexW = vertex_bits(Cfg);
   localparam logic [VpAddrW-1:0] LastAddr = VpAddrW'(VpDepth - 1);
-
-  // Untouched vertex: label all ones, g 0, not pending, no erasure
-  function automatic logic [VpWordW-1:0] clear_word();
-    logic [VpWordW-1:0] word;
-    word = '0;
-    for (int lane = 0; lane < PairVerts; lane++) begin
-      word[lane*VertexW+:VertexW] = VertexW'(label_mark(Cfg, MarkUntouched));
-    end
-    return word;
-  endfunction
+  localparam logic [VpWordW-1:0] ClearWord = VpWordW'(vp_clear_word(Cfg));
 
   // Sweep sequencer
   logic               sweeping_q;
@@ -91,30 +85,37 @@ module bsq_vertex_plane
     logic [VpAddrW-1:0] rd_addr;
     logic [VpWordW-1:0] rd_data;
     logic               wr_en;
+    logic [ VpCols-1:0] wr_col;
     logic [VpAddrW-1:0] wr_addr;
     logic [VpWordW-1:0] wr_data;
+    logic [VpWordW-1:0] wr_mask;
 
     always_comb begin
       if (sweeping_q) begin
         rd_en   = 1'b0;
         rd_addr = '0;
         wr_en   = 1'b1;
+        wr_col  = '1;
         wr_addr = sweep_addr_q;
-        wr_data = clear_word();
+        wr_data = ClearWord;
       end else if (owner_i) begin
         rd_en   = b_rd_en_i[bank];
         rd_addr = b_rd_addr_i[bank];
         wr_en   = b_wr_en_i[bank];
+        wr_col  = b_wr_col_i[bank];
         wr_addr = b_wr_addr_i[bank];
         wr_data = b_wr_data_i[bank];
       end else begin
         rd_en   = a_rd_en_i[bank];
         rd_addr = a_rd_addr_i[bank];
         wr_en   = a_wr_en_i[bank];
+        wr_col  = a_wr_col_i[bank];
         wr_addr = a_wr_addr_i[bank];
         wr_data = a_wr_data_i[bank];
       end
     end
+
+    assign wr_mask = VpWordW'(vp_col_mask(vp_cols_t'(wr_col)));
 
     bsq_ram_1r1w #(
         .Depth(VpDepth),
@@ -127,7 +128,7 @@ module bsq_vertex_plane
         .wr_en_i  (wr_en),
         .wr_addr_i(wr_addr),
         .wr_data_i(wr_data),
-        .wr_mask_i({VpWordW{1'b1}})
+        .wr_mask_i(wr_mask)
     );
 
     assign a_rd_data_o[bank] = rd_data;
@@ -167,12 +168,21 @@ module bsq_vertex_plane
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [VpBanks-1:0] wr_col_any;
+
+  for (genvar bank = 0; bank < VpBanks; bank++) begin : g_col_any
+    assign wr_col_any[bank] = |(owner_i ? b_wr_col_i[bank] : a_wr_col_i[bank]);
+  end
+
   a_no_access_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweeping_q |-> !(owner_i ? |b_wr_en_i : |a_wr_en_i));
   a_sweep_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweeping_q && sweep_addr_q == LastAddr |=> !sweeping_q);
+  a_write_has_columns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sweeping_q |-> ((owner_i ? b_wr_en_i : a_wr_en_i) & ~wr_col_any) == '0);
   a_init_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q);
 `endif

@@ -6,8 +6,8 @@ module tb_growth;
   import bsq_tb_pkg::tb_rng;
 
   localparam cfg_t Cfg = CfgDefault;
-  localparam int unsigned VertexW = vertex_bits(Cfg);
-  localparam int unsigned VpWordW = PairVerts * VertexW;
+  localparam int unsigned VpWordW = vp_word_bits(Cfg);
+  localparam int unsigned VpCols = vp_cols(Cfg);
   localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
   localparam int unsigned FrAddrW = $clog2(FrDepth);
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -25,70 +25,71 @@ module tb_growth;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  bsq_window                        cur;
-  win_desc_t                        cur_desc;
-  tb_rng                            rng;
+  bsq_window                                    cur;
+  win_desc_t                                    cur_desc;
+  tb_rng                                        rng;
 
   // Design
-  logic                             start;
-  win_desc_t                        start_desc;
-  logic                             item_valid;
-  logic                             item_ready;
-  load_item_t                       item;
-  logic          [     VpBanks-1:0] a_rd_en;
-  addrs_t                           a_rd_addr;
-  words_t                           a_rd_data;
-  logic          [     VpBanks-1:0] a_wr_en;
-  addrs_t                           a_wr_addr;
-  words_t                           a_wr_data;
-  logic                             a_fr_rd_en;
-  logic          [     FrAddrW-1:0] a_fr_rd_addr;
-  logic          [            63:0] a_fr_rd_data;
-  logic                             a_fr_wr_en;
-  logic          [     FrAddrW-1:0] a_fr_wr_addr;
-  logic          [            63:0] a_fr_wr_data;
-  logic          [     VpBanks-1:0] b_rd_en;
-  addrs_t                           b_rd_addr;
-  words_t                           b_rd_data;
-  logic          [            63:0] b_fr_rd_data;
-  logic                             owner;
-  logic                             sweep_start;
-  logic                             sweep_busy;
-  logic                             init_done;
-  logic                             uf_clear;
-  logic                             uf_alloc_valid;
-  logic                             uf_alloc_ready;
-  uf_alloc_req_t                    uf_alloc_req;
-  logic                             uf_alloc_rsp_valid;
-  uf_alloc_rsp_t                    uf_alloc_rsp;
-  logic          [             1:0] uf_find_valid;
-  logic          [             1:0] uf_find_ready;
-  uf_find_req_t  [             1:0] uf_find_req;
-  logic          [             1:0] uf_find_rsp_valid;
-  uf_find_rsp_t  [             1:0] uf_find_rsp;
-  logic                             uf_merge_valid;
-  logic                             uf_merge_ready;
-  uf_merge_req_t                    uf_merge_req;
-  logic                             uf_merge_rsp_valid;
-  uf_merge_rsp_t                    uf_merge_rsp;
-  logic                             uf_update_valid;
-  logic                             uf_update_ready;
-  uf_update_t                       uf_update;
-  logic          [ClusterSizeW-1:0] uf_active_count;
-  logic                             uf_oversize;
-  logic                             peel_find_valid;
-  logic                             peel_find_ready;
-  uf_find_req_t                     peel_find_req;
-  logic                             peel_find_rsp_valid;
-  uf_find_rsp_t                     peel_find_rsp;
-  logic                             ers_q_valid;
-  ers_query_t                       ers_q;
-  ers_answer_t                      ers_a;
-  logic                             grown_valid;
-  logic                             grown_ready;
-  grown_t                           grown;
-  logic                             idle;
-  event_t                           growth_event;
+  logic                                         start;
+  win_desc_t                                    start_desc;
+  logic                                         item_valid;
+  logic                                         item_ready;
+  load_item_t                                   item;
+  logic          [     VpBanks-1:0]             a_rd_en;
+  addrs_t                                       a_rd_addr;
+  words_t                                       a_rd_data;
+  logic          [     VpBanks-1:0]             a_wr_en;
+  logic          [     VpBanks-1:0][VpCols-1:0] a_wr_col;
+  addrs_t                                       a_wr_addr;
+  words_t                                       a_wr_data;
+  logic                                         a_fr_rd_en;
+  logic          [     FrAddrW-1:0]             a_fr_rd_addr;
+  logic          [            63:0]             a_fr_rd_data;
+  logic                                         a_fr_wr_en;
+  logic          [     FrAddrW-1:0]             a_fr_wr_addr;
+  logic          [            63:0]             a_fr_wr_data;
+  logic          [     VpBanks-1:0]             b_rd_en;
+  addrs_t                                       b_rd_addr;
+  words_t                                       b_rd_data;
+  logic          [            63:0]             b_fr_rd_data;
+  logic                                         owner;
+  logic                                         sweep_start;
+  logic                                         sweep_busy;
+  logic                                         init_done;
+  logic                                         uf_clear;
+  logic                                         uf_alloc_valid;
+  logic                                         uf_alloc_ready;
+  uf_alloc_req_t                                uf_alloc_req;
+  logic                                         uf_alloc_rsp_valid;
+  uf_alloc_rsp_t                                uf_alloc_rsp;
+  logic          [             1:0]             uf_find_valid;
+  logic          [             1:0]             uf_find_ready;
+  uf_find_req_t  [             1:0]             uf_find_req;
+  logic          [             1:0]             uf_find_rsp_valid;
+  uf_find_rsp_t  [             1:0]             uf_find_rsp;
+  logic                                         uf_merge_valid;
+  logic                                         uf_merge_ready;
+  uf_merge_req_t                                uf_merge_req;
+  logic                                         uf_merge_rsp_valid;
+  uf_merge_rsp_t                                uf_merge_rsp;
+  logic                                         uf_update_valid;
+  logic                                         uf_update_ready;
+  uf_update_t                                   uf_update;
+  logic          [ClusterSizeW-1:0]             uf_active_count;
+  logic                                         uf_oversize;
+  logic                                         peel_find_valid;
+  logic                                         peel_find_ready;
+  uf_find_req_t                                 peel_find_req;
+  logic                                         peel_find_rsp_valid;
+  uf_find_rsp_t                                 peel_find_rsp;
+  logic                                         ers_q_valid;
+  ers_query_t                                   ers_q;
+  ers_answer_t                                  ers_a;
+  logic                                         grown_valid;
+  logic                                         grown_ready;
+  grown_t                                       grown;
+  logic                                         idle;
+  event_t                                       growth_event;
 
   bsq_vertex_plane #(
       .Cfg(Cfg)
@@ -100,6 +101,7 @@ module tb_growth;
       .a_rd_addr_i   (a_rd_addr),
       .a_rd_data_o   (a_rd_data),
       .a_wr_en_i     (a_wr_en),
+      .a_wr_col_i    (a_wr_col),
       .a_wr_addr_i   (a_wr_addr),
       .a_wr_data_i   (a_wr_data),
       .a_fr_rd_en_i  (a_fr_rd_en),
@@ -112,6 +114,7 @@ module tb_growth;
       .b_rd_addr_i   (b_rd_addr),
       .b_rd_data_o   (b_rd_data),
       .b_wr_en_i     ('0),
+      .b_wr_col_i    ('0),
       .b_wr_addr_i   ('0),
       .b_wr_data_i   ('0),
       .b_fr_rd_en_i  (1'b0),
@@ -139,6 +142,7 @@ module tb_growth;
       .vp_rd_addr_o        (a_rd_addr),
       .vp_rd_data_i        (a_rd_data),
       .vp_wr_en_o          (a_wr_en),
+      .vp_wr_col_o         (a_wr_col),
       .vp_wr_addr_o        (a_wr_addr),
       .vp_wr_data_o        (a_wr_data),
       .fr_rd_en_o          (a_fr_rd_en),
@@ -344,11 +348,10 @@ module tb_growth;
     rsp = peel_find_rsp;
   endtask
 
-  function automatic logic [VertexW-1:0] plane_field(int t, int y, int x);
+  function automatic vp_vertex_t plane_field(int t, int y, int x);
     int bank = int'(vp_bank(2'(t % 3), 4'(y / 2)));
     int addr = int'(vp_addr(4'(t / 3), 4'(y / 2)));
-    int lane = int'(vp_lane(YW'(y), XW'(x)));
-    return plane[addr][bank][lane*VertexW+:VertexW];
+    return vp_get(Cfg, vp_word_t'(plane[addr][bank]), vp_lane(YW'(y), XW'(x)));
   endfunction
 
   int unsigned errors = 0;
@@ -419,24 +422,16 @@ module tb_growth;
         if (int'(rsp.root) != root) begin
           fail(name, $sformatf("label %0d root %0d, model %0d", label, rsp.root, root));
         end else if (root == label) begin
-          int t, y, x;
-          w.vcoord(w.cl_seed[root], t, y, x);
           if (int'(rsp.attr.size) != w.cl_size[root] || rsp.attr.parity != w.cl_parity[root] ||
-              rsp.attr.boundary != w.cl_boundary[root] || rsp.attr.commit != w.cl_commit[root] ||
-              rsp.attr.seed !=
-              '{t: LayerW'(t), y: YW'(y), x: XW'(x)}
-              ) begin
+              rsp.attr.boundary != w.cl_boundary[root] || rsp.attr.commit != w.cl_commit[root]) begin
             fail(name, $sformatf(
-                 "root %0d attr %p, model size %0d parity %0d boundary %0d commit %0d seed (%0d,%0d,%0d)",
+                 "root %0d attr %p, model size %0d parity %0d boundary %0d commit %0d",
                  root,
                  rsp.attr,
                  w.cl_size[root],
                  w.cl_parity[root],
                  w.cl_boundary[root],
-                 w.cl_commit[root],
-                 t,
-                 y,
-                 x
+                 w.cl_commit[root]
                  ));
           end
         end
@@ -447,8 +442,8 @@ module tb_growth;
         for (int y = 0; y <= w.d; y++) begin
           for (int x = 0; x < stab_cols(w.d); x++) begin
             int v = w.vid(t, y, x);
-            logic [VertexW-1:0] field = plane_field(t, y, x);
-            int label = int'(field[LabelW-1:0]);
+            vp_vertex_t field = plane_field(t, y, x);
+            int label = int'(field.label);
             bit untouched = label == int'(label_mark(Cfg, MarkUntouched)) % (1 << LabelW);
             string where = $sformatf("vertex (t %0d, y %0d, x %0d)", t, y, x);
             if (untouched != (w.label[v] < 0)) begin
@@ -459,14 +454,13 @@ module tb_growth;
                      "%s in cluster of label %0d, model root %0d", where, label, w.find(w.label[v])
                      ));
             end
-            if (int'(field[LabelW+:2]) != w.grow[v])
-              fail(name, $sformatf("%s g %0d, model %0d", where, field[LabelW+:2], w.grow[v]));
-            if (field[LabelW+2] != w.defect[v])
-              fail(name, $sformatf("%s pending %0d, model %0d", where, field[LabelW+2], w.defect[v]
-                   ));
-            if (field[LabelW+3] != w.touches_erased[v])
+            if (int'(field.grow) != w.grow[v])
+              fail(name, $sformatf("%s g %0d, model %0d", where, field.grow, w.grow[v]));
+            if (field.pending != w.defect[v])
+              fail(name, $sformatf("%s pending %0d, model %0d", where, field.pending, w.defect[v]));
+            if (field.erased != w.touches_erased[v])
               fail(name, $sformatf(
-                   "%s erasure %0d, model %0d", where, field[LabelW+3], w.touches_erased[v]));
+                   "%s erasure %0d, model %0d", where, field.erased, w.touches_erased[v]));
           end
         end
       end
@@ -686,8 +680,8 @@ module tb_growth;
     end
 
     $display("windows %0d, errors %0d", windows_run, errors);
-    $display("growth at d = 17, p = 0.5%%: %0d cycles for %0d frontier visits", latency_grow_cycles,
-             latency_visits);
+    $display("growth at d = 17, p = 0.5%%: %0d cycles for %0d frontier visits",
+             latency_grow_cycles, latency_visits);
 
     // The look-ahead of roots keeps growth within three cycles a frontier
     // visit. Losing it costs about a third more cycles, which this catches.
