@@ -187,12 +187,32 @@ Vertex plane and frontier RAM
 The vertex plane stores the state of every vertex of the window in six
 banks of 64 words. Bank and address come from the layer as a quotient and
 residue by 3, so no divide is needed. The bank is (t mod 3, row-pair parity)
-and each word holds one row pair of one layer, 16 vertices of 12 bits in the
-default build (label, growth count g, pending bit, erasure flag). The six
-neighbors of a vertex then lie in four words in four different banks (own
-row pair, other row pair, layer below, layer above), which the growth engine
-reads in one cycle. An untouched vertex has the all-ones label, a reserved
-code.
+and each word holds one row pair of one layer, 16 vertices (lane {y[0], x}).
+The six neighbors of a vertex then lie in four words in four different banks
+(own row pair, other row pair, layer below, layer above), which the growth
+engine reads in one cycle. An untouched vertex has the all-ones label, a
+reserved code.
+
+The fields of a word are grouped by 64-bit macro column, so that a write can
+leave the other columns alone. The labels of the 16 lanes fill the low
+columns (lane l at bits l * label_w, padded to whole columns), and the last
+column holds {erased, pending, g} in four bits a lane. That makes two label
+columns and a 192-bit word with 8-bit labels, and three label columns and a
+256-bit word with 9-bit labels. A g update rewrites the state column only,
+and an absorb the one or two label columns of its lane. The write port has a
+per-column enable (``a_wr_col_i``, ``b_wr_col_i``), and the clear sweep
+writes every column. ``bsq_pkg`` holds the helpers that every client uses:
+
+=======================================  =====================================
+Helper                                   Use
+=======================================  =====================================
+``vp_get``, ``vp_set``                   one lane as ``vp_vertex_t``
+``vp_set_label``, ``vp_set_state``       label, or {g, pending, erased}, of one lane
+``vp_unpack``, ``vp_pack``               all 16 lanes
+``vp_label_col_en``, ``vp_state_col_en`` column enables of a lane's label, of the state column
+``vp_label_cols``, ``vp_cols``           column counts from the label width
+``vp_clear_word``                        the word of 16 untouched vertices
+=======================================  =====================================
 
 The frontier RAM holds four 16-bit list entries ({t, y, x}) in each 64-bit
 word, 512 entries in the default build. The growth engine uses it for the
