@@ -179,10 +179,11 @@ the step. For an entry v, with r the root of v's cluster:
    never grows again.
 2. Otherwise, if r's cluster is not active, v is pushed back unchanged.
 3. Otherwise g(v) goes up by one. Then the existing slots of v are taken in
-   slot order, and every edge that this increment completes is acted on. An
-   edge is completed by the increment when its support was below its weight
-   before it and reaches the weight after it. Supports are read with the g
-   values written by earlier entries of the same phase.
+   slot order. An edge that is complete after the increment is acted on
+   when the increment completed it (its support was below its weight before
+   the increment) or when g(v) was 0 before the increment, which is v's first
+   growth. Supports are read with the g values written by earlier entries of
+   the same phase.
 
    * An untouched vertex n is absorbed at once. It takes r as its label, the
      cluster grows by one, its commit flag takes n's layer into account, and
@@ -196,12 +197,20 @@ the step. For an entry v, with r the root of v's cluster:
    Afterwards v is pushed back unless every existing edge of v is complete at
    that moment.
 
-Note that an edge is acted on only by the increment that completes it, so an
-edge between two growing vertices is found exactly once, whichever is taken
-first. An edge that is complete before either end grows is never acted on in
-growth. Apart from erased edges, which load has already handled, this only
-happens next to an isolated pair whose growth count ceil(w/2) reaches the
-weight of another edge of its vertices (for example every edge of weight 1).
+Note that an edge is normally acted on by the increment that completes it,
+so an edge between two vertices that grow in the same phase is found once,
+whichever is taken first. The first-growth clause covers edges that are
+complete before either end grows. Apart from erased edges, which load has
+already handled, these only occur at an isolated pair, whose vertices start
+with g = ceil(w/2) and so complete every other edge of theirs whose weight is
+at most that value (every edge of weight 1, for example). A vertex absorbed
+next to such a pair meets the edge at its first growth and joins the pair's
+cluster. An edge between two vertices that both grow for the first time in
+the same phase can be appended to the fusion list twice, and the second entry
+has no effect. A pair vertex never grows from g = 0, so its own growth does
+not act on an edge that was complete at load: such a boundary edge does not
+mark its cluster, and such an untouched neighbor is absorbed only from
+another side.
 
 The fusion phase then applies the fusion list in order. For a pair of labels
 both are resolved to their roots, and two different roots unite by the rule

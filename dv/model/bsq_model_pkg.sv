@@ -5,7 +5,8 @@
 //   bsq_window w = new(d, basis, num_layers, commit_layers, open_bottom,
 //                      open_top, first_layer);
 //   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 1 to 3
-//   w.predecode = 1;                    // and cluster_cap, frontier_cap
+//   w.predecode = 1;                    // and cluster_cap, frontier_cap,
+//                                       // fusion_depth
 //   w.events[t] = ...;                  // 144-bit frame per window layer t,
 //                                       // carry-in already XORed into t = 0
 //   w.erased[t] = ...;                  // data-qubit map of the round of
@@ -19,7 +20,9 @@
 // first_layer + t), frame (physical, stride 32), logical_parity, carry_out
 // (144-bit frame), load_items (what the defect extractor hands the growth
 // engine, in load order, last set on the final item or on a bare end marker)
-// and work (counts of the decode). w.build_load() gives load_items alone.
+// and work (counts of the decode, with step_entries and step_fusions per
+// growth step). w.build_load() gives load_items alone. The cluster table
+// (cl_*), labels, g and the frontier list stay readable after decode().
 // Defaults of predecode and the capacities follow bsq_pkg::CfgDefault.
 // describe() prints the window input and the model's edges on one line.
 //
@@ -64,14 +67,26 @@ package bsq_model_pkg;
     int defects;
     int pairs;
     int clusters;
+    int load_items;
     int frontier_visits;
+    int peak_step_entries;
     int absorbs;
     int merges;
     int growth_steps;
     int peak_frontier;
+    int fusion_entries;
+    int peak_fusion;
+    int peeled;
+    int pair_fast;
     int bfs_vertices;
     int edges;
   } work_t;
+
+  // Fusion list entry, other = -1 for a boundary
+  typedef struct {
+    int root;
+    int other;
+  } fusion_t;
 
   typedef logic [FrameBits-1:0] frame_bits_t;
   typedef logic [DataBits-1:0] data_bits_t;
@@ -272,6 +287,8 @@ package bsq_model_pkg;
     bit predecode;
     int cluster_cap;
     int frontier_cap;
+    int fusion_depth;
+    bit search_pairs;
     frame_bits_t events[];
     data_bits_t erased[];
 
@@ -282,6 +299,8 @@ package bsq_model_pkg;
     lost_e lost;
     load_item_t load_items[$];
     work_t work;
+    int step_entries[$];
+    int step_fusions[$];
 
     // Vertex plane
     local int cols;
@@ -300,9 +319,11 @@ package bsq_model_pkg;
     bit cl_parity[$];
     bit cl_boundary[$];
     bit cl_commit[$];
-    int cl_seed[$];
+    int cl_pair_first[$];
 
-    local int frontier[$];
+    // Frontier and fusion lists
+    int frontier[$];
+    fusion_t fusion[$];
 
     function new(int distance, bit win_basis, int layers, int commit, bit bottom, bit top,
                  int first);
@@ -318,12 +339,60 @@ package bsq_model_pkg;
       predecode = CfgDefault.predecode;
       cluster_cap = int'(CfgDefault.cluster_cap);
       frontier_cap = int'(CfgDefault.frontier_depth);
+      fusion_depth = int'(CfgDefault.fusion_depth);
+      search_pairs = 1'b0;
       events = new[num_layers];
       erased = new[num_layers];
       foreach (events[t]) begin
         events[t] = '0;
         erased[t] = '0;
       end
+    endfunction
+
+    // Independent copy of the window and its whole decode state
+    function bsq_window copy();
+      bsq_window c;
+      c = new(d, basis, num_layers, commit_layers, open_bottom, open_top, first_layer);
+      c.ws = ws;
+      c.wt = wt;
+      c.predecode = predecode;
+      c.cluster_cap = cluster_cap;
+      c.frontier_cap = frontier_cap;
+      c.fusion_depth = fusion_depth;
+      c.search_pairs = search_pairs;
+      c.events = events;
+      c.erased = erased;
+      c.edges = edges;
+      c.frame = frame;
+      c.logical_parity = logical_parity;
+      c.carry_out = carry_out;
+      c.lost = lost;
+      c.load_items = load_items;
+      c.work = work;
+      c.step_entries = step_entries;
+      c.step_fusions = step_fusions;
+      c.cols = cols;
+      c.rows = rows;
+      c.verts = verts;
+      c.label = label;
+      c.grow = grow;
+      c.pending = pending;
+      c.defect = defect;
+      c.touches_erased = touches_erased;
+      c.partner = partner;
+      c.cl_parent = cl_parent;
+      c.cl_size = cl_size;
+      c.cl_parity = cl_parity;
+      c.cl_boundary = cl_boundary;
+      c.cl_commit = cl_commit;
+      c.cl_pair_first = cl_pair_first;
+      c.frontier = frontier;
+      c.fusion = fusion;
+      return c;
+    endfunction
+
+    function int num_vertices();
+      return verts;
     endfunction
 
     function void set_erased_frame(int t, int r, int c);
@@ -395,16 +464,17 @@ package bsq_model_pkg;
       cl_parity.push_back(parity);
       cl_boundary.push_back(1'b0);
       cl_commit.push_back(vlayer(v) < commit_layers);
-      cl_seed.push_back(v);
+      cl_pair_first.push_back(-1);
       label[v] = l;
       return l;
     endfunction
 
-    function void unite(int a, int b);
+    // Returns the root that lost, or -1 when a and b share a root
+    function int unite(int a, int b);
       int ra = find(a);
       int rb = find(b);
       int keep, gone;
-      if (ra == rb) return;
+      if (ra == rb) return -1;
       if (cl_size[ra] > cl_size[rb] || (cl_size[ra] == cl_size[rb] && ra < rb)) begin
         keep = ra;
         gone = rb;
@@ -418,6 +488,7 @@ package bsq_model_pkg;
       cl_boundary[keep] |= cl_boundary[gone];
       cl_commit[keep] |= cl_commit[gone];
       work.merges++;
+      return gone;
     endfunction
 
     function bit push(int v);
@@ -427,6 +498,18 @@ package bsq_model_pkg;
       end
       frontier.push_back(v);
       if (frontier.size() > work.peak_frontier) work.peak_frontier = frontier.size();
+      return 1'b1;
+    endfunction
+
+    function bit append_fusion(int root, int other);
+      fusion_t f;
+      if (fusion.size() >= fusion_depth) begin
+        lost = LostFrontier;
+        return 1'b0;
+      end
+      f.root = root;
+      f.other = other;
+      fusion.push_back(f);
       return 1'b1;
     endfunction
 
@@ -446,8 +529,11 @@ package bsq_model_pkg;
       cl_parity.delete();
       cl_boundary.delete();
       cl_commit.delete();
-      cl_seed.delete();
+      cl_pair_first.delete();
       frontier.delete();
+      fusion.delete();
+      step_entries.delete();
+      step_fusions.delete();
       edges.delete();
       load_items.delete();
       frame = '0;
@@ -534,6 +620,13 @@ package bsq_model_pkg;
       end
     endfunction
 
+    // Load alone, leaving the frontier list of the first step
+    function bit load_window();
+      build_load();
+      work.load_items = load_items.size();
+      return load();
+    endfunction
+
     local function bit load();
       for (int v = 0; v < verts; v++) begin
         int t, y, x;
@@ -548,17 +641,98 @@ package bsq_model_pkg;
           cl_size[r] += 1;
           cl_parity[r] ^= 1'b1;
           cl_commit[r] |= (t < commit_layers);
+          cl_pair_first[r] = p;
           grow[v] = (w + 1) / 2;
           grow[p] = (w + 1) / 2;
           work.pairs++;
-        end else if (alloc(v, defect[v]) < 0) return 1'b0;
-        if (!push(v)) return 1'b0;
+        end else begin
+          if (alloc(v, defect[v]) < 0) return 1'b0;
+          if (partner[v] < 0 && !push(v)) return 1'b0;
+        end
         if (!touches_erased[v]) continue;
         for (int s = 0; s < 4; s++) begin
           slot_end_t e = vslot(v, s);
           if (!slot_erased(v, e, s)) continue;
-          if (e.kind == EndVertex && s < 2) unite(label[v], label[vid(e.t, e.y, e.x)]);
+          if (e.kind == EndVertex && s < 2) void'(unite(label[v], label[vid(e.t, e.y, e.x)]));
           else if (e.kind == EndLeft || e.kind == EndRight) cl_boundary[find(label[v])] = 1'b1;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Grow phase of one entry
+    local function bit grow_entry(int v);
+      int r = find(label[v]);
+      int g_before;
+      bit all_complete = 1'b1;
+      if (cl_boundary[r]) return 1'b1;
+      if (!cl_parity[r]) return push(v);
+      g_before = grow[v];
+      if (grow[v] < 3) grow[v]++;
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e = vslot(v, s);
+        int weight;
+        int other = 0;
+        int nb = -1;
+        if (e.kind == EndNone) continue;
+        weight = slot_weight(v, e, s);
+        if (e.kind == EndVertex) begin
+          nb = vid(e.t, e.y, e.x);
+          other = grow[nb];
+        end
+        if (grow[v] + other < weight) begin
+          all_complete = 1'b0;
+          continue;
+        end
+        if (g_before + other >= weight && g_before != 0) continue;
+        if (nb < 0) begin
+          if (!append_fusion(r, -1)) return 1'b0;
+        end else if (label[nb] < 0) begin
+          label[nb] = r;
+          grow[nb]  = 0;
+          cl_size[r] += 1;
+          cl_commit[r] |= (e.t < commit_layers);
+          work.absorbs++;
+          if (!push(nb)) return 1'b0;
+        end else if (label[nb] != r) begin
+          if (!append_fusion(r, label[nb])) return 1'b0;
+        end
+      end
+      if (!all_complete) return push(v);
+      return 1'b1;
+    endfunction
+
+    // One growth step: the grow phase over the list as it stood at the start
+    // of the step, then the fusion phase
+    function bit grow_step();
+      int taken = frontier.size();
+      fusion.delete();
+      work.growth_steps++;
+      step_entries.push_back(taken);
+      work.frontier_visits += taken;
+      if (taken > work.peak_step_entries) work.peak_step_entries = taken;
+      for (int i = 0; i < taken; i++) if (!grow_entry(frontier.pop_front())) return 1'b0;
+      step_fusions.push_back(fusion.size());
+      work.fusion_entries += fusion.size();
+      if (fusion.size() > work.peak_fusion) work.peak_fusion = fusion.size();
+
+      foreach (fusion[k]) begin
+        int ra = find(fusion[k].root);
+        int rb;
+        int pair_first = -1;
+        if (fusion[k].other < 0) begin
+          cl_boundary[ra] = 1'b1;
+          continue;
+        end
+        rb = find(fusion[k].other);
+        if (ra == rb) continue;
+        if (cl_pair_first[ra] >= 0) pair_first = cl_pair_first[ra];
+        if (cl_pair_first[rb] >= 0) pair_first = cl_pair_first[rb];
+        cl_pair_first[ra] = -1;
+        cl_pair_first[rb] = -1;
+        void'(unite(ra, rb));
+        if (pair_first >= 0) begin
+          if (!push(pair_first) || !push(partner[pair_first])) return 1'b0;
         end
       end
       return 1'b1;
@@ -566,44 +740,8 @@ package bsq_model_pkg;
 
     local function bit grow_clusters();
       while (any_active()) begin
-        int n = frontier.size();
-        work.growth_steps++;
         if (work.growth_steps > 64 * verts + 64) $fatal(1, "bsq_window: growth does not end");
-        for (int i = 0; i < n; i++) begin
-          int v = frontier.pop_front();
-          int r = find(label[v]);
-          bit all_complete = 1'b1;
-          work.frontier_visits++;
-          if (!active(r)) begin
-            if (!push(v)) return 1'b0;
-            continue;
-          end
-          if (grow[v] < 3) grow[v]++;
-          for (int s = 0; s < 6; s++) begin
-            slot_end_t e = vslot(v, s);
-            int nb;
-            if (e.kind == EndNone) continue;
-            if (!slot_complete(v, s)) begin
-              all_complete = 1'b0;
-              continue;
-            end
-            if (e.kind != EndVertex) begin
-              cl_boundary[find(label[v])] = 1'b1;
-              continue;
-            end
-            nb = vid(e.t, e.y, e.x);
-            if (label[nb] < 0) begin
-              int root = find(label[v]);
-              label[nb] = root;
-              grow[nb]  = 0;
-              cl_size[root] += 1;
-              cl_commit[root] |= (e.t < commit_layers);
-              work.absorbs++;
-              if (!push(nb)) return 1'b0;
-            end else if (find(label[nb]) != find(label[v])) unite(label[v], label[nb]);
-          end
-          if (!all_complete && !push(v)) return 1'b0;
-        end
+        if (!grow_step()) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -624,22 +762,58 @@ package bsq_model_pkg;
       edges.push_back(m);
     endfunction
 
+    local function int slot_to(int v, int n);
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e = vslot(v, s);
+        if (e.kind == EndVertex && vid(e.t, e.y, e.x) == n) return s;
+      end
+      return -1;
+    endfunction
+
     local function void peel();
       int stamp[];
       int parent_v[];
       int parent_slot[];
+      bit seen[];
+      bit holds_defect[];
       stamp = new[verts];
       parent_v = new[verts];
       parent_slot = new[verts];
-      foreach (stamp[v]) stamp[v] = -1;
-      for (int l = 0; l < cl_parent.size(); l++) begin
+      seen = new[cl_parent.size()];
+      holds_defect = new[cl_parent.size()];
+      foreach (stamp[v]) begin
+        stamp[v] = -1;
+        if (label[v] >= 0 && defect[v]) holds_defect[find(label[v])] = 1'b1;
+      end
+
+      // Scan in (t, y, x) order, which is also vertex number order
+      for (int start = 0; start < verts; start++) begin
+        int l;
         int order[$];
         int bnd_v = -1;
         int bnd_slot = -1;
-        if (cl_parent[l] != l || !cl_commit[l]) continue;
-        order.push_back(cl_seed[l]);
-        stamp[cl_seed[l]] = l;
-        parent_v[cl_seed[l]] = -1;
+        if (label[start] < 0) continue;
+        l = find(label[start]);
+        if (seen[l]) continue;
+        seen[l] = 1'b1;
+        if (!cl_commit[l] || !holds_defect[l]) continue;
+        work.peeled++;
+
+        // Untouched pair
+        if (cl_pair_first[l] >= 0 && !search_pairs) begin
+          int other = partner[start];
+          if (cl_pair_first[l] != start || !pending[start] || !pending[other])
+            $fatal(1, "bsq_window: pair cluster %0d does not start at its first vertex", l);
+          pending[start] = 1'b0;
+          pending[other] = 1'b0;
+          work.pair_fast++;
+          emit(start, slot_to(start, other));
+          continue;
+        end
+
+        order.push_back(start);
+        stamp[start] = l;
+        parent_v[start] = -1;
         for (int head = 0; head < order.size(); head++) begin
           int u = order[head];
           for (int s = 0; s < 6; s++) begin
@@ -674,7 +848,7 @@ package bsq_model_pkg;
           pending[parent_v[u]] ^= 1'b1;
           emit(parent_v[u], parent_slot[u]);
         end
-        if (pending[order[0]]) $fatal(1, "bsq_window: seed of cluster %0d still pending", l);
+        if (pending[start]) $fatal(1, "bsq_window: start vertex of cluster %0d still pending", l);
       end
     endfunction
 
@@ -683,8 +857,7 @@ package bsq_model_pkg;
         prepare();
         return;
       end
-      build_load();
-      if (load() && grow_clusters() && peel_fits()) begin
+      if (load_window() && grow_clusters() && peel_fits()) begin
         work.clusters = cl_parent.size();
         peel();
       end else begin
@@ -951,6 +1124,7 @@ package bsq_model_pkg;
     bit           erasure;
     int           cluster_cap;
     int           frontier_cap;
+    int           fusion_depth;
     bit           allow_erasure_loss;
     bit           debug;
 
@@ -984,6 +1158,7 @@ package bsq_model_pkg;
       erasure = CfgDefault.erasure;
       cluster_cap = int'(CfgDefault.cluster_cap);
       frontier_cap = int'(CfgDefault.frontier_depth);
+      fusion_depth = int'(CfgDefault.fusion_depth);
       allow_erasure_loss = 1'b0;
       session = 0;
       reset();
@@ -1202,6 +1377,7 @@ package bsq_model_pkg;
       win.predecode = predecode;
       win.cluster_cap = cluster_cap;
       win.frontier_cap = frontier_cap;
+      win.fusion_depth = fusion_depth;
       for (int t = 0; t < w.layers; t++) begin
         win.events[t] = w.events[t];
         win.erased[t] = w.erased[t];
@@ -1479,11 +1655,13 @@ package bsq_model_pkg;
       beats.push_back(status);
     endfunction
 
-    // Listed edges against the model, as sets modulo two, and the first invariant
+    // Listed edges against the model, as sets modulo two, then in order, and
+    // the first invariant
     function void compare_edges(bsq_window win, logic [31:0] entries[$], ref string errors[$]);
       int count[logic [31:0]];
       model_edge_t listed[$];
       string inv;
+      bit same_set = 1'b1;
       foreach (entries[i]) begin
         logic [31:0] key = {1'b1, entries[i][30:3], 3'b000};
         count[key] = count.exists(key) ? count[key] + 1 : 1;
@@ -1493,9 +1671,25 @@ package bsq_model_pkg;
         logic [31:0] key = edge_entry(win.edges[i]);
         count[key] = count.exists(key) ? count[key] + 1 : 1;
       end
-      foreach (count[key])
-      if (count[key] % 2 != 0)
-        errors.push_back($sformatf("edge %s differs from the model", edge_str(entry_edge(key))));
+      foreach (count[key]) begin
+        if (count[key] % 2 != 0) begin
+          errors.push_back($sformatf("edge %s differs from the model", edge_str(entry_edge(key))));
+          same_set = 1'b0;
+        end
+      end
+      if (same_set && entries.size() == win.edges.size()) begin
+        foreach (entries[i]) begin
+          if (edge_entry(listed[i]) != edge_entry(win.edges[i])) begin
+            errors.push_back($sformatf(
+                             "edge %0d is %s, the model's order has %s there",
+                             i,
+                             edge_str(listed[i]),
+                             edge_str(win.edges[i])
+                             ));
+            break;
+          end
+        end
+      end
       inv = check_invariant(win, listed);
       if (inv != "") errors.push_back({"first invariant: ", inv});
     endfunction

@@ -76,6 +76,7 @@ module bsq_scoreboard
     model.erasure = Cfg.erasure;
     model.cluster_cap = int'(Cfg.cluster_cap);
     model.frontier_cap = int'(Cfg.frontier_depth);
+    model.fusion_depth = int'(Cfg.fusion_depth);
     unpacker = new();
     foreach (lost_count[i]) lost_count[i] = 0;
     cycle = 0;

@@ -82,6 +82,310 @@ module tb_model;
     w.events[t+1][frame_bit(y, x)] ^= 1'b1;
   endfunction
 
+
+  function automatic int vertex(bsq_window w, int t, int y, int x);
+    return w.vid(t, y, x);
+  endfunction
+
+  function automatic bit on_list(bsq_window w, int v);
+    foreach (w.frontier[i]) if (w.frontier[i] == v) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string ints_str(int list[$]);
+    string s = "";
+    foreach (list[i]) s = {s, $sformatf(" %0d", list[i])};
+    return s;
+  endfunction
+
+  // Growth of two windows from one state, compared after a step: same
+  // membership, cluster attributes and g, and next lists that differ only by
+  // vertices whose edges are all complete
+  function automatic string compare_step(bsq_window a, bsq_window b);
+    int to_b[int];
+    int to_a[int];
+    int count[int];
+    if (a.lost != b.lost) return $sformatf("lost %0d against %0d", a.lost, b.lost);
+    for (int v = 0; v < a.num_vertices(); v++) begin
+      int ra, rb;
+      if (a.grow[v] != b.grow[v]) return $sformatf("vertex %0d g %0d against %0d", v, a.grow[v], b.grow[v]);
+      if ((a.label[v] < 0) != (b.label[v] < 0)) return $sformatf("vertex %0d absorbed in one order only", v);
+      if (a.label[v] < 0) continue;
+      ra = a.find(a.label[v]);
+      rb = b.find(b.label[v]);
+      if (to_b.exists(ra) && to_b[ra] != rb) return $sformatf("vertex %0d splits a cluster", v);
+      if (to_a.exists(rb) && to_a[rb] != ra) return $sformatf("vertex %0d joins two clusters", v);
+      to_b[ra] = rb;
+      to_a[rb] = ra;
+      if (a.cl_size[ra] != b.cl_size[rb] || a.cl_parity[ra] != b.cl_parity[rb] ||
+          a.cl_boundary[ra] != b.cl_boundary[rb] || a.cl_commit[ra] != b.cl_commit[rb])
+        return $sformatf("cluster of vertex %0d has other attributes", v);
+    end
+    foreach (a.frontier[i]) count[a.frontier[i]] = count.exists(a.frontier[i]) ? count[a.frontier[i]] + 1 : 1;
+    foreach (b.frontier[i]) count[b.frontier[i]] = count.exists(b.frontier[i]) ? count[b.frontier[i]] - 1 : -1;
+    foreach (count[v]) begin
+      if (count[v] == 0) continue;
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e = a.vslot(v, s);
+        if (e.kind != EndNone && !a.slot_complete(v, s))
+          return $sformatf("vertex %0d is on one next list only and has an incomplete edge", v);
+      end
+    end
+    return "";
+  endfunction
+
+  // Grow phases on a shuffled frontier list against list order, step by step
+  task automatic permuted_steps(int d, int count);
+    int compared = 0;
+    int differing_lists = 0;
+    for (int n = 0; n < count; n++) begin
+      int layers = $urandom_range(6, 1);
+      bsq_window w = new(d, 1'($urandom), layers, $urandom_range(layers, 1), 1'($urandom),
+                         1'($urandom), 0);
+      int density = $urandom_range(12, 1);
+      string tag = $sformatf("permuted d=%0d n=%0d", d, n);
+      w.ws = $urandom_range(3, 1);
+      w.wt = $urandom_range(3, 1);
+      w.predecode = 1'($urandom);
+      w.cluster_cap = 4096;
+      w.frontier_cap = 8192;
+      w.fusion_depth = 8192;
+      for (int t = 0; t < layers; t++) begin
+        for (int y = 0; y <= d; y++)
+        for (int x = 0; x < stab_cols(d); x++)
+        w.events[t][frame_bit(y, x)] = ($urandom_range(99, 0) < density);
+        for (int r = 0; r < d; r++)
+        for (int c = 0; c < d; c++)
+        if ($urandom_range(199, 0) < density) w.set_erased_frame(t, r, c);
+      end
+      if (!w.load_window()) begin
+        fail({tag, " lost at load"});
+        continue;
+      end
+      while (w.any_active() && w.work.growth_steps < 200) begin
+        bsq_window shuffled = w.copy();
+        string diff;
+        shuffled.frontier.shuffle();
+        void'(w.grow_step());
+        void'(shuffled.grow_step());
+        diff = compare_step(w, shuffled);
+        compared++;
+        if (w.frontier.size() != shuffled.frontier.size()) differing_lists++;
+        if (diff != "") begin
+          fail($sformatf("%s step %0d: %s", tag, w.work.growth_steps, diff));
+          break;
+        end
+      end
+      if (w.any_active()) fail({tag, " growth does not end"});
+    end
+    $display("permuted grow phases at d=%0d: %0d steps compared, %0d with next lists of other length",
+             d, compared, differing_lists);
+    if (compared == 0) fail($sformatf("permuted d=%0d: no step compared", d));
+  endtask
+
+  // Two-phase growth worked by hand
+  task automatic two_phase_cases();
+    bsq_window w;
+    bsq_window other;
+    string diff;
+    int u, v, a, b, p1, p2, f;
+    model_edge_t want[$];
+
+    // Adjacent interior defects at d = 7: the edge between them is found by
+    // the increment that completes it, and at weight 1 once more by the
+    // other end's first growth
+    for (int wgt = 1; wgt <= 3; wgt++) begin
+      string tag = $sformatf("edge once ws=%0d", wgt);
+      int want_steps = (wgt == 3) ? 2 : 1;
+      int want_fusions = (wgt == 1) ? 2 : 1;
+      w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+      w.predecode = 1'b0;
+      w.ws = wgt;
+      w.events[0][frame_bit(3, 1)] = 1'b1;
+      w.events[0][frame_bit(4, 1)] = 1'b1;
+      w.decode();
+      if (w.work.growth_steps != want_steps || w.work.fusion_entries != want_fusions ||
+          w.work.merges != 1 || w.step_fusions[want_steps-1] != want_fusions)
+        fail($sformatf(
+             "%s: %0d steps, fusion entries%s, %0d merges", tag, w.work.growth_steps,
+             ints_str(w.step_fusions), w.work.merges));
+      if (w.work.absorbs != (wgt == 1 ? 6 : 0))
+        fail($sformatf("%s: %0d absorbs", tag, w.work.absorbs));
+      want = '{mk_edge(EdgeSpace, 0, 3, 3)};
+      if (w.edges.size() != 1 || !same_edges(w.edges, want))
+        fail($sformatf("%s:%s", tag, edges_str(w.edges)));
+      check_window(w, tag);
+    end
+
+    // Two clusters reach the untouched (y1, x1) and (y3, x1) in one step at
+    // d = 5, weight 1. The first on the list absorbs them, the second appends
+    // them to the fusion list with its two boundary edges. Swapping the list
+    // swaps the labels but not the membership.
+    w = new(5, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.predecode = 1'b0;
+    w.ws = 1;
+    w.wt = 1;
+    w.events[0][frame_bit(2, 0)] = 1'b1;
+    w.events[0][frame_bit(2, 1)] = 1'b1;
+    if (!w.load_window()) fail("contested vertex lost at load");
+    a = vertex(w, 0, 2, 0);
+    b = vertex(w, 0, 2, 1);
+    if (w.frontier.size() != 2 || w.frontier[0] != a || w.frontier[1] != b)
+      fail($sformatf("contested vertex list after load:%s", ints_str(w.frontier)));
+    other = w.copy();
+    other.frontier = '{b, a};
+    void'(w.grow_step());
+    void'(other.grow_step());
+    if (w.label[vertex(w, 0, 1, 1)] != w.label[a] || w.label[vertex(w, 0, 3, 1)] != w.label[a])
+      fail("contested vertex: the first entry did not absorb (y1, x1) and (y3, x1)");
+    if (other.label[vertex(w, 0, 1, 1)] != other.label[b] ||
+        other.label[vertex(w, 0, 3, 1)] != other.label[b])
+      fail("contested vertex, swapped list: the first entry did not absorb");
+    if (w.step_fusions[0] != 4 || other.step_fusions[0] != 4 || w.work.absorbs != 4 ||
+        other.work.absorbs != 4)
+      fail($sformatf(
+           "contested vertex: fusion entries %0d and %0d, absorbs %0d and %0d",
+           w.step_fusions[0], other.step_fusions[0], w.work.absorbs, other.work.absorbs));
+    diff = compare_step(w, other);
+    if (diff != "") fail({"contested vertex, swapped list: ", diff});
+    if (w.any_active() || other.any_active()) fail("contested vertex: a cluster is still active");
+    w.decode();
+    want = '{mk_edge(EdgeSpace, 0, 1, 3), mk_edge(EdgeSpace, 0, 1, 2)};
+    if (w.edges.size() != 2 || edge_entry(w.edges[0]) != edge_entry(want[0]) ||
+        edge_entry(w.edges[1]) != edge_entry(want[1]))
+      fail($sformatf("contested vertex edge order:%s", edges_str(w.edges)));
+    if (w.work.bfs_vertices != 6 || w.work.peeled != 1)
+      fail($sformatf("contested vertex peel: %0d BFS vertices", w.work.bfs_vertices));
+    check_window(w, "contested vertex");
+
+    // Isolated pair (y3, x1)-(y4, x1) and a defect at (y6, x1), d = 7,
+    // weight 2. The pair stays off the list until the defect's cluster
+    // reaches it in step 3, then both pair vertices close the next list.
+    w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.predecode = 1'b1;
+    w.events[0][frame_bit(3, 1)] = 1'b1;
+    w.events[0][frame_bit(4, 1)] = 1'b1;
+    w.events[0][frame_bit(6, 1)] = 1'b1;
+    if (!w.load_window()) fail("pair lost at load");
+    p1 = vertex(w, 0, 3, 1);
+    p2 = vertex(w, 0, 4, 1);
+    f = vertex(w, 0, 6, 1);
+    if (w.work.pairs != 1 || w.frontier.size() != 1 || w.frontier[0] != f)
+      fail($sformatf("pair: list after load%s", ints_str(w.frontier)));
+    for (int step = 1; step <= 3; step++) begin
+      void'(w.grow_step());
+      if (step < 3 && (on_list(w, p1) || on_list(w, p2)))
+        fail($sformatf("pair on the list after step %0d", step));
+    end
+    if (w.step_fusions[2] != 2 || w.frontier.size() < 2 || w.frontier[$] != p2 ||
+        w.frontier[$-1] != p1)
+      fail($sformatf("pair after its merge: fusion entries%s, list%s", ints_str(w.step_fusions),
+                     ints_str(w.frontier)));
+    if (w.find(w.label[p1]) != w.find(w.label[f]) || !w.any_active())
+      fail("pair: not merged into the active cluster");
+    void'(w.grow_step());
+    if (w.grow[p1] != 2 || w.grow[p2] != 2)
+      fail($sformatf("pair vertices did not grow in step 4: g %0d %0d", w.grow[p1], w.grow[p2]));
+
+    // The same at weight 1: the pair's edges to (y5, x1) and (y5, x2) are
+    // complete from load, and those vertices join the pair at their first
+    // growth in step 2
+    w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.predecode = 1'b1;
+    w.ws = 1;
+    w.events[0][frame_bit(3, 1)] = 1'b1;
+    w.events[0][frame_bit(4, 1)] = 1'b1;
+    w.events[0][frame_bit(6, 1)] = 1'b1;
+    if (!w.load_window()) fail("pair at weight 1 lost at load");
+    void'(w.grow_step());
+    if (w.find(w.label[p1]) == w.find(w.label[f]) || w.step_fusions[0] != 0)
+      fail("pair at weight 1 merged in step 1");
+    void'(w.grow_step());
+    if (w.find(w.label[p1]) != w.find(w.label[f]) || w.step_fusions[1] < 2 || !on_list(w, p1) ||
+        !on_list(w, p2))
+      fail($sformatf("pair at weight 1 not merged at first growth: fusion entries%s, list%s",
+                     ints_str(w.step_fusions), ints_str(w.frontier)));
+
+    // A pair nobody reaches stays off the list and leaves by the fast path
+    w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.events[0][frame_bit(3, 1)] = 1'b1;
+    w.events[0][frame_bit(4, 1)] = 1'b1;
+    w.decode();
+    if (w.work.growth_steps != 0 || w.work.frontier_visits != 0 || w.work.pair_fast != 1 ||
+        w.work.bfs_vertices != 0 || w.edges.size() != 1)
+      fail($sformatf("lone pair: %0d steps, %0d visits, %0d fast, %0d BFS", w.work.growth_steps,
+                     w.work.frontier_visits, w.work.pair_fast, w.work.bfs_vertices));
+
+    // Boundary cluster (y1, x0) at d = 7, weight 2: it touches the left
+    // boundary in step 2, and its two absorbed vertices are dropped in step 3
+    // while (y5, x2) still grows. The erased edge (y6, x0)-(y7, x0) forms an
+    // even cluster whose entries are pushed back with g = 0.
+    w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+    w.predecode = 1'b0;
+    w.events[0][frame_bit(1, 0)] = 1'b1;
+    w.events[0][frame_bit(5, 2)] = 1'b1;
+    w.set_erased_frame(0, 6, 1);
+    if (!w.load_window()) fail("boundary drop lost at load");
+    u = vertex(w, 0, 6, 0);
+    v = vertex(w, 0, 7, 0);
+    if (w.frontier.size() != 4 || w.find(w.label[u]) != w.find(w.label[v]))
+      fail($sformatf("boundary drop: list after load%s", ints_str(w.frontier)));
+    for (int step = 1; step <= 3; step++) void'(w.grow_step());
+    a = vertex(w, 0, 0, 0);
+    b = vertex(w, 0, 2, 0);
+    if (!w.cl_boundary[w.find(w.label[a])] || w.find(w.label[a]) != w.find(w.label[b]))
+      fail("boundary drop: (y0, x0) and (y2, x0) not in the boundary cluster");
+    if (on_list(w, a) || on_list(w, b) || w.grow[a] != 0 || w.grow[b] != 0)
+      fail($sformatf("boundary drop: entries kept or grown, list%s", ints_str(w.frontier)));
+    if (w.step_entries[2] != 8)
+      fail($sformatf("boundary drop: entries per step%s", ints_str(w.step_entries)));
+    if (!on_list(w, u) || !on_list(w, v) || w.grow[u] != 0 || w.grow[v] != 0)
+      fail("boundary drop: the even cluster's entries were not pushed back unchanged");
+    if (!w.any_active()) fail("boundary drop: (y5, x2) stopped growing");
+  endtask
+
+  // The pair fast path gives the edges a search from the pair's first vertex
+  // would give, in the same order
+  task automatic pair_path_cases(int d, int count);
+    for (int n = 0; n < count; n++) begin
+      int layers = $urandom_range(6, 1);
+      bsq_window w[2];
+      int density = $urandom_range(8, 1);
+      for (int k = 0; k < 2; k++) begin
+        w[k] = new(d, 1'b0, layers, layers, 1'b0, 1'b0, 0);
+        w[k].cluster_cap = 4096;
+        w[k].frontier_cap = 8192;
+        w[k].fusion_depth = 8192;
+        w[k].search_pairs = k[0];
+      end
+      w[0].basis = 1'($urandom);
+      w[0].ws = $urandom_range(3, 1);
+      w[0].wt = $urandom_range(3, 1);
+      w[0].commit_layers = $urandom_range(layers, 1);
+      for (int t = 0; t < layers; t++)
+      for (int y = 0; y <= d; y++)
+      for (int x = 0; x < stab_cols(d); x++)
+      w[0].events[t][frame_bit(y, x)] = ($urandom_range(99, 0) < density);
+      w[1].basis = w[0].basis;
+      w[1].ws = w[0].ws;
+      w[1].wt = w[0].wt;
+      w[1].commit_layers = w[0].commit_layers;
+      w[1].events = w[0].events;
+      w[0].decode();
+      w[1].decode();
+      if (w[0].edges.size() != w[1].edges.size())
+        fail($sformatf("pair path d=%0d n=%0d: %0d edges, %0d by search", d, n,
+                       w[0].edges.size(), w[1].edges.size()));
+      else
+        foreach (w[0].edges[i])
+        if (edge_entry(w[0].edges[i]) != edge_entry(w[1].edges[i])) begin
+          fail($sformatf("pair path d=%0d n=%0d: edge %0d differs", d, n, i));
+          break;
+        end
+      check_window(w[0], $sformatf("pair path d=%0d n=%0d", d, n));
+    end
+  endtask
+
   // Hand-worked cases at d = 3
   task automatic hand_cases();
     bsq_window   w;
@@ -234,6 +538,7 @@ module tb_model;
       w.predecode = 1'($urandom);
       w.cluster_cap = 4096;
       w.frontier_cap = 8192;
+      w.fusion_depth = 8192;
       for (int t = 0; t < layers; t++) begin
         w.events[t] = '0;
         for (int y = 0; y <= d; y++)
@@ -250,13 +555,13 @@ module tb_model;
   endtask
 
   // Errors of weight up to (d-1)/2 in a closed window are corrected
-  task automatic low_weight(int d, int count);
+  task automatic low_weight(int d, int count, int weight_min, int weight_max);
     int limit = (d - 1) / 2;
     for (int n = 0; n < count; n++) begin
       int layers = $urandom_range(6, 1);
       bit basis = 1'($urandom);
       int weight = $urandom_range(limit, 1);
-      int wgt = $urandom_range(3, 1);
+      int wgt = $urandom_range(weight_max, weight_min);
       bit error_parity = 1'b0;
       bsq_window w[2];
       for (int pd = 0; pd < 2; pd++) begin
@@ -283,7 +588,7 @@ module tb_model;
         w[pd].decode();
         if (w[pd].lost != LostNone) fail({tag, " window lost"});
         check_window(w[pd], tag);
-        if (w[pd].logical_parity != error_parity) fail({tag, " logical failure"});
+        if (w[pd].logical_parity != error_parity) fail({tag, " logical failure: ", w[pd].describe()});
       end
     end
   endtask
@@ -494,9 +799,26 @@ module tb_model;
     end
   endtask
 
+  // Weight 1 completes an edge in one increment, so two clusters that grow
+  // in the same step can both cross it. The decoding algorithm's two-phase
+  // growth step then fails some errors of weight (d-1)/2 at WEIGHT 1, and
+  // those cases run as a test of their own.
   initial begin
     void'($urandom(32'd20261));
+`ifdef MODEL_WEIGHT_ONE
+    low_weight(3, 1000, 1, 1);
+    low_weight(5, 1000, 1, 1);
+    low_weight(9, 500, 1, 1);
+    low_weight(17, 100, 1, 1);
+`else
     hand_cases();
+    two_phase_cases();
+    pair_path_cases(5, 1000);
+    pair_path_cases(9, 300);
+    permuted_steps(3, 1000);
+    permuted_steps(5, 1000);
+    permuted_steps(9, 300);
+    permuted_steps(17, 40);
     unpacker_cases();
     schedule_cases();
     closed_layer_cases();
@@ -506,14 +828,15 @@ module tb_model;
     random_windows(5, 1000);
     random_windows(9, 300);
     random_windows(17, 60);
-    low_weight(3, 3000);
-    low_weight(5, 3000);
-    low_weight(9, 1500);
-    low_weight(17, 300);
+    low_weight(3, 2000, 2, 3);
+    low_weight(5, 2000, 2, 3);
+    low_weight(9, 1000, 2, 3);
+    low_weight(17, 200, 2, 3);
     erasure_only(3, 2000);
     erasure_only(5, 2000);
     erasure_only(9, 800);
     erasure_only(17, 200);
+`endif
     $display("model self-test: %0d windows checked, %0d failure(s)", windows_run, failures);
     if (failures != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");

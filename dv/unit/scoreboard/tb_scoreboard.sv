@@ -62,6 +62,7 @@ module tb_scoreboard;
     FaultIndex,
     FaultClusters,
     FaultSwapEdge,
+    FaultEdgeOrder,
     FaultCount
   } fault_e;
 
@@ -71,6 +72,7 @@ module tb_scoreboard;
   int failures = 0;
   int records_sent = 0;
   int faults_planted = 0;
+  int planted_kind[FaultCount];
   int faults_caught = 0;
   int ring_guard_planted = 0;
   bit inject = 1'b0;
@@ -248,13 +250,20 @@ module tb_scoreboard;
       if (inject && $urandom_range(3, 0) == 0) fault = fault_e'($urandom_range(FaultCount - 1, 1));
       if (fault == FaultRingGuard) reason = LostRingGuard;
       stand_in.settle(w, win, reason != LostNone, obs_valid, obs);
+
+      // Records with an observable are rare, so half of them get that fault
+      if (inject && fault == FaultNone && obs_valid && $urandom_range(1, 0) == 0)
+        fault = FaultObservable;
       stand_in.make_record(w, win, reason, obs_valid, obs, seq, 1'b0, beats);
 
       case (fault)
+        // Index drawn first, because a compound assignment may evaluate a
+        // function call in its index twice
         FaultFrame:
-        if (reason == LostNone)
-          beats[beats.size()-2][$urandom_range(2*int'(w.cfg.distance), 0)] ^= 1'b1;
-        else fault = FaultNone;
+        if (reason == LostNone) begin
+          int frame_bit_index = $urandom_range(2 * int'(w.cfg.distance), 0);
+          beats[beats.size()-2][frame_bit_index] ^= 1'b1;
+        end else fault = FaultNone;
         FaultSequence: beats[0][15:0] ^= 16'h1;
         FaultDropEdge:
         if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 0) begin
@@ -292,6 +301,11 @@ module tb_scoreboard;
         if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 0)
           beats[1][12:8] ^= 5'h1;
         else fault = FaultNone;
+        FaultEdgeOrder:
+        if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 1 &&
+            edge_entry(win.edges[0]) != edge_entry(win.edges[1]))
+          beats[1] = {beats[1][31:0], beats[1][63:32]};
+        else fault = FaultNone;
         default: ;
       endcase
 
@@ -309,6 +323,7 @@ module tb_scoreboard;
       if (fault == FaultRingGuard) ring_guard_planted++;
       if (fault != FaultNone && fault != FaultRingGuard) begin
         faults_planted++;
+        planted_kind[fault]++;
         if (u_scoreboard.errors > errors_before) faults_caught++;
         else
           fail($sformatf("planted fault %s on record %0d was not flagged", fault.name(), seq - 1));
@@ -414,6 +429,12 @@ module tb_scoreboard;
       fail($sformatf("%0d records checked, %0d sent", u_scoreboard.records_checked, records_sent));
     if (faults_planted < 60 || records_sent < 800)
       fail($sformatf("too little traffic: %0d records, %0d faults", records_sent, faults_planted));
+    for (int k = FaultFrame; k < FaultCount; k++) begin
+      fault_e kind;
+      kind = fault_e'(k);
+      if (kind != FaultRingGuard && planted_kind[k] == 0)
+        fail($sformatf("no %s fault planted", kind.name()));
+    end
     if (failures != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
