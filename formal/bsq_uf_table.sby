@@ -12,12 +12,13 @@ depth 13
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G Labels=4 --top bsq_uf_table_props bsq_pkg.sv bsq_ram_1r1w.sv bsq_uf_table.sv bsq_uf_table_shadow.sv bsq_uf_table_props.sv
+read_slang -D FORMAL -G Labels=4 --top bsq_uf_table_props bsq_pkg.sv bsq_ram_1r1w.sv bsq_uf_root_flags.sv bsq_uf_table.sv bsq_uf_table_shadow.sv bsq_uf_table_props.sv
 prep -top bsq_uf_table_props
 
 [files]
 ../rtl/bsq_pkg.sv
 ../rtl/bsq_ram_1r1w.sv
+../rtl/bsq_uf_root_flags.sv
 ../rtl/bsq_uf_table.sv
 bsq_uf_table_shadow.sv
 bsq_uf_table_props.sv

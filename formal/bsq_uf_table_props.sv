@@ -3,23 +3,23 @@ module bsq_uf_table_props
   import bsq_pkg::*;
 #(
     parameter int unsigned Labels = 4,
-    parameter int unsigned LatencyMax = 16
+    parameter int unsigned LatencyMax = 64
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
-    input  logic                               alloc_valid_i,
-    input  uf_alloc_req_t                      alloc_i,
-    input  logic          [               1:0] find_valid_i,
-    input  uf_find_req_t  [               1:0] find_i,
-    input  logic                               merge_valid_i,
-    input  uf_merge_req_t                      merge_i,
-    input  logic                               update_valid_i,
-    input  uf_update_t                         update_i,
-    input  logic                               peel_find_valid_i,
-    input  uf_find_req_t                       peel_find_i,
-    output logic          [LabelWMax:0]        label_count_o,
-    output logic                               quiet_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic                        alloc_valid_i,
+    input  uf_alloc_req_t               alloc_i,
+    input  logic          [        1:0] find_valid_i,
+    input  uf_find_req_t  [        1:0] find_i,
+    input  logic                        merge_valid_i,
+    input  uf_merge_req_t               merge_i,
+    input  logic                        update_valid_i,
+    input  uf_update_t                  update_i,
+    input  logic                        peel_find_valid_i,
+    input  uf_find_req_t                peel_find_i,
+    output logic          [LabelWMax:0] label_count_o,
+    output logic                        quiet_o
 );
 
   // Smallest build the table elaborates in: 8-bit labels, few clusters
@@ -32,7 +32,7 @@ module bsq_uf_table_props
   endfunction
 
   localparam cfg_t Cfg = small_cfg();
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 8;
   localparam int unsigned SizeMax = (1 << ClusterSizeW) - 1;
   localparam int unsigned CountW = LabelWMax + 1;
 
@@ -87,39 +87,34 @@ module bsq_uf_table_props
   bind bsq_uf_table bsq_uf_table_shadow #(
       .Cfg(Cfg)
   ) u_shadow (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear_i),
-      .alloc_accept_i    (alloc_valid_i && alloc_ready_o),
-      .alloc_i           (alloc_i),
-      .update_accept_i   (update_valid_i && update_ready_o),
-      .update_i          (update_i),
-      .rsp_accept_i      (merge_ready_o || (|find_ready_o) || peel_find_ready_o),
-      .rsp_valid_i       (merge_rsp_valid_o || (|find_rsp_valid_o) || peel_find_rsp_valid_o),
-      .alloc_rsp_valid_i (alloc_rsp_valid_o),
-      .alloc_rsp_i       (alloc_rsp_o),
-      .par_wr_en_i       (par_wr_en),
-      .par_wr_label_i    (par_wr_label),
-      .par_wr_value_i    (label_t'(par_wr_value)),
-      .attr_wr_en_i      (attr_wr_en),
-      .attr_wr_label_i   (attr_wr_label),
-      .attr_wr_value_i   (attr_wr_value),
-      .par_collide_i     ({
-        par_rd_en[1] && par_wr_en && par_rd_addr[1] == parent_addr(par_wr_label),
-        par_rd_en[0] && par_wr_en && par_rd_addr[0] == parent_addr(par_wr_label)
-      }),
-      .attr_collide_i    ({
-        attr_rd_en[1] && attr_wr_en && attr_rd_addr[1] == attr_addr(attr_wr_label),
-        attr_rd_en[0] && attr_wr_en && attr_rd_addr[0] == attr_addr(attr_wr_label)
-      }),
-      .exec_live_i       (e_valid_q && !e_squash_q),
-      .exec_valid_i      ({e_q.b_valid, e_q.a_valid}),
-      .exec_label_i      ({e_q.b, e_q.a}),
-      .fwd_par_valid_i   (fwd_par_valid_q),
-      .fwd_par_label_i   (fwd_par_label_q),
-      .fwd_attr_valid_i  (fwd_attr_valid_q),
-      .fwd_attr_label_i  (fwd_attr_label_q),
-      .active_count_i    (active_count_o)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(clear_i),
+      .alloc_accept_i(alloc_valid_i && alloc_ready_o),
+      .alloc_i(alloc_i),
+      .update_accept_i(update_valid_i && update_ready_o),
+      .update_i(update_i),
+      .rsp_accept_i      ((merge_valid_i && merge_ready_o) || (|(find_valid_i & find_ready_o)) ||
+                          (peel_find_valid_i && peel_find_ready_o)),
+      .rsp_valid_i(merge_rsp_valid_o || (|find_rsp_valid_o) || peel_find_rsp_valid_o),
+      .alloc_rsp_valid_i(alloc_rsp_valid_o),
+      .alloc_rsp_i(alloc_rsp_o),
+      .alloc_write_i(done && s4_op_q.kind == OpAlloc && !s4_op_q.full),
+      .alloc_label_i(s4_op_q.lane[0].label),
+      .par_wr_en_i(par_wr_en),
+      .par_wr_addr_i(par_wr_addr),
+      .par_wr_data_i(par_wr_data),
+      .attr_wr_en_i(attr_wr_en),
+      .attr_wr_addr_i(attr_wr_addr),
+      .attr_wr_data_i(attr_wr_data),
+      .exec_live_i(s4_live),
+      .exec_valid_i({s4_op_q.lane[1].valid, s4_op_q.lane[0].valid}),
+      .exec_carrier_i({s4_op_q.lane[1].carrier, s4_op_q.lane[0].carrier}),
+      .exec_label_i({s4_op_q.lane[1].label, s4_op_q.lane[0].label}),
+      .exec_parent_i(s4_parent_q),
+      .exec_word_i(s4_word_q),
+      .exec_attr_word_i(s4_attr_word_q),
+      .active_count_i(active_count_o)
   );
 
   // Reference union-find: flat roots, attributes kept at the roots
@@ -131,16 +126,16 @@ module bsq_uf_table_props
   } kind_e;
 
   typedef struct packed {
-    kind_e                  kind;
-    logic [1:0]             answer_valid;
-    uf_find_rsp_t [1:0]     answer;
-    uf_merge_rsp_t          merge;
-    uf_alloc_rsp_t          alloc;
-    logic [4:0]             stamp;
+    kind_e              kind;
+    logic [1:0]         answer_valid;
+    uf_find_rsp_t [1:0] answer;
+    uf_merge_rsp_t      merge;
+    uf_alloc_rsp_t      alloc;
+    logic [6:0]         stamp;
   } expect_t;
 
-  label_t                    ref_root   [Labels];
-  uf_attr_t                  ref_attr   [Labels];
+  label_t                    ref_root     [Labels];
+  uf_attr_t                  ref_attr     [Labels];
   logic     [    CountW-1:0] ref_count_q;
   logic     [ClusterSizeW:0] total_size_q;
 
@@ -162,12 +157,15 @@ module bsq_uf_table_props
     return attr;
   endfunction
 
-  function automatic uf_find_rsp_t find_of(uf_find_req_t req);
+  // An update taken with a find is applied first, so the find sees it
+  function automatic uf_find_rsp_t find_of(uf_find_req_t req, logic after_update,
+                                           label_t update_root, uf_attr_t updated);
     uf_find_rsp_t rsp;
     rsp.label = req.label;
     rsp.root  = root_of(req.label);
     rsp.attr  = attr_of(rsp.root);
-    rsp.tag   = req.tag;
+    if (after_update && rsp.root == update_root) rsp.attr = updated;
+    rsp.tag = req.tag;
     return rsp;
   endfunction
 
@@ -176,39 +174,39 @@ module bsq_uf_table_props
   endfunction
 
   // Accepted operation
-  logic          alloc_accept;
-  logic          merge_accept;
-  logic          update_accept;
-  logic          find_accept;
-  logic          peel_accept;
-  logic          any_accept;
-  label_t        merge_ra;
-  label_t        merge_rb;
-  uf_attr_t      merge_attr_a;
-  uf_attr_t      merge_attr_b;
-  logic          a_wins;
-  label_t        winner;
-  label_t        loser;
-  uf_attr_t      merged;
-  uf_merge_rsp_t merge_expect;
-  label_t        update_root;
-  uf_attr_t      updated;
-  logic          alloc_full;
-  expect_t       new_expect;
-  logic [4:0]    cycle_q;
+  logic                alloc_accept;
+  logic                merge_accept;
+  logic                update_accept;
+  logic                find_accept;
+  logic                peel_accept;
+  logic                any_accept;
+  label_t              merge_ra;
+  label_t              merge_rb;
+  uf_attr_t            merge_attr_a;
+  uf_attr_t            merge_attr_b;
+  logic                a_wins;
+  label_t              winner;
+  label_t              loser;
+  uf_attr_t            merged;
+  uf_merge_rsp_t       merge_expect;
+  label_t              update_root;
+  uf_attr_t            updated;
+  logic                alloc_full;
+  expect_t             new_expect;
+  logic          [6:0] cycle_q;
 
   always_comb begin
-    alloc_accept  = alloc_valid_i && alloc_ready;
-    merge_accept  = merge_valid_i && merge_ready;
+    alloc_accept = alloc_valid_i && alloc_ready;
+    merge_accept = merge_valid_i && merge_ready;
     update_accept = update_valid_i && update_ready;
-    find_accept   = |(find_valid_i & find_ready);
-    peel_accept   = peel_find_valid_i && peel_ready;
-    any_accept    = alloc_accept || merge_accept || update_accept || find_accept || peel_accept;
+    find_accept = |(find_valid_i & find_ready);
+    peel_accept = peel_find_valid_i && peel_ready;
+    any_accept = alloc_accept || merge_accept || update_accept || find_accept || peel_accept;
 
-    merge_ra      = root_of(merge_i.label_a);
-    merge_rb      = root_of(merge_i.label_b);
-    merge_attr_a  = attr_of(merge_ra);
-    merge_attr_b  = attr_of(merge_rb);
+    merge_ra = root_of(merge_i.label_a);
+    merge_rb = root_of(merge_i.label_b);
+    merge_attr_a = attr_of(merge_ra);
+    merge_attr_b = attr_of(merge_rb);
     a_wins = merge_attr_a.size > merge_attr_b.size ||
         (merge_attr_a.size == merge_attr_b.size && merge_ra < merge_rb);
     winner = a_wins ? merge_ra : merge_rb;
@@ -243,12 +241,12 @@ module bsq_uf_table_props
       new_expect.kind = KindMerge;
     end else if (peel_accept) begin
       new_expect.kind = KindPeel;
-      new_expect.answer[0] = find_of(peel_find_i);
+      new_expect.answer[0] = find_of(peel_find_i, 1'b0, update_root, updated);
     end else begin
       new_expect.kind = KindFind;
       new_expect.answer_valid = find_valid_i & find_ready;
-      new_expect.answer[0] = find_of(find_i[0]);
-      new_expect.answer[1] = find_of(find_i[1]);
+      new_expect.answer[0] = find_of(find_i[0], update_accept, update_root, updated);
+      new_expect.answer[1] = find_of(find_i[1], update_accept, update_root, updated);
     end
   end
 
@@ -294,17 +292,17 @@ module bsq_uf_table_props
   end
 
   // Expected responses in acceptance order
-  expect_t                  queue    [QueueDepth];
-  logic    [           1:0] head_q;
-  logic    [           1:0] tail_q;
-  logic    [           2:0] fill_q;
-  logic                     rsp_any;
-  logic                     trailing_update_q;
-  expect_t                  head;
-  logic                     pushes;
+  expect_t       queue             [QueueDepth];
+  logic    [2:0] head_q;
+  logic    [2:0] tail_q;
+  logic    [3:0] fill_q;
+  logic          rsp_any;
+  logic          trailing_update_q;
+  expect_t       head;
+  logic          pushes;
 
   assign head    = queue[head_q];
-  assign pushes  = any_accept && !update_accept;
+  assign pushes  = alloc_accept || merge_accept || find_accept || peel_accept;
   assign rsp_any = alloc_rsp_valid || (|find_rsp_valid) || merge_rsp_valid || peel_rsp_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,9 +314,9 @@ module bsq_uf_table_props
     end else begin
       if (pushes) tail_q <= tail_q + 1'b1;
       if (rsp_any) head_q <= head_q + 1'b1;
-      fill_q <= fill_q + 3'(pushes) - 3'(rsp_any && fill_q != '0);
-      if (update_accept) trailing_update_q <= 1'b1;
-      else if (pushes) trailing_update_q <= 1'b0;
+      fill_q <= fill_q + 4'(pushes) - 4'(rsp_any && fill_q != '0);
+      if (pushes) trailing_update_q <= 1'b0;
+      else if (update_accept) trailing_update_q <= 1'b1;
     end
   end
 
@@ -356,6 +354,13 @@ module bsq_uf_table_props
   end
 `endif
 
+  // The readies do not arbitrate, so the engine offers one kind of request
+  // a cycle, or an update beside a find on lane 0 alone
+  m_one_request :
+  assume property (@(posedge clk_i) !rst_ni || at_most_one(
+      {alloc_valid_i, merge_valid_i, update_valid_i && find_valid_i != 2'b01, |find_valid_i,
+       peel_find_valid_i}
+  ));
   m_labels :
   assume property (@(posedge clk_i) !rst_ni || labels_allocated);
   m_clear_quiet :
@@ -368,18 +373,24 @@ module bsq_uf_table_props
 
   // Properties
   a_one_accept :
+  assert property (@(posedge clk_i) !rst_ni || at_most_one(
+      {alloc_accept, merge_accept, update_accept && !find_accept, find_accept, peel_accept}
+  ));
+  a_ready_same :
   assert property (@(posedge clk_i) !rst_ni ||
-                   at_most_one({alloc_accept, merge_accept, update_accept, find_accept, peel_accept}));
+                   (alloc_ready == merge_ready && merge_ready == update_ready &&
+                    update_ready == peel_ready && find_ready == {2{peel_ready}}));
   a_queue_room :
-  assert property (@(posedge clk_i) !rst_ni || !pushes || fill_q < 3'(QueueDepth));
+  assert property (@(posedge clk_i) !rst_ni || !pushes || fill_q < 4'(QueueDepth));
   a_rsp_expected :
   assert property (@(posedge clk_i) !rst_ni || !rsp_any || fill_q != '0);
   a_rsp_one_kind :
-  assert property (@(posedge clk_i) !rst_ni ||
-                   at_most_one({1'b0, alloc_rsp_valid, |find_rsp_valid, merge_rsp_valid, peel_rsp_valid}));
+  assert property (@(posedge clk_i) !rst_ni || at_most_one(
+      {1'b0, alloc_rsp_valid, |find_rsp_valid, merge_rsp_valid, peel_rsp_valid}
+  ));
   a_rsp_latency :
   assert property (@(posedge clk_i) !rst_ni || fill_q == '0 ||
-                   5'(cycle_q - head.stamp) < 5'(LatencyMax));
+                   7'(cycle_q - head.stamp) < 7'(LatencyMax));
   a_alloc_rsp :
   assert property (@(posedge clk_i) !rst_ni || !alloc_rsp_valid ||
                    (head.kind == KindAlloc && alloc_rsp.full == head.alloc.full &&
@@ -388,11 +399,9 @@ module bsq_uf_table_props
   assert property (@(posedge clk_i) !rst_ni || !(|find_rsp_valid) ||
                    (head.kind == KindFind && find_rsp_valid == head.answer_valid));
   a_find_rsp_0 :
-  assert property (@(posedge clk_i) !rst_ni || !find_rsp_valid[0] ||
-                   find_rsp[0] == head.answer[0]);
+  assert property (@(posedge clk_i) !rst_ni || !find_rsp_valid[0] || find_rsp[0] == head.answer[0]);
   a_find_rsp_1 :
-  assert property (@(posedge clk_i) !rst_ni || !find_rsp_valid[1] ||
-                   find_rsp[1] == head.answer[1]);
+  assert property (@(posedge clk_i) !rst_ni || !find_rsp_valid[1] || find_rsp[1] == head.answer[1]);
   a_peel_rsp :
   assert property (@(posedge clk_i) !rst_ni || !peel_rsp_valid ||
                    (head.kind == KindPeel && peel_rsp == head.answer[0]));
@@ -406,7 +415,7 @@ module bsq_uf_table_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_any |-> fill_q != '0);
   s_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fill_q != '0 |-> 5'(cycle_q - head.stamp) < 5'(LatencyMax));
+                   fill_q != '0 |-> 7'(cycle_q - head.stamp) < 7'(LatencyMax));
   s_alloc_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rsp_valid |->
                    head.kind == KindAlloc && alloc_rsp.full == head.alloc.full &&

@@ -2,48 +2,69 @@
 module bsq_uf_table_shadow
   import bsq_pkg::*;
 #(
-    parameter cfg_t Cfg = CfgDefault
+    parameter cfg_t Cfg = CfgDefault,
+    parameter int unsigned ParentWordW = 4 * int'(Cfg.label_w),
+    parameter int unsigned AttrWordW = 4 * $bits(uf_attr_t),
+    parameter int unsigned WordAddrW = int'(Cfg.label_w) - 2
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             clear_i,
-    input logic                             alloc_accept_i,
-    input uf_alloc_req_t                    alloc_i,
-    input logic                             update_accept_i,
-    input uf_update_t                       update_i,
-    input logic                             rsp_accept_i,
-    input logic                             rsp_valid_i,
-    input logic                             alloc_rsp_valid_i,
-    input uf_alloc_rsp_t                    alloc_rsp_i,
-    input logic                             par_wr_en_i,
-    input label_t                           par_wr_label_i,
-    input label_t                           par_wr_value_i,
-    input logic                             attr_wr_en_i,
-    input label_t                           attr_wr_label_i,
-    input uf_attr_t                         attr_wr_value_i,
-    input logic          [             1:0] par_collide_i,
-    input logic          [             1:0] attr_collide_i,
-    input logic                             exec_live_i,
-    input logic          [             1:0] exec_valid_i,
-    input label_t        [             1:0] exec_label_i,
-    input logic                             fwd_par_valid_i,
-    input label_t                           fwd_par_label_i,
-    input logic                             fwd_attr_valid_i,
-    input label_t                           fwd_attr_label_i,
-    input logic          [ClusterSizeW-1:0] active_count_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                                              clear_i,
+    input logic                                              alloc_accept_i,
+    input uf_alloc_req_t                                     alloc_i,
+    input logic                                              update_accept_i,
+    input uf_update_t                                        update_i,
+    input logic                                              rsp_accept_i,
+    input logic                                              rsp_valid_i,
+    input logic                                              alloc_rsp_valid_i,
+    input uf_alloc_rsp_t                                     alloc_rsp_i,
+    input logic                                              alloc_write_i,
+    input label_t                                            alloc_label_i,
+    input logic                                              par_wr_en_i,
+    input logic          [   WordAddrW-1:0]                  par_wr_addr_i,
+    input logic          [ ParentWordW-1:0]                  par_wr_data_i,
+    input logic                                              attr_wr_en_i,
+    input logic          [   WordAddrW-1:0]                  attr_wr_addr_i,
+    input logic          [   AttrWordW-1:0]                  attr_wr_data_i,
+    input logic                                              exec_live_i,
+    input logic          [             1:0]                  exec_valid_i,
+    input logic          [             1:0]                  exec_carrier_i,
+    input label_t        [             1:0]                  exec_label_i,
+    input label_t        [             1:0]                  exec_parent_i,
+    input logic          [             1:0][ParentWordW-1:0] exec_word_i,
+    input logic          [             1:0][  AttrWordW-1:0] exec_attr_word_i,
+    input logic          [ClusterSizeW-1:0]                  active_count_i
 );
 
   localparam int unsigned Labels = int'(Cfg.cluster_cap);
+  localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned CountW = LabelWMax + 1;
+  localparam int unsigned AttrW = $bits(uf_attr_t);
 
-  // Store contents, written from the table's own write ports
-  label_t   parent[Labels];
-  uf_attr_t attr  [Labels];
+  // Store contents, decoded from the whole-word writes of the table
+  label_t   parent [Labels];
+  uf_attr_t attr   [Labels];
+  logic     written[Labels];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned index = 0; index < Labels; index++) begin
-      if (par_wr_en_i && par_wr_label_i == label_t'(index)) parent[index] <= par_wr_value_i;
-      if (attr_wr_en_i && attr_wr_label_i == label_t'(index)) attr[index] <= attr_wr_value_i;
+      if (par_wr_en_i && par_wr_addr_i == WordAddrW'(index >> 2)) begin
+        parent[index] <= label_t'(par_wr_data_i[(index%4)*LabelW+:LabelW]);
+      end
+      if (attr_wr_en_i && attr_wr_addr_i == WordAddrW'(index >> 2)) begin
+        attr[index] <= attr_wr_data_i[(index%4)*AttrW+:AttrW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Labels; index++) written[index] <= 1'b0;
+    end else begin
+      for (int unsigned index = 0; index < Labels; index++) begin
+        if (clear_i) written[index] <= 1'b0;
+        else if (alloc_write_i && alloc_label_i == label_t'(index)) written[index] <= 1'b1;
+      end
     end
   end
 
@@ -52,7 +73,7 @@ module bsq_uf_table_shadow
   logic [    CountW-1:0] live_q;
   logic [ClusterSizeW:0] total_size_q;
   logic                  total_parity_q;
-  logic [           2:0] outstanding_q;
+  logic [           3:0] outstanding_q;
   logic                  trailing_update_q;
   logic                  alloc_new;
   logic                  quiet;
@@ -69,10 +90,10 @@ module bsq_uf_table_shadow
       outstanding_q     <= '0;
       trailing_update_q <= 1'b0;
     end else begin
-      outstanding_q <= outstanding_q + 3'(alloc_accept_i || rsp_accept_i) -
-          3'(alloc_rsp_valid_i || rsp_valid_i);
-      if (update_accept_i) trailing_update_q <= 1'b1;
-      else if (alloc_accept_i || rsp_accept_i) trailing_update_q <= 1'b0;
+      outstanding_q <= outstanding_q + 4'(alloc_accept_i || rsp_accept_i) -
+          4'(alloc_rsp_valid_i || rsp_valid_i);
+      if (alloc_accept_i || rsp_accept_i) trailing_update_q <= 1'b0;
+      else if (update_accept_i) trailing_update_q <= 1'b1;
       if (clear_i) begin
         accepted_q     <= '0;
         live_q         <= '0;
@@ -129,37 +150,33 @@ module bsq_uf_table_shadow
     end
   end
 
-  // Reads that met a write in the same word
-  logic [1:0] par_collide_q;
-  logic [1:0] attr_collide_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      par_collide_q  <= '0;
-      attr_collide_q <= '0;
-    end else begin
-      par_collide_q  <= par_collide_i;
-      attr_collide_q <= attr_collide_i;
-    end
-  end
-
-  logic [1:0] par_used_ok;
-  logic [1:0] attr_used_ok;
+  // Words held by the execute stage equal the store, slot by written slot
+  logic [1:0] parent_word_ok;
+  logic [1:0] attr_word_ok;
 
   always_comb begin
     for (int side = 0; side < 2; side++) begin
-      par_used_ok[side] = !(exec_live_i && exec_valid_i[side] && par_collide_q[side]) ||
-          (fwd_par_valid_i && fwd_par_label_i == exec_label_i[side]);
-      attr_used_ok[side] = !(exec_live_i && exec_valid_i[side] && attr_collide_q[side]) ||
-          (fwd_attr_valid_i && fwd_attr_label_i == exec_label_i[side]);
+      parent_word_ok[side] = 1'b1;
+      attr_word_ok[side]   = 1'b1;
+      for (int unsigned index = 0; index < Labels; index++) begin
+        if (exec_live_i && exec_valid_i[side] && written[index] &&
+            exec_label_i[side][LabelWMax-1:2] == label_t'(index >> 2) &&
+            label_t'(exec_word_i[side][(index%4)*LabelW+:LabelW]) != parent[index]) begin
+          parent_word_ok[side] = 1'b0;
+        end
+        if (exec_live_i && exec_valid_i[side] && !exec_carrier_i[side] && written[index] &&
+            exec_parent_i[side][LabelWMax-1:2] == label_t'(index >> 2) &&
+            exec_attr_word_i[side][(index%4)*AttrW+:AttrW] != attr[index]) begin
+          attr_word_ok[side] = 1'b0;
+        end
+      end
     end
   end
 
   // Properties
   a_writes_allocated :
-  assert property (@(posedge clk_i) !rst_ni ||
-                   ((!par_wr_en_i || CountW'(par_wr_label_i) < accepted_q) &&
-                    (!attr_wr_en_i || CountW'(attr_wr_label_i) < accepted_q)));
+  assert property (@(posedge clk_i) !rst_ni || !alloc_write_i ||
+                   CountW'(alloc_label_i) < accepted_q);
   a_parents_in_range :
   assert property (@(posedge clk_i) !rst_ni || parents_in_range);
   a_chains_acyclic :
@@ -172,10 +189,10 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) !rst_ni || !quiet || root_parity == total_parity_q);
   a_active_count :
   assert property (@(posedge clk_i) !rst_ni || !quiet || root_active == active_count_i);
-  a_parent_read_forwarded :
-  assert property (@(posedge clk_i) !rst_ni || &par_used_ok);
-  a_attr_read_forwarded :
-  assert property (@(posedge clk_i) !rst_ni || &attr_used_ok);
+  a_parent_word_current :
+  assert property (@(posedge clk_i) !rst_ni || &parent_word_ok);
+  a_attr_word_current :
+  assert property (@(posedge clk_i) !rst_ni || &attr_word_ok);
 
 `ifndef FORMAL
   s_all_written :
@@ -186,21 +203,17 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_parity == total_parity_q);
   s_active_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_active == active_count_i);
-  s_parent_write :
+  s_alloc_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   par_wr_en_i |-> CountW'(par_wr_label_i) < accepted_q);
-  s_attr_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   attr_wr_en_i |-> CountW'(attr_wr_label_i) < accepted_q);
+                   alloc_write_i |-> CountW'(alloc_label_i) < accepted_q);
   for (genvar side = 0; side < 2; side++) begin : g_side
-    s_parent_read_forwarded :
+    s_parent_word_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     exec_live_i && exec_valid_i[side] && par_collide_q[side] |->
-                     fwd_par_valid_i && fwd_par_label_i == exec_label_i[side]);
-    s_attr_read_forwarded :
+                     exec_live_i && exec_valid_i[side] |-> parent_word_ok[side]);
+    s_attr_word_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     exec_live_i && exec_valid_i[side] && attr_collide_q[side] |->
-                     fwd_attr_valid_i && fwd_attr_label_i == exec_label_i[side]);
+                     exec_live_i && exec_valid_i[side] && !exec_carrier_i[side] |->
+                     attr_word_ok[side]);
   end
 `endif
 

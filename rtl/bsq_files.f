@@ -20,6 +20,7 @@ rtl/bsq_ram_1p.sv
 rtl/bsq_ram_1r1w.sv
 rtl/bsq_regs.sv
 rtl/bsq_reset_sync.sv
+rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
 rtl/bsq_vertex_plane.sv
 rtl/bsq_window_ctrl.sv

@@ -2,6 +2,10 @@
 module bsq_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
+    // Only read where macros are mapped
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          Macro = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -15,7 +19,9 @@ module bsq_ram_1r1w #(
 );
 
 `ifdef BSQ_ASAP7_MACROS
-  localparam bit UseMacro = Depth * Width > 4096;
+  // Small arrays become macros too when the client asks, because they would
+  // otherwise cost more cells than the whole client
+  localparam bit UseMacro = Macro || Depth * Width > 4096;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -66,7 +72,7 @@ module bsq_ram_1r1w #(
     end
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] mem  [Depth];
     logic [Width-1:0] rd_q;
 
     always_ff @(posedge clk_i) begin

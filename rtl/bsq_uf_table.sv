@@ -1,9 +1,9 @@
 // Cluster table of the decode engine: union-find over the cluster labels of a
-// window. Parent pointers and root attributes sit in separate banks, each in
-// two lockstep copies, so operand a reads copy 0 and operand b copy 1 in the
-// same cycle. Operations issue in order, one a cycle, and finish in the execute
-// stage a cycle later. An operand that is not a root yet sends its operation
-// back with the parent (a hop), and the operation issued behind it is replayed.
+// window. Parents and root attributes sit in register files, four labels a
+// word and two lockstep copies each, with a root flag per label in flops. Every
+// operation takes the same five stages (parent read, root flag and attribute
+// read, execute in order), and one whose parent is not a root goes round again
+// with the younger operations following it round as ghosts, so order is kept.
 module bsq_uf_table
   import bsq_pkg::*;
 #(
@@ -55,53 +55,96 @@ module bsq_uf_table
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
-  localparam int unsigned ParentSelW = 3;
-  localparam int unsigned ParentsPerWord = 1 << ParentSelW;
-  localparam int unsigned ParentDepth = 1 << (LabelW - ParentSelW);
-  localparam int unsigned ParentWordW = ParentsPerWord * LabelW;
-  localparam int unsigned AttrSelW = LabelW - 7;
-  localparam int unsigned AttrsPerWord = 1 << AttrSelW;
-  localparam int unsigned AttrDepth = 128;
+  localparam int unsigned WordSlotW = 2;
+  localparam int unsigned Slots = 1 << WordSlotW;
+  localparam int unsigned WordAddrW = LabelW - WordSlotW;
+  localparam int unsigned Words = 1 << WordAddrW;
+  localparam int unsigned ParentWordW = Slots * LabelW;
   localparam int unsigned AttrW = $bits(attr_t);
-  localparam int unsigned AttrWordW = AttrsPerWord * AttrW;
-  localparam int unsigned ParentAddrW = LabelW - ParentSelW;
-  localparam int unsigned AttrAddrW = 7;
+  localparam int unsigned AttrWordW = Slots * AttrW;
+  localparam int unsigned Lanes = 2;
+  localparam int unsigned LaneA = 0;
+  localparam int unsigned LaneB = 1;
   localparam label_t Capacity = label_t'(Cfg.cluster_cap);
 
   typedef logic [LabelW-1:0] entry_t;
+  typedef logic [WordAddrW-1:0] word_addr_t;
+  typedef logic [ParentWordW-1:0] parent_word_t;
+  typedef logic [AttrWordW-1:0] attr_word_t;
 
   typedef enum logic [2:0] {
+    OpAlloc,
     OpFind,
+    OpPeel,
     OpMerge,
     OpUpdate,
-    OpAlloc
+    OpFindUpdate
   } op_e;
 
   typedef struct packed {
-    op_e        op;
-    logic       a_valid;
-    logic       b_valid;
-    label_t     a;
-    label_t     b;
-    label_t     a_orig;
-    label_t     b_orig;
-    logic       a_hopped;
-    logic       peel;
-    logic [3:0] a_tag;
-    logic [3:0] b_tag;
-    logic       full;
-    update_t    update;
-    attr_t      attr;
+    logic   valid;
+    logic   carrier;
+    label_t label;
+    label_t orig;
+  } lane_t;
+
+  typedef struct packed {
+    logic add_size;
+    logic flip_parity;
+    logic set_boundary;
+    logic set_commit;
+  } change_t;
+
+  // An allocation carries its attributes where other operations carry tags
+  typedef struct packed {
+    logic [AttrW-13:0] spare;
+    change_t           change;
+    logic [3:0]        tag_b;
+    logic [3:0]        tag_a;
+  } request_t;
+
+  typedef union packed {
+    attr_t    attr;
+    request_t request;
+  } info_t;
+
+  typedef struct packed {
+    op_e               kind;
+    lane_t [Lanes-1:0] lane;
+    info_t             info;
+    logic              full;
   } op_t;
 
-  // Field pickers see whole structs and labels
+  // Word and slot pickers see whole labels
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [ParentAddrW-1:0] parent_addr(label_t label);
-    return label[LabelW-1:ParentSelW];
+  function automatic word_addr_t word_of(label_t label);
+    return label[LabelW-1:WordSlotW];
   endfunction
 
-  function automatic logic [AttrAddrW-1:0] attr_addr(label_t label);
-    return label[LabelW-1:AttrSelW];
+  function automatic logic [WordSlotW-1:0] slot_of(label_t label);
+    return label[WordSlotW-1:0];
+  endfunction
+
+  function automatic label_t parent_in(parent_word_t word, label_t label);
+    return label_t'(word[slot_of(label)*LabelW+:LabelW]);
+  endfunction
+
+  function automatic parent_word_t parent_put(parent_word_t word, label_t label, label_t value);
+    parent_word_t result;
+    result = word;
+    result[slot_of(label)*LabelW+:LabelW] = entry_t'(value);
+    return result;
+  endfunction
+
+  function automatic attr_t attr_in(attr_word_t word, label_t label);
+    return word[slot_of(label)*AttrW+:AttrW];
+  endfunction
+
+  function automatic attr_word_t attr_put(attr_word_t word, label_t label, attr_t value);
+    attr_word_t result;
+    result = word;
+    result[slot_of(label)*AttrW+:AttrW] = value;
+    return result;
   endfunction
 
   function automatic logic active(attr_t attr);
@@ -109,407 +152,504 @@ module bsq_uf_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Input arbitration
-  logic   hop_valid_q;
-  op_t    hop_q;
-  logic   pend_valid_q;
-  op_t    pend_q;
-  logic   e_valid_q;
-  logic   e_squash_q;
-  op_t    e_q;
-  label_t next_label_q;
-  logic   in_valid;
-  op_t    in_op;
-  logic   sel_alloc;
-  logic   sel_merge;
-  logic   sel_update;
-  logic   sel_find;
-  logic   sel_peel;
+  // Writes of the execute stage, seen by every earlier stage
+  logic         par_wr_en;
+  word_addr_t   par_wr_addr;
+  parent_word_t par_wr_data;
+  logic         attr_wr_en;
+  word_addr_t   attr_wr_addr;
+  attr_word_t   attr_wr_data;
 
-  always_comb begin
-    sel_alloc = alloc_valid_i;
-    sel_merge = !sel_alloc && merge_valid_i;
-    sel_update = !sel_alloc && !merge_valid_i && update_valid_i;
-    sel_find = !sel_alloc && !merge_valid_i && !update_valid_i && |find_valid_i;
-    sel_peel   = !sel_alloc && !merge_valid_i && !update_valid_i && !(|find_valid_i) &&
-        peel_find_valid_i;
-    in_valid = sel_alloc || sel_merge || sel_update || sel_find || sel_peel;
-
-    in_op = '0;
-    if (sel_alloc) begin
-      in_op.op      = OpAlloc;
-      in_op.a_valid = 1'b1;
-      in_op.a       = next_label_q;
-      in_op.full    = next_label_q >= Capacity;
-      in_op.attr    = alloc_i.attr;
-    end else if (sel_merge) begin
-      in_op.op      = OpMerge;
-      in_op.a_valid = 1'b1;
-      in_op.b_valid = 1'b1;
-      in_op.a       = merge_i.label_a;
-      in_op.b       = merge_i.label_b;
-    end else if (sel_update) begin
-      in_op.op      = OpUpdate;
-      in_op.a_valid = 1'b1;
-      in_op.a       = update_i.label;
-      in_op.update  = update_i;
-    end else if (sel_find) begin
-      in_op.op      = OpFind;
-      in_op.a_valid = find_valid_i[0];
-      in_op.b_valid = find_valid_i[1];
-      in_op.a       = find_valid_i[0] ? find_i[0].label : '0;
-      in_op.b       = find_valid_i[1] ? find_i[1].label : '0;
-      in_op.a_tag   = find_i[0].tag;
-      in_op.b_tag   = find_i[1].tag;
-    end else if (sel_peel) begin
-      in_op.op      = OpFind;
-      in_op.a_valid = 1'b1;
-      in_op.a       = peel_find_i.label;
-      in_op.a_tag   = peel_find_i.tag;
-      in_op.peel    = 1'b1;
-    end
-    in_op.a_orig = in_op.a;
-    in_op.b_orig = in_op.b;
-  end
-
-  // Issue: a hop first, then a replayed operation, then a new one
-  logic iss_valid;
-  op_t  iss_op;
-  logic iss_from_pend;
-  logic iss_hazard;
-  logic in_accept;
-
-  // Entries that the execute stage may write this cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic word_clash(op_t issue, op_t exec);
-    logic clash;
-    clash = 1'b0;
-    if (exec.op == OpMerge || exec.op == OpAlloc) begin
-      for (int side = 0; side < 2; side++) begin
-        if (side == 0 ? issue.a_valid : issue.b_valid) begin
-          automatic label_t label = side == 0 ? issue.a : issue.b;
-          if (exec.a_valid && parent_addr(label) == parent_addr(exec.a) && label != exec.a)
-            clash = 1'b1;
-          if (exec.a_valid && attr_addr(label) == attr_addr(exec.a) && label != exec.a)
-            clash = 1'b1;
-          if (exec.b_valid && parent_addr(label) == parent_addr(exec.b) && label != exec.b)
-            clash = 1'b1;
-          if (exec.b_valid && attr_addr(label) == attr_addr(exec.b) && label != exec.b)
-            clash = 1'b1;
-        end
-      end
-    end else if (exec.op == OpUpdate) begin
-      for (int side = 0; side < 2; side++) begin
-        if (side == 0 ? issue.a_valid : issue.b_valid) begin
-          automatic label_t label = side == 0 ? issue.a : issue.b;
-          if (attr_addr(label) == attr_addr(exec.a) && label != exec.a) clash = 1'b1;
-        end
-      end
-    end else if (exec.op == OpFind && exec.a_hopped) begin
-      for (int side = 0; side < 2; side++) begin
-        if (side == 0 ? issue.a_valid : issue.b_valid) begin
-          automatic label_t label = side == 0 ? issue.a : issue.b;
-          if (parent_addr(label) == parent_addr(exec.a_orig) && label != exec.a_orig) clash = 1'b1;
-        end
-      end
-    end
-    return clash;
+  // A held word takes the write of its own address, so it is never stale
+  function automatic parent_word_t parent_snoop(parent_word_t word, label_t label);
+    return (par_wr_en && par_wr_addr == word_of(label)) ? par_wr_data : word;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic attr_word_t attr_snoop(attr_word_t word, label_t label);
+    return (attr_wr_en && attr_wr_addr == word_of(label)) ? attr_wr_data : word;
+  endfunction
+
+  // Pipeline state
+  logic                     s1_valid_q;
+  logic                     s1_ghost_q;
+  op_t                      s1_op_q;
+  logic         [Lanes-1:0] s1_fresh_q;
+  logic         [Lanes-1:0] s1_bypass_q;
+  parent_word_t             s1_bypass_word_q;
+  logic                     s2_valid_q;
+  logic                     s2_ghost_q;
+  op_t                      s2_op_q;
+  label_t       [Lanes-1:0] s2_parent_q;
+  logic         [Lanes-1:0] s2_fresh_q;
+  parent_word_t [Lanes-1:0] s2_word_q;
+  logic                     s3_valid_q;
+  logic                     s3_ghost_q;
+  op_t                      s3_op_q;
+  label_t       [Lanes-1:0] s3_parent_q;
+  parent_word_t [Lanes-1:0] s3_word_q;
+  logic         [Lanes-1:0] s3_root_q;
+  logic         [Lanes-1:0] s3_bypass_q;
+  attr_word_t               s3_bypass_word_q;
+  logic                     s4_valid_q;
+  logic                     s4_ghost_q;
+  op_t                      s4_op_q;
+  label_t       [Lanes-1:0] s4_parent_q;
+  parent_word_t [Lanes-1:0] s4_word_q;
+  logic         [Lanes-1:0] s4_root_q;
+  attr_word_t   [Lanes-1:0] s4_attr_word_q;
+  logic                     recirc_valid_q;
+  op_t                      recirc_q;
+  logic                     flush;
+  op_t                      round_op;
+
+  // Requests. Every ready is the same flop state, so the engine may offer
+  // one kind of request a cycle, or an update with a lane-0 find.
+  label_t                   next_label_q;
+  logic                     open;
+  logic                     in_valid;
+  op_t                      in_op;
+
+  assign open = !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q && !s4_ghost_q;
 
   always_comb begin
-    iss_from_pend = !hop_valid_q && pend_valid_q;
-    iss_op        = hop_valid_q ? hop_q : (pend_valid_q ? pend_q : in_op);
-    // An allocation reads nothing, so only reads wait on a word clash
-    iss_hazard    = e_valid_q && !e_squash_q && iss_op.op != OpAlloc && word_clash(iss_op, e_q);
-    iss_valid     = (hop_valid_q || pend_valid_q || in_valid) && !iss_hazard;
-    in_accept     = in_valid && !hop_valid_q && !pend_valid_q && !iss_hazard;
+    in_valid = alloc_valid_i || merge_valid_i || update_valid_i || (|find_valid_i) ||
+        peel_find_valid_i;
+    in_op = '0;
+    if (alloc_valid_i) begin
+      in_op.kind = OpAlloc;
+      in_op.lane[LaneA].valid = 1'b1;
+      in_op.lane[LaneA].label = next_label_q;
+      in_op.info.attr = alloc_i.attr;
+      in_op.full = next_label_q >= Capacity;
+    end else if (merge_valid_i) begin
+      in_op.kind = OpMerge;
+      in_op.lane[LaneA].valid = 1'b1;
+      in_op.lane[LaneA].label = merge_i.label_a;
+      in_op.lane[LaneB].valid = 1'b1;
+      in_op.lane[LaneB].label = merge_i.label_b;
+    end else if (|find_valid_i) begin
+      in_op.kind = update_valid_i ? OpFindUpdate : OpFind;
+      in_op.lane[LaneA].valid = find_valid_i[0];
+      in_op.lane[LaneA].label = find_i[0].label;
+      in_op.info.request.tag_a = find_i[0].tag;
+      in_op.lane[LaneB].valid = find_valid_i[1] || update_valid_i;
+      in_op.lane[LaneB].label = update_valid_i ? update_i.label : find_i[1].label;
+      in_op.info.request.tag_b = find_i[1].tag;
+    end else if (update_valid_i) begin
+      in_op.kind = OpUpdate;
+      in_op.lane[LaneB].valid = 1'b1;
+      in_op.lane[LaneB].label = update_i.label;
+    end else if (peel_find_valid_i) begin
+      in_op.kind = OpPeel;
+      in_op.lane[LaneA].valid = 1'b1;
+      in_op.lane[LaneA].label = peel_find_i.label;
+      in_op.info.request.tag_a = peel_find_i.tag;
+    end
+    if (!alloc_valid_i && !merge_valid_i) begin
+      in_op.info.request.change = '{
+          add_size: update_i.add_size,
+          flip_parity: update_i.flip_parity,
+          set_boundary: update_i.set_boundary,
+          set_commit: update_i.set_commit
+      };
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      in_op.lane[lane].orig = in_op.lane[lane].label;
+    end
   end
 
-  assign alloc_ready_o     = in_accept && sel_alloc;
-  assign merge_ready_o     = in_accept && sel_merge;
-  assign update_ready_o    = in_accept && sel_update;
-  assign find_ready_o      = {2{in_accept && sel_find}} & find_valid_i;
-  assign peel_find_ready_o = in_accept && sel_peel;
-
-  // Label allocation
-  logic [ClusterSizeW-1:0] active_count_q;
+  assign alloc_ready_o     = open;
+  assign merge_ready_o     = open;
+  assign update_ready_o    = open;
+  assign find_ready_o      = {2{open}};
+  assign peel_find_ready_o = open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_label_q <= '0;
     end else if (clear_i) begin
       next_label_q <= '0;
-    end else if (in_accept && sel_alloc && !in_op.full) begin
+    end else if (open && alloc_valid_i && !in_op.full) begin
       next_label_q <= next_label_q + 1'b1;
     end
   end
 
-  // Banks
-  logic   [            1:0]                  par_rd_en;
-  logic   [            1:0][ParentAddrW-1:0] par_rd_addr;
-  logic   [            1:0][ParentWordW-1:0] par_rd_data;
-  logic   [            1:0]                  attr_rd_en;
-  logic   [            1:0][  AttrAddrW-1:0] attr_rd_addr;
-  logic   [            1:0][  AttrWordW-1:0] attr_rd_data;
-  logic                                      par_wr_en;
-  label_t                                    par_wr_label;
-  entry_t                                    par_wr_value;
-  logic                                      attr_wr_en;
-  label_t                                    attr_wr_label;
-  attr_t                                     attr_wr_value;
-  logic   [ParentWordW-1:0]                  par_wr_data;
-  logic   [ParentWordW-1:0]                  par_wr_mask;
-  logic   [  AttrWordW-1:0]                  attr_wr_data;
-  logic   [  AttrWordW-1:0]                  attr_wr_mask;
+  // Issue: a round trip first, then a new request
+  logic                     s0_valid;
+  op_t                      s0_op;
+  logic         [Lanes-1:0] s0_fresh;
+  logic         [Lanes-1:0] par_rd_en;
+  word_addr_t   [Lanes-1:0] par_rd_addr;
+  parent_word_t [Lanes-1:0] par_rd_data;
+
+  // An allocation still ahead has not written its self pointer or root flag
+  // yet, so a lane naming its label takes the label as its own root
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fresh_in(logic valid, logic ghost, op_t op, label_t label);
+    return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    par_rd_en[0]    = iss_valid && iss_op.a_valid && iss_op.op != OpAlloc;
-    par_rd_en[1]    = iss_valid && iss_op.b_valid && iss_op.op != OpAlloc;
-    par_rd_addr[0]  = parent_addr(iss_op.a);
-    par_rd_addr[1]  = parent_addr(iss_op.b);
-    attr_rd_en      = par_rd_en;
-    attr_rd_addr[0] = attr_addr(iss_op.a);
-    attr_rd_addr[1] = attr_addr(iss_op.b);
-  end
-
-  always_comb begin
-    par_wr_data  = '0;
-    par_wr_mask  = '0;
-    attr_wr_data = '0;
-    attr_wr_mask = '0;
-    for (int slot = 0; slot < ParentsPerWord; slot++) begin
-      par_wr_data[slot*LabelW+:LabelW] = par_wr_value;
-      if (par_wr_label[ParentSelW-1:0] == ParentSelW'(slot)) begin
-        par_wr_mask[slot*LabelW+:LabelW] = '1;
-      end
-    end
-    for (int slot = 0; slot < AttrsPerWord; slot++) begin
-      attr_wr_data[slot*AttrW+:AttrW] = attr_wr_value;
-      if (attr_wr_label[AttrSelW-1:0] == AttrSelW'(slot)) begin
-        attr_wr_mask[slot*AttrW+:AttrW] = '1;
-      end
+    s0_valid = recirc_valid_q || (open && in_valid);
+    s0_op    = recirc_valid_q ? recirc_q : in_op;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      par_rd_en[lane] = s0_valid && s0_op.lane[lane].valid;
+      par_rd_addr[lane] = word_of(s0_op.lane[lane].label);
+      s0_fresh[lane] = fresh_in(s1_valid_q, s1_ghost_q, s1_op_q, s0_op.lane[lane].label) ||
+          fresh_in(s2_valid_q, s2_ghost_q, s2_op_q, s0_op.lane[lane].label) ||
+          fresh_in(s3_valid_q, s3_ghost_q, s3_op_q, s0_op.lane[lane].label);
     end
   end
 
-  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+  // Stage 1: parent word
+  parent_word_t [Lanes-1:0] s1_word;
+  label_t       [Lanes-1:0] s1_parent;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s1_word[lane]   = s1_bypass_q[lane] ? s1_bypass_word_q : par_rd_data[lane];
+      s1_parent[lane] = parent_in(s1_word[lane], s1_op_q.lane[lane].label);
+      if (s1_fresh_q[lane] || s1_op_q.kind == OpAlloc) s1_parent[lane] = s1_op_q.lane[lane].label;
+    end
+  end
+
+  // Stage 2: root flag and attribute word of the parent
+  logic       [Lanes-1:0] s2_root;
+  logic       [Lanes-1:0] attr_rd_en;
+  word_addr_t [Lanes-1:0] attr_rd_addr;
+  attr_word_t [Lanes-1:0] attr_rd_data;
+  logic                   flag_write;
+  logic                   flag_value;
+  entry_t                 flag_label;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      attr_rd_en[lane]   = s2_valid_q && s2_op_q.lane[lane].valid && !s2_op_q.lane[lane].carrier;
+      attr_rd_addr[lane] = word_of(s2_parent_q[lane]);
+    end
+  end
+
+  bsq_uf_root_flags #(
+      .LabelW(LabelW),
+      .Ports (Lanes)
+  ) u_root_flags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (flag_write),
+      .write_label_i(flag_label),
+      .write_value_i(flag_value),
+      .label_i      ({entry_t'(s2_parent_q[LaneB]), entry_t'(s2_parent_q[LaneA])}),
+      .root_o       (s2_root)
+  );
+
+  // Stage 3: attribute word
+  attr_word_t [Lanes-1:0] s3_attr_word;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s3_attr_word[lane] = s3_bypass_q[lane] ? s3_bypass_word_q : attr_rd_data[lane];
+    end
+  end
+
+  // Register files
+  for (genvar copy = 0; copy < Lanes; copy++) begin : g_copy
     bsq_ram_1r1w #(
-        .Depth(ParentDepth),
-        .Width(ParentWordW)
+        .Depth(Words),
+        .Width(ParentWordW),
+        .Macro(1'b1)
     ) u_parent_ram (
         .clk_i    (clk_i),
         .rd_en_i  (par_rd_en[copy]),
         .rd_addr_i(par_rd_addr[copy]),
         .rd_data_o(par_rd_data[copy]),
         .wr_en_i  (par_wr_en),
-        .wr_addr_i(parent_addr(par_wr_label)),
+        .wr_addr_i(par_wr_addr),
         .wr_data_i(par_wr_data),
-        .wr_mask_i(par_wr_mask)
+        .wr_mask_i('1)
     );
 
     bsq_ram_1r1w #(
-        .Depth(AttrDepth),
-        .Width(AttrWordW)
+        .Depth(Words),
+        .Width(AttrWordW),
+        .Macro(1'b1)
     ) u_attr_ram (
         .clk_i    (clk_i),
         .rd_en_i  (attr_rd_en[copy]),
         .rd_addr_i(attr_rd_addr[copy]),
         .rd_data_o(attr_rd_data[copy]),
         .wr_en_i  (attr_wr_en),
-        .wr_addr_i(attr_addr(attr_wr_label)),
+        .wr_addr_i(attr_wr_addr),
         .wr_data_i(attr_wr_data),
-        .wr_mask_i(attr_wr_mask)
+        .wr_mask_i('1)
     );
   end
 
-  // Last cycle's writes, forwarded to the operation that read alongside them
-  logic   fwd_par_valid_q;
-  label_t fwd_par_label_q;
-  entry_t fwd_par_value_q;
-  logic   fwd_attr_valid_q;
-  label_t fwd_attr_label_q;
-  attr_t  fwd_attr_value_q;
+  // Stage 4: execute in order
+  typedef struct packed {
+    logic   valid;
+    label_t label;
+  } loser_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_par_valid_q  <= 1'b0;
-      fwd_attr_valid_q <= 1'b0;
-    end else begin
-      fwd_par_valid_q  <= par_wr_en;
-      fwd_attr_valid_q <= attr_wr_en;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fwd_par_label_q  <= par_wr_label;
-    fwd_par_value_q  <= par_wr_value;
-    fwd_attr_label_q <= attr_wr_label;
-    fwd_attr_value_q <= attr_wr_value;
-  end
-
-  // Execute
-  logic                      e_live;
-  label_t                    parent_a;
-  label_t                    parent_b;
-  attr_t                     attr_a;
-  attr_t                     attr_b;
-  logic                      root_a;
-  logic                      root_b;
-  logic                      need_hop;
-  logic                      e_done;
-  op_t                       hop_op;
-  logic                      unite;
-  logic                      a_wins;
-  label_t                    winner;
-  label_t                    loser;
-  attr_t                     merged;
-  attr_t                     updated;
-  logic   [ClusterSizeW-1:0] active_next;
+  loser_t [1:0] loser_q;
+  logic s4_live;
+  attr_t [Lanes-1:0] attr;
+  logic [Lanes-1:0] stale;
+  logic [Lanes-1:0] lane_ok;
+  logic [Lanes-1:0] self_root;
+  logic carrier_a;
+  logic carrier_b;
+  logic same_root;
+  logic a_wins;
+  logic win_lane;
+  logic lose_lane;
+  label_t winner;
+  label_t loser;
+  attr_t merged;
+  attr_t updated;
+  attr_t find_attr;
+  logic go_round;
+  logic done;
+  logic joined;
+  logic compress;
+  logic compress_lane;
+  logic [ClusterSizeW-1:0] active_q;
+  logic [ClusterSizeW-1:0] active_next;
 
   always_comb begin
-    automatic entry_t raw_a = par_rd_data[0][e_q.a[ParentSelW-1:0]*LabelW+:LabelW];
-    automatic entry_t raw_b = par_rd_data[1][e_q.b[ParentSelW-1:0]*LabelW+:LabelW];
-    parent_a = label_t'(raw_a);
-    parent_b = label_t'(raw_b);
-    attr_a   = attr_rd_data[0][e_q.a[AttrSelW-1:0]*AttrW+:AttrW];
-    attr_b   = attr_rd_data[1][e_q.b[AttrSelW-1:0]*AttrW+:AttrW];
-    if (fwd_par_valid_q && fwd_par_label_q == e_q.a) parent_a = label_t'(fwd_par_value_q);
-    if (fwd_par_valid_q && fwd_par_label_q == e_q.b) parent_b = label_t'(fwd_par_value_q);
-    if (fwd_attr_valid_q && fwd_attr_label_q == e_q.a) attr_a = fwd_attr_value_q;
-    if (fwd_attr_valid_q && fwd_attr_label_q == e_q.b) attr_b = fwd_attr_value_q;
-
-    e_live   = e_valid_q && !e_squash_q;
-    root_a   = !e_q.a_valid || e_q.op == OpAlloc || parent_a == e_q.a;
-    root_b   = !e_q.b_valid || parent_b == e_q.b;
-    need_hop = e_live && !(root_a && root_b);
-    e_done   = e_live && !need_hop;
-
-    hop_op   = e_q;
-    if (!root_a) begin
-      hop_op.a        = parent_a;
-      hop_op.a_hopped = 1'b1;
+    s4_live = s4_valid_q && !s4_ghost_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      attr[lane] = attr_in(s4_attr_word_q[lane], s4_parent_q[lane]);
+      stale[lane] = (loser_q[0].valid && loser_q[0].label == s4_parent_q[lane]) ||
+          (loser_q[1].valid && loser_q[1].label == s4_parent_q[lane]);
+      lane_ok[lane] = !s4_op_q.lane[lane].valid || s4_op_q.lane[lane].carrier ||
+          (s4_root_q[lane] && !stale[lane]);
+      self_root[lane] = s4_parent_q[lane] == s4_op_q.lane[lane].label;
     end
-    if (!root_b) hop_op.b = parent_b;
+    carrier_a = s4_op_q.lane[LaneA].valid && s4_op_q.lane[LaneA].carrier;
+    carrier_b = s4_op_q.lane[LaneB].valid && s4_op_q.lane[LaneB].carrier;
 
-    // Union by size, the smaller label on a tie
-    unite = e_q.op == OpMerge && e_q.a != e_q.b;
-    a_wins = attr_a.size > attr_b.size || (attr_a.size == attr_b.size && e_q.a < e_q.b);
-    winner = a_wins ? e_q.a : e_q.b;
-    loser = a_wins ? e_q.b : e_q.a;
+    // Union by size, the smaller root label on a tie
+    same_root = s4_parent_q[LaneA] == s4_parent_q[LaneB];
+    a_wins = attr[LaneA].size > attr[LaneB].size ||
+        (attr[LaneA].size == attr[LaneB].size && s4_parent_q[LaneA] < s4_parent_q[LaneB]);
+    win_lane = !a_wins;
+    lose_lane = a_wins;
+    winner = s4_parent_q[win_lane];
+    loser = s4_parent_q[lose_lane];
     merged = '{
-        size: attr_a.size + attr_b.size,
-        parity: attr_a.parity ^ attr_b.parity,
-        boundary: attr_a.boundary | attr_b.boundary,
-        commit: attr_a.commit | attr_b.commit
+        size: attr[LaneA].size + attr[LaneB].size,
+        parity: attr[LaneA].parity ^ attr[LaneB].parity,
+        boundary: attr[LaneA].boundary | attr[LaneB].boundary,
+        commit: attr[LaneA].commit | attr[LaneB].commit
     };
 
-    updated = attr_a;
-    updated.size = attr_a.size + ClusterSizeW'(e_q.update.add_size);
-    updated.parity = attr_a.parity ^ e_q.update.flip_parity;
-    updated.boundary = attr_a.boundary | e_q.update.set_boundary;
-    updated.commit = attr_a.commit | e_q.update.set_commit;
+    // Updates name lane b, and a find beside one sees it
+    updated = attr[LaneB];
+    updated.size = attr[LaneB].size + ClusterSizeW'(s4_op_q.info.request.change.add_size);
+    updated.parity = attr[LaneB].parity ^ s4_op_q.info.request.change.flip_parity;
+    updated.boundary = attr[LaneB].boundary | s4_op_q.info.request.change.set_boundary;
+    updated.commit = attr[LaneB].commit | s4_op_q.info.request.change.set_commit;
+    find_attr = attr[LaneA];
+    if (s4_op_q.kind == OpFindUpdate && same_root) find_attr = updated;
+
+    // A loser must be the label that was read, since its parent word is the
+    // one held; otherwise the merge goes round once to read it.
+    go_round = 1'b0;
+    if (s4_live && s4_op_q.kind != OpAlloc) begin
+      go_round = !(&lane_ok) || (s4_op_q.kind == OpMerge && !same_root && !self_root[lose_lane]);
+    end
+    done = s4_live && !go_round;
+    joined = s4_op_q.kind == OpMerge && !same_root;
+    compress = carrier_a || carrier_b;
+    compress_lane = carrier_b;
 
     par_wr_en = 1'b0;
-    par_wr_label = '0;
-    par_wr_value = '0;
+    par_wr_addr = word_of(s4_op_q.lane[LaneA].label);
+    par_wr_data =
+        parent_put(s4_word_q[LaneA], s4_op_q.lane[LaneA].label, s4_op_q.lane[LaneA].label);
     attr_wr_en = 1'b0;
-    attr_wr_label = '0;
-    attr_wr_value = '0;
-    active_next = active_count_q;
-    if (e_done) begin
-      unique case (e_q.op)
+    attr_wr_addr = word_of(s4_op_q.lane[LaneA].label);
+    attr_wr_data = attr_put(s4_attr_word_q[LaneA], s4_op_q.lane[LaneA].label, s4_op_q.info.attr);
+    flag_write = 1'b0;
+    flag_value = s4_op_q.kind == OpAlloc;
+    flag_label = entry_t'(s4_op_q.kind == OpAlloc ? s4_op_q.lane[LaneA].label : loser);
+    active_next = active_q;
+    if (done) begin
+      unique case (s4_op_q.kind)
         OpAlloc: begin
-          if (!e_q.full) begin
-            par_wr_en     = 1'b1;
-            par_wr_label  = e_q.a;
-            par_wr_value  = entry_t'(e_q.a);
-            attr_wr_en    = 1'b1;
-            attr_wr_label = e_q.a;
-            attr_wr_value = e_q.attr;
-            active_next   = active_count_q + ClusterSizeW'(active(e_q.attr));
-          end
+          par_wr_en   = !s4_op_q.full;
+          attr_wr_en  = !s4_op_q.full;
+          flag_write  = !s4_op_q.full;
+          active_next = active_q + ClusterSizeW'(!s4_op_q.full && active(s4_op_q.info.attr));
         end
         OpMerge: begin
-          if (unite) begin
+          if (joined) begin
             par_wr_en = 1'b1;
-            par_wr_label = loser;
-            par_wr_value = entry_t'(winner);
+            par_wr_addr = word_of(loser);
+            par_wr_data = parent_put(s4_word_q[lose_lane], loser, winner);
             attr_wr_en = 1'b1;
-            attr_wr_label = winner;
-            attr_wr_value = merged;
-            active_next = active_count_q + ClusterSizeW'(active(merged)) -
-                ClusterSizeW'(active(attr_a)) - ClusterSizeW'(active(attr_b));
+            attr_wr_addr = word_of(winner);
+            attr_wr_data = attr_put(s4_attr_word_q[win_lane], winner, merged);
+            flag_write = 1'b1;
+            active_next = active_q + ClusterSizeW'(active(merged)) -
+                ClusterSizeW'(active(attr[LaneA])) - ClusterSizeW'(active(attr[LaneB]));
           end
         end
-        OpUpdate: begin
+        OpUpdate, OpFindUpdate: begin
           attr_wr_en = 1'b1;
-          attr_wr_label = e_q.a;
-          attr_wr_value = updated;
-          active_next = active_count_q + ClusterSizeW'(active(updated)) -
-              ClusterSizeW'(active(attr_a));
+          attr_wr_addr = word_of(s4_parent_q[LaneB]);
+          attr_wr_data = attr_put(s4_attr_word_q[LaneB], s4_parent_q[LaneB], updated);
+          active_next = active_q + ClusterSizeW'(active(updated)) -
+              ClusterSizeW'(active(attr[LaneB]));
         end
-        default: begin
-          // Path compression of operand a
-          if (e_q.a_valid && e_q.a_hopped) begin
-            par_wr_en    = 1'b1;
-            par_wr_label = e_q.a_orig;
-            par_wr_value = entry_t'(e_q.a);
-          end
-        end
+        default: ;
       endcase
+
+      // Path compression of the label that went round, through its carrier
+      if (compress) begin
+        par_wr_en = 1'b1;
+        par_wr_addr = word_of(s4_op_q.lane[compress_lane].label);
+        par_wr_data = parent_put(s4_word_q[compress_lane], s4_op_q.lane[compress_lane].label,
+                                 s4_parent_q[!compress_lane]);
+      end
     end
   end
 
-  // Pipeline registers
+  // Round trip: walk on from the parents read, and let a lone lane take its
+  // original label along so that the walk can be compressed at the end
+  always_comb begin
+    round_op = s4_op_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (s4_op_q.lane[lane].valid && !s4_op_q.lane[lane].carrier) begin
+        round_op.lane[lane].label = s4_parent_q[lane];
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (s4_op_q.kind != OpMerge && s4_op_q.kind != OpFindUpdate &&
+          !s4_op_q.lane[lane].valid && s4_op_q.lane[1-lane].valid &&
+          !s4_op_q.lane[1-lane].carrier) begin
+        round_op.lane[lane] = '{
+            valid: 1'b1,
+            carrier: 1'b1,
+            label: s4_op_q.lane[1-lane].orig,
+            orig: s4_op_q.lane[1-lane].orig
+        };
+      end
+    end
+    flush = go_round;
+  end
+
+  // Pipeline registers. A flush turns every younger operation into a ghost,
+  // which goes round unchanged and issues again behind the flushed one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hop_valid_q    <= 1'b0;
-      pend_valid_q   <= 1'b0;
-      e_valid_q      <= 1'b0;
-      e_squash_q     <= 1'b0;
-      active_count_q <= '0;
+      s1_valid_q     <= 1'b0;
+      s1_ghost_q     <= 1'b0;
+      s2_valid_q     <= 1'b0;
+      s2_ghost_q     <= 1'b0;
+      s3_valid_q     <= 1'b0;
+      s3_ghost_q     <= 1'b0;
+      s4_valid_q     <= 1'b0;
+      s4_ghost_q     <= 1'b0;
+      recirc_valid_q <= 1'b0;
     end else begin
-      hop_valid_q <= need_hop;
-      if (e_valid_q && e_squash_q) pend_valid_q <= 1'b1;
-      else if (iss_valid && iss_from_pend) pend_valid_q <= 1'b0;
-      e_valid_q      <= iss_valid;
-      e_squash_q     <= need_hop;
-      active_count_q <= clear_i ? '0 : active_next;
+      s1_valid_q     <= s0_valid;
+      s1_ghost_q     <= s0_valid && flush;
+      s2_valid_q     <= s1_valid_q;
+      s2_ghost_q     <= s1_valid_q && (s1_ghost_q || flush);
+      s3_valid_q     <= s2_valid_q;
+      s3_ghost_q     <= s2_valid_q && (s2_ghost_q || flush);
+      s4_valid_q     <= s3_valid_q;
+      s4_ghost_q     <= s3_valid_q && (s3_ghost_q || flush);
+      recirc_valid_q <= (s4_valid_q && s4_ghost_q) || go_round;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (need_hop) hop_q <= hop_op;
-    if (e_valid_q && e_squash_q) pend_q <= e_q;
-    if (iss_valid) e_q <= iss_op;
+    s1_op_q          <= s0_op;
+    s1_fresh_q       <= s0_fresh;
+    s1_bypass_word_q <= par_wr_data;
+    s2_op_q          <= s1_op_q;
+    s2_parent_q      <= s1_parent;
+    s2_fresh_q       <= s1_fresh_q;
+    s3_op_q          <= s2_op_q;
+    s3_parent_q      <= s2_parent_q;
+    s3_root_q        <= s2_root | s2_fresh_q;
+    s3_bypass_word_q <= attr_wr_data;
+    s4_op_q          <= s3_op_q;
+    s4_parent_q      <= s3_parent_q;
+    s4_root_q        <= s3_root_q;
+    recirc_q         <= go_round ? round_op : s4_op_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s1_bypass_q[lane] <= par_wr_en && par_wr_addr == par_rd_addr[lane];
+      s2_word_q[lane] <= parent_snoop(s1_word[lane], s1_op_q.lane[lane].label);
+      s3_word_q[lane] <= parent_snoop(s2_word_q[lane], s2_op_q.lane[lane].label);
+      s3_bypass_q[lane] <= attr_wr_en && attr_wr_addr == attr_rd_addr[lane];
+      s4_word_q[lane] <= parent_snoop(s3_word_q[lane], s3_op_q.lane[lane].label);
+      s4_attr_word_q[lane] <= attr_snoop(s3_attr_word[lane], s3_parent_q[lane]);
+    end
   end
 
-  assign active_count_o = active_count_q;
+  // Losers of the last two unions, which the root flags read by the
+  // operations now in stage 4 did not see yet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loser_q <= '0;
+    end else begin
+      loser_q[1] <= loser_q[0];
+      loser_q[0] <= '{valid: flag_write && !flag_value, label: loser};
+    end
+  end
 
-  // A cluster larger than the frontier memory cannot be searched by the peel
+  // Counters
   logic oversize_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      active_q   <= '0;
       oversize_q <= 1'b0;
     end else if (clear_i) begin
+      active_q   <= '0;
       oversize_q <= 1'b0;
-    end else if (attr_wr_en && attr_wr_value.size > ClusterSizeW'(Cfg.frontier_depth)) begin
-      oversize_q <= 1'b1;
+    end else begin
+      active_q <= active_next;
+      if (done && (s4_op_q.kind == OpMerge && joined) &&
+          merged.size > ClusterSizeW'(Cfg.frontier_depth)) begin
+        oversize_q <= 1'b1;
+      end
+      if (done && (s4_op_q.kind == OpUpdate || s4_op_q.kind == OpFindUpdate) &&
+          updated.size > ClusterSizeW'(Cfg.frontier_depth)) begin
+        oversize_q <= 1'b1;
+      end
+      if (done && s4_op_q.kind == OpAlloc && !s4_op_q.full &&
+          s4_op_q.info.attr.size > ClusterSizeW'(Cfg.frontier_depth)) begin
+        oversize_q <= 1'b1;
+      end
     end
   end
 
-  assign oversize_o = oversize_q;
+  assign active_count_o = active_q;
+  assign oversize_o     = oversize_q;
 
-  // Responses
-  logic             alloc_rsp_valid_q;
-  alloc_rsp_t       alloc_rsp_q;
-  logic       [1:0] find_rsp_valid_q;
-  find_rsp_t  [1:0] find_rsp_q;
-  logic             merge_rsp_valid_q;
-  merge_rsp_t       merge_rsp_q;
-  logic             peel_rsp_valid_q;
-  find_rsp_t        peel_rsp_q;
+  // Responses share one set of registers. A merge answers in lane a with
+  // the survivor and in lane b with the absorbed root.
+  logic                    alloc_rsp_valid_q;
+  logic   [Lanes-1:0]      find_rsp_valid_q;
+  logic                    merge_rsp_valid_q;
+  logic                    peel_rsp_valid_q;
+  logic                    full_q;
+  logic                    joined_q;
+  label_t [Lanes-1:0]      rsp_label_q;
+  label_t [Lanes-1:0]      rsp_root_q;
+  attr_t  [Lanes-1:0]      rsp_attr_q;
+  logic   [Lanes-1:0][3:0] rsp_tag_q;
+  logic   [Lanes-1:0]      find_lanes;
+
+  always_comb begin
+    find_lanes[0] = s4_op_q.lane[LaneA].valid && !carrier_a;
+    find_lanes[1] = s4_op_q.kind == OpFind && s4_op_q.lane[LaneB].valid && !carrier_b;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,75 +658,111 @@ module bsq_uf_table
       merge_rsp_valid_q <= 1'b0;
       peel_rsp_valid_q  <= 1'b0;
     end else begin
-      alloc_rsp_valid_q <= e_done && e_q.op == OpAlloc;
-      find_rsp_valid_q <= {2{e_done && e_q.op == OpFind && !e_q.peel}} & {e_q.b_valid, e_q.a_valid};
-      merge_rsp_valid_q <= e_done && e_q.op == OpMerge;
-      peel_rsp_valid_q <= e_done && e_q.op == OpFind && e_q.peel;
+      alloc_rsp_valid_q <= done && s4_op_q.kind == OpAlloc;
+      find_rsp_valid_q <= {2{done && (s4_op_q.kind == OpFind || s4_op_q.kind == OpFindUpdate)}} &
+          find_lanes;
+      merge_rsp_valid_q <= done && s4_op_q.kind == OpMerge;
+      peel_rsp_valid_q <= done && s4_op_q.kind == OpPeel;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (e_done) begin
-      alloc_rsp_q <= '{label: e_q.a, full: e_q.full};
-      find_rsp_q[0] <= '{label: e_q.a_orig, root: e_q.a, attr: attr_a, tag: e_q.a_tag};
-      find_rsp_q[1] <= '{label: e_q.b_orig, root: e_q.b, attr: attr_b, tag: e_q.b_tag};
-      peel_rsp_q <= '{label: e_q.a_orig, root: e_q.a, attr: attr_a, tag: e_q.a_tag};
-      merge_rsp_q <= '{
-          root: unite ? winner : e_q.a,
-          absorbed: unite ? loser : e_q.a,
-          joined: unite,
-          attr: unite ? merged : attr_a
-      };
+    if (done) begin
+      full_q <= s4_op_q.full;
+      joined_q <= joined;
+      rsp_tag_q[LaneA] <= s4_op_q.info.request.tag_a;
+      rsp_tag_q[LaneB] <= s4_op_q.info.request.tag_b;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        rsp_label_q[lane] <= s4_op_q.lane[lane].orig;
+      end
+      rsp_root_q <= s4_parent_q;
+      rsp_attr_q[LaneA] <= find_attr;
+      rsp_attr_q[LaneB] <= attr[LaneB];
+      if (s4_op_q.kind == OpMerge) begin
+        rsp_root_q[LaneA] <= joined ? winner : s4_parent_q[LaneA];
+        rsp_root_q[LaneB] <= joined ? loser : s4_parent_q[LaneA];
+        rsp_attr_q[LaneA] <= joined ? merged : attr[LaneA];
+      end
     end
   end
 
-  assign alloc_rsp_valid_o     = alloc_rsp_valid_q;
-  assign alloc_rsp_o           = alloc_rsp_q;
-  assign find_rsp_valid_o      = find_rsp_valid_q;
-  assign find_rsp_o            = find_rsp_q;
-  assign merge_rsp_valid_o     = merge_rsp_valid_q;
-  assign merge_rsp_o           = merge_rsp_q;
-  assign peel_find_rsp_valid_o = peel_rsp_valid_q;
-  assign peel_find_rsp_o       = peel_rsp_q;
+  always_comb begin
+    alloc_rsp_o = '{label: rsp_label_q[LaneA], full: full_q};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      find_rsp_o[lane] = '{
+          label: rsp_label_q[lane],
+          root: rsp_root_q[lane],
+          attr: rsp_attr_q[lane],
+          tag: rsp_tag_q[lane]
+      };
+    end
+    peel_find_rsp_o = find_rsp_o[LaneA];
+    merge_rsp_o = '{
+        root: rsp_root_q[LaneA],
+        absorbed: rsp_root_q[LaneB],
+        joined: joined_q,
+        attr: rsp_attr_q[LaneA]
+    };
+  end
 
-  // Invariants for formal, one expression each
+  assign alloc_rsp_valid_o     = alloc_rsp_valid_q;
+  assign find_rsp_valid_o      = find_rsp_valid_q;
+  assign merge_rsp_valid_o     = merge_rsp_valid_q;
+  assign peel_find_rsp_valid_o = peel_rsp_valid_q;
+
 `ifndef SYNTHESIS
+  // Invariants for formal, one expression each
   logic [ClusterSizeW:0] size_sum;
-  assign size_sum = {1'b0, attr_a.size} + {1'b0, attr_b.size};
+  assign size_sum = {1'b0, attr[LaneA].size} + {1'b0, attr[LaneB].size};
 
   always_comb begin
     if (rst_ni) begin
-      assert (!(e_done && unite) || {1'b0, merged.size} == size_sum);
-      assert (!(e_done && unite) || merged.parity == (attr_a.parity ^ attr_b.parity));
-      assert (!(e_done && unite) || (parent_a == e_q.a && parent_b == e_q.b));
-      assert (!(par_wr_en && e_q.op == OpMerge) || par_wr_value != entry_t'(par_wr_label));
-      assert (!(par_wr_en && e_q.op == OpFind) || parent_a == e_q.a);
-      assert (!(e_done && e_q.op == OpUpdate) || {1'b0, updated.size} ==
-          {1'b0, attr_a.size} + (ClusterSizeW + 1)'(e_q.update.add_size));
+      assert (!(done && joined) || {1'b0, merged.size} == size_sum);
+      assert (!(done && joined) || merged.parity == (attr[LaneA].parity ^ attr[LaneB].parity));
+      assert (!(done && joined) || (self_root[lose_lane] && s4_root_q[LaneA] && s4_root_q[LaneB]));
+      assert (!(done && joined) || winner != loser);
+      assert (!(done && compress) || s4_parent_q[!compress_lane] != s4_op_q.lane[compress_lane].label);
+      assert (!(done && s4_op_q.kind == OpUpdate) || {1'b0, updated.size} ==
+          {1'b0, attr[LaneB].size} + (ClusterSizeW + 1)'(s4_op_q.info.request.change.add_size));
     end
   end
 
   // Handshakes and pipeline
-  a_one_port :
+  a_one_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alloc_ready_o, merge_ready_o, update_ready_o, |find_ready_o, peel_find_ready_o}
+      {
+        alloc_valid_i,
+        merge_valid_i,
+        update_valid_i && !(find_valid_i == 2'b01),
+        |find_valid_i,
+        peel_find_valid_i
+      }
   ));
+  a_ready_flops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_ready_o == merge_ready_o && merge_ready_o == update_ready_o &&
+      update_ready_o == peel_find_ready_o && find_ready_o == {2{peel_find_ready_o}});
   a_merge_rate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_valid_i && !alloc_valid_i && !hop_valid_q && !pend_valid_q && !iss_hazard |->
+      !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q && !s4_ghost_q |->
       merge_ready_o);
-  a_hop_issues :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hop_valid_q |-> iss_valid);
-  a_no_write_squashed :
+  a_round_trip_issues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recirc_valid_q |-> s0_valid);
+  a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid_q && e_squash_q |-> !par_wr_en && !attr_wr_en);
-  a_squash_after_hop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) need_hop |=> hop_valid_q);
+      go_round |-> !par_wr_en && !attr_wr_en && !flag_write);
+  a_ghost_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_ghost_q |-> !par_wr_en && !attr_wr_en && !done);
+  a_alloc_never_rounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_live && s4_op_q.kind == OpAlloc |-> !go_round);
   a_label_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_label_q <= Capacity);
   a_clear_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !e_valid_q && !hop_valid_q
-      && !pend_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !recirc_valid_q
+      && !in_valid);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module uf_formal_props_driver
 );
 
   int unsigned busy_pct;
+  int unsigned since_clear;
 
   function automatic label_t pick(int unsigned count);
     return label_t'($urandom % count);
@@ -50,32 +51,50 @@ module uf_formal_props_driver
     update_valid_o    <= 1'b0;
     peel_find_valid_o <= 1'b0;
     if (!rst_ni) begin
-      clears_o <= 0;
-      busy_pct <= 70;
+      clears_o    <= 0;
+      busy_pct    <= 70;
+      since_clear <= 0;
     end else if (run_i) begin
-      if (quiet_i && count > 0 && ($urandom % 40) == 0) begin
-        clear_o  <= 1'b1;
-        clears_o <= clears_o + 1;
-        busy_pct <= 30 + $urandom % 71;
-      end else if (($urandom % 100) < busy_pct) begin
-        alloc_valid_o <= count == 0 || ($urandom % (2 + 3 * count)) == 0;
-        alloc_o       <= '{attr: random_attr()};
-        if (count > 0) begin
-          merge_valid_o <= ($urandom % 3) == 0;
-          merge_o <= '{label_a: pick(count), label_b: pick(count)};
-          update_valid_o <= ($urandom % 5) == 0;
-          update_o <= '{
-              label: pick(count),
-              add_size: 1'($urandom),
-              flip_parity: 1'($urandom),
-              set_boundary: ($urandom % 8) == 0,
-              set_commit: ($urandom % 4) == 0
-          };
-          find_valid_o <= 2'($urandom);
-          find_o[0] <= pick_find(count);
-          find_o[1] <= pick_find(count);
-          peel_find_valid_o <= ($urandom % 3) == 0;
-          peel_find_o <= pick_find(count);
+      since_clear <= since_clear + 1;
+      // A long window stops and drains, so that sizes stay within the
+      // harness's limit
+      if (quiet_i && count > 0 && (($urandom % 40) == 0 || since_clear > 300)) begin
+        clear_o     <= 1'b1;
+        clears_o    <= clears_o + 1;
+        busy_pct    <= 30 + $urandom % 71;
+        since_clear <= 0;
+      end else if (since_clear > 300 && since_clear % 16 == 0 && count > 0) begin
+        // A find fences a trailing update, as the growth engine does
+        find_valid_o <= 2'b01;
+        find_o[0]    <= pick_find(count);
+      end else if (since_clear <= 300 && ($urandom % 100) < busy_pct) begin
+        // One kind of request a cycle, or an update beside a lane-0 find
+        automatic int unsigned roll = $urandom % 100;
+        alloc_o <= '{attr: random_attr()};
+        merge_o <= '{label_a: pick(count), label_b: pick(count)};
+        update_o <= '{
+            label: pick(count),
+            add_size: 1'($urandom),
+            flip_parity: 1'($urandom),
+            set_boundary: ($urandom % 8) == 0,
+            set_commit: ($urandom % 4) == 0
+        };
+        find_o[0] <= pick_find(count);
+        find_o[1] <= pick_find(count);
+        peel_find_o <= pick_find(count);
+        if (count == 0 || ($urandom % (2 + 3 * count)) == 0) begin
+          alloc_valid_o <= 1'b1;
+        end else if (roll < 30) begin
+          merge_valid_o <= 1'b1;
+        end else if (roll < 45) begin
+          update_valid_o <= 1'b1;
+        end else if (roll < 60) begin
+          find_valid_o   <= 2'b01;
+          update_valid_o <= 1'b1;
+        end else if (roll < 85) begin
+          find_valid_o <= roll < 70 ? 2'b11 : (roll < 78 ? 2'b01 : 2'b10);
+        end else begin
+          peel_find_valid_o <= 1'b1;
         end
       end
     end

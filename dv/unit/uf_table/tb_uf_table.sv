@@ -5,6 +5,7 @@ module tb_uf_table;
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned Capacity = int'(Cfg.cluster_cap);
   localparam int unsigned Watchdog = 2000;
+  localparam int unsigned MergeLatency = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -159,12 +160,31 @@ module tb_uf_table;
     model_attr[root].commit |= req.set_commit;
   endfunction
 
-  // Stimulus control
+  // Requests. The table takes one kind a cycle, or an update beside a lane-0
+  // find, so the testbench offers exactly that.
+  typedef enum int {
+    ReqAlloc,
+    ReqMerge,
+    ReqFind,
+    ReqFindPair,
+    ReqFindUpdate,
+    ReqUpdate,
+    ReqPeel
+  } req_kind_e;
+
+  typedef struct {
+    req_kind_e   kind;
+    int unsigned a;
+    int unsigned b;
+    uf_attr_t    attr;
+    logic [3:0]  change;
+  } req_s;
+
   typedef enum int {
     ModeIdle,
     ModeRandom,
     ModeHot,
-    ModeMergeRate
+    ModeGrow
   } mode_e;
 
   mode_e       mode;
@@ -174,12 +194,18 @@ module tb_uf_table;
   int unsigned errors;
   int unsigned cycle;
   int unsigned last_progress;
-  int unsigned merges_accepted;
-  int unsigned merge_rate_cycles;
-  int unsigned rate_pairs        [$];
   logic        peel_enable;
-  int unsigned alloc_left;
-  bit          alloc_odd;
+  req_s        script            [$];
+  int unsigned script_accepts;
+  int unsigned script_first;
+  int unsigned script_last;
+  int unsigned script_waits;
+  int unsigned merge_rsp_count;
+  int unsigned merge_rsp_late;
+  int unsigned merge_accept_cycle[$];
+  int unsigned find_accept_cycle [$];
+  int unsigned last_find_latency;
+  bit          driving_script;
 
   function automatic label_t pick_label();
     if (model_count == 0) return '0;
@@ -199,6 +225,42 @@ module tb_uf_table;
     return attr;
   endfunction
 
+  function automatic logic [3:0] random_change();
+    return {1'($urandom), ($urandom % 4) == 0, ($urandom % 16) == 0, ($urandom % 4) == 0};
+  endfunction
+
+  function automatic req_s random_req();
+    req_s        req;
+    int unsigned roll = $urandom % 100;
+    req.a = int'(pick_label());
+    req.b = int'(pick_label());
+    req.attr = random_attr();
+    req.change = random_change();
+    if (mode == ModeGrow) begin
+      // Grow phase: a find every cycle and an absorb on a root beside most
+      req.kind = roll < 60 ? ReqFindUpdate : ReqFind;
+      req.b = model_root(req.b);
+      req.change[2] = 1'b0;
+      req.change[1] = 1'b0;
+    end else if (model_count == 0 || roll < busy_pct / 10) begin
+      req.kind = ReqAlloc;
+    end else if (roll < 35) begin
+      req.kind = ReqMerge;
+    end else if (roll < 55) begin
+      req.kind = ReqFind;
+    end else if (roll < 65) begin
+      req.kind = ReqFindPair;
+    end else if (roll < 75) begin
+      req.kind = ReqFindUpdate;
+    end else if (roll < 90) begin
+      req.kind = ReqUpdate;
+    end else begin
+      req.kind = peel_enable ? ReqPeel : ReqFind;
+    end
+    if (req.kind == ReqAlloc && model_count + 4 >= Capacity) req.kind = ReqFind;
+    return req;
+  endfunction
+
   int unsigned checked[5];
 
   function automatic void check(bit ok, string what);
@@ -207,6 +269,25 @@ module tb_uf_table;
       $display("ERROR cycle %0d: %s", cycle, what);
     end
   endfunction
+
+  function automatic uf_update_t make_update(int unsigned label, logic [3:0] change);
+    return
+    '{
+        label: label_t'(label),
+        add_size: change[3],
+        flip_parity: change[2],
+        set_boundary: change[1],
+        set_commit: change[0]
+    }
+    ;
+  endfunction
+
+  logic request_waiting;
+  logic ready;
+
+  assign ready = alloc_ready;
+  assign request_waiting = (alloc_valid || merge_valid || update_valid || |find_valid ||
+                            peel_valid) && !ready;
 
   // One clocked process samples handshakes before the edge, runs the model in
   // acceptance order and drives the next requests after the edge.
@@ -230,6 +311,7 @@ module tb_uf_table;
           check(find_rsp[0] === exp, $sformatf("find0 rsp %p exp %p", find_rsp[0], exp));
           checked[1]++;
         end
+        if (find_accept_cycle.size() > 0) last_find_latency = cycle - find_accept_cycle.pop_front();
         last_progress = cycle;
       end
       if (find_rsp_valid[1]) begin
@@ -248,6 +330,11 @@ module tb_uf_table;
           check(merge_rsp === exp, $sformatf("merge rsp %p exp %p", merge_rsp, exp));
           checked[3]++;
         end
+        if (merge_accept_cycle.size() > 0 &&
+            cycle - merge_accept_cycle.pop_front() != MergeLatency) begin
+          merge_rsp_late++;
+        end
+        merge_rsp_count++;
         last_progress = cycle;
       end
       if (peel_rsp_valid) begin
@@ -260,120 +347,120 @@ module tb_uf_table;
         last_progress = cycle;
       end
 
-      // Accepted requests, at most one port a cycle (two finds count as one)
-      check($countones(
-            {alloc_valid && alloc_ready, merge_valid && merge_ready,
-                        update_valid && update_ready, |(find_valid & find_ready),
-                        peel_valid && peel_ready}
-            ) <= 1, "two ports accepted in one cycle");
+      // Accepted requests, in the table's order: an update goes before the
+      // find it came with
+      check(
+          alloc_ready == merge_ready && merge_ready == update_ready &&
+            update_ready == peel_ready && find_ready == {2{peel_ready}},
+          "readies differ between ports");
+      if (ready && (alloc_valid || merge_valid || update_valid || |find_valid || peel_valid)) begin
+        last_progress = cycle;
+        if (driving_script) begin
+          if (script_accepts == 0) script_first = cycle;
+          script_last = cycle;
+          script_accepts++;
+        end
+      end
+      if (driving_script && request_waiting) script_waits++;
       if (alloc_valid && alloc_ready) model_alloc(alloc_req);
       if (merge_valid && merge_ready) begin
         model_merge(merge_req);
-        merges_accepted++;
+        merge_accept_cycle.push_back(cycle);
       end
       if (update_valid && update_ready) model_update(update_req);
-      if (find_valid[0] && find_ready[0]) exp_find0.push_back(model_find(find_req[0]));
+      if (find_valid[0] && find_ready[0]) begin
+        exp_find0.push_back(model_find(find_req[0]));
+        find_accept_cycle.push_back(cycle);
+      end
       if (find_valid[1] && find_ready[1]) exp_find1.push_back(model_find(find_req[1]));
       if (peel_valid && peel_ready) exp_peel.push_back(model_find(peel_req));
-      if (|{alloc_valid && alloc_ready, merge_valid && merge_ready, update_valid && update_ready,
-            find_valid & find_ready, peel_valid && peel_ready}) begin
-        last_progress = cycle;
-      end
       check(cycle - last_progress < Watchdog, "no progress (watchdog)");
       if (cycle - last_progress >= Watchdog) $fatal(1, "TEST FAILED: watchdog");
 
-      // Next requests; a request that is waiting keeps its payload
-      if (!(alloc_valid && !alloc_ready)) begin
-        alloc_valid <= 1'b0;
-        if (alloc_left > 0) begin
-          automatic uf_attr_t attr = random_attr();
-          attr.size     = 1;
-          attr.boundary = 1'b0;
-          if (alloc_odd) attr.parity = 1'b1;
-          alloc_valid    <= 1'b1;
-          alloc_req.attr <= attr;
-          alloc_left--;
-        end else if ((mode == ModeRandom || mode == ModeHot) && model_count + 4 < Capacity &&
-            ($urandom % 100) < busy_pct / 8) begin
-          alloc_valid    <= 1'b1;
-          alloc_req.attr <= random_attr();
-        end
-      end
-      if (mode == ModeMergeRate) begin
-        if (!(merge_valid && !merge_ready)) begin
-          merge_valid <= rate_pairs.size() > 0;
-          if (rate_pairs.size() > 0) begin
-            automatic int unsigned pair = rate_pairs.pop_front();
-            merge_req <= '{label_a: label_t'(pair[15:0]), label_b: label_t'(pair[31:16])};
-          end
-        end
-      end else if (!(merge_valid && !merge_ready)) begin
-        merge_valid <= 1'b0;
-        if (mode != ModeIdle && model_count > 1 && ($urandom % 100) < busy_pct / 3) begin
-          merge_valid <= 1'b1;
-          merge_req   <= '{label_a: pick_label(), label_b: pick_label()};
-        end
-      end
-      if (!(update_valid && !update_ready)) begin
+      // Next request; a request that is waiting keeps its payload
+      if (!request_waiting) begin
+        automatic req_s req;
+        automatic bit   send = 1'b0;
+        alloc_valid  <= 1'b0;
+        merge_valid  <= 1'b0;
         update_valid <= 1'b0;
-        if (mode != ModeIdle && mode != ModeMergeRate && model_count > 0 &&
-            ($urandom % 100) < busy_pct / 4) begin
-          update_valid <= 1'b1;
-          update_req <= '{
-              label: pick_label(),
-              add_size: 1'($urandom),
-              flip_parity: ($urandom % 4) == 0,
-              set_boundary: ($urandom % 16) == 0,
-              set_commit: ($urandom % 4) == 0
-          };
+        find_valid   <= '0;
+        peel_valid   <= 1'b0;
+        if (script.size() > 0) begin
+          req  = script.pop_front();
+          send = 1'b1;
+        end else if (mode != ModeIdle && ($urandom % 100) < busy_pct) begin
+          req  = random_req();
+          send = 1'b1;
         end
-      end
-      for (int port = 0; port < 2; port++) begin
-        if (!(find_valid[port] && !find_ready[port])) begin
-          find_valid[port] <= 1'b0;
-          if (mode != ModeIdle && mode != ModeMergeRate && model_count > 0 &&
-              ($urandom % 100) < busy_pct) begin
-            find_valid[port] <= 1'b1;
-            find_req[port]   <= '{label: pick_label(), tag: 4'($urandom)};
-          end
-        end
-      end
-      if (!(peel_valid && !peel_ready)) begin
-        peel_valid <= 1'b0;
-        if (peel_enable && model_count > 0 && ($urandom % 100) < 70) begin
-          peel_valid <= 1'b1;
-          peel_req   <= '{label: pick_label(), tag: 4'($urandom)};
+        if (send) begin
+          unique case (req.kind)
+            ReqAlloc: begin
+              alloc_valid    <= 1'b1;
+              alloc_req.attr <= req.attr;
+            end
+            ReqMerge: begin
+              merge_valid <= 1'b1;
+              merge_req   <= '{label_a: label_t'(req.a), label_b: label_t'(req.b)};
+            end
+            ReqFind, ReqFindPair, ReqFindUpdate: begin
+              find_valid  <= {req.kind == ReqFindPair, 1'b1};
+              find_req[0] <= '{label: label_t'(req.a), tag: 4'($urandom)};
+              find_req[1] <= '{label: label_t'(req.b), tag: 4'($urandom)};
+              if (req.kind == ReqFindUpdate) begin
+                update_valid <= 1'b1;
+                update_req   <= make_update(req.b, req.change);
+              end
+            end
+            ReqUpdate: begin
+              update_valid <= 1'b1;
+              update_req   <= make_update(req.a, req.change);
+            end
+            ReqPeel: begin
+              peel_valid <= 1'b1;
+              peel_req   <= '{label: label_t'(req.a), tag: 4'($urandom)};
+            end
+            default: ;
+          endcase
         end
       end
     end
   end
 
-  // Hazard coverage, read from the design's pipeline
-  int unsigned hops;
-  int unsigned stalls;
-  int unsigned forwards;
+  // Pipeline cases reached, read from the design
+  int unsigned rounds;
+  int unsigned parent_bypass;
+  int unsigned attr_bypass;
+  int unsigned parent_snoops;
+  int unsigned attr_snoops;
+  int unsigned fresh_reads;
+  int unsigned stale_roots;
+  int unsigned compressions;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.need_hop) hops++;
-      if (u_dut.iss_hazard && (u_dut.in_valid || u_dut.pend_valid_q)) stalls++;
-      if (u_dut.e_valid_q && (u_dut.fwd_par_valid_q || u_dut.fwd_attr_valid_q) &&
-          (u_dut.fwd_par_label_q == u_dut.e_q.a || u_dut.fwd_par_label_q == u_dut.e_q.b ||
-           u_dut.fwd_attr_label_q == u_dut.e_q.a || u_dut.fwd_attr_label_q == u_dut.e_q.b))
-        forwards++;
+      if (u_dut.go_round) rounds++;
+      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_bypass_q) parent_bypass++;
+      if (u_dut.s3_valid_q && !u_dut.s3_ghost_q && |u_dut.s3_bypass_q) attr_bypass++;
+      if (u_dut.par_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
+          (u_dut.par_wr_addr == u_dut.s3_op_q.lane[0].label[7:2] ||
+           u_dut.par_wr_addr == u_dut.s3_op_q.lane[1].label[7:2]))
+        parent_snoops++;
+      if (u_dut.attr_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
+          (u_dut.attr_wr_addr == u_dut.s3_parent_q[0][7:2] ||
+           u_dut.attr_wr_addr == u_dut.s3_parent_q[1][7:2]))
+        attr_snoops++;
+      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh_q) fresh_reads++;
+      if (u_dut.s4_live && |u_dut.stale) stale_roots++;
+      if (u_dut.done && u_dut.compress) compressions++;
     end
-  end
-
-  // Count cycles with a merge waiting during the rate check
-  always @(posedge clk) begin
-    if (rst_n && mode == ModeMergeRate && merge_valid) merge_rate_cycles++;
   end
 
   task automatic wait_quiet();
     int unsigned waited = 0;
     while ((alloc_valid || merge_valid || update_valid || |find_valid || peel_valid ||
-            exp_alloc.size() + exp_find0.size() + exp_find1.size() + exp_merge.size() +
-            exp_peel.size() != 0) && waited < Watchdog) begin
+            script.size() > 0 || exp_alloc.size() + exp_find0.size() + exp_find1.size() +
+            exp_merge.size() + exp_peel.size() != 0) && waited < Watchdog) begin
       @(posedge clk);
       waited++;
     end
@@ -394,14 +481,54 @@ module tb_uf_table;
     model_count = 0;
   endtask
 
+  // Send a list back to back. With full_rate set, every request must be taken
+  // in the cycle after the one before, and every merge must answer after the
+  // pipeline latency, so merges of roots go at one a cycle.
+  task automatic run_script(string name, bit full_rate);
+    int unsigned sent = script.size();
+    int unsigned merges = 0;
+    foreach (script[index]) if (script[index].kind == ReqMerge) merges++;
+    @(negedge clk);
+    mode = ModeIdle;
+    script_accepts = 0;
+    script_waits = 0;
+    merge_rsp_count = 0;
+    merge_rsp_late = 0;
+    driving_script = 1'b1;
+    wait_quiet();
+    driving_script = 1'b0;
+    check(script_accepts == sent, $sformatf(
+          "%s: %0d of %0d requests taken", name, script_accepts, sent));
+    if (full_rate) begin
+      check(script_waits == 0 && script_last - script_first + 1 == sent, $sformatf(
+            "%s: %0d requests took %0d cycles", name, sent, script_last - script_first + 1));
+      check(merge_rsp_count == merges && merge_rsp_late == 0, $sformatf(
+            "%s: %0d of %0d merges answered late", name, merge_rsp_late, merge_rsp_count));
+    end
+  endtask
+
+  function automatic req_s make_req(req_kind_e kind, int unsigned a, int unsigned b = 0,
+                                    logic [3:0] change = 4'b1001);
+    req_s item;
+    item.kind   = kind;
+    item.a      = a;
+    item.b      = b;
+    item.attr   = '0;
+    item.change = change;
+    return item;
+  endfunction
+
   // Allocate clusters back to back through the alloc port
   task automatic alloc_burst(int unsigned count, bit odd);
-    @(negedge clk);
-    mode       = ModeIdle;
-    alloc_odd  = odd;
-    alloc_left = count;
-    wait (alloc_left == 0);
-    wait_quiet();
+    for (int unsigned index = 0; index < count; index++) begin
+      automatic req_s item = make_req(ReqAlloc, 0);
+      item.attr = random_attr();
+      item.attr.size = 1;
+      item.attr.boundary = 1'b0;
+      if (odd) item.attr.parity = 1'b1;
+      script.push_back(item);
+    end
+    run_script("alloc burst", 1'b1);
   endtask
 
   task automatic run_mode(mode_e new_mode, int unsigned cycles, int unsigned pct, bit peel);
@@ -419,84 +546,128 @@ module tb_uf_table;
   int unsigned window;
 
   initial begin
-    clear        = 1'b0;
-    alloc_valid  = 1'b0;
-    alloc_req    = '0;
-    find_valid   = '0;
-    find_req     = '0;
-    merge_valid  = 1'b0;
-    merge_req    = '0;
-    update_valid = 1'b0;
-    update_req   = '0;
-    peel_valid   = 1'b0;
-    peel_req     = '0;
-    mode         = ModeIdle;
-    alloc_left   = 0;
-    alloc_odd    = 1'b0;
-    peel_enable  = 1'b0;
-    busy_pct     = 0;
-    hot_base     = 0;
-    hot_span     = 16;
-    errors       = 0;
-    hops         = 0;
-    stalls       = 0;
-    forwards     = 0;
-    cycle        = 0;
+    clear          = 1'b0;
+    alloc_valid    = 1'b0;
+    alloc_req      = '0;
+    find_valid     = '0;
+    find_req       = '0;
+    merge_valid    = 1'b0;
+    merge_req      = '0;
+    update_valid   = 1'b0;
+    update_req     = '0;
+    peel_valid     = 1'b0;
+    peel_req       = '0;
+    mode           = ModeIdle;
+    peel_enable    = 1'b0;
+    busy_pct       = 0;
+    hot_base       = 0;
+    hot_span       = 16;
+    errors         = 0;
+    cycle          = 0;
+    driving_script = 1'b0;
     void'($urandom(32'h5eed_0001));
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    // Directed: one merge per cycle over roots in disjoint words
+    // Roots in disjoint words, one merge a cycle
     start_window();
     alloc_burst(240, 1'b1);
     check_active("after alloc burst");
     for (int unsigned pair = 0; pair < 15; pair++) begin
-      rate_pairs.push_back(((16 * pair + 8) << 16) | (16 * pair));
+      script.push_back(make_req(ReqMerge, 16 * pair, 16 * pair + 8));
     end
-    merges_accepted = 0;
-    merge_rate_cycles = 0;
-    mode = ModeMergeRate;
-    wait (rate_pairs.size() == 0 && !merge_valid);
-    @(negedge clk);
-    mode = ModeIdle;
-    wait_quiet();
-    check(merges_accepted == 15, $sformatf("merge rate: %0d merges accepted", merges_accepted));
-    check(merge_rate_cycles == 15, $sformatf(
-          "merge rate: 15 merges took %0d cycles", merge_rate_cycles));
-    check_active("after rate merges");
+    run_script("disjoint merges", 1'b1);
+    check_active("after disjoint merges");
 
-    // Directed: back-to-back merges on roots sharing one parent and attribute word
-    for (int unsigned step = 0; step < 8; step++) begin
-      rate_pairs.push_back(((step + 1) << 16) | 0);
+    // Roots sharing parent and attribute words, survivors merged again at
+    // once, so every merge needs the words written by the one before
+    start_window();
+    alloc_burst(64, 1'b1);
+    for (int unsigned base = 0; base < 64; base += 8) begin
+      script.push_back(make_req(ReqMerge, base, base + 1));
+      script.push_back(make_req(ReqMerge, base + 2, base + 3));
+      script.push_back(make_req(ReqMerge, base, base + 2));
+      script.push_back(make_req(ReqMerge, base + 5, base + 4));
+      script.push_back(make_req(ReqMerge, base + 7, base + 6));
+      script.push_back(make_req(ReqMerge, base + 6, base + 4));
+      script.push_back(make_req(ReqMerge, base + 4, base));
     end
-    rate_pairs.push_back((3 << 16) | 2);
-    rate_pairs.push_back((5 << 16) | 4);
-    rate_pairs.push_back((7 << 16) | 1);
-    rate_pairs.push_back((6 << 16) | 7);
-    mode = ModeMergeRate;
-    wait (rate_pairs.size() == 0 && !merge_valid);
-    @(negedge clk);
-    mode = ModeIdle;
-    wait_quiet();
+    run_script("shared-word merges", 1'b1);
     check_active("after shared-word merges");
 
-    // Directed: a tree of pairwise unions gives long chains, then finds walk them
-    for (int unsigned span = 1; span < 128; span *= 2) begin
-      for (int unsigned base = 112; base + span < 240; base += 2 * span) begin
-        rate_pairs.push_back(((base + span) << 16) | base);
-      end
+    // Merges of 8-label trees give chains of three, then of four and five
+    for (int unsigned base = 0; base < 64; base += 16) begin
+      script.push_back(make_req(ReqMerge, base, base + 8));
     end
-    mode = ModeMergeRate;
-    wait (rate_pairs.size() == 0 && !merge_valid);
-    @(negedge clk);
-    mode = ModeIdle;
-    wait_quiet();
-    hot_base = 112;
-    hot_span = 128;
-    run_mode(ModeHot, 400, 100, 1'b0);
+    run_script("chain merges 16", 1'b1);
+    script.push_back(make_req(ReqMerge, 0, 16));
+    script.push_back(make_req(ReqMerge, 32, 48));
+    run_script("chain merges 32", 1'b1);
+    script.push_back(make_req(ReqMerge, 0, 32));
+    run_script("chain merges 64", 1'b1);
+    check(model_root(7) == 0 && model_parent[7] != 0 && model_parent[model_parent[7]] != 0,
+          "chain set-up: label 7 is not three hops from its root");
+
+    // Long chains: every find walks, the second find of a label goes straight
+    for (int label = 63; label > 0; label -= 5) begin
+      script.push_back(make_req(ReqFind, label));
+      run_script("chain find", 1'b0);
+      script.push_back(make_req(ReqFind, label));
+      run_script("chain find again", 1'b1);
+      check(last_find_latency == MergeLatency, $sformatf(
+            "find of %0d after compression took %0d cycles", label, last_find_latency));
+    end
+    for (int unsigned label = 1; label < 64; label += 3) begin
+      script.push_back(make_req(ReqFindPair, label, 64 - label));
+      script.push_back(make_req(ReqPeel, label + 1));
+      script.push_back(make_req(ReqUpdate, label + 2));
+    end
+    run_script("chain walks", 1'b0);
     check_active("after chain finds");
+
+    // Updates and finds right behind the merges that move their roots
+    start_window();
+    alloc_burst(48, 1'b0);
+    for (int unsigned base = 0; base < 48; base += 6) begin
+      script.push_back(make_req(ReqMerge, base, base + 1));
+      script.push_back(make_req(ReqUpdate, base, 0, 4'b1101));
+      script.push_back(make_req(ReqUpdate, base + 1, 0, 4'b1110));
+      script.push_back(make_req(ReqFindUpdate, base + 1, base + 2, 4'b1001));
+      script.push_back(make_req(ReqMerge, base + 2, base + 3));
+      script.push_back(make_req(ReqFindUpdate, base + 3, base, 4'b1100));
+      script.push_back(make_req(ReqMerge, base + 1, base + 3));
+      script.push_back(make_req(ReqUpdate, base + 3, 0, 4'b1111));
+      script.push_back(make_req(ReqFind, base + 2));
+    end
+    run_script("updates behind merges", 1'b0);
+    check_active("after updates behind merges");
+
+    // Allocations merged as soon as they are made
+    start_window();
+    for (int unsigned label = 0; label < 40; label += 2) begin
+      automatic req_s item = make_req(ReqAlloc, 0);
+      item.attr = random_attr();
+      script.push_back(item);
+      item.attr = random_attr();
+      script.push_back(item);
+      script.push_back(make_req(ReqMerge, label, label + 1));
+    end
+    run_script("fresh merges", 1'b1);
+    check_active("after fresh merges");
+
+    // Grow phase: a find each cycle and an absorb beside most, on labels that
+    // point straight at roots
+    for (int unsigned label = 0; label < 40; label++) script.push_back(make_req(ReqFind, label));
+    run_script("compress all", 1'b0);
+    for (int unsigned step = 0; step < 200; step++) begin
+      automatic int unsigned label = $urandom % 40;
+      automatic int unsigned root = model_root($urandom % 40);
+      script.push_back(make_req(step % 3 == 0 ? ReqFind : ReqFindUpdate, label, root, 4'b1001));
+    end
+    run_script("grow phase", 1'b1);
+    check_active("after grow phase");
 
     // Random windows, full rate and with gaps, wide and hot label sets
     for (window = 0; window < 24; window++) begin
@@ -507,23 +678,36 @@ module tb_uf_table;
       run_mode(window % 3 == 0 ? ModeRandom : ModeHot, 1500, window % 4 == 0 ? 60 : 100,
                window % 5 == 0);
       check_active($sformatf("window %0d", window));
+      run_mode(ModeGrow, 300, 100, 1'b0);
+      check_active($sformatf("window %0d grow", window));
       run_mode(ModeHot, 50, 0, 1'b1);
       check_active($sformatf("window %0d peel", window));
     end
 
-    // Capacity: allocation past the configured count reports full
+    // Capacity: the request past the configured count reports full
     start_window();
-    alloc_burst(Capacity + 3, 1'b0);
+    alloc_burst(Capacity + 1, 1'b0);
     check(model_count == Capacity, "model capacity");
     check_active("capacity");
+    for (int unsigned label = 0; label + 1 < Capacity; label += 2) begin
+      script.push_back(make_req(ReqMerge, label, label + 1));
+    end
+    run_script("capacity merges", 1'b1);
+    check_active("capacity merges");
 
     $display("responses checked: alloc %0d find0 %0d find1 %0d merge %0d peel %0d", checked[0],
              checked[1], checked[2], checked[3], checked[4]);
-    $display("hops %0d, hazard stalls %0d, forwarded reads %0d", hops, stalls, forwards);
+    $display(
+        "round trips %0d, bypassed reads %0d/%0d, snooped words %0d/%0d, fresh %0d, stale %0d, compressions %0d",
+        rounds, parent_bypass, attr_bypass, parent_snoops, attr_snoops, fresh_reads, stale_roots,
+        compressions);
     for (int port = 0; port < 5; port++) begin
       check(checked[port] > (port == 4 ? 300 : 500), "too few responses checked");
     end
-    check(hops > 100 && stalls > 100 && forwards > 100, "hazard cases not reached");
+    check(
+        rounds > 100 && parent_bypass > 50 && attr_bypass > 50 && parent_snoops > 50 &&
+          attr_snoops > 50 && fresh_reads > 30 && stale_roots > 20 && compressions > 100,
+        "pipeline cases not reached");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
