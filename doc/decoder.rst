@@ -237,10 +237,11 @@ membership and g, and this caveat is the only difference it may show.
 
 Limits. The frontier list counts the entries not yet taken plus those pushed,
 and a push that would take it past the frontier capacity makes the window
-lost (frontier full). The fusion list holds at most the fusion depth (64
-entries in every build) in one step, and an append past it also makes the
-window lost (frontier full). A label allocation beyond the cluster capacity
-makes it lost (cluster table full). The peel keeps a cluster's search list in
+lost (frontier full). The fusion list holds at most the fusion depth in one
+step (192 entries, or 320 in the build without the predecoder), and an append
+past it also makes the window lost (frontier full). A label allocation beyond
+the cluster capacity makes it lost (cluster table full). The peel keeps a
+cluster's search list in
 the frontier memory, so a window in which any cluster grows larger than the
 frontier capacity is lost as well (frontier full). This is judged on cluster
 sizes at the end of growth, whether or not the cluster is committed.
