@@ -241,10 +241,10 @@ lost (frontier full). The fusion list holds at most the fusion depth in one
 step (192 entries, or 320 in the build without the predecoder), and an append
 past it also makes the window lost (frontier full). A label allocation beyond
 the cluster capacity makes it lost (cluster table full). The peel keeps a
-cluster's search list in
-the frontier memory, so a window in which any cluster grows larger than the
-frontier capacity is lost as well (frontier full). This is judged on cluster
-sizes at the end of growth, whether or not the cluster is committed.
+cluster's search list in the frontier memory, so a window in which any
+cluster grows larger than the frontier capacity is lost as well (frontier
+full). This is judged on cluster sizes at the end of growth, whether or not
+the cluster is committed.
 
 Peel
 ----
