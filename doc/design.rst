@@ -224,21 +224,121 @@ written in the same cycle returns X.
 Cluster table
 ~~~~~~~~~~~~~
 
-The cluster table is a union-find over the labels of one window. Parent
-pointers and root attributes (size, parity, boundary, commit, seed) sit in
-separate banks, each in two lockstep copies, so that the two operands of a
-merge read in the same cycle. The parent bank holds eight 8-bit labels a
-word and the attribute bank two 30-bit entries a word. Requests (alloc,
-merge, attribute update, two finds and the peel find) are accepted in that
-priority, one a cycle, with two finds counting as one, and finish in an
-execute stage a cycle later. An operand that is not a root yet sends its
-operation back with its parent (a hop), and the operation behind it is
-replayed. A find answers two cycles after acceptance for a root, plus one
-cycle a hop. Union is by size, the smaller root label winning a tie. The
-table keeps a count of active roots (odd parity, no boundary) for the end of
-growth, and an oversize flag, set when a root grows larger than the frontier
-capacity. The capacity is 248 labels in the default build, because the top
-eight label codes are reserved for the untouched mark and the peel marks.
+The cluster table (``bsq_uf_table``) is a union-find over the labels of one
+window. Each label has a parent pointer, and each root has its attributes
+(13-bit size, parity, boundary, commit). A root points at itself. The table
+keeps them in three places:
+
+==================  ======================================  ==================================
+Store               Organization (default build)            Implementation
+==================  ======================================  ==================================
+root flags          256 bits, one per label                 flops (``bsq_uf_root_flags``)
+parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregfile_64x64``
+attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
+==================  ======================================  ==================================
+
+Every operation has two lanes. Lane a reads parent and attribute copy 0 and
+lane b copy 1, and every write goes to both copies, so the two copies always
+hold the same words. A merge puts one operand on each lane, a find uses one
+or both, an update uses lane b and can share the cycle with a find on lane a.
+
+Every operation goes through the same five stages:
+
+=======  ================================================================
+Stage    Work
+=======  ================================================================
+0        issue, read the parent word of each lane's label
+1        pick the parent P out of the word
+2        read the root flag of P and the attribute word of P
+3        take the attribute word
+4        execute in order: answer, union, update, allocation, compression
+=======  ================================================================
+
+An operation is finished in stage 4 when the parent P of each lane is a root
+(its flag is set). The root is P, and its attributes are the ones read. A
+label that is itself a root gives P = label. If P is not a root, the
+operation goes round again with P as the new label (a go-round, 5 cycles).
+The operations behind it in the pipeline are then turned into ghosts. A
+ghost does nothing and goes round unchanged, so it issues again right behind
+the operation that went round, and answers still come back in acceptance
+order. While a go-round or a ghost is on its way back to stage 0, the table
+takes no new request.
+
+The register files have no write mask, so every write replaces a whole word
+and is a read-modify-write of four labels. We hold the words read in stage 0
+(parents) and stage 2 (attributes) until stage 4, and each held word takes
+any write to its own address on the way (the write of stage 4 in the same
+cycle included). A read that meets a write to its word in the same cycle
+takes the written word instead of the register-file output. The word that
+stage 4 modifies is therefore always the current one, even when the
+operations right ahead wrote other labels of it. As an example, take the
+merges (0, 1), (2, 3) and (0, 2) on three successive cycles. All three read
+parent word 0 and attribute word 0 before any of them writes. The second
+holds word 0 with label 1 already pointing at 0, and the third holds it with
+both the first and the second union applied.
+
+A merge of two roots writes the parent of the loser (the held parent word of
+its lane) and the attributes of the winner, and clears the loser's root flag.
+Union is by size, the smaller root label winning a tie, with parity XOR,
+boundary and commit OR and the sizes added. The loser must be the label of
+its lane, because that is the parent word held. When the loser was reached
+through a parent, the merge goes round once and then finds it as its label.
+Root flags are read in stage 2, so a union executed in the two cycles before
+an operation's stage 4 is not yet seen in its flags. Stage 4 therefore keeps
+the losers of the last two unions and sends an operation round whose root is
+one of them.
+
+An allocation writes the self pointer, the attributes and the root flag in
+stage 4. A request that names a label still being allocated ahead of it would
+read the parent before the self pointer is written, so stage 0 compares each
+label with the allocations in stages 1 to 3 and takes such a label as its own
+root. A merge right behind the allocations of its two labels therefore runs
+at full rate.
+
+Path compression is done by a spare lane. When a one-lane operation (a find
+on one lane, a peel find, an update on its own) goes round, its other lane
+carries the original label and reads that label's parent word on the next
+pass. When the walk ends, stage 4 points the original label straight at the
+root. Merges, two-lane finds and a find beside an update leave their chains
+as they are, and a later find compresses them.
+
+The ports keep their list and request and response types. All readies are
+one flop-driven signal, independent of every valid, so the engine must offer
+one kind of request a cycle (alloc, merge, find, update or peel find), or an
+update together with a find on lane 0 alone. The table asserts this.
+
+====================  =========================================================
+Port                  Timing
+====================  =========================================================
+all readies           low only while a go-round or ghost returns to stage 0
+answers               5 cycles after acceptance, plus 5 a go-round, in order,
+                      with no ready
+merge                 one a cycle when both labels are roots or fresh labels
+find, peel find       one a cycle when each label is a root or points at one
+update                applied to the label's root, before a find of the same
+                      cycle, one a cycle beside the finds
+active count          number of odd roots off the boundary, updated by the
+                      execute stage, in step with the answers
+oversize              set when a root grows past the frontier capacity
+clear                 one cycle with the table idle and no request
+====================  =========================================================
+
+In the grow phase there are no unions, and the first find of each label
+compresses it, so the finds and absorbs of a step run at one a cycle. In the
+fusion phase a merge whose operand lost the union right before it costs one
+go-round. The capacity is 248 labels in the default build, because the top
+eight label codes are reserved for the untouched mark and the peel marks. An
+allocation past it answers with the full flag and writes nothing.
+
+The unit testbench (``dv/unit/uf_table``) checks every answer and the active
+count against a behavioural union-find. It runs back-to-back merges of roots
+in disjoint words and in shared words, merges right behind allocations, a
+grow phase of finds and absorbs, and 248 merges at capacity, each checked to
+be taken one a cycle and to answer exactly 5 cycles after acceptance. It also
+walks chains of three to five hops and checks that the second find of a label
+takes 5 cycles, runs updates and finds right behind the merges that move
+their roots, clears between windows, and allocates one past the capacity. The
+formal harness is described in ``formal/README.md``.
 
 Growth engine
 ~~~~~~~~~~~~~
@@ -381,7 +481,8 @@ have a one-cycle read latency. With ``BSQ_ASAP7_MACROS`` defined the
 one-port wrapper maps 256 x 64 onto ``fakeram_256x64``, and the 1R1W wrapper
 maps any shape above 4,096 bits onto 64-bit wide tiles of
 ``fakeregfile_64x64`` (up to 64 words) or ``fakeregfile_128x64`` (up to 128
-words). Smaller shapes stay in flops. The default build uses these memories:
+words). Smaller shapes stay in flops unless the client sets ``Macro``. The
+default build uses these memories:
 
 .. list-table::
    :header-rows: 1
@@ -409,19 +510,19 @@ words). Smaller shapes stay in flops. The default build uses these memories:
      - 1 x ``fakeregfile_128x64``
    * - cluster attributes
      - cluster table
-     - 2 copies of 128 x 60
-     - 16
-     - 2 x ``fakeregfile_128x64``
+     - 2 copies of 64 x 64
+     - 8
+     - 2 x ``fakeregfile_64x64``
    * - cluster parents
      - cluster table
-     - 2 copies of 32 x 64
-     - 0
-     - 4,096 flops
+     - 2 copies of 64 x 32
+     - 8
+     - 2 x ``fakeregfile_64x64``
 
-The macros add up to 22, or 112 kbit against the limit of 128 kbit. This
-macro list is the one ``make synth`` reports for the default build. The
-parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
-stay in flops together with their read multiplexers.
+The macros add up to 24, or 112 kbit against the limit of 128 kbit. The
+cluster table's banks are under the wrapper's 4,096-bit threshold, so the
+table asks the wrapper for macros explicitly (parameter ``Macro``), because
+as flops they would cost more cells than the rest of the table.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
 (32 x 65 bits) and packet table (16 entries), the erasure list (64 entries of
@@ -430,9 +531,9 @@ predecoder's two layer registers, the store's two carry registers and output
 layer, and the frame accumulator's frame and carry.
 
 The ``no_predecode`` build does not fit the budget. Its vertex banks take 24
-``fakeregfile_64x64`` (96 kbit), the parents four more of them and the
-attributes four ``fakeregfile_128x64``. Its frontier RAM is 256 x 64, a
+``fakeregfile_64x64`` (96 kbit), and the parents and the attributes two
+``fakeregfile_128x64`` each. Its frontier RAM is 256 x 64, a
 shape the 1R1W wrapper has no macro for, so with ``BSQ_ASAP7_MACROS`` that
 build does not elaborate. Counted as two ``fakeregfile_128x64``, the
-frontier would bring the build to 176 kbit. ``make synth`` covers only the
+frontier would bring the build to 160 kbit. ``make synth`` covers only the
 default build, and the other builds are simulated with flop models only.

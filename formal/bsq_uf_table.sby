@@ -1,4 +1,4 @@
-# Cluster table proof, bounded to 13 steps, 8-bit labels and 4 clusters
+# Cluster table proof, bounded to 14 steps, 8-bit labels and 4 clusters
 [tasks]
 bmc
 cover
@@ -6,7 +6,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 13
+depth 14
 
 [engines]
 smtbmc bitwuzla

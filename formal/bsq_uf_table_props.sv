@@ -108,6 +108,7 @@ module bsq_uf_table_props
       .attr_wr_addr_i(attr_wr_addr),
       .attr_wr_data_i(attr_wr_data),
       .exec_live_i(s4_live),
+      .exec_round_i(go_round),
       .exec_valid_i({s4_op_q.lane[1].valid, s4_op_q.lane[0].valid}),
       .exec_carrier_i({s4_op_q.lane[1].carrier, s4_op_q.lane[0].carrier}),
       .exec_label_i({s4_op_q.lane[1].label, s4_op_q.lane[0].label}),

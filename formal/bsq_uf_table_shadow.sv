@@ -27,6 +27,7 @@ module bsq_uf_table_shadow
     input logic          [   WordAddrW-1:0]                  attr_wr_addr_i,
     input logic          [   AttrWordW-1:0]                  attr_wr_data_i,
     input logic                                              exec_live_i,
+    input logic                                              exec_round_i,
     input logic          [             1:0]                  exec_valid_i,
     input logic          [             1:0]                  exec_carrier_i,
     input label_t        [             1:0]                  exec_label_i,
@@ -218,6 +219,8 @@ module bsq_uf_table_shadow
 `endif
 
   // Reachability
+  c_go_round :
+  cover property (@(posedge clk_i) rst_ni && exec_round_i);
   c_quiet_merged :
   cover property (@(posedge clk_i) rst_ni && quiet && live_q >= 3 && !first_is_root);
 

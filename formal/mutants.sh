@@ -11,15 +11,18 @@ mkdir -p "$out"
 
 # Name, original text, replacement (deliberate test bugs, never in rtl/)
 bugs=(
-  "tie_break|e_q.a < e_q.b);|e_q.a > e_q.b);"
-  "parity|parity: attr_a.parity ^ attr_b.parity,|parity: attr_a.parity,"
-  "size_drop|size: attr_a.size + attr_b.size,|size: attr_a.size \| attr_b.size,"
-  "no_par_fwd|if (fwd_par_valid_q && fwd_par_label_q == e_q.a) parent_a = label_t'(fwd_par_value_q);|"
-  "no_attr_fwd|if (fwd_attr_valid_q && fwd_attr_label_q == e_q.b) attr_b = fwd_attr_value_q;|"
-  "hazard_off|&& word_clash(iss_op, e_q);|&& 1'b0;"
-  "compress_self|par_wr_value = entry_t'(e_q.a);\n          end|par_wr_value = entry_t'(e_q.a_orig);\n          end"
-  "compress_cycle|par_wr_label = e_q.a_orig;\n            par_wr_value = entry_t'(e_q.a);|par_wr_label = e_q.a;\n            par_wr_value = entry_t'(e_q.a_orig);"
-  "active_drop|active_next   = active_count_q + ClusterSizeW'(active(e_q.attr));|active_next   = active_count_q;"
+  "tie_break|s4_parent_q[LaneA] < s4_parent_q[LaneB]);|s4_parent_q[LaneA] > s4_parent_q[LaneB]);"
+  "parity|parity: attr[LaneA].parity ^ attr[LaneB].parity,|parity: attr[LaneA].parity,"
+  "size_drop|size: attr[LaneA].size + attr[LaneB].size,|size: attr[LaneA].size \| attr[LaneB].size,"
+  "no_parent_snoop|s4_word_q[lane] <= parent_snoop(s3_word_q[lane], s3_op_q.lane[lane].label);|s4_word_q[lane] <= s3_word_q[lane];"
+  "no_attr_snoop|s4_attr_word_q[lane] <= attr_snoop(s3_attr_word[lane], s3_parent_q[lane]);|s4_attr_word_q[lane] <= s3_attr_word[lane];"
+  "no_parent_bypass|s1_bypass_q[lane] <= par_wr_en && par_wr_addr == par_rd_addr[lane];|s1_bypass_q[lane] <= 1'b0;"
+  "no_stale_check|(s4_root_q[lane] && !stale[lane]);|s4_root_q[lane];"
+  "no_fresh_check|return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;|return 1'b0;"
+  "ghost_executes|s4_live = s4_valid_q && !s4_ghost_q;|s4_live = s4_valid_q;"
+  "loser_stays_root|            flag_write = 1'b1;|            flag_write = 1'b0;"
+  "compress_self|s4_parent_q[!compress_lane]);|s4_op_q.lane[compress_lane].label);"
+  "active_drop|active_next = active_q + ClusterSizeW'(!s4_op_q.full && active(s4_op_q.info.attr));|active_next = active_q;"
 )
 
 survived=0

@@ -65,6 +65,7 @@ module bsq_uf_table
   localparam int unsigned Lanes = 2;
   localparam int unsigned LaneA = 0;
   localparam int unsigned LaneB = 1;
+  localparam int unsigned TagW = 4;
   localparam label_t Capacity = label_t'(Cfg.cluster_cap);
 
   typedef logic [LabelW-1:0] entry_t;
@@ -97,10 +98,10 @@ module bsq_uf_table
 
   // An allocation carries its attributes where other operations carry tags
   typedef struct packed {
-    logic [AttrW-13:0] spare;
-    change_t           change;
-    logic [3:0]        tag_b;
-    logic [3:0]        tag_a;
+    logic [AttrW-$bits(change_t)-2*TagW-1:0] spare;
+    change_t                                 change;
+    logic [TagW-1:0]                         tag_b;
+    logic [TagW-1:0]                         tag_a;
   } request_t;
 
   typedef union packed {
@@ -634,17 +635,17 @@ module bsq_uf_table
 
   // Responses share one set of registers. A merge answers in lane a with
   // the survivor and in lane b with the absorbed root.
-  logic                    alloc_rsp_valid_q;
-  logic   [Lanes-1:0]      find_rsp_valid_q;
-  logic                    merge_rsp_valid_q;
-  logic                    peel_rsp_valid_q;
-  logic                    full_q;
-  logic                    joined_q;
-  label_t [Lanes-1:0]      rsp_label_q;
-  label_t [Lanes-1:0]      rsp_root_q;
-  attr_t  [Lanes-1:0]      rsp_attr_q;
-  logic   [Lanes-1:0][3:0] rsp_tag_q;
-  logic   [Lanes-1:0]      find_lanes;
+  logic                         alloc_rsp_valid_q;
+  logic   [Lanes-1:0]           find_rsp_valid_q;
+  logic                         merge_rsp_valid_q;
+  logic                         peel_rsp_valid_q;
+  logic                         full_q;
+  logic                         joined_q;
+  label_t [Lanes-1:0]           rsp_label_q;
+  label_t [Lanes-1:0]           rsp_root_q;
+  attr_t  [Lanes-1:0]           rsp_attr_q;
+  logic   [Lanes-1:0][TagW-1:0] rsp_tag_q;
+  logic   [Lanes-1:0]           find_lanes;
 
   always_comb begin
     find_lanes[0] = s4_op_q.lane[LaneA].valid && !carrier_a;
