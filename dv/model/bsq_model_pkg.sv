@@ -395,6 +395,31 @@ package bsq_model_pkg;
       return verts;
     endfunction
 
+    // Frees the window input and decode state and keeps the results. The
+    // simulator does not reclaim dropped window objects, so a long run
+    // releases every window once its record is checked.
+    function void free_state();
+      events.delete();
+      erased.delete();
+      label.delete();
+      grow.delete();
+      pending.delete();
+      defect.delete();
+      touches_erased.delete();
+      partner.delete();
+      load_items.delete();
+      cl_parent.delete();
+      cl_size.delete();
+      cl_parity.delete();
+      cl_boundary.delete();
+      cl_commit.delete();
+      cl_pair_first.delete();
+      frontier.delete();
+      fusion.delete();
+      step_entries.delete();
+      step_fusions.delete();
+    endfunction
+
     function void set_erased_frame(int t, int r, int c);
       erased[t][frame_qubit_bit(basis, r, c)] = 1'b1;
     endfunction
@@ -1550,6 +1575,7 @@ package bsq_model_pkg;
         if (rec.beats != 2) ck.errors.push_back($sformatf("lost record of %0d beats", rec.beats));
         if (rec.edges != 0 || rec.parity || rec.obs_valid || (!w.final_win && rec.obs))
           ck.errors.push_back($sformatf("lost record status %h", rec.status));
+        win.free_state();
         return ck;
       end
 
@@ -1561,6 +1587,7 @@ package bsq_model_pkg;
                             rec.lost,
                             rec.reason
                             ));
+        win.free_state();
         return ck;
       end
       if (rec.parity != win.logical_parity)
@@ -1578,6 +1605,7 @@ package bsq_model_pkg;
       edge_beats = rec.beats - 2 - dw;
       if (edge_beats < 0) begin
         ck.errors.push_back($sformatf("record of %0d beats is too short for the frame", rec.beats));
+        win.free_state();
         return ck;
       end
       if (!w.cfg.edge_list_en) begin
@@ -1611,6 +1639,7 @@ package bsq_model_pkg;
         if (got != want)
           ck.errors.push_back($sformatf("frame word %0d %h, expected %h", k, got, want));
       end
+      win.free_state();
       return ck;
     endfunction
 
