@@ -28,4 +28,11 @@ module bsq_uf_root_flags #(
     assign root_o[port] = flag_q[label_i[port]];
   end
 
+`ifndef SYNTHESIS
+  a_write_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown(
+      {write_label_i, write_value_i}
+  ));
+`endif
+
 endmodule

@@ -743,12 +743,9 @@ module bsq_uf_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_ready_o == merge_ready_o && merge_ready_o == update_ready_o &&
       update_ready_o == peel_find_ready_o && find_ready_o == {2{peel_find_ready_o}});
-  a_merge_rate :
+  a_root_merge_no_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q && !s4_ghost_q |->
-      merge_ready_o);
-  a_round_trip_issues :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) recirc_valid_q |-> s0_valid);
+      s4_live && s4_op_q.kind == OpMerge && &self_root && &s4_root_q && !(|stale) |-> !go_round);
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       go_round |-> !par_wr_en && !attr_wr_en && !flag_write);

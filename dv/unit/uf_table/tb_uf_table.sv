@@ -206,6 +206,7 @@ module tb_uf_table;
   int unsigned find_accept_cycle [$];
   int unsigned last_find_latency;
   bit          driving_script;
+  bit          rate_check;
 
   function automatic label_t pick_label();
     if (model_count == 0) return '0;
@@ -456,6 +457,16 @@ module tb_uf_table;
     end
   end
 
+  // Full-rate lists: every request offered is taken in the same cycle
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_check && (alloc_valid || merge_valid || update_valid || |find_valid || peel_valid) |->
+      ready)
+  else begin
+    errors++;
+    $display("ERROR cycle %0d: a request waited in a full-rate list", cycle);
+  end
+
   task automatic wait_quiet();
     int unsigned waited = 0;
     while ((alloc_valid || merge_valid || update_valid || |find_valid || peel_valid ||
@@ -495,8 +506,10 @@ module tb_uf_table;
     merge_rsp_count = 0;
     merge_rsp_late = 0;
     driving_script = 1'b1;
+    rate_check = full_rate;
     wait_quiet();
     driving_script = 1'b0;
+    rate_check = 1'b0;
     check(script_accepts == sent, $sformatf(
           "%s: %0d of %0d requests taken", name, script_accepts, sent));
     if (full_rate) begin
@@ -565,6 +578,7 @@ module tb_uf_table;
     errors         = 0;
     cycle          = 0;
     driving_script = 1'b0;
+    rate_check     = 1'b0;
     void'($urandom(32'h5eed_0001));
     repeat (4) @(posedge clk);
     @(negedge clk);
