@@ -1,4 +1,5 @@
-// Cluster table unit test against a behavioural union-find
+// Cluster table unit test against a behavioural union-find, in the build's
+// configuration (dv/unit/uf_table_wide runs it with 9-bit labels)
 module tb_uf_table;
   import bsq_pkg::*;
 
@@ -444,12 +445,12 @@ module tb_uf_table;
       if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_bypass_q) parent_bypass++;
       if (u_dut.s3_valid_q && !u_dut.s3_ghost_q && |u_dut.s3_bypass_q) attr_bypass++;
       if (u_dut.par_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
-          (u_dut.par_wr_addr == u_dut.s3_op_q.lane[0].label[7:2] ||
-           u_dut.par_wr_addr == u_dut.s3_op_q.lane[1].label[7:2]))
+          (int'(u_dut.par_wr_addr) == int'(u_dut.s3_op_q.lane[0].label >> 2) ||
+           int'(u_dut.par_wr_addr) == int'(u_dut.s3_op_q.lane[1].label >> 2)))
         parent_snoops++;
       if (u_dut.attr_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
-          (u_dut.attr_wr_addr == u_dut.s3_parent_q[0][7:2] ||
-           u_dut.attr_wr_addr == u_dut.s3_parent_q[1][7:2]))
+          (int'(u_dut.attr_wr_addr) == int'(u_dut.s3_parent_q[0] >> 2) ||
+           int'(u_dut.attr_wr_addr) == int'(u_dut.s3_parent_q[1] >> 2)))
         attr_snoops++;
       if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh_q) fresh_reads++;
       if (u_dut.s4_live && |u_dut.stale) stale_roots++;
