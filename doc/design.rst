@@ -333,12 +333,14 @@ allocation past it answers with the full flag and writes nothing.
 The unit testbench (``dv/unit/uf_table``) checks every answer and the active
 count against a behavioural union-find. It runs back-to-back merges of roots
 in disjoint words and in shared words, merges right behind allocations, a
-grow phase of finds and absorbs, and 248 merges at capacity, each checked to
-be taken one a cycle and to answer exactly 5 cycles after acceptance. It also
-walks chains of three to five hops and checks that the second find of a label
-takes 5 cycles, runs updates and finds right behind the merges that move
-their roots, clears between windows, and allocates one past the capacity. The
-formal harness is described in ``formal/README.md``.
+grow phase of finds and absorbs, and merges that pair up all 248 labels at
+capacity, each list checked to be taken one request a cycle with every merge
+answering exactly 5 cycles after acceptance. It also walks chains of three to
+five hops and checks that the second find of a label takes 5 cycles, runs
+updates and finds right behind the merges that move their roots, clears
+between windows, and allocates one past the capacity. The same testbench runs
+with 9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
+harness is described in ``formal/README.md``.
 
 Growth engine
 ~~~~~~~~~~~~~
