@@ -121,6 +121,7 @@ module bsq_decoder
   logic [VpBanks-1:0][VpAddrW-1:0]   vpb_rd_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpb_rd_data;
   logic [VpBanks-1:0]                vpb_wr_en;
+  logic [VpBanks-1:0][VpCols-1:0]    vpb_wr_col;
   logic [VpBanks-1:0][VpAddrW-1:0]   vpb_wr_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpb_wr_data;
   logic                              frb_rd_en;
@@ -393,7 +394,7 @@ module bsq_decoder
       .b_rd_addr_i    (vpb_rd_addr),
       .b_rd_data_o    (vpb_rd_data),
       .b_wr_en_i      (vpb_wr_en),
-      .b_wr_col_i     ('1),
+      .b_wr_col_i     (vpb_wr_col),
       .b_wr_addr_i    (vpb_wr_addr),
       .b_wr_data_i    (vpb_wr_data),
       .b_fr_rd_en_i   (frb_rd_en),
@@ -509,6 +510,7 @@ module bsq_decoder
       .vp_rd_addr_o        (vpb_rd_addr),
       .vp_rd_data_i        (vpb_rd_data),
       .vp_wr_en_o          (vpb_wr_en),
+      .vp_wr_col_o         (vpb_wr_col),
       .vp_wr_addr_o        (vpb_wr_addr),
       .vp_wr_data_o        (vpb_wr_data),
       .fr_rd_en_o          (frb_rd_en),

@@ -14,7 +14,9 @@ rtl/bsq_ingress_erasure.sv
 rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv
+rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
+rtl/bsq_peeler_walk.sv
 rtl/bsq_predecoder.sv
 rtl/bsq_ram_1p.sv
 rtl/bsq_ram_1r1w.sv

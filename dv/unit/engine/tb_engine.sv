@@ -5,16 +5,18 @@ module tb_engine;
   import bsq_tb_pkg::tb_rng;
 
   localparam cfg_t Cfg = CfgDefault;
-  localparam int unsigned VertexW = vertex_bits(Cfg);
-  localparam int unsigned VpWordW = PairVerts * VertexW;
+  localparam int unsigned VpWordW = vp_word_bits(Cfg);
+  localparam int unsigned VpCols = vp_cols(Cfg);
   localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
   localparam int unsigned FrAddrW = $clog2(FrDepth);
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned FirstRound = 1000;
+  localparam int unsigned PeelBudget = 400;
 
   typedef logic [VpBanks-1:0][VpWordW-1:0] words_t;
   typedef logic [VpBanks-1:0][VpAddrW-1:0] addrs_t;
+  typedef logic [VpBanks-1:0][VpCols-1:0] cols_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +30,7 @@ module tb_engine;
   bsq_window                  cur;
   win_desc_t                  cur_desc;
   tb_rng                      rng;
+  tb_rng                      stim;
   int unsigned                ready_ppm = 800_000;
 
   // Peel harness: the peeler on a vertex plane preloaded with the model's state
@@ -47,6 +50,7 @@ module tb_engine;
   addrs_t                     pb_rd_addr;
   words_t                     pb_rd_data;
   logic         [VpBanks-1:0] pb_wr_en;
+  cols_t                      pb_wr_col;
   addrs_t                     pb_wr_addr;
   words_t                     pb_wr_data;
   logic                       pb_fr_rd_en;
@@ -85,6 +89,7 @@ module tb_engine;
       .a_rd_addr_i   (pa_rd_addr),
       .a_rd_data_o   (pa_rd_data),
       .a_wr_en_i     (pa_wr_en),
+      .a_wr_col_i    ('1),
       .a_wr_addr_i   (pa_wr_addr),
       .a_wr_data_i   (pa_wr_data),
       .a_fr_rd_en_i  (1'b0),
@@ -97,6 +102,7 @@ module tb_engine;
       .b_rd_addr_i   (pb_rd_addr),
       .b_rd_data_o   (pb_rd_data),
       .b_wr_en_i     (pb_wr_en),
+      .b_wr_col_i    (pb_wr_col),
       .b_wr_addr_i   (pb_wr_addr),
       .b_wr_data_i   (pb_wr_data),
       .b_fr_rd_en_i  (pb_fr_rd_en),
@@ -122,6 +128,7 @@ module tb_engine;
       .vp_rd_addr_o       (pb_rd_addr),
       .vp_rd_data_i       (pb_rd_data),
       .vp_wr_en_o         (pb_wr_en),
+      .vp_wr_col_o        (pb_wr_col),
       .vp_wr_addr_o       (pb_wr_addr),
       .vp_wr_data_o       (pb_wr_data),
       .fr_rd_en_o         (pb_fr_rd_en),
@@ -146,7 +153,9 @@ module tb_engine;
       .idle_o             (p_idle)
   );
 
-  // Cluster table stand-in, answering in order after 2 to 5 cycles with a random ready
+  // Cluster table stand-in. Answers come back in order, by default after 2 to
+  // 5 cycles with a random ready. With table timing they take the cluster
+  // table's latency: five cycles, five more for every hop past the first.
   typedef struct {
     longint unsigned due;
     uf_find_rsp_t    rsp;
@@ -154,9 +163,8 @@ module tb_engine;
 
   pending_find_t find_queue[$];
   bit table_timing = 1'b0;
+  longint unsigned last_due = 0;
 
-  // With table timing the answer takes two cycles and one more per parent hop,
-  // as the cluster table gives it with nothing else in its pipeline
   function automatic int hops(bsq_window w, int label);
     int n = 0;
     while (w.cl_parent[label] != label) begin
@@ -166,18 +174,13 @@ module tb_engine;
     return n;
   endfunction
 
-  longint unsigned last_due = 0;
-
   function automatic uf_attr_t model_attr(bsq_window w, int root);
     uf_attr_t attr;
-    int t, y, x;
-    w.vcoord(w.cl_seed[root], t, y, x);
     attr = '0;
     attr.size = ClusterSizeW'(w.cl_size[root]);
     attr.parity = w.cl_parity[root];
     attr.boundary = w.cl_boundary[root];
     attr.commit = w.cl_commit[root];
-    attr.seed = '{t: LayerW'(t), y: YW'(y), x: XW'(x)};
     return attr;
   endfunction
 
@@ -191,6 +194,7 @@ module tb_engine;
         pending_find_t entry;
         int label;
         int root;
+        int go_rounds;
         label = int'(p_find_req.label);
         if (label >= cur.cl_parent.size())
           $fatal(1, "peeler asked for label %0d of %0d", label, cur.cl_parent.size());
@@ -201,7 +205,8 @@ module tb_engine;
             attr: model_attr(cur, root),
             tag: p_find_req.tag
         };
-        if (table_timing) entry.due = cycle + 2 + longint'(hops(cur, label));
+        go_rounds = (hops(cur, label) > 1) ? hops(cur, label) - 1 : 0;
+        if (table_timing) entry.due = cycle + 5 + 5 * longint'(go_rounds);
         else entry.due = cycle + 2 + longint'(rng.below(4));
         if (entry.due <= last_due) entry.due = last_due + 1;
         last_due = entry.due;
@@ -215,6 +220,9 @@ module tb_engine;
     end
   end
 
+  // The peel unit test builds this testbench without the engine harness, so
+  // it needs neither the growth engine nor the cluster table
+`ifndef TB_PEEL_ONLY
   // Engine harness: growth engine, cluster table, vertex plane and peeler
 
   logic                             e_start;
@@ -226,6 +234,7 @@ module tb_engine;
   addrs_t                           ea_rd_addr;
   words_t                           ea_rd_data;
   logic          [     VpBanks-1:0] ea_wr_en;
+  cols_t                            ea_wr_col;
   addrs_t                           ea_wr_addr;
   words_t                           ea_wr_data;
   logic                             ea_fr_rd_en;
@@ -238,6 +247,7 @@ module tb_engine;
   addrs_t                           eb_rd_addr;
   words_t                           eb_rd_data;
   logic          [     VpBanks-1:0] eb_wr_en;
+  cols_t                            eb_wr_col;
   addrs_t                           eb_wr_addr;
   words_t                           eb_wr_data;
   logic                             eb_fr_rd_en;
@@ -301,6 +311,7 @@ module tb_engine;
       .a_rd_addr_i   (ea_rd_addr),
       .a_rd_data_o   (ea_rd_data),
       .a_wr_en_i     (ea_wr_en),
+      .a_wr_col_i    (ea_wr_col),
       .a_wr_addr_i   (ea_wr_addr),
       .a_wr_data_i   (ea_wr_data),
       .a_fr_rd_en_i  (ea_fr_rd_en),
@@ -313,6 +324,7 @@ module tb_engine;
       .b_rd_addr_i   (eb_rd_addr),
       .b_rd_data_o   (eb_rd_data),
       .b_wr_en_i     (eb_wr_en),
+      .b_wr_col_i    (eb_wr_col),
       .b_wr_addr_i   (eb_wr_addr),
       .b_wr_data_i   (eb_wr_data),
       .b_fr_rd_en_i  (eb_fr_rd_en),
@@ -340,6 +352,7 @@ module tb_engine;
       .vp_rd_addr_o        (ea_rd_addr),
       .vp_rd_data_i        (ea_rd_data),
       .vp_wr_en_o          (ea_wr_en),
+      .vp_wr_col_o         (ea_wr_col),
       .vp_wr_addr_o        (ea_wr_addr),
       .vp_wr_data_o        (ea_wr_data),
       .fr_rd_en_o          (ea_fr_rd_en),
@@ -424,6 +437,7 @@ module tb_engine;
       .vp_rd_addr_o       (eb_rd_addr),
       .vp_rd_data_i       (eb_rd_data),
       .vp_wr_en_o         (eb_wr_en),
+      .vp_wr_col_o        (eb_wr_col),
       .vp_wr_addr_o       (eb_wr_addr),
       .vp_wr_data_o       (eb_wr_data),
       .fr_rd_en_o         (eb_fr_rd_en),
@@ -448,7 +462,9 @@ module tb_engine;
       .idle_o             (e_idle)
   );
 
-  // Erasure list stand-in and edge sinks
+`endif
+
+  // Erasure ring stand-in, answering two cycles after the query
 
   function automatic bit erased_at(ers_query_t q);
     int t = int'(q.round) - int'(cur_desc.first_round);
@@ -461,19 +477,28 @@ module tb_engine;
   endfunction
 
   int unsigned peel_queries;
+  bit p_ers_first;
+  bit e_ers_first;
 
   always @(posedge clk) begin
-    p_ers_a.hit <= 1'b0;
-    e_ers_a.hit <= 1'b0;
+    p_ers_first <= 1'b0;
+    e_ers_first <= 1'b0;
+    p_ers_a.hit <= p_ers_first;
+`ifndef TB_PEEL_ONLY
+    e_ers_a.hit <= e_ers_first;
+`endif
     if (rst_n && p_ers_q_valid) begin
       if (!p_active) $fatal(1, "erasure query while the peeler is not active");
-      p_ers_a.hit <= erased_at(p_ers_q);
+      p_ers_first <= erased_at(p_ers_q);
       peel_queries++;
     end
-    if (rst_n && e_active && e_peel_ers_q_valid) e_ers_a.hit <= erased_at(e_peel_ers_q);
-    if (rst_n && !e_active && g_ers_q_valid) e_ers_a.hit <= erased_at(g_ers_q);
+`ifndef TB_PEEL_ONLY
+    if (rst_n && e_active && e_peel_ers_q_valid) e_ers_first <= erased_at(e_peel_ers_q);
+    if (rst_n && !e_active && g_ers_q_valid) e_ers_first <= erased_at(g_ers_q);
+`endif
   end
 
+`ifndef TB_PEEL_ONLY
   // Load items, offered with random gaps
   load_item_t item_queue[$];
 
@@ -493,63 +518,89 @@ module tb_engine;
     end
   end
 
+`endif
+
   edge_t p_got[$];
   edge_t e_got[$];
   bit p_sink_done;
   bit e_sink_done;
 
-  // Peeler paths seen, printed at the end
-  int unsigned seen_more_left;
-  int unsigned seen_spill;
-  int unsigned seen_refill_ram;
-  int unsigned seen_refill_tail;
-  int unsigned seen_query;
-  int unsigned seen_find;
-  int unsigned seen_edge_full;
-  int unsigned seen_rev_ram;
-  int unsigned seen_short;
-
-  // Peel cycles by what the peeler waits for, for the budget runs
-  int unsigned wait_root;
-  int unsigned wait_find;
-  int unsigned wait_query;
-  int unsigned cycles_reverse;
-
-  always @(posedge clk) begin
-    if (rst_n && p_active) begin
-      if (u_peeler_p.state_q.name() == "StNext") wait_root++;
-      if (u_peeler_p.eval_q.name() inside {"EvFindReq", "EvFindWait"}) wait_find++;
-      if (u_peeler_p.eval_q.name() inside {"EvQuery", "EvAnswer"}) wait_query++;
-      if (u_peeler_p.state_q.name() == "StReverse") cycles_reverse++;
-      if (u_peeler_p.eval_commit && u_peeler_p.more_left) seen_more_left++;
-      if (u_peeler_p.eval_commit && u_peeler_p.spill != 0) seen_spill++;
-      if (u_peeler_p.refill_start && !u_peeler_p.refill_direct) seen_refill_ram++;
-      if (u_peeler_p.refill_direct) seen_refill_tail++;
-      if (u_peeler_p.eval_q.name() == "EvQuery") seen_query++;
-      if (u_peeler_p.eval_q.name() == "EvFindReq") seen_find++;
-      if (u_peeler_p.eval_retry) seen_edge_full++;
-      if (u_peeler_p.rev_read) seen_rev_ram++;
-      if (u_peeler_p.short_done) seen_short++;
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       p_edge_ready <= 1'b0;
+`ifndef TB_PEEL_ONLY
       e_edge_ready <= 1'b0;
+`endif
     end else begin
       if (p_edge_valid && p_edge_ready) begin
         if (p_sink_done) $fatal(1, "peel harness: edge item after the done item");
         p_got.push_back(p_edge);
         if (p_edge.done) p_sink_done = 1'b1;
       end
+`ifndef TB_PEEL_ONLY
       if (e_edge_valid && e_edge_ready) begin
         if (e_sink_done) $fatal(1, "engine harness: edge item after the done item");
         e_got.push_back(e_edge);
         if (e_edge.done) e_sink_done = 1'b1;
       end
-      p_edge_ready <= rng.chance(ready_ppm);
       e_edge_ready <= rng.chance(ready_ppm);
+`endif
+      p_edge_ready <= rng.chance(ready_ppm);
+    end
+  end
+
+  // Peeler paths seen in the peel harness, printed at the end so that a run
+  // shows which of them it reached
+  int unsigned seen_steps;
+  int unsigned seen_short;
+  int unsigned seen_partial;
+  int unsigned seen_erasure;
+  int unsigned seen_wait;
+  int unsigned seen_collide;
+  int unsigned seen_forward;
+  int unsigned seen_ram_fetch;
+  int unsigned seen_overlap;
+
+  always @(posedge clk) begin
+    if (rst_n && p_active) begin
+      if (u_peeler_p.u_walk.issue) seen_steps++;
+      if (u_peeler_p.u_walk.commit && u_peeler_p.u_walk.e_op_q.kind.name() == "OpShort")
+        seen_short++;
+      if (u_peeler_p.u_walk.commit && u_peeler_p.u_walk.searching && u_peeler_p.u_walk.more)
+        seen_partial++;
+      if (u_peeler_p.u_walk.ers_start) seen_erasure++;
+      if (u_peeler_p.u_walk.e_valid_q && u_peeler_p.u_walk.searching && !u_peeler_p.u_walk.guard_ok)
+        seen_wait++;
+      if (u_peeler_p.u_walk.issue_valid && u_peeler_p.u_walk.collide) seen_collide++;
+      for (int b = 0; b < int'(VpBanks); b++) begin
+        if (u_peeler_p.u_walk.c_valid_q && u_peeler_p.u_walk.wr_en[b] &&
+            u_peeler_p.u_walk.c_op_q.ctx.rd_en[b] &&
+            u_peeler_p.u_walk.c_op_q.ctx.rd_addr[b] == u_peeler_p.u_walk.e_op_q.ctx.rd_addr[b])
+          seen_forward++;
+      end
+      if (u_peeler_p.u_walk.fr_rd_en_o) seen_ram_fetch++;
+      if (u_peeler_p.u_walk.issue && u_peeler_p.u_walk.rev_active_q &&
+          u_peeler_p.u_walk.issue_op.kind.name() == "OpBfs")
+        seen_overlap++;
+    end
+  end
+  // Peel cycles by what the walker waits for, printed for the budget runs
+  int unsigned wait_scan;
+  int unsigned wait_lookup;
+  int unsigned cycles_issue;
+  int unsigned scan_reads;
+  int unsigned scan_blocked;
+
+  always @(posedge clk) begin
+    if (rst_n && p_active) begin
+      if (u_peeler_p.u_walk.start_wr_q == u_peeler_p.u_walk.start_done_q &&
+          !u_peeler_p.u_walk.bfs_active_q && !u_peeler_p.u_walk.rev_active_q &&
+          !u_peeler_p.u_walk.e_valid_q)
+        wait_scan++;
+      if (u_peeler_p.u_walk.ers_busy_q || u_peeler_p.u_walk.find_busy_q) wait_lookup++;
+      if (u_peeler_p.u_walk.issue) cycles_issue++;
+      if (u_peeler_p.u_scan.read) scan_reads++;
+      if (u_peeler_p.u_scan.reading_q && !u_peeler_p.u_scan.read) scan_blocked++;
     end
   end
 
@@ -558,7 +609,7 @@ module tb_engine;
   function automatic frame_bits_t random_frame(int d, int unsigned ppm);
     frame_bits_t f = '0;
     for (int y = 0; y <= d; y++) begin
-      for (int x = 0; x < stab_cols(d); x++) f[frame_bit(y, x)] = rng.chance(ppm);
+      for (int x = 0; x < stab_cols(d); x++) f[frame_bit(y, x)] = stim.chance(ppm);
     end
     return f;
   endfunction
@@ -570,9 +621,9 @@ module tb_engine;
                                               int unsigned p_ppm, int unsigned e_ppm);
     bsq_window   w = new(d, basis, layers, commit, open_bottom, open_top, first_layer);
     frame_bits_t meas_prev;
-    w.ws = int'(rng.range(1, 3));
-    w.wt = int'(rng.range(1, 3));
-    if (rng.chance(500_000)) begin
+    w.ws = int'(stim.range(1, 3));
+    w.wt = int'(stim.range(1, 3));
+    if (stim.chance(500_000)) begin
       w.ws = 2;
       w.wt = 2;
     end
@@ -583,11 +634,11 @@ module tb_engine;
       frame_bits_t meas;
       for (int r = 0; r < d; r++) begin
         for (int c = 0; c < d; c++) begin
-          if (Cfg.erasure && rng.chance(e_ppm)) begin
+          if (Cfg.erasure && stim.chance(e_ppm)) begin
             ers[data_bit(r, c)]   = 1'b1;
-            flips[data_bit(r, c)] = rng.chance(500_000);
+            flips[data_bit(r, c)] = stim.chance(500_000);
           end else begin
-            flips[data_bit(r, c)] = rng.chance(p_ppm);
+            flips[data_bit(r, c)] = stim.chance(p_ppm);
           end
         end
       end
@@ -621,28 +672,26 @@ module tb_engine;
     return desc;
   endfunction
 
+
   // Vertex plane word as the growth left it in the model
   function automatic logic [VpWordW-1:0] model_word(bsq_window w, int bank, int addr);
-    logic [VpWordW-1:0] word = '0;
+    vp_lanes_t lanes;
     int pair = 2 * (addr % int'(PairsPerBank)) + (bank % 2);
     int t = 3 * (addr / int'(PairsPerBank)) + bank / 2;
     for (int lane = 0; lane < int'(PairVerts); lane++) begin
       int y = 2 * pair + lane / 8;
       int x = lane % 8;
-      logic [VertexW-1:0] field;
-      field = VertexW'(label_mark(Cfg, MarkUntouched));
+      lanes[lane] = '0;
+      lanes[lane].label = label_mark(Cfg, MarkUntouched);
       if (t < w.num_layers && y <= w.d && x < stab_cols(w.d)) begin
         int v = w.vid(t, y, x);
-        field = '0;
-        field[LabelW-1:0] = (w.label[v] < 0) ? LabelW'(label_mark(Cfg, MarkUntouched)) :
-            LabelW'(w.label[v]);
-        field[LabelW+:2] = 2'(w.grow[v]);
-        field[LabelW+2] = w.defect[v];
-        field[LabelW+3] = w.touches_erased[v];
+        if (w.label[v] >= 0) lanes[lane].label = label_t'(w.label[v]);
+        lanes[lane].grow = GrowW'(w.grow[v]);
+        lanes[lane].pending = w.defect[v];
+        lanes[lane].erased = w.touches_erased[v];
       end
-      word[lane*VertexW+:VertexW] = field;
     end
-    return word;
+    return VpWordW'(vp_pack(Cfg, lanes));
   endfunction
 
   // Checks
@@ -657,6 +706,7 @@ module tb_engine;
   int unsigned budget_peel = 0;
   int unsigned budget_peel_engine = 0;
   int unsigned budget_grow_engine = 0;
+  int unsigned budget_peel_sum = 0;
 
   function automatic model_edge_t to_model(edge_t e);
     model_edge_t m;
@@ -667,9 +717,9 @@ module tb_engine;
     return m;
   endfunction
 
+  // The edge list must equal the model's, edge for edge and in order
   function automatic int check_edges(string name, bsq_window w, edge_t got[$]);
     int bad = 0;
-    int count[logic [31:0]];
     model_edge_t listed[$];
     data_bits_t frame = '0;
     frame_bits_t carry = '0;
@@ -707,13 +757,19 @@ module tb_engine;
       return bad;
     end
 
-    foreach (w.edges[i]) count[edge_entry(w.edges[i])] ^= 1;
     for (int i = 0; i + 1 < got.size(); i++) begin
       edge_t e = got[i];
       model_edge_t m = to_model(e);
       int t = m.layer - w.first_layer;
-      count[edge_entry(m)] ^= 2;
       listed.push_back(m);
+      if (i >= w.edges.size()) begin
+        $display("%s: edge %0d %s beyond the model's %0d edges", name, i, edge_str(m),
+                 w.edges.size());
+        bad++;
+      end else if (edge_entry(m) != edge_entry(w.edges[i])) begin
+        $display("%s: edge %0d is %s, model %s", name, i, edge_str(m), edge_str(w.edges[i]));
+        bad++;
+      end
       if (e.left_boundary != (e.kind == EdgeSpace && e.col == '0)) begin
         $display("%s: left-boundary flag wrong on %s", name, edge_str(m));
         bad++;
@@ -730,14 +786,10 @@ module tb_engine;
       if (e.left_boundary) parity ^= 1'b1;
       if (e.carry) carry[frame_bit(m.row, m.col)] ^= 1'b1;
     end
-    foreach (count[key]) begin
-      if (count[key] == 1) begin
-        $display("%s: model edge %s missing", name, edge_str(entry_edge(key)));
-        bad++;
-      end else if (count[key] == 2) begin
-        $display("%s: extra edge %s", name, edge_str(entry_edge(key)));
-        bad++;
-      end
+    if (got.size() - 1 < w.edges.size()) begin
+      $display("%s: %0d edges, model %0d, first missing %s", name, got.size() - 1, w.edges.size(),
+               edge_str(w.edges[got.size()-1]));
+      bad++;
     end
     if (frame != w.frame) begin
       $display("%s: frame differs", name);
@@ -756,6 +808,7 @@ module tb_engine;
       $display("%s: first invariant: %s", name, inv);
       bad++;
     end
+    if (bad != 0) $display("%s: window %s", name, w.describe());
     return bad;
   endfunction
 
@@ -806,27 +859,32 @@ module tb_engine;
       if (cycle - begin_cycle > longint'(Watchdog)) $fatal(1, "%s: peel watchdog", name);
     end
     peel = int'(cycle - accept_cycle);
-    if (table_timing) begin
-      $display("%s: %0d cycles waiting for roots, %0d for finds, %0d for queries, %0d reversing",
-               name, wait_root, wait_find, wait_query, cycles_reverse);
+    if (at_budget) begin
+      $display(
+          "%s: %0d cycles waiting for a start, %0d for lookups, %0d steps, %0d scan reads, %0d scan cycles without a read",
+          name, wait_scan, wait_lookup, cycles_issue, scan_reads, scan_blocked);
     end
-    wait_root = 0;
-    wait_find = 0;
-    wait_query = 0;
-    cycles_reverse = 0;
+    wait_scan = 0;
+    wait_lookup = 0;
+    cycles_issue = 0;
+    scan_reads = 0;
+    scan_blocked = 0;
     bad = check_edges(name, w, p_got);
     errors += bad;
     windows_run++;
     if (at_budget && peel > budget_peel) budget_peel = peel;
+    if (at_budget) budget_peel_sum += peel;
     if (peel > worst_peel && w.lost == LostNone) begin
       worst_peel = peel;
       worst_peel_name = name;
     end
-    $display("%s: %s, %0d clusters, %0d bfs vertices, %0d edges, peel %0d cycles", name,
-             (bad != 0) ? "FAIL" : "ok", w.cl_parent.size(), w.work.bfs_vertices, p_got.size() - 1,
-             peel);
+    $display(
+        "%s: %s, peel %0d cycles, %0d edges; model %0d clusters, %0d peeled, %0d pairs direct, %0d bfs vertices",
+        name, (bad != 0) ? "FAIL" : "ok", peel, p_got.size() - 1, w.work.clusters, w.work.peeled,
+        w.work.pair_fast, w.work.bfs_vertices);
   endtask
 
+`ifndef TB_PEEL_ONLY
   // Engine harness run of one window
   task automatic engine_run(string name, bsq_window w, int index);
     longint unsigned start_cycle;
@@ -878,6 +936,8 @@ module tb_engine;
              peel);
   endtask
 
+`endif
+
   // The edge sink is slow now and then, so the edge queue fills
   task automatic run_both(string name, bsq_window w, int index, bit engine);
     int unsigned pick;
@@ -885,7 +945,9 @@ module tb_engine;
     ready_ppm = (pick == 0) ? 250_000 : (pick == 1) ? 1_000_000 : 800_000;
     w.decode();
     peel_run({name, " peel"}, w, index);
+`ifndef TB_PEEL_ONLY
     if (engine) engine_run({name, " engine"}, w, index);
+`endif
   endtask
 
   // Directed windows, each checked on the model to hold what it is meant to
@@ -937,6 +999,24 @@ module tb_engine;
     return w;
   endfunction
 
+  // Committed clusters that are odd, touch a boundary and hold more than one vertex
+  function automatic bit odd_at_boundary(bsq_window w);
+    foreach (w.cl_parent[l]) begin
+      if (w.cl_parent[l] == l && w.cl_commit[l] && w.cl_parity[l] && w.cl_boundary[l] &&
+          w.cl_size[l] > 1)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int odd_singles(bsq_window w);
+    int n = 0;
+    foreach (w.cl_parent[l]) begin
+      if (w.cl_parent[l] == l && w.cl_commit[l] && w.cl_parity[l] && w.cl_size[l] == 1) n++;
+    end
+    return n;
+  endfunction
+
   initial begin
     int index;
     int unsigned seed;
@@ -949,7 +1029,6 @@ module tb_engine;
 
     index = 0;
     seed = 1;
-    engine = 1'b1;
     dists = '{3, 5, 9, 17};
     ps = '{1_000, 5_000, 10_000, 20_000};
     budget = 20;
@@ -957,26 +1036,32 @@ module tb_engine;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("peel_only=%d", peel_only));
     void'($value$plusargs("budget=%d", budget));
+`ifdef TB_PEEL_ONLY
+    peel_only = 1;
+`endif
     engine = peel_only == 0;
     rng = new(longint'(seed));
+    stim = new(longint'(seed) + 64'd1000);
     p_grown_valid = 1'b0;
     p_grown = '0;
     pa_wr_en = '0;
     pa_wr_addr = '0;
     pa_wr_data = '0;
+`ifndef TB_PEEL_ONLY
     e_start = 1'b0;
     e_start_desc = '0;
     e_item = '0;
+`endif
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(4);
 
-    // An isolated pair in a committed layer
+    // An isolated pair in a committed layer, sent without a search
     w = blank(5, 0, 6, 3, 1'b0, 1'b1);
     w.events[1][frame_bit(2, 0)] = 1'b1;
     w.events[1][frame_bit(3, 0)] = 1'b1;
     run_both("pair", w, index++, engine);
-    require("pair", w.work.pairs == 1);
+    require("pair", w.work.pair_fast == 1);
 
     // Three defects in two rows
     w = blank(5, 1, 4, 4, 1'b0, 1'b0);
@@ -999,6 +1084,23 @@ module tb_engine;
     run_both("seam cluster", w, index++, engine);
     require("seam cluster", straddles(w) && w.work.bfs_vertices > 2);
 
+    // One defect next to the left boundary: an odd cluster that peels out
+    // through its boundary edge
+    w = blank(5, 0, 4, 4, 1'b0, 1'b0);
+    w.events[1][frame_bit(1, 0)] = 1'b1;
+    run_both("odd at boundary", w, index++, engine);
+    require("odd at boundary", odd_at_boundary(w));
+
+    // Defects at the left end of every odd row, each with its boundary edge
+    // erased: clusters of one vertex that never grow, back to back in the scan
+    w = blank(9, 0, 4, 2, 1'b0, 1'b1);
+    for (int y = 1; y < 9; y += 2) begin
+      w.set_erased_frame(1, y - 1, 0);
+      w.events[1][frame_bit(y, 0)] = 1'b1;
+    end
+    run_both("single vertices", w, index++, engine);
+    require("single vertices", odd_singles(w) >= 4);
+
     // An erased row: the cluster is joined at load through weight-0 edges and
     // touches both side boundaries. Growth alone stops a cluster at the first
     // boundary it meets, so erasure is the way to reach both.
@@ -1008,19 +1110,38 @@ module tb_engine;
     run_both("both boundaries", w, index++, engine);
     require("both boundaries", touches_both(w));
 
+    // A whole erased layer at d = 17 is one cluster of every vertex in it,
+    // searched with an erasure lookup on nearly every edge
+    w = blank(17, 1, 4, 3, 1'b1, 1'b1);
+    for (int r = 0; r < 17; r++) begin
+      for (int c = 0; c < 17; c++) w.set_erased_frame(1, r, c);
+    end
+    w.events[1][frame_bit(9, 3)] = 1'b1;
+    run_both("erased layer", w, index++, engine);
+    require("erased layer", w.lost == LostNone && w.work.bfs_vertices >= 144);
+
+    // One defect in the middle of a closed d = 17 window grows a cluster of
+    // 506 vertices, close to the frontier capacity
+    w = blank(17, 0, 6, 6, 1'b0, 1'b0);
+    w.ws = 2;
+    w.wt = 1;
+    w.events[3][frame_bit(9, 3)] = 1'b1;
+    run_both("large cluster", w, index++, engine);
+    require("large cluster", w.lost == LostNone && w.work.bfs_vertices >= 400);
+
     // Overflow of the cluster table
     w = random_window(17, 0, 34, 17, 1'b1, 1'b1, 17, 80_000, 0);
     run_both("overflow", w, index++, engine);
     require("overflow", w.lost == LostClusters);
 
     // One defect in a closed d = 17 window grows a cluster of 1,022 vertices,
-    // more than the peel's search list holds, so the window is lost
+    // more than the frontier memory holds, so the window is lost
     w = blank(17, 0, 34, 34, 1'b0, 1'b0);
     w.ws = 2;
     w.wt = 1;
     w.events[17][frame_bit(8, 4)] = 1'b1;
-    run_both("large cluster", w, index++, engine);
-    require("large cluster", w.lost == LostFrontier);
+    run_both("oversized cluster", w, index++, engine);
+    require("oversized cluster", w.lost == LostFrontier);
 
     // Latency budget point
     if (budget != 0) begin
@@ -1060,21 +1181,21 @@ module tb_engine;
           int unsigned e_ppm;
           string name;
           d = dists[i];
-          commit = int'(rng.range(1, (d < 9) ? d : 17));
-          buffer = int'(rng.range(0, (d < 9) ? d : 17));
-          open_bottom = rng.chance(500_000);
-          open_top = buffer != 0 || rng.chance(500_000);
-          e_ppm = rng.chance(500_000) ? 2 * ps[j] : 0;
+          commit = int'(stim.range(1, (d < 9) ? d : 17));
+          buffer = int'(stim.range(0, (d < 9) ? d : 17));
+          open_bottom = stim.chance(500_000);
+          open_top = buffer != 0 || stim.chance(500_000);
+          e_ppm = stim.chance(500_000) ? 2 * ps[j] : 0;
           w = random_window(
               d,
-              bit'(rng.below(
+              bit'(stim.below(
                   2
               )),
               commit + buffer,
               commit,
               open_bottom,
               open_top,
-              int'(rng.below(
+              int'(stim.below(
                   200
               )),
               ps[j],
@@ -1098,15 +1219,17 @@ module tb_engine;
       end
     end
 
-    $display(
-        "peeler paths: %0d partial passes, %0d spills, %0d refills from RAM, %0d from the tail",
-        seen_more_left, seen_spill, seen_refill_ram, seen_refill_tail);
-    $display(
-        "peeler paths: %0d queries, %0d find cycles, %0d retries, %0d reverse reads, %0d short",
-        seen_query, seen_find, seen_edge_full, seen_rev_ram, seen_short);
+    $display("peeler paths: %0d steps, %0d short clusters, %0d partial passes, %0d lookups",
+             seen_steps, seen_short, seen_partial, seen_erasure);
+    $display("peeler paths: %0d list waits, %0d read collisions, %0d forwards, %0d list fetches",
+             seen_wait, seen_collide, seen_forward, seen_ram_fetch);
+    $display("peeler paths: %0d search steps beside a reverse pass", seen_overlap);
     if (budget != 0) begin
-      $display("budget point, d 17, C = B = 17, p 0.5%%, %0d windows: worst peel %0d cycles",
-               budget, engine ? budget_peel_engine : budget_peel);
+      $display(
+          "budget point, d 17, C = B = 17, p 0.5%%, %0d windows: worst peel %0d cycles (%0d budgeted)",
+          budget, engine ? budget_peel_engine : budget_peel, PeelBudget);
+      $display("budget point: mean peel with the cluster table stand-in %0d cycles",
+               budget_peel_sum / budget);
       if (engine) begin
         $display("budget point: worst peel with the cluster table stand-in %0d cycles",
                  budget_peel);

@@ -1,0 +1,11 @@
++define+TB_PEEL_ONLY
+rtl/bsq_pkg.sv
+rtl/bsq_ram_1r1w.sv
+rtl/bsq_vertex_plane.sv
+rtl/bsq_peeler_order.sv
+rtl/bsq_peeler_scan.sv
+rtl/bsq_peeler_walk.sv
+rtl/bsq_peeler.sv
+dv/model/bsq_model_pkg.sv
+dv/tb/bsq_tb_pkg.sv
+dv/unit/engine/tb_engine.sv

@@ -1,0 +1,1091 @@
+// Search and reverse pass of the peeler. Every vertex step goes through three
+// stages: issue (read the neighborhood), capture (hold the words, forwarding
+// the write of the step ahead) and evaluate (mark, append, emit, write back).
+// Steps of the breadth-first search of one cluster and of the reverse pass of
+// the cluster before it share the stages, one step a cycle. A step that cannot
+// finish (erasure lookups outstanding, more than four children, a full list)
+// is issued again together with every younger step.
+module bsq_peeler_walk
+  import bsq_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type find_req_t = uf_find_req_t,
+    parameter type find_rsp_t = uf_find_rsp_t,
+    parameter type query_t = ers_query_t,
+    parameter type answer_t = ers_answer_t,
+    parameter type edge_item_t = edge_t,
+    parameter int unsigned StartDepth = 4,
+    parameter int unsigned EdgeDepth = 4,
+    parameter int unsigned CacheSize = 16,
+    parameter logic [3:0] FindTag = 4'h8,
+    localparam int unsigned VpWordW = vp_word_bits(Cfg),
+    localparam int unsigned VpCols = vp_cols(Cfg),
+    localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
+    localparam int unsigned FrAddrW = $clog2(FrDepth),
+    localparam int unsigned RoomW = $clog2(StartDepth + 1),
+    localparam int unsigned EdgeCountW = $clog2(EdgeDepth + 1)
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    // Window
+    input  logic       [     DistW-1:0]              distance_i,
+    input  logic                                     basis_i,
+    input  logic       [   WinLenW-1:0]              num_layers_i,
+    input  logic       [   WinLenW-1:0]              commit_layers_i,
+    input  logic                                     open_bottom_i,
+    input  logic                                     open_top_i,
+    input  logic       [    RoundW-1:0]              first_layer_i,
+    input  logic       [    RoundW-1:0]              first_round_i,
+    input  logic       [   WeightW-1:0]              weight_space_i,
+    input  logic       [   WeightW-1:0]              weight_time_i,
+    // Cluster starts from the scan
+    input  logic                                     push_i,
+    input  vtx_t                                     push_vtx_i,
+    input  label_t                                   push_root_i,
+    input  logic                                     push_parity_i,
+    input  logic                                     push_single_i,
+    input  logic                                     push_pair_i,
+    output logic       [     RoomW-1:0]              room_o,
+    // Cluster table, and what the scan learns from it
+    output logic                                     find_valid_o,
+    input  logic                                     find_ready_i,
+    output find_req_t                                find_o,
+    input  logic                                     find_rsp_valid_i,
+    // Only the labels and the tag of a response are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  find_rsp_t                                find_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Vertex plane
+    output logic       [   VpBanks-1:0]              vp_rd_en_o,
+    output logic       [   VpBanks-1:0][VpAddrW-1:0] vp_rd_addr_o,
+    input  logic       [   VpBanks-1:0][VpWordW-1:0] vp_rd_data_i,
+    output logic       [   VpBanks-1:0]              vp_wr_en_o,
+    output logic       [   VpBanks-1:0][ VpCols-1:0] vp_wr_col_o,
+    output logic       [   VpBanks-1:0][VpAddrW-1:0] vp_wr_addr_o,
+    output logic       [   VpBanks-1:0][VpWordW-1:0] vp_wr_data_o,
+    input  logic       [   VpBanks-1:0]              bank_claim_i,
+    output logic       [   VpBanks-1:0]              write_may_o,
+    output logic       [   VpBanks-1:0][VpAddrW-1:0] write_addr_o,
+    // Frontier RAM
+    output logic                                     fr_rd_en_o,
+    output logic       [   FrAddrW-1:0]              fr_rd_addr_o,
+    input  logic       [          63:0]              fr_rd_data_i,
+    output logic                                     fr_wr_en_o,
+    output logic       [   FrAddrW-1:0]              fr_wr_addr_o,
+    output logic       [          63:0]              fr_wr_data_o,
+    // Erasure ring
+    output logic                                     ers_q_valid_o,
+    output query_t                                   ers_q_o,
+    input  answer_t                                  ers_a_i,
+    // Edges
+    output logic                                     edge_valid_o,
+    output edge_item_t                               edge_o,
+    input  logic       [EdgeCountW-1:0]              edge_free_i,
+    output logic                                     idle_o
+);
+
+  localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned ListW = $clog2(int'(Cfg.frontier_depth)) + 1;
+  localparam int unsigned ListDepth = int'(Cfg.frontier_depth);
+  localparam logic [LabelW-1:0] MarkBase = LabelW'((1 << LabelW) - 8);
+  localparam int unsigned StartPtrW = $clog2(StartDepth);
+
+  typedef logic [ListW-1:0] index_t;
+
+  // Slot ends
+  typedef enum logic [2:0] {
+    EndNone,
+    EndVertex,
+    EndLeft,
+    EndRight,
+    EndBelow,
+    EndAbove
+  } end_e;
+
+  typedef struct packed {
+    end_e          kind;
+    vtx_t          other;
+    logic [2:0]    bank;
+    logic [3:0]    lane;
+    logic [YW-1:0] row;
+    logic [YW-1:0] col;
+  } slot_ctx_t;
+
+  typedef struct packed {
+    vtx_t                            v;
+    logic [2:0]                      bank;
+    logic [3:0]                      lane;
+    logic [VpBanks-1:0]              rd_en;
+    logic [VpBanks-1:0][VpAddrW-1:0] rd_addr;
+    slot_ctx_t [5:0]                 slot;
+  } vctx_t;
+
+  typedef enum logic [2:0] {
+    OpBfs,
+    OpStart,
+    OpReverse,
+    OpShort,
+    OpBound
+  } op_e;
+
+  typedef struct packed {
+    op_e        kind;
+    index_t     index;
+    label_t     root;
+    logic       parity;
+    logic       single;
+    logic       bound_here;
+    logic [2:0] bound_slot;
+    vctx_t      ctx;
+  } op_t;
+
+  typedef struct packed {
+    vtx_t   v;
+    label_t root;
+    logic   parity;
+    logic   single;
+    logic   pair;
+  } start_t;
+
+  typedef struct packed {
+    logic       committed;
+    edge_item_t item;
+  } edge_pick_t;
+
+  // Layer quotient and residue by three, by comparison
+  function automatic void div3(input logic [LayerW-1:0] t, output logic [3:0] quo,
+                               output logic [1:0] res);
+    quo = '0;
+    for (int q = 1; q < 12; q++) begin
+      if (t >= LayerW'(3 * q)) quo = 4'(q);
+    end
+    res = 2'(t - LayerW'(quo) * LayerW'(3));
+  endfunction
+
+  // Slot that points back at the vertex reached through slot s
+  function automatic logic [2:0] back_slot(int unsigned s);
+    return 3'((s < 4) ? 3 - s : 9 - s);
+  endfunction
+
+  function automatic vp_vertex_t lane_of(logic [VpWordW-1:0] word, logic [3:0] lane);
+    return vp_get(Cfg, vp_word_t'(word), lane);
+  endfunction
+
+  // Geometry registers are read whole, a few fields at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vctx_t build_ctx(vtx_t v, logic [DistW-1:0] distance, logic basis,
+                                      logic [WinLenW-1:0] num_layers, logic open_bottom,
+                                      logic open_top);
+    vctx_t ctx;
+    logic [3:0] quo;
+    logic [1:0] res;
+    logic [3:0] quo_below;
+    logic [1:0] res_below;
+    logic [3:0] quo_above;
+    logic [1:0] res_above;
+    logic rho;
+    logic [YW-1:0] corner;
+    logic [XW-1:0] last_col;
+    logic [YW-1:0] row_other;
+    logic [3:0] pair_other;
+
+    div3(v.t, quo, res);
+    quo_below = (res == 2'd0) ? quo - 4'd1 : quo;
+    res_below = (res == 2'd0) ? 2'd2 : res - 2'd1;
+    quo_above = (res == 2'd2) ? quo + 4'd1 : quo;
+    res_above = (res == 2'd2) ? 2'd0 : res + 2'd1;
+    rho = v.y[0] ^ basis;
+    corner = YW'({v.x, 1'b0}) + YW'(2) - YW'(rho);
+    last_col = XW'(distance[DistW-1:1] - 1'b1);
+
+    ctx = '0;
+    ctx.v = v;
+    ctx.bank = vp_bank(res, 4'(v.y >> 1));
+    ctx.lane = vp_lane(v.y, v.x);
+    ctx.rd_en[ctx.bank] = 1'b1;
+    ctx.rd_addr[ctx.bank] = vp_addr(quo, 4'(v.y >> 1));
+
+    // Space slots
+    for (int s = 0; s < 4; s++) begin
+      logic up;
+      logic right;
+      up = (s < 2);
+      right = (s % 2) == 1;
+      row_other = up ? v.y - YW'(1) : v.y + YW'(1);
+      pair_other = 4'(row_other >> 1);
+      ctx.slot[s].row = up ? v.y - YW'(1) : v.y;
+      ctx.slot[s].col = right ? corner : corner - YW'(1);
+      ctx.slot[s].other.t = v.t;
+      ctx.slot[s].other.y = row_other;
+      ctx.slot[s].other.x = (rho == right) ? v.x : (right ? v.x + XW'(1) : v.x - XW'(1));
+      ctx.slot[s].bank = vp_bank(res, pair_other);
+      ctx.slot[s].lane = vp_lane(row_other, ctx.slot[s].other.x);
+      if (up ? (v.y == '0) : (v.y == YW'(distance))) ctx.slot[s].kind = EndNone;
+      else if (!right && rho && v.x == '0) ctx.slot[s].kind = EndLeft;
+      else if (right && !rho && v.x == last_col) ctx.slot[s].kind = EndRight;
+      else begin
+        ctx.slot[s].kind = EndVertex;
+        ctx.rd_en[ctx.slot[s].bank] = 1'b1;
+        ctx.rd_addr[ctx.slot[s].bank] = vp_addr(quo, pair_other);
+      end
+    end
+
+    // Time slots
+    ctx.slot[4].other = '{t: v.t - LayerW'(1), y: v.y, x: v.x};
+    ctx.slot[4].bank  = vp_bank(res_below, 4'(v.y >> 1));
+    ctx.slot[4].lane  = ctx.lane;
+    ctx.slot[4].row   = v.y;
+    ctx.slot[4].col   = YW'(v.x);
+    if (v.t != '0) begin
+      ctx.slot[4].kind = EndVertex;
+      ctx.rd_en[ctx.slot[4].bank] = 1'b1;
+      ctx.rd_addr[ctx.slot[4].bank] = vp_addr(quo_below, 4'(v.y >> 1));
+    end else if (open_bottom) begin
+      ctx.slot[4].kind = EndBelow;
+    end
+
+    ctx.slot[5].other = '{t: v.t + LayerW'(1), y: v.y, x: v.x};
+    ctx.slot[5].bank  = vp_bank(res_above, 4'(v.y >> 1));
+    ctx.slot[5].lane  = ctx.lane;
+    ctx.slot[5].row   = v.y;
+    ctx.slot[5].col   = YW'(v.x);
+    if (v.t != LayerW'(num_layers - 1)) begin
+      ctx.slot[5].kind = EndVertex;
+      ctx.rd_en[ctx.slot[5].bank] = 1'b1;
+      ctx.rd_addr[ctx.slot[5].bank] = vp_addr(quo_above, 4'(v.y >> 1));
+    end else if (open_top) begin
+      ctx.slot[5].kind = EndAbove;
+    end
+    return ctx;
+  endfunction
+
+  // Edge through slot s of the vertex, with the window layer that owns it
+  function automatic edge_pick_t pick_edge(
+      vctx_t ctx, logic [2:0] s, logic [WinLenW-1:0] commit_layers, logic [RoundW-1:0] first_layer);
+    edge_pick_t pick;
+    slot_ctx_t slot;
+    logic [LayerW-1:0] t;
+    slot = ctx.slot[s];
+    pick = '0;
+    t = ctx.v.t;
+    pick.item.row = ctx.v.y;
+    pick.item.col = YW'(ctx.v.x);
+    if (s < 3'd4) begin
+      pick.item.kind = EdgeSpace;
+      pick.item.row = slot.row;
+      pick.item.col = slot.col;
+      pick.item.left_boundary = slot.kind == EndLeft;
+    end else if (slot.kind == EndBelow) begin
+      pick.item.kind = EdgeTimeBelow;
+    end else if (slot.kind == EndAbove) begin
+      pick.item.kind = EdgeTimeAbove;
+    end else begin
+      pick.item.kind = EdgeTime;
+      if (s == 3'd4) t = ctx.v.t - LayerW'(1);
+      pick.item.carry = t == LayerW'(commit_layers - 1);
+    end
+    pick.committed  = t < LayerW'(commit_layers);
+    pick.item.layer = first_layer + RoundW'(t);
+    pick.item.lost  = LostNone;
+    return pick;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Cluster starts, popped when their step finishes
+  start_t [StartDepth-1:0] starts_q;
+  logic [StartPtrW:0] start_wr_q;
+  logic [StartPtrW:0] start_spec_q;
+  logic [StartPtrW:0] start_done_q;
+  start_t start_head;
+
+  // Search of one cluster
+  logic bfs_active_q;
+  logic bfs_wait_q;
+  index_t bfs_start_q;
+  logic bfs_parity_q;
+  label_t bfs_root_q;
+  logic bound_found_q;
+  index_t bound_index_q;
+  vtx_t bound_vtx_q;
+  logic [2:0] bound_slot_q;
+  index_t head_spec_q;
+  index_t head_done_q;
+  logic start_flight_q;
+
+  // Reverse pass of the cluster before
+  logic rev_active_q;
+  index_t rev_start_q;
+  index_t rev_spec_q;
+  index_t rev_done_q;
+  logic rev_bound_q;
+  index_t rev_bound_index_q;
+  vtx_t rev_bound_vtx_q;
+  logic [2:0] rev_bound_slot_q;
+  logic bound_spec_q;
+  logic bound_done_q;
+  logic rev_end;
+  logic hand_over;
+
+  // Visit order
+  index_t tail;
+  logic [2:0] append_count;
+  logic [2:0] append_want;
+  vtx_t [3:0] append_vtx;
+  logic head_hit;
+  vtx_t head_vtx;
+  logic rev_hit;
+  vtx_t rev_vtx;
+  index_t floor_index;
+
+  // Issue stage
+  logic can_bfs;
+  logic can_bound;
+  logic can_rev;
+  logic can_start;
+  logic can_short;
+  logic emit_room;
+  op_t issue_op;
+  logic issue_valid;
+  logic issue_emits;
+  logic collide;
+  logic issue_ready;
+  logic issue;
+
+  // Capture stage
+  logic c_valid_q;
+  op_t c_op_q;
+  logic [VpBanks-1:0][PairVerts-1:0] c_nb_mask_q;
+  logic [VpBanks-1:0][PairVerts-1:0] issue_nb_mask;
+  logic [VpBanks-1:0][VpWordW-1:0] captured;
+  logic [VpBanks-1:0] may_write;
+
+  // Evaluate stage
+  logic e_valid_q;
+  op_t e_op_q;
+  logic [VpBanks-1:0][VpWordW-1:0] e_word_q;
+  logic [VpBanks-1:0] e_may_write_q;
+  vp_vertex_t own;
+  vp_vertex_t [5:0] nb;
+  logic [5:0] complete;
+  logic [5:0] unknown;
+  logic [5:0] live;
+  logic [5:0] cand;
+  logic [5:0] take;
+  logic [5:0] need;
+  logic more;
+  logic bound_relevant;
+  logic bound_hit;
+  logic [2:0] bound_slot;
+  logic [2:0] pair_slot;
+  logic [2:0] parent_slot;
+  logic parent_valid;
+  logic pending_now;
+  logic guard_ok;
+  logic searching;
+  logic commit;
+  logic squash;
+  logic emit;
+  edge_pick_t pick;
+  logic [VpBanks-1:0] wr_en;
+  logic [VpBanks-1:0][VpCols-1:0] wr_col;
+  logic [VpBanks-1:0][VpWordW-1:0] wr_data;
+
+  // Roots of labels met in the search. A complete edge can join two
+  // clusters next to an isolated pair, whose growth counts are set at load,
+  // so a neighbor is added only when its label is known to be in the cluster.
+  logic [CacheSize-1:0] cache_valid_q;
+  label_t [CacheSize-1:0] cache_label_q;
+  label_t [CacheSize-1:0] cache_root_q;
+  logic [$clog2(CacheSize)-1:0] cache_ptr_q;
+  logic cache_fill;
+  label_t current_root;
+  logic [5:0] known;
+  logic [5:0] member;
+  logic [5:0] ask;
+  logic [2:0] ask_slot;
+  logic find_start;
+  logic find_busy_q;
+  logic find_sent_q;
+  label_t find_label_q;
+
+  // Erasure lookups
+  logic ers_busy_q;
+  logic [5:0] ers_need_q;
+  vtx_t ers_key_q;
+  logic ers_key_valid_q;
+  logic [5:0] ers_known_q;
+  logic [5:0] ers_hit_q;
+  logic [5:0][2*YW-1:0] ers_where_q;
+  logic [RoundW-1:0] ers_round_q;
+  logic [1:0] ers_valid_q;
+  logic [1:0][2:0] ers_slot_q;
+  logic [2:0] ers_next;
+  logic ers_match;
+  logic ers_start;
+
+  // Start queue
+  assign start_head = starts_q[start_spec_q[StartPtrW-1:0]];
+  assign room_o = RoomW'(StartDepth) - RoomW'(start_wr_q - start_done_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wr_q <= '0;
+    end else if (clear_i) begin
+      start_wr_q <= '0;
+    end else if (push_i) begin
+      start_wr_q <= start_wr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      starts_q[start_wr_q[StartPtrW-1:0]] <= '{
+          v: push_vtx_i,
+          root: push_root_i,
+          parity: push_parity_i,
+          single: push_single_i,
+          pair: push_pair_i
+      };
+    end
+  end
+
+  // Visit order list
+  assign floor_index = rev_active_q ? rev_start_q : (bfs_active_q ? bfs_start_q : tail);
+
+  bsq_peeler_order #(
+      .Cfg(Cfg)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .append_count_i (append_count),
+      .append_vtx_i   (append_vtx),
+      .tail_o         (tail),
+      .head_want_i    (bfs_active_q && head_spec_q != tail),
+      .head_index_i   (head_spec_q),
+      .head_hit_o     (head_hit),
+      .head_vtx_o     (head_vtx),
+      .reverse_want_i (rev_active_q && rev_spec_q != rev_start_q),
+      .reverse_index_i(rev_spec_q - 1'b1),
+      .reverse_hit_o  (rev_hit),
+      .reverse_vtx_o  (rev_vtx),
+      .fr_rd_en_o     (fr_rd_en_o),
+      .fr_rd_addr_o   (fr_rd_addr_o),
+      .fr_rd_data_i   (fr_rd_data_i),
+      .fr_wr_en_o     (fr_wr_en_o),
+      .fr_wr_addr_o   (fr_wr_addr_o),
+      .fr_wr_data_o   (fr_wr_data_o)
+  );
+
+  // Issue: search steps first, then the boundary edge and the reverse pass of
+  // the cluster before, then the next start. A short cluster waits until
+  // every edge ahead of it has been issued, because its edge goes out at once.
+  assign can_bfs = bfs_active_q && !bfs_wait_q && head_spec_q != tail && head_hit;
+  assign can_bound = rev_active_q && bound_spec_q;
+  assign can_rev = rev_active_q && !bound_spec_q && rev_spec_q != rev_start_q && rev_hit;
+  assign can_start = start_spec_q != start_wr_q && !start_head.single && !start_head.pair &&
+      !bfs_active_q && !bfs_wait_q && !start_flight_q;
+  assign can_short = start_spec_q != start_wr_q && (start_head.single || start_head.pair) &&
+      !bfs_active_q && !start_flight_q &&
+      !(rev_active_q && (bound_spec_q || rev_spec_q != rev_start_q));
+
+  always_comb begin
+    vtx_t v;
+    issue_op = '0;
+    issue_valid = 1'b1;
+    v = head_vtx;
+    if (can_bfs) begin
+      issue_op.kind  = OpBfs;
+      issue_op.index = head_spec_q;
+    end else if (can_bound) begin
+      issue_op.kind = OpBound;
+      issue_op.bound_slot = rev_bound_slot_q;
+      v = rev_bound_vtx_q;
+    end else if (can_rev) begin
+      issue_op.kind = OpReverse;
+      issue_op.index = rev_spec_q - 1'b1;
+      issue_op.bound_here = rev_bound_q && rev_spec_q - 1'b1 == rev_bound_index_q;
+      v = rev_vtx;
+    end else if (can_start || can_short) begin
+      issue_op.kind = can_start ? OpStart : OpShort;
+      issue_op.index = tail;
+      issue_op.parity = start_head.parity;
+      issue_op.root = start_head.root;
+      issue_op.single = start_head.single;
+      v = start_head.v;
+    end else begin
+      issue_valid = 1'b0;
+    end
+    issue_op.ctx = build_ctx(v, distance_i, basis_i, num_layers_i, open_bottom_i, open_top_i);
+    if (issue_op.kind == OpBound) issue_op.ctx.rd_en = '0;
+
+    issue_nb_mask = '0;
+    for (int s = 0; s < 6; s++) begin
+      if (issue_op.ctx.slot[s].kind == EndVertex) begin
+        issue_nb_mask[issue_op.ctx.slot[s].bank][issue_op.ctx.slot[s].lane] = 1'b1;
+      end
+    end
+  end
+
+  assign issue_emits = issue_op.kind inside {OpBound, OpReverse, OpShort};
+  assign emit_room = 32'(edge_free_i) > 32'(c_valid_q && c_op_q.kind inside {OpBound, OpReverse,
+      OpShort}) + 32'(e_valid_q && e_op_q.kind inside {OpBound, OpReverse, OpShort});
+
+  // A read of a word in the cycle it is written returns nothing usable, so a
+  // step that would read a word the evaluated step may write waits a cycle.
+  always_comb begin
+    collide = 1'b0;
+    for (int b = 0; b < VpBanks; b++) begin
+      if (issue_op.ctx.rd_en[b] && e_valid_q && e_may_write_q[b] &&
+          e_op_q.ctx.rd_addr[b] == issue_op.ctx.rd_addr[b]) begin
+        collide = 1'b1;
+      end
+    end
+  end
+
+  // A bank the scan has waited for is left to it for a cycle
+  assign issue_ready = issue_valid && !ers_busy_q && !find_busy_q && !collide &&
+      (issue_op.ctx.rd_en & bank_claim_i) == '0;
+  assign issue = issue_ready && !squash && (!issue_emits || emit_room);
+
+  assign vp_rd_en_o = issue_ready ? issue_op.ctx.rd_en : '0;
+  assign vp_rd_addr_o = issue_op.ctx.rd_addr;
+  assign write_may_o = e_valid_q ? e_may_write_q : '0;
+  for (genvar b = 0; b < VpBanks; b++) begin : g_write_addr
+    assign write_addr_o[b] = e_op_q.ctx.rd_addr[b];
+  end
+
+  // Capture, with the write of the evaluated step forwarded
+  for (genvar b = 0; b < VpBanks; b++) begin : g_capture
+    assign captured[b] = (wr_en[b] && e_op_q.ctx.rd_addr[b] == c_op_q.ctx.rd_addr[b]) ?
+        wr_data[b] : vp_rd_data_i[b];
+  end
+
+  // Banks this step may write: a search step where a neighbor lane holds a
+  // live label or where the start vertex is, a reverse step at its parent.
+  // Only the label of the own lane is looked at here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    vp_vertex_t self;
+    logic [2:0] mark_code;
+    may_write = '0;
+    self = lane_of(captured[c_op_q.ctx.bank], c_op_q.ctx.lane);
+    mark_code = 3'(LabelW'(self.label) - MarkBase);
+    for (int b = 0; b < VpBanks; b++) begin
+      for (int l = 0; l < PairVerts; l++) begin
+        if (c_nb_mask_q[b][l] && LabelW'(lane_of(captured[b], 4'(l)).label) < MarkBase) begin
+          may_write[b] = c_op_q.kind inside {OpBfs, OpStart};
+        end
+      end
+    end
+    if (c_op_q.kind == OpStart) may_write[c_op_q.ctx.bank] = 1'b1;
+    if (c_op_q.kind == OpReverse && LabelW'(self.label) >= MarkBase && mark_code < 3'd6) begin
+      may_write[c_op_q.ctx.slot[mark_code].bank] = 1'b1;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      c_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= issue;
+      e_valid_q <= c_valid_q && !squash;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      c_op_q <= issue_op;
+      c_nb_mask_q <= issue_nb_mask;
+    end
+    if (c_valid_q) begin
+      e_op_q <= c_op_q;
+      e_word_q <= captured;
+      e_may_write_q <= may_write;
+    end
+  end
+
+  // Evaluate
+  assign ers_match = ers_key_valid_q && ers_key_q == e_op_q.ctx.v;
+  assign searching = e_op_q.kind inside {OpBfs, OpStart};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    logic [2:0] weight;
+    logic plain;
+    logic maybe;
+    logic first_open;
+    own = lane_of(e_word_q[e_op_q.ctx.bank], e_op_q.ctx.lane);
+    complete = '0;
+    unknown = '0;
+    live = '0;
+    for (int s = 0; s < 6; s++) begin
+      slot_ctx_t slot;
+      slot   = e_op_q.ctx.slot[s];
+      nb[s]  = lane_of(e_word_q[slot.bank], slot.lane);
+      weight = 3'((s < 4) ? weight_space_i : weight_time_i);
+      if (slot.kind == EndVertex) begin
+        plain   = 3'(own.grow) + 3'(nb[s].grow) >= weight;
+        maybe   = s < 4 && own.erased && nb[s].erased && !plain;
+        live[s] = LabelW'(nb[s].label) < MarkBase;
+      end else begin
+        plain = slot.kind != EndNone && 3'(own.grow) >= weight;
+        maybe = s < 4 && slot.kind != EndNone && own.erased && !plain;
+      end
+      complete[s] = plain || (maybe && ers_match && ers_known_q[s] && ers_hit_q[s]);
+      unknown[s]  = maybe && !(ers_match && ers_known_q[s]);
+    end
+
+    // First boundary slot in order, resolved or not
+    unique case (e_op_q.kind)
+      OpStart: bound_relevant = e_op_q.parity;
+      OpBfs:   bound_relevant = bfs_parity_q && !bound_found_q;
+      OpShort: bound_relevant = e_op_q.single && e_op_q.parity;
+      default: bound_relevant = 1'b0;
+    endcase
+    bound_hit = 1'b0;
+    bound_slot = '0;
+    first_open = 1'b1;
+    need = '0;
+    for (int s = 0; s < 6; s++) begin
+      if (e_op_q.ctx.slot[s].kind inside {EndLeft, EndRight, EndBelow, EndAbove} &&
+          bound_relevant && first_open) begin
+        if (unknown[s]) begin
+          need[s] = 1'b1;
+        end else if (complete[s]) begin
+          bound_hit  = 1'b1;
+          bound_slot = 3'(s);
+          first_open = 1'b0;
+        end
+      end
+    end
+    if (need != '0) bound_hit = 1'b0;
+
+    // Cluster membership of live neighbors
+    current_root = (e_op_q.kind == OpBfs) ? bfs_root_q : e_op_q.root;
+    known = '0;
+    member = '0;
+    for (int s = 0; s < 6; s++) begin
+      if (nb[s].label == current_root) begin
+        known[s]  = 1'b1;
+        member[s] = 1'b1;
+      end
+      for (int c = 0; c < CacheSize; c++) begin
+        if (cache_valid_q[c] && cache_label_q[c] == nb[s].label) begin
+          known[s]  = 1'b1;
+          member[s] = member[s] || cache_root_q[c] == current_root;
+        end
+      end
+    end
+    ask = (searching || (e_op_q.kind == OpShort && !e_op_q.single)) ? live & complete & ~known : '0;
+    ask_slot = '0;
+    for (int s = 5; s >= 0; s--) begin
+      if (ask[s]) ask_slot = 3'(s);
+    end
+
+    // Children in slot order, four a pass with the start vertex counted
+    cand = live & complete & member;
+    if (searching || (e_op_q.kind == OpShort && !e_op_q.single)) need |= live & unknown;
+    take = '0;
+    more = 1'b0;
+    append_want = '0;
+    append_vtx = '0;
+    pair_slot = '0;
+    if (e_op_q.kind == OpStart) begin
+      append_vtx[0] = e_op_q.ctx.v;
+      append_want   = 3'd1;
+    end
+    for (int s = 5; s >= 0; s--) begin
+      if (cand[s]) pair_slot = 3'(s);
+    end
+    for (int s = 0; s < 6; s++) begin
+      if (cand[s] && searching) begin
+        if (append_want < 3'd4) begin
+          take[s] = 1'b1;
+          append_vtx[append_want[1:0]] = e_op_q.ctx.slot[s].other;
+          append_want = append_want + 3'd1;
+        end else begin
+          more = 1'b1;
+        end
+      end
+    end
+
+    // Reverse step
+    parent_slot  = 3'(LabelW'(own.label) - MarkBase);
+    parent_valid = LabelW'(own.label) >= MarkBase && parent_slot < 3'd6;
+    pending_now  = own.pending ^ e_op_q.bound_here;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A full list waits for the reverse pass to free entries
+  assign guard_ok = 32'(index_t'(tail - floor_index)) + 32'(append_want) <= ListDepth;
+
+  always_comb begin
+    commit = 1'b0;
+    if (e_valid_q) begin
+      unique case (e_op_q.kind)
+        OpBfs, OpStart: commit = need == '0 && ask == '0 && guard_ok;
+        OpShort: commit = need == '0 && ask == '0;
+        default: commit = 1'b1;
+      endcase
+    end
+  end
+
+  assign append_count = commit ? append_want : '0;
+
+  assign squash = e_valid_q && (!commit || (searching && more));
+
+  // Edge of the step
+  always_comb begin
+    logic [2:0] slot;
+    emit = 1'b0;
+    slot = parent_slot;
+    unique case (e_op_q.kind)
+      OpBound: begin
+        slot = e_op_q.bound_slot;
+        emit = 1'b1;
+      end
+      OpReverse: emit = pending_now && parent_valid;
+      OpShort: begin
+        if (e_op_q.single) begin
+          slot = bound_slot;
+          emit = bound_hit;
+        end else begin
+          slot = pair_slot;
+          emit = own.pending && cand != '0;
+        end
+      end
+      default:   emit = 1'b0;
+    endcase
+    pick = pick_edge(e_op_q.ctx, slot, commit_layers_i, first_layer_i);
+  end
+
+  assign edge_valid_o = commit && emit && pick.committed;
+  assign edge_o = pick.item;
+
+  // Write back: marks for the children and the start vertex, the pending
+  // bit of the parent in the reverse pass
+  always_comb begin
+    wr_en   = '0;
+    wr_col  = '0;
+    wr_data = e_word_q;
+    if (commit && searching) begin
+      for (int s = 0; s < 6; s++) begin
+        if (take[s]) begin
+          wr_en[e_op_q.ctx.slot[s].bank] = 1'b1;
+          wr_col[e_op_q.ctx.slot[s].bank] |= VpCols'(vp_label_col_en(Cfg, e_op_q.ctx.slot[s].lane));
+          wr_data[e_op_q.ctx.slot[s].bank] = VpWordW'(vp_set_label(
+            Cfg,
+            vp_word_t'(wr_data[e_op_q.ctx.slot[s].bank]),
+            e_op_q.ctx.slot[s].lane,
+            label_mark(
+              Cfg, int'(back_slot(s)))
+          ));
+        end
+      end
+      if (e_op_q.kind == OpStart) begin
+        wr_en[e_op_q.ctx.bank] = 1'b1;
+        wr_col[e_op_q.ctx.bank] |= VpCols'(vp_label_col_en(Cfg, e_op_q.ctx.lane));
+        wr_data[e_op_q.ctx.bank] =
+            VpWordW'(vp_set_label(Cfg, vp_word_t'(wr_data[e_op_q.ctx.bank]), e_op_q.ctx.lane,
+                                  label_mark(Cfg, MarkRoot)));
+      end
+    end
+    if (commit && e_op_q.kind == OpReverse && pending_now && parent_valid) begin
+      wr_en[e_op_q.ctx.slot[parent_slot].bank] = 1'b1;
+      wr_col[e_op_q.ctx.slot[parent_slot].bank] = VpCols'(vp_state_col_en(Cfg));
+      wr_data[e_op_q.ctx.slot[parent_slot].bank] = VpWordW'(vp_set_state(
+        Cfg,
+        vp_word_t'(wr_data[e_op_q.ctx.slot[parent_slot].bank]),
+        e_op_q.ctx.slot[parent_slot].lane,
+        nb[parent_slot].grow,
+        !nb[parent_slot].pending,
+        nb[parent_slot].erased
+      ));
+    end
+  end
+
+  assign vp_wr_en_o   = wr_en;
+  assign vp_wr_col_o  = wr_col;
+  assign vp_wr_data_o = wr_data;
+  for (genvar b = 0; b < VpBanks; b++) begin : g_wr_addr
+    assign vp_wr_addr_o[b] = e_op_q.ctx.rd_addr[b];
+  end
+
+  // Search and reverse bookkeeping
+  assign rev_end   = rev_active_q && rev_done_q == rev_start_q && !bound_done_q;
+  assign hand_over = bfs_active_q && head_done_q == tail && !rev_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_spec_q <= '0;
+      start_done_q <= '0;
+      bfs_active_q <= 1'b0;
+      bfs_wait_q <= 1'b0;
+      bound_found_q <= 1'b0;
+      head_spec_q <= '0;
+      head_done_q <= '0;
+      start_flight_q <= 1'b0;
+      rev_active_q <= 1'b0;
+      rev_spec_q <= '0;
+      rev_done_q <= '0;
+      bound_spec_q <= 1'b0;
+      bound_done_q <= 1'b0;
+    end else if (clear_i) begin
+      start_spec_q <= '0;
+      start_done_q <= '0;
+      bfs_active_q <= 1'b0;
+      bfs_wait_q <= 1'b0;
+      bound_found_q <= 1'b0;
+      head_spec_q <= '0;
+      head_done_q <= '0;
+      start_flight_q <= 1'b0;
+      rev_active_q <= 1'b0;
+      rev_spec_q <= '0;
+      rev_done_q <= '0;
+      bound_spec_q <= 1'b0;
+      bound_done_q <= 1'b0;
+    end else begin
+      logic [StartPtrW:0] start_done;
+      index_t head_done;
+      index_t rev_done;
+      logic bound_done;
+      start_done = start_done_q;
+      head_done  = head_done_q;
+      rev_done   = rev_done_q;
+      bound_done = bound_done_q;
+
+      // Steps that finish
+      if (commit) begin
+        unique case (e_op_q.kind)
+          OpStart: begin
+            start_done = start_done + 1'b1;
+            head_done  = more ? tail : tail + 1'b1;
+            bfs_active_q <= 1'b1;
+            bfs_start_q <= tail;
+            bfs_parity_q <= e_op_q.parity;
+            bfs_root_q <= e_op_q.root;
+            bound_found_q <= bound_hit;
+            bound_index_q <= tail;
+            bound_vtx_q <= e_op_q.ctx.v;
+            bound_slot_q <= bound_slot;
+          end
+          OpBfs: begin
+            if (!more) head_done = head_done + 1'b1;
+            if (bound_hit && bound_relevant) begin
+              bound_found_q <= 1'b1;
+              bound_index_q <= e_op_q.index;
+              bound_vtx_q   <= e_op_q.ctx.v;
+              bound_slot_q  <= bound_slot;
+            end
+          end
+          OpShort:   start_done = start_done + 1'b1;
+          OpReverse: rev_done = rev_done - 1'b1;
+          OpBound:   bound_done = 1'b0;
+          default:   ;
+        endcase
+      end
+      if (e_valid_q && searching && !guard_ok) bfs_wait_q <= 1'b1;
+      else if (rev_end) bfs_wait_q <= 1'b0;
+
+      // The finished search becomes the reverse pass
+      if (hand_over) begin
+        bfs_active_q <= 1'b0;
+        rev_active_q <= 1'b1;
+        rev_start_q  <= bfs_start_q;
+        rev_done = tail;
+        rev_bound_q <= bfs_parity_q;
+        rev_bound_index_q <= bound_index_q;
+        rev_bound_vtx_q <= bound_vtx_q;
+        rev_bound_slot_q <= bound_slot_q;
+        bound_done = bfs_parity_q;
+      end else if (rev_end) begin
+        rev_active_q <= 1'b0;
+      end
+
+      start_done_q <= start_done;
+      head_done_q  <= head_done;
+      rev_done_q   <= rev_done;
+      bound_done_q <= bound_done;
+
+      // Issue, or go back to the oldest unfinished step
+      if (squash) begin
+        start_spec_q <= start_done;
+        head_spec_q <= head_done;
+        rev_spec_q <= hand_over ? tail : rev_done;
+        bound_spec_q <= hand_over ? bfs_parity_q : bound_done;
+        start_flight_q <= 1'b0;
+      end else begin
+        if (hand_over) begin
+          rev_spec_q   <= tail;
+          bound_spec_q <= bfs_parity_q;
+        end
+        if (commit && e_op_q.kind == OpStart) begin
+          head_spec_q <= head_done;
+          start_flight_q <= 1'b0;
+        end
+        if (issue) begin
+          unique case (issue_op.kind)
+            OpBfs: head_spec_q <= head_spec_q + 1'b1;
+            OpBound: bound_spec_q <= 1'b0;
+            OpReverse: rev_spec_q <= rev_spec_q - 1'b1;
+            OpStart: begin
+              start_spec_q   <= start_spec_q + 1'b1;
+              start_flight_q <= 1'b1;
+            end
+            OpShort: start_spec_q <= start_spec_q + 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Erasure lookups: the evaluated step goes back, we ask for every edge it
+  // needs, one a cycle, and it is issued again once the answers are in.
+  assign ers_start = e_valid_q && !ers_busy_q && need != '0 &&
+      e_op_q.kind inside {OpBfs, OpStart, OpShort};
+
+  always_comb begin
+    ers_next = '0;
+    for (int s = 5; s >= 0; s--) begin
+      if (ers_need_q[s]) ers_next = 3'(s);
+    end
+  end
+
+  assign ers_q_valid_o = ers_busy_q && ers_need_q != '0;
+  assign ers_q_o = '{
+          round: ers_round_q,
+          basis: basis_i,
+          row: ers_where_q[ers_next][2*YW-1:YW],
+          col: ers_where_q[ers_next][YW-1:0]
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ers_busy_q <= 1'b0;
+      ers_need_q <= '0;
+      ers_valid_q <= '0;
+      ers_key_valid_q <= 1'b0;
+      ers_known_q <= '0;
+    end else if (clear_i) begin
+      ers_busy_q <= 1'b0;
+      ers_need_q <= '0;
+      ers_valid_q <= '0;
+      ers_key_valid_q <= 1'b0;
+      ers_known_q <= '0;
+    end else begin
+      ers_valid_q <= {ers_valid_q[0], ers_q_valid_o};
+      if (ers_start) begin
+        ers_busy_q <= 1'b1;
+        ers_need_q <= need;
+        ers_key_valid_q <= 1'b1;
+        if (!ers_match) ers_known_q <= '0;
+      end else begin
+        if (ers_q_valid_o) ers_need_q[ers_next] <= 1'b0;
+        if (ers_busy_q && ers_need_q == '0 && ers_valid_q == '0) ers_busy_q <= 1'b0;
+        if (ers_valid_q[1]) ers_known_q[ers_slot_q[1]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ers_slot_q <= {ers_slot_q[0], ers_next};
+    if (ers_valid_q[1]) ers_hit_q[ers_slot_q[1]] <= ers_a_i.hit;
+    if (ers_start) begin
+      ers_key_q   <= e_op_q.ctx.v;
+      ers_round_q <= first_round_i + RoundW'(e_op_q.ctx.v.t);
+      for (int s = 0; s < 6; s++) begin
+        ers_where_q[s] <= {e_op_q.ctx.slot[s].row, e_op_q.ctx.slot[s].col};
+      end
+    end
+  end
+
+  // Label lookups: like an erasure lookup, the step goes back and is issued
+  // again once the root of the first unknown label is in the cache
+  assign find_start = e_valid_q && !ers_busy_q && !find_busy_q && need == '0 && ask != '0;
+  assign find_valid_o = find_busy_q && !find_sent_q;
+  assign find_o = '{label: find_label_q, tag: FindTag};
+  assign cache_fill = find_rsp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      find_busy_q   <= 1'b0;
+      find_sent_q   <= 1'b0;
+      cache_valid_q <= '0;
+      cache_ptr_q   <= '0;
+    end else if (clear_i) begin
+      find_busy_q   <= 1'b0;
+      find_sent_q   <= 1'b0;
+      cache_valid_q <= '0;
+      cache_ptr_q   <= '0;
+    end else begin
+      if (find_start) begin
+        find_busy_q <= 1'b1;
+        find_sent_q <= 1'b0;
+      end else begin
+        if (find_valid_o && find_ready_i) find_sent_q <= 1'b1;
+        if (find_rsp_valid_i && find_rsp_i.tag == FindTag) find_busy_q <= 1'b0;
+      end
+      if (cache_fill) begin
+        cache_valid_q[cache_ptr_q] <= 1'b1;
+        cache_ptr_q <= cache_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (find_start) find_label_q <= nb[ask_slot].label;
+    if (cache_fill) begin
+      cache_label_q[cache_ptr_q] <= find_rsp_i.label;
+      cache_root_q[cache_ptr_q]  <= find_rsp_i.root;
+    end
+  end
+
+  assign idle_o = start_wr_q == start_done_q && !bfs_active_q && !rev_active_q && !c_valid_q &&
+      !e_valid_q && !ers_busy_q && !find_busy_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_start_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i |-> 32'((StartPtrW + 1)'(start_wr_q - start_done_q)) < StartDepth);
+  a_one_child_of_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && e_op_q.kind == OpShort && !e_op_q.single |-> $onehot(
+      cand
+  ));
+  a_single_has_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && e_op_q.kind == OpShort && e_op_q.single |-> bound_hit);
+  a_start_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && e_op_q.kind == OpReverse && !parent_valid |-> !pending_now);
+  a_reverse_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && e_op_q.kind == OpReverse |-> LabelW'(own.label) >= MarkBase &&
+      LabelW'(own.label) != MarkBase + LabelW'(MarkUntouched));
+  a_odd_has_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hand_over && bfs_parity_q |-> bound_found_q);
+  a_write_was_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en & ~e_may_write_q) == '0);
+  a_find_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      find_valid_o && !find_ready_i |=> find_valid_o && $stable(
+      find_o
+  ));
+  a_edge_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_o |-> edge_free_i != '0);
+  a_list_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(index_t'(tail - floor_index)) <= ListDepth);
+`endif
+
+endmodule
