@@ -39,8 +39,8 @@ A started window passes through the engine in this order:
 4. The growth engine (``bsq_growth_engine``) loads the items into the vertex
    plane (``bsq_vertex_plane``) and the cluster table (``bsq_uf_table``),
    then grows the clusters over the frontier list until none is active.
-5. The peeler (``bsq_peeler``) searches every committed cluster from its
-   seed and peels it, sending the committed edges.
+5. The peeler (``bsq_peeler``) scans the plane for the start vertex of every
+   committed cluster, searches and peels it, and sends the committed edges.
 6. The frame accumulator (``bsq_frame_acc``) sends the record on
    ``m_axis``, flips the frame, the logical parity and the carry bits, and
    reports the retire of the window to the controller and the registers.
@@ -382,19 +382,102 @@ visit order in the frontier RAM. The result goes to the peeler as a
 Peeler
 ~~~~~~
 
-A label scan (``bsq_peeler_scan``) finds every label on the peel find port
-in order and queues the committed roots, up to eight at once. For each root
-the peeler searches breadth first from the seed, one vertex a cycle, marking
-visits and parent slots in the label field of the plane and writing the
-visit order into the frontier RAM. It then walks that order backwards and
-peels every pending vertex onto its parent. A cluster of one vertex, or an
-even cluster of two, takes a short path. Erased slots are resolved by a point
-query to the erasure list. Edges leave through a four-entry queue, and only
-committed edges are sent. The peeler asserts ``done`` at the end of the
-window, which starts the clear sweep. It keeps its own list-overflow check,
-which loses the window with reason 3. The engine testbench
-(``dv/unit/engine``, run by ``make test``) prints the worst peel of 20 windows
-at d = 17, C = B = 17, p = 0.5 % on its budget point line.
+The peeler has three parts. A scan (``bsq_peeler_scan``) reads the commit
+layers of the plane one word a cycle in (t, y, x) order and finds the start
+vertex of every committed cluster. A walker (``bsq_peeler_walk``) searches one
+cluster breadth first and, at the same time, peels the cluster before it in
+reverse visit order. The visit order lives in the frontier RAM
+(``bsq_peeler_order``). Edges leave in record order through a four-entry
+queue, and the window ends with a done item that also starts the clear sweep.
+
+The scan reads a word only on a bank the walker leaves free in that cycle. A
+scan that has waited once claims its bank for the next cycle, so the search
+cannot starve it. Every lane with a live label (below the reserved codes) is
+looked up on the peel find port, unless its label has been seen before. A
+flag per label remembers the labels and roots whose answer has come back,
+and the first answer of a root queues that vertex as the cluster's start,
+with the root, parity and size. Duplicate finds for a label still in flight
+cost a find and are dropped by the flags. A single vertex with no defect is
+not queued, because it has nothing to peel. The start queue holds eight
+entries, and the scan keeps no more finds in flight than the queue has room
+for, so an answer never finds the queue full. Every vertex of the commit
+layers belongs to a committed cluster, so layers at and above C are not
+scanned.
+
+Every walker step takes three stages:
+
+=============  ===========================================================
+Stage          Work
+=============  ===========================================================
+issue          pick the step, build the neighborhood (banks, addresses,
+               slots) and read up to four banks
+capture        hold the read words, taking the words written in this
+               cycle by the step in evaluate instead of the RAM data
+evaluate       decide, mark, append to the visit order, emit and write back
+=============  ===========================================================
+
+Steps are issued in this order of priority: a search step of the current
+cluster, the boundary edge of the cluster in reverse, a reverse step, the
+next start. A short cluster (one odd vertex, or an even cluster of two, which
+covers the untouched pair) is evaluated in one step that emits its boundary
+or pair edge directly, and it is issued only after every edge ahead of it.
+The search of a cluster may run while the cluster before it is peeled, and
+the next search starts once the reverse pass has taken over the previous one.
+
+A search step adds a neighbor when its label is live, the edge is complete
+and the label belongs to the cluster. The last test is needed because a
+complete edge can join two clusters next to an untouched pair, whose growth
+counts are set at load and never act on an edge. Labels equal to the root
+pass at once, and other labels are looked up in a 16-entry label-to-root
+cache that the scan's answers also fill. An added neighbor gets the mark of
+its parent slot in the label field and goes onto the visit order, at most
+four a step. A step with more children is committed in part and issued
+again. A reverse step reads its own mark and pending bit, emits the edge to
+its parent when pending and toggles the parent's pending bit. The boundary
+vertex takes one extra toggle, and its edge goes out in a step of its own
+ahead of the reverse pass.
+
+A step that cannot finish goes back, and every younger step with it: when
+the erasure ring must be asked about an edge between two flagged vertices
+(up to six queries, one a cycle, answered two cycles later), when a label is
+missing from the cache (one find), when it has more than four children, or
+when the visit order has no room because the reverse pass still holds its
+entries. The erasure answers and cache entries are kept, so the step
+succeeds when it comes back.
+
+A step writes only words it read, and the capture stage takes the newest
+copy, so the hold buffer is the capture register of six words. The RAM
+returns no usable data for a word read in the cycle it is written, so a step
+that would read a word the evaluated step may write waits a cycle. The
+capture stage works out which banks a step may write (a live neighbor lane,
+the start vertex, the parent of a reverse step) for this purpose, and the
+scan uses the same check.
+
+The visit order fills a tail word in flops that is written to the frontier
+RAM when full. The search head and the reverse pass read from the tail word,
+the word written last or a word they fetched, two cycles after asking. The
+list is circular over the frontier capacity, and a search whose appends
+would overwrite entries the reverse pass has not read waits for that pass to
+end. The growth engine has already lost any window with a cluster larger
+than the capacity.
+
+The peel unit test (``dv/unit/peel``, built from the engine testbench without
+the engine harness) runs the peeler on planes preloaded from the model's
+state after growth, with a cluster table stand-in that answers after five
+cycles and five more per hop at the budget point. It checks every edge of
+every window in order against the model. Its budget point line gives the
+peel cycles of 20 windows at d = 17, C = B = 17, p = 0.5 %:
+
+==================================  ============  ============
+Peel cycles (``make test``)         Worst         Mean
+==================================  ============  ============
+unit_peel, seed 1                   488           324
+latency budget                      400
+==================================  ============  ============
+
+The worst window misses the budget. Most of the time goes to the scan, which
+reads one word a cycle and shares the banks with the walker, and to finds of
+labels that miss the cache.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

@@ -141,6 +141,14 @@ its best figure and what it comes from.
   600 MHz. The worst paths run from a vertex-plane read through the peeler or
   growth engine to the next read address, and through the cluster table's
   combinational ready. `make pnr` was not run for this release.
+- `unit_engine` fails. Its engine harness runs the growth engine, which
+  does not yet present at most one cluster-table request a cycle, as the
+  rebuilt cluster table requires. The peeler is checked against the model in
+  `unit_peel`, which builds the same testbench without the engine harness.
+- Peel cycles. At d = 17, C = B = 17 and p = 0.5%, `unit_peel` gives a worst
+  peel of 488 cycles over 20 windows (mean 324) against 400 in the latency
+  budget. The peeler's scan reads one plane word a cycle, only on banks the
+  search leaves free, and a label that misses the peeler's cache costs a find.
 - The erasure list holds 64 entries. With every data error flagged at
   d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
