@@ -201,7 +201,8 @@ columns and a 192-bit word with 8-bit labels, and three label columns and a
 256-bit word with 9-bit labels. A g update rewrites the state column only,
 and an absorb the one or two label columns of its lane. The write port has a
 per-column enable (``a_wr_col_i``, ``b_wr_col_i``), and the clear sweep
-writes every column. ``bsq_pkg`` holds the helpers that every client uses:
+writes every column. Every column of a bank is its own register file, so a
+read in the cycle of a write returns garbage only in the columns written. ``bsq_pkg`` holds the helpers that every client uses:
 
 =======================================  =====================================
 Helper                                   Use
@@ -345,39 +346,136 @@ harness is described in ``formal/README.md``.
 Growth engine
 ~~~~~~~~~~~~~
 
-The growth engine loads the window first. For each load item it reads the
-plane words, allocates a label (the engine predicts labels, which count up
-from 0), writes the vertex and pushes it onto the frontier list. The later
-vertex of an isolated pair joins its partner's cluster and both get
-g = ceil(w/2). Erased edges of a loaded vertex are found by a point query to
-the erasure list and united at once.
+The growth engine (``bsq_growth_engine``) loads a window into the vertex
+plane and the cluster table, grows its clusters in steps until no cluster is
+active, and hands the result to the peeler. The grow phase of every step runs
+in a pipeline (``bsq_growth_pipe``), and the engine itself does the load, the
+fusion phase and the control.
 
-Growth then runs in steps over the frontier list (``bsq_growth_frontier``),
-a circular list whose tail word is kept in a register and written through on
-every push. The engine works on one vertex at a time from its four plane
-words. A look-ahead unit (``bsq_growth_ahead``) takes up to six entries ahead
-of the current one, reads their plane words and looks their labels up on the
-table's second find port, so the root is often known when the engine takes
-the entry. A union or a boundary mark can change any root, so the look-ahead
-answers are then marked stale and asked again. Slot geometry comes from
-``bsq_growth_neighbors``.
+Load takes one item a cycle. The item's four plane words are read in the
+cycle it is accepted, and in the next cycle the vertex is written with a new
+label (the engine counts labels up from 0 instead of waiting for the
+allocation answer), so a defect or an erased vertex costs one cycle when the
+table is ready. The later vertex of an isolated pair joins its partner's
+cluster and both get g = ceil(w/2). Neither vertex of a pair is pushed onto
+the frontier list: the earlier one carries ``pair_first`` and the later one
+its partner direction in ``pair``. An erased vertex then queries the erasure
+store for each candidate space edge (the answer comes two cycles later) and
+unites each erased edge with the earlier vertex it reaches, or marks the
+cluster as touching a boundary, which takes a few cycles an erased vertex.
+With early load the items arrive spread over many rounds and the engine
+simply waits for them. A ``load_abort_i`` pulse during load drops the window.
+The engine then waits for every accepted table operation to answer (one find
+whose answer comes last), clears the table and sweeps the plane, and reports
+idle once the sweep is done.
 
-A vertex with nothing to do takes three cycles, or two when its label was the
-last one found. An absorb or a boundary mark adds one cycle, a union three,
-and a missed look-ahead two. The growth testbench (``dv/unit/growth``, run by
-``make test``) prints the load and growth cycles of 20 windows at d = 17,
-C = B = 17, p = 0.5 %. Over those windows the load takes about 1.5 cycles an
-item and growth about 3 cycles a frontier visit, and the testbench fails
-above three. The engine takes one
-frontier entry at a time. A wider engine with two entries in flight is not
-built.
+Grow pipeline
+^^^^^^^^^^^^^
 
-Growth ends at the first step boundary with no active cluster. A push past
-the frontier capacity ends it with reason 3, and an allocation past the
-cluster capacity with reason 2. When the table's oversize flag is set at the
-end of growth, the window is lost with reason 3, because the peel keeps its
-visit order in the frontier RAM. The result goes to the peeler as a
-``grown_t`` with the number of labels and the lost reason.
+A step starts with the number of entries in the frontier list
+(``bsq_growth_frontier``), and the engine pops exactly that many into the
+pipeline, one a cycle. Entries pushed during the phase stay in the list for
+the next step. The pipeline stages are:
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+A      neighbor slots and the four words (``bsq_growth_neighbors``), read
+B      read data, fields extracted, newer writes forwarded
+C      erasure queries, root lookup sent with the entry's tag
+H1-H4  waiting for the root, which the table answers five cycles later
+E      judged against its root, one action a cycle
+W      plane write of the changed columns
+=====  ==================================================================
+
+An entry does not carry its words. It keeps only what it can change or must
+read: the state column of its own word (its g), the label columns of the
+neighbors' row in each of its four words (one column with 8-bit labels, two
+with 9-bit labels), the g and erasure flag of each neighbor, and its own
+label for the lookup. These are the only columns it writes, and the write in
+stage W has a column enable per column, so the rest of the word is never
+touched. Stage E raises g, absorbs an untouched neighbor (label, table update
+of size and commit, push), appends a fusion entry for another label or a
+boundary, and pushes the entry back unless every edge is complete, exactly as
+in the grow-phase rule of the specification. The entry leaves E in the cycle
+of its last action, and all of its changes are merged into its held columns
+there and go out together.
+
+Forwarding makes the pipeline give the results of one entry at a time. When
+an entry leaves E, its columns go to every younger entry in C to H4 whose
+words they meet, and the new g of its vertex goes to every younger entry
+that has it as a neighbor. An entry in B was read too early to see the write
+of the read cycle (a register file returns garbage in the column being
+written), the write after it and the entry leaving E at that moment, so
+those three are laid over its read data, oldest first. The words of one
+entry lie in four different banks, so a leaving entry meets at most one word
+of a younger entry. The hazard cases are:
+
+* Two entries on one word, for example (t 5, y 8, x 2) and (t 5, y 8, x 3),
+  both rewrite the state column. The younger one sees the older one's g in
+  its own held copy and writes a column that holds both.
+* An entry whose neighbor is an older entry of the same phase sees the
+  raised g, so an edge between two growing vertices is completed exactly
+  once.
+* An entry that would absorb a vertex already taken by an older entry sees
+  the older label instead and appends a fusion entry, which is what taking
+  the entries in order gives.
+* Two entries that absorb different lanes of one label column both keep the
+  other's label, because the younger one holds the older one's column.
+
+Roots come back in order, five or more cycles after the lookup (more when the
+table goes round a longer parent chain). Each answer carries the tag of its
+entry and lands on that entry wherever it is, and E waits for it when it
+comes late. The erasure answers land the same way, two cycles after the
+query. No union happens in the grow phase, so the lookups see the forest as
+it was at the start of the step. The table takes an attribute update from E
+together with the lookup from C in one cycle.
+
+An entry costs one cycle, including an entry that is dropped or pushed back.
+More cycles come only from: an entry with more than one action (one cycle an
+action, and one more when its last action is an absorb and it is also pushed
+back, because the frontier takes one push a cycle), an entry with more than
+one erasure query (one cycle a further query), a cluster-table go-round (the
+first lookup of a label whose parent is not a root, about five cycles), and
+the pipeline fill and drain of about twelve cycles at every step.
+
+Fusion phase and step boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fusion list is held in flops (``fusion_depth`` entries, 64 in every
+build). Its entries are issued in order at one union a cycle while the table
+is ready, and a boundary entry as an attribute update. A union whose second
+label is a cluster that is still exactly its pair also reads the
+neighborhood of the pair vertex named in the entry, finds its partner (the
+one neighbor under the pair's label) and pushes both vertices, the earlier
+first. That costs two cycles more than a plain union. After the last union
+one find is issued, and its answer, which comes after every earlier
+operation, makes the table's active count exact. Growth ends when no cluster
+is active. A push past the frontier capacity or an append past the fusion
+depth ends the window with reason 3, an allocation past the cluster capacity
+with reason 2, and the table's oversize flag at the end of growth with
+reason 3. The result goes to the peeler as a ``grown_t``.
+
+Measured cycles
+^^^^^^^^^^^^^^^
+
+The growth testbench (``dv/unit/growth``, run by ``make test``) checks every
+cluster's membership, parity, boundary flag, commit flag and size, every
+vertex's label, g, pending bit and erasure flag, and the lost outcome against
+the reference model. It also bounds the grow-phase cycles of every window
+from the model's counts (entries, absorbs, fusion entries, erasure queries,
+go-rounds and steps) and prints the figures below for 20 windows at d = 17,
+C = B = 17, p = 0.5 % with the load items offered every cycle.
+
+==================================================  ==============
+Figure                                              Value
+==================================================  ==============
+load                                                1.00 cycles an item
+grow phase, all entries                             2.07 cycles an entry
+grow phase, push-back window (mostly no action)     1.19 cycles an entry
+growth after load, mean of 20 windows               302 cycles
+growth after load, worst of 20 windows              558 cycles
+==================================================  ==============
 
 Peeler
 ~~~~~~

@@ -131,6 +131,7 @@ module bsq_decoder
   logic [FrAddrW-1:0]                frb_wr_addr;
   logic [63:0]                       frb_wr_data;
   logic                              sweep_busy;
+  logic                              engine_sweep;
 
   // Cluster table ports
   logic                   uf_clear;
@@ -403,7 +404,7 @@ module bsq_decoder
       .b_fr_wr_en_i   (frb_wr_en),
       .b_fr_wr_addr_i (frb_wr_addr),
       .b_fr_wr_data_i (frb_wr_data),
-      .sweep_start_i  (peel_done),
+      .sweep_start_i  (peel_done || engine_sweep),
       .sweep_busy_o   (sweep_busy),
       .init_done_o    (init_done)
   );
@@ -416,6 +417,7 @@ module bsq_decoder
       .rst_ni               (rst_sync_n),
       .start_i              (start),
       .start_desc_i         (start_desc),
+      .load_abort_i         (1'b0),
       .item_valid_i         (item_valid),
       .item_ready_o         (item_ready),
       .item_i               (item),
@@ -426,6 +428,8 @@ module bsq_decoder
       .vp_wr_col_o          (vpa_wr_col),
       .vp_wr_addr_o         (vpa_wr_addr),
       .vp_wr_data_o         (vpa_wr_data),
+      .sweep_start_o        (engine_sweep),
+      .sweep_busy_i         (sweep_busy),
       .fr_rd_en_o           (fra_rd_en),
       .fr_rd_addr_o         (fra_rd_addr),
       .fr_rd_data_i         (fra_rd_data),

@@ -4,7 +4,7 @@ rtl/bsq_decoder.sv
 rtl/bsq_defect_extractor.sv
 rtl/bsq_erasure_list.sv
 rtl/bsq_frame_acc.sv
-rtl/bsq_growth_ahead.sv
+rtl/bsq_growth_pipe.sv
 rtl/bsq_growth_engine.sv
 rtl/bsq_growth_frontier.sv
 rtl/bsq_growth_neighbors.sv

@@ -1,9 +1,9 @@
 // Growth engine: loads a window's defects and erased vertices into the vertex
-// plane and the cluster table, then grows the clusters in steps over the
-// frontier list until no cluster is active, and hands the result to the peeler.
-// We work on one vertex at a time from the four plane words around it, one per
-// bank, while the next frontier entry is fetched. A vertex with nothing to act
-// on takes three cycles, or two when its label was the last one found.
+// plane and the cluster table, then grows the clusters in steps until no
+// cluster is active, and hands the result to the peeler. A step is a grow
+// phase, in which bsq_growth_pipe takes one frontier entry a cycle and fills
+// the fusion list, and a fusion phase, in which we issue one union a cycle
+// from that list. Load works one item at a time with the words around it.
 module bsq_growth_engine
   import bsq_pkg::*;
 #(
@@ -21,6 +21,7 @@ module bsq_growth_engine
     parameter type ers_answer_t = bsq_pkg::ers_answer_t,
     parameter type grown_t = bsq_pkg::grown_t,
     parameter type event_t = bsq_pkg::event_t,
+    parameter type fusion_t = fusion_entry_t,
     localparam int unsigned VpWordW = vp_word_bits(Cfg),
     localparam int unsigned VpCols = vp_cols(Cfg),
     localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
@@ -28,9 +29,10 @@ module bsq_growth_engine
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    // Window start
+    // Window start and early-load abort
     input  logic                                        start_i,
     input  desc_t                                       start_desc_i,
+    input  logic                                        load_abort_i,
     // Load items from the defect extractor
     input  logic                                        item_valid_i,
     output logic                                        item_ready_o,
@@ -43,6 +45,8 @@ module bsq_growth_engine
     output logic        [     VpBanks-1:0][ VpCols-1:0] vp_wr_col_o,
     output logic        [     VpBanks-1:0][VpAddrW-1:0] vp_wr_addr_o,
     output logic        [     VpBanks-1:0][VpWordW-1:0] vp_wr_data_o,
+    output logic                                        sweep_start_o,
+    input  logic                                        sweep_busy_i,
     // Frontier RAM, client a
     output logic                                        fr_rd_en_o,
     output logic        [     FrAddrW-1:0]              fr_rd_addr_o,
@@ -72,7 +76,7 @@ module bsq_growth_engine
     output update_t                                     uf_update_o,
     input  logic        [ClusterSizeW-1:0]              uf_active_count_i,
     input  logic                                        uf_oversize_i,
-    // Erasure list
+    // Erasure point query, answered two cycles later
     output logic                                        ers_q_valid_o,
     output ers_query_t                                  ers_q_o,
     input  ers_answer_t                                 ers_a_i,
@@ -85,12 +89,12 @@ module bsq_growth_engine
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
-  localparam int unsigned VertexW = vertex_bits(Cfg);
-  localparam int unsigned GrowAt = LabelW;
-  localparam int unsigned ErasureAt = LabelW + GrowW + 1;
+  localparam int unsigned LabelCap = 1 << LabelW;
   localparam int unsigned ListW = $clog2(int'(Cfg.frontier_depth));
+  localparam int unsigned FusionDepth = int'(Cfg.fusion_depth);
+  localparam int unsigned FusionW = $clog2(FusionDepth + 1);
   localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
-  localparam int unsigned AheadDepth = 6;
+  localparam int unsigned FetchDepth = 4;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -100,21 +104,22 @@ module bsq_growth_engine
     StLoadAlloc,
     StLoadWrite,
     StDrain,
+    StSlots,
+    StErasureWait,
+    StErasureAnswer,
+    StMergeWait,
     StFence,
     StFenceWait,
     StStep,
-    StFetch,
-    StFetchData,
-    StRead,
-    StWords,
-    StFind,
-    StFindWait,
-    StHit,
-    StNext,
-    StSlots,
-    StErasureWait,
-    StMergeWait,
-    StDone
+    StGrow,
+    StFuse,
+    StPairRead,
+    StPairData,
+    StPairPush,
+    StDone,
+    StAbort,
+    StAbortWait,
+    StAbortSweep
   } state_e;
 
   state_e                        state_q;
@@ -122,7 +127,6 @@ module bsq_growth_engine
 
   // Window state
   desc_t                         desc_q;
-  logic                          load_mode_q;
   item_t                         item_q;
   vtx_t                          vertex_q;
   label_t                        root_q;
@@ -139,32 +143,10 @@ module bsq_growth_engine
   logic   [    3:0][        2:0] word_bank_q;
   logic   [    3:0][VpAddrW-1:0] word_addr_q;
 
-  // Vertex fields. The label argument is wider than a field in small builds.
+  // The helpers and slot loops below unpack whole vertices and use some fields
   /* verilator lint_off UNUSEDSIGNAL */
-  // Lanes are picked with one-hot selects, because a shift by a variable
-  // multiple of the field width costs a barrel shifter per use
-  function automatic logic [VertexW-1:0] field(logic [VpWordW-1:0] word, logic [3:0] lane);
-    vp_vertex_t vertex;
-    vertex = vp_get(Cfg, vp_word_t'(word), lane);
-    return {vertex.erased, vertex.pending, vertex.grow, vertex.label[LabelW-1:0]};
-  endfunction
-
-  function automatic label_t field_label(logic [VpWordW-1:0] word, logic [3:0] lane);
-    logic [VertexW-1:0] picked;
-    picked = field(word, lane);
-    return label_t'(picked[LabelW-1:0]);
-  endfunction
-
-  function automatic logic [GrowW-1:0] field_grow(logic [VpWordW-1:0] word, logic [3:0] lane);
-    logic [VertexW-1:0] picked;
-    picked = field(word, lane);
-    return picked[GrowAt+:GrowW];
-  endfunction
-
-  function automatic logic field_erasure(logic [VpWordW-1:0] word, logic [3:0] lane);
-    logic [VertexW-1:0] picked;
-    picked = field(word, lane);
-    return picked[ErasureAt];
+  function automatic vp_vertex_t field(logic [VpWordW-1:0] word, logic [3:0] lane);
+    return vp_get(Cfg, vp_word_t'(word), lane);
   endfunction
 
   function automatic logic [VpWordW-1:0] set_vertex(logic [VpWordW-1:0] word, logic [3:0] lane,
@@ -181,17 +163,16 @@ module bsq_growth_engine
   function automatic logic [VpWordW-1:0] set_grow(logic [VpWordW-1:0] word, logic [3:0] lane,
                                                   logic [GrowW-1:0] grow);
     vp_vertex_t vertex;
-    vertex = vp_get(Cfg, vp_word_t'(word), lane);
+    vertex = field(word, lane);
     return VpWordW'(vp_set_state(Cfg, vp_word_t'(word), lane, grow, vertex.pending, vertex.erased));
   endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [GrowW-1:0] half_weight(logic [WeightW-1:0] weight);
     return GrowW'((3'(weight) + 3'd1) >> 1);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Neighbor slots of the current vertex
+  // Neighbor slots of the vertex being loaded, or of a pair vertex in fusion
   slot_info_t [5:0]              slots;
   logic       [3:0]              nbr_word_en;
   logic       [3:0][        2:0] nbr_word_bank;
@@ -210,43 +191,27 @@ module bsq_growth_engine
       .word_addr_o  (nbr_word_addr)
   );
 
-  // Entries fetched ahead while the current one is worked on
-  logic                                  next_valid;
-  vtx_t                                  next_vertex;
-  logic                                  take_next;
-  logic                                  ahead_found;
-  label_t                                ahead_label;
-  label_t                                ahead_root;
-  logic                                  ahead_active;
-  logic                                  ahead_rd_req;
-  logic       [        2:0]              ahead_rd_bank;
-  logic       [VpAddrW-1:0]              ahead_rd_addr;
-  logic                                  ahead_rd_grant;
-  logic                                  ahead_stale;
-  logic                                  plane_busy;
-  logic       [        3:0]              ahead_count;
-  logic       [        3:0]              next_word_en;
-  logic       [        3:0][        2:0] next_word_bank;
-  logic       [        3:0][VpAddrW-1:0] next_word_addr;
-
-  // At load the same lookup gives the words of the item being accepted
-  vtx_t                                  item_vertex;
-  logic                                  load_take;
-  slot_info_t [        5:0]              unused_next_slots;
+  // Words of the item being accepted
+  vtx_t                          item_vertex;
+  logic                          load_take;
+  slot_info_t [5:0]              unused_item_slots;
+  logic       [3:0]              item_word_en;
+  logic       [3:0][        2:0] item_word_bank;
+  logic       [3:0][VpAddrW-1:0] item_word_addr;
 
   assign item_vertex = '{t: item_i.t, y: item_i.y, x: item_i.x};
 
-  bsq_growth_neighbors u_next_neighbors (
-      .vertex_i     (load_mode_q ? item_vertex : next_vertex),
+  bsq_growth_neighbors u_item_neighbors (
+      .vertex_i     (item_vertex),
       .basis_i      (desc_q.basis),
       .distance_i   (desc_q.cfg.distance),
       .num_layers_i (desc_q.num_layers),
       .open_bottom_i(desc_q.open_bottom),
       .open_top_i   (desc_q.open_top),
-      .slots_o      (unused_next_slots),
-      .word_en_o    (next_word_en),
-      .word_bank_o  (next_word_bank),
-      .word_addr_o  (next_word_addr)
+      .slots_o      (unused_item_slots),
+      .word_en_o    (item_word_en),
+      .word_bank_o  (item_word_bank),
+      .word_addr_o  (item_word_addr)
   );
 
   // Frontier list
@@ -254,7 +219,6 @@ module bsq_growth_engine
   logic           list_push;
   vtx_t           list_push_entry;
   logic           list_full;
-  logic           list_full_held;
   logic           list_pop;
   logic           list_pop_valid;
   vtx_t           list_pop_entry;
@@ -266,7 +230,7 @@ module bsq_growth_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (list_clear),
-      .push_i      (list_push && !list_full_held),
+      .push_i      (list_push),
       .push_entry_i(list_push_entry),
       .full_o      (list_full),
       .pop_i       (list_pop),
@@ -281,150 +245,202 @@ module bsq_growth_engine
       .fr_wr_data_o(fr_wr_data_o)
   );
 
-  // Entries held ahead still count as part of the list
+  // Entries fetched ahead of the pipeline still count as part of the list
+  logic [FetchDepth-1:0][$bits(vtx_t)-1:0] fetch_q;
+  logic [$clog2(FetchDepth):0] fetch_count_q;
+  logic [$clog2(FetchDepth)-1:0] fetch_head_q;
+  logic [$clog2(FetchDepth)-1:0] fetch_tail_q;
+  logic fetch_take;
+  logic list_full_held;
 
   assign list_full_held = list_full ||
-      (ListW + 2)'(list_count) + (ListW + 2)'(ahead_count) >= (ListW + 2)'(Cfg.frontier_depth);
+      (ListW + 2)'(list_count) + (ListW + 2)'(fetch_count_q) + (ListW + 2)'(list_pop_valid) >=
+      (ListW + 2)'(Cfg.frontier_depth);
 
-  // Words of the current vertex: as read, as judged and as written
-  logic   [      3:0]                write_word;
-  logic   [      3:0][  VpWordW-1:0] word_next;
-  logic   [      3:0]                dirty_next;
-  logic   [      3:0][  VpWordW-1:0] words_in;
-  logic   [      3:0][  VpWordW-1:0] words_cur;
-  logic   [      3:0]                last_wr_q;
-  logic   [      3:0][          2:0] last_bank_q;
-  logic   [      3:0][  VpAddrW-1:0] last_addr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_count_q <= '0;
+      fetch_head_q  <= '0;
+      fetch_tail_q  <= '0;
+    end else if (state_q == StIdle) begin
+      fetch_count_q <= '0;
+      fetch_head_q  <= '0;
+      fetch_tail_q  <= '0;
+    end else begin
+      if (list_pop_valid && state_q == StGrow) fetch_tail_q <= fetch_tail_q + 1'b1;
+      if (fetch_take) fetch_head_q <= fetch_head_q + 1'b1;
+      fetch_count_q <= fetch_count_q + ($clog2(
+          FetchDepth
+      ) + 1)'(list_pop_valid && state_q == StGrow) - ($clog2(
+          FetchDepth
+      ) + 1)'(fetch_take);
+    end
+  end
 
-  // Own vertex and slot state
-  logic   [GrowW-1:0]                self_grow;
-  logic                              self_erasure;
-  label_t                            self_label;
-  logic   [      5:0]                slot_vertex;
-  logic   [      5:0]                slot_untouched;
-  logic   [      5:0]                slot_complete;
-  logic   [      5:0]                slot_need_query;
-  logic   [      5:0]                slot_need_action;
-  logic   [      5:0]                slot_pick;
-  logic   [      2:0]                pick;
-  logic                              pick_any;
-  logic   [      5:0][LabelWMax-1:0] slot_label;
-  logic                              all_complete;
-  logic                              found;
-  label_t                            found_root;
-  logic                              found_active;
-  logic                              cache_valid_q;
-  label_t                            cache_label_q;
-  label_t                            cache_root_q;
-  logic                              cache_active_q;
-  logic                              cache_hit;
-  label_t                            words_label;
-  logic                              grow_bump;
-  logic   [GrowW-1:0]                grow_used;
-  label_t                            root_used;
-  logic   [      5:0]                done_used;
-  logic   [      5:0]                queried_used;
+  always_ff @(posedge clk_i) begin
+    if (list_pop_valid) fetch_q[fetch_tail_q] <= list_pop_entry;
+  end
+
+  // Pairs still exactly their two loaded vertices
+  logic   [LabelCap-1:0] pair_intact_q;
+  logic                  pair_set;
+  label_t                pair_set_label;
+  logic                  pair_clear;
+  label_t                pair_clear_label;
+
+  if (Cfg.predecode) begin : g_pairs
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pair_intact_q <= '0;
+      end else if (state_q == StIdle) begin
+        pair_intact_q <= '0;
+      end else begin
+        if (pair_set) pair_intact_q[LabelW'(pair_set_label)] <= 1'b1;
+        if (pair_clear) pair_intact_q[LabelW'(pair_clear_label)] <= 1'b0;
+      end
+    end
+  end else begin : g_no_pairs
+    assign pair_intact_q = '0;
+  end
+
+  // Grow pipeline
+  logic                                  pipe_flush;
+  logic                                  pipe_entry_ready;
+  logic                                  pipe_busy;
+  logic       [VpBanks-1:0]              pipe_rd_en;
+  logic       [VpBanks-1:0][VpAddrW-1:0] pipe_rd_addr;
+  logic       [VpBanks-1:0]              pipe_wr_en;
+  logic       [VpBanks-1:0][ VpCols-1:0] pipe_wr_col;
+  logic       [VpBanks-1:0][VpAddrW-1:0] pipe_wr_addr;
+  logic       [VpBanks-1:0][VpWordW-1:0] pipe_wr_data;
+  logic                                  pipe_find_valid;
+  find_req_t                             pipe_find;
+  logic                                  pipe_update_valid;
+  update_t                               pipe_update;
+  logic                                  pipe_ers_valid;
+  ers_query_t                            pipe_ers;
+  logic                                  pipe_push;
+  vtx_t                                  pipe_push_entry;
+  logic                                  pipe_fusion;
+  fusion_t                               pipe_fusion_entry;
+  logic                                  grow_phase;
+
+  assign grow_phase = state_q == StGrow;
+  assign fetch_take = grow_phase && fetch_count_q != '0 && pipe_entry_ready;
+
+  bsq_growth_pipe #(
+      .Cfg(Cfg),
+      .find_req_t(find_req_t),
+      .find_rsp_t(find_rsp_t),
+      .update_t(update_t),
+      .ers_query_t(ers_query_t),
+      .ers_answer_t(ers_answer_t),
+      .fusion_t(fusion_t)
+  ) u_pipe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (pipe_flush),
+      .desc_i          (desc_q),
+      .entry_valid_i   (grow_phase && fetch_count_q != '0),
+      .entry_ready_o   (pipe_entry_ready),
+      .entry_i         (vtx_t'(fetch_q[fetch_head_q])),
+      .busy_o          (pipe_busy),
+      .vp_rd_en_o      (pipe_rd_en),
+      .vp_rd_addr_o    (pipe_rd_addr),
+      .vp_rd_data_i    (vp_rd_data_i),
+      .vp_wr_en_o      (pipe_wr_en),
+      .vp_wr_col_o     (pipe_wr_col),
+      .vp_wr_addr_o    (pipe_wr_addr),
+      .vp_wr_data_o    (pipe_wr_data),
+      .find_valid_o    (pipe_find_valid),
+      .find_ready_i    (uf_find_ready_i[0]),
+      .find_o          (pipe_find),
+      .find_rsp_valid_i(uf_find_rsp_valid_i[0] && grow_phase),
+      .find_rsp_i      (uf_find_rsp_i[0]),
+      .update_valid_o  (pipe_update_valid),
+      .update_ready_i  (uf_update_ready_i),
+      .update_o        (pipe_update),
+      .ers_q_valid_o   (pipe_ers_valid),
+      .ers_q_o         (pipe_ers),
+      .ers_a_i         (ers_a_i),
+      .push_o          (pipe_push),
+      .push_entry_o    (pipe_push_entry),
+      .fusion_o        (pipe_fusion),
+      .fusion_entry_o  (pipe_fusion_entry)
+  );
+
+  // Fusion list
+  logic    [FusionDepth-1:0][$bits(fusion_t)-1:0] fusion_q;
+  logic    [    FusionW-1:0]                      fusion_count_q;
+  logic    [    FusionW-1:0]                      fusion_index_q;
+  logic                                           fusion_full;
+  fusion_t                                        fusion_head;
+  logic                                           fusion_next;
+
+  assign fusion_full = fusion_count_q == FusionW'(FusionDepth);
+  assign fusion_head = fusion_t'(fusion_q[fusion_index_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fusion_count_q <= '0;
+      fusion_index_q <= '0;
+    end else if (state_q == StIdle || (state_q == StFuse && fusion_index_q == fusion_count_q)) begin
+      fusion_count_q <= '0;
+      fusion_index_q <= '0;
+    end else begin
+      if (pipe_fusion && !fusion_full) fusion_count_q <= fusion_count_q + 1'b1;
+      if (fusion_next) fusion_index_q <= fusion_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_fusion && !fusion_full) fusion_q[fusion_count_q] <= pipe_fusion_entry;
+  end
+
+  // Load words as read and as written
+  logic       [3:0]                write_word;
+  logic       [3:0][  VpWordW-1:0] word_next;
+  logic       [3:0]                dirty_next;
+  logic       [3:0][  VpWordW-1:0] words_in;
+  logic       [3:0][  VpWordW-1:0] words_cur;
+  logic       [3:0]                last_wr_q;
+  logic       [3:0][          2:0] last_bank_q;
+  logic       [3:0][  VpAddrW-1:0] last_addr_q;
+
+  // Slot state of the loaded vertex: only erased edges count at load
+  vp_vertex_t                      self_vertex;
+  logic       [5:0]                slot_untouched;
+  logic       [5:0]                slot_need_query;
+  logic       [5:0]                slot_need_action;
+  logic       [5:0]                slot_pick;
+  logic       [2:0]                pick;
+  logic                            pick_any;
+  logic       [5:0][LabelWMax-1:0] slot_label;
 
   always_comb begin
-    self_label = field_label(word_q[0], vp_lane(vertex_q.y, vertex_q.x));
-    self_grow = field_grow(word_q[0], vp_lane(vertex_q.y, vertex_q.x));
-    self_erasure = field_erasure(word_q[0], vp_lane(vertex_q.y, vertex_q.x));
-
-    // The root of the entry comes from the table or, for the label found last,
-    // from the cache. In that cycle the slots are judged with g already raised.
-    found = (state_q == StFindWait && uf_find_rsp_valid_i[0]) || state_q == StHit;
-    found_root = state_q == StHit ? cache_root_q : uf_find_rsp_i[0].root;
-    found_active = state_q == StHit ? cache_active_q :
-        uf_find_rsp_i[0].attr.parity && !uf_find_rsp_i[0].attr.boundary;
-    grow_bump = found && found_active;
-    grow_used = grow_bump && self_grow != 2'd3 ? self_grow + 1'b1 : self_grow;
-    root_used = grow_bump ? found_root : root_q;
-    done_used = grow_bump ? '0 : done_q;
-    queried_used = grow_bump ? '0 : queried_q;
-
-    all_complete = 1'b1;
+    self_vertex = field(words_cur[0], vp_lane(vertex_q.y, vertex_q.x));
     for (int slot = 0; slot < 6; slot++) begin
       automatic logic exists = slots[slot].exists;
       automatic logic boundary = slots[slot].boundary;
-      automatic logic space = slots[slot].space;
-      automatic logic [3:0] lane = slots[slot].lane;
       automatic
       logic [VpWordW-1:0]
       word = words_cur[slot<4?{1'b0, slots[slot].word[0]} : 2'(slot-2)];
-      automatic logic [VertexW-1:0] other = field(word, lane);
-      automatic logic [GrowW:0] support;
-      automatic logic [WeightW-1:0] weight;
-      automatic logic other_erasure;
+      automatic vp_vertex_t other = field(word, slots[slot].lane);
+      automatic logic other_erasure = exists && !boundary && other.erased;
 
-      slot_vertex[slot] = exists && !boundary;
-      slot_label[slot] = label_t'(other[LabelW-1:0]);
-      slot_untouched[slot] = slot_label[slot] == Untouched;
-      other_erasure = slot_vertex[slot] && other[ErasureAt];
-      support = (GrowW + 1)'(grow_used) +
-          (slot_vertex[slot] ? (GrowW + 1)'(other[GrowAt+:GrowW]) : '0);
-      weight = space ? desc_q.cfg.weight_space : desc_q.cfg.weight_time;
-      if (space && queried_used[slot] && erased_q[slot]) weight = '0;
-
-      if (load_mode_q) begin
-        // At load only erased edges count: up slots, and boundaries below
-        slot_need_query[slot] = exists && slot < 4 && !queried_used[slot] &&
-            (boundary || (slot < 2 && other_erasure));
-        slot_complete[slot] = queried_used[slot] && erased_q[slot];
-        slot_need_action[slot] = slot_complete[slot] && !done_used[slot] &&
-            (boundary || slot_label[slot] != root_used);
-      end else begin
-        slot_need_query[slot] = exists && space && self_erasure && !queried_used[slot] &&
-            (boundary || other_erasure) && support < (GrowW + 1)'(desc_q.cfg.weight_space);
-        slot_complete[slot] = support >= (GrowW + 1)'(weight);
-        slot_need_action[slot] = exists && slot_complete[slot] && !done_used[slot] &&
-            (boundary || slot_label[slot] != root_used);
-        if (exists && !slot_complete[slot]) all_complete = 1'b0;
-      end
+      slot_label[slot] = other.label;
+      slot_untouched[slot] = other.label == Untouched;
+      slot_need_query[slot] = exists && slot < 4 && !queried_q[slot] &&
+          (boundary || (slot < 2 && other_erasure));
+      slot_need_action[slot] = queried_q[slot] && erased_q[slot] && !done_q[slot] &&
+          (boundary || other.label != root_q);
     end
 
-    slot_pick = (slot_need_query | slot_need_action) & ~done_used;
+    slot_pick = (slot_need_query | slot_need_action) & ~done_q;
     pick_any  = |slot_pick;
     pick      = '0;
     for (int slot = 5; slot >= 0; slot--) begin
       if (slot_pick[slot]) pick = 3'(slot);
-    end
-  end
-
-  // Plane access
-
-  always_comb begin
-    vp_rd_en_o   = '0;
-    vp_rd_addr_o = '0;
-    vp_wr_en_o   = '0;
-    vp_wr_col_o  = '1;
-    vp_wr_addr_o = '0;
-    vp_wr_data_o = '0;
-    if (state_q == StRead) begin
-      for (int index = 0; index < 4; index++) begin
-        if (nbr_word_en[index]) begin
-          vp_rd_en_o[nbr_word_bank[index]]   = 1'b1;
-          vp_rd_addr_o[nbr_word_bank[index]] = nbr_word_addr[index];
-        end
-      end
-    end
-    if (take_next || load_take) begin
-      for (int index = 0; index < 4; index++) begin
-        if (next_word_en[index]) begin
-          vp_rd_en_o[next_word_bank[index]]   = 1'b1;
-          vp_rd_addr_o[next_word_bank[index]] = next_word_addr[index];
-        end
-      end
-    end
-    if (ahead_rd_grant) begin
-      vp_rd_en_o[ahead_rd_bank]   = 1'b1;
-      vp_rd_addr_o[ahead_rd_bank] = ahead_rd_addr;
-    end
-    for (int index = 0; index < 4; index++) begin
-      if (write_word[index]) begin
-        vp_wr_en_o[word_bank_q[index]]   = 1'b1;
-        vp_wr_addr_o[word_bank_q[index]] = word_addr_q[index];
-        vp_wr_data_o[word_bank_q[index]] = word_next[index];
-      end
     end
   end
 
@@ -456,7 +472,41 @@ module bsq_growth_engine
     last_addr_q <= word_addr_q;
   end
 
-  // Control
+  // Plane access: load and pair reads here, growth in the pipeline
+  always_comb begin
+    vp_rd_en_o   = pipe_rd_en;
+    vp_rd_addr_o = pipe_rd_addr;
+    vp_wr_en_o   = pipe_wr_en;
+    vp_wr_col_o  = pipe_wr_col;
+    vp_wr_addr_o = pipe_wr_addr;
+    vp_wr_data_o = pipe_wr_data;
+    if (load_take) begin
+      for (int index = 0; index < 4; index++) begin
+        if (item_word_en[index]) begin
+          vp_rd_en_o[item_word_bank[index]]   = 1'b1;
+          vp_rd_addr_o[item_word_bank[index]] = item_word_addr[index];
+        end
+      end
+    end
+    if (state_q == StPairRead) begin
+      for (int index = 0; index < 4; index++) begin
+        if (nbr_word_en[index]) begin
+          vp_rd_en_o[nbr_word_bank[index]]   = 1'b1;
+          vp_rd_addr_o[nbr_word_bank[index]] = nbr_word_addr[index];
+        end
+      end
+    end
+    for (int index = 0; index < 4; index++) begin
+      if (write_word[index]) begin
+        vp_wr_en_o[word_bank_q[index]]   = 1'b1;
+        vp_wr_col_o[word_bank_q[index]]  = '1;
+        vp_wr_addr_o[word_bank_q[index]] = word_addr_q[index];
+        vp_wr_data_o[word_bank_q[index]] = word_next[index];
+      end
+    end
+  end
+
+  // Load
   label_t                            alloc_label;
   logic                              clusters_full;
   uf_attr_t                          alloc_attr;
@@ -468,6 +518,7 @@ module bsq_growth_engine
   update_t                           pair_update;
   logic                              item_done;
   vtx_t                              other_vertex;
+  logic                              item_pushed;
 
   always_comb begin
     commit_self = vertex_q.t < desc_q.commit_layers;
@@ -480,6 +531,7 @@ module bsq_growth_engine
     };
     alloc_label = label_t'(clusters_q);
     clusters_full = clusters_q == Cfg.cluster_cap;
+    item_pushed = item_q.pair == PairNone && !item_q.pair_first;
 
     // Partner of the later defect of a pair
     unique case (item_q.pair)
@@ -517,102 +569,40 @@ module bsq_growth_engine
     other_vertex.x = slots[pick].lane[XW-1:0];
   end
 
-  // Last label found. Unions and boundary marks may change any root's
-  // activity, so they clear it. Absorbs leave it valid.
-  assign words_label = field_label(words_in[0], vp_lane(vertex_q.y, vertex_q.x));
-  assign cache_hit   = cache_valid_q && cache_label_q == words_label;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cache_valid_q <= 1'b0;
-    end else if (state_q == StIdle || (uf_merge_valid_o && uf_merge_ready_i) ||
-                 (uf_update_valid_o && uf_update_ready_i &&
-                  (uf_update_o.set_boundary || uf_update_o.flip_parity))) begin
-      cache_valid_q <= 1'b0;
-    end else if ((state_q == StFindWait && uf_find_rsp_valid_i[0]) ||
-                 (take_next && ahead_found)) begin
-      cache_valid_q <= 1'b1;
-    end
-  end
-
-  // An entry looked up ahead fills the cache as it is taken
-  always_ff @(posedge clk_i) begin
-    if (take_next && ahead_found) begin
-      cache_label_q  <= ahead_label;
-      cache_root_q   <= ahead_root;
-      cache_active_q <= ahead_active;
-    end else if (state_q == StFindWait && uf_find_rsp_valid_i[0]) begin
-      cache_label_q  <= self_label;
-      cache_root_q   <= uf_find_rsp_i[0].root;
-      cache_active_q <= found_active;
-    end
-  end
-
-  // Lookups ahead
-
-  assign ahead_stale = (uf_merge_valid_o && uf_merge_ready_i) ||
-      (uf_update_valid_o && uf_update_ready_i &&
-       (uf_update_o.set_boundary || uf_update_o.flip_parity));
+  // Partner of a pair vertex in the fusion phase: the one neighbor under the
+  // pair's label. The slots above and below come first in (t, y, x) order.
+  logic   [5:0] partner_hit;
+  logic   [2:0] partner_slot;
+  vtx_t         partner_vertex;
+  logic         partner_first;
+  label_t       pair_label_q;
 
   always_comb begin
-    plane_busy = take_next || load_take || state_q == StRead || load_mode_q;
-    for (int index = 0; index < 4; index++) begin
-      if (write_word[index] && word_bank_q[index] == ahead_rd_bank &&
-          word_addr_q[index] == ahead_rd_addr) begin
-        plane_busy = 1'b1;
-      end
+    for (int slot = 0; slot < 6; slot++) begin
+      automatic
+      vp_vertex_t
+      other = field(
+          vp_rd_data_i[nbr_word_bank[slots[slot].word]], slots[slot].lane
+      );
+      partner_hit[slot] = slots[slot].exists && !slots[slot].boundary &&
+          other.label == pair_label_q;
     end
-    ahead_rd_grant = ahead_rd_req && !plane_busy;
+    partner_slot = '0;
+    for (int slot = 5; slot >= 0; slot--) begin
+      if (partner_hit[slot]) partner_slot = 3'(slot);
+    end
+    partner_vertex.t = slots[partner_slot].t;
+    partner_vertex.y = partner_slot < 3'd2 ? vertex_q.y - 1'b1 :
+        (partner_slot < 3'd4 ? vertex_q.y + 1'b1 : vertex_q.y);
+    partner_vertex.x = slots[partner_slot].lane[XW-1:0];
+    partner_first = partner_slot inside {3'(SlotUpLeft), 3'(SlotUpRight), 3'(SlotBelow)};
   end
 
-  bsq_growth_ahead #(
-      .Cfg(Cfg)
-  ) u_ahead (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (state_q == StIdle && start_i),
-      .enable_i        (!load_mode_q && state_q != StIdle && state_q != StDone),
-      .push_i          (list_pop_valid && state_q != StFetchData),
-      .push_vertex_i   (list_pop_entry),
-      .take_i          (take_next),
-      .count_o         (ahead_count),
-      .head_vertex_o   (next_vertex),
-      .head_found_o    (ahead_found),
-      .head_label_o    (ahead_label),
-      .head_root_o     (ahead_root),
-      .head_active_o   (ahead_active),
-      .rd_req_o        (ahead_rd_req),
-      .rd_bank_o       (ahead_rd_bank),
-      .rd_addr_o       (ahead_rd_addr),
-      .rd_grant_i      (ahead_rd_grant),
-      .rd_data_i       (vp_rd_data_i),
-      .stale_i         (ahead_stale),
-      .find_valid_o    (uf_find_valid_o[1]),
-      .find_ready_i    (uf_find_ready_i[1]),
-      .find_o          (uf_find_o[1]),
-      .find_rsp_valid_i(uf_find_rsp_valid_i[1]),
-      .find_rsp_i      (uf_find_rsp_i[1])
-  );
+  vtx_t pair_second_q;
 
-  assign next_valid = ahead_count != '0;
-
-  // Slot actions run in StSlots and in the cycle an active root is found
-  logic slot_act;
-
-  assign slot_act = pick_any && (state_q == StSlots || grow_bump);
-
-  // Prefetch of the next entry of this step, and where to go after an entry
-  logic   prefetch;
-  state_e next_state;
-
-  always_comb begin
-    prefetch = !load_mode_q && ahead_count + 4'(list_pop_valid) < 4'(AheadDepth) &&
-        step_left_q != '0 && state_q inside {StWords, StFind, StFindWait, StHit, StNext, StSlots,
-        StErasureWait, StMergeWait};
-    if (next_valid) next_state = StWords;
-    else if (list_pop_valid) next_state = StNext;
-    else next_state = StFetch;
-  end
+  // Control
+  logic fusion_lost;
+  logic push_lost;
 
   always_comb begin
     state_d = state_q;
@@ -620,10 +610,10 @@ module bsq_growth_engine
     uf_clear_o = 1'b0;
     uf_alloc_valid_o = 1'b0;
     uf_alloc_o = '{attr: alloc_attr};
-    uf_find_valid_o[0] = 1'b0;
-    uf_find_o[0] = '0;
+    uf_find_valid_o = '0;
+    uf_find_o = '0;
     uf_merge_valid_o = 1'b0;
-    uf_merge_o = '{label_a: root_used, label_b: slot_label[pick]};
+    uf_merge_o = '{label_a: root_q, label_b: slot_label[pick]};
     uf_update_valid_o = 1'b0;
     uf_update_o = '0;
     ers_q_valid_o = 1'b0;
@@ -636,14 +626,20 @@ module bsq_growth_engine
     list_clear = 1'b0;
     list_push = 1'b0;
     list_push_entry = vertex_q;
-    list_pop = prefetch;
+    list_pop = 1'b0;
     write_word = '0;
     word_next = word_q;
     dirty_next = dirty_q;
     grown_valid_o = 1'b0;
-    take_next = 1'b0;
     load_take = 1'b0;
     item_done = 1'b0;
+    pipe_flush = 1'b0;
+    sweep_start_o = 1'b0;
+    fusion_next = 1'b0;
+    pair_set = 1'b0;
+    pair_set_label = slot_label[pair_slot];
+    pair_clear = 1'b0;
+    pair_clear_label = fusion_head.b;
     event_o = '0;
     if (state_q == StLoadWords) word_next = words_in;
 
@@ -652,6 +648,7 @@ module bsq_growth_engine
         if (start_i) begin
           uf_clear_o = 1'b1;
           list_clear = 1'b1;
+          pipe_flush = 1'b1;
           state_d    = StLoadItem;
         end
       end
@@ -678,6 +675,7 @@ module bsq_growth_engine
             word_next  = pair_words;
             write_word = 4'b0001 | (4'b0001 << slots[pair_slot].word);
             item_done  = 1'b1;
+            pair_set   = 1'b1;
           end else begin
             state_d = StLoadPair;
           end
@@ -706,8 +704,8 @@ module bsq_growth_engine
 
         // A plain item is done in this cycle, and the next one is taken
         if (item_done) begin
-          list_push = 1'b1;
-          if (list_full_held) begin
+          list_push = item_pushed;
+          if (list_push && list_full_held) begin
             state_d = item_q.last ? StDone : StDrain;
           end else if (item_q.erased) begin
             state_d = StSlots;
@@ -732,6 +730,7 @@ module bsq_growth_engine
         if (uf_update_ready_i) begin
           word_next  = pair_words;
           dirty_next = 4'b0001 | (4'b0001 << slots[pair_slot].word);
+          pair_set   = 1'b1;
           state_d    = StLoadWrite;
         end
       end
@@ -755,8 +754,8 @@ module bsq_growth_engine
       StLoadWrite: begin
         write_word = dirty_q;
         dirty_next = '0;
-        list_push  = 1'b1;
-        if (list_full_held) begin
+        list_push  = item_pushed;
+        if (list_push && list_full_held) begin
           state_d = item_q.last ? StDone : StDrain;
         end else if (item_q.erased) begin
           state_d = StSlots;
@@ -767,6 +766,51 @@ module bsq_growth_engine
       StDrain: begin
         item_ready_o = 1'b1;
         if (item_valid_i && item_i.last) state_d = StDone;
+      end
+
+      // Erased edges of a loaded vertex, in slot order
+      StSlots: begin
+        if (!pick_any) begin
+          state_d = item_q.last ? StFence : StLoadItem;
+        end else if (slot_need_query[pick]) begin
+          ers_q_valid_o = 1'b1;
+          state_d = StErasureWait;
+        end else if (slots[pick].boundary) begin
+          uf_update_valid_o = 1'b1;
+          uf_update_o = '{
+              label: root_q,
+              add_size: 1'b0,
+              flip_parity: 1'b0,
+              set_boundary: 1'b1,
+              set_commit: 1'b0
+          };
+        end else if (slot_untouched[pick]) begin
+          uf_update_valid_o = 1'b1;
+          uf_update_o = '{
+              label: root_q,
+              add_size: 1'b1,
+              flip_parity: 1'b0,
+              set_boundary: 1'b0,
+              set_commit: commit_other
+          };
+          if (uf_update_ready_i) begin
+            list_push = 1'b1;
+            list_push_entry = other_vertex;
+            word_next[slots[pick].word] =
+                set_vertex(word_q[slots[pick].word], slots[pick].lane, root_q, '0, 1'b0, 1'b0);
+            dirty_next[slots[pick].word] = 1'b1;
+            write_word = 4'b0001 << slots[pick].word;
+            if (list_full_held) state_d = StDone;
+          end
+        end else begin
+          uf_merge_valid_o = 1'b1;
+          if (uf_merge_ready_i) state_d = StMergeWait;
+        end
+      end
+      StErasureWait:   state_d = StErasureAnswer;
+      StErasureAnswer: state_d = StSlots;
+      StMergeWait: begin
+        if (uf_merge_rsp_valid_i) state_d = StSlots;
       end
 
       // Step boundary: a find drains the table, then the active count is exact
@@ -787,141 +831,118 @@ module bsq_growth_engine
           state_d = StDone;
         end else begin
           event_o.growth_step = 1'b1;
-          state_d = StFetch;
+          state_d = StGrow;
         end
       end
 
-      // Growth: one frontier entry at a time
-      StFetch: begin
-        if (step_left_q == '0) begin
+      // Grow phase: the step's entries stream through the pipeline
+      StGrow: begin
+        list_pop = step_left_q != '0 && ($clog2(FetchDepth) + 1)'(fetch_count_q) +
+            ($clog2(FetchDepth) + 1)'(list_pop_valid) < ($clog2(FetchDepth) + 1)'(FetchDepth - 1);
+        uf_find_valid_o[0] = pipe_find_valid;
+        uf_find_o[0] = pipe_find;
+        uf_update_valid_o = pipe_update_valid;
+        uf_update_o = pipe_update;
+        ers_q_valid_o = pipe_ers_valid;
+        ers_q_o = pipe_ers;
+        list_push = pipe_push;
+        list_push_entry = pipe_push_entry;
+        if (step_left_q == '0 && !list_pop_valid && fetch_count_q == '0 && !pipe_busy) begin
+          state_d = StFuse;
+        end
+      end
+
+      // Fusion phase: one union or boundary mark a cycle, in list order
+      StFuse: begin
+        if (fusion_index_q == fusion_count_q) begin
           state_d = StFence;
+        end else if (fusion_head.boundary) begin
+          uf_update_valid_o = 1'b1;
+          uf_update_o = '{
+              label: fusion_head.a,
+              add_size: 1'b0,
+              flip_parity: 1'b0,
+              set_boundary: 1'b1,
+              set_commit: 1'b0
+          };
+          fusion_next = uf_update_ready_i;
         end else begin
-          list_pop = 1'b1;
-          state_d  = StFetchData;
-        end
-      end
-      StFetchData: state_d = StRead;
-      StRead: state_d = StWords;
-      StWords: begin
-        if (cache_hit) begin
-          state_d = StHit;
-        end else begin
-          uf_find_valid_o[0] = 1'b1;
-          uf_find_o[0] = '{label: words_label, tag: '0};
-          state_d = uf_find_ready_i[0] ? StFindWait : StFind;
-        end
-      end
-      StFind: begin
-        uf_find_valid_o[0] = 1'b1;
-        uf_find_o[0]       = '{label: self_label, tag: '0};
-        if (uf_find_ready_i[0]) state_d = StFindWait;
-      end
-      StFindWait, StHit: begin
-        if (found) begin
-          if (found_active) begin
-            word_next[0]  = set_grow(word_q[0], vp_lane(vertex_q.y, vertex_q.x), grow_used);
-            dirty_next[0] = 1'b1;
-            if (pick_any) begin
-              state_d = StSlots;
+          uf_merge_valid_o = 1'b1;
+          uf_merge_o = '{label_a: fusion_head.a, label_b: fusion_head.b};
+          if (uf_merge_ready_i) begin
+            if (pair_intact_q[LabelW'(fusion_head.b)]) begin
+              pair_clear = 1'b1;
+              state_d = StPairRead;
             end else begin
-              // Nothing to act on: write the raised g back at once
-              write_word = dirty_q | 4'b0001;
-              dirty_next = '0;
-              list_push  = !all_complete;
-              if (list_push && list_full_held) begin
-                state_d = StDone;
-              end else begin
-                take_next = next_valid;
-                state_d   = next_state;
-              end
+              fusion_next = 1'b1;
             end
-          end else begin
-            list_push = 1'b1;
-            take_next = next_valid;
-            state_d   = next_state;
           end
         end
       end
-      StNext: begin
-        take_next = next_valid;
-        state_d   = next_state;
+      StPairRead: state_d = StPairData;
+      StPairData: begin
+        list_push = 1'b1;
+        list_push_entry = partner_first ? partner_vertex : vertex_q;
+        state_d = list_full_held ? StDone : StPairPush;
+      end
+      StPairPush: begin
+        list_push = 1'b1;
+        list_push_entry = pair_second_q;
+        fusion_next = 1'b1;
+        state_d = list_full_held ? StDone : StFuse;
       end
 
-      // Slots in slot order, at load only the erased edges
-      StSlots: begin
-        if (!pick_any && load_mode_q) begin
-          state_d = item_q.last ? StFence : StLoadItem;
-        end else if (!pick_any) begin
-          // All slots done: write the words back and take the next entry
-          write_word = dirty_q;
-          dirty_next = '0;
-          list_push  = !all_complete;
-          if (list_push && list_full_held) begin
-            state_d = StDone;
-          end else begin
-            take_next = next_valid;
-            state_d   = next_state;
-          end
-        end
-      end
-      StErasureWait: state_d = StSlots;
-      StMergeWait: begin
-        if (uf_merge_rsp_valid_i) state_d = StSlots;
-      end
       StDone: begin
         grown_valid_o = 1'b1;
         if (grown_ready_i) state_d = StIdle;
       end
+
+      // Early-load abort: a find drains the table, which may be clearing
+      // only when every accepted operation has answered, then the table is
+      // cleared and the plane swept
+      StAbort: begin
+        uf_find_valid_o[0] = 1'b1;
+        uf_find_o[0]       = '{label: '0, tag: '0};
+        if (uf_find_ready_i[0]) state_d = StAbortWait;
+      end
+      StAbortWait: begin
+        if (uf_find_rsp_valid_i[0]) begin
+          uf_clear_o    = 1'b1;
+          list_clear    = 1'b1;
+          pipe_flush    = 1'b1;
+          sweep_start_o = 1'b1;
+          state_d       = StAbortSweep;
+        end
+      end
+      StAbortSweep: begin
+        if (!sweep_busy_i) state_d = StIdle;
+      end
       default: state_d = StIdle;
     endcase
 
-    // Action on the first slot that needs one, also in the cycle the root
-    // comes back
-    if (slot_act) begin
-      if (slot_need_query[pick]) begin
-        ers_q_valid_o = 1'b1;
-        state_d = StErasureWait;
-      end else if (slots[pick].boundary) begin
-        uf_update_valid_o = 1'b1;
-        uf_update_o = '{
-            label: root_used,
-            add_size: 1'b0,
-            flip_parity: 1'b0,
-            set_boundary: 1'b1,
-            set_commit: 1'b0
-        };
-      end else if (slot_untouched[pick]) begin
-        uf_update_valid_o = 1'b1;
-        uf_update_o = '{
-            label: root_used,
-            add_size: 1'b1,
-            flip_parity: 1'b0,
-            set_boundary: 1'b0,
-            set_commit: commit_other
-        };
-        if (uf_update_ready_i) begin
-          list_push = 1'b1;
-          list_push_entry = other_vertex;
-          word_next[slots[pick].word] =
-              set_vertex(word_next[slots[pick].word], slots[pick].lane, root_used, '0, 1'b0, 1'b0);
-          dirty_next[slots[pick].word] = 1'b1;
-          if (list_full_held) state_d = StDone;
-        end
-      end else begin
-        uf_merge_valid_o = 1'b1;
-        if (uf_merge_ready_i) state_d = StMergeWait;
-      end
+    // Losses in growth
+    fusion_lost = pipe_fusion && fusion_full;
+    push_lost   = list_push && list_full_held;
+    if (grow_phase && (fusion_lost || push_lost)) begin
+      pipe_flush = 1'b1;
+      state_d = StDone;
     end
 
-    if (take_next) dirty_next = '0;
-    event_o.fault_frontier = (list_push && list_full_held) ||
+    if (load_abort_i && state_q inside {StLoadItem, StLoadWords, StLoadPair, StLoadAlloc,
+                                        StLoadWrite, StDrain, StSlots, StErasureWait,
+                                        StErasureAnswer, StMergeWait}) begin
+      item_ready_o = 1'b0;
+      load_take = 1'b0;
+      state_d = StAbort;
+    end
+
+    event_o.fault_frontier = push_lost || (grow_phase && fusion_lost) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
-      load_mode_q  <= 1'b0;
       lost_q       <= LostNone;
       clusters_q   <= '0;
       step_left_q  <= '0;
@@ -935,26 +956,22 @@ module bsq_growth_engine
       dirty_q <= dirty_next;
 
       if (state_q == StIdle && start_i) begin
-        load_mode_q <= 1'b1;
-        lost_q      <= LostNone;
-        clusters_q  <= '0;
+        lost_q     <= LostNone;
+        clusters_q <= '0;
       end
       if (uf_alloc_valid_o && uf_alloc_ready_i) clusters_q <= clusters_q + 1'b1;
       if (event_o.fault_clusters) lost_q <= LostClusters;
-      if (list_push && list_full_held) lost_q <= LostFrontier;
-      if (state_q == StFence) load_mode_q <= 1'b0;
-      if (state_q == StStep && state_d == StFetch) begin
-        step_left_q <= list_count;
-      end
+      if (push_lost || (grow_phase && fusion_lost)) lost_q <= LostFrontier;
+      if (state_q == StStep && state_d == StGrow) step_left_q <= list_count;
       if (list_pop) step_left_q <= step_left_q - 1'b1;
 
-      // Slot bookkeeping of the current vertex
-      if (state_q == StLoadWords || state_q == StLoadWrite || grow_bump) begin
+      // Slot bookkeeping of the loaded vertex
+      if (state_q == StLoadWords || state_q == StLoadWrite) begin
         done_q    <= '0;
         queried_q <= '0;
         erased_q  <= '0;
       end
-      if (slot_act) begin
+      if (state_q == StSlots && pick_any) begin
         if (slot_need_query[pick]) begin
           queried_q[pick] <= 1'b1;
           query_slot_q    <= pick;
@@ -964,7 +981,7 @@ module bsq_growth_engine
           done_q[pick] <= 1'b1;
         end
       end
-      if (state_q == StErasureWait) erased_q[query_slot_q] <= ers_a_i.hit;
+      if (state_q == StErasureAnswer) erased_q[query_slot_q] <= ers_a_i.hit;
     end
   end
 
@@ -972,28 +989,21 @@ module bsq_growth_engine
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) desc_q <= start_desc_i;
     if (load_take) begin
-      item_q   <= item_i;
-      vertex_q <= item_vertex;
+      item_q      <= item_i;
+      vertex_q    <= item_vertex;
+      word_bank_q <= item_word_bank;
+      word_addr_q <= item_word_addr;
     end
-    if (list_pop_valid && state_q == StFetchData) vertex_q <= list_pop_entry;
-    if (take_next) vertex_q <= next_vertex;
-    if (state_q == StRead) begin
-      word_bank_q <= nbr_word_bank;
-      word_addr_q <= nbr_word_addr;
+    if (state_q == StFuse) begin
+      vertex_q     <= fusion_head.vertex;
+      pair_label_q <= fusion_head.b;
     end
-    if (take_next || load_take) begin
-      word_bank_q <= next_word_bank;
-      word_addr_q <= next_word_addr;
-    end
-    if (state_q == StWords) begin
-      word_q <= words_in;
-    end else begin
-      word_q <= word_next;
-    end
+    if (state_q == StPairData) pair_second_q <= partner_first ? vertex_q : partner_vertex;
+    word_q <= word_next;
 
-    // Root of the current vertex's cluster
+    // Root of the loaded vertex's cluster
     if (uf_alloc_valid_o && uf_alloc_ready_i) root_q <= alloc_label;
-    if (found) root_q <= found_root;
+    if (state_q == StLoadWords && item_q.pair != PairNone) root_q <= slot_label[pair_slot];
     if (state_q == StMergeWait && uf_merge_rsp_valid_i) root_q <= uf_merge_rsp_i.root;
   end
 
@@ -1012,28 +1022,45 @@ module bsq_growth_engine
   logic unused_inputs;
   assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_i.absorbed,
                            uf_merge_rsp_i.joined, uf_merge_rsp_i.attr, item_q.t, item_q.y,
-                           item_q.x};
+                           item_q.x, uf_find_rsp_valid_i[1], uf_find_rsp_i[1], uf_find_ready_i[1],
+                           self_vertex};
 
 `ifndef SYNTHESIS
   // Cycles per phase of every window, printed with +bsq_engine_cycles
   int unsigned load_cycles;
   int unsigned grow_cycles;
+  int unsigned fuse_cycles;
+  int unsigned other_cycles;
+  int unsigned entries;
   int unsigned steps;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle) begin
-      load_cycles <= 0;
-      grow_cycles <= 0;
-      steps       <= 0;
+      load_cycles  <= 0;
+      grow_cycles  <= 0;
+      fuse_cycles  <= 0;
+      other_cycles <= 0;
+      entries      <= 0;
+      steps        <= 0;
     end else if (state_q != StDone) begin
-      if (load_mode_q) load_cycles <= load_cycles + 1;
-      else grow_cycles <= grow_cycles + 1;
+      if (state_q inside {StLoadItem, StLoadWords, StLoadPair, StLoadAlloc, StLoadWrite, StDrain,
+                          StSlots, StErasureWait, StErasureAnswer, StMergeWait}) begin
+        load_cycles <= load_cycles + 1;
+      end else if (state_q == StGrow) begin
+        grow_cycles <= grow_cycles + 1;
+      end else if (state_q inside {StFuse, StPairRead, StPairData, StPairPush}) begin
+        fuse_cycles <= fuse_cycles + 1;
+      end else begin
+        other_cycles <= other_cycles + 1;
+      end
+      if (fetch_take) entries <= entries + 1;
       if (event_o.growth_step) steps <= steps + 1;
     end
     if (state_q != StDone && state_d == StDone && $test$plusargs("bsq_engine_cycles")) begin
       $display(
-          "bsq_growth_engine: basis %0d window %0d: load %0d cycles, growth %0d cycles, %0d steps, %0d clusters, lost %0d",
-          desc_q.basis, desc_q.index, load_cycles, grow_cycles, steps, clusters_q, lost_q);
+          "bsq_growth_engine: basis %0d window %0d: load %0d, grow %0d for %0d entries, fusion %0d, other %0d cycles, %0d steps, %0d clusters, lost %0d",
+          desc_q.basis, desc_q.index, load_cycles, grow_cycles, entries, fuse_cycles, other_cycles,
+          steps, clusters_q, lost_q);
     end
   end
 
@@ -1048,15 +1075,16 @@ module bsq_growth_engine
       grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(
       grown_o
   ));
-  a_item_ready_states :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      item_ready_o |-> state_q == StLoadItem || state_q == StLoadWords || state_q == StDrain);
   a_pop_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      list_pop |-> !load_mode_q && step_left_q != '0);
-  a_one_read_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(take_next && load_take) && !((take_next || load_take) && state_q == StRead));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_pop |-> step_left_q != '0);
+  a_fetch_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_count_q <= ($clog2(
+      FetchDepth
+  ) + 1)'(FetchDepth));
+  a_pipe_idle_outside_growth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !grow_phase |-> !pipe_update_valid);
+  a_fusion_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fusion_index_q <= fusion_count_q);
 `endif
 
 endmodule

@@ -254,10 +254,12 @@ package bsq_pkg;
     logic              defect;
     logic              erased;
     pair_e             pair;
+    logic              pair_first;
     logic              last;
   } load_item_t;
   // A load item with neither defect nor erased set is the bare end marker of
-  // a window whose last vertex needs no load.
+  // a window whose last vertex needs no load. pair_first marks the earlier
+  // defect of a predecoded pair, whose partner follows with pair set.
 
   // Vertex plane organization: six banks by (layer mod 3, row-pair parity),
   // one word per row pair holding rows 2p and 2p+1, eight vertices each.
@@ -449,6 +451,15 @@ package bsq_pkg;
     logic [YW-1:0]     y;
     logic [XW-1:0]     x;
   } vtx_t;
+
+  // Fusion list entry of the growth engine: two labels, or a label and a
+  // boundary, with the vertex whose edge was completed
+  typedef struct packed {
+    label_t a;
+    label_t b;
+    logic   boundary;
+    vtx_t   vertex;
+  } fusion_entry_t;
 
   // Cluster root attributes. A cluster can hold every vertex of a window.
   localparam int unsigned ClusterSizeW = 13;

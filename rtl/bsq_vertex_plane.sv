@@ -88,7 +88,6 @@ module bsq_vertex_plane
     logic [ VpCols-1:0] wr_col;
     logic [VpAddrW-1:0] wr_addr;
     logic [VpWordW-1:0] wr_data;
-    logic [VpWordW-1:0] wr_mask;
 
     always_comb begin
       if (sweeping_q) begin
@@ -115,21 +114,24 @@ module bsq_vertex_plane
       end
     end
 
-    assign wr_mask = VpWordW'(vp_col_mask(vp_cols_t'(wr_col)));
-
-    bsq_ram_1r1w #(
-        .Depth(VpDepth),
-        .Width(VpWordW)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en),
-        .rd_addr_i(rd_addr),
-        .rd_data_o(rd_data),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(wr_data),
-        .wr_mask_i(wr_mask)
-    );
+    // One register file per column, so a write leaves the other columns and
+    // a read of them in the same cycle untouched
+    for (genvar col = 0; col < VpCols; col++) begin : g_col
+      bsq_ram_1r1w #(
+          .Depth(VpDepth),
+          .Width(VpColW),
+          .Macro(1'b1)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (rd_en),
+          .rd_addr_i(rd_addr),
+          .rd_data_o(rd_data[col*VpColW+:VpColW]),
+          .wr_en_i  (wr_en && wr_col[col]),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data[col*VpColW+:VpColW]),
+          .wr_mask_i({VpColW{1'b1}})
+      );
+    end
 
     assign a_rd_data_o[bank] = rd_data;
     assign b_rd_data_o[bank] = rd_data;

@@ -226,7 +226,8 @@ module bsq_window_store
 
   // Erasure list
   if (Cfg.erasure) begin : g_erasure
-    logic [RoundW-1:0] scan_round;
+    logic        [RoundW-1:0] scan_round;
+    ers_answer_t              list_answer;
 
     assign scan_round = first_round_q + RoundW'(t_q);
 
@@ -244,7 +245,7 @@ module bsq_window_store
         .keep_round_i   (keep_round_i),
         .query_valid_i  (ers_q_valid_i),
         .query_i        (ers_q_i),
-        .answer_o       (ers_a_o),
+        .answer_o       (list_answer),
         .scan_start_i   (layer_begin_q),
         .scan_round_i   (scan_round),
         .scan_basis_i   (basis_q),
@@ -252,6 +253,9 @@ module bsq_window_store
         .scan_busy_o    (scan_busy),
         .erased_o       (erased)
     );
+
+    // Answers leave two cycles after the query
+    always_ff @(posedge clk_i) ers_a_o <= list_answer;
   end else begin : g_no_erasure
     logic unused_ers;
 

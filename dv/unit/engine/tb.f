@@ -3,7 +3,7 @@ rtl/bsq_ram_1r1w.sv
 rtl/bsq_vertex_plane.sv
 rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
-rtl/bsq_growth_ahead.sv
+rtl/bsq_growth_pipe.sv
 rtl/bsq_growth_neighbors.sv
 rtl/bsq_growth_frontier.sv
 rtl/bsq_growth_engine.sv

@@ -1,5 +1,5 @@
 // Growth engine, cluster table and vertex plane against the reference model's
-// state after growth
+// state after growth, with the engine's cycle counts
 module tb_growth;
   import bsq_pkg::*;
   import bsq_model_pkg::*;
@@ -54,6 +54,8 @@ module tb_growth;
   logic          [            63:0]             b_fr_rd_data;
   logic                                         owner;
   logic                                         sweep_start;
+  logic                                         engine_sweep;
+  logic                                         load_abort;
   logic                                         sweep_busy;
   logic                                         init_done;
   logic                                         uf_clear;
@@ -123,7 +125,7 @@ module tb_growth;
       .b_fr_wr_en_i  (1'b0),
       .b_fr_wr_addr_i('0),
       .b_fr_wr_data_i('0),
-      .sweep_start_i (sweep_start),
+      .sweep_start_i (sweep_start || engine_sweep),
       .sweep_busy_o  (sweep_busy),
       .init_done_o   (init_done)
   );
@@ -135,6 +137,7 @@ module tb_growth;
       .rst_ni              (rst_n),
       .start_i             (start),
       .start_desc_i        (start_desc),
+      .load_abort_i        (load_abort),
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),
@@ -145,6 +148,8 @@ module tb_growth;
       .vp_wr_col_o         (a_wr_col),
       .vp_wr_addr_o        (a_wr_addr),
       .vp_wr_data_o        (a_wr_data),
+      .sweep_start_o       (engine_sweep),
+      .sweep_busy_i        (sweep_busy),
       .fr_rd_en_o          (a_fr_rd_en),
       .fr_rd_addr_o        (a_fr_rd_addr),
       .fr_rd_data_i        (a_fr_rd_data),
@@ -215,29 +220,36 @@ module tb_growth;
       .oversize_o           (uf_oversize)
   );
 
-  // Erasure list stand-in: answers one cycle after the query
+  // Erasure store stand-in: answers two cycles after the query
+  ers_answer_t ers_early;
+
+  always @(posedge clk) ers_a.hit <= ers_early.hit;
+
   always @(posedge clk) begin
-    ers_a.hit <= 1'b0;
+    ers_early.hit <= 1'b0;
     if (rst_n && ers_q_valid) begin
       automatic int t = int'(ers_q.round) - int'(cur_desc.first_round);
       if (ers_q.basis != cur.basis) $fatal(1, "erasure query of the wrong basis");
       if (t < 0 || t >= cur.num_layers) $fatal(1, "erasure query of round %0d", ers_q.round);
       if (int'(ers_q.row) >= cur.d || int'(ers_q.col) >= cur.d)
         $fatal(1, "erasure query off the lattice (%0d, %0d)", ers_q.row, ers_q.col);
-      ers_a.hit <= cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+      ers_early.hit <= cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
     end
   end
 
-  // Load items, offered with random gaps
+  // Load items, offered with random gaps unless gapless is set
   load_item_t item_queue[$];
+  bit gapless = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
+    end else if (load_abort) begin
+      item_valid <= 1'b0;
     end else begin
       if (item_valid && item_ready) void'(item_queue.pop_front());
       if (!item_valid || item_ready) begin
-        if (item_queue.size() != 0 && rng.chance(800_000)) begin
+        if (item_queue.size() != 0 && (gapless || rng.chance(800_000))) begin
           item_valid <= 1'b1;
           item <= item_queue[0];
         end else begin
@@ -247,14 +259,17 @@ module tb_growth;
     end
   end
 
+  // Steps and grow-phase cycles. The grow phase is taken from the engine's
+  // own phase flag, because no port shows where it ends.
   int unsigned steps_seen;
+  int unsigned grow_phase_cycles;
+  longint unsigned last_item_cycle;
 
-  always @(posedge clk) if (rst_n && growth_event.growth_step) steps_seen++;
-
-  // Growth cycles by engine state, printed with +hist for the cycle budget
-  int unsigned state_hist[32];
-
-  always @(posedge clk) if (rst_n && !u_growth.load_mode_q && !idle) state_hist[u_growth.state_q]++;
+  always @(posedge clk) begin
+    if (rst_n && growth_event.growth_step) steps_seen++;
+    if (rst_n && u_growth.grow_phase) grow_phase_cycles++;
+    if (rst_n && item_valid && item_ready && item.last) last_item_cycle = cycle;
+  end
 
   // Stimulus
   function automatic frame_bits_t random_frame(int d, int unsigned ppm);
@@ -315,6 +330,13 @@ module tb_growth;
     return desc;
   endfunction
 
+  // The earlier defect of a predecoded pair, as the model pairs them
+  function automatic load_item_t with_pair_first(bsq_window w, load_item_t item);
+    int v = w.vid(int'(item.t), int'(item.y), int'(item.x));
+    item.pair_first = (item.defect || item.erased) && w.partner[v] > v;
+    return item;
+  endfunction
+
   // Result readout over client b and the peel find port
   words_t plane[VpDepth];
 
@@ -356,52 +378,193 @@ module tb_growth;
 
   int unsigned errors = 0;
   int unsigned windows_run = 0;
-  int unsigned worst_load = 0;
-  longint unsigned latency_grow_cycles = 0;
-  longint unsigned latency_visits = 0;
-  int unsigned worst_grow = 0;
-  string worst_name = "";
 
   function automatic void fail(string name, string what);
     errors++;
     if (errors < 40) $display("%s: %s", name, what);
   endfunction
 
+  // Cycle figures of the d = 17, p = 0.5% windows
   bit latency_set = 1'b0;
+  longint unsigned latency_items = 0;
+  longint unsigned latency_load_cycles = 0;
+  longint unsigned latency_grow_phase = 0;
+  longint unsigned latency_entries = 0;
+  longint unsigned latency_growth = 0;
+  int unsigned latency_windows = 0;
+  int unsigned worst_load = 0;
+  int unsigned worst_growth = 0;
+  string worst_name = "";
+
+  // Grow-phase bound: one cycle an entry, one more for each absorb, fusion
+  // entry and erasure query past the first of an entry, a cluster-table
+  // go-round for each hop past the first of a label's first find in a step,
+  // and a pipeline fill and drain at every step. The table compresses the
+  // path of a label on its first find, which the shadow parents follow.
+  localparam int unsigned StepOverhead = 16;
+  localparam int unsigned GoRoundCycles = 6;
+
+  function automatic longint unsigned grow_phase_bound(bsq_window w);
+    bsq_window m = w.copy();
+    int shadow[$];
+    longint unsigned extra = 0;
+    if (!m.load_window()) return 0;
+    shadow = m.cl_parent;
+    while (m.any_active() && m.lost == LostNone) begin
+      bit seen[int];
+      int parent_before[$] = m.cl_parent;
+      foreach (m.frontier[k]) begin
+        int v = m.frontier[k];
+        int label = m.label[v];
+        int queries = 0;
+        if (!seen.exists(label)) begin
+          int hop = label;
+          int hops = 0;
+          seen[label] = 1'b1;
+          while (shadow[hop] != hop) begin
+            hop = shadow[hop];
+            hops++;
+          end
+          if (hops > 1) extra += longint'(GoRoundCycles) * longint'(hops - 1);
+          shadow[label] = hop;
+        end
+        if (m.touches_erased[v]) begin
+          for (int slot = 0; slot < 4; slot++) begin
+            slot_end_t e = m.vslot(v, slot);
+            if (e.kind == EndLeft || e.kind == EndRight ||
+                (e.kind == EndVertex && m.touches_erased[m.vid(
+                    e.t, e.y, e.x
+                )]))
+              queries++;
+          end
+        end
+        if (queries > 1) extra += longint'(queries - 1);
+      end
+      void'(m.grow_step());
+      foreach (m.cl_parent[label]) begin
+        if (parent_before[label] == label && m.cl_parent[label] != label)
+          shadow[label] = m.cl_parent[label];
+      end
+    end
+    return longint'(w.work.frontier_visits) + longint'(w.work.absorbs) +
+        longint'(w.work.fusion_entries) + longint'(StepOverhead) * longint'(w.work.growth_steps) +
+        extra;
+  endfunction
+
+  // Cluster membership: labels of one model cluster share one table root,
+  // and labels of different model clusters do not
+  task automatic check_clusters(string name, bsq_window w, output int rtl_root[int]);
+    int model_to_rtl[int];
+    int rtl_to_model[int];
+    rtl_root.delete();
+    for (int label = 0; label < w.cl_parent.size(); label++) begin
+      uf_find_rsp_t rsp;
+      int model_root = w.find(label);
+      table_find(label, rsp);
+      rtl_root[label] = int'(rsp.root);
+      if (!model_to_rtl.exists(model_root) && !rtl_to_model.exists(int'(rsp.root))) begin
+        model_to_rtl[model_root] = int'(rsp.root);
+        rtl_to_model[int'(rsp.root)] = model_root;
+      end else if (!model_to_rtl.exists(
+              model_root
+          ) || model_to_rtl[model_root] != int'(rsp.root) ||
+              rtl_to_model[int'(rsp.root)] != model_root) begin
+        fail(name, $sformatf(
+             "label %0d in the cluster of root %0d, model cluster of %0d",
+             label,
+             rsp.root,
+             model_root
+             ));
+        continue;
+      end
+      if (int'(rsp.attr.size) != w.cl_size[model_root] ||
+          rsp.attr.parity != w.cl_parity[model_root] ||
+          rsp.attr.boundary != w.cl_boundary[model_root] ||
+          rsp.attr.commit != w.cl_commit[model_root]) begin
+        fail(name, $sformatf(
+             "label %0d cluster attr %p, model size %0d parity %0d boundary %0d commit %0d",
+             label,
+             rsp.attr,
+             w.cl_size[model_root],
+             w.cl_parity[model_root],
+             w.cl_boundary[model_root],
+             w.cl_commit[model_root]
+             ));
+      end
+    end
+  endtask
+
+  // Every vertex: cluster, growth count, pending and erasure flag
+  function automatic void check_plane(string name, bsq_window w, int rtl_root[int]);
+    for (int t = 0; t < w.num_layers; t++) begin
+      for (int y = 0; y <= w.d; y++) begin
+        for (int x = 0; x < stab_cols(w.d); x++) begin
+          int v = w.vid(t, y, x);
+          vp_vertex_t field = plane_field(t, y, x);
+          int label = int'(field.label);
+          bit untouched = label == int'(label_mark(Cfg, MarkUntouched));
+          string where = $sformatf("vertex (t %0d, y %0d, x %0d)", t, y, x);
+          if (untouched != (w.label[v] < 0)) begin
+            fail(name, $sformatf("%s label %0d, model %0d", where, label, w.label[v]));
+          end else if (!untouched) begin
+            int model_root = w.find(w.label[v]);
+            if (!rtl_root.exists(
+                    label
+                ) || !rtl_root.exists(
+                    model_root
+                ) || rtl_root[label] != rtl_root[model_root])
+              fail(name, $sformatf(
+                   "%s label %0d not in the cluster of model root %0d", where, label, model_root));
+          end
+          if (int'(field.grow) != w.grow[v])
+            fail(name, $sformatf("%s g %0d, model %0d", where, field.grow, w.grow[v]));
+          if (field.pending != w.defect[v])
+            fail(name, $sformatf("%s pending %0d, model %0d", where, field.pending, w.defect[v]));
+          if (field.erased != w.touches_erased[v])
+            fail(name, $sformatf(
+                 "%s erasure %0d, model %0d", where, field.erased, w.touches_erased[v]));
+        end
+      end
+    end
+  endfunction
+
+  task automatic wait_idle();
+    @(negedge clk);
+    while (sweep_busy || !init_done || !idle) @(negedge clk);
+  endtask
 
   task automatic run_window(string name, bsq_window w, int index, bit quiet);
     longint unsigned start_cycle;
-    longint unsigned load_cycle;
     longint unsigned grown_cycle;
     int unsigned load_len;
-    int unsigned grow_len;
+    int unsigned growth_len;
     int unsigned errors_before = errors;
-    int roots[int];
+    int rtl_root[int];
 
     w.decode();
     cur = w;
     cur_desc = window_desc(w, index);
-    @(negedge clk);
-    while (sweep_busy || !init_done || !idle) @(negedge clk);
+    wait_idle();
     steps_seen = 0;
-    foreach (state_hist[i]) state_hist[i] = 0;
+    grow_phase_cycles = 0;
+    last_item_cycle = 0;
     start = 1'b1;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
     start_cycle = cycle;
-    load_cycle = 0;
-    foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
+    foreach (w.load_items[i]) item_queue.push_back(with_pair_first(w, w.load_items[i]));
     while (!grown_valid) begin
       @(negedge clk);
-      if (load_cycle == 0 && !u_growth.load_mode_q) load_cycle = cycle;
       if (cycle - start_cycle > longint'(Watchdog)) $fatal(1, "%s: growth watchdog", name);
     end
     grown_cycle = cycle;
     if (item_queue.size() != 0) fail(name, $sformatf("%0d load items left", item_queue.size()));
     item_queue.delete();
+    load_len   = int'((last_item_cycle == 0 ? grown_cycle : last_item_cycle) - start_cycle);
+    growth_len = int'(grown_cycle - start_cycle) - load_len;
 
-    // Result
+    // Outcome, and every cluster and vertex when the window was not lost
     if (grown.lost != w.lost) fail(name, $sformatf("lost %0d, model %0d", grown.lost, w.lost));
     if (int'(grown.clusters) != w.cl_parent.size())
       fail(name, $sformatf("%0d clusters, model %0d", grown.clusters, w.cl_parent.size()));
@@ -409,61 +572,13 @@ module tb_growth;
     if (w.lost == LostNone) begin
       if (int'(steps_seen) != w.work.growth_steps)
         fail(name, $sformatf("%0d growth steps, model %0d", steps_seen, w.work.growth_steps));
-
+      if (longint'(grow_phase_cycles) > grow_phase_bound(w))
+        fail(name, $sformatf(
+             "%0d grow-phase cycles, bound %0d", grow_phase_cycles, grow_phase_bound(w)));
       owner = 1'b1;
       read_plane();
-
-      // Cluster table: roots and root attributes of every label
-      for (int label = 0; label < w.cl_parent.size(); label++) begin
-        uf_find_rsp_t rsp;
-        int root = w.find(label);
-        table_find(label, rsp);
-        roots[label] = int'(rsp.root);
-        if (int'(rsp.root) != root) begin
-          fail(name, $sformatf("label %0d root %0d, model %0d", label, rsp.root, root));
-        end else if (root == label) begin
-          if (int'(rsp.attr.size) != w.cl_size[root] || rsp.attr.parity != w.cl_parity[root] ||
-              rsp.attr.boundary != w.cl_boundary[root] || rsp.attr.commit != w.cl_commit[root]) begin
-            fail(name, $sformatf(
-                 "root %0d attr %p, model size %0d parity %0d boundary %0d commit %0d",
-                 root,
-                 rsp.attr,
-                 w.cl_size[root],
-                 w.cl_parity[root],
-                 w.cl_boundary[root],
-                 w.cl_commit[root]
-                 ));
-          end
-        end
-      end
-
-      // Vertex plane: cluster, growth count, pending and erasure flag of every vertex
-      for (int t = 0; t < w.num_layers; t++) begin
-        for (int y = 0; y <= w.d; y++) begin
-          for (int x = 0; x < stab_cols(w.d); x++) begin
-            int v = w.vid(t, y, x);
-            vp_vertex_t field = plane_field(t, y, x);
-            int label = int'(field.label);
-            bit untouched = label == int'(label_mark(Cfg, MarkUntouched)) % (1 << LabelW);
-            string where = $sformatf("vertex (t %0d, y %0d, x %0d)", t, y, x);
-            if (untouched != (w.label[v] < 0)) begin
-              fail(name, $sformatf("%s label %0d, model %0d", where, label, w.label[v]));
-            end else if (!untouched) begin
-              if (!roots.exists(label) || roots[label] != w.find(w.label[v]))
-                fail(name, $sformatf(
-                     "%s in cluster of label %0d, model root %0d", where, label, w.find(w.label[v])
-                     ));
-            end
-            if (int'(field.grow) != w.grow[v])
-              fail(name, $sformatf("%s g %0d, model %0d", where, field.grow, w.grow[v]));
-            if (field.pending != w.defect[v])
-              fail(name, $sformatf("%s pending %0d, model %0d", where, field.pending, w.defect[v]));
-            if (field.erased != w.touches_erased[v])
-              fail(name, $sformatf(
-                   "%s erasure %0d, model %0d", where, field.erased, w.touches_erased[v]));
-          end
-        end
-      end
+      check_clusters(name, w, rtl_root);
+      check_plane(name, w, rtl_root);
       owner = 1'b0;
     end
 
@@ -475,29 +590,58 @@ module tb_growth;
     @(negedge clk);
     sweep_start = 1'b0;
 
-    load_len = int'((load_cycle == 0 ? grown_cycle : load_cycle) - start_cycle);
-    grow_len = int'(grown_cycle - start_cycle) - load_len;
     windows_run++;
     if (w.lost == LostNone && latency_set) begin
-      latency_grow_cycles += grow_len;
-      latency_visits += w.work.frontier_visits;
-    end
-    if (w.lost == LostNone && latency_set && load_len + grow_len > worst_load + worst_grow) begin
-      worst_load = load_len;
-      worst_grow = grow_len;
-      worst_name = name;
-    end
-    if ($test$plusargs("hist") && !quiet) begin
-      for (int i = 0; i < 32; i++) if (state_hist[i] != 0) $write(" %0d:%0d", i, state_hist[i]);
-      $write("\n");
+      latency_windows++;
+      latency_items += w.load_items.size();
+      latency_load_cycles += load_len;
+      latency_grow_phase += grow_phase_cycles;
+      latency_entries += w.work.frontier_visits;
+      latency_growth += growth_len;
+      if (load_len + growth_len > worst_load + worst_growth) begin
+        worst_load   = load_len;
+        worst_growth = growth_len;
+        worst_name   = name;
+      end
     end
     if (!quiet || errors != errors_before) begin
       $display(
-          "%s: %s, lost %0d, %0d items, %0d clusters, %0d steps, %0d visits, %0d absorbs, %0d merges, load %0d, growth %0d cycles",
+          "%s: %s, lost %0d, %0d items, %0d clusters, %0d steps, %0d entries, %0d absorbs, %0d fusion entries, load %0d, growth %0d (grow phases %0d) cycles",
           name, errors != errors_before ? "FAIL" : "ok", w.lost, w.load_items.size(),
           w.cl_parent.size(), w.work.growth_steps, w.work.frontier_visits, w.work.absorbs,
-          w.work.merges, load_len, grow_len);
+          w.work.fusion_entries, load_len, growth_len, grow_phase_cycles);
     end
+  endtask
+
+  // Early-load abort after some items: the engine sweeps the plane and
+  // reports idle, and the next window decodes from a clean plane
+  task automatic run_abort(string name, bsq_window w, int index, int after_items);
+    int unsigned taken = 0;
+    w.decode();
+    cur = w;
+    cur_desc = window_desc(w, index);
+    wait_idle();
+    start = 1'b1;
+    start_desc = cur_desc;
+    @(negedge clk);
+    start = 1'b0;
+    foreach (w.load_items[i]) item_queue.push_back(with_pair_first(w, w.load_items[i]));
+    while (taken < after_items && !(item_queue.size() == 1)) begin
+      if (item_valid && item_ready) taken++;
+      @(negedge clk);
+    end
+    load_abort = 1'b1;
+    @(negedge clk);
+    load_abort = 1'b0;
+    item_queue.delete();
+    @(negedge clk);
+    if (idle) fail(name, "idle before the sweep ended");
+    for (int i = 0; i < 200 && !idle; i++) @(negedge clk);
+    if (!idle) fail(name, "not idle 200 cycles after the abort");
+    if (sweep_busy) fail(name, "idle while the plane sweep runs");
+    if (grown_valid) fail(name, "result offered for an aborted window");
+    windows_run++;
+    $display("%s: abort after %0d items", name, taken);
   endtask
 
   function automatic bsq_window blank(int d, bit basis, int layers, int commit, bit open_bottom,
@@ -526,6 +670,7 @@ module tb_growth;
     b_rd_en = '0;
     b_rd_addr = '0;
     sweep_start = 1'b0;
+    load_abort = 1'b0;
     grown_ready = 1'b0;
     peel_find_valid = 1'b0;
     peel_find_req = '0;
@@ -560,6 +705,39 @@ module tb_growth;
     w.events[2][frame_bit(3, 0)] = 1'b1;
     run_window("corners", w, index++, 1'b0);
 
+    // Runs of entries on one plane word: consecutive entries read and write
+    // the same word while the older ones are still in flight
+    for (int weight = 1; weight <= 3; weight++) begin
+      w = blank(17, weight % 2, 12, 6, 1'b1, 1'b1);
+      w.ws = weight;
+      w.wt = weight;
+      for (int x = 0; x < 8; x++) begin
+        w.events[5][frame_bit(8, x)] = 1'b1;
+        if (x % 2 == 0) w.events[5][frame_bit(9, x)] = 1'b1;
+      end
+      run_window($sformatf("one word, weight %0d", weight), w, index++, 1'b0);
+
+      w = blank(9, weight % 2, 8, 4, 1'b1, 1'b1);
+      w.ws = weight;
+      w.wt = weight;
+      w.events[3][frame_bit(4, 0)] = 1'b1;
+      w.events[3][frame_bit(4, 3)] = 1'b1;
+      w.events[3][frame_bit(5, 2)] = 1'b1;
+      run_window($sformatf("one word, sparse, weight %0d", weight), w, index++, 1'b0);
+
+      // Neighbouring words: the row pairs above and below and the layers
+      // around share neighbors, so their entries forward to each other
+      w = blank(17, weight % 2, 12, 6, 1'b1, 1'b1);
+      w.ws = weight;
+      w.wt = weight;
+      for (int t = 4; t <= 7; t++) begin
+        for (int y = 6; y <= 11; y++) begin
+          if ((t + y) % 2 == 0) w.events[t][frame_bit(y, (t+y)%8)] = 1'b1;
+        end
+      end
+      run_window($sformatf("neighbouring words, weight %0d", weight), w, index++, 1'b0);
+    end
+
     w = random_window(17, 0, 34, 17, 1'b1, 1'b1, 80_000, 0, 1'b1);
     run_window("cluster overflow", w, index++, 1'b0);
 
@@ -584,37 +762,73 @@ module tb_growth;
         fail("frontier overflow", "no window of the search overflowed the model's list");
     end
 
-    // Frontier capacity exactly reached (512 entries, not lost) and exceeded by one
-    for (int target = Cfg.frontier_depth; target <= Cfg.frontier_depth + 1; target++) begin
-      automatic int defects = 60;
+    // Frontier capacity exactly reached (not lost) and exceeded by one. The
+    // search needs a few hundred model decodes at 512 entries and finds no
+    // such window within the run time at 1,024, so the build without the
+    // predecoder leaves it out and says so.
+    if (Cfg.frontier_depth > 512) begin
+      $display("frontier capacity: exact-capacity windows not searched at %0d entries",
+               Cfg.frontier_depth);
+    end else begin
+      for (int target = Cfg.frontier_depth; target <= Cfg.frontier_depth + 1; target++) begin
+        automatic int defects = 60;
+        automatic int found = 0;
+        for (int k = 0; k < 3000 && found == 0; k++) begin
+          w = blank(17, k % 2, 34, 17, 1'b0, 1'b0);
+          w.ws = 1;
+          w.wt = 1;
+          w.frontier_cap = 1 << 20;
+          for (int n = 0; n < defects; n++) begin
+            w.events[rng.range(0, 33)][frame_bit(int'(rng.range(0, 17)), int'(rng.range(0, 7)))] =
+                1'b1;
+          end
+          w.decode();
+          if (w.work.peak_frontier == target) begin
+            w.frontier_cap = int'(Cfg.frontier_depth);
+            run_window($sformatf("frontier peak %0d", target), w, index++, 1'b0);
+            found++;
+          end else if (w.work.peak_frontier < target) begin
+            defects++;
+          end else if (defects > 10) begin
+            defects--;
+          end
+        end
+        if (found == 0)
+          fail("frontier capacity", $sformatf("no window with a peak of %0d", target));
+      end
+    end
+
+    // Fusion list over its depth: many clusters meet in one step while the
+    // frontier list and the cluster table still have room
+    begin
       automatic int found = 0;
-      for (int k = 0; k < 3000 && found == 0; k++) begin
-        w = blank(17, k % 2, 34, 17, 1'b0, 1'b0);
+      for (int k = 0; k < 200 && found == 0; k++) begin
+        w = random_window(17, k % 2, 6, 3, 1'b1, 1'b1, 10_000 + 2_000 * (k % 10), 0, 1'b0);
         w.ws = 1;
         w.wt = 1;
-        w.frontier_cap = 1 << 20;
-        for (int n = 0; n < defects; n++) begin
-          w.events[rng.range(0, 33)][frame_bit(int'(rng.range(0, 17)), int'(rng.range(0, 7)))] =
-              1'b1;
-        end
+        w.fusion_depth = 1 << 20;
         w.decode();
-        if (w.work.peak_frontier == target) begin
-          w.frontier_cap = int'(Cfg.frontier_depth);
-          run_window($sformatf("frontier peak %0d", target), w, index++, 1'b0);
+        if (w.lost == LostNone && w.work.peak_fusion > int'(Cfg.fusion_depth)) begin
+          w.fusion_depth = int'(Cfg.fusion_depth);
+          run_window("fusion list overflow", w, index++, 1'b0);
           found++;
-        end else if (w.work.peak_frontier < target) begin
-          defects++;
-        end else if (defects > 10) begin
-          defects--;
         end
       end
-      if (found == 0) fail("frontier capacity", $sformatf("no window with a peak of %0d", target));
+      if (found == 0) fail("fusion list overflow", "no window of the search overflowed it");
     end
 
     w = random_window(17, 1, 34, 17, 1'b1, 1'b1, 25_000, 0, 1'b0);
     w.ws = 3;
     w.wt = 3;
     run_window("dense, heavy weights", w, index++, 1'b0);
+
+    // Early-load abort in the middle of a load and right at its start
+    w = random_window(17, 0, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
+    run_abort("abort mid-load", w, index++, 40);
+    w = random_window(9, 1, 10, 5, 1'b1, 1'b1, 10_000, 20_000, 1'b0);
+    run_abort("abort at start", w, index++, 0);
+    w = random_window(17, 1, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
+    run_window("after abort", w, index++, 1'b0);
 
     // Random windows over distances, rates, weights and erasures
     foreach (dists[i]) begin
@@ -672,26 +886,61 @@ module tb_growth;
       run_window($sformatf("erasure d%0d #%0d", d, k), w, index++, 1'b1);
     end
 
-    // Latency windows: d = 17, p = 0.5%, default weights, full window
+    // Sustained rate: chains of four defects along time merge in the second
+    // step into even clusters, whose entries are then pushed back unchanged
+    // every step while one odd cluster in the middle grows slowly
+    begin
+      automatic longint unsigned cycles;
+      automatic longint unsigned entries;
+      w = blank(17, 0, 34, 17, 1'b1, 1'b1);
+      w.ws = 3;
+      w.wt = 3;
+      for (int block = 0; block < 3; block++) begin
+        for (int y = 1; y <= 16; y += 15) begin
+          for (int x = 1; x <= 5; x += 2) begin
+            for (int t = 0; t < 4; t++) w.events[3+10*block+t][frame_bit(y, x)] = 1'b1;
+          end
+        end
+      end
+      w.events[16][frame_bit(9, 1)] = 1'b1;
+      gapless = 1'b1;
+      run_window("push-back rate", w, index++, 1'b0);
+      gapless = 1'b0;
+      cycles  = grow_phase_cycles;
+      entries = w.work.frontier_visits;
+      $display(
+          "sustained grow phase: %0d cycles for %0d entries (%0d absorbs, %0d fusion entries, %0d steps), %0.3f cycles an entry",
+          cycles, entries, w.work.absorbs, w.work.fusion_entries, w.work.growth_steps,
+          real'(cycles) / real'(entries));
+      if (cycles > entries + longint'(w.work.absorbs) + longint'(w.work.fusion_entries) +
+          longint'(StepOverhead) * longint'(w.work.growth_steps) ||
+          real'(cycles) > 1.2 * real'(entries)) begin
+        fail("push-back rate", "grow phase slower than one entry a cycle");
+      end
+    end
+
+    // Latency windows: d = 17, p = 0.5%, default weights, full window, items
+    // offered every cycle
     latency_set = 1'b1;
+    gapless = 1'b1;
     for (int k = 0; k < 20; k++) begin
       w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
       run_window($sformatf("d17 p0.5%% #%0d", k), w, index++, 1'b0);
     end
+    gapless = 1'b0;
+    latency_set = 1'b0;
 
     $display("windows %0d, errors %0d", windows_run, errors);
-    $display("growth at d = 17, p = 0.5%%: %0d cycles for %0d frontier visits",
-             latency_grow_cycles, latency_visits);
-
-    // The look-ahead of roots keeps growth within three cycles a frontier
-    // visit. Losing it costs about a third more cycles, which this catches.
-    if (latency_grow_cycles > 3 * latency_visits) begin
-      $display("growth throughput: %0d cycles for %0d visits, more than three a visit",
-               latency_grow_cycles, latency_visits);
-      errors++;
-    end
+    $display(
+        "d = 17, p = 0.5%%, %0d windows: load %0d cycles for %0d items (%0.2f an item), grow phases %0d cycles for %0d entries (%0.2f an entry), growth %0d cycles (%0d a window on average)",
+        latency_windows, latency_load_cycles, latency_items,
+        real'(latency_load_cycles) / real'(latency_items), latency_grow_phase, latency_entries,
+        real'(latency_grow_phase) / real'(latency_entries), latency_growth,
+        latency_growth / latency_windows);
     $display("worst window at d = 17, p = 0.5%%: %s, load %0d cycles, growth %0d cycles",
-             worst_name, worst_load, worst_grow);
+             worst_name, worst_load, worst_growth);
+    if (latency_load_cycles > latency_items + 4 * latency_windows)
+      fail("load rate", "load slower than one item a cycle");
     if (errors == 0 && windows_run > 100) begin
       $display("TEST PASSED");
     end else begin
