@@ -90,6 +90,8 @@ module bsq_peeler_walk
   localparam int unsigned ListDepth = int'(Cfg.frontier_depth);
   localparam logic [LabelW-1:0] MarkBase = LabelW'((1 << LabelW) - 8);
   localparam int unsigned StartPtrW = $clog2(StartDepth);
+  // Pending bit of lane 0 in the state column, {erased, pending, g} a lane
+  localparam int unsigned PendingAt = vp_label_cols(Cfg) * VpColW + GrowW;
 
   typedef logic [ListW-1:0] index_t;
 
@@ -769,45 +771,52 @@ module bsq_peeler_walk
   assign edge_valid_o = commit && emit && pick.committed;
   assign edge_o = pick.item;
 
-  // Write back: marks for the children and the start vertex, the pending
+  // Write back, decided per bank and lane so that no word is picked by a
+  // variable index: marks for the children and the start vertex, the pending
   // bit of the parent in the reverse pass
   always_comb begin
+    logic [VpBanks-1:0][PairVerts-1:0] mark_here;
+    logic [VpBanks-1:0][PairVerts-1:0][2:0] mark_code;
+    logic [VpBanks-1:0][PairVerts-1:0] flip_here;
+    logic flip;
+    flip = commit && e_op_q.kind == OpReverse && pending_now && parent_valid;
+    mark_here = '0;
+    mark_code = '0;
+    flip_here = '0;
+    for (int b = 0; b < VpBanks; b++) begin
+      for (int l = 0; l < PairVerts; l++) begin
+        for (int s = 0; s < 6; s++) begin
+          if (take[s] && e_op_q.ctx.slot[s].bank == 3'(b) && e_op_q.ctx.slot[s].lane == 4'(l)) begin
+            mark_here[b][l] = 1'b1;
+            mark_code[b][l] = back_slot(s);
+          end
+        end
+        if (e_op_q.kind == OpStart && e_op_q.ctx.bank == 3'(b) && e_op_q.ctx.lane == 4'(l)) begin
+          mark_here[b][l] = 1'b1;
+          mark_code[b][l] = 3'(MarkRoot);
+        end
+        flip_here[b][l] = flip && e_op_q.ctx.slot[parent_slot].bank == 3'(b) &&
+            e_op_q.ctx.slot[parent_slot].lane == 4'(l);
+      end
+    end
+
     wr_en   = '0;
     wr_col  = '0;
     wr_data = e_word_q;
-    if (commit && searching) begin
-      for (int s = 0; s < 6; s++) begin
-        if (take[s]) begin
-          wr_en[e_op_q.ctx.slot[s].bank] = 1'b1;
-          wr_col[e_op_q.ctx.slot[s].bank] |= VpCols'(vp_label_col_en(Cfg, e_op_q.ctx.slot[s].lane));
-          wr_data[e_op_q.ctx.slot[s].bank] = VpWordW'(vp_set_label(
-            Cfg,
-            vp_word_t'(wr_data[e_op_q.ctx.slot[s].bank]),
-            e_op_q.ctx.slot[s].lane,
-            label_mark(
-              Cfg, int'(back_slot(s)))
-          ));
+    for (int b = 0; b < VpBanks; b++) begin
+      for (int l = 0; l < PairVerts; l++) begin
+        if (commit && searching && mark_here[b][l]) begin
+          wr_en[b] = 1'b1;
+          wr_col[b] |= VpCols'(vp_label_col_en(Cfg, 4'(l)));
+          wr_data[b] = VpWordW'(vp_set_label(Cfg, vp_word_t'(wr_data[b]), 4'(l),
+                                             label_mark(Cfg, int'(mark_code[b][l]))));
+        end
+        if (flip_here[b][l]) begin
+          wr_en[b] = 1'b1;
+          wr_col[b] |= VpCols'(vp_state_col_en(Cfg));
+          wr_data[b][PendingAt+l*VpStateW] = !e_word_q[b][PendingAt+l*VpStateW];
         end
       end
-      if (e_op_q.kind == OpStart) begin
-        wr_en[e_op_q.ctx.bank] = 1'b1;
-        wr_col[e_op_q.ctx.bank] |= VpCols'(vp_label_col_en(Cfg, e_op_q.ctx.lane));
-        wr_data[e_op_q.ctx.bank] =
-            VpWordW'(vp_set_label(Cfg, vp_word_t'(wr_data[e_op_q.ctx.bank]), e_op_q.ctx.lane,
-                                  label_mark(Cfg, MarkRoot)));
-      end
-    end
-    if (commit && e_op_q.kind == OpReverse && pending_now && parent_valid) begin
-      wr_en[e_op_q.ctx.slot[parent_slot].bank] = 1'b1;
-      wr_col[e_op_q.ctx.slot[parent_slot].bank] = VpCols'(vp_state_col_en(Cfg));
-      wr_data[e_op_q.ctx.slot[parent_slot].bank] = VpWordW'(vp_set_state(
-        Cfg,
-        vp_word_t'(wr_data[e_op_q.ctx.slot[parent_slot].bank]),
-        e_op_q.ctx.slot[parent_slot].lane,
-        nb[parent_slot].grow,
-        !nb[parent_slot].pending,
-        nb[parent_slot].erased
-      ));
     end
   end
 

@@ -943,6 +943,8 @@ module tb_engine;
     int unsigned pick;
     pick = rng.below(4);
     ready_ppm = (pick == 0) ? 250_000 : (pick == 1) ? 1_000_000 : 800_000;
+    // The budget point takes the requirements' 10% output backpressure
+    if (at_budget) ready_ppm = 900_000;
     w.decode();
     peel_run({name, " peel"}, w, index);
 `ifndef TB_PEEL_ONLY
