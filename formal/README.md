@@ -21,29 +21,32 @@ each task reports PASS. The same harness runs in simulation as the unit test
 | Label width | 8 bits, the smallest the table elaborates with |
 | Cluster capacity | 4 labels in the proof, 10 in the simulation |
 | Engine | smtbmc with Bitwuzla |
-| Task `bmc` | bounded model check, 13 steps, reset in step 0 |
-| Task `cover` | every cover statement reached within 13 steps |
+| Task `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 |
+| Task `cover` | every cover statement reached within 14 steps |
 
 The proof is bounded. Each step costs about three times the previous one.
-The `bmc` task takes about 18 minutes at 13 steps (4 minutes at 12), the
-`cover` task about 15 seconds. An unbounded proof (k-induction or abc pdr)
-was not attempted.
+On this version of the table the `bmc` task took 14 minutes (about 7 of
+them for the last step) and the `cover` task 2 minutes, run side by side by
+`make formal`. The covers show a joined merge, a find that answers with a
+root other than its label and a drained table after merges, and a go-round
+in stage 4 (step 9), so the last few steps check states after a go-round.
+An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
 
 | Name | Module | Checks |
 | --- | --- | --- |
-| `a_find_rsp_0`, `a_find_rsp_1`, `a_peel_rsp` | props | label, root, root attributes and tag of every find answer equal the reference |
-| `a_merge_rsp` | props | survivor, absorbed label, joined flag and survivor attributes of every merge equal the reference (size the sum, parity the XOR, flags the OR, survivor's own seed) |
+| `a_find_rsp_0`, `a_find_rsp_1`, `a_peel_rsp` | props | label, root, root attributes and tag of every find answer equal the reference, an update taken in the same cycle applied first |
+| `a_merge_rsp` | props | survivor, absorbed label, joined flag and survivor attributes of every merge equal the reference (size the sum, parity the XOR, flags the OR) |
 | `a_alloc_rsp` | props | labels count up from 0 after a clear, the full flag is set past the capacity |
 | `a_rsp_expected`, `a_rsp_one_kind`, `a_find_rsp_valid` | props | answers come back in acceptance order, one operation at a time |
-| `a_rsp_latency` | props | every operation answers within 16 cycles of its acceptance |
-| `a_one_accept`, `a_queue_room` | props | one operation is accepted a cycle, at most three answers are outstanding |
+| `a_rsp_latency` | props | every operation answers within 64 cycles of its acceptance |
+| `a_one_accept`, `a_ready_same`, `a_queue_room` | props | one operation is accepted a cycle (an update may come with a lane-0 find), every ready is the same signal, at most seven answers are outstanding |
 | `a_size_kept`, `a_parity_kept` | shadow | once drained, the sizes of the roots add up to the sizes allocated and added, and their parities XOR to the parities allocated and flipped |
 | `a_active_count` | shadow | once drained, `active_count_o` equals the roots with odd parity and no boundary |
 | `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
-| `a_writes_allocated`, `a_all_written` | shadow | writes touch allocated labels only, and every allocation is written |
-| `a_parent_read_forwarded`, `a_attr_read_forwarded` | shadow | a read of a word that was being written is only used when the entry is forwarded |
+| `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
+| `a_parent_word_current`, `a_attr_word_current` | shadow | every word the execute stage holds equals the store in each written label, so a whole-word write never puts back a stale label |
 
 Every property is written once as a clocked assertion of a single expression,
 which Yosys takes, and again as an implication (the `s_` names) for
@@ -57,6 +60,8 @@ engine uses a find as a fence.
 
 * Reset is low in step 0 only. Clear comes only when the table is drained
   and no request is offered in the same cycle.
+* One kind of request is offered a cycle, or an update together with a find
+  on lane 0 alone, because the readies do not arbitrate between ports.
 * Requests name labels that have been accepted for allocation.
 * Allocations carry size 1 or 2, as the load rules allocate, and the total
   size stays below the 13-bit limit.
@@ -65,21 +70,19 @@ engine uses a find as a fence.
 
 * Yosys reads the RAM wrapper with `SYNTHESIS` defined, so a read of a word
   written in the same cycle returns the old word rather than X. The two
-  `read_forwarded` properties stand in for the X model, and the simulation
+  `word_current` properties stand in for the X model, and the simulation
   runs the X model itself.
-* With four labels every parent entry sits in one parent word and the labels
-  use two attribute words, so hazards between different parent words are not
-  reached in the proof. The simulation with 10 labels reaches them.
-* The bound of 13 steps allows only a few operations before the last answer.
-  A planted path-compression bug (compression making the label its own root)
-  needs a chain of two merges and two finds of the same label, so the proof
-  finds it in step 12 but not within 10 steps.
-* The shadow is connected to internal names of the table (write ports, read
-  enables, execute stage, forwarding registers), so it must follow renames
-  there.
-* The expected-answer queue holds four entries. A table that keeps more than
-  three answers outstanding fails `a_queue_room`, and the queue must then be
-  made deeper.
+* With four labels every label sits in parent word 0 and attribute word 0,
+  so every write meets every held word, but hazards between different words
+  are not reached in the proof. The simulation with 10 labels reaches them.
+* An operation answers 5 cycles after acceptance and 5 more a go-round, so
+  within the bound only the first few operations can go round, and chains of
+  more than two hops cannot occur with four labels.
+* The shadow is connected to internal names of the table (write ports,
+  execute stage, held words), so it must follow renames there.
+* The expected-answer queue holds eight entries. A table that keeps more
+  than seven answers outstanding fails `a_queue_room`, and the queue must
+  then be made deeper.
 
 ## Deliberate test bugs
 
@@ -92,15 +95,20 @@ and expect a failing check. They never touch `rtl/`.
 | `tie_break` | on equal size the larger root label survives |
 | `parity` | the survivor keeps its own parity |
 | `size_drop` | sizes are ORed instead of added |
-| `no_par_fwd` | last cycle's parent write is not forwarded to operand a |
-| `no_attr_fwd` | last cycle's attribute write is not forwarded to operand b |
-| `hazard_off` | no stall on a read of a word being written |
+| `no_parent_snoop` | a held parent word misses the write made while it waits in stage 3 |
+| `no_attr_snoop` | a held attribute word misses the write made while it waits in stage 3 |
+| `no_parent_bypass` | a parent read that meets a write to its word takes the register-file output |
+| `no_stale_check` | a root that lost a union in the last two cycles is taken as a root |
+| `no_fresh_check` | a label allocated just ahead is read as if its self pointer were written |
+| `ghost_executes` | a ghost executes in stage 4 like a live operation |
+| `loser_stays_root` | a union leaves the loser's root flag set |
 | `compress_self` | path compression makes the label its own root |
-| `compress_cycle` | path compression points the root back at the label |
-| `active_drop` | an active allocation does not count as active |
+| `active_drop` | an allocation does not count as active |
 
-In simulation every one is caught. `parity` and `size_drop` are caught first
-by the table's own assertions, which Yosys does not read. In the proof at 10
-steps all but `compress_self` and `compress_cycle` are caught, and at 13
-steps those two are caught as well (`a_find_rsp_0` in step 12 and
-`a_chains_acyclic` in step 11).
+`formal/mutants.sh sim` catches every one of them. `parity` and `size_drop`
+are caught first by the table's own assertions, `no_parent_bypass`,
+`no_fresh_check` and `compress_self` by the answer latency bound, because the
+wrong parent sends the walk round for good. `formal/mutants.sh formal 12`
+catches all but `compress_self`, which needs a chain of two hops (four
+allocations, three merges and a find that goes round) and so lies beyond 12
+steps.
