@@ -93,6 +93,15 @@ module bsq_peeler_walk
   // Pending bit of lane 0 in the state column, {erased, pending, g} a lane
   localparam int unsigned PendingAt = vp_label_cols(Cfg) * VpColW + GrowW;
 
+  function automatic logic [PairVerts-1:0][VpCols-1:0] label_col_table();
+    logic [PairVerts-1:0][VpCols-1:0] table_cols;
+    for (int l = 0; l < PairVerts; l++) table_cols[l] = VpCols'(vp_label_col_en(Cfg, 4'(l)));
+    return table_cols;
+  endfunction
+
+  // Columns that hold the label of each lane
+  localparam logic [PairVerts-1:0][VpCols-1:0] LabelColEn = label_col_table();
+
   typedef logic [ListW-1:0] index_t;
 
   // Slot ends
@@ -328,6 +337,10 @@ module bsq_peeler_walk
   logic bound_done_q;
   logic rev_end;
   logic hand_over;
+  logic [StartPtrW:0] start_done;
+  index_t head_done;
+  index_t rev_done;
+  logic bound_done;
 
   // Visit order
   index_t tail;
@@ -807,9 +820,8 @@ module bsq_peeler_walk
       for (int l = 0; l < PairVerts; l++) begin
         if (commit && searching && mark_here[b][l]) begin
           wr_en[b] = 1'b1;
-          wr_col[b] |= VpCols'(vp_label_col_en(Cfg, 4'(l)));
-          wr_data[b] = VpWordW'(vp_set_label(Cfg, vp_word_t'(wr_data[b]), 4'(l),
-                                             label_mark(Cfg, int'(mark_code[b][l]))));
+          wr_col[b] |= LabelColEn[l];
+          wr_data[b][l*LabelW+:LabelW] = MarkBase + LabelW'(mark_code[b][l]);
         end
         if (flip_here[b][l]) begin
           wr_en[b] = 1'b1;
@@ -831,17 +843,53 @@ module bsq_peeler_walk
   assign rev_end   = rev_active_q && rev_done_q == rev_start_q && !bound_done_q;
   assign hand_over = bfs_active_q && head_done_q == tail && !rev_active_q;
 
+  // Finished steps
+  always_comb begin
+    start_done = start_done_q;
+    head_done  = head_done_q;
+    rev_done   = rev_done_q;
+    bound_done = bound_done_q;
+    if (commit) begin
+      unique case (e_op_q.kind)
+        OpStart: begin
+          start_done = start_done_q + 1'b1;
+          head_done  = more ? tail : tail + 1'b1;
+        end
+        OpBfs: if (!more) head_done = head_done_q + 1'b1;
+        OpShort: start_done = start_done_q + 1'b1;
+        OpReverse: rev_done = rev_done_q - 1'b1;
+        OpBound: bound_done = 1'b0;
+        default: ;
+      endcase
+    end
+    if (hand_over) begin
+      rev_done   = tail;
+      bound_done = bfs_parity_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_spec_q <= '0;
       start_done_q <= '0;
       bfs_active_q <= 1'b0;
       bfs_wait_q <= 1'b0;
+      bfs_start_q <= '0;
+      bfs_parity_q <= 1'b0;
+      bfs_root_q <= '0;
       bound_found_q <= 1'b0;
+      bound_index_q <= '0;
+      bound_vtx_q <= '0;
+      bound_slot_q <= '0;
       head_spec_q <= '0;
       head_done_q <= '0;
       start_flight_q <= 1'b0;
       rev_active_q <= 1'b0;
+      rev_start_q <= '0;
+      rev_bound_q <= 1'b0;
+      rev_bound_index_q <= '0;
+      rev_bound_vtx_q <= '0;
+      rev_bound_slot_q <= '0;
       rev_spec_q <= '0;
       rev_done_q <= '0;
       bound_spec_q <= 1'b0;
@@ -861,44 +909,20 @@ module bsq_peeler_walk
       bound_spec_q <= 1'b0;
       bound_done_q <= 1'b0;
     end else begin
-      logic [StartPtrW:0] start_done;
-      index_t head_done;
-      index_t rev_done;
-      logic bound_done;
-      start_done = start_done_q;
-      head_done  = head_done_q;
-      rev_done   = rev_done_q;
-      bound_done = bound_done_q;
-
-      // Steps that finish
-      if (commit) begin
-        unique case (e_op_q.kind)
-          OpStart: begin
-            start_done = start_done + 1'b1;
-            head_done  = more ? tail : tail + 1'b1;
-            bfs_active_q <= 1'b1;
-            bfs_start_q <= tail;
-            bfs_parity_q <= e_op_q.parity;
-            bfs_root_q <= e_op_q.root;
-            bound_found_q <= bound_hit;
-            bound_index_q <= tail;
-            bound_vtx_q <= e_op_q.ctx.v;
-            bound_slot_q <= bound_slot;
-          end
-          OpBfs: begin
-            if (!more) head_done = head_done + 1'b1;
-            if (bound_hit && bound_relevant) begin
-              bound_found_q <= 1'b1;
-              bound_index_q <= e_op_q.index;
-              bound_vtx_q   <= e_op_q.ctx.v;
-              bound_slot_q  <= bound_slot;
-            end
-          end
-          OpShort:   start_done = start_done + 1'b1;
-          OpReverse: rev_done = rev_done - 1'b1;
-          OpBound:   bound_done = 1'b0;
-          default:   ;
-        endcase
+      if (commit && e_op_q.kind == OpStart) begin
+        bfs_active_q <= 1'b1;
+        bfs_start_q <= tail;
+        bfs_parity_q <= e_op_q.parity;
+        bfs_root_q <= e_op_q.root;
+        bound_found_q <= bound_hit;
+        bound_index_q <= tail;
+        bound_vtx_q <= e_op_q.ctx.v;
+        bound_slot_q <= bound_slot;
+      end else if (commit && e_op_q.kind == OpBfs && bound_hit && bound_relevant) begin
+        bound_found_q <= 1'b1;
+        bound_index_q <= e_op_q.index;
+        bound_vtx_q   <= e_op_q.ctx.v;
+        bound_slot_q  <= bound_slot;
       end
       if (e_valid_q && searching && !guard_ok) bfs_wait_q <= 1'b1;
       else if (rev_end) bfs_wait_q <= 1'b0;
@@ -907,13 +931,11 @@ module bsq_peeler_walk
       if (hand_over) begin
         bfs_active_q <= 1'b0;
         rev_active_q <= 1'b1;
-        rev_start_q  <= bfs_start_q;
-        rev_done = tail;
+        rev_start_q <= bfs_start_q;
         rev_bound_q <= bfs_parity_q;
         rev_bound_index_q <= bound_index_q;
         rev_bound_vtx_q <= bound_vtx_q;
         rev_bound_slot_q <= bound_slot_q;
-        bound_done = bfs_parity_q;
       end else if (rev_end) begin
         rev_active_q <= 1'b0;
       end
@@ -927,8 +949,8 @@ module bsq_peeler_walk
       if (squash) begin
         start_spec_q <= start_done;
         head_spec_q <= head_done;
-        rev_spec_q <= hand_over ? tail : rev_done;
-        bound_spec_q <= hand_over ? bfs_parity_q : bound_done;
+        rev_spec_q <= rev_done;
+        bound_spec_q <= bound_done;
         start_flight_q <= 1'b0;
       end else begin
         if (hand_over) begin
