@@ -564,12 +564,13 @@ the engine harness) runs the peeler on planes preloaded from the model's
 state after growth, with a cluster table stand-in that answers after five
 cycles and five more per hop at the budget point. It checks every edge of
 every window in order against the model. Its budget point line gives the
-peel cycles of 20 windows at d = 17, C = B = 17, p = 0.5 %:
+peel cycles of 20 windows at d = 17, C = B = 17, p = 0.5 %, with 10 % random
+backpressure on the edge output:
 
 ==================================  ============  ============
 Peel cycles (``make test``)         Worst         Mean
 ==================================  ============  ============
-unit_peel, seed 1                   488           324
+unit_peel, seed 1                   488           320
 latency budget                      400
 ==================================  ============  ============
 

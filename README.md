@@ -146,7 +146,7 @@ its best figure and what it comes from.
   rebuilt cluster table requires. The peeler is checked against the model in
   `unit_peel`, which builds the same testbench without the engine harness.
 - Peel cycles. At d = 17, C = B = 17 and p = 0.5%, `unit_peel` gives a worst
-  peel of 488 cycles over 20 windows (mean 324) against 400 in the latency
+  peel of 488 cycles over 20 windows (mean 320) against 400 in the latency
   budget. The peeler's scan reads one plane word a cycle, only on banks the
   search leaves free, and a label that misses the peeler's cache costs a find.
 - The erasure list holds 64 entries. With every data error flagged at
