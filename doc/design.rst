@@ -343,6 +343,14 @@ between windows, and allocates one past the capacity. The same testbench runs
 with 9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
 harness is described in ``formal/README.md``.
 
+``make synth UNIT=bsq_uf_table`` reports 7,868 cells for the table against
+its budget of 3,000, so the table misses its budget. The root flags alone take
+2,205 of them (256 flops, the write decoder and two 256-to-1 read
+multiplexers), and the held words and the five stages of operation state most
+of the rest. The same run reports 437.6 ps of setup slack at the slow corner
+before placement, and every register-file output reaches a flop through at
+most one stage of logic.
+
 Growth engine
 ~~~~~~~~~~~~~
 
@@ -541,7 +549,7 @@ the erasure ring must be asked about an edge between two flagged vertices
 missing from the cache (one find), when it has more than four children, or
 when the visit order has no room because the reverse pass still holds its
 entries. The erasure answers and cache entries are kept, so the step
-succeeds when it comes back.
+succeeds when it comes back. Both lookups sit in ``bsq_peeler_lookup``.
 
 A step writes only words it read, and the capture stage takes the newest
 copy, so the hold buffer is the capture register of six words. The RAM

@@ -52,10 +52,7 @@ module bsq_peeler_walk
     input  logic                                     find_ready_i,
     output find_req_t                                find_o,
     input  logic                                     find_rsp_valid_i,
-    // Only the labels and the tag of a response are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  find_rsp_t                                find_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Vertex plane
     output logic       [   VpBanks-1:0]              vp_rd_en_o,
     output logic       [   VpBanks-1:0][VpAddrW-1:0] vp_rd_addr_o,
@@ -406,37 +403,21 @@ module bsq_peeler_walk
   logic [VpBanks-1:0][VpCols-1:0] wr_col;
   logic [VpBanks-1:0][VpWordW-1:0] wr_data;
 
-  // Roots of labels met in the search. A complete edge can join two
-  // clusters next to an isolated pair, whose growth counts are set at load,
-  // so a neighbor is added only when its label is known to be in the cluster.
-  logic [CacheSize-1:0] cache_valid_q;
-  label_t [CacheSize-1:0] cache_label_q;
-  label_t [CacheSize-1:0] cache_root_q;
-  logic [$clog2(CacheSize)-1:0] cache_ptr_q;
-  logic cache_fill;
+  // Lookups. A complete edge can join two clusters next to an isolated
+  // pair, whose growth counts are set at load, so a neighbor is added only
+  // when its label is known to be in the cluster.
   label_t current_root;
+  label_t [5:0] nb_label;
   logic [5:0] known;
   logic [5:0] member;
   logic [5:0] ask;
   logic [2:0] ask_slot;
   logic find_start;
-  logic find_busy_q;
-  logic find_sent_q;
-  label_t find_label_q;
-
-  // Erasure lookups
-  logic ers_busy_q;
-  logic [5:0] ers_need_q;
-  vtx_t ers_key_q;
-  logic ers_key_valid_q;
-  logic [5:0] ers_known_q;
-  logic [5:0] ers_hit_q;
-  logic [5:0][2*YW-1:0] ers_where_q;
-  logic [RoundW-1:0] ers_round_q;
-  logic [1:0] ers_valid_q;
-  logic [1:0][2:0] ers_slot_q;
-  logic [2:0] ers_next;
-  logic ers_match;
+  logic find_busy;
+  logic ers_busy;
+  logic [5:0] ers_known;
+  logic [5:0] ers_hit;
+  logic [5:0][2*YW-1:0] ers_where;
   logic ers_start;
 
   // Start queue
@@ -560,7 +541,7 @@ module bsq_peeler_walk
   end
 
   // A bank the scan has waited for is left to it for a cycle
-  assign issue_ready = issue_valid && !ers_busy_q && !find_busy_q && !collide &&
+  assign issue_ready = issue_valid && !ers_busy && !find_busy && !collide &&
       (issue_op.ctx.rd_en & bank_claim_i) == '0;
   assign issue = issue_ready && !squash && (!issue_emits || emit_room);
 
@@ -627,8 +608,15 @@ module bsq_peeler_walk
   end
 
   // Evaluate
-  assign ers_match = ers_key_valid_q && ers_key_q == e_op_q.ctx.v;
   assign searching = e_op_q.kind inside {OpBfs, OpStart};
+
+  // Own and neighbor lanes from the held words
+  always_comb begin
+    own = lane_of(e_word_q[e_op_q.ctx.bank], e_op_q.ctx.lane);
+    for (int s = 0; s < 6; s++) begin
+      nb[s] = lane_of(e_word_q[e_op_q.ctx.slot[s].bank], e_op_q.ctx.slot[s].lane);
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
@@ -636,14 +624,12 @@ module bsq_peeler_walk
     logic plain;
     logic maybe;
     logic first_open;
-    own = lane_of(e_word_q[e_op_q.ctx.bank], e_op_q.ctx.lane);
     complete = '0;
     unknown = '0;
     live = '0;
     for (int s = 0; s < 6; s++) begin
       slot_ctx_t slot;
       slot   = e_op_q.ctx.slot[s];
-      nb[s]  = lane_of(e_word_q[slot.bank], slot.lane);
       weight = 3'((s < 4) ? weight_space_i : weight_time_i);
       if (slot.kind == EndVertex) begin
         plain   = 3'(own.grow) + 3'(nb[s].grow) >= weight;
@@ -653,8 +639,8 @@ module bsq_peeler_walk
         plain = slot.kind != EndNone && 3'(own.grow) >= weight;
         maybe = s < 4 && slot.kind != EndNone && own.erased && !plain;
       end
-      complete[s] = plain || (maybe && ers_match && ers_known_q[s] && ers_hit_q[s]);
-      unknown[s]  = maybe && !(ers_match && ers_known_q[s]);
+      complete[s] = plain || (maybe && ers_known[s] && ers_hit[s]);
+      unknown[s]  = maybe && !ers_known[s];
     end
 
     // First boundary slot in order, resolved or not
@@ -682,22 +668,7 @@ module bsq_peeler_walk
     end
     if (need != '0) bound_hit = 1'b0;
 
-    // Cluster membership of live neighbors
-    current_root = (e_op_q.kind == OpBfs) ? bfs_root_q : e_op_q.root;
-    known = '0;
-    member = '0;
-    for (int s = 0; s < 6; s++) begin
-      if (nb[s].label == current_root) begin
-        known[s]  = 1'b1;
-        member[s] = 1'b1;
-      end
-      for (int c = 0; c < CacheSize; c++) begin
-        if (cache_valid_q[c] && cache_label_q[c] == nb[s].label) begin
-          known[s]  = 1'b1;
-          member[s] = member[s] || cache_root_q[c] == current_root;
-        end
-      end
-    end
+    // Live neighbors whose cluster is not known yet
     ask = (searching || (e_op_q.kind == OpShort && !e_op_q.single)) ? live & complete & ~known : '0;
     ask_slot = '0;
     for (int s = 5; s >= 0; s--) begin
@@ -978,109 +949,59 @@ module bsq_peeler_walk
     end
   end
 
-  // Erasure lookups: the evaluated step goes back, we ask for every edge it
-  // needs, one a cycle, and it is issued again once the answers are in.
-  assign ers_start = e_valid_q && !ers_busy_q && need != '0 &&
+  // Lookups: the evaluated step goes back and is issued again once the
+  // erasure answers, or the root of its first unknown label, are in
+  assign ers_start = e_valid_q && !ers_busy && need != '0 &&
       e_op_q.kind inside {OpBfs, OpStart, OpShort};
+  assign find_start = e_valid_q && !ers_busy && !find_busy && need == '0 && ask != '0;
+  assign current_root = (e_op_q.kind == OpBfs) ? bfs_root_q : e_op_q.root;
 
   always_comb begin
-    ers_next = '0;
-    for (int s = 5; s >= 0; s--) begin
-      if (ers_need_q[s]) ers_next = 3'(s);
+    for (int s = 0; s < 6; s++) begin
+      nb_label[s]  = nb[s].label;
+      ers_where[s] = {e_op_q.ctx.slot[s].row, e_op_q.ctx.slot[s].col};
     end
   end
 
-  assign ers_q_valid_o = ers_busy_q && ers_need_q != '0;
-  assign ers_q_o = '{
-          round: ers_round_q,
-          basis: basis_i,
-          row: ers_where_q[ers_next][2*YW-1:YW],
-          col: ers_where_q[ers_next][YW-1:0]
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ers_busy_q <= 1'b0;
-      ers_need_q <= '0;
-      ers_valid_q <= '0;
-      ers_key_valid_q <= 1'b0;
-      ers_known_q <= '0;
-    end else if (clear_i) begin
-      ers_busy_q <= 1'b0;
-      ers_need_q <= '0;
-      ers_valid_q <= '0;
-      ers_key_valid_q <= 1'b0;
-      ers_known_q <= '0;
-    end else begin
-      ers_valid_q <= {ers_valid_q[0], ers_q_valid_o};
-      if (ers_start) begin
-        ers_busy_q <= 1'b1;
-        ers_need_q <= need;
-        ers_key_valid_q <= 1'b1;
-        if (!ers_match) ers_known_q <= '0;
-      end else begin
-        if (ers_q_valid_o) ers_need_q[ers_next] <= 1'b0;
-        if (ers_busy_q && ers_need_q == '0 && ers_valid_q == '0) ers_busy_q <= 1'b0;
-        if (ers_valid_q[1]) ers_known_q[ers_slot_q[1]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ers_slot_q <= {ers_slot_q[0], ers_next};
-    if (ers_valid_q[1]) ers_hit_q[ers_slot_q[1]] <= ers_a_i.hit;
-    if (ers_start) begin
-      ers_key_q   <= e_op_q.ctx.v;
-      ers_round_q <= first_round_i + RoundW'(e_op_q.ctx.v.t);
-      for (int s = 0; s < 6; s++) begin
-        ers_where_q[s] <= {e_op_q.ctx.slot[s].row, e_op_q.ctx.slot[s].col};
-      end
-    end
-  end
-
-  // Label lookups: like an erasure lookup, the step goes back and is issued
-  // again once the root of the first unknown label is in the cache
-  assign find_start = e_valid_q && !ers_busy_q && !find_busy_q && need == '0 && ask != '0;
-  assign find_valid_o = find_busy_q && !find_sent_q;
-  assign find_o = '{label: find_label_q, tag: FindTag};
-  assign cache_fill = find_rsp_valid_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      find_busy_q   <= 1'b0;
-      find_sent_q   <= 1'b0;
-      cache_valid_q <= '0;
-      cache_ptr_q   <= '0;
-    end else if (clear_i) begin
-      find_busy_q   <= 1'b0;
-      find_sent_q   <= 1'b0;
-      cache_valid_q <= '0;
-      cache_ptr_q   <= '0;
-    end else begin
-      if (find_start) begin
-        find_busy_q <= 1'b1;
-        find_sent_q <= 1'b0;
-      end else begin
-        if (find_valid_o && find_ready_i) find_sent_q <= 1'b1;
-        if (find_rsp_valid_i && find_rsp_i.tag == FindTag) find_busy_q <= 1'b0;
-      end
-      if (cache_fill) begin
-        cache_valid_q[cache_ptr_q] <= 1'b1;
-        cache_ptr_q <= cache_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (find_start) find_label_q <= nb[ask_slot].label;
-    if (cache_fill) begin
-      cache_label_q[cache_ptr_q] <= find_rsp_i.label;
-      cache_root_q[cache_ptr_q]  <= find_rsp_i.root;
-    end
-  end
+  bsq_peeler_lookup #(
+      .find_req_t(find_req_t),
+      .find_rsp_t(find_rsp_t),
+      .query_t   (query_t),
+      .answer_t  (answer_t),
+      .CacheSize (CacheSize),
+      .FindTag   (FindTag)
+  ) u_lookup (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .basis_i         (basis_i),
+      .first_round_i   (first_round_i),
+      .step_vtx_i      (e_op_q.ctx.v),
+      .ers_start_i     (ers_start),
+      .ers_need_i      (need),
+      .ers_where_i     (ers_where),
+      .ers_busy_o      (ers_busy),
+      .ers_known_o     (ers_known),
+      .ers_hit_o       (ers_hit),
+      .ers_q_valid_o   (ers_q_valid_o),
+      .ers_q_o         (ers_q_o),
+      .ers_a_i         (ers_a_i),
+      .labels_i        (nb_label),
+      .root_i          (current_root),
+      .known_o         (known),
+      .member_o        (member),
+      .find_start_i    (find_start),
+      .find_label_i    (nb[ask_slot].label),
+      .find_busy_o     (find_busy),
+      .find_valid_o    (find_valid_o),
+      .find_ready_i    (find_ready_i),
+      .find_o          (find_o),
+      .find_rsp_valid_i(find_rsp_valid_i),
+      .find_rsp_i      (find_rsp_i)
+  );
 
   assign idle_o = start_wr_q == start_done_q && !bfs_active_q && !rev_active_q && !c_valid_q &&
-      !e_valid_q && !ers_busy_q && !find_busy_q;
+      !e_valid_q && !ers_busy && !find_busy;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -1107,11 +1028,6 @@ module bsq_peeler_walk
       hand_over && bfs_parity_q |-> bound_found_q);
   a_write_was_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en & ~e_may_write_q) == '0);
-  a_find_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      find_valid_o && !find_ready_i |=> find_valid_o && $stable(
-      find_o
-  ));
   a_edge_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_o |-> edge_free_i != '0);
   a_list_bound :

@@ -7,6 +7,7 @@ rtl/bsq_growth_pipe.sv
 rtl/bsq_growth_neighbors.sv
 rtl/bsq_growth_frontier.sv
 rtl/bsq_growth_engine.sv
+rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_walk.sv

@@ -597,7 +597,7 @@ module tb_engine;
           !u_peeler_p.u_walk.bfs_active_q && !u_peeler_p.u_walk.rev_active_q &&
           !u_peeler_p.u_walk.e_valid_q)
         wait_scan++;
-      if (u_peeler_p.u_walk.ers_busy_q || u_peeler_p.u_walk.find_busy_q) wait_lookup++;
+      if (u_peeler_p.u_walk.ers_busy || u_peeler_p.u_walk.find_busy) wait_lookup++;
       if (u_peeler_p.u_walk.issue) cycles_issue++;
       if (u_peeler_p.u_scan.read) scan_reads++;
       if (u_peeler_p.u_scan.reading_q && !u_peeler_p.u_scan.read) scan_blocked++;
