@@ -348,8 +348,7 @@ its budget of 3,000, so the table misses its budget. The root flags alone take
 2,205 of them (256 flops, the write decoder and two 256-to-1 read
 multiplexers), and the held words and the five stages of operation state most
 of the rest. The same run reports 437.6 ps of setup slack at the slow corner
-before placement, and every register-file output reaches a flop through at
-most one stage of logic.
+before placement.
 
 Growth engine
 ~~~~~~~~~~~~~
