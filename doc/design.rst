@@ -359,8 +359,10 @@ active, and hands the result to the peeler. The grow phase of every step runs
 in a pipeline (``bsq_growth_pipe``), and the engine itself does the load, the
 fusion phase and the control.
 
-Load takes one item a cycle. The item's four plane words are read in the
-cycle it is accepted, and in the next cycle the vertex is written with a new
+Load takes one item a cycle. The item's own plane word and one other (the
+word below for a pair across layers, the other row pair's word otherwise)
+are read in the cycle it is accepted, and in the next cycle the vertex is
+written with a new
 label (the engine counts labels up from 0 instead of waiting for the
 allocation answer), so a defect or an erased vertex costs one cycle when the
 table is ready. The later vertex of an isolated pair joins its partner's
@@ -450,15 +452,22 @@ Fusion phase and step boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The fusion list is held in flops (``fusion_depth`` entries, 64 in every
-build). Its entries are issued in order at one union a cycle while the table
-is ready, and a boundary entry as an attribute update. A union whose second
+build). The depth counts every append, but an entry equal to one of the last
+four stored entries is not stored again, because its union would find both
+labels already joined and only cost the table a go-round. The entries are
+issued in order at one union a cycle while the table is ready, and a
+boundary entry as an attribute update. A union whose second
 label is a cluster that is still exactly its pair also reads the
 neighborhood of the pair vertex named in the entry, finds its partner (the
 one neighbor under the pair's label) and pushes both vertices, the earlier
-first. That costs two cycles more than a plain union. After the last union
-one find is issued, and its answer, which comes after every earlier
-operation, makes the table's active count exact. Growth ends when no cluster
-is active. A push past the frontier capacity or an append past the fusion
+first. That costs two cycles more than a plain union. After load, one find is
+issued, and its answer, which comes after every earlier operation, makes the
+table's active count exact. After a fusion phase the next grow phase starts
+at once instead: the first root answer of the step comes after every union,
+so the active count is exact in that cycle. If no cluster is active the step
+is dropped there (no entry can have written the plane yet, because the roots
+it would need are all inactive) and growth ends, otherwise the step is
+counted. Growth also ends when the frontier list is empty. A push past the frontier capacity or an append past the fusion
 depth ends the window with reason 3, an allocation past the cluster capacity
 with reason 2, and the table's oversize flag at the end of growth with
 reason 3. The result goes to the peeler as a ``grown_t``.
@@ -474,15 +483,22 @@ from the model's counts (entries, absorbs, fusion entries, erasure queries,
 go-rounds and steps) and prints the figures below for 20 windows at d = 17,
 C = B = 17, p = 0.5 % with the load items offered every cycle.
 
-==================================================  ==============
+==================================================  ====================
 Figure                                              Value
-==================================================  ==============
+==================================================  ====================
 load                                                1.00 cycles an item
-grow phase, all entries                             2.07 cycles an entry
-grow phase, push-back window (mostly no action)     1.19 cycles an entry
-growth after load, mean of 20 windows               302 cycles
-growth after load, worst of 20 windows              558 cycles
-==================================================  ==============
+grow phases, all entries, dropped last step incl.   2.33 cycles an entry
+push-back window (mostly no action)                 1.21 cycles an entry
+same, without 16 cycles of fill a step              0.99 cycles an entry
+growth after load, mean of 20 windows               277 cycles
+growth after load, worst of 20 windows              507 cycles
+==================================================  ====================
+
+The worst window (four steps) spends about a quarter of its growth in the
+fusion phases, where a union whose label lost an earlier union of the phase
+costs the table a go-round, and about a fifth in the fill and drain of the
+grow pipeline at every step. Both are above the latency budget's growth
+share.
 
 Peeler
 ~~~~~~

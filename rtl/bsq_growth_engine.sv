@@ -93,8 +93,8 @@ module bsq_growth_engine
   localparam int unsigned ListW = $clog2(int'(Cfg.frontier_depth));
   localparam int unsigned FusionDepth = int'(Cfg.fusion_depth);
   localparam int unsigned FusionW = $clog2(FusionDepth + 1);
-  localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
   localparam int unsigned FetchDepth = 4;
+  localparam int unsigned RecentDepth = 4;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -134,14 +134,15 @@ module bsq_growth_engine
   lost_e                         lost_q;
   logic                          oversize_lost;
   logic   [ListW:0]              step_left_q;
+  logic                          speculative_q;
   logic   [    5:0]              done_q;
   logic   [    5:0]              queried_q;
   logic   [    5:0]              erased_q;
   logic   [    2:0]              query_slot_q;
-  logic   [    3:0]              dirty_q;
-  logic   [    3:0][VpWordW-1:0] word_q;
-  logic   [    3:0][        2:0] word_bank_q;
-  logic   [    3:0][VpAddrW-1:0] word_addr_q;
+  logic   [    1:0]              dirty_q;
+  logic   [    1:0][VpWordW-1:0] word_q;
+  logic   [    1:0][        2:0] word_bank_q;
+  logic   [    1:0][VpAddrW-1:0] word_addr_q;
 
   // The helpers and slot loops below unpack whole vertices and use some fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -282,11 +283,11 @@ module bsq_growth_engine
   end
 
   // Pairs still exactly their two loaded vertices
-  logic   [LabelCap-1:0] pair_intact_q;
-  logic                  pair_set;
-  label_t                pair_set_label;
-  logic                  pair_clear;
-  label_t                pair_clear_label;
+  logic [LabelCap-1:0] pair_intact_q;
+  logic                pair_set;
+  logic [  LabelW-1:0] pair_set_label;
+  logic                pair_clear;
+  logic [  LabelW-1:0] pair_clear_label;
 
   if (Cfg.predecode) begin : g_pairs
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,12 +296,14 @@ module bsq_growth_engine
       end else if (state_q == StIdle) begin
         pair_intact_q <= '0;
       end else begin
-        if (pair_set) pair_intact_q[LabelW'(pair_set_label)] <= 1'b1;
-        if (pair_clear) pair_intact_q[LabelW'(pair_clear_label)] <= 1'b0;
+        if (pair_set) pair_intact_q[pair_set_label] <= 1'b1;
+        if (pair_clear) pair_intact_q[pair_clear_label] <= 1'b0;
       end
     end
   end else begin : g_no_pairs
+    logic unused_pairs;
     assign pair_intact_q = '0;
+    assign unused_pairs  = ^{pair_set, pair_set_label, pair_clear, pair_clear_label};
   end
 
   // Grow pipeline
@@ -374,82 +377,125 @@ module bsq_growth_engine
   logic    [    FusionW-1:0]                      fusion_count_q;
   logic    [    FusionW-1:0]                      fusion_index_q;
   logic                                           fusion_full;
+  logic    [    FusionW-1:0]                      fusion_appended_q;
+  logic    [RecentDepth-1:0]                      recent_valid_q;
+  logic    [RecentDepth-1:0][         2*LabelW:0] recent_q;
+  logic    [     2*LabelW:0]                      fusion_key;
+  logic                                           fusion_repeat;
+  logic                                           fusion_store;
   fusion_t                                        fusion_head;
   logic                                           fusion_next;
 
-  assign fusion_full = fusion_count_q == FusionW'(FusionDepth);
-  assign fusion_head = fusion_t'(fusion_q[fusion_index_q]);
+  // The depth counts every append, as the specification's list does, but an
+  // entry equal to one of the last few stored ones is not stored again: its
+  // union would find both labels already joined and only cost a table
+  // go-round.
+  assign fusion_full = fusion_appended_q == FusionW'(FusionDepth);
+  assign fusion_key = {
+    pipe_fusion_entry.boundary,
+    LabelW'(pipe_fusion_entry.a),
+    pipe_fusion_entry.boundary ? LabelW'(0) : LabelW'(pipe_fusion_entry.b)
+  };
+  always_comb begin
+    fusion_repeat = 1'b0;
+    for (int index = 0; index < RecentDepth; index++) begin
+      if (recent_valid_q[index] && recent_q[index] == fusion_key) fusion_repeat = 1'b1;
+    end
+  end
+  assign fusion_store = pipe_fusion && !fusion_full && !fusion_repeat;
+  assign fusion_head  = fusion_t'(fusion_q[fusion_index_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fusion_count_q <= '0;
       fusion_index_q <= '0;
+      fusion_appended_q <= '0;
+      recent_valid_q <= '0;
     end else if (state_q == StIdle || (state_q == StFuse && fusion_index_q == fusion_count_q)) begin
       fusion_count_q <= '0;
       fusion_index_q <= '0;
+      fusion_appended_q <= '0;
+      recent_valid_q <= '0;
     end else begin
-      if (pipe_fusion && !fusion_full) fusion_count_q <= fusion_count_q + 1'b1;
+      if (pipe_fusion && !fusion_full) fusion_appended_q <= fusion_appended_q + 1'b1;
+      if (fusion_store) begin
+        fusion_count_q <= fusion_count_q + 1'b1;
+        recent_valid_q <= {recent_valid_q[RecentDepth-2:0], 1'b1};
+      end
       if (fusion_next) fusion_index_q <= fusion_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_fusion && !fusion_full) fusion_q[fusion_count_q] <= pipe_fusion_entry;
+    if (fusion_store) begin
+      fusion_q[fusion_count_q] <= pipe_fusion_entry;
+      recent_q <= {recent_q[RecentDepth-2:0], fusion_key};
+    end
   end
 
-  // Load words as read and as written
-  logic       [3:0]                write_word;
-  logic       [3:0][  VpWordW-1:0] word_next;
-  logic       [3:0]                dirty_next;
-  logic       [3:0][  VpWordW-1:0] words_in;
-  logic       [3:0][  VpWordW-1:0] words_cur;
-  logic       [3:0]                last_wr_q;
-  logic       [3:0][          2:0] last_bank_q;
-  logic       [3:0][  VpAddrW-1:0] last_addr_q;
+  // Load keeps two words: its own and one other, which is the word below for a
+  // pair across layers and the other row pair's word otherwise. Every slot
+  // that load looks at lies in one of them.
+  logic [1:0]              write_word;
+  logic [1:0][VpWordW-1:0] word_next;
+  logic [1:0]              dirty_next;
+  logic [1:0][VpWordW-1:0] words_in;
+  logic [1:0][VpWordW-1:0] words_cur;
+  logic [1:0]              last_wr_q;
+  logic [1:0][        2:0] last_bank_q;
+  logic [1:0][VpAddrW-1:0] last_addr_q;
+  logic [1:0]              item_aux_word;
+
+  assign item_aux_word = item_i.pair == PairBelow ? 2'd2 : 2'd1;
+
+  function automatic logic held_of(logic [1:0] word);
+    return word != 2'd0;
+  endfunction
 
   // Slot state of the loaded vertex: only erased edges count at load
-  vp_vertex_t                      self_vertex;
-  logic       [5:0]                slot_untouched;
-  logic       [5:0]                slot_need_query;
-  logic       [5:0]                slot_need_action;
-  logic       [5:0]                slot_pick;
-  logic       [2:0]                pick;
-  logic                            pick_any;
-  logic       [5:0][LabelWMax-1:0] slot_label;
+  logic   [5:0] slot_need_query;
+  logic   [5:0] slot_need_action;
+  logic   [5:0] slot_pick;
+  logic   [2:0] pick;
+  logic         pick_any;
+  label_t [4:0] slot_label;
+  logic   [3:0] slot_erased;
 
   always_comb begin
-    self_vertex = field(words_cur[0], vp_lane(vertex_q.y, vertex_q.x));
-    for (int slot = 0; slot < 6; slot++) begin
+    for (int slot = 0; slot < 5; slot++) begin
+      slot_label[slot] =
+          vp_get(Cfg, vp_word_t'(words_cur[held_of(slots[slot].word)]), slots[slot].lane).label;
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      slot_erased[slot] =
+          vp_get(Cfg, vp_word_t'(words_cur[held_of(slots[slot].word)]), slots[slot].lane).erased;
+    end
+    slot_need_query  = '0;
+    slot_need_action = '0;
+    for (int slot = 0; slot < 4; slot++) begin
       automatic logic exists = slots[slot].exists;
       automatic logic boundary = slots[slot].boundary;
-      automatic
-      logic [VpWordW-1:0]
-      word = words_cur[slot<4?{1'b0, slots[slot].word[0]} : 2'(slot-2)];
-      automatic vp_vertex_t other = field(word, slots[slot].lane);
-      automatic logic other_erasure = exists && !boundary && other.erased;
-
-      slot_label[slot] = other.label;
-      slot_untouched[slot] = other.label == Untouched;
-      slot_need_query[slot] = exists && slot < 4 && !queried_q[slot] &&
-          (boundary || (slot < 2 && other_erasure));
+      slot_need_query[slot] = exists && !queried_q[slot] &&
+          (boundary || (slot < 2 && !boundary && slot_erased[slot]));
       slot_need_action[slot] = queried_q[slot] && erased_q[slot] && !done_q[slot] &&
-          (boundary || other.label != root_q);
+          (boundary || slot_label[slot] != root_q);
     end
 
     slot_pick = (slot_need_query | slot_need_action) & ~done_q;
     pick_any  = |slot_pick;
     pick      = '0;
-    for (int slot = 5; slot >= 0; slot--) begin
+    for (int slot = 3; slot >= 0; slot--) begin
       if (slot_pick[slot]) pick = 3'(slot);
     end
   end
 
-  // A read in the cycle of a write to the same word returns X. The words
-  // written in the read cycle are still in word_q, so they are taken from there.
+  // A read in the cycle of a write to one of its columns returns garbage
+  // there. The words written in the read cycle are still in word_q, so they
+  // are taken from there.
   always_comb begin
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 2; index++) begin
       words_in[index] = vp_rd_data_i[word_bank_q[index]];
-      for (int last = 0; last < 4; last++) begin
+      for (int last = 0; last < 2; last++) begin
         if (last_wr_q[last] && last_bank_q[last] == word_bank_q[index] &&
             last_addr_q[last] == word_addr_q[index]) begin
           words_in[index] = word_q[last];
@@ -482,7 +528,7 @@ module bsq_growth_engine
     vp_wr_data_o = pipe_wr_data;
     if (load_take) begin
       for (int index = 0; index < 4; index++) begin
-        if (item_word_en[index]) begin
+        if (item_word_en[index] && (index == 0 || 2'(index) == item_aux_word)) begin
           vp_rd_en_o[item_word_bank[index]]   = 1'b1;
           vp_rd_addr_o[item_word_bank[index]] = item_word_addr[index];
         end
@@ -496,7 +542,7 @@ module bsq_growth_engine
         end
       end
     end
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 2; index++) begin
       if (write_word[index]) begin
         vp_wr_en_o[word_bank_q[index]]   = 1'b1;
         vp_wr_col_o[word_bank_q[index]]  = '1;
@@ -511,18 +557,15 @@ module bsq_growth_engine
   logic                              clusters_full;
   uf_attr_t                          alloc_attr;
   logic                              commit_self;
-  logic                              commit_other;
   logic     [      2:0]              pair_slot;
   logic     [GrowW-1:0]              pair_grow;
-  logic     [      3:0][VpWordW-1:0] pair_words;
+  logic     [      1:0][VpWordW-1:0] pair_words;
   update_t                           pair_update;
   logic                              item_done;
-  vtx_t                              other_vertex;
   logic                              item_pushed;
 
   always_comb begin
     commit_self = vertex_q.t < desc_q.commit_layers;
-    commit_other = slots[pick].t < desc_q.commit_layers;
     alloc_attr = '{
         size: ClusterSizeW'(1),
         parity: item_q.defect,
@@ -549,8 +592,8 @@ module bsq_growth_engine
         set_commit: commit_self
     };
     pair_words = words_cur;
-    pair_words[slots[pair_slot].word] =
-        set_grow(pair_words[slots[pair_slot].word], slots[pair_slot].lane, pair_grow);
+    pair_words[held_of(slots[pair_slot].word)] =
+        set_grow(pair_words[held_of(slots[pair_slot].word)], slots[pair_slot].lane, pair_grow);
     pair_words[0] = set_vertex(
       pair_words[0],
       vp_lane(
@@ -561,12 +604,6 @@ module bsq_growth_engine
       1'b1,
       item_q.erased
     );
-
-    // Vertex at the other end of the picked slot
-    other_vertex.t = slots[pick].t;
-    other_vertex.y = pick < 3'd2 ? vertex_q.y - 1'b1 :
-        (pick < 3'd4 ? vertex_q.y + 1'b1 : vertex_q.y);
-    other_vertex.x = slots[pick].lane[XW-1:0];
   end
 
   // Partner of a pair vertex in the fusion phase: the one neighbor under the
@@ -580,12 +617,11 @@ module bsq_growth_engine
   always_comb begin
     for (int slot = 0; slot < 6; slot++) begin
       automatic
-      vp_vertex_t
-      other = field(
-          vp_rd_data_i[nbr_word_bank[slots[slot].word]], slots[slot].lane
-      );
-      partner_hit[slot] = slots[slot].exists && !slots[slot].boundary &&
-          other.label == pair_label_q;
+      label_t
+      other = vp_get(
+          Cfg, vp_word_t'(vp_rd_data_i[nbr_word_bank[slots[slot].word]]), slots[slot].lane
+      ).label;
+      partner_hit[slot] = slots[slot].exists && !slots[slot].boundary && other == pair_label_q;
     end
     partner_slot = '0;
     for (int slot = 5; slot >= 0; slot--) begin
@@ -637,9 +673,9 @@ module bsq_growth_engine
     sweep_start_o = 1'b0;
     fusion_next = 1'b0;
     pair_set = 1'b0;
-    pair_set_label = slot_label[pair_slot];
+    pair_set_label = LabelW'(slot_label[pair_slot]);
     pair_clear = 1'b0;
-    pair_clear_label = fusion_head.b;
+    pair_clear_label = LabelW'(fusion_head.b);
     event_o = '0;
     if (state_q == StLoadWords) word_next = words_in;
 
@@ -673,7 +709,7 @@ module bsq_growth_engine
           uf_update_o = pair_update;
           if (uf_update_ready_i) begin
             word_next  = pair_words;
-            write_word = 4'b0001 | (4'b0001 << slots[pair_slot].word);
+            write_word = {held_of(slots[pair_slot].word), 1'b1};
             item_done  = 1'b1;
             pair_set   = 1'b1;
           end else begin
@@ -695,7 +731,7 @@ module bsq_growth_engine
               item_q.defect,
               item_q.erased
             );
-            write_word = 4'b0001;
+            write_word = 2'b01;
             item_done = 1'b1;
           end else begin
             state_d = StLoadAlloc;
@@ -729,7 +765,7 @@ module bsq_growth_engine
         uf_update_o = pair_update;
         if (uf_update_ready_i) begin
           word_next  = pair_words;
-          dirty_next = 4'b0001 | (4'b0001 << slots[pair_slot].word);
+          dirty_next = {held_of(slots[pair_slot].word), 1'b1};
           pair_set   = 1'b1;
           state_d    = StLoadWrite;
         end
@@ -784,24 +820,6 @@ module bsq_growth_engine
               set_boundary: 1'b1,
               set_commit: 1'b0
           };
-        end else if (slot_untouched[pick]) begin
-          uf_update_valid_o = 1'b1;
-          uf_update_o = '{
-              label: root_q,
-              add_size: 1'b1,
-              flip_parity: 1'b0,
-              set_boundary: 1'b0,
-              set_commit: commit_other
-          };
-          if (uf_update_ready_i) begin
-            list_push = 1'b1;
-            list_push_entry = other_vertex;
-            word_next[slots[pick].word] =
-                set_vertex(word_q[slots[pick].word], slots[pick].lane, root_q, '0, 1'b0, 1'b0);
-            dirty_next[slots[pick].word] = 1'b1;
-            write_word = 4'b0001 << slots[pick].word;
-            if (list_full_held) state_d = StDone;
-          end
         end else begin
           uf_merge_valid_o = 1'b1;
           if (uf_merge_ready_i) state_d = StMergeWait;
@@ -850,12 +868,26 @@ module bsq_growth_engine
         if (step_left_q == '0 && !list_pop_valid && fetch_count_q == '0 && !pipe_busy) begin
           state_d = StFuse;
         end
+
+        // A step after a fusion phase starts before the table's active count
+        // is known. The first root answer of the step comes after every union,
+        // so the count is exact with it, and the step is either confirmed or
+        // dropped before any entry can have changed the plane.
+        if (speculative_q && uf_find_rsp_valid_i[0]) begin
+          if (uf_active_count_i == '0) begin
+            pipe_flush = 1'b1;
+            list_push = 1'b0;
+            state_d = StDone;
+          end else begin
+            event_o.growth_step = 1'b1;
+          end
+        end
       end
 
       // Fusion phase: one union or boundary mark a cycle, in list order
       StFuse: begin
         if (fusion_index_q == fusion_count_q) begin
-          state_d = StFence;
+          state_d = list_count == '0 ? StDone : StGrow;
         end else if (fusion_head.boundary) begin
           uf_update_valid_o = 1'b1;
           uf_update_o = '{
@@ -942,15 +974,16 @@ module bsq_growth_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      lost_q       <= LostNone;
-      clusters_q   <= '0;
-      step_left_q  <= '0;
-      query_slot_q <= '0;
-      done_q       <= '0;
-      queried_q    <= '0;
-      erased_q     <= '0;
-      dirty_q      <= '0;
+      state_q       <= StIdle;
+      lost_q        <= LostNone;
+      clusters_q    <= '0;
+      step_left_q   <= '0;
+      speculative_q <= 1'b0;
+      query_slot_q  <= '0;
+      done_q        <= '0;
+      queried_q     <= '0;
+      erased_q      <= '0;
+      dirty_q       <= '0;
     end else begin
       state_q <= state_d;
       dirty_q <= dirty_next;
@@ -962,7 +995,9 @@ module bsq_growth_engine
       if (uf_alloc_valid_o && uf_alloc_ready_i) clusters_q <= clusters_q + 1'b1;
       if (event_o.fault_clusters) lost_q <= LostClusters;
       if (push_lost || (grow_phase && fusion_lost)) lost_q <= LostFrontier;
-      if (state_q == StStep && state_d == StGrow) step_left_q <= list_count;
+      if ((state_q == StStep || state_q == StFuse) && state_d == StGrow) step_left_q <= list_count;
+      if (state_q == StFuse && state_d == StGrow) speculative_q <= 1'b1;
+      if (state_q == StGrow && uf_find_rsp_valid_i[0]) speculative_q <= 1'b0;
       if (list_pop) step_left_q <= step_left_q - 1'b1;
 
       // Slot bookkeeping of the loaded vertex
@@ -975,7 +1010,7 @@ module bsq_growth_engine
         if (slot_need_query[pick]) begin
           queried_q[pick] <= 1'b1;
           query_slot_q    <= pick;
-        end else if (slots[pick].boundary || slot_untouched[pick]) begin
+        end else if (slots[pick].boundary) begin
           if (uf_update_ready_i) done_q[pick] <= 1'b1;
         end else if (uf_merge_ready_i) begin
           done_q[pick] <= 1'b1;
@@ -989,10 +1024,12 @@ module bsq_growth_engine
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) desc_q <= start_desc_i;
     if (load_take) begin
-      item_q      <= item_i;
-      vertex_q    <= item_vertex;
-      word_bank_q <= item_word_bank;
-      word_addr_q <= item_word_addr;
+      item_q         <= item_i;
+      vertex_q       <= item_vertex;
+      word_bank_q[0] <= item_word_bank[0];
+      word_addr_q[0] <= item_word_addr[0];
+      word_bank_q[1] <= item_word_bank[item_aux_word];
+      word_addr_q[1] <= item_word_addr[item_aux_word];
     end
     if (state_q == StFuse) begin
       vertex_q     <= fusion_head.vertex;
@@ -1022,8 +1059,7 @@ module bsq_growth_engine
   logic unused_inputs;
   assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_i.absorbed,
                            uf_merge_rsp_i.joined, uf_merge_rsp_i.attr, item_q.t, item_q.y,
-                           item_q.x, uf_find_rsp_valid_i[1], uf_find_rsp_i[1], uf_find_ready_i[1],
-                           self_vertex};
+                           item_q.x, uf_find_rsp_valid_i[1], uf_find_rsp_i[1], uf_find_ready_i[1]};
 
 `ifndef SYNTHESIS
   // Cycles per phase of every window, printed with +bsq_engine_cycles

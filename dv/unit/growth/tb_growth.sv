@@ -399,8 +399,10 @@ module tb_growth;
   // Grow-phase bound: one cycle an entry, one more for each absorb, fusion
   // entry and erasure query past the first of an entry, a cluster-table
   // go-round for each hop past the first of a label's first find in a step,
-  // and a pipeline fill and drain at every step. The table compresses the
-  // path of a label on its first find, which the shadow parents follow.
+  // and a pipeline fill and drain at every step and at the step after the
+  // last, which starts before the table's active count is known and is then
+  // dropped. The table compresses the path of a label on its first find,
+  // which the shadow parents follow.
   localparam int unsigned StepOverhead = 16;
   localparam int unsigned GoRoundCycles = 6;
 
@@ -447,8 +449,8 @@ module tb_growth;
       end
     end
     return longint'(w.work.frontier_visits) + longint'(w.work.absorbs) +
-        longint'(w.work.fusion_entries) + longint'(StepOverhead) * longint'(w.work.growth_steps) +
-        extra;
+        longint'(w.work.fusion_entries) +
+        longint'(StepOverhead) * longint'(w.work.growth_steps + 1) + extra;
   endfunction
 
   // Cluster membership: labels of one model cluster share one table root,
@@ -892,6 +894,7 @@ module tb_growth;
     begin
       automatic longint unsigned cycles;
       automatic longint unsigned entries;
+      automatic longint unsigned fill;
       w = blank(17, 0, 34, 17, 1'b1, 1'b1);
       w.ws = 3;
       w.wt = 3;
@@ -906,15 +909,15 @@ module tb_growth;
       gapless = 1'b1;
       run_window("push-back rate", w, index++, 1'b0);
       gapless = 1'b0;
-      cycles  = grow_phase_cycles;
+      cycles = grow_phase_cycles;
       entries = w.work.frontier_visits;
+      fill = longint'(StepOverhead) * longint'(w.work.growth_steps + 1);
       $display(
-          "sustained grow phase: %0d cycles for %0d entries (%0d absorbs, %0d fusion entries, %0d steps), %0.3f cycles an entry",
+          "sustained grow phase: %0d cycles for %0d entries (%0d absorbs, %0d fusion entries, %0d steps), %0.3f cycles an entry, %0.3f without %0d cycles of fill and drain",
           cycles, entries, w.work.absorbs, w.work.fusion_entries, w.work.growth_steps,
-          real'(cycles) / real'(entries));
-      if (cycles > entries + longint'(w.work.absorbs) + longint'(w.work.fusion_entries) +
-          longint'(StepOverhead) * longint'(w.work.growth_steps) ||
-          real'(cycles) > 1.2 * real'(entries)) begin
+          real'(cycles) / real'(entries), real'(cycles - fill) / real'(entries), fill);
+      if (cycles > entries + longint'(w.work.absorbs) + longint'(w.work.fusion_entries) + fill ||
+          real'(cycles - fill) > 1.05 * real'(entries)) begin
         fail("push-back rate", "grow phase slower than one entry a cycle");
       end
     end
