@@ -494,11 +494,12 @@ growth after load, mean of 20 windows               277 cycles
 growth after load, worst of 20 windows              507 cycles
 ==================================================  ====================
 
-The worst window (four steps) spends about a quarter of its growth in the
-fusion phases, where a union whose label lost an earlier union of the phase
-costs the table a go-round, and about a fifth in the fill and drain of the
-grow pipeline at every step. Both are above the latency budget's growth
-share.
+The worst window (four steps, 226 entries, 64 fusion entries) spends 118 of
+its 507 cycles in the fusion phases, where a union whose label lost an
+earlier union of the phase costs the table a go-round, about 70 in the fill
+and drain of the grow pipeline at five grow phases, and about 80 in the
+extra cycles of entries with more than one action. The per-phase counts come
+from the engine's own cycle report (``+bsq_engine_cycles``).
 
 Peeler
 ~~~~~~
