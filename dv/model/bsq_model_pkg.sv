@@ -341,6 +341,7 @@ package bsq_model_pkg;
       frontier_cap = int'(CfgDefault.frontier_depth);
       fusion_depth = int'(CfgDefault.fusion_depth);
       search_pairs = 1'b0;
+      lost = LostNone;
       events = new[num_layers];
       erased = new[num_layers];
       foreach (events[t]) begin
