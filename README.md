@@ -149,6 +149,14 @@ its best figure and what it comes from.
   peel of 488 cycles over 20 windows (mean 320) against 400 in the latency
   budget. The peeler's scan reads one plane word a cycle, only on banks the
   search leaves free, and a label that misses the peeler's cache costs a find.
+- Peeler area and clock. `make synth UNIT=bsq_peeler` gives 39,507 ASAP7
+  cells against 5,000 in the cell budget (search and reverse pass 29,635,
+  scan 6,616, visit order 2,093) and a worst setup slack of -1,029 ps at
+  600 MHz, -756 ps on internal paths. The longest paths run from the
+  peeler's list pointers through the entry lookup, the neighborhood build and
+  the collision check to the plane read enables, which then gate the scan's
+  read. The six held plane words and their variable-bank selects make most
+  of the cells.
 - The erasure list holds 64 entries. With every data error flagged at
   d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
