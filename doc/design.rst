@@ -40,8 +40,8 @@ A started window passes through the engine in this order:
 4. The growth engine (``bsq_growth_engine``) loads the items into the vertex
    plane (``bsq_vertex_plane``) and the cluster table (``bsq_uf_table``),
    then grows the clusters over the frontier list until none is active.
-5. The peeler (``bsq_peeler``) searches every committed cluster from its
-   seed and peels it, sending the committed edges.
+5. The peeler (``bsq_peeler``) scans the plane for the start vertex of every
+   committed cluster, searches and peels it, and sends the committed edges.
 6. The frame accumulator (``bsq_frame_acc``) sends the record on
    ``m_axis``, flips the frame, the logical parity and the carry bits, and
    reports the retire of the window to the controller and the registers.
@@ -286,12 +286,33 @@ Vertex plane and frontier RAM
 The vertex plane stores the state of every vertex of the window in six
 banks of 64 words. Bank and address come from the layer as a quotient and
 residue by 3, so no divide is needed. The bank is (t mod 3, row-pair parity)
-and each word holds one row pair of one layer, 16 vertices of 12 bits in the
-default build (label, growth count g, pending bit, erasure flag). The six
-neighbors of a vertex then lie in four words in four different banks (own
-row pair, other row pair, layer below, layer above), which the growth engine
-reads in one cycle. An untouched vertex has the all-ones label, a reserved
-code.
+and each word holds one row pair of one layer, 16 vertices (lane {y[0], x}).
+The six neighbors of a vertex then lie in four words in four different banks
+(own row pair, other row pair, layer below, layer above), which the growth
+engine reads in one cycle. An untouched vertex has the all-ones label, a
+reserved code.
+
+The fields of a word are grouped by 64-bit macro column, so that a write can
+leave the other columns alone. The labels of the 16 lanes fill the low
+columns (lane l at bits l * label_w, padded to whole columns), and the last
+column holds {erased, pending, g} in four bits a lane. That makes two label
+columns and a 192-bit word with 8-bit labels, and three label columns and a
+256-bit word with 9-bit labels. A g update rewrites the state column only,
+and an absorb the one or two label columns of its lane. The write port has a
+per-column enable (``a_wr_col_i``, ``b_wr_col_i``), and the clear sweep
+writes every column. Every column of a bank is its own register file, so a
+read in the cycle of a write returns garbage only in the columns written. ``bsq_pkg`` holds the helpers that every client uses:
+
+=======================================  =====================================
+Helper                                   Use
+=======================================  =====================================
+``vp_get``, ``vp_set``                   one lane as ``vp_vertex_t``
+``vp_set_label``, ``vp_set_state``       label, or {g, pending, erased}, of one lane
+``vp_unpack``, ``vp_pack``               all 16 lanes
+``vp_label_col_en``, ``vp_state_col_en`` column enables of a lane's label, of the state column
+``vp_label_cols``, ``vp_cols``           column counts from the label width
+``vp_clear_word``                        the word of 16 untouched vertices
+=======================================  =====================================
 
 The frontier RAM holds four 16-bit list entries ({t, y, x}) in each 64-bit
 word, 512 entries in the default build. The growth engine uses it for the
@@ -303,75 +324,382 @@ written in the same cycle returns X.
 Cluster table
 ~~~~~~~~~~~~~
 
-The cluster table is a union-find over the labels of one window. Parent
-pointers and root attributes (size, parity, boundary, commit, seed) sit in
-separate banks, each in two lockstep copies, so that the two operands of a
-merge read in the same cycle. The parent bank holds eight 8-bit labels a
-word and the attribute bank two 30-bit entries a word. Requests (alloc,
-merge, attribute update, two finds and the peel find) are accepted in that
-priority, one a cycle, with two finds counting as one, and finish in an
-execute stage a cycle later. An operand that is not a root yet sends its
-operation back with its parent (a hop), and the operation behind it is
-replayed. A find answers two cycles after acceptance for a root, plus one
-cycle a hop. Union is by size, the smaller root label winning a tie. The
-table keeps a count of active roots (odd parity, no boundary) for the end of
-growth, and an oversize flag, set when a root grows larger than the frontier
-capacity. The capacity is 248 labels in the default build, because the top
-eight label codes are reserved for the untouched mark and the peel marks.
+The cluster table (``bsq_uf_table``) is a union-find over the labels of one
+window. Each label has a parent pointer, and each root has its attributes
+(13-bit size, parity, boundary, commit). A root points at itself. The table
+keeps them in three places:
+
+==================  ======================================  ==================================
+Store               Organization (default build)            Implementation
+==================  ======================================  ==================================
+root flags          256 bits, one per label                 flops (``bsq_uf_root_flags``)
+parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregfile_64x64``
+attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
+==================  ======================================  ==================================
+
+Every operation has two lanes. Lane a reads parent and attribute copy 0 and
+lane b copy 1, and every write goes to both copies, so the two copies always
+hold the same words. A merge puts one operand on each lane, a find uses one
+or both, an update uses lane b and can share the cycle with a find on lane a.
+
+Every operation goes through the same five stages:
+
+=======  ================================================================
+Stage    Work
+=======  ================================================================
+0        issue, read the parent word of each lane's label
+1        pick the parent P out of the word
+2        read the root flag of P and the attribute word of P
+3        take the attribute word
+4        execute in order: answer, union, update, allocation, compression
+=======  ================================================================
+
+An operation is finished in stage 4 when the parent P of each lane is a root
+(its flag is set). The root is P, and its attributes are the ones read. A
+label that is itself a root gives P = label. If P is not a root, the
+operation goes round again with P as the new label (a go-round, 5 cycles).
+The operations behind it in the pipeline are then turned into ghosts. A
+ghost does nothing and goes round unchanged, so it issues again right behind
+the operation that went round, and answers still come back in acceptance
+order. While a go-round or a ghost is on its way back to stage 0, the table
+takes no new request.
+
+The register files have no write mask, so every write replaces a whole word
+and is a read-modify-write of four labels. We hold the words read in stage 0
+(parents) and stage 2 (attributes) until stage 4, and each held word takes
+any write to its own address on the way (the write of stage 4 in the same
+cycle included). A read that meets a write to its word in the same cycle
+takes the written word instead of the register-file output. The word that
+stage 4 modifies is therefore always the current one, even when the
+operations right ahead wrote other labels of it. As an example, take the
+merges (0, 1), (2, 3) and (0, 2) on three successive cycles. All three read
+parent word 0 and attribute word 0 before any of them writes. The second
+holds word 0 with label 1 already pointing at 0, and the third holds it with
+both the first and the second union applied.
+
+A merge of two roots writes the parent of the loser (the held parent word of
+its lane) and the attributes of the winner, and clears the loser's root flag.
+Union is by size, the smaller root label winning a tie, with parity XOR,
+boundary and commit OR and the sizes added. The loser must be the label of
+its lane, because that is the parent word held. When the loser was reached
+through a parent, the merge goes round once and then finds it as its label.
+Root flags are read in stage 2, so a union executed in the two cycles before
+an operation's stage 4 is not yet seen in its flags. Stage 4 therefore keeps
+the losers of the last two unions and sends an operation round whose root is
+one of them.
+
+An allocation writes the self pointer, the attributes and the root flag in
+stage 4. A request that names a label still being allocated ahead of it would
+read the parent before the self pointer is written, so stage 0 compares each
+label with the allocations in stages 1 to 3 and takes such a label as its own
+root. A merge right behind the allocations of its two labels therefore runs
+at full rate.
+
+Path compression is done by a spare lane. When a one-lane operation (a find
+on one lane, a peel find, an update on its own) goes round, its other lane
+carries the original label and reads that label's parent word on the next
+pass. When the walk ends, stage 4 points the original label straight at the
+root. Merges, two-lane finds and a find beside an update leave their chains
+as they are, and a later find compresses them.
+
+The ports keep their list and request and response types. All readies are
+one flop-driven signal, independent of every valid, so the engine must offer
+one kind of request a cycle (alloc, merge, find, update or peel find), or an
+update together with a find on lane 0 alone. The table asserts this.
+
+====================  =========================================================
+Port                  Timing
+====================  =========================================================
+all readies           low only while a go-round or ghost returns to stage 0
+answers               5 cycles after acceptance, plus 5 a go-round, in order,
+                      with no ready
+merge                 one a cycle when both labels are roots or fresh labels
+find, peel find       one a cycle when each label is a root or points at one
+update                applied to the label's root, before a find of the same
+                      cycle, one a cycle beside the finds
+active count          number of odd roots off the boundary, updated by the
+                      execute stage, in step with the answers
+oversize              set when a root grows past the frontier capacity
+clear                 one cycle with the table idle and no request
+====================  =========================================================
+
+In the grow phase there are no unions, and the first find of each label
+compresses it, so the finds and absorbs of a step run at one a cycle. In the
+fusion phase a merge whose operand lost the union right before it costs one
+go-round. The capacity is 248 labels in the default build, because the top
+eight label codes are reserved for the untouched mark and the peel marks. An
+allocation past it answers with the full flag and writes nothing.
+
+The unit testbench (``dv/unit/uf_table``) checks every answer and the active
+count against a behavioural union-find. It runs back-to-back merges of roots
+in disjoint words and in shared words, merges right behind allocations, a
+grow phase of finds and absorbs, and merges that pair up all 248 labels at
+capacity, each list checked to be taken one request a cycle with every merge
+answering exactly 5 cycles after acceptance. It also walks chains of three to
+five hops and checks that the second find of a label takes 5 cycles, runs
+updates and finds right behind the merges that move their roots, clears
+between windows, and allocates one past the capacity. The same testbench runs
+with 9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
+harness is described in ``formal/README.md``.
+
+``make synth UNIT=bsq_uf_table`` reports 7,868 cells for the table against
+its budget of 3,000, so the table misses its budget. The root flags alone take
+2,205 of them (256 flops, the write decoder and two 256-to-1 read
+multiplexers), and the held words and the five stages of operation state most
+of the rest. The same run reports 437.6 ps of setup slack at the slow corner
+before placement.
 
 Growth engine
 ~~~~~~~~~~~~~
 
-The growth engine loads the window first. For each load item it reads the
-plane words, allocates a label (the engine predicts labels, which count up
-from 0), writes the vertex and pushes it onto the frontier list. The later
-vertex of an isolated pair joins its partner's cluster and both get
-g = ceil(w/2). Erased edges of a loaded vertex are found by a point query to
-the erasure list and united at once.
+The growth engine (``bsq_growth_engine``) loads a window into the vertex
+plane and the cluster table, grows its clusters in steps until no cluster is
+active, and hands the result to the peeler. The grow phase of every step runs
+in a pipeline (``bsq_growth_pipe``), and the engine itself does the load, the
+fusion phase and the control.
 
-Growth then runs in steps over the frontier list (``bsq_growth_frontier``),
-a circular list whose tail word is kept in a register and written through on
-every push. The engine works on one vertex at a time from its four plane
-words. A look-ahead unit (``bsq_growth_ahead``) takes up to six entries ahead
-of the current one, reads their plane words and looks their labels up on the
-table's second find port, so the root is often known when the engine takes
-the entry. A union or a boundary mark can change any root, so the look-ahead
-answers are then marked stale and asked again. Slot geometry comes from
-``bsq_growth_neighbors``.
+Load takes one item a cycle. The item's own plane word and one other (the
+word below for a pair across layers, the other row pair's word otherwise)
+are read in the cycle it is accepted, and in the next cycle the vertex is
+written with a new
+label (the engine counts labels up from 0 instead of waiting for the
+allocation answer), so a defect or an erased vertex costs one cycle when the
+table is ready. The later vertex of an isolated pair joins its partner's
+cluster and both get g = ceil(w/2). Neither vertex of a pair is pushed onto
+the frontier list: the earlier one carries ``pair_first`` and the later one
+its partner direction in ``pair``. An erased vertex then queries the erasure
+store for each candidate space edge (the answer comes two cycles later) and
+unites each erased edge with the earlier vertex it reaches, or marks the
+cluster as touching a boundary, which takes a few cycles an erased vertex.
+With early load the items arrive spread over many rounds and the engine
+simply waits for them. A ``load_abort_i`` pulse during load drops the window.
+The engine then waits for every accepted table operation to answer (one find
+whose answer comes last), clears the table and sweeps the plane, and reports
+idle once the sweep is done.
 
-A vertex with nothing to do takes three cycles, or two when its label was the
-last one found. An absorb or a boundary mark adds one cycle, a union three,
-and a missed look-ahead two. The growth testbench (``dv/unit/growth``, run by
-``make test``) prints the load and growth cycles of 20 windows at d = 17,
-C = B = 17, p = 0.5 %. Over those windows the load takes about 1.5 cycles an
-item and growth about 3 cycles a frontier visit, and the testbench fails
-above three. The engine takes one
-frontier entry at a time. A wider engine with two entries in flight is not
-built.
+Grow pipeline
+^^^^^^^^^^^^^
 
-Growth ends at the first step boundary with no active cluster. A push past
-the frontier capacity ends it with reason 3, and an allocation past the
-cluster capacity with reason 2. When the table's oversize flag is set at the
-end of growth, the window is lost with reason 3, because the peel keeps its
-visit order in the frontier RAM. The result goes to the peeler as a
-``grown_t`` with the number of labels and the lost reason.
+A step starts with the number of entries in the frontier list
+(``bsq_growth_frontier``), and the engine pops exactly that many into the
+pipeline, one a cycle. Entries pushed during the phase stay in the list for
+the next step. The pipeline stages are:
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+A      neighbor slots and the four words (``bsq_growth_neighbors``), read
+B      read data, fields extracted, newer writes forwarded
+C      erasure queries, root lookup sent with the entry's tag
+H1-H4  waiting for the root, which the table answers five cycles later
+E      judged against its root, one action a cycle
+W      plane write of the changed columns
+=====  ==================================================================
+
+An entry does not carry its words. It keeps only what it can change or must
+read: the state column of its own word (its g), the label columns of the
+neighbors' row in each of its four words (one column with 8-bit labels, two
+with 9-bit labels), the g and erasure flag of each neighbor, and its own
+label for the lookup. These are the only columns it writes, and the write in
+stage W has a column enable per column, so the rest of the word is never
+touched. Stage E raises g, absorbs an untouched neighbor (label, table update
+of size and commit, push), appends a fusion entry for another label or a
+boundary, and pushes the entry back unless every edge is complete, exactly as
+in the grow-phase rule of the specification. The entry leaves E in the cycle
+of its last action, and all of its changes are merged into its held columns
+there and go out together.
+
+Forwarding makes the pipeline give the results of one entry at a time. When
+an entry leaves E, its columns go to every younger entry in C to H4 whose
+words they meet, and the new g of its vertex goes to every younger entry
+that has it as a neighbor. An entry in B was read too early to see the write
+of the read cycle (a register file returns garbage in the column being
+written), the write after it and the entry leaving E at that moment, so
+those three are laid over its read data, oldest first. The words of one
+entry lie in four different banks, so a leaving entry meets at most one word
+of a younger entry. The hazard cases are:
+
+* Two entries on one word, for example (t 5, y 8, x 2) and (t 5, y 8, x 3),
+  both rewrite the state column. The younger one sees the older one's g in
+  its own held copy and writes a column that holds both.
+* An entry whose neighbor is an older entry of the same phase sees the
+  raised g, so an edge between two growing vertices is completed exactly
+  once.
+* An entry that would absorb a vertex already taken by an older entry sees
+  the older label instead and appends a fusion entry, which is what taking
+  the entries in order gives.
+* Two entries that absorb different lanes of one label column both keep the
+  other's label, because the younger one holds the older one's column.
+
+Roots come back in order, five or more cycles after the lookup (more when the
+table goes round a longer parent chain). Each answer carries the tag of its
+entry and lands on that entry wherever it is, and E waits for it when it
+comes late. The erasure answers land the same way, two cycles after the
+query. No union happens in the grow phase, so the lookups see the forest as
+it was at the start of the step. The table takes an attribute update from E
+together with the lookup from C in one cycle.
+
+An entry costs one cycle, including an entry that is dropped or pushed back.
+More cycles come only from: an entry with more than one action (one cycle an
+action, and one more when its last action is an absorb and it is also pushed
+back, because the frontier takes one push a cycle), an entry with more than
+one erasure query (one cycle a further query), a cluster-table go-round (the
+first lookup of a label whose parent is not a root, about five cycles), and
+the pipeline fill and drain of about twelve cycles at every step.
+
+Fusion phase and step boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fusion list is held in flops (``fusion_depth`` entries, 64 in every
+build). The depth counts every append, but an entry equal to one of the last
+four stored entries is not stored again, because its union would find both
+labels already joined and only cost the table a go-round. The entries are
+issued in order at one union a cycle while the table is ready, and a
+boundary entry as an attribute update. A union whose second
+label is a cluster that is still exactly its pair also reads the
+neighborhood of the pair vertex named in the entry, finds its partner (the
+one neighbor under the pair's label) and pushes both vertices, the earlier
+first. That costs two cycles more than a plain union. After load, one find is
+issued, and its answer, which comes after every earlier operation, makes the
+table's active count exact. After a fusion phase the next grow phase starts
+at once instead: the first root answer of the step comes after every union,
+so the active count is exact in that cycle. If no cluster is active the step
+is dropped there (no entry can have written the plane yet, because the roots
+it would need are all inactive) and growth ends, otherwise the step is
+counted. Growth also ends when the frontier list is empty. A push past the frontier capacity or an append past the fusion
+depth ends the window with reason 3, an allocation past the cluster capacity
+with reason 2, and the table's oversize flag at the end of growth with
+reason 3. The result goes to the peeler as a ``grown_t``.
+
+Measured cycles
+^^^^^^^^^^^^^^^
+
+The growth testbench (``dv/unit/growth``, run by ``make test``) checks every
+cluster's membership, parity, boundary flag, commit flag and size, every
+vertex's label, g, pending bit and erasure flag, and the lost outcome against
+the reference model. It also bounds the grow-phase cycles of every window
+from the model's counts (entries, absorbs, fusion entries, erasure queries,
+go-rounds and steps) and prints the figures below for 20 windows at d = 17,
+C = B = 17, p = 0.5 % with the load items offered every cycle.
+
+==================================================  ====================
+Figure                                              Value
+==================================================  ====================
+load                                                1.00 cycles an item
+grow phases, all entries, dropped last step incl.   2.33 cycles an entry
+push-back window (mostly no action)                 1.21 cycles an entry
+same, without 16 cycles of fill a step              0.99 cycles an entry
+growth after load, mean of 20 windows               277 cycles
+growth after load, worst of 20 windows              507 cycles
+==================================================  ====================
+
+The worst window (four steps, 226 entries, 64 fusion entries) spends 118 of
+its 507 cycles in the fusion phases, where a union whose label lost an
+earlier union of the phase costs the table a go-round, about 70 in the fill
+and drain of the grow pipeline at five grow phases, and about 80 in the
+extra cycles of entries with more than one action. The per-phase counts come
+from the engine's own cycle report (``+bsq_engine_cycles``).
 
 Peeler
 ~~~~~~
 
-A label scan (``bsq_peeler_scan``) finds every label on the peel find port
-in order and queues the committed roots, up to eight at once. For each root
-the peeler searches breadth first from the seed, one vertex a cycle, marking
-visits and parent slots in the label field of the plane and writing the
-visit order into the frontier RAM. It then walks that order backwards and
-peels every pending vertex onto its parent. A cluster of one vertex, or an
-even cluster of two, takes a short path. Erased slots are resolved by a point
-query to the erasure list. Edges leave through a four-entry queue, and only
-committed edges are sent. The peeler asserts ``done`` at the end of the
-window, which starts the clear sweep. It keeps its own list-overflow check,
-which loses the window with reason 3. The engine testbench
-(``dv/unit/engine``, run by ``make test``) prints the worst peel of 20 windows
-at d = 17, C = B = 17, p = 0.5 % on its budget point line.
+The peeler has three parts. A scan (``bsq_peeler_scan``) reads the commit
+layers of the plane one word a cycle in (t, y, x) order and finds the start
+vertex of every committed cluster. A walker (``bsq_peeler_walk``) searches one
+cluster breadth first and, at the same time, peels the cluster before it in
+reverse visit order. The visit order lives in the frontier RAM
+(``bsq_peeler_order``). Edges leave in record order through a four-entry
+queue, and the window ends with a done item that also starts the clear sweep.
+
+The scan reads a word only on a bank the walker leaves free in that cycle. A
+scan that has waited once claims its bank for the next cycle, so the search
+cannot starve it. Every lane with a live label (below the reserved codes) is
+looked up on the peel find port, unless its label has been seen before. A
+flag per label remembers the labels and roots whose answer has come back,
+and the first answer of a root queues that vertex as the cluster's start,
+with the root, parity and size. Duplicate finds for a label still in flight
+cost a find and are dropped by the flags. A single vertex with no defect is
+not queued, because it has nothing to peel. The start queue holds eight
+entries, and the scan keeps no more finds in flight than the queue has room
+for, so an answer never finds the queue full. Every vertex of the commit
+layers belongs to a committed cluster, so layers at and above C are not
+scanned.
+
+Every walker step takes three stages:
+
+=============  ===========================================================
+Stage          Work
+=============  ===========================================================
+issue          pick the step, build the neighborhood (banks, addresses,
+               slots) and read up to four banks
+capture        hold the read words, taking the words written in this
+               cycle by the step in evaluate instead of the RAM data
+evaluate       decide, mark, append to the visit order, emit and write back
+=============  ===========================================================
+
+Steps are issued in this order of priority: a search step of the current
+cluster, the boundary edge of the cluster in reverse, a reverse step, the
+next start. A short cluster (one odd vertex, or an even cluster of two, which
+covers the untouched pair) is evaluated in one step that emits its boundary
+or pair edge directly, and it is issued only after every edge ahead of it.
+The search of a cluster may run while the cluster before it is peeled, and
+the next search starts once the reverse pass has taken over the previous one.
+
+A search step adds a neighbor when its label is live, the edge is complete
+and the label belongs to the cluster. The last test is needed because a
+complete edge can join two clusters next to an untouched pair, whose growth
+counts are set at load and never act on an edge. Labels equal to the root
+pass at once, and other labels are looked up in a 16-entry label-to-root
+cache that the scan's answers also fill. An added neighbor gets the mark of
+its parent slot in the label field and goes onto the visit order, at most
+four a step. A step with more children is committed in part and issued
+again. A reverse step reads its own mark and pending bit, emits the edge to
+its parent when pending and toggles the parent's pending bit. The boundary
+vertex takes one extra toggle, and its edge goes out in a step of its own
+ahead of the reverse pass.
+
+A step that cannot finish goes back, and every younger step with it: when
+the erasure ring must be asked about an edge between two flagged vertices
+(up to six queries, one a cycle, answered two cycles later), when a label is
+missing from the cache (one find), when it has more than four children, or
+when the visit order has no room because the reverse pass still holds its
+entries. The erasure answers and cache entries are kept, so the step
+succeeds when it comes back. Both lookups sit in ``bsq_peeler_lookup``.
+
+A step writes only words it read, and the capture stage takes the newest
+copy, so the hold buffer is the capture register of six words. The RAM
+returns no usable data for a word read in the cycle it is written, so a step
+that would read a word the evaluated step may write waits a cycle. The
+capture stage works out which banks a step may write (a live neighbor lane,
+the start vertex, the parent of a reverse step) for this purpose, and the
+scan uses the same check.
+
+The visit order fills a tail word in flops that is written to the frontier
+RAM when full. The search head and the reverse pass read from the tail word,
+the word written last or a word they fetched, two cycles after asking. The
+list is circular over the frontier capacity, and a search whose appends
+would overwrite entries the reverse pass has not read waits for that pass to
+end. The growth engine has already lost any window with a cluster larger
+than the capacity.
+
+The peel unit test (``dv/unit/peel``, built from the engine testbench without
+the engine harness) runs the peeler on planes preloaded from the model's
+state after growth, with a cluster table stand-in that answers after five
+cycles and five more per hop at the budget point. It checks every edge of
+every window in order against the model. Its budget point line gives the
+peel cycles of 20 windows at d = 17, C = B = 17, p = 0.5 %, with 10 % random
+backpressure on the edge output:
+
+==================================  ============  ============
+Peel cycles (``make test``)         Worst         Mean
+==================================  ============  ============
+unit_peel, seed 1                   488           320
+latency budget                      400
+==================================  ============  ============
+
+The worst window misses the budget. Most of the time goes to the scan, which
+reads one word a cycle and shares the banks with the walker, and to finds of
+labels that miss the cache.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
@@ -459,7 +787,8 @@ have a one-cycle read latency. With ``BSQ_ASAP7_MACROS`` defined the
 one-port wrapper maps 256 x 64 onto ``fakeram_256x64``, and the 1R1W wrapper
 maps any shape above 4,096 bits onto 64-bit wide tiles of
 ``fakeregfile_64x64`` (up to 64 words) or ``fakeregfile_128x64`` (up to 128
-words). Smaller shapes stay in flops. The default build uses these memories:
+words). Smaller shapes stay in flops unless the client sets ``Macro``. The
+default build uses these memories:
 
 .. list-table::
    :header-rows: 1
@@ -492,14 +821,14 @@ words). Smaller shapes stay in flops. The default build uses these memories:
      - 1 x ``fakeregfile_128x64``
    * - cluster attributes
      - cluster table
-     - 2 copies of 128 x 60
-     - 16
-     - 2 x ``fakeregfile_128x64``
+     - 2 copies of 64 x 64
+     - 8
+     - 2 x ``fakeregfile_64x64``
    * - cluster parents
      - cluster table
-     - 2 copies of 32 x 64
-     - 0
-     - 4,096 flops
+     - 2 copies of 64 x 32
+     - 8
+     - 2 x ``fakeregfile_64x64``
 
 The macros add up to 25, or 124 kbit against the limit of 128 kbit. Without
 the erasure ring this macro list is the one ``make synth`` reports for the
@@ -507,6 +836,10 @@ default build. The erasure ring has not been through a full-design
 ``make synth`` run yet. The
 parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
 stay in flops together with their read multiplexers.
+The macros add up to 24, or 112 kbit against the limit of 128 kbit. The
+cluster table's banks are under the wrapper's 4,096-bit threshold, so the
+table asks the wrapper for macros explicitly (parameter ``Macro``), because
+as flops they would cost more cells than the rest of the table.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
 (8 x 65 bits) and packet table (2 entries), the window queues (2 x 4 entries
@@ -515,9 +848,9 @@ predecoder's two layer registers, the store's two carry registers and output
 layer, and the frame accumulator's frame and carry.
 
 The ``no_predecode`` build does not fit the budget. Its vertex banks take 24
-``fakeregfile_64x64`` (96 kbit), the parents four more of them and the
-attributes four ``fakeregfile_128x64``. Its frontier RAM is 256 x 64, a
+``fakeregfile_64x64`` (96 kbit), and the parents and the attributes two
+``fakeregfile_128x64`` each. Its frontier RAM is 256 x 64, a
 shape the 1R1W wrapper has no macro for, so with ``BSQ_ASAP7_MACROS`` that
 build does not elaborate. Counted as two ``fakeregfile_128x64``, the
-frontier would bring the build to 176 kbit. ``make synth`` covers only the
+frontier would bring the build to 160 kbit. ``make synth`` covers only the
 default build, and the other builds are simulated with flop models only.

@@ -35,7 +35,8 @@ module bsq_decoder
     output logic        irq
 );
 
-  localparam int unsigned VpWordW = PairVerts * vertex_bits(Cfg);
+  localparam int unsigned VpWordW = vp_word_bits(Cfg);
+  localparam int unsigned VpCols = vp_cols(Cfg);
   localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
   localparam int unsigned FrAddrW = $clog2(FrDepth);
 
@@ -111,6 +112,7 @@ module bsq_decoder
   logic [VpBanks-1:0][VpAddrW-1:0]   vpa_rd_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpa_rd_data;
   logic [VpBanks-1:0]                vpa_wr_en;
+  logic [VpBanks-1:0][VpCols-1:0]    vpa_wr_col;
   logic [VpBanks-1:0][VpAddrW-1:0]   vpa_wr_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpa_wr_data;
   logic                              fra_rd_en;
@@ -123,6 +125,7 @@ module bsq_decoder
   logic [VpBanks-1:0][VpAddrW-1:0]   vpb_rd_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpb_rd_data;
   logic [VpBanks-1:0]                vpb_wr_en;
+  logic [VpBanks-1:0][VpCols-1:0]    vpb_wr_col;
   logic [VpBanks-1:0][VpAddrW-1:0]   vpb_wr_addr;
   logic [VpBanks-1:0][VpWordW-1:0]   vpb_wr_data;
   logic                              frb_rd_en;
@@ -132,6 +135,7 @@ module bsq_decoder
   logic [FrAddrW-1:0]                frb_wr_addr;
   logic [63:0]                       frb_wr_data;
   logic                              sweep_busy;
+  logic                              engine_sweep;
 
   // Cluster table ports
   logic                   uf_clear;
@@ -396,6 +400,7 @@ module bsq_decoder
       .a_rd_addr_i    (vpa_rd_addr),
       .a_rd_data_o    (vpa_rd_data),
       .a_wr_en_i      (vpa_wr_en),
+      .a_wr_col_i     (vpa_wr_col),
       .a_wr_addr_i    (vpa_wr_addr),
       .a_wr_data_i    (vpa_wr_data),
       .a_fr_rd_en_i   (fra_rd_en),
@@ -408,6 +413,7 @@ module bsq_decoder
       .b_rd_addr_i    (vpb_rd_addr),
       .b_rd_data_o    (vpb_rd_data),
       .b_wr_en_i      (vpb_wr_en),
+      .b_wr_col_i     (vpb_wr_col),
       .b_wr_addr_i    (vpb_wr_addr),
       .b_wr_data_i    (vpb_wr_data),
       .b_fr_rd_en_i   (frb_rd_en),
@@ -416,7 +422,7 @@ module bsq_decoder
       .b_fr_wr_en_i   (frb_wr_en),
       .b_fr_wr_addr_i (frb_wr_addr),
       .b_fr_wr_data_i (frb_wr_data),
-      .sweep_start_i  (peel_done),
+      .sweep_start_i  (peel_done || engine_sweep),
       .sweep_busy_o   (sweep_busy),
       .init_done_o    (init_done)
   );
@@ -429,6 +435,7 @@ module bsq_decoder
       .rst_ni               (rst_sync_n),
       .start_i              (start),
       .start_desc_i         (start_desc),
+      .load_abort_i         (1'b0),
       .item_valid_i         (item_valid),
       .item_ready_o         (item_ready),
       .item_i               (item),
@@ -436,8 +443,11 @@ module bsq_decoder
       .vp_rd_addr_o         (vpa_rd_addr),
       .vp_rd_data_i         (vpa_rd_data),
       .vp_wr_en_o           (vpa_wr_en),
+      .vp_wr_col_o          (vpa_wr_col),
       .vp_wr_addr_o         (vpa_wr_addr),
       .vp_wr_data_o         (vpa_wr_data),
+      .sweep_start_o        (engine_sweep),
+      .sweep_busy_i         (sweep_busy),
       .fr_rd_en_o           (fra_rd_en),
       .fr_rd_addr_o         (fra_rd_addr),
       .fr_rd_data_i         (fra_rd_data),
@@ -522,6 +532,7 @@ module bsq_decoder
       .vp_rd_addr_o        (vpb_rd_addr),
       .vp_rd_data_i        (vpb_rd_data),
       .vp_wr_en_o          (vpb_wr_en),
+      .vp_wr_col_o         (vpb_wr_col),
       .vp_wr_addr_o        (vpb_wr_addr),
       .vp_wr_data_o        (vpb_wr_data),
       .fr_rd_en_o          (frb_rd_en),

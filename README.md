@@ -211,6 +211,34 @@ its best figure and what it comes from.
 - The window controller testbench sends a round every 30 to 100 cycles
   rather than every 600, so many loads are dropped by the ring guard there.
   Each is checked to be a real conflict.
+- Area. `make synth` gives 153,842 generic Yosys cells against 40,000 ASAP7
+  cells. The growth engine, peeler and cluster table work on whole 192-bit
+  plane words and forward them in flops, the ingress buffer and the cluster
+  parents are flops, and the erasure list and window controller queue are
+  large. The SRAM (112 kbit) is within its limit.
+- Clock. A mapping of the whole design to ASAP7 at the slow corner without
+  placement, outside the make targets, gave a worst slack of about -1.5 ns at
+  600 MHz. The worst paths run from a vertex-plane read through the peeler or
+  growth engine to the next read address, and through the cluster table's
+  combinational ready. `make pnr` was not run for this release.
+- `unit_engine` fails. Its engine harness runs the growth engine, which
+  does not yet present at most one cluster-table request a cycle, as the
+  rebuilt cluster table requires. The peeler is checked against the model in
+  `unit_peel`, which builds the same testbench without the engine harness.
+- Peel cycles. At d = 17, C = B = 17 and p = 0.5%, `unit_peel` gives a worst
+  peel of 488 cycles over 20 windows (mean 320) against 400 in the latency
+  budget. The peeler's scan reads one plane word a cycle, only on banks the
+  search leaves free, and a label that misses the peeler's cache costs a find.
+- Peeler area and clock. `make synth UNIT=bsq_peeler` gives 39,507 ASAP7
+  cells against 5,000 in the cell budget (search and reverse pass 29,635,
+  scan 6,616, visit order 2,093) and a worst setup slack of -1,029 ps at
+  600 MHz, -756 ps on internal paths. The longest paths run from the
+  peeler's list pointers through the entry lookup, the neighborhood build and
+  the collision check to the plane read enables, which then gate the scan's
+  read. The six held plane words and their variable-bank selects make most
+  of the cells.
+- The erasure list holds 64 entries. With every data error flagged at
+  d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
   the RAM wrapper does not map to a macro, and about 176 kbit of SRAM. It is
   simulated only, and no test runs it at d = 17 and p = 1%.
