@@ -435,7 +435,7 @@ module bsq_decoder
       .rst_ni               (rst_sync_n),
       .start_i              (start),
       .start_desc_i         (start_desc),
-      .load_abort_i         (1'b0),
+      .load_abort_i         (load_abort),
       .item_valid_i         (item_valid),
       .item_ready_o         (item_ready),
       .item_i               (item),

@@ -233,7 +233,11 @@ task automatic test_registers();
     u_apb.read_cycles(cycles_before);
     if (value == 0 || value > cycles_before)
       fail($sformatf("BUSY %0d of CYCLES %0d", value, cycles_before));
-    u_apb.write_ctrl(1'b1, 1'b1);
+  end
+
+  // CLEAR acts on the latency registers in every build
+  u_apb.write_ctrl(1'b1, 1'b1);
+  if (CfgDefault.stats) begin
     foreach (counters[k]) u_apb.read_expect(counters[k], 32'd0, "counter after CLEAR");
   end
   u_apb.read_expect(RegLatMax, 32'd0, "LAT_MAX after CLEAR");
