@@ -931,14 +931,19 @@ module bsq_growth_engine
 
       // Early-load abort: a find drains the table, which may be clearing
       // only when every accepted operation has answered, then the table is
-      // cleared and the plane swept
+      // cleared and the plane swept. Without an allocated label nothing is in
+      // flight, and a find on label 0 would go round forever, so we skip it.
       StAbort: begin
-        uf_find_valid_o[0] = 1'b1;
-        uf_find_o[0]       = '{label: '0, tag: '0};
-        if (uf_find_ready_i[0]) state_d = StAbortWait;
+        if (clusters_q == '0) begin
+          state_d = StAbortWait;
+        end else begin
+          uf_find_valid_o[0] = 1'b1;
+          uf_find_o[0]       = '{label: '0, tag: '0};
+          if (uf_find_ready_i[0]) state_d = StAbortWait;
+        end
       end
       StAbortWait: begin
-        if (uf_find_rsp_valid_i[0]) begin
+        if (uf_find_rsp_valid_i[0] || clusters_q == '0) begin
           uf_clear_o    = 1'b1;
           list_clear    = 1'b1;
           pipe_flush    = 1'b1;
