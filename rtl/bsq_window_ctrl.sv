@@ -427,6 +427,8 @@ module bsq_window_ctrl
   logic                queues_empty;
   logic                early_basis;
   logic  [ RoundW-1:0] early_order;
+  logic  [ RoundW-1:0] early_gap;
+  logic                early_ahead;
   logic                early_go;
   desc_t               early_desc;
   logic  [WinLenW-1:0] early_layers;
@@ -443,9 +445,15 @@ module bsq_window_ctrl
     endcase
   end
 
+  // A predicted ready round that has passed without a window is the last
+  // syndrome round, whose window is folded into the final one. Its rounds are
+  // all stored, so an early load would complete before the window is ready.
+  assign early_gap = future_ready[early_basis] - evt_layer_q;
+  assign early_ahead = !early_gap[RoundW-1] && early_gap != '0;
+
   assign early_layers = WinLenW'(future_ready[early_basis] - future_start[early_basis]) + 1'b1;
   assign early_go = dispatch_free && engine_idle_i && queues_empty && !evt_valid_q &&
-      |future_open && !wait_retire_q[early_basis];
+      |future_open && !wait_retire_q[early_basis] && early_ahead;
 
   always_comb begin
     early_desc = '0;
