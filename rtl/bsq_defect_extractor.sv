@@ -224,11 +224,47 @@ module bsq_defect_extractor #(
   assign item_o = item_q[0];
   assign idle_o = !item_valid_q[0] && !layer_valid_i && !loaded_q;
 
-  // Defect and pair statistics, a pair counted at its later vertex
+  // Defect and pair statistics, a pair counted at its later vertex. An aborted
+  // early load is loaded again later, so we hold the counts of a load until
+  // the engine takes its last item and then send them one a cycle.
+  localparam int unsigned StatW = 16;
+
+  logic             load_end;
+  logic [StatW-1:0] load_defects;
+  logic [StatW-1:0] load_pairs;
+  logic [StatW-1:0] load_defects_q;
+  logic [StatW-1:0] load_pairs_q;
+  logic [StatW-1:0] send_defects_q;
+  logic [StatW-1:0] send_pairs_q;
+
+  assign load_end     = item_pop && item_q[0].last;
+  assign load_defects = load_defects_q + StatW'(emit && item_next.defect);
+  assign load_pairs   = load_pairs_q + StatW'(emit && item_next.pair != PairNone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_defects_q <= '0;
+      load_pairs_q   <= '0;
+      send_defects_q <= '0;
+      send_pairs_q   <= '0;
+    end else begin
+      if (start_i || load_abort_i || load_end) begin
+        load_defects_q <= '0;
+        load_pairs_q   <= '0;
+      end else begin
+        load_defects_q <= load_defects;
+        load_pairs_q   <= load_pairs;
+      end
+      send_defects_q <= send_defects_q - StatW'(send_defects_q != '0) +
+          (load_end ? load_defects : '0);
+      send_pairs_q <= send_pairs_q - StatW'(send_pairs_q != '0) + (load_end ? load_pairs : '0);
+    end
+  end
+
   always_comb begin
     event_o = '0;
-    event_o.defect = Cfg.stats && emit && item_next.defect;
-    event_o.pair = Cfg.stats && emit && item_next.pair != PairNone;
+    event_o.defect = Cfg.stats && send_defects_q != '0;
+    event_o.pair = Cfg.stats && send_pairs_q != '0;
   end
 
   logic unused_desc;
