@@ -123,8 +123,10 @@ in it one to three a layer, and the erased bitmap stays in the erasure ring's
 scan register, so the next layer starts only after the predecoder has taken
 the current one. The basis' carry register (144 bits a basis) is XORed into
 layer 0 unless the window has an open bottom or is the first of its basis.
-The carry is cleared when the load completes rather than when layer 0 leaves,
-because a dropped early load must apply it again. ``load_done`` is raised one
+A flag per basis marks the carry as set. The flag is cleared when the load
+completes rather than when layer 0 leaves, because a dropped early load must
+apply the carry again, and the carry bits themselves are never cleared or
+reset. ``load_done`` is raised one
 cycle after the last layer is filled, and ``load_abort`` returns the store to
 idle and drops the layer register.
 

@@ -135,20 +135,16 @@ module bsq_erasure_ring
   logic [  ChunkW-1:0] in_chunk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_last_q  <= 1'b0;
-      in_slot_q  <= '0;
-      in_index_q <= '0;
-      in_chunk_q <= '0;
-    end else begin
-      in_valid_q <= word_valid_i;
-      if (word_valid_i) begin
-        in_slot_q  <= word_i.slot;
-        in_index_q <= word_i.index;
-        in_last_q  <= int'(word_i.index) == DataWordsMax - 1;
-        in_chunk_q <= {word_i.data[DataStride+:RowW], word_i.data[0+:RowW]};
-      end
+    if (!rst_ni) in_valid_q <= 1'b0;
+    else in_valid_q <= word_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i) begin
+      in_slot_q  <= word_i.slot;
+      in_index_q <= word_i.index;
+      in_last_q  <= int'(word_i.index) == DataWordsMax - 1;
+      in_chunk_q <= {word_i.data[DataStride+:RowW], word_i.data[0+:RowW]};
     end
   end
 
@@ -216,17 +212,19 @@ module bsq_erasure_ring
   assign write_held = !write_pend && held_dirty_q && !evict && stage_free;
   assign stage_col  = write_pend ? pend_col_q : held_col_q;
 
+  always_ff @(posedge clk_i) begin
+    if (write_pend || write_held) stage_word_q <= write_pend ? pend_q : held_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q    <= 1'b0;
       stage_line_q     <= '0;
-      stage_word_q     <= '0;
       stage_col_low_q  <= '0;
       stage_col_high_q <= '1;
     end else if (write_pend || write_held) begin
       stage_valid_q <= 1'b1;
       stage_line_q  <= write_pend ? pend_line_q : held_line_q;
-      stage_word_q  <= write_pend ? pend_q : held_q;
       for (int col = 0; col < Cols; col++) begin
         stage_col_low_q[col]  <= stage_col == 2'(col);
         stage_col_high_q[col] <= stage_col == 2'(col);
@@ -242,11 +240,9 @@ module bsq_erasure_ring
       held_dirty_q <= 1'b0;
       held_line_q  <= '0;
       held_col_q   <= '0;
-      held_q       <= '0;
       pend_dirty_q <= 1'b0;
       pend_line_q  <= '0;
       pend_col_q   <= '0;
-      pend_q       <= '0;
     end else begin
       if (write_pend) pend_dirty_q <= 1'b0;
       if (write_held) held_dirty_q <= 1'b0;
@@ -256,25 +252,33 @@ module bsq_erasure_ring
           pend_dirty_q <= 1'b1;
           pend_line_q  <= chunk_line;
           pend_col_q   <= chunk_col;
-          pend_q       <= merged;
           held_valid_q <= 1'b1;
           held_dirty_q <= 1'b1;
           held_line_q  <= next_line;
           held_col_q   <= next_col;
-          held_q       <= chunk_wide[127:64];
         end else begin
           if (!chunk_same && held_dirty_q) begin
             pend_dirty_q <= 1'b1;
             pend_line_q  <= held_line_q;
             pend_col_q   <= held_col_q;
-            pend_q       <= held_q;
           end
           held_valid_q <= 1'b1;
           held_dirty_q <= 1'b1;
           held_line_q  <= chunk_line;
           held_col_q   <= chunk_col;
-          held_q       <= merged;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      if (chunk_splits) begin
+        pend_q <= merged;
+        held_q <= chunk_wide[127:64];
+      end else begin
+        if (!chunk_same && held_dirty_q) pend_q <= held_q;
+        held_q <= merged;
       end
     end
   end
@@ -432,8 +436,6 @@ module bsq_erasure_ring
       fetch_col_q      <= '0;
       fetch_wait_q     <= 1'b0;
       fetch_col_wait_q <= '0;
-      lo_q             <= '0;
-      hi_q             <= '0;
       lo_valid_q       <= 1'b0;
       hi_valid_q       <= 1'b0;
       row_offset_q     <= '0;
@@ -465,20 +467,13 @@ module bsq_erasure_ring
 
       // Landing word fills the low word first, and a shift moves it down
       if (shift) begin
-        lo_q         <= hi_q;
         row_offset_q <= offset_sum[5:0];
-        if (fetch_wait_q) hi_q <= fetch_word;
-        hi_valid_q <= fetch_wait_q;
+        hi_valid_q   <= fetch_wait_q;
       end else begin
         if (step) row_offset_q <= offset_sum[5:0];
         if (fetch_wait_q) begin
-          if (!lo_valid_q) begin
-            lo_q       <= fetch_word;
-            lo_valid_q <= 1'b1;
-          end else begin
-            hi_q       <= fetch_word;
-            hi_valid_q <= 1'b1;
-          end
+          if (!lo_valid_q) lo_valid_q <= 1'b1;
+          else hi_valid_q <= 1'b1;
         end
       end
 
@@ -486,6 +481,19 @@ module bsq_erasure_ring
         prev_row_q <= cur_row;
         step_q     <= step_q + 1'b1;
         if (last_step) scan_q <= 1'b0;
+      end
+    end
+  end
+
+  // Scan window words
+  always_ff @(posedge clk_i) begin
+    if (!scan_abort_i && !scan_start_i) begin
+      if (shift) begin
+        lo_q <= hi_q;
+        if (fetch_wait_q) hi_q <= fetch_word;
+      end else if (fetch_wait_q) begin
+        if (!lo_valid_q) lo_q <= fetch_word;
+        else hi_q <= fetch_word;
       end
     end
   end
@@ -516,9 +524,9 @@ module bsq_erasure_ring
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) erased_q <= '0;
-    else if (scan_start_i) erased_q <= '0;
+  // The bitmap is cleared by every scan start before a layer can use it
+  always_ff @(posedge clk_i) begin
+    if (scan_start_i) erased_q <= '0;
     else if (step) erased_q <= erased_q | erased_set;
   end
 

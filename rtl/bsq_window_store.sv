@@ -132,16 +132,38 @@ module bsq_window_store
 
   // Carry of each basis, applied to layer 0 of its next window. It is kept
   // until the load completes, because an aborted early load applies it again.
+  // The load clears a valid flag rather than the bits, so the carry bits
+  // need neither a reset nor a clear.
   logic [1:0][FrameBits-1:0] carry_q;
+  logic [1:0]                carry_set_q;
 
-  assign land_carry = (t_q == '0 && use_carry_q) ? carry_q[basis_q] : '0;
+  assign land_carry = (t_q == '0 && use_carry_q && carry_set_q[basis_q]) ? carry_q[basis_q] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_q <= '0;
+      carry_set_q <= '0;
     end else begin
-      if (load_done_q) carry_q[basis_q] <= '0;
-      if (carry_valid_i) carry_q[carry_basis_i] <= carry_i;
+      if (load_done_q) carry_set_q[basis_q] <= 1'b0;
+      if (carry_valid_i) carry_set_q[carry_basis_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (carry_valid_i) carry_q[carry_basis_i] <= carry_i;
+  end
+
+  // Layer register, filled from the carry and the ring words
+  always_ff @(posedge clk_i) begin
+    if (!load_abort_i) begin
+      if (rd_pending_q) begin
+        unique case (rd_word_q)
+          2'd0: events_q[63:0] <= ram_rd_data ^ events_q[63:0];
+          2'd1: events_q[127:64] <= ram_rd_data ^ events_q[127:64];
+          default:
+          events_q[FrameBits-1:128] <= ram_rd_data[LastWordBits-1:0] ^ events_q[FrameBits-1:128];
+        endcase
+      end
+      if (fill_start && !start_i) events_q <= land_carry;
     end
   end
 
@@ -167,7 +189,6 @@ module bsq_window_store
       rd_word_q        <= '0;
       layer_begin_q    <= 1'b0;
       load_done_q      <= 1'b0;
-      events_q         <= '0;
       out_valid_q      <= 1'b0;
       out_last_q       <= 1'b0;
       out_t_q          <= '0;
@@ -186,15 +207,7 @@ module bsq_window_store
       if (load_read) issued_q <= issued_q + 1'b1;
       if (out_valid_q && layer_ready_i) out_valid_q <= 1'b0;
 
-      if (rd_pending_q) begin
-        landed_q <= landed_q + 1'b1;
-        unique case (rd_word_q)
-          2'd0: events_q[63:0] <= ram_rd_data ^ events_q[63:0];
-          2'd1: events_q[127:64] <= ram_rd_data ^ events_q[127:64];
-          default:
-          events_q[FrameBits-1:128] <= ram_rd_data[LastWordBits-1:0] ^ events_q[FrameBits-1:128];
-        endcase
-      end
+      if (rd_pending_q) landed_q <= landed_q + 1'b1;
 
       if (start_i) begin
         active_q <= 1'b1;
@@ -215,7 +228,6 @@ module bsq_window_store
         filling_q <= 1'b1;
         issued_q  <= '0;
         landed_q  <= '0;
-        events_q  <= land_carry;
       end else if (layer_filled) begin
         filling_q   <= 1'b0;
         out_valid_q <= 1'b1;
