@@ -414,10 +414,30 @@ module bsq_erasure_ring
   assign rd_en = q1_valid_q || fetch;
   assign rd_line = q1_valid_q ? q1_line : fetch_line_q;
 
-  always_comb begin
-    row_bits = RowW'({hi_q, lo_q} >> row_offset_q);
-    cur_row  = (step_q < StepW'(scan_distance_q)) ? row_bits & col_mask_q : '0;
-  end
+  // Row select as a shifter that keeps at each level only the bits a row
+  // can still reach, largest shift first, so it stays small
+  localparam int unsigned Shift32W = RowW + 31;
+  localparam int unsigned Shift16W = RowW + 15;
+  localparam int unsigned Shift8W = RowW + 7;
+  localparam int unsigned Shift4W = RowW + 3;
+  localparam int unsigned Shift2W = RowW + 1;
+  localparam int unsigned ScanWindowW = 63 + RowW;
+
+  logic [ScanWindowW-1:0] scan_window;
+  logic [Shift32W-1:0] shifted_32;
+  logic [Shift16W-1:0] shifted_16;
+  logic [Shift8W-1:0] shifted_8;
+  logic [Shift4W-1:0] shifted_4;
+  logic [Shift2W-1:0] shifted_2;
+
+  assign scan_window = {hi_q[RowW-2:0], lo_q};
+  assign shifted_32 = row_offset_q[5] ? scan_window[32+:Shift32W] : scan_window[0+:Shift32W];
+  assign shifted_16 = row_offset_q[4] ? shifted_32[16+:Shift16W] : shifted_32[0+:Shift16W];
+  assign shifted_8 = row_offset_q[3] ? shifted_16[8+:Shift8W] : shifted_16[0+:Shift8W];
+  assign shifted_4 = row_offset_q[2] ? shifted_8[4+:Shift4W] : shifted_8[0+:Shift4W];
+  assign shifted_2 = row_offset_q[1] ? shifted_4[2+:Shift2W] : shifted_4[0+:Shift2W];
+  assign row_bits = row_offset_q[0] ? shifted_2[1+:RowW] : shifted_2[0+:RowW];
+  assign cur_row = (step_q < StepW'(scan_distance_q)) ? row_bits & col_mask_q : '0;
 
   // Data rows r-1 and r joined, then neighbouring columns joined: touch[j]
   // covers data columns j-1 and j.
@@ -501,8 +521,14 @@ module bsq_erasure_ring
   // Bitmap of the scanned basis. The X scan sets frame row r from data rows
   // r-1 and r; the Z scan sets frame column (r-1)/2 of the rows of the other
   // parity, because Z is the transpose.
-  logic [RowsMax-1:0] row_hit;
-  logic [RowsMax-1:0] row_exists;
+  localparam int unsigned FrameCols = RowStride;
+
+  logic [RowsMax-1:0]                row_hit;
+  logic [RowsMax-1:0]                row_exists;
+  logic [RowsMax-1:0]                x_row_set;
+  logic [RowsMax-1:0]                z_row_touch;
+  logic [        1:0][FrameCols-1:0] x_col_touch;
+  logic [        1:0][FrameCols-1:0] z_col_set;
 
   for (genvar y = 0; y < RowsMax; y++) begin : g_row_sel
     assign row_hit[y] = step_q == StepW'(y);
@@ -510,16 +536,30 @@ module bsq_erasure_ring
 
   assign row_exists = RowsMax'(((RowsMax + 1)'(1) << (scan_distance_q + 1'b1)) - 1'b1);
 
+  // The set terms are decoded once per row and once per column parity, so
+  // each bitmap bit costs one and-or gate. An X row parity p takes data
+  // column 2x+2-p, and a Z column x of parity p is set at step 2x+2-p.
+  for (genvar y = 0; y < RowsMax; y++) begin : g_row_terms
+    assign x_row_set[y]   = step && !scan_basis_q && row_hit[y];
+    assign z_row_touch[y] = touch[y] && row_exists[y];
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    for (genvar x = 0; x < FrameCols; x++) begin : g_col_terms
+      assign x_col_touch[p][x] = touch[2*x+2-p] && YW'(2 * x + 2 - p) < YW'(scan_distance_q);
+      assign z_col_set[p][x] = step && scan_basis_q && step_q == StepW'(2 * x + 2 - p) &&
+          YW'(2 * x + 2 - p) < YW'(scan_distance_q);
+    end
+  end
+
   // Each bit is set at most once in a scan, so the bitmap only accumulates
   logic [FrameBits-1:0] erased_set;
 
   always_comb begin
     for (int y = 0; y < RowsMax; y++) begin
       for (int x = 0; x < RowStride; x++) begin
-        erased_set[y*RowStride+x] = scan_basis_q ?
-            step_q == StepW'(2 * x + 2 - ((y + 1) % 2)) &&
-            YW'(2 * x + 2 - ((y + 1) % 2)) < YW'(scan_distance_q) && touch[y] && row_exists[y] :
-            row_hit[y] && touch[2*x+2-(y%2)] && YW'(2 * x + 2 - (y % 2)) < YW'(scan_distance_q);
+        erased_set[y*RowStride+x] = (z_col_set[(y+1)%2][x] && z_row_touch[y]) ||
+            (x_row_set[y] && x_col_touch[y%2][x]);
       end
     end
   end
@@ -527,7 +567,7 @@ module bsq_erasure_ring
   // The bitmap is cleared by every scan start before a layer can use it
   always_ff @(posedge clk_i) begin
     if (scan_start_i) erased_q <= '0;
-    else if (step) erased_q <= erased_q | erased_set;
+    else erased_q <= erased_q | erased_set;
   end
 
   assign scan_busy_o = scan_q;
