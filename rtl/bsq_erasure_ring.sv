@@ -159,14 +159,37 @@ module bsq_erasure_ring
   logic      [      1:0] next_col;
   logic      [    127:0] chunk_wide;
 
+  // The chunk is shifted smallest step first, so every level is only as
+  // wide as the bits it can hold
+  localparam int unsigned ChunkShift1W = ChunkW + 1;
+  localparam int unsigned ChunkShift2W = ChunkW + 3;
+  localparam int unsigned ChunkShift4W = ChunkW + 7;
+  localparam int unsigned ChunkShift8W = ChunkW + 15;
+  localparam int unsigned ChunkShift16W = ChunkW + 31;
+  localparam int unsigned ChunkShift32W = ChunkW + 63;
+
+  logic [ChunkW-1:0] chunk_base_bits;
+  logic [ChunkShift1W-1:0] chunk_shift_1;
+  logic [ChunkShift2W-1:0] chunk_shift_2;
+  logic [ChunkShift4W-1:0] chunk_shift_4;
+  logic [ChunkShift8W-1:0] chunk_shift_8;
+  logic [ChunkShift16W-1:0] chunk_shift_16;
+  logic [ChunkShift32W-1:0] chunk_shift_32;
+
   assign chunk_base = SlotStart[in_slot_q];
   assign chunk_bit = 9'(chunk_base.offset) + {in_index_q, 5'd0} + {4'd0, in_index_q, 1'b0};
   assign chunk_col_sum = 3'(chunk_base.col) + chunk_bit[8:6];
   assign chunk_line = chunk_base.line + LineW'(line_step(chunk_col_sum));
   assign chunk_col = col_rest(chunk_col_sum);
   assign chunk_offset = chunk_bit[5:0];
-  assign chunk_wide    = {94'd0, in_last_q ? ChunkW'(in_chunk_q[RowW-1:0]) : in_chunk_q} <<
-      chunk_offset;
+  assign chunk_base_bits = in_last_q ? ChunkW'(in_chunk_q[RowW-1:0]) : in_chunk_q;
+  assign chunk_shift_1 = chunk_offset[0] ? {chunk_base_bits, 1'b0} : {1'b0, chunk_base_bits};
+  assign chunk_shift_2 = chunk_offset[1] ? {chunk_shift_1, 2'b0} : {2'b0, chunk_shift_1};
+  assign chunk_shift_4 = chunk_offset[2] ? {chunk_shift_2, 4'b0} : {4'b0, chunk_shift_2};
+  assign chunk_shift_8 = chunk_offset[3] ? {chunk_shift_4, 8'b0} : {8'b0, chunk_shift_4};
+  assign chunk_shift_16 = chunk_offset[4] ? {chunk_shift_8, 16'b0} : {16'b0, chunk_shift_8};
+  assign chunk_shift_32 = chunk_offset[5] ? {chunk_shift_16, 32'b0} : {32'b0, chunk_shift_16};
+  assign chunk_wide = 128'(chunk_shift_32);
   assign next_line = (chunk_col == 2'd2) ? chunk_line + 1'b1 : chunk_line;
   assign next_col = (chunk_col == 2'd2) ? 2'd0 : chunk_col + 1'b1;
 
