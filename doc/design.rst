@@ -113,20 +113,27 @@ its TLAST handshake.
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The event words live in one single-port RAM of 256 words of 64 bits, of which
-2 x 39 x 3 = 234 are used (basis, slot, word). Ingress writes always win the
-port, and a load read waits for a free cycle. A load streams the layers of its
+The event words live in one single-port RAM of 256 words of 64 bits. Words 0
+to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
+239 hold the carry of each basis. Ingress writes always win the port, carry
+writes come next, and a load read waits for a free cycle. A load streams the layers of its
 window in ring order. A layer is filled only once the controller reports its
 round as stored (``stored_round``), so an early-loaded window simply waits
 between layers. The layer register is filled in place: the event words land
 in it one to three a layer, and the erased bitmap stays in the erasure ring's
 scan register, so the next layer starts only after the predecoder has taken
-the current one. The basis' carry register (144 bits a basis) is XORed into
-layer 0 unless the window has an open bottom or is the first of its basis.
-A flag per basis marks the carry as set. The flag is cleared when the load
-completes rather than when layer 0 leaves, because a dropped early load must
-apply the carry again, and the carry bits themselves are never cleared or
-reset. ``load_done`` is raised one
+the current one.
+
+The carry of a basis (144 bits) is XORed into layer 0 of its next window
+unless that window has an open bottom or is the first of its basis. A carry
+arrives when a window retires, so the store is idle then. We stage it in the
+layer register and write it to the three carry words of its basis in the next
+free port cycles, and a load that starts meanwhile waits for these writes
+before it fills a layer. Layer 0 reads the three carry words ahead of its own
+words, which adds three cycles to its fill. A flag per basis marks the carry
+words as set. It is cleared when the load completes rather than when layer 0
+leaves, because a dropped early load must apply the carry again.
+``load_done`` is raised one
 cycle after the last layer is filled, and ``load_abort`` returns the store to
 idle and drops the layer register.
 

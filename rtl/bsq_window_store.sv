@@ -48,22 +48,28 @@ module bsq_window_store
   localparam int unsigned SlotWords = 3;
   localparam int unsigned BasisWords = RingSlots * SlotWords;
   localparam int unsigned LastWordBits = FrameBits - 2 * 64;
+  localparam int unsigned CarryBase = 2 * BasisWords;
 
-  // RAM port: ingress writes first
+  // RAM port: ingress writes first, then carry writes, then load reads
   logic                load_read;
+  logic                carry_write;
   logic                ram_en;
   logic                ram_we;
   logic [RamAddrW-1:0] ram_addr;
   logic [RamAddrW-1:0] write_addr;
   logic [RamAddrW-1:0] read_addr;
+  logic [RamAddrW-1:0] carry_addr;
+  logic [        63:0] carry_word;
+  logic [        63:0] ram_wr_data;
   logic [        63:0] ram_rd_data;
 
   assign word_ready_o = 1'b1;
   assign write_addr = (word_i.basis ? RamAddrW'(BasisWords) : '0) +
       RamAddrW'(word_i.slot) * RamAddrW'(SlotWords) + RamAddrW'(word_i.index);
-  assign ram_en = word_valid_i || load_read;
-  assign ram_we = word_valid_i;
-  assign ram_addr = word_valid_i ? write_addr : read_addr;
+  assign ram_en = word_valid_i || carry_write || load_read;
+  assign ram_we = word_valid_i || carry_write;
+  assign ram_addr = word_valid_i ? write_addr : carry_write ? carry_addr : read_addr;
+  assign ram_wr_data = word_valid_i ? word_i.data : carry_word;
 
   bsq_ram_1p #(
       .Depth(RamDepth),
@@ -73,7 +79,7 @@ module bsq_window_store
       .en_i     (ram_en),
       .we_i     (ram_we),
       .addr_i   (ram_addr),
-      .wr_data_i(word_i.data),
+      .wr_data_i(ram_wr_data),
       .rd_data_o(ram_rd_data)
   );
 
@@ -92,7 +98,7 @@ module bsq_window_store
   logic [    SlotW-1:0] slot_q;
   logic [ RamAddrW-1:0] slot_addr_q;
   logic [          1:0] issued_q;
-  logic [          1:0] landed_q;
+  logic                 carry_phase_q;
   logic                 rd_pending_q;
   logic [          1:0] rd_word_q;
   logic                 layer_begin_q;
@@ -110,7 +116,11 @@ module bsq_window_store
   logic                 layer_filled;
   logic                 scan_busy;
   logic [FrameBits-1:0] erased;
-  logic [FrameBits-1:0] land_carry;
+  logic                 apply_carry;
+  logic [          1:0] carry_set_q;
+  logic                 carry_busy_q;
+  logic                 carry_basis_q;
+  logic [          1:0] carry_index_q;
 
   // Words a layer needs: frame rows 8k to 8k+7 are in word k
   always_comb begin
@@ -122,39 +132,62 @@ module bsq_window_store
   // A layer is filled in place once its round is stored and the previous
   // layer has been taken. The layer register is the only copy, so the
   // erasure bitmap stays in the ring's scan register until the next fill.
-  assign stored_gap   = stored_round_i - layer_round_q;
+  assign stored_gap = stored_round_i - layer_round_q;
   assign round_stored = stored_valid_i && !stored_gap[RoundW-1];
-  assign last_layer   = WinLenW'(t_q) == num_layers_q - 1'b1;
-  assign fill_start   = active_q && !filling_q && !out_valid_q && round_stored && ring_clean;
-  assign load_read    = filling_q && !layer_begin_q && issued_q != words && !word_valid_i;
-  assign read_addr    = slot_addr_q + RamAddrW'(issued_q);
-  assign layer_filled = filling_q && !layer_begin_q && landed_q == words && !scan_busy;
+  assign last_layer = WinLenW'(t_q) == num_layers_q - 1'b1;
+  assign fill_start = active_q && !filling_q && !out_valid_q && round_stored && ring_clean &&
+      !carry_busy_q;
+  assign load_read = filling_q && !layer_begin_q && (carry_phase_q || issued_q != words) &&
+      !word_valid_i;
+  assign read_addr = (carry_phase_q ? RamAddrW'(CarryBase) + (basis_q ? RamAddrW'(SlotWords) : '0) :
+      slot_addr_q) + RamAddrW'(issued_q);
+  assign layer_filled = filling_q && !layer_begin_q && !carry_phase_q && issued_q == words &&
+      !rd_pending_q && !scan_busy;
 
-  // Carry of each basis, applied to layer 0 of its next window. It is kept
-  // until the load completes, because an aborted early load applies it again.
-  // The load clears a valid flag rather than the bits, so the carry bits
-  // need neither a reset nor a clear.
-  logic [1:0][FrameBits-1:0] carry_q;
-  logic [1:0]                carry_set_q;
+  // Carry of each basis, applied to layer 0 of its next window. A carry
+  // arrives when a window retires, so the store is idle, and it is staged in
+  // the layer register and written to three spare RAM words of its basis.
+  // Layer 0 then reads those words ahead of its own. A flag per basis says
+  // the words are set, and it is cleared when the load completes, because an
+  // aborted early load applies the carry again.
+  assign carry_write = carry_busy_q && !word_valid_i;
+  assign carry_addr = RamAddrW'(CarryBase) + (carry_basis_q ? RamAddrW'(SlotWords) : '0) +
+      RamAddrW'(carry_index_q);
+  assign apply_carry = t_q == '0 && use_carry_q && carry_set_q[basis_q];
 
-  assign land_carry = (t_q == '0 && use_carry_q && carry_set_q[basis_q]) ? carry_q[basis_q] : '0;
+  always_comb begin
+    unique case (carry_index_q)
+      2'd0: carry_word = events_q[63:0];
+      2'd1: carry_word = events_q[127:64];
+      default: carry_word = 64'(events_q[FrameBits-1:128]);
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_set_q <= '0;
+      carry_set_q   <= '0;
+      carry_busy_q  <= 1'b0;
+      carry_basis_q <= 1'b0;
+      carry_index_q <= '0;
     end else begin
       if (load_done_q) carry_set_q[basis_q] <= 1'b0;
-      if (carry_valid_i) carry_set_q[carry_basis_i] <= 1'b1;
+      if (carry_valid_i) begin
+        carry_set_q[carry_basis_i] <= 1'b1;
+        carry_busy_q               <= 1'b1;
+        carry_basis_q              <= carry_basis_i;
+        carry_index_q              <= '0;
+      end else if (carry_write) begin
+        carry_index_q <= carry_index_q + 1'b1;
+        if (carry_index_q == 2'd2) carry_busy_q <= 1'b0;
+      end
     end
   end
 
+  // Layer register, filled from the carry words and the ring words
   always_ff @(posedge clk_i) begin
-    if (carry_valid_i) carry_q[carry_basis_i] <= carry_i;
-  end
-
-  // Layer register, filled from the carry and the ring words
-  always_ff @(posedge clk_i) begin
-    if (!load_abort_i) begin
+    if (carry_valid_i) begin
+      events_q <= carry_i;
+    end else if (!load_abort_i) begin
       if (rd_pending_q) begin
         unique case (rd_word_q)
           2'd0: events_q[63:0] <= ram_rd_data ^ events_q[63:0];
@@ -163,7 +196,7 @@ module bsq_window_store
           events_q[FrameBits-1:128] <= ram_rd_data[LastWordBits-1:0] ^ events_q[FrameBits-1:128];
         endcase
       end
-      if (fill_start && !start_i) events_q <= land_carry;
+      if (fill_start && !start_i) events_q <= '0;
     end
   end
 
@@ -184,7 +217,7 @@ module bsq_window_store
       slot_q           <= '0;
       slot_addr_q      <= '0;
       issued_q         <= '0;
-      landed_q         <= '0;
+      carry_phase_q    <= 1'b0;
       rd_pending_q     <= 1'b0;
       rd_word_q        <= '0;
       layer_begin_q    <= 1'b0;
@@ -196,6 +229,7 @@ module bsq_window_store
       active_q      <= 1'b0;
       filling_q     <= 1'b0;
       rd_pending_q  <= 1'b0;
+      carry_phase_q <= 1'b0;
       layer_begin_q <= 1'b0;
       load_done_q   <= 1'b0;
       out_valid_q   <= 1'b0;
@@ -204,10 +238,16 @@ module bsq_window_store
       rd_pending_q  <= load_read;
       rd_word_q     <= issued_q;
       load_done_q   <= layer_filled && last_layer;
-      if (load_read) issued_q <= issued_q + 1'b1;
+      if (load_read) begin
+        if (carry_phase_q && issued_q == 2'd2) begin
+          carry_phase_q <= 1'b0;
+          issued_q      <= '0;
+        end else begin
+          issued_q <= issued_q + 1'b1;
+        end
+      end
       if (out_valid_q && layer_ready_i) out_valid_q <= 1'b0;
 
-      if (rd_pending_q) landed_q <= landed_q + 1'b1;
 
       if (start_i) begin
         active_q <= 1'b1;
@@ -225,9 +265,9 @@ module bsq_window_store
         slot_addr_q      <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
             RamAddrW'(start_desc_i.first_slot) * RamAddrW'(SlotWords);
       end else if (fill_start) begin
-        filling_q <= 1'b1;
-        issued_q  <= '0;
-        landed_q  <= '0;
+        filling_q     <= 1'b1;
+        issued_q      <= '0;
+        carry_phase_q <= apply_carry;
       end else if (layer_filled) begin
         filling_q   <= 1'b0;
         out_valid_q <= 1'b1;
@@ -320,7 +360,12 @@ module bsq_window_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_i |-> active_q || out_valid_q);
   a_read_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(load_read && read_addr >= RamAddrW'(2 * BasisWords)));
+      !(load_read && read_addr >= RamAddrW'(CarryBase + 2 * SlotWords)));
+  a_carry_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      carry_valid_i |-> !active_q && !out_valid_q && !carry_busy_q);
+  a_carry_write_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(carry_write && load_read));
   a_write_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(word_valid_i && (int'(word_i.slot) >= RingSlots || word_i.index == 2'd3)));
