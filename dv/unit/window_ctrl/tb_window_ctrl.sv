@@ -647,6 +647,13 @@ module tb_window_ctrl;
 
   assign engine_idle = !eng_busy && !lost_busy && store_idle;
 
+  // Loads held back while the store writes a carry to its RAM
+  int unsigned n_carry_wait = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_window_store.carry_busy_q && u_window_store.active_q) n_carry_wait++;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (start) begin
@@ -1319,10 +1326,11 @@ module tb_window_ctrl;
              n_early, n_early_drop, n_early_redone, n_guard_abort, n_abandon);
     $display("carry applied %0d, open bottom after loss %0d, begin stalls %0d", n_carry_applied,
              n_open_after_lost, n_begin_stall);
+    $display("cycles a load waited for a carry write %0d", n_carry_wait);
     $display("erased layers %0d, line rounds %0d, query hits %0d, queries during loads %0d",
              n_erased_layers, n_line_rounds, n_query_hits, n_load_queries);
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] == 0 || n_empty == 0 ||
-        n_carry_applied == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
+        n_carry_applied == 0 || n_carry_wait == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
         n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 || n_early == 0 ||
         n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon == 0 ||
         (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0 ||
