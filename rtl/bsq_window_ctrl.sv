@@ -127,7 +127,6 @@ module bsq_window_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q    <= 1'b0;
-      evt_q          <= '0;
       evt_layer_q    <= '0;
       start_round_q  <= '0;
       stored_valid_q <= 1'b0;
@@ -135,7 +134,6 @@ module bsq_window_ctrl
     end else begin
       evt_valid_q <= round_take;
       if (round_take) begin
-        evt_q       <= round_i;
         evt_layer_q <= round_i.session_start ? '0 : round_i.round - start_round_q;
         if (round_i.session_start) start_round_q <= round_i.round;
       end
@@ -146,6 +144,12 @@ module bsq_window_ctrl
         stored_round_q <= evt_q.round;
       end
     end
+  end
+
+  // The event is read only while evt_valid_q is set or after a first event
+  // has opened a schedule, so it needs no reset
+  always_ff @(posedge clk_i) begin
+    if (round_take) evt_q <= round_i;
   end
 
   assign stored_valid_o = stored_valid_q;
@@ -536,7 +540,6 @@ module bsq_window_ctrl
       desc_valid_q      <= 1'b0;
       start_q           <= 1'b0;
       lost_valid_q      <= 1'b0;
-      desc_q            <= '0;
       engine_busy_q     <= 1'b0;
       eng_basis_q       <= 1'b0;
       eng_index_q       <= '0;
@@ -583,7 +586,6 @@ module bsq_window_ctrl
       if (early_match) begin
         next_index_q[eng_basis_q]  <= eng_index_q + 1'b1;
         early_ready_q              <= 1'b1;
-        desc_q.ready_time          <= evt_q.arrival;
         wait_retire_q[eng_basis_q] <= 1'b1;
         prev_lost_q[eng_basis_q]   <= 1'b0;
         sess_lost_q[eng_basis_q]   <= sess_lost_q[eng_basis_q] && eng_index_q != '0;
@@ -596,19 +598,16 @@ module bsq_window_ctrl
         loading_q     <= 1'b0;
         early_q       <= 1'b0;
       end else if (guard_abort) begin
-        abort_q            <= 1'b1;
-        engine_busy_q      <= 1'b0;
-        loading_q          <= 1'b0;
-        early_q            <= 1'b0;
-        desc_valid_q       <= 1'b1;
-        lost_valid_q       <= 1'b1;
-        desc_q.lost        <= LostRingGuard;
-        desc_q.obs_invalid <= desc_q.session_final;
+        abort_q       <= 1'b1;
+        engine_busy_q <= 1'b0;
+        loading_q     <= 1'b0;
+        early_q       <= 1'b0;
+        desc_valid_q  <= 1'b1;
+        lost_valid_q  <= 1'b1;
       end
       if (grant_valid_i) begin
         next_index_q[grant_basis_i]  <= grant_index + 1'b1;
         desc_valid_q                 <= 1'b1;
-        desc_q                       <= grant_desc;
         wait_retire_q[grant_basis_i] <= 1'b1;
         prev_lost_q[grant_basis_i]   <= grant_lost;
         sess_lost_q[grant_basis_i]   <= grant_lost || (sess_lost_q[grant_basis_i] && !grant_first);
@@ -627,7 +626,6 @@ module bsq_window_ctrl
         end
       end else if (early_go) begin
         desc_valid_q      <= 1'b1;
-        desc_q            <= early_desc;
         start_q           <= 1'b1;
         engine_busy_q     <= 1'b1;
         eng_basis_q       <= early_basis;
@@ -639,6 +637,18 @@ module bsq_window_ctrl
         abandoned_q       <= 1'b0;
       end
     end
+  end
+
+  // Descriptor register. Its outputs are qualified by start, record_start and
+  // lost_valid, and every path that raises them writes it first.
+  always_ff @(posedge clk_i) begin
+    if (early_match) desc_q.ready_time <= evt_q.arrival;
+    if (!early_miss && guard_abort) begin
+      desc_q.lost        <= LostRingGuard;
+      desc_q.obs_invalid <= desc_q.session_final;
+    end
+    if (grant_valid_i) desc_q <= grant_desc;
+    else if (early_go) desc_q <= early_desc;
   end
 
   assign start_o        = start_q;
