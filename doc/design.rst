@@ -481,7 +481,7 @@ words). Smaller shapes stay in flops. The default build uses these memories:
      - ASAP7 mapping
    * - event ring
      - window store
-     - 256 x 64, one port (234 words used)
+     - 256 x 64, one port (240 words used)
      - 16
      - 1 x ``fakeram_256x64``
    * - erasure ring
@@ -520,8 +520,8 @@ stay in flops together with their read multiplexers.
 Other state sits in flop arrays. The largest are the ingress beat buffer
 (8 x 65 bits) and packet table (2 entries), the window queues (2 x 4 entries
 of about 90 bits), the
-predecoder's two layer registers, the store's two carry registers and output
-layer, and the frame accumulator's frame and carry.
+predecoder's two layer registers, the store's output layer, and the frame
+accumulator's frame and carry.
 
 The ``no_predecode`` build does not fit the budget. Its vertex banks take 24
 ``fakeregfile_64x64`` (96 kbit), the parents four more of them and the

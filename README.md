@@ -142,13 +142,25 @@ its best figure and what it comes from.
   growth engine to the next read address, and through the cluster table's
   combinational ready. `make pnr` was not run for this release.
 - Window store and controller area. `make synth UNIT=bsq_window_store`
-  gives 9,343 cells (erasure ring 5,981) against 1,500, and
-  `make synth UNIT=bsq_window_ctrl` and `UNIT=bsq_basis_sched` give 9,209
+  gives 7,291 cells (erasure ring 5,274) against 1,500, and
+  `make synth UNIT=bsq_window_ctrl` and `UNIT=bsq_basis_sched` give 9,009
   and 80 cells against 3,000 for the two. All three meet 600 MHz at the slow
-  corner before placement (worst slack 186, 264 and 845 ps). The largest
-  parts are the erasure ring's packer, two-word scan window and layer bitmap,
-  the two 144-bit carry registers, and the controller's descriptor queue and
-  arithmetic on 16-bit round numbers.
+  corner before placement (worst slack 186, 257 and 845 ps). The largest
+  remaining parts are the erasure ring's packer with its write stage, the
+  two-word scan window and layer bitmap, the three slot-start table lookups
+  (about 400 cells together), and the controller's descriptor queue (eight
+  entries of 96 bits in flops) with its arithmetic on 16-bit round and
+  window numbers.
+- The store keeps each basis' carry in spare words of the event RAM and
+  assumes that a carry arrives only while it is idle, which holds because
+  the controller starts no window before the engine's window retires. An
+  assertion checks it, but only the window controller testbench has run
+  with this store to its end. The top-level `smoke` test stops after four
+  records at the same cycle with and without it, and `seam`, run only with
+  it, stops on the watchdog as well. A window that
+  applies a carry takes three more cycles to fill its layer 0 (in `smoke`
+  the worst latency went from 151 to 154 cycles), which no latency run has
+  measured yet.
 - A window whose erasure rows are overwritten while it is decoded is flagged
   by the controller (`abandon`), but the frame accumulator does not yet
   close its record as lost, so such a record can carry a frame decoded with
