@@ -155,9 +155,8 @@ its best figure and what it comes from.
   assumes that a carry arrives only while it is idle, which holds because
   the controller starts no window before the engine's window retires. An
   assertion checks it, but only the window controller testbench has run
-  with this store to its end. The top-level `smoke` test stops after four
-  records at the same cycle with and without it, and `seam`, run only with
-  it, stops on the watchdog as well. A window that
+  with this store to its end. The top-level `smoke` and `seam` tests stop
+  on the watchdog at the same cycle with and without it. A window that
   applies a carry takes three more cycles to fill its layer 0 (in `smoke`
   the worst latency went from 151 to 154 cycles), which no latency run has
   measured yet.
