@@ -135,20 +135,16 @@ module bsq_erasure_ring
   logic [  ChunkW-1:0] in_chunk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_last_q  <= 1'b0;
-      in_slot_q  <= '0;
-      in_index_q <= '0;
-      in_chunk_q <= '0;
-    end else begin
-      in_valid_q <= word_valid_i;
-      if (word_valid_i) begin
-        in_slot_q  <= word_i.slot;
-        in_index_q <= word_i.index;
-        in_last_q  <= int'(word_i.index) == DataWordsMax - 1;
-        in_chunk_q <= {word_i.data[DataStride+:RowW], word_i.data[0+:RowW]};
-      end
+    if (!rst_ni) in_valid_q <= 1'b0;
+    else in_valid_q <= word_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i) begin
+      in_slot_q  <= word_i.slot;
+      in_index_q <= word_i.index;
+      in_last_q  <= int'(word_i.index) == DataWordsMax - 1;
+      in_chunk_q <= {word_i.data[DataStride+:RowW], word_i.data[0+:RowW]};
     end
   end
 
@@ -163,14 +159,37 @@ module bsq_erasure_ring
   logic      [      1:0] next_col;
   logic      [    127:0] chunk_wide;
 
+  // The chunk is shifted smallest step first, so every level is only as
+  // wide as the bits it can hold
+  localparam int unsigned ChunkShift1W = ChunkW + 1;
+  localparam int unsigned ChunkShift2W = ChunkW + 3;
+  localparam int unsigned ChunkShift4W = ChunkW + 7;
+  localparam int unsigned ChunkShift8W = ChunkW + 15;
+  localparam int unsigned ChunkShift16W = ChunkW + 31;
+  localparam int unsigned ChunkShift32W = ChunkW + 63;
+
+  logic [ChunkW-1:0] chunk_base_bits;
+  logic [ChunkShift1W-1:0] chunk_shift_1;
+  logic [ChunkShift2W-1:0] chunk_shift_2;
+  logic [ChunkShift4W-1:0] chunk_shift_4;
+  logic [ChunkShift8W-1:0] chunk_shift_8;
+  logic [ChunkShift16W-1:0] chunk_shift_16;
+  logic [ChunkShift32W-1:0] chunk_shift_32;
+
   assign chunk_base = SlotStart[in_slot_q];
   assign chunk_bit = 9'(chunk_base.offset) + {in_index_q, 5'd0} + {4'd0, in_index_q, 1'b0};
   assign chunk_col_sum = 3'(chunk_base.col) + chunk_bit[8:6];
   assign chunk_line = chunk_base.line + LineW'(line_step(chunk_col_sum));
   assign chunk_col = col_rest(chunk_col_sum);
   assign chunk_offset = chunk_bit[5:0];
-  assign chunk_wide    = {94'd0, in_last_q ? ChunkW'(in_chunk_q[RowW-1:0]) : in_chunk_q} <<
-      chunk_offset;
+  assign chunk_base_bits = in_last_q ? ChunkW'(in_chunk_q[RowW-1:0]) : in_chunk_q;
+  assign chunk_shift_1 = chunk_offset[0] ? {chunk_base_bits, 1'b0} : {1'b0, chunk_base_bits};
+  assign chunk_shift_2 = chunk_offset[1] ? {chunk_shift_1, 2'b0} : {2'b0, chunk_shift_1};
+  assign chunk_shift_4 = chunk_offset[2] ? {chunk_shift_2, 4'b0} : {4'b0, chunk_shift_2};
+  assign chunk_shift_8 = chunk_offset[3] ? {chunk_shift_4, 8'b0} : {8'b0, chunk_shift_4};
+  assign chunk_shift_16 = chunk_offset[4] ? {chunk_shift_8, 16'b0} : {16'b0, chunk_shift_8};
+  assign chunk_shift_32 = chunk_offset[5] ? {chunk_shift_16, 32'b0} : {32'b0, chunk_shift_16};
+  assign chunk_wide = 128'(chunk_shift_32);
   assign next_line = (chunk_col == 2'd2) ? chunk_line + 1'b1 : chunk_line;
   assign next_col = (chunk_col == 2'd2) ? 2'd0 : chunk_col + 1'b1;
 
@@ -216,17 +235,19 @@ module bsq_erasure_ring
   assign write_held = !write_pend && held_dirty_q && !evict && stage_free;
   assign stage_col  = write_pend ? pend_col_q : held_col_q;
 
+  always_ff @(posedge clk_i) begin
+    if (write_pend || write_held) stage_word_q <= write_pend ? pend_q : held_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q    <= 1'b0;
       stage_line_q     <= '0;
-      stage_word_q     <= '0;
       stage_col_low_q  <= '0;
       stage_col_high_q <= '1;
     end else if (write_pend || write_held) begin
       stage_valid_q <= 1'b1;
       stage_line_q  <= write_pend ? pend_line_q : held_line_q;
-      stage_word_q  <= write_pend ? pend_q : held_q;
       for (int col = 0; col < Cols; col++) begin
         stage_col_low_q[col]  <= stage_col == 2'(col);
         stage_col_high_q[col] <= stage_col == 2'(col);
@@ -242,11 +263,9 @@ module bsq_erasure_ring
       held_dirty_q <= 1'b0;
       held_line_q  <= '0;
       held_col_q   <= '0;
-      held_q       <= '0;
       pend_dirty_q <= 1'b0;
       pend_line_q  <= '0;
       pend_col_q   <= '0;
-      pend_q       <= '0;
     end else begin
       if (write_pend) pend_dirty_q <= 1'b0;
       if (write_held) held_dirty_q <= 1'b0;
@@ -256,25 +275,33 @@ module bsq_erasure_ring
           pend_dirty_q <= 1'b1;
           pend_line_q  <= chunk_line;
           pend_col_q   <= chunk_col;
-          pend_q       <= merged;
           held_valid_q <= 1'b1;
           held_dirty_q <= 1'b1;
           held_line_q  <= next_line;
           held_col_q   <= next_col;
-          held_q       <= chunk_wide[127:64];
         end else begin
           if (!chunk_same && held_dirty_q) begin
             pend_dirty_q <= 1'b1;
             pend_line_q  <= held_line_q;
             pend_col_q   <= held_col_q;
-            pend_q       <= held_q;
           end
           held_valid_q <= 1'b1;
           held_dirty_q <= 1'b1;
           held_line_q  <= chunk_line;
           held_col_q   <= chunk_col;
-          held_q       <= merged;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      if (chunk_splits) begin
+        pend_q <= merged;
+        held_q <= chunk_wide[127:64];
+      end else begin
+        if (!chunk_same && held_dirty_q) pend_q <= held_q;
+        held_q <= merged;
       end
     end
   end
@@ -410,10 +437,30 @@ module bsq_erasure_ring
   assign rd_en = q1_valid_q || fetch;
   assign rd_line = q1_valid_q ? q1_line : fetch_line_q;
 
-  always_comb begin
-    row_bits = RowW'({hi_q, lo_q} >> row_offset_q);
-    cur_row  = (step_q < StepW'(scan_distance_q)) ? row_bits & col_mask_q : '0;
-  end
+  // Row select as a shifter that keeps at each level only the bits a row
+  // can still reach, largest shift first, so it stays small
+  localparam int unsigned Shift32W = RowW + 31;
+  localparam int unsigned Shift16W = RowW + 15;
+  localparam int unsigned Shift8W = RowW + 7;
+  localparam int unsigned Shift4W = RowW + 3;
+  localparam int unsigned Shift2W = RowW + 1;
+  localparam int unsigned ScanWindowW = 63 + RowW;
+
+  logic [ScanWindowW-1:0] scan_window;
+  logic [Shift32W-1:0] shifted_32;
+  logic [Shift16W-1:0] shifted_16;
+  logic [Shift8W-1:0] shifted_8;
+  logic [Shift4W-1:0] shifted_4;
+  logic [Shift2W-1:0] shifted_2;
+
+  assign scan_window = {hi_q[RowW-2:0], lo_q};
+  assign shifted_32 = row_offset_q[5] ? scan_window[32+:Shift32W] : scan_window[0+:Shift32W];
+  assign shifted_16 = row_offset_q[4] ? shifted_32[16+:Shift16W] : shifted_32[0+:Shift16W];
+  assign shifted_8 = row_offset_q[3] ? shifted_16[8+:Shift8W] : shifted_16[0+:Shift8W];
+  assign shifted_4 = row_offset_q[2] ? shifted_8[4+:Shift4W] : shifted_8[0+:Shift4W];
+  assign shifted_2 = row_offset_q[1] ? shifted_4[2+:Shift2W] : shifted_4[0+:Shift2W];
+  assign row_bits = row_offset_q[0] ? shifted_2[1+:RowW] : shifted_2[0+:RowW];
+  assign cur_row = (step_q < StepW'(scan_distance_q)) ? row_bits & col_mask_q : '0;
 
   // Data rows r-1 and r joined, then neighbouring columns joined: touch[j]
   // covers data columns j-1 and j.
@@ -432,8 +479,6 @@ module bsq_erasure_ring
       fetch_col_q      <= '0;
       fetch_wait_q     <= 1'b0;
       fetch_col_wait_q <= '0;
-      lo_q             <= '0;
-      hi_q             <= '0;
       lo_valid_q       <= 1'b0;
       hi_valid_q       <= 1'b0;
       row_offset_q     <= '0;
@@ -465,20 +510,13 @@ module bsq_erasure_ring
 
       // Landing word fills the low word first, and a shift moves it down
       if (shift) begin
-        lo_q         <= hi_q;
         row_offset_q <= offset_sum[5:0];
-        if (fetch_wait_q) hi_q <= fetch_word;
-        hi_valid_q <= fetch_wait_q;
+        hi_valid_q   <= fetch_wait_q;
       end else begin
         if (step) row_offset_q <= offset_sum[5:0];
         if (fetch_wait_q) begin
-          if (!lo_valid_q) begin
-            lo_q       <= fetch_word;
-            lo_valid_q <= 1'b1;
-          end else begin
-            hi_q       <= fetch_word;
-            hi_valid_q <= 1'b1;
-          end
+          if (!lo_valid_q) lo_valid_q <= 1'b1;
+          else hi_valid_q <= 1'b1;
         end
       end
 
@@ -490,11 +528,30 @@ module bsq_erasure_ring
     end
   end
 
+  // Scan window words
+  always_ff @(posedge clk_i) begin
+    if (!scan_abort_i && !scan_start_i) begin
+      if (shift) begin
+        lo_q <= hi_q;
+        if (fetch_wait_q) hi_q <= fetch_word;
+      end else if (fetch_wait_q) begin
+        if (!lo_valid_q) lo_q <= fetch_word;
+        else hi_q <= fetch_word;
+      end
+    end
+  end
+
   // Bitmap of the scanned basis. The X scan sets frame row r from data rows
   // r-1 and r; the Z scan sets frame column (r-1)/2 of the rows of the other
   // parity, because Z is the transpose.
-  logic [RowsMax-1:0] row_hit;
-  logic [RowsMax-1:0] row_exists;
+  localparam int unsigned FrameCols = RowStride;
+
+  logic [RowsMax-1:0]                row_hit;
+  logic [RowsMax-1:0]                row_exists;
+  logic [RowsMax-1:0]                x_row_set;
+  logic [RowsMax-1:0]                z_row_touch;
+  logic [        1:0][FrameCols-1:0] x_col_touch;
+  logic [        1:0][FrameCols-1:0] z_col_set;
 
   for (genvar y = 0; y < RowsMax; y++) begin : g_row_sel
     assign row_hit[y] = step_q == StepW'(y);
@@ -502,24 +559,38 @@ module bsq_erasure_ring
 
   assign row_exists = RowsMax'(((RowsMax + 1)'(1) << (scan_distance_q + 1'b1)) - 1'b1);
 
+  // The set terms are decoded once per row and once per column parity, so
+  // each bitmap bit costs one and-or gate. An X row parity p takes data
+  // column 2x+2-p, and a Z column x of parity p is set at step 2x+2-p.
+  for (genvar y = 0; y < RowsMax; y++) begin : g_row_terms
+    assign x_row_set[y]   = step && !scan_basis_q && row_hit[y];
+    assign z_row_touch[y] = touch[y] && row_exists[y];
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    for (genvar x = 0; x < FrameCols; x++) begin : g_col_terms
+      assign x_col_touch[p][x] = touch[2*x+2-p] && YW'(2 * x + 2 - p) < YW'(scan_distance_q);
+      assign z_col_set[p][x] = step && scan_basis_q && step_q == StepW'(2 * x + 2 - p) &&
+          YW'(2 * x + 2 - p) < YW'(scan_distance_q);
+    end
+  end
+
   // Each bit is set at most once in a scan, so the bitmap only accumulates
   logic [FrameBits-1:0] erased_set;
 
   always_comb begin
     for (int y = 0; y < RowsMax; y++) begin
       for (int x = 0; x < RowStride; x++) begin
-        erased_set[y*RowStride+x] = scan_basis_q ?
-            step_q == StepW'(2 * x + 2 - ((y + 1) % 2)) &&
-            YW'(2 * x + 2 - ((y + 1) % 2)) < YW'(scan_distance_q) && touch[y] && row_exists[y] :
-            row_hit[y] && touch[2*x+2-(y%2)] && YW'(2 * x + 2 - (y % 2)) < YW'(scan_distance_q);
+        erased_set[y*RowStride+x] = (z_col_set[(y+1)%2][x] && z_row_touch[y]) ||
+            (x_row_set[y] && x_col_touch[y%2][x]);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) erased_q <= '0;
-    else if (scan_start_i) erased_q <= '0;
-    else if (step) erased_q <= erased_q | erased_set;
+  // The bitmap is cleared by every scan start before a layer can use it
+  always_ff @(posedge clk_i) begin
+    if (scan_start_i) erased_q <= '0;
+    else erased_q <= erased_q | erased_set;
   end
 
   assign scan_busy_o = scan_q;
