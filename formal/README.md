@@ -30,6 +30,8 @@ them for the last step) and the `cover` task 2 minutes, run side by side by
 `make formal`. The covers show a joined merge, a find that answers with a
 root other than its label and a drained table after merges, and a go-round
 in stage 4 (step 9), so the last few steps check states after a go-round.
+The `bmc` task also passed once at 15 steps (depth 15 in a copy of the
+`.sby` file), in 30 minutes, which is why the default stays at 14.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
