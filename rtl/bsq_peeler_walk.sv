@@ -88,7 +88,8 @@ module bsq_peeler_walk
   localparam logic [LabelW-1:0] MarkBase = LabelW'((1 << LabelW) - 8);
   localparam int unsigned StartPtrW = $clog2(StartDepth);
   // Pending bit of lane 0 in the state column, {erased, pending, g} a lane
-  localparam int unsigned PendingAt = vp_label_cols(Cfg) * VpColW + GrowW;
+  localparam int unsigned StateAt = vp_label_cols(Cfg) * VpColW;
+  localparam int unsigned PendingAt = StateAt + GrowW;
 
   function automatic logic [PairVerts-1:0][VpCols-1:0] label_col_table();
     logic [PairVerts-1:0][VpCols-1:0] table_cols;
@@ -176,8 +177,22 @@ module bsq_peeler_walk
     return 3'((s < 4) ? 3 - s : 9 - s);
   endfunction
 
+  // Lanes are sliced out by wiring and picked with a balanced mux. A chain of
+  // lane compares would put sixteen levels of logic on every pick.
+  function automatic vp_lanes_t lanes_of(logic [VpWordW-1:0] word);
+    vp_lanes_t lanes;
+    lanes = '0;
+    for (int l = 0; l < PairVerts; l++) begin
+      lanes[l].label = label_t'(word[l*LabelW+:LabelW]);
+      {lanes[l].erased, lanes[l].pending, lanes[l].grow} = word[StateAt+l*VpStateW+:VpStateW];
+    end
+    return lanes;
+  endfunction
+
   function automatic vp_vertex_t lane_of(logic [VpWordW-1:0] word, logic [3:0] lane);
-    return vp_get(Cfg, vp_word_t'(word), lane);
+    vp_lanes_t lanes;
+    lanes = lanes_of(word);
+    return lanes[lane];
   endfunction
 
   // Geometry registers are read whole, a few fields at a time
@@ -610,11 +625,23 @@ module bsq_peeler_walk
   // Evaluate
   assign searching = e_op_q.kind inside {OpBfs, OpStart};
 
-  // Own and neighbor lanes from the held words
+  // Own and neighbor lanes from the held words. The time neighbors sit in the
+  // own lane of their banks, and the two space neighbors above (or below)
+  // share one word, so we pick lanes before banks for the first and banks
+  // before lanes for the second.
   always_comb begin
-    own = lane_of(e_word_q[e_op_q.ctx.bank], e_op_q.ctx.lane);
-    for (int s = 0; s < 6; s++) begin
-      nb[s] = lane_of(e_word_q[e_op_q.ctx.slot[s].bank], e_op_q.ctx.slot[s].lane);
+    vp_vertex_t [VpBanks-1:0] own_lane;
+    vp_lanes_t up_lanes;
+    vp_lanes_t down_lanes;
+    for (int b = 0; b < VpBanks; b++) own_lane[b] = lane_of(e_word_q[b], e_op_q.ctx.lane);
+    own = own_lane[e_op_q.ctx.bank];
+    nb[4] = own_lane[e_op_q.ctx.slot[4].bank];
+    nb[5] = own_lane[e_op_q.ctx.slot[5].bank];
+    up_lanes = lanes_of(e_word_q[e_op_q.ctx.slot[0].bank]);
+    down_lanes = lanes_of(e_word_q[e_op_q.ctx.slot[2].bank]);
+    for (int s = 0; s < 2; s++) begin
+      nb[s]   = up_lanes[e_op_q.ctx.slot[s].lane];
+      nb[s+2] = down_lanes[e_op_q.ctx.slot[s+2].lane];
     end
   end
 
