@@ -512,19 +512,20 @@ reverse visit order. The visit order lives in the frontier RAM
 (``bsq_peeler_order``). Edges leave in record order through a four-entry
 queue, and the window ends with a done item that also starts the clear sweep.
 
-The scan reads a word only on a bank the walker leaves free in that cycle. A
-scan that has waited once claims its bank for the next cycle, so the search
-cannot starve it. Every lane with a live label (below the reserved codes) is
-looked up on the peel find port, unless its label has been seen before. A
-flag per label remembers the labels and roots whose answer has come back,
-and the first answer of a root queues that vertex as the cluster's start,
-with the root, parity and size. Duplicate finds for a label still in flight
-cost a find and are dropped by the flags. A single vertex with no defect is
-not queued, because it has nothing to peel. The start queue holds eight
-entries, and the scan keeps no more finds in flight than the queue has room
-for, so an answer never finds the queue full. Every vertex of the commit
-layers belongs to a committed cluster, so layers at and above C are not
-scanned.
+The scan reads ahead of the walker. It takes the bank of its next word
+whenever its two-word buffer has room and the evaluated step is not about to
+write that word, and the walker holds back a step that needs the same bank.
+The scan's read therefore depends on flops only. Every lane with a live label
+(below the reserved codes) is looked up on the peel find port, unless its
+label has been seen before. A flag per label remembers the labels and roots
+whose answer has come back, and the first answer of a root queues that vertex
+as the cluster's start, with the root, parity and size. Duplicate finds for a
+label still in flight cost a find and are dropped by the flags. A single
+vertex with no defect is not queued, because it has nothing to peel. The start
+queue holds eight entries, and the scan keeps no more finds in flight than the
+queue has room for, so an answer never finds the queue full. Every vertex of
+the commit layers belongs to a committed cluster, so layers at and above C are
+not scanned.
 
 Every walker step takes three stages:
 

@@ -111,7 +111,6 @@ module bsq_peeler
   logic [VpBanks-1:0] walk_rd_en;
   logic [VpBanks-1:0][VpAddrW-1:0] walk_rd_addr;
   logic [VpBanks-1:0] scan_rd_en;
-  logic [VpBanks-1:0] scan_claim;
   logic [VpAddrW-1:0] scan_rd_addr;
   logic [VpBanks-1:0] write_may;
   logic [VpBanks-1:0][VpAddrW-1:0] write_addr;
@@ -182,10 +181,8 @@ module bsq_peeler
       .start_i         (scan_start_q),
       .distance_i      (desc_q.distance),
       .commit_layers_i (desc_q.commit_layers),
-      .bank_busy_i     (walk_rd_en),
       .bank_blocked_i  (write_may),
       .blocked_addr_i  (write_addr),
-      .claim_o         (scan_claim),
       .rd_en_o         (scan_rd_en),
       .rd_addr_o       (scan_rd_addr),
       .rd_data_i       (vp_rd_data_i),
@@ -247,7 +244,7 @@ module bsq_peeler
       .vp_wr_col_o     (vp_wr_col_o),
       .vp_wr_addr_o    (vp_wr_addr_o),
       .vp_wr_data_o    (vp_wr_data_o),
-      .bank_claim_i    (scan_claim),
+      .bank_taken_i    (scan_rd_en),
       .write_may_o     (write_may),
       .write_addr_o    (write_addr),
       .fr_rd_en_o      (fr_rd_en_o),
@@ -281,7 +278,7 @@ module bsq_peeler
     end
   end
 
-  // The walker reads whole neighborhoods, the scan takes a bank it leaves free
+  // The scan reads first, and the walker waits for the banks it takes
   for (genvar b = 0; b < VpBanks; b++) begin : g_read
     assign vp_rd_en_o[b]   = walk_rd_en[b] || scan_rd_en[b];
     assign vp_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : scan_rd_addr;

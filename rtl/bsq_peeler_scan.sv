@@ -19,10 +19,8 @@ module bsq_peeler_scan
     input  logic      [  DistW-1:0]              distance_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [WinLenW-1:0]              commit_layers_i,
-    input  logic      [VpBanks-1:0]              bank_busy_i,
     input  logic      [VpBanks-1:0]              bank_blocked_i,
     input  logic      [VpBanks-1:0][VpAddrW-1:0] blocked_addr_i,
-    output logic      [VpBanks-1:0]              claim_o,
     output logic      [VpBanks-1:0]              rd_en_o,
     output logic      [VpAddrW-1:0]              rd_addr_o,
     input  logic      [VpBanks-1:0][VpWordW-1:0] rd_data_i,
@@ -70,7 +68,6 @@ module bsq_peeler_scan
   logic [VpAddrW-1:0] addr;
   logic read;
   logic want;
-  logic starved_q;
   logic read_last;
   logic arrive_q;
   logic [2:0] arrive_bank_q;
@@ -118,19 +115,10 @@ module bsq_peeler_scan
   assign bank = vp_bank(res_q, pair_q);
   assign addr = vp_addr(quo_q, pair_q);
   assign want = reading_q && 32'(word_count) + 32'(arrive_q) < WordDepth;
-  assign read = want && !bank_busy_i[bank] && !(bank_blocked_i[bank] && blocked_addr_i[bank] == addr);
+  // The scan takes its bank ahead of the walker. Its read then depends on
+  // flops only, and the walker's long issue path ends at the plane ports.
+  assign read = want && !(bank_blocked_i[bank] && blocked_addr_i[bank] == addr);
 
-  // A scan that found its bank taken claims it for the next try, so the
-  // search cannot starve it
-  assign claim_o = (starved_q && want) ? VpBanks'(1) << bank : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starved_q <= 1'b0;
-    end else begin
-      starved_q <= want && !read;
-    end
-  end
   assign read_last = pair_q == last_pair && t_q == LayerW'(commit_layers_i - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -61,7 +61,7 @@ module bsq_peeler_walk
     output logic       [   VpBanks-1:0][ VpCols-1:0] vp_wr_col_o,
     output logic       [   VpBanks-1:0][VpAddrW-1:0] vp_wr_addr_o,
     output logic       [   VpBanks-1:0][VpWordW-1:0] vp_wr_data_o,
-    input  logic       [   VpBanks-1:0]              bank_claim_i,
+    input  logic       [   VpBanks-1:0]              bank_taken_i,
     output logic       [   VpBanks-1:0]              write_may_o,
     output logic       [   VpBanks-1:0][VpAddrW-1:0] write_addr_o,
     // Frontier RAM
@@ -555,9 +555,9 @@ module bsq_peeler_walk
     end
   end
 
-  // A bank the scan has waited for is left to it for a cycle
+  // A bank the scan reads in this cycle is not ours
   assign issue_ready = issue_valid && !ers_busy && !find_busy && !collide &&
-      (issue_op.ctx.rd_en & bank_claim_i) == '0;
+      (issue_op.ctx.rd_en & bank_taken_i) == '0;
   assign issue = issue_ready && !squash && (!issue_emits || emit_room);
 
   assign vp_rd_en_o = issue_ready ? issue_op.ctx.rd_en : '0;
