@@ -501,6 +501,15 @@ and drain of the grow pipeline at five grow phases, and about 80 in the
 extra cycles of entries with more than one action. The per-phase counts come
 from the engine's own cycle report (``+bsq_engine_cycles``).
 
+``make synth UNIT=bsq_growth_engine`` gives 97,950 ASAP7 cells for the
+engine with its frontier list, fusion list and hold stages, against a budget
+of 9,500, and a worst setup slack of -935 ps at the slow corner before
+placement with 7,063 failing endpoints. The worst paths run from the root
+answer through the evaluate stage and the pipeline advance to the plane read
+address of stage A, because the whole pipeline stalls together. Most of the
+cells are in the forwarding of held columns into every hold stage and in the
+bank crossbars of the plane reads and writes. Both misses are open.
+
 Peeler
 ~~~~~~
 
@@ -534,8 +543,8 @@ Stage          Work
 =============  ===========================================================
 issue          pick the step, build the neighborhood (banks, addresses,
                slots) and read up to four banks
-capture        hold the read words, taking the words written in this
-               cycle by the step in evaluate instead of the RAM data
+capture        hold the read words, taking the evaluated step's copy of
+               any word it may write instead of the RAM data
 evaluate       decide, mark, append to the visit order, emit and write back
 =============  ===========================================================
 
@@ -568,13 +577,18 @@ when the visit order has no room because the reverse pass still holds its
 entries. The erasure answers and cache entries are kept, so the step
 succeeds when it comes back. Both lookups sit in ``bsq_peeler_lookup``.
 
-A step writes only words it read, and the capture stage takes the newest
-copy, so the hold buffer is the capture register of six words. The RAM
-returns no usable data for a word read in the cycle it is written, so a step
-that would read a word the evaluated step may write waits a cycle. The
-capture stage works out which banks a step may write (a live neighbor lane,
-the start vertex, the parent of a reverse step) for this purpose, and the
-scan uses the same check.
+A step writes only words it read, and the capture stage takes the newest copy,
+so the hold buffer is the capture register of six words. The issue stage marks
+the banks a step may write before the read: every neighbor word of a search or
+reverse step, and the own word of a start. The RAM returns no usable data for
+a word read in the cycle it is written, so a step that would read a word the
+evaluated step may write waits a cycle, and the scan makes the same check. The
+capture stage takes the evaluated step's copy of every word that step may
+write, changed or not. An unchanged copy equals what the plane holds, and the
+select comes from flops, so the plane data passes one multiplexer on its way
+to the capture register. Marking whole neighbor words costs some waits that a
+check of the read labels would avoid, but that check would put logic after the
+RAM.
 
 The visit order fills a tail word in flops that is written to the frontier
 RAM when full. The search head and the reverse pass read from the tail word,
