@@ -506,9 +506,10 @@ engine with its frontier list, fusion list and hold stages, against a budget
 of 9,500, and a worst setup slack of -935 ps at the slow corner before
 placement with 7,063 failing endpoints. The worst paths run from the root
 answer through the evaluate stage and the pipeline advance to the plane read
-address of stage A, because the whole pipeline stalls together. Most of the
-cells are in the forwarding of held columns into every hold stage and in the
-bank crossbars of the plane reads and writes. Both misses are open.
+address of stage A, because the whole pipeline stalls together. About half
+of the pipeline's cells are in the forwarding of held columns into every hold
+stage and in the bank crossbars of the plane reads and writes. Both misses
+are open.
 
 Peeler
 ~~~~~~
