@@ -84,7 +84,7 @@ package bsq_pkg;
       cluster_cap: BuildPredecode ? 10'd248 : 10'd496,
       frontier_depth: BuildPredecode ? 11'd512 : 11'd1024,
       erasure_entries: 8'd64,
-      fusion_depth: 9'd64
+      fusion_depth: BuildPredecode ? 9'd192 : 9'd320
   };
 
   typedef logic [LabelWMax-1:0] label_t;
