@@ -257,6 +257,7 @@ module tb_engine;
   logic          [     FrAddrW-1:0] eb_fr_wr_addr;
   logic          [            63:0] eb_fr_wr_data;
   logic                             e_sweep_busy;
+  logic                             e_growth_sweep;
   logic                             e_init_done;
   logic                             uf_clear;
   logic                             uf_alloc_valid;
@@ -333,7 +334,7 @@ module tb_engine;
       .b_fr_wr_en_i  (eb_fr_wr_en),
       .b_fr_wr_addr_i(eb_fr_wr_addr),
       .b_fr_wr_data_i(eb_fr_wr_data),
-      .sweep_start_i (e_done),
+      .sweep_start_i (e_done || e_growth_sweep),
       .sweep_busy_o  (e_sweep_busy),
       .init_done_o   (e_init_done)
   );
@@ -345,6 +346,7 @@ module tb_engine;
       .rst_ni              (rst_n),
       .start_i             (e_start),
       .start_desc_i        (e_start_desc),
+      .load_abort_i        (1'b0),
       .item_valid_i        (e_item_valid),
       .item_ready_o        (e_item_ready),
       .item_i              (e_item),
@@ -388,6 +390,8 @@ module tb_engine;
       .grown_valid_o       (e_grown_valid),
       .grown_ready_i       (e_grown_ready),
       .grown_o             (e_grown),
+      .sweep_start_o       (e_growth_sweep),
+      .sweep_busy_i        (e_sweep_busy),
       .idle_o              (e_growth_idle),
       .event_o             (e_growth_event)
   );
@@ -905,7 +909,12 @@ module tb_engine;
     e_start <= 1'b0;
     start_cycle = cycle;
     grown_cycle = 0;
-    foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
+    foreach (w.load_items[i]) begin
+      load_item_t item = w.load_items[i];
+      int v = w.vid(int'(item.t), int'(item.y), int'(item.x));
+      item.pair_first = (item.defect || item.erased) && w.partner[v] > v;
+      item_queue.push_back(item);
+    end
     while (!e_sink_done) begin
       @(posedge clk);
       if (e_grown_valid && e_grown_ready) grown_cycle = cycle;

@@ -471,7 +471,8 @@ module tb_predecoder_extractor;
         @(posedge clk);
         cycles++;
       end
-      repeat (2) @(posedge clk);
+      // Statistics events of a load leave one a cycle after its last item
+      repeat (expected_defects + 4) @(posedge clk);
       if (expected.size() != 0) begin
         $display("ERROR: window %0d ended with %0d items missing", w, expected.size());
         errors++;
