@@ -222,11 +222,11 @@ module bsq_defect_extractor #(
 
   assign item_valid_o = item_valid_q[0];
   assign item_o = item_q[0];
-  assign idle_o = !item_valid_q[0] && !layer_valid_i && !loaded_q;
 
   // Defect and pair statistics, a pair counted at its later vertex. An aborted
   // early load is loaded again later, so we hold the counts of a load until
-  // the engine takes its last item and then send them one a cycle.
+  // the engine takes its last item and then send them one a cycle. The unit
+  // stays busy until they are sent.
   localparam int unsigned StatW = 16;
 
   logic             load_end;
@@ -238,8 +238,8 @@ module bsq_defect_extractor #(
   logic [StatW-1:0] send_pairs_q;
 
   assign load_end     = item_pop && item_q[0].last;
-  assign load_defects = load_defects_q + StatW'(emit && item_next.defect);
-  assign load_pairs   = load_pairs_q + StatW'(emit && item_next.pair != PairNone);
+  assign load_defects = load_defects_q + StatW'(Cfg.stats && emit && item_next.defect);
+  assign load_pairs   = load_pairs_q + StatW'(Cfg.stats && emit && item_next.pair != PairNone);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,9 +263,12 @@ module bsq_defect_extractor #(
 
   always_comb begin
     event_o = '0;
-    event_o.defect = Cfg.stats && send_defects_q != '0;
-    event_o.pair = Cfg.stats && send_pairs_q != '0;
+    event_o.defect = send_defects_q != '0;
+    event_o.pair = send_pairs_q != '0;
   end
+
+  assign idle_o = !item_valid_q[0] && !layer_valid_i && !loaded_q && send_defects_q == '0 &&
+      send_pairs_q == '0;
 
   logic unused_desc;
   assign unused_desc = ^start_desc_i;
