@@ -471,8 +471,7 @@ module tb_predecoder_extractor;
         @(posedge clk);
         cycles++;
       end
-      // Statistics events of a load leave one a cycle after its last item
-      repeat (expected_defects + 4) @(posedge clk);
+      repeat (2) @(posedge clk);
       if (expected.size() != 0) begin
         $display("ERROR: window %0d ended with %0d items missing", w, expected.size());
         errors++;
