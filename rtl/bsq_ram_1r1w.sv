@@ -22,46 +22,82 @@ module bsq_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
 `ifdef BSQ_ASAP7_MACROS
-    // Tile ASAP7 register files, 64 bits a macro, 64 or 128 words deep
+    // Tile ASAP7 register files, 64 bits a macro, 64 or 128 words deep, and
+    // stack banks of 128 words for deeper memories
     localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 128;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Tiles = (Width + 63) / 64;
-    logic [Tiles*64-1:0] rd_wide;
+    logic [Banks-1:0][Tiles*64-1:0] rd_wide;
     logic [Tiles*64-1:0] wr_wide;
     logic [Tiles*64-1:0] mask_wide;
-    logic [$clog2(MacroDepth)-1:0] rd_addr_m;
-    logic [$clog2(MacroDepth)-1:0] wr_addr_m;
+    logic [MacroAddrW-1:0] rd_addr_m;
+    logic [MacroAddrW-1:0] wr_addr_m;
+    logic [Banks-1:0] rd_bank;
+    logic [Banks-1:0] wr_bank;
 
     assign wr_wide   = {{(Tiles * 64 - Width) {1'b0}}, wr_data_i};
     assign mask_wide = {{(Tiles * 64 - Width) {1'b0}}, wr_mask_i};
-    assign rd_addr_m = {{($clog2(MacroDepth) - AddrW) {1'b0}}, rd_addr_i};
-    assign wr_addr_m = {{($clog2(MacroDepth) - AddrW) {1'b0}}, wr_addr_i};
-    assign rd_data_o = rd_wide[Width-1:0];
+    assign rd_addr_m = MacroAddrW'(rd_addr_i);
+    assign wr_addr_m = MacroAddrW'(wr_addr_i);
 
-    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      if (MacroDepth == 64) begin : g_64
-        fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (rd_en_i),
-            .raddr_in (rd_addr_m),
-            .rdata_out(rd_wide[tile*64+:64]),
-            .wen_in   (wr_en_i),
-            .waddr_in (wr_addr_m),
-            .wdata_in (wr_wide[tile*64+:64]),
-            .wmask_in (mask_wide[tile*64+:64])
-        );
-      end else begin : g_128
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (rd_en_i),
-            .raddr_in (rd_addr_m),
-            .rdata_out(rd_wide[tile*64+:64]),
-            .wen_in   (wr_en_i),
-            .waddr_in (wr_addr_m),
-            .wdata_in (wr_wide[tile*64+:64]),
-            .wmask_in (mask_wide[tile*64+:64])
-        );
+    if (Banks == 1) begin : g_one_bank
+      assign rd_bank   = 1'b1;
+      assign wr_bank   = 1'b1;
+      assign rd_data_o = rd_wide[0][Width-1:0];
+    end else begin : g_banks
+      logic [Banks-1:0] rd_bank_q;
+
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_select
+        assign rd_bank[bank] = rd_addr_i[AddrW-1:MacroAddrW] == bank;
+        assign wr_bank[bank] = wr_addr_i[AddrW-1:MacroAddrW] == bank;
+      end
+
+      // Read data follows the bank of the last read, as the macros hold
+      // their output until the next read
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) rd_bank_q <= rd_bank;
+      end
+
+      logic [Banks-1:0][Width-1:0] bank_data;
+
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_data
+        assign bank_data[bank] = rd_bank_q[bank] ? rd_wide[bank][Width-1:0] : '0;
+      end
+
+      always_comb begin
+        rd_data_o = '0;
+        for (int bank = 0; bank < Banks; bank++) rd_data_o |= bank_data[bank];
+      end
+    end
+
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+        if (MacroDepth == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (rd_en_i && rd_bank[bank]),
+              .raddr_in (rd_addr_m),
+              .rdata_out(rd_wide[bank][tile*64+:64]),
+              .wen_in   (wr_en_i && wr_bank[bank]),
+              .waddr_in (wr_addr_m),
+              .wdata_in (wr_wide[tile*64+:64]),
+              .wmask_in (mask_wide[tile*64+:64])
+          );
+        end else begin : g_128
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (rd_en_i && rd_bank[bank]),
+              .raddr_in (rd_addr_m),
+              .rdata_out(rd_wide[bank][tile*64+:64]),
+              .wen_in   (wr_en_i && wr_bank[bank]),
+              .waddr_in (wr_addr_m),
+              .wdata_in (wr_wide[tile*64+:64]),
+              .wmask_in (mask_wide[tile*64+:64])
+          );
+        end
       end
     end
 `endif
