@@ -11,8 +11,8 @@ ifeq ($(LONG),1)
 TEST_TIMEOUT ?= 7200
 endif
 TEST_TIMEOUT ?= 300
-UNIT_OPT ?= -O0
-TOP_OPT ?=
+UNIT_OPT ?= -O2
+TOP_OPT ?= -O2
 export BUILD_JOBS TEST_TIMEOUT
 
 # Verilator runtime objects are the same in every model, so cache them
@@ -24,8 +24,9 @@ endif
 RTL_SV := $(wildcard rtl/*.sv)
 RTL_F := $(wildcard rtl/*.f)
 DV_SRC := $(shell find dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
+DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
-.PHONY: all lint test elab mutants formal synth pnr clean
+.PHONY: all lint test elab checks mutants formal synth pnr clean
 .SECONDARY:
 .PHONY: lint-results test-results elab-results
 
@@ -84,14 +85,17 @@ test:
 	$(MAKE) --no-print-directory -j$(JOBS) test-results
 	scripts/summary.sh $(TEST_DIR)
 
-test-results: $(TEST_DIR)/tests_list.result $(UNIT_RESULTS) $(TOP_RESULTS)
+# Top-level tests first, so the long default model build starts first
+test-results: $(TEST_DIR)/tests_list.result $(TOP_RESULTS) $(UNIT_RESULTS)
 
 # A missing or unreadable test list fails
 $(TEST_DIR)/tests_list.result:
 	scripts/check.sh $@ bash -c 'test -f $(TEST_LIST) && test -z "$(TEST_LIST_BAD)" || \
 		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }'
 
-$(B)/test/unit_%/build.done: dv/unit/%/tb.f $(RTL_SV) $(DV_SRC)
+# A unit model depends only on the files its list names
+.SECONDEXPANSION:
+$(B)/test/unit_%/build.done: dv/unit/%/tb.f $$(wildcard $$(shell cat dv/unit/$$*/tb.f)) $(DV_INCLUDES)
 	OPT=$(UNIT_OPT) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
 
 $(TEST_DIR)/unit_%.result: $(B)/test/unit_%/build.done
@@ -113,6 +117,13 @@ elab-results: $(foreach b,$(BUILDS),$(ELAB_DIR)/elab_$(b).result)
 
 $(ELAB_DIR)/elab_%.result:
 	scripts/check.sh $@ scripts/elab.sh $* $(B)/elab
+
+# Lint, tests and elaboration in one make, so the short checks fill the
+# gaps between the model builds; each folder is then summed up on its own
+checks:
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR)
+	mkdir -p $(TEST_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) -k test-results lint-results elab-results
 
 # Mutants
 

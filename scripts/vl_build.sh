@@ -13,9 +13,11 @@ if [ -n "${OPT:-}" ]; then
   optimize=(-MAKEFLAGS "OPT_FAST=$OPT OPT_SLOW=$OPT OPT_GLOBAL=$OPT")
 fi
 
-# Warnings do not stop a simulation build, because make lint is the warning gate
+# Warnings do not stop a simulation build, because make lint is the warning
+# gate. The C++ files are not grouped, so that a one-line RTL change
+# recompiles only the files it touches and the rest comes from ccache.
 MAKEFLAGS= verilator --binary --timing --assert \
-  --x-assign unique --x-initial unique -Wno-fatal \
+  --x-assign unique --x-initial unique -Wno-fatal --output-groups 0 \
   --build-jobs "${BUILD_JOBS:-1}" --Mdir "$out/obj" -o sim "${optimize[@]}" \
   "$@" >"$out/build.log" 2>&1
 echo $? >"$out/build.status"

@@ -67,14 +67,21 @@ make lint          # Verilator -Wall and slang on the four builds
 make test          # unit and top-level tests, fixed seeds, random initial state
 make elab          # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make mutants       # one-line RTL faults of dv/mutants/mutants.tsv against their tests
-.ci/run            # the four above, ending with an "N passed, N failed" line
+make checks        # lint, test and elab in one make, results summed up apart
+.ci/run            # make checks and make mutants, ending with an "N passed, N failed" line
 make test LONG=1   # adds the 20,000-round latency, throughput and accuracy runs
 make formal        # bounded proof of the cluster table
 make synth         # flow synthesis of the default build on ASAP7: cells per unit, SRAM, slack at 600 MHz
 make synth BUILD=no_predecode   # the same for another build
 make synth UNIT=bsq_peeler      # one module of the default build as the top: cells and slack
 make pnr           # OpenROAD flow on ASAP7 (syn/config.mk), not run for this release
+scripts/mutants.py draw --unit bsq_peeler --count 2   # add mutant rows drawn from one unit
+scripts/mutants.py prune                              # drop rows whose line is gone
 ```
+
+The simulation models are compiled with `-O2` through ccache, which
+`.ci/run` keeps in `~/.cache/ccache`, so a later run and every mutant
+recompile only the model code whose sources changed.
 
 The four builds are the default one and one each without the predecoder,
 erasure support or statistics counters (`rtl/bsq_*.f`). Tests that fail on a
@@ -104,7 +111,8 @@ test now also fails while the model still expects windows).
 | SRAM, default build | under 128 kbit | 112 kbit: 1 fakeram_256x64, 3 fakeregfile_128x64, 18 fakeregfile_64x64 | `make synth` |
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | worst setup slack -1,425.3 ps, 4,417 failing endpoints | `make synth` |
 | Mutants | every active row killed | 27 killed, 1 known survivor, 2 waived as equivalent | `make mutants` |
-| CI | about ten minutes on two cores | 82 passed, 0 failed, 3 long runs skipped, in 7 minutes on eight cores | `.ci/run` |
+| CI, two jobs, warm compiler cache | about ten minutes on two cores | 82 passed, 0 failed, 3 long runs skipped, in 8.4 minutes | `.ci/run` with `JOBS=2` |
+| CI, two jobs, empty compiler cache | as above | the same counts in 43.6 minutes | `.ci/run` with `JOBS=2` |
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -190,8 +198,10 @@ its best figure and what it comes from.
 - The erasure list holds 64 entries. With every data error flagged at
   d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
-  the RAM wrapper does not map to a macro, and about 176 kbit of SRAM. It is
-  simulated only, and no test runs it at d = 17 and p = 1%.
+  the RAM wrapper maps onto two fakeregfile_128x64, and about 176 kbit of
+  SRAM. The area limits bind the default build alone. `make synth
+  BUILD=no_predecode` was not run to the end for this release, and no test
+  runs this build at d = 17 and p = 1%.
 - Mutant 31 (`dv/mutants/mutants.tsv`) survives. It changes the path taken
   when the cluster table holds back the allocation for an erased vertex,
   which no test forces yet. Mutants 9 and 24 are waived as equivalent, with
@@ -205,8 +215,11 @@ its best figure and what it comes from.
 - The `registers` test run on the build without statistics, which is not in
   the test list, was seen to read non-zero LAT_MAX and LAT_LAST after CLEAR.
   This was not investigated.
-- CI takes longer than ten minutes on two cores. `make test` took about
-  12 minutes with two jobs, and every active mutant builds its own model.
+- CI takes 43.6 minutes with two jobs when the compiler cache is empty,
+  most of it compiling the fourteen models at `-O2`. With the cache of an
+  earlier run it takes 8.4 minutes. Both were measured on an eight-core
+  machine that other jobs kept at a load of 8 to 14, so a quiet two-core
+  machine can differ.
 - The 20,000-round runs take 10 to 20 minutes each and run only with
   `make test LONG=1`.
 
