@@ -357,7 +357,10 @@ edge beat.
      -
 
 The correction of the window is the XOR of its listed edges. The order of
-entries is not specified, and a checker compares them as a set modulo two.
+the entries is fixed by the decoding algorithm (Peel, Edge order): clusters
+in the scan order of their start vertices, and inside a cluster the boundary
+edge first, then the edges of the reverse pass. A checker can compare the
+list entry by entry.
 
 Frame beats, only in a window record: ceil(d/2) words of the data-qubit bit
 map (physical coordinates, stride 32). A set bit means the window's committed

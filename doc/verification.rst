@@ -444,17 +444,18 @@ Targets
        ``make test LONG=1``
    * - clock
      - 600 MHz on ASAP7 (1.667 ns, ``syn/constraint.sdc``)
-     - ``make pnr``
+     - ``make synth`` before placement (slow corner, data pins), ``make pnr``
+       after it
    * - area
      - under 40,000 cells
-     - ``make pnr`` (``make synth`` counts generic Yosys cells, not ASAP7
-       cells)
+     - ``make synth`` (ASAP7 cells of the flow's synthesis, per unit against
+       its budget)
    * - memory
      - at most 128 kbit of SRAM macros
      - ``make synth`` (macro list of the default build)
 
-``make pnr`` needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and
-runs outside CI. The README gives
+``make synth`` and ``make pnr`` need ``FLOW_HOME`` to point at the OpenROAD
+flow scripts and run outside CI. The README gives
 the measured figures and the targets that are not met.
 
 Cover points
@@ -544,8 +545,9 @@ What is not checked
 * Unit testbenches run in the default build with one seed. The other builds
   are exercised only by the three ``build_*`` tests.
 * The proofs of the cluster table are bounded and add no result to CI.
-* Timing and the ASAP7 cell count come only from ``make pnr``, which is not
-  part of CI. The ``no_predecode`` build is not synthesized.
+* Timing before placement and the ASAP7 cell count come from ``make synth``
+  and timing after placement from ``make pnr``. Neither is part of CI, and
+  ``make pnr`` was not run.
 * At p = 1 % the unflagged errors give few logical failures at d = 9 and
   almost none at d = 17, so the erasure gain tests at those distances can
   end undecided, which fails them. ``erasure_gain_d5_short`` is the
