@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had not written
 it and who had only the requirements and the plan. They worked concrete cases
 through it (operations that meet on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the
-plan added rows S1 to S6. Every row below gives the failing case, its
+plan added rows S1 to S6, and the review of the engine revision (two-phase
+growth, register-file cluster table, scan-started peel, erasure ring, early
+load) added rows D1 to D5. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -41,7 +43,7 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - Label width, cluster capacity and frontier depth come from the build
        configuration (9-bit labels, 496 clusters and 1,024 entries without
        the predecoder).
-     - ``build_no_predecode`` runs random traffic on that build. A run at d = 17 and p = 1% without overflow does not exist yet.
+     - ``build_no_predecode`` runs random traffic on that build, and ``no_predecode_d17`` requires no window lost to the cluster table or frontier at d = 17 and p = 1% (see the known issues for its status).
    * - R4
      - Two 1R1W banks holding whole cluster entries could not serve the two
        root reads and two writes of a merge when both roots shared a bank.
@@ -53,10 +55,11 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - A whole-row erasure needed 17 list entries per round per basis, and
        the list could not be searched without a loop.
      - serious
-     - Only data-qubit erasures are taken, one entry serving both graphs, in
-       a 64-entry associative list with a per-vertex flag. A full list loses
-       the windows of the round with reason 4.
-     - ``erasure_row``. The full list is tested in ``unit_ingress`` and ``unit_window_ctrl``. A top-level overflow test does not exist yet.
+     - Only data-qubit erasures are taken, one bitmap serving both graphs.
+       Each round's bitmap is written into an erasure ring of register files
+       deeper than the event ring and read by direct index (round slot, data
+       row), so there is no search and no capacity short of the ring.
+     - ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``, ``unit_window_ctrl`` (rows read back by slot and row).
    * - R6
      - After a malformed packet two windows could never load, their rounds
        were never freed and TREADY stayed low for good.
@@ -121,9 +124,9 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - Early load could pick the session-basis window at session start
        although the non-session window is ready first.
      - minor
-     - This release has no early load. A window is loaded when the scheduler
-       grants it, in deadline order.
-     - No test, because there is no early load.
+     - Early load takes the window that will be ready first, and drops it
+       when the other basis becomes ready first.
+     - ``early_load_start`` (record order and first latencies of each session), ``unit_window_ctrl`` (early-load basis choice).
    * - R16
      - The non-session basis has no layer 0, so its first commit was off by
        one.
@@ -178,5 +181,52 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - With every data error flagged as erased at d = 17 and p = 1%, a window
        needs about 98 list entries against 64, so flagging loses windows.
      - serious
-     - Not fixed in this release. It is listed as a known issue.
-     - None, a known issue.
+     - The erasure list is replaced by the erasure ring (row R5), which has
+       no entry limit.
+     - ``erasure_flag_all``. Flagging every error now runs into the 248-label
+       cluster table instead, a known issue.
+   * - D1
+     - At d = 17 with C = B = 17, a session of 34 rounds made a regular
+       session-basis window and the non-session final ready on the same
+       packet, and the session-basis final one round later. The second
+       decode finished about 1,675 cycles after its last round and the third
+       about 2,290.
+     - serious
+     - A session-basis window that would complete on the last syndrome round
+       is folded into the final window (up to C + B + 1 layers). The
+       session-end budget covers every window ready from the last syndrome
+       round on.
+     - ``end_on_boundary`` (a folded session-basis final). Both session-end bounds are measured by ``latency``, which misses them (known issue).
+   * - D2
+     - A round-0 measurement error of the non-session basis left one event in
+       layer 1 whose tree ended in the time-boundary edge below it. That
+       edge's lower layer lies outside the commit region, so the edge was
+       dropped and the committed events were not matched.
+     - serious
+     - A time-boundary edge belongs to the layer of its one real vertex.
+     - ``first_windows`` and the first invariant checked on every record by the scoreboard. A directed round-0 measurement-error test does not exist yet.
+   * - D3
+     - A find after a union needs three dependent reads (parent, its parent,
+       the root's attributes), which cannot run at one entry a cycle at
+       600 MHz.
+     - serious
+     - A find reads the parent from one copy, then the root flags (flops)
+       and the attribute copy. Longer chains go round again and compress. A
+       union uses one parent and one attribute copy per operand.
+     - ``unit_uf_table`` (chains of three to five hops, back-to-back merges of roots at one merge a cycle, asserted), ``make synth UNIT=bsq_uf_table`` slack.
+   * - D4
+     - Consecutive frontier entries share a plane word. The second read it
+       before the first wrote it, and with no write mask the first's growth
+       count was lost.
+     - serious
+     - Each word to be written is held from its read to its write and
+       forwarded to younger readers, and fields are grouped by macro column.
+     - ``unit_growth`` (runs of entries on one word and on neighbouring words at weights 1 to 3). Its cell cost is over budget (known issue).
+   * - D5
+     - A typical cluster of a seed and six neighbors waited out the
+       read-decide-mark latency at every BFS level, which took the peel from
+       350 to about 550 cycles.
+     - serious
+     - The scan runs ahead and queues the next start, and a cluster's search
+       overlaps the previous cluster's reverse pass.
+     - ``unit_peel`` prints each window's peel cycles beside the model's cluster and search counts. The worst peel still misses its budget (known issue).
