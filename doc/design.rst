@@ -122,7 +122,10 @@ round as stored (``stored_round``), so an early-loaded window simply waits
 between layers. The layer register is filled in place: the event words land
 in it one to three a layer, and the erased bitmap stays in the erasure ring's
 scan register, so the next layer starts only after the predecoder has taken
-the current one.
+the current one. The closed top layer of a session comes from the readout,
+which takes no erasure slot. Its round event carries the slot of its begin,
+which the next session's first round will reuse, so the store skips the scan
+of that layer and sends it with a clear erased bitmap.
 
 The carry of a basis (144 bits) is XORed into layer 0 of its next window
 unless that window has an open bottom or is the first of its basis. A carry

@@ -682,12 +682,12 @@ module bsq_ingress
             begin_q.round <= next_round_q;
             begin_q.slot <= next_slot_q;
             begin_q.erasure <= tok_head.erasure && Cfg.erasure;
-            // A readout takes no erasure slot
+            // A readout takes no erasure slot, but its round event carries the
+            // slot of its begin, one past the last syndrome round, so the
+            // controller counts the final window back to the right first slot.
             begin_q.ers_slot <= next_ers_slot_q;
-            if (!tok_head.readout) begin
-              cur_ers_slot_q  <= next_ers_slot_q;
-              next_ers_slot_q <= ers_slot_after;
-            end
+            cur_ers_slot_q <= next_ers_slot_q;
+            if (!tok_head.readout) next_ers_slot_q <= ers_slot_after;
             if (tok_head.session_start) raw_q <= '0;
           end
           TokEvent: begin

@@ -106,6 +106,9 @@ module bsq_window_store
   logic [FrameBits-1:0] events_q;
   logic                 out_valid_q;
   logic                 out_last_q;
+  logic                 readout_top_q;
+  logic                 out_blank_q;
+  logic                 scan_start;
   logic [   LayerW-1:0] out_t_q;
   logic [          1:0] words;
   logic                 last_layer;
@@ -224,6 +227,8 @@ module bsq_window_store
       load_done_q      <= 1'b0;
       out_valid_q      <= 1'b0;
       out_last_q       <= 1'b0;
+      readout_top_q    <= 1'b0;
+      out_blank_q      <= 1'b0;
       out_t_q          <= '0;
     end else if (load_abort_i) begin
       active_q      <= 1'b0;
@@ -259,6 +264,7 @@ module bsq_window_store
         ers_slot_q <= start_desc_i.first_ers_slot;
         num_layers_q <= start_desc_i.num_layers;
         use_carry_q <= !start_desc_i.open_bottom && start_desc_i.index != '0;
+        readout_top_q <= !start_desc_i.open_top;
         distance_q <= start_desc_i.cfg.distance;
         t_q <= '0;
         slot_q <= start_desc_i.first_slot;
@@ -272,6 +278,7 @@ module bsq_window_store
         filling_q   <= 1'b0;
         out_valid_q <= 1'b1;
         out_last_q  <= last_layer;
+        out_blank_q <= last_layer && readout_top_q;
         out_t_q     <= t_q;
         if (last_layer) begin
           active_q <= 1'b0;
@@ -298,11 +305,16 @@ module bsq_window_store
     layer_o.t      = out_t_q;
     layer_o.last   = out_last_q;
     layer_o.events = events_q;
-    layer_o.erased = erased;
+    layer_o.erased = out_blank_q ? '0 : erased;
   end
 
   assign layer_valid_o = out_valid_q;
   assign idle_o        = !active_q && !out_valid_q;
+
+  // The closed top layer of a session comes from the readout, which has no
+  // erasure and no slot of its own. Its slot is the next session's first, so
+  // we skip its scan and send the layer with a clear bitmap.
+  assign scan_start    = layer_begin_q && !(last_layer && readout_top_q);
 
   // Erasure ring
   if (Cfg.erasure) begin : g_erasure
@@ -323,7 +335,7 @@ module bsq_window_store
         .query_valid_i    (ers_q_valid_i),
         .query_i          (ers_q_i),
         .answer_o         (ers_a_o),
-        .scan_start_i     (layer_begin_q),
+        .scan_start_i     (scan_start),
         .scan_abort_i     (load_abort_i),
         .scan_slot_i      (ers_slot_q),
         .scan_basis_i     (basis_q),
@@ -337,7 +349,7 @@ module bsq_window_store
     logic unused_win;
 
     assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i};
-    assign unused_win = ^{ers_q_valid_i, ers_q_i, first_round_q, first_ers_slot_q, ers_slot_q};
+    assign unused_win = ^{ers_q_valid_i, ers_q_i, first_round_q, first_ers_slot_q, ers_slot_q, scan_start};
     assign ers_a_o    = '0;
     assign scan_busy  = 1'b0;
     assign erased     = '0;
