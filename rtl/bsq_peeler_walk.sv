@@ -382,10 +382,9 @@ module bsq_peeler_walk
   // Capture stage
   logic c_valid_q;
   op_t c_op_q;
-  logic [VpBanks-1:0][PairVerts-1:0] c_nb_mask_q;
-  logic [VpBanks-1:0][PairVerts-1:0] issue_nb_mask;
+  logic [VpBanks-1:0] c_may_write_q;
+  logic [VpBanks-1:0] issue_may_write;
   logic [VpBanks-1:0][VpWordW-1:0] captured;
-  logic [VpBanks-1:0] may_write;
 
   // Evaluate stage
   logic e_valid_q;
@@ -531,12 +530,17 @@ module bsq_peeler_walk
     issue_op.ctx = build_ctx(v, distance_i, basis_i, num_layers_i, open_bottom_i, open_top_i);
     if (issue_op.kind == OpBound) issue_op.ctx.rd_en = '0;
 
-    issue_nb_mask = '0;
-    for (int s = 0; s < 6; s++) begin
-      if (issue_op.ctx.slot[s].kind == EndVertex) begin
-        issue_nb_mask[issue_op.ctx.slot[s].bank][issue_op.ctx.slot[s].lane] = 1'b1;
+    // Banks the step may write: the neighbor words of a search or reverse
+    // step and the own word of a start. We decide before the read, so the
+    // plane data goes to the capture register and nowhere else.
+    issue_may_write = '0;
+    if (issue_op.kind inside {OpBfs, OpStart, OpReverse}) begin
+      for (int s = 0; s < 6; s++) begin
+        if (issue_op.ctx.slot[s].kind == EndVertex)
+          issue_may_write[issue_op.ctx.slot[s].bank] = 1'b1;
       end
     end
+    if (issue_op.kind == OpStart) issue_may_write[issue_op.ctx.bank] = 1'b1;
   end
 
   assign issue_emits = issue_op.kind inside {OpBound, OpReverse, OpShort};
@@ -567,35 +571,14 @@ module bsq_peeler_walk
     assign write_addr_o[b] = e_op_q.ctx.rd_addr[b];
   end
 
-  // Capture, with the write of the evaluated step forwarded
+  // Capture, with the word of the evaluated step forwarded whenever that
+  // step may write it. An unwritten word goes back as it was read, which is
+  // also what the plane holds, and the select comes from flops only.
   for (genvar b = 0; b < VpBanks; b++) begin : g_capture
-    assign captured[b] = (wr_en[b] && e_op_q.ctx.rd_addr[b] == c_op_q.ctx.rd_addr[b]) ?
-        wr_data[b] : vp_rd_data_i[b];
+    assign captured[b] = (e_valid_q && e_may_write_q[b] &&
+                          e_op_q.ctx.rd_addr[b] == c_op_q.ctx.rd_addr[b]) ? wr_data[b] :
+        vp_rd_data_i[b];
   end
-
-  // Banks this step may write: a search step where a neighbor lane holds a
-  // live label or where the start vertex is, a reverse step at its parent.
-  // Only the label of the own lane is looked at here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    vp_vertex_t self;
-    logic [2:0] mark_code;
-    may_write = '0;
-    self = lane_of(captured[c_op_q.ctx.bank], c_op_q.ctx.lane);
-    mark_code = 3'(LabelW'(self.label) - MarkBase);
-    for (int b = 0; b < VpBanks; b++) begin
-      for (int l = 0; l < PairVerts; l++) begin
-        if (c_nb_mask_q[b][l] && LabelW'(lane_of(captured[b], 4'(l)).label) < MarkBase) begin
-          may_write[b] = c_op_q.kind inside {OpBfs, OpStart};
-        end
-      end
-    end
-    if (c_op_q.kind == OpStart) may_write[c_op_q.ctx.bank] = 1'b1;
-    if (c_op_q.kind == OpReverse && LabelW'(self.label) >= MarkBase && mark_code < 3'd6) begin
-      may_write[c_op_q.ctx.slot[mark_code].bank] = 1'b1;
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,12 +596,12 @@ module bsq_peeler_walk
   always_ff @(posedge clk_i) begin
     if (issue) begin
       c_op_q <= issue_op;
-      c_nb_mask_q <= issue_nb_mask;
+      c_may_write_q <= issue_may_write;
     end
     if (c_valid_q) begin
       e_op_q <= c_op_q;
       e_word_q <= captured;
-      e_may_write_q <= may_write;
+      e_may_write_q <= c_may_write_q;
     end
   end
 
