@@ -610,13 +610,35 @@ backpressure on the edge output:
 ==================================  ============  ============
 Peel cycles (``make test``)         Worst         Mean
 ==================================  ============  ============
-unit_peel, seed 1                   488           320
+unit_peel, seed 1                   519           337
 latency budget                      400
 ==================================  ============  ============
 
 The worst window misses the budget. Most of the time goes to the scan, which
-reads one word a cycle and shares the banks with the walker, and to finds of
-labels that miss the cache.
+reads one word and hands over one lane a cycle, to steps that wait for a word
+the step ahead may write, and to finds of labels that miss the cache.
+
+Synthesis of the peeler as the top (``make synth UNIT=bsq_peeler``), at the
+slow corner before placement, gives these cells:
+
+==============================  ==========
+Part                            Cells
+==============================  ==========
+walker, own logic               18,246
+lookups                         3,224
+visit order                     2,153
+scan                            6,563
+peeler                          31,349
+cell budget                     5,000
+==============================  ==========
+
+The worst setup slack at 600 MHz is -1,119 ps on the ports and -637 ps inside
+the peeler. Plane read data meets timing with at least 582 ps to spare. Every
+failing internal path starts in the evaluate stage and runs through the lane
+picks, the cache compare and the choice of children to the visit-order tail
+word, the plane write data, the forwarded capture word or the next step's
+registers, so the evaluate stage still has to be split. The walker also still
+holds six whole plane words and writes them back whole.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

@@ -9,7 +9,8 @@ module bsq_peeler_lookup
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
     parameter int unsigned CacheSize = 16,
-    parameter logic [3:0] FindTag = 4'h8
+    parameter logic [3:0] FindTag = 4'h8,
+    parameter int unsigned LabelW = LabelWMax
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -27,9 +28,12 @@ module bsq_peeler_lookup
     output logic                             ers_q_valid_o,
     output query_t                           ers_q_o,
     input  answer_t                          ers_a_i,
-    // Label roots for the evaluated step
+    // Label roots for the evaluated step. Labels above the configured width
+    // are zero, so only the low bits are compared and cached.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  label_t    [       5:0]           labels_i,
     input  label_t                           root_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [       5:0]           known_o,
     output logic      [       5:0]           member_o,
     input  logic                             find_start_i,
@@ -61,8 +65,8 @@ module bsq_peeler_lookup
 
   // Label cache
   logic [CacheSize-1:0] cache_valid_q;
-  label_t [CacheSize-1:0] cache_label_q;
-  label_t [CacheSize-1:0] cache_root_q;
+  logic [CacheSize-1:0][LabelW-1:0] cache_label_q;
+  logic [CacheSize-1:0][LabelW-1:0] cache_root_q;
   logic [$clog2(CacheSize)-1:0] cache_ptr_q;
   logic find_busy_q;
   logic find_sent_q;
@@ -134,14 +138,14 @@ module bsq_peeler_lookup
     known_o  = '0;
     member_o = '0;
     for (int s = 0; s < 6; s++) begin
-      if (labels_i[s] == root_i) begin
+      if (labels_i[s][LabelW-1:0] == root_i[LabelW-1:0]) begin
         known_o[s]  = 1'b1;
         member_o[s] = 1'b1;
       end
       for (int c = 0; c < CacheSize; c++) begin
-        if (cache_valid_q[c] && cache_label_q[c] == labels_i[s]) begin
+        if (cache_valid_q[c] && cache_label_q[c] == labels_i[s][LabelW-1:0]) begin
           known_o[s]  = 1'b1;
-          member_o[s] = member_o[s] || cache_root_q[c] == root_i;
+          member_o[s] = member_o[s] || cache_root_q[c] == root_i[LabelW-1:0];
         end
       end
     end
@@ -180,8 +184,8 @@ module bsq_peeler_lookup
   always_ff @(posedge clk_i) begin
     if (find_start_i) find_label_q <= find_label_i;
     if (find_rsp_valid_i) begin
-      cache_label_q[cache_ptr_q] <= find_rsp_i.label;
-      cache_root_q[cache_ptr_q]  <= find_rsp_i.root;
+      cache_label_q[cache_ptr_q] <= find_rsp_i.label[LabelW-1:0];
+      cache_root_q[cache_ptr_q]  <= find_rsp_i.root[LabelW-1:0];
     end
   end
 

@@ -979,7 +979,8 @@ module bsq_peeler_walk
       .query_t   (query_t),
       .answer_t  (answer_t),
       .CacheSize (CacheSize),
-      .FindTag   (FindTag)
+      .FindTag   (FindTag),
+      .LabelW    (LabelW)
   ) u_lookup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

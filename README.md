@@ -146,17 +146,17 @@ its best figure and what it comes from.
   rebuilt cluster table requires. The peeler is checked against the model in
   `unit_peel`, which builds the same testbench without the engine harness.
 - Peel cycles. At d = 17, C = B = 17 and p = 0.5%, `unit_peel` gives a worst
-  peel of 488 cycles over 20 windows (mean 320) against 400 in the latency
-  budget. The peeler's scan reads one plane word a cycle, only on banks the
-  search leaves free, and a label that misses the peeler's cache costs a find.
-- Peeler area and clock. `make synth UNIT=bsq_peeler` gives 39,507 ASAP7
-  cells against 5,000 in the cell budget (search and reverse pass 29,635,
-  scan 6,616, visit order 2,093) and a worst setup slack of -1,029 ps at
-  600 MHz, -756 ps on internal paths. The longest paths run from the
-  peeler's list pointers through the entry lookup, the neighborhood build and
-  the collision check to the plane read enables, which then gate the scan's
-  read. The six held plane words and their variable-bank selects make most
-  of the cells.
+  peel of 519 cycles over 20 windows (mean 337) against 400 in the latency
+  budget. The peeler's scan hands over one lane a cycle, a walker step waits
+  for any neighbor word the step ahead may write, and a label that misses the
+  peeler's cache costs a find.
+- Peeler area and clock. `make synth UNIT=bsq_peeler` gives 31,349 ASAP7
+  cells against 5,000 in the cell budget (walker 18,246, lookups 3,224, visit
+  order 2,153, scan 6,563) and a worst setup slack of -1,119 ps at 600 MHz,
+  -637 ps on internal paths. Every failing internal path starts in the
+  walker's evaluate stage, which needs another pipeline stage. The walker
+  holds six whole plane words, and the scan still decodes its live lanes
+  between the plane data and its word buffer (which meets timing).
 - The erasure list holds 64 entries. With every data error flagged at
   d = 17 and p = 1% a window needs about 98, so those windows are lost.
 - The build without the predecoder needs a 256 x 64 frontier memory, which
