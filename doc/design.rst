@@ -315,16 +315,24 @@ per-column enable (``a_wr_col_i``, ``b_wr_col_i``), and the clear sweep
 writes every column. Every column of a bank is its own register file, so a
 read in the cycle of a write returns garbage only in the columns written. ``bsq_pkg`` holds the helpers that every client uses:
 
-=======================================  =====================================
-Helper                                   Use
-=======================================  =====================================
-``vp_get``, ``vp_set``                   one lane as ``vp_vertex_t``
-``vp_set_label``, ``vp_set_state``       label, or {g, pending, erased}, of one lane
-``vp_unpack``, ``vp_pack``               all 16 lanes
-``vp_label_col_en``, ``vp_state_col_en`` column enables of a lane's label, of the state column
-``vp_label_cols``, ``vp_cols``           column counts from the label width
-``vp_clear_word``                        the word of 16 untouched vertices
-=======================================  =====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Helper
+     - Use
+   * - ``vp_get``, ``vp_set``
+     - one lane as ``vp_vertex_t``
+   * - ``vp_set_label``, ``vp_set_state``
+     - label, or {g, pending, erased}, of one lane
+   * - ``vp_unpack``, ``vp_pack``
+     - all 16 lanes
+   * - ``vp_label_col_en``, ``vp_state_col_en``
+     - column enables of a lane's label, of the state column
+   * - ``vp_label_cols``, ``vp_cols``
+     - column counts from the label width
+   * - ``vp_clear_word``
+     - the word of 16 untouched vertices
 
 The frontier RAM holds four 16-bit list entries ({t, y, x}) in each 64-bit
 word, 512 entries in the default build. The growth engine uses it for the
