@@ -193,6 +193,30 @@ module bsq_growth_pipe
     return label;
   endfunction
 
+  // Own label after word k of a write set, taken column by column. A 9-bit
+  // label can straddle the column that also holds the other row's labels, so
+  // a write of either row may land on it, and the RAM read of a column
+  // written in the same cycle is lost.
+  function automatic label_t own_label_forward(label_t label, wset_t set, int unsigned k,
+                                               logic [3:0] lane);
+    label_t result;
+    result = label;
+    for (int l = 0; l < PairVerts; l++) begin
+      if (lane == 4'(l)) begin
+        for (int bit_index = 0; bit_index < LabelW; bit_index++) begin
+          for (int set_col = 0; set_col < SpanCols; set_col++) begin
+            if (set.span_dirty[k][set_col] && row_base(
+                    set.word_row[k]
+                ) + set_col == (l * LabelW + bit_index) / VpColW) begin
+              result[bit_index] = set.span[k][set_col*VpColW+(l*LabelW+bit_index)%VpColW];
+            end
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
   // Forward the columns and g of a finished entry to a younger one. The
   // words of one entry lie in four different banks, so at most one word of
   // the finished entry meets a given word of the younger one.
@@ -235,8 +259,9 @@ module bsq_growth_pipe
       end
       if (j == 0) begin
         for (int k = 0; k < 4; k++) begin
-          if (meet[k] && set.word_row[k] == held.vertex.y[0] && set.span_dirty[k] != '0) begin
-            result.self_label = span_label(set.span[k], vp_lane(held.vertex.y, held.vertex.x));
+          if (meet[k]) begin
+            result.self_label =
+                own_label_forward(result.self_label, set, k, vp_lane(held.vertex.y, held.vertex.x));
           end
         end
       end
