@@ -102,8 +102,8 @@ committed RTL. The targets are those of the requirements.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 47 passed, 12 known failures (`dv/tests/known_failures.list`), 6 long runs left to `LONG=1`, see below | `make test` |
-| Records matched with the model, edge by edge in order | 2,000 windows | 2,576 records in the random tests at d = 3, 5, 9 and 17, 7,463 in all top-level tests | `make test` |
+| Unit and top-level tests | all pass | 49 passed, 0 failed, 11 known failures (`dv/tests/known_failures.list`), 6 long runs left to `LONG=1` | `make test` |
+| Records matched with the model, edge by edge in order | 2,000 windows | 2,576 records in the random tests at d = 3, 5, 9 and 17, 7,795 in all top-level tests | `make test` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles | worst 1,593 cycles, 2 of 234 windows late (2,228 and 117 before the rework) | `make test` (`latency_short`, known failure) |
 | Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall | no stall, engine busy 33.4%, one window lost to the cluster table | `make test` (`throughput_short`) |
 | Accuracy, p = 1%, 2,000 rounds, default build | d = 9 at most half the failures of d = 5 | d = 5: 5 failures in 100 sessions, d = 9: 0 | `make test` (`accuracy_short`) |
@@ -115,11 +115,10 @@ committed RTL. The targets are those of the requirements.
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | worst slack -1,045.6 ps, 9,232 failing endpoints (-1,425.3 ps and 4,417 before) | `make synth` |
 | Mutants | every active row killed | rows 34 to 48 on this RTL: 13 killed, 2 known survivors; the older rows were not rerun | `make mutants` |
 
-The test counts are those of one `make test` on the merged design, with
-`build_no_predecode` failing on a growth-pipeline fault that was then fixed.
-After the fix that test, `no_predecode_d17`, the growth, engine and
-predecoder-free unit tests and a set of default-build top-level tests were
-run again (see the known issues).
+Lint, elaboration and the synthesis were run on the design as merged, before
+its last fixes (a growth-pipeline fault of 9-bit labels, the erasure slot of
+the session's closed top layer, and the peeler's last area step). The tests
+were run on this RTL.
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
