@@ -7,8 +7,10 @@ log=$out/elab_$build.yosys.log
 netlist=$out/elab_$build.il
 mkdir -p "$out"
 
+# The growth pipeline's forwarding functions nest their lane, bit and column
+# loops deeper than slang's default unroll limit of 4000, so we raise it
 if ! yosys -q -l "$log" -p "
-    read_slang --top bsq_decoder -f rtl/bsq_$build.f
+    read_slang --unroll-limit=65536 --top bsq_decoder -f rtl/bsq_$build.f
     hierarchy -check -top bsq_decoder
     proc
     flatten

@@ -18,6 +18,9 @@ export SDC_FILE = $(BSQ_HOME)/syn/constraint.sdc
 
 # Synthesis keeps every module, so cells can be counted per unit
 export SYNTH_HDL_FRONTEND = slang
+# The growth pipeline's forwarding functions nest their loops deeper than
+# slang's default unroll limit of 4000
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
