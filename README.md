@@ -113,7 +113,7 @@ committed RTL. The targets are those of the requirements.
 | Cells, default build at d = 17 | under 40,000 | 214,342 (186,357 before the rework) | `make synth` |
 | SRAM, default build | under 128 kbit | 124 kbit | `make synth` |
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | worst slack -1,045.6 ps, 9,232 failing endpoints (-1,425.3 ps and 4,417 before) | `make synth` |
-| Mutants | every active row killed | rows 34 to 48 on this RTL: 13 killed, 2 known survivors; the older rows were not rerun | `make mutants` |
+| Mutants | every active row killed | rows 34 to 48: 13 killed, 2 known survivors; of the older active rows, 11 killed in a run that had not finished (rows 22, 31 and 33 not yet run) | `make mutants` |
 
 Lint, elaboration and the synthesis were run on the design as merged, before
 its last fixes (a growth-pipeline fault of 9-bit labels, the erasure slot of
