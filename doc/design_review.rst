@@ -196,7 +196,7 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        is folded into the final window (up to C + B + 1 layers). The
        session-end budget covers every window ready from the last syndrome
        round on.
-     - ``end_on_boundary`` (a folded session-basis final). Both session-end bounds are measured by ``latency``, which misses them (known issue).
+     - ``end_on_boundary`` (a folded session-basis final), ``session_end_d17`` (sessions of 2C, 3C and 4C rounds at d = 17). ``latency_short`` and ``latency`` run sessions of every length residue mod C and check both session-end bounds on each.
    * - D2
      - A round-0 measurement error of the non-session basis left one event in
        layer 1 whose tree ended in the time-boundary edge below it. That
@@ -204,7 +204,7 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        dropped and the committed events were not matched.
      - serious
      - A time-boundary edge belongs to the layer of its one real vertex.
-     - ``first_windows`` and the first invariant checked on every record by the scoreboard. A directed round-0 measurement-error test does not exist yet.
+     - ``round_zero_meas`` (d = 5 and 17, both session bases, the first invariant and the exact edge), ``first_windows``.
    * - D3
      - A find after a union needs three dependent reads (parent, its parent,
        the root's attributes), which cannot run at one entry a cycle at

@@ -201,7 +201,8 @@ design review table that the test addresses.
      - every register and field, illegal values, partial strobes,
        read-only and unmapped addresses
      - reset values, PSLVERR, RW1C, IRQ, CLEAR, counters against the ports
-       and the model, STATUS, LAT_MAX, LAT_LAST, LATE_COUNT
+       and the model, STATUS, LAT_MAX, LATE_COUNT, and LAT_LAST against the
+       latency of the last record at the ports
      - R2, R7
    * - ``random_d3``, ``random_d5``, ``random_d9``, ``random_d17``,
        ``random_mix``
@@ -299,14 +300,18 @@ design review table that the test addresses.
    * - ``latency_short``, ``latency``
      - default
      - d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000
-       rounds
-     - every window within 1,200 cycles, none late. Prints each window's
-       latency beside the model's work
-     - R1, R2, R10
+       rounds in sessions of 85 to 101 rounds, so that every residue of the
+       session length mod C occurs
+     - every window within 1,200 cycles, none late, and the session-end
+       bounds on every session. Prints each window's latency beside the
+       model's work
+     - R1, R2, R10, D1
    * - ``throughput_short``, ``throughput``
      - default
      - d = 17, C = B = 17, p = 1 %, no backpressure, 2,000 and 20,000 rounds
-     - no stall on ``s_axis``, no loss with reason 5 or 6, prints BUSY over
+     - no stall on ``s_axis``, every session inside the operating envelope,
+       no loss with reason 5 or 6, LOST against the lost records and STALLS
+       zero. Prints the losses by reason, the late records and BUSY over
        CYCLES
      - R2, S4
    * - ``accuracy_short``, ``accuracy``
@@ -376,7 +381,8 @@ design review table that the test addresses.
        so the last syndrome round completes a session-basis window that is
        being loaded early
      - session-basis final of C + B + 1 layers, non-session final record
-       first, every record within 1,200 cycles, no stall
+       first, every record within 1,200 cycles, the session-end bounds, no
+       stall
      - R1, R15, D1
    * - ``early_load_reset``
      - default
@@ -417,6 +423,41 @@ design review table that the test addresses.
      - no window lost to the cluster table or the frontier, no ring-guard
        or queue loss
      - R3
+   * - ``session_end_d17``
+     - default
+     - d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, sessions of 34, 51
+       and 68 rounds of each basis
+     - session-basis final of C + B + 1 layers, the session-end bounds, every
+       record within 1,200 cycles, no stall
+     - R1, D1
+   * - ``round_zero_meas``
+     - default
+     - d = 5 and 17, C = B = d, no noise but one measurement error of the
+       non-session basis in round 0, both session bases
+     - strict. The first window of the non-session basis lists exactly one
+       edge, the time boundary below layer 1 at that stabilizer
+     - D2
+   * - ``ring_guard_decode``
+     - default
+     - d = 17, C = B = 17, p = 0.5 %, an erasure flag in every round, rounds
+       51 to 59 every 20 cycles, a measurement error on the seam after layer
+       33
+     - the window of layers 17 to 50, in the engine when round 59 begins, is
+       lost with reason 5, every other window decoded, the next session-basis
+       window without carry, FAULT, LOST, WINDOWS, LATE_COUNT, LAT_MAX and
+       STALLS
+     - R2, R5
+
+The ring guard on the window in the engine is reached with fast rounds.
+``ring_guard_decode`` sends the nine rounds after the ready round of the
+second session-basis window 20 cycles apart, so the round that reuses the
+erasure slot of its first round begins while it still grows. The test fails
+when a record beat is offered between that window's ready round and the
+reuse round, or when STATUS shows no window in the engine three rounds
+before, because the case would then not be reached. A held sink cannot be
+used for this. It stops the window's own record with the header already
+offered, and AXI4-Stream does not let the block withdraw an offered beat, so
+that case has no outcome that meets the interface specification.
 
 Targets
 -------
@@ -433,6 +474,14 @@ Targets
        C = B = 17, p = 0.5 %
      - ``latency_short`` in ``make test``, ``latency`` in
        ``make test LONG=1``
+   * - session end
+     - at d = 17, C = B = 17, p = 0.5 %, the non-session final within
+       1,200 cycles and the session-basis final within 1,800 cycles of the
+       last syndrome round. The readout comes one round period (600
+       cycles) after that round, so the second figure is the 1,200-cycle
+       bound counted from the readout
+     - ``session_end_d17`` and ``latency_short`` in ``make test``,
+       ``latency`` in ``make test LONG=1``
    * - throughput
      - one round every 600 cycles at d = 17, C = B = 17, p = 1 %, with no
        stall and no window lost to the ring guard or the queue
@@ -467,14 +516,14 @@ unit testbenches also fail when one of their counted cases is never
 reached.
 
 * R1: ``window_ctrl`` (finals and grant order), ``end_on_boundary``,
-  ``latency_short``, ``latency``
+  ``session_end_d17``, ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
-  ``registers``
+  ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``
 * R3, R17: ``cluster_full``, ``build_no_predecode``, ``no_predecode_d17``
 * R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
 * R5: ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``,
-  ``ring_guard_erasure``, the random tests, full-list cases of ``ingress`` and
-  ``window_ctrl``
+  ``ring_guard_erasure``, ``ring_guard_decode``, the random tests, full-list
+  cases of ``ingress`` and ``window_ctrl``
 * R6, R13: ``malformed``, ``malformed_start``, ``window_ctrl``
 * R7: ``registers``, ``refused``
 * R8: ``predecoder_extractor``, ``erasure_row``
@@ -493,6 +542,8 @@ reached.
 * S4: ``throughput_short``, keep-round checks of ``window_ctrl``
 * S5: ``end_on_boundary``
 * S6: not fixed and not tested
+* D1: ``session_end_d17``, ``latency_short``, ``latency``, ``early_load_end``
+* D2: ``round_zero_meas``
 
 Running
 -------

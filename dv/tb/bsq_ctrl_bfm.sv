@@ -32,6 +32,7 @@ module bsq_ctrl_bfm
   // Per packet log for the checkers
   frame_t      layer_events      [longint];
   longint      packet_done       [longint];
+  longint      packet_begin      [longint];
   bit          raw_observable    [int];
   bit          sess_logical      [int];
   qubits_t     sess_final_errors [int];
@@ -114,6 +115,7 @@ module bsq_ctrl_bfm
       s_axis_tlast  = (beat == total - 1);
       s_axis_tuser  = (beat == 0) ? p.kind : 4'(rng.next64());
       do @(posedge clk); while (!(s_axis_tready && rst_n) && !aborting);
+      if (beat == 0 && p.key >= 0) packet_begin[p.key] = cycle;
       p.done = cycle;
       if (!aborting) beats_sent++;
       @(negedge clk);

@@ -207,6 +207,8 @@ task automatic test_registers();
   u_apb.read_status(value);
   if (value != 0) fail($sformatf("STATUS = 0x%x after the session drained", value));
   u_apb.read_lat_last(value);
+  if (value != last_latency)
+    fail($sformatf("LAT_LAST %0d, latency of the last record at the ports %0d", value, last_latency));
   u_apb.read_lat_max(value);
   if (value != worst_latency)
     fail($sformatf("LAT_MAX %0d, worst latency at the ports %0d", value, worst_latency));
@@ -260,7 +262,8 @@ task automatic test_registers();
   if (value != late_seen)
     fail($sformatf("LATE_COUNT %0d, records over the bound at the ports %0d", value, late_seen));
   u_apb.read_lat_last(value);
-  if (value == 0) fail("LAT_LAST is zero after records");
+  if (value != last_latency)
+    fail($sformatf("LAT_LAST %0d, latency of the last record at the ports %0d", value, last_latency));
   u_apb.clear_fault(7'h7f);
   u_apb.write_irq_en(7'h0);
   min_windows = 6;
@@ -793,24 +796,33 @@ task automatic test_invariant();
   min_windows = 100;
 endtask
 
-// Latency at d = 17, p = 0.5 %, 10 % backpressure
+// Latency at d = 17, p = 0.5 %, 10 % backpressure. Session lengths run
+// through 85 to 101 rounds, so every residue of the length mod C ends a
+// session, and both session-end bounds are checked on each.
 task automatic test_latency(int unsigned rounds);
-  tb_session   s;
+  tb_session   sessions[$];
   int unsigned done = 0;
+  int unsigned planned = 0;
   set_traffic(5_000, 100_000);
   while (done < rounds) begin
-    s = new_session(17, done / 1000 % 2, rounds - done < 1000 ? rounds - done : 1000, 17, 17);
+    int unsigned length = 5 * 17 + sessions.size() % 17;
+    tb_session s;
+    if (length > rounds - done) length = rounds - done;
+    s = new_session(17, sessions.size() % 2, length, 17, 17);
     run_session(s);
+    sessions.push_back(s);
+    planned += s.windows();
     done += s.rounds;
   end
   drain();
   print_windows();
   print_worst();
+  foreach (sessions[i]) check_session_end(sessions[i]);
   $display("latency: worst %0d cycles, %0d windows over %0d", worst_latency, late_seen, lat_bound);
   if (worst_latency > 1200 || late_seen != 0)
     fail($sformatf("latency target missed: worst %0d cycles, %0d late windows", worst_latency,
                    late_seen));
-  min_windows = rounds / 10;
+  min_windows = planned;
 endtask
 
 // Throughput at d = 17, p = 1 %
@@ -819,28 +831,48 @@ task automatic test_throughput(int unsigned rounds);
   int unsigned done = 0;
   logic [31:0] busy;
   logic [31:0] cycles;
+  int unsigned planned = 0;
+  int unsigned capacity_lost;
+  int unsigned lost_total = 0;
+  logic [31:0] value;
   allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
   set_traffic(10_000);
   u_apb.write_ctrl(1'b1, 1'b1);
   while (done < rounds) begin
     s = new_session(17, done / 1000 % 2, rounds - done < 1000 ? rounds - done : 1000, 17, 17);
+    mark_envelope(s);
     run_session(s);
     done += s.rounds;
+    planned += s.windows();
   end
   drain();
   print_windows();
   print_worst();
+  capacity_lost = lost_seen[LostClusters] + lost_seen[LostFrontier];
+  foreach (lost_seen[k]) lost_total += lost_seen[k];
+  $display("throughput: %0d windows planned, %0d decoded, lost to the cluster table %0d, frontier %0d, ring guard %0d, queue %0d",
+           planned, windows_checked, lost_seen[LostClusters], lost_seen[LostFrontier],
+           lost_seen[LostRingGuard], lost_seen[LostQueue]);
+  $display("throughput: %0d records late, worst latency %0d cycles, %0d stall cycles", late_seen,
+           worst_latency, u_ctrl.stall_cycles);
   if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
   if (lost_seen[LostRingGuard] + lost_seen[LostQueue] != 0)
     fail("windows lost to the ring guard or queue");
+  if (envelope_sessions == 0 || outside_sessions != 0)
+    fail("the throughput sessions are not all inside the operating envelope");
   if (CfgDefault.stats) begin
     u_apb.read_busy(busy);
     u_apb.read_cycles(cycles);
     $display("throughput: engine busy %0d of %0d cycles (%0.1f %%), %0d cluster, %0d frontier loss",
              busy, cycles, 100.0 * real'(busy) / real'(cycles), lost_seen[LostClusters],
              lost_seen[LostFrontier]);
+    u_apb.read_lost(value);
+    if (value != lost_total)
+      fail($sformatf("LOST %0d, lost records at the ports %0d", value, lost_total));
+    u_apb.read_stalls(value);
+    if (value != 0) fail($sformatf("STALLS %0d", value));
   end
-  min_windows = rounds / 10;
+  min_windows = planned - capacity_lost;
 endtask
 
 // Logical failures of d = 9 at most half those of d = 5
@@ -1070,12 +1102,7 @@ task automatic test_early_load_end();
     end
   end
   drain();
-  foreach (sessions[i]) begin
-    s = sessions[i];
-    if (s.record_seq[!s.basis][$] > s.record_seq[s.basis][$])
-      fail($sformatf("session %0d: session-basis final record before the other basis' final",
-                     s.id));
-  end
+  foreach (sessions[i]) check_session_end(sessions[i]);
   if (late_seen != 0 || worst_latency > longint'(lat_bound))
     fail($sformatf("%0d records over %0d cycles, worst %0d", late_seen, lat_bound, worst_latency));
   if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
@@ -1251,6 +1278,223 @@ task automatic test_no_stats();
   foreach (counters[k]) u_apb.read_expect_error(counters[k]);
 endtask
 
+// Session end from the last syndrome round. The non-session final is ready on
+// that round and must leave within the bound. The session-basis final is ready
+// on the readout one round period later, so it gets the period on top.
+function automatic void check_session_end(tb_session s);
+  bit other = !s.basis;
+  longint last_round;
+  longint readout;
+  longint other_final;
+  longint basis_final;
+  longint basis_bound = longint'(lat_bound) + longint'(u_ctrl.period);
+  if (s.latency[0].size() != s.plan[0].size() || s.latency[1].size() != s.plan[1].size()) begin
+    fail($sformatf("session %0d: %0d and %0d latencies for %0d and %0d windows", s.id,
+                   s.latency[0].size(), s.latency[1].size(), s.plan[0].size(), s.plan[1].size()));
+    return;
+  end
+  last_round = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, s.rounds - 1)];
+  readout = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, s.rounds)];
+  other_final = s.latency[other][$];
+  basis_final = s.latency[s.basis][$] + readout - last_round;
+  $display("session %0d: %0d rounds (%0d mod C), finals %0d and %0d cycles after the last syndrome round",
+           s.id, s.rounds, s.rounds % s.commit, other_final, basis_final);
+  if (other_final > longint'(lat_bound))
+    fail($sformatf("session %0d: non-session final %0d cycles after the last syndrome round",
+                   s.id, other_final));
+  if (basis_final > basis_bound)
+    fail($sformatf("session %0d: session-basis final %0d cycles after the last syndrome round, bound %0d",
+                   s.id, basis_final, basis_bound));
+  if (s.record_seq[other][$] > s.record_seq[s.basis][$])
+    fail($sformatf("session %0d: session-basis final record before the non-session final", s.id));
+endfunction
+
+// Sessions of 2C, 3C and 4C rounds at d = 17, C = B = 17. The session-basis
+// window that would end on the last syndrome round is folded into the final
+// window, so both finals and nothing else are ready from that round on.
+task automatic test_session_end_d17();
+  tb_session   sessions[$];
+  int unsigned planned = 0;
+  set_traffic(5_000, 100_000);
+  allowed_lost = 0;
+  for (int unsigned k = 2; k <= 4; k++) begin
+    for (int b = 0; b < 2; b++) begin
+      tb_session s = new_session(17, b[0], k * 17, 17, 17);
+      if (s.plan[b][$].layers != 35 || s.plan[b][$].first != (k - 2) * 17)
+        fail($sformatf("schedule gives a session-basis final of %0d layers from layer %0d",
+                       s.plan[b][$].layers, s.plan[b][$].first));
+      mark_envelope(s);
+      run_session(s);
+      sessions.push_back(s);
+      planned += s.windows();
+    end
+  end
+  drain();
+  foreach (sessions[i]) check_session_end(sessions[i]);
+  if (late_seen != 0 || worst_latency > longint'(lat_bound))
+    fail($sformatf("%0d records over %0d cycles, worst %0d", late_seen, lat_bound, worst_latency));
+  if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
+  min_windows = planned;
+endtask
+
+// A measurement error of the non-session basis in round 0 leaves a single
+// event in its layer 1. The stabilizer is two edges from either side
+// boundary, so the time boundary below layer 1 is the only nearest match,
+// and the first window of that basis must commit it with layer 1.
+task automatic test_round_zero_meas();
+  tb_session   sessions[$];
+  int unsigned distances[$] = '{5, 17};
+  foreach (distances[i]) begin
+    for (int b = 0; b < 2; b++) begin
+      int unsigned d = distances[i];
+      tb_session s = new_session(d, b[0], 3 * d, d, d);
+      bit other = !s.basis;
+      int unsigned x = (d - 3) / 4;
+      int unsigned y = (d + 1) / 2 + ((d + 1) / 2 + other) % 2;
+      set_traffic(0);
+      s.strict = 1'b1;
+      s.check_other = 1'b1;
+      open_tracked(s);
+      for (int unsigned r = 0; r < s.rounds; r++) begin
+        if (r == 0) u_ctrl.noise.inject_meas[other][RowStride*y+x] = 1'b1;
+        u_ctrl.send_round(r == s.rounds - 1);
+      end
+      u_ctrl.send_readout();
+      sessions.push_back(s);
+    end
+  end
+  drain();
+
+  foreach (sessions[i]) begin
+    tb_session s = sessions[i];
+    bit other = !s.basis;
+    int unsigned x = (s.d - 3) / 4;
+    int unsigned y = (s.d + 1) / 2 + ((s.d + 1) / 2 + other) % 2;
+    logic [31:0] expected = {1'b1, 2'd2, 16'd1, 5'(y), 5'(x), 3'd0};
+    if (s.first_edges[other].size() != 1 || s.first_edges[other][0] != expected)
+      fail($sformatf("session %0d d = %0d: first window of basis %0d lists %0d edges, expected only 0x%08x",
+                     s.id, s.d, other, s.first_edges[other].size(), expected));
+    else
+      $display("session %0d d = %0d: basis %0d window 0 commits the time boundary below (%0d, %0d, 1)",
+               s.id, s.d, other, x, y);
+  end
+  min_windows = 8;
+endtask
+
+// Ring guard on the window in the engine. The second session-basis window
+// (layers 17 to 50) is ready at round 50, and rounds 51 to 59 then come 20
+// cycles apart, so round 59 reuses the erasure slot of its round 17 while it
+// is still being decoded. No record may be offered in between, which shows
+// that its header is not out yet. It must be lost with reason 5 and the next
+// window of its basis decoded without its carry, which a measurement error
+// across its seam makes visible. Every round flags an erasure, so a decode
+// with overwritten flags differs from the model. Random erasures are left
+// out, because every flagged vertex takes a cluster label at load and p = 1 %
+// with them overflows the cluster table.
+task automatic test_ring_guard_decode();
+  localparam int unsigned ErasureRounds = 42;
+  localparam int unsigned FastPeriod = 20;
+  tb_session   s;
+  win_plan_t   victim;
+  int unsigned reuse;
+  int unsigned expected;
+  int unsigned lost_total = 0;
+  longint      stalls_at_clear;
+  longint      first_offer = -1;
+  bit          watching = 1'b0;
+  logic [31:0] value;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(5_000);
+  allowed_lost = 1 << LostRingGuard;
+  u_apb.write_ctrl(1'b1, 1'b1);
+  u_apb.write_irq_en(7'h20);
+  stalls_at_clear = u_ctrl.stall_cycles;
+
+  s = new_session(17, 1'b0, 80, 17, 17);
+  victim = s.plan[s.basis][1];
+  reuse = victim.first + ErasureRounds;
+  if (victim.first != 17 || victim.ready_layer != 50 || s.plan[!s.basis][2].ready_layer <= reuse)
+    fail("the schedule does not give the planned windows");
+  open_tracked(s);
+
+  fork
+    forever begin
+      @(posedge clk);
+      if (watching && m_axis_tvalid && first_offer < 0) first_offer = cycle;
+    end
+  join_none
+
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    // No other window may be ready while the victim decodes
+    if (r == reuse - 3) begin
+      u_apb.read_status(value);
+      if (!value[1])
+        fail($sformatf("STATUS 0x%x before round %0d: no window in the engine", value, r));
+    end
+
+    u_ctrl.period = (r >= victim.ready_layer && r < reuse) ? FastPeriod : 600;
+    u_ctrl.noise.inject_erase[DataStride*(r%17)+(5*r)%17] = 1'b1;
+    if (r == victim.first + s.commit - 1) u_ctrl.noise.inject_meas[s.basis][RowStride*8+4] = 1'b1;
+    u_ctrl.send_round(r == s.rounds - 1);
+
+    if (r == victim.ready_layer) watching = 1'b1;
+    if (r == reuse) begin
+      longint begin_cycle = u_ctrl.packet_begin[u_ctrl.layer_key(s.id, 1'b0, r)];
+      longint ready_cycle = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, victim.ready_layer)];
+      watching = 1'b0;
+      $display("round %0d began %0d cycles after the victim was ready, first record beat offered at %0d",
+               r, begin_cycle - ready_cycle, first_offer < 0 ? -1 : first_offer - ready_cycle);
+      if (first_offer >= 0 && first_offer <= begin_cycle)
+        fail("a record was offered before the victim's erasure slot came round, the case is not reached");
+    end
+  end
+  u_ctrl.send_readout();
+  drain();
+
+  // Outcome of every window
+  for (int b = 0; b < 2; b++) begin
+    if (s.outcome[b].size() != s.plan[b].size()) begin
+      fail($sformatf("basis %0d: %0d records for %0d windows", b, s.outcome[b].size(),
+                     s.plan[b].size()));
+      continue;
+    end
+    foreach (s.plan[b][k]) begin
+      expected = (b[0] == s.basis && k == 1) ? LostRingGuard : 0;
+      if (s.outcome[b][k] != expected)
+        fail($sformatf("basis %0d window %0d (layers %0d to %0d): outcome %0d, expected %0d", b, k,
+                       s.plan[b][k].first, s.plan[b][k].first + s.plan[b][k].layers - 1,
+                       s.outcome[b][k], expected));
+      if (expected != 0) lost_total++;
+    end
+  end
+
+  // Faults and counters
+  u_apb.read_fault(value);
+  if (value[5:0] != 6'h20 || value[6] != (late_seen != 0))
+    fail($sformatf("FAULT 0x%02x with %0d late records, expected ring guard only besides late",
+                   value, late_seen));
+  if (!irq) fail("irq low with FAULT.ring_guard set and enabled");
+  u_apb.read_late_count(value);
+  if (value != late_seen)
+    fail($sformatf("LATE_COUNT %0d, late records at the ports %0d", value, late_seen));
+  u_apb.read_lat_max(value);
+  if (value != worst_latency)
+    fail($sformatf("LAT_MAX %0d, worst latency at the ports %0d", value, worst_latency));
+  if (CfgDefault.stats) begin
+    u_apb.read_lost(value);
+    if (value != lost_total) fail($sformatf("LOST %0d, expected %0d", value, lost_total));
+    u_apb.read_windows(value);
+    if (value != u_sink.received)
+      fail($sformatf("WINDOWS %0d, records %0d", value, u_sink.received));
+    u_apb.read_stalls(value);
+    if (value != u_ctrl.stall_cycles - stalls_at_clear)
+      fail($sformatf("STALLS %0d, stream %0d", value, u_ctrl.stall_cycles - stalls_at_clear));
+  end
+  u_apb.clear_fault(7'h7f);
+  u_apb.write_irq_en(7'h0);
+  min_windows = s.windows() - lost_total;
+endtask
+
 // Test selection
 // Each test body sits in its own process, which keeps every generated
 // function small enough to compile quickly.
@@ -1267,7 +1511,8 @@ function automatic bit known_test(string name);
       "build_no_predecode", "build_no_erasure", "build_no_stats", "random_envelope",
       "erasure_ring_row", "erasure_flag_all", "ring_guard_erasure", "erasure_gain",
       "erasure_gain_short", "early_load_end", "early_load_reset", "early_load_distance",
-      "early_load_start", "no_predecode_d17"
+      "early_load_start", "no_predecode_d17", "session_end_d17", "round_zero_meas",
+      "ring_guard_decode"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -1529,6 +1774,9 @@ initial begin
     "early_load_distance": test_early_load_distance();
     "early_load_start": test_early_load_start();
     "no_predecode_d17": test_no_predecode_d17(1_000);
+    "session_end_d17": test_session_end_d17();
+    "round_zero_meas": test_round_zero_meas();
+    "ring_guard_decode": test_ring_guard_decode();
     default: finished = 1'b0;
   endcase
   if (finished) test_finished = 1'b1;

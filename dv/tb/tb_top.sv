@@ -192,6 +192,7 @@ module tb_top;
   int              obs_invalid = 0;
   int              logical_failures = 0;
   longint          worst_latency = 0;
+  longint          last_latency = 0;
   int              late_seen = 0;
   int              late_bits = 0;
   int              min_windows = 1;
@@ -424,6 +425,7 @@ module tb_top;
       longint offered = rec.offer_cycle - u_ctrl.packet_done[key];
       bit late = offered > longint'(lat_bound);
       latency = rec.done_cycle - u_ctrl.packet_done[key];
+      last_latency = latency;
       if (latency > worst_latency) worst_latency = latency;
       if (latency > longint'(lat_bound)) late_seen++;
       if (st_late(rec.status)) late_bits++;
@@ -470,6 +472,7 @@ module tb_top;
       if (expect_taint) fail({where, ": window holding a tainted round was decoded"});
       if (st_reason(rec.status) != 0) fail({where, ": reason set on a decoded window"});
       if (split_record(s, rec)) begin
+        if (s.seen[basis] == 0) s.first_edges[basis] = rec.edges;
         if (s.edge_list) begin
           check_edges(s, basis, plan, rec, s.open_bottom[basis], open_top, carry_out);
           s.carry[basis] = carry_out;

@@ -124,8 +124,8 @@ All tests run with assertions on and random initial state.
 | `erasure_row` | default | erasure flags on whole rows and a whole column |
 | `predecode_row` | default | d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8, strict |
 | `invariant` | default | 40 sessions with random errors of weight at most (d-1)/2 inside one window span, strict |
-| `latency_short`, `latency` | default | d = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000 rounds, every window within 1,200 cycles |
-| `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, no stall, no ring-guard or queue loss, busy fraction from BUSY and CYCLES |
+| `latency_short`, `latency` | default | d = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000 rounds in sessions of 85 to 101 rounds (every length residue mod C), every window within 1,200 cycles, and on every session the non-session final within 1,200 and the session-basis final within 1,800 cycles of the last syndrome round |
+| `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, every session inside the envelope, no stall, no ring-guard or queue loss, losses by reason and late records printed, LOST and STALLS checked, busy fraction from BUSY and CYCLES |
 | `accuracy_short`, `accuracy` | default | p = 1 %, 2,000 and 20,000 rounds of each of d = 5 and d = 9, failures of d = 9 at most half those of d = 5 |
 | `build_no_predecode`, `build_no_erasure`, `build_no_stats` | named build | random traffic on that build, and unmapped counters without statistics |
 | `random_envelope` | default | random sessions drawn only inside the operating envelope, d from 3 to 17 |
@@ -140,6 +140,9 @@ All tests run with assertions on and random initial state.
 | `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats` | named build | the `registers` body on the other builds |
 | `accuracy_short_no_predecode`, `accuracy_no_predecode` | no_predecode | the accuracy bodies on the build without the predecoder |
 | `no_predecode_d17` | no_predecode | d = 17, p = 1 %, 1,000 rounds, no loss to the cluster table or frontier |
+| `session_end_d17` | default | d = 17, C = B = 17, sessions of 34, 51 and 68 rounds, folded session-basis final, both session-end bounds |
+| `round_zero_meas` | default | d = 5 and 17, a round-0 measurement error of the non-session basis, which must be committed as the time boundary below layer 1, strict |
+| `ring_guard_decode` | default | d = 17, p = 0.5 %, rounds 51 to 59 every 20 cycles, so the second session-basis window is still decoded when round 59 reuses its erasure slot and must be lost with reason 5, the next window without its carry, faults and counters checked |
 
 The random tests allow windows lost to the cluster table or frontier, which
 the model predicts. Each session is marked inside or outside the operating
@@ -157,18 +160,8 @@ the two runs, cannot change the errors.
 
 ## Known issues
 
-| Test | Status | Reason |
-|---|---|---|
-| `latency_short` | fails | worst window 2,228 cycles and 117 of 234 windows over the 1,200-cycle bound at d = 17, p = 0.5 % (`make build/test/results/top_latency_short.result`) |
-| `throughput_short` | fails | one window lost to the ring guard at d = 17, p = 1 %, engine busy 64.4 % of cycles, worst latency 8,249 cycles (`make build/test/results/top_throughput_short.result`) |
-| `erasure_ring_row` | fails | records of windows with a whole row flagged differ from the model in their edge lists |
-| `erasure_flag_all` | fails | with every data error flagged at d = 17, p = 1 %, the model loses every window to the cluster table, because each erased component takes one of the 248 labels |
-| `ring_guard_erasure`, `erasure_flag_all`, `random_envelope`, `early_load_end`, `early_load_reset`, `early_load_distance`, `early_load_start`, `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats`, `accuracy_short_no_predecode`, `no_predecode_d17` | fail | the decoder stops sending records after a few windows and the watchdog ends the test. `no_predecode_d17` also loses a window to the ring guard inside the envelope first |
-| `erasure_gain_d9_short`, `erasure_gain_d17_short` | failed on the erasure-list RTL | no unflagged logical failure at p = 1 % in the short runs, so the comparison was undecided; at d = 17 the flagged windows are lost to the cluster table |
-| `registers_no_stats` | failed on the erasure-list RTL | LAT_MAX and LAT_LAST read non-zero after CTRL.CLEAR |
-| `erasure_gain_d9` | passed on the erasure-list RTL | 20,000 rounds: 2 unflagged and 0 flagged logical failures, not run again since |
-| `erasure_gain_d17`, `accuracy_no_predecode` | not run | 20,000-round runs, only with `make test LONG=1` |
-| `latency`, `throughput`, `accuracy` | outside the ten-minute run | 20,000-round runs that take several minutes each in Verilator, so they run only with `make test LONG=1` |
+Tests that fail on a known issue are listed with their reasons in
+`dv/tests/known_failures.list`, and the top-level README explains each one.
 
 Other limits of the testbench:
 
