@@ -116,16 +116,16 @@ Window store and erasure ring
 The event words live in one single-port RAM of 256 words of 64 bits. Words 0
 to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
 239 hold the carry of each basis. Ingress writes always win the port, carry
-writes come next, and a load read waits for a free cycle. A load streams the layers of its
-window in ring order. A layer is filled only once the controller reports its
-round as stored (``stored_round``), so an early-loaded window simply waits
-between layers. The layer register is filled in place: the event words land
-in it one to three a layer, and the erased bitmap stays in the erasure ring's
-scan register, so the next layer starts only after the predecoder has taken
-the current one. The closed top layer of a session comes from the readout,
-which takes no erasure slot. Its round event carries the slot of its begin,
-which the next session's first round will reuse, so the store skips the scan
-of that layer and sends it with a clear erased bitmap.
+writes come next, and a load read waits for a free cycle. A load streams the
+layers of its window in ring order. A layer is filled only once the
+controller reports its round as stored (``stored_round``), so an
+early-loaded window simply waits between layers. The layer register is
+filled in place: the event words land in it one to three a layer while the
+erasure ring scans the layer's slot into its bitmap register, and the next
+layer starts only after the predecoder has taken the current one. A layer
+therefore takes eight cycles when no ingress write or erasure query gets in
+the way, so a session-basis final window of 35 layers is read in about 280
+cycles.
 
 The carry of a basis (144 bits) is XORed into layer 0 of its next window
 unless that window has an open bottom or is the first of its basis. A carry
@@ -136,50 +136,106 @@ before it fills a layer. Layer 0 reads the three carry words ahead of its own
 words, which adds three cycles to its fill. A flag per basis marks the carry
 words as set. It is cleared when the load completes rather than when layer 0
 leaves, because a dropped early load must apply the carry again.
-``load_done`` is raised one
-cycle after the last layer is filled, and ``load_abort`` returns the store to
-idle and drops the layer register.
+``load_done`` is raised one cycle after the last layer is filled, and
+``load_abort`` returns the store to idle and drops the layer register.
 
-The erasure ring (``bsq_erasure_ring``) keeps the 289-bit data-qubit bitmap of
-every round (17 rows of 17 bits, row r at bit 17r) packed without gaps in one
-register file of 64 lines of 192 bits. The line is three ``fakeregfile_64x64``
-macros side by side, 12 kbit in all, and slot s starts at bit 289s, so the 42
-slots take 12,138 of the 12,288 bits. A constant table gives the line, column
-and bit offset where each slot starts, and the ring keeps word positions as
-(line, column) pairs, so nothing is divided. For example, slot 3 starts at
-bit 867, which is bit 35 of word 13 (line 4, column 1), and its data row 2
-starts at bit 5 of word 14. A slot is marked present at its round's begin
-when the packet carries erasure words, and a slot that is not present reads
-as zero.
+The closed top layer of a session comes from the readout. A readout packet
+carries no erasure bits (one with the erasure bit is malformed), so that
+layer has no erased edge. The readout also takes no erasure slot: its begin
+names the slot that the next session's first round will use, and clears it.
+The store therefore runs the scan of that layer blank, which writes a zero
+bitmap whatever the slot holds by then.
 
-The register files have no bit mask, so the packer merges the ingress words
-(word k holds rows 2k and 2k+1 and lands 34k bits into its slot) into a held
-64-bit word and writes a word once it moves on. A word that a chunk runs out
-of goes to a second register and is written in the next free cycle. Writes go
-through a registered write stage whose column enable picks one macro, kept in
-two flops per column so no single driver loads all 64 mask pins. The last
-word of a round holds only row 16, and its empty upper half is dropped so the
-held word never runs into the next slot. The first word of a round is shared
-with the tail of the previous slot, and the held word still holds that tail
-when the round follows on. Otherwise the tail holds rows beyond the distance,
-which nobody reads. The write stage waits while a query reads a line of the
-same slot, because the model returns X for a read and a write of one line in
-a cycle.
+Erasure ring layout
+^^^^^^^^^^^^^^^^^^^
+
+The erasure ring (``bsq_erasure_ring``) keeps the 289-bit data-qubit bitmap
+of the last 42 rounds that carried a slot in three ``fakeregfile_64x64``
+macros (12 kbit), one per bank, each with its own read and write address.
+Slots 2j and 2j+1 form pair j, whose 576 bits fill nine words: word w of the
+pair sits in bank w mod 3 at line 3j + w/3, and the odd slot starts 288 bits
+into the pair. Inside a slot, columns 0 to 15 of data row r take bits 16r to
+16r+15, and column 16 of rows 0 to 15 takes bits 272 to 287. The one bit
+left, row 16 column 16, is kept in a flop per slot. For example, qubit (5, 3)
+of slot 7 is bit 83 of the slot and bit 371 of pair 3, which is bit 51 of
+word 5, so it sits in bank 2 at line 10.
+
+Ingress word k carries rows 2k and 2k+1 and fills exactly half a word:
+half k mod 2 of word k/2 for an even slot, half (k+1) mod 2 of word 4 +
+(k+1)/2 for an odd one. So every word is written in one cycle to one bank,
+with a mask of one half and the same 32 bits on both halves of the data.
+Column 16 of the first 16 rows is shifted into a 16-bit register as the
+words arrive and goes out with row 16 in the last half word. The mask halves
+of each bank come straight from flops, decoded from the arriving word a cycle
+ahead, because a gate that drove the mask pins of all three macros missed
+600 MHz by 1.8 ns before placement. A round without erasure words, the
+readout included, clears its slot in the two cycles after its begin, using
+all three banks, so a slot always reads as the round's flags. The writes
+need no mask for the distance, because the ingress zeroes the columns past d
+and a scan masks the rows past d.
+
+Word 4 of a pair is shared: its low half is the even slot's last half word
+and its high half the odd slot's first. A register-file read of a word in the
+cycle it is written is undefined, and a query from the engine can read the
+even slot in the same cycle as the ingress writes the odd one. We therefore
+never write word 4 in halves. The even slot's last half word is kept in the
+tail register, and word 4 is written whole, tail included, with the odd
+slot's first word or clear. Until then, queries and scans of the even slot
+take those bits from the tail register, also in the cycle of the write. The
+ingress writes are never held, so nothing needs buffering. The only other
+read that can meet a write is a query of a window that the ring guard has
+already abandoned. Its answer is then the bit being written, or 0 outside
+the write mask, so that it is at least defined.
+
+Queries and layer scans
+^^^^^^^^^^^^^^^^^^^^^^^
 
 A point query (round, basis, frame row and column) is answered two cycles
-later. Stage 0 maps the round to a slot from the first round and first erasure
-slot of the window the store last started and turns the qubit into the bit
-offset 17r + c. Stage 1 adds the slot start and reads the line. In stage 2 the
-answer is one column select and one bit select after the register-file
-output, so it is not a flop. A layer scan builds a layer's erased bitmap from
-a window of two ring words, one data row a step, fetching the next word one
-step before it is needed. The growth engine queries while it loads, and a
-query takes the read port from the scan, which fetches in the next free
-cycle. Step r joins data rows r-1 and r and marks a column
-j when columns j-1 or j are erased in either row. The X scan writes frame row
-r from it, and the Z scan writes frame column (r-1)/2 of the rows of the other
-parity, because Z is the transpose. A layer takes d + 1 steps plus the fetch
-stalls, about 25 cycles at d = 17, and a slot that is not present takes none.
+later. Stage 0 maps the round to a slot from the first round and first
+erasure slot of the window the store last started, and turns the qubit into
+its slot bit. Stage 1 adds 288 for an odd slot and reads the word in its
+bank. In stage 2 the answer is one word and bit select after the register
+file output (or the corner flop, or the tail register), so it is not a flop.
+
+A layer scan builds the 144-bit erased bitmap of either basis in three steps.
+Step p reads slot bits 96p to 96p+95, which are data rows 6p to 6p+5, or in
+step 2 rows 12 to 16 and column 16. These 96 bits always lie in one line of
+banks 0 and 1 or in the high half of bank 1 and bank 2, so a step is one read
+of two banks and a 2:1 select. Pair i of a step joins data rows 6p+i-1 and
+6p+i (the last row of the step before is kept), and a stabilizer is flagged
+when either column it touches is erased in either row. The X bitmap takes
+frame row 6p+i from pair i, and the Z bitmap (the transpose) takes frame
+column x of the rows of one parity from pair 2x+2-p. Each pair sum serves
+only one of the two bases, so it is masked once for that basis: X rows past d
+and Z pairs at or past d are cleared, because the rows there may hold a
+longer distance's stale flags, and so are stabilizer columns x >= (d-1)/2.
+Column 16 arrives in step 2 and completes X column 7 of the even rows and Z
+rows 16 and 17 at d = 17. A step waits while the query or a write holds one
+of its banks, so a scan takes four cycles when nothing is in its way.
+
+Results
+^^^^^^^
+
+The unit testbench (``dv/unit/erasure_ring``) writes 3,000 rounds of random
+and whole-row flags at distances 3 to 17, with readouts and slot clears in
+between, and checks about 3,000 scans (blank and aborted ones among them)
+against the stabilizer geometry of the reference model and about 38,000
+queries against the flags written, with queries in most cycles so that they
+meet the writes of word 4.
+
+====================================  ==========  ==========
+``make synth UNIT=bsq_window_store``  Cells       Slack (ps)
+====================================  ==========  ==========
+window store and erasure ring         5,614       588
+of which erasure ring                 3,251
+cell budget                           1,500
+====================================  ==========  ==========
+
+The slack is at the slow corner before placement, with 30 % of the period
+taken outside the unit on every port. The store misses its cell budget by
+far. The largest parts left are the layer register with its carry staging
+(about 600 cells), the erased bitmap with its touch sums and masks, and the
+query's word select.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
@@ -864,7 +920,7 @@ default build uses these memories:
      - 1 x ``fakeram_256x64``
    * - erasure ring
      - window store
-     - 64 x 192, 42 slots of 289 bits
+     - 3 banks of 64 x 64, 42 slots of 289 bits
      - 12
      - 3 x ``fakeregfile_64x64``
    * - vertex banks

@@ -123,6 +123,13 @@ count the special cases they reach and fail when one is never reached.
        observable at d = 3, 5 and 17, erasure entries against a full list,
        random ready on every output, overload, reset in mid-packet,
        ``session_open`` against the model's session state
+   * - ``erasure_ring``
+     - ``bsq_erasure_ring``
+     - scans of random, whole-row and full flag maps at every odd d from 3
+       to 17 in both bases against the stabilizer geometry of the reference
+       model, blank and aborted scans, queries in most cycles against the
+       flags written (including the even slot's tail while the odd slot is
+       written), slot clears, readouts that take no slot, slot wrap
    * - ``window_ctrl``
      - window controller, basis scheduler, window store, erasure list
      - window shapes and commit lengths from the schedule rules, layer data

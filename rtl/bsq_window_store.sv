@@ -107,8 +107,7 @@ module bsq_window_store
   logic                 out_valid_q;
   logic                 out_last_q;
   logic                 readout_top_q;
-  logic                 out_blank_q;
-  logic                 scan_start;
+  logic                 scan_blank;
   logic [   LayerW-1:0] out_t_q;
   logic [          1:0] words;
   logic                 last_layer;
@@ -228,7 +227,6 @@ module bsq_window_store
       out_valid_q      <= 1'b0;
       out_last_q       <= 1'b0;
       readout_top_q    <= 1'b0;
-      out_blank_q      <= 1'b0;
       out_t_q          <= '0;
     end else if (load_abort_i) begin
       active_q      <= 1'b0;
@@ -278,7 +276,6 @@ module bsq_window_store
         filling_q   <= 1'b0;
         out_valid_q <= 1'b1;
         out_last_q  <= last_layer;
-        out_blank_q <= last_layer && readout_top_q;
         out_t_q     <= t_q;
         if (last_layer) begin
           active_q <= 1'b0;
@@ -305,16 +302,16 @@ module bsq_window_store
     layer_o.t      = out_t_q;
     layer_o.last   = out_last_q;
     layer_o.events = events_q;
-    layer_o.erased = out_blank_q ? '0 : erased;
+    layer_o.erased = erased;
   end
 
   assign layer_valid_o = out_valid_q;
   assign idle_o        = !active_q && !out_valid_q;
 
-  // The closed top layer of a session comes from the readout, which has no
-  // erasure and no slot of its own. Its slot is the next session's first, so
-  // we skip its scan and send the layer with a clear bitmap.
-  assign scan_start    = layer_begin_q && !(last_layer && readout_top_q);
+  // The closed top layer of a session comes from the readout, which carries
+  // no erasure and takes no slot. The slot it names is the next session's
+  // first, so its scan is run blank.
+  assign scan_blank    = last_layer && readout_top_q;
 
   // Erasure ring
   if (Cfg.erasure) begin : g_erasure
@@ -335,8 +332,9 @@ module bsq_window_store
         .query_valid_i    (ers_q_valid_i),
         .query_i          (ers_q_i),
         .answer_o         (ers_a_o),
-        .scan_start_i     (scan_start),
+        .scan_start_i     (layer_begin_q),
         .scan_abort_i     (load_abort_i),
+        .scan_blank_i     (scan_blank),
         .scan_slot_i      (ers_slot_q),
         .scan_basis_i     (basis_q),
         .scan_distance_i  (distance_q),
@@ -349,10 +347,10 @@ module bsq_window_store
     logic unused_win;
 
     assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i};
-    assign unused_win = ^{ers_q_valid_i, ers_q_i, first_round_q, first_ers_slot_q, ers_slot_q, scan_start};
-    assign ers_a_o    = '0;
-    assign scan_busy  = 1'b0;
-    assign erased     = '0;
+    assign unused_win = ^{ers_q_valid_i, ers_q_i, first_round_q, first_ers_slot_q, ers_slot_q, scan_blank};
+    assign ers_a_o = '0;
+    assign scan_busy = 1'b0;
+    assign erased = '0;
     assign ring_clean = 1'b1;
   end
 
