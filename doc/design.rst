@@ -226,8 +226,8 @@ meet the writes of word 4.
 ====================================  ==========  ==========
 ``make synth UNIT=bsq_window_store``  Cells       Slack (ps)
 ====================================  ==========  ==========
-window store and erasure ring         5,614       588
-of which erasure ring                 3,251
+window store and erasure ring         5,489       606
+of which erasure ring                 3,417
 cell budget                           1,500
 ====================================  ==========  ==========
 
