@@ -341,6 +341,32 @@ on every port through ``owner_i`` (high while the peeler is active), and each
 does its own read-modify-write and forwarding, because a read of a word
 written in the same cycle returns X.
 
+``make synth UNIT=bsq_vertex_plane`` reports 6,404 cells for the plane
+against its budget of 2,000, and 823.2 ps of setup slack at the slow corner
+before placement. The plane holds no state but the sweep counter, so the
+cells are its port selects:
+
+==============================================  ===========
+Part                                            Cells
+==============================================  ===========
+buffers on the second copy of the read data     1,216
+write select of 1,152 data bits, three sources  about 4,200
+addresses, enables, frontier select, fanout     about 1,000
+==============================================  ===========
+
+The read data of a bank goes to both clients (``a_rd_data_o`` and
+``b_rd_data_o``), and the netlist needs a cell between two ports that carry
+one net, so synthesis puts a BUFx2 on every bit of one copy. The write data
+of every bank picks client a, client b or the clear word of the sweep. That
+is one and-or gate a bit at best, but the flow's ABC speed script maps it to
+three cells a bit in the state column and four in the label columns, whether
+it is written as a multiplexer chain or as an and-or of one-hot selects. The
+same unit synthesized with the ABC area script (``ABC_AREA=1 make synth
+UNIT=bsq_vertex_plane``) gives 4,426 cells. We found no change behind the
+present ports that brings the plane near its budget. One read data port
+shared by both clients would remove the buffers, and a clear written by the
+growth engine through its own port would leave two sources a bit.
+
 Cluster table
 ~~~~~~~~~~~~~
 
@@ -352,7 +378,7 @@ keeps them in three places:
 ==================  ======================================  ==================================
 Store               Organization (default build)            Implementation
 ==================  ======================================  ==================================
-root flags          256 bits, one per label                 flops (``bsq_uf_root_flags``)
+root flags          248 bits, one per usable label          flops (``bsq_uf_root_flags``)
 parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregfile_64x64``
 attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
 ==================  ======================================  ==================================
@@ -384,8 +410,10 @@ the operation that went round, and answers still come back in acceptance
 order. While a go-round or a ghost is on its way back to stage 0, the table
 takes no new request.
 
-The register files have no write mask, so every write replaces a whole word
-and is a read-modify-write of four labels. We hold the words read in stage 0
+Every write replaces a whole word and is a read-modify-write of four labels.
+A masked write of one label would not do, because a read that meets it in
+the same cycle returns garbage for the whole word, and the reader's label
+would then have to come from somewhere else. We hold the words read in stage 0
 (parents) and stage 2 (attributes) until stage 4, and each held word takes
 any write to its own address on the way (the write of stage 4 in the same
 cycle included). A read that meets a write to its word in the same cycle
@@ -407,6 +435,12 @@ Root flags are read in stage 2, so a union executed in the two cycles before
 an operation's stage 4 is not yet seen in its flags. Stage 4 therefore keeps
 the losers of the last two unions and sends an operation round whose root is
 one of them.
+
+The root flags cover the usable labels only (248 in the default build). A
+lookup decodes its label as two halves of four bits and ORs the flags whose
+two decode lines are both high, and a write uses the same decode. That is
+smaller in ASAP7 than a 248-to-1 multiplexer per lookup and a full write
+decoder.
 
 An allocation writes the self pointer, the attributes and the root flag in
 stage 4. A request that names a label still being allocated ahead of it would
@@ -460,14 +494,25 @@ five hops and checks that the second find of a label takes 5 cycles, runs
 updates and finds right behind the merges that move their roots, clears
 between windows, and allocates one past the capacity. The same testbench runs
 with 9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
-harness is described in ``formal/README.md``.
+harness and its properties are described in *Cluster table proofs*.
 
-``make synth UNIT=bsq_uf_table`` reports 7,868 cells for the table against
-its budget of 3,000, so the table misses its budget. The root flags alone take
-2,205 of them (256 flops, the write decoder and two 256-to-1 read
-multiplexers), and the held words and the five stages of operation state most
-of the rest. The same run reports 437.6 ps of setup slack at the slow corner
-before placement.
+``make synth UNIT=bsq_uf_table`` reports 6,438 cells for the table against
+its budget of 3,000, so the table still misses its budget, and 558.8 ps of
+setup slack at the slow corner before placement. The worst path runs from the
+stage 4 parents through the union decision into the root flag write.
+
+==============================================================  =======
+Part                                                            Cells
+==============================================================  =======
+root flags: 248 flops, write decode, two lookups, buffers       1,925
+stage, held-word and answer flops of the table                  884
+held-word bypass, snoop and write-back, stage 4, buffers        3,629
+==============================================================  =======
+
+By our count of multiplexer bits, most of that logic keeps the held words
+current. Each lane holds a 32-bit parent word through three stages and a
+64-bit attribute word through one, takes the write of every cycle on the way,
+and stage 4 puts one label back into one of them.
 
 Growth engine
 ~~~~~~~~~~~~~
@@ -891,9 +936,7 @@ default build uses these memories:
 The macros add up to 25, or 124 kbit against the limit of 128 kbit. Without
 the erasure ring this macro list is the one ``make synth`` reports for the
 default build. The erasure ring has not been through a full-design
-``make synth`` run yet. The
-parent banks are 2,048 bits a copy, under the wrapper's threshold, so they
-stay in flops together with their read multiplexers.
+``make synth`` run yet.
 The macros add up to 24, or 112 kbit against the limit of 128 kbit. The
 cluster table's banks are under the wrapper's 4,096-bit threshold, so the
 table asks the wrapper for macros explicitly (parameter ``Macro``), because

@@ -28,6 +28,7 @@ module bsq_uf_table_shadow
     input logic          [   AttrWordW-1:0]                  attr_wr_data_i,
     input logic                                              exec_live_i,
     input logic                                              exec_round_i,
+    input logic                                              exec_root_merge_i,
     input logic          [             1:0]                  exec_valid_i,
     input logic          [             1:0]                  exec_carrier_i,
     input label_t        [             1:0]                  exec_label_i,
@@ -194,6 +195,8 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) !rst_ni || &parent_word_ok);
   a_attr_word_current :
   assert property (@(posedge clk_i) !rst_ni || &attr_word_ok);
+  a_root_merge_no_round :
+  assert property (@(posedge clk_i) !rst_ni || !exec_root_merge_i || !exec_round_i);
 
 `ifndef FORMAL
   s_all_written :
@@ -204,6 +207,8 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_parity == total_parity_q);
   s_active_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> root_active == active_count_i);
+  s_root_merge_no_round :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exec_root_merge_i |-> !exec_round_i);
   s_alloc_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_write_i |-> CountW'(alloc_label_i) < accepted_q);
@@ -221,6 +226,8 @@ module bsq_uf_table_shadow
   // Reachability
   c_go_round :
   cover property (@(posedge clk_i) rst_ni && exec_round_i);
+  c_root_merge :
+  cover property (@(posedge clk_i) rst_ni && exec_root_merge_i);
   c_quiet_merged :
   cover property (@(posedge clk_i) rst_ni && quiet && live_q >= 3 && !first_is_root);
 

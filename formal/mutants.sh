@@ -20,9 +20,9 @@ bugs=(
   "no_stale_check|(s4_root_q[lane] && !stale[lane]);|s4_root_q[lane];"
   "no_fresh_check|return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;|return 1'b0;"
   "ghost_executes|s4_live = s4_valid_q && !s4_ghost_q;|s4_live = s4_valid_q;"
-  "loser_stays_root|            flag_write = 1'b1;|            flag_write = 1'b0;"
-  "compress_self|s4_parent_q[!compress_lane]);|s4_op_q.lane[compress_lane].label);"
-  "active_drop|active_next = active_q + ClusterSizeW'(!s4_op_q.full && active(s4_op_q.info.attr));|active_next = active_q;"
+  "loser_stays_root|flag_write = joined;|flag_write = 1'b0;"
+  "compress_self|par_value = s4_parent_q[!compress_lane];|par_value = s4_op_q.lane[compress_lane].label;"
+  "active_drop|active_q + ClusterSizeW'(active(attr_value))|active_q + ClusterSizeW'(s4_op_q.kind != OpAlloc && active(attr_value))"
 )
 
 survived=0

@@ -1,6 +1,7 @@
 // Root flag per cluster label, two lookups and one write a cycle
 module bsq_uf_root_flags #(
     parameter int unsigned LabelW = 8,
+    parameter int unsigned Labels = 1 << LabelW,
     parameter int unsigned Ports  = 2
 ) (
     input  logic                          clk_i,
@@ -12,20 +13,60 @@ module bsq_uf_root_flags #(
     output logic [ Ports-1:0]             root_o
 );
 
-  localparam int unsigned Labels = 1 << LabelW;
+  localparam int unsigned LowW = LabelW / 2;
+  localparam int unsigned HighW = LabelW - LowW;
+  localparam int unsigned Lows = 1 << LowW;
+  localparam int unsigned Highs = 1 << HighW;
 
-  logic [Labels-1:0] flag_q;
+  typedef logic [Lows-1:0] low_t;
+  typedef logic [Highs-1:0] high_t;
+
+  // Labels are decoded in two halves, and a flag is selected by the and of
+  // one line of each, so a lookup is an and-or rather than a mux tree
+  function automatic low_t low_lines(logic [LowW-1:0] part);
+    low_t lines;
+    lines = '0;
+    lines[part] = 1'b1;
+    return lines;
+  endfunction
+
+  function automatic high_t high_lines(logic [HighW-1:0] part);
+    high_t lines;
+    lines = '0;
+    lines[part] = 1'b1;
+    return lines;
+  endfunction
+
+  logic  [Labels-1:0] flag_q;
+  low_t               write_low;
+  high_t              write_high;
+
+  assign write_low  = low_lines(write_label_i[LowW-1:0]);
+  assign write_high = high_lines(write_label_i[LabelW-1:LowW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flag_q <= '0;
     end else if (write_i) begin
-      flag_q[write_label_i] <= write_value_i;
+      for (int unsigned label = 0; label < Labels; label++) begin
+        if (write_high[label/Lows] && write_low[label%Lows]) flag_q[label] <= write_value_i;
+      end
     end
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    assign root_o[port] = flag_q[label_i[port]];
+    low_t               low;
+    high_t              high;
+    logic  [Labels-1:0] hit;
+
+    assign low  = low_lines(label_i[port][LowW-1:0]);
+    assign high = high_lines(label_i[port][LabelW-1:LowW]);
+
+    for (genvar label = 0; label < Labels; label++) begin : g_hit
+      assign hit[label] = flag_q[label] && high[label/Lows] && low[label%Lows];
+    end
+
+    assign root_o[port] = |hit;
   end
 
 `ifndef SYNTHESIS
@@ -33,6 +74,8 @@ module bsq_uf_root_flags #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown(
       {write_label_i, write_value_i}
   ));
+  a_write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> int'(write_label_i) < Labels);
 `endif
 
 endmodule

@@ -66,9 +66,9 @@ module bsq_uf_table
   localparam int unsigned LaneA = 0;
   localparam int unsigned LaneB = 1;
   localparam int unsigned TagW = 4;
-  localparam label_t Capacity = label_t'(Cfg.cluster_cap);
-
   typedef logic [LabelW-1:0] entry_t;
+
+  localparam entry_t Capacity = entry_t'(Cfg.cluster_cap);
   typedef logic [WordAddrW-1:0] word_addr_t;
   typedef logic [ParentWordW-1:0] parent_word_t;
   typedef logic [AttrWordW-1:0] attr_word_t;
@@ -85,8 +85,8 @@ module bsq_uf_table
   typedef struct packed {
     logic   valid;
     logic   carrier;
-    label_t label;
-    label_t orig;
+    entry_t label;
+    entry_t orig;
   } lane_t;
 
   typedef struct packed {
@@ -118,30 +118,30 @@ module bsq_uf_table
 
   // Word and slot pickers see whole labels
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic word_addr_t word_of(label_t label);
+  function automatic word_addr_t word_of(entry_t label);
     return label[LabelW-1:WordSlotW];
   endfunction
 
-  function automatic logic [WordSlotW-1:0] slot_of(label_t label);
+  function automatic logic [WordSlotW-1:0] slot_of(entry_t label);
     return label[WordSlotW-1:0];
   endfunction
 
-  function automatic label_t parent_in(parent_word_t word, label_t label);
-    return label_t'(word[slot_of(label)*LabelW+:LabelW]);
+  function automatic entry_t parent_in(parent_word_t word, entry_t label);
+    return word[slot_of(label)*LabelW+:LabelW];
   endfunction
 
-  function automatic parent_word_t parent_put(parent_word_t word, label_t label, label_t value);
+  function automatic parent_word_t parent_put(parent_word_t word, entry_t label, entry_t value);
     parent_word_t result;
     result = word;
-    result[slot_of(label)*LabelW+:LabelW] = entry_t'(value);
+    result[slot_of(label)*LabelW+:LabelW] = value;
     return result;
   endfunction
 
-  function automatic attr_t attr_in(attr_word_t word, label_t label);
+  function automatic attr_t attr_in(attr_word_t word, entry_t label);
     return word[slot_of(label)*AttrW+:AttrW];
   endfunction
 
-  function automatic attr_word_t attr_put(attr_word_t word, label_t label, attr_t value);
+  function automatic attr_word_t attr_put(attr_word_t word, entry_t label, attr_t value);
     attr_word_t result;
     result = word;
     result[slot_of(label)*AttrW+:AttrW] = value;
@@ -162,11 +162,11 @@ module bsq_uf_table
   attr_word_t   attr_wr_data;
 
   // A held word takes the write of its own address, so it is never stale
-  function automatic parent_word_t parent_snoop(parent_word_t word, label_t label);
+  function automatic parent_word_t parent_snoop(parent_word_t word, entry_t label);
     return (par_wr_en && par_wr_addr == word_of(label)) ? par_wr_data : word;
   endfunction
 
-  function automatic attr_word_t attr_snoop(attr_word_t word, label_t label);
+  function automatic attr_word_t attr_snoop(attr_word_t word, entry_t label);
     return (attr_wr_en && attr_wr_addr == word_of(label)) ? attr_wr_data : word;
   endfunction
 
@@ -180,13 +180,13 @@ module bsq_uf_table
   logic                     s2_valid_q;
   logic                     s2_ghost_q;
   op_t                      s2_op_q;
-  label_t       [Lanes-1:0] s2_parent_q;
+  entry_t       [Lanes-1:0] s2_parent_q;
   logic         [Lanes-1:0] s2_fresh_q;
   parent_word_t [Lanes-1:0] s2_word_q;
   logic                     s3_valid_q;
   logic                     s3_ghost_q;
   op_t                      s3_op_q;
-  label_t       [Lanes-1:0] s3_parent_q;
+  entry_t       [Lanes-1:0] s3_parent_q;
   parent_word_t [Lanes-1:0] s3_word_q;
   logic         [Lanes-1:0] s3_root_q;
   logic         [Lanes-1:0] s3_bypass_q;
@@ -194,7 +194,7 @@ module bsq_uf_table
   logic                     s4_valid_q;
   logic                     s4_ghost_q;
   op_t                      s4_op_q;
-  label_t       [Lanes-1:0] s4_parent_q;
+  entry_t       [Lanes-1:0] s4_parent_q;
   parent_word_t [Lanes-1:0] s4_word_q;
   logic         [Lanes-1:0] s4_root_q;
   attr_word_t   [Lanes-1:0] s4_attr_word_q;
@@ -205,12 +205,26 @@ module bsq_uf_table
 
   // Requests. Every ready is the same flop state, so the engine may offer
   // one kind of request a cycle, or an update with a lane-0 find.
-  label_t                   next_label_q;
+  entry_t                   next_label_q;
   logic                     open;
   logic                     in_valid;
   op_t                      in_op;
+  entry_t                   in_label_a;
+  entry_t                   in_label_b;
 
   assign open = !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q && !s4_ghost_q;
+
+  // Lane labels as and-or of the offered requests, which are one-hot, so
+  // the parent read address is a short path from the request ports
+  always_comb begin
+    in_label_a = ({LabelW{alloc_valid_i}} & next_label_q) |
+        ({LabelW{merge_valid_i}} & entry_t'(merge_i.label_a)) |
+        ({LabelW{find_valid_i[0]}} & entry_t'(find_i[0].label)) |
+        ({LabelW{peel_find_valid_i}} & entry_t'(peel_find_i.label));
+    in_label_b = ({LabelW{merge_valid_i}} & entry_t'(merge_i.label_b)) |
+        ({LabelW{update_valid_i}} & entry_t'(update_i.label)) |
+        ({LabelW{find_valid_i[1]}} & entry_t'(find_i[1].label));
+  end
 
   always_comb begin
     in_valid = alloc_valid_i || merge_valid_i || update_valid_i || (|find_valid_i) ||
@@ -219,31 +233,24 @@ module bsq_uf_table
     if (alloc_valid_i) begin
       in_op.kind = OpAlloc;
       in_op.lane[LaneA].valid = 1'b1;
-      in_op.lane[LaneA].label = next_label_q;
       in_op.info.attr = alloc_i.attr;
       in_op.full = next_label_q >= Capacity;
     end else if (merge_valid_i) begin
       in_op.kind = OpMerge;
       in_op.lane[LaneA].valid = 1'b1;
-      in_op.lane[LaneA].label = merge_i.label_a;
       in_op.lane[LaneB].valid = 1'b1;
-      in_op.lane[LaneB].label = merge_i.label_b;
     end else if (|find_valid_i) begin
       in_op.kind = update_valid_i ? OpFindUpdate : OpFind;
       in_op.lane[LaneA].valid = find_valid_i[0];
-      in_op.lane[LaneA].label = find_i[0].label;
       in_op.info.request.tag_a = find_i[0].tag;
       in_op.lane[LaneB].valid = find_valid_i[1] || update_valid_i;
-      in_op.lane[LaneB].label = update_valid_i ? update_i.label : find_i[1].label;
       in_op.info.request.tag_b = find_i[1].tag;
     end else if (update_valid_i) begin
       in_op.kind = OpUpdate;
       in_op.lane[LaneB].valid = 1'b1;
-      in_op.lane[LaneB].label = update_i.label;
     end else if (peel_find_valid_i) begin
       in_op.kind = OpPeel;
       in_op.lane[LaneA].valid = 1'b1;
-      in_op.lane[LaneA].label = peel_find_i.label;
       in_op.info.request.tag_a = peel_find_i.tag;
     end
     if (!alloc_valid_i && !merge_valid_i) begin
@@ -254,9 +261,10 @@ module bsq_uf_table
           set_commit: update_i.set_commit
       };
     end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      in_op.lane[lane].orig = in_op.lane[lane].label;
-    end
+    in_op.lane[LaneA].label = in_label_a;
+    in_op.lane[LaneA].orig  = in_label_a;
+    in_op.lane[LaneB].label = in_label_b;
+    in_op.lane[LaneB].orig  = in_label_b;
   end
 
   assign alloc_ready_o     = open;
@@ -286,7 +294,7 @@ module bsq_uf_table
   // An allocation still ahead has not written its self pointer or root flag
   // yet, so a lane naming its label takes the label as its own root
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic fresh_in(logic valid, logic ghost, op_t op, label_t label);
+  function automatic logic fresh_in(logic valid, logic ghost, op_t op, entry_t label);
     return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -305,7 +313,7 @@ module bsq_uf_table
 
   // Stage 1: parent word
   parent_word_t [Lanes-1:0] s1_word;
-  label_t       [Lanes-1:0] s1_parent;
+  entry_t       [Lanes-1:0] s1_parent;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -333,6 +341,7 @@ module bsq_uf_table
 
   bsq_uf_root_flags #(
       .LabelW(LabelW),
+      .Labels(int'(Cfg.cluster_cap)),
       .Ports (Lanes)
   ) u_root_flags (
       .clk_i        (clk_i),
@@ -340,7 +349,7 @@ module bsq_uf_table
       .write_i      (flag_write),
       .write_label_i(flag_label),
       .write_value_i(flag_value),
-      .label_i      ({entry_t'(s2_parent_q[LaneB]), entry_t'(s2_parent_q[LaneA])}),
+      .label_i      (s2_parent_q),
       .root_o       (s2_root)
   );
 
@@ -389,7 +398,7 @@ module bsq_uf_table
   // Stage 4: execute in order
   typedef struct packed {
     logic   valid;
-    label_t label;
+    entry_t label;
   } loser_t;
 
   loser_t [1:0] loser_q;
@@ -404,8 +413,8 @@ module bsq_uf_table
   logic a_wins;
   logic win_lane;
   logic lose_lane;
-  label_t winner;
-  label_t loser;
+  entry_t winner;
+  entry_t loser;
   attr_t merged;
   attr_t updated;
   attr_t find_attr;
@@ -414,6 +423,10 @@ module bsq_uf_table
   logic joined;
   logic compress;
   logic compress_lane;
+  logic par_lane;
+  entry_t par_value;
+  logic attr_lane;
+  attr_t attr_value;
   logic [ClusterSizeW-1:0] active_q;
   logic [ClusterSizeW-1:0] active_next;
 
@@ -465,55 +478,52 @@ module bsq_uf_table
     compress = carrier_a || carrier_b;
     compress_lane = carrier_b;
 
+    // One lane's held word is written back per store: the allocated label,
+    // the merge loser or the compressed label, and for the attributes the
+    // allocated label, the survivor or the updated root
+    par_lane = compress_lane;
+    par_value = s4_parent_q[!compress_lane];
+    attr_lane = 1'(LaneB);
+    attr_value = updated;
+    if (s4_op_q.kind == OpAlloc) begin
+      par_lane   = 1'(LaneA);
+      par_value  = s4_op_q.lane[LaneA].label;
+      attr_lane  = 1'(LaneA);
+      attr_value = s4_op_q.info.attr;
+    end else if (s4_op_q.kind == OpMerge) begin
+      par_lane   = lose_lane;
+      par_value  = winner;
+      attr_lane  = win_lane;
+      attr_value = merged;
+    end
+    par_wr_addr = word_of(s4_op_q.lane[par_lane].label);
+    par_wr_data = parent_put(s4_word_q[par_lane], s4_op_q.lane[par_lane].label, par_value);
+    attr_wr_addr = word_of(s4_parent_q[attr_lane]);
+    attr_wr_data = attr_put(s4_attr_word_q[attr_lane], s4_parent_q[attr_lane], attr_value);
+
     par_wr_en = 1'b0;
-    par_wr_addr = word_of(s4_op_q.lane[LaneA].label);
-    par_wr_data =
-        parent_put(s4_word_q[LaneA], s4_op_q.lane[LaneA].label, s4_op_q.lane[LaneA].label);
     attr_wr_en = 1'b0;
-    attr_wr_addr = word_of(s4_op_q.lane[LaneA].label);
-    attr_wr_data = attr_put(s4_attr_word_q[LaneA], s4_op_q.lane[LaneA].label, s4_op_q.info.attr);
     flag_write = 1'b0;
     flag_value = s4_op_q.kind == OpAlloc;
-    flag_label = entry_t'(s4_op_q.kind == OpAlloc ? s4_op_q.lane[LaneA].label : loser);
-    active_next = active_q;
+    flag_label = s4_op_q.kind == OpAlloc ? s4_op_q.lane[LaneA].label : loser;
     if (done) begin
       unique case (s4_op_q.kind)
         OpAlloc: begin
-          par_wr_en   = !s4_op_q.full;
-          attr_wr_en  = !s4_op_q.full;
-          flag_write  = !s4_op_q.full;
-          active_next = active_q + ClusterSizeW'(!s4_op_q.full && active(s4_op_q.info.attr));
+          par_wr_en  = !s4_op_q.full;
+          attr_wr_en = !s4_op_q.full;
+          flag_write = !s4_op_q.full;
         end
         OpMerge: begin
-          if (joined) begin
-            par_wr_en = 1'b1;
-            par_wr_addr = word_of(loser);
-            par_wr_data = parent_put(s4_word_q[lose_lane], loser, winner);
-            attr_wr_en = 1'b1;
-            attr_wr_addr = word_of(winner);
-            attr_wr_data = attr_put(s4_attr_word_q[win_lane], winner, merged);
-            flag_write = 1'b1;
-            active_next = active_q + ClusterSizeW'(active(merged)) -
-                ClusterSizeW'(active(attr[LaneA])) - ClusterSizeW'(active(attr[LaneB]));
-          end
+          par_wr_en  = joined;
+          attr_wr_en = joined;
+          flag_write = joined;
         end
-        OpUpdate, OpFindUpdate: begin
-          attr_wr_en = 1'b1;
-          attr_wr_addr = word_of(s4_parent_q[LaneB]);
-          attr_wr_data = attr_put(s4_attr_word_q[LaneB], s4_parent_q[LaneB], updated);
-          active_next = active_q + ClusterSizeW'(active(updated)) -
-              ClusterSizeW'(active(attr[LaneB]));
-        end
+        OpUpdate, OpFindUpdate: attr_wr_en = 1'b1;
         default: ;
       endcase
 
       // Path compression of the label that went round, through its carrier
-      if (compress) begin
-        par_wr_en = 1'b1;
-        par_wr_addr = word_of(s4_op_q.lane[compress_lane].label);
-        par_wr_data = parent_put(s4_word_q[compress_lane], s4_op_q.lane[compress_lane].label,
-                                 s4_parent_q[!compress_lane]);
-      end
+      if (compress) par_wr_en = 1'b1;
     end
   end
 
@@ -603,8 +613,18 @@ module bsq_uf_table
     end
   end
 
-  // Counters
+  // Counters. Every attribute write replaces the roots it read: none for an
+  // allocation, lane b for an update, both lanes for a merge.
   logic oversize_q;
+
+  always_comb begin
+    active_next = active_q;
+    if (attr_wr_en) begin
+      active_next = active_q + ClusterSizeW'(active(attr_value)) -
+          ClusterSizeW'(s4_op_q.kind == OpMerge && active(attr[LaneA])) -
+          ClusterSizeW'(s4_op_q.kind != OpAlloc && active(attr[LaneB]));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -615,18 +635,7 @@ module bsq_uf_table
       oversize_q <= 1'b0;
     end else begin
       active_q <= active_next;
-      if (done && (s4_op_q.kind == OpMerge && joined) &&
-          merged.size > ClusterSizeW'(Cfg.frontier_depth)) begin
-        oversize_q <= 1'b1;
-      end
-      if (done && (s4_op_q.kind == OpUpdate || s4_op_q.kind == OpFindUpdate) &&
-          updated.size > ClusterSizeW'(Cfg.frontier_depth)) begin
-        oversize_q <= 1'b1;
-      end
-      if (done && s4_op_q.kind == OpAlloc && !s4_op_q.full &&
-          s4_op_q.info.attr.size > ClusterSizeW'(Cfg.frontier_depth)) begin
-        oversize_q <= 1'b1;
-      end
+      if (attr_wr_en && attr_value.size > ClusterSizeW'(Cfg.frontier_depth)) oversize_q <= 1'b1;
     end
   end
 
@@ -641,8 +650,8 @@ module bsq_uf_table
   logic                         peel_rsp_valid_q;
   logic                         full_q;
   logic                         joined_q;
-  label_t [Lanes-1:0]           rsp_label_q;
-  label_t [Lanes-1:0]           rsp_root_q;
+  entry_t [Lanes-1:0]           rsp_label_q;
+  entry_t [Lanes-1:0]           rsp_root_q;
   attr_t  [Lanes-1:0]           rsp_attr_q;
   logic   [Lanes-1:0][TagW-1:0] rsp_tag_q;
   logic   [Lanes-1:0]           find_lanes;
@@ -688,19 +697,19 @@ module bsq_uf_table
   end
 
   always_comb begin
-    alloc_rsp_o = '{label: rsp_label_q[LaneA], full: full_q};
+    alloc_rsp_o = '{label: label_t'(rsp_label_q[LaneA]), full: full_q};
     for (int lane = 0; lane < Lanes; lane++) begin
       find_rsp_o[lane] = '{
-          label: rsp_label_q[lane],
-          root: rsp_root_q[lane],
+          label: label_t'(rsp_label_q[lane]),
+          root: label_t'(rsp_root_q[lane]),
           attr: rsp_attr_q[lane],
           tag: rsp_tag_q[lane]
       };
     end
     peel_find_rsp_o = find_rsp_o[LaneA];
     merge_rsp_o = '{
-        root: rsp_root_q[LaneA],
-        absorbed: rsp_root_q[LaneB],
+        root: label_t'(rsp_root_q[LaneA]),
+        absorbed: label_t'(rsp_root_q[LaneB]),
         joined: joined_q,
         attr: rsp_attr_q[LaneA]
     };
@@ -712,7 +721,8 @@ module bsq_uf_table
   assign peel_find_rsp_valid_o = peel_rsp_valid_q;
 
 `ifndef SYNTHESIS
-  // Invariants for formal, one expression each
+  // Invariants, one expression each. The proof reads the table with SYNTHESIS
+  // defined, so these run in simulation only.
   logic [ClusterSizeW:0] size_sum;
   assign size_sum = {1'b0, attr[LaneA].size} + {1'b0, attr[LaneB].size};
 
@@ -761,6 +771,29 @@ module bsq_uf_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !recirc_valid_q
       && !in_valid);
+
+  // Labels are carried at the build's label width
+  initial begin
+    assert (Cfg.cluster_cap < (1 << LabelW))
+    else $fatal(1, "bsq_uf_table: capacity does not fit the label width");
+  end
+
+  function automatic logic fits(label_t label);
+    return label_t'(entry_t'(label)) == label;
+  endfunction
+
+  logic request_fits;
+
+  always_comb begin
+    request_fits = !merge_valid_i || fits(merge_i.label_a) && fits(merge_i.label_b);
+    if (find_valid_i[0] && !fits(find_i[0].label)) request_fits = 1'b0;
+    if (find_valid_i[1] && !fits(find_i[1].label)) request_fits = 1'b0;
+    if (update_valid_i && !fits(update_i.label)) request_fits = 1'b0;
+    if (peel_find_valid_i && !fits(peel_find_i.label)) request_fits = 1'b0;
+  end
+
+  a_request_label_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_fits);
 `endif
 
 endmodule

@@ -20,18 +20,21 @@ each task reports PASS. The same harness runs in simulation as the unit test
 | --- | --- |
 | Label width | 8 bits, the smallest the table elaborates with |
 | Cluster capacity | 4 labels in the proof, 10 in the simulation |
+| Root flags | one per label of the capacity, so 4 in the proof |
 | Engine | smtbmc with Bitwuzla |
 | Task `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 |
 | Task `cover` | every cover statement reached within 14 steps |
 
 The proof is bounded. Each step costs about three times the previous one.
-On this version of the table the `bmc` task took 14 minutes (about 7 of
-them for the last step) and the `cover` task 2 minutes, run side by side by
-`make formal`. The covers show a joined merge, a find that answers with a
-root other than its label and a drained table after merges, and a go-round
-in stage 4 (step 9), so the last few steps check states after a go-round.
-The `bmc` task also passed once at 15 steps (depth 15 in a copy of the
-`.sby` file), in 30 minutes, which is why the default stays at 14.
+On this version of the table the `bmc` task took 26 minutes (about 19 of
+them for the last step) and the `cover` task 80 seconds, run side by side by
+`make formal` on a loaded machine. The covers show a merge of two roots in
+stage 4 (step 7), a joined merge, a find that answers with a root other than
+its label and a drained table after merges, and a go-round in stage 4
+(step 9), so the last few steps check states after a go-round. An earlier
+version of the table also passed the `bmc` task once at 15 steps (depth 15
+in a copy of the `.sby` file), in 30 minutes, which is why the default stays
+at 14.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
@@ -49,6 +52,7 @@ An unbounded proof (k-induction or abc pdr) was not attempted.
 | `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
 | `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
 | `a_parent_word_current`, `a_attr_word_current` | shadow | every word the execute stage holds equals the store in each written label, so a whole-word write never puts back a stale label |
+| `a_root_merge_no_round` | shadow | a merge whose two labels are roots, with set root flags that no union of the last two cycles cleared, never goes round, so such merges run at one a cycle |
 
 Every property is written once as a clocked assertion of a single expression,
 which Yosys takes, and again as an implication (the `s_` names) for
@@ -82,6 +86,9 @@ engine uses a find as a fence.
   more than two hops cannot occur with four labels.
 * The shadow is connected to internal names of the table (write ports,
   execute stage, held words), so it must follow renames there.
+* Yosys defines `SYNTHESIS`, so the table's own assertions (its invariants
+  and handshake properties) run in simulation only. The properties above
+  are the ones proved.
 * The expected-answer queue holds eight entries. A table that keeps more
   than seven answers outstanding fails `a_queue_room`, and the queue must
   then be made deeper.
@@ -110,7 +117,8 @@ and expect a failing check. They never touch `rtl/`.
 `formal/mutants.sh sim` catches every one of them. `parity` and `size_drop`
 are caught first by the table's own assertions, `no_parent_bypass`,
 `no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good. `formal/mutants.sh formal 12`
-catches all but `compress_self`, which needs a chain of two hops (four
-allocations, three merges and a find that goes round) and so lies beyond 12
-steps.
+wrong parent sends the walk round for good. On an earlier version of the
+table `formal/mutants.sh formal 12` caught all but `compress_self`, which
+needs a chain of two hops (four allocations, three merges and a find that
+goes round) and so lies beyond 12 steps. The formal mode has not been run
+on this version.
