@@ -633,61 +633,71 @@ are open.
 Peeler
 ~~~~~~
 
-The peeler has three parts. A scan (``bsq_peeler_scan``) reads the commit
+The peeler has four parts. A scan (``bsq_peeler_scan``) reads the commit
 layers of the plane one word a cycle in (t, y, x) order and finds the start
 vertex of every committed cluster. A walker (``bsq_peeler_walk``) searches one
 cluster breadth first and, at the same time, peels the cluster before it in
-reverse visit order. The visit order lives in the frontier RAM
+reverse visit order. The walker's plane words travel from read to write in a
+hold (``bsq_peeler_hold``), and the visit order lives in the frontier RAM
 (``bsq_peeler_order``). Edges leave in record order through a four-entry
 queue, and the window ends with a done item that also starts the clear sweep.
 
 The scan reads ahead of the walker. It takes the bank of its next word
-whenever its two-word buffer has room and the evaluated step is not about to
-write that word, and the walker holds back a step that needs the same bank.
-The scan's read therefore depends on flops only. Every lane with a live label
-(below the reserved codes) is looked up on the peel find port, unless its
-label has been seen before. A flag per label remembers the labels and roots
-whose answer has come back, and the first answer of a root queues that vertex
-as the cluster's start, with the root, parity and size. Duplicate finds for a
-label still in flight cost a find and are dropped by the flags. A single
-vertex with no defect is not queued, because it has nothing to peel. The start
-queue holds eight entries, and the scan keeps no more finds in flight than the
-queue has room for, so an answer never finds the queue full. Every vertex of
-the commit layers belongs to a committed cluster, so layers at and above C are
-not scanned.
+whenever its two-word buffer has room and the write stage may not write that
+word, so its read depends on flops only. The walker's step then waits for the
+bank. Every lane with a live label (below the reserved codes) is looked up on
+the peel find port, unless its label has been seen before. When a lane is
+picked, every lane of the two buffered words with the same label is dropped
+with it, so a word costs a cycle per label rather than per labelled vertex.
+A flag per label remembers the labels and roots whose answer has come back,
+and the first answer of a root queues that vertex as the cluster's start,
+with the root, parity and size. Duplicate finds for a label still in flight
+cost a find and are dropped by the flags. A single vertex with no defect is
+not queued, because it has nothing to peel. The start queue holds eight
+entries, and the scan keeps no more finds in flight than the queue has room
+for, so an answer never finds the queue full. Every vertex of the commit
+layers belongs to a committed cluster, so layers at and above C are not
+scanned.
 
-Every walker step takes three stages:
+Every walker step takes five stages:
 
 =============  ===========================================================
 Stage          Work
 =============  ===========================================================
-issue          pick the step, build the neighborhood (banks, addresses,
-               slots) and read up to four banks
-capture        hold the read words, taking the evaluated step's copy of
-               any word it may write instead of the RAM data
-evaluate       decide, mark, append to the visit order, emit and write back
+select         pick the step and build its neighborhood (banks, addresses,
+               slots) into the issue register
+issue          read up to four banks, with enables and addresses from the
+               issue register
+capture        take the read words, with the write stage's copy of any word
+               it may write, and pick the own lane and the six neighbor lanes
+evaluate       decide children, marks, appends, lookups and the edge from the
+               picked lanes
+write          merge the marks and the pending flip into the held words,
+               write them back and send the edge
 =============  ===========================================================
 
-Steps are issued in this order of priority: a search step of the current
+Steps are selected in this order of priority: a search step of the current
 cluster, the boundary edge of the cluster in reverse, a reverse step, the
 next start. A short cluster (one odd vertex, or an even cluster of two, which
 covers the untouched pair) is evaluated in one step that emits its boundary
-or pair edge directly, and it is issued only after every edge ahead of it.
-The search of a cluster may run while the cluster before it is peeled, and
-the next search starts once the reverse pass has taken over the previous one.
+or pair edge directly, and it is selected only after every edge ahead of it.
+The search of a cluster may run while the cluster before it is peeled. The
+next start may be selected in the cycle the finished search hands over to the
+reverse pass, because a search sends no edges.
 
 A search step adds a neighbor when its label is live, the edge is complete
 and the label belongs to the cluster. The last test is needed because a
 complete edge can join two clusters next to an untouched pair, whose growth
 counts are set at load and never act on an edge. Labels equal to the root
 pass at once, and other labels are looked up in a 16-entry label-to-root
-cache that the scan's answers also fill. An added neighbor gets the mark of
-its parent slot in the label field and goes onto the visit order, at most
-four a step. A step with more children is committed in part and issued
-again. A reverse step reads its own mark and pending bit, emits the edge to
-its parent when pending and toggles the parent's pending bit. The boundary
-vertex takes one extra toggle, and its edge goes out in a step of its own
-ahead of the reverse pass.
+cache that the scan's answers also fill. The root of the step is registered
+in the capture stage, so the cache compare starts from flops. An added
+neighbor gets the mark of its parent slot in the label field and goes onto
+the visit order, at most four a step. A step with more children is committed
+in part and selected again. A reverse step reads its own mark and pending
+bit, emits the edge to its parent when pending and toggles the parent's
+pending bit. The boundary vertex takes one extra toggle, and its edge goes
+out in a step of its own ahead of the reverse pass.
 
 A step that cannot finish goes back, and every younger step with it: when
 the erasure ring must be asked about an edge between two flagged vertices
@@ -697,18 +707,45 @@ when the visit order has no room because the reverse pass still holds its
 entries. The erasure answers and cache entries are kept, so the step
 succeeds when it comes back. Both lookups sit in ``bsq_peeler_lookup``.
 
-A step writes only words it read, and the capture stage takes the newest copy,
-so the hold buffer is the capture register of six words. The issue stage marks
-the banks a step may write before the read: every neighbor word of a search or
-reverse step, and the own word of a start. The RAM returns no usable data for
-a word read in the cycle it is written, so a step that would read a word the
-evaluated step may write waits a cycle, and the scan makes the same check. The
-capture stage takes the evaluated step's copy of every word that step may
-write, changed or not. An unchanged copy equals what the plane holds, and the
-select comes from flops, so the plane data passes one multiplexer on its way
-to the capture register. Marking whole neighbor words costs some waits that a
-check of the read labels would avoid, but that check would put logic after the
-RAM.
+Every RAM port of the peeler is driven from registers. The plane read
+address and enable come from the issue register, through the bank
+multiplexer that gives the scan priority, and the read goes out whether or
+not the step moves on, since an unused read does no harm. The plane write
+data is the write-stage words with the step's marks and flip merged in, and
+the merge decodes them from registers as well. The
+visit order is written to the frontier RAM a cycle after its tail word
+fills, and until then every lookup of that word hits the copy of the word
+written last. The evaluate stage appends to the tail word in flops whether
+or not the step commits, because the entries land beyond the tail. Only the
+tail and the flush wait for the commit.
+
+A step writes only words it read, and the plane has no write mask, so every
+held copy of a word has to be current in every column. The select stage
+marks the banks a step may write: every neighbor word of a search or reverse
+step, and the own word of a start. Three rules then keep the copies current:
+
+- A step waits in the issue stage while the write stage writes a word it
+  would read, because the RAM returns nothing usable for it. The check uses
+  the write enables decoded from the write stage, so a step that writes
+  nothing costs no wait.
+- The capture stage takes the write stage's merged copy of every word that
+  step may write, changed or not. An unchanged copy equals what the plane
+  holds. The selects come from flops, so the plane data passes only this
+  multiplexer and the lane multiplexers before the capture register.
+- The evaluate stage sees the step ahead, which is in the write stage by
+  then, through a bypass: a neighbor that step marked is no longer live, and
+  a pending bit of the own vertex that it flipped is flipped. Where the
+  neighbors of the two steps meet is compared in the capture stage, so the
+  bypass costs a few gates. When the step moves on, its held words take the
+  merged copy of the step ahead in the same way.
+
+With 9-bit labels (the build without the predecoder) the 144 label bits of
+a row pair fill three columns. The labels of lanes 7 and 14 span two
+columns, and the middle column holds lanes of both rows. A column write
+carries every lane in it, so a held copy that missed a mark of the other row
+would undo that mark. The rules above keep every copy current in all
+columns, so this cannot happen, and a unit test checks it on every plane
+write (below).
 
 The visit order fills a tail word in flops that is written to the frontier
 RAM when full. The search head and the reverse pass read from the tail word,
@@ -718,24 +755,33 @@ would overwrite entries the reverse pass has not read waits for that pass to
 end. The growth engine has already lost any window with a cluster larger
 than the capacity.
 
-The peel unit test (``dv/unit/peel``, built from the engine testbench without
-the engine harness) runs the peeler on planes preloaded from the model's
-state after growth, with a cluster table stand-in that answers after five
-cycles and five more per hop at the budget point. It checks every edge of
-every window in order against the model. Its budget point line gives the
-peel cycles of 20 windows at d = 17, C = B = 17, p = 0.5 %, with 10 % random
-backpressure on the edge output:
+Two unit tests run the peeler on planes preloaded from the model's state
+after growth, with a cluster table stand-in, and check every edge of every
+window in order against the model. Both also check every plane write of the
+peel against a shadow copy of the plane: a write may change a label only
+from a live value to a mark, change no growth count or erasure flag, and
+flip at most one pending bit. The peel unit test (``dv/unit/peel``, built
+from the engine testbench without the engine harness) covers the default
+build. Its budget point gives the peel cycles of 20 windows at d = 17,
+C = B = 17, p = 0.5 %, with 10 % random backpressure on the edge output and
+a stand-in that answers after five cycles and five more per hop. The second
+test (``dv/unit/peel_no_predecode``) runs windows of the build without the
+predecoder at d = 17, with clusters along the last column and random
+windows up to p = 2 %. It fails unless some straddling label was written
+within four cycles of a write of the other row in a column they share.
 
 ==================================  ============  ============
 Peel cycles (``make test``)         Worst         Mean
 ==================================  ============  ============
-unit_peel, seed 1                   519           337
+unit_peel, seed 1                   460           314
 latency budget                      400
 ==================================  ============  ============
 
-The worst window misses the budget. Most of the time goes to the scan, which
-reads one word and hands over one lane a cycle, to steps that wait for a word
-the step ahead may write, and to finds of labels that miss the cache.
+The worst window still misses the budget. In it (460 cycles, 190 steps) the
+walker waits 15 cycles for a start and 49 for lookups, while the scan
+spends 205 cycles without a read, so the walker sets the pace. Its steps are spaced by the latency of each search
+level (a child is selected the cycle after its parent commits, and evaluated
+three cycles later) and by steps that go back for a lookup.
 
 Synthesis of the peeler as the top (``make synth UNIT=bsq_peeler``), at the
 slow corner before placement, gives these cells:
@@ -743,21 +789,24 @@ slow corner before placement, gives these cells:
 ==============================  ==========
 Part                            Cells
 ==============================  ==========
-walker, own logic               18,246
-lookups                         3,224
-visit order                     2,153
-scan                            6,563
-peeler                          31,349
+peeler top (edge queue)         1,163
+walker, own logic               7,888
+word hold                       18,470
+lookups                         3,213
+visit order                     2,193
+scan                            7,539
+peeler                          40,466
 cell budget                     5,000
 ==============================  ==========
 
-The worst setup slack at 600 MHz is -1,119 ps on the ports and -637 ps inside
-the peeler. Plane read data meets timing with at least 582 ps to spare. Every
-failing internal path starts in the evaluate stage and runs through the lane
-picks, the cache compare and the choice of children to the visit-order tail
-word, the plane write data, the forwarded capture word or the next step's
-registers, so the evaluate stage still has to be split. The walker also still
-holds six whole plane words and writes them back whole.
+The worst setup slack at 600 MHz is 161.9 ps, with no failing endpoint. The
+worst paths run from the reverse-pass pointer through the visit-order lookup
+and the neighborhood build into the issue register. The peeler is eight
+times its cell budget. Most of it is the word hold: six whole plane words in
+each of the evaluate and write stages, the forwarding multiplexers in front
+of them and the lane picks. A step writes either label columns (search) or
+the state column (reverse), so a hold of one kind per bank would need a
+third fewer registers in the default build. That is not built yet.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

@@ -13,6 +13,7 @@ rtl/bsq_ingress_buffer.sv
 rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv
+rtl/bsq_peeler_hold.sv
 rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv

@@ -278,10 +278,11 @@ module bsq_peeler
     end
   end
 
-  // The scan reads first, and the walker waits for the banks it takes
+  // The scan reads first. The walker may ask for the same bank in the same
+  // cycle, and then its step waits.
   for (genvar b = 0; b < VpBanks; b++) begin : g_read
     assign vp_rd_en_o[b]   = walk_rd_en[b] || scan_rd_en[b];
-    assign vp_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : scan_rd_addr;
+    assign vp_rd_addr_o[b] = scan_rd_en[b] ? scan_rd_addr : walk_rd_addr[b];
   end
 
   // Edge queue, with the done item last
@@ -336,8 +337,6 @@ module bsq_peeler
       edge_push |-> edge_count_q < EdgeCountW'(EdgeDepth) || edge_pop);
   a_one_edge_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_push && walk_edge_valid));
-  a_read_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_rd_en & scan_rd_en) == '0);
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_o |-> vp_wr_en_o == '0 && !fr_wr_en_o);

@@ -14,6 +14,7 @@ module bsq_peeler_order
     input  logic               rst_ni,
     input  logic               clear_i,
     input  logic [        2:0] append_count_i,
+    input  logic               append_commit_i,
     input  vtx_t [        3:0] append_vtx_i,
     output logic [  ListW-1:0] tail_o,
     input  logic               head_want_i,
@@ -82,7 +83,9 @@ module bsq_peeler_order
     end
   end
 
-  assign flush = 32'(tail_q[1:0]) + 32'(append_count_i) >= 4;
+  // The entries go into the tail word whether or not the step commits, since
+  // they land beyond the tail. Only the tail and the flush wait for the commit.
+  assign flush = append_commit_i && 32'(tail_q[1:0]) + 32'(append_count_i) >= 4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +95,7 @@ module bsq_peeler_order
       tail_q <= '0;
       last_valid_q <= 1'b0;
     end else begin
-      tail_q <= tail_q + ListW'(append_count_i);
+      if (append_commit_i) tail_q <= tail_q + ListW'(append_count_i);
       if (flush) last_valid_q <= 1'b1;
     end
   end
@@ -105,9 +108,23 @@ module bsq_peeler_order
     end
   end
 
-  assign fr_wr_en_o = flush && !clear_i;
-  assign fr_wr_addr_o = FrAddrW'(tail_q[ListW-2:2]);
-  assign fr_wr_data_o = merged[0];
+  // The RAM write goes out of flops a cycle after the flush. Until it lands
+  // the word is still the last written one, so every lookup of it hits last_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fr_wr_en_o <= 1'b0;
+    end else begin
+      fr_wr_en_o <= flush && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      fr_wr_addr_o <= FrAddrW'(tail_q[ListW-2:2]);
+      fr_wr_data_o <= merged[0];
+    end
+  end
+
   assign tail_o = tail_q;
 
   // Lookups

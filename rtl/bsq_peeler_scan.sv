@@ -90,6 +90,9 @@ module bsq_peeler_scan
   logic any_live;
   logic pick;
   logic word_end;
+  logic word_dead;
+  logic [PairVerts-1:0] head_same;
+  logic [PairVerts-1:0] other_same;
 
   // Labels whose cluster is handled
   logic [Labels-1:0] seen_q;
@@ -197,7 +200,19 @@ module bsq_peeler_scan
   assign load_request = !request_q.valid || find_ready_i;
   assign pick = word_valid_q[word_rd_q] && any_live && load_request &&
       32'(flight_count_q) + 32'(request_q.valid) + 1 <= 32'(room_i);
-  assign word_end = pick && (head.live & ~(PairVerts'(1) << lane)) == '0;
+
+  // Every lane of the picked label is done with it, in both buffered words
+  always_comb begin
+    for (int l = 0; l < PairVerts; l++) begin
+      head_same[l]  = head.label[l] == lane_label;
+      other_same[l] = words_q[!word_rd_q].label[l] == lane_label;
+    end
+  end
+
+  assign word_end  = pick && (head.live & ~head_same) == '0;
+
+  // A word whose lanes all went with a label picked in the word before
+  assign word_dead = word_valid_q[word_rd_q] && !any_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,7 +228,7 @@ module bsq_peeler_scan
         word_valid_q[word_wr_q] <= 1'b1;
         word_wr_q <= !word_wr_q;
       end
-      if (word_end) begin
+      if (word_end || word_dead) begin
         word_valid_q[word_rd_q] <= 1'b0;
         word_rd_q <= !word_rd_q;
       end
@@ -222,7 +237,9 @@ module bsq_peeler_scan
 
   always_ff @(posedge clk_i) begin
     if (keep) words_q[word_wr_q] <= arrived;
-    if (pick && !word_end) words_q[word_rd_q].live[lane] <= 1'b0;
+    if (pick && !word_end) words_q[word_rd_q].live <= head.live & ~head_same;
+    if (pick && word_valid_q[!word_rd_q])
+      words_q[!word_rd_q].live <= words_q[!word_rd_q].live & ~other_same;
   end
 
   // Find requests. A lane whose label is already handled is dropped without

@@ -1,10 +1,11 @@
-// Search and reverse pass of the peeler. Every vertex step goes through three
-// stages: issue (read the neighborhood), capture (hold the words, forwarding
-// the write of the step ahead) and evaluate (mark, append, emit, write back).
-// Steps of the breadth-first search of one cluster and of the reverse pass of
-// the cluster before it share the stages, one step a cycle. A step that cannot
-// finish (erasure lookups outstanding, more than four children, a full list)
-// is issued again together with every younger step.
+// Search and reverse pass of the peeler. Every vertex step goes through five
+// stages: select (pick the step and build its neighborhood), issue (read the
+// plane), capture (take the words and pick the lanes), evaluate (mark, append,
+// decide the edge) and write (merge the changes and write back, send the
+// edge). Steps of the breadth-first search of one cluster and of the reverse
+// pass of the cluster before share the stages, one step a cycle. A step that
+// cannot finish (lookups outstanding, more than four children, a full list)
+// is selected again together with every younger step.
 module bsq_peeler_walk
   import bsq_pkg::*;
 #(
@@ -87,19 +88,6 @@ module bsq_peeler_walk
   localparam int unsigned ListDepth = int'(Cfg.frontier_depth);
   localparam logic [LabelW-1:0] MarkBase = LabelW'((1 << LabelW) - 8);
   localparam int unsigned StartPtrW = $clog2(StartDepth);
-  // Pending bit of lane 0 in the state column, {erased, pending, g} a lane
-  localparam int unsigned StateAt = vp_label_cols(Cfg) * VpColW;
-  localparam int unsigned PendingAt = StateAt + GrowW;
-
-  function automatic logic [PairVerts-1:0][VpCols-1:0] label_col_table();
-    logic [PairVerts-1:0][VpCols-1:0] table_cols;
-    for (int l = 0; l < PairVerts; l++) table_cols[l] = VpCols'(vp_label_col_en(Cfg, 4'(l)));
-    return table_cols;
-  endfunction
-
-  // Columns that hold the label of each lane
-  localparam logic [PairVerts-1:0][VpCols-1:0] LabelColEn = label_col_table();
-
   typedef logic [ListW-1:0] index_t;
 
   // Slot ends
@@ -162,6 +150,13 @@ module bsq_peeler_walk
     edge_item_t item;
   } edge_pick_t;
 
+  // Where the neighbors of a step meet the one of the step ahead
+  typedef struct packed {
+    logic [5:0][5:0] slot_at_slot;
+    logic [5:0]      slot_at_own;
+    logic [5:0]      own_at_slot;
+  } meet_t;
+
   // Layer quotient and residue by three, by comparison
   function automatic void div3(input logic [LayerW-1:0] t, output logic [3:0] quo,
                                output logic [1:0] res);
@@ -175,24 +170,6 @@ module bsq_peeler_walk
   // Slot that points back at the vertex reached through slot s
   function automatic logic [2:0] back_slot(int unsigned s);
     return 3'((s < 4) ? 3 - s : 9 - s);
-  endfunction
-
-  // Lanes are sliced out by wiring and picked with a balanced mux. A chain of
-  // lane compares would put sixteen levels of logic on every pick.
-  function automatic vp_lanes_t lanes_of(logic [VpWordW-1:0] word);
-    vp_lanes_t lanes;
-    lanes = '0;
-    for (int l = 0; l < PairVerts; l++) begin
-      lanes[l].label = label_t'(word[l*LabelW+:LabelW]);
-      {lanes[l].erased, lanes[l].pending, lanes[l].grow} = word[StateAt+l*VpStateW+:VpStateW];
-    end
-    return lanes;
-  endfunction
-
-  function automatic vp_vertex_t lane_of(logic [VpWordW-1:0] word, logic [3:0] lane);
-    vp_lanes_t lanes;
-    lanes = lanes_of(word);
-    return lanes[lane];
   endfunction
 
   // Geometry registers are read whole, a few fields at a time
@@ -356,7 +333,6 @@ module bsq_peeler_walk
 
   // Visit order
   index_t tail;
-  logic [2:0] append_count;
   logic [2:0] append_want;
   vtx_t [3:0] append_vtx;
   logic head_hit;
@@ -365,16 +341,25 @@ module bsq_peeler_walk
   vtx_t rev_vtx;
   index_t floor_index;
 
-  // Issue stage
+  // Select stage
   logic can_bfs;
   logic can_bound;
   logic can_rev;
   logic can_start;
   logic can_short;
-  logic emit_room;
+  op_t next_op;
+  logic next_valid;
+  logic [VpBanks-1:0] next_may_write;
+  logic select;
+
+  // Issue stage
+  logic f_valid_q;
+  op_t f_op_q;
+  logic [VpBanks-1:0] f_may_write_q;
   op_t issue_op;
   logic issue_valid;
   logic issue_emits;
+  logic emit_room;
   logic collide;
   logic issue_ready;
   logic issue;
@@ -383,16 +368,20 @@ module bsq_peeler_walk
   logic c_valid_q;
   op_t c_op_q;
   logic [VpBanks-1:0] c_may_write_q;
-  logic [VpBanks-1:0] issue_may_write;
-  logic [VpBanks-1:0][VpWordW-1:0] captured;
+  logic [3:0][2:0] c_nb_bank;
+  logic [5:0][3:0] c_slot_lane;
+  meet_t c_meet;
 
   // Evaluate stage
   logic e_valid_q;
   op_t e_op_q;
-  logic [VpBanks-1:0][VpWordW-1:0] e_word_q;
   logic [VpBanks-1:0] e_may_write_q;
+  meet_t e_meet_q;
+  label_t e_root_q;
   vp_vertex_t own;
   vp_vertex_t [5:0] nb;
+  logic [5:0] marked;
+  logic own_flipped;
   logic [5:0] complete;
   logic [5:0] unknown;
   logic [5:0] live;
@@ -412,15 +401,27 @@ module bsq_peeler_walk
   logic commit;
   logic squash;
   logic emit;
-  edge_pick_t pick;
+  logic [2:0] emit_slot;
+
+  // Write stage
+  logic w_valid_q;
+  vctx_t w_ctx_q;
+  logic [VpBanks-1:0] w_may_write_q;
+  logic [5:0] w_take_q;
+  logic w_root_q;
+  logic w_flip_q;
+  logic [2:0] w_parent_q;
+  logic w_emit_q;
+  logic [2:0] w_slot_q;
+  logic [VpBanks-1:0][PairVerts-1:0] w_mark;
+  logic [VpBanks-1:0][PairVerts-1:0][2:0] w_code;
+  logic [VpBanks-1:0][PairVerts-1:0] w_flip;
   logic [VpBanks-1:0] wr_en;
-  logic [VpBanks-1:0][VpCols-1:0] wr_col;
-  logic [VpBanks-1:0][VpWordW-1:0] wr_data;
+  edge_pick_t pick;
 
   // Lookups. A complete edge can join two clusters next to an isolated
   // pair, whose growth counts are set at load, so a neighbor is added only
   // when its label is known to be in the cluster.
-  label_t current_root;
   label_t [5:0] nb_label;
   logic [5:0] known;
   logic [5:0] member;
@@ -469,7 +470,8 @@ module bsq_peeler_walk
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
-      .append_count_i (append_count),
+      .append_count_i (append_want),
+      .append_commit_i(commit),
       .append_vtx_i   (append_vtx),
       .tail_o         (tail),
       .head_want_i    (bfs_active_q && head_spec_q != tail),
@@ -488,144 +490,206 @@ module bsq_peeler_walk
       .fr_wr_data_o   (fr_wr_data_o)
   );
 
-  // Issue: search steps first, then the boundary edge and the reverse pass of
-  // the cluster before, then the next start. A short cluster waits until
-  // every edge ahead of it has been issued, because its edge goes out at once.
+  // Select: search steps first, then the boundary edge and the reverse pass
+  // of the cluster before, then the next start. A short cluster waits until
+  // every edge ahead of it has been selected, because its edge goes out at
+  // once. The step is built here and registered, so the plane read of the
+  // issue stage comes from flops.
   assign can_bfs = bfs_active_q && !bfs_wait_q && head_spec_q != tail && head_hit;
   assign can_bound = rev_active_q && bound_spec_q;
   assign can_rev = rev_active_q && !bound_spec_q && rev_spec_q != rev_start_q && rev_hit;
+  // A start may follow in the cycle the search hands over, because a search
+  // sends no edges. A short cluster has to wait for the reverse pass.
   assign can_start = start_spec_q != start_wr_q && !start_head.single && !start_head.pair &&
-      !bfs_active_q && !bfs_wait_q && !start_flight_q;
+      (!bfs_active_q || hand_over) && !bfs_wait_q && !start_flight_q;
   assign can_short = start_spec_q != start_wr_q && (start_head.single || start_head.pair) &&
       !bfs_active_q && !start_flight_q &&
       !(rev_active_q && (bound_spec_q || rev_spec_q != rev_start_q));
 
   always_comb begin
     vtx_t v;
-    issue_op = '0;
-    issue_valid = 1'b1;
+    next_op = '0;
+    next_valid = 1'b1;
     v = head_vtx;
     if (can_bfs) begin
-      issue_op.kind  = OpBfs;
-      issue_op.index = head_spec_q;
+      next_op.kind  = OpBfs;
+      next_op.index = head_spec_q;
     end else if (can_bound) begin
-      issue_op.kind = OpBound;
-      issue_op.bound_slot = rev_bound_slot_q;
+      next_op.kind = OpBound;
+      next_op.bound_slot = rev_bound_slot_q;
       v = rev_bound_vtx_q;
     end else if (can_rev) begin
-      issue_op.kind = OpReverse;
-      issue_op.index = rev_spec_q - 1'b1;
-      issue_op.bound_here = rev_bound_q && rev_spec_q - 1'b1 == rev_bound_index_q;
+      next_op.kind = OpReverse;
+      next_op.index = rev_spec_q - 1'b1;
+      next_op.bound_here = rev_bound_q && rev_spec_q - 1'b1 == rev_bound_index_q;
       v = rev_vtx;
     end else if (can_start || can_short) begin
-      issue_op.kind = can_start ? OpStart : OpShort;
-      issue_op.index = tail;
-      issue_op.parity = start_head.parity;
-      issue_op.root = start_head.root;
-      issue_op.single = start_head.single;
+      next_op.kind = can_start ? OpStart : OpShort;
+      next_op.index = tail;
+      next_op.parity = start_head.parity;
+      next_op.root = start_head.root;
+      next_op.single = start_head.single;
       v = start_head.v;
     end else begin
-      issue_valid = 1'b0;
+      next_valid = 1'b0;
     end
-    issue_op.ctx = build_ctx(v, distance_i, basis_i, num_layers_i, open_bottom_i, open_top_i);
-    if (issue_op.kind == OpBound) issue_op.ctx.rd_en = '0;
+    next_op.ctx = build_ctx(v, distance_i, basis_i, num_layers_i, open_bottom_i, open_top_i);
+    if (next_op.kind == OpBound) next_op.ctx.rd_en = '0;
 
     // Banks the step may write: the neighbor words of a search or reverse
-    // step and the own word of a start. We decide before the read, so the
-    // plane data goes to the capture register and nowhere else.
-    issue_may_write = '0;
-    if (issue_op.kind inside {OpBfs, OpStart, OpReverse}) begin
+    // step and the own word of a start
+    next_may_write = '0;
+    if (next_op.kind inside {OpBfs, OpStart, OpReverse}) begin
       for (int s = 0; s < 6; s++) begin
-        if (issue_op.ctx.slot[s].kind == EndVertex)
-          issue_may_write[issue_op.ctx.slot[s].bank] = 1'b1;
+        if (next_op.ctx.slot[s].kind == EndVertex) next_may_write[next_op.ctx.slot[s].bank] = 1'b1;
       end
     end
-    if (issue_op.kind == OpStart) issue_may_write[issue_op.ctx.bank] = 1'b1;
+    if (next_op.kind == OpStart) next_may_write[next_op.ctx.bank] = 1'b1;
   end
 
+  assign select = next_valid && !squash && (!f_valid_q || issue);
+
+  // Issue. A read of a word in the cycle it is written returns nothing
+  // usable, so a step that would read a word the write stage writes waits a
+  // cycle. A bank the scan reads in this cycle is not ours either. The write
+  // enables are decoded from flops, so we wait only for real writes.
+  assign issue_valid = f_valid_q;
+  assign issue_op = f_op_q;
   assign issue_emits = issue_op.kind inside {OpBound, OpReverse, OpShort};
   assign emit_room = 32'(edge_free_i) > 32'(c_valid_q && c_op_q.kind inside {OpBound, OpReverse,
-      OpShort}) + 32'(e_valid_q && e_op_q.kind inside {OpBound, OpReverse, OpShort});
+      OpShort}) + 32'(e_valid_q && e_op_q.kind inside {OpBound, OpReverse, OpShort}) +
+      32'(w_valid_q && w_emit_q);
 
-  // A read of a word in the cycle it is written returns nothing usable, so a
-  // step that would read a word the evaluated step may write waits a cycle.
   always_comb begin
     collide = 1'b0;
     for (int b = 0; b < VpBanks; b++) begin
-      if (issue_op.ctx.rd_en[b] && e_valid_q && e_may_write_q[b] &&
-          e_op_q.ctx.rd_addr[b] == issue_op.ctx.rd_addr[b]) begin
+      if (issue_op.ctx.rd_en[b] && wr_en[b] && w_ctx_q.rd_addr[b] == issue_op.ctx.rd_addr[b]) begin
         collide = 1'b1;
       end
     end
   end
 
-  // A bank the scan reads in this cycle is not ours
-  assign issue_ready = issue_valid && !ers_busy && !find_busy && !collide &&
-      (issue_op.ctx.rd_en & bank_taken_i) == '0;
-  assign issue = issue_ready && !squash && (!issue_emits || emit_room);
+  assign issue_ready = issue_valid && !collide && (issue_op.ctx.rd_en & bank_taken_i) == '0;
+  assign issue = issue_ready && !ers_busy && !find_busy && !squash && (!issue_emits || emit_room);
 
-  assign vp_rd_en_o = issue_ready ? issue_op.ctx.rd_en : '0;
+  // The read goes out whether or not the step moves on, so its enable comes
+  // from flops. A read that is not used, or that loses its bank to the scan,
+  // does no harm. The scan waits on every word the write stage may write,
+  // which keeps its read enable short too.
+  assign vp_rd_en_o = issue_valid ? issue_op.ctx.rd_en : '0;
   assign vp_rd_addr_o = issue_op.ctx.rd_addr;
-  assign write_may_o = e_valid_q ? e_may_write_q : '0;
+  assign write_may_o = w_valid_q ? w_may_write_q : '0;
   for (genvar b = 0; b < VpBanks; b++) begin : g_write_addr
-    assign write_addr_o[b] = e_op_q.ctx.rd_addr[b];
+    assign write_addr_o[b] = w_ctx_q.rd_addr[b];
   end
 
-  // Capture, with the word of the evaluated step forwarded whenever that
-  // step may write it. An unwritten word goes back as it was read, which is
-  // also what the plane holds, and the select comes from flops only.
-  for (genvar b = 0; b < VpBanks; b++) begin : g_capture
-    assign captured[b] = (e_valid_q && e_may_write_q[b] &&
-                          e_op_q.ctx.rd_addr[b] == c_op_q.ctx.rd_addr[b]) ? wr_data[b] :
-        vp_rd_data_i[b];
+  // Capture: where the neighbors of this step meet the changes of the step
+  // ahead, which is in the write stage when this one evaluates
+  always_comb begin
+    c_meet = '0;
+    c_nb_bank = {
+      c_op_q.ctx.slot[5].bank,
+      c_op_q.ctx.slot[4].bank,
+      c_op_q.ctx.slot[2].bank,
+      c_op_q.ctx.slot[0].bank
+    };
+    for (int s = 0; s < 6; s++) c_slot_lane[s] = c_op_q.ctx.slot[s].lane;
+    for (int s = 0; s < 6; s++) begin
+      for (int a = 0; a < 6; a++) begin
+        c_meet.slot_at_slot[s][a] = c_op_q.ctx.slot[s].kind == EndVertex &&
+            e_op_q.ctx.slot[a].kind == EndVertex && c_op_q.ctx.slot[s].other == e_op_q.ctx.slot[a].other;
+      end
+      c_meet.slot_at_own[s] = c_op_q.ctx.slot[s].kind == EndVertex &&
+          c_op_q.ctx.slot[s].other == e_op_q.ctx.v;
+      c_meet.own_at_slot[s] = e_op_q.ctx.slot[s].kind == EndVertex &&
+          e_op_q.ctx.slot[s].other == c_op_q.ctx.v;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      f_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       e_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else if (clear_i) begin
+      f_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       e_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else begin
+      if (squash) f_valid_q <= 1'b0;
+      else if (select) f_valid_q <= 1'b1;
+      else if (issue) f_valid_q <= 1'b0;
       c_valid_q <= issue;
       e_valid_q <= c_valid_q && !squash;
+      w_valid_q <= commit;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (select) begin
+      f_op_q <= next_op;
+      f_may_write_q <= next_may_write;
+    end
     if (issue) begin
       c_op_q <= issue_op;
-      c_may_write_q <= issue_may_write;
+      c_may_write_q <= f_may_write_q;
     end
     if (c_valid_q) begin
       e_op_q <= c_op_q;
-      e_word_q <= captured;
       e_may_write_q <= c_may_write_q;
+      e_meet_q <= c_meet;
+      e_root_q <= (c_op_q.kind == OpBfs) ? bfs_root_q : c_op_q.root;
+    end
+    if (e_valid_q) begin
+      w_ctx_q <= e_op_q.ctx;
+      w_may_write_q <= e_may_write_q;
+      w_take_q <= searching ? take : '0;
+      w_root_q <= e_op_q.kind == OpStart;
+      w_flip_q <= e_op_q.kind == OpReverse && pending_now && parent_valid;
+      w_parent_q <= parent_slot;
+      w_emit_q <= emit;
+      w_slot_q <= emit_slot;
     end
   end
+
+  // Plane words from capture to write
+  bsq_peeler_hold #(
+      .Cfg(Cfg)
+  ) u_hold (
+      .clk_i        (clk_i),
+      .c_addr_i     (c_op_q.ctx.rd_addr),
+      .c_bank_i     (c_op_q.ctx.bank),
+      .c_lane_i     (c_op_q.ctx.lane),
+      .c_nb_bank_i  (c_nb_bank),
+      .c_slot_lane_i(c_slot_lane),
+      .rd_data_i    (vp_rd_data_i),
+      .e_own_o      (own),
+      .e_nb_o       (nb),
+      .e_addr_i     (e_op_q.ctx.rd_addr),
+      .w_valid_i    (w_valid_q),
+      .w_may_write_i(w_may_write_q),
+      .w_addr_i     (w_ctx_q.rd_addr),
+      .w_mark_i     (w_mark),
+      .w_code_i     (w_code),
+      .w_flip_i     (w_flip),
+      .wr_en_o      (wr_en),
+      .wr_col_o     (vp_wr_col_o),
+      .wr_data_o    (vp_wr_data_o)
+  );
 
   // Evaluate
   assign searching = e_op_q.kind inside {OpBfs, OpStart};
 
-  // Own and neighbor lanes from the held words. The time neighbors sit in the
-  // own lane of their banks, and the two space neighbors above (or below)
-  // share one word, so we pick lanes before banks for the first and banks
-  // before lanes for the second.
+  // Changes of the step ahead that the held lanes do not show yet: marks on
+  // our neighbors and a pending flip of our own vertex
   always_comb begin
-    vp_vertex_t [VpBanks-1:0] own_lane;
-    vp_lanes_t up_lanes;
-    vp_lanes_t down_lanes;
-    for (int b = 0; b < VpBanks; b++) own_lane[b] = lane_of(e_word_q[b], e_op_q.ctx.lane);
-    own = own_lane[e_op_q.ctx.bank];
-    nb[4] = own_lane[e_op_q.ctx.slot[4].bank];
-    nb[5] = own_lane[e_op_q.ctx.slot[5].bank];
-    up_lanes = lanes_of(e_word_q[e_op_q.ctx.slot[0].bank]);
-    down_lanes = lanes_of(e_word_q[e_op_q.ctx.slot[2].bank]);
-    for (int s = 0; s < 2; s++) begin
-      nb[s]   = up_lanes[e_op_q.ctx.slot[s].lane];
-      nb[s+2] = down_lanes[e_op_q.ctx.slot[s+2].lane];
+    for (int s = 0; s < 6; s++) begin
+      marked[s] = w_valid_q && ((e_meet_q.slot_at_slot[s] & w_take_q) != '0 ||
+                                (e_meet_q.slot_at_own[s] && w_root_q));
     end
+    own_flipped = w_valid_q && w_flip_q && e_meet_q.own_at_slot[w_parent_q];
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -644,7 +708,7 @@ module bsq_peeler_walk
       if (slot.kind == EndVertex) begin
         plain   = 3'(own.grow) + 3'(nb[s].grow) >= weight;
         maybe   = s < 4 && own.erased && nb[s].erased && !plain;
-        live[s] = LabelW'(nb[s].label) < MarkBase;
+        live[s] = LabelW'(nb[s].label) < MarkBase && !marked[s];
       end else begin
         plain = slot.kind != EndNone && 3'(own.grow) >= weight;
         maybe = s < 4 && slot.kind != EndNone && own.erased && !plain;
@@ -715,7 +779,7 @@ module bsq_peeler_walk
     // Reverse step
     parent_slot  = 3'(LabelW'(own.label) - MarkBase);
     parent_valid = LabelW'(own.label) >= MarkBase && parent_slot < 3'd6;
-    pending_now  = own.pending ^ e_op_q.bound_here;
+    pending_now  = own.pending ^ own_flipped ^ e_op_q.bound_here;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -733,91 +797,62 @@ module bsq_peeler_walk
     end
   end
 
-  assign append_count = commit ? append_want : '0;
-
   assign squash = e_valid_q && (!commit || (searching && more));
 
-  // Edge of the step
+  // Edge of the step, sent from the write stage
   always_comb begin
-    logic [2:0] slot;
     emit = 1'b0;
-    slot = parent_slot;
+    emit_slot = parent_slot;
     unique case (e_op_q.kind)
       OpBound: begin
-        slot = e_op_q.bound_slot;
+        emit_slot = e_op_q.bound_slot;
         emit = 1'b1;
       end
       OpReverse: emit = pending_now && parent_valid;
       OpShort: begin
         if (e_op_q.single) begin
-          slot = bound_slot;
+          emit_slot = bound_slot;
           emit = bound_hit;
         end else begin
-          slot = pair_slot;
-          emit = own.pending && cand != '0;
+          emit_slot = pair_slot;
+          emit = (own.pending ^ own_flipped) && cand != '0;
         end
       end
       default:   emit = 1'b0;
     endcase
-    pick = pick_edge(e_op_q.ctx, slot, commit_layers_i, first_layer_i);
   end
 
-  assign edge_valid_o = commit && emit && pick.committed;
+  assign pick = pick_edge(w_ctx_q, w_slot_q, commit_layers_i, first_layer_i);
+  assign edge_valid_o = w_valid_q && w_emit_q && pick.committed;
   assign edge_o = pick.item;
 
-  // Write back, decided per bank and lane so that no word is picked by a
-  // variable index: marks for the children and the start vertex, the pending
-  // bit of the parent in the reverse pass
+  // Changes of the write stage per bank and lane: marks for the children and
+  // the start vertex, the pending bit of the parent in the reverse pass
   always_comb begin
-    logic [VpBanks-1:0][PairVerts-1:0] mark_here;
-    logic [VpBanks-1:0][PairVerts-1:0][2:0] mark_code;
-    logic [VpBanks-1:0][PairVerts-1:0] flip_here;
-    logic flip;
-    flip = commit && e_op_q.kind == OpReverse && pending_now && parent_valid;
-    mark_here = '0;
-    mark_code = '0;
-    flip_here = '0;
+    w_mark = '0;
+    w_code = '0;
+    w_flip = '0;
     for (int b = 0; b < VpBanks; b++) begin
       for (int l = 0; l < PairVerts; l++) begin
         for (int s = 0; s < 6; s++) begin
-          if (take[s] && e_op_q.ctx.slot[s].bank == 3'(b) && e_op_q.ctx.slot[s].lane == 4'(l)) begin
-            mark_here[b][l] = 1'b1;
-            mark_code[b][l] = back_slot(s);
+          if (w_take_q[s] && w_ctx_q.slot[s].bank == 3'(b) && w_ctx_q.slot[s].lane == 4'(l)) begin
+            w_mark[b][l] = 1'b1;
+            w_code[b][l] = back_slot(s);
           end
         end
-        if (e_op_q.kind == OpStart && e_op_q.ctx.bank == 3'(b) && e_op_q.ctx.lane == 4'(l)) begin
-          mark_here[b][l] = 1'b1;
-          mark_code[b][l] = 3'(MarkRoot);
+        if (w_root_q && w_ctx_q.bank == 3'(b) && w_ctx_q.lane == 4'(l)) begin
+          w_mark[b][l] = 1'b1;
+          w_code[b][l] = 3'(MarkRoot);
         end
-        flip_here[b][l] = flip && e_op_q.ctx.slot[parent_slot].bank == 3'(b) &&
-            e_op_q.ctx.slot[parent_slot].lane == 4'(l);
-      end
-    end
-
-    wr_en   = '0;
-    wr_col  = '0;
-    wr_data = e_word_q;
-    for (int b = 0; b < VpBanks; b++) begin
-      for (int l = 0; l < PairVerts; l++) begin
-        if (commit && searching && mark_here[b][l]) begin
-          wr_en[b] = 1'b1;
-          wr_col[b] |= LabelColEn[l];
-          wr_data[b][l*LabelW+:LabelW] = MarkBase + LabelW'(mark_code[b][l]);
-        end
-        if (flip_here[b][l]) begin
-          wr_en[b] = 1'b1;
-          wr_col[b] |= VpCols'(vp_state_col_en(Cfg));
-          wr_data[b][PendingAt+l*VpStateW] = !e_word_q[b][PendingAt+l*VpStateW];
-        end
+        w_flip[b][l] = w_flip_q && w_ctx_q.slot[w_parent_q].bank == 3'(b) &&
+            w_ctx_q.slot[w_parent_q].lane == 4'(l);
       end
     end
   end
 
-  assign vp_wr_en_o   = wr_en;
-  assign vp_wr_col_o  = wr_col;
-  assign vp_wr_data_o = wr_data;
+  assign vp_wr_en_o = wr_en;
   for (genvar b = 0; b < VpBanks; b++) begin : g_wr_addr
-    assign vp_wr_addr_o[b] = e_op_q.ctx.rd_addr[b];
+    assign vp_wr_addr_o[b] = w_ctx_q.rd_addr[b];
   end
 
   // Search and reverse bookkeeping
@@ -926,7 +961,7 @@ module bsq_peeler_walk
       rev_done_q   <= rev_done;
       bound_done_q <= bound_done;
 
-      // Issue, or go back to the oldest unfinished step
+      // Select, or go back to the oldest unfinished step
       if (squash) begin
         start_spec_q <= start_done;
         head_spec_q <= head_done;
@@ -942,8 +977,8 @@ module bsq_peeler_walk
           head_spec_q <= head_done;
           start_flight_q <= 1'b0;
         end
-        if (issue) begin
-          unique case (issue_op.kind)
+        if (select) begin
+          unique case (next_op.kind)
             OpBfs: head_spec_q <= head_spec_q + 1'b1;
             OpBound: bound_spec_q <= 1'b0;
             OpReverse: rev_spec_q <= rev_spec_q - 1'b1;
@@ -959,12 +994,11 @@ module bsq_peeler_walk
     end
   end
 
-  // Lookups: the evaluated step goes back and is issued again once the
+  // Lookups: the evaluated step goes back and is selected again once the
   // erasure answers, or the root of its first unknown label, are in
   assign ers_start = e_valid_q && !ers_busy && need != '0 &&
       e_op_q.kind inside {OpBfs, OpStart, OpShort};
   assign find_start = e_valid_q && !ers_busy && !find_busy && need == '0 && ask != '0;
-  assign current_root = (e_op_q.kind == OpBfs) ? bfs_root_q : e_op_q.root;
 
   always_comb begin
     for (int s = 0; s < 6; s++) begin
@@ -998,7 +1032,7 @@ module bsq_peeler_walk
       .ers_q_o         (ers_q_o),
       .ers_a_i         (ers_a_i),
       .labels_i        (nb_label),
-      .root_i          (current_root),
+      .root_i          (e_root_q),
       .known_o         (known),
       .member_o        (member),
       .find_start_i    (find_start),
@@ -1011,8 +1045,8 @@ module bsq_peeler_walk
       .find_rsp_i      (find_rsp_i)
   );
 
-  assign idle_o = start_wr_q == start_done_q && !bfs_active_q && !rev_active_q && !c_valid_q &&
-      !e_valid_q && !ers_busy && !find_busy;
+  assign idle_o = start_wr_q == start_done_q && !bfs_active_q && !rev_active_q && !f_valid_q &&
+      !c_valid_q && !e_valid_q && !w_valid_q && !ers_busy && !find_busy;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -1038,12 +1072,17 @@ module bsq_peeler_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hand_over && bfs_parity_q |-> bound_found_q);
   a_write_was_announced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en & ~e_may_write_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en & ~w_may_write_q) == '0);
   a_edge_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_o |-> edge_free_i != '0);
   a_list_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(index_t'(tail - floor_index)) <= ListDepth);
+  a_step_waits_in_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f_valid_q && !issue && !squash |=> f_valid_q && $stable(
+      f_op_q
+  ));
 `endif
 
 endmodule

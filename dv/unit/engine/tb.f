@@ -11,6 +11,7 @@ rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_walk.sv
+rtl/bsq_peeler_hold.sv
 rtl/bsq_peeler.sv
 dv/model/bsq_model_pkg.sv
 dv/tb/bsq_tb_pkg.sv
