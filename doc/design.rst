@@ -73,26 +73,34 @@ Units
 Ingress
 ~~~~~~~
 
-The decompressor (``bsq_ingress_unpack``) keeps a window of two beats and
-decodes one word a cycle at its nibble pointer. A word costs 8 to 68 bits, so
-a round arriving at one beat a cycle gets ahead of the decompressor by only a
-few beats, most when its words are about half a beat long. We therefore keep
-the elastic buffer (``bsq_ingress_buffer``) short: eight beats in two banks of
-four flops each with TLAST, plus two packet entries with TUSER, the session
-values and the arrival time. ``s_axis_tready`` comes from a registered room
-flag and stays low until the clear sweep after reset has ended. With four
-beats the ingress unit testbench sees TREADY drop for a d = 17 round of
-worst-case words, and with eight it sees none. The ingress relies on the
-store and the controller taking its words and round events at once, because a
-held port backs up the short buffer within a few cycles.
+The decompressor (``bsq_ingress_unpack``) decodes one word a cycle at its
+nibble pointer, and its window is the two oldest beats of the elastic buffer
+(``bsq_ingress_buffer``), so no beat is copied. One shift by 15 - i + c
+nibbles (pointer i, count c) brings the word to the bottom, and a mask clears
+the c nibbles above it. A word costs 8 to 68 bits, so a round arriving at one
+beat a cycle gets ahead of the decompressor by only a few beats, most when
+its words are about half a beat long. We therefore keep the buffer short:
+eight beats in two banks of four flops each with TLAST, plus two packet
+entries with TUSER, the session values and the arrival time.
+``s_axis_tready`` comes from a registered room flag and stays low until the
+clear sweep after reset has ended. With six beats the ingress unit testbench
+sees TREADY drop for a d = 17 round of random words, and with eight it sees
+none. The ingress relies on the store and the controller taking its words and
+round events at once, because a held port backs up the short buffer within a
+few cycles.
 
 The sequencer checks the packet kind and length against the session state and
-produces a token stream (begin, event word, erasure word, readout word, end)
-through a two-entry queue. The output stage replays the tokens in order on
-the begin, word, erasure and round ports of the store and the controller.
-Erasure words leave as ``ers_word_t`` with the round's erasure-ring slot and
-the word index, cut to the d by d grid, and have no ready. The ingress keeps
-the erasure-slot counter, which steps on every syndrome round and wraps at 42.
+takes each packet in steps: begin, event word, erasure word, readout word,
+final word and end. A step is taken in a cycle in which the port it drives is
+free (a begin and an end also wait for the previous round event to be taken),
+and then drives that port at once. The session values, the round number, both
+slots and the packet flags therefore change only at a begin, after the last
+round event has gone, and the begin, word and round ports read them in place
+rather than from copies. Erasure words leave as ``ers_word_t`` with the
+round's erasure-ring slot and the word index, cut to the d by d grid, and
+have no ready. The ingress keeps the erasure-slot counter, which steps on
+every round, the readout included, and wraps at 42, as the event slot wraps
+at 39. The readout's slot is marked empty in the erasure ring by its begin.
 The round's begin and round event carry that slot and the packet's erasure
 bit. In a build without erasure the words are parsed and dropped, and the
 erasure bit reads 0.
@@ -274,23 +282,46 @@ one layer a cycle when the extractor is ready. An early-load abort
 builds with the predecoder. Without it the top wires the store's layers
 straight to the extractor with no pair marks.
 
+The lone test and the marks are repeated for each of the 144 vertices, so both
+are kept small:
+
+* The diagonal neighbors of (x, y) in rows y - 1 and y + 1 are in columns
+  x - rho and x + 1 - rho, where rho = (y + basis) mod 2. Each row of a plane
+  is skewed once, one column up when its own rho is 0, and then every vertex
+  finds its two neighbors of the next row in columns x and x + 1 of the skewed
+  row. That costs nine multiplexers a row instead of four a vertex.
+* The neighbors form three groups of two (row above, row below, the two time
+  neighbors). A defect is lone when exactly one group holds exactly one
+  defect and the other two hold none. The none and one terms of a column pair
+  of a skewed row serve the vertices in the rows above and below it.
+* A plane whose layer is not valid holds zeros, so no consumer gates it with
+  a valid bit. A reset, a start, an abort and the step that empties a
+  register clear it.
+
 Defect extractor
 ~~~~~~~~~~~~~~~~
 
 The extractor emits one load item a cycle for every vertex inside the d
 corner that is a defect or touches an erased edge, lowest row first and lowest
-column first within a row. In the cycle after a layer is offered it copies the
-layer's item bits into a pending mask, and each item clears its bit, so the
-row and column priority encoders start from flops. The defect, erasure and
-pair flags (direction and ``pair_first``) of an item are read from the input
-layer, which is held until its last item has gone. A layer of n items
-therefore takes n + 1 cycles, and a
-layer without items two. The last layer of a window ends with a bare end
-marker (t = L-1, y = d, x = (d-3)/2, no flags) when its mask runs out before
-an item at that vertex, which is the last of the corner. Items leave through
-a two-entry queue whose room is a register, so the growth engine's ready does
-not reach the layer handshake. An early-load abort clears the mask and the
-queue. The extractor also raises the DEFECTS and PAIRS counter events.
+column first within a row. It keeps no copy of the layer, only a cursor: the
+row and column of the last item sent. Every cycle the priority encoders take
+the first item past the cursor straight from the input layer, which is held
+until its last item has gone, and read the defect, erasure and pair flags
+(direction and ``pair_first``) of that item from the same layer. The layer
+is released by a flop in the cycle after its last item, so the encoders do
+not reach the layer handshake. A layer of n items therefore takes n + 1
+cycles, and a layer without items two. The last layer of a window ends with
+a bare end marker (t = L-1, y = d, x = (d-3)/2, no flags) when it runs out of
+items before one at that vertex, which is the last of the corner. Items leave
+through a two-entry queue whose room is a register, so the growth engine's
+ready does not reach the layer handshake. An early-load abort clears the
+cursor and the queue.
+
+The extractor also raises the DEFECTS and PAIRS counter events. An aborted
+early load is loaded again later, so the counts of a load must not be sent
+until the load has completed. One 13-bit counter for each counts the items
+the engine takes until it takes the last item of the window, and then counts
+down by one event a cycle. The unit reports busy until both are sent.
 
 Vertex plane and frontier RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

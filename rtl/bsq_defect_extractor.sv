@@ -1,12 +1,12 @@
 // Defect extractor.
 // Every vertex of the layer inside the d corner that is a defect or erased
 // becomes one load item, lowest row first and lowest column first within a
-// row. We copy the layer's item bits into a pending mask in the cycle after
-// it is offered and clear one bit per item, so the priority encoder starts
-// from flops. The upstream layer is held until its last item has gone and
-// gives the defect, erasure and pair fields. The window's last layer ends
-// with a bare end marker when no item of its own was the final vertex. An
-// early-load abort drops the mask and the queued items.
+// row. We keep only the position of the last item sent, and every cycle the
+// priority encoder takes the first item past it straight from the upstream
+// layer, which is held until its last item has gone and gives the defect,
+// erasure and pair fields. A layer of n items takes n + 1 cycles. The window's last layer ends with a bare end
+// marker when no item of its own was the final vertex. An early-load abort
+// drops the cursor and the queued items.
 module bsq_defect_extractor #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -58,26 +58,34 @@ module bsq_defect_extractor #(
     end
   end
 
-  // Item bits of the offered layer
-  logic [Rows-1:0][Cols-1:0] layer_bits;
+  // Cursor: the last item sent from the held layer
+  logic            started_q;
+  logic [  YW-1:0] cursor_y_q;
+  logic [  XW-1:0] cursor_x_q;
+  logic [Rows-1:0] row_past;
+  logic [Rows-1:0] row_at;
+  logic [Cols-1:0] col_past;
 
   always_comb begin
-    layer_bits = '0;
     for (int y = 0; y < Rows; y++) begin
-      for (int x = 0; x < Cols; x++) begin
-        layer_bits[y][x] = (layer_i.events[y*Cols+x] || layer_i.erased[y*Cols+x]) &&
-            row_ok_q[y] && col_ok_q[x];
-      end
+      row_past[y] = row_ok_q[y] && (!started_q || YW'(y) > cursor_y_q);
+      row_at[y]   = row_ok_q[y] && started_q && YW'(y) == cursor_y_q;
     end
+    for (int x = 0; x < Cols; x++) col_past[x] = col_ok_q[x] && XW'(x) > cursor_x_q;
   end
 
-  // Pending mask of the held layer
-  logic [Rows-1:0][Cols-1:0] pending_q;
-  logic                      loaded_q;
+  // Items still to send
+  logic [Rows-1:0][Cols-1:0] left;
   logic [Rows-1:0]           line_any;
 
   always_comb begin
-    for (int y = 0; y < Rows; y++) line_any[y] = |pending_q[y];
+    for (int y = 0; y < Rows; y++) begin
+      for (int x = 0; x < Cols; x++) begin
+        left[y][x] = (layer_i.events[y*Cols+x] || layer_i.erased[y*Cols+x]) &&
+            ((row_past[y] && col_ok_q[x]) || (row_at[y] && col_past[x]));
+      end
+      line_any[y] = |left[y];
+    end
   end
 
   // First item: first line, then first column in it
@@ -104,7 +112,7 @@ module bsq_defect_extractor #(
 
     first_line = '0;
     for (int y = 0; y < Rows; y++) begin
-      if (line_first[y]) first_line |= pending_q[y];
+      if (line_first[y]) first_line |= left[y];
     end
 
     column_first = '0;
@@ -133,7 +141,7 @@ module bsq_defect_extractor #(
   load_item_t                 item_next;
 
   // The final vertex is the last of the corner, so the last layer needs the
-  // marker only when its mask runs out before an item at that vertex.
+  // marker only when it runs out of items before one at that vertex.
   assign marker = !any_left && layer_i.last;
 
   always_comb begin
@@ -171,25 +179,31 @@ module bsq_defect_extractor #(
   load_item_t [1:0] item_q;
   logic             emit;
   logic             item_pop;
-  logic             load;
   logic             left_or_marker;
 
+  logic             done_q;
+  logic             layer_done;
+
+  // A layer is released in the cycle after its last item, so that the ready
+  // comes from a flop and not from the priority encoder.
   assign left_or_marker = any_left || marker;
-  assign load = layer_valid_i && !loaded_q;
-  assign emit = loaded_q && left_or_marker && !item_valid_q[1];
+  assign emit = layer_valid_i && !done_q && left_or_marker && !item_valid_q[1];
   assign item_pop = item_valid_q[0] && item_ready_i;
-  assign layer_ready_o = loaded_q && (!left_or_marker || (emit && (marker || (!more_left &&
-      !(layer_i.last && !item_next.last)))));
+  assign layer_done = layer_valid_i && !done_q && (!left_or_marker || (emit && (marker ||
+      (!more_left && !(layer_i.last && !item_next.last)))));
+  assign layer_ready_o = done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_valid_q <= '0;
-      pending_q    <= '0;
-      loaded_q     <= 1'b0;
+      started_q    <= 1'b0;
+      done_q       <= 1'b0;
+      cursor_y_q   <= '0;
+      cursor_x_q   <= '0;
     end else if (start_i || load_abort_i) begin
       item_valid_q <= load_abort_i ? '0 : item_valid_q;
-      pending_q    <= '0;
-      loaded_q     <= 1'b0;
+      started_q    <= 1'b0;
+      done_q       <= 1'b0;
     end else begin
       unique case ({
         emit, item_pop
@@ -199,17 +213,13 @@ module bsq_defect_extractor #(
         default: ;
       endcase
 
-      // The last item of a layer clears the last pending bit
-      if (load) begin
-        pending_q <= layer_bits;
-        loaded_q  <= 1'b1;
-      end else begin
-        if (layer_ready_o) loaded_q <= 1'b0;
-        if (emit) begin
-          for (int y = 0; y < Rows; y++) begin
-            if (line_first[y]) pending_q[y] <= pending_q[y] & ~column_first;
-          end
-        end
+      done_q <= layer_done;
+      if (layer_ready_o) begin
+        started_q <= 1'b0;
+      end else if (emit) begin
+        started_q  <= 1'b1;
+        cursor_y_q <= first_y;
+        cursor_x_q <= first_x;
       end
     end
   end
@@ -224,51 +234,48 @@ module bsq_defect_extractor #(
   assign item_o = item_q[0];
 
   // Defect and pair statistics, a pair counted at its later vertex. An aborted
-  // early load is loaded again later, so we hold the counts of a load until
-  // the engine takes its last item and then send them one a cycle. The unit
-  // stays busy until they are sent.
-  localparam int unsigned StatW = 16;
+  // early load is loaded again later, so we count the items the engine takes
+  // until it takes the last one and then count down, one event a cycle. The
+  // unit stays busy until both counts are sent.
+  localparam int unsigned StatW = 13;
 
   logic             load_end;
-  logic [StatW-1:0] load_defects;
-  logic [StatW-1:0] load_pairs;
-  logic [StatW-1:0] load_defects_q;
-  logic [StatW-1:0] load_pairs_q;
-  logic [StatW-1:0] send_defects_q;
-  logic [StatW-1:0] send_pairs_q;
+  logic             sending_q;
+  logic [StatW-1:0] defects_q;
+  logic [StatW-1:0] pairs_q;
+  logic [StatW-1:0] defects_next;
+  logic [StatW-1:0] pairs_next;
 
-  assign load_end     = item_pop && item_q[0].last;
-  assign load_defects = load_defects_q + StatW'(Cfg.stats && emit && item_next.defect);
-  assign load_pairs   = load_pairs_q + StatW'(Cfg.stats && emit && item_next.pair != PairNone);
+  assign load_end = item_pop && item_q[0].last;
+  assign defects_next = defects_q + StatW'(Cfg.stats && item_pop && item_q[0].defect);
+  assign pairs_next = pairs_q + StatW'(Cfg.stats && item_pop && item_q[0].pair != PairNone);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_defects_q <= '0;
-      load_pairs_q   <= '0;
-      send_defects_q <= '0;
-      send_pairs_q   <= '0;
+      sending_q <= 1'b0;
+      defects_q <= '0;
+      pairs_q   <= '0;
+    end else if (sending_q) begin
+      sending_q <= defects_q > StatW'(1) || pairs_q > StatW'(1);
+      defects_q <= defects_q - StatW'(defects_q != '0);
+      pairs_q   <= pairs_q - StatW'(pairs_q != '0);
+    end else if (start_i || load_abort_i) begin
+      defects_q <= '0;
+      pairs_q   <= '0;
     end else begin
-      if (start_i || load_abort_i || load_end) begin
-        load_defects_q <= '0;
-        load_pairs_q   <= '0;
-      end else begin
-        load_defects_q <= load_defects;
-        load_pairs_q   <= load_pairs;
-      end
-      send_defects_q <= send_defects_q - StatW'(send_defects_q != '0) +
-          (load_end ? load_defects : '0);
-      send_pairs_q <= send_pairs_q - StatW'(send_pairs_q != '0) + (load_end ? load_pairs : '0);
+      sending_q <= load_end && (defects_next != '0 || pairs_next != '0);
+      defects_q <= defects_next;
+      pairs_q   <= pairs_next;
     end
   end
 
   always_comb begin
     event_o = '0;
-    event_o.defect = send_defects_q != '0;
-    event_o.pair = send_pairs_q != '0;
+    event_o.defect = sending_q && defects_q != '0;
+    event_o.pair = sending_q && pairs_q != '0;
   end
 
-  assign idle_o = !item_valid_q[0] && !layer_valid_i && !loaded_q && send_defects_q == '0 &&
-      send_pairs_q == '0;
+  assign idle_o = !item_valid_q[0] && !layer_valid_i && !sending_q;
 
   logic unused_desc;
   assign unused_desc = ^start_desc_i;
@@ -285,15 +292,13 @@ module bsq_defect_extractor #(
       layer_i
   ));
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !layer_valid_i && !loaded_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !layer_valid_i && !started_q);
   a_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !item_valid_q[1] || item_valid_q[0]);
-  a_loaded_with_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !loaded_q || layer_valid_i || $past(
+  a_started_with_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q || layer_valid_i || $past(
       load_abort_i
   ));
-  a_empty_after_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) loaded_q || pending_q == '0);
   a_one_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       line_first
@@ -302,6 +307,8 @@ module bsq_defect_extractor #(
   ));
   a_abort_not_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
+  a_no_count_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sending_q && (start_i || load_abort_i)));
 `endif
 
 endmodule

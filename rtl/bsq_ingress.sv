@@ -1,10 +1,10 @@
 // Syndrome ingress: AXI4-Stream sink, decompressor, session sequencing and round output.
 // Beats wait in a short elastic buffer and are decoded one word a cycle. The
-// sequencer checks each packet against the session state and turns it into a
-// token stream (begin, event, erasure and readout words, end), which the output
-// stage replays in order onto the begin, word, erasure and round ports. The
-// output stage also keeps the running raw frame of the session basis and folds
-// the readout words into it, which gives the closed final layer.
+// sequencer checks each packet against the session state and takes it in
+// steps (begin, event, erasure and readout words, end), each in a cycle in
+// which the port it drives is free. We also keep the running raw frame of the
+// session basis and fold the readout words into it, which gives the closed
+// final layer.
 module bsq_ingress
   import bsq_pkg::*;
 #(
@@ -42,7 +42,6 @@ module bsq_ingress
 );
 
   localparam int unsigned FramePad = FrameWords * 64;
-  localparam int unsigned SessW = $bits(sess_t);
 
   // Elastic buffer
   logic               head_one;
@@ -117,30 +116,15 @@ module bsq_ingress
       .item_end_o     (item_end)
   );
 
-  // Tokens from the sequencer to the output stage
+  // Steps of a packet, each taken in one cycle once its output is free
   typedef enum logic [2:0] {
-    TokBegin,
-    TokEvent,
-    TokErasure,
-    TokReadout,
-    TokFinal,
-    TokEnd
-  } token_kind_e;
-
-  // The data field carries the session values of a begin token and the
-  // arrival time of an end token.
-  typedef struct packed {
-    token_kind_e kind;
-    logic        basis;
-    logic [3:0]  index;
-    logic        session_start;
-    logic        readout;
-    logic        erasure;
-    logic        last_round;
-    logic        tainted;
-    logic        session_tainted;
-    logic [63:0] data;
-  } token_t;
+    StepBegin,
+    StepEvent,
+    StepErasure,
+    StepReadout,
+    StepFinal,
+    StepEnd
+  } step_kind_e;
 
   typedef enum logic [2:0] {
     SessIdle,
@@ -200,18 +184,45 @@ module bsq_ingress
   logic                    malformed_d;
   logic                    refused_d;
 
-  // Token queue, two entries
-  token_t                  tok_mem       [2];
-  logic        [      1:0] tok_count_q;
-  logic                    tok_wr_q;
-  logic                    tok_rd_q;
-  logic                    tok_space;
-  logic                    tok_push;
-  token_t                  tok_in;
-  logic                    tok_pop;
-  token_t                  tok_head;
+  // Step of this cycle
+  step_kind_e              step_kind;
+  logic                    step_basis;
+  logic        [      3:0] step_index;
+  logic                    step_start;
+  logic                    step_go;
+  logic                    step_free;
 
-  assign tok_space = tok_count_q != 2'd2;
+  // Output registers
+  logic                    begin_valid_q;
+  logic                    word_valid_q;
+  logic                    ers_word_valid_q;
+  logic                    round_valid_q;
+  logic                    word_free;
+  logic                    begin_free;
+  logic                    end_free;
+
+  // A step may drive a port in the cycle in which the port's previous
+  // transfer is taken. A begin and an end also wait for the previous round
+  // event to be taken, and words share one data register.
+  logic                    begin_taken;
+  logic                    word_taken;
+  logic                    round_taken;
+
+  assign begin_taken = !begin_valid_q || begin_ready_i;
+  assign word_taken = !word_valid_q || word_ready_i;
+  assign round_taken = !round_valid_q || round_ready_i;
+  assign word_free = begin_taken && word_taken;
+  assign begin_free = begin_taken && round_taken;
+  assign end_free = begin_taken && word_taken && round_taken;
+
+  always_comb begin
+    unique case (step_kind)
+      StepBegin: step_free = begin_free;
+      StepEvent, StepErasure, StepFinal: step_free = word_free;
+      StepEnd: step_free = end_free;
+      default: step_free = begin_taken;
+    endcase
+  end
 
   // Packet classification
   logic             user_readout;
@@ -265,13 +276,16 @@ module bsq_ingress
     cmd_skip = 1'b0;
     cmd_words = '0;
     item_ready = 1'b0;
-    tok_push = 1'b0;
-    tok_in = '0;
+    step_go = 1'b0;
+    step_kind = StepBegin;
+    step_basis = 1'b0;
+    step_index = '0;
+    step_start = 1'b0;
     schedule_done = 1'b0;
 
     unique case (seq_q)
       SeqStart: begin
-        if (first_valid && tok_space) begin
+        if (first_valid && begin_free) begin
           cmd_valid = 1'b1;
           cmd_skip = 1'b1;
           seq_d = SeqDrop;
@@ -285,10 +299,6 @@ module bsq_ingress
           index_d = '0;
           event_words_d = start_event_words;
           data_words_d = start_data_words;
-          tok_in.kind = TokBegin;
-          tok_in.readout = user_readout;
-          tok_in.erasure = user_erasure && !user_readout;
-          tok_in.data = 64'(sess_cfg_q);
 
           unique case (sess_state_q)
             SessIdle: begin
@@ -301,9 +311,8 @@ module bsq_ingress
                   sess_cfg_d = packet_cfg;
                   sess_taint_d = 1'b0;
                   cmd_skip = 1'b0;
-                  tok_push = 1'b1;
-                  tok_in.session_start = 1'b1;
-                  tok_in.data = 64'(packet_cfg);
+                  step_go = 1'b1;
+                  step_start = 1'b1;
                 end
               end else begin
                 malformed_d = 1'b1;
@@ -313,7 +322,7 @@ module bsq_ingress
               if (!user_readout && !user_start) begin
                 if (user_last) sess_state_d = SessWait;
                 cmd_skip = 1'b0;
-                tok_push = 1'b1;
+                step_go  = 1'b1;
               end else begin
                 malformed_d  = 1'b1;
                 sess_taint_d = 1'b1;
@@ -324,7 +333,7 @@ module bsq_ingress
                 // The readout closes the session even when it carries the
                 // erasure bit, then as an all-zero tainted final layer.
                 sess_state_d = SessIdle;
-                tok_push = 1'b1;
+                step_go = 1'b1;
                 if (user_erasure) begin
                   malformed_d = 1'b1;
                   sess_taint_d = 1'b1;
@@ -363,16 +372,15 @@ module bsq_ingress
       end
 
       SeqParse: begin
-        tok_in.basis = phase_q == PhaseZ;
-        tok_in.index = index_q;
-        tok_in.kind = (phase_q == PhaseErasure) ? TokErasure :
-            (phase_q == PhaseReadout) ? TokReadout : TokEvent;
+        step_basis = phase_q == PhaseZ;
+        step_index = index_q;
+        step_kind = (phase_q == PhaseErasure) ? StepErasure :
+            (phase_q == PhaseReadout) ? StepReadout : StepEvent;
         if (real_slot) begin
-          item_ready  = tok_space;
-          tok_in.data = item_word;
-          if (item_valid && tok_space) begin
+          item_ready = step_free;
+          if (item_valid && step_free) begin
             if (item_has_word) begin
-              tok_push = 1'b1;
+              step_go = 1'b1;
               if (slot_last) end_seen_d = item_end;
               schedule_done = slot_last && (phase_q == PhaseErasure || phase_q == PhaseReadout);
             end else begin
@@ -383,11 +391,11 @@ module bsq_ingress
               index_d = '0;
             end
           end
-        end else if (tok_space) begin
-          tok_push = 1'b1;
+        end else if (step_free) begin
+          step_go = 1'b1;
         end
 
-        if (tok_push) begin
+        if (step_go) begin
           index_d = index_q + 1'b1;
           if ((phase_q == PhaseX || phase_q == PhaseZ) && index_q == 4'(FrameWords - 1)) begin
             index_d = '0;
@@ -425,17 +433,17 @@ module bsq_ingress
       end
 
       SeqZero: begin
-        tok_in.kind = TokEvent;
+        step_kind = StepEvent;
         if (pkt_readout_q) begin
-          tok_in.basis = sess_cfg_q.basis;
-          tok_in.index = index_q;
+          step_basis = sess_cfg_q.basis;
+          step_index = index_q;
         end else begin
-          tok_in.basis = index_q >= 4'(FrameWords);
-          tok_in.index = (index_q >= 4'(FrameWords)) ? index_q - 4'(FrameWords) : index_q;
+          step_basis = index_q >= 4'(FrameWords);
+          step_index = (index_q >= 4'(FrameWords)) ? index_q - 4'(FrameWords) : index_q;
         end
-        if (tok_space) begin
-          tok_push = 1'b1;
-          index_d  = index_q + 1'b1;
+        if (step_free) begin
+          step_go = 1'b1;
+          index_d = index_q + 1'b1;
           if (index_q == (pkt_readout_q ? 4'(FrameWords - 1) : 4'(2 * FrameWords - 1))) begin
             seq_d = SeqEnd;
           end
@@ -443,26 +451,21 @@ module bsq_ingress
       end
 
       SeqFinal: begin
-        tok_in.kind  = TokFinal;
-        tok_in.basis = sess_cfg_q.basis;
-        tok_in.index = index_q;
-        if (tok_space) begin
-          tok_push = 1'b1;
-          index_d  = index_q + 1'b1;
+        step_kind  = StepFinal;
+        step_basis = sess_cfg_q.basis;
+        step_index = index_q;
+        if (step_free) begin
+          step_go = 1'b1;
+          index_d = index_q + 1'b1;
           if (index_q == 4'(FrameWords - 1)) seq_d = SeqEnd;
         end
       end
 
       SeqEnd: begin
-        tok_in.kind = TokEnd;
-        tok_in.readout = pkt_readout_q;
-        tok_in.last_round = pkt_last_q;
-        tok_in.tainted = pkt_tainted_q;
-        tok_in.session_tainted = sess_taint_q;
-        tok_in.data = 64'(arrival_q);
-        if (tok_space) begin
-          tok_push = 1'b1;
-          seq_d = SeqStart;
+        step_kind = StepEnd;
+        if (step_free) begin
+          step_go = 1'b1;
+          seq_d   = SeqStart;
         end
       end
 
@@ -509,59 +512,39 @@ module bsq_ingress
     end
   end
 
-  // Token queue
-  always_ff @(posedge clk_i) begin
-    if (tok_push) tok_mem[tok_wr_q] <= tok_in;
-  end
+  // Round context, set by a begin step. The session values, slots and flags
+  // change only at a begin, which waits until the previous round event has
+  // been taken, so the round event reads them in place.
+  logic                 ctx_start_q;
+  logic                 ctx_readout_q;
+  logic                 ctx_erasure_q;
+  logic [   RoundW-1:0] round_q;
+  logic [    SlotW-1:0] slot_q;
+  logic [ ErsSlotW-1:0] ers_slot_q;
+  logic                 end_last_q;
+  logic                 end_tainted_q;
+  logic                 end_session_tainted_q;
+  logic [    TimeW-1:0] end_arrival_q;
+  logic                 word_basis_q;
+  logic [ ErsWordW-1:0] word_index_q;
+  logic [FrameBits-1:0] raw_q;
+  logic [ FramePad-1:0] raw_update;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tok_count_q <= '0;
-      tok_wr_q <= 1'b0;
-      tok_rd_q <= 1'b0;
-    end else begin
-      tok_count_q <= tok_count_q + 2'(tok_push) - 2'(tok_pop);
-      if (tok_push) tok_wr_q <= !tok_wr_q;
-      if (tok_pop) tok_rd_q <= !tok_rd_q;
-    end
-  end
-
-  assign tok_head = tok_mem[tok_rd_q];
-
-  // Output stage context, set by a begin token
-  sess_t                  ctx_cfg_q;
-  logic                   ctx_start_q;
-  logic                   ctx_readout_q;
-  logic                   ctx_erasure_q;
-  logic   [   RoundW-1:0] cur_round_q;
-  logic   [    SlotW-1:0] cur_slot_q;
-  logic   [ ErsSlotW-1:0] cur_ers_slot_q;
-  logic   [   RoundW-1:0] next_round_q;
-  logic   [    SlotW-1:0] next_slot_q;
-  logic   [ ErsSlotW-1:0] next_ers_slot_q;
-  logic                   begin_valid_q;
-  begin_t                 begin_q;
-  logic                   word_valid_q;
-  logic                   word_basis_q;
-  logic   [          1:0] word_index_q;
-  logic   [    SlotW-1:0] word_slot_q;
-  logic                   ers_word_valid_q;
-  logic   [ ErsSlotW-1:0] ers_out_slot_q;
-  logic   [ ErsWordW-1:0] ers_out_index_q;
-  logic                   round_valid_q;
-  round_t                 round_q;
-  logic   [FrameBits-1:0] raw_q;
-  logic   [ FramePad-1:0] raw_update;
-
-  // Corner of the frame that carries stabilizers: x < (d-1)/2 and y <= d
-  logic   [ FramePad-1:0] corner;
+  // Event word k keeps frame rows 8k + r up to row d and columns below (d-1)/2
+  logic [          7:0] word_rows;
+  logic [RowStride-1:0] word_cols;
+  logic [         63:0] word_mask;
 
   always_comb begin
-    corner = '0;
-    for (int y = 0; y < int'(RowsMax); y++) begin
-      for (int x = 0; x < int'(ColsMax); x++) begin
-        corner[RowStride*y+x] = (x < int'(ctx_cfg_q.distance[DistW-1:1])) &&
-            (y <= int'(ctx_cfg_q.distance));
+    for (int r = 0; r < 8; r++) begin
+      word_rows[r] = {1'b0, step_index[1:0], 3'(r)} <= {1'b0, sess_cfg_q.distance};
+    end
+    for (int x = 0; x < int'(RowStride); x++) begin
+      word_cols[x] = DistW'(x) < {1'b0, sess_cfg_q.distance[DistW-1:1]};
+    end
+    for (int r = 0; r < 8; r++) begin
+      for (int x = 0; x < int'(RowStride); x++) begin
+        word_mask[RowStride*r+x] = word_rows[r] && word_cols[x];
       end
     end
   end
@@ -572,13 +555,13 @@ module bsq_ingress
   logic [          63:0] data_word;
 
   always_comb begin
-    for (int c = 0; c < int'(DataStride); c++) col_mask[c] = c < int'(ctx_cfg_q.distance);
+    for (int c = 0; c < int'(DataStride); c++) col_mask[c] = c < int'(sess_cfg_q.distance);
   end
 
-  assign data_row = {tok_head.index, 1'b0};
-  assign data_word = tok_head.data & {
-    (data_row + DistW'(1) < ctx_cfg_q.distance) ? col_mask : '0,
-    (data_row < ctx_cfg_q.distance) ? col_mask : '0
+  assign data_row = {step_index, 1'b0};
+  assign data_word = item_word & {
+    (data_row + DistW'(1) < sess_cfg_q.distance) ? col_mask : '0,
+    (data_row < sess_cfg_q.distance) ? col_mask : '0
   };
 
   // Readout folding
@@ -590,137 +573,94 @@ module bsq_ingress
   bsq_ingress_readout u_readout (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .basis_i      (ctx_cfg_q.basis),
+      .basis_i      (sess_cfg_q.basis),
       .clear_i      (readout_clear),
       .write_i      (readout_write),
-      .write_index_i(tok_head.index),
+      .write_index_i(step_index),
       .write_data_i (data_word),
       .share_o      (readout_share),
       .observable_o (readout_observable)
   );
 
-  // Token replay
-  logic                word_free;
-  logic                tok_valid;
+  // Word data of the step
+  logic                event_valid;
   logic [        63:0] event_data;
-  logic [        63:0] word_mask;
   logic                force_zero;
   logic [   SlotW-1:0] slot_after;
   logic [ErsSlotW-1:0] ers_slot_after;
 
-  assign tok_valid = tok_count_q != '0;
-  assign word_free = !word_valid_q || word_ready_i;
-  assign word_mask = corner[64*tok_head.index[1:0]+:64];
-  assign force_zero = ctx_start_q && tok_head.basis != ctx_cfg_q.basis;
-  assign event_data = force_zero ? '0 : tok_head.data & word_mask;
-  assign slot_after = (next_slot_q == SlotW'(RingSlots - 1)) ? '0 : next_slot_q + 1'b1;
-  assign ers_slot_after = (next_ers_slot_q == ErsSlotW'(ErsDepth - 1)) ? '0 :
-      next_ers_slot_q + 1'b1;
+  assign event_valid = seq_q == SeqParse && real_slot;
+  assign force_zero = ctx_start_q && step_basis != sess_cfg_q.basis;
+  assign event_data = (force_zero || !event_valid) ? '0 : item_word & word_mask;
+  assign slot_after = (slot_q == SlotW'(RingSlots - 1)) ? '0 : slot_q + 1'b1;
+  assign ers_slot_after = (ers_slot_q == ErsSlotW'(ErsDepth - 1)) ? '0 : ers_slot_q + 1'b1;
 
   always_comb begin
     raw_update = FramePad'(raw_q);
-    raw_update[64*tok_head.index[1:0]+:64] ^= event_data;
+    raw_update[64*step_index[1:0]+:64] ^= event_data;
   end
 
-  always_comb begin
-    tok_pop = 1'b0;
-    if (tok_valid && !begin_valid_q) begin
-      unique case (tok_head.kind)
-        // A round begins only once the previous round event has been taken
-        TokBegin: tok_pop = !round_valid_q;
-        // Erasure words share the data register with event words
-        TokEvent, TokFinal, TokErasure: tok_pop = word_free;
-        TokEnd: tok_pop = !word_valid_q && !round_valid_q;
-        default: tok_pop = 1'b1;
-      endcase
-    end
-  end
+  assign readout_clear = step_go && step_kind == StepBegin && pkt_readout_d;
+  assign readout_write = step_go && step_kind == StepReadout;
 
-  assign readout_clear = tok_pop && tok_head.kind == TokBegin && tok_head.readout;
-  assign readout_write = tok_pop && tok_head.kind == TokReadout;
-
+  // The round, slot and erasure slot count from all ones, so the first begin
+  // after reset gives round 0 in slot 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_cfg_q <= '0;
       ctx_start_q <= 1'b0;
       ctx_readout_q <= 1'b0;
       ctx_erasure_q <= 1'b0;
-      cur_round_q <= '0;
-      cur_slot_q <= '0;
-      cur_ers_slot_q <= '0;
-      next_round_q <= '0;
-      next_slot_q <= '0;
-      next_ers_slot_q <= '0;
+      round_q <= '1;
+      slot_q <= SlotW'(RingSlots - 1);
+      ers_slot_q <= ErsSlotW'(ErsDepth - 1);
       begin_valid_q <= 1'b0;
-      begin_q <= '0;
       word_valid_q <= 1'b0;
       word_basis_q <= 1'b0;
       word_index_q <= '0;
-      word_slot_q <= '0;
       ers_word_valid_q <= 1'b0;
       round_valid_q <= 1'b0;
-      round_q <= '0;
+      end_last_q <= 1'b0;
+      end_tainted_q <= 1'b0;
+      end_session_tainted_q <= 1'b0;
+      end_arrival_q <= '0;
       raw_q <= '0;
     end else begin
       if (begin_valid_q && begin_ready_i) begin_valid_q <= 1'b0;
       if (word_valid_q && word_ready_i) word_valid_q <= 1'b0;
       if (round_valid_q && round_ready_i) round_valid_q <= 1'b0;
-      ers_word_valid_q <= tok_pop && tok_head.kind == TokErasure && Cfg.erasure;
+      ers_word_valid_q <= step_go && step_kind == StepErasure && Cfg.erasure;
 
-      if (tok_pop) begin
-        unique case (tok_head.kind)
-          TokBegin: begin
-            ctx_cfg_q <= sess_t'(tok_head.data[SessW-1:0]);
-            ctx_start_q <= tok_head.session_start;
-            ctx_readout_q <= tok_head.readout;
-            ctx_erasure_q <= tok_head.erasure && Cfg.erasure;
-            cur_round_q <= next_round_q;
-            cur_slot_q <= next_slot_q;
-            next_round_q <= next_round_q + 1'b1;
-            next_slot_q <= slot_after;
+      if (step_go) begin
+        unique case (step_kind)
+          StepBegin: begin
+            ctx_start_q <= step_start;
+            ctx_readout_q <= pkt_readout_d;
+            ctx_erasure_q <= pkt_erasure_d && Cfg.erasure;
+            round_q <= round_q + 1'b1;
+            slot_q <= slot_after;
+            ers_slot_q <= ers_slot_after;
             begin_valid_q <= 1'b1;
-            begin_q.round <= next_round_q;
-            begin_q.slot <= next_slot_q;
-            begin_q.erasure <= tok_head.erasure && Cfg.erasure;
-            // A readout takes no erasure slot, but its round event carries the
-            // slot of its begin, one past the last syndrome round, so the
-            // controller counts the final window back to the right first slot.
-            begin_q.ers_slot <= next_ers_slot_q;
-            cur_ers_slot_q <= next_ers_slot_q;
-            if (!tok_head.readout) next_ers_slot_q <= ers_slot_after;
-            if (tok_head.session_start) raw_q <= '0;
+            if (step_start) raw_q <= '0;
           end
-          TokEvent: begin
+          StepEvent: begin
             word_valid_q <= 1'b1;
-            word_basis_q <= tok_head.basis;
-            word_index_q <= tok_head.index[1:0];
-            word_slot_q  <= cur_slot_q;
-            if (tok_head.basis == ctx_cfg_q.basis) begin
-              raw_q <= raw_update[FrameBits-1:0];
-            end
+            word_basis_q <= step_basis;
+            word_index_q <= step_index;
+            if (step_basis == sess_cfg_q.basis) raw_q <= raw_update[FrameBits-1:0];
           end
-          TokReadout: raw_q <= raw_q ^ readout_share;
-          TokFinal: begin
+          StepErasure: word_index_q <= step_index;
+          StepReadout: raw_q <= raw_q ^ readout_share;
+          StepFinal: begin
             word_valid_q <= 1'b1;
-            word_basis_q <= ctx_cfg_q.basis;
-            word_index_q <= tok_head.index[1:0];
-            word_slot_q  <= cur_slot_q;
+            word_basis_q <= sess_cfg_q.basis;
+            word_index_q <= step_index;
           end
-          TokEnd: begin
+          StepEnd: begin
             round_valid_q <= 1'b1;
-            round_q.round <= cur_round_q;
-            round_q.slot <= cur_slot_q;
-            round_q.ers_slot <= cur_ers_slot_q;
-            round_q.erasure <= ctx_erasure_q;
-            round_q.readout <= ctx_readout_q;
-            round_q.session_start <= ctx_start_q;
-            round_q.last_round <= tok_head.last_round;
-            round_q.tainted <= tok_head.tainted;
-            round_q.session_tainted <= tok_head.session_tainted;
-            round_q.erasure_lost <= 1'b0;
-            round_q.raw_observable <= ctx_readout_q && !tok_head.tainted && readout_observable;
-            round_q.arrival <= tok_head.data[TimeW-1:0];
-            round_q.cfg <= ctx_cfg_q;
+            end_last_q <= pkt_last_q;
+            end_tainted_q <= pkt_tainted_q;
+            end_session_tainted_q <= sess_taint_q;
+            end_arrival_q <= arrival_q;
           end
           default: ;
         endcase
@@ -732,39 +672,52 @@ module bsq_ingress
   logic [63:0] data_q;
 
   always_ff @(posedge clk_i) begin
-    if (tok_pop) begin
-      unique case (tok_head.kind)
-        TokEvent: data_q <= event_data;
-        TokFinal: data_q <= word_mask & 64'(raw_q >> (64 * tok_head.index[1:0]));
-        TokErasure: begin
-          data_q <= data_word;
-          ers_out_slot_q <= cur_ers_slot_q;
-          ers_out_index_q <= ErsWordW'(tok_head.index);
-        end
-        default:  ;
+    if (step_go) begin
+      unique case (step_kind)
+        StepEvent: data_q <= event_data;
+        StepFinal: data_q <= word_mask & 64'(raw_q >> (64 * step_index[1:0]));
+        StepErasure: data_q <= data_word;
+        default: ;
       endcase
     end
   end
 
   always_comb begin
+    begin_o = '0;
+    begin_o.round = round_q;
+    begin_o.slot = slot_q;
+    begin_o.ers_slot = ers_slot_q;
+    begin_o.erasure = ctx_erasure_q;
     word_o = '0;
     word_o.basis = word_basis_q;
-    word_o.index = word_index_q;
-    word_o.slot = word_slot_q;
+    word_o.index = word_index_q[1:0];
+    word_o.slot = slot_q;
     word_o.data = data_q;
     ers_word_o = '0;
-    ers_word_o.slot = ers_out_slot_q;
-    ers_word_o.index = ers_out_index_q;
+    ers_word_o.slot = ers_slot_q;
+    ers_word_o.index = word_index_q;
     ers_word_o.data = data_q;
+    round_o = '0;
+    round_o.round = round_q;
+    round_o.slot = slot_q;
+    round_o.ers_slot = ers_slot_q;
+    round_o.erasure = ctx_erasure_q;
+    round_o.readout = ctx_readout_q;
+    round_o.session_start = ctx_start_q;
+    round_o.last_round = end_last_q;
+    round_o.tainted = end_tainted_q;
+    round_o.session_tainted = end_session_tainted_q;
+    round_o.erasure_lost = 1'b0;
+    round_o.raw_observable = ctx_readout_q && !end_tainted_q && readout_observable;
+    round_o.arrival = end_arrival_q;
+    round_o.cfg = sess_cfg_q;
   end
 
   assign ers_word_valid_o = ers_word_valid_q;
 
   assign begin_valid_o = begin_valid_q;
-  assign begin_o = begin_q;
   assign word_valid_o = word_valid_q;
   assign round_valid_o = round_valid_q;
-  assign round_o = round_q;
 
   // Status and fault events
   logic malformed_q;
@@ -835,12 +788,11 @@ module bsq_ingress
   a_round_after_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(round_valid_o && (word_valid_o || ers_word_valid_o || begin_valid_o)));
-  a_token_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tok_count_q <= 2'd2);
-  a_token_push_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tok_push || tok_space);
+  a_step_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step_go || step_free);
   a_slot_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(next_slot_q) < RingSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(slot_q) < RingSlots && 32'(ers_slot_q) < ErsDepth);
   a_wait_end_is_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(seq_q == SeqWaitEnd && item_valid) || (item_end && !item_has_word));

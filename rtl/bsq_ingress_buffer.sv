@@ -1,7 +1,8 @@
 // Ingress elastic buffer: a few stream beats plus the values of each packet in flight.
 // The decompressor retires one word a cycle and a word costs 8 to 68 bits, so
 // a round arriving at one beat a cycle runs only a few beats ahead of it. The
-// beat store is sized from that rate rather than from the largest packet.
+// beat store is sized from that rate rather than from the largest packet, and
+// its two oldest beats are the decompressor's window.
 module bsq_ingress_buffer
   import bsq_pkg::*;
 #(
@@ -36,21 +37,30 @@ module bsq_ingress_buffer
     input  logic               packet_pop_i
 );
 
-  localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned BankDepth = Depth / 2;
-  localparam int unsigned BankAddrW = AddrW - 1;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned PacketAddrW = $clog2(PacketDepth);
   localparam int unsigned BeatW = 65;
 
   typedef logic [BeatW-1:0] beat_t;
+  typedef logic [BankAddrW-1:0] bank_addr_t;
 
-  // Beats sit in an even and an odd bank, so each head is one small multiplexer
-  beat_t           bank        [2][BankDepth];
-  logic  [AddrW:0] write_ptr_q;
-  logic  [AddrW:0] read_ptr_q;
-  logic  [AddrW:0] beat_count;
-  logic            room_q;
-  logic            push;
+  function automatic bank_addr_t bank_next(bank_addr_t addr);
+    return (32'(addr) == BankDepth - 1) ? '0 : addr + 1'b1;
+  endfunction
+
+  // Beats sit in an even and an odd bank, so each head is one small
+  // multiplexer. Pointers are a bank address and a bank bit, so a depth that
+  // is not a power of two wraps without arithmetic on the whole pointer.
+  beat_t                   bank         [2][BankDepth];
+  bank_addr_t              write_addr_q;
+  logic                    write_odd_q;
+  bank_addr_t              read_addr_q;
+  logic                    read_odd_q;
+  logic       [CountW-1:0] beat_count_q;
+  logic                    room_q;
+  logic                    push;
 
   // Packet values
   typedef struct packed {
@@ -70,11 +80,10 @@ module bsq_ingress_buffer
   // and does not wait for a clock edge to clear the room flag.
   assign s_tready_o = room_q && init_done_i && rst_ni;
   assign stall_o = s_tvalid_i && !room_q && init_done_i;
-  assign beat_count = write_ptr_q - read_ptr_q;
   assign packet_count = packet_write_q - packet_read_q;
 
   always_ff @(posedge clk_i) begin
-    if (push) bank[write_ptr_q[0]][write_ptr_q[AddrW-1:1]] <= {s_tlast_i, s_tdata_i};
+    if (push) bank[write_odd_q][write_addr_q] <= {s_tlast_i, s_tdata_i};
   end
 
   // The first beat of a packet brings the kind bits and latches the session
@@ -89,50 +98,51 @@ module bsq_ingress_buffer
 
   // Room is registered and ignores the pops of the same cycle, so TREADY only
   // drives a flop. It can drop one cycle early when the buffer is nearly full.
-  logic [AddrW:0] beats_next;
-  logic           packets_full;
+  logic [CountW-1:0] beats_next;
+  logic              packets_full;
 
-  assign beats_next = beat_count + (AddrW + 1)'(push);
+  assign beats_next = beat_count_q + CountW'(push);
   assign packets_full = (push && s_tlast_i) ? packet_count >= (PacketAddrW + 1)'(PacketDepth - 1) :
       packet_count == (PacketAddrW + 1)'(PacketDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
+      write_addr_q <= '0;
+      write_odd_q <= 1'b0;
+      read_addr_q <= '0;
+      read_odd_q <= 1'b0;
+      beat_count_q <= '0;
       packet_write_q <= '0;
       packet_read_q <= '0;
       in_packet_q <= 1'b0;
       room_q <= 1'b0;
     end else begin
+      beat_count_q <= beats_next - CountW'(pop_i);
       if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
+        write_odd_q <= !write_odd_q;
+        if (write_odd_q) write_addr_q <= bank_next(write_addr_q);
         in_packet_q <= !s_tlast_i;
         if (s_tlast_i) packet_write_q <= packet_write_q + 1'b1;
       end
-      read_ptr_q <= read_ptr_q + (AddrW + 1)'(pop_i);
+      if (pop_i[1] || (pop_i[0] && read_odd_q)) read_addr_q <= bank_next(read_addr_q);
+      if (pop_i[0]) read_odd_q <= !read_odd_q;
       if (packet_pop_i) packet_read_q <= packet_read_q + 1'b1;
-      room_q <= beats_next < (AddrW + 1)'(Depth) &&
-          ((push ? !s_tlast_i : in_packet_q) || !packets_full);
+      room_q <= beats_next < CountW'(Depth) && ((push ? !s_tlast_i : in_packet_q) || !packets_full);
     end
   end
 
   // Heads
-  logic  [BankAddrW-1:0] even_addr;
-  logic  [BankAddrW-1:0] odd_addr;
-  logic                  odd_first;
-  beat_t                 even_beat;
-  beat_t                 odd_beat;
+  bank_addr_t even_addr;
+  beat_t      even_beat;
+  beat_t      odd_beat;
 
-  assign odd_first = read_ptr_q[0];
-  assign odd_addr = read_ptr_q[AddrW-1:1];
-  assign even_addr = read_ptr_q[AddrW-1:1] + BankAddrW'(odd_first);
+  assign even_addr = read_odd_q ? bank_next(read_addr_q) : read_addr_q;
   assign even_beat = bank[0][even_addr];
-  assign odd_beat = bank[1][odd_addr];
-  assign head_one_o = beat_count != '0;
-  assign head_two_o = beat_count > 1;
-  assign {head0_last_o, head0_data_o} = odd_first ? odd_beat : even_beat;
-  assign {head1_last_o, head1_data_o} = odd_first ? even_beat : odd_beat;
+  assign odd_beat = bank[1][read_addr_q];
+  assign head_one_o = beat_count_q != '0;
+  assign head_two_o = beat_count_q > CountW'(1);
+  assign {head0_last_o, head0_data_o} = read_odd_q ? odd_beat : even_beat;
+  assign {head1_last_o, head1_data_o} = read_odd_q ? even_beat : odd_beat;
   assign packet_user_o = packet[packet_read_q[PacketAddrW-1:0]].user;
   assign packet_cfg_o = packet[packet_read_q[PacketAddrW-1:0]].cfg;
   assign packet_arrival_o = packet[packet_read_q[PacketAddrW-1:0]].arrival;
@@ -140,20 +150,25 @@ module bsq_ingress_buffer
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (Depth >= 4 && (1 << AddrW) == Depth);
+    assert (Depth >= 4 && Depth % 2 == 0);
     assert (PacketDepth >= 2 && (1 << PacketAddrW) == PacketDepth);
   end
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_count) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_count_q) <= Depth);
   a_no_packet_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(packet_count) <= PacketDepth);
   a_pop_available :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pop_i) <= 32'(beat_count));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i != 2'd3 &&
+      32'(pop_i) <= 32'(beat_count_q));
   a_packet_pop_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !packet_pop_i || packet_count != '0);
   a_no_ready_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_i || !s_tready_o);
+  a_pointers_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(write_addr_q) * 2 + 32'(write_odd_q) - 32'(read_addr_q) * 2 - 32'(read_odd_q) +
+       Depth) % Depth == 32'(beat_count_q) % Depth);
 `endif
 
 endmodule

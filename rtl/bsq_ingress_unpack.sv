@@ -1,7 +1,7 @@
 // Nibble-count decompressor of the ingress.
-// A two-beat window holds the current beat and the next one. Each cycle the
+// The two oldest beats of the elastic buffer are the window. Each cycle the
 // code at the nibble pointer is decoded into one 64-bit word and the pointer
-// moves past it, dropping the beats it has left behind. The word count comes
+// moves past it, popping the beats it has left behind. The word count comes
 // with the start command. The end of a packet is reported once its TLAST beat
 // has been consumed, on the last word when the lengths agree and as a separate
 // item without a word when the packet is short or long.
@@ -37,43 +37,57 @@ module bsq_ingress_unpack
     DecSkip
   } dec_state_e;
 
-  dec_state_e         state_q;
-  logic       [  1:0] win_count_q;
-  logic       [ 63:0] win_data_q   [2];
-  logic               win_last_q   [2];
-  logic       [  3:0] ptr_q;
-  logic       [  3:0] left_q;
+  dec_state_e        state_q;
+  logic       [ 1:0] win_count;
+  logic       [63:0] win_data  [2];
+  logic              win_last  [2];
+  logic       [ 3:0] ptr_q;
+  logic       [ 3:0] left_q;
+
+  assign win_count   = head_two_i ? 2'd2 : {1'b0, head_one_i};
+  assign win_data[0] = head0_data_i;
+  assign win_data[1] = head1_data_i;
+  assign win_last[0] = head0_last_i;
+  assign win_last[1] = head1_last_i;
 
   // Code at the pointer
-  logic       [  3:0] count_nibble;
-  logic       [  3:0] next_ptr;
-  logic       [127:0] window;
-  logic       [ 63:0] aligned;
-  logic               is_last;
-  logic               need_second;
-  logic               reach_end;
-  logic               fill_second;
-  logic               code_ready;
-  logic               short_packet;
-  logic               long_packet;
+  logic [  3:0] count_nibble;
+  logic [  3:0] next_ptr;
+  logic [127:0] window;
+  logic [  4:0] word_shift;
+  logic [ 63:0] word_field;
+  logic [ 63:0] word_keep;
+  logic         is_last;
+  logic         need_second;
+  logic         reach_end;
+  logic         fill_second;
+  logic         code_ready;
+  logic         short_packet;
+  logic         long_packet;
 
   // The code at nibble i ends after nibble i + 16 - c. Whether it runs into
   // the second beat (c <= i) or reaches the end of the first (c <= i + 1) is
   // worked out for every i from the window alone, so the pointer only selects.
-  logic       [ 15:0] spans;
-  logic       [ 15:0] reaches;
+  logic [ 15:0] spans;
+  logic [ 15:0] reaches;
 
   always_comb begin
     for (int i = 0; i < 16; i++) begin
-      spans[i]   = win_data_q[0][63-4*i-:4] <= 4'(i);
-      reaches[i] = 5'(win_data_q[0][63-4*i-:4]) <= 5'(i + 1);
+      spans[i]   = win_data[0][63-4*i-:4] <= 4'(i);
+      reaches[i] = 5'(win_data[0][63-4*i-:4]) <= 5'(i + 1);
     end
   end
 
-  assign window = {win_data_q[0], win_data_q[1]};
-  assign count_nibble = 4'(win_data_q[0] >> {~ptr_q, 2'b00});
+  assign window = {win_data[0], win_data[1]};
+  assign count_nibble = 4'(win_data[0] >> {~ptr_q, 2'b00});
   assign next_ptr = ptr_q + 4'd1 - count_nibble;
-  assign aligned = 64'(window >> {~ptr_q, 2'b00});
+
+  // The word is the 16 - c nibbles after the count. One shift by 15 - i + c
+  // nibbles brings them to the bottom, and the c nibbles above them, which
+  // belong to the count and the code before it, are cleared.
+  assign word_shift = {1'b0, ~ptr_q} + {1'b0, count_nibble};
+  assign word_field = 64'(window >> {word_shift, 2'b00});
+  assign word_keep = {64{1'b1}} >> {count_nibble, 2'b00};
   assign is_last = left_q == 4'd1;
   assign need_second = spans[ptr_q];
   assign reach_end = reaches[ptr_q];
@@ -81,10 +95,10 @@ module bsq_ingress_unpack
 
   // A code that runs past a TLAST beat is decided without waiting for the
   // beat after it, which belongs to the next packet.
-  assign code_ready = win_count_q != '0 && (!need_second || win_count_q == 2'd2 || win_last_q[0]);
-  assign short_packet = is_last ? (win_last_q[0] && need_second) :
-      (win_last_q[0] && reach_end) || (fill_second && win_last_q[1]);
-  assign long_packet = need_second ? !win_last_q[1] : !win_last_q[0];
+  assign code_ready = win_count != '0 && (!need_second || win_count == 2'd2 || win_last[0]);
+  assign short_packet = is_last ? (win_last[0] && need_second) :
+      (win_last[0] && reach_end) || (fill_second && win_last[1]);
+  assign long_packet = need_second ? !win_last[1] : !win_last[0];
 
   // Item and beats consumed
   logic       [1:0] consume;
@@ -96,7 +110,7 @@ module bsq_ingress_unpack
   always_comb begin
     item_valid_o = 1'b0;
     item_has_word_o = 1'b0;
-    item_word_o = aligned >> {count_nibble, 2'b00};
+    item_word_o = word_field & word_keep;
     item_end_o = 1'b0;
     first_valid_o = 1'b0;
     consume = 2'd0;
@@ -107,7 +121,7 @@ module bsq_ingress_unpack
 
     unique case (state_q)
       DecIdle: begin
-        first_valid_o = win_count_q != '0;
+        first_valid_o = win_count != '0;
         if (cmd_valid_i) begin
           state_d = cmd_skip_i ? DecSkip : DecParse;
           left_d  = cmd_words_i;
@@ -120,7 +134,7 @@ module bsq_ingress_unpack
         if (short_packet) begin
           item_end_o = 1'b1;
           if (fire) begin
-            consume = win_last_q[0] ? 2'd1 : 2'd2;
+            consume = win_last[0] ? 2'd1 : 2'd2;
             ptr_d   = '0;
             state_d = DecIdle;
           end
@@ -143,9 +157,9 @@ module bsq_ingress_unpack
       end
 
       DecSkip: begin
-        item_valid_o = win_count_q != '0 && win_last_q[0];
+        item_valid_o = win_count != '0 && win_last[0];
         item_end_o   = 1'b1;
-        if (win_count_q != '0 && (!win_last_q[0] || item_ready_i)) consume = 2'd1;
+        if (win_count != '0 && (!win_last[0] || item_ready_i)) consume = 2'd1;
         if (item_valid_o && item_ready_i) state_d = DecIdle;
       end
 
@@ -153,65 +167,24 @@ module bsq_ingress_unpack
     endcase
   end
 
-  // Window refill
-  logic [ 1:0] remain;
-  logic [63:0] win_data_d  [2];
-  logic        win_last_d  [2];
-  logic [ 1:0] win_count_d;
-
-  assign remain = win_count_q - consume;
-
-  always_comb begin
-    win_data_d = win_data_q;
-    win_last_d = win_last_q;
-    pop_o = 2'd0;
-    unique case (remain)
-      2'd2: ;
-      2'd1: begin
-        if (consume != 2'd0) begin
-          win_data_d[0] = win_data_q[1];
-          win_last_d[0] = win_last_q[1];
-        end
-        win_data_d[1] = head0_data_i;
-        win_last_d[1] = head0_last_i;
-        pop_o = {1'b0, head_one_i};
-      end
-      default: begin
-        win_data_d[0] = head0_data_i;
-        win_last_d[0] = head0_last_i;
-        win_data_d[1] = head1_data_i;
-        win_last_d[1] = head1_last_i;
-        pop_o = head_two_i ? 2'd2 : {1'b0, head_one_i};
-      end
-    endcase
-    win_count_d = remain + pop_o;
-  end
-
-  always_ff @(posedge clk_i) begin
-    win_data_q <= win_data_d;
-    win_last_q <= win_last_d;
-  end
+  assign pop_o = consume;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DecIdle;
-      win_count_q <= '0;
-      ptr_q <= '0;
-      left_q <= '0;
+      ptr_q   <= '0;
+      left_q  <= '0;
     end else begin
       state_q <= state_d;
-      win_count_q <= win_count_d;
-      ptr_q <= ptr_d;
-      left_q <= left_d;
+      ptr_q   <= ptr_d;
+      left_q  <= left_d;
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
   a_consume_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume <= win_count_q);
-  a_window_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_count_q <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume <= win_count);
   a_start_at_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != DecIdle || ptr_q == '0);
   a_cmd_in_idle :

@@ -36,30 +36,32 @@ module bsq_predecoder #(
   localparam int unsigned Verts = FrameBits;
 
   typedef logic [Verts-1:0] plane_t;
+  typedef logic [Rows-1:0][Cols:0] skew_t;
 
-  // Bit of a plane, zero off the frame
-  function automatic logic plane_bit(plane_t plane, int y, int x);
-    if (y < 0 || y >= int'(Rows) || x < 0 || x >= int'(Cols)) return 1'b0;
-    return plane[y*Cols+x];
-  endfunction
+  // Row skew. The diagonal neighbors of (x, y) in rows y - 1 and y + 1 sit in
+  // columns x - rho and x + 1 - rho, with rho = (y + basis) mod 2. We shift
+  // every row r with rho(r) = 0 up by one column, so that those neighbors are
+  // always columns x and x + 1 of the skewed row, and no vertex needs its own
+  // basis multiplexer.
+  logic basis_q;
 
-  // Other end of a space slot. Row parity rho = (y + basis) mod 2 moves the
-  // left and right ends one column down when set.
-  function automatic logic slot_bit(plane_t plane, int y, int x, slot_e slot, int rho);
-    case (slot)
-      SlotUpLeft: return plane_bit(plane, y - 1, x - rho);
-      SlotUpRight: return plane_bit(plane, y - 1, x + 1 - rho);
-      SlotDownLeft: return plane_bit(plane, y + 1, x - rho);
-      SlotDownRight: return plane_bit(plane, y + 1, x + 1 - rho);
-      default: return 1'b0;
-    endcase
+  function automatic skew_t skew(plane_t plane, logic basis);
+    skew_t result;
+    for (int r = 0; r < int'(Rows); r++) begin
+      for (int c = 0; c <= int'(Cols); c++) begin
+        logic unshifted;
+        logic shifted;
+        unshifted = (c < int'(Cols)) ? plane[r*Cols+c] : 1'b0;
+        shifted = (c > 0) ? plane[r*Cols+c-1] : 1'b0;
+        result[r][c] = ((r % 2 == 1) ^ basis) ? unshifted : shifted;
+      end
+    end
+    return result;
   endfunction
 
   // Window geometry
-  logic              basis_q;
-  logic   [Rows-1:0] row_ok_q;
-  logic   [Cols-1:0] col_ok_q;
-  plane_t            corner;
+  logic [Rows-1:0] row_ok_q;
+  logic [Cols-1:0] col_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,13 +79,8 @@ module bsq_predecoder #(
     end
   end
 
-  for (genvar y = 0; y < Rows; y++) begin : g_corner_row
-    for (genvar x = 0; x < Cols; x++) begin : g_corner_col
-      assign corner[y*Cols+x] = row_ok_q[y] && col_ok_q[x];
-    end
-  end
-
-  // Line buffer: Z below A (lone marks only), A going out, B being judged
+  // Line buffer: Z below A (lone marks only), A going out, B being judged.
+  // A register whose layer is not valid holds zeros, so no consumer gates it.
   logic                 z_valid_q;
   plane_t               z_lone_q;
   logic                 a_valid_q;
@@ -102,95 +99,109 @@ module bsq_predecoder #(
   logic                 out_fire;
   logic                 judge;
   logic                 shift;
-  plane_t               below;
-  plane_t               here;
+  logic                 flush;
+  logic                 above_open;
   plane_t               above;
   plane_t               lone;
-  plane_t               lone_above;
-  plane_t               lone_below;
   logic   [2*Verts-1:0] pair;
   plane_t               pair_first;
 
-  // Layers are stored cut to the corner
-  assign below = a_valid_q ? a_events_q : '0;
-  assign here = b_events_q;
-  assign above = layer_valid_i && !b_last_q ? layer_i.events & corner : '0;
-  assign lone_above = b_valid_q ? lone : '0;
-  assign lone_below = z_valid_q ? z_lone_q : '0;
+  // The input layer is cut to the corner. It counts as the layer above only
+  // while B is not the window's last layer, and B takes it in that form,
+  // because B is never the last layer when a new layer enters.
+  assign above_open = layer_valid_i && !b_last_q;
 
-  // Lone defects of layer B
-  for (genvar y = 0; y < Rows; y++) begin : g_lone_row
-    for (genvar x = 0; x < Cols; x++) begin : g_lone_col
-      localparam int V = y * Cols + x;
-      logic       rho;
-      logic [5:0] neighbors;
-
-      assign rho = (y % 2 == 1) ^ basis_q;
-
-      always_comb begin
-        for (int s = 0; s < 4; s++) begin
-          neighbors[s] = rho ? slot_bit(here, y, x, slot_e'(s), 1) :
-              slot_bit(here, y, x, slot_e'(s), 0);
-        end
-        neighbors[SlotBelow] = below[V];
-        neighbors[SlotAbove] = above[V];
-      end
-
-      // Exactly one neighbor, from the two halves of the slot list
-      logic first_any;
-      logic second_any;
-      logic first_many;
-      logic second_many;
-
-      assign first_any = |neighbors[2:0];
-      assign second_any = |neighbors[5:3];
-      assign first_many = (neighbors[0] && neighbors[1]) || (neighbors[0] && neighbors[2]) ||
-          (neighbors[1] && neighbors[2]);
-      assign second_many = (neighbors[3] && neighbors[4]) || (neighbors[3] && neighbors[5]) ||
-          (neighbors[4] && neighbors[5]);
-      assign lone[V] = here[V] && !b_erased_q[V] && (first_any != second_any) && !first_many &&
-          !second_many;
+  for (genvar y = 0; y < Rows; y++) begin : g_above_row
+    logic row_open;
+    assign row_open = above_open && row_ok_q[y];
+    for (genvar x = 0; x < Cols; x++) begin : g_above_col
+      assign above[y*Cols+x] = layer_i.events[y*Cols+x] && row_open && col_ok_q[x];
     end
   end
 
-  // Marks of layer A. A lone defect has one defect neighbor, so a lone
-  // neighbor is always its partner.
+  // Lone defects of layer B. Each group of neighbors (the row above, the row
+  // below, the two time neighbors) has none, one or two defects, and a lone
+  // defect has exactly one group with exactly one.
+  skew_t                      here_skew;
+  logic  [Rows-1:0][Cols-1:0] group_none;
+  logic  [Rows-1:0][Cols-1:0] group_one;
+
+  assign here_skew = skew(b_events_q, basis_q);
+
+  always_comb begin
+    for (int r = 0; r < int'(Rows); r++) begin
+      for (int c = 0; c < int'(Cols); c++) begin
+        group_none[r][c] = !(here_skew[r][c] || here_skew[r][c+1]);
+        group_one[r][c]  = here_skew[r][c] ^ here_skew[r][c+1];
+      end
+    end
+  end
+
+  for (genvar y = 0; y < Rows; y++) begin : g_lone_row
+    for (genvar x = 0; x < Cols; x++) begin : g_lone_col
+      localparam int V = y * Cols + x;
+      logic up_none;
+      logic up_one;
+      logic down_none;
+      logic down_one;
+      logic time_none;
+      logic time_one;
+
+      if (y > 0) begin : g_up
+        assign up_none = group_none[y-1][x];
+        assign up_one  = group_one[y-1][x];
+      end else begin : g_no_up
+        assign up_none = 1'b1;
+        assign up_one  = 1'b0;
+      end
+
+      if (y < Rows - 1) begin : g_down
+        assign down_none = group_none[y+1][x];
+        assign down_one  = group_one[y+1][x];
+      end else begin : g_no_down
+        assign down_none = 1'b1;
+        assign down_one  = 1'b0;
+      end
+
+      assign time_none = !(a_events_q[V] || above[V]);
+      assign time_one = a_events_q[V] ^ above[V];
+      assign lone[V] = b_events_q[V] && !b_erased_q[V] &&
+          ((up_one && down_none && time_none) || (down_one && up_none && time_none) ||
+           (time_one && up_none && down_none));
+    end
+  end
+
+  // Marks of layer A. A lone defect has one defect neighbor, so at most one
+  // of its neighbors is lone, and that one is its partner.
+  skew_t lone_skew;
+
+  assign lone_skew = skew(a_lone_q, basis_q);
+
   for (genvar y = 0; y < Rows; y++) begin : g_pair_row
     for (genvar x = 0; x < Cols; x++) begin : g_pair_col
       localparam int V = y * Cols + x;
-      logic  rho;
-      logic  up_left;
-      logic  up_right;
-      logic  down_left;
-      logic  down_right;
-      pair_e mark;
+      logic up_left;
+      logic up_right;
+      logic down_any;
 
-      assign rho = (y % 2 == 1) ^ basis_q;
-
-      always_comb begin
-        up_left    = slot_bit(a_lone_q, y, x, SlotUpLeft, 0);
-        up_right   = slot_bit(a_lone_q, y, x, SlotUpRight, 0);
-        down_left  = slot_bit(a_lone_q, y, x, SlotDownLeft, 0);
-        down_right = slot_bit(a_lone_q, y, x, SlotDownRight, 0);
-        if (rho) begin
-          up_left    = slot_bit(a_lone_q, y, x, SlotUpLeft, 1);
-          up_right   = slot_bit(a_lone_q, y, x, SlotUpRight, 1);
-          down_left  = slot_bit(a_lone_q, y, x, SlotDownLeft, 1);
-          down_right = slot_bit(a_lone_q, y, x, SlotDownRight, 1);
-        end
+      if (y > 0) begin : g_up
+        assign up_left  = lone_skew[y-1][x];
+        assign up_right = lone_skew[y-1][x+1];
+      end else begin : g_no_up
+        assign up_left  = 1'b0;
+        assign up_right = 1'b0;
       end
 
-      always_comb begin
-        mark = PairNone;
-        if (a_lone_q[V]) begin
-          if (up_left) mark = PairUpLeft;
-          else if (up_right) mark = PairUpRight;
-          else if (lone_below[V]) mark = PairBelow;
-        end
+      if (y < Rows - 1) begin : g_down
+        assign down_any = lone_skew[y+1][x] || lone_skew[y+1][x+1];
+      end else begin : g_no_down
+        assign down_any = 1'b0;
       end
 
-      assign pair[2*V+:2]  = mark;
-      assign pair_first[V] = a_lone_q[V] && (down_left || down_right || lone_above[V]);
+      // PairUpLeft, PairUpRight and PairBelow are 1, 2 and 3
+      assign pair[2*V]     = a_lone_q[V] && (up_left || z_lone_q[V]);
+      assign pair[2*V+1]   = a_lone_q[V] && (up_right || z_lone_q[V]);
+      assign pair_first[V] = a_lone_q[V] && (down_any || lone[V]);
     end
   end
 
@@ -203,6 +214,7 @@ module bsq_predecoder #(
   assign shift = judge && (!a_valid_q || out_fire);
   assign layer_ready_o = !b_valid_q || shift;
   assign in_fire = layer_valid_i && layer_ready_o;
+  assign flush = start_i || load_abort_i;
 
   assign out_o = '{
           t: a_t_q,
@@ -219,31 +231,58 @@ module bsq_predecoder #(
       z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
-    end else if (start_i || load_abort_i) begin
+      b_last_q  <= 1'b0;
+    end else if (flush) begin
       z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
+      b_last_q  <= 1'b0;
     end else begin
       if (shift) z_valid_q <= a_valid_q;
       else if (out_fire) z_valid_q <= 1'b0;
       if (shift || out_fire) a_valid_q <= shift;
-      if (shift || in_fire) b_valid_q <= in_fire;
+      if (shift || in_fire) begin
+        b_valid_q <= in_fire;
+        b_last_q  <= in_fire && layer_i.last;
+      end
+    end
+  end
+
+  // Planes are cleared with their valid bit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_lone_q   <= '0;
+      a_events_q <= '0;
+      a_lone_q   <= '0;
+      b_events_q <= '0;
+    end else if (flush) begin
+      z_lone_q   <= '0;
+      a_events_q <= '0;
+      a_lone_q   <= '0;
+      b_events_q <= '0;
+    end else begin
+      if (shift) begin
+        z_lone_q   <= a_lone_q;
+        a_events_q <= b_events_q;
+        a_lone_q   <= lone;
+      end else if (out_fire) begin
+        z_lone_q   <= '0;
+        a_events_q <= '0;
+        a_lone_q   <= '0;
+      end
+      if (in_fire) b_events_q <= above;
+      else if (shift) b_events_q <= '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (shift) begin
-      z_lone_q   <= a_lone_q;
       a_t_q      <= b_t_q;
       a_last_q   <= b_last_q;
-      a_events_q <= b_events_q;
       a_erased_q <= b_erased_q;
-      a_lone_q   <= lone;
     end
     if (in_fire) begin
       b_t_q      <= layer_i.t;
-      b_last_q   <= layer_i.last;
-      b_events_q <= layer_i.events & corner;
       b_erased_q <= layer_i.erased;
     end
   end
@@ -275,6 +314,10 @@ module bsq_predecoder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_valid_q && b_last_q && in_fire));
   a_nothing_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(a_valid_q && a_last_q && b_valid_q));
+  a_empty_planes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_valid_q || (b_events_q == '0 && !b_last_q)) && (a_valid_q || a_events_q == '0) &&
+      (z_valid_q || z_lone_q == '0));
 `endif
 
 endmodule

@@ -364,10 +364,9 @@ module tb_ingress;
     if (m_round == 65535) cov_round_wrap++;
     m_round = (m_round + 1) % 65536;
     m_slot  = (m_slot + 1) % Slots;
-    if (!readout) begin
-      if (m_ers_slot == ErsDepth - 1) cov_ers_slot_wrap++;
-      m_ers_slot = (m_ers_slot + 1) % ErsDepth;
-    end
+    // Every packet is a round, the readout included, and takes an erasure slot
+    if (m_ers_slot == ErsDepth - 1) cov_ers_slot_wrap++;
+    m_ers_slot = (m_ers_slot + 1) % ErsDepth;
     return e;
   endfunction
 
@@ -698,11 +697,9 @@ module tb_ingress;
         end
       end
     end
-    // Erasure slot and words. A readout takes no erasure slot.
-    if (!e.readout) begin
-      if (begin_ers_slot != e.ers_slot) fail({id, ": erasure slot of the begin"});
-      if (int'(round_evt.ers_slot) != e.ers_slot) fail({id, ": erasure slot"});
-    end
+    // Erasure slot and words
+    if (begin_ers_slot != e.ers_slot) fail({id, ": erasure slot of the begin"});
+    if (int'(round_evt.ers_slot) != e.ers_slot) fail({id, ": erasure slot"});
     if (begin_erasure != e.erasure || round_evt.erasure != e.erasure) fail({id, ": erasure bit"});
     if (e.ers_prefix ? got_ers_words.size() > e.ers_words.size() :
         got_ers_words.size() != e.ers_words.size()) begin
