@@ -81,7 +81,6 @@ module bsq_predecoder #(
 
   // Line buffer: Z below A (lone marks only), A going out, B being judged.
   // A register whose layer is not valid holds zeros, so no consumer gates it.
-  logic                 z_valid_q;
   plane_t               z_lone_q;
   logic                 a_valid_q;
   logic   [ LayerW-1:0] a_t_q;
@@ -228,18 +227,14 @@ module bsq_predecoder #(
   // Buffer shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       b_last_q  <= 1'b0;
     end else if (flush) begin
-      z_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       b_last_q  <= 1'b0;
     end else begin
-      if (shift) z_valid_q <= a_valid_q;
-      else if (out_fire) z_valid_q <= 1'b0;
       if (shift || out_fire) a_valid_q <= shift;
       if (shift || in_fire) begin
         b_valid_q <= in_fire;
@@ -314,6 +309,16 @@ module bsq_predecoder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_valid_q && b_last_q && in_fire));
   a_nothing_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(a_valid_q && a_last_q && b_valid_q));
+  // Z holds a layer only while the layer below A is in the window
+  logic z_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) z_valid_q <= 1'b0;
+    else if (flush) z_valid_q <= 1'b0;
+    else if (shift) z_valid_q <= a_valid_q;
+    else if (out_fire) z_valid_q <= 1'b0;
+  end
+
   a_empty_planes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (b_valid_q || (b_events_q == '0 && !b_last_q)) && (a_valid_q || a_events_q == '0) &&
