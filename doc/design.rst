@@ -149,10 +149,10 @@ leaves, because a dropped early load must apply the carry again.
 
 The closed top layer of a session comes from the readout. A readout packet
 carries no erasure bits (one with the erasure bit is malformed), so that
-layer has no erased edge. The readout also takes no erasure slot: its begin
-names the slot that the next session's first round will use, and clears it.
-The store therefore runs the scan of that layer blank, which writes a zero
-bitmap whatever the slot holds by then.
+layer has no erased edge. The readout takes an erasure slot like any other
+round, and its begin clears that slot because no erasure word follows. The
+store runs the scan of that layer blank all the same, so the layer's bitmap
+is zero whatever the slot holds by the time the window loads.
 
 Erasure ring layout
 ^^^^^^^^^^^^^^^^^^^
