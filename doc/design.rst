@@ -511,33 +511,38 @@ Stage  Work
 A      neighbor slots and the four words (``bsq_growth_neighbors``), read
 B      read data, fields extracted, newer writes forwarded
 C      erasure queries, root lookup sent with the entry's tag
-H1-H4  waiting for the root, which the table answers five cycles later
+H1-H5  waiting for the root, which the table answers five cycles later
 E      judged against its root, one action a cycle
 W      plane write of the changed columns
 =====  ==================================================================
 
-An entry does not carry its words. It keeps only what it can change or must
-read: the state column of its own word (its g), the label columns of the
-neighbors' row in each of its four words (one column with 8-bit labels, two
-with 9-bit labels), the g and erasure flag of each neighbor, and its own
-label for the lookup. These are the only columns it writes, and the write in
-stage W has a column enable per column, so the rest of the word is never
-touched. Stage E raises g, absorbs an untouched neighbor (label, table update
-of size and commit, push), appends a fusion entry for another label or a
-boundary, and pushes the entry back unless every edge is complete, exactly as
-in the grow-phase rule of the specification. The entry leaves E in the cycle
-of its last action, and all of its changes are merged into its held columns
-there and go out together.
+An entry does not carry its words. The hold stages keep only what an entry
+can change or must read at E: the state column of its own word (its g), the
+label columns of the neighbors' row in each of its four words (one column
+with 8-bit labels, two with 9-bit labels), the g of each neighbor, the slot
+records and the root. The lookup label and the erasure queries are needed in
+C alone and stay there. These columns are the only ones an entry writes, and
+the write in stage W has a column enable per column, so the rest of the word
+is never touched. Stage E raises g, absorbs an untouched neighbor (label,
+table update of size and commit, push), appends a fusion entry for another
+label or a boundary, and pushes the entry back unless every edge is
+complete, exactly as in the grow-phase rule of the specification. The entry
+leaves E in the cycle of its last action, and all of its changes are merged
+into its held columns there and go out together.
 
-Forwarding makes the pipeline give the results of one entry at a time. When
-an entry leaves E, its columns go to every younger entry in C to H4 whose
-words they meet, and the new g of its vertex goes to every younger entry
-that has it as a neighbor. An entry in B was read too early to see the write
-of the read cycle (a register file returns garbage in the column being
-written), the write after it and the entry leaving E at that moment, so
-those three are laid over its read data, oldest first. The words of one
-entry lie in four different banks, so a leaving entry meets at most one word
-of a younger entry. The hazard cases are:
+Forwarding makes the pipeline give the results of one entry at a time. Stage
+B takes the read data in two steps. A register file returns garbage in a
+column written in the read cycle, so the write of that cycle is laid over the
+read data first. The lookup label and the erasure flags come from this copy,
+because they never change during growth. The write after the read cycle and
+the entry leaving E at that moment are then forwarded into the held columns
+and the neighbors' g, oldest first. When an entry leaves E, its columns go to
+every younger entry in C to H5 whose words they meet, matched by bank,
+address and column. The entry changes exactly one g (its own), so a
+neighbor's g is forwarded by comparing the neighbor's word and lane with the
+leaving entry's own word and lane, not by picking it out of the column. The
+words of one entry lie in four different banks, so a leaving entry meets at
+most one word of a younger entry. The hazard cases are:
 
 * Two entries on one word, for example (t 5, y 8, x 2) and (t 5, y 8, x 3),
   both rewrite the state column. The younger one sees the older one's g in
@@ -550,12 +555,16 @@ of a younger entry. The hazard cases are:
   the entries in order gives.
 * Two entries that absorb different lanes of one label column both keep the
   other's label, because the younger one holds the older one's column.
+* An entry read in the cycle of a write to its own word gets its label and
+  erasure flags from the write, not from the garbage the register file
+  returns.
 
 Roots come back in order, five or more cycles after the lookup (more when the
 table goes round a longer parent chain). Each answer carries the tag of its
-entry and lands on that entry wherever it is, and E waits for it when it
-comes late. The erasure answers land the same way, two cycles after the
-query. No union happens in the grow phase, so the lookups see the forest as
+entry and lands on that entry wherever it is, normally in H5, so E judges
+the entry from flops and the table's answer never runs into the evaluate
+logic. E waits one cycle more when the answer comes late. The erasure
+answers land the same way, two cycles after the query. No union happens in the grow phase, so the lookups see the forest as
 it was at the start of the step. The table takes an attribute update from E
 together with the lookup from C in one cycle.
 
@@ -565,29 +574,60 @@ action, and one more when its last action is an absorb and it is also pushed
 back, because the frontier takes one push a cycle), an entry with more than
 one erasure query (one cycle a further query), a cluster-table go-round (the
 first lookup of a label whose parent is not a root, about five cycles), and
-the pipeline fill and drain of about twelve cycles at every step.
+the pipeline fill and drain at every step, about one cycle a stage.
 
 Fusion phase and step boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The fusion list is held in flops (``fusion_depth`` entries, 64 in every
-build). The depth counts every append, but an entry equal to one of the last
-four stored entries is not stored again, because its union would find both
-labels already joined and only cost the table a go-round. The entries are
-issued in order at one union a cycle while the table is ready, and a
-boundary entry as an attribute update. A union whose second
-label is a cluster that is still exactly its pair also reads the
-neighborhood of the pair vertex named in the entry, finds its partner (the
-one neighbor under the pair's label) and pushes both vertices, the earlier
-first. That costs two cycles more than a plain union. After load, one find is
-issued, and its answer, which comes after every earlier operation, makes the
+The fusion list sits in a one-port RAM behind ``bsq_ram_1p``, one entry a
+word. The grow phase only writes it and the fusion phase only reads it, so
+the one port is enough. Appends are stored one cycle after E makes them, and
+the grow phase ends only when the last one is stored. The depth counts every
+append, but an entry equal to one of the last four stored entries is not
+stored again, because its union would find both labels already joined and
+only cost the table a go-round. The fusion phase reads the list ahead into a
+two-entry queue of flops, so a union a cycle is issued from flops, and a
+boundary entry goes out as an attribute update.
+
+An entry is a label and a code, with no separate kind field:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Code
+   * - two labels
+     - top code bits all ones, second label in the low bits
+   * - boundary
+     - as two labels, with the first label repeated
+   * - intact pair
+     - vertex code {t * 18 + y, x} of the pair vertex, at most 5,039
+   * - width
+     - 21 bits and 192 entries with 8-bit labels (three
+       ``fakeram7_64x21``), 18 bits and 320 entries without the
+       predecoder, where no pair entry exists (five ``fakeram_64x20``)
+
+The grow phase never appends two equal labels, so a repeated label can mark
+a boundary. The first entry of a step that reaches a pair still intact names
+the pair vertex instead of the pair's label, and the pair is marked as no
+longer intact as that entry is stored. Later entries of the step on the same
+pair hold its label as usual, and by the time they are applied the pair has
+been taken in. For a pair entry the fusion phase reads the neighborhood of
+the vertex, takes the pair's label from the vertex and its partner from the
+one neighbor under that label, issues the union and pushes both vertices,
+the earlier first. That takes five cycles instead of one. The layer comes
+back from t * 18 + y by a multiply with 911 and a shift by 14, which is exact
+for every window layer.
+
+After load, one find is issued, and its answer, which comes after every earlier operation, makes the
 table's active count exact. After a fusion phase the next grow phase starts
 at once instead: the first root answer of the step comes after every union,
 so the active count is exact in that cycle. If no cluster is active the step
 is dropped there (no entry can have written the plane yet, because the roots
 it would need are all inactive) and growth ends, otherwise the step is
-counted. Growth also ends when the frontier list is empty. A push past the frontier capacity or an append past the fusion
-depth ends the window with reason 3, an allocation past the cluster capacity
+counted. Growth also ends when the frontier list is empty. A push past the
+frontier capacity or an append past the fusion depth ends the window with reason 3, an allocation past the cluster capacity
 with reason 2, and the table's oversize flag at the end of growth with
 reason 3. The result goes to the peeler as a ``grown_t``.
 
@@ -606,29 +646,47 @@ C = B = 17, p = 0.5 % with the load items offered every cycle.
 Figure                                              Value
 ==================================================  ====================
 load                                                1.00 cycles an item
-grow phases, all entries, dropped last step incl.   2.33 cycles an entry
-push-back window (mostly no action)                 1.21 cycles an entry
-same, without 16 cycles of fill a step              0.99 cycles an entry
-growth after load, mean of 20 windows               277 cycles
-growth after load, worst of 20 windows              507 cycles
+grow phases, all entries, dropped last step incl.   2.41 cycles an entry
+push-back window (mostly no action)                 1.22 cycles an entry
+same, without 16 cycles of fill a step              1.00 cycles an entry
+growth after load, mean of 20 windows               273 cycles
+growth after load, worst of 20 windows              444 cycles
 ==================================================  ====================
 
-The worst window (four steps, 226 entries, 64 fusion entries) spends 118 of
-its 507 cycles in the fusion phases, where a union whose label lost an
-earlier union of the phase costs the table a go-round, about 70 in the fill
-and drain of the grow pipeline at five grow phases, and about 80 in the
-extra cycles of entries with more than one action. The per-phase counts come
-from the engine's own cycle report (``+bsq_engine_cycles``).
+The worst window (four steps, 200 entries, 66 absorbs, 39 fusion entries)
+spends 363 of its 444 cycles in five grow phases (208 entries, the last step
+dropped), 72 in the fusion phases and 7 at the step boundaries. The
+per-phase counts come from the engine's own cycle report
+(``+bsq_engine_cycles``). The extra hold stage H5 costs one cycle of fill a
+step, and a pair entry of the fusion list takes five cycles instead of the
+four it took when the entry held the pair's label. Without these two costs
+the same 20 windows take 268 cycles on average and 437 at worst.
 
-``make synth UNIT=bsq_growth_engine`` gives 97,950 ASAP7 cells for the
-engine with its frontier list, fusion list and hold stages, against a budget
-of 9,500, and a worst setup slack of -935 ps at the slow corner before
-placement with 7,063 failing endpoints. The worst paths run from the root
-answer through the evaluate stage and the pipeline advance to the plane read
-address of stage A, because the whole pipeline stalls together. About half
-of the pipeline's cells are in the forwarding of held columns into every hold
-stage and in the bank crossbars of the plane reads and writes. Both misses
-are open.
+``make synth UNIT=bsq_growth_engine`` gives the figures below for the engine
+with its frontier list, fusion list and hold stages, against a budget of
+9,500 cells. The fusion list adds three ``fakeram7_64x21`` (3.9 kbit).
+
+=====================================  ============
+Module                                 Cells
+=====================================  ============
+engine (load, fusion phase, control)   30,558
+grow pipeline                          52,748
+frontier list                          1,521
+neighbor slots, three instances        1,788
+fusion list RAM wrapper                46
+total                                  86,658
+=====================================  ============
+
+No path from one flop to another fails at 600 MHz at the slow corner before
+placement. The 867 failing endpoints are output ports, timed against the
+30 % of the period that the SDC leaves to the logic outside the unit: the
+plane write data (768, at most -200 ps), the plane read address from the
+load item (-273 ps), and the table and erasure requests of stage E. The
+budget is missed by a factor of nine. The pipeline has 4,327 flops, most of
+them the held label and state columns of the entries from B to W, and its
+logic is mostly the forwarding into them and the bank crossbars of the plane
+reads and writes. The engine's own cells were not broken down further. Its
+load datapath works on whole 192-bit words.
 
 Peeler
 ~~~~~~
@@ -842,7 +900,10 @@ Memories and budget
 
 RAMs are reached only through ``bsq_ram_1p`` and ``bsq_ram_1r1w``, which
 have a one-cycle read latency. With ``BSQ_ASAP7_MACROS`` defined the
-one-port wrapper maps 256 x 64 onto ``fakeram_256x64``, and the 1R1W wrapper
+one-port wrapper maps 256 x 64 onto ``fakeram_256x64`` and other shapes above
+4,096 bits, or smaller ones when the client sets ``Macro``, onto banks of 64
+words tiled from ``fakeram_64x20``, or from ``fakeram7_64x21`` where that
+takes fewer tiles. The 1R1W wrapper
 maps any shape above 4,096 bits onto 64-bit wide tiles of
 ``fakeregfile_64x64`` (up to 64 words) or ``fakeregfile_128x64`` (up to 128
 words). Smaller shapes stay in flops unless the client sets ``Macro``. The
@@ -887,8 +948,16 @@ default build uses these memories:
      - 2 copies of 64 x 32
      - 8
      - 2 x ``fakeregfile_64x64``
+   * - fusion list
+     - growth engine
+     - 192 x 21, one port
+     - 3.9
+     - 3 x ``fakeram7_64x21``
 
-The macros add up to 25, or 124 kbit against the limit of 128 kbit. Without
+The macros add up to 28, or 131,008 bits (127.9 kbit) against the limit of
+128 kbit. The build without the predecoder keeps a 320 x 18 fusion list in
+five ``fakeram_64x20`` instead, because that build is not held to the area
+limits. Without
 the erasure ring this macro list is the one ``make synth`` reports for the
 default build. The erasure ring has not been through a full-design
 ``make synth`` run yet. The

@@ -115,6 +115,7 @@ module bsq_growth_engine
     StFuse,
     StPairRead,
     StPairData,
+    StPairMerge,
     StPairPush,
     StDone,
     StAbort,
@@ -372,29 +373,102 @@ module bsq_growth_engine
       .fusion_entry_o  (pipe_fusion_entry)
   );
 
-  // Fusion list
-  logic    [FusionDepth-1:0][$bits(fusion_t)-1:0] fusion_q;
-  logic    [    FusionW-1:0]                      fusion_count_q;
-  logic    [    FusionW-1:0]                      fusion_index_q;
-  logic                                           fusion_full;
-  logic    [    FusionW-1:0]                      fusion_appended_q;
-  logic    [RecentDepth-1:0]                      recent_valid_q;
-  logic    [RecentDepth-1:0][         2*LabelW:0] recent_q;
-  logic    [     2*LabelW:0]                      fusion_key;
-  logic                                           fusion_repeat;
-  logic                                           fusion_store;
-  fusion_t                                        fusion_head;
-  logic                                           fusion_next;
+  // Fusion list, one entry a RAM word. The first entry of a step that
+  // reaches a pair still intact names the pair vertex instead of the pair's
+  // label, because the fusion phase needs the vertex to push the pair and
+  // reads the label from the plane there. Every other entry holds its two
+  // labels, with the top bits of the vertex code all ones, which no vertex
+  // code reaches, and a boundary entry repeats its first label.
+  localparam int unsigned VertexCodeW = 13;
+  localparam int unsigned FusionEntryW = LabelW + (Cfg.predecode ? VertexCodeW : LabelW);
+  localparam int unsigned FusionAddrW = $clog2(FusionDepth);
+
+  typedef logic [FusionEntryW-1:0] fusion_code_t;
+
+  // A vertex code is {t * 18 + y, x}, at most 5,039, and t comes back from
+  // t * 18 + y by a multiply with 911 / 2^14, exact for every window layer
+  function automatic logic [VertexCodeW-1:0] vertex_code(vtx_t vertex);
+    logic [9:0] row_index;
+    row_index = 10'(vertex.t) * 10'd18 + 10'(vertex.y);
+    return {row_index, vertex.x};
+  endfunction
+
+  function automatic vtx_t vertex_decode(logic [VertexCodeW-1:0] code);
+    logic [9:0] row_index;
+    vtx_t vertex;
+    row_index = code[VertexCodeW-1:XW];
+    vertex.t  = LayerW'((20'(row_index) * 20'd911) >> 14);
+    vertex.y  = YW'(row_index - 10'(vertex.t) * 10'd18);
+    vertex.x  = code[XW-1:0];
+    return vertex;
+  endfunction
+
+  function automatic fusion_code_t fusion_pack(fusion_t entry, logic pair);
+    fusion_code_t code;
+    logic [VertexCodeW-1:0] vertex;
+    vertex = vertex_code(entry.vertex);
+    code = '0;
+    code[FusionEntryW-1-:LabelW] = LabelW'(entry.a);
+    for (int bit_index = 0; bit_index < FusionEntryW - LabelW; bit_index++) begin
+      if (pair) code[bit_index] = vertex[bit_index];
+      else if (bit_index >= LabelW) code[bit_index] = 1'b1;
+    end
+    if (!pair) code[LabelW-1:0] = entry.boundary ? LabelW'(entry.a) : LabelW'(entry.b);
+    return code;
+  endfunction
+
+  // Entry and kind of a stored code
+  typedef struct packed {
+    logic    pair;
+    fusion_t entry;
+  } fusion_item_t;
+
+  function automatic fusion_item_t fusion_unpack(fusion_code_t code);
+    fusion_item_t item;
+    logic [VertexCodeW-1:0] vertex;
+    vertex = '0;
+    item   = '0;
+    for (int bit_index = 0; bit_index < FusionEntryW - LabelW; bit_index++) begin
+      vertex[bit_index] = code[bit_index];
+      if (bit_index >= LabelW && !code[bit_index]) item.pair = 1'b1;
+    end
+    item.entry.a = label_t'(code[FusionEntryW-1-:LabelW]);
+    item.entry.b = label_t'(code[LabelW-1:0]);
+    item.entry.boundary = !item.pair && code[FusionEntryW-1-:LabelW] == code[LabelW-1:0];
+    item.entry.vertex = vertex_decode(vertex);
+    return item;
+  endfunction
+
+  logic         [    FusionW-1:0]             fusion_count_q;
+  logic         [    FusionW-1:0]             fusion_index_q;
+  logic                                       fusion_full;
+  logic         [    FusionW-1:0]             fusion_appended_q;
+  logic         [RecentDepth-1:0]             recent_valid_q;
+  logic         [RecentDepth-1:0][2*LabelW:0] recent_q;
+  logic         [     2*LabelW:0]             fusion_key;
+  logic                                       fusion_repeat;
+  logic                                       fusion_store;
+  fusion_item_t                               fusion_head_item;
+  fusion_t                                    fusion_head;
+  logic                                       fusion_head_pair;
+  logic                                       fusion_head_valid;
+  logic                                       fusion_next;
+  logic                                       fusion_reset;
+  logic                                       append_valid_q;
+  fusion_t                                    append_q;
+  logic                                       append_pair;
+  logic                                       fusion_ram_en;
+  logic         [FusionAddrW-1:0]             fusion_ram_addr;
+  fusion_code_t                               fusion_rd_code;
 
   // The depth counts every append, as the specification's list does, but an
   // entry equal to one of the last few stored ones is not stored again: its
   // union would find both labels already joined and only cost a table
-  // go-round.
+  // go-round. Appends are stored one cycle after the grow pipeline makes
+  // them.
   assign fusion_full = fusion_appended_q == FusionW'(FusionDepth);
   assign fusion_key = {
-    pipe_fusion_entry.boundary,
-    LabelW'(pipe_fusion_entry.a),
-    pipe_fusion_entry.boundary ? LabelW'(0) : LabelW'(pipe_fusion_entry.b)
+    append_q.boundary, LabelW'(append_q.a), append_q.boundary ? LabelW'(0) : LabelW'(append_q.b)
   };
   always_comb begin
     fusion_repeat = 1'b0;
@@ -402,8 +476,10 @@ module bsq_growth_engine
       if (recent_valid_q[index] && recent_q[index] == fusion_key) fusion_repeat = 1'b1;
     end
   end
-  assign fusion_store = pipe_fusion && !fusion_full && !fusion_repeat;
-  assign fusion_head  = fusion_t'(fusion_q[fusion_index_q]);
+  assign fusion_store = append_valid_q && !fusion_repeat;
+  assign append_pair = !append_q.boundary && pair_intact_q[LabelW'(append_q.b)];
+  assign fusion_reset = state_q == StIdle ||
+      (state_q == StFuse && fusion_index_q == fusion_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,12 +487,15 @@ module bsq_growth_engine
       fusion_index_q <= '0;
       fusion_appended_q <= '0;
       recent_valid_q <= '0;
-    end else if (state_q == StIdle || (state_q == StFuse && fusion_index_q == fusion_count_q)) begin
+      append_valid_q <= 1'b0;
+    end else if (fusion_reset) begin
       fusion_count_q <= '0;
       fusion_index_q <= '0;
       fusion_appended_q <= '0;
       recent_valid_q <= '0;
+      append_valid_q <= 1'b0;
     end else begin
+      append_valid_q <= grow_phase && pipe_fusion && !fusion_full;
       if (pipe_fusion && !fusion_full) fusion_appended_q <= fusion_appended_q + 1'b1;
       if (fusion_store) begin
         fusion_count_q <= fusion_count_q + 1'b1;
@@ -427,11 +506,75 @@ module bsq_growth_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (fusion_store) begin
-      fusion_q[fusion_count_q] <= pipe_fusion_entry;
-      recent_q <= {recent_q[RecentDepth-2:0], fusion_key};
+    append_q <= pipe_fusion_entry;
+    if (fusion_store) recent_q <= {recent_q[RecentDepth-2:0], fusion_key};
+  end
+
+  // Entries are read ahead into a two-entry queue, so the fusion phase takes
+  // its head from flops. The grow phase writes and the fusion phase reads,
+  // so the one port never sees both.
+  logic [          1:0]                   fetch_words_q;
+  logic                                   fetch_pending_q;
+  logic [FusionAddrW:0]                   fetch_addr_q;
+  logic [          1:0][FusionEntryW-1:0] fetch_buf_q;
+  logic                                   fetch_pop;
+  logic                                   fetch_issue;
+  logic [          1:0]                   fetch_words_left;
+  logic                                   grow_done;
+
+  // The first read goes out in the last cycle of the grow phase
+  assign grow_done = grow_phase && step_left_q == '0 && !list_pop_valid && fetch_count_q == '0 &&
+      !pipe_busy && !append_valid_q;
+
+  assign fusion_head_valid = fetch_words_q != '0;
+  assign fetch_pop = fusion_next;
+  assign fetch_words_left = fetch_words_q - 2'(fetch_pop);
+  assign fetch_issue = (state_q == StFuse || grow_done) && !fusion_reset &&
+      (FusionAddrW + 1)'(fetch_addr_q) < (FusionAddrW + 1)'(fusion_count_q) &&
+      fetch_words_left + 2'(fetch_pending_q) < 2'd2;
+  assign fusion_head_item = fusion_unpack(fetch_buf_q[0]);
+  assign fusion_head = fusion_head_item.entry;
+  assign fusion_head_pair = fusion_head_item.pair;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_words_q   <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_addr_q    <= '0;
+    end else if (fusion_reset) begin
+      fetch_words_q   <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_addr_q    <= '0;
+    end else begin
+      fetch_pending_q <= fetch_issue;
+      fetch_words_q   <= fetch_words_left + 2'(fetch_pending_q);
+      if (fetch_issue) fetch_addr_q <= fetch_addr_q + 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_pop) fetch_buf_q[0] <= fetch_buf_q[1];
+    if (fetch_pending_q) fetch_buf_q[fetch_words_left[0]] <= fusion_rd_code;
+  end
+
+  // Off in reset, because the append and fetch state may be random until the
+  // first clock edge of reset, and an address past the depth must not reach
+  // the RAM
+  assign fusion_ram_en = rst_ni && (fusion_store || fetch_issue);
+  assign fusion_ram_addr = fusion_store ? FusionAddrW'(fusion_count_q) : FusionAddrW'(fetch_addr_q);
+
+  bsq_ram_1p #(
+      .Depth(FusionDepth),
+      .Width(FusionEntryW),
+      .Macro(1'b1)
+  ) u_fusion_ram (
+      .clk_i    (clk_i),
+      .en_i     (fusion_ram_en),
+      .we_i     (fusion_store),
+      .addr_i   (fusion_ram_addr),
+      .wr_data_i(fusion_pack(append_q, append_pair)),
+      .rd_data_o(fusion_rd_code)
+  );
 
   // Load keeps two words: its own and one other, which is the word below for a
   // pair across layers and the other row pair's word otherwise. Every slot
@@ -607,21 +750,32 @@ module bsq_growth_engine
   end
 
   // Partner of a pair vertex in the fusion phase: the one neighbor under the
-  // pair's label. The slots above and below come first in (t, y, x) order.
+  // pair's label. The labels around the vertex are taken into flops first.
+  // The slots above and below come first in (t, y, x) order.
   logic   [5:0] partner_hit;
   logic   [2:0] partner_slot;
   vtx_t         partner_vertex;
   logic         partner_first;
   label_t       pair_label_q;
+  label_t [5:0] pair_around_q;
+  label_t       pair_root_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StPairData) begin
+      pair_label_q <= vp_get(
+          Cfg, vp_word_t'(vp_rd_data_i[nbr_word_bank[0]]), vp_lane(vertex_q.y, vertex_q.x)
+      ).label;
+      for (int slot = 0; slot < 6; slot++) begin
+        pair_around_q[slot] <= vp_get(
+            Cfg, vp_word_t'(vp_rd_data_i[nbr_word_bank[slots[slot].word]]), slots[slot].lane).label;
+      end
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < 6; slot++) begin
-      automatic
-      label_t
-      other = vp_get(
-          Cfg, vp_word_t'(vp_rd_data_i[nbr_word_bank[slots[slot].word]]), slots[slot].lane
-      ).label;
-      partner_hit[slot] = slots[slot].exists && !slots[slot].boundary && other == pair_label_q;
+      partner_hit[slot] = slots[slot].exists && !slots[slot].boundary &&
+          pair_around_q[slot] == pair_label_q;
     end
     partner_slot = '0;
     for (int slot = 5; slot >= 0; slot--) begin
@@ -674,8 +828,8 @@ module bsq_growth_engine
     fusion_next = 1'b0;
     pair_set = 1'b0;
     pair_set_label = LabelW'(slot_label[pair_slot]);
-    pair_clear = 1'b0;
-    pair_clear_label = LabelW'(fusion_head.b);
+    pair_clear = fusion_store && append_pair;
+    pair_clear_label = LabelW'(append_q.b);
     event_o = '0;
     if (state_q == StLoadWords) word_next = words_in;
 
@@ -865,7 +1019,7 @@ module bsq_growth_engine
         ers_q_o = pipe_ers;
         list_push = pipe_push;
         list_push_entry = pipe_push_entry;
-        if (step_left_q == '0 && !list_pop_valid && fetch_count_q == '0 && !pipe_busy) begin
+        if (grow_done) begin
           state_d = StFuse;
         end
 
@@ -888,6 +1042,8 @@ module bsq_growth_engine
       StFuse: begin
         if (fusion_index_q == fusion_count_q) begin
           state_d = list_count == '0 ? StDone : StGrow;
+        end else if (!fusion_head_valid) begin
+          state_d = StFuse;
         end else if (fusion_head.boundary) begin
           uf_update_valid_o = 1'b1;
           uf_update_o = '{
@@ -898,24 +1054,27 @@ module bsq_growth_engine
               set_commit: 1'b0
           };
           fusion_next = uf_update_ready_i;
+        end else if (fusion_head_pair) begin
+          state_d = StPairRead;
         end else begin
           uf_merge_valid_o = 1'b1;
           uf_merge_o = '{label_a: fusion_head.a, label_b: fusion_head.b};
-          if (uf_merge_ready_i) begin
-            if (pair_intact_q[LabelW'(fusion_head.b)]) begin
-              pair_clear = 1'b1;
-              state_d = StPairRead;
-            end else begin
-              fusion_next = 1'b1;
-            end
-          end
+          fusion_next = uf_merge_ready_i;
         end
       end
+
+      // The first entry of the step on an intact pair: the pair's label and
+      // partner come from the plane, then the union, then both pushes
       StPairRead: state_d = StPairData;
-      StPairData: begin
-        list_push = 1'b1;
-        list_push_entry = partner_first ? partner_vertex : vertex_q;
-        state_d = list_full_held ? StDone : StPairPush;
+      StPairData: state_d = StPairMerge;
+      StPairMerge: begin
+        uf_merge_valid_o = 1'b1;
+        uf_merge_o = '{label_a: pair_root_q, label_b: pair_label_q};
+        if (uf_merge_ready_i) begin
+          list_push = 1'b1;
+          list_push_entry = partner_first ? partner_vertex : vertex_q;
+          state_d = list_full_held ? StDone : StPairPush;
+        end
       end
       StPairPush: begin
         list_push = 1'b1;
@@ -1037,10 +1196,10 @@ module bsq_growth_engine
       word_addr_q[1] <= item_word_addr[item_aux_word];
     end
     if (state_q == StFuse) begin
-      vertex_q     <= fusion_head.vertex;
-      pair_label_q <= fusion_head.b;
+      vertex_q    <= fusion_head.vertex;
+      pair_root_q <= fusion_head.a;
     end
-    if (state_q == StPairData) pair_second_q <= partner_first ? vertex_q : partner_vertex;
+    if (state_q == StPairMerge) pair_second_q <= partner_first ? vertex_q : partner_vertex;
     word_q <= word_next;
 
     // Root of the loaded vertex's cluster
@@ -1089,7 +1248,7 @@ module bsq_growth_engine
         load_cycles <= load_cycles + 1;
       end else if (state_q == StGrow) begin
         grow_cycles <= grow_cycles + 1;
-      end else if (state_q inside {StFuse, StPairRead, StPairData, StPairPush}) begin
+      end else if (state_q inside {StFuse, StPairRead, StPairData, StPairMerge, StPairPush}) begin
         fuse_cycles <= fuse_cycles + 1;
       end else begin
         other_cycles <= other_cycles + 1;
@@ -1126,6 +1285,17 @@ module bsq_growth_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grow_phase |-> !pipe_update_valid);
   a_fusion_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fusion_index_q <= fusion_count_q);
+  a_fusion_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fusion_store |-> !fetch_issue);
+  a_fusion_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_words_q + 2'(fetch_pending_q) <= 2'd2);
+  a_fusion_head_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fusion_head_valid |-> fusion_index_q < fusion_count_q);
+  a_fusion_pair_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fusion_head_valid |-> Cfg.predecode || !fusion_head_pair);
 `endif
 
 endmodule

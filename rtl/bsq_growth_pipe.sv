@@ -74,10 +74,11 @@ module bsq_growth_pipe
   localparam int unsigned SpanW = SpanCols * VpColW;
   localparam int unsigned RowOffset1 = RowLabelBits - RowBase1 * VpColW;
 
-  // Find latency of the cluster table, so the hold stages between the find
-  // and the evaluate stage number one less
+  // Find latency of the cluster table. The root lands in the last hold stage
+  // and reaches the evaluate stage from a flop, so the table's answer never
+  // runs into the evaluate logic.
   localparam int unsigned FindLatency = 5;
-  localparam int unsigned Stages = FindLatency + 1;
+  localparam int unsigned Stages = FindLatency + 2;
   localparam int unsigned Eval = Stages - 1;
   localparam int unsigned TagW = 4;
 
@@ -109,11 +110,6 @@ module bsq_growth_pipe
     logic [5:0][1:0]         slot_word;
     logic [5:0][3:0]         slot_lane;
     logic [5:0][GrowW-1:0]   slot_grow;
-    logic [5:0]              slot_erased;
-    label_t                  self_label;
-    logic [3:0]              query;
-    logic [3:0][YW-1:0]      query_row;
-    logic [3:0][YW-1:0]      query_col;
     logic [3:0]              hit;
     tag_t                    tag;
     logic                    root_valid;
@@ -122,6 +118,14 @@ module bsq_growth_pipe
     logic                    boundary;
   } hold_t;
 
+  // What only stage C needs: the lookup label and the erasure queries
+  typedef struct packed {
+    label_t             self_label;
+    logic [3:0]         query;
+    logic [3:0][YW-1:0] query_row;
+    logic [3:0][YW-1:0] query_col;
+  } lookup_t;
+
   // Columns one finished entry writes
   typedef struct packed {
     logic [3:0]               word_en;
@@ -129,6 +133,8 @@ module bsq_growth_pipe
     logic [3:0][VpAddrW-1:0]  word_addr;
     logic [3:0]               word_row;
     logic                     state_dirty;
+    logic [3:0]               own_lane;
+    logic [GrowW-1:0]         own_grow;
     col_t                     state;
     logic [3:0][SpanCols-1:0] span_dirty;
     span_t [3:0]              span;
@@ -193,23 +199,19 @@ module bsq_growth_pipe
     return label;
   endfunction
 
-  // Own label after word k of a write set, taken column by column. A 9-bit
-  // label can straddle the column that also holds the other row's labels, so
-  // a write of either row may land on it, and the RAM read of a column
-  // written in the same cycle is lost.
-  function automatic label_t own_label_forward(label_t label, wset_t set, int unsigned k,
-                                               logic [3:0] lane);
-    label_t result;
-    result = label;
-    for (int l = 0; l < PairVerts; l++) begin
-      if (lane == 4'(l)) begin
-        for (int bit_index = 0; bit_index < LabelW; bit_index++) begin
-          for (int set_col = 0; set_col < SpanCols; set_col++) begin
-            if (set.span_dirty[k][set_col] && row_base(
-                    set.word_row[k]
-                ) + set_col == (l * LabelW + bit_index) / VpColW) begin
-              result[bit_index] = set.span[k][set_col*VpColW+(l*LabelW+bit_index)%VpColW];
-            end
+  // Newest copy of one column of a word after a write set. The words of one
+  // entry lie in four different banks, so at most one word of the set meets
+  // the word.
+  function automatic col_t col_forward(col_t data, logic [2:0] bank, logic [VpAddrW-1:0] addr,
+                                       int unsigned col, wset_t set);
+    col_t result;
+    result = data;
+    for (int k = 0; k < 4; k++) begin
+      if (set.word_en[k] && set.word_bank[k] == bank && set.word_addr[k] == addr) begin
+        if (k == 0 && col == StateCol && set.state_dirty) result = set.state;
+        for (int set_col = 0; set_col < SpanCols; set_col++) begin
+          if (set.span_dirty[k][set_col] && row_base(set.word_row[k]) + set_col == col) begin
+            result = set.span[k][set_col*VpColW+:VpColW];
           end
         end
       end
@@ -217,53 +219,32 @@ module bsq_growth_pipe
     return result;
   endfunction
 
-  // Forward the columns and g of a finished entry to a younger one. The
-  // words of one entry lie in four different banks, so at most one word of
-  // the finished entry meets a given word of the younger one.
+  function automatic span_t span_forward(span_t span, logic [2:0] bank, logic [VpAddrW-1:0] addr,
+                                         logic row, wset_t set);
+    span_t result;
+    for (int span_col = 0; span_col < SpanCols; span_col++) begin
+      result[span_col*VpColW+:VpColW] =
+          col_forward(span[span_col*VpColW+:VpColW], bank, addr, row_base(row) + span_col, set);
+    end
+    return result;
+  endfunction
+
+  // Forward the columns and g of a finished entry to a younger one. A
+  // finished entry changes one g, its own, so a neighbor's g is compared by
+  // lane instead of taken from the column.
   function automatic hold_t forward(hold_t held, wset_t set);
     hold_t result;
     result = held;
     for (int j = 0; j < 4; j++) begin
-      automatic logic row = word_row(held.vertex.y[0], j);
-      automatic logic [3:0] meet;
-      for (int k = 0; k < 4; k++) begin
-        meet[k] = set.word_en[k] && set.word_bank[k] == held.word_bank[j] &&
-            set.word_addr[k] == held.word_addr[j];
-      end
-      for (int span_col = 0; span_col < SpanCols; span_col++) begin
-        for (int k = 0; k < 4; k++) begin
-          for (int set_col = 0; set_col < SpanCols; set_col++) begin
-            if (meet[k] && set.span_dirty[k][set_col] && row_base(
-                    set.word_row[k]
-                ) + set_col == row_base(
-                    row
-                ) + span_col) begin
-              result.span[j][span_col*VpColW+:VpColW] = set.span[k][set_col*VpColW+:VpColW];
-            end
-          end
-        end
-      end
-
-      // A neighbor's g changes only with the state column of its own word.
-      // The erasure flags and the own label never change, but a read in the
-      // cycle of a write to its column returns nothing useful, so they are
-      // forwarded too.
-      if (meet[0] && set.state_dirty) begin
-        if (j == 0) result.state = set.state;
-        for (int slot = 0; slot < 6; slot++) begin
-          if (held.slot_word[slot] == 2'(j)) begin
-            result.slot_grow[slot]   = set.state[held.slot_lane[slot]*VpStateW+:GrowW];
-            result.slot_erased[slot] = set.state[held.slot_lane[slot]*VpStateW+VpStateW-1];
-          end
-        end
-      end
-      if (j == 0) begin
-        for (int k = 0; k < 4; k++) begin
-          if (meet[k]) begin
-            result.self_label =
-                own_label_forward(result.self_label, set, k, vp_lane(held.vertex.y, held.vertex.x));
-          end
-        end
+      result.span[j] = span_forward(held.span[j], held.word_bank[j], held.word_addr[j],
+                                    word_row(held.vertex.y[0], j), set);
+    end
+    result.state = col_forward(held.state, held.word_bank[0], held.word_addr[0], StateCol, set);
+    for (int slot = 0; slot < 6; slot++) begin
+      automatic logic [1:0] word = held.slot_word[slot];
+      if (set.word_en[0] && set.state_dirty && set.word_bank[0] == held.word_bank[word] &&
+          set.word_addr[0] == held.word_addr[word] && set.own_lane == held.slot_lane[slot]) begin
+        result.slot_grow[slot] = set.own_grow;
       end
     end
     return result;
@@ -351,71 +332,84 @@ module bsq_growth_pipe
   logic [5:0] e_done_q;
   logic [3:0][SpanCols-1:0] e_span_dirty_q;
   tag_t tag_q;
+  lookup_t c_q;
 
   always_comb begin
     vp_rd_en_o   = '0;
     vp_rd_addr_o = '0;
-    if (a_valid_q && adv) begin
-      for (int index = 0; index < 4; index++) begin
-        if (a_q.word_en[index]) begin
-          vp_rd_en_o[a_q.word_bank[index]]   = 1'b1;
-          vp_rd_addr_o[a_q.word_bank[index]] = a_q.word_addr[index];
-        end
+    // The addresses do not wait for the advance, only the enables do
+    for (int index = 0; index < 4; index++) begin
+      if (a_q.word_en[index]) begin
+        vp_rd_en_o[a_q.word_bank[index]]   = a_valid_q && adv;
+        vp_rd_addr_o[a_q.word_bank[index]] = a_q.word_addr[index];
       end
     end
   end
 
   // Capture at stage B. The fields the entry needs are taken from the read
-  // data, and the RAM misses the write of the read cycle and every later one,
-  // so the last two writes and this cycle's finished entry are forwarded to
-  // it, oldest first. Erased space edges need a query, which the erasure
-  // flags of both ends (or of the vertex, for a boundary edge) tell here.
-  hold_t b_read;
-  hold_t b_hold;
+  // data. The write of the read cycle leaves garbage in the columns it
+  // writes, so that write is laid over the read data first. The RAM also
+  // misses the next write and this cycle's finished entry, which are
+  // forwarded after that. Erasure flags and the entry's own label never
+  // change in growth, so they need only the first fix. Erased space edges
+  // need a query, which the erasure flags of both ends (or of the vertex,
+  // for a boundary edge) tell here.
+  hold_t   b_read;
+  hold_t   b_hold;
+  lookup_t b_lookup;
 
+  // Slot records carry more than this stage reads
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    automatic word_t own = vp_rd_data_i[b_q.word_bank[0]];
-    automatic vp_vertex_t self = vp_get(Cfg, vp_word_t'(own), vp_lane(b_q.vertex.y, b_q.vertex.x));
+    automatic logic [3:0] self_lane = vp_lane(b_q.vertex.y, b_q.vertex.x);
+    automatic col_t [3:0] state;
+    automatic span_t own;
+    automatic logic self_erased;
 
     b_read = '0;
+    b_lookup = '0;
     b_read.vertex = b_q.vertex;
     b_read.word_en = b_q.word_en;
     b_read.word_bank = b_q.word_bank;
     b_read.word_addr = b_q.word_addr;
-    b_read.state = col_of(own, StateCol);
-    b_read.self_label = self.label;
     b_read.tag = tag_q;
     for (int j = 0; j < 4; j++) begin
       automatic logic  row = word_row(b_q.vertex.y[0], j);
       automatic word_t word = vp_rd_data_i[b_q.word_bank[j]];
+      automatic span_t span;
       for (int span_col = 0; span_col < SpanCols; span_col++) begin
-        b_read.span[j][span_col*VpColW+:VpColW] = row ? col_of(word, RowBase1 + span_col) :
-            col_of(word, RowBase0 + span_col);
+        span[span_col*VpColW+:VpColW] = col_of(word, row_base(row) + span_col);
       end
+      b_read.span[j] = span_forward(span, b_q.word_bank[j], b_q.word_addr[j], row, w2_q);
+      state[j] =
+          col_forward(col_of(word, StateCol), b_q.word_bank[j], b_q.word_addr[j], StateCol, w2_q);
     end
+    b_read.state = state[0];
+    for (int span_col = 0; span_col < SpanCols; span_col++) begin
+      own[span_col*VpColW+:VpColW] =
+          col_of(vp_rd_data_i[b_q.word_bank[0]], row_base(b_q.vertex.y[0]) + span_col);
+    end
+    own = span_forward(own, b_q.word_bank[0], b_q.word_addr[0], b_q.vertex.y[0], w2_q);
+    b_lookup.self_label = span_label(own, self_lane);
+    self_erased = state[0][self_lane*VpStateW+VpStateW-1];
+
     for (int slot = 0; slot < 6; slot++) begin
       automatic slot_info_t info = b_q.slots[slot];
-      automatic col_t state = col_of(vp_rd_data_i[b_q.word_bank[info.word]], StateCol);
-      automatic logic [VpStateW-1:0] other = state[info.lane*VpStateW+:VpStateW];
+      automatic logic [VpStateW-1:0] other = state[info.word][info.lane*VpStateW+:VpStateW];
+      automatic logic is_vertex = info.exists && !info.boundary;
       b_read.slot_exists[slot] = info.exists;
       b_read.slot_boundary[slot] = info.boundary;
       b_read.slot_space[slot] = info.space;
       b_read.slot_word[slot] = info.word;
       b_read.slot_lane[slot] = info.lane;
-      b_read.slot_grow[slot] = info.exists && !info.boundary ? other[GrowW-1:0] : '0;
-      b_read.slot_erased[slot] = info.exists && !info.boundary && other[VpStateW-1];
+      b_read.slot_grow[slot] = is_vertex ? other[GrowW-1:0] : '0;
       if (slot < 4) begin
-        b_read.query_row[slot] = info.row;
-        b_read.query_col[slot] = info.col;
+        b_lookup.query[slot] = info.exists && self_erased && (info.boundary || other[VpStateW-1]);
+        b_lookup.query_row[slot] = info.row;
+        b_lookup.query_col[slot] = info.col;
       end
     end
-    b_hold = forward(forward(forward(b_read, w2_q), w_q), e_out);
-    for (int slot = 0; slot < 4; slot++) begin
-      b_hold.query[slot] = b_hold.slot_exists[slot] &&
-          b_hold.state[vp_lane(b_q.vertex.y, b_q.vertex.x)*VpStateW+VpStateW-1] &&
-          (b_hold.slot_boundary[slot] || b_hold.slot_erased[slot]);
-    end
+    b_hold = forward(forward(b_read, w_q), e_out);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -426,22 +420,22 @@ module bsq_growth_pipe
   always_comb begin
     c_pick = '0;
     for (int slot = 3; slot >= 0; slot--) begin
-      if (s_q[0].query[slot]) c_pick = 2'(slot);
+      if (c_q.query[slot]) c_pick = 2'(slot);
     end
-    c_left = s_q[0].query & ~(4'd1 << c_pick);
+    c_left = c_q.query & ~(4'd1 << c_pick);
 
-    ers_q_valid_o = s_valid_q[0] && s_q[0].query != '0;
+    ers_q_valid_o = s_valid_q[0] && c_q.query != '0;
     ers_q_o = '{
         round: desc_i.first_round + RoundW'(s_q[0].vertex.t),
         basis: desc_i.basis,
-        row: s_q[0].query_row[c_pick],
-        col: s_q[0].query_col[c_pick]
+        row: c_q.query_row[c_pick],
+        col: c_q.query_col[c_pick]
     };
 
     c_ok = !s_valid_q[0] || (c_left == '0 && find_ready_i);
     find_valid_o = s_valid_q[0] && c_left == '0 && e_finish;
     find_o = '0;
-    find_o.label = s_q[0].self_label;
+    find_o.label = c_q.self_label;
     find_o.tag = s_q[0].tag;
   end
 
@@ -453,7 +447,6 @@ module bsq_growth_pipe
   always_comb begin
     for (int stage = 0; stage < Stages; stage++) begin
       s_cap[stage] = s_q[stage];
-      if (stage == 0 && ers_q_valid_o) s_cap[stage].query[c_pick] = 1'b0;
       if (ers_wait_q[1] && s_q[stage].tag == ers_tag_q[1]) begin
         s_cap[stage].hit[ers_slot_q[1]] = ers_a_i.hit;
       end
@@ -467,8 +460,10 @@ module bsq_growth_pipe
     end
   end
 
-  // Stage E: judge the entry against its root
+  // Stage E: judge the entry against its root. Its tag is no longer read.
+  /* verilator lint_off UNUSEDSIGNAL */
   hold_t e;
+  /* verilator lint_on UNUSEDSIGNAL */
   hold_t e_next;
   logic [GrowW-1:0] e_self_grow;
   logic [3:0] e_self_lane;
@@ -488,7 +483,7 @@ module bsq_growth_pipe
   logic [3:0][SpanCols-1:0] e_span_dirty;
 
   always_comb begin
-    e = s_cap[Eval];
+    e = s_q[Eval];
     e_ready = s_valid_q[Eval] && e.root_valid && c_ok;
     e_self_lane = vp_lane(e.vertex.y, e.vertex.x);
     e_self_grow = e.state[e_self_lane*VpStateW+:GrowW];
@@ -554,7 +549,7 @@ module bsq_growth_pipe
         boundary: e.slot_boundary[e_pick],
         vertex: e_other
     };
-    e_next = e;
+    e_next = s_cap[Eval];
     e_span_dirty = e_span_dirty_q;
 
     if (e_ready) begin
@@ -588,6 +583,8 @@ module bsq_growth_pipe
     e_out.word_addr = e.word_addr;
     for (int k = 0; k < 4; k++) e_out.word_row[k] = word_row(e.vertex.y[0], k);
     e_out.state = e.state;
+    e_out.own_lane = e_self_lane;
+    e_out.own_grow = e_grow;
     if (e_active) begin
       e_out.state[e_self_lane*VpStateW+:GrowW] = e_grow;
       e_out.state_dirty = 1'b1;
@@ -656,6 +653,7 @@ module bsq_growth_pipe
       a_q <= entry_info;
       b_q <= a_q;
       s_q[0] <= b_hold;
+      c_q <= b_lookup;
       for (int stage = 1; stage < Stages; stage++) begin
         s_q[stage] <= forward(s_cap[stage-1], e_out);
       end
@@ -664,6 +662,7 @@ module bsq_growth_pipe
     end else begin
       for (int stage = 0; stage < Eval; stage++) s_q[stage] <= s_cap[stage];
       s_q[Eval] <= e_next;
+      if (ers_q_valid_o) c_q.query[c_pick] <= 1'b0;
     end
   end
 

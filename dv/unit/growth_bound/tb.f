@@ -1,5 +1,6 @@
 +define+TB_GROWTH_BOUND
 rtl/bsq_pkg.sv
+rtl/bsq_ram_1p.sv
 rtl/bsq_ram_1r1w.sv
 rtl/bsq_vertex_plane.sv
 rtl/bsq_uf_root_flags.sv
