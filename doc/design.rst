@@ -188,16 +188,21 @@ The controller keeps a free-running 20-bit cycle counter (``now``) for the
 whole block. It captures each round event, steps the window schedule of both
 bases, queues a descriptor for every window that becomes ready, already
 marked lost when it holds a tainted round, and then reports the round as
-stored to the store. The queue has four entries per basis. At most two good
-windows wait per basis, which covers the operating envelope, and a new good
-window beyond two marks the oldest good one lost with reason 6. The other
-entries only hold lost windows until their records can be sent. When all four
-entries of a basis are taken, ``round_ready`` stays low. An entry holds the
-window's first round and layer, first event slot, layer count, final and
-observable flags, ready time and session values. Windows of a basis leave the
-queue in index order, so an entry keeps only a flag for the first window of
-a session and the index is counted at the head. Each entry also holds the first erasure slot, counted back from the ready
-round like the first event slot.
+stored to the store. The queue has three entries per basis. At most two good
+windows wait per basis, and a new good window beyond two marks the oldest
+good one lost with reason 6. The third entry holds that window, or a window
+that was already lost when it was made, until its record can be sent. Inside
+the operating envelope at most one window of a basis waits, so two entries
+would do there, and the third lets the eviction work without holding rounds.
+When all three entries of a basis are taken, ``round_ready`` stays low.
+
+An entry holds the window's first round and layer, first event and erasure
+slots (counted back from the ready round), layer count, final and observable
+flags, ready time and session values, 96 bits in all. Windows of a basis leave
+the queue in index order, so an entry keeps only a flag for the first window
+of a session and the index is counted at the head. Each entry is a register
+of its own rather than an array, because synthesis maps an array that is read
+by index as a memory and rounds its depth up to a power of two.
 
 Early load. When the engine is idle, no window is queued and the basis has no
 record outstanding, so its carry is in the store, the controller starts the
@@ -232,14 +237,33 @@ window goes out on the lost path with reason 5, unless its load completes in
 that cycle. An early window that is not yet ready spans at most 35 rounds and
 never meets this case. After the load only the erasure rows matter. A round
 42 or more after the first round of the window in the engine raises
-``abandon`` once, in the cycle after its begin, and the record source must
-then close that record as lost with reason 5.
+``abandon`` once, in the cycle after its begin, unless the window's record
+retires in the cycle of that begin. The frame accumulator then closes the
+record as lost with reason 5 if its header has not left yet, and raises the
+ring-guard fault (see Frame accumulator below).
+
+We let the engine finish an abandoned window instead of stopping it. The
+growth engine and the peeler have no abort outside the load, and a window is
+abandoned only outside the operating envelope, where the few hundred cycles
+of engine time it keeps do not matter. Nothing of its result leaves the
+block. The record source drops its items, sends no frame words and gives no
+carry to the store, and the window retires as lost, so the next window of
+that basis starts with an open bottom.
+
+At a session end the early window is usually the next regular window of one
+basis, which the last syndrome round turns into a final window of another
+shape. That load is dropped, and both final windows are loaded in full after
+a sweep. The engine units take the shape of a window only at its start, so
+the controller cannot turn the early window into the final one.
 
 At dispatch the controller completes the descriptor of the granted head
 with the commit length, the open ends and the observable-invalid flag. A
 window of a basis is dispatched only after the previous window of that basis
-has retired, so its carry is always in place. One descriptor register serves
-the start, record and lost outputs.
+has retired, so its carry is always in place. One descriptor register, on
+one port (``desc``), serves the start, record and lost handshakes. Nothing
+is dispatched while the engine holds a window, so the register stays
+unchanged from ``start`` until that window retires, and the frame
+accumulator reads it there instead of keeping a copy.
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -768,14 +792,40 @@ never reaches the edge or lost handshakes. The header goes out with the first
 item of the window, then edge entries two to a beat when the session's edge
 list is on, then ceil(d/2) frame words and the status beat. The frame (17 x 17
 flops), the 144-bit carry and the logical parity are flipped as edges arrive.
-A lost-path record can go out before the engine's first edge item. Once the
-engine header is out, the lost path waits for that record to retire. A new
+The descriptor of the engine window is read from the controller's register,
+which holds from ``start`` to the retire. The unit itself can send a
+lost-path record before the engine's first item, and once the engine header
+is out the lost path waits for that record to retire. In the block both
+descriptor inputs come from the same register, and the controller dispatches
+nothing while the engine holds a window, so the two never overlap. A new
 record starts only after the status beat of the previous one has been taken
 and its window has retired. The status late bit is judged when the status beat
 is first offered, while the retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late
 fault use the latency at the TLAST handshake. The retire follows one cycle
 after that handshake with the basis, index, lost and late flags and the
 latency, and the carry bits go to the store with it or before it.
+
+Abandoned windows. The controller's ``abandon`` pulse closes the engine
+window as lost with reason 5, whatever the engine reports at its end, as long
+as the window's header has not left. The record then goes out as a normal
+window-lost record (header of type 1 and a status beat, length 2) when the
+engine's first item comes, and every item up to the end item is taken and
+dropped. The frame accumulator raises the ring-guard fault, gives no carry
+and retires the window as lost.
+
+The engine reads the erasure ring until the peeler's end item, so a pulse in
+the cycle that takes the end item, or later, is ignored and raises no fault.
+A pulse that comes after the header has left but before the end item cannot
+turn the record into a two-beat lost record. That record goes out as decoded,
+with its frame and carry, and only the ring-guard fault is raised. Its later
+erasure reads may have seen a later round's flags, so this is a known gap. It
+needs a decode that is still peeling 42 rounds after its window's first
+round, which happens only far outside the operating envelope.
+
+For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
+window of the other basis (layers 1 to 26) is ready at round 26 and its
+erasure slot is needed again at round 43, 17 rounds or 408 cycles later. A
+decode that is still growing then gives a two-beat lost record.
 
 Registers
 ~~~~~~~~~
@@ -900,8 +950,8 @@ table asks the wrapper for macros explicitly (parameter ``Macro``), because
 as flops they would cost more cells than the rest of the table.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
-(8 x 65 bits) and packet table (2 entries), the window queues (2 x 4 entries
-of about 90 bits), the
+(8 x 65 bits) and packet table (2 entries), the window queues (2 x 3 entries
+of 96 bits), the
 predecoder's two layer registers, the store's output layer, and the frame
 accumulator's frame and carry.
 

@@ -84,17 +84,15 @@ module bsq_decoder
   logic                   grant_valid;
   logic                   grant_basis;
   logic                   start;
-  win_desc_t              start_desc;
+  win_desc_t              window_desc;
   logic                   load_done;
   logic                   load_abort;
   logic                   stored_valid;
   logic [RoundW-1:0]      stored_round;
   logic                   record_start;
-  win_desc_t              record_desc;
   logic                   engine_abandon;
   logic                   lost_valid;
   logic                   lost_ready;
-  win_desc_t              lost_desc;
 
   // Load path
   logic               layer_valid;
@@ -269,7 +267,7 @@ module bsq_decoder
       .stored_valid_i   (stored_valid),
       .stored_round_i   (stored_round),
       .start_i          (start),
-      .start_desc_i     (start_desc),
+      .start_desc_i     (window_desc),
       .load_abort_i     (load_abort),
       .load_done_o      (load_done),
       .layer_valid_o    (layer_valid),
@@ -306,24 +304,18 @@ module bsq_decoder
       .grant_basis_i  (grant_basis),
       .engine_idle_i  (engine_idle),
       .start_o        (start),
-      .start_desc_o   (start_desc),
+      .desc_o         (window_desc),
       .load_abort_o   (load_abort),
       .load_done_i    (load_done),
       .record_start_o (record_start),
-      .record_desc_o  (record_desc),
       .abandon_o      (engine_abandon),
       .lost_valid_o   (lost_valid),
       .lost_ready_i   (lost_ready),
-      .lost_desc_o    (lost_desc),
       .retire_valid_i (retire_valid),
       .retire_i       (retire),
       .engine_busy_o  (engine_busy),
       .event_o        (ev_window_ctrl)
   );
-
-  // The record source does not yet close an abandoned engine window as lost
-  logic unused_abandon;
-  assign unused_abandon = engine_abandon;
 
   // Basis scheduler
   bsq_basis_sched u_basis_sched (
@@ -344,7 +336,7 @@ module bsq_decoder
         .clk_i         (clk),
         .rst_ni        (rst_sync_n),
         .start_i       (start),
-        .start_desc_i  (start_desc),
+        .start_desc_i  (window_desc),
         .load_abort_i  (load_abort),
         .layer_valid_i (layer_valid),
         .layer_ready_o (layer_ready),
@@ -377,7 +369,7 @@ module bsq_decoder
       .clk_i         (clk),
       .rst_ni        (rst_sync_n),
       .start_i       (start),
-      .start_desc_i  (start_desc),
+      .start_desc_i  (window_desc),
       .load_abort_i  (load_abort),
       .layer_valid_i (pd_valid),
       .layer_ready_o (pd_ready),
@@ -434,7 +426,7 @@ module bsq_decoder
       .clk_i                (clk),
       .rst_ni               (rst_sync_n),
       .start_i              (start),
-      .start_desc_i         (start_desc),
+      .start_desc_i         (window_desc),
       .load_abort_i         (load_abort),
       .item_valid_i         (item_valid),
       .item_ready_o         (item_ready),
@@ -570,10 +562,11 @@ module bsq_decoder
       .now_i           (now),
       .latency_bound_i (latency_bound),
       .start_i         (record_start),
-      .start_desc_i    (record_desc),
+      .start_desc_i    (window_desc),
       .lost_valid_i    (lost_valid),
       .lost_ready_o    (lost_ready),
-      .lost_desc_i     (lost_desc),
+      .lost_desc_i     (window_desc),
+      .abandon_i       (engine_abandon),
       .edge_valid_i    (edge_valid),
       .edge_ready_o    (edge_ready),
       .edge_i          (edge_item),

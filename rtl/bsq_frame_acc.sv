@@ -1,9 +1,11 @@
 // Frame accumulator and record source.
 // Committed edges of the engine's window flip the frame, the logical parity and
-// the carry bits, and go out as edge entries two to a beat. Records are built
-// beat by beat into a two-entry output queue, the header going out when the first
-// item of the window arrives. The window controller's lost path sends
-// window-lost records and empty final windows between engine records.
+// the carry bits, and go out two to a beat in a record built into a two-entry
+// output queue, the header leaving with the first item. The lost path sends
+// window-lost records and empty final windows between engine records. A window
+// abandoned by the ring guard before its header has left goes out lost, and its
+// items are dropped. The controller holds the engine window's descriptor from
+// start to retire, so it is not copied here.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -20,6 +22,7 @@ module bsq_frame_acc #(
     input  logic                             lost_valid_i,
     output logic                             lost_ready_o,
     input  desc_t                            lost_desc_i,
+    input  logic                             abandon_i,
     input  logic                             edge_valid_i,
     output logic                             edge_ready_o,
     input  edge_t                            edge_i,
@@ -47,7 +50,8 @@ module bsq_frame_acc #(
     RecFrame,
     RecStatus,
     RecDone,
-    RecRetire
+    RecRetire,
+    RecDrain
   } rec_state_e;
 
   typedef logic [EdgeEntryW-1:0] entry_t;
@@ -59,7 +63,9 @@ module bsq_frame_acc #(
   // Record state
   rec_state_e              state_q;
   logic                    eng_pending_q;
-  desc_t                   eng_desc_q;
+  logic                    eng_head_q;
+  logic                    eng_done_q;
+  logic                    abandoned_q;
   logic                    src_lost_q;
   logic                    rec_lost_q;
   lost_e                   rec_reason_q;
@@ -74,7 +80,7 @@ module bsq_frame_acc #(
   logic                    retire_late_q;
   desc_t                   desc;
 
-  assign desc = src_lost_q ? lost_desc_i : eng_desc_q;
+  assign desc = src_lost_q ? lost_desc_i : start_desc_i;
 
   // Window correction
   logic   [     Dist-1:0][Dist-1:0] frame_q;
@@ -114,8 +120,8 @@ module bsq_frame_acc #(
 
   assign engine_head = eng_pending_q && edge_valid_i;
   assign first_lost  = edge_i.done && edge_i.lost != LostNone;
-  assign head_desc   = engine_head ? eng_desc_q : lost_desc_i;
-  assign head_lost   = engine_head ? first_lost : lost_desc_i.lost != LostNone;
+  assign head_desc   = engine_head ? start_desc_i : lost_desc_i;
+  assign head_lost   = engine_head ? first_lost || abandoned_q : lost_desc_i.lost != LostNone;
 
   always_comb begin
     header_word = '0;
@@ -160,7 +166,7 @@ module bsq_frame_acc #(
   logic              retire_fire;
   rec_state_e        state_d;
 
-  assign list_en = eng_desc_q.cfg.edge_list_en;
+  assign list_en = start_desc_i.cfg.edge_list_en;
   assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
   assign retire_fire = state_q == RecRetire;
 
@@ -193,7 +199,7 @@ module bsq_frame_acc #(
   always_comb begin
     status_word = '0;
     status_word[63:48] = beats_q + 1'b1;
-    status_word[47:32] = edges_q;
+    status_word[47:32] = rec_lost_q ? '0 : edges_q;
     status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
     status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
     status_word[8] = rec_parity;
@@ -219,11 +225,12 @@ module bsq_frame_acc #(
           if (out_free) begin
             first_item   = 1'b1;
             edge_ready_o = 1'b1;
-            edge_take    = !edge_i.done;
+            edge_take    = !edge_i.done && !abandoned_q;
             done_take    = edge_i.done;
             beat_load    = 1'b1;
             beat         = header_word;
-            if (first_lost) state_d = RecStatus;
+            if (abandoned_q) state_d = edge_i.done ? RecStatus : RecDrain;
+            else if (first_lost) state_d = RecStatus;
             else if (edge_i.done) state_d = RecFrame;
             else state_d = RecEdges;
           end
@@ -288,9 +295,29 @@ module bsq_frame_acc #(
 
       RecRetire: state_d = RecIdle;
 
+      // Items of an abandoned window are taken and dropped up to its end
+      RecDrain: begin
+        edge_ready_o = 1'b1;
+        if (edge_valid_i && edge_i.done) begin
+          done_take = 1'b1;
+          state_d   = RecStatus;
+        end
+      end
+
       default: state_d = RecIdle;
     endcase
   end
+
+  // Ring guard on the window in the engine. An end item taken in the same
+  // cycle wins, because the engine has then read everything it needs. Once the
+  // header has left, the record can no longer become a lost record, so it goes
+  // out as decoded and only the fault tells that its erasure rows were
+  // overwritten before the peel ended.
+  logic abandon_live;
+  logic abandon_take;
+
+  assign abandon_live = abandon_i && eng_pending_q && !eng_done_q && !done_take;
+  assign abandon_take = abandon_live && !eng_head_q && !first_item;
 
   // Record control. The latency follows the record that would start if the
   // output were free, so it does not wait on the sink's ready.
@@ -298,12 +325,15 @@ module bsq_frame_acc #(
   logic [TimeW-1:0] ready_time;
 
   assign next_src_lost = state_q == RecIdle ? !engine_head : src_lost_q;
-  assign ready_time = next_src_lost ? lost_desc_i.ready_time : eng_desc_q.ready_time;
+  assign ready_time = next_src_lost ? lost_desc_i.ready_time : start_desc_i.ready_time;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= RecIdle;
       eng_pending_q    <= 1'b0;
+      eng_head_q       <= 1'b0;
+      eng_done_q       <= 1'b0;
+      abandoned_q      <= 1'b0;
       src_lost_q       <= 1'b0;
       rec_lost_q       <= 1'b0;
       rec_reason_q     <= LostNone;
@@ -325,10 +355,21 @@ module bsq_frame_acc #(
       if (start_i) eng_pending_q <= 1'b1;
       else if (retire_fire && !src_lost_q) eng_pending_q <= 1'b0;
 
+      // The engine reads the erasure ring until its end item, so an abandon
+      // after that changes nothing and is ignored
+      if (start_i) eng_head_q <= 1'b0;
+      else if (first_item) eng_head_q <= 1'b1;
+
+      if (start_i) eng_done_q <= 1'b0;
+      else if (done_take) eng_done_q <= 1'b1;
+
+      if (start_i) abandoned_q <= 1'b0;
+      else if (abandon_take) abandoned_q <= 1'b1;
+
       if (first_item || lost_start) begin
         src_lost_q   <= lost_start;
-        rec_lost_q   <= lost_start ? lost_desc_i.lost != LostNone : first_lost;
-        rec_reason_q <= lost_start ? lost_desc_i.lost : edge_i.lost;
+        rec_lost_q   <= lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
+        rec_reason_q <= lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard : edge_i.lost;
         rec_empty_q  <= lost_start && lost_desc_i.lost == LostNone;
         beats_q      <= CountW'(1);
         sequence_q   <= sequence_q + 1'b1;
@@ -369,7 +410,6 @@ module bsq_frame_acc #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i) eng_desc_q <= start_desc_i;
     if (edge_take && list_en && !held_valid_q) held_q <= entry;
     if (out_pop) out_q[0] <= offered(out_valid_q[1] ? out_q[1] : {beat_last, beat}, late_now);
     else if (beat_load && !out_valid_q[0]) out_q[0] <= offered({beat_last, beat}, late_now);
@@ -382,8 +422,8 @@ module bsq_frame_acc #(
   logic          space_flip;
   logic          carry_flip;
 
-  assign phys_row   = eng_desc_q.basis ? edge_i.col : edge_i.row;
-  assign phys_col   = eng_desc_q.basis ? edge_i.row : edge_i.col;
+  assign phys_row   = start_desc_i.basis ? edge_i.col : edge_i.row;
+  assign phys_col   = start_desc_i.basis ? edge_i.row : edge_i.col;
   assign space_flip = edge_take && edge_i.kind == EdgeSpace;
   assign carry_flip = edge_take && edge_i.carry;
 
@@ -419,8 +459,8 @@ module bsq_frame_acc #(
 
   assign lost_ready_o = retire_fire && src_lost_q;
 
-  assign carry_valid_o = retire_fire && !src_lost_q && !rec_lost_q && !eng_desc_q.final_win;
-  assign carry_basis_o = eng_desc_q.basis;
+  assign carry_valid_o = retire_fire && !src_lost_q && !rec_lost_q && !start_desc_i.final_win;
+  assign carry_basis_o = start_desc_i.basis;
   assign carry_o = carry_q;
 
   assign retire_valid_o = retire_fire;
@@ -439,6 +479,7 @@ module bsq_frame_acc #(
     event_o.window_done = retire_fire;
     event_o.window_lost = retire_fire && rec_lost_q;
     event_o.fault_late = retire_fire && retire_late_q;
+    event_o.fault_ring_guard = abandon_live;
   end
 
   assign idle_o = !eng_pending_q && state_q == RecIdle && !out_valid_q[0];
@@ -472,6 +513,16 @@ module bsq_frame_acc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid_q[1] || out_valid_q[0]);
   a_held_in_edges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_valid_q || state_q == RecEdges);
+  a_desc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_pending_q |=> !eng_pending_q || $stable(
+      start_desc_i
+  ));
+  a_abandon_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_i |-> eng_pending_q);
+  a_drain_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RecDrain |-> abandoned_q && !src_lost_q && !held_valid_q);
   a_edge_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_i |-> eng_pending_q);
   a_lost_first :
@@ -479,7 +530,7 @@ module bsq_frame_acc #(
       state_q == RecEdges && edge_valid_i && edge_i.done |-> edge_i.lost == LostNone);
   a_frame_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      space_flip |-> edge_i.row < eng_desc_q.cfg.distance && edge_i.col < eng_desc_q.cfg.distance);
+      space_flip |-> edge_i.row < start_desc_i.cfg.distance && edge_i.col < start_desc_i.cfg.distance);
   a_carry_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       carry_flip |-> edge_i.row <= YW'(RowsMax - 1) && edge_i.col < YW'(RowStride));

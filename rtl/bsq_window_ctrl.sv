@@ -35,15 +35,13 @@ module bsq_window_ctrl
     input  logic                            grant_basis_i,
     input  logic                            engine_idle_i,
     output logic                            start_o,
-    output desc_t                           start_desc_o,
+    output desc_t                           desc_o,
     output logic                            load_abort_o,
     input  logic                            load_done_i,
     output logic                            record_start_o,
-    output desc_t                           record_desc_o,
     output logic                            abandon_o,
     output logic                            lost_valid_o,
     input  logic                            lost_ready_i,
-    output desc_t                           lost_desc_o,
     input  logic                            retire_valid_i,
     input  retire_t                         retire_i,
     output logic                            engine_busy_o,
@@ -51,10 +49,11 @@ module bsq_window_ctrl
 );
 
   // The queue holds WaitMax windows waiting to be decoded, which covers the
-  // operating envelope, where at most one window of a basis waits. The extra
-  // entries only hold lost windows until their records can be sent. When every
-  // entry of a basis is taken, round events wait.
-  localparam int unsigned QueueDepth = 4;
+  // operating envelope, where at most one window of a basis waits. The third
+  // entry takes the window that a new one pushes out, or another lost window,
+  // until its record can be sent. When every entry of a basis is taken, round
+  // events wait.
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned WaitMax = 2;
   localparam int unsigned IdxW = $clog2(QueueDepth);
   localparam int unsigned CountW = IdxW + 1;
@@ -104,6 +103,14 @@ module bsq_window_ctrl
     if (sum[ErsSlotW+1]) return ErsSlotW'(sum + (ErsSlotW + 2)'(ErsDepth));
     else if (sum >= (ErsSlotW + 2)'(ErsDepth)) return ErsSlotW'(sum - (ErsSlotW + 2)'(ErsDepth));
     else return sum[ErsSlotW-1:0];
+  endfunction
+
+  // Queue index a number of entries on, with the wrap of a ring of any depth
+  function automatic logic [IdxW-1:0] queue_step(logic [IdxW-1:0] index, int unsigned step);
+    logic [IdxW:0] sum;
+    sum = {1'b0, index} + (IdxW + 1)'(step);
+    if (sum >= (IdxW + 1)'(QueueDepth)) return IdxW'(sum - (IdxW + 1)'(QueueDepth));
+    else return IdxW'(sum);
   endfunction
 
   // Queue state, declared early for the ready terms
@@ -320,7 +327,9 @@ module bsq_window_ctrl
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events or erasure rows aborts the load and the window
   // goes out lost. After its load only the erasure ring matters, and the
-  // window is flagged for the record source to close as lost.
+  // window is flagged for the record source to close as lost. A window whose
+  // record retires in this cycle is past the guard.
+  logic                             retire_engine;
   logic                             begin_take;
   logic  [ RoundW-1:0]              engine_gap;
   logic                             load_conflict;
@@ -333,7 +342,7 @@ module bsq_window_ctrl
   assign load_conflict   = begin_take && loading_q && !engine_gap[RoundW-1] &&
       engine_gap >= RingRounds;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
-      !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
+      !retire_engine && !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
   // A load that completes in this cycle no longer needs the ring
   assign guard_abort = load_conflict && (!early_q || early_ready_q) && !load_done_i;
 
@@ -382,7 +391,7 @@ module bsq_window_ctrl
     always_comb begin
       ok_oldest = '0;
       for (int k = QueueDepth - 1; k >= 0; k--) begin
-        if (ok_age[k]) ok_oldest = head_q + IdxW'(k);
+        if (ok_age[k]) ok_oldest = queue_step(head_q, k);
       end
     end
 
@@ -404,19 +413,27 @@ module bsq_window_ctrl
         end
         if (pop[b]) begin
           valid_q[head_q] <= 1'b0;
-          head_q <= head_q + 1'b1;
+          head_q <= queue_step(head_q, 1);
         end
         if (push[b]) begin
           valid_q[tail_q] <= 1'b1;
           lost_q[tail_q] <= make_lost[b];
-          tail_q <= tail_q + 1'b1;
+          tail_q <= queue_step(tail_q, 1);
         end
         count_q[b] <= count_q[b] + CountW'(push[b]) - CountW'(pop[b]);
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (push[b]) entry_q[tail_q] <= make_entry[b];
+    // One register per entry. As an array the entries are read as a memory,
+    // which synthesis rounds up to a power of two.
+    for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
+      entry_t entry_d;
+
+      always_ff @(posedge clk_i) begin
+        if (push[b] && tail_q == IdxW'(i)) entry_d <= make_entry[b];
+      end
+
+      assign entry_q[i] = entry_d;
     end
 
     // Head, with this cycle's ring guard applied
@@ -538,8 +555,6 @@ module bsq_window_ctrl
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
-  logic retire_engine;
-
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
       retire_i.basis == eng_basis_q && retire_i.index == eng_index_q;
 
@@ -647,8 +662,9 @@ module bsq_window_ctrl
     end
   end
 
-  // Descriptor register. Its outputs are qualified by start, record_start and
-  // lost_valid, and every path that raises them writes it first.
+  // Descriptor register, qualified by start, record_start and lost_valid. Every
+  // path that raises them writes it first, and it holds while the engine or
+  // the lost path has the window.
   always_ff @(posedge clk_i) begin
     if (early_match) desc_q.ready_time <= evt_q.arrival;
     if (!early_miss && guard_abort) begin
@@ -660,13 +676,11 @@ module bsq_window_ctrl
   end
 
   assign start_o        = start_q;
-  assign start_desc_o   = desc_q;
+  assign desc_o         = desc_q;
   assign load_abort_o   = abort_q;
   assign record_start_o = record_q;
-  assign record_desc_o  = desc_q;
   assign abandon_o      = abandon_q;
   assign lost_valid_o   = lost_valid_q;
-  assign lost_desc_o    = desc_q;
   assign engine_busy_o  = engine_busy_q && (!early_q || early_ready_q);
 
   // Events
@@ -674,7 +688,7 @@ module bsq_window_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_guard_q <= 1'b0;
-    else fault_guard_q <= |fault_guard || guard_abort || decode_conflict;
+    else fault_guard_q <= |fault_guard || guard_abort;
   end
 
   always_comb begin
@@ -730,10 +744,10 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> engine_idle_i);
   a_start_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(start_o && (start_desc_o.num_layers == '0 ||
-        start_desc_o.num_layers > WinLenW'(WindowLayersMax) ||
-        start_desc_o.commit_layers > start_desc_o.num_layers ||
-        start_desc_o.lost != LostNone)));
+      !(start_o && (desc_o.num_layers == '0 ||
+        desc_o.num_layers > WinLenW'(WindowLayersMax) ||
+        desc_o.commit_layers > desc_o.num_layers ||
+        desc_o.lost != LostNone)));
   a_abort_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_o |-> $past(loading_q));
   a_early_never_lost :
@@ -748,7 +762,7 @@ module bsq_window_ctrl
   a_lost_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lost_valid_o && !lost_ready_i |=> lost_valid_o && $stable(
-      lost_desc_o
+      desc_o
   ));
   a_round_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

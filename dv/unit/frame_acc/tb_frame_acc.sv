@@ -19,6 +19,7 @@ module tb_frame_acc;
   logic                      lost_valid;
   logic                      lost_ready;
   win_desc_t                 lost_desc;
+  logic                      abandon;
   logic                      edge_valid;
   logic                      edge_ready;
   edge_t                     edge_item;
@@ -46,6 +47,7 @@ module tb_frame_acc;
       .lost_valid_i   (lost_valid),
       .lost_ready_o   (lost_ready),
       .lost_desc_i    (lost_desc),
+      .abandon_i      (abandon),
       .edge_valid_i   (edge_valid),
       .edge_ready_o   (edge_ready),
       .edge_i         (edge_item),
@@ -64,12 +66,14 @@ module tb_frame_acc;
 
   // Expected record
   class record_c;
-    logic      [         63:0] beats       [$];
+    logic      [         63:0] beats           [$];
     win_desc_t                 desc;
     logic                      engine;
     logic                      lost;
     logic                      carry_valid;
     logic      [FrameBits-1:0] carry;
+    logic      [         15:0] sequence_number;
+    logic                      obs_before;
   endclass
 
   record_c        expected           [$];
@@ -83,6 +87,10 @@ module tb_frame_acc;
   int             done_events;
   int             lost_events;
   int             late_events;
+  int             guard_events;
+  int             abandoned_clean;
+  int             abandoned_late;
+  int             abandoned_ignored;
   int             tready_percent;
   bit             tight;
   logic    [15:0] model_sequence;
@@ -106,6 +114,8 @@ module tb_frame_acc;
     rec.desc = desc;
     rec.engine = engine;
     rec.lost = lost != LostNone;
+    rec.sequence_number = model_sequence;
+    rec.obs_before = model_obs[desc.basis];
     empty = !engine && lost == LostNone;
     frame = '0;
     carry_bits = '0;
@@ -170,6 +180,24 @@ module tb_frame_acc;
     rec.carry_valid = engine && !rec.lost && !desc.final_win;
     rec.carry = carry_bits;
     return rec;
+  endfunction
+
+  // The ring guard closes an engine window as lost (ring guard), whatever the
+  // engine finished with, while its header has not left. The expected record
+  // is rebuilt in place with the sequence number and session observable it
+  // was first given.
+  function automatic void abandon_record(record_c rec);
+    record_c lost_rec;
+    edge_t none[$];
+    logic [15:0] sequence_after;
+    sequence_after = model_sequence;
+    model_sequence = rec.sequence_number;
+    model_obs[rec.desc.basis] = rec.obs_before;
+    lost_rec = model_record(rec.desc, 1'b1, LostRingGuard, none);
+    model_sequence = sequence_after;
+    rec.lost = 1'b1;
+    rec.carry_valid = 1'b0;
+    rec.beats = lost_rec.beats;
   endfunction
 
   // Random descriptor
@@ -260,6 +288,13 @@ module tb_frame_acc;
     end
   endtask
 
+  // Ring guard pulse, one cycle
+  task automatic pulse_abandon();
+    abandon = 1'b1;
+    tick();
+    abandon = 1'b0;
+  endtask
+
   task automatic start_window(win_desc_t desc);
     start = 1'b1;
     start_desc = desc;
@@ -318,6 +353,82 @@ module tb_frame_acc;
     wait_idle();
   endtask
 
+  // An engine window abandoned by the ring guard before its first item, after
+  // some of its edges, together with its end item or after its end item. Only
+  // the first gives a lost record. The second and an end item left waiting in
+  // the third raise the ring-guard fault on a record that goes out as decoded.
+  task automatic abandon_step(int mode);
+    win_desc_t desc;
+    edge_t edges[$];
+    edge_t done;
+    lost_e lost;
+    record_c rec;
+    int count;
+    int split;
+    bit taken;
+
+    desc  = random_desc();
+    lost  = mode != 1 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
+    count = lost != LostNone ? 0 : $urandom % 40;
+    if (mode == 1 && count < 2) count = 2;
+    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    done = '0;
+    done.done = 1'b1;
+    done.lost = lost;
+    rec = model_record(desc, 1'b1, lost, edges);
+    expected.push_back(rec);
+
+    start_window(desc);
+    repeat ($urandom % 5) tick();
+    unique case (mode)
+      0: begin
+        repeat ($urandom % 20) tick();
+        abandon_record(rec);
+        abandoned_clean++;
+        pulse_abandon();
+        repeat ($urandom % 5) tick();
+        foreach (edges[i]) send_edge(edges[i]);
+        send_edge(done);
+      end
+      1: begin
+        split = 1 + $urandom % (count - 1);
+        for (int i = 0; i < split; i++) send_edge(edges[i]);
+        abandoned_late++;
+        pulse_abandon();
+        for (int i = split; i < count; i++) send_edge(edges[i]);
+        send_edge(done);
+      end
+      2: begin
+        foreach (edges[i]) send_edge(edges[i]);
+        edge_valid = 1'b1;
+        edge_item = done;
+        abandon = 1'b1;
+        tick();
+        abandon = 1'b0;
+        taken   = edge_fire_q;
+        while (!edge_fire_q) tick();
+        edge_valid = 1'b0;
+        edge_item  = 'x;
+        // The end item wins when it is taken in the cycle of the abandon
+        if (taken) begin
+          abandoned_ignored++;
+        end else if (count != 0) begin
+          abandoned_late++;
+        end else begin
+          abandon_record(rec);
+          abandoned_clean++;
+        end
+      end
+      default: begin
+        foreach (edges[i]) send_edge(edges[i]);
+        send_edge(done);
+        pulse_abandon();
+        abandoned_ignored++;
+      end
+    endcase
+    wait_idle();
+  endtask
+
   task automatic lost_step();
     win_desc_t desc;
     record_c rec;
@@ -364,6 +475,7 @@ module tb_frame_acc;
       if (events.window_done) done_events++;
       if (events.window_lost) lost_events++;
       if (events.fault_late) late_events++;
+      if (events.fault_ring_guard) guard_events++;
 
       // Retire and carry follow the last beat by one cycle
       retire_due <= 1'b0;
@@ -410,11 +522,11 @@ module tb_frame_acc;
             late = presented > TimeW'(latency_bound);
             want_status = current.beats[current.beats.size()-1];
             want_status[11] = late;
-            current.beats[current.beats.size()-1] = want_status;
             if (beats.size() != current.beats.size()) begin
               $display("ERROR: record of %0d beats, want %0d", beats.size(), current.beats.size());
               errors++;
             end else begin
+              current.beats[current.beats.size()-1] = want_status;
               foreach (beats[i]) begin
                 if (beats[i] !== current.beats[i]) begin
                   $display("ERROR: beat %0d of %0d is %h, want %h", i, beats.size(), beats[i],
@@ -449,6 +561,7 @@ module tb_frame_acc;
     start_desc = '0;
     lost_valid = 1'b0;
     lost_desc = '0;
+    abandon = 1'b0;
     edge_valid = 1'b0;
     edge_item = '0;
     m_tready = 1'b0;
@@ -462,6 +575,10 @@ module tb_frame_acc;
     done_events = 0;
     lost_events = 0;
     late_events = 0;
+    guard_events = 0;
+    abandoned_clean = 0;
+    abandoned_late = 0;
+    abandoned_ignored = 0;
     status_seen = 1'b0;
     retire_due = 1'b0;
     held_valid = 1'b0;
@@ -481,6 +598,7 @@ module tb_frame_acc;
       tight = step % 3 == 0;
       latency_bound = tight ? 16'(20 + $urandom % 31) : 16'(1 + $urandom % 300);
       if ($urandom % 4 == 0) lost_step();
+      else if ($urandom % 5 == 0) abandon_step($urandom % 4);
       else engine_step($urandom % 3);
       if (errors > 20) break;
     end
@@ -492,15 +610,23 @@ module tb_frame_acc;
                lost_events, late_events, records_checked, lost_records, late_taken_records);
       errors++;
     end
+    if (guard_events != abandoned_clean + abandoned_late) begin
+      $display("ERROR: %0d ring-guard fault events, want %0d", guard_events,
+               abandoned_clean + abandoned_late);
+      errors++;
+    end
     if (expected.size() != 0) begin
       $display("ERROR: %0d records never came", expected.size());
       errors++;
     end
+    $display("abandoned: %0d before the header, %0d after it, %0d ignored after the end item",
+             abandoned_clean, abandoned_late, abandoned_ignored);
     $display("records %0d, lost %0d, late %0d, with carry %0d, observable valid %0d, errors %0d",
              records_checked, lost_records, late_records, carry_records, observable_records,
              errors);
     if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
-        carry_records > 0 && observable_records > 0)
+        carry_records > 0 && observable_records > 0 && abandoned_clean > 0 && abandoned_late > 0 &&
+        abandoned_ignored > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -79,20 +79,22 @@ module tb_window_ctrl;
       .grant_basis_i (grant_basis),
       .engine_idle_i (engine_idle),
       .start_o       (start),
-      .start_desc_o  (start_desc),
+      .desc_o        (start_desc),
       .load_abort_o  (load_abort),
       .load_done_i   (load_done),
       .record_start_o(record_start),
-      .record_desc_o (record_desc),
       .abandon_o     (abandon),
       .lost_valid_o  (lost_valid),
       .lost_ready_i  (lost_ready),
-      .lost_desc_o   (lost_desc),
       .retire_valid_i(retire_valid),
       .retire_i      (retire),
       .engine_busy_o (engine_busy),
       .event_o       (events)
   );
+
+  // One descriptor register serves the start, record and lost outputs
+  assign record_desc = start_desc;
+  assign lost_desc   = start_desc;
 
   bsq_basis_sched u_basis_sched (
       .clk_i        (clk),
@@ -723,7 +725,12 @@ module tb_window_ctrl;
       end
 
       // Ring guard on the erasure rows of the window being decoded, flagged
-      // in the cycle after the round begins
+      // in the cycle after the round begins. A window whose record retires in
+      // the cycle of the begin is no longer being decoded.
+      if (retire_valid && retire.engine && retire.basis == cur_desc.basis &&
+          retire.index == cur_desc.index) begin
+        cur_retired = 1'b1;
+      end
       if (abandon != abandon_want)
         fail($sformatf(
              "abandon %0d, expected %0d after round %0d", abandon, abandon_want, begun_prev));
@@ -743,10 +750,6 @@ module tb_window_ctrl;
             end
           end
         end
-      end
-      if (retire_valid && retire.engine && retire.basis == cur_desc.basis &&
-          retire.index == cur_desc.index) begin
-        cur_retired = 1'b1;
       end
       if (layer_valid && layer_ready) begin
         logic [FrameBits-1:0] want;
@@ -1258,6 +1261,18 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
+    // Decodes that outlast the erasure ring at several points of the decode.
+    // Each abandoned window retires lost, and the next window of its basis
+    // opens at the bottom.
+    for (int i = 0; i < 3; i++) begin
+      p = mk(9, 1'(i), 17, 17, 200);
+      p.decode_max = 1500 + 500 * i;
+      p.gap = 100;
+      p.ers_max = 2;
+      run_session(p);
+    end
+    drain();
+
     // Slow engine: queue overflow and ring guard
     p = mk(5, 0, 1, 3, 90);
     p.decode_max = 3000;
@@ -1332,7 +1347,7 @@ module tb_window_ctrl;
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] == 0 || n_empty == 0 ||
         n_carry_applied == 0 || n_carry_wait == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
         n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 || n_early == 0 ||
-        n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon == 0 ||
+        n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon < 10 ||
         (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0 ||
                          n_load_queries == 0))) begin
       fail("a special case was never reached");
