@@ -106,9 +106,9 @@ module bsq_window_ctrl
   endfunction
 
   // Queue index a number of entries on, with the wrap of a ring of any depth
-  function automatic logic [IdxW-1:0] queue_step(logic [IdxW-1:0] index, int unsigned step);
+  function automatic logic [IdxW-1:0] queue_step(logic [IdxW-1:0] index, logic [IdxW-1:0] step);
     logic [IdxW:0] sum;
-    sum = {1'b0, index} + (IdxW + 1)'(step);
+    sum = {1'b0, index} + {1'b0, step};
     if (sum >= (IdxW + 1)'(QueueDepth)) return IdxW'(sum - (IdxW + 1)'(QueueDepth));
     else return IdxW'(sum);
   endfunction
@@ -391,7 +391,7 @@ module bsq_window_ctrl
     always_comb begin
       ok_oldest = '0;
       for (int k = QueueDepth - 1; k >= 0; k--) begin
-        if (ok_age[k]) ok_oldest = queue_step(head_q, k);
+        if (ok_age[k]) ok_oldest = queue_step(head_q, IdxW'(k));
       end
     end
 
@@ -413,12 +413,12 @@ module bsq_window_ctrl
         end
         if (pop[b]) begin
           valid_q[head_q] <= 1'b0;
-          head_q <= queue_step(head_q, 1);
+          head_q <= queue_step(head_q, IdxW'(1));
         end
         if (push[b]) begin
           valid_q[tail_q] <= 1'b1;
           lost_q[tail_q] <= make_lost[b];
-          tail_q <= queue_step(tail_q, 1);
+          tail_q <= queue_step(tail_q, IdxW'(1));
         end
         count_q[b] <= count_q[b] + CountW'(push[b]) - CountW'(pop[b]);
       end
