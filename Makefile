@@ -5,7 +5,6 @@ B := build
 BUILDS := default no_predecode no_erasure no_stats
 TOP := bsq_decoder
 JOBS ?= 2
-BUILD_JOBS ?= 1
 LONG ?= 0
 ifeq ($(LONG),1)
 TEST_TIMEOUT ?= 7200
@@ -13,7 +12,10 @@ endif
 TEST_TIMEOUT ?= 300
 UNIT_OPT ?= -O2
 TOP_OPT ?= -O2
-export BUILD_JOBS TEST_TIMEOUT
+export TEST_TIMEOUT
+
+# Wall and CPU seconds of every model build, compile, test and check
+export TIME_LOG ?= $(CURDIR)/$(B)/times.log
 
 # Verilator runtime objects are the same in every model, so cache them
 ifneq ($(shell command -v ccache),)
@@ -23,12 +25,12 @@ endif
 
 RTL_SV := $(wildcard rtl/*.sv)
 RTL_F := $(wildcard rtl/*.f)
-DV_SRC := $(shell find dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
+DV_SRC := $(shell find -L dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
 .PHONY: all lint test elab checks mutants formal synth pnr clean
 .SECONDARY:
-.PHONY: lint-results test-results elab-results
+.PHONY: lint-results test-results elab-results mutant-results
 
 all: lint test elab
 
@@ -96,13 +98,13 @@ $(TEST_DIR)/tests_list.result:
 # A unit model depends only on the files its list names
 .SECONDEXPANSION:
 $(B)/test/unit_%/build.done: dv/unit/%/tb.f $$(wildcard $$(shell cat dv/unit/$$*/tb.f)) $(DV_INCLUDES)
-	OPT=$(UNIT_OPT) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
+	+OPT=$(UNIT_OPT) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
 
 $(TEST_DIR)/unit_%.result: $(B)/test/unit_%/build.done
 	scripts/run_test.sh $@ $(<D)
 
 $(B)/test/top_%/build.done: $(RTL_SV) $(RTL_F) $(DV_SRC)
-	OPT=$(TOP_OPT) scripts/vl_build.sh $(@D) --top-module tb_top -f rtl/bsq_$*.f -f dv/tb/tb.f
+	+OPT=$(TOP_OPT) scripts/vl_build.sh $(@D) --top-module tb_top -f rtl/bsq_$*.f -f dv/tb/tb.f
 
 # Elaboration
 
@@ -118,17 +120,44 @@ elab-results: $(foreach b,$(BUILDS),$(ELAB_DIR)/elab_$(b).result)
 $(ELAB_DIR)/elab_%.result:
 	scripts/check.sh $@ scripts/elab.sh $* $(B)/elab
 
-# Lint, tests and elaboration in one make, so the short checks fill the
-# gaps between the model builds; each folder is then summed up on its own
-checks:
-	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR)
-	mkdir -p $(TEST_DIR)
-	$(MAKE) --no-print-directory -j$(JOBS) -k test-results lint-results elab-results
-
 # Mutants
 
+MUTANT_DIR := $(B)/mutants/results
+MUTANT_ROWS := $(shell awk -F'\t' 'substr($$0, 1, 1) != "\#" && ($$10 == "yes" || $$10 == "known") \
+	{ print $$1 ":" $$9 }' dv/mutants/mutants.tsv 2>/dev/null)
+MUTANT_RESULTS := $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/mutant_$(firstword $(subst :, ,$(row))).result)
+
 mutants:
-	python3 scripts/mutants.py --table dv/mutants/mutants.tsv run --build $(B) --out $(B)/mutants --jobs $(JOBS)
+	rm -rf $(B)/mutants
+	mkdir -p $(MUTANT_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) mutant-results
+	scripts/summary.sh $(MUTANT_DIR)
+
+mutant-results: $(MUTANT_DIR)/mutant_table.result $(MUTANT_RESULTS)
+
+$(MUTANT_DIR)/mutant_table.result:
+	scripts/check.sh $@ scripts/mutants.sh check
+
+# A row waits for its test to pass on the unchanged design, so its model
+# then compiles mostly from that model's objects in ccache
+define mutant_rule
+$(MUTANT_DIR)/mutant_$(1).result: $(filter $(TEST_DIR)/$(2).result,$(UNIT_RESULTS) $(TOP_RESULTS))
+	+scripts/mutants.sh run $(B) $(1)
+endef
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(firstword $(subst :, ,$(row))),$(lastword $(subst :, ,$(row))))))
+
+# Every CI check in one make, so the short ones fill the gaps between the
+# long ones. The default model and the slowest tests come first, because
+# they make up the longest chain. Each folder is then summed up on its own.
+SLOW_TESTS := top_latency_short top_throughput_short top_accuracy_short top_accuracy_short_no_predecode \
+	top_erasure_gain_d17_short top_erasure_flag_all top_random_envelope top_random_d17
+SLOW_FIRST := $(B)/test/top_default/build.done \
+	$(foreach test,$(SLOW_TESTS),$(filter $(TEST_DIR)/$(test).result,$(TOP_RESULTS) $(UNIT_RESULTS)))
+
+checks:
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(B)/mutants
+	mkdir -p $(TEST_DIR) $(MUTANT_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) -k $(SLOW_FIRST) mutant-results test-results lint-results elab-results
 
 # Bounded proof of the cluster table, outside CI because it takes about
 # twenty minutes

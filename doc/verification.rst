@@ -525,11 +525,14 @@ described in ``dv/tb/README.md``.
 
 ``make lint``, ``make elab`` and ``make mutants`` are the other checks of
 CI. Every row of the mutant table ``dv/mutants/mutants.tsv`` is a
-deliberate test bug, which ``scripts/mutants.py`` applies to a copy of the
+deliberate test bug, which ``scripts/mutants.sh`` applies to a copy of the
 RTL, never to the product. A row runs when its active column is yes, which
 is set once the unit's own test passes. A row waived as equivalent carries
 its reason in the table, and a row marked known is a survivor listed in the
-README, which still runs and must still survive. The bounded proofs of the
+README, which still runs and must still survive. A row is killed only when
+its test fails in simulation, by a check, an assertion or the cycle
+watchdog. A mutant model that does not build or a wall-clock time-out fails
+the row instead. The bounded proofs of the
 cluster table (``formal/bsq_uf_table.sby``) run with ``make formal`` (that
 is, ``formal/run.sh``), which fails unless every task reports PASS. CI does
 not run them.

@@ -7,7 +7,8 @@ name=$(basename "$result" .result)
 log=${result%.result}.log
 mkdir -p "$(dirname "$result")"
 
-if "$@" >"$log" 2>&1; then
+TIMEFORMAT="%0R %0U %0S check $name"
+if { time "$@" >"$log" 2>&1; } 2>>"${TIME_LOG:-/dev/null}"; then
   echo "PASS $name" >"$result"
 else
   echo "FAIL $name: exit $? (see $log)" >"$result"

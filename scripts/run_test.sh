@@ -14,8 +14,9 @@ if [ "$status" != 0 ]; then
   exit 0
 fi
 
-timeout "${TEST_TIMEOUT:-300}" "$model/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 "$@" \
-  </dev/null >"$log" 2>&1
+TIMEFORMAT="%0R %0U %0S run $name"
+{ time timeout "${TEST_TIMEOUT:-300}" "$model/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 "$@" \
+  </dev/null >"$log" 2>&1; } 2>>"${TIME_LOG:-/dev/null}"
 code=$?
 
 if [ "$code" -eq 124 ]; then
