@@ -10,14 +10,19 @@ ifeq ($(LONG),1)
 TEST_TIMEOUT ?= 7200
 endif
 TEST_TIMEOUT ?= 300
-UNIT_OPT ?= -O2
-TOP_OPT ?= -O2
+
+# C++ optimization of the simulation models. A unit test runs for seconds,
+# so -O0 costs less than the compile it saves. A top-level model compiles
+# at -O1 in about 60% of the CPU time of -O2 and runs within 15% of it.
+UNIT_OPT ?= -O0
+TOP_OPT ?= -O1
 export TEST_TIMEOUT
 
 # Wall and CPU seconds of every model build, compile, test and check
 export TIME_LOG ?= $(CURDIR)/$(B)/times.log
 
-# Verilator runtime objects are the same in every model, so cache them
+# Models share the Verilator runtime objects, and a mutant model most of
+# its unit's objects, through ccache
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/$(B)/ccache
@@ -154,10 +159,20 @@ SLOW_TESTS := top_latency_short top_throughput_short top_accuracy_short top_accu
 SLOW_FIRST := $(B)/test/top_default/build.done \
 	$(foreach test,$(SLOW_TESTS),$(filter $(TEST_DIR)/$(test).result,$(TOP_RESULTS) $(UNIT_RESULTS)))
 
+CHECK_RESULTS := $(addprefix $(LINT_DIR)/,$(addsuffix .result,$(LINT_CHECKS))) $(TEST_DIR)/tests_list.result \
+	$(TOP_RESULTS) $(UNIT_RESULTS) $(foreach b,$(BUILDS),$(ELAB_DIR)/elab_$(b).result) \
+	$(MUTANT_DIR)/mutant_table.result $(MUTANT_RESULTS)
+
+# A check whose rule stopped before it wrote a result fails
 checks:
 	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(B)/mutants
 	mkdir -p $(TEST_DIR) $(MUTANT_DIR)
-	$(MAKE) --no-print-directory -j$(JOBS) -k $(SLOW_FIRST) mutant-results test-results lint-results elab-results
+	$(MAKE) --no-print-directory -j$(JOBS) -k $(SLOW_FIRST) mutant-results test-results lint-results elab-results; \
+	status=$$?; \
+	for result in $(CHECK_RESULTS); do \
+		[ -f $$result ] || echo "FAIL $$(basename $$result .result): no result, see the make log" >$$result; \
+	done; \
+	exit $$status
 
 # Bounded proof of the cluster table, outside CI because it takes about
 # twenty minutes

@@ -21,11 +21,17 @@ status=$?
 
 # Compile
 # The C++ make runs under the caller's make, so its compiles share the
-# caller's job slots. Run by hand, it compiles one file at a time.
+# caller's job slots. Run by hand, it compiles one file at a time. The
+# largest file is started first, because it finishes last.
 if [ "$status" -eq 0 ]; then
   makefile=$(basename "$(ls "$out"/obj/V*_classes.mk)" _classes.mk).mk
+  goals=(default)
+  if grep -q '^VM_PARALLEL_BUILDS = 1' "$out"/obj/*_classes.mk; then
+    largest=$(cd "$out/obj" && ls -S V*.cpp | head -n 1)
+    goals=("${largest%.cpp}.o" default)
+  fi
   TIMEFORMAT="%0R %0U %0S compile $out"
-  { time make -C "$out/obj" -f "$makefile" \
+  { time make -C "$out/obj" -f "$makefile" "${goals[@]}" \
     OPT_FAST="${OPT:--O2}" OPT_GLOBAL="${OPT:--O2}" OPT_SLOW="${OPT_SLOW:--O0}" \
     >>"$log" 2>&1; } 2>>"${TIME_LOG:-/dev/null}"
   status=$?
