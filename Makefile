@@ -16,6 +16,9 @@ TEST_TIMEOUT ?= 300
 # at -O1 in about 60% of the CPU time of -O2 and runs within 15% of it.
 UNIT_OPT ?= -O0
 TOP_OPT ?= -O1
+
+# The window controller testbench takes 39 CPU seconds at -O0 and 4 at -O1
+UNIT_OPT_window_ctrl ?= -O1
 export TEST_TIMEOUT
 
 # Wall and CPU seconds of every model build, compile, test and check
@@ -103,7 +106,7 @@ $(TEST_DIR)/tests_list.result:
 # A unit model depends only on the files its list names
 .SECONDEXPANSION:
 $(B)/test/unit_%/build.done: dv/unit/%/tb.f $$(wildcard $$(shell cat dv/unit/$$*/tb.f)) $(DV_INCLUDES)
-	+OPT=$(UNIT_OPT) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
+	+OPT=$(or $(UNIT_OPT_$*),$(UNIT_OPT)) scripts/vl_build.sh $(@D) -f dv/unit/$*/tb.f
 
 $(TEST_DIR)/unit_%.result: $(B)/test/unit_%/build.done
 	scripts/run_test.sh $@ $(<D)
