@@ -418,7 +418,15 @@ count.
 
 A window-lost record is a header with type 1, no edge or frame beats, and a
 status beat with the lost bit set, so it has a length of 2. A lost window
-never gives a frame. The observable-valid bit is clear in the session-basis
+never gives a frame.
+
+The ring guard can abandon a window in the engine after its header has left,
+because the peel of a slow window still reads the erasure ring. The header
+cannot be taken back, so that record is cut short: it keeps type 0, no further
+edge entry and no frame word follow, and a status beat with the lost bit and
+reason 5 ends it. Its length counts the beats sent, and the edge entries it
+carries give no correction. A sink therefore treats a record as lost when its
+status has the lost bit, whatever the header type. The observable-valid bit is clear in the session-basis
 final record when that window or any earlier session-basis window of the
 session was lost, or the session was tainted, because the logical parity of
 the lost correction is unknown.
@@ -658,7 +666,8 @@ Meeting requests
        stored
    * - a round arriving while the window holding its erasure slot is being
        decoded
-     - that window is lost (ring guard), the round is stored
+     - that window is lost (ring guard), the round is stored; a record whose
+       header has left is cut short with a lost status
    * - a window becoming ready while another window, not yet ready, is being
        loaded ahead of time
      - the early load is dropped and loaded again later, the records do not

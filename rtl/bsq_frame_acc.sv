@@ -23,6 +23,7 @@ module bsq_frame_acc #(
     output logic                             lost_ready_o,
     input  desc_t                            lost_desc_i,
     input  logic                             abandon_i,
+    output logic                             abandoned_o,
     input  logic                             edge_valid_i,
     output logic                             edge_ready_o,
     input  edge_t                            edge_i,
@@ -243,7 +244,9 @@ module bsq_frame_acc #(
       end
 
       RecEdges: begin
-        if (edge_i.done) begin
+        if (abandoned_q) begin
+          state_d = RecDrain;
+        end else if (edge_i.done) begin
           edge_ready_o = out_free;
           if (edge_valid_i && out_free) begin
             done_take = 1'b1;
@@ -309,15 +312,16 @@ module bsq_frame_acc #(
   end
 
   // Ring guard on the window in the engine. An end item taken in the same
-  // cycle wins, because the engine has then read everything it needs. Once the
-  // header has left, the record can no longer become a lost record, so it goes
-  // out as decoded and only the fault tells that its erasure rows were
-  // overwritten before the peel ended.
+  // cycle wins, because the engine has then read everything it needs. Before
+  // the header leaves, the record becomes a two-beat lost record. After it, the
+  // header cannot be taken back, so the record is cut short: the remaining
+  // items are dropped and the status beat carries the loss.
   logic abandon_live;
-  logic abandon_take;
+  logic abandon_cut;
 
   assign abandon_live = abandon_i && eng_pending_q && !eng_done_q && !done_take;
-  assign abandon_take = abandon_live && !eng_head_q && !first_item;
+  assign abandon_cut  = abandon_live && (eng_head_q || first_item);
+  assign abandoned_o  = abandoned_q;
 
   // Record control. The latency follows the record that would start if the
   // output were free, so it does not wait on the sink's ready.
@@ -364,7 +368,7 @@ module bsq_frame_acc #(
       else if (done_take) eng_done_q <= 1'b1;
 
       if (start_i) abandoned_q <= 1'b0;
-      else if (abandon_take) abandoned_q <= 1'b1;
+      else if (abandon_live) abandoned_q <= 1'b1;
 
       if (first_item || lost_start) begin
         src_lost_q   <= lost_start;
@@ -384,9 +388,13 @@ module bsq_frame_acc #(
         rec_lost_q   <= 1'b1;
         rec_reason_q <= edge_i.lost;
       end
+      if (abandon_cut) begin
+        rec_lost_q   <= 1'b1;
+        rec_reason_q <= LostRingGuard;
+      end
 
       if (edge_take && list_en) held_valid_q <= !held_valid_q;
-      else if (done_take) held_valid_q <= 1'b0;
+      else if (done_take || abandoned_q) held_valid_q <= 1'b0;
 
       if (state_q == RecEdges && done_take && !held_valid_q) word_q <= 4'd1;
       else if (state_q != RecFrame) word_q <= '0;

@@ -1554,8 +1554,9 @@ package bsq_model_pkg;
                             w.first_layer
                             ));
 
-      // Lost windows the model cannot foresee
-      if (rec.rtype == RecLost && rec.lost &&
+      // Lost windows the model cannot foresee. The ring guard can also cut a
+      // record short after its header, which then keeps type 0.
+      if (rec.lost && (rec.rtype == RecLost || rec.reason == int'(LostRingGuard)) &&
           (rec.reason == int'(LostRingGuard) || rec.reason == int'(LostQueue) ||
            (rec.reason == int'(LostErasure) && allow_erasure_loss))) begin
         ck.timing_lost = 1'b1;
@@ -1565,7 +1566,8 @@ package bsq_model_pkg;
       settle(w, win, exp_lost, obs_valid, obs);
 
       if (exp_lost) begin
-        if (rec.rtype != RecLost || !rec.lost || rec.reason != int'(exp_reason))
+        if (!rec.lost || rec.reason != int'(exp_reason) ||
+            (rec.rtype != RecLost && exp_reason != LostRingGuard))
           ck.errors.push_back($sformatf(
                               "type %0d lost %0d reason %0d, expected a lost record of reason %0d",
                               rec.rtype,
@@ -1573,7 +1575,8 @@ package bsq_model_pkg;
                               rec.reason,
                               exp_reason
                               ));
-        if (rec.beats != 2) ck.errors.push_back($sformatf("lost record of %0d beats", rec.beats));
+        if (rec.rtype == RecLost && rec.beats != 2)
+          ck.errors.push_back($sformatf("lost record of %0d beats", rec.beats));
         if (rec.edges != 0 || rec.parity || rec.obs_valid || (!w.final_win && rec.obs))
           ck.errors.push_back($sformatf("lost record status %h", rec.status));
         win.free_state();

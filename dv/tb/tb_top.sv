@@ -445,9 +445,14 @@ module tb_top;
 
     if (rec_type(rec.header) == 1 || st_lost(rec.status)) begin
       int unsigned reason = st_reason(rec.status);
-      if (rec_type(rec.header) != 1 || !st_lost(rec.status))
+      // A record cut short by the ring guard after its header left keeps
+      // type 0 and ends in a lost status
+      if (!st_lost(rec.status))
         fail({where, ": type and lost bit disagree"});
-      if (rec.beats != 2) fail($sformatf("%s: window-lost record of %0d beats", where, rec.beats));
+      else if (rec_type(rec.header) == 1 && rec.beats != 2)
+        fail($sformatf("%s: window-lost record of %0d beats", where, rec.beats));
+      else if (rec_type(rec.header) == 0 && reason != LostRingGuard)
+        fail($sformatf("%s: record of type 0 lost with reason %0d", where, reason));
       lost_seen[reason]++;
       s.outcome[basis].push_back(reason);
       if (st_parity(rec.status) || st_edges(rec.status) != 0)

@@ -200,6 +200,32 @@ module tb_frame_acc;
     rec.beats = lost_rec.beats;
   endfunction
 
+  // After its header has left, an abandoned record is cut short: the header,
+  // the edge beats of the first taken edges in pairs, then the status beat of
+  // a lost window with the length of what was sent.
+  function automatic void cut_record(record_c rec, int taken);
+    record_c lost_rec;
+    edge_t none[$];
+    logic [15:0] sequence_after;
+    logic [63:0] status;
+    logic [63:0] beats[$];
+    sequence_after = model_sequence;
+    model_sequence = rec.sequence_number;
+    model_obs[rec.desc.basis] = rec.obs_before;
+    lost_rec = model_record(rec.desc, 1'b1, LostRingGuard, none);
+    model_sequence = sequence_after;
+    beats.push_back(rec.beats[0]);
+    if (rec.desc.cfg.edge_list_en) begin
+      for (int i = 0; i < taken / 2; i++) beats.push_back(rec.beats[1+i]);
+    end
+    status = lost_rec.beats[$];
+    status[63:48] = 16'(beats.size() + 1);
+    beats.push_back(status);
+    rec.lost = 1'b1;
+    rec.carry_valid = 1'b0;
+    rec.beats = beats;
+  endfunction
+
   // Random descriptor
   logic [WinIdxW-1:0] next_index[2];
 
@@ -354,9 +380,9 @@ module tb_frame_acc;
   endtask
 
   // An engine window abandoned by the ring guard before its first item, after
-  // some of its edges, together with its end item or after its end item. Only
-  // the first gives a lost record. The second and an end item left waiting in
-  // the third raise the ring-guard fault on a record that goes out as decoded.
+  // some of its edges, together with its end item or after its end item. The
+  // first gives a lost record, the second and an end item left waiting in the
+  // third a record cut short with a lost status, and the last nothing.
   task automatic abandon_step(int mode);
     win_desc_t desc;
     edge_t edges[$];
@@ -393,6 +419,7 @@ module tb_frame_acc;
       1: begin
         split = 1 + $urandom % (count - 1);
         for (int i = 0; i < split; i++) send_edge(edges[i]);
+        cut_record(rec, split);
         abandoned_late++;
         pulse_abandon();
         for (int i = split; i < count; i++) send_edge(edges[i]);
@@ -413,6 +440,7 @@ module tb_frame_acc;
         if (taken) begin
           abandoned_ignored++;
         end else if (count != 0) begin
+          cut_record(rec, count);
           abandoned_late++;
         end else begin
           abandon_record(rec);
