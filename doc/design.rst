@@ -303,14 +303,17 @@ never meets this case. After the load only the erasure rows matter. A round
 42 or more after the first round of the window in the engine raises
 ``abandon`` once, in the cycle after its begin, unless the window's record
 retires in the cycle of that begin. The frame accumulator then closes the
-record as lost with reason 5 if its header has not left yet, and raises the
-ring-guard fault (see Frame accumulator below).
+record as lost with reason 5, or cuts it short with a lost status if its
+header has already left, and raises the ring-guard fault (see Frame
+accumulator below).
 
 We let the engine finish an abandoned window instead of stopping it. The
 growth engine and the peeler have no abort outside the load, and a window is
 abandoned only outside the operating envelope, where the few hundred cycles
-of engine time it keeps do not matter. Nothing of its result leaves the
-block. The record source drops its items, sends no frame words and gives no
+of engine time it keeps do not matter. The peel of such a window can read a
+later round's flags, so the peeler's assertions that hold only for intact
+erasure rows are switched off for it (``abandoned`` from the frame
+accumulator). Nothing of its result leaves the block. The record source drops its items, sends no frame words and gives no
 carry to the store, and the window retires as lost, so the next window of
 that basis starts with an open bottom.
 
@@ -1054,12 +1057,11 @@ and retires the window as lost.
 
 The engine reads the erasure ring until the peeler's end item, so a pulse in
 the cycle that takes the end item, or later, is ignored and raises no fault.
-A pulse that comes after the header has left but before the end item cannot
-turn the record into a two-beat lost record. That record goes out as decoded,
-with its frame and carry, and only the ring-guard fault is raised. Its later
-erasure reads may have seen a later round's flags, so this is a known gap. It
-needs a decode that is still peeling 42 rounds after its window's first
-round, which happens only far outside the operating envelope.
+A pulse that comes after the header has left but before the end item cuts the
+record short. The held edge entry and every later item up to the end item are
+dropped, no frame word follows, and the status beat carries the lost bit,
+reason 5, zero edges and the length of what was sent. The header keeps type 0,
+which the interface specification allows for this case only.
 
 For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
 window of the other basis (layers 1 to 26) is ready at round 26 and its

@@ -91,6 +91,7 @@ module bsq_decoder
   logic [RoundW-1:0]      stored_round;
   logic                   record_start;
   logic                   engine_abandon;
+  logic                   engine_abandoned;
   logic                   lost_valid;
   logic                   lost_ready;
 
@@ -545,6 +546,7 @@ module bsq_decoder
       .edge_ready_i        (edge_ready),
       .edge_o              (edge_item),
       .active_o            (peel_active),
+      .abandoned_i         (engine_abandoned),
       .done_o              (peel_done),
       .idle_o              (idle_peeler)
   );
@@ -567,6 +569,7 @@ module bsq_decoder
       .lost_ready_o    (lost_ready),
       .lost_desc_i     (window_desc),
       .abandon_i       (engine_abandon),
+      .abandoned_o     (engine_abandoned),
       .edge_valid_i    (edge_valid),
       .edge_ready_o    (edge_ready),
       .edge_i          (edge_item),

@@ -51,6 +51,7 @@ module bsq_peeler
     input  logic                                   edge_ready_i,
     output edge_item_t                             edge_o,
     output logic                                   active_o,
+    input  logic                                   abandoned_i,
     output logic                                   done_o,
     output logic                                   idle_o
 );
@@ -259,6 +260,7 @@ module bsq_peeler
       .edge_valid_o    (walk_edge_valid),
       .edge_o          (walk_edge),
       .edge_free_i     (edge_free),
+      .abandoned_i     (abandoned_i),
       .idle_o          (walk_idle)
   );
 

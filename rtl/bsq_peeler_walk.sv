@@ -80,6 +80,7 @@ module bsq_peeler_walk
     output logic                                     edge_valid_o,
     output edge_item_t                               edge_o,
     input  logic       [EdgeCountW-1:0]              edge_free_i,
+    input  logic                                     abandoned_i,
     output logic                                     idle_o
 );
 
@@ -1053,23 +1054,26 @@ module bsq_peeler_walk
   a_start_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i |-> 32'((StartPtrW + 1)'(start_wr_q - start_done_q)) < StartDepth);
+  // These hold only for a window decoded from intact erasure rows. A window
+  // abandoned by the ring guard may read a later round's flags, and its
+  // result is dropped by the record source.
   a_one_child_of_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
       commit && e_op_q.kind == OpShort && !e_op_q.single |-> $onehot(
       cand
   ));
   a_single_has_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
       commit && e_op_q.kind == OpShort && e_op_q.single |-> bound_hit);
   a_start_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
       commit && e_op_q.kind == OpReverse && !parent_valid |-> !pending_now);
   a_reverse_marked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
       commit && e_op_q.kind == OpReverse |-> LabelW'(own.label) >= MarkBase &&
       LabelW'(own.label) != MarkBase + LabelW'(MarkUntouched));
   a_odd_has_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
       hand_over && bfs_parity_q |-> bound_found_q);
   a_write_was_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en & ~w_may_write_q) == '0);
@@ -1083,6 +1087,9 @@ module bsq_peeler_walk
       f_valid_q && !issue && !squash |=> f_valid_q && $stable(
       f_op_q
   ));
+`else
+  logic unused_abandoned;
+  assign unused_abandoned = abandoned_i;
 `endif
 
 endmodule

@@ -149,6 +149,7 @@ module tb_engine;
       .edge_ready_i       (p_edge_ready),
       .edge_o             (p_edge),
       .active_o           (p_active),
+      .abandoned_i        (1'b0),
       .done_o             (p_done),
       .idle_o             (p_idle)
   );
@@ -462,6 +463,7 @@ module tb_engine;
       .edge_ready_i       (e_edge_ready),
       .edge_o             (e_edge),
       .active_o           (e_active),
+      .abandoned_i        (1'b0),
       .done_o             (e_done),
       .idle_o             (e_idle)
   );

@@ -144,6 +144,7 @@ module tb_peel_no_predecode;
       .edge_ready_i       (edge_ready),
       .edge_o             (edge_item),
       .active_o           (active),
+      .abandoned_i        (1'b0),
       .done_o             (done),
       .idle_o             (idle)
   );
