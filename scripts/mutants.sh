@@ -202,7 +202,9 @@ draw() {
       [[ $excluded == *" $file "* ]] || files+=("$file")
     done
   fi
-  id=$(rows | awk -F'\t' '$1 > max { max = $1 } END { print max + 0 }')
+  # Ids of rows that left are never given again
+  id=$(awk -F'\t' '/^# Row [0-9]+ left/ { split($0, word, " "); $1 = word[3] }
+    $1 ~ /^[0-9]+$/ && $1 + 0 > max { max = $1 + 0 } END { print max + 0 }' "$table")
 
   for kind in control other; do
     want=${share[$kind]}
