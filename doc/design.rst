@@ -302,7 +302,10 @@ that cycle. An early window that is not yet ready spans at most 35 rounds and
 never meets this case. After the load only the erasure rows matter. A round
 42 or more after the first round of the window in the engine raises
 ``abandon`` once, in the cycle after its begin, unless the window's record
-retires in the cycle of that begin. The frame accumulator then closes the
+retires in the cycle of that begin or the window has no erased qubit. The
+store tells the latter (``erased``, set by any loaded layer with an erased
+stabilizer), because the engine queries the erasure ring only for flagged
+vertices, so a window without one never reads the ring after its load. The frame accumulator then closes the
 record as lost with reason 5, or cuts it short with a lost status if its
 header has already left, and raises the ring-guard fault (see Frame
 accumulator below).

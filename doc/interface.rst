@@ -665,9 +665,10 @@ Meeting requests
      - the load is dropped and that window is lost (ring guard), the round is
        stored
    * - a round arriving while the window holding its erasure slot is being
-       decoded
+       decoded, and that window has an erased qubit
      - that window is lost (ring guard), the round is stored; a record whose
-       header has left is cut short with a lost status
+       header has left is cut short with a lost status. A window without an
+       erased qubit reads no erasure row after its load and is decoded on
    * - a window becoming ready while another window, not yet ready, is being
        loaded ahead of time
      - the early load is dropped and loaded again later, the records do not

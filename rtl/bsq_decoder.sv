@@ -92,6 +92,7 @@ module bsq_decoder
   logic                   record_start;
   logic                   engine_abandon;
   logic                   engine_abandoned;
+  logic                   window_erased;
   logic                   lost_valid;
   logic                   lost_ready;
 
@@ -280,6 +281,7 @@ module bsq_decoder
       .ers_q_valid_i    (ers_q_valid),
       .ers_q_i          (ers_q),
       .ers_a_o          (ers_a),
+      .erased_o         (window_erased),
       .idle_o           (idle_store)
   );
 
@@ -310,6 +312,7 @@ module bsq_decoder
       .load_done_i    (load_done),
       .record_start_o (record_start),
       .abandon_o      (engine_abandon),
+      .erased_i       (window_erased),
       .lost_valid_o   (lost_valid),
       .lost_ready_i   (lost_ready),
       .retire_valid_i (retire_valid),

@@ -40,6 +40,7 @@ module bsq_window_ctrl
     input  logic                            load_done_i,
     output logic                            record_start_o,
     output logic                            abandon_o,
+    input  logic                            erased_i,
     output logic                            lost_valid_o,
     input  logic                            lost_ready_i,
     input  logic                            retire_valid_i,
@@ -328,7 +329,8 @@ module bsq_window_ctrl
   // would overwrite its events or erasure rows aborts the load and the window
   // goes out lost. After its load only the erasure ring matters, and the
   // window is flagged for the record source to close as lost. A window whose
-  // record retires in this cycle is past the guard.
+  // record retires in this cycle is past the guard, and so is one without an
+  // erased qubit, because the engine reads no erasure row for it after load.
   logic                             retire_engine;
   logic                             begin_take;
   logic  [ RoundW-1:0]              engine_gap;
@@ -342,7 +344,7 @@ module bsq_window_ctrl
   assign load_conflict   = begin_take && loading_q && !engine_gap[RoundW-1] &&
       engine_gap >= RingRounds;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
-      !retire_engine && !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
+      erased_i && !retire_engine && !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
   // A load that completes in this cycle no longer needs the ring
   assign guard_abort = load_conflict && (!early_q || early_ready_q) && !load_done_i;
 

@@ -40,6 +40,7 @@ module bsq_window_store
     input  logic                        ers_q_valid_i,
     input  ers_query_t                  ers_q_i,
     output ers_answer_t                 ers_a_o,
+    output logic                        erased_o,
     output logic                        idle_o
 );
 
@@ -308,10 +309,21 @@ module bsq_window_store
   assign layer_valid_o = out_valid_q;
   assign idle_o        = !active_q && !out_valid_q;
 
+  // Any erased qubit in the window loaded since the last start. Without one,
+  // the engine never reads the erasure ring after the load.
+  logic erased_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) erased_q <= 1'b0;
+    else if (start_i) erased_q <= 1'b0;
+    else if (layer_valid_o && layer_ready_i && |erased) erased_q <= 1'b1;
+  end
+
+  assign erased_o   = erased_q;
+
   // The closed top layer of a session comes from the readout, which carries
-  // no erasure and takes no slot. The slot it names is the next session's
-  // first, so its scan is run blank.
-  assign scan_blank    = last_layer && readout_top_q;
+  // no erasure, so its scan is run blank whatever its slot holds.
+  assign scan_blank = last_layer && readout_top_q;
 
   // Erasure ring
   if (Cfg.erasure) begin : g_erasure

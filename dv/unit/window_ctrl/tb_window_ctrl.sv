@@ -35,6 +35,7 @@ module tb_window_ctrl;
   logic                                    record_start;
   win_desc_t                               record_desc;
   logic                                    abandon;
+  logic                                    window_erased = 1'b1;
   logic                                    lost_valid;
   logic                                    lost_ready;
   win_desc_t                               lost_desc;
@@ -84,6 +85,7 @@ module tb_window_ctrl;
       .load_done_i   (load_done),
       .record_start_o(record_start),
       .abandon_o     (abandon),
+      .erased_i      (window_erased),
       .lost_valid_o  (lost_valid),
       .lost_ready_i  (lost_ready),
       .retire_valid_i(retire_valid),
@@ -533,6 +535,7 @@ module tb_window_ctrl;
   bit cur_ready = 1'b0;
   bit cur_record = 1'b0;
   bit cur_abandoned = 1'b0;
+  bit cur_overrun = 1'b0;
   bit dropped[logic [WinIdxW:0]];
   bit abandon_want = 1'b0;
   bit cur_loaded = 1'b0;
@@ -552,6 +555,9 @@ module tb_window_ctrl;
     cur_ready = !cur_early;
     cur_record = 1'b0;
     cur_abandoned = 1'b0;
+    cur_overrun = 1'b0;
+    // A window without an erased qubit is never abandoned after its load
+    window_erased = $urandom_range(3) != 0;
     cur_loaded = 1'b0;
     cur_retired = 1'b0;
     if (desc.index != WinIdxW'(e.index) || desc.first_round != RoundW'(e.first_round) ||
@@ -737,8 +743,13 @@ module tb_window_ctrl;
       abandon_want <= 1'b0;
       if (begin_valid && begin_ready) begin
         bit want;
-        want = cur_loaded && !cur_retired && !cur_abandoned && eng_sweep == 0 &&
+        bit overrun;
+        overrun = cur_loaded && !cur_retired && !cur_abandoned && eng_sweep == 0 &&
             diff_ge(begin_req.round, cur_exp.first_round, ErsRing);
+        want = overrun && window_erased;
+        // Rows of a window without an erased qubit may be overwritten too,
+        // because the engine would not read them
+        if (overrun) cur_overrun = 1'b1;
         abandon_want <= want;
         if (want) begin
           cur_abandoned = 1'b1;
@@ -800,8 +811,8 @@ module tb_window_ctrl;
 
       // Erasure queries while the window decodes, answered two cycles later
       ers_q_valid <= 1'b0;
-      // Once the window is abandoned its rows may be overwritten
-      if (q_pending2 && !cur_abandoned) begin
+      // Once the ring has passed the window its rows may be overwritten
+      if (q_pending2 && !cur_abandoned && !cur_overrun) begin
         if (ers_a.hit != q_expect2)
           fail($sformatf("erasure query: hit %0d, expected %0d", ers_a.hit, q_expect2));
         if (q_expect2) n_query_hits++;
