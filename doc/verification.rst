@@ -131,12 +131,13 @@ count the special cases they reach and fail when one is never reached.
        flags written (including the even slot's tail while the odd slot is
        written), slot clears, readouts that take no slot, slot wrap
    * - ``window_ctrl``
-     - window controller, basis scheduler, window store, erasure list
+     - window controller, basis scheduler, window store, erasure ring
      - window shapes and commit lengths from the schedule rules, layer data
        with carry and erased bitmaps, lost reasons 1, 4, 5 and 6, open bottom
        after a lost window, observable validity, grant order (earliest ready
        first, X on a tie), keep round, begin stalls behind a load, reset
-       with windows waiting, loading and decoding
+       with windows waiting, loading and decoding, abandon of a decoding
+       window only when it has an erased qubit
    * - ``uf_table``
      - cluster table
      - every response against a behavioral union-find, directed merges on
