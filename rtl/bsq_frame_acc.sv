@@ -3,8 +3,8 @@
 // the carry bits, and go out two to a beat in a record built into a two-entry
 // output queue, the header leaving with the first item. The lost path sends
 // window-lost records and empty final windows between engine records. A window
-// abandoned by the ring guard before its header has left goes out lost, and its
-// items are dropped. The controller holds the engine window's descriptor from
+// abandoned by the ring guard goes out lost, or is cut short with a lost status
+// once its header has left, and its remaining items are dropped. The controller holds the engine window's descriptor from
 // start to retire, so it is not copied here.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
