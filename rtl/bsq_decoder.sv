@@ -50,175 +50,175 @@ module bsq_decoder
   );
 
   // Registers and shared status
-  sess_cfg_t          reg_cfg;
-  logic [15:0]        latency_bound;
-  logic [TimeW-1:0]   now;
-  logic               init_done;
-  logic               session_open;
-  logic               engine_busy;
-  logic               engine_idle;
-  event_t             ev_ingress;
-  event_t             ev_window_ctrl;
-  event_t             ev_predecoder;
-  event_t             ev_extractor;
-  event_t             ev_growth;
-  event_t             ev_frame_acc;
-  event_t             ev_all;
+  sess_cfg_t                                     reg_cfg;
+  logic          [            15:0]              latency_bound;
+  logic          [       TimeW-1:0]              now;
+  logic                                          init_done;
+  logic                                          session_open;
+  logic                                          engine_busy;
+  logic                                          engine_idle;
+  event_t                                        ev_ingress;
+  event_t                                        ev_window_ctrl;
+  event_t                                        ev_predecoder;
+  event_t                                        ev_extractor;
+  event_t                                        ev_growth;
+  event_t                                        ev_frame_acc;
+  event_t                                        ev_all;
 
   // Ingress to window store and controller
-  logic               begin_valid;
-  logic               begin_ready;
-  round_begin_t       round_begin;
-  logic               word_valid;
-  logic               word_ready;
-  ev_word_t           word;
-  logic               ers_word_valid;
-  ers_word_t          ers_word;
-  logic               round_valid;
-  logic               round_ready;
-  round_evt_t         round_evt;
+  logic                                          begin_valid;
+  logic                                          begin_ready;
+  round_begin_t                                  round_begin;
+  logic                                          word_valid;
+  logic                                          word_ready;
+  ev_word_t                                      word;
+  logic                                          ers_word_valid;
+  ers_word_t                                     ers_word;
+  logic                                          round_valid;
+  logic                                          round_ready;
+  round_evt_t                                    round_evt;
 
   // Window controller and scheduler
-  logic [1:0]             cand_valid;
-  logic [1:0][TimeW-1:0]  cand_time;
-  logic                   grant_valid;
-  logic                   grant_basis;
-  logic                   start;
-  win_desc_t              window_desc;
-  logic                   load_done;
-  logic                   load_abort;
-  logic                   stored_valid;
-  logic [RoundW-1:0]      stored_round;
-  logic                   record_start;
-  logic                   engine_abandon;
-  logic                   engine_abandoned;
-  logic                   window_erased;
-  logic                   lost_valid;
-  logic                   lost_ready;
+  logic          [             1:0]              cand_valid;
+  logic          [             1:0][  TimeW-1:0] cand_time;
+  logic                                          grant_valid;
+  logic                                          grant_basis;
+  logic                                          start;
+  win_desc_t                                     window_desc;
+  logic                                          load_done;
+  logic                                          load_abort;
+  logic                                          stored_valid;
+  logic          [      RoundW-1:0]              stored_round;
+  logic                                          record_start;
+  logic                                          engine_abandon;
+  logic                                          engine_abandoned;
+  logic                                          window_erased;
+  logic                                          lost_valid;
+  logic                                          lost_ready;
 
   // Load path
-  logic               layer_valid;
-  logic               layer_ready;
-  layer_t             layer;
-  logic               pd_valid;
-  logic               pd_ready;
-  pd_layer_t          pd_layer;
-  logic               item_valid;
-  logic               item_ready;
-  load_item_t         item;
+  logic                                          layer_valid;
+  logic                                          layer_ready;
+  layer_t                                        layer;
+  logic                                          pd_valid;
+  logic                                          pd_ready;
+  pd_layer_t                                     pd_layer;
+  logic                                          item_valid;
+  logic                                          item_ready;
+  load_item_t                                    item;
 
   // Vertex plane clients: growth engine (a) and peeler (b)
-  logic [VpBanks-1:0]                vpa_rd_en;
-  logic [VpBanks-1:0][VpAddrW-1:0]   vpa_rd_addr;
-  logic [VpBanks-1:0][VpWordW-1:0]   vpa_rd_data;
-  logic [VpBanks-1:0]                vpa_wr_en;
-  logic [VpBanks-1:0][VpCols-1:0]    vpa_wr_col;
-  logic [VpBanks-1:0][VpAddrW-1:0]   vpa_wr_addr;
-  logic [VpBanks-1:0][VpWordW-1:0]   vpa_wr_data;
-  logic                              fra_rd_en;
-  logic [FrAddrW-1:0]                fra_rd_addr;
-  logic [63:0]                       fra_rd_data;
-  logic                              fra_wr_en;
-  logic [FrAddrW-1:0]                fra_wr_addr;
-  logic [63:0]                       fra_wr_data;
-  logic [VpBanks-1:0]                vpb_rd_en;
-  logic [VpBanks-1:0][VpAddrW-1:0]   vpb_rd_addr;
-  logic [VpBanks-1:0][VpWordW-1:0]   vpb_rd_data;
-  logic [VpBanks-1:0]                vpb_wr_en;
-  logic [VpBanks-1:0][VpCols-1:0]    vpb_wr_col;
-  logic [VpBanks-1:0][VpAddrW-1:0]   vpb_wr_addr;
-  logic [VpBanks-1:0][VpWordW-1:0]   vpb_wr_data;
-  logic                              frb_rd_en;
-  logic [FrAddrW-1:0]                frb_rd_addr;
-  logic [63:0]                       frb_rd_data;
-  logic                              frb_wr_en;
-  logic [FrAddrW-1:0]                frb_wr_addr;
-  logic [63:0]                       frb_wr_data;
-  logic                              sweep_busy;
-  logic                              engine_sweep;
+  logic          [     VpBanks-1:0]              vpa_rd_en;
+  logic          [     VpBanks-1:0][VpAddrW-1:0] vpa_rd_addr;
+  logic          [     VpBanks-1:0][VpWordW-1:0] vpa_rd_data;
+  logic          [     VpBanks-1:0]              vpa_wr_en;
+  logic          [     VpBanks-1:0][ VpCols-1:0] vpa_wr_col;
+  logic          [     VpBanks-1:0][VpAddrW-1:0] vpa_wr_addr;
+  logic          [     VpBanks-1:0][VpWordW-1:0] vpa_wr_data;
+  logic                                          fra_rd_en;
+  logic          [     FrAddrW-1:0]              fra_rd_addr;
+  logic          [            63:0]              fra_rd_data;
+  logic                                          fra_wr_en;
+  logic          [     FrAddrW-1:0]              fra_wr_addr;
+  logic          [            63:0]              fra_wr_data;
+  logic          [     VpBanks-1:0]              vpb_rd_en;
+  logic          [     VpBanks-1:0][VpAddrW-1:0] vpb_rd_addr;
+  logic          [     VpBanks-1:0][VpWordW-1:0] vpb_rd_data;
+  logic          [     VpBanks-1:0]              vpb_wr_en;
+  logic          [     VpBanks-1:0][ VpCols-1:0] vpb_wr_col;
+  logic          [     VpBanks-1:0][VpAddrW-1:0] vpb_wr_addr;
+  logic          [     VpBanks-1:0][VpWordW-1:0] vpb_wr_data;
+  logic                                          frb_rd_en;
+  logic          [     FrAddrW-1:0]              frb_rd_addr;
+  logic          [            63:0]              frb_rd_data;
+  logic                                          frb_wr_en;
+  logic          [     FrAddrW-1:0]              frb_wr_addr;
+  logic          [            63:0]              frb_wr_data;
+  logic                                          sweep_busy;
+  logic                                          engine_sweep;
 
   // Cluster table ports
-  logic                   uf_clear;
-  logic                   uf_alloc_valid;
-  logic                   uf_alloc_ready;
-  uf_alloc_req_t          uf_alloc_req;
-  logic                   uf_alloc_rsp_valid;
-  uf_alloc_rsp_t          uf_alloc_rsp;
-  logic [1:0]             uf_find_valid;
-  logic [1:0]             uf_find_ready;
-  uf_find_req_t [1:0]     uf_find_req;
-  logic [1:0]             uf_find_rsp_valid;
-  uf_find_rsp_t [1:0]     uf_find_rsp;
-  logic                   uf_merge_valid;
-  logic                   uf_merge_ready;
-  uf_merge_req_t          uf_merge_req;
-  logic                   uf_merge_rsp_valid;
-  uf_merge_rsp_t          uf_merge_rsp;
-  logic                   uf_update_valid;
-  logic                   uf_update_ready;
-  uf_update_t             uf_update;
-  logic [ClusterSizeW-1:0] uf_active_count;
-  logic                   uf_oversize;
-  logic                   uf_peel_find_valid;
-  logic                   uf_peel_find_ready;
-  uf_find_req_t           uf_peel_find_req;
-  logic                   uf_peel_find_rsp_valid;
-  uf_find_rsp_t           uf_peel_find_rsp;
+  logic                                          uf_clear;
+  logic                                          uf_alloc_valid;
+  logic                                          uf_alloc_ready;
+  uf_alloc_req_t                                 uf_alloc_req;
+  logic                                          uf_alloc_rsp_valid;
+  uf_alloc_rsp_t                                 uf_alloc_rsp;
+  logic          [             1:0]              uf_find_valid;
+  logic          [             1:0]              uf_find_ready;
+  uf_find_req_t  [             1:0]              uf_find_req;
+  logic          [             1:0]              uf_find_rsp_valid;
+  uf_find_rsp_t  [             1:0]              uf_find_rsp;
+  logic                                          uf_merge_valid;
+  logic                                          uf_merge_ready;
+  uf_merge_req_t                                 uf_merge_req;
+  logic                                          uf_merge_rsp_valid;
+  uf_merge_rsp_t                                 uf_merge_rsp;
+  logic                                          uf_update_valid;
+  logic                                          uf_update_ready;
+  uf_update_t                                    uf_update;
+  logic          [ClusterSizeW-1:0]              uf_active_count;
+  logic                                          uf_oversize;
+  logic                                          uf_peel_find_valid;
+  logic                                          uf_peel_find_ready;
+  uf_find_req_t                                  uf_peel_find_req;
+  logic                                          uf_peel_find_rsp_valid;
+  uf_find_rsp_t                                  uf_peel_find_rsp;
 
   // Erasure queries
-  logic               grow_ers_q_valid;
-  ers_query_t         grow_ers_q;
-  logic               peel_ers_q_valid;
-  ers_query_t         peel_ers_q;
-  logic               ers_q_valid;
-  ers_query_t         ers_q;
-  ers_answer_t        ers_a;
+  logic                                          grow_ers_q_valid;
+  ers_query_t                                    grow_ers_q;
+  logic                                          peel_ers_q_valid;
+  ers_query_t                                    peel_ers_q;
+  logic                                          ers_q_valid;
+  ers_query_t                                    ers_q;
+  ers_answer_t                                   ers_a;
 
   // Engine back end
-  logic               grown_valid;
-  logic               grown_ready;
-  grown_t             grown;
-  logic               peel_active;
-  logic               peel_done;
-  logic               edge_valid;
-  logic               edge_ready;
-  edge_t              edge_item;
-  logic               carry_valid;
-  logic               carry_basis;
-  logic [FrameBits-1:0] carry;
-  logic               retire_valid;
-  retire_t            retire;
-  logic               idle_store;
-  logic               idle_predecoder;
-  logic               idle_extractor;
-  logic               idle_growth;
-  logic               idle_peeler;
-  logic               idle_frame_acc;
+  logic                                          grown_valid;
+  logic                                          grown_ready;
+  grown_t                                        grown;
+  logic                                          peel_active;
+  logic                                          peel_done;
+  logic                                          edge_valid;
+  logic                                          edge_ready;
+  edge_t                                         edge_item;
+  logic                                          carry_valid;
+  logic                                          carry_basis;
+  logic          [   FrameBits-1:0]              carry;
+  logic                                          retire_valid;
+  retire_t                                       retire;
+  logic                                          idle_store;
+  logic                                          idle_predecoder;
+  logic                                          idle_extractor;
+  logic                                          idle_growth;
+  logic                                          idle_peeler;
+  logic                                          idle_frame_acc;
 
   // Registers
   bsq_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i           (clk),
-      .rst_ni          (rst_sync_n),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .paddr_i         (paddr),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (pstrb),
-      .pprot_i         (pprot),
-      .prdata_o        (prdata),
-      .pready_o        (pready),
-      .pslverr_o       (pslverr),
-      .reg_cfg_o       (reg_cfg),
-      .latency_bound_o (latency_bound),
-      .event_i         (ev_all),
-      .retire_valid_i  (retire_valid),
-      .retire_i        (retire),
-      .session_open_i  (session_open),
-      .engine_busy_i   (engine_busy),
-      .irq_o           (irq)
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .reg_cfg_o      (reg_cfg),
+      .latency_bound_o(latency_bound),
+      .event_i        (ev_all),
+      .retire_valid_i (retire_valid),
+      .retire_i       (retire),
+      .session_open_i (session_open),
+      .engine_busy_i  (engine_busy),
+      .irq_o          (irq)
   );
 
   assign ev_all = ev_ingress | ev_window_ctrl | ev_predecoder | ev_extractor | ev_growth |
@@ -228,108 +228,108 @@ module bsq_decoder
   bsq_ingress #(
       .Cfg(Cfg)
   ) u_ingress (
-      .clk_i          (clk),
-      .rst_ni         (rst_sync_n),
-      .init_done_i    (init_done),
-      .now_i          (now),
-      .reg_cfg_i      (reg_cfg),
-      .s_tvalid_i     (s_axis_tvalid),
-      .s_tready_o     (s_axis_tready),
-      .s_tdata_i      (s_axis_tdata),
-      .s_tlast_i      (s_axis_tlast),
-      .s_tuser_i      (s_axis_tuser),
-      .begin_valid_o  (begin_valid),
-      .begin_ready_i  (begin_ready),
-      .begin_o        (round_begin),
-      .word_valid_o   (word_valid),
-      .word_ready_i   (word_ready),
-      .word_o         (word),
+      .clk_i           (clk),
+      .rst_ni          (rst_sync_n),
+      .init_done_i     (init_done),
+      .now_i           (now),
+      .reg_cfg_i       (reg_cfg),
+      .s_tvalid_i      (s_axis_tvalid),
+      .s_tready_o      (s_axis_tready),
+      .s_tdata_i       (s_axis_tdata),
+      .s_tlast_i       (s_axis_tlast),
+      .s_tuser_i       (s_axis_tuser),
+      .begin_valid_o   (begin_valid),
+      .begin_ready_i   (begin_ready),
+      .begin_o         (round_begin),
+      .word_valid_o    (word_valid),
+      .word_ready_i    (word_ready),
+      .word_o          (word),
       .ers_word_valid_o(ers_word_valid),
-      .ers_word_o     (ers_word),
-      .round_valid_o  (round_valid),
-      .round_ready_i  (round_ready),
-      .round_o        (round_evt),
-      .session_open_o (session_open),
-      .event_o        (ev_ingress)
+      .ers_word_o      (ers_word),
+      .round_valid_o   (round_valid),
+      .round_ready_i   (round_ready),
+      .round_o         (round_evt),
+      .session_open_o  (session_open),
+      .event_o         (ev_ingress)
   );
 
   // Window store with the event and erasure rings
   bsq_window_store #(
       .Cfg(Cfg)
   ) u_window_store (
-      .clk_i            (clk),
-      .rst_ni           (rst_sync_n),
-      .word_valid_i     (word_valid),
-      .word_ready_o     (word_ready),
-      .word_i           (word),
-      .begin_valid_i    (begin_valid && begin_ready),
-      .begin_i          (round_begin),
-      .ers_word_valid_i (ers_word_valid),
-      .ers_word_i       (ers_word),
-      .stored_valid_i   (stored_valid),
-      .stored_round_i   (stored_round),
-      .start_i          (start),
-      .start_desc_i     (window_desc),
-      .load_abort_i     (load_abort),
-      .load_done_o      (load_done),
-      .layer_valid_o    (layer_valid),
-      .layer_ready_i    (layer_ready),
-      .layer_o          (layer),
-      .carry_valid_i    (carry_valid),
-      .carry_basis_i    (carry_basis),
-      .carry_i          (carry),
-      .ers_q_valid_i    (ers_q_valid),
-      .ers_q_i          (ers_q),
-      .ers_a_o          (ers_a),
-      .erased_o         (window_erased),
-      .idle_o           (idle_store)
+      .clk_i           (clk),
+      .rst_ni          (rst_sync_n),
+      .word_valid_i    (word_valid),
+      .word_ready_o    (word_ready),
+      .word_i          (word),
+      .begin_valid_i   (begin_valid && begin_ready),
+      .begin_i         (round_begin),
+      .ers_word_valid_i(ers_word_valid),
+      .ers_word_i      (ers_word),
+      .stored_valid_i  (stored_valid),
+      .stored_round_i  (stored_round),
+      .start_i         (start),
+      .start_desc_i    (window_desc),
+      .load_abort_i    (load_abort),
+      .load_done_o     (load_done),
+      .layer_valid_o   (layer_valid),
+      .layer_ready_i   (layer_ready),
+      .layer_o         (layer),
+      .carry_valid_i   (carry_valid),
+      .carry_basis_i   (carry_basis),
+      .carry_i         (carry),
+      .ers_q_valid_i   (ers_q_valid),
+      .ers_q_i         (ers_q),
+      .ers_a_o         (ers_a),
+      .erased_o        (window_erased),
+      .idle_o          (idle_store)
   );
 
   // Window controller
   bsq_window_ctrl #(
       .Cfg(Cfg)
   ) u_window_ctrl (
-      .clk_i          (clk),
-      .rst_ni         (rst_sync_n),
-      .now_o          (now),
-      .init_done_i    (init_done),
-      .begin_valid_i  (begin_valid),
-      .begin_ready_o  (begin_ready),
-      .begin_i        (round_begin),
-      .round_valid_i  (round_valid),
-      .round_ready_o  (round_ready),
-      .round_i        (round_evt),
-      .stored_valid_o (stored_valid),
-      .stored_round_o (stored_round),
-      .cand_valid_o   (cand_valid),
-      .cand_time_o    (cand_time),
-      .grant_valid_i  (grant_valid),
-      .grant_basis_i  (grant_basis),
-      .engine_idle_i  (engine_idle),
-      .start_o        (start),
-      .desc_o         (window_desc),
-      .load_abort_o   (load_abort),
-      .load_done_i    (load_done),
-      .record_start_o (record_start),
-      .abandon_o      (engine_abandon),
-      .erased_i       (window_erased),
-      .lost_valid_o   (lost_valid),
-      .lost_ready_i   (lost_ready),
-      .retire_valid_i (retire_valid),
-      .retire_i       (retire),
-      .engine_busy_o  (engine_busy),
-      .event_o        (ev_window_ctrl)
+      .clk_i         (clk),
+      .rst_ni        (rst_sync_n),
+      .now_o         (now),
+      .init_done_i   (init_done),
+      .begin_valid_i (begin_valid),
+      .begin_ready_o (begin_ready),
+      .begin_i       (round_begin),
+      .round_valid_i (round_valid),
+      .round_ready_o (round_ready),
+      .round_i       (round_evt),
+      .stored_valid_o(stored_valid),
+      .stored_round_o(stored_round),
+      .cand_valid_o  (cand_valid),
+      .cand_time_o   (cand_time),
+      .grant_valid_i (grant_valid),
+      .grant_basis_i (grant_basis),
+      .engine_idle_i (engine_idle),
+      .start_o       (start),
+      .desc_o        (window_desc),
+      .load_abort_o  (load_abort),
+      .load_done_i   (load_done),
+      .record_start_o(record_start),
+      .abandon_o     (engine_abandon),
+      .erased_i      (window_erased),
+      .lost_valid_o  (lost_valid),
+      .lost_ready_i  (lost_ready),
+      .retire_valid_i(retire_valid),
+      .retire_i      (retire),
+      .engine_busy_o (engine_busy),
+      .event_o       (ev_window_ctrl)
   );
 
   // Basis scheduler
   bsq_basis_sched u_basis_sched (
-      .clk_i         (clk),
-      .rst_ni        (rst_sync_n),
-      .cand_valid_i  (cand_valid),
-      .cand_time_i   (cand_time),
-      .engine_idle_i (engine_idle),
-      .grant_valid_o (grant_valid),
-      .grant_basis_o (grant_basis)
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .cand_valid_i (cand_valid),
+      .cand_time_i  (cand_time),
+      .engine_idle_i(engine_idle),
+      .grant_valid_o(grant_valid),
+      .grant_basis_o(grant_basis)
   );
 
   // Predecoder, left out at build time when not configured
@@ -337,221 +337,221 @@ module bsq_decoder
     bsq_predecoder #(
         .Cfg(Cfg)
     ) u_predecoder (
-        .clk_i         (clk),
-        .rst_ni        (rst_sync_n),
-        .start_i       (start),
-        .start_desc_i  (window_desc),
-        .load_abort_i  (load_abort),
-        .layer_valid_i (layer_valid),
-        .layer_ready_o (layer_ready),
-        .layer_i       (layer),
-        .out_valid_o   (pd_valid),
-        .out_ready_i   (pd_ready),
-        .out_o         (pd_layer),
-        .idle_o        (idle_predecoder),
-        .event_o       (ev_predecoder)
+        .clk_i        (clk),
+        .rst_ni       (rst_sync_n),
+        .start_i      (start),
+        .start_desc_i (window_desc),
+        .load_abort_i (load_abort),
+        .layer_valid_i(layer_valid),
+        .layer_ready_o(layer_ready),
+        .layer_i      (layer),
+        .out_valid_o  (pd_valid),
+        .out_ready_i  (pd_ready),
+        .out_o        (pd_layer),
+        .idle_o       (idle_predecoder),
+        .event_o      (ev_predecoder)
     );
   end else begin : g_no_predecoder
-    assign pd_valid        = layer_valid;
-    assign layer_ready     = pd_ready;
-    assign pd_layer        = '{
-        t: layer.t,
-        last: layer.last,
-        events: layer.events,
-        erased: layer.erased,
-        pair: '0,
-        pair_first: '0
-    };
+    assign pd_valid = layer_valid;
+    assign layer_ready = pd_ready;
+    assign pd_layer = '{
+            t: layer.t,
+            last: layer.last,
+            events: layer.events,
+            erased: layer.erased,
+            pair: '0,
+            pair_first: '0
+        };
     assign idle_predecoder = 1'b1;
-    assign ev_predecoder   = '0;
+    assign ev_predecoder = '0;
   end
 
   // Defect extractor
   bsq_defect_extractor #(
       .Cfg(Cfg)
   ) u_defect_extractor (
-      .clk_i         (clk),
-      .rst_ni        (rst_sync_n),
-      .start_i       (start),
-      .start_desc_i  (window_desc),
-      .load_abort_i  (load_abort),
-      .layer_valid_i (pd_valid),
-      .layer_ready_o (pd_ready),
-      .layer_i       (pd_layer),
-      .item_valid_o  (item_valid),
-      .item_ready_i  (item_ready),
-      .item_o        (item),
-      .idle_o        (idle_extractor),
-      .event_o       (ev_extractor)
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .start_i      (start),
+      .start_desc_i (window_desc),
+      .load_abort_i (load_abort),
+      .layer_valid_i(pd_valid),
+      .layer_ready_o(pd_ready),
+      .layer_i      (pd_layer),
+      .item_valid_o (item_valid),
+      .item_ready_i (item_ready),
+      .item_o       (item),
+      .idle_o       (idle_extractor),
+      .event_o      (ev_extractor)
   );
 
   // Vertex plane and frontier list
   bsq_vertex_plane #(
       .Cfg(Cfg)
   ) u_vertex_plane (
-      .clk_i          (clk),
-      .rst_ni         (rst_sync_n),
-      .owner_i        (peel_active),
-      .a_rd_en_i      (vpa_rd_en),
-      .a_rd_addr_i    (vpa_rd_addr),
-      .a_rd_data_o    (vpa_rd_data),
-      .a_wr_en_i      (vpa_wr_en),
-      .a_wr_col_i     (vpa_wr_col),
-      .a_wr_addr_i    (vpa_wr_addr),
-      .a_wr_data_i    (vpa_wr_data),
-      .a_fr_rd_en_i   (fra_rd_en),
-      .a_fr_rd_addr_i (fra_rd_addr),
-      .a_fr_rd_data_o (fra_rd_data),
-      .a_fr_wr_en_i   (fra_wr_en),
-      .a_fr_wr_addr_i (fra_wr_addr),
-      .a_fr_wr_data_i (fra_wr_data),
-      .b_rd_en_i      (vpb_rd_en),
-      .b_rd_addr_i    (vpb_rd_addr),
-      .b_rd_data_o    (vpb_rd_data),
-      .b_wr_en_i      (vpb_wr_en),
-      .b_wr_col_i     (vpb_wr_col),
-      .b_wr_addr_i    (vpb_wr_addr),
-      .b_wr_data_i    (vpb_wr_data),
-      .b_fr_rd_en_i   (frb_rd_en),
-      .b_fr_rd_addr_i (frb_rd_addr),
-      .b_fr_rd_data_o (frb_rd_data),
-      .b_fr_wr_en_i   (frb_wr_en),
-      .b_fr_wr_addr_i (frb_wr_addr),
-      .b_fr_wr_data_i (frb_wr_data),
-      .sweep_start_i  (peel_done || engine_sweep),
-      .sweep_busy_o   (sweep_busy),
-      .init_done_o    (init_done)
+      .clk_i         (clk),
+      .rst_ni        (rst_sync_n),
+      .owner_i       (peel_active),
+      .a_rd_en_i     (vpa_rd_en),
+      .a_rd_addr_i   (vpa_rd_addr),
+      .a_rd_data_o   (vpa_rd_data),
+      .a_wr_en_i     (vpa_wr_en),
+      .a_wr_col_i    (vpa_wr_col),
+      .a_wr_addr_i   (vpa_wr_addr),
+      .a_wr_data_i   (vpa_wr_data),
+      .a_fr_rd_en_i  (fra_rd_en),
+      .a_fr_rd_addr_i(fra_rd_addr),
+      .a_fr_rd_data_o(fra_rd_data),
+      .a_fr_wr_en_i  (fra_wr_en),
+      .a_fr_wr_addr_i(fra_wr_addr),
+      .a_fr_wr_data_i(fra_wr_data),
+      .b_rd_en_i     (vpb_rd_en),
+      .b_rd_addr_i   (vpb_rd_addr),
+      .b_rd_data_o   (vpb_rd_data),
+      .b_wr_en_i     (vpb_wr_en),
+      .b_wr_col_i    (vpb_wr_col),
+      .b_wr_addr_i   (vpb_wr_addr),
+      .b_wr_data_i   (vpb_wr_data),
+      .b_fr_rd_en_i  (frb_rd_en),
+      .b_fr_rd_addr_i(frb_rd_addr),
+      .b_fr_rd_data_o(frb_rd_data),
+      .b_fr_wr_en_i  (frb_wr_en),
+      .b_fr_wr_addr_i(frb_wr_addr),
+      .b_fr_wr_data_i(frb_wr_data),
+      .sweep_start_i (peel_done || engine_sweep),
+      .sweep_busy_o  (sweep_busy),
+      .init_done_o   (init_done)
   );
 
   // Growth engine
   bsq_growth_engine #(
       .Cfg(Cfg)
   ) u_growth_engine (
-      .clk_i                (clk),
-      .rst_ni               (rst_sync_n),
-      .start_i              (start),
-      .start_desc_i         (window_desc),
-      .load_abort_i         (load_abort),
-      .item_valid_i         (item_valid),
-      .item_ready_o         (item_ready),
-      .item_i               (item),
-      .vp_rd_en_o           (vpa_rd_en),
-      .vp_rd_addr_o         (vpa_rd_addr),
-      .vp_rd_data_i         (vpa_rd_data),
-      .vp_wr_en_o           (vpa_wr_en),
-      .vp_wr_col_o          (vpa_wr_col),
-      .vp_wr_addr_o         (vpa_wr_addr),
-      .vp_wr_data_o         (vpa_wr_data),
-      .sweep_start_o        (engine_sweep),
-      .sweep_busy_i         (sweep_busy),
-      .fr_rd_en_o           (fra_rd_en),
-      .fr_rd_addr_o         (fra_rd_addr),
-      .fr_rd_data_i         (fra_rd_data),
-      .fr_wr_en_o           (fra_wr_en),
-      .fr_wr_addr_o         (fra_wr_addr),
-      .fr_wr_data_o         (fra_wr_data),
-      .uf_clear_o           (uf_clear),
-      .uf_alloc_valid_o     (uf_alloc_valid),
-      .uf_alloc_ready_i     (uf_alloc_ready),
-      .uf_alloc_o           (uf_alloc_req),
-      .uf_alloc_rsp_valid_i (uf_alloc_rsp_valid),
-      .uf_alloc_rsp_i       (uf_alloc_rsp),
-      .uf_find_valid_o      (uf_find_valid),
-      .uf_find_ready_i      (uf_find_ready),
-      .uf_find_o            (uf_find_req),
-      .uf_find_rsp_valid_i  (uf_find_rsp_valid),
-      .uf_find_rsp_i        (uf_find_rsp),
-      .uf_merge_valid_o     (uf_merge_valid),
-      .uf_merge_ready_i     (uf_merge_ready),
-      .uf_merge_o           (uf_merge_req),
-      .uf_merge_rsp_valid_i (uf_merge_rsp_valid),
-      .uf_merge_rsp_i       (uf_merge_rsp),
-      .uf_update_valid_o    (uf_update_valid),
-      .uf_update_ready_i    (uf_update_ready),
-      .uf_update_o          (uf_update),
-      .uf_active_count_i    (uf_active_count),
-      .uf_oversize_i        (uf_oversize),
-      .ers_q_valid_o        (grow_ers_q_valid),
-      .ers_q_o              (grow_ers_q),
-      .ers_a_i              (ers_a),
-      .grown_valid_o        (grown_valid),
-      .grown_ready_i        (grown_ready),
-      .grown_o              (grown),
-      .idle_o               (idle_growth),
-      .event_o              (ev_growth)
+      .clk_i               (clk),
+      .rst_ni              (rst_sync_n),
+      .start_i             (start),
+      .start_desc_i        (window_desc),
+      .load_abort_i        (load_abort),
+      .item_valid_i        (item_valid),
+      .item_ready_o        (item_ready),
+      .item_i              (item),
+      .vp_rd_en_o          (vpa_rd_en),
+      .vp_rd_addr_o        (vpa_rd_addr),
+      .vp_rd_data_i        (vpa_rd_data),
+      .vp_wr_en_o          (vpa_wr_en),
+      .vp_wr_col_o         (vpa_wr_col),
+      .vp_wr_addr_o        (vpa_wr_addr),
+      .vp_wr_data_o        (vpa_wr_data),
+      .sweep_start_o       (engine_sweep),
+      .sweep_busy_i        (sweep_busy),
+      .fr_rd_en_o          (fra_rd_en),
+      .fr_rd_addr_o        (fra_rd_addr),
+      .fr_rd_data_i        (fra_rd_data),
+      .fr_wr_en_o          (fra_wr_en),
+      .fr_wr_addr_o        (fra_wr_addr),
+      .fr_wr_data_o        (fra_wr_data),
+      .uf_clear_o          (uf_clear),
+      .uf_alloc_valid_o    (uf_alloc_valid),
+      .uf_alloc_ready_i    (uf_alloc_ready),
+      .uf_alloc_o          (uf_alloc_req),
+      .uf_alloc_rsp_valid_i(uf_alloc_rsp_valid),
+      .uf_alloc_rsp_i      (uf_alloc_rsp),
+      .uf_find_valid_o     (uf_find_valid),
+      .uf_find_ready_i     (uf_find_ready),
+      .uf_find_o           (uf_find_req),
+      .uf_find_rsp_valid_i (uf_find_rsp_valid),
+      .uf_find_rsp_i       (uf_find_rsp),
+      .uf_merge_valid_o    (uf_merge_valid),
+      .uf_merge_ready_i    (uf_merge_ready),
+      .uf_merge_o          (uf_merge_req),
+      .uf_merge_rsp_valid_i(uf_merge_rsp_valid),
+      .uf_merge_rsp_i      (uf_merge_rsp),
+      .uf_update_valid_o   (uf_update_valid),
+      .uf_update_ready_i   (uf_update_ready),
+      .uf_update_o         (uf_update),
+      .uf_active_count_i   (uf_active_count),
+      .uf_oversize_i       (uf_oversize),
+      .ers_q_valid_o       (grow_ers_q_valid),
+      .ers_q_o             (grow_ers_q),
+      .ers_a_i             (ers_a),
+      .grown_valid_o       (grown_valid),
+      .grown_ready_i       (grown_ready),
+      .grown_o             (grown),
+      .idle_o              (idle_growth),
+      .event_o             (ev_growth)
   );
 
   // Cluster table
   bsq_uf_table #(
       .Cfg(Cfg)
   ) u_uf_table (
-      .clk_i               (clk),
-      .rst_ni              (rst_sync_n),
-      .clear_i             (uf_clear),
-      .alloc_valid_i       (uf_alloc_valid),
-      .alloc_ready_o       (uf_alloc_ready),
-      .alloc_i             (uf_alloc_req),
-      .alloc_rsp_valid_o   (uf_alloc_rsp_valid),
-      .alloc_rsp_o         (uf_alloc_rsp),
-      .find_valid_i        (uf_find_valid),
-      .find_ready_o        (uf_find_ready),
-      .find_i              (uf_find_req),
-      .find_rsp_valid_o    (uf_find_rsp_valid),
-      .find_rsp_o          (uf_find_rsp),
-      .merge_valid_i       (uf_merge_valid),
-      .merge_ready_o       (uf_merge_ready),
-      .merge_i             (uf_merge_req),
-      .merge_rsp_valid_o   (uf_merge_rsp_valid),
-      .merge_rsp_o         (uf_merge_rsp),
-      .update_valid_i      (uf_update_valid),
-      .update_ready_o      (uf_update_ready),
-      .update_i            (uf_update),
-      .peel_find_valid_i   (uf_peel_find_valid),
-      .peel_find_ready_o   (uf_peel_find_ready),
-      .peel_find_i         (uf_peel_find_req),
+      .clk_i                (clk),
+      .rst_ni               (rst_sync_n),
+      .clear_i              (uf_clear),
+      .alloc_valid_i        (uf_alloc_valid),
+      .alloc_ready_o        (uf_alloc_ready),
+      .alloc_i              (uf_alloc_req),
+      .alloc_rsp_valid_o    (uf_alloc_rsp_valid),
+      .alloc_rsp_o          (uf_alloc_rsp),
+      .find_valid_i         (uf_find_valid),
+      .find_ready_o         (uf_find_ready),
+      .find_i               (uf_find_req),
+      .find_rsp_valid_o     (uf_find_rsp_valid),
+      .find_rsp_o           (uf_find_rsp),
+      .merge_valid_i        (uf_merge_valid),
+      .merge_ready_o        (uf_merge_ready),
+      .merge_i              (uf_merge_req),
+      .merge_rsp_valid_o    (uf_merge_rsp_valid),
+      .merge_rsp_o          (uf_merge_rsp),
+      .update_valid_i       (uf_update_valid),
+      .update_ready_o       (uf_update_ready),
+      .update_i             (uf_update),
+      .peel_find_valid_i    (uf_peel_find_valid),
+      .peel_find_ready_o    (uf_peel_find_ready),
+      .peel_find_i          (uf_peel_find_req),
       .peel_find_rsp_valid_o(uf_peel_find_rsp_valid),
-      .peel_find_rsp_o     (uf_peel_find_rsp),
-      .active_count_o      (uf_active_count),
-      .oversize_o          (uf_oversize)
+      .peel_find_rsp_o      (uf_peel_find_rsp),
+      .active_count_o       (uf_active_count),
+      .oversize_o           (uf_oversize)
   );
 
   // Peeler
   bsq_peeler #(
       .Cfg(Cfg)
   ) u_peeler (
-      .clk_i               (clk),
-      .rst_ni              (rst_sync_n),
-      .grown_valid_i       (grown_valid),
-      .grown_ready_o       (grown_ready),
-      .grown_i             (grown),
-      .vp_rd_en_o          (vpb_rd_en),
-      .vp_rd_addr_o        (vpb_rd_addr),
-      .vp_rd_data_i        (vpb_rd_data),
-      .vp_wr_en_o          (vpb_wr_en),
-      .vp_wr_col_o         (vpb_wr_col),
-      .vp_wr_addr_o        (vpb_wr_addr),
-      .vp_wr_data_o        (vpb_wr_data),
-      .fr_rd_en_o          (frb_rd_en),
-      .fr_rd_addr_o        (frb_rd_addr),
-      .fr_rd_data_i        (frb_rd_data),
-      .fr_wr_en_o          (frb_wr_en),
-      .fr_wr_addr_o        (frb_wr_addr),
-      .fr_wr_data_o        (frb_wr_data),
-      .uf_find_valid_o     (uf_peel_find_valid),
-      .uf_find_ready_i     (uf_peel_find_ready),
-      .uf_find_o           (uf_peel_find_req),
-      .uf_find_rsp_valid_i (uf_peel_find_rsp_valid),
-      .uf_find_rsp_i       (uf_peel_find_rsp),
-      .ers_q_valid_o       (peel_ers_q_valid),
-      .ers_q_o             (peel_ers_q),
-      .ers_a_i             (ers_a),
-      .edge_valid_o        (edge_valid),
-      .edge_ready_i        (edge_ready),
-      .edge_o              (edge_item),
-      .active_o            (peel_active),
-      .abandoned_i         (engine_abandoned),
-      .done_o              (peel_done),
-      .idle_o              (idle_peeler)
+      .clk_i              (clk),
+      .rst_ni             (rst_sync_n),
+      .grown_valid_i      (grown_valid),
+      .grown_ready_o      (grown_ready),
+      .grown_i            (grown),
+      .vp_rd_en_o         (vpb_rd_en),
+      .vp_rd_addr_o       (vpb_rd_addr),
+      .vp_rd_data_i       (vpb_rd_data),
+      .vp_wr_en_o         (vpb_wr_en),
+      .vp_wr_col_o        (vpb_wr_col),
+      .vp_wr_addr_o       (vpb_wr_addr),
+      .vp_wr_data_o       (vpb_wr_data),
+      .fr_rd_en_o         (frb_rd_en),
+      .fr_rd_addr_o       (frb_rd_addr),
+      .fr_rd_data_i       (frb_rd_data),
+      .fr_wr_en_o         (frb_wr_en),
+      .fr_wr_addr_o       (frb_wr_addr),
+      .fr_wr_data_o       (frb_wr_data),
+      .uf_find_valid_o    (uf_peel_find_valid),
+      .uf_find_ready_i    (uf_peel_find_ready),
+      .uf_find_o          (uf_peel_find_req),
+      .uf_find_rsp_valid_i(uf_peel_find_rsp_valid),
+      .uf_find_rsp_i      (uf_peel_find_rsp),
+      .ers_q_valid_o      (peel_ers_q_valid),
+      .ers_q_o            (peel_ers_q),
+      .ers_a_i            (ers_a),
+      .edge_valid_o       (edge_valid),
+      .edge_ready_i       (edge_ready),
+      .edge_o             (edge_item),
+      .active_o           (peel_active),
+      .abandoned_i        (engine_abandoned),
+      .done_o             (peel_done),
+      .idle_o             (idle_peeler)
   );
 
   // The growth engine and the peeler never query erasures at once
@@ -562,31 +562,31 @@ module bsq_decoder
   bsq_frame_acc #(
       .Cfg(Cfg)
   ) u_frame_acc (
-      .clk_i           (clk),
-      .rst_ni          (rst_sync_n),
-      .now_i           (now),
-      .latency_bound_i (latency_bound),
-      .start_i         (record_start),
-      .start_desc_i    (window_desc),
-      .lost_valid_i    (lost_valid),
-      .lost_ready_o    (lost_ready),
-      .lost_desc_i     (window_desc),
-      .abandon_i       (engine_abandon),
-      .abandoned_o     (engine_abandoned),
-      .edge_valid_i    (edge_valid),
-      .edge_ready_o    (edge_ready),
-      .edge_i          (edge_item),
-      .m_tvalid_o      (m_axis_tvalid),
-      .m_tready_i      (m_axis_tready),
-      .m_tdata_o       (m_axis_tdata),
-      .m_tlast_o       (m_axis_tlast),
-      .carry_valid_o   (carry_valid),
-      .carry_basis_o   (carry_basis),
-      .carry_o         (carry),
-      .retire_valid_o  (retire_valid),
-      .retire_o        (retire),
-      .idle_o          (idle_frame_acc),
-      .event_o         (ev_frame_acc)
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .now_i          (now),
+      .latency_bound_i(latency_bound),
+      .start_i        (record_start),
+      .start_desc_i   (window_desc),
+      .lost_valid_i   (lost_valid),
+      .lost_ready_o   (lost_ready),
+      .lost_desc_i    (window_desc),
+      .abandon_i      (engine_abandon),
+      .abandoned_o    (engine_abandoned),
+      .edge_valid_i   (edge_valid),
+      .edge_ready_o   (edge_ready),
+      .edge_i         (edge_item),
+      .m_tvalid_o     (m_axis_tvalid),
+      .m_tready_i     (m_axis_tready),
+      .m_tdata_o      (m_axis_tdata),
+      .m_tlast_o      (m_axis_tlast),
+      .carry_valid_o  (carry_valid),
+      .carry_basis_o  (carry_basis),
+      .carry_o        (carry),
+      .retire_valid_o (retire_valid),
+      .retire_o       (retire),
+      .idle_o         (idle_frame_acc),
+      .event_o        (ev_frame_acc)
   );
 
   assign engine_idle = !sweep_busy && init_done && idle_store && idle_predecoder &&
@@ -596,8 +596,11 @@ module bsq_decoder
 `ifndef SYNTHESIS
   property p_m_axis_hold;
     @(posedge clk) disable iff (!rst_sync_n)
-        m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) &&
-        $stable(m_axis_tlast);
+        m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+        m_axis_tdata
+    ) && $stable(
+        m_axis_tlast
+    );
   endproperty
   property p_no_ready_in_reset;
     @(posedge clk) !rst_sync_n |-> !s_axis_tready && !m_axis_tvalid;
@@ -606,10 +609,14 @@ module bsq_decoder
     @(posedge clk) disable iff (!rst_sync_n) peel_active |-> idle_growth;
   endproperty
 
-  a_m_axis_hold: assert property (p_m_axis_hold);
-  a_no_ready_in_reset: assert property (p_no_ready_in_reset);
-  a_peel_while_growing: assert property (p_peel_while_growing);
-  a_start_when_idle: assert property (@(posedge clk) disable iff (!rst_sync_n) start |-> engine_idle);
+  a_m_axis_hold :
+  assert property (p_m_axis_hold);
+  a_no_ready_in_reset :
+  assert property (p_no_ready_in_reset);
+  a_peel_while_growing :
+  assert property (p_peel_while_growing);
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) start |-> engine_idle);
 `endif
 
 endmodule

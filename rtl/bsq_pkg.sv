@@ -224,9 +224,7 @@ package bsq_pkg;
     logic [YW-1:0]     col;
   } ers_query_t;
 
-  typedef struct packed {
-    logic hit;
-  } ers_answer_t;
+  typedef struct packed {logic hit;} ers_answer_t;
 
   // Window descriptor: travels with a window from the controller to every unit
   typedef struct packed {
@@ -343,7 +341,7 @@ package bsq_pkg;
   // Lanes are picked with one-hot selects, because a shift by a variable
   // multiple of the label width costs a barrel shifter per use
   function automatic vp_vertex_t vp_get(cfg_t cfg, vp_word_t word, logic [3:0] lane);
-    vp_vertex_t vertex;
+    vp_vertex_t  vertex;
     int unsigned width;
     int unsigned state_at;
     width = int'(cfg.label_w);
@@ -364,7 +362,7 @@ package bsq_pkg;
                                             label_t label);
     vp_word_t result;
     int unsigned width;
-    width = int'(cfg.label_w);
+    width  = int'(cfg.label_w);
     result = word;
     for (int index = 0; index < PairVerts; index++) begin
       if (lane == 4'(index)) begin
@@ -381,7 +379,7 @@ package bsq_pkg;
     vp_word_t result;
     int unsigned state_at;
     state_at = vp_label_cols(cfg) * VpColW;
-    result = word;
+    result   = word;
     for (int index = 0; index < PairVerts; index++) begin
       if (lane == 4'(index)) result[state_at+index*VpStateW+:VpStateW] = {erased, pending, grow};
     end
@@ -390,8 +388,16 @@ package bsq_pkg;
 
   function automatic vp_word_t vp_set(cfg_t cfg, vp_word_t word, logic [3:0] lane,
                                       vp_vertex_t vertex);
-    return vp_set_state(cfg, vp_set_label(cfg, word, lane, vertex.label), lane, vertex.grow,
-                        vertex.pending, vertex.erased);
+    return vp_set_state(
+        cfg,
+        vp_set_label(
+            cfg, word, lane, vertex.label
+        ),
+        lane,
+        vertex.grow,
+        vertex.pending,
+        vertex.erased
+    );
   endfunction
 
   function automatic vp_lanes_t vp_unpack(cfg_t cfg, vp_word_t word);
@@ -416,7 +422,7 @@ package bsq_pkg;
     vp_cols_t cols;
     int unsigned width;
     width = int'(cfg.label_w);
-    cols = '0;
+    cols  = '0;
     for (int index = 0; index < PairVerts; index++) begin
       if (lane == 4'(index)) begin
         cols[(index*width)/VpColW] = 1'b1;
@@ -488,9 +494,9 @@ package bsq_pkg;
 
   typedef struct packed {
     logic [ClusterSizeW-1:0] size;
-    logic       parity;
-    logic       boundary;
-    logic       commit;
+    logic                    parity;
+    logic                    boundary;
+    logic                    commit;
   } uf_attr_t;
 
   // Cluster table find port
@@ -551,9 +557,7 @@ package bsq_pkg;
     uf_attr_t attr;
   } uf_merge_rsp_t;
 
-  typedef struct packed {
-    uf_attr_t attr;
-  } uf_alloc_req_t;
+  typedef struct packed {uf_attr_t attr;} uf_alloc_req_t;
 
   typedef struct packed {
     label_t label;
