@@ -121,7 +121,10 @@ on the commits named below, which differ from the tip only where said.
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | -41.1 ps on 3 endpoints (-1,045.6 ps before this round, -1,425.3 ps before the engine rework) | `make synth` |
 | CI | about ten minutes | about 14 minutes (842 s for the checks with an empty compiler cache, eight jobs, one synthesis running beside it) | `.ci/run` |
 
-The 20,000-round latency, throughput and erasure runs were taken on commit
+The lint, test, elaboration, mutant and CI figures come from `.ci/run` on
+commit 0efbbe9, whose RTL differs from the tip's only in Verible formatting
+of two files; lint and elaboration were run again on the tip. The
+20,000-round latency, throughput and erasure runs were taken on commit
 2839b8c. The later commits only stop abandoning windows without an erased
 qubit, which none of those runs except `erasure_gain_d17` contains. The
 20,000-round accuracy runs were taken on commit 22cb202, before this round's
@@ -152,7 +155,8 @@ apart, and a submodule counts toward the unit that instantiates it
 | total | 40,000 | 186,357 | 214,342 | 177,426 | -41.1 |
 
 Before the engine rework is commit cc0d8e5, before this round 3a211ec, and
-this RTL 1f49d9f, whose RTL is that of the tip. A unit's slack is that of the
+this RTL 1f49d9f, whose RTL differs from the tip's only in Verible
+formatting of two files. A unit's slack is that of the
 worst path ending in it. The three failing endpoints all run from the growth
 engine's load vertex register into the cluster table's first-stage bypass
 compare. The same path had +48.1 ps, and no endpoint failed, in a run on
