@@ -74,6 +74,8 @@ package bsq_pkg;
     logic [10:0] frontier_depth;
     logic [7:0]  erasure_entries;
     logic [8:0]  fusion_depth;
+    logic [9:0]  bfs_depth;
+    logic [9:0]  pair_cap;
   } cfg_t;
 
   localparam cfg_t CfgDefault = '{
@@ -82,9 +84,11 @@ package bsq_pkg;
       stats: BuildStats,
       label_w: BuildPredecode ? 4'd8 : 4'd9,
       cluster_cap: BuildPredecode ? 10'd248 : 10'd496,
-      frontier_depth: BuildPredecode ? 11'd512 : 11'd1024,
+      frontier_depth: BuildPredecode ? 11'd384 : 11'd1024,
       erasure_entries: 8'd64,
-      fusion_depth: BuildPredecode ? 9'd192 : 9'd320
+      fusion_depth: BuildPredecode ? 9'd192 : 9'd320,
+      bfs_depth: BuildPredecode ? 10'd256 : 10'd512,
+      pair_cap: BuildPredecode ? 10'd256 : 10'd0
   };
 
   typedef logic [LabelWMax-1:0] label_t;
@@ -94,11 +98,12 @@ package bsq_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Reserved label codes sit at the top of the label space: eight of them,
-  // BFS parent marks for slots 0 to 5, the BFS root mark, then untouched.
+  // an unclaimed pair whose partner lies in slot 0 to 5, the BFS visit mark,
+  // then untouched.
   function automatic label_t label_mark(cfg_t cfg, int unsigned code);
     return label_t'((1 << cfg.label_w) - 8 + code);
   endfunction
-  localparam int unsigned MarkRoot = 6;
+  localparam int unsigned MarkVisited = 6;
   localparam int unsigned MarkUntouched = 7;
 
   // Bits of one vertex in the plane word
@@ -122,14 +127,6 @@ package bsq_pkg;
     SlotBelow     = 3'd4,
     SlotAbove     = 3'd5
   } slot_e;
-
-  // Partner direction of the second defect of a predecoded pair
-  typedef enum logic [1:0] {
-    PairNone    = 2'd0,
-    PairUpLeft  = 2'd1,
-    PairUpRight = 2'd2,
-    PairBelow   = 2'd3
-  } pair_e;
 
   // Window-lost reasons (status word)
   typedef enum logic [3:0] {
@@ -247,39 +244,40 @@ package bsq_pkg;
     sess_cfg_t           cfg;
   } win_desc_t;
 
-  // Window store to predecoder: one window layer
-  typedef struct packed {
-    logic [LayerW-1:0]    t;
-    logic                 last;
-    logic [FrameBits-1:0] events;
-    logic [FrameBits-1:0] erased;
-  } layer_t;
-
-  // Predecoder to defect extractor: the layer with pair marks, the partner
-  // direction on the later defect of a pair and pair_first on the earlier
-  typedef struct packed {
-    logic [LayerW-1:0]      t;
-    logic                   last;
-    logic [FrameBits-1:0]   events;
-    logic [FrameBits-1:0]   erased;
-    logic [FrameBits*2-1:0] pair;
-    logic [FrameBits-1:0]   pair_first;
-  } pd_layer_t;
-
-  // Defect extractor to growth engine: one vertex to load, in (t, y, x) order
+  // Vertex coordinate inside a window
   typedef struct packed {
     logic [LayerW-1:0] t;
     logic [YW-1:0]     y;
     logic [XW-1:0]     x;
-    logic              defect;
-    logic              erased;
-    pair_e             pair;
-    logic              pair_first;
-    logic              last;
+  } vtx_t;
+
+  // Extractor to growth engine: one vertex of the window in (t, y, x) order.
+  // The load pass writes the defect and erased bits of layer t. The judge
+  // pass of layer t follows the load pass of layer t+2 (or the window's
+  // last layer) and feeds the predecoder and label assignment. An item with
+  // neither defect nor erased set is a bare marker that only ends its layer.
+  typedef struct packed {
+    vtx_t       vtx;
+    logic       defect;
+    logic       erased;
+    logic [3:0] erased_slots;
+    logic       judge;
+    logic       layer_end;
+    logic       last;
   } load_item_t;
-  // A load item with neither defect nor erased set is the bare end marker of
-  // a window whose last vertex needs no load. pair_first marks the earlier
-  // defect of a predecoded pair, whose partner follows with pair set.
+
+  // Predecoder decision on one judge item, in item order
+  typedef enum logic [1:0] {
+    PairNone   = 2'd0,
+    PairFirst  = 2'd1,
+    PairSecond = 2'd2
+  } pair_e;
+
+  typedef struct packed {
+    load_item_t item;
+    pair_e      pair;
+    slot_e      partner;
+  } pd_item_t;
 
   // Vertex plane organization: six banks by (layer mod 3, row-pair parity),
   // one word per row pair holding rows 2p and 2p+1, eight vertices each.
@@ -287,198 +285,107 @@ package bsq_pkg;
   localparam int unsigned VpBanks = 6;
   localparam int unsigned VpDepth = 64;
   localparam int unsigned VpAddrW = 6;
-  localparam int unsigned PairsPerBank = (RowPairs + 1) / 2;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [2:0] vp_bank(logic [1:0] t_res, logic [3:0] pair);
-    return {t_res, 1'b0} + {2'b00, pair[0]};
-  endfunction
-
-  function automatic logic [VpAddrW-1:0] vp_addr(logic [3:0] t_quo, logic [3:0] pair);
-    return VpAddrW'(t_quo * PairsPerBank + pair[3:1]);
-  endfunction
-
-  function automatic logic [3:0] vp_lane(logic [YW-1:0] y, logic [XW-1:0] x);
-    return {y[0], x};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Vertex plane word, grouped by 64-bit macro column. The labels of the 16
-  // lanes fill the low columns (lane l at l*label_w, padded to whole columns)
-  // and the last column holds {erased, pending, g} in 4 bits a lane, so a g
-  // update rewrites one column and an absorb at most three.
-  localparam int unsigned VpColW = 64;
-  localparam int unsigned VpLabelColsMax = (PairVerts * LabelWMax + VpColW - 1) / VpColW;
-  localparam int unsigned VpColsMax = VpLabelColsMax + 1;
-  localparam int unsigned VpWordWMax = VpColsMax * VpColW;
-  localparam int unsigned VpStateW = 4;
-
-  typedef logic [VpWordWMax-1:0] vp_word_t;
-  typedef logic [VpColsMax-1:0] vp_cols_t;
-
+  // Fields of one vertex
   typedef struct packed {
-    logic             erased;
-    logic             pending;
-    logic [GrowW-1:0] grow;
     label_t           label;
-  } vp_vertex_t;
+    logic [GrowW-1:0] grow;
+    logic             defect;
+    logic             erased;
+  } vp_field_t;
 
-  typedef vp_vertex_t [PairVerts-1:0] vp_lanes_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int unsigned vp_label_cols(cfg_t cfg);
-    return (PairVerts * int'(cfg.label_w) + VpColW - 1) / VpColW;
-  endfunction
-
-  function automatic int unsigned vp_cols(cfg_t cfg);
-    return vp_label_cols(cfg) + 1;
-  endfunction
-
-  function automatic int unsigned vp_word_bits(cfg_t cfg);
-    return vp_cols(cfg) * VpColW;
-  endfunction
-
-  // Lanes are picked with one-hot selects, because a shift by a variable
-  // multiple of the label width costs a barrel shifter per use
-  function automatic vp_vertex_t vp_get(cfg_t cfg, vp_word_t word, logic [3:0] lane);
-    vp_vertex_t  vertex;
-    int unsigned width;
-    int unsigned state_at;
-    width = int'(cfg.label_w);
-    state_at = vp_label_cols(cfg) * VpColW;
-    vertex = '0;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) begin
-        for (int bit_index = 0; bit_index < LabelWMax; bit_index++) begin
-          if (bit_index < width) vertex.label[bit_index] = word[index*width+bit_index];
-        end
-        {vertex.erased, vertex.pending, vertex.grow} = word[state_at+index*VpStateW+:VpStateW];
-      end
-    end
-    return vertex;
-  endfunction
-
-  function automatic vp_word_t vp_set_label(cfg_t cfg, vp_word_t word, logic [3:0] lane,
-                                            label_t label);
-    vp_word_t result;
-    int unsigned width;
-    width  = int'(cfg.label_w);
-    result = word;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) begin
-        for (int bit_index = 0; bit_index < LabelWMax; bit_index++) begin
-          if (bit_index < width) result[index*width+bit_index] = label[bit_index];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic vp_word_t vp_set_state(cfg_t cfg, vp_word_t word, logic [3:0] lane,
-                                            logic [GrowW-1:0] grow, logic pending, logic erased);
-    vp_word_t result;
-    int unsigned state_at;
-    state_at = vp_label_cols(cfg) * VpColW;
-    result   = word;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) result[state_at+index*VpStateW+:VpStateW] = {erased, pending, grow};
-    end
-    return result;
-  endfunction
-
-  function automatic vp_word_t vp_set(cfg_t cfg, vp_word_t word, logic [3:0] lane,
-                                      vp_vertex_t vertex);
-    return vp_set_state(
-        cfg,
-        vp_set_label(
-            cfg, word, lane, vertex.label
-        ),
-        lane,
-        vertex.grow,
-        vertex.pending,
-        vertex.erased
-    );
-  endfunction
-
-  function automatic vp_lanes_t vp_unpack(cfg_t cfg, vp_word_t word);
-    vp_lanes_t lanes;
-    for (int index = 0; index < PairVerts; index++) begin
-      lanes[index] = vp_get(cfg, word, 4'(index));
-    end
-    return lanes;
-  endfunction
-
-  function automatic vp_word_t vp_pack(cfg_t cfg, vp_lanes_t lanes);
-    vp_word_t word;
-    word = '0;
-    for (int index = 0; index < PairVerts; index++) begin
-      word = vp_set(cfg, word, 4'(index), lanes[index]);
-    end
-    return word;
-  endfunction
-
-  // Column write enables: the columns holding a lane's label, the state column
-  function automatic vp_cols_t vp_label_col_en(cfg_t cfg, logic [3:0] lane);
-    vp_cols_t cols;
-    int unsigned width;
-    width = int'(cfg.label_w);
-    cols  = '0;
-    for (int index = 0; index < PairVerts; index++) begin
-      if (lane == 4'(index)) begin
-        cols[(index*width)/VpColW] = 1'b1;
-        cols[(index*width+width-1)/VpColW] = 1'b1;
-      end
-    end
-    return cols;
-  endfunction
-
-  function automatic vp_cols_t vp_state_col_en(cfg_t cfg);
-    vp_cols_t cols;
-    cols = '0;
-    cols[vp_label_cols(cfg)] = 1'b1;
-    return cols;
-  endfunction
-
-  // Bit mask of the enabled columns
-  function automatic vp_word_t vp_col_mask(vp_cols_t cols);
-    vp_word_t mask;
-    for (int col = 0; col < VpColsMax; col++) mask[col*VpColW+:VpColW] = {VpColW{cols[col]}};
-    return mask;
-  endfunction
-
-  // Word of 16 untouched vertices (label all ones, state zero)
-  function automatic vp_word_t vp_clear_word(cfg_t cfg);
-    vp_word_t word;
-    word = '0;
-    for (int index = 0; index < PairVerts; index++) begin
-      word = vp_set_label(cfg, word, 4'(index), label_mark(cfg, MarkUntouched));
-    end
-    return word;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Frontier list entry: four to a 64-bit word
-  localparam int unsigned FrontierEntryW = 16;
-
-  // One neighbor slot of a vertex in the growth engine: the other end lies in
-  // one of four plane words (own pair, other pair, layer below, layer above)
   typedef struct packed {
-    logic              exists;
-    logic              boundary;
-    logic              space;
-    logic [1:0]        word;
-    logic [3:0]        lane;
-    logic [LayerW-1:0] t;
-    logic [YW-1:0]     row;
-    logic [YW-1:0]     col;
-  } slot_info_t;
+    logic label;
+    logic grow;
+    logic defect;
+    logic erased;
+  } vp_field_en_t;
 
-  // Vertex coordinate inside a window
+  // Neighborhood read port: one center a cycle, answered VpNbrLatency cycles
+  // later with the center's fields and its six slots in slot order
+  localparam int unsigned VpNbrLatency = 3;
+  localparam int unsigned VpTagW = 4;
+
   typedef struct packed {
-    logic [LayerW-1:0] t;
-    logic [YW-1:0]     y;
-    logic [XW-1:0]     x;
-  } vtx_t;
+    vtx_t              vtx;
+    logic [VpTagW-1:0] tag;
+  } vp_nbr_req_t;
+
+  typedef enum logic [1:0] {
+    SlotAbsent   = 2'd0,
+    SlotVertex   = 2'd1,
+    SlotBoundary = 2'd2
+  } slot_kind_e;
+
+  typedef struct packed {
+    slot_kind_e kind;
+    logic       left;
+    vp_field_t  field;
+  } vp_slot_t;
+
+  typedef struct packed {
+    vtx_t              vtx;
+    logic [VpTagW-1:0] tag;
+    vp_field_t         center;
+    vp_slot_t [5:0]    slot;
+  } vp_nbr_rsp_t;
+
+  // Field write: the enabled fields of the center, and the label field of
+  // each enabled neighbor slot, all from one value
+  typedef struct packed {
+    vtx_t         vtx;
+    vp_field_en_t center_en;
+    logic [5:0]   slot_label_en;
+    vp_field_t    value;
+  } vp_wr_t;
+
+  // Window geometry the plane needs for slot kinds
+  typedef struct packed {
+    logic [DistW-1:0]   distance;
+    logic               basis;
+    logic [WinLenW-1:0] num_layers;
+    logic               open_bottom;
+    logic               open_top;
+  } vp_geom_t;
+
+  // Label table and pair list in the spare words of the plane
+  localparam int unsigned AuxIndexW = 9;
+  localparam int unsigned AuxDataW = 16;
+  localparam int unsigned VpAuxLatency = 2;
+
+  typedef struct packed {
+    logic                 write;
+    logic                 pair_list;
+    logic [AuxIndexW-1:0] index;
+    logic [AuxDataW-1:0]  data;
+  } vp_aux_req_t;
+
+  // Frontier and BFS list: two 1R1W banks of 64-bit words with a bit mask
+  localparam int unsigned ListBanks = 2;
+  localparam int unsigned ListWordW = 64;
+
+  function automatic int unsigned list_bank_depth(cfg_t cfg);
+    return cfg.predecode ? 64 : 128;
+  endfunction
+
+  // Engine phase, for the testbench's per-window cycle counts
+  typedef enum logic [2:0] {
+    PhaseIdle    = 3'd0,
+    PhaseLoad    = 3'd1,
+    PhaseLabel   = 3'd2,
+    PhaseGrow    = 3'd3,
+    PhaseFusion  = 3'd4,
+    PhaseBfs     = 3'd5,
+    PhaseReverse = 3'd6,
+    PhaseTail    = 3'd7
+  } engine_phase_e;
+
+  // Frame accumulator to window store: seam carry, one frame word at a time
+  typedef struct packed {
+    logic        basis;
+    logic [1:0]  index;
+    logic [63:0] data;
+  } carry_word_t;
 
   // Fusion list entry of the growth engine: two labels, or a label and a
   // boundary, with the vertex whose edge was completed
@@ -515,7 +422,8 @@ package bsq_pkg;
   // Growth engine to peeler: decode result of one window
   typedef struct packed {
     win_desc_t  desc;
-    logic [9:0] clusters;
+    logic [9:0] labels;
+    logic [9:0] pairs;
     lost_e      lost;
   } grown_t;
 
@@ -565,11 +473,11 @@ package bsq_pkg;
   } uf_alloc_rsp_t;
 
   typedef struct packed {
-    label_t label;
-    logic   add_size;
-    logic   flip_parity;
-    logic   set_boundary;
-    logic   set_commit;
+    label_t     label;
+    logic [1:0] add_size;
+    logic       flip_parity;
+    logic       set_boundary;
+    logic       set_commit;
   } uf_update_t;
 
   // Statistics and fault events to the register block
