@@ -251,17 +251,14 @@ package bsq_pkg;
     logic [XW-1:0]     x;
   } vtx_t;
 
-  // Extractor to growth engine: one vertex of the window in (t, y, x) order.
-  // The load pass writes the defect and erased bits of layer t. The judge
-  // pass of layer t follows the load pass of layer t+2 (or the window's
-  // last layer) and feeds the predecoder and label assignment. An item with
-  // neither defect nor erased set is a bare marker that only ends its layer.
+  // Extractor to growth engine: one vertex of the window in (t, y, x) order
+  // that is a defect or touches an erased edge. An item with neither defect
+  // nor erased set is a bare marker that only ends its layer or the window.
   typedef struct packed {
     vtx_t       vtx;
     logic       defect;
     logic       erased;
     logic [3:0] erased_slots;
-    logic       judge;
     logic       layer_end;
     logic       last;
   } load_item_t;
