@@ -8,6 +8,7 @@ from collections import defaultdict
 from pathlib import Path
 
 MACRO = re.compile(r"fake\w*_(\d+)x(\d+)$")
+FLOP = re.compile(r"(ASYNC_)?DFF|SDF|DHL|DLL")
 STAT_IGNORED = re.compile(r"(\d+|-)\s+(\S+\s+)?-\s+(wires|wire bits|public wires|public wire bits|ports|port bits|"
                           r"memories|memory bits|processes)$|[+|]|Chip area|of which used|Found gzip magic|"
                           r"\d+\.\s+Printing statistics\.$")
@@ -78,10 +79,10 @@ def read_budget(path):
         if line.startswith("#") or not line.strip() or line.startswith("unit\t"):
             continue
         fields = line.split("\t")
-        if len(fields) != 3 or not fields[1].isdigit():
+        if len(fields) != 4 or not fields[1].isdigit() or not (fields[2].isdigit() or not fields[2]):
             fail(f"{path}: unparsed line: {line}")
-        if fields[2].strip():
-            units.append((fields[0], int(fields[1]), fields[2].split()))
+        if fields[3].strip():
+            units.append((fields[0], (int(fields[1]), int(fields[2])), fields[3].split()))
         else:
             limits[fields[0]] = int(fields[1])
     if set(limits) != {"total cells", "SRAM kbit"}:
@@ -149,6 +150,7 @@ def main():
     unit_of = {module: name for name, _, modules in units for module in modules}
     label = "top level" if units else top
     unit_cells = defaultdict(int)
+    unit_flops = defaultdict(int)
     instance_unit = {}
     macros = defaultdict(int)
 
@@ -160,6 +162,8 @@ def main():
                 macros[(cell, unit)] += number * count
             else:
                 unit_cells[unit] += number * count
+                if FLOP.match(cell):
+                    unit_flops[unit] += number * count
         for child, number in children[module].items():
             if child not in cells and child not in children:
                 fail(f"submodule {child} of {module} has no section")
@@ -188,18 +192,25 @@ def main():
 
     # Cells
     print(f"Cells of {top}: ASAP7 standard cells after synthesis, SRAM macros apart")
-    print(f"{'Unit':62} {'Cells':>8} {'Budget':>8} {'Slack ps':>9} {'Failing':>8}")
-    rows = [(name, budget) for name, budget, _ in units] + [(label, None)]
-    for name, budget in rows:
+    print(f"{'Unit':50} {'Cells':>8} {'Budget':>8} {'Flops':>7} {'Budget':>7} {'Slack ps':>9} {'Failing':>8}")
+    rows = [(name, budget) for name, budget, _ in units] + [(label, (None, None))]
+    for name, (budget, flop_budget) in rows:
         present = name in unit_cells or name == label
         if not present and args.require_all:
             fail(f"unit '{name}' of the budget is not in the design")
         slack = f"{unit_slack[name]:.1f}" if name in unit_slack else ">= 0"
         cells_text = f"{unit_cells[name]:,}" if present else "absent"
+        flops_text = f"{unit_flops[name]:,}" if present else "absent"
         budget_text = f"{budget:,}" if budget is not None else "-"
-        print(f"{name:62} {cells_text:>8} {budget_text:>8} {slack:>9} {unit_failing[name]:>8}")
+        flop_budget_text = f"{flop_budget:,}" if flop_budget is not None else "-"
+        print(f"{name:50} {cells_text:>8} {budget_text:>8} {flops_text:>7} {flop_budget_text:>7} "
+              f"{slack:>9} {unit_failing[name]:>8}")
     limit = f"{limits['total cells']:,}" if limits else "-"
-    print(f"{'total':62} {total_cells:>8,} {limit:>8} {worst:>9.1f} {len(endpoints):>8}")
+    flop_total = sum(unit_flops.values())
+    flop_limit = sum(flops for _, (_, flops), _ in units) if units else None
+    flop_limit_text = f"{flop_limit:,}" if flop_limit else "-"
+    print(f"{'total':50} {total_cells:>8,} {limit:>8} {flop_total:>7,} {flop_limit_text:>7} "
+          f"{worst:>9.1f} {len(endpoints):>8}")
 
     # SRAM
     print()
