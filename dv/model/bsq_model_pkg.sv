@@ -6,7 +6,7 @@
 //                      open_top, first_layer);
 //   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 1 to 3
 //   w.predecode = 1;                    // and cluster_cap, frontier_cap,
-//                                       // fusion_depth
+//                                       // fusion_depth, bfs_depth, pair_cap
 //   w.events[t] = ...;                  // 144-bit frame per window layer t,
 //                                       // carry-in already XORed into t = 0
 //   w.erased[t] = ...;                  // data-qubit map of the round of
@@ -16,13 +16,46 @@
 //   w.decode();
 //
 // Results after decode(): lost (LostNone, LostClusters or LostFrontier),
-// edges (committed edges in peel order; layer is the session layer
+// edges (committed edges in record order; layer is the session layer
 // first_layer + t), frame (physical, stride 32), logical_parity, carry_out
-// (144-bit frame), load_items (what the defect extractor hands the growth
-// engine, in load order, last set on the final item or on a bare end marker)
-// and work (counts of the decode, with step_entries and step_fusions per
-// growth step). w.build_load() gives load_items alone. The cluster table
-// (cl_*), labels, g and the frontier list stay readable after decode().
+// (144-bit frame) and work. w.build_load() gives load_items alone, and
+// w.load_window() stops after load with the first step's frontier list;
+// grow_step() then runs one growth step.
+//
+// load_items is the defect extractor's stream: one item per vertex that is a
+// defect or touches an erased edge, in (t, y, x) order, with erased_slots
+// (slots 0 to 3 whose data qubit is erased). The last item of each layer has
+// layer_end set. A layer without items gives a bare marker at (t, d,
+// (d-3)/2) with layer_end and no flags, and last is set on the final item of
+// the window, which ends the last layer.
+//
+// Plane state stays readable after decode(): label[v] is a label, -1 for
+// untouched or pair_code(slot) for an unclaimed pair whose partner is in
+// that slot, label_field() gives the plane's label code, grow[v] is g and
+// partner[v] the other vertex of an isolated pair (-1 otherwise). The label
+// table is label_first (first vertex of each label), the pair list is
+// pair_list (first vertex of each pair), and the cluster table is cl_*.
+//
+// work (work_t) counts what the engine does for one window:
+//   load_items       items of the extractor's stream, bare markers included
+//   defects, pairs   defects loaded, isolated pairs (pair list entries)
+//   labels           labels given at load (clusters is the same number)
+//   growth_steps     growth steps; step_grow[s] and step_fusion[s] hold the
+//                    grow-phase entries and fusion-list entries of step s for
+//                    the first WorkSteps steps, step_entries and
+//                    step_fusions (on the window) for every step
+//   frontier_visits  grow-phase entries over all steps
+//   fusion_entries   fusion-list entries over all steps, claims among them
+//   absorbs, merges  untouched vertices absorbed, unions that joined roots
+//   peak_frontier    largest frontier list (entries not yet taken plus pushes)
+//   peak_step_entries, peak_fusion  largest grow phase and fusion list
+//   largest_cluster  largest cluster at the end of growth
+//   peeled           clusters whose search ran
+//   bfs_vertices     vertices visited by those searches
+//   reverse_entries  search-list entries taken by the reverse passes
+//   boundary_path    vertices on the paths from boundary vertex to start
+//   pair_fast        unclaimed pairs emitted from the pair list
+//   edges            edges emitted (committed)
 // Defaults of predecode and the capacities follow bsq_pkg::CfgDefault.
 // describe() prints the window input and the model's edges on one line.
 //
@@ -58,6 +91,10 @@ package bsq_model_pkg;
     int         col;
   } model_edge_t;
 
+
+  // Steps whose counts work_t keeps one by one
+  localparam int WorkSteps = 32;
+
   typedef struct {
     int basis;
     int index;
@@ -67,26 +104,55 @@ package bsq_model_pkg;
     int defects;
     int pairs;
     int clusters;
+    int labels;
     int load_items;
     int frontier_visits;
     int peak_step_entries;
     int absorbs;
     int merges;
+    int claims;
     int growth_steps;
     int peak_frontier;
     int fusion_entries;
     int peak_fusion;
+    int largest_cluster;
     int peeled;
     int pair_fast;
     int bfs_vertices;
+    int reverse_entries;
+    int boundary_path;
     int edges;
+    int step_grow[WorkSteps];
+    int step_fusion[WorkSteps];
   } work_t;
 
-  // Fusion list entry, other = -1 for a boundary
+  // Fusion list entry: a label (other), a boundary, or a claim of the pair
+  // vertex claim
+  typedef enum int {
+    FuseLabel,
+    FuseBoundary,
+    FuseClaim
+  } fuse_e;
+
   typedef struct {
-    int root;
-    int other;
+    fuse_e kind;
+    int    root;
+    int    other;
   } fusion_t;
+
+  // Label of an unclaimed pair vertex whose partner is in the slot
+  function automatic int pair_code(int slot);
+    return -2 - slot;
+  endfunction
+
+  function automatic bit is_pair_code(int label);
+    return label <= -2;
+  endfunction
+
+  function automatic int code_slot(int label);
+    return -2 - label;
+  endfunction
+
 
   typedef logic [FrameBits-1:0] frame_bits_t;
   typedef logic [DataBits-1:0] data_bits_t;
@@ -274,6 +340,7 @@ package bsq_model_pkg;
   endfunction
 
   // Window decode
+  // Window decode
   class bsq_window;
     int d;
     bit basis;
@@ -288,6 +355,8 @@ package bsq_model_pkg;
     int cluster_cap;
     int frontier_cap;
     int fusion_depth;
+    int bfs_depth;
+    int pair_cap;
     bit search_pairs;
     frame_bits_t events[];
     data_bits_t erased[];
@@ -301,6 +370,7 @@ package bsq_model_pkg;
     work_t work;
     int step_entries[$];
     int step_fusions[$];
+    int step_claims[$];
 
     // Vertex plane
     local int cols;
@@ -313,13 +383,14 @@ package bsq_model_pkg;
     bit touches_erased[];
     int partner[];
 
-    // Cluster table
+    // Label table, pair list and cluster table
+    int label_first[$];
+    int pair_list[$];
     int cl_parent[$];
     int cl_size[$];
     bit cl_parity[$];
     bit cl_boundary[$];
     bit cl_commit[$];
-    int cl_pair_first[$];
 
     // Frontier and fusion lists
     int frontier[$];
@@ -340,6 +411,8 @@ package bsq_model_pkg;
       cluster_cap = int'(CfgDefault.cluster_cap);
       frontier_cap = int'(CfgDefault.frontier_depth);
       fusion_depth = int'(CfgDefault.fusion_depth);
+      bfs_depth = int'(CfgDefault.bfs_depth);
+      pair_cap = int'(CfgDefault.pair_cap);
       search_pairs = 1'b0;
       lost = LostNone;
       events = new[num_layers];
@@ -360,6 +433,8 @@ package bsq_model_pkg;
       c.cluster_cap = cluster_cap;
       c.frontier_cap = frontier_cap;
       c.fusion_depth = fusion_depth;
+      c.bfs_depth = bfs_depth;
+      c.pair_cap = pair_cap;
       c.search_pairs = search_pairs;
       c.events = events;
       c.erased = erased;
@@ -372,6 +447,7 @@ package bsq_model_pkg;
       c.work = work;
       c.step_entries = step_entries;
       c.step_fusions = step_fusions;
+      c.step_claims = step_claims;
       c.cols = cols;
       c.rows = rows;
       c.verts = verts;
@@ -381,12 +457,13 @@ package bsq_model_pkg;
       c.defect = defect;
       c.touches_erased = touches_erased;
       c.partner = partner;
+      c.label_first = label_first;
+      c.pair_list = pair_list;
       c.cl_parent = cl_parent;
       c.cl_size = cl_size;
       c.cl_parity = cl_parity;
       c.cl_boundary = cl_boundary;
       c.cl_commit = cl_commit;
-      c.cl_pair_first = cl_pair_first;
       c.frontier = frontier;
       c.fusion = fusion;
       return c;
@@ -409,16 +486,18 @@ package bsq_model_pkg;
       touches_erased.delete();
       partner.delete();
       load_items.delete();
+      label_first.delete();
+      pair_list.delete();
       cl_parent.delete();
       cl_size.delete();
       cl_parity.delete();
       cl_boundary.delete();
       cl_commit.delete();
-      cl_pair_first.delete();
       frontier.delete();
       fusion.delete();
       step_entries.delete();
       step_fusions.delete();
+      step_claims.delete();
     endfunction
 
     function void set_erased_frame(int t, int r, int c);
@@ -435,6 +514,16 @@ package bsq_model_pkg;
       t = v / (cols * rows);
     endfunction
 
+    function vtx_t vtx(int v);
+      int t, y, x;
+      vtx_t c;
+      vcoord(v, t, y, x);
+      c.t = LayerW'(t);
+      c.y = YW'(y);
+      c.x = XW'(x);
+      return c;
+    endfunction
+
     function slot_end_t vslot(int v, int slot);
       int t, y, x;
       vcoord(v, t, y, x);
@@ -443,6 +532,13 @@ package bsq_model_pkg;
 
     function int vlayer(int v);
       return v / (cols * rows);
+    endfunction
+
+    // Other vertex of a slot, or -1
+    function int slot_vertex(int v, int slot);
+      slot_end_t e = vslot(v, slot);
+      if (e.kind != EndVertex) return -1;
+      return vid(e.t, e.y, e.x);
     endfunction
 
     function bit slot_erased(int v, slot_end_t e, int slot);
@@ -462,6 +558,13 @@ package bsq_model_pkg;
       support = grow[v];
       if (e.kind == EndVertex) support += grow[vid(e.t, e.y, e.x)];
       return support >= slot_weight(v, e, slot);
+    endfunction
+
+    // Label field of the plane
+    function label_t label_field(cfg_t cfg, int v);
+      if (label[v] >= 0) return label_t'(label[v]);
+      if (is_pair_code(label[v])) return label_mark(cfg, code_slot(label[v]));
+      return label_mark(cfg, MarkUntouched);
     endfunction
 
     function int find(int l);
@@ -490,7 +593,7 @@ package bsq_model_pkg;
       cl_parity.push_back(parity);
       cl_boundary.push_back(1'b0);
       cl_commit.push_back(vlayer(v) < commit_layers);
-      cl_pair_first.push_back(-1);
+      label_first.push_back(v);
       label[v] = l;
       return l;
     endfunction
@@ -527,13 +630,14 @@ package bsq_model_pkg;
       return 1'b1;
     endfunction
 
-    function bit append_fusion(int root, int other);
+    function bit append_fusion(fuse_e kind, int root, int other);
       fusion_t f;
       if (fusion.size() >= fusion_depth) begin
         lost = LostFrontier;
         return 1'b0;
       end
-      f.root = root;
+      f.kind  = kind;
+      f.root  = root;
       f.other = other;
       fusion.push_back(f);
       return 1'b1;
@@ -550,16 +654,18 @@ package bsq_model_pkg;
       defect = new[verts];
       touches_erased = new[verts];
       partner = new[verts];
+      label_first.delete();
+      pair_list.delete();
       cl_parent.delete();
       cl_size.delete();
       cl_parity.delete();
       cl_boundary.delete();
       cl_commit.delete();
-      cl_pair_first.delete();
       frontier.delete();
       fusion.delete();
       step_entries.delete();
       step_fusions.delete();
+      step_claims.delete();
       edges.delete();
       load_items.delete();
       frame = '0;
@@ -595,11 +701,8 @@ package bsq_model_pkg;
     local function int sole_defect_neighbor(int v);
       int found = -1;
       for (int s = 0; s < 6; s++) begin
-        slot_end_t e = vslot(v, s);
-        int n;
-        if (e.kind != EndVertex) continue;
-        n = vid(e.t, e.y, e.x);
-        if (!defect[n]) continue;
+        int n = slot_vertex(v, s);
+        if (n < 0 || !defect[n]) continue;
         if (found >= 0) return -1;
         found = n;
       end
@@ -609,41 +712,29 @@ package bsq_model_pkg;
     // Extractor view of the window
     function void build_load();
       load_item_t item;
-      int last_v;
       prepare();
-      last_v = verts - 1;
-      for (int v = 0; v < verts; v++) begin
-        int t, y, x;
-        if (!defect[v] && !touches_erased[v]) continue;
-        vcoord(v, t, y, x);
-        item = '0;
-        item.t = LayerW'(t);
-        item.y = YW'(y);
-        item.x = XW'(x);
-        item.defect = defect[v];
-        item.erased = touches_erased[v];
-        item.pair = PairNone;
-        if (partner[v] >= 0 && partner[v] < v) begin
-          slot_end_t up_left = vslot(v, int'(SlotUpLeft));
-          if (t > 0 && vid(t - 1, y, x) == partner[v]) item.pair = PairBelow;
-          else if (up_left.kind == EndVertex && vid(t, up_left.y, up_left.x) == partner[v])
-            item.pair = PairUpLeft;
-          else item.pair = PairUpRight;
+      for (int t = 0; t < num_layers; t++) begin
+        int first = vid(t, 0, 0);
+        int last_v = vid(t, d, cols - 1);
+        int count = 0;
+        for (int v = first; v <= last_v; v++) begin
+          if (!defect[v] && !touches_erased[v]) continue;
+          item = '0;
+          item.vtx = vtx(v);
+          item.defect = defect[v];
+          item.erased = touches_erased[v];
+          for (int s = 0; s < 4; s++) item.erased_slots[s] = slot_erased(v, vslot(v, s), s);
+          load_items.push_back(item);
+          count++;
         end
-        item.last = (v == last_v);
-        load_items.push_back(item);
+        if (count == 0) begin
+          item = '0;
+          item.vtx = vtx(last_v);
+          load_items.push_back(item);
+        end
+        load_items[$].layer_end = 1'b1;
       end
-      if (load_items.size() == 0 || !load_items[$].last) begin
-        int t, y, x;
-        vcoord(last_v, t, y, x);
-        item = '0;
-        item.t = LayerW'(t);
-        item.y = YW'(y);
-        item.x = XW'(x);
-        item.pair = PairNone;
-        item.last = 1'b1;
-        load_items.push_back(item);
-      end
+      if (load_items.size() != 0) load_items[$].last = 1'b1;
     endfunction
 
     // Load alone, leaving the frontier list of the first step
@@ -653,36 +744,60 @@ package bsq_model_pkg;
       return load();
     endfunction
 
+    function int slot_to(int v, int n);
+      for (int s = 0; s < 6; s++) if (slot_vertex(v, s) == n) return s;
+      return -1;
+    endfunction
+
+    // Labels and pairs in load order
     local function bit load();
       for (int v = 0; v < verts; v++) begin
-        int t, y, x;
+        int up[2];
+        int l;
         if (!defect[v] && !touches_erased[v]) continue;
-        vcoord(v, t, y, x);
         if (defect[v]) work.defects++;
-        if (defect[v] && partner[v] >= 0 && partner[v] < v) begin
+
+        // Unclaimed pair
+        if (partner[v] >= 0) begin
           int p = partner[v];
-          int w = (t > 0 && vid(t - 1, y, x) == p) ? wt : ws;
-          int r = find(label[p]);
-          label[v] = r;
-          cl_size[r] += 1;
-          cl_parity[r] ^= 1'b1;
-          cl_commit[r] |= (t < commit_layers);
-          cl_pair_first[r] = p;
-          grow[v] = (w + 1) / 2;
-          grow[p] = (w + 1) / 2;
-          work.pairs++;
-        end else begin
-          if (alloc(v, defect[v]) < 0) return 1'b0;
-          if (partner[v] < 0 && !push(v)) return 1'b0;
+          int s = slot_to(v, p);
+          label[v] = pair_code(s);
+          grow[v]  = (s >= 4 ? wt + 1 : ws + 1) / 2;
+          if (p > v) begin
+            pair_list.push_back(v);
+            work.pairs++;
+            if (pair_list.size() > pair_cap) begin
+              lost = LostFrontier;
+              return 1'b0;
+            end
+          end
+          continue;
         end
-        if (!touches_erased[v]) continue;
+
+        // Erased up-neighbors were loaded earlier: join the slot 0 one first
+        for (int s = 0; s < 2; s++) begin
+          slot_end_t e = vslot(v, s);
+          up[s] = (e.kind == EndVertex && slot_erased(v, e, s)) ? vid(e.t, e.y, e.x) : -1;
+        end
+        if (up[0] >= 0 || up[1] >= 0) begin
+          int r;
+          label[v] = (up[0] >= 0) ? label[up[0]] : label[up[1]];
+          r = find(label[v]);
+          cl_size[r] += 1;
+          cl_parity[r] ^= defect[v];
+          cl_commit[r] |= (vlayer(v) < commit_layers);
+          if (up[0] >= 0 && up[1] >= 0) void'(unite(label[up[0]], label[up[1]]));
+        end else if (alloc(v, defect[v]) < 0) return 1'b0;
+        l = find(label[v]);
         for (int s = 0; s < 4; s++) begin
           slot_end_t e = vslot(v, s);
-          if (!slot_erased(v, e, s)) continue;
-          if (e.kind == EndVertex && s < 2) void'(unite(label[v], label[vid(e.t, e.y, e.x)]));
-          else if (e.kind == EndLeft || e.kind == EndRight) cl_boundary[find(label[v])] = 1'b1;
+          if ((e.kind == EndLeft || e.kind == EndRight) && slot_erased(v, e, s))
+            cl_boundary[l] = 1'b1;
         end
+        if (!push(v)) return 1'b0;
       end
+      work.labels   = cl_parent.size();
+      work.clusters = cl_parent.size();
       return 1'b1;
     endfunction
 
@@ -712,19 +827,45 @@ package bsq_model_pkg;
         end
         if (g_before + other >= weight && g_before != 0) continue;
         if (nb < 0) begin
-          if (!append_fusion(r, -1)) return 1'b0;
-        end else if (label[nb] < 0) begin
+          if (!append_fusion(FuseBoundary, r, -1)) return 1'b0;
+        end else if (label[nb] == -1) begin
           label[nb] = r;
           grow[nb]  = 0;
           cl_size[r] += 1;
           cl_commit[r] |= (e.t < commit_layers);
           work.absorbs++;
           if (!push(nb)) return 1'b0;
+        end else if (is_pair_code(label[nb])) begin
+          if (!append_fusion(FuseClaim, r, nb)) return 1'b0;
         end else if (label[nb] != r) begin
-          if (!append_fusion(r, label[nb])) return 1'b0;
+          if (!append_fusion(FuseLabel, r, label[nb])) return 1'b0;
         end
       end
       if (!all_complete) return push(v);
+      return 1'b1;
+    endfunction
+
+    // Fusion phase of one entry
+    local function bit fuse(fusion_t f);
+      int r = find(f.root);
+      case (f.kind)
+        FuseBoundary: cl_boundary[r] = 1'b1;
+        FuseLabel: void'(unite(r, f.other));
+        default: begin
+          int p = f.other;
+          int q = partner[p];
+          if (!is_pair_code(label[p])) begin
+            void'(unite(r, label[p]));
+            return 1'b1;
+          end
+          label[p] = r;
+          label[q] = r;
+          cl_size[r] += 2;
+          cl_commit[r] |= (vlayer(p) < commit_layers) || (vlayer(q) < commit_layers);
+          work.claims++;
+          if (!push(p < q ? p : q) || !push(p < q ? q : p)) return 1'b0;
+        end
+      endcase
       return 1'b1;
     endfunction
 
@@ -732,35 +873,21 @@ package bsq_model_pkg;
     // of the step, then the fusion phase
     function bit grow_step();
       int taken = frontier.size();
+      int claims_before = work.claims;
+      int step = work.growth_steps;
       fusion.delete();
       work.growth_steps++;
       step_entries.push_back(taken);
+      if (step < WorkSteps) work.step_grow[step] = taken;
       work.frontier_visits += taken;
       if (taken > work.peak_step_entries) work.peak_step_entries = taken;
       for (int i = 0; i < taken; i++) if (!grow_entry(frontier.pop_front())) return 1'b0;
       step_fusions.push_back(fusion.size());
+      if (step < WorkSteps) work.step_fusion[step] = fusion.size();
       work.fusion_entries += fusion.size();
       if (fusion.size() > work.peak_fusion) work.peak_fusion = fusion.size();
-
-      foreach (fusion[k]) begin
-        int ra = find(fusion[k].root);
-        int rb;
-        int pair_first = -1;
-        if (fusion[k].other < 0) begin
-          cl_boundary[ra] = 1'b1;
-          continue;
-        end
-        rb = find(fusion[k].other);
-        if (ra == rb) continue;
-        if (cl_pair_first[ra] >= 0) pair_first = cl_pair_first[ra];
-        if (cl_pair_first[rb] >= 0) pair_first = cl_pair_first[rb];
-        cl_pair_first[ra] = -1;
-        cl_pair_first[rb] = -1;
-        void'(unite(ra, rb));
-        if (pair_first >= 0) begin
-          if (!push(pair_first) || !push(partner[pair_first])) return 1'b0;
-        end
-      end
+      foreach (fusion[k]) if (!fuse(fusion[k])) return 1'b0;
+      step_claims.push_back(work.claims - claims_before);
       return 1'b1;
     endfunction
 
@@ -788,93 +915,100 @@ package bsq_model_pkg;
       edges.push_back(m);
     endfunction
 
-    local function int slot_to(int v, int n);
-      for (int s = 0; s < 6; s++) begin
-        slot_end_t e = vslot(v, s);
-        if (e.kind == EndVertex && vid(e.t, e.y, e.x) == n) return s;
+    // Search list member: a vertex of the root's cluster, or for root -1 one
+    // of the unclaimed pair of start
+    local function bit member(int n, int root, int start);
+      if (root < 0) return n == start || n == partner[start];
+      return label[n] >= 0 && find(label[n]) == root;
+    endfunction
+
+    // Breadth-first search from start, boundary edge and reverse pass
+    local function void peel_cluster(int start, int root, bit parity, ref int stamp[],
+                                     ref int parent_v[], ref int parent_slot[]);
+      int order[$];
+      int bnd_v = -1;
+      int bnd_slot = -1;
+      int mark = (root < 0) ? -2 - start : root;
+      order.push_back(start);
+      stamp[start] = mark;
+      parent_v[start] = -1;
+      for (int head = 0; head < order.size(); head++) begin
+        int u = order[head];
+        for (int s = 0; s < 6; s++) begin
+          slot_end_t e = vslot(u, s);
+          int nb;
+          if (e.kind == EndNone || !slot_complete(u, s)) continue;
+          if (e.kind != EndVertex) begin
+            if (bnd_v < 0) begin
+              bnd_v = u;
+              bnd_slot = s;
+            end
+            continue;
+          end
+          nb = vid(e.t, e.y, e.x);
+          if (!member(nb, root, start) || stamp[nb] == mark) continue;
+          stamp[nb] = mark;
+          parent_v[nb] = u;
+          parent_slot[nb] = s;
+          order.push_back(nb);
+        end
       end
-      return -1;
+      work.bfs_vertices += order.size();
+      work.reverse_entries += order.size();
+      if (parity) begin
+        if (bnd_v < 0) $fatal(1, "bsq_window: odd cluster %0d without a boundary edge", root);
+        for (int u = bnd_v; u >= 0; u = parent_v[u]) work.boundary_path++;
+        pending[bnd_v] ^= 1'b1;
+        emit(bnd_v, bnd_slot);
+      end
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int u = order[i];
+        if (!pending[u]) continue;
+        pending[u] = 1'b0;
+        pending[parent_v[u]] ^= 1'b1;
+        emit(parent_v[u], parent_slot[u]);
+      end
+      if (pending[start]) $fatal(1, "bsq_window: start vertex %0d still pending", start);
     endfunction
 
     local function void peel();
       int stamp[];
       int parent_v[];
       int parent_slot[];
-      bit seen[];
+      bit started[];
       bit holds_defect[];
       stamp = new[verts];
       parent_v = new[verts];
       parent_slot = new[verts];
-      seen = new[cl_parent.size()];
+      started = new[cl_parent.size()];
       holds_defect = new[cl_parent.size()];
       foreach (stamp[v]) begin
         stamp[v] = -1;
         if (label[v] >= 0 && defect[v]) holds_defect[find(label[v])] = 1'b1;
       end
 
-      // Scan in (t, y, x) order, which is also vertex number order
-      for (int start = 0; start < verts; start++) begin
-        int l;
-        int order[$];
-        int bnd_v = -1;
-        int bnd_slot = -1;
-        if (label[start] < 0) continue;
-        l = find(label[start]);
-        if (seen[l]) continue;
-        seen[l] = 1'b1;
-        if (!cl_commit[l] || !holds_defect[l]) continue;
+      // Clusters in label order, each from its first label's first vertex
+      foreach (label_first[l]) begin
+        int r = find(l);
+        if (started[r] || !cl_commit[r] || !holds_defect[r]) continue;
+        started[r] = 1'b1;
         work.peeled++;
+        peel_cluster(label_first[l], r, cl_parity[r], stamp, parent_v, parent_slot);
+      end
 
-        // Untouched pair
-        if (cl_pair_first[l] >= 0 && !search_pairs) begin
-          int other = partner[start];
-          if (cl_pair_first[l] != start || !pending[start] || !pending[other])
-            $fatal(1, "bsq_window: pair cluster %0d does not start at its first vertex", l);
-          pending[start] = 1'b0;
-          pending[other] = 1'b0;
-          work.pair_fast++;
-          emit(start, slot_to(start, other));
-          continue;
+      // Unclaimed pairs after every cluster
+      foreach (pair_list[i]) begin
+        int f = pair_list[i];
+        int p = partner[f];
+        if (!is_pair_code(label[f])) continue;
+        if (vlayer(f) >= commit_layers) continue;
+        work.pair_fast++;
+        if (search_pairs) peel_cluster(f, -1, 1'b0, stamp, parent_v, parent_slot);
+        else begin
+          pending[f] = 1'b0;
+          pending[p] = 1'b0;
+          emit(f, slot_to(f, p));
         end
-
-        order.push_back(start);
-        stamp[start] = l;
-        parent_v[start] = -1;
-        for (int head = 0; head < order.size(); head++) begin
-          int u = order[head];
-          for (int s = 0; s < 6; s++) begin
-            slot_end_t e = vslot(u, s);
-            int nb;
-            if (e.kind == EndNone || !slot_complete(u, s)) continue;
-            if (e.kind != EndVertex) begin
-              if (bnd_v < 0) begin
-                bnd_v = u;
-                bnd_slot = s;
-              end
-              continue;
-            end
-            nb = vid(e.t, e.y, e.x);
-            if (label[nb] < 0 || find(label[nb]) != l || stamp[nb] == l) continue;
-            stamp[nb] = l;
-            parent_v[nb] = u;
-            parent_slot[nb] = s;
-            order.push_back(nb);
-          end
-        end
-        work.bfs_vertices += order.size();
-        if (cl_parity[l]) begin
-          if (bnd_v < 0) $fatal(1, "bsq_window: odd cluster %0d without a boundary edge", l);
-          pending[bnd_v] ^= 1'b1;
-          emit(bnd_v, bnd_slot);
-        end
-        for (int i = order.size() - 1; i > 0; i--) begin
-          int u = order[i];
-          if (!pending[u]) continue;
-          pending[u] = 1'b0;
-          pending[parent_v[u]] ^= 1'b1;
-          emit(parent_v[u], parent_slot[u]);
-        end
-        if (pending[start]) $fatal(1, "bsq_window: start vertex of cluster %0d still pending", l);
       end
     endfunction
 
@@ -883,27 +1017,28 @@ package bsq_model_pkg;
         prepare();
         return;
       end
-      if (load_window() && grow_clusters() && peel_fits()) begin
-        work.clusters = cl_parent.size();
-        peel();
-      end else begin
-        work.clusters = cl_parent.size();
+      if (load_window() && grow_clusters() && peel_fits()) peel();
+      else begin
         edges.delete();
         frame = '0;
         logical_parity = 1'b0;
         carry_out = '0;
       end
+      work.labels = cl_parent.size();
+      work.clusters = cl_parent.size();
       work.edges = edges.size();
     endfunction
 
-    // The peel search list shares the frontier memory, so a cluster larger
-    // than the frontier capacity loses the window, committed or not
+    // The peel keeps a cluster's search list in the list memory, so a
+    // cluster larger than the search depth loses the window, committed or not
     local function bit peel_fits();
       foreach (cl_parent[l]) begin
-        if (cl_parent[l] == l && cl_size[l] > frontier_cap) begin
-          lost = LostFrontier;
-          return 1'b0;
-        end
+        if (cl_parent[l] != l) continue;
+        if (cl_size[l] > work.largest_cluster) work.largest_cluster = cl_size[l];
+      end
+      if (work.largest_cluster > bfs_depth) begin
+        lost = LostFrontier;
+        return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -1151,6 +1286,8 @@ package bsq_model_pkg;
     int           cluster_cap;
     int           frontier_cap;
     int           fusion_depth;
+    int           bfs_depth;
+    int           pair_cap;
     bit           allow_erasure_loss;
     bit           debug;
 
@@ -1185,6 +1322,8 @@ package bsq_model_pkg;
       cluster_cap = int'(CfgDefault.cluster_cap);
       frontier_cap = int'(CfgDefault.frontier_depth);
       fusion_depth = int'(CfgDefault.fusion_depth);
+      bfs_depth = int'(CfgDefault.bfs_depth);
+      pair_cap = int'(CfgDefault.pair_cap);
       allow_erasure_loss = 1'b0;
       session = 0;
       reset();
@@ -1404,6 +1543,8 @@ package bsq_model_pkg;
       win.cluster_cap = cluster_cap;
       win.frontier_cap = frontier_cap;
       win.fusion_depth = fusion_depth;
+      win.bfs_depth = bfs_depth;
+      win.pair_cap = pair_cap;
       for (int t = 0; t < w.layers; t++) begin
         win.events[t] = w.events[t];
         win.erased[t] = w.erased[t];
@@ -1716,8 +1857,12 @@ package bsq_model_pkg;
             errors.push_back($sformatf(
                              "edge %0d is %s, the model's order has %s there",
                              i,
-                             edge_str(listed[i]),
-                             edge_str(win.edges[i])
+                             edge_str(
+                                 listed[i]
+                             ),
+                             edge_str(
+                                 win.edges[i]
+                             )
                              ));
             break;
           end

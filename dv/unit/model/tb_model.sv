@@ -150,6 +150,8 @@ module tb_model;
       w.cluster_cap = 4096;
       w.frontier_cap = 8192;
       w.fusion_depth = 8192;
+      w.bfs_depth = 8192;
+      w.pair_cap = 8192;
       for (int t = 0; t < layers; t++) begin
         for (int y = 0; y <= d; y++)
         for (int x = 0; x < stab_cols(d); x++)
@@ -259,8 +261,10 @@ module tb_model;
     check_window(w, "contested vertex");
 
     // Isolated pair (y3, x1)-(y4, x1) and a defect at (y6, x1), d = 7,
-    // weight 2. The pair stays off the list until the defect's cluster
-    // reaches it in step 3, then both pair vertices close the next list.
+    // weight 2. The pair keeps its pair codes and stays off the list until
+    // the defect's cluster reaches it in step 3. Two claim entries go on the
+    // fusion list, the first claims the pair and both pair vertices close the
+    // next list.
     w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
     w.predecode = 1'b1;
     w.events[0][frame_bit(3, 1)] = 1'b1;
@@ -274,10 +278,11 @@ module tb_model;
       fail($sformatf("pair: list after load%s", ints_str(w.frontier)));
     for (int step = 1; step <= 3; step++) begin
       void'(w.grow_step());
-      if (step < 3 && (on_list(w, p1) || on_list(w, p2)))
-        fail($sformatf("pair on the list after step %0d", step));
+      if (step < 3 && (on_list(w, p1) || on_list(w, p2) || !is_pair_code(w.label[p1]) ||
+                       w.label[p2] != pair_code(int'(SlotUpLeft))))
+        fail($sformatf("pair on the list or claimed after step %0d", step));
     end
-    if (w.step_fusions[2] != 2 || w.frontier.size() < 2 || w.frontier[$] != p2 ||
+    if (w.step_fusions[2] != 2 || w.step_claims[2] != 1 || w.pair_list.size() != 1 || w.frontier.size() < 2 || w.frontier[$] != p2 ||
         w.frontier[$-1] != p1)
       fail($sformatf("pair after its merge: fusion entries%s, list%s", ints_str(w.step_fusions),
                      ints_str(w.frontier)));
@@ -288,7 +293,7 @@ module tb_model;
       fail($sformatf("pair vertices did not grow in step 4: g %0d %0d", w.grow[p1], w.grow[p2]));
 
     // The same at weight 1: the pair's edges to (y5, x1) and (y5, x2) are
-    // complete from load, and those vertices join the pair at their first
+    // complete from load, and those vertices claim the pair at their first
     // growth in step 2
     w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
     w.predecode = 1'b1;
@@ -298,10 +303,12 @@ module tb_model;
     w.events[0][frame_bit(6, 1)] = 1'b1;
     if (!w.load_window()) fail("pair at weight 1 lost at load");
     void'(w.grow_step());
-    if (w.find(w.label[p1]) == w.find(w.label[f]) || w.step_fusions[0] != 0)
-      fail("pair at weight 1 merged in step 1");
+    if (!is_pair_code(w.label[p1]) || !is_pair_code(w.label[p2]) || w.step_fusions[0] != 0)
+      fail("pair at weight 1 claimed in step 1");
     void'(w.grow_step());
-    if (w.find(w.label[p1]) != w.find(w.label[f]) || w.step_fusions[1] < 2 || !on_list(w, p1) ||
+    if (is_pair_code(w.label[p1]) || w.find(w.label[p1]) != w.find(w.label[f]) ||
+        w.label[p2] != w.label[p1] || w.step_claims[1] != 1 || w.step_fusions[1] < 2 ||
+        !on_list(w, p1) ||
         !on_list(w, p2))
       fail($sformatf("pair at weight 1 not merged at first growth: fusion entries%s, list%s",
                      ints_str(w.step_fusions), ints_str(w.frontier)));
@@ -356,6 +363,8 @@ module tb_model;
         w[k].cluster_cap = 4096;
         w[k].frontier_cap = 8192;
         w[k].fusion_depth = 8192;
+        w[k].bfs_depth = 8192;
+        w[k].pair_cap = 8192;
         w[k].search_pairs = k[0];
       end
       w[0].basis = 1'($urandom);
@@ -442,15 +451,22 @@ module tb_model;
     if (!same_edges(w.edges, want) || w.edges.size() != 1)
       fail($sformatf("hand pair:%s", edges_str(w.edges)));
     if (w.frame != (data_bits_t'(1) << 32)) fail("hand pair frame");
-    if (w.work.pairs != 1 || w.work.growth_steps != 0 || w.work.clusters != 1)
+    if (w.work.pairs != 1 || w.work.growth_steps != 0 || w.work.labels != 0 ||
+        w.pair_list.size() != 1 || w.pair_list[0] != vertex(w, 0, 0, 0))
       fail($sformatf(
-           "hand pair work pairs %0d steps %0d clusters %0d",
+           "hand pair work pairs %0d steps %0d labels %0d",
            w.work.pairs,
            w.work.growth_steps,
-           w.work.clusters
+           w.work.labels
            ));
-    if (w.load_items.size() != 3 || w.load_items[1].pair != PairUpLeft ||
-        w.load_items[0].pair != PairNone || !w.load_items[2].last || w.load_items[2].defect)
+    if (w.label[vertex(w, 0, 0, 0)] != pair_code(int'(SlotDownRight)) ||
+        w.label[vertex(w, 0, 1, 0)] != pair_code(int'(SlotUpLeft)) ||
+        w.grow[vertex(w, 0, 0, 0)] != 1 || w.grow[vertex(w, 0, 1, 0)] != 1)
+      fail($sformatf("hand pair codes %0d %0d", w.label[vertex(w, 0, 0, 0)],
+                     w.label[vertex(w, 0, 1, 0)]));
+    if (w.load_items.size() != 2 || !w.load_items[0].defect || w.load_items[0].layer_end ||
+        w.load_items[0].last || !w.load_items[1].defect || !w.load_items[1].layer_end ||
+        !w.load_items[1].last || w.load_items[1].vtx.y != 1)
       fail("hand pair load items");
     check_window(w, "hand pair");
 
@@ -485,33 +501,41 @@ module tb_model;
     want = '{mk_edge(EdgeSpace, 0, 1, 1)};
     if (!same_edges(
             w.edges, want
-        ) || w.work.growth_steps != 0 || w.work.pairs != 0 || w.work.merges != 1)
-      fail($sformatf("hand erasure:%s steps %0d", edges_str(w.edges), w.work.growth_steps));
+        ) || w.work.growth_steps != 0 || w.work.pairs != 0 || w.work.labels != 1 ||
+        w.work.merges != 0)
+      fail($sformatf("hand erasure:%s steps %0d labels %0d", edges_str(w.edges),
+                     w.work.growth_steps, w.work.labels));
+    if (w.load_items.size() != 2 || w.load_items[0].erased_slots != 4'b1000 ||
+        w.load_items[1].erased_slots != 4'b0001 || !w.load_items[1].last)
+      fail("hand erasure load items");
     check_window(w, "hand erasure");
   endtask
 
-  // One defect in a long closed d = 17 window grows a cluster past the
-  // frontier capacity, which loses the window because the peel list shares
-  // the frontier memory
+  // One defect in a long closed d = 17 window grows a cluster past the search
+  // depth, which loses the window because the peel must hold the cluster's
+  // whole search list
   task automatic big_cluster_case();
     bsq_window w[2];
     for (int k = 0; k < 2; k++) begin
       w[k] = new(17, 1'b0, 34, 34, 1'b0, 1'b0, 0);
       w[k].ws = 2;
       w[k].wt = 1;
-      w[k].frontier_cap = (k == 0) ? 512 : 4096;
+      w[k].frontier_cap = 4096;
+      w[k].bfs_depth = (k == 0) ? 512 : 4096;
       w[k].events[17][frame_bit(8, 4)] = 1'b1;
       w[k].decode();
     end
-    if (w[1].lost != LostNone || w[1].work.bfs_vertices <= 512 || w[1].work.peak_frontier > 512)
+    if (w[1].lost != LostNone || w[1].work.bfs_vertices <= 512 ||
+        w[1].work.largest_cluster != w[1].work.bfs_vertices || w[1].work.peak_frontier > 512)
       fail($sformatf(
-           "big cluster: lost %0d, %0d BFS vertices, peak frontier %0d",
+           "big cluster: lost %0d, %0d BFS vertices, largest cluster %0d, peak frontier %0d",
            w[1].lost,
            w[1].work.bfs_vertices,
+           w[1].work.largest_cluster,
            w[1].work.peak_frontier
            ));
     if (w[0].lost != LostFrontier || w[0].edges.size() != 0)
-      fail($sformatf("big cluster with 512 entries: lost %0d", w[0].lost));
+      fail($sformatf("big cluster with a search depth of 512: lost %0d", w[0].lost));
     check_window(w[1], "big cluster");
   endtask
 
@@ -539,6 +563,8 @@ module tb_model;
       w.cluster_cap = 4096;
       w.frontier_cap = 8192;
       w.fusion_depth = 8192;
+      w.bfs_depth = 8192;
+      w.pair_cap = 8192;
       for (int t = 0; t < layers; t++) begin
         w.events[t] = '0;
         for (int y = 0; y <= d; y++)
@@ -555,19 +581,22 @@ module tb_model;
   endtask
 
   // Errors of weight up to (d-1)/2 in a closed window are corrected
-  task automatic low_weight(int d, int count, int weight_min, int weight_max);
+  // (second invariant). It holds for space and time weights of 2 and 3, and
+  // ws or wt of 0 picks either at random for each window.
+  task automatic low_weight(int d, int count, int ws, int wt);
     int limit = (d - 1) / 2;
     for (int n = 0; n < count; n++) begin
       int layers = $urandom_range(6, 1);
       bit basis = 1'($urandom);
       int weight = $urandom_range(limit, 1);
-      int wgt = $urandom_range(weight_max, weight_min);
+      int space_weight = (ws == 0) ? $urandom_range(3, 2) : ws;
+      int time_weight = (wt == 0) ? $urandom_range(3, 2) : wt;
       bit error_parity = 1'b0;
       bsq_window w[2];
       for (int pd = 0; pd < 2; pd++) begin
         w[pd] = new(d, basis, layers, layers, 1'b0, 1'b0, 0);
-        w[pd].ws = wgt;
-        w[pd].wt = wgt;
+        w[pd].ws = space_weight;
+        w[pd].wt = time_weight;
         w[pd].predecode = pd[0];
       end
       for (int e = 0; e < weight; e++) begin
@@ -584,7 +613,8 @@ module tb_model;
         end
       end
       for (int pd = 0; pd < 2; pd++) begin
-        string tag = $sformatf("low weight d=%0d n=%0d pd=%0d", d, n, pd);
+        string tag = $sformatf(
+            "low weight d=%0d ws=%0d wt=%0d n=%0d pd=%0d", d, space_weight, time_weight, n, pd);
         w[pd].decode();
         if (w[pd].lost != LostNone) fail({tag, " window lost"});
         check_window(w[pd], tag);
@@ -799,17 +829,20 @@ module tb_model;
     end
   endtask
 
-  // Weight 1 completes an edge in one increment, so two clusters that grow
-  // in the same step can both cross it. The decoding algorithm's two-phase
-  // growth step then fails some errors of weight (d-1)/2 at WEIGHT 1, and
-  // those cases run as a test of their own.
+  // The weight test runs the second invariant at every pair of space and
+  // time weights the specification covers. With a weight of 1 a whole edge
+  // completes in one step, and the invariant is not claimed there.
   initial begin
     void'($urandom(32'd20261));
 `ifdef MODEL_WEIGHT_ONE
-    low_weight(3, 1000, 1, 1);
-    low_weight(5, 1000, 1, 1);
-    low_weight(9, 500, 1, 1);
-    low_weight(17, 100, 1, 1);
+    for (int ws = 2; ws <= 3; ws++) begin
+      for (int wt = 2; wt <= 3; wt++) begin
+        low_weight(3, 500, ws, wt);
+        low_weight(5, 500, ws, wt);
+        low_weight(9, 250, ws, wt);
+        low_weight(17, 50, ws, wt);
+      end
+    end
 `else
     hand_cases();
     two_phase_cases();
@@ -828,10 +861,10 @@ module tb_model;
     random_windows(5, 1000);
     random_windows(9, 300);
     random_windows(17, 60);
-    low_weight(3, 2000, 2, 3);
-    low_weight(5, 2000, 2, 3);
-    low_weight(9, 1000, 2, 3);
-    low_weight(17, 200, 2, 3);
+    low_weight(3, 2000, 0, 0);
+    low_weight(5, 2000, 0, 0);
+    low_weight(9, 1000, 0, 0);
+    low_weight(17, 200, 0, 0);
     erasure_only(3, 2000);
     erasure_only(5, 2000);
     erasure_only(9, 800);
