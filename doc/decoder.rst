@@ -130,37 +130,53 @@ space or time edge of the window, v is the only defect among the vertices
 joined to u by an edge of the window, u is the only such defect for v, and
 neither u nor v touches an erased edge. Boundary edges play no part.
 
-An isolated pair is not removed. It is loaded as one cluster of even parity
-whose joining edge is already complete, as growth would have made it. Growth
-can still join other clusters to it, so an error of weight up to (d-1)/2
-inside a window is always corrected. Its edge, when committed, comes out of
-the peel like any other.
+An isolated pair is not removed, and it takes no label. Both of its vertices
+are loaded with the growth count that growth would have given them when it
+joined the two, so the pair's edge is complete from load on. The pair stays
+out of the cluster table until a growing cluster reaches it and claims it
+(see Growth), and a pair that nobody claims is emitted at the end of the peel
+straight from the pair list. Growth therefore still treats the pair as part
+of the graph, and the second invariant holds as it does without the
+predecoder.
 
 Load
 ----
 
 The window's vertices that are defects or touch an erased edge are loaded in
-(t, y, x) order, a tie-break rule. Clusters get labels 0, 1, 2, ... in load
-order. A label is allocated as below.
+(t, y, x) order, a tie-break rule. Load writes the defect bit and the erasure
+flag of each into the plane, and every defect has its pending bit set. Each
+loaded vertex then takes either a pair code or a label, in the same order:
 
-1. A defect that is the later vertex of an isolated pair joins its partner's
-   cluster. The cluster then has parity 0 and size 2, and both vertices get
-   a growth count of ceil(w/2), where w is the weight of the pair's edge.
-2. Any other defect gets a new cluster of size 1 and parity 1.
-3. A vertex that is not a defect and touches an erased edge gets a new
-   cluster of size 1 and parity 0.
+1. A vertex of an isolated pair takes no label. Its label field holds the
+   pair code that names the slot of its partner, and its growth count is
+   ceil(w/2), where w is the weight of the pair's edge. The pair goes on the
+   pair list when its first vertex in (t, y, x) order is loaded.
+2. A vertex whose up-left or up-right edge is erased takes the label of the
+   vertex at the other end of that edge, which was loaded before it. The
+   up-left edge is taken first. When both edges are erased and their ends lie
+   in different clusters, the vertex first joins the up-left cluster, and then
+   the two clusters are united by the union rule below.
+3. Any other vertex gets a new label. Labels are numbered 0, 1, 2, ... in
+   the order in which they are created, and a new cluster starts empty.
 
-Every defect has its pending bit set. Then, for a vertex that touches an
-erased edge, the slots up-left and up-right are taken in that order: an
-erased edge to a vertex unites the two clusters, and an erased edge to a
-boundary marks the cluster as touching a boundary. Erased boundary edges in
-slots down-left and down-right also mark it. An erased edge to a lower row is
-united when that row's vertex is loaded.
+When a vertex joins a cluster by rule 2 or 3, the cluster's size grows by
+one, its parity flips when the vertex is a defect, and its commit flag is set
+when the vertex lies in a committed layer. An erased boundary edge in any of
+the slots up-left, up-right, down-left and down-right marks the cluster as
+touching a boundary. An erased edge to a lower row is taken up when the
+vertex of that row is loaded, through its own up-left or up-right slot.
 
-Every loaded vertex is pushed onto the frontier list in load order, except
-the two vertices of an isolated pair. A pair's cluster is even and cannot
-grow, so its vertices stay off the list until the cluster is first merged
-with another one (see Growth).
+The label table keeps the first vertex of each label, the vertex that
+created it. The peel starts its searches there.
+
+For example, at d = 5 in the X basis, with frame qubit (1, 1) erased and a
+defect at (y2, x0), the vertex (y1, x0) is loaded first and gets label 0 with
+parity 0. Then (y2, x0) takes label 0 through its erased up-left edge, and
+cluster 0 has size 2 and parity 1.
+
+Every labelled vertex is pushed onto the frontier list in load order. Pair
+vertices are not pushed: a pair is even and cannot grow, so its vertices stay
+off the list until the pair is claimed.
 
 A cluster's commit flag is set when any of its vertices lies in a committed
 layer. Its boundary flag is set when one of its boundary edges is found
@@ -184,9 +200,10 @@ is odd and it does not touch a boundary.
 Growth runs in steps, and each step has a grow phase followed by a fusion
 phase. The grow phase takes the frontier list as it stands at the start of
 the step, entry by entry in list order. Entries pushed during the phase form
-the next step's list. No union happens in the grow phase, and no parity or
-boundary flag changes, so every cluster is judged as it was at the start of
-the step. For an entry v, with r the root of v's cluster:
+the next step's list. No union happens in the grow phase, and no label is
+claimed and no parity or boundary flag changes, so every cluster is judged as
+it was at the start of the step. For an entry v, with r the root of v's
+cluster:
 
 1. If r's cluster touches a boundary, the entry is dropped. Such a cluster
    never grows again.
@@ -201,6 +218,8 @@ the step. For an entry v, with r the root of v's cluster:
    * An untouched vertex n is absorbed at once. It takes r as its label, the
      cluster grows by one, its commit flag takes n's layer into account, and
      n is pushed onto the next step's list with g(n) = 0.
+   * A vertex n that holds a pair code appends the claim (r, n) to the fusion
+     list.
    * A vertex whose label differs from r, or a boundary, appends the pair
      (r, label of n) or (r, boundary) to the fusion list. A vertex of r's own
      cluster under an older label is appended as well, and its entry has no
@@ -214,11 +233,11 @@ Note that an edge is normally acted on by the increment that completes it,
 so an edge between two vertices that grow in the same phase is found once,
 whichever is taken first. The first-growth clause covers edges that are
 complete before either end grows. Apart from erased edges, which load has
-already handled, these only occur at an isolated pair, whose vertices start
-with g = ceil(w/2) and so complete every other edge of theirs whose weight is
-at most that value (every edge of weight 1, for example). A vertex absorbed
-next to such a pair meets the edge at its first growth and joins the pair's
-cluster. An edge between two vertices that both grow for the first time in
+already handled, these only occur next to an isolated pair, whose vertices
+start with g = ceil(w/2) and so complete every other edge of theirs whose
+weight is at most that value (every edge of weight 1, for example). A vertex
+absorbed next to such a pair meets the edge at its first growth and claims
+the pair. An edge between two vertices that both grow for the first time in
 the same phase can be appended to the fusion list twice, and the second entry
 has no effect. A pair vertex never grows from g = 0, so its own growth does
 not act on an edge that was complete at load: such a boundary edge does not
@@ -228,57 +247,100 @@ another side.
 The fusion phase then applies the fusion list in order. For a pair of labels
 both are resolved to their roots, and two different roots unite by the rule
 above. For a boundary entry the root of the cluster is marked as touching a
-boundary. When a union takes in a cluster that is still exactly its isolated
-pair, the pair's two vertices are pushed onto the next step's list, the
-earlier in (t, y, x) order first. Pairs merged in one phase are pushed in
-fusion-list order.
+boundary. For a claim (r, p), when p still holds its pair code, the pair is
+claimed: p and its partner take the label of r's current root, the root's
+size grows by two, its commit flag is set when either vertex lies in a
+committed layer, and both vertices are pushed onto the next step's list, the
+earlier in (t, y, x) order first. The parity does not change. When p was
+claimed earlier in the same phase it holds a label by then, and the entry
+unites r's cluster with p's as for a pair of labels.
+
+For example, at d = 7 in the X basis with both weights 2, take the isolated
+pair (y3, x1) and (y4, x1) and a defect at (y6, x1), in a single closed
+layer. The defect grows in steps 1 and 2 and then absorbs its neighbors in
+rows 5 and 7. In step 3 the two absorbed vertices of row 5 grow and complete
+their edges to (y4, x1), which gives two claim entries. The first gives the
+pair the cluster's label, and the second finds it labelled and has no
+effect. The pair's vertices close the list of step 4.
 
 Steps repeat until, at a step boundary, no cluster is active.
 
 Order within a step. Cluster membership, the parity, boundary flag and size
 of every cluster, and every g after a step do not depend on the order of the
-frontier list. Which vertex absorbs a contested untouched vertex and which
-label becomes a root do depend on it, and so do the number of fusion-list
-entries and the next step's list. The next list can differ only by vertices
-whose edges are all complete at the end of the phase: such a vertex is pushed
-back when it is taken before the neighbor that completes its last edge, and
-is dropped otherwise. When its cluster grows in a later step its g rises once
-more and completes nothing. The block processes the list in list order, and
-its growth counts, labels and fusion list equal those of the rule above. An
-implementation that reorders entries inside a phase must give the same
-membership and g, and this caveat is the only difference it may show.
+frontier list. Which vertex absorbs a contested untouched vertex, which
+cluster claims a contested pair and which label becomes a root do depend on
+it, and so do the number of fusion-list entries and the next step's list. The
+next list can differ only by vertices whose edges are all complete at the end
+of the phase: such a vertex is pushed back when it is taken before the
+neighbor that completes its last edge, and is dropped otherwise. When its
+cluster grows in a later step its g rises once more and completes nothing.
+The block processes the list in list order, and its growth counts, labels and
+fusion list equal those of the rule above. An implementation that reorders
+entries inside a phase must give the same membership and g, and this caveat
+is the only difference it may show.
 
-Limits. The frontier list counts the entries not yet taken plus those pushed,
-and a push that would take it past the frontier capacity makes the window
-lost (frontier full). The fusion list holds at most the fusion depth in one
-step (192 entries, or 320 in the build without the predecoder), and an append
-past it also makes the window lost (frontier full). A label allocation beyond
-the cluster capacity makes it lost (cluster table full). The peel keeps a
-cluster's search list in the frontier memory, so a window in which any
-cluster grows larger than the frontier capacity is lost as well (frontier
-full). This is judged on cluster sizes at the end of growth, whether or not
-the cluster is committed.
+Weights and the second invariant. With space and time weights of 2 or 3,
+every error of weight up to (d-1)/2 inside a window is corrected. With a
+weight of 1 a whole edge completes in one increment, so two clusters that
+grow in the same step can both cross it, and an error of weight (d-1)/2 can
+be matched to the wrong boundary. The second invariant is therefore stated
+for weights 2 and 3 only, and a weight of 1 decodes by the same rules
+without that guarantee.
+
+Capacities. The build fixes the sizes below (``cfg_t`` in the package,
+default build and the build without the predecoder). A window that needs more
+than one of them is lost, with the reason given, when the limit is first
+passed in the order of the rules above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Capacity
+     - Default
+     - Without predecoder
+     - Limit and reason
+   * - labels (``cluster_cap``)
+     - 248
+     - 496
+     - one more label loses the window with reason 2 (cluster table full)
+   * - pair list (``pair_cap``)
+     - 256
+     - 0
+     - a window with more pairs is lost with reason 3
+   * - frontier list (``frontier_depth``)
+     - 384
+     - 1,024
+     - entries not yet taken plus those pushed, a push past it loses the
+       window with reason 3
+   * - fusion list (``fusion_depth``)
+     - 192
+     - 320
+     - entries of one step, an append past it loses the window with reason 3
+   * - search list (``bfs_depth``)
+     - 256
+     - 512
+     - a window in which any cluster is larger at the end of growth, committed
+       or not, is lost with reason 3, because the peel holds a cluster's whole
+       search list
 
 Peel
 ----
 
-The peel scans the vertices of the window in (t, y, x) order, a tie-break
-rule. The first vertex of a cluster that the scan meets is the cluster's
-start vertex, and a cluster is peeled there when its commit flag is set.
-Clusters with the commit flag clear are left to the next window. A cluster
-that holds no defect has no pending vertex and emits nothing, so the block
-may skip it.
+The peel starts clusters in label order, a tie-break rule. For label L = 0,
+1, 2, ... with root R, the cluster of R starts when R is committed and has
+not started yet, and its search begins at the first vertex of L, which the
+label table gives. A cluster thus starts at the first vertex of its smallest
+label, whichever label became its root. Clusters with the commit flag clear
+are left to the next window. A cluster that holds no defect has no pending
+vertex and emits nothing, so the block may skip it.
 
-A cluster that is still exactly its isolated pair emits the pair's edge, when
-it is committed, without a search. A search from the earlier vertex would
-give the same edge.
-
-Any other cluster is searched breadth first from its start vertex, which is
-visited first. The search takes visited vertices from a first-in first-out
-list, and for each one it takes the slots in slot order. A neighbor is added
-when it is a vertex of the same cluster, it has not been visited, and the
-edge to it is complete. Its parent is the vertex it was reached from. This
-order is a tie-break rule.
+A cluster is searched breadth first from its start vertex, which is visited
+first. The search takes visited vertices from a first-in first-out list, and
+for each one it takes the slots in slot order. A neighbor is added when it
+is a vertex of the same cluster, it has not been visited, and the edge to it
+is complete. Its parent is the vertex it was reached from. This order is a
+tie-break rule.
 
 While the search takes a vertex from its list it also looks at its boundary
 slots, in slot order. The first complete boundary edge found in the whole
@@ -290,21 +352,28 @@ in reverse visit order. A vertex other than the start vertex whose pending
 bit is set emits the edge to its parent and toggles the parent's pending bit.
 The start vertex ends with its pending bit clear.
 
+After every cluster, the pair list is walked in order. A pair whose vertices
+still hold their pair codes was never claimed, and it emits its edge, when
+that edge is committed, without a search. A search from its first vertex
+would give the same edge.
+
 Only committed edges are emitted. A committed space edge flips its data qubit
 in the frame. A committed left-boundary edge flips the window's logical
 parity. A committed time edge from layer K-1 to layer K flips the carry bit
 of its vertex.
 
 Edge order. The record lists the emitted edges in the order in which the peel
-emits them: clusters in the scan order of their start vertices, and inside a
-cluster the boundary edge first, then the edges of the reverse pass. This
-order is a tie-break rule.
+emits them: clusters in their start order, inside a cluster the boundary edge
+first and then the edges of the reverse pass, and after the clusters the
+unclaimed pairs in pair-list order. This order is a tie-break rule.
 
 For example, at d = 5 in the X basis, two defects at (y2, x0) and (y2, x1) of
-a single closed layer with both weights 1 grow in one step into a cluster
-that also holds (y1, x0), (y1, x1), (y3, x0) and (y3, x1). Its start vertex
-is (y1, x0), which is no defect, and the record lists the edge from (y2, x1)
-to (y1, x1) and then the edge from (y1, x1) to (y2, x0).
+a single closed layer with both weights 1 get labels 0 and 1, and grow in one
+step into a cluster that also holds (y1, x0), (y1, x1), (y3, x0) and
+(y3, x1). Its search starts at (y2, x0), the first vertex of label 0, and the
+record lists the edge from (y2, x1) to (y1, x1) and then the edge from
+(y1, x1) to (y2, x0). An isolated pair elsewhere in the layer that no
+cluster claims would be listed after these two edges.
 
 Records
 -------
@@ -344,8 +413,7 @@ are decided by the rules above and are not timing losses.
    * - data and measurement error rates
      - at most 1 % each per round, phenomenological
    * - erasure flags
-     - at most 2 % of the data qubits per round, enough to flag every data
-       error at 1 %
+     - at most 0.5 % of the data qubits per round
    * - space and time weights
      - at most 2 (the reset value)
    * - round period
@@ -359,6 +427,58 @@ envelope windows can be lost to the ring guard or the queue, but the ingress
 never stalls a legal stream and no wrong frame is sent. A session that
 starts while windows of a session outside the envelope still wait counts as
 outside too, until those windows have left.
+
+Inside the envelope every window must also fit the capacities given under
+Growth, so no window is lost to the cluster table or the frontier either.
+The erasure limit is set by the 248 labels of the default build. We measured
+it with the reference model at d = 17, C = B = 17 and error rates of 1 %,
+with each data qubit flagged at random in each round and an erased qubit
+given a random error of each type. With 0.5 % of the data qubits flagged, 398
+windows need at most 219 labels. At 0.75 % the first window needs more than
+248 (1 of 198 windows), and at 1 % 24 of 198 do. The ``model_capacity_erasure``
+unit test of ``make test`` runs this measurement with a fixed seed, prints
+the figures and fails when a window inside the envelope exceeds any capacity
+of the build. The ``model_capacity`` unit test does the same without erasure
+flags at error rates of 1 % and 0.5 %.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Largest in 398 windows, d = 17
+     - p = 0.5 %
+     - p = 1 %
+     - p = 1 %, 0.5 % flagged
+     - Default build
+   * - labels
+     - 68
+     - 161
+     - 219
+     - 248
+   * - pairs
+     - 76
+     - 107
+     - 103
+     - 256
+   * - frontier list entries
+     - 134
+     - 347
+     - 450
+     - 384
+   * - fusion-list entries in one step
+     - 49
+     - 119
+     - 123
+     - 192
+   * - largest cluster
+     - 45
+     - 131
+     - 139
+     - 256
+
+The frontier list of the default build is too small for the erasure limit:
+with 0.5 % of the data qubits flagged, 7 of the 398 windows need more than
+384 entries, and ``model_capacity_erasure`` fails on them.
 
 The random top-level tests mark every session inside or outside these limits
 and fail on a ring-guard or queue loss inside them (``make test``). They

@@ -1,0 +1,4 @@
+--top-module tb_model_capacity
+rtl/bsq_pkg.sv
+dv/model/bsq_model_pkg.sv
+dv/unit/model_capacity/tb_model_capacity.sv
