@@ -54,10 +54,57 @@ module tb_model;
     if (parity != w.logical_parity) fail({tag, " logical parity differs from the edges"});
   endfunction
 
+  // Load stream, label table and pair list of a decoded window
+  function automatic void check_load(bsq_window w, string tag);
+    int next = 0;
+    int layer = 0;
+    foreach (w.load_items[i]) begin
+      load_item_t item = w.load_items[i];
+      int v = w.vid(int'(item.vtx.t), int'(item.vtx.y), int'(item.vtx.x));
+      bit bare = !item.defect && !item.erased;
+      if (int'(item.vtx.t) != layer || v < next)
+        fail($sformatf("%s load item %0d out of order", tag, i));
+      for (int u = next; u < v; u++)
+        if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
+      if (!bare && (item.defect != w.defect[v] || item.erased != w.touches_erased[v] ||
+                    item.erased != |item.erased_slots))
+        fail($sformatf("%s load item %0d flags", tag, i));
+      if (bare && (!item.layer_end || item.erased_slots != 0 || v != w.vid(layer, w.d, stab_cols(w.d) - 1)))
+        fail($sformatf("%s bare marker %0d", tag, i));
+      if (item.last != (i == w.load_items.size() - 1))
+        fail($sformatf("%s last flag on item %0d", tag, i));
+      next = v + 1;
+      if (item.layer_end) begin
+        for (int u = next; u < w.vid(layer + 1, 0, 0); u++)
+          if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
+        layer++;
+        next = w.vid(layer, 0, 0);
+      end
+    end
+    if (layer != w.num_layers) fail($sformatf("%s %0d layer ends", tag, layer));
+    if (w.lost != LostNone) return;
+    foreach (w.label_first[l]) begin
+      if (w.label[w.label_first[l]] != l || (l > 0 && w.label_first[l] <= w.label_first[l-1]))
+        fail($sformatf("%s label table entry %0d", tag, l));
+    end
+    foreach (w.pair_list[i]) begin
+      int f = w.pair_list[i];
+      int p = w.partner[f];
+      if (p <= f || w.partner[p] != f || (i > 0 && f <= w.pair_list[i-1]))
+        fail($sformatf("%s pair list entry %0d", tag, i));
+      else if (is_pair_code(w.label[f]) || is_pair_code(w.label[p])) begin
+        if (w.label[f] != pair_code(w.slot_to(f, p)) || w.label[p] != pair_code(w.slot_to(p, f)))
+          fail($sformatf("%s unclaimed pair %0d codes", tag, i));
+      end else if (w.find(w.label[f]) != w.find(w.label[p]))
+        fail($sformatf("%s claimed pair %0d split", tag, i));
+    end
+  endfunction
+
   // Properties every decoded window must have
   function automatic void check_window(bsq_window w, string tag);
     string inv;
     windows_run++;
+    if (w.num_layers != 0) check_load(w, tag);
     if (w.lost != LostNone) return;
     inv = check_invariant(w, w.edges);
     if (inv != "") fail({tag, " invariant: ", inv});
