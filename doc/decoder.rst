@@ -136,8 +136,9 @@ joined the two, so the pair's edge is complete from load on. The pair stays
 out of the cluster table until a growing cluster reaches it and claims it
 (see Growth), and a pair that nobody claims is emitted at the end of the peel
 straight from the pair list. Growth therefore still treats the pair as part
-of the graph, and the second invariant holds as it does without the
-predecoder.
+of the graph, and errors of weight up to (d-1)/2 are corrected as they are
+without the predecoder (see Weights and the second invariant, under
+Growth).
 
 Load
 ----
@@ -280,7 +281,8 @@ entries inside a phase must give the same membership and g, and this caveat
 is the only difference it may show.
 
 Weights and the second invariant. With space and time weights of 2 or 3,
-every error of weight up to (d-1)/2 inside a window is corrected. With a
+every error of weight up to (d-1)/2 inside a window is corrected, which is
+the second invariant. With a
 weight of 1 a whole edge completes in one increment, so two clusters that
 grow in the same step can both cross it, and an error of weight (d-1)/2 can
 be matched to the wrong boundary. The second invariant is therefore stated
@@ -289,8 +291,8 @@ without that guarantee.
 
 Capacities. The build fixes the sizes below (``cfg_t`` in the package,
 default build and the build without the predecoder). A window that needs more
-than one of them is lost, with the reason given, when the limit is first
-passed in the order of the rules above.
+than any of them is lost with the reason given, at the point where the rules
+above first pass a limit.
 
 .. list-table::
    :header-rows: 1
