@@ -101,6 +101,35 @@ stream and no APB access completes for 100,000 cycles (``+WATCHDOG=n``
 changes the limit). A test also fails when it checks fewer windows than it
 set out to, so a run that stops early cannot pass.
 
+When the testbench is built with ``+define+BSQ_ENGINE_PHASE``, it samples the
+top's ``engine_phase`` signal (type ``engine_phase_e``) in every cycle. This
+is the one probe inside the block, and it is used for reports only. For each
+window the latency, from its last packet to its record, is split into the
+columns below, which the latency and session-end tests print beside the
+model's work counts of the same window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Cycles
+   * - wait
+     - up to the previous record's TLAST, and idle cycles before the engine
+       takes the window
+   * - load
+     - load phase. It is a load tail when the engine was already loading at
+       the window's ready cycle (early load), and a cold load otherwise
+   * - label, grow, fusion
+     - label, grow and fusion phases, with the number of grow and fusion
+       phases beside the model's growth steps
+   * - bfs, reverse, tail
+     - the peeler's BFS, reverse pass and record tail, and idle cycles after
+       the engine has finished, while the record waits at the sink
+
+Without the define the tests print a line saying that the phases were not
+sampled, because the signal is absent from an older top.
+
 Unit testbenches
 ----------------
 
@@ -312,8 +341,8 @@ design review table that the test addresses.
        session length mod C occurs
      - every window within 1,200 cycles, none late, and the session-end
        bounds on every session. Prints each window's latency beside the
-       model's work
-     - R1, R2, R10, D1
+       model's work, and its cycles by phase
+     - R1, R2, R10, D1, A8
    * - ``throughput_short``, ``throughput``
      - default
      - d = 17, C = B = 17, p = 1 %, no backpressure, 2,000 and 20,000 rounds
@@ -359,10 +388,13 @@ design review table that the test addresses.
      - R5, R8
    * - ``erasure_flag_all``
      - default
-     - d = 17, C = B = 17, p = 1 %, every data error flagged, 1,000 rounds
-     - no window lost to erasure capacity (reason 4), the ring guard or the
-       queue, at least 90 % of the windows decoded, prints BUSY over CYCLES
-     - R5, S6
+     - d = 17, C = B = 17, p = 1 %, every data error flagged, 1,000 rounds.
+       The flags (2 % a round) are above the erasure rate of the operating
+       envelope, so the sessions are outside it
+     - no window lost to erasure capacity (reason 4), at least 90 % of the
+       windows decoded, prints the losses by reason, inside and outside the
+       envelope, and BUSY over CYCLES
+     - R5, S6, A7
    * - ``ring_guard_erasure``
      - default
      - d = 17, p = 1 %, a different qubit flagged in every round, rounds
@@ -433,11 +465,15 @@ design review table that the test addresses.
      - R3
    * - ``session_end_d17``
      - default
-     - d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, sessions of 34, 51
-       and 68 rounds of each basis
-     - session-basis final of C + B + 1 layers, the session-end bounds, every
-       record within 1,200 cycles, no stall
-     - R1, D1
+     - d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, sessions of 34 to
+       50 rounds of each basis, so every residue of the length mod C ends a
+       session, then 51 and 68 rounds
+     - session-basis final of C + B + 1 layers on a multiple of C, the
+       non-session final within 1,200 cycles of the last syndrome round, the
+       session-basis final within 1,200 cycles of the readout and 1,800 of
+       the last syndrome round, every record within 1,200 cycles, no stall.
+       Prints the cycles by phase
+     - R1, D1, A8
    * - ``round_zero_meas``
      - default
      - d = 5 and 17, C = B = d, no noise but one measurement error of the
@@ -455,6 +491,70 @@ design review table that the test addresses.
        window without carry, FAULT, LOST, WINDOWS, LATE_COUNT, LAT_MAX and
        STALLS
      - R2, R5
+   * - ``early_cold``
+     - default
+     - p = 1 %, sessions at d = 5, 9 and 17 (C = B = d, 14, 22 and 36
+       rounds, some with 0.2 % erasures), run twice on one noise seed, first
+       with rounds 3,000 cycles apart and then with back-to-back rounds
+     - the records of the two runs are equal beat by beat apart from the
+       sequence number and the late bit, and both match the model. With the
+       phase probe, at least one early load in the spaced run and one cold
+       load in the burst run
+     - A4
+   * - ``erasure_rate_d17``
+     - default
+     - d = 17, C = B = 17, p = 1 %, random erasure flags on 0.5 % of the
+       data qubits a round, 1,000 rounds
+     - every session inside the envelope, no window lost for any reason, no
+       capacity or ring-guard fault
+     - A7
+   * - ``erasure_overflow``
+     - default
+     - d = 17, p = 0.1 %, random flags on 4 % of the data qubits for two
+       window spans, then flags on every other qubit of both side columns in
+       rounds 34 to 50, which in the X graph gives each flagged vertex its own
+       label
+     - windows lost with reason 2 or 3 as the model decides and the FAULT
+       bits of exactly the reasons seen. Under the side-column flags an X
+       window lost to the cluster table with the cluster fault, and both
+       final windows decoded
+     - A7, R17
+   * - ``erasure_gain_d5_p2_short``, ``erasure_gain_d9_p3_short``,
+       ``erasure_gain_d5_p2``, ``erasure_gain_d9_p3``
+     - default
+     - as ``erasure_gain`` at d = 5, p = 2 % and d = 9, p = 3 %, rounds every
+       400 and 600 cycles, 2,000 rounds of each run in the short tests and
+       20,000 in the long ones
+     - at least 20 unflagged failures, invalid observables included, or the
+       test fails as undecided. Flagged failures must be fewer
+     - A5, A7, R8
+   * - ``lost_observable``
+     - default
+     - d = 17, C = B = 17, p = 0.2 %, bursts of 288 isolated single defects
+       (two measurement errors on each stabilizer of the even rows, two
+       rounds apart) in a middle span of the session basis of each basis, in
+       the span of the session-basis final, and in the other basis only
+     - the burst loses a window of its basis, the session-basis final record
+       has the observable-valid bit clear after a session-basis loss and set
+       after a loss of the other basis only, and the final window itself is
+       lost under the last burst
+     - A11
+   * - ``pair_claims``
+     - default
+     - d = 17, both bases, a predecoded pair (one measurement error, or one
+       data error) with a single defect two edges from each of its vertices,
+       or two and three edges, each defect the end of a chain to its nearest
+       side boundary, 16 sessions
+     - strict
+     - A2
+   * - ``erased_middle``
+     - default
+     - d = 5 and 7, both bases, a weight-3 error whose middle edge is erased:
+       three data errors of one round along a path, or a measurement error,
+       an erased data error and a measurement error across two rounds, ends
+       at least two edges from the side boundaries, 48 sessions
+     - strict
+     - A5
 
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the
@@ -483,11 +583,12 @@ Targets
      - ``latency_short`` in ``make test``, ``latency`` in
        ``make test LONG=1``
    * - session end
-     - at d = 17, C = B = 17, p = 0.5 %, the non-session final within
-       1,200 cycles and the session-basis final within 1,800 cycles of the
-       last syndrome round. The readout comes one round period (600
-       cycles) after that round, so the second figure is the 1,200-cycle
-       bound counted from the readout
+     - at d = 17, C = B = 17, p = 0.5 %, for every residue of the session
+       length mod C, the non-session final within 1,200 cycles of the last
+       syndrome round and the session-basis final within 1,200 cycles of the
+       readout. The readout comes one round period (600 cycles) after that
+       round, so the session-basis final is also held to 1,800 cycles from
+       the last syndrome round
      - ``session_end_d17`` and ``latency_short`` in ``make test``,
        ``latency`` in ``make test LONG=1``
    * - throughput
@@ -552,6 +653,18 @@ reached.
 * S6: not fixed and not tested
 * D1: ``session_end_d17``, ``latency_short``, ``latency``, ``early_load_end``
 * D2: ``round_zero_meas``
+* A2: ``pair_claims``. The ports do not show the growth step of a claim,
+  so the same step and different steps are reached by the distances of the
+  placement, not observed
+* A4: ``early_cold``, with the load kinds counted only when the phase probe
+  is built in
+* A5: ``erased_middle``, ``erasure_gain_d5_p2_short``,
+  ``erasure_gain_d9_p3_short``
+* A7: ``erasure_rate_d17``, ``erasure_overflow``, ``erasure_flag_all``, the
+  erasure gain tests
+* A8: ``session_end_d17``, ``latency_short``, ``latency``
+* A11: ``lost_observable``, ``ring_guard_decode`` (ring-guard loss of a
+  session-basis window, observable checked by the common record checks)
 
 Running
 -------
@@ -616,3 +729,6 @@ What is not checked
   decisive comparison in ``make test``.
 * The operating envelope is checked on the sessions the tests draw. A
   session after one outside the envelope counts as outside until a drain.
+* The cycles by phase are a report, not a check, and need the phase probe.
+  Without ``BSQ_ENGINE_PHASE`` the latency split and the load kinds of
+  ``early_cold`` are not available, and the tests say so in their logs.

@@ -188,6 +188,117 @@ package bsq_tb_pkg;
     endfunction
   endclass
 
+  // Space graph of one basis: stabilizers joined by the data qubits they
+  // share, and boundary edges for qubits with one stabilizer. Directed tests
+  // use it to place errors at chosen graph distances.
+  class stab_graph;
+    int unsigned d;
+    bit          basis;
+    int          nodes         [$];
+    int          nbr           [int] [$];
+    int          nbr_qubit     [int] [$];
+    int          boundary_qubit[int];
+    int          bdist         [int];
+
+    // Qubits are named by frame coordinates, r * DataStride + c
+    function new(int unsigned distance, bit graph_basis);
+      int waiting[$];
+      d = distance;
+      basis = graph_basis;
+      for (int unsigned y = 0; y <= d; y++)
+      for (int unsigned x = 0; x < half_cols(d); x++) begin
+        nodes.push_back(int'(RowStride * y + x));
+        nbr[int'(RowStride*y+x)] = {};
+        nbr_qubit[int'(RowStride*y+x)] = {};
+      end
+      for (int unsigned r = 0; r < d; r++) begin
+        for (int unsigned c = 0; c < d; c++) begin
+          frame_t mask = lattice::qubit_stabs(d, basis, r, c);
+          int ends[$];
+          for (int k = 0; k < FrameBits; k++) if (mask[k]) ends.push_back(k);
+          if (ends.size() == 1) begin
+            if (!boundary_qubit.exists(ends[0])) boundary_qubit[ends[0]] = int'(DataStride * r + c);
+          end else if (ends.size() == 2) begin
+            nbr[ends[0]].push_back(ends[1]);
+            nbr_qubit[ends[0]].push_back(int'(DataStride * r + c));
+            nbr[ends[1]].push_back(ends[0]);
+            nbr_qubit[ends[1]].push_back(int'(DataStride * r + c));
+          end
+        end
+      end
+
+      // Edges to the nearest boundary
+      foreach (boundary_qubit[n]) begin
+        bdist[n] = 1;
+        waiting.push_back(n);
+      end
+      while (waiting.size() != 0) begin
+        int n = waiting.pop_front();
+        foreach (nbr[n][k]) begin
+          if (!bdist.exists(nbr[n][k])) begin
+            bdist[nbr[n][k]] = bdist[n] + 1;
+            waiting.push_back(nbr[n][k]);
+          end
+        end
+      end
+    endfunction
+
+    // Edges between two stabilizers, and the qubits of one shortest path
+    function int distance(int from, int to, ref int path[$]);
+      int seen[int];
+      int via[int];
+      int waiting[$];
+      path.delete();
+      seen[from] = 0;
+      waiting.push_back(from);
+      while (waiting.size() != 0 && !seen.exists(to)) begin
+        int n = waiting.pop_front();
+        foreach (nbr[n][k]) begin
+          if (!seen.exists(nbr[n][k])) begin
+            seen[nbr[n][k]] = seen[n] + 1;
+            via[nbr[n][k]] = k;
+            waiting.push_back(nbr[n][k]);
+          end
+        end
+      end
+      if (!seen.exists(to)) return -1;
+      for (int n = to; n != from;) begin
+        int back = -1;
+        int qubit = -1;
+        foreach (nbr[n][k]) begin
+          if (back < 0 && seen.exists(nbr[n][k]) && seen[nbr[n][k]] == seen[n] - 1) begin
+            back  = nbr[n][k];
+            qubit = nbr_qubit[n][k];
+          end
+        end
+        path.push_back(qubit);
+        n = back;
+      end
+      return seen[to];
+    endfunction
+
+    // Qubits of a shortest path from a stabilizer through the boundary
+    function void boundary_path(int from, ref int path[$]);
+      int n = from;
+      path.delete();
+      while (bdist[n] > 1) begin
+        foreach (nbr[n][k]) begin
+          if (bdist[nbr[n][k]] == bdist[n] - 1) begin
+            path.push_back(nbr_qubit[n][k]);
+            n = nbr[n][k];
+            break;
+          end
+        end
+      end
+      path.push_back(boundary_qubit[n]);
+    endfunction
+
+    function bit adjacent(int a, int b);
+      foreach (nbr[a][k]) if (nbr[a][k] == b) return 1'b1;
+      return 1'b0;
+    endfunction
+  endclass
+
   // Phenomenological noise on one patch. Each data qubit flips with
   // p_data_ppm per round in each error type, each measurement with p_meas_ppm,
   // and an erased qubit takes a random error of each type.
@@ -198,6 +309,7 @@ package bsq_tb_pkg;
     int unsigned p_erase_ppm       = 0;
     bit          shrink_codes      = 1'b0;
     bit          flag_errors       = 1'b0;
+    bit          erase_random      = 1'b1;
 
     int unsigned d                 = 3;
     bit          basis             = 1'b0;
@@ -259,14 +371,16 @@ package bsq_tb_pkg;
     // Events of one round, as sent (first round of the other basis random)
     // With flag_errors every data error of the round is also sent as an
     // erasure flag. The draws do not depend on it, so one seed gives the same
-    // errors flagged and unflagged.
+    // errors flagged and unflagged. With erase_random clear an erased qubit
+    // keeps exactly the errors injected on it, for directed cases.
     function void make_round(output frame_t events[2], output qubits_t erased);
       qubits_t flips;
       qubits_t data_flips[2];
       erased = random_flips(p_erase_ppm) | inject_erase;
       for (int b = 0; b < 2; b++) begin
         data_flips[b] = random_flips(p_data_ppm) ^ inject[b];
-        flips = data_flips[b] ^ (erased & random_flips(500_000));
+        flips = data_flips[b];
+        if (erase_random) flips ^= erased & random_flips(500_000);
         errors[b] ^= flips;
         if (round_index > 0 || b == int'(basis)) errors_seen[b] ^= flips;
       end
@@ -403,6 +517,7 @@ package bsq_tb_pkg;
     int                 record_seq         [2] [$];
     longint             latency            [2] [$];
     logic        [31:0] first_edges        [2] [$];
+    record_t            records            [2] [$];
 
     function new(int id, int unsigned d, bit basis, int unsigned rounds, int unsigned commit,
                  int unsigned buffer);
@@ -429,7 +544,10 @@ package bsq_tb_pkg;
   endclass
 
   // Operating envelope of the decoding algorithm specification: the settings
-  // at which no window may be lost to the ring guard or the queue
+  // at which no window may be lost to the ring guard or the queue. The
+  // erasure limit is the rate the cluster table covers at d = 17, p = 1 %.
+  localparam int unsigned EnvelopeErasurePpm = 5_000;
+
   typedef struct {
     int unsigned d;
     int unsigned commit;
@@ -448,7 +566,7 @@ package bsq_tb_pkg;
     int unsigned erase_ppm = t.p_erase_ppm + (t.flag_errors ? 2 * t.p_data_ppm : 0);
     return t.d >= 3 && t.d <= 17 && t.d % 2 == 1 && t.commit >= t.d && t.buffer >= t.d &&
         t.buffer <= t.commit && t.commit + t.buffer <= WindowSumMax && t.p_data_ppm <= 10_000 &&
-        t.p_meas_ppm <= 10_000 && erase_ppm <= 20_000 && t.space_weight <= 2 &&
+        t.p_meas_ppm <= 10_000 && erase_ppm <= EnvelopeErasurePpm && t.space_weight <= 2 &&
         t.time_weight <= 2 && t.period >= 600 && t.stall_ppm <= 500_000;
   endfunction
 

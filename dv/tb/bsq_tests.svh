@@ -1278,15 +1278,17 @@ task automatic test_no_stats();
   foreach (counters[k]) u_apb.read_expect_error(counters[k]);
 endtask
 
-// Session end from the last syndrome round. The non-session final is ready on
-// that round and must leave within the bound. The session-basis final is ready
-// on the readout one round period later, so it gets the period on top.
+// Session end. The non-session final is ready on the last syndrome round and
+// must leave within the bound of it. The session-basis final is ready on the
+// readout and must leave within the bound of the readout, and within the
+// bound plus one round period of the last syndrome round.
 function automatic void check_session_end(tb_session s);
   bit other = !s.basis;
   longint last_round;
   longint readout;
   longint other_final;
   longint basis_final;
+  longint basis_readout;
   longint basis_bound = longint'(lat_bound) + longint'(u_ctrl.period);
   if (s.latency[0].size() != s.plan[0].size() || s.latency[1].size() != s.plan[1].size()) begin
     fail($sformatf("session %0d: %0d and %0d latencies for %0d and %0d windows", s.id,
@@ -1296,12 +1298,16 @@ function automatic void check_session_end(tb_session s);
   last_round = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, s.rounds - 1)];
   readout = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, s.rounds)];
   other_final = s.latency[other][$];
-  basis_final = s.latency[s.basis][$] + readout - last_round;
-  $display("session %0d: %0d rounds (%0d mod C), finals %0d and %0d cycles after the last syndrome round",
-           s.id, s.rounds, s.rounds % s.commit, other_final, basis_final);
+  basis_readout = s.latency[s.basis][$];
+  basis_final = basis_readout + readout - last_round;
+  $display("session %0d: %0d rounds (%0d mod C), non-session final %0d cycles after the last syndrome round, session-basis final %0d after it and %0d after the readout",
+           s.id, s.rounds, s.rounds % s.commit, other_final, basis_final, basis_readout);
   if (other_final > longint'(lat_bound))
     fail($sformatf("session %0d: non-session final %0d cycles after the last syndrome round",
                    s.id, other_final));
+  if (basis_readout > longint'(lat_bound))
+    fail($sformatf("session %0d: session-basis final %0d cycles after the readout", s.id,
+                   basis_readout));
   if (basis_final > basis_bound)
     fail($sformatf("session %0d: session-basis final %0d cycles after the last syndrome round, bound %0d",
                    s.id, basis_final, basis_bound));
@@ -1309,18 +1315,24 @@ function automatic void check_session_end(tb_session s);
     fail($sformatf("session %0d: session-basis final record before the non-session final", s.id));
 endfunction
 
-// Sessions of 2C, 3C and 4C rounds at d = 17, C = B = 17. The session-basis
-// window that would end on the last syndrome round is folded into the final
-// window, so both finals and nothing else are ready from that round on.
+// Session end at d = 17, C = B = 17. Sessions of 34 to 50 rounds give every
+// residue of the length mod C in both bases, and sessions of 51 and 68 rounds
+// more whole multiples. On a multiple of C the session-basis window that would
+// end on the last syndrome round is folded into the final window.
 task automatic test_session_end_d17();
   tb_session   sessions[$];
+  int unsigned lengths[$];
   int unsigned planned = 0;
   set_traffic(5_000, 100_000);
   allowed_lost = 0;
-  for (int unsigned k = 2; k <= 4; k++) begin
+  for (int unsigned residue = 0; residue < 17; residue++) lengths.push_back(34 + residue);
+  lengths.push_back(51);
+  lengths.push_back(68);
+  foreach (lengths[i]) begin
     for (int b = 0; b < 2; b++) begin
-      tb_session s = new_session(17, b[0], k * 17, 17, 17);
-      if (s.plan[b][$].layers != 35 || s.plan[b][$].first != (k - 2) * 17)
+      tb_session s = new_session(17, b[0], lengths[i], 17, 17);
+      if (lengths[i] % 17 == 0 &&
+          (s.plan[b][$].layers != 35 || s.plan[b][$].first != lengths[i] - 34))
         fail($sformatf("schedule gives a session-basis final of %0d layers from layer %0d",
                        s.plan[b][$].layers, s.plan[b][$].first));
       mark_envelope(s);
@@ -1330,6 +1342,7 @@ task automatic test_session_end_d17();
     end
   end
   drain();
+  print_phases();
   foreach (sessions[i]) check_session_end(sessions[i]);
   if (late_seen != 0 || worst_latency > longint'(lat_bound))
     fail($sformatf("%0d records over %0d cycles, worst %0d", late_seen, lat_bound, worst_latency));
@@ -1495,6 +1508,448 @@ task automatic test_ring_guard_decode();
   min_windows = s.windows() - lost_total;
 endtask
 
+// Early-loaded and cold windows. The same sessions run twice on one noise
+// seed. In the first run rounds come 3,000 cycles apart, so the engine idles
+// as each round arrives and loads every window early. In the second the
+// rounds of a session come back to back, so most windows are ready before
+// the engine is free and are loaded cold. Each session fits the queue and the
+// event ring, so no window can be lost to timing, and the next session starts
+// on an empty engine. Windows lost to capacity are decided by the model and
+// must be lost in both runs. The records of the two runs must be equal beat by
+// beat, sequence number and late bit aside, and both must match the model.
+task automatic test_early_cold();
+  int unsigned distances[$] = '{5, 9, 17};
+  int unsigned lengths[$] = '{14, 22, 36};
+  int unsigned repeats[$] = '{8, 6, 4};
+  tb_session   runs[2][$];
+  int unsigned compared = 0;
+  int unsigned early[2] = '{0, 0};
+  int unsigned cold[2] = '{0, 0};
+  set_traffic(10_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  for (int run = 0; run < 2; run++) begin
+    foreach (distances[i]) begin
+      for (int k = 0; k < int'(repeats[i]); k++) begin
+        tb_session s = new_session(distances[i], k[0], lengths[i], distances[i], distances[i]);
+        if (s.plan[0].size() > 2 || s.plan[1].size() > 2)
+          fail($sformatf("session %0d has more than two windows of a basis", s.id));
+        u_ctrl.period = run == 0 ? 3_000 : 1;
+        u_ctrl.noise.rng = new(seed ^ 64'h0ea7_c01d ^ (longint'(i) << 8) ^ longint'(k));
+        u_ctrl.noise.p_erase_ppm = (k % 3 == 0 && CfgDefault.erasure) ? 2_000 : 0;
+        mark_envelope(s);
+        run_session(s);
+        drain();
+        runs[run].push_back(s);
+      end
+    end
+  end
+
+  foreach (runs[0][i]) begin
+    tb_session a = runs[0][i];
+    tb_session b = runs[1][i];
+    for (int basis = 0; basis < 2; basis++) begin
+      if (a.records[basis].size() != b.records[basis].size()) begin
+        fail($sformatf("sessions %0d and %0d: %0d and %0d records of basis %0d", a.id, b.id,
+                       a.records[basis].size(), b.records[basis].size(), basis));
+        continue;
+      end
+      foreach (a.records[basis][k]) begin
+        record_t x = a.records[basis][k];
+        record_t y = b.records[basis][k];
+        string where = $sformatf("sessions %0d and %0d basis %0d window %0d", a.id, b.id, basis, k);
+        compared++;
+        if (x.header[63:16] != y.header[63:16])
+          fail($sformatf("%s: header %016x early, %016x cold", where, x.header, y.header));
+        if ((x.status & ~64'h800) != (y.status & ~64'h800))
+          fail($sformatf("%s: status %016x early, %016x cold", where, x.status, y.status));
+        if (x.body != y.body)
+          fail($sformatf("%s: %0d body beats early, %0d cold, or their contents differ", where,
+                         x.body.size(), y.body.size()));
+      end
+    end
+  end
+  $display("early and cold: %0d window records compared", compared);
+
+  // Which loads the two runs reached, from the engine phase at the ready cycle
+  if (phases_sampled) begin
+    foreach (phase_rows[k]) begin
+      int run = phase_rows[k].session >= runs[1][0].id ? 1 : 0;
+      if (phase_rows[k].early) early[run]++;
+      else cold[run]++;
+    end
+    $display("early and cold: spaced run %0d early and %0d cold loads, burst run %0d and %0d",
+             early[0], cold[0], early[1], cold[1]);
+    if (early[0] == 0) fail("the spaced run loaded no window early");
+    if (cold[1] == 0) fail("the burst run loaded no window cold");
+  end else begin
+    $display("early and cold: load kinds not counted, the testbench was built without BSQ_ENGINE_PHASE");
+  end
+  min_windows = compared;
+endtask
+
+// Erasure flags at the rate the cluster table covers: d = 17, C = B = 17,
+// p = 1 %, random flags on 0.5 % of the data qubits a round, no window lost
+task automatic test_erasure_rate_d17(int unsigned rounds);
+  tb_session   s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  logic [31:0] fault;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(10_000, 0, 600, EnvelopeErasurePpm);
+  allowed_lost = 0;
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, 100, 17, 17);
+    mark_envelope(s);
+    if (!s.envelope) fail($sformatf("session %0d is outside the operating envelope", s.id));
+    run_session(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  u_apb.read_fault(fault);
+  if (fault[5:0] != 0) fail($sformatf("FAULT 0x%02x at the stated erasure rate", fault));
+  min_windows = planned;
+endtask
+
+// Erasure flags above the covered rate. First random flags on 4 % of the data
+// qubits for two window spans, then flags on every other qubit of both side
+// columns, which in the X graph are boundary edges of separate stabilizers.
+// Each of those vertices takes a label of its own and goes onto the frontier
+// list once, so the X windows run out of labels before frontier entries.
+task automatic test_erasure_overflow();
+  tb_session   s;
+  logic [31:0] fault;
+  int unsigned x_clusters = 0;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(1_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  u_apb.clear_fault(7'h7f);
+
+  // Random flags at 4 %
+  s = new_session(17, 1'b0, 85, 17, 17);
+  open_tracked(s);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    u_ctrl.noise.p_erase_ppm = (r >= 34 && r < 68) ? 40_000 : 0;
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.noise.p_erase_ppm = 0;
+  u_ctrl.send_readout();
+  drain();
+  if (lost_seen[LostClusters] + lost_seen[LostFrontier] == 0)
+    fail("4 % erasure flags lost no window");
+  u_apb.read_fault(fault);
+  if (fault[FaultClusters] != (lost_seen[LostClusters] != 0) ||
+      fault[FaultFrontier] != (lost_seen[LostFrontier] != 0))
+    fail($sformatf("FAULT 0x%02x after %0d cluster and %0d frontier losses", fault,
+                   lost_seen[LostClusters], lost_seen[LostFrontier]));
+  $display("erasure overflow: 4 %% flags lost %0d windows to the cluster table and %0d to the frontier",
+           lost_seen[LostClusters], lost_seen[LostFrontier]);
+  u_apb.clear_fault(7'h7f);
+
+  // Side columns, every other row, in rounds 34 to 50, so 306 labels fall
+  // in X windows 1 and 2 and none in either final window
+  s = new_session(17, 1'b0, 85, 17, 17);
+  open_tracked(s);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    if (r >= 34 && r < 51)
+      for (int unsigned row = 0; row < 17; row += 2) begin
+        u_ctrl.noise.inject_erase[phys_bit(1'b0, row, 0)] = 1'b1;
+        u_ctrl.noise.inject_erase[phys_bit(1'b0, row, 16)] = 1'b1;
+      end
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.send_readout();
+  drain();
+  foreach (s.outcome[0][k]) if (s.outcome[0][k] == LostClusters) x_clusters++;
+  if (x_clusters == 0) fail("no X window lost to the cluster table under side-column flags");
+  expect_fault(FaultClusters, 1'b1, "X windows out of labels");
+  if (s.outcome[0].size() == 0 || s.outcome[0][$] != 0 || s.outcome[1][$] != 0)
+    fail("a final window after the flags was not decoded");
+  $display("erasure overflow: side-column flags lost %0d X windows to the cluster table", x_clusters);
+  u_apb.clear_fault(7'h7f);
+  min_windows = 6;
+endtask
+
+// Erasure gain where the unflagged errors fail often enough to decide it:
+// the same errors unflagged and flagged, at least 20 unflagged failures, and
+// fewer flagged ones, invalid observables counted as failures
+task automatic test_erasure_gain_decided(int unsigned d, int unsigned p_ppm, int unsigned rounds);
+  tb_session   s;
+  int unsigned failures[2];
+  int unsigned invalid [2];
+  int unsigned sessions[2];
+  int unsigned planned = 0;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(p_ppm, 0, d <= 5 ? 400 : 600);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  for (int flagged = 0; flagged < 2; flagged++) begin
+    int unsigned done = 0;
+    int failures_before = logical_failures;
+    int invalid_before = obs_invalid;
+    int sessions_before = obs_checked;
+    u_ctrl.noise.rng = new(seed ^ 64'h0e7a_5e00);
+    u_ctrl.noise.flag_errors = flagged[0];
+    while (done < rounds) begin
+      s = new_session(d, done / (4 * d) % 2, 4 * d, d, d);
+      mark_envelope(s);
+      run_session(s);
+      done += s.rounds;
+      planned += s.windows();
+    end
+    drain();
+    failures[flagged] = logical_failures - failures_before;
+    invalid[flagged]  = obs_invalid - invalid_before;
+    sessions[flagged] = obs_checked - sessions_before;
+  end
+  $display("erasure gain: d = %0d, p = %0d ppm, %0d rounds, unflagged %0d logical failures (%0d invalid) in %0d sessions, flagged %0d (%0d invalid) in %0d",
+           d, p_ppm, rounds, failures[0], invalid[0], sessions[0], failures[1], invalid[1],
+           sessions[1]);
+  if (failures[0] + invalid[0] < 20)
+    fail($sformatf("the unflagged errors gave %0d logical failures, fewer than the 20 that decide the comparison",
+                   failures[0] + invalid[0]));
+  else if (failures[1] + invalid[1] >= failures[0] + invalid[0])
+    fail($sformatf("flagged %0d failures (+%0d invalid) are not fewer than unflagged %0d (+%0d)",
+                   failures[1], invalid[1], failures[0], invalid[0]));
+  min_windows = planned * 9 / 10;
+endtask
+
+// Isolated single defects in a burst. Measurement errors on every stabilizer
+// of the even rows in rounds 4k and 4k + 1 leave events in layers 4k and
+// 4k + 2 only, none of them next to another, so each takes a label of its own
+// with or without the predecoder. Two blocks give 288 labels at d = 17.
+task automatic label_burst(bit basis, int unsigned first_round, int unsigned round);
+  if (round < first_round || round >= first_round + 8 || (round - first_round) % 4 > 1) return;
+  for (int unsigned y = 0; y <= 16; y += 2)
+  for (int unsigned x = 0; x < 8; x++) u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
+endtask
+
+// A burst that loses session-basis windows clears the observable-valid bit
+// of the final record, whether the lost window is a middle one or the final
+// window itself. A burst in the other basis only must leave it set.
+task automatic test_lost_observable();
+  int unsigned burst_at[4] = '{20, 20, 72, 40};
+  bit          burst_basis_is_session[4] = '{1'b1, 1'b1, 1'b1, 1'b0};
+  bit          session_basis[4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+  tb_session   sessions[4];
+  set_traffic(2_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  foreach (sessions[i]) begin
+    tb_session s = new_session(17, session_basis[i], 85, 17, 17);
+    bit burst_basis = burst_basis_is_session[i] ? s.basis : !s.basis;
+    sessions[i] = s;
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      label_burst(burst_basis, burst_at[i], r);
+      u_ctrl.send_round(r == s.rounds - 1);
+    end
+    u_ctrl.send_readout();
+  end
+  drain();
+
+  foreach (sessions[i]) begin
+    tb_session s = sessions[i];
+    bit burst_basis = burst_basis_is_session[i] ? s.basis : !s.basis;
+    bit lost_any = 1'b0;
+    bit valid;
+    foreach (s.outcome[burst_basis][k]) if (s.outcome[burst_basis][k] != 0) lost_any = 1'b1;
+    if (!lost_any) begin
+      fail($sformatf("session %0d: the burst in basis %0d lost no window", s.id, burst_basis));
+      continue;
+    end
+    if (s.records[s.basis].size() != s.plan[s.basis].size()) begin
+      fail($sformatf("session %0d: no session-basis final record", s.id));
+      continue;
+    end
+    valid = st_obs_valid(s.records[s.basis][$].status);
+    if (i == 2 && s.outcome[s.basis][$] == 0)
+      fail($sformatf("session %0d: the burst before the readout did not lose the final window",
+                     s.id));
+    if (valid != !burst_basis_is_session[i])
+      fail($sformatf("session %0d: observable valid %0d after a burst in basis %0d", s.id, valid,
+                     burst_basis));
+    $display("session %0d: burst in basis %0d from round %0d, outcomes %p, observable valid %0d",
+             s.id, burst_basis, burst_at[i], s.outcome[burst_basis], valid);
+  end
+  min_windows = 20;
+endtask
+
+// Errors placed by graph distance. A qubit is given in frame coordinates of
+// its basis, r * DataStride + c.
+function automatic void inject_qubit(bit basis, int qubit, bit erase = 1'b0);
+  int unsigned r = unsigned'(qubit) / DataStride;
+  int unsigned c = unsigned'(qubit) % DataStride;
+  if (erase) u_ctrl.noise.inject_erase[phys_bit(basis, r, c)] = 1'b1;
+  else u_ctrl.noise.inject[basis][phys_bit(basis, r, c)] ^= 1'b1;
+endfunction
+
+typedef struct {
+  int  round;
+  int  qubit;
+  bit  erase;
+  bit  meas;
+  int  stab;
+} placed_t;
+
+// Runs one strict session of a basis with the errors placed in its rounds
+task automatic run_placed(int unsigned d, bit basis, placed_t errors[$], string what);
+  tb_session s = new_session(d, basis, 2 * d + 4, d, d);
+  s.strict = 1'b1;
+  s.check_other = 1'b1;
+  open_tracked(s);
+  if (window_log) $display("session %0d: %s", s.id, what);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    foreach (errors[k]) begin
+      if (errors[k].round != int'(r)) continue;
+      if (errors[k].meas) u_ctrl.noise.inject_meas[basis][errors[k].stab] ^= 1'b1;
+      else inject_qubit(basis, errors[k].qubit, errors[k].erase);
+    end
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.send_readout();
+endtask
+
+// Two odd clusters reach one unclaimed pair. The pair is a measurement error
+// (vertices (r, P) and (r + 1, P)) or a data error (vertices (r, P) and
+// (r, Q)). Each odd cluster is one defect, the end of an error chain from it
+// to the nearest side boundary, two edges from its pair vertex and at least
+// as far from the boundary, so it reaches the pair vertex first. With both
+// defects two edges away the claims fall in one growth step, and with one of
+// them three edges away in different steps. The pair stays isolated, because
+// both defects are at least two edges from either pair vertex. The whole
+// error weighs at most (d - 1) / 2, so it must be corrected.
+task automatic test_pair_claims();
+  int unsigned d = 17;
+  int unsigned cases[2][2] = '{'{0, 0}, '{0, 0}};
+  int unsigned wanted = 4;
+  int          path[$];
+  set_traffic(0);
+  for (int b = 0; b < 2; b++) begin
+    stab_graph g = new(d, b[0]);
+    foreach (g.nodes[i]) begin
+      int p = g.nodes[i];
+      for (int space_pair = 0; space_pair < 2; space_pair++) begin
+        int q = space_pair != 0 ? g.nbr[p][0] : p;
+        int pair_qubit = space_pair != 0 ? g.nbr_qubit[p][0] : -1;
+        for (int spread = 2; spread <= 3; spread++) begin
+          int a = -1;
+          int c = -1;
+          bit same_step = spread == 2;
+          if (cases[space_pair][!same_step] >= wanted) continue;
+
+          // Defect a next to P in layer r, defect c next to the other vertex,
+          // each the closest to its boundary that fits
+          foreach (g.nodes[j]) begin
+            int n = g.nodes[j];
+            if (g.bdist[n] < 2 || (a >= 0 && g.bdist[n] >= g.bdist[a])) continue;
+            if (g.distance(n, p, path) == 2 && g.distance(n, q, path) >= 2) a = n;
+          end
+          if (a < 0) continue;
+          foreach (g.nodes[j]) begin
+            int n = g.nodes[j];
+            if (n == a || g.bdist[n] < spread || (c >= 0 && g.bdist[n] >= g.bdist[c])) continue;
+            if (g.distance(n, q, path) != spread || g.distance(n, p, path) < 2) continue;
+            if (space_pair != 0 && g.distance(n, a, path) < 2) continue;
+            c = n;
+          end
+          if (c < 0 || 1 + g.bdist[a] + g.bdist[c] > int'((d - 1) / 2)) continue;
+
+          // A chain through the pair's own qubit would cancel the pair
+          begin
+            placed_t errors[$];
+            int round = int'(d) / 2;
+            int c_round = space_pair != 0 ? round : round + 1;
+            bit crossed = 1'b0;
+            if (space_pair != 0) errors.push_back('{round, pair_qubit, 1'b0, 1'b0, 0});
+            else errors.push_back('{round, 0, 1'b0, 1'b1, p});
+            g.boundary_path(a, path);
+            foreach (path[k]) begin
+              errors.push_back('{round, path[k], 1'b0, 1'b0, 0});
+              if (path[k] == pair_qubit) crossed = 1'b1;
+            end
+            g.boundary_path(c, path);
+            foreach (path[k]) begin
+              errors.push_back('{c_round, path[k], 1'b0, 1'b0, 0});
+              if (path[k] == pair_qubit) crossed = 1'b1;
+            end
+            if (crossed) continue;
+            run_placed(d, b[0], errors, $sformatf(
+                       "basis %0d %s pair at stabilizer %0d, defects %0d and %0d, %s step", b,
+                       space_pair != 0 ? "space" : "time", p, a, c, same_step ? "same" : "different"));
+            cases[space_pair][!same_step]++;
+          end
+        end
+      end
+    end
+  end
+  drain();
+  $display("pair claims: time pair %0d same-step and %0d different-step cases, space pair %0d and %0d",
+           cases[0][0], cases[0][1], cases[1][0], cases[1][1]);
+  foreach (cases[i, j])
+    if (cases[i][j] == 0)
+      fail($sformatf("no %s pair case with the claims in %s", i ? "space" : "time",
+                     j ? "different steps" : "one step"));
+  min_windows = 10;
+endtask
+
+// A weight-3 error whose middle edge is erased at d = 5 and 7: three data
+// errors along a path of one round, or a measurement error, an erased data
+// error and a measurement error across two rounds. Both ends are at least two
+// edges from the side boundaries, so joining them costs less than any match
+// to a boundary. Erased qubits keep exactly the injected errors here.
+task automatic test_erased_middle();
+  int unsigned distances[$] = '{5, 7};
+  int unsigned cases[2] = '{0, 0};
+  int          path[$];
+  set_traffic(0);
+  u_ctrl.noise.erase_random = 1'b0;
+  foreach (distances[i]) begin
+    int unsigned d = distances[i];
+    for (int b = 0; b < 2; b++) begin
+      stab_graph g = new(d, b[0]);
+      int space_made = 0;
+      int mixed_made = 0;
+      foreach (g.nodes[j]) begin
+        foreach (g.nodes[k]) begin
+          int v0 = g.nodes[j];
+          int v3 = g.nodes[k];
+          int round = int'(d) / 2;
+          if (v0 >= v3 || g.bdist[v0] < 2 || g.bdist[v3] < 2) continue;
+
+          // Three data errors of one round, the middle one erased
+          if (space_made < 3 && g.distance(v0, v3, path) == 3) begin
+            placed_t errors[$];
+            foreach (path[e]) errors.push_back('{round, path[e], 1'b0, 1'b0, 0});
+            errors.push_back('{round, path[1], 1'b1, 1'b0, 0});
+            run_placed(d, b[0], errors, $sformatf("d = %0d basis %0d space chain %0d to %0d", d, b,
+                                                  v0, v3));
+            space_made++;
+            cases[0]++;
+          end
+
+          // Measurement error, erased data error, measurement error
+          if (mixed_made < 3 && g.adjacent(v0, v3)) begin
+            placed_t errors[$];
+            void'(g.distance(v0, v3, path));
+            errors.push_back('{round, 0, 1'b0, 1'b1, v0});
+            errors.push_back('{round + 1, path[0], 1'b0, 1'b0, 0});
+            errors.push_back('{round + 1, path[0], 1'b1, 1'b0, 0});
+            errors.push_back('{round + 1, 0, 1'b0, 1'b1, v3});
+            run_placed(d, b[0], errors, $sformatf("d = %0d basis %0d mixed chain %0d to %0d", d, b,
+                                                  v0, v3));
+            mixed_made++;
+            cases[1]++;
+          end
+        end
+      end
+    end
+  end
+  drain();
+  u_ctrl.noise.erase_random = 1'b1;
+  $display("erased middle: %0d space chains and %0d mixed chains", cases[0], cases[1]);
+  if (cases[0] == 0 || cases[1] == 0) fail("a kind of erased-middle chain was never placed");
+  min_windows = 20;
+endtask
+
 // Test selection
 // Each test body sits in its own process, which keeps every generated
 // function small enough to compile quickly.
@@ -1512,7 +1967,9 @@ function automatic bit known_test(string name);
       "erasure_ring_row", "erasure_flag_all", "ring_guard_erasure", "erasure_gain",
       "erasure_gain_short", "early_load_end", "early_load_reset", "early_load_distance",
       "early_load_start", "no_predecode_d17", "session_end_d17", "round_zero_meas",
-      "ring_guard_decode"
+      "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
+      "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
+      "erased_middle"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -1777,6 +2234,28 @@ initial begin
     "session_end_d17": test_session_end_d17();
     "round_zero_meas": test_round_zero_meas();
     "ring_guard_decode": test_ring_guard_decode();
+    default: finished = 1'b0;
+  endcase
+  if (finished) test_finished = 1'b1;
+end
+
+initial begin
+  int unsigned distance = 5;
+  int unsigned p_ppm = 20_000;
+  bit finished;
+  wait (test_started);
+  void'($value$plusargs("DISTANCE=%d", distance));
+  void'($value$plusargs("P_PPM=%d", p_ppm));
+  finished = 1'b1;
+  case (test_name)
+    "early_cold": test_early_cold();
+    "erasure_rate_d17": test_erasure_rate_d17(1_000);
+    "erasure_overflow": test_erasure_overflow();
+    "erasure_gain_decided": test_erasure_gain_decided(distance, p_ppm, 20_000);
+    "erasure_gain_decided_short": test_erasure_gain_decided(distance, p_ppm, 2_000);
+    "lost_observable": test_lost_observable();
+    "pair_claims": test_pair_claims();
+    "erased_middle": test_erased_middle();
     default: finished = 1'b0;
   endcase
   if (finished) test_finished = 1'b1;

@@ -211,6 +211,86 @@ module tb_top;
     $display("[%0d] TB ERROR %s", cycle, text);
   endfunction
 
+  // Engine phase of every cycle
+  // The top ORs the growth engine's and the peeler's phase into
+  // engine_phase. The log holds one code a cycle, indexed by the cycle count
+  // of the BFMs, and the codes double as the columns of a window's row, with
+  // idle cycles split between wait and tail.
+  localparam int unsigned SlotWait = 0;
+  localparam int unsigned SlotLoad = 1;
+  localparam int unsigned SlotLabel = 2;
+  localparam int unsigned SlotGrow = 3;
+  localparam int unsigned SlotFusion = 4;
+  localparam int unsigned SlotBfs = 5;
+  localparam int unsigned SlotReverse = 6;
+  localparam int unsigned SlotTail = 7;
+  localparam int unsigned PhaseSlots = 8;
+
+  typedef struct {
+    bit          basis;
+    int          session;
+    int unsigned index;
+    longint      latency;
+    bit          early;
+    longint      cycles[PhaseSlots];
+    int unsigned grow_phases;
+    int unsigned fusion_phases;
+  } phase_row_t;
+
+  byte unsigned phase_log  [$];
+  phase_row_t   phase_rows [$];
+  longint       last_record_done = -1;
+  bit           phases_sampled = 1'b0;
+
+`ifdef BSQ_ENGINE_PHASE
+  function automatic byte unsigned phase_code(engine_phase_e phase);
+    case (phase)
+      PhaseLoad: return byte'(SlotLoad);
+      PhaseLabel: return byte'(SlotLabel);
+      PhaseGrow: return byte'(SlotGrow);
+      PhaseFusion: return byte'(SlotFusion);
+      PhaseBfs: return byte'(SlotBfs);
+      PhaseReverse: return byte'(SlotReverse);
+      PhaseTail: return byte'(SlotTail);
+      default: return byte'(SlotWait);
+    endcase
+  endfunction
+
+  initial phases_sampled = 1'b1;
+  always @(posedge clk) phase_log.push_back(phase_code(u_dut.engine_phase));
+`endif
+
+  // Splits a window's latency by the engine phase of each cycle. Cycles up to
+  // the previous record's TLAST count as wait, idle cycles before the engine
+  // takes the window too, and idle cycles after it as record tail. A window
+  // whose load was under way when it became ready was loaded early.
+  function automatic phase_row_t phase_row(longint ready, longint done);
+    phase_row_t row;
+    bit started = 1'b0;
+    byte unsigned previous = 8'hff;
+    row.early = 1'b0;
+    row.grow_phases = 0;
+    row.fusion_phases = 0;
+    foreach (row.cycles[k]) row.cycles[k] = 0;
+    if (!phases_sampled || ready < 0 || done >= longint'(phase_log.size())) return row;
+    if (ready > last_record_done &&
+        (phase_log[ready] == byte'(SlotLoad) || phase_log[ready] == byte'(SlotLabel)))
+      row.early = 1'b1;
+    for (longint c = ready + 1; c <= done; c++) begin
+      byte unsigned code = phase_log[c];
+      if (c <= last_record_done) row.cycles[SlotWait]++;
+      else if (code == byte'(SlotWait)) row.cycles[started ? SlotTail : SlotWait]++;
+      else begin
+        started = 1'b1;
+        row.cycles[code]++;
+        if (code == byte'(SlotGrow) && previous != byte'(SlotGrow)) row.grow_phases++;
+        if (code == byte'(SlotFusion) && previous != byte'(SlotFusion)) row.fusion_phases++;
+      end
+      previous = code;
+    end
+    return row;
+  endfunction
+
   // Record checks
   // These use the ports and the controller's true error only, so they hold
   // whatever the model says.
@@ -433,6 +513,14 @@ module tb_top;
         fail($sformatf("%s: late bit %0d, offered at latency %0d", where, st_late(rec.status),
                        offered));
       s.latency[basis].push_back(latency);
+      if (phases_sampled) begin
+        phase_row_t row = phase_row(u_ctrl.packet_done[key], rec.done_cycle);
+        row.basis = basis;
+        row.session = s.id;
+        row.index = s.seen[basis];
+        row.latency = latency;
+        phase_rows.push_back(row);
+      end
       if (window_log)
         $display("window basis %0d session %0d index %0d layers %0d latency %0d", basis, s.id,
                  s.seen[basis], plan.layers, latency);
@@ -494,6 +582,8 @@ module tb_top;
       windows_checked++;
     end
 
+    last_record_done = rec.done_cycle;
+    s.records[basis].push_back(rec);
     s.seen[basis]++;
     if (plan.final_win) begin
       close_session(s, basis, rec);
@@ -602,6 +692,30 @@ module tb_top;
       $display("%6d  %5d %5d  %7d  %7d %5d %8d %5d %7d %4d %6d", k, w.basis, w.index, w.latency,
                w.defects, w.pairs, w.clusters, w.growth_steps, w.frontier_visits, w.bfs_vertices,
                w.edges);
+    end
+    print_phases();
+  endtask
+
+  // Cycles by engine phase beside the model's work, one line a window
+  task automatic print_phases();
+    if (!phases_sampled) begin
+      $display("engine phases: not sampled, the testbench was built without BSQ_ENGINE_PHASE");
+      return;
+    end
+    $display("phases  basis index latency  wait load    label grow fusion bfs  reverse tail | steps grows fusions | model: defects pairs clusters steps visits merges fusion_entries bfs edges");
+    foreach (phase_rows[k]) begin
+      phase_row_t r = phase_rows[k];
+      bsq_model_pkg::work_t w = '{default: 0};
+      if (k < u_scoreboard.work_log.size()) w = u_scoreboard.work_log[k];
+      if (w.basis != int'(r.basis))
+        $display("phases: window %0d of the testbench and the model's work log disagree on the basis",
+                 k);
+      $display("%6d  %5d %5d %7d  %4d %-4s %4d  %5d %4d %6d %4d %7d %4d | %5d %5d %7d | %7d %5d %8d %5d %6d %6d %14d %4d %5d",
+               k, r.basis, r.index, r.latency, r.cycles[SlotWait], r.early ? "tail" : "cold",
+               r.cycles[SlotLoad], r.cycles[SlotLabel], r.cycles[SlotGrow], r.cycles[SlotFusion],
+               r.cycles[SlotBfs], r.cycles[SlotReverse], r.cycles[SlotTail], w.growth_steps,
+               r.grow_phases, r.fusion_phases, w.defects, w.pairs, w.clusters, w.growth_steps,
+               w.frontier_visits, w.merges, w.fusion_entries, w.bfs_vertices, w.edges);
     end
   endtask
 

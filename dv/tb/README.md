@@ -42,8 +42,14 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+WATCHDOG=n` | cycles without progress before the test fails (default 100,000) |
 | `+WINDOW_LOG` | one line per record with its latency at the ports |
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
-| `+DISTANCE=n` | distance of the erasure gain tests (default 9) |
+| `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
+| `+P_PPM=n` | error rate of `erasure_gain_decided` in parts per million (default 20,000) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
+
+Built with `+define+BSQ_ENGINE_PHASE`, the testbench samples the top's
+`engine_phase` signal in every cycle and prints each window's latency split by
+engine phase in the latency and session-end tests. The define must be left out
+for a top without that signal.
 
 A test passes when it prints `TEST PASSED`. Any error of the testbench, the
 sink, the APB master, the protocol checks or the scoreboard, a watchdog expiry
@@ -140,9 +146,16 @@ All tests run with assertions on and random initial state.
 | `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats` | named build | the `registers` body on the other builds |
 | `accuracy_short_no_predecode`, `accuracy_no_predecode` | no_predecode | the accuracy bodies on the build without the predecoder |
 | `no_predecode_d17` | no_predecode | d = 17, p = 1 %, 1,000 rounds, no loss to the cluster table or frontier |
-| `session_end_d17` | default | d = 17, C = B = 17, sessions of 34, 51 and 68 rounds, folded session-basis final, both session-end bounds |
+| `session_end_d17` | default | d = 17, C = B = 17, sessions of 34 to 50 rounds (every residue mod C) and of 51 and 68 rounds, folded session-basis final on a multiple of C, non-session final within 1,200 cycles of the last syndrome round, session-basis final within 1,200 cycles of the readout |
 | `round_zero_meas` | default | d = 5 and 17, a round-0 measurement error of the non-session basis, which must be committed as the time boundary below layer 1, strict |
 | `ring_guard_decode` | default | d = 17, p = 0.5 %, rounds 51 to 59 every 20 cycles, so the second session-basis window is still decoded when round 59 reuses its erasure slot and must be lost with reason 5, the next window without its carry, faults and counters checked |
+| `early_cold` | default | the same sessions at d = 5, 9 and 17 with rounds 3,000 cycles apart (early loads) and back to back (cold loads), records equal beat by beat apart from sequence and late bit |
+| `erasure_rate_d17` | default | d = 17, p = 1 %, random erasure flags on 0.5 % of the data qubits a round, no window lost |
+| `erasure_overflow` | default | d = 17, 4 % random flags and side-column flags over one window span, capacity losses with their faults, an X window lost to the cluster table |
+| `erasure_gain_d5_p2_short`, `erasure_gain_d9_p3_short`, `erasure_gain_d5_p2`, `erasure_gain_d9_p3` | default | erasure gain at d = 5, p = 2 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
+| `lost_observable` | default | bursts of isolated single defects that lose session-basis windows (middle and final) or only windows of the other basis, observable-valid bit of the final record |
+| `pair_claims` | default | d = 17, two single defects reaching one predecoded pair in the same and in different growth steps, strict |
+| `erased_middle` | default | d = 5 and 7, weight-3 errors with the middle edge erased, space and mixed chains, strict |
 
 The random tests allow windows lost to the cluster table or frontier, which
 the model predicts. Each session is marked inside or outside the operating
