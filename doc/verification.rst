@@ -519,12 +519,12 @@ design review table that the test addresses.
        window lost to the cluster table with the cluster fault, and both
        final windows decoded
      - A7, R17
-   * - ``erasure_gain_d5_p2_short``, ``erasure_gain_d9_p3_short``,
-       ``erasure_gain_d5_p2``, ``erasure_gain_d9_p3``
+   * - ``erasure_gain_d5_high_short``, ``erasure_gain_d9_high_short``,
+       ``erasure_gain_d5_high``, ``erasure_gain_d9_high``
      - default
-     - as ``erasure_gain`` at d = 5, p = 2 % and d = 9, p = 3 %, rounds every
-       400 and 600 cycles, 2,000 rounds of each run in the short tests and
-       20,000 in the long ones
+     - as ``erasure_gain`` at d = 5, p = 2.5 % and d = 9, p = 3 %, rounds
+       every 400 and 600 cycles, 2,000 rounds (3,000 at d = 9) of each run in
+       the short tests and 20,000 in the long ones
      - at least 20 unflagged failures, invalid observables included, or the
        test fails as undecided. Flagged failures must be fewer
      - A5, A7, R8
@@ -658,8 +658,8 @@ reached.
   placement, not observed
 * A4: ``early_cold``, with the load kinds counted only when the phase probe
   is built in
-* A5: ``erased_middle``, ``erasure_gain_d5_p2_short``,
-  ``erasure_gain_d9_p3_short``
+* A5: ``erased_middle``, ``erasure_gain_d5_high_short``,
+  ``erasure_gain_d9_high_short``
 * A7: ``erasure_rate_d17``, ``erasure_overflow``, ``erasure_flag_all``, the
   erasure gain tests
 * A8: ``session_end_d17``, ``latency_short``, ``latency``

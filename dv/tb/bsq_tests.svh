@@ -667,6 +667,16 @@ task automatic test_cluster_full();
   min_windows = 8;
 endtask
 
+// Isolated single defects in a burst. Measurement errors on every stabilizer
+// of the even rows in rounds 4k and 4k + 1 leave events in layers 4k and
+// 4k + 2 only, none of them next to another, so each takes a label of its own
+// with or without the predecoder. Two blocks give 288 labels at d = 17.
+task automatic label_burst(bit basis, int unsigned first_round, int unsigned round);
+  if (round < first_round || round >= first_round + 8 || (round - first_round) % 4 > 1) return;
+  for (int unsigned y = 0; y <= 16; y += 2)
+  for (int unsigned x = 0; x < 8; x++) u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
+endtask
+
 // The window after a lost one has an open bottom and no carry
 task automatic test_lost_open_bottom();
   tb_session s;
@@ -678,9 +688,7 @@ task automatic test_lost_open_bottom();
   pending[1].push_back(s);
   u_ctrl.open_session(s.d, s.basis, s.id);
   for (int unsigned r = 0; r < s.rounds; r++) begin
-    if (r < 17 && r % 3 == 0)
-      for (int unsigned y = 0; y <= 16; y += 2)
-      for (int unsigned x = 0; x < 8; x++) u_ctrl.noise.inject_meas[0][RowStride*y+x] = 1'b1;
+    label_burst(1'b0, 0, r);
     // A cluster across the seam of the lost window
     if (r == 16) u_ctrl.noise.inject_meas[0][RowStride*5+3] = 1'b1;
     u_ctrl.send_round(r == s.rounds - 1);
@@ -1713,16 +1721,6 @@ task automatic test_erasure_gain_decided(int unsigned d, int unsigned p_ppm, int
   min_windows = planned * 9 / 10;
 endtask
 
-// Isolated single defects in a burst. Measurement errors on every stabilizer
-// of the even rows in rounds 4k and 4k + 1 leave events in layers 4k and
-// 4k + 2 only, none of them next to another, so each takes a label of its own
-// with or without the predecoder. Two blocks give 288 labels at d = 17.
-task automatic label_burst(bit basis, int unsigned first_round, int unsigned round);
-  if (round < first_round || round >= first_round + 8 || (round - first_round) % 4 > 1) return;
-  for (int unsigned y = 0; y <= 16; y += 2)
-  for (int unsigned x = 0; x < 8; x++) u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
-endtask
-
 // A burst that loses session-basis windows clears the observable-valid bit
 // of the final record, whether the lost window is a middle one or the final
 // window itself. A burst in the other basis only must leave it set.
@@ -2241,18 +2239,21 @@ end
 
 initial begin
   int unsigned distance = 5;
-  int unsigned p_ppm = 20_000;
+  int unsigned p_ppm = 25_000;
+  int unsigned rounds = 0;
   bit finished;
   wait (test_started);
   void'($value$plusargs("DISTANCE=%d", distance));
   void'($value$plusargs("P_PPM=%d", p_ppm));
+  void'($value$plusargs("ROUNDS=%d", rounds));
   finished = 1'b1;
   case (test_name)
     "early_cold": test_early_cold();
     "erasure_rate_d17": test_erasure_rate_d17(1_000);
     "erasure_overflow": test_erasure_overflow();
-    "erasure_gain_decided": test_erasure_gain_decided(distance, p_ppm, 20_000);
-    "erasure_gain_decided_short": test_erasure_gain_decided(distance, p_ppm, 2_000);
+    "erasure_gain_decided": test_erasure_gain_decided(distance, p_ppm, rounds != 0 ? rounds : 20_000);
+    "erasure_gain_decided_short":
+    test_erasure_gain_decided(distance, p_ppm, rounds != 0 ? rounds : 2_000);
     "lost_observable": test_lost_observable();
     "pair_claims": test_pair_claims();
     "erased_middle": test_erased_middle();

@@ -43,7 +43,8 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+WINDOW_LOG` | one line per record with its latency at the ports |
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
-| `+P_PPM=n` | error rate of `erasure_gain_decided` in parts per million (default 20,000) |
+| `+P_PPM=n` | error rate of `erasure_gain_decided` in parts per million (default 25,000) |
+| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
 Built with `+define+BSQ_ENGINE_PHASE`, the testbench samples the top's
@@ -152,7 +153,7 @@ All tests run with assertions on and random initial state.
 | `early_cold` | default | the same sessions at d = 5, 9 and 17 with rounds 3,000 cycles apart (early loads) and back to back (cold loads), records equal beat by beat apart from sequence and late bit |
 | `erasure_rate_d17` | default | d = 17, p = 1 %, random erasure flags on 0.5 % of the data qubits a round, no window lost |
 | `erasure_overflow` | default | d = 17, 4 % random flags and side-column flags over one window span, capacity losses with their faults, an X window lost to the cluster table |
-| `erasure_gain_d5_p2_short`, `erasure_gain_d9_p3_short`, `erasure_gain_d5_p2`, `erasure_gain_d9_p3` | default | erasure gain at d = 5, p = 2 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
+| `erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`, `erasure_gain_d5_high`, `erasure_gain_d9_high` | default | erasure gain at d = 5, p = 2.5 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
 | `lost_observable` | default | bursts of isolated single defects that lose session-basis windows (middle and final) or only windows of the other basis, observable-valid bit of the final record |
 | `pair_claims` | default | d = 17, two single defects reaching one predecoded pair in the same and in different growth steps, strict |
 | `erased_middle` | default | d = 5 and 7, weight-3 errors with the middle edge erased, space and mixed chains, strict |
