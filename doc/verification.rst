@@ -103,7 +103,8 @@ set out to, so a run that stops early cannot pass.
 
 When the testbench is built with ``+define+BSQ_ENGINE_PHASE``, it samples the
 top's ``engine_phase`` signal (type ``engine_phase_e``) in every cycle. This
-is the one probe inside the block, and it is used for reports only. For each
+is the one probe inside the block. It serves the latency report and the
+count of early and cold loads in ``early_cold``, and no record check. For each
 window the latency, from its last packet to its record, is split into the
 columns below, which the latency and session-end tests print beside the
 model's work counts of the same window.
@@ -117,9 +118,9 @@ model's work counts of the same window.
    * - wait
      - up to the previous record's TLAST, and idle cycles before the engine
        takes the window
-   * - load
-     - load phase. It is a load tail when the engine was already loading at
-       the window's ready cycle (early load), and a cold load otherwise
+   * - kind, load
+     - load phase. The kind is tail when the engine was already loading at
+       the window's ready cycle (early load), and cold otherwise
    * - label, grow, fusion
      - label, grow and fusion phases, with the number of grow and fusion
        phases beside the model's growth steps
@@ -523,8 +524,8 @@ design review table that the test addresses.
        ``erasure_gain_d5_high``, ``erasure_gain_d9_high``
      - default
      - as ``erasure_gain`` at d = 5, p = 2.5 % and d = 9, p = 3 %, rounds
-       every 400 and 600 cycles, 2,000 rounds (3,000 at d = 9) of each run in
-       the short tests and 20,000 in the long ones
+       every 400 and 600 cycles, 3,000 rounds of each run in the short tests
+       and 20,000 in the long ones
      - at least 20 unflagged failures, invalid observables included, or the
        test fails as undecided. Flagged failures must be fewer
      - A5, A7, R8

@@ -702,7 +702,7 @@ module tb_top;
       $display("engine phases: not sampled, the testbench was built without BSQ_ENGINE_PHASE");
       return;
     end
-    $display("phases  basis index latency  wait load    label grow fusion bfs  reverse tail | steps grows fusions | model: defects pairs clusters steps visits merges fusion_entries bfs edges");
+    $display("phases  basis index latency  wait kind  load  label  grow fusion   bfs reverse  tail | grows fusions | model: defects pairs clusters steps visits merges fusions  bfs edges");
     foreach (phase_rows[k]) begin
       phase_row_t r = phase_rows[k];
       bsq_model_pkg::work_t w = '{default: 0};
@@ -710,12 +710,12 @@ module tb_top;
       if (w.basis != int'(r.basis))
         $display("phases: window %0d of the testbench and the model's work log disagree on the basis",
                  k);
-      $display("%6d  %5d %5d %7d  %4d %-4s %4d  %5d %4d %6d %4d %7d %4d | %5d %5d %7d | %7d %5d %8d %5d %6d %6d %14d %4d %5d",
+      $display("%6d  %5d %5d %7d %5d %s %5d %6d %5d %6d %5d %7d %5d | %5d %7d |        %7d %5d %8d %5d %6d %6d %7d %4d %5d",
                k, r.basis, r.index, r.latency, r.cycles[SlotWait], r.early ? "tail" : "cold",
                r.cycles[SlotLoad], r.cycles[SlotLabel], r.cycles[SlotGrow], r.cycles[SlotFusion],
-               r.cycles[SlotBfs], r.cycles[SlotReverse], r.cycles[SlotTail], w.growth_steps,
-               r.grow_phases, r.fusion_phases, w.defects, w.pairs, w.clusters, w.growth_steps,
-               w.frontier_visits, w.merges, w.fusion_entries, w.bfs_vertices, w.edges);
+               r.cycles[SlotBfs], r.cycles[SlotReverse], r.cycles[SlotTail], r.grow_phases,
+               r.fusion_phases, w.defects, w.pairs, w.clusters, w.growth_steps, w.frontier_visits,
+               w.merges, w.fusion_entries, w.bfs_vertices, w.edges);
     end
   endtask
 
