@@ -317,7 +317,9 @@ design review table that the test addresses.
      - R3, R17
    * - ``lost_open_bottom``
      - default
-     - a window lost to the cluster table, then a cluster across its seam
+     - window 0 lost to the cluster table by 288 isolated single defects
+       (two measurement errors on each stabilizer of the even rows, two
+       rounds apart), then a cluster across its seam
      - next window decoded with an open bottom, observable invalid
      - S2, S3
    * - ``erasure_row``
@@ -519,7 +521,7 @@ design review table that the test addresses.
        bits of exactly the reasons seen. Under the side-column flags an X
        window lost to the cluster table with the cluster fault, and both
        final windows decoded
-     - A7, R17
+     - A7
    * - ``erasure_gain_d5_high_short``, ``erasure_gain_d9_high_short``,
        ``erasure_gain_d5_high``, ``erasure_gain_d9_high``
      - default
@@ -531,9 +533,8 @@ design review table that the test addresses.
      - A5, A7, R8
    * - ``lost_observable``
      - default
-     - d = 17, C = B = 17, p = 0.2 %, bursts of 288 isolated single defects
-       (two measurement errors on each stabilizer of the even rows, two
-       rounds apart) in a middle span of the session basis of each basis, in
+     - d = 17, C = B = 17, p = 0.2 %, the burst of ``lost_open_bottom`` in
+       a middle span of the session basis (once with each session basis), in
        the span of the session-basis final, and in the other basis only
      - the burst loses a window of its basis, the session-basis final record
        has the observable-valid bit clear after a session-basis loss and set
@@ -553,7 +554,7 @@ design review table that the test addresses.
      - d = 5 and 7, both bases, a weight-3 error whose middle edge is erased:
        three data errors of one round along a path, or a measurement error,
        an erased data error and a measurement error across two rounds, ends
-       at least two edges from the side boundaries, 48 sessions
+       at least two edges from the side boundaries, 24 sessions
      - strict
      - A5
 
@@ -726,8 +727,9 @@ What is not checked
   ``make pnr`` was not run.
 * At p = 1 % the unflagged errors give few logical failures at d = 9 and
   almost none at d = 17, so the erasure gain tests at those distances can
-  end undecided, which fails them. ``erasure_gain_d5_short`` is the
-  decisive comparison in ``make test``.
+  end undecided, which fails them. ``erasure_gain_d5_short`` and the two
+  tests at higher p, which fail unless the unflagged errors give at least
+  20 failures, are the decisive comparisons in ``make test``.
 * The operating envelope is checked on the sessions the tests draw. A
   session after one outside the envelope counts as outside until a drain.
 * The cycles by phase are a report, not a check, and need the phase probe.

@@ -127,7 +127,7 @@ All tests run with assertions on and random initial state.
 | `malformed_start` | default | session starts that are too short or too long open a tainted session, then a clean session |
 | `refused` | default | sessions with C + B of 35 refused, then a legal one |
 | `cluster_full` | default | 248 isolated clusters in a window decode, 249 lose it with reason 2 and set the fault |
-| `lost_open_bottom` | default | a window lost to the cluster table, then a cluster across its seam decoded with an open bottom, observable invalid |
+| `lost_open_bottom` | default | window 0 lost to the cluster table by a burst of isolated single defects, then a cluster across its seam decoded with an open bottom, observable invalid |
 | `erasure_row` | default | erasure flags on whole rows and a whole column |
 | `predecode_row` | default | d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8, strict |
 | `invariant` | default | 40 sessions with random errors of weight at most (d-1)/2 inside one window span, strict |
