@@ -194,11 +194,11 @@ package bsq_tb_pkg;
   class stab_graph;
     int unsigned d;
     bit          basis;
-    int          nodes         [$];
-    int          nbr           [int] [$];
-    int          nbr_qubit     [int] [$];
+    int          nodes               [$];
+    int          nbr[int]                [$];
+    int          nbr_qubit[int]          [$];
     int          boundary_qubit[int];
-    int          bdist         [int];
+    int          bdist[int];
 
     // Qubits are named by frame coordinates, r * DataStride + c
     function new(int unsigned distance, bit graph_basis);
@@ -206,11 +206,11 @@ package bsq_tb_pkg;
       d = distance;
       basis = graph_basis;
       for (int unsigned y = 0; y <= d; y++)
-      for (int unsigned x = 0; x < half_cols(d); x++) begin
-        nodes.push_back(int'(RowStride * y + x));
-        nbr[int'(RowStride*y+x)] = {};
-        nbr_qubit[int'(RowStride*y+x)] = {};
-      end
+        for (int unsigned x = 0; x < half_cols(d); x++) begin
+          nodes.push_back(int'(RowStride * y + x));
+          nbr[int'(RowStride*y+x)] = {};
+          nbr_qubit[int'(RowStride*y+x)] = {};
+        end
       for (int unsigned r = 0; r < d; r++) begin
         for (int unsigned c = 0; c < d; c++) begin
           frame_t mask = lattice::qubit_stabs(d, basis, r, c);
@@ -246,20 +246,20 @@ package bsq_tb_pkg;
     // Edges between two stabilizers, and the qubits of one shortest path
     function int distance(int from, int to, ref int path[$]);
       int seen[int];
-      int via[int];
       int waiting[$];
+      bit reached = 1'b0;
       path.delete();
       seen[from] = 0;
       waiting.push_back(from);
-      while (waiting.size() != 0 && !seen.exists(to)) begin
+      while (waiting.size() != 0 && !reached) begin
         int n = waiting.pop_front();
         foreach (nbr[n][k]) begin
           if (!seen.exists(nbr[n][k])) begin
             seen[nbr[n][k]] = seen[n] + 1;
-            via[nbr[n][k]] = k;
             waiting.push_back(nbr[n][k]);
           end
         end
+        reached = seen.exists(to);
       end
       if (!seen.exists(to)) return -1;
       for (int n = to; n != from;) begin
