@@ -732,6 +732,7 @@ What is not checked
   20 failures, are the decisive comparisons in ``make test``.
 * The operating envelope is checked on the sessions the tests draw. A
   session after one outside the envelope counts as outside until a drain.
-* The cycles by phase are a report, not a check, and need the phase probe.
+* The cycles by phase are a report and need the phase probe. Their one
+  check is that the engine leaves the idle phase in some window.
   Without ``BSQ_ENGINE_PHASE`` the latency split and the load kinds of
   ``early_cold`` are not available, and the tests say so in their logs.

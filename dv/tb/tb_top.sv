@@ -698,10 +698,14 @@ module tb_top;
 
   // Cycles by engine phase beside the model's work, one line a window
   task automatic print_phases();
+    longint busy = 0;
     if (!phases_sampled) begin
       $display("engine phases: not sampled, the testbench was built without BSQ_ENGINE_PHASE");
       return;
     end
+    foreach (phase_rows[k])
+      for (int unsigned slot = SlotLoad; slot < SlotTail; slot++) busy += phase_rows[k].cycles[slot];
+    if (phase_rows.size() != 0 && busy == 0) fail("engine_phase never left idle in a window");
     $display("phases  basis index latency  wait kind  load  label  grow fusion   bfs reverse  tail | grows fusions | model: defects pairs clusters steps visits merges fusions  bfs edges");
     foreach (phase_rows[k]) begin
       phase_row_t r = phase_rows[k];
