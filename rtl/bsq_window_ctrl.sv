@@ -1,12 +1,12 @@
 // Window controller.
-// Each stored round steps a per-basis window schedule, and every window that
-// becomes ready is queued as a descriptor, lost already when it holds a bad
-// round. When the basis scheduler grants a basis, its queue head is started on
-// the engine, or sent on the lost path when it is lost or empty. While the
-// engine is idle, the window that will be ready first is started early and
-// loads as its rounds arrive. It is dropped with load_abort when another
-// window becomes ready first or its shape turns out different. The ring guard
-// abandons windows instead of holding the ingress.
+// Each round event steps a countdown per basis to its next regular window and
+// queues every window that becomes ready, lost already when it holds a bad
+// round. A grant of the basis scheduler starts the queue head on the engine or
+// sends it on the lost path, with the descriptor completed from the session
+// values and a per-basis cursor. While the engine is idle the window that will
+// be ready first is started early, which after the last syndrome round is the
+// session-basis final. The ring guard abandons windows instead of holding the
+// ingress.
 module bsq_window_ctrl
   import bsq_pkg::*;
 #(
@@ -49,17 +49,60 @@ module bsq_window_ctrl
     output event_t                          event_o
 );
 
-  // The queue holds WaitMax windows waiting to be decoded, which covers the
-  // operating envelope, where at most one window of a basis waits. The third
-  // entry takes the window that a new one pushes out, or another lost window,
-  // until its record can be sent. When every entry of a basis is taken, round
-  // events wait.
-  localparam int unsigned QueueDepth = 3;
-  localparam int unsigned WaitMax = 2;
-  localparam int unsigned IdxW = $clog2(QueueDepth);
-  localparam int unsigned CountW = IdxW + 1;
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned CountdownW = WinLenW + 1;
   localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
   localparam logic [RoundW-1:0] ErsRounds = RoundW'(ErsDepth);
+  localparam int unsigned TaintAgeW = WinLenW;
+
+  typedef enum logic [1:0] {
+    EntryGood      = 2'd0,
+    EntryMalformed = 2'd1,
+    EntryRingGuard = 2'd2
+  } entry_lost_e;
+
+  // A queued window keeps only its ready time and lost state. Its place in the
+  // session comes from the cursor of its basis, and a final window is always
+  // the last entry of a closed basis.
+  typedef struct packed {
+    entry_lost_e      lost;
+    logic             armed;
+    logic [TimeW-1:0] ready_time;
+  } entry_t;
+
+  function automatic lost_e entry_reason(entry_lost_e code);
+    unique case (code)
+      EntryMalformed: return LostMalformed;
+      EntryRingGuard: return LostRingGuard;
+      default:        return LostNone;
+    endcase
+  endfunction
+
+  // Takes the whole session values and uses the window sizes and basis
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WinLenW-1:0] regular_len(sess_cfg_t cfg, logic basis, logic first);
+    logic [WinLenW-1:0] half;
+    half = (cfg.commit_len + 1'b1) >> 1;
+    if (basis != cfg.basis && first) return half + cfg.buffer_len;
+    else return cfg.commit_len + cfg.buffer_len;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot a number of rounds on, for steps below one ring
+  function automatic logic [SlotW-1:0] slot_step(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
+    logic [SlotW:0] sum;
+    sum = {1'b0, slot} + (SlotW + 1)'(step);
+    if (sum >= (SlotW + 1)'(RingSlots)) return SlotW'(sum - (SlotW + 1)'(RingSlots));
+    else return sum[SlotW-1:0];
+  endfunction
+
+  function automatic logic [ErsSlotW-1:0] ers_step(logic [ErsSlotW-1:0] slot,
+                                                   logic [WinLenW-1:0] step);
+    logic [ErsSlotW:0] sum;
+    sum = {1'b0, slot} + (ErsSlotW + 1)'(step);
+    if (sum >= (ErsSlotW + 1)'(ErsDepth)) return ErsSlotW'(sum - (ErsSlotW + 1)'(ErsDepth));
+    else return sum[ErsSlotW-1:0];
+  endfunction
 
   // Cycle counter
   logic [TimeW-1:0] now_q;
@@ -71,515 +114,414 @@ module bsq_window_ctrl
 
   assign now_o = now_q;
 
-  // Queue entry: the descriptor fields that are not derived at dispatch.
-  // Windows of a basis leave the queue in index order, so an entry keeps only
-  // whether it is the first of its session, and the index is counted at the head.
-  typedef struct packed {
-    logic                first;
-    logic [RoundW-1:0]   first_round;
-    logic [RoundW-1:0]   first_layer;
-    logic [SlotW-1:0]    first_slot;
-    logic [ErsSlotW-1:0] first_ers_slot;
-    logic [WinLenW-1:0]  num_layers;
-    logic                final_win;
-    logic                raw_observable;
-    logic [TimeW-1:0]    ready_time;
-    sess_cfg_t           cfg;
-  } entry_t;
+  // Queue occupancy, declared early for the ready term
+  logic [1:0] queue_full;
+  logic [1:0] queue_empty;
+  logic       in_session_q;
 
-  // Ring slot of a round near the newest stored round, one wrap at most
-  function automatic logic [SlotW-1:0] ring_slot(
-      logic [RoundW-1:0] round, logic [RoundW-1:0] ref_round, logic [SlotW-1:0] ref_slot);
-    logic [SlotW+1:0] sum;
-    sum = {2'b00, ref_slot} + (SlotW + 2)'(round - ref_round);
-    if (sum[SlotW+1]) return SlotW'(sum + (SlotW + 2)'(RingSlots));
-    else if (sum >= (SlotW + 2)'(RingSlots)) return SlotW'(sum - (SlotW + 2)'(RingSlots));
-    else return sum[SlotW-1:0];
-  endfunction
+  // Round events are taken and decided in one cycle. Between sessions they
+  // wait until both queues are empty, so every queued window belongs to the
+  // session values held here.
+  logic       round_take;
+  logic       sess_start;
 
-  function automatic logic [ErsSlotW-1:0] ers_slot(
-      logic [RoundW-1:0] round, logic [RoundW-1:0] ref_round, logic [ErsSlotW-1:0] ref_slot);
-    logic [ErsSlotW+1:0] sum;
-    sum = {2'b00, ref_slot} + (ErsSlotW + 2)'(round - ref_round);
-    if (sum[ErsSlotW+1]) return ErsSlotW'(sum + (ErsSlotW + 2)'(ErsDepth));
-    else if (sum >= (ErsSlotW + 2)'(ErsDepth)) return ErsSlotW'(sum - (ErsSlotW + 2)'(ErsDepth));
-    else return sum[ErsSlotW-1:0];
-  endfunction
+  assign round_ready_o = !(|queue_full) && (in_session_q || &queue_empty);
+  assign round_take    = round_valid_i && round_ready_o;
+  assign sess_start    = round_i.session_start;
 
-  // Queue index a number of entries on, with the wrap of a ring of any depth
-  function automatic logic [IdxW-1:0] queue_step(logic [IdxW-1:0] index, logic [IdxW-1:0] step);
-    logic [IdxW:0] sum;
-    sum = {1'b0, index} + {1'b0, step};
-    if (sum >= (IdxW + 1)'(QueueDepth)) return IdxW'(sum - (IdxW + 1)'(QueueDepth));
-    else return IdxW'(sum);
-  endfunction
-
-  // Queue state, declared early for the ready terms
-  logic   [CountW-1:0] count_q        [2];
-  logic   [       1:0] queue_room;
-
-  // Round capture
-  logic                evt_valid_q;
-  round_t              evt_q;
-  logic   [RoundW-1:0] evt_layer_q;
-  logic   [RoundW-1:0] start_round_q;
-  logic                round_take;
-  logic                stored_valid_q;
-  logic   [RoundW-1:0] stored_round_q;
-
-  assign queue_room[0] = count_q[0] < CountW'(QueueDepth);
-  assign queue_room[1] = count_q[1] < CountW'(QueueDepth);
-  assign round_ready_o = !evt_valid_q && &queue_room;
-  assign round_take = round_valid_i && round_ready_o;
+  // Newest stored round and session values
+  logic                   stored_valid_q;
+  logic      [RoundW-1:0] newest_round_q;
+  sess_cfg_t              cfg_q;
+  logic      [RoundW-1:0] start_round_q;
+  logic                   raw_observable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_valid_q    <= 1'b0;
-      evt_layer_q    <= '0;
-      start_round_q  <= '0;
       stored_valid_q <= 1'b0;
-      stored_round_q <= '0;
-    end else begin
-      evt_valid_q <= round_take;
-      if (round_take) begin
-        evt_layer_q <= round_i.session_start ? '0 : round_i.round - start_round_q;
-        if (round_i.session_start) start_round_q <= round_i.round;
-      end
-
-      // A round is handed to the load only once its windows are known
-      if (evt_valid_q) begin
-        stored_valid_q <= 1'b1;
-        stored_round_q <= evt_q.round;
-      end
+      in_session_q   <= 1'b0;
+    end else if (round_take) begin
+      stored_valid_q <= 1'b1;
+      in_session_q   <= !round_i.readout;
     end
   end
 
-  // The event is read only while evt_valid_q is set or after a first event
-  // has opened a schedule, so it needs no reset
   always_ff @(posedge clk_i) begin
-    if (round_take) evt_q <= round_i;
+    if (round_take) begin
+      newest_round_q <= round_i.round;
+      if (sess_start) begin
+        cfg_q         <= round_i.cfg;
+        start_round_q <= round_i.round;
+      end
+      if (round_i.readout) raw_observable_q <= round_i.raw_observable;
+    end
   end
 
   assign stored_valid_o = stored_valid_q;
-  assign stored_round_o = stored_round_q;
+  assign stored_round_o = newest_round_q;
 
-  // Bad rounds seen in the session
-  logic              sess_start;
-  logic              taint_seen_q;
-  logic [RoundW-1:0] taint_layer_q;
-  logic              taint_seen;
-  logic [RoundW-1:0] taint_layer;
+  // Bad rounds of the session: whether one was seen and how many rounds ago
+  logic                 taint_seen_q;
+  logic [TaintAgeW-1:0] taint_age_q;
+  logic                 taint_before;
 
-  assign sess_start  = evt_q.session_start;
-  assign taint_seen  = (taint_seen_q && !sess_start) || evt_q.tainted;
-  assign taint_layer = evt_q.tainted ? evt_layer_q : taint_layer_q;
+  assign taint_before = taint_seen_q && !sess_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taint_seen_q  <= 1'b0;
-      taint_layer_q <= '0;
-    end else if (evt_valid_q) begin
-      taint_seen_q  <= taint_seen;
-      taint_layer_q <= taint_layer;
+      taint_seen_q <= 1'b0;
+      taint_age_q  <= '0;
+    end else if (round_take) begin
+      taint_seen_q <= taint_before || round_i.tainted;
+      if (round_i.tainted || sess_start) taint_age_q <= '0;
+      else if (!(&taint_age_q)) taint_age_q <= taint_age_q + 1'b1;
     end
   end
 
-  // Window schedule per basis
-  logic   [        1:0] make;
-  entry_t               make_entry  [2];
-  lost_e  [        1:0] make_lost;
-  logic   [        1:0] future_open;
-  logic   [ RoundW-1:0] future_start[2];
-  logic   [ RoundW-1:0] future_ready[2];
-  logic   [WinIdxW-1:0] future_index[2];
-  logic   [WinIdxW-1:0] make_index  [2];
+  // Window schedule per basis. The countdown reaches zero on the round that
+  // completes the next regular window. It steps to -1 when the session basis
+  // folds that window into its final, and once the basis closes it holds the
+  // final window's layer count for the dispatch.
+  logic        [           1:0] open_q;
+  logic        [           1:0] made_q;
+  logic        [CountdownW-1:0] countdown_q  [2];
+  logic        [           1:0] make;
+  logic        [           1:0] make_closing;
+  logic        [           1:0] make_good;
+  entry_lost_e [           1:0] make_lost;
 
   for (genvar b = 0; b < 2; b++) begin : g_schedule
-    logic [  RoundW-1:0] next_start_q;
-    logic [  RoundW-1:0] next_ready_q;
-    logic [ WinIdxW-1:0] index_q;
-    logic                open_q;
-    logic                is_session;
-    logic [ WinLenW-1:0] half_commit;
-    logic [  RoundW-1:0] start_layer;
-    logic [  RoundW-1:0] ready_layer;
-    logic [ WinIdxW-1:0] index;
-    logic                open;
-    logic                regular;
-    logic                closing;
-    logic [ WinLenW-1:0] span;
-    logic [ WinLenW-1:0] num_layers;
-    logic [     SlotW:0] slot_back;
-    logic [   SlotW-1:0] first_slot;
-    logic [  ErsSlotW:0] ers_back;
-    logic [ErsSlotW-1:0] first_ers_slot;
-    logic [  RoundW-1:0] taint_gap;
-    logic                has_taint;
+    logic                  is_session;
+    logic                  made;
+    logic                  open;
+    logic [   WinLenW-1:0] len;
+    logic [CountdownW-1:0] count;
+    logic                  regular;
+    logic                  closing;
+    logic [CountdownW-1:0] final_layers;
+    logic [   WinLenW-1:0] layers;
+    logic                  tainted;
 
-    assign is_session  = evt_q.cfg.basis == 1'(b);
-    assign half_commit = (evt_q.cfg.commit_len + 1'b1) >> 1;
+    assign is_session = round_i.cfg.basis == 1'(b);
+    assign made       = made_q[b] && !sess_start;
+    assign open       = open_q[b] || sess_start;
+    assign len        = regular_len(round_i.cfg, 1'(b), !made);
 
-    // A session start replaces the state left by the previous session
+    // The other basis has no layer 0, so its first window is one round later
     always_comb begin
-      if (sess_start) begin
-        start_layer = is_session ? '0 : RoundW'(1);
-        ready_layer = is_session ? RoundW'(evt_q.cfg.commit_len) + RoundW'(evt_q.cfg.buffer_len) -
-            1'b1 : RoundW'(half_commit) + RoundW'(evt_q.cfg.buffer_len);
-        index = '0;
-        open = 1'b1;
+      if (sess_start) count = is_session ? CountdownW'(len) - 1'b1 : CountdownW'(len);
+      else count = countdown_q[b];
+    end
+
+    assign regular = open && count == '0 && !round_i.readout && !round_i.last_round;
+    assign closing = open && (is_session ? round_i.readout : round_i.last_round && !round_i.readout);
+
+    // Layers from the next commit start to this round
+    assign final_layers = CountdownW'(len) - count;
+    assign layers = regular ? len : final_layers[WinLenW-1:0];
+
+    // A bad round among the window's layers, or anywhere in the session for
+    // the session-basis final, whose closed layer depends on every round
+    assign tainted = layers != '0 &&
+        (round_i.tainted || (taint_before && TaintAgeW'(layers) > taint_age_q + 1'b1));
+
+    assign make[b] = round_take && (regular || closing);
+    assign make_closing[b] = round_take && closing;
+
+    always_comb begin
+      if (tainted || (closing && is_session &&
+                      (round_i.session_tainted || round_i.tainted || taint_before))) begin
+        make_lost[b] = EntryMalformed;
       end else begin
-        start_layer = next_start_q;
-        ready_layer = next_ready_q;
-        index       = index_q;
-        open        = open_q;
+        make_lost[b] = EntryGood;
       end
     end
 
-    // Regular and final windows
-    assign regular = evt_valid_q && open && !evt_q.readout && !evt_q.last_round &&
-        evt_layer_q == ready_layer;
-    assign closing = evt_valid_q && open &&
-        (is_session ? evt_q.readout : evt_q.last_round && !evt_q.readout);
-
-    // The span wraps to all ones for the empty final window, so its layer
-    // count comes out as zero.
-    assign span = evt_layer_q[WinLenW-1:0] - start_layer[WinLenW-1:0];
-    assign num_layers = span + 1'b1;
-
-    assign slot_back = {1'b0, evt_q.slot} - {1'b0, span[SlotW-1:0]};
-    assign first_slot = (num_layers == '0) ? evt_q.slot :
-        slot_back[SlotW] ? slot_back[SlotW-1:0] + SlotW'(RingSlots) : slot_back[SlotW-1:0];
-
-    // The erasure slot is counted back from the ready round like the event slot
-    assign ers_back = {1'b0, evt_q.ers_slot} - {1'b0, span[ErsSlotW-1:0]};
-    assign first_ers_slot = (num_layers == '0) ? evt_q.ers_slot :
-        ers_back[ErsSlotW] ? ers_back[ErsSlotW-1:0] + ErsSlotW'(ErsDepth) : ers_back[ErsSlotW-1:0];
-
-    // Bad rounds inside the window
-    assign taint_gap = taint_layer - start_layer;
-    assign has_taint = taint_seen && !taint_gap[RoundW-1] && num_layers != '0;
-
-    always_comb begin
-      if (has_taint || (closing && is_session && (evt_q.session_tainted || taint_seen))) begin
-        make_lost[b] = LostMalformed;
-      end else begin
-        make_lost[b] = LostNone;
-      end
-    end
-
-    always_comb begin
-      make_entry[b].first          = index == '0;
-      make_entry[b].first_round    = start_round_q + start_layer;
-      make_entry[b].first_layer    = start_layer;
-      make_entry[b].first_slot     = first_slot;
-      make_entry[b].first_ers_slot = first_ers_slot;
-      make_entry[b].num_layers     = num_layers;
-      make_entry[b].final_win      = closing;
-      make_entry[b].raw_observable = closing && is_session && evt_q.raw_observable;
-      make_entry[b].ready_time     = evt_q.arrival;
-      make_entry[b].cfg            = evt_q.cfg;
-    end
-    assign make[b] = regular || closing;
-    assign make_index[b] = index;
+    assign make_good[b] = make_lost[b] == EntryGood && layers != '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        next_start_q <= '0;
-        next_ready_q <= '0;
-        index_q      <= '0;
-        open_q       <= 1'b0;
-      end else if (evt_valid_q) begin
-        next_start_q <= regular ? start_layer + RoundW'(num_layers - evt_q.cfg.buffer_len) :
-            start_layer;
-        next_ready_q <= regular ? ready_layer + RoundW'(evt_q.cfg.commit_len) : ready_layer;
-        index_q <= make[b] ? index + 1'b1 : index;
-        open_q <= open && !closing;
+        open_q[b]      <= 1'b0;
+        made_q[b]      <= 1'b0;
+        countdown_q[b] <= '0;
+      end else if (round_take && open) begin
+        open_q[b] <= !closing;
+        made_q[b] <= made || regular || closing;
+        if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
+        else if (closing) countdown_q[b] <= final_layers;
+        else countdown_q[b] <= count - 1'b1;
       end
     end
-
-    // Next window of the basis as a regular window, for an early load
-    assign future_open[b]  = open_q;
-    assign future_start[b] = next_start_q;
-    assign future_ready[b] = next_ready_q;
-    assign future_index[b] = index_q;
   end
 
   // Dispatch state
   logic                             desc_valid_q;
   logic                             start_q;
   logic                             lost_valid_q;
-  desc_t                            desc_q;
   logic                             engine_busy_q;
-  logic                             eng_basis_q;
-  logic  [WinIdxW-1:0]              eng_index_q;
-  logic  [ RoundW-1:0]              eng_first_round_q;
   logic                             loading_q;
   logic                             early_q;
   logic                             early_ready_q;
   logic                             abandoned_q;
   logic                             abort_q;
   logic                             abandon_q;
-  logic  [        1:0][WinIdxW-1:0] next_index_q;
   logic                             record_q;
-  logic  [        1:0]              wait_retire_q;
-  logic  [        1:0]              prev_lost_q;
-  logic  [        1:0]              sess_lost_q;
+  logic  [       1:0]               wait_retire_q;
+  logic  [       1:0]               prev_lost_q;
+  logic  [       1:0]               sess_lost_q;
+  desc_t                            desc_q;
+  logic  [       1:0][  RoundW-1:0] head_layer_q;
+  logic  [       1:0][ WinIdxW-1:0] head_index_q;
+  logic  [       1:0][   SlotW-1:0] head_slot_q;
+  logic  [       1:0][ErsSlotW-1:0] head_ers_slot_q;
 
   // Ring guard on the window in the engine. While it loads, a round that
-  // would overwrite its events or erasure rows aborts the load and the window
-  // goes out lost. After its load only the erasure ring matters, and the
-  // window is flagged for the record source to close as lost. A window whose
-  // record retires in this cycle is past the guard, and so is one without an
-  // erased qubit, because the engine reads no erasure row for it after load.
-  logic                             retire_engine;
+  // would overwrite its events aborts the load and the window goes out lost.
+  // After its load only the erasure rows matter, and the window is flagged for
+  // the record source to close as lost. A window whose record retires in this
+  // cycle is past the guard, and so is one without an erased qubit, because
+  // the engine reads no erasure row for it after load.
   logic                             begin_take;
-  logic  [ RoundW-1:0]              engine_gap;
+  logic                             retire_engine;
+  logic  [RoundW-1:0]               engine_gap;
   logic                             load_conflict;
   logic                             decode_conflict;
   logic                             guard_abort;
 
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
-  assign engine_gap = begin_i.round - eng_first_round_q;
-  assign load_conflict   = begin_take && loading_q && !engine_gap[RoundW-1] &&
+  assign engine_gap = begin_i.round - desc_q.first_round;
+  assign load_conflict = begin_take && loading_q && !engine_gap[RoundW-1] &&
       engine_gap >= RingRounds;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
       erased_i && !retire_engine && !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
   // A load that completes in this cycle no longer needs the ring
   assign guard_abort = load_conflict && (!early_q || early_ready_q) && !load_done_i;
 
-  // Queue per basis: a ring of entries with a lost reason each
-  logic   [1:0] pop;
-  logic   [1:0] push;
-  entry_t       head_entry  [2];
-  lost_e  [1:0] head_lost;
-  logic   [1:0] fault_guard;
+  // Queue per basis. Both entries may hold good windows, because at a session
+  // end a regular window two rounds before the last can still wait when the
+  // final of its basis becomes ready. A third window of a basis holds the
+  // round event until the head leaves.
+  logic        [1:0] pop;
+  logic        [1:0] early_taken;
+  entry_t            head_entry  [2];
+  entry_lost_e [1:0] head_lost;
+  logic        [1:0] head_final;
+  logic        [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
-    entry_t                  entry_q    [QueueDepth];
-    lost_e  [QueueDepth-1:0] lost_q;
+    entry_t                  entry_q   [QueueDepth];
     logic   [QueueDepth-1:0] valid_q;
-    logic   [      IdxW-1:0] head_q;
-    logic   [      IdxW-1:0] tail_q;
+    logic                    head_q;
+    logic                    tail;
+    logic   [QueueDepth-1:0] good;
     logic   [QueueDepth-1:0] guard_hit;
-    logic   [QueueDepth-1:0] ok;
-    logic   [QueueDepth-1:0] ok_waiting;
-    logic   [QueueDepth-1:0] ok_age;
-    logic   [QueueDepth-1:0] evict;
-    logic   [    CountW-1:0] ok_count;
-    logic   [      IdxW-1:0] ok_oldest;
-    logic                    push_good;
+    logic                    push;
 
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
-
-    // Every begin moves both rings on by one slot, so a waiting window first
-    // loses data exactly when the round of its first event slot comes around
-    // again. The erasure ring is deeper, so comparing event slots is enough.
-    for (genvar i = 0; i < QueueDepth; i++) begin : g_guard
-      assign guard_hit[i] = begin_take && valid_q[i] && lost_q[i] == LostNone &&
-          entry_q[i].num_layers != '0 && begin_i.slot == entry_q[i].first_slot;
-      assign ok[i] = valid_q[i] && lost_q[i] == LostNone && !guard_hit[i];
-    end
-
-    // Good windows in age order, oldest first
-    assign ok_waiting = ok & ~(QueueDepth'(pop[b]) << head_q);
-    assign ok_age = QueueDepth'({ok_waiting, ok_waiting} >> head_q);
-
-    always_comb begin
-      ok_count = '0;
-      for (int i = 0; i < QueueDepth; i++) ok_count += CountW'(ok_waiting[i]);
-    end
-
-    always_comb begin
-      ok_oldest = '0;
-      for (int k = QueueDepth - 1; k >= 0; k--) begin
-        if (ok_age[k]) ok_oldest = queue_step(head_q, IdxW'(k));
-      end
-    end
-
-    // A new good window over a full wait list pushes out the oldest good one
-    assign push_good = push[b] && make_lost[b] == LostNone;
-    assign evict = (push_good && ok_count >= CountW'(WaitMax)) ? QueueDepth'(1) << ok_oldest : '0;
+    assign push   = make[b] && !early_taken[b];
+    assign tail   = valid_q[head_q] ? !head_q : head_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lost_q <= '0;
         valid_q <= '0;
-        head_q <= '0;
-        tail_q <= '0;
-        count_q[b] <= '0;
+        head_q  <= 1'b0;
       end else begin
-        for (int i = 0; i < QueueDepth; i++) begin
-          if (guard_hit[i]) lost_q[i] <= LostRingGuard;
-          if (evict[i]) lost_q[i] <= LostQueue;
-        end
         if (pop[b]) begin
           valid_q[head_q] <= 1'b0;
-          head_q <= queue_step(head_q, IdxW'(1));
+          head_q <= !head_q;
         end
-        if (push[b]) begin
-          valid_q[tail_q] <= 1'b1;
-          lost_q[tail_q] <= make_lost[b];
-          tail_q <= queue_step(tail_q, IdxW'(1));
-        end
-        count_q[b] <= count_q[b] + CountW'(push[b]) - CountW'(pop[b]);
+        if (push) valid_q[tail] <= 1'b1;
       end
     end
 
-    // One register per entry. As an array the entries are read as a memory,
-    // which synthesis rounds up to a power of two.
+    // Every begin moves the event ring on by one slot, so a good window of L
+    // layers loses its first slot at the begin after the next 39 - L. The
+    // erasure ring is deeper, so counting event slots is enough. An empty
+    // final window has nothing to lose.
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
-      entry_t entry_d;
+      logic             write;
+      logic [SlotW-1:0] guard_q;
+
+      assign write = push && tail == 1'(i);
+      assign good[i] = valid_q[i] && entry_q[i].lost == EntryGood;
+      assign guard_hit[i] = begin_take && good[i] && entry_q[i].armed && guard_q == '0;
 
       always_ff @(posedge clk_i) begin
-        if (push[b] && tail_q == IdxW'(i)) entry_d <= make_entry[b];
+        if (write) begin
+          entry_q[i].lost       <= make_lost[b];
+          entry_q[i].armed      <= make_good[b];
+          entry_q[i].ready_time <= round_i.arrival;
+          guard_q               <= SlotW'(RingSlots) - SlotW'(g_schedule[b].layers);
+        end else begin
+          if (guard_hit[i]) entry_q[i].lost <= EntryRingGuard;
+          if (begin_take && guard_q != '0) guard_q <= guard_q - 1'b1;
+        end
       end
-
-      assign entry_q[i] = entry_d;
     end
 
-    // Head, with this cycle's ring guard applied
+    assign queue_full[b]  = &valid_q;
+    assign queue_empty[b] = !(|valid_q);
     assign head_entry[b]  = entry_q[head_q];
-    assign head_lost[b]   = guard_hit[head_q] ? LostRingGuard : lost_q[head_q];
-    assign fault_guard[b] = |guard_hit || |evict;
+    assign head_lost[b]   = guard_hit[head_q] ? EntryRingGuard : entry_q[head_q].lost;
+    assign head_final[b]  = !open_q[b] && !valid_q[!head_q];
+    assign fault_guard[b] = |guard_hit;
   end
 
   // Early load: the next window of the basis that is ready first, started
-  // once that basis has no record outstanding, so its carry is in the store
-  logic                dispatch_free;
-  logic                queues_empty;
-  logic                early_basis;
-  logic  [ RoundW-1:0] early_order;
-  logic  [ RoundW-1:0] early_gap;
-  logic                early_ahead;
-  logic                early_go;
-  desc_t               early_desc;
-  logic  [WinLenW-1:0] early_layers;
+  // once that basis has no record outstanding, so its carry is in the store.
+  // After the last syndrome round only the session basis is open, and its
+  // final window is started with the shape it will have at the readout.
+  logic                   dispatch_free;
+  logic                   early_basis;
+  logic  [CountdownW-1:0] early_order;
+  logic                   early_final;
+  logic                   early_go;
+  logic                   early_first;
+  logic  [   WinLenW-1:0] early_len;
+  logic  [   WinLenW-1:0] early_layers;
+  desc_t                  early_desc;
 
   assign dispatch_free = init_done_i && !engine_busy_q && !desc_valid_q && !grant_valid_i;
-  assign queues_empty  = count_q[0] == '0 && count_q[1] == '0;
-  assign early_order   = future_ready[1] - future_ready[0];
+  assign early_order   = countdown_q[1] - countdown_q[0];
 
   always_comb begin
-    unique case (future_open)
+    unique case (open_q)
       2'b01:   early_basis = 1'b0;
       2'b10:   early_basis = 1'b1;
-      default: early_basis = early_order[RoundW-1];
+      default: early_basis = early_order[CountdownW-1];
     endcase
   end
 
-  // A predicted ready round that has passed without a window is the last
-  // syndrome round, whose window is folded into the final one. Its rounds are
-  // all stored, so an early load would complete before the window is ready.
-  assign early_gap = future_ready[early_basis] - evt_layer_q;
-  assign early_ahead = !early_gap[RoundW-1] && early_gap != '0;
+  assign early_final = open_q != 2'b11;
+  assign early_first = head_index_q[early_basis] == '0;
+  assign early_len = regular_len(cfg_q, early_basis, early_first);
+  assign early_layers = early_final ? WinLenW'(early_len - countdown_q[early_basis]) : early_len;
 
-  assign early_layers = WinLenW'(future_ready[early_basis] - future_start[early_basis]) + 1'b1;
-  assign early_go = dispatch_free && engine_idle_i && queues_empty && !evt_valid_q &&
-      |future_open && !wait_retire_q[early_basis] && early_ahead;
+  // A round taken in this cycle may complete the window, so the start waits
+  assign early_go = dispatch_free && engine_idle_i && &queue_empty && !round_valid_i &&
+      |open_q && !wait_retire_q[early_basis];
 
   always_comb begin
-    early_desc = '0;
-    early_desc.basis = early_basis;
-    early_desc.index = future_index[early_basis];
-    early_desc.first_round = start_round_q + future_start[early_basis];
-    early_desc.first_layer = future_start[early_basis];
-    early_desc.first_slot = ring_slot(early_desc.first_round, evt_q.round, evt_q.slot);
-    early_desc.first_ers_slot = ers_slot(early_desc.first_round, evt_q.round, evt_q.ers_slot);
-    early_desc.num_layers = early_layers;
-    early_desc.commit_layers = early_layers - evt_q.cfg.buffer_len;
-    early_desc.open_bottom    = (future_index[early_basis] == '0) ?
-        evt_q.cfg.basis != early_basis : prev_lost_q[early_basis];
-    early_desc.open_top = 1'b1;
-    early_desc.lost = LostNone;
-    early_desc.cfg = evt_q.cfg;
+    early_desc                = '0;
+    early_desc.basis          = early_basis;
+    early_desc.index          = head_index_q[early_basis];
+    early_desc.first_layer    = head_layer_q[early_basis];
+    early_desc.first_round    = start_round_q + head_layer_q[early_basis];
+    early_desc.first_slot     = head_slot_q[early_basis];
+    early_desc.first_ers_slot = head_ers_slot_q[early_basis];
+    early_desc.num_layers     = early_layers;
+    early_desc.final_win      = early_final;
+    early_desc.open_bottom    = early_first ? cfg_q.basis != early_basis : prev_lost_q[early_basis];
+    early_desc.obs_invalid    = early_final && !early_first && sess_lost_q[early_basis];
+    early_desc.lost           = LostNone;
+    early_desc.cfg            = cfg_q;
   end
 
-  // The early window becomes ready as predicted, or the load is dropped
+  // The early window becomes ready with the predicted shape, or the load is
+  // dropped
+  logic early_pending;
   logic early_match;
   logic early_miss;
 
-  assign early_match = early_q && !early_ready_q && make[eng_basis_q] &&
-      make_lost[eng_basis_q] == LostNone && !make_entry[eng_basis_q].final_win &&
-      make_index[eng_basis_q] == eng_index_q &&
-      make_entry[eng_basis_q].num_layers == desc_q.num_layers;
-  assign early_miss = early_q && !early_ready_q && evt_valid_q && !early_match &&
-      (|make || sess_start);
+  assign early_pending = early_q && !early_ready_q;
+  assign early_match = early_pending && make[desc_q.basis] &&
+      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
+  assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
-    push = make;
-    if (early_match) push[eng_basis_q] = 1'b0;
+    early_taken = '0;
+    early_taken[desc_q.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
   for (genvar b = 0; b < 2; b++) begin : g_cand
-    assign cand_valid_o[b] = dispatch_free && count_q[b] != '0 && !wait_retire_q[b];
+    assign cand_valid_o[b] = dispatch_free && !queue_empty[b] && !wait_retire_q[b];
     assign cand_time_o[b]  = head_entry[b].ready_time;
   end
 
-  // Granted head as a descriptor, with the lost history of its basis
-  entry_t grant_entry;
-  logic [WinIdxW-1:0] grant_index;
-  desc_t grant_desc;
-  logic grant_lost;
-  logic grant_first;
-  logic grant_session;
+  // Granted head as a descriptor
+  logic                grant_first;
+  logic                grant_session;
+  logic                grant_final;
+  logic                grant_lost;
+  logic  [WinLenW-1:0] grant_layers;
+  logic  [WinLenW-1:0] grant_commit;
+  logic                grant_start;
+  desc_t               grant_desc;
 
-  assign grant_entry   = head_entry[grant_basis_i];
-  assign grant_lost    = head_lost[grant_basis_i] != LostNone;
-  assign grant_index   = grant_entry.first ? '0 : next_index_q[grant_basis_i];
-  assign grant_first   = grant_entry.first;
-  assign grant_session = grant_entry.cfg.basis == grant_basis_i;
+  assign grant_first = head_index_q[grant_basis_i] == '0;
+  assign grant_session = cfg_q.basis == grant_basis_i;
+  assign grant_final = head_final[grant_basis_i];
+  assign grant_lost = head_lost[grant_basis_i] != EntryGood;
+  assign grant_layers = grant_final ? countdown_q[grant_basis_i][WinLenW-1:0] : regular_len(
+      cfg_q, grant_basis_i, grant_first
+  );
+  assign grant_commit = grant_final ? grant_layers : grant_layers - cfg_q.buffer_len;
+  assign grant_start = !grant_lost && grant_layers != '0;
 
   always_comb begin
     grant_desc = '0;
     grant_desc.basis = grant_basis_i;
-    grant_desc.index = grant_index;
-    grant_desc.first_round = grant_entry.first_round;
-    grant_desc.first_layer = grant_entry.first_layer;
-    grant_desc.first_slot = grant_entry.first_slot;
-    grant_desc.first_ers_slot = grant_entry.first_ers_slot;
-    grant_desc.num_layers = grant_entry.num_layers;
-    grant_desc.commit_layers  = grant_entry.final_win ? grant_entry.num_layers :
-        grant_entry.num_layers - grant_entry.cfg.buffer_len;
+    grant_desc.index = head_index_q[grant_basis_i];
+    grant_desc.first_layer = head_layer_q[grant_basis_i];
+    grant_desc.first_round = start_round_q + head_layer_q[grant_basis_i];
+    grant_desc.first_slot = head_slot_q[grant_basis_i];
+    grant_desc.first_ers_slot = head_ers_slot_q[grant_basis_i];
+    grant_desc.num_layers = grant_layers;
+    grant_desc.final_win = grant_final;
     grant_desc.open_bottom = grant_first ? !grant_session : prev_lost_q[grant_basis_i];
-    grant_desc.open_top = !(grant_entry.final_win && grant_session);
-    grant_desc.final_win = grant_entry.final_win;
-    grant_desc.session_final = grant_entry.final_win && grant_session;
-    grant_desc.obs_invalid    = grant_entry.final_win && grant_session &&
+    grant_desc.obs_invalid    = grant_final && grant_session &&
         (grant_lost || (sess_lost_q[grant_basis_i] && !grant_first));
-    grant_desc.raw_observable = grant_entry.raw_observable;
-    grant_desc.lost = head_lost[grant_basis_i];
-    grant_desc.ready_time = grant_entry.ready_time;
-    grant_desc.cfg = grant_entry.cfg;
+    grant_desc.raw_observable = grant_final && grant_session && raw_observable_q;
+    grant_desc.lost = entry_reason(head_lost[grant_basis_i]);
+    grant_desc.ready_time = head_entry[grant_basis_i].ready_time;
+    grant_desc.cfg = cfg_q;
   end
+
+  // Fields derived from the stored descriptor
+  logic               desc_session_final;
+  logic [WinLenW-1:0] desc_commit;
+
+  assign desc_session_final = desc_q.final_win && desc_q.basis == desc_q.cfg.basis;
+  assign desc_commit = desc_q.final_win ? desc_q.num_layers :
+      desc_q.num_layers - desc_q.cfg.buffer_len;
+
+  // Cursor step of a dispatched window
+  logic               step_valid;
+  logic               step_basis;
+  logic [WinLenW-1:0] step_commit;
+
+  assign step_valid = grant_valid_i || early_match;
+  assign step_basis = grant_valid_i ? grant_basis_i : desc_q.basis;
+  assign step_commit = grant_valid_i ? grant_commit : desc_commit;
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == eng_basis_q && retire_i.index == eng_index_q;
+      retire_i.basis == desc_q.basis && retire_i.index == desc_q.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_valid_q      <= 1'b0;
-      start_q           <= 1'b0;
-      lost_valid_q      <= 1'b0;
-      engine_busy_q     <= 1'b0;
-      eng_basis_q       <= 1'b0;
-      eng_index_q       <= '0;
-      eng_first_round_q <= '0;
-      loading_q         <= 1'b0;
-      early_q           <= 1'b0;
-      early_ready_q     <= 1'b0;
-      abandoned_q       <= 1'b0;
-      abort_q           <= 1'b0;
-      abandon_q         <= 1'b0;
-      next_index_q      <= '0;
-      record_q          <= 1'b0;
-      wait_retire_q     <= '0;
-      prev_lost_q       <= '0;
-      sess_lost_q       <= '0;
+      desc_valid_q    <= 1'b0;
+      start_q         <= 1'b0;
+      lost_valid_q    <= 1'b0;
+      engine_busy_q   <= 1'b0;
+      loading_q       <= 1'b0;
+      early_q         <= 1'b0;
+      early_ready_q   <= 1'b0;
+      abandoned_q     <= 1'b0;
+      abort_q         <= 1'b0;
+      abandon_q       <= 1'b0;
+      record_q        <= 1'b0;
+      wait_retire_q   <= '0;
+      prev_lost_q     <= '0;
+      sess_lost_q     <= '0;
+      head_layer_q    <= '0;
+      head_index_q    <= '0;
+      head_slot_q     <= '0;
+      head_ers_slot_q <= '0;
     end else begin
       start_q   <= 1'b0;
       abort_q   <= 1'b0;
@@ -607,13 +549,37 @@ module bsq_window_ctrl
         record_q  <= 1'b1;
       end
 
+      // Session start: the cursors restart, the queues being empty. The
+      // other basis starts one round later.
+      if (round_take && sess_start) begin
+        for (int b = 0; b < 2; b++) begin
+          head_index_q[b] <= '0;
+          if (round_i.cfg.basis == 1'(b)) begin
+            head_layer_q[b]    <= '0;
+            head_slot_q[b]     <= round_i.slot;
+            head_ers_slot_q[b] <= round_i.ers_slot;
+          end else begin
+            head_layer_q[b]    <= RoundW'(1);
+            head_slot_q[b]     <= slot_step(round_i.slot, WinLenW'(1));
+            head_ers_slot_q[b] <= ers_step(round_i.ers_slot, WinLenW'(1));
+          end
+        end
+      end
+
+      // Dispatch moves the cursor of its basis to the next window
+      if (step_valid) begin
+        head_layer_q[step_basis]    <= head_layer_q[step_basis] + RoundW'(step_commit);
+        head_index_q[step_basis]    <= head_index_q[step_basis] + 1'b1;
+        head_slot_q[step_basis]     <= slot_step(head_slot_q[step_basis], step_commit);
+        head_ers_slot_q[step_basis] <= ers_step(head_ers_slot_q[step_basis], step_commit);
+      end
+
       // The early window became ready as predicted
       if (early_match) begin
-        next_index_q[eng_basis_q]  <= eng_index_q + 1'b1;
-        early_ready_q              <= 1'b1;
-        wait_retire_q[eng_basis_q] <= 1'b1;
-        prev_lost_q[eng_basis_q]   <= 1'b0;
-        sess_lost_q[eng_basis_q]   <= sess_lost_q[eng_basis_q] && eng_index_q != '0;
+        early_ready_q               <= 1'b1;
+        wait_retire_q[desc_q.basis] <= 1'b1;
+        prev_lost_q[desc_q.basis]   <= 1'b0;
+        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && desc_q.index != '0;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -630,36 +596,30 @@ module bsq_window_ctrl
         desc_valid_q  <= 1'b1;
         lost_valid_q  <= 1'b1;
       end
+
       if (grant_valid_i) begin
-        next_index_q[grant_basis_i]  <= grant_index + 1'b1;
         desc_valid_q                 <= 1'b1;
         wait_retire_q[grant_basis_i] <= 1'b1;
         prev_lost_q[grant_basis_i]   <= grant_lost;
         sess_lost_q[grant_basis_i]   <= grant_lost || (sess_lost_q[grant_basis_i] && !grant_first);
-        if (grant_lost || grant_entry.num_layers == '0) begin
-          lost_valid_q <= 1'b1;
+        if (grant_start) begin
+          start_q       <= 1'b1;
+          engine_busy_q <= 1'b1;
+          loading_q     <= 1'b1;
+          early_q       <= 1'b0;
+          early_ready_q <= 1'b0;
+          abandoned_q   <= 1'b0;
         end else begin
-          start_q           <= 1'b1;
-          engine_busy_q     <= 1'b1;
-          eng_basis_q       <= grant_basis_i;
-          eng_index_q       <= grant_index;
-          eng_first_round_q <= grant_entry.first_round;
-          loading_q         <= 1'b1;
-          early_q           <= 1'b0;
-          early_ready_q     <= 1'b0;
-          abandoned_q       <= 1'b0;
+          lost_valid_q <= 1'b1;
         end
       end else if (early_go) begin
-        desc_valid_q      <= 1'b1;
-        start_q           <= 1'b1;
-        engine_busy_q     <= 1'b1;
-        eng_basis_q       <= early_basis;
-        eng_index_q       <= early_desc.index;
-        eng_first_round_q <= early_desc.first_round;
-        loading_q         <= 1'b1;
-        early_q           <= 1'b1;
-        early_ready_q     <= 1'b0;
-        abandoned_q       <= 1'b0;
+        desc_valid_q  <= 1'b1;
+        start_q       <= 1'b1;
+        engine_busy_q <= 1'b1;
+        loading_q     <= 1'b1;
+        early_q       <= 1'b1;
+        early_ready_q <= 1'b0;
+        abandoned_q   <= 1'b0;
       end
     end
   end
@@ -668,17 +628,30 @@ module bsq_window_ctrl
   // path that raises them writes it first, and it holds while the engine or
   // the lost path has the window.
   always_ff @(posedge clk_i) begin
-    if (early_match) desc_q.ready_time <= evt_q.arrival;
-    if (!early_miss && guard_abort) begin
-      desc_q.lost        <= LostRingGuard;
-      desc_q.obs_invalid <= desc_q.session_final;
+    if (grant_valid_i) begin
+      desc_q <= grant_desc;
+    end else if (early_go) begin
+      desc_q <= early_desc;
+    end else begin
+      if (early_match) begin
+        desc_q.ready_time     <= round_i.arrival;
+        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
+      end
+      if (!early_miss && guard_abort) begin
+        desc_q.lost        <= LostRingGuard;
+        desc_q.obs_invalid <= desc_session_final;
+      end
     end
-    if (grant_valid_i) desc_q <= grant_desc;
-    else if (early_go) desc_q <= early_desc;
+  end
+
+  always_comb begin
+    desc_o               = desc_q;
+    desc_o.commit_layers = desc_commit;
+    desc_o.open_top      = !desc_session_final;
+    desc_o.session_final = desc_session_final;
   end
 
   assign start_o        = start_q;
-  assign desc_o         = desc_q;
   assign load_abort_o   = abort_q;
   assign record_start_o = record_q;
   assign abandon_o      = abandon_q;
@@ -701,42 +674,38 @@ module bsq_window_ctrl
 
   // Unused fields
   logic unused;
-  assign unused = ^{Cfg, retire_i, begin_i.ers_slot, begin_i.erasure, evt_q.erasure,
-                    evt_q.erasure_lost};
+  assign unused = ^{Cfg, retire_i, begin_i.slot, begin_i.ers_slot, begin_i.erasure,
+                    round_i.erasure, round_i.erasure_lost, desc_q.commit_layers,
+                    desc_q.open_top, desc_q.session_final};
 
 `ifndef SYNTHESIS
-  // Newest round begun, to check the slot comparison of the ring guard
-  logic [RoundW-1:0] begun_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begun_q <= '0;
-    else if (begin_take) begun_q <= begin_i.round;
-  end
-
   for (genvar b = 0; b < 2; b++) begin : g_assert
-    logic [RoundW-1:0] fresh_gap;
-
-    assign fresh_gap = begun_q - make_entry[b].first_round;
-
     a_queue_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(push[b] && !pop[b] && count_q[b] == CountW'(QueueDepth)));
+        !(g_queue[b].push && !pop[b] && queue_full[b]));
     a_desc_layers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(make[b] && make_entry[b].num_layers > WinLenW'(WindowLayersMax)));
-    a_desc_commit :
+        !(make[b] && g_schedule[b].layers > WinLenW'(WindowLayersMax)));
+    a_countdown_floor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(make[b] && !make_entry[b].final_win &&
-          make_entry[b].num_layers <= make_entry[b].cfg.buffer_len));
-    a_created_in_ring :
+        !(round_take && g_schedule[b].open && !g_schedule[b].closing &&
+          g_schedule[b].count == '1 && !sess_start));
+    a_final_after_close :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(make[b] && make_entry[b].num_layers != '0 && !fresh_gap[RoundW-1] &&
-          fresh_gap >= RingRounds));
+        !(make[b] && !open_q[b] && !sess_start));
   end
 
+  a_begin_after_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_take && round_take));
+  a_start_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(round_take && sess_start && !(&queue_empty)));
+  a_start_no_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(round_take && sess_start && early_pending));
   a_grant_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(grant_valid_i && count_q[grant_basis_i] == '0));
+      !(grant_valid_i && queue_empty[grant_basis_i]));
   a_grant_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(grant_valid_i && (engine_busy_q || desc_valid_q || wait_retire_q[grant_basis_i])));
@@ -753,8 +722,7 @@ module bsq_window_ctrl
   a_abort_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_o |-> $past(loading_q));
   a_early_never_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(load_conflict && early_q && !early_ready_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_conflict && early_pending));
   a_record_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start_o |-> !$past(
       early_q

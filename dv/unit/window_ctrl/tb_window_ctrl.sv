@@ -1,9 +1,9 @@
-// Window controller, basis scheduler and window store against the window rules
+// Window controller and basis scheduler against the window rules
 module tb_window_ctrl;
   import bsq_pkg::*;
 
   localparam cfg_t Cfg = CfgDefault;
-  localparam int unsigned Watchdog = 3_000_000;
+  localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned Ring = RingSlots;
   localparam int unsigned ErsRing = ErsDepth;
   localparam int unsigned QueueWait = 2;
@@ -14,50 +14,35 @@ module tb_window_ctrl;
   always #5 clk = !clk;
 
   // Ports
-  logic         [    TimeW-1:0]            now;
-  logic                                    begin_valid;
-  logic                                    begin_ready;
-  round_begin_t                            begin_req;
-  logic                                    round_valid;
-  logic                                    round_ready;
-  round_evt_t                              round_evt;
-  logic         [          1:0]            cand_valid;
-  logic         [          1:0][TimeW-1:0] cand_time;
-  logic                                    grant_valid;
-  logic                                    grant_basis;
-  logic                                    engine_idle;
-  logic                                    start;
-  win_desc_t                               start_desc;
-  logic                                    load_done;
-  logic                                    load_abort;
-  logic                                    stored_valid;
-  logic         [   RoundW-1:0]            stored_round;
-  logic                                    record_start;
-  win_desc_t                               record_desc;
-  logic                                    abandon;
-  logic                                    window_erased = 1'b1;
-  logic                                    lost_valid;
-  logic                                    lost_ready;
-  win_desc_t                               lost_desc;
-  logic                                    retire_valid;
-  retire_t                                 retire;
-  logic                                    engine_busy;
-  event_t                                  events;
-  logic                                    word_valid;
-  logic                                    word_ready;
-  ev_word_t                                word;
-  logic                                    ers_word_valid;
-  ers_word_t                               ers_word;
-  logic                                    layer_valid;
-  logic                                    layer_ready;
-  layer_t                                  layer;
-  logic                                    carry_valid;
-  logic                                    carry_basis;
-  logic         [FrameBits-1:0]            carry;
-  logic                                    ers_q_valid;
-  ers_query_t                              ers_q;
-  ers_answer_t                             ers_a;
-  logic                                    store_idle;
+  logic         [ TimeW-1:0]            now;
+  logic                                 begin_valid;
+  logic                                 begin_ready;
+  round_begin_t                         begin_req;
+  logic                                 round_valid;
+  logic                                 round_ready;
+  round_evt_t                           round_evt;
+  logic         [       1:0]            cand_valid;
+  logic         [       1:0][TimeW-1:0] cand_time;
+  logic                                 grant_valid;
+  logic                                 grant_basis;
+  logic                                 engine_idle;
+  logic                                 start;
+  win_desc_t                            start_desc;
+  logic                                 load_done;
+  logic                                 load_abort;
+  logic                                 stored_valid;
+  logic         [RoundW-1:0]            stored_round;
+  logic                                 record_start;
+  win_desc_t                            record_desc;
+  logic                                 abandon;
+  logic                                 window_erased = 1'b1;
+  logic                                 lost_valid;
+  logic                                 lost_ready;
+  win_desc_t                            lost_desc;
+  logic                                 retire_valid;
+  retire_t                              retire;
+  logic                                 engine_busy;
+  event_t                               events;
 
   bsq_window_ctrl #(
       .Cfg(Cfg)
@@ -108,36 +93,6 @@ module tb_window_ctrl;
       .grant_basis_o(grant_basis)
   );
 
-  bsq_window_store #(
-      .Cfg(Cfg)
-  ) u_window_store (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .word_valid_i    (word_valid),
-      .word_ready_o    (word_ready),
-      .word_i          (word),
-      .begin_valid_i   (begin_valid && begin_ready),
-      .begin_i         (begin_req),
-      .ers_word_valid_i(ers_word_valid),
-      .ers_word_i      (ers_word),
-      .stored_valid_i  (stored_valid),
-      .stored_round_i  (stored_round),
-      .start_i         (start),
-      .start_desc_i    (start_desc),
-      .load_abort_i    (load_abort),
-      .load_done_o     (load_done),
-      .layer_valid_o   (layer_valid),
-      .layer_ready_i   (layer_ready),
-      .layer_o         (layer),
-      .carry_valid_i   (carry_valid),
-      .carry_basis_i   (carry_basis),
-      .carry_i         (carry),
-      .ers_q_valid_i   (ers_q_valid),
-      .ers_q_i         (ers_q),
-      .ers_a_o         (ers_a),
-      .idle_o          (store_idle)
-  );
-
   int unsigned cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -161,8 +116,6 @@ module tb_window_ctrl;
     int unsigned gap;
     int unsigned decode_max;
     int unsigned layer_pct;
-    int unsigned ers_max;
-    int unsigned ers_lines_pct;
     int          taint_layer;
     int          order_taint_layer;
     int unsigned engine_lost_pct;
@@ -190,18 +143,12 @@ module tb_window_ctrl;
 
   exp_t exp_q[2][$];
 
-  // Stored rounds and erasures as sent
-  logic [FrameBits-1:0] mem[2][int unsigned];
   int unsigned arrival_of[int unsigned];
   int unsigned taken_at[int unsigned];
-  typedef struct {
-    int unsigned round;
-    int unsigned row;
-    int unsigned col;
-  } ers_t;
-  ers_t ers_list[$];
 
   int unsigned round_ctr = 0;
+  int unsigned last_taken = 0;
+  bit taken_any = 1'b0;
   int unsigned max_begun = 0;
   int unsigned load_begun = 0;
   int unsigned begun_prev = 0;
@@ -212,28 +159,22 @@ module tb_window_ctrl;
   int unsigned n_started = 0;
   int unsigned n_lost_reason[16];
   int unsigned n_empty = 0;
-  int unsigned n_carry_applied = 0;
   int unsigned n_open_after_lost = 0;
   int unsigned n_begin_stall = 0;
-  int unsigned n_erased_layers = 0;
-  int unsigned n_query_hits = 0;
+  int unsigned n_round_hold = 0;
   int unsigned n_early = 0;
   int unsigned n_early_drop = 0;
   int unsigned n_early_redone = 0;
+  int unsigned n_early_final = 0;
   int unsigned n_guard_abort = 0;
   int unsigned n_abandon = 0;
   int unsigned n_reset_early = 0;
-  int unsigned n_line_rounds = 0;
-  int unsigned n_load_queries = 0;
   int unsigned n_sessions = 0;
   int unsigned n_resets = 0;
   int unsigned n_reset_busy = 0;
   int unsigned n_reset_loading = 0;
   int unsigned n_reset_queued = 0;
-
-  function automatic int unsigned words_of(int unsigned d);
-    return (d + 1 + 7) / 8;
-  endfunction
+  int unsigned n_two_waiting = 0;
 
   function automatic bit diff_ge(int unsigned later, int unsigned earlier, int unsigned n);
     logic [RoundW-1:0] delta;
@@ -241,39 +182,9 @@ module tb_window_ctrl;
     return !delta[RoundW-1] && delta >= RoundW'(n);
   endfunction
 
-  // Expected erased bitmap, walking the space slots of every stabilizer
-  function automatic logic [FrameBits-1:0] exp_erased(bit basis, int unsigned round,
-                                                      int unsigned d);
-    logic [FrameBits-1:0] bits = '0;
-    foreach (ers_list[e]) begin
-      int r, c;
-      if (ers_list[e].round != round) continue;
-      r = basis ? ers_list[e].col : ers_list[e].row;
-      c = basis ? ers_list[e].row : ers_list[e].col;
-      for (int y = 0; y <= int'(d); y++) begin
-        for (int x = 0; x <= (int'(d) - 3) / 2; x++) begin
-          int rho = (y + int'(basis)) % 2;
-          int j = 2 * x + 2 - rho;
-          bit hit = 1'b0;
-          if (y - 1 >= 0 && ((r == y - 1 && c == j - 1) || (r == y - 1 && c == j))) hit = 1'b1;
-          if (y + 1 <= int'(d) && ((r == y && c == j - 1) || (r == y && c == j))) hit = 1'b1;
-          if (hit) bits[8*y+x] = 1'b1;
-        end
-      end
-    end
-    return bits;
-  endfunction
-
-  function automatic bit exp_hit(int unsigned round, bit basis, int unsigned row, int unsigned col);
-    int unsigned pr = basis ? col : row;
-    int unsigned pc = basis ? row : col;
-    foreach (ers_list[e]) begin
-      if (ers_list[e].round == round && ers_list[e].row == pr && ers_list[e].col == pc) return 1;
-    end
-    return 0;
-  endfunction
-
-  // Window schedule of one session
+  // Window schedule of one session: regular windows end on a round without
+  // the last-round bit, the other basis closes on the last syndrome round and
+  // the session basis on the readout
   function automatic void plan_windows(plan_t p, int unsigned sess, int unsigned start_round,
                                        bit raw_obs, sess_cfg_t cfg);
     int s, k, idx, half, rr;
@@ -339,11 +250,19 @@ module tb_window_ctrl;
     exp_q[basis].push_back(e);
   endfunction
 
-  // Ready round of the next window of a basis if the session went on, which
-  // is what an early load can know
-  function automatic int unsigned regular_ready(exp_t e);
+  // Ready round of the next window of a basis as far as an early load can
+  // know it: a final window is known once the last syndrome round is in, and
+  // before that it counts as the regular window it would have been
+  function automatic bit known(int unsigned round);
+    // A round taken in the cycle of the decision is not yet known
+    return taken_at.exists(round) && taken_at[round] + 2 <= cycle;
+  endfunction
+
+  function automatic int unsigned known_ready(exp_t e);
     int unsigned len;
-    if (!e.final_win) return e.ready_round;
+    if (!e.final_win || known(e.ready_round - (e.session_final ? 1 : 0))) begin
+      return e.ready_round;
+    end
     len = (e.index == 0 && e.basis != e.cfg.basis) ? (e.cfg.commit_len + 1) / 2 + e.cfg.buffer_len :
         e.cfg.commit_len + e.cfg.buffer_len;
     return e.first_round + len - 1;
@@ -363,17 +282,24 @@ module tb_window_ctrl;
     );
   endfunction
 
+  function automatic bit same_shape(win_desc_t desc, exp_t e);
+    return desc.index == WinIdxW'(e.index) && desc.first_layer == RoundW'(e.first_layer) &&
+        desc.num_layers == WinLenW'(e.num_layers) && desc.commit_layers == WinLenW'(e.commit) &&
+        desc.open_top == e.open_top && desc.final_win == e.final_win &&
+        desc.session_final == e.session_final && desc.cfg == e.cfg;
+  endfunction
+
   // Dispatch checks
   bit prev_lost[2] = '{1'b0, 1'b0};
   bit sess_lost[2] = '{1'b0, 1'b0};
+  bit outstanding[2] = '{1'b0, 1'b0};
   exp_t cur_exp;
   win_desc_t cur_desc;
 
   function automatic void check_dispatch(win_desc_t desc, bit started);
     exp_t e;
-    bit is_lost;
-    int unsigned newer;
-    bit exp_open_bottom;
+    bit   is_lost;
+    bit   exp_open_bottom;
     if (exp_q[desc.basis].size() == 0) begin
       fail($sformatf("basis %0d window %0d dispatched, none expected", desc.basis, desc.index));
       return;
@@ -388,11 +314,7 @@ module tb_window_ctrl;
            cur_desc.index
            ));
     end
-    if (desc.index != WinIdxW'(e.index) || desc.first_layer != RoundW'(e.first_layer) ||
-        desc.num_layers != WinLenW'(e.num_layers) ||
-        desc.commit_layers != WinLenW'(e.commit) || desc.open_top != e.open_top ||
-        desc.final_win != e.final_win || desc.session_final != e.session_final ||
-        desc.cfg != e.cfg) begin
+    if (!same_shape(desc, e)) begin
       fail($sformatf(
            "basis %0d: got %s, expected %s",
            desc.basis,
@@ -417,15 +339,18 @@ module tb_window_ctrl;
            ));
     end
     if (e.num_layers != 0 && (desc.first_round != RoundW'(e.first_round) ||
-                              desc.first_slot != SlotW'(e.first_round % Ring))) begin
+                              desc.first_slot != SlotW'(e.first_round % Ring) ||
+                              desc.first_ers_slot != ErsSlotW'(e.first_round % ErsRing))) begin
       fail($sformatf(
-           "basis %0d window %0d: first round %0d slot %0d, expected %0d %0d",
+           "basis %0d window %0d: first round %0d slots %0d %0d, expected %0d %0d %0d",
            desc.basis,
            desc.index,
            desc.first_round,
            desc.first_slot,
+           desc.first_ers_slot,
            e.first_round,
-           e.first_round % Ring
+           e.first_round % Ring,
+           e.first_round % ErsRing
            ));
     end
     if (desc.ready_time != TimeW'(arrival_of[e.ready_round])) begin
@@ -440,12 +365,11 @@ module tb_window_ctrl;
     if (e.session_final && desc.raw_observable != e.raw_obs) begin
       fail($sformatf("basis %0d final: raw observable wrong", desc.basis));
     end
+    if (!e.session_final && desc.raw_observable) begin
+      fail($sformatf("basis %0d window %0d: raw observable set", desc.basis, desc.index));
+    end
 
     // Lost reason
-    newer = 0;
-    foreach (exp_q[desc.basis][i]) begin
-      if (rounds_done > exp_q[desc.basis][i].ready_round) newer++;
-    end
     if (e.malformed) begin
       if (desc.lost != LostMalformed)
         fail($sformatf(
@@ -468,15 +392,6 @@ module tb_window_ctrl;
           if (e.num_layers == 0 || !diff_ge(max_begun, e.first_round, Ring))
             fail($sformatf(
                  "basis %0d window %0d: ring guard without a conflict", desc.basis, desc.index));
-        end
-        LostQueue: begin
-          if (newer < QueueWait)
-            fail($sformatf(
-                 "basis %0d window %0d: queue loss with %0d newer windows",
-                 desc.basis,
-                 desc.index,
-                 newer
-                 ));
         end
         default:
         fail($sformatf(
@@ -527,15 +442,14 @@ module tb_window_ctrl;
     n_lost_reason[desc.lost]++;
   endfunction
 
-
   // A start, early or not, names the next window of its basis. An early start
   // comes before that window is ready and takes the basis whose next window
-  // would be ready first if the session went on, X on a tie.
+  // would be ready first, X on a tie. The carry of the basis is in place,
+  // because its previous window has retired.
   bit cur_early = 1'b0;
   bit cur_ready = 1'b0;
   bit cur_record = 1'b0;
   bit cur_abandoned = 1'b0;
-  bit cur_overrun = 1'b0;
   bit dropped[logic [WinIdxW:0]];
   bit abandon_want = 1'b0;
   bit cur_loaded = 1'b0;
@@ -550,16 +464,21 @@ module tb_window_ctrl;
     e = exp_q[desc.basis][0];
     cur_exp = e;
     cur_desc = desc;
-    // A round taken in the last two cycles is not yet known to the controller
+    // A window made by a round taken in the last three cycles cannot have
+    // been granted yet
     cur_early = !taken_at.exists(e.ready_round) || taken_at[e.ready_round] + 3 > cycle;
     cur_ready = !cur_early;
     cur_record = 1'b0;
     cur_abandoned = 1'b0;
-    cur_overrun = 1'b0;
     // A window without an erased qubit is never abandoned after its load
     window_erased = $urandom_range(3) != 0;
     cur_loaded = 1'b0;
     cur_retired = 1'b0;
+    if (outstanding[desc.basis]) begin
+      fail($sformatf(
+           "basis %0d window %0d started before the previous record retired", desc.basis, desc.index
+           ));
+    end
     if (desc.index != WinIdxW'(e.index) || desc.first_round != RoundW'(e.first_round) ||
         desc.first_slot != SlotW'(e.first_round % Ring) ||
         desc.first_ers_slot != ErsSlotW'(e.first_round % ErsRing) || desc.cfg != e.cfg) begin
@@ -579,8 +498,8 @@ module tb_window_ctrl;
     if (cur_early) begin
       n_early++;
       if (exp_q[!desc.basis].size() != 0) begin
-        int unsigned mine = regular_ready(e);
-        int unsigned other = regular_ready(exp_q[!desc.basis][0]);
+        int unsigned mine = known_ready(e);
+        int unsigned other = known_ready(exp_q[!desc.basis][0]);
         if (other < mine || (other == mine && desc.basis == 1'b1))
           fail($sformatf(
                "early start of basis %0d (ready %0d) while basis %0d is ready at %0d",
@@ -590,7 +509,34 @@ module tb_window_ctrl;
                other
                ));
       end
-      if (!e.final_win && desc.num_layers != WinLenW'(e.num_layers))
+
+      // A final window is started early only once its shape is known, and
+      // then exactly in that shape
+      if (desc.final_win) begin
+        if (!e.session_final || !taken_at.exists(e.ready_round - 1) || !same_shape(desc, e))
+          fail($sformatf(
+               "early start of a final of basis %0d: %s, expected %s",
+               desc.basis,
+               shape_str(
+                   desc.index,
+                   desc.first_layer,
+                   desc.num_layers,
+                   desc.commit_layers,
+                   desc.open_top,
+                   desc.final_win,
+                   desc.session_final
+               ),
+               shape_str(
+                   e.index,
+                   e.first_layer,
+                   e.num_layers,
+                   e.commit,
+                   e.open_top,
+                   e.final_win,
+                   e.session_final
+               )
+               ));
+      end else if (!e.final_win && !same_shape(desc, e)) begin
         fail($sformatf(
              "early start of basis %0d window %0d with %0d layers, expected %0d",
              desc.basis,
@@ -598,30 +544,26 @@ module tb_window_ctrl;
              desc.num_layers,
              e.num_layers
              ));
-    end else begin
-      // A started window never had QueueWait good windows waiting behind it. Only
-      // windows whose round was taken three cycles ago surely exist already.
-      begin
-        int unsigned behind = 0;
-        foreach (exp_q[desc.basis][i]) begin
-          exp_t n = exp_q[desc.basis][i];
-          if (i == 0) continue;
-          if (taken_at.exists(
-                  n.ready_round
-              ) && taken_at[n.ready_round] + 3 <= cycle && !n.malformed) begin
-            behind++;
-          end
-        end
-        if (behind >= QueueWait) begin
-          fail($sformatf(
-               "basis %0d window %0d started with %0d good windows behind it",
-               desc.basis,
-               desc.index,
-               behind
-               ));
-        end
       end
-
+    end else begin
+      // A started window never had more than QueueWait windows waiting
+      // behind it, because a full queue holds the round events. Only windows
+      // whose round was taken three cycles ago surely exist already.
+      int unsigned behind = 0;
+      foreach (exp_q[desc.basis][i]) begin
+        exp_t n = exp_q[desc.basis][i];
+        if (i == 0) continue;
+        if (taken_at.exists(n.ready_round) && taken_at[n.ready_round] + 3 <= cycle) behind++;
+      end
+      if (behind >= QueueWait) begin
+        fail($sformatf(
+             "basis %0d window %0d started with %0d windows behind it",
+             desc.basis,
+             desc.index,
+             behind
+             ));
+      end
+      if (behind == 1) n_two_waiting++;
     end
   endfunction
 
@@ -632,12 +574,12 @@ module tb_window_ctrl;
     int unsigned index;
     bit          engine;
     bit          lost;
-    bit          with_carry;
   } retire_item_t;
   retire_item_t retire_q[$];
-  logic [FrameBits-1:0] carry_model[2] = '{default: '0};
 
-  // Engine model
+  // Engine model, with the store's load: a layer is read once the controller
+  // reports its round stored, and the load completes one cycle after the
+  // last layer
   bit eng_busy = 1'b0;
   bit eng_loading = 1'b0;
   int unsigned eng_t = 0;
@@ -646,24 +588,12 @@ module tb_window_ctrl;
   int unsigned lost_wait = 0;
   plan_t cur_plan;
   int unsigned eng_sweep = 0;
-  bit q_issued = 1'b0;
-  bit q_pending = 1'b0;
-  bit q_pending2 = 1'b0;
-  bit q_expect2 = 1'b0;
-  bit q_expect_issued = 1'b0;
-  bit q_expect = 1'b0;
 
-  assign engine_idle = !eng_busy && !lost_busy && store_idle;
-
-  // Loads held back while the store writes a carry to its RAM
-  int unsigned n_carry_wait = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && u_window_store.carry_busy_q && u_window_store.active_q) n_carry_wait++;
-  end
+  assign engine_idle = !eng_busy && !lost_busy;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      load_done <= 1'b0;
       if (start) begin
         if (eng_busy) fail("start while the engine holds a window");
         on_start(start_desc);
@@ -675,13 +605,16 @@ module tb_window_ctrl;
       // Ready as predicted: nothing to do but note it
       if (eng_busy && cur_early && !cur_ready && taken_at.exists(cur_exp.ready_round)) begin
         cur_ready = 1'b1;
+        if (cur_desc.final_win && cur_exp.session_final && !cur_exp.malformed) n_early_final++;
       end
 
       // Abort: the window was early and another one became ready first, its
       // shape changed at the session end, or the ring guard hit its load
       if (load_abort) begin
         bit other_ready;
-        if (!eng_busy || !eng_loading) fail("load abort outside a load");
+        // A load whose last layer has gone but whose load_done is still to
+        // come can be aborted by the ring guard
+        if (!eng_busy || (!eng_loading && !load_done)) fail("load abort outside a load");
         other_ready = exp_q[!cur_desc.basis].size() != 0 &&
             taken_at.exists(exp_q[!cur_desc.basis][0].ready_round);
         if (diff_ge(max_begun, cur_exp.first_round, Ring)) begin
@@ -689,6 +622,8 @@ module tb_window_ctrl;
           n_guard_abort++;
         end else if (!cur_early) begin
           fail($sformatf("load of basis %0d window %0d dropped", cur_desc.basis, cur_desc.index));
+        end else if (cur_desc.final_win && !cur_exp.malformed) begin
+          fail($sformatf("early final of basis %0d dropped", cur_desc.basis));
         end else if (taken_at.exists(
                 cur_exp.ready_round
             ) ? !cur_exp.final_win && !cur_exp.malformed : !other_ready) begin
@@ -710,23 +645,22 @@ module tb_window_ctrl;
         if (eng_sweep == 1) eng_busy <= 1'b0;
       end
 
-      // Load complete: the record source takes the final descriptor
       // Newest round begun before the load completed. A round begun in the
       // same cycle is written only after the last read.
-      if (load_done) begin
+      if (load_done && !load_abort) begin
         load_begun = begun_prev;
         cur_loaded = 1'b1;
       end
       if (begin_valid && begin_ready) begun_prev = begin_req.round;
 
       if (record_start) begin
-        if (!eng_busy || cur_record) fail("record start without a loaded window");
+        if (!eng_busy || cur_record || !cur_loaded) fail("record start without a loaded window");
         if (dropped.exists({record_desc.basis, record_desc.index})) begin
           n_early_redone++;
           dropped.delete({record_desc.basis, record_desc.index});
         end
         check_dispatch(record_desc, 1'b1);
-        carry_model[record_desc.basis] = '0;
+        outstanding[record_desc.basis] = 1'b1;
         cur_record = 1'b1;
       end
 
@@ -743,13 +677,8 @@ module tb_window_ctrl;
       abandon_want <= 1'b0;
       if (begin_valid && begin_ready) begin
         bit want;
-        bit overrun;
-        overrun = cur_loaded && !cur_retired && !cur_abandoned && eng_sweep == 0 &&
-            diff_ge(begin_req.round, cur_exp.first_round, ErsRing);
-        want = overrun && window_erased;
-        // Rows of a window without an erased qubit may be overwritten too,
-        // because the engine would not read them
-        if (overrun) cur_overrun = 1'b1;
+        want = cur_loaded && !cur_retired && !cur_abandoned && eng_sweep == 0 &&
+            diff_ge(begin_req.round, cur_exp.first_round, ErsRing) && window_erased;
         abandon_want <= want;
         if (want) begin
           cur_abandoned = 1'b1;
@@ -762,94 +691,25 @@ module tb_window_ctrl;
           end
         end
       end
-      if (layer_valid && layer_ready) begin
-        logic [FrameBits-1:0] want;
-        logic [FrameBits-1:0] want_erased;
-        int unsigned round;
-        round = cur_exp.first_round + eng_t;
-        if (!eng_loading) fail("layer outside a load");
-        if (!taken_at.exists(round))
-          fail($sformatf("layer of round %0d before it was stored", round));
-        want = mem[cur_desc.basis].exists(round) ? mem[cur_desc.basis][round] : 'x;
-        if (eng_t == 0 && !cur_desc.open_bottom && cur_desc.index != 0) begin
-          want ^= carry_model[cur_desc.basis];
-          if (carry_model[cur_desc.basis] != '0) n_carry_applied++;
-        end
-        want_erased = Cfg.erasure ? exp_erased(cur_desc.basis, round, cur_desc.cfg.distance) : '0;
-        if (want_erased != '0) n_erased_layers++;
-        if (layer.t != LayerW'(eng_t) || layer.last != (eng_t == cur_exp.num_layers - 1)) begin
-          fail($sformatf("layer %0d: got t %0d last %0d", eng_t, layer.t, layer.last));
-        end
-        if (layer.events !== want) begin
-          fail($sformatf(
-               "basis %0d window %0d layer %0d (round %0d): events %h, expected %h",
-               cur_desc.basis,
-               cur_desc.index,
-               eng_t,
-               round,
-               layer.events,
-               want
-               ));
-        end
-        if (layer.erased !== want_erased) begin
-          fail($sformatf(
-               "basis %0d window %0d layer %0d: erased %h, expected %h",
-               cur_desc.basis,
-               cur_desc.index,
-               eng_t,
-               layer.erased,
-               want_erased
-               ));
-        end
-        eng_t <= eng_t + 1;
-        if (layer.last) begin
-          eng_loading <= 1'b0;
-          eng_wait    <= 1 + $urandom_range(cur_plan.decode_max);
-        end
-      end
-      layer_ready <= ($urandom_range(99) < cur_plan.layer_pct);
 
-      // Erasure queries while the window decodes, answered two cycles later
-      ers_q_valid <= 1'b0;
-      // Once the ring has passed the window its rows may be overwritten
-      if (q_pending2 && !cur_abandoned && !cur_overrun) begin
-        if (ers_a.hit != q_expect2)
-          fail($sformatf("erasure query: hit %0d, expected %0d", ers_a.hit, q_expect2));
-        if (q_expect2) n_query_hits++;
-      end else if (ers_a.hit && !q_pending2) begin
-        fail("erasure hit without a query");
-      end
-      q_pending2 <= q_pending;
-      q_expect2  <= q_expect;
-      q_pending  <= q_issued;
-      q_expect   <= q_expect_issued;
-      q_issued   <= 1'b0;
-      // The growth engine asks while it loads, about layers it already has,
-      // and growth and peel ask while the window decodes
-      if (eng_busy && eng_sweep == 0 && (eng_loading ? eng_t > 0 : eng_wait > 0 && cur_record) &&
-          $urandom_range(
-              3
-          ) == 0) begin
-        ers_query_t  q;
-        int unsigned round;
-        round = cur_exp.first_round +
-            $urandom_range((eng_loading ? eng_t : cur_exp.num_layers) - 1);
-        q.round = RoundW'(round);
-        q.basis = cur_desc.basis;
-        q.row = YW'($urandom_range(cur_desc.cfg.distance - 1));
-        q.col = YW'($urandom_range(cur_desc.cfg.distance - 1));
-        foreach (ers_list[e]) begin
-          if (ers_list[e].round == round && $urandom_range(1)) begin
-            q.row = YW'(cur_desc.basis ? ers_list[e].col : ers_list[e].row);
-            q.col = YW'(cur_desc.basis ? ers_list[e].row : ers_list[e].col);
+      // Load one layer, only of a stored round
+      if (eng_loading && eng_sweep == 0 && !load_abort && $urandom_range(
+              99
+          ) < cur_plan.layer_pct) begin
+        logic [RoundW-1:0] gap;
+        gap = stored_round - RoundW'(cur_exp.first_round + eng_t);
+        if (stored_valid && !gap[RoundW-1]) begin
+          if (!taken_at.exists(cur_exp.first_round + eng_t))
+            fail($sformatf("round %0d reported stored before it was taken", stored_round));
+          eng_t <= eng_t + 1;
+          if (eng_t + 1 == int'(start_desc.num_layers)) begin
+            eng_loading <= 1'b0;
+            load_done   <= 1'b1;
+            eng_wait    <= 1 + $urandom_range(cur_plan.decode_max);
           end
         end
-        ers_q_valid     <= 1'b1;
-        ers_q           <= q;
-        q_issued        <= 1'b1;
-        q_expect_issued <= Cfg.erasure && exp_hit(round, q.basis, q.row, q.col);
-        if (eng_loading) n_load_queries++;
       end
+
       if (eng_busy && !eng_loading && eng_wait > 0 && cur_record) begin
         eng_wait <= eng_wait - 1;
 
@@ -858,30 +718,27 @@ module tb_window_ctrl;
         if (eng_wait == 1) begin
           retire_item_t item;
           eng_busy <= 1'b0;
-          item.due        = cycle + 1 + $urandom_range(20);
-          item.basis      = cur_desc.basis;
-          item.index      = cur_desc.index;
-          item.engine     = 1'b1;
-          item.lost       = cur_abandoned || $urandom_range(99) < cur_plan.engine_lost_pct;
-          // A record with a zero carry may come without a carry write
-          item.with_carry = !item.lost && !cur_desc.final_win && $urandom_range(3) != 0;
+          item.due    = cycle + 1 + $urandom_range(20);
+          item.basis  = cur_desc.basis;
+          item.index  = cur_desc.index;
+          item.engine = 1'b1;
+          item.lost   = cur_abandoned || $urandom_range(99) < cur_plan.engine_lost_pct;
           retire_q.push_back(item);
         end
       end
-
 
       // Lost path
       if (lost_valid && lost_ready) begin
         retire_item_t item;
         check_dispatch(lost_desc, 1'b0);
+        outstanding[lost_desc.basis] = 1'b1;
         lost_busy <= 1'b1;
         lost_wait <= 1 + $urandom_range(2);
-        item.due        = cycle + 2 + $urandom_range(20);
-        item.basis      = lost_desc.basis;
-        item.index      = lost_desc.index;
-        item.engine     = 1'b0;
-        item.lost       = lost_desc.lost != LostNone;
-        item.with_carry = 1'b0;
+        item.due    = cycle + 2 + $urandom_range(20);
+        item.basis  = lost_desc.basis;
+        item.index  = lost_desc.index;
+        item.engine = 1'b0;
+        item.lost   = lost_desc.lost != LostNone;
         retire_q.push_back(item);
       end
       lost_ready <= $urandom_range(3) != 0;
@@ -892,7 +749,6 @@ module tb_window_ctrl;
 
       // Retire one record a cycle
       retire_valid <= 1'b0;
-      carry_valid  <= 1'b0;
       if (retire_q.size() != 0 && retire_q[0].due <= cycle) begin
         retire_item_t item;
         item = retire_q.pop_front();
@@ -902,14 +758,7 @@ module tb_window_ctrl;
         retire.index  <= WinIdxW'(item.index);
         retire.engine <= item.engine;
         retire.lost   <= item.lost;
-        if (item.with_carry) begin
-          logic [FrameBits-1:0] value;
-          for (int w = 0; w < FrameBits; w += 32) value[w+:32] = $urandom();
-          carry_valid <= 1'b1;
-          carry_basis <= item.basis;
-          carry       <= value;
-          carry_model[item.basis] = value;
-        end
+        outstanding[item.basis] = 1'b0;
         if (item.engine && item.lost) begin
           prev_lost[item.basis] = 1'b1;
           sess_lost[item.basis] = 1'b1;
@@ -921,24 +770,19 @@ module tb_window_ctrl;
       eng_loading  <= 1'b0;
       eng_wait     <= 0;
       eng_sweep    <= 0;
+      load_done    <= 1'b0;
       abandon_want <= 1'b0;
       cur_loaded = 1'b0;
       lost_busy    <= 1'b0;
       lost_wait    <= 0;
-      layer_ready  <= 1'b0;
       lost_ready   <= 1'b0;
       retire_valid <= 1'b0;
-      carry_valid  <= 1'b0;
-      ers_q_valid  <= 1'b0;
-      q_issued     <= 1'b0;
-      q_pending    <= 1'b0;
-      q_pending2   <= 1'b0;
       retire_q.delete();
       exp_q[0].delete();
       exp_q[1].delete();
-      carry_model = '{default: '0};
       prev_lost   = '{1'b0, 1'b0};
       sess_lost   = '{1'b0, 1'b0};
+      outstanding = '{1'b0, 1'b0};
     end
   end
 
@@ -966,78 +810,32 @@ module tb_window_ctrl;
     end
   end
 
-  // The ring guard never holds the ingress
+  // The ring guard never holds the ingress, and a round is reported stored
+  // only once its event has been taken
   always @(posedge clk) begin
     if (rst_n && begin_valid && !begin_ready) begin
       n_begin_stall++;
       fail($sformatf("begin of round %0d held", begin_req.round));
     end
+    if (rst_n && stored_valid) begin
+      logic [RoundW-1:0] ahead;
+      ahead = stored_round - RoundW'(last_taken);
+      if (!taken_any || (ahead != '0 && !ahead[RoundW-1]))
+        fail($sformatf("round %0d reported stored, last taken %0d", stored_round, last_taken));
+    end
   end
 
   // Ingress model
-  task automatic write_words(plan_t p, bit basis, int unsigned r, int unsigned slot, bit tainted);
-    logic [FrameBits-1:0] frame;
-    frame = '0;
-    for (int k = 0; k < int'(words_of(p.d)); k++) begin
-      logic [63:0] data;
-      data = tainted ? 64'd0 : {$urandom(), $urandom()};
-      word_valid <= 1'b1;
-      word.basis <= basis;
-      word.index <= 2'(k);
-      word.slot  <= SlotW'(slot);
-      word.data  <= data;
-      do @(posedge clk); while (!word_ready);
-      if (k < 2) frame[64*k+:64] = data;
-      else frame[FrameBits-1:128] = data[FrameBits-129:0];
-    end
-    mem[basis][r] = frame;
-  endtask
-
-  // Erasure bitmap of one round: scattered qubits, sometimes whole data rows
-  // or columns, or nothing at all with the erasure flag still set
-  task automatic make_erasure(plan_t p, int unsigned r, output logic [16:0] rows[17],
-                              output bit flagged);
-    foreach (rows[i]) rows[i] = '0;
-    flagged = $urandom_range(99) < 70;
-    if (!flagged) return;
-    if ($urandom_range(99) < p.ers_lines_pct) begin
-      int unsigned line = $urandom_range(p.d - 1);
-      n_line_rounds++;
-      if ($urandom_range(1)) begin
-        for (int c = 0; c < int'(p.d); c++) rows[line][c] = 1'b1;
-      end else begin
-        for (int q = 0; q < int'(p.d); q++) rows[q][line] = 1'b1;
-      end
-    end
-    for (int unsigned i = $urandom_range(p.ers_max); i > 0; i--) begin
-      rows[$urandom_range(p.d-1)][$urandom_range(p.d-1)] = 1'b1;
-    end
-    for (int q = 0; q < int'(p.d); q++) begin
-      for (int c = 0; c < int'(p.d); c++) begin
-        if (rows[q][c]) begin
-          ers_t e;
-          e.round = r;
-          e.row   = q;
-          e.col   = c;
-          ers_list.push_back(e);
-        end
-      end
-    end
-  endtask
-
   task automatic send_round(plan_t p, int unsigned layer, bit session_start, bit last_round,
                             bit readout, bit tainted, bit sess_tainted, bit raw_obs,
                             sess_cfg_t cfg);
     int unsigned r = round_ctr;
     int unsigned slot = r % Ring;
     int unsigned ers_slot = r % ErsRing;
-    logic [16:0] rows[17];
-    bit flagged = 1'b0;
+    bit flagged = !readout && $urandom_range(99) < 70;
+    int unsigned held = 0;
 
-    if (!readout) make_erasure(p, r, rows, flagged);
-
-    // Ring guard check before any word of the round is written. A readout
-    // takes a slot of both rings, with no erasure.
+    // Ring guard check before any word of the round is written
     begin_valid <= 1'b1;
     begin_req.round <= RoundW'(r);
     begin_req.slot <= SlotW'(slot);
@@ -1048,31 +846,8 @@ module tb_window_ctrl;
     max_begun = r;
     begun_any = 1'b1;
 
-    // Event words of both bases, only the session basis for the readout
-    for (int b = 0; b < 2; b++) begin
-      if (!readout || b == int'(p.sb)) write_words(p, 1'(b), r, slot, tainted);
-    end
-    word_valid <= 1'b0;
-
-    // Erasure words of this round, rows 2k and 2k+1 at stride 32, sometimes
-    // with idle cycles between them
-    if (flagged) begin
-      for (int k = 0; k < (int'(p.d) + 1) / 2; k++) begin
-        logic [63:0] data = '0;
-        data[16:0] = rows[2*k];
-        if (2 * k + 1 < 17) data[48:32] = rows[2*k+1];
-        ers_word_valid <= 1'b1;
-        ers_word.slot  <= ErsSlotW'(ers_slot);
-        ers_word.index <= ErsWordW'(k);
-        ers_word.data  <= data;
-        @(posedge clk);
-        if ($urandom_range(3) == 0) begin
-          ers_word_valid <= 1'b0;
-          repeat (1 + $urandom_range(2)) @(posedge clk);
-        end
-      end
-      ers_word_valid <= 1'b0;
-    end
+    // Event and erasure words go to the store meanwhile
+    repeat (2 + (p.d + 8) / 8 * (readout ? 1 : 2) + (flagged ? (p.d + 1) / 2 : 0)) @(posedge clk);
 
     // Round event
     arrival_of[r] = now;
@@ -1090,8 +865,14 @@ module tb_window_ctrl;
     round_evt.raw_observable <= readout && raw_obs;
     round_evt.arrival <= now;
     round_evt.cfg <= cfg;
-    do @(posedge clk); while (!round_ready);
+    do begin
+      @(posedge clk);
+      if (!round_ready) held++;
+    end while (!round_ready);
+    if (held != 0) n_round_hold++;
     taken_at[r] = cycle;
+    last_taken  = r;
+    taken_any   = 1'b1;
     round_valid <= 1'b0;
     round_ctr++;
     rounds_done = round_ctr;
@@ -1132,8 +913,6 @@ module tb_window_ctrl;
     p.gap = 20;
     p.decode_max = 40;
     p.layer_pct = 80;
-    p.ers_max = 1;
-    p.ers_lines_pct = 5;
     p.taint_layer = -1;
     p.order_taint_layer = -1;
     p.engine_lost_pct = 0;
@@ -1142,31 +921,30 @@ module tb_window_ctrl;
   endfunction
 
   // Reset in the middle of a session. The ingress restarts its round count,
-  // and the erasure list and every window in flight are gone.
+  // and every window in flight is gone.
   task automatic reset_all();
     @(posedge clk);
     if (engine_busy) n_reset_busy++;
-    if (!store_idle) n_reset_loading++;
-    if (u_window_ctrl.count_q[0] != '0 || u_window_ctrl.count_q[1] != '0) n_reset_queued++;
+    if (eng_loading) n_reset_loading++;
+    if (!(&u_window_ctrl.queue_empty)) n_reset_queued++;
     if (eng_busy && eng_loading && cur_early && !cur_ready) n_reset_early++;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     round_ctr   = 0;
     rounds_done = 0;
+    last_taken  = 0;
+    taken_any   = 1'b0;
     max_begun   = 0;
     load_begun  = 0;
     begun_prev  = 0;
     begun_any   = 1'b0;
-    ers_list.delete();
     dropped.delete();
     arrival_of.delete();
     taken_at.delete();
-    mem[0].delete();
-    mem[1].delete();
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    if (start || lost_valid || engine_busy || cand_valid != '0 || !store_idle || layer_valid ||
-        stored_valid || load_abort || record_start) begin
+    if (start || lost_valid || engine_busy || cand_valid != '0 || stored_valid || load_abort ||
+        record_start) begin
       fail("window state left over after reset");
     end
     n_resets++;
@@ -1189,23 +967,15 @@ module tb_window_ctrl;
   initial begin
     plan_t p;
     int unsigned seed;
-    begin_valid    = 1'b0;
-    begin_req      = '0;
-    round_valid    = 1'b0;
-    round_evt      = '0;
-    word_valid     = 1'b0;
-    word           = '0;
-    ers_word_valid = 1'b0;
-    ers_word       = '0;
-    layer_ready    = 1'b0;
-    lost_ready     = 1'b0;
-    retire_valid   = 1'b0;
-    retire         = '0;
-    carry_valid    = 1'b0;
-    carry_basis    = 1'b0;
-    carry          = '0;
-    ers_q_valid    = 1'b0;
-    ers_q          = '0;
+    int unsigned early_finals;
+    begin_valid  = 1'b0;
+    begin_req    = '0;
+    round_valid  = 1'b0;
+    round_evt    = '0;
+    lost_ready   = 1'b0;
+    retire_valid = 1'b0;
+    retire       = '0;
+    load_done    = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
     cur_plan = mk(3, 0, 1, 1, 1);
@@ -1232,6 +1002,31 @@ module tb_window_ctrl;
     run_session(mk(15, 1, 5, 5, 17));
     drain();
 
+    // Session ends at d = 17 with C = B = 17, for every residue of the
+    // session length modulo C, at one round per 600 cycles and with an
+    // engine that finishes the other basis's final before the readout. The
+    // session-basis final must then be loaded early, before the readout.
+    for (int unsigned residue = 0; residue < 17; residue++) begin
+      p = mk(17, 1'(residue % 2), 17, 17, 34 + residue);
+      p.gap = 560;
+      p.decode_max = 300;
+      early_finals = n_early_final;
+      run_session(p);
+      drain();
+      if (n_early_final != early_finals + 1)
+        fail($sformatf(
+             "session of %0d rounds: session-basis final not loaded before the readout", p.r));
+    end
+
+    // The same session ends with a slow engine, so the final windows queue
+    for (int unsigned residue = 0; residue < 17; residue++) begin
+      p = mk(17, 1'(residue % 2), 17, 17, 51 + residue);
+      p.gap = 100;
+      p.decode_max = 900;
+      run_session(p);
+    end
+    drain();
+
     // A tainted round, and a session tainted by a dropped packet only
     p = mk(5, 0, 3, 3, 30);
     p.taint_layer = 10;
@@ -1241,6 +1036,11 @@ module tb_window_ctrl;
     run_session(p);
     p = mk(9, 1, 4, 4, 20);
     p.order_taint_layer = 8;
+    run_session(p);
+    p = mk(17, 0, 17, 17, 40);
+    p.taint_layer = 39;
+    p.gap = 560;
+    p.decode_max = 300;
     run_session(p);
     drain();
 
@@ -1253,22 +1053,10 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
-    // Dense erasure with whole rows and columns: the ring has no limit of its own
-    p = mk(17, 0, 17, 17, 80);
-    p.ers_max = 60;
-    p.ers_lines_pct = 50;
-    run_session(p);
-    p = mk(17, 1, 5, 9, 60);
-    p.ers_max = 300;
-    p.ers_lines_pct = 30;
-    run_session(p);
-    drain();
-
     // Slow decode of long windows: the erasure ring guard abandons them
     p = mk(17, 1, 3, 31, 120);
     p.decode_max = 5000;
     p.gap = 10;
-    p.ers_max = 4;
     run_session(p);
     drain();
 
@@ -1279,12 +1067,11 @@ module tb_window_ctrl;
       p = mk(9, 1'(i), 17, 17, 200);
       p.decode_max = 1500 + 500 * i;
       p.gap = 100;
-      p.ers_max = 2;
       run_session(p);
     end
     drain();
 
-    // Slow engine: queue overflow and ring guard
+    // Slow engine: full queues hold the round events, and the ring guard
     p = mk(5, 0, 1, 3, 90);
     p.decode_max = 3000;
     run_session(p);
@@ -1305,7 +1092,6 @@ module tb_window_ctrl;
     // Reset with windows waiting, loading early, loading and decoding
     p = mk(9, 0, 2, 4, 60);
     p.decode_max = 800;
-    p.ers_max = 2;
     p.cut_after = 40;
     run_session(p);
     reset_all();
@@ -1346,21 +1132,17 @@ module tb_window_ctrl;
     $display("sessions %0d, started %0d, empty finals %0d", n_sessions, n_started, n_empty);
     $display("resets %0d, engine busy %0d, load running %0d, early load %0d, windows queued %0d",
              n_resets, n_reset_busy, n_reset_loading, n_reset_early, n_reset_queued);
-    $display("lost: malformed %0d, ring guard %0d, queue %0d", n_lost_reason[1], n_lost_reason[5],
-             n_lost_reason[6]);
-    $display("early starts %0d, dropped %0d, redone %0d, load guard aborts %0d, abandoned %0d",
-             n_early, n_early_drop, n_early_redone, n_guard_abort, n_abandon);
-    $display("carry applied %0d, open bottom after loss %0d, begin stalls %0d", n_carry_applied,
-             n_open_after_lost, n_begin_stall);
-    $display("cycles a load waited for a carry write %0d", n_carry_wait);
-    $display("erased layers %0d, line rounds %0d, query hits %0d, queries during loads %0d",
-             n_erased_layers, n_line_rounds, n_query_hits, n_load_queries);
-    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] == 0 || n_empty == 0 ||
-        n_carry_applied == 0 || n_carry_wait == 0 || n_open_after_lost == 0 || n_reset_busy == 0 ||
-        n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 || n_early == 0 ||
-        n_early_drop == 0 || n_early_redone == 0 || n_guard_abort == 0 || n_abandon < 10 ||
-        (Cfg.erasure && (n_erased_layers == 0 || n_query_hits == 0 || n_line_rounds == 0 ||
-                         n_load_queries == 0))) begin
+    $display("lost: malformed %0d, ring guard %0d", n_lost_reason[1], n_lost_reason[5]);
+    $display("early starts %0d, dropped %0d, redone %0d, early finals %0d", n_early, n_early_drop,
+             n_early_redone, n_early_final);
+    $display("load guard aborts %0d, abandoned %0d, open bottom after loss %0d", n_guard_abort,
+             n_abandon, n_open_after_lost);
+    $display("starts with a window waiting behind %0d, round events held %0d, begin stalls %0d",
+             n_two_waiting, n_round_hold, n_begin_stall);
+    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_empty == 0 || n_open_after_lost == 0 ||
+        n_reset_busy == 0 || n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 ||
+        n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
+        n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
