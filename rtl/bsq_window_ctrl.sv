@@ -66,9 +66,27 @@ module bsq_window_ctrl
   // the last entry of a closed basis.
   typedef struct packed {
     entry_lost_e      lost;
-    logic             armed;
     logic [TimeW-1:0] ready_time;
   } entry_t;
+
+  // Descriptor of the window in the engine or on the lost path. The commit
+  // length and the top follow from the final flag.
+  typedef struct packed {
+    logic                basis;
+    logic [WinIdxW-1:0]  index;
+    logic [RoundW-1:0]   first_round;
+    logic [RoundW-1:0]   first_layer;
+    logic [SlotW-1:0]    first_slot;
+    logic [ErsSlotW-1:0] first_ers_slot;
+    logic [WinLenW-1:0]  num_layers;
+    logic                open_bottom;
+    logic                final_win;
+    logic                obs_invalid;
+    logic                raw_observable;
+    entry_lost_e         lost;
+    logic [TimeW-1:0]    ready_time;
+    sess_cfg_t           cfg;
+  } held_t;
 
   function automatic lost_e entry_reason(entry_lost_e code);
     unique case (code)
@@ -187,7 +205,6 @@ module bsq_window_ctrl
   logic        [CountdownW-1:0] countdown_q  [2];
   logic        [           1:0] make;
   logic        [           1:0] make_closing;
-  logic        [           1:0] make_good;
   entry_lost_e [           1:0] make_lost;
 
   for (genvar b = 0; b < 2; b++) begin : g_schedule
@@ -198,7 +215,7 @@ module bsq_window_ctrl
     logic [CountdownW-1:0] count;
     logic                  regular;
     logic                  closing;
-    logic [CountdownW-1:0] final_layers;
+    logic [   WinLenW-1:0] final_layers;
     logic [   WinLenW-1:0] layers;
     logic                  tainted;
 
@@ -217,8 +234,8 @@ module bsq_window_ctrl
     assign closing = open && (is_session ? round_i.readout : round_i.last_round && !round_i.readout);
 
     // Layers from the next commit start to this round
-    assign final_layers = CountdownW'(len) - count;
-    assign layers = regular ? len : final_layers[WinLenW-1:0];
+    assign final_layers = WinLenW'(CountdownW'(len) - count);
+    assign layers = regular ? len : final_layers;
 
     // A bad round among the window's layers, or anywhere in the session for
     // the session-basis final, whose closed layer depends on every round
@@ -237,7 +254,6 @@ module bsq_window_ctrl
       end
     end
 
-    assign make_good[b] = make_lost[b] == EntryGood && layers != '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -248,32 +264,34 @@ module bsq_window_ctrl
         open_q[b] <= !closing;
         made_q[b] <= made || regular || closing;
         if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
-        else if (closing) countdown_q[b] <= final_layers;
+        else if (closing) countdown_q[b] <= count;
         else countdown_q[b] <= count - 1'b1;
       end
     end
   end
 
   // Dispatch state
-  logic                             desc_valid_q;
-  logic                             start_q;
-  logic                             lost_valid_q;
-  logic                             engine_busy_q;
-  logic                             loading_q;
-  logic                             early_q;
-  logic                             early_ready_q;
-  logic                             abandoned_q;
-  logic                             abort_q;
-  logic                             abandon_q;
-  logic                             record_q;
-  logic  [       1:0]               wait_retire_q;
-  logic  [       1:0]               prev_lost_q;
-  logic  [       1:0]               sess_lost_q;
-  desc_t                            desc_q;
-  logic  [       1:0][  RoundW-1:0] head_layer_q;
-  logic  [       1:0][ WinIdxW-1:0] head_index_q;
-  logic  [       1:0][   SlotW-1:0] head_slot_q;
-  logic  [       1:0][ErsSlotW-1:0] head_ers_slot_q;
+  logic                      start_q;
+  logic                      lost_valid_q;
+  logic                      engine_busy_q;
+  logic                      loading_q;
+  logic                      early_q;
+  logic                      early_ready_q;
+  logic                      abandoned_q;
+  logic                      abort_q;
+  logic                      abandon_q;
+  logic                      record_q;
+  logic  [1:0]               wait_retire_q;
+  logic  [1:0]               prev_lost_q;
+  logic  [1:0]               sess_lost_q;
+  logic  [1:0][  RoundW-1:0] head_layer_q;
+  logic  [1:0][ WinIdxW-1:0] head_index_q;
+  logic  [1:0][   SlotW-1:0] head_slot_q;
+  logic  [1:0][ErsSlotW-1:0] head_ers_slot_q;
+  held_t                     held_q;
+  logic                      desc_valid;
+
+  assign desc_valid = start_q || lost_valid_q;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -281,16 +299,16 @@ module bsq_window_ctrl
   // the record source to close as lost. A window whose record retires in this
   // cycle is past the guard, and so is one without an erased qubit, because
   // the engine reads no erasure row for it after load.
-  logic                             begin_take;
-  logic                             retire_engine;
-  logic  [RoundW-1:0]               engine_gap;
-  logic                             load_conflict;
-  logic                             decode_conflict;
-  logic                             guard_abort;
+  logic              begin_take;
+  logic              retire_engine;
+  logic [RoundW-1:0] engine_gap;
+  logic              load_conflict;
+  logic              decode_conflict;
+  logic              guard_abort;
 
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
-  assign engine_gap = begin_i.round - desc_q.first_round;
+  assign engine_gap = begin_i.round - held_q.first_round;
   assign load_conflict = begin_take && loading_q && !engine_gap[RoundW-1] &&
       engine_gap >= RingRounds;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
@@ -310,17 +328,23 @@ module bsq_window_ctrl
   logic        [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
-    entry_t                  entry_q   [QueueDepth];
+    entry_t                  entry_q     [QueueDepth];
     logic   [QueueDepth-1:0] valid_q;
     logic                    head_q;
     logic                    tail;
-    logic   [QueueDepth-1:0] good;
-    logic   [QueueDepth-1:0] guard_hit;
+    logic                    newest;
     logic                    push;
+    logic   [   WinLenW-1:0] head_commit;
+    logic   [     SlotW-1:0] slot        [QueueDepth];
+    logic                    empty_final;
+    logic   [     SlotW-1:0] tail_slot;
+    logic   [QueueDepth-1:0] guarded;
+    logic   [QueueDepth-1:0] guard_hit;
 
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
     assign push   = make[b] && !early_taken[b];
     assign tail   = valid_q[head_q] ? !head_q : head_q;
+    assign newest = valid_q[!head_q] ? !head_q : head_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -335,27 +359,31 @@ module bsq_window_ctrl
       end
     end
 
-    // Every begin moves the event ring on by one slot, so a good window of L
-    // layers loses its first slot at the begin after the next 39 - L. The
-    // erasure ring is deeper, so counting event slots is enough. An empty
-    // final window has nothing to lose.
-    for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
-      logic             write;
-      logic [SlotW-1:0] guard_q;
+    // Every begin moves the event ring on by one slot, so a waiting window
+    // first loses data when the round of its first event slot comes around
+    // again. The erasure ring is deeper, so comparing event slots is enough.
+    // The head window starts at the cursor and the one behind it a commit
+    // length later. An empty final window has nothing to lose.
+    assign head_commit = (head_index_q[b] == '0 && cfg_q.basis != 1'(b)) ?
+        (cfg_q.commit_len + 1'b1) >> 1 : cfg_q.commit_len;
+    assign empty_final = !open_q[b] && countdown_q[b] == CountdownW'(regular_len(
+        cfg_q, 1'(b), 1'b1
+    ));
+    assign tail_slot = slot_step(head_slot_q[b], head_commit);
+    assign slot[0] = head_q ? tail_slot : head_slot_q[b];
+    assign slot[1] = head_q ? head_slot_q[b] : tail_slot;
 
-      assign write = push && tail == 1'(i);
-      assign good[i] = valid_q[i] && entry_q[i].lost == EntryGood;
-      assign guard_hit[i] = begin_take && good[i] && entry_q[i].armed && guard_q == '0;
+    for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
+      assign guarded[i] = valid_q[i] && entry_q[i].lost == EntryGood &&
+          !(empty_final && newest == 1'(i));
+      assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == slot[i];
 
       always_ff @(posedge clk_i) begin
-        if (write) begin
+        if (push && tail == 1'(i)) begin
           entry_q[i].lost       <= make_lost[b];
-          entry_q[i].armed      <= make_good[b];
           entry_q[i].ready_time <= round_i.arrival;
-          guard_q               <= SlotW'(RingSlots) - SlotW'(g_schedule[b].layers);
-        end else begin
-          if (guard_hit[i]) entry_q[i].lost <= EntryRingGuard;
-          if (begin_take && guard_q != '0) guard_q <= guard_q - 1'b1;
+        end else if (guard_hit[i]) begin
+          entry_q[i].lost <= EntryRingGuard;
         end
       end
     end
@@ -372,17 +400,12 @@ module bsq_window_ctrl
   // once that basis has no record outstanding, so its carry is in the store.
   // After the last syndrome round only the session basis is open, and its
   // final window is started with the shape it will have at the readout.
-  logic                   dispatch_free;
-  logic                   early_basis;
-  logic  [CountdownW-1:0] early_order;
-  logic                   early_final;
-  logic                   early_go;
-  logic                   early_first;
-  logic  [   WinLenW-1:0] early_len;
-  logic  [   WinLenW-1:0] early_layers;
-  desc_t                  early_desc;
+  logic                  dispatch_free;
+  logic                  early_basis;
+  logic [CountdownW-1:0] early_order;
+  logic                  early_go;
 
-  assign dispatch_free = init_done_i && !engine_busy_q && !desc_valid_q && !grant_valid_i;
+  assign dispatch_free = init_done_i && !engine_busy_q && !desc_valid && !grant_valid_i;
   assign early_order   = countdown_q[1] - countdown_q[0];
 
   always_comb begin
@@ -393,29 +416,52 @@ module bsq_window_ctrl
     endcase
   end
 
-  assign early_final = open_q != 2'b11;
-  assign early_first = head_index_q[early_basis] == '0;
-  assign early_len = regular_len(cfg_q, early_basis, early_first);
-  assign early_layers = early_final ? WinLenW'(early_len - countdown_q[early_basis]) : early_len;
-
   // A round taken in this cycle may complete the window, so the start waits
   assign early_go = dispatch_free && engine_idle_i && &queue_empty && !round_valid_i &&
       |open_q && !wait_retire_q[early_basis];
 
+  // The granted head or the early window as a descriptor, from the cursor of
+  // its basis. A final window's layers are those left from the cursor to the
+  // countdown's round.
+  logic                      pick_basis;
+  logic                      pick_first;
+  logic                      pick_session;
+  logic                      pick_final;
+  logic        [WinLenW-1:0] pick_len;
+  logic        [WinLenW-1:0] pick_rest;
+  logic        [WinLenW-1:0] pick_layers;
+  logic        [WinLenW-1:0] pick_commit;
+  entry_lost_e               pick_lost;
+  logic                      grant_start;
+  held_t                     pick_desc;
+
+  assign pick_basis   = grant_valid_i ? grant_basis_i : early_basis;
+  assign pick_first   = head_index_q[pick_basis] == '0;
+  assign pick_session = cfg_q.basis == pick_basis;
+  assign pick_final   = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
+  assign pick_len     = regular_len(cfg_q, pick_basis, pick_first);
+  assign pick_rest    = WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
+  assign pick_layers  = pick_final ? pick_rest : pick_len;
+  assign pick_commit  = pick_final ? pick_layers : pick_len - cfg_q.buffer_len;
+  assign pick_lost    = grant_valid_i ? head_lost[pick_basis] : EntryGood;
+  assign grant_start  = pick_lost == EntryGood && pick_layers != '0;
+
   always_comb begin
-    early_desc                = '0;
-    early_desc.basis          = early_basis;
-    early_desc.index          = head_index_q[early_basis];
-    early_desc.first_layer    = head_layer_q[early_basis];
-    early_desc.first_round    = start_round_q + head_layer_q[early_basis];
-    early_desc.first_slot     = head_slot_q[early_basis];
-    early_desc.first_ers_slot = head_ers_slot_q[early_basis];
-    early_desc.num_layers     = early_layers;
-    early_desc.final_win      = early_final;
-    early_desc.open_bottom    = early_first ? cfg_q.basis != early_basis : prev_lost_q[early_basis];
-    early_desc.obs_invalid    = early_final && !early_first && sess_lost_q[early_basis];
-    early_desc.lost           = LostNone;
-    early_desc.cfg            = cfg_q;
+    pick_desc.basis = pick_basis;
+    pick_desc.index = head_index_q[pick_basis];
+    pick_desc.first_layer = head_layer_q[pick_basis];
+    pick_desc.first_round = start_round_q + head_layer_q[pick_basis];
+    pick_desc.first_slot = head_slot_q[pick_basis];
+    pick_desc.first_ers_slot = head_ers_slot_q[pick_basis];
+    pick_desc.num_layers = pick_layers;
+    pick_desc.final_win = pick_final;
+    pick_desc.open_bottom = pick_first ? !pick_session : prev_lost_q[pick_basis];
+    pick_desc.obs_invalid    = pick_final && pick_session &&
+        (pick_lost != EntryGood || (sess_lost_q[pick_basis] && !pick_first));
+    pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
+    pick_desc.lost = pick_lost;
+    pick_desc.ready_time = head_entry[pick_basis].ready_time;
+    pick_desc.cfg = cfg_q;
   end
 
   // The early window becomes ready with the predicted shape, or the load is
@@ -425,13 +471,13 @@ module bsq_window_ctrl
   logic early_miss;
 
   assign early_pending = early_q && !early_ready_q;
-  assign early_match = early_pending && make[desc_q.basis] &&
-      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
+  assign early_match = early_pending && make[held_q.basis] &&
+      make_lost[held_q.basis] == EntryGood && make_closing[held_q.basis] == held_q.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_q.basis] = early_match;
+    early_taken[held_q.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
@@ -440,52 +486,13 @@ module bsq_window_ctrl
     assign cand_time_o[b]  = head_entry[b].ready_time;
   end
 
-  // Granted head as a descriptor
-  logic                grant_first;
-  logic                grant_session;
-  logic                grant_final;
-  logic                grant_lost;
-  logic  [WinLenW-1:0] grant_layers;
-  logic  [WinLenW-1:0] grant_commit;
-  logic                grant_start;
-  desc_t               grant_desc;
-
-  assign grant_first = head_index_q[grant_basis_i] == '0;
-  assign grant_session = cfg_q.basis == grant_basis_i;
-  assign grant_final = head_final[grant_basis_i];
-  assign grant_lost = head_lost[grant_basis_i] != EntryGood;
-  assign grant_layers = grant_final ? countdown_q[grant_basis_i][WinLenW-1:0] : regular_len(
-      cfg_q, grant_basis_i, grant_first
-  );
-  assign grant_commit = grant_final ? grant_layers : grant_layers - cfg_q.buffer_len;
-  assign grant_start = !grant_lost && grant_layers != '0;
-
-  always_comb begin
-    grant_desc = '0;
-    grant_desc.basis = grant_basis_i;
-    grant_desc.index = head_index_q[grant_basis_i];
-    grant_desc.first_layer = head_layer_q[grant_basis_i];
-    grant_desc.first_round = start_round_q + head_layer_q[grant_basis_i];
-    grant_desc.first_slot = head_slot_q[grant_basis_i];
-    grant_desc.first_ers_slot = head_ers_slot_q[grant_basis_i];
-    grant_desc.num_layers = grant_layers;
-    grant_desc.final_win = grant_final;
-    grant_desc.open_bottom = grant_first ? !grant_session : prev_lost_q[grant_basis_i];
-    grant_desc.obs_invalid    = grant_final && grant_session &&
-        (grant_lost || (sess_lost_q[grant_basis_i] && !grant_first));
-    grant_desc.raw_observable = grant_final && grant_session && raw_observable_q;
-    grant_desc.lost = entry_reason(head_lost[grant_basis_i]);
-    grant_desc.ready_time = head_entry[grant_basis_i].ready_time;
-    grant_desc.cfg = cfg_q;
-  end
-
-  // Fields derived from the stored descriptor
+  // Fields derived from the held descriptor
   logic               desc_session_final;
   logic [WinLenW-1:0] desc_commit;
 
-  assign desc_session_final = desc_q.final_win && desc_q.basis == desc_q.cfg.basis;
-  assign desc_commit = desc_q.final_win ? desc_q.num_layers :
-      desc_q.num_layers - desc_q.cfg.buffer_len;
+  assign desc_session_final = held_q.final_win && held_q.basis == held_q.cfg.basis;
+  assign desc_commit = held_q.final_win ? held_q.num_layers :
+      held_q.num_layers - held_q.cfg.buffer_len;
 
   // Cursor step of a dispatched window
   logic               step_valid;
@@ -493,18 +500,17 @@ module bsq_window_ctrl
   logic [WinLenW-1:0] step_commit;
 
   assign step_valid = grant_valid_i || early_match;
-  assign step_basis = grant_valid_i ? grant_basis_i : desc_q.basis;
-  assign step_commit = grant_valid_i ? grant_commit : desc_commit;
+  assign step_basis = grant_valid_i ? grant_basis_i : held_q.basis;
+  assign step_commit = grant_valid_i ? pick_commit : desc_commit;
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_q.basis && retire_i.index == desc_q.index;
+      retire_i.basis == held_q.basis && retire_i.index == held_q.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_valid_q    <= 1'b0;
       start_q         <= 1'b0;
       lost_valid_q    <= 1'b0;
       engine_busy_q   <= 1'b0;
@@ -527,11 +533,7 @@ module bsq_window_ctrl
       abort_q   <= 1'b0;
       abandon_q <= decode_conflict;
       record_q  <= 1'b0;
-      if (start_q && !lost_valid_q) desc_valid_q <= 1'b0;
-      if (lost_valid_q && lost_ready_i) begin
-        lost_valid_q <= 1'b0;
-        desc_valid_q <= 1'b0;
-      end
+      if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
       if (retire_engine) engine_busy_q <= 1'b0;
       if (decode_conflict) abandoned_q <= 1'b1;
 
@@ -577,9 +579,9 @@ module bsq_window_ctrl
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[desc_q.basis] <= 1'b1;
-        prev_lost_q[desc_q.basis]   <= 1'b0;
-        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && desc_q.index != '0;
+        wait_retire_q[held_q.basis] <= 1'b1;
+        prev_lost_q[held_q.basis]   <= 1'b0;
+        sess_lost_q[held_q.basis]   <= sess_lost_q[held_q.basis] && held_q.index != '0;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -593,27 +595,25 @@ module bsq_window_ctrl
         engine_busy_q <= 1'b0;
         loading_q     <= 1'b0;
         early_q       <= 1'b0;
-        desc_valid_q  <= 1'b1;
         lost_valid_q  <= 1'b1;
       end
 
       if (grant_valid_i) begin
-        desc_valid_q                 <= 1'b1;
         wait_retire_q[grant_basis_i] <= 1'b1;
-        prev_lost_q[grant_basis_i]   <= grant_lost;
-        sess_lost_q[grant_basis_i]   <= grant_lost || (sess_lost_q[grant_basis_i] && !grant_first);
+        prev_lost_q[grant_basis_i] <= pick_lost != EntryGood;
+        sess_lost_q[grant_basis_i]   <= pick_lost != EntryGood ||
+            (sess_lost_q[grant_basis_i] && !pick_first);
+        early_q <= 1'b0;
+        early_ready_q <= 1'b0;
         if (grant_start) begin
           start_q       <= 1'b1;
           engine_busy_q <= 1'b1;
           loading_q     <= 1'b1;
-          early_q       <= 1'b0;
-          early_ready_q <= 1'b0;
           abandoned_q   <= 1'b0;
         end else begin
           lost_valid_q <= 1'b1;
         end
       end else if (early_go) begin
-        desc_valid_q  <= 1'b1;
         start_q       <= 1'b1;
         engine_busy_q <= 1'b1;
         loading_q     <= 1'b1;
@@ -624,31 +624,43 @@ module bsq_window_ctrl
     end
   end
 
-  // Descriptor register, qualified by start, record_start and lost_valid. Every
+  // Held descriptor, qualified by start, record_start and lost_valid. Every
   // path that raises them writes it first, and it holds while the engine or
   // the lost path has the window.
   always_ff @(posedge clk_i) begin
-    if (grant_valid_i) begin
-      desc_q <= grant_desc;
-    end else if (early_go) begin
-      desc_q <= early_desc;
+    if (grant_valid_i || early_go) begin
+      held_q <= pick_desc;
     end else begin
       if (early_match) begin
-        desc_q.ready_time     <= round_i.arrival;
-        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
+        held_q.ready_time     <= round_i.arrival;
+        held_q.raw_observable <= held_q.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        desc_q.lost        <= LostRingGuard;
-        desc_q.obs_invalid <= desc_session_final;
+        held_q.lost        <= EntryRingGuard;
+        held_q.obs_invalid <= desc_session_final;
       end
     end
   end
 
   always_comb begin
-    desc_o               = desc_q;
-    desc_o.commit_layers = desc_commit;
-    desc_o.open_top      = !desc_session_final;
-    desc_o.session_final = desc_session_final;
+    desc_o                = '0;
+    desc_o.basis          = held_q.basis;
+    desc_o.index          = held_q.index;
+    desc_o.first_round    = held_q.first_round;
+    desc_o.first_layer    = held_q.first_layer;
+    desc_o.first_slot     = held_q.first_slot;
+    desc_o.first_ers_slot = held_q.first_ers_slot;
+    desc_o.num_layers     = held_q.num_layers;
+    desc_o.commit_layers  = desc_commit;
+    desc_o.open_bottom    = held_q.open_bottom;
+    desc_o.open_top       = !desc_session_final;
+    desc_o.final_win      = held_q.final_win;
+    desc_o.session_final  = desc_session_final;
+    desc_o.obs_invalid    = held_q.obs_invalid;
+    desc_o.raw_observable = held_q.raw_observable;
+    desc_o.lost           = entry_reason(held_q.lost);
+    desc_o.ready_time     = held_q.ready_time;
+    desc_o.cfg            = held_q.cfg;
   end
 
   assign start_o        = start_q;
@@ -675,8 +687,7 @@ module bsq_window_ctrl
   // Unused fields
   logic unused;
   assign unused = ^{Cfg, retire_i, begin_i.slot, begin_i.ers_slot, begin_i.erasure,
-                    round_i.erasure, round_i.erasure_lost, desc_q.commit_layers,
-                    desc_q.open_top, desc_q.session_final};
+                    round_i.erasure, round_i.erasure_lost};
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < 2; b++) begin : g_assert
@@ -708,7 +719,7 @@ module bsq_window_ctrl
       !(grant_valid_i && queue_empty[grant_basis_i]));
   a_grant_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(grant_valid_i && (engine_busy_q || desc_valid_q || wait_retire_q[grant_basis_i])));
+      !(grant_valid_i && (engine_busy_q || desc_valid || wait_retire_q[grant_basis_i])));
   a_one_in_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> !$past(engine_busy_q));
   a_start_when_idle :
