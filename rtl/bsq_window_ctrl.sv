@@ -69,25 +69,6 @@ module bsq_window_ctrl
     logic [TimeW-1:0] ready_time;
   } entry_t;
 
-  // Descriptor of the window in the engine or on the lost path. The commit
-  // length and the top follow from the final flag.
-  typedef struct packed {
-    logic                basis;
-    logic [WinIdxW-1:0]  index;
-    logic [RoundW-1:0]   first_round;
-    logic [RoundW-1:0]   first_layer;
-    logic [SlotW-1:0]    first_slot;
-    logic [ErsSlotW-1:0] first_ers_slot;
-    logic [WinLenW-1:0]  num_layers;
-    logic                open_bottom;
-    logic                final_win;
-    logic                obs_invalid;
-    logic                raw_observable;
-    entry_lost_e         lost;
-    logic [TimeW-1:0]    ready_time;
-    sess_cfg_t           cfg;
-  } held_t;
-
   function automatic lost_e entry_reason(entry_lost_e code);
     unique case (code)
       EntryMalformed: return LostMalformed;
@@ -95,16 +76,6 @@ module bsq_window_ctrl
       default:        return LostNone;
     endcase
   endfunction
-
-  // Takes the whole session values and uses the window sizes and basis
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [WinLenW-1:0] regular_len(sess_cfg_t cfg, logic basis, logic first);
-    logic [WinLenW-1:0] half;
-    half = (cfg.commit_len + 1'b1) >> 1;
-    if (basis != cfg.basis && first) return half + cfg.buffer_len;
-    else return cfg.commit_len + cfg.buffer_len;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot a number of rounds on, for steps below one ring
   function automatic logic [SlotW-1:0] slot_step(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
@@ -123,50 +94,40 @@ module bsq_window_ctrl
   endfunction
 
   // Cycle counter
-  logic [TimeW-1:0] now_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) now_q <= '0;
-    else now_q <= now_q + 1'b1;
+    if (!rst_ni) now_o <= '0;
+    else now_o <= now_o + 1'b1;
   end
 
-  assign now_o = now_q;
-
-  // Queue occupancy, declared early for the ready term
+  // Queue occupancy and schedule state, declared early for the ready term
   logic [1:0] queue_full;
   logic [1:0] queue_empty;
-  logic       in_session_q;
+  logic [1:0] open_q;
 
   // Round events are taken and decided in one cycle. Between sessions they
   // wait until both queues are empty, so every queued window belongs to the
-  // session values held here.
+  // session values held here. The session basis stays open from the session
+  // start to the readout.
   logic       round_take;
   logic       sess_start;
 
-  assign round_ready_o = !(|queue_full) && (in_session_q || &queue_empty);
+  assign round_ready_o = !(|queue_full) && (|open_q || &queue_empty);
   assign round_take    = round_valid_i && round_ready_o;
   assign sess_start    = round_i.session_start;
 
   // Newest stored round and session values
-  logic                   stored_valid_q;
-  logic      [RoundW-1:0] newest_round_q;
   sess_cfg_t              cfg_q;
   logic      [RoundW-1:0] start_round_q;
   logic                   raw_observable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stored_valid_q <= 1'b0;
-      in_session_q   <= 1'b0;
-    end else if (round_take) begin
-      stored_valid_q <= 1'b1;
-      in_session_q   <= !round_i.readout;
-    end
+    if (!rst_ni) stored_valid_o <= 1'b0;
+    else if (round_take) stored_valid_o <= 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
     if (round_take) begin
-      newest_round_q <= round_i.round;
+      stored_round_o <= round_i.round;
       if (sess_start) begin
         cfg_q         <= round_i.cfg;
         start_round_q <= round_i.round;
@@ -175,32 +136,43 @@ module bsq_window_ctrl
     end
   end
 
-  assign stored_valid_o = stored_valid_q;
-  assign stored_round_o = newest_round_q;
+  // Window lengths, of the session the round event belongs to and of the
+  // session of the queued windows
+  logic [WinLenW-1:0] make_full_len;
+  logic [WinLenW-1:0] make_first_len;
+  logic [WinLenW-1:0] half_commit;
+  logic [WinLenW-1:0] full_len;
+  logic [WinLenW-1:0] first_len;
 
-  // Bad rounds of the session: whether one was seen and how many rounds ago
-  logic                 taint_seen_q;
+  assign make_full_len  = round_i.cfg.commit_len + round_i.cfg.buffer_len;
+  assign make_first_len = ((round_i.cfg.commit_len + 1'b1) >> 1) + round_i.cfg.buffer_len;
+  assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
+  assign full_len       = cfg_q.commit_len + cfg_q.buffer_len;
+  assign first_len      = half_commit + cfg_q.buffer_len;
+
+  // Bad rounds of the session: rounds since the last one, saturating one
+  // below all ones, which stands for none yet
+  localparam logic [TaintAgeW-1:0] TaintNone = '1;
+
   logic [TaintAgeW-1:0] taint_age_q;
   logic                 taint_before;
 
-  assign taint_before = taint_seen_q && !sess_start;
+  assign taint_before = taint_age_q != TaintNone && !sess_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taint_seen_q <= 1'b0;
-      taint_age_q  <= '0;
+      taint_age_q <= TaintNone;
     end else if (round_take) begin
-      taint_seen_q <= taint_before || round_i.tainted;
-      if (round_i.tainted || sess_start) taint_age_q <= '0;
-      else if (!(&taint_age_q)) taint_age_q <= taint_age_q + 1'b1;
+      if (round_i.tainted) taint_age_q <= '0;
+      else if (sess_start) taint_age_q <= TaintNone;
+      else if (taint_age_q < TaintNone - 1'b1) taint_age_q <= taint_age_q + 1'b1;
     end
   end
 
   // Window schedule per basis. The countdown reaches zero on the round that
   // completes the next regular window. It steps to -1 when the session basis
-  // folds that window into its final, and once the basis closes it holds the
-  // final window's layer count for the dispatch.
-  logic        [           1:0] open_q;
+  // folds that window into its final, and it stops when the basis closes, so
+  // the final window's layers follow from it at dispatch.
   logic        [           1:0] made_q;
   logic        [CountdownW-1:0] countdown_q  [2];
   logic        [           1:0] make;
@@ -222,7 +194,7 @@ module bsq_window_ctrl
     assign is_session = round_i.cfg.basis == 1'(b);
     assign made       = made_q[b] && !sess_start;
     assign open       = open_q[b] || sess_start;
-    assign len        = regular_len(round_i.cfg, 1'(b), !made);
+    assign len        = (is_session || made) ? make_full_len : make_first_len;
 
     // The other basis has no layer 0, so its first window is one round later
     always_comb begin
@@ -254,7 +226,6 @@ module bsq_window_ctrl
       end
     end
 
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         open_q[b]      <= 1'b0;
@@ -264,34 +235,28 @@ module bsq_window_ctrl
         open_q[b] <= !closing;
         made_q[b] <= made || regular || closing;
         if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
-        else if (closing) countdown_q[b] <= count;
-        else countdown_q[b] <= count - 1'b1;
+        else if (!closing) countdown_q[b] <= count - 1'b1;
+        else countdown_q[b] <= count;
       end
     end
   end
 
   // Dispatch state
-  logic                      start_q;
-  logic                      lost_valid_q;
-  logic                      engine_busy_q;
-  logic                      loading_q;
-  logic                      early_q;
-  logic                      early_ready_q;
-  logic                      abandoned_q;
-  logic                      abort_q;
-  logic                      abandon_q;
-  logic                      record_q;
-  logic  [1:0]               wait_retire_q;
-  logic  [1:0]               prev_lost_q;
-  logic  [1:0]               sess_lost_q;
-  logic  [1:0][  RoundW-1:0] head_layer_q;
-  logic  [1:0][ WinIdxW-1:0] head_index_q;
-  logic  [1:0][   SlotW-1:0] head_slot_q;
-  logic  [1:0][ErsSlotW-1:0] head_ers_slot_q;
-  held_t                     held_q;
-  logic                      desc_valid;
+  logic                     engine_busy_q;
+  logic                     loading_q;
+  logic                     early_q;
+  logic                     early_ready_q;
+  logic                     abandoned_q;
+  logic [1:0]               wait_retire_q;
+  logic [1:0]               prev_lost_q;
+  logic [1:0]               sess_lost_q;
+  logic [1:0][  RoundW-1:0] head_layer_q;
+  logic [1:0][ WinIdxW-1:0] head_index_q;
+  logic [1:0][   SlotW-1:0] head_slot_q;
+  logic [1:0][ErsSlotW-1:0] head_ers_slot_q;
+  logic                     desc_valid;
 
-  assign desc_valid = start_q || lost_valid_q;
+  assign desc_valid = start_o || lost_valid_o;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -308,7 +273,7 @@ module bsq_window_ctrl
 
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
-  assign engine_gap = begin_i.round - held_q.first_round;
+  assign engine_gap = begin_i.round - desc_o.first_round;
   assign load_conflict = begin_take && loading_q && !engine_gap[RoundW-1] &&
       engine_gap >= RingRounds;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
@@ -322,7 +287,6 @@ module bsq_window_ctrl
   // round event until the head leaves.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
-  entry_t            head_entry  [2];
   entry_lost_e [1:0] head_lost;
   logic        [1:0] head_final;
   logic        [1:0] fault_guard;
@@ -334,10 +298,10 @@ module bsq_window_ctrl
     logic                    tail;
     logic                    newest;
     logic                    push;
-    logic   [   WinLenW-1:0] head_commit;
-    logic   [     SlotW-1:0] slot        [QueueDepth];
     logic                    empty_final;
+    logic   [   WinLenW-1:0] head_commit;
     logic   [     SlotW-1:0] tail_slot;
+    logic   [     SlotW-1:0] slot        [QueueDepth];
     logic   [QueueDepth-1:0] guarded;
     logic   [QueueDepth-1:0] guard_hit;
 
@@ -363,12 +327,12 @@ module bsq_window_ctrl
     // first loses data when the round of its first event slot comes around
     // again. The erasure ring is deeper, so comparing event slots is enough.
     // The head window starts at the cursor and the one behind it a commit
-    // length later. An empty final window has nothing to lose.
+    // length later. Only the other basis's final of a one-round session is
+    // empty, and it has nothing to lose.
+    assign empty_final = !open_q[b] && cfg_q.basis != 1'(b) &&
+        countdown_q[b] == CountdownW'(first_len);
     assign head_commit = (head_index_q[b] == '0 && cfg_q.basis != 1'(b)) ?
-        (cfg_q.commit_len + 1'b1) >> 1 : cfg_q.commit_len;
-    assign empty_final = !open_q[b] && countdown_q[b] == CountdownW'(regular_len(
-        cfg_q, 1'(b), 1'b1
-    ));
+        half_commit : cfg_q.commit_len;
     assign tail_slot = slot_step(head_slot_q[b], head_commit);
     assign slot[0] = head_q ? tail_slot : head_slot_q[b];
     assign slot[1] = head_q ? head_slot_q[b] : tail_slot;
@@ -390,7 +354,7 @@ module bsq_window_ctrl
 
     assign queue_full[b]  = &valid_q;
     assign queue_empty[b] = !(|valid_q);
-    assign head_entry[b]  = entry_q[head_q];
+    assign cand_time_o[b] = entry_q[head_q].ready_time;
     assign head_lost[b]   = guard_hit[head_q] ? EntryRingGuard : entry_q[head_q].lost;
     assign head_final[b]  = !open_q[b] && !valid_q[!head_q];
     assign fault_guard[b] = |guard_hit;
@@ -421,8 +385,8 @@ module bsq_window_ctrl
       |open_q && !wait_retire_q[early_basis];
 
   // The granted head or the early window as a descriptor, from the cursor of
-  // its basis. A final window's layers are those left from the cursor to the
-  // countdown's round.
+  // its basis. A final window holds the layers from the cursor to the round
+  // at which the countdown stopped.
   logic                      pick_basis;
   logic                      pick_first;
   logic                      pick_session;
@@ -430,23 +394,22 @@ module bsq_window_ctrl
   logic        [WinLenW-1:0] pick_len;
   logic        [WinLenW-1:0] pick_rest;
   logic        [WinLenW-1:0] pick_layers;
-  logic        [WinLenW-1:0] pick_commit;
   entry_lost_e               pick_lost;
   logic                      grant_start;
-  held_t                     pick_desc;
+  desc_t                     pick_desc;
 
   assign pick_basis   = grant_valid_i ? grant_basis_i : early_basis;
   assign pick_first   = head_index_q[pick_basis] == '0;
   assign pick_session = cfg_q.basis == pick_basis;
   assign pick_final   = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
-  assign pick_len     = regular_len(cfg_q, pick_basis, pick_first);
+  assign pick_len     = (pick_session || !pick_first) ? full_len : first_len;
   assign pick_rest    = WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
   assign pick_layers  = pick_final ? pick_rest : pick_len;
-  assign pick_commit  = pick_final ? pick_layers : pick_len - cfg_q.buffer_len;
   assign pick_lost    = grant_valid_i ? head_lost[pick_basis] : EntryGood;
   assign grant_start  = pick_lost == EntryGood && pick_layers != '0;
 
   always_comb begin
+    pick_desc = '0;
     pick_desc.basis = pick_basis;
     pick_desc.index = head_index_q[pick_basis];
     pick_desc.first_layer = head_layer_q[pick_basis];
@@ -454,13 +417,16 @@ module bsq_window_ctrl
     pick_desc.first_slot = head_slot_q[pick_basis];
     pick_desc.first_ers_slot = head_ers_slot_q[pick_basis];
     pick_desc.num_layers = pick_layers;
-    pick_desc.final_win = pick_final;
+    pick_desc.commit_layers = pick_final ? pick_layers : pick_len - cfg_q.buffer_len;
     pick_desc.open_bottom = pick_first ? !pick_session : prev_lost_q[pick_basis];
+    pick_desc.open_top = !(pick_final && pick_session);
+    pick_desc.final_win = pick_final;
+    pick_desc.session_final = pick_final && pick_session;
     pick_desc.obs_invalid    = pick_final && pick_session &&
         (pick_lost != EntryGood || (sess_lost_q[pick_basis] && !pick_first));
     pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
-    pick_desc.lost = pick_lost;
-    pick_desc.ready_time = head_entry[pick_basis].ready_time;
+    pick_desc.lost = entry_reason(pick_lost);
+    pick_desc.ready_time = cand_time_o[pick_basis];
     pick_desc.cfg = cfg_q;
   end
 
@@ -471,28 +437,17 @@ module bsq_window_ctrl
   logic early_miss;
 
   assign early_pending = early_q && !early_ready_q;
-  assign early_match = early_pending && make[held_q.basis] &&
-      make_lost[held_q.basis] == EntryGood && make_closing[held_q.basis] == held_q.final_win;
+  assign early_match = early_pending && make[desc_o.basis] &&
+      make_lost[desc_o.basis] == EntryGood && make_closing[desc_o.basis] == desc_o.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[held_q.basis] = early_match;
+    early_taken[desc_o.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
-  for (genvar b = 0; b < 2; b++) begin : g_cand
-    assign cand_valid_o[b] = dispatch_free && !queue_empty[b] && !wait_retire_q[b];
-    assign cand_time_o[b]  = head_entry[b].ready_time;
-  end
-
-  // Fields derived from the held descriptor
-  logic               desc_session_final;
-  logic [WinLenW-1:0] desc_commit;
-
-  assign desc_session_final = held_q.final_win && held_q.basis == held_q.cfg.basis;
-  assign desc_commit = held_q.final_win ? held_q.num_layers :
-      held_q.num_layers - held_q.cfg.buffer_len;
+  assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
 
   // Cursor step of a dispatched window
   logic               step_valid;
@@ -500,27 +455,27 @@ module bsq_window_ctrl
   logic [WinLenW-1:0] step_commit;
 
   assign step_valid = grant_valid_i || early_match;
-  assign step_basis = grant_valid_i ? grant_basis_i : held_q.basis;
-  assign step_commit = grant_valid_i ? pick_commit : desc_commit;
+  assign step_basis = grant_valid_i ? grant_basis_i : desc_o.basis;
+  assign step_commit = grant_valid_i ? pick_desc.commit_layers : desc_o.commit_layers;
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == held_q.basis && retire_i.index == held_q.index;
+      retire_i.basis == desc_o.basis && retire_i.index == desc_o.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q         <= 1'b0;
-      lost_valid_q    <= 1'b0;
+      start_o         <= 1'b0;
+      lost_valid_o    <= 1'b0;
+      load_abort_o    <= 1'b0;
+      abandon_o       <= 1'b0;
+      record_start_o  <= 1'b0;
       engine_busy_q   <= 1'b0;
       loading_q       <= 1'b0;
       early_q         <= 1'b0;
       early_ready_q   <= 1'b0;
       abandoned_q     <= 1'b0;
-      abort_q         <= 1'b0;
-      abandon_q       <= 1'b0;
-      record_q        <= 1'b0;
       wait_retire_q   <= '0;
       prev_lost_q     <= '0;
       sess_lost_q     <= '0;
@@ -529,11 +484,11 @@ module bsq_window_ctrl
       head_slot_q     <= '0;
       head_ers_slot_q <= '0;
     end else begin
-      start_q   <= 1'b0;
-      abort_q   <= 1'b0;
-      abandon_q <= decode_conflict;
-      record_q  <= 1'b0;
-      if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
+      start_o        <= 1'b0;
+      load_abort_o   <= 1'b0;
+      abandon_o      <= decode_conflict;
+      record_start_o <= 1'b0;
+      if (lost_valid_o && lost_ready_i) lost_valid_o <= 1'b0;
       if (retire_engine) engine_busy_q <= 1'b0;
       if (decode_conflict) abandoned_q <= 1'b1;
 
@@ -547,8 +502,8 @@ module bsq_window_ctrl
 
       // Load complete: the record source takes the final descriptor
       if (load_done_i && loading_q) begin
-        loading_q <= 1'b0;
-        record_q  <= 1'b1;
+        loading_q      <= 1'b0;
+        record_start_o <= 1'b1;
       end
 
       // Session start: the cursors restart, the queues being empty. The
@@ -579,23 +534,23 @@ module bsq_window_ctrl
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[held_q.basis] <= 1'b1;
-        prev_lost_q[held_q.basis]   <= 1'b0;
-        sess_lost_q[held_q.basis]   <= sess_lost_q[held_q.basis] && held_q.index != '0;
+        wait_retire_q[desc_o.basis] <= 1'b1;
+        prev_lost_q[desc_o.basis]   <= 1'b0;
+        sess_lost_q[desc_o.basis]   <= sess_lost_q[desc_o.basis] && desc_o.index != '0;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
       if (early_miss) begin
-        abort_q       <= 1'b1;
+        load_abort_o  <= 1'b1;
         engine_busy_q <= 1'b0;
         loading_q     <= 1'b0;
         early_q       <= 1'b0;
       end else if (guard_abort) begin
-        abort_q       <= 1'b1;
+        load_abort_o  <= 1'b1;
         engine_busy_q <= 1'b0;
         loading_q     <= 1'b0;
         early_q       <= 1'b0;
-        lost_valid_q  <= 1'b1;
+        lost_valid_o  <= 1'b1;
       end
 
       if (grant_valid_i) begin
@@ -606,15 +561,15 @@ module bsq_window_ctrl
         early_q <= 1'b0;
         early_ready_q <= 1'b0;
         if (grant_start) begin
-          start_q       <= 1'b1;
+          start_o       <= 1'b1;
           engine_busy_q <= 1'b1;
           loading_q     <= 1'b1;
           abandoned_q   <= 1'b0;
         end else begin
-          lost_valid_q <= 1'b1;
+          lost_valid_o <= 1'b1;
         end
       end else if (early_go) begin
-        start_q       <= 1'b1;
+        start_o       <= 1'b1;
         engine_busy_q <= 1'b1;
         loading_q     <= 1'b1;
         early_q       <= 1'b1;
@@ -624,51 +579,25 @@ module bsq_window_ctrl
     end
   end
 
-  // Held descriptor, qualified by start, record_start and lost_valid. Every
-  // path that raises them writes it first, and it holds while the engine or
-  // the lost path has the window.
+  // Descriptor register, qualified by start, record_start and lost_valid.
+  // Every path that raises them writes it first, and it holds while the engine
+  // or the lost path has the window.
   always_ff @(posedge clk_i) begin
     if (grant_valid_i || early_go) begin
-      held_q <= pick_desc;
+      desc_o <= pick_desc;
     end else begin
       if (early_match) begin
-        held_q.ready_time     <= round_i.arrival;
-        held_q.raw_observable <= held_q.final_win && round_i.raw_observable;
+        desc_o.ready_time     <= round_i.arrival;
+        desc_o.raw_observable <= desc_o.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        held_q.lost        <= EntryRingGuard;
-        held_q.obs_invalid <= desc_session_final;
+        desc_o.lost        <= LostRingGuard;
+        desc_o.obs_invalid <= desc_o.session_final;
       end
     end
   end
 
-  always_comb begin
-    desc_o                = '0;
-    desc_o.basis          = held_q.basis;
-    desc_o.index          = held_q.index;
-    desc_o.first_round    = held_q.first_round;
-    desc_o.first_layer    = held_q.first_layer;
-    desc_o.first_slot     = held_q.first_slot;
-    desc_o.first_ers_slot = held_q.first_ers_slot;
-    desc_o.num_layers     = held_q.num_layers;
-    desc_o.commit_layers  = desc_commit;
-    desc_o.open_bottom    = held_q.open_bottom;
-    desc_o.open_top       = !desc_session_final;
-    desc_o.final_win      = held_q.final_win;
-    desc_o.session_final  = desc_session_final;
-    desc_o.obs_invalid    = held_q.obs_invalid;
-    desc_o.raw_observable = held_q.raw_observable;
-    desc_o.lost           = entry_reason(held_q.lost);
-    desc_o.ready_time     = held_q.ready_time;
-    desc_o.cfg            = held_q.cfg;
-  end
-
-  assign start_o        = start_q;
-  assign load_abort_o   = abort_q;
-  assign record_start_o = record_q;
-  assign abandon_o      = abandon_q;
-  assign lost_valid_o   = lost_valid_q;
-  assign engine_busy_o  = engine_busy_q && (!early_q || early_ready_q);
+  assign engine_busy_o = engine_busy_q && (!early_q || early_ready_q);
 
   // Events
   logic fault_guard_q;
