@@ -61,11 +61,11 @@ module bsq_window_ctrl
     EntryRingGuard = 2'd2
   } entry_lost_e;
 
-  // A queued window keeps only its ready time and lost state. Its place in the
-  // session comes from the cursor of its basis, and a final window is always
-  // the last entry of a closed basis.
+  // A queued window keeps only its ready time, lost state and final flag.
+  // Its place in the session comes from the cursor of its basis.
   typedef struct packed {
     entry_lost_e      lost;
+    logic             final_win;
     logic [TimeW-1:0] ready_time;
   } entry_t;
 
@@ -103,36 +103,68 @@ module bsq_window_ctrl
   logic [1:0] queue_full;
   logic [1:0] queue_empty;
   logic [1:0] open_q;
+  logic [1:0] ready_make;
+  logic       pending_q;
 
-  // Round events are taken and decided in one cycle. Between sessions they
-  // wait until both queues are empty, so every queued window belongs to the
-  // session values held here. The session basis stays open from the session
-  // start to the readout.
+  // Round events are taken and decided in one cycle. An event waits only when
+  // it would make a window of a basis whose queue is full, or while windows
+  // of the previous session wait and it would make a window of the next one
+  // or start yet another session. Its ready term depends on the event, which
+  // the ingress holds in flops.
   logic       round_take;
   logic       sess_start;
+  logic       old_waiting;
 
-  assign round_ready_o = !(|queue_full) && (|open_q || &queue_empty);
-  assign round_take    = round_valid_i && round_ready_o;
-  assign sess_start    = round_i.session_start;
+  assign sess_start = round_i.session_start;
+  assign old_waiting = pending_q || (sess_start && !(&queue_empty));
+  assign round_ready_o = !(|(ready_make & queue_full)) &&
+      !(old_waiting && |ready_make) && !(pending_q && sess_start);
+  assign round_take = round_valid_i && round_ready_o;
 
-  // Newest stored round and session values
-  sess_cfg_t              cfg_q;
-  logic      [RoundW-1:0] start_round_q;
-  logic                   raw_observable_q;
+  // Session values. A session that starts while windows of the previous one
+  // wait stays pending until the queues are empty, and the cursors restart
+  // then.
+  sess_cfg_t                next_cfg_q;
+  logic      [  RoundW-1:0] next_round_q;
+  logic      [   SlotW-1:0] next_slot_q;
+  logic      [ErsSlotW-1:0] next_ers_slot_q;
+  sess_cfg_t                cfg_q;
+  logic      [  RoundW-1:0] start_round_q;
+  logic                     raw_observable_q;
+  logic                     load_session;
+  logic                     load_now;
+
+  assign load_now = round_take && sess_start && &queue_empty;
+  assign load_session = load_now || (pending_q && &queue_empty);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) stored_valid_o <= 1'b0;
-    else if (round_take) stored_valid_o <= 1'b1;
+    if (!rst_ni) begin
+      stored_valid_o <= 1'b0;
+      pending_q      <= 1'b0;
+    end else begin
+      if (round_take) stored_valid_o <= 1'b1;
+      if (round_take && sess_start && !load_now) pending_q <= 1'b1;
+      else if (load_session) pending_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (round_take) begin
       stored_round_o <= round_i.round;
       if (sess_start) begin
-        cfg_q         <= round_i.cfg;
-        start_round_q <= round_i.round;
+        next_cfg_q      <= round_i.cfg;
+        next_round_q    <= round_i.round;
+        next_slot_q     <= round_i.slot;
+        next_ers_slot_q <= round_i.ers_slot;
       end
       if (round_i.readout) raw_observable_q <= round_i.raw_observable;
+    end
+    if (load_now) begin
+      cfg_q         <= round_i.cfg;
+      start_round_q <= round_i.round;
+    end else if (load_session) begin
+      cfg_q         <= next_cfg_q;
+      start_round_q <= next_round_q;
     end
   end
 
@@ -170,11 +202,11 @@ module bsq_window_ctrl
   end
 
   // Window schedule per basis. The countdown reaches zero on the round that
-  // completes the next regular window. It steps to -1 when the session basis
-  // folds that window into its final, and it stops when the basis closes, so
-  // the final window's layers follow from it at dispatch.
+  // completes the next regular window, and it steps to -1 when the session
+  // basis folds that window into its final.
   logic        [           1:0] made_q;
-  logic        [CountdownW-1:0] countdown_q  [2];
+  logic        [   WinLenW-1:0] final_layers_q[2];
+  logic        [CountdownW-1:0] countdown_q   [2];
   logic        [           1:0] make;
   logic        [           1:0] make_closing;
   entry_lost_e [           1:0] make_lost;
@@ -214,6 +246,7 @@ module bsq_window_ctrl
     assign tainted = layers != '0 &&
         (round_i.tainted || (taint_before && TaintAgeW'(layers) > taint_age_q + 1'b1));
 
+    assign ready_make[b] = regular || closing;
     assign make[b] = round_take && (regular || closing);
     assign make_closing[b] = round_take && closing;
 
@@ -235,9 +268,12 @@ module bsq_window_ctrl
         open_q[b] <= !closing;
         made_q[b] <= made || regular || closing;
         if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
-        else if (!closing) countdown_q[b] <= count - 1'b1;
-        else countdown_q[b] <= count;
+        else countdown_q[b] <= count - 1'b1;
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (make_closing[b]) final_layers_q[b] <= final_layers;
     end
   end
 
@@ -296,7 +332,6 @@ module bsq_window_ctrl
     logic   [QueueDepth-1:0] valid_q;
     logic                    head_q;
     logic                    tail;
-    logic                    newest;
     logic                    push;
     logic                    empty_final;
     logic   [   WinLenW-1:0] head_commit;
@@ -308,7 +343,6 @@ module bsq_window_ctrl
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
     assign push   = make[b] && !early_taken[b];
     assign tail   = valid_q[head_q] ? !head_q : head_q;
-    assign newest = valid_q[!head_q] ? !head_q : head_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -327,10 +361,8 @@ module bsq_window_ctrl
     // first loses data when the round of its first event slot comes around
     // again. The erasure ring is deeper, so comparing event slots is enough.
     // The head window starts at the cursor and the one behind it a commit
-    // length later. Only the other basis's final of a one-round session is
-    // empty, and it has nothing to lose.
-    assign empty_final = !open_q[b] && cfg_q.basis != 1'(b) &&
-        countdown_q[b] == CountdownW'(first_len);
+    // length later. An empty final window has nothing to lose.
+    assign empty_final = final_layers_q[b] == '0;
     assign head_commit = (head_index_q[b] == '0 && cfg_q.basis != 1'(b)) ?
         half_commit : cfg_q.commit_len;
     assign tail_slot = slot_step(head_slot_q[b], head_commit);
@@ -339,12 +371,13 @@ module bsq_window_ctrl
 
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
       assign guarded[i] = valid_q[i] && entry_q[i].lost == EntryGood &&
-          !(empty_final && newest == 1'(i));
+          !(entry_q[i].final_win && empty_final);
       assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == slot[i];
 
       always_ff @(posedge clk_i) begin
         if (push && tail == 1'(i)) begin
           entry_q[i].lost       <= make_lost[b];
+          entry_q[i].final_win  <= make_closing[b];
           entry_q[i].ready_time <= round_i.arrival;
         end else if (guard_hit[i]) begin
           entry_q[i].lost <= EntryRingGuard;
@@ -356,7 +389,7 @@ module bsq_window_ctrl
     assign queue_empty[b] = !(|valid_q);
     assign cand_time_o[b] = entry_q[head_q].ready_time;
     assign head_lost[b]   = guard_hit[head_q] ? EntryRingGuard : entry_q[head_q].lost;
-    assign head_final[b]  = !open_q[b] && !valid_q[!head_q];
+    assign head_final[b]  = entry_q[head_q].final_win;
     assign fault_guard[b] = |guard_hit;
   end
 
@@ -381,8 +414,8 @@ module bsq_window_ctrl
   end
 
   // A round taken in this cycle may complete the window, so the start waits
-  assign early_go = dispatch_free && engine_idle_i && &queue_empty && !round_valid_i &&
-      |open_q && !wait_retire_q[early_basis];
+  assign early_go = dispatch_free && engine_idle_i && &queue_empty && !pending_q &&
+      !round_valid_i && |open_q && !wait_retire_q[early_basis];
 
   // The granted head or the early window as a descriptor, from the cursor of
   // its basis. A final window holds the layers from the cursor to the round
@@ -398,15 +431,16 @@ module bsq_window_ctrl
   logic                      grant_start;
   desc_t                     pick_desc;
 
-  assign pick_basis   = grant_valid_i ? grant_basis_i : early_basis;
-  assign pick_first   = head_index_q[pick_basis] == '0;
+  assign pick_basis = grant_valid_i ? grant_basis_i : early_basis;
+  assign pick_first = head_index_q[pick_basis] == '0;
   assign pick_session = cfg_q.basis == pick_basis;
-  assign pick_final   = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
-  assign pick_len     = (pick_session || !pick_first) ? full_len : first_len;
-  assign pick_rest    = WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
-  assign pick_layers  = pick_final ? pick_rest : pick_len;
-  assign pick_lost    = grant_valid_i ? head_lost[pick_basis] : EntryGood;
-  assign grant_start  = pick_lost == EntryGood && pick_layers != '0;
+  assign pick_final = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
+  assign pick_len = (pick_session || !pick_first) ? full_len : first_len;
+  assign pick_rest = grant_valid_i ? final_layers_q[pick_basis] :
+      WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
+  assign pick_layers = pick_final ? pick_rest : pick_len;
+  assign pick_lost = grant_valid_i ? head_lost[pick_basis] : EntryGood;
+  assign grant_start = pick_lost == EntryGood && pick_layers != '0;
 
   always_comb begin
     pick_desc = '0;
@@ -448,6 +482,15 @@ module bsq_window_ctrl
 
   // Candidates for the basis scheduler
   assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
+
+  // Session start values for the cursors
+  logic                load_basis;
+  logic [   SlotW-1:0] load_slot;
+  logic [ErsSlotW-1:0] load_ers_slot;
+
+  assign load_basis    = load_now ? round_i.cfg.basis : next_cfg_q.basis;
+  assign load_slot     = load_now ? round_i.slot : next_slot_q;
+  assign load_ers_slot = load_now ? round_i.ers_slot : next_ers_slot_q;
 
   // Cursor step of a dispatched window
   logic               step_valid;
@@ -506,19 +549,19 @@ module bsq_window_ctrl
         record_start_o <= 1'b1;
       end
 
-      // Session start: the cursors restart, the queues being empty. The
+      // New session values: the cursors restart, the queues being empty. The
       // other basis starts one round later.
-      if (round_take && sess_start) begin
+      if (load_session) begin
         for (int b = 0; b < 2; b++) begin
           head_index_q[b] <= '0;
-          if (round_i.cfg.basis == 1'(b)) begin
+          if (load_basis == 1'(b)) begin
             head_layer_q[b]    <= '0;
-            head_slot_q[b]     <= round_i.slot;
-            head_ers_slot_q[b] <= round_i.ers_slot;
+            head_slot_q[b]     <= load_slot;
+            head_ers_slot_q[b] <= load_ers_slot;
           end else begin
             head_layer_q[b]    <= RoundW'(1);
-            head_slot_q[b]     <= slot_step(round_i.slot, WinLenW'(1));
-            head_ers_slot_q[b] <= ers_step(round_i.ers_slot, WinLenW'(1));
+            head_slot_q[b]     <= slot_step(load_slot, WinLenW'(1));
+            head_ers_slot_q[b] <= ers_step(load_ers_slot, WinLenW'(1));
           end
         end
       end
@@ -630,16 +673,13 @@ module bsq_window_ctrl
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(round_take && g_schedule[b].open && !g_schedule[b].closing &&
           g_schedule[b].count == '1 && !sess_start));
-    a_final_after_close :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(make[b] && !open_q[b] && !sess_start));
   end
 
   a_begin_after_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_take && round_take));
-  a_start_empty :
+  a_load_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(round_take && sess_start && !(&queue_empty)));
+      !(load_session && (step_valid || early_pending)));
   a_start_no_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(round_take && sess_start && early_pending));

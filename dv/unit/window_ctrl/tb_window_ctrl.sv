@@ -175,6 +175,8 @@ module tb_window_ctrl;
   int unsigned n_reset_loading = 0;
   int unsigned n_reset_queued = 0;
   int unsigned n_two_waiting = 0;
+  int unsigned n_tail_guard = 0;
+  int unsigned n_pending = 0;
 
   function automatic bit diff_ge(int unsigned later, int unsigned earlier, int unsigned n);
     logic [RoundW-1:0] delta;
@@ -810,6 +812,22 @@ module tb_window_ctrl;
     end
   end
 
+  // Sessions that start while windows of the previous one still wait
+  always @(posedge clk) begin
+    if (rst_n && round_valid && round_ready && round_evt.session_start &&
+        !(&u_window_ctrl.queue_empty)) begin
+      n_pending++;
+    end
+  end
+
+  // Ring guard hits on a window waiting behind another one
+  always @(posedge clk) begin
+    if (rst_n && (u_window_ctrl.g_queue[0].guard_hit[!u_window_ctrl.g_queue[0].head_q] ||
+                  u_window_ctrl.g_queue[1].guard_hit[!u_window_ctrl.g_queue[1].head_q])) begin
+      n_tail_guard++;
+    end
+  end
+
   // The ring guard never holds the ingress, and a round is reported stored
   // only once its event has been taken
   always @(posedge clk) begin
@@ -1072,6 +1090,13 @@ module tb_window_ctrl;
     drain();
 
     // Slow engine: full queues hold the round events, and the ring guard
+    // reaches the second of two waiting windows of a basis
+    p = mk(9, 0, 30, 3, 150);
+    p.decode_max = 6000;
+    run_session(p);
+    p = mk(9, 1, 28, 4, 150);
+    p.decode_max = 6000;
+    run_session(p);
     p = mk(5, 0, 1, 3, 90);
     p.decode_max = 3000;
     run_session(p);
@@ -1139,10 +1164,14 @@ module tb_window_ctrl;
              n_abandon, n_open_after_lost);
     $display("starts with a window waiting behind %0d, round events held %0d, begin stalls %0d",
              n_two_waiting, n_round_hold, n_begin_stall);
+    $display(
+        "ring guard hits on the second waiting window %0d, sessions started with windows waiting %0d",
+        n_tail_guard, n_pending);
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_empty == 0 || n_open_after_lost == 0 ||
         n_reset_busy == 0 || n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 ||
         n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
-        n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0) begin
+        n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0 ||
+        n_tail_guard == 0 || n_pending == 0) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
