@@ -246,7 +246,10 @@ module bsq_window_ctrl
     assign tainted = layers != '0 &&
         (round_i.tainted || (taint_before && TaintAgeW'(layers) > taint_age_q + 1'b1));
 
-    assign ready_make[b] = regular || closing;
+    // The same decision from few inputs, for the ready term. No regular
+    // window ends on a session start.
+    assign ready_make[b] = (!sess_start && open_q[b] && countdown_q[b] == '0 &&
+                            !round_i.readout && !round_i.last_round) || closing;
     assign make[b] = round_take && (regular || closing);
     assign make_closing[b] = round_take && closing;
 
@@ -669,6 +672,9 @@ module bsq_window_ctrl
     a_desc_layers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(make[b] && g_schedule[b].layers > WinLenW'(WindowLayersMax)));
+    a_ready_make :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        round_valid_i |-> ready_make[b] == (g_schedule[b].regular || g_schedule[b].closing));
     a_countdown_floor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(round_take && g_schedule[b].open && !g_schedule[b].closing &&

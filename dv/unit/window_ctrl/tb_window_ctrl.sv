@@ -476,6 +476,14 @@ module tb_window_ctrl;
     window_erased = $urandom_range(3) != 0;
     cur_loaded = 1'b0;
     cur_retired = 1'b0;
+    if (diff_ge(max_begun, e.first_round, Ring)) begin
+      fail($sformatf(
+           "basis %0d window %0d started after round %0d reused its first slot",
+           desc.basis,
+           desc.index,
+           max_begun
+           ));
+    end
     if (outstanding[desc.basis]) begin
       fail($sformatf(
            "basis %0d window %0d started before the previous record retired", desc.basis, desc.index
