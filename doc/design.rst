@@ -249,66 +249,145 @@ Window controller
 ~~~~~~~~~~~~~~~~~
 
 The controller keeps a free-running 20-bit cycle counter (``now``) for the
-whole block. It captures each round event, steps the window schedule of both
-bases, queues a descriptor for every window that becomes ready, already
-marked lost when it holds a tainted round, and then reports the round as
-stored to the store. The queue has three entries per basis. At most two good
-windows wait per basis, and a new good window beyond two marks the oldest
-good one lost with reason 6. The third entry holds that window, or a window
-that was already lost when it was made, until its record can be sent. Inside
-the operating envelope at most one window of a basis waits, so two entries
-would do there, and the third lets the eviction work without holding rounds.
-When all three entries of a basis are taken, ``round_ready`` stays low.
+whole block. It takes each round event in one cycle, steps the window
+schedule of both bases, queues every window that becomes ready and reports
+the round as stored to the store (``stored_round``), so a layer is never
+loaded before the controller knows which windows end on it. A grant of the
+basis scheduler then turns the queue head into a descriptor and starts it
+on the engine, or sends it on the lost path when it is lost or empty.
 
-An entry holds the window's first round and layer, first event and erasure
-slots (counted back from the ready round), layer count, final and observable
-flags, ready time and session values, 96 bits in all. Windows of a basis leave
-the queue in index order, so an entry keeps only a flag for the first window
-of a session and the index is counted at the head. Each entry is a register
-of its own rather than an array, because synthesis maps an array that is read
-by index as a memory and rounds its depth up to a power of two.
+Window schedule. Each basis has a countdown of the rounds to the end of its
+next regular window. A session start sets it to C + B - 1 for the session
+basis and to ceil(C/2) + B for the other basis, whose first window starts
+one round later. Every later round event counts it down, and the round on
+which it reaches zero makes a regular window and reloads it with C - 1. The
+last syndrome round makes the final window of the other basis, and the
+readout makes the final window of the session basis. A final window holds
+L - v layers, where L is the length the next regular window would have had
+and v the countdown on the closing round. When a regular window of the
+session basis would end on the last syndrome round, the countdown steps to
+-1 instead, so the final window holds C + B + 1 layers. For example, at
+d = 17 with C = B = 17 and X as the session basis, X makes windows at
+rounds 33, 50, 67 and so on, and Z, starting from 26, at rounds 26, 43, 60.
+A session of 51 syndrome rounds has its last syndrome round at round 50,
+so the X window of round 50 is folded into the X final, which covers layers
+17 to 51 (35 layers), and the Z final covers layers 27 to 50.
 
-Early load. When the engine is idle, no window is queued and the basis has no
-record outstanding, so its carry is in the store, the controller starts the
-next window of the basis whose next regular window would be ready first, X on
-a tie. Its descriptor is predicted from the schedule: first round and layer,
-both slots (counted back from the newest round, one wrap at most), C + B
-layers (ceil(C/2) + B for the first window of the other basis) and the open
-bottom. The store, predecoder, extractor and engine then load it layer by
-layer as its rounds arrive. When the window becomes ready with the predicted
-shape, the controller notes its ready time and the load finishes with the
-last layer. When another window becomes ready first, the window turns out to
-be a final window, or a new session starts, the controller pulses
+A window is made lost (reason 1) when one of its rounds was tainted, which
+the controller tells from the number of rounds since the last tainted one.
+The session-basis final is lost when any round of the session was tainted
+or the readout reports the session tainted.
+
+Queue. Each basis has a queue of two entries. An entry holds only the ready
+time, the lost state and the final flag (23 bits). Its first round and
+layer, index and slots come from the cursor of its basis, which is the
+window that is dispatched next. The cursor steps by the commit length at
+each dispatch and restarts with each session. A second entry is needed at a
+session end, where a regular window that became ready two rounds before the
+last can still wait when the final window of its basis becomes ready.
+Inside the operating envelope no basis has more than those two windows
+waiting, so a round event that would make a third window of a basis waits
+(``round_ready`` low) until the queue head leaves. The ready term is
+decided from the event flags, the session basis and registered state,
+because the ingress holds the event in flops.
+
+Session boundary. The next session's round 0 arrives one round after the
+readout, when the session-basis final often still waits for the engine. We
+take the new session at once and keep its values (session registers, first
+round and slots) as pending until the queues are empty, because the queued
+windows still need the old values. Only then do the cursors restart and the
+early load resume. A round event that would make a window while the old
+session's windows wait, or a further session start, waits. The first window of a
+session ends ceil(C/2) + B rounds after its start at the earliest (26 at
+d = 17), so inside the envelope nothing waits there.
+
+Dispatch. At a grant the controller fills its descriptor register from the
+head entry, the cursor and the session values: commit length (C, ceil(C/2)
+for the first window of the other basis, or all layers for a final), open
+ends and observable-invalid flag. A window of a basis is dispatched only
+after the previous window of that basis has retired, so its carry is always
+in place. The register drives ``desc`` directly and serves the start,
+record and lost handshakes. Nothing is dispatched while the engine holds a
+window, so it stays unchanged from ``start`` until that window retires, and
+the frame accumulator reads it there instead of keeping a copy.
+
+Early load. When the engine is idle, no window is queued and the basis has
+no record outstanding, the controller starts the window that will be ready
+first (the smaller countdown, X on a tie) with the shape that the cursor
+predicts. The store, extractor and engine then load it layer by layer as
+its rounds arrive. When the window becomes ready with the predicted shape,
+the controller notes its ready time and the load finishes with the last
+layer. When another window becomes ready first, the window turns out to be
+a final window or a new session starts, the controller pulses
 ``load_abort``. Every load unit drops the window, the engine sweeps the
 plane, and the window is started again later from its queue entry, so the
 result is the same. The record source takes the descriptor with
 ``record_start`` one cycle after ``load_done``, because only then are the
-shape and the ready time known. Latency is still measured from the window's
-last round.
+ready time and the raw observable known. Latency is still measured from the
+window's last round.
 
-As an example, take d = 17 with C = B = 17 and X as the session basis. At
-session start the first Z window (layers 1 to 26) is ready at round 26 and the
-first X window (layers 0 to 33) at round 33, so the Z window is started early
-and loads one layer a round from round 1 on. When round 26 arrives only layer
-26 is left to read.
+At session start the first Z window (layers 1 to 26 in the example above)
+is ready at round 26 and the first X window at round 33, so the Z window is
+started early and loads one layer a round from round 1 on. When round 26
+arrives only layer 26 is left to read.
+
+Session end. The last syndrome round makes the final window of the other
+basis, which is started cold. Any early load of a regular window is dropped
+on that round, because the engine units take the shape of a window only at
+its start. From then on only the session basis is open and its final window
+is known exactly, with every layer stored except the closed one. So when
+the engine becomes idle before the readout, the controller starts the
+session-basis final early, and at the readout only the closed layer and its
+predecode remain. If the readout marks the session tainted, that load is
+dropped and the window goes out lost. With the lines of the latency budget,
+the other final leaves 770 cycles after the last syndrome round. The
+session-basis final then leaves 660 cycles after the readout when the other
+final was done before the readout and it could be loaded early, and 940
+cycles after the readout when it starts cold behind the other final.
+
+A regular window that becomes ready on the last syndrome round is folded
+into its basis's final window (C + B + 1 layers at most). A window that
+becomes ready one round earlier is not folded, although the architecture
+asks for it, because the last-round bit arrives only with the next round.
+We found no causal rule that keeps every latency bound and that the
+reference model can follow exactly:
+
+* Deciding one round later delays every regular window by a round (600
+  cycles), and an early-loaded window then needs 660 + 600 = 1,260 cycles
+  against its bound of 1,200.
+* Decoding the window and withdrawing it at the last syndrome round is not
+  possible, because edges leave as the peel emits them. Holding the peel
+  until the next round arrives would need a hold between growth and peel
+  and an abort after growth in the engine units, would tie every window's
+  latency to the arrival of the next round, and would make the windows
+  depend on cycle timing, which the model does not see.
+
+So a session can decode three windows from round R - 2 on: the regular
+window ready at R - 2, the other basis's final at R - 1 and the
+session-basis final at R. With the budget figures the regular window leaves
+at R - 1 + 60, the other final at R - 1 + 830 and the session-basis final
+at R + 1,000, which are within the session-end limits of 1,200 from the
+last syndrome round and 1,200 from the readout, with less margin than two
+windows would leave.
 
 Ring guard. The ingress is never held, ``begin_ready`` is tied high. Every
-begin compares its event slot with the first slot of each waiting window, and
-a hit marks that window lost with reason 5. The erasure ring is deeper, so a
-waiting window always loses its first event slot first. A round 39 or more
-after the first round of the window being loaded aborts the load, and the
-window goes out on the lost path with reason 5, unless its load completes in
-that cycle. An early window that is not yet ready spans at most 35 rounds and
-never meets this case. After the load only the erasure rows matter. A round
-42 or more after the first round of the window in the engine raises
-``abandon`` once, in the cycle after its begin, unless the window's record
-retires in the cycle of that begin or the window has no erased qubit. The
-store tells the latter (``erased``, set by any loaded layer with an erased
-stabilizer), because the engine queries the erasure ring only for flagged
-vertices, so a window without one never reads the ring after its load. The frame accumulator then closes the
-record as lost with reason 5, or cuts it short with a lost status if its
-header has already left, and raises the ring-guard fault (see Frame
-accumulator below).
+begin compares its event slot with the first slot of each good waiting
+window (the cursor's slot for the head, a commit length on for the entry
+behind it), and a hit marks that window lost with reason 5. The erasure
+ring is deeper, so a waiting window always loses its first event slot
+first. A round 39 or more after the first round of the window being loaded
+aborts the load, and the window goes out on the lost path with reason 5,
+unless its load completes in that cycle. An early window that is not yet
+ready spans at most 35 rounds and never meets this case. After the load
+only the erasure rows matter. A round 42 or more after the first round of
+the window in the engine raises ``abandon`` once, in the cycle after its
+begin, unless the window's record retires in the cycle of that begin or
+the window has no erased qubit. The store tells the latter (``erased``,
+set by any loaded layer with an erased stabilizer), because the engine
+queries the erasure ring only for flagged vertices. The frame accumulator
+then closes the record as lost with reason 5, or cuts it short with a lost
+status if its header has already left, and raises the ring-guard fault
+(see Frame accumulator below).
 
 We let the engine finish an abandoned window instead of stopping it. The
 growth engine and the peeler have no abort outside the load, and a window is
@@ -316,24 +395,68 @@ abandoned only outside the operating envelope, where the few hundred cycles
 of engine time it keeps do not matter. The peel of such a window can read a
 later round's flags, so the peeler's assertions that hold only for intact
 erasure rows are switched off for it (``abandoned`` from the frame
-accumulator). Nothing of its result leaves the block. The record source drops its items, sends no frame words and gives no
-carry to the store, and the window retires as lost, so the next window of
-that basis starts with an open bottom.
+accumulator). Nothing of its result leaves the block. The record source
+drops its items, sends no frame words and gives no carry to the store, and
+the window retires as lost, so the next window of that basis starts with an
+open bottom.
 
-At a session end the early window is usually the next regular window of one
-basis, which the last syndrome round turns into a final window of another
-shape. That load is dropped, and both final windows are loaded in full after
-a sweep. The engine units take the shape of a window only at its start, so
-the controller cannot turn the early window into the final one.
+Registers. The controller holds these flops:
 
-At dispatch the controller completes the descriptor of the granted head
-with the commit length, the open ends and the observable-invalid flag. A
-window of a basis is dispatched only after the previous window of that basis
-has retired, so its carry is always in place. One descriptor register, on
-one port (``desc``), serves the start, record and lost handshakes. Nothing
-is dispatched while the engine holds a window, so the register stays
-unchanged from ``start`` until that window retires, and the frame
-accumulator reads it there instead of keeping a copy.
+====================================================  =======
+State                                                 Flops
+====================================================  =======
+cycle counter                                         20
+stored round and its valid flag                       17
+session values, pending session, raw observable       92
+taint age                                             6
+countdowns, open and first-window flags, final sizes  30
+queues (two entries per basis)                        98
+cursors (layer, index, event and erasure slot)        88
+descriptor register                                   126
+handshake and dispatch flags                          17
+total                                                 494
+====================================================  =======
+
+Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
+scheduler against the window rules with a behavioral load model that reads
+a layer only once its round is reported stored. It covers short and
+one-round sessions, the session end at d = 17 with C = B = 17 for every
+residue of the session length modulo 17 (34 to 50 rounds at one round per
+600 cycles, where every session-basis final must be loaded early, and 51 to
+67 rounds with a slow engine), tainted rounds, engine losses, the ring guard
+on waiting and loading windows including the second waiting window of a
+basis, abandon, full queues, sessions that start while the previous one's
+windows wait, resets and random sessions. The store is not part of the test,
+because its load interface changes in this revision, so the test does not
+check layer data, carry or erasure bitmaps.
+
+Synthesis of each unit as the top at the slow corner before placement
+(``make synth UNIT=...``, with the file list cut to the package, the RAM
+wrappers and the two units, because the engine units do not build against
+the present package):
+
+=====================================  ========  ========  ==========
+``make synth UNIT=``                   Cells     Flops     Slack (ps)
+=====================================  ========  ========  ==========
+``bsq_window_ctrl``, before            7,379     1,091     176
+``bsq_window_ctrl``, after             4,222     492       230
+``bsq_basis_sched`` (unchanged)        80        2         845
+both, after                            4,302     494
+budget for both                        3,000     400
+=====================================  ========  ========  ==========
+
+The flops are counted from the flop cells of the synthesis report, which
+keeps 492 of the 494 in the register table. The
+slack is at the slow corner before placement, with 30 % of the period taken
+outside the unit on every port. The worst path of the controller runs from
+the round event into the dispatch state.
+
+The controller misses both budgets. Most of the flops are the descriptor
+register (126), whose fields the interface specification gives every unit,
+the two cursors (88) and the two sets of session values (92), which let the
+next session start without holding the ingress. The descriptor could lose
+its session values (23 bits) if the engine units read them from a session
+register instead, which would change the interface.
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -343,7 +466,7 @@ their 20-bit difference, which stays right across the counter wrap, and takes
 the earlier one, X on a tie. The grant is a registered one-cycle pulse, given
 only while the engine is idle and never in two consecutive cycles. An
 assertion checks that a waiting window is passed only by a window that was
-ready before it.
+ready before it. The scheduler is unchanged in this revision.
 
 Predecoder
 ~~~~~~~~~~
