@@ -77,12 +77,27 @@ module bsq_window_ctrl
     endcase
   endfunction
 
-  // Slot a number of rounds on, for steps below one ring
+  // Slot a number of rounds on or back, for steps below one ring
   function automatic logic [SlotW-1:0] slot_step(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
     logic [SlotW:0] sum;
     sum = {1'b0, slot} + (SlotW + 1)'(step);
     if (sum >= (SlotW + 1)'(RingSlots)) return SlotW'(sum - (SlotW + 1)'(RingSlots));
     else return sum[SlotW-1:0];
+  endfunction
+
+  function automatic logic [SlotW-1:0] slot_back(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
+    logic [SlotW:0] diff;
+    diff = {1'b0, slot} - (SlotW + 1)'(step);
+    if (diff[SlotW]) return SlotW'(diff + (SlotW + 1)'(RingSlots));
+    else return diff[SlotW-1:0];
+  endfunction
+
+  function automatic logic [ErsSlotW-1:0] ers_back(logic [ErsSlotW-1:0] slot,
+                                                   logic [WinLenW-1:0] step);
+    logic [ErsSlotW:0] diff;
+    diff = {1'b0, slot} - (ErsSlotW + 1)'(step);
+    if (diff[ErsSlotW]) return ErsSlotW'(diff + (ErsSlotW + 1)'(ErsDepth));
+    else return diff[ErsSlotW-1:0];
   endfunction
 
   function automatic logic [ErsSlotW-1:0] ers_step(logic [ErsSlotW-1:0] slot,
@@ -100,73 +115,27 @@ module bsq_window_ctrl
   end
 
   // Queue occupancy and schedule state, declared early for the ready term
-  logic [1:0] queue_full;
-  logic [1:0] queue_empty;
-  logic [1:0] open_q;
-  logic [1:0] ready_make;
-  logic       pending_q;
+  logic      [1:0] queue_full;
+  logic      [1:0] queue_empty;
+  logic      [1:0] open_q;
+  logic      [1:0] ready_make;
+  logic            pending_q;
+  sess_cfg_t       cfg_q;
 
   // Round events are taken and decided in one cycle. An event waits only when
   // it would make a window of a basis whose queue is full, or while windows
   // of the previous session wait and it would make a window of the next one
   // or start yet another session. Its ready term depends on the event, which
   // the ingress holds in flops.
-  logic       round_take;
-  logic       sess_start;
-  logic       old_waiting;
+  logic            round_take;
+  logic            sess_start;
+  logic            old_waiting;
 
   assign sess_start = round_i.session_start;
-  assign old_waiting = pending_q || (sess_start && !(&queue_empty));
+  assign old_waiting = !(&queue_empty) && (pending_q || sess_start);
   assign round_ready_o = !(|(ready_make & queue_full)) &&
-      !(old_waiting && |ready_make) && !(pending_q && sess_start);
+      !(old_waiting && (|ready_make || (pending_q && sess_start)));
   assign round_take = round_valid_i && round_ready_o;
-
-  // Session values. A session that starts while windows of the previous one
-  // wait stays pending until the queues are empty, and the cursors restart
-  // then.
-  sess_cfg_t                next_cfg_q;
-  logic      [  RoundW-1:0] next_round_q;
-  logic      [   SlotW-1:0] next_slot_q;
-  logic      [ErsSlotW-1:0] next_ers_slot_q;
-  sess_cfg_t                cfg_q;
-  logic      [  RoundW-1:0] start_round_q;
-  logic                     raw_observable_q;
-  logic                     load_session;
-  logic                     load_now;
-
-  assign load_now = round_take && sess_start && &queue_empty;
-  assign load_session = load_now || (pending_q && &queue_empty);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stored_valid_o <= 1'b0;
-      pending_q      <= 1'b0;
-    end else begin
-      if (round_take) stored_valid_o <= 1'b1;
-      if (round_take && sess_start && !load_now) pending_q <= 1'b1;
-      else if (load_session) pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (round_take) begin
-      stored_round_o <= round_i.round;
-      if (sess_start) begin
-        next_cfg_q      <= round_i.cfg;
-        next_round_q    <= round_i.round;
-        next_slot_q     <= round_i.slot;
-        next_ers_slot_q <= round_i.ers_slot;
-      end
-      if (round_i.readout) raw_observable_q <= round_i.raw_observable;
-    end
-    if (load_now) begin
-      cfg_q         <= round_i.cfg;
-      start_round_q <= round_i.round;
-    end else if (load_session) begin
-      cfg_q         <= next_cfg_q;
-      start_round_q <= next_round_q;
-    end
-  end
 
   // Window lengths, of the session the round event belongs to and of the
   // session of the queued windows
@@ -181,6 +150,42 @@ module bsq_window_ctrl
   assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
   assign full_len       = cfg_q.commit_len + cfg_q.buffer_len;
   assign first_len      = half_commit + cfg_q.buffer_len;
+
+  // Session values. A session that starts while windows of the previous one
+  // wait stays pending, and its values are taken from the first of its round
+  // events that finds the queues empty. The cursors restart then. Every
+  // round event carries the session values, and the session-basis countdown
+  // gives the event's layer, because no window of the session is made
+  // before.
+  logic [  RoundW-1:0] start_round_q;
+  logic                raw_observable_q;
+  logic                load_session;
+  logic [ WinLenW-1:0] load_layer;
+  logic [   SlotW-1:0] load_slot;
+  logic [ErsSlotW-1:0] load_ers_slot;
+
+  assign load_session = round_take && (sess_start || pending_q) && &queue_empty;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_valid_o <= 1'b0;
+      pending_q      <= 1'b0;
+    end else begin
+      if (round_take) stored_valid_o <= 1'b1;
+      if (round_take && sess_start && !load_session) pending_q <= 1'b1;
+      else if (load_session) pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (round_take) begin
+      stored_round_o <= round_i.round;
+      if (round_i.readout) raw_observable_q <= round_i.raw_observable;
+    end
+    if (load_session) begin
+      cfg_q         <= round_i.cfg;
+      start_round_q <= round_i.round - RoundW'(load_layer);
+    end
+  end
 
   // Bad rounds of the session: rounds since the last one, saturating one
   // below all ones, which stands for none yet
@@ -279,6 +284,12 @@ module bsq_window_ctrl
       if (make_closing[b]) final_layers_q[b] <= final_layers;
     end
   end
+
+  // Layer of the round event in its session, and the slots of its layer 0
+  assign load_layer    = WinLenW'(CountdownW'(make_full_len) - 1'b1 - (round_i.cfg.basis ?
+      g_schedule[1].count : g_schedule[0].count));
+  assign load_slot = slot_back(round_i.slot, load_layer);
+  assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
   logic                     engine_busy_q;
@@ -486,15 +497,6 @@ module bsq_window_ctrl
   // Candidates for the basis scheduler
   assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
 
-  // Session start values for the cursors
-  logic                load_basis;
-  logic [   SlotW-1:0] load_slot;
-  logic [ErsSlotW-1:0] load_ers_slot;
-
-  assign load_basis    = load_now ? round_i.cfg.basis : next_cfg_q.basis;
-  assign load_slot     = load_now ? round_i.slot : next_slot_q;
-  assign load_ers_slot = load_now ? round_i.ers_slot : next_ers_slot_q;
-
   // Cursor step of a dispatched window
   logic               step_valid;
   logic               step_basis;
@@ -557,7 +559,7 @@ module bsq_window_ctrl
       if (load_session) begin
         for (int b = 0; b < 2; b++) begin
           head_index_q[b] <= '0;
-          if (load_basis == 1'(b)) begin
+          if (round_i.cfg.basis == 1'(b)) begin
             head_layer_q[b]    <= '0;
             head_slot_q[b]     <= load_slot;
             head_ers_slot_q[b] <= load_ers_slot;

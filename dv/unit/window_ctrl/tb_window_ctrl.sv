@@ -145,6 +145,7 @@ module tb_window_ctrl;
 
   int unsigned arrival_of[int unsigned];
   int unsigned taken_at[int unsigned];
+  int unsigned begun_at[int unsigned];
 
   int unsigned round_ctr = 0;
   int unsigned last_taken = 0;
@@ -476,7 +477,12 @@ module tb_window_ctrl;
     window_erased = $urandom_range(3) != 0;
     cur_loaded = 1'b0;
     cur_retired = 1'b0;
-    if (diff_ge(max_begun, e.first_round, Ring)) begin
+    // A begin in the cycle of the start is met by the load's own guard
+    if (diff_ge(
+            max_begun, e.first_round, Ring
+        ) && begun_at.exists(
+            e.first_round + Ring
+        ) && begun_at[e.first_round+Ring] + 1 < cycle) begin
       fail($sformatf(
            "basis %0d window %0d started after round %0d reused its first slot",
            desc.basis,
@@ -869,8 +875,9 @@ module tb_window_ctrl;
     begin_req.erasure <= flagged;
     do @(posedge clk); while (!begin_ready);
     begin_valid <= 1'b0;
-    max_begun = r;
-    begun_any = 1'b1;
+    begun_at[r] = cycle;
+    max_begun   = r;
+    begun_any   = 1'b1;
 
     // Event and erasure words go to the store meanwhile
     repeat (2 + (p.d + 8) / 8 * (readout ? 1 : 2) + (flagged ? (p.d + 1) / 2 : 0)) @(posedge clk);
@@ -967,6 +974,7 @@ module tb_window_ctrl;
     dropped.delete();
     arrival_of.delete();
     taken_at.delete();
+    begun_at.delete();
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     if (start || lost_valid || engine_busy || cand_valid != '0 || stored_valid || load_abort ||
