@@ -293,13 +293,16 @@ because the ingress holds the event in flops.
 
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
-take the new session at once and keep its values (session registers, first
-round and slots) as pending until the queues are empty, because the queued
-windows still need the old values. Only then do the cursors restart and the
-early load resume. A round event that would make a window while the old
-session's windows wait, or a further session start, waits. The first window of a
-session ends ceil(C/2) + B rounds after its start at the earliest (26 at
-d = 17), so inside the envelope nothing waits there.
+take the new session at once but mark it pending, because the queued
+windows still need the old session values and cursors. The first round
+event of the new session that finds the queues empty loads its session
+values, which every round event carries, and restarts the cursors. The
+event's layer, and from it the session's first round and slots, follows
+from the session-basis countdown, since no window of the new session has
+been made yet. A round event that would make a window while the old
+session's windows wait, or a further session start, waits. The first window
+of a session ends ceil(C/2) + B rounds after its start at the earliest (26
+at d = 17), so inside the envelope nothing waits there.
 
 Dispatch. At a grant the controller fills its descriptor register from the
 head entry, the cursor and the session values: commit length (C, ceil(C/2)
@@ -407,14 +410,14 @@ State                                                 Flops
 ====================================================  =======
 cycle counter                                         20
 stored round and its valid flag                       17
-session values, pending session, raw observable       92
+session values, pending flag, raw observable          41
 taint age                                             6
 countdowns, open and first-window flags, final sizes  30
 queues (two entries per basis)                        98
 cursors (layer, index, event and erasure slot)        88
 descriptor register                                   126
 handshake and dispatch flags                          17
-total                                                 494
+total                                                 443
 ====================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
@@ -430,32 +433,32 @@ windows wait, resets and random sessions. The store is not part of the test,
 because its load interface changes in this revision, so the test does not
 check layer data, carry or erasure bitmaps.
 
-Synthesis of each unit as the top at the slow corner before placement
-(``make synth UNIT=...``, with the file list cut to the package, the RAM
-wrappers and the two units, because the engine units do not build against
-the present package):
+Each unit was synthesized as the top with ``make synth UNIT=...``, run on
+a copy of the tree whose file list holds only the package, the RAM wrappers
+and the two units, because the store and the engine units do not build
+against the present package:
 
 =====================================  ========  ========  ==========
 ``make synth UNIT=``                   Cells     Flops     Slack (ps)
 =====================================  ========  ========  ==========
 ``bsq_window_ctrl``, before            7,379     1,091     176
-``bsq_window_ctrl``, after             4,222     492       230
+``bsq_window_ctrl``, after             4,311     441       142
 ``bsq_basis_sched`` (unchanged)        80        2         845
-both, after                            4,302     494
+both, after                            4,391     443
 budget for both                        3,000     400
 =====================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report, which
-keeps 492 of the 494 in the register table. The
-slack is at the slow corner before placement, with 30 % of the period taken
-outside the unit on every port. The worst path of the controller runs from
-the round event into the dispatch state.
+keeps 441 of the 443 in the register table. The slack is at the slow corner
+before placement, with 30 % of the period taken outside the unit on every
+port. The worst path of the controller runs from
+the round event to ``round_ready``, which gets only the 40 % of the period
+left between the two ports.
 
 The controller misses both budgets. Most of the flops are the descriptor
 register (126), whose fields the interface specification gives every unit,
-the two cursors (88) and the two sets of session values (92), which let the
-next session start without holding the ingress. The descriptor could lose
-its session values (23 bits) if the engine units read them from a session
+the two cursors (88) and the queues (98). The descriptor could lose its
+session values (23 bits) if the engine units read them from a session
 register instead, which would change the interface.
 
 Basis scheduler
