@@ -1,12 +1,10 @@
-// Window controller.
-// Each round event steps a countdown per basis to its next regular window and
-// queues every window that becomes ready, lost already when it holds a bad
-// round. A grant of the basis scheduler starts the queue head on the engine or
-// sends it on the lost path, with the descriptor completed from the session
-// values and a per-basis cursor. While the engine is idle the window that will
-// be ready first is started early, which after the last syndrome round is the
-// session-basis final. The ring guard abandons windows instead of holding the
-// ingress.
+// Each round event steps a countdown per basis to its next regular window,
+// and every window that becomes ready is queued, lost already when it holds a
+// bad round. A grant of the basis scheduler turns the queue head into a
+// descriptor from the session values and the cursor of its basis, and starts
+// it on the engine or sends it on the lost path. While the engine is idle the
+// window that will be ready first is started early, after the last syndrome
+// round the session-basis final.
 module bsq_window_ctrl
   import bsq_pkg::*;
 #(
@@ -165,6 +163,7 @@ module bsq_window_ctrl
   logic [ErsSlotW-1:0] load_ers_slot;
 
   assign load_session = round_take && (sess_start || pending_q) && &queue_empty;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_valid_o <= 1'b0;
