@@ -268,7 +268,7 @@ and v the countdown on the closing round. When a regular window of the
 session basis would end on the last syndrome round, the countdown steps to
 -1 instead, so the final window holds C + B + 1 layers. For example, at
 d = 17 with C = B = 17 and X as the session basis, X makes windows at
-rounds 33, 50, 67 and so on, and Z, starting from 26, at rounds 26, 43, 60.
+rounds 33, 50, 67 and so on, and Z at rounds 26, 43, 60 and so on.
 A session of 51 syndrome rounds has its last syndrome round at round 50,
 so the X window of round 50 is folded into the X final, which covers layers
 17 to 51 (35 layers), and the Z final covers layers 27 to 50.
@@ -349,11 +349,12 @@ final was done before the readout and it could be loaded early, and 940
 cycles after the readout when it starts cold behind the other final.
 
 A regular window that becomes ready on the last syndrome round is folded
-into its basis's final window (C + B + 1 layers at most). A window that
-becomes ready one round earlier is not folded, although the architecture
-asks for it, because the last-round bit arrives only with the next round.
-We found no causal rule that keeps every latency bound and that the
-reference model can follow exactly:
+into its basis's final window (C + B + 1 layers at most). Folding a window
+that becomes ready one round earlier as well would leave at most two
+windows from round R - 2 on, but the last-round bit arrives only with the
+next round, and we found no causal rule for it that keeps every latency
+bound and that the reference model can follow exactly. Such a window is
+decoded as a regular window. The two rules we weighed fail as follows:
 
 * Deciding one round later delays every regular window by a round (600
   cycles), and an early-loaded window then needs 660 + 600 = 1,260 cycles
