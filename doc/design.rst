@@ -444,7 +444,7 @@ against the present package:
 =====================================  ========  ========  ==========
 ``bsq_window_ctrl``, before            7,379     1,091     176
 ``bsq_window_ctrl``, after             4,311     441       142
-``bsq_basis_sched`` (unchanged)        80        2         845
+``bsq_basis_sched``, before and after  80        2         845
 both, after                            4,391     443
 budget for both                        3,000     400
 =====================================  ========  ========  ==========

@@ -239,7 +239,8 @@ module bsq_window_ctrl
     end
 
     assign regular = open && count == '0 && !round_i.readout && !round_i.last_round;
-    assign closing = open && (is_session ? round_i.readout : round_i.last_round && !round_i.readout);
+    assign closing = open &&
+        (is_session ? round_i.readout : round_i.last_round && !round_i.readout);
 
     // Layers from the next commit start to this round
     assign final_layers = WinLenW'(CountdownW'(len) - count);

@@ -1180,9 +1180,8 @@ module tb_window_ctrl;
              n_abandon, n_open_after_lost);
     $display("starts with a window waiting behind %0d, round events held %0d, begin stalls %0d",
              n_two_waiting, n_round_hold, n_begin_stall);
-    $display(
-        "ring guard hits on the second waiting window %0d, sessions started with windows waiting %0d",
-        n_tail_guard, n_pending);
+    $display("ring guard hits on a second waiting window %0d, sessions started behind windows %0d",
+             n_tail_guard, n_pending);
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_empty == 0 || n_open_after_lost == 0 ||
         n_reset_busy == 0 || n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 ||
         n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
