@@ -1087,6 +1087,11 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
+    // Long sessions at d = 17, as the erasure runs of the block use them
+    run_session(mk(17, 0, 17, 17, 80));
+    run_session(mk(17, 1, 5, 9, 60));
+    drain();
+
     // Slow decode of long windows: the erasure ring guard abandons them
     p = mk(17, 1, 3, 31, 120);
     p.decode_max = 5000;
