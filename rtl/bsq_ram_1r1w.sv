@@ -117,12 +117,15 @@ module bsq_ram_1r1w #(
       end
     end
 
-    // A read of the word written in the same cycle is undefined, so clients
-    // must forward. The model returns X to make a missing bypass visible.
+    // A read of the word written in the same cycle is undefined in the bits
+    // being written, so clients must forward those. Bits outside the mask
+    // keep their stored value, as in the register-file cells. The model
+    // returns X in the written bits to make a missing bypass visible.
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
 `ifndef SYNTHESIS
-        if (wr_en_i && wr_addr_i == rd_addr_i && wr_mask_i != '0) rd_q <= 'x;
+        if (wr_en_i && wr_addr_i == rd_addr_i)
+          rd_q <= (mem[rd_addr_i] & ~wr_mask_i) | ('x & wr_mask_i);
         else rd_q <= mem[rd_addr_i];
 `else
         rd_q <= mem[rd_addr_i];
