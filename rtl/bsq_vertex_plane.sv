@@ -1,60 +1,70 @@
-// Vertex plane and frontier list RAMs of the decode engine.
-// Six vertex banks hold one row pair of one layer per word, and the frontier
-// RAM holds four list entries per word. The growth engine (client a) and the
-// peeler (client b) take turns on every port, selected by owner_i, and do
-// their own read-modify-write and forwarding. A write changes only the 64-bit
-// columns whose enable is set. A sweep writes every vertex word back to
-// untouched after reset and on request.
+// Vertex plane of the decode engine, with the frontier and BFS list RAMs.
+// Six register-file banks by (layer mod 3, row-pair parity) hold one row pair
+// of one layer a word, and every write sets only its fields and lanes through
+// the bit mask. The neighborhood port reads the four words around a center in
+// one cycle and answers three cycles later with fields, corrected for the
+// writes presented meanwhile. The spare words of the odd banks hold the label
+// table and the pair list, and a sweep clears every word after reset and
+// after each window.
 module bsq_vertex_plane
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    localparam int unsigned VpWordW = vp_word_bits(Cfg),
-    localparam int unsigned VpCols = vp_cols(Cfg),
-    localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
-    localparam int unsigned FrAddrW = $clog2(FrDepth)
+    parameter type geom_t = vp_geom_t,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
+    parameter type wr_t = vp_wr_t,
+    parameter type aux_req_t = vp_aux_req_t,
+    localparam int unsigned ListDepth = list_bank_depth(Cfg),
+    localparam int unsigned ListAddrW = $clog2(ListDepth)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            owner_i,
-    // Client a (growth engine)
-    input  logic [VpBanks-1:0]              a_rd_en_i,
-    input  logic [VpBanks-1:0][VpAddrW-1:0] a_rd_addr_i,
-    output logic [VpBanks-1:0][VpWordW-1:0] a_rd_data_o,
-    input  logic [VpBanks-1:0]              a_wr_en_i,
-    input  logic [VpBanks-1:0][ VpCols-1:0] a_wr_col_i,
-    input  logic [VpBanks-1:0][VpAddrW-1:0] a_wr_addr_i,
-    input  logic [VpBanks-1:0][VpWordW-1:0] a_wr_data_i,
-    input  logic                            a_fr_rd_en_i,
-    input  logic [FrAddrW-1:0]              a_fr_rd_addr_i,
-    output logic [       63:0]              a_fr_rd_data_o,
-    input  logic                            a_fr_wr_en_i,
-    input  logic [FrAddrW-1:0]              a_fr_wr_addr_i,
-    input  logic [       63:0]              a_fr_wr_data_i,
-    // Client b (peeler)
-    input  logic [VpBanks-1:0]              b_rd_en_i,
-    input  logic [VpBanks-1:0][VpAddrW-1:0] b_rd_addr_i,
-    output logic [VpBanks-1:0][VpWordW-1:0] b_rd_data_o,
-    input  logic [VpBanks-1:0]              b_wr_en_i,
-    input  logic [VpBanks-1:0][ VpCols-1:0] b_wr_col_i,
-    input  logic [VpBanks-1:0][VpAddrW-1:0] b_wr_addr_i,
-    input  logic [VpBanks-1:0][VpWordW-1:0] b_wr_data_i,
-    input  logic                            b_fr_rd_en_i,
-    input  logic [FrAddrW-1:0]              b_fr_rd_addr_i,
-    output logic [       63:0]              b_fr_rd_data_o,
-    input  logic                            b_fr_wr_en_i,
-    input  logic [FrAddrW-1:0]              b_fr_wr_addr_i,
-    input  logic [       63:0]              b_fr_wr_data_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Window geometry
+    input  logic                                    geom_valid_i,
+    input  geom_t                                   geom_i,
+    // Neighborhood port
+    input  logic                                    nbr_valid_i,
+    input  nbr_req_t                                nbr_req_i,
+    output logic                                    nbr_valid_o,
+    output nbr_rsp_t                                nbr_rsp_o,
+    // Field writes
+    input  logic                                    wr_valid_i,
+    input  wr_t                                     wr_i,
+    // Label table and pair list
+    input  logic                                    aux_valid_i,
+    output logic                                    aux_ready_o,
+    input  aux_req_t                                aux_req_i,
+    output logic                                    aux_rsp_valid_o,
+    output logic     [ AuxDataW-1:0]                aux_rsp_o,
+    // Frontier and BFS list banks
+    input  logic     [ListBanks-1:0]                list_rd_en_i,
+    input  logic     [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_i,
+    output logic     [ListBanks-1:0][ListWordW-1:0] list_rd_data_o,
+    input  logic     [ListBanks-1:0]                list_wr_en_i,
+    input  logic     [ListBanks-1:0][ListAddrW-1:0] list_wr_addr_i,
+    input  logic     [ListBanks-1:0][ListWordW-1:0] list_wr_data_i,
+    input  logic     [ListBanks-1:0][ListWordW-1:0] list_wr_mask_i,
     // Clear sweep
-    input  logic                            sweep_start_i,
-    output logic                            sweep_busy_o,
-    output logic                            init_done_o
+    input  logic                                    sweep_start_i,
+    output logic                                    sweep_busy_o,
+    output logic                                    init_done_o
 );
 
+  localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned VertW = vertex_bits(Cfg);
+  localparam int unsigned WordW = PairVerts * VertW;
+  localparam int unsigned AuxSlots = WordW / AuxDataW;
   localparam logic [VpAddrW-1:0] LastAddr = VpAddrW'(VpDepth - 1);
-  localparam logic [VpWordW-1:0] ClearWord = VpWordW'(vp_clear_word(Cfg));
 
-  // Sweep sequencer
+  typedef logic [VertW-1:0] vert_t;
+  typedef logic [WordW-1:0] word_t;
+
+  // Untouched label, g 0, no defect, not erased
+  localparam vert_t ClearVert = {{LabelW{1'b1}}, 4'b0000};
+  localparam word_t ClearWord = {PairVerts{ClearVert}};
+
+  // Sweep
   logic               sweeping_q;
   logic [VpAddrW-1:0] sweep_addr_q;
   logic               init_done_q;
@@ -79,114 +89,413 @@ module bsq_vertex_plane
   assign sweep_busy_o = sweeping_q;
   assign init_done_o  = init_done_q;
 
-  // Vertex banks
+  // Window geometry
+  logic              basis_q;
+  logic [ DistW-1:0] distance_q;
+  logic [    XW-1:0] last_col_q;
+  logic [LayerW-1:0] last_layer_q;
+  logic              open_bottom_q;
+  logic              open_top_q;
+
+  always_ff @(posedge clk_i) begin
+    if (geom_valid_i) begin
+      basis_q       <= geom_i.basis;
+      distance_q    <= geom_i.distance;
+      last_col_q    <= XW'((geom_i.distance >> 1) - 1'b1);
+      last_layer_q  <= LayerW'(geom_i.num_layers - 1'b1);
+      open_bottom_q <= geom_i.open_bottom;
+      open_top_q    <= geom_i.open_top;
+    end
+  end
+
+  // Neighborhood read
+  slot_kind_e [   5:0]              rd_kind;
+  logic                             rd_half;
+  logic       [XW-1:0]              rd_left_x;
+  logic       [XW-1:0]              rd_right_x;
+  logic       [   3:0]              rd_word_en;
+  logic       [   3:0][        2:0] rd_word_bank;
+  logic       [   3:0][VpAddrW-1:0] rd_word_addr;
+
+  bsq_vertex_plane_locate u_read_locate (
+      .vtx_i        (nbr_req_i.vtx),
+      .basis_i      (basis_q),
+      .distance_i   (distance_q),
+      .last_col_i   (last_col_q),
+      .last_layer_i (last_layer_q),
+      .open_bottom_i(open_bottom_q),
+      .open_top_i   (open_top_q),
+      .kind_o       (rd_kind),
+      .half_o       (rd_half),
+      .left_x_o     (rd_left_x),
+      .right_x_o    (rd_right_x),
+      .word_en_o    (rd_word_en),
+      .word_bank_o  (rd_word_bank),
+      .word_addr_o  (rd_word_addr)
+  );
+
+  logic [VpBanks-1:0]              nbr_rd_en;
+  logic [VpBanks-1:0][VpAddrW-1:0] nbr_rd_addr;
+
+  always_comb begin
+    nbr_rd_en   = '0;
+    nbr_rd_addr = '0;
+    for (int word = 0; word < 4; word++) begin
+      for (int bank = 0; bank < VpBanks; bank++) begin
+        if (nbr_valid_i && rd_word_en[word] && rd_word_bank[word] == 3'(bank)) begin
+          nbr_rd_en[bank]   = 1'b1;
+          nbr_rd_addr[bank] = nbr_rd_addr[bank] | rd_word_addr[word];
+        end
+      end
+    end
+  end
+
+  // Field write. The data are the value in every lane, and the mask picks
+  // the lanes and fields.
+  slot_kind_e [   5:0]              wr_kind;
+  logic                             wr_half;
+  logic       [XW-1:0]              wr_left_x;
+  logic       [XW-1:0]              wr_right_x;
+  logic       [   3:0]              wr_word_en;
+  logic       [   3:0][        2:0] wr_word_bank;
+  logic       [   3:0][VpAddrW-1:0] wr_word_addr;
+
+  bsq_vertex_plane_locate u_write_locate (
+      .vtx_i        (wr_i.vtx),
+      .basis_i      (basis_q),
+      .distance_i   (distance_q),
+      .last_col_i   (last_col_q),
+      .last_layer_i (last_layer_q),
+      .open_bottom_i(open_bottom_q),
+      .open_top_i   (open_top_q),
+      .kind_o       (wr_kind),
+      .half_o       (wr_half),
+      .left_x_o     (wr_left_x),
+      .right_x_o    (wr_right_x),
+      .word_en_o    (wr_word_en),
+      .word_bank_o  (wr_word_bank),
+      .word_addr_o  (wr_word_addr)
+  );
+
+  logic  [          5:0]                slot_en;
+  logic  [PairVerts-1:0]                center_lane;
+  logic  [PairVerts-1:0]                far_left_lane;
+  logic  [PairVerts-1:0]                far_right_lane;
+  logic  [          3:0][PairVerts-1:0] word_label_lanes;
+  logic  [          3:0]                word_used;
+  logic  [  VpBanks-1:0]                plane_wr_en;
+  logic  [  VpBanks-1:0][  VpAddrW-1:0] plane_wr_addr;
+  logic  [  VpBanks-1:0][PairVerts-1:0] bank_label_lanes;
+  logic  [  VpBanks-1:0][PairVerts-1:0] bank_other_lanes;
+  vert_t                                wr_vert;
+
+  always_comb begin
+    for (int slot = 0; slot < 6; slot++) begin
+      slot_en[slot] = wr_i.slot_label_en[slot] && wr_kind[slot] == SlotVertex;
+    end
+    center_lane = PairVerts'(1) << {wr_half, wr_i.vtx.x};
+    far_left_lane = PairVerts'(1) << {!wr_half, wr_left_x};
+    far_right_lane = PairVerts'(1) << {!wr_half, wr_right_x};
+
+    // Center word: the center and its near-row neighbors, far word: the
+    // neighbors in the other row pair
+    word_label_lanes[0] = (wr_i.center_en.label ? center_lane : '0) |
+        ((wr_half ? slot_en[0] : slot_en[2]) ? far_left_lane : '0) |
+        ((wr_half ? slot_en[1] : slot_en[3]) ? far_right_lane : '0);
+    word_label_lanes[1] = ((wr_half ? slot_en[2] : slot_en[0]) ? far_left_lane : '0) |
+        ((wr_half ? slot_en[3] : slot_en[1]) ? far_right_lane : '0);
+    word_label_lanes[2] = slot_en[4] ? center_lane : '0;
+    word_label_lanes[3] = slot_en[5] ? center_lane : '0;
+    for (int word = 0; word < 4; word++) word_used[word] = |word_label_lanes[word];
+    word_used[0] = word_used[0] || wr_i.center_en.grow || wr_i.center_en.defect ||
+        wr_i.center_en.erased;
+
+    plane_wr_en = '0;
+    plane_wr_addr = '0;
+    bank_label_lanes = '0;
+    bank_other_lanes = '0;
+    for (int word = 0; word < 4; word++) begin
+      for (int bank = 0; bank < VpBanks; bank++) begin
+        if (wr_valid_i && wr_word_en[word] && word_used[word] && wr_word_bank[word] == 3'(bank)) begin
+          plane_wr_en[bank]      = 1'b1;
+          plane_wr_addr[bank]    = plane_wr_addr[bank] | wr_word_addr[word];
+          bank_label_lanes[bank] = bank_label_lanes[bank] | word_label_lanes[word];
+          if (word == 0) bank_other_lanes[bank] = center_lane;
+        end
+      end
+    end
+  end
+
+  assign wr_vert = {
+    wr_i.value.label[LabelW-1:0], wr_i.value.grow, wr_i.value.defect, wr_i.value.erased
+  };
+
+  // Recent writes for the read correction
+  logic [1:0] recent_valid_q;
+  wr_t  [1:0] recent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) recent_valid_q <= '0;
+    else recent_valid_q <= {recent_valid_q[0], wr_valid_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    recent_q[0] <= wr_i;
+    recent_q[1] <= recent_q[0];
+  end
+
+  // Label table and pair list. An entry number picks an odd bank, a spare
+  // word and a 16-bit slot. Eight slots of every word take entries 0 to 383,
+  // and slots 8 to 11 of two banks the rest, so no divide by three is needed.
+  typedef struct packed {
+    logic [1:0]         residue;
+    logic [VpAddrW-1:0] addr;
+    logic [3:0]         slot;
+  } aux_place_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic aux_place_t aux_place(aux_req_t req);
+    aux_place_t place;
+    logic [AuxIndexW-1:0] entry;
+    entry = req.pair_list ? {1'b1, req.index[AuxIndexW-2:0]} : req.index;
+    if (entry[8:7] != 2'b11) begin
+      place.residue = entry[8:7];
+      place.addr    = {2'b11, entry[6:3]};
+      place.slot    = {1'b0, entry[2:0]};
+    end else begin
+      place.residue = {1'b0, entry[6]};
+      place.addr    = {2'b11, entry[5:2]};
+      place.slot    = {2'b10, entry[1:0]};
+    end
+    return place;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [2:0] odd_bank(logic [1:0] residue);
+    return {residue, 1'b1};
+  endfunction
+
+  aux_place_t                aux_in_place;
+  logic                      aux_held_q;
+  aux_place_t                aux_held_place_q;
+  logic       [AuxDataW-1:0] aux_held_data_q;
+  logic                      aux_wr_fire;
+  logic                      aux_rd_fire;
+  logic                      aux_rd_free;
+  logic                      aux_wr_go;
+  aux_place_t                aux_wr_place;
+  logic       [AuxDataW-1:0] aux_wr_data;
+  logic                      aux_in_free;
+
+  assign aux_in_place = aux_place(aux_req_i);
+  assign aux_rd_free = !nbr_rd_en[odd_bank(aux_in_place.residue)];
+  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || aux_rd_free);
+  assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
+  assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
+
+  // A write waits while the plane writes its bank
+  assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
+  assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
+  assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)];
+  assign aux_wr_go = (aux_held_q || aux_wr_fire) && aux_in_free && !sweeping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) aux_held_q <= 1'b0;
+    else if (aux_held_q) aux_held_q <= !aux_wr_go;
+    else aux_held_q <= aux_wr_fire && !aux_wr_go;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aux_wr_fire) begin
+      aux_held_place_q <= aux_in_place;
+      aux_held_data_q  <= aux_req_i.data;
+    end
+  end
+
+  // Read answer: slot pick the cycle after the bank read
+  logic                aux_rd_q;
+  logic [         1:0] aux_rd_residue_q;
+  logic [         3:0] aux_rd_slot_q;
+  logic                aux_rsp_valid_q;
+  logic [AuxDataW-1:0] aux_rsp_q;
+  logic [   WordW-1:0] aux_rd_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_rd_q        <= 1'b0;
+      aux_rsp_valid_q <= 1'b0;
+    end else begin
+      aux_rd_q        <= aux_rd_fire;
+      aux_rsp_valid_q <= aux_rd_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aux_rd_fire) begin
+      aux_rd_residue_q <= aux_in_place.residue;
+      aux_rd_slot_q    <= aux_in_place.slot;
+    end
+  end
+
+  // Banks
+  logic [VpBanks-1:0][WordW-1:0] bank_rd_data;
+
   for (genvar bank = 0; bank < VpBanks; bank++) begin : g_bank
-    logic               rd_en;
-    logic [VpAddrW-1:0] rd_addr;
-    logic [VpWordW-1:0] rd_data;
-    logic               wr_en;
-    logic [ VpCols-1:0] wr_col;
-    logic [VpAddrW-1:0] wr_addr;
-    logic [VpWordW-1:0] wr_data;
+    logic                rd_en;
+    logic  [VpAddrW-1:0] rd_addr;
+    logic                wr_en;
+    logic  [VpAddrW-1:0] wr_addr;
+    word_t               wr_data;
+    word_t               wr_mask;
+    logic                aux_rd_here;
+    logic                aux_wr_here;
+    word_t               plane_mask;
+    word_t               aux_mask;
+
+    if (bank % 2 == 1) begin : g_aux
+      assign aux_rd_here = aux_rd_fire && aux_in_place.residue == 2'(bank / 2);
+      assign aux_wr_here = aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
+    end else begin : g_no_aux
+      assign aux_rd_here = 1'b0;
+      assign aux_wr_here = 1'b0;
+    end
+
+    for (genvar lane = 0; lane < PairVerts; lane++) begin : g_lane
+      assign plane_mask[lane*VertW+:VertW] = {
+        {LabelW{bank_label_lanes[bank][lane]}},
+        {GrowW{bank_other_lanes[bank][lane] && wr_i.center_en.grow}},
+        bank_other_lanes[bank][lane] && wr_i.center_en.defect,
+        bank_other_lanes[bank][lane] && wr_i.center_en.erased
+      };
+    end
 
     always_comb begin
+      aux_mask = '0;
+      aux_mask[aux_wr_place.slot*AuxDataW+:AuxDataW] = '1;
+    end
+
+    always_comb begin
+      rd_en   = nbr_rd_en[bank] || aux_rd_here;
+      rd_addr = aux_rd_here ? aux_in_place.addr : nbr_rd_addr[bank];
       if (sweeping_q) begin
-        rd_en   = 1'b0;
-        rd_addr = '0;
         wr_en   = 1'b1;
-        wr_col  = '1;
         wr_addr = sweep_addr_q;
         wr_data = ClearWord;
-      end else if (owner_i) begin
-        rd_en   = b_rd_en_i[bank];
-        rd_addr = b_rd_addr_i[bank];
-        wr_en   = b_wr_en_i[bank];
-        wr_col  = b_wr_col_i[bank];
-        wr_addr = b_wr_addr_i[bank];
-        wr_data = b_wr_data_i[bank];
+        wr_mask = '1;
+      end else if (aux_wr_here) begin
+        wr_en   = 1'b1;
+        wr_addr = aux_wr_place.addr;
+        wr_data = word_t'({AuxSlots{aux_wr_data}});
+        wr_mask = aux_mask;
       end else begin
-        rd_en   = a_rd_en_i[bank];
-        rd_addr = a_rd_addr_i[bank];
-        wr_en   = a_wr_en_i[bank];
-        wr_col  = a_wr_col_i[bank];
-        wr_addr = a_wr_addr_i[bank];
-        wr_data = a_wr_data_i[bank];
+        wr_en   = plane_wr_en[bank];
+        wr_addr = plane_wr_addr[bank];
+        wr_data = {PairVerts{wr_vert}};
+        wr_mask = plane_mask;
       end
     end
 
-    // One register file per column, so a write leaves the other columns and
-    // a read of them in the same cycle untouched
-    for (genvar col = 0; col < VpCols; col++) begin : g_col
-      bsq_ram_1r1w #(
-          .Depth(VpDepth),
-          .Width(VpColW),
-          .Macro(1'b1)
-      ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (rd_en),
-          .rd_addr_i(rd_addr),
-          .rd_data_o(rd_data[col*VpColW+:VpColW]),
-          .wr_en_i  (wr_en && wr_col[col]),
-          .wr_addr_i(wr_addr),
-          .wr_data_i(wr_data[col*VpColW+:VpColW]),
-          .wr_mask_i({VpColW{1'b1}})
-      );
-    end
-
-    assign a_rd_data_o[bank] = rd_data;
-    assign b_rd_data_o[bank] = rd_data;
+    bsq_ram_1r1w #(
+        .Depth(VpDepth),
+        .Width(WordW),
+        .Macro(1'b1)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(bank_rd_data[bank]),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .wr_mask_i(wr_mask)
+    );
   end
 
-  // Frontier list RAM
-  logic               fr_rd_en;
-  logic [FrAddrW-1:0] fr_rd_addr;
-  logic [       63:0] fr_rd_data;
-  logic               fr_wr_en;
-  logic [FrAddrW-1:0] fr_wr_addr;
-  logic [       63:0] fr_wr_data;
+  // Aux answer
+  assign aux_rd_word = bank_rd_data[odd_bank(aux_rd_residue_q)];
 
-  assign fr_rd_en   = owner_i ? b_fr_rd_en_i : a_fr_rd_en_i;
-  assign fr_rd_addr = owner_i ? b_fr_rd_addr_i : a_fr_rd_addr_i;
-  assign fr_wr_en   = owner_i ? b_fr_wr_en_i : a_fr_wr_en_i;
-  assign fr_wr_addr = owner_i ? b_fr_wr_addr_i : a_fr_wr_addr_i;
-  assign fr_wr_data = owner_i ? b_fr_wr_data_i : a_fr_wr_data_i;
+  always_ff @(posedge clk_i) begin
+    if (aux_rd_q) aux_rsp_q <= aux_rd_word[aux_rd_slot_q*AuxDataW+:AuxDataW];
+  end
 
-  bsq_ram_1r1w #(
-      .Depth(FrDepth),
-      .Width(64)
-  ) u_frontier_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (fr_rd_en),
-      .rd_addr_i(fr_rd_addr),
-      .rd_data_o(fr_rd_data),
-      .wr_en_i  (fr_wr_en),
-      .wr_addr_i(fr_wr_addr),
-      .wr_data_i(fr_wr_data),
-      .wr_mask_i({64{1'b1}})
+  assign aux_rsp_valid_o = aux_rsp_valid_q;
+  assign aux_rsp_o       = aux_rsp_q;
+
+  // Neighborhood pipeline
+  bsq_vertex_plane_read #(
+      .Cfg      (Cfg),
+      .nbr_req_t(nbr_req_t),
+      .nbr_rsp_t(nbr_rsp_t),
+      .wr_t     (wr_t)
+  ) u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .basis_i      (basis_q),
+      .req_valid_i  (nbr_valid_i),
+      .req_i        (nbr_req_i),
+      .req_kind_i   (rd_kind),
+      .req_half_i   (rd_half),
+      .req_left_x_i (rd_left_x),
+      .req_right_x_i(rd_right_x),
+      .req_bank_i   (rd_word_bank[0]),
+      .bank_data_i  (bank_rd_data),
+      .wr_valid_i   ({recent_valid_q, wr_valid_i}),
+      .wr_i         ({recent_q, wr_i}),
+      .rsp_valid_o  (nbr_valid_o),
+      .rsp_o        (nbr_rsp_o)
   );
 
-  assign a_fr_rd_data_o = fr_rd_data;
-  assign b_fr_rd_data_o = fr_rd_data;
+  // List banks
+  for (genvar bank = 0; bank < ListBanks; bank++) begin : g_list
+    bsq_ram_1r1w #(
+        .Depth(ListDepth),
+        .Width(ListWordW),
+        .Macro(1'b1)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (list_rd_en_i[bank]),
+        .rd_addr_i(list_rd_addr_i[bank]),
+        .rd_data_o(list_rd_data_o[bank]),
+        .wr_en_i  (list_wr_en_i[bank]),
+        .wr_addr_i(list_wr_addr_i[bank]),
+        .wr_data_i(list_wr_data_i[bank]),
+        .wr_mask_i(list_wr_mask_i[bank])
+    );
+  end
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [VpBanks-1:0] wr_col_any;
-
-  for (genvar bank = 0; bank < VpBanks; bank++) begin : g_col_any
-    assign wr_col_any[bank] = |(owner_i ? b_wr_col_i[bank] : a_wr_col_i[bank]);
-  end
-
-  a_no_access_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweeping_q |-> !(owner_i ? |b_wr_en_i : |a_wr_en_i));
+  a_no_read_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !nbr_valid_i);
+  a_no_write_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !wr_valid_i);
   a_sweep_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweeping_q && sweep_addr_q == LastAddr |=> !sweeping_q);
-  a_write_has_columns :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !sweeping_q |-> ((owner_i ? b_wr_en_i : a_wr_en_i) & ~wr_col_any) == '0);
   a_init_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q);
+  a_read_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      nbr_valid_i |-> nbr_req_i.vtx.t <= last_layer_q && nbr_req_i.vtx.y <= YW'(distance_q) &&
+      nbr_req_i.vtx.x <= last_col_q);
+  a_write_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_i |-> wr_i.vtx.t <= last_layer_q && wr_i.vtx.y <= YW'(distance_q) &&
+      wr_i.vtx.x <= last_col_q);
+  a_layers_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      geom_valid_i |-> geom_i.num_layers != '0 && geom_i.num_layers <= 36);
+  a_aux_pair_list_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aux_valid_i && aux_req_i.pair_list |-> Cfg.predecode);
+  a_aux_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aux_valid_i && !aux_ready_o |=> aux_valid_i && $stable(
+      aux_req_i
+  ));
+  a_aux_no_geom_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      geom_valid_i |-> !nbr_valid_i && !wr_valid_i);
 `endif
 
 endmodule

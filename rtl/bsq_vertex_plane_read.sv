@@ -1,0 +1,233 @@
+// Neighborhood read pipeline of the vertex plane.
+// The cycle after the bank read, every bank picks the center-row lane and the
+// two far-row lanes the request needs, and the seven fields are routed from
+// the banks that hold them into flops. The next stage applies every write
+// presented from the read cycle on (two recorded and the current one),
+// matched by the offset between the write's vertex and the request's, so the
+// response is as if those writes had landed before the read.
+module bsq_vertex_plane_read
+  import bsq_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
+    parameter type wr_t = vp_wr_t,
+    localparam int unsigned VertW = vertex_bits(Cfg),
+    localparam int unsigned WordW = PairVerts * VertW
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                basis_i,
+    // Request and where it sits
+    input  logic                                req_valid_i,
+    input  nbr_req_t                            req_i,
+    input  slot_kind_e [        5:0]            req_kind_i,
+    input  logic                                req_half_i,
+    input  logic       [     XW-1:0]            req_left_x_i,
+    input  logic       [     XW-1:0]            req_right_x_i,
+    input  logic       [        2:0]            req_bank_i,
+    // Bank read data, one cycle after the request
+    input  logic       [VpBanks-1:0][WordW-1:0] bank_data_i,
+    // Writes of the last two cycles and of this one
+    input  logic       [        2:0]            wr_valid_i,
+    input  wr_t        [        2:0]            wr_i,
+    output logic                                rsp_valid_o,
+    output nbr_rsp_t                            rsp_o
+);
+
+  localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned HalfW = RowStride * VertW;
+  localparam int unsigned Center = 6;
+  localparam int unsigned Fields = 7;
+
+  typedef logic [VertW-1:0] vert_t;
+
+  // Offsets of the center and the six slots in (t, y, corner column)
+  localparam int OffsetT[Fields] = '{0, 0, 0, 0, -1, 1, 0};
+  localparam int OffsetY[Fields] = '{-1, -1, 1, 1, 0, 0, 0};
+  localparam int OffsetJ[Fields] = '{-1, 1, -1, 1, 0, 0, 0};
+
+  typedef struct packed {
+    logic [Fields-1:0] label;
+    logic [Fields-1:0] grow;
+    logic [Fields-1:0] defect;
+    logic [Fields-1:0] erased;
+  } hits_t;
+
+  // Fields of the request hit by one write. A write target and a read field
+  // are the same vertex when their offsets differ by exactly the distance
+  // between the two centers, because both lie inside the window.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hits_t write_hits(vtx_t center, wr_t write, logic basis);
+    hits_t hits;
+    int    delta_t;
+    int    delta_y;
+    int    delta_j;
+    logic  flip_read;
+    logic  flip_write;
+    logic [Fields-1:0] target_label;
+
+    flip_read = center.y[0] ^ basis;
+    flip_write = write.vtx.y[0] ^ basis;
+    delta_t = int'(write.vtx.t) - int'(center.t);
+    delta_y = int'(write.vtx.y) - int'(center.y);
+    delta_j = 2 * (int'(write.vtx.x) - int'(center.x)) + int'(flip_read) - int'(flip_write);
+    target_label = {write.center_en.label, write.slot_label_en};
+    hits = '0;
+    for (int field = 0; field < Fields; field++) begin
+      for (int target = 0; target < Fields; target++) begin
+        if (delta_t == OffsetT[field] - OffsetT[target] &&
+            delta_y == OffsetY[field] - OffsetY[target] &&
+            delta_j == OffsetJ[field] - OffsetJ[target]) begin
+          if (target_label[target]) hits.label[field] = 1'b1;
+          if (target == Center) begin
+            hits.grow[field]   = write.center_en.grow;
+            hits.defect[field] = write.center_en.defect;
+            hits.erased[field] = write.center_en.erased;
+          end
+        end
+      end
+    end
+    return hits;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic vp_field_t to_field(vert_t vert);
+    vp_field_t field;
+    field.label  = label_t'(vert[VertW-1:4]);
+    field.grow   = vert[3:2];
+    field.defect = vert[1];
+    field.erased = vert[0];
+    return field;
+  endfunction
+
+  // Request stage
+  logic                s1_valid_q;
+  nbr_req_t            s1_req_q;
+  slot_kind_e [   5:0] s1_kind_q;
+  logic                s1_half_q;
+  logic       [XW-1:0] s1_left_x_q;
+  logic       [XW-1:0] s1_right_x_q;
+  logic       [   2:0] s1_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= req_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      s1_req_q     <= req_i;
+      s1_kind_q    <= req_kind_i;
+      s1_half_q    <= req_half_i;
+      s1_left_x_q  <= req_left_x_i;
+      s1_right_x_q <= req_right_x_i;
+      s1_bank_q    <= req_bank_i;
+    end
+  end
+
+  // Lane pick in every bank
+  vert_t [VpBanks-1:0] near_lane;
+  vert_t [VpBanks-1:0] far_left;
+  vert_t [VpBanks-1:0] far_right;
+
+  for (genvar bank = 0; bank < VpBanks; bank++) begin : g_pick
+    logic [HalfW-1:0] near_half;
+    logic [HalfW-1:0] far_half;
+
+    assign near_half = s1_half_q ? bank_data_i[bank][HalfW+:HalfW] : bank_data_i[bank][0+:HalfW];
+    assign far_half = s1_half_q ? bank_data_i[bank][0+:HalfW] : bank_data_i[bank][HalfW+:HalfW];
+    assign near_lane[bank] = near_half[s1_req_q.vtx.x*VertW+:VertW];
+    assign far_left[bank] = far_half[s1_left_x_q*VertW+:VertW];
+    assign far_right[bank] = far_half[s1_right_x_q*VertW+:VertW];
+  end
+
+  // Bank of each field: the center row pair, its far row pair in the same
+  // layer, and the same row pair below and above
+  logic  [       1:0] residue;
+  logic               parity;
+  logic  [       1:0] residue_below;
+  logic  [       1:0] residue_above;
+  logic               parity_up;
+  logic               parity_down;
+  vert_t [Fields-1:0] picked;
+
+  assign residue        = s1_bank_q[2:1];
+  assign parity         = s1_bank_q[0];
+  assign residue_below  = (residue == 2'd0) ? 2'd2 : residue - 2'd1;
+  assign residue_above  = (residue == 2'd2) ? 2'd0 : residue + 2'd1;
+  assign parity_up      = parity ^ !s1_half_q;
+  assign parity_down    = parity ^ s1_half_q;
+
+  assign picked[Center] = near_lane[{residue, parity}];
+  assign picked[0]      = far_left[{residue, parity_up}];
+  assign picked[1]      = far_right[{residue, parity_up}];
+  assign picked[2]      = far_left[{residue, parity_down}];
+  assign picked[3]      = far_right[{residue, parity_down}];
+  assign picked[4]      = near_lane[{residue_below, parity}];
+  assign picked[5]      = near_lane[{residue_above, parity}];
+
+  // Field stage
+  logic                    s2_valid_q;
+  nbr_req_t                s2_req_q;
+  slot_kind_e [       5:0] s2_kind_q;
+  vert_t      [Fields-1:0] s2_field_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_req_q   <= s1_req_q;
+      s2_kind_q  <= s1_kind_q;
+      s2_field_q <= picked;
+    end
+  end
+
+  // Correction, oldest write first so the newest wins
+  vert_t [Fields-1:0] corrected;
+
+  always_comb begin
+    corrected = s2_field_q;
+    for (int age = 2; age >= 0; age--) begin
+      hits_t hits;
+      hits = write_hits(s2_req_q.vtx, wr_i[age], basis_i);
+      if (wr_valid_i[age]) begin
+        for (int field = 0; field < Fields; field++) begin
+          if (hits.label[field]) corrected[field][VertW-1:4] = wr_i[age].value.label[LabelW-1:0];
+          if (hits.grow[field]) corrected[field][3:2] = wr_i[age].value.grow;
+          if (hits.defect[field]) corrected[field][1] = wr_i[age].value.defect;
+          if (hits.erased[field]) corrected[field][0] = wr_i[age].value.erased;
+        end
+      end
+    end
+  end
+
+  // Response stage
+  logic     s3_valid_q;
+  nbr_rsp_t s3_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s3_valid_q <= 1'b0;
+    else s3_valid_q <= s2_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_rsp_q.vtx    <= s2_req_q.vtx;
+      s3_rsp_q.tag    <= s2_req_q.tag;
+      s3_rsp_q.center <= to_field(corrected[Center]);
+      for (int slot = 0; slot < 6; slot++) begin
+        s3_rsp_q.slot[slot].kind  <= s2_kind_q[slot];
+        s3_rsp_q.slot[slot].left  <= s2_kind_q[slot] == SlotBoundary && (slot == 0 || slot == 2);
+        s3_rsp_q.slot[slot].field <= to_field(corrected[slot]);
+      end
+    end
+  end
+
+  assign rsp_valid_o = s3_valid_q;
+  assign rsp_o       = s3_rsp_q;
+
+endmodule
