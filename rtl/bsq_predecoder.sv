@@ -289,7 +289,7 @@ module bsq_predecoder
   ));
   a_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o && !flush_i |=> in_valid_i && $stable(
+      in_valid_i && !in_ready_o && !flush_i |=> flush_i || in_valid_i && $stable(
       in_item_i
   ));
   a_judged_flags :

@@ -17,29 +17,29 @@ module tb_plane;
   always #5 clk = !clk;
 
   // Ports
-  logic                                   geom_valid;
-  vp_geom_t                               geom;
-  logic                                   nbr_valid;
-  vp_nbr_req_t                            nbr_req;
-  logic                                   nbr_rsp_valid;
-  vp_nbr_rsp_t                            nbr_rsp;
-  logic                                   wr_valid;
-  vp_wr_t                                 wr;
-  logic                                   aux_valid;
-  logic                                   aux_ready;
-  vp_aux_req_t                            aux_req;
-  logic                                   aux_rsp_valid;
-  logic        [ AuxDataW-1:0]            aux_rsp;
-  logic        [ListBanks-1:0]            list_rd_en;
+  logic                                       geom_valid;
+  vp_geom_t                                   geom;
+  logic                                       nbr_valid;
+  vp_nbr_req_t                                nbr_req;
+  logic                                       nbr_rsp_valid;
+  vp_nbr_rsp_t                                nbr_rsp;
+  logic                                       wr_valid;
+  vp_wr_t                                     wr;
+  logic                                       aux_valid;
+  logic                                       aux_ready;
+  vp_aux_req_t                                aux_req;
+  logic                                       aux_rsp_valid;
+  logic        [ AuxDataW-1:0]                aux_rsp;
+  logic        [ListBanks-1:0]                list_rd_en;
   logic        [ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
   logic        [ListBanks-1:0][ListWordW-1:0] list_rd_data;
-  logic        [ListBanks-1:0]            list_wr_en;
+  logic        [ListBanks-1:0]                list_wr_en;
   logic        [ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
   logic        [ListBanks-1:0][ListWordW-1:0] list_wr_data;
   logic        [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
-  logic                                   sweep_start;
-  logic                                   sweep_busy;
-  logic                                   init_done;
+  logic                                       sweep_start;
+  logic                                       sweep_busy;
+  logic                                       init_done;
 
   bsq_vertex_plane #(
       .Cfg(Cfg)
@@ -139,8 +139,8 @@ module tb_plane;
 
   function automatic vp_field_t clear_field();
     vp_field_t field;
-    field.label = label_mark(Cfg, MarkUntouched);
-    field.grow = '0;
+    field.label  = label_mark(Cfg, MarkUntouched);
+    field.grow   = '0;
     field.defect = 1'b0;
     field.erased = 1'b0;
     return field;
@@ -217,9 +217,9 @@ module tb_plane;
 
   function automatic vtx_t random_vertex();
     vtx_t vtx;
-    int t;
-    int y;
-    int x;
+    int   t;
+    int   y;
+    int   x;
     if ($urandom % 100 < hot_percent) begin
       t = hot_t + int'($urandom % 3) - 1;
       y = hot_y + int'($urandom % 5) - 2;
@@ -271,7 +271,7 @@ module tb_plane;
     req.data = AuxDataW'($urandom);
     if (!req.write && aux_written.size() != 0 && $urandom % 4 != 0) begin
       vp_aux_req_t old;
-      old = aux_written[$urandom % aux_written.size()];
+      old = aux_written[$urandom%aux_written.size()];
       req.pair_list = old.pair_list;
       req.index = old.index;
     end
@@ -332,7 +332,7 @@ module tb_plane;
           vp_nbr_rsp_t want;
           pending_t entry;
           entry = pending.pop_front();
-          want = expected_rsp(entry.req);
+          want  = expected_rsp(entry.req);
           responses++;
           if (!rsp_matches(nbr_rsp, want)) begin
             $display("ERROR: d=%0d basis=%0d layers=%0d bottom=%0d top=%0d response %p", distance,
@@ -363,7 +363,7 @@ module tb_plane;
       if (wr_valid) apply_write(wr);
       foreach (pending[i]) begin
         if (expected_rsp(pending[i].req) != pending[i].seen) begin
-          corrected[VpNbrLatency - (pending[i].due - cycle)]++;
+          corrected[VpNbrLatency-(pending[i].due-cycle)]++;
         end
       end
 
@@ -377,8 +377,8 @@ module tb_plane;
           entry = aux_pending.pop_front();
           if (entry.known) aux_reads++;
           if (entry.known && aux_rsp !== entry.data) begin
-            $display("ERROR: cycle %0d aux entry %0d read %h, want %h", cycle, entry.entry, aux_rsp,
-                     entry.data);
+            $display("ERROR: cycle %0d aux entry %0d read %h, want %h", cycle, entry.entry,
+                     aux_rsp, entry.data);
             errors++;
           end
         end
@@ -400,8 +400,8 @@ module tb_plane;
           aux_pending_t entry;
           entry.entry = aux_entry(aux_req);
           entry.known = aux_known[entry.entry];
-          entry.data = aux_model[entry.entry];
-          entry.due = cycle + VpAuxLatency;
+          entry.data  = aux_model[entry.entry];
+          entry.due   = cycle + VpAuxLatency;
           aux_pending.push_back(entry);
         end
       end
@@ -414,8 +414,8 @@ module tb_plane;
           list_reads++;
           if (((list_rd_data[bank] ^ list_model[bank][list_rd_addr_q[bank]]) & known) !== '0) begin
             $display("ERROR: list bank %0d word %0d read %h, want %h where %h", bank,
-                     list_rd_addr_q[bank], list_rd_data[bank], list_model[bank][list_rd_addr_q[bank]],
-                     known);
+                     list_rd_addr_q[bank], list_rd_data[bank],
+                     list_model[bank][list_rd_addr_q[bank]], known);
             errors++;
           end
         end
@@ -457,12 +457,12 @@ module tb_plane;
     wr = random_write();
     if (!aux_hold) begin
       aux_valid = $urandom % 100 < 30;
-      aux_req = random_aux();
+      aux_req   = random_aux();
     end
     for (int bank = 0; bank < ListBanks; bank++) begin
-      list_rd_en[bank] = $urandom % 2;
+      list_rd_en[bank]   = $urandom % 2;
       list_rd_addr[bank] = ListAddrW'($urandom % ListDepth);
-      list_wr_en[bank] = $urandom % 2;
+      list_wr_en[bank]   = $urandom % 2;
       list_wr_addr[bank] = ListAddrW'($urandom % ListDepth);
       list_wr_data[bank] = {$urandom, $urandom};
       list_wr_mask[bank] = ($urandom % 2) ? '1 : {$urandom, $urandom};
@@ -515,9 +515,9 @@ module tb_plane;
   endtask
 
   task automatic run_window();
-    read_percent = 40 + $urandom % 61;
+    read_percent  = 40 + $urandom % 61;
     write_percent = 30 + $urandom % 71;
-    hot_percent = $urandom % 90;
+    hot_percent   = $urandom % 90;
     for (int i = 0; i < WindowCycles; i++) begin
       if (i % 16 == 0) begin
         hot_t = $urandom % layers;
@@ -529,8 +529,8 @@ module tb_plane;
       #1;
     end
     // Drain, keeping a stalled aux request until it is taken
-    nbr_valid = 1'b0;
-    wr_valid = 1'b0;
+    nbr_valid  = 1'b0;
+    wr_valid   = 1'b0;
     list_rd_en = '0;
     list_wr_en = '0;
     while (aux_valid) begin
@@ -570,7 +570,7 @@ module tb_plane;
 
   initial begin
     errors = 0;
-    cycle = 0;
+    cycle  = 0;
     idle_inputs();
     foreach (list_known[bank, addr]) list_known[bank][addr] = '0;
     reset_dut();
@@ -580,8 +580,9 @@ module tb_plane;
       run_window();
     end
 
-    $display("responses %0d, changed by the write of the read cycle %0d, of the next %0d, of the one after %0d",
-             responses, corrected[0], corrected[1], corrected[2]);
+    $display(
+        "responses %0d, changed by the write of the read cycle %0d, of the next %0d, of the one after %0d",
+        responses, corrected[0], corrected[1], corrected[2]);
     $display("slots: absent %0d, vertex %0d, boundary %0d (left %0d, time %0d)", kinds[SlotAbsent],
              kinds[SlotVertex], kinds[SlotBoundary], left_boundaries, time_boundaries);
     $display("aux writes %0d, reads %0d, stalls %0d, list reads %0d", aux_writes, aux_reads,

@@ -1,0 +1,7 @@
+rtl/bsq_pkg.sv
+dv/unit/plane/bsq_ram_1r1w_bitmask.sv
+rtl/bsq_vertex_plane_locate.sv
+rtl/bsq_vertex_plane_read.sv
+rtl/bsq_vertex_plane.sv
+rtl/bsq_predecoder.sv
+dv/unit/predecoder/tb_predecoder.sv
