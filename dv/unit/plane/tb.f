@@ -3,4 +3,5 @@ dv/unit/plane/bsq_ram_1r1w_bitmask.sv
 rtl/bsq_vertex_plane_locate.sv
 rtl/bsq_vertex_plane_read.sv
 rtl/bsq_vertex_plane.sv
+dv/model/bsq_model_pkg.sv
 dv/unit/plane/tb_plane.sv

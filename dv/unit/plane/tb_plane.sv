@@ -1,6 +1,11 @@
 // Vertex plane against an array model of the window, the label table and the list banks
 module tb_plane;
   import bsq_pkg::*;
+  import bsq_model_pkg::slot_end;
+  import bsq_model_pkg::slot_end_t;
+  import bsq_model_pkg::EndNone;
+  import bsq_model_pkg::EndVertex;
+  import bsq_model_pkg::EndLeft;
 
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -133,6 +138,34 @@ module tb_plane;
     end
     return n;
   endfunction
+
+  // The geometry above against the reference model's slot ends
+  task automatic check_geometry();
+    for (int t = 0; t < layers; t++) begin
+      for (int y = 0; y <= distance; y++) begin
+        for (int x = 0; x < cols(); x++) begin
+          for (int s = 0; s < 6; s++) begin
+            neighbor_t n;
+            slot_end_t e;
+            bit same;
+            n = neighbor(t, y, x, s);
+            e = slot_end(distance, basis[0], layers, open_bottom, open_top, t, y, x, s);
+            case (e.kind)
+              EndNone: same = n.kind == SlotAbsent;
+              EndVertex: same = n.kind == SlotVertex && n.t == e.t && n.y == e.y && n.x == e.x;
+              EndLeft: same = n.kind == SlotBoundary && n.left;
+              default: same = n.kind == SlotBoundary && !n.left;
+            endcase
+            if (!same) begin
+              $display("ERROR: d=%0d basis=%0d slot %0d of (%0d, %0d, %0d): model %p", distance,
+                       basis, s, t, y, x, e);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+  endtask
 
   // Reference plane, label kept at the stored width
   vp_field_t plane[LayersMax][RowsMax][RowStride];
@@ -478,6 +511,7 @@ module tb_plane;
     open_bottom = $urandom % 2;
     open_top = $urandom % 2;
     distances[distance]++;
+    check_geometry();
     idle_inputs();
     geom_valid = 1'b1;
     geom.distance = DistW'(distance);

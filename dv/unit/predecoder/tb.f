@@ -4,4 +4,5 @@ rtl/bsq_vertex_plane_locate.sv
 rtl/bsq_vertex_plane_read.sv
 rtl/bsq_vertex_plane.sv
 rtl/bsq_predecoder.sv
+dv/model/bsq_model_pkg.sv
 dv/unit/predecoder/tb_predecoder.sv

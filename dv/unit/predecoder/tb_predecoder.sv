@@ -1,7 +1,8 @@
-// Predecoder on the vertex plane against the isolated-pair rule, on random windows loaded
-// through the write port
+// Predecoder on the vertex plane against the reference model's isolated pairs, on random
+// windows loaded through the write port
 module tb_predecoder;
   import bsq_pkg::*;
+  import bsq_model_pkg::*;
 
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned ListDepth = list_bank_depth(Cfg);
@@ -206,6 +207,8 @@ module tb_predecoder;
   endfunction
 
   // Items of the window in load order, and the expected answers
+  bsq_window model_window;
+  int errors;
   load_item_t items[$];
   pd_item_t expected[$];
   int item_layer_count[LayersMax];
@@ -243,55 +246,61 @@ module tb_predecoder;
       end
     end
 
-    items.delete();
-    expected.delete();
+    // Items and pairs of the reference model, checked against the corner
+    // column geometry above
+    model_window = new(distance, basis[0], layers, layers, open_bottom, open_top, 0);
+    model_window.predecode = 1'b1;
     for (int t = 0; t < layers; t++) begin
-      int first;
-      first = items.size();
       for (int y = 0; y <= distance; y++) begin
-        for (int x = 0; x < cols(); x++) begin
-          load_item_t item;
-          if (!defect[t][y][x] && !touches_erased(t, y, x)) continue;
-          item = '0;
-          item.vtx.t = LayerW'(t);
-          item.vtx.y = YW'(y);
-          item.vtx.x = XW'(x);
-          item.defect = defect[t][y][x];
-          item.erased_slots = erased_slots(t, y, x);
-          item.erased = item.erased_slots != '0;
-          items.push_back(item);
+        for (int x = 0; x < cols(); x++) model_window.events[t][frame_bit(y, x)] = defect[t][y][x];
+      end
+      for (int r = 0; r < distance; r++) begin
+        for (int c = 0; c < distance; c++) begin
+          if (erased_edge[t][r][c]) model_window.set_erased_frame(t, r, c);
         end
       end
-      if (items.size() == first) begin
-        load_item_t marker;
-        marker = '0;
-        marker.vtx.t = LayerW'(t);
-        marker.vtx.y = YW'(distance);
-        marker.vtx.x = XW'(cols() - 1);
-        items.push_back(marker);
-      end
-      items[$].layer_end  = 1'b1;
-      item_layer_count[t] = items.size();
     end
-    items[$].last = 1'b1;
-
-    foreach (items[i]) begin
+    model_window.build_load();
+    items = model_window.load_items;
+    expected.delete();
+    for (int i = 0; i < items.size(); i++) begin
       pd_item_t answer;
+      int t;
+      int y;
+      int x;
+      int v;
       int s;
+      t = int'(items[i].vtx.t);
+      y = int'(items[i].vtx.y);
+      x = int'(items[i].vtx.x);
+      if (items[i].layer_end) item_layer_count[t] = i + 1;
+      if (items[i].defect || items[i].erased) begin
+        if (items[i].defect != defect[t][y][x] || items[i].erased_slots != erased_slots(t, y, x) ||
+            items[i].erased != touches_erased(t, y, x)) begin
+          $display("ERROR: model item %p, geometry defect %0d erased slots %b", items[i],
+                   defect[t][y][x], erased_slots(t, y, x));
+          errors++;
+        end
+      end
       answer.item = items[i];
       answer.pair = PairNone;
       answer.partner = SlotUpLeft;
-      s = pair_slot(int'(items[i].vtx.t), int'(items[i].vtx.y), int'(items[i].vtx.x));
-      if (s >= 0) begin
+      v = model_window.vid(t, y, x);
+      if (model_window.partner[v] >= 0) begin
+        s = model_window.slot_to(v, model_window.partner[v]);
         answer.partner = slot_e'(s);
-        answer.pair = (s == 2 || s == 3 || s == 5) ? PairFirst : PairSecond;
+        answer.pair = model_window.partner[v] > v ? PairFirst : PairSecond;
+      end
+      if (pair_slot(t, y, x) != (model_window.partner[v] >= 0 ? s : -1)) begin
+        $display("ERROR: d=%0d (%0d, %0d, %0d) model partner slot %0d, geometry %0d", distance, t,
+                 y, x, model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
+        errors++;
       end
       expected.push_back(answer);
     end
   endtask
 
   // Answer checks
-  int errors;
   int answers;
   int pairs_seen;
   int pair_slots[6];
