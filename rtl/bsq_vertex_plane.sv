@@ -54,7 +54,6 @@ module bsq_vertex_plane
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned VertW = vertex_bits(Cfg);
   localparam int unsigned WordW = PairVerts * VertW;
-  localparam int unsigned AuxSlots = WordW / AuxDataW;
   localparam logic [VpAddrW-1:0] LastAddr = VpAddrW'(VpDepth - 1);
 
   typedef logic [VertW-1:0] vert_t;
@@ -62,7 +61,6 @@ module bsq_vertex_plane
 
   // Untouched label, g 0, no defect, not erased
   localparam vert_t ClearVert = {{LabelW{1'b1}}, 4'b0000};
-  localparam word_t ClearWord = {PairVerts{ClearVert}};
 
   // Sweep
   logic               sweeping_q;
@@ -245,12 +243,17 @@ module bsq_vertex_plane
   end
 
   // Label table and pair list. An entry number picks an odd bank, a spare
-  // word and a 16-bit slot. Eight slots of every word take entries 0 to 383,
-  // and slots 8 to 11 of two banks the rest, so no divide by three is needed.
+  // word and a slot of that word. A label slot holds the low byte of an
+  // entry in the label field of lane x and the high byte in lane x + 8, and
+  // a nibble slot holds it in the other fields of four lanes, so both
+  // writes go through the same lane and field masks as the plane's. Label
+  // slots take entries 0 to 383 and nibble slots of two banks the rest, so
+  // no divide by three is needed.
   typedef struct packed {
     logic [1:0]         residue;
     logic [VpAddrW-1:0] addr;
-    logic [3:0]         slot;
+    logic               nibble;
+    logic [2:0]         slot;
   } aux_place_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -261,11 +264,13 @@ module bsq_vertex_plane
     if (entry[8:7] != 2'b11) begin
       place.residue = entry[8:7];
       place.addr    = {2'b11, entry[6:3]};
-      place.slot    = {1'b0, entry[2:0]};
+      place.nibble  = 1'b0;
+      place.slot    = entry[2:0];
     end else begin
       place.residue = {1'b0, entry[6]};
       place.addr    = {2'b11, entry[5:2]};
-      place.slot    = {2'b10, entry[1:0]};
+      place.nibble  = 1'b1;
+      place.slot    = {1'b0, entry[1:0]};
     end
     return place;
   endfunction
@@ -312,13 +317,64 @@ module bsq_vertex_plane
     end
   end
 
-  // Read answer: slot pick the cycle after the bank read
-  logic                aux_rd_q;
-  logic [         1:0] aux_rd_residue_q;
-  logic [         3:0] aux_rd_slot_q;
-  logic                aux_rsp_valid_q;
-  logic [AuxDataW-1:0] aux_rsp_q;
-  logic [   WordW-1:0] aux_rd_word;
+  // Lanes and fields of an aux slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PairVerts-1:0] aux_label_lanes(aux_place_t place);
+    return place.nibble ? '0 : (PairVerts'(1) << place.slot) | (PairVerts'(1) << (place.slot + 4'd8));
+  endfunction
+
+  function automatic logic [PairVerts-1:0] aux_other_lanes(aux_place_t place);
+    return place.nibble ? PairVerts'(4'hf) << {place.slot[1:0], 2'b00} : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bank write: lanes and fields by mask, data as one vertex value a lane
+  logic [VpBanks-1:0][PairVerts-1:0] bank_wr_label;
+  logic [VpBanks-1:0][PairVerts-1:0] bank_wr_other;
+  logic [VpBanks-1:0][   LabelW-1:0] bank_wr_label_bits;
+  logic [VpBanks-1:0][          2:0] bank_wr_other_en;
+  logic [VpBanks-1:0]                bank_wr_en;
+  logic [VpBanks-1:0][  VpAddrW-1:0] bank_wr_addr;
+  logic [VpBanks-1:0]                bank_aux_wr;
+
+  always_comb begin
+    for (int bank = 0; bank < VpBanks; bank++) begin
+      bank_aux_wr[bank] = bank % 2 == 1 && aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
+      if (sweeping_q) begin
+        bank_wr_en[bank]         = 1'b1;
+        bank_wr_addr[bank]       = sweep_addr_q;
+        bank_wr_label[bank]      = '1;
+        bank_wr_other[bank]      = '1;
+        bank_wr_label_bits[bank] = '1;
+        bank_wr_other_en[bank]   = '1;
+      end else if (bank_aux_wr[bank]) begin
+        bank_wr_en[bank]         = 1'b1;
+        bank_wr_addr[bank]       = aux_wr_place.addr;
+        bank_wr_label[bank]      = aux_label_lanes(aux_wr_place);
+        bank_wr_other[bank]      = aux_other_lanes(aux_wr_place);
+        bank_wr_label_bits[bank] = LabelW'(8'hff);
+        bank_wr_other_en[bank]   = '1;
+      end else begin
+        bank_wr_en[bank] = plane_wr_en[bank];
+        bank_wr_addr[bank] = plane_wr_addr[bank];
+        bank_wr_label[bank] = bank_label_lanes[bank];
+        bank_wr_other[bank] = bank_other_lanes[bank];
+        bank_wr_label_bits[bank] = '1;
+        bank_wr_other_en[bank] = {
+          wr_i.center_en.grow, wr_i.center_en.defect, wr_i.center_en.erased
+        };
+      end
+    end
+  end
+
+  // Aux read: the slot is picked the cycle after the bank read
+  logic                 aux_rd_q;
+  logic [          2:0] aux_rd_bank_q;
+  logic                 aux_rd_nibble_q;
+  logic [RowStride-1:0] aux_rd_lane_q;
+  logic                 aux_rsp_valid_q;
+  logic [ AuxDataW-1:0] aux_rsp_q;
+  logic [ AuxDataW-1:0] aux_rd_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,68 +388,48 @@ module bsq_vertex_plane
 
   always_ff @(posedge clk_i) begin
     if (aux_rd_fire) begin
-      aux_rd_residue_q <= aux_in_place.residue;
-      aux_rd_slot_q    <= aux_in_place.slot;
+      aux_rd_bank_q <= 3'b001 << aux_in_place.residue;
+      aux_rd_nibble_q <= aux_in_place.nibble;
+      aux_rd_lane_q   <= aux_in_place.nibble ? RowStride'(1) << aux_in_place.slot[1:0] :
+          RowStride'(1) << aux_in_place.slot;
     end
   end
 
   // Banks
-  logic [VpBanks-1:0][WordW-1:0] bank_rd_data;
+  logic [VpBanks-1:0][   WordW-1:0] bank_rd_data;
+  logic [        2:0][AuxDataW-1:0] aux_bank_entry;
 
   for (genvar bank = 0; bank < VpBanks; bank++) begin : g_bank
     logic                rd_en;
     logic  [VpAddrW-1:0] rd_addr;
-    logic                wr_en;
-    logic  [VpAddrW-1:0] wr_addr;
     word_t               wr_data;
     word_t               wr_mask;
     logic                aux_rd_here;
-    logic                aux_wr_here;
-    word_t               plane_mask;
-    word_t               aux_mask;
 
     if (bank % 2 == 1) begin : g_aux
       assign aux_rd_here = aux_rd_fire && aux_in_place.residue == 2'(bank / 2);
-      assign aux_wr_here = aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
     end else begin : g_no_aux
       assign aux_rd_here = 1'b0;
-      assign aux_wr_here = 1'b0;
     end
 
     for (genvar lane = 0; lane < PairVerts; lane++) begin : g_lane
-      assign plane_mask[lane*VertW+:VertW] = {
-        {LabelW{bank_label_lanes[bank][lane]}},
-        {GrowW{bank_other_lanes[bank][lane] && wr_i.center_en.grow}},
-        bank_other_lanes[bank][lane] && wr_i.center_en.defect,
-        bank_other_lanes[bank][lane] && wr_i.center_en.erased
+      logic [LabelW-1:0] aux_label;
+      logic [       3:0] aux_other;
+
+      assign aux_label = LabelW'(lane < RowStride ? aux_wr_data[7:0] : aux_wr_data[15:8]);
+      assign aux_other = aux_wr_data[(lane%4)*4+:4];
+      assign wr_data[lane*VertW+:VertW] = sweeping_q ? ClearVert :
+          bank_aux_wr[bank] ? {aux_label, aux_other} : wr_vert;
+      assign wr_mask[lane*VertW+:VertW] = {
+        bank_wr_label_bits[bank] & {LabelW{bank_wr_label[bank][lane]}},
+        {GrowW{bank_wr_other[bank][lane] && bank_wr_other_en[bank][2]}},
+        bank_wr_other[bank][lane] && bank_wr_other_en[bank][1],
+        bank_wr_other[bank][lane] && bank_wr_other_en[bank][0]
       };
     end
 
-    always_comb begin
-      aux_mask = '0;
-      aux_mask[aux_wr_place.slot*AuxDataW+:AuxDataW] = '1;
-    end
-
-    always_comb begin
-      rd_en   = nbr_rd_en[bank] || aux_rd_here;
-      rd_addr = aux_rd_here ? aux_in_place.addr : nbr_rd_addr[bank];
-      if (sweeping_q) begin
-        wr_en   = 1'b1;
-        wr_addr = sweep_addr_q;
-        wr_data = ClearWord;
-        wr_mask = '1;
-      end else if (aux_wr_here) begin
-        wr_en   = 1'b1;
-        wr_addr = aux_wr_place.addr;
-        wr_data = word_t'({AuxSlots{aux_wr_data}});
-        wr_mask = aux_mask;
-      end else begin
-        wr_en   = plane_wr_en[bank];
-        wr_addr = plane_wr_addr[bank];
-        wr_data = {PairVerts{wr_vert}};
-        wr_mask = plane_mask;
-      end
-    end
+    assign rd_en   = nbr_rd_en[bank] || aux_rd_here;
+    assign rd_addr = aux_rd_here ? aux_in_place.addr : nbr_rd_addr[bank];
 
     bsq_ram_1r1w #(
         .Depth(VpDepth),
@@ -404,18 +440,44 @@ module bsq_vertex_plane
         .rd_en_i  (rd_en),
         .rd_addr_i(rd_addr),
         .rd_data_o(bank_rd_data[bank]),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(wr_addr),
+        .wr_en_i  (bank_wr_en[bank]),
+        .wr_addr_i(bank_wr_addr[bank]),
         .wr_data_i(wr_data),
         .wr_mask_i(wr_mask)
     );
+
+    // Aux slot of an odd bank
+    if (bank % 2 == 1) begin : g_aux_pick
+      always_comb begin
+        aux_bank_entry[bank/2] = '0;
+        for (int slot = 0; slot < RowStride; slot++) begin
+          if (aux_rd_lane_q[slot] && !aux_rd_nibble_q) begin
+            aux_bank_entry[bank/2] |= {
+              bank_rd_data[bank][(slot+RowStride)*VertW+4+:8], bank_rd_data[bank][slot*VertW+4+:8]
+            };
+          end
+        end
+        for (int slot = 0; slot < 4; slot++) begin
+          if (aux_rd_lane_q[slot] && aux_rd_nibble_q) begin
+            for (int part = 0; part < 4; part++) begin
+              aux_bank_entry[bank/2][part*4+:4] |= bank_rd_data[bank][(slot*4+part)*VertW+:4];
+            end
+          end
+        end
+      end
+    end
   end
 
   // Aux answer
-  assign aux_rd_word = bank_rd_data[odd_bank(aux_rd_residue_q)];
+  always_comb begin
+    aux_rd_entry = '0;
+    for (int residue = 0; residue < 3; residue++) begin
+      if (aux_rd_bank_q[residue]) aux_rd_entry |= aux_bank_entry[residue];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (aux_rd_q) aux_rsp_q <= aux_rd_word[aux_rd_slot_q*AuxDataW+:AuxDataW];
+    if (aux_rd_q) aux_rsp_q <= aux_rd_entry;
   end
 
   assign aux_rsp_valid_o = aux_rsp_valid_q;

@@ -36,7 +36,6 @@ module bsq_vertex_plane_read
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
-  localparam int unsigned HalfW = RowStride * VertW;
   localparam int unsigned Center = 6;
   localparam int unsigned Fields = 7;
 
@@ -101,71 +100,94 @@ module bsq_vertex_plane_read
     return field;
   endfunction
 
-  // Request stage
-  logic                s1_valid_q;
-  nbr_req_t            s1_req_q;
-  slot_kind_e [   5:0] s1_kind_q;
-  logic                s1_half_q;
-  logic       [XW-1:0] s1_left_x_q;
-  logic       [XW-1:0] s1_right_x_q;
-  logic       [   2:0] s1_bank_q;
+  // Request stage. Lane and bank choices are kept one-hot, so the picks
+  // below are AND-OR trees right after the bank read.
+  typedef logic [PairVerts-1:0] lanes_t;
+  typedef logic [VpBanks-1:0] banks_t;
+
+  function automatic banks_t bank_hot(logic [1:0] residue, logic parity);
+    return banks_t'(1) << {residue, parity};
+  endfunction
+
+  logic [1:0] req_residue;
+  logic       req_parity;
+  logic [1:0] req_residue_below;
+  logic [1:0] req_residue_above;
+
+  assign req_residue       = req_bank_i[2:1];
+  assign req_parity        = req_bank_i[0];
+  assign req_residue_below = (req_residue == 2'd0) ? 2'd2 : req_residue - 2'd1;
+  assign req_residue_above = (req_residue == 2'd2) ? 2'd0 : req_residue + 2'd1;
+
+  logic             s1_valid_q;
+  nbr_req_t         s1_req_q;
+  slot_kind_e [5:0] s1_kind_q;
+  lanes_t           s1_near_q;
+  lanes_t           s1_far_left_q;
+  lanes_t           s1_far_right_q;
+  banks_t           s1_center_bank_q;
+  banks_t           s1_up_bank_q;
+  banks_t           s1_down_bank_q;
+  banks_t           s1_below_bank_q;
+  banks_t           s1_above_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
     else s1_valid_q <= req_valid_i;
   end
 
+  // The far row lies in the center's word for the slots on the near side
+  // of the row pair, and in the other parity's word otherwise
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      s1_req_q     <= req_i;
-      s1_kind_q    <= req_kind_i;
-      s1_half_q    <= req_half_i;
-      s1_left_x_q  <= req_left_x_i;
-      s1_right_x_q <= req_right_x_i;
-      s1_bank_q    <= req_bank_i;
+      s1_req_q         <= req_i;
+      s1_kind_q        <= req_kind_i;
+      s1_near_q        <= lanes_t'(1) << {req_half_i, req_i.vtx.x};
+      s1_far_left_q    <= lanes_t'(1) << {!req_half_i, req_left_x_i};
+      s1_far_right_q   <= lanes_t'(1) << {!req_half_i, req_right_x_i};
+      s1_center_bank_q <= bank_hot(req_residue, req_parity);
+      s1_up_bank_q     <= bank_hot(req_residue, req_parity ^ !req_half_i);
+      s1_down_bank_q   <= bank_hot(req_residue, req_parity ^ req_half_i);
+      s1_below_bank_q  <= bank_hot(req_residue_below, req_parity);
+      s1_above_bank_q  <= bank_hot(req_residue_above, req_parity);
     end
   end
 
-  // Lane pick in every bank
+  // Lane picks in every bank
+  function automatic vert_t pick_lane(logic [WordW-1:0] word, lanes_t lanes);
+    vert_t vert;
+    vert = '0;
+    for (int lane = 0; lane < int'(PairVerts); lane++) begin
+      vert |= word[lane*VertW+:VertW] & {VertW{lanes[lane]}};
+    end
+    return vert;
+  endfunction
+
+  function automatic vert_t pick_bank(vert_t [VpBanks-1:0] verts, banks_t banks);
+    vert_t vert;
+    vert = '0;
+    for (int bank = 0; bank < int'(VpBanks); bank++) vert |= verts[bank] & {VertW{banks[bank]}};
+    return vert;
+  endfunction
+
   vert_t [VpBanks-1:0] near_lane;
   vert_t [VpBanks-1:0] far_left;
   vert_t [VpBanks-1:0] far_right;
+  vert_t [ Fields-1:0] picked;
 
   for (genvar bank = 0; bank < VpBanks; bank++) begin : g_pick
-    logic [HalfW-1:0] near_half;
-    logic [HalfW-1:0] far_half;
-
-    assign near_half = s1_half_q ? bank_data_i[bank][HalfW+:HalfW] : bank_data_i[bank][0+:HalfW];
-    assign far_half = s1_half_q ? bank_data_i[bank][0+:HalfW] : bank_data_i[bank][HalfW+:HalfW];
-    assign near_lane[bank] = near_half[s1_req_q.vtx.x*VertW+:VertW];
-    assign far_left[bank] = far_half[s1_left_x_q*VertW+:VertW];
-    assign far_right[bank] = far_half[s1_right_x_q*VertW+:VertW];
+    assign near_lane[bank] = pick_lane(bank_data_i[bank], s1_near_q);
+    assign far_left[bank]  = pick_lane(bank_data_i[bank], s1_far_left_q);
+    assign far_right[bank] = pick_lane(bank_data_i[bank], s1_far_right_q);
   end
 
-  // Bank of each field: the center row pair, its far row pair in the same
-  // layer, and the same row pair below and above
-  logic  [       1:0] residue;
-  logic               parity;
-  logic  [       1:0] residue_below;
-  logic  [       1:0] residue_above;
-  logic               parity_up;
-  logic               parity_down;
-  vert_t [Fields-1:0] picked;
-
-  assign residue        = s1_bank_q[2:1];
-  assign parity         = s1_bank_q[0];
-  assign residue_below  = (residue == 2'd0) ? 2'd2 : residue - 2'd1;
-  assign residue_above  = (residue == 2'd2) ? 2'd0 : residue + 2'd1;
-  assign parity_up      = parity ^ !s1_half_q;
-  assign parity_down    = parity ^ s1_half_q;
-
-  assign picked[Center] = near_lane[{residue, parity}];
-  assign picked[0]      = far_left[{residue, parity_up}];
-  assign picked[1]      = far_right[{residue, parity_up}];
-  assign picked[2]      = far_left[{residue, parity_down}];
-  assign picked[3]      = far_right[{residue, parity_down}];
-  assign picked[4]      = near_lane[{residue_below, parity}];
-  assign picked[5]      = near_lane[{residue_above, parity}];
+  assign picked[Center] = pick_bank(near_lane, s1_center_bank_q);
+  assign picked[0]      = pick_bank(far_left, s1_up_bank_q);
+  assign picked[1]      = pick_bank(far_right, s1_up_bank_q);
+  assign picked[2]      = pick_bank(far_left, s1_down_bank_q);
+  assign picked[3]      = pick_bank(far_right, s1_down_bank_q);
+  assign picked[4]      = pick_bank(near_lane, s1_below_bank_q);
+  assign picked[5]      = pick_bank(near_lane, s1_above_bank_q);
 
   // Field stage
   logic                    s2_valid_q;
