@@ -148,6 +148,26 @@ module bsq_vertex_plane
     end
   end
 
+  // Recent writes. A write is registered first and reaches its banks the
+  // cycle after it is presented, because its value fans out to every lane of
+  // six banks. The read correction takes the three registered writes.
+  logic [2:0] recent_valid_q;
+  wr_t  [2:0] recent_q;
+  logic       wr_valid;
+  wr_t        wr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) recent_valid_q <= '0;
+    else recent_valid_q <= {recent_valid_q[1:0], wr_valid_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    recent_q <= {recent_q[1:0], wr_i};
+  end
+
+  assign wr_valid = recent_valid_q[0];
+  assign wr       = recent_q[0];
+
   // Field write. The data are the value in every lane, and the mask picks
   // the lanes and fields.
   slot_kind_e [   5:0]              wr_kind;
@@ -159,7 +179,7 @@ module bsq_vertex_plane
   logic       [   3:0][VpAddrW-1:0] wr_word_addr;
 
   bsq_vertex_plane_locate u_write_locate (
-      .vtx_i        (wr_i.vtx),
+      .vtx_i        (wr.vtx),
       .basis_i      (basis_q),
       .distance_i   (distance_q),
       .last_col_i   (last_col_q),
@@ -189,15 +209,15 @@ module bsq_vertex_plane
 
   always_comb begin
     for (int slot = 0; slot < 6; slot++) begin
-      slot_en[slot] = wr_i.slot_label_en[slot] && wr_kind[slot] == SlotVertex;
+      slot_en[slot] = wr.slot_label_en[slot] && wr_kind[slot] == SlotVertex;
     end
-    center_lane = PairVerts'(1) << {wr_half, wr_i.vtx.x};
+    center_lane = PairVerts'(1) << {wr_half, wr.vtx.x};
     far_left_lane = PairVerts'(1) << {!wr_half, wr_left_x};
     far_right_lane = PairVerts'(1) << {!wr_half, wr_right_x};
 
     // Center word: the center and its near-row neighbors, far word: the
     // neighbors in the other row pair
-    word_label_lanes[0] = (wr_i.center_en.label ? center_lane : '0) |
+    word_label_lanes[0] = (wr.center_en.label ? center_lane : '0) |
         ((wr_half ? slot_en[0] : slot_en[2]) ? far_left_lane : '0) |
         ((wr_half ? slot_en[1] : slot_en[3]) ? far_right_lane : '0);
     word_label_lanes[1] = ((wr_half ? slot_en[2] : slot_en[0]) ? far_left_lane : '0) |
@@ -205,8 +225,7 @@ module bsq_vertex_plane
     word_label_lanes[2] = slot_en[4] ? center_lane : '0;
     word_label_lanes[3] = slot_en[5] ? center_lane : '0;
     for (int word = 0; word < 4; word++) word_used[word] = |word_label_lanes[word];
-    word_used[0] = word_used[0] || wr_i.center_en.grow || wr_i.center_en.defect ||
-        wr_i.center_en.erased;
+    word_used[0] = word_used[0] || wr.center_en.grow || wr.center_en.defect || wr.center_en.erased;
 
     plane_wr_en = '0;
     plane_wr_addr = '0;
@@ -214,7 +233,7 @@ module bsq_vertex_plane
     bank_other_lanes = '0;
     for (int word = 0; word < 4; word++) begin
       for (int bank = 0; bank < VpBanks; bank++) begin
-        if (wr_valid_i && wr_word_en[word] && word_used[word] && wr_word_bank[word] == 3'(bank)) begin
+        if (wr_valid && wr_word_en[word] && word_used[word] && wr_word_bank[word] == 3'(bank)) begin
           plane_wr_en[bank]      = 1'b1;
           plane_wr_addr[bank]    = plane_wr_addr[bank] | wr_word_addr[word];
           bank_label_lanes[bank] = bank_label_lanes[bank] | word_label_lanes[word];
@@ -224,23 +243,7 @@ module bsq_vertex_plane
     end
   end
 
-  assign wr_vert = {
-    wr_i.value.label[LabelW-1:0], wr_i.value.grow, wr_i.value.defect, wr_i.value.erased
-  };
-
-  // Recent writes for the read correction
-  logic [1:0] recent_valid_q;
-  wr_t  [1:0] recent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) recent_valid_q <= '0;
-    else recent_valid_q <= {recent_valid_q[0], wr_valid_i};
-  end
-
-  always_ff @(posedge clk_i) begin
-    recent_q[0] <= wr_i;
-    recent_q[1] <= recent_q[0];
-  end
+  assign wr_vert = {wr.value.label[LabelW-1:0], wr.value.grow, wr.value.defect, wr.value.erased};
 
   // Label table and pair list. An entry number picks an odd bank, a spare
   // word and a slot of that word. A label slot holds the low byte of an
@@ -286,15 +289,13 @@ module bsq_vertex_plane
   logic       [AuxDataW-1:0] aux_held_data_q;
   logic                      aux_wr_fire;
   logic                      aux_rd_fire;
-  logic                      aux_rd_free;
   logic                      aux_wr_go;
   aux_place_t                aux_wr_place;
   logic       [AuxDataW-1:0] aux_wr_data;
   logic                      aux_in_free;
 
   assign aux_in_place = aux_place(aux_req_i);
-  assign aux_rd_free = !nbr_rd_en[odd_bank(aux_in_place.residue)];
-  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || aux_rd_free);
+  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || !nbr_valid_i);
   assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
   assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
 
@@ -360,9 +361,7 @@ module bsq_vertex_plane
         bank_wr_label[bank] = bank_label_lanes[bank];
         bank_wr_other[bank] = bank_other_lanes[bank];
         bank_wr_label_bits[bank] = '1;
-        bank_wr_other_en[bank] = {
-          wr_i.center_en.grow, wr_i.center_en.defect, wr_i.center_en.erased
-        };
+        bank_wr_other_en[bank] = {wr.center_en.grow, wr.center_en.defect, wr.center_en.erased};
       end
     end
   end

@@ -2,9 +2,9 @@
 // The cycle after the bank read, every bank picks the center-row lane and the
 // two far-row lanes the request needs, and the seven fields are routed from
 // the banks that hold them into flops. The next stage applies every write
-// presented from the read cycle on (two recorded and the current one),
-// matched by the offset between the write's vertex and the request's, so the
-// response is as if those writes had landed before the read.
+// that had not reached the banks at the read (the registered ones and the
+// current one), matched by the offset between the write's vertex and the
+// request's, so the response is as if those writes had landed before the read.
 module bsq_vertex_plane_read
   import bsq_pkg::*;
 #(
@@ -12,6 +12,7 @@ module bsq_vertex_plane_read
     parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
+    parameter int unsigned Ages = 4,
     localparam int unsigned VertW = vertex_bits(Cfg),
     localparam int unsigned WordW = PairVerts * VertW
 ) (
@@ -29,8 +30,8 @@ module bsq_vertex_plane_read
     // Bank read data, one cycle after the request
     input  logic       [VpBanks-1:0][WordW-1:0] bank_data_i,
     // Writes of the last two cycles and of this one
-    input  logic       [        2:0]            wr_valid_i,
-    input  wr_t        [        2:0]            wr_i,
+    input  logic       [   Ages-1:0]            wr_valid_i,
+    input  wr_t        [   Ages-1:0]            wr_i,
     output logic                                rsp_valid_o,
     output nbr_rsp_t                            rsp_o
 );
@@ -213,7 +214,7 @@ module bsq_vertex_plane_read
 
   always_comb begin
     corrected = s2_field_q;
-    for (int age = 2; age >= 0; age--) begin
+    for (int age = Ages - 1; age >= 0; age--) begin
       hits_t hits;
       hits = write_hits(s2_req_q.vtx, wr_i[age], basis_i);
       if (wr_valid_i[age]) begin
