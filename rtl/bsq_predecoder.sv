@@ -132,13 +132,30 @@ module bsq_predecoder
     if (geom_valid_i) basis_q <= geom_i.basis;
   end
 
-  // Port requests: a partner read first, then a first read, oldest first
+  // Answers from the port
+  tag_t  rsp_tag;
+  logic  rsp_ours;
+  sole_t rsp_sole;
+  logic  rsp_clear;
+  logic  rsp_partner;
+
+  assign rsp_tag = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
+  assign rsp_ours = nbr_valid_i && rsp_tag.epoch == epoch_q && !flush_i;
+  assign rsp_sole = sole_defect(nbr_rsp_i);
+  assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
+  assign rsp_partner = rsp_ours && !rsp_tag.partner && rsp_sole.one && rsp_clear &&
+      !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
+
+  // Port requests: a waiting partner read, then the partner read of the
+  // answer that arrives now, then a first read, oldest first
   logic   [Entries-1:0] want_partner;
   logic   [Entries-1:0] want_first;
   logic                 issue;
   logic                 issue_partner;
+  logic                 issue_now;
   index_t               issue_index;
   index_t               slot_index;
+  vtx_t                 issue_vtx;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -147,6 +164,7 @@ module bsq_predecoder
     end
     issue         = 1'b0;
     issue_partner = 1'b0;
+    issue_now     = 1'b0;
     issue_index   = '0;
     for (int age = Entries - 1; age >= 0; age--) begin
       slot_index = head_q + index_t'(age);
@@ -155,32 +173,31 @@ module bsq_predecoder
         issue_index = slot_index;
       end
     end
+    if (rsp_partner) begin
+      issue         = 1'b1;
+      issue_partner = 1'b1;
+      issue_now     = 1'b1;
+      issue_index   = rsp_tag.index;
+    end
     for (int age = Entries - 1; age >= 0; age--) begin
       slot_index = head_q + index_t'(age);
       if (want_partner[slot_index]) begin
         issue         = 1'b1;
         issue_partner = 1'b1;
+        issue_now     = 1'b0;
         issue_index   = slot_index;
       end
     end
+    if (issue_now) issue_vtx = neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
+    else if (issue_partner) begin
+      issue_vtx =
+          neighbor(entry_q[issue_index].vtx, slot_e'(entry_q[issue_index].flags[2:0]), basis_q);
+    end else issue_vtx = entry_q[issue_index].vtx;
   end
 
-  assign nbr_valid_o = issue;
-  assign nbr_req_o.vtx = issue_partner ? neighbor(
-      entry_q[issue_index].vtx, slot_e'(entry_q[issue_index].flags[2:0]), basis_q
-  ) : entry_q[issue_index].vtx;
+  assign nbr_valid_o   = issue;
+  assign nbr_req_o.vtx = issue_vtx;
   assign nbr_req_o.tag = VpTagW'({epoch_q, issue_partner, issue_index});
-
-  // Answers from the port
-  tag_t  rsp_tag;
-  logic  rsp_ours;
-  sole_t rsp_sole;
-  logic  rsp_clear;
-
-  assign rsp_tag   = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
-  assign rsp_ours  = nbr_valid_i && rsp_tag.epoch == epoch_q && !flush_i;
-  assign rsp_sole  = sole_defect(nbr_rsp_i);
-  assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
 
   // Queue
   logic   in_fire;
@@ -212,11 +229,10 @@ module bsq_predecoder
       count_q <= '0;
       state_q <= '{default: StPlain};
     end else begin
-      if (issue) state_q[issue_index] <= issue_partner ? StCheck : StWait;
+      if (issue && !issue_now) state_q[issue_index] <= issue_partner ? StCheck : StWait;
       if (rsp_ours) begin
         if (!rsp_tag.partner) begin
-          state_q[rsp_tag.index] <= rsp_sole.one && rsp_clear &&
-              !nbr_rsp_i.slot[rsp_sole.slot].field.erased ? StPartner : StAlone;
+          state_q[rsp_tag.index] <= !rsp_partner ? StAlone : issue_now ? StCheck : StPartner;
         end else begin
           state_q[rsp_tag.index] <= rsp_sole.one && rsp_clear ? StPaired : StAlone;
         end

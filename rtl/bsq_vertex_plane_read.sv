@@ -56,29 +56,34 @@ module bsq_vertex_plane_read
 
   // Fields of the request hit by one write. A write target and a read field
   // are the same vertex when their offsets differ by exactly the distance
-  // between the two centers, because both lie inside the window.
+  // between the two centers, because both lie inside the window. The
+  // distance is taken one-hot in each coordinate, -2 to 2.
+  typedef logic [4:0] near_t;
+
+  function automatic near_t near_hot(logic signed [7:0] delta);
+    near_t hot;
+    for (int step = 0; step < 5; step++) hot[step] = delta == 8'(step - 2);
+    return hot;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic hits_t write_hits(vtx_t center, wr_t write, logic basis);
-    hits_t hits;
-    int    delta_t;
-    int    delta_y;
-    int    delta_j;
-    logic  flip_read;
-    logic  flip_write;
-    logic [Fields-1:0] target_label;
+    hits_t              hits;
+    near_t              hot_t;
+    near_t              hot_y;
+    near_t              hot_j;
+    logic  [Fields-1:0] target_label;
 
-    flip_read = center.y[0] ^ basis;
-    flip_write = write.vtx.y[0] ^ basis;
-    delta_t = int'(write.vtx.t) - int'(center.t);
-    delta_y = int'(write.vtx.y) - int'(center.y);
-    delta_j = 2 * (int'(write.vtx.x) - int'(center.x)) + int'(flip_read) - int'(flip_write);
+    hot_t = near_hot(8'({1'b0, write.vtx.t}) - 8'({1'b0, center.t}));
+    hot_y = near_hot(8'({1'b0, write.vtx.y}) - 8'({1'b0, center.y}));
+    hot_j = near_hot(8'({write.vtx.x, 1'b0}) - 8'({center.x, 1'b0}) +
+                     8'(center.y[0] ^ basis) - 8'(write.vtx.y[0] ^ basis));
     target_label = {write.center_en.label, write.slot_label_en};
     hits = '0;
     for (int field = 0; field < Fields; field++) begin
       for (int target = 0; target < Fields; target++) begin
-        if (delta_t == OffsetT[field] - OffsetT[target] &&
-            delta_y == OffsetY[field] - OffsetY[target] &&
-            delta_j == OffsetJ[field] - OffsetJ[target]) begin
+        if (hot_t[OffsetT[field]-OffsetT[target]+2] && hot_y[OffsetY[field]-OffsetY[target]+2] &&
+            hot_j[OffsetJ[field]-OffsetJ[target]+2]) begin
           if (target_label[target]) hits.label[field] = 1'b1;
           if (target == Center) begin
             hits.grow[field]   = write.center_en.grow;
@@ -209,22 +214,57 @@ module bsq_vertex_plane_read
     end
   end
 
-  // Correction, oldest write first so the newest wins
+  // Correction. For every field group the newest write that hits it wins,
+  // and one and-or picks its value.
+  hits_t [  Ages-1:0] hits;
   vert_t [Fields-1:0] corrected;
 
   always_comb begin
-    corrected = s2_field_q;
-    for (int age = Ages - 1; age >= 0; age--) begin
-      hits_t hits;
-      hits = write_hits(s2_req_q.vtx, wr_i[age], basis_i);
-      if (wr_valid_i[age]) begin
-        for (int field = 0; field < Fields; field++) begin
-          if (hits.label[field]) corrected[field][VertW-1:4] = wr_i[age].value.label[LabelW-1:0];
-          if (hits.grow[field]) corrected[field][3:2] = wr_i[age].value.grow;
-          if (hits.defect[field]) corrected[field][1] = wr_i[age].value.defect;
-          if (hits.erased[field]) corrected[field][0] = wr_i[age].value.erased;
-        end
+    for (int age = 0; age < Ages; age++) begin
+      hits[age] = wr_valid_i[age] ? write_hits(s2_req_q.vtx, wr_i[age], basis_i) : '0;
+    end
+    for (int field = 0; field < Fields; field++) begin
+      logic  [Ages-1:0] newer_label;
+      logic  [Ages-1:0] newer_grow;
+      logic  [Ages-1:0] newer_defect;
+      logic  [Ages-1:0] newer_erased;
+      vert_t            value;
+      vert_t            keep;
+
+      // An age wins a group when it hits and no newer write does
+      newer_label  = '0;
+      newer_grow   = '0;
+      newer_defect = '0;
+      newer_erased = '0;
+      value        = '0;
+      keep         = '1;
+      for (int age = 0; age < Ages; age++) begin
+        logic win_label;
+        logic win_grow;
+        logic win_defect;
+        logic win_erased;
+        win_label = hits[age].label[field] && newer_label == '0;
+        win_grow = hits[age].grow[field] && newer_grow == '0;
+        win_defect = hits[age].defect[field] && newer_defect == '0;
+        win_erased = hits[age].erased[field] && newer_erased == '0;
+        newer_label[age] = hits[age].label[field];
+        newer_grow[age] = hits[age].grow[field];
+        newer_defect[age] = hits[age].defect[field];
+        newer_erased[age] = hits[age].erased[field];
+        value |= {
+          wr_i[age].value.label[LabelW-1:0] & {LabelW{win_label}},
+          wr_i[age].value.grow & {GrowW{win_grow}},
+          wr_i[age].value.defect && win_defect,
+          wr_i[age].value.erased && win_erased
+        };
       end
+      keep = {
+        {LabelW{newer_label == '0}},
+        {GrowW{newer_grow == '0}},
+        newer_defect == '0,
+        newer_erased == '0
+      };
+      corrected[field] = (s2_field_q[field] & keep) | value;
     end
   end
 
