@@ -133,11 +133,12 @@ module bsq_predecoder
   end
 
   // Answers from the port
-  tag_t  rsp_tag;
-  logic  rsp_ours;
-  sole_t rsp_sole;
-  logic  rsp_clear;
-  logic  rsp_partner;
+  tag_t   rsp_tag;
+  logic   rsp_ours;
+  sole_t  rsp_sole;
+  logic   rsp_clear;
+  logic   rsp_partner;
+  state_e rsp_state;
 
   assign rsp_tag = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
   assign rsp_ours = nbr_valid_i && rsp_tag.epoch == epoch_q && !flush_i;
@@ -145,14 +146,13 @@ module bsq_predecoder
   assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
   assign rsp_partner = rsp_ours && !rsp_tag.partner && rsp_sole.one && rsp_clear &&
       !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
+  assign rsp_state = rsp_tag.partner && rsp_sole.one && rsp_clear ? StPaired : StAlone;
 
-  // Port requests: a waiting partner read, then the partner read of the
-  // answer that arrives now, then a first read, oldest first
+  // Port requests: a partner read first, then a first read, oldest first
   logic   [Entries-1:0] want_partner;
   logic   [Entries-1:0] want_first;
   logic                 issue;
   logic                 issue_partner;
-  logic                 issue_now;
   index_t               issue_index;
   index_t               slot_index;
   vtx_t                 issue_vtx;
@@ -164,7 +164,6 @@ module bsq_predecoder
     end
     issue         = 1'b0;
     issue_partner = 1'b0;
-    issue_now     = 1'b0;
     issue_index   = '0;
     for (int age = Entries - 1; age >= 0; age--) begin
       slot_index = head_q + index_t'(age);
@@ -173,23 +172,15 @@ module bsq_predecoder
         issue_index = slot_index;
       end
     end
-    if (rsp_partner) begin
-      issue         = 1'b1;
-      issue_partner = 1'b1;
-      issue_now     = 1'b1;
-      issue_index   = rsp_tag.index;
-    end
     for (int age = Entries - 1; age >= 0; age--) begin
       slot_index = head_q + index_t'(age);
       if (want_partner[slot_index]) begin
         issue         = 1'b1;
         issue_partner = 1'b1;
-        issue_now     = 1'b0;
         issue_index   = slot_index;
       end
     end
-    if (issue_now) issue_vtx = neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
-    else if (issue_partner) begin
+    if (issue_partner) begin
       issue_vtx =
           neighbor(entry_q[issue_index].vtx, slot_e'(entry_q[issue_index].flags[2:0]), basis_q);
     end else issue_vtx = entry_q[issue_index].vtx;
@@ -200,6 +191,8 @@ module bsq_predecoder
   assign nbr_req_o.tag = VpTagW'({epoch_q, issue_partner, issue_index});
 
   // Queue
+  entry_t head;
+  state_e head_state;
   logic   in_fire;
   logic   out_fire;
   entry_t in_entry;
@@ -207,7 +200,7 @@ module bsq_predecoder
   assign in_ready_o = count_q != (IndexW + 1)'(Entries);
   assign in_fire = in_valid_i && in_ready_o && !flush_i;
   assign out_valid_o = count_q != '0 &&
-      (state_q[head_q] == StPlain || state_q[head_q] == StAlone || state_q[head_q] == StPaired);
+      (head_state == StPlain || head_state == StAlone || head_state == StPaired);
   assign out_fire = out_valid_o && out_ready_i && !flush_i;
 
   assign in_entry.vtx = in_item_i.vtx;
@@ -229,14 +222,8 @@ module bsq_predecoder
       count_q <= '0;
       state_q <= '{default: StPlain};
     end else begin
-      if (issue && !issue_now) state_q[issue_index] <= issue_partner ? StCheck : StWait;
-      if (rsp_ours) begin
-        if (!rsp_tag.partner) begin
-          state_q[rsp_tag.index] <= !rsp_partner ? StAlone : issue_now ? StCheck : StPartner;
-        end else begin
-          state_q[rsp_tag.index] <= rsp_sole.one && rsp_clear ? StPaired : StAlone;
-        end
-      end
+      if (issue) state_q[issue_index] <= issue_partner ? StCheck : StWait;
+      if (rsp_ours) state_q[rsp_tag.index] <= rsp_partner ? StPartner : rsp_state;
       if (in_fire) state_q[tail_q] <= judged(in_item_i) ? StIssue : StPlain;
       if (in_fire) tail_q <= tail_q + 1'b1;
       if (out_fire) head_q <= head_q + 1'b1;
@@ -249,12 +236,10 @@ module bsq_predecoder
     if (rsp_ours && !rsp_tag.partner) entry_q[rsp_tag.index].flags[2:0] <= rsp_sole.slot;
   end
 
-  // Answer of the oldest item
-  entry_t head;
-  state_e head_state;
-
-  assign head       = entry_q[head_q];
-  assign head_state = state_q[head_q];
+  // Answer of the oldest item, taken from the port in the cycle it arrives
+  assign head = entry_q[head_q];
+  assign head_state = rsp_ours && !rsp_partner && rsp_tag.index == head_q ? rsp_state :
+      state_q[head_q];
 
   always_comb begin
     out_item_o.item.vtx       = head.vtx;
