@@ -348,41 +348,108 @@ ready before it.
 Predecoder
 ~~~~~~~~~~
 
-A lone defect is a defect that touches no erased edge and has exactly one
-defect among its six neighbors in the window. Boundaries do not count. Two
-adjacent lone defects form an isolated pair. The later one gets the
-direction of its partner (``PairUpLeft``, ``PairUpRight`` or ``PairBelow``)
-and the earlier one the ``pair_first`` mark. Since a lone defect has only one
-defect neighbor, a lone neighbor is always its partner.
+The predecoder (``bsq_predecoder``) is a client of the vertex plane's
+neighborhood port. The growth engine hands it every load item of a layer
+once the layer two above has been written to the plane (or the window's
+last item has), in (t, y, x) order, and takes back one ``pd_item_t`` per
+item in the same order. An item that is not a defect, or is erased, goes
+straight through as ``PairNone``. For a defect that is not erased we read
+its neighborhood and look at the defect bits of its Vertex slots. Boundary
+slots play no part. When exactly one of them is a defect and that neighbor
+is not erased, we read the neighbor's neighborhood too. The two are a pair
+when the neighbor, in turn, has exactly one defect among its Vertex slots,
+which then must be the first vertex. The answer names the partner's slot,
+and the item is ``PairFirst`` when the partner comes later in (t, y, x)
+order (slots 2, 3 and 5) and ``PairSecond`` otherwise (slots 0, 1 and 4).
+A candidate therefore costs one port read when its own neighborhood rules
+the pair out, and two reads otherwise. The test reads only defect and
+erased bits, which the growth engine's label writes during the same load
+leave alone, so the answers do not depend on the timing of those writes.
 
-The predecoder judges layer B, which is held in flops with its events cut to
-the d corner and its erased bits, from layer A below it and the input layer
-above it, which is held until B moves on. It sends layer A, not B. When B
-has been judged it moves to A, and A's lone marks move to a fourth register
-(Z) that only keeps lone marks. A's pair directions then come from the lone
-marks of Z and A, both flops, and its ``pair_first`` marks from its own lone
-marks and those of B. A layer therefore leaves once the layer two above it
-has arrived, or at once when it is the window's last layer. The unit passes
-one layer a cycle when the extractor is ready. An early-load abort
-(``load_abort_i``) empties the registers, as a start does. It exists only in
-builds with the predecoder. Without it the top wires the store's layers
-straight to the extractor with no pair marks.
+Items wait in a queue of four entries. Each entry holds the item and a
+state (waiting for its first read, first read out, waiting for the partner
+read, partner read out, answered). A judged item is always a defect with no
+erased slot, so its flag bits are free while it waits and hold the
+partner's slot. Every cycle the port takes one read: a waiting partner read
+before a waiting first read, the oldest first. The tag of a read is
+{epoch, partner read, entry}, and an answer is matched to its entry by the
+tag. The oldest entry leaves as soon as it is answered, in the very cycle
+its last read returns. ``flush_i`` empties the queue and flips the epoch,
+so that reads still in the port are dropped when they return.
 
-The lone test and the marks are repeated for each of the 144 vertices, so both
-are kept small:
+As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
+by a time edge and with no other defect around them. The first read of
+(3, 4, 2) returns three cycles after it leaves and shows one defect
+neighbor, in slot 5. The partner read of (4, 4, 2) follows in the next
+cycle and shows one defect neighbor, in slot 4. So (3, 4, 2) is answered
+``PairFirst`` with partner slot 5, eight cycles after it entered. Its
+partner is judged on its own with two reads of its own and answered
+``PairSecond`` with slot 4.
 
-* The diagonal neighbors of (x, y) in rows y - 1 and y + 1 are in columns
-  x - rho and x + 1 - rho, where rho = (y + basis) mod 2. Each row of a plane
-  is skewed once, one column up when its own rho is 0, and then every vertex
-  finds its two neighbors of the next row in columns x and x + 1 of the skewed
-  row. That costs nine multiplexers a row instead of four a vertex.
-* The neighbors form three groups of two (row above, row below, the two time
-  neighbors). A defect is lone when exactly one group holds exactly one
-  defect and the other two hold none. The none and one terms of a column pair
-  of a skewed row serve the vertices in the rows above and below it.
-* A plane whose layer is not valid holds zeros, so no consumer gates it with
-  a valid bit. A reset, a start, an abort and the step that empties a
-  register clear it.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``geom_valid_i``, ``geom_i``
+     - in
+     - window geometry (``vp_geom_t``), the basis is used
+   * - ``flush_i``
+     - in
+     - drop every item and read in flight
+   * - ``in_valid_i``, ``in_ready_o``, ``in_item_i``
+     - in
+     - load items (``load_item_t``)
+   * - ``out_valid_o``, ``out_ready_i``, ``out_item_o``
+     - out
+     - answers (``pd_item_t``), one per item, in item order
+   * - ``nbr_valid_o``, ``nbr_req_o``
+     - out
+     - neighborhood reads, at most one a cycle
+   * - ``nbr_valid_i``, ``nbr_rsp_i``
+     - in
+     - neighborhood answers, three cycles after the read
+   * - ``idle_o``
+     - out
+     - queue empty
+
+``in_ready_o`` is the queue's room flag. ``out_valid_o`` and
+``out_item_o`` depend on ``nbr_rsp_i`` in the cycle an answer arrives.
+
+The queue bounds the rate. A candidate stays about five cycles and a pair
+vertex about eight, so with four entries the unit passes about 0.8 items a
+cycle when no candidate has a partner to read and about 0.5 when every one
+does, which is also the port's limit for two reads an item. The unit test
+loads 20 windows at d = 17 ahead of the predecoder and measures 3,506 items
+in 5,106 cycles with 2,060 port reads (``make test``, ``unit_predecoder``).
+A deeper queue needs a wider tag, because the port's tag has four bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``make synth UNIT=bsq_predecoder``
+     - Cells
+     - Flops
+     - Slack (ps)
+   * - layer-based predecoder, before
+     - 6,289
+     - 907
+     - 331.6
+   * - this predecoder
+     - 1,015
+     - 109
+     - 153.7
+   * - budget
+     - 1,200
+     - 120
+     - 0
+
+The figures were taken before placement on the unit alone, with its ports
+at 30 % of the period each. The worst path runs from an answer on
+``nbr_rsp_i`` to ``out_item_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -409,80 +476,195 @@ until the load has completed. One 13-bit counter for each counts the items
 the engine takes until it takes the last item of the window, and then counts
 down by one event a cycle. The unit reports busy until both are sent.
 
-Vertex plane and frontier RAM
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Vertex plane and list RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The vertex plane stores the state of every vertex of the window in six
-banks of 64 words. Bank and address come from the layer as a quotient and
-residue by 3, so no divide is needed. The bank is (t mod 3, row-pair parity)
-and each word holds one row pair of one layer, 16 vertices (lane {y[0], x}).
-The six neighbors of a vertex then lie in four words in four different banks
-(own row pair, other row pair, layer below, layer above), which the growth
-engine reads in one cycle. An untouched vertex has the all-ones label, a
-reserved code.
+The vertex plane (``bsq_vertex_plane``) holds the fields of every vertex of
+the window: an 8-bit label (9 bits in the build without the predecoder), g
+(2 bits), the defect bit and the erased flag, 12 bits in all. Six banks of
+64 words are indexed by (t mod 3, row-pair parity), and a word holds the
+row pair p = y / 2 of one layer, 16 vertices, with vertex (y, x) in lane
+8 * y[0] + x at bits 12 * lane up. Lane bits are {label, g, defect,
+erased}, label at the top. Even banks hold five row pairs a layer quotient
+(word q * 5 + p / 2) and odd ones four (word q * 4 + p / 2), for q = t / 3
+up to 11, so 36 layers fit and the odd banks keep words 48 to 63 spare. The
+quotient and residue of t come from a 64-entry constant table. Each bank is
+one ``bsq_ram_1r1w`` of 64 x 192 bits (three ``fakeregfile_64x64``).
 
-The fields of a word are grouped by 64-bit macro column, so that a write can
-leave the other columns alone. The labels of the 16 lanes fill the low
-columns (lane l at bits l * label_w, padded to whole columns), and the last
-column holds {erased, pending, g} in four bits a lane. That makes two label
-columns and a 192-bit word with 8-bit labels, and three label columns and a
-256-bit word with 9-bit labels. A g update rewrites the state column only,
-and an absorb the one or two label columns of its lane. The write port has a
-per-column enable (``a_wr_col_i``, ``b_wr_col_i``), and the clear sweep
-writes every column. Every column of a bank is its own register file, so a
-read in the cycle of a write returns garbage only in the columns written. ``bsq_pkg`` holds the helpers that every client uses:
+The six neighbors of vertex (t, y, x) lie in four words in four different
+banks: its own word, the word of the other row pair that holds its far row
+(p + 1 for odd y, p - 1 for even y), and its own row pair one layer below
+and above. The space neighbors sit in the far row at columns x - 1 and x
+when (y + basis) is odd and at x and x + 1 when it is even. A neighborhood
+read therefore reads at most four banks in one cycle, and a write touches
+at most the same four.
+
+Neighborhood port
+^^^^^^^^^^^^^^^^^
+
+A client presents ``nbr_valid_i`` and ``nbr_req_i`` (vertex and tag) in
+cycle c, and ``nbr_valid_o`` and ``nbr_rsp_o`` carry the answer in cycle
+c + 3. The port takes a read every cycle and never stalls.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 15 85
 
-   * - Helper
+   * - Cycle
+     - Work
+   * - c
+     - banks and addresses of the four words from the request, bank reads;
+       slot kinds and one-hot lane and bank selects into flops
+   * - c + 1
+     - the center row's lane in every bank and the far row's half row of
+       the center's residue are picked by and-or, then the seven fields
+       (center and six slots) go into flops
+   * - c + 2
+     - correction with the writes that had not reached the banks at the
+       read, answer into flops
+   * - c + 3
+     - answer on ``nbr_rsp_o``
+
+Slot kinds follow the specification's geometry: a space slot is Absent past
+row 0 or row d, Boundary at a row end (``left`` set for slots 0 and 2), and
+a time slot is Boundary below layer 0 of an open-bottom window and above the
+last layer of an open-top one, Absent otherwise. The fields of a slot that
+is not a Vertex are undefined.
+
+Writes
+^^^^^^
+
+A write (``vp_wr_t``) sets the enabled fields of its vertex and the label of
+every enabled neighbor slot that is a Vertex, all from one value. There is
+no read before the write. The value goes into every lane of the banks
+written, and the register file's bit mask picks the lanes and fields, so a
+write is a single cycle of each bank it touches. A write is registered when
+it is presented and reaches its banks in the next cycle, because its value
+fans out to every lane of six banks, and from the input port that path
+missed timing by 222 ps.
+
+An answer given in cycle c reflects every write presented up to cycle c - 1.
+The bank read of a request presented in cycle c sees the writes presented up
+to c - 2. The pipeline keeps the last three writes (36 bits each) and takes
+the one presented in the current cycle as well, and in cycle c + 2 it
+corrects the seven fields with the writes of cycles c - 1 to c + 2. A write
+hits a field when the distance between the two vertices, in layers, rows
+and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
+the field's offset and the write target's offset, because both vertices
+lie in the window. For every field group (label, g, defect, erased) the
+newest write that hits it wins. The write of cycle c - 1 reaches its bank
+in the cycle of the read. A 1R1W register file then returns the stored
+value in every bit the write mask leaves alone and undefined data in the
+bits it sets, and the correction replaces exactly those bits. A client
+still forwards its own results that it has not yet presented as writes.
+
+Label table and pair list
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The label table and the pair list sit in words 48 to 63 of the three odd
+banks. Entry number e is the label index, or 256 plus the pair index.
+Entries with e[8:7] < 3 go to bank residue e[8:7], word 48 + e[6:3] and
+label slot e[2:0]: the low byte of the entry in the label field of lane
+e[2:0] and the high byte in lane e[2:0] + 8. Entries with e[8:7] = 3 go to
+residue e[6], word 48 + e[5:2] and nibble slot e[1:0]: the entry's four
+nibbles in the {g, defect, erased} bits of lanes 4 * e[1:0] to
+4 * e[1:0] + 3. This keeps 512 entries in 576 slots with no divide, and an
+aux write uses the same lane and field masks as a plane write.
+
+``aux_ready_o`` is low during a sweep and while a write waits. A write is
+taken into a one-entry buffer and reaches its bank in the cycle it is taken
+when the plane does not write that bank, or later. A read is taken only in a
+cycle with no neighborhood read and no waiting write, and its entry leaves
+on ``aux_rsp_o`` two cycles later. The growth engine writes the table during
+load, and the peeler reads it during peel, between its neighborhood reads.
+
+List RAM and sweep
+^^^^^^^^^^^^^^^^^^
+
+The list RAM is two banks of 64 x 64 bits (128 x 64 without the
+predecoder), one ``bsq_ram_1r1w`` each with raw ports and the bit mask. The
+growth engine uses them as its frontier list and the peeler as its search
+list.
+
+The sweep writes every word of all six banks to untouched (all-ones label,
+g 0, no defect, not erased), including the spare words, in 64 cycles. It
+runs after reset and on ``sweep_start_i``, and ``sweep_busy_o`` is high
+meanwhile. ``init_done_o`` rises at the end of the first sweep and stays.
+No read or write may be presented during a sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
      - Use
-   * - ``vp_get``, ``vp_set``
-     - one lane as ``vp_vertex_t``
-   * - ``vp_set_label``, ``vp_set_state``
-     - label, or {g, pending, erased}, of one lane
-   * - ``vp_unpack``, ``vp_pack``
-     - all 16 lanes
-   * - ``vp_label_col_en``, ``vp_state_col_en``
-     - column enables of a lane's label, of the state column
-   * - ``vp_label_cols``, ``vp_cols``
-     - column counts from the label width
-   * - ``vp_clear_word``
-     - the word of 16 untouched vertices
+   * - ``geom_valid_i``, ``geom_i``
+     - in
+     - window geometry (``vp_geom_t``), latched at window start with no
+       read or write in that cycle
+   * - ``nbr_valid_i``, ``nbr_req_i``
+     - in
+     - neighborhood read (``vp_nbr_req_t``), one a cycle
+   * - ``nbr_valid_o``, ``nbr_rsp_o``
+     - out
+     - answer (``vp_nbr_rsp_t``), three cycles after the read
+   * - ``wr_valid_i``, ``wr_i``
+     - in
+     - field write (``vp_wr_t``), one a cycle
+   * - ``aux_valid_i``, ``aux_ready_o``, ``aux_req_i``
+     - in
+     - label table and pair list access (``vp_aux_req_t``)
+   * - ``aux_rsp_valid_o``, ``aux_rsp_o``
+     - out
+     - read entry, two cycles after it is taken
+   * - ``list_rd_en_i``, ``list_rd_addr_i``, ``list_rd_data_o``
+     - in, out
+     - list bank reads, data in the next cycle
+   * - ``list_wr_en_i``, ``list_wr_addr_i``, ``list_wr_data_i``,
+       ``list_wr_mask_i``
+     - in
+     - list bank writes by bit mask
+   * - ``sweep_start_i``, ``sweep_busy_o``, ``init_done_o``
+     - in, out
+     - clear sweep
 
-The frontier RAM holds four 16-bit list entries ({t, y, x}) in each 64-bit
-word, 512 entries in the default build. The growth engine uses it for the
-frontier list and the peeler for its visit order. The two clients take turns
-on every port through ``owner_i`` (high while the peeler is active), and each
-does its own read-modify-write and forwarding, because a read of a word
-written in the same cycle returns X.
+``aux_ready_o`` depends on ``nbr_valid_i`` and ``aux_req_i`` in the same
+cycle, so a client must not make its neighborhood read wait for an aux
+handshake.
 
-``make synth UNIT=bsq_vertex_plane`` reports 6,404 cells for the plane
-against its budget of 2,000, and 823.2 ps of setup slack at the slow corner
-before placement. The plane holds no state but the sweep counter, so the
-cells are its port selects:
+Area and timing
+^^^^^^^^^^^^^^^
 
-==============================================  ===========
-Part                                            Cells
-==============================================  ===========
-buffers on the second copy of the read data     1,216
-write select of 1,152 data bits, three sources  about 4,200
-addresses, enables, frontier select, fanout     about 1,000
-==============================================  ===========
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
 
-The read data of a bank goes to both clients (``a_rd_data_o`` and
-``b_rd_data_o``), and the netlist needs a cell between two ports that carry
-one net, so synthesis puts a BUFx2 on every bit of one copy. The write data
-of every bank picks client a, client b or the clear word of the sweep. That
-is one and-or gate a bit at best, but the flow's ABC speed script maps it to
-three cells a bit in the state column and four in the label columns, whether
-it is written as a multiplexer chain or as an and-or of one-hot selects. The
-same unit synthesized with the ABC area script (``ABC_AREA=1 make synth
-UNIT=bsq_vertex_plane``) gives 4,426 cells. We found no change behind the
-present ports that brings the plane near its budget. One read data port
-shared by both clients would remove the buffers, and a clear written by the
-growth engine through its own port would leave two sources a bit.
+   * - ``make synth UNIT=bsq_vertex_plane``
+     - Cells
+     - Flops
+     - Slack (ps)
+   * - two-client plane with whole-word ports, before
+     - 6,404
+     - 8
+     - 823.2
+   * - this plane
+     - 9,139
+     - 533
+     - 119.2
+   * - budget
+     - 5,500
+     - 650
+     - 0
+
+The plane misses its cell budget. The read pipeline takes 5,595 cells, of
+which the lane picks of the six 192-bit bank words are the largest part
+(about 1,800 AO22 cells), 338 flops, and the correction with four writes.
+The write and aux masks, the bank ports and the write record take 2,612,
+and the two blocks that place a vertex in the banks 469 and 463. Picking
+the far row from a half row of the center's residue instead of in every
+bank saved only 77 cells. The slow-corner figures were taken before
+placement on the unit alone, with its ports at 30 % of the period each.
 
 Cluster table
 ~~~~~~~~~~~~~
