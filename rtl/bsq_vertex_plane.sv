@@ -546,9 +546,10 @@ module bsq_vertex_plane
   a_layers_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       geom_valid_i |-> geom_i.num_layers != '0 && geom_i.num_layers <= 36);
-  a_aux_pair_list_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aux_valid_i && aux_req_i.pair_list |-> Cfg.predecode);
+  if (!Cfg.predecode) begin : g_no_pairs
+    a_aux_no_pair_list :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) aux_valid_i |-> !aux_req_i.pair_list);
+  end
   a_aux_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aux_valid_i && !aux_ready_o |=> aux_valid_i && $stable(

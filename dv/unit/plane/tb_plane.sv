@@ -151,10 +151,10 @@ module tb_plane;
             n = neighbor(t, y, x, s);
             e = slot_end(distance, basis[0], layers, open_bottom, open_top, t, y, x, s);
             case (e.kind)
-              EndNone: same = n.kind == SlotAbsent;
+              EndNone:   same = n.kind == SlotAbsent;
               EndVertex: same = n.kind == SlotVertex && n.t == e.t && n.y == e.y && n.x == e.x;
-              EndLeft: same = n.kind == SlotBoundary && n.left;
-              default: same = n.kind == SlotBoundary && !n.left;
+              EndLeft:   same = n.kind == SlotBoundary && n.left;
+              default:   same = n.kind == SlotBoundary && !n.left;
             endcase
             if (!same) begin
               $display("ERROR: d=%0d basis=%0d slot %0d of (%0d, %0d, %0d): model %p", distance,
@@ -299,8 +299,8 @@ module tb_plane;
   function automatic vp_aux_req_t random_aux();
     vp_aux_req_t req;
     req.write = $urandom % 2;
-    req.pair_list = $urandom % 2;
-    req.index = AuxIndexW'($urandom % 256);
+    req.pair_list = Cfg.predecode && $urandom % 2;
+    req.index = AuxIndexW'($urandom % (Cfg.predecode ? 256 : 512));
     req.data = AuxDataW'($urandom);
     if (!req.write && aux_written.size() != 0 && $urandom % 4 != 0) begin
       vp_aux_req_t old;
