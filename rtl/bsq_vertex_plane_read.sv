@@ -112,15 +112,12 @@ module bsq_vertex_plane_read
   typedef logic [VpBanks-1:0] banks_t;
 
   typedef logic [RowStride-1:0] row_t;
-  typedef logic [2*VpBanks-1:0] halves_t;
+  typedef logic [2*3-1:0] halves_t;
 
   function automatic banks_t bank_hot(logic [1:0] residue, logic parity);
     return banks_t'(1) << {residue, parity};
   endfunction
 
-  function automatic halves_t half_hot(logic [1:0] residue, logic parity, logic half);
-    return halves_t'(1) << {residue, parity, half};
-  endfunction
 
   logic [1:0] req_residue;
   logic       req_parity;
@@ -139,8 +136,8 @@ module bsq_vertex_plane_read
   row_t             s1_far_left_q;
   row_t             s1_far_right_q;
   banks_t           s1_center_bank_q;
-  halves_t          s1_up_half_q;
-  halves_t          s1_down_half_q;
+  halves_t          s1_far_half_q;
+  logic             s1_up_odd_q;
   banks_t           s1_below_bank_q;
   banks_t           s1_above_bank_q;
 
@@ -159,16 +156,17 @@ module bsq_vertex_plane_read
       s1_far_left_q    <= row_t'(1) << req_left_x_i;
       s1_far_right_q   <= row_t'(1) << req_right_x_i;
       s1_center_bank_q <= bank_hot(req_residue, req_parity);
-      s1_up_half_q     <= half_hot(req_residue, req_parity ^ !req_half_i, !req_half_i);
-      s1_down_half_q   <= half_hot(req_residue, req_parity ^ req_half_i, !req_half_i);
+      s1_far_half_q    <= halves_t'(1) << {req_residue, !req_half_i};
+      s1_up_odd_q      <= req_parity ^ !req_half_i;
       s1_below_bank_q  <= bank_hot(req_residue_below, req_parity);
       s1_above_bank_q  <= bank_hot(req_residue_above, req_parity);
     end
   end
 
   // Lane picks. The center row is picked in every bank. The far row is
-  // needed from the two banks of the center's residue only, so its half row
-  // is picked first from the twelve half rows and then its two lanes.
+  // needed from the two banks of the center's residue only, so for each
+  // parity its half row is picked first from the six half rows of that
+  // parity and then its two lanes.
   localparam int unsigned HalfW = RowStride * VertW;
 
   typedef logic [HalfW-1:0] half_row_t;
@@ -191,12 +189,13 @@ module bsq_vertex_plane_read
     return vert;
   endfunction
 
-  function automatic half_row_t pick_half(logic [VpBanks-1:0][WordW-1:0] words, halves_t halves);
+  function automatic half_row_t pick_half(logic [VpBanks-1:0][WordW-1:0] words, logic parity,
+                                          halves_t halves);
     half_row_t row;
     row = '0;
-    for (int bank = 0; bank < int'(VpBanks); bank++) begin
+    for (int residue = 0; residue < 3; residue++) begin
       for (int half = 0; half < 2; half++) begin
-        row |= words[bank][half*HalfW+:HalfW] & {HalfW{halves[2*bank+half]}};
+        row |= words[2*residue+int'(parity)][half*HalfW+:HalfW] & {HalfW{halves[2*residue+half]}};
       end
     end
     return row;
@@ -210,21 +209,26 @@ module bsq_vertex_plane_read
   endfunction
 
   vert_t     [VpBanks-1:0] near_lane;
-  half_row_t               far_up;
-  half_row_t               far_down;
+  half_row_t [        1:0] far_row;
+  vert_t     [        1:0] far_left;
+  vert_t     [        1:0] far_right;
   vert_t     [ Fields-1:0] picked;
 
   for (genvar bank = 0; bank < VpBanks; bank++) begin : g_pick
     assign near_lane[bank] = pick_lane(bank_data_i[bank], s1_near_q);
   end
 
-  assign far_up         = pick_half(bank_data_i, s1_up_half_q);
-  assign far_down       = pick_half(bank_data_i, s1_down_half_q);
+  for (genvar parity = 0; parity < 2; parity++) begin : g_far
+    assign far_row[parity]   = pick_half(bank_data_i, parity[0], s1_far_half_q);
+    assign far_left[parity]  = pick_row_lane(far_row[parity], s1_far_left_q);
+    assign far_right[parity] = pick_row_lane(far_row[parity], s1_far_right_q);
+  end
+
   assign picked[Center] = pick_bank(near_lane, s1_center_bank_q);
-  assign picked[0]      = pick_row_lane(far_up, s1_far_left_q);
-  assign picked[1]      = pick_row_lane(far_up, s1_far_right_q);
-  assign picked[2]      = pick_row_lane(far_down, s1_far_left_q);
-  assign picked[3]      = pick_row_lane(far_down, s1_far_right_q);
+  assign picked[0]      = far_left[s1_up_odd_q];
+  assign picked[1]      = far_right[s1_up_odd_q];
+  assign picked[2]      = far_left[!s1_up_odd_q];
+  assign picked[3]      = far_right[!s1_up_odd_q];
   assign picked[4]      = pick_bank(near_lane, s1_below_bank_q);
   assign picked[5]      = pick_bank(near_lane, s1_above_bank_q);
 
