@@ -516,9 +516,10 @@ c + 3. The port takes a read every cycle and never stalls.
      - banks and addresses of the four words from the request, bank reads;
        slot kinds and one-hot lane and bank selects into flops
    * - c + 1
-     - the center row's lane in every bank and the far row's half row of
-       the center's residue are picked by and-or, then the seven fields
-       (center and six slots) go into flops
+     - the center row's lane in every bank, and for each parity the far
+       row's half row in the center's residue and its two lanes, are picked
+       by and-or, then the seven fields (center and six slots) go into
+       flops
    * - c + 2
      - correction with the writes that had not reached the banks at the
        read, answer into flops
@@ -649,22 +650,25 @@ Area and timing
      - 8
      - 823.2
    * - this plane
-     - 9,139
-     - 533
+     - 8,346
+     - 516
      - 119.2
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget. The read pipeline takes 5,595 cells, of
+The plane misses its cell budget. The read pipeline takes 4,802 cells, of
 which the lane picks of the six 192-bit bank words are the largest part
-(about 1,800 AO22 cells), 338 flops, and the correction with four writes.
-The write and aux masks, the bank ports and the write record take 2,612,
-and the two blocks that place a vertex in the banks 469 and 463. Picking
-the far row from a half row of the center's residue instead of in every
-bank saved only 77 cells. The slow-corner figures were taken before
-placement on the unit alone, with its ports at 30 % of the period each.
+(about 1,000 AO22 and 540 AO221 cells), 317 flops, and the correction with
+four writes. The write and aux masks, the bank ports and the write record
+take 2,612, and the two blocks that place a vertex in the banks 469 and
+463. The center row is picked in all six banks, because any bank can hold
+the center or a layer neighbor, but the far row is picked once for each
+parity from the half rows of the center's residue. That took the far-row
+picks from 2,304 and-or terms to 1,152 and saved about 800 cells. The
+slow-corner figures were taken before placement on the unit alone, with its
+ports at 30 % of the period each.
 
 Cluster table
 ~~~~~~~~~~~~~
