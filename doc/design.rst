@@ -574,7 +574,8 @@ aux write uses the same lane and field masks as a plane write.
 
 ``aux_ready_o`` is low during a sweep and while a write waits. A write is
 taken into a one-entry buffer and reaches its bank in the cycle it is taken
-when the plane does not write that bank, or later. A read is taken only in a
+when the plane does not write that bank, or later. A sweep drops a waiting
+write, since it clears the table the write belongs to. A read is taken only in a
 cycle with no neighborhood read and no waiting write, and its entry leaves
 on ``aux_rsp_o`` two cycles later. The growth engine writes the table during
 load, and the peeler reads it during peel, between its neighborhood reads.

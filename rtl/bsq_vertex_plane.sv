@@ -299,7 +299,8 @@ module bsq_vertex_plane
   assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
   assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
 
-  // A write waits while the plane writes its bank
+  // A write waits while the plane writes its bank. A sweep drops it, because
+  // the sweep clears the table of the window it belongs to.
   assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
   assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
   assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)];
@@ -307,6 +308,7 @@ module bsq_vertex_plane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) aux_held_q <= 1'b0;
+    else if (sweeping_q) aux_held_q <= 1'b0;
     else if (aux_held_q) aux_held_q <= !aux_wr_go;
     else aux_held_q <= aux_wr_fire && !aux_wr_go;
   end
