@@ -148,10 +148,13 @@ module bsq_predecoder
       !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
   assign rsp_state = rsp_tag.partner && rsp_sole.one && rsp_clear ? StPaired : StAlone;
 
-  // Port requests: a partner read first, then a first read, oldest first
+  // Port requests: a partner read first, then a first read, oldest first,
+  // and the first read of an arriving item when the port is free
+  logic                 in_fire;
   logic   [Entries-1:0] want_partner;
   logic   [Entries-1:0] want_first;
   logic                 issue;
+  logic                 issue_input;
   logic                 issue_partner;
   index_t               issue_index;
   index_t               slot_index;
@@ -163,6 +166,7 @@ module bsq_predecoder
       want_first[i]   = state_q[i] == StIssue;
     end
     issue         = 1'b0;
+    issue_input   = 1'b0;
     issue_partner = 1'b0;
     issue_index   = '0;
     for (int age = Entries - 1; age >= 0; age--) begin
@@ -180,7 +184,13 @@ module bsq_predecoder
         issue_index   = slot_index;
       end
     end
-    if (issue_partner) begin
+    if (!issue && in_fire && judged(in_item_i)) begin
+      issue       = 1'b1;
+      issue_input = 1'b1;
+      issue_index = tail_q;
+    end
+    if (issue_input) issue_vtx = in_item_i.vtx;
+    else if (issue_partner) begin
       issue_vtx =
           neighbor(entry_q[issue_index].vtx, slot_e'(entry_q[issue_index].flags[2:0]), basis_q);
     end else issue_vtx = entry_q[issue_index].vtx;
@@ -193,7 +203,6 @@ module bsq_predecoder
   // Queue
   entry_t head;
   state_e head_state;
-  logic   in_fire;
   logic   out_fire;
   entry_t in_entry;
 
@@ -222,9 +231,9 @@ module bsq_predecoder
       count_q <= '0;
       state_q <= '{default: StPlain};
     end else begin
-      if (issue) state_q[issue_index] <= issue_partner ? StCheck : StWait;
+      if (issue && !issue_input) state_q[issue_index] <= issue_partner ? StCheck : StWait;
       if (rsp_ours) state_q[rsp_tag.index] <= rsp_partner ? StPartner : rsp_state;
-      if (in_fire) state_q[tail_q] <= judged(in_item_i) ? StIssue : StPlain;
+      if (in_fire) state_q[tail_q] <= !judged(in_item_i) ? StPlain : issue_input ? StWait : StIssue;
       if (in_fire) tail_q <= tail_q + 1'b1;
       if (out_fire) head_q <= head_q + 1'b1;
       count_q <= count_q + (IndexW + 1)'(in_fire) - (IndexW + 1)'(out_fire);

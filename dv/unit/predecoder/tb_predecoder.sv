@@ -501,6 +501,8 @@ module tb_predecoder;
     fast_cycles = 0;
     fast_reads  = 0;
     for (int window = 0; window < 20; window++) begin
+      // Same windows whatever the timing of the windows before
+      void'($urandom(1000 + window));
       make_window(7 + 8 * window);
       start_window();
       while (loaded < items.size()) begin
