@@ -371,7 +371,8 @@ state (waiting for its first read, first read out, waiting for the partner
 read, partner read out, answered). A judged item is always a defect with no
 erased slot, so its flag bits are free while it waits and hold the
 partner's slot. Every cycle the port takes one read: a waiting partner read
-before a waiting first read, the oldest first. The tag of a read is
+before a waiting first read, the oldest first, and when neither waits, the
+first read of the item taken in that cycle. The tag of a read is
 {epoch, partner read, entry}, and an answer is matched to its entry by the
 tag. The oldest entry leaves as soon as it is answered, in the very cycle
 its last read returns. ``flush_i`` empties the queue and flips the epoch,
@@ -379,12 +380,12 @@ so that reads still in the port are dropped when they return.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
-(3, 4, 2) returns three cycles after it leaves and shows one defect
-neighbor, in slot 5. The partner read of (4, 4, 2) follows in the next
-cycle and shows one defect neighbor, in slot 4. So (3, 4, 2) is answered
-``PairFirst`` with partner slot 5, eight cycles after it entered. Its
-partner is judged on its own with two reads of its own and answered
-``PairSecond`` with slot 4.
+(3, 4, 2) leaves in the cycle the item is taken, returns three cycles later
+and shows one defect neighbor, in slot 5. The partner read of (4, 4, 2)
+follows in the next cycle and shows one defect neighbor, in slot 4. So
+(3, 4, 2) is answered ``PairFirst`` with partner slot 5, seven cycles after
+it was taken. Its partner is judged on its own with two reads of its own
+and answered ``PairSecond`` with slot 4.
 
 .. list-table::
    :header-rows: 1
@@ -415,16 +416,19 @@ partner is judged on its own with two reads of its own and answered
      - out
      - queue empty
 
-``in_ready_o`` is the queue's room flag. ``out_valid_o`` and
-``out_item_o`` depend on ``nbr_rsp_i`` in the cycle an answer arrives.
+``in_ready_o`` is the queue's room flag. ``nbr_valid_o`` and ``nbr_req_o``
+depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
+engine must drive the items from flops. ``out_valid_o`` and ``out_item_o``
+depend on ``nbr_rsp_i`` in the cycle an answer arrives.
 
-The queue bounds the rate. A candidate stays about five cycles and a pair
-vertex about eight, so with four entries the unit passes about 0.8 items a
+The queue bounds the rate. A candidate stays about four cycles and a pair
+vertex about eight, so with four entries the unit passes about one item a
 cycle when no candidate has a partner to read and about 0.5 when every one
 does, which is also the port's limit for two reads an item. The unit test
-loads 20 windows at d = 17 ahead of the predecoder and measures 3,506 items
-in 5,106 cycles with 2,060 port reads (``make test``, ``unit_predecoder``).
-A deeper queue needs a wider tag, because the port's tag has four bits.
+loads 20 windows at d = 17 ahead of the predecoder and measures 5,976 items
+in 7,846 cycles with 3,588 port reads (``make test``, ``unit_predecoder``),
+or 0.76 items a cycle. A deeper queue needs a wider tag, because the port's
+tag has four bits, and more flops than the budget has.
 
 .. list-table::
    :header-rows: 1

@@ -184,7 +184,8 @@ module bsq_predecoder
         issue_index   = slot_index;
       end
     end
-    if (!issue && in_fire && judged(in_item_i)) begin
+    // A read that leaves with a flush carries the old epoch and is dropped
+    if (!issue && in_valid_i && in_ready_o && judged(in_item_i)) begin
       issue       = 1'b1;
       issue_input = 1'b1;
       issue_index = tail_q;
