@@ -443,17 +443,17 @@ tag has four bits, and more flops than the budget has.
      - 907
      - 331.6
    * - this predecoder
-     - 1,015
+     - 1,071
      - 109
-     - 153.7
+     - 125.5
    * - budget
      - 1,200
      - 120
      - 0
 
 The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each. The worst path runs from an answer on
-``nbr_rsp_i`` to ``out_item_o``.
+at 30 % of the period each. The worst path runs from ``in_valid_i`` to
+``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -550,7 +550,7 @@ missed timing by 222 ps.
 
 An answer given in cycle c reflects every write presented up to cycle c - 1.
 The bank read of a request presented in cycle c sees the writes presented up
-to c - 2. The pipeline keeps the last three writes (36 bits each) and takes
+to c - 2. The pipeline keeps the last three writes (37 bits each) and takes
 the one presented in the current cycle as well, and in cycle c + 2 it
 corrects the seven fields with the writes of cycles c - 1 to c + 2. A write
 hits a field when the distance between the two vertices, in layers, rows
