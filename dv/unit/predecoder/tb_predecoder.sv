@@ -189,16 +189,16 @@ module tb_predecoder;
   endfunction
 
   // Isolated-pair rule: partner slot or -1
-  function automatic int pair_slot(int t, int y, int x);
+  function automatic int pair_slot(int t, int y, int x, bit use_erasure = 1'b1);
     int s;
     neighbor_t n;
     int back;
     neighbor_t m;
-    if (!defect[t][y][x] || touches_erased(t, y, x)) return -1;
+    if (!defect[t][y][x] || (use_erasure && touches_erased(t, y, x))) return -1;
     s = sole_defect_slot(t, y, x);
     if (s < 0) return -1;
     n = neighbor(t, y, x, s);
-    if (touches_erased(n.t, n.y, n.x)) return -1;
+    if (use_erasure && touches_erased(n.t, n.y, n.x)) return -1;
     back = sole_defect_slot(n.t, n.y, n.x);
     if (back < 0) return -1;
     m = neighbor(n.t, n.y, n.x, back);
@@ -209,6 +209,7 @@ module tb_predecoder;
   // Items of the window in load order, and the expected answers
   bsq_window model_window;
   int errors;
+  int erased_blocks;
   load_item_t items[$];
   pd_item_t expected[$];
   int item_layer_count[LayersMax];
@@ -275,8 +276,11 @@ module tb_predecoder;
       x = int'(items[i].vtx.x);
       if (items[i].layer_end) item_layer_count[t] = i + 1;
       if (items[i].defect || items[i].erased) begin
-        if (items[i].defect != defect[t][y][x] || items[i].erased_slots != erased_slots(t, y, x) ||
-            items[i].erased != touches_erased(t, y, x)) begin
+        if (items[i].defect != defect[t][y][x] || items[i].erased_slots != erased_slots(
+                t, y, x
+            ) || items[i].erased != touches_erased(
+                t, y, x
+            )) begin
           $display("ERROR: model item %p, geometry defect %0d erased slots %b", items[i],
                    defect[t][y][x], erased_slots(t, y, x));
           errors++;
@@ -291,6 +295,7 @@ module tb_predecoder;
         answer.partner = slot_e'(s);
         answer.pair = model_window.partner[v] > v ? PairFirst : PairSecond;
       end
+      if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b0) >= 0) erased_blocks++;
       if (pair_slot(t, y, x) != (model_window.partner[v] >= 0 ? s : -1)) begin
         $display("ERROR: d=%0d (%0d, %0d, %0d) model partner slot %0d, geometry %0d", distance, t,
                  y, x, model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
@@ -303,8 +308,7 @@ module tb_predecoder;
   // Answer checks
   int answers;
   int pairs_seen;
-  int pair_slots[6];
-  int erased_blocks;
+  int pair_slots [6];
   int cycle;
   int reads;
   bit checking;
@@ -467,6 +471,7 @@ module tb_predecoder;
     int fast_reads;
     int reads_before;
     errors = 0;
+    erased_blocks = 0;
     cycle = 0;
     geom_valid = 1'b0;
     sweep_start = 1'b0;
@@ -523,7 +528,8 @@ module tb_predecoder;
              pair_slots[5]);
     $display("d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads",
              fast_items, fast_cycles, fast_reads);
-    if (answers < 10000 || pairs_seen < 500) begin
+    $display("vertices of a pair that an erased edge keeps apart: %0d", erased_blocks);
+    if (answers < 10000 || pairs_seen < 500 || erased_blocks < 100) begin
       $display("ERROR: stimulus missed a case");
       errors++;
     end
