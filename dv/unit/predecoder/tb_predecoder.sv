@@ -209,6 +209,7 @@ module tb_predecoder;
   // Items of the window in load order, and the expected answers
   bsq_window model_window;
   int errors;
+  int expected_reads;
   int erased_blocks;
   load_item_t items[$];
   pd_item_t expected[$];
@@ -263,6 +264,7 @@ module tb_predecoder;
     end
     model_window.build_load();
     items = model_window.load_items;
+    expected_reads = 0;
     expected.delete();
     for (int i = 0; i < items.size(); i++) begin
       pd_item_t answer;
@@ -296,6 +298,18 @@ module tb_predecoder;
         answer.pair = model_window.partner[v] > v ? PairFirst : PairSecond;
       end
       if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b0) >= 0) erased_blocks++;
+
+      // One read for a candidate, two when its own neighborhood leaves the pair open
+      if (defect[t][y][x] && !touches_erased(t, y, x)) begin
+        int only;
+        expected_reads++;
+        only = sole_defect_slot(t, y, x);
+        if (only >= 0) begin
+          neighbor_t n;
+          n = neighbor(t, y, x, only);
+          if (!touches_erased(n.t, n.y, n.x)) expected_reads++;
+        end
+      end
       if (pair_slot(t, y, x) != (model_window.partner[v] >= 0 ? s : -1)) begin
         $display("ERROR: d=%0d (%0d, %0d, %0d) model partner slot %0d, geometry %0d", distance, t,
                  y, x, model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
@@ -427,7 +441,9 @@ module tb_predecoder;
   task automatic run_window(int ready_percent, int valid_percent, int flush_after,
                             output int cycles);
     int start;
+    int start_reads;
     start = cycle;
+    start_reads = reads;
     checking = 1'b1;
     while (expected.size() != 0) begin
       drive_cycle(ready_percent, valid_percent);
@@ -458,6 +474,11 @@ module tb_predecoder;
       #1;
     end
     wr_valid = 1'b0;
+    if (flush_after == 0 && reads - start_reads != expected_reads) begin
+      $display("ERROR: d=%0d window took %0d port reads, want %0d", distance, reads - start_reads,
+               expected_reads);
+      errors++;
+    end
     if (flush_after == 0 && !pd_idle) begin
       $display("ERROR: predecoder not idle after its window");
       errors++;
