@@ -655,19 +655,19 @@ Area and timing
      - 8
      - 823.2
    * - this plane
-     - 8,346
+     - 8,333
      - 516
-     - 119.2
+     - 152.6
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget. The read pipeline takes 4,802 cells, of
+The plane misses its cell budget. The read pipeline takes 4,811 cells, of
 which the lane picks of the six 192-bit bank words are the largest part
 (about 1,000 AO22 and 540 AO221 cells), 317 flops, and the correction with
 four writes. The write and aux masks, the bank ports and the write record
-take 2,612, and the two blocks that place a vertex in the banks 469 and
+take 2,590, and the two blocks that place a vertex in the banks 469 and
 463. The center row is picked in all six banks, because any bank can hold
 the center or a layer neighbor, but the far row is picked once for each
 parity from the half rows of the center's residue. That took the far-row
