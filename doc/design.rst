@@ -563,6 +563,12 @@ value in every bit the write mask leaves alone and undefined data in the
 bits it sets, and the correction replaces exactly those bits. A client
 still forwards its own results that it has not yet presented as writes.
 
+The plane depends on that behavior of the register file. The flop model in
+``bsq_ram_1r1w`` marks the whole word X on such a read, which is more
+pessimistic, so the plane's unit tests use a model that marks only the
+written bits (``dv/unit/plane/bsq_ram_1r1w_bitmask.sv``). With the whole-word
+model, the plane test fails on the first read that meets a write.
+
 Label table and pair list
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
