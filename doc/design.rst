@@ -677,7 +677,9 @@ take 2,590, and the two blocks that place a vertex in the banks 469 and
 463. The center row is picked in all six banks, because any bank can hold
 the center or a layer neighbor, but the far row is picked once for each
 parity from the half rows of the center's residue. That took the far-row
-picks from 2,304 and-or terms to 1,152 and saved about 800 cells. The
+picks from 2,304 and-or terms to 1,152 and saved about 800 cells. A copy of
+the plane whose correction takes the current write alone gives 6,981 cells,
+so the three registered writes cost about 1,350. The
 slow-corner figures were taken before placement on the unit alone, with its
 ports at 30 % of the period each.
 
