@@ -24,7 +24,10 @@ from the seed, and the first complete boundary edge of the search. Its
 results are the committed edges, the frame, the logical parity, the carry,
 the lost reason, the load items the extractor must produce, the state after
 growth and a count of the work done (defects, pairs, clusters, growth steps,
-frontier visits, merges, BFS vertices, edges). Unit testbenches use this
+frontier visits, merges, fusion entries, BFS vertices, edges). It also
+counts the claimed pairs whose other vertex, the one the claim entry did not
+name, is reached by a second cluster, split by whether that happens in the
+fusion phase of the claim or in a later step. Unit testbenches use this
 class directly.
 
 Class ``bsq_model`` holds the sessions, the window schedule of both bases,
@@ -32,16 +35,18 @@ the carries and the lost history of the whole block, and checks a record with
 ``check_record``. It has no notion of cycles, so it accepts a record lost with
 reason 5 (ring guard) or 6 (queue full) as a timing outcome. Tests that must
 not lose windows require both counts to be zero, and reason 4 is accepted
-only where a test allows it. Two more readings fill gaps of the
+only where a test allows it. One more reading fills a gap of the
 specification. In the build without erasure, erasure words are parsed and
-ignored. The vertices of an isolated pair do not mark their cluster's
-boundary at load, even when a weight-1 boundary edge is already complete.
+ignored.
 
 Scoreboard
 ----------
 
 The scoreboard (``dv/tb/bsq_scoreboard.sv``) only observes the ports of the
-top. It decodes the nibble stream of ``s_axis`` into packets and hands them
+top. It gives the model the predecoder and erasure options and the
+capacities of the build's configuration (``cluster_cap``,
+``frontier_depth``, ``fusion_depth``, ``bfs_depth`` and ``pair_cap``). It
+decodes the nibble stream of ``s_axis`` into packets and hands them
 to the model in acceptance order. It mirrors every APB write, checks its
 PSLVERR and applies it, so a session start takes the register values of the
 previous cycle. A reset flushes everything in flight. For each record it
@@ -203,10 +208,28 @@ count the special cases they reach and fail when one is never reached.
        engine items and random backpressure
    * - ``model``
      - reference model
-     - hand-worked windows at d = 3, the first invariant and settled clusters
-       on random windows, correction of random errors of weight up to (d-1)/2,
-       the d = 9 row case of the predecoder, erasure-only errors, nibble
-       coding, commit coverage of a session and the closed final layer
+     - hand-worked windows at d = 3 and 7, among them a pair reached by two
+       clusters in the fusion phase of its claim and in a later step, the
+       first invariant and settled clusters on random windows, correction of
+       random errors of weight up to (d-1)/2, the d = 9 row case of the
+       predecoder, erasure-only errors, nibble coding, commit coverage of a
+       session and the closed final layer
+   * - ``model_weight_one``
+     - reference model
+     - the second invariant, that is correction of random errors of weight
+       up to (d-1)/2 with and without the predecoder, at every combination
+       of space and time weights 2 and 3, at d = 3, 5, 9 and 17
+   * - ``model_capacity``
+     - reference model
+     - the largest pair list, label count, frontier list, fusion list and
+       cluster over 3,400 rounds at d = 17, p = 0.5 % and 1 %, decoded with
+       unlimited capacities. It fails when a figure exceeds the capacity of
+       the default build
+   * - ``model_capacity_erasure``
+     - reference model
+     - as ``model_capacity`` at p = 1 % with 0.5 % of the data qubits
+       flagged a round, the erasure rate of the operating envelope, and it
+       prints the figures at 0.75 % to 2 % without checking them
    * - ``scoreboard``
      - scoreboard
      - a behavioral stand-in of the block with planted faults, which the
@@ -312,9 +335,24 @@ design review table that the test addresses.
      - R7
    * - ``cluster_full``
      - default
-     - 248 and then 249 isolated clusters in one window
-     - no loss at 248, one loss with reason 2 and the cluster fault at 249
+     - d = 17, chains of four defects on 62 stabilizers of the even rows
+       (measurement errors in rounds 1 and 3), which take 248 labels and no
+       pair, then the same with one more defect from a data error on a
+       boundary qubit
+     - no loss at 248, one loss with reason 2 and the cluster fault at 249.
+       The model's work must show 248 labels, no pair and a single growth
+       step that stays below the frontier and fusion depths, and for the
+       second window a loss at load
      - R3, R17
+   * - ``pair_full``
+     - default
+     - d = 17, 256 and then 257 isolated time pairs in window 0 (one
+       measurement error on each stabilizer of the even rows in rounds 0,
+       3, 6 and 9, as far as needed)
+     - no loss at 256, one loss with reason 3 and the frontier fault at 257.
+       The model's work must show the pairs, no label, and for the second
+       window a loss at load
+     - R3
    * - ``lost_open_bottom``
      - default
      - window 0 lost to the cluster table by 288 isolated single defects
@@ -547,7 +585,9 @@ design review table that the test addresses.
        data error) with a single defect two edges from each of its vertices,
        or two and three edges, each defect the end of a chain to its nearest
        side boundary, 16 sessions
-     - strict
+     - strict. The model's work of the window must show one claim, and the
+       other pair vertex reached by the second cluster in the claim's fusion
+       phase for the two-edge case and in a later step for the other
      - A2
    * - ``erased_middle``
      - default
@@ -630,7 +670,8 @@ reached.
   ``session_end_d17``, ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
   ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``
-* R3, R17: ``cluster_full``, ``build_no_predecode``, ``no_predecode_d17``
+* R3, R17: ``cluster_full``, ``pair_full``, ``build_no_predecode``,
+  ``no_predecode_d17``
 * R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
 * R5: ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``,
   ``ring_guard_erasure``, ``ring_guard_decode``, the random tests, full-list
@@ -655,9 +696,9 @@ reached.
 * S6: not fixed and not tested
 * D1: ``session_end_d17``, ``latency_short``, ``latency``, ``early_load_end``
 * D2: ``round_zero_meas``
-* A2: ``pair_claims``. The ports do not show the growth step of a claim,
-  so the same step and different steps are reached by the distances of the
-  placement, not observed
+* A2: ``pair_claims``. The ports do not show the growth step of a claim.
+  The model's count of each window confirms that the placement reaches the
+  same step or different steps, but the design's own steps are not observed
 * A4: ``early_cold``, with the load kinds counted only when the phase probe
   is built in
 * A5: ``erased_middle``, ``erasure_gain_d5_high_short``,

@@ -46,6 +46,10 @@
 //                    step_fusions (on the window) for every step
 //   frontier_visits  grow-phase entries over all steps
 //   fusion_entries   fusion-list entries over all steps, claims among them
+//   claims_one_phase, claims_two_phases
+//                    claimed pairs whose other vertex (not the one the claim
+//                    named) a second cluster reaches, in the fusion phase of
+//                    the claim or in a later step
 //   absorbs, merges  untouched vertices absorbed, unions that joined roots
 //   peak_frontier    largest frontier list (entries not yet taken plus pushes)
 //   peak_step_entries, peak_fusion  largest grow phase and fusion list
@@ -111,6 +115,8 @@ package bsq_model_pkg;
     int absorbs;
     int merges;
     int claims;
+    int claims_one_phase;
+    int claims_two_phases;
     int growth_steps;
     int peak_frontier;
     int fusion_entries;
@@ -127,7 +133,8 @@ package bsq_model_pkg;
   } work_t;
 
   // Fusion list entry: a label (other), a boundary, or a claim of the pair
-  // vertex claim
+  // vertex other. vertex is the claimed pair vertex at either end of the
+  // edge of a label entry, or -1.
   typedef enum int {
     FuseLabel,
     FuseBoundary,
@@ -138,6 +145,7 @@ package bsq_model_pkg;
     fuse_e kind;
     int    root;
     int    other;
+    int    vertex;
   } fusion_t;
 
   // Label of an unclaimed pair vertex whose partner is in the slot
@@ -382,6 +390,9 @@ package bsq_model_pkg;
     bit defect[];
     bit touches_erased[];
     int partner[];
+    int claim_step[];
+    bit claim_named[];
+    bit reached_twice[];
 
     // Label table, pair list and cluster table
     int label_first[$];
@@ -457,6 +468,9 @@ package bsq_model_pkg;
       c.defect = defect;
       c.touches_erased = touches_erased;
       c.partner = partner;
+      c.claim_step = claim_step;
+      c.claim_named = claim_named;
+      c.reached_twice = reached_twice;
       c.label_first = label_first;
       c.pair_list = pair_list;
       c.cl_parent = cl_parent;
@@ -485,6 +499,9 @@ package bsq_model_pkg;
       defect.delete();
       touches_erased.delete();
       partner.delete();
+      claim_step.delete();
+      claim_named.delete();
+      reached_twice.delete();
       load_items.delete();
       label_first.delete();
       pair_list.delete();
@@ -630,15 +647,16 @@ package bsq_model_pkg;
       return 1'b1;
     endfunction
 
-    function bit append_fusion(fuse_e kind, int root, int other);
+    function bit append_fusion(fuse_e kind, int root, int other, int vertex = -1);
       fusion_t f;
       if (fusion.size() >= fusion_depth) begin
         lost = LostFrontier;
         return 1'b0;
       end
-      f.kind  = kind;
-      f.root  = root;
-      f.other = other;
+      f.kind   = kind;
+      f.root   = root;
+      f.other  = other;
+      f.vertex = vertex;
       fusion.push_back(f);
       return 1'b1;
     endfunction
@@ -654,6 +672,9 @@ package bsq_model_pkg;
       defect = new[verts];
       touches_erased = new[verts];
       partner = new[verts];
+      claim_step = new[verts];
+      claim_named = new[verts];
+      reached_twice = new[verts];
       label_first.delete();
       pair_list.delete();
       cl_parent.delete();
@@ -682,6 +703,9 @@ package bsq_model_pkg;
         defect[v] = events[t][frame_bit(y, x)];
         pending[v] = defect[v];
         partner[v] = -1;
+        claim_step[v] = -1;
+        claim_named[v] = 1'b0;
+        reached_twice[v] = 1'b0;
         touches_erased[v] = 1'b0;
         for (int s = 0; s < 4; s++) begin
           slot_end_t e = vslot(v, s);
@@ -838,26 +862,45 @@ package bsq_model_pkg;
         end else if (is_pair_code(label[nb])) begin
           if (!append_fusion(FuseClaim, r, nb)) return 1'b0;
         end else if (label[nb] != r) begin
-          if (!append_fusion(FuseLabel, r, label[nb])) return 1'b0;
+          int pair_vertex = partner[nb] >= 0 ? nb : (partner[v] >= 0 ? v : -1);
+          if (!append_fusion(FuseLabel, r, label[nb], pair_vertex)) return 1'b0;
         end
       end
       if (!all_complete) return push(v);
       return 1'b1;
     endfunction
 
+    // A second cluster reaches vertex p of a claimed pair in step
+    local function void note_reach(int p, int root, int other, int step);
+      int q = partner[p];
+      if (reached_twice[p] || claim_step[p] < 0 || claim_named[p] || find(root) == find(other))
+        return;
+      reached_twice[p] = 1'b1;
+      reached_twice[q] = 1'b1;
+      if (claim_step[p] == step) work.claims_one_phase++;
+      else work.claims_two_phases++;
+    endfunction
+
     // Fusion phase of one entry
-    local function bit fuse(fusion_t f);
+    local function bit fuse(fusion_t f, int step);
       int r = find(f.root);
       case (f.kind)
         FuseBoundary: cl_boundary[r] = 1'b1;
-        FuseLabel: void'(unite(r, f.other));
+        FuseLabel: begin
+          if (f.vertex >= 0) note_reach(f.vertex, r, f.other, step);
+          void'(unite(r, f.other));
+        end
         default: begin
           int p = f.other;
           int q = partner[p];
           if (!is_pair_code(label[p])) begin
+            note_reach(p, r, label[p], step);
             void'(unite(r, label[p]));
             return 1'b1;
           end
+          claim_step[p] = step;
+          claim_step[q] = step;
+          claim_named[p] = 1'b1;
           label[p] = r;
           label[q] = r;
           cl_size[r] += 2;
@@ -886,7 +929,7 @@ package bsq_model_pkg;
       if (step < WorkSteps) work.step_fusion[step] = fusion.size();
       work.fusion_entries += fusion.size();
       if (fusion.size() > work.peak_fusion) work.peak_fusion = fusion.size();
-      foreach (fusion[k]) if (!fuse(fusion[k])) return 1'b0;
+      foreach (fusion[k]) if (!fuse(fusion[k], step)) return 1'b0;
       step_claims.push_back(work.claims - claims_before);
       return 1'b1;
     endfunction

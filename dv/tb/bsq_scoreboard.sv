@@ -77,6 +77,8 @@ module bsq_scoreboard
     model.cluster_cap = int'(Cfg.cluster_cap);
     model.frontier_cap = int'(Cfg.frontier_depth);
     model.fusion_depth = int'(Cfg.fusion_depth);
+    model.bfs_depth = int'(Cfg.bfs_depth);
+    model.pair_cap = int'(Cfg.pair_cap);
     unpacker = new();
     foreach (lost_count[i]) lost_count[i] = 0;
     cycle = 0;

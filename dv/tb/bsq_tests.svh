@@ -627,19 +627,99 @@ task automatic test_refused();
   min_windows = 2;
 endtask
 
-// Isolated measurement errors, one cluster each: count clusters in window 0
-task automatic cluster_burst(int unsigned clusters, bit basis);
-  tb_session   s;
+// Model work of one window of a session. The model numbers its sessions from
+// 1 in the order their start packets arrive, the testbench from 0 in the
+// order it makes them, so this holds for tests that send every session they
+// make.
+function automatic bit model_work(tb_session s, bit basis, int index,
+                                  output bsq_model_pkg::work_t work);
+  work = '{default: 0};
+  foreach (u_scoreboard.work_log[k]) begin
+    bsq_model_pkg::work_t w = u_scoreboard.work_log[k];
+    if (w.session == s.id + 1 && w.basis == int'(basis) && w.index == index) begin
+      work = w;
+      return 1'b1;
+    end
+  end
+  fail($sformatf("session %0d: no model work for window %0d of basis %0d", s.id, index, basis));
+  return 1'b0;
+endfunction
+
+// Chains of four defects on stabilizers of the even rows. Measurement errors
+// in rounds 1 and 3 leave events in layers 1 to 4, and the two inner
+// vertices have two defect neighbours each, so no pair forms and every
+// vertex takes a label. The four clusters of a chain unite into an even
+// cluster in the first growth step, with three fusion entries. The extra
+// defect is a data error on a boundary qubit in round 10.
+task automatic chain_burst(bit basis, int unsigned chains, bit extra, output tb_session s);
+  stab_graph   g = new(17, basis);
+  int unsigned placed = 0;
+  int          boundary_qubit = -1;
+  foreach (g.boundary_qubit[n]) if (boundary_qubit < 0) boundary_qubit = g.boundary_qubit[n];
+  s = new_session(17, basis, 60, 17, 17);
+  open_tracked(s);
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    if (r == 1 || r == 3) begin
+      placed = 0;
+      for (int unsigned y = 0; y <= 16 && placed < chains; y += 2)
+      for (int unsigned x = 0; x < 8 && placed < chains; x++) begin
+        u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
+        placed++;
+      end
+    end
+    if (r == 10 && extra) inject_qubit(basis, boundary_qubit);
+    u_ctrl.send_round(r == s.rounds - 1);
+  end
+  u_ctrl.send_readout();
+  if (placed != chains) fail($sformatf("placed %0d chains of %0d", placed, chains));
+endtask
+
+// 62 chains give exactly the 248 labels of the cluster table, with 248
+// frontier entries and 186 fusion entries, and one more defect loses the
+// window at load
+task automatic test_cluster_full();
+  tb_session             s[2];
+  bsq_model_pkg::work_t  work;
+  int unsigned           chains = CfgDefault.cluster_cap / 4;
+  set_traffic(0, 0, 2_000);
+  allowed_lost = 1 << LostClusters;
+  chain_burst(1'b0, chains, 1'b0, s[0]);
+  drain();
+  if (lost_seen[LostClusters] != 0) fail("window lost at exactly the cluster capacity");
+  expect_fault(FaultClusters, 1'b0, "clusters at capacity");
+  if (model_work(s[0], 1'b0, 0, work)) begin
+    $display("cluster_full: the model gives %0d labels, %0d pairs, frontier %0d, fusion %0d, %0d step(s)",
+             work.labels, work.pairs, work.peak_frontier, work.peak_fusion, work.growth_steps);
+    if (work.labels != int'(CfgDefault.cluster_cap) || work.pairs != 0 ||
+        work.peak_frontier >= int'(CfgDefault.frontier_depth) ||
+        work.peak_fusion >= int'(CfgDefault.fusion_depth) || work.growth_steps != 1)
+      fail("burst at capacity: not what the model should give");
+  end
+  chain_burst(1'b1, chains, 1'b1, s[1]);
+  drain();
+  if (lost_seen[LostClusters] != 1)
+    fail($sformatf("%0d windows lost for clusters at capacity + 1, expected 1",
+                   lost_seen[LostClusters]));
+  expect_fault(FaultClusters, 1'b1, "clusters at capacity + 1");
+  if (model_work(s[1], 1'b1, 0, work))
+    if (work.labels != int'(CfgDefault.cluster_cap) || work.defects != 4 * int'(chains) + 1 ||
+        work.growth_steps != 0)
+      fail($sformatf("burst at capacity + 1: the model gives %0d labels of %0d defects, %0d steps",
+                     work.labels, work.defects, work.growth_steps));
+  min_windows = 8;
+endtask
+
+// Isolated time pairs. A measurement error on a stabilizer of the even rows
+// in round 0, 3, 6 or 9 leaves events in that layer and the next, and no
+// defect next to either, so window 0 holds up to 288 pairs and no label.
+task automatic pair_burst(bit basis, int unsigned pairs, output tb_session s);
   int unsigned placed = 0;
   s = new_session(17, basis, 60, 17, 17);
-  u_apb.set_session(s.d, s.basis, s.commit, s.buffer);
-  pending[0].push_back(s);
-  pending[1].push_back(s);
-  u_ctrl.open_session(s.d, s.basis, s.id);
+  open_tracked(s);
   for (int unsigned r = 0; r < s.rounds; r++) begin
-    if (r % 3 == 0 && r + 1 < 34) begin
-      for (int unsigned y = 0; y <= 16 && placed < clusters; y += 2)
-      for (int unsigned x = 0; x < 8 && placed < clusters; x++) begin
+    if (r % 3 == 0 && r < 12) begin
+      for (int unsigned y = 0; y <= 16 && placed < pairs; y += 2)
+      for (int unsigned x = 0; x < 8 && placed < pairs; x++) begin
         u_ctrl.noise.inject_meas[basis][RowStride*y+x] = 1'b1;
         placed++;
       end
@@ -647,23 +727,35 @@ task automatic cluster_burst(int unsigned clusters, bit basis);
     u_ctrl.send_round(r == s.rounds - 1);
   end
   u_ctrl.send_readout();
-  if (placed != clusters) fail($sformatf("placed %0d clusters of %0d", placed, clusters));
+  if (placed != pairs) fail($sformatf("placed %0d pairs of %0d", placed, pairs));
 endtask
 
-task automatic test_cluster_full();
-  int unsigned lost_before;
+task automatic test_pair_full();
+  tb_session            s[2];
+  bsq_model_pkg::work_t work;
+  int unsigned          cap = CfgDefault.pair_cap;
   set_traffic(0, 0, 2_000);
-  allowed_lost = 1 << LostClusters;
-  cluster_burst(CfgDefault.cluster_cap, 1'b0);
+  allowed_lost = 1 << LostFrontier;
+  pair_burst(1'b0, cap, s[0]);
   drain();
-  if (lost_seen[LostClusters] != 0) fail("window lost at exactly the cluster capacity");
-  expect_fault(FaultClusters, 1'b0, "clusters at capacity");
-  cluster_burst(CfgDefault.cluster_cap + 1, 1'b1);
+  if (lost_seen[LostFrontier] != 0) fail("window lost at exactly the pair capacity");
+  expect_fault(FaultFrontier, 1'b0, "pairs at capacity");
+  if (model_work(s[0], 1'b0, 0, work)) begin
+    $display("pair_full: the model gives %0d pairs, %0d labels, %0d emitted from the pair list",
+             work.pairs, work.labels, work.pair_fast);
+    if (work.pairs != int'(cap) || work.labels != 0 || work.pair_fast != int'(cap))
+      fail("pairs at capacity: not what the model should give");
+  end
+  pair_burst(1'b1, cap + 1, s[1]);
   drain();
-  if (lost_seen[LostClusters] != 1)
-    fail($sformatf("%0d windows lost for clusters at capacity + 1, expected 1",
-                   lost_seen[LostClusters]));
-  expect_fault(FaultClusters, 1'b1, "clusters at capacity + 1");
+  if (lost_seen[LostFrontier] != 1)
+    fail($sformatf("%0d windows lost for pairs at capacity + 1, expected 1",
+                   lost_seen[LostFrontier]));
+  expect_fault(FaultFrontier, 1'b1, "pairs at capacity + 1");
+  if (model_work(s[1], 1'b1, 0, work))
+    if (work.pairs != int'(cap) + 1 || work.labels != 0 || work.growth_steps != 0)
+      fail($sformatf("pairs at capacity + 1: the model gives %0d pairs, %0d labels, %0d steps",
+                     work.pairs, work.labels, work.growth_steps));
   min_windows = 8;
 endtask
 
@@ -1789,8 +1881,9 @@ typedef struct {
 } placed_t;
 
 // Runs one strict session of a basis with the errors placed in its rounds
-task automatic run_placed(int unsigned d, bit basis, placed_t errors[$], string what);
-  tb_session s = new_session(d, basis, 2 * d + 4, d, d);
+task automatic run_placed(int unsigned d, bit basis, placed_t errors[$], string what,
+                          output tb_session s);
+  s = new_session(d, basis, 2 * d + 4, d, d);
   s.strict = 1'b1;
   s.check_other = 1'b1;
   open_tracked(s);
@@ -1806,20 +1899,45 @@ task automatic run_placed(int unsigned d, bit basis, placed_t errors[$], string 
   u_ctrl.send_readout();
 endtask
 
+// Window 0 of a session of run_placed as the model decodes it
+function automatic bsq_model_pkg::work_t placed_work(int unsigned d, bit basis,
+                                                     placed_t errors[$]);
+  bsq_model_pkg::bsq_window w = new(int'(d), basis, 2 * int'(d), int'(d), 1'b0, 1'b1, 0);
+  foreach (errors[k]) begin
+    int unsigned r = unsigned'(errors[k].qubit) / DataStride;
+    int unsigned c = unsigned'(errors[k].qubit) % DataStride;
+    int t = errors[k].round;
+    if (t >= 2 * int'(d) - 1) continue;
+    if (errors[k].meas) begin
+      w.events[t][errors[k].stab] ^= 1'b1;
+      w.events[t+1][errors[k].stab] ^= 1'b1;
+    end else if (errors[k].erase) w.set_erased_frame(t, int'(r), int'(c));
+    else w.events[t] ^= lattice::qubit_stabs(d, basis, r, c);
+  end
+  w.decode();
+  return w.work;
+endfunction
+
 // Two odd clusters reach one unclaimed pair. The pair is a measurement error
 // (vertices (r, P) and (r + 1, P)) or a data error (vertices (r, P) and
 // (r, Q)). Each odd cluster is one defect, the end of an error chain from it
-// to the nearest side boundary, two edges from its pair vertex and at least
-// as far from the boundary, so it reaches the pair vertex first. With both
-// defects two edges away the claims fall in one growth step, and with one of
-// them three edges away in different steps. The pair stays isolated, because
-// both defects are at least two edges from either pair vertex. The whole
-// error weighs at most (d - 1) / 2, so it must be corrected.
+// to the nearest side boundary. Defect a is two edges from P and defect c
+// two or three edges from the other vertex, both at least two edges from
+// either pair vertex, so the pair stays isolated. The whole error weighs at
+// most (d - 1) / 2, so it must be corrected. Of the placements that fit, the
+// model picks one in which cluster c reaches the other pair vertex in the
+// fusion phase of the claim (two edges) or in a later step (three edges),
+// because the clusters of a and c can also meet each other first. After the
+// run the model's work of the real window must say the same.
 task automatic test_pair_claims();
   int unsigned d = 17;
   int unsigned cases[2][2] = '{'{0, 0}, '{0, 0}};
   int unsigned wanted = 4;
+  int unsigned tried = 0;
   int          path[$];
+  tb_session   sessions[$];
+  bit          same_steps[$];
+  string       names[$];
   set_traffic(0);
   for (int b = 0; b < 2; b++) begin
     stab_graph g = new(d, b[0]);
@@ -1829,63 +1947,84 @@ task automatic test_pair_claims();
         int q = space_pair != 0 ? g.nbr[p][0] : p;
         int pair_qubit = space_pair != 0 ? g.nbr_qubit[p][0] : -1;
         for (int spread = 2; spread <= 3; spread++) begin
-          int a = -1;
-          int c = -1;
+          int near_p[$];
+          int near_q[$];
           bit same_step = spread == 2;
+          bit placed = 1'b0;
           if (cases[space_pair][!same_step] >= wanted) continue;
 
-          // Defect a next to P in layer r, defect c next to the other vertex,
-          // each the closest to its boundary that fits
+          // Candidates for a next to P and c next to the other vertex
           foreach (g.nodes[j]) begin
             int n = g.nodes[j];
-            if (g.bdist[n] < 2 || (a >= 0 && g.bdist[n] >= g.bdist[a])) continue;
-            if (g.distance(n, p, path) == 2 && g.distance(n, q, path) >= 2) a = n;
+            if (g.bdist[n] >= 2 && g.distance(n, p, path) == 2 && g.distance(n, q, path) >= 2)
+              near_p.push_back(n);
+            if (g.bdist[n] >= spread && g.distance(n, q, path) == spread &&
+                g.distance(n, p, path) >= 2)
+              near_q.push_back(n);
           end
-          if (a < 0) continue;
-          foreach (g.nodes[j]) begin
-            int n = g.nodes[j];
-            if (n == a || g.bdist[n] < spread || (c >= 0 && g.bdist[n] >= g.bdist[c])) continue;
-            if (g.distance(n, q, path) != spread || g.distance(n, p, path) < 2) continue;
-            if (space_pair != 0 && g.distance(n, a, path) < 2) continue;
-            c = n;
-          end
-          if (c < 0 || 1 + g.bdist[a] + g.bdist[c] > int'((d - 1) / 2)) continue;
 
-          // A chain through the pair's own qubit would cancel the pair
-          begin
-            placed_t errors[$];
-            int round = int'(d) / 2;
-            int c_round = space_pair != 0 ? round : round + 1;
-            bit crossed = 1'b0;
-            if (space_pair != 0) errors.push_back('{round, pair_qubit, 1'b0, 1'b0, 0});
-            else errors.push_back('{round, 0, 1'b0, 1'b1, p});
-            g.boundary_path(a, path);
-            foreach (path[k]) begin
-              errors.push_back('{round, path[k], 1'b0, 1'b0, 0});
-              if (path[k] == pair_qubit) crossed = 1'b1;
+          foreach (near_p[ia]) begin
+            foreach (near_q[ic]) begin
+              int a = near_p[ia];
+              int c = near_q[ic];
+              placed_t errors[$];
+              tb_session s;
+              bsq_model_pkg::work_t work;
+              int round = int'(d) / 2;
+              int c_round = space_pair != 0 ? round : round + 1;
+              bit crossed = 1'b0;
+              if (placed || a == c || 1 + g.bdist[a] + g.bdist[c] > int'((d - 1) / 2)) continue;
+              if (space_pair != 0 && g.distance(c, a, path) < 2) continue;
+
+              // A chain through the pair's own qubit would cancel the pair
+              if (space_pair != 0) errors.push_back('{round, pair_qubit, 1'b0, 1'b0, 0});
+              else errors.push_back('{round, 0, 1'b0, 1'b1, p});
+              g.boundary_path(a, path);
+              foreach (path[k]) begin
+                errors.push_back('{round, path[k], 1'b0, 1'b0, 0});
+                if (path[k] == pair_qubit) crossed = 1'b1;
+              end
+              g.boundary_path(c, path);
+              foreach (path[k]) begin
+                errors.push_back('{c_round, path[k], 1'b0, 1'b0, 0});
+                if (path[k] == pair_qubit) crossed = 1'b1;
+              end
+              if (crossed) continue;
+
+              tried++;
+              work = placed_work(d, b[0], errors);
+              if (work.claims != 1 || work.claims_one_phase != int'(same_step) ||
+                  work.claims_two_phases != int'(!same_step))
+                continue;
+              names.push_back($sformatf("basis %0d %s pair at stabilizer %0d, defects %0d and %0d, %s step",
+                                        b, space_pair != 0 ? "space" : "time", p, a, c,
+                                        same_step ? "same" : "different"));
+              run_placed(d, b[0], errors, names[$], s);
+              sessions.push_back(s);
+              same_steps.push_back(same_step);
+              cases[space_pair][!same_step]++;
+              placed = 1'b1;
             end
-            g.boundary_path(c, path);
-            foreach (path[k]) begin
-              errors.push_back('{c_round, path[k], 1'b0, 1'b0, 0});
-              if (path[k] == pair_qubit) crossed = 1'b1;
-            end
-            if (crossed) continue;
-            run_placed(d, b[0], errors, $sformatf(
-                       "basis %0d %s pair at stabilizer %0d, defects %0d and %0d, %s step", b,
-                       space_pair != 0 ? "space" : "time", p, a, c, same_step ? "same" : "different"));
-            cases[space_pair][!same_step]++;
           end
         end
       end
     end
   end
   drain();
-  $display("pair claims: time pair %0d same-step and %0d different-step cases, space pair %0d and %0d",
-           cases[0][0], cases[0][1], cases[1][0], cases[1][1]);
+  foreach (sessions[i]) begin
+    bsq_model_pkg::work_t work;
+    if (!model_work(sessions[i], sessions[i].basis, 0, work)) continue;
+    if (work.claims != 1 || work.claims_one_phase != int'(same_steps[i]) ||
+        work.claims_two_phases != int'(!same_steps[i]))
+      fail($sformatf("%s: the model claims %0d pair(s), %0d reached twice in one phase and %0d in two",
+                     names[i], work.claims, work.claims_one_phase, work.claims_two_phases));
+  end
+  $display("pair claims: %0d placements tried, time pair %0d same-step and %0d different-step cases, space pair %0d and %0d",
+           tried, cases[0][0], cases[0][1], cases[1][0], cases[1][1]);
   foreach (cases[i, j])
-    if (cases[i][j] == 0)
-      fail($sformatf("no %s pair case with the claims in %s", i ? "space" : "time",
-                     j ? "different steps" : "one step"));
+    if (cases[i][j] < wanted)
+      fail($sformatf("%0d %s pair cases with the claims in %s, %0d wanted", cases[i][j],
+                     i ? "space" : "time", j ? "different steps" : "one step", wanted));
   min_windows = 10;
 endtask
 
@@ -1911,6 +2050,7 @@ task automatic test_erased_middle();
           int v0 = g.nodes[j];
           int v3 = g.nodes[k];
           int round = int'(d) / 2;
+          tb_session s;
           if (v0 >= v3 || g.bdist[v0] < 2 || g.bdist[v3] < 2) continue;
 
           // Three data errors of one round, the middle one erased
@@ -1919,7 +2059,7 @@ task automatic test_erased_middle();
             foreach (path[e]) errors.push_back('{round, path[e], 1'b0, 1'b0, 0});
             errors.push_back('{round, path[1], 1'b1, 1'b0, 0});
             run_placed(d, b[0], errors, $sformatf("d = %0d basis %0d space chain %0d to %0d", d, b,
-                                                  v0, v3));
+                                                  v0, v3), s);
             space_made++;
             cases[0]++;
           end
@@ -1933,7 +2073,7 @@ task automatic test_erased_middle();
             errors.push_back('{round + 1, path[0], 1'b1, 1'b0, 0});
             errors.push_back('{round + 1, 0, 1'b0, 1'b1, v3});
             run_placed(d, b[0], errors, $sformatf("d = %0d basis %0d mixed chain %0d to %0d", d, b,
-                                                  v0, v3));
+                                                  v0, v3), s);
             mixed_made++;
             cases[1]++;
           end
@@ -1967,7 +2107,7 @@ function automatic bit known_test(string name);
       "early_load_start", "no_predecode_d17", "session_end_d17", "round_zero_meas",
       "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
-      "erased_middle"
+      "pair_full", "erased_middle"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -2256,6 +2396,7 @@ initial begin
     test_erasure_gain_decided(distance, p_ppm, rounds != 0 ? rounds : 2_000);
     "lost_observable": test_lost_observable();
     "pair_claims": test_pair_claims();
+    "pair_full": test_pair_full();
     "erased_middle": test_erased_middle();
     default: finished = 1'b0;
   endcase

@@ -360,6 +360,29 @@ module tb_model;
       fail($sformatf("pair at weight 1 not merged at first growth: fusion entries%s, list%s",
                      ints_str(w.step_fusions), ints_str(w.frontier)));
 
+    // Two defects reach the pair (y3, x1)-(y4, x1) at d = 7. From (y1, x1)
+    // and (y6, x1) both claim entries fall in step 3, the first names
+    // (y3, x1). From (y7, x1) the second cluster meets (y4, x1) in step 4,
+    // after the claim. The lone defect of the case above reaches one vertex
+    // only.
+    if (w.work.claims_one_phase != 0 || w.work.claims_two_phases != 0)
+      fail("pair reached by one cluster counted as reached twice");
+    for (int far = 0; far < 2; far++) begin
+      w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
+      w.predecode = 1'b1;
+      w.events[0][frame_bit(1, 1)] = 1'b1;
+      w.events[0][frame_bit(3, 1)] = 1'b1;
+      w.events[0][frame_bit(4, 1)] = 1'b1;
+      w.events[0][frame_bit(far ? 7 : 6, 1)] = 1'b1;
+      w.decode();
+      if (w.work.claims != 1 || w.work.claims_one_phase != 1 - far ||
+          w.work.claims_two_phases != far || w.work.growth_steps != 3 + far)
+        fail($sformatf("pair reached from (y1, x1) and (y%0d, x1): %0d claims, %0d in one phase, %0d in two, %0d steps",
+                       far ? 7 : 6, w.work.claims, w.work.claims_one_phase,
+                       w.work.claims_two_phases, w.work.growth_steps));
+      check_window(w, "pair reached twice");
+    end
+
     // A pair nobody reaches stays off the list and leaves by the fast path
     w = new(7, 1'b0, 1, 1, 1'b0, 1'b0, 0);
     w.events[0][frame_bit(3, 1)] = 1'b1;

@@ -126,7 +126,8 @@ All tests run with assertions on and random initial state.
 | `malformed` | default | short, long, out-of-sequence and erasure-readout packets, stray packets, then 200 good rounds without a stall |
 | `malformed_start` | default | session starts that are too short or too long open a tainted session, then a clean session |
 | `refused` | default | sessions with C + B of 35 refused, then a legal one |
-| `cluster_full` | default | 248 isolated clusters in a window decode, 249 lose it with reason 2 and set the fault |
+| `cluster_full` | default | 62 chains of four defects (248 labels, no pair) in a window decode, one more defect loses it with reason 2 and sets the fault, the model's labels, frontier and fusion figures checked |
+| `pair_full` | default | 256 isolated time pairs in a window decode, 257 lose it with reason 3 and set the frontier fault, the model's pair and label counts checked |
 | `lost_open_bottom` | default | window 0 lost to the cluster table by a burst of isolated single defects, then a cluster across its seam decoded with an open bottom, observable invalid |
 | `erasure_row` | default | erasure flags on whole rows and a whole column |
 | `predecode_row` | default | d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8, strict |
@@ -155,7 +156,7 @@ All tests run with assertions on and random initial state.
 | `erasure_overflow` | default | d = 17, 4 % random flags and side-column flags over one window span, capacity losses with their faults, an X window lost to the cluster table |
 | `erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`, `erasure_gain_d5_high`, `erasure_gain_d9_high` | default | erasure gain at d = 5, p = 2.5 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
 | `lost_observable` | default | bursts of isolated single defects that lose session-basis windows (middle and final) or only windows of the other basis, observable-valid bit of the final record |
-| `pair_claims` | default | d = 17, two single defects reaching one predecoded pair in the same and in different growth steps, strict |
+| `pair_claims` | default | d = 17, two single defects reaching both vertices of one predecoded pair in the same and in different growth steps, as the model confirms before and after the run, strict |
 | `erased_middle` | default | d = 5 and 7, weight-3 errors with the middle edge erased, space and mixed chains, strict |
 
 The random tests allow windows lost to the cluster table or frontier, which
