@@ -582,12 +582,14 @@ design review table that the test addresses.
    * - ``pair_claims``
      - default
      - d = 17, both bases, a predecoded pair (one measurement error, or one
-       data error) with a single defect two edges from each of its vertices,
-       or two and three edges, each defect the end of a chain to its nearest
-       side boundary, 16 sessions
-     - strict. The model's work of the window must show one claim, and the
-       other pair vertex reached by the second cluster in the claim's fusion
-       phase for the two-edge case and in a later step for the other
+       data error) with a single defect two edges from one vertex and two or
+       three edges from the other, each defect the end of a chain to its
+       nearest side boundary. Of the placements that fit, the test runs
+       those in which the model's second cluster reaches the other pair
+       vertex in the fusion phase of the claim (two edges) or in a later
+       step (three edges), four of each kind, 16 sessions
+     - strict. The model's work of the real window must show one claim and
+       the same split, and every kind must have its four cases
      - A2
    * - ``erased_middle``
      - default

@@ -51,6 +51,49 @@ module tb_scoreboard;
       .allow_erasure_loss(1'b0)
   );
 
+  // A second scoreboard on idle ports, with options and capacities of no
+  // real build, to see that its model takes them from the configuration
+  localparam cfg_t CfgOther = '{
+      predecode: !CfgDefault.predecode,
+      erasure: !CfgDefault.erasure,
+      stats: CfgDefault.stats,
+      label_w: CfgDefault.label_w,
+      cluster_cap: 10'd100,
+      frontier_depth: 11'd101,
+      erasure_entries: CfgDefault.erasure_entries,
+      fusion_depth: 9'd102,
+      bfs_depth: 10'd103,
+      pair_cap: 10'd104
+  };
+
+  bsq_scoreboard #(
+      .Cfg(CfgOther)
+  ) u_other_config (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_tvalid     (1'b0),
+      .s_axis_tready     (1'b0),
+      .s_axis_tdata      (64'h0),
+      .s_axis_tlast      (1'b0),
+      .s_axis_tuser      (4'h0),
+      .m_axis_tvalid     (1'b0),
+      .m_axis_tready     (1'b0),
+      .m_axis_tdata      (64'h0),
+      .m_axis_tlast      (1'b0),
+      .psel              (1'b0),
+      .penable           (1'b0),
+      .pwrite            (1'b0),
+      .paddr             (12'h0),
+      .pwdata            (32'h0),
+      .pstrb             (4'h0),
+      .prdata            (32'h0),
+      .pready            (1'b0),
+      .pslverr           (1'b0),
+      .irq               (1'b0),
+      .lat_bound         (32'd400),
+      .allow_erasure_loss(1'b0)
+  );
+
   typedef enum int {
     FaultNone,
     FaultFrame,
@@ -386,6 +429,20 @@ module tb_scoreboard;
       producer();
     join_none
     reset_block();
+
+    // Model options of the configuration
+    if (u_other_config.model.predecode != CfgOther.predecode ||
+        u_other_config.model.erasure != CfgOther.erasure ||
+        u_other_config.model.cluster_cap != int'(CfgOther.cluster_cap) ||
+        u_other_config.model.frontier_cap != int'(CfgOther.frontier_depth) ||
+        u_other_config.model.fusion_depth != int'(CfgOther.fusion_depth) ||
+        u_other_config.model.bfs_depth != int'(CfgOther.bfs_depth) ||
+        u_other_config.model.pair_cap != int'(CfgOther.pair_cap))
+      fail($sformatf("the scoreboard's model runs with predecode %0d, erasure %0d, capacities %0d %0d %0d %0d %0d",
+                     u_other_config.model.predecode, u_other_config.model.erasure,
+                     u_other_config.model.cluster_cap, u_other_config.model.frontier_cap,
+                     u_other_config.model.fusion_depth, u_other_config.model.bfs_depth,
+                     u_other_config.model.pair_cap));
 
     // Clean traffic, then planted faults
     random_sessions(40, 1'b0);
