@@ -233,7 +233,9 @@ count the special cases they reach and fail when one is never reached.
    * - ``scoreboard``
      - scoreboard
      - a behavioral stand-in of the block with planted faults, which the
-       scoreboard must report, and a reset that cuts a record
+       scoreboard must report, a reset that cuts a record, and a second
+       scoreboard whose model must take the predecoder and erasure options
+       and the capacities of a configuration unlike any build
 
 Top-level tests
 ---------------
