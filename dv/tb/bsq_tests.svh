@@ -1902,17 +1902,19 @@ endtask
 // Window 0 of a session of run_placed as the model decodes it
 function automatic bsq_model_pkg::work_t placed_work(int unsigned d, bit basis,
                                                      placed_t errors[$]);
-  bsq_model_pkg::bsq_window w = new(int'(d), basis, 2 * int'(d), int'(d), 1'b0, 1'b1, 0);
+  int layers = 2 * int'(d);
+  bsq_model_pkg::bsq_window w = new(int'(d), basis, layers, int'(d), 1'b0, 1'b1, 0);
   foreach (errors[k]) begin
     int unsigned r = unsigned'(errors[k].qubit) / DataStride;
     int unsigned c = unsigned'(errors[k].qubit) % DataStride;
     int t = errors[k].round;
-    if (t >= 2 * int'(d) - 1) continue;
     if (errors[k].meas) begin
-      w.events[t][errors[k].stab] ^= 1'b1;
-      w.events[t+1][errors[k].stab] ^= 1'b1;
-    end else if (errors[k].erase) w.set_erased_frame(t, int'(r), int'(c));
-    else w.events[t] ^= lattice::qubit_stabs(d, basis, r, c);
+      if (t < layers) w.events[t][errors[k].stab] ^= 1'b1;
+      if (t + 1 < layers) w.events[t+1][errors[k].stab] ^= 1'b1;
+    end else if (t < layers) begin
+      if (errors[k].erase) w.set_erased_frame(t, int'(r), int'(c));
+      else w.events[t] ^= lattice::qubit_stabs(d, basis, r, c);
+    end
   end
   w.decode();
   return w.work;
