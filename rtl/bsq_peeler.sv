@@ -1,132 +1,191 @@
-// Peeler of the decode engine. A scan of the commit layers finds the start
-// vertex of every committed cluster in (t, y, x) order and queues it, while
-// the walker searches one cluster breadth first and peels the cluster before
-// it in reverse visit order. Committed edges stream out in record order, and
-// the window ends with a done item that also starts the plane sweep.
+// Peeler of the decode engine. The label walk finds the committed clusters
+// in label order, the search builds each one's spanning tree in the search
+// list, and the reverse pass peels it from that list while the next cluster
+// is searched, the two using the list banks in turn. After every cluster the
+// unclaimed pairs are read from the pair list, and the window ends with a
+// done item that also starts the plane sweep.
 module bsq_peeler
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type grown_item_t = grown_t,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
+    parameter type wr_req_t = vp_wr_t,
+    parameter type aux_req_t = vp_aux_req_t,
     parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
     parameter type edge_item_t = edge_t,
-    localparam int unsigned VpWordW = vp_word_bits(Cfg),
-    localparam int unsigned VpCols = vp_cols(Cfg),
-    localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
-    localparam int unsigned FrAddrW = $clog2(FrDepth)
+    localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   grown_valid_i,
-    output logic                                   grown_ready_o,
-    // The cluster count of the grown window is not needed here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  grown_item_t                            grown_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [VpBanks-1:0]              vp_rd_en_o,
-    output logic        [VpBanks-1:0][VpAddrW-1:0] vp_rd_addr_o,
-    input  logic        [VpBanks-1:0][VpWordW-1:0] vp_rd_data_i,
-    output logic        [VpBanks-1:0]              vp_wr_en_o,
-    output logic        [VpBanks-1:0][ VpCols-1:0] vp_wr_col_o,
-    output logic        [VpBanks-1:0][VpAddrW-1:0] vp_wr_addr_o,
-    output logic        [VpBanks-1:0][VpWordW-1:0] vp_wr_data_o,
-    output logic                                   fr_rd_en_o,
-    output logic        [FrAddrW-1:0]              fr_rd_addr_o,
-    input  logic        [       63:0]              fr_rd_data_i,
-    output logic                                   fr_wr_en_o,
-    output logic        [FrAddrW-1:0]              fr_wr_addr_o,
-    output logic        [       63:0]              fr_wr_data_o,
-    output logic                                   uf_find_valid_o,
-    input  logic                                   uf_find_ready_i,
-    output find_req_t                              uf_find_o,
-    input  logic                                   uf_find_rsp_valid_i,
-    input  find_rsp_t                              uf_find_rsp_i,
-    output logic                                   ers_q_valid_o,
-    output query_t                                 ers_q_o,
-    input  answer_t                                ers_a_i,
-    output logic                                   edge_valid_o,
-    input  logic                                   edge_ready_i,
-    output edge_item_t                             edge_o,
-    output logic                                   active_o,
-    input  logic                                   abandoned_i,
-    output logic                                   done_o,
-    output logic                                   idle_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Growth engine
+    input  logic                                        grown_valid_i,
+    output logic                                        grown_ready_o,
+    input  grown_item_t                                 grown_i,
+    // Vertex plane: neighbourhood, field writes, label table and pair list
+    output logic                                        nbr_valid_o,
+    output nbr_req_t                                    nbr_req_o,
+    input  logic                                        nbr_valid_i,
+    input  nbr_rsp_t                                    nbr_rsp_i,
+    output logic                                        wr_valid_o,
+    output wr_req_t                                     wr_o,
+    output logic                                        aux_valid_o,
+    input  logic                                        aux_ready_i,
+    output aux_req_t                                    aux_req_o,
+    input  logic                                        aux_rsp_valid_i,
+    input  logic        [ AuxDataW-1:0]                 aux_rsp_i,
+    // Search list
+    output logic        [ListBanks-1:0]                 list_rd_en_o,
+    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_rd_addr_o,
+    input  logic        [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
+    output logic        [ListBanks-1:0]                 list_wr_en_o,
+    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_wr_addr_o,
+    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_data_o,
+    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_mask_o,
+    // Cluster table
+    output logic                                        uf_find_valid_o,
+    input  logic                                        uf_find_ready_i,
+    output find_req_t                                   uf_find_o,
+    input  logic                                        uf_find_rsp_valid_i,
+    input  find_rsp_t                                   uf_find_rsp_i,
+    // Erasure ring
+    output logic                                        ers_q_valid_o,
+    output query_t                                      ers_q_o,
+    input  answer_t                                     ers_a_i,
+    // Frame accumulator
+    output logic                                        edge_valid_o,
+    input  logic                                        edge_ready_i,
+    output edge_item_t                                  edge_o,
+    // Control
+    output logic                                        active_o,
+    input  logic                                        abandoned_i,
+    output logic                                        done_o,
+    output logic                                        idle_o,
+    output engine_phase_e                               phase_o
 );
 
-  localparam int unsigned StartDepth = 8;
+  localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
+  localparam int unsigned CountW = IndexW + 1;
   localparam int unsigned EdgeDepth = 4;
-  localparam int unsigned RoomW = $clog2(StartDepth + 1);
-  localparam int unsigned EdgeCountW = $clog2(EdgeDepth + 1);
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
+  localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
+  localparam logic [3:0] ScanTag = 4'h0;
+  localparam logic [3:0] WalkTag = 4'h1;
 
   typedef enum logic [1:0] {
     StIdle,
     StRun,
+    StTail,
     StEnd
   } state_e;
 
+  // Edge queue entry: the vertex and slot of an edge, or the window end
+  typedef struct packed {
+    logic       done;
+    vtx_t       vtx;
+    logic [2:0] slot;
+    logic       bound;
+    logic       left;
+  } pending_t;
+
   // Window fields the peel uses
   typedef struct packed {
-    logic [DistW-1:0]   distance;
     logic               basis;
-    logic [WinLenW-1:0] num_layers;
     logic [WinLenW-1:0] commit_layers;
-    logic               open_bottom;
-    logic               open_top;
     logic [RoundW-1:0]  first_layer;
     logic [RoundW-1:0]  first_round;
     logic [WeightW-1:0] weight_space;
     logic [WeightW-1:0] weight_time;
-  } geom_t;
+    logic [9:0]         labels;
+    logic [9:0]         pairs;
+  } window_t;
+
+  // Window layer an edge belongs to
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LayerW-1:0] edge_layer(vtx_t v, logic [2:0] slot, logic bound);
+    return (slot == 3'd4 && !bound) ? v.t - LayerW'(1) : v.t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   state_e state_q;
   lost_e lost_q;
-  geom_t desc_q;
+  window_t win_q;
   logic begin_window;
-  logic scan_start_q;
+  logic run_begin_q;
 
-  // Scan to walker
-  logic [RoomW-1:0] room;
-  logic push;
-  vtx_t push_vtx;
-  label_t push_root;
-  logic push_parity;
-  logic push_single;
-  logic push_pair;
-  logic scan_done;
-  logic walk_idle;
-
-  // Find port, shared by the scan and the search
+  // Label walk
   logic scan_find_valid;
   find_req_t scan_find;
+  logic scan_aux_valid;
+  aux_req_t scan_aux;
+  logic start_valid;
+  vtx_t start_vtx;
+  label_t start_label;
+  logic start_odd;
+  logic start_take;
+  logic scan_done;
+
+  // Search
+  logic walk_nbr_valid;
+  nbr_req_t walk_nbr;
+  logic [ListBanks-1:0] walk_rd_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] walk_rd_addr;
+  logic [ListBanks-1:0] walk_wr_en;
+  logic [ListAddrW-1:0] walk_wr_addr;
+  logic [ListWordW-1:0] walk_wr_data;
+  logic [ListWordW-1:0] walk_wr_mask;
   logic walk_find_valid;
   find_req_t walk_find;
-  logic find_hold_q;
-  logic find_scan_q;
-  logic find_to_scan;
+  logic walk_done;
+  logic walk_busy;
+  logic [CountW-1:0] walk_count;
+  logic walk_bank;
+  logic walk_odd;
+  logic bound_found;
+  logic [IndexW-1:0] bound_index;
+  vtx_t bound_vtx;
+  logic [2:0] bound_slot;
+  logic bound_left;
+  logic hand_over;
 
-  // Plane ports
-  logic [VpBanks-1:0] walk_rd_en;
-  logic [VpBanks-1:0][VpAddrW-1:0] walk_rd_addr;
-  logic [VpBanks-1:0] scan_rd_en;
-  logic [VpAddrW-1:0] scan_rd_addr;
-  logic [VpBanks-1:0] write_may;
-  logic [VpBanks-1:0][VpAddrW-1:0] write_addr;
+  // Reverse pass
+  logic [ListBanks-1:0] rev_rd_en;
+  logic [ListAddrW-1:0] rev_rd_addr;
+  logic [ListBanks-1:0] rev_wr_en;
+  logic [ListAddrW-1:0] rev_wr_addr;
+  logic [ListWordW-1:0] rev_wr_data;
+  logic [ListWordW-1:0] rev_wr_mask;
+  logic [ListBanks-1:0] bank_held;
+  logic rev_edge_valid;
+  vtx_t rev_edge_vtx;
+  logic [2:0] rev_edge_slot;
+  logic rev_busy;
+
+  // Unclaimed pairs
+  logic [9:0] pair_next_q;
+  logic [RoomW-1:0] pair_flight_q;
+  logic pair_issue;
+  logic pair_req_valid_q;
+  vtx_t pair_req_vtx_q;
+  logic [1:0] pair_req_code_q;
+  logic pair_back;
+  logic pair_live;
+  logic [2:0] pair_slot;
 
   // Edge queue
-  edge_item_t [EdgeDepth-1:0] edge_mem_q;
-  logic [EdgePtrW-1:0] edge_rd_q;
-  logic [EdgePtrW-1:0] edge_wr_q;
-  logic [EdgeCountW-1:0] edge_count_q;
-  logic [EdgeCountW-1:0] edge_free;
-  logic walk_edge_valid;
-  edge_item_t walk_edge;
-  logic edge_push;
-  logic edge_pop;
-  edge_item_t edge_in;
+  pending_t [EdgeDepth-1:0] queue_q;
+  logic [EdgePtrW-1:0] queue_rd_q;
+  logic [EdgePtrW-1:0] queue_wr_q;
+  logic [RoomW-1:0] queue_used_q;
+  logic cand_valid;
+  pending_t cand;
+  logic push;
+  logic pop;
   logic end_push;
 
   // Window sequencing
@@ -136,9 +195,9 @@ module bsq_peeler
     if (!rst_ni) begin
       state_q <= StIdle;
       lost_q <= LostNone;
-      scan_start_q <= 1'b0;
+      run_begin_q <= 1'b0;
     end else begin
-      scan_start_q <= begin_window && grown_i.lost == LostNone;
+      run_begin_q <= begin_window && grown_i.lost == LostNone;
       unique case (state_q)
         StIdle: begin
           if (grown_valid_i) begin
@@ -146,7 +205,12 @@ module bsq_peeler
             state_q <= (grown_i.lost != LostNone) ? StEnd : StRun;
           end
         end
-        StRun:   if (!scan_start_q && scan_done && walk_idle) state_q <= StEnd;
+        StRun: begin
+          if (!run_begin_q && scan_done && !walk_busy && !rev_busy) state_q <= StTail;
+        end
+        StTail: begin
+          if (pair_next_q >= win_q.pairs && pair_flight_q == '0) state_q <= StEnd;
+        end
         StEnd:   if (end_push) state_q <= StIdle;
         default: state_q <= StIdle;
       endcase
@@ -155,177 +219,289 @@ module bsq_peeler
 
   always_ff @(posedge clk_i) begin
     if (begin_window) begin
-      desc_q <= '{
-          distance: grown_i.desc.cfg.distance,
+      win_q <= '{
           basis: grown_i.desc.basis,
-          num_layers: grown_i.desc.num_layers,
           commit_layers: grown_i.desc.commit_layers,
-          open_bottom: grown_i.desc.open_bottom,
-          open_top: grown_i.desc.open_top,
           first_layer: grown_i.desc.first_layer,
           first_round: grown_i.desc.first_round,
           weight_space: grown_i.desc.cfg.weight_space,
-          weight_time: grown_i.desc.cfg.weight_time
+          weight_time: grown_i.desc.cfg.weight_time,
+          labels: grown_i.labels,
+          pairs: grown_i.pairs
       };
     end
   end
 
-  // Scan
+  // Label walk
   bsq_peeler_scan #(
       .Cfg       (Cfg),
       .find_req_t(find_req_t),
       .find_rsp_t(find_rsp_t),
-      .StartDepth(StartDepth)
+      .aux_req_t (aux_req_t),
+      .FindTag   (ScanTag)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (scan_start_q),
-      .distance_i      (desc_q.distance),
-      .commit_layers_i (desc_q.commit_layers),
-      .bank_blocked_i  (write_may),
-      .blocked_addr_i  (write_addr),
-      .rd_en_o         (scan_rd_en),
-      .rd_addr_o       (scan_rd_addr),
-      .rd_data_i       (vp_rd_data_i),
+      .begin_i         (begin_window),
+      .labels_i        ((state_q == StRun) ? win_q.labels : 10'd0),
       .find_valid_o    (scan_find_valid),
-      .find_ready_i    (uf_find_ready_i && find_to_scan),
+      .find_ready_i    (uf_find_ready_i && !walk_find_valid),
       .find_o          (scan_find),
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
-      .room_i          (room),
-      .push_o          (push),
-      .push_vtx_o      (push_vtx),
-      .push_root_o     (push_root),
-      .push_parity_o   (push_parity),
-      .push_single_o   (push_single),
-      .push_pair_o     (push_pair),
+      .aux_valid_o     (scan_aux_valid),
+      .aux_ready_i     (aux_ready_i && state_q == StRun),
+      .aux_req_o       (scan_aux),
+      .aux_rsp_valid_i (aux_rsp_valid_i && state_q == StRun),
+      .aux_rsp_i       (aux_rsp_i),
+      .start_valid_o   (start_valid),
+      .start_vtx_o     (start_vtx),
+      .start_label_o   (start_label),
+      .start_odd_o     (start_odd),
+      .start_take_i    (start_take),
       .done_o          (scan_done)
   );
 
-  // Search and reverse pass
+  // Search
   bsq_peeler_walk #(
-      .Cfg        (Cfg),
-      .find_req_t (find_req_t),
-      .find_rsp_t (find_rsp_t),
-      .query_t    (query_t),
-      .answer_t   (answer_t),
-      .edge_item_t(edge_item_t),
-      .StartDepth (StartDepth),
-      .EdgeDepth  (EdgeDepth)
+      .Cfg       (Cfg),
+      .nbr_req_t (nbr_req_t),
+      .nbr_rsp_t (nbr_rsp_t),
+      .wr_req_t  (wr_req_t),
+      .find_req_t(find_req_t),
+      .find_rsp_t(find_rsp_t),
+      .query_t   (query_t),
+      .answer_t  (answer_t),
+      .FindTag   (WalkTag)
   ) u_walk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
-      .distance_i      (desc_q.distance),
-      .basis_i         (desc_q.basis),
-      .num_layers_i    (desc_q.num_layers),
-      .commit_layers_i (desc_q.commit_layers),
-      .open_bottom_i   (desc_q.open_bottom),
-      .open_top_i      (desc_q.open_top),
-      .first_layer_i   (desc_q.first_layer),
-      .first_round_i   (desc_q.first_round),
-      .weight_space_i  (desc_q.weight_space),
-      .weight_time_i   (desc_q.weight_time),
-      .push_i          (push),
-      .push_vtx_i      (push_vtx),
-      .push_root_i     (push_root),
-      .push_parity_i   (push_parity),
-      .push_single_i   (push_single),
-      .push_pair_i     (push_pair),
-      .room_o          (room),
-      .find_valid_o    (walk_find_valid),
-      .find_ready_i    (uf_find_ready_i && !find_to_scan),
-      .find_o          (walk_find),
-      .find_rsp_valid_i(uf_find_rsp_valid_i),
-      .find_rsp_i      (uf_find_rsp_i),
-      .vp_rd_en_o      (walk_rd_en),
-      .vp_rd_addr_o    (walk_rd_addr),
-      .vp_rd_data_i    (vp_rd_data_i),
-      .vp_wr_en_o      (vp_wr_en_o),
-      .vp_wr_col_o     (vp_wr_col_o),
-      .vp_wr_addr_o    (vp_wr_addr_o),
-      .vp_wr_data_o    (vp_wr_data_o),
-      .bank_taken_i    (scan_rd_en),
-      .write_may_o     (write_may),
-      .write_addr_o    (write_addr),
-      .fr_rd_en_o      (fr_rd_en_o),
-      .fr_rd_addr_o    (fr_rd_addr_o),
-      .fr_rd_data_i    (fr_rd_data_i),
-      .fr_wr_en_o      (fr_wr_en_o),
-      .fr_wr_addr_o    (fr_wr_addr_o),
-      .fr_wr_data_o    (fr_wr_data_o),
+      .abandoned_i     (abandoned_i),
+      .basis_i         (win_q.basis),
+      .weight_space_i  (win_q.weight_space),
+      .weight_time_i   (win_q.weight_time),
+      .first_round_i   (win_q.first_round),
+      .start_valid_i   (start_valid && state_q == StRun),
+      .start_vtx_i     (start_vtx),
+      .start_label_i   (start_label),
+      .start_odd_i     (start_odd),
+      .start_take_o    (start_take),
+      .nbr_valid_o     (walk_nbr_valid),
+      .nbr_req_o       (walk_nbr),
+      .nbr_valid_i     (nbr_valid_i),
+      .nbr_rsp_i       (nbr_rsp_i),
+      .wr_valid_o      (wr_valid_o),
+      .wr_o            (wr_o),
+      .list_rd_en_o    (walk_rd_en),
+      .list_rd_addr_o  (walk_rd_addr),
+      .list_rd_data_i  (list_rd_data_i),
+      .list_wr_en_o    (walk_wr_en),
+      .list_wr_addr_o  (walk_wr_addr),
+      .list_wr_data_o  (walk_wr_data),
+      .list_wr_mask_o  (walk_wr_mask),
+      .bank_held_i     (bank_held),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
       .ers_a_i         (ers_a_i),
-      .edge_valid_o    (walk_edge_valid),
-      .edge_o          (walk_edge),
-      .edge_free_i     (edge_free),
-      .abandoned_i     (abandoned_i),
-      .idle_o          (walk_idle)
+      .find_valid_o    (walk_find_valid),
+      .find_ready_i    (uf_find_ready_i),
+      .find_o          (walk_find),
+      .find_rsp_valid_i(uf_find_rsp_valid_i),
+      .find_rsp_i      (uf_find_rsp_i),
+      .done_o          (walk_done),
+      .done_take_i     (hand_over),
+      .count_o         (walk_count),
+      .bank_o          (walk_bank),
+      .odd_o           (walk_odd),
+      .bound_found_o   (bound_found),
+      .bound_index_o   (bound_index),
+      .bound_vtx_o     (bound_vtx),
+      .bound_slot_o    (bound_slot),
+      .bound_left_o    (bound_left),
+      .busy_o          (walk_busy)
   );
 
-  // The search goes first on the find port, but a request that was not
-  // taken stays on the port until it is
-  assign find_to_scan = find_hold_q ? find_scan_q : !walk_find_valid;
-  assign uf_find_valid_o = find_to_scan ? scan_find_valid : walk_find_valid;
-  assign uf_find_o = find_to_scan ? scan_find : walk_find;
+  // A finished search goes to the reverse pass once the cluster before is
+  // peeled, with its boundary edge first when it is odd
+  assign hand_over = walk_done && !rev_busy && 32'(queue_used_q) < EdgeDepth;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      find_hold_q <= 1'b0;
-      find_scan_q <= 1'b0;
-    end else begin
-      find_hold_q <= uf_find_valid_o && !uf_find_ready_i;
-      find_scan_q <= find_to_scan;
-    end
+  bsq_peeler_order #(
+      .Cfg      (Cfg),
+      .EdgeDepth(EdgeDepth)
+  ) u_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (begin_window),
+      .start_i       (hand_over),
+      .count_i       (walk_count),
+      .bank_i        (walk_bank),
+      .bound_i       (walk_odd && bound_found),
+      .bound_index_i (bound_index),
+      .list_rd_en_o  (rev_rd_en),
+      .list_rd_addr_o(rev_rd_addr),
+      .list_rd_data_i(list_rd_data_i),
+      .list_wr_en_o  (rev_wr_en),
+      .list_wr_addr_o(rev_wr_addr),
+      .list_wr_data_o(rev_wr_data),
+      .list_wr_mask_o(rev_wr_mask),
+      .bank_held_o   (bank_held),
+      .used_i        (queue_used_q),
+      .edge_valid_o  (rev_edge_valid),
+      .edge_vtx_o    (rev_edge_vtx),
+      .edge_slot_o   (rev_edge_slot),
+      .busy_o        (rev_busy)
+  );
+
+  // The search and the reverse pass never use one bank at once
+  for (genvar b = 0; b < ListBanks; b++) begin : g_list
+    assign list_rd_en_o[b]   = walk_rd_en[b] || rev_rd_en[b];
+    assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : rev_rd_addr;
+    assign list_wr_en_o[b]   = walk_wr_en[b] || rev_wr_en[b];
+    assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
+    assign list_wr_data_o[b] = walk_wr_en[b] ? walk_wr_data : rev_wr_data;
+    assign list_wr_mask_o[b] = walk_wr_en[b] ? walk_wr_mask : rev_wr_mask;
   end
 
-  // The scan reads first. The walker may ask for the same bank in the same
-  // cycle, and then its step waits.
-  for (genvar b = 0; b < VpBanks; b++) begin : g_read
-    assign vp_rd_en_o[b]   = walk_rd_en[b] || scan_rd_en[b];
-    assign vp_rd_addr_o[b] = scan_rd_en[b] ? scan_rd_addr : walk_rd_addr[b];
-  end
-
-  // Edge queue, with the done item last
-  assign edge_free = EdgeCountW'(EdgeDepth) - edge_count_q;
-  assign end_push  = state_q == StEnd && edge_count_q != EdgeCountW'(EdgeDepth);
+  // Unclaimed pairs: read the pair list, then the first vertex's label.
+  // A vertex that still holds a pair code sends the pair edge.
+  assign pair_issue = state_q == StTail && pair_next_q < win_q.pairs &&
+      32'(queue_used_q) + 32'(pair_flight_q) < EdgeDepth;
+  assign pair_back = nbr_valid_i && state_q == StTail;
+  assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 &&
+      nbr_rsp_i.center.label[2:0] < 3'd6;
 
   always_comb begin
-    edge_push = walk_edge_valid;
-    edge_in   = walk_edge;
-    if (end_push) begin
-      edge_push = 1'b1;
-      edge_in = '0;
-      edge_in.done = 1'b1;
-      edge_in.lost = lost_q;
-    end
+    unique case (nbr_rsp_i.tag[1:0])
+      2'd0:    pair_slot = 3'd2;
+      2'd1:    pair_slot = 3'd3;
+      default: pair_slot = 3'd5;
+    endcase
   end
-
-  assign edge_pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      edge_rd_q <= '0;
-      edge_wr_q <= '0;
-      edge_count_q <= '0;
+      pair_next_q <= '0;
+      pair_flight_q <= '0;
+      pair_req_valid_q <= 1'b0;
+    end else if (begin_window) begin
+      pair_next_q <= '0;
+      pair_flight_q <= '0;
+      pair_req_valid_q <= 1'b0;
     end else begin
-      if (edge_push) edge_wr_q <= edge_wr_q + 1'b1;
-      if (edge_pop) edge_rd_q <= edge_rd_q + 1'b1;
-      edge_count_q <= edge_count_q + EdgeCountW'(edge_push) - EdgeCountW'(edge_pop);
+      if (pair_issue && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
+      pair_flight_q <= pair_flight_q + RoomW'(pair_issue && aux_ready_i) - RoomW'(pair_back);
+      pair_req_valid_q <= aux_rsp_valid_i && state_q == StTail;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (edge_push) edge_mem_q[edge_wr_q] <= edge_in;
+    if (aux_rsp_valid_i) begin
+      pair_req_vtx_q  <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+      pair_req_code_q <= aux_rsp_i[AuxDataW-1:AuxDataW-2];
+    end
   end
 
-  assign edge_valid_o = edge_count_q != '0;
-  assign edge_o = edge_mem_q[edge_rd_q];
+  // Port sharing: the label walk and the pairs never run together, and the
+  // search's lookups go ahead of the label walk's finds
+  assign nbr_valid_o = (state_q == StTail) ? pair_req_valid_q : walk_nbr_valid;
+  assign nbr_req_o = (state_q == StTail) ? '{vtx: pair_req_vtx_q, tag: VpTagW'(pair_req_code_q)} :
+      walk_nbr;
+  assign aux_valid_o = (state_q == StTail) ? pair_issue : scan_aux_valid && state_q == StRun;
+  assign aux_req_o = (state_q == StTail) ? '{
+          write: 1'b0,
+          pair_list: 1'b1,
+          index: AuxIndexW'(pair_next_q),
+          data: '0
+      } : scan_aux;
+  assign uf_find_valid_o = walk_find_valid || scan_find_valid;
+  assign uf_find_o = walk_find_valid ? walk_find : scan_find;
+
+  // Edges in record order: a boundary edge at hand-over, the reverse pass,
+  // then the pairs. Only committed edges are queued.
+  always_comb begin
+    cand_valid = 1'b0;
+    cand = '0;
+    if (hand_over && walk_odd && bound_found) begin
+      cand_valid = 1'b1;
+      cand = '{done: 1'b0, vtx: bound_vtx, slot: bound_slot, bound: 1'b1, left: bound_left};
+    end else if (rev_edge_valid) begin
+      cand_valid = 1'b1;
+      cand = '{done: 1'b0, vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0, left: 1'b0};
+    end else if (pair_back && pair_live) begin
+      cand_valid = 1'b1;
+      cand = '{done: 1'b0, vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0, left: 1'b0};
+    end
+  end
+
+  assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
+  assign push = end_push ||
+      (cand_valid && edge_layer(cand.vtx, cand.slot, cand.bound) < LayerW'(win_q.commit_layers));
+  assign pop = edge_valid_o && edge_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_rd_q <= '0;
+      queue_wr_q <= '0;
+      queue_used_q <= '0;
+    end else begin
+      if (push) queue_wr_q <= queue_wr_q + 1'b1;
+      if (pop) queue_rd_q <= queue_rd_q + 1'b1;
+      queue_used_q <= queue_used_q + RoomW'(push) - RoomW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) :
+        cand;
+  end
+
+  // Edge of the queue head
+  always_comb begin
+    pending_t head;
+    logic rho;
+    logic [YW-1:0] corner;
+    logic [LayerW-1:0] layer;
+    head = queue_q[queue_rd_q];
+    rho = head.vtx.y[0] ^ win_q.basis;
+    corner = YW'({head.vtx.x, 1'b0}) + YW'(2) - YW'(rho);
+    layer = edge_layer(head.vtx, head.slot, head.bound);
+    edge_o = '0;
+    edge_o.row = head.vtx.y;
+    edge_o.col = YW'(head.vtx.x);
+    if (head.slot < 3'd4) begin
+      edge_o.kind = EdgeSpace;
+      edge_o.row = head.slot[1] ? head.vtx.y : head.vtx.y - YW'(1);
+      edge_o.col = head.slot[0] ? corner : corner - YW'(1);
+      edge_o.left_boundary = head.bound && head.left;
+    end else if (head.bound) begin
+      edge_o.kind = (head.slot == 3'd4) ? EdgeTimeBelow : EdgeTimeAbove;
+    end else begin
+      edge_o.kind  = EdgeTime;
+      edge_o.carry = layer == LayerW'(win_q.commit_layers - 1'b1);
+    end
+    edge_o.layer = win_q.first_layer + RoundW'(layer);
+    edge_o.lost  = LostNone;
+    if (head.done) begin
+      edge_o = '0;
+      edge_o.done = 1'b1;
+      edge_o.lost = lost_q;
+    end
+  end
+
+  assign edge_valid_o = queue_used_q != '0;
   assign grown_ready_o = state_q == StIdle;
   assign active_o = state_q != StIdle;
   assign done_o = end_push;
-  assign idle_o = state_q == StIdle && edge_count_q == '0;
+  assign idle_o = state_q == StIdle && queue_used_q == '0;
+
+  always_comb begin
+    unique case (state_q)
+      StIdle:  phase_o = PhaseIdle;
+      StRun:   phase_o = (!walk_busy && rev_busy) ? PhaseReverse : PhaseBfs;
+      default: phase_o = PhaseTail;
+    endcase
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -334,14 +510,23 @@ module bsq_peeler
       edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(
       edge_o
   ));
-  a_edge_room :
+  a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      edge_push |-> edge_count_q < EdgeCountW'(EdgeDepth) || edge_pop);
+      push |-> 32'(queue_used_q) < EdgeDepth);
   a_one_edge_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_push && walk_edge_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}));
+  a_banks_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (walk_rd_en & rev_rd_en) == '0 && (walk_wr_en & rev_wr_en) == '0);
+  a_one_find :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_find_valid && state_q != StRun));
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !active_o |-> vp_wr_en_o == '0 && !fr_wr_en_o);
+      !active_o |-> !wr_valid_o && list_wr_en_o == '0);
+  a_pair_code_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StTail |-> !walk_busy && !rev_busy);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
-// Lookups of the peeler's search: erasure-ring queries for the edges of one
-// step and a small label-to-root cache with its own finds. Both answer a step
-// that was sent back, so they keep their results until it comes again.
+// Lookups of the search for one list entry: the erasure ring for space edges
+// between two flagged vertices, and a membership check for an edge that may
+// join two clusters. The search replays the entry once the answers are in,
+// so they are kept for that entry until another one asks.
 module bsq_peeler_lookup
   import bsq_pkg::*;
 #(
@@ -8,199 +9,174 @@ module bsq_peeler_lookup
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
-    parameter int unsigned CacheSize = 16,
-    parameter logic [3:0] FindTag = 4'h8,
-    parameter int unsigned LabelW = LabelWMax
+    parameter logic [3:0] FindTag = 4'h1,
+    parameter int unsigned IndexW = 8
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             clear_i,
-    input  logic                             basis_i,
-    input  logic      [RoundW-1:0]           first_round_i,
-    // Erasure answers for the evaluated step
-    input  vtx_t                             step_vtx_i,
-    input  logic                             ers_start_i,
-    input  logic      [       5:0]           ers_need_i,
-    input  logic      [       5:0][2*YW-1:0] ers_where_i,
-    output logic                             ers_busy_o,
-    output logic      [       5:0]           ers_known_o,
-    output logic      [       5:0]           ers_hit_o,
-    output logic                             ers_q_valid_o,
-    output query_t                           ers_q_o,
-    input  answer_t                          ers_a_i,
-    // Label roots for the evaluated step. Labels above the configured width
-    // are zero, so only the low bits are compared and cached.
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   clear_i,
+    input  logic                   basis_i,
+    input  logic      [RoundW-1:0] first_round_i,
+    input  label_t                 cluster_label_i,
+    // Request for one entry
+    input  logic                   start_i,
+    input  logic      [IndexW-1:0] index_i,
+    input  vtx_t                   vtx_i,
+    input  logic      [       3:0] ers_need_i,
+    input  logic                   member_need_i,
+    input  logic      [       2:0] member_slot_i,
+    input  label_t                 member_label_i,
+    output logic                   busy_o,
+    // Answers for the entry named by index
+    output logic                   valid_o,
+    output logic      [IndexW-1:0] index_o,
+    output logic      [       3:0] ers_known_o,
+    output logic      [       3:0] ers_hit_o,
+    output logic      [       5:0] member_known_o,
+    output logic      [       5:0] member_hit_o,
+    // Erasure ring
+    output logic                   ers_q_valid_o,
+    output query_t                 ers_q_o,
+    input  answer_t                ers_a_i,
+    // Cluster table
+    output logic                   find_valid_o,
+    input  logic                   find_ready_i,
+    output find_req_t              find_o,
+    input  logic                   find_rsp_valid_i,
+    // Only the root and the tag of an answer are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  label_t    [       5:0]           labels_i,
-    input  label_t                           root_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [       5:0]           known_o,
-    output logic      [       5:0]           member_o,
-    input  logic                             find_start_i,
-    input  label_t                           find_label_i,
-    output logic                             find_busy_o,
-    output logic                             find_valid_o,
-    input  logic                             find_ready_i,
-    output find_req_t                        find_o,
-    input  logic                             find_rsp_valid_i,
-    // Only the labels and the tag of a response are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  find_rsp_t                        find_rsp_i
+    input  find_rsp_t              find_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Erasure queries
-  logic ers_busy_q;
-  logic [5:0] ers_need_q;
-  vtx_t ers_key_q;
-  logic ers_key_valid_q;
-  logic [5:0] ers_known_q;
-  logic [5:0] ers_hit_q;
-  logic [5:0][2*YW-1:0] ers_where_q;
-  logic [RoundW-1:0] ers_round_q;
-  logic [1:0] ers_valid_q;
-  logic [1:0][2:0] ers_slot_q;
-  logic [2:0] ers_next;
-  logic ers_match;
+  typedef enum logic [2:0] {
+    FindIdle,
+    FindCluster,
+    FindOther,
+    FindWait,
+    FindLast
+  } find_state_e;
 
-  // Label cache
-  logic [CacheSize-1:0] cache_valid_q;
-  logic [CacheSize-1:0][LabelW-1:0] cache_label_q;
-  logic [CacheSize-1:0][LabelW-1:0] cache_root_q;
-  logic [$clog2(CacheSize)-1:0] cache_ptr_q;
-  logic find_busy_q;
-  logic find_sent_q;
-  label_t find_label_q;
+  // Results
+  logic valid_q;
+  logic [IndexW-1:0] index_q;
+  logic [3:0] ers_known_q;
+  logic [3:0] ers_hit_q;
+  logic [5:0] member_known_q;
+  logic [5:0] member_hit_q;
 
-  // Erasure answers count only for the step they were asked for
-  assign ers_match   = ers_key_valid_q && ers_key_q == step_vtx_i;
-  assign ers_known_o = ers_match ? ers_known_q : '0;
-  assign ers_hit_o   = ers_hit_q;
-  assign ers_busy_o  = ers_busy_q;
+  // Erasure queries, one a cycle, answered two cycles later
+  vtx_t ers_vtx_q;
+  logic [3:0] ers_need_q;
+  logic [1:0] ers_slot;
+  logic [1:0] ers_flight_q;
+  logic [1:0][1:0] ers_flight_slot_q;
+  logic ers_rho;
+  logic [YW-1:0] ers_corner;
+
+  // Membership: the roots of the cluster's label and of the other label
+  find_state_e find_state_q;
+  label_t member_label_q;
+  logic [2:0] member_slot_q;
+  label_t cluster_root_q;
+  logic find_answer;
 
   always_comb begin
-    ers_next = '0;
-    for (int s = 5; s >= 0; s--) begin
-      if (ers_need_q[s]) ers_next = 3'(s);
+    ers_slot = '0;
+    for (int s = 3; s >= 0; s--) begin
+      if (ers_need_q[s]) ers_slot = 2'(s);
     end
   end
 
-  assign ers_q_valid_o = ers_busy_q && ers_need_q != '0;
+  assign ers_rho = ers_vtx_q.y[0] ^ basis_i;
+  assign ers_corner = YW'({ers_vtx_q.x, 1'b0}) + YW'(2) - YW'(ers_rho);
+  assign ers_q_valid_o = ers_need_q != '0;
   assign ers_q_o = '{
-          round: ers_round_q,
+          round: first_round_i + RoundW'(ers_vtx_q.t),
           basis: basis_i,
-          row: ers_where_q[ers_next][2*YW-1:YW],
-          col: ers_where_q[ers_next][YW-1:0]
+          row: ers_slot[1] ? ers_vtx_q.y : ers_vtx_q.y - YW'(1),
+          col: ers_slot[0] ? ers_corner : ers_corner - YW'(1)
+      };
+
+  assign find_answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
+  assign find_valid_o = find_state_q inside {FindCluster, FindOther};
+  assign find_o = '{
+          label: (find_state_q == FindCluster) ? cluster_label_i : member_label_q,
+          tag: FindTag
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ers_busy_q <= 1'b0;
+      valid_q <= 1'b0;
       ers_need_q <= '0;
-      ers_valid_q <= '0;
-      ers_key_valid_q <= 1'b0;
-      ers_known_q <= '0;
+      ers_flight_q <= '0;
+      find_state_q <= FindIdle;
     end else if (clear_i) begin
-      ers_busy_q <= 1'b0;
+      valid_q <= 1'b0;
       ers_need_q <= '0;
-      ers_valid_q <= '0;
-      ers_key_valid_q <= 1'b0;
-      ers_known_q <= '0;
+      ers_flight_q <= '0;
+      find_state_q <= FindIdle;
     end else begin
-      ers_valid_q <= {ers_valid_q[0], ers_q_valid_o};
-      if (ers_start_i) begin
-        ers_busy_q <= 1'b1;
-        ers_need_q <= ers_need_i;
-        ers_key_valid_q <= 1'b1;
-        if (!ers_match) ers_known_q <= '0;
-      end else begin
-        if (ers_q_valid_o) ers_need_q[ers_next] <= 1'b0;
-        if (ers_busy_q && ers_need_q == '0 && ers_valid_q == '0) ers_busy_q <= 1'b0;
-        if (ers_valid_q[1]) ers_known_q[ers_slot_q[1]] <= 1'b1;
-      end
-    end
-  end
+      if (start_i) valid_q <= 1'b1;
+      ers_flight_q <= {ers_flight_q[0], ers_q_valid_o};
+      if (start_i) ers_need_q <= ers_need_i;
+      else if (ers_q_valid_o) ers_need_q[ers_slot] <= 1'b0;
 
-  // The answer comes two cycles after its query
-  always_ff @(posedge clk_i) begin
-    ers_slot_q <= {ers_slot_q[0], ers_next};
-    if (ers_valid_q[1]) ers_hit_q[ers_slot_q[1]] <= ers_a_i.hit;
-    if (ers_start_i) begin
-      ers_key_q   <= step_vtx_i;
-      ers_round_q <= first_round_i + RoundW'(step_vtx_i.t);
-      ers_where_q <= ers_where_i;
-    end
-  end
-
-  // Membership: a label equal to the root is in the cluster, others are
-  // looked up in the cache, which every find answer fills
-  always_comb begin
-    known_o  = '0;
-    member_o = '0;
-    for (int s = 0; s < 6; s++) begin
-      if (labels_i[s][LabelW-1:0] == root_i[LabelW-1:0]) begin
-        known_o[s]  = 1'b1;
-        member_o[s] = 1'b1;
-      end
-      for (int c = 0; c < CacheSize; c++) begin
-        if (cache_valid_q[c] && cache_label_q[c] == labels_i[s][LabelW-1:0]) begin
-          known_o[s]  = 1'b1;
-          member_o[s] = member_o[s] || cache_root_q[c] == root_i[LabelW-1:0];
-        end
-      end
-    end
-  end
-
-  assign find_busy_o = find_busy_q;
-  assign find_valid_o = find_busy_q && !find_sent_q;
-  assign find_o = '{label: find_label_q, tag: FindTag};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      find_busy_q   <= 1'b0;
-      find_sent_q   <= 1'b0;
-      cache_valid_q <= '0;
-      cache_ptr_q   <= '0;
-    end else if (clear_i) begin
-      find_busy_q   <= 1'b0;
-      find_sent_q   <= 1'b0;
-      cache_valid_q <= '0;
-      cache_ptr_q   <= '0;
-    end else begin
-      if (find_start_i) begin
-        find_busy_q <= 1'b1;
-        find_sent_q <= 1'b0;
-      end else begin
-        if (find_valid_o && find_ready_i) find_sent_q <= 1'b1;
-        if (find_rsp_valid_i && find_rsp_i.tag == FindTag) find_busy_q <= 1'b0;
-      end
-      if (find_rsp_valid_i) begin
-        cache_valid_q[cache_ptr_q] <= 1'b1;
-        cache_ptr_q <= cache_ptr_q + 1'b1;
-      end
+      unique case (find_state_q)
+        FindIdle:    if (start_i && member_need_i) find_state_q <= FindCluster;
+        FindCluster: if (find_ready_i) find_state_q <= FindOther;
+        FindOther:   if (find_ready_i) find_state_q <= FindWait;
+        FindWait:    if (find_answer) find_state_q <= FindLast;
+        FindLast:    if (find_answer) find_state_q <= FindIdle;
+        default:     find_state_q <= FindIdle;
+      endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (find_start_i) find_label_q <= find_label_i;
-    if (find_rsp_valid_i) begin
-      cache_label_q[cache_ptr_q] <= find_rsp_i.label[LabelW-1:0];
-      cache_root_q[cache_ptr_q]  <= find_rsp_i.root[LabelW-1:0];
+    ers_flight_slot_q <= {ers_flight_slot_q[0], ers_slot};
+    if (start_i) begin
+      index_q <= index_i;
+      ers_vtx_q <= vtx_i;
+      member_label_q <= member_label_i;
+      member_slot_q <= member_slot_i;
+      if (!valid_q || index_q != index_i) begin
+        ers_known_q <= '0;
+        member_known_q <= '0;
+      end
+    end else begin
+      if (ers_flight_q[1]) begin
+        ers_known_q[ers_flight_slot_q[1]] <= 1'b1;
+        ers_hit_q[ers_flight_slot_q[1]] <= ers_a_i.hit;
+      end
+      if (find_answer && find_state_q == FindWait) cluster_root_q <= find_rsp_i.root;
+      if (find_answer && find_state_q == FindLast) begin
+        member_known_q[member_slot_q] <= 1'b1;
+        member_hit_q[member_slot_q] <= find_rsp_i.root == cluster_root_q;
+      end
     end
   end
+
+  assign busy_o = ers_need_q != '0 || ers_flight_q != '0 || find_state_q != FindIdle;
+  assign valid_o = valid_q;
+  assign index_o = index_q;
+  assign ers_known_o = ers_known_q;
+  assign ers_hit_o = ers_hit_q;
+  assign member_known_o = member_known_q;
+  assign member_hit_o = member_hit_q;
 
   // Assertions
 `ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+  a_start_asks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> ers_need_i != '0 || member_need_i);
   a_find_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       find_valid_o && !find_ready_i |=> find_valid_o && $stable(
       find_o
   ));
-  a_one_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(ers_start_i && (ers_busy_q || find_busy_q)) && !(find_start_i && (ers_busy_q || find_busy_q)));
-  a_erasure_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ers_start_i |-> ers_need_i != '0);
 `endif
 
 endmodule

@@ -1,211 +1,227 @@
-// Visit-order list of the peeler in the frontier RAM. Appends fill a tail
-// word in flops that goes to the RAM when full. The search head and the
-// reverse pass each read entries from the tail word, the last written word or
-// a word they fetched themselves, two cycles after asking for it.
+// Reverse pass of the peeler. We read the search list of one cluster
+// backwards, one entry a cycle, and never touch the plane. The children of a
+// vertex sit together in the list, so one accumulator folds the parity of a
+// run of siblings and writes it into their parent's entry once. A vertex of
+// odd parity sends the edge to its parent.
 module bsq_peeler_order
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    localparam int unsigned ListW = $clog2(int'(Cfg.frontier_depth)) + 1,
-    localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4,
-    localparam int unsigned FrAddrW = $clog2(FrDepth)
+    parameter int unsigned EdgeDepth = 4,
+    localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth)),
+    localparam int unsigned CountW = IndexW + 1,
+    localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg)),
+    localparam int unsigned RoomW = $clog2(EdgeDepth + 1)
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               clear_i,
-    input  logic [        2:0] append_count_i,
-    input  logic               append_commit_i,
-    input  vtx_t [        3:0] append_vtx_i,
-    output logic [  ListW-1:0] tail_o,
-    input  logic               head_want_i,
-    input  logic [  ListW-1:0] head_index_i,
-    output logic               head_hit_o,
-    output vtx_t               head_vtx_o,
-    input  logic               reverse_want_i,
-    input  logic [  ListW-1:0] reverse_index_i,
-    output logic               reverse_hit_o,
-    output vtx_t               reverse_vtx_o,
-    output logic               fr_rd_en_o,
-    output logic [FrAddrW-1:0] fr_rd_addr_o,
-    input  logic [       63:0] fr_rd_data_i,
-    output logic               fr_wr_en_o,
-    output logic [FrAddrW-1:0] fr_wr_addr_o,
-    output logic [       63:0] fr_wr_data_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 clear_i,
+    // Cluster handed over by the search
+    input  logic                                 start_i,
+    input  logic [   CountW-1:0]                 count_i,
+    input  logic                                 bank_i,
+    input  logic                                 bound_i,
+    input  logic [   IndexW-1:0]                 bound_index_i,
+    // Search list
+    output logic [ListBanks-1:0]                 list_rd_en_o,
+    output logic [ ListAddrW-1:0]                list_rd_addr_o,
+    input  logic [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
+    output logic [ListBanks-1:0]                 list_wr_en_o,
+    output logic [ ListAddrW-1:0]                list_wr_addr_o,
+    output logic [ ListWordW-1:0]                list_wr_data_o,
+    output logic [ ListWordW-1:0]                list_wr_mask_o,
+    output logic [ListBanks-1:0]                 bank_held_o,
+    // Edges to the parent
+    input  logic [    RoomW-1:0]                 used_i,
+    output logic                                 edge_valid_o,
+    output vtx_t                                 edge_vtx_o,
+    output logic [          2:0]                 edge_slot_o,
+    output logic                                 busy_o
 );
 
-  localparam int unsigned TagW = ListW - 2;
-
-  typedef logic [TagW-1:0] tag_t;
-  typedef logic [3:0][FrontierEntryW-1:0] word_t;
+  localparam int unsigned EntryW = ListWordW / 2;
 
   typedef struct packed {
-    tag_t  tag;
-    word_t data;
-  } held_word_t;
+    logic [EntryW-29:0] spare;
+    logic               parity;
+    logic               defect;
+    logic [2:0]         dir;
+    logic [8:0]         parent;
+    vtx_t               vtx;
+  } entry_t;
 
-  // Tail word and the word written last
-  logic [ListW-1:0] tail_q;
-  word_t tail_word_q;
-  held_word_t last_q;
-  logic last_valid_q;
-  word_t [1:0] merged;
-  logic flush;
+  // Cluster
+  logic active_q;
+  logic bank_q;
+  logic spill_q;
+  logic bound_q;
+  logic [IndexW-1:0] bound_index_q;
+  logic [IndexW-1:0] next_q;
 
-  // Words fetched for the head and the reverse pass
-  held_word_t head_q;
-  held_word_t reverse_q;
-  logic head_valid_q;
-  logic reverse_valid_q;
-  logic fetch_head;
-  logic fetch_reverse;
-  logic fetched_head_q;
-  logic fetched_reverse_q;
-  tag_t fetch_tag_q;
+  // Read and fetch
+  logic issue;
+  logic read_bank;
+  logic read_valid_q;
+  logic read_bank_q;
+  logic [IndexW-1:0] read_index_q;
+  entry_t read_entry;
 
+  // Process
+  logic proc_valid_q;
+  logic [IndexW-1:0] proc_index_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic tag_t tag_of(logic [ListW-1:0] index);
-    return index[ListW-1:2];
-  endfunction
+  entry_t proc_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [IndexW-1:0] parent;
+  logic close;
+  logic fold;
+  logic [IndexW-1:0] distance;
+  logic parity;
+  logic spill_write;
 
-  function automatic vtx_t entry_of(word_t word, logic [1:0] lane);
-    return vtx_t'(word[lane][$bits(vtx_t)-1:0]);
-  endfunction
+  // Sibling run and parities forwarded to the next three entries
+  logic run_valid_q;
+  logic [IndexW-1:0] run_parent_q;
+  logic run_parity_q;
+  logic [2:0] forward_q;
+  logic [2:0] forward_d;
 
-  // Append
+  // Reads stay ahead only as far as the edge queue has room for every entry
+  // in flight
+  assign issue = active_q && next_q != '0 &&
+      32'(used_i) + 32'(read_valid_q) + 32'(proc_valid_q) < EdgeDepth;
+  assign read_bank = bank_q ^ next_q[IndexW-1];
+
   always_comb begin
-    merged = '0;
-    merged[0] = tail_word_q;
-    for (int k = 0; k < 4; k++) begin
-      if (3'(k) < append_count_i) begin
-        merged[(32'(tail_q[1:0])+k)/4][(32'(tail_q[1:0])+k)%4] = FrontierEntryW'(append_vtx_i[k]);
+    list_rd_en_o = '0;
+    list_rd_en_o[read_bank] = issue;
+  end
+  assign list_rd_addr_o = next_q[IndexW-2:1];
+
+  assign read_entry = entry_t'(read_index_q[0] ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
+                                                 list_rd_data_i[read_bank_q][EntryW-1:0]);
+
+  // Parity of the processed entry: its defect, its children by the list or
+  // by forwarding, and the boundary flip
+  assign parent = proc_q.parent[IndexW-1:0];
+  assign close = run_valid_q && run_parent_q != parent;
+  assign fold = close && run_parent_q == proc_index_q;
+  assign distance = proc_index_q - run_parent_q;
+  assign parity = proc_q.defect ^ proc_q.parity ^ forward_q[0] ^
+      (bound_q && proc_index_q == bound_index_q) ^ (fold && run_parity_q);
+
+  // A closed run whose parent is read within the next three entries is
+  // forwarded, because its read may already be out or would meet the write
+  always_comb begin
+    forward_d = {1'b0, forward_q[2:1]};
+    spill_write = 1'b0;
+    if (close && !fold) begin
+      if (distance <= IndexW'(3)) forward_d[distance-1] = forward_d[distance-1] ^ run_parity_q;
+      else spill_write = 1'b1;
+    end
+  end
+
+  always_comb begin
+    entry_t value;
+    entry_t mask;
+    value = '0;
+    value.parity = run_parity_q;
+    mask = '0;
+    mask.parity = 1'b1;
+    list_wr_en_o = '0;
+    list_wr_en_o[bank_q^run_parent_q[IndexW-1]] = proc_valid_q && spill_write;
+    list_wr_addr_o = run_parent_q[IndexW-2:1];
+    list_wr_data_o = {value, value};
+    list_wr_mask_o = run_parent_q[0] ? {mask, entry_t'('0)} : {entry_t'('0), mask};
+  end
+
+  assign edge_valid_o = proc_valid_q && parity;
+  assign edge_vtx_o = proc_q.vtx;
+  assign edge_slot_o = proc_q.dir;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      proc_valid_q <= 1'b0;
+      run_valid_q <= 1'b0;
+      forward_q <= '0;
+    end else if (clear_i) begin
+      active_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      proc_valid_q <= 1'b0;
+      run_valid_q <= 1'b0;
+      forward_q <= '0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      run_valid_q <= 1'b0;
+      forward_q <= '0;
+    end else begin
+      read_valid_q <= issue;
+      proc_valid_q <= read_valid_q;
+      if (proc_valid_q) begin
+        forward_q   <= forward_d;
+        run_valid_q <= 1'b1;
+      end
+      if (active_q && next_q == '0 && !read_valid_q && !proc_valid_q) active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      bank_q <= bank_i;
+      spill_q <= count_i > CountW'(int'(Cfg.bfs_depth) / 2);
+      bound_q <= bound_i;
+      bound_index_q <= bound_index_i;
+      next_q <= IndexW'(count_i - 1'b1);
+    end else if (issue) begin
+      next_q <= next_q - 1'b1;
+    end
+    if (issue) begin
+      read_bank_q  <= read_bank;
+      read_index_q <= next_q;
+    end
+    if (read_valid_q) begin
+      proc_q <= read_entry;
+      proc_index_q <= read_index_q;
+    end
+    if (proc_valid_q) begin
+      if (!run_valid_q || close) begin
+        run_parent_q <= parent;
+        run_parity_q <= parity;
+      end else begin
+        run_parity_q <= run_parity_q ^ parity;
       end
     end
   end
 
-  // The entries go into the tail word whether or not the step commits, since
-  // they land beyond the tail. Only the tail and the flush wait for the commit.
-  assign flush = append_commit_i && 32'(tail_q[1:0]) + 32'(append_count_i) >= 4;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q <= '0;
-      last_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      tail_q <= '0;
-      last_valid_q <= 1'b0;
-    end else begin
-      if (append_commit_i) tail_q <= tail_q + ListW'(append_count_i);
-      if (flush) last_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (append_count_i != '0) tail_word_q <= flush ? merged[1] : merged[0];
-    if (flush) begin
-      last_q.tag  <= tag_of(tail_q);
-      last_q.data <= merged[0];
-    end
-  end
-
-  // The RAM write goes out of flops a cycle after the flush. Until it lands
-  // the word is still the last written one, so every lookup of it hits last_q.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fr_wr_en_o <= 1'b0;
-    end else begin
-      fr_wr_en_o <= flush && !clear_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (flush) begin
-      fr_wr_addr_o <= FrAddrW'(tail_q[ListW-2:2]);
-      fr_wr_data_o <= merged[0];
-    end
-  end
-
-  assign tail_o = tail_q;
-
-  // Lookups
   always_comb begin
-    tag_t tag;
-    tag = tag_of(head_index_i);
-    head_hit_o = 1'b1;
-    head_vtx_o = entry_of(tail_word_q, head_index_i[1:0]);
-    if (tag == tag_of(tail_q)) begin
-      head_vtx_o = entry_of(tail_word_q, head_index_i[1:0]);
-    end else if (last_valid_q && tag == last_q.tag) begin
-      head_vtx_o = entry_of(last_q.data, head_index_i[1:0]);
-    end else if (head_valid_q && tag == head_q.tag) begin
-      head_vtx_o = entry_of(head_q.data, head_index_i[1:0]);
-    end else begin
-      head_hit_o = 1'b0;
-    end
-
-    tag = tag_of(reverse_index_i);
-    reverse_hit_o = 1'b1;
-    reverse_vtx_o = entry_of(tail_word_q, reverse_index_i[1:0]);
-    if (tag == tag_of(tail_q)) begin
-      reverse_vtx_o = entry_of(tail_word_q, reverse_index_i[1:0]);
-    end else if (last_valid_q && tag == last_q.tag) begin
-      reverse_vtx_o = entry_of(last_q.data, reverse_index_i[1:0]);
-    end else if (reverse_valid_q && tag == reverse_q.tag) begin
-      reverse_vtx_o = entry_of(reverse_q.data, reverse_index_i[1:0]);
-    end else begin
-      reverse_hit_o = 1'b0;
+    bank_held_o = '0;
+    if (active_q) begin
+      if (spill_q) bank_held_o = '1;
+      else bank_held_o[bank_q] = 1'b1;
     end
   end
 
-  // Fetch, the head first. A fetch in flight blocks the next one, so a word
-  // is never asked for twice.
-  assign fetch_head = head_want_i && !head_hit_o && !fetched_head_q && !fetched_reverse_q;
-  assign fetch_reverse = reverse_want_i && !reverse_hit_o && !fetch_head && !fetched_head_q &&
-      !fetched_reverse_q;
-
-  assign fr_rd_en_o = fetch_head || fetch_reverse;
-  assign fr_rd_addr_o = FrAddrW'(fetch_head ? head_index_i[ListW-2:2] : reverse_index_i[ListW-2:2]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetched_head_q <= 1'b0;
-      fetched_reverse_q <= 1'b0;
-      head_valid_q <= 1'b0;
-      reverse_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      fetched_head_q <= 1'b0;
-      fetched_reverse_q <= 1'b0;
-      head_valid_q <= 1'b0;
-      reverse_valid_q <= 1'b0;
-    end else begin
-      fetched_head_q <= fetch_head;
-      fetched_reverse_q <= fetch_reverse;
-      if (fetched_head_q) head_valid_q <= 1'b1;
-      else if (flush && head_q.tag == tag_of(tail_q)) head_valid_q <= 1'b0;
-      if (fetched_reverse_q) reverse_valid_q <= 1'b1;
-      else if (flush && reverse_q.tag == tag_of(tail_q)) reverse_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fetch_tag_q <= fetch_head ? tag_of(head_index_i) : tag_of(reverse_index_i);
-    if (fetched_head_q) begin
-      head_q.tag  <= fetch_tag_q;
-      head_q.data <= fr_rd_data_i;
-    end
-    if (fetched_reverse_q) begin
-      reverse_q.tag  <= fetch_tag_q;
-      reverse_q.data <= fr_rd_data_i;
-    end
-  end
+  assign busy_o = active_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  a_no_read_of_write :
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
+  a_start_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> count_i != '0);
+  a_parent_before :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proc_valid_q |-> parent < proc_index_q);
+  a_runs_descend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fr_rd_en_o && fr_wr_en_o |-> fr_rd_addr_o != fr_wr_addr_o);
-  a_append_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) append_count_i <= 3'd4);
+      proc_valid_q && run_valid_q |-> parent <= run_parent_q);
+  a_edge_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      edge_valid_o |-> 32'(used_i) < EdgeDepth);
+  a_no_write_read_clash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (list_wr_en_o & list_rd_en_o) != '0 |-> list_wr_addr_o != list_rd_addr_o);
 `endif
 
 endmodule
