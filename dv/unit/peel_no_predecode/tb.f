@@ -1,14 +1,11 @@
 +define+BSQ_NO_PREDECODE
 rtl/bsq_pkg.sv
 rtl/bsq_ram_1r1w.sv
-rtl/bsq_vertex_plane.sv
-rtl/bsq_peeler_lookup.sv
-rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
+rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_walk.sv
-rtl/bsq_peeler_hold.sv
+rtl/bsq_peeler_order.sv
 rtl/bsq_peeler.sv
 dv/model/bsq_model_pkg.sv
-dv/tb/bsq_tb_pkg.sv
-dv/unit/peel_no_predecode/tb_peel_no_predecode.sv
-dv/unit/peel/tb_plane_write_check.sv
+dv/unit/peel/tb_peel_plane.sv
+dv/unit/peel/tb_peel.sv

@@ -1,0 +1,577 @@
+// Peeler unit test: post-growth state from the reference model, edges
+// compared in record order
+module tb_peel;
+  import bsq_pkg::*;
+  import bsq_model_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int unsigned ListDepth = list_bank_depth(Cfg);
+  localparam int unsigned ListAddrW = $clog2(ListDepth);
+  localparam int unsigned FirstRound = 700;
+  localparam longint unsigned Watchdog = 100_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Random numbers of the testbench, apart from the stand-ins' own
+  longint unsigned seed = 64'h0bad_5eed_0042_0001;
+
+  function automatic int unsigned rnd();
+    seed = seed * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return int'(seed[62:32]);
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return (n == 0) ? 0 : rnd() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned ppm);
+    return below(1_000_000) < ppm;
+  endfunction
+
+  // Device under test and its neighbours
+  logic grown_valid = 1'b0;
+  logic grown_ready;
+  grown_t grown;
+  logic nbr_valid_req;
+  vp_nbr_req_t nbr_req;
+  logic nbr_valid_rsp;
+  vp_nbr_rsp_t nbr_rsp;
+  logic wr_valid;
+  vp_wr_t wr;
+  logic aux_valid;
+  logic aux_ready;
+  vp_aux_req_t aux_req;
+  logic aux_rsp_valid;
+  logic [AuxDataW-1:0] aux_rsp;
+  logic [ListBanks-1:0] list_rd_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_rd_data;
+  logic [ListBanks-1:0] list_wr_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_data;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
+  logic find_valid;
+  logic find_ready = 1'b0;
+  uf_find_req_t find_req;
+  logic find_rsp_valid = 1'b0;
+  uf_find_rsp_t find_rsp = '0;
+  logic ers_q_valid;
+  ers_query_t ers_q;
+  ers_answer_t ers_a = '0;
+  logic edge_valid;
+  logic edge_ready = 1'b0;
+  edge_t edge_item;
+  logic active;
+  logic abandoned = 1'b0;
+  logic done;
+  logic idle;
+  engine_phase_e phase;
+
+  bsq_peeler #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .grown_valid_i      (grown_valid),
+      .grown_ready_o      (grown_ready),
+      .grown_i            (grown),
+      .nbr_valid_o        (nbr_valid_req),
+      .nbr_req_o          (nbr_req),
+      .nbr_valid_i        (nbr_valid_rsp),
+      .nbr_rsp_i          (nbr_rsp),
+      .wr_valid_o         (wr_valid),
+      .wr_o               (wr),
+      .aux_valid_o        (aux_valid),
+      .aux_ready_i        (aux_ready),
+      .aux_req_o          (aux_req),
+      .aux_rsp_valid_i    (aux_rsp_valid),
+      .aux_rsp_i          (aux_rsp),
+      .list_rd_en_o       (list_rd_en),
+      .list_rd_addr_o     (list_rd_addr),
+      .list_rd_data_i     (list_rd_data),
+      .list_wr_en_o       (list_wr_en),
+      .list_wr_addr_o     (list_wr_addr),
+      .list_wr_data_o     (list_wr_data),
+      .list_wr_mask_o     (list_wr_mask),
+      .uf_find_valid_o    (find_valid),
+      .uf_find_ready_i    (find_ready),
+      .uf_find_o          (find_req),
+      .uf_find_rsp_valid_i(find_rsp_valid),
+      .uf_find_rsp_i      (find_rsp),
+      .ers_q_valid_o      (ers_q_valid),
+      .ers_q_o            (ers_q),
+      .ers_a_i            (ers_a),
+      .edge_valid_o       (edge_valid),
+      .edge_ready_i       (edge_ready),
+      .edge_o             (edge_item),
+      .active_o           (active),
+      .abandoned_i        (abandoned),
+      .done_o             (done),
+      .idle_o             (idle),
+      .phase_o            (phase)
+  );
+
+  tb_peel_plane #(
+      .Cfg(Cfg)
+  ) u_plane (
+      .clk_i          (clk),
+      .nbr_valid_i    (nbr_valid_req),
+      .nbr_req_i      (nbr_req),
+      .nbr_valid_o    (nbr_valid_rsp),
+      .nbr_rsp_o      (nbr_rsp),
+      .wr_valid_i     (wr_valid),
+      .wr_i           (wr),
+      .aux_valid_i    (aux_valid),
+      .aux_ready_o    (aux_ready),
+      .aux_req_i      (aux_req),
+      .aux_rsp_valid_o(aux_rsp_valid),
+      .aux_rsp_o      (aux_rsp)
+  );
+
+  for (genvar b = 0; b < ListBanks; b++) begin : g_list
+    bsq_ram_1r1w #(
+        .Depth(ListDepth),
+        .Width(ListWordW)
+    ) u_list (
+        .clk_i    (clk),
+        .rd_en_i  (list_rd_en[b]),
+        .rd_addr_i(list_rd_addr[b]),
+        .rd_data_o(list_rd_data[b]),
+        .wr_en_i  (list_wr_en[b]),
+        .wr_addr_i(list_wr_addr[b]),
+        .wr_data_i(list_wr_data[b]),
+        .wr_mask_i(list_wr_mask[b])
+    );
+  end
+
+  // Window under test
+  bsq_window cur;
+  int first_round = FirstRound;
+  int find_ready_pct = 80;
+  int edge_ready_pct = 90;
+  int slow_find_pct = 10;
+  int errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) $display("ERROR %s", message);
+  endfunction
+
+  // Cluster table: answers in acceptance order, five cycles after it and
+  // five more for each go-round, from the model's table after growth
+  typedef struct {
+    longint unsigned due;
+    uf_find_rsp_t rsp;
+  } find_pending_t;
+
+  find_pending_t find_queue[$];
+  longint unsigned find_last_due = 0;
+  int finds = 0;
+
+  always @(posedge clk) begin
+    find_rsp_valid <= 1'b0;
+    if (find_valid && find_ready) begin
+      find_pending_t p;
+      int label;
+      int root;
+      label = int'(find_req.label);
+      finds++;
+      p.rsp = '0;
+      p.rsp.label = find_req.label;
+      p.rsp.tag = find_req.tag;
+      if (label >= cur.cl_parent.size()) begin
+        fail($sformatf("find of label %0d, only %0d labels", label, cur.cl_parent.size()));
+      end else begin
+        root = cur.find(label);
+        p.rsp.root = label_t'(root);
+        p.rsp.attr.size = ClusterSizeW'(cur.cl_size[root]);
+        p.rsp.attr.parity = cur.cl_parity[root];
+        p.rsp.attr.boundary = cur.cl_boundary[root];
+        p.rsp.attr.commit = cur.cl_commit[root];
+      end
+      p.due = cycle + 5 + ((rnd() % 100 < slow_find_pct) ? 5 : 0);
+      if (p.due <= find_last_due) p.due = find_last_due + 1;
+      find_last_due = p.due;
+      find_queue.push_back(p);
+    end
+    if (find_queue.size() != 0 && find_queue[0].due <= cycle + 1) begin
+      find_rsp_valid <= 1'b1;
+      find_rsp <= find_queue[0].rsp;
+      void'(find_queue.pop_front());
+    end
+    find_ready <= (rnd() % 100) < find_ready_pct;
+  end
+
+  // Erasure ring: the hit bit two cycles after the query
+  logic ers_valid_1 = 1'b0;
+  logic ers_hit_1 = 1'b0;
+  int ers_queries = 0;
+
+  always @(posedge clk) begin
+    logic hit;
+    hit = 1'b0;
+    if (ers_q_valid) begin
+      int t;
+      ers_queries++;
+      t = int'(ers_q.round) - first_round;
+      if (t < 0 || t >= cur.num_layers || ers_q.basis != cur.basis || int'(ers_q.row) >= cur.d ||
+          int'(ers_q.col) >= cur.d)
+        fail($sformatf("erasure query round %0d basis %0d row %0d col %0d outside the window",
+                       ers_q.round, ers_q.basis, ers_q.row, ers_q.col));
+      else hit = cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+    end
+    ers_valid_1 <= ers_q_valid;
+    ers_hit_1 <= hit;
+    ers_a.hit <= ers_valid_1 && ers_hit_1;
+  end
+
+  // Edge sink
+  edge_t seen[$];
+  bit seen_done = 1'b0;
+
+  always @(posedge clk) begin
+    if (edge_valid && edge_ready) begin
+      if (seen_done) fail("edge after the done item");
+      if (edge_item.done) seen_done <= 1'b1;
+      seen.push_back(edge_item);
+    end
+    edge_ready <= (rnd() % 100) < edge_ready_pct;
+  end
+
+  // Peel cycles per window
+  int windows = 0;
+  longint unsigned peel_cycles_sum = 0;
+  longint unsigned peel_cycles_max = 0;
+  int lost_windows = 0;
+  int edges_checked = 0;
+  int pairs_emitted = 0;
+  int clusters_peeled = 0;
+  int largest_cluster = 0;
+  int phase_seen[engine_phase_e];
+
+  always @(posedge clk) begin
+    if (active) phase_seen[phase]++;
+  end
+
+  function automatic logic [AuxDataW-1:0] vtx_word(int v);
+    int t, y, x;
+    vtx_t vx;
+    cur.vcoord(v, t, y, x);
+    vx = '{t: LayerW'(t), y: YW'(y), x: XW'(x)};
+    return AuxDataW'(vx);
+  endfunction
+
+  // Slot of a pair's partner as the pair list codes it
+  function automatic int pair_code(int first);
+    for (int s = 2; s < 6; s++) begin
+      slot_end_t e;
+      if (s == 4) continue;
+      e = cur.vslot(first, s);
+      if (e.kind == EndVertex && cur.vid(e.t, e.y, e.x) == cur.partner[first])
+        return (s == 2) ? 0 : (s == 3) ? 1 : 2;
+    end
+    fail("pair partner not in slot 2, 3 or 5");
+    return 0;
+  endfunction
+
+  // Post-growth state of the model into the plane stand-in
+  task automatic load_plane();
+    u_plane.d = cur.d;
+    u_plane.basis = cur.basis;
+    u_plane.num_layers = cur.num_layers;
+    u_plane.open_bottom = cur.open_bottom;
+    u_plane.open_top = cur.open_top;
+    u_plane.field = new[cur.num_vertices()];
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      u_plane.field[v] = '{
+          label: cur.label_field(Cfg, v),
+          grow: GrowW'(cur.grow[v]),
+          defect: cur.defect[v],
+          erased: cur.touches_erased[v]
+      };
+    end
+    u_plane.label_table.delete();
+    foreach (cur.label_first[l]) u_plane.label_table.push_back(vtx_word(cur.label_first[l]));
+    u_plane.pair_table.delete();
+    foreach (cur.pair_list[i]) begin
+      u_plane.pair_table.push_back({2'(pair_code(cur.pair_list[i])),
+                                    vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+    end
+  endtask
+
+  task automatic run_window(string name);
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    model_edge_t expected[$];
+    lost_e lost;
+    int errors_before;
+    errors_before = errors;
+    lost = cur.lost;
+    if (lost == LostNone) expected = cur.edges;
+    load_plane();
+    seen.delete();
+    seen_done = 1'b0;
+
+    grown = '0;
+    grown.desc.basis = cur.basis;
+    grown.desc.first_layer = RoundW'(cur.first_layer);
+    grown.desc.first_round = RoundW'(first_round);
+    grown.desc.num_layers = WinLenW'(cur.num_layers);
+    grown.desc.commit_layers = WinLenW'(cur.commit_layers);
+    grown.desc.open_bottom = cur.open_bottom;
+    grown.desc.open_top = cur.open_top;
+    grown.desc.cfg.distance = DistW'(cur.d);
+    grown.desc.cfg.basis = cur.basis;
+    grown.desc.cfg.weight_space = WeightW'(cur.ws);
+    grown.desc.cfg.weight_time = WeightW'(cur.wt);
+    grown.labels = 10'(cur.label_first.size());
+    grown.pairs = 10'(cur.pair_list.size());
+    grown.lost = lost;
+
+    @(negedge clk);
+    grown_valid = 1'b1;
+    do @(posedge clk); while (!grown_ready);
+    begin_cycle = cycle;
+    @(negedge clk);
+    grown_valid = 1'b0;
+    while (!seen_done && cycle - begin_cycle < Watchdog) @(posedge clk);
+    cycles = cycle - begin_cycle;
+    if (!seen_done) fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
+    while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
+    @(posedge clk);
+
+    // Compare with the model's record edges
+    if (seen.size() == 0 || !seen[$].done) begin
+      fail($sformatf("%s: the window did not end with a done item", name));
+    end else begin
+      edge_t last;
+      last = seen.pop_back();
+      if (last.lost != lost) fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost,
+                                            lost));
+    end
+    if (seen.size() != expected.size())
+      fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
+    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+      model_edge_t m;
+      model_edge_t got;
+      bit carry;
+      m = expected[i];
+      got = '{kind: seen[i].kind, layer: int'(seen[i].layer), row: int'(seen[i].row),
+              col: int'(seen[i].col)};
+      carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
+      if (got != m || seen[i].carry != carry ||
+          seen[i].left_boundary != (m.kind == EdgeSpace && m.col == 0)) begin
+        fail($sformatf("%s: edge %0d is %s carry %0d left %0d, model %s carry %0d", name, i,
+                       edge_str(got), seen[i].carry, seen[i].left_boundary, edge_str(m), carry));
+      end
+      edges_checked++;
+    end
+    if (u_plane.errors != 0) begin
+      fail($sformatf("%s: plane writes: %s (%0d)", name, u_plane.first_error, u_plane.errors));
+      u_plane.errors = 0;
+      u_plane.first_error = "";
+    end
+    if (errors != errors_before && errors <= 10) begin
+      string line;
+      line = "";
+      foreach (seen[i]) line = {line, " ", edge_str('{kind: seen[i].kind, layer: int'(seen[i].layer),
+                                                      row: int'(seen[i].row), col: int'(seen[i].col)})};
+      $display("  window: %s", cur.describe());
+      $display("  peeler edges:%s", line);
+    end
+
+    windows++;
+    if (lost != LostNone) lost_windows++;
+    peel_cycles_sum += cycles;
+    if (cycles > peel_cycles_max) peel_cycles_max = cycles;
+    clusters_peeled += cur.work.peeled;
+    pairs_emitted += cur.work.pair_fast;
+    if (lost == LostNone && cur.work.largest_cluster > largest_cluster)
+      largest_cluster = cur.work.largest_cluster;
+  endtask
+
+  // Windows
+  function automatic bsq_window new_window(int d, int layers, int commit, int ws, int wt);
+    bsq_window w;
+    bit basis;
+    bit bottom;
+    bit top;
+    basis = 1'(rnd());
+    bottom = 1'(rnd());
+    top = 1'(rnd());
+    w = new(d, basis, layers, commit, bottom, top, 40 + int'(below(20)));
+    w.ws = ws;
+    w.wt = wt;
+    return w;
+  endfunction
+
+  function automatic void set_event(bsq_window w, int t, int y, int x);
+    w.events[t][frame_bit(y, x)] = 1'b1;
+  endfunction
+
+  function automatic void fill_random(bsq_window w, int defect_ppm, int erasure_ppm);
+    for (int t = 0; t < w.num_layers; t++) begin
+      for (int y = 0; y <= w.d; y++) begin
+        for (int x = 0; x < (w.d - 1) / 2; x++) begin
+          if (chance(defect_ppm)) set_event(w, t, y, x);
+        end
+      end
+      for (int r = 0; r < w.d; r++) begin
+        for (int c = 0; c < w.d; c++) begin
+          if (chance(erasure_ppm)) w.set_erased_frame(t, r, c);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int weight();
+    int pick;
+    pick = below(10);
+    return (pick < 6) ? 2 : (pick < 8) ? 3 : 1;
+  endfunction
+
+  // A chain of defects on consecutive vertices through one slot
+  function automatic bit put_chain(bsq_window w, int t, int y, int x, int slot, int length);
+    int ct, cy, cx;
+    ct = t;
+    cy = y;
+    cx = x;
+    for (int i = 0; i < length; i++) begin
+      slot_end_t e;
+      set_event(w, ct, cy, cx);
+      if (i == length - 1) break;
+      e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, ct, cy, cx, slot);
+      if (e.kind != EndVertex) return 1'b0;
+      ct = e.t;
+      cy = e.y;
+      cx = e.x;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic random_windows(int count, int d_low, int d_high, int defect_ppm, int erasure_ppm,
+                                bit mixed_weights);
+    for (int i = 0; i < count; i++) begin
+      int d, layers, commit;
+      d = 3 + 2 * below((d_high - d_low) / 2 + 1) + (d_low - 3);
+      layers = 1 + below(d + 3);
+      commit = 1 + below(layers);
+      cur = new_window(d, layers, commit, mixed_weights ? weight() : 2,
+                       mixed_weights ? weight() : 2);
+      fill_random(cur, defect_ppm, erasure_ppm);
+      cur.decode();
+      run_window($sformatf("random d=%0d #%0d", d, i));
+    end
+  endtask
+
+  initial begin
+    int chains;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Directed chains of two to six defects, time-like and space-like,
+    // each alone in its window so that its search list is a chain
+    chains = 0;
+    for (int length = 2; length <= 6; length++) begin
+      for (int slot = 1; slot <= 5; slot += 2) begin
+        for (int k = 0; k < 3; k++) begin
+          int d;
+          d = 7 + 2 * k;
+          cur = new_window(d, 9, 7, 2, 2);
+          if (!put_chain(cur, 1, 2, 1 + k % 2, slot, length)) continue;
+          cur.decode();
+          run_window($sformatf("chain length %0d slot %0d d=%0d", length, slot, d));
+          chains++;
+        end
+      end
+    end
+
+    // Chains of erased edges between two defects: even from load, so the
+    // cluster is the chain itself
+    for (int length = 2; length <= 6; length++) begin
+      int t, y, x;
+      cur = new_window(9, 4, 3, 2, 2);
+      t = 1;
+      y = 2;
+      x = 1;
+      set_event(cur, t, y, x);
+      for (int i = 0; i < length; i++) begin
+        slot_end_t e;
+        e = slot_end(cur.d, cur.basis, cur.num_layers, cur.open_bottom, cur.open_top, t, y, x, 3);
+        if (e.kind != EndVertex) break;
+        cur.set_erased_frame(t, e.row, e.col);
+        y = e.y;
+        x = e.x;
+      end
+      set_event(cur, t, y, x);
+      cur.decode();
+      run_window($sformatf("erased chain length %0d", length));
+      chains++;
+    end
+
+    // Single defects next to every boundary: odd clusters that end there
+    for (int k = 0; k < 24; k++) begin
+      int d, y, x, t;
+      d = 3 + 2 * below(4);
+      cur = new_window(d, 4, 1 + below(4), 2, 2);
+      y = below(d + 1);
+      x = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
+      t = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
+      set_event(cur, t, y, x);
+      cur.decode();
+      run_window($sformatf("boundary single d=%0d", d));
+    end
+
+    // Isolated pairs, several per window, some left unclaimed and some
+    // reached by a cluster
+    for (int k = 0; k < 20; k++) begin
+      cur = new_window(11, 6, 3 + below(3), 2, 2);
+      for (int n = 0; n < 5; n++) begin
+        void'(put_chain(cur, below(6), below(12), below(5), 1 + 2 * below(3), 2));
+      end
+      if (k % 2 == 1) set_event(cur, below(6), below(12), below(5));
+      cur.decode();
+      run_window($sformatf("pairs #%0d", k));
+    end
+
+    // Random windows at every distance, with erasures and mixed weights
+    random_windows(60, 3, 7, 20_000, 0, 1'b0);
+    random_windows(60, 3, 17, 10_000, 0, 1'b1);
+    random_windows(60, 5, 17, 10_000, 5_000, 1'b0);
+    random_windows(40, 9, 17, 10_000, 5_000, 1'b1);
+
+    // Dense windows whose clusters outgrow one list bank
+    for (int k = 0; k < 6; k++) begin
+      cur = new_window(17, 8, 4, 2, 2);
+      fill_random(cur, 60_000, 10_000);
+      cur.decode();
+      run_window($sformatf("dense #%0d", k));
+    end
+
+    // Slow neighbours
+    find_ready_pct = 30;
+    edge_ready_pct = 30;
+    slow_find_pct = 50;
+    u_plane.aux_ready_pct = 30;
+    random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
+
+    $display("windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
+             windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
+    $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d",
+             largest_cluster, 2 * ListDepth, finds, ers_queries);
+    $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / windows);
+    foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
+    if (largest_cluster <= 2 * int'(ListDepth)) fail("no cluster used both list banks");
+    if (ers_queries == 0) fail("no erasure query was made");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
