@@ -49,12 +49,11 @@ module bsq_peeler_lookup
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FindIdle,
     FindCluster,
     FindOther,
-    FindWait,
-    FindLast
+    FindWait
   } find_state_e;
 
   // Results
@@ -76,6 +75,7 @@ module bsq_peeler_lookup
 
   // Membership: the roots of the cluster's label and of the other label
   find_state_e find_state_q;
+  logic [1:0] find_answers_q;
   label_t member_label_q;
   logic [2:0] member_slot_q;
   label_t cluster_root_q;
@@ -111,23 +111,27 @@ module bsq_peeler_lookup
       ers_need_q <= '0;
       ers_flight_q <= '0;
       find_state_q <= FindIdle;
+      find_answers_q <= '0;
     end else if (clear_i) begin
       valid_q <= 1'b0;
       ers_need_q <= '0;
       ers_flight_q <= '0;
       find_state_q <= FindIdle;
+      find_answers_q <= '0;
     end else begin
       if (start_i) valid_q <= 1'b1;
       ers_flight_q <= {ers_flight_q[0], ers_q_valid_o};
       if (start_i) ers_need_q <= ers_need_i;
       else if (ers_q_valid_o) ers_need_q[ers_slot] <= 1'b0;
 
+      // The first answer can come back before the second find is taken
+      if (start_i) find_answers_q <= '0;
+      else if (find_answer) find_answers_q <= find_answers_q + 1'b1;
       unique case (find_state_q)
         FindIdle:    if (start_i && member_need_i) find_state_q <= FindCluster;
         FindCluster: if (find_ready_i) find_state_q <= FindOther;
         FindOther:   if (find_ready_i) find_state_q <= FindWait;
-        FindWait:    if (find_answer) find_state_q <= FindLast;
-        FindLast:    if (find_answer) find_state_q <= FindIdle;
+        FindWait:    if (find_answer && find_answers_q == 2'd1) find_state_q <= FindIdle;
         default:     find_state_q <= FindIdle;
       endcase
     end
@@ -149,8 +153,8 @@ module bsq_peeler_lookup
         ers_known_q[ers_flight_slot_q[1]] <= 1'b1;
         ers_hit_q[ers_flight_slot_q[1]] <= ers_a_i.hit;
       end
-      if (find_answer && find_state_q == FindWait) cluster_root_q <= find_rsp_i.root;
-      if (find_answer && find_state_q == FindLast) begin
+      if (find_answer && find_answers_q == 2'd0) cluster_root_q <= find_rsp_i.root;
+      if (find_answer && find_answers_q == 2'd1) begin
         member_known_q[member_slot_q] <= 1'b1;
         member_hit_q[member_slot_q] <= find_rsp_i.root == cluster_root_q;
       end

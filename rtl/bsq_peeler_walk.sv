@@ -205,9 +205,11 @@ module bsq_peeler_walk
   logic bound_left_q;
 
   // Requests: the start vertex first, then list entries in order. A word
-  // the appender may write in this cycle is not read.
-  assign issue_start = busy_q && start_wait_q && head_q == '0 && !lookup_busy && !squash;
-  assign issue_read = busy_q && !start_wait_q && head_q < written_q && !lookup_busy && !squash &&
+  // the appender may write in this cycle is not read. A request issued in
+  // the cycle of a send-back is dropped, so the list read enable and address
+  // come from flops only.
+  assign issue_start = busy_q && start_wait_q && head_q == '0 && !lookup_busy;
+  assign issue_read = busy_q && !start_wait_q && head_q < written_q && !lookup_busy &&
       !(app_valid_q && head_q[CountW-1:1] == written_q[CountW-1:1]);
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
@@ -256,7 +258,7 @@ module bsq_peeler_walk
   assign first = judge_q == '0;
   assign lookup_match = lookup_valid && lookup_index == judge_q[IndexW-1:0];
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
-  assign preload = (weight_max + WeightW'(1)) >> 1;
+  assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
   assign bound_wanted = odd_q && !bound_found_q;
 
   // The left flag of a slot matters only for the boundary edge

@@ -258,6 +258,52 @@ module tb_peel;
     if (active) phase_seen[phase]++;
   end
 
+  // How the reverse pass delivered each sibling run to its parent, and how
+  // often the search went back for a lookup or a busy appender
+  int run_folded = 0;
+  int run_forwarded[3];
+  int run_written = 0;
+  int sent_back = 0;
+  int member_finds = 0;
+  int overlap_cycles = 0;
+
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && u_dut.u_walk.accept)
+      $display("%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d", cycle, u_dut.u_walk.judge_q,
+               nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, u_dut.u_walk.take,
+               u_dut.u_walk.label_q);
+    // Every vertex the search takes is in the cluster it searches
+    if (u_dut.u_walk.accept) begin
+      int v;
+      int root;
+      v = cur.vid(int'(nbr_rsp.vtx.t), int'(nbr_rsp.vtx.y), int'(nbr_rsp.vtx.x));
+      root = cur.find(int'(u_dut.u_walk.label_q));
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e;
+        int n;
+        if (!u_dut.u_walk.take[s]) continue;
+        e = cur.vslot(v, s);
+        n = cur.vid(e.t, e.y, e.x);
+        if (cur.label[n] < 0 || cur.find(cur.label[n]) != root)
+          fail($sformatf("search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
+                         u_dut.u_walk.label_q, e.t, e.y, e.x, cur.grow[n], cur.defect[n], cur.label[n],
+                         nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, cur.grow[v], cur.defect[v],
+                         cur.label[v], s));
+      end
+    end
+    if (u_dut.u_order.proc_valid_q && u_dut.u_order.close) begin
+      if (u_dut.u_order.fold) run_folded++;
+      else if (u_dut.u_order.spill_write) run_written++;
+      else run_forwarded[int'(u_dut.u_order.distance) - 1]++;
+    end
+    if (u_dut.u_walk.squash) sent_back++;
+    if (find_valid && find_ready && find_req.tag == 4'h1) member_finds++;
+    if (u_dut.walk_busy && u_dut.rev_busy) overlap_cycles++;
+  end
+
   function automatic logic [AuxDataW-1:0] vtx_word(int v);
     int t, y, x;
     vtx_t vx;
@@ -341,7 +387,12 @@ module tb_peel;
     grown_valid = 1'b0;
     while (!seen_done && cycle - begin_cycle < Watchdog) @(posedge clk);
     cycles = cycle - begin_cycle;
-    if (!seen_done) fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
+    if (!seen_done) begin
+      fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
+      $display("  window: %s", cur.describe());
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
     while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
     @(posedge clk);
 
@@ -454,6 +505,26 @@ module tb_peel;
     return 1'b1;
   endfunction
 
+  // A complete edge between two labelled vertices of different clusters,
+  // which only a vertex of a pair with its load g can leave behind
+  function automatic bit has_cross_edge(bsq_window w);
+    for (int v = 0; v < w.num_vertices(); v++) begin
+      if (w.label[v] < 0) continue;
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e;
+        int n;
+        e = w.vslot(v, s);
+        if (e.kind != EndVertex) continue;
+        n = w.vid(e.t, e.y, e.x);
+        if (w.label[n] < 0 || !w.slot_complete(v, s)) continue;
+        if (w.find(w.label[n]) != w.find(w.label[v]) &&
+            (w.cl_commit[w.find(w.label[v])] || w.cl_commit[w.find(w.label[n])]))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic random_windows(int count, int d_low, int d_high, int defect_ppm, int erasure_ppm,
                                 bit mixed_weights);
     for (int i = 0; i < count; i++) begin
@@ -471,6 +542,7 @@ module tb_peel;
 
   initial begin
     int chains;
+    int crossing;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -540,6 +612,21 @@ module tb_peel;
       run_window($sformatf("pairs #%0d", k));
     end
 
+    // Complete edges between two clusters next to a claimed pair
+    crossing = 0;
+    for (int tries = 0; tries < 20_000 && crossing < 12; tries++) begin
+      int ws, wt;
+      ws = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
+      wt = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
+      cur = new_window(5 + 2 * int'(below(3)), 4 + int'(below(4)), 3, ws, wt);
+      fill_random(cur, 60_000, 0);
+      cur.decode();
+      if (cur.lost != LostNone || !has_cross_edge(cur)) continue;
+      run_window($sformatf("cross edge #%0d", crossing));
+      crossing++;
+    end
+    if (crossing == 0) fail("no window with a complete edge between two clusters was found");
+
     // Random windows at every distance, with erasures and mixed weights
     random_windows(60, 3, 7, 20_000, 0, 1'b0);
     random_windows(60, 3, 17, 10_000, 0, 1'b1);
@@ -561,12 +648,21 @@ module tb_peel;
     u_plane.aux_ready_pct = 30;
     random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
 
+    $display("windows with a complete edge between two clusters: %0d", crossing);
     $display("windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
              windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
     $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d",
              largest_cluster, 2 * ListDepth, finds, ers_queries);
     $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / windows);
     foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
+    $display("sibling runs: %0d folded, %0d/%0d/%0d forwarded one/two/three ahead, %0d written",
+             run_folded, run_forwarded[0], run_forwarded[1], run_forwarded[2], run_written);
+    $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
+             sent_back, member_finds, overlap_cycles);
+    if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
+      fail("a way of delivering a sibling run to its parent was never taken");
+    if (member_finds == 0) fail("no membership find was made");
+    if (overlap_cycles == 0) fail("the search never overlapped the reverse pass");
     if (largest_cluster <= 2 * int'(ListDepth)) fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
     if (errors == 0) $display("TEST PASSED");
