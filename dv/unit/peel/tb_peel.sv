@@ -614,7 +614,9 @@ module tb_peel;
 
     // Complete edges between two clusters next to a claimed pair
     crossing = 0;
-    for (int tries = 0; tries < 20_000 && crossing < 12; tries++) begin
+    // Without the predecoder no such edge exists, and the search asks no
+    // membership find
+    for (int tries = 0; Cfg.predecode && tries < 20_000 && crossing < 12; tries++) begin
       int ws, wt;
       ws = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
       wt = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
@@ -625,7 +627,8 @@ module tb_peel;
       run_window($sformatf("cross edge #%0d", crossing));
       crossing++;
     end
-    if (crossing == 0) fail("no window with a complete edge between two clusters was found");
+    if (Cfg.predecode && crossing == 0)
+      fail("no window with a complete edge between two clusters was found");
 
     // Random windows at every distance, with erasures and mixed weights
     random_windows(60, 3, 7, 20_000, 0, 1'b0);
@@ -661,7 +664,8 @@ module tb_peel;
              sent_back, member_finds, overlap_cycles);
     if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
       fail("a way of delivering a sibling run to its parent was never taken");
-    if (member_finds == 0) fail("no membership find was made");
+    if (Cfg.predecode && member_finds == 0) fail("no membership find was made");
+    if (Cfg.predecode && pairs_emitted == 0) fail("no unclaimed pair was emitted");
     if (overlap_cycles == 0) fail("the search never overlapped the reverse pass");
     if (largest_cluster <= 2 * int'(ListDepth)) fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
