@@ -140,6 +140,7 @@ module bsq_peeler_walk
   vtx_t req_vtx_q;
   logic issue_start;
   logic issue_read;
+  logic issue_bypass;
   logic read_bank;
   // Only the vertex of an entry is requested
   /* verilator lint_off UNUSEDSIGNAL */
@@ -211,6 +212,11 @@ module bsq_peeler_walk
   assign issue_start = busy_q && start_wait_q && head_q == '0 && !lookup_busy;
   assign issue_read = busy_q && !start_wait_q && head_q < written_q && !lookup_busy &&
       !(app_valid_q && head_q[CountW-1:1] == written_q[CountW-1:1]);
+
+  // An entry the appender writes in this cycle is requested from the
+  // appender, a cycle and a list read earlier
+  assign issue_bypass = busy_q && !start_wait_q && !lookup_busy && app_write && !read_valid_q &&
+      (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
   always_comb begin
@@ -231,7 +237,7 @@ module bsq_peeler_walk
       req_valid_q  <= 1'b0;
     end else begin
       read_valid_q <= issue_read;
-      req_valid_q  <= issue_start || read_valid_q;
+      req_valid_q  <= issue_start || issue_bypass || read_valid_q;
     end
   end
 
@@ -241,6 +247,7 @@ module bsq_peeler_walk
       read_half_q <= head_q[0];
     end
     if (issue_start) req_vtx_q <= start_vtx_i;
+    else if (issue_bypass) req_vtx_q <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
     else if (read_valid_q) req_vtx_q <= read_entry.vtx;
   end
 
@@ -456,7 +463,7 @@ module bsq_peeler_walk
         if (done_take_i) busy_q <= 1'b0;
         if (start_take_o) start_wait_q <= 1'b0;
         if (squash) head_q <= judge_q;
-        else if (issue_start || issue_read) head_q <= head_q + 1'b1;
+        else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
         if (accept) begin
           judge_q <= judge_q + 1'b1;
           tail_q  <= tail_q + CountW'(new_count);

@@ -25,8 +25,16 @@ module tb_peel;
     return int'(seed[62:32]);
   endfunction
 
+  // Windows draw from their own sequence, so they do not depend on timing
+  longint unsigned stim_seed = 64'h5eed_0f00_dead_0007;
+
+  function automatic int unsigned stim();
+    stim_seed = stim_seed * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return int'(stim_seed[62:32]);
+  endfunction
+
   function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : rnd() % n;
+    return (n == 0) ? 0 : stim() % n;
   endfunction
 
   function automatic bit chance(int unsigned ppm);
@@ -452,9 +460,9 @@ module tb_peel;
     bit basis;
     bit bottom;
     bit top;
-    basis = 1'(rnd());
-    bottom = 1'(rnd());
-    top = 1'(rnd());
+    basis = 1'(stim());
+    bottom = 1'(stim());
+    top = 1'(stim());
     w = new(d, basis, layers, commit, bottom, top, 40 + int'(below(20)));
     w.ws = ws;
     w.wt = wt;
@@ -475,6 +483,34 @@ module tb_peel;
       for (int r = 0; r < w.d; r++) begin
         for (int c = 0; c < w.d; c++) begin
           if (chance(erasure_ppm)) w.set_erased_frame(t, r, c);
+        end
+      end
+    end
+  endfunction
+
+  // Independent errors on every edge of the window: a space or time edge
+  // flips both ends, a boundary edge its one vertex
+  function automatic void fill_edges(bsq_window w, int error_ppm);
+    for (int t = 0; t < w.num_layers; t++) begin
+      for (int y = 0; y <= w.d; y++) begin
+        for (int x = 0; x < (w.d - 1) / 2; x++) begin
+          for (int s = 0; s < 6; s++) begin
+            slot_end_t e;
+            e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t, y, x, s);
+            // Each vertex pair is visited from its earlier end only
+            if (e.kind == EndNone || s == 0 || s == 1 || s == 4) continue;
+            if (!chance(error_ppm)) continue;
+            w.events[t][frame_bit(y, x)] ^= 1'b1;
+            if (e.kind == EndVertex) w.events[e.t][frame_bit(e.y, e.x)] ^= 1'b1;
+          end
+          // Boundary edges reached through the slots skipped above
+          for (int s = 0; s < 6; s += (s == 1) ? 3 : 1) begin
+            slot_end_t e;
+            if (s != 0 && s != 1 && s != 4) continue;
+            e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t, y, x, s);
+            if (e.kind == EndNone || e.kind == EndVertex) continue;
+            if (chance(error_ppm)) w.events[t][frame_bit(y, x)] ^= 1'b1;
+          end
         end
       end
     end
@@ -539,6 +575,9 @@ module tb_peel;
       run_window($sformatf("random d=%0d #%0d", d, i));
     end
   endtask
+
+  longint unsigned budget_max;
+  longint unsigned budget_sum;
 
   initial begin
     int chains;
@@ -644,6 +683,31 @@ module tb_peel;
       run_window($sformatf("dense #%0d", k));
     end
 
+    // Budget point: d = 17, C = B = 17, independent errors of 0.5 % on
+    // every edge, a random tenth of the edge output taken away, the label
+    // table and cluster table always ready and a tenth of the finds slow
+    budget_max = 0;
+    find_ready_pct = 100;
+    u_plane.aux_ready_pct = 100;
+    budget_sum = 0;
+    for (int k = 0; k < 20; k++) begin
+      longint unsigned cycles_before;
+      cur = new_window(17, 34, 17, 2, 2);
+      cur.open_bottom = 1'b1;
+      cur.open_top = 1'b1;
+      fill_edges(cur, 5_000);
+      cur.decode();
+      cycles_before = peel_cycles_sum;
+      run_window($sformatf("budget point #%0d", k));
+      $display("budget point #%0d: %0d peel cycles, %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d edges",
+               k, peel_cycles_sum - cycles_before, cur.label_first.size(), cur.pair_list.size(),
+               cur.work.peeled, cur.work.bfs_vertices, cur.edges.size());
+      if (peel_cycles_sum - cycles_before > budget_max) budget_max = peel_cycles_sum - cycles_before;
+      budget_sum += peel_cycles_sum - cycles_before;
+    end
+    find_ready_pct = 80;
+    u_plane.aux_ready_pct = 70;
+
     // Slow neighbours
     find_ready_pct = 30;
     edge_ready_pct = 30;
@@ -656,7 +720,8 @@ module tb_peel;
              windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
     $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d",
              largest_cluster, 2 * ListDepth, finds, ers_queries);
-    $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / windows);
+    $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / 64'(windows));
+    $display("peel cycles at the budget point: worst %0d, mean %0d", budget_max, budget_sum / 20);
     foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
     $display("sibling runs: %0d folded, %0d/%0d/%0d forwarded one/two/three ahead, %0d written",
              run_folded, run_forwarded[0], run_forwarded[1], run_forwarded[2], run_written);
