@@ -90,7 +90,6 @@ module bsq_peeler
     vtx_t       vtx;
     logic [2:0] slot;
     logic       bound;
-    logic       left;
   } pending_t;
 
   // Window fields the peel uses
@@ -150,7 +149,6 @@ module bsq_peeler
   logic [IndexW-1:0] bound_index;
   vtx_t bound_vtx;
   logic [2:0] bound_slot;
-  logic bound_left;
   logic hand_over;
 
   // Reverse pass
@@ -174,6 +172,8 @@ module bsq_peeler
   vtx_t pair_req_vtx_q;
   logic [1:0] pair_req_code_q;
   logic pair_back;
+  logic pair_read;
+  logic pair_keep;
   logic pair_live;
   logic [2:0] pair_slot;
 
@@ -318,7 +318,6 @@ module bsq_peeler
       .bound_index_o   (bound_index),
       .bound_vtx_o     (bound_vtx),
       .bound_slot_o    (bound_slot),
-      .bound_left_o    (bound_left),
       .busy_o          (walk_busy)
   );
 
@@ -368,6 +367,11 @@ module bsq_peeler
   assign pair_issue = state_q == StTail && pair_next_q < win_q.pairs &&
       32'(queue_used_q) + 32'(pair_flight_q) < EdgeDepth;
   assign pair_back = nbr_valid_i && state_q == StTail;
+
+  // A pair whose edge lies above the commit region is not looked at
+  assign pair_read = aux_rsp_valid_i && state_q == StTail;
+  assign pair_keep = pair_read &&
+      aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 &&
       nbr_rsp_i.center.label[2:0] < 3'd6;
 
@@ -390,8 +394,9 @@ module bsq_peeler
       pair_req_valid_q <= 1'b0;
     end else begin
       if (pair_issue && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
-      pair_flight_q <= pair_flight_q + RoomW'(pair_issue && aux_ready_i) - RoomW'(pair_back);
-      pair_req_valid_q <= aux_rsp_valid_i && state_q == StTail;
+      pair_flight_q <= pair_flight_q + RoomW'(pair_issue && aux_ready_i) - RoomW'(pair_back) -
+          RoomW'(pair_read && !pair_keep);
+      pair_req_valid_q <= pair_keep;
     end
   end
 
@@ -424,13 +429,13 @@ module bsq_peeler
     cand = '0;
     if (hand_over && walk_odd && bound_found) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: bound_vtx, slot: bound_slot, bound: 1'b1, left: bound_left};
+      cand = '{done: 1'b0, vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
     end else if (rev_edge_valid) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0, left: 1'b0};
+      cand = '{done: 1'b0, vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
     end else if (pair_back && pair_live) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0, left: 1'b0};
+      cand = '{done: 1'b0, vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
     end
   end
 
@@ -473,7 +478,8 @@ module bsq_peeler
       edge_o.kind = EdgeSpace;
       edge_o.row = head.slot[1] ? head.vtx.y : head.vtx.y - YW'(1);
       edge_o.col = head.slot[0] ? corner : corner - YW'(1);
-      edge_o.left_boundary = head.bound && head.left;
+      // Only a left end of a row has a left boundary through slot 0 or 2
+      edge_o.left_boundary = head.bound && !head.slot[0] && rho && head.vtx.x == '0;
     end else if (head.bound) begin
       edge_o.kind = (head.slot == 3'd4) ? EdgeTimeBelow : EdgeTimeAbove;
     end else begin
@@ -505,6 +511,8 @@ module bsq_peeler
 
   // Assertions
 `ifndef SYNTHESIS
+  // The queue pointers wrap by overflow
+  initial assert ((EdgeDepth & (EdgeDepth - 1)) == 0);
   a_edge_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(

@@ -98,16 +98,20 @@ module bsq_peeler_scan
     if (!rst_ni) begin
       next_label_q <= '0;
       outstanding_q <= '0;
-      started_q <= '0;
     end else if (begin_i) begin
       next_label_q <= '0;
       outstanding_q <= '0;
-      started_q <= '0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
       outstanding_q <= outstanding_q + CountW'(issue) - CountW'(answer);
-      if (claim) started_q[root] <= 1'b1;
     end
+  end
+
+  // The flags are cleared at the start of every window, before any answer
+  // reads them, so they take no reset
+  always_ff @(posedge clk_i) begin
+    if (begin_i) started_q <= '0;
+    else if (claim) started_q[root] <= 1'b1;
   end
 
   // Start queue, then one label table read per start

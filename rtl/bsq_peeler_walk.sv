@@ -71,7 +71,6 @@ module bsq_peeler_walk
     output logic            [   IndexW-1:0]                 bound_index_o,
     output vtx_t                                            bound_vtx_o,
     output logic            [          2:0]                 bound_slot_o,
-    output logic                                            bound_left_o,
     output logic                                            busy_o
 );
 
@@ -203,7 +202,6 @@ module bsq_peeler_walk
   logic [IndexW-1:0] bound_index_q;
   vtx_t bound_vtx_q;
   logic [2:0] bound_slot_q;
-  logic bound_left_q;
 
   // Requests: the start vertex first, then list entries in order. A word
   // the appender may write in this cycle is not read. A request issued in
@@ -268,7 +266,7 @@ module bsq_peeler_walk
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
   assign bound_wanted = odd_q && !bound_found_q;
 
-  // The left flag of a slot matters only for the boundary edge
+  // The left flag of a slot is not needed, the edge builder derives it
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int s = 0; s < 6; s++) begin
@@ -502,7 +500,6 @@ module bsq_peeler_walk
       bound_index_q <= judge_q[IndexW-1:0];
       bound_vtx_q   <= nbr_rsp_i.vtx;
       bound_slot_q  <= bound_slot;
-      bound_left_q  <= nbr_rsp_i.slot[bound_slot].left;
     end
   end
 
@@ -515,7 +512,6 @@ module bsq_peeler_walk
   assign bound_index_o = bound_index_q;
   assign bound_vtx_o = bound_vtx_q;
   assign bound_slot_o = bound_slot_q;
-  assign bound_left_o = bound_left_q;
   assign busy_o = busy_q;
 
   // Assertions

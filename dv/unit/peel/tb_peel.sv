@@ -692,16 +692,21 @@ module tb_peel;
     budget_sum = 0;
     for (int k = 0; k < 20; k++) begin
       longint unsigned cycles_before;
+      int tail_before;
+      int sent_before;
       cur = new_window(17, 34, 17, 2, 2);
       cur.open_bottom = 1'b1;
       cur.open_top = 1'b1;
       fill_edges(cur, 5_000);
       cur.decode();
       cycles_before = peel_cycles_sum;
+      tail_before = phase_seen[PhaseTail];
+      sent_before = sent_back;
       run_window($sformatf("budget point #%0d", k));
-      $display("budget point #%0d: %0d peel cycles, %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d edges",
-               k, peel_cycles_sum - cycles_before, cur.label_first.size(), cur.pair_list.size(),
-               cur.work.peeled, cur.work.bfs_vertices, cur.edges.size());
+      $display("budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
+               k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
+               cur.label_first.size(), cur.pair_list.size(), cur.work.peeled,
+               cur.work.bfs_vertices, sent_back - sent_before, cur.edges.size());
       if (peel_cycles_sum - cycles_before > budget_max) budget_max = peel_cycles_sum - cycles_before;
       budget_sum += peel_cycles_sum - cycles_before;
     end
