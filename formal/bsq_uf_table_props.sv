@@ -51,8 +51,10 @@ module bsq_uf_table_props
   uf_find_rsp_t                     peel_rsp;
   logic          [ClusterSizeW-1:0] active_count;
 
+  // Every label in one word, so that every read meets the writes ahead of it
   bsq_uf_table #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .Interleave(1'b0)
   ) u_table (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -99,23 +101,22 @@ module bsq_uf_table_props
       .rsp_valid_i(merge_rsp_valid_o || (|find_rsp_valid_o) || peel_find_rsp_valid_o),
       .alloc_rsp_valid_i(alloc_rsp_valid_o),
       .alloc_rsp_i(alloc_rsp_o),
-      .alloc_write_i(done && s4_op_q.kind == OpAlloc && !s4_op_q.full),
-      .alloc_label_i(label_t'(s4_op_q.lane[0].label)),
-      .par_wr_en_i(par_wr_en),
-      .par_wr_addr_i(par_wr_addr),
-      .par_wr_data_i(par_wr_data),
-      .attr_wr_en_i(attr_wr_en),
-      .attr_wr_addr_i(attr_wr_addr),
-      .attr_wr_data_i(attr_wr_data),
-      .exec_live_i(s4_live),
+      .alloc_write_i(done && s3_op_q.kind == OpAlloc && !s3_op_q.full),
+      .alloc_label_i(label_t'(s3_op_q.lane[0].label)),
+      .par_wr_en_i(par_wr.en),
+      .par_wr_label_i(par_wr.label),
+      .par_wr_value_i(par_wr.value),
+      .attr_wr_en_i(attr_wr.en),
+      .attr_wr_label_i(attr_wr.label),
+      .attr_wr_value_i(attr_wr.value),
+      .exec_live_i(s3_live),
       .exec_round_i(go_round),
-      .exec_root_merge_i(s4_live && s4_op_q.kind == OpMerge && &self_root && &s4_root_q && !(|stale)),
-      .exec_valid_i({s4_op_q.lane[1].valid, s4_op_q.lane[0].valid}),
-      .exec_carrier_i({s4_op_q.lane[1].carrier, s4_op_q.lane[0].carrier}),
-      .exec_label_i({label_t'(s4_op_q.lane[1].label), label_t'(s4_op_q.lane[0].label)}),
-      .exec_parent_i({label_t'(s4_parent_q[1]), label_t'(s4_parent_q[0])}),
-      .exec_word_i(s4_word_q),
-      .exec_attr_word_i(s4_attr_word_q),
+      .exec_root_merge_i(s3_live && s3_op_q.kind == OpMerge && &s3_root_q && !(|stale) &&
+                         !(|s3_dirty_q)),
+      .exec_ok_i({2{s3_op_q.kind != OpAlloc}} &
+                 {s3_op_q.lane[1].valid && lane_ok[1], s3_op_q.lane[0].valid && lane_ok[0]}),
+      .exec_parent_i({label_t'(s3_parent_q[1]), label_t'(s3_parent_q[0])}),
+      .exec_attr_i(attr),
       .active_count_i(active_count_o)
   );
 

@@ -3,59 +3,49 @@ module bsq_uf_table_shadow
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    parameter int unsigned ParentWordW = 4 * int'(Cfg.label_w),
-    parameter int unsigned AttrWordW = 4 * $bits(uf_attr_t),
-    parameter int unsigned WordAddrW = int'(Cfg.label_w) - 2
+    parameter int unsigned LabelW = int'(Cfg.label_w)
 ) (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic                                              clear_i,
-    input logic                                              alloc_accept_i,
-    input uf_alloc_req_t                                     alloc_i,
-    input logic                                              update_accept_i,
-    input uf_update_t                                        update_i,
-    input logic                                              rsp_accept_i,
-    input logic                                              rsp_valid_i,
-    input logic                                              alloc_rsp_valid_i,
-    input uf_alloc_rsp_t                                     alloc_rsp_i,
-    input logic                                              alloc_write_i,
-    input label_t                                            alloc_label_i,
-    input logic                                              par_wr_en_i,
-    input logic          [   WordAddrW-1:0]                  par_wr_addr_i,
-    input logic          [ ParentWordW-1:0]                  par_wr_data_i,
-    input logic                                              attr_wr_en_i,
-    input logic          [   WordAddrW-1:0]                  attr_wr_addr_i,
-    input logic          [   AttrWordW-1:0]                  attr_wr_data_i,
-    input logic                                              exec_live_i,
-    input logic                                              exec_round_i,
-    input logic                                              exec_root_merge_i,
-    input logic          [             1:0]                  exec_valid_i,
-    input logic          [             1:0]                  exec_carrier_i,
-    input label_t        [             1:0]                  exec_label_i,
-    input label_t        [             1:0]                  exec_parent_i,
-    input logic          [             1:0][ParentWordW-1:0] exec_word_i,
-    input logic          [             1:0][  AttrWordW-1:0] exec_attr_word_i,
-    input logic          [ClusterSizeW-1:0]                  active_count_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             clear_i,
+    input logic                             alloc_accept_i,
+    input uf_alloc_req_t                    alloc_i,
+    input logic                             update_accept_i,
+    input uf_update_t                       update_i,
+    input logic                             rsp_accept_i,
+    input logic                             rsp_valid_i,
+    input logic                             alloc_rsp_valid_i,
+    input uf_alloc_rsp_t                    alloc_rsp_i,
+    input logic                             alloc_write_i,
+    input label_t                           alloc_label_i,
+    input logic                             par_wr_en_i,
+    input logic          [      LabelW-1:0] par_wr_label_i,
+    input logic          [      LabelW-1:0] par_wr_value_i,
+    input logic                             attr_wr_en_i,
+    input logic          [      LabelW-1:0] attr_wr_label_i,
+    input uf_attr_t                         attr_wr_value_i,
+    input logic                             exec_live_i,
+    input logic                             exec_round_i,
+    input logic                             exec_root_merge_i,
+    input logic          [             1:0] exec_ok_i,
+    input label_t        [             1:0] exec_parent_i,
+    input uf_attr_t      [             1:0] exec_attr_i,
+    input logic          [ClusterSizeW-1:0] active_count_i
 );
 
   localparam int unsigned Labels = int'(Cfg.cluster_cap);
-  localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned CountW = LabelWMax + 1;
-  localparam int unsigned AttrW = $bits(uf_attr_t);
 
-  // Store contents, decoded from the whole-word writes of the table
+  // Store contents, from the label writes of the table
   label_t   parent [Labels];
   uf_attr_t attr   [Labels];
   logic     written[Labels];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned index = 0; index < Labels; index++) begin
-      if (par_wr_en_i && par_wr_addr_i == WordAddrW'(index >> 2)) begin
-        parent[index] <= label_t'(par_wr_data_i[(index%4)*LabelW+:LabelW]);
-      end
-      if (attr_wr_en_i && attr_wr_addr_i == WordAddrW'(index >> 2)) begin
-        attr[index] <= attr_wr_data_i[(index%4)*AttrW+:AttrW];
-      end
+      if (par_wr_en_i && par_wr_label_i == LabelW'(index))
+        parent[index] <= label_t'(par_wr_value_i);
+      if (attr_wr_en_i && attr_wr_label_i == LabelW'(index)) attr[index] <= attr_wr_value_i;
     end
   end
 
@@ -152,24 +142,20 @@ module bsq_uf_table_shadow
     end
   end
 
-  // Words held by the execute stage equal the store, slot by written slot
-  logic [1:0] parent_word_ok;
-  logic [1:0] attr_word_ok;
+  // A lane that the execute stage takes as finished holds a root of the
+  // store and that root's current attributes
+  logic [1:0] root_ok;
+  logic [1:0] attr_ok;
 
   always_comb begin
     for (int side = 0; side < 2; side++) begin
-      parent_word_ok[side] = 1'b1;
-      attr_word_ok[side]   = 1'b1;
+      root_ok[side] = 1'b1;
+      attr_ok[side] = 1'b1;
       for (int unsigned index = 0; index < Labels; index++) begin
-        if (exec_live_i && exec_valid_i[side] && written[index] &&
-            exec_label_i[side][LabelWMax-1:2] == label_t'(index >> 2) &&
-            label_t'(exec_word_i[side][(index%4)*LabelW+:LabelW]) != parent[index]) begin
-          parent_word_ok[side] = 1'b0;
-        end
-        if (exec_live_i && exec_valid_i[side] && !exec_carrier_i[side] && written[index] &&
-            exec_parent_i[side][LabelWMax-1:2] == label_t'(index >> 2) &&
-            exec_attr_word_i[side][(index%4)*AttrW+:AttrW] != attr[index]) begin
-          attr_word_ok[side] = 1'b0;
+        if (exec_live_i && exec_ok_i[side] && written[index] &&
+            exec_parent_i[side] == label_t'(index)) begin
+          if (parent[index] != label_t'(index)) root_ok[side] = 1'b0;
+          if (exec_attr_i[side] != attr[index]) attr_ok[side] = 1'b0;
         end
       end
     end
@@ -191,10 +177,10 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) !rst_ni || !quiet || root_parity == total_parity_q);
   a_active_count :
   assert property (@(posedge clk_i) !rst_ni || !quiet || root_active == active_count_i);
-  a_parent_word_current :
-  assert property (@(posedge clk_i) !rst_ni || &parent_word_ok);
-  a_attr_word_current :
-  assert property (@(posedge clk_i) !rst_ni || &attr_word_ok);
+  a_root_current :
+  assert property (@(posedge clk_i) !rst_ni || &root_ok);
+  a_attr_current :
+  assert property (@(posedge clk_i) !rst_ni || &attr_ok);
   a_root_merge_no_round :
   assert property (@(posedge clk_i) !rst_ni || !exec_root_merge_i || !exec_round_i);
 
@@ -213,13 +199,12 @@ module bsq_uf_table_shadow
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_write_i |-> CountW'(alloc_label_i) < accepted_q);
   for (genvar side = 0; side < 2; side++) begin : g_side
-    s_parent_word_current :
+    s_root_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     exec_live_i && exec_valid_i[side] |-> parent_word_ok[side]);
-    s_attr_word_current :
+                     exec_live_i && exec_ok_i[side] |-> root_ok[side]);
+    s_attr_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     exec_live_i && exec_valid_i[side] && !exec_carrier_i[side] |->
-                     attr_word_ok[side]);
+                     exec_live_i && exec_ok_i[side] |-> attr_ok[side]);
   end
 `endif
 

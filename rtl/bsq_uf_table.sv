@@ -1,13 +1,17 @@
 // Cluster table of the decode engine: union-find over the cluster labels of a
 // window. Parents and root attributes sit in register files, four labels a
-// word and two lockstep copies each, with a root flag per label in flops. Every
-// operation takes the same five stages (parent read, root flag and attribute
-// read, execute in order), and one whose parent is not a root goes round again
-// with the younger operations following it round as ghosts, so order is kept.
+// word, two lockstep copies each, written one label at a time by bit mask, with
+// a root flag per label in flops. Every operation takes the same four stages
+// (parent read, attribute read, root flag, execute in order), and one whose
+// parent is not yet its root goes round again with the younger operations
+// following it round as ghosts, so answers keep their order.
 module bsq_uf_table
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
+    // Neighbouring labels in different words, so that the operations of one
+    // region of the lattice rarely meet a write to the word they read
+    parameter bit Interleave = 1'b1,
     parameter type alloc_req_t = uf_alloc_req_t,
     parameter type alloc_rsp_t = uf_alloc_rsp_t,
     parameter type find_req_t = uf_find_req_t,
@@ -70,6 +74,7 @@ module bsq_uf_table
 
   localparam entry_t Capacity = entry_t'(Cfg.cluster_cap);
   typedef logic [WordAddrW-1:0] word_addr_t;
+  typedef logic [WordSlotW-1:0] slot_t;
   typedef logic [ParentWordW-1:0] parent_word_t;
   typedef logic [AttrWordW-1:0] attr_word_t;
 
@@ -82,18 +87,18 @@ module bsq_uf_table
     OpFindUpdate
   } op_e;
 
+  // A lane walks from its original label towards the root
   typedef struct packed {
     logic   valid;
-    logic   carrier;
     entry_t label;
     entry_t orig;
   } lane_t;
 
   typedef struct packed {
-    logic add_size;
-    logic flip_parity;
-    logic set_boundary;
-    logic set_commit;
+    logic [1:0] add_size;
+    logic       flip_parity;
+    logic       set_boundary;
+    logic       set_commit;
   } change_t;
 
   // An allocation carries its attributes where other operations carry tags
@@ -116,36 +121,35 @@ module bsq_uf_table
     logic              full;
   } op_t;
 
-  // Word and slot pickers see whole labels
+  // One label written, as the register files take it and as later reads see it
+  typedef struct packed {
+    logic   en;
+    entry_t label;
+    entry_t value;
+  } par_write_t;
+
+  typedef struct packed {
+    logic   en;
+    entry_t label;
+    attr_t  value;
+  } attr_write_t;
+
+  // Word and slot of a label
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic word_addr_t word_of(entry_t label);
-    return label[LabelW-1:WordSlotW];
+    return Interleave ? label[WordAddrW-1:0] : label[LabelW-1:WordSlotW];
   endfunction
 
-  function automatic logic [WordSlotW-1:0] slot_of(entry_t label);
-    return label[WordSlotW-1:0];
+  function automatic slot_t slot_of(entry_t label);
+    return Interleave ? label[LabelW-1:WordAddrW] : label[WordSlotW-1:0];
   endfunction
 
   function automatic entry_t parent_in(parent_word_t word, entry_t label);
     return word[slot_of(label)*LabelW+:LabelW];
   endfunction
 
-  function automatic parent_word_t parent_put(parent_word_t word, entry_t label, entry_t value);
-    parent_word_t result;
-    result = word;
-    result[slot_of(label)*LabelW+:LabelW] = value;
-    return result;
-  endfunction
-
   function automatic attr_t attr_in(attr_word_t word, entry_t label);
     return word[slot_of(label)*AttrW+:AttrW];
-  endfunction
-
-  function automatic attr_word_t attr_put(attr_word_t word, entry_t label, attr_t value);
-    attr_word_t result;
-    result = word;
-    result[slot_of(label)*AttrW+:AttrW] = value;
-    return result;
   endfunction
 
   function automatic logic active(attr_t attr);
@@ -153,66 +157,46 @@ module bsq_uf_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Writes of the execute stage, seen by every earlier stage
-  logic         par_wr_en;
-  word_addr_t   par_wr_addr;
-  parent_word_t par_wr_data;
-  logic         attr_wr_en;
-  word_addr_t   attr_wr_addr;
-  attr_word_t   attr_wr_data;
-
-  // A held word takes the write of its own address, so it is never stale
-  function automatic parent_word_t parent_snoop(parent_word_t word, entry_t label);
-    return (par_wr_en && par_wr_addr == word_of(label)) ? par_wr_data : word;
-  endfunction
-
-  function automatic attr_word_t attr_snoop(attr_word_t word, entry_t label);
-    return (attr_wr_en && attr_wr_addr == word_of(label)) ? attr_wr_data : word;
-  endfunction
-
   // Pipeline state
-  logic                     s1_valid_q;
-  logic                     s1_ghost_q;
-  op_t                      s1_op_q;
-  logic         [Lanes-1:0] s1_fresh_q;
-  logic         [Lanes-1:0] s1_bypass_q;
-  parent_word_t             s1_bypass_word_q;
-  logic                     s2_valid_q;
-  logic                     s2_ghost_q;
-  op_t                      s2_op_q;
-  entry_t       [Lanes-1:0] s2_parent_q;
-  logic         [Lanes-1:0] s2_fresh_q;
-  parent_word_t [Lanes-1:0] s2_word_q;
-  logic                     s3_valid_q;
-  logic                     s3_ghost_q;
-  op_t                      s3_op_q;
-  entry_t       [Lanes-1:0] s3_parent_q;
-  parent_word_t [Lanes-1:0] s3_word_q;
-  logic         [Lanes-1:0] s3_root_q;
-  logic         [Lanes-1:0] s3_bypass_q;
-  attr_word_t               s3_bypass_word_q;
-  logic                     s4_valid_q;
-  logic                     s4_ghost_q;
-  op_t                      s4_op_q;
-  entry_t       [Lanes-1:0] s4_parent_q;
-  parent_word_t [Lanes-1:0] s4_word_q;
-  logic         [Lanes-1:0] s4_root_q;
-  attr_word_t   [Lanes-1:0] s4_attr_word_q;
-  logic                     recirc_valid_q;
-  op_t                      recirc_q;
-  logic                     flush;
-  op_t                      round_op;
+  logic                    s1_valid_q;
+  logic                    s1_ghost_q;
+  op_t                     s1_op_q;
+  logic                    s2_valid_q;
+  logic                    s2_ghost_q;
+  op_t                     s2_op_q;
+  entry_t      [Lanes-1:0] s2_parent_q;
+  logic        [Lanes-1:0] s2_fresh_q;
+  logic        [Lanes-1:0] s2_dirty_q;
+  logic                    s3_valid_q;
+  logic                    s3_ghost_q;
+  op_t                     s3_op_q;
+  entry_t      [Lanes-1:0] s3_parent_q;
+  logic        [Lanes-1:0] s3_root_q;
+  logic        [Lanes-1:0] s3_dirty_q;
+  attr_t       [Lanes-1:0] s3_attr_q;
+  logic                    recirc_valid_q;
+  op_t                     recirc_q;
+  logic                    flush;
+  op_t                     round_op;
+  par_write_t              par_wr;
+  logic                    par_wr_live_q;
+  entry_t                  par_wr_label_q;
+  entry_t                  par_wr_value_q;
+  attr_write_t             attr_wr;
+  logic                    attr_wr_live_q;
+  entry_t                  attr_wr_label_q;
+  attr_t                   attr_wr_value_q;
 
   // Requests. Every ready is the same flop state, so the engine may offer
   // one kind of request a cycle, or an update with a lane-0 find.
-  entry_t                   next_label_q;
-  logic                     open;
-  logic                     in_valid;
-  op_t                      in_op;
-  entry_t                   in_label_a;
-  entry_t                   in_label_b;
+  entry_t                  next_label_q;
+  logic                    open;
+  logic                    in_valid;
+  op_t                     in_op;
+  entry_t                  in_label_a;
+  entry_t                  in_label_b;
 
-  assign open = !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q && !s4_ghost_q;
+  assign open = !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q;
 
   // Lane labels as and-or of the offered requests, which are one-hot, so
   // the parent read address is a short path from the request ports
@@ -283,59 +267,77 @@ module bsq_uf_table
     end
   end
 
-  // Issue: a round trip first, then a new request
+  // Stage 0: a round trip first, then a new request, reads its parent words
   logic                     s0_valid;
   op_t                      s0_op;
-  logic         [Lanes-1:0] s0_fresh;
   logic         [Lanes-1:0] par_rd_en;
   word_addr_t   [Lanes-1:0] par_rd_addr;
   parent_word_t [Lanes-1:0] par_rd_data;
 
-  // An allocation still ahead has not written its self pointer or root flag
-  // yet, so a lane naming its label takes the label as its own root
+  always_comb begin
+    s0_valid = recirc_valid_q || (open && in_valid);
+    s0_op    = recirc_valid_q ? recirc_q : in_op;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      par_rd_en[lane]   = s0_valid && s0_op.kind != OpAlloc && s0_op.lane[lane].valid;
+      par_rd_addr[lane] = word_of(s0_op.lane[lane].label);
+    end
+  end
+
+  // Stage 1: parent out of the word, attribute read of the parent.
+  // An allocation still ahead has not written its self pointer yet, so a lane
+  // naming its label takes the label as its own root (fresh). The write of
+  // the cycle of the read is in par_wr_q: its own label is taken from it, and
+  // any other label of that word reads as undefined, so the lane goes round.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fresh_in(logic valid, logic ghost, op_t op, entry_t label);
     return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    s0_valid = recirc_valid_q || (open && in_valid);
-    s0_op    = recirc_valid_q ? recirc_q : in_op;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      par_rd_en[lane] = s0_valid && s0_op.lane[lane].valid;
-      par_rd_addr[lane] = word_of(s0_op.lane[lane].label);
-      s0_fresh[lane] = fresh_in(s1_valid_q, s1_ghost_q, s1_op_q, s0_op.lane[lane].label) ||
-          fresh_in(s2_valid_q, s2_ghost_q, s2_op_q, s0_op.lane[lane].label) ||
-          fresh_in(s3_valid_q, s3_ghost_q, s3_op_q, s0_op.lane[lane].label);
-    end
-  end
-
-  // Stage 1: parent word
-  parent_word_t [Lanes-1:0] s1_word;
-  entry_t       [Lanes-1:0] s1_parent;
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      s1_word[lane]   = s1_bypass_q[lane] ? s1_bypass_word_q : par_rd_data[lane];
-      s1_parent[lane] = parent_in(s1_word[lane], s1_op_q.lane[lane].label);
-      if (s1_fresh_q[lane] || s1_op_q.kind == OpAlloc) s1_parent[lane] = s1_op_q.lane[lane].label;
-    end
-  end
-
-  // Stage 2: root flag and attribute word of the parent
-  logic       [Lanes-1:0] s2_root;
+  entry_t     [Lanes-1:0] s1_parent;
+  logic       [Lanes-1:0] s1_fresh;
+  logic       [Lanes-1:0] s1_dirty;
   logic       [Lanes-1:0] attr_rd_en;
   word_addr_t [Lanes-1:0] attr_rd_addr;
   attr_word_t [Lanes-1:0] attr_rd_data;
-  logic                   flag_write;
-  logic                   flag_value;
-  entry_t                 flag_label;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      attr_rd_en[lane]   = s2_valid_q && s2_op_q.lane[lane].valid && !s2_op_q.lane[lane].carrier;
-      attr_rd_addr[lane] = word_of(s2_parent_q[lane]);
+      automatic entry_t label = s1_op_q.lane[lane].label;
+      automatic logic   own = par_wr_live_q && par_wr_label_q == label;
+      automatic logic   met = par_wr_live_q && word_of(par_wr_label_q) == word_of(label);
+      s1_fresh[lane] = fresh_in(s2_valid_q, s2_ghost_q, s2_op_q, label) ||
+          fresh_in(s3_valid_q, s3_ghost_q, s3_op_q, label);
+      s1_parent[lane] = parent_in(par_rd_data[lane], label);
+      if (own) s1_parent[lane] = par_wr_value_q;
+      if (s1_fresh[lane] || s1_op_q.kind == OpAlloc) s1_parent[lane] = label;
+      s1_dirty[lane] = met && !own && !s1_fresh[lane] && s1_op_q.kind != OpAlloc;
+      attr_rd_en[lane] = s1_valid_q && s1_op_q.kind != OpAlloc && s1_op_q.lane[lane].valid;
+      attr_rd_addr[lane] = word_of(s1_parent[lane]);
+    end
+  end
+
+  // Stage 2: attribute out of the word, root flag of the parent. The
+  // attribute write of the cycle of the read is handled as in stage 1.
+  logic   [Lanes-1:0] s2_root;
+  attr_t  [Lanes-1:0] s2_attr;
+  logic   [Lanes-1:0] s2_dirty;
+  logic               flag_write;
+  logic               flag_value;
+  entry_t             flag_label;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic logic own = attr_wr_live_q && attr_wr_label_q == s2_parent_q[lane];
+      automatic
+      logic
+      met = attr_wr_live_q && word_of(
+          attr_wr_label_q
+      ) == word_of(
+          s2_parent_q[lane]
+      );
+      s2_attr[lane]  = own ? attr_wr_value_q : attr_in(attr_rd_data[lane], s2_parent_q[lane]);
+      s2_dirty[lane] = s2_dirty_q[lane] || (met && !own && s2_op_q.kind != OpAlloc);
     end
   end
 
@@ -353,16 +355,21 @@ module bsq_uf_table
       .root_o       (s2_root)
   );
 
-  // Stage 3: attribute word
-  attr_word_t [Lanes-1:0] s3_attr_word;
+  // Register files, written one label at a time
+  parent_word_t par_wr_data;
+  parent_word_t par_wr_mask;
+  attr_word_t   attr_wr_data;
+  attr_word_t   attr_wr_mask;
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      s3_attr_word[lane] = s3_bypass_q[lane] ? s3_bypass_word_q : attr_rd_data[lane];
-    end
+    par_wr_data = {Slots{par_wr.value}};
+    attr_wr_data = {Slots{attr_wr.value}};
+    par_wr_mask = '0;
+    attr_wr_mask = '0;
+    par_wr_mask[slot_of(par_wr.label)*LabelW+:LabelW] = '1;
+    attr_wr_mask[slot_of(attr_wr.label)*AttrW+:AttrW] = '1;
   end
 
-  // Register files
   for (genvar copy = 0; copy < Lanes; copy++) begin : g_copy
     bsq_ram_1r1w #(
         .Depth(Words),
@@ -373,10 +380,10 @@ module bsq_uf_table
         .rd_en_i  (par_rd_en[copy]),
         .rd_addr_i(par_rd_addr[copy]),
         .rd_data_o(par_rd_data[copy]),
-        .wr_en_i  (par_wr_en),
-        .wr_addr_i(par_wr_addr),
+        .wr_en_i  (par_wr.en),
+        .wr_addr_i(word_of(par_wr.label)),
         .wr_data_i(par_wr_data),
-        .wr_mask_i('1)
+        .wr_mask_i(par_wr_mask)
     );
 
     bsq_ram_1r1w #(
@@ -388,69 +395,59 @@ module bsq_uf_table
         .rd_en_i  (attr_rd_en[copy]),
         .rd_addr_i(attr_rd_addr[copy]),
         .rd_data_o(attr_rd_data[copy]),
-        .wr_en_i  (attr_wr_en),
-        .wr_addr_i(attr_wr_addr),
+        .wr_en_i  (attr_wr.en),
+        .wr_addr_i(word_of(attr_wr.label)),
         .wr_data_i(attr_wr_data),
-        .wr_mask_i('1)
+        .wr_mask_i(attr_wr_mask)
     );
   end
 
-  // Stage 4: execute in order
-  typedef struct packed {
-    logic   valid;
-    entry_t label;
-  } loser_t;
-
-  loser_t [1:0] loser_q;
-  logic s4_live;
-  attr_t [Lanes-1:0] attr;
-  logic [Lanes-1:0] stale;
-  logic [Lanes-1:0] lane_ok;
-  logic [Lanes-1:0] self_root;
-  logic carrier_a;
-  logic carrier_b;
-  logic same_root;
-  logic a_wins;
-  logic win_lane;
-  logic lose_lane;
-  entry_t winner;
-  entry_t loser;
-  attr_t merged;
-  attr_t updated;
-  attr_t find_attr;
-  logic go_round;
-  logic done;
-  logic joined;
-  logic compress;
-  logic compress_lane;
-  logic par_lane;
-  entry_t par_value;
-  logic attr_lane;
-  attr_t attr_value;
-  logic [ClusterSizeW-1:0] active_q;
-  logic [ClusterSizeW-1:0] active_next;
+  // Stage 3: execute in order
+  // Loser of the union executed while the operation now here read its flags
+  logic                      loser_valid_q;
+  entry_t                    loser_label_q;
+  logic                      s3_live;
+  attr_t  [       Lanes-1:0] attr;
+  logic   [       Lanes-1:0] stale;
+  logic   [       Lanes-1:0] lane_ok;
+  logic   [       Lanes-1:0] walked;
+  logic                      same_root;
+  logic                      a_wins;
+  logic                      win_lane;
+  logic                      lose_lane;
+  entry_t                    winner;
+  entry_t                    loser;
+  attr_t                     merged;
+  attr_t                     updated;
+  attr_t                     find_attr;
+  logic                      go_round;
+  logic                      done;
+  logic                      joined;
+  logic                      compress;
+  logic                      compress_lane;
+  logic   [ClusterSizeW-1:0] active_q;
+  logic   [ClusterSizeW-1:0] active_next;
 
   always_comb begin
-    s4_live = s4_valid_q && !s4_ghost_q;
+    s3_live = s3_valid_q && !s3_ghost_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      attr[lane] = attr_in(s4_attr_word_q[lane], s4_parent_q[lane]);
-      stale[lane] = (loser_q[0].valid && loser_q[0].label == s4_parent_q[lane]) ||
-          (loser_q[1].valid && loser_q[1].label == s4_parent_q[lane]);
-      lane_ok[lane] = !s4_op_q.lane[lane].valid || s4_op_q.lane[lane].carrier ||
-          (s4_root_q[lane] && !stale[lane]);
-      self_root[lane] = s4_parent_q[lane] == s4_op_q.lane[lane].label;
+      // The write of the cycle after the read reaches the register file too late
+      attr[lane] = s3_attr_q[lane];
+      if (attr_wr_live_q && attr_wr_label_q == s3_parent_q[lane]) attr[lane] = attr_wr_value_q;
+      stale[lane] = loser_valid_q && loser_label_q == s3_parent_q[lane];
+      lane_ok[lane] = !s3_op_q.lane[lane].valid ||
+          (s3_root_q[lane] && !stale[lane] && !s3_dirty_q[lane]);
+      walked[lane] = s3_op_q.lane[lane].valid && s3_op_q.lane[lane].label != s3_op_q.lane[lane].orig;
     end
-    carrier_a = s4_op_q.lane[LaneA].valid && s4_op_q.lane[LaneA].carrier;
-    carrier_b = s4_op_q.lane[LaneB].valid && s4_op_q.lane[LaneB].carrier;
 
     // Union by size, the smaller root label on a tie
-    same_root = s4_parent_q[LaneA] == s4_parent_q[LaneB];
+    same_root = s3_parent_q[LaneA] == s3_parent_q[LaneB];
     a_wins = attr[LaneA].size > attr[LaneB].size ||
-        (attr[LaneA].size == attr[LaneB].size && s4_parent_q[LaneA] < s4_parent_q[LaneB]);
+        (attr[LaneA].size == attr[LaneB].size && s3_parent_q[LaneA] < s3_parent_q[LaneB]);
     win_lane = !a_wins;
     lose_lane = a_wins;
-    winner = s4_parent_q[win_lane];
-    loser = s4_parent_q[lose_lane];
+    winner = s3_parent_q[win_lane];
+    loser = s3_parent_q[lose_lane];
     merged = '{
         size: attr[LaneA].size + attr[LaneB].size,
         parity: attr[LaneA].parity ^ attr[LaneB].parity,
@@ -460,92 +457,71 @@ module bsq_uf_table
 
     // Updates name lane b, and a find beside one sees it
     updated = attr[LaneB];
-    updated.size = attr[LaneB].size + ClusterSizeW'(s4_op_q.info.request.change.add_size);
-    updated.parity = attr[LaneB].parity ^ s4_op_q.info.request.change.flip_parity;
-    updated.boundary = attr[LaneB].boundary | s4_op_q.info.request.change.set_boundary;
-    updated.commit = attr[LaneB].commit | s4_op_q.info.request.change.set_commit;
+    updated.size = attr[LaneB].size + ClusterSizeW'(s3_op_q.info.request.change.add_size);
+    updated.parity = attr[LaneB].parity ^ s3_op_q.info.request.change.flip_parity;
+    updated.boundary = attr[LaneB].boundary | s3_op_q.info.request.change.set_boundary;
+    updated.commit = attr[LaneB].commit | s3_op_q.info.request.change.set_commit;
     find_attr = attr[LaneA];
-    if (s4_op_q.kind == OpFindUpdate && same_root) find_attr = updated;
+    if (s3_op_q.kind == OpFindUpdate && same_root) find_attr = updated;
 
-    // A loser must be the label that was read, since its parent word is the
-    // one held; otherwise the merge goes round once to read it.
-    go_round = 1'b0;
-    if (s4_live && s4_op_q.kind != OpAlloc) begin
-      go_round = !(&lane_ok) || (s4_op_q.kind == OpMerge && !same_root && !self_root[lose_lane]);
+    go_round = s3_live && s3_op_q.kind != OpAlloc && !(&lane_ok);
+    done = s3_live && !go_round;
+    joined = s3_op_q.kind == OpMerge && !same_root;
+
+    // A lane that went round points its original label at the root. Merges
+    // write the loser's parent instead, so their chains wait for a find.
+    compress_lane = !walked[LaneA];
+    compress = s3_op_q.kind != OpAlloc && s3_op_q.kind != OpMerge && (|walked);
+
+    par_wr = '{
+        en: 1'b0,
+        label: s3_op_q.lane[compress_lane].orig,
+        value: s3_parent_q[compress_lane]
+    };
+    attr_wr = '{en: 1'b0, label: s3_parent_q[LaneB], value: updated};
+    if (s3_op_q.kind == OpAlloc) begin
+      par_wr.label  = s3_op_q.lane[LaneA].label;
+      par_wr.value  = s3_op_q.lane[LaneA].label;
+      attr_wr.label = s3_op_q.lane[LaneA].label;
+      attr_wr.value = s3_op_q.info.attr;
+    end else if (s3_op_q.kind == OpMerge) begin
+      par_wr.label  = loser;
+      par_wr.value  = winner;
+      attr_wr.label = winner;
+      attr_wr.value = merged;
     end
-    done = s4_live && !go_round;
-    joined = s4_op_q.kind == OpMerge && !same_root;
-    compress = carrier_a || carrier_b;
-    compress_lane = carrier_b;
 
-    // One lane's held word is written back per store: the allocated label,
-    // the merge loser or the compressed label, and for the attributes the
-    // allocated label, the survivor or the updated root
-    par_lane = compress_lane;
-    par_value = s4_parent_q[!compress_lane];
-    attr_lane = 1'(LaneB);
-    attr_value = updated;
-    if (s4_op_q.kind == OpAlloc) begin
-      par_lane   = 1'(LaneA);
-      par_value  = s4_op_q.lane[LaneA].label;
-      attr_lane  = 1'(LaneA);
-      attr_value = s4_op_q.info.attr;
-    end else if (s4_op_q.kind == OpMerge) begin
-      par_lane   = lose_lane;
-      par_value  = winner;
-      attr_lane  = win_lane;
-      attr_value = merged;
-    end
-    par_wr_addr = word_of(s4_op_q.lane[par_lane].label);
-    par_wr_data = parent_put(s4_word_q[par_lane], s4_op_q.lane[par_lane].label, par_value);
-    attr_wr_addr = word_of(s4_parent_q[attr_lane]);
-    attr_wr_data = attr_put(s4_attr_word_q[attr_lane], s4_parent_q[attr_lane], attr_value);
-
-    par_wr_en = 1'b0;
-    attr_wr_en = 1'b0;
     flag_write = 1'b0;
-    flag_value = s4_op_q.kind == OpAlloc;
-    flag_label = s4_op_q.kind == OpAlloc ? s4_op_q.lane[LaneA].label : loser;
+    flag_value = s3_op_q.kind == OpAlloc;
+    flag_label = s3_op_q.kind == OpAlloc ? s3_op_q.lane[LaneA].label : loser;
     if (done) begin
-      unique case (s4_op_q.kind)
+      unique case (s3_op_q.kind)
         OpAlloc: begin
-          par_wr_en  = !s4_op_q.full;
-          attr_wr_en = !s4_op_q.full;
-          flag_write = !s4_op_q.full;
+          par_wr.en  = !s3_op_q.full;
+          attr_wr.en = !s3_op_q.full;
+          flag_write = !s3_op_q.full;
         end
         OpMerge: begin
-          par_wr_en  = joined;
-          attr_wr_en = joined;
+          par_wr.en  = joined;
+          attr_wr.en = joined;
           flag_write = joined;
         end
-        OpUpdate, OpFindUpdate: attr_wr_en = 1'b1;
-        default: ;
+        OpUpdate, OpFindUpdate: begin
+          par_wr.en  = compress;
+          attr_wr.en = 1'b1;
+        end
+        default: par_wr.en = compress;
       endcase
-
-      // Path compression of the label that went round, through its carrier
-      if (compress) par_wr_en = 1'b1;
     end
   end
 
-  // Round trip: walk on from the parents read, and let a lone lane take its
-  // original label along so that the walk can be compressed at the end
+  // Round trip: walk on from the parents read, or read again after a write
+  // met the word
   always_comb begin
-    round_op = s4_op_q;
+    round_op = s3_op_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (s4_op_q.lane[lane].valid && !s4_op_q.lane[lane].carrier) begin
-        round_op.lane[lane].label = s4_parent_q[lane];
-      end
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (s4_op_q.kind != OpMerge && s4_op_q.kind != OpFindUpdate &&
-          !s4_op_q.lane[lane].valid && s4_op_q.lane[1-lane].valid &&
-          !s4_op_q.lane[1-lane].carrier) begin
-        round_op.lane[lane] = '{
-            valid: 1'b1,
-            carrier: 1'b1,
-            label: s4_op_q.lane[1-lane].orig,
-            orig: s4_op_q.lane[1-lane].orig
-        };
+      if (s3_op_q.lane[lane].valid && !s3_dirty_q[lane]) begin
+        round_op.lane[lane].label = s3_parent_q[lane];
       end
     end
     flush = go_round;
@@ -561,9 +537,10 @@ module bsq_uf_table
       s2_ghost_q     <= 1'b0;
       s3_valid_q     <= 1'b0;
       s3_ghost_q     <= 1'b0;
-      s4_valid_q     <= 1'b0;
-      s4_ghost_q     <= 1'b0;
       recirc_valid_q <= 1'b0;
+      par_wr_live_q  <= 1'b0;
+      attr_wr_live_q <= 1'b0;
+      loser_valid_q  <= 1'b0;
     end else begin
       s1_valid_q     <= s0_valid;
       s1_ghost_q     <= s0_valid && flush;
@@ -571,46 +548,30 @@ module bsq_uf_table
       s2_ghost_q     <= s1_valid_q && (s1_ghost_q || flush);
       s3_valid_q     <= s2_valid_q;
       s3_ghost_q     <= s2_valid_q && (s2_ghost_q || flush);
-      s4_valid_q     <= s3_valid_q;
-      s4_ghost_q     <= s3_valid_q && (s3_ghost_q || flush);
-      recirc_valid_q <= (s4_valid_q && s4_ghost_q) || go_round;
+      recirc_valid_q <= (s3_valid_q && s3_ghost_q) || go_round;
+      par_wr_live_q  <= par_wr.en;
+      attr_wr_live_q <= attr_wr.en;
+      loser_valid_q  <= flag_write && !flag_value;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_op_q          <= s0_op;
-    s1_fresh_q       <= s0_fresh;
-    s1_bypass_word_q <= par_wr_data;
-    s2_op_q          <= s1_op_q;
-    s2_parent_q      <= s1_parent;
-    s2_fresh_q       <= s1_fresh_q;
-    s3_op_q          <= s2_op_q;
-    s3_parent_q      <= s2_parent_q;
-    s3_root_q        <= s2_root | s2_fresh_q;
-    s3_bypass_word_q <= attr_wr_data;
-    s4_op_q          <= s3_op_q;
-    s4_parent_q      <= s3_parent_q;
-    s4_root_q        <= s3_root_q;
-    recirc_q         <= go_round ? round_op : s4_op_q;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      s1_bypass_q[lane] <= par_wr_en && par_wr_addr == par_rd_addr[lane];
-      s2_word_q[lane] <= parent_snoop(s1_word[lane], s1_op_q.lane[lane].label);
-      s3_word_q[lane] <= parent_snoop(s2_word_q[lane], s2_op_q.lane[lane].label);
-      s3_bypass_q[lane] <= attr_wr_en && attr_wr_addr == attr_rd_addr[lane];
-      s4_word_q[lane] <= parent_snoop(s3_word_q[lane], s3_op_q.lane[lane].label);
-      s4_attr_word_q[lane] <= attr_snoop(s3_attr_word[lane], s3_parent_q[lane]);
-    end
-  end
-
-  // Losers of the last two unions, which the root flags read by the
-  // operations now in stage 4 did not see yet
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loser_q <= '0;
-    end else begin
-      loser_q[1] <= loser_q[0];
-      loser_q[0] <= '{valid: flag_write && !flag_value, label: loser};
-    end
+    s1_op_q         <= s0_op;
+    s2_op_q         <= s1_op_q;
+    s2_parent_q     <= s1_parent;
+    s2_fresh_q      <= s1_fresh;
+    s2_dirty_q      <= s1_dirty;
+    s3_op_q         <= s2_op_q;
+    s3_parent_q     <= s2_parent_q;
+    s3_root_q       <= s2_root | s2_fresh_q;
+    s3_dirty_q      <= s2_dirty;
+    s3_attr_q       <= s2_attr;
+    recirc_q        <= go_round ? round_op : s3_op_q;
+    par_wr_label_q  <= par_wr.label;
+    par_wr_value_q  <= par_wr.value;
+    attr_wr_label_q <= attr_wr.label;
+    attr_wr_value_q <= attr_wr.value;
+    loser_label_q   <= loser;
   end
 
   // Counters. Every attribute write replaces the roots it read: none for an
@@ -619,10 +580,10 @@ module bsq_uf_table
 
   always_comb begin
     active_next = active_q;
-    if (attr_wr_en) begin
-      active_next = active_q + ClusterSizeW'(active(attr_value)) -
-          ClusterSizeW'(s4_op_q.kind == OpMerge && active(attr[LaneA])) -
-          ClusterSizeW'(s4_op_q.kind != OpAlloc && active(attr[LaneB]));
+    if (attr_wr.en) begin
+      active_next = active_q + ClusterSizeW'(active(attr_wr.value)) -
+          ClusterSizeW'(s3_op_q.kind == OpMerge && active(attr[LaneA])) -
+          ClusterSizeW'(s3_op_q.kind != OpAlloc && active(attr[LaneB]));
     end
   end
 
@@ -635,7 +596,7 @@ module bsq_uf_table
       oversize_q <= 1'b0;
     end else begin
       active_q <= active_next;
-      if (attr_wr_en && attr_value.size > ClusterSizeW'(Cfg.frontier_depth)) oversize_q <= 1'b1;
+      if (attr_wr.en && attr_wr.value.size > ClusterSizeW'(Cfg.frontier_depth)) oversize_q <= 1'b1;
     end
   end
 
@@ -657,8 +618,8 @@ module bsq_uf_table
   logic   [Lanes-1:0]           find_lanes;
 
   always_comb begin
-    find_lanes[0] = s4_op_q.lane[LaneA].valid && !carrier_a;
-    find_lanes[1] = s4_op_q.kind == OpFind && s4_op_q.lane[LaneB].valid && !carrier_b;
+    find_lanes[0] = s3_op_q.lane[LaneA].valid;
+    find_lanes[1] = s3_op_q.kind == OpFind && s3_op_q.lane[LaneB].valid;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -668,29 +629,29 @@ module bsq_uf_table
       merge_rsp_valid_q <= 1'b0;
       peel_rsp_valid_q  <= 1'b0;
     end else begin
-      alloc_rsp_valid_q <= done && s4_op_q.kind == OpAlloc;
-      find_rsp_valid_q <= {2{done && (s4_op_q.kind == OpFind || s4_op_q.kind == OpFindUpdate)}} &
+      alloc_rsp_valid_q <= done && s3_op_q.kind == OpAlloc;
+      find_rsp_valid_q <= {2{done && (s3_op_q.kind == OpFind || s3_op_q.kind == OpFindUpdate)}} &
           find_lanes;
-      merge_rsp_valid_q <= done && s4_op_q.kind == OpMerge;
-      peel_rsp_valid_q <= done && s4_op_q.kind == OpPeel;
+      merge_rsp_valid_q <= done && s3_op_q.kind == OpMerge;
+      peel_rsp_valid_q <= done && s3_op_q.kind == OpPeel;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (done) begin
-      full_q <= s4_op_q.full;
+      full_q <= s3_op_q.full;
       joined_q <= joined;
-      rsp_tag_q[LaneA] <= s4_op_q.info.request.tag_a;
-      rsp_tag_q[LaneB] <= s4_op_q.info.request.tag_b;
+      rsp_tag_q[LaneA] <= s3_op_q.info.request.tag_a;
+      rsp_tag_q[LaneB] <= s3_op_q.info.request.tag_b;
       for (int lane = 0; lane < Lanes; lane++) begin
-        rsp_label_q[lane] <= s4_op_q.lane[lane].orig;
+        rsp_label_q[lane] <= s3_op_q.lane[lane].orig;
       end
-      rsp_root_q <= s4_parent_q;
+      rsp_root_q <= s3_parent_q;
       rsp_attr_q[LaneA] <= find_attr;
       rsp_attr_q[LaneB] <= attr[LaneB];
-      if (s4_op_q.kind == OpMerge) begin
-        rsp_root_q[LaneA] <= joined ? winner : s4_parent_q[LaneA];
-        rsp_root_q[LaneB] <= joined ? loser : s4_parent_q[LaneA];
+      if (s3_op_q.kind == OpMerge) begin
+        rsp_root_q[LaneA] <= joined ? winner : s3_parent_q[LaneA];
+        rsp_root_q[LaneB] <= joined ? loser : s3_parent_q[LaneA];
         rsp_attr_q[LaneA] <= joined ? merged : attr[LaneA];
       end
     end
@@ -730,11 +691,12 @@ module bsq_uf_table
     if (rst_ni) begin
       assert (!(done && joined) || {1'b0, merged.size} == size_sum);
       assert (!(done && joined) || merged.parity == (attr[LaneA].parity ^ attr[LaneB].parity));
-      assert (!(done && joined) || (self_root[lose_lane] && s4_root_q[LaneA] && s4_root_q[LaneB]));
+      assert (!(done && joined) || (s3_root_q[LaneA] && s3_root_q[LaneB]));
       assert (!(done && joined) || winner != loser);
-      assert (!(done && compress) || s4_parent_q[!compress_lane] != s4_op_q.lane[compress_lane].label);
-      assert (!(done && s4_op_q.kind == OpUpdate) || {1'b0, updated.size} ==
-          {1'b0, attr[LaneB].size} + (ClusterSizeW + 1)'(s4_op_q.info.request.change.add_size));
+      assert (!(done && compress) || s3_parent_q[compress_lane] !=
+              s3_op_q.lane[compress_lane].orig);
+      assert (!(done && s3_op_q.kind == OpUpdate) || {1'b0, updated.size} ==
+          {1'b0, attr[LaneB].size} + (ClusterSizeW + 1)'(s3_op_q.info.request.change.add_size));
     end
   end
 
@@ -755,22 +717,22 @@ module bsq_uf_table
       update_ready_o == peel_find_ready_o && find_ready_o == {2{peel_find_ready_o}});
   a_root_merge_no_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_live && s4_op_q.kind == OpMerge && &self_root && &s4_root_q && !(|stale) |-> !go_round);
+      s3_live && s3_op_q.kind == OpMerge && &s3_root_q && !(|stale) && !(|s3_dirty_q) |->
+      !go_round);
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go_round |-> !par_wr_en && !attr_wr_en && !flag_write);
+      go_round |-> !par_wr.en && !attr_wr.en && !flag_write);
   a_ghost_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_ghost_q |-> !par_wr_en && !attr_wr_en && !done);
+      s3_valid_q && s3_ghost_q |-> !par_wr.en && !attr_wr.en && !done);
   a_alloc_never_rounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_live && s4_op_q.kind == OpAlloc |-> !go_round);
+      s3_live && s3_op_q.kind == OpAlloc |-> !go_round);
   a_label_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_label_q <= Capacity);
   a_clear_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !recirc_valid_q
-      && !in_valid);
+      clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !recirc_valid_q && !in_valid);
 
   // Labels are carried at the build's label width
   initial begin

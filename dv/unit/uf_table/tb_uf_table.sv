@@ -6,7 +6,9 @@ module tb_uf_table;
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned Capacity = int'(Cfg.cluster_cap);
   localparam int unsigned Watchdog = 2000;
-  localparam int unsigned MergeLatency = 5;
+  localparam int unsigned MergeLatency = 4;
+  // Labels this far apart share a parent and an attribute word
+  localparam int unsigned WordStride = 1 << (int'(Cfg.label_w) - 2);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -178,14 +180,15 @@ module tb_uf_table;
     int unsigned a;
     int unsigned b;
     uf_attr_t    attr;
-    logic [3:0]  change;
+    logic [4:0]  change;
   } req_s;
 
   typedef enum int {
     ModeIdle,
     ModeRandom,
     ModeHot,
-    ModeGrow
+    ModeGrow,
+    ModeShared
   } mode_e;
 
   mode_e       mode;
@@ -211,6 +214,13 @@ module tb_uf_table;
 
   function automatic label_t pick_label();
     if (model_count == 0) return '0;
+    if (mode == ModeShared && model_count > WordStride) begin
+      automatic int unsigned label;
+      do begin
+        label = ($urandom % 4) + WordStride * ($urandom % (1 + (model_count - 1) / WordStride));
+      end while (label >= model_count);
+      return label_t'(label);
+    end
     if (mode == ModeHot) begin
       return label_t'(hot_base + ($urandom % (hot_span < model_count - hot_base ?
                                               hot_span : model_count - hot_base)));
@@ -227,8 +237,9 @@ module tb_uf_table;
     return attr;
   endfunction
 
-  function automatic logic [3:0] random_change();
-    return {1'($urandom), ($urandom % 4) == 0, ($urandom % 16) == 0, ($urandom % 4) == 0};
+  // Size added (0 to 3, a pair claim adds 2), parity, boundary, commit
+  function automatic logic [4:0] random_change();
+    return {2'($urandom), ($urandom % 4) == 0, ($urandom % 16) == 0, ($urandom % 4) == 0};
   endfunction
 
   function automatic req_s random_req();
@@ -272,11 +283,11 @@ module tb_uf_table;
     end
   endfunction
 
-  function automatic uf_update_t make_update(int unsigned label, logic [3:0] change);
+  function automatic uf_update_t make_update(int unsigned label, logic [4:0] change);
     return
     '{
         label: label_t'(label),
-        add_size: change[3],
+        add_size: change[4:3],
         flip_parity: change[2],
         set_boundary: change[1],
         set_commit: change[0]
@@ -431,10 +442,11 @@ module tb_uf_table;
 
   // Pipeline cases reached, read from the design
   int unsigned rounds;
-  int unsigned parent_bypass;
-  int unsigned attr_bypass;
-  int unsigned parent_snoops;
-  int unsigned attr_snoops;
+  int unsigned parent_forwards;
+  int unsigned parent_collisions;
+  int unsigned attr_forwards;
+  int unsigned attr_collisions;
+  int unsigned late_forwards;
   int unsigned fresh_reads;
   int unsigned stale_roots;
   int unsigned compressions;
@@ -442,18 +454,24 @@ module tb_uf_table;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.go_round) rounds++;
-      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_bypass_q) parent_bypass++;
-      if (u_dut.s3_valid_q && !u_dut.s3_ghost_q && |u_dut.s3_bypass_q) attr_bypass++;
-      if (u_dut.par_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
-          (int'(u_dut.par_wr_addr) == int'(u_dut.s3_op_q.lane[0].label >> 2) ||
-           int'(u_dut.par_wr_addr) == int'(u_dut.s3_op_q.lane[1].label >> 2)))
-        parent_snoops++;
-      if (u_dut.attr_wr_en && u_dut.s3_valid_q && !u_dut.s3_ghost_q &&
-          (int'(u_dut.attr_wr_addr) == int'(u_dut.s3_parent_q[0] >> 2) ||
-           int'(u_dut.attr_wr_addr) == int'(u_dut.s3_parent_q[1] >> 2)))
-        attr_snoops++;
-      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh_q) fresh_reads++;
-      if (u_dut.s4_live && |u_dut.stale) stale_roots++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && int'(u_dut.s1_op_q.kind) != 0 &&
+            u_dut.s1_op_q.lane[lane].valid && u_dut.par_wr_live_q) begin
+          if (u_dut.par_wr_label_q == u_dut.s1_op_q.lane[lane].label) parent_forwards++;
+          else if (u_dut.s1_dirty[lane]) parent_collisions++;
+        end
+        if (u_dut.s2_valid_q && !u_dut.s2_ghost_q && int'(u_dut.s2_op_q.kind) != 0 &&
+            u_dut.s2_op_q.lane[lane].valid && u_dut.attr_wr_live_q) begin
+          if (u_dut.attr_wr_label_q == u_dut.s2_parent_q[lane]) attr_forwards++;
+          else if (u_dut.s2_dirty[lane] && !u_dut.s2_dirty_q[lane]) attr_collisions++;
+        end
+        if (u_dut.s3_live && int'(u_dut.s3_op_q.kind) != 0 &&
+            u_dut.s3_op_q.lane[lane].valid && u_dut.attr_wr_live_q &&
+            u_dut.attr_wr_label_q == u_dut.s3_parent_q[lane])
+          late_forwards++;
+      end
+      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh) fresh_reads++;
+      if (u_dut.s3_live && |u_dut.stale) stale_roots++;
       if (u_dut.done && u_dut.compress) compressions++;
     end
   end
@@ -522,7 +540,7 @@ module tb_uf_table;
   endtask
 
   function automatic req_s make_req(req_kind_e kind, int unsigned a, int unsigned b = 0,
-                                    logic [3:0] change = 4'b1001);
+                                    logic [4:0] change = 5'b01001);
     req_s item;
     item.kind   = kind;
     item.a      = a;
@@ -596,8 +614,8 @@ module tb_uf_table;
     run_script("disjoint merges", 1'b1);
     check_active("after disjoint merges");
 
-    // Roots sharing parent and attribute words, survivors merged again at
-    // once, so every merge needs the words written by the one before
+    // Neighbouring roots, survivors merged again at once, so every merge
+    // needs the attributes written by the one before
     start_window();
     alloc_burst(64, 1'b1);
     for (int unsigned base = 0; base < 64; base += 8) begin
@@ -609,8 +627,8 @@ module tb_uf_table;
       script.push_back(make_req(ReqMerge, base + 6, base + 4));
       script.push_back(make_req(ReqMerge, base + 4, base));
     end
-    run_script("shared-word merges", 1'b1);
-    check_active("after shared-word merges");
+    run_script("neighbour merges", 1'b1);
+    check_active("after neighbour merges");
 
     // Merges of 8-label trees give chains of three, then of four and five
     for (int unsigned base = 0; base < 64; base += 16) begin
@@ -647,17 +665,33 @@ module tb_uf_table;
     alloc_burst(48, 1'b0);
     for (int unsigned base = 0; base < 48; base += 6) begin
       script.push_back(make_req(ReqMerge, base, base + 1));
-      script.push_back(make_req(ReqUpdate, base, 0, 4'b1101));
-      script.push_back(make_req(ReqUpdate, base + 1, 0, 4'b1110));
-      script.push_back(make_req(ReqFindUpdate, base + 1, base + 2, 4'b1001));
+      script.push_back(make_req(ReqUpdate, base, 0, 5'b11101));
+      script.push_back(make_req(ReqUpdate, base + 1, 0, 5'b01110));
+      script.push_back(make_req(ReqFindUpdate, base + 1, base + 2, 5'b01001));
       script.push_back(make_req(ReqMerge, base + 2, base + 3));
-      script.push_back(make_req(ReqFindUpdate, base + 3, base, 4'b1100));
+      script.push_back(make_req(ReqFindUpdate, base + 3, base, 5'b10100));
       script.push_back(make_req(ReqMerge, base + 1, base + 3));
-      script.push_back(make_req(ReqUpdate, base + 3, 0, 4'b1111));
+      script.push_back(make_req(ReqUpdate, base + 3, 0, 5'b01111));
       script.push_back(make_req(ReqFind, base + 2));
     end
     run_script("updates behind merges", 1'b0);
     check_active("after updates behind merges");
+
+    // Labels that share words: every read meets the writes of the operations
+    // ahead, which costs a round trip each, so the rate is not checked
+    start_window();
+    alloc_burst(3 * WordStride + 8, 1'b1);
+    for (int unsigned base = 0; base < 8; base += 2) begin
+      script.push_back(make_req(ReqMerge, base, base + WordStride));
+      script.push_back(make_req(ReqMerge, base + 1, base + 2 * WordStride));
+      script.push_back(make_req(ReqFindUpdate, base + WordStride, base + 1, 5'b01101));
+      script.push_back(make_req(ReqMerge, base + 2 * WordStride, base + WordStride));
+      script.push_back(make_req(ReqFind, base + 2 * WordStride));
+      script.push_back(make_req(ReqFindPair, base + 1, base + 3 * WordStride));
+      script.push_back(make_req(ReqUpdate, base + 3 * WordStride));
+    end
+    run_script("shared-word operations", 1'b0);
+    check_active("after shared-word operations");
 
     // Allocations merged as soon as they are made
     start_window();
@@ -679,7 +713,7 @@ module tb_uf_table;
     for (int unsigned step = 0; step < 200; step++) begin
       automatic int unsigned label = $urandom % 40;
       automatic int unsigned root = model_root($urandom % 40);
-      script.push_back(make_req(step % 3 == 0 ? ReqFind : ReqFindUpdate, label, root, 4'b1001));
+      script.push_back(make_req(step % 3 == 0 ? ReqFind : ReqFindUpdate, label, root, 5'b01001));
     end
     run_script("grow phase", 1'b1);
     check_active("after grow phase");
@@ -699,6 +733,16 @@ module tb_uf_table;
       check_active($sformatf("window %0d peel", window));
     end
 
+    // Random windows on labels that share words
+    for (window = 0; window < 16; window++) begin
+      start_window();
+      alloc_burst(2 * WordStride + $urandom % WordStride, 1'b0);
+      run_mode(ModeShared, 1500, window % 2 == 0 ? 60 : 100, window % 3 == 0);
+      check_active($sformatf("shared window %0d", window));
+      run_mode(ModeGrow, 300, 100, 1'b0);
+      check_active($sformatf("shared window %0d grow", window));
+    end
+
     // Capacity: the request past the configured count reports full
     start_window();
     alloc_burst(Capacity + 1, 1'b0);
@@ -713,15 +757,16 @@ module tb_uf_table;
     $display("responses checked: alloc %0d find0 %0d find1 %0d merge %0d peel %0d", checked[0],
              checked[1], checked[2], checked[3], checked[4]);
     $display(
-        "round trips %0d, bypassed reads %0d/%0d, snooped words %0d/%0d, fresh %0d, stale %0d, compressions %0d",
-        rounds, parent_bypass, attr_bypass, parent_snoops, attr_snoops, fresh_reads, stale_roots,
-        compressions);
+        "round trips %0d, forwards %0d/%0d/%0d, collisions %0d/%0d, fresh %0d, stale %0d, compressions %0d",
+        rounds, parent_forwards, attr_forwards, late_forwards, parent_collisions, attr_collisions,
+        fresh_reads, stale_roots, compressions);
     for (int port = 0; port < 5; port++) begin
       check(checked[port] > (port == 4 ? 300 : 500), "too few responses checked");
     end
     check(
-        rounds > 100 && parent_bypass > 50 && attr_bypass > 50 && parent_snoops > 50 &&
-          attr_snoops > 50 && fresh_reads > 30 && stale_roots > 20 && compressions > 100,
+        rounds > 100 && parent_forwards > 50 && attr_forwards > 50 && late_forwards > 50 &&
+          parent_collisions > 50 && attr_collisions > 50 && fresh_reads > 30 && stale_roots > 20 &&
+          compressions > 100,
         "pipeline cases not reached");
     if (errors == 0) begin
       $display("TEST PASSED");
