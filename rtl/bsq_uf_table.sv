@@ -178,14 +178,26 @@ module bsq_uf_table
   op_t                     recirc_q;
   logic                    flush;
   op_t                     round_op;
+  // Writes leave the execute stage in flops (wr) and go to the register files
+  // a cycle later, so that the mask pins are driven from flops. They are then
+  // kept a cycle more (old), because that is the write that a read of the
+  // same cycle met.
   par_write_t              par_wr;
   logic                    par_wr_live_q;
   entry_t                  par_wr_label_q;
   entry_t                  par_wr_value_q;
+  logic        [Slots-1:0] par_wr_slot_q;
+  logic                    par_old_live_q;
+  entry_t                  par_old_label_q;
+  entry_t                  par_old_value_q;
   attr_write_t             attr_wr;
   logic                    attr_wr_live_q;
   entry_t                  attr_wr_label_q;
   attr_t                   attr_wr_value_q;
+  logic        [Slots-1:0] attr_wr_slot_q;
+  logic                    attr_old_live_q;
+  entry_t                  attr_old_label_q;
+  attr_t                   attr_old_value_q;
 
   // Requests. Every ready is the same flop state, so the engine may offer
   // one kind of request a cycle, or an update with a lane-0 find.
@@ -285,9 +297,10 @@ module bsq_uf_table
 
   // Stage 1: parent out of the word, attribute read of the parent.
   // An allocation still ahead has not written its self pointer yet, so a lane
-  // naming its label takes the label as its own root (fresh). The write of
-  // the cycle of the read is in par_wr_q: its own label is taken from it, and
-  // any other label of that word reads as undefined, so the lane goes round.
+  // naming its label takes the label as its own root (fresh). A lane takes
+  // its own label from the write the read met (old) or the one after it
+  // (wr). Any other label of the word that the read met is undefined, so the
+  // lane goes round.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fresh_in(logic valid, logic ghost, op_t op, entry_t label);
     return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;
@@ -297,6 +310,7 @@ module bsq_uf_table
   entry_t     [Lanes-1:0] s1_parent;
   logic       [Lanes-1:0] s1_fresh;
   logic       [Lanes-1:0] s1_dirty;
+  logic       [Lanes-1:0] s1_taken;
   logic       [Lanes-1:0] attr_rd_en;
   word_addr_t [Lanes-1:0] attr_rd_addr;
   attr_word_t [Lanes-1:0] attr_rd_data;
@@ -304,40 +318,43 @@ module bsq_uf_table
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       automatic entry_t label = s1_op_q.lane[lane].label;
-      automatic logic   own = par_wr_live_q && par_wr_label_q == label;
-      automatic logic   met = par_wr_live_q && word_of(par_wr_label_q) == word_of(label);
+      automatic logic   own_new = par_wr_live_q && par_wr_label_q == label;
+      automatic logic   own_old = par_old_live_q && par_old_label_q == label;
+      automatic logic   met = par_old_live_q && word_of(par_old_label_q) == word_of(label);
       s1_fresh[lane] = fresh_in(s2_valid_q, s2_ghost_q, s2_op_q, label) ||
           fresh_in(s3_valid_q, s3_ghost_q, s3_op_q, label);
       s1_parent[lane] = parent_in(par_rd_data[lane], label);
-      if (own) s1_parent[lane] = par_wr_value_q;
+      if (own_old) s1_parent[lane] = par_old_value_q;
+      if (own_new) s1_parent[lane] = par_wr_value_q;
       if (s1_fresh[lane] || s1_op_q.kind == OpAlloc) s1_parent[lane] = label;
-      s1_dirty[lane] = met && !own && !s1_fresh[lane] && s1_op_q.kind != OpAlloc;
+      s1_taken[lane] = own_new || own_old;
+      s1_dirty[lane] = met && !s1_taken[lane] && !s1_fresh[lane] && s1_op_q.kind != OpAlloc;
       attr_rd_en[lane] = s1_valid_q && s1_op_q.kind != OpAlloc && s1_op_q.lane[lane].valid;
       attr_rd_addr[lane] = word_of(s1_parent[lane]);
     end
   end
 
   // Stage 2: attribute out of the word, root flag of the parent. The
-  // attribute write of the cycle of the read is handled as in stage 1.
+  // attribute writes are taken as in stage 1.
   logic   [Lanes-1:0] s2_root;
   attr_t  [Lanes-1:0] s2_attr;
   logic   [Lanes-1:0] s2_dirty;
+  logic   [Lanes-1:0] s2_taken;
   logic               flag_write;
   logic               flag_value;
   entry_t             flag_label;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      automatic logic own = attr_wr_live_q && attr_wr_label_q == s2_parent_q[lane];
-      automatic
-      logic
-      met = attr_wr_live_q && word_of(
-          attr_wr_label_q
-      ) == word_of(
-          s2_parent_q[lane]
-      );
-      s2_attr[lane]  = own ? attr_wr_value_q : attr_in(attr_rd_data[lane], s2_parent_q[lane]);
-      s2_dirty[lane] = s2_dirty_q[lane] || (met && !own && s2_op_q.kind != OpAlloc);
+      automatic entry_t parent = s2_parent_q[lane];
+      automatic logic   own_new = attr_wr_live_q && attr_wr_label_q == parent;
+      automatic logic   own_old = attr_old_live_q && attr_old_label_q == parent;
+      automatic logic   met = attr_old_live_q && word_of(attr_old_label_q) == word_of(parent);
+      s2_attr[lane] = attr_in(attr_rd_data[lane], parent);
+      if (own_old) s2_attr[lane] = attr_old_value_q;
+      if (own_new) s2_attr[lane] = attr_wr_value_q;
+      s2_taken[lane] = own_new || own_old;
+      s2_dirty[lane] = s2_dirty_q[lane] || (met && !s2_taken[lane] && s2_op_q.kind != OpAlloc);
     end
   end
 
@@ -362,12 +379,12 @@ module bsq_uf_table
   attr_word_t   attr_wr_mask;
 
   always_comb begin
-    par_wr_data = {Slots{par_wr.value}};
-    attr_wr_data = {Slots{attr_wr.value}};
-    par_wr_mask = '0;
-    attr_wr_mask = '0;
-    par_wr_mask[slot_of(par_wr.label)*LabelW+:LabelW] = '1;
-    attr_wr_mask[slot_of(attr_wr.label)*AttrW+:AttrW] = '1;
+    par_wr_data  = {Slots{par_wr_value_q}};
+    attr_wr_data = {Slots{attr_wr_value_q}};
+    for (int slot = 0; slot < Slots; slot++) begin
+      par_wr_mask[slot*LabelW+:LabelW] = {LabelW{par_wr_slot_q[slot]}};
+      attr_wr_mask[slot*AttrW+:AttrW]  = {AttrW{attr_wr_slot_q[slot]}};
+    end
   end
 
   for (genvar copy = 0; copy < Lanes; copy++) begin : g_copy
@@ -380,8 +397,8 @@ module bsq_uf_table
         .rd_en_i  (par_rd_en[copy]),
         .rd_addr_i(par_rd_addr[copy]),
         .rd_data_o(par_rd_data[copy]),
-        .wr_en_i  (par_wr.en),
-        .wr_addr_i(word_of(par_wr.label)),
+        .wr_en_i  (par_wr_live_q),
+        .wr_addr_i(word_of(par_wr_label_q)),
         .wr_data_i(par_wr_data),
         .wr_mask_i(par_wr_mask)
     );
@@ -395,8 +412,8 @@ module bsq_uf_table
         .rd_en_i  (attr_rd_en[copy]),
         .rd_addr_i(attr_rd_addr[copy]),
         .rd_data_o(attr_rd_data[copy]),
-        .wr_en_i  (attr_wr.en),
-        .wr_addr_i(word_of(attr_wr.label)),
+        .wr_en_i  (attr_wr_live_q),
+        .wr_addr_i(word_of(attr_wr_label_q)),
         .wr_data_i(attr_wr_data),
         .wr_mask_i(attr_wr_mask)
     );
@@ -431,7 +448,7 @@ module bsq_uf_table
   always_comb begin
     s3_live = s3_valid_q && !s3_ghost_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      // The write of the cycle after the read reaches the register file too late
+      // The write executed in the cycle after the read
       attr[lane] = s3_attr_q[lane];
       if (attr_wr_live_q && attr_wr_label_q == s3_parent_q[lane]) attr[lane] = attr_wr_value_q;
       stale[lane] = loser_valid_q && loser_label_q == s3_parent_q[lane];
@@ -531,47 +548,59 @@ module bsq_uf_table
   // which goes round unchanged and issues again behind the flushed one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q     <= 1'b0;
-      s1_ghost_q     <= 1'b0;
-      s2_valid_q     <= 1'b0;
-      s2_ghost_q     <= 1'b0;
-      s3_valid_q     <= 1'b0;
-      s3_ghost_q     <= 1'b0;
-      recirc_valid_q <= 1'b0;
-      par_wr_live_q  <= 1'b0;
-      attr_wr_live_q <= 1'b0;
-      loser_valid_q  <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      s1_ghost_q      <= 1'b0;
+      s2_valid_q      <= 1'b0;
+      s2_ghost_q      <= 1'b0;
+      s3_valid_q      <= 1'b0;
+      s3_ghost_q      <= 1'b0;
+      recirc_valid_q  <= 1'b0;
+      par_wr_live_q   <= 1'b0;
+      par_old_live_q  <= 1'b0;
+      attr_wr_live_q  <= 1'b0;
+      attr_old_live_q <= 1'b0;
+      loser_valid_q   <= 1'b0;
     end else begin
-      s1_valid_q     <= s0_valid;
-      s1_ghost_q     <= s0_valid && flush;
-      s2_valid_q     <= s1_valid_q;
-      s2_ghost_q     <= s1_valid_q && (s1_ghost_q || flush);
-      s3_valid_q     <= s2_valid_q;
-      s3_ghost_q     <= s2_valid_q && (s2_ghost_q || flush);
-      recirc_valid_q <= (s3_valid_q && s3_ghost_q) || go_round;
-      par_wr_live_q  <= par_wr.en;
-      attr_wr_live_q <= attr_wr.en;
-      loser_valid_q  <= flag_write && !flag_value;
+      s1_valid_q      <= s0_valid;
+      s1_ghost_q      <= s0_valid && flush;
+      s2_valid_q      <= s1_valid_q;
+      s2_ghost_q      <= s1_valid_q && (s1_ghost_q || flush);
+      s3_valid_q      <= s2_valid_q;
+      s3_ghost_q      <= s2_valid_q && (s2_ghost_q || flush);
+      recirc_valid_q  <= (s3_valid_q && s3_ghost_q) || go_round;
+      par_wr_live_q   <= par_wr.en;
+      par_old_live_q  <= par_wr_live_q;
+      attr_wr_live_q  <= attr_wr.en;
+      attr_old_live_q <= attr_wr_live_q;
+      loser_valid_q   <= flag_write && !flag_value;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_op_q         <= s0_op;
-    s2_op_q         <= s1_op_q;
-    s2_parent_q     <= s1_parent;
-    s2_fresh_q      <= s1_fresh;
-    s2_dirty_q      <= s1_dirty;
-    s3_op_q         <= s2_op_q;
-    s3_parent_q     <= s2_parent_q;
-    s3_root_q       <= s2_root | s2_fresh_q;
-    s3_dirty_q      <= s2_dirty;
-    s3_attr_q       <= s2_attr;
-    recirc_q        <= go_round ? round_op : s3_op_q;
-    par_wr_label_q  <= par_wr.label;
-    par_wr_value_q  <= par_wr.value;
-    attr_wr_label_q <= attr_wr.label;
-    attr_wr_value_q <= attr_wr.value;
-    loser_label_q   <= loser;
+    s1_op_q          <= s0_op;
+    s2_op_q          <= s1_op_q;
+    s2_parent_q      <= s1_parent;
+    s2_fresh_q       <= s1_fresh;
+    s2_dirty_q       <= s1_dirty;
+    s3_op_q          <= s2_op_q;
+    s3_parent_q      <= s2_parent_q;
+    s3_root_q        <= s2_root | s2_fresh_q;
+    s3_dirty_q       <= s2_dirty;
+    s3_attr_q        <= s2_attr;
+    recirc_q         <= go_round ? round_op : s3_op_q;
+    par_wr_label_q   <= par_wr.label;
+    par_wr_value_q   <= par_wr.value;
+    par_old_label_q  <= par_wr_label_q;
+    par_old_value_q  <= par_wr_value_q;
+    attr_wr_label_q  <= attr_wr.label;
+    attr_wr_value_q  <= attr_wr.value;
+    attr_old_label_q <= attr_wr_label_q;
+    attr_old_value_q <= attr_wr_value_q;
+    for (int slot = 0; slot < Slots; slot++) begin
+      par_wr_slot_q[slot]  <= slot_of(par_wr.label) == slot_t'(slot);
+      attr_wr_slot_q[slot] <= slot_of(attr_wr.label) == slot_t'(slot);
+    end
+    loser_label_q <= loser;
   end
 
   // Counters. Every attribute write replaces the roots it read: none for an

@@ -456,18 +456,17 @@ module tb_uf_table;
       if (u_dut.go_round) rounds++;
       for (int lane = 0; lane < 2; lane++) begin
         if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && int'(u_dut.s1_op_q.kind) != 0 &&
-            u_dut.s1_op_q.lane[lane].valid && u_dut.par_wr_live_q) begin
-          if (u_dut.par_wr_label_q == u_dut.s1_op_q.lane[lane].label) parent_forwards++;
-          else if (u_dut.s1_dirty[lane]) parent_collisions++;
+            u_dut.s1_op_q.lane[lane].valid) begin
+          if (u_dut.s1_taken[lane]) parent_forwards++;
+          if (u_dut.s1_dirty[lane]) parent_collisions++;
         end
         if (u_dut.s2_valid_q && !u_dut.s2_ghost_q && int'(u_dut.s2_op_q.kind) != 0 &&
-            u_dut.s2_op_q.lane[lane].valid && u_dut.attr_wr_live_q) begin
-          if (u_dut.attr_wr_label_q == u_dut.s2_parent_q[lane]) attr_forwards++;
-          else if (u_dut.s2_dirty[lane] && !u_dut.s2_dirty_q[lane]) attr_collisions++;
+            u_dut.s2_op_q.lane[lane].valid) begin
+          if (u_dut.s2_taken[lane]) attr_forwards++;
+          if (u_dut.s2_dirty[lane] && !u_dut.s2_dirty_q[lane]) attr_collisions++;
         end
-        if (u_dut.s3_live && int'(u_dut.s3_op_q.kind) != 0 &&
-            u_dut.s3_op_q.lane[lane].valid && u_dut.attr_wr_live_q &&
-            u_dut.attr_wr_label_q == u_dut.s3_parent_q[lane])
+        if (u_dut.s3_live && int'(u_dut.s3_op_q.kind) != 0 && u_dut.s3_op_q.lane[lane].valid &&
+            u_dut.attr_wr_live_q && u_dut.attr_wr_label_q == u_dut.s3_parent_q[lane])
           late_forwards++;
       end
       if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh) fresh_reads++;
@@ -609,7 +608,7 @@ module tb_uf_table;
     alloc_burst(240, 1'b1);
     check_active("after alloc burst");
     for (int unsigned pair = 0; pair < 15; pair++) begin
-      script.push_back(make_req(ReqMerge, 16 * pair, 16 * pair + 8));
+      script.push_back(make_req(ReqMerge, pair, pair + 16));
     end
     run_script("disjoint merges", 1'b1);
     check_active("after disjoint merges");
