@@ -11,12 +11,13 @@ module bsq_frame_acc #(
     parameter type desc_t = bsq_pkg::win_desc_t,
     parameter type edge_t = bsq_pkg::edge_t,
     parameter type retire_t = bsq_pkg::retire_t,
-    parameter type event_t = bsq_pkg::event_t
+    parameter type event_t = bsq_pkg::event_t,
+    parameter type carry_word_t = bsq_pkg::carry_word_t
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  logic    [    bsq_pkg::TimeW-1:0] now_i,
-    input  logic    [                  15:0] latency_bound_i,
+    input  logic        [bsq_pkg::TimeW-1:0] now_i,
+    input  logic        [              15:0] latency_bound_i,
     input  logic                             start_i,
     input  desc_t                            start_desc_i,
     input  logic                             lost_valid_i,
@@ -29,11 +30,10 @@ module bsq_frame_acc #(
     input  edge_t                            edge_i,
     output logic                             m_tvalid_o,
     input  logic                             m_tready_i,
-    output logic    [                  63:0] m_tdata_o,
+    output logic        [              63:0] m_tdata_o,
     output logic                             m_tlast_o,
     output logic                             carry_valid_o,
-    output logic                             carry_basis_o,
-    output logic    [bsq_pkg::FrameBits-1:0] carry_o,
+    output carry_word_t                      carry_o,
     output logic                             retire_valid_o,
     output retire_t                          retire_o,
     output logic                             idle_o,
@@ -76,9 +76,6 @@ module bsq_frame_acc #(
   logic       [CountW-1:0] edges_q;
   logic       [CountW-1:0] sequence_q;
   logic       [       1:0] obs_acc_q;
-  logic       [ TimeW-1:0] latency_q;
-  logic       [      15:0] retire_latency_q;
-  logic                    retire_late_q;
   desc_t                   desc;
 
   assign desc = src_lost_q ? lost_desc_i : start_desc_i;
@@ -183,6 +180,13 @@ module bsq_frame_acc #(
     end
   end
 
+  // Latency of the record now, and at the last beat for the retire a cycle later
+  logic [TimeW-1:0] latency;
+  logic [TimeW-1:0] retire_latency;
+
+  assign latency = now_i - desc.ready_time;
+  assign retire_latency = latency - TimeW'(1);
+
   // Status word
   logic        session_basis;
   logic        rec_parity;
@@ -195,7 +199,7 @@ module bsq_frame_acc #(
   assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
   assign rec_parity = !src_lost_q && !rec_lost_q && parity_q;
   assign obs_next = obs_base ^ rec_parity;
-  assign late_now = latency_q >= TimeW'(latency_bound_i);
+  assign late_now = latency >= TimeW'(latency_bound_i);
 
   always_comb begin
     status_word = '0;
@@ -323,38 +327,27 @@ module bsq_frame_acc #(
   assign abandon_cut  = abandon_live && (eng_head_q || first_item);
   assign abandoned_o  = abandoned_q;
 
-  // Record control. The latency follows the record that would start if the
-  // output were free, so it does not wait on the sink's ready.
-  logic             next_src_lost;
-  logic [TimeW-1:0] ready_time;
-
-  assign next_src_lost = state_q == RecIdle ? !engine_head : src_lost_q;
-  assign ready_time = next_src_lost ? lost_desc_i.ready_time : start_desc_i.ready_time;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= RecIdle;
-      eng_pending_q    <= 1'b0;
-      eng_head_q       <= 1'b0;
-      eng_done_q       <= 1'b0;
-      abandoned_q      <= 1'b0;
-      src_lost_q       <= 1'b0;
-      rec_lost_q       <= 1'b0;
-      rec_reason_q     <= LostNone;
-      rec_empty_q      <= 1'b0;
-      word_q           <= '0;
-      beats_q          <= '0;
-      edges_q          <= '0;
-      sequence_q       <= '0;
-      obs_acc_q        <= '0;
-      latency_q        <= '0;
-      held_valid_q     <= 1'b0;
-      out_valid_q      <= '0;
-      retire_latency_q <= '0;
-      retire_late_q    <= 1'b0;
+      state_q       <= RecIdle;
+      eng_pending_q <= 1'b0;
+      eng_head_q    <= 1'b0;
+      eng_done_q    <= 1'b0;
+      abandoned_q   <= 1'b0;
+      src_lost_q    <= 1'b0;
+      rec_lost_q    <= 1'b0;
+      rec_reason_q  <= LostNone;
+      rec_empty_q   <= 1'b0;
+      word_q        <= '0;
+      beats_q       <= '0;
+      edges_q       <= '0;
+      sequence_q    <= '0;
+      obs_acc_q     <= '0;
+      held_valid_q  <= 1'b0;
+      out_valid_q   <= '0;
     end else begin
-      state_q   <= state_d;
-      latency_q <= now_i + TimeW'(1) - ready_time;
+      state_q <= state_d;
 
       if (start_i) eng_pending_q <= 1'b1;
       else if (retire_fire && !src_lost_q) eng_pending_q <= 1'b0;
@@ -409,11 +402,6 @@ module bsq_frame_acc #(
         2'b01:   out_valid_q <= {1'b0, out_valid_q[1]};
         default: ;
       endcase
-
-      if (last_taken) begin
-        retire_latency_q <= saturate(latency_q);
-        retire_late_q    <= latency_q > TimeW'(latency_bound_i);
-      end
     end
   end
 
@@ -424,40 +412,82 @@ module bsq_frame_acc #(
     if (beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0])) out_q[1] <= {beat_last, beat};
   end
 
-  // Frame, logical parity and carry
-  logic [YW-1:0] phys_row;
-  logic [YW-1:0] phys_col;
-  logic          space_flip;
-  logic          carry_flip;
+  // Frame, logical parity and carry. An edge selects its bit by the AND of
+  // one row and one column line.
+  logic [       YW-1:0] phys_row;
+  logic [       YW-1:0] phys_col;
+  logic                 space_flip;
+  logic                 carry_flip;
+  logic [     Dist-1:0] frame_rows;
+  logic [     Dist-1:0] frame_cols;
+  logic [  RowsMax-1:0] carry_rows;
+  logic [RowStride-1:0] carry_cols;
 
   assign phys_row   = start_desc_i.basis ? edge_i.col : edge_i.row;
   assign phys_col   = start_desc_i.basis ? edge_i.row : edge_i.col;
   assign space_flip = edge_take && edge_i.kind == EdgeSpace;
   assign carry_flip = edge_take && edge_i.carry;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_comb begin
+    for (int r = 0; r < Dist; r++) frame_rows[r] = space_flip && phys_row == YW'(r);
+    for (int c = 0; c < Dist; c++) frame_cols[c] = phys_col == YW'(c);
+    for (int r = 0; r < RowsMax; r++) carry_rows[r] = carry_flip && edge_i.row == YW'(r);
+    for (int c = 0; c < RowStride; c++) carry_cols[c] = edge_i.col[XW-1:0] == XW'(c);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
       frame_q  <= '0;
       carry_q  <= '0;
       parity_q <= 1'b0;
-    end else if (start_i) begin
-      frame_q  <= '0;
-      carry_q  <= '0;
-      parity_q <= 1'b0;
-    end else if (edge_take) begin
+    end else begin
       for (int r = 0; r < Dist; r++) begin
-        for (int c = 0; c < Dist; c++) begin
-          if (space_flip && phys_row == YW'(r) && phys_col == YW'(c)) begin
-            frame_q[r][c] <= !frame_q[r][c];
-          end
+        for (int c = 0; c < Dist; c++)
+        frame_q[r][c] <= frame_q[r][c] ^ (frame_rows[r] && frame_cols[c]);
+      end
+      for (int r = 0; r < RowsMax; r++) begin
+        for (int c = 0; c < RowStride; c++) begin
+          carry_q[r*RowStride+c] <= carry_q[r*RowStride+c] ^ (carry_rows[r] && carry_cols[c]);
         end
       end
-      for (int v = 0; v < FrameBits; v++) begin
-        if (carry_flip && {edge_i.row, edge_i.col[XW-1:0]} == 8'(v)) carry_q[v] <= !carry_q[v];
-      end
-      parity_q <= parity_q ^ edge_i.left_boundary;
+      parity_q <= parity_q ^ (edge_take && edge_i.left_boundary);
     end
   end
+
+  // Seam carry, three words in the cycles after the end item, so always
+  // before the retire. A lost or final window gives none.
+  logic       carry_busy_q;
+  logic [1:0] carry_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_busy_q  <= 1'b0;
+      carry_index_q <= '0;
+    end else if (done_take) begin
+      carry_busy_q  <= 1'b1;
+      carry_index_q <= '0;
+    end else if (carry_busy_q) begin
+      carry_busy_q  <= carry_index_q != 2'(FrameWords - 1);
+      carry_index_q <= carry_index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    carry_o = '0;
+    carry_o.basis = start_desc_i.basis;
+    carry_o.index = carry_index_q;
+    for (int word = 0; word < FrameWords; word++) begin
+      if (carry_index_q == 2'(word)) begin
+        for (
+            int bit_index = 0; bit_index < 64 && 64 * word + bit_index < FrameBits; bit_index++
+        ) begin
+          carry_o.data[bit_index] = carry_q[64*word+bit_index];
+        end
+      end
+    end
+  end
+
+  assign carry_valid_o = carry_busy_q && !rec_lost_q && !start_desc_i.final_win;
 
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
@@ -467,9 +497,6 @@ module bsq_frame_acc #(
 
   assign lost_ready_o = retire_fire && src_lost_q;
 
-  assign carry_valid_o = retire_fire && !src_lost_q && !rec_lost_q && !start_desc_i.final_win;
-  assign carry_basis_o = start_desc_i.basis;
-  assign carry_o = carry_q;
 
   assign retire_valid_o = retire_fire;
   always_comb begin
@@ -478,15 +505,15 @@ module bsq_frame_acc #(
     retire_o.index = desc.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost_q;
-    retire_o.late = retire_late_q;
-    retire_o.latency = retire_latency_q;
+    retire_o.late = retire_latency > TimeW'(latency_bound_i);
+    retire_o.latency = saturate(retire_latency);
   end
 
   always_comb begin
     event_o = '0;
     event_o.window_done = retire_fire;
     event_o.window_lost = retire_fire && rec_lost_q;
-    event_o.fault_late = retire_fire && retire_late_q;
+    event_o.fault_late = retire_fire && retire_o.late;
     event_o.fault_ring_guard = abandon_live;
   end
 

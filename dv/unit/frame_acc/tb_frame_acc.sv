@@ -10,30 +10,29 @@ module tb_frame_acc;
   localparam int unsigned Steps = 600;
   localparam int unsigned Watchdog = 3_000_000;
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  logic      [    TimeW-1:0] now;
-  logic      [         15:0] latency_bound;
-  logic                      start;
-  win_desc_t                 start_desc;
-  logic                      lost_valid;
-  logic                      lost_ready;
-  win_desc_t                 lost_desc;
-  logic                      abandon;
-  logic                      edge_valid;
-  logic                      edge_ready;
-  edge_t                     edge_item;
-  logic                      m_tvalid;
-  logic                      m_tready;
-  logic      [         63:0] m_tdata;
-  logic                      m_tlast;
-  logic                      carry_valid;
-  logic                      carry_basis;
-  logic      [FrameBits-1:0] carry;
-  logic                      retire_valid;
-  retire_t                   retire;
-  logic                      idle;
-  event_t                    events;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic        [TimeW-1:0] now;
+  logic        [     15:0] latency_bound;
+  logic                    start;
+  win_desc_t               start_desc;
+  logic                    lost_valid;
+  logic                    lost_ready;
+  win_desc_t               lost_desc;
+  logic                    abandon;
+  logic                    edge_valid;
+  logic                    edge_ready;
+  edge_t                   edge_item;
+  logic                    m_tvalid;
+  logic                    m_tready;
+  logic        [     63:0] m_tdata;
+  logic                    m_tlast;
+  logic                    carry_valid;
+  carry_word_t             carry;
+  logic                    retire_valid;
+  retire_t                 retire;
+  logic                    idle;
+  event_t                  events;
 
   always #5 clk = !clk;
 
@@ -56,7 +55,6 @@ module tb_frame_acc;
       .m_tdata_o      (m_tdata),
       .m_tlast_o      (m_tlast),
       .carry_valid_o  (carry_valid),
-      .carry_basis_o  (carry_basis),
       .carry_o        (carry),
       .retire_valid_o (retire_valid),
       .retire_o       (retire),
@@ -470,17 +468,21 @@ module tb_frame_acc;
   endtask
 
   // Time base and sink
-  logic    [     63:0] beats       [$];
-  logic                status_seen;
-  logic    [TimeW-1:0] status_time;
-  logic                held_valid;
-  logic    [     63:0] held_data;
-  logic                held_last;
-  record_c             current;
-  record_c             due;
-  logic                retire_due;
-  logic    [TimeW-1:0] due_taken;
-  logic    [     15:0] due_bound;
+  logic        [             63:0] beats            [$];
+  logic                            status_seen;
+  logic        [        TimeW-1:0] status_time;
+  logic                            held_valid;
+  logic        [             63:0] held_data;
+  logic                            held_last;
+  record_c                         current;
+  record_c                         due;
+  logic                            retire_due;
+  // Carry words seen since the last retire
+  logic        [FrameWords*64-1:0] carry_seen = '0;
+  int unsigned                     carry_words = 0;
+  logic                            carry_basis_seen;
+  logic        [        TimeW-1:0] due_taken;
+  logic        [             15:0] due_bound;
 
   always @(posedge clk) begin
     now <= now + 1'b1;
@@ -505,7 +507,21 @@ module tb_frame_acc;
       if (events.fault_late) late_events++;
       if (events.fault_ring_guard) guard_events++;
 
-      // Retire and carry follow the last beat by one cycle
+      // Carry words come in index order, before the retire or with it
+      if (carry_valid) begin
+        if (carry.index !== 2'(carry_words) || carry_words >= FrameWords ||
+            (carry_words > 0 && carry.basis !== carry_basis_seen)) begin
+          $display("ERROR: carry word %0d of basis %0d after %0d words", carry.index, carry.basis,
+                   carry_words);
+          errors++;
+        end else begin
+          carry_seen[64*carry.index+:64] = carry.data;
+        end
+        carry_basis_seen = carry.basis;
+        carry_words++;
+      end
+
+      // Retire follows the last beat by one cycle
       retire_due <= 1'b0;
       if (retire_due) begin
         if (!retire_valid) begin
@@ -521,13 +537,16 @@ module tb_frame_acc;
                    due_taken > TimeW'(due_bound), due_taken);
           errors++;
         end
-        if (carry_valid !== due.carry_valid ||
-            (due.carry_valid && (carry !== due.carry || carry_basis !== due.desc.basis))) begin
-          $display("ERROR: carry valid %0d basis %0d %h, want valid %0d %h", carry_valid,
-                   carry_basis, carry, due.carry_valid, due.carry);
+        if (carry_words != (due.carry_valid ? FrameWords : 0) ||
+            (due.carry_valid && (carry_seen !== (FrameWords * 64)'(due.carry) ||
+                                 carry_basis_seen !== due.desc.basis))) begin
+          $display("ERROR: %0d carry words, basis %0d %h, want valid %0d %h", carry_words,
+                   carry_basis_seen, carry_seen, due.carry_valid, due.carry);
           errors++;
         end
-      end else if (retire_valid || carry_valid) begin
+        carry_words = 0;
+        carry_seen  = '0;
+      end else if (retire_valid) begin
         $display("ERROR: retire without a last beat");
         errors++;
       end
