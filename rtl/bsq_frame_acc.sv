@@ -76,6 +76,8 @@ module bsq_frame_acc #(
   logic       [CountW-1:0] edges_q;
   logic       [CountW-1:0] sequence_q;
   logic       [       1:0] obs_acc_q;
+  logic       [      15:0] retire_latency_q;
+  logic                    retire_late_q;
   desc_t                   desc;
 
   assign desc = src_lost_q ? lost_desc_i : start_desc_i;
@@ -180,12 +182,10 @@ module bsq_frame_acc #(
     end
   end
 
-  // Latency of the record now, and at the last beat for the retire a cycle later
+  // Latency of the record now
   logic [TimeW-1:0] latency;
-  logic [TimeW-1:0] retire_latency;
 
   assign latency = now_i - desc.ready_time;
-  assign retire_latency = latency - TimeW'(1);
 
   // Status word
   logic        session_basis;
@@ -330,22 +330,24 @@ module bsq_frame_acc #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= RecIdle;
-      eng_pending_q <= 1'b0;
-      eng_head_q    <= 1'b0;
-      eng_done_q    <= 1'b0;
-      abandoned_q   <= 1'b0;
-      src_lost_q    <= 1'b0;
-      rec_lost_q    <= 1'b0;
-      rec_reason_q  <= LostNone;
-      rec_empty_q   <= 1'b0;
-      word_q        <= '0;
-      beats_q       <= '0;
-      edges_q       <= '0;
-      sequence_q    <= '0;
-      obs_acc_q     <= '0;
-      held_valid_q  <= 1'b0;
-      out_valid_q   <= '0;
+      state_q          <= RecIdle;
+      eng_pending_q    <= 1'b0;
+      eng_head_q       <= 1'b0;
+      eng_done_q       <= 1'b0;
+      abandoned_q      <= 1'b0;
+      src_lost_q       <= 1'b0;
+      rec_lost_q       <= 1'b0;
+      rec_reason_q     <= LostNone;
+      rec_empty_q      <= 1'b0;
+      word_q           <= '0;
+      beats_q          <= '0;
+      edges_q          <= '0;
+      sequence_q       <= '0;
+      obs_acc_q        <= '0;
+      held_valid_q     <= 1'b0;
+      out_valid_q      <= '0;
+      retire_latency_q <= '0;
+      retire_late_q    <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -402,6 +404,11 @@ module bsq_frame_acc #(
         2'b01:   out_valid_q <= {1'b0, out_valid_q[1]};
         default: ;
       endcase
+
+      if (last_taken) begin
+        retire_latency_q <= saturate(latency);
+        retire_late_q    <= latency > TimeW'(latency_bound_i);
+      end
     end
   end
 
@@ -505,15 +512,15 @@ module bsq_frame_acc #(
     retire_o.index = desc.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost_q;
-    retire_o.late = retire_latency > TimeW'(latency_bound_i);
-    retire_o.latency = saturate(retire_latency);
+    retire_o.late = retire_late_q;
+    retire_o.latency = retire_latency_q;
   end
 
   always_comb begin
     event_o = '0;
     event_o.window_done = retire_fire;
     event_o.window_lost = retire_fire && rec_lost_q;
-    event_o.fault_late = retire_fire && retire_o.late;
+    event_o.fault_late = retire_fire && retire_late_q;
     event_o.fault_ring_guard = abandon_live;
   end
 
