@@ -167,7 +167,9 @@ module bsq_peeler
   // Unclaimed pairs
   logic [9:0] pair_next_q;
   logic [RoomW-1:0] pair_flight_q;
-  logic pair_issue;
+  logic pair_ask_q;
+  logic pair_take;
+  logic pair_raise;
   logic pair_req_valid_q;
   vtx_t pair_req_vtx_q;
   logic [1:0] pair_req_code_q;
@@ -209,7 +211,7 @@ module bsq_peeler
           if (!run_begin_q && scan_done && !walk_busy && !rev_busy) state_q <= StTail;
         end
         StTail: begin
-          if (pair_next_q >= win_q.pairs && pair_flight_q == '0) state_q <= StEnd;
+          if (pair_next_q >= win_q.pairs && pair_flight_q == '0 && !pair_ask_q) state_q <= StEnd;
         end
         StEnd:   if (end_push) state_q <= StIdle;
         default: state_q <= StIdle;
@@ -364,7 +366,11 @@ module bsq_peeler
 
   // Unclaimed pairs: read the pair list, then the first vertex's label.
   // A vertex that still holds a pair code sends the pair edge.
-  assign pair_issue = state_q == StTail && pair_next_q < win_q.pairs &&
+  // A read is offered with a queue entry kept for it and stays offered until
+  // it is taken. The count in flight runs from the offer to the answer.
+  assign pair_take = pair_ask_q && aux_ready_i;
+  assign pair_raise = state_q == StTail && (!pair_ask_q || pair_take) &&
+      32'(pair_next_q) + 32'(pair_take) < 32'(win_q.pairs) &&
       32'(queue_used_q) + 32'(pair_flight_q) < EdgeDepth;
   assign pair_back = nbr_valid_i && state_q == StTail;
 
@@ -387,14 +393,18 @@ module bsq_peeler
     if (!rst_ni) begin
       pair_next_q <= '0;
       pair_flight_q <= '0;
+      pair_ask_q <= 1'b0;
       pair_req_valid_q <= 1'b0;
     end else if (begin_window) begin
       pair_next_q <= '0;
       pair_flight_q <= '0;
+      pair_ask_q <= 1'b0;
       pair_req_valid_q <= 1'b0;
     end else begin
-      if (pair_issue && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
-      pair_flight_q <= pair_flight_q + RoomW'(pair_issue && aux_ready_i) - RoomW'(pair_back) -
+      if (pair_take) pair_next_q <= pair_next_q + 1'b1;
+      if (pair_raise) pair_ask_q <= 1'b1;
+      else if (pair_take) pair_ask_q <= 1'b0;
+      pair_flight_q <= pair_flight_q + RoomW'(pair_raise) - RoomW'(pair_back) -
           RoomW'(pair_read && !pair_keep);
       pair_req_valid_q <= pair_keep;
     end
@@ -412,7 +422,7 @@ module bsq_peeler
   assign nbr_valid_o = (state_q == StTail) ? pair_req_valid_q : walk_nbr_valid;
   assign nbr_req_o = (state_q == StTail) ? '{vtx: pair_req_vtx_q, tag: VpTagW'(pair_req_code_q)} :
       walk_nbr;
-  assign aux_valid_o = (state_q == StTail) ? pair_issue : scan_aux_valid && state_q == StRun;
+  assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
   assign aux_req_o = (state_q == StTail) ? '{
           write: 1'b0,
           pair_list: 1'b1,

@@ -1,5 +1,8 @@
 rtl/bsq_pkg.sv
 rtl/bsq_ram_1r1w.sv
+rtl/bsq_vertex_plane_locate.sv
+rtl/bsq_vertex_plane_read.sv
+rtl/bsq_vertex_plane.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_walk.sv

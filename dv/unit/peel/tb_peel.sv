@@ -5,6 +5,11 @@ module tb_peel;
   import bsq_model_pkg::*;
 
   localparam cfg_t Cfg = CfgDefault;
+`ifdef TB_PEEL_RTL_PLANE
+  localparam bit RtlPlane = 1'b1;
+`else
+  localparam bit RtlPlane = 1'b0;
+`endif
   localparam int unsigned ListDepth = list_bank_depth(Cfg);
   localparam int unsigned ListAddrW = $clog2(ListDepth);
   localparam int unsigned FirstRound = 700;
@@ -124,41 +129,114 @@ module tb_peel;
       .phase_o            (phase)
   );
 
+  // Vertex plane: the RTL plane, loaded through its write and aux ports,
+  // or its behavioural copy alone. The copy always checks the peeler's
+  // writes, and it checks every answer of the RTL plane.
+  logic geom_valid = 1'b0;
+  vp_geom_t geom = '0;
+  logic sweep_start = 1'b0;
+  logic sweep_busy;
+  logic init_done;
+  logic load_wr_valid = 1'b0;
+  vp_wr_t load_wr = '0;
+  logic load_aux_valid = 1'b0;
+  vp_aux_req_t load_aux = '0;
+  logic plane_aux_ready;
+  logic shadow_valid;
+  vp_nbr_rsp_t shadow_rsp;
+  logic shadow_aux_ready;
+  logic shadow_aux_valid;
+  logic [AuxDataW-1:0] shadow_aux;
+
   tb_peel_plane #(
       .Cfg(Cfg)
-  ) u_plane (
+  ) u_shadow (
       .clk_i          (clk),
       .nbr_valid_i    (nbr_valid_req),
       .nbr_req_i      (nbr_req),
-      .nbr_valid_o    (nbr_valid_rsp),
-      .nbr_rsp_o      (nbr_rsp),
+      .nbr_valid_o    (shadow_valid),
+      .nbr_rsp_o      (shadow_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
-      .aux_valid_i    (aux_valid),
-      .aux_ready_o    (aux_ready),
+      .aux_valid_i    (aux_valid && !RtlPlane),
+      .aux_ready_o    (shadow_aux_ready),
       .aux_req_i      (aux_req),
-      .aux_rsp_valid_o(aux_rsp_valid),
-      .aux_rsp_o      (aux_rsp)
+      .aux_rsp_valid_o(shadow_aux_valid),
+      .aux_rsp_o      (shadow_aux)
   );
 
-  for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    bsq_ram_1r1w #(
-        .Depth(ListDepth),
-        .Width(ListWordW)
-    ) u_list (
-        .clk_i    (clk),
-        .rd_en_i  (list_rd_en[b]),
-        .rd_addr_i(list_rd_addr[b]),
-        .rd_data_o(list_rd_data[b]),
-        .wr_en_i  (list_wr_en[b]),
-        .wr_addr_i(list_wr_addr[b]),
-        .wr_data_i(list_wr_data[b]),
-        .wr_mask_i(list_wr_mask[b])
+  if (RtlPlane) begin : g_rtl_plane
+    logic plane_wr_valid;
+    vp_wr_t plane_wr;
+    logic plane_aux_valid;
+    vp_aux_req_t plane_aux;
+
+    // The testbench's load and the peeler never use the ports together
+    assign plane_wr_valid = wr_valid || load_wr_valid;
+    assign plane_wr = wr_valid ? wr : load_wr;
+    assign plane_aux_valid = aux_valid || load_aux_valid;
+    assign plane_aux = load_aux_valid ? load_aux : aux_req;
+    assign aux_ready = plane_aux_ready && !load_aux_valid;
+
+    bsq_vertex_plane #(
+        .Cfg(Cfg)
+    ) u_plane (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .geom_valid_i   (geom_valid),
+        .geom_i         (geom),
+        .nbr_valid_i    (nbr_valid_req),
+        .nbr_req_i      (nbr_req),
+        .nbr_valid_o    (nbr_valid_rsp),
+        .nbr_rsp_o      (nbr_rsp),
+        .wr_valid_i     (plane_wr_valid),
+        .wr_i           (plane_wr),
+        .aux_valid_i    (plane_aux_valid),
+        .aux_ready_o    (plane_aux_ready),
+        .aux_req_i      (plane_aux),
+        .aux_rsp_valid_o(aux_rsp_valid),
+        .aux_rsp_o      (aux_rsp),
+        .list_rd_en_i   (list_rd_en),
+        .list_rd_addr_i (list_rd_addr),
+        .list_rd_data_o (list_rd_data),
+        .list_wr_en_i   (list_wr_en),
+        .list_wr_addr_i (list_wr_addr),
+        .list_wr_data_i (list_wr_data),
+        .list_wr_mask_i (list_wr_mask),
+        .sweep_start_i  (sweep_start),
+        .sweep_busy_o   (sweep_busy),
+        .init_done_o    (init_done)
     );
+  end else begin : g_copy_plane
+    assign nbr_valid_rsp = shadow_valid;
+    assign nbr_rsp = shadow_rsp;
+    assign aux_ready = shadow_aux_ready;
+    assign aux_rsp_valid = shadow_aux_valid;
+    assign aux_rsp = shadow_aux;
+    assign plane_aux_ready = 1'b0;
+    assign sweep_busy = 1'b0;
+    assign init_done = 1'b1;
+
+    for (genvar b = 0; b < ListBanks; b++) begin : g_list
+      bsq_ram_1r1w #(
+          .Depth(ListDepth),
+          .Width(ListWordW)
+      ) u_list (
+          .clk_i    (clk),
+          .rd_en_i  (list_rd_en[b]),
+          .rd_addr_i(list_rd_addr[b]),
+          .rd_data_o(list_rd_data[b]),
+          .wr_en_i  (list_wr_en[b]),
+          .wr_addr_i(list_wr_addr[b]),
+          .wr_data_i(list_wr_data[b]),
+          .wr_mask_i(list_wr_mask[b])
+      );
+    end
   end
 
   // Window under test
   bsq_window cur;
+  string cur_name = "";
   int first_round = FirstRound;
   int find_ready_pct = 80;
   int edge_ready_pct = 90;
@@ -169,6 +247,47 @@ module tb_peel;
     errors++;
     if (errors <= 10) $display("ERROR %s", message);
   endfunction
+
+  function automatic string field_str(vp_field_t f);
+    return $sformatf("%0d/%0d/%0d/%0d", f.label, f.grow, f.defect, f.erased);
+  endfunction
+
+  function automatic string answer_str(vp_nbr_rsp_t a);
+    string line;
+    line = $sformatf("tag %0d center %s slots", a.tag, field_str(a.center));
+    for (int s = 0; s < 6; s++) begin
+      line = {line, $sformatf(" %0d:%s", a.slot[s].kind,
+                              (a.slot[s].kind == SlotVertex) ? field_str(a.slot[s].field) :
+                              $sformatf("%0d", a.slot[s].left))};
+    end
+    return line;
+  endfunction
+
+  // Every plane answer against the behavioural copy
+  int plane_answers = 0;
+
+  always @(posedge clk) begin
+    if (!RtlPlane) begin
+    end else if (nbr_valid_rsp != shadow_valid) begin
+      fail("the plane answered in a cycle other than the one three cycles after the request");
+    end else if (nbr_valid_rsp) begin
+      bit same;
+      plane_answers++;
+      same = nbr_rsp.vtx == shadow_rsp.vtx && nbr_rsp.tag == shadow_rsp.tag &&
+          nbr_rsp.center == shadow_rsp.center;
+      for (int s = 0; s < 6; s++) begin
+        if (nbr_rsp.slot[s].kind != shadow_rsp.slot[s].kind) same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotVertex && nbr_rsp.slot[s].field != shadow_rsp.slot[s].field)
+          same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotBoundary && nbr_rsp.slot[s].left != shadow_rsp.slot[s].left)
+          same = 1'b0;
+      end
+      if (!same)
+        fail($sformatf("%s: plane answer for (t%0d,y%0d,x%0d) differs from the model: %s, model %s",
+                       cur_name, nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, answer_str(nbr_rsp),
+                       answer_str(shadow_rsp)));
+    end
+  end
 
   // Cluster table: answers in acceptance order, five cycles after it and
   // five more for each go-round, from the model's table after growth
@@ -333,28 +452,74 @@ module tb_peel;
     return 0;
   endfunction
 
-  // Post-growth state of the model into the plane stand-in
+  task automatic aux_write(bit pair_list, int index, logic [AuxDataW-1:0] data);
+    load_aux = '{write: 1'b1, pair_list: pair_list, index: AuxIndexW'(index), data: data};
+    load_aux_valid = 1'b1;
+    #1;
+    while (!plane_aux_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    load_aux_valid = 1'b0;
+  endtask
+
+  // Post-growth state of the model into the plane and its copy
   task automatic load_plane();
-    u_plane.d = cur.d;
-    u_plane.basis = cur.basis;
-    u_plane.num_layers = cur.num_layers;
-    u_plane.open_bottom = cur.open_bottom;
-    u_plane.open_top = cur.open_top;
-    u_plane.field = new[cur.num_vertices()];
+    u_shadow.d = cur.d;
+    u_shadow.basis = cur.basis;
+    u_shadow.num_layers = cur.num_layers;
+    u_shadow.open_bottom = cur.open_bottom;
+    u_shadow.open_top = cur.open_top;
+    u_shadow.field = new[cur.num_vertices()];
     for (int v = 0; v < cur.num_vertices(); v++) begin
-      u_plane.field[v] = '{
+      u_shadow.field[v] = '{
           label: cur.label_field(Cfg, v),
           grow: GrowW'(cur.grow[v]),
           defect: cur.defect[v],
           erased: cur.touches_erased[v]
       };
     end
-    u_plane.label_table.delete();
-    foreach (cur.label_first[l]) u_plane.label_table.push_back(vtx_word(cur.label_first[l]));
-    u_plane.pair_table.delete();
+
+    u_shadow.label_table.delete();
+    foreach (cur.label_first[l]) u_shadow.label_table.push_back(vtx_word(cur.label_first[l]));
+    u_shadow.pair_table.delete();
     foreach (cur.pair_list[i]) begin
-      u_plane.pair_table.push_back({2'(pair_code(cur.pair_list[i])),
-                                    vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+      u_shadow.pair_table.push_back({2'(pair_code(cur.pair_list[i])),
+                                     vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+    end
+    if (!RtlPlane) return;
+
+    // Geometry, then every vertex that is not in its swept state, then the
+    // label table and the pair list
+    @(negedge clk);
+    while (sweep_busy || !init_done) @(negedge clk);
+    geom = '{
+        distance: DistW'(cur.d),
+        basis: cur.basis,
+        num_layers: WinLenW'(cur.num_layers),
+        open_bottom: cur.open_bottom,
+        open_top: cur.open_top
+    };
+    geom_valid = 1'b1;
+    @(negedge clk);
+    geom_valid = 1'b0;
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      if (u_shadow.field[v] == '{label: label_mark(Cfg, MarkUntouched), grow: '0, defect: 1'b0,
+                                 erased: 1'b0})
+        continue;
+      load_wr = '0;
+      load_wr.vtx = vtx_t'(vtx_word(v));
+      load_wr.center_en = '1;
+      load_wr.value = u_shadow.field[v];
+      load_wr_valid = 1'b1;
+      @(negedge clk);
+    end
+    load_wr_valid = 1'b0;
+    foreach (cur.label_first[l]) aux_write(1'b0, l, vtx_word(cur.label_first[l]));
+    foreach (cur.pair_list[i]) begin
+      aux_write(1'b1, i, {2'(pair_code(cur.pair_list[i])),
+                          vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
     end
   endtask
 
@@ -365,6 +530,7 @@ module tb_peel;
     lost_e lost;
     int errors_before;
     errors_before = errors;
+    cur_name = name;
     lost = cur.lost;
     if (lost == LostNone) expected = cur.edges;
     load_plane();
@@ -402,7 +568,10 @@ module tb_peel;
       $finish;
     end
     while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
-    @(posedge clk);
+    @(negedge clk);
+    sweep_start = RtlPlane;
+    @(negedge clk);
+    sweep_start = 1'b0;
 
     // Compare with the model's record edges
     if (seen.size() == 0 || !seen[$].done) begin
@@ -430,10 +599,10 @@ module tb_peel;
       end
       edges_checked++;
     end
-    if (u_plane.errors != 0) begin
-      fail($sformatf("%s: plane writes: %s (%0d)", name, u_plane.first_error, u_plane.errors));
-      u_plane.errors = 0;
-      u_plane.first_error = "";
+    if (u_shadow.errors != 0) begin
+      fail($sformatf("%s: plane writes: %s (%0d)", name, u_shadow.first_error, u_shadow.errors));
+      u_shadow.errors = 0;
+      u_shadow.first_error = "";
     end
     if (errors != errors_before && errors <= 10) begin
       string line;
@@ -688,7 +857,7 @@ module tb_peel;
     // table and cluster table always ready and a tenth of the finds slow
     budget_max = 0;
     find_ready_pct = 100;
-    u_plane.aux_ready_pct = 100;
+    u_shadow.aux_ready_pct = 100;
     budget_sum = 0;
     for (int k = 0; k < 20; k++) begin
       longint unsigned cycles_before;
@@ -711,20 +880,20 @@ module tb_peel;
       budget_sum += peel_cycles_sum - cycles_before;
     end
     find_ready_pct = 80;
-    u_plane.aux_ready_pct = 70;
+    u_shadow.aux_ready_pct = 70;
 
     // Slow neighbours
     find_ready_pct = 30;
     edge_ready_pct = 30;
     slow_find_pct = 50;
-    u_plane.aux_ready_pct = 30;
+    u_shadow.aux_ready_pct = 30;
     random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
 
     $display("windows with a complete edge between two clusters: %0d", crossing);
     $display("windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
              windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
-    $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d",
-             largest_cluster, 2 * ListDepth, finds, ers_queries);
+    $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d, plane answers %0d",
+             largest_cluster, 2 * ListDepth, finds, ers_queries, plane_answers);
     $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / 64'(windows));
     $display("peel cycles at the budget point: worst %0d, mean %0d", budget_max, budget_sum / 20);
     foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
