@@ -267,7 +267,7 @@ module tb_peel;
   int plane_answers = 0;
 
   always @(posedge clk) begin
-    if (!RtlPlane) begin
+    if (!RtlPlane || !rst_n) begin
     end else if (nbr_valid_rsp != shadow_valid) begin
       fail("the plane answered in a cycle other than the one three cycles after the request");
     end else if (nbr_valid_rsp) begin
