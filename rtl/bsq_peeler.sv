@@ -354,14 +354,17 @@ module bsq_peeler
       .busy_o        (rev_busy)
   );
 
-  // The search and the reverse pass never use one bank at once
+  // The search and the reverse pass never use one bank at once. The reverse
+  // pass writes only parity bits, which are zero in every entry the search
+  // writes, so its data is ORed in rather than selected.
   for (genvar b = 0; b < ListBanks; b++) begin : g_list
     assign list_rd_en_o[b]   = walk_rd_en[b] || rev_rd_en[b];
     assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : rev_rd_addr;
     assign list_wr_en_o[b]   = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
-    assign list_wr_data_o[b] = walk_wr_en[b] ? walk_wr_data : rev_wr_data;
-    assign list_wr_mask_o[b] = walk_wr_en[b] ? walk_wr_mask : rev_wr_mask;
+    assign list_wr_data_o[b] = walk_wr_data | (rev_wr_en[b] ? rev_wr_data : '0);
+    assign list_wr_mask_o[b] = (walk_wr_en[b] ? walk_wr_mask : '0) |
+        (rev_wr_en[b] ? rev_wr_mask : '0);
   end
 
   // Unclaimed pairs: read the pair list, then the first vertex's label.
