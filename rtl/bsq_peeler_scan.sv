@@ -1,8 +1,8 @@
 // Label walk of the peeler. We ask the cluster table for the root of every
-// label in label order, and the first label of each committed root that has
-// not started yet starts that cluster. A started flag per label remembers the
-// roots, and the label table gives the start vertex, read one start ahead of
-// the search.
+// label in label order and queue each label of a committed cluster, with the
+// start vertex from the label table read one start ahead of the search. The
+// search drops a label whose start vertex it has already visited, so only
+// the first label of each cluster starts it, and no flag per label is kept.
 module bsq_peeler_scan
   import bsq_pkg::*;
 #(
@@ -11,7 +11,8 @@ module bsq_peeler_scan
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type aux_req_t = vp_aux_req_t,
     parameter logic [3:0] FindTag = 4'h0,
-    parameter int unsigned QueueDepth = 4
+    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned RecentDepth = 4
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -61,12 +62,13 @@ module bsq_peeler_scan
   logic issue;
   logic answer;
 
-  // Start flags and decision
-  logic [Labels-1:0] started_q;
-  logic [LabelW-1:0] root;
-  logic root_started;
-  logic claim;
   logic push;
+
+  // Roots of the labels queued last
+  logic [RecentDepth-1:0][LabelW-1:0] recent_q;
+  logic [RecentDepth-1:0] recent_valid_q;
+  logic [$clog2(RecentDepth)-1:0] recent_ptr_q;
+  logic recent_hit;
 
   // Start queue
   start_t [QueueDepth-1:0] queue_q;
@@ -87,12 +89,36 @@ module bsq_peeler_scan
   assign find_o = '{label: label_t'(next_label_q), tag: FindTag};
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
 
-  // A committed root seen for the first time starts its cluster. A cluster
-  // of one vertex and even parity holds no defect, so it is dropped.
-  assign root = find_rsp_i.root[LabelW-1:0];
-  assign root_started = started_q[root];
-  assign claim = answer && find_rsp_i.attr.commit && !root_started;
-  assign push = claim && !(find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity);
+  // A cluster of one vertex and even parity holds no defect, so its label
+  // is dropped here, and so is a label of a root queued lately. The labels of
+  // one cluster often follow each other, and every other repeat is dropped
+  // by the search.
+  always_comb begin
+    recent_hit = 1'b0;
+    for (int i = 0; i < RecentDepth; i++) begin
+      if (recent_valid_q[i] && recent_q[i] == find_rsp_i.root[LabelW-1:0]) recent_hit = 1'b1;
+    end
+  end
+
+  assign push = answer && find_rsp_i.attr.commit && !recent_hit &&
+      !(find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_ptr_q <= '0;
+    end else if (begin_i) begin
+      recent_valid_q <= '0;
+      recent_ptr_q <= '0;
+    end else if (push) begin
+      recent_valid_q[recent_ptr_q] <= 1'b1;
+      recent_ptr_q <= recent_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) recent_q[recent_ptr_q] <= find_rsp_i.root[LabelW-1:0];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,13 +131,6 @@ module bsq_peeler_scan
       if (issue) next_label_q <= next_label_q + 1'b1;
       outstanding_q <= outstanding_q + CountW'(issue) - CountW'(answer);
     end
-  end
-
-  // The flags are cleared at the start of every window, before any answer
-  // reads them, so they take no reset
-  always_ff @(posedge clk_i) begin
-    if (begin_i) started_q <= '0;
-    else if (claim) started_q[root] <= 1'b1;
   end
 
   // Start queue, then one label table read per start

@@ -172,6 +172,7 @@ module bsq_peeler_walk
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
   logic [2:0] new_count;
+  logic skip;
   logic need;
   logic accept;
   logic squash;
@@ -313,9 +314,12 @@ module bsq_peeler_walk
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A start vertex that already holds the visit mark lies in a cluster
+  // searched before, from a smaller label, so that label is dropped
+  assign skip = arrive && first && center.label[LabelW-1:3] == '1;
   assign need = need_ers != '0 || need_member != '0;
-  assign accept = arrive && !need && (new_count == '0 || app_free);
-  assign squash = arrive && !accept;
+  assign accept = arrive && !skip && !need && (new_count == '0 || app_free);
+  assign squash = arrive && !skip && !accept;
 
   // Visit marks: the children, and the start vertex itself
   assign wr_valid_o = accept && (take != '0 || first);
@@ -327,7 +331,7 @@ module bsq_peeler_walk
     wr_o.value.label = label_mark(Cfg, MarkVisited);
   end
 
-  assign start_take_o = accept && first;
+  assign start_take_o = (accept && first) || skip;
 
   // Lookups
   bsq_peeler_lookup #(
@@ -434,7 +438,7 @@ module bsq_peeler_walk
     if (!rst_ni) begin
       busy_q <= 1'b0;
       start_wait_q <= 1'b0;
-      bank_q <= 1'b1;
+      bank_q <= 1'b0;
       head_q <= '0;
       judge_q <= '0;
       tail_q <= '0;
@@ -445,20 +449,24 @@ module bsq_peeler_walk
     end else if (clear_i) begin
       busy_q <= 1'b0;
       start_wait_q <= 1'b0;
-      bank_q <= 1'b1;
+      bank_q <= 1'b0;
       app_valid_q <= 1'b0;
     end else begin
       if (!busy_q && start_valid_i) begin
         busy_q <= 1'b1;
         start_wait_q <= 1'b1;
-        bank_q <= !bank_q;
         head_q <= '0;
         judge_q <= '0;
         tail_q <= '0;
         written_q <= '0;
         bound_found_q <= 1'b0;
       end else begin
-        if (done_take_i) busy_q <= 1'b0;
+        // The next cluster takes the other bank
+        if (done_take_i) begin
+          busy_q <= 1'b0;
+          bank_q <= !bank_q;
+        end
+        if (skip) busy_q <= 1'b0;
         if (start_take_o) start_wait_q <= 1'b0;
         if (squash) head_q <= judge_q;
         else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
@@ -531,9 +539,9 @@ module bsq_peeler_walk
       done_o && odd_q |-> bound_found_q);
   a_done_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_take_i |-> done_o);
-  a_visit_mark_live :
+  a_skip_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && first |-> center.label[LabelW-1:3] != '1);
+      skip |-> center.label == label_mark(Cfg, MarkVisited));
 `endif
 
 endmodule

@@ -391,6 +391,7 @@ module tb_peel;
   int run_forwarded[3];
   int run_written = 0;
   int sent_back = 0;
+  int starts_dropped = 0;
   int member_finds = 0;
   int overlap_cycles = 0;
 
@@ -427,6 +428,7 @@ module tb_peel;
       else run_forwarded[int'(u_dut.u_order.distance) - 1]++;
     end
     if (u_dut.u_walk.squash) sent_back++;
+    if (u_dut.u_walk.skip) starts_dropped++;
     if (find_valid && find_ready && find_req.tag == 4'h1) member_finds++;
     if (u_dut.walk_busy && u_dut.rev_busy) overlap_cycles++;
   end
@@ -901,6 +903,8 @@ module tb_peel;
              run_folded, run_forwarded[0], run_forwarded[1], run_forwarded[2], run_written);
     $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
              sent_back, member_finds, overlap_cycles);
+    $display("starts dropped by the search at a visited start vertex: %0d", starts_dropped);
+    if (starts_dropped == 0) fail("the search never dropped the start of a cluster searched before");
     if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
       fail("a way of delivering a sibling run to its parent was never taken");
     if (Cfg.predecode && member_finds == 0) fail("no membership find was made");
