@@ -170,9 +170,6 @@ module bsq_peeler
   logic pair_ask_q;
   logic pair_take;
   logic pair_raise;
-  logic pair_req_valid_q;
-  vtx_t pair_req_vtx_q;
-  logic [1:0] pair_req_code_q;
   logic pair_back;
   logic pair_read;
   logic pair_keep;
@@ -397,34 +394,28 @@ module bsq_peeler
       pair_next_q <= '0;
       pair_flight_q <= '0;
       pair_ask_q <= 1'b0;
-      pair_req_valid_q <= 1'b0;
     end else if (begin_window) begin
       pair_next_q <= '0;
       pair_flight_q <= '0;
       pair_ask_q <= 1'b0;
-      pair_req_valid_q <= 1'b0;
     end else begin
       if (pair_take) pair_next_q <= pair_next_q + 1'b1;
       if (pair_raise) pair_ask_q <= 1'b1;
       else if (pair_take) pair_ask_q <= 1'b0;
       pair_flight_q <= pair_flight_q + RoomW'(pair_raise) - RoomW'(pair_back) -
           RoomW'(pair_read && !pair_keep);
-      pair_req_valid_q <= pair_keep;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aux_rsp_valid_i) begin
-      pair_req_vtx_q  <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
-      pair_req_code_q <= aux_rsp_i[AuxDataW-1:AuxDataW-2];
     end
   end
 
   // Port sharing: the label walk and the pairs never run together, and the
-  // search's lookups go ahead of the label walk's finds
-  assign nbr_valid_o = (state_q == StTail) ? pair_req_valid_q : walk_nbr_valid;
-  assign nbr_req_o = (state_q == StTail) ? '{vtx: pair_req_vtx_q, tag: VpTagW'(pair_req_code_q)} :
-      walk_nbr;
+  // search's lookups go ahead of the label walk's finds. A pair list entry
+  // goes to the neighbourhood port in the cycle it arrives, because the
+  // plane answers aux reads from a register.
+  assign nbr_valid_o = (state_q == StTail) ? pair_keep : walk_nbr_valid;
+  assign nbr_req_o = (state_q == StTail) ? '{
+          vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]),
+          tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])
+      } : walk_nbr;
   assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
   assign aux_req_o = (state_q == StTail) ? '{
           write: 1'b0,

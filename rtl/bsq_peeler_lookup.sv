@@ -1,7 +1,7 @@
 // Lookups of the search for one list entry: the erasure ring for space edges
 // between two flagged vertices, and a membership check for an edge that may
 // join two clusters. The search replays the entry once the answers are in,
-// so they are kept for that entry until another one asks.
+// and the answers are kept until that entry is taken.
 module bsq_peeler_lookup
   import bsq_pkg::*;
 #(
@@ -9,8 +9,7 @@ module bsq_peeler_lookup
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
-    parameter logic [3:0] FindTag = 4'h1,
-    parameter int unsigned IndexW = 8
+    parameter logic [3:0] FindTag = 4'h1
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -20,16 +19,15 @@ module bsq_peeler_lookup
     input  label_t                 cluster_label_i,
     // Request for one entry
     input  logic                   start_i,
-    input  logic      [IndexW-1:0] index_i,
+    input  logic                   taken_i,
     input  vtx_t                   vtx_i,
     input  logic      [       3:0] ers_need_i,
     input  logic                   member_need_i,
     input  logic      [       2:0] member_slot_i,
     input  label_t                 member_label_i,
     output logic                   busy_o,
-    // Answers for the entry named by index
+    // Answers for the entry not yet taken
     output logic                   valid_o,
-    output logic      [IndexW-1:0] index_o,
     output logic      [       3:0] ers_known_o,
     output logic      [       3:0] ers_hit_o,
     output logic      [       5:0] member_known_o,
@@ -58,7 +56,6 @@ module bsq_peeler_lookup
 
   // Results
   logic valid_q;
-  logic [IndexW-1:0] index_q;
   logic [3:0] ers_known_q;
   logic [3:0] ers_hit_q;
   logic [5:0] member_known_q;
@@ -120,6 +117,7 @@ module bsq_peeler_lookup
       find_answers_q <= '0;
     end else begin
       if (start_i) valid_q <= 1'b1;
+      else if (taken_i) valid_q <= 1'b0;
       ers_flight_q <= {ers_flight_q[0], ers_q_valid_o};
       if (start_i) ers_need_q <= ers_need_i;
       else if (ers_q_valid_o) ers_need_q[ers_slot] <= 1'b0;
@@ -140,11 +138,10 @@ module bsq_peeler_lookup
   always_ff @(posedge clk_i) begin
     ers_flight_slot_q <= {ers_flight_slot_q[0], ers_slot};
     if (start_i) begin
-      index_q <= index_i;
       ers_vtx_q <= vtx_i;
       member_label_q <= member_label_i;
       member_slot_q <= member_slot_i;
-      if (!valid_q || index_q != index_i) begin
+      if (!valid_q) begin
         ers_known_q <= '0;
         member_known_q <= '0;
       end
@@ -163,7 +160,6 @@ module bsq_peeler_lookup
 
   assign busy_o = ers_need_q != '0 || ers_flight_q != '0 || find_state_q != FindIdle;
   assign valid_o = valid_q;
-  assign index_o = index_q;
   assign ers_known_o = ers_known_q;
   assign ers_hit_o = ers_hit_q;
   assign member_known_o = member_known_q;

@@ -152,7 +152,6 @@ module bsq_peeler_walk
   logic first;
   logic lookup_busy;
   logic lookup_valid;
-  logic [IndexW-1:0] lookup_index;
   logic [3:0] ers_known;
   logic [3:0] ers_hit;
   logic [5:0] member_known;
@@ -262,7 +261,7 @@ module bsq_peeler_walk
   assign center = nbr_rsp_i.center;
   assign arrive = nbr_valid_i && busy_q && nbr_rsp_i.tag == VpTagW'(epoch_q);
   assign first = judge_q == '0;
-  assign lookup_match = lookup_valid && lookup_index == judge_q[IndexW-1:0];
+  assign lookup_match = lookup_valid;
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
   assign bound_wanted = odd_q && !bound_found_q;
@@ -339,8 +338,7 @@ module bsq_peeler_walk
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
-      .FindTag   (FindTag),
-      .IndexW    (IndexW)
+      .FindTag   (FindTag)
   ) u_lookup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -349,7 +347,7 @@ module bsq_peeler_walk
       .first_round_i   (first_round_i),
       .cluster_label_i (label_q),
       .start_i         (squash && need),
-      .index_i         (judge_q[IndexW-1:0]),
+      .taken_i         (accept),
       .vtx_i           (nbr_rsp_i.vtx),
       .ers_need_i      (need_ers[3:0]),
       .member_need_i   (need_member != '0),
@@ -357,7 +355,6 @@ module bsq_peeler_walk
       .member_label_i  (nbr_rsp_i.slot[member_slot].field.label),
       .busy_o          (lookup_busy),
       .valid_o         (lookup_valid),
-      .index_o         (lookup_index),
       .ers_known_o     (ers_known),
       .ers_hit_o       (ers_hit),
       .member_known_o  (member_known),
