@@ -137,7 +137,7 @@ module bsq_peeler
   logic [ListBanks-1:0] walk_wr_en;
   logic [ListAddrW-1:0] walk_wr_addr;
   logic [ListWordW-1:0] walk_wr_data;
-  logic [ListWordW-1:0] walk_wr_mask;
+  logic [1:0] walk_wr_half;
   logic walk_find_valid;
   find_req_t walk_find;
   logic walk_done;
@@ -156,8 +156,8 @@ module bsq_peeler
   logic [ListAddrW-1:0] rev_rd_addr;
   logic [ListBanks-1:0] rev_wr_en;
   logic [ListAddrW-1:0] rev_wr_addr;
-  logic [ListWordW-1:0] rev_wr_data;
-  logic [ListWordW-1:0] rev_wr_mask;
+  logic rev_wr_parity;
+  logic [1:0] rev_wr_half;
   logic [ListBanks-1:0] bank_held;
   logic rev_edge_valid;
   vtx_t rev_edge_vtx;
@@ -298,7 +298,7 @@ module bsq_peeler
       .list_wr_en_o    (walk_wr_en),
       .list_wr_addr_o  (walk_wr_addr),
       .list_wr_data_o  (walk_wr_data),
-      .list_wr_mask_o  (walk_wr_mask),
+      .list_wr_half_o  (walk_wr_half),
       .bank_held_i     (bank_held),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
@@ -341,8 +341,8 @@ module bsq_peeler
       .list_rd_data_i(list_rd_data_i),
       .list_wr_en_o  (rev_wr_en),
       .list_wr_addr_o(rev_wr_addr),
-      .list_wr_data_o(rev_wr_data),
-      .list_wr_mask_o(rev_wr_mask),
+      .list_wr_parity_o(rev_wr_parity),
+      .list_wr_half_o(rev_wr_half),
       .bank_held_o   (bank_held),
       .used_i        (queue_used_q),
       .edge_valid_o  (rev_edge_valid),
@@ -351,17 +351,29 @@ module bsq_peeler
       .busy_o        (rev_busy)
   );
 
-  // The search and the reverse pass never use one bank at once. The reverse
-  // pass writes only parity bits, which are zero in every entry the search
-  // writes, so its data is ORed in rather than selected.
+  // The search and the reverse pass never use one bank at once. The search
+  // writes whole entries (bits 27 to 0 of a half word), the reverse pass only
+  // the parity bit 27, which is zero in every entry the search writes, so
+  // the reverse pass's bit is ORed into the search's data.
   for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    assign list_rd_en_o[b]   = walk_rd_en[b] || rev_rd_en[b];
+    logic [1:0] walk_half;
+    logic [1:0] rev_half;
+
+    assign walk_half = walk_wr_en[b] ? walk_wr_half : 2'b00;
+    assign rev_half = rev_wr_en[b] ? rev_wr_half : 2'b00;
+    assign list_rd_en_o[b] = walk_rd_en[b] || rev_rd_en[b];
     assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : rev_rd_addr;
-    assign list_wr_en_o[b]   = walk_wr_en[b] || rev_wr_en[b];
+    assign list_wr_en_o[b] = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
-    assign list_wr_data_o[b] = walk_wr_data | (rev_wr_en[b] ? rev_wr_data : '0);
-    assign list_wr_mask_o[b] = (walk_wr_en[b] ? walk_wr_mask : '0) |
-        (rev_wr_en[b] ? rev_wr_mask : '0);
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      assign list_wr_mask_o[b][h*32+:32] = {4'b0000, walk_half[h] || rev_half[h], {27{walk_half[h]}}};
+      assign list_wr_data_o[b][h*32+:32] = {
+        walk_wr_data[h*32+28+:4],
+        walk_wr_data[h*32+27] || (rev_half[h] && rev_wr_parity),
+        walk_wr_data[h*32+:27]
+      };
+    end
   end
 
   // Unclaimed pairs: read the pair list, then the first vertex's label.

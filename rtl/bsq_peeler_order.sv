@@ -28,8 +28,8 @@ module bsq_peeler_order
     input  logic [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
     output logic [ListBanks-1:0]                 list_wr_en_o,
     output logic [ ListAddrW-1:0]                list_wr_addr_o,
-    output logic [ ListWordW-1:0]                list_wr_data_o,
-    output logic [ ListWordW-1:0]                list_wr_mask_o,
+    output logic                                 list_wr_parity_o,
+    output logic [          1:0]                 list_wr_half_o,
     output logic [ListBanks-1:0]                 bank_held_o,
     // Edges to the parent
     input  logic [    RoomW-1:0]                 used_i,
@@ -122,18 +122,12 @@ module bsq_peeler_order
   end
 
   always_comb begin
-    entry_t value;
-    entry_t mask;
-    value = '0;
-    value.parity = run_parity_q;
-    mask = '0;
-    mask.parity = 1'b1;
     list_wr_en_o = '0;
     list_wr_en_o[bank_q^run_parent_q[IndexW-1]] = proc_valid_q && spill_write;
-    list_wr_addr_o = run_parent_q[IndexW-2:1];
-    list_wr_data_o = {value, value};
-    list_wr_mask_o = run_parent_q[0] ? {mask, entry_t'('0)} : {entry_t'('0), mask};
   end
+  assign list_wr_addr_o = run_parent_q[IndexW-2:1];
+  assign list_wr_parity_o = run_parity_q;
+  assign list_wr_half_o = {run_parent_q[0], !run_parent_q[0]};
 
   assign edge_valid_o = proc_valid_q && parity;
   assign edge_vtx_o = proc_q.vtx;

@@ -12,7 +12,7 @@ module bsq_peeler_scan
     parameter type aux_req_t = vp_aux_req_t,
     parameter logic [3:0] FindTag = 4'h0,
     parameter int unsigned QueueDepth = 4,
-    parameter int unsigned RecentDepth = 4
+    parameter int unsigned RecentDepth = 2
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,

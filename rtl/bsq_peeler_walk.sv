@@ -50,7 +50,7 @@ module bsq_peeler_walk
     output logic            [ListBanks-1:0]                 list_wr_en_o,
     output logic            [ ListAddrW-1:0]                list_wr_addr_o,
     output logic            [ ListWordW-1:0]                list_wr_data_o,
-    output logic            [ ListWordW-1:0]                list_wr_mask_o,
+    output logic            [          1:0]                 list_wr_half_o,
     input  logic            [ListBanks-1:0]                 bank_held_i,
     // Lookups
     output logic                                            ers_q_valid_o,
@@ -86,9 +86,6 @@ module bsq_peeler_walk
     logic [8:0]         parent;
     vtx_t               vtx;
   } entry_t;
-
-  localparam entry_t EntryMask = '{spare: '0, parity: 1'b1, defect: 1'b1, dir: '1, parent: '1,
-      vtx: '1};
 
   // Vertex through slot s
   function automatic vtx_t slot_vtx(vtx_t v, logic [2:0] s, logic basis);
@@ -425,10 +422,7 @@ module bsq_peeler_walk
   end
   assign list_wr_addr_o = written_q[IndexW-2:1];
   assign list_wr_data_o = {entry_high, entry_low};
-  assign list_wr_mask_o = {
-    (written_q[0] || app_count == 2'd2) ? EntryMask : entry_t'('0),
-    written_q[0] ? entry_t'('0) : EntryMask
-  };
+  assign list_wr_half_o = {written_q[0] || app_count == 2'd2, !written_q[0]};
 
   // Cluster and list positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
