@@ -20,52 +20,52 @@ module bsq_peeler
     parameter type edge_item_t = edge_t,
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Growth engine
-    input  logic                                        grown_valid_i,
-    output logic                                        grown_ready_o,
-    input  grown_item_t                                 grown_i,
+    input  logic                                         grown_valid_i,
+    output logic                                         grown_ready_o,
+    input  grown_item_t                                  grown_i,
     // Vertex plane: neighbourhood, field writes, label table and pair list
-    output logic                                        nbr_valid_o,
-    output nbr_req_t                                    nbr_req_o,
-    input  logic                                        nbr_valid_i,
-    input  nbr_rsp_t                                    nbr_rsp_i,
-    output logic                                        wr_valid_o,
-    output wr_req_t                                     wr_o,
-    output logic                                        aux_valid_o,
-    input  logic                                        aux_ready_i,
-    output aux_req_t                                    aux_req_o,
-    input  logic                                        aux_rsp_valid_i,
-    input  logic        [ AuxDataW-1:0]                 aux_rsp_i,
+    output logic                                         nbr_valid_o,
+    output nbr_req_t                                     nbr_req_o,
+    input  logic                                         nbr_valid_i,
+    input  nbr_rsp_t                                     nbr_rsp_i,
+    output logic                                         wr_valid_o,
+    output wr_req_t                                      wr_o,
+    output logic                                         aux_valid_o,
+    input  logic                                         aux_ready_i,
+    output aux_req_t                                     aux_req_o,
+    input  logic                                         aux_rsp_valid_i,
+    input  logic          [ AuxDataW-1:0]                aux_rsp_i,
     // Search list
-    output logic        [ListBanks-1:0]                 list_rd_en_o,
-    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_rd_addr_o,
-    input  logic        [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
-    output logic        [ListBanks-1:0]                 list_wr_en_o,
-    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_wr_addr_o,
-    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_data_o,
-    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_mask_o,
+    output logic          [ListBanks-1:0]                list_rd_en_o,
+    output logic          [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    input  logic          [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic          [ListBanks-1:0]                list_wr_en_o,
+    output logic          [ListBanks-1:0][ListAddrW-1:0] list_wr_addr_o,
+    output logic          [ListBanks-1:0][ListWordW-1:0] list_wr_data_o,
+    output logic          [ListBanks-1:0][ListWordW-1:0] list_wr_mask_o,
     // Cluster table
-    output logic                                        uf_find_valid_o,
-    input  logic                                        uf_find_ready_i,
-    output find_req_t                                   uf_find_o,
-    input  logic                                        uf_find_rsp_valid_i,
-    input  find_rsp_t                                   uf_find_rsp_i,
+    output logic                                         uf_find_valid_o,
+    input  logic                                         uf_find_ready_i,
+    output find_req_t                                    uf_find_o,
+    input  logic                                         uf_find_rsp_valid_i,
+    input  find_rsp_t                                    uf_find_rsp_i,
     // Erasure ring
-    output logic                                        ers_q_valid_o,
-    output query_t                                      ers_q_o,
-    input  answer_t                                     ers_a_i,
+    output logic                                         ers_q_valid_o,
+    output query_t                                       ers_q_o,
+    input  answer_t                                      ers_a_i,
     // Frame accumulator
-    output logic                                        edge_valid_o,
-    input  logic                                        edge_ready_i,
-    output edge_item_t                                  edge_o,
+    output logic                                         edge_valid_o,
+    input  logic                                         edge_ready_i,
+    output edge_item_t                                   edge_o,
     // Control
-    output logic                                        active_o,
-    input  logic                                        abandoned_i,
-    output logic                                        done_o,
-    output logic                                        idle_o,
-    output engine_phase_e                               phase_o
+    output logic                                         active_o,
+    input  logic                                         abandoned_i,
+    output logic                                         done_o,
+    output logic                                         idle_o,
+    output engine_phase_e                                phase_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -328,27 +328,27 @@ module bsq_peeler
       .Cfg      (Cfg),
       .EdgeDepth(EdgeDepth)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (begin_window),
-      .start_i       (hand_over),
-      .count_i       (walk_count),
-      .bank_i        (walk_bank),
-      .bound_i       (walk_odd && bound_found),
-      .bound_index_i (bound_index),
-      .list_rd_en_o  (rev_rd_en),
-      .list_rd_addr_o(rev_rd_addr),
-      .list_rd_data_i(list_rd_data_i),
-      .list_wr_en_o  (rev_wr_en),
-      .list_wr_addr_o(rev_wr_addr),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (begin_window),
+      .start_i         (hand_over),
+      .count_i         (walk_count),
+      .bank_i          (walk_bank),
+      .bound_i         (walk_odd && bound_found),
+      .bound_index_i   (bound_index),
+      .list_rd_en_o    (rev_rd_en),
+      .list_rd_addr_o  (rev_rd_addr),
+      .list_rd_data_i  (list_rd_data_i),
+      .list_wr_en_o    (rev_wr_en),
+      .list_wr_addr_o  (rev_wr_addr),
       .list_wr_parity_o(rev_wr_parity),
-      .list_wr_half_o(rev_wr_half),
-      .bank_held_o   (bank_held),
-      .used_i        (queue_used_q),
-      .edge_valid_o  (rev_edge_valid),
-      .edge_vtx_o    (rev_edge_vtx),
-      .edge_slot_o   (rev_edge_slot),
-      .busy_o        (rev_busy)
+      .list_wr_half_o  (rev_wr_half),
+      .bank_held_o     (bank_held),
+      .used_i          (queue_used_q),
+      .edge_valid_o    (rev_edge_valid),
+      .edge_vtx_o      (rev_edge_vtx),
+      .edge_slot_o     (rev_edge_slot),
+      .busy_o          (rev_busy)
   );
 
   // The search and the reverse pass never use one bank at once. The search
@@ -367,7 +367,9 @@ module bsq_peeler
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
 
     for (genvar h = 0; h < 2; h++) begin : g_half
-      assign list_wr_mask_o[b][h*32+:32] = {4'b0000, walk_half[h] || rev_half[h], {27{walk_half[h]}}};
+      assign list_wr_mask_o[b][h*32+:32] = {
+        4'b0000, walk_half[h] || rev_half[h], {27{walk_half[h]}}
+      };
       assign list_wr_data_o[b][h*32+:32] = {
         walk_wr_data[h*32+28+:4],
         walk_wr_data[h*32+27] || (rev_half[h] && rev_wr_parity),
@@ -388,10 +390,8 @@ module bsq_peeler
 
   // A pair whose edge lies above the commit region is not looked at
   assign pair_read = aux_rsp_valid_i && state_q == StTail;
-  assign pair_keep = pair_read &&
-      aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
-  assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 &&
-      nbr_rsp_i.center.label[2:0] < 3'd6;
+  assign pair_keep = pair_read && aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
+  assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
 
   always_comb begin
     unique case (nbr_rsp_i.tag[1:0])
@@ -424,17 +424,13 @@ module bsq_peeler
   // goes to the neighbourhood port in the cycle it arrives, because the
   // plane answers aux reads from a register.
   assign nbr_valid_o = (state_q == StTail) ? pair_keep : walk_nbr_valid;
-  assign nbr_req_o = (state_q == StTail) ? '{
-          vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]),
-          tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])
-      } : walk_nbr;
+  assign nbr_req_o = (state_q == StTail) ?
+      '{vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]), tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])}
+      : walk_nbr;
   assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
-  assign aux_req_o = (state_q == StTail) ? '{
-          write: 1'b0,
-          pair_list: 1'b1,
-          index: AuxIndexW'(pair_next_q),
-          data: '0
-      } : scan_aux;
+  assign aux_req_o = (state_q == StTail) ?
+      '{write: 1'b0, pair_list: 1'b1, index: AuxIndexW'(pair_next_q), data: '0}
+      : scan_aux;
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
   assign uf_find_o = walk_find_valid ? walk_find : scan_find;
 
@@ -456,14 +452,15 @@ module bsq_peeler
   end
 
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
-  assign push = end_push ||
-      (cand_valid && edge_layer(cand.vtx, cand.slot, cand.bound) < LayerW'(win_q.commit_layers));
+  assign push = end_push || (cand_valid && edge_layer(
+      cand.vtx, cand.slot, cand.bound
+  ) < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_rd_q <= '0;
-      queue_wr_q <= '0;
+      queue_rd_q   <= '0;
+      queue_wr_q   <= '0;
       queue_used_q <= '0;
     end else begin
       if (push) queue_wr_q <= queue_wr_q + 1'b1;
@@ -473,8 +470,8 @@ module bsq_peeler
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) :
-        cand;
+    if (push)
+      queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) : cand;
   end
 
   // Edge of the queue head
@@ -535,11 +532,11 @@ module bsq_peeler
       edge_o
   ));
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> 32'(queue_used_q) < EdgeDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
   a_one_edge_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}
+  ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (walk_rd_en & rev_rd_en) == '0 && (walk_wr_en & rev_wr_en) == '0);

@@ -148,12 +148,12 @@ module bsq_peeler_lookup
     end else begin
       if (ers_flight_q[1]) begin
         ers_known_q[ers_flight_slot_q[1]] <= 1'b1;
-        ers_hit_q[ers_flight_slot_q[1]] <= ers_a_i.hit;
+        ers_hit_q[ers_flight_slot_q[1]]   <= ers_a_i.hit;
       end
       if (find_answer && find_answers_q == 2'd0) cluster_root_q <= find_rsp_i.root;
       if (find_answer && find_answers_q == 2'd1) begin
         member_known_q[member_slot_q] <= 1'b1;
-        member_hit_q[member_slot_q] <= find_rsp_i.root == cluster_root_q;
+        member_hit_q[member_slot_q]   <= find_rsp_i.root == cluster_root_q;
       end
     end
   end

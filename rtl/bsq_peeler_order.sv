@@ -13,30 +13,30 @@ module bsq_peeler_order
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg)),
     localparam int unsigned RoomW = $clog2(EdgeDepth + 1)
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 clear_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
     // Cluster handed over by the search
-    input  logic                                 start_i,
-    input  logic [   CountW-1:0]                 count_i,
-    input  logic                                 bank_i,
-    input  logic                                 bound_i,
-    input  logic [   IndexW-1:0]                 bound_index_i,
+    input  logic                                start_i,
+    input  logic [   CountW-1:0]                count_i,
+    input  logic                                bank_i,
+    input  logic                                bound_i,
+    input  logic [   IndexW-1:0]                bound_index_i,
     // Search list
-    output logic [ListBanks-1:0]                 list_rd_en_o,
-    output logic [ ListAddrW-1:0]                list_rd_addr_o,
-    input  logic [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
-    output logic [ListBanks-1:0]                 list_wr_en_o,
-    output logic [ ListAddrW-1:0]                list_wr_addr_o,
-    output logic                                 list_wr_parity_o,
-    output logic [          1:0]                 list_wr_half_o,
-    output logic [ListBanks-1:0]                 bank_held_o,
+    output logic [ListBanks-1:0]                list_rd_en_o,
+    output logic [ListAddrW-1:0]                list_rd_addr_o,
+    input  logic [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic [ListBanks-1:0]                list_wr_en_o,
+    output logic [ListAddrW-1:0]                list_wr_addr_o,
+    output logic                                list_wr_parity_o,
+    output logic [          1:0]                list_wr_half_o,
+    output logic [ListBanks-1:0]                bank_held_o,
     // Edges to the parent
-    input  logic [    RoomW-1:0]                 used_i,
-    output logic                                 edge_valid_o,
-    output vtx_t                                 edge_vtx_o,
-    output logic [          2:0]                 edge_slot_o,
-    output logic                                 busy_o
+    input  logic [    RoomW-1:0]                used_i,
+    output logic                                edge_valid_o,
+    output vtx_t                                edge_vtx_o,
+    output logic [          2:0]                edge_slot_o,
+    output logic                                busy_o
 );
 
   localparam int unsigned EntryW = ListWordW / 2;
@@ -113,7 +113,7 @@ module bsq_peeler_order
   // A closed run whose parent is read within the next three entries is
   // forwarded, because its read may already be out or would meet the write
   always_comb begin
-    forward_d = {1'b0, forward_q[2:1]};
+    forward_d   = {1'b0, forward_q[2:1]};
     spill_write = 1'b0;
     if (close && !fold) begin
       if (distance <= IndexW'(3)) forward_d[distance-1] = forward_d[distance-1] ^ run_parity_q;
@@ -211,8 +211,7 @@ module bsq_peeler_order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       proc_valid_q && run_valid_q |-> parent <= run_parent_q);
   a_edge_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      edge_valid_o |-> 32'(used_i) < EdgeDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_o |-> 32'(used_i) < EdgeDepth);
   a_no_write_read_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (list_wr_en_o & list_rd_en_o) != '0 |-> list_wr_addr_o != list_rd_addr_o);

@@ -14,39 +14,42 @@ module bsq_peeler_scan
     parameter int unsigned QueueDepth = 4,
     parameter int unsigned RecentDepth = 2
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      begin_i,
-    input  logic      [          9:0] labels_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     begin_i,
+    input  logic      [         9:0] labels_i,
     // Cluster table
-    output logic                      find_valid_o,
-    input  logic                      find_ready_i,
-    output find_req_t                 find_o,
-    input  logic                      find_rsp_valid_i,
+    output logic                     find_valid_o,
+    input  logic                     find_ready_i,
+    output find_req_t                find_o,
+    input  logic                     find_rsp_valid_i,
     // Only the root, the label, the tag and three attributes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  find_rsp_t                 find_rsp_i,
+    input  find_rsp_t                find_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Label table
-    output logic                      aux_valid_o,
-    input  logic                      aux_ready_i,
-    output aux_req_t                  aux_req_o,
-    input  logic                      aux_rsp_valid_i,
+    output logic                     aux_valid_o,
+    input  logic                     aux_ready_i,
+    output aux_req_t                 aux_req_o,
+    input  logic                     aux_rsp_valid_i,
     // A label table entry is a vertex in the low bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [ AuxDataW-1:0] aux_rsp_i,
+    input  logic      [AuxDataW-1:0] aux_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Next cluster start
-    output logic                      start_valid_o,
-    output vtx_t                      start_vtx_o,
-    output label_t                    start_label_o,
-    output logic                      start_odd_o,
-    input  logic                      start_take_i,
-    output logic                      done_o
+    output logic                     start_valid_o,
+    output vtx_t                     start_vtx_o,
+    output label_t                   start_label_o,
+    output logic                     start_odd_o,
+    input  logic                     start_take_i,
+    output logic                     done_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
+  // Only the assertions use the label count
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned Labels = int'(Cfg.cluster_cap);
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
@@ -84,8 +87,7 @@ module bsq_peeler_scan
 
   // Finds go out while every answer has a queue entry to go to
   assign issue = find_valid_o && find_ready_i;
-  assign find_valid_o = next_label_q < labels_i &&
-      32'(outstanding_q) + 32'(queued_q) < QueueDepth;
+  assign find_valid_o = next_label_q < labels_i && 32'(outstanding_q) + 32'(queued_q) < QueueDepth;
   assign find_o = '{label: label_t'(next_label_q), tag: FindTag};
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
 
@@ -106,10 +108,10 @@ module bsq_peeler_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
-      recent_ptr_q <= '0;
+      recent_ptr_q   <= '0;
     end else if (begin_i) begin
       recent_valid_q <= '0;
-      recent_ptr_q <= '0;
+      recent_ptr_q   <= '0;
     end else if (push) begin
       recent_valid_q[recent_ptr_q] <= 1'b1;
       recent_ptr_q <= recent_ptr_q + 1'b1;
@@ -122,10 +124,10 @@ module bsq_peeler_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_label_q <= '0;
+      next_label_q  <= '0;
       outstanding_q <= '0;
     end else if (begin_i) begin
-      next_label_q <= '0;
+      next_label_q  <= '0;
       outstanding_q <= '0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
@@ -168,7 +170,8 @@ module bsq_peeler_scan
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[tail_q] <= '{label: find_rsp_i.label[LabelW-1:0], odd: find_rsp_i.attr.parity};
+    if (push)
+      queue_q[tail_q] <= '{label: find_rsp_i.label[LabelW-1:0], odd: find_rsp_i.attr.parity};
     if (pop) ready_q <= queue_q[head_q];
     if (aux_rsp_valid_i && ready_wait_q) ready_vtx_q <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
   end
@@ -186,8 +189,7 @@ module bsq_peeler_scan
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push |-> 32'(queued_q) < QueueDepth || pop);
   a_root_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      answer |-> 32'(find_rsp_i.root) < Labels);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> 32'(find_rsp_i.root) < Labels);
   a_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> outstanding_q != '0);
   a_take_ready :

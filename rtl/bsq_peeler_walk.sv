@@ -21,57 +21,57 @@ module bsq_peeler_walk
     localparam int unsigned CountW = IndexW + 1,
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            clear_i,
-    input  logic                                            abandoned_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    input  logic                                     abandoned_i,
     // Window
-    input  logic                                            basis_i,
-    input  logic            [  WeightW-1:0]                 weight_space_i,
-    input  logic            [  WeightW-1:0]                 weight_time_i,
-    input  logic            [   RoundW-1:0]                 first_round_i,
+    input  logic                                     basis_i,
+    input  logic      [  WeightW-1:0]                weight_space_i,
+    input  logic      [  WeightW-1:0]                weight_time_i,
+    input  logic      [   RoundW-1:0]                first_round_i,
     // Next cluster from the label walk
-    input  logic                                            start_valid_i,
-    input  vtx_t                                            start_vtx_i,
-    input  label_t                                          start_label_i,
-    input  logic                                            start_odd_i,
-    output logic                                            start_take_o,
+    input  logic                                     start_valid_i,
+    input  vtx_t                                     start_vtx_i,
+    input  label_t                                   start_label_i,
+    input  logic                                     start_odd_i,
+    output logic                                     start_take_o,
     // Plane
-    output logic                                            nbr_valid_o,
-    output nbr_req_t                                        nbr_req_o,
-    input  logic                                            nbr_valid_i,
-    input  nbr_rsp_t                                        nbr_rsp_i,
-    output logic                                            wr_valid_o,
-    output wr_req_t                                         wr_o,
+    output logic                                     nbr_valid_o,
+    output nbr_req_t                                 nbr_req_o,
+    input  logic                                     nbr_valid_i,
+    input  nbr_rsp_t                                 nbr_rsp_i,
+    output logic                                     wr_valid_o,
+    output wr_req_t                                  wr_o,
     // Search list
-    output logic            [ListBanks-1:0]                 list_rd_en_o,
-    output logic            [ListBanks-1:0][ ListAddrW-1:0] list_rd_addr_o,
-    input  logic            [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
-    output logic            [ListBanks-1:0]                 list_wr_en_o,
-    output logic            [ ListAddrW-1:0]                list_wr_addr_o,
-    output logic            [ ListWordW-1:0]                list_wr_data_o,
-    output logic            [          1:0]                 list_wr_half_o,
-    input  logic            [ListBanks-1:0]                 bank_held_i,
+    output logic      [ListBanks-1:0]                list_rd_en_o,
+    output logic      [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    input  logic      [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic      [ListBanks-1:0]                list_wr_en_o,
+    output logic      [ListAddrW-1:0]                list_wr_addr_o,
+    output logic      [ListWordW-1:0]                list_wr_data_o,
+    output logic      [          1:0]                list_wr_half_o,
+    input  logic      [ListBanks-1:0]                bank_held_i,
     // Lookups
-    output logic                                            ers_q_valid_o,
-    output query_t                                          ers_q_o,
-    input  answer_t                                         ers_a_i,
-    output logic                                            find_valid_o,
-    input  logic                                            find_ready_i,
-    output find_req_t                                       find_o,
-    input  logic                                            find_rsp_valid_i,
-    input  find_rsp_t                                       find_rsp_i,
+    output logic                                     ers_q_valid_o,
+    output query_t                                   ers_q_o,
+    input  answer_t                                  ers_a_i,
+    output logic                                     find_valid_o,
+    input  logic                                     find_ready_i,
+    output find_req_t                                find_o,
+    input  logic                                     find_rsp_valid_i,
+    input  find_rsp_t                                find_rsp_i,
     // Finished search, handed to the reverse pass
-    output logic                                            done_o,
-    input  logic                                            done_take_i,
-    output logic            [   CountW-1:0]                 count_o,
-    output logic                                            bank_o,
-    output logic                                            odd_o,
-    output logic                                            bound_found_o,
-    output logic            [   IndexW-1:0]                 bound_index_o,
-    output vtx_t                                            bound_vtx_o,
-    output logic            [          2:0]                 bound_slot_o,
-    output logic                                            busy_o
+    output logic                                     done_o,
+    input  logic                                     done_take_i,
+    output logic      [   CountW-1:0]                count_o,
+    output logic                                     bank_o,
+    output logic                                     odd_o,
+    output logic                                     bound_found_o,
+    output logic      [   IndexW-1:0]                bound_index_o,
+    output vtx_t                                     bound_vtx_o,
+    output logic      [          2:0]                bound_slot_o,
+    output logic                                     busy_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -293,7 +293,7 @@ module bsq_peeler_walk
       take[s] = live[s] && complete[s] && (!doubt || member_hit[s]);
     end
 
-    bound_hit = 1'b0;
+    bound_hit  = 1'b0;
     bound_slot = '0;
     for (int s = 5; s >= 0; s--) begin
       if (bound[s] && complete[s]) begin
@@ -383,12 +383,12 @@ module bsq_peeler_walk
     for (int s = 0; s < 6; s++) app_left = app_left + 3'(app_take_q[s]);
   end
 
-  assign app_room = written_q[0] ? 2'd1 : 2'd2;
+  assign app_room  = written_q[0] ? 2'd1 : 2'd2;
   assign app_count = (app_left > 3'(app_room)) ? app_room : app_left[1:0];
-  assign app_bank = bank_q ^ written_q[IndexW-1];
+  assign app_bank  = bank_q ^ written_q[IndexW-1];
   assign app_write = app_valid_q && !bank_held_i[app_bank];
-  assign app_last = app_write && app_left <= 3'(app_room);
-  assign app_free = !app_valid_q || app_last;
+  assign app_last  = app_write && app_left <= 3'(app_room);
+  assign app_free  = !app_valid_q || app_last;
 
   always_comb begin
     entry_t child_first;
@@ -409,8 +409,9 @@ module bsq_peeler_walk
         parent: 9'(app_index_q),
         vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
     };
-    entry_low = app_self_q ? '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0,
-        parent: '0, vtx: app_vtx_q} : child_first;
+    entry_low = app_self_q ?
+    '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0, parent: '0, vtx: app_vtx_q}
+    : child_first;
     entry_high = app_self_q ? child_first : child_second;
     // An odd position takes the first entry in the high half
     if (written_q[0]) entry_high = entry_low;
@@ -531,8 +532,12 @@ module bsq_peeler_walk
   a_done_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_take_i |-> done_o);
   a_skip_marked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skip |-> center.label == label_mark(Cfg, MarkVisited));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip |-> center.label == label_mark(
+      Cfg, MarkVisited
+  ));
+`else
+  logic unused_abandoned;
+  assign unused_abandoned = abandoned_i;
 `endif
 
 endmodule

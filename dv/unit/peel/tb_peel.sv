@@ -256,9 +256,18 @@ module tb_peel;
     string line;
     line = $sformatf("tag %0d center %s slots", a.tag, field_str(a.center));
     for (int s = 0; s < 6; s++) begin
-      line = {line, $sformatf(" %0d:%s", a.slot[s].kind,
-                              (a.slot[s].kind == SlotVertex) ? field_str(a.slot[s].field) :
-                              $sformatf("%0d", a.slot[s].left))};
+      line = {
+        line,
+        $sformatf(
+            " %0d:%s",
+            a.slot[s].kind,
+            (a.slot[s].kind == SlotVertex) ? field_str(
+                a.slot[s].field
+            ) : $sformatf(
+                "%0d", a.slot[s].left
+            )
+        )
+      };
     end
     return line;
   endfunction
@@ -283,9 +292,19 @@ module tb_peel;
           same = 1'b0;
       end
       if (!same)
-        fail($sformatf("%s: plane answer for (t%0d,y%0d,x%0d) differs from the model: %s, model %s",
-                       cur_name, nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, answer_str(nbr_rsp),
-                       answer_str(shadow_rsp)));
+        fail($sformatf(
+             "%s: plane answer for (t%0d,y%0d,x%0d) differs from the model: %s, model %s",
+             cur_name,
+             nbr_rsp.vtx.t,
+             nbr_rsp.vtx.y,
+             nbr_rsp.vtx.x,
+             answer_str(
+                 nbr_rsp
+             ),
+             answer_str(
+                 shadow_rsp
+             )
+             ));
     end
   end
 
@@ -337,7 +356,7 @@ module tb_peel;
   // Erasure ring: the hit bit two cycles after the query
   logic ers_valid_1 = 1'b0;
   logic ers_hit_1 = 1'b0;
-  int ers_queries = 0;
+  int   ers_queries = 0;
 
   always @(posedge clk) begin
     logic hit;
@@ -348,13 +367,18 @@ module tb_peel;
       t = int'(ers_q.round) - first_round;
       if (t < 0 || t >= cur.num_layers || ers_q.basis != cur.basis || int'(ers_q.row) >= cur.d ||
           int'(ers_q.col) >= cur.d)
-        fail($sformatf("erasure query round %0d basis %0d row %0d col %0d outside the window",
-                       ers_q.round, ers_q.basis, ers_q.row, ers_q.col));
+        fail($sformatf(
+             "erasure query round %0d basis %0d row %0d col %0d outside the window",
+             ers_q.round,
+             ers_q.basis,
+             ers_q.row,
+             ers_q.col
+             ));
       else hit = cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
     end
     ers_valid_1 <= ers_q_valid;
-    ers_hit_1 <= hit;
-    ers_a.hit <= ers_valid_1 && ers_hit_1;
+    ers_hit_1   <= hit;
+    ers_a.hit   <= ers_valid_1 && ers_hit_1;
   end
 
   // Edge sink
@@ -400,9 +424,16 @@ module tb_peel;
 
   always @(posedge clk) begin
     if (trace && u_dut.u_walk.accept)
-      $display("%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d", cycle, u_dut.u_walk.judge_q,
-               nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, u_dut.u_walk.take,
-               u_dut.u_walk.label_q);
+      $display(
+          "%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d",
+          cycle,
+          u_dut.u_walk.judge_q,
+          nbr_rsp.vtx.t,
+          nbr_rsp.vtx.y,
+          nbr_rsp.vtx.x,
+          u_dut.u_walk.take,
+          u_dut.u_walk.label_q
+      );
     // Every vertex the search takes is in the cluster it searches
     if (u_dut.u_walk.accept) begin
       int v;
@@ -416,16 +447,29 @@ module tb_peel;
         e = cur.vslot(v, s);
         n = cur.vid(e.t, e.y, e.x);
         if (cur.label[n] < 0 || cur.find(cur.label[n]) != root)
-          fail($sformatf("search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
-                         u_dut.u_walk.label_q, e.t, e.y, e.x, cur.grow[n], cur.defect[n], cur.label[n],
-                         nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, cur.grow[v], cur.defect[v],
-                         cur.label[v], s));
+          fail($sformatf(
+               "search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
+               u_dut.u_walk.label_q,
+               e.t,
+               e.y,
+               e.x,
+               cur.grow[n],
+               cur.defect[n],
+               cur.label[n],
+               nbr_rsp.vtx.t,
+               nbr_rsp.vtx.y,
+               nbr_rsp.vtx.x,
+               cur.grow[v],
+               cur.defect[v],
+               cur.label[v],
+               s
+               ));
       end
     end
     if (u_dut.u_order.proc_valid_q && u_dut.u_order.close) begin
       if (u_dut.u_order.fold) run_folded++;
       else if (u_dut.u_order.spill_write) run_written++;
-      else run_forwarded[int'(u_dut.u_order.distance) - 1]++;
+      else run_forwarded[int'(u_dut.u_order.distance)-1]++;
     end
     if (u_dut.u_walk.squash) sent_back++;
     if (u_dut.u_walk.skip) starts_dropped++;
@@ -487,8 +531,8 @@ module tb_peel;
     foreach (cur.label_first[l]) u_shadow.label_table.push_back(vtx_word(cur.label_first[l]));
     u_shadow.pair_table.delete();
     foreach (cur.pair_list[i]) begin
-      u_shadow.pair_table.push_back({2'(pair_code(cur.pair_list[i])),
-                                     vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+      u_shadow.pair_table.push_back(
+          {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]});
     end
     if (!RtlPlane) return;
 
@@ -507,8 +551,9 @@ module tb_peel;
     @(negedge clk);
     geom_valid = 1'b0;
     for (int v = 0; v < cur.num_vertices(); v++) begin
-      if (u_shadow.field[v] == '{label: label_mark(Cfg, MarkUntouched), grow: '0, defect: 1'b0,
-                                 erased: 1'b0})
+      if (u_shadow.field[v] ==
+          '{label: label_mark(Cfg, MarkUntouched), grow: '0, defect: 1'b0, erased: 1'b0}
+          )
         continue;
       load_wr = '0;
       load_wr.vtx = vtx_t'(vtx_word(v));
@@ -520,8 +565,8 @@ module tb_peel;
     load_wr_valid = 1'b0;
     foreach (cur.label_first[l]) aux_write(1'b0, l, vtx_word(cur.label_first[l]));
     foreach (cur.pair_list[i]) begin
-      aux_write(1'b1, i, {2'(pair_code(cur.pair_list[i])),
-                          vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+      aux_write(1'b1, i, {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]
+                });
     end
   endtask
 
@@ -581,8 +626,8 @@ module tb_peel;
     end else begin
       edge_t last;
       last = seen.pop_back();
-      if (last.lost != lost) fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost,
-                                            lost));
+      if (last.lost != lost)
+        fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost, lost));
     end
     if (seen.size() != expected.size())
       fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
@@ -591,13 +636,29 @@ module tb_peel;
       model_edge_t got;
       bit carry;
       m = expected[i];
-      got = '{kind: seen[i].kind, layer: int'(seen[i].layer), row: int'(seen[i].row),
-              col: int'(seen[i].col)};
+      got = '{
+          kind: seen[i].kind,
+          layer: int'(seen[i].layer),
+          row: int'(seen[i].row),
+          col: int'(seen[i].col)
+      };
       carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
       if (got != m || seen[i].carry != carry ||
           seen[i].left_boundary != (m.kind == EdgeSpace && m.col == 0)) begin
-        fail($sformatf("%s: edge %0d is %s carry %0d left %0d, model %s carry %0d", name, i,
-                       edge_str(got), seen[i].carry, seen[i].left_boundary, edge_str(m), carry));
+        fail($sformatf(
+             "%s: edge %0d is %s carry %0d left %0d, model %s carry %0d",
+             name,
+             i,
+             edge_str(
+                 got
+             ),
+             seen[i].carry,
+             seen[i].left_boundary,
+             edge_str(
+                 m
+             ),
+             carry
+             ));
       end
       edges_checked++;
     end
@@ -609,8 +670,19 @@ module tb_peel;
     if (errors != errors_before && errors <= 10) begin
       string line;
       line = "";
-      foreach (seen[i]) line = {line, " ", edge_str('{kind: seen[i].kind, layer: int'(seen[i].layer),
-                                                      row: int'(seen[i].row), col: int'(seen[i].col)})};
+      foreach (seen[i])
+      line = {
+        line,
+        " ",
+        edge_str(
+            '{
+                kind: seen[i].kind,
+                layer: int'(seen[i].layer),
+                row: int'(seen[i].row),
+                col: int'(seen[i].col)
+            }
+        )
+      };
       $display("  window: %s", cur.describe());
       $display("  peeler edges:%s", line);
     end
@@ -724,8 +796,15 @@ module tb_peel;
         if (e.kind != EndVertex) continue;
         n = w.vid(e.t, e.y, e.x);
         if (w.label[n] < 0 || !w.slot_complete(v, s)) continue;
-        if (w.find(w.label[n]) != w.find(w.label[v]) &&
-            (w.cl_commit[w.find(w.label[v])] || w.cl_commit[w.find(w.label[n])]))
+        if (w.find(
+            w.label[n]
+            ) != w.find(
+            w.label[v]
+            ) && (w.cl_commit[w.find(
+            w.label[v]
+            )] || w.cl_commit[w.find(
+            w.label[n]
+            )]))
           return 1'b1;
       end
     end
@@ -739,8 +818,8 @@ module tb_peel;
       d = 3 + 2 * below((d_high - d_low) / 2 + 1) + (d_low - 3);
       layers = 1 + below(d + 3);
       commit = 1 + below(layers);
-      cur = new_window(d, layers, commit, mixed_weights ? weight() : 2,
-                       mixed_weights ? weight() : 2);
+      cur =
+          new_window(d, layers, commit, mixed_weights ? weight() : 2, mixed_weights ? weight() : 2);
       fill_random(cur, defect_ppm, erasure_ppm);
       cur.decode();
       run_window($sformatf("random d=%0d #%0d", d, i));
@@ -764,7 +843,7 @@ module tb_peel;
       for (int slot = 1; slot <= 5; slot += 2) begin
         for (int k = 0; k < 3; k++) begin
           int d;
-          d = 7 + 2 * k;
+          d   = 7 + 2 * k;
           cur = new_window(d, 9, 7, 2, 2);
           if (!put_chain(cur, 1, 2, 1 + k % 2, slot, length)) continue;
           cur.decode();
@@ -779,9 +858,9 @@ module tb_peel;
     for (int length = 2; length <= 6; length++) begin
       int t, y, x;
       cur = new_window(9, 4, 3, 2, 2);
-      t = 1;
-      y = 2;
-      x = 1;
+      t   = 1;
+      y   = 2;
+      x   = 1;
       set_event(cur, t, y, x);
       for (int i = 0; i < length; i++) begin
         slot_end_t e;
@@ -800,11 +879,11 @@ module tb_peel;
     // Single defects next to every boundary: odd clusters that end there
     for (int k = 0; k < 24; k++) begin
       int d, y, x, t;
-      d = 3 + 2 * below(4);
+      d   = 3 + 2 * below(4);
       cur = new_window(d, 4, 1 + below(4), 2, 2);
-      y = below(d + 1);
-      x = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
-      t = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
+      y   = below(d + 1);
+      x   = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
+      t   = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
       set_event(cur, t, y, x);
       cur.decode();
       run_window($sformatf("boundary single d=%0d", d));
@@ -828,8 +907,8 @@ module tb_peel;
     // membership find
     for (int tries = 0; Cfg.predecode && tries < 20_000 && crossing < 12; tries++) begin
       int ws, wt;
-      ws = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
-      wt = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
+      ws  = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
+      wt  = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
       cur = new_window(5 + 2 * int'(below(3)), 4 + int'(below(4)), 3, ws, wt);
       fill_random(cur, 60_000, 0);
       cur.decode();
@@ -871,14 +950,16 @@ module tb_peel;
       fill_edges(cur, 5_000);
       cur.decode();
       cycles_before = peel_cycles_sum;
-      tail_before = phase_seen[PhaseTail];
-      sent_before = sent_back;
+      tail_before   = phase_seen[PhaseTail];
+      sent_before   = sent_back;
       run_window($sformatf("budget point #%0d", k));
-      $display("budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
-               k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
-               cur.label_first.size(), cur.pair_list.size(), cur.work.peeled,
-               cur.work.bfs_vertices, sent_back - sent_before, cur.edges.size());
-      if (peel_cycles_sum - cycles_before > budget_max) budget_max = peel_cycles_sum - cycles_before;
+      $display(
+          "budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
+          k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
+          cur.label_first.size(), cur.pair_list.size(), cur.work.peeled, cur.work.bfs_vertices,
+          sent_back - sent_before, cur.edges.size());
+      if (peel_cycles_sum - cycles_before > budget_max)
+        budget_max = peel_cycles_sum - cycles_before;
       budget_sum += peel_cycles_sum - cycles_before;
     end
     find_ready_pct = 80;
@@ -892,10 +973,12 @@ module tb_peel;
     random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
 
     $display("windows with a complete edge between two clusters: %0d", crossing);
-    $display("windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
-             windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
-    $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d, plane answers %0d",
-             largest_cluster, 2 * ListDepth, finds, ers_queries, plane_answers);
+    $display(
+        "windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
+        windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
+    $display(
+        "largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d, plane answers %0d",
+        largest_cluster, 2 * ListDepth, finds, ers_queries, plane_answers);
     $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / 64'(windows));
     $display("peel cycles at the budget point: worst %0d, mean %0d", budget_max, budget_sum / 20);
     foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
@@ -904,7 +987,8 @@ module tb_peel;
     $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
              sent_back, member_finds, overlap_cycles);
     $display("starts dropped by the search at a visited start vertex: %0d", starts_dropped);
-    if (starts_dropped == 0) fail("the search never dropped the start of a cluster searched before");
+    if (starts_dropped == 0)
+      fail("the search never dropped the start of a cluster searched before");
     if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
       fail("a way of delivering a sibling run to its parent was never taken");
     if (Cfg.predecode && member_finds == 0) fail("no membership find was made");

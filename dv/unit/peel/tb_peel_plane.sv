@@ -6,18 +6,18 @@ module tb_peel_plane
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
-    input  logic                      clk_i,
-    input  logic                      nbr_valid_i,
-    input  vp_nbr_req_t               nbr_req_i,
-    output logic                      nbr_valid_o,
-    output vp_nbr_rsp_t               nbr_rsp_o,
-    input  logic                      wr_valid_i,
-    input  vp_wr_t                    wr_i,
-    input  logic                      aux_valid_i,
-    output logic                      aux_ready_o,
-    input  vp_aux_req_t               aux_req_i,
-    output logic                      aux_rsp_valid_o,
-    output logic       [AuxDataW-1:0] aux_rsp_o
+    input  logic                       clk_i,
+    input  logic                       nbr_valid_i,
+    input  vp_nbr_req_t                nbr_req_i,
+    output logic                       nbr_valid_o,
+    output vp_nbr_rsp_t                nbr_rsp_o,
+    input  logic                       wr_valid_i,
+    input  vp_wr_t                     wr_i,
+    input  logic                       aux_valid_i,
+    output logic                       aux_ready_o,
+    input  vp_aux_req_t                aux_req_i,
+    output logic                       aux_rsp_valid_o,
+    output logic        [AuxDataW-1:0] aux_rsp_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -73,15 +73,24 @@ module tb_peel_plane
     rsp.vtx = req.vtx;
     rsp.tag = req.tag;
     if (!inside_window(req.vtx)) begin
-      fail($sformatf("read of (t%0d,y%0d,x%0d) outside the window", req.vtx.t, req.vtx.y,
-                     req.vtx.x));
+      fail($sformatf("read of (t%0d,y%0d,x%0d) outside the window", req.vtx.t, req.vtx.y, req.vtx.x
+           ));
       return rsp;
     end
     rsp.center = field[vnum(int'(req.vtx.t), int'(req.vtx.y), int'(req.vtx.x))];
     for (int s = 0; s < 6; s++) begin
       slot_end_t e;
-      e = slot_end(d, basis, num_layers, open_bottom, open_top, int'(req.vtx.t), int'(req.vtx.y),
-                   int'(req.vtx.x), s);
+      e = slot_end(
+          d,
+          basis,
+          num_layers,
+          open_bottom,
+          open_top,
+          int'(req.vtx.t),
+          int'(req.vtx.y),
+          int'(req.vtx.x),
+          s
+      );
       unique case (e.kind)
         EndNone: rsp.slot[s].kind = SlotAbsent;
         EndVertex: begin
@@ -107,7 +116,8 @@ module tb_peel_plane
     end
     if (wr.center_en.grow || wr.center_en.defect || wr.center_en.erased)
       fail("write of a field other than the label");
-    if (wr.value.label != label_mark(Cfg, MarkVisited)) fail("write of a label other than the visit mark");
+    if (wr.value.label != label_mark(Cfg, MarkVisited))
+      fail("write of a label other than the visit mark");
     v = vnum(int'(wr.vtx.t), int'(wr.vtx.y), int'(wr.vtx.x));
     if (wr.center_en.label) begin
       if (!live(field[v].label)) fail("visit mark on a vertex without a live label");
@@ -117,8 +127,17 @@ module tb_peel_plane
     for (int s = 0; s < 6; s++) begin
       slot_end_t e;
       if (!wr.slot_label_en[s]) continue;
-      e = slot_end(d, basis, num_layers, open_bottom, open_top, int'(wr.vtx.t), int'(wr.vtx.y),
-                   int'(wr.vtx.x), s);
+      e = slot_end(
+          d,
+          basis,
+          num_layers,
+          open_bottom,
+          open_top,
+          int'(wr.vtx.t),
+          int'(wr.vtx.y),
+          int'(wr.vtx.x),
+          s
+      );
       if (e.kind != EndVertex) begin
         fail("visit mark through a slot without a vertex");
         continue;
