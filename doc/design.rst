@@ -853,180 +853,282 @@ load datapath works on whole 192-bit words.
 Peeler
 ~~~~~~
 
-The peeler has four parts. A scan (``bsq_peeler_scan``) reads the commit
-layers of the plane one word a cycle in (t, y, x) order and finds the start
-vertex of every committed cluster. A walker (``bsq_peeler_walk``) searches one
-cluster breadth first and, at the same time, peels the cluster before it in
-reverse visit order. The walker's plane words travel from read to write in a
-hold (``bsq_peeler_hold``), and the visit order lives in the frontier RAM
-(``bsq_peeler_order``). Edges leave in record order through a four-entry
-queue, and the window ends with a done item that also starts the clear sweep.
+The peeler turns the grown window into its committed edges. A label walk
+(``bsq_peeler_scan``) finds the committed clusters in label order, a search
+(``bsq_peeler_walk``) builds the spanning tree of one cluster in the search
+list by breadth-first search through the plane's neighbourhood port, and a
+reverse pass (``bsq_peeler_order``) peels that tree from the list while the
+next cluster is searched. After the last cluster the top (``bsq_peeler``)
+reads the pair list and emits every unclaimed committed pair, and the window
+ends with a done item. The peeler holds no plane word. It writes only visit
+marks, by field write, and its reverse pass reads the search list only.
 
-The scan reads ahead of the walker. It takes the bank of its next word
-whenever its two-word buffer has room and the write stage may not write that
-word, so its read depends on flops only. The walker's step then waits for the
-bank. Every lane with a live label (below the reserved codes) is looked up on
-the peel find port, unless its label has been seen before. When a lane is
-picked, every lane of the two buffered words with the same label is dropped
-with it, so a word costs a cycle per label rather than per labelled vertex.
-A flag per label remembers the labels and roots whose answer has come back,
-and the first answer of a root queues that vertex as the cluster's start,
-with the root, parity and size. Duplicate finds for a label still in flight
-cost a find and are dropped by the flags. A single vertex with no defect is
-not queued, because it has nothing to peel. The start queue holds eight
-entries, and the scan keeps no more finds in flight than the queue has room
-for, so an answer never finds the queue full. Every vertex of the commit
-layers belongs to a committed cluster, so layers at and above C are not
-scanned.
+Label walk
+^^^^^^^^^^
 
-Every walker step takes five stages:
+The walk asks the cluster table's peel find port for the root of every label,
+0 to ``labels`` - 1, and keeps up to four finds in flight, as many as the
+start queue has free entries. An answer whose root is committed queues the
+label with the cluster's parity. Two kinds of label are dropped at once: a
+cluster of one vertex with even parity, which holds no defect, and a root
+equal to one of the last two roots queued, because the labels of one cluster
+often follow each other. The head of the queue is read from the label table,
+and its first vertex waits in a start register for the search, so the label
+table read of the next cluster is done while the current one is searched.
 
-=============  ===========================================================
-Stage          Work
-=============  ===========================================================
-select         pick the step and build its neighborhood (banks, addresses,
-               slots) into the issue register
-issue          read up to four banks, with enables and addresses from the
-               issue register
-capture        take the read words, with the write stage's copy of any word
-               it may write, and pick the own lane and the six neighbor lanes
-evaluate       decide children, marks, appends, lookups and the edge from the
-               picked lanes
-write          merge the marks and the pending flip into the held words,
-               write them back and send the edge
-=============  ===========================================================
+The peeler keeps no started flag per label. A cluster has started exactly
+when its search has visited the first vertex of the label at hand. Every
+vertex of a cluster is reachable from any of its vertices through complete
+edges inside the cluster (growth joins vertices only across complete edges),
+so a finished search has marked all of them, and the searches run one at a
+time in label order. The search therefore reads the start vertex as usual
+and drops the label when it already holds the visit mark. A dropped label
+costs the search about eight cycles (label table read, request and answer),
+and the filter of the last two roots keeps most repeats away from it.
 
-Steps are selected in this order of priority: a search step of the current
-cluster, the boundary edge of the cluster in reverse, a reverse step, the
-next start. A short cluster (one odd vertex, or an even cluster of two, which
-covers the untouched pair) is evaluated in one step that emits its boundary
-or pair edge directly, and it is selected only after every edge ahead of it.
-The search of a cluster may run while the cluster before it is peeled. The
-next start may be selected in the cycle the finished search hands over to the
-reverse pass, because a search sends no edges.
+Search
+^^^^^^
 
-A search step adds a neighbor when its label is live, the edge is complete
-and the label belongs to the cluster. The last test is needed because a
-complete edge can join two clusters next to an untouched pair, whose growth
-counts are set at load and never act on an edge. Labels equal to the root
-pass at once, and other labels are looked up in a 16-entry label-to-root
-cache that the scan's answers also fill. The root of the step is registered
-in the capture stage, so the cache compare starts from flops. An added
-neighbor gets the mark of its parent slot in the label field and goes onto
-the visit order, at most four a step. A step with more children is committed
-in part and selected again. A reverse step reads its own mark and pending
-bit, emits the edge to its parent when pending and toggles the parent's
-pending bit. The boundary vertex takes one extra toggle, and its edge goes
-out in a step of its own ahead of the reverse pass.
+Each list entry goes to the neighbourhood port as one request, one a cycle.
+The start vertex comes from the start register, an entry the appender writes
+in the same cycle comes straight from the appender, and any other entry is
+read from the search list a cycle before. The answer is judged in the cycle it
+arrives. A slot is followed when its neighbour holds a live label (below the
+reserved codes), the edge is complete and both ends are in the cluster, and
+the visit marks of all followed slots, plus the start vertex's own mark, go
+out as one field write in that same cycle. The next answer then already shows
+them, so the search forwards nothing.
 
-A step that cannot finish goes back, and every younger step with it: when
-the erasure ring must be asked about an edge between two flagged vertices
-(up to six queries, one a cycle, answered two cycles later), when a label is
-missing from the cache (one find), when it has more than four children, or
-when the visit order has no room because the reverse pass still holds its
-entries. The erasure answers and cache entries are kept, so the step
-succeeds when it comes back. Both lookups sit in ``bsq_peeler_lookup``.
+An edge is complete when the two g values reach its weight. A space edge
+between two vertices with the erased flag, or from a flagged vertex to a
+boundary, that is not complete by g is looked up in the erasure ring, because
+its weight may be 0. A complete edge between two labelled vertices joins two
+clusters only when growth never acted on it, and that happens only next to a
+vertex of a predecoded pair, whose g was set at load. Every other complete
+edge was completed by a grow step of one of its ends, which absorbed, fused or
+claimed across it. So the search follows a complete edge without a find,
+except when one end has g = 0, the other end is a defect without the erased
+flag, and the edge weight is at most the largest g a pair gets at load
+(ceil(max(ws, wt) / 2)). Such an edge gets two finds on the peel find port,
+for the cluster's first label and for the neighbour's label, and is followed
+when the roots agree. With the default weights (2 and 2) no edge qualifies.
+As an example, take ws = 2 and wt = 3. A time pair gets g = 2, so a space
+neighbour absorbed with g = 0 by a cluster that then stopped growing is
+complete to the pair although it belongs to another cluster.
 
-Every RAM port of the peeler is driven from registers. The plane read
-address and enable come from the issue register, through the bank
-multiplexer that gives the scan priority, and the read goes out whether or
-not the step moves on, since an unused read does no harm. The plane write
-data is the write-stage words with the step's marks and flip merged in, and
-the merge decodes them from registers as well. The
-visit order is written to the frontier RAM a cycle after its tail word
-fills, and until then every lookup of that word hits the copy of the word
-written last. The evaluate stage appends to the tail word in flops whether
-or not the step commits, because the entries land beyond the tail. Only the
-tail and the flush wait for the commit.
+An entry that needs a lookup, or whose children find the appender still busy,
+is sent back: its answer and every younger one in flight are dropped (the
+request tag carries an epoch bit), the lookups are made, and the requests
+start again at that entry. The lookup answers are kept for that entry, so the
+second judgement succeeds. The first complete boundary edge met in search
+order, in slot order within a vertex, is kept with its list index when the
+cluster is odd. A boundary slot still waiting for an erasure answer holds the
+entry back as long as no boundary edge has been found.
 
-A step writes only words it read, and the plane has no write mask, so every
-held copy of a word has to be current in every column. The select stage
-marks the banks a step may write: every neighbor word of a search or reverse
-step, and the own word of a start. Three rules then keep the copies current:
+The appender writes the start entry and then the children in slot order, two
+entries a list word, by bit mask. A list entry is 32 bits:
 
-- A step waits in the issue stage while the write stage writes a word it
-  would read, because the RAM returns nothing usable for it. The check uses
-  the write enables decoded from the write stage, so a step that writes
-  nothing costs no wait.
-- The capture stage takes the write stage's merged copy of every word that
-  step may write, changed or not. An unchanged copy equals what the plane
-  holds. The selects come from flops, so the plane data passes only this
-  multiplexer and the lane multiplexers before the capture register.
-- The evaluate stage sees the step ahead, which is in the write stage by
-  then, through a bypass: a neighbor that step marked is no longer live, and
-  a pending bit of the own vertex that it flipped is flipped. Where the
-  neighbors of the two steps meet is compared in the capture stage, so the
-  bypass costs a few gates. When the step moves on, its held words take the
-  merged copy of the step ahead in the same way.
+============  ==========  ========================================================
+Bits          Field       Content
+============  ==========  ========================================================
+13:0          vertex      ``vtx_t`` of the entry
+22:14         parent      list index of the parent (0 for the start)
+25:23         direction   slot from the entry back to its parent
+26            defect      defect bit of the vertex
+27            parity      parity of the children, written by the reverse pass
+31:28                     not written
+============  ==========  ========================================================
 
-With 9-bit labels (the build without the predecoder) the 144 label bits of
-a row pair fill three columns. The labels of lanes 7 and 14 span two
-columns, and the middle column holds lanes of both rows. A column write
-carries every lane in it, so a held copy that missed a mark of the other row
-would undo that mark. The rules above keep every copy current in all
-columns, so this cannot happen, and a unit test checks it on every plane
-write (below).
+A list bank holds 128 entries (256 without the predecoder), half the
+``bfs_depth`` of the build. The clusters use the two banks in turn, so the
+search writes one bank while the reverse pass reads the other. Entry i of a
+cluster that starts in bank b lies in bank b XOR i[7] (i[8] without the
+predecoder), so a cluster larger than one bank runs on into the other. The
+reverse pass holds its bank, or both banks for such a large cluster, until it
+ends, and the appender waits for a held bank.
 
-The visit order fills a tail word in flops that is written to the frontier
-RAM when full. The search head and the reverse pass read from the tail word,
-the word written last or a word they fetched, two cycles after asking. The
-list is circular over the frontier capacity, and a search whose appends
-would overwrite entries the reverse pass has not read waits for that pass to
-end. The growth engine has already lost any window with a cluster larger
-than the capacity.
+Reverse pass
+^^^^^^^^^^^^
 
-Two unit tests run the peeler on planes preloaded from the model's state
-after growth, with a cluster table stand-in, and check every edge of every
-window in order against the model. Both also check every plane write of the
-peel against a shadow copy of the plane: a write may change a label only
-from a live value to a mark, change no growth count or erasure flag, and
-flip at most one pending bit. The peel unit test (``dv/unit/peel``, built
-from the engine testbench without the engine harness) covers the default
-build. Its budget point gives the peel cycles of 20 windows at d = 17,
-C = B = 17, p = 0.5 %, with 10 % random backpressure on the edge output and
-a stand-in that answers after five cycles and five more per hop. The second
-test (``dv/unit/peel_no_predecode``) runs windows of the build without the
-predecoder at d = 17, with clusters along the last column and random
-windows up to p = 2 %. It fails unless some straddling label was written
-within four cycles of a write of the other row in a column they share.
+The reverse pass takes a cluster when its search has ended and the previous
+cluster's reverse pass is done. An odd cluster's boundary edge is queued in
+that cycle, and the boundary vertex's parity is flipped by its list index
+during the pass, which flips the path to the start as the parities go up the
+tree. The pass then reads entries n - 1 down to 1, one a cycle. The parity of
+an entry is its defect bit, its parity bit, the parities forwarded to it and
+the boundary flip. An odd entry emits the edge to its parent.
 
-==================================  ============  ============
-Peel cycles (``make test``)         Worst         Mean
-==================================  ============  ============
-unit_peel, seed 1                   460           314
-latency budget                      400
-==================================  ============  ============
+The children of a vertex are contiguous in the list, so they form a run of
+entries with the same parent. One accumulator folds the parities of the run,
+and when the run closes (at the first entry with another parent) its parity
+goes to the parent once. Where the parent is depends on how far it lies
+below the entry just read:
 
-The worst window still misses the budget. In it (460 cycles, 190 steps) the
-walker waits 15 cycles for a start and 49 for lookups, while the scan
-spends 205 cycles without a read, so the walker sets the pace. Its steps are spaced by the latency of each search
-level (a child is selected the cycle after its parent commits, and evaluated
-three cycles later) and by steps that go back for a lookup.
+==================  ==============================================================
+Parent              Delivery
+==================  ==============================================================
+the entry itself    folded into its own parity in the same cycle
+1 to 3 entries on   forwarded in a three-bit shift register that moves with the
+                    reads, because its read is out or would meet the write
+further             written into the parent's parity bit by bit mask
+==================  ==============================================================
 
-Synthesis of the peeler as the top (``make synth UNIT=bsq_peeler``), at the
-slow corner before placement, gives these cells:
+In a chain every parent is the entry right below its only child, which is the
+case the forwarding exists for. The reads go out only while the edge queue
+has room for every entry in flight, so the pass never stalls between read and
+emit.
 
-==============================  ==========
-Part                            Cells
-==============================  ==========
-peeler top (edge queue)         1,163
-walker, own logic               7,888
-word hold                       18,470
-lookups                         3,213
-visit order                     2,193
-scan                            7,539
-peeler                          40,466
-cell budget                     5,000
-==============================  ==========
+Unclaimed pairs and edges
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The worst setup slack at 600 MHz is 161.9 ps, with no failing endpoint. The
-worst paths run from the reverse-pass pointer through the visit-order lookup
-and the neighborhood build into the issue register. The peeler is eight
-times its cell budget. Most of it is the word hold: six whole plane words in
-each of the evaluate and write stages, the forwarding multiplexers in front
-of them and the lane picks. A step writes either label columns (search) or
-the state column (reverse), so a hold of one kind per bank would need a
-third fewer registers in the default build. That is not built yet.
+Once every cluster is peeled, the pair list is read in order. A pair whose
+first vertex lies at or above the commit region cannot emit and is dropped at
+once. For the others the first vertex is read through the neighbourhood port,
+and a vertex that still holds a pair code emits the pair edge (slot 2, 3 or 5
+from its code). A read is offered only with a queue entry kept for it.
+
+Edges wait in a four-entry queue as vertex, slot and boundary bit, and only
+committed ones are queued. The edge of the queue head (``edge_t``) is formed
+at the output: the frame qubit of a space edge, the lower layer of a time
+edge, the left-boundary bit and the carry bit of a time edge from layer C - 1
+to layer C. The done item follows the last edge and starts the plane sweep. A
+lost window (``grown_t.lost`` set) is answered by the done item alone, with
+its reason. A window the ring guard abandons runs on to its done item as
+usual, and its result is dropped by the frame accumulator. The checks that
+assume intact erasure rows are then switched off (``abandoned_i``).
+
+=============  ==============================================================
+``phase_o``    While
+=============  ==============================================================
+Idle           no window
+Bfs            a cluster is searched, or the label walk looks for the next
+Reverse        only a reverse pass runs
+Tail           the pairs are read, and the done item waits
+=============  ==============================================================
+
+Ports
+^^^^^
+
+====================  ==========================================  ===============================
+Group                 Signals                                     Use
+====================  ==========================================  ===============================
+growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, taken in Idle
+                      ``grown_i``
+neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
+                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 is the search
+                                                                  epoch, tag bits 1:0 the pair code
+                                                                  while pairs are read
+field write           ``wr_valid_o``, ``wr_o``                    visit marks only
+label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
+                      ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
+                      ``aux_rsp_i``
+search list           ``list_rd_*``, ``list_wr_*`` per bank       read data the next cycle
+cluster table         ``uf_find_*``                               tag 0 label walk, tag 1
+                                                                  membership finds
+erasure ring          ``ers_q_valid_o``, ``ers_q_o``,             answer 2 cycles after the query
+                      ``ers_a_i``
+frame accumulator     ``edge_valid_o``, ``edge_ready_i``,         edges, then the done item
+                      ``edge_o``
+control               ``active_o``, ``abandoned_i``, ``done_o``,  ``done_o`` starts the sweep
+                      ``idle_o``, ``phase_o``
+====================  ==========================================  ===============================
+
+Timing
+^^^^^^
+
+Every list read address and enable and every port request comes from flops.
+The one exception is the visit-mark write: ``wr_valid_o`` and the slot enables
+of ``wr_o`` are decided from ``nbr_rsp_i`` in the cycle it arrives, because the
+next answer must see the marks. With 30 % of the period taken outside the
+unit on each side, that path is the worst of the unit, with 80.5 ps of
+slack.
+
+Verification
+^^^^^^^^^^^^
+
+The unit test (``dv/unit/peel``) sets up the state after growth from the
+reference model (plane fields, label table, pair list, and a cluster table
+that answers finds from the model's table five cycles after acceptance, or
+ten for a tenth of them) and compares every edge of every window with the
+model's record edges in order, with the carry and left-boundary bits and the
+lost reason of the done item. A behavioural plane plays the plane. It checks
+that every peeler write sets the visit mark on a live label and nothing else,
+and the test checks that every vertex the search takes belongs to the
+searched cluster. The windows are: chains of two to six defects through
+slots 1, 3 and 5 (space-like and time-like) at d = 7, 9 and 11, chains of
+erased edges of two to six edges, single defects next to every boundary,
+windows of isolated pairs with and without a nearby cluster, windows with a
+complete edge between two clusters next to a claimed pair (found by search
+over random windows with mixed weights), 220 random windows at d = 3 to 17
+with and without erasures and with weights 1 to 3, dense windows at d = 17
+whose clusters span both banks, and random windows with slow cluster-table,
+label-table and edge handshakes. The test fails unless every way of
+delivering a run parity (fold, forward one, two and three ahead, write) was
+taken, a membership find was made, an unclaimed pair was emitted, a cluster
+spanned both banks and the search overlapped the reverse pass.
+
+``dv/unit/peel_no_predecode`` runs the same test in the build without the
+predecoder, which replaces the former test of that build. Its check of label
+writes that straddle plane columns is gone with the word hold it was written
+for. ``dv/unit/peel_plane`` runs the test on the plane RTL instead of the
+behavioural plane, loading it through its write and aux ports and comparing
+every answer with the behavioural plane. It fails at present. In the
+window "chain length 3 slot 1 d=9" (seed 1) the plane answers the center of
+(t2, y0, x3) with label 66, g 2 and the erased flag set, while the behavioural
+plane and the plane's own bank word (read directly after the load and after
+the peel) hold label 254 (the visit mark), g 2 and no flag. Keeping the
+peeler's label table reads three cycles away from any neighbourhood request
+does not change the answer, and the plane's own unit test passes, so the
+cause has not been found.
+
+Results
+^^^^^^^
+
+=================================================  =========  ======  ==========
+``make synth UNIT=bsq_peeler``                     Cells      Flops   Slack (ps)
+=================================================  =========  ======  ==========
+previous peeler (scan, walker, word hold)          40,455     4,981   144.6
+this peeler                                        4,747      547     80.5
+budget                                             4,500      550
+=================================================  =========  ======  ==========
+
+=========================================  =========  ======
+Part                                       Cells      Flops
+=========================================  =========  ======
+top (edge queue and output, pairs, ports)  1,528      167
+label walk                                 557        100
+search                                     1,617      131
+lookups                                    386        70
+reverse pass                               659        79
+=========================================  =========  ======
+
+The peeler is 247 cells (5 %) over its cell budget and within its flop
+budget. Of the top's cells, 182 are buffers that copy the list write mask
+and data onto the ports of both banks.
+
+A started flag per label, as first built, cost 248 flops and about 1,000
+cells (``make synth UNIT=bsq_peeler`` gave 6,553 cells and 801 flops with
+the flags). The visit-mark check above replaced them, and the peel cycles at
+the budget point stayed about the same (378 worst and 267 mean with the
+flags).
+
+The budget point of the unit test runs 20 windows at d = 17, C = B = 17, with
+independent errors of 0.5 % on every edge (38 to 64 pairs and 12 to 64
+labels a window), a tenth of the edge output cycles refused and a tenth of
+the finds taking a second round:
+
+=====================================  ========  ======
+Peel cycles (``make test``)            Worst     Mean
+=====================================  ========  ======
+unit_peel, budget point, seed 1        382       263
+latency budget                         400
+=====================================  ========  ======
+
+About a third of the cycles go to the pairs, because a pair read keeps a
+queue entry for the five cycles from its offer to its answer and the queue has
+four. The build without the predecoder has no pairs but about twice the
+clusters, and its budget point measures 975 cycles worst and 675 mean
+(``unit_peel_no_predecode``).
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
