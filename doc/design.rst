@@ -1036,10 +1036,12 @@ control               ``active_o``, ``abandoned_i``, ``done_o``,  ``done_o`` sta
 Timing
 ^^^^^^
 
-Every list read address and enable and every port request comes from flops.
-The one exception is the visit-mark write: ``wr_valid_o`` and the slot enables
-of ``wr_o`` are decided from ``nbr_rsp_i`` in the cycle it arrives, because the
-next answer must see the marks. With 30 % of the period taken outside the
+Every list read address and enable and every port request comes from flops,
+with two exceptions. A pair list entry goes to the neighbourhood port in the
+cycle the plane's aux answer register delivers it, through a layer compare.
+The visit-mark write (``wr_valid_o`` and the slot enables of ``wr_o``) is
+decided from ``nbr_rsp_i`` in the cycle it arrives, because the next answer
+must see the marks. With 30 % of the period taken outside the
 unit on each side, that path is the worst of the unit, with 80.5 ps of
 slack.
 
