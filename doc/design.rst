@@ -871,10 +871,11 @@ The walk asks the cluster table's peel find port for the root of every label,
 start queue has free entries. An answer whose root is committed queues the
 label with the cluster's parity. Two kinds of label are dropped at once: a
 cluster of one vertex with even parity, which holds no defect, and a root
-equal to one of the last two roots queued, because the labels of one cluster
-often follow each other. The head of the queue is read from the label table,
-and its first vertex waits in a start register for the search, so the label
-table read of the next cluster is done while the current one is searched.
+equal to one of the last two roots queued (four without the predecoder),
+because the labels of one cluster often follow each other. The head of the
+queue is read from the label table, and its first vertex waits in a start
+register for the search, so the label table read of the next cluster is done
+while the current one is searched.
 
 The peeler keeps no started flag per label. A cluster has started exactly
 when its search has visited the first vertex of the label at hand. Every
@@ -1129,7 +1130,7 @@ latency budget                         400
 About a third of the cycles go to the pairs, because a pair read keeps a
 queue entry for the five cycles from its offer to its answer and the queue has
 four. The build without the predecoder has no pairs but about twice the
-clusters, and its budget point measures 975 cycles worst and 675 mean
+clusters, and its budget point measures 851 cycles worst and 598 mean
 (``unit_peel_no_predecode``).
 
 Frame accumulator

@@ -12,7 +12,9 @@ module bsq_peeler_scan
     parameter type aux_req_t = vp_aux_req_t,
     parameter logic [3:0] FindTag = 4'h0,
     parameter int unsigned QueueDepth = 4,
-    parameter int unsigned RecentDepth = 2
+    // Without the predecoder every pair is a cluster of two labels, so more
+    // repeats follow each other
+    parameter int unsigned RecentDepth = Cfg.predecode ? 2 : 4
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
