@@ -1079,10 +1079,11 @@ every answer with the behavioural plane. It fails at present. In the
 window "chain length 3 slot 1 d=9" (seed 1) the plane answers the center of
 (t2, y0, x3) with label 66, g 2 and the erased flag set, while the behavioural
 plane and the plane's own bank word (read directly after the load and after
-the peel) hold label 254 (the visit mark), g 2 and no flag. Keeping the
-peeler's label table reads three cycles away from any neighbourhood request
-does not change the answer, and the plane's own unit test passes, so the
-cause has not been found.
+the peel) hold label 254 (the visit mark), g 2 and no flag. Every wrong
+answer of that run follows a peeler write presented in the cycle before its
+request. The plane registers that write, so it reaches the bank in the cycle
+of the request's bank read, whose register-file output is then undefined,
+and the answer is not corrected for it. The plane's own unit test passes.
 
 Results
 ^^^^^^^
