@@ -1081,9 +1081,10 @@ window "chain length 3 slot 1 d=9" (seed 1) the plane answers the center of
 plane and the plane's own bank word (read directly after the load and after
 the peel) hold label 254 (the visit mark), g 2 and no flag. Every wrong
 answer of that run follows a peeler write presented in the cycle before its
-request. The plane registers that write, so it reaches the bank in the cycle
-of the request's bank read, whose register-file output is then undefined,
-and the answer is not corrected for it. The plane's own unit test passes.
+request. Because the plane registers its writes, such a write reaches the
+bank in the cycle of the request's bank read, and a register file returns an
+undefined word when one word is written and read in one cycle, so that case
+is the likely cause. The plane's own unit test passes.
 
 Results
 ^^^^^^^
