@@ -1,0 +1,1004 @@
+// Peeler unit test: post-growth state from the reference model, edges
+// compared in record order
+module tb_peel;
+  import bsq_pkg::*;
+  import bsq_model_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+`ifdef TB_PEEL_RTL_PLANE
+  localparam bit RtlPlane = 1'b1;
+`else
+  localparam bit RtlPlane = 1'b0;
+`endif
+  localparam int unsigned ListDepth = list_bank_depth(Cfg);
+  localparam int unsigned ListAddrW = $clog2(ListDepth);
+  localparam int unsigned FirstRound = 700;
+  localparam longint unsigned Watchdog = 100_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Random numbers of the testbench, apart from the stand-ins' own
+  longint unsigned seed = 64'h0bad_5eed_0042_0001;
+
+  function automatic int unsigned rnd();
+    seed = seed * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return int'(seed[62:32]);
+  endfunction
+
+  // Windows draw from their own sequence, so they do not depend on timing
+  longint unsigned stim_seed = 64'h5eed_0f00_dead_0007;
+
+  function automatic int unsigned stim();
+    stim_seed = stim_seed * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return int'(stim_seed[62:32]);
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return (n == 0) ? 0 : stim() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned ppm);
+    return below(1_000_000) < ppm;
+  endfunction
+
+  // Device under test and its neighbours
+  logic grown_valid = 1'b0;
+  logic grown_ready;
+  grown_t grown;
+  logic nbr_valid_req;
+  vp_nbr_req_t nbr_req;
+  logic nbr_valid_rsp;
+  vp_nbr_rsp_t nbr_rsp;
+  logic wr_valid;
+  vp_wr_t wr;
+  logic aux_valid;
+  logic aux_ready;
+  vp_aux_req_t aux_req;
+  logic aux_rsp_valid;
+  logic [AuxDataW-1:0] aux_rsp;
+  logic [ListBanks-1:0] list_rd_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_rd_data;
+  logic [ListBanks-1:0] list_wr_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_data;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
+  logic find_valid;
+  logic find_ready = 1'b0;
+  uf_find_req_t find_req;
+  logic find_rsp_valid = 1'b0;
+  uf_find_rsp_t find_rsp = '0;
+  logic ers_q_valid;
+  ers_query_t ers_q;
+  ers_answer_t ers_a = '0;
+  logic edge_valid;
+  logic edge_ready = 1'b0;
+  edge_t edge_item;
+  logic active;
+  logic abandoned = 1'b0;
+  logic done;
+  logic idle;
+  engine_phase_e phase;
+
+  bsq_peeler #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .grown_valid_i      (grown_valid),
+      .grown_ready_o      (grown_ready),
+      .grown_i            (grown),
+      .nbr_valid_o        (nbr_valid_req),
+      .nbr_req_o          (nbr_req),
+      .nbr_valid_i        (nbr_valid_rsp),
+      .nbr_rsp_i          (nbr_rsp),
+      .wr_valid_o         (wr_valid),
+      .wr_o               (wr),
+      .aux_valid_o        (aux_valid),
+      .aux_ready_i        (aux_ready),
+      .aux_req_o          (aux_req),
+      .aux_rsp_valid_i    (aux_rsp_valid),
+      .aux_rsp_i          (aux_rsp),
+      .list_rd_en_o       (list_rd_en),
+      .list_rd_addr_o     (list_rd_addr),
+      .list_rd_data_i     (list_rd_data),
+      .list_wr_en_o       (list_wr_en),
+      .list_wr_addr_o     (list_wr_addr),
+      .list_wr_data_o     (list_wr_data),
+      .list_wr_mask_o     (list_wr_mask),
+      .uf_find_valid_o    (find_valid),
+      .uf_find_ready_i    (find_ready),
+      .uf_find_o          (find_req),
+      .uf_find_rsp_valid_i(find_rsp_valid),
+      .uf_find_rsp_i      (find_rsp),
+      .ers_q_valid_o      (ers_q_valid),
+      .ers_q_o            (ers_q),
+      .ers_a_i            (ers_a),
+      .edge_valid_o       (edge_valid),
+      .edge_ready_i       (edge_ready),
+      .edge_o             (edge_item),
+      .active_o           (active),
+      .abandoned_i        (abandoned),
+      .done_o             (done),
+      .idle_o             (idle),
+      .phase_o            (phase)
+  );
+
+  // Vertex plane: the RTL plane, loaded through its write and aux ports,
+  // or its behavioural copy alone. The copy always checks the peeler's
+  // writes, and it checks every answer of the RTL plane.
+  logic geom_valid = 1'b0;
+  vp_geom_t geom = '0;
+  logic sweep_start = 1'b0;
+  logic sweep_busy;
+  logic init_done;
+  logic load_wr_valid = 1'b0;
+  vp_wr_t load_wr = '0;
+  logic load_aux_valid = 1'b0;
+  vp_aux_req_t load_aux = '0;
+  logic plane_aux_ready;
+  logic shadow_valid;
+  vp_nbr_rsp_t shadow_rsp;
+  logic shadow_aux_ready;
+  logic shadow_aux_valid;
+  logic [AuxDataW-1:0] shadow_aux;
+
+  tb_peel_plane #(
+      .Cfg(Cfg)
+  ) u_shadow (
+      .clk_i          (clk),
+      .nbr_valid_i    (nbr_valid_req),
+      .nbr_req_i      (nbr_req),
+      .nbr_valid_o    (shadow_valid),
+      .nbr_rsp_o      (shadow_rsp),
+      .wr_valid_i     (wr_valid),
+      .wr_i           (wr),
+      .aux_valid_i    (aux_valid && !RtlPlane),
+      .aux_ready_o    (shadow_aux_ready),
+      .aux_req_i      (aux_req),
+      .aux_rsp_valid_o(shadow_aux_valid),
+      .aux_rsp_o      (shadow_aux)
+  );
+
+  if (RtlPlane) begin : g_rtl_plane
+    logic plane_wr_valid;
+    vp_wr_t plane_wr;
+    logic plane_aux_valid;
+    vp_aux_req_t plane_aux;
+
+    // The testbench's load and the peeler never use the ports together
+    assign plane_wr_valid = wr_valid || load_wr_valid;
+    assign plane_wr = wr_valid ? wr : load_wr;
+    assign plane_aux_valid = aux_valid || load_aux_valid;
+    assign plane_aux = load_aux_valid ? load_aux : aux_req;
+    assign aux_ready = plane_aux_ready && !load_aux_valid;
+
+    bsq_vertex_plane #(
+        .Cfg(Cfg)
+    ) u_plane (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .geom_valid_i   (geom_valid),
+        .geom_i         (geom),
+        .nbr_valid_i    (nbr_valid_req),
+        .nbr_req_i      (nbr_req),
+        .nbr_valid_o    (nbr_valid_rsp),
+        .nbr_rsp_o      (nbr_rsp),
+        .wr_valid_i     (plane_wr_valid),
+        .wr_i           (plane_wr),
+        .aux_valid_i    (plane_aux_valid),
+        .aux_ready_o    (plane_aux_ready),
+        .aux_req_i      (plane_aux),
+        .aux_rsp_valid_o(aux_rsp_valid),
+        .aux_rsp_o      (aux_rsp),
+        .list_rd_en_i   (list_rd_en),
+        .list_rd_addr_i (list_rd_addr),
+        .list_rd_data_o (list_rd_data),
+        .list_wr_en_i   (list_wr_en),
+        .list_wr_addr_i (list_wr_addr),
+        .list_wr_data_i (list_wr_data),
+        .list_wr_mask_i (list_wr_mask),
+        .sweep_start_i  (sweep_start),
+        .sweep_busy_o   (sweep_busy),
+        .init_done_o    (init_done)
+    );
+  end else begin : g_copy_plane
+    assign nbr_valid_rsp = shadow_valid;
+    assign nbr_rsp = shadow_rsp;
+    assign aux_ready = shadow_aux_ready;
+    assign aux_rsp_valid = shadow_aux_valid;
+    assign aux_rsp = shadow_aux;
+    assign plane_aux_ready = 1'b0;
+    assign sweep_busy = 1'b0;
+    assign init_done = 1'b1;
+
+    for (genvar b = 0; b < ListBanks; b++) begin : g_list
+      bsq_ram_1r1w #(
+          .Depth(ListDepth),
+          .Width(ListWordW)
+      ) u_list (
+          .clk_i    (clk),
+          .rd_en_i  (list_rd_en[b]),
+          .rd_addr_i(list_rd_addr[b]),
+          .rd_data_o(list_rd_data[b]),
+          .wr_en_i  (list_wr_en[b]),
+          .wr_addr_i(list_wr_addr[b]),
+          .wr_data_i(list_wr_data[b]),
+          .wr_mask_i(list_wr_mask[b])
+      );
+    end
+  end
+
+  // Window under test
+  bsq_window cur;
+  string cur_name = "";
+  int first_round = FirstRound;
+  int find_ready_pct = 80;
+  int edge_ready_pct = 90;
+  int slow_find_pct = 10;
+  int errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) $display("ERROR %s", message);
+  endfunction
+
+  function automatic string field_str(vp_field_t f);
+    return $sformatf("%0d/%0d/%0d/%0d", f.label, f.grow, f.defect, f.erased);
+  endfunction
+
+  function automatic string answer_str(vp_nbr_rsp_t a);
+    string line;
+    line = $sformatf("tag %0d center %s slots", a.tag, field_str(a.center));
+    for (int s = 0; s < 6; s++) begin
+      line = {
+        line,
+        $sformatf(
+            " %0d:%s",
+            a.slot[s].kind,
+            (a.slot[s].kind == SlotVertex) ? field_str(
+                a.slot[s].field
+            ) : $sformatf(
+                "%0d", a.slot[s].left
+            )
+        )
+      };
+    end
+    return line;
+  endfunction
+
+  // Every plane answer against the behavioural copy
+  int plane_answers = 0;
+
+  always @(posedge clk) begin
+    if (!RtlPlane || !rst_n) begin
+    end else if (nbr_valid_rsp != shadow_valid) begin
+      fail("the plane answered in a cycle other than the one three cycles after the request");
+    end else if (nbr_valid_rsp) begin
+      bit same;
+      plane_answers++;
+      same = nbr_rsp.vtx == shadow_rsp.vtx && nbr_rsp.tag == shadow_rsp.tag &&
+          nbr_rsp.center == shadow_rsp.center;
+      for (int s = 0; s < 6; s++) begin
+        if (nbr_rsp.slot[s].kind != shadow_rsp.slot[s].kind) same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotVertex && nbr_rsp.slot[s].field != shadow_rsp.slot[s].field)
+          same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotBoundary && nbr_rsp.slot[s].left != shadow_rsp.slot[s].left)
+          same = 1'b0;
+      end
+      if (!same)
+        fail($sformatf(
+             "%s: plane answer for (t%0d,y%0d,x%0d) differs from the model: %s, model %s",
+             cur_name,
+             nbr_rsp.vtx.t,
+             nbr_rsp.vtx.y,
+             nbr_rsp.vtx.x,
+             answer_str(
+                 nbr_rsp
+             ),
+             answer_str(
+                 shadow_rsp
+             )
+             ));
+    end
+  end
+
+  // Cluster table: answers in acceptance order, five cycles after it and
+  // five more for each go-round, from the model's table after growth
+  typedef struct {
+    longint unsigned due;
+    uf_find_rsp_t rsp;
+  } find_pending_t;
+
+  find_pending_t find_queue[$];
+  longint unsigned find_last_due = 0;
+  int finds = 0;
+
+  always @(posedge clk) begin
+    find_rsp_valid <= 1'b0;
+    if (find_valid && find_ready) begin
+      find_pending_t p;
+      int label;
+      int root;
+      label = int'(find_req.label);
+      finds++;
+      p.rsp = '0;
+      p.rsp.label = find_req.label;
+      p.rsp.tag = find_req.tag;
+      if (label >= cur.cl_parent.size()) begin
+        fail($sformatf("find of label %0d, only %0d labels", label, cur.cl_parent.size()));
+      end else begin
+        root = cur.find(label);
+        p.rsp.root = label_t'(root);
+        p.rsp.attr.size = ClusterSizeW'(cur.cl_size[root]);
+        p.rsp.attr.parity = cur.cl_parity[root];
+        p.rsp.attr.boundary = cur.cl_boundary[root];
+        p.rsp.attr.commit = cur.cl_commit[root];
+      end
+      p.due = cycle + 5 + ((rnd() % 100 < slow_find_pct) ? 5 : 0);
+      if (p.due <= find_last_due) p.due = find_last_due + 1;
+      find_last_due = p.due;
+      find_queue.push_back(p);
+    end
+    if (find_queue.size() != 0 && find_queue[0].due <= cycle + 1) begin
+      find_rsp_valid <= 1'b1;
+      find_rsp <= find_queue[0].rsp;
+      void'(find_queue.pop_front());
+    end
+    find_ready <= (rnd() % 100) < find_ready_pct;
+  end
+
+  // Erasure ring: the hit bit two cycles after the query
+  logic ers_valid_1 = 1'b0;
+  logic ers_hit_1 = 1'b0;
+  int   ers_queries = 0;
+
+  always @(posedge clk) begin
+    logic hit;
+    hit = 1'b0;
+    if (ers_q_valid) begin
+      int t;
+      ers_queries++;
+      t = int'(ers_q.round) - first_round;
+      if (t < 0 || t >= cur.num_layers || ers_q.basis != cur.basis || int'(ers_q.row) >= cur.d ||
+          int'(ers_q.col) >= cur.d)
+        fail($sformatf(
+             "erasure query round %0d basis %0d row %0d col %0d outside the window",
+             ers_q.round,
+             ers_q.basis,
+             ers_q.row,
+             ers_q.col
+             ));
+      else hit = cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+    end
+    ers_valid_1 <= ers_q_valid;
+    ers_hit_1   <= hit;
+    ers_a.hit   <= ers_valid_1 && ers_hit_1;
+  end
+
+  // Edge sink
+  edge_t seen[$];
+  bit seen_done = 1'b0;
+
+  always @(posedge clk) begin
+    if (edge_valid && edge_ready) begin
+      if (seen_done) fail("edge after the done item");
+      if (edge_item.done) seen_done <= 1'b1;
+      seen.push_back(edge_item);
+    end
+    edge_ready <= (rnd() % 100) < edge_ready_pct;
+  end
+
+  // Peel cycles per window
+  int windows = 0;
+  longint unsigned peel_cycles_sum = 0;
+  longint unsigned peel_cycles_max = 0;
+  int lost_windows = 0;
+  int edges_checked = 0;
+  int pairs_emitted = 0;
+  int clusters_peeled = 0;
+  int largest_cluster = 0;
+  int phase_seen[engine_phase_e];
+
+  always @(posedge clk) begin
+    if (active) phase_seen[phase]++;
+  end
+
+  // How the reverse pass delivered each sibling run to its parent, and how
+  // often the search went back for a lookup or a busy appender
+  int run_folded = 0;
+  int run_forwarded[3];
+  int run_written = 0;
+  int sent_back = 0;
+  int starts_dropped = 0;
+  int member_finds = 0;
+  int overlap_cycles = 0;
+
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && u_dut.u_walk.accept)
+      $display(
+          "%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d",
+          cycle,
+          u_dut.u_walk.judge_q,
+          nbr_rsp.vtx.t,
+          nbr_rsp.vtx.y,
+          nbr_rsp.vtx.x,
+          u_dut.u_walk.take,
+          u_dut.u_walk.label_q
+      );
+    // Every vertex the search takes is in the cluster it searches
+    if (u_dut.u_walk.accept) begin
+      int v;
+      int root;
+      v = cur.vid(int'(nbr_rsp.vtx.t), int'(nbr_rsp.vtx.y), int'(nbr_rsp.vtx.x));
+      root = cur.find(int'(u_dut.u_walk.label_q));
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e;
+        int n;
+        if (!u_dut.u_walk.take[s]) continue;
+        e = cur.vslot(v, s);
+        n = cur.vid(e.t, e.y, e.x);
+        if (cur.label[n] < 0 || cur.find(cur.label[n]) != root)
+          fail($sformatf(
+               "search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
+               u_dut.u_walk.label_q,
+               e.t,
+               e.y,
+               e.x,
+               cur.grow[n],
+               cur.defect[n],
+               cur.label[n],
+               nbr_rsp.vtx.t,
+               nbr_rsp.vtx.y,
+               nbr_rsp.vtx.x,
+               cur.grow[v],
+               cur.defect[v],
+               cur.label[v],
+               s
+               ));
+      end
+    end
+    if (u_dut.u_order.proc_valid_q && u_dut.u_order.close) begin
+      if (u_dut.u_order.fold) run_folded++;
+      else if (u_dut.u_order.spill_write) run_written++;
+      else run_forwarded[int'(u_dut.u_order.distance)-1]++;
+    end
+    if (u_dut.u_walk.squash) sent_back++;
+    if (u_dut.u_walk.skip) starts_dropped++;
+    if (find_valid && find_ready && find_req.tag == 4'h1) member_finds++;
+    if (u_dut.walk_busy && u_dut.rev_busy) overlap_cycles++;
+  end
+
+  function automatic logic [AuxDataW-1:0] vtx_word(int v);
+    int t, y, x;
+    vtx_t vx;
+    cur.vcoord(v, t, y, x);
+    vx = '{t: LayerW'(t), y: YW'(y), x: XW'(x)};
+    return AuxDataW'(vx);
+  endfunction
+
+  // Slot of a pair's partner as the pair list codes it
+  function automatic int pair_code(int first);
+    for (int s = 2; s < 6; s++) begin
+      slot_end_t e;
+      if (s == 4) continue;
+      e = cur.vslot(first, s);
+      if (e.kind == EndVertex && cur.vid(e.t, e.y, e.x) == cur.partner[first])
+        return (s == 2) ? 0 : (s == 3) ? 1 : 2;
+    end
+    fail("pair partner not in slot 2, 3 or 5");
+    return 0;
+  endfunction
+
+  task automatic aux_write(bit pair_list, int index, logic [AuxDataW-1:0] data);
+    load_aux = '{write: 1'b1, pair_list: pair_list, index: AuxIndexW'(index), data: data};
+    load_aux_valid = 1'b1;
+    #1;
+    while (!plane_aux_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    load_aux_valid = 1'b0;
+  endtask
+
+  // Post-growth state of the model into the plane and its copy
+  task automatic load_plane();
+    u_shadow.d = cur.d;
+    u_shadow.basis = cur.basis;
+    u_shadow.num_layers = cur.num_layers;
+    u_shadow.open_bottom = cur.open_bottom;
+    u_shadow.open_top = cur.open_top;
+    u_shadow.field = new[cur.num_vertices()];
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      u_shadow.field[v] = '{
+          label: cur.label_field(Cfg, v),
+          grow: GrowW'(cur.grow[v]),
+          defect: cur.defect[v],
+          erased: cur.touches_erased[v]
+      };
+    end
+
+    u_shadow.label_table.delete();
+    foreach (cur.label_first[l]) u_shadow.label_table.push_back(vtx_word(cur.label_first[l]));
+    u_shadow.pair_table.delete();
+    foreach (cur.pair_list[i]) begin
+      u_shadow.pair_table.push_back(
+          {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]});
+    end
+    if (!RtlPlane) return;
+
+    // Geometry, then every vertex that is not in its swept state, then the
+    // label table and the pair list
+    @(negedge clk);
+    while (sweep_busy || !init_done) @(negedge clk);
+    geom = '{
+        distance: DistW'(cur.d),
+        basis: cur.basis,
+        num_layers: WinLenW'(cur.num_layers),
+        open_bottom: cur.open_bottom,
+        open_top: cur.open_top
+    };
+    geom_valid = 1'b1;
+    @(negedge clk);
+    geom_valid = 1'b0;
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      if (u_shadow.field[v] ==
+          '{label: label_mark(Cfg, MarkUntouched), grow: '0, defect: 1'b0, erased: 1'b0}
+          )
+        continue;
+      load_wr = '0;
+      load_wr.vtx = vtx_t'(vtx_word(v));
+      load_wr.center_en = '1;
+      load_wr.value = u_shadow.field[v];
+      load_wr_valid = 1'b1;
+      @(negedge clk);
+    end
+    load_wr_valid = 1'b0;
+    foreach (cur.label_first[l]) aux_write(1'b0, l, vtx_word(cur.label_first[l]));
+    foreach (cur.pair_list[i]) begin
+      aux_write(1'b1, i, {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]
+                });
+    end
+  endtask
+
+  task automatic run_window(string name);
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    model_edge_t expected[$];
+    lost_e lost;
+    int errors_before;
+    errors_before = errors;
+    cur_name = name;
+    lost = cur.lost;
+    if (lost == LostNone) expected = cur.edges;
+    load_plane();
+    seen.delete();
+    seen_done = 1'b0;
+
+    grown = '0;
+    grown.desc.basis = cur.basis;
+    grown.desc.first_layer = RoundW'(cur.first_layer);
+    grown.desc.first_round = RoundW'(first_round);
+    grown.desc.num_layers = WinLenW'(cur.num_layers);
+    grown.desc.commit_layers = WinLenW'(cur.commit_layers);
+    grown.desc.open_bottom = cur.open_bottom;
+    grown.desc.open_top = cur.open_top;
+    grown.desc.cfg.distance = DistW'(cur.d);
+    grown.desc.cfg.basis = cur.basis;
+    grown.desc.cfg.weight_space = WeightW'(cur.ws);
+    grown.desc.cfg.weight_time = WeightW'(cur.wt);
+    grown.labels = 10'(cur.label_first.size());
+    grown.pairs = 10'(cur.pair_list.size());
+    grown.lost = lost;
+
+    @(negedge clk);
+    grown_valid = 1'b1;
+    do @(posedge clk); while (!grown_ready);
+    begin_cycle = cycle;
+    @(negedge clk);
+    grown_valid = 1'b0;
+    while (!seen_done && cycle - begin_cycle < Watchdog) @(posedge clk);
+    cycles = cycle - begin_cycle;
+    if (!seen_done) begin
+      fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
+      $display("  window: %s", cur.describe());
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+    while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
+    @(negedge clk);
+    sweep_start = RtlPlane;
+    @(negedge clk);
+    sweep_start = 1'b0;
+
+    // Compare with the model's record edges
+    if (seen.size() == 0 || !seen[$].done) begin
+      fail($sformatf("%s: the window did not end with a done item", name));
+    end else begin
+      edge_t last;
+      last = seen.pop_back();
+      if (last.lost != lost)
+        fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost, lost));
+    end
+    if (seen.size() != expected.size())
+      fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
+    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+      model_edge_t m;
+      model_edge_t got;
+      bit carry;
+      m = expected[i];
+      got = '{
+          kind: seen[i].kind,
+          layer: int'(seen[i].layer),
+          row: int'(seen[i].row),
+          col: int'(seen[i].col)
+      };
+      carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
+      if (got != m || seen[i].carry != carry ||
+          seen[i].left_boundary != (m.kind == EdgeSpace && m.col == 0)) begin
+        fail($sformatf(
+             "%s: edge %0d is %s carry %0d left %0d, model %s carry %0d",
+             name,
+             i,
+             edge_str(
+                 got
+             ),
+             seen[i].carry,
+             seen[i].left_boundary,
+             edge_str(
+                 m
+             ),
+             carry
+             ));
+      end
+      edges_checked++;
+    end
+    if (u_shadow.errors != 0) begin
+      fail($sformatf("%s: plane writes: %s (%0d)", name, u_shadow.first_error, u_shadow.errors));
+      u_shadow.errors = 0;
+      u_shadow.first_error = "";
+    end
+    if (errors != errors_before && errors <= 10) begin
+      string line;
+      line = "";
+      foreach (seen[i])
+      line = {
+        line,
+        " ",
+        edge_str(
+            '{
+                kind: seen[i].kind,
+                layer: int'(seen[i].layer),
+                row: int'(seen[i].row),
+                col: int'(seen[i].col)
+            }
+        )
+      };
+      $display("  window: %s", cur.describe());
+      $display("  peeler edges:%s", line);
+    end
+
+    windows++;
+    if (lost != LostNone) lost_windows++;
+    peel_cycles_sum += cycles;
+    if (cycles > peel_cycles_max) peel_cycles_max = cycles;
+    clusters_peeled += cur.work.peeled;
+    pairs_emitted += cur.work.pair_fast;
+    if (lost == LostNone && cur.work.largest_cluster > largest_cluster)
+      largest_cluster = cur.work.largest_cluster;
+  endtask
+
+  // Windows
+  function automatic bsq_window new_window(int d, int layers, int commit, int ws, int wt);
+    bsq_window w;
+    bit basis;
+    bit bottom;
+    bit top;
+    basis = 1'(stim());
+    bottom = 1'(stim());
+    top = 1'(stim());
+    w = new(d, basis, layers, commit, bottom, top, 40 + int'(below(20)));
+    w.ws = ws;
+    w.wt = wt;
+    return w;
+  endfunction
+
+  function automatic void set_event(bsq_window w, int t, int y, int x);
+    w.events[t][frame_bit(y, x)] = 1'b1;
+  endfunction
+
+  function automatic void fill_random(bsq_window w, int defect_ppm, int erasure_ppm);
+    for (int t = 0; t < w.num_layers; t++) begin
+      for (int y = 0; y <= w.d; y++) begin
+        for (int x = 0; x < (w.d - 1) / 2; x++) begin
+          if (chance(defect_ppm)) set_event(w, t, y, x);
+        end
+      end
+      for (int r = 0; r < w.d; r++) begin
+        for (int c = 0; c < w.d; c++) begin
+          if (chance(erasure_ppm)) w.set_erased_frame(t, r, c);
+        end
+      end
+    end
+  endfunction
+
+  // Independent errors on every edge of the window: a space or time edge
+  // flips both ends, a boundary edge its one vertex
+  function automatic void fill_edges(bsq_window w, int error_ppm);
+    for (int t = 0; t < w.num_layers; t++) begin
+      for (int y = 0; y <= w.d; y++) begin
+        for (int x = 0; x < (w.d - 1) / 2; x++) begin
+          for (int s = 0; s < 6; s++) begin
+            slot_end_t e;
+            e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t, y, x, s);
+            // Each vertex pair is visited from its earlier end only
+            if (e.kind == EndNone || s == 0 || s == 1 || s == 4) continue;
+            if (!chance(error_ppm)) continue;
+            w.events[t][frame_bit(y, x)] ^= 1'b1;
+            if (e.kind == EndVertex) w.events[e.t][frame_bit(e.y, e.x)] ^= 1'b1;
+          end
+          // Boundary edges reached through the slots skipped above
+          for (int s = 0; s < 6; s += (s == 1) ? 3 : 1) begin
+            slot_end_t e;
+            if (s != 0 && s != 1 && s != 4) continue;
+            e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t, y, x, s);
+            if (e.kind == EndNone || e.kind == EndVertex) continue;
+            if (chance(error_ppm)) w.events[t][frame_bit(y, x)] ^= 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic int weight();
+    int pick;
+    pick = below(10);
+    return (pick < 6) ? 2 : (pick < 8) ? 3 : 1;
+  endfunction
+
+  // A chain of defects on consecutive vertices through one slot
+  function automatic bit put_chain(bsq_window w, int t, int y, int x, int slot, int length);
+    int ct, cy, cx;
+    ct = t;
+    cy = y;
+    cx = x;
+    for (int i = 0; i < length; i++) begin
+      slot_end_t e;
+      set_event(w, ct, cy, cx);
+      if (i == length - 1) break;
+      e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, ct, cy, cx, slot);
+      if (e.kind != EndVertex) return 1'b0;
+      ct = e.t;
+      cy = e.y;
+      cx = e.x;
+    end
+    return 1'b1;
+  endfunction
+
+  // A complete edge between two labelled vertices of different clusters,
+  // which only a vertex of a pair with its load g can leave behind
+  function automatic bit has_cross_edge(bsq_window w);
+    for (int v = 0; v < w.num_vertices(); v++) begin
+      if (w.label[v] < 0) continue;
+      for (int s = 0; s < 6; s++) begin
+        slot_end_t e;
+        int n;
+        e = w.vslot(v, s);
+        if (e.kind != EndVertex) continue;
+        n = w.vid(e.t, e.y, e.x);
+        if (w.label[n] < 0 || !w.slot_complete(v, s)) continue;
+        if (w.find(
+            w.label[n]
+            ) != w.find(
+            w.label[v]
+            ) && (w.cl_commit[w.find(
+            w.label[v]
+            )] || w.cl_commit[w.find(
+            w.label[n]
+            )]))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic random_windows(int count, int d_low, int d_high, int defect_ppm, int erasure_ppm,
+                                bit mixed_weights);
+    for (int i = 0; i < count; i++) begin
+      int d, layers, commit;
+      d = 3 + 2 * below((d_high - d_low) / 2 + 1) + (d_low - 3);
+      layers = 1 + below(d + 3);
+      commit = 1 + below(layers);
+      cur =
+          new_window(d, layers, commit, mixed_weights ? weight() : 2, mixed_weights ? weight() : 2);
+      fill_random(cur, defect_ppm, erasure_ppm);
+      cur.decode();
+      run_window($sformatf("random d=%0d #%0d", d, i));
+    end
+  endtask
+
+  longint unsigned budget_max;
+  longint unsigned budget_sum;
+
+  initial begin
+    int chains;
+    int crossing;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Directed chains of two to six defects, time-like and space-like,
+    // each alone in its window so that its search list is a chain
+    chains = 0;
+    for (int length = 2; length <= 6; length++) begin
+      for (int slot = 1; slot <= 5; slot += 2) begin
+        for (int k = 0; k < 3; k++) begin
+          int d;
+          d   = 7 + 2 * k;
+          cur = new_window(d, 9, 7, 2, 2);
+          if (!put_chain(cur, 1, 2, 1 + k % 2, slot, length)) continue;
+          cur.decode();
+          run_window($sformatf("chain length %0d slot %0d d=%0d", length, slot, d));
+          chains++;
+        end
+      end
+    end
+
+    // Chains of erased edges between two defects: even from load, so the
+    // cluster is the chain itself
+    for (int length = 2; length <= 6; length++) begin
+      int t, y, x;
+      cur = new_window(9, 4, 3, 2, 2);
+      t   = 1;
+      y   = 2;
+      x   = 1;
+      set_event(cur, t, y, x);
+      for (int i = 0; i < length; i++) begin
+        slot_end_t e;
+        e = slot_end(cur.d, cur.basis, cur.num_layers, cur.open_bottom, cur.open_top, t, y, x, 3);
+        if (e.kind != EndVertex) break;
+        cur.set_erased_frame(t, e.row, e.col);
+        y = e.y;
+        x = e.x;
+      end
+      set_event(cur, t, y, x);
+      cur.decode();
+      run_window($sformatf("erased chain length %0d", length));
+      chains++;
+    end
+
+    // Single defects next to every boundary: odd clusters that end there
+    for (int k = 0; k < 24; k++) begin
+      int d, y, x, t;
+      d   = 3 + 2 * below(4);
+      cur = new_window(d, 4, 1 + below(4), 2, 2);
+      y   = below(d + 1);
+      x   = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
+      t   = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
+      set_event(cur, t, y, x);
+      cur.decode();
+      run_window($sformatf("boundary single d=%0d", d));
+    end
+
+    // Isolated pairs, several per window, some left unclaimed and some
+    // reached by a cluster
+    for (int k = 0; k < 20; k++) begin
+      cur = new_window(11, 6, 3 + below(3), 2, 2);
+      for (int n = 0; n < 5; n++) begin
+        void'(put_chain(cur, below(6), below(12), below(5), 1 + 2 * below(3), 2));
+      end
+      if (k % 2 == 1) set_event(cur, below(6), below(12), below(5));
+      cur.decode();
+      run_window($sformatf("pairs #%0d", k));
+    end
+
+    // Complete edges between two clusters next to a claimed pair
+    crossing = 0;
+    // Without the predecoder no such edge exists, and the search asks no
+    // membership find
+    for (int tries = 0; Cfg.predecode && tries < 20_000 && crossing < 12; tries++) begin
+      int ws, wt;
+      ws  = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
+      wt  = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
+      cur = new_window(5 + 2 * int'(below(3)), 4 + int'(below(4)), 3, ws, wt);
+      fill_random(cur, 60_000, 0);
+      cur.decode();
+      if (cur.lost != LostNone || !has_cross_edge(cur)) continue;
+      run_window($sformatf("cross edge #%0d", crossing));
+      crossing++;
+    end
+    if (Cfg.predecode && crossing == 0)
+      fail("no window with a complete edge between two clusters was found");
+
+    // Random windows at every distance, with erasures and mixed weights
+    random_windows(60, 3, 7, 20_000, 0, 1'b0);
+    random_windows(60, 3, 17, 10_000, 0, 1'b1);
+    random_windows(60, 5, 17, 10_000, 5_000, 1'b0);
+    random_windows(40, 9, 17, 10_000, 5_000, 1'b1);
+
+    // Dense windows whose clusters outgrow one list bank
+    for (int k = 0; k < 6; k++) begin
+      cur = new_window(17, 8, 4, 2, 2);
+      fill_random(cur, 60_000, 10_000);
+      cur.decode();
+      run_window($sformatf("dense #%0d", k));
+    end
+
+    // Budget point: d = 17, C = B = 17, independent errors of 0.5 % on
+    // every edge, a random tenth of the edge output taken away, the label
+    // table and cluster table always ready and a tenth of the finds slow
+    budget_max = 0;
+    find_ready_pct = 100;
+    u_shadow.aux_ready_pct = 100;
+    budget_sum = 0;
+    for (int k = 0; k < 20; k++) begin
+      longint unsigned cycles_before;
+      int tail_before;
+      int sent_before;
+      cur = new_window(17, 34, 17, 2, 2);
+      cur.open_bottom = 1'b1;
+      cur.open_top = 1'b1;
+      fill_edges(cur, 5_000);
+      cur.decode();
+      cycles_before = peel_cycles_sum;
+      tail_before   = phase_seen[PhaseTail];
+      sent_before   = sent_back;
+      run_window($sformatf("budget point #%0d", k));
+      $display(
+          "budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
+          k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
+          cur.label_first.size(), cur.pair_list.size(), cur.work.peeled, cur.work.bfs_vertices,
+          sent_back - sent_before, cur.edges.size());
+      if (peel_cycles_sum - cycles_before > budget_max)
+        budget_max = peel_cycles_sum - cycles_before;
+      budget_sum += peel_cycles_sum - cycles_before;
+    end
+    find_ready_pct = 80;
+    u_shadow.aux_ready_pct = 70;
+
+    // Slow neighbours
+    find_ready_pct = 30;
+    edge_ready_pct = 30;
+    slow_find_pct = 50;
+    u_shadow.aux_ready_pct = 30;
+    random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
+
+    $display("windows with a complete edge between two clusters: %0d", crossing);
+    $display(
+        "windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
+        windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
+    $display(
+        "largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d, plane answers %0d",
+        largest_cluster, 2 * ListDepth, finds, ers_queries, plane_answers);
+    $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / 64'(windows));
+    $display("peel cycles at the budget point: worst %0d, mean %0d", budget_max, budget_sum / 20);
+    foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
+    $display("sibling runs: %0d folded, %0d/%0d/%0d forwarded one/two/three ahead, %0d written",
+             run_folded, run_forwarded[0], run_forwarded[1], run_forwarded[2], run_written);
+    $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
+             sent_back, member_finds, overlap_cycles);
+    $display("starts dropped by the search at a visited start vertex: %0d", starts_dropped);
+    if (starts_dropped == 0)
+      fail("the search never dropped the start of a cluster searched before");
+    if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
+      fail("a way of delivering a sibling run to its parent was never taken");
+    if (Cfg.predecode && member_finds == 0) fail("no membership find was made");
+    if (Cfg.predecode && pairs_emitted == 0) fail("no unclaimed pair was emitted");
+    if (overlap_cycles == 0) fail("the search never overlapped the reverse pass");
+    if (largest_cluster <= 2 * int'(ListDepth)) fail("no cluster used both list banks");
+    if (ers_queries == 0) fail("no erasure query was made");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
