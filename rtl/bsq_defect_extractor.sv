@@ -1,16 +1,16 @@
 // Defect extractor.
-// Every vertex of the layer inside the d corner that is a defect or erased
-// becomes one load item, lowest row first and lowest column first within a
-// row. We keep only the position of the last item sent, and every cycle the
-// priority encoder takes the first item past it straight from the upstream
-// layer, which is held until its last item has gone and gives the defect,
-// erasure and pair fields. A layer of n items takes n + 1 cycles. The window's last layer ends with a bare end
-// marker when no item of its own was the final vertex. An early-load abort
-// drops the cursor and the queued items.
+// Takes the words of a window from the store and sends every vertex that is
+// a defect or touches an erased edge as one load item, in (t, y, x) order.
+// An event word of a layer without erasure is priority-encoded as it is, one
+// item a cycle. In a layer with erasure we take the rows of the event word
+// one at a time, each with the data rows above and below it, so each row
+// costs a cycle at least. An item waits in the pending register until the
+// next one is found or its layer is complete, which tells whether it ends
+// the layer. A layer without items ends with a bare marker.
 module bsq_defect_extractor #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
-    parameter type pd_layer_t = bsq_pkg::pd_layer_t,
+    parameter type word_t = bsq_pkg::store_word_t,
     parameter type load_item_t = bsq_pkg::load_item_t,
     parameter type event_t = bsq_pkg::event_t
 ) (
@@ -19,9 +19,9 @@ module bsq_defect_extractor #(
     input  logic       start_i,
     input  desc_t      start_desc_i,
     input  logic       load_abort_i,
-    input  logic       layer_valid_i,
-    output logic       layer_ready_o,
-    input  pd_layer_t  layer_i,
+    input  logic       word_valid_i,
+    output logic       word_ready_o,
+    input  word_t      word_i,
     output logic       item_valid_o,
     input  logic       item_ready_i,
     output load_item_t item_o,
@@ -31,254 +31,310 @@ module bsq_defect_extractor #(
 
   import bsq_pkg::*;
 
-  localparam int unsigned Rows = RowsMax;
   localparam int unsigned Cols = RowStride;
+  localparam int unsigned RowW = DataRowsMax;
+
+  typedef enum logic [1:0] {
+    UnitNone,
+    UnitWord,
+    UnitRow
+  } unit_e;
 
   // Window geometry
-  logic [Rows-1:0] row_ok_q;
-  logic [Cols-1:0] col_ok_q;
-  logic [  YW-1:0] last_y_q;
-  logic [  XW-1:0] last_x_q;
+  logic [  DistW-1:0] distance_q;
+  logic               basis_q;
+  logic [        1:0] words_q;
+  logic [WinLenW-1:0] num_layers_q;
+  logic [   Cols-1:0] col_ok_q;
+  logic [     XW-1:0] last_x_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_ok_q <= '0;
-      col_ok_q <= '0;
-      last_y_q <= '0;
-      last_x_q <= '0;
-    end else if (start_i) begin
-      for (int y = 0; y < Rows; y++) begin
-        row_ok_q[y] <= DistW'(y) <= start_desc_i.cfg.distance;
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      distance_q <= start_desc_i.cfg.distance;
+      basis_q <= start_desc_i.cfg.basis;
+      words_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd1 :
+          (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd2 : 2'd3;
+      num_layers_q <= start_desc_i.num_layers;
+      for (int x = 0; x < int'(Cols); x++) begin
+        col_ok_q[x] <= DistW'(2 * x + 3) <= start_desc_i.cfg.distance;
       end
-      for (int x = 0; x < Cols; x++) begin
-        col_ok_q[x] <= DistW'(x) < (start_desc_i.cfg.distance >> 1);
-      end
-      last_y_q <= YW'(start_desc_i.cfg.distance);
       last_x_q <= XW'(start_desc_i.cfg.distance[DistW-1:1] - 4'd1);
     end
   end
 
-  // Cursor: the last item sent from the held layer
-  logic            started_q;
-  logic [  YW-1:0] cursor_y_q;
-  logic [  XW-1:0] cursor_x_q;
-  logic [Rows-1:0] row_past;
-  logic [Rows-1:0] row_at;
-  logic [Cols-1:0] col_past;
+  // Scan state
+  logic               active_q;
+  unit_e              unit_q;
+  logic [       63:0] word_q;
+  logic [        1:0] word_index_q;
+  logic               carry_q;
+  logic [        1:0] k_q;
+  logic [     YW-1:0] y_q;
+  logic [   RowW-1:0] prev_q;
+  logic [   RowW-1:0] cur_q;
+  logic [   Cols-1:0] taken_q;
+  logic [ LayerW-1:0] t_q;
+
+  // Plain word: first set bit and whether another follows
+  logic [       63:0] word_below;
+  logic [       63:0] word_first;
+  logic [        5:0] word_bit;
+  logic               word_any;
+  logic               word_more;
 
   always_comb begin
-    for (int y = 0; y < Rows; y++) begin
-      row_past[y] = row_ok_q[y] && (!started_q || YW'(y) > cursor_y_q);
-      row_at[y]   = row_ok_q[y] && started_q && YW'(y) == cursor_y_q;
-    end
-    for (int x = 0; x < Cols; x++) col_past[x] = col_ok_q[x] && XW'(x) > cursor_x_q;
+    word_below = {word_q[62:0], 1'b0};
+    for (int step = 1; step < 64; step *= 2) word_below |= word_below << step;
+    word_first = word_q & ~word_below;
+    word_bit = '0;
+    for (int b = 0; b < 64; b++) if (word_first[b]) word_bit |= 6'(b);
+    word_any = |word_q;
+    word_more = |(word_q & word_below);
   end
 
-  // Items still to send
-  logic [Rows-1:0][Cols-1:0] left;
-  logic [Rows-1:0]           line_any;
+  // Erasure row y: the event bits of the row, and for each x the data
+  // qubits of slots 0 to 3, which are bits j-1 and j of data rows y-1
+  // and y, with j = 2x + 2 - rho
+  logic [Cols-1:0]      row_events;
+  logic [Cols-1:0][3:0] row_slots;
+  logic [Cols-1:0]      row_touch;
+  logic [Cols-1:0]      row_left;
+  logic [Cols-1:0]      row_below;
+  logic [Cols-1:0]      row_first;
+  logic [  XW-1:0]      row_x;
+  logic                 row_any;
+  logic                 row_more;
+  logic                 rho;
+
+  assign rho = y_q[0] ^ basis_q;
+  assign row_events = word_q[{y_q[2:0], 3'd0}+:Cols];
 
   always_comb begin
-    for (int y = 0; y < Rows; y++) begin
-      for (int x = 0; x < Cols; x++) begin
-        left[y][x] = (layer_i.events[y*Cols+x] || layer_i.erased[y*Cols+x]) &&
-            ((row_past[y] && col_ok_q[x]) || (row_at[y] && col_past[x]));
+    for (int x = 0; x < int'(Cols); x++) begin
+      row_slots[x] = rho ? {cur_q[2*x+1], cur_q[2*x], prev_q[2*x+1], prev_q[2*x]} :
+          {cur_q[2*x+2], cur_q[2*x+1], prev_q[2*x+2], prev_q[2*x+1]};
+      row_touch[x] = |row_slots[x];
+    end
+    row_left  = (row_events | row_touch) & col_ok_q & ~taken_q;
+    row_below = {row_left[Cols-2:0], 1'b0};
+    for (int step = 1; step < int'(Cols); step *= 2) row_below |= row_below << step;
+    row_first = row_left & ~row_below;
+    row_x = '0;
+    for (int x = 0; x < int'(Cols); x++) if (row_first[x]) row_x |= XW'(x);
+    row_any  = |row_left;
+    row_more = |(row_left & row_below);
+  end
+
+  // Candidate of this cycle
+  logic       cand_valid;
+  logic       cand_more;
+  load_item_t cand;
+
+  always_comb begin
+    cand = '0;
+    cand.vtx.t = t_q;
+    if (unit_q == UnitWord) begin
+      cand_valid = word_any;
+      cand_more = word_more;
+      cand.vtx.y = {word_index_q, word_bit[5:3]};
+      cand.vtx.x = word_bit[2:0];
+      cand.defect = 1'b1;
+    end else begin
+      cand_valid = unit_q == UnitRow && row_any;
+      cand_more = row_more;
+      cand.vtx.y = y_q;
+      cand.vtx.x = row_x;
+      cand.defect = row_events[row_x];
+      cand.erased = row_touch[row_x];
+      cand.erased_slots = row_slots[row_x];
+    end
+  end
+
+  // Output: the pending item once the next item or the end of its layer is
+  // known, or the layer's bare marker
+  logic               pending_valid_q;
+  load_item_t         pending_q;
+  logic               finish_q;
+  logic               finish_last_q;
+  logic [ LayerW-1:0] finish_t_q;
+  logic               taken;
+  logic               advance;
+
+  always_comb begin
+    item_o = pending_q;
+    item_valid_o = finish_q || (pending_valid_q && cand_valid);
+    if (finish_q) begin
+      if (!pending_valid_q) begin
+        item_o       = '0;
+        item_o.vtx.t = finish_t_q;
+        item_o.vtx.y = YW'(distance_q);
+        item_o.vtx.x = last_x_q;
       end
-      line_any[y] = |left[y];
+      item_o.layer_end = 1'b1;
+      item_o.last      = finish_last_q;
     end
   end
 
-  // First item: first line, then first column in it
-  logic [Rows-1:0] line_first;
-  logic [Cols-1:0] first_line;
-  logic [Cols-1:0] column_first;
-  logic [  YW-1:0] first_y;
-  logic [  XW-1:0] first_x;
-  logic            any_left;
-  logic            more_left;
-  logic            two_lines;
-  logic            two_columns;
+  assign taken = item_valid_o && item_ready_i;
+  assign advance = cand_valid && (finish_q ? taken : (!pending_valid_q || taken));
+
+  // A unit ends when it has nothing left after this cycle. The unit that
+  // completes a layer waits while the previous layer's end is still held.
+  logic unit_last;
+  logic unit_end;
+  logic layer_complete;
+  logic self_row;
+  logic land;
+
+  assign unit_last = (unit_q == UnitWord) ? k_q == words_q : y_q == YW'(distance_q);
+  assign unit_end = unit_q != UnitNone && (cand_valid ? advance && !cand_more :
+      !(unit_last && finish_q && !taken));
+  assign layer_complete = unit_end && unit_last;
+  assign self_row = unit_end && unit_q == UnitRow && y_q == YW'(distance_q - 1'b1);
+
+  assign word_ready_o = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
+      (unit_q == UnitNone || unit_end);
+  assign land = word_valid_i && word_ready_o;
+
+  // Event word k keeps rows 8k to 8k+7 up to row d and the columns of d
+  logic [ 1:0] land_index;
+  logic [63:0] land_events;
+  logic [63:0] land_mask;
+
+  assign land_index = layer_complete ? 2'd0 : k_q;
 
   always_comb begin
-    line_first = '0;
-    first_y = '0;
-    for (int y = Rows - 1; y >= 0; y--) begin
-      if (line_any[y]) begin
-        line_first = '0;
-        line_first[y] = 1'b1;
-        first_y = YW'(y);
-      end
+    for (int r = 0; r < 8; r++) begin
+      land_mask[8*r+:8] = ({1'b0, land_index, 3'(r)} <= 6'(distance_q)) ? col_ok_q : '0;
     end
-
-    first_line = '0;
-    for (int y = 0; y < Rows; y++) begin
-      if (line_first[y]) first_line |= left[y];
-    end
-
-    column_first = '0;
-    first_x = '0;
-    for (int x = Cols - 1; x >= 0; x--) begin
-      if (first_line[x]) begin
-        column_first = '0;
-        column_first[x] = 1'b1;
-        first_x = XW'(x);
-      end
-    end
+    land_events = ((carry_q ? word_q : '0) ^ word_i.data) & land_mask;
   end
-
-  // Two or more items left: in two lines, or twice in the first line
-  assign any_left = |line_any;
-  assign two_lines = (line_any & (line_any - 1'b1)) != '0;
-  assign two_columns = (first_line & (first_line - 1'b1)) != '0;
-  assign more_left = two_lines || two_columns;
-
-  // Fields of the first item, taken from its row of the held layer
-  logic       [Cols-1:0]      row_events;
-  logic       [Cols-1:0]      row_erased;
-  logic       [Cols-1:0][1:0] row_pair;
-  logic       [Cols-1:0]      row_pair_first;
-  logic                       marker;
-  load_item_t                 item_next;
-
-  // The final vertex is the last of the corner, so the last layer needs the
-  // marker only when it runs out of items before one at that vertex.
-  assign marker = !any_left && layer_i.last;
-
-  always_comb begin
-    row_events = '0;
-    row_erased = '0;
-    row_pair = '0;
-    row_pair_first = '0;
-    for (int y = 0; y < Rows; y++) begin
-      if (line_first[y]) begin
-        row_events |= layer_i.events[y*Cols+:Cols];
-        row_erased |= layer_i.erased[y*Cols+:Cols];
-        row_pair |= layer_i.pair[2*y*Cols+:2*Cols];
-        row_pair_first |= layer_i.pair_first[y*Cols+:Cols];
-      end
-    end
-  end
-
-  always_comb begin
-    item_next.t = layer_i.t;
-    item_next.y = marker ? last_y_q : first_y;
-    item_next.x = marker ? last_x_q : first_x;
-    item_next.defect = !marker && |(row_events & column_first);
-    item_next.erased = !marker && |(row_erased & column_first);
-    item_next.pair = PairNone;
-    item_next.pair_first = !marker && |(row_pair_first & column_first);
-    for (int x = 0; x < Cols; x++) begin
-      if (!marker && column_first[x]) item_next.pair = pair_e'(row_pair[x]);
-    end
-    item_next.last = layer_i.last && (marker || (first_y == last_y_q && first_x == last_x_q));
-  end
-
-  // Two-entry item queue. Its room is a register, so the engine's ready does
-  // not reach the layer handshake.
-  logic       [1:0] item_valid_q;
-  load_item_t [1:0] item_q;
-  logic             emit;
-  logic             item_pop;
-  logic             left_or_marker;
-
-  logic             done_q;
-  logic             layer_done;
-
-  // A layer is released in the cycle after its last item, so that the ready
-  // comes from a flop and not from the priority encoder.
-  assign left_or_marker = any_left || marker;
-  assign emit = layer_valid_i && !done_q && left_or_marker && !item_valid_q[1];
-  assign item_pop = item_valid_q[0] && item_ready_i;
-  assign layer_done = layer_valid_i && !done_q && (!left_or_marker || (emit && (marker ||
-      (!more_left && !(layer_i.last && !item_next.last)))));
-  assign layer_ready_o = done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      item_valid_q <= '0;
-      started_q    <= 1'b0;
-      done_q       <= 1'b0;
-      cursor_y_q   <= '0;
-      cursor_x_q   <= '0;
-    end else if (start_i || load_abort_i) begin
-      item_valid_q <= load_abort_i ? '0 : item_valid_q;
-      started_q    <= 1'b0;
-      done_q       <= 1'b0;
+      active_q        <= 1'b0;
+      unit_q          <= UnitNone;
+      carry_q         <= 1'b0;
+      k_q             <= '0;
+      y_q             <= '1;
+      t_q             <= '0;
+      pending_valid_q <= 1'b0;
+      finish_q        <= 1'b0;
+      finish_last_q   <= 1'b0;
+      finish_t_q      <= '0;
+    end else if (load_abort_i || start_i) begin
+      active_q        <= start_i;
+      unit_q          <= UnitNone;
+      carry_q         <= 1'b0;
+      k_q             <= '0;
+      y_q             <= '1;
+      t_q             <= '0;
+      pending_valid_q <= 1'b0;
+      finish_q        <= 1'b0;
     end else begin
-      unique case ({
-        emit, item_pop
-      })
-        2'b10:   item_valid_q <= {item_valid_q[0], 1'b1};
-        2'b01:   item_valid_q <= {1'b0, item_valid_q[1]};
-        default: ;
-      endcase
+      if (advance) pending_valid_q <= 1'b1;
+      else if (taken) pending_valid_q <= 1'b0;
+      if (taken && finish_q) begin
+        finish_q <= 1'b0;
+        if (finish_last_q) active_q <= 1'b0;
+      end
 
-      done_q <= layer_done;
-      if (layer_ready_o) begin
-        started_q <= 1'b0;
-      end else if (emit) begin
-        started_q  <= 1'b1;
-        cursor_y_q <= first_y;
-        cursor_x_q <= first_x;
+      if (unit_end) unit_q <= UnitNone;
+      if (layer_complete) begin
+        finish_q      <= 1'b1;
+        finish_last_q <= WinLenW'(t_q) == num_layers_q - 1'b1;
+        finish_t_q    <= t_q;
+        t_q           <= t_q + 1'b1;
+        k_q           <= '0;
+        y_q           <= '1;
+      end else if (self_row) begin
+        unit_q <= UnitRow;
+        y_q    <= y_q + 1'b1;
+      end
+
+      if (land) begin
+        if (word_i.carry) begin
+          carry_q <= 1'b1;
+        end else if (word_i.row) begin
+          unit_q <= UnitRow;
+          y_q    <= y_q + 1'b1;
+        end else begin
+          carry_q <= 1'b0;
+          k_q     <= land_index + 1'b1;
+          unit_q  <= word_i.erasure ? UnitNone : UnitWord;
+        end
       end
     end
   end
 
+  // Datapath
   always_ff @(posedge clk_i) begin
-    if (item_pop) item_q[0] <= item_valid_q[1] ? item_q[1] : item_next;
-    else if (emit && !item_valid_q[0]) item_q[0] <= item_next;
-    if (emit && (item_pop ? item_valid_q[1] : item_valid_q[0])) item_q[1] <= item_next;
+    if (advance) pending_q <= cand;
+
+    if (unit_q == UnitWord && advance) word_q <= word_q & ~word_first;
+    if (advance) taken_q <= taken_q | row_first;
+
+    if (layer_complete || start_i) begin
+      prev_q <= '0;
+      cur_q  <= '0;
+    end else if (self_row) begin
+      prev_q  <= cur_q;
+      cur_q   <= '0;
+      taken_q <= '0;
+    end
+
+    if (land) begin
+      if (word_i.carry) begin
+        word_q <= word_i.data;
+      end else if (word_i.row) begin
+        prev_q  <= cur_q;
+        cur_q   <= word_i.data[RowW-1:0];
+        taken_q <= '0;
+      end else begin
+        word_q       <= land_events;
+        word_index_q <= land_index;
+      end
+    end
   end
 
-  assign item_valid_o = item_valid_q[0];
-  assign item_o = item_q[0];
-
-  // Defect and pair statistics, a pair counted at its later vertex. An aborted
-  // early load is loaded again later, so we count the items the engine takes
-  // until it takes the last one and then count down, one event a cycle. The
-  // unit stays busy until both counts are sent.
+  // Defect statistics. An aborted early load is loaded again later, so we
+  // count the defects the engine takes until it takes the last item and then
+  // count down, one event a cycle. The unit stays busy until the count is
+  // sent.
   localparam int unsigned StatW = 13;
 
   logic             load_end;
   logic             sending_q;
   logic [StatW-1:0] defects_q;
-  logic [StatW-1:0] pairs_q;
   logic [StatW-1:0] defects_next;
-  logic [StatW-1:0] pairs_next;
 
-  assign load_end = item_pop && item_q[0].last;
-  assign defects_next = defects_q + StatW'(Cfg.stats && item_pop && item_q[0].defect);
-  assign pairs_next = pairs_q + StatW'(Cfg.stats && item_pop && item_q[0].pair != PairNone);
+  assign load_end = taken && item_o.last;
+  assign defects_next = defects_q + StatW'(Cfg.stats && taken && item_o.defect);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sending_q <= 1'b0;
       defects_q <= '0;
-      pairs_q   <= '0;
     end else if (sending_q) begin
-      sending_q <= defects_q > StatW'(1) || pairs_q > StatW'(1);
+      sending_q <= defects_q > StatW'(1);
       defects_q <= defects_q - StatW'(defects_q != '0);
-      pairs_q   <= pairs_q - StatW'(pairs_q != '0);
     end else if (start_i || load_abort_i) begin
       defects_q <= '0;
-      pairs_q   <= '0;
     end else begin
-      sending_q <= load_end && (defects_next != '0 || pairs_next != '0);
+      sending_q <= load_end && defects_next != '0;
       defects_q <= defects_next;
-      pairs_q   <= pairs_next;
     end
   end
 
   always_comb begin
     event_o = '0;
     event_o.defect = sending_q && defects_q != '0;
-    event_o.pair = sending_q && pairs_q != '0;
   end
 
-  assign idle_o = !item_valid_q[0] && !layer_valid_i && !sending_q;
+  assign idle_o = !active_q && !sending_q;
 
   logic unused_desc;
-  assign unused_desc = ^start_desc_i;
+  assign unused_desc = ^{start_desc_i, word_i.data[63:RowW]};
 
 `ifndef SYNTHESIS
   a_item_hold :
@@ -286,29 +342,24 @@ module bsq_defect_extractor #(
       item_valid_o && !item_ready_i && !load_abort_i |=> item_valid_o && $stable(
       item_o
   ));
-  a_layer_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      layer_valid_i && !layer_ready_o && !load_abort_i |=> layer_valid_i && $stable(
-      layer_i
-  ));
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !layer_valid_i && !started_q);
-  a_queue_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !item_valid_q[1] || item_valid_q[0]);
-  a_started_with_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q || layer_valid_i || $past(
-      load_abort_i
-  ));
-  a_one_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      line_first
-  ) && $onehot0(
-      column_first
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
   a_abort_not_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
   a_no_count_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sending_q && (start_i || load_abort_i)));
+  a_row_in_erasure_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land && word_i.row |-> unit_q != UnitWord && y_q + 1'b1 < YW'(distance_q));
+  a_word_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land && !word_i.row && !word_i.carry |-> land_index < words_q);
+  a_one_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      word_first
+  ) && $onehot0(
+      row_first
+  ));
 `endif
 
 endmodule

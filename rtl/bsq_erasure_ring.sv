@@ -1,10 +1,11 @@
 // Erasure ring.
 // Every round's 289-bit data-qubit bitmap sits in three 64 x 64 register
-// files that take their own addresses. Slots 2j and 2j+1 share the nine words
-// of pair j, word w in bank w mod 3 at line 3j + w/3. Columns 0 to 15 of data
-// row r fill bits 16r to 16r+15 of the slot and column 16 of all rows follows
-// at bit 272 + r, so an ingress word of two rows fills one half word and a
-// layer scan takes six rows from one half turn of two banks.
+// files. Rows and columns 0 to 15 form four 8 x 8 tiles of one word each, and
+// row 16 and column 16 share an edge word with the other slot of the pair, so
+// a pair of slots fills nine words, word w in bank w mod 3 at line 3p + w/3.
+// A data row of either basis frame is then two tile words in two banks plus
+// the edge word, which the window store reads once a layer. Line 63 of bank 0
+// holds one flag a slot that says the round has erasure words.
 module bsq_erasure_ring
   import bsq_pkg::*;
 #(
@@ -13,40 +14,40 @@ module bsq_erasure_ring
     parameter type query_t  = ers_query_t,
     parameter type answer_t = ers_answer_t
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    begin_valid_i,
-    input  begin_t                  begin_i,
-    input  logic                    word_valid_i,
-    input  word_t                   word_i,
-    input  logic    [   RoundW-1:0] win_first_round_i,
-    input  logic    [ ErsSlotW-1:0] win_first_slot_i,
-    input  logic                    query_valid_i,
-    input  query_t                  query_i,
-    output answer_t                 answer_o,
-    input  logic                    scan_start_i,
-    input  logic                    scan_abort_i,
-    input  logic                    scan_blank_i,
-    input  logic    [ ErsSlotW-1:0] scan_slot_i,
-    input  logic                    scan_basis_i,
-    input  logic    [    DistW-1:0] scan_distance_i,
-    output logic                    scan_busy_o,
-    output logic    [FrameBits-1:0] erased_o,
-    output logic                    clean_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         begin_valid_i,
+    input  begin_t                       begin_i,
+    input  logic                         word_valid_i,
+    input  word_t                        word_i,
+    input  logic    [        RoundW-1:0] win_first_round_i,
+    input  logic    [      ErsSlotW-1:0] win_first_slot_i,
+    input  logic                         query_valid_i,
+    input  query_t                       query_i,
+    output answer_t                      answer_o,
+    input  logic    [      ErsSlotW-1:0] scan_slot_i,
+    input  logic                         scan_basis_i,
+    input  logic    [         DistW-1:0] scan_distance_i,
+    input  logic                         flag_read_i,
+    input  logic    [      ErsSlotW-1:0] flag_slot_i,
+    output logic                         flag_free_o,
+    output logic                         flag_o,
+    input  logic                         edge_read_i,
+    output logic                         edge_free_o,
+    input  logic                         row_read_i,
+    input  logic    [            YW-1:0] row_i,
+    output logic                         row_free_o,
+    output logic    [DataRowsMax-1:0]    row_o
 );
 
   localparam int unsigned Banks = 3;
   localparam int unsigned Lines = 64;
   localparam int unsigned LineW = $clog2(Lines);
-  localparam int unsigned RowW = DataRowsMax;
-  localparam int unsigned HalfRowW = RowW - 1;
   localparam int unsigned HalfW = 32;
-  localparam int unsigned SlotBits = RowW * RowW - 1;
-  localparam int unsigned EdgeBase = RowW * HalfRowW;
-  localparam int unsigned StepRows = 6;
-  localparam int unsigned BlockW = StepRows * HalfRowW;
-  localparam int unsigned Steps = 3;
-  localparam int unsigned FrameCols = RowStride;
+  localparam int unsigned TileRows = 8;
+  localparam int unsigned EdgeWord = 8;
+  localparam int unsigned FlagLine = Lines - 1;
+  localparam int unsigned Edge = DataRowsMax - 1;
 
   typedef logic [Banks-1:0] bank_set_t;
   typedef logic [Banks-1:0][LineW-1:0] bank_lines_t;
@@ -68,6 +69,10 @@ module bsq_erasure_ring
 
   function automatic logic [LineW-1:0] pair_line(logic [ErsSlotW-2:0] pair);
     return LineW'({1'b0, pair}) + LineW'({pair, 1'b0});
+  endfunction
+
+  function automatic logic [LineW-1:0] word_addr(logic [ErsSlotW-2:0] pair, logic [3:0] word);
+    return pair_line(pair) + LineW'(word_line(word));
   endfunction
 
   // Register files
@@ -96,54 +101,32 @@ module bsq_erasure_ring
     );
   end
 
-  // Ingress word stage: columns 0 to 15 of rows 2k and 2k+1, and column 16
-  logic                in_valid_q;
-  logic [ErsSlotW-1:0] in_slot_q;
-  logic [ErsWordW-1:0] in_index_q;
-  logic [   HalfW-1:0] in_half_q;
-  logic [         1:0] in_edge_q;
+  // Ingress word: rows 2k and 2k+1 fill a quarter of two tiles, and row 16
+  // goes to the edge word with column 16 of the rows before it
+  logic [ErsSlotW-2:0] in_pair;
+  logic                in_odd;
+  logic                in_edge;
+  logic [         3:0] in_word;
+  logic [        15:0] in_left;
+  logic [        15:0] in_right;
+  logic [        63:0] in_mask;
+  logic [   HalfW-1:0] in_half;
+  logic [        15:0] column_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) in_valid_q <= 1'b0;
-    else in_valid_q <= word_valid_i;
-  end
-
-  // Idle cycles load zeros, so a clear writes zeros with no gate of its own
-  always_ff @(posedge clk_i) begin
-    in_slot_q  <= word_i.slot;
-    in_index_q <= word_valid_i ? word_i.index : '0;
-    in_half_q  <= word_valid_i ? {word_i.data[DataStride+:HalfRowW], word_i.data[0+:HalfRowW]} : '0;
-    in_edge_q  <= {word_i.data[DataStride+HalfRowW], word_i.data[HalfRowW]};
-  end
-
-  // Mask halves of each bank come straight from flops, which keeps each
-  // driver at 32 macro pins. They are decoded from the arriving word, and an
-  // idle cycle, which a clear always is, leaves them whole.
-  logic [Banks-1:0] mask_low_q;
-  logic [Banks-1:0] mask_high_q;
-  logic [      3:0] next_word;
-  logic [      1:0] next_bank;
-  logic             next_upper;
-  logic             next_whole;
-
-  assign next_word = word_i.slot[0] ? 4'd4 + 4'((word_i.index + 1'b1) >> 1) : 4'(word_i.index >> 1);
-  assign next_bank = word_bank(next_word);
-  assign next_upper = word_i.index[0] ^ word_i.slot[0];
-  assign next_whole = word_i.slot[0] && word_i.index == '0;
+  assign in_pair  = word_i.slot[ErsSlotW-1:1];
+  assign in_odd   = word_i.slot[0];
+  assign in_edge  = word_i.index[3];
+  assign in_word  = {1'b0, in_odd, word_i.index[2], 1'b0};
+  assign in_left  = {word_i.data[DataStride+:TileRows], word_i.data[0+:TileRows]};
+  assign in_right = {word_i.data[DataStride+TileRows+:TileRows], word_i.data[TileRows+:TileRows]};
+  assign in_mask  = 64'hffff << {word_i.index[1:0], 4'd0};
+  assign in_half  = {column_q, word_i.data[15:0]};
 
   always_ff @(posedge clk_i) begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      mask_low_q[bank]  <= !word_valid_i || (next_bank == 2'(bank) && (!next_upper || next_whole));
-      mask_high_q[bank] <= !word_valid_i || (next_bank == 2'(bank) && (next_upper || next_whole));
+    if (word_valid_i && !in_edge) begin
+      column_q[{word_i.index[2:0], 1'b0}] <= word_i.data[Edge];
+      column_q[{word_i.index[2:0], 1'b1}] <= word_i.data[DataStride+Edge];
     end
-  end
-
-  // Column 16 of rows 0 to 15 is gathered two bits a word and goes out with
-  // row 16, the last word of a round at d = 17
-  logic [HalfRowW-1:0] edge_q;
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_q) edge_q <= {in_edge_q, edge_q[HalfRowW-1:2]};
   end
 
   // Slot clear. A round without erasure words zeroes its slot in two cycles
@@ -164,35 +147,24 @@ module bsq_erasure_ring
     end
   end
 
-  // Write op: one ingress word or one clear cycle. Word k of the even slot
-  // fills half k mod 2 of pair word k/2, and of the odd slot half (k+1) mod 2
-  // of word 4 + (k+1)/2.
-  logic [ErsSlotW-1:0] op_slot;
-  logic                op_odd;
-  logic                op_last;
-  logic [         3:0] op_word;
-  logic [   HalfW-1:0] op_half;
-  logic                tail_load;
-  logic                flush;
-  logic [   LineW-1:0] op_line;
-
-  assign op_slot = in_valid_q ? in_slot_q : clear_slot_q;
-  assign op_odd  = op_slot[0];
-  assign op_last = int'(in_index_q) == DataWordsMax - 1;
-  assign op_word = op_odd ? 4'd4 + 4'((in_index_q + 1'b1) >> 1) : 4'(in_index_q >> 1);
-  assign op_half = op_last ? {edge_q, in_half_q[HalfRowW-1:0]} : in_half_q;
-  assign op_line = pair_line(op_slot[ErsSlotW-1:1]);
-
-  // The even slot's last half word shares word 4 with the head of the odd
-  // slot. We keep it in the tail register and write the whole word with the
-  // odd slot's first word or clear, so no word is ever written in halves
-  // while a query reads the other half. Until then reads take the tail.
+  // The even slot's edge half waits in the tail register, and the odd slot
+  // writes the whole edge word with it, so no edge word is ever written in
+  // halves while a read takes the other half. Reads take the tail while it
+  // is pending. A pair whose odd slot never wrote its edge is flushed at the
+  // next even begin.
   logic [   HalfW-1:0] tail_q;
   logic                tail_pending_q;
   logic [ErsSlotW-2:0] tail_pair_q;
+  logic                begin_even;
+  logic                stale_flush;
+  logic                odd_edge;
+  logic                odd_clear;
 
-  assign tail_load = in_valid_q && !op_odd && op_last;
-  assign flush = op_odd && ((in_valid_q && in_index_q == '0) || clear_a_q);
+  assign begin_even = begin_valid_i && !begin_i.ers_slot[0];
+  assign stale_flush = begin_even && tail_pending_q &&
+      tail_pair_q != begin_i.ers_slot[ErsSlotW-1:1];
+  assign odd_edge = word_valid_i && in_edge && in_odd;
+  assign odd_clear = clear_b_q && clear_slot_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,65 +172,96 @@ module bsq_erasure_ring
       tail_pending_q <= 1'b0;
       tail_pair_q    <= '0;
     end else begin
-      if (flush) tail_pending_q <= 1'b0;
-      if (begin_valid_i && !begin_i.ers_slot[0]) begin
+      if (odd_edge || odd_clear) tail_pending_q <= 1'b0;
+      if (begin_even) begin
         tail_pending_q <= 1'b1;
         tail_pair_q    <= begin_i.ers_slot[ErsSlotW-1:1];
-        if (!begin_i.erasure) tail_q <= '0;
+        tail_q         <= '0;
       end
-      if (tail_load) tail_q <= op_half;
+      if (word_valid_i && in_edge && !in_odd) tail_q <= in_half;
     end
-  end
-
-  // Bank ports
-  always_comb begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      wr_en[bank]   = 1'b0;
-      wr_line[bank] = op_line + LineW'(word_line(op_word));
-      wr_data[bank] = {op_half, op_half};
-      wr_mask[bank] = {{HalfW{mask_high_q[bank]}}, {HalfW{mask_low_q[bank]}}};
-    end
-
-    if (in_valid_q) begin
-      wr_en[word_bank(op_word)] = !tail_load;
-    end else if (clear_a_q || clear_b_q) begin
-      // Even slot: words 0 to 2, then word 3. Odd slot: words 4 to 6, then 7 and 8.
-      if (!op_odd) begin
-        wr_en = clear_a_q ? 3'b111 : 3'b001;
-        for (int bank = 0; bank < int'(Banks); bank++) wr_line[bank] = op_line + LineW'(clear_b_q);
-      end else begin
-        wr_en      = clear_a_q ? 3'b111 : 3'b110;
-        wr_line[0] = op_line + LineW'(2);
-        wr_line[1] = op_line + LineW'(clear_a_q ? 1 : 2);
-        wr_line[2] = op_line + LineW'(clear_a_q ? 1 : 2);
-      end
-    end
-
-    if (flush) wr_data[1][HalfW-1:0] = tail_q;
   end
 
   // Row 16, column 16 has no room in the pair, so it sits in flops
   logic [ErsDepth-1:0] corner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corner_q <= '0;
-    end else if (in_valid_q && op_last) begin
-      corner_q[op_slot] <= in_edge_q[0];
+    if (!rst_ni) corner_q <= '0;
+    else if (word_valid_i && in_edge) corner_q[word_i.slot] <= word_i.data[Edge];
+    else if (clear_a_q) corner_q[clear_slot_q] <= 1'b0;
+  end
+
+  // Bank writes: an ingress word, a clear cycle or a begin (flag and flush)
+  logic [ErsSlotW-2:0] clear_pair;
+  logic [LineW-1:0] flag_mask_shift;
+
+  assign clear_pair = clear_slot_q[ErsSlotW-1:1];
+  assign flag_mask_shift = LineW'(begin_i.ers_slot);
+
+  always_comb begin
+    wr_en   = '0;
+    wr_line = '0;
+    wr_data = '0;
+    wr_mask = '1;
+
+    if (word_valid_i && !in_edge) begin
+      wr_en[word_bank(in_word)] = 1'b1;
+      wr_line[word_bank(in_word)] = word_addr(in_pair, in_word);
+      wr_data[word_bank(in_word)] = {4{in_left}};
+      wr_mask[word_bank(in_word)] = in_mask;
+      wr_en[word_bank(in_word+1'b1)] = 1'b1;
+      wr_line[word_bank(in_word+1'b1)] = word_addr(in_pair, in_word + 1'b1);
+      wr_data[word_bank(in_word+1'b1)] = {4{in_right}};
+      wr_mask[word_bank(in_word+1'b1)] = in_mask;
+    end else if (odd_edge) begin
+      wr_en[2]   = 1'b1;
+      wr_line[2] = word_addr(in_pair, 4'(EdgeWord));
+      wr_data[2] = {in_half, tail_q};
     end else if (clear_a_q) begin
-      corner_q[op_slot] <= 1'b0;
+      // Even slot: words 0 to 2, then word 3. Odd slot: words 4 to 6, then 7
+      // and the edge word.
+      wr_en = 3'b111;
+      if (!clear_slot_q[0]) begin
+        for (int bank = 0; bank < int'(Banks); bank++) wr_line[bank] = pair_line(clear_pair);
+      end else begin
+        wr_line[0] = pair_line(clear_pair) + LineW'(2);
+        wr_line[1] = pair_line(clear_pair) + LineW'(1);
+        wr_line[2] = pair_line(clear_pair) + LineW'(1);
+      end
+    end else if (clear_b_q) begin
+      if (!clear_slot_q[0]) begin
+        wr_en[0]   = 1'b1;
+        wr_line[0] = pair_line(clear_pair) + LineW'(1);
+      end else begin
+        wr_en[1]   = 1'b1;
+        wr_line[1] = pair_line(clear_pair) + LineW'(2);
+        wr_en[2]   = 1'b1;
+        wr_line[2] = pair_line(clear_pair) + LineW'(2);
+        wr_data[2] = {{HalfW{1'b0}}, tail_q};
+      end
+    end else if (begin_valid_i) begin
+      wr_en[0]   = 1'b1;
+      wr_line[0] = LineW'(FlagLine);
+      wr_data[0] = {64{begin_i.erasure}};
+      wr_mask[0] = 64'd1 << flag_mask_shift;
+      if (stale_flush) begin
+        wr_en[2]   = 1'b1;
+        wr_line[2] = word_addr(tail_pair_q, 4'(EdgeWord));
+        wr_data[2] = {{HalfW{1'b0}}, tail_q};
+      end
     end
   end
 
-  assign clean_o = !in_valid_q && !clear_a_q && !clear_b_q;
-
-  // Point query, stage 0: round to slot, qubit to its bit in the slot
+  // Point query, stage 0: round to slot, qubit to its word and bit
   logic [         5:0] query_gap;
   logic [  ErsSlotW:0] query_sum;
   logic [ErsSlotW-1:0] query_slot;
   logic [      YW-1:0] query_row;
   logic [      YW-1:0] query_col;
-  logic [         8:0] query_bit;
+  logic                query_edge;
+  logic                query_corner;
+  logic [         3:0] query_word;
+  logic [         5:0] query_offset;
 
   assign query_gap = query_i.round[5:0] - win_first_round_i[5:0];
   assign query_sum = {1'b0, win_first_slot_i} + (ErsSlotW + 1)'(query_gap);
@@ -266,51 +269,53 @@ module bsq_erasure_ring
       ErsSlotW'(query_sum - (ErsSlotW + 1)'(ErsDepth)) : query_sum[ErsSlotW-1:0];
   assign query_row = query_i.basis ? query_i.col : query_i.row;
   assign query_col = query_i.basis ? query_i.row : query_i.col;
-  assign query_bit = query_col[4] ? 9'(EdgeBase) + 9'(query_row) : {query_row, query_col[3:0]};
+  assign query_edge = query_row[4] || query_col[4];
+  assign query_corner = query_row[4] && query_col[4];
+  assign query_word = query_edge ? 4'(EdgeWord) : {1'b0, query_slot[0], query_row[3], query_col[3]};
+  assign query_offset = query_edge ?
+      {query_slot[0], query_col[4], query_col[4] ? query_row[3:0] : query_col[3:0]} :
+      {query_row[2:0], query_col[2:0]};
 
   logic                q1_valid_q;
   logic [ErsSlotW-1:0] q1_slot_q;
-  logic [         8:0] q1_bit_q;
+  logic [         3:0] q1_word_q;
+  logic [         5:0] q1_offset_q;
+  logic                q1_corner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q1_valid_q <= 1'b0;
-      q1_slot_q  <= '0;
-      q1_bit_q   <= '0;
-    end else begin
-      q1_valid_q <= query_valid_i;
-      if (query_valid_i) begin
-        q1_slot_q <= query_slot;
-        q1_bit_q  <= query_bit;
-      end
+    if (!rst_ni) q1_valid_q <= 1'b0;
+    else q1_valid_q <= query_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (query_valid_i) begin
+      q1_slot_q   <= query_slot;
+      q1_word_q   <= query_word;
+      q1_offset_q <= query_offset;
+      q1_corner_q <= query_corner;
     end
   end
 
   // Stage 1: read the word holding the bit
-  logic [      9:0] q1_pos;
-  logic [      3:0] q1_word;
-  logic [      1:0] q1_bank;
-  logic [LineW-1:0] q1_line;
-  logic             q1_corner;
-  logic             q1_forward;
-  logic             q1_clash;
-  logic             q1_clash_bit;
+  logic [         1:0] q1_bank;
+  logic [   LineW-1:0] q1_line;
+  logic [ErsSlotW-2:0] q1_pair;
+  logic                q1_forward;
+  logic                q1_clash;
+  logic                q1_clash_bit;
 
-  assign q1_pos = 10'(q1_bit_q) + (q1_slot_q[0] ? 10'(SlotBits) : 10'd0);
-  assign q1_word = q1_pos[9:6];
-  assign q1_bank = word_bank(q1_word);
-  assign q1_line = pair_line(q1_slot_q[ErsSlotW-1:1]) + LineW'(word_line(q1_word));
-  assign q1_corner = int'(q1_bit_q) == SlotBits;
-  assign q1_forward = tail_pending_q && !q1_slot_q[0] &&
-      q1_slot_q[ErsSlotW-1:1] == tail_pair_q && q1_word == 4'd4;
+  assign q1_pair = q1_slot_q[ErsSlotW-1:1];
+  assign q1_bank = word_bank(q1_word_q);
+  assign q1_line = word_addr(q1_pair, q1_word_q);
+  assign q1_forward = tail_pending_q && q1_word_q == 4'(EdgeWord) && !q1_offset_q[5] &&
+      q1_pair == tail_pair_q;
 
   // A write to the word being read leaves the register-file output undefined.
-  // That only happens to a window the ring guard has abandoned, and we then
-  // answer with the bit written, or 0 outside the mask, so the answer is at
-  // least defined.
+  // We answer with the bit written, or 0 outside the mask. The edge word is
+  // always written whole with the tail, so a read of the even half during a
+  // write still gets the right bit.
   assign q1_clash = wr_en[q1_bank] && wr_line[q1_bank] == q1_line && !q1_forward;
-  assign q1_clash_bit = (q1_pos[5] ? mask_high_q[q1_bank] : mask_low_q[q1_bank]) &&
-      ((flush && !q1_pos[5]) ? tail_q[q1_pos[4:0]] : op_half[q1_pos[4:0]]);
+  assign q1_clash_bit = wr_mask[q1_bank][q1_offset_q] && wr_data[q1_bank][q1_offset_q];
 
   logic       q2_valid_q;
   logic       q2_corner_q;
@@ -322,26 +327,19 @@ module bsq_erasure_ring
   logic [5:0] q2_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q2_valid_q      <= 1'b0;
-      q2_corner_q     <= 1'b0;
-      q2_forward_q    <= 1'b0;
-      q2_clash_q      <= 1'b0;
-      q2_clash_bit_q  <= 1'b0;
-      q2_corner_bit_q <= 1'b0;
-      q2_bank_q       <= '0;
-      q2_offset_q     <= '0;
-    end else begin
-      q2_valid_q <= q1_valid_q;
-      if (q1_valid_q) begin
-        q2_corner_q     <= q1_corner;
-        q2_forward_q    <= q1_forward;
-        q2_clash_q      <= q1_clash;
-        q2_clash_bit_q  <= q1_clash_bit;
-        q2_corner_bit_q <= corner_q[q1_slot_q];
-        q2_bank_q       <= q1_bank;
-        q2_offset_q     <= q1_pos[5:0];
-      end
+    if (!rst_ni) q2_valid_q <= 1'b0;
+    else q2_valid_q <= q1_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (q1_valid_q) begin
+      q2_corner_q     <= q1_corner_q;
+      q2_forward_q    <= q1_forward;
+      q2_clash_q      <= q1_clash;
+      q2_clash_bit_q  <= q1_clash_bit;
+      q2_corner_bit_q <= corner_q[q1_slot_q];
+      q2_bank_q       <= q1_bank;
+      q2_offset_q     <= q1_offset_q;
     end
   end
 
@@ -356,203 +354,120 @@ module bsq_erasure_ring
         q2_forward_q ? tail_q[q2_offset_q[4:0]] : q2_clash_q ? q2_clash_bit_q : q2_word[q2_offset_q]);
   end
 
-  // Layer scan: step p reads slot bits 96p to 96p+95, which are six rows or,
-  // in step 2, rows 12 to 16 and column 16. They sit in one line of banks
-  // 0 and 1, or half a turn on in banks 1 and 2. A step waits while the query
-  // or a write holds one of its banks.
-  logic                     scan_q;
-  logic      [         1:0] issue_step_q;
-  logic                     data_valid_q;
-  logic      [         1:0] data_step_q;
-  logic                     scan_odd_q;
-  logic      [   LineW-1:0] scan_line_q;
-  logic      [ErsSlotW-1:0] scan_slot_q;
-  logic                     scan_basis_q;
-  logic                     scan_blank_q;
-  logic      [   DistW-1:0] scan_distance_q;
-  logic                     scan_forward_q;
-  logic      [HalfRowW-1:0] prev_row_q;
-  logic                     issue_turn;
-  logic      [         1:0] issue_offset;
-  bank_set_t                step_banks;
-  bank_set_t                query_banks;
-  logic                     issue;
-
-  // Line offsets: even slot 0, 0, 1; odd slot 1, 2, 2
-  assign issue_turn   = scan_odd_q ^ issue_step_q[0];
-  assign issue_offset = scan_odd_q ? (issue_step_q == '0 ? 2'd1 : 2'd2) : 2'(issue_step_q[1]);
-  assign step_banks   = issue_turn ? 3'b110 : 3'b011;
+  // Layer reads of the store. Each waits until the query and the writes
+  // leave its banks free.
+  bank_set_t           query_banks;
+  bank_set_t           busy;
+  logic [ErsSlotW-2:0] scan_pair;
+  logic                scan_odd;
+  logic [         3:0] row_word0;
+  logic [         3:0] row_word1;
+  logic                row_edge;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_query_bank
     assign query_banks[bank] = q1_valid_q && q1_bank == 2'(bank);
   end
 
-  assign issue = scan_q && (step_banks & (query_banks | wr_en)) == '0;
+  assign busy = query_banks | wr_en;
+  assign scan_pair = scan_slot_i[ErsSlotW-1:1];
+  assign scan_odd = scan_slot_i[0];
+  assign row_edge = row_i[4];
 
-  logic [LineW-1:0] scan_read_line;
+  // X reads tiles (r/8, 0) and (r/8, 1), Z tiles (0, r/8) and (1, r/8)
+  assign row_word0 = scan_basis_i ? {1'b0, scan_odd, 1'b0, row_i[3]} :
+      {1'b0, scan_odd, row_i[3], 1'b0};
+  assign row_word1 = row_word0 + (scan_basis_i ? 4'd2 : 4'd1);
 
-  assign scan_read_line = scan_line_q + LineW'(issue_offset);
+  assign flag_free_o = !busy[0];
+  assign edge_free_o = !busy[2];
+  assign row_free_o = row_edge || (!busy[word_bank(row_word0)] && !busy[word_bank(row_word1)]);
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_read
-    assign rd_en[bank]   = query_banks[bank] || (issue && step_banks[bank]);
-    assign rd_line[bank] = query_banks[bank] ? q1_line : scan_read_line;
+  logic row_tiles;
+
+  assign row_tiles = row_read_i && !row_edge;
+
+  always_comb begin
+    rd_en = query_banks;
+    for (int bank = 0; bank < int'(Banks); bank++) rd_line[bank] = q1_line;
+    if (flag_read_i) begin
+      rd_en[0]   = 1'b1;
+      rd_line[0] = LineW'(FlagLine);
+    end
+    if (edge_read_i) begin
+      rd_en[2]   = 1'b1;
+      rd_line[2] = word_addr(scan_pair, 4'(EdgeWord));
+    end
+    if (row_tiles) begin
+      rd_en[word_bank(row_word0)]   = 1'b1;
+      rd_line[word_bank(row_word0)] = word_addr(scan_pair, row_word0);
+      rd_en[word_bank(row_word1)]   = 1'b1;
+      rd_line[word_bank(row_word1)] = word_addr(scan_pair, row_word1);
+    end
   end
+
+  // Landing of the layer reads
+  logic [ErsSlotW-1:0] flag_slot_q;
+  logic                edge_land_q;
+  logic                edge_forward_q;
+  logic                edge_odd_q;
+  logic                row_corner_q;
+  logic [   HalfW-1:0] edge_q;
+  logic [         1:0] row_bank0_q;
+  logic [         1:0] row_bank1_q;
+  logic [      YW-1:0] row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_q          <= 1'b0;
-      issue_step_q    <= '0;
-      data_valid_q    <= 1'b0;
-      data_step_q     <= '0;
-      scan_odd_q      <= 1'b0;
-      scan_line_q     <= '0;
-      scan_slot_q     <= '0;
-      scan_basis_q    <= 1'b0;
-      scan_blank_q    <= 1'b0;
-      scan_distance_q <= '0;
-      scan_forward_q  <= 1'b0;
-    end else if (scan_abort_i) begin
-      scan_q       <= 1'b0;
-      data_valid_q <= 1'b0;
-    end else begin
-      data_valid_q <= issue;
-      if (issue) begin
-        data_step_q  <= issue_step_q;
-        issue_step_q <= issue_step_q + 1'b1;
-        if (issue_step_q == 2'(Steps - 1)) scan_q <= 1'b0;
-        scan_forward_q <= tail_pending_q && !scan_odd_q && issue_step_q == 2'(Steps - 1) &&
-            scan_slot_q[ErsSlotW-1:1] == tail_pair_q;
-      end
-      if (scan_start_i) begin
-        scan_q          <= 1'b1;
-        issue_step_q    <= '0;
-        scan_odd_q      <= scan_slot_i[0];
-        scan_line_q     <= pair_line(scan_slot_i[ErsSlotW-1:1]);
-        scan_slot_q     <= scan_slot_i;
-        scan_basis_q    <= scan_basis_i;
-        scan_blank_q    <= scan_blank_i;
-        scan_distance_q <= scan_distance_i;
-      end
-    end
-  end
-
-  // Rows of the step. Word 4 of an even slot comes from the tail register
-  // while the tail is not yet written.
-  logic [Banks*64-1:0] scan_words;
-  logic [  BlockW-1:0] block;
-  logic                last_step;
-
-  always_comb begin
-    scan_words = {rd_data[2], rd_data[1], rd_data[0]};
-    if (scan_forward_q) scan_words[64+:HalfW] = tail_q;
-  end
-
-  assign block = (scan_odd_q ^ data_step_q[0]) ? scan_words[BlockW+:BlockW] : scan_words[0+:BlockW];
-  assign last_step = data_step_q == 2'(Steps - 1);
-
-  // Touch sums: pair i joins data rows 6p+i-1 and 6p+i, and touch[i][j]
-  // covers columns j-1 and j of the pair, columns 0 to 15 only
-  logic [StepRows-1:0][HalfRowW-1:0] row;
-  logic [StepRows-1:0][HalfRowW-1:0] row_pair;
-  logic [StepRows-1:0][    RowW-1:0] touch;
-
-  always_comb begin
-    for (int i = 0; i < int'(StepRows); i++) row[i] = block[i*HalfRowW+:HalfRowW];
-    if (last_step) row[StepRows-1] = '0;
-    for (int i = 0; i < int'(StepRows); i++) begin
-      row_pair[i] = row[i] | ((i == 0) ? (data_step_q == '0 ? '0 : prev_row_q) : row[i-1]);
-      touch[i] = {row_pair[i], 1'b0} | {1'b0, row_pair[i]};
-    end
+    if (!rst_ni) edge_land_q <= 1'b0;
+    else edge_land_q <= edge_read_i;
   end
 
   always_ff @(posedge clk_i) begin
-    if (data_valid_q) prev_row_q <= row[StepRows-1];
-  end
-
-  // X uses touch[i][j] with j of the parity of i, Z the others, so each sum
-  // is masked once for its own basis. Stabilizer (y, x) exists for
-  // x < (d-1)/2. X rows past d see stale rows of a longer distance, and Z
-  // pairs s >= d belong to no stabilizer. A blank scan masks all.
-  logic [ StepRows-1:0][5:0] step_row;
-  logic [ StepRows-1:0]      x_row_ok;
-  logic [ StepRows-1:0]      z_row_ok;
-  logic [FrameCols-1:0]      x_col_ok;
-
-  for (genvar i = 0; i < StepRows; i++) begin : g_row_ok
-    assign step_row[i] = 6'(StepRows * data_step_q) + 6'(i);
-    assign x_row_ok[i] = !scan_blank_q && !scan_basis_q && step_row[i] <= 6'(scan_distance_q);
-    assign z_row_ok[i] = !scan_blank_q && scan_basis_q && step_row[i] < 6'(scan_distance_q);
-  end
-
-  for (genvar x = 0; x < FrameCols; x++) begin : g_col_ok
-    assign x_col_ok[x] = DistW'(2 * x + 3) <= scan_distance_q;
-  end
-
-  logic [StepRows-1:0][RowW-1:0] hit;
-
-  for (genvar i = 0; i < StepRows; i++) begin : g_hit
-    for (genvar j = 0; j < RowW; j++) begin : g_col
-      if (j % 2 == i % 2) begin : g_x
-        if (j + i % 2 >= 2) begin : g_used
-          assign hit[i][j] = touch[i][j] && x_row_ok[i] && x_col_ok[(j-2+i%2)/2];
-        end else begin : g_unused
-          assign hit[i][j] = 1'b0;
-        end
-      end else begin : g_z
-        assign hit[i][j] = touch[i][j] && z_row_ok[i];
-      end
+    if (flag_read_i) flag_slot_q <= flag_slot_i;
+    if (edge_read_i) begin
+      edge_forward_q <= tail_pending_q && !scan_odd && scan_pair == tail_pair_q;
+      edge_odd_q     <= scan_odd;
+    end
+    if (edge_land_q) begin
+      edge_q <= edge_forward_q ? tail_q : edge_odd_q ? rd_data[2][HalfW+:HalfW] : rd_data[2][0+:HalfW];
+    end
+    if (row_read_i) begin
+      row_corner_q <= corner_q[scan_slot_i];
+      row_bank0_q <= word_bank(row_word0);
+      row_bank1_q <= word_bank(row_word1);
+      row_q       <= row_i;
     end
   end
 
-  // Column 16 arrives in the last step, and only d = 17 has it. Its pairs
-  // complete X column 7 of the even rows and Z rows 16 and 17.
-  logic [RowW-1:0] edge_col;
-  logic [RowW-1:0] edge_pair;
-  logic            edge_x;
-  logic            edge_z;
+  assign flag_o = rd_data[0][flag_slot_q];
 
-  assign edge_col = {corner_q[scan_slot_q], block[BlockW-HalfRowW+:HalfRowW]};
-  assign edge_pair = edge_col | {edge_col[RowW-2:0], 1'b0};
-  assign edge_x = data_valid_q && last_step && x_row_ok[0] && int'(scan_distance_q) == DistMax;
-  assign edge_z = data_valid_q && last_step && z_row_ok[0] && int'(scan_distance_q) == DistMax;
+  // Data row r of the frame: X takes row r of two tiles, Z column r, and
+  // the edge word gives row 16 and column 16
+  logic [          63:0] tile0;
+  logic [          63:0] tile1;
+  logic [TileRows-1:0]   left_part;
+  logic [TileRows-1:0]   right_part;
+  logic [DataRowsMax-1:0] row_bits;
+  logic [DataRowsMax-1:0] col_ok;
 
-  // Bitmap. X row y is written at step y/6 from pair y mod 6, column 2x+2-p.
-  // Z (the transpose) bit (y, x) pairs data rows s-1 and s with
-  // s = 2x+2-p, p = (y+1) mod 2, and is written at step s/6 from column y.
-  logic [FrameBits-1:0] erased_q;
+  assign tile0 = rd_data[row_bank0_q];
+  assign tile1 = rd_data[row_bank1_q];
 
-  for (genvar y = 0; y < RowsMax; y++) begin : g_erased_row
-    for (genvar x = 0; x < FrameCols; x++) begin : g_erased_col
-      localparam int unsigned XStep = y / StepRows;
-      localparam int unsigned XPair = y % StepRows;
-      localparam int unsigned XCol = 2 * x + 2 - y % 2;
-      localparam int unsigned ZRow = 2 * x + 2 - (y + 1) % 2;
-      localparam int unsigned ZStep = ZRow / StepRows;
-      localparam int unsigned ZPair = ZRow % StepRows;
-
-      logic own;
-      logic set;
-      logic extra;
-
-      assign own = data_valid_q && data_step_q == 2'(scan_basis_q ? ZStep : XStep);
-      assign set = hit[XPair][XCol] || ((y < int'(RowW)) ? hit[ZPair][y%RowW] : 1'b0);
-
-      logic x_extra;
-      logic z_extra;
-
-      assign x_extra = (XCol == RowW - 1) ? edge_x && edge_pair[y%RowW] : 1'b0;
-      assign z_extra = (y >= int'(RowW) - 1) ? edge_z && edge_pair[ZRow] : 1'b0;
-      assign extra   = x_extra || z_extra;
-
-      always_ff @(posedge clk_i) begin
-        if (own) erased_q[y*RowStride+x] <= set || extra;
-        else if (extra) erased_q[y*RowStride+x] <= 1'b1;
-      end
+  always_comb begin
+    for (int i = 0; i < int'(TileRows); i++) begin
+      left_part[i]  = scan_basis_i ? tile0[{3'(i), row_q[2:0]}] : tile0[{row_q[2:0], 3'(i)}];
+      right_part[i] = scan_basis_i ? tile1[{3'(i), row_q[2:0]}] : tile1[{row_q[2:0], 3'(i)}];
     end
+    if (row_q[4]) begin
+      row_bits = {row_corner_q, scan_basis_i ? edge_q[31:16] : edge_q[15:0]};
+    end else begin
+      row_bits = {
+        scan_basis_i ? edge_q[{1'b0, row_q[3:0]}] : edge_q[{1'b1, row_q[3:0]}], right_part, left_part
+      };
+    end
+    for (int c = 0; c < int'(DataRowsMax); c++) col_ok[c] = DistW'(c) < scan_distance_i;
   end
 
-  assign scan_busy_o = scan_q || data_valid_q;
-  assign erased_o    = erased_q;
+  assign row_o = row_bits & col_ok;
 
   // Unused fields
   logic unused;
@@ -578,7 +493,7 @@ module bsq_erasure_ring
   end
 
   initial begin
-    assert ((ErsDepth / 2) * 3 <= Lines && ErsDepth % 2 == 0 && 2 * SlotBits == 9 * 64)
+    assert ((ErsDepth / 2) * 3 <= FlagLine && ErsDepth % 2 == 0 && ErsDepth <= 64)
     else $fatal(1, "bsq_erasure_ring: the slots do not fit the register files");
   end
 
@@ -593,32 +508,25 @@ module bsq_erasure_ring
       begin_valid_i |-> int'(begin_i.ers_slot) < ErsDepth);
   a_clear_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (clear_a_q || clear_b_q) |-> !in_valid_q && !word_valid_i && !begin_valid_i);
-  a_mask_match :
+      (clear_a_q || clear_b_q) |-> !word_valid_i && !begin_valid_i);
+  a_begin_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_valid_i && word_valid_i));
+  a_odd_after_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_q && !tail_load |->
-      mask_high_q[word_bank(
-      op_word
-  )] == (in_index_q[0] ^ op_odd || flush) && mask_low_q[word_bank(
-      op_word
-  )] == (!(in_index_q[0] ^ op_odd) || flush));
-  a_clear_masks :
+      odd_edge && tail_pending_q |-> tail_pair_q == in_pair);
+  a_flag_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flag_read_i |-> flag_free_o);
+  a_edge_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_read_i |-> edge_free_o);
+  a_row_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_read_i |-> row_free_o);
+  a_one_scan_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_a_q || clear_b_q |-> &{mask_low_q, mask_high_q});
-  a_flush_pair :
+      !(edge_read_i && row_read_i) && !(flag_read_i && row_read_i && !row_edge &&
+      (word_bank(row_word0) == 2'd0 || word_bank(row_word1) == 2'd0)));
+  a_row_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush && tail_pending_q |-> tail_pair_q == op_slot[ErsSlotW-1:1]);
-  a_tail_flushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      begin_valid_i && !begin_i.ers_slot[0] |-> !tail_pending_q ||
-      tail_pair_q == begin_i.ers_slot[ErsSlotW-1:1]);
-  a_scan_no_clash :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (step_banks & wr_en) == '0);
-  a_scan_idle_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_start_i |-> !scan_busy_o);
-  a_scan_distance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_start_i |-> scan_distance_i <= DistW'(DistMax) && scan_distance_i >= DistW'(3));
+      row_read_i |-> word_bank(row_word0) != word_bank(row_word1));
 `endif
 
 endmodule

@@ -263,6 +263,17 @@ package bsq_pkg;
     logic       last;
   } load_item_t;
 
+  // Window store to defect extractor: one word of a window layer. A carry
+  // word is XORed into the event word that follows it. A row word holds one
+  // data row of the layer's round in the frame of the window's basis (bits
+  // 0 to 16), and erasure says the layer's round has such rows.
+  typedef struct packed {
+    logic        carry;
+    logic        row;
+    logic        erasure;
+    logic [63:0] data;
+  } store_word_t;
+
   // Predecoder decision on one judge item, in item order
   typedef enum logic [1:0] {
     PairNone   = 2'd0,
