@@ -51,7 +51,7 @@ module bsq_defect_extractor #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       distance_q <= start_desc_i.cfg.distance;
-      basis_q <= start_desc_i.cfg.basis;
+      basis_q <= start_desc_i.basis;
       words_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd1 :
           (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd2 : 2'd3;
       num_layers_q <= start_desc_i.num_layers;
