@@ -181,6 +181,7 @@ module bsq_window_store
   // Next read of the word sequence. A layer's first read takes its flag. An
   // erasure layer reads the edge word with event word 0, and data rows 8k to
   // 8k+7 below d follow event word k.
+  logic land_q;
   logic layer_erasure;
   logic last_layer;
   logic last_row;
@@ -369,7 +370,6 @@ module bsq_window_store
   // until taken. The event RAM holds its output until our next read, and a
   // data row that is not taken at once is kept, because queries read the
   // erasure ring's banks again.
-  logic                   land_q;
   logic                   fresh_q;
   logic                   land_carry_q;
   logic                   land_row_q;

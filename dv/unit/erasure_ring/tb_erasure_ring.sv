@@ -18,15 +18,19 @@ module tb_erasure_ring;
   logic                         query_valid;
   ers_query_t                   query;
   ers_answer_t                  answer;
-  logic                         scan_start;
-  logic                         scan_abort;
-  logic                         scan_blank;
   logic         [ ErsSlotW-1:0] scan_slot;
   logic                         scan_basis;
   logic         [    DistW-1:0] scan_distance;
-  logic                         scan_busy;
-  logic         [FrameBits-1:0] erased;
-  logic                         clean;
+  logic                         flag_read;
+  logic         [ ErsSlotW-1:0] flag_slot;
+  logic                         flag_free;
+  logic                         flag;
+  logic                         edge_read;
+  logic                         edge_free;
+  logic                         row_read;
+  logic         [       YW-1:0] row;
+  logic                         row_free;
+  logic         [DataRowsMax-1:0] row_bits;
 
   always #5 clk = !clk;
 
@@ -42,15 +46,19 @@ module tb_erasure_ring;
       .query_valid_i    (query_valid),
       .query_i          (query),
       .answer_o         (answer),
-      .scan_start_i     (scan_start),
-      .scan_abort_i     (scan_abort),
-      .scan_blank_i     (scan_blank),
       .scan_slot_i      (scan_slot),
       .scan_basis_i     (scan_basis),
       .scan_distance_i  (scan_distance),
-      .scan_busy_o      (scan_busy),
-      .erased_o         (erased),
-      .clean_o          (clean)
+      .flag_read_i      (flag_read),
+      .flag_slot_i      (flag_slot),
+      .flag_free_o      (flag_free),
+      .flag_o           (flag),
+      .edge_read_i      (edge_read),
+      .edge_free_o      (edge_free),
+      .row_read_i       (row_read),
+      .row_i            (row),
+      .row_free_o       (row_free),
+      .row_o            (row_bits)
   );
 
   // Rounds as the ingress numbers them: a readout counts as a round but
@@ -59,6 +67,7 @@ module tb_erasure_ring;
     int         slot;
     int         distance;
     bit         readout;
+    bit         erasure;
     bit         done;
     int         session;
     data_bits_t data;
@@ -68,8 +77,7 @@ module tb_erasure_ring;
   int     slot_rounds = 0;
   int     errors = 0;
   int     scans = 0;
-  int     blank_scans = 0;
-  int     aborted_scans = 0;
+  int     rows_read = 0;
   int     queries = 0;
   int     query_hits = 0;
   int     tail_queries = 0;
@@ -77,24 +85,11 @@ module tb_erasure_ring;
   int     flush_clashes = 0;
   bit     ingress_done = 1'b0;
 
-  // Erased-stabilizer bitmap: a stabilizer is flagged when one of the data
-  // qubits it touches is erased
-  function automatic frame_bits_t expected_erased(int d, bit basis, data_bits_t data);
-    frame_bits_t s = '0;
-    for (int y = 0; y <= d; y++) begin
-      for (int x = 0; x < stab_cols(d); x++) begin
-        int j = corner_col(y, x, basis);
-        for (int dr = -1; dr <= 0; dr++) begin
-          for (int dc = -1; dc <= 0; dc++) begin
-            int r = y + dr;
-            int c = j + dc;
-            if (r >= 0 && r < d && c >= 0 && c < d && data[frame_qubit_bit(basis, r, c)])
-              s[frame_bit(y, x)] = 1'b1;
-          end
-        end
-      end
-    end
-    return s;
+  // Data row r of the basis frame, columns 0 to d-1
+  function automatic logic [DataRowsMax-1:0] frame_row(int d, bit basis, data_bits_t data, int r);
+    logic [DataRowsMax-1:0] bits = '0;
+    for (int c = 0; c < d; c++) bits[c] = data[frame_qubit_bit(basis, r, c)];
+    return bits;
   endfunction
 
   function automatic data_bits_t random_data(int d);
@@ -135,6 +130,7 @@ module tb_erasure_ring;
       round.readout = readout;
       round.done = 1'b0;
       round.session = session;
+      round.erasure = erasure;
       round.data = erasure ? random_data(d) : '0;
       rounds.push_back(round);
       if (rounds.size() > 64) void'(rounds.pop_front());
@@ -190,11 +186,17 @@ module tb_erasure_ring;
     return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
-  // Scans, each checked against the round's data
+  // Layer reads as the store makes them: the round's flag, its edge word,
+  // then every data row of a random basis. Reads are driven at the falling
+  // edge once the ring says their banks are free, and checked at the next.
+  int scan_stalls = 0;
+
   initial begin
-    scan_start    = 1'b0;
-    scan_abort    = 1'b0;
-    scan_blank    = 1'b0;
+    flag_read     = 1'b0;
+    flag_slot     = '0;
+    edge_read     = 1'b0;
+    row_read      = 1'b0;
+    row           = '0;
     scan_slot     = '0;
     scan_basis    = 1'b0;
     scan_distance = 5'd3;
@@ -203,51 +205,75 @@ module tb_erasure_ring;
     while (!ingress_done) begin
       automatic int index = pick_round($urandom_range(0, 2) == 0);
       round_t round;
-      bit blank;
-      bit abort;
-      frame_bits_t want;
+      bit forward;
       if (index < 0) begin
         @(posedge clk);
         continue;
       end
       round = rounds[index];
-      blank = $urandom_range(0, 9) == 0;
-      abort = $urandom_range(0, 9) == 0;
-      while (!clean) @(posedge clk);
-      scan_start    <= 1'b1;
-      scan_blank    <= blank;
-      scan_slot     <= ErsSlotW'(round.slot);
-      scan_basis    <= 1'($urandom_range(0, 1));
-      scan_distance <= DistW'(round.distance);
-      @(posedge clk);
-      scan_start <= 1'b0;
-      if (abort) begin
-        repeat ($urandom_range(0, 3)) @(posedge clk);
-        scan_abort <= 1'b1;
-        @(posedge clk);
-        scan_abort <= 1'b0;
-        @(posedge clk);
-        aborted_scans++;
-        continue;
+      @(negedge clk);
+      scan_slot     = ErsSlotW'(round.slot);
+      scan_basis    = 1'($urandom_range(0, 1));
+      scan_distance = DistW'(round.distance);
+      flag_slot     = ErsSlotW'(round.slot);
+
+      // Flag
+      forever begin
+        #1;
+        if (flag_free) break;
+        scan_stalls++;
+        @(negedge clk);
       end
-      @(posedge clk);
-      while (scan_busy) @(posedge clk);
-      if (u_dut.scan_forward_q) tail_scans++;
-      want = blank ? '0 : expected_erased(round.distance, scan_basis, round.data);
-      if (erased !== want) begin
+      flag_read = 1'b1;
+      @(negedge clk);
+      flag_read = 1'b0;
+      #1;
+      if (flag !== round.erasure) begin
         errors++;
         if (errors < 10)
-          $display(
-              "ERROR: scan of slot %0d, d %0d, basis %0d: got %h, want %h",
-              round.slot,
-              round.distance,
-              scan_basis,
-              erased,
-              want
-          );
+          $display("ERROR: flag of slot %0d: got %0d, want %0d", round.slot, flag, round.erasure);
+      end
+
+      // Edge word
+      forever begin
+        #1;
+        if (edge_free) break;
+        scan_stalls++;
+        @(negedge clk);
+      end
+      edge_read = 1'b1;
+      @(negedge clk);
+      edge_read = 1'b0;
+      forward = u_dut.edge_forward_q;
+      @(negedge clk);
+      if (forward) tail_scans++;
+
+      // Rows
+      for (int r = 0; r < round.distance; r++) begin
+        logic [DataRowsMax-1:0] want;
+        row = YW'(r);
+        forever begin
+          #1;
+          if (row_free) break;
+          scan_stalls++;
+          @(negedge clk);
+          row = YW'(r);
+        end
+        row_read = 1'b1;
+        @(negedge clk);
+        row_read = 1'b0;
+        #1;
+        want = frame_row(round.distance, scan_basis, round.data, r);
+        if (row_bits !== want) begin
+          errors++;
+          if (errors < 10)
+            $display("ERROR: row %0d of slot %0d, d %0d, basis %0d: got %h, want %h", r, round.slot,
+                     round.distance, scan_basis, row_bits, want);
+        end
+        rows_read++;
+        if ($urandom_range(0, 3) == 0) @(negedge clk);
       end
       scans++;
-      if (blank) blank_scans++;
       repeat ($urandom_range(0, 4)) @(posedge clk);
     end
   end
@@ -312,7 +338,7 @@ module tb_erasure_ring;
       want_hit   = {want_hit[0], hit};
       if (u_dut.q1_valid_q && u_dut.q1_forward) begin
         tail_queries++;
-        if (u_dut.flush) flush_clashes++;
+        if (u_dut.wr_en[2] && u_dut.wr_line[2] == u_dut.q1_line) flush_clashes++;
       end
     end
     query_valid <= 1'b0;
@@ -324,12 +350,12 @@ module tb_erasure_ring;
     rst_n = 1'b1;
     wait (ingress_done);
     repeat (20) @(posedge clk);
-    $display("rounds %0d, slot rounds %0d, scans %0d (blank %0d, aborted %0d)", Rounds,
-             slot_rounds, scans, blank_scans, aborted_scans);
+    $display("rounds %0d, slot rounds %0d, scans %0d (rows %0d, bank stalls %0d)", Rounds,
+             slot_rounds, scans, rows_read, scan_stalls);
     $display("queries %0d, hits %0d, tail forwards %0d (during the flush %0d), tail scans %0d",
              queries, query_hits, tail_queries, flush_clashes, tail_scans);
     $display("errors %0d", errors);
-    if (errors == 0 && scans > 500 && blank_scans > 0 && aborted_scans > 0 && queries > 10000 &&
+    if (errors == 0 && scans > 500 && rows_read > 5000 && scan_stalls > 0 && queries > 10000 &&
         query_hits > 100 && tail_queries > 0 && tail_scans > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
