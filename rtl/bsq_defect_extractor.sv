@@ -43,23 +43,23 @@ module bsq_defect_extractor #(
   // Window geometry
   logic [  DistW-1:0] distance_q;
   logic               basis_q;
-  logic [        1:0] words_q;
   logic [WinLenW-1:0] num_layers_q;
-  logic [   Cols-1:0] col_ok_q;
-  logic [     XW-1:0] last_x_q;
+  logic [        1:0] words;
+  logic [   Cols-1:0] col_ok;
+  logic [     XW-1:0] last_x;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      distance_q <= start_desc_i.cfg.distance;
-      basis_q <= start_desc_i.basis;
-      words_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd1 :
-          (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd2 : 2'd3;
+      distance_q   <= start_desc_i.cfg.distance;
+      basis_q      <= start_desc_i.basis;
       num_layers_q <= start_desc_i.num_layers;
-      for (int x = 0; x < int'(Cols); x++) begin
-        col_ok_q[x] <= DistW'(2 * x + 3) <= start_desc_i.cfg.distance;
-      end
-      last_x_q <= XW'(start_desc_i.cfg.distance[DistW-1:1] - 4'd1);
     end
+  end
+
+  always_comb begin
+    words = (distance_q <= DistW'(7)) ? 2'd1 : (distance_q <= DistW'(15)) ? 2'd2 : 2'd3;
+    for (int x = 0; x < int'(Cols); x++) col_ok[x] = DistW'(2 * x + 3) <= distance_q;
+    last_x = XW'(distance_q[DistW-1:1] - 4'd1);
   end
 
   // Scan state
@@ -75,21 +75,41 @@ module bsq_defect_extractor #(
   logic [   Cols-1:0] taken_q;
   logic [ LayerW-1:0] t_q;
 
-  // Plain word: first set bit and whether another follows
-  logic [       63:0] word_below;
-  logic [       63:0] word_first;
-  logic [        5:0] word_bit;
-  logic               word_any;
-  logic               word_more;
+  // Plain word: first set bit, found as the first row that has one and
+  // the first column in that row, and whether another follows
+  logic [Cols-1:0]      word_rows;
+  logic [Cols-1:0]      word_rows_below;
+  logic [Cols-1:0]      word_row_first;
+  logic [Cols-1:0]      word_line;
+  logic [Cols-1:0]      word_line_below;
+  logic [Cols-1:0]      word_col_first;
+  logic [  XW-1:0]      word_row;
+  logic [  XW-1:0]      word_col;
+  logic [63:0]          word_first;
+  logic                 word_any;
+  logic                 word_more;
 
   always_comb begin
-    word_below = {word_q[62:0], 1'b0};
-    for (int step = 1; step < 64; step *= 2) word_below |= word_below << step;
-    word_first = word_q & ~word_below;
-    word_bit = '0;
-    for (int b = 0; b < 64; b++) if (word_first[b]) word_bit |= 6'(b);
-    word_any = |word_q;
-    word_more = |(word_q & word_below);
+    for (int r = 0; r < int'(Cols); r++) word_rows[r] = |word_q[Cols*r+:Cols];
+    word_rows_below = {word_rows[Cols-2:0], 1'b0};
+    for (int step = 1; step < int'(Cols); step *= 2) word_rows_below |= word_rows_below << step;
+    word_row_first = word_rows & ~word_rows_below;
+    word_line = '0;
+    word_row = '0;
+    for (int r = 0; r < int'(Cols); r++) begin
+      if (word_row_first[r]) begin
+        word_line |= word_q[Cols*r+:Cols];
+        word_row  |= XW'(r);
+      end
+    end
+    word_line_below = {word_line[Cols-2:0], 1'b0};
+    for (int step = 1; step < int'(Cols); step *= 2) word_line_below |= word_line_below << step;
+    word_col_first = word_line & ~word_line_below;
+    word_col = '0;
+    for (int x = 0; x < int'(Cols); x++) if (word_col_first[x]) word_col |= XW'(x);
+    for (int r = 0; r < int'(Cols); r++) word_first[Cols*r+:Cols] = word_row_first[r] ? word_col_first : '0;
+    word_any  = |word_rows;
+    word_more = |(word_rows & word_rows_below) || |(word_line & word_line_below);
   end
 
   // Erasure row y: the event bits of the row, and for each x the data
@@ -115,7 +135,7 @@ module bsq_defect_extractor #(
           {cur_q[2*x+2], cur_q[2*x+1], prev_q[2*x+2], prev_q[2*x+1]};
       row_touch[x] = |row_slots[x];
     end
-    row_left  = (row_events | row_touch) & col_ok_q & ~taken_q;
+    row_left  = (row_events | row_touch) & col_ok & ~taken_q;
     row_below = {row_left[Cols-2:0], 1'b0};
     for (int step = 1; step < int'(Cols); step *= 2) row_below |= row_below << step;
     row_first = row_left & ~row_below;
@@ -136,8 +156,8 @@ module bsq_defect_extractor #(
     if (unit_q == UnitWord) begin
       cand_valid = word_any;
       cand_more = word_more;
-      cand.vtx.y = {word_index_q, word_bit[5:3]};
-      cand.vtx.x = word_bit[2:0];
+      cand.vtx.y = {word_index_q, word_row};
+      cand.vtx.x = word_col;
       cand.defect = 1'b1;
     end else begin
       cand_valid = unit_q == UnitRow && row_any;
@@ -156,19 +176,22 @@ module bsq_defect_extractor #(
   load_item_t         pending_q;
   logic               finish_q;
   logic               finish_last_q;
-  logic [ LayerW-1:0] finish_t_q;
   logic               taken;
   logic               advance;
 
   always_comb begin
     item_o = pending_q;
+    item_o.vtx.t = finish_q ? t_q - 1'b1 : t_q;
+    item_o.layer_end = 1'b0;
+    item_o.last = 1'b0;
     item_valid_o = finish_q || (pending_valid_q && cand_valid);
     if (finish_q) begin
       if (!pending_valid_q) begin
-        item_o       = '0;
-        item_o.vtx.t = finish_t_q;
         item_o.vtx.y = YW'(distance_q);
-        item_o.vtx.x = last_x_q;
+        item_o.vtx.x = last_x;
+        item_o.defect = 1'b0;
+        item_o.erased = 1'b0;
+        item_o.erased_slots = '0;
       end
       item_o.layer_end = 1'b1;
       item_o.last      = finish_last_q;
@@ -186,7 +209,7 @@ module bsq_defect_extractor #(
   logic self_row;
   logic land;
 
-  assign unit_last = (unit_q == UnitWord) ? k_q == words_q : y_q == YW'(distance_q);
+  assign unit_last = (unit_q == UnitWord) ? k_q == words : y_q == YW'(distance_q);
   assign unit_end = unit_q != UnitNone && (cand_valid ? advance && !cand_more :
       !(unit_last && finish_q && !taken));
   assign layer_complete = unit_end && unit_last;
@@ -205,7 +228,7 @@ module bsq_defect_extractor #(
 
   always_comb begin
     for (int r = 0; r < 8; r++) begin
-      land_mask[8*r+:8] = ({1'b0, land_index, 3'(r)} <= 6'(distance_q)) ? col_ok_q : '0;
+      land_mask[8*r+:8] = ({1'b0, land_index, 3'(r)} <= 6'(distance_q)) ? col_ok : '0;
     end
     land_events = ((carry_q ? word_q : '0) ^ word_i.data) & land_mask;
   end
@@ -221,7 +244,6 @@ module bsq_defect_extractor #(
       pending_valid_q <= 1'b0;
       finish_q        <= 1'b0;
       finish_last_q   <= 1'b0;
-      finish_t_q      <= '0;
     end else if (load_abort_i || start_i) begin
       active_q        <= start_i;
       unit_q          <= UnitNone;
@@ -243,7 +265,6 @@ module bsq_defect_extractor #(
       if (layer_complete) begin
         finish_q      <= 1'b1;
         finish_last_q <= WinLenW'(t_q) == num_layers_q - 1'b1;
-        finish_t_q    <= t_q;
         t_q           <= t_q + 1'b1;
         k_q           <= '0;
         y_q           <= '1;
@@ -353,13 +374,14 @@ module bsq_defect_extractor #(
       land && word_i.row |-> unit_q != UnitWord && y_q + 1'b1 < YW'(distance_q));
   a_word_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land && !word_i.row && !word_i.carry |-> land_index < words_q);
+      land && !word_i.row && !word_i.carry |-> land_index < words);
   a_one_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       word_first
   ) && $onehot0(
       row_first
   ));
+
 `endif
 
 endmodule

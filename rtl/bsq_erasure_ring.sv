@@ -101,26 +101,28 @@ module bsq_erasure_ring
     );
   end
 
-  // Ingress word: rows 2k and 2k+1 fill a quarter of two tiles, and row 16
-  // goes to the edge word with column 16 of the rows before it
+  // Ingress word: rows 2k and 2k+1 fill quarter k mod 4 of a left and a
+  // right tile, and row 16 goes to the edge word with column 16 of the rows
+  // before it. A right tile keeps quarter q at position q xor 1, so both
+  // tiles take their quarter from one data bus shared by all banks.
   logic [ErsSlotW-2:0] in_pair;
   logic                in_odd;
   logic                in_edge;
   logic [         3:0] in_word;
+  logic [         1:0] in_quarter;
   logic [        15:0] in_left;
   logic [        15:0] in_right;
-  logic [        63:0] in_mask;
   logic [   HalfW-1:0] in_half;
   logic [        15:0] column_q;
 
-  assign in_pair  = word_i.slot[ErsSlotW-1:1];
-  assign in_odd   = word_i.slot[0];
-  assign in_edge  = word_i.index[3];
-  assign in_word  = {1'b0, in_odd, word_i.index[2], 1'b0};
-  assign in_left  = {word_i.data[DataStride+:TileRows], word_i.data[0+:TileRows]};
-  assign in_right = {word_i.data[DataStride+TileRows+:TileRows], word_i.data[TileRows+:TileRows]};
-  assign in_mask  = 64'hffff << {word_i.index[1:0], 4'd0};
-  assign in_half  = {column_q, word_i.data[15:0]};
+  assign in_pair    = word_i.slot[ErsSlotW-1:1];
+  assign in_odd     = word_i.slot[0];
+  assign in_edge    = word_i.index[3];
+  assign in_word    = {1'b0, in_odd, word_i.index[2], 1'b0};
+  assign in_quarter = word_i.index[1:0];
+  assign in_left    = {word_i.data[DataStride+:TileRows], word_i.data[0+:TileRows]};
+  assign in_right   = {word_i.data[DataStride+TileRows+:TileRows], word_i.data[TileRows+:TileRows]};
+  assign in_half    = {column_q, word_i.data[15:0]};
 
   always_ff @(posedge clk_i) begin
     if (word_valid_i && !in_edge) begin
@@ -129,42 +131,39 @@ module bsq_erasure_ring
     end
   end
 
-  // Slot clear. A round without erasure words zeroes its slot in two cycles
-  // right after its begin, before any word of the next round can arrive.
+  // Slot clear. A round without erasure words zeroes its tiles in the two
+  // cycles after its begin, and an odd slot writes its pair's edge word in
+  // the third, before any word of the next round can arrive.
   logic                clear_a_q;
   logic                clear_b_q;
+  logic                flush_q;
   logic [ErsSlotW-1:0] clear_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_a_q    <= 1'b0;
       clear_b_q    <= 1'b0;
+      flush_q      <= 1'b0;
       clear_slot_q <= '0;
     end else begin
       clear_a_q <= begin_valid_i && !begin_i.erasure;
       clear_b_q <= clear_a_q;
+      flush_q   <= clear_b_q ? clear_slot_q[0] : begin_valid_i && begin_i.erasure && begin_i.ers_slot[0];
       if (begin_valid_i) clear_slot_q <= begin_i.ers_slot;
     end
   end
 
   // The even slot's edge half waits in the tail register, and the odd slot
-  // writes the whole edge word with it, so no edge word is ever written in
-  // halves while a read takes the other half. Reads take the tail while it
-  // is pending. A pair whose odd slot never wrote its edge is flushed at the
-  // next even begin.
+  // writes the whole edge word with it, once after its begin and again with
+  // row 16. So no edge word is ever written in halves while a read takes the
+  // other half. Reads of the even half take the tail while it is pending and
+  // in every cycle that writes the edge word.
   logic [   HalfW-1:0] tail_q;
   logic                tail_pending_q;
   logic [ErsSlotW-2:0] tail_pair_q;
-  logic                begin_even;
-  logic                stale_flush;
   logic                odd_edge;
-  logic                odd_clear;
 
-  assign begin_even = begin_valid_i && !begin_i.ers_slot[0];
-  assign stale_flush = begin_even && tail_pending_q &&
-      tail_pair_q != begin_i.ers_slot[ErsSlotW-1:1];
   assign odd_edge = word_valid_i && in_edge && in_odd;
-  assign odd_clear = clear_b_q && clear_slot_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,8 +171,8 @@ module bsq_erasure_ring
       tail_pending_q <= 1'b0;
       tail_pair_q    <= '0;
     end else begin
-      if (odd_edge || odd_clear) tail_pending_q <= 1'b0;
-      if (begin_even) begin
+      if (flush_q) tail_pending_q <= 1'b0;
+      if (begin_valid_i && !begin_i.ers_slot[0]) begin
         tail_pending_q <= 1'b1;
         tail_pair_q    <= begin_i.ers_slot[ErsSlotW-1:1];
         tail_q         <= '0;
@@ -191,36 +190,39 @@ module bsq_erasure_ring
     else if (clear_a_q) corner_q[clear_slot_q] <= 1'b0;
   end
 
-  // Bank writes: an ingress word, a clear cycle or a begin (flag and flush)
+  // Bank writes: an ingress word, a clear cycle, an edge flush or a flag
   logic [ErsSlotW-2:0] clear_pair;
-  logic [LineW-1:0] flag_mask_shift;
+  logic [        63:0] bus;
+  logic [   Banks-1:0][3:0] quarters;
+  logic                flag_write;
 
   assign clear_pair = clear_slot_q[ErsSlotW-1:1];
-  assign flag_mask_shift = LineW'(begin_i.ers_slot);
+  assign flag_write = begin_valid_i && !clear_a_q && !clear_b_q && !flush_q;
 
   always_comb begin
-    wr_en   = '0;
-    wr_line = '0;
-    wr_data = '0;
-    wr_mask = '1;
+    wr_en    = '0;
+    wr_line  = '0;
+    quarters = '0;
+    bus      = '0;
 
     if (word_valid_i && !in_edge) begin
+      bus = in_quarter[0] ? {in_left, in_right, in_left, in_right} :
+          {in_right, in_left, in_right, in_left};
       wr_en[word_bank(in_word)] = 1'b1;
       wr_line[word_bank(in_word)] = word_addr(in_pair, in_word);
-      wr_data[word_bank(in_word)] = {4{in_left}};
-      wr_mask[word_bank(in_word)] = in_mask;
+      quarters[word_bank(in_word)] = 4'b0001 << in_quarter;
       wr_en[word_bank(in_word+1'b1)] = 1'b1;
       wr_line[word_bank(in_word+1'b1)] = word_addr(in_pair, in_word + 1'b1);
-      wr_data[word_bank(in_word+1'b1)] = {4{in_right}};
-      wr_mask[word_bank(in_word+1'b1)] = in_mask;
-    end else if (odd_edge) begin
-      wr_en[2]   = 1'b1;
-      wr_line[2] = word_addr(in_pair, 4'(EdgeWord));
-      wr_data[2] = {in_half, tail_q};
+      quarters[word_bank(in_word+1'b1)] = 4'b0001 << (in_quarter ^ 2'd1);
+    end else if (odd_edge || flush_q) begin
+      bus = {odd_edge ? in_half : '0, tail_q};
+      wr_en[2] = 1'b1;
+      wr_line[2] = word_addr(odd_edge ? in_pair : clear_pair, 4'(EdgeWord));
+      quarters[2] = '1;
     end else if (clear_a_q) begin
-      // Even slot: words 0 to 2, then word 3. Odd slot: words 4 to 6, then 7
-      // and the edge word.
+      // Even slot: words 0 to 2, then word 3. Odd slot: words 4 to 6, then 7.
       wr_en = 3'b111;
+      quarters = '1;
       if (!clear_slot_q[0]) begin
         for (int bank = 0; bank < int'(Banks); bank++) wr_line[bank] = pair_line(clear_pair);
       end else begin
@@ -229,27 +231,25 @@ module bsq_erasure_ring
         wr_line[2] = pair_line(clear_pair) + LineW'(1);
       end
     end else if (clear_b_q) begin
+      quarters = '1;
       if (!clear_slot_q[0]) begin
         wr_en[0]   = 1'b1;
         wr_line[0] = pair_line(clear_pair) + LineW'(1);
       end else begin
         wr_en[1]   = 1'b1;
         wr_line[1] = pair_line(clear_pair) + LineW'(2);
-        wr_en[2]   = 1'b1;
-        wr_line[2] = pair_line(clear_pair) + LineW'(2);
-        wr_data[2] = {{HalfW{1'b0}}, tail_q};
       end
-    end else if (begin_valid_i) begin
-      wr_en[0]   = 1'b1;
+    end else if (flag_write) begin
+      bus = {64{begin_i.erasure}};
+      wr_en[0] = 1'b1;
       wr_line[0] = LineW'(FlagLine);
-      wr_data[0] = {64{begin_i.erasure}};
-      wr_mask[0] = 64'd1 << flag_mask_shift;
-      if (stale_flush) begin
-        wr_en[2]   = 1'b1;
-        wr_line[2] = word_addr(tail_pair_q, 4'(EdgeWord));
-        wr_data[2] = {{HalfW{1'b0}}, tail_q};
-      end
     end
+
+    for (int bank = 0; bank < int'(Banks); bank++) begin
+      wr_data[bank] = bus;
+      for (int q = 0; q < 4; q++) wr_mask[bank][16*q+:16] = {16{quarters[bank][q]}};
+    end
+    if (flag_write) wr_mask[0] = 64'd1 << begin_i.ers_slot;
   end
 
   // Point query, stage 0: round to slot, qubit to its word and bit
@@ -274,7 +274,7 @@ module bsq_erasure_ring
   assign query_word = query_edge ? 4'(EdgeWord) : {1'b0, query_slot[0], query_row[3], query_col[3]};
   assign query_offset = query_edge ?
       {query_slot[0], query_col[4], query_col[4] ? query_row[3:0] : query_col[3:0]} :
-      {query_row[2:0], query_col[2:0]};
+      {query_row[2:0] ^ {1'b0, query_col[3], 1'b0}, query_col[2:0]};
 
   logic                q1_valid_q;
   logic [ErsSlotW-1:0] q1_slot_q;
@@ -302,26 +302,23 @@ module bsq_erasure_ring
   logic [ErsSlotW-2:0] q1_pair;
   logic                q1_forward;
   logic                q1_clash;
-  logic                q1_clash_bit;
 
   assign q1_pair = q1_slot_q[ErsSlotW-1:1];
   assign q1_bank = word_bank(q1_word_q);
   assign q1_line = word_addr(q1_pair, q1_word_q);
-  assign q1_forward = tail_pending_q && q1_word_q == 4'(EdgeWord) && !q1_offset_q[5] &&
-      q1_pair == tail_pair_q;
+  assign q1_forward = q1_word_q == 4'(EdgeWord) && !q1_offset_q[5] &&
+      ((tail_pending_q && q1_pair == tail_pair_q) || (wr_en[2] && wr_line[2] == q1_line));
 
   // A write to the word being read leaves the register-file output undefined.
-  // We answer with the bit written, or 0 outside the mask. The edge word is
-  // always written whole with the tail, so a read of the even half during a
-  // write still gets the right bit.
+  // Apart from the edge word's even half, which the tail gives, that only
+  // happens to a window the ring guard has abandoned, and we answer 0 so
+  // that the answer is at least defined.
   assign q1_clash = wr_en[q1_bank] && wr_line[q1_bank] == q1_line && !q1_forward;
-  assign q1_clash_bit = wr_mask[q1_bank][q1_offset_q] && wr_data[q1_bank][q1_offset_q];
 
   logic       q2_valid_q;
   logic       q2_corner_q;
   logic       q2_forward_q;
   logic       q2_clash_q;
-  logic       q2_clash_bit_q;
   logic       q2_corner_bit_q;
   logic [1:0] q2_bank_q;
   logic [5:0] q2_offset_q;
@@ -336,7 +333,6 @@ module bsq_erasure_ring
       q2_corner_q     <= q1_corner_q;
       q2_forward_q    <= q1_forward;
       q2_clash_q      <= q1_clash;
-      q2_clash_bit_q  <= q1_clash_bit;
       q2_corner_bit_q <= corner_q[q1_slot_q];
       q2_bank_q       <= q1_bank;
       q2_offset_q     <= q1_offset_q;
@@ -351,7 +347,7 @@ module bsq_erasure_ring
   always_comb begin
     answer_o = '0;
     answer_o.hit = q2_valid_q && (q2_corner_q ? q2_corner_bit_q :
-        q2_forward_q ? tail_q[q2_offset_q[4:0]] : q2_clash_q ? q2_clash_bit_q : q2_word[q2_offset_q]);
+        q2_forward_q ? tail_q[q2_offset_q[4:0]] : !q2_clash_q && q2_word[q2_offset_q]);
   end
 
   // Layer reads of the store. Each waits until the query and the writes
@@ -454,8 +450,10 @@ module bsq_erasure_ring
 
   always_comb begin
     for (int i = 0; i < int'(TileRows); i++) begin
-      left_part[i]  = scan_basis_i ? tile0[{3'(i), row_q[2:0]}] : tile0[{row_q[2:0], 3'(i)}];
-      right_part[i] = scan_basis_i ? tile1[{3'(i), row_q[2:0]}] : tile1[{row_q[2:0], 3'(i)}];
+      left_part[i] = scan_basis_i ? tile0[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
+          tile0[{row_q[2:0], 3'(i)}];
+      right_part[i] = scan_basis_i ? tile1[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
+          tile1[{row_q[2:0] ^ 3'd2, 3'(i)}];
     end
     if (row_q[4]) begin
       row_bits = {row_corner_q, scan_basis_i ? edge_q[31:16] : edge_q[15:0]};
@@ -508,12 +506,17 @@ module bsq_erasure_ring
       begin_valid_i |-> int'(begin_i.ers_slot) < ErsDepth);
   a_clear_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (clear_a_q || clear_b_q) |-> !word_valid_i && !begin_valid_i);
+      (clear_a_q || clear_b_q) |-> !word_valid_i && !begin_valid_i && !flush_q);
   a_begin_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_valid_i && word_valid_i));
   a_odd_after_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      odd_edge && tail_pending_q |-> tail_pair_q == in_pair);
+      odd_edge |-> !tail_pending_q || tail_pair_q == in_pair);
+  a_flag_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_valid_i |-> !clear_a_q && !clear_b_q && !flush_q && !word_valid_i);
+  a_flush_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q |-> !word_valid_i && !clear_a_q);
   a_flag_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flag_read_i |-> flag_free_o);
   a_edge_free :
