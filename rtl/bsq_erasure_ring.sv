@@ -184,9 +184,8 @@ module bsq_erasure_ring
   // Row 16, column 16 has no room in the pair, so it sits in flops
   logic [ErsDepth-1:0] corner_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) corner_q <= '0;
-    else if (word_valid_i && in_edge) corner_q[word_i.slot] <= word_i.data[Edge];
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i && in_edge) corner_q[word_i.slot] <= word_i.data[Edge];
     else if (clear_a_q) corner_q[clear_slot_q] <= 1'b0;
   end
 

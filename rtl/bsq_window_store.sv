@@ -52,6 +52,11 @@ module bsq_window_store
   localparam int unsigned SlotWords = 3;
   localparam int unsigned BasisWords = RingSlots * SlotWords;
   localparam int unsigned CarryBase = 2 * BasisWords;
+  localparam int unsigned LastSlotAddr = (RingSlots - 1) * SlotWords;
+
+  // Rounds of a window lie within 64 of the newest, so the ring slot of a
+  // round and the stored check take only its low bits
+  localparam int unsigned ErsGapW = 7;
 
   // Load state
   logic                active_q;
@@ -61,10 +66,9 @@ module bsq_window_store
   logic [ WinLenW-1:0] num_layers_q;
   logic                readout_top_q;
   logic                carry_layer_q;
-  logic [  RoundW-1:0] first_round_q;
+  logic [    ErsGapW-1:0] first_round_q;
   logic [ErsSlotW-1:0] first_ers_slot_q;
   logic [  LayerW-1:0] t_q;
-  logic [    SlotW-1:0] slot_q;
   logic [RamAddrW-1:0] slot_addr_q;
   logic [ErsSlotW-1:0] ers_slot_q;
   logic                first_q;
@@ -78,9 +82,11 @@ module bsq_window_store
   logic                flag_known_q;
   logic                flag_value_q;
   logic                flag_wait_q;
-  logic [  RoundW-1:0] flag_round_q;
-  logic [ErsSlotW-1:0] flag_slot_q;
-  logic [  LayerW-1:0] flag_t_q;
+  logic [ ErsGapW-1:0] layer_round_q;
+  logic [ ErsGapW-1:0] flag_round;
+  logic [ErsSlotW-1:0] flag_slot;
+  logic [  LayerW-1:0] flag_t;
+  logic [ErsSlotW-1:0] ers_slot_next;
 
   // RAM port: carry writes first, then ingress writes, then load reads
   logic                carry_set_q [2];
@@ -145,7 +151,7 @@ module bsq_window_store
         .begin_i          (begin_i),
         .word_valid_i     (ers_word_valid_i),
         .word_i           (ers_word_i),
-        .win_first_round_i(first_round_q),
+        .win_first_round_i(RoundW'(first_round_q)),
         .win_first_slot_i (first_ers_slot_q),
         .query_valid_i    (ers_q_valid_i),
         .query_i          (ers_q_i),
@@ -154,7 +160,7 @@ module bsq_window_store
         .scan_basis_i     (basis_q),
         .scan_distance_i  (distance_q),
         .flag_read_i      (flag_read),
-        .flag_slot_i      (flag_slot_q),
+        .flag_slot_i      (flag_slot),
         .flag_free_o      (flag_free),
         .flag_o           (flag_bit),
         .edge_read_i      (edge_read),
@@ -168,7 +174,7 @@ module bsq_window_store
     logic unused_ers;
 
     assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i, ers_q_valid_i,
-                          ers_q_i, first_round_q, first_ers_slot_q, flag_slot_q, flag_read,
+                          ers_q_i, first_round_q, first_ers_slot_q, flag_slot, flag_read,
                           edge_read, row_read};
     assign ers_a_o = '0;
     assign flag_free = 1'b1;
@@ -213,18 +219,24 @@ module bsq_window_store
 
   // The flag of the layer a word is read for. Without erasure support, and
   // for the closed top layer, whose readout carries no erasure, it is 0.
-  logic [RoundW-1:0] stored_gap;
-  logic              flag_stored;
+  logic [ErsGapW-1:0] stored_gap;
+  logic               flag_stored;
   logic              flag_blank;
   logic              flag_target;
   logic              flag_take;
 
-  assign stored_gap = stored_round_i - flag_round_q;
-  assign flag_stored = stored_valid_i && !stored_gap[RoundW-1];
+  // The flag read runs one layer ahead of the words: it is for layer t
+  // before layer t's first read and for layer t+1 after it
+  assign ers_slot_next = (int'(ers_slot_q) == ErsDepth - 1) ? '0 : ers_slot_q + 1'b1;
+  assign flag_t = first_q ? t_q : t_q + 1'b1;
+  assign flag_slot = first_q ? ers_slot_q : ers_slot_next;
+  assign flag_round = first_q ? layer_round_q : layer_round_q + 1'b1;
+  assign stored_gap = stored_round_i[ErsGapW-1:0] - flag_round;
+  assign flag_stored = stored_valid_i && !stored_gap[ErsGapW-1];
   assign flag_blank = !Cfg.erasure ||
-      (readout_top_q && WinLenW'(flag_t_q) == num_layers_q - 1'b1);
+      (readout_top_q && WinLenW'(flag_t) == num_layers_q - 1'b1);
   assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
-      WinLenW'(flag_t_q) < num_layers_q && flag_stored;
+      WinLenW'(flag_t) < num_layers_q && flag_stored;
   assign flag_read = flag_target && !flag_blank && flag_free && !row_read;
   assign flag_take = issue && first_q;
 
@@ -233,18 +245,12 @@ module bsq_window_store
       flag_known_q <= 1'b0;
       flag_value_q <= 1'b0;
       flag_wait_q  <= 1'b0;
-      flag_round_q <= '0;
-      flag_slot_q  <= '0;
-      flag_t_q     <= '0;
     end else if (load_abort_i) begin
       flag_known_q <= 1'b0;
       flag_wait_q  <= 1'b0;
     end else if (start_i) begin
       flag_known_q <= 1'b0;
       flag_wait_q  <= 1'b0;
-      flag_round_q <= start_desc_i.first_round;
-      flag_slot_q  <= start_desc_i.first_ers_slot;
-      flag_t_q     <= '0;
     end else begin
       flag_wait_q <= flag_read;
       if (flag_wait_q) begin
@@ -254,12 +260,7 @@ module bsq_window_store
         flag_known_q <= 1'b1;
         flag_value_q <= 1'b0;
       end
-      if (flag_take) begin
-        flag_known_q <= 1'b0;
-        flag_round_q <= flag_round_q + 1'b1;
-        flag_slot_q  <= (int'(flag_slot_q) == ErsDepth - 1) ? '0 : flag_slot_q + 1'b1;
-        flag_t_q     <= flag_t_q + 1'b1;
-      end
+      if (flag_take) flag_known_q <= 1'b0;
     end
   end
 
@@ -290,8 +291,8 @@ module bsq_window_store
       carry_layer_q    <= 1'b0;
       first_round_q    <= '0;
       first_ers_slot_q <= '0;
+      layer_round_q    <= '0;
       t_q              <= '0;
-      slot_q           <= '0;
       slot_addr_q      <= '0;
       ers_slot_q       <= '0;
       first_q          <= 1'b0;
@@ -316,10 +317,10 @@ module bsq_window_store
           carry_set_q[start_desc_i.basis];
       carry_next_q <= !start_desc_i.open_bottom && start_desc_i.index != '0 &&
           carry_set_q[start_desc_i.basis];
-      first_round_q <= start_desc_i.first_round;
+      first_round_q <= start_desc_i.first_round[ErsGapW-1:0];
       first_ers_slot_q <= start_desc_i.first_ers_slot;
+      layer_round_q <= start_desc_i.first_round[ErsGapW-1:0];
       t_q <= '0;
-      slot_q <= start_desc_i.first_slot;
       slot_addr_q <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
           RamAddrW'(start_desc_i.first_slot) * RamAddrW'(SlotWords);
       ers_slot_q <= start_desc_i.first_ers_slot;
@@ -339,12 +340,11 @@ module bsq_window_store
           k_q <= '0;
           rows_q <= 1'b0;
           carry_next_q <= 1'b0;
-          ers_slot_q <= (int'(ers_slot_q) == ErsDepth - 1) ? '0 : ers_slot_q + 1'b1;
-          if (int'(slot_q) == RingSlots - 1) begin
-            slot_q      <= '0;
+          ers_slot_q <= ers_slot_next;
+          layer_round_q <= layer_round_q + 1'b1;
+          if (slot_addr_q == (basis_q ? RamAddrW'(BasisWords + LastSlotAddr) : RamAddrW'(LastSlotAddr))) begin
             slot_addr_q <= basis_q ? RamAddrW'(BasisWords) : '0;
           end else begin
-            slot_q      <= slot_q + 1'b1;
             slot_addr_q <= slot_addr_q + RamAddrW'(SlotWords);
           end
           if (last_layer) active_q <= 1'b0;
@@ -427,7 +427,7 @@ module bsq_window_store
 
   // Descriptor fields the load does not use
   logic unused;
-  assign unused = ^start_desc_i;
+  assign unused = ^{start_desc_i, stored_round_i[RoundW-1:ErsGapW]};
 
 `ifndef SYNTHESIS
   a_start_when_idle :
