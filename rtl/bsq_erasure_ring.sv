@@ -35,6 +35,7 @@ module bsq_erasure_ring
     input  logic                         edge_read_i,
     output logic                         edge_free_o,
     input  logic                         row_read_i,
+    input  logic                         row_half_i,
     input  logic    [            YW-1:0] row_i,
     output logic                         row_free_o,
     output logic    [DataRowsMax-1:0]    row_o
@@ -319,7 +320,6 @@ module bsq_erasure_ring
   logic       q2_forward_q;
   logic       q2_clash_q;
   logic       q2_corner_bit_q;
-  logic [1:0] q2_bank_q;
   logic [5:0] q2_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,7 +333,6 @@ module bsq_erasure_ring
       q2_forward_q    <= q1_forward;
       q2_clash_q      <= q1_clash;
       q2_corner_bit_q <= corner_q[q1_slot_q];
-      q2_bank_q       <= q1_bank;
       q2_offset_q     <= q1_offset_q;
     end
   end
@@ -341,7 +340,7 @@ module bsq_erasure_ring
   // Stage 2: the answer is a bit select after the register-file output
   logic [63:0] q2_word;
 
-  assign q2_word = rd_data[q2_bank_q];
+  assign q2_word = land_word;
 
   always_comb begin
     answer_o = '0;
@@ -349,41 +348,32 @@ module bsq_erasure_ring
         q2_forward_q ? tail_q[q2_offset_q[4:0]] : !q2_clash_q && q2_word[q2_offset_q]);
   end
 
-  // Layer reads of the store. Each waits until the query and the writes
-  // leave its banks free.
-  bank_set_t           query_banks;
-  bank_set_t           busy;
+  // Layer reads of the store. Each waits for a cycle without a query and
+  // without a write to its bank, so all reads land through one bank select.
+  // A data row takes two reads, the left or upper tile first.
   logic [ErsSlotW-2:0] scan_pair;
   logic                scan_odd;
-  logic [         3:0] row_word0;
-  logic [         3:0] row_word1;
+  logic [         3:0] row_word;
   logic                row_edge;
+  logic                row_tiles;
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_query_bank
-    assign query_banks[bank] = q1_valid_q && q1_bank == 2'(bank);
-  end
-
-  assign busy = query_banks | wr_en;
   assign scan_pair = scan_slot_i[ErsSlotW-1:1];
   assign scan_odd = scan_slot_i[0];
   assign row_edge = row_i[4];
-
-  // X reads tiles (r/8, 0) and (r/8, 1), Z tiles (0, r/8) and (1, r/8)
-  assign row_word0 = scan_basis_i ? {1'b0, scan_odd, 1'b0, row_i[3]} :
-      {1'b0, scan_odd, row_i[3], 1'b0};
-  assign row_word1 = row_word0 + (scan_basis_i ? 4'd2 : 4'd1);
-
-  assign flag_free_o = !busy[0];
-  assign edge_free_o = !busy[2];
-  assign row_free_o = row_edge || (!busy[word_bank(row_word0)] && !busy[word_bank(row_word1)]);
-
-  logic row_tiles;
-
   assign row_tiles = row_read_i && !row_edge;
 
+  // X reads tiles (r/8, 0) and (r/8, 1), Z tiles (0, r/8) and (1, r/8)
+  assign row_word = scan_basis_i ? {1'b0, scan_odd, row_half_i, row_i[3]} :
+      {1'b0, scan_odd, row_i[3], row_half_i};
+
+  assign flag_free_o = !(q1_valid_q && q1_bank == 2'd0) && !wr_en[0];
+  assign edge_free_o = !q1_valid_q && !wr_en[2];
+  assign row_free_o = row_edge || (!q1_valid_q && !wr_en[word_bank(row_word)]);
+
   always_comb begin
-    rd_en = query_banks;
+    rd_en = '0;
     for (int bank = 0; bank < int'(Banks); bank++) rd_line[bank] = q1_line;
+    if (q1_valid_q) rd_en[q1_bank] = 1'b1;
     if (flag_read_i) begin
       rd_en[0]   = 1'b1;
       rd_line[0] = LineW'(FlagLine);
@@ -393,72 +383,73 @@ module bsq_erasure_ring
       rd_line[2] = word_addr(scan_pair, 4'(EdgeWord));
     end
     if (row_tiles) begin
-      rd_en[word_bank(row_word0)]   = 1'b1;
-      rd_line[word_bank(row_word0)] = word_addr(scan_pair, row_word0);
-      rd_en[word_bank(row_word1)]   = 1'b1;
-      rd_line[word_bank(row_word1)] = word_addr(scan_pair, row_word1);
+      rd_en[word_bank(row_word)]   = 1'b1;
+      rd_line[word_bank(row_word)] = word_addr(scan_pair, row_word);
     end
   end
 
-  // Landing of the layer reads
+  // Landing of the reads: the query's word, the edge word or a tile
+  logic [         1:0] land_bank_q;
+  logic [        63:0] land_word;
   logic [ErsSlotW-1:0] flag_slot_q;
   logic                edge_land_q;
   logic                edge_forward_q;
   logic                edge_odd_q;
+  logic                row_land_q;
+  logic                row_half_q;
   logic                row_corner_q;
   logic [   HalfW-1:0] edge_q;
-  logic [         1:0] row_bank0_q;
-  logic [         1:0] row_bank1_q;
   logic [      YW-1:0] row_q;
+  logic [TileRows-1:0] part_q;
+  logic [TileRows-1:0] part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) edge_land_q <= 1'b0;
-    else edge_land_q <= edge_read_i;
+    if (!rst_ni) begin
+      edge_land_q <= 1'b0;
+      row_land_q  <= 1'b0;
+    end else begin
+      edge_land_q <= edge_read_i;
+      row_land_q  <= row_read_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin
+    land_bank_q <= row_tiles ? word_bank(row_word) : edge_read_i ? 2'd2 : q1_bank;
     if (flag_read_i) flag_slot_q <= flag_slot_i;
     if (edge_read_i) begin
       edge_forward_q <= tail_pending_q && !scan_odd && scan_pair == tail_pair_q;
       edge_odd_q     <= scan_odd;
     end
     if (edge_land_q) begin
-      edge_q <= edge_forward_q ? tail_q : edge_odd_q ? rd_data[2][HalfW+:HalfW] : rd_data[2][0+:HalfW];
+      edge_q <= edge_forward_q ? tail_q : edge_odd_q ? land_word[HalfW+:HalfW] : land_word[0+:HalfW];
     end
     if (row_read_i) begin
       row_corner_q <= corner_q[scan_slot_i];
-      row_bank0_q <= word_bank(row_word0);
-      row_bank1_q <= word_bank(row_word1);
-      row_q       <= row_i;
+      row_half_q   <= row_half_i;
+      row_q        <= row_i;
     end
+    if (row_land_q && !row_half_q) part_q <= part;
   end
 
+  assign land_word = rd_data[land_bank_q];
   assign flag_o = rd_data[0][flag_slot_q];
 
-  // Data row r of the frame: X takes row r of two tiles, Z column r, and
-  // the edge word gives row 16 and column 16
-  logic [          63:0] tile0;
-  logic [          63:0] tile1;
-  logic [TileRows-1:0]   left_part;
-  logic [TileRows-1:0]   right_part;
+  // Data row r of the frame: X takes row r of the two tiles, Z column r,
+  // and the edge word gives row 16 and column 16. A right tile keeps its
+  // quarters swapped in pairs.
   logic [DataRowsMax-1:0] row_bits;
   logic [DataRowsMax-1:0] col_ok;
 
-  assign tile0 = rd_data[row_bank0_q];
-  assign tile1 = rd_data[row_bank1_q];
-
   always_comb begin
     for (int i = 0; i < int'(TileRows); i++) begin
-      left_part[i] = scan_basis_i ? tile0[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
-          tile0[{row_q[2:0], 3'(i)}];
-      right_part[i] = scan_basis_i ? tile1[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
-          tile1[{row_q[2:0] ^ 3'd2, 3'(i)}];
+      part[i] = scan_basis_i ? land_word[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
+          land_word[{row_q[2:0] ^ {1'b0, row_half_q, 1'b0}, 3'(i)}];
     end
     if (row_q[4]) begin
       row_bits = {row_corner_q, scan_basis_i ? edge_q[31:16] : edge_q[15:0]};
     end else begin
       row_bits = {
-        scan_basis_i ? edge_q[{1'b0, row_q[3:0]}] : edge_q[{1'b1, row_q[3:0]}], right_part, left_part
+        scan_basis_i ? edge_q[{1'b0, row_q[3:0]}] : edge_q[{1'b1, row_q[3:0]}], part, part_q
       };
     end
     for (int c = 0; c < int'(DataRowsMax); c++) col_ok[c] = DistW'(c) < scan_distance_i;
@@ -524,11 +515,7 @@ module bsq_erasure_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_read_i |-> row_free_o);
   a_one_scan_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(edge_read_i && row_read_i) && !(flag_read_i && row_read_i && !row_edge &&
-      (word_bank(row_word0) == 2'd0 || word_bank(row_word1) == 2'd0)));
-  a_row_banks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_read_i |-> word_bank(row_word0) != word_bank(row_word1));
+      !(edge_read_i && row_read_i) && !(flag_read_i && row_tiles && word_bank(row_word) == 2'd0));
 `endif
 
 endmodule

@@ -76,6 +76,7 @@ module bsq_window_store
   logic [         1:0] k_q;
   logic                carry_next_q;
   logic                rows_q;
+  logic                half_q;
   logic [      YW-1:0] row_q;
 
   // Flag of the next layer's round, read ahead of its first word
@@ -166,6 +167,7 @@ module bsq_window_store
         .edge_read_i      (edge_read),
         .edge_free_o      (edge_free),
         .row_read_i       (row_read),
+        .row_half_i       (half_q),
         .row_i            (row_q),
         .row_free_o       (row_free),
         .row_o            (row_bits)
@@ -175,7 +177,7 @@ module bsq_window_store
 
     assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i, ers_q_valid_i,
                           ers_q_i, first_round_q, first_ers_slot_q, flag_slot, flag_read,
-                          edge_read, row_read};
+                          edge_read, row_read, half_q};
     assign ers_a_o = '0;
     assign flag_free = 1'b1;
     assign flag_bit = 1'b0;
@@ -202,18 +204,26 @@ module bsq_window_store
   assign last_row = row_q == YW'(distance_q - 1'b1);
   assign group_done = row_q[2:0] == 3'd7 || last_row;
 
+  // The first read of a data row stays in the erasure ring, so it needs no
+  // room at the extractor
+  logic first_half;
+  logic sent;
+
+  assign first_half = rows_q && !half_q;
+
   always_comb begin
-    step_ready = active_q && (!land_q || out_ready_i) && (!first_q || flag_known_q);
+    step_ready = active_q && (first_half || !land_q || out_ready_i) && (!first_q || flag_known_q);
     if (rows_q) step_ready = step_ready && row_free;
     else step_ready = step_ready && port_free &&
         (carry_next_q || !layer_erasure || k_q != '0 || edge_free);
   end
 
   assign issue = step_ready;
+  assign sent = issue && !first_half;
   assign event_read = issue && !rows_q;
   assign row_read = issue && rows_q;
   assign edge_read = issue && !rows_q && !carry_next_q && layer_erasure && k_q == '0;
-  assign layer_done = issue && (rows_q ? last_row : (!carry_next_q && !layer_erasure &&
+  assign layer_done = sent && (rows_q ? last_row : (!carry_next_q && !layer_erasure &&
       k_q == words_q - 1'b1));
   assign window_done = layer_done && last_layer;
 
@@ -238,7 +248,7 @@ module bsq_window_store
   assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
       WinLenW'(flag_t) < num_layers_q && flag_stored;
   assign flag_read = flag_target && !flag_blank && flag_free && !row_read;
-  assign flag_take = issue && first_q;
+  assign flag_take = sent && first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,6 +310,7 @@ module bsq_window_store
       k_q              <= '0;
       carry_next_q     <= 1'b0;
       rows_q           <= 1'b0;
+      half_q           <= 1'b0;
       row_q            <= '0;
       load_done_q      <= 1'b0;
     end else if (load_abort_i) begin
@@ -327,12 +338,15 @@ module bsq_window_store
       first_q <= 1'b1;
       k_q <= '0;
       rows_q <= 1'b0;
+      half_q <= 1'b0;
       row_q <= '0;
       load_done_q <= 1'b0;
     end else begin
       load_done_q <= window_done;
-      if (issue) begin
+      if (issue && first_half) half_q <= 1'b1;
+      if (sent) begin
         first_q <= 1'b0;
+        half_q  <= 1'b0;
         if (first_q) erasure_q <= flag_value_q;
         if (layer_done) begin
           t_q <= t_q + 1'b1;
@@ -385,14 +399,14 @@ module bsq_window_store
       land_q  <= 1'b0;
       fresh_q <= 1'b0;
     end else begin
-      fresh_q <= issue;
-      if (issue) land_q <= 1'b1;
+      fresh_q <= sent;
+      if (sent) land_q <= 1'b1;
       else if (out_ready_i) land_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (sent) begin
       land_carry_q   <= carry_next_q && !rows_q;
       land_row_q     <= rows_q;
       land_erasure_q <= layer_erasure;
@@ -451,7 +465,7 @@ module bsq_window_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(word_valid_i && (int'(word_i.slot) >= RingSlots || word_i.index == 2'd3)));
   a_flag_before_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && first_q |-> flag_known_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent && first_q |-> flag_known_q);
   a_row_in_grid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_read |-> row_q < YW'(distance_q));
 `endif

@@ -28,6 +28,7 @@ module tb_erasure_ring;
   logic                         edge_read;
   logic                         edge_free;
   logic                         row_read;
+  logic                         row_half;
   logic         [       YW-1:0] row;
   logic                         row_free;
   logic         [DataRowsMax-1:0] row_bits;
@@ -56,6 +57,7 @@ module tb_erasure_ring;
       .edge_read_i      (edge_read),
       .edge_free_o      (edge_free),
       .row_read_i       (row_read),
+      .row_half_i       (row_half),
       .row_i            (row),
       .row_free_o       (row_free),
       .row_o            (row_bits)
@@ -84,6 +86,7 @@ module tb_erasure_ring;
   int     tail_scans = 0;
   int     flush_clashes = 0;
   bit     ingress_done = 1'b0;
+  int     scan_busy_slot = -1;
 
   // Data row r of the basis frame, columns 0 to d-1
   function automatic logic [DataRowsMax-1:0] frame_row(int d, bit basis, data_bits_t data, int r);
@@ -125,6 +128,9 @@ module tb_erasure_ring;
       round_t round;
       automatic bit readout = n > 10 && $urandom_range(0, 40) == 0;
       automatic bit erasure = !readout && $urandom_range(0, 3) != 0;
+      // A slot under a layer read is not overwritten, as the ring guard
+      // would abandon its window
+      while (slot == scan_busy_slot) @(posedge clk);
       round.slot = slot;
       round.distance = d;
       round.readout = readout;
@@ -196,6 +202,7 @@ module tb_erasure_ring;
     flag_slot     = '0;
     edge_read     = 1'b0;
     row_read      = 1'b0;
+    row_half      = 1'b0;
     row           = '0;
     scan_slot     = '0;
     scan_basis    = 1'b0;
@@ -211,6 +218,7 @@ module tb_erasure_ring;
         continue;
       end
       round = rounds[index];
+      scan_busy_slot = round.slot;
       @(negedge clk);
       scan_slot     = ErsSlotW'(round.slot);
       scan_basis    = 1'($urandom_range(0, 1));
@@ -252,16 +260,19 @@ module tb_erasure_ring;
       for (int r = 0; r < round.distance; r++) begin
         logic [DataRowsMax-1:0] want;
         row = YW'(r);
-        forever begin
-          #1;
-          if (row_free) break;
-          scan_stalls++;
+        for (int half = 0; half < 2; half++) begin
+          row_half = 1'(half);
+          forever begin
+            #1;
+            if (row_free) break;
+            scan_stalls++;
+            @(negedge clk);
+          end
+          row_read = 1'b1;
           @(negedge clk);
-          row = YW'(r);
+          row_read = 1'b0;
+          if (half == 0 && $urandom_range(0, 3) == 0) @(negedge clk);
         end
-        row_read = 1'b1;
-        @(negedge clk);
-        row_read = 1'b0;
         #1;
         want = frame_row(round.distance, scan_basis, round.data, r);
         if (row_bits !== want) begin
@@ -274,11 +285,12 @@ module tb_erasure_ring;
         if ($urandom_range(0, 3) == 0) @(negedge clk);
       end
       scans++;
+      scan_busy_slot = -1;
       repeat ($urandom_range(0, 4)) @(posedge clk);
     end
   end
 
-  // Queries on most cycles, the answer checked two cycles later
+  // Queries on half the cycles, the answer checked two cycles later
   bit [1:0] want_valid;
   bit [1:0] want_hit;
 
@@ -295,7 +307,7 @@ module tb_erasure_ring;
       automatic int index = pick_round($urandom_range(0, 1) == 0);
       automatic bit valid = 1'b0;
       automatic bit hit = 1'b0;
-      if (index >= 0 && $urandom_range(0, 3) != 0) begin
+      if (index >= 0 && $urandom_range(0, 1) != 0) begin
         automatic round_t round = rounds[index];
         automatic int first = index;
         automatic int d = round.distance;
