@@ -4,6 +4,7 @@ module tb_extractor;
   import bsq_model_pkg::*;
 
   localparam int unsigned Windows = 1500;
+  localparam int unsigned TimedWindows = 40;
   localparam int unsigned Watchdog = 20_000_000;
   localparam int unsigned EventDepth = RingSlots - 2;
 
@@ -99,6 +100,7 @@ module tb_extractor;
   int     session_last = 0;
   int     session_distance = 17;
   int     guard_round = -1;
+  bit     timing_phase = 1'b0;
   bit     all_done = 1'b0;
   int     errors = 0;
 
@@ -218,6 +220,11 @@ module tb_extractor;
         session_distance = ($urandom_range(0, 2) == 0) ? 3 + 2 * $urandom_range(0, 7) : 17;
         erasure_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(5, 100);
         event_rate = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 200) : 26;
+        if (timing_phase) begin
+          session_distance = 17;
+          erasure_rate = 0;
+          event_rate = 26;
+        end
       end
       send_round(next_round);
       next_round++;
@@ -433,16 +440,31 @@ module tb_extractor;
     carry_armed[1] = 1'b0;
     wait (rst_n);
     repeat (20) @(posedge clk);
-    while (windows < int'(Windows)) begin
+    while (windows < int'(Windows) + int'(TimedWindows)) begin
       automatic bit basis = 1'($urandom_range(0, 1));
       automatic int layers = ($urandom_range(0, 3) == 0) ? 34 : $urandom_range(1, int'(WindowLayersMax));
       automatic bit early = $urandom_range(0, 2) == 0;
       automatic bit abort = early && $urandom_range(0, 3) == 0;
+
       automatic int first;
       automatic bit finished;
       automatic int stored;
 
-      stall_rate = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, 60);
+      // The last windows time cold loads at d = 17 with 2.6 % events (about
+      // 130 defects in 34 layers) and no erasure, the engine never stalling
+      if (windows >= int'(Windows)) begin
+        if (!timing_phase) begin
+          timing_phase = 1'b1;
+          session_last = next_round - 1;
+          while (!(session_distance == 17 && erasure_rate == 0 && next_round > session_first + 40))
+            @(posedge clk);
+        end
+        layers = 34;
+        early = 1'b0;
+        abort = 1'b0;
+      end
+
+      stall_rate = ($urandom_range(0, 3) == 0 || timing_phase) ? 0 : $urandom_range(0, 60);
       if ($urandom_range(0, 3) == 0) send_carry(int'(basis), session_distance);
       stored = next_round - 1;
 
@@ -483,7 +505,7 @@ module tb_extractor;
       $display("cold load at d = 17, 2.6%% events, no erasure, no stall: %0d windows, mean %0d, max %0d cycles",
                cold_timed, cold_cycles_sum / cold_timed, cold_cycles_max);
     $display("errors %0d", errors);
-    if (errors == 0 && windows >= int'(Windows) && early_windows > 100 && aborted > 20 &&
+    if (errors == 0 && cold_timed >= int'(TimedWindows) / 2 && early_windows > 100 && aborted > 20 &&
         carried > 50 && closed_tops > 50 && erasure_layers > 500 && distances.num() == 8 &&
         queries > 1000 && query_hits > 50 && markers > 100)
       $display("TEST PASSED");
