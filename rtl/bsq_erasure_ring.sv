@@ -48,6 +48,8 @@ module bsq_erasure_ring
   localparam int unsigned TileRows = 8;
   localparam int unsigned EdgeWord = 8;
   localparam int unsigned FlagLine = Lines - 1;
+  localparam int unsigned CornerLine = Lines - 1;
+  localparam int unsigned CornerWord = 9;
   localparam int unsigned Edge = DataRowsMax - 1;
 
   typedef logic [Banks-1:0] bank_set_t;
@@ -182,12 +184,35 @@ module bsq_erasure_ring
     end
   end
 
-  // Row 16, column 16 has no room in the pair, so it sits in flops
-  logic [ErsDepth-1:0] corner_q;
+  // Row 16, column 16 has no room in the pair, so the corners of all slots
+  // share line 63 of bank 1, a bit a slot. A corner write waits in the
+  // pending register for a cycle in which no other write uses the bus and no
+  // query reads that line, and a read of the pending slot takes the register.
+  logic                corner_pending_q;
+  logic [ErsSlotW-1:0] corner_slot_q;
+  logic                corner_value_q;
+  logic                corner_write;
+  logic                other_write;
+  logic                query_on_corner;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corner_pending_q <= 1'b0;
+    end else if (word_valid_i && in_edge || clear_a_q) begin
+      corner_pending_q <= 1'b1;
+    end else if (corner_write) begin
+      corner_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (word_valid_i && in_edge) corner_q[word_i.slot] <= word_i.data[Edge];
-    else if (clear_a_q) corner_q[clear_slot_q] <= 1'b0;
+    if (word_valid_i && in_edge) begin
+      corner_slot_q  <= word_i.slot;
+      corner_value_q <= word_i.data[Edge];
+    end else if (clear_a_q) begin
+      corner_slot_q  <= clear_slot_q;
+      corner_value_q <= 1'b0;
+    end
   end
 
   // Bank writes: an ingress word, a clear cycle, an edge flush or a flag
@@ -198,6 +223,8 @@ module bsq_erasure_ring
 
   assign clear_pair = clear_slot_q[ErsSlotW-1:1];
   assign flag_write = begin_valid_i && !clear_a_q && !clear_b_q && !flush_q;
+  assign other_write = word_valid_i || flush_q || clear_a_q || clear_b_q || begin_valid_i;
+  assign corner_write = corner_pending_q && !other_write && !query_on_corner;
 
   always_comb begin
     wr_en    = '0;
@@ -243,6 +270,10 @@ module bsq_erasure_ring
       bus = {64{begin_i.erasure}};
       wr_en[0] = 1'b1;
       wr_line[0] = LineW'(FlagLine);
+    end else if (corner_write) begin
+      bus = {64{corner_value_q}};
+      wr_en[1] = 1'b1;
+      wr_line[1] = LineW'(CornerLine);
     end
 
     for (int bank = 0; bank < int'(Banks); bank++) begin
@@ -250,6 +281,7 @@ module bsq_erasure_ring
       for (int q = 0; q < 4; q++) wr_mask[bank][16*q+:16] = {16{quarters[bank][q]}};
     end
     if (flag_write) wr_mask[0] = 64'd1 << begin_i.ers_slot;
+    if (corner_write) wr_mask[1] = 64'd1 << corner_slot_q;
   end
 
   // Point query, stage 0: round to slot, qubit to its word and bit
@@ -271,8 +303,9 @@ module bsq_erasure_ring
   assign query_col = query_i.basis ? query_i.row : query_i.col;
   assign query_edge = query_row[4] || query_col[4];
   assign query_corner = query_row[4] && query_col[4];
-  assign query_word = query_edge ? 4'(EdgeWord) : {1'b0, query_slot[0], query_row[3], query_col[3]};
-  assign query_offset = query_edge ?
+  assign query_word = query_corner ? 4'(CornerWord) : query_edge ? 4'(EdgeWord) :
+      {1'b0, query_slot[0], query_row[3], query_col[3]};
+  assign query_offset = query_corner ? query_slot : query_edge ?
       {query_slot[0], query_col[4], query_col[4] ? query_row[3:0] : query_col[3:0]} :
       {query_row[2:0] ^ {1'b0, query_col[3], 1'b0}, query_col[2:0]};
 
@@ -280,7 +313,6 @@ module bsq_erasure_ring
   logic [ErsSlotW-1:0] q1_slot_q;
   logic [         3:0] q1_word_q;
   logic [         5:0] q1_offset_q;
-  logic                q1_corner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) q1_valid_q <= 1'b0;
@@ -292,7 +324,6 @@ module bsq_erasure_ring
       q1_slot_q   <= query_slot;
       q1_word_q   <= query_word;
       q1_offset_q <= query_offset;
-      q1_corner_q <= query_corner;
     end
   end
 
@@ -300,14 +331,21 @@ module bsq_erasure_ring
   logic [         1:0] q1_bank;
   logic [   LineW-1:0] q1_line;
   logic [ErsSlotW-2:0] q1_pair;
+  logic                q1_corner;
+  logic                q1_tail;
   logic                q1_forward;
+  logic                q1_forward_bit;
   logic                q1_clash;
 
   assign q1_pair = q1_slot_q[ErsSlotW-1:1];
-  assign q1_bank = word_bank(q1_word_q);
-  assign q1_line = word_addr(q1_pair, q1_word_q);
-  assign q1_forward = q1_word_q == 4'(EdgeWord) && !q1_offset_q[5] &&
+  assign q1_corner = q1_word_q == 4'(CornerWord);
+  assign q1_bank = q1_corner ? 2'd1 : word_bank(q1_word_q);
+  assign q1_line = q1_corner ? LineW'(CornerLine) : word_addr(q1_pair, q1_word_q);
+  assign query_on_corner = q1_valid_q && q1_corner;
+  assign q1_tail = q1_word_q == 4'(EdgeWord) && !q1_offset_q[5] &&
       ((tail_pending_q && q1_pair == tail_pair_q) || (wr_en[2] && wr_line[2] == q1_line));
+  assign q1_forward = q1_tail || (q1_corner && corner_pending_q && corner_slot_q == q1_slot_q);
+  assign q1_forward_bit = q1_tail ? tail_q[q1_offset_q[4:0]] : corner_value_q;
 
   // A write to the word being read leaves the register-file output undefined.
   // Apart from the edge word's even half, which the tail gives, that only
@@ -316,11 +354,9 @@ module bsq_erasure_ring
   assign q1_clash = wr_en[q1_bank] && wr_line[q1_bank] == q1_line && !q1_forward;
 
   logic       q2_valid_q;
-  logic       q2_corner_q;
   logic       q2_forward_q;
+  logic       q2_forward_bit_q;
   logic       q2_clash_q;
-  logic       q2_corner_bit_q;
-  logic [5:0] q2_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) q2_valid_q <= 1'b0;
@@ -329,23 +365,16 @@ module bsq_erasure_ring
 
   always_ff @(posedge clk_i) begin
     if (q1_valid_q) begin
-      q2_corner_q     <= q1_corner_q;
-      q2_forward_q    <= q1_forward;
-      q2_clash_q      <= q1_clash;
-      q2_corner_bit_q <= corner_q[q1_slot_q];
-      q2_offset_q     <= q1_offset_q;
+      q2_forward_q     <= q1_forward;
+      q2_forward_bit_q <= q1_forward_bit;
+      q2_clash_q       <= q1_clash;
     end
   end
 
   // Stage 2: the answer is a bit select after the register-file output
-  logic [63:0] q2_word;
-
-  assign q2_word = land_word;
-
   always_comb begin
     answer_o = '0;
-    answer_o.hit = q2_valid_q && (q2_corner_q ? q2_corner_bit_q :
-        q2_forward_q ? tail_q[q2_offset_q[4:0]] : !q2_clash_q && q2_word[q2_offset_q]);
+    answer_o.hit = q2_valid_q && (q2_forward_q ? q2_forward_bit_q : !q2_clash_q && land_bit);
   end
 
   // Layer reads of the store. Each waits for a cycle without a query and
@@ -356,19 +385,22 @@ module bsq_erasure_ring
   logic [         3:0] row_word;
   logic                row_edge;
   logic                row_tiles;
+  logic                row_corner_read;
 
   assign scan_pair = scan_slot_i[ErsSlotW-1:1];
   assign scan_odd = scan_slot_i[0];
   assign row_edge = row_i[4];
   assign row_tiles = row_read_i && !row_edge;
+  assign row_corner_read = row_read_i && row_edge && !row_half_i;
 
   // X reads tiles (r/8, 0) and (r/8, 1), Z tiles (0, r/8) and (1, r/8)
   assign row_word = scan_basis_i ? {1'b0, scan_odd, row_half_i, row_i[3]} :
       {1'b0, scan_odd, row_i[3], row_half_i};
 
-  assign flag_free_o = !(q1_valid_q && q1_bank == 2'd0) && !wr_en[0];
+  assign flag_free_o = !q1_valid_q && !wr_en[0];
   assign edge_free_o = !q1_valid_q && !wr_en[2];
-  assign row_free_o = row_edge || (!q1_valid_q && !wr_en[word_bank(row_word)]);
+  assign row_free_o = row_edge ? row_half_i || (!q1_valid_q && !wr_en[1]) :
+      !q1_valid_q && !wr_en[word_bank(row_word)];
 
   always_comb begin
     rd_en = '0;
@@ -386,12 +418,17 @@ module bsq_erasure_ring
       rd_en[word_bank(row_word)]   = 1'b1;
       rd_line[word_bank(row_word)] = word_addr(scan_pair, row_word);
     end
+    if (row_corner_read) begin
+      rd_en[1]   = 1'b1;
+      rd_line[1] = LineW'(CornerLine);
+    end
   end
 
   // Landing of the reads: the query's word, the edge word or a tile
   logic [         1:0] land_bank_q;
+  logic [         5:0] land_select_q;
   logic [        63:0] land_word;
-  logic [ErsSlotW-1:0] flag_slot_q;
+  logic                land_bit;
   logic                edge_land_q;
   logic                edge_forward_q;
   logic                edge_odd_q;
@@ -414,8 +451,9 @@ module bsq_erasure_ring
   end
 
   always_ff @(posedge clk_i) begin
-    land_bank_q <= row_tiles ? word_bank(row_word) : edge_read_i ? 2'd2 : q1_bank;
-    if (flag_read_i) flag_slot_q <= flag_slot_i;
+    land_bank_q <= row_tiles ? word_bank(row_word) : row_corner_read ? 2'd1 :
+        edge_read_i ? 2'd2 : flag_read_i ? 2'd0 : q1_bank;
+    land_select_q <= q1_valid_q ? q1_offset_q : flag_read_i ? flag_slot_i : scan_slot_i;
     if (edge_read_i) begin
       edge_forward_q <= tail_pending_q && !scan_odd && scan_pair == tail_pair_q;
       edge_odd_q     <= scan_odd;
@@ -424,15 +462,18 @@ module bsq_erasure_ring
       edge_q <= edge_forward_q ? tail_q : edge_odd_q ? land_word[HalfW+:HalfW] : land_word[0+:HalfW];
     end
     if (row_read_i) begin
-      row_corner_q <= corner_q[scan_slot_i];
-      row_half_q   <= row_half_i;
-      row_q        <= row_i;
+      row_half_q <= row_half_i;
+      row_q      <= row_i;
     end
-    if (row_land_q && !row_half_q) part_q <= part;
+    if (row_land_q && !row_half_q) begin
+      part_q       <= part;
+      row_corner_q <= (corner_pending_q && corner_slot_q == scan_slot_i) ? corner_value_q : land_bit;
+    end
   end
 
   assign land_word = rd_data[land_bank_q];
-  assign flag_o = rd_data[0][flag_slot_q];
+  assign land_bit = land_word[land_select_q];
+  assign flag_o = land_bit;
 
   // Data row r of the frame: X takes row r of the two tiles, Z column r,
   // and the edge word gives row 16 and column 16. A right tile keeps its
@@ -515,7 +556,10 @@ module bsq_erasure_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_read_i |-> row_free_o);
   a_one_scan_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(edge_read_i && row_read_i) && !(flag_read_i && row_tiles && word_bank(row_word) == 2'd0));
+      $onehot0({edge_read_i, row_read_i, flag_read_i}));
+  a_corner_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (word_valid_i && in_edge || clear_a_q) |-> !corner_pending_q);
 `endif
 
 endmodule

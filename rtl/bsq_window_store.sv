@@ -247,7 +247,7 @@ module bsq_window_store
       (readout_top_q && WinLenW'(flag_t) == num_layers_q - 1'b1);
   assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
       WinLenW'(flag_t) < num_layers_q && flag_stored;
-  assign flag_read = flag_target && !flag_blank && flag_free && !row_read;
+  assign flag_read = flag_target && !flag_blank && flag_free && !row_read && !edge_read;
   assign flag_take = sent && first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
