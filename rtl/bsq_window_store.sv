@@ -62,7 +62,7 @@ module bsq_window_store
   logic                active_q;
   logic                basis_q;
   logic [   DistW-1:0] distance_q;
-  logic [         1:0] words_q;
+  logic [         1:0] words;
   logic [ WinLenW-1:0] num_layers_q;
   logic                readout_top_q;
   logic                carry_layer_q;
@@ -199,6 +199,8 @@ module bsq_window_store
   logic issue;
   logic window_done;
 
+  // Event words a layer: frame rows 8k to 8k+7 are in word k
+  assign words = (distance_q <= DistW'(7)) ? 2'd1 : (distance_q <= DistW'(15)) ? 2'd2 : 2'd3;
   assign layer_erasure = first_q ? flag_value_q : erasure_q;
   assign last_layer = WinLenW'(t_q) == num_layers_q - 1'b1;
   assign last_row = row_q == YW'(distance_q - 1'b1);
@@ -224,7 +226,7 @@ module bsq_window_store
   assign row_read = issue && rows_q;
   assign edge_read = issue && !rows_q && !carry_next_q && layer_erasure && k_q == '0;
   assign layer_done = sent && (rows_q ? last_row : (!carry_next_q && !layer_erasure &&
-      k_q == words_q - 1'b1));
+      k_q == words - 1'b1));
   assign window_done = layer_done && last_layer;
 
   // The flag of the layer a word is read for. Without erasure support, and
@@ -295,7 +297,6 @@ module bsq_window_store
       active_q         <= 1'b0;
       basis_q          <= 1'b0;
       distance_q       <= '0;
-      words_q          <= '0;
       num_layers_q     <= '0;
       readout_top_q    <= 1'b0;
       carry_layer_q    <= 1'b0;
@@ -320,8 +321,6 @@ module bsq_window_store
       active_q <= 1'b1;
       basis_q <= start_desc_i.basis;
       distance_q <= start_desc_i.cfg.distance;
-      words_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd1 :
-          (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd2 : 2'd3;
       num_layers_q <= start_desc_i.num_layers;
       readout_top_q <= !start_desc_i.open_top;
       carry_layer_q <= !start_desc_i.open_bottom && start_desc_i.index != '0 &&
