@@ -123,36 +123,42 @@ Window store and erasure ring
 
 The event words live in one single-port RAM of 256 words of 64 bits. Words 0
 to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
-239 hold the carry of each basis. Ingress writes always win the port, carry
-writes come next, and a load read waits for a free cycle. A load streams the
-layers of its window in ring order. A layer is filled only once the
-controller reports its round as stored (``stored_round``), so an
-early-loaded window simply waits between layers. The layer register is
-filled in place: the event words land in it one to three a layer while the
-erasure ring scans the layer's slot into its bitmap register, and the next
-layer starts only after the predecoder has taken the current one. A layer
-therefore takes eight cycles when no ingress write or erasure query gets in
-the way, so a session-basis final window of 35 layers is read in about 280
+239 hold the seam carry of each basis. Carry writes win the port, ingress
+writes come next, and a load read takes a cycle that neither uses. The
+ingress word port has a ready for that reason: it drops for the cycle of each
+carry word, so a retired window costs the ingress three cycles at most.
+
+A load hands the extractor the words of its window one at a time, with valid
+and ready (``store_word_t``). For each layer the store sends event words 0 to
+ceil((d+1)/8) - 1. When the layer's round has erasure words, each event word
+k is followed by data rows 8k to 8k+7 of that round, those below d, in the
+frame of the window's basis (17 bits, bit c is frame qubit (r, c)). The store
+reads the next word in the cycle the extractor takes the previous one. The
+event RAM holds its output until the store's next read, so an event word
+simply waits there. A data row that is not taken at once is kept in a
+17-bit register, because queries read the erasure ring's banks again. A
+layer is read only once the controller reports its round stored
+(``stored_round``), so an early-loaded window simply waits between layers.
+
+Whether a round has erasure words is a flag bit per slot in the erasure
+ring. The store reads the flag of the next layer while it still sends the
+current one, so a layer without erasure costs exactly its event words. For
+the closed top layer of a session the flag is taken as clear without a read,
+because the readout carries no erasure. The edge word of the round (row 16
+and column 16) is read together with event word 0, and a data row takes two
+reads of the erasure ring, so an erasure layer at d = 17 takes about 40
 cycles.
 
-The carry of a basis (144 bits) is XORed into layer 0 of its next window
-unless that window has an open bottom or is the first of its basis. A carry
-arrives when a window retires, so the store is idle then. We stage it in the
-layer register and write it to the three carry words of its basis in the next
-free port cycles, and a load that starts meanwhile waits for these writes
-before it fills a layer. Layer 0 reads the three carry words ahead of its own
-words, which adds three cycles to its fill. A flag per basis marks the carry
-words as set. It is cleared when the load completes rather than when layer 0
+The carry words of a basis are written to its three spare words as the
+frame accumulator sends them, and a flag per basis marks them as set. A
+window that does not have an open bottom and is not the first of its basis
+gets them XORed into layer 0: the store sends carry word k (marked
+``carry``) just ahead of event word k, and the extractor XORs the two. The
+flag is cleared when a load of that basis completes rather than when layer 0
 leaves, because a dropped early load must apply the carry again.
-``load_done`` is raised one cycle after the last layer is filled, and
-``load_abort`` returns the store to idle and drops the layer register.
-
-The closed top layer of a session comes from the readout. A readout packet
-carries no erasure bits (one with the erasure bit is malformed), so that
-layer has no erased edge. The readout takes an erasure slot like any other
-round, and its begin clears that slot because no erasure word follows. The
-store runs the scan of that layer blank all the same, so the layer's bitmap
-is zero whatever the slot holds by the time the window loads.
+``load_done`` is raised one cycle after the last read of the window, and
+``load_abort`` returns the store to idle. ``erased`` reports whether any data
+row sent since the last start had an erased qubit.
 
 Erasure ring layout
 ^^^^^^^^^^^^^^^^^^^
@@ -160,90 +166,91 @@ Erasure ring layout
 The erasure ring (``bsq_erasure_ring``) keeps the 289-bit data-qubit bitmap
 of the last 42 rounds that carried a slot in three ``fakeregfile_64x64``
 macros (12 kbit), one per bank, each with its own read and write address.
-Slots 2j and 2j+1 form pair j, whose 576 bits fill nine words: word w of the
-pair sits in bank w mod 3 at line 3j + w/3, and the odd slot starts 288 bits
-into the pair. Inside a slot, columns 0 to 15 of data row r take bits 16r to
-16r+15, and column 16 of rows 0 to 15 takes bits 272 to 287. The one bit
-left, row 16 column 16, is kept in a flop per slot. For example, qubit (5, 3)
-of slot 7 is bit 83 of the slot and bit 371 of pair 3, which is bit 51 of
-word 5, so it sits in bank 2 at line 10.
+Rows and columns 0 to 15 of a slot form four tiles of 8 x 8 qubits, one word
+each, in which qubit (8i + r, 8j + c) of tile (i, j) is bit 8r + c. A right
+tile (j = 1) keeps its quarters (two rows each) swapped in pairs, so row r
+sits at bit 8(r xor 2) + c. Slots 2p and 2p+1 form pair p with nine words:
+the even slot's tiles are words 0 to 3 (word 2i + j), the odd slot's words 4
+to 7, and word 8 is the edge word, whose low half belongs to the even slot
+and high half to the odd one. A half holds row 16 (columns 0 to 15) in bits
+0 to 15 and column 16 (rows 0 to 15) in bits 16 to 31. Word w of pair p sits
+in bank w mod 3 at line 3p + w/3. Line 63 of bank 0 holds the flags of all
+slots and line 63 of bank 1 their corners (row 16, column 16), one bit a
+slot. For example, qubit (5, 11) of slot 7 lies in tile (0, 1) of the odd
+slot, which is word 5 of pair 3, so it sits in bank 2 at line 10, bit 59.
 
-Ingress word k carries rows 2k and 2k+1 and fills exactly half a word:
-half k mod 2 of word k/2 for an even slot, half (k+1) mod 2 of word 4 +
-(k+1)/2 for an odd one. So every word is written in one cycle to one bank,
-with a mask of one half and the same 32 bits on both halves of the data.
-Column 16 of the first 16 rows is shifted into a 16-bit register as the
-words arrive and goes out with row 16 in the last half word. The mask halves
-of each bank come straight from flops, decoded from the arriving word a cycle
-ahead, because a gate that drove the mask pins of all three macros missed
-600 MHz by 1.8 ns before placement. A round without erasure words, the
-readout included, clears its slot in the two cycles after its begin, using
-all three banks, so a slot always reads as the round's flags. The writes
-need no mask for the distance, because the ingress zeroes the columns past d
-and a scan masks the rows past d.
+Every write uses one data bus shared by the three banks, and each bank has
+its own line and a mask of whole quarters. Ingress word k (k below 8)
+carries rows 2k and 2k+1 and fills quarter k mod 4 of the left and the right
+tile of tile row k/4, which sit in two different banks. The bus carries the
+left half word in the quarters of k's parity and the right one in the
+others, which is why the right tiles keep their quarters swapped. Column 16
+of the first 16 rows is shifted into a 16-bit register as the words arrive
+and goes into the edge half with row 16 (word 8). A round without erasure
+words, the readout included, clears its four tiles in the two cycles after
+its begin. The begin itself writes the slot's flag.
 
-Word 4 of a pair is shared: its low half is the even slot's last half word
-and its high half the odd slot's first. A register-file read of a word in the
-cycle it is written is undefined, and a query from the engine can read the
-even slot in the same cycle as the ingress writes the odd one. We therefore
-never write word 4 in halves. The even slot's last half word is kept in the
-tail register, and word 4 is written whole, tail included, with the odd
-slot's first word or clear. Until then, queries and scans of the even slot
-take those bits from the tail register, also in the cycle of the write. The
-ingress writes are never held, so nothing needs buffering. The only other
-read that can meet a write is a query of a window that the ring guard has
-already abandoned. Its answer is then the bit being written, or 0 outside
-the write mask, so that it is at least defined.
+The edge word is shared by two slots, and a register-file read of a word in
+the cycle it is written is undefined. We therefore never write it in halves.
+The even slot's half waits in the tail register, and the odd slot writes the
+whole word with the tail, once in the third cycle after its begin (the first
+after an erasure begin) and again with its row 16. A read of the even half
+takes the tail while it is pending and in every cycle that writes the edge
+word. A corner write waits in a one-entry register for a cycle in which no
+other write uses the bus and no query reads the corner line, and a read of
+that slot's corner takes the register meanwhile.
 
-Queries and layer scans
+Queries and layer reads
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 A point query (round, basis, frame row and column) is answered two cycles
-later. Stage 0 maps the round to a slot from the first round and first
-erasure slot of the window the store last started, and turns the qubit into
-its slot bit. Stage 1 adds 288 for an odd slot and reads the word in its
-bank. In stage 2 the answer is one word and bit select after the register
-file output (or the corner flop, or the tail register), so it is not a flop.
+later, as before. Stage 0 maps the round to a slot from the first round and
+first erasure slot of the window the store last started, and the qubit to
+its word and bit. Stage 1 reads the word. In stage 2 the answer is a bank
+select and a bit select after the register-file outputs, or the tail or
+corner register. Another read of a word being written only happens to a
+window the ring guard has abandoned, and such a query is answered 0 so that
+the answer is at least defined.
 
-A layer scan builds the 144-bit erased bitmap of either basis in three steps.
-Step p reads slot bits 96p to 96p+95, which are data rows 6p to 6p+5, or in
-step 2 rows 12 to 16 and column 16. These 96 bits always lie in one line of
-banks 0 and 1 or in the high half of bank 1 and bank 2, so a step is one read
-of two banks and a 2:1 select. Pair i of a step joins data rows 6p+i-1 and
-6p+i (the last row of the step before is kept), and a stabilizer is flagged
-when either column it touches is erased in either row. The X bitmap takes
-frame row 6p+i from pair i, and the Z bitmap (the transpose) takes frame
-column x of the rows of one parity from pair 2x+2-p. Each pair sum serves
-only one of the two bases, so it is masked once for that basis: X rows past d
-and Z pairs at or past d are cleared, because the rows there may hold a
-longer distance's stale flags, and so are stabilizer columns x >= (d-1)/2.
-Column 16 arrives in step 2 and completes X column 7 of the even rows and Z
-rows 16 and 17 at d = 17. A step waits while the query or a write holds one
-of its banks, so a scan takes four cycles when nothing is in its way.
+The store's layer reads (flag, edge word and tiles) wait for a cycle without
+a query and without a write to their bank, so every read lands through the
+same bank select and bit select. A data row reads the left (X) or upper (Z)
+tile first and keeps its eight bits, then reads the other tile and adds the
+bit of the edge word, which the store read with event word 0. Row 16 reads
+the corner line instead of tiles. Data rows are masked to columns below d,
+because tiles keep stale rows of a longer distance.
 
 Results
 ^^^^^^^
 
-The unit testbench (``dv/unit/erasure_ring``) writes 3,000 rounds of random
-and whole-row flags at distances 3 to 17, with readouts and slot clears in
-between, and checks about 3,000 scans (blank and aborted ones among them)
-against the stabilizer geometry of the reference model and about 38,000
-queries against the flags written, with queries in most cycles so that they
-meet the writes of word 4.
+The erasure ring testbench (``dv/unit/erasure_ring``) writes 3,000 rounds of
+random and whole-row flags at distances 3 to 17, with readouts and slot
+clears in between. It reads about 800 rounds as the store does (flag, edge
+word and every data row of a random basis, about 7,000 rows) and compares
+them with the geometry of the reference model, and checks about 25,000
+queries against the flags written, with queries in half of the cycles so
+that they meet the writes of the edge word. The extractor testbench below
+runs store and extractor together.
 
-====================================  ==========  ==========
-``make synth UNIT=bsq_window_store``  Cells       Slack (ps)
-====================================  ==========  ==========
-window store and erasure ring         5,489       606
-of which erasure ring                 3,417
-cell budget                           1,500
-====================================  ==========  ==========
+The figures are from ``make synth UNIT=bsq_window_store``, with the file
+list holding only the front-end units, because the engine units do not yet
+build against the current package. Flops are the DFF cells of the report.
+
+=============================  ==========  ==========  ==========
+``bsq_window_store``           Cells       Flops       Slack (ps)
+=============================  ==========  ==========  ==========
+layer interface (before)       5,455       617         614
+word interface (now)           3,772       247         279
+of which erasure ring          2,612       151
+budget                         2,200       250
+=============================  ==========  ==========  ==========
 
 The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The store misses its cell budget by
-far. The largest parts left are the layer register with its carry staging
-(about 600 cells), the erased bitmap with its touch sums and masks, and the
-query's word select.
+taken outside the unit on every port. The store meets its flop budget and
+misses its cell budget by about 1,600 cells. Removing parts of the ring in
+trial runs gave the largest parts left: the data-row extraction of both
+bases with the edge bits (about 850 cells), the query path (about 470
+cells) and the write bus with its line and mask decoding.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
@@ -387,27 +394,71 @@ are kept small:
 Defect extractor
 ~~~~~~~~~~~~~~~~
 
-The extractor emits one load item a cycle for every vertex inside the d
-corner that is a defect or touches an erased edge, lowest row first and lowest
-column first within a row. It keeps no copy of the layer, only a cursor: the
-row and column of the last item sent. Every cycle the priority encoders take
-the first item past the cursor straight from the input layer, which is held
-until its last item has gone, and read the defect, erasure and pair flags
-(direction and ``pair_first``) of that item from the same layer. The layer
-is released by a flop in the cycle after its last item, so the encoders do
-not reach the layer handshake. A layer of n items therefore takes n + 1
-cycles, and a layer without items two. The last layer of a window ends with
-a bare end marker (t = L-1, y = d, x = (d-3)/2, no flags) when it runs out of
-items before one at that vertex, which is the last of the corner. Items leave
-through a two-entry queue whose room is a register, so the growth engine's
-ready does not reach the layer handshake. An early-load abort clears the
-cursor and the queue.
+The extractor takes the words of a window from the store and sends one load
+item (``load_item_t``) for every vertex inside the d corner that is a defect
+or touches an erased edge, in (t, y, x) order. It keeps one word and, in a
+layer with erasure, two data rows, never a layer.
 
-The extractor also raises the DEFECTS and PAIRS counter events. An aborted
-early load is loaded again later, so the counts of a load must not be sent
-until the load has completed. One 13-bit counter for each counts the items
-the engine takes until it takes the last item of the window, and then counts
-down by one event a cycle. The unit reports busy until both are sent.
+An event word of a layer without erasure goes into the word register, XORed
+with the carry word that came just before it, if any, and masked to rows up
+to d and columns below (d-1)/2. Every cycle the first set bit is found, first
+the row that has one and then the column in it, sent as an item and cleared.
+The extractor takes the next word in the cycle the last item of the current
+one is sent, so a word of n items takes n cycles and an empty word one.
+
+In a layer with erasure the event word stays in the register while the data
+rows arrive. Frame row y takes data rows y-1 and y. For each x, slots 0 to 3
+have the data qubits at columns j-1 and j (j = 2x + 2 - rho) of those two
+rows, which gives ``erased_slots``, and the vertex is a candidate when it is
+a defect or one of them is erased. Frame row d has no data row of its own
+and is taken after row d-1 with an empty one. Every frame row of such a layer
+takes at least a cycle.
+
+An item waits in the pending register until the next item is found or its
+layer is complete, and only then goes out, so the last item of a layer can
+carry ``layer_end`` (and ``last`` in the window's last layer). A layer without
+items ends with a bare marker at its last vertex (t, d, (d-3)/2), with no
+flags. The growth engine's ready reaches the store's read through the
+extractor's word ready in the same cycle. An early-load abort drops the
+word, the rows and the pending item.
+
+The extractor also raises the DEFECTS counter event. An aborted early load
+is loaded again later, so the count of a load must not be sent until the
+load has completed. A 13-bit counter counts the defects the engine takes
+until it takes the window's last item, and then counts down by one event a
+cycle. The unit reports busy until the count is sent. Pairs are now decided
+after the load, so the extractor no longer raises PAIRS.
+
+Results
+^^^^^^^
+
+The extractor testbench (``dv/unit/extractor``) runs the window store and the
+extractor together. It writes rounds as the ingress does (event words of both
+bases and, in some sessions, erasure words) at distances 3 to 17, loads about
+1,500 windows of 1 to 35 layers, cold and early, aborts about 140 early
+loads and loads them again, sends carry words and closes some tops, and
+compares every item with the load items of the reference model. The engine
+side stalls at random and erasure queries run in half of the cycles. Its
+last 40 windows are cold loads of 34 layers at d = 17 with 2.6 % detection
+events (about 130 defects) and no erasure, with the engine never stalling.
+They take 173 cycles on average and 208 at most from start to the last item
+(``make build/test/results/unit_extractor.result``, test log), against the
+target of about 150 for a cold load. The empty event words are the gap: each
+costs a cycle of its own.
+
+=============================  ==========  ==========  ==========
+``bsq_defect_extractor``       Cells       Flops       Slack (ps)
+=============================  ==========  ==========  ==========
+layer interface (before)       2,389       129         301
+word interface (now)           1,664       168         326
+budget                         1,200       120
+=============================  ==========  ==========  ==========
+
+The figures are from ``make synth UNIT=bsq_defect_extractor`` with the file
+list of the store's figures. The extractor misses both budgets. The word
+register (64 flops), the two data rows (34) and the defect counter (13) are
+most of its flops. The earlier extractor read the layer frame from the
+predecoder and so held fewer flops of its own.
 
 Vertex plane and frontier RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -65,29 +65,29 @@ module bsq_defect_extractor #(
   // Scan state
   logic               active_q;
   unit_e              unit_q;
-  logic [       63:0] word_q;
-  logic [        1:0] word_index_q;
+  logic  [      63:0] word_q;
+  logic  [       1:0] word_index_q;
   logic               carry_q;
-  logic [        1:0] k_q;
-  logic [     YW-1:0] y_q;
-  logic [   RowW-1:0] prev_q;
-  logic [   RowW-1:0] cur_q;
-  logic [   Cols-1:0] taken_q;
-  logic [ LayerW-1:0] t_q;
+  logic  [       1:0] k_q;
+  logic  [    YW-1:0] y_q;
+  logic  [  RowW-1:0] prev_q;
+  logic  [  RowW-1:0] cur_q;
+  logic  [  Cols-1:0] taken_q;
+  logic  [LayerW-1:0] t_q;
 
   // Plain word: first set bit, found as the first row that has one and
   // the first column in that row, and whether another follows
-  logic [Cols-1:0]      word_rows;
-  logic [Cols-1:0]      word_rows_below;
-  logic [Cols-1:0]      word_row_first;
-  logic [Cols-1:0]      word_line;
-  logic [Cols-1:0]      word_line_below;
-  logic [Cols-1:0]      word_col_first;
-  logic [  XW-1:0]      word_row;
-  logic [  XW-1:0]      word_col;
-  logic [63:0]          word_first;
-  logic                 word_any;
-  logic                 word_more;
+  logic  [  Cols-1:0] word_rows;
+  logic  [  Cols-1:0] word_rows_below;
+  logic  [  Cols-1:0] word_row_first;
+  logic  [  Cols-1:0] word_line;
+  logic  [  Cols-1:0] word_line_below;
+  logic  [  Cols-1:0] word_col_first;
+  logic  [    XW-1:0] word_row;
+  logic  [    XW-1:0] word_col;
+  logic  [      63:0] word_first;
+  logic               word_any;
+  logic               word_more;
 
   always_comb begin
     for (int r = 0; r < int'(Cols); r++) word_rows[r] = |word_q[Cols*r+:Cols];
@@ -99,7 +99,7 @@ module bsq_defect_extractor #(
     for (int r = 0; r < int'(Cols); r++) begin
       if (word_row_first[r]) begin
         word_line |= word_q[Cols*r+:Cols];
-        word_row  |= XW'(r);
+        word_row |= XW'(r);
       end
     end
     word_line_below = {word_line[Cols-2:0], 1'b0};
@@ -107,7 +107,8 @@ module bsq_defect_extractor #(
     word_col_first = word_line & ~word_line_below;
     word_col = '0;
     for (int x = 0; x < int'(Cols); x++) if (word_col_first[x]) word_col |= XW'(x);
-    for (int r = 0; r < int'(Cols); r++) word_first[Cols*r+:Cols] = word_row_first[r] ? word_col_first : '0;
+    for (int r = 0; r < int'(Cols); r++)
+    word_first[Cols*r+:Cols] = word_row_first[r] ? word_col_first : '0;
     word_any  = |word_rows;
     word_more = |(word_rows & word_rows_below) || |(word_line & word_line_below);
   end
@@ -154,10 +155,10 @@ module bsq_defect_extractor #(
     cand = '0;
     cand.vtx.t = t_q;
     if (unit_q == UnitWord) begin
-      cand_valid = word_any;
-      cand_more = word_more;
-      cand.vtx.y = {word_index_q, word_row};
-      cand.vtx.x = word_col;
+      cand_valid  = word_any;
+      cand_more   = word_more;
+      cand.vtx.y  = {word_index_q, word_row};
+      cand.vtx.x  = word_col;
       cand.defect = 1'b1;
     end else begin
       cand_valid = unit_q == UnitRow && row_any;
@@ -172,12 +173,12 @@ module bsq_defect_extractor #(
 
   // Output: the pending item once the next item or the end of its layer is
   // known, or the layer's bare marker
-  logic               pending_valid_q;
-  load_item_t         pending_q;
-  logic               finish_q;
-  logic               finish_last_q;
-  logic               taken;
-  logic               advance;
+  logic       pending_valid_q;
+  load_item_t pending_q;
+  logic       finish_q;
+  logic       finish_last_q;
+  logic       taken;
+  logic       advance;
 
   always_comb begin
     item_o = pending_q;
@@ -198,7 +199,7 @@ module bsq_defect_extractor #(
     end
   end
 
-  assign taken = item_valid_o && item_ready_i;
+  assign taken   = item_valid_o && item_ready_i;
   assign advance = cand_valid && (finish_q ? taken : (!pending_valid_q || taken));
 
   // A unit ends when it has nothing left after this cycle. The unit that

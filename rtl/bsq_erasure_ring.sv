@@ -14,31 +14,31 @@ module bsq_erasure_ring
     parameter type query_t  = ers_query_t,
     parameter type answer_t = ers_answer_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         begin_valid_i,
-    input  begin_t                       begin_i,
-    input  logic                         word_valid_i,
-    input  word_t                        word_i,
-    input  logic    [        RoundW-1:0] win_first_round_i,
-    input  logic    [      ErsSlotW-1:0] win_first_slot_i,
-    input  logic                         query_valid_i,
-    input  query_t                       query_i,
-    output answer_t                      answer_o,
-    input  logic    [      ErsSlotW-1:0] scan_slot_i,
-    input  logic                         scan_basis_i,
-    input  logic    [         DistW-1:0] scan_distance_i,
-    input  logic                         flag_read_i,
-    input  logic    [      ErsSlotW-1:0] flag_slot_i,
-    output logic                         flag_free_o,
-    output logic                         flag_o,
-    input  logic                         edge_read_i,
-    output logic                         edge_free_o,
-    input  logic                         row_read_i,
-    input  logic                         row_half_i,
-    input  logic    [            YW-1:0] row_i,
-    output logic                         row_free_o,
-    output logic    [DataRowsMax-1:0]    row_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      begin_valid_i,
+    input  begin_t                    begin_i,
+    input  logic                      word_valid_i,
+    input  word_t                     word_i,
+    input  logic    [     RoundW-1:0] win_first_round_i,
+    input  logic    [   ErsSlotW-1:0] win_first_slot_i,
+    input  logic                      query_valid_i,
+    input  query_t                    query_i,
+    output answer_t                   answer_o,
+    input  logic    [   ErsSlotW-1:0] scan_slot_i,
+    input  logic                      scan_basis_i,
+    input  logic    [      DistW-1:0] scan_distance_i,
+    input  logic                      flag_read_i,
+    input  logic    [   ErsSlotW-1:0] flag_slot_i,
+    output logic                      flag_free_o,
+    output logic                      flag_o,
+    input  logic                      edge_read_i,
+    output logic                      edge_free_o,
+    input  logic                      row_read_i,
+    input  logic                      row_half_i,
+    input  logic    [         YW-1:0] row_i,
+    output logic                      row_free_o,
+    output logic    [DataRowsMax-1:0] row_o
 );
 
   localparam int unsigned Banks = 3;
@@ -103,6 +103,10 @@ module bsq_erasure_ring
         .wr_mask_i(wr_mask[bank])
     );
   end
+
+  // Every read lands through one bank select and one bit select
+  logic [        63:0] land_word;
+  logic                land_bit;
 
   // Ingress word: rows 2k and 2k+1 fill quarter k mod 4 of a left and a
   // right tile, and row 16 goes to the edge word with column 16 of the rows
@@ -216,14 +220,14 @@ module bsq_erasure_ring
   end
 
   // Bank writes: an ingress word, a clear cycle, an edge flush or a flag
-  logic [ErsSlotW-2:0] clear_pair;
-  logic [        63:0] bus;
+  logic [ErsSlotW-2:0]      clear_pair;
+  logic [        63:0]      bus;
   logic [   Banks-1:0][3:0] quarters;
-  logic                flag_write;
+  logic                     flag_write;
 
-  assign clear_pair = clear_slot_q[ErsSlotW-1:1];
-  assign flag_write = begin_valid_i && !clear_a_q && !clear_b_q && !flush_q;
-  assign other_write = word_valid_i || flush_q || clear_a_q || clear_b_q || begin_valid_i;
+  assign clear_pair   = clear_slot_q[ErsSlotW-1:1];
+  assign flag_write   = begin_valid_i && !clear_a_q && !clear_b_q && !flush_q;
+  assign other_write  = word_valid_i || flush_q || clear_a_q || clear_b_q || begin_valid_i;
   assign corner_write = corner_pending_q && !other_write && !query_on_corner;
 
   always_comb begin
@@ -353,10 +357,10 @@ module bsq_erasure_ring
   // that the answer is at least defined.
   assign q1_clash = wr_en[q1_bank] && wr_line[q1_bank] == q1_line && !q1_forward;
 
-  logic       q2_valid_q;
-  logic       q2_forward_q;
-  logic       q2_forward_bit_q;
-  logic       q2_clash_q;
+  logic q2_valid_q;
+  logic q2_forward_q;
+  logic q2_forward_bit_q;
+  logic q2_clash_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) q2_valid_q <= 1'b0;
@@ -400,7 +404,9 @@ module bsq_erasure_ring
   assign flag_free_o = !q1_valid_q && !wr_en[0];
   assign edge_free_o = !q1_valid_q && !wr_en[2];
   assign row_free_o = row_edge ? row_half_i || (!q1_valid_q && !wr_en[1]) :
-      !q1_valid_q && !wr_en[word_bank(row_word)];
+      !q1_valid_q && !wr_en[word_bank(
+      row_word
+  )];
 
   always_comb begin
     rd_en = '0;
@@ -427,8 +433,6 @@ module bsq_erasure_ring
   // Landing of the reads: the query's word, the edge word or a tile
   logic [         1:0] land_bank_q;
   logic [         5:0] land_select_q;
-  logic [        63:0] land_word;
-  logic                land_bit;
   logic                edge_land_q;
   logic                edge_forward_q;
   logic                edge_odd_q;
@@ -451,8 +455,9 @@ module bsq_erasure_ring
   end
 
   always_ff @(posedge clk_i) begin
-    land_bank_q <= row_tiles ? word_bank(row_word) : row_corner_read ? 2'd1 :
-        edge_read_i ? 2'd2 : flag_read_i ? 2'd0 : q1_bank;
+    land_bank_q <= row_tiles ? word_bank(
+        row_word
+    ) : row_corner_read ? 2'd1 : edge_read_i ? 2'd2 : flag_read_i ? 2'd0 : q1_bank;
     land_select_q <= q1_valid_q ? q1_offset_q : flag_read_i ? flag_slot_i : scan_slot_i;
     if (edge_read_i) begin
       edge_forward_q <= tail_pending_q && !scan_odd && scan_pair == tail_pair_q;
@@ -466,7 +471,7 @@ module bsq_erasure_ring
       row_q      <= row_i;
     end
     if (row_land_q && !row_half_q) begin
-      part_q       <= part;
+      part_q <= part;
       row_corner_q <= (corner_pending_q && corner_slot_q == scan_slot_i) ? corner_value_q : land_bit;
     end
   end
@@ -555,8 +560,9 @@ module bsq_erasure_ring
   a_row_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_read_i |-> row_free_o);
   a_one_scan_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({edge_read_i, row_read_i, flag_read_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {edge_read_i, row_read_i, flag_read_i}
+  ));
   a_corner_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (word_valid_i && in_edge || clear_a_q) |-> !corner_pending_q);

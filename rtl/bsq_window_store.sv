@@ -66,7 +66,7 @@ module bsq_window_store
   logic [ WinLenW-1:0] num_layers_q;
   logic                readout_top_q;
   logic                carry_layer_q;
-  logic [    ErsGapW-1:0] first_round_q;
+  logic [ ErsGapW-1:0] first_round_q;
   logic [ErsSlotW-1:0] first_ers_slot_q;
   logic [  LayerW-1:0] t_q;
   logic [RamAddrW-1:0] slot_addr_q;
@@ -90,7 +90,7 @@ module bsq_window_store
   logic [ErsSlotW-1:0] ers_slot_next;
 
   // RAM port: carry writes first, then ingress writes, then load reads
-  logic                carry_set_q [2];
+  logic                carry_set_q      [2];
   logic                port_free;
   logic                event_read;
   logic                ram_en;
@@ -216,7 +216,8 @@ module bsq_window_store
   always_comb begin
     step_ready = active_q && (first_half || !land_q || out_ready_i) && (!first_q || flag_known_q);
     if (rows_q) step_ready = step_ready && row_free;
-    else step_ready = step_ready && port_free &&
+    else
+      step_ready = step_ready && port_free &&
         (carry_next_q || !layer_erasure || k_q != '0 || edge_free);
   end
 
@@ -233,9 +234,9 @@ module bsq_window_store
   // for the closed top layer, whose readout carries no erasure, it is 0.
   logic [ErsGapW-1:0] stored_gap;
   logic               flag_stored;
-  logic              flag_blank;
-  logic              flag_target;
-  logic              flag_take;
+  logic               flag_blank;
+  logic               flag_target;
+  logic               flag_take;
 
   // The flag read runs one layer ahead of the words: it is for layer t
   // before layer t's first read and for layer t+1 after it
@@ -245,8 +246,7 @@ module bsq_window_store
   assign flag_round = first_q ? layer_round_q : layer_round_q + 1'b1;
   assign stored_gap = stored_round_i[ErsGapW-1:0] - flag_round;
   assign flag_stored = stored_valid_i && !stored_gap[ErsGapW-1];
-  assign flag_blank = !Cfg.erasure ||
-      (readout_top_q && WinLenW'(flag_t) == num_layers_q - 1'b1);
+  assign flag_blank = !Cfg.erasure || (readout_top_q && WinLenW'(flag_t) == num_layers_q - 1'b1);
   assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
       WinLenW'(flag_t) < num_layers_q && flag_stored;
   assign flag_read = flag_target && !flag_blank && flag_free && !row_read && !edge_read;

@@ -7,30 +7,30 @@ module tb_erasure_ring;
   localparam int unsigned Watchdog = 2_000_000;
   localparam int unsigned Recent = 34;
 
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
-  logic                         begin_valid;
-  round_begin_t                 begin_data;
-  logic                         word_valid;
-  ers_word_t                    word;
-  logic         [   RoundW-1:0] first_round;
-  logic         [ ErsSlotW-1:0] first_slot;
-  logic                         query_valid;
-  ers_query_t                   query;
-  ers_answer_t                  answer;
-  logic         [ ErsSlotW-1:0] scan_slot;
-  logic                         scan_basis;
-  logic         [    DistW-1:0] scan_distance;
-  logic                         flag_read;
-  logic         [ ErsSlotW-1:0] flag_slot;
-  logic                         flag_free;
-  logic                         flag;
-  logic                         edge_read;
-  logic                         edge_free;
-  logic                         row_read;
-  logic                         row_half;
-  logic         [       YW-1:0] row;
-  logic                         row_free;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           begin_valid;
+  round_begin_t                   begin_data;
+  logic                           word_valid;
+  ers_word_t                      word;
+  logic         [     RoundW-1:0] first_round;
+  logic         [   ErsSlotW-1:0] first_slot;
+  logic                           query_valid;
+  ers_query_t                     query;
+  ers_answer_t                    answer;
+  logic         [   ErsSlotW-1:0] scan_slot;
+  logic                           scan_basis;
+  logic         [      DistW-1:0] scan_distance;
+  logic                           flag_read;
+  logic         [   ErsSlotW-1:0] flag_slot;
+  logic                           flag_free;
+  logic                           flag;
+  logic                           edge_read;
+  logic                           edge_free;
+  logic                           row_read;
+  logic                           row_half;
+  logic         [         YW-1:0] row;
+  logic                           row_free;
   logic         [DataRowsMax-1:0] row_bits;
 
   always #5 clk = !clk;
@@ -252,7 +252,7 @@ module tb_erasure_ring;
       edge_read = 1'b1;
       @(negedge clk);
       edge_read = 1'b0;
-      forward = u_dut.edge_forward_q;
+      forward   = u_dut.edge_forward_q;
       @(negedge clk);
       if (forward) tail_scans++;
 
@@ -278,8 +278,15 @@ module tb_erasure_ring;
         if (row_bits !== want) begin
           errors++;
           if (errors < 10)
-            $display("ERROR: row %0d of slot %0d, d %0d, basis %0d: got %h, want %h", r, round.slot,
-                     round.distance, scan_basis, row_bits, want);
+            $display(
+                "ERROR: row %0d of slot %0d, d %0d, basis %0d: got %h, want %h",
+                r,
+                round.slot,
+                round.distance,
+                scan_basis,
+                row_bits,
+                want
+            );
         end
         rows_read++;
         if ($urandom_range(0, 3) == 0) @(negedge clk);

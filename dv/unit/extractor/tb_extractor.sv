@@ -8,36 +8,36 @@ module tb_extractor;
   localparam int unsigned Watchdog = 20_000_000;
   localparam int unsigned EventDepth = RingSlots - 2;
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
-  logic         word_valid;
-  logic         word_ready;
-  ev_word_t     word;
-  logic         begin_valid;
-  round_begin_t begin_data;
-  logic         ers_word_valid;
-  ers_word_t    ers_word;
-  logic         stored_valid;
-  logic [RoundW-1:0] stored_round;
-  logic         start;
-  win_desc_t    desc;
-  logic         load_abort;
-  logic         load_done;
-  logic         out_valid;
-  logic         out_ready;
-  store_word_t  out_word;
-  logic         carry_valid;
-  carry_word_t  carry;
-  logic         query_valid;
-  ers_query_t   query;
-  ers_answer_t  answer;
-  logic         erased;
-  logic         store_idle;
-  logic         item_valid;
-  logic         item_ready;
-  load_item_t   item;
-  logic         extractor_idle;
-  event_t       stats;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      word_valid;
+  logic                      word_ready;
+  ev_word_t                  word;
+  logic                      begin_valid;
+  round_begin_t              begin_data;
+  logic                      ers_word_valid;
+  ers_word_t                 ers_word;
+  logic                      stored_valid;
+  logic         [RoundW-1:0] stored_round;
+  logic                      start;
+  win_desc_t                 desc;
+  logic                      load_abort;
+  logic                      load_done;
+  logic                      out_valid;
+  logic                      out_ready;
+  store_word_t               out_word;
+  logic                      carry_valid;
+  carry_word_t               carry;
+  logic                      query_valid;
+  ers_query_t                query;
+  ers_answer_t               answer;
+  logic                      erased;
+  logic                      store_idle;
+  logic                      item_valid;
+  logic                      item_ready;
+  load_item_t                item;
+  logic                      extractor_idle;
+  event_t                    stats;
 
   always #5 clk = !clk;
 
@@ -94,7 +94,7 @@ module tb_extractor;
     data_bits_t  data;
   } round_t;
 
-  round_t rounds[int];
+  round_t rounds                [int];
   int     next_round = 0;
   int     session_first = 0;
   int     session_last = 0;
@@ -121,8 +121,13 @@ module tb_extractor;
     int kind = $urandom_range(0, 5);
     for (int r = 0; r < d; r++) begin
       for (int c = 0; c < d; c++) begin
-        if ((kind == 0 && $urandom_range(0, 60) == 0) || (kind == 1 && $urandom_range(0, 6) == 0) ||
-            (kind >= 2 && $urandom_range(0, 200) == 0))
+        if ((kind == 0 && $urandom_range(
+                0, 60
+            ) == 0) || (kind == 1 && $urandom_range(
+                0, 6
+            ) == 0) || (kind >= 2 && $urandom_range(
+                0, 200
+            ) == 0))
           m[data_bit(r, c)] = 1'b1;
       end
     end
@@ -283,9 +288,16 @@ module tb_extractor;
         if (answer.hit !== want_hit[2]) begin
           errors++;
           if (errors < 10)
-            $display("ERROR: query answer %0d, want %0d (round %0d, basis %0d, row %0d, col %0d, newest %0d)",
-                     answer.hit, want_hit[2], want_query[2].round, want_query[2].basis,
-                     want_query[2].row, want_query[2].col, next_round - 1);
+            $display(
+                "ERROR: query answer %0d, want %0d (round %0d, basis %0d, row %0d, col %0d, newest %0d)",
+                answer.hit,
+                want_hit[2],
+                want_query[2].round,
+                want_query[2].basis,
+                want_query[2].row,
+                want_query[2].col,
+                next_round - 1
+            );
         end
         queries++;
         if (want_hit[2]) query_hits++;
@@ -296,17 +308,24 @@ module tb_extractor;
         if (n < next_round - 1 && rounds.exists(n) && rounds[n].erasure) begin
           automatic int d = rounds[n].distance;
           automatic bit basis = 1'($urandom_range(0, 1));
-          automatic int r = (d == 17 && $urandom_range(0, 1) == 0) ? $urandom_range(14, 16) :
-              $urandom_range(0, d - 1);
+          automatic
+          int
+          r = (d == 17 && $urandom_range(
+              0, 1
+          ) == 0) ? $urandom_range(
+              14, 16
+          ) : $urandom_range(
+              0, d - 1
+          );
           automatic int c = $urandom_range(0, d - 1);
           query_valid <= 1'b1;
           query <= '{round: RoundW'(n), basis: basis, row: YW'(r), col: YW'(c)};
           valid = 1'b1;
-          hit = rounds[n].data[frame_qubit_bit(basis, r, c)];
+          hit   = rounds[n].data[frame_qubit_bit(basis, r, c)];
         end
       end
       want_valid <= {want_valid[1:0], valid};
-      want_hit   <= {want_hit[1:0], hit};
+      want_hit <= {want_hit[1:0], hit};
       want_query[2] <= want_query[1];
       want_query[1] <= want_query[0];
       want_query[0] <= query;
@@ -344,8 +363,8 @@ module tb_extractor;
     w = new(d, basis, layers, $urandom_range(1, layers), bottom, top, first);
     for (int t = 0; t < layers; t++) begin
       make_round(first + t);
-      w.events[t] = rounds[first + t].events[basis];
-      w.erased[t] = (t == layers - 1 && !top) ? '0 : rounds[first + t].data;
+      w.events[t] = rounds[first+t].events[basis];
+      w.erased[t] = (t == layers - 1 && !top) ? '0 : rounds[first+t].data;
     end
     if (use_carry) w.events[0] ^= carry_value[basis];
     w.build_load();
@@ -395,8 +414,9 @@ module tb_extractor;
         if (got >= w.load_items.size() || item !== want) begin
           errors++;
           if (errors < 10) begin
-            $display("ERROR: window %0d (d %0d, basis %0d, first %0d, layers %0d, carry %0d) item %0d: got %p, want %p",
-                     windows, d, basis, first, layers, use_carry, got, item, want);
+            $display(
+                "ERROR: window %0d (d %0d, basis %0d, first %0d, layers %0d, carry %0d) item %0d: got %p, want %p",
+                windows, d, basis, first, layers, use_carry, got, item, want);
           end
         end
         if (!item.defect && !item.erased) markers++;
@@ -426,8 +446,8 @@ module tb_extractor;
     if (use_carry) carried++;
     if (!top) closed_tops++;
     distances[d] = 1;
-    query_first = -1;
-    guard_round = -1;
+    query_first  = -1;
+    guard_round  = -1;
   endtask
 
   initial begin
@@ -442,7 +462,13 @@ module tb_extractor;
     repeat (20) @(posedge clk);
     while (windows < int'(Windows) + int'(TimedWindows)) begin
       automatic bit basis = 1'($urandom_range(0, 1));
-      automatic int layers = ($urandom_range(0, 3) == 0) ? 34 : $urandom_range(1, int'(WindowLayersMax));
+      automatic
+      int
+      layers = ($urandom_range(
+          0, 3
+      ) == 0) ? 34 : $urandom_range(
+          1, int'(WindowLayersMax)
+      );
       automatic bit early = $urandom_range(0, 2) == 0;
       automatic bit abort = early && $urandom_range(0, 3) == 0;
 
@@ -457,11 +483,11 @@ module tb_extractor;
           timing_phase = 1'b1;
           session_last = next_round - 1;
           while (!(session_distance == 17 && erasure_rate == 0 && next_round > session_first + 40))
-            @(posedge clk);
+          @(posedge clk);
         end
         layers = 34;
-        early = 1'b0;
-        abort = 1'b0;
+        early  = 1'b0;
+        abort  = 1'b0;
       end
 
       stall_rate = ($urandom_range(0, 3) == 0 || timing_phase) ? 0 : $urandom_range(0, 60);
@@ -497,13 +523,19 @@ module tb_extractor;
     rst_n = 1'b1;
     wait (all_done);
     repeat (20) @(posedge clk);
-    $display("windows %0d (cold %0d, early %0d, aborted and loaded again %0d), carried %0d, closed tops %0d",
-             windows, cold_windows, early_windows, aborted, carried, closed_tops);
-    $display("items %0d (markers %0d), layers with erasure %0d, distances %0d, queries %0d (hits %0d)",
-             items_checked, markers, erasure_layers, distances.num(), queries, query_hits);
+    $display(
+        "windows %0d (cold %0d, early %0d, aborted and loaded again %0d), carried %0d, closed tops %0d",
+        windows, cold_windows, early_windows, aborted, carried, closed_tops);
+    $display(
+        "items %0d (markers %0d), layers with erasure %0d, distances %0d, queries %0d (hits %0d)",
+        items_checked, markers, erasure_layers, distances.num(), queries, query_hits);
     if (cold_timed > 0)
-      $display("cold load at d = 17, 2.6%% events, no erasure, no stall: %0d windows, mean %0d, max %0d cycles",
-               cold_timed, cold_cycles_sum / cold_timed, cold_cycles_max);
+      $display(
+          "cold load at d = 17, 2.6%% events, no erasure, no stall: %0d windows, mean %0d, max %0d cycles",
+          cold_timed,
+          cold_cycles_sum / cold_timed,
+          cold_cycles_max
+      );
     $display("errors %0d", errors);
     if (errors == 0 && cold_timed >= int'(TimedWindows) / 2 && early_windows > 100 && aborted > 20 &&
         carried > 50 && closed_tops > 50 && erasure_layers > 500 && distances.num() == 8 &&
