@@ -216,9 +216,18 @@ module bsq_defect_extractor #(
   assign layer_complete = unit_end && unit_last;
   assign self_row = unit_end && unit_q == UnitRow && y_q == YW'(distance_q - 1'b1);
 
-  assign word_ready_o = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
+  // An empty event word of the layer in hand is taken and dropped while the
+  // word before it still sends items, so it costs no cycle of its own. The
+  // layer then ends with the word in hand.
+  logic take;
+  logic skip;
+
+  assign take = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
       (unit_q == UnitNone || unit_end);
-  assign land = word_valid_i && word_ready_o;
+  assign skip = unit_q == UnitWord && !unit_last && !word_i.carry && !word_i.row &&
+      !word_i.erasure && land_events == '0;
+  assign word_ready_o = take || skip;
+  assign land = word_valid_i && take;
 
   // Event word k keeps rows 8k to 8k+7 up to row d and the columns of d
   logic [ 1:0] land_index;
@@ -274,6 +283,7 @@ module bsq_defect_extractor #(
         y_q    <= y_q + 1'b1;
       end
 
+      if (word_valid_i && skip && !take) k_q <= k_q + 1'b1;
       if (land) begin
         if (word_i.carry) begin
           carry_q <= 1'b1;

@@ -346,6 +346,15 @@ module tb_extractor;
   int cold_cycles_max = 0;
   int cold_cycles_sum = 0;
   int cold_timed = 0;
+  int skipped_words = 0;
+  int skipped_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && u_extractor.skip && !u_extractor.take) begin
+      skipped_words++;
+      if (u_extractor.k_q == u_extractor.words - 1'b1) skipped_last++;
+    end
+  end
 
   task automatic run_window(int first, int layers, bit basis, bit bottom, bit top, int index,
                             bit early, bit abort, output bit finished);
@@ -536,10 +545,12 @@ module tb_extractor;
           cold_cycles_sum / cold_timed,
           cold_cycles_max
       );
+    $display("empty event words dropped at once %0d (last of their layer %0d)", skipped_words,
+             skipped_last);
     $display("errors %0d", errors);
     if (errors == 0 && cold_timed >= int'(TimedWindows) / 2 && early_windows > 100 && aborted > 20 &&
         carried > 50 && closed_tops > 50 && erasure_layers > 500 && distances.num() == 8 &&
-        queries > 1000 && query_hits > 50 && markers > 100)
+        queries > 1000 && query_hits > 50 && markers > 100 && skipped_last > 100)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
