@@ -221,6 +221,9 @@ module bsq_defect_extractor #(
   // layer then ends with the word in hand.
   logic take;
   logic skip;
+  logic [1:0] land_index;
+  logic [63:0] land_events;
+  logic [63:0] land_mask;
 
   assign take = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
       (unit_q == UnitNone || unit_end);
@@ -230,9 +233,6 @@ module bsq_defect_extractor #(
   assign land = word_valid_i && take;
 
   // Event word k keeps rows 8k to 8k+7 up to row d and the columns of d
-  logic [ 1:0] land_index;
-  logic [63:0] land_events;
-  logic [63:0] land_mask;
 
   assign land_index = layer_complete ? 2'd0 : k_q;
 
