@@ -118,6 +118,20 @@ across sessions. Every stored round writes all three words of each basis,
 with zero beyond ceil((d+1)/8), and its arrival time is the cycle counter at
 its TLAST handshake.
 
+The ingress has not yet been rebuilt for area. It still keeps the raw frame
+in flops rather than in the event ring, and its elastic buffer holds eight
+beats. The store's word port now has a ready, which drops for the cycle of
+each seam carry word, and the ingress holds its word meanwhile.
+
+=============================  ==========  ==========  ==========
+``bsq_ingress``                Cells       Flops       Slack (ps)
+=============================  ==========  ==========  ==========
+present design                 8,418       993         279
+budget                         3,500       450
+=============================  ==========  ==========  ==========
+
+The figures are from ``make synth UNIT=bsq_ingress``.
+
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
