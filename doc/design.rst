@@ -419,9 +419,10 @@ to d and columns below (d-1)/2. Every cycle the first set bit is found, first
 the row that has one and then the column in it, sent as an item and cleared.
 The extractor takes the next word in the cycle the last item of the current
 one is sent, so a word of n items takes n cycles. An empty word of the same
-layer is taken and dropped at once while the word in hand still sends items,
-so it costs no cycle of its own, and the layer then ends with the word in
-hand.
+layer is dropped in the cycle after it arrives while the word in hand still
+sends items, so it mostly costs no cycle of its own, and the layer then ends
+with the word in hand. The test for empty is registered, because the word
+comes straight from the event RAM.
 
 In a layer with erasure the event word stays in the register while the data
 rows arrive. Frame row y takes data rows y-1 and y. For each x, slots 0 to 3
@@ -458,7 +459,7 @@ compares every item with the load items of the reference model. The engine
 side stalls at random and erasure queries run in half of the cycles. Its
 last 40 windows are cold loads of 34 layers at d = 17 with 2.6 % detection
 events (about 130 defects) and no erasure, with the engine never stalling.
-They take 157 cycles on average and 174 at most from start to the last item
+They take 165 cycles on average and 192 at most from start to the last item
 (``make build/test/results/unit_extractor.result``, test log), against the
 target of about 150 for a cold load.
 

@@ -216,21 +216,30 @@ module bsq_defect_extractor #(
   assign layer_complete = unit_end && unit_last;
   assign self_row = unit_end && unit_q == UnitRow && y_q == YW'(distance_q - 1'b1);
 
-  // An empty event word of the layer in hand is taken and dropped while the
-  // word before it still sends items, so it costs no cycle of its own. The
-  // layer then ends with the word in hand.
+  // An empty event word of the layer in hand is dropped in the cycle after
+  // it arrives while the word before it still sends items, so it mostly
+  // costs no cycle of its own. The test for empty is registered, because
+  // the word comes straight from the event RAM. The layer then ends with the
+  // word in hand.
   logic take;
   logic skip;
+  logic empty_q;
   logic [1:0] land_index;
   logic [63:0] land_events;
   logic [63:0] land_mask;
 
   assign take = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
       (unit_q == UnitNone || unit_end);
-  assign skip = unit_q == UnitWord && !unit_last && !word_i.carry && !word_i.row &&
-      !word_i.erasure && land_events == '0;
+  assign skip = empty_q && unit_q == UnitWord && !unit_last && !take;
   assign word_ready_o = take || skip;
   assign land = word_valid_i && take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) empty_q <= 1'b0;
+    else
+      empty_q <= word_valid_i && !word_ready_o && !load_abort_i && unit_q == UnitWord &&
+        !unit_last && !word_i.carry && !word_i.row && !word_i.erasure && land_events == '0;
+  end
 
   // Event word k keeps rows 8k to 8k+7 up to row d and the columns of d
 
@@ -283,7 +292,7 @@ module bsq_defect_extractor #(
         y_q    <= y_q + 1'b1;
       end
 
-      if (word_valid_i && skip && !take) k_q <= k_q + 1'b1;
+      if (word_valid_i && skip) k_q <= k_q + 1'b1;
       if (land) begin
         if (word_i.carry) begin
           carry_q <= 1'b1;

@@ -350,7 +350,7 @@ module tb_extractor;
   int skipped_last = 0;
 
   always @(posedge clk) begin
-    if (rst_n && out_valid && u_extractor.skip && !u_extractor.take) begin
+    if (rst_n && out_valid && u_extractor.skip) begin
       skipped_words++;
       if (u_extractor.k_q == u_extractor.words - 1'b1) skipped_last++;
     end
@@ -545,7 +545,7 @@ module tb_extractor;
           cold_cycles_sum / cold_timed,
           cold_cycles_max
       );
-    $display("empty event words dropped at once %0d (last of their layer %0d)", skipped_words,
+    $display("empty event words dropped %0d (last of their layer %0d)", skipped_words,
              skipped_last);
     $display("errors %0d", errors);
     if (errors == 0 && cold_timed >= int'(TimedWindows) / 2 && early_windows > 100 && aborted > 20 &&
