@@ -467,7 +467,7 @@ target of about 150 for a cold load.
 ``bsq_defect_extractor``       Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 layer interface (before)       2,389       129         301
-word interface (now)           1,855       168         278
+word interface (now)           1,777       169         325
 budget                         1,200       120
 =============================  ==========  ==========  ==========
 
@@ -475,7 +475,7 @@ The figures are from ``make synth UNIT=bsq_defect_extractor`` with the file
 list of the store's figures. The extractor misses both budgets. The word
 register (64 flops), the two data rows (34) and the defect counter (13) are
 most of its flops. In trial runs the erasure rows cost about 480 cells, and
-dropping empty words costs about 190 cells (1,664 without it) for 16 cycles
+dropping empty words costs about 110 cells (1,664 without it) for 8 cycles
 of a cold load. The earlier extractor read the layer frame from the
 predecoder and so held fewer flops of its own.
 
