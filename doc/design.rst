@@ -239,8 +239,8 @@ Results
 
 The erasure ring testbench (``dv/unit/erasure_ring``) writes 3,000 rounds of
 random and whole-row flags at distances 3 to 17, with readouts and slot
-clears in between. It reads about 800 rounds as the store does (flag, edge
-word and every data row of a random basis, about 7,000 rows) and compares
+clears in between. It reads about 950 rounds as the store does (flag, edge
+word and every data row of a random basis, about 7,400 rows) and compares
 them with the geometry of the reference model, and checks about 25,000
 queries against the flags written, with queries in half of the cycles so
 that they meet the writes of the edge word. The extractor testbench below
