@@ -500,58 +500,72 @@ parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregf
 attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
 ==================  ======================================  ==================================
 
+Label L sits in word L mod 64, slot L / 64 (word L mod 128 with 9-bit
+labels), so labels 0 to 63 lie in 64 different words. Neighbouring clusters
+get nearby labels, because labels are given in load order, and the
+operations of one stretch of the fusion list then hardly ever share a word.
+
 Every operation has two lanes. Lane a reads parent and attribute copy 0 and
 lane b copy 1, and every write goes to both copies, so the two copies always
 hold the same words. A merge puts one operand on each lane, a find uses one
 or both, an update uses lane b and can share the cycle with a find on lane a.
 
-Every operation goes through the same five stages:
+Every operation goes through the same four stages:
 
 =======  ================================================================
 Stage    Work
 =======  ================================================================
 0        issue, read the parent word of each lane's label
-1        pick the parent P out of the word
-2        read the root flag of P and the attribute word of P
-3        take the attribute word
-4        execute in order: answer, union, update, allocation, compression
+1        pick the parent P out of the word, read the attribute word of P
+2        pick the attributes of P, read the root flag of P
+3        execute in order: answer, union, update, allocation, compression
 =======  ================================================================
 
-An operation is finished in stage 4 when the parent P of each lane is a root
+An operation is finished in stage 3 when the parent P of each lane is a root
 (its flag is set). The root is P, and its attributes are the ones read. A
 label that is itself a root gives P = label. If P is not a root, the
-operation goes round again with P as the new label (a go-round, 5 cycles).
+operation goes round again with P as the new label (a go-round, 4 cycles).
 The operations behind it in the pipeline are then turned into ghosts. A
 ghost does nothing and goes round unchanged, so it issues again right behind
 the operation that went round, and answers still come back in acceptance
 order. While a go-round or a ghost is on its way back to stage 0, the table
 takes no new request.
 
-Every write replaces a whole word and is a read-modify-write of four labels.
-A masked write of one label would not do, because a read that meets it in
-the same cycle returns garbage for the whole word, and the reader's label
-would then have to come from somewhere else. We hold the words read in stage 0
-(parents) and stage 2 (attributes) until stage 4, and each held word takes
-any write to its own address on the way (the write of stage 4 in the same
-cycle included). A read that meets a write to its word in the same cycle
-takes the written word instead of the register-file output. The word that
-stage 4 modifies is therefore always the current one, even when the
-operations right ahead wrote other labels of it. As an example, take the
-merges (0, 1), (2, 3) and (0, 2) on three successive cycles. All three read
-parent word 0 and attribute word 0 before any of them writes. The second
-holds word 0 with label 1 already pointing at 0, and the third holds it with
-both the first and the second union applied.
+Writes set one label of a word through the register files' bit mask: the
+data is the value repeated in the four slots, and the mask picks the slot.
+Stage 3 puts its writes into flops, and the register files take them from
+there a cycle later, so the mask pins are driven by flops (the masks fan out
+to 32 pins of two macros, and a gate driving them from the union decision
+missed the clock by 200 ps before placement). We keep each write for one
+more cycle after that, as the old write. A read then needs these corrections:
 
-A merge of two roots writes the parent of the loser (the held parent word of
-its lane) and the attributes of the winner, and clears the loser's root flag.
-Union is by size, the smaller root label winning a tie, with parity XOR,
-boundary and commit OR and the sizes added. The loser must be the label of
-its lane, because that is the parent word held. When the loser was reached
-through a parent, the merge goes round once and then finds it as its label.
-Root flags are read in stage 2, so a union executed in the two cycles before
-an operation's stage 4 is not yet seen in its flags. Stage 4 therefore keeps
-the losers of the last two unions and sends an operation round whose root is
-one of them.
+* A parent read meets the old write when both are in the same word in the
+  same cycle. The register file returns an undefined word then. If the write
+  is to the lane's own label, the lane takes the written value. Otherwise
+  the lane goes round and reads again.
+* A parent read does not see the write made in the cycle after it. The lane
+  takes that value when the write is to its own label. Parent writes made
+  later need no correction, because a label that lost a union is caught by
+  its root flag (below) and a compression only shortens the path.
+* Attribute reads in stage 1 are corrected in the same two ways, and stage 3
+  takes the attributes written in the cycle before it, so every operation
+  executes with the effect of every operation ahead of it.
+
+For example, the merges (0, 1), (2, 3) and (0, 2) on three successive cycles
+read different words, and the third takes the attributes of root 0 and root
+2 from the writes of the first two (the first in stage 2, the second in
+stage 3). Labels 0, 64 and 128 share word 0. A merge (0, 64) writes the
+parent of 64 in its stage 3, and the register file takes it four cycles after
+the merge was accepted. A find of 64 issued in that cycle takes its new parent
+from the write, and a find of 128 issued then goes round once.
+
+A merge of two roots writes the parent of the loser and the attributes of
+the winner, and clears the loser's root flag. Union is by size, the smaller
+root label winning a tie, with parity XOR, boundary and commit OR and the
+sizes added. Root flags are read in stage 2, so a union executed in the cycle
+before an operation's stage 3 is not yet seen in its flags. Stage 3
+therefore keeps the loser of the last union and sends an operation round
+whose root is that label.
 
 The root flags cover the usable labels only (248 in the default build). A
 lookup decodes its label as two halves of four bits and ORs the flags whose
@@ -560,76 +574,93 @@ smaller in ASAP7 than a 248-to-1 multiplexer per lookup and a full write
 decoder.
 
 An allocation writes the self pointer, the attributes and the root flag in
-stage 4. A request that names a label still being allocated ahead of it would
-read the parent before the self pointer is written, so stage 0 compares each
-label with the allocations in stages 1 to 3 and takes such a label as its own
-root. A merge right behind the allocations of its two labels therefore runs
-at full rate.
+stage 3. A request that names a label still being allocated ahead of it would
+read the parent before the self pointer is written, so stage 1 compares each
+label with the allocations in stages 2 and 3 and takes such a label as its
+own root. A merge right behind the allocations of its two labels therefore
+runs at full rate.
 
-Path compression is done by a spare lane. When a one-lane operation (a find
-on one lane, a peel find, an update on its own) goes round, its other lane
-carries the original label and reads that label's parent word on the next
-pass. When the walk ends, stage 4 points the original label straight at the
-root. Merges, two-lane finds and a find beside an update leave their chains
-as they are, and a later find compresses them.
+Path compression: every lane carries its original label. When a find, a
+peel find or an update finishes after a go-round, stage 3 points the
+original label of lane a (or of lane b, when lane a did not go round)
+straight at the root. Merges write the loser's parent instead and leave
+their chains to a later find.
 
 The ports keep their list and request and response types. All readies are
 one flop-driven signal, independent of every valid, so the engine must offer
 one kind of request a cycle (alloc, merge, find, update or peel find), or an
-update together with a find on lane 0 alone. The table asserts this.
+update together with a find on lane 0 alone. The table asserts this. The
+request label goes to the register file address and into flops and meets
+no comparator in the cycle it arrives.
 
 ====================  =========================================================
 Port                  Timing
 ====================  =========================================================
 all readies           low only while a go-round or ghost returns to stage 0
-answers               5 cycles after acceptance, plus 5 a go-round, in order,
+answers               4 cycles after acceptance, plus 4 a go-round, in order,
                       with no ready
 merge                 one a cycle when both labels are roots or fresh labels
-find, peel find       one a cycle when each label is a root or points at one
+                      and no read meets a write to another label of its word
+find, peel find       one a cycle when each label is a root or points at one,
+                      with the same condition on words
 update                applied to the label's root, before a find of the same
-                      cycle, one a cycle beside the finds
+                      cycle, one a cycle beside the finds, size added 0 to 3
 active count          number of odd roots off the boundary, updated by the
                       execute stage, in step with the answers
 oversize              set when a root grows past the frontier capacity
 clear                 one cycle with the table idle and no request
 ====================  =========================================================
 
-In the grow phase there are no unions, and the first find of each label
-compresses it, so the finds and absorbs of a step run at one a cycle. In the
-fusion phase a merge whose operand lost the union right before it costs one
-go-round. The capacity is 248 labels in the default build, because the top
-eight label codes are reserved for the untouched mark and the peel marks. An
-allocation past it answers with the full flag and writes nothing.
+Answers come one cycle earlier than in the earlier five-stage table (5
+cycles, and 5 a go-round). A read that meets a write to another label of its
+word costs one go-round. The word condition holds whenever the labels of the
+operations in flight differ from each other's by less than 64 (128 with 9-bit
+labels), so that stretches of the fusion list and of the grow phase run at one
+a cycle. In the grow phase there are no unions, and the first find of each
+label that walks compresses it. In the fusion phase a merge whose operand lost
+the union right before it costs one go-round. The capacity is 248 labels in
+the default build, because the top eight label codes are reserved for the
+untouched mark and the peel marks. An allocation past it answers with the full
+flag and writes nothing.
 
 The unit testbench (``dv/unit/uf_table``) checks every answer and the active
 count against a behavioural union-find. It runs back-to-back merges of roots
-in disjoint words and in shared words, merges right behind allocations, a
-grow phase of finds and absorbs, and merges that pair up all 248 labels at
-capacity, each list checked to be taken one request a cycle with every merge
-answering exactly 5 cycles after acceptance. It also walks chains of three to
-five hops and checks that the second find of a label takes 5 cycles, runs
-updates and finds right behind the merges that move their roots, clears
-between windows, and allocates one past the capacity. The same testbench runs
-with 9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
-harness and its properties are described in *Cluster table proofs*.
+in different words and of neighbouring roots whose survivors merge again at
+once, merges right behind allocations, a grow phase of finds and absorbs, and
+merges that pair up all 248 labels at capacity, each list checked to be taken
+one request a cycle with every merge answering exactly 4 cycles after
+acceptance. It also walks chains of three to five hops and checks that the
+second find of a label takes 4 cycles, runs updates and finds right behind the
+merges that move their roots, runs operations on labels 64 apart that share
+words, clears between windows, and allocates one past the capacity. Random
+windows run on wide and hot label sets and on labels that share words, with
+sizes added 0 to 3. The register file model returns X for a word read in the
+cycle it is written, so a missing go-round shows up as a wrong answer. The
+same testbench runs with 9-bit labels and 496 clusters as
+``dv/unit/uf_table_wide``. The formal harness and its properties are described
+in *Cluster table proofs*.
 
-``make synth UNIT=bsq_uf_table`` reports 6,438 cells for the table against
-its budget of 3,000, so the table still misses its budget, and 558.8 ps of
-setup slack at the slow corner before placement. The worst path runs from the
-stage 4 parents through the union decision into the root flag write.
+Synthesis of the table as the top (``make synth UNIT=bsq_uf_table``), at the
+slow corner before placement with 30 % of the period outside the unit on
+every port, gives these figures:
 
-==============================================================  =======
-Part                                                            Cells
-==============================================================  =======
-root flags: 248 flops, write decode, two lookups, buffers       1,925
-stage, held-word and answer flops of the table                  884
-held-word bypass, snoop and write-back, stage 4, buffers        3,629
-==============================================================  =======
+=====================================  =======  =======  ============
+``make synth UNIT=bsq_uf_table``       Cells    Flops    Slack (ps)
+=====================================  =======  =======  ============
+five-stage table, whole-word writes    6,499    1,132    616.4
+four-stage table, label writes         4,638    745      480.4
+budget                                 3,000    450
+=====================================  =======  =======  ============
 
-By our count of multiplexer bits, most of that logic keeps the held words
-current. Each lane holds a 32-bit parent word through three stages and a
-64-bit attribute word through one, takes the write of every cycle on the way,
-and stage 4 puts one label back into one of them.
+The table misses its cell and flop budgets. The root flags alone take 1,927
+cells (248 flops, the write decode and two lookups of 248 flags), and the
+pipeline holds 54-bit operations in three stages and a go-round register,
+both lanes' parents and attributes, the write and old-write registers and
+the answers, about 500 flops. The worst path runs from the execute stage's
+attribute correction through the union decision into the root flag write.
+Both runs read only the table's own files (``VERILOG_FILES`` set on the make
+command line), because the block's file list does not elaborate as a whole
+in this revision.
 
 Growth engine
 ~~~~~~~~~~~~~
@@ -1037,8 +1068,10 @@ never reaches the edge or lost handshakes. The header goes out with the first
 item of the window, then edge entries two to a beat when the session's edge
 list is on, then ceil(d/2) frame words and the status beat. The frame (17 x 17
 flops), the 144-bit carry and the logical parity are flipped as edges arrive.
-The descriptor of the engine window is read from the controller's register,
-which holds from ``start`` to the retire. The unit itself can send a
+An edge selects its frame bit by the AND of a row line and a column line,
+and its carry bit the same way (18 rows of 8), so no bit has its own
+comparator. The descriptor of the engine window is read from the controller's
+register, which holds from ``start`` to the retire. The unit itself can send a
 lost-path record before the engine's first item, and once the engine header
 is out the lost path waits for that record to retire. In the block both
 descriptor inputs come from the same register, and the controller dispatches
@@ -1046,9 +1079,28 @@ nothing while the engine holds a window, so the two never overlap. A new
 record starts only after the status beat of the previous one has been taken
 and its window has retired. The status late bit is judged when the status beat
 is first offered, while the retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late
-fault use the latency at the TLAST handshake. The retire follows one cycle
-after that handshake with the basis, index, lost and late flags and the
-latency, and the carry bits go to the store with it or before it.
+fault use the latency at the TLAST handshake. Both are taken from the cycle
+counter when they are used, as its value less the window's ready time, so no
+latency is kept in flops. The retire follows one cycle after that handshake
+with the basis, index, lost and late flags and the latency.
+
+The seam carry goes to the window store as three ``carry_word_t`` words
+(basis, index, 64 data bits), one a cycle with ``carry_valid`` in index
+order, in the three cycles after the engine's end item is taken. The edges
+are all in by then, and the record is at least three beats from its end, so
+the words always arrive before the retire. Word k holds carry bits 64k to
+64k + 63 (frame row 8k to 8k + 7), and word 2 holds bits 128 to 143 with zeros
+above them. A lost window, a final window and a lost-path record give no
+words. For example, an engine window of the X basis at d = 5 whose only seam
+edge flips the carry bit of row 3, column 1 sends words 0, 1 and 2 with data
+0x0200_0000 (bit 25), 0 and 0.
+
+====================  ======================================================
+Port                  Use
+====================  ======================================================
+``carry_valid_o``     one carry word this cycle, three a window in a row
+``carry_o``           ``carry_word_t``: basis, index 0 to 2, 64 data bits
+====================  ======================================================
 
 Abandoned windows. The controller's ``abandon`` pulse closes the engine
 window as lost with reason 5, whatever the engine reports at its end, as long
@@ -1070,6 +1122,23 @@ For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
 window of the other basis (layers 1 to 26) is ready at round 26 and its
 erasure slot is needed again at round 43, 17 rounds or 408 cycles later. A
 decode that is still growing then gives a two-beat lost record.
+
+Synthesis of the unit as the top, read with only its own files as for the
+cluster table, at the slow corner before placement, gives these figures:
+
+=======================================  =======  =======  ============
+``make synth UNIT=bsq_frame_acc``        Cells    Flops    Slack (ps)
+=======================================  =======  =======  ============
+144-bit carry port, latency in flops     4,284    704      378.5
+carry words, latency from the counter    4,189    687      386.5
+budget                                   3,300    550
+=======================================  =======  =======  ============
+
+The unit misses its budgets. The frame and carry bits alone are 433 flops,
+each with its flip and clear (about four cells a bit), the output queue holds
+two 65-bit beats and the edge waiting for its pair another 32 bits, and the
+length, edge count and sequence number take 16 flops each. The worst path
+runs from the edge input to the ring-guard fault event.
 
 Registers
 ~~~~~~~~~

@@ -11,18 +11,21 @@ mkdir -p "$out"
 
 # Name, original text, replacement (deliberate test bugs, never in rtl/)
 bugs=(
-  "tie_break|s4_parent_q[LaneA] < s4_parent_q[LaneB]);|s4_parent_q[LaneA] > s4_parent_q[LaneB]);"
+  "tie_break|s3_parent_q[LaneA] < s3_parent_q[LaneB]);|s3_parent_q[LaneA] > s3_parent_q[LaneB]);"
   "parity|parity: attr[LaneA].parity ^ attr[LaneB].parity,|parity: attr[LaneA].parity,"
-  "size_drop|size: attr[LaneA].size + attr[LaneB].size,|size: attr[LaneA].size \| attr[LaneB].size,"
-  "no_parent_snoop|s4_word_q[lane] <= parent_snoop(s3_word_q[lane], s3_op_q.lane[lane].label);|s4_word_q[lane] <= s3_word_q[lane];"
-  "no_attr_snoop|s4_attr_word_q[lane] <= attr_snoop(s3_attr_word[lane], s3_parent_q[lane]);|s4_attr_word_q[lane] <= s3_attr_word[lane];"
-  "no_parent_bypass|s1_bypass_q[lane] <= par_wr_en && par_wr_addr == par_rd_addr[lane];|s1_bypass_q[lane] <= 1'b0;"
-  "no_stale_check|(s4_root_q[lane] && !stale[lane]);|s4_root_q[lane];"
+  "size_drop|size: attr[LaneA].size + attr[LaneB].size,|size: attr[LaneA].size \\| attr[LaneB].size,"
+  "no_parent_forward|if (own_new) s1_parent[lane] = par_wr_value_q;|"
+  "no_parent_met|if (own_old) s1_parent[lane] = par_old_value_q;|"
+  "no_attr_forward|if (own_new) s2_attr[lane] = attr_wr_value_q;|"
+  "no_late_forward|if (attr_wr_live_q && attr_wr_label_q == s3_parent_q[lane]) attr[lane] = attr_wr_value_q;|"
+  "no_parent_collision|s1_dirty[lane] = met && !s1_taken[lane]|s1_dirty[lane] = 1'b0 && met && !s1_taken[lane]"
+  "no_attr_collision|(met && !s2_taken[lane] && s2_op_q.kind != OpAlloc)|1'b0"
+  "no_stale_check|(s3_root_q[lane] && !stale[lane] && !s3_dirty_q[lane]);|(s3_root_q[lane] && !s3_dirty_q[lane]);"
   "no_fresh_check|return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;|return 1'b0;"
-  "ghost_executes|s4_live = s4_valid_q && !s4_ghost_q;|s4_live = s4_valid_q;"
+  "ghost_executes|s3_live = s3_valid_q && !s3_ghost_q;|s3_live = s3_valid_q;"
   "loser_stays_root|flag_write = joined;|flag_write = 1'b0;"
-  "compress_self|par_value = s4_parent_q[!compress_lane];|par_value = s4_op_q.lane[compress_lane].label;"
-  "active_drop|active_q + ClusterSizeW'(active(attr_value))|active_q + ClusterSizeW'(s4_op_q.kind != OpAlloc && active(attr_value))"
+  "compress_self|value: s3_parent_q[compress_lane]|value: s3_op_q.lane[compress_lane].orig"
+  "active_drop|active_q + ClusterSizeW'(active(attr_wr.value))|active_q + ClusterSizeW'(s3_op_q.kind != OpAlloc && active(attr_wr.value))"
 )
 
 survived=0

@@ -5,9 +5,11 @@ reference union-find kept in the harness `bsq_uf_table_props`. The harness
 drives the table's request ports as free inputs, computes every expected
 response when the request is accepted and compares it with the response when
 it comes back. A second module, `bsq_uf_table_shadow`, is bound into the table
-and keeps a copy of the parent and attribute entries, written from the table's
-own write ports, so we can look at the store directly without hierarchical
-references.
+and keeps a copy of the parent and attribute entries, written from the
+execute stage's label writes, so we can look at the store directly without
+hierarchical references. The harness builds the table with `Interleave` off,
+so that labels 4k to 4k + 3 share a word and every read of the proof's four
+labels meets every write.
 
 Run it with `formal/run.sh` from anywhere. The script runs every task of
 `bsq_uf_table.sby` side by side, writes to `build/formal/` and fails unless
@@ -26,15 +28,14 @@ each task reports PASS. The same harness runs in simulation as the unit test
 | Task `cover` | every cover statement reached within 14 steps |
 
 The proof is bounded. Each step costs about three times the previous one.
-On this version of the table the `bmc` task took 26 minutes (about 19 of
-them for the last step) and the `cover` task 80 seconds, run side by side by
-`make formal` on a loaded machine. The covers show a merge of two roots in
-stage 4 (step 7), a joined merge, a find that answers with a root other than
-its label and a drained table after merges, and a go-round in stage 4
-(step 9), so the last few steps check states after a go-round. An earlier
-version of the table also passed the `bmc` task once at 15 steps (depth 15
-in a copy of the `.sby` file), in 30 minutes, which is why the default stays
-at 14.
+On this version of the table (four stages, label writes) the `bmc` task
+passed in 651 seconds (about 6.5 minutes of them for the last step) and the
+`cover` task in 34 seconds, run side by side by `make formal` on a loaded
+machine. The covers show a merge of two roots in stage 3 (step 6), a
+go-round and a joined merge (step 8), a drained table after merges (step 10)
+and a find that answers with a root other than its label (step 11), so the
+last five steps check states after a go-round. The five-stage table before
+it passed the same 14 steps in 26 minutes.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
@@ -51,8 +52,8 @@ An unbounded proof (k-induction or abc pdr) was not attempted.
 | `a_active_count` | shadow | once drained, `active_count_o` equals the roots with odd parity and no boundary |
 | `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
 | `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
-| `a_parent_word_current`, `a_attr_word_current` | shadow | every word the execute stage holds equals the store in each written label, so a whole-word write never puts back a stale label |
-| `a_root_merge_no_round` | shadow | a merge whose two labels are roots, with set root flags that no union of the last two cycles cleared, never goes round, so such merges run at one a cycle |
+| `a_root_current`, `a_attr_current` | shadow | a lane that the execute stage takes as finished names a root of the store, and holds that root's current attributes, so every correction of a read is right |
+| `a_root_merge_no_round` | shadow | a merge whose two labels are roots, with set root flags that the last union did not clear and reads that met no write to another label, never goes round, so such merges run at one a cycle |
 
 Every property is written once as a clocked assertion of a single expression,
 which Yosys takes, and again as an implication (the `s_` names) for
@@ -69,23 +70,25 @@ engine uses a find as a fence.
 * One kind of request is offered a cycle, or an update together with a find
   on lane 0 alone, because the readies do not arbitrate between ports.
 * Requests name labels that have been accepted for allocation.
-* Allocations carry size 1 or 2, as the load rules allocate, and the total
-  size stays below the 13-bit limit.
+* Allocations carry size 1 or 2, updates add 0 to 3, and the total size
+  stays below the 13-bit limit.
 
 ## Known limits
 
 * Yosys reads the RAM wrapper with `SYNTHESIS` defined, so a read of a word
-  written in the same cycle returns the old word rather than X. The two
-  `word_current` properties stand in for the X model, and the simulation
-  runs the X model itself.
+  written in the same cycle returns the old word rather than X. With label
+  writes the old word holds the right values of the other labels, so the
+  proof cannot see a missing go-round after such a read. The simulation runs
+  the X model, and it catches the mutants `no_parent_collision` and
+  `no_attr_collision` below.
 * With four labels every label sits in parent word 0 and attribute word 0,
-  so every write meets every held word, but hazards between different words
-  are not reached in the proof. The simulation with 10 labels reaches them.
-* An operation answers 5 cycles after acceptance and 5 more a go-round, so
+  so every read meets every write, but hazards between different words are
+  not reached in the proof. The simulation with 10 labels reaches them.
+* An operation answers 4 cycles after acceptance and 4 more a go-round, so
   within the bound only the first few operations can go round, and chains of
   more than two hops cannot occur with four labels.
-* The shadow is connected to internal names of the table (write ports,
-  execute stage, held words), so it must follow renames there.
+* The shadow is connected to internal names of the table (writes, execute
+  stage), so it must follow renames there.
 * Yosys defines `SYNTHESIS`, so the table's own assertions (its invariants
   and handshake properties) run in simulation only. The properties above
   are the ones proved.
@@ -104,12 +107,15 @@ and expect a failing check. They never touch `rtl/`.
 | `tie_break` | on equal size the larger root label survives |
 | `parity` | the survivor keeps its own parity |
 | `size_drop` | sizes are ORed instead of added |
-| `no_parent_snoop` | a held parent word misses the write made while it waits in stage 3 |
-| `no_attr_snoop` | a held attribute word misses the write made while it waits in stage 3 |
-| `no_parent_bypass` | a parent read that meets a write to its word takes the register-file output |
-| `no_stale_check` | a root that lost a union in the last two cycles is taken as a root |
+| `no_parent_forward` | a parent read misses the write of its own label made in the cycle after it |
+| `no_parent_met` | a parent read misses the write of its own label that it met |
+| `no_attr_forward` | an attribute read misses the write of its own root made in the cycle after it |
+| `no_late_forward` | stage 3 misses the attribute write made in the cycle before it |
+| `no_parent_collision` | a parent read that met a write to another label of its word is taken as read |
+| `no_attr_collision` | an attribute read that met a write to another label of its word is taken as read |
+| `no_stale_check` | a root that lost the last union is taken as a root |
 | `no_fresh_check` | a label allocated just ahead is read as if its self pointer were written |
-| `ghost_executes` | a ghost executes in stage 4 like a live operation |
+| `ghost_executes` | a ghost executes in stage 3 like a live operation |
 | `loser_stays_root` | a union leaves the loser's root flag set |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
