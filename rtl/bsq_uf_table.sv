@@ -159,7 +159,6 @@ module bsq_uf_table
 
   // Pipeline state
   logic                    s1_valid_q;
-  logic                    s1_ghost_q;
   op_t                     s1_op_q;
   logic                    s2_valid_q;
   logic                    s2_ghost_q;
@@ -174,8 +173,7 @@ module bsq_uf_table
   logic        [Lanes-1:0] s3_root_q;
   logic        [Lanes-1:0] s3_dirty_q;
   attr_t       [Lanes-1:0] s3_attr_q;
-  logic                    recirc_valid_q;
-  op_t                     recirc_q;
+  logic                    round_next_q;
   logic                    flush;
   op_t                     round_op;
   // Writes leave the execute stage in flops (wr) and go to the register files
@@ -208,7 +206,7 @@ module bsq_uf_table
   entry_t                  in_label_a;
   entry_t                  in_label_b;
 
-  assign open = !recirc_valid_q && !s1_ghost_q && !s2_ghost_q && !s3_ghost_q;
+  assign open = !round_next_q && !s2_ghost_q && !s3_ghost_q;
 
   // Lane labels as and-or of the offered requests, which are one-hot, so
   // the parent read address is a short path from the request ports
@@ -279,7 +277,8 @@ module bsq_uf_table
     end
   end
 
-  // Stage 0: a round trip first, then a new request, reads its parent words
+  // Stage 0: a round trip or a ghost first, then a new request, reads its
+  // parent words
   logic                     s0_valid;
   op_t                      s0_op;
   logic         [Lanes-1:0] par_rd_en;
@@ -287,8 +286,8 @@ module bsq_uf_table
   parent_word_t [Lanes-1:0] par_rd_data;
 
   always_comb begin
-    s0_valid = recirc_valid_q || (open && in_valid);
-    s0_op    = recirc_valid_q ? recirc_q : in_op;
+    s0_valid = go_round || (s3_valid_q && s3_ghost_q) || (open && in_valid);
+    s0_op    = go_round ? round_op : s3_ghost_q ? s3_op_q : in_op;
     for (int lane = 0; lane < Lanes; lane++) begin
       par_rd_en[lane]   = s0_valid && s0_op.kind != OpAlloc && s0_op.lane[lane].valid;
       par_rd_addr[lane] = word_of(s0_op.lane[lane].label);
@@ -544,17 +543,33 @@ module bsq_uf_table
     flush = go_round;
   end
 
-  // Pipeline registers. A flush turns every younger operation into a ghost,
-  // which goes round unchanged and issues again behind the flushed one.
+  // Go-round forecast for the operation in stage 2
+  logic             round_next;
+  logic [Lanes-1:0] ok_next;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      ok_next[lane] = !s2_op_q.lane[lane].valid ||
+          ((s2_root[lane] || s2_fresh_q[lane]) && !s2_dirty[lane] &&
+           !(flag_write && !flag_value && loser == s2_parent_q[lane]));
+    end
+    round_next = s2_valid_q && !s2_ghost_q && s2_op_q.kind != OpAlloc && !(&ok_next);
+  end
+
+  // Pipeline registers. An operation that goes round issues again in the same
+  // cycle, and the two behind it turn into ghosts, which issue again
+  // unchanged from stage 3 right after it. The ready is low in the cycle of a
+  // go-round, because it was foreseen a cycle earlier from stage 2, with the
+  // union of that cycle. The forecast may be high for an operation that then
+  // turns into a ghost, which only costs that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q      <= 1'b0;
-      s1_ghost_q      <= 1'b0;
       s2_valid_q      <= 1'b0;
       s2_ghost_q      <= 1'b0;
       s3_valid_q      <= 1'b0;
       s3_ghost_q      <= 1'b0;
-      recirc_valid_q  <= 1'b0;
+      round_next_q    <= 1'b0;
       par_wr_live_q   <= 1'b0;
       par_old_live_q  <= 1'b0;
       attr_wr_live_q  <= 1'b0;
@@ -562,12 +577,11 @@ module bsq_uf_table
       loser_valid_q   <= 1'b0;
     end else begin
       s1_valid_q      <= s0_valid;
-      s1_ghost_q      <= s0_valid && flush;
       s2_valid_q      <= s1_valid_q;
-      s2_ghost_q      <= s1_valid_q && (s1_ghost_q || flush);
+      s2_ghost_q      <= s1_valid_q && flush;
       s3_valid_q      <= s2_valid_q;
       s3_ghost_q      <= s2_valid_q && (s2_ghost_q || flush);
-      recirc_valid_q  <= (s3_valid_q && s3_ghost_q) || go_round;
+      round_next_q    <= round_next;
       par_wr_live_q   <= par_wr.en;
       par_old_live_q  <= par_wr_live_q;
       attr_wr_live_q  <= attr_wr.en;
@@ -587,7 +601,6 @@ module bsq_uf_table
     s3_root_q        <= s2_root | s2_fresh_q;
     s3_dirty_q       <= s2_dirty;
     s3_attr_q        <= s2_attr;
-    recirc_q         <= go_round ? round_op : s3_op_q;
     par_wr_label_q   <= par_wr.label;
     par_wr_value_q   <= par_wr.value;
     par_old_label_q  <= par_wr_label_q;
@@ -761,7 +774,9 @@ module bsq_uf_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_label_q <= Capacity);
   a_clear_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !recirc_valid_q && !in_valid);
+      clear_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !in_valid);
+  a_round_foreseen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_round |-> round_next_q);
 
   // Labels are carried at the build's label width
   initial begin

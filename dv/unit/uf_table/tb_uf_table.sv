@@ -455,7 +455,7 @@ module tb_uf_table;
     if (rst_n) begin
       if (u_dut.go_round) rounds++;
       for (int lane = 0; lane < 2; lane++) begin
-        if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && int'(u_dut.s1_op_q.kind) != 0 &&
+        if (u_dut.s1_valid_q && int'(u_dut.s1_op_q.kind) != 0 &&
             u_dut.s1_op_q.lane[lane].valid) begin
           if (u_dut.s1_taken[lane]) parent_forwards++;
           if (u_dut.s1_dirty[lane]) parent_collisions++;
@@ -469,7 +469,7 @@ module tb_uf_table;
             u_dut.attr_wr_live_q && u_dut.attr_wr_label_q == u_dut.s3_parent_q[lane])
           late_forwards++;
       end
-      if (u_dut.s1_valid_q && !u_dut.s1_ghost_q && |u_dut.s1_fresh) fresh_reads++;
+      if (u_dut.s1_valid_q && |u_dut.s1_fresh) fresh_reads++;
       if (u_dut.s3_live && |u_dut.stale) stale_roots++;
       if (u_dut.done && u_dut.compress) compressions++;
     end
