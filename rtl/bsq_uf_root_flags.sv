@@ -54,32 +54,19 @@ module bsq_uf_root_flags #(
     end
   end
 
-  // A lookup ORs the flags of each row under the low decode, then the rows
-  // under the high decode. Every term is an AND of two, which maps onto
-  // AND-OR cells.
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    low_t              low;
-    high_t             high;
-    logic  [Highs-1:0] row_hit;
+    low_t               low;
+    high_t              high;
+    logic  [Labels-1:0] hit;
 
     assign low  = low_lines(label_i[port][LowW-1:0]);
     assign high = high_lines(label_i[port][LabelW-1:LowW]);
 
-    for (genvar row = 0; row < Highs; row++) begin : g_row
-      low_t row_flags;
-
-      for (genvar column = 0; column < Lows; column++) begin : g_column
-        if (row * Lows + column < Labels) begin : g_flag
-          assign row_flags[column] = flag_q[row*Lows+column];
-        end else begin : g_none
-          assign row_flags[column] = 1'b0;
-        end
-      end
-
-      assign row_hit[row] = |(row_flags & low);
+    for (genvar label = 0; label < Labels; label++) begin : g_hit
+      assign hit[label] = flag_q[label] && high[label/Lows] && low[label%Lows];
     end
 
-    assign root_o[port] = |(row_hit & high);
+    assign root_o[port] = |hit;
   end
 
 `ifndef SYNTHESIS
