@@ -524,12 +524,15 @@ Stage    Work
 An operation is finished in stage 3 when the parent P of each lane is a root
 (its flag is set). The root is P, and its attributes are the ones read. A
 label that is itself a root gives P = label. If P is not a root, the
-operation goes round again with P as the new label (a go-round, 4 cycles).
-The operations behind it in the pipeline are then turned into ghosts. A
-ghost does nothing and goes round unchanged, so it issues again right behind
-the operation that went round, and answers still come back in acceptance
-order. While a go-round or a ghost is on its way back to stage 0, the table
-takes no new request.
+operation goes round again with P as the new label. It issues again in
+stage 0 in the same cycle, so a go-round costs 3 cycles. The two operations
+behind it in stages 1 and 2 are then turned into ghosts. A ghost does nothing
+and issues again unchanged from stage 3, right behind the operation that went
+round, so answers still come back in acceptance order. The table takes no new
+request in the cycle of a go-round or while a ghost is in stage 2 or 3. The
+go-round is foreseen one cycle ahead from the operation in stage 2 (its root
+flags, its corrections and the union executing in that cycle), so the ready
+still comes from a flop.
 
 Writes set one label of a word through the register files' bit mask: the
 data is the value repeated in the four slots, and the mask picks the slot.
@@ -596,8 +599,9 @@ no comparator in the cycle it arrives.
 ====================  =========================================================
 Port                  Timing
 ====================  =========================================================
-all readies           low only while a go-round or ghost returns to stage 0
-answers               4 cycles after acceptance, plus 4 a go-round, in order,
+all readies           low in the cycle of a go-round and while a ghost is in
+                      stage 2 or 3
+answers               4 cycles after acceptance, plus 3 a go-round, in order,
                       with no ready
 merge                 one a cycle when both labels are roots or fresh labels
                       and no read meets a write to another label of its word
@@ -654,7 +658,7 @@ budget                                 3,000    450
 
 The table misses its cell and flop budgets. The root flags alone take 1,927
 cells (248 flops, the write decode and two lookups of 248 flags), and the
-pipeline holds 54-bit operations in three stages and a go-round register,
+pipeline holds 54-bit operations in three stages,
 both lanes' parents and attributes, the write and old-write registers and
 the answers, about 500 flops. The worst path runs from the execute stage's
 attribute correction through the union decision into the root flag write.
@@ -1149,6 +1153,25 @@ released. PREADY is low before that. A write that fails its checks (range,
 read-only, unmapped address, partial strobe) gets PSLVERR and changes
 nothing. Each counter is split into two 16-bit halves with registered
 all-ones flags, so that no 32-bit carry chain is needed, and saturates.
+
+Synthesis of the block as the top, read with only its own files as for the
+cluster table, at the slow corner before placement, gives these figures:
+
+==============================  =======  =======  ============
+``make synth UNIT=bsq_regs``    Cells    Flops    Slack (ps)
+==============================  =======  =======  ============
+register block                  2,482    392      239.8
+budget                          2,300    400
+==============================  =======  =======  ============
+
+The block meets its flop budget and misses its cell budget by 182 cells. The
+nine 32-bit counters take 306 of the flops, and the read multiplexer chooses
+among 13 registers of up to 32 bits in the access cycle. Three variants were
+synthesized the same way and came out larger, so the block is unchanged:
+all-ones flags taken from the counter halves instead of flops (2,555 cells,
+374 flops), PRDATA not forced to zero outside reads (2,527 cells) and plain
+32-bit counters (2,545 cells, 374 flops). The worst path runs from PADDR to
+PRDATA.
 
 Build options
 -------------

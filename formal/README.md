@@ -84,7 +84,7 @@ engine uses a find as a fence.
 * With four labels every label sits in parent word 0 and attribute word 0,
   so every read meets every write, but hazards between different words are
   not reached in the proof. The simulation with 10 labels reaches them.
-* An operation answers 4 cycles after acceptance and 4 more a go-round, so
+* An operation answers 4 cycles after acceptance and 3 more a go-round, so
   within the bound only the first few operations can go round, and chains of
   more than two hops cannot occur with four labels.
 * The shadow is connected to internal names of the table (writes, execute
