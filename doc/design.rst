@@ -652,19 +652,20 @@ every port, gives these figures:
 ``make synth UNIT=bsq_uf_table``       Cells    Flops    Slack (ps)
 =====================================  =======  =======  ============
 five-stage table, whole-word writes    6,499    1,132    616.4
-four-stage table, label writes         4,638    745      480.4
+four-stage table, label writes         4,693    690      466.4
 budget                                 3,000    450
 =====================================  =======  =======  ============
 
-The table misses its cell and flop budgets. The root flags alone take 1,927
+The table misses its cell and flop budgets. The root flags alone take 1,887
 cells (248 flops, the write decode and two lookups of 248 flags), and the
-pipeline holds 54-bit operations in three stages,
-both lanes' parents and attributes, the write and old-write registers and
-the answers, about 500 flops. The worst path runs from the execute stage's
-attribute correction through the union decision into the root flag write.
-Both runs read only the table's own files (``VERILOG_FILES`` set on the make
-command line), because the block's file list does not elaborate as a whole
-in this revision.
+pipeline holds 54-bit operations in three stages, both lanes' parents and
+attributes, the write and old-write registers and the answers, 442 flops. A
+lookup written as row selects under the low decode and then under the high
+decode synthesized to 76 more cells and was not kept. The worst path runs from
+the execute stage's attribute correction through the union decision into the
+root flag write. Both runs read only the table's own files (``VERILOG_FILES``
+set on the make command line), because the block's file list does not
+elaborate as a whole in this revision.
 
 Growth engine
 ~~~~~~~~~~~~~
