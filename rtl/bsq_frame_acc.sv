@@ -90,16 +90,24 @@ module bsq_frame_acc #(
   logic                             held_valid_q;
 
   // Two-entry output queue. Its room is a register, so the sink's ready only
-  // reaches flops.
+  // reaches flops. The head holds a whole beat. The tail holds only frame
+  // words and the status beat, by their index, because their data stay put
+  // until the record ends, so they are built again as they move to the head.
+  // The header and edge beats wait for an empty head instead, which still
+  // takes one edge a cycle.
   logic   [          1:0]           out_valid_q;
-  logic   [          1:0][    64:0] out_q;
-  logic                             out_free;
+  logic   [         64:0]           head_q;
+  logic                             tail_status_q;
+  logic   [          3:0]           tail_index_q;
+  logic                             head_free;
+  logic                             tail_free;
   logic                             out_pop;
   logic                             last_taken;
 
-  assign out_free = !out_valid_q[1];
+  assign head_free = !out_valid_q[0];
+  assign tail_free = !out_valid_q[1];
   assign out_pop = out_valid_q[0] && m_tready_i;
-  assign last_taken = out_pop && out_q[0][64];
+  assign last_taken = out_pop && head_q[64];
 
   // The late bit is set as the status beat enters the head, one cycle before
   // it is first offered, from the latency it will have then.
@@ -161,6 +169,7 @@ module bsq_frame_acc #(
   logic              beat_last;
   logic       [63:0] beat;
   logic       [ 3:0] word_index;
+  logic       [ 3:0] frame_index;
   logic       [ 3:0] last_word;
   logic       [63:0] frame_word;
   logic              retire_fire;
@@ -170,11 +179,14 @@ module bsq_frame_acc #(
   assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
   assign retire_fire = state_q == RecRetire;
 
+  // One frame word a cycle: the tail's when it holds one, else the next
+  assign frame_index = out_valid_q[1] ? tail_index_q : word_index;
+
   always_comb begin
     frame_word = '0;
     if (!rec_empty_q) begin
       for (int k = 0; k <= int'(Dist) / 2; k++) begin
-        if (word_index == 4'(k)) begin
+        if (frame_index == 4'(k)) begin
           frame_word[Dist-1:0] = frame_q[2*k];
           if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
         end
@@ -203,7 +215,8 @@ module bsq_frame_acc #(
 
   always_comb begin
     status_word = '0;
-    status_word[63:48] = beats_q + 1'b1;
+    // Once loaded, the status beat is counted in the length
+    status_word[63:48] = state_q == RecDone ? beats_q : beats_q + 1'b1;
     status_word[47:32] = rec_lost_q ? '0 : edges_q;
     status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
     status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
@@ -227,7 +240,7 @@ module bsq_frame_acc #(
     unique case (state_q)
       RecIdle: begin
         if (engine_head) begin
-          if (out_free) begin
+          if (head_free) begin
             first_item   = 1'b1;
             edge_ready_o = 1'b1;
             edge_take    = !edge_i.done && !abandoned_q;
@@ -239,7 +252,7 @@ module bsq_frame_acc #(
             else if (edge_i.done) state_d = RecFrame;
             else state_d = RecEdges;
           end
-        end else if (lost_valid_i && out_free) begin
+        end else if (lost_valid_i && head_free) begin
           lost_start = 1'b1;
           beat_load  = 1'b1;
           beat       = header_word;
@@ -251,8 +264,8 @@ module bsq_frame_acc #(
         if (abandoned_q) begin
           state_d = RecDrain;
         end else if (edge_i.done) begin
-          edge_ready_o = out_free;
-          if (edge_valid_i && out_free) begin
+          edge_ready_o = held_valid_q ? head_free : tail_free;
+          if (edge_valid_i && edge_ready_o) begin
             done_take = 1'b1;
             if (first_lost) begin
               state_d = RecStatus;
@@ -268,7 +281,7 @@ module bsq_frame_acc #(
             end
           end
         end else begin
-          edge_ready_o = !list_en || !held_valid_q || out_free;
+          edge_ready_o = !list_en || !held_valid_q || head_free;
           if (edge_valid_i && edge_ready_o) begin
             edge_take = 1'b1;
             if (list_en && held_valid_q) begin
@@ -280,7 +293,7 @@ module bsq_frame_acc #(
       end
 
       RecFrame: begin
-        if (out_free) begin
+        if (tail_free) begin
           beat_load = 1'b1;
           beat      = frame_word;
           if (word_q == last_word) state_d = RecStatus;
@@ -288,7 +301,7 @@ module bsq_frame_acc #(
       end
 
       RecStatus: begin
-        if (out_free) begin
+        if (tail_free) begin
           beat_load = 1'b1;
           beat_last = 1'b1;
           beat      = status_word;
@@ -414,9 +427,15 @@ module bsq_frame_acc #(
 
   always_ff @(posedge clk_i) begin
     if (edge_take && list_en && !held_valid_q) held_q <= entry;
-    if (out_pop) out_q[0] <= offered(out_valid_q[1] ? out_q[1] : {beat_last, beat}, late_now);
-    else if (beat_load && !out_valid_q[0]) out_q[0] <= offered({beat_last, beat}, late_now);
-    if (beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0])) out_q[1] <= {beat_last, beat};
+    if (out_pop && out_valid_q[1]) begin
+      head_q <= offered({tail_status_q, tail_status_q ? status_word : frame_word}, late_now);
+    end else if (beat_load && (out_pop || !out_valid_q[0])) begin
+      head_q <= offered({beat_last, beat}, late_now);
+    end
+    if (beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0])) begin
+      tail_status_q <= beat_last;
+      tail_index_q  <= word_index;
+    end
   end
 
   // Frame, logical parity and carry. An edge selects its bit by the AND of
@@ -499,8 +518,8 @@ module bsq_frame_acc #(
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
   assign m_tvalid_o = out_valid_q[0] && rst_ni;
-  assign m_tdata_o = out_q[0][63:0];
-  assign m_tlast_o = out_q[0][64];
+  assign m_tdata_o = head_q[63:0];
+  assign m_tlast_o = head_q[64];
 
   assign lost_ready_o = retire_fire && src_lost_q;
 
@@ -553,6 +572,10 @@ module bsq_frame_acc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != RecDone || out_valid_q[0]);
   a_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid_q[1] || out_valid_q[0]);
+  a_tail_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0]) |->
+      state_q == RecFrame || state_q == RecStatus || (state_q == RecEdges && !held_valid_q));
   a_held_in_edges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_valid_q || state_q == RecEdges);
   a_desc_held :
