@@ -174,6 +174,7 @@ module bsq_uf_table
   logic        [Lanes-1:0] s3_dirty_q;
   attr_t       [Lanes-1:0] s3_attr_q;
   logic                    round_next_q;
+  logic                    go_round;
   logic                    flush;
   op_t                     round_op;
   // Writes leave the execute stage in flops (wr) and go to the register files
@@ -436,7 +437,6 @@ module bsq_uf_table
   attr_t                     merged;
   attr_t                     updated;
   attr_t                     find_attr;
-  logic                      go_round;
   logic                      done;
   logic                      joined;
   logic                      compress;
