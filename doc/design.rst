@@ -1071,7 +1071,14 @@ The frame accumulator builds each record beat by beat into a two-entry output
 queue. Its room is a register, so ``m_axis_tready`` only pops the queue and
 never reaches the edge or lost handshakes. The header goes out with the first
 item of the window, then edge entries two to a beat when the session's edge
-list is on, then ceil(d/2) frame words and the status beat. The frame (17 x 17
+list is on, then ceil(d/2) frame words and the status beat. The head of the
+queue holds a whole beat, and the tail holds only a frame word or the status
+beat, by its index, because their data do not change until the record ends.
+Such a beat is built again when it moves to the head. The header and the edge
+beats wait for an empty head instead. One edge beat every other cycle is
+still one edge a cycle, and the frame words and the status go out one a cycle
+(for example, 9 frame words and the status in 10 cycles at d = 17 when the
+sink is always ready). The frame (17 x 17
 flops), the 144-bit carry and the logical parity are flipped as edges arrive.
 An edge selects its frame bit by the AND of a row line and a column line,
 and its carry bit the same way (18 rows of 8), so no bit has its own
@@ -1131,18 +1138,19 @@ decode that is still growing then gives a two-beat lost record.
 Synthesis of the unit as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
-=======================================  =======  =======  ============
+=========================================  =======  =======  ============
 ``make synth UNIT=bsq_frame_acc``        Cells    Flops    Slack (ps)
 =======================================  =======  =======  ============
 144-bit carry port, latency in flops     4,284    704      378.5
 carry words, latency from the counter    4,189    687      386.5
+tail of the queue by index               4,004    627      324.3
 budget                                   3,300    550
 =======================================  =======  =======  ============
 
 The unit misses its budgets. The frame and carry bits alone are 433 flops,
-each with its flip and clear (about four cells a bit), the output queue holds
-two 65-bit beats and the edge waiting for its pair another 32 bits, and the
-length, edge count and sequence number take 16 flops each. The worst path
+each with its flip and clear (about four cells a bit), the head of the queue
+holds a 65-bit beat and the edge waiting for its pair another 32 bits, and
+the length, edge count and sequence number take 16 flops each. The worst path
 runs from the edge input to the ring-guard fault event.
 
 Registers
