@@ -29,8 +29,8 @@ each task reports PASS. The same harness runs in simulation as the unit test
 
 The proof is bounded. Each step costs about three times the previous one.
 On this version of the table (four stages, label writes) the `bmc` task
-passed in 651 seconds (about 6.5 minutes of them for the last step) and the
-`cover` task in 34 seconds, run side by side by `make formal` on a loaded
+passed in 599 seconds (about 7 minutes of them for the last step) and the
+`cover` task in 27 seconds, run side by side by `make formal` on a loaded
 machine. The covers show a merge of two roots in stage 3 (step 6), a
 go-round and a joined merge (step 8), a drained table after merges (step 10)
 and a find that answers with a root other than its label (step 11), so the
@@ -120,11 +120,10 @@ and expect a failing check. They never touch `rtl/`.
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
-`formal/mutants.sh sim` catches every one of them. `parity` and `size_drop`
-are caught first by the table's own assertions, `no_parent_bypass`,
+`formal/mutants.sh sim` catches every one of them on this version of the
+table. `parity` and `size_drop` are caught first by the table's own
+assertions, `no_parent_forward`, `no_parent_met`, `no_parent_collision`,
 `no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good. On an earlier version of the
-table `formal/mutants.sh formal 12` caught all but `compress_self`, which
-needs a chain of two hops (four allocations, three merges and a find that
-goes round) and so lies beyond 12 steps. The formal mode has not been run
-on this version.
+wrong parent sends the walk round for good, and the attribute and root bugs by
+`a_attr_current` and `a_root_current`. The formal mode has not been run on
+this version.
