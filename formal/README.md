@@ -124,6 +124,7 @@ and expect a failing check. They never touch `rtl/`.
 table. `parity` and `size_drop` are caught first by the table's own
 assertions, `no_parent_forward`, `no_parent_met`, `no_parent_collision`,
 `no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good, and the attribute and root bugs by
-`a_attr_current` and `a_root_current`. The formal mode has not been run on
-this version.
+wrong parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
+`ghost_executes` by the table's `a_ghost_quiet`, `active_drop` by
+`a_active_count`, and the other attribute and root bugs by `a_attr_current`
+and `a_root_current`. The formal mode has not been run on this version.
