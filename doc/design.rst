@@ -594,7 +594,12 @@ one flop-driven signal, independent of every valid, so the engine must offer
 one kind of request a cycle (alloc, merge, find, update or peel find), or an
 update together with a find on lane 0 alone. The table asserts this. The
 request label goes to the register file address and into flops and meets
-no comparator in the cycle it arrives.
+no comparator in the cycle it arrives. In the unit's synthesis (below) the
+worst path from a request label now ends at a parent read address with
+949.2 ps of slack, where the five-stage table had 824.7 ps into its
+first-stage bypass compare and 809.9 ps into its allocation compare, and the
+worst path from a request valid ends at the label counter with 813.6 ps
+(764.3 ps before).
 
 ====================  =========================================================
 Port                  Timing
