@@ -340,7 +340,7 @@ module bsq_frame_acc #(
   assign abandon_cut  = abandon_live && (eng_head_q || first_item);
   assign abandoned_o  = abandoned_q;
 
-
+  // Record control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= RecIdle;
