@@ -1,11 +1,10 @@
-// Frame accumulator and record source.
-// Committed edges of the engine's window flip the frame, the logical parity and
-// the carry bits, and go out two to a beat in a record built into a two-entry
-// output queue, the header leaving with the first item. The lost path sends
-// window-lost records and empty final windows between engine records. A window
-// abandoned by the ring guard goes out lost, or is cut short with a lost status
-// once its header has left, and its remaining items are dropped. The controller holds the engine window's descriptor from
-// start to retire, so it is not copied here.
+// Frame accumulator and record source. Committed edges of the engine's window
+// flip the frame, the logical parity and the seam carry, and go out two to a
+// beat in a record built into a two-entry output queue, with the carry sent to
+// the store as three words after the end item. The lost path sends window-lost
+// records and empty final windows between engine records, and a window that
+// the ring guard abandons goes out lost, or is cut short once its header has
+// left.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
