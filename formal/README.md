@@ -35,7 +35,9 @@ machine. The covers show a merge of two roots in stage 3 (step 6), a
 go-round and a joined merge (step 8), a drained table after merges (step 10)
 and a find that answers with a root other than its label (step 11), so the
 last five steps check states after a go-round. The five-stage table before
-it passed the same 14 steps in 26 minutes.
+it passed the same 14 steps in 26 minutes. This version also passed the `bmc`
+task at 15 steps (depth 15 in a copy of the `.sby` file) in 27 minutes, and the
+default stays at 14 to keep `make formal` near ten minutes.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
