@@ -1,0 +1,219 @@
+// Fusion phase of the growth engine, one fusion-list entry a cycle. Each
+// entry reads the label of the vertex it reached: a pair code claims the
+// pair for the entry's cluster, a label is united with it, and a boundary
+// entry sets the boundary flag. A claim written in the cycle before is
+// forwarded by vertex, and an entry whose table port is busy is squashed and
+// read again.
+module bsq_growth_fuse
+  import bsq_pkg::*;
+  import bsq_growth_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type merge_req_t = uf_merge_req_t,
+    parameter type update_t = uf_update_t,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
+    parameter type wr_t = vp_wr_t,
+    localparam int unsigned LabelW = int'(Cfg.label_w),
+    localparam int unsigned EntryW = LabelW + IdxW,
+    localparam int unsigned CountW = 11
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               run_i,
+    input  logic                               basis_i,
+    input  logic       [      WinLenW-1:0]     commit_layers_i,
+    input  logic       [       CountW-1:0]     frontier_count_i,
+    // Fusion-list entries
+    input  logic                               entry_valid_i,
+    output logic                               entry_ready_o,
+    input  logic       [       EntryW-1:0]     entry_i,
+    output logic                               eval_o,
+    output logic                               rewind_o,
+    // Cluster table
+    output logic                               merge_valid_o,
+    input  logic                               merge_ready_i,
+    output merge_req_t                         merge_o,
+    output logic                               update_valid_o,
+    input  logic                               update_ready_i,
+    output update_t                            update_o,
+    // Plane
+    output logic                               nbr_valid_o,
+    output nbr_req_t                           nbr_req_o,
+    input  logic                               nbr_valid_i,
+    input  nbr_rsp_t                           nbr_rsp_i,
+    output logic                               wr_valid_o,
+    output wr_t                                wr_o,
+    // Claimed pairs go on the next step's list
+    output logic       [              1:0]     push_valid_o,
+    output logic       [              1:0][EntryW-1:0] push_entry_o,
+    output logic                               lost_o,
+    output logic                               busy_o
+);
+
+  localparam int unsigned FrontierCap = int'(Cfg.frontier_depth);
+  localparam int unsigned Stages = VpNbrLatency + 1;
+  localparam label_t PairLow = label_mark(Cfg, 0);
+  localparam label_t PairHigh = label_mark(Cfg, 5);
+
+  typedef logic [LabelW-1:0] short_label_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   boundary;
+    label_t root;
+  } stage_t;
+
+  // Stage 0 issues the read, the last stage meets the response
+  stage_t [Stages-1:0] stage_q;
+  logic   [Stages-1:0] valid_q;
+  logic   [Stages-1:0] boundary_q;
+  label_t [Stages-1:0] root_q;
+  vtx_t                read_vtx_q;
+  logic                hold_q;
+  logic                epoch_q;
+  logic                squash;
+  logic                take;
+  idx_t                entry_idx;
+
+  assign entry_idx     = entry_i[IdxW-1:0];
+  assign take          = run_i && entry_valid_i && !hold_q && !squash;
+  assign entry_ready_o = take;
+
+  always_comb begin
+    for (int k = 0; k < Stages; k++) stage_q[k] = '{valid: valid_q[k], boundary: boundary_q[k], root: root_q[k]};
+  end
+
+  assign nbr_valid_o   = stage_q[0].valid && !stage_q[0].boundary;
+  always_comb begin
+    nbr_req_o     = '0;
+    nbr_req_o.vtx = read_vtx_q;
+    nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
+  end
+
+  // Decide
+  stage_t e;
+  logic   e_read;
+  idx_t   e_idx;
+  logic   e_rho;
+  label_t e_label;
+  logic   e_pair;
+  slot_e  e_slot;
+  idx_t   e_partner;
+  logic   e_merge;
+  logic   e_update;
+  logic   e_ready;
+  logic   e_go;
+
+  // Write stage of the claim before
+  logic   w_valid_q;
+  vtx_t   w_vtx_q;
+  idx_t   w_idx_q;
+  idx_t   w_partner_q;
+  slot_e  w_slot_q;
+  label_t w_root_q;
+
+  always_comb begin
+    e        = stage_q[Stages-1];
+    e_read   = e.valid && !e.boundary;
+    e_idx    = vtx_to_idx(nbr_rsp_i.vtx);
+    e_rho    = idx_rho(e_idx, basis_i);
+    e_label  = nbr_rsp_i.center.label;
+    if (w_valid_q && (e_idx == w_idx_q || e_idx == w_partner_q)) e_label = w_root_q;
+    e_pair    = e_label >= PairLow && e_label <= PairHigh;
+    e_slot    = slot_e'(3'(e_label - PairLow));
+    e_partner = nbr_idx(e_idx, int'(e_slot), e_rho);
+    e_update  = e.valid && (e.boundary || e_pair);
+    e_merge   = e_read && !e_pair && e_label != e.root;
+    e_ready   = e_update ? update_ready_i : e_merge ? merge_ready_i : 1'b1;
+    e_go      = e.valid && e_ready;
+    squash    = e.valid && !e_ready;
+  end
+
+  assign eval_o   = e_go;
+  assign rewind_o = squash;
+
+  always_comb begin
+    merge_valid_o = e_merge && merge_ready_i;
+    merge_o = '0;
+    merge_o.label_a = e.root;
+    merge_o.label_b = e_label;
+
+    update_valid_o = e_update && update_ready_i;
+    update_o = '0;
+    update_o.label = e.root;
+    update_o.set_boundary = e.boundary;
+    if (!e.boundary) begin
+      automatic int unsigned partner_layer;
+      partner_layer = int'(nbr_rsp_i.vtx.t) +
+          ((e_slot == SlotBelow) ? -1 : (e_slot == SlotAbove) ? 1 : 0);
+      update_o.add_size = 2'd2;
+      update_o.set_commit = int'(nbr_rsp_i.vtx.t) < int'(commit_layers_i) ||
+          partner_layer < int'(commit_layers_i);
+    end
+  end
+
+  // Claim write and pushes, the earlier vertex first
+  logic partner_first;
+  assign partner_first = w_slot_q == SlotUpLeft || w_slot_q == SlotUpRight || w_slot_q == SlotBelow;
+
+  always_comb begin
+    wr_valid_o = w_valid_q;
+    wr_o = '0;
+    wr_o.vtx = w_vtx_q;
+    wr_o.center_en.label = 1'b1;
+    wr_o.slot_label_en[w_slot_q] = 1'b1;
+    wr_o.value.label = w_root_q;
+
+    push_valid_o = {2{w_valid_q}};
+    push_entry_o[0] = {short_label_t'(w_root_q), partner_first ? w_partner_q : w_idx_q};
+    push_entry_o[1] = {short_label_t'(w_root_q), partner_first ? w_idx_q : w_partner_q};
+  end
+
+  assign lost_o = w_valid_q && int'(frontier_count_i) + 2 > FrontierCap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      hold_q    <= 1'b0;
+      epoch_q   <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], take};
+      if (squash) begin
+        valid_q <= '0;
+        epoch_q <= !epoch_q;
+        hold_q  <= 1'b1;
+      end else if (hold_q && merge_ready_i && update_ready_i) begin
+        hold_q <= 1'b0;
+      end
+      w_valid_q <= e_go && e_update && !e.boundary;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    boundary_q <= {boundary_q[Stages-2:0], entry_idx == BoundaryIdx};
+    root_q     <= {root_q[Stages-2:0], label_t'(entry_i[EntryW-1:IdxW])};
+    read_vtx_q <= idx_to_vtx(entry_idx);
+    w_vtx_q     <= nbr_rsp_i.vtx;
+    w_idx_q     <= e_idx;
+    w_partner_q <= e_partner;
+    w_slot_q    <= e_slot;
+    w_root_q    <= e.root;
+  end
+
+  always_comb begin
+    busy_o = w_valid_q || hold_q;
+    for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_response_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_read |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q);
+  a_one_table_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_valid_o && update_valid_o));
+`endif
+
+endmodule

@@ -1,0 +1,484 @@
+// Grow phase of the growth engine, one frontier entry a cycle. An entry's
+// find is issued two cycles before its neighborhood read, so the root and
+// the fields arrive together at evaluate. Evaluate forwards the previous
+// entry's write, which the plane has not yet seen, by the offset between the
+// two centers, so every entry sees the plane as if taken one at a time. An
+// entry that cannot finish in its cycle (root late after a go-round, erased
+// edges to look up, a busy write stage) is squashed with everything behind
+// it and read again from the list.
+module bsq_growth_grow
+  import bsq_pkg::*;
+  import bsq_growth_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type find_req_t = uf_find_req_t,
+    parameter type find_rsp_t = uf_find_rsp_t,
+    parameter type update_t = uf_update_t,
+    parameter type ers_query_t = bsq_pkg::ers_query_t,
+    parameter type ers_answer_t = bsq_pkg::ers_answer_t,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
+    parameter type wr_t = vp_wr_t,
+    localparam int unsigned LabelW = int'(Cfg.label_w),
+    localparam int unsigned EntryW = LabelW + IdxW,
+    localparam int unsigned CountW = 11
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 run_i,
+    input  logic                                 start_i,
+    input  logic        [        CountW-1:0]     step_count_i,
+    input  logic                                 basis_i,
+    input  logic        [       WeightW-1:0]     weight_space_i,
+    input  logic        [       WeightW-1:0]     weight_time_i,
+    input  logic        [       WinLenW-1:0]     commit_layers_i,
+    input  logic        [        RoundW-1:0]     first_round_i,
+    // Frontier entries
+    input  logic                                 entry_valid_i,
+    output logic                                 entry_ready_o,
+    input  logic        [        EntryW-1:0]     entry_i,
+    output logic                                 eval_o,
+    output logic                                 rewind_o,
+    // Cluster table: finds on lane 0 and updates
+    output logic                                 find_valid_o,
+    input  logic                                 find_ready_i,
+    output find_req_t                            find_o,
+    input  logic                                 find_rsp_valid_i,
+    input  find_rsp_t                            find_rsp_i,
+    output logic                                 update_valid_o,
+    input  logic                                 update_ready_i,
+    output update_t                              update_o,
+    // Plane
+    output logic                                 nbr_valid_o,
+    output nbr_req_t                             nbr_req_o,
+    input  logic                                 nbr_valid_i,
+    input  nbr_rsp_t                             nbr_rsp_i,
+    output logic                                 wr_valid_o,
+    output wr_t                                  wr_o,
+    // Frontier pushes and fusion appends
+    output logic        [               6:0]     push_valid_o,
+    output logic        [               6:0][EntryW-1:0] push_entry_o,
+    output logic        [               5:0]     app_valid_o,
+    output logic        [               5:0][EntryW-1:0] app_entry_o,
+    input  logic        [               3:0]     app_room_i,
+    output logic        [        CountW-1:0]     fusion_count_o,
+    // Erasure point queries
+    output logic                                 ers_q_valid_o,
+    output ers_query_t                           ers_q_o,
+    input  ers_answer_t                          ers_a_i,
+    output logic                                 lost_o,
+    output logic                                 busy_o
+);
+
+  localparam int unsigned ErsLatency = 2;
+  localparam int unsigned FrontierCap = int'(Cfg.frontier_depth);
+  localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
+  localparam int unsigned OutstandW = 4;
+  localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
+  localparam label_t PairLow = label_mark(Cfg, 0);
+  localparam label_t PairHigh = label_mark(Cfg, 5);
+
+  typedef logic [LabelW-1:0] short_label_t;
+
+  // Offset in index space from a center to a slot's vertex
+  function automatic idx_t slot_offset(int unsigned slot, logic rho);
+    return nbr_idx(idx_t'(0), slot, rho);
+  endfunction
+
+  function automatic logic [EntryW-1:0] make_entry(label_t label, idx_t idx);
+    return {short_label_t'(label), idx};
+  endfunction
+
+  // Fetch stages: find at F0, neighborhood read at F2
+  logic                        squash;
+  logic                        hold_q;
+  logic                        epoch_q;
+  logic                        f0_take;
+  logic [1:2]                  f_valid_q;
+  vtx_t [1:2]                  f_vtx_q;
+  logic [OutstandW-1:0]        outstanding_q;
+  logic [OutstandW-1:0]        drop_q;
+  logic [2:0]                  inflight_q;
+  logic                        answer_grow;
+  logic                        answer_use;
+
+  assign f0_take       = run_i && entry_valid_i && !hold_q && !squash && find_ready_i &&
+      outstanding_q != '1;
+  assign entry_ready_o = f0_take;
+  assign find_valid_o  = f0_take;
+  always_comb begin
+    find_o       = '0;
+    find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
+    find_o.tag   = '0;
+  end
+
+  assign nbr_valid_o = f_valid_q[2];
+  always_comb begin
+    nbr_req_o     = '0;
+    nbr_req_o.vtx = f_vtx_q[2];
+    nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
+  end
+
+  // Engine sync finds carry a nonzero tag and are never ours
+  assign answer_grow = find_rsp_valid_i && find_rsp_i.tag == '0;
+  assign answer_use  = answer_grow && drop_q == '0;
+
+  // Erasure state
+  logic [3:0] ers_left_q;
+  logic [3:0] ers_mask_q;
+  logic ers_known_q;
+  vtx_t ers_vtx_q;
+  logic [ErsLatency-1:0] ers_wait_q;
+  logic [ErsLatency-1:0][1:0] ers_slot_q;
+  logic [1:0] ers_pick;
+  logic [YW-1:0] ers_j;
+
+  // Evaluate
+  logic e_valid;
+  logic e_late;
+  vtx_t e_vtx;
+  idx_t e_idx;
+  logic e_rho;
+  label_t e_root;
+  logic e_active;
+  logic e_bnd_root;
+  logic [GrowW-1:0] g_before;
+  logic [GrowW-1:0] g_new;
+  logic [5:0] nbr_vertex;
+  logic [5:0] nbr_bnd;
+  logic [GrowW-1:0] nbr_g[6];
+  label_t nbr_label[6];
+  logic [3:0] ers_need;
+  logic ers_match;
+  logic [3:0] ers_edge;
+  logic [5:0] acted;
+  logic [5:0] absorb;
+  logic [5:0] append;
+  logic all_complete;
+  logic e_advance;
+  logic e_squash;
+  logic e_query;
+
+  // Write stage
+  logic w_valid_q;
+  logic w_first_q;
+  vtx_t w_vtx_q;
+  idx_t w_idx_q;
+  logic w_rho_q;
+  label_t w_root_q;
+  logic [GrowW-1:0] w_g_q;
+  logic w_grew_q;
+  logic w_self_q;
+  logic [5:0] w_abs_q;
+  logic [5:0] w_app_q;
+  logic [5:0] w_app_bnd_q;
+  logic [2:0] w_upd_q;
+  logic w_commit_q;
+  logic w_done;
+  logic [5:0] app_take;
+  logic upd_take;
+
+  // Forwarding matches against the entry in its first write cycle
+  logic [5:0] fwd_center;
+  logic [5:0] fwd_label;
+  idx_t delta;
+
+  always_comb begin
+    e_vtx = nbr_rsp_i.vtx;
+    e_idx = vtx_to_idx(e_vtx);
+    e_rho = idx_rho(e_idx, basis_i);
+    delta = w_idx_q - e_idx;
+    fwd_center = '0;
+    fwd_label = '0;
+    for (int s = 0; s < 6; s++) begin
+      for (int rc = 0; rc < 2; rc++) begin
+        if (e_rho == rc[0] && delta == slot_offset(s, rc[0])) fwd_center[s] = 1'b1;
+        for (int rw = 0; rw < 2; rw++) begin
+          for (int sw = 0; sw < 6; sw++) begin
+            if (e_rho == rc[0] && w_rho_q == rw[0] && w_abs_q[sw] &&
+                delta == slot_offset(s, rc[0]) - slot_offset(sw, rw[0]))
+              fwd_label[s] = 1'b1;
+          end
+        end
+      end
+    end
+    if (!(w_valid_q && w_first_q)) begin
+      fwd_center = '0;
+      fwd_label  = '0;
+    end
+    if (!w_grew_q) fwd_center = '0;
+  end
+
+  always_comb begin
+    e_valid    = run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
+    e_late     = !answer_use;
+    e_root     = find_rsp_i.root;
+    e_bnd_root = find_rsp_i.attr.boundary;
+    e_active   = find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+    g_before   = nbr_rsp_i.center.grow;
+    g_new      = (g_before == '1) ? g_before : g_before + GrowW'(1);
+
+    for (int s = 0; s < 6; s++) begin
+      nbr_vertex[s] = nbr_rsp_i.slot[s].kind == SlotVertex;
+      nbr_bnd[s]    = nbr_rsp_i.slot[s].kind == SlotBoundary;
+      nbr_g[s]      = fwd_center[s] ? w_g_q : nbr_rsp_i.slot[s].field.grow;
+      nbr_label[s]  = fwd_label[s] ? w_root_q : nbr_rsp_i.slot[s].field.label;
+    end
+
+    // Space edges between two erased-flag vertices, or from an erased-flag
+    // vertex to the boundary, need the erasure ring
+    for (int s = 0; s < 4; s++) begin
+      ers_need[s] = nbr_rsp_i.center.erased &&
+          (nbr_bnd[s] || (nbr_vertex[s] && nbr_rsp_i.slot[s].field.erased));
+    end
+    ers_match = ers_known_q && ers_vtx_q == e_vtx;
+    ers_edge  = ers_match ? ers_mask_q & ers_need : '0;
+
+    acted = '0;
+    absorb = '0;
+    append = '0;
+    all_complete = 1'b1;
+    for (int s = 0; s < 6; s++) begin
+      automatic logic [2:0] weight;
+      automatic logic [2:0] other;
+      automatic logic now;
+      automatic logic done_before;
+      weight = (s < 4) ? (ers_edge[s%4] ? 3'd0 : 3'(weight_space_i)) : 3'(weight_time_i);
+      other = nbr_vertex[s] ? 3'(nbr_g[s]) : 3'd0;
+      now = 3'(g_new) + other >= weight;
+      done_before = g_before != '0 && 3'(g_before) + other >= weight;
+      if (nbr_vertex[s] || nbr_bnd[s]) begin
+        if (!now) all_complete = 1'b0;
+        acted[s] = now && !done_before;
+      end
+      if (acted[s]) begin
+        if (nbr_bnd[s]) append[s] = 1'b1;
+        else if (nbr_label[s] == Untouched) absorb[s] = 1'b1;
+        else if (nbr_label[s] != e_root) append[s] = 1'b1;
+      end
+    end
+
+    e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match;
+    e_squash  = e_valid && (e_late || e_query || !w_done);
+    e_advance = e_valid && !e_squash;
+  end
+
+  assign squash   = e_squash;
+  assign rewind_o = e_squash;
+  assign eval_o   = e_advance;
+
+  // Erasure queries of one entry, answered ErsLatency cycles later
+
+  always_comb begin
+    ers_pick = '0;
+    for (int s = 3; s >= 0; s--) if (ers_left_q[s]) ers_pick = 2'(s);
+    ers_j = YW'({ers_vtx_q.x, 1'b0}) + YW'(2) - YW'(ers_vtx_q.y[0] ^ basis_i);
+    ers_q_valid_o = ers_left_q != '0;
+    ers_q_o = '0;
+    ers_q_o.round = first_round_i + RoundW'(ers_vtx_q.t);
+    ers_q_o.basis = basis_i;
+    ers_q_o.row = ers_pick[1] ? ers_vtx_q.y : ers_vtx_q.y - YW'(1);
+    ers_q_o.col = ers_pick[0] ? ers_j : ers_j - YW'(1);
+  end
+
+  // Write stage: plane write and pushes in the first cycle, then updates
+  // and appends as the table and the fusion list take them
+  logic [2:0] push_count;
+  logic [2:0] app_count;
+  logic [3:0] app_before[6];
+  logic [CountW-1:0] left_q;
+  logic [CountW-1:0] next_q;
+  logic [CountW-1:0] fusion_q;
+  logic w_lost;
+
+  always_comb begin
+    automatic logic [3:0] seen = '0;
+    for (int s = 0; s < 6; s++) begin
+      app_before[s] = seen;
+      seen = seen + 4'(w_app_q[s]);
+    end
+    app_take = '0;
+    for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
+    upd_take = w_upd_q != '0 && update_ready_i;
+    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 &&
+                            (w_upd_q == '0 || (upd_take && w_upd_q <= 3'd3)));
+  end
+
+  always_comb begin
+    wr_valid_o = w_valid_q && w_first_q && (w_grew_q || w_abs_q != '0);
+    wr_o = '0;
+    wr_o.vtx = w_vtx_q;
+    wr_o.center_en.grow = w_grew_q;
+    wr_o.slot_label_en = w_abs_q;
+    wr_o.value.label = w_root_q;
+    wr_o.value.grow = w_g_q;
+
+    push_valid_o = '0;
+    push_entry_o = '0;
+    push_count = '0;
+    if (w_valid_q && w_first_q) begin
+      push_valid_o[6] = w_self_q;
+      push_entry_o[6] = make_entry(w_root_q, w_idx_q);
+      for (int s = 0; s < 6; s++) begin
+        push_valid_o[s] = w_abs_q[s];
+        push_entry_o[s] = make_entry(w_root_q, nbr_idx(w_idx_q, s, w_rho_q));
+      end
+      push_count = 3'(w_self_q) + 3'($countones(w_abs_q));
+    end
+
+    app_valid_o = '0;
+    app_entry_o = '0;
+    app_count = '0;
+    if (w_valid_q) begin
+      for (int s = 0; s < 6; s++) begin
+        app_valid_o[s] = app_take[s];
+        app_entry_o[s] = make_entry(w_root_q, w_app_bnd_q[s] ? BoundaryIdx :
+                                    nbr_idx(w_idx_q, s, w_rho_q));
+      end
+      app_count = 3'($countones(w_app_q));
+    end
+
+    update_valid_o = w_valid_q && w_upd_q != '0;
+    update_o = '0;
+    update_o.label = w_root_q;
+    update_o.add_size = (w_upd_q > 3'd3) ? 2'd3 : 2'(w_upd_q);
+    update_o.set_commit = w_commit_q;
+
+    // Lost when a push or an append finds its list full, counted as the
+    // entries are taken one at a time
+    w_lost = w_valid_q && w_first_q &&
+        (int'(left_q) + int'(next_q) + int'(push_count) > FrontierCap ||
+         int'(fusion_q) + int'(app_count) > FusionCap);
+  end
+
+  assign lost_o = w_lost;
+  assign fusion_count_o = fusion_q;
+
+  // Control state
+  logic [3:0] ers_query_slots;
+  assign ers_query_slots = ers_need;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q        <= 1'b0;
+      epoch_q       <= 1'b0;
+      f_valid_q     <= '0;
+      outstanding_q <= '0;
+      drop_q        <= '0;
+      inflight_q    <= '0;
+      w_valid_q     <= 1'b0;
+      w_first_q     <= 1'b0;
+      w_upd_q       <= '0;
+      w_app_q       <= '0;
+      ers_left_q    <= '0;
+      ers_wait_q    <= '0;
+      ers_known_q   <= 1'b0;
+      left_q        <= '0;
+      next_q        <= '0;
+      fusion_q      <= '0;
+    end else begin
+      automatic logic [OutstandW-1:0] outstanding_next;
+      outstanding_next = outstanding_q + OutstandW'(f0_take) - OutstandW'(answer_grow);
+      outstanding_q <= outstanding_next;
+      if (answer_grow && drop_q != '0) drop_q <= drop_q - 1'b1;
+
+      f_valid_q[1] <= f0_take;
+      f_valid_q[2] <= f_valid_q[1] && !squash;
+      inflight_q   <= {inflight_q[1:0], nbr_valid_o};
+
+      if (squash) begin
+        epoch_q      <= !epoch_q;
+        f_valid_q[1] <= 1'b0;
+        f_valid_q[2] <= 1'b0;
+        drop_q       <= outstanding_next;
+      end
+
+      // An entry that needs erasure answers holds the fetch until they are in
+      if (e_query) begin
+        hold_q      <= 1'b1;
+        ers_left_q  <= ers_query_slots;
+        ers_known_q <= 1'b0;
+      end else if (ers_left_q != '0) begin
+        ers_left_q[ers_pick] <= 1'b0;
+      end
+      ers_wait_q <= {ers_wait_q[ErsLatency-2:0], ers_q_valid_o};
+      if (hold_q && ers_left_q == '0 && ers_wait_q == '0 && !e_query) begin
+        hold_q      <= 1'b0;
+        ers_known_q <= 1'b1;
+      end
+      if (e_advance && ers_match) ers_known_q <= 1'b0;
+
+      // Write stage
+      if (w_done) begin
+        w_valid_q <= e_advance && !e_bnd_root;
+        w_first_q <= e_advance && !e_bnd_root;
+        w_upd_q   <= (e_advance && e_active) ? 3'($countones(absorb)) : '0;
+        w_app_q   <= (e_advance && e_active) ? append : '0;
+      end else begin
+        w_first_q <= 1'b0;
+        w_app_q   <= w_app_q & ~app_take;
+        if (upd_take) w_upd_q <= (w_upd_q > 3'd3) ? w_upd_q - 3'd3 : '0;
+      end
+
+      // Counts for the capacity checks
+      if (start_i) begin
+        left_q   <= step_count_i;
+        next_q   <= '0;
+        fusion_q <= '0;
+      end else begin
+        if (e_advance) left_q <= left_q - 1'b1;
+        next_q   <= next_q + CountW'(push_count);
+        fusion_q <= fusion_q + CountW'($countones(app_take));
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    f_vtx_q[1] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    f_vtx_q[2] <= f_vtx_q[1];
+
+    if (e_query) ers_vtx_q <= e_vtx;
+    for (int k = 0; k < ErsLatency; k++) begin
+      if (k == 0) ers_slot_q[0] <= ers_pick;
+      else ers_slot_q[k] <= ers_slot_q[k-1];
+    end
+    if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
+    if (e_query) ers_mask_q <= '0;
+
+    if (w_done) begin
+      automatic logic commit = 1'b0;
+      for (int s = 0; s < 6; s++) begin
+        automatic int unsigned layer = int'(e_vtx.t) + ((s == 4) ? -1 : (s == 5) ? 1 : 0);
+        if (absorb[s] && layer < int'(commit_layers_i)) commit = 1'b1;
+      end
+      w_vtx_q     <= e_vtx;
+      w_idx_q     <= e_idx;
+      w_rho_q     <= e_rho;
+      w_root_q    <= e_root;
+      w_g_q       <= e_active ? g_new : g_before;
+      w_grew_q    <= e_active && g_new != g_before;
+      w_self_q    <= !e_active || !all_complete;
+      w_abs_q     <= e_active ? absorb : '0;
+      w_app_bnd_q <= nbr_bnd;
+      w_commit_q  <= commit;
+    end
+  end
+
+  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q ||
+      hold_q || ers_left_q != '0 || ers_wait_q != '0;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_answer_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_valid && answer_use |-> find_rsp_i.label == find_rsp_i.label);
+  a_no_outstanding_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(outstanding_q == '1 && f0_take));
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);
+`endif
+
+endmodule

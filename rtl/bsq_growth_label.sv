@@ -1,0 +1,333 @@
+// Label assignment of the growth engine. Candidates of layer t go to the
+// predecoder once layer t+2 is loaded, and each answer, in load order, makes
+// the vertex half of an unclaimed pair or gives it a label: the label of an
+// erased up-neighbor, or a new one. Labels of erased vertices of the row
+// above are kept in a row buffer, because the plane's read port belongs to
+// the predecoder during load.
+module bsq_growth_label
+  import bsq_pkg::*;
+  import bsq_growth_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type item_t = load_item_t,
+    parameter type pd_item_t = bsq_pkg::pd_item_t,
+    parameter type alloc_req_t = uf_alloc_req_t,
+    parameter type merge_req_t = uf_merge_req_t,
+    parameter type update_t = uf_update_t,
+    parameter type wr_t = vp_wr_t,
+    parameter type aux_req_t = vp_aux_req_t,
+    localparam int unsigned LabelW = int'(Cfg.label_w),
+    localparam int unsigned EntryW = LabelW + IdxW
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic                      basis_i,
+    input  logic       [   DistW-1:0] distance_i,
+    input  logic       [ WinLenW-1:0] commit_layers_i,
+    input  logic       [ WeightW-1:0] weight_space_i,
+    input  logic       [ WeightW-1:0] weight_time_i,
+    input  logic       [  LayerW:0]   layers_ended_i,
+    input  logic                      load_done_i,
+    input  logic                      discard_i,
+    // Candidates from the list
+    input  logic                      cand_valid_i,
+    output logic                      cand_ready_o,
+    input  logic       [  EntryW-1:0] cand_i,
+    // Predecoder
+    output logic                      pd_in_valid_o,
+    input  logic                      pd_in_ready_i,
+    output item_t                     pd_in_o,
+    input  logic                      pd_out_valid_i,
+    output logic                      pd_out_ready_o,
+    input  pd_item_t                  pd_out_i,
+    // Cluster table
+    output logic                      alloc_valid_o,
+    input  logic                      alloc_ready_i,
+    output alloc_req_t                alloc_o,
+    output logic                      update_valid_o,
+    input  logic                      update_ready_i,
+    output update_t                   update_o,
+    output logic                      merge_valid_o,
+    input  logic                      merge_ready_i,
+    output merge_req_t                merge_o,
+    // Plane write, label table and pair list
+    output logic                      wr_valid_o,
+    output wr_t                       wr_o,
+    output logic                      aux_valid_o,
+    input  logic                      aux_ready_i,
+    output aux_req_t                  aux_req_o,
+    // Frontier push
+    output logic                      push_valid_o,
+    output logic       [  EntryW-1:0] push_entry_o,
+    output logic       [         9:0] labels_o,
+    output logic       [         9:0] pairs_o,
+    output logic                      pair_o,
+    output lost_e                     lost_o,
+    output logic                      busy_o
+);
+
+  localparam int unsigned ClusterCap = int'(Cfg.cluster_cap);
+  localparam int unsigned PairCap = int'(Cfg.pair_cap);
+  localparam int unsigned Cols = 1 << XW;
+
+  typedef logic [LabelW-1:0] short_label_t;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StTable,
+    StMerge,
+    StAux,
+    StFinish
+  } state_e;
+
+  // Candidate entry: defect, erased slots and the vertex
+  function automatic item_t cand_item(logic [EntryW-1:0] entry);
+    item_t item;
+    item = '0;
+    item.vtx = entry[$bits(vtx_t)-1:0];
+    item.erased_slots = entry[$bits(vtx_t)+:4];
+    item.defect = entry[$bits(vtx_t)+4];
+    item.erased = item.erased_slots != '0;
+    return item;
+  endfunction
+
+  // Candidates of layer t wait until layer t+2 has ended
+  logic cand_judge;
+  item_t cand_view;
+  logic [9:0] in_flight_q;
+
+  assign cand_view  = cand_item(cand_i);
+  assign cand_judge = load_done_i || (LayerW + 1)'(cand_view.vtx.t) + (LayerW + 1)'(3) <=
+      layers_ended_i;
+
+  // Judged items, from the predecoder or straight from the list
+  logic     judge_valid;
+  pd_item_t judge;
+  logic     judge_take;
+
+  always_comb begin
+    pd_in_o = cand_view;
+    if (Cfg.predecode) begin
+      pd_in_valid_o  = cand_valid_i && cand_judge;
+      cand_ready_o   = pd_in_ready_i && cand_judge;
+      judge_valid    = pd_out_valid_i;
+      judge          = pd_out_i;
+      pd_out_ready_o = judge_take;
+    end else begin
+      pd_in_valid_o  = 1'b0;
+      cand_ready_o   = judge_take;
+      judge_valid    = cand_valid_i && cand_judge;
+      judge          = '0;
+      judge.item     = cand_view;
+      judge.pair     = PairNone;
+      pd_out_ready_o = 1'b0;
+    end
+  end
+
+  // Geometry of the judged vertex
+  state_e state_q;
+  item_t item;
+  logic rho;
+  logic [XW-1:0] x_last;
+  logic [3:0] slot_vertex;
+  logic [3:0] slot_bound;
+  logic [XW-1:0] up_x[2];
+  logic [1:0] up_erased;
+  label_t up_label[2];
+  logic boundary;
+  logic commit;
+  logic [RowIdxW-1:0] row;
+
+  // Row buffer of erased-vertex labels, written one vertex late so that a
+  // vertex can still read the row above at the column its left neighbor
+  // has just taken
+  short_label_t [Cols-1:0] row_label_q;
+  logic [RowIdxW-1:0] row_q;
+  logic pend_valid_q;
+  logic [XW-1:0] pend_x_q;
+  short_label_t pend_label_q;
+  short_label_t [Cols-1:0] row_view;
+
+  always_comb begin
+    item = judge.item;
+    rho = item.vtx.y[0] ^ basis_i;
+    x_last = XW'((distance_i - DistW'(3)) >> 1);
+    row = RowIdxW'(vtx_to_idx(item.vtx) >> XW);
+    for (int s = 0; s < 4; s++) begin
+      automatic logic up = s < 2;
+      automatic logic left = s == 0 || s == 2;
+      automatic logic exists = up ? item.vtx.y != '0 : YW'(item.vtx.y) < YW'(distance_i);
+      slot_bound[s]  = exists && (left ? rho && item.vtx.x == '0 : !rho && item.vtx.x == x_last);
+      slot_vertex[s] = exists && !slot_bound[s];
+    end
+    up_x[0] = rho ? item.vtx.x - XW'(1) : item.vtx.x;
+    up_x[1] = rho ? item.vtx.x : item.vtx.x + XW'(1);
+    row_view = row_label_q;
+    if (row != row_q && pend_valid_q) row_view[pend_x_q] = pend_label_q;
+    for (int s = 0; s < 2; s++) begin
+      up_erased[s] = item.erased_slots[s] && slot_vertex[s];
+      up_label[s]  = label_t'(row_view[up_x[s]]);
+    end
+    boundary = (item.erased_slots & slot_bound) != '0;
+    commit = int'(item.vtx.t) < int'(commit_layers_i);
+  end
+
+  // Decision registers of the item in hand
+  logic pair_q;
+  logic first_q;
+  logic new_q;
+  logic join_q;
+  label_t label_q;
+  label_t other_q;
+  logic [9:0] labels_q;
+  logic [9:0] pairs_q;
+  lost_e lost_q;
+  logic decide;
+  logic lost_cluster;
+  logic lost_pair;
+
+  assign decide = state_q == StIdle && judge_valid && !discard_i && lost_q == LostNone;
+  assign lost_cluster = decide && judge.pair == PairNone && up_erased == '0 &&
+      int'(labels_q) >= ClusterCap;
+  assign lost_pair = decide && judge.pair == PairFirst && int'(pairs_q) >= PairCap;
+  assign judge_take = (state_q == StFinish) ||
+      (state_q == StIdle && judge_valid && (discard_i || lost_q != LostNone || lost_cluster || lost_pair));
+
+  // Requests
+  logic [1:0] pair_code;
+  logic [GrowW-1:0] pair_grow;
+
+  always_comb begin
+    pair_code = (judge.partner == SlotDownLeft) ? 2'd0 : (judge.partner == SlotDownRight) ? 2'd1 :
+        2'd2;
+    pair_grow = (judge.partner == SlotBelow || judge.partner == SlotAbove) ?
+        half_up(weight_time_i) : half_up(weight_space_i);
+
+    alloc_valid_o = state_q == StTable && new_q;
+    alloc_o = '0;
+    alloc_o.attr.size = ClusterSizeW'(1);
+    alloc_o.attr.parity = item.defect;
+    alloc_o.attr.boundary = boundary;
+    alloc_o.attr.commit = commit;
+
+    update_valid_o = state_q == StTable && !new_q;
+    update_o = '0;
+    update_o.label = label_q;
+    update_o.add_size = 2'd1;
+    update_o.flip_parity = item.defect;
+    update_o.set_boundary = boundary;
+    update_o.set_commit = commit;
+
+    merge_valid_o = state_q == StMerge;
+    merge_o = '0;
+    merge_o.label_a = label_q;
+    merge_o.label_b = other_q;
+
+    aux_valid_o = state_q == StAux;
+    aux_req_o = '0;
+    aux_req_o.write = 1'b1;
+    aux_req_o.pair_list = pair_q;
+    aux_req_o.index = pair_q ? AuxIndexW'(pairs_q) : AuxIndexW'(label_q);
+    aux_req_o.data = pair_q ? AuxDataW'({pair_code, item.vtx}) : AuxDataW'(item.vtx);
+
+    wr_valid_o = state_q == StFinish;
+    wr_o = '0;
+    wr_o.vtx = item.vtx;
+    wr_o.center_en.label = 1'b1;
+    wr_o.center_en.grow = pair_q;
+    wr_o.value.label = pair_q ? label_mark(Cfg, int'(judge.partner)) : label_q;
+    wr_o.value.grow = pair_grow;
+
+    push_valid_o = state_q == StFinish && !pair_q;
+    push_entry_o = {short_label_t'(label_q), vtx_to_idx(item.vtx)};
+  end
+
+  assign labels_o = labels_q;
+  assign pairs_o = pairs_q;
+  assign pair_o = state_q == StFinish && pair_q && first_q;
+  assign lost_o = lost_q;
+  assign busy_o = state_q != StIdle || in_flight_q != '0;
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StIdle;
+      labels_q     <= '0;
+      pairs_q      <= '0;
+      lost_q       <= LostNone;
+      in_flight_q  <= '0;
+      pend_valid_q <= 1'b0;
+      row_q        <= '0;
+    end else if (clear_i) begin
+      state_q      <= StIdle;
+      labels_q     <= '0;
+      pairs_q      <= '0;
+      lost_q       <= LostNone;
+      in_flight_q  <= '0;
+      pend_valid_q <= 1'b0;
+      row_q        <= '1;
+    end else begin
+      if (Cfg.predecode) begin
+        in_flight_q <= in_flight_q + 10'(pd_in_valid_o && pd_in_ready_i) -
+            10'(pd_out_valid_i && pd_out_ready_o);
+      end
+      if (lost_cluster) lost_q <= LostClusters;
+      if (lost_pair) lost_q <= LostFrontier;
+      unique case (state_q)
+        StIdle: begin
+          if (decide && !lost_cluster && !lost_pair) begin
+            if (row != row_q) begin
+              row_q        <= row;
+              pend_valid_q <= 1'b0;
+            end
+            state_q <= (judge.pair != PairNone) ? (judge.pair == PairFirst ? StAux : StFinish) :
+                StTable;
+            if (judge.pair == PairNone && up_erased == '0) labels_q <= labels_q + 1'b1;
+          end
+        end
+        StTable: begin
+          if (new_q ? alloc_ready_i : update_ready_i) state_q <= join_q ? StMerge : new_q ? StAux :
+              StFinish;
+        end
+        StMerge: if (merge_ready_i) state_q <= StFinish;
+        StAux: if (aux_ready_i) state_q <= StFinish;
+        default: begin
+          state_q <= StIdle;
+          if (pair_q && first_q) pairs_q <= pairs_q + 1'b1;
+          if (!pair_q && item.erased) begin
+            pend_valid_q <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      pair_q  <= judge.pair != PairNone;
+      first_q <= judge.pair == PairFirst;
+      new_q   <= up_erased == '0;
+      join_q  <= up_erased == 2'b11 && up_label[0] != up_label[1];
+      label_q <= up_erased[0] ? up_label[0] : up_erased[1] ? up_label[1] : label_t'(labels_q);
+      other_q <= up_label[1];
+      if (row != row_q) row_label_q <= row_view;
+    end
+    if (state_q == StFinish && !pair_q && item.erased) begin
+      if (pend_valid_q && row == row_q) row_label_q[pend_x_q] <= pend_label_q;
+      pend_x_q     <= item.vtx.x;
+      pend_label_q <= short_label_t'(label_q);
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_alloc_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> label_q < label_t'(ClusterCap));
+  a_judge_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != StIdle |-> judge_valid);
+`endif
+
+endmodule

@@ -1,0 +1,65 @@
+// Growth engine list entries and vertex index arithmetic
+package bsq_growth_pkg;
+  import bsq_pkg::*;
+
+  // A vertex index is {t * 18 + y, x}, so a neighbor is a constant offset
+  // away and an entry of the frontier or fusion list fits 21 bits
+  localparam int unsigned RowIdxW = 10;
+  localparam int unsigned IdxW = RowIdxW + XW;
+  localparam int unsigned LayerRows = RowsMax;
+
+  typedef logic [IdxW-1:0] idx_t;
+
+  // Fusion entry code of a boundary edge
+  localparam idx_t BoundaryIdx = '1;
+
+  // Half of a pair edge's weight, rounded up
+  function automatic logic [GrowW-1:0] half_up(logic [WeightW-1:0] weight);
+    return GrowW'((3'(weight) + 3'd1) >> 1);
+  endfunction
+
+  function automatic idx_t vtx_to_idx(vtx_t v);
+    logic [RowIdxW-1:0] row;
+    row = (RowIdxW'(v.t) << 4) + (RowIdxW'(v.t) << 1) + RowIdxW'(v.y);
+    return {row, v.x};
+  endfunction
+
+  // The layer comes back from the row with a multiply by 911 and a shift by
+  // 14, which is exact for every row of a window
+  function automatic vtx_t idx_to_vtx(idx_t i);
+    logic [RowIdxW-1:0] row;
+    logic [RowIdxW+9:0] product;
+    logic [RowIdxW-1:0] layer;
+    logic [RowIdxW-1:0] rest;
+    vtx_t v;
+    row = i[IdxW-1:XW];
+    product = (RowIdxW + 10)'(row) * (RowIdxW + 10)'(911);
+    layer = RowIdxW'(product >> 14);
+    rest = row - ((layer << 4) + (layer << 1));
+    v.t = LayerW'(layer);
+    v.y = YW'(rest);
+    v.x = i[XW-1:0];
+    return v;
+  endfunction
+
+  // Row parity against the basis picks the column offsets of space slots
+  function automatic logic idx_rho(idx_t i, logic basis);
+    return i[XW] ^ basis;
+  endfunction
+
+  function automatic idx_t nbr_idx(idx_t i, int unsigned slot, logic rho);
+    idx_t up;
+    idx_t down;
+    up   = i - idx_t'(RowStride);
+    down = i + idx_t'(RowStride);
+    case (slot)
+      0: return rho ? up - idx_t'(1) : up;
+      1: return rho ? up : up + idx_t'(1);
+      2: return rho ? down - idx_t'(1) : down;
+      3: return rho ? down : down + idx_t'(1);
+      4: return i - idx_t'(LayerRows * RowStride);
+      default: return i + idx_t'(LayerRows * RowStride);
+    endcase
+  endfunction
+
+endpackage
