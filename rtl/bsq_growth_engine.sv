@@ -1,9 +1,9 @@
 // Growth engine: loads a window into the vertex plane, labels its vertices
 // two layers behind the load, and grows the clusters in steps of a grow
-// phase and a fusion phase until no cluster is active. The frontier list and
-// the load's candidates share the plane's two list banks, the fusion list has
-// its own register file, and no plane word is held anywhere. The result goes
-// to the peeler as a grown_t.
+// phase and a fusion phase until no cluster is active. The frontier list is
+// packed into the plane's two list banks, the fusion list has its own
+// register file, which holds the load's candidates while the window loads,
+// and no plane word is held anywhere. The result goes to the peeler.
 module bsq_growth_engine
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -147,6 +147,7 @@ module bsq_growth_engine
   // Label stage
   logic lab_cand_valid;
   logic lab_cand_ready;
+  logic lab_cand_wait;
   logic [EntryW-1:0] lab_cand;
   logic lab_alloc_valid;
   alloc_req_t lab_alloc;
@@ -170,9 +171,7 @@ module bsq_growth_engine
   logic [6:0][EntryW-1:0] fr_push_entry;
   logic fr_push_idle;
   logic fr_push_room;
-  logic fr_meet;
   logic fr_run;
-  logic fr_cand_mode;
   logic fr_start;
   logic fr_eval;
   logic fr_rewind;
@@ -184,6 +183,7 @@ module bsq_growth_engine
   logic fr_clear;
   logic cand_valid;
   logic cand_ready;
+  logic cand_full;
   logic [EntryW-1:0] cand_entry;
 
   // Fusion list
@@ -195,7 +195,8 @@ module bsq_growth_engine
   logic fu_eval;
   logic fu_rewind;
   logic fu_out_valid;
-  logic fu_out_ready;
+  logic fu_out_take;
+  logic fs_entry_ready;
   logic [EntryW-1:0] fu_out;
   logic fu_drained;
   logic fu_clear;
@@ -208,9 +209,7 @@ module bsq_growth_engine
   logic [63:0] fu_wr_data;
   logic [63:0] fu_wr_mask;
   logic [CountW-1:0] fu_step_count;
-  logic unused_fu_meet;
   logic unused_fu_push_room;
-  logic unused_fu_cand_ready;
 
   // Grow phase
   logic gr_entry_ready;
@@ -259,12 +258,12 @@ module bsq_growth_engine
   assign gr_run  = state_q == StGrow;
   assign fs_run  = state_q == StFuse;
   assign sync_answer = uf_find_rsp_valid_i[0] && uf_find_rsp_i[0].tag == SyncTag;
-  assign label_done = load_done_q && !load_valid_q && fr_drained && !lab_busy && !lab_cand_valid;
+  assign label_done = load_done_q && !load_valid_q && fu_drained && !lab_busy;
 
   // Load: the label stage has the write port first
   assign load_real    = load_q.defect || load_q.erased;
   assign load_wr_go   = load_valid_q && load_real && !load_wrote_q && !lab_wr_valid;
-  assign load_list_go = load_valid_q && load_real && !load_listed_q && cand_ready;
+  assign load_list_go = load_valid_q && load_real && !load_listed_q && (cand_ready || lost_q != LostNone);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
   assign item_ready_o = loading && (!load_valid_q || load_finish);
@@ -272,9 +271,13 @@ module bsq_growth_engine
   assign cand_valid   = load_valid_q && load_real && !load_listed_q;
   assign cand_entry   = EntryW'({load_q.defect, load_q.erased_slots, load_q.vtx});
 
-  // Label stage reads the candidates through the frontier reader
-  assign lab_cand_valid = loading && fr_out_valid;
-  assign lab_cand       = fr_out;
+  // Candidates wait in the fusion list until their layer can be judged. The
+  // load waits while the list is full, and the window is lost only when the
+  // oldest candidate must wait for layers that cannot be loaded.
+  assign cand_full      = int'(fu_step_count) >= 3 * FusionWords - 3;
+  assign cand_ready     = !cand_full;
+  assign lab_cand_valid = loading && fu_out_valid;
+  assign lab_cand       = fu_out;
   assign lab_discard    = lost_q != LostNone;
 
   bsq_growth_label #(
@@ -301,6 +304,7 @@ module bsq_growth_engine
       .cand_valid_i   (lab_cand_valid),
       .cand_ready_o   (lab_cand_ready),
       .cand_i         (lab_cand),
+      .cand_wait_o    (lab_cand_wait),
       .pd_in_valid_o  (pd_in_valid_o),
       .pd_in_ready_i  (pd_in_ready_i),
       .pd_in_o        (pd_in_o),
@@ -347,9 +351,8 @@ module bsq_growth_engine
   end
 
   assign fr_clear     = state_q == StIdle;
-  assign fr_cand_mode = state_q == StIdle || loading;
-  assign fr_run       = loading || gr_run;
-  assign fr_out_ready = loading ? lab_cand_ready : 1'b0;
+  assign fr_run       = gr_run;
+  assign fr_out_ready = gr_run && gr_entry_ready;
   assign fr_start     = state_q == StStep && fr_push_idle;
 
   bsq_growth_list #(
@@ -358,7 +361,6 @@ module bsq_growth_engine
       .BankDepth (ListDepth),
       .MaxPush   (7),
       .BufCap    (2),
-      .Candidates(1'b1),
       .CountW    (CountW)
   ) u_frontier (
       .clk_i        (clk_i),
@@ -368,17 +370,13 @@ module bsq_growth_engine
       .push_entry_i (fr_push_entry),
       .push_idle_o  (fr_push_idle),
       .push_room_o  (fr_push_room),
-      .cand_valid_i (cand_valid),
-      .cand_ready_o (cand_ready),
-      .cand_entry_i (cand_entry),
-      .meet_o       (fr_meet),
       .run_i        (fr_run),
-      .cand_mode_i  (fr_cand_mode),
+      .live_i       (1'b0),
       .start_i      (fr_start),
       .eval_i       (fr_eval),
       .rewind_i     (fr_rewind),
       .out_valid_o  (fr_out_valid),
-      .out_ready_i  (fr_out_ready || (gr_run && gr_entry_ready)),
+      .out_ready_i  (fr_out_ready),
       .out_entry_o  (fr_out),
       .drained_o    (fr_drained),
       .step_count_o (fr_step_count),
@@ -396,11 +394,16 @@ module bsq_growth_engine
   always_comb begin
     fu_push_valid = {1'b0, gr_app_valid};
     fu_push_entry = {EntryW'(0), gr_app_entry};
+    if (loading) begin
+      fu_push_valid = {6'b0, load_list_go && lost_q == LostNone};
+      fu_push_entry = {{6{EntryW'(0)}}, cand_entry};
+    end
   end
 
   assign fu_clear = state_q == StIdle || state_q == StStep;
-  assign fu_run   = fs_run;
+  assign fu_run   = fs_run || loading;
   assign fu_start = state_q == StFuseStart && fu_push_idle;
+  assign fu_out_take = loading ? lab_cand_ready : fs_entry_ready;
 
   bsq_growth_list #(
       .EntryW    (EntryW),
@@ -408,7 +411,6 @@ module bsq_growth_engine
       .BankDepth (FusionWords),
       .MaxPush   (7),
       .BufCap    (2),
-      .Candidates(1'b0),
       .CountW    (CountW)
   ) u_fusion (
       .clk_i        (clk_i),
@@ -418,17 +420,13 @@ module bsq_growth_engine
       .push_entry_i (fu_push_entry),
       .push_idle_o  (fu_push_idle),
       .push_room_o  (unused_fu_push_room),
-      .cand_valid_i (1'b0),
-      .cand_ready_o (unused_fu_cand_ready),
-      .cand_entry_i ('0),
-      .meet_o       (unused_fu_meet),
       .run_i        (fu_run),
-      .cand_mode_i  (1'b0),
+      .live_i       (loading),
       .start_i      (fu_start),
-      .eval_i       (fu_eval),
-      .rewind_i     (fu_rewind),
+      .eval_i       (loading ? fu_out_valid && lab_cand_ready : fu_eval),
+      .rewind_i     (fu_rewind && fs_run),
       .out_valid_o  (fu_out_valid),
-      .out_ready_i  (fu_out_ready),
+      .out_ready_i  (fu_out_take),
       .out_entry_o  (fu_out),
       .drained_o    (fu_drained),
       .step_count_o (fu_step_count),
@@ -534,8 +532,8 @@ module bsq_growth_engine
       .basis_i         (desc_q.basis),
       .commit_layers_i (desc_q.commit_layers),
       .frontier_count_i(occupancy_q),
-      .entry_valid_i   (fu_out_valid),
-      .entry_ready_o   (fu_out_ready),
+      .entry_valid_i   (fs_run && fu_out_valid),
+      .entry_ready_o   (fs_entry_ready),
       .entry_i         (fu_out),
       .eval_o          (fu_eval),
       .rewind_o        (fu_rewind),
@@ -633,7 +631,7 @@ module bsq_growth_engine
   always_comb begin
     lost_now = LostNone;
     if (loading && lab_lost != LostNone) lost_now = lab_lost;
-    if (loading && fr_meet) lost_now = LostFrontier;
+    if (loading && cand_valid && cand_full && lab_cand_wait && !lab_busy) lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
   end
@@ -650,12 +648,12 @@ module bsq_growth_engine
       StIdle: if (start_i) state_d = StLoad;
       StLoad: begin
         if (load_abort_i) state_d = StAbort;
-        else if (label_done) begin
-          state_d = (lost_q != LostNone || lost_now != LostNone || labels == '0) ? StDone : StSync;
-        end
+        else if (label_done) state_d = (labels == '0) ? StDone : StSync;
       end
       StSync: if (uf_find_ready_i[0]) state_d = StSyncWait;
       StSyncWait: begin
+        // The answer comes after every earlier request, so the count is exact
+        // and the table is quiet
         if (sync_answer) state_d = (uf_active_count_i == '0 || lost_q != LostNone) ? StDone : StStep;
       end
       StStep: if (fr_push_idle) state_d = (fr_step_count == '0) ? StDone : StGrow;
@@ -668,7 +666,7 @@ module bsq_growth_engine
         if (lost_now != LostNone) state_d = StDrain;
         else if (fu_drained && !fs_busy) state_d = StSync;
       end
-      StDrain: if (!gr_busy && !fs_busy) state_d = StDone;
+      StDrain: if (!gr_busy && !fs_busy) state_d = StSync;
       StDone: if (grown_ready_i) state_d = StIdle;
       StAbort: begin
         if (labels == '0) state_d = lab_busy ? StAbort : StSweep;
@@ -704,7 +702,6 @@ module bsq_growth_engine
         lost_q         <= LostNone;
         layers_ended_q <= '0;
         load_done_q    <= 1'b0;
-        occupancy_q    <= '0;
       end
       if (lost_now != LostNone && lost_q == LostNone) lost_q <= lost_now;
 
@@ -727,6 +724,7 @@ module bsq_growth_engine
 
       // Frontier occupancy: pushes in, entries taken out
       occupancy_q <= occupancy_q + CountW'($countones(fr_push_valid)) - CountW'(fr_eval);
+      if (state_q == StIdle) occupancy_q <= '0;
     end
   end
 

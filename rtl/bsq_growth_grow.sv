@@ -478,7 +478,7 @@ module bsq_growth_grow
       !(outstanding_q == '1 && f0_take));
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);
+      run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);
 `endif
 
 endmodule

@@ -34,6 +34,7 @@ module bsq_growth_label
     input  logic                      cand_valid_i,
     output logic                      cand_ready_o,
     input  logic       [  EntryW-1:0] cand_i,
+    output logic                      cand_wait_o,
     // Predecoder
     output logic                      pd_in_valid_o,
     input  logic                      pd_in_ready_i,
@@ -98,6 +99,7 @@ module bsq_growth_label
   logic [9:0] in_flight_q;
 
   assign cand_view  = cand_item(cand_i);
+  assign cand_wait_o = cand_valid_i && !cand_judge;
   assign cand_judge = load_done_i || (LayerW + 1)'(cand_view.vtx.t) + (LayerW + 1)'(3) <=
       layers_ended_i;
 

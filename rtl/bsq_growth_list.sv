@@ -3,15 +3,14 @@
 // MaxPush entries goes out in one cycle as the tail word and the word after
 // it (one per bank), and what does not fit waits in a short buffer. The
 // reader streams entries one a cycle from head to limit and can be rewound
-// to the oldest entry not yet taken for good. The frontier instance also
-// keeps the load's candidates, growing down from the top word.
+// to the oldest entry not yet taken for good. In live mode the limit is the
+// tail, so entries are read as they are written (the load's candidates).
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
     parameter int unsigned BankDepth = 64,
     parameter int unsigned MaxPush = 7,
     parameter int unsigned BufCap = 2,
-    parameter bit Candidates = 1'b1,
     parameter int unsigned CountW = 11,
     localparam int unsigned PerWord = 64 / EntryW,
     localparam int unsigned Words = Banks * BankDepth,
@@ -28,15 +27,9 @@ module bsq_growth_list #(
     input  logic        [MaxPush-1:0][EntryW-1:0] push_entry_i,
     output logic                                  push_idle_o,
     output logic                                  push_room_o,
-    // Candidates of the load, one a cycle
-    input  logic                                  cand_valid_i,
-    output logic                                  cand_ready_o,
-    input  logic        [ EntryW-1:0]             cand_entry_i,
-    output logic                                  meet_o,
-    // Reader: frontier mode streams head to limit, candidate mode streams
-    // the candidates as they are written
+    // Reader
     input  logic                                  run_i,
-    input  logic                                  cand_mode_i,
+    input  logic                                  live_i,
     input  logic                                  start_i,
     input  logic                                  eval_i,
     input  logic                                  rewind_i,
@@ -84,21 +77,10 @@ module bsq_growth_list #(
     return n;
   endfunction
 
-  function automatic pos_t step_down(pos_t p);
-    pos_t n;
-    n = p;
-    if (int'(p.lane) == PerWord - 1) begin
-      n.lane = '0;
-      n.word = p.word - WordW'(1);
-    end else n.lane = p.lane + LaneW'(1);
-    return n;
-  endfunction
-
   // Tail and push buffer
   pos_t                     tail_q;
   entry_t [ BufCap-1:0]     buf_q;
   logic   [   SeqW-1:0]     buf_n_q;
-  pos_t                     cand_wr_q;
 
   logic   [ MaxPush-1:0][SeqW-1:0] earlier;
   entry_t [ MaxPush-1:0]           packed_in;
@@ -197,34 +179,11 @@ module bsq_growth_list #(
   assign push_idle_o = buf_n_q == '0;
   assign push_room_o = int'(buf_n_q) <= RoomLimit;
 
-  // Candidates take a bank the pushes leave free
-  logic cand_write;
-  logic [AddrW-1:0] cand_addr;
-  int unsigned cand_bank;
-
-  always_comb begin
-    cand_bank  = bank_of(cand_wr_q.word);
-    cand_addr  = addr_of(cand_wr_q.word);
-    cand_write = Candidates && cand_valid_i && !bank_busy[cand_bank];
-  end
-
-  assign cand_ready_o = Candidates && !bank_busy[cand_bank];
-  assign meet_o = Candidates && cand_mode_i &&
-      (tail_q.word + WordW'(Banks) >= cand_wr_q.word || tail_q.word > cand_wr_q.word);
-
   always_comb begin
     ram_wr_en_o   = word_used;
     ram_wr_addr_o = wr_addr;
     ram_wr_data_o = wr_data;
     ram_wr_mask_o = wr_mask;
-    if (cand_write) begin
-      ram_wr_en_o[cand_bank] = 1'b1;
-      ram_wr_addr_o[cand_bank] = cand_addr;
-      ram_wr_data_o[cand_bank] = '0;
-      ram_wr_mask_o[cand_bank] = '0;
-      ram_wr_data_o[cand_bank][int'(cand_wr_q.lane)*EntryW+:EntryW] = cand_entry_i;
-      ram_wr_mask_o[cand_bank][int'(cand_wr_q.lane)*EntryW+:EntryW] = '1;
-    end
   end
 
   // Reader
@@ -250,13 +209,13 @@ module bsq_growth_list #(
   entry_t lane_entry;
 
   always_comb begin
-    limit     = cand_mode_i ? cand_wr_q : limit_q;
+    limit     = live_i ? tail_q : limit_q;
     head_bank = bank_of(head_q.word);
     head_addr = addr_of(head_q.word);
     have      = held_valid_q[head_bank] && held_addr_q[head_bank] == head_addr;
     want      = run_i && !rewind_i && head_q != limit && (!out_valid_q || out_ready_i);
     deliver   = want && have;
-    next_word = cand_mode_i ? head_q.word - WordW'(1) : head_q.word + WordW'(1);
+    next_word = head_q.word + WordW'(1);
     next_bank = bank_of(next_word);
     rd_en     = '0;
     rd_addr   = '0;
@@ -280,6 +239,11 @@ module bsq_growth_list #(
   assign out_valid_o   = out_valid_q;
   assign out_entry_o   = out_entry_q;
   assign drained_o     = head_q == limit && !out_valid_q;
+  // Entries from the oldest one not yet taken to the tail
+  always_comb begin
+    step_count_q = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
+        CountW'(tail_q.lane) - CountW'(eval_q.lane);
+  end
   assign step_count_o  = step_count_q;
 
   // Control state
@@ -287,45 +251,36 @@ module bsq_growth_list #(
     if (!rst_ni) begin
       tail_q       <= '0;
       buf_n_q      <= '0;
-      cand_wr_q    <= '{word: WordW'(Words - 1), lane: '0};
       head_q       <= '0;
       limit_q      <= '0;
       eval_q       <= '0;
       held_valid_q <= '0;
       out_valid_q  <= 1'b0;
-      step_count_q <= '0;
     end else if (clear_i) begin
       tail_q       <= '0;
       buf_n_q      <= '0;
-      cand_wr_q    <= '{word: WordW'(Words - 1), lane: '0};
-      head_q       <= cand_mode_i ? '{word: WordW'(Words - 1), lane: '0} : '0;
+      head_q       <= '0;
       limit_q      <= '0;
       eval_q       <= '0;
       held_valid_q <= '0;
       out_valid_q  <= 1'b0;
-      step_count_q <= '0;
     end else begin
       tail_q  <= tail_next;
       buf_n_q <= left_n;
-      if (cand_write) cand_wr_q <= step_down(cand_wr_q);
 
       for (int b = 0; b < Banks; b++) begin
         if (ram_wr_en_o[b] && ram_wr_addr_o[b] == held_addr_q[b]) held_valid_q[b] <= 1'b0;
         if (rd_en[b]) held_valid_q[b] <= 1'b1;
       end
 
-      if (start_i) begin
-        limit_q <= tail_q;
-        step_count_q <= CountW'(WordW'(tail_q.word - head_q.word)) * CountW'(PerWord) +
-            CountW'(tail_q.lane) - CountW'(head_q.lane);
-      end
+      if (start_i) limit_q <= tail_q;
       if (eval_i) eval_q <= step_up(eval_q);
 
       if (rewind_i) begin
         head_q      <= eval_i ? step_up(eval_q) : eval_q;
         out_valid_q <= 1'b0;
       end else begin
-        if (deliver) head_q <= cand_mode_i ? step_down(head_q) : step_up(head_q);
+        if (deliver) head_q <= step_up(head_q);
         if (deliver) out_valid_q <= 1'b1;
         else if (out_ready_i) out_valid_q <= 1'b0;
       end

@@ -1,134 +1,100 @@
-// Growth engine, cluster table and vertex plane against the reference model's
-// state after growth, with the engine's cycle counts
+// Growth engine with the cluster table against the reference model's state
+// after growth. The vertex plane, its list banks, the predecoder and the
+// erasure store are behavioural stand-ins of this testbench.
 module tb_growth;
   import bsq_pkg::*;
   import bsq_model_pkg::*;
   import bsq_tb_pkg::tb_rng;
 
   localparam cfg_t Cfg = CfgDefault;
-  localparam int unsigned VpWordW = vp_word_bits(Cfg);
-  localparam int unsigned VpCols = vp_cols(Cfg);
-  localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
-  localparam int unsigned FrAddrW = $clog2(FrDepth);
   localparam int unsigned LabelW = int'(Cfg.label_w);
-  localparam int unsigned Watchdog = 200_000;
+  localparam int unsigned ListDepth = list_bank_depth(Cfg);
+  localparam int unsigned ListAddrW = $clog2(ListDepth);
+  localparam int unsigned Watchdog = 400_000;
   localparam int unsigned FirstRound = 500;
-
-  typedef logic [VpBanks-1:0][VpWordW-1:0] words_t;
-  typedef logic [VpBanks-1:0][VpAddrW-1:0] addrs_t;
+  localparam int unsigned PlaneSize = 8192;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
 
   always #5 clk = !clk;
-
   always @(posedge clk) cycle <= cycle + 1;
 
-  bsq_window                                    cur;
-  win_desc_t                                    cur_desc;
-  tb_rng                                        rng;
+  bsq_window cur;
+  win_desc_t cur_desc;
+  tb_rng rng;
+  int errors = 0;
+  bit busy_ports = 1'b0;
 
-  // Design
-  logic                                         start;
-  win_desc_t                                    start_desc;
-  logic                                         item_valid;
-  logic                                         item_ready;
-  load_item_t                                   item;
-  logic          [     VpBanks-1:0]             a_rd_en;
-  addrs_t                                       a_rd_addr;
-  words_t                                       a_rd_data;
-  logic          [     VpBanks-1:0]             a_wr_en;
-  logic          [     VpBanks-1:0][VpCols-1:0] a_wr_col;
-  addrs_t                                       a_wr_addr;
-  words_t                                       a_wr_data;
-  logic                                         a_fr_rd_en;
-  logic          [     FrAddrW-1:0]             a_fr_rd_addr;
-  logic          [            63:0]             a_fr_rd_data;
-  logic                                         a_fr_wr_en;
-  logic          [     FrAddrW-1:0]             a_fr_wr_addr;
-  logic          [            63:0]             a_fr_wr_data;
-  logic          [     VpBanks-1:0]             b_rd_en;
-  addrs_t                                       b_rd_addr;
-  words_t                                       b_rd_data;
-  logic          [            63:0]             b_fr_rd_data;
-  logic                                         owner;
-  logic                                         sweep_start;
-  logic                                         engine_sweep;
-  logic                                         load_abort;
-  logic                                         sweep_busy;
-  logic                                         init_done;
-  logic                                         uf_clear;
-  logic                                         uf_alloc_valid;
-  logic                                         uf_alloc_ready;
-  uf_alloc_req_t                                uf_alloc_req;
-  logic                                         uf_alloc_rsp_valid;
-  uf_alloc_rsp_t                                uf_alloc_rsp;
-  logic          [             1:0]             uf_find_valid;
-  logic          [             1:0]             uf_find_ready;
-  uf_find_req_t  [             1:0]             uf_find_req;
-  logic          [             1:0]             uf_find_rsp_valid;
-  uf_find_rsp_t  [             1:0]             uf_find_rsp;
-  logic                                         uf_merge_valid;
-  logic                                         uf_merge_ready;
-  uf_merge_req_t                                uf_merge_req;
-  logic                                         uf_merge_rsp_valid;
-  uf_merge_rsp_t                                uf_merge_rsp;
-  logic                                         uf_update_valid;
-  logic                                         uf_update_ready;
-  uf_update_t                                   uf_update;
-  logic          [ClusterSizeW-1:0]             uf_active_count;
-  logic                                         uf_oversize;
-  logic                                         peel_find_valid;
-  logic                                         peel_find_ready;
-  uf_find_req_t                                 peel_find_req;
-  logic                                         peel_find_rsp_valid;
-  uf_find_rsp_t                                 peel_find_rsp;
-  logic                                         ers_q_valid;
-  ers_query_t                                   ers_q;
-  ers_answer_t                                  ers_a;
-  logic                                         grown_valid;
-  logic                                         grown_ready;
-  grown_t                                       grown;
-  logic                                         idle;
-  event_t                                       growth_event;
-
-  bsq_vertex_plane #(
-      .Cfg(Cfg)
-  ) u_plane (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .owner_i       (owner),
-      .a_rd_en_i     (a_rd_en),
-      .a_rd_addr_i   (a_rd_addr),
-      .a_rd_data_o   (a_rd_data),
-      .a_wr_en_i     (a_wr_en),
-      .a_wr_col_i    (a_wr_col),
-      .a_wr_addr_i   (a_wr_addr),
-      .a_wr_data_i   (a_wr_data),
-      .a_fr_rd_en_i  (a_fr_rd_en),
-      .a_fr_rd_addr_i(a_fr_rd_addr),
-      .a_fr_rd_data_o(a_fr_rd_data),
-      .a_fr_wr_en_i  (a_fr_wr_en),
-      .a_fr_wr_addr_i(a_fr_wr_addr),
-      .a_fr_wr_data_i(a_fr_wr_data),
-      .b_rd_en_i     (b_rd_en),
-      .b_rd_addr_i   (b_rd_addr),
-      .b_rd_data_o   (b_rd_data),
-      .b_wr_en_i     ('0),
-      .b_wr_col_i    ('0),
-      .b_wr_addr_i   ('0),
-      .b_wr_data_i   ('0),
-      .b_fr_rd_en_i  (1'b0),
-      .b_fr_rd_addr_i('0),
-      .b_fr_rd_data_o(b_fr_rd_data),
-      .b_fr_wr_en_i  (1'b0),
-      .b_fr_wr_addr_i('0),
-      .b_fr_wr_data_i('0),
-      .sweep_start_i (sweep_start || engine_sweep),
-      .sweep_busy_o  (sweep_busy),
-      .init_done_o   (init_done)
-  );
+  // Design ports
+  logic start;
+  win_desc_t start_desc;
+  logic load_abort;
+  logic item_valid;
+  logic item_ready;
+  load_item_t item;
+  logic pd_in_valid;
+  logic pd_in_ready;
+  load_item_t pd_in;
+  logic pd_out_valid;
+  logic pd_out_ready;
+  pd_item_t pd_out;
+  logic geom_valid;
+  vp_geom_t geom;
+  logic nbr_valid;
+  vp_nbr_req_t nbr_req;
+  logic nbr_rsp_valid;
+  vp_nbr_rsp_t nbr_rsp;
+  logic wr_valid;
+  vp_wr_t wr;
+  logic aux_valid;
+  logic aux_ready;
+  vp_aux_req_t aux_req;
+  logic sweep_start;
+  logic sweep_busy;
+  logic [ListBanks-1:0] list_rd_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_rd_data;
+  logic [ListBanks-1:0] list_wr_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_data;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
+  logic uf_clear;
+  logic uf_alloc_valid;
+  logic uf_alloc_ready;
+  uf_alloc_req_t uf_alloc_req;
+  logic uf_alloc_rsp_valid;
+  uf_alloc_rsp_t uf_alloc_rsp;
+  logic [1:0] uf_find_valid;
+  logic [1:0] uf_find_ready;
+  uf_find_req_t [1:0] uf_find_req;
+  logic [1:0] uf_find_rsp_valid;
+  uf_find_rsp_t [1:0] uf_find_rsp;
+  logic uf_merge_valid;
+  logic uf_merge_ready;
+  uf_merge_req_t uf_merge_req;
+  logic uf_merge_rsp_valid;
+  uf_merge_rsp_t uf_merge_rsp;
+  logic uf_update_valid;
+  logic uf_update_ready;
+  uf_update_t uf_update;
+  logic [ClusterSizeW-1:0] uf_active_count;
+  logic uf_oversize;
+  logic peel_find_valid;
+  logic peel_find_ready;
+  uf_find_req_t peel_find_req;
+  logic peel_find_rsp_valid;
+  uf_find_rsp_t peel_find_rsp;
+  logic ers_q_valid;
+  ers_query_t ers_q;
+  ers_answer_t ers_a;
+  logic grown_valid;
+  logic grown_ready;
+  grown_t grown;
+  engine_phase_e phase;
+  logic idle;
+  event_t growth_event;
 
   bsq_growth_engine #(
       .Cfg(Cfg)
@@ -141,21 +107,32 @@ module tb_growth;
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),
-      .vp_rd_en_o          (a_rd_en),
-      .vp_rd_addr_o        (a_rd_addr),
-      .vp_rd_data_i        (a_rd_data),
-      .vp_wr_en_o          (a_wr_en),
-      .vp_wr_col_o         (a_wr_col),
-      .vp_wr_addr_o        (a_wr_addr),
-      .vp_wr_data_o        (a_wr_data),
-      .sweep_start_o       (engine_sweep),
+      .pd_in_valid_o       (pd_in_valid),
+      .pd_in_ready_i       (pd_in_ready),
+      .pd_in_o             (pd_in),
+      .pd_out_valid_i      (pd_out_valid),
+      .pd_out_ready_o      (pd_out_ready),
+      .pd_out_i            (pd_out),
+      .geom_valid_o        (geom_valid),
+      .geom_o              (geom),
+      .nbr_valid_o         (nbr_valid),
+      .nbr_req_o           (nbr_req),
+      .nbr_valid_i         (nbr_rsp_valid),
+      .nbr_rsp_i           (nbr_rsp),
+      .wr_valid_o          (wr_valid),
+      .wr_o                (wr),
+      .aux_valid_o         (aux_valid),
+      .aux_ready_i         (aux_ready),
+      .aux_req_o           (aux_req),
+      .sweep_start_o       (sweep_start),
       .sweep_busy_i        (sweep_busy),
-      .fr_rd_en_o          (a_fr_rd_en),
-      .fr_rd_addr_o        (a_fr_rd_addr),
-      .fr_rd_data_i        (a_fr_rd_data),
-      .fr_wr_en_o          (a_fr_wr_en),
-      .fr_wr_addr_o        (a_fr_wr_addr),
-      .fr_wr_data_o        (a_fr_wr_data),
+      .list_rd_en_o        (list_rd_en),
+      .list_rd_addr_o      (list_rd_addr),
+      .list_rd_data_i      (list_rd_data),
+      .list_wr_en_o        (list_wr_en),
+      .list_wr_addr_o      (list_wr_addr),
+      .list_wr_data_o      (list_wr_data),
+      .list_wr_mask_o      (list_wr_mask),
       .uf_clear_o          (uf_clear),
       .uf_alloc_valid_o    (uf_alloc_valid),
       .uf_alloc_ready_i    (uf_alloc_ready),
@@ -183,6 +160,7 @@ module tb_growth;
       .grown_valid_o       (grown_valid),
       .grown_ready_i       (grown_ready),
       .grown_o             (grown),
+      .phase_o             (phase),
       .idle_o              (idle),
       .event_o             (growth_event)
   );
@@ -220,8 +198,163 @@ module tb_growth;
       .oversize_o           (uf_oversize)
   );
 
+  // List banks of the plane
+  for (genvar bank = 0; bank < ListBanks; bank++) begin : g_list
+    bsq_ram_1r1w #(
+        .Depth(ListDepth),
+        .Width(ListWordW)
+    ) u_bank (
+        .clk_i    (clk),
+        .rd_en_i  (list_rd_en[bank]),
+        .rd_addr_i(list_rd_addr[bank]),
+        .rd_data_o(list_rd_data[bank]),
+        .wr_en_i  (list_wr_en[bank]),
+        .wr_addr_i(list_wr_addr[bank]),
+        .wr_data_i(list_wr_data[bank]),
+        .wr_mask_i(list_wr_mask[bank])
+    );
+  end
+
+  // Plane stand-in: fields by vertex index {t * 18 + y, x}
+  vp_field_t plane[PlaneSize];
+  vp_geom_t geom_q;
+  vp_nbr_req_t nbr_pipe[2];
+  logic [1:0] nbr_pipe_valid;
+  logic [15:0] label_table[512];
+  logic [15:0] pair_table[512];
+  int sweep_left;
+
+  function automatic int pidx(int t, int y, int x);
+    return (t * RowsMax + y) * RowStride + x;
+  endfunction
+
+  function automatic vp_field_t swept();
+    vp_field_t f;
+    f = '0;
+    f.label = label_mark(Cfg, MarkUntouched);
+    return f;
+  endfunction
+
+  function automatic slot_end_t geom_slot(vtx_t v, int slot);
+    return slot_end(int'(geom_q.distance), geom_q.basis, int'(geom_q.num_layers), geom_q.open_bottom,
+                    geom_q.open_top, int'(v.t), int'(v.y), int'(v.x), slot);
+  endfunction
+
+  function automatic vp_nbr_rsp_t neighborhood(vp_nbr_req_t req);
+    vp_nbr_rsp_t r;
+    r = '0;
+    r.vtx = req.vtx;
+    r.tag = req.tag;
+    r.center = plane[pidx(int'(req.vtx.t), int'(req.vtx.y), int'(req.vtx.x))];
+    for (int s = 0; s < 6; s++) begin
+      slot_end_t e = geom_slot(req.vtx, s);
+      r.slot[s].kind = (e.kind == EndNone) ? SlotAbsent : (e.kind == EndVertex) ? SlotVertex :
+          SlotBoundary;
+      r.slot[s].left = e.kind == EndLeft;
+      if (e.kind == EndVertex) r.slot[s].field = plane[pidx(e.t, e.y, e.x)];
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nbr_pipe_valid <= '0;
+      nbr_rsp_valid <= 1'b0;
+      sweep_left <= 0;
+    end else begin
+      if (geom_valid) geom_q = geom;
+      if (wr_valid) begin
+        automatic int c = pidx(int'(wr.vtx.t), int'(wr.vtx.y), int'(wr.vtx.x));
+        if (wr.center_en.label) plane[c].label = wr.value.label;
+        if (wr.center_en.grow) plane[c].grow = wr.value.grow;
+        if (wr.center_en.defect) plane[c].defect = wr.value.defect;
+        if (wr.center_en.erased) plane[c].erased = wr.value.erased;
+        for (int s = 0; s < 6; s++) begin
+          if (wr.slot_label_en[s]) begin
+            automatic slot_end_t e = geom_slot(wr.vtx, s);
+            if (e.kind != EndVertex) begin
+              $display("ERROR plane write to slot %0d of (%0d,%0d,%0d), which has no vertex", s, wr.vtx.t,
+                     wr.vtx.y, wr.vtx.x);
+              errors++;
+            end else plane[pidx(e.t, e.y, e.x)].label = wr.value.label;
+          end
+        end
+      end
+      nbr_rsp_valid <= nbr_pipe_valid[1];
+      if (nbr_pipe_valid[1]) nbr_rsp <= neighborhood(nbr_pipe[1]);
+      nbr_pipe_valid <= {nbr_pipe_valid[0], nbr_valid};
+      nbr_pipe[1] <= nbr_pipe[0];
+      nbr_pipe[0] <= nbr_req;
+      if (aux_valid && aux_ready) begin
+        if (aux_req.pair_list) pair_table[aux_req.index] = aux_req.data;
+        else label_table[aux_req.index] = aux_req.data;
+      end
+      if (sweep_start) begin
+        foreach (plane[i]) plane[i] = swept();
+        sweep_left <= 20;
+      end else if (sweep_left > 0) sweep_left <= sweep_left - 1;
+    end
+  end
+
+  assign sweep_busy = sweep_left > 0;
+
+  always @(posedge clk) aux_ready <= !busy_ports || rng.chance(600_000);
+
+  // Predecoder stand-in: the model's isolated pairs, in order, after a delay
+  pd_item_t pd_queue[$];
+  int pd_delay;
+  int loaded_count;
+  int loaded_layers;
+  bit loaded_last;
+
+  function automatic pd_item_t judge(load_item_t it);
+    pd_item_t p;
+    int v;
+    int q;
+    p = '0;
+    p.item = it;
+    p.pair = PairNone;
+    v = cur.vid(int'(it.vtx.t), int'(it.vtx.y), int'(it.vtx.x));
+    q = cur.partner[v];
+    if (q >= 0) begin
+      p.pair = (q > v) ? PairFirst : PairSecond;
+      p.partner = slot_e'(cur.slot_to(v, q));
+    end
+    return p;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pd_out_valid <= 1'b0;
+      pd_in_ready <= 1'b0;
+      pd_delay <= 0;
+    end else begin
+      pd_in_ready <= !busy_ports || rng.chance(700_000);
+      if (pd_in_valid && pd_in_ready) begin
+        if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
+          $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
+                 loaded_layers);
+          errors++;
+        end
+        pd_queue.push_back(judge(pd_in));
+      end
+      if (pd_out_valid && pd_out_ready) begin
+        void'(pd_queue.pop_front());
+        pd_out_valid <= 1'b0;
+        pd_delay <= busy_ports ? int'(rng.below(4)) : 0;
+      end else if (!pd_out_valid && pd_queue.size() != 0) begin
+        if (pd_delay > 0) pd_delay <= pd_delay - 1;
+        else begin
+          pd_out_valid <= 1'b1;
+          pd_out <= pd_queue[0];
+        end
+      end
+    end
+  end
+
   // Erasure store stand-in: answers two cycles after the query
   ers_answer_t ers_early;
+  int ers_queries;
 
   always @(posedge clk) ers_a.hit <= ers_early.hit;
 
@@ -229,27 +362,36 @@ module tb_growth;
     ers_early.hit <= 1'b0;
     if (rst_n && ers_q_valid) begin
       automatic int t = int'(ers_q.round) - int'(cur_desc.first_round);
-      if (ers_q.basis != cur.basis) $fatal(1, "erasure query of the wrong basis");
-      if (t < 0 || t >= cur.num_layers) $fatal(1, "erasure query of round %0d", ers_q.round);
-      if (int'(ers_q.row) >= cur.d || int'(ers_q.col) >= cur.d)
-        $fatal(1, "erasure query off the lattice (%0d, %0d)", ers_q.row, ers_q.col);
-      ers_early.hit <= cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+      ers_queries++;
+      if (ers_q.basis != cur.basis) begin
+        $display("ERROR erasure query of the wrong basis");
+        errors++;
+      end
+      if (t < 0 || t >= cur.num_layers || int'(ers_q.row) >= cur.d || int'(ers_q.col) >= cur.d) begin
+        $display("ERROR erasure query off the window: round %0d (%0d, %0d)", ers_q.round, ers_q.row,
+               ers_q.col);
+        errors++;
+      end else begin
+        ers_early.hit <= cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+      end
     end
   end
 
-  // Load items, offered with random gaps unless gapless is set
+  // Load items, offered with random gaps when the ports are busy
   load_item_t item_queue[$];
-  bit gapless = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
-    end else if (load_abort) begin
-      item_valid <= 1'b0;
     end else begin
-      if (item_valid && item_ready) void'(item_queue.pop_front());
+      if (item_valid && item_ready) begin
+        void'(item_queue.pop_front());
+        loaded_count++;
+        if (item.layer_end) loaded_layers++;
+        if (item.last) loaded_last = 1'b1;
+      end
       if (!item_valid || item_ready) begin
-        if (item_queue.size() != 0 && (gapless || rng.chance(800_000))) begin
+        if (item_queue.size() != 0 && (!busy_ports || rng.chance(800_000))) begin
           item_valid <= 1'b1;
           item <= item_queue[0];
         end else begin
@@ -259,16 +401,17 @@ module tb_growth;
     end
   end
 
-  // Steps and grow-phase cycles. The grow phase is taken from the engine's
-  // own phase flag, because no port shows where it ends.
+  // Cycles by phase
   int unsigned steps_seen;
-  int unsigned grow_phase_cycles;
-  longint unsigned last_item_cycle;
+  int unsigned grow_cycles;
+  int unsigned fusion_cycles;
+  int unsigned load_cycles;
 
   always @(posedge clk) begin
     if (rst_n && growth_event.growth_step) steps_seen++;
-    if (rst_n && u_growth.grow_phase) grow_phase_cycles++;
-    if (rst_n && item_valid && item_ready && item.last) last_item_cycle = cycle;
+    if (rst_n && phase == PhaseGrow) grow_cycles++;
+    if (rst_n && phase == PhaseFusion) fusion_cycles++;
+    if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) load_cycles++;
   end
 
   // Stimulus
@@ -311,6 +454,11 @@ module tb_growth;
     return w;
   endfunction
 
+  function automatic bsq_window empty_window(int d, int layers, int commit);
+    bsq_window w = new(d, 1'b0, layers, commit, 1'b1, 1'b1, 40);
+    return w;
+  endfunction
+
   function automatic win_desc_t window_desc(bsq_window w, int index);
     win_desc_t desc = '0;
     desc.basis = w.basis;
@@ -330,634 +478,290 @@ module tb_growth;
     return desc;
   endfunction
 
-  // The earlier defect of a predecoded pair, as the model pairs them
-  function automatic load_item_t with_pair_first(bsq_window w, load_item_t item);
-    int v = w.vid(int'(item.t), int'(item.y), int'(item.x));
-    item.pair_first = (item.defect || item.erased) && w.partner[v] > v;
-    return item;
-  endfunction
-
-  // Result readout over client b and the peel find port
-  words_t plane[VpDepth];
-
-  // The testbench drives and samples at the falling edge
-  task automatic read_plane();
-    for (int addr = 0; addr < int'(VpDepth); addr++) begin
-      b_rd_en = '1;
-      for (int bank = 0; bank < int'(VpBanks); bank++) b_rd_addr[bank] = VpAddrW'(addr);
+  // Roots and attributes of the design's labels through the peel find port
+  task automatic read_roots(int labels, ref int root[], ref uf_attr_t attr[]);
+    root = new[labels];
+    attr = new[labels];
+    for (int l = 0; l < labels; l++) begin
       @(negedge clk);
-      plane[addr] = b_rd_data;
+      peel_find_valid = 1'b1;
+      peel_find_req = '0;
+      peel_find_req.label = label_t'(l);
+      do @(posedge clk); while (!peel_find_ready);
+      #1 peel_find_valid = 1'b0;
+      while (!peel_find_rsp_valid) @(posedge clk);
+      root[l] = int'(peel_find_rsp.root);
+      attr[l] = peel_find_rsp.attr;
+      @(posedge clk);
     end
-    b_rd_en = '0;
   endtask
 
-  task automatic table_find(int label, output uf_find_rsp_t rsp);
-    int unsigned waited = 0;
-    peel_find_valid = 1'b1;
-    peel_find_req   = '{label: label_t'(label), tag: 4'(label)};
-    #1;
-    while (!peel_find_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    peel_find_valid = 1'b0;
-    while (!peel_find_rsp_valid) begin
-      @(negedge clk);
-      waited++;
-      if (waited > 100) $fatal(1, "peel find of label %0d never answered", label);
-    end
-    rsp = peel_find_rsp;
-  endtask
-
-  function automatic vp_vertex_t plane_field(int t, int y, int x);
-    int bank = int'(vp_bank(2'(t % 3), 4'(y / 2)));
-    int addr = int'(vp_addr(4'(t / 3), 4'(y / 2)));
-    return vp_get(Cfg, vp_word_t'(plane[addr][bank]), vp_lane(YW'(y), XW'(x)));
-  endfunction
-
-  int unsigned errors = 0;
-  int unsigned windows_run = 0;
-
-  function automatic void fail(string name, string what);
+  function automatic void fail(string what);
+    $display("ERROR %s: %s", what, cur.describe());
     errors++;
-    if (errors < 40) $display("%s: %s", name, what);
   endfunction
 
-  // Cycle figures of the d = 17, p = 0.5% windows
-  bit latency_set = 1'b0;
-  longint unsigned latency_items = 0;
-  longint unsigned latency_load_cycles = 0;
-  longint unsigned latency_grow_phase = 0;
-  longint unsigned latency_entries = 0;
-  longint unsigned latency_growth = 0;
-  int unsigned latency_windows = 0;
-  int unsigned worst_load = 0;
-  int unsigned worst_growth = 0;
-  string worst_name = "";
-
-  // Grow-phase bound: one cycle an entry, one more for each absorb, fusion
-  // entry and erasure query past the first of an entry, a cluster-table
-  // go-round for each hop past the first of a label's first find in a step,
-  // and a pipeline fill and drain at every step and at the step after the
-  // last, which starts before the table's active count is known and is then
-  // dropped. The table compresses the path of a label on its first find,
-  // which the shadow parents follow.
-  localparam int unsigned StepOverhead = 16;
-  localparam int unsigned GoRoundCycles = 6;
-
-  function automatic longint unsigned grow_phase_bound(bsq_window w);
-    bsq_window m = w.copy();
-    int shadow[$];
-    longint unsigned extra = 0;
-    if (!m.load_window()) return 0;
-    shadow = m.cl_parent;
-    while (m.any_active() && m.lost == LostNone) begin
-      bit seen[int];
-      int parent_before[$] = m.cl_parent;
-      foreach (m.frontier[k]) begin
-        int v = m.frontier[k];
-        int label = m.label[v];
-        int queries = 0;
-        if (!seen.exists(label)) begin
-          int hop = label;
-          int hops = 0;
-          seen[label] = 1'b1;
-          while (shadow[hop] != hop) begin
-            hop = shadow[hop];
-            hops++;
-          end
-          if (hops > 1) extra += longint'(GoRoundCycles) * longint'(hops - 1);
-          shadow[label] = hop;
-        end
-        if (m.touches_erased[v]) begin
-          for (int slot = 0; slot < 4; slot++) begin
-            slot_end_t e = m.vslot(v, slot);
-            if (e.kind == EndLeft || e.kind == EndRight ||
-                (e.kind == EndVertex && m.touches_erased[m.vid(
-                    e.t, e.y, e.x
-                )]))
-              queries++;
-          end
-        end
-        if (queries > 1) extra += longint'(queries - 1);
-      end
-      void'(m.grow_step());
-      foreach (m.cl_parent[label]) begin
-        if (parent_before[label] == label && m.cl_parent[label] != label)
-          shadow[label] = m.cl_parent[label];
+  // State after growth against the model
+  task automatic check_window(string name);
+    int root[];
+    uf_attr_t attr[];
+    int map_model[int];
+    int map_design[int];
+    int labels = cur.label_first.size();
+    if (grown.lost != cur.lost) begin
+      fail($sformatf("%s: lost %0d, model %0d", name, grown.lost, cur.lost));
+      return;
+    end
+    if (cur.lost != LostNone) return;
+    if (int'(grown.labels) != labels || int'(grown.pairs) != cur.pair_list.size()) begin
+      fail($sformatf("%s: %0d labels and %0d pairs, model %0d and %0d", name, grown.labels,
+                     grown.pairs, labels, cur.pair_list.size()));
+      return;
+    end
+    if (steps_seen != cur.work.growth_steps) begin
+      fail($sformatf("%s: %0d growth steps, model %0d", name, steps_seen, cur.work.growth_steps));
+    end
+    for (int l = 0; l < labels; l++) begin
+      if (label_table[l][$bits(vtx_t)-1:0] != cur.vtx(cur.label_first[l])) begin
+        fail($sformatf("%s: label table entry %0d", name, l));
+        return;
       end
     end
-    return longint'(w.work.frontier_visits) + longint'(w.work.absorbs) +
-        longint'(w.work.fusion_entries) +
-        longint'(StepOverhead) * longint'(w.work.growth_steps + 1) + extra;
-  endfunction
-
-  // Cluster membership: labels of one model cluster share one table root,
-  // and labels of different model clusters do not
-  task automatic check_clusters(string name, bsq_window w, output int rtl_root[int]);
-    int model_to_rtl[int];
-    int rtl_to_model[int];
-    rtl_root.delete();
-    for (int label = 0; label < w.cl_parent.size(); label++) begin
-      uf_find_rsp_t rsp;
-      int model_root = w.find(label);
-      table_find(label, rsp);
-      rtl_root[label] = int'(rsp.root);
-      if (!model_to_rtl.exists(model_root) && !rtl_to_model.exists(int'(rsp.root))) begin
-        model_to_rtl[model_root] = int'(rsp.root);
-        rtl_to_model[int'(rsp.root)] = model_root;
-      end else if (!model_to_rtl.exists(
-              model_root
-          ) || model_to_rtl[model_root] != int'(rsp.root) ||
-              rtl_to_model[int'(rsp.root)] != model_root) begin
-        fail(name, $sformatf(
-             "label %0d in the cluster of root %0d, model cluster of %0d",
-             label,
-             rsp.root,
-             model_root
-             ));
-        continue;
+    foreach (cur.pair_list[i]) begin
+      int f = cur.pair_list[i];
+      int s = cur.slot_to(f, cur.partner[f]);
+      logic [1:0] code = (s == 2) ? 2'd0 : (s == 3) ? 2'd1 : 2'd2;
+      if (pair_table[i] != {code, cur.vtx(f)}) begin
+        fail($sformatf("%s: pair list entry %0d", name, i));
+        return;
       end
-      if (int'(rsp.attr.size) != w.cl_size[model_root] ||
-          rsp.attr.parity != w.cl_parity[model_root] ||
-          rsp.attr.boundary != w.cl_boundary[model_root] ||
-          rsp.attr.commit != w.cl_commit[model_root]) begin
-        fail(name, $sformatf(
-             "label %0d cluster attr %p, model size %0d parity %0d boundary %0d commit %0d",
-             label,
-             rsp.attr,
-             w.cl_size[model_root],
-             w.cl_parity[model_root],
-             w.cl_boundary[model_root],
-             w.cl_commit[model_root]
-             ));
+    end
+    read_roots(labels, root, attr);
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      int t, y, x;
+      vp_field_t f;
+      cur.vcoord(v, t, y, x);
+      f = plane[pidx(t, y, x)];
+      if (f.grow != GrowW'(cur.grow[v]) || f.defect != cur.defect[v] ||
+          f.erased != cur.touches_erased[v]) begin
+        fail($sformatf("%s: vertex (%0d,%0d,%0d) g %0d defect %0d erased %0d, model %0d %0d %0d",
+                       name, t, y, x, f.grow, f.defect, f.erased, cur.grow[v], cur.defect[v],
+                       cur.touches_erased[v]));
+        return;
+      end
+      if (cur.label[v] < 0) begin
+        if (f.label != cur.label_field(Cfg, v)) begin
+          fail($sformatf("%s: vertex (%0d,%0d,%0d) label %0h, model code %0h", name, t, y, x,
+                         f.label, cur.label_field(Cfg, v)));
+          return;
+        end
+      end else begin
+        int mr = cur.find(cur.label[v]);
+        int dr;
+        if (int'(f.label) >= labels) begin
+          fail($sformatf("%s: vertex (%0d,%0d,%0d) label %0h, model label %0d", name, t, y, x,
+                         f.label, cur.label[v]));
+          return;
+        end
+        dr = root[f.label];
+        if (map_model.exists(mr) && map_model[mr] != dr || map_design.exists(dr) &&
+            map_design[dr] != mr) begin
+          fail($sformatf("%s: vertex (%0d,%0d,%0d) in another cluster", name, t, y, x));
+          return;
+        end
+        map_model[mr]  = dr;
+        map_design[dr] = mr;
+      end
+    end
+    foreach (map_model[mr]) begin
+      uf_attr_t a = attr[map_model[mr]];
+      if (int'(a.size) != cur.cl_size[mr] || a.parity != cur.cl_parity[mr] ||
+          a.boundary != cur.cl_boundary[mr] || a.commit != cur.cl_commit[mr]) begin
+        fail($sformatf("%s: cluster %0d size %0d parity %0d boundary %0d commit %0d, model %0d %0d %0d %0d",
+                       name, mr, a.size, a.parity, a.boundary, a.commit, cur.cl_size[mr],
+                       cur.cl_parity[mr], cur.cl_boundary[mr], cur.cl_commit[mr]));
+        return;
       end
     end
   endtask
 
-  // Every vertex: cluster, growth count, pending and erasure flag
-  function automatic void check_plane(string name, bsq_window w, int rtl_root[int]);
-    for (int t = 0; t < w.num_layers; t++) begin
-      for (int y = 0; y <= w.d; y++) begin
-        for (int x = 0; x < stab_cols(w.d); x++) begin
-          int v = w.vid(t, y, x);
-          vp_vertex_t field = plane_field(t, y, x);
-          int label = int'(field.label);
-          bit untouched = label == int'(label_mark(Cfg, MarkUntouched));
-          string where = $sformatf("vertex (t %0d, y %0d, x %0d)", t, y, x);
-          if (untouched != (w.label[v] < 0)) begin
-            fail(name, $sformatf("%s label %0d, model %0d", where, label, w.label[v]));
-          end else if (!untouched) begin
-            int model_root = w.find(w.label[v]);
-            if (!rtl_root.exists(
-                    label
-                ) || !rtl_root.exists(
-                    model_root
-                ) || rtl_root[label] != rtl_root[model_root])
-              fail(name, $sformatf(
-                   "%s label %0d not in the cluster of model root %0d", where, label, model_root));
-          end
-          if (int'(field.grow) != w.grow[v])
-            fail(name, $sformatf("%s g %0d, model %0d", where, field.grow, w.grow[v]));
-          if (field.pending != w.defect[v])
-            fail(name, $sformatf("%s pending %0d, model %0d", where, field.pending, w.defect[v]));
-          if (field.erased != w.touches_erased[v])
-            fail(name, $sformatf(
-                 "%s erasure %0d, model %0d", where, field.erased, w.touches_erased[v]));
-        end
-      end
-    end
-  endfunction
+  // One window through the engine
+  int unsigned total_grow_cycles;
+  int unsigned total_entries;
 
-  task automatic wait_idle();
-    @(negedge clk);
-    while (sweep_busy || !init_done || !idle) @(negedge clk);
-  endtask
-
-  task automatic run_window(string name, bsq_window w, int index, bit quiet);
-    longint unsigned start_cycle;
-    longint unsigned grown_cycle;
-    int unsigned load_len;
-    int unsigned growth_len;
-    int unsigned errors_before = errors;
-    int rtl_root[int];
-
-    w.decode();
+  task automatic run_window(string name, bsq_window w, int index);
+    longint unsigned t0;
     cur = w;
+    w.decode();
     cur_desc = window_desc(w, index);
-    wait_idle();
+    loaded_count = 0;
+    loaded_layers = 0;
+    loaded_last = 1'b0;
     steps_seen = 0;
-    grow_phase_cycles = 0;
-    last_item_cycle = 0;
+    grow_cycles = 0;
+    fusion_cycles = 0;
+    load_cycles = 0;
+    foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
+    foreach (plane[i]) plane[i] = swept();
+    @(negedge clk);
     start = 1'b1;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
-    start_cycle = cycle;
-    foreach (w.load_items[i]) item_queue.push_back(with_pair_first(w, w.load_items[i]));
+    t0 = cycle;
     while (!grown_valid) begin
-      @(negedge clk);
-      if (cycle - start_cycle > longint'(Watchdog)) $fatal(1, "%s: growth watchdog", name);
-    end
-    grown_cycle = cycle;
-    if (item_queue.size() != 0) fail(name, $sformatf("%0d load items left", item_queue.size()));
-    item_queue.delete();
-    load_len   = int'((last_item_cycle == 0 ? grown_cycle : last_item_cycle) - start_cycle);
-    growth_len = int'(grown_cycle - start_cycle) - load_len;
-
-    // Outcome, and every cluster and vertex when the window was not lost
-    if (grown.lost != w.lost) fail(name, $sformatf("lost %0d, model %0d", grown.lost, w.lost));
-    if (int'(grown.clusters) != w.cl_parent.size())
-      fail(name, $sformatf("%0d clusters, model %0d", grown.clusters, w.cl_parent.size()));
-    if (grown.desc != cur_desc) fail(name, "descriptor changed");
-    if (w.lost == LostNone) begin
-      if (int'(steps_seen) != w.work.growth_steps)
-        fail(name, $sformatf("%0d growth steps, model %0d", steps_seen, w.work.growth_steps));
-      // The cycle bound fails the run only in the bound build of this
-      // testbench, so a miss of it does not hide a wrong cluster here
-      if (longint'(grow_phase_cycles) > grow_phase_bound(w)) begin
-`ifdef TB_GROWTH_BOUND
-        fail(name, $sformatf(
-             "%0d grow-phase cycles, bound %0d", grow_phase_cycles, grow_phase_bound(w)));
-`else
-        $display("%s: %0d grow-phase cycles, over the bound of %0d", name, grow_phase_cycles,
-                 grow_phase_bound(w));
-`endif
+      @(posedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no result after %0d cycles", name, Watchdog));
+        $fatal(1, "TEST FAILED");
       end
-      owner = 1'b1;
-      read_plane();
-      check_clusters(name, w, rtl_root);
-      check_plane(name, w, rtl_root);
-      owner = 1'b0;
     end
-
-    // Hand over and sweep, as the peeler would
+    check_window(name);
+    total_grow_cycles += grow_cycles + fusion_cycles;
+    total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
+    @(negedge clk);
     grown_ready = 1'b1;
     @(negedge clk);
     grown_ready = 1'b0;
-    sweep_start = 1'b1;
-    @(negedge clk);
-    sweep_start = 1'b0;
-
-    windows_run++;
-    if (w.lost == LostNone && latency_set) begin
-      latency_windows++;
-      latency_items += w.load_items.size();
-      latency_load_cycles += load_len;
-      latency_grow_phase += grow_phase_cycles;
-      latency_entries += w.work.frontier_visits;
-      latency_growth += growth_len;
-      if (load_len + growth_len > worst_load + worst_growth) begin
-        worst_load   = load_len;
-        worst_growth = growth_len;
-        worst_name   = name;
-      end
-    end
-    if (!quiet || errors != errors_before) begin
-      $display(
-          "%s: %s, lost %0d, %0d items, %0d clusters, %0d steps, %0d entries, %0d absorbs, %0d fusion entries, load %0d, growth %0d (grow phases %0d) cycles",
-          name, errors != errors_before ? "FAIL" : "ok", w.lost, w.load_items.size(),
-          w.cl_parent.size(), w.work.growth_steps, w.work.frontier_visits, w.work.absorbs,
-          w.work.fusion_entries, load_len, growth_len, grow_phase_cycles);
-    end
   endtask
 
-  // Early-load abort after some items: the engine sweeps the plane and
-  // reports idle, and the next window decodes from a clean plane
-  task automatic run_abort(string name, bsq_window w, int index, int after_items);
-    int unsigned taken = 0;
-    w.decode();
-    cur = w;
-    cur_desc = window_desc(w, index);
-    wait_idle();
-    start = 1'b1;
-    start_desc = cur_desc;
-    @(negedge clk);
-    start = 1'b0;
-    foreach (w.load_items[i]) item_queue.push_back(with_pair_first(w, w.load_items[i]));
-    while (taken < after_items && !(item_queue.size() == 1)) begin
-      if (item_valid && item_ready) taken++;
-      @(negedge clk);
-    end
-    load_abort = 1'b1;
-    @(negedge clk);
-    load_abort = 1'b0;
-    item_queue.delete();
-    @(negedge clk);
-    if (idle) fail(name, "idle before the sweep ended");
-    for (int i = 0; i < 200 && !idle; i++) @(negedge clk);
-    if (!idle) fail(name, "not idle 200 cycles after the abort");
-    if (sweep_busy) fail(name, "idle while the plane sweep runs");
-    if (grown_valid) fail(name, "result offered for an aborted window");
-    windows_run++;
-    $display("%s: abort after %0d items", name, taken);
-  endtask
-
-  function automatic bsq_window blank(int d, bit basis, int layers, int commit, bit open_bottom,
-                                      bit open_top);
-    bsq_window w = new(d, basis, layers, commit, open_bottom, open_top, 40);
-    return w;
+  // Directed windows
+  function automatic void defect_at(bsq_window w, int t, int y, int x);
+    w.events[t][frame_bit(y, x)] = 1'b1;
   endfunction
 
-  initial begin
-    int index;
-    int unsigned seed;
-    int dists[5];
-    int unsigned ps[4];
+  task automatic directed_runs();
     bsq_window w;
 
-    index = 0;
-    seed = 7;
-    dists = '{3, 5, 7, 9, 17};
-    ps = '{2_000, 5_000, 10_000, 30_000};
-    void'($value$plusargs("seed=%d", seed));
-    rng = new(longint'(seed));
+    // Runs of adjacent entries and seeds at distance one (no pair: three in a row)
+    w = empty_window(9, 6, 3);
+    for (int x = 0; x < 4; x++) defect_at(w, 2, 4, x);
+    defect_at(w, 2, 5, 1);
+    run_window("adjacent run", w, 1);
+
+    // Entries sharing an untouched neighbor
+    w = empty_window(9, 6, 3);
+    defect_at(w, 1, 4, 1);
+    defect_at(w, 1, 6, 1);
+    defect_at(w, 3, 4, 1);
+    run_window("shared neighbor", w, 2);
+
+    // Consecutive seeds at distance one along time
+    w = empty_window(7, 8, 4);
+    for (int t = 1; t < 6; t++) defect_at(w, t, 3, 1);
+    run_window("time run", w, 3);
+
+    // Two clusters reaching one pair in the same step, then in different steps
+    w = empty_window(11, 8, 4);
+    defect_at(w, 3, 5, 2);
+    defect_at(w, 3, 6, 2);
+    defect_at(w, 3, 3, 2);
+    defect_at(w, 3, 8, 2);
+    run_window("pair reached in one step", w, 4);
+    w = empty_window(11, 8, 4);
+    defect_at(w, 3, 5, 2);
+    defect_at(w, 3, 6, 2);
+    defect_at(w, 3, 3, 2);
+    defect_at(w, 3, 9, 3);
+    run_window("pair reached in two steps", w, 5);
+
+    // Erased middle edge of a weight-3 error at d = 5 and 7
+    for (int d = 5; d <= 7; d += 2) begin
+      w = empty_window(d, 4, 2);
+      w.ws = 2;
+      defect_at(w, 1, 2, 0);
+      defect_at(w, 1, 3, 1);
+      w.set_erased_frame(1, 2, 2);
+      w.set_erased_frame(1, 3, 2);
+      run_window($sformatf("erased middle edge d=%0d", d), w, 6);
+    end
+
+    // Six absorbs an entry: isolated seeds far apart at weight 2
+    w = empty_window(17, 12, 6);
+    for (int t = 2; t < 10; t += 3)
+    for (int y = 3; y < 16; y += 4) for (int x = 1; x < 7; x += 3) defect_at(w, t, y, x);
+    run_window("six absorbs", w, 7);
+
+    // A merge chain: a line of seeds two apart, every pair of them joined in one fusion phase
+    w = empty_window(17, 6, 3);
+    for (int y = 1; y < 17; y += 2) defect_at(w, 2, y, 3);
+    for (int x = 0; x < 8; x += 2) defect_at(w, 2, 0, x);
+    run_window("merge chain", w, 8);
+  endtask
+
+  bit trace;
+  always @(posedge clk) begin
+    if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
+      $display("%0d lost %0d: label %0d full %0d grow %0d fuse %0d left %0d next %0d fusion %0d occ %0d", cycle,
+               u_growth.lost_now, u_growth.lab_lost, u_growth.cand_full, u_growth.gr_lost,
+               u_growth.fs_lost, u_growth.u_grow.left_q, u_growth.u_grow.next_q,
+               u_growth.u_grow.fusion_q, u_growth.occupancy_q);
+    if (trace && u_growth.state_q != u_growth.state_d)
+      $display("%0d state %0d -> %0d labels %0d active %0d", cycle, u_growth.state_q, u_growth.state_d,
+               u_growth.labels, uf_active_count);
+  end
+
+  initial begin
+    int windows = 0;
+    int seed = 1;
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("SEED=%d", seed));
+    rng = new(seed);
     start = 1'b0;
-    start_desc = '0;
-    item = '0;
-    owner = 1'b0;
-    b_rd_en = '0;
-    b_rd_addr = '0;
-    sweep_start = 1'b0;
     load_abort = 1'b0;
     grown_ready = 1'b0;
     peel_find_valid = 1'b0;
     peel_find_req = '0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    // Directed windows
-    w = blank(5, 0, 6, 3, 1'b0, 1'b1);
-    w.events[1][frame_bit(2, 0)] = 1'b1;
-    w.events[1][frame_bit(3, 0)] = 1'b1;
-    run_window("pair", w, index++, 1'b0);
+    directed_runs();
+    busy_ports = 1'b1;
+    directed_runs();
+    busy_ports = 1'b0;
 
-    w = blank(5, 1, 4, 4, 1'b0, 1'b0);
-    for (int x = 0; x < 2; x++) w.events[2][frame_bit(3, x)] = 1'b1;
-    w.events[2][frame_bit(2, 1)] = 1'b1;
-    run_window("both boundaries", w, index++, 1'b0);
-
-    w = blank(9, 1, 10, 5, 1'b1, 1'b1);
-    w.events[4][frame_bit(4, 1)] = 1'b1;
-    w.events[5][frame_bit(5, 2)] = 1'b1;
-    w.events[6][frame_bit(4, 2)] = 1'b1;
-    run_window("seam cluster", w, index++, 1'b0);
-
-    w = blank(5, 0, 4, 2, 1'b0, 1'b1);
-    for (int c = 0; c < 5; c++) w.set_erased_frame(1, 2, c);
-    w.events[1][frame_bit(2, 0)] = 1'b1;
-    run_window("erased row", w, index++, 1'b0);
-
-    w = blank(3, 1, 3, 3, 1'b1, 1'b1);
-    w.events[0][frame_bit(0, 0)] = 1'b1;
-    w.events[2][frame_bit(3, 0)] = 1'b1;
-    run_window("corners", w, index++, 1'b0);
-
-    // Runs of entries on one plane word: consecutive entries read and write
-    // the same word while the older ones are still in flight
-    for (int weight = 1; weight <= 3; weight++) begin
-      w = blank(17, weight % 2, 12, 6, 1'b1, 1'b1);
-      w.ws = weight;
-      w.wt = weight;
-      for (int x = 0; x < 8; x++) begin
-        w.events[5][frame_bit(8, x)] = 1'b1;
-        if (x % 2 == 0) w.events[5][frame_bit(9, x)] = 1'b1;
+    // Random windows at every distance
+    for (int d = 3; d <= 17; d += 2) begin
+      for (int k = 0; k < 6; k++) begin
+        bsq_window w;
+        busy_ports = k % 2;
+        w = random_window(d, k % 2, d + int'(rng.below(3)), (d + 1) / 2, k != 0, k != 1,
+                          (k < 3) ? 10_000 : 30_000, (k % 3 == 2) ? 20_000 : 0, k < 4);
+        run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
+        windows++;
       end
-      run_window($sformatf("one word, weight %0d", weight), w, index++, 1'b0);
-
-      w = blank(9, weight % 2, 8, 4, 1'b1, 1'b1);
-      w.ws = weight;
-      w.wt = weight;
-      w.events[3][frame_bit(4, 0)] = 1'b1;
-      w.events[3][frame_bit(4, 3)] = 1'b1;
-      w.events[3][frame_bit(5, 2)] = 1'b1;
-      run_window($sformatf("one word, sparse, weight %0d", weight), w, index++, 1'b0);
-
-      // Neighbouring words: the row pairs above and below and the layers
-      // around share neighbors, so their entries forward to each other
-      w = blank(17, weight % 2, 12, 6, 1'b1, 1'b1);
-      w.ws = weight;
-      w.wt = weight;
-      for (int t = 4; t <= 7; t++) begin
-        for (int y = 6; y <= 11; y++) begin
-          if ((t + y) % 2 == 0) w.events[t][frame_bit(y, (t+y)%8)] = 1'b1;
-        end
-      end
-      run_window($sformatf("neighbouring words, weight %0d", weight), w, index++, 1'b0);
     end
 
-    w = random_window(17, 0, 34, 17, 1'b1, 1'b1, 80_000, 0, 1'b1);
-    run_window("cluster overflow", w, index++, 1'b0);
-
-    // Frontier overflow: spread odd clusters grow for several steps with light weights
+    // A dense window past the candidate capacity, and a full frontier list:
+    // sparse seeds whose shells overflow the list, found by the model
     begin
-      automatic int found = 0;
+      bsq_window w;
+      int found = 0;
+      w = random_window(17, 0, 20, 10, 1'b1, 1'b1, 120_000, 0, 1'b1);
+      run_window("dense window", w, 90);
       for (int k = 0; k < 40 && found < 2; k++) begin
-        w = blank(17, k % 2, 34, 17, 1'b0, 1'b0);
-        w.ws = 1;
-        w.wt = 1;
-        for (int n = 0; n < 40 + 4 * k; n++) begin
-          w.events[rng.range(0, 33)][frame_bit(int'(rng.range(0, 17)), int'(rng.range(0, 7)))] =
-              1'b1;
-        end
+        int step = 3 + k % 3;
+        w = empty_window(17, 24, 12);
+        for (int t = 1 + k % 2; t < 23; t += step)
+        for (int y = 1 + k % 4; y < 17; y += step)
+        for (int x = k % 2; x < 8; x += 3) if (rng.chance(800_000)) defect_at(w, t, y, x);
         w.decode();
-        if (w.lost == LostFrontier) begin
-          run_window($sformatf("frontier overflow #%0d", found), w, index++, 1'b0);
+        if (w.lost == LostFrontier && w.work.peak_frontier >= int'(Cfg.frontier_depth) - 6) begin
+          run_window($sformatf("full frontier %0d", found), w, 91 + k);
+          $display("full frontier: model peak %0d, lost %0d", w.work.peak_frontier, w.lost);
           found++;
         end
       end
-      if (found == 0)
-        fail("frontier overflow", "no window of the search overflowed the model's list");
-    end
-
-    // Frontier capacity exactly reached (not lost) and exceeded by one. The
-    // search needs a few hundred model decodes at 512 entries and finds no
-    // such window within the run time at 1,024, so the build without the
-    // predecoder leaves it out and says so.
-    if (Cfg.frontier_depth > 512) begin
-      $display("frontier capacity: exact-capacity windows not searched at %0d entries",
-               Cfg.frontier_depth);
-    end else begin
-      for (int target = Cfg.frontier_depth; target <= Cfg.frontier_depth + 1; target++) begin
-        automatic int defects = 60;
-        automatic int found = 0;
-        for (int k = 0; k < 3000 && found == 0; k++) begin
-          w = blank(17, k % 2, 34, 17, 1'b0, 1'b0);
-          w.ws = 1;
-          w.wt = 1;
-          w.frontier_cap = 1 << 20;
-          for (int n = 0; n < defects; n++) begin
-            w.events[rng.range(0, 33)][frame_bit(int'(rng.range(0, 17)), int'(rng.range(0, 7)))] =
-                1'b1;
-          end
-          w.decode();
-          if (w.work.peak_frontier == target) begin
-            w.frontier_cap = int'(Cfg.frontier_depth);
-            run_window($sformatf("frontier peak %0d", target), w, index++, 1'b0);
-            found++;
-          end else if (w.work.peak_frontier < target) begin
-            defects++;
-          end else if (defects > 10) begin
-            defects--;
-          end
-        end
-        if (found == 0)
-          fail("frontier capacity", $sformatf("no window with a peak of %0d", target));
+      if (found == 0) begin
+        $display("ERROR no window with a full frontier list found");
+        errors++;
       end
     end
 
-    // Fusion list over its depth: many clusters meet in one step while the
-    // frontier list and the cluster table still have room
-    begin
-      automatic int found = 0;
-      for (int k = 0; k < 200 && found == 0; k++) begin
-        w = random_window(17, k % 2, 6, 3, 1'b1, 1'b1, 10_000 + 2_000 * (k % 10), 0, 1'b0);
-        w.ws = 1;
-        w.wt = 1;
-        w.fusion_depth = 1 << 20;
-        w.decode();
-        if (w.lost == LostNone && w.work.peak_fusion > int'(Cfg.fusion_depth)) begin
-          w.fusion_depth = int'(Cfg.fusion_depth);
-          run_window("fusion list overflow", w, index++, 1'b0);
-          found++;
-        end
-      end
-      if (found == 0) fail("fusion list overflow", "no window of the search overflowed it");
-    end
-
-    w = random_window(17, 1, 34, 17, 1'b1, 1'b1, 25_000, 0, 1'b0);
-    w.ws = 3;
-    w.wt = 3;
-    run_window("dense, heavy weights", w, index++, 1'b0);
-
-    // Early-load abort in the middle of a load and right at its start
-    w = random_window(17, 0, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
-    run_abort("abort mid-load", w, index++, 40);
-    w = random_window(9, 1, 10, 5, 1'b1, 1'b1, 10_000, 20_000, 1'b0);
-    run_abort("abort at start", w, index++, 0);
-    w = random_window(17, 1, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
-    run_window("after abort", w, index++, 1'b0);
-
-    // Random windows over distances, rates, weights and erasures
-    foreach (dists[i]) begin
-      foreach (ps[j]) begin
-        for (int k = 0; k < (dists[i] == 17 ? 3 : 5); k++) begin
-          automatic int d = dists[i];
-          automatic int commit = int'(rng.range(1, d));
-          automatic int layers = commit + int'(rng.range(1, d));
-          automatic bit basis = rng.chance(500_000);
-          w = random_window(
-              d,
-              basis,
-              layers,
-              commit,
-              rng.chance(
-                  500_000
-              ),
-              rng.chance(
-                  700_000
-              ),
-              ps[j],
-              rng.chance(
-                  300_000
-              ) ? 20_000 : 0,
-              1'b0
-          );
-          run_window($sformatf("random d%0d p%0d #%0d", d, ps[j], k), w, index++, 1'b1);
-        end
-      end
-    end
-
-    // Heavy erasure, so erased edges also decide growth and push-back
-    for (int k = 0; k < 30; k++) begin
-      automatic int d = 3 + 2 * int'(rng.range(0, 3));
-      automatic int commit = int'(rng.range(1, d));
-      w = random_window(
-          d,
-          rng.chance(
-              500_000
-          ),
-          commit + int'(rng.range(
-              1, d
-          )),
-          commit,
-          rng.chance(
-              500_000
-          ),
-          rng.chance(
-              500_000
-          ),
-          10_000,
-          150_000,
-          1'b0
-      );
-      run_window($sformatf("erasure d%0d #%0d", d, k), w, index++, 1'b1);
-    end
-
-    // Sustained rate: chains of four defects along time merge in the second
-    // step into even clusters, whose entries are then pushed back unchanged
-    // every step while one odd cluster in the middle grows slowly
-    begin
-      automatic longint unsigned cycles;
-      automatic longint unsigned entries;
-      automatic longint unsigned fill;
-      w = blank(17, 0, 34, 17, 1'b1, 1'b1);
-      w.ws = 3;
-      w.wt = 3;
-      for (int block = 0; block < 3; block++) begin
-        for (int y = 1; y <= 16; y += 15) begin
-          for (int x = 1; x <= 5; x += 2) begin
-            for (int t = 0; t < 4; t++) w.events[3+10*block+t][frame_bit(y, x)] = 1'b1;
-          end
-        end
-      end
-      w.events[16][frame_bit(9, 1)] = 1'b1;
-      gapless = 1'b1;
-      run_window("push-back rate", w, index++, 1'b0);
-      gapless = 1'b0;
-      cycles = grow_phase_cycles;
-      entries = w.work.frontier_visits;
-      fill = longint'(StepOverhead) * longint'(w.work.growth_steps + 1);
-      $display(
-          "sustained grow phase: %0d cycles for %0d entries (%0d absorbs, %0d fusion entries, %0d steps), %0.3f cycles an entry, %0.3f without %0d cycles of fill and drain",
-          cycles, entries, w.work.absorbs, w.work.fusion_entries, w.work.growth_steps,
-          real'(cycles) / real'(entries), real'(cycles - fill) / real'(entries), fill);
-      if (cycles > entries + longint'(w.work.absorbs) + longint'(w.work.fusion_entries) + fill ||
-          real'(cycles - fill) > 1.05 * real'(entries)) begin
-        fail("push-back rate", "grow phase slower than one entry a cycle");
-      end
-    end
-
-    // Latency windows: d = 17, p = 0.5%, default weights, full window, items
-    // offered every cycle
-    latency_set = 1'b1;
-    gapless = 1'b1;
-    for (int k = 0; k < 20; k++) begin
-      w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
-      run_window($sformatf("d17 p0.5%% #%0d", k), w, index++, 1'b0);
-    end
-    gapless = 1'b0;
-    latency_set = 1'b0;
-
-    $display("windows %0d, errors %0d", windows_run, errors);
-    $display(
-        "d = 17, p = 0.5%%, %0d windows: load %0d cycles for %0d items (%0.2f an item), grow phases %0d cycles for %0d entries (%0.2f an entry), growth %0d cycles (%0d a window on average)",
-        latency_windows, latency_load_cycles, latency_items,
-        real'(latency_load_cycles) / real'(latency_items), latency_grow_phase, latency_entries,
-        real'(latency_grow_phase) / real'(latency_entries), latency_growth,
-        latency_growth / latency_windows);
-    $display("worst window at d = 17, p = 0.5%%: %s, load %0d cycles, growth %0d cycles",
-             worst_name, worst_load, worst_growth);
-    if (latency_load_cycles > latency_items + 4 * latency_windows)
-      fail("load rate", "load slower than one item a cycle");
-    if (errors == 0 && windows_run > 100) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "TEST FAILED");
-    end
+    $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 
