@@ -77,7 +77,7 @@ module bsq_growth_fuse
   idx_t                entry_idx;
 
   assign entry_idx     = entry_i[IdxW-1:0];
-  assign take          = run_i && entry_valid_i && !hold_q && !squash;
+  assign take          = run_i && entry_valid_i && !hold_q && !rewind_q;
   assign entry_ready_o = take;
 
   always_comb begin
@@ -91,7 +91,7 @@ module bsq_growth_fuse
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
-  // Decide
+  // Decide at the response
   stage_t e;
   logic   e_read;
   idx_t   e_idx;
@@ -99,19 +99,24 @@ module bsq_growth_fuse
   label_t e_label;
   logic   e_pair;
   slot_e  e_slot;
-  idx_t   e_partner;
-  logic   e_merge;
-  logic   e_update;
-  logic   e_ready;
-  logic   e_go;
+  logic   e_commit;
 
-  // Write stage of the claim before
-  logic   w_valid_q;
-  vtx_t   w_vtx_q;
-  idx_t   w_idx_q;
-  idx_t   w_partner_q;
-  slot_e  w_slot_q;
-  label_t w_root_q;
+  // Issue stage: one table request, and for a claim the plane write and
+  // the two pushes
+  logic   u_valid_q;
+  logic   u_boundary_q;
+  logic   u_claim_q;
+  logic   u_merge_q;
+  label_t u_root_q;
+  label_t u_label_q;
+  vtx_t   u_vtx_q;
+  idx_t   u_idx_q;
+  idx_t   u_partner_q;
+  slot_e  u_slot_q;
+  logic   u_commit_q;
+  logic   u_ready;
+  logic   u_go;
+  logic   rewind_q;
 
   always_comb begin
     e        = stage_q[Stages-1];
@@ -119,91 +124,95 @@ module bsq_growth_fuse
     e_idx    = vtx_to_idx(nbr_rsp_i.vtx);
     e_rho    = idx_rho(e_idx, basis_i);
     e_label  = nbr_rsp_i.center.label;
-    if (w_valid_q && (e_idx == w_idx_q || e_idx == w_partner_q)) e_label = w_root_q;
-    e_pair    = e_label >= PairLow && e_label <= PairHigh;
-    e_slot    = slot_e'(3'(e_label - PairLow));
-    e_partner = nbr_idx(e_idx, int'(e_slot), e_rho);
-    e_update  = e.valid && (e.boundary || e_pair);
-    e_merge   = e_read && !e_pair && e_label != e.root;
-    e_ready   = e_update ? update_ready_i : e_merge ? merge_ready_i : 1'b1;
-    e_go      = e.valid && e_ready;
-    squash    = e.valid && !e_ready;
+    if (u_valid_q && u_claim_q && (e_idx == u_idx_q || e_idx == u_partner_q)) e_label = u_root_q;
+    e_pair   = e_label >= PairLow && e_label <= PairHigh;
+    e_slot   = slot_e'(3'(e_label - PairLow));
+    e_commit = int'(nbr_rsp_i.vtx.t) < int'(commit_layers_i) ||
+        (e_slot == SlotBelow && int'(nbr_rsp_i.vtx.t) <= int'(commit_layers_i));
   end
 
-  assign eval_o   = e_go;
-  assign rewind_o = squash;
+  always_comb begin
+    u_ready = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
+    u_go    = u_valid_q && u_ready;
+    squash  = u_valid_q && !u_ready;
+  end
+
+  assign eval_o   = u_go;
+  assign rewind_o = rewind_q;
 
   always_comb begin
-    merge_valid_o = e_merge && merge_ready_i;
+    merge_valid_o = u_go && u_merge_q;
     merge_o = '0;
-    merge_o.label_a = e.root;
-    merge_o.label_b = e_label;
+    merge_o.label_a = u_root_q;
+    merge_o.label_b = u_label_q;
 
-    update_valid_o = e_update && update_ready_i;
+    update_valid_o = u_go && (u_boundary_q || u_claim_q);
     update_o = '0;
-    update_o.label = e.root;
-    update_o.set_boundary = e.boundary;
-    if (!e.boundary) begin
-      automatic int unsigned partner_layer;
-      partner_layer = int'(nbr_rsp_i.vtx.t) +
-          ((e_slot == SlotBelow) ? -1 : (e_slot == SlotAbove) ? 1 : 0);
-      update_o.add_size = 2'd2;
-      update_o.set_commit = int'(nbr_rsp_i.vtx.t) < int'(commit_layers_i) ||
-          partner_layer < int'(commit_layers_i);
-    end
+    update_o.label = u_root_q;
+    update_o.set_boundary = u_boundary_q;
+    update_o.add_size = u_claim_q ? 2'd2 : 2'd0;
+    update_o.set_commit = u_claim_q && u_commit_q;
   end
 
   // Claim write and pushes, the earlier vertex first
   logic partner_first;
-  assign partner_first = w_slot_q == SlotUpLeft || w_slot_q == SlotUpRight || w_slot_q == SlotBelow;
+  assign partner_first = u_slot_q == SlotUpLeft || u_slot_q == SlotUpRight || u_slot_q == SlotBelow;
 
   always_comb begin
-    wr_valid_o = w_valid_q;
+    wr_valid_o = u_go && u_claim_q;
     wr_o = '0;
-    wr_o.vtx = w_vtx_q;
+    wr_o.vtx = u_vtx_q;
     wr_o.center_en.label = 1'b1;
-    wr_o.slot_label_en[w_slot_q] = 1'b1;
-    wr_o.value.label = w_root_q;
+    wr_o.slot_label_en[u_slot_q] = 1'b1;
+    wr_o.value.label = u_root_q;
 
-    push_valid_o = {2{w_valid_q}};
-    push_entry_o[0] = {short_label_t'(w_root_q), partner_first ? w_partner_q : w_idx_q};
-    push_entry_o[1] = {short_label_t'(w_root_q), partner_first ? w_idx_q : w_partner_q};
+    push_valid_o = {2{u_go && u_claim_q}};
+    push_entry_o[0] = {short_label_t'(u_root_q), partner_first ? u_partner_q : u_idx_q};
+    push_entry_o[1] = {short_label_t'(u_root_q), partner_first ? u_idx_q : u_partner_q};
   end
 
-  assign lost_o = w_valid_q && int'(frontier_count_i) + 2 > FrontierCap;
+  assign lost_o = u_go && u_claim_q && int'(frontier_count_i) + 2 > FrontierCap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
       hold_q    <= 1'b0;
+      rewind_q  <= 1'b0;
       epoch_q   <= 1'b0;
-      w_valid_q <= 1'b0;
+      u_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], take};
+      valid_q   <= {valid_q[Stages-2:0], take};
+      u_valid_q <= e.valid;
+      rewind_q  <= squash;
       if (squash) begin
-        valid_q <= '0;
-        epoch_q <= !epoch_q;
-        hold_q  <= 1'b1;
-      end else if (hold_q && merge_ready_i && update_ready_i) begin
+        valid_q   <= '0;
+        u_valid_q <= 1'b0;
+        epoch_q   <= !epoch_q;
+        hold_q    <= 1'b1;
+      end else if (hold_q && !rewind_q && merge_ready_i && update_ready_i) begin
         hold_q <= 1'b0;
       end
-      w_valid_q <= e_go && e_update && !e.boundary;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    boundary_q <= {boundary_q[Stages-2:0], entry_idx == BoundaryIdx};
-    root_q     <= {root_q[Stages-2:0], label_t'(entry_i[EntryW-1:IdxW])};
-    read_vtx_q <= idx_to_vtx(entry_idx);
-    w_vtx_q     <= nbr_rsp_i.vtx;
-    w_idx_q     <= e_idx;
-    w_partner_q <= e_partner;
-    w_slot_q    <= e_slot;
-    w_root_q    <= e.root;
+    boundary_q   <= {boundary_q[Stages-2:0], entry_idx == BoundaryIdx};
+    root_q       <= {root_q[Stages-2:0], label_t'(entry_i[EntryW-1:IdxW])};
+    read_vtx_q   <= idx_to_vtx(entry_idx);
+    u_boundary_q <= e.boundary;
+    u_claim_q    <= e_read && e_pair;
+    u_merge_q    <= e_read && !e_pair && e_label != e.root;
+    u_root_q     <= e.root;
+    u_label_q    <= e_label;
+    u_vtx_q      <= nbr_rsp_i.vtx;
+    u_idx_q      <= e_idx;
+    u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
+    u_slot_q     <= e_slot;
+    u_commit_q   <= e_commit;
   end
 
   always_comb begin
-    busy_o = w_valid_q || hold_q;
+    busy_o = u_valid_q || hold_q || rewind_q;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 
@@ -214,6 +223,9 @@ module bsq_growth_fuse
       e_read |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q);
   a_one_table_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_valid_o && update_valid_o));
+  a_claim_partner_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_read && e_pair |-> nbr_rsp_i.slot[e_slot].kind == SlotVertex);
 `endif
 
 endmodule

@@ -80,6 +80,10 @@ module bsq_growth_grow
 
   typedef logic [LabelW-1:0] short_label_t;
 
+  // Largest size step of one table update
+  update_t update_probe;
+  localparam int unsigned MaxAdd = (1 << $bits(update_probe.add_size)) - 1;
+
   // Offset in index space from a center to a slot's vertex
   function automatic idx_t slot_offset(int unsigned slot, logic rho);
     return nbr_idx(idx_t'(0), slot, rho);
@@ -91,6 +95,7 @@ module bsq_growth_grow
 
   // Fetch stages: find at F0, neighborhood read at F2
   logic                        squash;
+  logic                        rewind_q;
   logic                        hold_q;
   logic                        epoch_q;
   logic                        f0_take;
@@ -102,7 +107,8 @@ module bsq_growth_grow
   logic                        answer_grow;
   logic                        answer_use;
 
-  assign f0_take       = run_i && entry_valid_i && !hold_q && !squash && find_ready_i &&
+  // An entry taken in the cycle of a squash is dropped with the others
+  assign f0_take       = run_i && entry_valid_i && !hold_q && !rewind_q && find_ready_i &&
       outstanding_q != '1;
   assign entry_ready_o = f0_take;
   assign find_valid_o  = f0_take;
@@ -177,6 +183,11 @@ module bsq_growth_grow
   logic w_done;
   logic [5:0] app_take;
   logic upd_take;
+  logic skid_valid_q;
+  logic [2:0] skid_n_q;
+  label_t skid_root_q;
+  logic skid_commit_q;
+  logic skid_take;
 
   // Forwarding matches against the entry in its first write cycle
   logic [5:0] fwd_center;
@@ -264,7 +275,7 @@ module bsq_growth_grow
   end
 
   assign squash   = e_squash;
-  assign rewind_o = e_squash;
+  assign rewind_o = rewind_q;
   assign eval_o   = e_advance;
 
   // Erasure queries of one entry, answered ErsLatency cycles later
@@ -299,9 +310,9 @@ module bsq_growth_grow
     end
     app_take = '0;
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
-    upd_take = w_upd_q != '0 && update_ready_i;
-    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 &&
-                            (w_upd_q == '0 || (upd_take && w_upd_q <= 3'd3)));
+    skid_take = skid_valid_q && update_ready_i;
+    upd_take = w_upd_q != '0 && update_ready_i && !skid_valid_q;
+    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
   always_comb begin
@@ -338,11 +349,19 @@ module bsq_growth_grow
       app_count = 3'($countones(w_app_q));
     end
 
-    update_valid_o = w_valid_q && w_upd_q != '0;
+    // An entry with more absorbs than one update carries leaves the rest in
+    // a skid register, so the next entry is not held up
+    update_valid_o = skid_valid_q || (w_valid_q && w_upd_q != '0);
     update_o = '0;
-    update_o.label = w_root_q;
-    update_o.add_size = (w_upd_q > 3'd3) ? 2'd3 : 2'(w_upd_q);
-    update_o.set_commit = w_commit_q;
+    if (skid_valid_q) begin
+      update_o.label = skid_root_q;
+      update_o.add_size = (int'(skid_n_q) > MaxAdd) ? '1 : $bits(update_o.add_size)'(skid_n_q);
+      update_o.set_commit = skid_commit_q;
+    end else begin
+      update_o.label = w_root_q;
+      update_o.add_size = (int'(w_upd_q) > MaxAdd) ? '1 : $bits(update_o.add_size)'(w_upd_q);
+      update_o.set_commit = w_commit_q;
+    end
 
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
@@ -361,6 +380,7 @@ module bsq_growth_grow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q        <= 1'b0;
+      rewind_q      <= 1'b0;
       epoch_q       <= 1'b0;
       f_valid_q     <= '0;
       outstanding_q <= '0;
@@ -369,6 +389,7 @@ module bsq_growth_grow
       w_valid_q     <= 1'b0;
       w_first_q     <= 1'b0;
       w_upd_q       <= '0;
+      skid_valid_q  <= 1'b0;
       w_app_q       <= '0;
       ers_left_q    <= '0;
       ers_wait_q    <= '0;
@@ -382,6 +403,7 @@ module bsq_growth_grow
       outstanding_q <= outstanding_next;
       if (answer_grow && drop_q != '0) drop_q <= drop_q - 1'b1;
 
+      rewind_q     <= squash;
       f_valid_q[1] <= f0_take;
       f_valid_q[2] <= f_valid_q[1] && !squash;
       inflight_q   <= {inflight_q[1:0], nbr_valid_o};
@@ -417,7 +439,17 @@ module bsq_growth_grow
       end else begin
         w_first_q <= 1'b0;
         w_app_q   <= w_app_q & ~app_take;
-        if (upd_take) w_upd_q <= (w_upd_q > 3'd3) ? w_upd_q - 3'd3 : '0;
+        if (upd_take) w_upd_q <= '0;
+      end
+
+      if (skid_take) begin
+        skid_valid_q <= int'(skid_n_q) > MaxAdd;
+        skid_n_q     <= skid_n_q - 3'(MaxAdd);
+      end else if (upd_take && int'(w_upd_q) > MaxAdd) begin
+        skid_valid_q  <= 1'b1;
+        skid_n_q      <= w_upd_q - 3'(MaxAdd);
+        skid_root_q   <= w_root_q;
+        skid_commit_q <= w_commit_q;
       end
 
       // Counts for the capacity checks
@@ -465,7 +497,8 @@ module bsq_growth_grow
     end
   end
 
-  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q ||
+  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q || rewind_q ||
+      skid_valid_q ||
       hold_q || ers_left_q != '0 || ers_wait_q != '0;
 
   // Assertions

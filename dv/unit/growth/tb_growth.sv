@@ -401,6 +401,21 @@ module tb_growth;
     end
   end
 
+  // Squashed entries by cause
+  int unsigned squash_late;
+  int unsigned squash_erasure;
+  int unsigned squash_busy;
+  int unsigned squash_fusion;
+
+  always @(posedge clk) begin
+    if (rst_n && u_growth.u_grow.e_squash) begin
+      if (u_growth.u_grow.e_late) squash_late++;
+      else if (u_growth.u_grow.e_query) squash_erasure++;
+      else squash_busy++;
+    end
+    if (rst_n && u_growth.u_fuse.squash) squash_fusion++;
+  end
+
   // Cycles by phase
   int unsigned steps_seen;
   int unsigned grow_cycles;
@@ -617,6 +632,9 @@ module tb_growth;
       end
     end
     check_window(name);
+    $display("%s: load %0d, grow %0d for %0d entries, fusion %0d for %0d entries, %0d steps, %0d absorbs, lost %0d",
+             name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
+             cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
     total_grow_cycles += grow_cycles + fusion_cycles;
     total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
     @(negedge clk);
@@ -665,15 +683,18 @@ module tb_growth;
     defect_at(w, 3, 9, 3);
     run_window("pair reached in two steps", w, 5);
 
-    // Erased middle edge of a weight-3 error at d = 5 and 7
+    // A weight-3 error whose middle edge is erased, at d = 5 and 7: the two
+    // middle vertices form an erased cluster without a seed
     for (int d = 5; d <= 7; d += 2) begin
       w = empty_window(d, 4, 2);
-      w.ws = 2;
-      defect_at(w, 1, 2, 0);
-      defect_at(w, 1, 3, 1);
+      defect_at(w, 1, 1, 0);
+      defect_at(w, 1, 4, 1);
       w.set_erased_frame(1, 2, 2);
-      w.set_erased_frame(1, 3, 2);
       run_window($sformatf("erased middle edge d=%0d", d), w, 6);
+      if (w.work.frontier_visits == 0) begin
+        $display("ERROR erased middle edge d=%0d: the model grew nothing", d);
+        errors++;
+      end
     end
 
     // Six absorbs an entry: isolated seeds far apart at weight 2
@@ -760,6 +781,8 @@ module tb_growth;
     end
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
+    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion squashes %0d",
+             squash_late, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
