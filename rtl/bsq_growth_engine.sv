@@ -108,7 +108,8 @@ module bsq_growth_engine
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned EntryW = LabelW + IdxW;
   localparam int unsigned CountW = 11;
-  localparam int unsigned FusionWords = 64;
+  localparam int unsigned FusionWords = fusion_words(Cfg);
+  localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
 
   typedef enum logic [3:0] {
@@ -202,10 +203,10 @@ module bsq_growth_engine
   logic fu_clear;
   logic [3:0] fu_room;
   logic fu_rd_en;
-  logic [5:0] fu_rd_addr;
+  logic [$clog2(FusionWords)-1:0] fu_rd_addr;
   logic [63:0] fu_rd_data;
   logic fu_wr_en;
-  logic [5:0] fu_wr_addr;
+  logic [$clog2(FusionWords)-1:0] fu_wr_addr;
   logic [63:0] fu_wr_data;
   logic [63:0] fu_wr_mask;
   logic [CountW-1:0] fu_step_count;
@@ -274,7 +275,7 @@ module bsq_growth_engine
   // Candidates wait in the fusion list until their layer can be judged. The
   // load waits while the list is full, and the window is lost only when the
   // oldest candidate must wait for layers that cannot be loaded.
-  assign cand_full      = int'(fu_step_count) >= 3 * FusionWords - 3;
+  assign cand_full      = int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1);
   assign cand_ready     = !cand_full;
   assign lab_cand_valid = loading && fu_out_valid;
   assign lab_cand       = fu_out;
@@ -360,7 +361,7 @@ module bsq_growth_engine
       .Banks     (ListBanks),
       .BankDepth (ListDepth),
       .MaxPush   (7),
-      .BufCap    (2),
+      .BufCap    ((entries_per_word(Cfg) >= 3) ? 2 : 8),
       .CountW    (CountW)
   ) u_frontier (
       .clk_i        (clk_i),
@@ -456,7 +457,7 @@ module bsq_growth_engine
 
   // Entries the fusion list can take this cycle: its buffer room plus the
   // rest of the tail word
-  assign fu_room = 4'd3;
+  assign fu_room = 4'(entries_per_word(Cfg));
 
   // Grow phase
   assign gr_start = fr_start;
@@ -506,6 +507,7 @@ module bsq_growth_engine
       .app_valid_o    (gr_app_valid),
       .app_entry_o    (gr_app_entry),
       .app_room_i     (fu_room),
+      .push_room_i    (fr_push_room),
       .fusion_count_o (gr_fusion_count),
       .ers_q_valid_o  (ers_q_valid_o),
       .ers_q_o        (ers_q_o),
@@ -631,6 +633,7 @@ module bsq_growth_engine
   always_comb begin
     lost_now = LostNone;
     if (loading && lab_lost != LostNone) lost_now = lab_lost;
+    if (loading && lab_push_valid && int'(occupancy_q) >= FrontierCap) lost_now = LostFrontier;
     if (loading && cand_valid && cand_full && lab_cand_wait && !lab_busy) lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
@@ -771,7 +774,7 @@ module bsq_growth_engine
   logic unused_inputs;
   assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
                            uf_find_ready_i[1], uf_find_rsp_valid_i[1], uf_find_rsp_i[1],
-                           fr_push_room, gr_fusion_count, sync_sent_q};
+                           gr_fusion_count, sync_sent_q};
 
   // Assertions
 `ifndef SYNTHESIS

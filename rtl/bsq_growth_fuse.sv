@@ -51,7 +51,7 @@ module bsq_growth_fuse
     output logic                               busy_o
 );
 
-  localparam int unsigned FrontierCap = int'(Cfg.frontier_depth);
+  localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned Stages = VpNbrLatency + 1;
   localparam label_t PairLow = label_mark(Cfg, 0);
   localparam label_t PairHigh = label_mark(Cfg, 5);

@@ -61,6 +61,7 @@ module bsq_growth_grow
     output logic        [               5:0]     app_valid_o,
     output logic        [               5:0][EntryW-1:0] app_entry_o,
     input  logic        [               3:0]     app_room_i,
+    input  logic                                 push_room_i,
     output logic        [        CountW-1:0]     fusion_count_o,
     // Erasure point queries
     output logic                                 ers_q_valid_o,
@@ -71,7 +72,7 @@ module bsq_growth_grow
 );
 
   localparam int unsigned ErsLatency = 2;
-  localparam int unsigned FrontierCap = int'(Cfg.frontier_depth);
+  localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
   localparam int unsigned OutstandW = 4;
   localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
@@ -270,7 +271,7 @@ module bsq_growth_grow
     end
 
     e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match;
-    e_squash  = e_valid && (e_late || e_query || !w_done);
+    e_squash  = e_valid && (e_late || e_query || !w_done || !push_room_i);
     e_advance = e_valid && !e_squash;
   end
 

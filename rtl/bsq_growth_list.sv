@@ -173,8 +173,9 @@ module bsq_growth_list #(
     end
   end
 
-  // A group of MaxPush always fits once the buffer holds at most this many
-  localparam int unsigned RoomLimit = (BufCap + Slots >= MaxPush) ? BufCap + Slots - MaxPush : 0;
+  // With three entries a word a group of six always fits. With two, the
+  // buffer can take two more groups while it holds two or fewer.
+  localparam int unsigned RoomLimit = (PerWord >= 3) ? BufCap : 2;
 
   assign push_idle_o = buf_n_q == '0;
   assign push_room_o = int'(buf_n_q) <= RoomLimit;

@@ -13,6 +13,29 @@ package bsq_growth_pkg;
   // Fusion entry code of a boundary edge
   localparam idx_t BoundaryIdx = '1;
 
+  // List entries a 64-bit word holds: a label and a vertex index each
+  function automatic int unsigned entries_per_word(cfg_t cfg);
+    return ListWordW / (int'(cfg.label_w) + IdxW);
+  endfunction
+
+  // The frontier list holds at most what its banks hold. Without the
+  // predecoder that is less than the configured depth.
+  function automatic int unsigned frontier_cap(cfg_t cfg);
+    int unsigned fits;
+    fits = ListBanks * list_bank_depth(cfg) * entries_per_word(cfg);
+    return (fits < int'(cfg.frontier_depth)) ? fits : int'(cfg.frontier_depth);
+  endfunction
+
+  // Words of the fusion list's register file, a power of two
+  function automatic int unsigned fusion_words(cfg_t cfg);
+    int unsigned need;
+    int unsigned words;
+    need  = (int'(cfg.fusion_depth) + entries_per_word(cfg) - 1) / entries_per_word(cfg);
+    words = 1;
+    while (words < need) words = words * 2;
+    return words;
+  endfunction
+
   // Half of a pair edge's weight, rounded up
   function automatic logic [GrowW-1:0] half_up(logic [WeightW-1:0] weight);
     return GrowW'((3'(weight) + 3'd1) >> 1);

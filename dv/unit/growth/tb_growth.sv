@@ -298,7 +298,7 @@ module tb_growth;
 
   assign sweep_busy = sweep_left > 0;
 
-  always @(posedge clk) aux_ready <= !busy_ports || rng.chance(600_000);
+  always @(posedge clk) aux_ready <= !busy_ports || ($urandom % 10) < 6;
 
   // Predecoder stand-in: the model's isolated pairs, in order, after a delay
   pd_item_t pd_queue[$];
@@ -329,7 +329,7 @@ module tb_growth;
       pd_in_ready <= 1'b0;
       pd_delay <= 0;
     end else begin
-      pd_in_ready <= !busy_ports || rng.chance(700_000);
+      pd_in_ready <= !busy_ports || ($urandom % 10) < 7;
       if (pd_in_valid && pd_in_ready) begin
         if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
           $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
@@ -341,7 +341,7 @@ module tb_growth;
       if (pd_out_valid && pd_out_ready) begin
         void'(pd_queue.pop_front());
         pd_out_valid <= 1'b0;
-        pd_delay <= busy_ports ? int'(rng.below(4)) : 0;
+        pd_delay <= busy_ports ? int'($urandom % 4) : 0;
       end else if (!pd_out_valid && pd_queue.size() != 0) begin
         if (pd_delay > 0) pd_delay <= pd_delay - 1;
         else begin
@@ -391,7 +391,7 @@ module tb_growth;
         if (item.last) loaded_last = 1'b1;
       end
       if (!item_valid || item_ready) begin
-        if (item_queue.size() != 0 && (!busy_ports || rng.chance(800_000))) begin
+        if (item_queue.size() != 0 && (!busy_ports || ($urandom % 10) < 8)) begin
           item_valid <= 1'b1;
           item <= item_queue[0];
         end else begin
@@ -607,6 +607,17 @@ module tb_growth;
   task automatic run_window(string name, bsq_window w, int index);
     longint unsigned t0;
     cur = w;
+    if (trace) begin
+      bsq_window c = w.copy();
+      void'(c.load_window());
+      for (int st = 0; st < 8 && c.any_active(); st++) begin
+        int act = 0;
+        void'(c.grow_step());
+        foreach (c.cl_parent[l]) if (c.cl_parent[l] == l && c.active(l)) act++;
+        $display("model step %0d: %0d entries, %0d fusion entries, %0d active after", st,
+                 c.step_entries[st], c.step_fusions[st], act);
+      end
+    end
     w.decode();
     cur_desc = window_desc(w, index);
     loaded_count = 0;
@@ -722,10 +733,43 @@ module tb_growth;
                u_growth.labels, uf_active_count);
   end
 
+  int skip = 0;
+
+  always @(posedge clk) begin
+    if (trace && u_growth.u_fuse.u_valid_q)
+      $display("%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d vtx (%0d,%0d,%0d)", cycle,
+               u_growth.u_fuse.u_root_q, u_growth.u_fuse.u_boundary_q, u_growth.u_fuse.u_claim_q,
+               u_growth.u_fuse.u_merge_q, u_growth.u_fuse.u_label_q, u_growth.u_fuse.u_go,
+               u_growth.u_fuse.u_vtx_q.t, u_growth.u_fuse.u_vtx_q.y, u_growth.u_fuse.u_vtx_q.x);
+    if (trace && u_growth.fu_wr_en)
+      $display("%0d FW addr %0d data %h mask %h tail %0d.%0d buf %0d", cycle, u_growth.fu_wr_addr,
+               u_growth.fu_wr_data, u_growth.fu_wr_mask, u_growth.u_fusion.tail_q.word,
+               u_growth.u_fusion.tail_q.lane, u_growth.u_fusion.buf_n_q);
+    if (trace && u_growth.fu_rd_en)
+      $display("%0d FR addr %0d head %0d.%0d", cycle, u_growth.fu_rd_addr, u_growth.u_fusion.head_q.word,
+               u_growth.u_fusion.head_q.lane);
+    if (trace && u_growth.u_grow.w_valid_q && u_growth.u_grow.app_take != 0)
+      $display("%0d A root %0d take %b bnd %b", cycle, u_growth.u_grow.w_root_q, u_growth.u_grow.app_take,
+               u_growth.u_grow.w_app_bnd_q);
+  end
+
+  always @(posedge clk) begin
+    if (trace && u_growth.u_grow.e_valid)
+      $display("%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
+               cycle, u_growth.u_grow.e_vtx.t, u_growth.u_grow.e_vtx.y, u_growth.u_grow.e_vtx.x,
+               u_growth.u_grow.e_root, u_growth.u_grow.e_active, u_growth.u_grow.e_late,
+               u_growth.u_grow.e_squash, u_growth.u_grow.g_before, u_growth.u_grow.absorb,
+               u_growth.u_grow.append, u_growth.u_grow.fwd_center, u_growth.u_grow.fwd_label);
+  end
+
   initial begin
     int windows = 0;
     int seed = 1;
     trace = $test$plusargs("trace");
+    void'($value$plusargs("SKIP=%d", skip));
+    if (skip != 0) begin
+      $display("skipping the directed windows and %0d random ones", skip);
+    end
     void'($value$plusargs("SEED=%d", seed));
     rng = new(seed);
     start = 1'b0;
@@ -737,10 +781,12 @@ module tb_growth;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    directed_runs();
-    busy_ports = 1'b1;
-    directed_runs();
-    busy_ports = 1'b0;
+    if (skip == 0) begin
+      directed_runs();
+      busy_ports = 1'b1;
+      directed_runs();
+      busy_ports = 1'b0;
+    end
 
     // Random windows at every distance
     for (int d = 3; d <= 17; d += 2) begin
@@ -749,7 +795,7 @@ module tb_growth;
         busy_ports = k % 2;
         w = random_window(d, k % 2, d + int'(rng.below(3)), (d + 1) / 2, k != 0, k != 1,
                           (k < 3) ? 10_000 : 30_000, (k % 3 == 2) ? 20_000 : 0, k < 4);
-        run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
+        if (windows >= skip) run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
         windows++;
       end
     end
