@@ -681,10 +681,6 @@ module bsq_growth_engine
     endcase
   end
 
-  // The step starts a cycle after the list's limit and counts are set
-  logic unused_step;
-  assign unused_step = step_first_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= StIdle;
@@ -701,6 +697,7 @@ module bsq_growth_engine
     end else begin
       state_q <= state_d;
       sweep_seen_q <= state_q == StSweep;
+      step_first_q <= state_q == StStep && state_d == StGrow;
       if (state_q == StIdle && start_i) begin
         lost_q         <= LostNone;
         layers_ended_q <= '0;
@@ -765,7 +762,7 @@ module bsq_growth_engine
     event_o.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
     event_o.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
-    event_o.growth_step = state_q == StStep && fr_push_idle && fr_step_count != '0;
+    event_o.growth_step = state_q == StGrow && step_first_q;
     event_o.defect = load_finish && load_q.defect;
     event_o.pair = lab_pair;
     event_o.engine_busy = state_q != StIdle;

@@ -118,12 +118,22 @@ module bsq_growth_fuse
   logic   u_go;
   logic   rewind_q;
 
+  // Write stage of a claim: its plane write and pushes leave from flops
+  logic   w_valid_q;
+  vtx_t   w_vtx_q;
+  idx_t   w_idx_q;
+  idx_t   w_partner_q;
+  slot_e  w_slot_q;
+  label_t w_root_q;
+
   always_comb begin
     e        = stage_q[Stages-1];
     e_read   = e.valid && !e.boundary;
     e_idx    = vtx_to_idx(nbr_rsp_i.vtx);
     e_rho    = idx_rho(e_idx, basis_i);
     e_label  = nbr_rsp_i.center.label;
+    // The plane has not seen the claims of the two entries ahead
+    if (w_valid_q && (e_idx == w_idx_q || e_idx == w_partner_q)) e_label = w_root_q;
     if (u_valid_q && u_claim_q && (e_idx == u_idx_q || e_idx == u_partner_q)) e_label = u_root_q;
     e_pair   = e_label >= PairLow && e_label <= PairHigh;
     e_slot   = slot_e'(3'(e_label - PairLow));
@@ -156,22 +166,22 @@ module bsq_growth_fuse
 
   // Claim write and pushes, the earlier vertex first
   logic partner_first;
-  assign partner_first = u_slot_q == SlotUpLeft || u_slot_q == SlotUpRight || u_slot_q == SlotBelow;
+  assign partner_first = w_slot_q == SlotUpLeft || w_slot_q == SlotUpRight || w_slot_q == SlotBelow;
 
   always_comb begin
-    wr_valid_o = u_go && u_claim_q;
+    wr_valid_o = w_valid_q;
     wr_o = '0;
-    wr_o.vtx = u_vtx_q;
+    wr_o.vtx = w_vtx_q;
     wr_o.center_en.label = 1'b1;
-    wr_o.slot_label_en[u_slot_q] = 1'b1;
-    wr_o.value.label = u_root_q;
+    wr_o.slot_label_en[w_slot_q] = 1'b1;
+    wr_o.value.label = w_root_q;
 
-    push_valid_o = {2{u_go && u_claim_q}};
-    push_entry_o[0] = {short_label_t'(u_root_q), partner_first ? u_partner_q : u_idx_q};
-    push_entry_o[1] = {short_label_t'(u_root_q), partner_first ? u_idx_q : u_partner_q};
+    push_valid_o = {2{w_valid_q}};
+    push_entry_o[0] = {short_label_t'(w_root_q), partner_first ? w_partner_q : w_idx_q};
+    push_entry_o[1] = {short_label_t'(w_root_q), partner_first ? w_idx_q : w_partner_q};
   end
 
-  assign lost_o = u_go && u_claim_q && int'(frontier_count_i) + 2 > FrontierCap;
+  assign lost_o = w_valid_q && int'(frontier_count_i) + 2 > FrontierCap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +190,9 @@ module bsq_growth_fuse
       rewind_q  <= 1'b0;
       epoch_q   <= 1'b0;
       u_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else begin
+      w_valid_q <= u_go && u_claim_q;
       valid_q   <= {valid_q[Stages-2:0], take};
       u_valid_q <= e.valid;
       rewind_q  <= squash;
@@ -209,10 +221,15 @@ module bsq_growth_fuse
     u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
     u_slot_q     <= e_slot;
     u_commit_q   <= e_commit;
+    w_vtx_q      <= u_vtx_q;
+    w_idx_q      <= u_idx_q;
+    w_partner_q  <= u_partner_q;
+    w_slot_q     <= u_slot_q;
+    w_root_q     <= u_root_q;
   end
 
   always_comb begin
-    busy_o = u_valid_q || hold_q || rewind_q;
+    busy_o = u_valid_q || w_valid_q || hold_q || rewind_q;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 
