@@ -28,6 +28,8 @@ module bsq_growth_engine
     parameter type geom_t = vp_geom_t,
     parameter type grown_t = bsq_pkg::grown_t,
     parameter type event_t = bsq_pkg::event_t,
+    // Cycles from an accepted find to its answer without a go-round
+    parameter int unsigned UfFindLatency = 4,
     localparam int unsigned ListDepth = list_bank_depth(Cfg),
     localparam int unsigned ListAddrW = $clog2(ListDepth)
 ) (
@@ -471,7 +473,8 @@ module bsq_growth_engine
       .ers_answer_t(ers_answer_t),
       .nbr_req_t   (nbr_req_t),
       .nbr_rsp_t   (nbr_rsp_t),
-      .wr_t        (wr_t)
+      .wr_t        (wr_t),
+      .FindLatency (UfFindLatency)
   ) u_grow (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -1,5 +1,5 @@
 // Grow phase of the growth engine, one frontier entry a cycle. An entry's
-// find is issued two cycles before its neighborhood read, so the root and
+// find is issued a cycle or two before its neighborhood read, so the root and
 // the fields arrive together at evaluate. Evaluate forwards the previous
 // entry's write, which the plane has not yet seen, by the offset between the
 // two centers, so every entry sees the plane as if taken one at a time. An
@@ -19,6 +19,7 @@ module bsq_growth_grow
     parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
+    parameter int unsigned FindLatency = 4,
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
@@ -100,8 +101,11 @@ module bsq_growth_grow
   logic                        hold_q;
   logic                        epoch_q;
   logic                        f0_take;
-  logic [1:2]                  f_valid_q;
-  vtx_t [1:2]                  f_vtx_q;
+  // The read follows the find by the difference of the two latencies
+  localparam int unsigned Lead = FindLatency - VpNbrLatency;
+
+  logic [Lead:1]               f_valid_q;
+  vtx_t [Lead:1]               f_vtx_q;
   logic [OutstandW-1:0]        outstanding_q;
   logic [OutstandW-1:0]        drop_q;
   logic [2:0]                  inflight_q;
@@ -119,10 +123,10 @@ module bsq_growth_grow
     find_o.tag   = '0;
   end
 
-  assign nbr_valid_o = f_valid_q[2];
+  assign nbr_valid_o = f_valid_q[Lead];
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = f_vtx_q[2];
+    nbr_req_o.vtx = f_vtx_q[Lead];
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
@@ -406,13 +410,12 @@ module bsq_growth_grow
 
       rewind_q     <= squash;
       f_valid_q[1] <= f0_take;
-      f_valid_q[2] <= f_valid_q[1] && !squash;
+      for (int k = 2; k <= Lead; k++) f_valid_q[k] <= f_valid_q[k-1] && !squash;
       inflight_q   <= {inflight_q[1:0], nbr_valid_o};
 
       if (squash) begin
         epoch_q      <= !epoch_q;
-        f_valid_q[1] <= 1'b0;
-        f_valid_q[2] <= 1'b0;
+        f_valid_q <= '0;
         drop_q       <= outstanding_next;
       end
 
@@ -469,7 +472,7 @@ module bsq_growth_grow
   // Datapath registers
   always_ff @(posedge clk_i) begin
     f_vtx_q[1] <= idx_to_vtx(entry_i[IdxW-1:0]);
-    f_vtx_q[2] <= f_vtx_q[1];
+    for (int k = 2; k <= Lead; k++) f_vtx_q[k] <= f_vtx_q[k-1];
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -504,6 +507,10 @@ module bsq_growth_grow
 
   // Assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (FindLatency > VpNbrLatency)
+    else $fatal(1, "bsq_growth_grow: the find must take longer than the neighborhood read");
+  end
   a_answer_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       e_valid && answer_use |-> find_rsp_i.label == find_rsp_i.label);

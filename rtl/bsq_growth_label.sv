@@ -178,6 +178,7 @@ module bsq_growth_label
   // Decision registers of the item in hand
   logic pair_q;
   logic first_q;
+  idx_t idx_q;
   logic new_q;
   logic join_q;
   label_t label_q;
@@ -242,7 +243,7 @@ module bsq_growth_label
     wr_o.value.grow = pair_grow;
 
     push_valid_o = state_q == StFinish && !pair_q;
-    push_entry_o = {short_label_t'(label_q), vtx_to_idx(item.vtx)};
+    push_entry_o = {short_label_t'(label_q), idx_q};
   end
 
   assign labels_o = labels_q;
@@ -309,6 +310,7 @@ module bsq_growth_label
   always_ff @(posedge clk_i) begin
     if (decide) begin
       pair_q  <= judge.pair != PairNone;
+      idx_q   <= vtx_to_idx(item.vtx);
       first_q <= judge.pair == PairFirst;
       new_q   <= up_erased == '0;
       join_q  <= up_erased == 2'b11 && up_label[0] != up_label[1];

@@ -601,7 +601,9 @@ module tb_growth;
   endtask
 
   // One window through the engine
+  localparam int unsigned StepFill = 24;
   int unsigned total_grow_cycles;
+  int unsigned bound_misses;
   int unsigned total_entries;
 
   task automatic run_window(string name, bsq_window w, int index);
@@ -647,6 +649,20 @@ module tb_growth;
              name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
              cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
     total_grow_cycles += grow_cycles + fusion_cycles;
+
+    // Grow and fusion phases at one entry a cycle each, with a fill of
+    // StepFill cycles a step for the pipelines and the table's sync find
+    if (cur.lost == LostNone && !busy_ports &&
+        grow_cycles + fusion_cycles > cur.work.frontier_visits + cur.work.fusion_entries +
+        StepFill * (cur.work.growth_steps + 1)) begin
+`ifdef TB_GROWTH_BOUND
+      fail($sformatf("%s: %0d grow and fusion cycles, bound %0d", name, grow_cycles + fusion_cycles,
+                     cur.work.frontier_visits + cur.work.fusion_entries +
+                     StepFill * (cur.work.growth_steps + 1)));
+`else
+      bound_misses++;
+`endif
+    end
     total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
     @(negedge clk);
     grown_ready = 1'b1;
@@ -706,6 +722,22 @@ module tb_growth;
         $display("ERROR erased middle edge d=%0d: the model grew nothing", d);
         errors++;
       end
+    end
+
+    // Chains of three to six seeds along a space diagonal
+    for (int n = 3; n <= 6; n++) begin
+      int y = 2;
+      int x = 1;
+      w = empty_window(13, 4, 2);
+      for (int k = 0; k < n; k++) begin
+        slot_end_t e;
+        defect_at(w, 1, y, x);
+        e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, 1, y, x, 3);
+        if (e.kind != EndVertex) break;
+        y = e.y;
+        x = e.x;
+      end
+      run_window($sformatf("space chain %0d", n), w, 9);
     end
 
     // Six absorbs an entry: isolated seeds far apart at weight 2
@@ -827,6 +859,7 @@ module tb_growth;
     end
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
+    $display("windows over the cycle bound: %0d", bound_misses);
     $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion squashes %0d",
              squash_late, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
