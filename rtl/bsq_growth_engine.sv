@@ -33,78 +33,78 @@ module bsq_growth_engine
     localparam int unsigned ListDepth = list_bank_depth(Cfg),
     localparam int unsigned ListAddrW = $clog2(ListDepth)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // Window start and early-load abort
-    input  logic                                           start_i,
-    input  desc_t                                          start_desc_i,
-    input  logic                                           load_abort_i,
+    input  logic                                            start_i,
+    input  desc_t                                           start_desc_i,
+    input  logic                                            load_abort_i,
     // Load items from the defect extractor
-    input  logic                                           item_valid_i,
-    output logic                                           item_ready_o,
-    input  item_t                                          item_i,
+    input  logic                                            item_valid_i,
+    output logic                                            item_ready_o,
+    input  item_t                                           item_i,
     // Predecoder
-    output logic                                           pd_in_valid_o,
-    input  logic                                           pd_in_ready_i,
-    output item_t                                          pd_in_o,
-    input  logic                                           pd_out_valid_i,
-    output logic                                           pd_out_ready_o,
-    input  pd_item_t                                       pd_out_i,
+    output logic                                            pd_in_valid_o,
+    input  logic                                            pd_in_ready_i,
+    output item_t                                           pd_in_o,
+    input  logic                                            pd_out_valid_i,
+    output logic                                            pd_out_ready_o,
+    input  pd_item_t                                        pd_out_i,
     // Vertex plane
-    output logic                                           geom_valid_o,
-    output geom_t                                          geom_o,
-    output logic                                           nbr_valid_o,
-    output nbr_req_t                                       nbr_req_o,
-    input  logic                                           nbr_valid_i,
-    input  nbr_rsp_t                                       nbr_rsp_i,
-    output logic                                           wr_valid_o,
-    output wr_t                                            wr_o,
-    output logic                                           aux_valid_o,
-    input  logic                                           aux_ready_i,
-    output aux_req_t                                       aux_req_o,
-    output logic                                           sweep_start_o,
-    input  logic                                           sweep_busy_i,
+    output logic                                            geom_valid_o,
+    output geom_t                                           geom_o,
+    output logic                                            nbr_valid_o,
+    output nbr_req_t                                        nbr_req_o,
+    input  logic                                            nbr_valid_i,
+    input  nbr_rsp_t                                        nbr_rsp_i,
+    output logic                                            wr_valid_o,
+    output wr_t                                             wr_o,
+    output logic                                            aux_valid_o,
+    input  logic                                            aux_ready_i,
+    output aux_req_t                                        aux_req_o,
+    output logic                                            sweep_start_o,
+    input  logic                                            sweep_busy_i,
     // List banks of the plane
-    output logic        [   ListBanks-1:0]                 list_rd_en_o,
-    output logic        [   ListBanks-1:0][ListAddrW-1:0]  list_rd_addr_o,
-    input  logic        [   ListBanks-1:0][ListWordW-1:0]  list_rd_data_i,
-    output logic        [   ListBanks-1:0]                 list_wr_en_o,
-    output logic        [   ListBanks-1:0][ListAddrW-1:0]  list_wr_addr_o,
-    output logic        [   ListBanks-1:0][ListWordW-1:0]  list_wr_data_o,
-    output logic        [   ListBanks-1:0][ListWordW-1:0]  list_wr_mask_o,
+    output logic          [   ListBanks-1:0]                list_rd_en_o,
+    output logic          [   ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    input  logic          [   ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic          [   ListBanks-1:0]                list_wr_en_o,
+    output logic          [   ListBanks-1:0][ListAddrW-1:0] list_wr_addr_o,
+    output logic          [   ListBanks-1:0][ListWordW-1:0] list_wr_data_o,
+    output logic          [   ListBanks-1:0][ListWordW-1:0] list_wr_mask_o,
     // Cluster table
-    output logic                                           uf_clear_o,
-    output logic                                           uf_alloc_valid_o,
-    input  logic                                           uf_alloc_ready_i,
-    output alloc_req_t                                     uf_alloc_o,
-    input  logic                                           uf_alloc_rsp_valid_i,
-    input  alloc_rsp_t                                     uf_alloc_rsp_i,
-    output logic        [             1:0]                 uf_find_valid_o,
-    input  logic        [             1:0]                 uf_find_ready_i,
-    output find_req_t   [             1:0]                 uf_find_o,
-    input  logic        [             1:0]                 uf_find_rsp_valid_i,
-    input  find_rsp_t   [             1:0]                 uf_find_rsp_i,
-    output logic                                           uf_merge_valid_o,
-    input  logic                                           uf_merge_ready_i,
-    output merge_req_t                                     uf_merge_o,
-    input  logic                                           uf_merge_rsp_valid_i,
-    input  merge_rsp_t                                     uf_merge_rsp_i,
-    output logic                                           uf_update_valid_o,
-    input  logic                                           uf_update_ready_i,
-    output update_t                                        uf_update_o,
-    input  logic        [ClusterSizeW-1:0]                 uf_active_count_i,
-    input  logic                                           uf_oversize_i,
+    output logic                                            uf_clear_o,
+    output logic                                            uf_alloc_valid_o,
+    input  logic                                            uf_alloc_ready_i,
+    output alloc_req_t                                      uf_alloc_o,
+    input  logic                                            uf_alloc_rsp_valid_i,
+    input  alloc_rsp_t                                      uf_alloc_rsp_i,
+    output logic          [             1:0]                uf_find_valid_o,
+    input  logic          [             1:0]                uf_find_ready_i,
+    output find_req_t     [             1:0]                uf_find_o,
+    input  logic          [             1:0]                uf_find_rsp_valid_i,
+    input  find_rsp_t     [             1:0]                uf_find_rsp_i,
+    output logic                                            uf_merge_valid_o,
+    input  logic                                            uf_merge_ready_i,
+    output merge_req_t                                      uf_merge_o,
+    input  logic                                            uf_merge_rsp_valid_i,
+    input  merge_rsp_t                                      uf_merge_rsp_i,
+    output logic                                            uf_update_valid_o,
+    input  logic                                            uf_update_ready_i,
+    output update_t                                         uf_update_o,
+    input  logic          [ClusterSizeW-1:0]                uf_active_count_i,
+    input  logic                                            uf_oversize_i,
     // Erasure point queries
-    output logic                                           ers_q_valid_o,
-    output ers_query_t                                     ers_q_o,
-    input  ers_answer_t                                    ers_a_i,
+    output logic                                            ers_q_valid_o,
+    output ers_query_t                                      ers_q_o,
+    input  ers_answer_t                                     ers_a_i,
     // Result to the peeler
-    output logic                                           grown_valid_o,
-    input  logic                                           grown_ready_i,
-    output grown_t                                         grown_o,
-    output engine_phase_e                                  phase_o,
-    output logic                                           idle_o,
-    output event_t                                         event_o
+    output logic                                            grown_valid_o,
+    input  logic                                            grown_ready_i,
+    output grown_t                                          grown_o,
+    output engine_phase_e                                   phase_o,
+    output logic                                            idle_o,
+    output event_t                                          event_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -258,30 +258,30 @@ module bsq_growth_engine
   logic sync_answer;
 
   assign loading = state_q == StLoad;
-  assign gr_run  = state_q == StGrow;
-  assign fs_run  = state_q == StFuse;
+  assign gr_run = state_q == StGrow;
+  assign fs_run = state_q == StFuse;
   assign sync_answer = uf_find_rsp_valid_i[0] && uf_find_rsp_i[0].tag == SyncTag;
   assign label_done = load_done_q && !load_valid_q && fu_drained && !lab_busy;
 
   // Load: the label stage has the write port first
-  assign load_real    = load_q.defect || load_q.erased;
-  assign load_wr_go   = load_valid_q && load_real && !load_wrote_q && !lab_wr_valid;
+  assign load_real = load_q.defect || load_q.erased;
+  assign load_wr_go = load_valid_q && load_real && !load_wrote_q && !lab_wr_valid;
   assign load_list_go = load_valid_q && load_real && !load_listed_q && (cand_ready || lost_q != LostNone);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
   assign item_ready_o = loading && (!load_valid_q || load_finish);
 
-  assign cand_valid   = load_valid_q && load_real && !load_listed_q;
-  assign cand_entry   = EntryW'({load_q.defect, load_q.erased_slots, load_q.vtx});
+  assign cand_valid = load_valid_q && load_real && !load_listed_q;
+  assign cand_entry = EntryW'({load_q.defect, load_q.erased_slots, load_q.vtx});
 
   // Candidates wait in the fusion list until their layer can be judged. The
   // load waits while the list is full, and the window is lost only when the
   // oldest candidate must wait for layers that cannot be loaded.
-  assign cand_full      = int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1);
-  assign cand_ready     = !cand_full;
+  assign cand_full = int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1);
+  assign cand_ready = !cand_full;
   assign lab_cand_valid = loading && fu_out_valid;
-  assign lab_cand       = fu_out;
-  assign lab_discard    = lost_q != LostNone;
+  assign lab_cand = fu_out;
+  assign lab_discard = lost_q != LostNone;
 
   bsq_growth_label #(
       .Cfg        (Cfg),
@@ -359,12 +359,12 @@ module bsq_growth_engine
   assign fr_start     = state_q == StStep && fr_push_idle;
 
   bsq_growth_list #(
-      .EntryW    (EntryW),
-      .Banks     (ListBanks),
-      .BankDepth (ListDepth),
-      .MaxPush   (7),
-      .BufCap    ((entries_per_word(Cfg) >= 3) ? 2 : 8),
-      .CountW    (CountW)
+      .EntryW   (EntryW),
+      .Banks    (ListBanks),
+      .BankDepth(ListDepth),
+      .MaxPush  (7),
+      .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
+      .CountW   (CountW)
   ) u_frontier (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -404,17 +404,17 @@ module bsq_growth_engine
   end
 
   assign fu_clear = state_q == StIdle || state_q == StStep;
-  assign fu_run   = fs_run || loading;
+  assign fu_run = fs_run || loading;
   assign fu_start = state_q == StFuseStart && fu_push_idle;
   assign fu_out_take = loading ? lab_cand_ready : fs_entry_ready;
 
   bsq_growth_list #(
-      .EntryW    (EntryW),
-      .Banks     (1),
-      .BankDepth (FusionWords),
-      .MaxPush   (7),
-      .BufCap    (2),
-      .CountW    (CountW)
+      .EntryW   (EntryW),
+      .Banks    (1),
+      .BankDepth(FusionWords),
+      .MaxPush  (7),
+      .BufCap   (2),
+      .CountW   (CountW)
   ) u_fusion (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -459,7 +459,7 @@ module bsq_growth_engine
 
   // Entries the fusion list can take this cycle: its buffer room plus the
   // rest of the tail word
-  assign fu_room = 4'(entries_per_word(Cfg));
+  assign fu_room  = 4'(entries_per_word(Cfg));
 
   // Grow phase
   assign gr_start = fr_start;
@@ -476,47 +476,47 @@ module bsq_growth_engine
       .wr_t        (wr_t),
       .FindLatency (UfFindLatency)
   ) u_grow (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .run_i          (gr_run),
-      .start_i        (gr_start),
-      .step_count_i   (fr_step_count),
-      .basis_i        (desc_q.basis),
-      .weight_space_i (desc_q.cfg.weight_space),
-      .weight_time_i  (desc_q.cfg.weight_time),
-      .commit_layers_i(desc_q.commit_layers),
-      .first_round_i  (desc_q.first_round),
-      .entry_valid_i  (gr_run && fr_out_valid),
-      .entry_ready_o  (gr_entry_ready),
-      .entry_i        (fr_out),
-      .eval_o         (gr_eval),
-      .rewind_o       (gr_rewind),
-      .find_valid_o   (gr_find_valid),
-      .find_ready_i   (uf_find_ready_i[0]),
-      .find_o         (gr_find),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (gr_run),
+      .start_i         (gr_start),
+      .step_count_i    (fr_step_count),
+      .basis_i         (desc_q.basis),
+      .weight_space_i  (desc_q.cfg.weight_space),
+      .weight_time_i   (desc_q.cfg.weight_time),
+      .commit_layers_i (desc_q.commit_layers),
+      .first_round_i   (desc_q.first_round),
+      .entry_valid_i   (gr_run && fr_out_valid),
+      .entry_ready_o   (gr_entry_ready),
+      .entry_i         (fr_out),
+      .eval_o          (gr_eval),
+      .rewind_o        (gr_rewind),
+      .find_valid_o    (gr_find_valid),
+      .find_ready_i    (uf_find_ready_i[0]),
+      .find_o          (gr_find),
       .find_rsp_valid_i(uf_find_rsp_valid_i[0]),
-      .find_rsp_i     (uf_find_rsp_i[0]),
-      .update_valid_o (gr_update_valid),
-      .update_ready_i (uf_update_ready_i),
-      .update_o       (gr_update),
-      .nbr_valid_o    (gr_nbr_valid),
-      .nbr_req_o      (gr_nbr),
-      .nbr_valid_i    (nbr_valid_i),
-      .nbr_rsp_i      (nbr_rsp_i),
-      .wr_valid_o     (gr_wr_valid),
-      .wr_o           (gr_wr),
-      .push_valid_o   (gr_push_valid),
-      .push_entry_o   (gr_push_entry),
-      .app_valid_o    (gr_app_valid),
-      .app_entry_o    (gr_app_entry),
-      .app_room_i     (fu_room),
-      .push_room_i    (fr_push_room),
-      .fusion_count_o (gr_fusion_count),
-      .ers_q_valid_o  (ers_q_valid_o),
-      .ers_q_o        (ers_q_o),
-      .ers_a_i        (ers_a_i),
-      .lost_o         (gr_lost),
-      .busy_o         (gr_busy)
+      .find_rsp_i      (uf_find_rsp_i[0]),
+      .update_valid_o  (gr_update_valid),
+      .update_ready_i  (uf_update_ready_i),
+      .update_o        (gr_update),
+      .nbr_valid_o     (gr_nbr_valid),
+      .nbr_req_o       (gr_nbr),
+      .nbr_valid_i     (nbr_valid_i),
+      .nbr_rsp_i       (nbr_rsp_i),
+      .wr_valid_o      (gr_wr_valid),
+      .wr_o            (gr_wr),
+      .push_valid_o    (gr_push_valid),
+      .push_entry_o    (gr_push_entry),
+      .app_valid_o     (gr_app_valid),
+      .app_entry_o     (gr_app_entry),
+      .app_room_i      (fu_room),
+      .push_room_i     (fr_push_room),
+      .fusion_count_o  (gr_fusion_count),
+      .ers_q_valid_o   (ers_q_valid_o),
+      .ers_q_o         (ers_q_o),
+      .ers_a_i         (ers_a_i),
+      .lost_o          (gr_lost),
+      .busy_o          (gr_busy)
   );
 
   assign fr_eval   = gr_eval;
@@ -577,7 +577,7 @@ module bsq_growth_engine
     wr_o = lab_wr;
 
     if (loading) begin
-      uf_merge_valid_o = lab_merge_valid;
+      uf_merge_valid_o  = lab_merge_valid;
       uf_update_valid_o = lab_update_valid;
       if (lab_wr_valid) begin
         wr_valid_o = 1'b1;
@@ -615,7 +615,7 @@ module bsq_growth_engine
     if (state_q == StSync || (state_q == StAbort && labels != '0)) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
-      uf_find_o[0].tag = SyncTag;
+      uf_find_o[0].tag   = SyncTag;
     end
   end
 
@@ -660,7 +660,8 @@ module bsq_growth_engine
       StSyncWait: begin
         // The answer comes after every earlier request, so the count is exact
         // and the table is quiet
-        if (sync_answer) state_d = (uf_active_count_i == '0 || lost_q != LostNone) ? StDone : StStep;
+        if (sync_answer)
+          state_d = (uf_active_count_i == '0 || lost_q != LostNone) ? StDone : StStep;
       end
       StStep: if (fr_push_idle) state_d = (fr_step_count == '0) ? StDone : StGrow;
       StGrow: begin
@@ -782,10 +783,11 @@ module bsq_growth_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StIdle);
   a_grown_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(grown_o));
+      grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(
+      grown_o
+  ));
   a_one_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(loading && lab_wr_valid && load_wr_go));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(loading && lab_wr_valid && load_wr_go));
 `endif
 
 endmodule

@@ -18,37 +18,37 @@ module bsq_growth_fuse
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               run_i,
-    input  logic                               basis_i,
-    input  logic       [      WinLenW-1:0]     commit_layers_i,
-    input  logic       [       CountW-1:0]     frontier_count_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 run_i,
+    input  logic                                 basis_i,
+    input  logic       [WinLenW-1:0]             commit_layers_i,
+    input  logic       [ CountW-1:0]             frontier_count_i,
     // Fusion-list entries
-    input  logic                               entry_valid_i,
-    output logic                               entry_ready_o,
-    input  logic       [       EntryW-1:0]     entry_i,
-    output logic                               eval_o,
-    output logic                               rewind_o,
+    input  logic                                 entry_valid_i,
+    output logic                                 entry_ready_o,
+    input  logic       [ EntryW-1:0]             entry_i,
+    output logic                                 eval_o,
+    output logic                                 rewind_o,
     // Cluster table
-    output logic                               merge_valid_o,
-    input  logic                               merge_ready_i,
-    output merge_req_t                         merge_o,
-    output logic                               update_valid_o,
-    input  logic                               update_ready_i,
-    output update_t                            update_o,
+    output logic                                 merge_valid_o,
+    input  logic                                 merge_ready_i,
+    output merge_req_t                           merge_o,
+    output logic                                 update_valid_o,
+    input  logic                                 update_ready_i,
+    output update_t                              update_o,
     // Plane
-    output logic                               nbr_valid_o,
-    output nbr_req_t                           nbr_req_o,
-    input  logic                               nbr_valid_i,
-    input  nbr_rsp_t                           nbr_rsp_i,
-    output logic                               wr_valid_o,
-    output wr_t                                wr_o,
+    output logic                                 nbr_valid_o,
+    output nbr_req_t                             nbr_req_o,
+    input  logic                                 nbr_valid_i,
+    input  nbr_rsp_t                             nbr_rsp_i,
+    output logic                                 wr_valid_o,
+    output wr_t                                  wr_o,
     // Claimed pairs go on the next step's list
-    output logic       [              1:0]     push_valid_o,
-    output logic       [              1:0][EntryW-1:0] push_entry_o,
-    output logic                               lost_o,
-    output logic                               busy_o
+    output logic       [        1:0]             push_valid_o,
+    output logic       [        1:0][EntryW-1:0] push_entry_o,
+    output logic                                 lost_o,
+    output logic                                 busy_o
 );
 
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
@@ -71,6 +71,7 @@ module bsq_growth_fuse
   label_t [Stages-1:0] root_q;
   vtx_t                read_vtx_q;
   logic                hold_q;
+  logic                rewind_q;
   logic                epoch_q;
   logic                squash;
   logic                take;
@@ -81,10 +82,11 @@ module bsq_growth_fuse
   assign entry_ready_o = take;
 
   always_comb begin
-    for (int k = 0; k < Stages; k++) stage_q[k] = '{valid: valid_q[k], boundary: boundary_q[k], root: root_q[k]};
+    for (int k = 0; k < Stages; k++)
+    stage_q[k] = '{valid: valid_q[k], boundary: boundary_q[k], root: root_q[k]};
   end
 
-  assign nbr_valid_o   = stage_q[0].valid && !stage_q[0].boundary;
+  assign nbr_valid_o = stage_q[0].valid && !stage_q[0].boundary;
   always_comb begin
     nbr_req_o     = '0;
     nbr_req_o.vtx = read_vtx_q;
@@ -116,7 +118,6 @@ module bsq_growth_fuse
   logic   u_commit_q;
   logic   u_ready;
   logic   u_go;
-  logic   rewind_q;
 
   // Write stage of a claim: its plane write and pushes leave from flops
   logic   w_valid_q;
@@ -127,16 +128,16 @@ module bsq_growth_fuse
   label_t w_root_q;
 
   always_comb begin
-    e        = stage_q[Stages-1];
-    e_read   = e.valid && !e.boundary;
-    e_idx    = vtx_to_idx(nbr_rsp_i.vtx);
-    e_rho    = idx_rho(e_idx, basis_i);
-    e_label  = nbr_rsp_i.center.label;
+    e       = stage_q[Stages-1];
+    e_read  = e.valid && !e.boundary;
+    e_idx   = vtx_to_idx(nbr_rsp_i.vtx);
+    e_rho   = idx_rho(e_idx, basis_i);
+    e_label = nbr_rsp_i.center.label;
     // The plane has not seen the claims of the two entries ahead
     if (w_valid_q && (e_idx == w_idx_q || e_idx == w_partner_q)) e_label = w_root_q;
     if (u_valid_q && u_claim_q && (e_idx == u_idx_q || e_idx == u_partner_q)) e_label = u_root_q;
-    e_pair   = e_label >= PairLow && e_label <= PairHigh;
-    e_slot   = slot_e'(3'(e_label - PairLow));
+    e_pair = e_label >= PairLow && e_label <= PairHigh;
+    e_slot = slot_e'(3'(e_label - PairLow));
     e_commit = int'(nbr_rsp_i.vtx.t) < int'(commit_layers_i) ||
         (e_slot == SlotBelow && int'(nbr_rsp_i.vtx.t) <= int'(commit_layers_i));
   end
@@ -227,6 +228,10 @@ module bsq_growth_fuse
     w_slot_q     <= u_slot_q;
     w_root_q     <= u_root_q;
   end
+
+  // Responses are matched by stage, and only the center and slot kinds are read
+  logic unused_rsp;
+  assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
   always_comb begin
     busy_o = u_valid_q || w_valid_q || hold_q || rewind_q;

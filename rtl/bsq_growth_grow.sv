@@ -24,52 +24,52 @@ module bsq_growth_grow
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 run_i,
-    input  logic                                 start_i,
-    input  logic        [        CountW-1:0]     step_count_i,
-    input  logic                                 basis_i,
-    input  logic        [       WeightW-1:0]     weight_space_i,
-    input  logic        [       WeightW-1:0]     weight_time_i,
-    input  logic        [       WinLenW-1:0]     commit_layers_i,
-    input  logic        [        RoundW-1:0]     first_round_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  run_i,
+    input  logic                                  start_i,
+    input  logic        [ CountW-1:0]             step_count_i,
+    input  logic                                  basis_i,
+    input  logic        [WeightW-1:0]             weight_space_i,
+    input  logic        [WeightW-1:0]             weight_time_i,
+    input  logic        [WinLenW-1:0]             commit_layers_i,
+    input  logic        [ RoundW-1:0]             first_round_i,
     // Frontier entries
-    input  logic                                 entry_valid_i,
-    output logic                                 entry_ready_o,
-    input  logic        [        EntryW-1:0]     entry_i,
-    output logic                                 eval_o,
-    output logic                                 rewind_o,
+    input  logic                                  entry_valid_i,
+    output logic                                  entry_ready_o,
+    input  logic        [ EntryW-1:0]             entry_i,
+    output logic                                  eval_o,
+    output logic                                  rewind_o,
     // Cluster table: finds on lane 0 and updates
-    output logic                                 find_valid_o,
-    input  logic                                 find_ready_i,
-    output find_req_t                            find_o,
-    input  logic                                 find_rsp_valid_i,
-    input  find_rsp_t                            find_rsp_i,
-    output logic                                 update_valid_o,
-    input  logic                                 update_ready_i,
-    output update_t                              update_o,
+    output logic                                  find_valid_o,
+    input  logic                                  find_ready_i,
+    output find_req_t                             find_o,
+    input  logic                                  find_rsp_valid_i,
+    input  find_rsp_t                             find_rsp_i,
+    output logic                                  update_valid_o,
+    input  logic                                  update_ready_i,
+    output update_t                               update_o,
     // Plane
-    output logic                                 nbr_valid_o,
-    output nbr_req_t                             nbr_req_o,
-    input  logic                                 nbr_valid_i,
-    input  nbr_rsp_t                             nbr_rsp_i,
-    output logic                                 wr_valid_o,
-    output wr_t                                  wr_o,
+    output logic                                  nbr_valid_o,
+    output nbr_req_t                              nbr_req_o,
+    input  logic                                  nbr_valid_i,
+    input  nbr_rsp_t                              nbr_rsp_i,
+    output logic                                  wr_valid_o,
+    output wr_t                                   wr_o,
     // Frontier pushes and fusion appends
-    output logic        [               6:0]     push_valid_o,
-    output logic        [               6:0][EntryW-1:0] push_entry_o,
-    output logic        [               5:0]     app_valid_o,
-    output logic        [               5:0][EntryW-1:0] app_entry_o,
-    input  logic        [               3:0]     app_room_i,
-    input  logic                                 push_room_i,
-    output logic        [        CountW-1:0]     fusion_count_o,
+    output logic        [        6:0]             push_valid_o,
+    output logic        [        6:0][EntryW-1:0] push_entry_o,
+    output logic        [        5:0]             app_valid_o,
+    output logic        [        5:0][EntryW-1:0] app_entry_o,
+    input  logic        [        3:0]             app_room_i,
+    input  logic                                  push_room_i,
+    output logic        [ CountW-1:0]             fusion_count_o,
     // Erasure point queries
-    output logic                                 ers_q_valid_o,
-    output ers_query_t                           ers_q_o,
-    input  ers_answer_t                          ers_a_i,
-    output logic                                 lost_o,
-    output logic                                 busy_o
+    output logic                                  ers_q_valid_o,
+    output ers_query_t                            ers_q_o,
+    input  ers_answer_t                           ers_a_i,
+    output logic                                  lost_o,
+    output logic                                  busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -77,13 +77,13 @@ module bsq_growth_grow
   localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
   localparam int unsigned OutstandW = 4;
   localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
-  localparam label_t PairLow = label_mark(Cfg, 0);
-  localparam label_t PairHigh = label_mark(Cfg, 5);
 
   typedef logic [LabelW-1:0] short_label_t;
 
   // Largest size step of one table update
+  /* verilator lint_off UNUSEDSIGNAL */
   update_t update_probe;
+  /* verilator lint_on UNUSEDSIGNAL */
   localparam int unsigned MaxAdd = (1 << $bits(update_probe.add_size)) - 1;
 
   // Offset in index space from a center to a slot's vertex
@@ -91,32 +91,34 @@ module bsq_growth_grow
     return nbr_idx(idx_t'(0), slot, rho);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [EntryW-1:0] make_entry(label_t label, idx_t idx);
     return {short_label_t'(label), idx};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fetch stages: find at F0, neighborhood read at F2
-  logic                        squash;
-  logic                        rewind_q;
-  logic                        hold_q;
-  logic                        epoch_q;
-  logic                        f0_take;
+  logic squash;
+  logic rewind_q;
+  logic hold_q;
+  logic epoch_q;
+  logic f0_take;
   // The read follows the find by the difference of the two latencies
   localparam int unsigned Lead = FindLatency - VpNbrLatency;
 
-  logic [Lead:1]               f_valid_q;
-  vtx_t [Lead:1]               f_vtx_q;
-  logic [OutstandW-1:0]        outstanding_q;
-  logic [OutstandW-1:0]        drop_q;
-  logic [2:0]                  inflight_q;
-  logic                        answer_grow;
-  logic                        answer_use;
+  logic [       Lead:1] f_valid_q;
+  vtx_t [       Lead:1] f_vtx_q;
+  logic [OutstandW-1:0] outstanding_q;
+  logic [OutstandW-1:0] drop_q;
+  logic [          2:0] inflight_q;
+  logic                 answer_grow;
+  logic                 answer_use;
 
   // An entry taken in the cycle of a squash is dropped with the others
   assign f0_take       = run_i && entry_valid_i && !hold_q && !rewind_q && find_ready_i &&
       outstanding_q != '1;
   assign entry_ready_o = f0_take;
-  assign find_valid_o  = f0_take;
+  assign find_valid_o = f0_take;
   always_comb begin
     find_o       = '0;
     find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
@@ -211,8 +213,11 @@ module bsq_growth_grow
         if (e_rho == rc[0] && delta == slot_offset(s, rc[0])) fwd_center[s] = 1'b1;
         for (int rw = 0; rw < 2; rw++) begin
           for (int sw = 0; sw < 6; sw++) begin
-            if (e_rho == rc[0] && w_rho_q == rw[0] && w_abs_q[sw] &&
-                delta == slot_offset(s, rc[0]) - slot_offset(sw, rw[0]))
+            if (e_rho == rc[0] && w_rho_q == rw[0] && w_abs_q[sw] && delta == slot_offset(
+                    s, rc[0]
+                ) - slot_offset(
+                    sw, rw[0]
+                ))
               fwd_label[s] = 1'b1;
           end
         end
@@ -248,7 +253,7 @@ module bsq_growth_grow
           (nbr_bnd[s] || (nbr_vertex[s] && nbr_rsp_i.slot[s].field.erased));
     end
     ers_match = ers_known_q && ers_vtx_q == e_vtx;
-    ers_edge  = ers_match ? ers_mask_q & ers_need : '0;
+    ers_edge = ers_match ? ers_mask_q & ers_need : '0;
 
     acted = '0;
     absorb = '0;
@@ -344,12 +349,12 @@ module bsq_growth_grow
 
     app_valid_o = '0;
     app_entry_o = '0;
-    app_count = '0;
+    app_count   = '0;
     if (w_valid_q) begin
       for (int s = 0; s < 6; s++) begin
         app_valid_o[s] = app_take[s];
-        app_entry_o[s] = make_entry(w_root_q, w_app_bnd_q[s] ? BoundaryIdx :
-                                    nbr_idx(w_idx_q, s, w_rho_q));
+        app_entry_o[s] =
+            make_entry(w_root_q, w_app_bnd_q[s] ? BoundaryIdx : nbr_idx(w_idx_q, s, w_rho_q));
       end
       app_count = 3'($countones(w_app_q));
     end
@@ -411,12 +416,12 @@ module bsq_growth_grow
       rewind_q     <= squash;
       f_valid_q[1] <= f0_take;
       for (int k = 2; k <= Lead; k++) f_valid_q[k] <= f_valid_q[k-1] && !squash;
-      inflight_q   <= {inflight_q[1:0], nbr_valid_o};
+      inflight_q <= {inflight_q[1:0], nbr_valid_o};
 
       if (squash) begin
-        epoch_q      <= !epoch_q;
+        epoch_q   <= !epoch_q;
         f_valid_q <= '0;
-        drop_q       <= outstanding_next;
+        drop_q    <= outstanding_next;
       end
 
       // An entry that needs erasure answers holds the fetch until they are in
@@ -501,6 +506,9 @@ module bsq_growth_grow
     end
   end
 
+  logic unused_answer;
+  assign unused_answer = ^find_rsp_i.label;
+
   assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q || rewind_q ||
       skid_valid_q ||
       hold_q || ers_left_q != '0 || ers_wait_q != '0;
@@ -515,8 +523,7 @@ module bsq_growth_grow
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       e_valid && answer_use |-> find_rsp_i.label == find_rsp_i.label);
   a_no_outstanding_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(outstanding_q == '1 && f0_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(outstanding_q == '1 && f0_take));
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);

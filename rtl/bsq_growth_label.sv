@@ -19,53 +19,53 @@ module bsq_growth_label
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  logic                      basis_i,
-    input  logic       [   DistW-1:0] distance_i,
-    input  logic       [ WinLenW-1:0] commit_layers_i,
-    input  logic       [ WeightW-1:0] weight_space_i,
-    input  logic       [ WeightW-1:0] weight_time_i,
-    input  logic       [  LayerW:0]   layers_ended_i,
-    input  logic                      load_done_i,
-    input  logic                      discard_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     clear_i,
+    input  logic                     basis_i,
+    input  logic       [  DistW-1:0] distance_i,
+    input  logic       [WinLenW-1:0] commit_layers_i,
+    input  logic       [WeightW-1:0] weight_space_i,
+    input  logic       [WeightW-1:0] weight_time_i,
+    input  logic       [   LayerW:0] layers_ended_i,
+    input  logic                     load_done_i,
+    input  logic                     discard_i,
     // Candidates from the list
-    input  logic                      cand_valid_i,
-    output logic                      cand_ready_o,
-    input  logic       [  EntryW-1:0] cand_i,
-    output logic                      cand_wait_o,
+    input  logic                     cand_valid_i,
+    output logic                     cand_ready_o,
+    input  logic       [ EntryW-1:0] cand_i,
+    output logic                     cand_wait_o,
     // Predecoder
-    output logic                      pd_in_valid_o,
-    input  logic                      pd_in_ready_i,
-    output item_t                     pd_in_o,
-    input  logic                      pd_out_valid_i,
-    output logic                      pd_out_ready_o,
-    input  pd_item_t                  pd_out_i,
+    output logic                     pd_in_valid_o,
+    input  logic                     pd_in_ready_i,
+    output item_t                    pd_in_o,
+    input  logic                     pd_out_valid_i,
+    output logic                     pd_out_ready_o,
+    input  pd_item_t                 pd_out_i,
     // Cluster table
-    output logic                      alloc_valid_o,
-    input  logic                      alloc_ready_i,
-    output alloc_req_t                alloc_o,
-    output logic                      update_valid_o,
-    input  logic                      update_ready_i,
-    output update_t                   update_o,
-    output logic                      merge_valid_o,
-    input  logic                      merge_ready_i,
-    output merge_req_t                merge_o,
+    output logic                     alloc_valid_o,
+    input  logic                     alloc_ready_i,
+    output alloc_req_t               alloc_o,
+    output logic                     update_valid_o,
+    input  logic                     update_ready_i,
+    output update_t                  update_o,
+    output logic                     merge_valid_o,
+    input  logic                     merge_ready_i,
+    output merge_req_t               merge_o,
     // Plane write, label table and pair list
-    output logic                      wr_valid_o,
-    output wr_t                       wr_o,
-    output logic                      aux_valid_o,
-    input  logic                      aux_ready_i,
-    output aux_req_t                  aux_req_o,
+    output logic                     wr_valid_o,
+    output wr_t                      wr_o,
+    output logic                     aux_valid_o,
+    input  logic                     aux_ready_i,
+    output aux_req_t                 aux_req_o,
     // Frontier push
-    output logic                      push_valid_o,
-    output logic       [  EntryW-1:0] push_entry_o,
-    output logic       [         9:0] labels_o,
-    output logic       [         9:0] pairs_o,
-    output logic                      pair_o,
-    output lost_e                     lost_o,
-    output logic                      busy_o
+    output logic                     push_valid_o,
+    output logic       [ EntryW-1:0] push_entry_o,
+    output logic       [        9:0] labels_o,
+    output logic       [        9:0] pairs_o,
+    output logic                     pair_o,
+    output lost_e                    lost_o,
+    output logic                     busy_o
 );
 
   localparam int unsigned ClusterCap = int'(Cfg.cluster_cap);
@@ -83,6 +83,7 @@ module bsq_growth_label
   } state_e;
 
   // Candidate entry: defect, erased slots and the vertex
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic item_t cand_item(logic [EntryW-1:0] entry);
     item_t item;
     item = '0;
@@ -92,13 +93,14 @@ module bsq_growth_label
     item.erased = item.erased_slots != '0;
     return item;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Candidates of layer t wait until layer t+2 has ended
   logic cand_judge;
   item_t cand_view;
   logic [9:0] in_flight_q;
 
-  assign cand_view  = cand_item(cand_i);
+  assign cand_view = cand_item(cand_i);
   assign cand_wait_o = cand_valid_i && !cand_judge;
   assign cand_judge = load_done_i || (LayerW + 1)'(cand_view.vtx.t) + (LayerW + 1)'(3) <=
       layers_ended_i;
@@ -163,8 +165,8 @@ module bsq_growth_label
       slot_bound[s]  = exists && (left ? rho && item.vtx.x == '0 : !rho && item.vtx.x == x_last);
       slot_vertex[s] = exists && !slot_bound[s];
     end
-    up_x[0] = rho ? item.vtx.x - XW'(1) : item.vtx.x;
-    up_x[1] = rho ? item.vtx.x : item.vtx.x + XW'(1);
+    up_x[0]  = rho ? item.vtx.x - XW'(1) : item.vtx.x;
+    up_x[1]  = rho ? item.vtx.x : item.vtx.x + XW'(1);
     row_view = row_label_q;
     if (row != row_q && pend_valid_q) row_view[pend_x_q] = pend_label_q;
     for (int s = 0; s < 2; s++) begin
@@ -172,7 +174,7 @@ module bsq_growth_label
       up_label[s]  = label_t'(row_view[up_x[s]]);
     end
     boundary = (item.erased_slots & slot_bound) != '0;
-    commit = int'(item.vtx.t) < int'(commit_layers_i);
+    commit   = int'(item.vtx.t) < int'(commit_layers_i);
   end
 
   // Decision registers of the item in hand
@@ -193,7 +195,10 @@ module bsq_growth_label
   assign decide = state_q == StIdle && judge_valid && !discard_i && lost_q == LostNone;
   assign lost_cluster = decide && judge.pair == PairNone && up_erased == '0 &&
       int'(labels_q) >= ClusterCap;
+  // Without the predecoder no pair is ever judged and the cap is zero
+  /* verilator lint_off UNSIGNED */
   assign lost_pair = decide && judge.pair == PairFirst && int'(pairs_q) >= PairCap;
+  /* verilator lint_on UNSIGNED */
   assign judge_take = (state_q == StFinish) ||
       (state_q == StIdle && judge_valid && (discard_i || lost_q != LostNone || lost_cluster || lost_pair));
 
@@ -247,10 +252,13 @@ module bsq_growth_label
   end
 
   assign labels_o = labels_q;
-  assign pairs_o = pairs_q;
-  assign pair_o = state_q == StFinish && pair_q && first_q;
-  assign lost_o = lost_q;
-  assign busy_o = state_q != StIdle || in_flight_q != '0;
+  assign pairs_o  = pairs_q;
+  assign pair_o   = state_q == StFinish && pair_q && first_q;
+  assign lost_o   = lost_q;
+  assign busy_o   = state_q != StIdle || in_flight_q != '0;
+
+  logic unused_item;
+  assign unused_item = ^{item.layer_end, item.last};
 
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -290,11 +298,11 @@ module bsq_growth_label
           end
         end
         StTable: begin
-          if (new_q ? alloc_ready_i : update_ready_i) state_q <= join_q ? StMerge : new_q ? StAux :
-              StFinish;
+          if (new_q ? alloc_ready_i : update_ready_i)
+            state_q <= join_q ? StMerge : new_q ? StAux : StFinish;
         end
         StMerge: if (merge_ready_i) state_q <= StFinish;
-        StAux: if (aux_ready_i) state_q <= StFinish;
+        StAux:   if (aux_ready_i) state_q <= StFinish;
         default: begin
           state_q <= StIdle;
           if (pair_q && first_q) pairs_q <= pairs_q + 1'b1;
@@ -330,8 +338,7 @@ module bsq_growth_label
   a_alloc_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> label_q < label_t'(ClusterCap));
   a_judge_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q != StIdle |-> judge_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> judge_valid);
 `endif
 
 endmodule

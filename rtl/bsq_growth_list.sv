@@ -16,36 +16,35 @@ module bsq_growth_list #(
     localparam int unsigned Words = Banks * BankDepth,
     localparam int unsigned WordW = $clog2(Words),
     localparam int unsigned AddrW = $clog2(BankDepth),
-    localparam int unsigned LaneW = $clog2(PerWord),
-    localparam int unsigned Capacity = Words * PerWord
+    localparam int unsigned LaneW = $clog2(PerWord)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  clear_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
     // Push group
-    input  logic        [MaxPush-1:0]             push_valid_i,
-    input  logic        [MaxPush-1:0][EntryW-1:0] push_entry_i,
-    output logic                                  push_idle_o,
-    output logic                                  push_room_o,
+    input  logic [MaxPush-1:0]             push_valid_i,
+    input  logic [MaxPush-1:0][EntryW-1:0] push_entry_i,
+    output logic                           push_idle_o,
+    output logic                           push_room_o,
     // Reader
-    input  logic                                  run_i,
-    input  logic                                  live_i,
-    input  logic                                  start_i,
-    input  logic                                  eval_i,
-    input  logic                                  rewind_i,
-    output logic                                  out_valid_o,
-    input  logic                                  out_ready_i,
-    output logic        [ EntryW-1:0]             out_entry_o,
-    output logic                                  drained_o,
-    output logic        [ CountW-1:0]             step_count_o,
+    input  logic                           run_i,
+    input  logic                           live_i,
+    input  logic                           start_i,
+    input  logic                           eval_i,
+    input  logic                           rewind_i,
+    output logic                           out_valid_o,
+    input  logic                           out_ready_i,
+    output logic [ EntryW-1:0]             out_entry_o,
+    output logic                           drained_o,
+    output logic [ CountW-1:0]             step_count_o,
     // RAM banks
-    output logic        [  Banks-1:0]             ram_rd_en_o,
-    output logic        [  Banks-1:0][ AddrW-1:0] ram_rd_addr_o,
-    input  logic        [  Banks-1:0][      63:0] ram_rd_data_i,
-    output logic        [  Banks-1:0]             ram_wr_en_o,
-    output logic        [  Banks-1:0][ AddrW-1:0] ram_wr_addr_o,
-    output logic        [  Banks-1:0][      63:0] ram_wr_data_o,
-    output logic        [  Banks-1:0][      63:0] ram_wr_mask_o
+    output logic [  Banks-1:0]             ram_rd_en_o,
+    output logic [  Banks-1:0][ AddrW-1:0] ram_rd_addr_o,
+    input  logic [  Banks-1:0][      63:0] ram_rd_data_i,
+    output logic [  Banks-1:0]             ram_wr_en_o,
+    output logic [  Banks-1:0][ AddrW-1:0] ram_wr_addr_o,
+    output logic [  Banks-1:0][      63:0] ram_wr_data_o,
+    output logic [  Banks-1:0][      63:0] ram_wr_mask_o
 );
 
   localparam int unsigned Slots = Banks * PerWord;
@@ -59,6 +58,8 @@ module bsq_growth_list #(
 
   typedef logic [EntryW-1:0] entry_t;
 
+  // The bank picker reads only the low bit of a word number
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [AddrW-1:0] addr_of(logic [WordW-1:0] word);
     return AddrW'(word >> $clog2(Banks));
   endfunction
@@ -66,6 +67,7 @@ module bsq_growth_list #(
   function automatic int unsigned bank_of(logic [WordW-1:0] word);
     return (Banks == 1) ? 0 : int'(word[0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic pos_t step_up(pos_t p);
     pos_t n;
@@ -78,18 +80,17 @@ module bsq_growth_list #(
   endfunction
 
   // Tail and push buffer
-  pos_t                     tail_q;
-  entry_t [ BufCap-1:0]     buf_q;
-  logic   [   SeqW-1:0]     buf_n_q;
+  pos_t                                tail_q;
+  entry_t      [ BufCap-1:0]           buf_q;
+  logic        [   SeqW-1:0]           buf_n_q;
 
-  logic   [ MaxPush-1:0][SeqW-1:0] earlier;
-  entry_t [ MaxPush-1:0]           packed_in;
-  logic   [   SeqW-1:0]            push_n;
-  entry_t [ SeqLen-1:0]            seq;
-  logic   [   SeqW-1:0]            seq_n;
-  logic   [Banks-1:0]              bank_busy;
-  logic   [Banks-1:0]              word_used;
-  int unsigned                     room;
+  logic        [MaxPush-1:0][SeqW-1:0] earlier;
+  entry_t      [MaxPush-1:0]           packed_in;
+  logic        [   SeqW-1:0]           push_n;
+  entry_t      [ SeqLen-1:0]           seq;
+  logic        [   SeqW-1:0]           seq_n;
+  logic        [  Banks-1:0]           word_used;
+  int unsigned                         room;
 
   // Compaction of the valid push inputs
   always_comb begin
@@ -141,7 +142,6 @@ module bsq_growth_list #(
         end
       end
     end
-    bank_busy = word_used;
   end
 
   // Tail advance
@@ -245,7 +245,7 @@ module bsq_growth_list #(
     step_count_q = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
         CountW'(tail_q.lane) - CountW'(eval_q.lane);
   end
-  assign step_count_o  = step_count_q;
+  assign step_count_o = step_count_q;
 
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,6 +13,9 @@ package bsq_growth_pkg;
   // Fusion entry code of a boundary edge
   localparam idx_t BoundaryIdx = '1;
 
+  // The helpers take whole configuration structs and use some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // List entries a 64-bit word holds: a label and a vertex index each
   function automatic int unsigned entries_per_word(cfg_t cfg);
     return ListWordW / (int'(cfg.label_w) + IdxW);
@@ -84,5 +87,7 @@ package bsq_growth_pkg;
       default: return i + idx_t'(LayerRows * RowStride);
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

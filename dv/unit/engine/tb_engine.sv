@@ -246,7 +246,7 @@ module tb_engine;
       list_wr_data[b] = (eng_wr_en[b] ? eng_wr_data[b] : '0) | (peel_wr_en[b] ? peel_wr_data[b] : '0);
       list_wr_mask[b] = (eng_wr_en[b] ? eng_wr_mask[b] : '0) | (peel_wr_en[b] ? peel_wr_mask[b] : '0);
     end
-    list_wr_en = eng_wr_en | peel_wr_en;
+    list_wr_en   = eng_wr_en | peel_wr_en;
     engine_phase = engine_phase_e'(eng_phase | peel_phase);
   end
 
@@ -266,8 +266,17 @@ module tb_engine;
   endfunction
 
   function automatic slot_end_t geom_slot(vtx_t v, int slot);
-    return slot_end(int'(geom_q.distance), geom_q.basis, int'(geom_q.num_layers), geom_q.open_bottom,
-                    geom_q.open_top, int'(v.t), int'(v.y), int'(v.x), slot);
+    return slot_end(
+        int'(geom_q.distance),
+        geom_q.basis,
+        int'(geom_q.num_layers),
+        geom_q.open_bottom,
+        geom_q.open_top,
+        int'(v.t),
+        int'(v.y),
+        int'(v.x),
+        slot
+    );
   endfunction
 
   function automatic vp_nbr_rsp_t shadow_read(vp_nbr_req_t req);
@@ -298,7 +307,7 @@ module tb_engine;
   always @(posedge clk) begin
     if (!rst_n) begin
       req_pipe_valid <= '0;
-      expect_valid <= 1'b0;
+      expect_valid   <= 1'b0;
       foreach (shadow[i]) begin
         shadow[i] = '0;
         shadow[i].label = label_mark(Cfg, MarkUntouched);
@@ -329,10 +338,13 @@ module tb_engine;
       req_pipe_valid <= {req_pipe_valid[0], nbr_valid};
       req_pipe[1] <= req_pipe[0];
       req_pipe[0] <= nbr_req;
-      if (nbr_rsp_valid && expect_valid && !same_rsp(nbr_rsp, expect_rsp) && plane_mismatches < 5) begin
+      if (nbr_rsp_valid && expect_valid && !same_rsp(
+              nbr_rsp, expect_rsp
+          ) && plane_mismatches < 5) begin
         plane_mismatches++;
-        $display("ERROR plane response for (%0d,%0d,%0d) in cycle %0d: %h, expected from the writes %h",
-                 nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, cycle, nbr_rsp, expect_rsp);
+        $display(
+            "ERROR plane response for (%0d,%0d,%0d) in cycle %0d: %h, expected from the writes %h",
+            nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, cycle, nbr_rsp, expect_rsp);
         errors++;
       end
     end
@@ -503,19 +515,39 @@ module tb_engine;
     if (trace && uf_merge_valid && uf_merge_ready)
       $display("%0d merge %0d %0d", cycle, uf_merge_req.label_a, uf_merge_req.label_b);
     if (trace && uf_update_valid && uf_update_ready)
-      $display("%0d update %0d add %0d bnd %0d", cycle, uf_update.label, uf_update.add_size,
-               uf_update.set_boundary);
+      $display(
+          "%0d update %0d add %0d bnd %0d",
+          cycle,
+          uf_update.label,
+          uf_update.add_size,
+          uf_update.set_boundary
+      );
     if (trace && uf_alloc_valid && uf_alloc_ready) $display("%0d alloc", cycle);
     if (trace && uf_find_valid[0] && uf_find_ready[0])
       $display("%0d find %0d tag %0d", cycle, uf_find_req[0].label, uf_find_req[0].tag);
     if (trace && eng_wr_valid)
-      $display("%0d write (%0d,%0d,%0d) en %b slots %b label %0d g %0d", cycle, eng_wr.vtx.t,
-               eng_wr.vtx.y, eng_wr.vtx.x, eng_wr.center_en, eng_wr.slot_label_en,
-               eng_wr.value.label, eng_wr.value.grow);
+      $display(
+          "%0d write (%0d,%0d,%0d) en %b slots %b label %0d g %0d",
+          cycle,
+          eng_wr.vtx.t,
+          eng_wr.vtx.y,
+          eng_wr.vtx.x,
+          eng_wr.center_en,
+          eng_wr.slot_label_en,
+          eng_wr.value.label,
+          eng_wr.value.grow
+      );
     if (trace && u_growth.u_fuse.u_valid_q)
-      $display("%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d", cycle,
-               u_growth.u_fuse.u_root_q, u_growth.u_fuse.u_boundary_q, u_growth.u_fuse.u_claim_q,
-               u_growth.u_fuse.u_merge_q, u_growth.u_fuse.u_label_q, u_growth.u_fuse.u_go);
+      $display(
+          "%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d",
+          cycle,
+          u_growth.u_fuse.u_root_q,
+          u_growth.u_fuse.u_boundary_q,
+          u_growth.u_fuse.u_claim_q,
+          u_growth.u_fuse.u_merge_q,
+          u_growth.u_fuse.u_label_q,
+          u_growth.u_fuse.u_go
+      );
   end
 
   // Load items
@@ -637,14 +669,21 @@ module tb_engine;
     while (!seen_done) begin
       @(posedge clk);
       if (cycle - t0 > Watchdog) begin
-        fail($sformatf("%s: no record after %0d cycles (engine state %0d, peeler phase %0d, %0d items left)",
-                       name, Watchdog, u_growth.state_q, peel_phase, item_queue.size()));
-        $display("fuse hold %0d valid %b u %0d rewind %0d out %0d head %0d.%0d limit %0d.%0d tail %0d.%0d ready %0d %0d busy %0d",
-                 u_growth.u_fuse.hold_q, u_growth.u_fuse.valid_q, u_growth.u_fuse.u_valid_q,
-                 u_growth.u_fuse.rewind_q, u_growth.fu_out_valid, u_growth.u_fusion.head_q.word,
-                 u_growth.u_fusion.head_q.lane, u_growth.u_fusion.limit_q.word,
-                 u_growth.u_fusion.limit_q.lane, u_growth.u_fusion.tail_q.word,
-                 u_growth.u_fusion.tail_q.lane, uf_merge_ready, uf_update_ready, u_growth.fs_busy);
+        fail($sformatf(
+             "%s: no record after %0d cycles (engine state %0d, peeler phase %0d, %0d items left)",
+             name,
+             Watchdog,
+             u_growth.state_q,
+             peel_phase,
+             item_queue.size()
+             ));
+        $display(
+            "fuse hold %0d valid %b u %0d rewind %0d out %0d head %0d.%0d limit %0d.%0d tail %0d.%0d ready %0d %0d busy %0d",
+            u_growth.u_fuse.hold_q, u_growth.u_fuse.valid_q, u_growth.u_fuse.u_valid_q,
+            u_growth.u_fuse.rewind_q, u_growth.fu_out_valid, u_growth.u_fusion.head_q.word,
+            u_growth.u_fusion.head_q.lane, u_growth.u_fusion.limit_q.word,
+            u_growth.u_fusion.limit_q.lane, u_growth.u_fusion.tail_q.word,
+            u_growth.u_fusion.tail_q.lane, uf_merge_ready, uf_update_ready, u_growth.fs_busy);
         $display("TEST FAILED: %0d errors", errors);
         $finish;
       end
@@ -660,8 +699,12 @@ module tb_engine;
         fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), w.edges.size()));
       for (int i = 0; i < seen.size() && i < w.edges.size(); i++) begin
         model_edge_t m = w.edges[i];
-        model_edge_t got = '{kind: seen[i].kind, layer: int'(seen[i].layer), row: int'(seen[i].row),
-                             col: int'(seen[i].col)};
+        model_edge_t got = '{
+            kind: seen[i].kind,
+            layer: int'(seen[i].layer),
+            row: int'(seen[i].row),
+            col: int'(seen[i].col)
+        };
         if (got != m) begin
           fail($sformatf("%s: edge %0d is %s, model %s", name, i, edge_str(got), edge_str(m)));
           break;
@@ -672,8 +715,19 @@ module tb_engine;
     $display("%s: %0d cycles, %0d edges, lost %0d", name, cycle - t0, w.edges.size(), w.lost);
     if (errors != errors_before && errors < 10) begin
       string line = "";
-      foreach (seen[i]) line = {line, " ", edge_str('{kind: seen[i].kind, layer: int'(seen[i].layer),
-                                                      row: int'(seen[i].row), col: int'(seen[i].col)})};
+      foreach (seen[i])
+      line = {
+        line,
+        " ",
+        edge_str(
+            '{
+                kind: seen[i].kind,
+                layer: int'(seen[i].layer),
+                row: int'(seen[i].row),
+                col: int'(seen[i].col)
+            }
+        )
+      };
       $display("  engine edges:%s", line);
     end
 
@@ -749,8 +803,19 @@ module tb_engine;
     for (int d = 3; d <= 17; d += 2) begin
       for (int k = 0; k < 4; k++) begin
         bsq_window w;
-        w = random_window(d, k % 2, d + int'(rng.below(3)), (d + 1) / 2, k != 0, k != 1,
-                          (k < 2) ? 10_000 : 25_000, (k == 3) ? 15_000 : 0, k < 3);
+        w = random_window(
+            d,
+            k % 2,
+            d + int'(rng.below(
+                3
+            )),
+            (d + 1) / 2,
+            k != 0,
+            k != 1,
+            (k < 2) ? 10_000 : 25_000,
+            (k == 3) ? 15_000 : 0,
+            k < 3
+        );
         run_window($sformatf("random d=%0d k=%0d", d, k), w, windows++);
       end
     end

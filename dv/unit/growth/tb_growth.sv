@@ -236,8 +236,17 @@ module tb_growth;
   endfunction
 
   function automatic slot_end_t geom_slot(vtx_t v, int slot);
-    return slot_end(int'(geom_q.distance), geom_q.basis, int'(geom_q.num_layers), geom_q.open_bottom,
-                    geom_q.open_top, int'(v.t), int'(v.y), int'(v.x), slot);
+    return slot_end(
+        int'(geom_q.distance),
+        geom_q.basis,
+        int'(geom_q.num_layers),
+        geom_q.open_bottom,
+        geom_q.open_top,
+        int'(v.t),
+        int'(v.y),
+        int'(v.x),
+        slot
+    );
   endfunction
 
   function automatic vp_nbr_rsp_t neighborhood(vp_nbr_req_t req);
@@ -273,8 +282,8 @@ module tb_growth;
           if (wr.slot_label_en[s]) begin
             automatic slot_end_t e = geom_slot(wr.vtx, s);
             if (e.kind != EndVertex) begin
-              $display("ERROR plane write to slot %0d of (%0d,%0d,%0d), which has no vertex", s, wr.vtx.t,
-                     wr.vtx.y, wr.vtx.x);
+              $display("ERROR plane write to slot %0d of (%0d,%0d,%0d), which has no vertex", s,
+                       wr.vtx.t, wr.vtx.y, wr.vtx.x);
               errors++;
             end else plane[pidx(e.t, e.y, e.x)].label = wr.value.label;
           end
@@ -333,7 +342,7 @@ module tb_growth;
       if (pd_in_valid && pd_in_ready) begin
         if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
           $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
-                 loaded_layers);
+                   loaded_layers);
           errors++;
         end
         pd_queue.push_back(judge(pd_in));
@@ -368,11 +377,12 @@ module tb_growth;
         errors++;
       end
       if (t < 0 || t >= cur.num_layers || int'(ers_q.row) >= cur.d || int'(ers_q.col) >= cur.d) begin
-        $display("ERROR erasure query off the window: round %0d (%0d, %0d)", ers_q.round, ers_q.row,
-               ers_q.col);
+        $display("ERROR erasure query off the window: round %0d (%0d, %0d)", ers_q.round,
+                 ers_q.row, ers_q.col);
         errors++;
       end else begin
-        ers_early.hit <= cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+        ers_early.hit <=
+            cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
       end
     end
   end
@@ -529,8 +539,14 @@ module tb_growth;
     end
     if (cur.lost != LostNone) return;
     if (int'(grown.labels) != labels || int'(grown.pairs) != cur.pair_list.size()) begin
-      fail($sformatf("%s: %0d labels and %0d pairs, model %0d and %0d", name, grown.labels,
-                     grown.pairs, labels, cur.pair_list.size()));
+      fail($sformatf(
+           "%s: %0d labels and %0d pairs, model %0d and %0d",
+           name,
+           grown.labels,
+           grown.pairs,
+           labels,
+           cur.pair_list.size()
+           ));
       return;
     end
     if (steps_seen != cur.work.growth_steps) begin
@@ -559,28 +575,57 @@ module tb_growth;
       f = plane[pidx(t, y, x)];
       if (f.grow != GrowW'(cur.grow[v]) || f.defect != cur.defect[v] ||
           f.erased != cur.touches_erased[v]) begin
-        fail($sformatf("%s: vertex (%0d,%0d,%0d) g %0d defect %0d erased %0d, model %0d %0d %0d",
-                       name, t, y, x, f.grow, f.defect, f.erased, cur.grow[v], cur.defect[v],
-                       cur.touches_erased[v]));
+        fail($sformatf(
+             "%s: vertex (%0d,%0d,%0d) g %0d defect %0d erased %0d, model %0d %0d %0d",
+             name,
+             t,
+             y,
+             x,
+             f.grow,
+             f.defect,
+             f.erased,
+             cur.grow[v],
+             cur.defect[v],
+             cur.touches_erased[v]
+             ));
         return;
       end
       if (cur.label[v] < 0) begin
         if (f.label != cur.label_field(Cfg, v)) begin
-          fail($sformatf("%s: vertex (%0d,%0d,%0d) label %0h, model code %0h", name, t, y, x,
-                         f.label, cur.label_field(Cfg, v)));
+          fail($sformatf(
+               "%s: vertex (%0d,%0d,%0d) label %0h, model code %0h",
+               name,
+               t,
+               y,
+               x,
+               f.label,
+               cur.label_field(
+                   Cfg, v
+               )
+               ));
           return;
         end
       end else begin
         int mr = cur.find(cur.label[v]);
         int dr;
         if (int'(f.label) >= labels) begin
-          fail($sformatf("%s: vertex (%0d,%0d,%0d) label %0h, model label %0d", name, t, y, x,
-                         f.label, cur.label[v]));
+          fail($sformatf(
+               "%s: vertex (%0d,%0d,%0d) label %0h, model label %0d",
+               name,
+               t,
+               y,
+               x,
+               f.label,
+               cur.label[v]
+               ));
           return;
         end
         dr = root[f.label];
-        if (map_model.exists(mr) && map_model[mr] != dr || map_design.exists(dr) &&
-            map_design[dr] != mr) begin
+        if (map_model.exists(
+                mr
+            ) && map_model[mr] != dr || map_design.exists(
+                dr
+            ) && map_design[dr] != mr) begin
           fail($sformatf("%s: vertex (%0d,%0d,%0d) in another cluster", name, t, y, x));
           return;
         end
@@ -592,9 +637,19 @@ module tb_growth;
       uf_attr_t a = attr[map_model[mr]];
       if (int'(a.size) != cur.cl_size[mr] || a.parity != cur.cl_parity[mr] ||
           a.boundary != cur.cl_boundary[mr] || a.commit != cur.cl_commit[mr]) begin
-        fail($sformatf("%s: cluster %0d size %0d parity %0d boundary %0d commit %0d, model %0d %0d %0d %0d",
-                       name, mr, a.size, a.parity, a.boundary, a.commit, cur.cl_size[mr],
-                       cur.cl_parity[mr], cur.cl_boundary[mr], cur.cl_commit[mr]));
+        fail($sformatf(
+             "%s: cluster %0d size %0d parity %0d boundary %0d commit %0d, model %0d %0d %0d %0d",
+             name,
+             mr,
+             a.size,
+             a.parity,
+             a.boundary,
+             a.commit,
+             cur.cl_size[mr],
+             cur.cl_parity[mr],
+             cur.cl_boundary[mr],
+             cur.cl_commit[mr]
+             ));
         return;
       end
     end
@@ -645,9 +700,10 @@ module tb_growth;
       end
     end
     check_window(name);
-    $display("%s: load %0d, grow %0d for %0d entries, fusion %0d for %0d entries, %0d steps, %0d absorbs, lost %0d",
-             name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
-             cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
+    $display(
+        "%s: load %0d, grow %0d for %0d entries, fusion %0d for %0d entries, %0d steps, %0d absorbs, lost %0d",
+        name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
+        cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
     total_grow_cycles += grow_cycles + fusion_cycles;
 
     // Grow and fusion phases at one entry a cycle each, with a fill of
@@ -656,9 +712,13 @@ module tb_growth;
         grow_cycles + fusion_cycles > cur.work.frontier_visits + cur.work.fusion_entries +
         StepFill * (cur.work.growth_steps + 1)) begin
 `ifdef TB_GROWTH_BOUND
-      fail($sformatf("%s: %0d grow and fusion cycles, bound %0d", name, grow_cycles + fusion_cycles,
-                     cur.work.frontier_visits + cur.work.fusion_entries +
-                     StepFill * (cur.work.growth_steps + 1)));
+      fail($sformatf(
+           "%s: %0d grow and fusion cycles, bound %0d",
+           name,
+           grow_cycles + fusion_cycles,
+           cur.work.frontier_visits + cur.work.fusion_entries +
+                     StepFill * (cur.work.growth_steps + 1)
+           ));
 `else
       bound_misses++;
 `endif
@@ -743,7 +803,7 @@ module tb_growth;
     // Six absorbs an entry: isolated seeds far apart at weight 2
     w = empty_window(17, 12, 6);
     for (int t = 2; t < 10; t += 3)
-    for (int y = 3; y < 16; y += 4) for (int x = 1; x < 7; x += 3) defect_at(w, t, y, x);
+      for (int y = 3; y < 16; y += 4) for (int x = 1; x < 7; x += 3) defect_at(w, t, y, x);
     run_window("six absorbs", w, 7);
 
     // A merge chain: a line of seeds two apart, every pair of them joined in one fusion phase
@@ -756,42 +816,94 @@ module tb_growth;
   bit trace;
   always @(posedge clk) begin
     if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
-      $display("%0d lost %0d: label %0d full %0d grow %0d fuse %0d left %0d next %0d fusion %0d occ %0d", cycle,
-               u_growth.lost_now, u_growth.lab_lost, u_growth.cand_full, u_growth.gr_lost,
-               u_growth.fs_lost, u_growth.u_grow.left_q, u_growth.u_grow.next_q,
-               u_growth.u_grow.fusion_q, u_growth.occupancy_q);
+      $display(
+          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d left %0d next %0d fusion %0d occ %0d",
+          cycle,
+          u_growth.lost_now,
+          u_growth.lab_lost,
+          u_growth.cand_full,
+          u_growth.gr_lost,
+          u_growth.fs_lost,
+          u_growth.u_grow.left_q,
+          u_growth.u_grow.next_q,
+          u_growth.u_grow.fusion_q,
+          u_growth.occupancy_q
+      );
     if (trace && u_growth.state_q != u_growth.state_d)
-      $display("%0d state %0d -> %0d labels %0d active %0d", cycle, u_growth.state_q, u_growth.state_d,
-               u_growth.labels, uf_active_count);
+      $display(
+          "%0d state %0d -> %0d labels %0d active %0d",
+          cycle,
+          u_growth.state_q,
+          u_growth.state_d,
+          u_growth.labels,
+          uf_active_count
+      );
   end
 
   int skip = 0;
 
   always @(posedge clk) begin
     if (trace && u_growth.u_fuse.u_valid_q)
-      $display("%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d vtx (%0d,%0d,%0d)", cycle,
-               u_growth.u_fuse.u_root_q, u_growth.u_fuse.u_boundary_q, u_growth.u_fuse.u_claim_q,
-               u_growth.u_fuse.u_merge_q, u_growth.u_fuse.u_label_q, u_growth.u_fuse.u_go,
-               u_growth.u_fuse.u_vtx_q.t, u_growth.u_fuse.u_vtx_q.y, u_growth.u_fuse.u_vtx_q.x);
+      $display(
+          "%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d vtx (%0d,%0d,%0d)",
+          cycle,
+          u_growth.u_fuse.u_root_q,
+          u_growth.u_fuse.u_boundary_q,
+          u_growth.u_fuse.u_claim_q,
+          u_growth.u_fuse.u_merge_q,
+          u_growth.u_fuse.u_label_q,
+          u_growth.u_fuse.u_go,
+          u_growth.u_fuse.u_vtx_q.t,
+          u_growth.u_fuse.u_vtx_q.y,
+          u_growth.u_fuse.u_vtx_q.x
+      );
     if (trace && u_growth.fu_wr_en)
-      $display("%0d FW addr %0d data %h mask %h tail %0d.%0d buf %0d", cycle, u_growth.fu_wr_addr,
-               u_growth.fu_wr_data, u_growth.fu_wr_mask, u_growth.u_fusion.tail_q.word,
-               u_growth.u_fusion.tail_q.lane, u_growth.u_fusion.buf_n_q);
+      $display(
+          "%0d FW addr %0d data %h mask %h tail %0d.%0d buf %0d",
+          cycle,
+          u_growth.fu_wr_addr,
+          u_growth.fu_wr_data,
+          u_growth.fu_wr_mask,
+          u_growth.u_fusion.tail_q.word,
+          u_growth.u_fusion.tail_q.lane,
+          u_growth.u_fusion.buf_n_q
+      );
     if (trace && u_growth.fu_rd_en)
-      $display("%0d FR addr %0d head %0d.%0d", cycle, u_growth.fu_rd_addr, u_growth.u_fusion.head_q.word,
-               u_growth.u_fusion.head_q.lane);
+      $display(
+          "%0d FR addr %0d head %0d.%0d",
+          cycle,
+          u_growth.fu_rd_addr,
+          u_growth.u_fusion.head_q.word,
+          u_growth.u_fusion.head_q.lane
+      );
     if (trace && u_growth.u_grow.w_valid_q && u_growth.u_grow.app_take != 0)
-      $display("%0d A root %0d take %b bnd %b", cycle, u_growth.u_grow.w_root_q, u_growth.u_grow.app_take,
-               u_growth.u_grow.w_app_bnd_q);
+      $display(
+          "%0d A root %0d take %b bnd %b",
+          cycle,
+          u_growth.u_grow.w_root_q,
+          u_growth.u_grow.app_take,
+          u_growth.u_grow.w_app_bnd_q
+      );
   end
 
   always @(posedge clk) begin
     if (trace && u_growth.u_grow.e_valid)
-      $display("%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
-               cycle, u_growth.u_grow.e_vtx.t, u_growth.u_grow.e_vtx.y, u_growth.u_grow.e_vtx.x,
-               u_growth.u_grow.e_root, u_growth.u_grow.e_active, u_growth.u_grow.e_late,
-               u_growth.u_grow.e_squash, u_growth.u_grow.g_before, u_growth.u_grow.absorb,
-               u_growth.u_grow.append, u_growth.u_grow.fwd_center, u_growth.u_grow.fwd_label);
+      $display(
+          "%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
+          cycle,
+          u_growth.u_grow.e_vtx.t,
+          u_growth.u_grow.e_vtx.y,
+          u_growth.u_grow.e_vtx.x,
+          u_growth.u_grow.e_root,
+          u_growth.u_grow.e_active,
+          u_growth.u_grow.e_late,
+          u_growth.u_grow.e_squash,
+          u_growth.u_grow.g_before,
+          u_growth.u_grow.absorb,
+          u_growth.u_grow.append,
+          u_growth.u_grow.fwd_center,
+          u_growth.u_grow.fwd_label
+      );
   end
 
   initial begin
@@ -825,8 +937,19 @@ module tb_growth;
       for (int k = 0; k < 6; k++) begin
         bsq_window w;
         busy_ports = k % 2;
-        w = random_window(d, k % 2, d + int'(rng.below(3)), (d + 1) / 2, k != 0, k != 1,
-                          (k < 3) ? 10_000 : 30_000, (k % 3 == 2) ? 20_000 : 0, k < 4);
+        w = random_window(
+            d,
+            k % 2,
+            d + int'(rng.below(
+                3
+            )),
+            (d + 1) / 2,
+            k != 0,
+            k != 1,
+            (k < 3) ? 10_000 : 30_000,
+            (k % 3 == 2) ? 20_000 : 0,
+            k < 4
+        );
         if (windows >= skip) run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
         windows++;
       end
