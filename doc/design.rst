@@ -666,220 +666,215 @@ Growth engine
 ~~~~~~~~~~~~~
 
 The growth engine (``bsq_growth_engine``) loads a window into the vertex
-plane and the cluster table, grows its clusters in steps until no cluster is
-active, and hands the result to the peeler. The grow phase of every step runs
-in a pipeline (``bsq_growth_pipe``), and the engine itself does the load, the
-fusion phase and the control.
+plane, labels its vertices two layers behind the load, grows the clusters in
+steps until no cluster is active, and hands the result to the peeler. It
+holds no plane word anywhere. Every plane access goes through the plane's
+neighborhood port and field writes, so the engine keeps only entries of a
+vertex index and a label, and the fields of the one neighborhood it is
+evaluating. The work is split over five submodules:
 
-Load takes one item a cycle. The item's own plane word and one other (the
-word below for a pair across layers, the other row pair's word otherwise)
-are read in the cycle it is accepted, and in the next cycle the vertex is
-written with a new
-label (the engine counts labels up from 0 instead of waiting for the
-allocation answer), so a defect or an erased vertex costs one cycle when the
-table is ready. The later vertex of an isolated pair joins its partner's
-cluster and both get g = ceil(w/2). Neither vertex of a pair is pushed onto
-the frontier list: the earlier one carries ``pair_first`` and the later one
-its partner direction in ``pair``. An erased vertex then queries the erasure
-store for each candidate space edge (the answer comes two cycles later) and
-unites each erased edge with the earlier vertex it reaches, or marks the
-cluster as touching a boundary, which takes a few cycles an erased vertex.
-With early load the items arrive spread over many rounds and the engine
-simply waits for them. A ``load_abort_i`` pulse during load drops the window.
-The engine then waits for every accepted table operation to answer (one find
-whose answer comes last), clears the table and sweeps the plane, and reports
-idle once the sweep is done.
+=========================  =====================================================
+Module                     Work
+=========================  =====================================================
+``bsq_growth_engine``      load register, phase control, port sharing, result
+``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer
+``bsq_growth_list``        packed list on one or two banks, used twice
+``bsq_growth_grow``        grow phase, one frontier entry a cycle
+``bsq_growth_fuse``        fusion phase, one fusion-list entry a cycle
+``bsq_growth_pkg``         vertex index arithmetic and list sizes
+=========================  =====================================================
 
-Grow pipeline
-^^^^^^^^^^^^^
+A vertex index is {t * 18 + y, x}, 13 bits, so every neighbor is a constant
+offset away (8 rows up or down plus the row parity's column step, or 144 for
+the layers below and above). The layer comes back from the row with a
+multiply by 911 and a shift by 14, which is exact for every row of a window.
+A list entry is a label and an index, 21 bits with 8-bit labels, so a 64-bit
+word holds three of them, and 22 bits (two a word) without the predecoder.
 
-A step starts with the number of entries in the frontier list
-(``bsq_growth_frontier``), and the engine pops exactly that many into the
-pipeline, one a cycle. Entries pushed during the phase stay in the list for
-the next step. The pipeline stages are:
-
-=====  ==================================================================
-Stage  Work
-=====  ==================================================================
-A      neighbor slots and the four words (``bsq_growth_neighbors``), read
-B      read data, fields extracted, newer writes forwarded
-C      erasure queries, root lookup sent with the entry's tag
-H1-H5  waiting for the root, which the table answers five cycles later
-E      judged against its root, one action a cycle
-W      plane write of the changed columns
-=====  ==================================================================
-
-An entry does not carry its words. The hold stages keep only what an entry
-can change or must read at E: the state column of its own word (its g), the
-label columns of the neighbors' row in each of its four words (one column
-with 8-bit labels, two with 9-bit labels), the g of each neighbor, the slot
-records and the root. The lookup label and the erasure queries are needed in
-C alone and stay there. These columns are the only ones an entry writes, and
-the write in stage W has a column enable per column, so the rest of the word
-is never touched. Stage E raises g, absorbs an untouched neighbor (label,
-table update of size and commit, push), appends a fusion entry for another
-label or a boundary, and pushes the entry back unless every edge is
-complete, exactly as in the grow-phase rule of the specification. The entry
-leaves E in the cycle of its last action, and all of its changes are merged
-into its held columns there and go out together.
-
-Forwarding makes the pipeline give the results of one entry at a time. Stage
-B takes the read data in two steps. A register file returns garbage in a
-column written in the read cycle, so the write of that cycle is laid over the
-read data first. The lookup label and the erasure flags come from this copy,
-because they never change during growth. The write after the read cycle and
-the entry leaving E at that moment are then forwarded into the held columns
-and the neighbors' g, oldest first. When an entry leaves E, its columns go to
-every younger entry in C to H5 whose words they meet, matched by bank,
-address and column. The entry changes exactly one g (its own), so a
-neighbor's g is forwarded by comparing the neighbor's word and lane with the
-leaving entry's own word and lane, not by picking it out of the column. The
-words of one entry lie in four different banks, so a leaving entry meets at
-most one word of a younger entry. The hazard cases are:
-
-* Two entries on one word, for example (t 5, y 8, x 2) and (t 5, y 8, x 3),
-  both rewrite the state column. The younger one sees the older one's g in
-  its own held copy and writes a column that holds both.
-* An entry whose neighbor is an older entry of the same phase sees the
-  raised g, so an edge between two growing vertices is completed exactly
-  once.
-* An entry that would absorb a vertex already taken by an older entry sees
-  the older label instead and appends a fusion entry, which is what taking
-  the entries in order gives.
-* Two entries that absorb different lanes of one label column both keep the
-  other's label, because the younger one holds the older one's column.
-* An entry read in the cycle of a write to its own word gets its label and
-  erasure flags from the write, not from the garbage the register file
-  returns.
-
-Roots come back in order, five or more cycles after the lookup (more when the
-table goes round a longer parent chain). Each answer carries the tag of its
-entry and lands on that entry wherever it is, normally in H5, so E judges
-the entry from flops and the table's answer never runs into the evaluate
-logic. E waits one cycle more when the answer comes late. The erasure
-answers land the same way, two cycles after the query. No union happens in the grow phase, so the lookups see the forest as
-it was at the start of the step. The table takes an attribute update from E
-together with the lookup from C in one cycle.
-
-An entry costs one cycle, including an entry that is dropped or pushed back.
-More cycles come only from: an entry with more than one action (one cycle an
-action, and one more when its last action is an absorb and it is also pushed
-back, because the frontier takes one push a cycle), an entry with more than
-one erasure query (one cycle a further query), a cluster-table go-round (the
-first lookup of a label whose parent is not a root, about five cycles), and
-the pipeline fill and drain at every step, about one cycle a stage.
-
-Fusion phase and step boundary
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The fusion list sits in a one-port RAM behind ``bsq_ram_1p``, one entry a
-word. The grow phase only writes it and the fusion phase only reads it, so
-the one port is enough. Appends are stored one cycle after E makes them, and
-the grow phase ends only when the last one is stored. The depth counts every
-append, but an entry equal to one of the last four stored entries is not
-stored again, because its union would find both labels already joined and
-only cost the table a go-round. The fusion phase reads the list ahead into a
-two-entry queue of flops, so a union a cycle is issued from flops, and a
-boundary entry goes out as an attribute update.
-
-An entry is a label and a code, with no separate kind field:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Entry
-     - Code
-   * - two labels
-     - top code bits all ones, second label in the low bits
-   * - boundary
-     - as two labels, with the first label repeated
-   * - intact pair
-     - vertex code {t * 18 + y, x} of the pair vertex, at most 5,039
-   * - width
-     - 21 bits and 192 entries with 8-bit labels (three
-       ``fakeram7_64x21``), 18 bits and 320 entries without the
-       predecoder, where no pair entry exists (five ``fakeram_64x20``)
-
-The grow phase never appends two equal labels, so a repeated label can mark
-a boundary. The first entry of a step that reaches a pair still intact names
-the pair vertex instead of the pair's label, and the pair is marked as no
-longer intact as that entry is stored. Later entries of the step on the same
-pair hold its label as usual, and by the time they are applied the pair has
-been taken in. For a pair entry the fusion phase reads the neighborhood of
-the vertex, takes the pair's label from the vertex and its partner from the
-one neighbor under that label, issues the union and pushes both vertices,
-the earlier first. That takes five cycles instead of one. The layer comes
-back from t * 18 + y by a multiply with 911 and a shift by 14, which is exact
-for every window layer.
-
-After load, one find is issued, and its answer, which comes after every earlier operation, makes the
-table's active count exact. After a fusion phase the next grow phase starts
-at once instead: the first root answer of the step comes after every union,
-so the active count is exact in that cycle. If no cluster is active the step
-is dropped there (no entry can have written the plane yet, because the roots
-it would need are all inactive) and growth ends, otherwise the step is
-counted. Growth also ends when the frontier list is empty. A push past the
-frontier capacity or an append past the fusion depth ends the window with reason 3, an allocation past the cluster capacity
-with reason 2, and the table's oversize flag at the end of growth with
-reason 3. The result goes to the peeler as a ``grown_t``.
-
-Measured cycles
+Load and labels
 ^^^^^^^^^^^^^^^
 
-The growth testbench (``dv/unit/growth``, run by ``make test``) checks every
-cluster's membership, parity, boundary flag, commit flag and size, every
-vertex's label, g, pending bit and erasure flag, and the lost outcome against
-the reference model. It also bounds the grow-phase cycles of every window
-from the model's counts (entries, absorbs, fusion entries, erasure queries,
-go-rounds and steps) and prints the figures below for 20 windows at d = 17,
-C = B = 17, p = 0.5 % with the load items offered every cycle.
+The load register takes one ``load_item_t`` a cycle. A vertex that is a
+defect or touches an erased edge is written to the plane (defect and erased
+bits) and appended as a candidate to the fusion list, which is idle during
+load. Bare markers only count layers. The label stage has the write port
+first, so a load write waits a cycle when both fall together.
 
-==================================================  ====================
-Figure                                              Value
-==================================================  ====================
-load                                                1.00 cycles an item
-grow phases, all entries, dropped last step incl.   2.41 cycles an entry
-push-back window (mostly no action)                 1.22 cycles an entry
-same, without 16 cycles of fill a step              1.00 cycles an entry
-growth after load, mean of 20 windows               273 cycles
-growth after load, worst of 20 windows              444 cycles
-==================================================  ====================
+The label stage reads the candidates back in order and hands a candidate of
+layer t to the predecoder once layer t + 2 has ended or the window's last
+item has been written. The answers come back in order. A pair vertex gets
+the pair code of its partner's slot and g = ceil(w/2) in one write, and the
+first vertex of a pair goes on the pair list through the aux port. Any other
+vertex takes the label of its erased up-neighbor (slot 0 first) or a new
+label. The new label is counted by the engine and allocated in the cluster
+table, and its first vertex goes into the label table. An inherited label is
+an update of size 1, parity and commit, followed by a union when both
+up-neighbors are erased and carry different labels. An erased boundary edge
+in slots 0 to 3 sets the boundary flag. The labelled vertex is then pushed
+onto the frontier list.
 
-The worst window (four steps, 200 entries, 66 absorbs, 39 fusion entries)
-spends 363 of its 444 cycles in five grow phases (208 entries, the last step
-dropped), 72 in the fusion phases and 7 at the step boundaries. The
-per-phase counts come from the engine's own cycle report
-(``+bsq_engine_cycles``). The extra hold stage H5 costs one cycle of fill a
-step, and a pair entry of the fusion list takes five cycles instead of the
-four it took when the entry held the pair's label. Without these two costs
-the same 20 windows take 268 cycles on average and 437 at worst.
+The labels of erased vertices of the row above are kept in a row buffer of
+eight labels, because the predecoder owns the plane's read side during load.
+A vertex's own label is written into the buffer one vertex late. With odd row
+parity the vertex to the right still needs the old entry at the column just
+written, so the delay keeps exactly one pending label.
 
-``make synth UNIT=bsq_growth_engine`` gives the figures below for the engine
-with its frontier list, fusion list and hold stages, against a budget of
-9,500 cells. The fusion list adds three ``fakeram7_64x21`` (3.9 kbit).
+Packed lists
+^^^^^^^^^^^^
 
-=====================================  ============
-Module                                 Cells
-=====================================  ============
-engine (load, fusion phase, control)   30,558
-grow pipeline                          52,748
-frontier list                          1,521
-neighbor slots, three instances        1,788
-fusion list RAM wrapper                46
-total                                  86,658
-=====================================  ============
+``bsq_growth_list`` keeps a circular list of packed entries. A push group of
+up to seven inputs (an entry's own pushback and six absorbed neighbors, of
+which at most six are valid) is compacted and written as the tail word and
+the word after it, one in each bank, by lane mask. What does not fit waits in
+a buffer of two entries, which is only ever non-empty when the tail is at lane
+0, so a group of six always fits with three entries a word. The reader
+delivers one entry a cycle from its head to a limit set at the start of a
+phase, and reads the next word in the cycle it delivers the last lane of the
+current one. A register file holds its output until the next read, so no word
+is copied into flops. A read that meets a write to the same word waits a
+cycle, because the register file returns garbage then. The reader can be
+rewound to the oldest entry not yet evaluated, and in live mode its limit is
+the tail, so the candidates are read while the load writes them.
 
-No path from one flop to another fails at 600 MHz at the slow corner before
-placement. The 867 failing endpoints are output ports, timed against the
-30 % of the period that the SDC leaves to the logic outside the unit: the
-plane write data (768, at most -200 ps), the plane read address from the
-load item (-273 ps), and the table and erasure requests of stage E. The
-budget is missed by a factor of nine. The pipeline has 4,327 flops, most of
-them the held label and state columns of the entries from B to W, and its
-logic is mostly the forwarding into them and the bank crossbars of the plane
-reads and writes. The engine's own cells were not broken down further. Its
-load datapath works on whole 192-bit words.
+==============  ============================  ===================================
+Instance        Storage                       Use
+==============  ============================  ===================================
+``u_frontier``  the plane's two list banks    frontier list, 384 entries
+``u_fusion``    ``fakeregfile_64x64``         candidates during load, fusion list
+==============  ============================  ===================================
+
+The frontier capacity is the smaller of ``frontier_depth`` and what the
+banks hold. A grow entry is lost (reason 3) when the entries not yet taken
+plus the pushes so far would pass it, counted as the model counts them, one
+entry at a time. Appends past ``fusion_depth`` lose the window the same way.
+A window whose oldest candidate waits for layers that cannot be loaded
+because the candidates fill the fusion list (more than 189 in hand) is lost
+with reason 3 too.
+
+Grow phase
+^^^^^^^^^^
+
+An entry's find is issued one cycle before its neighborhood read, so that the
+table's answer (4 cycles) and the plane's response (3 cycles) arrive in the
+same cycle:
+
+=====  ===========================================================================
+Stage  Work
+=====  ===========================================================================
+R      list word read, lane picked into the reader's output
+F0     find of the entry's label on lane 0, vertex from the index
+F1     neighborhood read
+E      root and fields arrive: forwarding, weights, completion, absorbs, appends
+W      one plane write (absorbed labels by slot mask, the center's g), pushes,
+       size updates, appends
+=====  ===========================================================================
+
+The plane corrects a response for every write presented up to the cycle
+before it, so the only write an entry at E has not seen is the one of the
+entry at W. E therefore forwards that entry's results by the offset between
+the two centers: a slot of E whose vertex is W's center takes W's new g, and
+a slot whose vertex W has just absorbed takes W's root as its label. The
+offsets are compared as constants for each pair of slots and row parities,
+so no neighbor index is formed for the comparison. Together with the plane's
+correction, every entry is evaluated with the effect of every earlier entry,
+as one at a time. As an example, the entries (t 2, y 4, x 0) and
+(t 2, y 4, x 1) evaluated in consecutive cycles both touch (t 2, y 5, x 0)
+when the row parity is 0: if the first absorbs it, the second sees the
+first's root on that slot and appends a fusion entry instead of a second
+absorb.
+
+An entry that cannot be finished in its cycle is squashed with everything
+behind it, and the reader is rewound to it a cycle later. That happens when
+its root is late (the table went round), when it has space edges between two
+erased-flag vertices or from an erased-flag vertex to the boundary (the
+engine then issues one erasure query a cycle, waits for the answers two
+cycles later, and evaluates the entry again with them), or when the write
+stage is still busy. The write stage is busy when an entry needs more table
+updates or appends than one cycle takes. An absorb count above three leaves
+the rest in a skid register, so the next entry is held up only when it needs
+the update port too. Even clusters are pushed back without a write and
+boundary clusters are dropped.
+
+Fusion phase
+^^^^^^^^^^^^
+
+A fusion entry is the entry's root and the index of the vertex whose edge was
+completed, or an all-ones index for a boundary edge. The fusion phase reads
+the vertex's label through the neighborhood port. A pair code claims the
+pair: the pair vertex and its partner take the root's label in one write
+(center and partner slot), the root grows by two, commit is set if either
+lies in a committed layer, and both go on the next step's list, the earlier
+first. A label is united with the root, and a boundary entry sets the
+boundary flag. The table request leaves from the issue stage U, and the
+claim's write and pushes leave from the stage after it, so the label read of
+an entry is corrected for the claims of the two entries ahead of it. An entry
+whose table port is busy (a go-round) is squashed and read again.
+
+Steps and the result
+^^^^^^^^^^^^^^^^^^^^
+
+After the labels and after every fusion phase the engine issues a find with
+a tag of its own. Its answer comes after every earlier request, so the
+table's active count is exact then and the table is quiet. Growth ends when
+no cluster is active or the frontier list is empty. The result goes to the
+peeler as a ``grown_t`` with the label and pair counts and the lost reason:
+
+====================================================  ======
+Condition                                             Reason
+====================================================  ======
+a label past ``cluster_cap``                          2
+a pair past ``pair_cap``                              3
+a frontier push or a fusion append past its capacity  3
+candidates that fill the fusion list during load      3
+the table's oversize flag at the end of growth        3
+====================================================  ======
+
+``phase_o`` reports Load while items arrive, Label after the last item until
+the labels are done, then Grow and Fusion by phase. The top ORs it with the
+peeler's phase into ``engine_phase``. An early-load abort (``load_abort_i``)
+waits for the table to be quiet, clears it and sweeps the plane.
+
+Connection
+^^^^^^^^^^
+
+The engine's plane ports carry the plane's own names and types
+(``geom_valid_o``/``geom_o`` at window start, ``nbr_*``, ``wr_*``, ``aux_*``,
+``list_*`` for both banks, ``sweep_start_o``/``sweep_busy_i``) and are merged
+with the predecoder's and the peeler's by valid. A neighborhood response must
+reach only the client that asked for it three cycles earlier, because the
+predecoder takes any response whose epoch bit matches its own. The
+predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
+cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only), and
+``UfFindLatency`` (4) must match the table's answer latency.
+
+Verification
+^^^^^^^^^^^^
+
+``dv/unit/growth`` runs the engine with the cluster table, a behavioural
+plane and list banks, and a predecoder stand-in that answers from the
+model's pairs, against the model's state after growth: the lost reason, the
+label and pair counts, the label table and pair list, every vertex's label
+code, g, defect and erased bits, the cluster of every labelled vertex and
+each cluster's size, parity, boundary and commit flag, and the step count.
+It runs directed windows (runs of adjacent entries, entries sharing an
+untouched neighbor, seeds at distance one in time, two clusters reaching one
+pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
+absorbs an entry, a merge chain, space chains of three to six seeds), first
+with ready ports and then with random gaps, 48 random windows at d = 3 to 17
+with and without erasures and with weights 1 to 3, a window past the cluster
+capacity and two windows found by the model to fill the frontier list. The
+predecoder stand-in also checks that no candidate is handed over before its
+layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
+in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
+window whose grow and fusion phases take more than one cycle an entry plus 24
+cycles a step.
+
+``dv/unit/engine`` runs the engine with the plane, the predecoder, the
+cluster table and the peeler and compares the peeler's edges with the
+model's record edges: chain clusters of two to six defects in time and in
+space, a pair reached by two clusters, the erased middle edge, and 32 random
+windows. It also checks every neighborhood response against the writes
+presented before it.
 
 Peeler
 ~~~~~~

@@ -74,12 +74,9 @@ module bsq_growth_label
 
   typedef logic [LabelW-1:0] short_label_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic {
     StIdle,
-    StTable,
-    StMerge,
-    StAux,
-    StFinish
+    StAct
   } state_e;
 
   // Candidate entry: defect, erased slots and the vertex
@@ -189,6 +186,7 @@ module bsq_growth_label
   logic [9:0] pairs_q;
   lost_e lost_q;
   logic decide;
+  logic finish;
   logic lost_cluster;
   logic lost_pair;
 
@@ -199,61 +197,78 @@ module bsq_growth_label
   /* verilator lint_off UNSIGNED */
   assign lost_pair = decide && judge.pair == PairFirst && int'(pairs_q) >= PairCap;
   /* verilator lint_on UNSIGNED */
-  assign judge_take = (state_q == StFinish) ||
+  assign judge_take = finish ||
       (state_q == StIdle && judge_valid && (discard_i || lost_q != LostNone || lost_cluster || lost_pair));
 
-  // Requests
-  logic [1:0] pair_code;
-  logic [GrowW-1:0] pair_grow;
+  // Requests of the item in hand, all from flops. The write and the push go
+  // out in the first cycle, the table, union and aux requests as their
+  // ports take them.
+  vtx_t vtx_q;
+  logic defect_q;
+  logic erased_q;
+  logic boundary_q;
+  logic commit_q;
+  label_t code_q;
+  logic [GrowW-1:0] grow_q;
+  logic [1:0] pair_code_q;
+  logic act_first_q;
+  logic table_done_q;
+  logic merge_done_q;
+  logic aux_done_q;
+  logic table_go;
+  logic merge_go;
+  logic aux_go;
 
   always_comb begin
-    pair_code = (judge.partner == SlotDownLeft) ? 2'd0 : (judge.partner == SlotDownRight) ? 2'd1 :
-        2'd2;
-    pair_grow = (judge.partner == SlotBelow || judge.partner == SlotAbove) ?
-        half_up(weight_time_i) : half_up(weight_space_i);
-
-    alloc_valid_o = state_q == StTable && new_q;
+    alloc_valid_o = state_q == StAct && !pair_q && new_q && !table_done_q;
     alloc_o = '0;
     alloc_o.attr.size = ClusterSizeW'(1);
-    alloc_o.attr.parity = item.defect;
-    alloc_o.attr.boundary = boundary;
-    alloc_o.attr.commit = commit;
+    alloc_o.attr.parity = defect_q;
+    alloc_o.attr.boundary = boundary_q;
+    alloc_o.attr.commit = commit_q;
 
-    update_valid_o = state_q == StTable && !new_q;
+    update_valid_o = state_q == StAct && !pair_q && !new_q && !table_done_q;
     update_o = '0;
     update_o.label = label_q;
     update_o.add_size = 2'd1;
-    update_o.flip_parity = item.defect;
-    update_o.set_boundary = boundary;
-    update_o.set_commit = commit;
+    update_o.flip_parity = defect_q;
+    update_o.set_boundary = boundary_q;
+    update_o.set_commit = commit_q;
 
-    merge_valid_o = state_q == StMerge;
+    // One table request a cycle: the union follows the update
+    merge_valid_o = state_q == StAct && join_q && table_done_q && !merge_done_q;
     merge_o = '0;
     merge_o.label_a = label_q;
     merge_o.label_b = other_q;
 
-    aux_valid_o = state_q == StAux;
+    aux_valid_o = state_q == StAct && (new_q || first_q) && !aux_done_q;
     aux_req_o = '0;
     aux_req_o.write = 1'b1;
     aux_req_o.pair_list = pair_q;
     aux_req_o.index = pair_q ? AuxIndexW'(pairs_q) : AuxIndexW'(label_q);
-    aux_req_o.data = pair_q ? AuxDataW'({pair_code, item.vtx}) : AuxDataW'(item.vtx);
+    aux_req_o.data = pair_q ? AuxDataW'({pair_code_q, vtx_q}) : AuxDataW'(vtx_q);
 
-    wr_valid_o = state_q == StFinish;
+    wr_valid_o = state_q == StAct && act_first_q;
     wr_o = '0;
-    wr_o.vtx = item.vtx;
+    wr_o.vtx = vtx_q;
     wr_o.center_en.label = 1'b1;
     wr_o.center_en.grow = pair_q;
-    wr_o.value.label = pair_q ? label_mark(Cfg, int'(judge.partner)) : label_q;
-    wr_o.value.grow = pair_grow;
+    wr_o.value.label = pair_q ? code_q : label_q;
+    wr_o.value.grow = grow_q;
 
-    push_valid_o = state_q == StFinish && !pair_q;
+    push_valid_o = state_q == StAct && act_first_q && !pair_q;
     push_entry_o = {short_label_t'(label_q), idx_q};
+
+    table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
+    merge_go = merge_valid_o && merge_ready_i;
+    aux_go = aux_valid_o && aux_ready_i;
+    finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
+        (!join_q || merge_done_q || merge_go) && (!(new_q || first_q) || aux_done_q || aux_go);
   end
 
   assign labels_o = labels_q;
   assign pairs_o  = pairs_q;
-  assign pair_o   = state_q == StFinish && pair_q && first_q;
+  assign pair_o   = finish && pair_q && first_q;
   assign lost_o   = lost_q;
   assign busy_o   = state_q != StIdle || in_flight_q != '0;
 
@@ -270,6 +285,10 @@ module bsq_growth_label
       in_flight_q  <= '0;
       pend_valid_q <= 1'b0;
       row_q        <= '0;
+      act_first_q  <= 1'b0;
+      table_done_q <= 1'b0;
+      merge_done_q <= 1'b0;
+      aux_done_q   <= 1'b0;
     end else if (clear_i) begin
       state_q      <= StIdle;
       labels_q     <= '0;
@@ -285,50 +304,61 @@ module bsq_growth_label
       end
       if (lost_cluster) lost_q <= LostClusters;
       if (lost_pair) lost_q <= LostFrontier;
-      unique case (state_q)
-        StIdle: begin
-          if (decide && !lost_cluster && !lost_pair) begin
-            if (row != row_q) begin
-              row_q        <= row;
-              pend_valid_q <= 1'b0;
-            end
-            state_q <= (judge.pair != PairNone) ? (judge.pair == PairFirst ? StAux : StFinish) :
-                StTable;
-            if (judge.pair == PairNone && up_erased == '0) labels_q <= labels_q + 1'b1;
+      if (state_q == StIdle) begin
+        if (decide && !lost_cluster && !lost_pair) begin
+          if (row != row_q) begin
+            row_q        <= row;
+            pend_valid_q <= 1'b0;
           end
+          state_q      <= StAct;
+          act_first_q  <= 1'b1;
+          table_done_q <= 1'b0;
+          merge_done_q <= 1'b0;
+          aux_done_q   <= 1'b0;
+          if (judge.pair == PairNone && up_erased == '0) labels_q <= labels_q + 1'b1;
         end
-        StTable: begin
-          if (new_q ? alloc_ready_i : update_ready_i)
-            state_q <= join_q ? StMerge : new_q ? StAux : StFinish;
-        end
-        StMerge: if (merge_ready_i) state_q <= StFinish;
-        StAux:   if (aux_ready_i) state_q <= StFinish;
-        default: begin
+      end else begin
+        act_first_q <= 1'b0;
+        if (table_go) table_done_q <= 1'b1;
+        if (merge_go) merge_done_q <= 1'b1;
+        if (aux_go) aux_done_q <= 1'b1;
+        if (finish) begin
           state_q <= StIdle;
           if (pair_q && first_q) pairs_q <= pairs_q + 1'b1;
-          if (!pair_q && item.erased) begin
-            pend_valid_q <= 1'b1;
-          end
+          if (!pair_q && erased_q) pend_valid_q <= 1'b1;
         end
-      endcase
+      end
     end
   end
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
     if (decide) begin
-      pair_q  <= judge.pair != PairNone;
-      idx_q   <= vtx_to_idx(item.vtx);
+      pair_q <= judge.pair != PairNone;
+      idx_q <= vtx_to_idx(item.vtx);
       first_q <= judge.pair == PairFirst;
-      new_q   <= up_erased == '0;
-      join_q  <= up_erased == 2'b11 && up_label[0] != up_label[1];
+      new_q <= up_erased == '0;
+      join_q <= judge.pair == PairNone && up_erased == 2'b11 && up_label[0] != up_label[1];
       label_q <= up_erased[0] ? up_label[0] : up_erased[1] ? up_label[1] : label_t'(labels_q);
       other_q <= up_label[1];
+      vtx_q <= item.vtx;
+      defect_q <= item.defect;
+      erased_q <= item.erased;
+      boundary_q <= boundary;
+      commit_q <= commit;
+      code_q <= label_mark(Cfg, int'(judge.partner));
+      grow_q <= (judge.partner == SlotBelow || judge.partner == SlotAbove) ? half_up(
+          weight_time_i
+      ) : half_up(
+          weight_space_i
+      );
+      pair_code_q <= (judge.partner == SlotDownLeft) ? 2'd0 :
+          (judge.partner == SlotDownRight) ? 2'd1 : 2'd2;
       if (row != row_q) row_label_q <= row_view;
     end
-    if (state_q == StFinish && !pair_q && item.erased) begin
-      if (pend_valid_q && row == row_q) row_label_q[pend_x_q] <= pend_label_q;
-      pend_x_q     <= item.vtx.x;
+    if (finish && !pair_q && erased_q) begin
+      if (pend_valid_q && idx_q[IdxW-1:XW] == row_q) row_label_q[pend_x_q] <= pend_label_q;
+      pend_x_q     <= vtx_q.x;
       pend_label_q <= short_label_t'(label_q);
     end
   end
