@@ -761,15 +761,23 @@ module bsq_growth_engine
 
   assign idle_o = state_q == StIdle;
 
+  // Events leave a cycle late, from flops
+  event_t event_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) event_o <= '0;
+    else event_o <= event_d;
+  end
+
   always_comb begin
-    event_o = '0;
-    event_o.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
-    event_o.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
+    event_d = '0;
+    event_d.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
+    event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
-    event_o.growth_step = state_q == StGrow && step_first_q;
-    event_o.defect = load_finish && load_q.defect;
-    event_o.pair = lab_pair;
-    event_o.engine_busy = state_q != StIdle;
+    event_d.growth_step = state_q == StGrow && step_first_q;
+    event_d.defect = load_finish && load_q.defect;
+    event_d.pair = lab_pair;
+    event_d.engine_busy = state_q != StIdle;
   end
 
   logic unused_inputs;

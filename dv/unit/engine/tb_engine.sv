@@ -763,7 +763,8 @@ module tb_engine;
 
     // Chain clusters of two to six defects, along time and along a space diagonal
     for (int n = 2; n <= 6; n++) begin
-      bsq_window w = empty_window(9, 10, 5);
+      bsq_window w;
+      w = empty_window(9, 10, 5);
       for (int t = 1; t < 1 + n; t++) defect_at(w, t, 4, 1);
       run_window($sformatf("time chain %0d", n), w, windows++);
       w = empty_window(13, 4, 2);
@@ -784,7 +785,8 @@ module tb_engine;
 
     // Two clusters reaching one pair, and a weight-3 error with an erased middle edge
     begin
-      bsq_window w = empty_window(11, 8, 4);
+      bsq_window w;
+      w = empty_window(11, 8, 4);
       defect_at(w, 3, 5, 2);
       defect_at(w, 3, 6, 2);
       defect_at(w, 3, 3, 2);
