@@ -172,6 +172,10 @@ module bsq_growth_engine
   // Frontier list
   logic [6:0] fr_push_valid;
   logic [6:0][EntryW-1:0] fr_push_entry;
+  logic [6:0][2:0] fr_push_pos;
+  logic [3:0] fr_push_count;
+  logic [6:0][2:0] gr_push_pos;
+  logic [3:0] gr_push_count;
   logic fr_push_idle;
   logic fr_push_room;
   logic fr_run;
@@ -341,15 +345,22 @@ module bsq_growth_engine
   always_comb begin
     fr_push_valid = '0;
     fr_push_entry = '0;
+    fr_push_pos   = '0;
+    fr_push_count = '0;
     if (loading) begin
       fr_push_valid[0] = lab_push_valid;
       fr_push_entry[0] = lab_push;
+      fr_push_count    = 4'(lab_push_valid);
     end else if (state_q == StFuse || state_q == StDrain) begin
       fr_push_valid[1:0] = fs_push_valid;
       fr_push_entry[1:0] = fs_push_entry;
+      fr_push_pos[1]     = 3'd1;
+      fr_push_count      = fs_push_valid[0] ? 4'd2 : 4'd0;
     end else begin
       fr_push_valid = gr_push_valid;
       fr_push_entry = gr_push_entry;
+      fr_push_pos   = gr_push_pos;
+      fr_push_count = gr_push_count;
     end
   end
 
@@ -364,13 +375,16 @@ module bsq_growth_engine
       .BankDepth(ListDepth),
       .MaxPush  (7),
       .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
-      .CountW   (CountW)
+      .CountW   (CountW),
+      .PosGiven (1'b1)
   ) u_frontier (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (fr_clear),
       .push_valid_i (fr_push_valid),
       .push_entry_i (fr_push_entry),
+      .push_pos_i   (fr_push_pos),
+      .push_count_i (fr_push_count),
       .push_idle_o  (fr_push_idle),
       .push_room_o  (fr_push_room),
       .run_i        (fr_run),
@@ -421,6 +435,8 @@ module bsq_growth_engine
       .clear_i      (fu_clear),
       .push_valid_i (fu_push_valid),
       .push_entry_i (fu_push_entry),
+      .push_pos_i   ('0),
+      .push_count_i ('0),
       .push_idle_o  (fu_push_idle),
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),
@@ -507,6 +523,8 @@ module bsq_growth_engine
       .wr_o            (gr_wr),
       .push_valid_o    (gr_push_valid),
       .push_entry_o    (gr_push_entry),
+      .push_pos_o      (gr_push_pos),
+      .push_count_o    (gr_push_count),
       .app_valid_o     (gr_app_valid),
       .app_entry_o     (gr_app_entry),
       .app_room_i      (fu_room),

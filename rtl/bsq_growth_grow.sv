@@ -59,6 +59,8 @@ module bsq_growth_grow
     // Frontier pushes and fusion appends
     output logic        [        6:0]             push_valid_o,
     output logic        [        6:0][EntryW-1:0] push_entry_o,
+    output logic        [        6:0][       2:0] push_pos_o,
+    output logic        [        3:0]             push_count_o,
     output logic        [        5:0]             app_valid_o,
     output logic        [        5:0][EntryW-1:0] app_entry_o,
     input  logic        [        3:0]             app_room_i,
@@ -147,6 +149,8 @@ module bsq_growth_grow
   logic [YW-1:0] ers_j;
 
   // Evaluate
+  logic [6:0][2:0] e_pos;
+  logic [2:0] e_push_count;
   logic e_valid;
   logic e_late;
   vtx_t e_vtx;
@@ -279,6 +283,19 @@ module bsq_growth_grow
       end
     end
 
+    // Places of the pushes in their group, so the list needs no count
+    begin
+      automatic logic [6:0] pushes;
+      automatic logic [2:0] seen;
+      pushes = {!e_active || !all_complete, e_active ? absorb : 6'b0};
+      seen   = '0;
+      for (int i = 0; i < 7; i++) begin
+        e_pos[i] = seen;
+        seen = seen + 3'(pushes[i]);
+      end
+      e_push_count = seen;
+    end
+
     e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match;
     e_squash  = e_valid && (e_late || e_query || !w_done || !push_room_i);
     e_advance = e_valid && !e_squash;
@@ -305,6 +322,8 @@ module bsq_growth_grow
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
   logic [2:0] push_count;
+  logic [6:0][2:0] w_pos_q;
+  logic [2:0] w_push_count_q;
   logic [2:0] app_count;
   logic [3:0] app_before[6];
   logic [CountW-1:0] left_q;
@@ -344,12 +363,14 @@ module bsq_growth_grow
         push_valid_o[s] = w_abs_q[s];
         push_entry_o[s] = make_entry(w_root_q, nbr_idx(w_idx_q, s, w_rho_q));
       end
-      push_count = 3'(w_self_q) + 3'($countones(w_abs_q));
+      push_count = w_push_count_q;
     end
+    push_pos_o = w_pos_q;
+    push_count_o = {1'b0, push_count};
 
     app_valid_o = '0;
     app_entry_o = '0;
-    app_count   = '0;
+    app_count = '0;
     if (w_valid_q) begin
       for (int s = 0; s < 6; s++) begin
         app_valid_o[s] = app_take[s];
@@ -493,16 +514,18 @@ module bsq_growth_grow
         automatic int unsigned layer = int'(e_vtx.t) + ((s == 4) ? -1 : (s == 5) ? 1 : 0);
         if (absorb[s] && layer < int'(commit_layers_i)) commit = 1'b1;
       end
-      w_vtx_q     <= e_vtx;
-      w_idx_q     <= e_idx;
-      w_rho_q     <= e_rho;
-      w_root_q    <= e_root;
-      w_g_q       <= e_active ? g_new : g_before;
-      w_grew_q    <= e_active && g_new != g_before;
-      w_self_q    <= !e_active || !all_complete;
-      w_abs_q     <= e_active ? absorb : '0;
-      w_app_bnd_q <= nbr_bnd;
-      w_commit_q  <= commit;
+      w_vtx_q        <= e_vtx;
+      w_idx_q        <= e_idx;
+      w_rho_q        <= e_rho;
+      w_root_q       <= e_root;
+      w_g_q          <= e_active ? g_new : g_before;
+      w_grew_q       <= e_active && g_new != g_before;
+      w_self_q       <= !e_active || !all_complete;
+      w_abs_q        <= e_active ? absorb : '0;
+      w_app_bnd_q    <= nbr_bnd;
+      w_commit_q     <= commit;
+      w_pos_q        <= e_pos;
+      w_push_count_q <= e_push_count;
     end
   end
 

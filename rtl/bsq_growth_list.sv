@@ -12,6 +12,8 @@ module bsq_growth_list #(
     parameter int unsigned MaxPush = 7,
     parameter int unsigned BufCap = 2,
     parameter int unsigned CountW = 11,
+    // The client gives each push input its place in the group and the count
+    parameter bit PosGiven = 1'b0,
     localparam int unsigned PerWord = 64 / EntryW,
     localparam int unsigned Words = Banks * BankDepth,
     localparam int unsigned WordW = $clog2(Words),
@@ -24,6 +26,8 @@ module bsq_growth_list #(
     // Push group
     input  logic [MaxPush-1:0]             push_valid_i,
     input  logic [MaxPush-1:0][EntryW-1:0] push_entry_i,
+    input  logic [MaxPush-1:0][       2:0] push_pos_i,
+    input  logic [        3:0]             push_count_i,
     output logic                           push_idle_o,
     output logic                           push_room_o,
     // Reader
@@ -98,6 +102,10 @@ module bsq_growth_list #(
     for (int i = 0; i < MaxPush; i++) begin
       earlier[i] = push_n;
       push_n = push_n + SeqW'(push_valid_i[i]);
+    end
+    if (PosGiven) begin
+      for (int i = 0; i < MaxPush; i++) earlier[i] = SeqW'(push_pos_i[i]);
+      push_n = SeqW'(push_count_i);
     end
     packed_in = '0;
     for (int k = 0; k < MaxPush; k++) begin
