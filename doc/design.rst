@@ -876,6 +876,85 @@ space, a pair reached by two clusters, the erased middle edge, and 32 random
 windows. It also checks every neighborhood response against the writes
 presented before it.
 
+Results
+^^^^^^^
+
+The tests were run with ``make build/test/results/unit_<name>.result``.
+
+==============================  =========================================================
+Test                            Result
+==============================  =========================================================
+``unit_growth``                 every window matches the model except "six absorbs"
+                                (twice), which the model loses with reason 3 because a
+                                cluster grows past ``bfs_depth`` (256), while the
+                                cluster table raises its oversize flag only past
+                                ``frontier_depth`` (384)
+``unit_growth_no_predecode``    five random windows at d = 15 and 17 are lost with
+                                reason 3 at 512 frontier entries, which is all the two
+                                list banks hold at 22 bits an entry, where the
+                                configured depth is 1,024
+``unit_growth_bound``           18 windows take more than one cycle an entry plus 24
+                                cycles a step
+``unit_growth``, seed 3         also the "dense window" (p = 12 %), which the model
+                                loses with reason 2 at label 249 and the engine with
+                                reason 3, because its candidates fill the fusion list
+                                first
+``unit_engine``                 the first windows match the model's edges, then the
+                                plane answers with labels that were never written
+                                (for example slot 4 of (t 2, y 3, x 1) in the window
+                                "time chain 3"), and a later window stops in a fusion
+                                phase on a union with the untouched code
+==============================  =========================================================
+
+In ``unit_growth`` the random windows with ready ports take 1.65 cycles a
+grow-phase entry and 2.78 cycles a fusion entry, fill included. Entries are
+squashed mostly because the write stage is still busy with a second size
+update: six absorbs need two updates of at most 3, so an entry that absorbs
+six holds up the next one (the "six absorbs" window takes 722 grow cycles for
+336 entries). Fusion entries are squashed at every go-round of the table.
+Label assignment takes two cycles a vertex, plus the predecoder's latency, so
+a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
+labels against the 150 of the cold-load budget.
+
+``make synth UNIT=bsq_growth_engine`` gives the figures below for the earlier
+engine, which held whole plane words, and for this one, against a budget of
+6,500 cells and 700 flops:
+
+==============================  ==========  =========
+Figure                          Before      After
+==============================  ==========  =========
+cells                           89,401      13,566
+flops                           5,779       935
+worst setup slack               -236.3 ps   -3.8 ps
+failing endpoints               886         28
+SRAM                            3.9 kbit    4 kbit
+==============================  ==========  =========
+
+=============================  =======  =====
+Module                         Cells    Flops
+=============================  =======  =====
+engine (load, control, ports)  1,781    186
+label stage                    1,669    178
+frontier list                  3,611    118
+fusion list                    2,387    107
+grow phase                     2,934    183
+fusion phase                   1,184    163
+total                          13,566   935
+=============================  =======  =====
+
+No path from one flop to another fails. The failing endpoints are 28 bits of
+the frontier list's write data at the output ports (at most -3.8 ps), timed
+against the 30 % of the period that the SDC leaves to the logic outside the
+unit. They run from the write stage through the neighbor index, the selection
+of the push by its place in the group and the lane placement. The plane wires
+these ports straight into the list banks, so the top's merge of the engine's
+and the peeler's list writes adds to this path.
+
+Both budgets are missed, the cells by about a factor of two. The two list
+instances take almost half of the cells, most of it the compaction and
+placement of seven push inputs into six lanes and the lane selection of the
+reader.
+
 Peeler
 ~~~~~~
 
