@@ -194,11 +194,23 @@ module bsq_growth_grow
   logic w_done;
   logic [5:0] app_take;
   logic upd_take;
-  logic skid_valid_q;
-  logic [2:0] skid_n_q;
-  label_t skid_root_q;
-  logic skid_commit_q;
-  logic skid_take;
+
+  // Size updates wait in a short queue, so an entry with many absorbs does
+  // not hold up the next one
+  localparam int unsigned UpdDepth = 4;
+
+  typedef struct packed {
+    label_t     label;
+    logic [2:0] size;
+    logic       commit;
+  } upd_t;
+
+  upd_t [UpdDepth-1:0] uq_q;
+  logic [1:0] uq_head_q;
+  logic [1:0] uq_tail_q;
+  logic [2:0] uq_count_q;
+  logic [1:0] upd_need;
+  logic uq_pop;
 
   // Forwarding matches against the entry in its first write cycle
   logic [5:0] fwd_center;
@@ -339,9 +351,10 @@ module bsq_growth_grow
     end
     app_take = '0;
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
-    skid_take = skid_valid_q && update_ready_i;
-    upd_take = w_upd_q != '0 && update_ready_i && !skid_valid_q;
-    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+    upd_need = (w_upd_q == '0) ? 2'd0 : (int'(w_upd_q) > MaxAdd) ? 2'd2 : 2'd1;
+    uq_pop   = uq_count_q != '0 && update_ready_i;
+    upd_take = w_valid_q && w_upd_q != '0 && int'(uq_count_q) + int'(upd_need) <= UpdDepth;
+    w_done   = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
   always_comb begin
@@ -380,19 +393,11 @@ module bsq_growth_grow
       app_count = 3'($countones(w_app_q));
     end
 
-    // An entry with more absorbs than one update carries leaves the rest in
-    // a skid register, so the next entry is not held up
-    update_valid_o = skid_valid_q || (w_valid_q && w_upd_q != '0);
+    update_valid_o = uq_count_q != '0;
     update_o = '0;
-    if (skid_valid_q) begin
-      update_o.label = skid_root_q;
-      update_o.add_size = (int'(skid_n_q) > MaxAdd) ? '1 : $bits(update_o.add_size)'(skid_n_q);
-      update_o.set_commit = skid_commit_q;
-    end else begin
-      update_o.label = w_root_q;
-      update_o.add_size = (int'(w_upd_q) > MaxAdd) ? '1 : $bits(update_o.add_size)'(w_upd_q);
-      update_o.set_commit = w_commit_q;
-    end
+    update_o.label = uq_q[uq_head_q].label;
+    update_o.add_size = $bits(update_o.add_size)'(uq_q[uq_head_q].size);
+    update_o.set_commit = uq_q[uq_head_q].commit;
 
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
@@ -420,7 +425,9 @@ module bsq_growth_grow
       w_valid_q     <= 1'b0;
       w_first_q     <= 1'b0;
       w_upd_q       <= '0;
-      skid_valid_q  <= 1'b0;
+      uq_head_q     <= '0;
+      uq_tail_q     <= '0;
+      uq_count_q    <= '0;
       w_app_q       <= '0;
       ers_left_q    <= '0;
       ers_wait_q    <= '0;
@@ -472,15 +479,9 @@ module bsq_growth_grow
         if (upd_take) w_upd_q <= '0;
       end
 
-      if (skid_take) begin
-        skid_valid_q <= int'(skid_n_q) > MaxAdd;
-        skid_n_q     <= skid_n_q - 3'(MaxAdd);
-      end else if (upd_take && int'(w_upd_q) > MaxAdd) begin
-        skid_valid_q  <= 1'b1;
-        skid_n_q      <= w_upd_q - 3'(MaxAdd);
-        skid_root_q   <= w_root_q;
-        skid_commit_q <= w_commit_q;
-      end
+      if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
+      if (upd_take) uq_tail_q <= uq_tail_q + 2'(upd_need);
+      uq_count_q <= uq_count_q + 3'(upd_take ? upd_need : 2'd0) - 3'(uq_pop);
 
       // Counts for the capacity checks
       if (start_i) begin
@@ -508,6 +509,19 @@ module bsq_growth_grow
     if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
     if (e_query) ers_mask_q <= '0;
 
+    if (upd_take) begin
+      uq_q[uq_tail_q] <= '{
+          label: w_root_q,
+          size: (int'(w_upd_q) > MaxAdd) ? 3'(MaxAdd) : w_upd_q,
+          commit: w_commit_q
+      };
+      if (upd_need == 2'd2)
+        uq_q[uq_tail_q+1'b1] <= '{
+            label: w_root_q,
+            size: w_upd_q - 3'(MaxAdd),
+            commit: w_commit_q
+        };
+    end
     if (w_done) begin
       automatic logic commit = 1'b0;
       for (int s = 0; s < 6; s++) begin
@@ -533,7 +547,7 @@ module bsq_growth_grow
   assign unused_answer = ^find_rsp_i.label;
 
   assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q || rewind_q ||
-      skid_valid_q ||
+      uq_count_q != '0 ||
       hold_q || ers_left_q != '0 || ers_wait_q != '0;
 
   // Assertions
