@@ -789,10 +789,10 @@ its root is late (the table went round), when it has space edges between two
 erased-flag vertices or from an erased-flag vertex to the boundary (the
 engine then issues one erasure query a cycle, waits for the answers two
 cycles later, and evaluates the entry again with them), or when the write
-stage is still busy. The write stage is busy when an entry needs more table
-updates or appends than one cycle takes. An absorb count above three leaves
-the rest in a skid register, so the next entry is held up only when it needs
-the update port too. Even clusters are pushed back without a write and
+stage is still busy. The write stage puts an entry's size updates (one, or
+two for more than three absorbs) into a queue of four that drains one a
+cycle into the table, and is busy only while that queue is full or the
+fusion list cannot take all of an entry's appends. Even clusters are pushed back without a write and
 boundary clusters are dropped.
 
 Fusion phase
@@ -893,7 +893,7 @@ Test                            Result
                                 reason 3 at 512 frontier entries, which is all the two
                                 list banks hold at 22 bits an entry, where the
                                 configured depth is 1,024
-``unit_growth_bound``           18 windows take more than one cycle an entry plus 24
+``unit_growth_bound``           15 windows take more than one cycle an entry plus 24
                                 cycles a step
 ``unit_growth``, seed 3         also the "dense window" (p = 12 %), which the model
                                 loses with reason 2 at label 249 and the engine with
@@ -906,12 +906,12 @@ Test                            Result
                                 phase on a union with the untouched code
 ==============================  =========================================================
 
-In ``unit_growth`` the random windows with ready ports take 1.65 cycles a
-grow-phase entry and 2.78 cycles a fusion entry, fill included. Entries are
-squashed mostly because the write stage is still busy with a second size
-update: six absorbs need two updates of at most 3, so an entry that absorbs
-six holds up the next one (the "six absorbs" window takes 722 grow cycles for
-336 entries). Fusion entries are squashed at every go-round of the table.
+In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
+grow-phase entry and 2.78 cycles a fusion entry, fill included. Six absorbs
+need two size updates of at most 3, and the table takes one a cycle, so a run
+of entries that absorb six fills the update queue (the "six absorbs" window
+takes 502 grow cycles for 336 entries). Fusion entries are squashed at every
+go-round of the table.
 Label assignment takes two cycles a vertex, plus the predecoder's latency, so
 a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
 labels against the 150 of the cold-load budget.
