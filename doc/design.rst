@@ -923,10 +923,10 @@ engine, which held whole plane words, and for this one, against a budget of
 ==============================  ==========  =========
 Figure                          Before      After
 ==============================  ==========  =========
-cells                           89,401      13,566
-flops                           5,779       935
-worst setup slack               -236.3 ps   -3.8 ps
-failing endpoints               886         28
+cells                           89,401      13,865
+flops                           5,779       976
+worst setup slack               -236.3 ps   66.4 ps
+failing endpoints               886         0
 SRAM                            3.9 kbit    4 kbit
 ==============================  ==========  =========
 
@@ -936,19 +936,19 @@ Module                         Cells    Flops
 engine (load, control, ports)  1,781    186
 label stage                    1,669    178
 frontier list                  3,611    118
-fusion list                    2,387    107
-grow phase                     2,934    183
+fusion list                    2,501    107
+grow phase                     3,119    224
 fusion phase                   1,184    163
-total                          13,566   935
+total                          13,865   976
 =============================  =======  =====
 
-No path from one flop to another fails. The failing endpoints are 28 bits of
-the frontier list's write data at the output ports (at most -3.8 ps), timed
-against the 30 % of the period that the SDC leaves to the logic outside the
-unit. They run from the write stage through the neighbor index, the selection
-of the push by its place in the group and the lane placement. The plane wires
-these ports straight into the list banks, so the top's merge of the engine's
-and the peeler's list writes adds to this path.
+Every path meets 600 MHz at the slow corner before placement, the ports
+timed against the 30 % of the period that the SDC leaves to the logic
+outside the unit. The worst path (66 ps of slack) runs from the write stage
+through the neighbor index, the selection of a push by its place in the
+group and the lane placement to the frontier list's write data. The plane
+wires these ports straight into the list banks, so the top's merge of the
+engine's and the peeler's list writes adds to this path.
 
 Both budgets are missed, the cells by about a factor of two. The two list
 instances take almost half of the cells, most of it the compaction and
