@@ -174,6 +174,8 @@ module bsq_growth_engine
   logic [6:0][EntryW-1:0] fr_push_entry;
   logic [6:0][2:0] fr_push_pos;
   logic [3:0] fr_push_count;
+  logic [LabelW-1:0] fr_push_tag;
+  logic [LabelW-1:0] fu_push_tag;
   logic [6:0][2:0] gr_push_pos;
   logic [3:0] gr_push_count;
   logic fr_push_idle;
@@ -345,17 +347,20 @@ module bsq_growth_engine
   always_comb begin
     fr_push_valid = '0;
     fr_push_entry = '0;
+    fr_push_tag   = gr_push_entry[6][EntryW-1-:LabelW];
     fr_push_pos   = '0;
     fr_push_count = '0;
     if (loading) begin
       fr_push_valid[0] = lab_push_valid;
       fr_push_entry[0] = lab_push;
       fr_push_count    = 4'(lab_push_valid);
+      fr_push_tag      = lab_push[EntryW-1-:LabelW];
     end else if (state_q == StFuse || state_q == StDrain) begin
       fr_push_valid[1:0] = fs_push_valid;
       fr_push_entry[1:0] = fs_push_entry;
       fr_push_pos[1]     = 3'd1;
       fr_push_count      = fs_push_valid[0] ? 4'd2 : 4'd0;
+      fr_push_tag        = fs_push_entry[0][EntryW-1-:LabelW];
     end else begin
       fr_push_valid = gr_push_valid;
       fr_push_entry = gr_push_entry;
@@ -376,7 +381,9 @@ module bsq_growth_engine
       .MaxPush  (7),
       .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
       .CountW   (CountW),
-      .PosGiven (1'b1)
+      .PosGiven (1'b1),
+      .SharedTag(1'b1),
+      .TagW     (LabelW)
   ) u_frontier (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -385,6 +392,7 @@ module bsq_growth_engine
       .push_entry_i (fr_push_entry),
       .push_pos_i   (fr_push_pos),
       .push_count_i (fr_push_count),
+      .push_tag_i   (fr_push_tag),
       .push_idle_o  (fr_push_idle),
       .push_room_o  (fr_push_room),
       .run_i        (fr_run),
@@ -411,9 +419,11 @@ module bsq_growth_engine
   always_comb begin
     fu_push_valid = {1'b0, gr_app_valid};
     fu_push_entry = {EntryW'(0), gr_app_entry};
+    fu_push_tag   = gr_app_entry[0][EntryW-1-:LabelW];
     if (loading) begin
       fu_push_valid = {6'b0, load_list_go && lost_q == LostNone};
       fu_push_entry = {{6{EntryW'(0)}}, cand_entry};
+      fu_push_tag   = cand_entry[EntryW-1-:LabelW];
     end
   end
 
@@ -428,7 +438,9 @@ module bsq_growth_engine
       .BankDepth(FusionWords),
       .MaxPush  (7),
       .BufCap   (2),
-      .CountW   (CountW)
+      .CountW   (CountW),
+      .SharedTag(1'b1),
+      .TagW     (LabelW)
   ) u_fusion (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -437,6 +449,7 @@ module bsq_growth_engine
       .push_entry_i (fu_push_entry),
       .push_pos_i   ('0),
       .push_count_i ('0),
+      .push_tag_i   (fu_push_tag),
       .push_idle_o  (fu_push_idle),
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),

@@ -14,6 +14,9 @@ module bsq_growth_list #(
     parameter int unsigned CountW = 11,
     // The client gives each push input its place in the group and the count
     parameter bit PosGiven = 1'b0,
+    // The pushes of one group share the top TagW bits of their entries
+    parameter bit SharedTag = 1'b0,
+    parameter int unsigned TagW = 8,
     localparam int unsigned PerWord = 64 / EntryW,
     localparam int unsigned Words = Banks * BankDepth,
     localparam int unsigned WordW = $clog2(Words),
@@ -28,6 +31,7 @@ module bsq_growth_list #(
     input  logic [MaxPush-1:0][EntryW-1:0] push_entry_i,
     input  logic [MaxPush-1:0][       2:0] push_pos_i,
     input  logic [        3:0]             push_count_i,
+    input  logic [   TagW-1:0]             push_tag_i,
     output logic                           push_idle_o,
     output logic                           push_room_o,
     // Reader
@@ -112,6 +116,7 @@ module bsq_growth_list #(
       for (int i = k; i < MaxPush; i++) begin
         if (push_valid_i[i] && int'(earlier[i]) == k) packed_in[k] = push_entry_i[i];
       end
+      if (SharedTag) packed_in[k][EntryW-1-:TagW] = push_tag_i;
     end
   end
 

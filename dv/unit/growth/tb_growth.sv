@@ -534,7 +534,15 @@ module tb_growth;
     int map_design[int];
     int labels = cur.label_first.size();
     if (grown.lost != cur.lost) begin
-      fail($sformatf("%s: lost %0d, model %0d", name, grown.lost, cur.lost));
+      fail($sformatf(
+           "%s: lost %0d, model %0d (model peak frontier %0d, peak fusion %0d, largest cluster %0d)",
+           name,
+           grown.lost,
+           cur.lost,
+           cur.work.peak_frontier,
+           cur.work.peak_fusion,
+           cur.work.largest_cluster
+           ));
       return;
     end
     if (cur.lost != LostNone) return;
