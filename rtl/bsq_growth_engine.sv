@@ -283,7 +283,15 @@ module bsq_growth_engine
   // Candidates wait in the fusion list until their layer can be judged. The
   // load waits while the list is full, and the window is lost only when the
   // oldest candidate must wait for layers that cannot be loaded.
-  assign cand_full = int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1);
+  // From a flop, one entry early, because a candidate may go in meanwhile
+  logic cand_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cand_full_q <= 1'b0;
+    else cand_full_q <= int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1) - 1;
+  end
+
+  assign cand_full = cand_full_q;
   assign cand_ready = !cand_full;
   assign lab_cand_valid = loading && fu_out_valid;
   assign lab_cand = fu_out;
