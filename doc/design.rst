@@ -923,9 +923,9 @@ engine, which held whole plane words, and for this one, against a budget of
 ==============================  ==========  =========
 Figure                          Before      After
 ==============================  ==========  =========
-cells                           89,401      13,865
-flops                           5,779       976
-worst setup slack               -236.3 ps   66.4 ps
+cells                           89,401      12,959
+flops                           5,779       977
+worst setup slack               -236.3 ps   84.5 ps
 failing endpoints               886         0
 SRAM                            3.9 kbit    4 kbit
 ==============================  ==========  =========
@@ -933,27 +933,27 @@ SRAM                            3.9 kbit    4 kbit
 =============================  =======  =====
 Module                         Cells    Flops
 =============================  =======  =====
-engine (load, control, ports)  1,781    186
-label stage                    1,669    178
-frontier list                  3,611    118
-fusion list                    2,501    107
+engine (load, control, ports)  1,813    187
+label stage                    1,515    178
+frontier list                  3,256    118
+fusion list                    2,060    107
 grow phase                     3,119    224
-fusion phase                   1,184    163
-total                          13,865   976
+fusion phase                   1,196    163
+total                          12,959   977
 =============================  =======  =====
 
 Every path meets 600 MHz at the slow corner before placement, the ports
 timed against the 30 % of the period that the SDC leaves to the logic
-outside the unit. The worst path (66 ps of slack) runs from the write stage
+outside the unit. The worst path (84 ps of slack) runs from the write stage
 through the neighbor index, the selection of a push by its place in the
 group and the lane placement to the frontier list's write data. The plane
 wires these ports straight into the list banks, so the top's merge of the
 engine's and the peeler's list writes adds to this path.
 
 Both budgets are missed, the cells by about a factor of two. The two list
-instances take almost half of the cells, most of it the compaction and
-placement of seven push inputs into six lanes and the lane selection of the
-reader.
+instances take 40 % of the cells, most of it the selection of up to seven
+push inputs into six lanes (only the vertex index is selected, because the
+pushes of one group share their label) and the lane selection of the reader.
 
 Peeler
 ~~~~~~
