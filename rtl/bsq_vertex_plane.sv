@@ -299,7 +299,8 @@ module bsq_vertex_plane
   assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
   assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
 
-  // A write waits while the plane writes its bank
+  // A write waits while the plane writes its bank. A sweep drops it, because
+  // the sweep clears the table of the window it belongs to.
   assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
   assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
   assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)];
@@ -307,6 +308,7 @@ module bsq_vertex_plane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) aux_held_q <= 1'b0;
+    else if (sweeping_q) aux_held_q <= 1'b0;
     else if (aux_held_q) aux_held_q <= !aux_wr_go;
     else aux_held_q <= aux_wr_fire && !aux_wr_go;
   end
@@ -546,9 +548,10 @@ module bsq_vertex_plane
   a_layers_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       geom_valid_i |-> geom_i.num_layers != '0 && geom_i.num_layers <= 36);
-  a_aux_pair_list_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aux_valid_i && aux_req_i.pair_list |-> Cfg.predecode);
+  if (!Cfg.predecode) begin : g_no_pairs
+    a_aux_no_pair_list :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) aux_valid_i |-> !aux_req_i.pair_list);
+  end
   a_aux_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aux_valid_i && !aux_ready_o |=> aux_valid_i && $stable(
