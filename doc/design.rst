@@ -723,12 +723,15 @@ Stage    Work
 An operation is finished in stage 3 when the parent P of each lane is a root
 (its flag is set). The root is P, and its attributes are the ones read. A
 label that is itself a root gives P = label. If P is not a root, the
-operation goes round again with P as the new label (a go-round, 4 cycles).
-The operations behind it in the pipeline are then turned into ghosts. A
-ghost does nothing and goes round unchanged, so it issues again right behind
-the operation that went round, and answers still come back in acceptance
-order. While a go-round or a ghost is on its way back to stage 0, the table
-takes no new request.
+operation goes round again with P as the new label. It issues again in
+stage 0 in the same cycle, so a go-round costs 3 cycles. The two operations
+behind it in stages 1 and 2 are then turned into ghosts. A ghost does nothing
+and issues again unchanged from stage 3, right behind the operation that went
+round, so answers still come back in acceptance order. The table takes no new
+request in the cycle of a go-round or while a ghost is in stage 2 or 3. The
+go-round is foreseen one cycle ahead from the operation in stage 2 (its root
+flags, its corrections and the union executing in that cycle), so the ready
+still comes from a flop.
 
 Writes set one label of a word through the register files' bit mask: the
 data is the value repeated in the four slots, and the mask picks the slot.
@@ -790,13 +793,19 @@ one flop-driven signal, independent of every valid, so the engine must offer
 one kind of request a cycle (alloc, merge, find, update or peel find), or an
 update together with a find on lane 0 alone. The table asserts this. The
 request label goes to the register file address and into flops and meets
-no comparator in the cycle it arrives.
+no comparator in the cycle it arrives. In the unit's synthesis (below) the
+worst path from a request label now ends at a parent read address with
+949.2 ps of slack, where the five-stage table had 824.7 ps into its
+first-stage bypass compare and 809.9 ps into its allocation compare, and the
+worst path from a request valid ends at the label counter with 813.6 ps
+(764.3 ps before).
 
 ====================  =========================================================
 Port                  Timing
 ====================  =========================================================
-all readies           low only while a go-round or ghost returns to stage 0
-answers               4 cycles after acceptance, plus 4 a go-round, in order,
+all readies           low in the cycle of a go-round and while a ghost is in
+                      stage 2 or 3
+answers               4 cycles after acceptance, plus 3 a go-round, in order,
                       with no ready
 merge                 one a cycle when both labels are roots or fresh labels
                       and no read meets a write to another label of its word
@@ -847,19 +856,20 @@ every port, gives these figures:
 ``make synth UNIT=bsq_uf_table``       Cells    Flops    Slack (ps)
 =====================================  =======  =======  ============
 five-stage table, whole-word writes    6,499    1,132    616.4
-four-stage table, label writes         4,638    745      480.4
+four-stage table, label writes         4,693    690      466.4
 budget                                 3,000    450
 =====================================  =======  =======  ============
 
-The table misses its cell and flop budgets. The root flags alone take 1,927
+The table misses its cell and flop budgets. The root flags alone take 1,887
 cells (248 flops, the write decode and two lookups of 248 flags), and the
-pipeline holds 54-bit operations in three stages and a go-round register,
-both lanes' parents and attributes, the write and old-write registers and
-the answers, about 500 flops. The worst path runs from the execute stage's
-attribute correction through the union decision into the root flag write.
-Both runs read only the table's own files (``VERILOG_FILES`` set on the make
-command line), because the block's file list does not elaborate as a whole
-in this revision.
+pipeline holds 54-bit operations in three stages, both lanes' parents and
+attributes, the write and old-write registers and the answers, 442 flops. A
+lookup written as row selects under the low decode and then under the high
+decode synthesized to 76 more cells and was not kept. The worst path runs from
+the execute stage's attribute correction through the union decision into the
+root flag write. Both runs read only the table's own files (``VERILOG_FILES``
+set on the make command line), because the block's file list does not
+elaborate as a whole in this revision.
 
 Growth engine
 ~~~~~~~~~~~~~
@@ -1339,7 +1349,14 @@ The frame accumulator builds each record beat by beat into a two-entry output
 queue. Its room is a register, so ``m_axis_tready`` only pops the queue and
 never reaches the edge or lost handshakes. The header goes out with the first
 item of the window, then edge entries two to a beat when the session's edge
-list is on, then ceil(d/2) frame words and the status beat. The frame (17 x 17
+list is on, then ceil(d/2) frame words and the status beat. The head of the
+queue holds a whole beat, and the tail holds only a frame word or the status
+beat, by its index, because their data do not change until the record ends.
+Such a beat is built again when it moves to the head. The header and the edge
+beats wait for an empty head instead. One edge beat every other cycle is
+still one edge a cycle, and the frame words and the status go out one a cycle
+(for example, 9 frame words and the status in 10 cycles at d = 17 when the
+sink is always ready). The frame (17 x 17
 flops), the 144-bit carry and the logical parity are flipped as edges arrive.
 An edge selects its frame bit by the AND of a row line and a column line,
 and its carry bit the same way (18 rows of 8), so no bit has its own
@@ -1399,18 +1416,19 @@ decode that is still growing then gives a two-beat lost record.
 Synthesis of the unit as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
-=======================================  =======  =======  ============
+=========================================  =======  =======  ============
 ``make synth UNIT=bsq_frame_acc``        Cells    Flops    Slack (ps)
 =======================================  =======  =======  ============
 144-bit carry port, latency in flops     4,284    704      378.5
 carry words, latency from the counter    4,189    687      386.5
+tail of the queue by index               4,004    627      324.3
 budget                                   3,300    550
 =======================================  =======  =======  ============
 
 The unit misses its budgets. The frame and carry bits alone are 433 flops,
-each with its flip and clear (about four cells a bit), the output queue holds
-two 65-bit beats and the edge waiting for its pair another 32 bits, and the
-length, edge count and sequence number take 16 flops each. The worst path
+each with its flip and clear (about four cells a bit), the head of the queue
+holds a 65-bit beat and the edge waiting for its pair another 32 bits, and
+the length, edge count and sequence number take 16 flops each. The worst path
 runs from the edge input to the ring-guard fault event.
 
 Registers
@@ -1422,6 +1440,25 @@ released. PREADY is low before that. A write that fails its checks (range,
 read-only, unmapped address, partial strobe) gets PSLVERR and changes
 nothing. Each counter is split into two 16-bit halves with registered
 all-ones flags, so that no 32-bit carry chain is needed, and saturates.
+
+Synthesis of the block as the top, read with only its own files as for the
+cluster table, at the slow corner before placement, gives these figures:
+
+==============================  =======  =======  ============
+``make synth UNIT=bsq_regs``    Cells    Flops    Slack (ps)
+==============================  =======  =======  ============
+register block                  2,482    392      239.8
+budget                          2,300    400
+==============================  =======  =======  ============
+
+The block meets its flop budget and misses its cell budget by 182 cells. The
+nine 32-bit counters take 306 of the flops, and the read multiplexer chooses
+among 13 registers of up to 32 bits in the access cycle. Three variants were
+synthesized the same way and came out larger, so the block is unchanged:
+all-ones flags taken from the counter halves instead of flops (2,555 cells,
+374 flops), PRDATA not forced to zero outside reads (2,527 cells) and plain
+32-bit counters (2,545 cells, 374 flops). The worst path runs from PADDR to
+PRDATA.
 
 Build options
 -------------

@@ -29,13 +29,15 @@ each task reports PASS. The same harness runs in simulation as the unit test
 
 The proof is bounded. Each step costs about three times the previous one.
 On this version of the table (four stages, label writes) the `bmc` task
-passed in 651 seconds (about 6.5 minutes of them for the last step) and the
-`cover` task in 34 seconds, run side by side by `make formal` on a loaded
+passed in 599 seconds (about 7 minutes of them for the last step) and the
+`cover` task in 27 seconds, run side by side by `make formal` on a loaded
 machine. The covers show a merge of two roots in stage 3 (step 6), a
 go-round and a joined merge (step 8), a drained table after merges (step 10)
 and a find that answers with a root other than its label (step 11), so the
 last five steps check states after a go-round. The five-stage table before
-it passed the same 14 steps in 26 minutes.
+it passed the same 14 steps in 26 minutes. This version also passed the `bmc`
+task at 15 steps (depth 15 in a copy of the `.sby` file) in 27 minutes, and the
+default stays at 14 to keep `make formal` near ten minutes.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
@@ -84,7 +86,7 @@ engine uses a find as a fence.
 * With four labels every label sits in parent word 0 and attribute word 0,
   so every read meets every write, but hazards between different words are
   not reached in the proof. The simulation with 10 labels reaches them.
-* An operation answers 4 cycles after acceptance and 4 more a go-round, so
+* An operation answers 4 cycles after acceptance and 3 more a go-round, so
   within the bound only the first few operations can go round, and chains of
   more than two hops cannot occur with four labels.
 * The shadow is connected to internal names of the table (writes, execute
@@ -120,11 +122,11 @@ and expect a failing check. They never touch `rtl/`.
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
-`formal/mutants.sh sim` catches every one of them. `parity` and `size_drop`
-are caught first by the table's own assertions, `no_parent_bypass`,
+`formal/mutants.sh sim` catches every one of them on this version of the
+table. `parity` and `size_drop` are caught first by the table's own
+assertions, `no_parent_forward`, `no_parent_met`, `no_parent_collision`,
 `no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good. On an earlier version of the
-table `formal/mutants.sh formal 12` caught all but `compress_self`, which
-needs a chain of two hops (four allocations, three merges and a find that
-goes round) and so lies beyond 12 steps. The formal mode has not been run
-on this version.
+wrong parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
+`ghost_executes` by the table's `a_ghost_quiet`, `active_drop` by
+`a_active_count`, and the other attribute and root bugs by `a_attr_current`
+and `a_root_current`. The formal mode has not been run on this version.
