@@ -20,52 +20,52 @@ module bsq_peeler
     parameter type edge_item_t = edge_t,
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Growth engine
-    input  logic                                        grown_valid_i,
-    output logic                                        grown_ready_o,
-    input  grown_item_t                                 grown_i,
+    input  logic                                         grown_valid_i,
+    output logic                                         grown_ready_o,
+    input  grown_item_t                                  grown_i,
     // Vertex plane: neighbourhood, field writes, label table and pair list
-    output logic                                        nbr_valid_o,
-    output nbr_req_t                                    nbr_req_o,
-    input  logic                                        nbr_valid_i,
-    input  nbr_rsp_t                                    nbr_rsp_i,
-    output logic                                        wr_valid_o,
-    output wr_req_t                                     wr_o,
-    output logic                                        aux_valid_o,
-    input  logic                                        aux_ready_i,
-    output aux_req_t                                    aux_req_o,
-    input  logic                                        aux_rsp_valid_i,
-    input  logic        [ AuxDataW-1:0]                 aux_rsp_i,
+    output logic                                         nbr_valid_o,
+    output nbr_req_t                                     nbr_req_o,
+    input  logic                                         nbr_valid_i,
+    input  nbr_rsp_t                                     nbr_rsp_i,
+    output logic                                         wr_valid_o,
+    output wr_req_t                                      wr_o,
+    output logic                                         aux_valid_o,
+    input  logic                                         aux_ready_i,
+    output aux_req_t                                     aux_req_o,
+    input  logic                                         aux_rsp_valid_i,
+    input  logic          [ AuxDataW-1:0]                aux_rsp_i,
     // Search list
-    output logic        [ListBanks-1:0]                 list_rd_en_o,
-    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_rd_addr_o,
-    input  logic        [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
-    output logic        [ListBanks-1:0]                 list_wr_en_o,
-    output logic        [ListBanks-1:0][ ListAddrW-1:0] list_wr_addr_o,
-    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_data_o,
-    output logic        [ListBanks-1:0][ ListWordW-1:0] list_wr_mask_o,
+    output logic          [ListBanks-1:0]                list_rd_en_o,
+    output logic          [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    input  logic          [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic          [ListBanks-1:0]                list_wr_en_o,
+    output logic          [ListBanks-1:0][ListAddrW-1:0] list_wr_addr_o,
+    output logic          [ListBanks-1:0][ListWordW-1:0] list_wr_data_o,
+    output logic          [ListBanks-1:0][ListWordW-1:0] list_wr_mask_o,
     // Cluster table
-    output logic                                        uf_find_valid_o,
-    input  logic                                        uf_find_ready_i,
-    output find_req_t                                   uf_find_o,
-    input  logic                                        uf_find_rsp_valid_i,
-    input  find_rsp_t                                   uf_find_rsp_i,
+    output logic                                         uf_find_valid_o,
+    input  logic                                         uf_find_ready_i,
+    output find_req_t                                    uf_find_o,
+    input  logic                                         uf_find_rsp_valid_i,
+    input  find_rsp_t                                    uf_find_rsp_i,
     // Erasure ring
-    output logic                                        ers_q_valid_o,
-    output query_t                                      ers_q_o,
-    input  answer_t                                     ers_a_i,
+    output logic                                         ers_q_valid_o,
+    output query_t                                       ers_q_o,
+    input  answer_t                                      ers_a_i,
     // Frame accumulator
-    output logic                                        edge_valid_o,
-    input  logic                                        edge_ready_i,
-    output edge_item_t                                  edge_o,
+    output logic                                         edge_valid_o,
+    input  logic                                         edge_ready_i,
+    output edge_item_t                                   edge_o,
     // Control
-    output logic                                        active_o,
-    input  logic                                        abandoned_i,
-    output logic                                        done_o,
-    output logic                                        idle_o,
-    output engine_phase_e                               phase_o
+    output logic                                         active_o,
+    input  logic                                         abandoned_i,
+    output logic                                         done_o,
+    output logic                                         idle_o,
+    output engine_phase_e                                phase_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -137,7 +137,7 @@ module bsq_peeler
   logic [ListBanks-1:0] walk_wr_en;
   logic [ListAddrW-1:0] walk_wr_addr;
   logic [ListWordW-1:0] walk_wr_data;
-  logic [ListWordW-1:0] walk_wr_mask;
+  logic [1:0] walk_wr_half;
   logic walk_find_valid;
   find_req_t walk_find;
   logic walk_done;
@@ -156,8 +156,8 @@ module bsq_peeler
   logic [ListAddrW-1:0] rev_rd_addr;
   logic [ListBanks-1:0] rev_wr_en;
   logic [ListAddrW-1:0] rev_wr_addr;
-  logic [ListWordW-1:0] rev_wr_data;
-  logic [ListWordW-1:0] rev_wr_mask;
+  logic rev_wr_parity;
+  logic [1:0] rev_wr_half;
   logic [ListBanks-1:0] bank_held;
   logic rev_edge_valid;
   vtx_t rev_edge_vtx;
@@ -167,10 +167,9 @@ module bsq_peeler
   // Unclaimed pairs
   logic [9:0] pair_next_q;
   logic [RoomW-1:0] pair_flight_q;
-  logic pair_issue;
-  logic pair_req_valid_q;
-  vtx_t pair_req_vtx_q;
-  logic [1:0] pair_req_code_q;
+  logic pair_ask_q;
+  logic pair_take;
+  logic pair_raise;
   logic pair_back;
   logic pair_read;
   logic pair_keep;
@@ -209,7 +208,7 @@ module bsq_peeler
           if (!run_begin_q && scan_done && !walk_busy && !rev_busy) state_q <= StTail;
         end
         StTail: begin
-          if (pair_next_q >= win_q.pairs && pair_flight_q == '0) state_q <= StEnd;
+          if (pair_next_q >= win_q.pairs && pair_flight_q == '0 && !pair_ask_q) state_q <= StEnd;
         end
         StEnd:   if (end_push) state_q <= StIdle;
         default: state_q <= StIdle;
@@ -299,7 +298,7 @@ module bsq_peeler
       .list_wr_en_o    (walk_wr_en),
       .list_wr_addr_o  (walk_wr_addr),
       .list_wr_data_o  (walk_wr_data),
-      .list_wr_mask_o  (walk_wr_mask),
+      .list_wr_half_o  (walk_wr_half),
       .bank_held_i     (bank_held),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
@@ -329,51 +328,70 @@ module bsq_peeler
       .Cfg      (Cfg),
       .EdgeDepth(EdgeDepth)
   ) u_order (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (begin_window),
-      .start_i       (hand_over),
-      .count_i       (walk_count),
-      .bank_i        (walk_bank),
-      .bound_i       (walk_odd && bound_found),
-      .bound_index_i (bound_index),
-      .list_rd_en_o  (rev_rd_en),
-      .list_rd_addr_o(rev_rd_addr),
-      .list_rd_data_i(list_rd_data_i),
-      .list_wr_en_o  (rev_wr_en),
-      .list_wr_addr_o(rev_wr_addr),
-      .list_wr_data_o(rev_wr_data),
-      .list_wr_mask_o(rev_wr_mask),
-      .bank_held_o   (bank_held),
-      .used_i        (queue_used_q),
-      .edge_valid_o  (rev_edge_valid),
-      .edge_vtx_o    (rev_edge_vtx),
-      .edge_slot_o   (rev_edge_slot),
-      .busy_o        (rev_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (begin_window),
+      .start_i         (hand_over),
+      .count_i         (walk_count),
+      .bank_i          (walk_bank),
+      .bound_i         (walk_odd && bound_found),
+      .bound_index_i   (bound_index),
+      .list_rd_en_o    (rev_rd_en),
+      .list_rd_addr_o  (rev_rd_addr),
+      .list_rd_data_i  (list_rd_data_i),
+      .list_wr_en_o    (rev_wr_en),
+      .list_wr_addr_o  (rev_wr_addr),
+      .list_wr_parity_o(rev_wr_parity),
+      .list_wr_half_o  (rev_wr_half),
+      .bank_held_o     (bank_held),
+      .used_i          (queue_used_q),
+      .edge_valid_o    (rev_edge_valid),
+      .edge_vtx_o      (rev_edge_vtx),
+      .edge_slot_o     (rev_edge_slot),
+      .busy_o          (rev_busy)
   );
 
-  // The search and the reverse pass never use one bank at once
+  // The search and the reverse pass never use one bank at once. The search
+  // writes whole entries (bits 27 to 0 of a half word), the reverse pass only
+  // the parity bit 27, which is zero in every entry the search writes, so
+  // the reverse pass's bit is ORed into the search's data.
   for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    assign list_rd_en_o[b]   = walk_rd_en[b] || rev_rd_en[b];
+    logic [1:0] walk_half;
+    logic [1:0] rev_half;
+
+    assign walk_half = walk_wr_en[b] ? walk_wr_half : 2'b00;
+    assign rev_half = rev_wr_en[b] ? rev_wr_half : 2'b00;
+    assign list_rd_en_o[b] = walk_rd_en[b] || rev_rd_en[b];
     assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : rev_rd_addr;
-    assign list_wr_en_o[b]   = walk_wr_en[b] || rev_wr_en[b];
+    assign list_wr_en_o[b] = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
-    assign list_wr_data_o[b] = walk_wr_en[b] ? walk_wr_data : rev_wr_data;
-    assign list_wr_mask_o[b] = walk_wr_en[b] ? walk_wr_mask : rev_wr_mask;
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      assign list_wr_mask_o[b][h*32+:32] = {
+        4'b0000, walk_half[h] || rev_half[h], {27{walk_half[h]}}
+      };
+      assign list_wr_data_o[b][h*32+:32] = {
+        walk_wr_data[h*32+28+:4],
+        walk_wr_data[h*32+27] || (rev_half[h] && rev_wr_parity),
+        walk_wr_data[h*32+:27]
+      };
+    end
   end
 
   // Unclaimed pairs: read the pair list, then the first vertex's label.
   // A vertex that still holds a pair code sends the pair edge.
-  assign pair_issue = state_q == StTail && pair_next_q < win_q.pairs &&
+  // A read is offered with a queue entry kept for it and stays offered until
+  // it is taken. The count in flight runs from the offer to the answer.
+  assign pair_take = pair_ask_q && aux_ready_i;
+  assign pair_raise = state_q == StTail && (!pair_ask_q || pair_take) &&
+      32'(pair_next_q) + 32'(pair_take) < 32'(win_q.pairs) &&
       32'(queue_used_q) + 32'(pair_flight_q) < EdgeDepth;
   assign pair_back = nbr_valid_i && state_q == StTail;
 
   // A pair whose edge lies above the commit region is not looked at
   assign pair_read = aux_rsp_valid_i && state_q == StTail;
-  assign pair_keep = pair_read &&
-      aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
-  assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 &&
-      nbr_rsp_i.center.label[2:0] < 3'd6;
+  assign pair_keep = pair_read && aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
+  assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
 
   always_comb begin
     unique case (nbr_rsp_i.tag[1:0])
@@ -387,38 +405,32 @@ module bsq_peeler
     if (!rst_ni) begin
       pair_next_q <= '0;
       pair_flight_q <= '0;
-      pair_req_valid_q <= 1'b0;
+      pair_ask_q <= 1'b0;
     end else if (begin_window) begin
       pair_next_q <= '0;
       pair_flight_q <= '0;
-      pair_req_valid_q <= 1'b0;
+      pair_ask_q <= 1'b0;
     end else begin
-      if (pair_issue && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
-      pair_flight_q <= pair_flight_q + RoomW'(pair_issue && aux_ready_i) - RoomW'(pair_back) -
+      if (pair_take) pair_next_q <= pair_next_q + 1'b1;
+      if (pair_raise) pair_ask_q <= 1'b1;
+      else if (pair_take) pair_ask_q <= 1'b0;
+      pair_flight_q <= pair_flight_q + RoomW'(pair_raise) - RoomW'(pair_back) -
           RoomW'(pair_read && !pair_keep);
-      pair_req_valid_q <= pair_keep;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aux_rsp_valid_i) begin
-      pair_req_vtx_q  <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
-      pair_req_code_q <= aux_rsp_i[AuxDataW-1:AuxDataW-2];
     end
   end
 
   // Port sharing: the label walk and the pairs never run together, and the
-  // search's lookups go ahead of the label walk's finds
-  assign nbr_valid_o = (state_q == StTail) ? pair_req_valid_q : walk_nbr_valid;
-  assign nbr_req_o = (state_q == StTail) ? '{vtx: pair_req_vtx_q, tag: VpTagW'(pair_req_code_q)} :
-      walk_nbr;
-  assign aux_valid_o = (state_q == StTail) ? pair_issue : scan_aux_valid && state_q == StRun;
-  assign aux_req_o = (state_q == StTail) ? '{
-          write: 1'b0,
-          pair_list: 1'b1,
-          index: AuxIndexW'(pair_next_q),
-          data: '0
-      } : scan_aux;
+  // search's lookups go ahead of the label walk's finds. A pair list entry
+  // goes to the neighbourhood port in the cycle it arrives, because the
+  // plane answers aux reads from a register.
+  assign nbr_valid_o = (state_q == StTail) ? pair_keep : walk_nbr_valid;
+  assign nbr_req_o = (state_q == StTail) ?
+      '{vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]), tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])}
+      : walk_nbr;
+  assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
+  assign aux_req_o = (state_q == StTail) ?
+      '{write: 1'b0, pair_list: 1'b1, index: AuxIndexW'(pair_next_q), data: '0}
+      : scan_aux;
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
   assign uf_find_o = walk_find_valid ? walk_find : scan_find;
 
@@ -440,14 +452,15 @@ module bsq_peeler
   end
 
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
-  assign push = end_push ||
-      (cand_valid && edge_layer(cand.vtx, cand.slot, cand.bound) < LayerW'(win_q.commit_layers));
+  assign push = end_push || (cand_valid && edge_layer(
+      cand.vtx, cand.slot, cand.bound
+  ) < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_rd_q <= '0;
-      queue_wr_q <= '0;
+      queue_rd_q   <= '0;
+      queue_wr_q   <= '0;
       queue_used_q <= '0;
     end else begin
       if (push) queue_wr_q <= queue_wr_q + 1'b1;
@@ -457,8 +470,8 @@ module bsq_peeler
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) :
-        cand;
+    if (push)
+      queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) : cand;
   end
 
   // Edge of the queue head
@@ -519,11 +532,11 @@ module bsq_peeler
       edge_o
   ));
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> 32'(queue_used_q) < EdgeDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
   a_one_edge_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}
+  ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (walk_rd_en & rev_rd_en) == '0 && (walk_wr_en & rev_wr_en) == '0);

@@ -1,8 +1,8 @@
 // Label walk of the peeler. We ask the cluster table for the root of every
-// label in label order, and the first label of each committed root that has
-// not started yet starts that cluster. A started flag per label remembers the
-// roots, and the label table gives the start vertex, read one start ahead of
-// the search.
+// label in label order and queue each label of a committed cluster, with the
+// start vertex from the label table read one start ahead of the search. The
+// search drops a label whose start vertex it has already visited, so only
+// the first label of each cluster starts it, and no flag per label is kept.
 module bsq_peeler_scan
   import bsq_pkg::*;
 #(
@@ -11,41 +11,47 @@ module bsq_peeler_scan
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type aux_req_t = vp_aux_req_t,
     parameter logic [3:0] FindTag = 4'h0,
-    parameter int unsigned QueueDepth = 4
+    parameter int unsigned QueueDepth = 4,
+    // Without the predecoder every pair is a cluster of two labels, so more
+    // repeats follow each other
+    parameter int unsigned RecentDepth = Cfg.predecode ? 2 : 4
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      begin_i,
-    input  logic      [          9:0] labels_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     begin_i,
+    input  logic      [         9:0] labels_i,
     // Cluster table
-    output logic                      find_valid_o,
-    input  logic                      find_ready_i,
-    output find_req_t                 find_o,
-    input  logic                      find_rsp_valid_i,
+    output logic                     find_valid_o,
+    input  logic                     find_ready_i,
+    output find_req_t                find_o,
+    input  logic                     find_rsp_valid_i,
     // Only the root, the label, the tag and three attributes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  find_rsp_t                 find_rsp_i,
+    input  find_rsp_t                find_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Label table
-    output logic                      aux_valid_o,
-    input  logic                      aux_ready_i,
-    output aux_req_t                  aux_req_o,
-    input  logic                      aux_rsp_valid_i,
+    output logic                     aux_valid_o,
+    input  logic                     aux_ready_i,
+    output aux_req_t                 aux_req_o,
+    input  logic                     aux_rsp_valid_i,
     // A label table entry is a vertex in the low bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [ AuxDataW-1:0] aux_rsp_i,
+    input  logic      [AuxDataW-1:0] aux_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Next cluster start
-    output logic                      start_valid_o,
-    output vtx_t                      start_vtx_o,
-    output label_t                    start_label_o,
-    output logic                      start_odd_o,
-    input  logic                      start_take_i,
-    output logic                      done_o
+    output logic                     start_valid_o,
+    output vtx_t                     start_vtx_o,
+    output label_t                   start_label_o,
+    output logic                     start_odd_o,
+    input  logic                     start_take_i,
+    output logic                     done_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
+  // Only the assertions use the label count
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned Labels = int'(Cfg.cluster_cap);
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
@@ -61,12 +67,13 @@ module bsq_peeler_scan
   logic issue;
   logic answer;
 
-  // Start flags and decision
-  logic [Labels-1:0] started_q;
-  logic [LabelW-1:0] root;
-  logic root_started;
-  logic claim;
   logic push;
+
+  // Roots of the labels queued last
+  logic [RecentDepth-1:0][LabelW-1:0] recent_q;
+  logic [RecentDepth-1:0] recent_valid_q;
+  logic [$clog2(RecentDepth)-1:0] recent_ptr_q;
+  logic recent_hit;
 
   // Start queue
   start_t [QueueDepth-1:0] queue_q;
@@ -82,36 +89,52 @@ module bsq_peeler_scan
 
   // Finds go out while every answer has a queue entry to go to
   assign issue = find_valid_o && find_ready_i;
-  assign find_valid_o = next_label_q < labels_i &&
-      32'(outstanding_q) + 32'(queued_q) < QueueDepth;
+  assign find_valid_o = next_label_q < labels_i && 32'(outstanding_q) + 32'(queued_q) < QueueDepth;
   assign find_o = '{label: label_t'(next_label_q), tag: FindTag};
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
 
-  // A committed root seen for the first time starts its cluster. A cluster
-  // of one vertex and even parity holds no defect, so it is dropped.
-  assign root = find_rsp_i.root[LabelW-1:0];
-  assign root_started = started_q[root];
-  assign claim = answer && find_rsp_i.attr.commit && !root_started;
-  assign push = claim && !(find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity);
+  // A cluster of one vertex and even parity holds no defect, so its label
+  // is dropped here, and so is a label of a root queued lately. The labels of
+  // one cluster often follow each other, and every other repeat is dropped
+  // by the search.
+  always_comb begin
+    recent_hit = 1'b0;
+    for (int i = 0; i < RecentDepth; i++) begin
+      if (recent_valid_q[i] && recent_q[i] == find_rsp_i.root[LabelW-1:0]) recent_hit = 1'b1;
+    end
+  end
+
+  assign push = answer && find_rsp_i.attr.commit && !recent_hit &&
+      !(find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_label_q <= '0;
+      recent_valid_q <= '0;
+      recent_ptr_q   <= '0;
+    end else if (begin_i) begin
+      recent_valid_q <= '0;
+      recent_ptr_q   <= '0;
+    end else if (push) begin
+      recent_valid_q[recent_ptr_q] <= 1'b1;
+      recent_ptr_q <= recent_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) recent_q[recent_ptr_q] <= find_rsp_i.root[LabelW-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_label_q  <= '0;
       outstanding_q <= '0;
     end else if (begin_i) begin
-      next_label_q <= '0;
+      next_label_q  <= '0;
       outstanding_q <= '0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
       outstanding_q <= outstanding_q + CountW'(issue) - CountW'(answer);
     end
-  end
-
-  // The flags are cleared at the start of every window, before any answer
-  // reads them, so they take no reset
-  always_ff @(posedge clk_i) begin
-    if (begin_i) started_q <= '0;
-    else if (claim) started_q[root] <= 1'b1;
   end
 
   // Start queue, then one label table read per start
@@ -149,7 +172,8 @@ module bsq_peeler_scan
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[tail_q] <= '{label: find_rsp_i.label[LabelW-1:0], odd: find_rsp_i.attr.parity};
+    if (push)
+      queue_q[tail_q] <= '{label: find_rsp_i.label[LabelW-1:0], odd: find_rsp_i.attr.parity};
     if (pop) ready_q <= queue_q[head_q];
     if (aux_rsp_valid_i && ready_wait_q) ready_vtx_q <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
   end
@@ -167,8 +191,7 @@ module bsq_peeler_scan
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push |-> 32'(queued_q) < QueueDepth || pop);
   a_root_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      answer |-> 32'(find_rsp_i.root) < Labels);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> 32'(find_rsp_i.root) < Labels);
   a_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> outstanding_q != '0);
   a_take_ready :

@@ -21,57 +21,57 @@ module bsq_peeler_walk
     localparam int unsigned CountW = IndexW + 1,
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            clear_i,
-    input  logic                                            abandoned_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    input  logic                                     abandoned_i,
     // Window
-    input  logic                                            basis_i,
-    input  logic            [  WeightW-1:0]                 weight_space_i,
-    input  logic            [  WeightW-1:0]                 weight_time_i,
-    input  logic            [   RoundW-1:0]                 first_round_i,
+    input  logic                                     basis_i,
+    input  logic      [  WeightW-1:0]                weight_space_i,
+    input  logic      [  WeightW-1:0]                weight_time_i,
+    input  logic      [   RoundW-1:0]                first_round_i,
     // Next cluster from the label walk
-    input  logic                                            start_valid_i,
-    input  vtx_t                                            start_vtx_i,
-    input  label_t                                          start_label_i,
-    input  logic                                            start_odd_i,
-    output logic                                            start_take_o,
+    input  logic                                     start_valid_i,
+    input  vtx_t                                     start_vtx_i,
+    input  label_t                                   start_label_i,
+    input  logic                                     start_odd_i,
+    output logic                                     start_take_o,
     // Plane
-    output logic                                            nbr_valid_o,
-    output nbr_req_t                                        nbr_req_o,
-    input  logic                                            nbr_valid_i,
-    input  nbr_rsp_t                                        nbr_rsp_i,
-    output logic                                            wr_valid_o,
-    output wr_req_t                                         wr_o,
+    output logic                                     nbr_valid_o,
+    output nbr_req_t                                 nbr_req_o,
+    input  logic                                     nbr_valid_i,
+    input  nbr_rsp_t                                 nbr_rsp_i,
+    output logic                                     wr_valid_o,
+    output wr_req_t                                  wr_o,
     // Search list
-    output logic            [ListBanks-1:0]                 list_rd_en_o,
-    output logic            [ListBanks-1:0][ ListAddrW-1:0] list_rd_addr_o,
-    input  logic            [ListBanks-1:0][ ListWordW-1:0] list_rd_data_i,
-    output logic            [ListBanks-1:0]                 list_wr_en_o,
-    output logic            [ ListAddrW-1:0]                list_wr_addr_o,
-    output logic            [ ListWordW-1:0]                list_wr_data_o,
-    output logic            [ ListWordW-1:0]                list_wr_mask_o,
-    input  logic            [ListBanks-1:0]                 bank_held_i,
+    output logic      [ListBanks-1:0]                list_rd_en_o,
+    output logic      [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    input  logic      [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
+    output logic      [ListBanks-1:0]                list_wr_en_o,
+    output logic      [ListAddrW-1:0]                list_wr_addr_o,
+    output logic      [ListWordW-1:0]                list_wr_data_o,
+    output logic      [          1:0]                list_wr_half_o,
+    input  logic      [ListBanks-1:0]                bank_held_i,
     // Lookups
-    output logic                                            ers_q_valid_o,
-    output query_t                                          ers_q_o,
-    input  answer_t                                         ers_a_i,
-    output logic                                            find_valid_o,
-    input  logic                                            find_ready_i,
-    output find_req_t                                       find_o,
-    input  logic                                            find_rsp_valid_i,
-    input  find_rsp_t                                       find_rsp_i,
+    output logic                                     ers_q_valid_o,
+    output query_t                                   ers_q_o,
+    input  answer_t                                  ers_a_i,
+    output logic                                     find_valid_o,
+    input  logic                                     find_ready_i,
+    output find_req_t                                find_o,
+    input  logic                                     find_rsp_valid_i,
+    input  find_rsp_t                                find_rsp_i,
     // Finished search, handed to the reverse pass
-    output logic                                            done_o,
-    input  logic                                            done_take_i,
-    output logic            [   CountW-1:0]                 count_o,
-    output logic                                            bank_o,
-    output logic                                            odd_o,
-    output logic                                            bound_found_o,
-    output logic            [   IndexW-1:0]                 bound_index_o,
-    output vtx_t                                            bound_vtx_o,
-    output logic            [          2:0]                 bound_slot_o,
-    output logic                                            busy_o
+    output logic                                     done_o,
+    input  logic                                     done_take_i,
+    output logic      [   CountW-1:0]                count_o,
+    output logic                                     bank_o,
+    output logic                                     odd_o,
+    output logic                                     bound_found_o,
+    output logic      [   IndexW-1:0]                bound_index_o,
+    output vtx_t                                     bound_vtx_o,
+    output logic      [          2:0]                bound_slot_o,
+    output logic                                     busy_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -86,9 +86,6 @@ module bsq_peeler_walk
     logic [8:0]         parent;
     vtx_t               vtx;
   } entry_t;
-
-  localparam entry_t EntryMask = '{spare: '0, parity: 1'b1, defect: 1'b1, dir: '1, parent: '1,
-      vtx: '1};
 
   // Vertex through slot s
   function automatic vtx_t slot_vtx(vtx_t v, logic [2:0] s, logic basis);
@@ -152,7 +149,6 @@ module bsq_peeler_walk
   logic first;
   logic lookup_busy;
   logic lookup_valid;
-  logic [IndexW-1:0] lookup_index;
   logic [3:0] ers_known;
   logic [3:0] ers_hit;
   logic [5:0] member_known;
@@ -172,6 +168,7 @@ module bsq_peeler_walk
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
   logic [2:0] new_count;
+  logic skip;
   logic need;
   logic accept;
   logic squash;
@@ -261,7 +258,7 @@ module bsq_peeler_walk
   assign center = nbr_rsp_i.center;
   assign arrive = nbr_valid_i && busy_q && nbr_rsp_i.tag == VpTagW'(epoch_q);
   assign first = judge_q == '0;
-  assign lookup_match = lookup_valid && lookup_index == judge_q[IndexW-1:0];
+  assign lookup_match = lookup_valid;
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
   assign bound_wanted = odd_q && !bound_found_q;
@@ -296,7 +293,7 @@ module bsq_peeler_walk
       take[s] = live[s] && complete[s] && (!doubt || member_hit[s]);
     end
 
-    bound_hit = 1'b0;
+    bound_hit  = 1'b0;
     bound_slot = '0;
     for (int s = 5; s >= 0; s--) begin
       if (bound[s] && complete[s]) begin
@@ -313,9 +310,12 @@ module bsq_peeler_walk
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A start vertex that already holds the visit mark lies in a cluster
+  // searched before, from a smaller label, so that label is dropped
+  assign skip = arrive && first && center.label[LabelW-1:3] == '1;
   assign need = need_ers != '0 || need_member != '0;
-  assign accept = arrive && !need && (new_count == '0 || app_free);
-  assign squash = arrive && !accept;
+  assign accept = arrive && !skip && !need && (new_count == '0 || app_free);
+  assign squash = arrive && !skip && !accept;
 
   // Visit marks: the children, and the start vertex itself
   assign wr_valid_o = accept && (take != '0 || first);
@@ -327,7 +327,7 @@ module bsq_peeler_walk
     wr_o.value.label = label_mark(Cfg, MarkVisited);
   end
 
-  assign start_take_o = accept && first;
+  assign start_take_o = (accept && first) || skip;
 
   // Lookups
   bsq_peeler_lookup #(
@@ -335,8 +335,7 @@ module bsq_peeler_walk
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
-      .FindTag   (FindTag),
-      .IndexW    (IndexW)
+      .FindTag   (FindTag)
   ) u_lookup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -345,7 +344,7 @@ module bsq_peeler_walk
       .first_round_i   (first_round_i),
       .cluster_label_i (label_q),
       .start_i         (squash && need),
-      .index_i         (judge_q[IndexW-1:0]),
+      .taken_i         (accept),
       .vtx_i           (nbr_rsp_i.vtx),
       .ers_need_i      (need_ers[3:0]),
       .member_need_i   (need_member != '0),
@@ -353,7 +352,6 @@ module bsq_peeler_walk
       .member_label_i  (nbr_rsp_i.slot[member_slot].field.label),
       .busy_o          (lookup_busy),
       .valid_o         (lookup_valid),
-      .index_o         (lookup_index),
       .ers_known_o     (ers_known),
       .ers_hit_o       (ers_hit),
       .member_known_o  (member_known),
@@ -385,12 +383,12 @@ module bsq_peeler_walk
     for (int s = 0; s < 6; s++) app_left = app_left + 3'(app_take_q[s]);
   end
 
-  assign app_room = written_q[0] ? 2'd1 : 2'd2;
+  assign app_room  = written_q[0] ? 2'd1 : 2'd2;
   assign app_count = (app_left > 3'(app_room)) ? app_room : app_left[1:0];
-  assign app_bank = bank_q ^ written_q[IndexW-1];
+  assign app_bank  = bank_q ^ written_q[IndexW-1];
   assign app_write = app_valid_q && !bank_held_i[app_bank];
-  assign app_last = app_write && app_left <= 3'(app_room);
-  assign app_free = !app_valid_q || app_last;
+  assign app_last  = app_write && app_left <= 3'(app_room);
+  assign app_free  = !app_valid_q || app_last;
 
   always_comb begin
     entry_t child_first;
@@ -411,8 +409,9 @@ module bsq_peeler_walk
         parent: 9'(app_index_q),
         vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
     };
-    entry_low = app_self_q ? '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0,
-        parent: '0, vtx: app_vtx_q} : child_first;
+    entry_low = app_self_q ?
+    '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0, parent: '0, vtx: app_vtx_q}
+    : child_first;
     entry_high = app_self_q ? child_first : child_second;
     // An odd position takes the first entry in the high half
     if (written_q[0]) entry_high = entry_low;
@@ -424,17 +423,14 @@ module bsq_peeler_walk
   end
   assign list_wr_addr_o = written_q[IndexW-2:1];
   assign list_wr_data_o = {entry_high, entry_low};
-  assign list_wr_mask_o = {
-    (written_q[0] || app_count == 2'd2) ? EntryMask : entry_t'('0),
-    written_q[0] ? entry_t'('0) : EntryMask
-  };
+  assign list_wr_half_o = {written_q[0] || app_count == 2'd2, !written_q[0]};
 
   // Cluster and list positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       start_wait_q <= 1'b0;
-      bank_q <= 1'b1;
+      bank_q <= 1'b0;
       head_q <= '0;
       judge_q <= '0;
       tail_q <= '0;
@@ -445,20 +441,24 @@ module bsq_peeler_walk
     end else if (clear_i) begin
       busy_q <= 1'b0;
       start_wait_q <= 1'b0;
-      bank_q <= 1'b1;
+      bank_q <= 1'b0;
       app_valid_q <= 1'b0;
     end else begin
       if (!busy_q && start_valid_i) begin
         busy_q <= 1'b1;
         start_wait_q <= 1'b1;
-        bank_q <= !bank_q;
         head_q <= '0;
         judge_q <= '0;
         tail_q <= '0;
         written_q <= '0;
         bound_found_q <= 1'b0;
       end else begin
-        if (done_take_i) busy_q <= 1'b0;
+        // The next cluster takes the other bank
+        if (done_take_i) begin
+          busy_q <= 1'b0;
+          bank_q <= !bank_q;
+        end
+        if (skip) busy_q <= 1'b0;
         if (start_take_o) start_wait_q <= 1'b0;
         if (squash) head_q <= judge_q;
         else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
@@ -531,9 +531,13 @@ module bsq_peeler_walk
       done_o && odd_q |-> bound_found_q);
   a_done_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_take_i |-> done_o);
-  a_visit_mark_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && first |-> center.label[LabelW-1:3] != '1);
+  a_skip_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip |-> center.label == label_mark(
+      Cfg, MarkVisited
+  ));
+`else
+  logic unused_abandoned;
+  assign unused_abandoned = abandoned_i;
 `endif
 
 endmodule

@@ -5,6 +5,11 @@ module tb_peel;
   import bsq_model_pkg::*;
 
   localparam cfg_t Cfg = CfgDefault;
+`ifdef TB_PEEL_RTL_PLANE
+  localparam bit RtlPlane = 1'b1;
+`else
+  localparam bit RtlPlane = 1'b0;
+`endif
   localparam int unsigned ListDepth = list_bank_depth(Cfg);
   localparam int unsigned ListAddrW = $clog2(ListDepth);
   localparam int unsigned FirstRound = 700;
@@ -124,41 +129,114 @@ module tb_peel;
       .phase_o            (phase)
   );
 
+  // Vertex plane: the RTL plane, loaded through its write and aux ports,
+  // or its behavioural copy alone. The copy always checks the peeler's
+  // writes, and it checks every answer of the RTL plane.
+  logic geom_valid = 1'b0;
+  vp_geom_t geom = '0;
+  logic sweep_start = 1'b0;
+  logic sweep_busy;
+  logic init_done;
+  logic load_wr_valid = 1'b0;
+  vp_wr_t load_wr = '0;
+  logic load_aux_valid = 1'b0;
+  vp_aux_req_t load_aux = '0;
+  logic plane_aux_ready;
+  logic shadow_valid;
+  vp_nbr_rsp_t shadow_rsp;
+  logic shadow_aux_ready;
+  logic shadow_aux_valid;
+  logic [AuxDataW-1:0] shadow_aux;
+
   tb_peel_plane #(
       .Cfg(Cfg)
-  ) u_plane (
+  ) u_shadow (
       .clk_i          (clk),
       .nbr_valid_i    (nbr_valid_req),
       .nbr_req_i      (nbr_req),
-      .nbr_valid_o    (nbr_valid_rsp),
-      .nbr_rsp_o      (nbr_rsp),
+      .nbr_valid_o    (shadow_valid),
+      .nbr_rsp_o      (shadow_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
-      .aux_valid_i    (aux_valid),
-      .aux_ready_o    (aux_ready),
+      .aux_valid_i    (aux_valid && !RtlPlane),
+      .aux_ready_o    (shadow_aux_ready),
       .aux_req_i      (aux_req),
-      .aux_rsp_valid_o(aux_rsp_valid),
-      .aux_rsp_o      (aux_rsp)
+      .aux_rsp_valid_o(shadow_aux_valid),
+      .aux_rsp_o      (shadow_aux)
   );
 
-  for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    bsq_ram_1r1w #(
-        .Depth(ListDepth),
-        .Width(ListWordW)
-    ) u_list (
-        .clk_i    (clk),
-        .rd_en_i  (list_rd_en[b]),
-        .rd_addr_i(list_rd_addr[b]),
-        .rd_data_o(list_rd_data[b]),
-        .wr_en_i  (list_wr_en[b]),
-        .wr_addr_i(list_wr_addr[b]),
-        .wr_data_i(list_wr_data[b]),
-        .wr_mask_i(list_wr_mask[b])
+  if (RtlPlane) begin : g_rtl_plane
+    logic plane_wr_valid;
+    vp_wr_t plane_wr;
+    logic plane_aux_valid;
+    vp_aux_req_t plane_aux;
+
+    // The testbench's load and the peeler never use the ports together
+    assign plane_wr_valid = wr_valid || load_wr_valid;
+    assign plane_wr = wr_valid ? wr : load_wr;
+    assign plane_aux_valid = aux_valid || load_aux_valid;
+    assign plane_aux = load_aux_valid ? load_aux : aux_req;
+    assign aux_ready = plane_aux_ready && !load_aux_valid;
+
+    bsq_vertex_plane #(
+        .Cfg(Cfg)
+    ) u_plane (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .geom_valid_i   (geom_valid),
+        .geom_i         (geom),
+        .nbr_valid_i    (nbr_valid_req),
+        .nbr_req_i      (nbr_req),
+        .nbr_valid_o    (nbr_valid_rsp),
+        .nbr_rsp_o      (nbr_rsp),
+        .wr_valid_i     (plane_wr_valid),
+        .wr_i           (plane_wr),
+        .aux_valid_i    (plane_aux_valid),
+        .aux_ready_o    (plane_aux_ready),
+        .aux_req_i      (plane_aux),
+        .aux_rsp_valid_o(aux_rsp_valid),
+        .aux_rsp_o      (aux_rsp),
+        .list_rd_en_i   (list_rd_en),
+        .list_rd_addr_i (list_rd_addr),
+        .list_rd_data_o (list_rd_data),
+        .list_wr_en_i   (list_wr_en),
+        .list_wr_addr_i (list_wr_addr),
+        .list_wr_data_i (list_wr_data),
+        .list_wr_mask_i (list_wr_mask),
+        .sweep_start_i  (sweep_start),
+        .sweep_busy_o   (sweep_busy),
+        .init_done_o    (init_done)
     );
+  end else begin : g_copy_plane
+    assign nbr_valid_rsp = shadow_valid;
+    assign nbr_rsp = shadow_rsp;
+    assign aux_ready = shadow_aux_ready;
+    assign aux_rsp_valid = shadow_aux_valid;
+    assign aux_rsp = shadow_aux;
+    assign plane_aux_ready = 1'b0;
+    assign sweep_busy = 1'b0;
+    assign init_done = 1'b1;
+
+    for (genvar b = 0; b < ListBanks; b++) begin : g_list
+      bsq_ram_1r1w #(
+          .Depth(ListDepth),
+          .Width(ListWordW)
+      ) u_list (
+          .clk_i    (clk),
+          .rd_en_i  (list_rd_en[b]),
+          .rd_addr_i(list_rd_addr[b]),
+          .rd_data_o(list_rd_data[b]),
+          .wr_en_i  (list_wr_en[b]),
+          .wr_addr_i(list_wr_addr[b]),
+          .wr_data_i(list_wr_data[b]),
+          .wr_mask_i(list_wr_mask[b])
+      );
+    end
   end
 
   // Window under test
   bsq_window cur;
+  string cur_name = "";
   int first_round = FirstRound;
   int find_ready_pct = 80;
   int edge_ready_pct = 90;
@@ -169,6 +247,66 @@ module tb_peel;
     errors++;
     if (errors <= 10) $display("ERROR %s", message);
   endfunction
+
+  function automatic string field_str(vp_field_t f);
+    return $sformatf("%0d/%0d/%0d/%0d", f.label, f.grow, f.defect, f.erased);
+  endfunction
+
+  function automatic string answer_str(vp_nbr_rsp_t a);
+    string line;
+    line = $sformatf("tag %0d center %s slots", a.tag, field_str(a.center));
+    for (int s = 0; s < 6; s++) begin
+      line = {
+        line,
+        $sformatf(
+            " %0d:%s",
+            a.slot[s].kind,
+            (a.slot[s].kind == SlotVertex) ? field_str(
+                a.slot[s].field
+            ) : $sformatf(
+                "%0d", a.slot[s].left
+            )
+        )
+      };
+    end
+    return line;
+  endfunction
+
+  // Every plane answer against the behavioural copy
+  int plane_answers = 0;
+
+  always @(posedge clk) begin
+    if (!RtlPlane || !rst_n) begin
+    end else if (nbr_valid_rsp != shadow_valid) begin
+      fail("the plane answered in a cycle other than the one three cycles after the request");
+    end else if (nbr_valid_rsp) begin
+      bit same;
+      plane_answers++;
+      same = nbr_rsp.vtx == shadow_rsp.vtx && nbr_rsp.tag == shadow_rsp.tag &&
+          nbr_rsp.center == shadow_rsp.center;
+      for (int s = 0; s < 6; s++) begin
+        if (nbr_rsp.slot[s].kind != shadow_rsp.slot[s].kind) same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotVertex && nbr_rsp.slot[s].field != shadow_rsp.slot[s].field)
+          same = 1'b0;
+        else if (nbr_rsp.slot[s].kind == SlotBoundary && nbr_rsp.slot[s].left != shadow_rsp.slot[s].left)
+          same = 1'b0;
+      end
+      if (!same)
+        fail($sformatf(
+             "%s: plane answer for (t%0d,y%0d,x%0d) differs from the model: %s, model %s",
+             cur_name,
+             nbr_rsp.vtx.t,
+             nbr_rsp.vtx.y,
+             nbr_rsp.vtx.x,
+             answer_str(
+                 nbr_rsp
+             ),
+             answer_str(
+                 shadow_rsp
+             )
+             ));
+    end
+  end
 
   // Cluster table: answers in acceptance order, five cycles after it and
   // five more for each go-round, from the model's table after growth
@@ -218,7 +356,7 @@ module tb_peel;
   // Erasure ring: the hit bit two cycles after the query
   logic ers_valid_1 = 1'b0;
   logic ers_hit_1 = 1'b0;
-  int ers_queries = 0;
+  int   ers_queries = 0;
 
   always @(posedge clk) begin
     logic hit;
@@ -229,13 +367,18 @@ module tb_peel;
       t = int'(ers_q.round) - first_round;
       if (t < 0 || t >= cur.num_layers || ers_q.basis != cur.basis || int'(ers_q.row) >= cur.d ||
           int'(ers_q.col) >= cur.d)
-        fail($sformatf("erasure query round %0d basis %0d row %0d col %0d outside the window",
-                       ers_q.round, ers_q.basis, ers_q.row, ers_q.col));
+        fail($sformatf(
+             "erasure query round %0d basis %0d row %0d col %0d outside the window",
+             ers_q.round,
+             ers_q.basis,
+             ers_q.row,
+             ers_q.col
+             ));
       else hit = cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
     end
     ers_valid_1 <= ers_q_valid;
-    ers_hit_1 <= hit;
-    ers_a.hit <= ers_valid_1 && ers_hit_1;
+    ers_hit_1   <= hit;
+    ers_a.hit   <= ers_valid_1 && ers_hit_1;
   end
 
   // Edge sink
@@ -272,6 +415,7 @@ module tb_peel;
   int run_forwarded[3];
   int run_written = 0;
   int sent_back = 0;
+  int starts_dropped = 0;
   int member_finds = 0;
   int overlap_cycles = 0;
 
@@ -280,9 +424,16 @@ module tb_peel;
 
   always @(posedge clk) begin
     if (trace && u_dut.u_walk.accept)
-      $display("%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d", cycle, u_dut.u_walk.judge_q,
-               nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, u_dut.u_walk.take,
-               u_dut.u_walk.label_q);
+      $display(
+          "%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d",
+          cycle,
+          u_dut.u_walk.judge_q,
+          nbr_rsp.vtx.t,
+          nbr_rsp.vtx.y,
+          nbr_rsp.vtx.x,
+          u_dut.u_walk.take,
+          u_dut.u_walk.label_q
+      );
     // Every vertex the search takes is in the cluster it searches
     if (u_dut.u_walk.accept) begin
       int v;
@@ -296,18 +447,32 @@ module tb_peel;
         e = cur.vslot(v, s);
         n = cur.vid(e.t, e.y, e.x);
         if (cur.label[n] < 0 || cur.find(cur.label[n]) != root)
-          fail($sformatf("search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
-                         u_dut.u_walk.label_q, e.t, e.y, e.x, cur.grow[n], cur.defect[n], cur.label[n],
-                         nbr_rsp.vtx.t, nbr_rsp.vtx.y, nbr_rsp.vtx.x, cur.grow[v], cur.defect[v],
-                         cur.label[v], s));
+          fail($sformatf(
+               "search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
+               u_dut.u_walk.label_q,
+               e.t,
+               e.y,
+               e.x,
+               cur.grow[n],
+               cur.defect[n],
+               cur.label[n],
+               nbr_rsp.vtx.t,
+               nbr_rsp.vtx.y,
+               nbr_rsp.vtx.x,
+               cur.grow[v],
+               cur.defect[v],
+               cur.label[v],
+               s
+               ));
       end
     end
     if (u_dut.u_order.proc_valid_q && u_dut.u_order.close) begin
       if (u_dut.u_order.fold) run_folded++;
       else if (u_dut.u_order.spill_write) run_written++;
-      else run_forwarded[int'(u_dut.u_order.distance) - 1]++;
+      else run_forwarded[int'(u_dut.u_order.distance)-1]++;
     end
     if (u_dut.u_walk.squash) sent_back++;
+    if (u_dut.u_walk.skip) starts_dropped++;
     if (find_valid && find_ready && find_req.tag == 4'h1) member_finds++;
     if (u_dut.walk_busy && u_dut.rev_busy) overlap_cycles++;
   end
@@ -333,28 +498,75 @@ module tb_peel;
     return 0;
   endfunction
 
-  // Post-growth state of the model into the plane stand-in
+  task automatic aux_write(bit pair_list, int index, logic [AuxDataW-1:0] data);
+    load_aux = '{write: 1'b1, pair_list: pair_list, index: AuxIndexW'(index), data: data};
+    load_aux_valid = 1'b1;
+    #1;
+    while (!plane_aux_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    load_aux_valid = 1'b0;
+  endtask
+
+  // Post-growth state of the model into the plane and its copy
   task automatic load_plane();
-    u_plane.d = cur.d;
-    u_plane.basis = cur.basis;
-    u_plane.num_layers = cur.num_layers;
-    u_plane.open_bottom = cur.open_bottom;
-    u_plane.open_top = cur.open_top;
-    u_plane.field = new[cur.num_vertices()];
+    u_shadow.d = cur.d;
+    u_shadow.basis = cur.basis;
+    u_shadow.num_layers = cur.num_layers;
+    u_shadow.open_bottom = cur.open_bottom;
+    u_shadow.open_top = cur.open_top;
+    u_shadow.field = new[cur.num_vertices()];
     for (int v = 0; v < cur.num_vertices(); v++) begin
-      u_plane.field[v] = '{
+      u_shadow.field[v] = '{
           label: cur.label_field(Cfg, v),
           grow: GrowW'(cur.grow[v]),
           defect: cur.defect[v],
           erased: cur.touches_erased[v]
       };
     end
-    u_plane.label_table.delete();
-    foreach (cur.label_first[l]) u_plane.label_table.push_back(vtx_word(cur.label_first[l]));
-    u_plane.pair_table.delete();
+
+    u_shadow.label_table.delete();
+    foreach (cur.label_first[l]) u_shadow.label_table.push_back(vtx_word(cur.label_first[l]));
+    u_shadow.pair_table.delete();
     foreach (cur.pair_list[i]) begin
-      u_plane.pair_table.push_back({2'(pair_code(cur.pair_list[i])),
-                                    vtx_word(cur.pair_list[i])[AuxDataW-3:0]});
+      u_shadow.pair_table.push_back(
+          {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]});
+    end
+    if (!RtlPlane) return;
+
+    // Geometry, then every vertex that is not in its swept state, then the
+    // label table and the pair list
+    @(negedge clk);
+    while (sweep_busy || !init_done) @(negedge clk);
+    geom = '{
+        distance: DistW'(cur.d),
+        basis: cur.basis,
+        num_layers: WinLenW'(cur.num_layers),
+        open_bottom: cur.open_bottom,
+        open_top: cur.open_top
+    };
+    geom_valid = 1'b1;
+    @(negedge clk);
+    geom_valid = 1'b0;
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      if (u_shadow.field[v] ==
+          '{label: label_mark(Cfg, MarkUntouched), grow: '0, defect: 1'b0, erased: 1'b0}
+          )
+        continue;
+      load_wr = '0;
+      load_wr.vtx = vtx_t'(vtx_word(v));
+      load_wr.center_en = '1;
+      load_wr.value = u_shadow.field[v];
+      load_wr_valid = 1'b1;
+      @(negedge clk);
+    end
+    load_wr_valid = 1'b0;
+    foreach (cur.label_first[l]) aux_write(1'b0, l, vtx_word(cur.label_first[l]));
+    foreach (cur.pair_list[i]) begin
+      aux_write(1'b1, i, {2'(pair_code(cur.pair_list[i])), vtx_word(cur.pair_list[i]) [AuxDataW-3:0]
+                });
     end
   endtask
 
@@ -365,6 +577,7 @@ module tb_peel;
     lost_e lost;
     int errors_before;
     errors_before = errors;
+    cur_name = name;
     lost = cur.lost;
     if (lost == LostNone) expected = cur.edges;
     load_plane();
@@ -402,7 +615,10 @@ module tb_peel;
       $finish;
     end
     while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
-    @(posedge clk);
+    @(negedge clk);
+    sweep_start = RtlPlane;
+    @(negedge clk);
+    sweep_start = 1'b0;
 
     // Compare with the model's record edges
     if (seen.size() == 0 || !seen[$].done) begin
@@ -410,8 +626,8 @@ module tb_peel;
     end else begin
       edge_t last;
       last = seen.pop_back();
-      if (last.lost != lost) fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost,
-                                            lost));
+      if (last.lost != lost)
+        fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost, lost));
     end
     if (seen.size() != expected.size())
       fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
@@ -420,26 +636,53 @@ module tb_peel;
       model_edge_t got;
       bit carry;
       m = expected[i];
-      got = '{kind: seen[i].kind, layer: int'(seen[i].layer), row: int'(seen[i].row),
-              col: int'(seen[i].col)};
+      got = '{
+          kind: seen[i].kind,
+          layer: int'(seen[i].layer),
+          row: int'(seen[i].row),
+          col: int'(seen[i].col)
+      };
       carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
       if (got != m || seen[i].carry != carry ||
           seen[i].left_boundary != (m.kind == EdgeSpace && m.col == 0)) begin
-        fail($sformatf("%s: edge %0d is %s carry %0d left %0d, model %s carry %0d", name, i,
-                       edge_str(got), seen[i].carry, seen[i].left_boundary, edge_str(m), carry));
+        fail($sformatf(
+             "%s: edge %0d is %s carry %0d left %0d, model %s carry %0d",
+             name,
+             i,
+             edge_str(
+                 got
+             ),
+             seen[i].carry,
+             seen[i].left_boundary,
+             edge_str(
+                 m
+             ),
+             carry
+             ));
       end
       edges_checked++;
     end
-    if (u_plane.errors != 0) begin
-      fail($sformatf("%s: plane writes: %s (%0d)", name, u_plane.first_error, u_plane.errors));
-      u_plane.errors = 0;
-      u_plane.first_error = "";
+    if (u_shadow.errors != 0) begin
+      fail($sformatf("%s: plane writes: %s (%0d)", name, u_shadow.first_error, u_shadow.errors));
+      u_shadow.errors = 0;
+      u_shadow.first_error = "";
     end
     if (errors != errors_before && errors <= 10) begin
       string line;
       line = "";
-      foreach (seen[i]) line = {line, " ", edge_str('{kind: seen[i].kind, layer: int'(seen[i].layer),
-                                                      row: int'(seen[i].row), col: int'(seen[i].col)})};
+      foreach (seen[i])
+      line = {
+        line,
+        " ",
+        edge_str(
+            '{
+                kind: seen[i].kind,
+                layer: int'(seen[i].layer),
+                row: int'(seen[i].row),
+                col: int'(seen[i].col)
+            }
+        )
+      };
       $display("  window: %s", cur.describe());
       $display("  peeler edges:%s", line);
     end
@@ -553,8 +796,15 @@ module tb_peel;
         if (e.kind != EndVertex) continue;
         n = w.vid(e.t, e.y, e.x);
         if (w.label[n] < 0 || !w.slot_complete(v, s)) continue;
-        if (w.find(w.label[n]) != w.find(w.label[v]) &&
-            (w.cl_commit[w.find(w.label[v])] || w.cl_commit[w.find(w.label[n])]))
+        if (w.find(
+            w.label[n]
+            ) != w.find(
+            w.label[v]
+            ) && (w.cl_commit[w.find(
+            w.label[v]
+            )] || w.cl_commit[w.find(
+            w.label[n]
+            )]))
           return 1'b1;
       end
     end
@@ -568,8 +818,8 @@ module tb_peel;
       d = 3 + 2 * below((d_high - d_low) / 2 + 1) + (d_low - 3);
       layers = 1 + below(d + 3);
       commit = 1 + below(layers);
-      cur = new_window(d, layers, commit, mixed_weights ? weight() : 2,
-                       mixed_weights ? weight() : 2);
+      cur =
+          new_window(d, layers, commit, mixed_weights ? weight() : 2, mixed_weights ? weight() : 2);
       fill_random(cur, defect_ppm, erasure_ppm);
       cur.decode();
       run_window($sformatf("random d=%0d #%0d", d, i));
@@ -593,7 +843,7 @@ module tb_peel;
       for (int slot = 1; slot <= 5; slot += 2) begin
         for (int k = 0; k < 3; k++) begin
           int d;
-          d = 7 + 2 * k;
+          d   = 7 + 2 * k;
           cur = new_window(d, 9, 7, 2, 2);
           if (!put_chain(cur, 1, 2, 1 + k % 2, slot, length)) continue;
           cur.decode();
@@ -608,9 +858,9 @@ module tb_peel;
     for (int length = 2; length <= 6; length++) begin
       int t, y, x;
       cur = new_window(9, 4, 3, 2, 2);
-      t = 1;
-      y = 2;
-      x = 1;
+      t   = 1;
+      y   = 2;
+      x   = 1;
       set_event(cur, t, y, x);
       for (int i = 0; i < length; i++) begin
         slot_end_t e;
@@ -629,11 +879,11 @@ module tb_peel;
     // Single defects next to every boundary: odd clusters that end there
     for (int k = 0; k < 24; k++) begin
       int d, y, x, t;
-      d = 3 + 2 * below(4);
+      d   = 3 + 2 * below(4);
       cur = new_window(d, 4, 1 + below(4), 2, 2);
-      y = below(d + 1);
-      x = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
-      t = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
+      y   = below(d + 1);
+      x   = (k % 2 == 0) ? 0 : (d - 1) / 2 - 1;
+      t   = (k % 3 == 0) ? 0 : (k % 3 == 1) ? 3 : 1;
       set_event(cur, t, y, x);
       cur.decode();
       run_window($sformatf("boundary single d=%0d", d));
@@ -657,8 +907,8 @@ module tb_peel;
     // membership find
     for (int tries = 0; Cfg.predecode && tries < 20_000 && crossing < 12; tries++) begin
       int ws, wt;
-      ws = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
-      wt = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
+      ws  = (tries % 2 == 0) ? 2 : 1 + int'(below(3));
+      wt  = (tries % 2 == 0) ? 3 : 1 + int'(below(3));
       cur = new_window(5 + 2 * int'(below(3)), 4 + int'(below(4)), 3, ws, wt);
       fill_random(cur, 60_000, 0);
       cur.decode();
@@ -688,7 +938,7 @@ module tb_peel;
     // table and cluster table always ready and a tenth of the finds slow
     budget_max = 0;
     find_ready_pct = 100;
-    u_plane.aux_ready_pct = 100;
+    u_shadow.aux_ready_pct = 100;
     budget_sum = 0;
     for (int k = 0; k < 20; k++) begin
       longint unsigned cycles_before;
@@ -700,31 +950,35 @@ module tb_peel;
       fill_edges(cur, 5_000);
       cur.decode();
       cycles_before = peel_cycles_sum;
-      tail_before = phase_seen[PhaseTail];
-      sent_before = sent_back;
+      tail_before   = phase_seen[PhaseTail];
+      sent_before   = sent_back;
       run_window($sformatf("budget point #%0d", k));
-      $display("budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
-               k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
-               cur.label_first.size(), cur.pair_list.size(), cur.work.peeled,
-               cur.work.bfs_vertices, sent_back - sent_before, cur.edges.size());
-      if (peel_cycles_sum - cycles_before > budget_max) budget_max = peel_cycles_sum - cycles_before;
+      $display(
+          "budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
+          k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
+          cur.label_first.size(), cur.pair_list.size(), cur.work.peeled, cur.work.bfs_vertices,
+          sent_back - sent_before, cur.edges.size());
+      if (peel_cycles_sum - cycles_before > budget_max)
+        budget_max = peel_cycles_sum - cycles_before;
       budget_sum += peel_cycles_sum - cycles_before;
     end
     find_ready_pct = 80;
-    u_plane.aux_ready_pct = 70;
+    u_shadow.aux_ready_pct = 70;
 
     // Slow neighbours
     find_ready_pct = 30;
     edge_ready_pct = 30;
     slow_find_pct = 50;
-    u_plane.aux_ready_pct = 30;
+    u_shadow.aux_ready_pct = 30;
     random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
 
     $display("windows with a complete edge between two clusters: %0d", crossing);
-    $display("windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
-             windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
-    $display("largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d",
-             largest_cluster, 2 * ListDepth, finds, ers_queries);
+    $display(
+        "windows %0d (%0d lost), chain windows %0d, edges checked %0d, clusters %0d, pairs %0d",
+        windows, lost_windows, chains, edges_checked, clusters_peeled, pairs_emitted);
+    $display(
+        "largest cluster %0d, list bank %0d entries, finds %0d, erasure queries %0d, plane answers %0d",
+        largest_cluster, 2 * ListDepth, finds, ers_queries, plane_answers);
     $display("peel cycles: worst %0d, mean %0d", peel_cycles_max, peel_cycles_sum / 64'(windows));
     $display("peel cycles at the budget point: worst %0d, mean %0d", budget_max, budget_sum / 20);
     foreach (phase_seen[p]) $display("phase %s: %0d cycles", p.name(), phase_seen[p]);
@@ -732,6 +986,9 @@ module tb_peel;
              run_folded, run_forwarded[0], run_forwarded[1], run_forwarded[2], run_written);
     $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
              sent_back, member_finds, overlap_cycles);
+    $display("starts dropped by the search at a visited start vertex: %0d", starts_dropped);
+    if (starts_dropped == 0)
+      fail("the search never dropped the start of a cluster searched before");
     if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
       fail("a way of delivering a sibling run to its parent was never taken");
     if (Cfg.predecode && member_finds == 0) fail("no membership find was made");
