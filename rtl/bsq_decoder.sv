@@ -1,8 +1,9 @@
 // Boneset-QEC streaming union-find decoder.
 // Syndrome rounds come in compressed on s_axis and are kept in per-basis
-// rings. The window controller hands one window at a time to the engine
-// (load, predecode, extract, grow, peel), and the frame accumulator sends
-// each window's record out on m_axis. Registers sit on APB4.
+// rings. The window controller hands one window at a time to the engine,
+// which extracts its defects into the vertex plane, predecodes, grows and
+// peels, and the frame accumulator sends each window's record out on m_axis.
+// Registers sit on APB4.
 module bsq_decoder
   import bsq_pkg::*;
 #(
@@ -35,10 +36,7 @@ module bsq_decoder
     output logic        irq
 );
 
-  localparam int unsigned VpWordW = vp_word_bits(Cfg);
-  localparam int unsigned VpCols = vp_cols(Cfg);
-  localparam int unsigned FrDepth = int'(Cfg.frontier_depth) / 4;
-  localparam int unsigned FrAddrW = $clog2(FrDepth);
+  localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg));
 
   // Reset
   logic rst_sync_n;
@@ -50,150 +48,178 @@ module bsq_decoder
   );
 
   // Registers and shared status
-  sess_cfg_t                                     reg_cfg;
-  logic          [            15:0]              latency_bound;
-  logic          [       TimeW-1:0]              now;
-  logic                                          init_done;
-  logic                                          session_open;
-  logic                                          engine_busy;
-  logic                                          engine_idle;
-  event_t                                        ev_ingress;
-  event_t                                        ev_window_ctrl;
-  event_t                                        ev_predecoder;
-  event_t                                        ev_extractor;
-  event_t                                        ev_growth;
-  event_t                                        ev_frame_acc;
-  event_t                                        ev_all;
+  sess_cfg_t                                       reg_cfg;
+  logic          [            15:0]                latency_bound;
+  logic          [       TimeW-1:0]                now;
+  logic                                            init_done;
+  logic                                            session_open;
+  logic                                            engine_busy;
+  logic                                            engine_idle;
+  event_t                                          ev_ingress;
+  event_t                                          ev_window_ctrl;
+  event_t                                          ev_extractor;
+  event_t                                          ev_growth;
+  event_t                                          ev_frame_acc;
+  event_t                                          ev_all;
 
   // Ingress to window store and controller
-  logic                                          begin_valid;
-  logic                                          begin_ready;
-  round_begin_t                                  round_begin;
-  logic                                          word_valid;
-  logic                                          word_ready;
-  ev_word_t                                      word;
-  logic                                          ers_word_valid;
-  ers_word_t                                     ers_word;
-  logic                                          round_valid;
-  logic                                          round_ready;
-  round_evt_t                                    round_evt;
+  logic                                            begin_valid;
+  logic                                            begin_ready;
+  round_begin_t                                    round_begin;
+  logic                                            word_valid;
+  logic                                            word_ready;
+  ev_word_t                                        word;
+  logic                                            ers_word_valid;
+  ers_word_t                                       ers_word;
+  logic                                            round_valid;
+  logic                                            round_ready;
+  round_evt_t                                      round_evt;
 
   // Window controller and scheduler
-  logic          [             1:0]              cand_valid;
-  logic          [             1:0][  TimeW-1:0] cand_time;
-  logic                                          grant_valid;
-  logic                                          grant_basis;
-  logic                                          start;
-  win_desc_t                                     window_desc;
-  logic                                          load_done;
-  logic                                          load_abort;
-  logic                                          stored_valid;
-  logic          [      RoundW-1:0]              stored_round;
-  logic                                          record_start;
-  logic                                          engine_abandon;
-  logic                                          engine_abandoned;
-  logic                                          window_erased;
-  logic                                          lost_valid;
-  logic                                          lost_ready;
+  logic          [             1:0]                cand_valid;
+  logic          [             1:0][    TimeW-1:0] cand_time;
+  logic                                            grant_valid;
+  logic                                            grant_basis;
+  logic                                            start;
+  win_desc_t                                       window_desc;
+  logic                                            load_done;
+  logic                                            load_abort;
+  logic                                            stored_valid;
+  logic          [      RoundW-1:0]                stored_round;
+  logic                                            record_start;
+  logic                                            engine_abandon;
+  logic                                            engine_abandoned;
+  logic                                            window_erased;
+  logic                                            lost_valid;
+  logic                                            lost_ready;
 
   // Load path
-  logic                                          layer_valid;
-  logic                                          layer_ready;
-  layer_t                                        layer;
-  logic                                          pd_valid;
-  logic                                          pd_ready;
-  pd_layer_t                                     pd_layer;
-  logic                                          item_valid;
-  logic                                          item_ready;
-  load_item_t                                    item;
+  logic                                            store_word_valid;
+  logic                                            store_word_ready;
+  store_word_t                                     store_word;
+  logic                                            item_valid;
+  logic                                            item_ready;
+  load_item_t                                      item;
+  logic                                            pd_in_valid;
+  logic                                            pd_in_ready;
+  load_item_t                                      pd_in;
+  logic                                            pd_out_valid;
+  logic                                            pd_out_ready;
+  pd_item_t                                        pd_out;
 
-  // Vertex plane clients: growth engine (a) and peeler (b)
-  logic          [     VpBanks-1:0]              vpa_rd_en;
-  logic          [     VpBanks-1:0][VpAddrW-1:0] vpa_rd_addr;
-  logic          [     VpBanks-1:0][VpWordW-1:0] vpa_rd_data;
-  logic          [     VpBanks-1:0]              vpa_wr_en;
-  logic          [     VpBanks-1:0][ VpCols-1:0] vpa_wr_col;
-  logic          [     VpBanks-1:0][VpAddrW-1:0] vpa_wr_addr;
-  logic          [     VpBanks-1:0][VpWordW-1:0] vpa_wr_data;
-  logic                                          fra_rd_en;
-  logic          [     FrAddrW-1:0]              fra_rd_addr;
-  logic          [            63:0]              fra_rd_data;
-  logic                                          fra_wr_en;
-  logic          [     FrAddrW-1:0]              fra_wr_addr;
-  logic          [            63:0]              fra_wr_data;
-  logic          [     VpBanks-1:0]              vpb_rd_en;
-  logic          [     VpBanks-1:0][VpAddrW-1:0] vpb_rd_addr;
-  logic          [     VpBanks-1:0][VpWordW-1:0] vpb_rd_data;
-  logic          [     VpBanks-1:0]              vpb_wr_en;
-  logic          [     VpBanks-1:0][ VpCols-1:0] vpb_wr_col;
-  logic          [     VpBanks-1:0][VpAddrW-1:0] vpb_wr_addr;
-  logic          [     VpBanks-1:0][VpWordW-1:0] vpb_wr_data;
-  logic                                          frb_rd_en;
-  logic          [     FrAddrW-1:0]              frb_rd_addr;
-  logic          [            63:0]              frb_rd_data;
-  logic                                          frb_wr_en;
-  logic          [     FrAddrW-1:0]              frb_wr_addr;
-  logic          [            63:0]              frb_wr_data;
-  logic                                          sweep_busy;
-  logic                                          engine_sweep;
+  // Vertex plane: one port shared by the predecoder, growth engine and peeler
+  logic                                            geom_valid;
+  vp_geom_t                                        geom;
+  logic                                            nbr_valid;
+  vp_nbr_req_t                                     nbr_req;
+  logic                                            nbr_rsp_valid;
+  vp_nbr_rsp_t                                     nbr_rsp;
+  logic                                            pd_nbr_valid;
+  vp_nbr_req_t                                     pd_nbr_req;
+  logic                                            grow_nbr_valid;
+  vp_nbr_req_t                                     grow_nbr_req;
+  logic                                            peel_nbr_valid;
+  vp_nbr_req_t                                     peel_nbr_req;
+  logic                                            pd_rsp_valid;
+  logic                                            grow_rsp_valid;
+  logic                                            peel_rsp_valid;
+  logic                                            wr_valid;
+  vp_wr_t                                          wr;
+  logic                                            grow_wr_valid;
+  vp_wr_t                                          grow_wr;
+  logic                                            peel_wr_valid;
+  vp_wr_t                                          peel_wr;
+  logic                                            aux_valid;
+  logic                                            aux_ready;
+  vp_aux_req_t                                     aux_req;
+  logic                                            aux_rsp_valid;
+  logic          [    AuxDataW-1:0]                aux_rsp;
+  logic                                            grow_aux_valid;
+  vp_aux_req_t                                     grow_aux_req;
+  logic                                            peel_aux_valid;
+  vp_aux_req_t                                     peel_aux_req;
+  logic                                            sweep_busy;
+  logic                                            engine_sweep;
+
+  // Frontier and search list banks
+  logic          [   ListBanks-1:0]                list_rd_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
+  logic          [   ListBanks-1:0][ListWordW-1:0] list_rd_data;
+  logic          [   ListBanks-1:0]                list_wr_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
+  logic          [   ListBanks-1:0][ListWordW-1:0] list_wr_data;
+  logic          [   ListBanks-1:0][ListWordW-1:0] list_wr_mask;
+  logic          [   ListBanks-1:0]                grow_list_rd_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] grow_list_rd_addr;
+  logic          [   ListBanks-1:0]                grow_list_wr_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] grow_list_wr_addr;
+  logic          [   ListBanks-1:0][ListWordW-1:0] grow_list_wr_data;
+  logic          [   ListBanks-1:0][ListWordW-1:0] grow_list_wr_mask;
+  logic          [   ListBanks-1:0]                peel_list_rd_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] peel_list_rd_addr;
+  logic          [   ListBanks-1:0]                peel_list_wr_en;
+  logic          [   ListBanks-1:0][ListAddrW-1:0] peel_list_wr_addr;
+  logic          [   ListBanks-1:0][ListWordW-1:0] peel_list_wr_data;
+  logic          [   ListBanks-1:0][ListWordW-1:0] peel_list_wr_mask;
 
   // Cluster table ports
-  logic                                          uf_clear;
-  logic                                          uf_alloc_valid;
-  logic                                          uf_alloc_ready;
-  uf_alloc_req_t                                 uf_alloc_req;
-  logic                                          uf_alloc_rsp_valid;
-  uf_alloc_rsp_t                                 uf_alloc_rsp;
-  logic          [             1:0]              uf_find_valid;
-  logic          [             1:0]              uf_find_ready;
-  uf_find_req_t  [             1:0]              uf_find_req;
-  logic          [             1:0]              uf_find_rsp_valid;
-  uf_find_rsp_t  [             1:0]              uf_find_rsp;
-  logic                                          uf_merge_valid;
-  logic                                          uf_merge_ready;
-  uf_merge_req_t                                 uf_merge_req;
-  logic                                          uf_merge_rsp_valid;
-  uf_merge_rsp_t                                 uf_merge_rsp;
-  logic                                          uf_update_valid;
-  logic                                          uf_update_ready;
-  uf_update_t                                    uf_update;
-  logic          [ClusterSizeW-1:0]              uf_active_count;
-  logic                                          uf_oversize;
-  logic                                          uf_peel_find_valid;
-  logic                                          uf_peel_find_ready;
-  uf_find_req_t                                  uf_peel_find_req;
-  logic                                          uf_peel_find_rsp_valid;
-  uf_find_rsp_t                                  uf_peel_find_rsp;
+  logic                                            uf_clear;
+  logic                                            uf_alloc_valid;
+  logic                                            uf_alloc_ready;
+  uf_alloc_req_t                                   uf_alloc_req;
+  logic                                            uf_alloc_rsp_valid;
+  uf_alloc_rsp_t                                   uf_alloc_rsp;
+  logic          [             1:0]                uf_find_valid;
+  logic          [             1:0]                uf_find_ready;
+  uf_find_req_t  [             1:0]                uf_find_req;
+  logic          [             1:0]                uf_find_rsp_valid;
+  uf_find_rsp_t  [             1:0]                uf_find_rsp;
+  logic                                            uf_merge_valid;
+  logic                                            uf_merge_ready;
+  uf_merge_req_t                                   uf_merge_req;
+  logic                                            uf_merge_rsp_valid;
+  uf_merge_rsp_t                                   uf_merge_rsp;
+  logic                                            uf_update_valid;
+  logic                                            uf_update_ready;
+  uf_update_t                                      uf_update;
+  logic          [ClusterSizeW-1:0]                uf_active_count;
+  logic                                            uf_oversize;
+  logic                                            uf_peel_find_valid;
+  logic                                            uf_peel_find_ready;
+  uf_find_req_t                                    uf_peel_find_req;
+  logic                                            uf_peel_find_rsp_valid;
+  uf_find_rsp_t                                    uf_peel_find_rsp;
 
   // Erasure queries
-  logic                                          grow_ers_q_valid;
-  ers_query_t                                    grow_ers_q;
-  logic                                          peel_ers_q_valid;
-  ers_query_t                                    peel_ers_q;
-  logic                                          ers_q_valid;
-  ers_query_t                                    ers_q;
-  ers_answer_t                                   ers_a;
+  logic                                            grow_ers_q_valid;
+  ers_query_t                                      grow_ers_q;
+  logic                                            peel_ers_q_valid;
+  ers_query_t                                      peel_ers_q;
+  logic                                            ers_q_valid;
+  ers_query_t                                      ers_q;
+  ers_answer_t                                     ers_a;
 
   // Engine back end
-  logic                                          grown_valid;
-  logic                                          grown_ready;
-  grown_t                                        grown;
-  logic                                          peel_active;
-  logic                                          peel_done;
-  logic                                          edge_valid;
-  logic                                          edge_ready;
-  edge_t                                         edge_item;
-  logic                                          carry_valid;
-  logic                                          carry_basis;
-  logic          [   FrameBits-1:0]              carry;
-  logic                                          retire_valid;
-  retire_t                                       retire;
-  logic                                          idle_store;
-  logic                                          idle_predecoder;
-  logic                                          idle_extractor;
-  logic                                          idle_growth;
-  logic                                          idle_peeler;
-  logic                                          idle_frame_acc;
+  logic                                            grown_valid;
+  logic                                            grown_ready;
+  grown_t                                          grown;
+  logic                                            peel_active;
+  logic                                            peel_done;
+  logic                                            edge_valid;
+  logic                                            edge_ready;
+  edge_t                                           edge_item;
+  logic                                            carry_valid;
+  carry_word_t                                     carry;
+  logic                                            retire_valid;
+  retire_t                                         retire;
+  engine_phase_e                                   growth_phase;
+  engine_phase_e                                   peel_phase;
+  logic                                            idle_store;
+  logic                                            idle_predecoder;
+  logic                                            idle_extractor;
+  logic                                            idle_growth;
+  logic                                            idle_peeler;
+  logic                                            idle_frame_acc;
 
   // Registers
   bsq_regs #(
@@ -221,8 +247,7 @@ module bsq_decoder
       .irq_o          (irq)
   );
 
-  assign ev_all = ev_ingress | ev_window_ctrl | ev_predecoder | ev_extractor | ev_growth |
-      ev_frame_acc;
+  assign ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
 
   // Ingress
   bsq_ingress #(
@@ -272,11 +297,10 @@ module bsq_decoder
       .start_desc_i    (window_desc),
       .load_abort_i    (load_abort),
       .load_done_o     (load_done),
-      .layer_valid_o   (layer_valid),
-      .layer_ready_i   (layer_ready),
-      .layer_o         (layer),
+      .out_valid_o     (store_word_valid),
+      .out_ready_i     (store_word_ready),
+      .out_o           (store_word),
       .carry_valid_i   (carry_valid),
-      .carry_basis_i   (carry_basis),
       .carry_i         (carry),
       .ers_q_valid_i   (ers_q_valid),
       .ers_q_i         (ers_q),
@@ -332,95 +356,123 @@ module bsq_decoder
       .grant_basis_o(grant_basis)
   );
 
+  // Defect extractor
+  bsq_defect_extractor #(
+      .Cfg(Cfg)
+  ) u_defect_extractor (
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .start_i     (start),
+      .start_desc_i(window_desc),
+      .load_abort_i(load_abort),
+      .word_valid_i(store_word_valid),
+      .word_ready_o(store_word_ready),
+      .word_i      (store_word),
+      .item_valid_o(item_valid),
+      .item_ready_i(item_ready),
+      .item_o      (item),
+      .idle_o      (idle_extractor),
+      .event_o     (ev_extractor)
+  );
+
   // Predecoder, left out at build time when not configured
   if (Cfg.predecode) begin : g_predecoder
     bsq_predecoder #(
         .Cfg(Cfg)
     ) u_predecoder (
-        .clk_i        (clk),
-        .rst_ni       (rst_sync_n),
-        .start_i      (start),
-        .start_desc_i (window_desc),
-        .load_abort_i (load_abort),
-        .layer_valid_i(layer_valid),
-        .layer_ready_o(layer_ready),
-        .layer_i      (layer),
-        .out_valid_o  (pd_valid),
-        .out_ready_i  (pd_ready),
-        .out_o        (pd_layer),
-        .idle_o       (idle_predecoder),
-        .event_o      (ev_predecoder)
+        .clk_i       (clk),
+        .rst_ni      (rst_sync_n),
+        .geom_valid_i(geom_valid),
+        .geom_i      (geom),
+        .flush_i     (load_abort),
+        .in_valid_i  (pd_in_valid),
+        .in_ready_o  (pd_in_ready),
+        .in_item_i   (pd_in),
+        .out_valid_o (pd_out_valid),
+        .out_ready_i (pd_out_ready),
+        .out_item_o  (pd_out),
+        .nbr_valid_o (pd_nbr_valid),
+        .nbr_req_o   (pd_nbr_req),
+        .nbr_valid_i (pd_rsp_valid),
+        .nbr_rsp_i   (nbr_rsp),
+        .idle_o      (idle_predecoder)
     );
   end else begin : g_no_predecoder
-    assign pd_valid = layer_valid;
-    assign layer_ready = pd_ready;
-    assign pd_layer = '{
-            t: layer.t,
-            last: layer.last,
-            events: layer.events,
-            erased: layer.erased,
-            pair: '0,
-            pair_first: '0
-        };
+    assign pd_in_ready     = 1'b0;
+    assign pd_out_valid    = 1'b0;
+    assign pd_out          = '0;
+    assign pd_nbr_valid    = 1'b0;
+    assign pd_nbr_req      = '0;
     assign idle_predecoder = 1'b1;
-    assign ev_predecoder = '0;
+    logic unused_pd;
+    assign unused_pd = ^{pd_in_valid, pd_in, pd_out_ready};
   end
 
-  // Defect extractor
-  bsq_defect_extractor #(
-      .Cfg(Cfg)
-  ) u_defect_extractor (
-      .clk_i        (clk),
-      .rst_ni       (rst_sync_n),
-      .start_i      (start),
-      .start_desc_i (window_desc),
-      .load_abort_i (load_abort),
-      .layer_valid_i(pd_valid),
-      .layer_ready_o(pd_ready),
-      .layer_i      (pd_layer),
-      .item_valid_o (item_valid),
-      .item_ready_i (item_ready),
-      .item_o       (item),
-      .idle_o       (idle_extractor),
-      .event_o      (ev_extractor)
-  );
+  // Plane port: one client at a time, merged by valid. The answer goes back
+  // only to the client that asked, VpNbrLatency cycles later.
+  logic [VpNbrLatency-1:0][2:0] nbr_owner_q;
 
-  // Vertex plane and frontier list
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) nbr_owner_q <= '0;
+    else
+      nbr_owner_q <= {
+        nbr_owner_q[VpNbrLatency-2:0], {peel_nbr_valid, grow_nbr_valid, pd_nbr_valid}
+      };
+  end
+
+  assign pd_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][0];
+  assign grow_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][1];
+  assign peel_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][2];
+
+  assign nbr_valid = pd_nbr_valid || grow_nbr_valid || peel_nbr_valid;
+  assign nbr_req = (pd_nbr_valid ? pd_nbr_req : '0) | (grow_nbr_valid ? grow_nbr_req : '0) |
+      (peel_nbr_valid ? peel_nbr_req : '0);
+  assign wr_valid = grow_wr_valid || peel_wr_valid;
+  assign wr = (grow_wr_valid ? grow_wr : '0) | (peel_wr_valid ? peel_wr : '0);
+  assign aux_valid = grow_aux_valid || peel_aux_valid;
+  assign aux_req = (grow_aux_valid ? grow_aux_req : '0) | (peel_aux_valid ? peel_aux_req : '0);
+
+  // List banks follow the peeler while it runs
+  always_comb begin
+    for (int bank = 0; bank < ListBanks; bank++) begin
+      list_rd_en[bank]   = peel_active ? peel_list_rd_en[bank] : grow_list_rd_en[bank];
+      list_rd_addr[bank] = peel_active ? peel_list_rd_addr[bank] : grow_list_rd_addr[bank];
+      list_wr_en[bank]   = peel_active ? peel_list_wr_en[bank] : grow_list_wr_en[bank];
+      list_wr_addr[bank] = peel_active ? peel_list_wr_addr[bank] : grow_list_wr_addr[bank];
+      list_wr_data[bank] = peel_active ? peel_list_wr_data[bank] : grow_list_wr_data[bank];
+      list_wr_mask[bank] = peel_active ? peel_list_wr_mask[bank] : grow_list_wr_mask[bank];
+    end
+  end
+
+  // Vertex plane with the list banks
   bsq_vertex_plane #(
       .Cfg(Cfg)
   ) u_vertex_plane (
-      .clk_i         (clk),
-      .rst_ni        (rst_sync_n),
-      .owner_i       (peel_active),
-      .a_rd_en_i     (vpa_rd_en),
-      .a_rd_addr_i   (vpa_rd_addr),
-      .a_rd_data_o   (vpa_rd_data),
-      .a_wr_en_i     (vpa_wr_en),
-      .a_wr_col_i    (vpa_wr_col),
-      .a_wr_addr_i   (vpa_wr_addr),
-      .a_wr_data_i   (vpa_wr_data),
-      .a_fr_rd_en_i  (fra_rd_en),
-      .a_fr_rd_addr_i(fra_rd_addr),
-      .a_fr_rd_data_o(fra_rd_data),
-      .a_fr_wr_en_i  (fra_wr_en),
-      .a_fr_wr_addr_i(fra_wr_addr),
-      .a_fr_wr_data_i(fra_wr_data),
-      .b_rd_en_i     (vpb_rd_en),
-      .b_rd_addr_i   (vpb_rd_addr),
-      .b_rd_data_o   (vpb_rd_data),
-      .b_wr_en_i     (vpb_wr_en),
-      .b_wr_col_i    (vpb_wr_col),
-      .b_wr_addr_i   (vpb_wr_addr),
-      .b_wr_data_i   (vpb_wr_data),
-      .b_fr_rd_en_i  (frb_rd_en),
-      .b_fr_rd_addr_i(frb_rd_addr),
-      .b_fr_rd_data_o(frb_rd_data),
-      .b_fr_wr_en_i  (frb_wr_en),
-      .b_fr_wr_addr_i(frb_wr_addr),
-      .b_fr_wr_data_i(frb_wr_data),
-      .sweep_start_i (peel_done || engine_sweep),
-      .sweep_busy_o  (sweep_busy),
-      .init_done_o   (init_done)
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .geom_valid_i   (geom_valid),
+      .geom_i         (geom),
+      .nbr_valid_i    (nbr_valid),
+      .nbr_req_i      (nbr_req),
+      .nbr_valid_o    (nbr_rsp_valid),
+      .nbr_rsp_o      (nbr_rsp),
+      .wr_valid_i     (wr_valid),
+      .wr_i           (wr),
+      .aux_valid_i    (aux_valid),
+      .aux_ready_o    (aux_ready),
+      .aux_req_i      (aux_req),
+      .aux_rsp_valid_o(aux_rsp_valid),
+      .aux_rsp_o      (aux_rsp),
+      .list_rd_en_i   (list_rd_en),
+      .list_rd_addr_i (list_rd_addr),
+      .list_rd_data_o (list_rd_data),
+      .list_wr_en_i   (list_wr_en),
+      .list_wr_addr_i (list_wr_addr),
+      .list_wr_data_i (list_wr_data),
+      .list_wr_mask_i (list_wr_mask),
+      .sweep_start_i  (peel_done || engine_sweep),
+      .sweep_busy_o   (sweep_busy),
+      .init_done_o    (init_done)
   );
 
   // Growth engine
@@ -435,21 +487,32 @@ module bsq_decoder
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),
-      .vp_rd_en_o          (vpa_rd_en),
-      .vp_rd_addr_o        (vpa_rd_addr),
-      .vp_rd_data_i        (vpa_rd_data),
-      .vp_wr_en_o          (vpa_wr_en),
-      .vp_wr_col_o         (vpa_wr_col),
-      .vp_wr_addr_o        (vpa_wr_addr),
-      .vp_wr_data_o        (vpa_wr_data),
+      .pd_in_valid_o       (pd_in_valid),
+      .pd_in_ready_i       (pd_in_ready),
+      .pd_in_o             (pd_in),
+      .pd_out_valid_i      (pd_out_valid),
+      .pd_out_ready_o      (pd_out_ready),
+      .pd_out_i            (pd_out),
+      .geom_valid_o        (geom_valid),
+      .geom_o              (geom),
+      .nbr_valid_o         (grow_nbr_valid),
+      .nbr_req_o           (grow_nbr_req),
+      .nbr_valid_i         (grow_rsp_valid),
+      .nbr_rsp_i           (nbr_rsp),
+      .wr_valid_o          (grow_wr_valid),
+      .wr_o                (grow_wr),
+      .aux_valid_o         (grow_aux_valid),
+      .aux_ready_i         (aux_ready),
+      .aux_req_o           (grow_aux_req),
       .sweep_start_o       (engine_sweep),
       .sweep_busy_i        (sweep_busy),
-      .fr_rd_en_o          (fra_rd_en),
-      .fr_rd_addr_o        (fra_rd_addr),
-      .fr_rd_data_i        (fra_rd_data),
-      .fr_wr_en_o          (fra_wr_en),
-      .fr_wr_addr_o        (fra_wr_addr),
-      .fr_wr_data_o        (fra_wr_data),
+      .list_rd_en_o        (grow_list_rd_en),
+      .list_rd_addr_o      (grow_list_rd_addr),
+      .list_rd_data_i      (list_rd_data),
+      .list_wr_en_o        (grow_list_wr_en),
+      .list_wr_addr_o      (grow_list_wr_addr),
+      .list_wr_data_o      (grow_list_wr_data),
+      .list_wr_mask_o      (grow_list_wr_mask),
       .uf_clear_o          (uf_clear),
       .uf_alloc_valid_o    (uf_alloc_valid),
       .uf_alloc_ready_i    (uf_alloc_ready),
@@ -477,6 +540,7 @@ module bsq_decoder
       .grown_valid_o       (grown_valid),
       .grown_ready_i       (grown_ready),
       .grown_o             (grown),
+      .phase_o             (growth_phase),
       .idle_o              (idle_growth),
       .event_o             (ev_growth)
   );
@@ -524,19 +588,24 @@ module bsq_decoder
       .grown_valid_i      (grown_valid),
       .grown_ready_o      (grown_ready),
       .grown_i            (grown),
-      .vp_rd_en_o         (vpb_rd_en),
-      .vp_rd_addr_o       (vpb_rd_addr),
-      .vp_rd_data_i       (vpb_rd_data),
-      .vp_wr_en_o         (vpb_wr_en),
-      .vp_wr_col_o        (vpb_wr_col),
-      .vp_wr_addr_o       (vpb_wr_addr),
-      .vp_wr_data_o       (vpb_wr_data),
-      .fr_rd_en_o         (frb_rd_en),
-      .fr_rd_addr_o       (frb_rd_addr),
-      .fr_rd_data_i       (frb_rd_data),
-      .fr_wr_en_o         (frb_wr_en),
-      .fr_wr_addr_o       (frb_wr_addr),
-      .fr_wr_data_o       (frb_wr_data),
+      .nbr_valid_o        (peel_nbr_valid),
+      .nbr_req_o          (peel_nbr_req),
+      .nbr_valid_i        (peel_rsp_valid),
+      .nbr_rsp_i          (nbr_rsp),
+      .wr_valid_o         (peel_wr_valid),
+      .wr_o               (peel_wr),
+      .aux_valid_o        (peel_aux_valid),
+      .aux_ready_i        (aux_ready),
+      .aux_req_o          (peel_aux_req),
+      .aux_rsp_valid_i    (aux_rsp_valid),
+      .aux_rsp_i          (aux_rsp),
+      .list_rd_en_o       (peel_list_rd_en),
+      .list_rd_addr_o     (peel_list_rd_addr),
+      .list_rd_data_i     (list_rd_data),
+      .list_wr_en_o       (peel_list_wr_en),
+      .list_wr_addr_o     (peel_list_wr_addr),
+      .list_wr_data_o     (peel_list_wr_data),
+      .list_wr_mask_o     (peel_list_wr_mask),
       .uf_find_valid_o    (uf_peel_find_valid),
       .uf_find_ready_i    (uf_peel_find_ready),
       .uf_find_o          (uf_peel_find_req),
@@ -551,12 +620,19 @@ module bsq_decoder
       .active_o           (peel_active),
       .abandoned_i        (engine_abandoned),
       .done_o             (peel_done),
-      .idle_o             (idle_peeler)
+      .idle_o             (idle_peeler),
+      .phase_o            (peel_phase)
   );
 
   // The growth engine and the peeler never query erasures at once
   assign ers_q_valid = peel_active ? peel_ers_q_valid : grow_ers_q_valid;
   assign ers_q       = peel_active ? peel_ers_q : grow_ers_q;
+
+  // Engine phase, read only by the testbench: one of the two is always idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  engine_phase_e engine_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign engine_phase = engine_phase_e'(growth_phase | peel_phase);
 
   // Frame accumulator and record source
   bsq_frame_acc #(
@@ -581,7 +657,6 @@ module bsq_decoder
       .m_tdata_o      (m_axis_tdata),
       .m_tlast_o      (m_axis_tlast),
       .carry_valid_o  (carry_valid),
-      .carry_basis_o  (carry_basis),
       .carry_o        (carry),
       .retire_valid_o (retire_valid),
       .retire_o       (retire),
@@ -617,6 +692,21 @@ module bsq_decoder
   assert property (p_peel_while_growing);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_sync_n) start |-> engine_idle);
+  a_one_port_client :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
+      {pd_nbr_valid, grow_nbr_valid, peel_nbr_valid}
+  ));
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
+      {grow_wr_valid, peel_wr_valid}
+  ));
+  a_one_aux_client :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
+      {grow_aux_valid, peel_aux_valid}
+  ));
+  a_one_phase :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      growth_phase == PhaseIdle || peel_phase == PhaseIdle);
 `endif
 
 endmodule

@@ -1,19 +1,20 @@
 rtl/bsq_pkg.sv
+rtl/bsq_growth_pkg.sv
 rtl/bsq_basis_sched.sv
 rtl/bsq_decoder.sv
 rtl/bsq_defect_extractor.sv
 rtl/bsq_erasure_ring.sv
 rtl/bsq_frame_acc.sv
-rtl/bsq_growth_pipe.sv
 rtl/bsq_growth_engine.sv
-rtl/bsq_growth_frontier.sv
-rtl/bsq_growth_neighbors.sv
+rtl/bsq_growth_fuse.sv
+rtl/bsq_growth_grow.sv
+rtl/bsq_growth_label.sv
+rtl/bsq_growth_list.sv
 rtl/bsq_ingress.sv
 rtl/bsq_ingress_buffer.sv
 rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv
-rtl/bsq_peeler_hold.sv
 rtl/bsq_peeler_lookup.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
@@ -26,5 +27,7 @@ rtl/bsq_reset_sync.sv
 rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
 rtl/bsq_vertex_plane.sv
+rtl/bsq_vertex_plane_locate.sv
+rtl/bsq_vertex_plane_read.sv
 rtl/bsq_window_ctrl.sv
 rtl/bsq_window_store.sv

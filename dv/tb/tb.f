@@ -1,3 +1,4 @@
++define+BSQ_ENGINE_PHASE
 +incdir+dv/tb
 dv/model/bsq_model_pkg.sv
 dv/tb/bsq_tb_pkg.sv
