@@ -405,7 +405,7 @@ module bsq_decoder
     assign pd_nbr_req      = '0;
     assign idle_predecoder = 1'b1;
     logic unused_pd;
-    assign unused_pd = ^{pd_in_valid, pd_in, pd_out_ready};
+    assign unused_pd = ^{pd_in_valid, pd_in, pd_out_ready, pd_rsp_valid};
   end
 
   // Plane port: one client at a time, merged by valid. The answer goes back
