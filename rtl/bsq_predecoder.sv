@@ -43,13 +43,12 @@ module bsq_predecoder
   // A judged item is always a defect with no erased slot, so its flag bits
   // are free while it waits and hold the partner slot
   typedef enum logic [2:0] {
-    StPlain   = 3'd0,
-    StAlone   = 3'd1,
-    StPaired  = 3'd2,
-    StIssue   = 3'd3,
-    StWait    = 3'd4,
-    StPartner = 3'd5,
-    StCheck   = 3'd6
+    StPlain  = 3'd0,
+    StAlone  = 3'd1,
+    StPaired = 3'd2,
+    StIssue  = 3'd3,
+    StWait   = 3'd4,
+    StCheck  = 3'd5
   } state_e;
 
   typedef struct packed {
@@ -148,58 +147,43 @@ module bsq_predecoder
       !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
   assign rsp_state = rsp_tag.partner && rsp_sole.one && rsp_clear ? StPaired : StAlone;
 
-  // Port requests: a partner read first, then a first read, oldest first,
-  // and the first read of an arriving item when the port is free
+  // Port requests: a partner read in the cycle the first answer asks for
+  // it, else a first read, oldest first, else the first read of an
+  // arriving item
   logic                 in_fire;
-  logic   [Entries-1:0] want_partner;
   logic   [Entries-1:0] want_first;
   logic                 issue;
   logic                 issue_input;
-  logic                 issue_partner;
   index_t               issue_index;
   index_t               slot_index;
   vtx_t                 issue_vtx;
 
   always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      want_partner[i] = state_q[i] == StPartner;
-      want_first[i]   = state_q[i] == StIssue;
-    end
-    issue         = 1'b0;
-    issue_input   = 1'b0;
-    issue_partner = 1'b0;
-    issue_index   = '0;
+    for (int i = 0; i < Entries; i++) want_first[i] = state_q[i] == StIssue;
+    issue       = 1'b0;
+    issue_input = 1'b0;
+    issue_index = '0;
     for (int age = Entries - 1; age >= 0; age--) begin
       slot_index = head_q + index_t'(age);
-      if (want_first[slot_index]) begin
+      if (want_first[slot_index] && !rsp_partner) begin
         issue       = 1'b1;
         issue_index = slot_index;
       end
     end
-    for (int age = Entries - 1; age >= 0; age--) begin
-      slot_index = head_q + index_t'(age);
-      if (want_partner[slot_index]) begin
-        issue         = 1'b1;
-        issue_partner = 1'b1;
-        issue_index   = slot_index;
-      end
-    end
     // A read that leaves with a flush carries the old epoch and is dropped
-    if (!issue && in_valid_i && in_ready_o && judged(in_item_i)) begin
+    if (!issue && !rsp_partner && in_valid_i && in_ready_o && judged(in_item_i)) begin
       issue       = 1'b1;
       issue_input = 1'b1;
       issue_index = tail_q;
     end
-    if (issue_input) issue_vtx = in_item_i.vtx;
-    else if (issue_partner) begin
-      issue_vtx =
-          neighbor(entry_q[issue_index].vtx, slot_e'(entry_q[issue_index].flags[2:0]), basis_q);
-    end else issue_vtx = entry_q[issue_index].vtx;
+    if (rsp_partner) issue_vtx = neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
+    else if (issue_input) issue_vtx = in_item_i.vtx;
+    else issue_vtx = entry_q[issue_index].vtx;
   end
 
-  assign nbr_valid_o   = issue;
+  assign nbr_valid_o = issue || rsp_partner;
   assign nbr_req_o.vtx = issue_vtx;
-  assign nbr_req_o.tag = VpTagW'({epoch_q, issue_partner, issue_index});
+  assign nbr_req_o.tag = VpTagW'({epoch_q, rsp_partner, rsp_partner ? rsp_tag.index : issue_index});
 
   // Queue
   entry_t head;
@@ -232,8 +216,8 @@ module bsq_predecoder
       count_q <= '0;
       state_q <= '{default: StPlain};
     end else begin
-      if (issue && !issue_input) state_q[issue_index] <= issue_partner ? StCheck : StWait;
-      if (rsp_ours) state_q[rsp_tag.index] <= rsp_partner ? StPartner : rsp_state;
+      if (issue && !issue_input) state_q[issue_index] <= StWait;
+      if (rsp_ours) state_q[rsp_tag.index] <= rsp_partner ? StCheck : rsp_state;
       if (in_fire) state_q[tail_q] <= !judged(in_item_i) ? StPlain : issue_input ? StWait : StIssue;
       if (in_fire) tail_q <= tail_q + 1'b1;
       if (out_fire) head_q <= head_q + 1'b1;

@@ -2,8 +2,8 @@
 // Six register-file banks by (layer mod 3, row-pair parity) hold one row pair
 // of one layer a word, and every write sets only its fields and lanes through
 // the bit mask. The neighborhood port reads the four words around a center in
-// one cycle and answers three cycles later with fields, corrected for the
-// writes presented meanwhile. The spare words of the odd banks hold the label
+// the cycle after the request and answers two cycles later with fields,
+// corrected for the writes presented meanwhile. The spare words of the odd banks hold the label
 // table and the pair list, and a sweep clears every word after reset and
 // after each window.
 module bsq_vertex_plane
@@ -106,7 +106,22 @@ module bsq_vertex_plane
     end
   end
 
-  // Neighborhood read
+  // Neighborhood read. The request is registered first and reads the banks
+  // the cycle after it is presented, so the read misses only the writes of
+  // the last three cycles. A geometry presented in that next cycle is
+  // stored only at its end, so the request is still placed with the old one.
+  logic     req_valid_q;
+  nbr_req_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) req_valid_q <= 1'b0;
+    else req_valid_q <= nbr_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (nbr_valid_i) req_q <= nbr_req_i;
+  end
+
   slot_kind_e [   5:0]              rd_kind;
   logic                             rd_half;
   logic       [XW-1:0]              rd_left_x;
@@ -116,7 +131,7 @@ module bsq_vertex_plane
   logic       [   3:0][VpAddrW-1:0] rd_word_addr;
 
   bsq_vertex_plane_locate u_read_locate (
-      .vtx_i        (nbr_req_i.vtx),
+      .vtx_i        (req_q.vtx),
       .basis_i      (basis_q),
       .distance_i   (distance_q),
       .last_col_i   (last_col_q),
@@ -140,7 +155,7 @@ module bsq_vertex_plane
     nbr_rd_addr = '0;
     for (int word = 0; word < 4; word++) begin
       for (int bank = 0; bank < VpBanks; bank++) begin
-        if (nbr_valid_i && rd_word_en[word] && rd_word_bank[word] == 3'(bank)) begin
+        if (req_valid_q && rd_word_en[word] && rd_word_bank[word] == 3'(bank)) begin
           nbr_rd_en[bank]   = 1'b1;
           nbr_rd_addr[bank] = nbr_rd_addr[bank] | rd_word_addr[word];
         end
@@ -150,19 +165,19 @@ module bsq_vertex_plane
 
   // Recent writes. A write is registered first and reaches its banks the
   // cycle after it is presented, because its value fans out to every lane of
-  // six banks. The read correction takes the three registered writes.
-  logic [2:0] recent_valid_q;
-  wr_t  [2:0] recent_q;
+  // six banks. The read correction takes the two registered writes.
+  logic [1:0] recent_valid_q;
+  wr_t  [1:0] recent_q;
   logic       wr_valid;
   wr_t        wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) recent_valid_q <= '0;
-    else recent_valid_q <= {recent_valid_q[1:0], wr_valid_i};
+    else recent_valid_q <= {recent_valid_q[0], wr_valid_i};
   end
 
   always_ff @(posedge clk_i) begin
-    recent_q <= {recent_q[1:0], wr_i};
+    recent_q <= {recent_q[0], wr_i};
   end
 
   assign wr_valid = recent_valid_q[0];
@@ -294,8 +309,10 @@ module bsq_vertex_plane
   logic       [AuxDataW-1:0] aux_wr_data;
   logic                      aux_in_free;
 
+  // An aux read takes the bank read port, which a neighborhood request of
+  // the cycle before holds
   assign aux_in_place = aux_place(aux_req_i);
-  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || !nbr_valid_i);
+  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || !req_valid_q);
   assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
   assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
 
@@ -494,8 +511,8 @@ module bsq_vertex_plane
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .basis_i      (basis_q),
-      .req_valid_i  (nbr_valid_i),
-      .req_i        (nbr_req_i),
+      .req_valid_i  (req_valid_q),
+      .req_i        (req_q),
       .req_kind_i   (rd_kind),
       .req_half_i   (rd_half),
       .req_left_x_i (rd_left_x),

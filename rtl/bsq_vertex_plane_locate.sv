@@ -47,15 +47,6 @@ module bsq_vertex_plane_locate
 
   localparam div3_table_t Div3 = div3_table();
 
-  // Even row-pair banks hold five row pairs a layer quotient, odd ones four
-  function automatic logic [VpAddrW-1:0] word_addr(logic [QuotW-1:0] quotient,
-                                                   logic [2:0] pair_half, logic odd);
-    logic [VpAddrW-1:0] base;
-    base = {quotient, 2'b00};
-    if (!odd) base = base + VpAddrW'(quotient);
-    return base + VpAddrW'(pair_half);
-  endfunction
-
   function automatic logic [1:0] residue_down(logic [1:0] residue);
     return (residue == 2'd0) ? 2'd2 : residue - 2'd1;
   endfunction
@@ -64,17 +55,19 @@ module bsq_vertex_plane_locate
     return (residue == 2'd2) ? 2'd0 : residue + 2'd1;
   endfunction
 
-  div3_t             layer;
-  logic              flip;
-  logic  [      3:0] pair;
-  logic  [      3:1] far_pair;
-  logic              parity;
-  logic              row_first;
-  logic              row_last;
-  logic              below;
-  logic              above;
-  logic  [QuotW-1:0] quot_below;
-  logic  [QuotW-1:0] quot_above;
+  div3_t               layer;
+  logic                flip;
+  logic  [        3:0] pair;
+  logic  [        3:1] far_pair;
+  logic                parity;
+  logic                row_first;
+  logic                row_last;
+  logic                below;
+  logic                above;
+  logic  [VpAddrW-1:0] base_odd;
+  logic  [VpAddrW-1:0] base_even;
+  logic  [VpAddrW-1:0] stride;
+  logic  [VpAddrW-1:0] center_addr;
 
   assign layer     = Div3[vtx_i.t];
   assign flip      = vtx_i.y[0] ^ basis_i;
@@ -97,30 +90,34 @@ module bsq_vertex_plane_locate
   end
 
   // Lanes
-  assign half_o    = vtx_i.y[0];
-  assign left_x_o  = flip ? vtx_i.x - 1'b1 : vtx_i.x;
-  assign right_x_o = flip ? vtx_i.x : vtx_i.x + 1'b1;
+  assign half_o      = vtx_i.y[0];
+  assign left_x_o    = flip ? vtx_i.x - 1'b1 : vtx_i.x;
+  assign right_x_o   = flip ? vtx_i.x : vtx_i.x + 1'b1;
 
-  // Words
-  assign quot_below = (layer.residue == 2'd0) ? layer.quotient - 1'b1 : layer.quotient;
-  assign quot_above = (layer.residue == 2'd2) ? layer.quotient + 1'b1 : layer.quotient;
+  // Words. Even row-pair banks hold five row pairs a layer quotient and odd
+  // ones four. The words below and above are the center's word, one layer
+  // quotient down or up when the residue wraps.
+  assign base_odd    = {layer.quotient, 2'b00};
+  assign base_even   = base_odd + VpAddrW'(layer.quotient);
+  assign stride      = parity ? VpAddrW'(4) : VpAddrW'(5);
+  assign center_addr = (parity ? base_odd : base_even) + VpAddrW'(pair[3:1]);
 
   always_comb begin
     word_en_o[0]   = 1'b1;
     word_bank_o[0] = {layer.residue, parity};
-    word_addr_o[0] = word_addr(layer.quotient, pair[3:1], parity);
+    word_addr_o[0] = center_addr;
 
     word_en_o[1]   = vtx_i.y[0] ? !row_last : !row_first;
     word_bank_o[1] = {layer.residue, !parity};
-    word_addr_o[1] = word_addr(layer.quotient, far_pair, !parity);
+    word_addr_o[1] = (parity ? base_even : base_odd) + VpAddrW'(far_pair);
 
     word_en_o[2]   = below;
     word_bank_o[2] = {residue_down(layer.residue), parity};
-    word_addr_o[2] = word_addr(quot_below, pair[3:1], parity);
+    word_addr_o[2] = (layer.residue == 2'd0) ? center_addr - stride : center_addr;
 
     word_en_o[3]   = above;
     word_bank_o[3] = {residue_up(layer.residue), parity};
-    word_addr_o[3] = word_addr(quot_above, pair[3:1], parity);
+    word_addr_o[3] = (layer.residue == 2'd2) ? center_addr + stride : center_addr;
   end
 
 endmodule

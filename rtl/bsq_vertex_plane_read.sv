@@ -1,10 +1,10 @@
 // Neighborhood read pipeline of the vertex plane.
-// The cycle after the bank read, every bank picks the center-row lane and the
-// two far-row lanes the request needs, and the seven fields are routed from
-// the banks that hold them into flops. The next stage applies every write
-// that had not reached the banks at the read (the registered ones and the
-// current one), matched by the offset between the write's vertex and the
-// request's, so the response is as if those writes had landed before the read.
+// In the cycle the bank data arrive, every bank picks the center-row lane and
+// the far-row lanes the request needs, the seven fields are routed from the
+// banks that hold them, and every write that had not reached the banks at the
+// read (the two registered ones and the current one) is applied before the
+// response flops. Writes are matched by the offset between the write's vertex
+// and the request's, so the response is as if they had landed before the read.
 module bsq_vertex_plane_read
   import bsq_pkg::*;
 #(
@@ -12,7 +12,7 @@ module bsq_vertex_plane_read
     parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
-    parameter int unsigned Ages = 4,
+    parameter int unsigned Ages = 3,
     localparam int unsigned VertW = vertex_bits(Cfg),
     localparam int unsigned WordW = PairVerts * VertW
 ) (
@@ -109,13 +109,14 @@ module bsq_vertex_plane_read
   // Request stage. Lane and bank choices are kept one-hot, so the picks
   // below are AND-OR trees right after the bank read.
   typedef logic [PairVerts-1:0] lanes_t;
-  typedef logic [VpBanks-1:0] banks_t;
+  typedef logic [2*PairVerts-1:0] pair_lanes_t;
+  typedef logic [2:0] residues_t;
 
   typedef logic [RowStride-1:0] row_t;
   typedef logic [2*3-1:0] halves_t;
 
-  function automatic banks_t bank_hot(logic [1:0] residue, logic parity);
-    return banks_t'(1) << {residue, parity};
+  function automatic residues_t residue_hot(logic [1:0] residue);
+    return residues_t'(1) << residue;
   endfunction
 
 
@@ -129,17 +130,17 @@ module bsq_vertex_plane_read
   assign req_residue_below = (req_residue == 2'd0) ? 2'd2 : req_residue - 2'd1;
   assign req_residue_above = (req_residue == 2'd2) ? 2'd0 : req_residue + 2'd1;
 
-  logic             s1_valid_q;
-  nbr_req_t         s1_req_q;
-  slot_kind_e [5:0] s1_kind_q;
-  lanes_t           s1_near_q;
-  row_t             s1_far_left_q;
-  row_t             s1_far_right_q;
-  banks_t           s1_center_bank_q;
-  halves_t          s1_far_half_q;
-  logic             s1_up_odd_q;
-  banks_t           s1_below_bank_q;
-  banks_t           s1_above_bank_q;
+  logic              s1_valid_q;
+  nbr_req_t          s1_req_q;
+  slot_kind_e  [5:0] s1_kind_q;
+  pair_lanes_t       s1_near_q;
+  row_t              s1_far_left_q;
+  row_t              s1_far_right_q;
+  residues_t         s1_center_q;
+  halves_t           s1_far_half_q;
+  logic              s1_up_odd_q;
+  residues_t         s1_below_q;
+  residues_t         s1_above_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
@@ -150,32 +151,33 @@ module bsq_vertex_plane_read
   // of the row pair, and in the other parity's word otherwise
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      s1_req_q         <= req_i;
-      s1_kind_q        <= req_kind_i;
-      s1_near_q        <= lanes_t'(1) << {req_half_i, req_i.vtx.x};
-      s1_far_left_q    <= row_t'(1) << req_left_x_i;
-      s1_far_right_q   <= row_t'(1) << req_right_x_i;
-      s1_center_bank_q <= bank_hot(req_residue, req_parity);
-      s1_far_half_q    <= halves_t'(1) << {req_residue, !req_half_i};
-      s1_up_odd_q      <= req_parity ^ !req_half_i;
-      s1_below_bank_q  <= bank_hot(req_residue_below, req_parity);
-      s1_above_bank_q  <= bank_hot(req_residue_above, req_parity);
+      s1_req_q       <= req_i;
+      s1_kind_q      <= req_kind_i;
+      s1_near_q      <= pair_lanes_t'(1) << {req_parity, req_half_i, req_i.vtx.x};
+      s1_far_left_q  <= row_t'(1) << req_left_x_i;
+      s1_far_right_q <= row_t'(1) << req_right_x_i;
+      s1_center_q    <= residue_hot(req_residue);
+      s1_far_half_q  <= halves_t'(1) << {req_residue, !req_half_i};
+      s1_up_odd_q    <= req_parity ^ !req_half_i;
+      s1_below_q     <= residue_hot(req_residue_below);
+      s1_above_q     <= residue_hot(req_residue_above);
     end
   end
 
-  // Lane picks. The center row is picked in every bank. The far row is
-  // needed from the two banks of the center's residue only, so for each
-  // parity its half row is picked first from the six half rows of that
-  // parity and then its two lanes.
+  // Lane picks. The center row is picked in the center's parity of every
+  // residue, by one select over the 32 lanes of the residue's two banks.
+  // The far row is needed from the two banks of the center's residue only,
+  // so for each parity its half row is picked first from the six half rows
+  // of that parity and then its two lanes.
   localparam int unsigned HalfW = RowStride * VertW;
 
   typedef logic [HalfW-1:0] half_row_t;
 
-  function automatic vert_t pick_lane(logic [WordW-1:0] word, lanes_t lanes);
+  function automatic vert_t pick_lane(logic [1:0][WordW-1:0] words, pair_lanes_t lanes);
     vert_t vert;
     vert = '0;
-    for (int lane = 0; lane < int'(PairVerts); lane++) begin
-      vert |= word[lane*VertW+:VertW] & {VertW{lanes[lane]}};
+    for (int lane = 0; lane < int'(2 * PairVerts); lane++) begin
+      vert |= words[lane/PairVerts][(lane%PairVerts)*VertW+:VertW] & {VertW{lanes[lane]}};
     end
     return vert;
   endfunction
@@ -201,21 +203,22 @@ module bsq_vertex_plane_read
     return row;
   endfunction
 
-  function automatic vert_t pick_bank(vert_t [VpBanks-1:0] verts, banks_t banks);
+  function automatic vert_t pick_residue(vert_t [2:0] verts, residues_t residues);
     vert_t vert;
     vert = '0;
-    for (int bank = 0; bank < int'(VpBanks); bank++) vert |= verts[bank] & {VertW{banks[bank]}};
+    for (int residue = 0; residue < 3; residue++)
+    vert |= verts[residue] & {VertW{residues[residue]}};
     return vert;
   endfunction
 
-  vert_t     [VpBanks-1:0] near_lane;
-  half_row_t [        1:0] far_row;
-  vert_t     [        1:0] far_left;
-  vert_t     [        1:0] far_right;
-  vert_t     [ Fields-1:0] picked;
+  vert_t     [       2:0] near_lane;
+  half_row_t [       1:0] far_row;
+  vert_t     [       1:0] far_left;
+  vert_t     [       1:0] far_right;
+  vert_t     [Fields-1:0] picked;
 
-  for (genvar bank = 0; bank < VpBanks; bank++) begin : g_pick
-    assign near_lane[bank] = pick_lane(bank_data_i[bank], s1_near_q);
+  for (genvar residue = 0; residue < 3; residue++) begin : g_pick
+    assign near_lane[residue] = pick_lane(bank_data_i[2*residue+:2], s1_near_q);
   end
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_far
@@ -224,32 +227,13 @@ module bsq_vertex_plane_read
     assign far_right[parity] = pick_row_lane(far_row[parity], s1_far_right_q);
   end
 
-  assign picked[Center] = pick_bank(near_lane, s1_center_bank_q);
+  assign picked[Center] = pick_residue(near_lane, s1_center_q);
   assign picked[0]      = far_left[s1_up_odd_q];
   assign picked[1]      = far_right[s1_up_odd_q];
   assign picked[2]      = far_left[!s1_up_odd_q];
   assign picked[3]      = far_right[!s1_up_odd_q];
-  assign picked[4]      = pick_bank(near_lane, s1_below_bank_q);
-  assign picked[5]      = pick_bank(near_lane, s1_above_bank_q);
-
-  // Field stage
-  logic                    s2_valid_q;
-  nbr_req_t                s2_req_q;
-  slot_kind_e [       5:0] s2_kind_q;
-  vert_t      [Fields-1:0] s2_field_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s2_valid_q <= 1'b0;
-    else s2_valid_q <= s1_valid_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_req_q   <= s1_req_q;
-      s2_kind_q  <= s1_kind_q;
-      s2_field_q <= picked;
-    end
-  end
+  assign picked[4]      = pick_residue(near_lane, s1_below_q);
+  assign picked[5]      = pick_residue(near_lane, s1_above_q);
 
   // Correction. For every field group the newest write that hits it wins,
   // and one and-or picks its value.
@@ -258,7 +242,7 @@ module bsq_vertex_plane_read
 
   always_comb begin
     for (int age = 0; age < Ages; age++) begin
-      hits[age] = wr_valid_i[age] ? write_hits(s2_req_q.vtx, wr_i[age], basis_i) : '0;
+      hits[age] = wr_valid_i[age] ? write_hits(s1_req_q.vtx, wr_i[age], basis_i) : '0;
     end
     for (int field = 0; field < Fields; field++) begin
       logic  [Ages-1:0] newer_label;
@@ -301,33 +285,33 @@ module bsq_vertex_plane_read
         newer_defect == '0,
         newer_erased == '0
       };
-      corrected[field] = (s2_field_q[field] & keep) | value;
+      corrected[field] = (picked[field] & keep) | value;
     end
   end
 
   // Response stage
-  logic     s3_valid_q;
-  nbr_rsp_t s3_rsp_q;
+  logic     s2_valid_q;
+  nbr_rsp_t s2_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s3_valid_q <= 1'b0;
-    else s3_valid_q <= s2_valid_q;
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_rsp_q.vtx    <= s2_req_q.vtx;
-      s3_rsp_q.tag    <= s2_req_q.tag;
-      s3_rsp_q.center <= to_field(corrected[Center]);
+    if (s1_valid_q) begin
+      s2_rsp_q.vtx    <= s1_req_q.vtx;
+      s2_rsp_q.tag    <= s1_req_q.tag;
+      s2_rsp_q.center <= to_field(corrected[Center]);
       for (int slot = 0; slot < 6; slot++) begin
-        s3_rsp_q.slot[slot].kind  <= s2_kind_q[slot];
-        s3_rsp_q.slot[slot].left  <= s2_kind_q[slot] == SlotBoundary && (slot == 0 || slot == 2);
-        s3_rsp_q.slot[slot].field <= to_field(corrected[slot]);
+        s2_rsp_q.slot[slot].kind  <= s1_kind_q[slot];
+        s2_rsp_q.slot[slot].left  <= s1_kind_q[slot] == SlotBoundary && (slot == 0 || slot == 2);
+        s2_rsp_q.slot[slot].field <= to_field(corrected[slot]);
       end
     end
   end
 
-  assign rsp_valid_o = s3_valid_q;
-  assign rsp_o       = s3_rsp_q;
+  assign rsp_valid_o = s2_valid_q;
+  assign rsp_o       = s2_rsp_q;
 
 endmodule

@@ -1,5 +1,5 @@
 rtl/bsq_pkg.sv
-dv/unit/plane/bsq_ram_1r1w_bitmask.sv
+rtl/bsq_ram_1r1w.sv
 rtl/bsq_vertex_plane_locate.sv
 rtl/bsq_vertex_plane_read.sv
 rtl/bsq_vertex_plane.sv
