@@ -494,23 +494,25 @@ erased bits, which the growth engine's label writes during the same load
 leave alone, so the answers do not depend on the timing of those writes.
 
 Items wait in a queue of four entries. Each entry holds the item and a
-state (waiting for its first read, first read out, waiting for the partner
-read, partner read out, answered). A judged item is always a defect with no
-erased slot, so its flag bits are free while it waits and hold the
-partner's slot. Every cycle the port takes one read: a waiting partner read
-before a waiting first read, the oldest first, and when neither waits, the
-first read of the item taken in that cycle. The tag of a read is
-{epoch, partner read, entry}, and an answer is matched to its entry by the
-tag. The oldest entry leaves as soon as it is answered, in the very cycle
-its last read returns. ``flush_i`` empties the queue and flips the epoch,
-so that reads still in the port are dropped when they return.
+state (waiting for its first read, first read out, partner read out,
+answered). A judged item is always a defect with no erased slot, so its
+flag bits are free while it waits and hold the partner's slot. Every cycle
+the port takes one read. A first answer that asks for a partner read sends
+that read in the cycle it arrives, with the partner's vertex worked out from
+the vertex and slot in the answer. Otherwise the oldest entry waiting for
+its first read goes, and when none waits, the first read of the item taken
+in that cycle. The tag of a read is {epoch, partner read, entry}, and an
+answer is matched to its entry by the tag. The oldest entry leaves as soon
+as it is answered, in the very cycle its last read returns. ``flush_i``
+empties the queue and flips the epoch, so that reads still in the port are
+dropped when they return.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
 (3, 4, 2) leaves in the cycle the item is taken, returns three cycles later
 and shows one defect neighbor, in slot 5. The partner read of (4, 4, 2)
-follows in the next cycle and shows one defect neighbor, in slot 4. So
-(3, 4, 2) is answered ``PairFirst`` with partner slot 5, seven cycles after
+leaves in that same cycle and shows one defect neighbor, in slot 4. So
+(3, 4, 2) is answered ``PairFirst`` with partner slot 5, six cycles after
 it was taken. Its partner is judged on its own with two reads of its own
 and answered ``PairSecond`` with slot 4.
 
@@ -545,17 +547,23 @@ and answered ``PairSecond`` with slot 4.
 
 ``in_ready_o`` is the queue's room flag. ``nbr_valid_o`` and ``nbr_req_o``
 depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
-engine must drive the items from flops. ``out_valid_o`` and ``out_item_o``
-depend on ``nbr_rsp_i`` in the cycle an answer arrives.
+engine must drive the items from flops. They also depend on ``nbr_rsp_i``
+when a partner read leaves, and ``out_valid_o`` and ``out_item_o`` depend
+on ``nbr_rsp_i`` in the cycle an answer arrives. The plane registers a
+request before it uses it, so the path from answer to request ends there.
 
 The queue bounds the rate. A candidate stays about four cycles and a pair
-vertex about eight, so with four entries the unit passes about one item a
+vertex about seven, so with four entries the unit passes about one item a
 cycle when no candidate has a partner to read and about 0.5 when every one
 does, which is also the port's limit for two reads an item. The unit test
 loads 20 windows at d = 17 ahead of the predecoder and measures 5,976 items
-in 7,846 cycles with 3,588 port reads (``make test``, ``unit_predecoder``),
-or 0.76 items a cycle. A deeper queue needs a wider tag, because the port's
-tag has four bits, and more flops than the budget has.
+in 7,524 cycles with 3,588 port reads (``make test``, ``unit_predecoder``),
+or 0.79 items a cycle. Sending the partner read a
+cycle later, from the entry's state, gave 7,846 cycles (0.76 items a cycle)
+with the same reads. A deeper queue needs a wider tag, because the port's
+tag has four bits, and more flops than the budget has. The later vertex of
+a pair still reads its own neighborhood and its partner's, because the
+earlier vertex's answer is not kept.
 
 .. list-table::
    :header-rows: 1
@@ -569,18 +577,24 @@ tag has four bits, and more flops than the budget has.
      - 6,289
      - 907
      - 331.6
-   * - this predecoder
+   * - partner read from the entry's state, before
      - 1,071
      - 109
      - 125.5
+   * - this predecoder
+     - 987
+     - 109
+     - 229.1
    * - budget
      - 1,200
      - 120
      - 0
 
 The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each. The worst path runs from ``in_valid_i`` to
-``nbr_req_o``.
+at 30 % of the period each, on a copy of the tree whose file list holds
+only the package, the RAM wrappers, the plane and the predecoder, because
+the full file list did not elaborate. The worst path runs from ``nbr_rsp_i``
+to ``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -644,18 +658,26 @@ c + 3. The port takes a read every cycle and never stalls.
    * - Cycle
      - Work
    * - c
-     - banks and addresses of the four words from the request, bank reads;
-       slot kinds and one-hot lane and bank selects into flops
+     - request into flops
    * - c + 1
-     - the center row's lane in every bank, and for each parity the far
-       row's half row in the center's residue and its two lanes, are picked
-       by and-or, then the seven fields (center and six slots) go into
+     - banks and addresses of the four words from the registered request,
+       bank reads, slot kinds and one-hot lane and residue selects into
        flops
    * - c + 2
-     - correction with the writes that had not reached the banks at the
-       read, answer into flops
+     - lane picks by and-or, correction of the seven fields (center and six
+       slots) with the writes that had not reached the banks at the read,
+       answer into flops
    * - c + 3
      - answer on ``nbr_rsp_o``
+
+The center row's lane is picked once for each residue, by one select over
+the 32 lanes of the residue's two banks (parity, half, column), and the
+center, below and above fields then take the lane of their residue. The far
+rows lie in the other half of their words, so for each parity the half row
+of the center's residue is picked first and then its two lanes. The bank
+data thus pass one stage of and-or logic before the answer flops. A
+geometry presented in cycle c + 1 is stored only at the end of that cycle,
+so the request is still placed with the old one.
 
 Slot kinds follow the specification's geometry: a space slot is Absent past
 row 0 or row d, Boundary at a row end (``left`` set for slots 0 and 2), and
@@ -676,25 +698,24 @@ fans out to every lane of six banks, and from the input port that path
 missed timing by 222 ps.
 
 An answer given in cycle c reflects every write presented up to cycle c - 1.
-The bank read of a request presented in cycle c sees the writes presented up
-to c - 2. The pipeline keeps the last three writes (37 bits each) and takes
-the one presented in the current cycle as well, and in cycle c + 2 it
-corrects the seven fields with the writes of cycles c - 1 to c + 2. A write
+The bank read of a request presented in cycle c takes place in cycle c + 1
+and sees the writes presented up to c - 1. The pipeline keeps the last two
+writes (37 bits each) and takes the one presented in the current cycle as
+well, and in cycle c + 2 it corrects the seven fields with the writes of
+cycles c to c + 2. A write
 hits a field when the distance between the two vertices, in layers, rows
 and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
 the field's offset and the write target's offset, because both vertices
 lie in the window. For every field group (label, g, defect, erased) the
-newest write that hits it wins. The write of cycle c - 1 reaches its bank
-in the cycle of the read. A 1R1W register file then returns the stored
+newest write that hits it wins. The write of cycle c reaches its bank in
+cycle c + 1, the cycle of the read. A 1R1W register file then returns the stored
 value in every bit the write mask leaves alone and undefined data in the
 bits it sets, and the correction replaces exactly those bits. A client
 still forwards its own results that it has not yet presented as writes.
 
-The plane depends on that behavior of the register file. The flop model in
-``bsq_ram_1r1w`` marks the whole word X on such a read, which is more
-pessimistic, so the plane's unit tests use a model that marks only the
-written bits (``dv/unit/plane/bsq_ram_1r1w_bitmask.sv``). With the whole-word
-model the plane test fails, with 5,691 errors at its fixed seed.
+The plane depends on that behavior of the register file, and the flop model
+in ``bsq_ram_1r1w`` keeps it: such a read returns X in the written bits only.
+The plane and predecoder unit tests run on that model.
 
 Label table and pair list
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -712,8 +733,9 @@ aux write uses the same lane and field masks as a plane write.
 ``aux_ready_o`` is low during a sweep and while a write waits. A write is
 taken into a one-entry buffer and reaches its bank in the cycle it is taken
 when the plane does not write that bank, or later. A sweep drops a waiting
-write, since it clears the table the write belongs to. A read is taken only in a
-cycle with no neighborhood read and no waiting write, and its entry leaves
+write, since it clears the table the write belongs to. A read is taken only
+when no write waits and no neighborhood request was presented in the cycle
+before, because that request holds the bank read port, and its entry leaves
 on ``aux_rsp_o`` two cycles later. The growth engine writes the table during
 load, and the peeler reads it during peel, between its neighborhood reads.
 
@@ -747,7 +769,7 @@ No read or write may be presented during a sweep.
      - neighborhood read (``vp_nbr_req_t``), one a cycle
    * - ``nbr_valid_o``, ``nbr_rsp_o``
      - out
-     - answer (``vp_nbr_rsp_t``), three cycles after the read
+     - answer (``vp_nbr_rsp_t``), three cycles after the request
    * - ``wr_valid_i``, ``wr_i``
      - in
      - field write (``vp_wr_t``), one a cycle
@@ -768,9 +790,8 @@ No read or write may be presented during a sweep.
      - in, out
      - clear sweep
 
-``aux_ready_o`` depends on ``nbr_valid_i`` and ``aux_req_i`` in the same
-cycle, so a client must not make its neighborhood read wait for an aux
-handshake.
+``aux_ready_o`` depends on ``aux_req_i`` in the same cycle and on the
+neighborhood request of the cycle before.
 
 Area and timing
 ^^^^^^^^^^^^^^^
@@ -787,28 +808,49 @@ Area and timing
      - 6,404
      - 8
      - 823.2
-   * - this plane
+   * - field writes and one neighborhood port, before
      - 8,333
      - 516
      - 152.6
+   * - bank read a cycle after the request, two registered writes
+     - 7,685
+     - 382
+     - 160.0
+   * - word addresses from the center's word
+     - 7,296
+     - 382
+     - 160.0
+   * - this plane (center row picked per residue)
+     - 7,159
+     - 389
+     - 134.3
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget. The read pipeline takes 4,811 cells, of
-which the lane picks of the six 192-bit bank words are the largest part
-(about 1,000 AO22 and 540 AO221 cells), 317 flops, and the correction with
-four writes. The write and aux masks, the bank ports and the write record
-take 2,590, and the two blocks that place a vertex in the banks 469 and
-463. The center row is picked in all six banks, because any bank can hold
-the center or a layer neighbor, but the far row is picked once for each
-parity from the half rows of the center's residue. That took the far-row
-picks from 2,304 and-or terms to 1,152 and saved about 800 cells. A copy of
-the plane whose correction takes the current write alone gives 6,981 cells,
-so the three registered writes cost about 1,350. The
-slow-corner figures were taken before placement on the unit alone, with its
-ports at 30 % of the period each.
+The plane misses its cell budget by 1,659 cells. Of the 7,159, the read
+pipeline takes 3,864 (212 flops), the write and aux masks, the bank ports
+and the write record 2,649 (177 flops), and the two blocks that place a
+vertex in the banks 322 and 324. In the read pipeline the lane picks take
+about 2,800 and-or terms (1,152 for the center row, 1,536 for the far rows
+and about 100 for the role selects), and the correction with three writes
+takes most of the remainder. Reading the banks a cycle after the request
+removed the field flops and one of the three registered writes, and
+working out the word addresses below and above from the center's word (one
+stride of four or five words when the residue wraps) took about 100 cells
+from each placing block.
+
+Three other changes were measured and left out, because they cost cells in
+this flow: picking the center's column in both halves of every bank with a
+separate pick for the other far column (4,425 cells in the read pipeline
+against 4,130), building each bank's write lanes from three enabled lane
+sets instead of the four words (2,755 to 2,816 in the top), and six-bit
+differences in the correction (7,296 to 7,401 in all). The figures were
+taken before placement on the unit alone, with its ports at 30 % of the
+period each, on a copy of the tree whose file list holds only the package,
+the RAM wrappers, the plane and the predecoder, because the full file list
+did not elaborate.
 
 Cluster table
 ~~~~~~~~~~~~~
