@@ -697,21 +697,22 @@ it is presented and reaches its banks in the next cycle, because its value
 fans out to every lane of six banks, and from the input port that path
 missed timing by 222 ps.
 
-An answer given in cycle c reflects every write presented up to cycle c - 1.
-The bank read of a request presented in cycle c takes place in cycle c + 1
-and sees the writes presented up to c - 1. The pipeline keeps the last two
-writes (37 bits each) and takes the one presented in the current cycle as
-well, and in cycle c + 2 it corrects the seven fields with the writes of
-cycles c to c + 2. A write
+An answer reflects every write presented up to the cycle before it, so the
+answer to a request presented in cycle c reflects the writes up to c + 2.
+The bank read takes place in cycle c + 1 and sees the writes presented up
+to c - 1. The pipeline keeps the last two writes (37 bits each) and takes
+the one presented in the current cycle as well, and in cycle c + 2 it
+corrects the seven fields with the writes of cycles c to c + 2. A write
 hits a field when the distance between the two vertices, in layers, rows
 and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
 the field's offset and the write target's offset, because both vertices
 lie in the window. For every field group (label, g, defect, erased) the
 newest write that hits it wins. The write of cycle c reaches its bank in
-cycle c + 1, the cycle of the read. A 1R1W register file then returns the stored
-value in every bit the write mask leaves alone and undefined data in the
-bits it sets, and the correction replaces exactly those bits. A client
-still forwards its own results that it has not yet presented as writes.
+cycle c + 1, the cycle of the read. A 1R1W register file then returns the
+stored value in every bit the write mask leaves alone and undefined data
+in the bits it sets, and the correction replaces exactly those bits. A
+client still forwards its own results that it has not yet presented as
+writes.
 
 The plane depends on that behavior of the register file, and the flop model
 in ``bsq_ram_1r1w`` keeps it: such a read returns X in the written bits only.
