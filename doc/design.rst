@@ -1080,10 +1080,13 @@ cycles a step.
 
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
-model's record edges: chain clusters of two to six defects in time and in
-space, a pair reached by two clusters, the erased middle edge, and 32 random
-windows. It also checks every neighborhood response against the writes
-presented before it.
+model's record edges. It uses the plane's register-file model, which returns
+undefined data only in the bits written in the cycle of a read, because the
+plane relies on that behavior. It runs chain clusters of two to six defects
+in time and in space, a pair reached by two clusters, the erased middle edge,
+and 32 random windows. It also checks every neighborhood response against the writes
+presented before it, and sends each response only to the client that asked
+for it, as the top must.
 
 Results
 ^^^^^^^
@@ -1108,11 +1111,12 @@ Test                            Result
                                 loses with reason 2 at label 249 and the engine with
                                 reason 3, because its candidates fill the fusion list
                                 first
-``unit_engine``                 the first windows match the model's edges, then the
-                                plane answers with labels that were never written
-                                (for example slot 4 of (t 2, y 3, x 1) in the window
-                                "time chain 3"), and a later window stops in a fusion
-                                phase on a union with the untouched code
+``unit_engine``                 the 13 directed windows and the first 22 random ones
+                                (d = 3 to 13) match the model's edges, then the
+                                peeler's search-list assertion stops the run on a
+                                window with a cluster past ``bfs_depth``, which the
+                                model loses and the engine hands on, for the same
+                                reason as "six absorbs"
 ==============================  =========================================================
 
 In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
