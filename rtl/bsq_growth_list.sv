@@ -1,10 +1,8 @@
-// Packed list of the growth engine on one or two 64-bit 1R1W banks. Entries
-// are packed several a word and written by lane mask. A push group of up to
-// MaxPush entries goes out in one cycle as the tail word and the word after
-// it (one per bank), and what does not fit waits in a short buffer. The
-// reader streams entries one a cycle from head to limit and can be rewound
-// to the oldest entry not yet taken for good. In live mode the limit is the
-// tail, so entries are read as they are written (the load's candidates).
+// Packed list of the growth engine on one or two 64-bit 1R1W banks, several
+// entries a word written by lane mask. A push group goes out in one cycle as
+// the tail word and the word after it, and what does not fit waits in a short
+// buffer. The reader streams one entry a cycle up to a limit (the tail in
+// live mode) and can be rewound to the oldest entry not yet evaluated.
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
