@@ -638,7 +638,7 @@ module bsq_uf_table
       oversize_q <= 1'b0;
     end else begin
       active_q <= active_next;
-      if (attr_wr.en && attr_wr.value.size > ClusterSizeW'(Cfg.frontier_depth)) oversize_q <= 1'b1;
+      if (attr_wr.en && attr_wr.value.size > ClusterSizeW'(Cfg.bfs_depth)) oversize_q <= 1'b1;
     end
   end
 
