@@ -7,7 +7,10 @@ through it (operations that meet on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second review of the
 plan added rows S1 to S6, and the review of the engine revision (two-phase
 growth, register-file cluster table, scan-started peel, erasure ring, early
-load) added rows D1 to D5. Every row below gives the failing case, its
+load) added rows D1 to D5. The area revision (field writes by mask, one
+neighborhood port on the plane, the predecoder on the plane, unlabeled pairs,
+label-order peel starts, no layer frames between units) added rows A1 to
+A11. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -230,3 +233,99 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - The scan runs ahead and queues the next start, and a cluster's search
        overlaps the previous cluster's reverse pass.
      - ``unit_peel`` prints each window's peel cycles beside the model's cluster and search counts. The worst peel still misses its budget (known issue).
+   * - A1
+     - Adjacent entries u and v follow each other in the grow phase. v is
+       evaluated before u's writes leave, so both absorb a shared untouched
+       vertex and the u-v edge completes a step late.
+     - serious
+     - The plane corrects returned fields with the writes issued between a
+       read and its delivery, and the growth engine forwards results that
+       are evaluated but not yet written into its evaluate stage, so every
+       entry is evaluated as if one at a time.
+     - ``unit_plane`` (writes in each cycle between a read and its answer),
+       ``unit_growth`` and ``unit_engine`` (runs of adjacent entries, a
+       shared untouched neighbor, seeds at distance one, against the model).
+   * - A2
+     - Two odd clusters reach both vertices of one unclaimed pair in one
+       grow phase. The claim overwrote the pair code while the pair's
+       vertices had g = 0, so the pair edge never completed.
+     - serious
+     - An unclaimed pair is loaded with the g that growth gives an isolated
+       pair when it joins (half its edge weight, rounded up), so its edge is
+       complete from load. A claim changes labels only.
+     - ``pair_claims`` (claims in the same step and in different steps,
+       confirmed with the model, the first invariant on every record),
+       ``unit_growth``, ``unit_engine``.
+   * - A3
+     - A chain cluster (two measurement errors on one stabilizer). The
+       sibling-run parity was written when the next entry was read, but that
+       entry was the parent itself, so the chain was peeled wrongly.
+     - serious
+     - The reverse pass forwards the run's parity by list index to a parent
+       that is already read or in flight.
+     - ``unit_peel`` and ``unit_engine`` (chains of two to six, time-like
+       and space-like, against the model).
+   * - A4
+     - The predecoder judged layer t while load was still writing layer
+       t+2, so a non-isolated pair was made and an early-loaded window could
+       differ from a cold one.
+     - serious
+     - Label assignment, and the predecoder with it, trails the load and
+       takes layer t only once layer t+2 has ended, or at the window's end.
+     - ``early_cold`` (the same sessions early-loaded and cold give
+       identical records, both checked against the model).
+   * - A5
+     - d = 7, a weight-3 error with its middle edge erased. Only seeds were
+       pushed, so the erased vertex never grew and the cluster reached the
+       wrong boundary.
+     - serious
+     - Every labeled vertex, erased ones included, is pushed onto the
+       frontier list at load.
+     - ``erased_middle`` (d = 5 and 7, space and mixed chains),
+       ``unit_growth``.
+   * - A6
+     - At g = 2 each entry pushes up to six neighbors into a list written
+       once a cycle, and the list ran short at d = 17 and p = 1%.
+     - serious
+     - Several entries a word written by mask, at most two list writes per
+       entry. The capacity comes from the model's peak.
+     - ``unit_growth`` (six absorbs per entry, a full frontier list),
+       ``unit_model_capacity``. The list still runs short with erasures at
+       the stated rate (``unit_model_capacity_erasure``, a known failure).
+   * - A7
+     - d = 17 with 4% of data qubits erased needs more than 248 labels.
+     - serious
+     - An erased vertex joins the cluster of its erased up-neighbor at load,
+       the specification states the erasure rate the labels cover (0.5% of
+       the data qubits a round at d = 17 and p = 1%), and an overflow is a
+       window-lost record with its fault.
+     - ``erasure_rate_d17``, ``erasure_overflow``, ``cluster_full``,
+       ``unit_model_capacity_erasure``.
+   * - A8
+     - A regular window ready one round before the last syndrome round, then
+       both finals, so the session-basis final left late.
+     - serious
+     - The non-session final runs first, and the session-basis final is
+       loaded early while the engine waits for the readout. A window that
+       becomes ready two rounds before the end is not folded, because the
+       last-round bit arrives a round later (known issue).
+     - ``session_end_d17`` (every residue of the session length), the
+       session-end cases of ``unit_window_ctrl``.
+   * - A9
+     - The label table, pair list and fusion list did not fit the SRAM left.
+     - serious
+     - The label table and pair list use the spare words of the plane's odd
+       banks.
+     - ``make synth`` SRAM total, ``unit_plane`` (label table and pair list).
+   * - A10
+     - A record length in the header would hold every edge until the peel
+       ends.
+     - minor
+     - The length and edge count are in the status word, and edges stream.
+     - every record check of the scoreboard.
+   * - A11
+     - A session-basis window lost to the cluster table or the ring guard
+       left the final record's corrected observable wrong.
+     - minor
+     - The observable-valid bit of the final record is cleared.
+     - ``lost_observable``.
