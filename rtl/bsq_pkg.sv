@@ -373,7 +373,7 @@ package bsq_pkg;
   localparam int unsigned ListWordW = 64;
 
   function automatic int unsigned list_bank_depth(cfg_t cfg);
-    return cfg.predecode ? 64 : 128;
+    return cfg.predecode ? 64 : 256;
   endfunction
 
   // Engine phase, for the testbench's per-window cycle counts
