@@ -52,6 +52,9 @@ module bsq_window_ctrl
   localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
   localparam logic [RoundW-1:0] ErsRounds = RoundW'(ErsDepth);
   localparam int unsigned TaintAgeW = WinLenW;
+  // The record header carries 15 bits of the window index, so the cursor
+  // keeps no more and marks the first window of its basis with a flag.
+  localparam int unsigned IndexW = WinIdxW - 1;
 
   typedef enum logic [1:0] {
     EntryGood      = 2'd0,
@@ -59,13 +62,41 @@ module bsq_window_ctrl
     EntryRingGuard = 2'd2
   } entry_lost_e;
 
-  // A queued window keeps only its ready time, lost state and final flag.
-  // Its place in the session comes from the cursor of its basis.
+  // A queued window keeps only its ready time and lost state. Its place in
+  // the session comes from the cursor of its basis, and only the newest entry
+  // of a basis can be a final window.
   typedef struct packed {
     entry_lost_e      lost;
-    logic             final_win;
     logic [TimeW-1:0] ready_time;
   } entry_t;
+
+  // Next window of a basis
+  typedef struct packed {
+    logic                first;
+    logic [RoundW-1:0]   layer;
+    logic [IndexW-1:0]   index;
+    logic [SlotW-1:0]    slot;
+    logic [ErsSlotW-1:0] ers_slot;
+  } cursor_t;
+
+  // Descriptor fields held while a window is out. The others follow from
+  // these, from the session values that travel with the window.
+  typedef struct packed {
+    logic                basis;
+    logic [IndexW-1:0]   index;
+    logic [RoundW-1:0]   first_round;
+    logic [RoundW-1:0]   first_layer;
+    logic [SlotW-1:0]    first_slot;
+    logic [ErsSlotW-1:0] first_ers_slot;
+    logic [WinLenW-1:0]  num_layers;
+    logic                open_bottom;
+    logic                final_win;
+    logic                obs_invalid;
+    logic                raw_observable;
+    entry_lost_e         lost;
+    logic [TimeW-1:0]    ready_time;
+    sess_cfg_t           cfg;
+  } held_t;
 
   function automatic lost_e entry_reason(entry_lost_e code);
     unique case (code)
@@ -192,8 +223,11 @@ module bsq_window_ctrl
 
   logic [TaintAgeW-1:0] taint_age_q;
   logic                 taint_before;
+  logic                 taint_buffer;
 
   assign taint_before = taint_age_q != TaintNone && !sess_start;
+  // A bad round among the B - 1 rounds before this one
+  assign taint_buffer = taint_before && taint_age_q + 1'b1 < round_i.cfg.buffer_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,6 +243,7 @@ module bsq_window_ctrl
   // completes the next regular window, and it steps to -1 when the session
   // basis folds that window into its final.
   logic        [           1:0] made_q;
+  logic        [           1:0] taint_q;
   logic        [   WinLenW-1:0] final_layers_q[2];
   logic        [CountdownW-1:0] countdown_q   [2];
   logic        [           1:0] make;
@@ -247,9 +282,10 @@ module bsq_window_ctrl
     assign layers = regular ? len : final_layers;
 
     // A bad round among the window's layers, or anywhere in the session for
-    // the session-basis final, whose closed layer depends on every round
-    assign tainted = layers != '0 &&
-        (round_i.tainted || (taint_before && TaintAgeW'(layers) > taint_age_q + 1'b1));
+    // the session-basis final, whose closed layer depends on every round.
+    // The flag covers the stored layers of the next window, and at a session
+    // start the other basis has none.
+    assign tainted = sess_start ? is_session && round_i.tainted : round_i.tainted || taint_q[b];
 
     // The same decision from few inputs, for the ready term. No regular
     // window ends on a session start.
@@ -269,18 +305,29 @@ module bsq_window_ctrl
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        open_q[b]      <= 1'b0;
-        made_q[b]      <= 1'b0;
-        countdown_q[b] <= '0;
+        open_q[b] <= 1'b0;
+        made_q[b] <= 1'b0;
       end else if (round_take && open) begin
         open_q[b] <= !closing;
         made_q[b] <= made || regular || closing;
-        if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
-        else countdown_q[b] <= count - 1'b1;
       end
     end
 
+    // After a regular window the next one holds its last B layers
     always_ff @(posedge clk_i) begin
+      if (round_take && open) begin
+        if (sess_start) taint_q[b] <= is_session && round_i.tainted;
+        else if (regular) taint_q[b] <= round_i.tainted || taint_buffer;
+        else taint_q[b] <= taint_q[b] || round_i.tainted;
+      end
+    end
+
+    // The countdown is read only while its basis is open
+    always_ff @(posedge clk_i) begin
+      if (round_take && open) begin
+        if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
+        else countdown_q[b] <= count - 1'b1;
+      end
       if (make_closing[b]) final_layers_q[b] <= final_layers;
     end
   end
@@ -292,21 +339,24 @@ module bsq_window_ctrl
   assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
-  logic                     engine_busy_q;
-  logic                     loading_q;
-  logic                     early_q;
-  logic                     early_ready_q;
-  logic                     abandoned_q;
-  logic [1:0]               wait_retire_q;
-  logic [1:0]               prev_lost_q;
-  logic [1:0]               sess_lost_q;
-  logic [1:0][  RoundW-1:0] head_layer_q;
-  logic [1:0][ WinIdxW-1:0] head_index_q;
-  logic [1:0][   SlotW-1:0] head_slot_q;
-  logic [1:0][ErsSlotW-1:0] head_ers_slot_q;
-  logic                     desc_valid;
+  logic          engine_busy_q;
+  logic          loading_q;
+  logic          early_q;
+  logic          early_ready_q;
+  logic          early_pending;
+  logic          abandoned_q;
+  logic          ers_passed_q;
+  logic    [1:0] wait_retire_q;
+  logic    [1:0] prev_lost_q;
+  logic    [1:0] sess_lost_q;
+  cursor_t       cursor_q      [2];
+  held_t         desc_q;
+  logic          desc_session;
+  logic          desc_valid;
 
-  assign desc_valid = start_o || lost_valid_o;
+  assign desc_valid    = start_o || lost_valid_o;
+  assign early_pending = early_q && !early_ready_q;
+  assign desc_session  = desc_q.basis == desc_q.cfg.basis;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -314,27 +364,34 @@ module bsq_window_ctrl
   // the record source to close as lost. A window whose record retires in this
   // cycle is past the guard, and so is one without an erased qubit, because
   // the engine reads no erasure row for it after load.
-  logic              begin_take;
-  logic              retire_engine;
-  logic [RoundW-1:0] engine_gap;
-  logic              load_conflict;
-  logic              decode_conflict;
-  logic              guard_abort;
+  //
+  // Rounds step the slots by one, and a window is less than a ring behind
+  // the newest round when it is started or becomes ready, so the first round
+  // a ring on is the one that meets its first slot again. The erasure guard
+  // keeps a flag once that round has passed, because the window can still be
+  // loading then.
+  logic begin_take;
+  logic retire_engine;
+  logic ers_hit;
+  logic load_conflict;
+  logic decode_conflict;
+  logic guard_abort;
 
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
-  assign engine_gap = begin_i.round - desc_o.first_round;
-  assign load_conflict = begin_take && loading_q && !engine_gap[RoundW-1] &&
-      engine_gap >= RingRounds;
+  assign load_conflict = begin_take && loading_q && !early_pending &&
+      begin_i.slot == desc_q.first_slot;
+  assign ers_hit = begin_take && engine_busy_q && !early_pending &&
+      begin_i.ers_slot == desc_q.first_ers_slot;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
-      erased_i && !retire_engine && !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
+      erased_i && !retire_engine && (ers_hit || ers_passed_q);
   // A load that completes in this cycle no longer needs the ring
-  assign guard_abort = load_conflict && (!early_q || early_ready_q) && !load_done_i;
+  assign guard_abort = load_conflict && !load_done_i;
 
-  // Queue per basis. Both entries may hold good windows, because at a session
-  // end a regular window two rounds before the last can still wait when the
-  // final of its basis becomes ready. A third window of a basis holds the
-  // round event until the head leaves.
+  // Queue per basis, head in entry 0. Both entries may hold good windows,
+  // because at a session end a regular window two rounds before the last can
+  // still wait when the final of its basis becomes ready. A third window of a
+  // basis holds the round event until the head leaves.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
   entry_lost_e [1:0] head_lost;
@@ -344,31 +401,27 @@ module bsq_window_ctrl
   for (genvar b = 0; b < 2; b++) begin : g_queue
     entry_t                  entry_q     [QueueDepth];
     logic   [QueueDepth-1:0] valid_q;
-    logic                    head_q;
-    logic                    tail;
+    logic   [QueueDepth-1:0] kept;
+    logic                    final_q;
     logic                    push;
+    logic                    push_tail;
     logic                    empty_final;
     logic   [   WinLenW-1:0] head_commit;
-    logic   [     SlotW-1:0] tail_slot;
     logic   [     SlotW-1:0] slot        [QueueDepth];
+    logic   [QueueDepth-1:0] is_final;
     logic   [QueueDepth-1:0] guarded;
     logic   [QueueDepth-1:0] guard_hit;
+    entry_t                  entry_new;
+    entry_t                  entry_hit   [QueueDepth];
 
-    assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
-    assign push   = make[b] && !early_taken[b];
-    assign tail   = valid_q[head_q] ? !head_q : head_q;
+    assign pop[b]    = grant_valid_i && grant_basis_i == 1'(b);
+    assign push      = make[b] && !early_taken[b];
+    assign kept      = pop[b] ? {1'b0, valid_q[1]} : valid_q;
+    assign push_tail = kept[0];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q <= '0;
-        head_q  <= 1'b0;
-      end else begin
-        if (pop[b]) begin
-          valid_q[head_q] <= 1'b0;
-          head_q <= !head_q;
-        end
-        if (push) valid_q[tail] <= 1'b1;
-      end
+      if (!rst_ni) valid_q <= '0;
+      else valid_q <= kept | (push ? (push_tail ? 2'b10 : 2'b01) : 2'b00);
     end
 
     // Every begin moves the event ring on by one slot, so a waiting window
@@ -377,33 +430,40 @@ module bsq_window_ctrl
     // The head window starts at the cursor and the one behind it a commit
     // length later. An empty final window has nothing to lose.
     assign empty_final = final_layers_q[b] == '0;
-    assign head_commit = (head_index_q[b] == '0 && cfg_q.basis != 1'(b)) ?
+    assign head_commit = (cursor_q[b].first && cfg_q.basis != 1'(b)) ?
         half_commit : cfg_q.commit_len;
-    assign tail_slot = slot_step(head_slot_q[b], head_commit);
-    assign slot[0] = head_q ? tail_slot : head_slot_q[b];
-    assign slot[1] = head_q ? head_slot_q[b] : tail_slot;
+    assign slot[0] = cursor_q[b].slot;
+    assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
+    assign is_final = final_q ? (valid_q[1] ? 2'b10 : 2'b01) : 2'b00;
+
+    assign entry_new.lost = make_lost[b];
+    assign entry_new.ready_time = round_i.arrival;
 
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
       assign guarded[i] = valid_q[i] && entry_q[i].lost == EntryGood &&
-          !(entry_q[i].final_win && empty_final);
+          !(is_final[i] && empty_final);
       assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == slot[i];
 
-      always_ff @(posedge clk_i) begin
-        if (push && tail == 1'(i)) begin
-          entry_q[i].lost       <= make_lost[b];
-          entry_q[i].final_win  <= make_closing[b];
-          entry_q[i].ready_time <= round_i.arrival;
-        end else if (guard_hit[i]) begin
-          entry_q[i].lost <= EntryRingGuard;
-        end
+      always_comb begin
+        entry_hit[i] = entry_q[i];
+        if (guard_hit[i]) entry_hit[i].lost = EntryRingGuard;
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      if (push && !push_tail) entry_q[0] <= entry_new;
+      else if (pop[b]) entry_q[0] <= entry_hit[1];
+      else entry_q[0] <= entry_hit[0];
+      if (push && push_tail) entry_q[1] <= entry_new;
+      else entry_q[1] <= entry_hit[1];
+      if (push) final_q <= make_closing[b];
+    end
+
     assign queue_full[b]  = &valid_q;
-    assign queue_empty[b] = !(|valid_q);
-    assign cand_time_o[b] = entry_q[head_q].ready_time;
-    assign head_lost[b]   = guard_hit[head_q] ? EntryRingGuard : entry_q[head_q].lost;
-    assign head_final[b]  = entry_q[head_q].final_win;
+    assign queue_empty[b] = !valid_q[0];
+    assign cand_time_o[b] = entry_q[0].ready_time;
+    assign head_lost[b]   = entry_hit[0].lost;
+    assign head_final[b]  = is_final[0];
     assign fault_guard[b] = |guard_hit;
   end
 
@@ -435,102 +495,135 @@ module bsq_window_ctrl
   // its basis. A final window holds the layers from the cursor to the round
   // at which the countdown stopped.
   logic                      pick_basis;
+  cursor_t                   pick_cursor;
   logic                      pick_first;
   logic                      pick_session;
   logic                      pick_final;
   logic        [WinLenW-1:0] pick_len;
   logic        [WinLenW-1:0] pick_rest;
   logic        [WinLenW-1:0] pick_layers;
+  logic        [WinLenW-1:0] pick_commit;
   entry_lost_e               pick_lost;
   logic                      grant_start;
-  desc_t                     pick_desc;
+  held_t                     pick_desc;
 
   assign pick_basis = grant_valid_i ? grant_basis_i : early_basis;
-  assign pick_first = head_index_q[pick_basis] == '0;
+  assign pick_cursor = cursor_q[pick_basis];
+  assign pick_first = pick_cursor.first;
   assign pick_session = cfg_q.basis == pick_basis;
   assign pick_final = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
   assign pick_len = (pick_session || !pick_first) ? full_len : first_len;
   assign pick_rest = grant_valid_i ? final_layers_q[pick_basis] :
       WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
   assign pick_layers = pick_final ? pick_rest : pick_len;
+  assign pick_commit = pick_final ? pick_rest :
+      (pick_session || !pick_first) ? cfg_q.commit_len : half_commit;
   assign pick_lost = grant_valid_i ? head_lost[pick_basis] : EntryGood;
   assign grant_start = pick_lost == EntryGood && pick_layers != '0;
 
   always_comb begin
-    pick_desc = '0;
     pick_desc.basis = pick_basis;
-    pick_desc.index = head_index_q[pick_basis];
-    pick_desc.first_layer = head_layer_q[pick_basis];
-    pick_desc.first_round = start_round_q + head_layer_q[pick_basis];
-    pick_desc.first_slot = head_slot_q[pick_basis];
-    pick_desc.first_ers_slot = head_ers_slot_q[pick_basis];
+    pick_desc.index = pick_cursor.index;
+    pick_desc.first_layer = pick_cursor.layer;
+    pick_desc.first_round = start_round_q + pick_cursor.layer;
+    pick_desc.first_slot = pick_cursor.slot;
+    pick_desc.first_ers_slot = pick_cursor.ers_slot;
     pick_desc.num_layers = pick_layers;
-    pick_desc.commit_layers = pick_final ? pick_layers : pick_len - cfg_q.buffer_len;
     pick_desc.open_bottom = pick_first ? !pick_session : prev_lost_q[pick_basis];
-    pick_desc.open_top = !(pick_final && pick_session);
     pick_desc.final_win = pick_final;
-    pick_desc.session_final = pick_final && pick_session;
     pick_desc.obs_invalid    = pick_final && pick_session &&
         (pick_lost != EntryGood || (sess_lost_q[pick_basis] && !pick_first));
     pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
-    pick_desc.lost = entry_reason(pick_lost);
+    pick_desc.lost = pick_lost;
     pick_desc.ready_time = cand_time_o[pick_basis];
     pick_desc.cfg = cfg_q;
   end
 
   // The early window becomes ready with the predicted shape, or the load is
   // dropped
-  logic early_pending;
   logic early_match;
   logic early_miss;
 
-  assign early_pending = early_q && !early_ready_q;
-  assign early_match = early_pending && make[desc_o.basis] &&
-      make_lost[desc_o.basis] == EntryGood && make_closing[desc_o.basis] == desc_o.final_win;
+  assign early_match = early_pending && make[desc_q.basis] &&
+      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_o.basis] = early_match;
+    early_taken[desc_q.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
   assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
 
-  // Cursor step of a dispatched window
-  logic               step_valid;
-  logic               step_basis;
-  logic [WinLenW-1:0] step_commit;
+  // Cursor step of a dispatched window, one datapath for both bases. The
+  // early window steps its cursor when it becomes ready.
+  logic                  step_valid;
+  logic                  step_basis;
+  logic    [WinLenW-1:0] step_commit;
+  cursor_t               step_cursor;
+  cursor_t               step_next;
+  cursor_t               load_cursor;
 
-  assign step_valid = grant_valid_i || early_match;
-  assign step_basis = grant_valid_i ? grant_basis_i : desc_o.basis;
-  assign step_commit = grant_valid_i ? pick_desc.commit_layers : desc_o.commit_layers;
+  assign step_valid           = grant_valid_i || early_match;
+  assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
+  assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
+  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
+
+  assign step_next.layer      = step_cursor.layer + RoundW'(step_commit);
+  assign step_next.first      = 1'b0;
+  assign step_next.index      = step_cursor.index + 1'b1;
+  assign step_next.slot       = slot_step(step_cursor.slot, step_commit);
+  assign step_next.ers_slot   = ers_step(step_cursor.ers_slot, step_commit);
+
+  // New session values: the cursors restart, the queues being empty. The
+  // other basis starts one round later.
+  assign load_cursor.first    = 1'b1;
+  assign load_cursor.layer    = '0;
+  assign load_cursor.index    = '0;
+  assign load_cursor.slot     = load_slot;
+  assign load_cursor.ers_slot = load_ers_slot;
+
+  for (genvar b = 0; b < 2; b++) begin : g_cursor
+    always_ff @(posedge clk_i) begin
+      if (load_session) begin
+        if (round_i.cfg.basis == 1'(b)) begin
+          cursor_q[b] <= load_cursor;
+        end else begin
+          cursor_q[b].first    <= 1'b1;
+          cursor_q[b].layer    <= RoundW'(1);
+          cursor_q[b].index    <= '0;
+          cursor_q[b].slot     <= slot_step(load_slot, WinLenW'(1));
+          cursor_q[b].ers_slot <= ers_step(load_ers_slot, WinLenW'(1));
+        end
+      end else if (step_valid && step_basis == 1'(b)) begin
+        cursor_q[b] <= step_next;
+      end
+    end
+  end
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_o.basis && retire_i.index == desc_o.index;
+      retire_i.basis == desc_q.basis && retire_i.index == WinIdxW'(desc_q.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_o         <= 1'b0;
-      lost_valid_o    <= 1'b0;
-      load_abort_o    <= 1'b0;
-      abandon_o       <= 1'b0;
-      record_start_o  <= 1'b0;
-      engine_busy_q   <= 1'b0;
-      loading_q       <= 1'b0;
-      early_q         <= 1'b0;
-      early_ready_q   <= 1'b0;
-      abandoned_q     <= 1'b0;
-      wait_retire_q   <= '0;
-      prev_lost_q     <= '0;
-      sess_lost_q     <= '0;
-      head_layer_q    <= '0;
-      head_index_q    <= '0;
-      head_slot_q     <= '0;
-      head_ers_slot_q <= '0;
+      start_o        <= 1'b0;
+      lost_valid_o   <= 1'b0;
+      load_abort_o   <= 1'b0;
+      abandon_o      <= 1'b0;
+      record_start_o <= 1'b0;
+      engine_busy_q  <= 1'b0;
+      loading_q      <= 1'b0;
+      early_q        <= 1'b0;
+      early_ready_q  <= 1'b0;
+      abandoned_q    <= 1'b0;
+      ers_passed_q   <= 1'b0;
+      wait_retire_q  <= '0;
+      prev_lost_q    <= '0;
+      sess_lost_q    <= '0;
     end else begin
       start_o        <= 1'b0;
       load_abort_o   <= 1'b0;
@@ -539,6 +632,7 @@ module bsq_window_ctrl
       if (lost_valid_o && lost_ready_i) lost_valid_o <= 1'b0;
       if (retire_engine) engine_busy_q <= 1'b0;
       if (decode_conflict) abandoned_q <= 1'b1;
+      if (ers_hit) ers_passed_q <= 1'b1;
 
       if (retire_valid_i) begin
         wait_retire_q[retire_i.basis] <= 1'b0;
@@ -554,37 +648,12 @@ module bsq_window_ctrl
         record_start_o <= 1'b1;
       end
 
-      // New session values: the cursors restart, the queues being empty. The
-      // other basis starts one round later.
-      if (load_session) begin
-        for (int b = 0; b < 2; b++) begin
-          head_index_q[b] <= '0;
-          if (round_i.cfg.basis == 1'(b)) begin
-            head_layer_q[b]    <= '0;
-            head_slot_q[b]     <= load_slot;
-            head_ers_slot_q[b] <= load_ers_slot;
-          end else begin
-            head_layer_q[b]    <= RoundW'(1);
-            head_slot_q[b]     <= slot_step(load_slot, WinLenW'(1));
-            head_ers_slot_q[b] <= ers_step(load_ers_slot, WinLenW'(1));
-          end
-        end
-      end
-
-      // Dispatch moves the cursor of its basis to the next window
-      if (step_valid) begin
-        head_layer_q[step_basis]    <= head_layer_q[step_basis] + RoundW'(step_commit);
-        head_index_q[step_basis]    <= head_index_q[step_basis] + 1'b1;
-        head_slot_q[step_basis]     <= slot_step(head_slot_q[step_basis], step_commit);
-        head_ers_slot_q[step_basis] <= ers_step(head_ers_slot_q[step_basis], step_commit);
-      end
-
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[desc_o.basis] <= 1'b1;
-        prev_lost_q[desc_o.basis]   <= 1'b0;
-        sess_lost_q[desc_o.basis]   <= sess_lost_q[desc_o.basis] && desc_o.index != '0;
+        wait_retire_q[desc_q.basis] <= 1'b1;
+        prev_lost_q[desc_q.basis]   <= 1'b0;
+        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && !cursor_q[desc_q.basis].first;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -613,6 +682,7 @@ module bsq_window_ctrl
           engine_busy_q <= 1'b1;
           loading_q     <= 1'b1;
           abandoned_q   <= 1'b0;
+          ers_passed_q  <= 1'b0;
         end else begin
           lost_valid_o <= 1'b1;
         end
@@ -623,6 +693,7 @@ module bsq_window_ctrl
         early_q       <= 1'b1;
         early_ready_q <= 1'b0;
         abandoned_q   <= 1'b0;
+        ers_passed_q  <= 1'b0;
       end
     end
   end
@@ -632,17 +703,40 @@ module bsq_window_ctrl
   // or the lost path has the window.
   always_ff @(posedge clk_i) begin
     if (grant_valid_i || early_go) begin
-      desc_o <= pick_desc;
+      desc_q <= pick_desc;
     end else begin
       if (early_match) begin
-        desc_o.ready_time     <= round_i.arrival;
-        desc_o.raw_observable <= desc_o.final_win && round_i.raw_observable;
+        desc_q.ready_time     <= round_i.arrival;
+        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        desc_o.lost        <= LostRingGuard;
-        desc_o.obs_invalid <= desc_o.session_final;
+        desc_q.lost        <= EntryRingGuard;
+        desc_q.obs_invalid <= desc_q.final_win && desc_session;
       end
     end
+  end
+
+  // A regular window commits all but its buffer layers
+  always_comb begin
+    desc_o = '0;
+    desc_o.basis = desc_q.basis;
+    desc_o.index = WinIdxW'(desc_q.index);
+    desc_o.first_round = desc_q.first_round;
+    desc_o.first_layer = desc_q.first_layer;
+    desc_o.first_slot = desc_q.first_slot;
+    desc_o.first_ers_slot = desc_q.first_ers_slot;
+    desc_o.num_layers = desc_q.num_layers;
+    desc_o.commit_layers  = desc_q.final_win ? desc_q.num_layers :
+        desc_q.num_layers - desc_q.cfg.buffer_len;
+    desc_o.open_bottom = desc_q.open_bottom;
+    desc_o.open_top = !(desc_q.final_win && desc_session);
+    desc_o.final_win = desc_q.final_win;
+    desc_o.session_final = desc_q.final_win && desc_session;
+    desc_o.obs_invalid = desc_q.obs_invalid;
+    desc_o.raw_observable = desc_q.raw_observable;
+    desc_o.lost = entry_reason(desc_q.lost);
+    desc_o.ready_time = desc_q.ready_time;
+    desc_o.cfg = desc_q.cfg;
   end
 
   assign engine_busy_o = engine_busy_q && (!early_q || early_ready_q);
@@ -663,10 +757,20 @@ module bsq_window_ctrl
 
   // Unused fields
   logic unused;
-  assign unused = ^{Cfg, retire_i, begin_i.slot, begin_i.ers_slot, begin_i.erasure,
-                    round_i.erasure, round_i.erasure_lost};
+  assign unused = ^{Cfg, retire_i, begin_i.round, begin_i.erasure, round_i.erasure,
+                    round_i.erasure_lost};
 
 `ifndef SYNTHESIS
+  // Rounds from the first round of the window in the engine, for the
+  // guard checks below
+  logic [RoundW-1:0] engine_gap;
+  logic              gap_event;
+  logic              gap_erasure;
+
+  assign engine_gap  = begin_i.round - desc_q.first_round;
+  assign gap_event   = !engine_gap[RoundW-1] && engine_gap >= RingRounds;
+  assign gap_erasure = !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
+
   for (genvar b = 0; b < 2; b++) begin : g_assert
     a_queue_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -677,12 +781,23 @@ module bsq_window_ctrl
     a_ready_make :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         round_valid_i |-> ready_make[b] == (g_schedule[b].regular || g_schedule[b].closing));
+    a_taint_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        make[b] |-> g_schedule[b].tainted == (g_schedule[b].layers != '0 && (round_i.tainted ||
+        (taint_before && TaintAgeW'(g_schedule[b].layers) > taint_age_q + 1'b1))));
     a_countdown_floor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(round_take && g_schedule[b].open && !g_schedule[b].closing &&
           g_schedule[b].count == '1 && !sess_start));
   end
 
+  a_load_guard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_take && loading_q && !early_pending |-> load_conflict == gap_event);
+  a_erasure_guard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_take && engine_busy_q && !loading_q && !early_pending |->
+      (ers_hit || ers_passed_q) == gap_erasure);
   a_begin_after_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_take && round_take));
   a_load_alone :
@@ -710,7 +825,8 @@ module bsq_window_ctrl
   a_abort_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_o |-> $past(loading_q));
   a_early_never_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_conflict && early_pending));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(begin_take && loading_q && early_pending && gap_event));
   a_record_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start_o |-> !$past(
       early_q

@@ -836,8 +836,8 @@ module tb_window_ctrl;
 
   // Ring guard hits on a window waiting behind another one
   always @(posedge clk) begin
-    if (rst_n && (u_window_ctrl.g_queue[0].guard_hit[!u_window_ctrl.g_queue[0].head_q] ||
-                  u_window_ctrl.g_queue[1].guard_hit[!u_window_ctrl.g_queue[1].head_q])) begin
+    if (rst_n && (u_window_ctrl.g_queue[0].guard_hit[1] || u_window_ctrl.g_queue[1].guard_hit[1]))
+    begin
       n_tail_guard++;
     end
   end
