@@ -70,10 +70,12 @@ module bsq_window_ctrl
     logic [TimeW-1:0] ready_time;
   } entry_t;
 
-  // Next window of a basis
+  // Next window of a basis. Both cursors restart at the session's first
+  // round, and the other basis adds the round it starts later as a carry
+  // until its first window has gone.
   typedef struct packed {
     logic                first;
-    logic [RoundW-1:0]   layer;
+    logic [RoundW-1:0]   round;
     logic [IndexW-1:0]   index;
     logic [SlotW-1:0]    slot;
     logic [ErsSlotW-1:0] ers_slot;
@@ -85,7 +87,6 @@ module bsq_window_ctrl
     logic                basis;
     logic [IndexW-1:0]   index;
     logic [RoundW-1:0]   first_round;
-    logic [RoundW-1:0]   first_layer;
     logic [SlotW-1:0]    first_slot;
     logic [ErsSlotW-1:0] first_ers_slot;
     logic [WinLenW-1:0]  num_layers;
@@ -137,6 +138,21 @@ module bsq_window_ctrl
     else return sum[ErsSlotW-1:0];
   endfunction
 
+  // Layer and round sums of the cursor path, as a ripple chain. The flow's
+  // speed mapping turns a plain + into a lookahead adder of about twice the
+  // cells, and these sums have most of the period to spare.
+  function automatic logic [RoundW-1:0] ripple_add(logic [RoundW-1:0] a, logic [RoundW-1:0] b,
+                                                   logic carry_in);
+    logic [RoundW-1:0] sum;
+    logic              carry;
+    carry = carry_in;
+    for (int i = 0; i < RoundW; i++) begin
+      sum[i] = a[i] ^ b[i] ^ carry;
+      carry  = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+    return sum;
+  endfunction
+
   // Cycle counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) now_o <= '0;
@@ -182,14 +198,15 @@ module bsq_window_ctrl
 
   // Session values. A session that starts while windows of the previous one
   // wait stays pending, and its values are taken from the first of its round
-  // events that finds the queues empty. The cursors restart then. Every
-  // round event carries the session values, and the session-basis countdown
-  // gives the event's layer, because no window of the session is made
-  // before.
+  // events that finds the queues empty. The cursors restart then, at the
+  // first round of each basis. Every round event carries the session values,
+  // and the session-basis countdown gives the event's layer, because no
+  // window of the session is made before.
   logic [  RoundW-1:0] start_round_q;
   logic                raw_observable_q;
   logic                load_session;
   logic [ WinLenW-1:0] load_layer;
+  logic [  RoundW-1:0] load_round;
   logic [   SlotW-1:0] load_slot;
   logic [ErsSlotW-1:0] load_ers_slot;
 
@@ -211,10 +228,7 @@ module bsq_window_ctrl
       stored_round_o <= round_i.round;
       if (round_i.readout) raw_observable_q <= round_i.raw_observable;
     end
-    if (load_session) begin
-      cfg_q         <= round_i.cfg;
-      start_round_q <= round_i.round - RoundW'(load_layer);
-    end
+    if (load_session) cfg_q <= round_i.cfg;
   end
 
   // Bad rounds of the session: rounds since the last one, saturating one
@@ -336,6 +350,7 @@ module bsq_window_ctrl
   assign load_layer    = WinLenW'(CountdownW'(make_full_len) - 1'b1 - (round_i.cfg.basis ?
       g_schedule[1].count : g_schedule[0].count));
   assign load_slot = slot_back(round_i.slot, load_layer);
+  assign load_round = round_i.round - RoundW'(load_layer);
   assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
@@ -497,6 +512,7 @@ module bsq_window_ctrl
   logic                      pick_basis;
   cursor_t                   pick_cursor;
   logic                      pick_first;
+  logic                      pick_late;
   logic                      pick_session;
   logic                      pick_final;
   logic        [WinLenW-1:0] pick_len;
@@ -510,6 +526,7 @@ module bsq_window_ctrl
   assign pick_basis = grant_valid_i ? grant_basis_i : early_basis;
   assign pick_cursor = cursor_q[pick_basis];
   assign pick_first = pick_cursor.first;
+  assign pick_late = pick_first && !pick_session;
   assign pick_session = cfg_q.basis == pick_basis;
   assign pick_final = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
   assign pick_len = (pick_session || !pick_first) ? full_len : first_len;
@@ -524,8 +541,7 @@ module bsq_window_ctrl
   always_comb begin
     pick_desc.basis = pick_basis;
     pick_desc.index = pick_cursor.index;
-    pick_desc.first_layer = pick_cursor.layer;
-    pick_desc.first_round = start_round_q + pick_cursor.layer;
+    pick_desc.first_round = ripple_add(pick_cursor.round, '0, pick_late);
     pick_desc.first_slot = pick_cursor.slot;
     pick_desc.first_ers_slot = pick_cursor.ers_slot;
     pick_desc.num_layers = pick_layers;
@@ -562,6 +578,7 @@ module bsq_window_ctrl
   logic                  step_basis;
   logic    [WinLenW-1:0] step_commit;
   cursor_t               step_cursor;
+  logic                  step_late;
   cursor_t               step_next;
   cursor_t               load_cursor;
 
@@ -569,8 +586,9 @@ module bsq_window_ctrl
   assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
   assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
   assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
+  assign step_late            = step_cursor.first && step_basis != cfg_q.basis;
 
-  assign step_next.layer      = step_cursor.layer + RoundW'(step_commit);
+  assign step_next.round      = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
   assign step_next.first      = 1'b0;
   assign step_next.index      = step_cursor.index + 1'b1;
   assign step_next.slot       = slot_step(step_cursor.slot, step_commit);
@@ -579,7 +597,7 @@ module bsq_window_ctrl
   // New session values: the cursors restart, the queues being empty. The
   // other basis starts one round later.
   assign load_cursor.first    = 1'b1;
-  assign load_cursor.layer    = '0;
+  assign load_cursor.round    = load_round;
   assign load_cursor.index    = '0;
   assign load_cursor.slot     = load_slot;
   assign load_cursor.ers_slot = load_ers_slot;
@@ -591,7 +609,7 @@ module bsq_window_ctrl
           cursor_q[b] <= load_cursor;
         end else begin
           cursor_q[b].first    <= 1'b1;
-          cursor_q[b].layer    <= RoundW'(1);
+          cursor_q[b].round    <= load_round;
           cursor_q[b].index    <= '0;
           cursor_q[b].slot     <= slot_step(load_slot, WinLenW'(1));
           cursor_q[b].ers_slot <= ers_step(load_ers_slot, WinLenW'(1));
@@ -716,13 +734,22 @@ module bsq_window_ctrl
     end
   end
 
+  // Start round of the session of the window that is out. It is taken at a
+  // dispatch while the session basis has not dispatched yet, because a new
+  // session is loaded while the window of the last one can still be out.
+  always_ff @(posedge clk_i) begin
+    if ((grant_valid_i || early_go) && cursor_q[cfg_q.basis].first) begin
+      start_round_q <= cursor_q[cfg_q.basis].round;
+    end
+  end
+
   // A regular window commits all but its buffer layers
   always_comb begin
     desc_o = '0;
     desc_o.basis = desc_q.basis;
     desc_o.index = WinIdxW'(desc_q.index);
     desc_o.first_round = desc_q.first_round;
-    desc_o.first_layer = desc_q.first_layer;
+    desc_o.first_layer = ripple_add(desc_q.first_round, ~start_round_q, 1'b1);
     desc_o.first_slot = desc_q.first_slot;
     desc_o.first_ers_slot = desc_q.first_ers_slot;
     desc_o.num_layers = desc_q.num_layers;
