@@ -187,14 +187,10 @@ module bsq_window_ctrl
   logic [WinLenW-1:0] make_full_len;
   logic [WinLenW-1:0] make_first_len;
   logic [WinLenW-1:0] half_commit;
-  logic [WinLenW-1:0] full_len;
-  logic [WinLenW-1:0] first_len;
 
   assign make_full_len  = round_i.cfg.commit_len + round_i.cfg.buffer_len;
   assign make_first_len = ((round_i.cfg.commit_len + 1'b1) >> 1) + round_i.cfg.buffer_len;
   assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
-  assign full_len       = cfg_q.commit_len + cfg_q.buffer_len;
-  assign first_len      = half_commit + cfg_q.buffer_len;
 
   // Session values. A session that starts while windows of the previous one
   // wait stays pending, and its values are taken from the first of its round
@@ -515,6 +511,7 @@ module bsq_window_ctrl
   logic                      pick_late;
   logic                      pick_session;
   logic                      pick_final;
+  logic        [WinLenW-1:0] pick_stride;
   logic        [WinLenW-1:0] pick_len;
   logic        [WinLenW-1:0] pick_rest;
   logic        [WinLenW-1:0] pick_layers;
@@ -529,12 +526,12 @@ module bsq_window_ctrl
   assign pick_late = pick_first && !pick_session;
   assign pick_session = cfg_q.basis == pick_basis;
   assign pick_final = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
-  assign pick_len = (pick_session || !pick_first) ? full_len : first_len;
+  assign pick_stride = (pick_session || !pick_first) ? cfg_q.commit_len : half_commit;
+  assign pick_len = pick_stride + cfg_q.buffer_len;
   assign pick_rest = grant_valid_i ? final_layers_q[pick_basis] :
       WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
   assign pick_layers = pick_final ? pick_rest : pick_len;
-  assign pick_commit = pick_final ? pick_rest :
-      (pick_session || !pick_first) ? cfg_q.commit_len : half_commit;
+  assign pick_commit = pick_final ? pick_rest : pick_stride;
   assign pick_lost = grant_valid_i ? head_lost[pick_basis] : EntryGood;
   assign grant_start = pick_lost == EntryGood && pick_layers != '0;
 
