@@ -33,7 +33,10 @@ module bsq_window_ctrl
     input  logic                            grant_basis_i,
     input  logic                            engine_idle_i,
     output logic                            start_o,
+    // Some descriptor fields follow from others in the same port
+    /* verilator lint_off UNOPTFLAT */
     output desc_t                           desc_o,
+    /* verilator lint_on UNOPTFLAT */
     output logic                            load_abort_o,
     input  logic                            load_done_i,
     output logic                            record_start_o,
@@ -49,8 +52,6 @@ module bsq_window_ctrl
 
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned CountdownW = WinLenW + 1;
-  localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
-  localparam logic [RoundW-1:0] ErsRounds = RoundW'(ErsDepth);
   localparam int unsigned TaintAgeW = WinLenW;
   // The record header carries 15 bits of the window index, so the cursor
   // keeps no more and marks the first window of its basis with a flag.
@@ -65,10 +66,6 @@ module bsq_window_ctrl
   // A queued window keeps only its ready time and lost state. Its place in
   // the session comes from the cursor of its basis, and only the newest entry
   // of a basis can be a final window.
-  typedef struct packed {
-    entry_lost_e      lost;
-    logic [TimeW-1:0] ready_time;
-  } entry_t;
 
   // Next window of a basis. Both cursors restart at the session's first
   // round, and the other basis adds the round it starts later as a carry
@@ -269,7 +266,6 @@ module bsq_window_ctrl
     logic                  regular;
     logic                  closing;
     logic [   WinLenW-1:0] final_layers;
-    logic [   WinLenW-1:0] layers;
     logic                  tainted;
 
     assign is_session = round_i.cfg.basis == 1'(b);
@@ -289,7 +285,10 @@ module bsq_window_ctrl
 
     // Layers from the next commit start to this round
     assign final_layers = WinLenW'(CountdownW'(len) - count);
+`ifndef SYNTHESIS
+    logic [WinLenW-1:0] layers;
     assign layers = regular ? len : final_layers;
+`endif
 
     // A bad round among the window's layers, or anywhere in the session for
     // the session-basis final, whose closed layer depends on every round.
@@ -361,13 +360,12 @@ module bsq_window_ctrl
   logic    [1:0] prev_lost_q;
   logic    [1:0] sess_lost_q;
   cursor_t       cursor_q      [2];
-  held_t         desc_q;
   logic          desc_session;
   logic          desc_valid;
 
   assign desc_valid    = start_o || lost_valid_o;
   assign early_pending = early_q && !early_ready_q;
-  assign desc_session  = desc_q.basis == desc_q.cfg.basis;
+  assign desc_session  = desc_o.basis == desc_o.cfg.basis;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -391,9 +389,9 @@ module bsq_window_ctrl
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
   assign load_conflict = begin_take && loading_q && !early_pending &&
-      begin_i.slot == desc_q.first_slot;
+      begin_i.slot == desc_o.first_slot;
   assign ers_hit = begin_take && engine_busy_q && !early_pending &&
-      begin_i.ers_slot == desc_q.first_ers_slot;
+      begin_i.ers_slot == desc_o.first_ers_slot;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
       erased_i && !retire_engine && (ers_hit || ers_passed_q);
   // A load that completes in this cycle no longer needs the ring
@@ -410,20 +408,20 @@ module bsq_window_ctrl
   logic        [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
-    entry_t                  entry_q     [QueueDepth];
-    logic   [QueueDepth-1:0] valid_q;
-    logic   [QueueDepth-1:0] kept;
-    logic                    final_q;
-    logic                    push;
-    logic                    push_tail;
-    logic                    empty_final;
-    logic   [   WinLenW-1:0] head_commit;
-    logic   [     SlotW-1:0] slot        [QueueDepth];
-    logic   [QueueDepth-1:0] is_final;
-    logic   [QueueDepth-1:0] guarded;
-    logic   [QueueDepth-1:0] guard_hit;
-    entry_t                  entry_new;
-    entry_t                  entry_hit   [QueueDepth];
+    entry_lost_e [QueueDepth-1:0] lost_q;
+    entry_lost_e [QueueDepth-1:0] lost_hit;
+    logic        [     TimeW-1:0] tail_time_q;
+    logic        [QueueDepth-1:0] valid_q;
+    logic        [QueueDepth-1:0] kept;
+    logic                         final_q;
+    logic                         push;
+    logic                         push_tail;
+    logic                         empty_final;
+    logic        [   WinLenW-1:0] head_commit;
+    logic        [     SlotW-1:0] slot        [QueueDepth];
+    logic        [QueueDepth-1:0] is_final;
+    logic        [QueueDepth-1:0] guarded;
+    logic        [QueueDepth-1:0] guard_hit;
 
     assign pop[b]    = grant_valid_i && grant_basis_i == 1'(b);
     assign push      = make[b] && !early_taken[b];
@@ -447,33 +445,37 @@ module bsq_window_ctrl
     assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
     assign is_final = final_q ? (valid_q[1] ? 2'b10 : 2'b01) : 2'b00;
 
-    assign entry_new.lost = make_lost[b];
-    assign entry_new.ready_time = round_i.arrival;
-
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
-      assign guarded[i] = valid_q[i] && entry_q[i].lost == EntryGood &&
-          !(is_final[i] && empty_final);
+      assign guarded[i]   = valid_q[i] && lost_q[i] == EntryGood && !(is_final[i] && empty_final);
       assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == slot[i];
 
       always_comb begin
-        entry_hit[i] = entry_q[i];
-        if (guard_hit[i]) entry_hit[i].lost = EntryRingGuard;
+        lost_hit[i] = guard_hit[i] ? EntryRingGuard : lost_q[i];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (push && !push_tail) entry_q[0] <= entry_new;
-      else if (pop[b]) entry_q[0] <= entry_hit[1];
-      else entry_q[0] <= entry_hit[0];
-      if (push && push_tail) entry_q[1] <= entry_new;
-      else entry_q[1] <= entry_hit[1];
+      if (push && !push_tail) begin
+        lost_q[0]      <= make_lost[b];
+        cand_time_o[b] <= round_i.arrival;
+      end else if (pop[b]) begin
+        lost_q[0]      <= lost_hit[1];
+        cand_time_o[b] <= tail_time_q;
+      end else begin
+        lost_q[0] <= lost_hit[0];
+      end
+      if (push && push_tail) begin
+        lost_q[1]   <= make_lost[b];
+        tail_time_q <= round_i.arrival;
+      end else begin
+        lost_q[1] <= lost_hit[1];
+      end
       if (push) final_q <= make_closing[b];
     end
 
     assign queue_full[b]  = &valid_q;
     assign queue_empty[b] = !valid_q[0];
-    assign cand_time_o[b] = entry_q[0].ready_time;
-    assign head_lost[b]   = entry_hit[0].lost;
+    assign head_lost[b]   = lost_hit[0];
     assign head_final[b]  = is_final[0];
     assign fault_guard[b] = |guard_hit;
   end
@@ -557,13 +559,13 @@ module bsq_window_ctrl
   logic early_match;
   logic early_miss;
 
-  assign early_match = early_pending && make[desc_q.basis] &&
-      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
+  assign early_match = early_pending && make[desc_o.basis] &&
+      make_lost[desc_o.basis] == EntryGood && make_closing[desc_o.basis] == desc_o.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_q.basis] = early_match;
+    early_taken[desc_o.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
@@ -580,9 +582,9 @@ module bsq_window_ctrl
   cursor_t               load_cursor;
 
   assign step_valid           = grant_valid_i || early_match;
-  assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
+  assign step_basis           = grant_valid_i ? grant_basis_i : desc_o.basis;
   assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
-  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
+  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_o.basis];
   assign step_late            = step_cursor.first && step_basis != cfg_q.basis;
 
   assign step_next.round      = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
@@ -621,7 +623,7 @@ module bsq_window_ctrl
   // every output, because nothing is dispatched while the engine holds a
   // window or a lost descriptor waits.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_q.basis && retire_i.index == WinIdxW'(desc_q.index);
+      retire_i.basis == desc_o.basis && retire_i.index == desc_o.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -666,9 +668,9 @@ module bsq_window_ctrl
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[desc_q.basis] <= 1'b1;
-        prev_lost_q[desc_q.basis]   <= 1'b0;
-        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && !cursor_q[desc_q.basis].first;
+        wait_retire_q[desc_o.basis] <= 1'b1;
+        prev_lost_q[desc_o.basis]   <= 1'b0;
+        sess_lost_q[desc_o.basis]   <= sess_lost_q[desc_o.basis] && !cursor_q[desc_o.basis].first;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -715,18 +717,31 @@ module bsq_window_ctrl
 
   // Descriptor register, qualified by start, record_start and lost_valid.
   // Every path that raises them writes it first, and it holds while the engine
-  // or the lost path has the window.
+  // or the lost path has the window. The port is the register, so the record
+  // source and the engine units read the flops.
   always_ff @(posedge clk_i) begin
     if (grant_valid_i || early_go) begin
-      desc_q <= pick_desc;
+      desc_o.basis          <= pick_desc.basis;
+      desc_o.index          <= WinIdxW'(pick_desc.index);
+      desc_o.first_round    <= pick_desc.first_round;
+      desc_o.first_slot     <= pick_desc.first_slot;
+      desc_o.first_ers_slot <= pick_desc.first_ers_slot;
+      desc_o.num_layers     <= pick_desc.num_layers;
+      desc_o.open_bottom    <= pick_desc.open_bottom;
+      desc_o.final_win      <= pick_desc.final_win;
+      desc_o.obs_invalid    <= pick_desc.obs_invalid;
+      desc_o.raw_observable <= pick_desc.raw_observable;
+      desc_o.lost           <= entry_reason(pick_desc.lost);
+      desc_o.ready_time     <= pick_desc.ready_time;
+      desc_o.cfg            <= pick_desc.cfg;
     end else begin
       if (early_match) begin
-        desc_q.ready_time     <= round_i.arrival;
-        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
+        desc_o.ready_time     <= round_i.arrival;
+        desc_o.raw_observable <= desc_o.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        desc_q.lost        <= EntryRingGuard;
-        desc_q.obs_invalid <= desc_q.final_win && desc_session;
+        desc_o.lost        <= LostRingGuard;
+        desc_o.obs_invalid <= desc_o.final_win && desc_session;
       end
     end
   end
@@ -740,27 +755,14 @@ module bsq_window_ctrl
     end
   end
 
-  // A regular window commits all but its buffer layers
+  // Fields that follow from the register. A regular window commits all but
+  // its buffer layers.
   always_comb begin
-    desc_o = '0;
-    desc_o.basis = desc_q.basis;
-    desc_o.index = WinIdxW'(desc_q.index);
-    desc_o.first_round = desc_q.first_round;
-    desc_o.first_layer = ripple_add(desc_q.first_round, ~start_round_q, 1'b1);
-    desc_o.first_slot = desc_q.first_slot;
-    desc_o.first_ers_slot = desc_q.first_ers_slot;
-    desc_o.num_layers = desc_q.num_layers;
-    desc_o.commit_layers  = desc_q.final_win ? desc_q.num_layers :
-        desc_q.num_layers - desc_q.cfg.buffer_len;
-    desc_o.open_bottom = desc_q.open_bottom;
-    desc_o.open_top = !(desc_q.final_win && desc_session);
-    desc_o.final_win = desc_q.final_win;
-    desc_o.session_final = desc_q.final_win && desc_session;
-    desc_o.obs_invalid = desc_q.obs_invalid;
-    desc_o.raw_observable = desc_q.raw_observable;
-    desc_o.lost = entry_reason(desc_q.lost);
-    desc_o.ready_time = desc_q.ready_time;
-    desc_o.cfg = desc_q.cfg;
+    desc_o.first_layer = ripple_add(desc_o.first_round, ~start_round_q, 1'b1);
+    desc_o.commit_layers = desc_o.final_win ? desc_o.num_layers :
+        desc_o.num_layers - desc_o.cfg.buffer_len;
+    desc_o.open_top = !(desc_o.final_win && desc_session);
+    desc_o.session_final = desc_o.final_win && desc_session;
   end
 
   assign engine_busy_o = engine_busy_q && (!early_q || early_ready_q);
@@ -787,11 +789,14 @@ module bsq_window_ctrl
 `ifndef SYNTHESIS
   // Rounds from the first round of the window in the engine, for the
   // guard checks below
+  localparam logic [RoundW-1:0] RingRounds = RoundW'(RingSlots);
+  localparam logic [RoundW-1:0] ErsRounds = RoundW'(ErsDepth);
+
   logic [RoundW-1:0] engine_gap;
   logic              gap_event;
   logic              gap_erasure;
 
-  assign engine_gap  = begin_i.round - desc_q.first_round;
+  assign engine_gap  = begin_i.round - desc_o.first_round;
   assign gap_event   = !engine_gap[RoundW-1] && engine_gap >= RingRounds;
   assign gap_erasure = !engine_gap[RoundW-1] && engine_gap >= ErsRounds;
 
