@@ -273,16 +273,24 @@ A session of 51 syndrome rounds has its last syndrome round at round 50,
 so the X window of round 50 is folded into the X final, which covers layers
 17 to 51 (35 layers), and the Z final covers layers 27 to 50.
 
-A window is made lost (reason 1) when one of its rounds was tainted, which
-the controller tells from the number of rounds since the last tainted one.
-The session-basis final is lost when any round of the session was tainted
-or the readout reports the session tainted.
+A window is made lost (reason 1) when one of its rounds was tainted. Each
+basis keeps a flag for a tainted round among the stored layers of its next
+window. After a regular window the flag starts again with the last B
+layers, which are already stored, and the number of rounds since the last
+tainted round tells whether one of them was tainted. The session-basis
+final is lost when any round of the session was tainted or the readout
+reports the session tainted.
 
-Queue. Each basis has a queue of two entries. An entry holds only the ready
-time, the lost state and the final flag (23 bits). Its first round and
-layer, index and slots come from the cursor of its basis, which is the
-window that is dispatched next. The cursor steps by the commit length at
-each dispatch and restarts with each session. A second entry is needed at a
+Queue. Each basis has a queue of two entries, with the head always in
+entry 0, so its ready time drives ``cand_time`` straight from the flops.
+An entry holds only the ready time and the lost state (22 bits). Only the
+newest entry of a basis can be its final window, so one flag per basis
+marks it. The first round, index and slots of the head come from the
+cursor of its basis, which is the window that is dispatched next. The
+cursor holds the first round, the index (15 bits, as in the record header),
+the event and erasure slots and a flag for the first window of the basis.
+It steps by the commit length at each dispatch and restarts with each
+session. A second entry is needed at a
 session end, where a regular window that became ready two rounds before the
 last can still wait when the final window of its basis becomes ready.
 Inside the operating envelope no basis has more than those two windows
@@ -299,20 +307,35 @@ event of the new session that finds the queues empty loads its session
 values, which every round event carries, and restarts the cursors. The
 event's layer, and from it the session's first round and slots, follows
 from the session-basis countdown, since no window of the new session has
-been made yet. A round event that would make a window while the old
-session's windows wait, or a further session start, waits. The first window
-of a session ends ceil(C/2) + B rounds after its start at the earliest (26
-at d = 17), so inside the envelope nothing waits there.
+been made yet. Both cursors restart at the session's first round, and the
+other basis adds the one round by which it starts later as the carry into
+the cursor adder until its first window has gone. A round event that would
+make a window while the old session's windows wait, or a further session
+start, waits. The first window of a session ends ceil(C/2) + B rounds after
+its start at the earliest (26 at d = 17), so inside the envelope nothing
+waits there.
 
 Dispatch. At a grant the controller fills its descriptor register from the
-head entry, the cursor and the session values: commit length (C, ceil(C/2)
-for the first window of the other basis, or all layers for a final), open
-ends and observable-invalid flag. A window of a basis is dispatched only
+head entry, the cursor and the session values: layers (C + B, ceil(C/2) + B
+for the first window of the other basis, or the final's layers), open
+bottom and observable-invalid flag. A window of a basis is dispatched only
 after the previous window of that basis has retired, so its carry is always
-in place. The register drives ``desc`` directly and serves the start,
-record and lost handshakes. Nothing is dispatched while the engine holds a
-window, so it stays unchanged from ``start`` until that window retires, and
-the frame accumulator reads it there instead of keeping a copy.
+in place. The register is the ``desc`` port and serves the start, record
+and lost handshakes. Nothing is dispatched while the engine holds a window,
+so it stays unchanged from ``start`` until that window retires, and the
+frame accumulator reads it there instead of keeping a copy.
+
+The register holds 99 of the 126 descriptor bits. The other fields follow
+from it with a few gates: the commit length (all layers of a final, the
+layers less B otherwise), the open top and session-final flags, the top bit
+of the index, and the first layer, which is the first round less the
+session's first round. We keep the session's first round in its own
+register and set it at each dispatch while the session basis has not yet
+dispatched, when its cursor still holds that round. A new session can be
+loaded while the last window of the previous one is still out, and the
+register keeps its value until then. The cursor and first-layer sums are
+written as ripple chains, because the synthesis maps a plain adder for
+speed at about twice the cells and these sums have slack to spare.
 
 Early load. When the engine is idle, no window is queued and the basis has
 no record outstanding, the controller starts the window that will be ready
@@ -393,6 +416,17 @@ then closes the record as lost with reason 5, or cuts it short with a lost
 status if its header has already left, and raises the ring-guard fault
 (see Frame accumulator below).
 
+The guard on the window in the engine compares slots rather than round
+numbers. Each begin moves both rings on by one slot, and a window is less
+than a ring behind the newest round when it is started or becomes ready, so
+the first begin 39 rounds on is the one whose event slot equals the
+window's first event slot, and the first begin 42 rounds on is the one
+whose erasure slot equals its first erasure slot. The erasure case keeps a
+flag once that begin has passed, so a window that is still loading then,
+or has no erased qubit yet, is abandoned at a later begin exactly as the
+rule says. Assertions compare both tests with the round difference in
+simulation.
+
 We let the engine finish an abandoned window instead of stopping it. The
 growth engine and the peeler have no abort outside the load, and a window is
 abandoned only outside the operating envelope, where the few hundred cycles
@@ -406,20 +440,20 @@ open bottom.
 
 Registers. The controller holds these flops:
 
-====================================================  =======
-State                                                 Flops
-====================================================  =======
-cycle counter                                         20
-stored round and its valid flag                       17
-session values, pending flag, raw observable          41
-taint age                                             6
-countdowns, open and first-window flags, final sizes  30
-queues (two entries per basis)                        98
-cursors (layer, index, event and erasure slot)        88
-descriptor register                                   126
-handshake and dispatch flags                          17
-total                                                 443
-====================================================  =======
+=========================================================  =======
+State                                                      Flops
+=========================================================  =======
+cycle counter                                              20
+stored round and its valid flag                            17
+session values and first round, pending flag, observable   41
+taint age and taint flags                                  8
+countdowns, open and first-window flags, final sizes       30
+queues (two entries and a final flag per basis)            94
+cursors (first flag, first round, index, two slots)        88
+descriptor register                                        99
+handshake and dispatch flags                               18
+total                                                      415
+=========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
 scheduler against the window rules with a behavioral load model that reads
@@ -432,35 +466,44 @@ on waiting and loading windows including the second waiting window of a
 basis, abandon, full queues, sessions that start while the previous one's
 windows wait, resets and random sessions. The store is not part of the test,
 because its load interface changes in this revision, so the test does not
-check layer data, carry or erasure bitmaps.
+check layer data, carry or erasure bitmaps. Assertions in the controller
+check the slot-based guard against the round difference and each taint flag
+against the age of the last tainted round whenever a window is made.
 
 Each unit was synthesized as the top with ``make synth UNIT=...``, run on
 a copy of the tree whose file list holds only the package, the RAM wrappers
 and the two units, because the store and the engine units do not build
 against the present package:
 
-=====================================  ========  ========  ==========
-``make synth UNIT=``                   Cells     Flops     Slack (ps)
-=====================================  ========  ========  ==========
-``bsq_window_ctrl``, before            7,379     1,091     176
-``bsq_window_ctrl``, after             4,311     441       142
-``bsq_basis_sched``, before and after  80        2         845
-both, after                            4,391     443
-budget for both                        3,000     400
-=====================================  ========  ========  ==========
+==========================================  ========  ========  ==========
+``make synth UNIT=``                        Cells     Flops     Slack (ps)
+==========================================  ========  ========  ==========
+``bsq_window_ctrl``, before the rebuild     7,379     1,091     176
+``bsq_window_ctrl``, after the rebuild      4,311     441       142
+``bsq_window_ctrl``, after the area pass    3,935     417       192
+``bsq_basis_sched``, unchanged              80        2         845
+both, after the area pass                   4,015     419
+budget for both                             3,000     400
+==========================================  ========  ========  ==========
 
-The flops are counted from the flop cells of the synthesis report, which
-keeps 441 of the 443 in the register table. The slack is at the slow corner
-before placement, with 30 % of the period taken outside the unit on every
-port. The worst path of the controller runs from
-the round event to ``round_ready``, which gets only the 40 % of the period
-left between the two ports.
+The flops are counted from the flop cells of the synthesis report. It has
+417 for the controller against the 415 of the register table, because two
+flops of the netlist carry no register name and we have not traced them.
+The slack is at the slow corner before placement, with 30 % of the period
+taken outside the unit on every port. The worst path of the controller runs
+from the round event to ``round_ready``, which gets only the 40 % of the
+period left between the two ports.
 
-The controller misses both budgets. Most of the flops are the descriptor
-register (126), whose fields the interface specification gives every unit,
-the two cursors (88) and the queues (98). The descriptor could lose its
-session values (23 bits) if the engine units read them from a session
-register instead, which would change the interface.
+The controller still misses both budgets, by about 1,000 cells and 19
+flops. Most of the cells are the arithmetic on the round event (window
+lengths, countdowns, the slots of a new session) and the descriptor with
+its dispatch multiplexers. Most of the flops are the descriptor register
+(99), whose fields the interface specification gives every unit, the two
+cursors (88) and the queues (94). The descriptor's session values (23 bits)
+are held only because the frame accumulator reads them until the window
+retires. If every unit took them at ``start``, the register would keep just
+the session-basis flag and the commit length of them, 16 flops fewer, which
+would change the interface.
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
