@@ -621,9 +621,10 @@ module bsq_window_ctrl
 
   // Start, lost path and retire bookkeeping. One descriptor register serves
   // every output, because nothing is dispatched while the engine holds a
-  // window or a lost descriptor waits.
+  // window or a lost descriptor waits. A basis has at most one window out
+  // until it retires, so the basis alone names the engine's window.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_o.basis && retire_i.index == desc_o.index;
+      retire_i.basis == desc_o.basis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -827,6 +828,9 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_take && engine_busy_q && !loading_q && !early_pending |->
       (ers_hit || ers_passed_q) == gap_erasure);
+  a_retire_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_engine |-> retire_i.index == desc_o.index);
   a_begin_after_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_take && round_take));
   a_load_alone :
