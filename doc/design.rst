@@ -480,9 +480,9 @@ against the present package:
 ==========================================  ========  ========  ==========
 ``bsq_window_ctrl``, before the rebuild     7,379     1,091     176
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
-``bsq_window_ctrl``, after the area pass    3,935     417       192
+``bsq_window_ctrl``, after the area pass    3,776     417       201
 ``bsq_basis_sched``, unchanged              80        2         845
-both, after the area pass                   4,015     419
+both, after the area pass                   3,856     419
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
@@ -491,10 +491,12 @@ The flops are counted from the flop cells of the synthesis report. It has
 flops of the netlist carry no register name and we have not traced them.
 The slack is at the slow corner before placement, with 30 % of the period
 taken outside the unit on every port. The worst path of the controller runs
-from the round event to ``round_ready``, which gets only the 40 % of the
-period left between the two ports.
+from the commit length of a round event through the layer of a new session
+to the cursor slots. The path from the round event to ``round_ready``,
+which gets only the 40 % of the period left between the two ports, is no
+longer among the ten worst endpoints of the report.
 
-The controller still misses both budgets, by about 1,000 cells and 19
+The controller still misses both budgets, by about 860 cells and 19
 flops. Most of the cells are the arithmetic on the round event (window
 lengths, countdowns, the slots of a new session) and the descriptor with
 its dispatch multiplexers. Most of the flops are the descriptor register
