@@ -78,8 +78,8 @@ module bsq_window_ctrl
     logic [ErsSlotW-1:0] ers_slot;
   } cursor_t;
 
-  // Descriptor fields held while a window is out. The others follow from
-  // these, from the session values that travel with the window.
+  // Descriptor fields chosen at a dispatch and held while the window is out.
+  // The others follow from these and the session values with it.
   typedef struct packed {
     logic                basis;
     logic [IndexW-1:0]   index;
