@@ -135,9 +135,9 @@ module bsq_window_ctrl
     else return sum[ErsSlotW-1:0];
   endfunction
 
-  // Layer and round sums of the cursor path, as a ripple chain. The flow's
-  // speed mapping turns a plain + into a lookahead adder of about twice the
-  // cells, and these sums have most of the period to spare.
+  // Round sums of the cursors and the first layer, as a ripple chain. The
+  // synthesis maps a plain + for speed as a lookahead adder of about twice
+  // the cells, and these sums have most of the period to spare.
   function automatic logic [RoundW-1:0] ripple_add(logic [RoundW-1:0] a, logic [RoundW-1:0] b,
                                                    logic carry_in);
     logic [RoundW-1:0] sum;
