@@ -56,6 +56,7 @@ module bsq_ingress
   logic  [ TimeW-1:0] packet_arrival;
   logic               packet_pop;
   logic               stall;
+  logic               cmd_valid;
 
   bsq_ingress_buffer #(
       .sess_t(sess_t)
@@ -80,13 +81,13 @@ module bsq_ingress
       .pop_i           (pop),
       .packet_user_o   (packet_user),
       .packet_cfg_o    (packet_cfg),
+      .packet_start_i  (cmd_valid),
       .packet_arrival_o(packet_arrival),
       .packet_pop_i    (packet_pop)
   );
 
   // Decompressor
   logic        first_valid;
-  logic        cmd_valid;
   logic        cmd_skip;
   logic [ 3:0] cmd_words;
   logic        item_valid;
@@ -492,7 +493,6 @@ module bsq_ingress
       pkt_tainted_q <= 1'b0;
       pkt_zero_q <= 1'b0;
       end_seen_q <= 1'b0;
-      arrival_q <= '0;
     end else begin
       sess_state_q <= sess_state_d;
       sess_cfg_q <= sess_cfg_d;
@@ -508,8 +508,11 @@ module bsq_ingress
       pkt_tainted_q <= pkt_tainted_d;
       pkt_zero_q <= pkt_zero_d;
       end_seen_q <= end_seen_d;
-      if (packet_pop) arrival_q <= packet_arrival;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (packet_pop) arrival_q <= packet_arrival;
   end
 
   // Round context, set by a begin step. The session values, slots and flags
@@ -521,10 +524,6 @@ module bsq_ingress
   logic [   RoundW-1:0] round_q;
   logic [    SlotW-1:0] slot_q;
   logic [ ErsSlotW-1:0] ers_slot_q;
-  logic                 end_last_q;
-  logic                 end_tainted_q;
-  logic                 end_session_tainted_q;
-  logic [    TimeW-1:0] end_arrival_q;
   logic                 word_basis_q;
   logic [ ErsWordW-1:0] word_index_q;
   logic [FrameBits-1:0] raw_q;
@@ -619,11 +618,6 @@ module bsq_ingress
       word_index_q <= '0;
       ers_word_valid_q <= 1'b0;
       round_valid_q <= 1'b0;
-      end_last_q <= 1'b0;
-      end_tainted_q <= 1'b0;
-      end_session_tainted_q <= 1'b0;
-      end_arrival_q <= '0;
-      raw_q <= '0;
     end else begin
       if (begin_valid_q && begin_ready_i) begin_valid_q <= 1'b0;
       if (word_valid_q && word_ready_i) word_valid_q <= 1'b0;
@@ -640,31 +634,34 @@ module bsq_ingress
             slot_q <= slot_after;
             ers_slot_q <= ers_slot_after;
             begin_valid_q <= 1'b1;
-            if (step_start) raw_q <= '0;
           end
           StepEvent: begin
             word_valid_q <= 1'b1;
             word_basis_q <= step_basis;
             word_index_q <= step_index;
-            if (step_basis == sess_cfg_q.basis) raw_q <= raw_update[FrameBits-1:0];
           end
           StepErasure: word_index_q <= step_index;
-          StepReadout: raw_q <= raw_q ^ readout_share;
           StepFinal: begin
             word_valid_q <= 1'b1;
             word_basis_q <= sess_cfg_q.basis;
             word_index_q <= step_index;
           end
-          StepEnd: begin
-            round_valid_q <= 1'b1;
-            end_last_q <= pkt_last_q;
-            end_tainted_q <= pkt_tainted_q;
-            end_session_tainted_q <= sess_taint_q;
-            end_arrival_q <= arrival_q;
-          end
+          StepEnd: round_valid_q <= 1'b1;
           default: ;
         endcase
       end
+    end
+  end
+
+  // Running raw frame of the session basis
+  always_ff @(posedge clk_i) begin
+    if (step_go) begin
+      unique case (step_kind)
+        StepBegin: if (step_start) raw_q <= '0;
+        StepEvent: if (step_basis == sess_cfg_q.basis) raw_q <= raw_update[FrameBits-1:0];
+        StepReadout: raw_q <= raw_q ^ readout_share;
+        default: ;
+      endcase
     end
   end
 
@@ -704,12 +701,12 @@ module bsq_ingress
     round_o.erasure = ctx_erasure_q;
     round_o.readout = ctx_readout_q;
     round_o.session_start = ctx_start_q;
-    round_o.last_round = end_last_q;
-    round_o.tainted = end_tainted_q;
-    round_o.session_tainted = end_session_tainted_q;
+    round_o.last_round = pkt_last_q;
+    round_o.tainted = pkt_tainted_q;
+    round_o.session_tainted = sess_taint_q;
     round_o.erasure_lost = 1'b0;
-    round_o.raw_observable = ctx_readout_q && !end_tainted_q && readout_observable;
-    round_o.arrival = end_arrival_q;
+    round_o.raw_observable = ctx_readout_q && !pkt_tainted_q && readout_observable;
+    round_o.arrival = arrival_q;
     round_o.cfg = sess_cfg_q;
   end
 

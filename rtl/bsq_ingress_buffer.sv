@@ -1,14 +1,14 @@
-// Ingress elastic buffer: a few stream beats plus the values of each packet in flight.
+// Ingress elastic buffer: a few stream beats plus the values of the packets in flight.
 // The decompressor retires one word a cycle and a word costs 8 to 68 bits, so
 // a round arriving at one beat a cycle runs only a few beats ahead of it. The
 // beat store is sized from that rate rather than from the largest packet, and
-// its two oldest beats are the decompressor's window.
+// its two oldest beats are the decompressor's window. The kind bits and
+// session values of a packet and its arrival time each have one register.
 module bsq_ingress_buffer
   import bsq_pkg::*;
 #(
     parameter type sess_t = bsq_pkg::sess_cfg_t,
-    parameter int unsigned Depth = 8,
-    parameter int unsigned PacketDepth = 2
+    parameter int unsigned Depth = 8
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -33,6 +33,7 @@ module bsq_ingress_buffer
     // Oldest packet
     output logic  [TuserW-1:0] packet_user_o,
     output sess_t              packet_cfg_o,
+    input  logic               packet_start_i,
     output logic  [ TimeW-1:0] packet_arrival_o,
     input  logic               packet_pop_i
 );
@@ -40,7 +41,6 @@ module bsq_ingress_buffer
   localparam int unsigned BankDepth = Depth / 2;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned PacketAddrW = $clog2(PacketDepth);
   localparam int unsigned BeatW = 65;
 
   typedef logic [BeatW-1:0] beat_t;
@@ -62,48 +62,49 @@ module bsq_ingress_buffer
   logic                    room_q;
   logic                    push;
 
-  // Packet values
-  typedef struct packed {
-    logic [TuserW-1:0] user;
-    sess_t             cfg;
-    logic [TimeW-1:0]  arrival;
-  } packet_t;
-
-  packet_t                 packet         [PacketDepth];
-  logic    [PacketAddrW:0] packet_write_q;
-  logic    [PacketAddrW:0] packet_read_q;
-  logic    [PacketAddrW:0] packet_count;
-  logic                    in_packet_q;
+  // Packet values. The kind bits and session values are held from the first
+  // beat until the sequencer starts the packet, and the arrival time from the
+  // TLAST beat until the end of the packet is decoded. A beat that could
+  // overwrite either waits, which only happens when rounds come faster than
+  // one a period.
+  logic [TuserW-1:0] user_q;
+  sess_t             cfg_q;
+  logic [ TimeW-1:0] arrival_q;
+  logic              start_held_q;
+  logic              arrival_held_q;
+  logic              in_packet_q;
 
   assign push = s_tvalid_i && s_tready_o;
   // Reset gates the ready directly, so it is low as soon as reset is asserted
   // and does not wait for a clock edge to clear the room flag.
   assign s_tready_o = room_q && init_done_i && rst_ni;
   assign stall_o = s_tvalid_i && !room_q && init_done_i;
-  assign packet_count = packet_write_q - packet_read_q;
 
   always_ff @(posedge clk_i) begin
     if (push) bank[write_odd_q][write_addr_q] <= {s_tlast_i, s_tdata_i};
   end
 
-  // The first beat of a packet brings the kind bits and latches the session
-  // values, and the last beat stamps the arrival time.
+  // The first beat latches the kind bits and session values, and the TLAST
+  // beat stamps the arrival time.
   always_ff @(posedge clk_i) begin
     if (push && !in_packet_q) begin
-      packet[packet_write_q[PacketAddrW-1:0]].user <= s_tuser_i;
-      packet[packet_write_q[PacketAddrW-1:0]].cfg  <= reg_cfg_i;
+      user_q <= s_tuser_i;
+      cfg_q  <= reg_cfg_i;
     end
-    if (push && s_tlast_i) packet[packet_write_q[PacketAddrW-1:0]].arrival <= now_i;
+    if (push && s_tlast_i) arrival_q <= now_i;
   end
 
   // Room is registered and ignores the pops of the same cycle, so TREADY only
   // drives a flop. It can drop one cycle early when the buffer is nearly full.
   logic [CountW-1:0] beats_next;
-  logic              packets_full;
+  logic              in_packet_next;
+  logic              start_held_next;
+  logic              arrival_held_next;
 
   assign beats_next = beat_count_q + CountW'(push);
-  assign packets_full = (push && s_tlast_i) ? packet_count >= (PacketAddrW + 1)'(PacketDepth - 1) :
-      packet_count == (PacketAddrW + 1)'(PacketDepth);
+  assign in_packet_next = push ? !s_tlast_i : in_packet_q;
+  assign start_held_next = (push && !in_packet_q) || (start_held_q && !packet_start_i);
+  assign arrival_held_next = (push && s_tlast_i) || (arrival_held_q && !packet_pop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,8 +113,8 @@ module bsq_ingress_buffer
       read_addr_q <= '0;
       read_odd_q <= 1'b0;
       beat_count_q <= '0;
-      packet_write_q <= '0;
-      packet_read_q <= '0;
+      start_held_q <= 1'b0;
+      arrival_held_q <= 1'b0;
       in_packet_q <= 1'b0;
       room_q <= 1'b0;
     end else begin
@@ -121,13 +122,14 @@ module bsq_ingress_buffer
       if (push) begin
         write_odd_q <= !write_odd_q;
         if (write_odd_q) write_addr_q <= bank_next(write_addr_q);
-        in_packet_q <= !s_tlast_i;
-        if (s_tlast_i) packet_write_q <= packet_write_q + 1'b1;
       end
+      in_packet_q <= in_packet_next;
+      start_held_q <= start_held_next;
+      arrival_held_q <= arrival_held_next;
       if (pop_i[1] || (pop_i[0] && read_odd_q)) read_addr_q <= bank_next(read_addr_q);
       if (pop_i[0]) read_odd_q <= !read_odd_q;
-      if (packet_pop_i) packet_read_q <= packet_read_q + 1'b1;
-      room_q <= beats_next < CountW'(Depth) && ((push ? !s_tlast_i : in_packet_q) || !packets_full);
+      room_q <= beats_next < CountW'(Depth) && !arrival_held_next &&
+          (in_packet_next || !start_held_next);
     end
   end
 
@@ -143,26 +145,29 @@ module bsq_ingress_buffer
   assign head_two_o = beat_count_q > CountW'(1);
   assign {head0_last_o, head0_data_o} = read_odd_q ? odd_beat : even_beat;
   assign {head1_last_o, head1_data_o} = read_odd_q ? even_beat : odd_beat;
-  assign packet_user_o = packet[packet_read_q[PacketAddrW-1:0]].user;
-  assign packet_cfg_o = packet[packet_read_q[PacketAddrW-1:0]].cfg;
-  assign packet_arrival_o = packet[packet_read_q[PacketAddrW-1:0]].arrival;
+  assign packet_user_o = user_q;
+  assign packet_cfg_o = cfg_q;
+  assign packet_arrival_o = arrival_q;
 
   // Assertions
 `ifndef SYNTHESIS
   initial begin
     assert (Depth >= 4 && Depth % 2 == 0);
-    assert (PacketDepth >= 2 && (1 << PacketAddrW) == PacketDepth);
   end
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_count_q) <= Depth);
-  a_no_packet_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(packet_count) <= PacketDepth);
+  a_start_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push && !in_packet_q) || !start_held_q);
+  a_arrival_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push && s_tlast_i) || !arrival_held_q);
+  a_start_pop_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !packet_start_i || start_held_q);
   a_pop_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i != 2'd3 &&
       32'(pop_i) <= 32'(beat_count_q));
   a_packet_pop_available :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !packet_pop_i || packet_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !packet_pop_i || arrival_held_q);
   a_no_ready_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_i || !s_tready_o);
   a_pointers_agree :
