@@ -527,7 +527,7 @@ module bsq_ingress
   logic                 word_basis_q;
   logic [ ErsWordW-1:0] word_index_q;
   logic [FrameBits-1:0] raw_q;
-  logic [ FramePad-1:0] raw_update;
+  logic [ FramePad-1:0] raw_event;
 
   // Event word k keeps frame rows 8k + r up to row d and columns below (d-1)/2
   logic [          7:0] word_rows;
@@ -566,6 +566,7 @@ module bsq_ingress
   // Readout folding
   logic                 readout_clear;
   logic                 readout_write;
+  logic [         63:0] readout_data;
   logic [FrameBits-1:0] readout_share;
   logic                 readout_observable;
 
@@ -576,7 +577,7 @@ module bsq_ingress
       .clear_i      (readout_clear),
       .write_i      (readout_write),
       .write_index_i(step_index),
-      .write_data_i (data_word),
+      .write_data_i (readout_data),
       .share_o      (readout_share),
       .observable_o (readout_observable)
   );
@@ -594,13 +595,18 @@ module bsq_ingress
   assign slot_after = (slot_q == SlotW'(RingSlots - 1)) ? '0 : slot_q + 1'b1;
   assign ers_slot_after = (ers_slot_q == ErsSlotW'(ErsDepth - 1)) ? '0 : ers_slot_q + 1'b1;
 
+  // Only a taken step of the session basis reaches the raw frame, so the
+  // frame needs no enable.
   always_comb begin
-    raw_update = FramePad'(raw_q);
-    raw_update[64*step_index[1:0]+:64] ^= event_data;
+    raw_event = '0;
+    if (step_go && step_kind == StepEvent && step_basis == sess_cfg_q.basis) begin
+      raw_event[64*step_index[1:0]+:64] = event_data;
+    end
   end
 
   assign readout_clear = step_go && step_kind == StepBegin && pkt_readout_d;
   assign readout_write = step_go && step_kind == StepReadout;
+  assign readout_data = readout_write ? data_word : '0;
 
   // The round, slot and erasure slot count from all ones, so the first begin
   // after reset gives round 0 in slot 0.
@@ -655,14 +661,8 @@ module bsq_ingress
 
   // Running raw frame of the session basis
   always_ff @(posedge clk_i) begin
-    if (step_go) begin
-      unique case (step_kind)
-        StepBegin: if (step_start) raw_q <= '0;
-        StepEvent: if (step_basis == sess_cfg_q.basis) raw_q <= raw_update[FrameBits-1:0];
-        StepReadout: raw_q <= raw_q ^ readout_share;
-        default: ;
-      endcase
-    end
+    if (step_go && step_kind == StepBegin && step_start) raw_q <= '0;
+    else raw_q <= raw_q ^ raw_event[FrameBits-1:0] ^ readout_share;
   end
 
   // Erasure words go to the store as they are decoded, with no ready

@@ -41,7 +41,7 @@ module bsq_ingress_buffer
   localparam int unsigned BankDepth = Depth / 2;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned BeatW = 65;
+  localparam int unsigned BeatW = 64;
 
   typedef logic [BeatW-1:0] beat_t;
   typedef logic [BankAddrW-1:0] bank_addr_t;
@@ -73,6 +73,8 @@ module bsq_ingress_buffer
   logic              start_held_q;
   logic              arrival_held_q;
   logic              in_packet_q;
+  bank_addr_t        last_addr_q;
+  logic              last_odd_q;
 
   assign push = s_tvalid_i && s_tready_o;
   // Reset gates the ready directly, so it is low as soon as reset is asserted
@@ -81,7 +83,7 @@ module bsq_ingress_buffer
   assign stall_o = s_tvalid_i && !room_q && init_done_i;
 
   always_ff @(posedge clk_i) begin
-    if (push) bank[write_odd_q][write_addr_q] <= {s_tlast_i, s_tdata_i};
+    if (push) bank[write_odd_q][write_addr_q] <= s_tdata_i;
   end
 
   // The first beat latches the kind bits and session values, and the TLAST
@@ -91,7 +93,11 @@ module bsq_ingress_buffer
       user_q <= s_tuser_i;
       cfg_q  <= reg_cfg_i;
     end
-    if (push && s_tlast_i) arrival_q <= now_i;
+    if (push && s_tlast_i) begin
+      arrival_q   <= now_i;
+      last_addr_q <= write_addr_q;
+      last_odd_q  <= write_odd_q;
+    end
   end
 
   // Room is registered and ignores the pops of the same cycle, so TREADY only
@@ -143,8 +149,14 @@ module bsq_ingress_buffer
   assign odd_beat = bank[1][read_addr_q];
   assign head_one_o = beat_count_q != '0;
   assign head_two_o = beat_count_q > CountW'(1);
-  assign {head0_last_o, head0_data_o} = read_odd_q ? odd_beat : even_beat;
-  assign {head1_last_o, head1_data_o} = read_odd_q ? even_beat : odd_beat;
+  assign head0_data_o = read_odd_q ? odd_beat : even_beat;
+  assign head1_data_o = read_odd_q ? even_beat : odd_beat;
+
+  // TLAST beats. A packet's TLAST beat holds the arrival register until the
+  // packet's end is decoded, and no beat is taken meanwhile, so the buffer
+  // never holds two of them and one position replaces a TLAST bit a beat.
+  assign head0_last_o = arrival_held_q && last_odd_q == read_odd_q && last_addr_q == read_addr_q;
+  assign head1_last_o = arrival_held_q && last_odd_q != read_odd_q && last_addr_q == even_addr;
   assign packet_user_o = user_q;
   assign packet_cfg_o = cfg_q;
   assign packet_arrival_o = arrival_q;
