@@ -84,9 +84,20 @@ module bsq_ingress_unpack
 
   // The word is the 16 - c nibbles after the count. One shift by 15 - i + c
   // nibbles brings them to the bottom, and the c nibbles above them, which
-  // belong to the count and the code before it, are cleared.
+  // belong to the count and the code before it, are cleared. The shift takes
+  // its largest step first, so each stage keeps only the nibbles that the
+  // smaller steps after it can still reach (the shift is at most 30).
+  logic [123:0] shift_16;
+  logic [ 91:0] shift_8;
+  logic [ 75:0] shift_4;
+  logic [ 67:0] shift_2;
+
   assign word_shift = {1'b0, ~ptr_q} + {1'b0, count_nibble};
-  assign word_field = 64'(window >> {word_shift, 2'b00});
+  assign shift_16 = word_shift[4] ? 124'(window[127:64]) : window[123:0];
+  assign shift_8 = word_shift[3] ? shift_16[123:32] : shift_16[91:0];
+  assign shift_4 = word_shift[2] ? shift_8[91:16] : shift_8[75:0];
+  assign shift_2 = word_shift[1] ? shift_4[75:8] : shift_4[67:0];
+  assign word_field = word_shift[0] ? shift_2[67:4] : shift_2[63:0];
   assign word_keep = {64{1'b1}} >> {count_nibble, 2'b00};
   assign is_last = left_q == 4'd1;
   assign need_second = spans[ptr_q];
@@ -183,6 +194,8 @@ module bsq_ingress_unpack
 
   // Assertions
 `ifndef SYNTHESIS
+  a_shift_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_shift <= 5'd30);
   a_consume_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) consume <= win_count);
   a_start_at_zero :
