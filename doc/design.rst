@@ -77,17 +77,33 @@ The decompressor (``bsq_ingress_unpack``) decodes one word a cycle at its
 nibble pointer, and its window is the two oldest beats of the elastic buffer
 (``bsq_ingress_buffer``), so no beat is copied. One shift by 15 - i + c
 nibbles (pointer i, count c) brings the word to the bottom, and a mask clears
-the c nibbles above it. A word costs 8 to 68 bits, so a round arriving at one
-beat a cycle gets ahead of the decompressor by only a few beats, most when
-its words are about half a beat long. We therefore keep the buffer short:
-eight beats in two banks of four flops each with TLAST, plus two packet
-entries with TUSER, the session values and the arrival time.
-``s_axis_tready`` comes from a registered room flag and stays low until the
-clear sweep after reset has ended. With six beats the ingress unit testbench
-sees TREADY drop for a d = 17 round of random words, and with eight it sees
-none. The ingress relies on the store and the controller taking its words and
-round events at once, because a held port backs up the short buffer within a
-few cycles.
+the c nibbles above it. The shift is at most 30 nibbles, so it takes its
+16-nibble step first and each later stage keeps only the nibbles that the
+smaller steps can still reach.
+
+The buffer holds eight beats in two banks of four, so each head is one small
+multiplexer. ``s_axis_tready`` comes from a registered room flag and stays
+low until the clear sweep after reset has ended. A word costs 8 to 68 bits
+and the decompressor retires one a cycle, so the backlog is largest when the
+short codes of a round come first and its long codes after them. For
+example, a d = 17 round with erasure whose first seven words are empty (8
+bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
+ten beats, long. When its last beat arrives, the decompressor has retired
+little more than the seven empty words.
+Eight beats therefore do not cover every legal round (see the end of this
+section). The ingress relies on the store and the controller taking its words
+and round events at once, because a held port backs up the short buffer
+within a few cycles.
+
+The kind bits and session values of a packet are latched with its first
+beat, and its arrival time with its TLAST beat, each in one register. The
+arrival register is held from the TLAST beat until the packet's end is
+decoded, and the buffer takes no beat meanwhile. A packet's first beat
+therefore never overwrites the values of a packet that the sequencer has not
+started, and the buffer never holds two TLAST beats, so one beat position
+replaces a TLAST bit per beat. The next packet waits only when rounds come
+faster than one a period, because a round's end is decoded within a few tens
+of cycles of its TLAST beat.
 
 The sequencer checks the packet kind and length against the session state and
 takes each packet in steps: begin, event word, erasure word, readout word,
@@ -108,29 +124,43 @@ erasure bit reads 0.
 The readout words are never stored. Word k holds data rows 2k and 2k+1,
 which touch only frame rows 2k to 2k+2 of the X frame and frame columns k-1
 and k of the Z frame, so the readout unit (``bsq_ingress_readout``) works out
-that word's share of the stabilizer values with a few XORs. The output stage
-XORs the share into the running raw frame (``raw_q``, 144 flops), which after
-the last readout word is the closed final layer. The raw observable of the
-session basis is folded in the same way.
+that word's share of the stabilizer values with a few XORs. The running raw
+frame of the session basis (``raw_q``, 144 flops) takes the XOR of every
+event word of that basis and of every readout share, and after the last
+readout word it is the closed final layer. Its input is zero in every cycle
+without a taken event or readout step, so the frame has no enable, and a
+session start clears it. The raw observable of the session basis is folded
+in the same way.
 
 Round numbers count every stored round, the readout included, and carry on
 across sessions. Every stored round writes all three words of each basis,
 with zero beyond ceil((d+1)/8), and its arrival time is the cycle counter at
 its TLAST handshake.
 
-The ingress has not yet been rebuilt for area. It still keeps the raw frame
-in flops rather than in the event ring, and its elastic buffer holds eight
-beats. The store's word port now has a ready, which drops for the cycle of
-each seam carry word, and the ingress holds its word meanwhile.
+The raw frame stays in flops rather than in the event ring. Its update is a
+read-modify-write of one word per event step, and through the ring's one
+port that conflicts with the way the store holds a pending word, so we keep
+it in flops as the Datapath rules allow for the running stabilizer values.
+The store's word port has a ready, which drops for the cycle of each seam
+carry word, and the ingress holds its word meanwhile.
 
 =============================  ==========  ==========  ==========
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
-present design                 8,418       993         279
+before the area rework         8,418       993         279
+present design                 CELLS       FLOPS       SLACK
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``.
+The figures are from ``make synth UNIT=bsq_ingress``. The unit is still over
+its budget. The beat buffer alone is 512 flops, and the raw frame 144, so the
+flop budget cannot be met with the beats in flops. The buffer would need a
+register-file macro with the two head beats in flops.
+
+Known issue. Eight beats do not keep ``s_axis_tready`` high for every legal
+round. At d = 17 with one round a period, a round with erasure whose first
+five words are empty and whose other ten use count 0 sees TREADY low for 3
+cycles, and with seven empty words for 9 cycles. DEPTHNOTE
 
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -606,7 +606,7 @@ module bsq_ingress
 
   assign readout_clear = step_go && step_kind == StepBegin && pkt_readout_d;
   assign readout_write = step_go && step_kind == StepReadout;
-  assign readout_data = readout_write ? data_word : '0;
+  assign readout_data  = readout_write ? data_word : '0;
 
   // The round, slot and erasure slot count from all ones, so the first begin
   // after reset gives round 0 in slot 0.

@@ -1,9 +1,9 @@
-// Ingress elastic buffer: a few stream beats plus the values of the packets in flight.
+// Ingress elastic buffer: a few stream beats plus the values of the packet in flight.
 // The decompressor retires one word a cycle and a word costs 8 to 68 bits, so
-// a round arriving at one beat a cycle runs only a few beats ahead of it. The
-// beat store is sized from that rate rather than from the largest packet, and
-// its two oldest beats are the decompressor's window. The kind bits and
-// session values of a packet and its arrival time each have one register.
+// a round at one beat a cycle runs ahead of it most when its short codes come
+// first. Eight beats cover rounds of random counts but not that worst order.
+// The two oldest beats are the decompressor's window, and the kind bits,
+// session values and arrival time of a packet each have one register.
 module bsq_ingress_buffer
   import bsq_pkg::*;
 #(
@@ -53,7 +53,7 @@ module bsq_ingress_buffer
   // Beats sit in an even and an odd bank, so each head is one small
   // multiplexer. Pointers are a bank address and a bank bit, so a depth that
   // is not a power of two wraps without arithmetic on the whole pointer.
-  beat_t                   bank         [2][BankDepth];
+  beat_t                   bank           [2][BankDepth];
   bank_addr_t              write_addr_q;
   logic                    write_odd_q;
   bank_addr_t              read_addr_q;
@@ -67,14 +67,14 @@ module bsq_ingress_buffer
   // TLAST beat until the end of the packet is decoded. A beat that could
   // overwrite either waits, which only happens when rounds come faster than
   // one a period.
-  logic [TuserW-1:0] user_q;
-  sess_t             cfg_q;
-  logic [ TimeW-1:0] arrival_q;
-  logic              start_held_q;
-  logic              arrival_held_q;
-  logic              in_packet_q;
-  bank_addr_t        last_addr_q;
-  logic              last_odd_q;
+  logic       [TuserW-1:0] user_q;
+  sess_t                   cfg_q;
+  logic       [ TimeW-1:0] arrival_q;
+  logic                    start_held_q;
+  logic                    arrival_held_q;
+  logic                    in_packet_q;
+  bank_addr_t              last_addr_q;
+  logic                    last_odd_q;
 
   assign push = s_tvalid_i && s_tready_o;
   // Reset gates the ready directly, so it is low as soon as reset is asserted
