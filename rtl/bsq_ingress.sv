@@ -41,6 +41,8 @@ module bsq_ingress
     output stat_t                  event_o
 );
 
+  localparam int unsigned FramePad = FrameWords * 64;
+
   // Elastic buffer
   logic               head_one;
   logic               head_two;
@@ -525,7 +527,11 @@ module bsq_ingress
   logic                 word_basis_q;
   logic [ ErsWordW-1:0] word_index_q;
   logic [FrameBits-1:0] raw_q;
-  logic [FrameBits-1:0] raw_event;
+  // The frame is padded to whole words so an event word lands by index. The
+  // pad bits are constant zero and synthesis drops them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ FramePad-1:0] raw_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Event word k keeps frame rows 8k + r up to row d and columns below (d-1)/2
   logic [          7:0] word_rows;
@@ -598,11 +604,7 @@ module bsq_ingress
   always_comb begin
     raw_event = '0;
     if (step_go && step_kind == StepEvent && step_basis == sess_cfg_q.basis) begin
-      unique case (step_index[1:0])
-        2'd0: raw_event[63:0] = event_data;
-        2'd1: raw_event[127:64] = event_data;
-        default: raw_event[FrameBits-1:128] = event_data[FrameBits-129:0];
-      endcase
+      raw_event[64*step_index[1:0]+:64] = event_data;
     end
   end
 
@@ -664,7 +666,7 @@ module bsq_ingress
   // Running raw frame of the session basis
   always_ff @(posedge clk_i) begin
     if (step_go && step_kind == StepBegin && step_start) raw_q <= '0;
-    else raw_q <= raw_q ^ raw_event ^ readout_share;
+    else raw_q <= raw_q ^ raw_event[FrameBits-1:0] ^ readout_share;
   end
 
   // Erasure words go to the store as they are decoded, with no ready
