@@ -153,8 +153,9 @@ budget                         3,500       450
 =============================  ==========  ==========  ==========
 
 The figures are from ``make synth UNIT=bsq_ingress``. The unit is still over
-its budget. The beat buffer alone is 512 flops, and the raw frame 144, so the
-flop budget cannot be met with the beats in flops. The buffer would need a
+its budget. Of its cells the buffer takes 3,368, the decompressor 1,204 and
+the readout unit 408. The beat buffer alone is 512 flops, and the raw frame
+144, so the flop budget cannot be met with the beats in flops. The buffer would need a
 register-file macro with the two head beats in flops.
 
 Known issue. Eight beats do not keep ``s_axis_tready`` high for every legal

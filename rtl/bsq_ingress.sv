@@ -528,7 +528,7 @@ module bsq_ingress
   logic [ ErsWordW-1:0] word_index_q;
   logic [FrameBits-1:0] raw_q;
   // The frame is padded to whole words so an event word lands by index. The
-  // pad bits are constant zero and synthesis drops them.
+  // bits past the frame are never read, and synthesis drops them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ FramePad-1:0] raw_event;
   /* verilator lint_on UNUSEDSIGNAL */
