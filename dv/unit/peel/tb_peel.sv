@@ -994,7 +994,9 @@ module tb_peel;
     if (Cfg.predecode && member_finds == 0) fail("no membership find was made");
     if (Cfg.predecode && pairs_emitted == 0) fail("no unclaimed pair was emitted");
     if (overlap_cycles == 0) fail("the search never overlapped the reverse pass");
-    if (largest_cluster <= 2 * int'(ListDepth)) fail("no cluster used both list banks");
+    // One bank holds the whole search list where the banks are deep enough
+    if (2 * int'(ListDepth) < int'(Cfg.bfs_depth) && largest_cluster <= 2 * int'(ListDepth))
+      fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
