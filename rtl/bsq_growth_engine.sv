@@ -814,7 +814,6 @@ module bsq_growth_engine
     event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
     event_d.growth_step = state_q == StGrow && step_first_q;
-    event_d.defect = load_finish && load_q.defect;
     event_d.pair = lab_pair;
     event_d.engine_busy = state_q != StIdle;
   end
