@@ -297,6 +297,9 @@ module bsq_growth_engine
   assign lab_cand = fu_out;
   assign lab_discard = lost_q != LostNone;
 
+  // An abort drops the item in hand and the predecoder's answers with it,
+  // because the predecoder is flushed in the same cycle and the window is
+  // loaded again from the start
   bsq_growth_label #(
       .Cfg        (Cfg),
       .item_t     (item_t),
@@ -309,7 +312,7 @@ module bsq_growth_engine
   ) u_label (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (state_q == StIdle),
+      .clear_i        (state_q == StIdle || (loading && load_abort_i)),
       .basis_i        (desc_q.basis),
       .distance_i     (desc_q.cfg.distance),
       .commit_layers_i(desc_q.commit_layers),

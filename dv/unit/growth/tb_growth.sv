@@ -339,7 +339,10 @@ module tb_growth;
       pd_delay <= 0;
     end else begin
       pd_in_ready <= !busy_ports || ($urandom % 10) < 7;
-      if (pd_in_valid && pd_in_ready) begin
+      if (load_abort) begin
+        pd_queue.delete();
+        pd_out_valid <= 1'b0;
+      end else if (pd_in_valid && pd_in_ready) begin
         if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
           $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
                    loaded_layers);
@@ -347,7 +350,8 @@ module tb_growth;
         end
         pd_queue.push_back(judge(pd_in));
       end
-      if (pd_out_valid && pd_out_ready) begin
+      if (load_abort) begin
+      end else if (pd_out_valid && pd_out_ready) begin
         void'(pd_queue.pop_front());
         pd_out_valid <= 1'b0;
         pd_delay <= busy_ports ? int'($urandom % 4) : 0;
@@ -392,6 +396,9 @@ module tb_growth;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      item_valid <= 1'b0;
+    end else if (load_abort) begin
+      item_queue.delete();
       item_valid <= 1'b0;
     end else begin
       if (item_valid && item_ready) begin
@@ -738,6 +745,47 @@ module tb_growth;
     grown_ready = 1'b0;
   endtask
 
+  // A load aborted while a vertex is being labelled, then the same window
+  // loaded again and checked
+  task automatic run_aborted(string name, bsq_window w, int index);
+    longint unsigned t0;
+    bsq_window first = w.copy();
+    cur = first;
+    first.decode();
+    cur_desc = window_desc(first, index);
+    loaded_count = 0;
+    loaded_layers = 0;
+    loaded_last = 1'b0;
+    foreach (first.load_items[i]) item_queue.push_back(first.load_items[i]);
+    foreach (plane[i]) plane[i] = swept();
+    @(negedge clk);
+    start = 1'b1;
+    start_desc = cur_desc;
+    @(negedge clk);
+    start = 1'b0;
+    t0 = cycle;
+    while (!(u_growth.u_label.state_q != '0 && u_growth.labels != '0 &&
+             item_queue.size() != 0)) begin
+      @(negedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no vertex labelled before the abort", name));
+        return;
+      end
+    end
+    load_abort = 1'b1;
+    @(negedge clk);
+    load_abort = 1'b0;
+    t0 = cycle;
+    while (!idle || sweep_busy) begin
+      @(negedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: engine not idle %0d cycles after the abort", name, Watchdog));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    run_window(name, w, index);
+  endtask
+
   // Directed windows
   function automatic void defect_at(bsq_window w, int t, int y, int x);
     w.events[t][frame_bit(y, x)] = 1'b1;
@@ -988,6 +1036,15 @@ module tb_growth;
         errors++;
       end
     end
+
+    // Aborted loads, each window then loaded again
+    for (int k = 0; k < 4; k++) begin
+      bsq_window w;
+      busy_ports = k % 2;
+      w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k >= 2) ? 20_000 : 0, 1'b1);
+      run_aborted($sformatf("aborted load %0d", k), w, 95 + k);
+    end
+    busy_ports = 1'b0;
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
