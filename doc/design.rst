@@ -1189,11 +1189,13 @@ the tail, so the candidates are read while the load writes them.
 Instance        Storage                       Use
 ==============  ============================  ===================================
 ``u_frontier``  the plane's two list banks    frontier list, 384 entries
+                                              (1,024 without the predecoder)
 ``u_fusion``    ``fakeregfile_64x64``         candidates during load, fusion list
 ==============  ============================  ===================================
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
-banks hold. A grow entry is lost (reason 3) when the entries not yet taken
+banks hold, which is ``frontier_depth`` in both builds (64 words a bank at
+three entries a word, 256 words a bank at two without the predecoder). A grow entry is lost (reason 3) when the entries not yet taken
 plus the pushes so far would pass it, counted as the model counts them, one
 entry at a time. Appends past ``fusion_depth`` lose the window the same way.
 A window whose oldest candidate waits for layers that cannot be loaded
@@ -1281,7 +1283,14 @@ the table's oversize flag at the end of growth        3
 ``phase_o`` reports Load while items arrive, Label after the last item until
 the labels are done, then Grow and Fusion by phase. The top ORs it with the
 peeler's phase into ``engine_phase``. An early-load abort (``load_abort_i``)
-waits for the table to be quiet, clears it and sweeps the plane.
+clears the label stage in its own cycle, dropping the vertex in hand and
+the count of candidates at the predecoder, because the predecoder is flushed
+in the same cycle and the window is loaded again from its start. The engine
+then waits for the table to be quiet and sweeps the plane.
+
+The engine raises the pair event once for every pair it judges. The defect
+event is left to the defect extractor, which keeps the count of an aborted
+early load out of it.
 
 Connection
 ^^^^^^^^^^
@@ -1311,7 +1320,9 @@ pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
 absorbs an entry, a merge chain, space chains of three to six seeds), first
 with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
-capacity and two windows found by the model to fill the frontier list. The
+capacity, two windows found by the model to fill the frontier list, and four
+early loads aborted while a vertex is being labelled, each then loaded
+again and checked. The
 predecoder stand-in also checks that no candidate is handed over before its
 layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
@@ -1320,9 +1331,9 @@ cycles a step.
 
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
-model's record edges. It uses the plane's register-file model, which returns
-undefined data only in the bits written in the cycle of a read, because the
-plane relies on that behavior. It runs chain clusters of two to six defects
+model's record edges. It uses ``bsq_ram_1r1w``, which keeps the unwritten
+bits of a word read in the cycle it is written, because the plane relies on
+that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked

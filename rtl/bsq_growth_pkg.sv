@@ -21,8 +21,7 @@ package bsq_growth_pkg;
     return ListWordW / (int'(cfg.label_w) + IdxW);
   endfunction
 
-  // The frontier list holds at most what its banks hold. Without the
-  // predecoder that is less than the configured depth.
+  // The frontier list holds at most what its banks hold
   function automatic int unsigned frontier_cap(cfg_t cfg);
     int unsigned fits;
     fits = ListBanks * list_bank_depth(cfg) * entries_per_word(cfg);

@@ -1,7 +1,7 @@
 rtl/bsq_pkg.sv
 rtl/bsq_growth_pkg.sv
 rtl/bsq_ram_1p.sv
-dv/unit/plane/bsq_ram_1r1w_bitmask.sv
+rtl/bsq_ram_1r1w.sv
 rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
 rtl/bsq_vertex_plane_locate.sv
