@@ -745,8 +745,8 @@ module tb_growth;
     grown_ready = 1'b0;
   endtask
 
-  // A load aborted while a vertex is being labelled, then the same window
-  // loaded again and checked
+  // A load aborted while a vertex is being labelled and stays so past the
+  // abort, then the same window loaded again and checked
   task automatic run_aborted(string name, bsq_window w, int index);
     longint unsigned t0;
     bsq_window first = w.copy();
@@ -764,12 +764,12 @@ module tb_growth;
     @(negedge clk);
     start = 1'b0;
     t0 = cycle;
-    while (!(u_growth.u_label.state_q != '0 && u_growth.labels != '0 &&
+    while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
              item_queue.size() != 0)) begin
       @(negedge clk);
-      if (cycle - t0 > Watchdog) begin
-        fail($sformatf("%s: no vertex labelled before the abort", name));
-        return;
+      if (item_queue.size() == 0 || cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no vertex in labelling at an abort point", name));
+        $fatal(1, "TEST FAILED");
       end
     end
     load_abort = 1'b1;
@@ -1037,10 +1037,11 @@ module tb_growth;
       end
     end
 
-    // Aborted loads, each window then loaded again
+    // Aborted loads, each window then loaded again. The ports are busy, so
+    // that a vertex stays in labelling past the abort.
     for (int k = 0; k < 4; k++) begin
       bsq_window w;
-      busy_ports = k % 2;
+      busy_ports = 1'b1;
       w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k >= 2) ? 20_000 : 0, 1'b1);
       run_aborted($sformatf("aborted load %0d", k), w, 95 + k);
     end
