@@ -1347,27 +1347,17 @@ The tests were run with ``make build/test/results/unit_<name>.result``.
 ==============================  =========================================================
 Test                            Result
 ==============================  =========================================================
-``unit_growth``                 every window matches the model except "six absorbs"
-                                (twice), which the model loses with reason 3 because a
-                                cluster grows past ``bfs_depth`` (256), while the
-                                cluster table raises its oversize flag only past
-                                ``frontier_depth`` (384)
-``unit_growth_no_predecode``    five random windows at d = 15 and 17 are lost with
-                                reason 3 at 512 frontier entries, which is all the two
-                                list banks hold at 22 bits an entry, where the
-                                configured depth is 1,024
-``unit_growth_bound``           15 windows take more than one cycle an entry plus 24
+``unit_growth``                 every window matches the model, the four aborted
+                                loads included
+``unit_growth_no_predecode``    every window matches the model, with the full frontier
+                                list at 1,024 entries
+``unit_growth_bound``           14 windows take more than one cycle an entry plus 24
                                 cycles a step
-``unit_growth``, seed 3         also the "dense window" (p = 12 %), which the model
-                                loses with reason 2 at label 249 and the engine with
-                                reason 3, because its candidates fill the fusion list
-                                first
-``unit_engine``                 the 13 directed windows and the first 22 random ones
-                                (d = 3 to 13) match the model's edges, then the
-                                peeler's search-list assertion stops the run on a
-                                window with a cluster past ``bfs_depth``, which the
-                                model loses and the engine hands on, for the same
-                                reason as "six absorbs"
+``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
+                                with reason 2 at label 249 and the engine with reason 3,
+                                because its candidates fill the fusion list first
+``unit_engine``                 the 13 directed windows and the 32 random ones match the
+                                model's edges
 ==============================  =========================================================
 
 In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
