@@ -1288,9 +1288,10 @@ the count of candidates at the predecoder, because the predecoder is flushed
 in the same cycle and the window is loaded again from its start. The engine
 then waits for the table to be quiet and sweeps the plane.
 
-The engine raises the pair event once for every pair it judges. The defect
-event is left to the defect extractor, which keeps the count of an aborted
-early load out of it.
+The pair event is raised once for each pair of a window, one a cycle from
+the end of its labels, while growth goes on, so that the pairs of an aborted
+early load are not counted twice. The defect event is left to the defect
+extractor, which keeps the count of an aborted load out of it the same way.
 
 Connection
 ^^^^^^^^^^

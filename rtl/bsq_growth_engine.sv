@@ -803,6 +803,20 @@ module bsq_growth_engine
 
   assign idle_o = state_q == StIdle;
 
+  // Pair events. An aborted early load is loaded again later, so we send the
+  // window's pair count once its labels are done, one event a cycle, while
+  // the engine goes on. A window labels four cycles or more a pair, so the
+  // count in hand stays below two windows' worth.
+  logic [10:0] pairs_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pairs_left_q <= '0;
+    else begin
+      pairs_left_q <= pairs_left_q - 11'(pairs_left_q != '0) +
+          ((loading && label_done && !load_abort_i) ? 11'(pairs) : 11'd0);
+    end
+  end
+
   // Events leave a cycle late, from flops
   event_t event_d;
 
@@ -817,14 +831,14 @@ module bsq_growth_engine
     event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
     event_d.growth_step = state_q == StGrow && step_first_q;
-    event_d.pair = lab_pair;
+    event_d.pair = pairs_left_q != '0;
     event_d.engine_busy = state_q != StIdle;
   end
 
   logic unused_inputs;
   assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
                            uf_find_ready_i[1], uf_find_rsp_valid_i[1], uf_find_rsp_i[1],
-                           gr_fusion_count, sync_sent_q};
+                           gr_fusion_count, sync_sent_q, lab_pair};
 
   // Assertions
 `ifndef SYNTHESIS
