@@ -435,12 +435,15 @@ module tb_growth;
 
   // Cycles by phase
   int unsigned steps_seen;
+  int unsigned pairs_seen;
+  bit pairs_kept;
   int unsigned grow_cycles;
   int unsigned fusion_cycles;
   int unsigned load_cycles;
 
   always @(posedge clk) begin
     if (rst_n && growth_event.growth_step) steps_seen++;
+    if (rst_n && growth_event.pair) pairs_seen++;
     if (rst_n && phase == PhaseGrow) grow_cycles++;
     if (rst_n && phase == PhaseFusion) fusion_cycles++;
     if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) load_cycles++;
@@ -696,6 +699,8 @@ module tb_growth;
     loaded_layers = 0;
     loaded_last = 1'b0;
     steps_seen = 0;
+    if (!pairs_kept) pairs_seen = 0;
+    pairs_kept = 1'b0;
     grow_cycles = 0;
     fusion_cycles = 0;
     load_cycles = 0;
@@ -743,6 +748,15 @@ module tb_growth;
     grown_ready = 1'b1;
     @(negedge clk);
     grown_ready = 1'b0;
+
+    // Pair events, counted over an aborted load too
+    t0 = cycle;
+    while (u_growth.pairs_left_q != '0 && cycle - t0 < Watchdog) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (cur.lost == LostNone && pairs_seen != cur.pair_list.size()) begin
+      fail($sformatf("%s: %0d pair events, model %0d pairs", name, pairs_seen, cur.pair_list.size()
+           ));
+    end
   endtask
 
   // A load aborted while a vertex is being labelled and stays so past the
@@ -750,6 +764,8 @@ module tb_growth;
   task automatic run_aborted(string name, bsq_window w, int index);
     longint unsigned t0;
     bsq_window first = w.copy();
+    pairs_seen = 0;
+    pairs_kept = 1'b1;
     cur = first;
     first.decode();
     cur_desc = window_desc(first, index);
