@@ -1314,7 +1314,8 @@ plane and list banks, and a predecoder stand-in that answers from the
 model's pairs, against the model's state after growth: the lost reason, the
 label and pair counts, the label table and pair list, every vertex's label
 code, g, defect and erased bits, the cluster of every labelled vertex and
-each cluster's size, parity, boundary and commit flag, and the step count.
+each cluster's size, parity, boundary and commit flag, the step count and
+the number of pair events.
 It runs directed windows (runs of adjacent entries, entries sharing an
 untouched neighbor, seeds at distance one in time, two clusters reaching one
 pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
