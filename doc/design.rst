@@ -1379,12 +1379,18 @@ engine, which held whole plane words, and for this one, against a budget of
 ==============================  ==========  =========
 Figure                          Before      After
 ==============================  ==========  =========
-cells                           89,401      12,959
-flops                           5,779       977
-worst setup slack               -236.3 ps   84.5 ps
-failing endpoints               886         0
+cells                           89,401      12,968
+flops                           5,779       987
+worst setup slack               -236.3 ps   -24.6 ps
+failing endpoints               886         2
 SRAM                            3.9 kbit    4 kbit
 ==============================  ==========  =========
+
+The two failing endpoints are ``w_push_count_q`` bits of the grow phase's
+write stage, reached from the neighborhood response. They appeared when
+the pair-event count (11 flops) was added, which leaves the grow phase
+untouched, while the same run without it gave 12,923 cells, 976 flops and
+93.8 ps of slack. The split by module below is from an earlier run.
 
 =============================  =======  =====
 Module                         Cells    Flops
@@ -1398,9 +1404,9 @@ fusion phase                   1,196    163
 total                          12,959   977
 =============================  =======  =====
 
-Every path meets 600 MHz at the slow corner before placement, the ports
-timed against the 30 % of the period that the SDC leaves to the logic
-outside the unit. The worst path (84 ps of slack) runs from the write stage
+The ports are timed against the 30 % of the period that the SDC leaves to
+the logic outside the unit. In the earlier run every path met 600 MHz at the
+slow corner before placement, and the worst path (84 ps of slack) ran from the write stage
 through the neighbor index, the selection of a push by its place in the
 group and the lane placement to the frontier list's write data. The plane
 wires these ports straight into the list banks, so the top's merge of the
