@@ -1269,11 +1269,13 @@ the tail, so the candidates are read while the load writes them.
 Instance        Storage                       Use
 ==============  ============================  ===================================
 ``u_frontier``  the plane's two list banks    frontier list, 384 entries
+                                              (1,024 without the predecoder)
 ``u_fusion``    ``fakeregfile_64x64``         candidates during load, fusion list
 ==============  ============================  ===================================
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
-banks hold. A grow entry is lost (reason 3) when the entries not yet taken
+banks hold, which is ``frontier_depth`` in both builds (64 words a bank at
+three entries a word, 256 words a bank at two without the predecoder). A grow entry is lost (reason 3) when the entries not yet taken
 plus the pushes so far would pass it, counted as the model counts them, one
 entry at a time. Appends past ``fusion_depth`` lose the window the same way.
 A window whose oldest candidate waits for layers that cannot be loaded
@@ -1361,7 +1363,15 @@ the table's oversize flag at the end of growth        3
 ``phase_o`` reports Load while items arrive, Label after the last item until
 the labels are done, then Grow and Fusion by phase. The top ORs it with the
 peeler's phase into ``engine_phase``. An early-load abort (``load_abort_i``)
-waits for the table to be quiet, clears it and sweeps the plane.
+clears the label stage in its own cycle, dropping the vertex in hand and
+the count of candidates at the predecoder, because the predecoder is flushed
+in the same cycle and the window is loaded again from its start. The engine
+then waits for the table to be quiet and sweeps the plane.
+
+The pair event is raised once for each pair of a window, one a cycle from
+the end of its labels, while growth goes on, so that the pairs of an aborted
+early load are not counted twice. The defect event is left to the defect
+extractor, which keeps the count of an aborted load out of it the same way.
 
 Connection
 ^^^^^^^^^^
@@ -1384,14 +1394,17 @@ plane and list banks, and a predecoder stand-in that answers from the
 model's pairs, against the model's state after growth: the lost reason, the
 label and pair counts, the label table and pair list, every vertex's label
 code, g, defect and erased bits, the cluster of every labelled vertex and
-each cluster's size, parity, boundary and commit flag, and the step count.
+each cluster's size, parity, boundary and commit flag, the step count and
+the number of pair events.
 It runs directed windows (runs of adjacent entries, entries sharing an
 untouched neighbor, seeds at distance one in time, two clusters reaching one
 pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
 absorbs an entry, a merge chain, space chains of three to six seeds), first
 with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
-capacity and two windows found by the model to fill the frontier list. The
+capacity, two windows found by the model to fill the frontier list, and four
+early loads aborted while a vertex is being labelled, each then loaded
+again and checked. The
 predecoder stand-in also checks that no candidate is handed over before its
 layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
@@ -1400,9 +1413,9 @@ cycles a step.
 
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
-model's record edges. It uses the plane's register-file model, which returns
-undefined data only in the bits written in the cycle of a read, because the
-plane relies on that behavior. It runs chain clusters of two to six defects
+model's record edges. It uses ``bsq_ram_1r1w``, which keeps the unwritten
+bits of a word read in the cycle it is written, because the plane relies on
+that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked
@@ -1416,27 +1429,17 @@ The tests were run with ``make build/test/results/unit_<name>.result``.
 ==============================  =========================================================
 Test                            Result
 ==============================  =========================================================
-``unit_growth``                 every window matches the model except "six absorbs"
-                                (twice), which the model loses with reason 3 because a
-                                cluster grows past ``bfs_depth`` (256), while the
-                                cluster table raises its oversize flag only past
-                                ``frontier_depth`` (384)
-``unit_growth_no_predecode``    five random windows at d = 15 and 17 are lost with
-                                reason 3 at 512 frontier entries, which is all the two
-                                list banks hold at 22 bits an entry, where the
-                                configured depth is 1,024
-``unit_growth_bound``           15 windows take more than one cycle an entry plus 24
+``unit_growth``                 every window matches the model, the four aborted
+                                loads included
+``unit_growth_no_predecode``    every window matches the model, with the full frontier
+                                list at 1,024 entries
+``unit_growth_bound``           14 windows take more than one cycle an entry plus 24
                                 cycles a step
-``unit_growth``, seed 3         also the "dense window" (p = 12 %), which the model
-                                loses with reason 2 at label 249 and the engine with
-                                reason 3, because its candidates fill the fusion list
-                                first
-``unit_engine``                 the 13 directed windows and the first 22 random ones
-                                (d = 3 to 13) match the model's edges, then the
-                                peeler's search-list assertion stops the run on a
-                                window with a cluster past ``bfs_depth``, which the
-                                model loses and the engine hands on, for the same
-                                reason as "six absorbs"
+``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
+                                with reason 2 at label 249 and the engine with reason 3,
+                                because its candidates fill the fusion list first
+``unit_engine``                 the 13 directed windows and the 32 random ones match the
+                                model's edges
 ==============================  =========================================================
 
 In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
@@ -1456,12 +1459,18 @@ engine, which held whole plane words, and for this one, against a budget of
 ==============================  ==========  =========
 Figure                          Before      After
 ==============================  ==========  =========
-cells                           89,401      12,959
-flops                           5,779       977
-worst setup slack               -236.3 ps   84.5 ps
-failing endpoints               886         0
+cells                           89,401      12,968
+flops                           5,779       987
+worst setup slack               -236.3 ps   -24.6 ps
+failing endpoints               886         2
 SRAM                            3.9 kbit    4 kbit
 ==============================  ==========  =========
+
+The two failing endpoints are ``w_push_count_q`` bits of the grow phase's
+write stage, reached from the neighborhood response. They appeared when
+the pair-event count (11 flops) was added, which leaves the grow phase
+untouched, while the same run without it gave 12,923 cells, 976 flops and
+93.8 ps of slack. The split by module below is from an earlier run.
 
 =============================  =======  =====
 Module                         Cells    Flops
@@ -1475,9 +1484,9 @@ fusion phase                   1,196    163
 total                          12,959   977
 =============================  =======  =====
 
-Every path meets 600 MHz at the slow corner before placement, the ports
-timed against the 30 % of the period that the SDC leaves to the logic
-outside the unit. The worst path (84 ps of slack) runs from the write stage
+The ports are timed against the 30 % of the period that the SDC leaves to
+the logic outside the unit. In the earlier run every path met 600 MHz at the
+slow corner before placement, and the worst path (84 ps of slack) ran from the write stage
 through the neighbor index, the selection of a push by its place in the
 group and the lane placement to the frontier list's write data. The plane
 wires these ports straight into the list banks, so the top's merge of the
