@@ -218,6 +218,11 @@ module bsq_growth_label
   logic table_go;
   logic merge_go;
   logic aux_go;
+  logic aux_want;
+
+  // A new label goes to the label table, the first vertex of a pair to the
+  // pair list. The second vertex of a pair writes neither.
+  assign aux_want = pair_q ? first_q : new_q;
 
   always_comb begin
     alloc_valid_o = state_q == StAct && !pair_q && new_q && !table_done_q;
@@ -241,7 +246,7 @@ module bsq_growth_label
     merge_o.label_a = label_q;
     merge_o.label_b = other_q;
 
-    aux_valid_o = state_q == StAct && (new_q || first_q) && !aux_done_q;
+    aux_valid_o = state_q == StAct && aux_want && !aux_done_q;
     aux_req_o = '0;
     aux_req_o.write = 1'b1;
     aux_req_o.pair_list = pair_q;
@@ -263,7 +268,7 @@ module bsq_growth_label
     merge_go = merge_valid_o && merge_ready_i;
     aux_go = aux_valid_o && aux_ready_i;
     finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
-        (!join_q || merge_done_q || merge_go) && (!(new_q || first_q) || aux_done_q || aux_go);
+        (!join_q || merge_done_q || merge_go) && (!aux_want || aux_done_q || aux_go);
   end
 
   assign labels_o = labels_q;
