@@ -96,7 +96,7 @@ module bsq_peeler_order
     list_rd_en_o = '0;
     list_rd_en_o[read_bank] = issue;
   end
-  assign list_rd_addr_o = next_q[IndexW-2:1];
+  assign list_rd_addr_o = ListAddrW'(next_q[IndexW-2:1]);
 
   assign read_entry = entry_t'(read_index_q[0] ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
                                                  list_rd_data_i[read_bank_q][EntryW-1:0]);
@@ -125,7 +125,7 @@ module bsq_peeler_order
     list_wr_en_o = '0;
     list_wr_en_o[bank_q^run_parent_q[IndexW-1]] = proc_valid_q && spill_write;
   end
-  assign list_wr_addr_o = run_parent_q[IndexW-2:1];
+  assign list_wr_addr_o = ListAddrW'(run_parent_q[IndexW-2:1]);
   assign list_wr_parity_o = run_parity_q;
   assign list_wr_half_o = {run_parent_q[0], !run_parent_q[0]};
 

@@ -217,7 +217,7 @@ module bsq_peeler_walk
   always_comb begin
     list_rd_en_o = '0;
     list_rd_en_o[read_bank] = issue_read;
-    for (int b = 0; b < ListBanks; b++) list_rd_addr_o[b] = head_q[IndexW-2:1];
+    for (int b = 0; b < ListBanks; b++) list_rd_addr_o[b] = ListAddrW'(head_q[IndexW-2:1]);
   end
 
   assign read_entry = entry_t'(read_half_q ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
@@ -421,7 +421,7 @@ module bsq_peeler_walk
     list_wr_en_o = '0;
     list_wr_en_o[app_bank] = app_write;
   end
-  assign list_wr_addr_o = written_q[IndexW-2:1];
+  assign list_wr_addr_o = ListAddrW'(written_q[IndexW-2:1]);
   assign list_wr_data_o = {entry_high, entry_low};
   assign list_wr_half_o = {written_q[0] || app_count == 2'd2, !written_q[0]};
 
