@@ -686,7 +686,6 @@ module bsq_growth_engine
 
   // Control
   state_e state_d;
-  logic   sync_sent_q;
   logic   sweep_seen_q;
   logic   oversize_lost;
 
@@ -737,7 +736,6 @@ module bsq_growth_engine
       layers_ended_q <= '0;
       load_done_q    <= 1'b0;
       step_first_q   <= 1'b0;
-      sync_sent_q    <= 1'b0;
       occupancy_q    <= '0;
       sweep_seen_q   <= 1'b0;
     end else begin
@@ -838,7 +836,7 @@ module bsq_growth_engine
   logic unused_inputs;
   assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
                            uf_find_ready_i[1], uf_find_rsp_valid_i[1], uf_find_rsp_i[1],
-                           gr_fusion_count, sync_sent_q, lab_pair};
+                           gr_fusion_count, lab_pair};
 
   // Assertions
 `ifndef SYNTHESIS

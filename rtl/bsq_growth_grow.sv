@@ -83,10 +83,8 @@ module bsq_growth_grow
   typedef logic [LabelW-1:0] short_label_t;
 
   // Largest size step of one table update
-  /* verilator lint_off UNUSEDSIGNAL */
-  update_t update_probe;
-  /* verilator lint_on UNUSEDSIGNAL */
-  localparam int unsigned MaxAdd = (1 << $bits(update_probe.add_size)) - 1;
+  localparam update_t UpdateNone = '0;
+  localparam int unsigned MaxAdd = (1 << $bits(UpdateNone.add_size)) - 1;
 
   // Offset in index space from a center to a slot's vertex
   function automatic idx_t slot_offset(int unsigned slot, logic rho);
