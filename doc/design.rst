@@ -29,22 +29,36 @@ window.
 
 A started window passes through the engine in this order:
 
-1. The window store reads the window's layers from its RAM as their rounds
-   are stored, XORs the carry of the previous window into layer 0 and sends
-   each layer with the bitmap of stabilizers that touch an erased edge,
-   built from the erasure ring.
-2. The predecoder (``bsq_predecoder``) marks isolated pairs on the later
-   vertex of each pair.
-3. The defect extractor (``bsq_defect_extractor``) turns each layer into
-   load items in (t, y, x) order.
-4. The growth engine (``bsq_growth_engine``) loads the items into the vertex
-   plane (``bsq_vertex_plane``) and the cluster table (``bsq_uf_table``),
-   then grows the clusters over the frontier list until none is active.
-5. The peeler (``bsq_peeler``) scans the plane for the start vertex of every
-   committed cluster, searches and peels it, and sends the committed edges.
-6. The frame accumulator (``bsq_frame_acc``) sends the record on
-   ``m_axis``, flips the frame, the logical parity and the carry bits, and
-   reports the retire of the window to the controller and the registers.
+1. The window store reads the window's words from its RAM one 64-bit word at
+   a time as their rounds are stored (event words, with the carry of the
+   previous window XORed into layer 0, and the data rows of the round's
+   erasure bitmap).
+2. The defect extractor (``bsq_defect_extractor``) turns those words into
+   load items in (t, y, x) order: every defect and every vertex that touches
+   an erased edge, with the erased slots of each.
+3. The growth engine (``bsq_growth_engine``) writes each item's defect and
+   erasure bits into the vertex plane (``bsq_vertex_plane``) and keeps it as
+   a candidate. Two layers behind the load, its label stage hands each
+   candidate to the predecoder (``bsq_predecoder``), which reads the plane
+   through the neighborhood port, and gives it a pair code or a label in the
+   cluster table (``bsq_uf_table``). The engine then grows the clusters over
+   the frontier list until none is active.
+4. The peeler (``bsq_peeler``) walks the label table in label order, searches
+   and peels every committed cluster from its first label's vertex, emits the
+   unclaimed pairs from the pair list, and sends the committed edges.
+5. The frame accumulator (``bsq_frame_acc``) sends the record on
+   ``m_axis``, flips the frame, the logical parity and the carry bits, sends
+   the carry to the store as three words, and reports the retire of the
+   window to the controller and the registers.
+
+The vertex plane has one neighborhood read port and one field write port,
+which the top gives to one client at a time: the predecoder reads during
+load, the growth engine writes during load and reads and writes during
+growth, and the peeler reads and writes during the peel. The top merges the
+requests by valid and sends each answer back only to the client that asked,
+by a three-cycle record of who asked. The testbench reads the engine's phase
+(``engine_phase`` in ``bsq_decoder``, the growth engine's and the peeler's
+phases ORed) to count cycles by phase.
 
 Only one window is in the engine at a time. A window is started only when
 the engine is idle, which means the previous record has left, the vertex
@@ -1975,7 +1989,7 @@ default build uses these memories:
      - ASAP7 mapping
    * - event ring
      - window store
-     - 256 x 64, one port (240 words used)
+     - 256 x 64, one port
      - 16
      - 1 x ``fakeram_256x64``
    * - erasure ring
@@ -1983,54 +1997,33 @@ default build uses these memories:
      - 3 banks of 64 x 64, 42 slots of 289 bits
      - 12
      - 3 x ``fakeregfile_64x64``
-   * - vertex banks
+   * - vertex banks, label table and pair list
      - vertex plane
-     - 6 banks of 64 x 192
+     - 6 banks of 64 x 192, the label table and pair list in the spare
+       words of the odd banks
      - 72
      - 18 x ``fakeregfile_64x64``
-   * - frontier list
+   * - frontier and search list
      - vertex plane
-     - 128 x 64 (512 entries)
-     - 8
-     - 1 x ``fakeregfile_128x64``
-   * - cluster attributes
-     - cluster table
-     - 2 copies of 64 x 64
+     - 2 banks of 64 x 64, 1R1W with bit mask
      - 8
      - 2 x ``fakeregfile_64x64``
-   * - cluster parents
+   * - cluster parents and attributes
      - cluster table
-     - 2 copies of 64 x 32
-     - 8
-     - 2 x ``fakeregfile_64x64``
+     - 2 copies of each
+     - 16
+     - 4 x ``fakeregfile_64x64``
    * - fusion list
      - growth engine
-     - 192 x 21, one port
-     - 3.9
-     - 3 x ``fakeram7_64x21``
+     - 64 x 64, packed entries
+     - 4
+     - 1 x ``fakeregfile_64x64``
 
-The macros add up to 28, or 131,008 bits (127.9 kbit) against the limit of
-128 kbit. The build without the predecoder keeps a 320 x 18 fusion list in
-five ``fakeram_64x20`` instead, because that build is not held to the area
-limits. Without
-the erasure ring this macro list is the one ``make synth`` reports for the
-default build. The erasure ring has not been through a full-design
-``make synth`` run yet.
-The macros add up to 24, or 112 kbit against the limit of 128 kbit. The
-cluster table's banks are under the wrapper's 4,096-bit threshold, so the
-table asks the wrapper for macros explicitly (parameter ``Macro``), because
-as flops they would cost more cells than the rest of the table.
+The macros add up to 29, or 131,072 bits (128 kbit), which is the limit
+(``make synth``). The build without the predecoder has list banks of 256
+words and 9-bit labels, so it needs more SRAM. The area limits apply to the
+default build only.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
-(8 x 65 bits) and packet table (2 entries), the window queues (2 x 3 entries
-of 96 bits), the
-predecoder's two layer registers, the store's output layer, and the frame
-accumulator's frame and carry.
-
-The ``no_predecode`` build does not fit the budget. Its vertex banks take 24
-``fakeregfile_64x64`` (96 kbit), and the parents and the attributes two
-``fakeregfile_128x64`` each. Its frontier RAM is 256 x 64, a
-shape the 1R1W wrapper has no macro for, so with ``BSQ_ASAP7_MACROS`` that
-build does not elaborate. Counted as two ``fakeregfile_128x64``, the
-frontier would bring the build to 160 kbit. ``make synth`` covers only the
-default build, and the other builds are simulated with flop models only.
+(8 x 64 bits), the running raw frame (144 bits), the frame accumulator's
+frame and carry bits, and the cluster table's root flags (256 bits).
