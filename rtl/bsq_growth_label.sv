@@ -219,6 +219,9 @@ module bsq_growth_label
   logic merge_go;
   logic aux_go;
   logic aux_want;
+  aux_req_t aux_own;
+  logic aux_orphan_q;
+  aux_req_t aux_orphan_req_q;
 
   // A new label goes to the label table, the first vertex of a pair to the
   // pair list. The second vertex of a pair writes neither.
@@ -246,12 +249,13 @@ module bsq_growth_label
     merge_o.label_a = label_q;
     merge_o.label_b = other_q;
 
-    aux_valid_o = state_q == StAct && aux_want && !aux_done_q;
-    aux_req_o = '0;
-    aux_req_o.write = 1'b1;
-    aux_req_o.pair_list = pair_q;
-    aux_req_o.index = pair_q ? AuxIndexW'(pairs_q) : AuxIndexW'(label_q);
-    aux_req_o.data = pair_q ? AuxDataW'({pair_code_q, vtx_q}) : AuxDataW'(vtx_q);
+    aux_own = '0;
+    aux_own.write = 1'b1;
+    aux_own.pair_list = pair_q;
+    aux_own.index = pair_q ? AuxIndexW'(pairs_q) : AuxIndexW'(label_q);
+    aux_own.data = pair_q ? AuxDataW'({pair_code_q, vtx_q}) : AuxDataW'(vtx_q);
+    aux_valid_o = aux_orphan_q || (state_q == StAct && aux_want && !aux_done_q);
+    aux_req_o = aux_orphan_q ? aux_orphan_req_q : aux_own;
 
     wr_valid_o = state_q == StAct && act_first_q;
     wr_o = '0;
@@ -266,7 +270,7 @@ module bsq_growth_label
 
     table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
     merge_go = merge_valid_o && merge_ready_i;
-    aux_go = aux_valid_o && aux_ready_i;
+    aux_go = !aux_orphan_q && aux_valid_o && aux_ready_i;
     finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
         (!join_q || merge_done_q || merge_go) && (!aux_want || aux_done_q || aux_go);
   end
@@ -279,6 +283,19 @@ module bsq_growth_label
 
   logic unused_item;
   assign unused_item = ^{item.layer_end, item.last};
+
+  // An abort does not withdraw a label-table write the plane has not taken,
+  // because the port holds a request until it is taken. The stale entry is
+  // harmless: the next window writes every label it uses before the peel.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) aux_orphan_q <= 1'b0;
+    else if (aux_orphan_q) aux_orphan_q <= !aux_ready_i;
+    else aux_orphan_q <= clear_i && aux_valid_o && !aux_ready_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!aux_orphan_q) aux_orphan_req_q <= aux_own;
+  end
 
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
