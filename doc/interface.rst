@@ -401,7 +401,7 @@ Status beat:
    * - 7:4
      - reason
      - 0 none, 1 malformed, 2 cluster table full, 3 frontier full, 4
-       reserved, 5 ring guard, 6 queue full
+       reserved, 5 ring guard, 6 reserved
    * - 3:1
      - zero
      -
@@ -464,15 +464,19 @@ Faults and lost windows
      - refused fault, session dropped
    * - more than the configured clusters in a window (248 in the default build)
      - cluster fault, the window is lost with reason 2
-   * - frontier list full (512 entries in the default build)
+   * - frontier list, fusion list, search list or pair list full (384
+       frontier entries, 192 fusion entries a step, 256 vertices in one
+       cluster and 256 pairs in the default build)
      - frontier fault, the window is lost with reason 3
    * - a round begins whose event slot (39 rounds a basis) holds a round of a
        window that waits or is being loaded, or whose erasure slot (42
        rounds) holds a round of the window being decoded
      - ring-guard fault, that window is lost with reason 5, the stream never
        stalls
-   * - more good windows waiting than the queue holds (2 a basis)
-     - ring-guard fault, the oldest waiting window is lost with reason 6
+   * - a round event that would make a third waiting window of a basis
+     - the round event waits until a window leaves, so ``s_axis_tready`` can
+       drop; reason 6 is not given. This happens only outside the operating
+       envelope.
    * - record later than the latency bound
      - late fault, record still sent
 
