@@ -9,24 +9,23 @@ update words and a status word) on AXI4-Stream. Configuration, faults and
 counters sit on an APB4 slave.
 
 ```
-            +-----------+   words   +---------------+  layers  +------------+  layers  +-----------+
- s_axis --->|  ingress  |---------->| window store  |--------->| predecoder |--------->|  defect   |
- (64 bit)   | unpack,   | erasure   | X/Z event ring|          | isolated   |          | extractor |
-            | raw, final| words     | erasure ring  |          | pairs      |          +-----------+
-            +-----------+           +---------------+                                        | items
-               | rounds              ^ load  ^ carry  ^ erasure queries                       v
-               v                     |       |        +-------------------+         +--------------+
-            +----------------+ start,|       |                            |         | growth engine|
-            | window ctrl    | abort |       |            +-------------+ |  find/  | grow phase,  |
-            | early load     |-------+       |            | vertex plane|<+-------->| fusion phase |
-            | basis sched    |               |            | + frontier  |   merge   +--------------+
-            +----------------+               |            +-------------+      |          ^
-               ^ retire                      |                  ^              v          |
-               |                      +-------------+  edges  +--------+   +-------------------+
-               +----------------------| frame acc   |<--------| peeler |-->| cluster table     |
-                                      +-------------+         +--------+   | (register files)  |
-                                             | m_axis (records)            +-------------------+
-                                             v
+            +-----------+  words   +---------------+  words   +-----------+  items  +----------------+
+ s_axis --->|  ingress  |--------->| window store  |--------->|  defect   |-------->| growth engine  |
+ (64 bit)   | unpack,   | erasure  | event ring    |          | extractor |         | load, labels,  |
+            | raw, final| words    | erasure ring  |          +-----------+         | grow, fusion   |
+            +-----------+          +---------------+                                +----------------+
+               | rounds             ^ load ^ carry  ^ erasure queries                  |    ^     |
+               v                    |      | words  |                         writes,  |    |     | find,
+            +----------------+      |      |        |   +------------+  reads +----------------+ | merge
+            | window ctrl    |------+      |        |   | predecoder |<------>| vertex plane   | v
+            | early load     | start,      |        |   +------------+        | one port, list | +---------------+
+            | basis sched    | abort       |        |                         | banks, labels  | | cluster table |
+            +----------------+             |        |                         +----------------+ +---------------+
+               ^ retire             +-------------+ |       edges      +--------+    ^                ^ find
+               +--------------------| frame acc   |<-------------------| peeler |----+----------------+
+                                    +-------------+                    +--------+
+                                           | m_axis (records)
+                                           v
  APB4 <---> registers (session values, faults, latency, counters) ---> irq
 ```
 
@@ -41,28 +40,36 @@ counters sit on an APB4 slave.
   malformed-packet and session checks, and an eight-beat elastic buffer.
 - Windows of C committed and B buffer layers per basis (registers, default d
   each), seam carry between windows, final windows, an earliest-deadline
-  scheduler sharing one engine between X and Z, and early load of the window
-  that will be ready first while the engine is idle.
+  scheduler sharing one engine between X and Z, early load of the window
+  that will be ready first, and early load of the session-basis final while
+  the engine waits for the readout.
 - Erasure ring: each round's data-qubit erasure bitmap in register files,
   read by round slot and data row, with the ring guard covering it as well
   as the event ring.
+- Vertex plane of 12 bits a vertex in six register-file banks written field
+  by field through the bit mask, with one neighborhood read port (a vertex
+  and its six slots as fields, corrected by recent writes) shared by the
+  predecoder, the growth engine and the peeler. No unit holds a plane word.
 - Union-find decoding with weighted half-edge growth on the spacetime graph
   (space, time and boundary edges, integer weights 1 to 3, erased edges of
-  weight 0). Growth runs in two-phase steps (a pipelined grow phase with no
-  union, then a fusion phase of one union a cycle), so its result does not
-  depend on the order of the frontier list. The cluster table keeps parents
-  and attributes in register files with root flags in flops.
-- Peel by breadth-first search started where the plane scan first meets each
-  committed cluster, restricted to the commit region, with a fast path for
-  predecoded pairs.
-- Predecoder that finds isolated defect pairs and loads each as one even
-  cluster off the frontier list until another cluster reaches it.
+  weight 0). Labels are given in load order, and an erased vertex joins the
+  cluster of its erased up-neighbor. Growth runs in two-phase steps (a
+  pipelined grow phase with no union, then a fusion phase), so its result
+  does not depend on the order of the frontier list. The cluster table keeps
+  parents and attributes in register files with root flags in flops.
+- Predecoder on the plane that finds isolated defect pairs. A pair takes no
+  label, is loaded with its edge complete, and is claimed by the first
+  cluster that reaches it.
+- Peel by breadth-first search started in label order at each committed
+  cluster's first vertex, a reverse pass over the search list, unclaimed
+  pairs emitted from the pair list, restricted to the commit region.
 - Records carry the committed edge list in a specified order, so the first
   invariant is checkable at the port, plus a length and a sequence number for
   truncation after reset.
-- Lost windows (cluster table, frontier or fusion list full, ring guard,
-  malformed round) give window-lost records. A window the ring guard
-  abandons after its record has started is cut short with a lost status.
+- Lost windows (cluster table, pair, frontier, fusion or search list full,
+  ring guard, malformed round) give window-lost records. A window the ring
+  guard abandons after its record has started is cut short with a lost
+  status.
 - Build options PREDECODE, ERASURE and STATS as fields of one configuration
   struct (`bsq_pkg::cfg_t`), all on by default.
 
@@ -82,9 +89,9 @@ make mutants       # one-line RTL faults of dv/mutants/mutants.tsv against their
 .ci/run            # the four above, ending with an "N passed, N failed" line
 make test LONG=1   # adds the 20,000-round runs
 make formal        # bounded proof of the cluster table
-make synth         # flow synthesis of the default build on ASAP7: cells per unit, SRAM, slack at 600 MHz
+make synth         # flow synthesis of the default build on ASAP7: cells and flops per unit, SRAM, slack at 600 MHz
 make synth BUILD=no_predecode   # the same for another build
-make synth UNIT=bsq_peeler      # one module of the default build as the top: cells and slack
+make synth UNIT=bsq_peeler      # one module of the default build as the top: cells, flops and slack
 make pnr           # OpenROAD flow on ASAP7 (syn/config.mk), not run
 ```
 
@@ -97,185 +104,153 @@ point at the OpenROAD flow scripts.
 ## Measured results
 
 Each figure was measured by the make target or test named beside it. The
-targets are those of the requirements. Figures of the current RTL were taken
-on the commits named below, which differ from the tip only where said.
+targets are those of the requirements. The commit each was taken on is named
+below the tables.
 
 | Check | Target | Measured | By |
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 54 passed, 0 failed, 11 known failures (`dv/tests/known_failures.list`), 6 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 26 of 29 active rows killed, 3 known survivors (rows 39, 41 and 49), row 9 waived | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,800 of the last syndrome round | worst window 2,023 cycles, 20 of 222 late; session-basis final over 1,800 cycles in 17 of 22 sessions (worst 2,627), non-session final over 1,200 in 3 (worst 1,286) | `make test` (`latency_short`, known failure) |
-| Latency, as above, 20,000 rounds | as above | worst window 2,507 cycles, 260 of 2,213 late; session-basis final over 1,800 cycles in 195 of 216 sessions (worst 3,112), non-session final over 1,200 in 63 (worst 1,899) | `make test LONG=1` (`latency`, fails) |
-| Throughput, d = 17, p = 1%, 20,000 rounds | no ingress stall, no ring-guard loss | no stall, no ring-guard loss, engine busy 31.0%, one window lost to the cluster table, 2,058 of 2,340 records late | `make test LONG=1` (`throughput`) |
-| Throughput, as above, 2,000 rounds | as above | no stall, no ring-guard loss, engine busy 31.8%, one window lost to the cluster table, 205 of 234 records late (worst 4,041 cycles) | `make test` (`throughput_short`) |
-| Accuracy, p = 1%, 20,000 rounds, default build | d = 9 at most half the failures of d = 5 | d = 5: 27 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
-| Accuracy, as above, build without the predecoder | as above | d = 5: 27, d = 9: 1 | `make test LONG=1` (`accuracy_no_predecode`) |
-| Accuracy, 2,000 rounds, both builds | as above | d = 5: 5 failures in 100 sessions, d = 9: 0, on both builds | `make test` (`accuracy_short`, `accuracy_short_no_predecode`) |
-| Flagged against unflagged erasures, p = 1%, 20,000 rounds, d = 9 | fewer failures flagged | unflagged 2, flagged 0 in 556 sessions | `make test LONG=1` (`erasure_gain_d9`) |
-| The same at d = 17 | fewer failures flagged | undecided: unflagged 0 failures in 237 sessions, and the flagged run loses 1,762 windows to the cluster table and 352 to the ring guard | `make test LONG=1` (`erasure_gain_d17`, fails) |
-| The same at d = 5, 2,000 rounds | fewer failures flagged | unflagged 2, flagged 0 in 100 sessions | `make test` (`erasure_gain_d5_short`) |
-| Cells, default build at d = 17 | under 40,000 | 177,426 (214,342 before this round, 186,357 before the engine rework) | `make synth` |
-| SRAM, default build | under 128 kbit | 127.9 kbit (131,008 bits) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | -41.1 ps on 3 endpoints (-1,045.6 ps before this round, -1,425.3 ps before the engine rework) | `make synth` |
-| CI | about ten minutes | about 14 minutes (842 s for the checks with an empty compiler cache, eight jobs, one synthesis running beside it) | `.ci/run` |
-
-The lint, test, elaboration, mutant and CI figures come from `.ci/run` on
-commit 0efbbe9, whose RTL differs from the tip's only in Verible formatting
-of two files; lint and elaboration were run again on the tip. The
-20,000-round latency, throughput and erasure runs were taken on commit
-2839b8c. The later commits only stop abandoning windows without an erased
-qubit, which none of those runs except `erasure_gain_d17` contains. The
-20,000-round accuracy runs were taken on commit 22cb202, before this round's
-rework of the units. Their records are matched with the model, so their
-failure counts do not depend on the RTL's timing.
+| Unit and top-level tests | all pass | 69 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 26 of 30 rows killed, 4 known survivors (rows 49, 57, 60 and 64) | `make mutants` |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,457 cycles, 9 of 222 late; session-basis final over 1,200 cycles from the readout in 9 of 22 sessions | `make test` (`latency_short`, known failure) |
+| Latency, as above, 20,000 rounds | as above | worst window 1,964 cycles, 84 late; session-basis final over 1,200 from the readout in 74 of 216 sessions (worst 1,964), non-session final over 1,200 from the last syndrome round in 9 (worst 1,609) | `make test LONG=1` (`latency`, fails) |
+| Throughput, d = 17, p = 1%, 20,000 rounds | no ingress stall | no stall, no window lost, engine busy 98.9%, 1,726 of 2,340 records late (worst 4,099 cycles) | `make test LONG=1` (`throughput`) |
+| Throughput, as above, 2,000 rounds | as above | no stall, one window lost to the frontier list, engine busy 98.9%, 179 of 234 records late | `make test` (`throughput_short`) |
+| Accuracy, p = 1%, 20,000 rounds, default build | d = 9 at most half the failures of d = 5 | d = 5: 28 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
+| Accuracy, as above, build without the predecoder | as above | d = 5: 27 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy_no_predecode`) |
+| Flagged against unflagged erasures, d = 5, p = 2.5% and d = 9, p = 3%, 2,000 rounds | fewer failures flagged, at least 20 unflagged | passes (`erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`) | `make test` |
+| Flagged against unflagged erasures, p = 1%, d = 9, 20,000 rounds | fewer failures flagged | unflagged 2, flagged 0 in 556 sessions | `make test LONG=1` (`erasure_gain_d9`) |
+| Erasures at the stated rate, d = 17, p = 1%, 0.5% flagged | no timing loss | 2 windows lost to the frontier list (as the model decides), 7 to the ring guard | `make test` (`erasure_rate_d17`, known failure) |
+| Cells, default build at d = 17 | under 40,000 | 55,664 (177,426 before this rework) | `make synth` |
+| Flops, default build | 4,640 in the unit budgets | 5,503 (16,737 before) | `make synth` |
+| SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +71.8 ps worst slack, no failing endpoint (-41.1 ps before) | `make synth` |
+| CI | about ten minutes | 114 passed, 0 failed; the checks took 517 s with eight jobs, reusing models built earlier in the same build folder (a run from an empty build folder was not timed in this round; the last one took 842 s) | `.ci/run` |
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
 Only data pins are timed there, because the reset tree is not buffered
 until placement. Cells are standard cells, with the SRAM macros counted
 apart, and a submodule counts toward the unit that instantiates it
-(`syn/budget.tsv`).
+(`syn/budget.tsv`). Flops are the flip-flop cells among them.
 
-| Unit | Budget | Before the engine rework | Before this round | This RTL | Worst slack (ps), this RTL |
-| --- | --- | --- | --- | --- | --- |
-| ingress | 4,000 | 25,090 | 10,176 | 8,418 | met |
-| window store with both rings | 1,500 | 18,143 | 7,363 | 5,370 | met |
-| window controller and basis scheduler | 3,000 | 15,822 | 9,254 | 7,463 | met |
-| predecoder | 2,500 | 6,247 | 7,480 | 6,281 | met |
-| defect extractor | 1,500 | 2,997 | 2,889 | 2,458 | met |
-| growth engine with frontier, fusion list and word hold buffer | 9,500 | 41,039 | 120,784 | 88,467 | met |
-| vertex plane banking | 2,000 | 6,370 | 6,404 | 6,404 | met |
-| cluster table with root flags | 3,000 | 32,657 | 7,698 | 6,484 | -41.1 |
-| peeler with scan and word hold buffer | 5,000 | 30,933 | 35,199 | 39,222 | met |
-| frame accumulator and record source | 3,000 | 4,490 | 4,511 | 4,275 | met |
-| registers and counters | 2,000 | 2,471 | 2,484 | 2,484 | met |
-| top level (reset synchronizer) | | 98 | 100 | 100 | met |
-| total | 40,000 | 186,357 | 214,342 | 177,426 | -41.1 |
+| Unit | Cells before | Cells now | Cell budget | Flops before | Flops now | Flop budget |
+| --- | --- | --- | --- | --- | --- | --- |
+| ingress | 8,418 | 7,715 | 3,500 | 993 | 916 | 450 |
+| window store with both rings | 5,370 | 3,850 | 2,200 | 617 | 247 | 250 |
+| window controller and basis scheduler | 7,463 | 4,088 | 3,000 | 1,093 | 419 | 400 |
+| predecoder | 6,281 | 951 | 1,200 | 907 | 109 | 120 |
+| defect extractor | 2,458 | 1,723 | 1,200 | 129 | 169 | 120 |
+| vertex plane with neighborhood port and sweep | 6,404 | 7,305 | 5,500 | 8 | 389 | 650 |
+| growth engine | 88,467 | 13,129 | 6,500 | 5,779 | 987 | 700 |
+| cluster table with root flags | 6,484 | 4,626 | 3,000 | 1,132 | 690 | 450 |
+| peeler | 39,222 | 4,840 | 4,500 | 4,981 | 547 | 550 |
+| frame accumulator and record source | 4,275 | 4,109 | 3,300 | 704 | 627 | 550 |
+| registers and counters | 2,484 | 2,484 | 2,300 | 392 | 392 | 400 |
+| top level (reset synchronizer, plane port routing) | 100 | 844 | | 2 | 11 | |
+| total | 177,426 | 55,664 | 40,000 | 16,737 | 5,503 | 4,640 |
 
-Before the engine rework is commit cc0d8e5, before this round 3a211ec, and
-this RTL 1f49d9f, whose RTL differs from the tip's only in Verible
-formatting of two files. A unit's slack is that of the
-worst path ending in it. The three failing endpoints all run from the growth
-engine's load vertex register into the cluster table's first-stage bypass
-compare. The same path had +48.1 ps, and no endpoint failed, in a run on
-commit 36364a7, whose RTL of both units is the same. The flow's results move
-between runs of unchanged RTL (the cluster table gave 6,597 cells there and
-6,484 here), and we did not find what moves them. Every
-unit had a second pass in this round. The growth engine's fusion list moved
-into three fakeram7_64x21 macros (about 23,000 cells of flops before), and
-the peeler's walker was rebuilt into five stages, which closed its timing at
-the cost of about 9,000 more cells. The flow's area-oriented ABC script
-(`make synth ABC_AREA=1`, not adopted) gave 196,800 cells and -174.5 ps on
-commit 36364a7, against 177,572 cells and +48.1 ps with the speed script.
+"Before" is commit 9cdb308, the last release. "Now" is commit 747c94d,
+whose RTL differs from the tip only in the label stage's hold of an aux
+write across an abort. Every unit meets 600 MHz in that run. The flow's
+results move by about a hundred cells between runs of unchanged RTL. The
+SRAM is the event ring (fakeram_256x64) and erasure ring (three
+fakeregfile_64x64) in the window store, 18 fakeregfile_64x64 for the plane
+banks and two for the list banks, four fakeregfile_64x64 in the cluster
+table and one for the fusion list. The three other builds were not
+synthesized in this round, and the build without the predecoder needs more
+SRAM (256-word list banks, 9-bit labels).
 
-The SRAM is the event ring (fakeram_256x64) and erasure ring (three
-fakeregfile_64x64) in the window store, 18 fakeregfile_64x64 and one
-fakeregfile_128x64 in the vertex plane and frontier, four fakeregfile_64x64
-in the cluster table and three fakeram7_64x21 for the fusion list.
-
-The three other builds were synthesized on commit 22cb202, before this
-round's rework, to show that each maps: without the predecoder 284,554
-cells, 172 kbit of SRAM (its frontier, fusion list and 9-bit labels need
-more macros) and -746.6 ps; without erasure support 210,312 cells, 112 kbit
-and -816.5 ps; without statistics 213,059 cells, 124 kbit and -650.8 ps. The
-area and SRAM limits apply to the default build alone.
+The lint, test, elaboration, mutant and CI figures come from `.ci/run` on
+the tip. The 2,000-round figures come from `make test` there. The
+20,000-round latency, throughput, `accuracy_no_predecode` and
+`erasure_gain_d9` runs were taken on commit 747c94d, and the 20,000-round
+`accuracy` run on commit 651a703, whose engine differs from the tip in the
+event counts and the abort handling of the label stage. Records are matched
+with the model, so failure counts do not depend on the RTL's timing. The
+20,000-round `erasure_gain_d17`, `erasure_gain_d5_high` and
+`erasure_gain_d9_high` runs were not repeated on the rebuilt design.
 
 The proof of the cluster table is run by `make formal`, outside CI. It
 proves, to a depth of 14 steps with four labels, that a union never loses
 size or parity, that root chains stay acyclic, that a merge of two roots
 never goes round and that every find answer matches a reference union-find
-(`formal/README.md`).
+(`formal/README.md`). It was last run on the cluster table of this round.
 
 ## Known issues
 
-The release misses the area and latency targets, misses the clock by
-41 ps on three endpoints before placement, and CI takes longer than ten
-minutes. Each miss is listed with its best figure, after two passes on
-every unit, followed by the tests on the known-failure list and the
+The release misses the area, flop and latency targets, and CI takes longer
+than ten minutes. Each miss is listed with its best figure, after two passes
+on the units named, followed by the tests on the known-failure list and the
 weaknesses we know of.
 
-- Area. `make synth` gives 177,426 ASAP7 cells against 40,000. Every unit is
-  over its budget (table above). The growth engine's pipeline still holds
-  whole label and state columns for every entry in flight with forwarding
-  into each stage (about 53,000 cells), and its load datapath works on whole
-  192-bit words. The peeler holds two sets of six whole plane words. The
-  predecoder keeps six 144-bit planes, and the vertex plane's three-way write
-  select and shared read data cost about 6,400 cells where the budget is
-  2,000.
-- Clock. `make synth` on the tip's RTL gives -41.1 ps on three endpoints,
-  from the growth engine's load vertex register into the cluster table's
-  first-stage bypass compare, a path that met timing with +48.1 ps in an
-  earlier run of the same RTL of those units. Registering the request label
-  at the table's input would cost a cycle of find latency at its ports. `make
-  pnr` was not run, so slack after placement is unknown.
-- RAM outputs still feed more than one stage of logic in places: the growth
-  pipeline's stage B (field extraction and forwarding), its load word
-  handling and pair lane muxes, and the peeler's capture stage (forward mux
-  and lane picks). The peeler's walker is about 1,090 lines, past our split
-  guideline.
-- Latency. `latency_short` gives a worst window of 2,023 cycles (20 of 222 late), and the 20,000-round
-  `latency` run 2,507 cycles with 260 of 2,213 windows late. Growth takes up
-  to about 445 cycles of its 450-cycle share and the peel up to 460 against
-  400 (`unit_growth`, `unit_peel`), and the session-basis final is loaded
-  whole after a sweep. Reusing the early-loaded window as the session final
-  would save about 550 cycles and was not built. The early-load tests
-  (`early_load_end`, `_reset`, `_distance`, `_start`) and `session_end_d17`
-  fail on the same bounds.
-- WEIGHT 1. With both weights at 1 the two-phase growth step can match an
-  error of weight (d-1)/2 wrongly (at d = 5 without the predecoder, three
-  defects that all merge in one step go to the left boundary), because a
-  whole edge completes in one step. `unit_model_weight_one` fails on the
-  model. Weights 2 and 3 keep the guarantee in the model's self-test.
-- Every data error flagged at d = 17 and p = 1% (`erasure_flag_all`,
-  `erasure_gain_d17_short`, `erasure_gain_d17`): load gives every flagged
-  vertex its own label before uniting erased edges, so windows need more than
-  the 248 labels and are lost to the cluster table, and decodes are slow
-  enough that the ring guard abandons others inside the operating envelope.
-  Joining a flagged vertex to the cluster of its erased neighbor at load
-  would fix the first and needs a change of the specification.
+- Area. `make synth` gives 55,664 cells and 5,503 flops against 40,000 and
+  4,640. Every unit but the predecoder is over its cell budget (table
+  above). Two passes were made on the vertex plane (7,305 against 5,500; its
+  lane picks across six 192-bit words are about 2,800 and-or terms), the
+  window controller (4,088 against 3,000; the descriptor register and
+  cursors) and the ingress (7,715 against 3,500; its eight beats in flops
+  alone pass the flop budget, and a register-file beat buffer was not
+  built). The growth engine (13,129 against 6,500; the two packed lists are
+  about 40% of it), cluster table (4,626 against 3,000; the root flags alone
+  are about 1,900 cells), store, extractor, peeler, frame accumulator and
+  registers had one pass each in this round.
+- Latency. The 20,000-round `latency` run gives a worst window of 1,964
+  cycles with 84 late, and the session-basis final misses 1,200 cycles from
+  the readout in 74 of 216 sessions. The grow stage takes about 1.5 cycles
+  an entry and the fusion stage about 2.8 (`unit_growth_bound`), the
+  predecoder about 0.79 items a cycle, and load and labels about 400 cycles
+  at d = 17, p = 1%, against the budgets' one a cycle and 150. The engine is
+  busy 98.9% of the time in the throughput run, so it only just keeps pace
+  at d = 17, p = 1%. `latency_short`, `session_end_d17`, `early_load_end`
+  and `early_load_start` fail on these bounds.
+- Session end. A regular window that becomes ready in the round before the
+  last syndrome round is not folded into its final window, because the
+  last-round bit arrives one round later and no causal rule keeps every
+  latency bound. The window on the last syndrome round is folded, and the
+  session-basis final is loaded early while the engine waits for the
+  readout.
+- Erasure capacity. The 248 labels cover 0.5% erased data qubits a round at
+  d = 17 and p = 1%, which the specification states, but the 384-entry
+  frontier list reaches 450 entries at that rate (`unit_model_capacity_erasure`),
+  so some windows inside the stated rate are lost with reason 3. The SRAM is
+  at its limit, so the list was not enlarged. Erasure windows also decode
+  slowly enough that the ring guard abandons some inside the operating
+  envelope (`erasure_rate_d17`, `erasure_flag_all`,
+  `erasure_gain_d17_short`).
+- The erasure gain comparison at d = 9 and p = 1% stays undecided in 2,000
+  rounds (`erasure_gain_d9_short`); the comparisons at higher p decide it.
+- Ingress buffer. Eight beats do not keep TREADY high for every legal round:
+  at d = 17 a round with erasure whose first five to seven words are empty
+  and whose other words use count 0 sees TREADY low for 3 to 9 cycles. Twelve
+  beats would cover those cases. The committed testbench does not contain
+  that phase. The store also drops the ingress word ready for one cycle per
+  seam carry word (three cycles a retired window).
+- The peeler makes a membership find only for the complete edges that can
+  join two clusters next to a preloaded pair. This rests on an argument from
+  the growth rules, checked against the model in `unit_peel`, not a proof.
+- The plane relies on the register files keeping the unwritten bits of a
+  word that is read in the cycle it is written (the RAM wrapper's model does
+  this and gives X in the written bits).
+- A window lost with more than 256 pairs reports 256 pairs to PAIRS where
+  the model counts 257, and no test reads PAIRS for such a window.
 - An abandoned window is decoded to its end, because the growth engine and
-  the peeler have no abort outside the load. Its result is dropped, but its
-  engine time is lost, and the peeler's assertions that need intact erasure
-  rows are switched off for it.
-- A window with no erased qubit is not abandoned when the erasure ring
-  passes it, because the engine reads no erasure row after its load. This
-  refines the ring guard of the interface specification.
-- The erasure ring's layer scan takes about 8 cycles a layer by reading of
-  the RTL's schedule, so a 35-layer session final loads in about 280 cycles;
-  no test measures it.
-- In the build without the predecoder, `build_no_predecode` reports records
-  over the latency bound (about 26 at seed 51, the worst over 5,000 cycles),
-  which that test accepts.
-- Mutants 39, 41 and 49 (`dv/mutants/mutants.tsv`) survive their tests and
-  are marked known. They look equivalent by reading (reasons in the table)
-  but were not proved so with eqy or mcy. Row 9 is waived as equivalent.
-- `unit_growth_bound` checks the engine's grow-phase cycles against a bound
-  derived from the model's per-step counts and misses it by two cycles in
-  one window (150 against 148), one of them the fill of the hold stage that
-  closed the growth pipeline's timing.
-- The ports cannot show which window was loaded early, so `early_load_start`
-  checks only the record order and the first latencies of each session.
-  GROWTH_STEPS is never compared with the model and BUSY is only
-  range-checked. The scoreboard accepts any ring-guard or queue loss, and only
-  the envelope check and the directed tests limit them.
-- `ring_guard_decode` relies on the window still growing 175 cycles after it
-  is ready. A faster engine would make it fail as "case not reached".
-- The erasure gain comparison at d = 9 ends undecided at p = 1% in 2,000
-  rounds, because the unflagged errors give no logical failure there
-  (`erasure_gain_d9_short`); the 20,000-round run decides it.
-- The window controller now queues three descriptors per basis. Outside the
-  operating envelope, round events wait (and the ingress can stall) one entry
-  sooner than with four.
-- The erasure ring's query answer is combinational after the register-file
-  output and leaves the store. A query that meets a write to its own word
-  (only for an abandoned window) answers with the bit being written.
-- CI takes about 14 minutes (`.ci/run`, 842 s for the checks with an empty
-  compiler cache and eight jobs, one synthesis running beside it), against
-  about ten minutes. The compile of the four top-level models and the mutant models
-  is most of it. `scripts/mutants.sh` (about 310 lines) replaced the
-  354-line Python script but is not much shorter.
+  the peeler have no abort outside the load. The uf table's alloc, update and
+  merge requests are withdrawn at a load abort without a handshake check.
+- The window controller no longer gives lost reason 6 (queue). A round
+  event that would make a third waiting window of a basis waits instead, so
+  outside the operating envelope the ingress can stall, where the
+  architecture asks that it never does.
+- Mutants 49, 57, 60 and 64 (`dv/mutants/mutants.tsv`) survive their tests
+  and are marked known, with reasons in the table. None was proved
+  equivalent with eqy or mcy, and 57, 60 and 64 need a new test.
+- The ports cannot show which window was loaded early, so `early_cold`
+  judges early and cold loads from the engine phase it probes.
+- CI time from an empty build folder was not measured on this design. The
+  last such run took 842 s against about ten minutes, and the run here took
+  517 s only because it reused models built earlier. The compile of the four
+  top-level models and the mutant models is most of it.
 
 The memory macros are the ASAP7 fakeram and fakeregfile models of the
 OpenROAD flow scripts. They have no simulation models, so the RAM wrappers
