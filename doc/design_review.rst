@@ -82,7 +82,7 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        pair, which the predecoder removed, and the window failed.
      - serious
      - A pair whose vertex touches an erased edge is never marked.
-     - ``unit_predecoder_extractor`` (no mark on a vertex touching an erased edge), ``erasure_row``.
+     - ``unit_predecoder`` (pairs that an erased edge keeps apart, against the model), ``erasure_row``.
    * - R9
      - A record with only a summed frame hid predecoded measurement errors
        and double flips, so the first invariant could not be checked at the

@@ -196,11 +196,28 @@ count the special cases they reach and fail when one is never reached.
        bases, open and closed ends, erasures and directed windows, plus the
        peel cycles at d = 17. A closed d = 17 window with one defect, whose
        cluster outgrows the frontier capacity, must be lost with reason 3
-   * - ``predecoder_extractor``
-     - predecoder, defect extractor
-     - every load item (order, flags, pair direction, end marker) against
-       the model's load items on 400 random windows with planted pairs and
-       erasures, and the model's slot geometry against a second model
+   * - ``plane``
+     - vertex plane
+     - every neighborhood answer against an array model of the window, with
+       writes in each cycle between a read and its answer, every slot kind at
+       d = 3 to 17, the sweep, the label table, pair list and list banks, and
+       the model's slot geometry against the testbench's own
+   * - ``predecoder``
+     - vertex plane, predecoder
+     - every pair decision against the model's pairs on random windows, pairs
+       that an erased edge keeps apart, the plane reads per window, flush and
+       backpressure
+   * - ``extractor``
+     - window store, defect extractor
+     - every load item (order, flags, erased slots, end markers) against the
+       model's load items, windows loaded early and cold, aborted early loads,
+       carry words and erasure queries
+   * - ``peel``, ``peel_plane``, ``peel_no_predecode``
+     - peeler (on a behavioural plane, or on the plane RTL checked against
+       it)
+     - every edge in order against the model, chains of two to six, odd
+       clusters at a boundary, claimed and unclaimed pairs, overlap of the
+       search and the reverse pass
    * - ``frame_acc``
      - frame accumulator
      - every record beat against a record model built from the descriptor
@@ -682,7 +699,7 @@ reached.
   cases of ``ingress`` and ``window_ctrl``
 * R6, R13: ``malformed``, ``malformed_start``, ``window_ctrl``
 * R7: ``registers``, ``refused``
-* R8: ``predecoder_extractor``, ``erasure_row``
+* R8: ``predecoder``, ``erasure_row``
 * R9: every top-level test, with ``invariant`` and ``seam`` as directed
   cases
 * R10: ``latency_short``, ``latency``
