@@ -29,7 +29,6 @@ package bsq_pkg;
   localparam int unsigned DataRowsMax = DistMax;
   localparam int unsigned DataWordsMax = (DistMax + 1) / 2;
   localparam int unsigned DataBits = DataWordsMax * 64;
-  localparam int unsigned RowPairs = RowsMax / 2;
   localparam int unsigned PairVerts = 2 * RowStride;
 
   // Windows and ring
@@ -274,7 +273,7 @@ package bsq_pkg;
     logic [63:0] data;
   } store_word_t;
 
-  // Predecoder decision on one judge item, in item order
+  // Predecoder decision on one candidate, in candidate order
   typedef enum logic [1:0] {
     PairNone   = 2'd0,
     PairFirst  = 2'd1,
@@ -394,15 +393,6 @@ package bsq_pkg;
     logic [1:0]  index;
     logic [63:0] data;
   } carry_word_t;
-
-  // Fusion list entry of the growth engine: two labels, or a label and a
-  // boundary, with the vertex whose edge was completed
-  typedef struct packed {
-    label_t a;
-    label_t b;
-    logic   boundary;
-    vtx_t   vertex;
-  } fusion_entry_t;
 
   // Cluster root attributes. A cluster can hold every vertex of a window.
   localparam int unsigned ClusterSizeW = 13;
