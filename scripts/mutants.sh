@@ -285,6 +285,7 @@ run() {
       ;;
     known:survived) record KNOWN "survives, listed as a known survivor" ;;
     known:killed) record FAIL "listed as a survivor but killed by $test, update the table" ;;
+    *:killed) record FAIL "killed by $test but marked $active, update the table" ;;
     *) record FAIL "survives $test" ;;
   esac
 }
