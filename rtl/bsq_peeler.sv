@@ -69,6 +69,8 @@ module bsq_peeler
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1);
+  localparam int unsigned PairCountW = $clog2(int'(Cfg.pair_cap) + 2);
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
   localparam int unsigned EdgeDepth = 4;
@@ -84,32 +86,26 @@ module bsq_peeler
     StEnd
   } state_e;
 
-  // Edge queue entry: the vertex and slot of an edge, or the window end
+  // Edge queue entry: the vertex and slot of an edge, or the window end as
+  // slot 7. A time edge down from t is kept as the edge up from t - 1.
   typedef struct packed {
-    logic       done;
     vtx_t       vtx;
     logic [2:0] slot;
     logic       bound;
   } pending_t;
+  localparam logic [2:0] SlotDone = 3'd7;
 
   // Window fields the peel uses
   typedef struct packed {
-    logic               basis;
-    logic [WinLenW-1:0] commit_layers;
-    logic [RoundW-1:0]  first_layer;
-    logic [RoundW-1:0]  first_round;
-    logic [WeightW-1:0] weight_space;
-    logic [WeightW-1:0] weight_time;
-    logic [9:0]         labels;
-    logic [9:0]         pairs;
+    logic                   basis;
+    logic [WinLenW-1:0]     commit_layers;
+    logic [RoundW-1:0]      first_layer;
+    logic [RoundW-1:0]      first_round;
+    logic [WeightW-1:0]     weight_space;
+    logic [WeightW-1:0]     weight_time;
+    logic [LabelCountW-1:0] labels;
+    logic [PairCountW-1:0]  pairs;
   } window_t;
-
-  // Window layer an edge belongs to
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [LayerW-1:0] edge_layer(vtx_t v, logic [2:0] slot, logic bound);
-    return (slot == 3'd4 && !bound) ? v.t - LayerW'(1) : v.t;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   state_e state_q;
   lost_e lost_q;
@@ -119,9 +115,9 @@ module bsq_peeler
 
   // Label walk
   logic scan_find_valid;
-  find_req_t scan_find;
+  label_t scan_find_label;
   logic scan_aux_valid;
-  aux_req_t scan_aux;
+  label_t scan_aux_label;
   logic start_valid;
   vtx_t start_vtx;
   label_t start_label;
@@ -131,15 +127,16 @@ module bsq_peeler
 
   // Search
   logic walk_nbr_valid;
-  nbr_req_t walk_nbr;
+  vtx_t walk_nbr_vtx;
+  logic walk_nbr_epoch;
   logic [ListBanks-1:0] walk_rd_en;
-  logic [ListBanks-1:0][ListAddrW-1:0] walk_rd_addr;
+  logic [ListAddrW-1:0] walk_rd_addr;
   logic [ListBanks-1:0] walk_wr_en;
   logic [ListAddrW-1:0] walk_wr_addr;
   logic [ListWordW-1:0] walk_wr_data;
   logic [1:0] walk_wr_half;
   logic walk_find_valid;
-  find_req_t walk_find;
+  label_t walk_find_label;
   logic walk_done;
   logic walk_busy;
   logic [CountW-1:0] walk_count;
@@ -165,7 +162,7 @@ module bsq_peeler
   logic rev_busy;
 
   // Unclaimed pairs
-  logic [9:0] pair_next_q;
+  logic [PairCountW-1:0] pair_next_q;
   logic [RoomW-1:0] pair_flight_q;
   logic pair_ask_q;
   logic pair_take;
@@ -183,6 +180,7 @@ module bsq_peeler
   logic [RoomW-1:0] queue_used_q;
   logic cand_valid;
   pending_t cand;
+  pending_t cand_up;
   logic push;
   logic pop;
   logic end_push;
@@ -225,8 +223,8 @@ module bsq_peeler
           first_round: grown_i.desc.first_round,
           weight_space: grown_i.desc.cfg.weight_space,
           weight_time: grown_i.desc.cfg.weight_time,
-          labels: grown_i.labels,
-          pairs: grown_i.pairs
+          labels: LabelCountW'(grown_i.labels),
+          pairs: PairCountW'(grown_i.pairs)
       };
     end
   end
@@ -234,23 +232,22 @@ module bsq_peeler
   // Label walk
   bsq_peeler_scan #(
       .Cfg       (Cfg),
-      .find_req_t(find_req_t),
       .find_rsp_t(find_rsp_t),
-      .aux_req_t (aux_req_t),
       .FindTag   (ScanTag)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .begin_i         (begin_window),
-      .labels_i        ((state_q == StRun) ? win_q.labels : 10'd0),
+      .run_i           (state_q == StRun),
+      .labels_i        (win_q.labels),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
-      .find_o          (scan_find),
+      .find_label_o    (scan_find_label),
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
       .aux_valid_o     (scan_aux_valid),
       .aux_ready_i     (aux_ready_i && state_q == StRun),
-      .aux_req_o       (scan_aux),
+      .aux_label_o     (scan_aux_label),
       .aux_rsp_valid_i (aux_rsp_valid_i && state_q == StRun),
       .aux_rsp_i       (aux_rsp_i),
       .start_valid_o   (start_valid),
@@ -264,10 +261,8 @@ module bsq_peeler
   // Search
   bsq_peeler_walk #(
       .Cfg       (Cfg),
-      .nbr_req_t (nbr_req_t),
       .nbr_rsp_t (nbr_rsp_t),
       .wr_req_t  (wr_req_t),
-      .find_req_t(find_req_t),
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
@@ -287,7 +282,8 @@ module bsq_peeler
       .start_odd_i     (start_odd),
       .start_take_o    (start_take),
       .nbr_valid_o     (walk_nbr_valid),
-      .nbr_req_o       (walk_nbr),
+      .nbr_vtx_o       (walk_nbr_vtx),
+      .nbr_epoch_o     (walk_nbr_epoch),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
       .wr_valid_o      (wr_valid_o),
@@ -305,7 +301,7 @@ module bsq_peeler
       .ers_a_i         (ers_a_i),
       .find_valid_o    (walk_find_valid),
       .find_ready_i    (uf_find_ready_i),
-      .find_o          (walk_find),
+      .find_label_o    (walk_find_label),
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
       .done_o          (walk_done),
@@ -362,7 +358,7 @@ module bsq_peeler
     assign walk_half = walk_wr_en[b] ? walk_wr_half : 2'b00;
     assign rev_half = rev_wr_en[b] ? rev_wr_half : 2'b00;
     assign list_rd_en_o[b] = walk_rd_en[b] || rev_rd_en[b];
-    assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr[b] : rev_rd_addr;
+    assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr : rev_rd_addr;
     assign list_wr_en_o[b] = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
 
@@ -426,13 +422,19 @@ module bsq_peeler
   assign nbr_valid_o = (state_q == StTail) ? pair_keep : walk_nbr_valid;
   assign nbr_req_o = (state_q == StTail) ?
       '{vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]), tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])}
-      : walk_nbr;
+      : '{vtx: walk_nbr_vtx, tag: VpTagW'(walk_nbr_epoch)};
   assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
-  assign aux_req_o = (state_q == StTail) ?
-      '{write: 1'b0, pair_list: 1'b1, index: AuxIndexW'(pair_next_q), data: '0}
-      : scan_aux;
+  assign aux_req_o = '{
+          write: 1'b0,
+          pair_list: state_q == StTail,
+          index: (state_q == StTail) ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
+          data: '0
+      };
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
-  assign uf_find_o = walk_find_valid ? walk_find : scan_find;
+  assign uf_find_o = '{
+          label: walk_find_valid ? walk_find_label : scan_find_label,
+          tag: walk_find_valid ? WalkTag : ScanTag
+      };
 
   // Edges in record order: a boundary edge at hand-over, the reverse pass,
   // then the pairs. Only committed edges are queued.
@@ -441,20 +443,23 @@ module bsq_peeler
     cand = '0;
     if (hand_over && walk_odd && bound_found) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
+      cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
     end else if (rev_edge_valid) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
+      cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
     end else if (pair_back && pair_live) begin
       cand_valid = 1'b1;
-      cand = '{done: 1'b0, vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+      cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+    end
+    cand_up = cand;
+    if (cand.slot == 3'd4 && !cand.bound) begin
+      cand_up.vtx.t = cand.vtx.t - LayerW'(1);
+      cand_up.slot  = 3'd5;
     end
   end
 
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
-  assign push = end_push || (cand_valid && edge_layer(
-      cand.vtx, cand.slot, cand.bound
-  ) < LayerW'(win_q.commit_layers));
+  assign push = end_push || (cand_valid && cand_up.vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -471,7 +476,7 @@ module bsq_peeler
 
   always_ff @(posedge clk_i) begin
     if (push)
-      queue_q[queue_wr_q] <= end_push ? pending_t'({1'b1, {($bits(pending_t) - 1) {1'b0}}}) : cand;
+      queue_q[queue_wr_q] <= end_push ? '{vtx: '0, slot: SlotDone, bound: 1'b0} : cand_up;
   end
 
   // Edge of the queue head
@@ -479,11 +484,9 @@ module bsq_peeler
     pending_t head;
     logic rho;
     logic [YW-1:0] corner;
-    logic [LayerW-1:0] layer;
     head = queue_q[queue_rd_q];
     rho = head.vtx.y[0] ^ win_q.basis;
     corner = YW'({head.vtx.x, 1'b0}) + YW'(2) - YW'(rho);
-    layer = edge_layer(head.vtx, head.slot, head.bound);
     edge_o = '0;
     edge_o.row = head.vtx.y;
     edge_o.col = YW'(head.vtx.x);
@@ -497,11 +500,11 @@ module bsq_peeler
       edge_o.kind = (head.slot == 3'd4) ? EdgeTimeBelow : EdgeTimeAbove;
     end else begin
       edge_o.kind  = EdgeTime;
-      edge_o.carry = layer == LayerW'(win_q.commit_layers - 1'b1);
+      edge_o.carry = head.vtx.t == LayerW'(win_q.commit_layers - 1'b1);
     end
-    edge_o.layer = win_q.first_layer + RoundW'(layer);
+    edge_o.layer = win_q.first_layer + RoundW'(head.vtx.t);
     edge_o.lost  = LostNone;
-    if (head.done) begin
+    if (head.slot == SlotDone) begin
       edge_o = '0;
       edge_o.done = 1'b1;
       edge_o.lost = lost_q;
@@ -545,6 +548,10 @@ module bsq_peeler
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_o |-> !wr_valid_o && list_wr_en_o == '0);
+  a_window_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_window && grown_i.lost == LostNone |->
+      32'(grown_i.labels) <= int'(Cfg.cluster_cap) && 32'(grown_i.pairs) <= int'(Cfg.pair_cap));
   a_pair_code_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StTail |-> !walk_busy && !rev_busy);

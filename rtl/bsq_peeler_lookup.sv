@@ -5,7 +5,6 @@
 module bsq_peeler_lookup
   import bsq_pkg::*;
 #(
-    parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
@@ -39,7 +38,7 @@ module bsq_peeler_lookup
     // Cluster table
     output logic                   find_valid_o,
     input  logic                   find_ready_i,
-    output find_req_t              find_o,
+    output label_t                 find_label_o,
     input  logic                   find_rsp_valid_i,
     // Only the root and the tag of an answer are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -97,10 +96,7 @@ module bsq_peeler_lookup
 
   assign find_answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
   assign find_valid_o = find_state_q inside {FindCluster, FindOther};
-  assign find_o = '{
-          label: (find_state_q == FindCluster) ? cluster_label_i : member_label_q,
-          tag: FindTag
-      };
+  assign find_label_o = (find_state_q == FindCluster) ? cluster_label_i : member_label_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +171,7 @@ module bsq_peeler_lookup
   a_find_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       find_valid_o && !find_ready_i |=> find_valid_o && $stable(
-      find_o
+      find_label_o
   ));
 `endif
 

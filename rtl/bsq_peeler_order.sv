@@ -171,14 +171,6 @@ module bsq_peeler_order
     end else if (issue) begin
       next_q <= next_q - 1'b1;
     end
-    if (issue) begin
-      read_bank_q  <= read_bank;
-      read_index_q <= next_q;
-    end
-    if (read_valid_q) begin
-      proc_q <= read_entry;
-      proc_index_q <= read_index_q;
-    end
     if (proc_valid_q) begin
       if (!run_valid_q || close) begin
         run_parent_q <= parent;
@@ -187,6 +179,15 @@ module bsq_peeler_order
         run_parity_q <= run_parity_q ^ parity;
       end
     end
+  end
+
+  // The read and process stages load every cycle, and only their valid bits
+  // say whether they hold an entry
+  always_ff @(posedge clk_i) begin
+    read_bank_q  <= read_bank;
+    read_index_q <= next_q;
+    proc_q       <= read_entry;
+    proc_index_q <= read_index_q;
   end
 
   always_comb begin

@@ -7,44 +7,44 @@ module bsq_peeler_scan
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
-    parameter type aux_req_t = vp_aux_req_t,
     parameter logic [3:0] FindTag = 4'h0,
     parameter int unsigned QueueDepth = 4,
     // Without the predecoder every pair is a cluster of two labels, so more
     // repeats follow each other
-    parameter int unsigned RecentDepth = Cfg.predecode ? 2 : 4
+    parameter int unsigned RecentDepth = Cfg.predecode ? 2 : 4,
+    localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     begin_i,
-    input  logic      [         9:0] labels_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        begin_i,
+    input  logic                        run_i,
+    input  logic      [LabelCountW-1:0] labels_i,
     // Cluster table
-    output logic                     find_valid_o,
-    input  logic                     find_ready_i,
-    output find_req_t                find_o,
-    input  logic                     find_rsp_valid_i,
+    output logic                        find_valid_o,
+    input  logic                        find_ready_i,
+    output label_t                      find_label_o,
+    input  logic                        find_rsp_valid_i,
     // Only the root, the label, the tag and three attributes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  find_rsp_t                find_rsp_i,
+    input  find_rsp_t                   find_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Label table
-    output logic                     aux_valid_o,
-    input  logic                     aux_ready_i,
-    output aux_req_t                 aux_req_o,
-    input  logic                     aux_rsp_valid_i,
+    output logic                        aux_valid_o,
+    input  logic                        aux_ready_i,
+    output label_t                      aux_label_o,
+    input  logic                        aux_rsp_valid_i,
     // A label table entry is a vertex in the low bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [AuxDataW-1:0] aux_rsp_i,
+    input  logic      [   AuxDataW-1:0] aux_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Next cluster start
-    output logic                     start_valid_o,
-    output vtx_t                     start_vtx_o,
-    output label_t                   start_label_o,
-    output logic                     start_odd_o,
-    input  logic                     start_take_i,
-    output logic                     done_o
+    output logic                        start_valid_o,
+    output vtx_t                        start_vtx_o,
+    output label_t                      start_label_o,
+    output logic                        start_odd_o,
+    input  logic                        start_take_i,
+    output logic                        done_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -61,7 +61,8 @@ module bsq_peeler_scan
   } start_t;
 
   // Finds in label order
-  logic [9:0] next_label_q;
+  logic [LabelCountW-1:0] next_label_q;
+  logic more;
   logic [CountW-1:0] outstanding_q;
   logic [CountW-1:0] queued_q;
   logic issue;
@@ -89,8 +90,9 @@ module bsq_peeler_scan
 
   // Finds go out while every answer has a queue entry to go to
   assign issue = find_valid_o && find_ready_i;
-  assign find_valid_o = next_label_q < labels_i && 32'(outstanding_q) + 32'(queued_q) < QueueDepth;
-  assign find_o = '{label: label_t'(next_label_q), tag: FindTag};
+  assign more = next_label_q < labels_i;
+  assign find_valid_o = run_i && more && 32'(outstanding_q) + 32'(queued_q) < QueueDepth;
+  assign find_label_o = label_t'(next_label_q);
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
 
   // A cluster of one vertex and even parity holds no defect, so its label
@@ -140,12 +142,7 @@ module bsq_peeler_scan
   // Start queue, then one label table read per start
   assign pop = queued_q != '0 && !ready_valid_q && !ready_wait_q && aux_ready_i;
   assign aux_valid_o = queued_q != '0 && !ready_valid_q && !ready_wait_q;
-  assign aux_req_o = '{
-          write: 1'b0,
-          pair_list: 1'b0,
-          index: AuxIndexW'(queue_q[head_q].label),
-          data: '0
-      };
+  assign aux_label_o = label_t'(queue_q[head_q].label);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,8 +179,7 @@ module bsq_peeler_scan
   assign start_vtx_o = ready_vtx_q;
   assign start_label_o = label_t'(ready_q.label);
   assign start_odd_o = ready_q.odd;
-  assign done_o = next_label_q >= labels_i && outstanding_q == '0 && queued_q == '0 &&
-      !ready_valid_q && !ready_wait_q;
+  assign done_o = !more && outstanding_q == '0 && queued_q == '0 && !ready_valid_q && !ready_wait_q;
 
   // Assertions
 `ifndef SYNTHESIS

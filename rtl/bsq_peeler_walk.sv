@@ -9,10 +9,8 @@ module bsq_peeler_walk
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_req_t = vp_wr_t,
-    parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
@@ -38,14 +36,15 @@ module bsq_peeler_walk
     output logic                                     start_take_o,
     // Plane
     output logic                                     nbr_valid_o,
-    output nbr_req_t                                 nbr_req_o,
+    output vtx_t                                     nbr_vtx_o,
+    output logic                                     nbr_epoch_o,
     input  logic                                     nbr_valid_i,
     input  nbr_rsp_t                                 nbr_rsp_i,
     output logic                                     wr_valid_o,
     output wr_req_t                                  wr_o,
     // Search list
     output logic      [ListBanks-1:0]                list_rd_en_o,
-    output logic      [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    output logic      [ListAddrW-1:0]                list_rd_addr_o,
     input  logic      [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
     output logic      [ListBanks-1:0]                list_wr_en_o,
     output logic      [ListAddrW-1:0]                list_wr_addr_o,
@@ -58,7 +57,7 @@ module bsq_peeler_walk
     input  answer_t                                  ers_a_i,
     output logic                                     find_valid_o,
     input  logic                                     find_ready_i,
-    output find_req_t                                find_o,
+    output label_t                                   find_label_o,
     input  logic                                     find_rsp_valid_i,
     input  find_rsp_t                                find_rsp_i,
     // Finished search, handed to the reverse pass
@@ -217,8 +216,8 @@ module bsq_peeler_walk
   always_comb begin
     list_rd_en_o = '0;
     list_rd_en_o[read_bank] = issue_read;
-    for (int b = 0; b < ListBanks; b++) list_rd_addr_o[b] = ListAddrW'(head_q[IndexW-2:1]);
   end
+  assign list_rd_addr_o = ListAddrW'(head_q[IndexW-2:1]);
 
   assign read_entry = entry_t'(read_half_q ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
                                              list_rd_data_i[read_bank_q][EntryW-1:0]);
@@ -236,18 +235,19 @@ module bsq_peeler_walk
     end
   end
 
+  // The request vertex is loaded every cycle, and it matters only while the
+  // request is valid
   always_ff @(posedge clk_i) begin
-    if (issue_read) begin
-      read_bank_q <= read_bank;
-      read_half_q <= head_q[0];
-    end
+    read_bank_q <= read_bank;
+    read_half_q <= head_q[0];
     if (issue_start) req_vtx_q <= start_vtx_i;
     else if (issue_bypass) req_vtx_q <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
-    else if (read_valid_q) req_vtx_q <= read_entry.vtx;
+    else req_vtx_q <= read_entry.vtx;
   end
 
   assign nbr_valid_o = req_valid_q;
-  assign nbr_req_o = '{vtx: req_vtx_q, tag: VpTagW'(epoch_q)};
+  assign nbr_vtx_o = req_vtx_q;
+  assign nbr_epoch_o = epoch_q;
 
   // Judge the answer. A complete edge to a live label is followed when both
   // ends are in the cluster. That holds for every complete edge except one
@@ -331,7 +331,6 @@ module bsq_peeler_walk
 
   // Lookups
   bsq_peeler_lookup #(
-      .find_req_t(find_req_t),
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
@@ -361,7 +360,7 @@ module bsq_peeler_walk
       .ers_a_i         (ers_a_i),
       .find_valid_o    (find_valid_o),
       .find_ready_i    (find_ready_i),
-      .find_o          (find_o),
+      .find_label_o    (find_label_o),
       .find_rsp_valid_i(find_rsp_valid_i),
       .find_rsp_i      (find_rsp_i)
   );
