@@ -166,7 +166,7 @@ module bsq_peeler_walk
   logic bound_hit;
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
-  logic [2:0] new_count;
+  logic [2:0] child_count;
   logic skip;
   logic need;
   logic accept;
@@ -178,8 +178,6 @@ module bsq_peeler_walk
   logic [IndexW-1:0] app_index_q;
   logic [5:0] app_take_q;
   logic [5:0] app_defect_q;
-  logic app_self_q;
-  logic app_self_defect_q;
   logic [2:0] app_left;
   logic [1:0] app_room;
   logic [1:0] app_count;
@@ -305,8 +303,8 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (need_member[s]) member_slot = 3'(s);
     end
-    new_count = 3'(first);
-    for (int s = 0; s < 6; s++) new_count = new_count + 3'(take[s]);
+    child_count = '0;
+    for (int s = 0; s < 6; s++) child_count = child_count + 3'(take[s]);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -314,7 +312,7 @@ module bsq_peeler_walk
   // searched before, from a smaller label, so that label is dropped
   assign skip = arrive && first && center.label[LabelW-1:3] == '1;
   assign need = need_ers != '0 || need_member != '0;
-  assign accept = arrive && !skip && !need && (new_count == '0 || app_free);
+  assign accept = arrive && !skip && !need && (take == '0 || app_free);
   assign squash = arrive && !skip && !accept;
 
   // Visit marks: the children, and the start vertex itself
@@ -365,8 +363,9 @@ module bsq_peeler_walk
       .find_rsp_i      (find_rsp_i)
   );
 
-  // Appender: the start entry, then the children in slot order, at most
-  // one list word a cycle
+  // Appender: the children in slot order, at most one list word a cycle.
+  // Entry 0, the start vertex, is never written, because the search requests
+  // it from the start register and the reverse pass stops at entry 1.
   always_comb begin
     slot_first = '0;
     for (int s = 5; s >= 0; s--) begin
@@ -378,7 +377,7 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (take_rest[s]) slot_second = 3'(s);
     end
-    app_left = 3'(app_self_q);
+    app_left = '0;
     for (int s = 0; s < 6; s++) app_left = app_left + 3'(app_take_q[s]);
   end
 
@@ -408,12 +407,9 @@ module bsq_peeler_walk
         parent: 9'(app_index_q),
         vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
     };
-    entry_low = app_self_q ?
-    '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0, parent: '0, vtx: app_vtx_q}
-    : child_first;
-    entry_high = app_self_q ? child_first : child_second;
+    entry_low  = child_first;
     // An odd position takes the first entry in the high half
-    if (written_q[0]) entry_high = entry_low;
+    entry_high = written_q[0] ? child_first : child_second;
   end
 
   always_comb begin
@@ -463,13 +459,14 @@ module bsq_peeler_walk
         else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
         if (accept) begin
           judge_q <= judge_q + 1'b1;
-          tail_q  <= tail_q + CountW'(new_count);
+          tail_q  <= tail_q + CountW'(first) + CountW'(child_count);
         end
-        if (app_write) written_q <= written_q + CountW'(app_count);
+        if (accept && first) written_q <= CountW'(1);
+        else if (app_write) written_q <= written_q + CountW'(app_count);
         if (accept && bound_wanted && bound_hit) bound_found_q <= 1'b1;
       end
       if (squash) epoch_q <= !epoch_q;
-      if (accept && new_count != '0) app_valid_q <= 1'b1;
+      if (accept && take != '0) app_valid_q <= 1'b1;
       else if (app_last) app_valid_q <= 1'b0;
     end
   end
@@ -479,21 +476,14 @@ module bsq_peeler_walk
       label_q <= start_label_i;
       odd_q   <= start_odd_i;
     end
-    if (accept && new_count != '0) begin
+    if (accept && take != '0) begin
       app_vtx_q <= nbr_rsp_i.vtx;
       app_index_q <= judge_q[IndexW-1:0];
       app_take_q <= take;
-      app_self_q <= first;
-      app_self_defect_q <= center.defect;
       for (int s = 0; s < 6; s++) app_defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
     end else if (app_write) begin
-      if (app_self_q) begin
-        app_self_q <= 1'b0;
-        if (!written_q[0]) app_take_q[slot_first] <= 1'b0;
-      end else begin
-        app_take_q[slot_first] <= 1'b0;
-        if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
-      end
+      app_take_q[slot_first] <= 1'b0;
+      if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
     if (accept && bound_wanted && bound_hit) begin
       bound_index_q <= judge_q[IndexW-1:0];
