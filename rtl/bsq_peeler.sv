@@ -87,7 +87,8 @@ module bsq_peeler
   } state_e;
 
   // Edge queue entry: the vertex and slot of an edge, or the window end as
-  // slot 7. A time edge down from t is kept as the edge up from t - 1.
+  // slot 7 with vertex 0. A time edge down from t is kept as the edge up
+  // from t - 1.
   typedef struct packed {
     vtx_t       vtx;
     logic [2:0] slot;
@@ -475,8 +476,10 @@ module bsq_peeler
   end
 
   always_ff @(posedge clk_i) begin
-    if (push)
-      queue_q[queue_wr_q] <= end_push ? '{vtx: '0, slot: SlotDone, bound: 1'b0} : cand_up;
+    if (push) begin
+      queue_q[queue_wr_q] <= cand_up;
+      if (end_push) queue_q[queue_wr_q].slot <= SlotDone;
+    end
   end
 
   // Edge of the queue head
@@ -504,10 +507,14 @@ module bsq_peeler
     end
     edge_o.layer = win_q.first_layer + RoundW'(head.vtx.t);
     edge_o.lost  = LostNone;
+    // The done entry holds vertex 0 and no boundary, so only these fields
+    // need clearing
     if (head.slot == SlotDone) begin
-      edge_o = '0;
-      edge_o.done = 1'b1;
-      edge_o.lost = lost_q;
+      edge_o.kind  = EdgeSpace;
+      edge_o.carry = 1'b0;
+      edge_o.layer = '0;
+      edge_o.done  = 1'b1;
+      edge_o.lost  = lost_q;
     end
   end
 
@@ -548,6 +555,8 @@ module bsq_peeler
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_o |-> !wr_valid_o && list_wr_en_o == '0);
+  a_end_entry_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_push |-> !cand_valid && cand == '0);
   a_window_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_window && grown_i.lost == LostNone |->

@@ -407,7 +407,7 @@ module bsq_peeler_walk
         parent: 9'(app_index_q),
         vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
     };
-    entry_low  = child_first;
+    entry_low = child_first;
     // An odd position takes the first entry in the high half
     entry_high = written_q[0] ? child_first : child_second;
   end
@@ -477,9 +477,9 @@ module bsq_peeler_walk
       odd_q   <= start_odd_i;
     end
     if (accept && take != '0) begin
-      app_vtx_q <= nbr_rsp_i.vtx;
+      app_vtx_q   <= nbr_rsp_i.vtx;
       app_index_q <= judge_q[IndexW-1:0];
-      app_take_q <= take;
+      app_take_q  <= take;
       for (int s = 0; s < 6; s++) app_defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
     end else if (app_write) begin
       app_take_q[slot_first] <= 1'b0;
