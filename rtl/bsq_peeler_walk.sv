@@ -120,10 +120,9 @@ module bsq_peeler_walk
   logic odd_q;
   logic bank_q;
 
-  // List positions: next request, next answer, appended, written
+  // List positions: next request, next answer, written
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] judge_q;
-  logic [CountW-1:0] tail_q;
   logic [CountW-1:0] written_q;
 
   // Requests
@@ -166,7 +165,6 @@ module bsq_peeler_walk
   logic bound_hit;
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
-  logic [2:0] child_count;
   logic skip;
   logic need;
   logic accept;
@@ -178,7 +176,8 @@ module bsq_peeler_walk
   logic [IndexW-1:0] app_index_q;
   logic [5:0] app_take_q;
   logic [5:0] app_defect_q;
-  logic [2:0] app_left;
+  logic app_two;
+  logic app_three;
   logic [1:0] app_room;
   logic [1:0] app_count;
   logic app_bank;
@@ -188,6 +187,7 @@ module bsq_peeler_walk
   logic [2:0] slot_first;
   logic [2:0] slot_second;
   logic [5:0] take_rest;
+  logic [5:0] take_third;
   entry_t entry_low;
   entry_t entry_high;
 
@@ -303,8 +303,6 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (need_member[s]) member_slot = 3'(s);
     end
-    child_count = '0;
-    for (int s = 0; s < 6; s++) child_count = child_count + 3'(take[s]);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -377,15 +375,18 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (take_rest[s]) slot_second = 3'(s);
     end
-    app_left = '0;
-    for (int s = 0; s < 6; s++) app_left = app_left + 3'(app_take_q[s]);
+    // At least two and at least three children left
+    take_third = take_rest;
+    take_third[slot_second] = 1'b0;
+    app_two = take_rest != '0;
+    app_three = take_third != '0;
   end
 
   assign app_room  = written_q[0] ? 2'd1 : 2'd2;
-  assign app_count = (app_left > 3'(app_room)) ? app_room : app_left[1:0];
+  assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
   assign app_bank  = bank_q ^ written_q[IndexW-1];
   assign app_write = app_valid_q && !bank_held_i[app_bank];
-  assign app_last  = app_write && app_left <= 3'(app_room);
+  assign app_last  = app_write && !((app_room == 2'd2) ? app_three : app_two);
   assign app_free  = !app_valid_q || app_last;
 
   always_comb begin
@@ -428,7 +429,6 @@ module bsq_peeler_walk
       bank_q <= 1'b0;
       head_q <= '0;
       judge_q <= '0;
-      tail_q <= '0;
       written_q <= '0;
       epoch_q <= 1'b0;
       app_valid_q <= 1'b0;
@@ -444,7 +444,6 @@ module bsq_peeler_walk
         start_wait_q <= 1'b1;
         head_q <= '0;
         judge_q <= '0;
-        tail_q <= '0;
         written_q <= '0;
         bound_found_q <= 1'b0;
       end else begin
@@ -457,10 +456,7 @@ module bsq_peeler_walk
         if (start_take_o) start_wait_q <= 1'b0;
         if (squash) head_q <= judge_q;
         else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
-        if (accept) begin
-          judge_q <= judge_q + 1'b1;
-          tail_q  <= tail_q + CountW'(first) + CountW'(child_count);
-        end
+        if (accept) judge_q <= judge_q + 1'b1;
         if (accept && first) written_q <= CountW'(1);
         else if (app_write) written_q <= written_q + CountW'(app_count);
         if (accept && bound_wanted && bound_hit) bound_found_q <= 1'b1;
@@ -492,9 +488,9 @@ module bsq_peeler_walk
     end
   end
 
-  // Every entry appended has been judged
-  assign done_o = busy_q && !start_wait_q && judge_q == tail_q && !app_valid_q && !lookup_busy;
-  assign count_o = tail_q;
+  // Every entry written has been judged, and none is left to write
+  assign done_o = busy_q && !start_wait_q && judge_q == written_q && !app_valid_q && !lookup_busy;
+  assign count_o = written_q;
   assign bank_o = bank_q;
   assign odd_o = odd_q;
   assign bound_found_o = bound_found_q;
@@ -506,12 +502,12 @@ module bsq_peeler_walk
   // Assertions
 `ifndef SYNTHESIS
   a_list_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tail_q) <= int'(Cfg.bfs_depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(written_q) <= int'(Cfg.bfs_depth));
   a_written_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      written_q <= tail_q && judge_q <= tail_q && head_q <= written_q + 1'b1);
+      judge_q <= written_q && head_q <= written_q + 1'b1);
   a_answer_in_cluster :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> judge_q < tail_q || first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> judge_q < written_q || first);
   a_take_only_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (take & ~live) == '0);
   // An odd cluster meets a boundary only when its erasure rows are intact

@@ -580,6 +580,7 @@ module tb_peel;
     cur_name = name;
     lost = cur.lost;
     if (lost == LostNone) expected = cur.edges;
+    if (lost == LostNone) void'(cross_cases(cur, 1'b0));
     load_plane();
     seen.delete();
     seen_done = 1'b0;
@@ -811,6 +812,56 @@ module tb_peel;
     return 1'b0;
   endfunction
 
+  // Complete edges between labelled vertices of two clusters, by the cases
+  // of the growth argument in the design description: the end that is not a
+  // pair vertex was absorbed across a space edge (bit 0) or a time edge
+  // (bit 1), or was loaded for an erased edge (bit 2). An edge outside these
+  // cases fails the test, because the search would follow it without a find.
+  localparam int CrossSpace = 0;
+  localparam int CrossTime = 1;
+  localparam int CrossErased = 2;
+
+  function automatic int cross_cases(bsq_window w, bit committed_only);
+    int mask;
+    mask = 0;
+    for (int v = 0; v < w.num_vertices(); v++) begin
+      if (w.label[v] < 0) continue;
+      for (int s = 0; s < 6; s++) begin
+        int n, p, q, pair_weight, load_grow;
+        n = w.slot_vertex(v, s);
+        if (n < 0 || w.label[n] < 0 || !w.slot_complete(v, s)) continue;
+        if (w.find(w.label[n]) == w.find(w.label[v])) continue;
+        if (committed_only && !w.cl_commit[w.find(w.label[v])] && !w.cl_commit[w.find(w.label[n])])
+          continue;
+        p = (w.partner[v] >= 0) ? v : n;
+        q = (p == v) ? n : v;
+        pair_weight = 0;
+        for (int k = 0; k < 6; k++) begin
+          if (w.partner[p] >= 0 && w.slot_vertex(p, k) == w.partner[p])
+            pair_weight = (k < 4) ? w.ws : w.wt;
+        end
+        load_grow = (pair_weight + 1) / 2;
+        if (w.partner[p] < 0 || w.partner[q] >= 0 || w.grow[q] != 0 || w.defect[q] ||
+            ((s < 4) ? w.ws : w.wt) > load_grow) begin
+          fail($sformatf(
+               "%s: complete edge between clusters outside the argument, slot %0d, g %0d and %0d, pair vertex %0d and %0d",
+               cur_name,
+               s,
+               w.grow[v],
+               w.grow[n],
+               w.partner[v] >= 0,
+               w.partner[n] >= 0
+               ));
+          continue;
+        end
+        if (w.touches_erased[q]) mask |= 1 << CrossErased;
+        else if (s < 4) mask |= 1 << CrossSpace;
+        else mask |= 1 << CrossTime;
+      end
+    end
+    return mask;
+  endfunction
+
   task automatic random_windows(int count, int d_low, int d_high, int defect_ppm, int erasure_ppm,
                                 bit mixed_weights);
     for (int i = 0; i < count; i++) begin
@@ -826,6 +877,8 @@ module tb_peel;
     end
   endtask
 
+  int cross_found[3];
+  int cross_met[3];
   longint unsigned budget_max;
   longint unsigned budget_sum;
 
@@ -971,6 +1024,58 @@ module tb_peel;
     slow_find_pct = 50;
     u_shadow.aux_ready_pct = 30;
     random_windows(30, 5, 13, 15_000, 5_000, 1'b1);
+
+    // Complete edges between two clusters in each case of the growth
+    // argument, from small dense windows with mixed weights, and with
+    // erasures for the third case
+    find_ready_pct = 80;
+    edge_ready_pct = 90;
+    slow_find_pct = 10;
+    u_shadow.aux_ready_pct = 70;
+    for (
+        int tries = 0;
+        Cfg.predecode && tries < 60_000 &&
+         (cross_found[0] < 4 || cross_found[1] < 4 || cross_found[2] < 4);
+        tries++
+    ) begin
+      int want;
+      int mask;
+      int finds_before;
+      want = tries % 3;
+      if (cross_found[want] >= 4) continue;
+      cur = new_window(
+          5 + 2 * int'(below(
+              2
+          )),
+          3 + int'(below(
+              4
+          )),
+          2 + int'(below(
+              2
+          )),
+          1 + int'(below(
+              3
+          )),
+          1 + int'(below(
+              3))
+      );
+      fill_random(cur, 60_000, (want == CrossErased) ? 40_000 : 0);
+      cur.decode();
+      if (cur.lost != LostNone) continue;
+      cur_name = $sformatf("argument case %0d try %0d", want, tries);
+      mask = cross_cases(cur, 1'b1);
+      if (!mask[want]) continue;
+      finds_before = member_finds;
+      run_window($sformatf("argument case %0d #%0d", want, cross_found[want]));
+      if (member_finds != finds_before) cross_met[want]++;
+      cross_found[want]++;
+    end
+    for (int c = 0; Cfg.predecode && c < 3; c++) begin
+      $display("argument case %0d: %0d windows, %0d with a membership find", c, cross_found[c],
+               cross_met[c]);
+      if (cross_met[c] == 0)
+        fail($sformatf("no window of argument case %0d made a membership find", c));
+    end
 
     $display("windows with a complete edge between two clusters: %0d", crossing);
     $display(
