@@ -1564,19 +1564,52 @@ them, so the search forwards nothing.
 An edge is complete when the two g values reach its weight. A space edge
 between two vertices with the erased flag, or from a flagged vertex to a
 boundary, that is not complete by g is looked up in the erasure ring, because
-its weight may be 0. A complete edge between two labelled vertices joins two
-clusters only when growth never acted on it, and that happens only next to a
-vertex of a predecoded pair, whose g was set at load. Every other complete
-edge was completed by a grow step of one of its ends, which absorbed, fused or
-claimed across it. So the search follows a complete edge without a find,
-except when one end has g = 0, the other end is a defect without the erased
-flag, and the edge weight is at most the largest g a pair gets at load
-(ceil(max(ws, wt) / 2)). Such an edge gets two finds on the peel find port,
-for the cluster's first label and for the neighbour's label, and is followed
-when the roots agree. With the default weights (2 and 2) no edge qualifies.
-As an example, take ws = 2 and wt = 3. A time pair gets g = 2, so a space
-neighbour absorbed with g = 0 by a cluster that then stopped growing is
+its weight may be 0. A complete edge to a live label is followed without
+asking the cluster table, except in the case that the next section derives.
+
+Membership of a neighbour
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The search would need a find for every complete edge if such an edge could
+join two clusters anywhere. We rely instead on the growth rules of
+*Boneset-QEC decoding algorithm* (sections Load and Growth), which allow it
+only next to a predecoded pair. Take a complete edge between two labelled
+vertices u and n at the end of growth.
+
+1. An erased edge was joined at load. The lower vertex takes the label of
+   the upper one through its erased up-left or up-right edge, or unites the
+   two clusters, and a pair vertex never touches an erased edge.
+2. Any other edge is complete by the sum of its two g values. A g value
+   rises only in a grow step of its own vertex, except that both vertices of
+   a pair start at ceil(w / 2), where w is the weight of the pair's edge. When
+   a grow step of u or n brings the sum up to the weight, that step acts on
+   the edge, and so does the first grow step (from g = 0) of either end when
+   the edge is already complete. Acting absorbs the other end, claims its
+   pair or puts the two labels on the fusion list, so both ends are in one
+   cluster after that step's fusion phase, and clusters never split.
+3. An edge between two clusters therefore became complete without any grow
+   step acting on it. Its sum came from load alone, so one end p is a pair
+   vertex whose load g reaches the edge's weight, and the other end q never
+   grew, so g(q) = 0. A pair vertex has no defect neighbour but its partner,
+   which is claimed into the same cluster, so q is no defect. Either q was
+   absorbed, across a space edge or a time edge, by a cluster that then
+   stopped growing, or q was loaded for an erased edge of its own in a
+   cluster that never grew.
+
+The search thus asks for a membership find only when one end of a complete
+edge has g = 0, the other end is a defect without the erased flag (every pair
+vertex is one), and the edge weight is at most the largest g a pair gets at
+load (ceil(max(ws, wt) / 2)). This test is wider than the argument needs,
+which costs at most a few extra finds. Such an edge gets two finds on the peel
+find port, for the cluster's first label and for the neighbour's label, and
+is followed when the roots agree. With the default weights (2 and 2) no edge
+qualifies. As an example, take ws = 2 and wt = 3. A time pair gets g = 2, so a
+space neighbour absorbed with g = 0 by a cluster that then stopped growing is
 complete to the pair although it belongs to another cluster.
+
+The argument has not been checked by a formal tool. The unit test checks it
+against the model on every window it runs, and it puts such edges in each of
+the three cases of step 3 (see Verification below).
 
 An entry that needs a lookup, or whose children find the appender still busy,
 is sent back: its answer and every younger one in flight are dropped (the
@@ -1587,8 +1620,11 @@ order, in slot order within a vertex, is kept with its list index when the
 cluster is odd. A boundary slot still waiting for an erasure answer holds the
 entry back as long as no boundary edge has been found.
 
-The appender writes the start entry and then the children in slot order, two
-entries a list word, by bit mask. A list entry is 32 bits:
+The appender writes the children in slot order, two entries a list word, by
+bit mask. Entry 0 (the start vertex) is never written, because the search
+takes the start vertex from its register and the reverse pass stops at entry
+1. The search of a cluster ends when every written entry has been judged and
+no child is left to write. A list entry is 32 bits:
 
 ============  ==========  ========================================================
 Bits          Field       Content
@@ -1650,7 +1686,9 @@ and a vertex that still holds a pair code emits the pair edge (slot 2, 3 or 5
 from its code). A read is offered only with a queue entry kept for it.
 
 Edges wait in a four-entry queue as vertex, slot and boundary bit, and only
-committed ones are queued. The edge of the queue head (``edge_t``) is formed
+committed ones are queued. A time edge down from layer t is queued as the edge
+up from layer t - 1, so every queued edge belongs to the layer of its vertex,
+and the done item is queued as slot 7 with vertex 0. The edge of the queue head (``edge_t``) is formed
 at the output: the frame qubit of a space edge, the lower layer of a time
 edge, the left-boundary bit and the carry bit of a time edge from layer C - 1
 to layer C. The done item follows the last edge and starts the plane sweep. A
@@ -1704,7 +1742,7 @@ cycle the plane's aux answer register delivers it, through a layer compare.
 The visit-mark write (``wr_valid_o`` and the slot enables of ``wr_o``) is
 decided from ``nbr_rsp_i`` in the cycle it arrives, because the next answer
 must see the marks. With 30 % of the period taken outside the
-unit on each side, that path is the worst of the unit, with 80.5 ps of
+unit on each side, that path is the worst of the unit, with 109.7 ps of
 slack.
 
 Verification
@@ -1731,46 +1769,64 @@ delivering a run parity (fold, forward one, two and three ahead, write) was
 taken, a membership find was made, an unclaimed pair was emitted, a cluster
 spanned both banks and the search overlapped the reverse pass.
 
+Before every window the test looks through the model's state after growth
+for complete edges between labelled vertices of two clusters, and it fails
+on any that lies outside the three cases of the membership argument above.
+After the other windows it runs four windows for each case (the end with g =
+0 absorbed across a space edge, absorbed across a time edge, or loaded for an
+erased edge), picked from small dense windows with weights 1 to 3 and, for
+the third case, 4 % erased qubits, where the edge touches a committed
+cluster. It fails unless each case made at least one membership find.
+
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
 predecoder, which replaces the former test of that build. Its check of label
 writes that straddle plane columns is gone with the word hold it was written
 for. ``dv/unit/peel_plane`` runs the test on the plane RTL instead of the
 behavioural plane, loading it through its write and aux ports and comparing
-every answer with the behavioural plane. It fails at present. In the
-window "chain length 3 slot 1 d=9" (seed 1) the plane answers the center of
-(t2, y0, x3) with label 66, g 2 and the erased flag set, while the behavioural
-plane and the plane's own bank word (read directly after the load and after
-the peel) hold label 254 (the visit mark), g 2 and no flag. Every wrong
-answer of that run follows a peeler write presented in the cycle before its
-request. Because the plane registers its writes, such a write reaches the
-bank in the cycle of the request's bank read, and a register file returns an
-undefined word when one word is written and read in one cycle, so that case
-is the likely cause. The plane's own unit test passes.
+every answer with the behavioural plane. It passes on the plane of this
+round.
 
 Results
 ^^^^^^^
 
-=================================================  =========  ======  ==========
-``make synth UNIT=bsq_peeler``                     Cells      Flops   Slack (ps)
-=================================================  =========  ======  ==========
-previous peeler (scan, walker, word hold)          40,455     4,981   144.6
-this peeler                                        4,747      547     80.5
-budget                                             4,500      550
-=================================================  =========  ======  ==========
+==================================================  =========  ======  ==========
+``make synth UNIT=bsq_peeler``                      Cells      Flops   Slack (ps)
+==================================================  =========  ======  ==========
+first peeler (scan, walker, word hold)              40,455     4,981   144.6
+peeler at the start of the second area pass         4,747      547     80.5
+this peeler                                         4,304      526     109.7
+budget                                              4,500      550
+==================================================  =========  ======  ==========
 
-=========================================  =========  ======
-Part                                       Cells      Flops
-=========================================  =========  ======
-top (edge queue and output, pairs, ports)  1,528      167
-label walk                                 557        100
-search                                     1,617      131
-lookups                                    386        70
-reverse pass                               659        79
-=========================================  =========  ======
+=========================================  ============  ============  =========  =========
+Part                                       Cells before  Flops before  Cells now  Flops now
+=========================================  ============  ============  =========  =========
+top (edge queue and output, pairs, ports)  1,528         167           1,423      159
+label walk                                 557           100           523        98
+search                                     1,617         131           1,390      120
+lookups                                    386           70            381        70
+reverse pass                               659           79            587        79
+=========================================  ============  ============  =========  =========
 
-The peeler is 247 cells (5 %) over its cell budget and within its flop
-budget. Of the top's cells, 182 are buffers that copy the list write mask
-and data onto the ports of both banks.
+The peeler meets its cell and flop budgets. The second pass changed no rate
+and no port. Most of the 443 cells came from five changes:
+
+- The search counts its list by the entries written alone, and the appender
+  tells its last word from the children left rather than from their number,
+  which removed a counter and two population counts.
+- The start entry is no longer written, which removed a multiplexer in front
+  of both halves of the list word.
+- The read and process stages of the reverse pass and the search's request
+  register load in every cycle, so they need no hold multiplexer.
+- The label walk, the lookups and the search hand the top only the fields
+  that vary (a label, a vertex and an epoch bit), and the top forms the find,
+  aux and neighbourhood requests once.
+- The done item leaves the queue with vertex 0, so only its kind, carry and
+  layer need clearing, and a time edge is queued in its own layer, so the
+  output needs no layer correction.
+
+Of the top's cells, 182 are still buffers that copy the list write mask and
+data onto the ports of both banks.
 
 A started flag per label, as first built, cost 248 flops and about 1,000
 cells (``make synth UNIT=bsq_peeler`` gave 6,553 cells and 801 flops with
@@ -1781,7 +1837,8 @@ flags).
 The budget point of the unit test runs 20 windows at d = 17, C = B = 17, with
 independent errors of 0.5 % on every edge (38 to 64 pairs and 12 to 64
 labels a window), a tenth of the edge output cycles refused and a tenth of
-the finds taking a second round:
+the finds taking a second round. The second pass left its cycle counts
+unchanged:
 
 =====================================  ========  ======
 Peel cycles (``make test``)            Worst     Mean
