@@ -813,10 +813,11 @@ module tb_peel;
   endfunction
 
   // Complete edges between labelled vertices of two clusters, by the cases
-  // of the growth argument in the design description: the end that is not a
-  // pair vertex was absorbed across a space edge (bit 0) or a time edge
-  // (bit 1), or was loaded for an erased edge (bit 2). An edge outside these
-  // cases fails the test, because the search would follow it without a find.
+  // of the growth argument behind the search's membership finds. The end
+  // that is not a pair vertex was absorbed across a space edge (bit 0) or a
+  // time edge (bit 1), or was loaded for an erased edge (bit 2). An edge
+  // outside these cases fails the test, because the search would follow it
+  // without a find.
   localparam int CrossSpace = 0;
   localparam int CrossTime = 1;
   localparam int CrossErased = 2;
@@ -1032,33 +1033,20 @@ module tb_peel;
     edge_ready_pct = 90;
     slow_find_pct = 10;
     u_shadow.aux_ready_pct = 70;
-    for (
-        int tries = 0;
-        Cfg.predecode && tries < 60_000 &&
-         (cross_found[0] < 4 || cross_found[1] < 4 || cross_found[2] < 4);
-        tries++
-    ) begin
+    for (int tries = 0; Cfg.predecode && tries < 60_000; tries++) begin
       int want;
       int mask;
       int finds_before;
+      int d, layers, commit, ws, wt;
+      if (cross_found[0] >= 4 && cross_found[1] >= 4 && cross_found[2] >= 4) break;
       want = tries % 3;
       if (cross_found[want] >= 4) continue;
-      cur = new_window(
-          5 + 2 * int'(below(
-              2
-          )),
-          3 + int'(below(
-              4
-          )),
-          2 + int'(below(
-              2
-          )),
-          1 + int'(below(
-              3
-          )),
-          1 + int'(below(
-              3))
-      );
+      d = 5 + 2 * int'(below(2));
+      layers = 3 + int'(below(4));
+      commit = 2 + int'(below(2));
+      ws = 1 + int'(below(3));
+      wt = 1 + int'(below(3));
+      cur = new_window(d, layers, commit, ws, wt);
       fill_random(cur, 60_000, (want == CrossErased) ? 40_000 : 0);
       cur.decode();
       if (cur.lost != LostNone) continue;
@@ -1073,6 +1061,7 @@ module tb_peel;
     for (int c = 0; Cfg.predecode && c < 3; c++) begin
       $display("argument case %0d: %0d windows, %0d with a membership find", c, cross_found[c],
                cross_met[c]);
+      if (cross_found[c] < 4) fail($sformatf("argument case %0d met in fewer than 4 windows", c));
       if (cross_met[c] == 0)
         fail($sformatf("no window of argument case %0d made a membership find", c));
     end
