@@ -1587,14 +1587,15 @@ vertices u and n at the end of growth.
    the edge is already complete. Acting absorbs the other end, claims its
    pair or puts the two labels on the fusion list, so both ends are in one
    cluster after that step's fusion phase, and clusters never split.
-3. An edge between two clusters therefore became complete without any grow
-   step acting on it. Its sum came from load alone, so one end p is a pair
-   vertex whose load g reaches the edge's weight, and the other end q never
-   grew, so g(q) = 0. A pair vertex has no defect neighbour but its partner,
-   which is claimed into the same cluster, so q is no defect. Either q was
-   absorbed, across a space edge or a time edge, by a cluster that then
-   stopped growing, or q was loaded for an erased edge of its own in a
-   cluster that never grew.
+3. An edge between two clusters was therefore already complete at load,
+   since a grow step that completed it would have acted on it. One end p is
+   then a pair vertex whose load g reaches the edge's weight. The other end
+   q never grew, because its first grow step would have acted on the edge,
+   so g(q) = 0. A pair vertex has no defect neighbour but its partner, and
+   the two are claimed together, so q is no defect. Either q was absorbed,
+   across a space edge or a time edge, by a cluster that then stopped
+   growing, or q was loaded for an erased edge of its own in a cluster that
+   never grew.
 
 The search thus asks for a membership find only when one end of a complete
 edge has g = 0, the other end is a defect without the erased flag (every pair
@@ -1776,7 +1777,8 @@ After the other windows it runs four windows for each case (the end with g =
 0 absorbed across a space edge, absorbed across a time edge, or loaded for an
 erased edge), picked from small dense windows with weights 1 to 3 and, for
 the third case, 4 % erased qubits, where the edge touches a committed
-cluster. It fails unless each case made at least one membership find.
+cluster. It fails unless every case ran its four windows and made at least
+one membership find.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
 predecoder, which replaces the former test of that build. Its check of label
