@@ -9,10 +9,8 @@ module bsq_peeler_walk
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_req_t = vp_wr_t,
-    parameter type find_req_t = uf_find_req_t,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
@@ -38,14 +36,15 @@ module bsq_peeler_walk
     output logic                                     start_take_o,
     // Plane
     output logic                                     nbr_valid_o,
-    output nbr_req_t                                 nbr_req_o,
+    output vtx_t                                     nbr_vtx_o,
+    output logic                                     nbr_epoch_o,
     input  logic                                     nbr_valid_i,
     input  nbr_rsp_t                                 nbr_rsp_i,
     output logic                                     wr_valid_o,
     output wr_req_t                                  wr_o,
     // Search list
     output logic      [ListBanks-1:0]                list_rd_en_o,
-    output logic      [ListBanks-1:0][ListAddrW-1:0] list_rd_addr_o,
+    output logic      [ListAddrW-1:0]                list_rd_addr_o,
     input  logic      [ListBanks-1:0][ListWordW-1:0] list_rd_data_i,
     output logic      [ListBanks-1:0]                list_wr_en_o,
     output logic      [ListAddrW-1:0]                list_wr_addr_o,
@@ -58,7 +57,7 @@ module bsq_peeler_walk
     input  answer_t                                  ers_a_i,
     output logic                                     find_valid_o,
     input  logic                                     find_ready_i,
-    output find_req_t                                find_o,
+    output label_t                                   find_label_o,
     input  logic                                     find_rsp_valid_i,
     input  find_rsp_t                                find_rsp_i,
     // Finished search, handed to the reverse pass
@@ -121,10 +120,9 @@ module bsq_peeler_walk
   logic odd_q;
   logic bank_q;
 
-  // List positions: next request, next answer, appended, written
+  // List positions: next request, next answer, written
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] judge_q;
-  logic [CountW-1:0] tail_q;
   logic [CountW-1:0] written_q;
 
   // Requests
@@ -167,7 +165,6 @@ module bsq_peeler_walk
   logic bound_hit;
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
-  logic [2:0] new_count;
   logic skip;
   logic need;
   logic accept;
@@ -179,9 +176,8 @@ module bsq_peeler_walk
   logic [IndexW-1:0] app_index_q;
   logic [5:0] app_take_q;
   logic [5:0] app_defect_q;
-  logic app_self_q;
-  logic app_self_defect_q;
-  logic [2:0] app_left;
+  logic app_two;
+  logic app_three;
   logic [1:0] app_room;
   logic [1:0] app_count;
   logic app_bank;
@@ -191,6 +187,7 @@ module bsq_peeler_walk
   logic [2:0] slot_first;
   logic [2:0] slot_second;
   logic [5:0] take_rest;
+  logic [5:0] take_third;
   entry_t entry_low;
   entry_t entry_high;
 
@@ -217,8 +214,8 @@ module bsq_peeler_walk
   always_comb begin
     list_rd_en_o = '0;
     list_rd_en_o[read_bank] = issue_read;
-    for (int b = 0; b < ListBanks; b++) list_rd_addr_o[b] = ListAddrW'(head_q[IndexW-2:1]);
   end
+  assign list_rd_addr_o = ListAddrW'(head_q[IndexW-2:1]);
 
   assign read_entry = entry_t'(read_half_q ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
                                              list_rd_data_i[read_bank_q][EntryW-1:0]);
@@ -236,18 +233,19 @@ module bsq_peeler_walk
     end
   end
 
+  // The request vertex is loaded every cycle, and it matters only while the
+  // request is valid
   always_ff @(posedge clk_i) begin
-    if (issue_read) begin
-      read_bank_q <= read_bank;
-      read_half_q <= head_q[0];
-    end
+    read_bank_q <= read_bank;
+    read_half_q <= head_q[0];
     if (issue_start) req_vtx_q <= start_vtx_i;
     else if (issue_bypass) req_vtx_q <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
-    else if (read_valid_q) req_vtx_q <= read_entry.vtx;
+    else req_vtx_q <= read_entry.vtx;
   end
 
   assign nbr_valid_o = req_valid_q;
-  assign nbr_req_o = '{vtx: req_vtx_q, tag: VpTagW'(epoch_q)};
+  assign nbr_vtx_o = req_vtx_q;
+  assign nbr_epoch_o = epoch_q;
 
   // Judge the answer. A complete edge to a live label is followed when both
   // ends are in the cluster. That holds for every complete edge except one
@@ -305,8 +303,6 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (need_member[s]) member_slot = 3'(s);
     end
-    new_count = 3'(first);
-    for (int s = 0; s < 6; s++) new_count = new_count + 3'(take[s]);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -314,7 +310,7 @@ module bsq_peeler_walk
   // searched before, from a smaller label, so that label is dropped
   assign skip = arrive && first && center.label[LabelW-1:3] == '1;
   assign need = need_ers != '0 || need_member != '0;
-  assign accept = arrive && !skip && !need && (new_count == '0 || app_free);
+  assign accept = arrive && !skip && !need && (take == '0 || app_free);
   assign squash = arrive && !skip && !accept;
 
   // Visit marks: the children, and the start vertex itself
@@ -331,7 +327,6 @@ module bsq_peeler_walk
 
   // Lookups
   bsq_peeler_lookup #(
-      .find_req_t(find_req_t),
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
@@ -361,13 +356,14 @@ module bsq_peeler_walk
       .ers_a_i         (ers_a_i),
       .find_valid_o    (find_valid_o),
       .find_ready_i    (find_ready_i),
-      .find_o          (find_o),
+      .find_label_o    (find_label_o),
       .find_rsp_valid_i(find_rsp_valid_i),
       .find_rsp_i      (find_rsp_i)
   );
 
-  // Appender: the start entry, then the children in slot order, at most
-  // one list word a cycle
+  // Appender: the children in slot order, at most one list word a cycle.
+  // Entry 0, the start vertex, is never written, because the search requests
+  // it from the start register and the reverse pass stops at entry 1.
   always_comb begin
     slot_first = '0;
     for (int s = 5; s >= 0; s--) begin
@@ -379,15 +375,18 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (take_rest[s]) slot_second = 3'(s);
     end
-    app_left = 3'(app_self_q);
-    for (int s = 0; s < 6; s++) app_left = app_left + 3'(app_take_q[s]);
+    // At least two and at least three children left
+    take_third = take_rest;
+    take_third[slot_second] = 1'b0;
+    app_two = take_rest != '0;
+    app_three = take_third != '0;
   end
 
   assign app_room  = written_q[0] ? 2'd1 : 2'd2;
-  assign app_count = (app_left > 3'(app_room)) ? app_room : app_left[1:0];
+  assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
   assign app_bank  = bank_q ^ written_q[IndexW-1];
   assign app_write = app_valid_q && !bank_held_i[app_bank];
-  assign app_last  = app_write && app_left <= 3'(app_room);
+  assign app_last  = app_write && !((app_room == 2'd2) ? app_three : app_two);
   assign app_free  = !app_valid_q || app_last;
 
   always_comb begin
@@ -409,12 +408,9 @@ module bsq_peeler_walk
         parent: 9'(app_index_q),
         vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
     };
-    entry_low = app_self_q ?
-    '{spare: '0, parity: 1'b0, defect: app_self_defect_q, dir: '0, parent: '0, vtx: app_vtx_q}
-    : child_first;
-    entry_high = app_self_q ? child_first : child_second;
+    entry_low = child_first;
     // An odd position takes the first entry in the high half
-    if (written_q[0]) entry_high = entry_low;
+    entry_high = written_q[0] ? child_first : child_second;
   end
 
   always_comb begin
@@ -433,7 +429,6 @@ module bsq_peeler_walk
       bank_q <= 1'b0;
       head_q <= '0;
       judge_q <= '0;
-      tail_q <= '0;
       written_q <= '0;
       epoch_q <= 1'b0;
       app_valid_q <= 1'b0;
@@ -449,7 +444,6 @@ module bsq_peeler_walk
         start_wait_q <= 1'b1;
         head_q <= '0;
         judge_q <= '0;
-        tail_q <= '0;
         written_q <= '0;
         bound_found_q <= 1'b0;
       end else begin
@@ -462,15 +456,13 @@ module bsq_peeler_walk
         if (start_take_o) start_wait_q <= 1'b0;
         if (squash) head_q <= judge_q;
         else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
-        if (accept) begin
-          judge_q <= judge_q + 1'b1;
-          tail_q  <= tail_q + CountW'(new_count);
-        end
-        if (app_write) written_q <= written_q + CountW'(app_count);
+        if (accept) judge_q <= judge_q + 1'b1;
+        if (accept && first) written_q <= CountW'(1);
+        else if (app_write) written_q <= written_q + CountW'(app_count);
         if (accept && bound_wanted && bound_hit) bound_found_q <= 1'b1;
       end
       if (squash) epoch_q <= !epoch_q;
-      if (accept && new_count != '0) app_valid_q <= 1'b1;
+      if (accept && take != '0) app_valid_q <= 1'b1;
       else if (app_last) app_valid_q <= 1'b0;
     end
   end
@@ -480,21 +472,14 @@ module bsq_peeler_walk
       label_q <= start_label_i;
       odd_q   <= start_odd_i;
     end
-    if (accept && new_count != '0) begin
-      app_vtx_q <= nbr_rsp_i.vtx;
+    if (accept && take != '0) begin
+      app_vtx_q   <= nbr_rsp_i.vtx;
       app_index_q <= judge_q[IndexW-1:0];
-      app_take_q <= take;
-      app_self_q <= first;
-      app_self_defect_q <= center.defect;
+      app_take_q  <= take;
       for (int s = 0; s < 6; s++) app_defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
     end else if (app_write) begin
-      if (app_self_q) begin
-        app_self_q <= 1'b0;
-        if (!written_q[0]) app_take_q[slot_first] <= 1'b0;
-      end else begin
-        app_take_q[slot_first] <= 1'b0;
-        if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
-      end
+      app_take_q[slot_first] <= 1'b0;
+      if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
     if (accept && bound_wanted && bound_hit) begin
       bound_index_q <= judge_q[IndexW-1:0];
@@ -503,9 +488,9 @@ module bsq_peeler_walk
     end
   end
 
-  // Every entry appended has been judged
-  assign done_o = busy_q && !start_wait_q && judge_q == tail_q && !app_valid_q && !lookup_busy;
-  assign count_o = tail_q;
+  // Every entry written has been judged, and none is left to write
+  assign done_o = busy_q && !start_wait_q && judge_q == written_q && !app_valid_q && !lookup_busy;
+  assign count_o = written_q;
   assign bank_o = bank_q;
   assign odd_o = odd_q;
   assign bound_found_o = bound_found_q;
@@ -517,12 +502,12 @@ module bsq_peeler_walk
   // Assertions
 `ifndef SYNTHESIS
   a_list_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tail_q) <= int'(Cfg.bfs_depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(written_q) <= int'(Cfg.bfs_depth));
   a_written_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      written_q <= tail_q && judge_q <= tail_q && head_q <= written_q + 1'b1);
+      judge_q <= written_q && head_q <= written_q + 1'b1);
   a_answer_in_cluster :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> judge_q < tail_q || first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> judge_q < written_q || first);
   a_take_only_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (take & ~live) == '0);
   // An odd cluster meets a boundary only when its erasure rows are intact
