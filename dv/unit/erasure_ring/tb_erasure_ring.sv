@@ -113,6 +113,16 @@ module tb_erasure_ring;
     return data;
   endfunction
 
+  // The word port carries random values in every cycle without valid, so a
+  // write that does not wait for valid spoils the slot
+  function automatic ers_word_t idle_word();
+    ers_word_t w;
+    w.slot  = ErsSlotW'($urandom);
+    w.index = ErsWordW'($urandom);
+    w.data  = {$urandom, $urandom};
+    return w;
+  endfunction
+
   // Ingress: begin, event words, erasure words, end
   initial begin
     automatic int slot = 0;
@@ -142,11 +152,15 @@ module tb_erasure_ring;
       if (rounds.size() > 64) void'(rounds.pop_front());
 
       @(posedge clk);
+      word        <= idle_word();
       begin_valid <= 1'b1;
       begin_data  <= '{round: RoundW'(n), slot: '0, ers_slot: ErsSlotW'(slot), erasure: erasure};
       @(posedge clk);
       begin_valid <= 1'b0;
-      repeat ($urandom_range(2, 4)) @(posedge clk);
+      repeat ($urandom_range(2, 4)) begin
+        word <= idle_word();
+        @(posedge clk);
+      end
       if (erasure) begin
         for (int k = 0; k < (d + 1) / 2; k++) begin
           word_valid <= 1'b1;
@@ -156,10 +170,12 @@ module tb_erasure_ring;
           @(posedge clk);
           if ($urandom_range(0, 5) == 0) begin
             word_valid <= 1'b0;
+            word       <= idle_word();
             @(posedge clk);
           end
         end
         word_valid <= 1'b0;
+        word       <= idle_word();
       end
       repeat ($urandom_range(1, 3)) @(posedge clk);
       rounds[rounds.size()-1].done = 1'b1;
