@@ -1,12 +1,11 @@
 // Defect extractor.
-// Takes the words of a window from the store and sends every vertex that is
-// a defect or touches an erased edge as one load item, in (t, y, x) order.
-// An event word of a layer without erasure is priority-encoded as it is, one
-// item a cycle. In a layer with erasure we take the rows of the event word
-// one at a time, each with the data rows above and below it, so each row
-// costs a cycle at least. An item waits in the pending register until the
-// next one is found or its layer is complete, which tells whether it ends
-// the layer. A layer without items ends with a bare marker.
+// Sends every vertex of the window that is a defect or touches an erased edge
+// as one load item, in (t, y, x) order. An event word of a layer without
+// erasure is scanned one set bit a cycle straight out of the word register,
+// while the store's output register shows the next word, so that empty words
+// are dropped alongside and the last item of a layer knows it is the last.
+// A layer with erasure goes one frame row at a time through the pending
+// register, because its last item is only known once row d has been seen.
 module bsq_defect_extractor #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -33,308 +32,312 @@ module bsq_defect_extractor #(
 
   localparam int unsigned Cols = RowStride;
   localparam int unsigned RowW = DataRowsMax;
+  localparam int unsigned PrevBase = 32;
 
-  typedef enum logic [1:0] {
-    UnitNone,
-    UnitWord,
-    UnitRow
-  } unit_e;
-
-  // Window geometry
-  logic [  DistW-1:0] distance_q;
-  logic               basis_q;
-  logic [WinLenW-1:0] num_layers_q;
-  logic [        1:0] words;
+  // Window geometry, read from the descriptor, which is held until the
+  // window retires
+  logic [  DistW-1:0] distance;
+  logic [        1:0] last_word;
   logic [   Cols-1:0] col_ok;
   logic [     XW-1:0] last_x;
-
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      distance_q   <= start_desc_i.cfg.distance;
-      basis_q      <= start_desc_i.basis;
-      num_layers_q <= start_desc_i.num_layers;
-    end
-  end
+  logic [WinLenW-1:0] last_layer;
 
   always_comb begin
-    words = (distance_q <= DistW'(7)) ? 2'd1 : (distance_q <= DistW'(15)) ? 2'd2 : 2'd3;
-    for (int x = 0; x < int'(Cols); x++) col_ok[x] = DistW'(2 * x + 3) <= distance_q;
-    last_x = XW'(distance_q[DistW-1:1] - 4'd1);
+    distance = start_desc_i.cfg.distance;
+    last_word = (distance <= DistW'(7)) ? 2'd0 : (distance <= DistW'(15)) ? 2'd1 : 2'd2;
+    for (int x = 0; x < int'(Cols); x++) col_ok[x] = DistW'(2 * x + 3) <= distance;
+    last_x = XW'(distance[DistW-1:1] - 4'd1);
+    last_layer = start_desc_i.num_layers - 1'b1;
   end
 
   // Scan state
-  logic               active_q;
-  unit_e              unit_q;
-  logic  [      63:0] word_q;
-  logic  [       1:0] word_index_q;
-  logic               carry_q;
-  logic  [       1:0] k_q;
-  logic  [    YW-1:0] y_q;
-  logic  [  RowW-1:0] prev_q;
-  logic  [  RowW-1:0] cur_q;
-  logic  [  Cols-1:0] taken_q;
-  logic  [LayerW-1:0] t_q;
+  logic                active_q;
+  logic [  LayerW-1:0] t_q;
+  logic [        63:0] word_q;
+  logic [         1:0] word_k_q;
+  logic [         1:0] ahead_k_q;
+  logic                ahead_q;
+  logic                erasure_q;
+  logic [         2:0] row_q;
 
-  // Plain word: first set bit, found as the first row that has one and
-  // the first column in that row, and whether another follows
-  logic  [  Cols-1:0] word_rows;
-  logic  [  Cols-1:0] word_rows_below;
-  logic  [  Cols-1:0] word_row_first;
-  logic  [  Cols-1:0] word_line;
-  logic  [  Cols-1:0] word_line_below;
-  logic  [  Cols-1:0] word_col_first;
-  logic  [    XW-1:0] word_row;
-  logic  [    XW-1:0] word_col;
-  logic  [      63:0] word_first;
-  logic               word_any;
-  logic               word_more;
+  // Pending item of an erasure layer
+  logic                pend_valid_q;
+  logic                pend_in_row_q;
+  logic [      YW-1:0] pend_y_q;
+  logic [      XW-1:0] pend_x_q;
+  logic                pend_defect_q;
+  logic [         3:0] pend_slots_q;
 
-  always_comb begin
-    for (int r = 0; r < int'(Cols); r++) word_rows[r] = |word_q[Cols*r+:Cols];
-    word_rows_below = {word_rows[Cols-2:0], 1'b0};
-    for (int step = 1; step < int'(Cols); step *= 2) word_rows_below |= word_rows_below << step;
-    word_row_first = word_rows & ~word_rows_below;
-    word_line = '0;
-    word_row = '0;
-    for (int r = 0; r < int'(Cols); r++) begin
-      if (word_row_first[r]) begin
-        word_line |= word_q[Cols*r+:Cols];
-        word_row |= XW'(r);
-      end
-    end
-    word_line_below = {word_line[Cols-2:0], 1'b0};
-    for (int step = 1; step < int'(Cols); step *= 2) word_line_below |= word_line_below << step;
-    word_col_first = word_line & ~word_line_below;
-    word_col = '0;
-    for (int x = 0; x < int'(Cols); x++) if (word_col_first[x]) word_col |= XW'(x);
-    for (int r = 0; r < int'(Cols); r++)
-    word_first[Cols*r+:Cols] = word_row_first[r] ? word_col_first : '0;
-    word_any  = |word_rows;
-    word_more = |(word_rows & word_rows_below) || |(word_line & word_line_below);
-  end
+  // Incoming word, masked to rows up to d and columns below (d-1)/2
+  logic [         1:0] in_k;
+  logic [        63:0] in_mask;
+  logic [        63:0] in_bits;
+  logic                in_event;
+  logic                in_full;
+  logic                in_last;
 
-  // Erasure row y: the event bits of the row, and for each x the data
-  // qubits of slots 0 to 3, which are bits j-1 and j of data rows y-1
-  // and y, with j = 2x + 2 - rho
-  logic [Cols-1:0]      row_events;
-  logic [Cols-1:0][3:0] row_slots;
-  logic [Cols-1:0]      row_touch;
-  logic [Cols-1:0]      row_left;
-  logic [Cols-1:0]      row_below;
-  logic [Cols-1:0]      row_first;
-  logic [  XW-1:0]      row_x;
-  logic                 row_any;
-  logic                 row_more;
-  logic                 rho;
-
-  assign rho = y_q[0] ^ basis_q;
-  assign row_events = word_q[{y_q[2:0], 3'd0}+:Cols];
-
-  always_comb begin
-    for (int x = 0; x < int'(Cols); x++) begin
-      row_slots[x] = rho ? {cur_q[2*x+1], cur_q[2*x], prev_q[2*x+1], prev_q[2*x]} :
-          {cur_q[2*x+2], cur_q[2*x+1], prev_q[2*x+2], prev_q[2*x+1]};
-      row_touch[x] = |row_slots[x];
-    end
-    row_left  = (row_events | row_touch) & col_ok & ~taken_q;
-    row_below = {row_left[Cols-2:0], 1'b0};
-    for (int step = 1; step < int'(Cols); step *= 2) row_below |= row_below << step;
-    row_first = row_left & ~row_below;
-    row_x = '0;
-    for (int x = 0; x < int'(Cols); x++) if (row_first[x]) row_x |= XW'(x);
-    row_any  = |row_left;
-    row_more = |(row_left & row_below);
-  end
-
-  // Candidate of this cycle
-  logic       cand_valid;
-  logic       cand_more;
-  load_item_t cand;
-
-  always_comb begin
-    cand = '0;
-    cand.vtx.t = t_q;
-    if (unit_q == UnitWord) begin
-      cand_valid  = word_any;
-      cand_more   = word_more;
-      cand.vtx.y  = {word_index_q, word_row};
-      cand.vtx.x  = word_col;
-      cand.defect = 1'b1;
-    end else begin
-      cand_valid = unit_q == UnitRow && row_any;
-      cand_more = row_more;
-      cand.vtx.y = y_q;
-      cand.vtx.x = row_x;
-      cand.defect = row_events[row_x];
-      cand.erased = row_touch[row_x];
-      cand.erased_slots = row_slots[row_x];
-    end
-  end
-
-  // Output: the pending item once the next item or the end of its layer is
-  // known, or the layer's bare marker
-  logic       pending_valid_q;
-  load_item_t pending_q;
-  logic       finish_q;
-  logic       finish_last_q;
-  logic       taken;
-  logic       advance;
-
-  always_comb begin
-    item_o = pending_q;
-    item_o.vtx.t = finish_q ? t_q - 1'b1 : t_q;
-    item_o.layer_end = 1'b0;
-    item_o.last = 1'b0;
-    item_valid_o = finish_q || (pending_valid_q && cand_valid);
-    if (finish_q) begin
-      if (!pending_valid_q) begin
-        item_o.vtx.y = YW'(distance_q);
-        item_o.vtx.x = last_x;
-        item_o.defect = 1'b0;
-        item_o.erased = 1'b0;
-        item_o.erased_slots = '0;
-      end
-      item_o.layer_end = 1'b1;
-      item_o.last      = finish_last_q;
-    end
-  end
-
-  assign taken   = item_valid_o && item_ready_i;
-  assign advance = cand_valid && (finish_q ? taken : (!pending_valid_q || taken));
-
-  // A unit ends when it has nothing left after this cycle. The unit that
-  // completes a layer waits while the previous layer's end is still held.
-  logic unit_last;
-  logic unit_end;
-  logic layer_complete;
-  logic self_row;
-  logic land;
-
-  assign unit_last = (unit_q == UnitWord) ? k_q == words : y_q == YW'(distance_q);
-  assign unit_end = unit_q != UnitNone && (cand_valid ? advance && !cand_more :
-      !(unit_last && finish_q && !taken));
-  assign layer_complete = unit_end && unit_last;
-  assign self_row = unit_end && unit_q == UnitRow && y_q == YW'(distance_q - 1'b1);
-
-  // An empty event word of the layer in hand is dropped in the cycle after
-  // it arrives while the word before it still sends items, so it mostly
-  // costs no cycle of its own. The test for empty is registered, because
-  // the word comes straight from the event RAM. The layer then ends with the
-  // word in hand.
-  logic take;
-  logic skip;
-  logic empty_q;
-  logic [1:0] land_index;
-  logic [63:0] land_events;
-  logic [63:0] land_mask;
-
-  assign take = active_q && WinLenW'(t_q) < num_layers_q && !self_row &&
-      (unit_q == UnitNone || unit_end);
-  assign skip = empty_q && unit_q == UnitWord && !unit_last && !take;
-  assign word_ready_o = take || skip;
-  assign land = word_valid_i && take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) empty_q <= 1'b0;
-    else
-      empty_q <= word_valid_i && !word_ready_o && !load_abort_i && unit_q == UnitWord &&
-        !unit_last && !word_i.carry && !word_i.row && !word_i.erasure && land_events == '0;
-  end
-
-  // Event word k keeps rows 8k to 8k+7 up to row d and the columns of d
-
-  assign land_index = layer_complete ? 2'd0 : k_q;
+  assign in_k = erasure_q ? word_k_q + 1'b1 : ahead_k_q;
 
   always_comb begin
     for (int r = 0; r < 8; r++) begin
-      land_mask[8*r+:8] = ({1'b0, land_index, 3'(r)} <= 6'(distance_q)) ? col_ok : '0;
+      in_mask[8*r+:8] = ({1'b0, in_k, 3'(r)} <= 6'(distance)) ? col_ok : '0;
     end
-    land_events = ((carry_q ? word_q : '0) ^ word_i.data) & land_mask;
   end
+
+  assign in_bits  = word_i.data & in_mask;
+  assign in_event = word_valid_i && !word_i.row;
+  assign in_full  = word_i.erasure || in_bits != '0;
+  assign in_last  = ahead_k_q == last_word;
+
+  // The item source is the word register, or the incoming word when the
+  // register is empty, so a word that follows an empty one costs no cycle
+  logic        word_any;
+  logic        direct;
+  logic [63:0] source;
+  logic [ 1:0] source_k;
+
+  assign word_any = word_q != '0;
+  assign direct = !word_any && in_event && !word_i.erasure && !ahead_q && in_full;
+  assign source = direct ? in_bits : word_q;
+  assign source_k = direct ? ahead_k_q : word_k_q;
+
+  // First set bit of the source: the first row that has one, then the first
+  // column of that row
+  logic [Cols-1:0] rows_set;
+  logic [Cols-1:0] rows_before;
+  logic [Cols-1:0] row_first;
+  logic [Cols-1:0] line;
+  logic [Cols-1:0] line_before;
+  logic [Cols-1:0] col_first;
+  logic [  XW-1:0] word_y;
+  logic [  XW-1:0] word_x;
+  logic            source_any;
+  logic            word_more;
+  logic [    63:0] first;
+
+  always_comb begin
+    logic seen;
+    for (int r = 0; r < int'(Cols); r++) rows_set[r] = |source[Cols*r+:Cols];
+    seen = 1'b0;
+    for (int r = 0; r < int'(Cols); r++) begin
+      rows_before[r] = seen;
+      seen |= rows_set[r];
+    end
+    row_first = rows_set & ~rows_before;
+    line = '0;
+    word_y = '0;
+    for (int r = 0; r < int'(Cols); r++) begin
+      line |= row_first[r] ? source[Cols*r+:Cols] : '0;
+      word_y |= row_first[r] ? XW'(r) : '0;
+    end
+    seen = 1'b0;
+    for (int x = 0; x < int'(Cols); x++) begin
+      line_before[x] = seen;
+      seen |= line[x];
+    end
+    col_first = line & ~line_before;
+    word_x = '0;
+    for (int x = 0; x < int'(Cols); x++) word_x |= col_first[x] ? XW'(x) : '0;
+    for (int r = 0; r < int'(Cols); r++) first[Cols*r+:Cols] = row_first[r] ? col_first : '0;
+    source_any = |rows_set;
+    word_more  = |(rows_set & rows_before) || |(line & line_before);
+  end
+
+  // Frame row y of an erasure layer. The row word holds data row y in bits 0
+  // to 16 and data row y-1 from bit 32. Slots 0 to 3 of x are bits j-1 and j
+  // of those rows, with j = 2x + 2 - rho.
+  logic [RowW-1:0]      cur;
+  logic [RowW-1:0]      prev;
+  logic                 rho;
+  logic [Cols-1:0]      events;
+  logic [Cols-1:0][3:0] slots;
+  logic [Cols-1:0]      touch;
+  logic [Cols-1:0]      open;
+  logic [Cols-1:0]      cands;
+  logic [Cols-1:0]      cands_before;
+  logic [  XW-1:0]      cand_x;
+  logic                 cand_any;
+  logic [  YW-1:0]      frame_y;
+
+  assign frame_y = {word_k_q, row_q};
+  assign cur = word_i.data[RowW-1:0];
+  assign prev = word_i.data[PrevBase+:RowW];
+  assign rho = row_q[0] ^ start_desc_i.basis;
+  assign events = word_q[{row_q, 3'd0}+:Cols];
+
+  always_comb begin
+    logic seen;
+    for (int x = 0; x < int'(Cols); x++) begin
+      slots[x] = rho ? {cur[2*x+1], cur[2*x], prev[2*x+1], prev[2*x]} :
+          {cur[2*x+2], cur[2*x+1], prev[2*x+2], prev[2*x+1]};
+      touch[x] = |slots[x];
+      open[x] = !pend_in_row_q || XW'(x) > pend_x_q;
+    end
+    cands = (events | (touch & col_ok)) & open;
+    seen = 1'b0;
+    for (int x = 0; x < int'(Cols); x++) begin
+      cands_before[x] = seen;
+      seen |= cands[x];
+    end
+    cand_x = '0;
+    for (int x = 0; x < int'(Cols); x++) cand_x |= (cands[x] && !cands_before[x]) ? XW'(x) : '0;
+    cand_any = |cands;
+  end
+
+  // Items. Without erasure the item is the first bit of the word register,
+  // and it goes out once we know whether the layer has more: another bit,
+  // a next word of the layer that is not empty, or the end of the layer. A
+  // layer without any item ends with a bare marker.
+  logic word_end;
+  logic word_goes;
+  logic word_marker;
+  logic row_last;
+  logic row_goes;
+  logic row_marker;
+  logic layer_end;
+  logic taken;
+  logic ends;
+
+  assign word_end = !word_more && (source_k == last_word || (!direct && (ahead_q ||
+      (in_event && !ahead_q && !in_full && in_last))));
+  assign word_goes = source_any && (word_more || word_end ||
+      (!direct && in_event && !ahead_q && in_full));
+  assign word_marker = !word_any && in_event && !ahead_q && !in_full && in_last;
+
+  assign row_last = frame_y == YW'(distance);
+  assign row_goes = word_valid_i && word_i.row && pend_valid_q && (cand_any || row_last);
+  assign row_marker = word_valid_i && word_i.row && !pend_valid_q && !cand_any && row_last;
+
+  always_comb begin
+    item_o = '0;
+    item_o.vtx.t = t_q;
+    if (erasure_q) begin
+      item_valid_o = row_goes || row_marker;
+      layer_end = !cand_any;
+      item_o.vtx.y = pend_valid_q ? pend_y_q : YW'(distance);
+      item_o.vtx.x = pend_valid_q ? pend_x_q : last_x;
+      item_o.defect = pend_valid_q && pend_defect_q;
+      item_o.erased = pend_valid_q && pend_slots_q != '0;
+      item_o.erased_slots = pend_valid_q ? pend_slots_q : '0;
+    end else begin
+      item_valid_o = active_q && (word_goes || word_marker);
+      layer_end = !source_any || word_end;
+      item_o.vtx.y = source_any ? {source_k, word_y} : YW'(distance);
+      item_o.vtx.x = source_any ? word_x : last_x;
+      item_o.defect = source_any;
+    end
+    item_o.layer_end = layer_end;
+    item_o.last = layer_end && WinLenW'(t_q) == last_layer;
+  end
+
+  assign taken = item_valid_o && item_ready_i;
+  assign ends  = taken && layer_end;
+
+  // Words taken. Without erasure a word that is not empty goes into the
+  // word register once it has no bit left after this cycle, and an empty one
+  // is dropped, except the last word of a layer that still needs its marker.
+  // A layer with erasure is begun only from an empty word register.
+  logic word_free;
+  logic load;
+  logic drop;
+  logic row_step;
+  logic enter;
+
+  assign word_free = !word_any || (taken && !word_more);
+
+  always_comb begin
+    load = 1'b0;
+    drop = 1'b0;
+    row_step = 1'b0;
+    enter = 1'b0;
+    if (!erasure_q) begin
+      if (in_event && in_full) begin
+        if (word_i.erasure) enter = !ahead_q && !word_any;
+        else load = word_free && (!ahead_q || ends);
+      end else if (in_event) begin
+        drop = !in_last || (!ahead_q && (word_any || ends));
+      end
+    end else if (word_valid_i && word_i.row) begin
+      row_step = row_last ? ends : !cand_any;
+    end else if (word_valid_i) begin
+      load = 1'b1;
+    end
+  end
+
+  assign word_ready_o = load || drop || row_step || enter;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q        <= 1'b0;
-      unit_q          <= UnitNone;
-      carry_q         <= 1'b0;
-      k_q             <= '0;
-      y_q             <= '1;
-      t_q             <= '0;
-      pending_valid_q <= 1'b0;
-      finish_q        <= 1'b0;
-      finish_last_q   <= 1'b0;
+      active_q      <= 1'b0;
+      t_q           <= '0;
+      word_k_q      <= '0;
+      ahead_k_q     <= '0;
+      ahead_q       <= 1'b0;
+      erasure_q     <= 1'b0;
+      row_q         <= '0;
+      pend_valid_q  <= 1'b0;
+      pend_in_row_q <= 1'b0;
     end else if (load_abort_i || start_i) begin
-      active_q        <= start_i;
-      unit_q          <= UnitNone;
-      carry_q         <= 1'b0;
-      k_q             <= '0;
-      y_q             <= '1;
-      t_q             <= '0;
-      pending_valid_q <= 1'b0;
-      finish_q        <= 1'b0;
+      active_q      <= start_i;
+      t_q           <= '0;
+      word_k_q      <= '0;
+      ahead_k_q     <= '0;
+      ahead_q       <= 1'b0;
+      erasure_q     <= 1'b0;
+      row_q         <= '0;
+      pend_valid_q  <= 1'b0;
+      pend_in_row_q <= 1'b0;
     end else begin
-      if (advance) pending_valid_q <= 1'b1;
-      else if (taken) pending_valid_q <= 1'b0;
-      if (taken && finish_q) begin
-        finish_q <= 1'b0;
-        if (finish_last_q) active_q <= 1'b0;
+      if (ends) begin
+        t_q <= t_q + 1'b1;
+        if (item_o.last) active_q <= 1'b0;
       end
 
-      if (unit_end) unit_q <= UnitNone;
-      if (layer_complete) begin
-        finish_q      <= 1'b1;
-        finish_last_q <= WinLenW'(t_q) == num_layers_q - 1'b1;
-        t_q           <= t_q + 1'b1;
-        k_q           <= '0;
-        y_q           <= '1;
-      end else if (self_row) begin
-        unit_q <= UnitRow;
-        y_q    <= y_q + 1'b1;
-      end
-
-      if (word_valid_i && skip) k_q <= k_q + 1'b1;
-      if (land) begin
-        if (word_i.carry) begin
-          carry_q <= 1'b1;
-        end else if (word_i.row) begin
-          unit_q <= UnitRow;
-          y_q    <= y_q + 1'b1;
-        end else begin
-          carry_q <= 1'b0;
-          k_q     <= land_index + 1'b1;
-          unit_q  <= word_i.erasure ? UnitNone : UnitWord;
+      if (!erasure_q) begin
+        if ((load || drop || enter) && in_last) ahead_k_q <= '0;
+        else if (load || drop || enter) ahead_k_q <= ahead_k_q + 1'b1;
+        if (load) word_k_q <= ahead_k_q;
+        if (enter) begin
+          erasure_q <= 1'b1;
+          word_k_q  <= '0;
+          row_q     <= '0;
+        end
+        ahead_q <= ahead_q ^ ((load || drop) && in_last) ^ ends;
+      end else begin
+        if (load) begin
+          word_k_q <= word_k_q + 1'b1;
+          row_q    <= '0;
+        end
+        if (row_step) begin
+          row_q         <= row_q + 1'b1;
+          pend_in_row_q <= 1'b0;
+        end
+        if (cand_any && word_valid_i && word_i.row && (!pend_valid_q || taken)) begin
+          pend_valid_q  <= 1'b1;
+          pend_in_row_q <= 1'b1;
+        end else if (ends) begin
+          pend_valid_q <= 1'b0;
+        end
+        if (ends) begin
+          erasure_q <= 1'b0;
+          ahead_k_q <= '0;
+          ahead_q   <= 1'b0;
         end
       end
     end
   end
 
-  // Datapath
   always_ff @(posedge clk_i) begin
-    if (advance) pending_q <= cand;
+    if (start_i || load_abort_i || (erasure_q && ends)) word_q <= '0;
+    else if (direct) word_q <= in_bits & ~(taken ? first : '0);
+    else if (load || enter) word_q <= in_bits;
+    else if (!erasure_q && taken) word_q <= word_q & ~first;
 
-    if (unit_q == UnitWord && advance) word_q <= word_q & ~word_first;
-    if (advance) taken_q <= taken_q | row_first;
-
-    if (layer_complete || start_i) begin
-      prev_q <= '0;
-      cur_q  <= '0;
-    end else if (self_row) begin
-      prev_q  <= cur_q;
-      cur_q   <= '0;
-      taken_q <= '0;
-    end
-
-    if (land) begin
-      if (word_i.carry) begin
-        word_q <= word_i.data;
-      end else if (word_i.row) begin
-        prev_q  <= cur_q;
-        cur_q   <= word_i.data[RowW-1:0];
-        taken_q <= '0;
-      end else begin
-        word_q       <= land_events;
-        word_index_q <= land_index;
-      end
+    if (erasure_q && cand_any && word_valid_i && word_i.row && (!pend_valid_q || taken)) begin
+      pend_y_q      <= frame_y;
+      pend_x_q      <= cand_x;
+      pend_defect_q <= events[cand_x];
+      pend_slots_q  <= slots[cand_x];
     end
   end
 
@@ -344,38 +347,27 @@ module bsq_defect_extractor #(
   // sent.
   localparam int unsigned StatW = 13;
 
-  logic             load_end;
-  logic             sending_q;
+  logic             sending;
   logic [StatW-1:0] defects_q;
-  logic [StatW-1:0] defects_next;
 
-  assign load_end = taken && item_o.last;
-  assign defects_next = defects_q + StatW'(Cfg.stats && taken && item_o.defect);
+  assign sending = !active_q && defects_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sending_q <= 1'b0;
-      defects_q <= '0;
-    end else if (sending_q) begin
-      sending_q <= defects_q > StatW'(1);
-      defects_q <= defects_q - StatW'(defects_q != '0);
-    end else if (start_i || load_abort_i) begin
-      defects_q <= '0;
-    end else begin
-      sending_q <= load_end && defects_next != '0;
-      defects_q <= defects_next;
-    end
+    if (!rst_ni) defects_q <= '0;
+    else if (start_i || load_abort_i) defects_q <= '0;
+    else if (sending) defects_q <= defects_q - 1'b1;
+    else if (Cfg.stats && taken && item_o.defect) defects_q <= defects_q + 1'b1;
   end
 
   always_comb begin
     event_o = '0;
-    event_o.defect = sending_q && defects_q != '0;
+    event_o.defect = sending;
   end
 
-  assign idle_o = !active_q && !sending_q;
+  assign idle_o = !active_q && !sending;
 
-  logic unused_desc;
-  assign unused_desc = ^{start_desc_i, word_i.data[63:RowW]};
+  logic unused;
+  assign unused = ^{start_desc_i, word_i.carry};
 
 `ifndef SYNTHESIS
   a_item_hold :
@@ -388,20 +380,17 @@ module bsq_defect_extractor #(
   a_abort_not_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && load_abort_i));
   a_no_count_at_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sending_q && (start_i || load_abort_i)));
-  a_row_in_erasure_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sending && (start_i || load_abort_i)));
+  a_no_carry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_i |-> !word_i.carry);
+  a_rows_in_erasure_layer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land && word_i.row |-> unit_q != UnitWord && y_q + 1'b1 < YW'(distance_q));
-  a_word_count :
+      word_valid_i && word_i.row |-> erasure_q && frame_y <= YW'(distance));
+  a_word_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land && !word_i.row && !word_i.carry |-> land_index < words);
-  a_one_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      word_first
-  ) && $onehot0(
-      row_first
-  ));
-
+      in_event && !erasure_q |-> active_q && ahead_k_q <= last_word);
+  a_one_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({load, drop, row_step, enter}));
 `endif
 
 endmodule

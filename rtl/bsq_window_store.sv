@@ -58,32 +58,37 @@ module bsq_window_store
   // round and the stored check take only its low bits
   localparam int unsigned ErsGapW = 7;
 
-  // Load state
+  // Load state. The window's geometry is read from the descriptor, which
+  // the controller holds until the window retires.
   logic                active_q;
-  logic                basis_q;
-  logic [   DistW-1:0] distance_q;
-  logic [         1:0] words;
-  logic [ WinLenW-1:0] num_layers_q;
-  logic                readout_top_q;
-  logic                carry_layer_q;
-  logic [ ErsGapW-1:0] first_round_q;
-  logic [ErsSlotW-1:0] first_ers_slot_q;
+  logic                basis;
+  logic [   DistW-1:0] distance;
+  logic [         1:0] last_word;
+  logic [ WinLenW-1:0] last_layer;
+  logic                readout_top;
   logic [  LayerW-1:0] t_q;
   logic [RamAddrW-1:0] slot_addr_q;
   logic [ErsSlotW-1:0] ers_slot_q;
   logic                first_q;
   logic                erasure_q;
+  logic                carry_layer_q;
   logic [         1:0] k_q;
   logic                carry_next_q;
   logic                rows_q;
+  logic                prev_q;
   logic                half_q;
   logic [      YW-1:0] row_q;
+
+  assign basis = start_desc_i.basis;
+  assign distance = start_desc_i.cfg.distance;
+  assign last_word = (distance <= DistW'(7)) ? 2'd0 : (distance <= DistW'(15)) ? 2'd1 : 2'd2;
+  assign last_layer = start_desc_i.num_layers - 1'b1;
+  assign readout_top = !start_desc_i.open_top;
 
   // Flag of the next layer's round, read ahead of its first word
   logic                flag_known_q;
   logic                flag_value_q;
   logic                flag_wait_q;
-  logic [ ErsGapW-1:0] layer_round_q;
   logic [ ErsGapW-1:0] flag_round;
   logic [ErsSlotW-1:0] flag_slot;
   logic [  LayerW-1:0] flag_t;
@@ -92,7 +97,7 @@ module bsq_window_store
   // RAM port: carry writes first, then ingress writes, then load reads
   logic                carry_set_q      [2];
   logic                port_free;
-  logic                event_read;
+  logic                ram_read;
   logic                ram_en;
   logic                ram_we;
   logic [RamAddrW-1:0] ram_addr;
@@ -109,10 +114,10 @@ module bsq_window_store
   assign carry_addr = RamAddrW'(CarryBase) + (carry_i.basis ? RamAddrW'(SlotWords) : '0) +
       RamAddrW'(carry_i.index);
   assign read_addr = carry_next_q ?
-      RamAddrW'(CarryBase) + (basis_q ? RamAddrW'(SlotWords) : '0) + RamAddrW'(k_q) :
+      RamAddrW'(CarryBase) + (basis ? RamAddrW'(SlotWords) : '0) + RamAddrW'(k_q) :
       slot_addr_q + RamAddrW'(k_q);
 
-  assign ram_en = carry_valid_i || word_valid_i || event_read;
+  assign ram_en = carry_valid_i || word_valid_i || ram_read;
   assign ram_we = carry_valid_i || word_valid_i;
   assign ram_addr = carry_valid_i ? carry_addr : word_valid_i ? write_addr : read_addr;
   assign ram_wr_data = carry_valid_i ? carry_i.data : word_i.data;
@@ -137,6 +142,7 @@ module bsq_window_store
   logic                   edge_free;
   logic                   row_read;
   logic                   row_free;
+  logic [      YW-1:0]    row_index;
   logic [DataRowsMax-1:0] row_bits;
 
   if (Cfg.erasure) begin : g_erasure
@@ -152,14 +158,14 @@ module bsq_window_store
         .begin_i          (begin_i),
         .word_valid_i     (ers_word_valid_i),
         .word_i           (ers_word_i),
-        .win_first_round_i(RoundW'(first_round_q)),
-        .win_first_slot_i (first_ers_slot_q),
+        .win_first_round_i(start_desc_i.first_round),
+        .win_first_slot_i (start_desc_i.first_ers_slot),
         .query_valid_i    (ers_q_valid_i),
         .query_i          (ers_q_i),
         .answer_o         (ers_a_o),
         .scan_slot_i      (ers_slot_q),
-        .scan_basis_i     (basis_q),
-        .scan_distance_i  (distance_q),
+        .scan_basis_i     (basis),
+        .scan_distance_i  (distance),
         .flag_read_i      (flag_read),
         .flag_slot_i      (flag_slot),
         .flag_free_o      (flag_free),
@@ -168,7 +174,7 @@ module bsq_window_store
         .edge_free_o      (edge_free),
         .row_read_i       (row_read),
         .row_half_i       (half_q),
-        .row_i            (row_q),
+        .row_i            (row_index),
         .row_free_o       (row_free),
         .row_o            (row_bits)
     );
@@ -176,8 +182,7 @@ module bsq_window_store
     logic unused_ers;
 
     assign unused_ers = ^{begin_valid_i, begin_i, ers_word_valid_i, ers_word_i, ers_q_valid_i,
-                          ers_q_i, first_round_q, first_ers_slot_q, flag_slot, flag_read,
-                          edge_read, row_read, half_q};
+                          ers_q_i, flag_slot, flag_read, edge_read, row_read, row_index};
     assign ers_a_o = '0;
     assign flag_free = 1'b1;
     assign flag_bit = 1'b0;
@@ -186,49 +191,71 @@ module bsq_window_store
     assign row_bits = '0;
   end
 
-  // Next read of the word sequence. A layer's first read takes its flag. An
-  // erasure layer reads the edge word with event word 0, and data rows 8k to
-  // 8k+7 below d follow event word k.
+  // Output register. It holds the word the extractor sees, so the extractor
+  // can judge it before it takes it. A RAM word that finds the register full
+  // waits in the RAM output, which holds until our next read. A row word
+  // carries data row y in bits 0 to 16 and data row y-1 from bit 32.
+  localparam int unsigned PrevBase = 32;
+
+  logic        out_valid_q;
+  logic        out_row_q;
+  logic        out_erasure_q;
+  logic        xor_q;
+  logic [63:0] out_q;
+  logic        out_free;
+
+  assign out_free = !out_valid_q || out_ready_i;
+
+  // Steps of the word sequence, one a cycle. A carry word and an event word
+  // are RAM reads, and a data row is two reads of the erasure ring. Frame row
+  // d has no data row of its own and needs no read. The first frame row of
+  // every event word after the first reads data row y-1 again, because the
+  // event word has passed through the output register since.
   logic land_q;
+  logic land_carry_q;
+  logic land_erasure_q;
+  logic row_land_q;
+  logic row_land_hidden_q;
+  logic row_land_first_q;
+  logic capture;
   logic layer_erasure;
-  logic last_layer;
-  logic last_row;
+  logic flag_ok;
+  logic ram_ok;
+  logic pseudo_row;
+  logic carry_step;
+  logic event_step;
+  logic half_step;
+  logic row_step;
+  logic blank_step;
+  logic first_step;
+  logic row_done;
   logic group_done;
   logic layer_done;
-  logic step_ready;
-  logic issue;
   logic window_done;
 
-  // Event words a layer: frame rows 8k to 8k+7 are in word k
-  assign words = (distance_q <= DistW'(7)) ? 2'd1 : (distance_q <= DistW'(15)) ? 2'd2 : 2'd3;
+  assign capture = land_q && out_free;
   assign layer_erasure = first_q ? flag_value_q : erasure_q;
-  assign last_layer = WinLenW'(t_q) == num_layers_q - 1'b1;
-  assign last_row = row_q == YW'(distance_q - 1'b1);
-  assign group_done = row_q[2:0] == 3'd7 || last_row;
+  assign flag_ok = !first_q || flag_known_q;
+  assign ram_ok = port_free && (!land_q || capture);
+  assign pseudo_row = row_q == YW'(distance);
+  assign row_index = prev_q ? row_q - 1'b1 : row_q;
 
-  // The first read of a data row stays in the erasure ring, so it needs no
-  // room at the extractor
-  logic first_half;
-  logic sent;
+  assign carry_step = active_q && carry_next_q && flag_ok && ram_ok;
+  assign event_step = active_q && !carry_next_q && !rows_q && flag_ok && ram_ok &&
+      (!layer_erasure || k_q != '0 || edge_free);
+  assign half_step = active_q && rows_q && !pseudo_row && !half_q && row_free;
+  assign row_step = active_q && rows_q && !pseudo_row && half_q && row_free && !land_q && out_free;
+  assign blank_step = active_q && rows_q && pseudo_row && !land_q && !row_land_q && out_free;
+  assign first_step = carry_step || event_step;
 
-  assign first_half = rows_q && !half_q;
+  assign ram_read = carry_step || event_step;
+  assign row_read = half_step || row_step;
+  assign edge_read = event_step && layer_erasure && k_q == '0;
 
-  always_comb begin
-    step_ready = active_q && (first_half || !land_q || out_ready_i) && (!first_q || flag_known_q);
-    if (rows_q) step_ready = step_ready && row_free;
-    else
-      step_ready = step_ready && port_free &&
-        (carry_next_q || !layer_erasure || k_q != '0 || edge_free);
-  end
-
-  assign issue = step_ready;
-  assign sent = issue && !first_half;
-  assign event_read = issue && !rows_q;
-  assign row_read = issue && rows_q;
-  assign edge_read = issue && !rows_q && !carry_next_q && layer_erasure && k_q == '0;
-  assign layer_done = sent && (rows_q ? last_row : (!carry_next_q && !layer_erasure &&
-      k_q == words - 1'b1));
-  assign window_done = layer_done && last_layer;
+  assign row_done = (row_step && !prev_q) || blank_step;
+  assign group_done = row_done && row_q[2:0] == 3'd7;
+  assign layer_done = (event_step && !layer_erasure && k_q == last_word) || (row_done && pseudo_row);
+  assign window_done = layer_done && WinLenW'(t_q) == last_layer;
 
   // The flag of the layer a word is read for. Without erasure support, and
   // for the closed top layer, whose readout carries no erasure, it is 0.
@@ -243,24 +270,21 @@ module bsq_window_store
   assign ers_slot_next = (int'(ers_slot_q) == ErsDepth - 1) ? '0 : ers_slot_q + 1'b1;
   assign flag_t = first_q ? t_q : t_q + 1'b1;
   assign flag_slot = first_q ? ers_slot_q : ers_slot_next;
-  assign flag_round = first_q ? layer_round_q : layer_round_q + 1'b1;
+  assign flag_round = start_desc_i.first_round[ErsGapW-1:0] + ErsGapW'(flag_t);
   assign stored_gap = stored_round_i[ErsGapW-1:0] - flag_round;
   assign flag_stored = stored_valid_i && !stored_gap[ErsGapW-1];
-  assign flag_blank = !Cfg.erasure || (readout_top_q && WinLenW'(flag_t) == num_layers_q - 1'b1);
+  assign flag_blank = !Cfg.erasure || (readout_top && WinLenW'(flag_t) == last_layer);
   assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
-      WinLenW'(flag_t) < num_layers_q && flag_stored;
+      WinLenW'(flag_t) <= last_layer && flag_stored;
   assign flag_read = flag_target && !flag_blank && flag_free && !row_read && !edge_read;
-  assign flag_take = sent && first_q;
+  assign flag_take = first_step && first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flag_known_q <= 1'b0;
       flag_value_q <= 1'b0;
       flag_wait_q  <= 1'b0;
-    end else if (load_abort_i) begin
-      flag_known_q <= 1'b0;
-      flag_wait_q  <= 1'b0;
-    end else if (start_i) begin
+    end else if (load_abort_i || start_i) begin
       flag_known_q <= 1'b0;
       flag_wait_q  <= 1'b0;
     end else begin
@@ -286,145 +310,154 @@ module bsq_window_store
       carry_set_q[0] <= 1'b0;
       carry_set_q[1] <= 1'b0;
     end else begin
-      if (load_done_q) carry_set_q[basis_q] <= 1'b0;
+      if (load_done_q) carry_set_q[basis] <= 1'b0;
       if (carry_valid_i) carry_set_q[carry_i.basis] <= 1'b1;
     end
   end
 
   // Word sequence
+  logic carry_window;
+
+  assign carry_window = !start_desc_i.open_bottom && start_desc_i.index != '0 &&
+      carry_set_q[start_desc_i.basis];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q         <= 1'b0;
-      basis_q          <= 1'b0;
-      distance_q       <= '0;
-      num_layers_q     <= '0;
-      readout_top_q    <= 1'b0;
-      carry_layer_q    <= 1'b0;
-      first_round_q    <= '0;
-      first_ers_slot_q <= '0;
-      layer_round_q    <= '0;
-      t_q              <= '0;
-      slot_addr_q      <= '0;
-      ers_slot_q       <= '0;
-      first_q          <= 1'b0;
-      erasure_q        <= 1'b0;
-      k_q              <= '0;
-      carry_next_q     <= 1'b0;
-      rows_q           <= 1'b0;
-      half_q           <= 1'b0;
-      row_q            <= '0;
-      load_done_q      <= 1'b0;
+      active_q      <= 1'b0;
+      carry_layer_q <= 1'b0;
+      t_q           <= '0;
+      slot_addr_q   <= '0;
+      ers_slot_q    <= '0;
+      first_q       <= 1'b0;
+      erasure_q     <= 1'b0;
+      k_q           <= '0;
+      carry_next_q  <= 1'b0;
+      rows_q        <= 1'b0;
+      prev_q        <= 1'b0;
+      half_q        <= 1'b0;
+      row_q         <= '0;
+      load_done_q   <= 1'b0;
     end else if (load_abort_i) begin
       active_q    <= 1'b0;
       load_done_q <= 1'b0;
     end else if (start_i) begin
-      active_q <= 1'b1;
-      basis_q <= start_desc_i.basis;
-      distance_q <= start_desc_i.cfg.distance;
-      num_layers_q <= start_desc_i.num_layers;
-      readout_top_q <= !start_desc_i.open_top;
-      carry_layer_q <= !start_desc_i.open_bottom && start_desc_i.index != '0 &&
-          carry_set_q[start_desc_i.basis];
-      carry_next_q <= !start_desc_i.open_bottom && start_desc_i.index != '0 &&
-          carry_set_q[start_desc_i.basis];
-      first_round_q <= start_desc_i.first_round[ErsGapW-1:0];
-      first_ers_slot_q <= start_desc_i.first_ers_slot;
-      layer_round_q <= start_desc_i.first_round[ErsGapW-1:0];
-      t_q <= '0;
-      slot_addr_q <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
+      active_q      <= 1'b1;
+      carry_layer_q <= carry_window;
+      carry_next_q  <= carry_window;
+      t_q           <= '0;
+      slot_addr_q   <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
           RamAddrW'(start_desc_i.first_slot) * RamAddrW'(SlotWords);
-      ers_slot_q <= start_desc_i.first_ers_slot;
-      first_q <= 1'b1;
-      k_q <= '0;
-      rows_q <= 1'b0;
-      half_q <= 1'b0;
-      row_q <= '0;
-      load_done_q <= 1'b0;
+      ers_slot_q    <= start_desc_i.first_ers_slot;
+      first_q       <= 1'b1;
+      k_q           <= '0;
+      rows_q        <= 1'b0;
+      prev_q        <= 1'b0;
+      half_q        <= 1'b0;
+      row_q         <= '0;
+      load_done_q   <= 1'b0;
     end else begin
       load_done_q <= window_done;
-      if (issue && first_half) half_q <= 1'b1;
-      if (sent) begin
+      if (first_step) begin
         first_q <= 1'b0;
-        half_q  <= 1'b0;
         if (first_q) erasure_q <= flag_value_q;
-        if (layer_done) begin
-          t_q <= t_q + 1'b1;
-          first_q <= 1'b1;
-          k_q <= '0;
-          rows_q <= 1'b0;
-          carry_next_q <= 1'b0;
-          ers_slot_q <= ers_slot_next;
-          layer_round_q <= layer_round_q + 1'b1;
-          if (slot_addr_q == (basis_q ? RamAddrW'(BasisWords + LastSlotAddr) : RamAddrW'(LastSlotAddr))) begin
-            slot_addr_q <= basis_q ? RamAddrW'(BasisWords) : '0;
-          end else begin
-            slot_addr_q <= slot_addr_q + RamAddrW'(SlotWords);
-          end
-          if (last_layer) active_q <= 1'b0;
-        end else if (carry_next_q) begin
-          carry_next_q <= 1'b0;
-        end else if (!rows_q && layer_erasure) begin
-          rows_q <= 1'b1;
-          row_q  <= {k_q, 3'd0};
-        end else if (!rows_q || group_done) begin
-          rows_q <= 1'b0;
-          k_q <= k_q + 1'b1;
-          carry_next_q <= carry_layer_q && t_q == '0;
+      end
+      if (carry_step) carry_next_q <= 1'b0;
+      if (half_step) half_q <= 1'b1;
+      if (row_step) begin
+        half_q <= 1'b0;
+        prev_q <= 1'b0;
+      end
+      if (event_step && layer_erasure) begin
+        rows_q <= 1'b1;
+        row_q  <= {k_q, 3'd0};
+        prev_q <= k_q != '0;
+      end else if (row_done && !group_done && !pseudo_row) begin
+        row_q <= row_q + 1'b1;
+      end
+
+      if (layer_done) begin
+        t_q <= t_q + 1'b1;
+        first_q <= 1'b1;
+        k_q <= '0;
+        rows_q <= 1'b0;
+        carry_next_q <= 1'b0;
+        ers_slot_q <= ers_slot_next;
+        if (slot_addr_q == (basis ? RamAddrW'(BasisWords + LastSlotAddr) : RamAddrW'(LastSlotAddr))) begin
+          slot_addr_q <= basis ? RamAddrW'(BasisWords) : '0;
         end else begin
-          row_q <= row_q + 1'b1;
+          slot_addr_q <= slot_addr_q + RamAddrW'(SlotWords);
         end
+        if (WinLenW'(t_q) == last_layer) active_q <= 1'b0;
+      end else if ((event_step && !layer_erasure) || group_done) begin
+        rows_q <= 1'b0;
+        k_q <= k_q + 1'b1;
+        carry_next_q <= carry_layer_q && t_q == '0;
       end
     end
   end
 
   assign load_done_o = load_done_q;
 
-  // Words reach the extractor the cycle after their read and wait there
-  // until taken. The event RAM holds its output until our next read, and a
-  // data row that is not taken at once is kept, because queries read the
-  // erasure ring's banks again.
-  logic                   fresh_q;
-  logic                   land_carry_q;
-  logic                   land_row_q;
-  logic                   land_erasure_q;
-  logic [DataRowsMax-1:0] row_hold_q;
-  logic [DataRowsMax-1:0] land_row_bits;
-
+  // Landing and capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      land_q  <= 1'b0;
-      fresh_q <= 1'b0;
+      land_q      <= 1'b0;
+      row_land_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+      xor_q       <= 1'b0;
     end else if (load_abort_i) begin
-      land_q  <= 1'b0;
-      fresh_q <= 1'b0;
+      land_q      <= 1'b0;
+      row_land_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+      xor_q       <= 1'b0;
     end else begin
-      fresh_q <= sent;
-      if (sent) land_q <= 1'b1;
-      else if (out_ready_i) land_q <= 1'b0;
+      if (ram_read) land_q <= 1'b1;
+      else if (capture) land_q <= 1'b0;
+      row_land_q <= row_step;
+      if (capture) begin
+        out_valid_q <= !land_carry_q;
+        xor_q       <= land_carry_q;
+      end else if (row_land_q && !row_land_hidden_q || blank_step) begin
+        out_valid_q <= 1'b1;
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sent) begin
-      land_carry_q   <= carry_next_q && !rows_q;
-      land_row_q     <= rows_q;
+    if (ram_read) begin
+      land_carry_q   <= carry_step;
       land_erasure_q <= layer_erasure;
     end
-    if (fresh_q) row_hold_q <= row_bits;
+    if (row_step) begin
+      row_land_hidden_q <= prev_q;
+      row_land_first_q  <= row_q == '0;
+    end
+    if (capture) begin
+      out_q         <= ram_rd_data ^ (xor_q ? out_q : '0);
+      out_row_q     <= 1'b0;
+      out_erasure_q <= land_erasure_q;
+    end else if (row_land_q || blank_step) begin
+      if (!row_land_hidden_q || blank_step) begin
+        out_q[PrevBase+:DataRowsMax] <= (row_land_q && row_land_first_q) ? '0 :
+            out_q[DataRowsMax-1:0];
+        out_row_q <= 1'b1;
+        out_erasure_q <= 1'b1;
+      end
+      out_q[DataRowsMax-1:0] <= blank_step ? '0 : row_bits;
+    end
   end
-
-  assign land_row_bits = fresh_q ? row_bits : row_hold_q;
 
   always_comb begin
     out_o         = '0;
-    out_o.carry   = land_carry_q;
-    out_o.row     = land_row_q;
-    out_o.erasure = land_erasure_q;
-    out_o.data    = land_row_q ? 64'(land_row_bits) : ram_rd_data;
+    out_o.row     = out_row_q;
+    out_o.erasure = out_erasure_q;
+    out_o.data    = out_q;
   end
 
-  assign out_valid_o = land_q;
-  assign idle_o = !active_q && !land_q;
+  assign out_valid_o = out_valid_q;
+  assign idle_o = !active_q && !land_q && !row_land_q && !out_valid_q;
 
   // Any erased qubit in the window loaded since the last start. Without one,
   // the engine never reads the erasure ring after the load.
@@ -433,7 +466,7 @@ module bsq_window_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) erased_q <= 1'b0;
     else if (start_i) erased_q <= 1'b0;
-    else if (fresh_q && land_row_q && |row_bits) erased_q <= 1'b1;
+    else if (row_land_q && |row_bits) erased_q <= 1'b1;
   end
 
   assign erased_o = erased_q;
@@ -451,22 +484,28 @@ module bsq_window_store
       start_desc_i.num_layers > WinLenW'(WindowLayersMax) ||
       start_desc_i.commit_layers > start_desc_i.num_layers)));
   a_abort_while_loading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_abort_i |-> active_q || land_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_abort_i |-> active_q || land_q || out_valid_q);
   a_read_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(event_read && read_addr >= RamAddrW'(CarryBase + 2 * SlotWords)));
+      !(ram_read && read_addr >= RamAddrW'(CarryBase + 2 * SlotWords)));
   a_carry_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) carry_valid_i |-> carry_i.index != 2'd3);
   a_carry_not_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      carry_valid_i |-> !(active_q && basis_q == carry_i.basis && t_q == '0));
+      carry_valid_i |-> !(active_q && basis == carry_i.basis && t_q == '0));
   a_write_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(word_valid_i && (int'(word_i.slot) >= RingSlots || word_i.index == 2'd3)));
   a_flag_before_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sent && first_q |-> flag_known_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_step && first_q |-> flag_known_q);
   a_row_in_grid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) row_read |-> row_q < YW'(distance_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_read |-> row_index < YW'(distance));
+  a_row_lands_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_land_q |-> !out_valid_q && !capture && !blank_step);
+  a_carry_hidden :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture && land_carry_q |-> !xor_q);
 `endif
 
 endmodule

@@ -101,12 +101,17 @@ module tb_extractor;
   int     session_distance = 17;
   int     guard_round = -1;
   bit     timing_phase = 1'b0;
+  int     timing_ppm = 5000;
   bit     all_done = 1'b0;
   int     errors = 0;
 
-  // Error model of the run: event and erasure densities of the session
+  // Error model of the run: event and erasure densities of the session, or
+  // phenomenological noise at noise_ppm per data qubit and measurement
   int     event_rate = 26;
   int     erasure_rate = 0;
+  int     noise_ppm = 0;
+  data_bits_t  noise_errors[2];
+  frame_bits_t noise_measured[2];
 
   function automatic frame_bits_t random_events(int d, int per_mille);
     frame_bits_t f = '0;
@@ -114,6 +119,23 @@ module tb_extractor;
     for (int x = 0; x < stab_cols(d); x++)
     if ($urandom_range(0, 999) < per_mille) f[frame_bit(y, x)] = 1'b1;
     return f;
+  endfunction
+
+  // Events of one round of phenomenological noise: data flips accumulate,
+  // and each event is the change of a stabilizer's measured value
+  function automatic frame_bits_t noise_events(int d, int basis);
+    frame_bits_t measured;
+    frame_bits_t events;
+    for (int r = 0; r < d; r++)
+    for (int c = 0; c < d; c++)
+    if ($urandom_range(0, 999_999) < noise_ppm) noise_errors[basis][data_bit(r, c)] ^= 1'b1;
+    measured = stab_parity(d, 1'(basis), noise_errors[basis]);
+    for (int y = 0; y <= d; y++)
+    for (int x = 0; x < stab_cols(d); x++)
+    if ($urandom_range(0, 999_999) < noise_ppm) measured[frame_bit(y, x)] ^= 1'b1;
+    events = measured ^ noise_measured[basis];
+    noise_measured[basis] = measured;
+    return events;
   endfunction
 
   function automatic data_bits_t random_erasure(int d);
@@ -145,8 +167,17 @@ module tb_extractor;
     int d = session_distance;
     if (rounds.exists(n)) return;
     r.distance = d;
-    r.events[0] = random_events(d, event_rate);
-    r.events[1] = random_events(d, event_rate);
+    if (noise_ppm > 0) begin
+      if (n == session_first) begin
+        noise_errors   = '{default: '0};
+        noise_measured = '{default: '0};
+      end
+      r.events[0] = noise_events(d, 0);
+      r.events[1] = noise_events(d, 1);
+    end else begin
+      r.events[0] = random_events(d, event_rate);
+      r.events[1] = random_events(d, event_rate);
+    end
     r.erasure = erasure_rate > 0 && $urandom_range(0, 99) < erasure_rate;
     r.data = r.erasure ? random_erasure(d) : '0;
     rounds[n] = r;
@@ -225,10 +256,11 @@ module tb_extractor;
         session_distance = ($urandom_range(0, 2) == 0) ? 3 + 2 * $urandom_range(0, 7) : 17;
         erasure_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(5, 100);
         event_rate = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 200) : 26;
+        noise_ppm = 0;
         if (timing_phase) begin
           session_distance = 17;
           erasure_rate = 0;
-          event_rate = 26;
+          noise_ppm = timing_ppm;
         end
       end
       send_round(next_round);
@@ -343,18 +375,43 @@ module tb_extractor;
   int items_checked = 0;
   int markers = 0;
   int distances[int];
-  int cold_cycles_max = 0;
-  int cold_cycles_sum = 0;
-  int cold_timed = 0;
+  int cold_cycles_max[2] = '{0, 0};
+  int cold_cycles_sum[2] = '{0, 0};
+  int cold_items_sum[2] = '{0, 0};
+  int cold_timed[2] = '{0, 0};
+  int timed_index = 0;
   int skipped_words = 0;
   int skipped_last = 0;
 
   always @(posedge clk) begin
-    if (rst_n && out_valid && u_extractor.skip) begin
+    if (rst_n && u_extractor.drop) begin
       skipped_words++;
-      if (u_extractor.k_q == u_extractor.words - 1'b1) skipped_last++;
+      if (u_extractor.in_last) skipped_last++;
     end
   end
+
+  // DEFECTS events: each completed load must raise one per defect item of
+  // the model's load, and an aborted load none
+  int defect_events = 0;
+  int defect_events_seen = 0;
+  int defect_loads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stats.defect) defect_events_seen++;
+  end
+
+  task automatic check_defect_events(int base, int want, int window);
+    while (!extractor_idle) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (defect_events_seen - base != want) begin
+      errors++;
+      if (errors < 10)
+        $display("ERROR: window %0d raised %0d defect events, want %0d", window,
+                 defect_events_seen - base, want);
+    end
+    defect_events += defect_events_seen - base;
+    if (want > 0) defect_loads++;
+  endtask
 
   task automatic run_window(int first, int layers, bit basis, bit bottom, bit top, int index,
                             bit early, bit abort, output bit finished);
@@ -365,9 +422,12 @@ module tb_extractor;
     int cycles = 0;
     int abort_after = abort ? $urandom_range(0, 40) : -1;
     bit timed;
+    int events_base;
+    int want_defects = 0;
 
     guard_round = first;
     while (!store_idle || !extractor_idle) @(posedge clk);
+    events_base = defect_events_seen;
     use_carry = !bottom && index != 0 && carry_armed[basis];
     w = new(d, basis, layers, $urandom_range(1, layers), bottom, top, first);
     for (int t = 0; t < layers; t++) begin
@@ -377,6 +437,12 @@ module tb_extractor;
     end
     if (use_carry) w.events[0] ^= carry_value[basis];
     w.build_load();
+    // The descriptor stays as it is until the queries of the last window
+    // have been answered, as the window controller holds it until the window
+    // retires
+    query_first = -1;
+    repeat (3) @(posedge clk);
+    foreach (w.load_items[i]) if (w.load_items[i].defect) want_defects++;
 
     desc = '0;
     desc.basis = basis;
@@ -391,8 +457,8 @@ module tb_extractor;
     desc.cfg.distance = DistW'(d);
     desc.cfg.basis = 1'($urandom_range(0, 1));
     guard_round = first;
-    timed = !early && d == 17 && stall_rate == 0 && erasure_rate == 0 && event_rate == 26 &&
-        layers == 34;
+    timed = !early && timing_phase && d == 17 && stall_rate == 0 && erasure_rate == 0 &&
+        noise_ppm == timing_ppm && layers == 34;
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -411,6 +477,7 @@ module tb_extractor;
         @(posedge clk);
         aborted++;
         query_first = -1;
+        check_defect_events(events_base, 0, windows);
         return;
       end
       if (item_valid && item_ready) begin
@@ -443,11 +510,13 @@ module tb_extractor;
       errors++;
       $display("ERROR: window %0d gave %0d items, want %0d", windows, got, w.load_items.size());
     end
+    check_defect_events(events_base, want_defects, windows);
     for (int t = 0; t < layers; t++) if (w.erased[t] != '0) erasure_layers++;
     if (timed) begin
-      cold_timed++;
-      cold_cycles_sum += cycles;
-      if (cycles > cold_cycles_max) cold_cycles_max = cycles;
+      cold_timed[timed_index]++;
+      cold_cycles_sum[timed_index] += cycles;
+      cold_items_sum[timed_index] += got;
+      if (cycles > cold_cycles_max[timed_index]) cold_cycles_max[timed_index] = cycles;
     end
     windows++;
     if (early) early_windows++;
@@ -485,13 +554,19 @@ module tb_extractor;
       automatic bit finished;
       automatic int stored;
 
-      // The last windows time cold loads at d = 17 with 2.6 % events (about
-      // 130 defects in 34 layers) and no erasure, the engine never stalling
+      // The last windows time cold loads of 34 layers at d = 17 under
+      // phenomenological noise, p = 0.5 % and then 1 %, without erasure and
+      // with the engine never stalling
       if (windows >= int'(Windows)) begin
-        if (!timing_phase) begin
+        if (!timing_phase || (timed_index == 0 && windows >= int'(Windows + TimedWindows / 2))) begin
+          if (timing_phase) begin
+            timed_index = 1;
+            timing_ppm  = 10_000;
+          end
           timing_phase = 1'b1;
           session_last = next_round - 1;
-          while (!(session_distance == 17 && erasure_rate == 0 && next_round > session_first + 40))
+          while (!(session_distance == 17 && noise_ppm == timing_ppm &&
+                   next_round > session_first + 40))
           @(posedge clk);
         end
         layers = 34;
@@ -538,17 +613,19 @@ module tb_extractor;
     $display(
         "items %0d (markers %0d), layers with erasure %0d, distances %0d, queries %0d (hits %0d)",
         items_checked, markers, erasure_layers, distances.num(), queries, query_hits);
-    if (cold_timed > 0)
-      $display(
-          "cold load at d = 17, 2.6%% events, no erasure, no stall: %0d windows, mean %0d, max %0d cycles",
-          cold_timed,
-          cold_cycles_sum / cold_timed,
-          cold_cycles_max
-      );
+    for (int i = 0; i < 2; i++) begin
+      if (cold_timed[i] > 0)
+        $display(
+            "cold load at d = 17, p = %0d.%0d%%, no erasure, no stall: %0d windows, %0d items and %0d cycles a window on average, max %0d cycles",
+            i + 0, i == 0 ? 5 : 0, cold_timed[i], cold_items_sum[i] / cold_timed[i],
+            cold_cycles_sum[i] / cold_timed[i], cold_cycles_max[i]);
+    end
+    $display("defect events %0d over %0d loads with defects", defect_events, defect_loads);
     $display("empty event words dropped %0d (last of their layer %0d)", skipped_words,
              skipped_last);
     $display("errors %0d", errors);
-    if (errors == 0 && cold_timed >= int'(TimedWindows) / 2 && early_windows > 100 && aborted > 20 &&
+    if (errors == 0 && cold_timed[0] >= int'(TimedWindows) / 4 &&
+        cold_timed[1] >= int'(TimedWindows) / 4 && defect_loads > 500 && defect_events > 10_000 && early_windows > 100 && aborted > 20 &&
         carried > 50 && closed_tops > 50 && erasure_layers > 500 && distances.num() == 8 &&
         queries > 1000 && query_hits > 50 && markers > 100 && skipped_last > 100)
       $display("TEST PASSED");
