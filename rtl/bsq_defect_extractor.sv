@@ -35,24 +35,30 @@ module bsq_defect_extractor #(
   localparam int unsigned PrevBase = 32;
 
   // Window geometry, read from the descriptor, which is held until the
-  // window retires
-  logic [  DistW-1:0] distance;
-  logic [        1:0] last_word;
-  logic [   Cols-1:0] col_ok;
-  logic [     XW-1:0] last_x;
-  logic [WinLenW-1:0] last_layer;
+  // window retires. The last word index is kept in flops, because it decides
+  // the word ready in the same cycle.
+  logic [DistW-1:0] distance;
+  logic [      1:0] last_word_q;
+  logic [ Cols-1:0] col_ok;
+  logic [   XW-1:0] last_x;
 
   always_comb begin
     distance = start_desc_i.cfg.distance;
-    last_word = (distance <= DistW'(7)) ? 2'd0 : (distance <= DistW'(15)) ? 2'd1 : 2'd2;
     for (int x = 0; x < int'(Cols); x++) col_ok[x] = DistW'(2 * x + 3) <= distance;
     last_x = XW'(distance[DistW-1:1] - 4'd1);
-    last_layer = start_desc_i.num_layers - 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      last_word_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd0 :
+          (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd1 : 2'd2;
+    end
   end
 
   // Scan state
   logic                active_q;
   logic [  LayerW-1:0] t_q;
+  logic                last_layer_q;
   logic [        63:0] word_q;
   logic [         1:0] word_k_q;
   logic [         1:0] ahead_k_q;
@@ -68,26 +74,17 @@ module bsq_defect_extractor #(
   logic                pend_defect_q;
   logic [         3:0] pend_slots_q;
 
-  // Incoming word, masked to rows up to d and columns below (d-1)/2
-  logic [         1:0] in_k;
-  logic [        63:0] in_mask;
-  logic [        63:0] in_bits;
-  logic                in_event;
-  logic                in_full;
-  logic                in_last;
+  // Incoming word. The store masks event words to the rows and columns of
+  // d as it takes them from the RAM.
+  logic [63:0] in_bits;
+  logic        in_event;
+  logic        in_full;
+  logic        in_last;
 
-  assign in_k = erasure_q ? word_k_q + 1'b1 : ahead_k_q;
-
-  always_comb begin
-    for (int r = 0; r < 8; r++) begin
-      in_mask[8*r+:8] = ({1'b0, in_k, 3'(r)} <= 6'(distance)) ? col_ok : '0;
-    end
-  end
-
-  assign in_bits  = word_i.data & in_mask;
+  assign in_bits  = word_i.data;
   assign in_event = word_valid_i && !word_i.row;
   assign in_full  = word_i.erasure || in_bits != '0;
-  assign in_last  = ahead_k_q == last_word;
+  assign in_last  = ahead_k_q == last_word_q;
 
   // The item source is the word register, or the incoming word when the
   // register is empty, so a word that follows an empty one costs no cycle
@@ -198,7 +195,7 @@ module bsq_defect_extractor #(
   logic taken;
   logic ends;
 
-  assign word_end = !word_more && (source_k == last_word || (!direct && (ahead_q ||
+  assign word_end = !word_more && (source_k == last_word_q || (!direct && (ahead_q ||
       (in_event && !ahead_q && !in_full && in_last))));
   assign word_goes = source_any && (word_more || word_end ||
       (!direct && in_event && !ahead_q && in_full));
@@ -227,7 +224,7 @@ module bsq_defect_extractor #(
       item_o.defect = source_any;
     end
     item_o.layer_end = layer_end;
-    item_o.last = layer_end && WinLenW'(t_q) == last_layer;
+    item_o.last = layer_end && last_layer_q;
   end
 
   assign taken = item_valid_o && item_ready_i;
@@ -270,6 +267,7 @@ module bsq_defect_extractor #(
     if (!rst_ni) begin
       active_q      <= 1'b0;
       t_q           <= '0;
+      last_layer_q  <= 1'b0;
       word_k_q      <= '0;
       ahead_k_q     <= '0;
       ahead_q       <= 1'b0;
@@ -280,6 +278,7 @@ module bsq_defect_extractor #(
     end else if (load_abort_i || start_i) begin
       active_q      <= start_i;
       t_q           <= '0;
+      last_layer_q  <= start_desc_i.num_layers == WinLenW'(1);
       word_k_q      <= '0;
       ahead_k_q     <= '0;
       ahead_q       <= 1'b0;
@@ -290,6 +289,7 @@ module bsq_defect_extractor #(
     end else begin
       if (ends) begin
         t_q <= t_q + 1'b1;
+        last_layer_q <= WinLenW'(t_q) + WinLenW'(2) == start_desc_i.num_layers;
         if (item_o.last) active_q <= 1'b0;
       end
 
@@ -388,7 +388,10 @@ module bsq_defect_extractor #(
       word_valid_i && word_i.row |-> erasure_q && frame_y <= YW'(distance));
   a_word_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_event && !erasure_q |-> active_q && ahead_k_q <= last_word);
+      in_event && !erasure_q |-> active_q && ahead_k_q <= last_word_q);
+  a_last_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q |-> last_layer_q == (WinLenW'(t_q) + 1'b1 == start_desc_i.num_layers));
   a_one_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({load, drop, row_step, enter}));
 `endif

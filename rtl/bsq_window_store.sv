@@ -214,6 +214,7 @@ module bsq_window_store
   logic land_q;
   logic land_carry_q;
   logic land_erasure_q;
+  logic [1:0] land_k_q;
   logic row_land_q;
   logic row_land_hidden_q;
   logic row_land_first_q;
@@ -398,7 +399,18 @@ module bsq_window_store
 
   assign load_done_o = load_done_q;
 
-  // Landing and capture
+  // Landing and capture. Event word k keeps rows 8k to 8k+7 up to row d
+  // and the columns below (d-1)/2.
+  logic [63:0] land_mask;
+
+  always_comb begin
+    for (int r = 0; r < 8; r++) begin
+      for (int x = 0; x < RowStride; x++) begin
+        land_mask[8*r+x] = {1'b0, land_k_q, 3'(r)} <= 6'(distance) && DistW'(2 * x + 3) <= distance;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_q      <= 1'b0;
@@ -429,13 +441,14 @@ module bsq_window_store
     if (ram_read) begin
       land_carry_q   <= carry_step;
       land_erasure_q <= layer_erasure;
+      land_k_q       <= k_q;
     end
     if (row_step) begin
       row_land_hidden_q <= prev_q;
       row_land_first_q  <= row_q == '0;
     end
     if (capture) begin
-      out_q         <= ram_rd_data ^ (xor_q ? out_q : '0);
+      out_q         <= (ram_rd_data ^ (xor_q ? out_q : '0)) & land_mask;
       out_row_q     <= 1'b0;
       out_erasure_q <= land_erasure_q;
     end else if (row_land_q || blank_step) begin
