@@ -86,20 +86,8 @@ module bsq_defect_extractor #(
   assign in_full  = word_i.erasure || in_bits != '0;
   assign in_last  = ahead_k_q == last_word_q;
 
-  // The item source is the word register, or the incoming word when the
-  // register is empty, so a word that follows an empty one costs no cycle
-  logic        word_any;
-  logic        direct;
-  logic [63:0] source;
-  logic [ 1:0] source_k;
-
-  assign word_any = word_q != '0;
-  assign direct = !word_any && in_event && !word_i.erasure && !ahead_q && in_full;
-  assign source = direct ? in_bits : word_q;
-  assign source_k = direct ? ahead_k_q : word_k_q;
-
-  // First set bit of the source: the first row that has one, then the first
-  // column of that row
+  // First set bit of the word register: the first row that has one, then
+  // the first column of that row
   logic [Cols-1:0] rows_set;
   logic [Cols-1:0] rows_before;
   logic [Cols-1:0] row_first;
@@ -108,13 +96,13 @@ module bsq_defect_extractor #(
   logic [Cols-1:0] col_first;
   logic [  XW-1:0] word_y;
   logic [  XW-1:0] word_x;
-  logic            source_any;
+  logic            word_any;
   logic            word_more;
   logic [    63:0] first;
 
   always_comb begin
     logic seen;
-    for (int r = 0; r < int'(Cols); r++) rows_set[r] = |source[Cols*r+:Cols];
+    for (int r = 0; r < int'(Cols); r++) rows_set[r] = |word_q[Cols*r+:Cols];
     seen = 1'b0;
     for (int r = 0; r < int'(Cols); r++) begin
       rows_before[r] = seen;
@@ -124,7 +112,7 @@ module bsq_defect_extractor #(
     line = '0;
     word_y = '0;
     for (int r = 0; r < int'(Cols); r++) begin
-      line |= row_first[r] ? source[Cols*r+:Cols] : '0;
+      line |= row_first[r] ? word_q[Cols*r+:Cols] : '0;
       word_y |= row_first[r] ? XW'(r) : '0;
     end
     seen = 1'b0;
@@ -136,7 +124,7 @@ module bsq_defect_extractor #(
     word_x = '0;
     for (int x = 0; x < int'(Cols); x++) word_x |= col_first[x] ? XW'(x) : '0;
     for (int r = 0; r < int'(Cols); r++) first[Cols*r+:Cols] = row_first[r] ? col_first : '0;
-    source_any = |rows_set;
+    word_any   = |rows_set;
     word_more  = |(rows_set & rows_before) || |(line & line_before);
   end
 
@@ -195,10 +183,9 @@ module bsq_defect_extractor #(
   logic taken;
   logic ends;
 
-  assign word_end = !word_more && (source_k == last_word_q || (!direct && (ahead_q ||
-      (in_event && !ahead_q && !in_full && in_last))));
-  assign word_goes = source_any && (word_more || word_end ||
-      (!direct && in_event && !ahead_q && in_full));
+  assign word_end = !word_more && (word_k_q == last_word_q || ahead_q ||
+      (in_event && !ahead_q && !in_full && in_last));
+  assign word_goes = word_any && (word_more || word_end || (in_event && !ahead_q && in_full));
   assign word_marker = !word_any && in_event && !ahead_q && !in_full && in_last;
 
   assign row_last = frame_y == YW'(distance);
@@ -218,10 +205,10 @@ module bsq_defect_extractor #(
       item_o.erased_slots = pend_valid_q ? pend_slots_q : '0;
     end else begin
       item_valid_o = active_q && (word_goes || word_marker);
-      layer_end = !source_any || word_end;
-      item_o.vtx.y = source_any ? {source_k, word_y} : YW'(distance);
-      item_o.vtx.x = source_any ? word_x : last_x;
-      item_o.defect = source_any;
+      layer_end = !word_any || word_end;
+      item_o.vtx.y = word_any ? {word_k_q, word_y} : YW'(distance);
+      item_o.vtx.x = word_any ? word_x : last_x;
+      item_o.defect = word_any;
     end
     item_o.layer_end = layer_end;
     item_o.last = layer_end && last_layer_q;
@@ -329,7 +316,6 @@ module bsq_defect_extractor #(
 
   always_ff @(posedge clk_i) begin
     if (start_i || load_abort_i || (erasure_q && ends)) word_q <= '0;
-    else if (direct) word_q <= in_bits & ~(taken ? first : '0);
     else if (load || enter) word_q <= in_bits;
     else if (!erasure_q && taken) word_q <= word_q & ~first;
 

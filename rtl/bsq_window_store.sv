@@ -267,15 +267,16 @@ module bsq_window_store
   logic               flag_take;
 
   // The flag read runs one layer ahead of the words: it is for layer t
-  // before layer t's first read and for layer t+1 after it
+  // before layer t's first read and for layer t+1 after it. Layer 0 reads
+  // its flag in the start cycle already.
   assign ers_slot_next = (int'(ers_slot_q) == ErsDepth - 1) ? '0 : ers_slot_q + 1'b1;
-  assign flag_t = first_q ? t_q : t_q + 1'b1;
-  assign flag_slot = first_q ? ers_slot_q : ers_slot_next;
+  assign flag_t = start_i ? '0 : first_q ? t_q : t_q + 1'b1;
+  assign flag_slot = start_i ? start_desc_i.first_ers_slot : first_q ? ers_slot_q : ers_slot_next;
   assign flag_round = start_desc_i.first_round[ErsGapW-1:0] + ErsGapW'(flag_t);
   assign stored_gap = stored_round_i[ErsGapW-1:0] - flag_round;
   assign flag_stored = stored_valid_i && !stored_gap[ErsGapW-1];
   assign flag_blank = !Cfg.erasure || (readout_top && WinLenW'(flag_t) == last_layer);
-  assign flag_target = active_q && !flag_known_q && !flag_wait_q &&
+  assign flag_target = (start_i || (active_q && !flag_known_q && !flag_wait_q)) &&
       WinLenW'(flag_t) <= last_layer && flag_stored;
   assign flag_read = flag_target && !flag_blank && flag_free && !row_read && !edge_read;
   assign flag_take = first_step && first_q;
@@ -285,9 +286,13 @@ module bsq_window_store
       flag_known_q <= 1'b0;
       flag_value_q <= 1'b0;
       flag_wait_q  <= 1'b0;
-    end else if (load_abort_i || start_i) begin
+    end else if (load_abort_i) begin
       flag_known_q <= 1'b0;
       flag_wait_q  <= 1'b0;
+    end else if (start_i) begin
+      flag_known_q <= flag_target && flag_blank;
+      flag_value_q <= 1'b0;
+      flag_wait_q  <= flag_read;
     end else begin
       flag_wait_q <= flag_read;
       if (flag_wait_q) begin
