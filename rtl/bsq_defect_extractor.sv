@@ -35,10 +35,11 @@ module bsq_defect_extractor #(
   localparam int unsigned PrevBase = 32;
 
   // Window geometry, read from the descriptor, which is held until the
-  // window retires. The last word index is kept in flops, because it decides
-  // the word ready in the same cycle.
+  // window retires. The last word index and the basis are kept in flops,
+  // because they decide the word ready in the same cycle.
   logic [DistW-1:0] distance;
   logic [      1:0] last_word_q;
+  logic             basis_q;
   logic [ Cols-1:0] col_ok;
   logic [   XW-1:0] last_x;
 
@@ -52,6 +53,7 @@ module bsq_defect_extractor #(
     if (start_i) begin
       last_word_q <= (start_desc_i.cfg.distance <= DistW'(7)) ? 2'd0 :
           (start_desc_i.cfg.distance <= DistW'(15)) ? 2'd1 : 2'd2;
+      basis_q <= start_desc_i.basis;
     end
   end
 
@@ -147,7 +149,7 @@ module bsq_defect_extractor #(
   assign frame_y = {word_k_q, row_q};
   assign cur = word_i.data[RowW-1:0];
   assign prev = word_i.data[PrevBase+:RowW];
-  assign rho = row_q[0] ^ start_desc_i.basis;
+  assign rho = row_q[0] ^ basis_q;
   assign events = word_q[{row_q, 3'd0}+:Cols];
 
   always_comb begin
@@ -341,8 +343,7 @@ module bsq_defect_extractor #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) defects_q <= '0;
     else if (start_i || load_abort_i) defects_q <= '0;
-    else if (sending) defects_q <= defects_q - 1'b1;
-    else if (Cfg.stats && taken && item_o.defect) defects_q <= defects_q + 1'b1;
+    else if (sending || (Cfg.stats && taken && item_o.defect)) defects_q <= defects_q + (sending ? '1 : StatW'(1));
   end
 
   always_comb begin
