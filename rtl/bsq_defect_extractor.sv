@@ -343,7 +343,8 @@ module bsq_defect_extractor #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) defects_q <= '0;
     else if (start_i || load_abort_i) defects_q <= '0;
-    else if (sending || (Cfg.stats && taken && item_o.defect)) defects_q <= defects_q + (sending ? '1 : StatW'(1));
+    else if (sending) defects_q <= defects_q - 1'b1;
+    else if (Cfg.stats && taken && item_o.defect) defects_q <= defects_q + 1'b1;
   end
 
   always_comb begin

@@ -224,8 +224,6 @@ module bsq_erasure_ring
   logic [        63:0]      bus;
   logic [   Banks-1:0][3:0] quarters;
   logic                     flag_write;
-  logic [ErsSlotW-1:0]      bit_slot;
-  logic [        63:0]      bit_mask;
 
   assign clear_pair   = clear_slot_q[ErsSlotW-1:1];
   assign flag_write   = begin_valid_i && !clear_a_q && !clear_b_q && !flush_q;
@@ -282,16 +280,12 @@ module bsq_erasure_ring
       wr_line[1] = LineW'(CornerLine);
     end
 
-    // Flags and corners are one bit a slot, and their writes share one
-    // decoder, because they never fall in the same cycle
-    bit_slot = flag_write ? begin_i.ers_slot : corner_slot_q;
-    bit_mask = 64'd1 << bit_slot;
     for (int bank = 0; bank < int'(Banks); bank++) begin
       wr_data[bank] = bus;
       for (int q = 0; q < 4; q++) wr_mask[bank][16*q+:16] = {16{quarters[bank][q]}};
     end
-    if (flag_write) wr_mask[0] = bit_mask;
-    if (corner_write) wr_mask[1] = bit_mask;
+    if (flag_write) wr_mask[0] = 64'd1 << begin_i.ers_slot;
+    if (corner_write) wr_mask[1] = 64'd1 << corner_slot_q;
   end
 
   // Point query, stage 0: round to slot, qubit to its word and bit
@@ -491,24 +485,19 @@ module bsq_erasure_ring
   // quarters swapped in pairs.
   logic [DataRowsMax-1:0] row_bits;
   logic [DataRowsMax-1:0] col_ok;
-  logic [   TileRows-1:0] tile_row;
-  logic [   TileRows-1:0] tile_col;
-  logic [           15:0] edge_half;
-  logic [           15:0] edge_other;
 
-  // A tile row is one byte, and a tile column one bit of every byte, taken
-  // before the quarter swap of a right tile is undone
   always_comb begin
-    tile_row = land_word[{row_q[2:0] ^ {1'b0, row_half_q, 1'b0}, 3'd0}+:TileRows];
     for (int i = 0; i < int'(TileRows); i++) begin
-      tile_col[i] = land_word[{3'(i), row_q[2:0]}];
+      part[i] = scan_basis_i ? land_word[{3'(i) ^ {1'b0, row_q[3], 1'b0}, row_q[2:0]}] :
+          land_word[{row_q[2:0] ^ {1'b0, row_half_q, 1'b0}, 3'(i)}];
     end
-    if (row_q[3]) tile_col = {tile_col[5:4], tile_col[7:6], tile_col[1:0], tile_col[3:2]};
-    part = scan_basis_i ? tile_col : tile_row;
-    edge_half = scan_basis_i ? edge_q[31:16] : edge_q[15:0];
-    edge_other = scan_basis_i ? edge_q[15:0] : edge_q[31:16];
-    if (row_q[4]) row_bits = {row_corner_q, edge_half};
-    else row_bits = {edge_other[row_q[3:0]], part, part_q};
+    if (row_q[4]) begin
+      row_bits = {row_corner_q, scan_basis_i ? edge_q[31:16] : edge_q[15:0]};
+    end else begin
+      row_bits = {
+        scan_basis_i ? edge_q[{1'b0, row_q[3:0]}] : edge_q[{1'b1, row_q[3:0]}], part, part_q
+      };
+    end
     for (int c = 0; c < int'(DataRowsMax); c++) col_ok[c] = DistW'(c) < scan_distance_i;
   end
 
