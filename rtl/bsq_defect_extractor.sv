@@ -135,6 +135,7 @@ module bsq_defect_extractor #(
   // of those rows, with j = 2x + 2 - rho.
   logic [RowW-1:0]      cur;
   logic [RowW-1:0]      prev;
+  logic [RowW-1:0]      either;
   logic                 rho;
   logic [Cols-1:0]      events;
   logic [Cols-1:0][3:0] slots;
@@ -149,6 +150,7 @@ module bsq_defect_extractor #(
   assign frame_y = {word_k_q, row_q};
   assign cur = word_i.data[RowW-1:0];
   assign prev = word_i.data[PrevBase+:RowW];
+  assign either = cur | prev;
   assign rho = row_q[0] ^ basis_q;
   assign events = word_q[{row_q, 3'd0}+:Cols];
 
@@ -157,10 +159,10 @@ module bsq_defect_extractor #(
     for (int x = 0; x < int'(Cols); x++) begin
       slots[x] = rho ? {cur[2*x+1], cur[2*x], prev[2*x+1], prev[2*x]} :
           {cur[2*x+2], cur[2*x+1], prev[2*x+2], prev[2*x+1]};
-      touch[x] = |slots[x];
+      touch[x] = rho ? either[2*x] | either[2*x+1] : either[2*x+1] | either[2*x+2];
       open[x] = !pend_in_row_q || XW'(x) > pend_x_q;
     end
-    cands = (events | (touch & col_ok)) & open;
+    cands = (events & open) | (touch & col_ok & open);
     seen = 1'b0;
     for (int x = 0; x < int'(Cols); x++) begin
       cands_before[x] = seen;
