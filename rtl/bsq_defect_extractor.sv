@@ -58,30 +58,30 @@ module bsq_defect_extractor #(
   end
 
   // Scan state
-  logic                active_q;
-  logic [  LayerW-1:0] t_q;
-  logic                last_layer_q;
-  logic [        63:0] word_q;
-  logic [         1:0] word_k_q;
-  logic [         1:0] ahead_k_q;
-  logic                ahead_q;
-  logic                erasure_q;
-  logic [         2:0] row_q;
+  logic              active_q;
+  logic [LayerW-1:0] t_q;
+  logic              last_layer_q;
+  logic [      63:0] word_q;
+  logic [       1:0] word_k_q;
+  logic [       1:0] ahead_k_q;
+  logic              ahead_q;
+  logic              erasure_q;
+  logic [       2:0] row_q;
 
   // Pending item of an erasure layer
-  logic                pend_valid_q;
-  logic                pend_in_row_q;
-  logic [      YW-1:0] pend_y_q;
-  logic [      XW-1:0] pend_x_q;
-  logic                pend_defect_q;
-  logic [         3:0] pend_slots_q;
+  logic              pend_valid_q;
+  logic              pend_in_row_q;
+  logic [    YW-1:0] pend_y_q;
+  logic [    XW-1:0] pend_x_q;
+  logic              pend_defect_q;
+  logic [       3:0] pend_slots_q;
 
   // Incoming word. The store masks event words to the rows and columns of
   // d as it takes them from the RAM.
-  logic [63:0] in_bits;
-  logic        in_event;
-  logic        in_full;
-  logic        in_last;
+  logic [      63:0] in_bits;
+  logic              in_event;
+  logic              in_full;
+  logic              in_last;
 
   assign in_bits  = word_i.data;
   assign in_event = word_valid_i && !word_i.row;
@@ -126,8 +126,8 @@ module bsq_defect_extractor #(
     word_x = '0;
     for (int x = 0; x < int'(Cols); x++) word_x |= col_first[x] ? XW'(x) : '0;
     for (int r = 0; r < int'(Cols); r++) first[Cols*r+:Cols] = row_first[r] ? col_first : '0;
-    word_any   = |rows_set;
-    word_more  = |(rows_set & rows_before) || |(line & line_before);
+    word_any  = |rows_set;
+    word_more = |(rows_set & rows_before) || |(line & line_before);
   end
 
   // Frame row y of an erasure layer. The row word holds data row y in bits 0
@@ -163,7 +163,7 @@ module bsq_defect_extractor #(
       open[x] = !pend_in_row_q || XW'(x) > pend_x_q;
     end
     cands = (events & open) | (touch & col_ok & open);
-    seen = 1'b0;
+    seen  = 1'b0;
     for (int x = 0; x < int'(Cols); x++) begin
       cands_before[x] = seen;
       seen |= cands[x];

@@ -95,7 +95,7 @@ module bsq_window_store
   logic [ErsSlotW-1:0] ers_slot_next;
 
   // RAM port: carry writes first, then ingress writes, then load reads
-  logic                carry_set_q      [2];
+  logic                carry_set_q   [2];
   logic                port_free;
   logic                ram_read;
   logic                ram_en;
@@ -142,7 +142,7 @@ module bsq_window_store
   logic                   edge_free;
   logic                   row_read;
   logic                   row_free;
-  logic [      YW-1:0]    row_index;
+  logic [         YW-1:0] row_index;
   logic [DataRowsMax-1:0] row_bits;
 
   if (Cfg.erasure) begin : g_erasure
@@ -347,20 +347,20 @@ module bsq_window_store
       active_q    <= 1'b0;
       load_done_q <= 1'b0;
     end else if (start_i) begin
-      active_q      <= 1'b1;
+      active_q <= 1'b1;
       carry_layer_q <= carry_window;
-      carry_next_q  <= carry_window;
-      t_q           <= '0;
+      carry_next_q <= carry_window;
+      t_q <= '0;
       slot_addr_q   <= (start_desc_i.basis ? RamAddrW'(BasisWords) : '0) +
           RamAddrW'(start_desc_i.first_slot) * RamAddrW'(SlotWords);
-      ers_slot_q    <= start_desc_i.first_ers_slot;
-      first_q       <= 1'b1;
-      k_q           <= '0;
-      rows_q        <= 1'b0;
-      prev_q        <= 1'b0;
-      half_q        <= 1'b0;
-      row_q         <= '0;
-      load_done_q   <= 1'b0;
+      ers_slot_q <= start_desc_i.first_ers_slot;
+      first_q <= 1'b1;
+      k_q <= '0;
+      rows_q <= 1'b0;
+      prev_q <= 1'b0;
+      half_q <= 1'b0;
+      row_q <= '0;
+      load_done_q <= 1'b0;
     end else begin
       load_done_q <= window_done;
       if (first_step) begin

@@ -157,7 +157,9 @@ module tb_erasure_ring;
       begin_data  <= '{round: RoundW'(n), slot: '0, ers_slot: ErsSlotW'(slot), erasure: erasure};
       @(posedge clk);
       begin_valid <= 1'b0;
-      repeat ($urandom_range(2, 4)) begin
+      repeat ($urandom_range(
+          2, 4
+      )) begin
         word <= idle_word();
         @(posedge clk);
       end

@@ -94,24 +94,24 @@ module tb_extractor;
     data_bits_t  data;
   } round_t;
 
-  round_t rounds                [int];
-  int     next_round = 0;
-  int     session_first = 0;
-  int     session_last = 0;
-  int     session_distance = 17;
-  int     guard_round = -1;
-  bit     timing_phase = 1'b0;
-  int     timing_ppm = 5000;
-  bit     all_done = 1'b0;
-  int     errors = 0;
+  round_t      rounds                [int];
+  int          next_round = 0;
+  int          session_first = 0;
+  int          session_last = 0;
+  int          session_distance = 17;
+  int          guard_round = -1;
+  bit          timing_phase = 1'b0;
+  int          timing_ppm = 5000;
+  bit          all_done = 1'b0;
+  int          errors = 0;
 
   // Error model of the run: event and erasure densities of the session, or
   // phenomenological noise at noise_ppm per data qubit and measurement
-  int     event_rate = 26;
-  int     erasure_rate = 0;
-  int     noise_ppm = 0;
-  data_bits_t  noise_errors[2];
-  frame_bits_t noise_measured[2];
+  int          event_rate = 26;
+  int          erasure_rate = 0;
+  int          noise_ppm = 0;
+  data_bits_t  noise_errors          [2];
+  frame_bits_t noise_measured        [2];
 
   function automatic frame_bits_t random_events(int d, int per_mille);
     frame_bits_t f = '0;
@@ -406,8 +406,12 @@ module tb_extractor;
     if (defect_events_seen - base != want) begin
       errors++;
       if (errors < 10)
-        $display("ERROR: window %0d raised %0d defect events, want %0d", window,
-                 defect_events_seen - base, want);
+        $display(
+            "ERROR: window %0d raised %0d defect events, want %0d",
+            window,
+            defect_events_seen - base,
+            want
+        );
     end
     defect_events += defect_events_seen - base;
     if (want > 0) defect_loads++;
@@ -617,8 +621,13 @@ module tb_extractor;
       if (cold_timed[i] > 0)
         $display(
             "cold load at d = 17, p = %0d.%0d%%, no erasure, no stall: %0d windows, %0d items and %0d cycles a window on average, max %0d cycles",
-            i + 0, i == 0 ? 5 : 0, cold_timed[i], cold_items_sum[i] / cold_timed[i],
-            cold_cycles_sum[i] / cold_timed[i], cold_cycles_max[i]);
+            i + 0,
+            i == 0 ? 5 : 0,
+            cold_timed[i],
+            cold_items_sum[i] / cold_timed[i],
+            cold_cycles_sum[i] / cold_timed[i],
+            cold_cycles_max[i]
+        );
     end
     $display("defect events %0d over %0d loads with defects", defect_events, defect_loads);
     $display("empty event words dropped %0d (last of their layer %0d)", skipped_words,
