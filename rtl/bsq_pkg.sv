@@ -262,10 +262,11 @@ package bsq_pkg;
     logic       last;
   } load_item_t;
 
-  // Window store to defect extractor: one word of a window layer. A carry
-  // word is XORed into the event word that follows it. A row word holds one
-  // data row of the layer's round in the frame of the window's basis (bits
-  // 0 to 16), and erasure says the layer's round has such rows.
+  // Window store to defect extractor: one word of a window layer. The store
+  // applies the seam carry itself, so carry is never set. A row word holds
+  // data rows y and y-1 of the layer's round in the frame of the window's
+  // basis (bits 0 to 16 and 32 to 48), and erasure says the layer's round
+  // has such rows.
   typedef struct packed {
     logic        carry;
     logic        row;
