@@ -189,39 +189,65 @@ to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
 239 hold the seam carry of each basis. Carry writes win the port, ingress
 writes come next, and a load read takes a cycle that neither uses. The
 ingress word port has a ready for that reason: it drops for the cycle of each
-carry word, so a retired window costs the ingress three cycles at most.
+carry word, so a retired window costs the ingress three cycles at most. We
+kept that drop in this revision. The carry port has no ready, so taking
+both words in one cycle needs a holding register of a whole word (67 flops
+with its basis, index and valid), and the store is already above its flop
+budget.
 
 A load hands the extractor the words of its window one at a time, with valid
-and ready (``store_word_t``). For each layer the store sends event words 0 to
-ceil((d+1)/8) - 1. When the layer's round has erasure words, each event word
-k is followed by data rows 8k to 8k+7 of that round, those below d, in the
-frame of the window's basis (17 bits, bit c is frame qubit (r, c)). The store
-reads the next word in the cycle the extractor takes the previous one. The
-event RAM holds its output until the store's next read, so an event word
-simply waits there. A data row that is not taken at once is kept in a
-17-bit register, because queries read the erasure ring's banks again. A
-layer is read only once the controller reports its round stored
-(``stored_round``), so an early-loaded window simply waits between layers.
+and ready (``store_word_t``), through a 64-bit output register. For each
+layer the store sends event words 0 to ceil((d+1)/8) - 1, masked as they
+enter the register to the frame rows up to d and the columns below
+(d-1)/2. The register lets the extractor judge the next word (empty or not,
+and whether it ends the layer) while it still scans the word before, and
+that is what lets it drop empty words alongside its items. A RAM word that
+finds the register full waits in the RAM output, which holds until the
+store's next read, so the store reads one word a cycle as long as the
+extractor takes one a cycle. A layer is read only once the controller
+reports its round stored (``stored_round``), so an early-loaded window
+simply waits between layers.
+
+When the layer's round has erasure words, each event word k is followed by
+one row word for every frame row y from 8k to 8k+7, up to d. A row word
+carries data row y of the round in bits 0 to 16 and data row y-1 in bits 32
+to 48, both in the frame of the window's basis (bit c is frame qubit
+(r, c)), so the extractor needs no row of its own. Each data row takes two
+reads of the erasure ring, and the row word is built in the output register
+by moving the previous row up and writing the new one below it. Row 0 gets
+an empty row above it, and frame row d gets an empty row below it without a
+read. The first row word after event word k (k from 1) reads data row 8k-1
+again into the low bits first, without sending it, because event word k has
+passed through the register since. At d = 17 an erasure layer thus takes 3
+event words, 17 data rows of two reads each, two repeated rows of two reads
+and one empty row, 42 steps of at least a cycle each.
 
 Whether a round has erasure words is a flag bit per slot in the erasure
 ring. The store reads the flag of the next layer while it still sends the
-current one, so a layer without erasure costs exactly its event words. For
-the closed top layer of a session the flag is taken as clear without a read,
-because the readout carries no erasure. The edge word of the round (row 16
-and column 16) is read together with event word 0, and a data row takes two
-reads of the erasure ring, so an erasure layer at d = 17 takes about 40
-cycles.
+current one, so a layer without erasure costs exactly its event words.
+Layer 0 reads its flag in the start cycle. For the closed top layer of a
+session the flag is taken as clear without a read, because the readout
+carries no erasure. The edge word of the round (row 16 and column 16) is
+read together with event word 0.
 
 The carry words of a basis are written to its three spare words as the
 frame accumulator sends them, and a flag per basis marks them as set. A
 window that does not have an open bottom and is not the first of its basis
-gets them XORed into layer 0: the store sends carry word k (marked
-``carry``) just ahead of event word k, and the extractor XORs the two. The
-flag is cleared when a load of that basis completes rather than when layer 0
-leaves, because a dropped early load must apply the carry again.
-``load_done`` is raised one cycle after the last read of the window, and
-``load_abort`` returns the store to idle. ``erased`` reports whether any data
-row sent since the last start had an erased qubit.
+gets them XORed into layer 0. The store reads carry word k just ahead of
+event word k, keeps it in the output register without sending it, and XORs
+the event word into it as that word enters. The extractor therefore never
+sees a carry word, and the ``carry`` bit of ``store_word_t`` stays 0. The
+flag is cleared when a load of that basis completes rather than when layer
+0 leaves, because a dropped early load must apply the carry again.
+
+The store, the erasure ring and the extractor read the window's geometry
+(basis, distance, layers, first round and slots) from the descriptor port
+all through the load and the queries that follow it, because the window
+controller holds its descriptor register from ``start`` until the window
+retires. ``load_done`` is raised one cycle after the last read of the
+window, and ``load_abort`` returns the store to idle and empties the output
+register. ``erased`` reports whether any data row read since the last start
+had an erased qubit.
 
 Erasure ring layout
 ^^^^^^^^^^^^^^^^^^^
@@ -267,13 +293,13 @@ Queries and layer reads
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 A point query (round, basis, frame row and column) is answered two cycles
-later, as before. Stage 0 maps the round to a slot from the first round and
-first erasure slot of the window the store last started, and the qubit to
-its word and bit. Stage 1 reads the word. In stage 2 the answer is a bank
-select and a bit select after the register-file outputs, or the tail or
-corner register. Another read of a word being written only happens to a
-window the ring guard has abandoned, and such a query is answered 0 so that
-the answer is at least defined.
+later. Stage 0 maps the round to a slot from the first round and first
+erasure slot on the descriptor port, and the qubit to its word and bit.
+Stage 1 reads the word. In stage 2 the answer is a bank select and a bit
+select after the register-file outputs, or the tail or corner register.
+Another read of a word being written only happens to a window the ring
+guard has abandoned, and such a query is answered 0 so that the answer is
+at least defined.
 
 The store's layer reads (flag, edge word and tiles) wait for a cycle without
 a query and without a write to their bank, so every read lands through the
@@ -281,39 +307,52 @@ same bank select and bit select. A data row reads the left (X) or upper (Z)
 tile first and keeps its eight bits, then reads the other tile and adds the
 bit of the edge word, which the store read with event word 0. Row 16 reads
 the corner line instead of tiles. Data rows are masked to columns below d,
-because tiles keep stale rows of a longer distance.
+because tiles keep stale rows of a longer distance. The second read of a
+row is made only when the store's output register will be free as it
+lands, because the ring's output is not held once a query reads the bank
+again.
 
 Results
 ^^^^^^^
 
 The erasure ring testbench (``dv/unit/erasure_ring``) writes 3,000 rounds of
 random and whole-row flags at distances 3 to 17, with readouts and slot
-clears in between. It reads about 950 rounds as the store does (flag, edge
-word and every data row of a random basis, about 7,400 rows) and compares
-them with the geometry of the reference model, and checks about 25,000
-queries against the flags written, with queries in half of the cycles so
-that they meet the writes of the edge word. The extractor testbench below
-runs store and extractor together.
+clears in between, and drives random values on the word port in every cycle
+without a valid word. It reads about 840 rounds as the store does (flag,
+edge word and every data row of a random basis, about 7,900 rows) and
+compares them with the geometry of the reference model, and checks about
+26,000 queries against the flags written, with queries in half of the
+cycles so that they meet the writes of the edge word. The extractor
+testbench below runs store and extractor together.
 
-The figures are from ``make synth UNIT=bsq_window_store``, with the file
-list holding only the front-end units, because the engine units do not yet
-build against the current package. Flops are the DFF cells of the report.
+The figures are from ``make synth UNIT=bsq_window_store NUM_CORES=2``. The
+slack is at the slow corner before placement, with 30 % of the period taken
+outside the unit on every port.
 
-=============================  ==========  ==========  ==========
-``bsq_window_store``           Cells       Flops       Slack (ps)
-=============================  ==========  ==========  ==========
-layer interface (before)       5,455       617         614
-word interface (now)           3,772       247         279
-of which erasure ring          2,612       151
-budget                         2,200       250
-=============================  ==========  ==========  ==========
+=================================  ==========  ==========  ==========
+``bsq_window_store``               Cells       Flops       Slack (ps)
+=================================  ==========  ==========  ==========
+before this revision               3,772       247         278.7
+of which erasure ring              2,612
+output register (now)              4,067       269         189.1
+of which erasure ring              2,697
+budget                             2,200       250
+=================================  ==========  ==========  ==========
 
-The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The store meets its flop budget and
-misses its cell budget by about 1,600 cells. Removing parts of the ring in
-trial runs gave the largest parts left: the data-row extraction of both
-bases with the edge bits (about 850 cells), the query path (about 470
-cells) and the write bus with its line and mask decoding.
+The store misses both budgets, and it is larger than before. The output
+register adds 64 flops and its capture path (carry XOR, mask, row move),
+and in exchange the extractor gives up its data rows, its carry XOR, its
+mask and its copy of the geometry (see below). Store and extractor
+together now take 5,397 cells and 381 flops, against 5,549 and 416 before.
+The ring's code is unchanged, but it now maps the round of a query from the
+descriptor port rather than from the store's flops. In the unit synthesis a
+port arrives 30 % into the cycle, so the same logic is mapped for speed
+with about 85 more cells (2,697 against 2,612 with the earlier ring code in
+the same store). We tried a rewrite of the ring's row extraction (byte and
+column selects) and one shared decoder for the flag and corner masks. Each
+mapped to about 55 cells more than the present code, so neither was kept.
+Reaching the budget needs a different storage arrangement for the ring,
+which this revision does not attempt.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
@@ -716,42 +755,52 @@ Defect extractor
 
 The extractor takes the words of a window from the store and sends one load
 item (``load_item_t``) for every vertex inside the d corner that is a defect
-or touches an erased edge, in (t, y, x) order. It keeps one word and, in a
-layer with erasure, two data rows, never a layer.
+or touches an erased edge, in (t, y, x) order. It keeps one word, never a
+layer, and it reads the next word ahead in the store's output register.
 
-An event word of a layer without erasure goes into the word register, XORed
-with the carry word that came just before it, if any, and masked to rows up
-to d and columns below (d-1)/2. Every cycle the first set bit is found, first
-the row that has one and then the column in it, sent as an item and cleared.
-The extractor takes the next word in the cycle the last item of the current
-one is sent, so a word of n items takes n cycles. An empty word of the same
-layer is dropped in the cycle after it arrives while the word in hand still
-sends items, so it mostly costs no cycle of its own, and the layer then ends
-with the word in hand. The test for empty is registered, because the word
-comes straight from the event RAM.
+An event word of a layer without erasure goes into the word register. Every
+cycle the first set bit is found, first the row that has one and then the
+column in it, and sent as an item straight from the register, and the bit
+is cleared once the engine takes it. Meanwhile the extractor looks at the
+word in the store's output register. An empty word is dropped at once, and
+a word with a set bit goes into the word register in the cycle its last bit
+is taken, so a run of words costs one cycle an item as long as each word
+leaves time to drop the empty words behind it.
 
-In a layer with erasure the event word stays in the register while the data
-rows arrive. Frame row y takes data rows y-1 and y. For each x, slots 0 to 3
-have the data qubits at columns j-1 and j (j = 2x + 2 - rho) of those two
-rows, which gives ``erased_slots``, and the vertex is a candidate when it is
-a defect or one of them is erased. Frame row d has no data row of its own
-and is taken after row d-1 with an empty one. Every frame row of such a layer
-takes at least a cycle.
+The last item of a layer must carry ``layer_end``, so an item only goes out
+once it is known to be the last or not. It is not the last when the word
+register has another bit, or when the word ahead belongs to the same layer
+and is not empty. It is the last when its word is the last of the layer,
+when the words ahead have already passed the end of the layer, or when the
+word ahead is the layer's last word and empty. Otherwise the item waits a
+cycle while the empty word ahead is dropped. The look-ahead can run one
+layer ahead of the items, but it stops at the last word of a layer that has
+had no item so far, because that layer still owes its bare marker, which
+goes out at its last vertex (t, d, (d-3)/2) with no flags.
 
-An item waits in the pending register until the next item is found or its
-layer is complete, and only then goes out, so the last item of a layer can
-carry ``layer_end`` (and ``last`` in the window's last layer). A layer without
-items ends with a bare marker at its last vertex (t, d, (d-3)/2), with no
-flags. The growth engine's ready reaches the store's read through the
-extractor's word ready in the same cycle. An early-load abort drops the
-word, the rows and the pending item.
+For example, take a layer at d = 17 whose word 0 has two defects and whose
+words 1 and 2 are empty. The word register takes word 0 while word 1 shows
+in the output register. In the first cycle the first defect goes out and
+word 1 is dropped. In the second cycle word 2 shows, empty and the last of
+its layer, so the second defect goes out with ``layer_end`` and word 2 is
+dropped with it. Word 0 of the next layer shows in the third cycle.
+
+In a layer with erasure the event word stays in the register while the row
+words arrive, one per frame row y. For each x, slots 0 to 3 have the data
+qubits at columns j-1 and j (j = 2x + 2 - rho) of data rows y-1 and y, which
+gives ``erased_slots``, and the vertex is a candidate when it is a defect or
+one of them is erased. Every frame row takes at least a cycle. Here the last
+item of the layer is only known once row d has been seen, so each item
+waits in the pending register until the next candidate is found or row d is
+done, and a layer without candidates ends with a bare marker. The pending
+item also tells where the search in its row goes on. An early-load abort
+drops the word, the row and the pending item.
 
 The extractor also raises the DEFECTS counter event. An aborted early load
 is loaded again later, so the count of a load must not be sent until the
 load has completed. A 13-bit counter counts the defects the engine takes
 until it takes the window's last item, and then counts down by one event a
-cycle. The unit reports busy until the count is sent. Pairs are now decided
-after the load, so the extractor no longer raises PAIRS.
+cycle. The unit reports busy until the count is sent.
 
 Results
 ^^^^^^^
@@ -762,28 +811,50 @@ bases and, in some sessions, erasure words) at distances 3 to 17, loads about
 1,500 windows of 1 to 35 layers, cold and early, aborts about 140 early
 loads and loads them again, sends carry words and closes some tops, and
 compares every item with the load items of the reference model. The engine
-side stalls at random and erasure queries run in half of the cycles. Its
-last 40 windows are cold loads of 34 layers at d = 17 with 2.6 % detection
-events (about 130 defects) and no erasure, with the engine never stalling.
-They take 165 cycles on average and 192 at most from start to the last item
-(``make build/test/results/unit_extractor.result``, test log), against the
-target of about 150 for a cold load.
+side stalls at random and erasure queries run in half of the cycles. After
+each load it counts the DEFECTS events and compares them with the defects
+among the model's items, and an aborted load must raise none. The last 40
+windows are cold loads of 34 layers at d = 17 without erasure, with the
+engine never stalling. Their rounds come from phenomenological noise in the
+testbench (every data qubit and every measurement flips with p), 20 windows
+at p = 0.5 % and 20 at p = 1 %. The cycles run from ``start`` to the last
+item (``make JOBS=2 build/test/results/unit_extractor.result``, test log).
 
-=============================  ==========  ==========  ==========
-``bsq_defect_extractor``       Cells       Flops       Slack (ps)
-=============================  ==========  ==========  ==========
-layer interface (before)       2,389       129         301
-word interface (now)           1,777       169         325
-budget                         1,200       120
-=============================  ==========  ==========  ==========
+=======================================  ==========  =============  ==========
+Cold load at d = 17, 34 layers           Items       Cycles, mean   Cycles, max
+=======================================  ==========  =============  ==========
+p = 0.5 %, before this revision          143         191            216
+p = 0.5 %, now                           139         172            200
+p = 1 %, before this revision            256         280            314
+p = 1 %, now                             274         286            325
+=======================================  ==========  =============  ==========
 
-The figures are from ``make synth UNIT=bsq_defect_extractor`` with the file
-list of the store's figures. The extractor misses both budgets. The word
-register (64 flops), the two data rows (34) and the defect counter (13) are
-most of its flops. In trial runs the erasure rows cost about 480 cells, and
-dropping empty words costs about 110 cells (1,664 without it) for 8 cycles
-of a cold load. The earlier extractor read the layer frame from the
-predecoder and so held fewer flops of its own.
+The target for a cold load is 150 cycles at d = 17, and the load still
+misses it. The items alone need one cycle each. The rest is five or six
+cycles from ``start`` to the first item, an idle cycle whenever a word runs
+out of items while the word ahead is still empty, and an idle cycle for a
+word that arrives after the word register has run dry, which is the larger
+part. A variant that sent the first item of the word ahead straight from
+the output register, without that idle cycle, gave 169 cycles for 144 items
+at p = 0.5 %, but its path from the store's register through the search to
+``word_ready`` failed timing by 259 ps in the unit synthesis, so it was not
+kept. The p = 1 % windows hold more items than 150, so no design at one
+item a cycle meets the target there. The item counts before and now differ
+because the testbench's random stream follows the design's timing.
+
+=================================  ==========  ==========  ==========
+``bsq_defect_extractor``           Cells       Flops       Slack (ps)
+=================================  ==========  ==========  ==========
+before this revision               1,777       169         325.4
+now                                1,330       112         85.2
+budget                             1,200       120
+=================================  ==========  ==========  ==========
+
+The figures are from ``make synth UNIT=bsq_defect_extractor NUM_CORES=2``.
+The extractor now meets its flop budget. Most of its flops are the word
+register (64), the pending item (14) and the defect counter (13). It still
+misses its cell budget. The worst path runs from the distance on the
+descriptor port through the erasure candidates to ``word_ready``.
 
 Vertex plane and list RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~
