@@ -2,11 +2,11 @@
 // Event words of every round sit in one single-port RAM, a ring of RingSlots
 // slots per basis with three words a slot, and erasure bitmaps sit in the
 // erasure ring. A load hands the extractor the words of one window in layer
-// order, one a cycle: the event words of each layer and, when the layer's
-// round has erasure words, its data rows in the basis frame after each event
-// word. An early load simply waits for each round to be stored. The seam
-// carry sits in spare words of the RAM and goes out ahead of each event word
-// of the first layer. Carry writes win the RAM port, then ingress writes.
+// order through an output register, one a cycle: the event words of each
+// layer, masked and with the seam carry XORed in, and when the layer's round
+// has erasure words, a row word per frame row after each event word. An
+// early load simply waits for each round to be stored. Carry writes win the
+// RAM port, then ingress writes.
 module bsq_window_store
   import bsq_pkg::*;
 #(
