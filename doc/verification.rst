@@ -618,6 +618,34 @@ design review table that the test addresses.
        at least two edges from the side boundaries, 24 sessions
      - strict
      - A5
+   * - ``overload_no_stall``
+     - default
+     - d = 17, C = B = 17, p = 1.5 % without erasures, one round every 600
+       cycles, 1,000 rounds in sessions of 100. Decode falls behind the
+       rounds, so the window queues fill
+     - no stall on ``s_axis`` and STALLS zero, at least one window lost to
+       the ring guard or the queue, LOST against the lost records at the
+       ports, the ring-guard fault set exactly when reason 5 is seen. Prints
+       the losses by reason
+     - R2
+   * - ``ingress_tready_erasure``
+     - default
+     - erasure rounds at d = 17 with k leading empty words and count 0 on
+       every later word (k = 0 to 14, then 5 to 7 again), then sessions at
+       d = 5 to 17 with p = 0.5 %, 0.3 % of the data qubits flagged and a
+       word layout drawn per round (largest counts, random counts, count 0
+       after the leading empty words, count 0 throughout)
+     - no stall on ``s_axis``, STALLS equal to the stalled cycles of the
+       stream. Prints the rounds that saw TREADY low and the longest wait,
+       by k and by layout
+     - none
+   * - ``pair_count_lost``
+     - default
+     - the bursts of ``pair_full``, 256 isolated time pairs in window 0 and
+       then 257 in a session of the other basis, with CLEAR before each
+     - PAIRS after each session equal to the pairs the model counts in that
+       session's windows, one loss with reason 3 and the frontier fault
+     - R3
 
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the
@@ -629,6 +657,14 @@ before, because the case would then not be reached. A held sink cannot be
 used for this. It stops the window's own record with the header already
 offered, and AXI4-Stream does not let the block withdraw an offered beat, so
 that case has no outcome that meets the interface specification.
+
+The interface promises TREADY only for rounds that come at least one round
+period apart, each at one beat a cycle. Rounds sent closer together may see
+TREADY low, so ``ingress_tready_erasure`` and ``overload_no_stall`` send one
+round every 600 cycles and fail on any stalled cycle. A round of d = 17 with
+erasure words is 15 words. With k leading zero words coded in two nibbles
+each and count 0 (17 nibbles) on the rest, it holds 2k + 17(15 - k) nibbles,
+for example 180 nibbles or 12 beats at k = 5.
 
 Targets
 -------
@@ -690,9 +726,10 @@ reached.
 * R1: ``window_ctrl`` (finals and grant order), ``end_on_boundary``,
   ``session_end_d17``, ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
-  ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``
-* R3, R17: ``cluster_full``, ``pair_full``, ``build_no_predecode``,
-  ``no_predecode_d17``
+  ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``,
+  ``overload_no_stall``
+* R3, R17: ``cluster_full``, ``pair_full``, ``pair_count_lost``,
+  ``build_no_predecode``, ``no_predecode_d17``
 * R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
 * R5: ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``,
   ``ring_guard_erasure``, ``ring_guard_decode``, the random tests, full-list
@@ -794,6 +831,8 @@ What is not checked
   20 failures, are the decisive comparisons in ``make test``.
 * The operating envelope is checked on the sessions the tests draw. A
   session after one outside the envelope counts as outside until a drain.
+* ``overload_no_stall`` checks the ring-guard fault only. No fault bit is
+  checked for a window lost with reason 6.
 * The cycles by phase are a report and need the phase probe. Their one
   check is that the engine leaves the idle phase in some window.
   Without ``BSQ_ENGINE_PHASE`` the latency split and the load kinds of

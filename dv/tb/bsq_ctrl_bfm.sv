@@ -44,6 +44,7 @@ module bsq_ctrl_bfm
   longint      stall_cycles = 0;
   longint      beats_sent = 0;
   longint      packets_sent = 0;
+  int unsigned last_stalls = 0;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -75,6 +76,7 @@ module bsq_ctrl_bfm
     longint       key             = -1;
     longint       done;
     bit           sent            = 1'b0;
+    int unsigned  stalls          = 0;
   endclass
 
   ctrl_packet outbox[$];
@@ -94,6 +96,7 @@ module bsq_ctrl_bfm
       send_beats(p);
       if (p.key >= 0) packet_done[p.key] = p.done;
       packets_sent++;
+      last_stalls = p.stalls;
       p.sent = 1'b1;
     end
   end
@@ -114,7 +117,11 @@ module bsq_ctrl_bfm
       s_axis_tdata  = data;
       s_axis_tlast  = (beat == total - 1);
       s_axis_tuser  = (beat == 0) ? p.kind : 4'(rng.next64());
-      do @(posedge clk); while (!(s_axis_tready && rst_n) && !aborting);
+      @(posedge clk);
+      while (!(s_axis_tready && rst_n) && !aborting) begin
+        p.stalls++;
+        @(posedge clk);
+      end
       if (beat == 0 && p.key >= 0) packet_begin[p.key] = cycle;
       p.done = cycle;
       if (!aborting) beats_sent++;

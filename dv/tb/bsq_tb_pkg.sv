@@ -310,6 +310,7 @@ package bsq_tb_pkg;
     bit          shrink_codes      = 1'b0;
     bit          flag_errors       = 1'b0;
     bit          erase_random      = 1'b1;
+    bit          zero_after_empty  = 1'b0;
 
     int unsigned d                 = 3;
     bit          basis             = 1'b0;
@@ -324,6 +325,9 @@ package bsq_tb_pkg;
     qubits_t     inject       [2];
     frame_t      inject_meas  [2];
     qubits_t     inject_erase;
+
+    // Counts of the words of the next packet, -1 for the largest, used once
+    int          count_plan   [$];
 
     function new(tb_rng rng);
       this.rng = rng;
@@ -410,12 +414,20 @@ package bsq_tb_pkg;
       return readout;
     endfunction
 
+    // With zero_after_empty the words after the leading zero words take
+    // count 0, the longest code, behind a run of two-nibble codes
     function void code_words(logic [63:0] words[$], ref logic [3:0] nibbles[$]);
+      bit leading = 1'b1;
       foreach (words[k]) begin
         int unsigned count = lattice::max_count(words[k]);
+        if (words[k] != 64'h0) leading = 1'b0;
         if (shrink_codes) count = rng.below(count + 1);
+        if (zero_after_empty && !leading) count = 0;
+        if (k < count_plan.size() && count_plan[k] >= 0 && count_plan[k] < int'(count))
+          count = count_plan[k];
         lattice::code_word(words[k], count, nibbles);
       end
+      count_plan.delete();
     endfunction
 
     function void syndrome_words(frame_t events[2], qubits_t erased, bit with_erasure,

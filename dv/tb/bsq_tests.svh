@@ -2090,6 +2090,205 @@ task automatic test_erased_middle();
   min_windows = 20;
 endtask
 
+// Overload at the round rate. At d = 17, C = B = 17 and an error rate above
+// the envelope the engine decodes slower than the rounds arrive, so the
+// window queues fill. Windows may then be lost to the ring guard or the
+// queue, but the stream must never stall.
+task automatic test_overload_no_stall(int unsigned p_ppm, int unsigned rounds,
+                                      int unsigned commit, int unsigned weight);
+  tb_session   s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  int unsigned lost_total = 0;
+  int unsigned timing_lost;
+  logic [31:0] value;
+  set_traffic(p_ppm);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier) | (1 << LostRingGuard) |
+      (1 << LostQueue);
+  u_apb.write_ctrl(1'b1, 1'b1);
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, rounds - done < 100 ? rounds - done : 100, commit,
+                    commit);
+    mark_envelope(s, weight, weight);
+    if (s.envelope) fail($sformatf("session %0d is inside the operating envelope", s.id));
+    run_session(s, 1'b1, weight, weight);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  print_worst();
+
+  // Losses by reason
+  foreach (lost_seen[k]) lost_total += lost_seen[k];
+  timing_lost = lost_seen[LostRingGuard] + lost_seen[LostQueue];
+  $display("overload: d = 17, C = B = %0d, weights %0d, p = %0d ppm, %0d rounds, %0d windows planned, %0d decoded, %0d lost",
+           commit, weight, p_ppm, rounds, planned, windows_checked, lost_total);
+  $display("overload: lost by reason: cluster table %0d, frontier %0d, ring guard %0d, queue %0d",
+           lost_seen[LostClusters], lost_seen[LostFrontier], lost_seen[LostRingGuard],
+           lost_seen[LostQueue]);
+  $display("overload: %0d stall cycles on s_axis, worst latency %0d cycles", u_ctrl.stall_cycles,
+           worst_latency);
+
+  if (u_ctrl.stall_cycles != 0)
+    fail($sformatf("%0d stall cycles on s_axis at one round every 600 cycles",
+                   u_ctrl.stall_cycles));
+  if (timing_lost == 0)
+    fail("no window lost to the ring guard or the queue, so the queues never filled");
+  expect_fault(FaultRingGuard, lost_seen[LostRingGuard] != 0, "ring-guard fault after overload");
+  if (CfgDefault.stats) begin
+    u_apb.read_stalls(value);
+    if (value != 0) fail($sformatf("STALLS %0d", value));
+    u_apb.read_lost(value);
+    if (value != lost_total) fail($sformatf("LOST %0d, lost records at the ports %0d", value,
+                                            lost_total));
+  end
+  min_windows = planned - lost_total;
+endtask
+
+// Erasure rounds at the ingress line rate. The directed rounds at d = 17
+// have k leading empty words (two nibbles each) and count 0 on every later
+// word, for k = 0 to 14 and then 5 to 7 again. The random mix draws a
+// layout per round at d = 5 to 17 with noise and erasures. Every round
+// starts one period after the previous one and goes out at one beat a
+// cycle, so s_axis_tready must stay high for every beat.
+localparam int unsigned LayoutMax = 0;
+localparam int unsigned LayoutShrunk = 1;
+localparam int unsigned LayoutZeroAfterEmpty = 2;
+localparam int unsigned LayoutAllZero = 3;
+
+task automatic test_ingress_tready_erasure();
+  tb_session   s;
+  int unsigned words = 2 * event_words(17) + data_words(17);
+  int unsigned worst_empty[int];
+  int unsigned stalled_empty[int];
+  int unsigned worst_layout[4];
+  int unsigned stalled_layout[4];
+  int unsigned rounds_layout[4];
+  int unsigned distances[$] = '{17, 13, 9, 5, 17};
+  int unsigned planned = 0;
+  string names[4] = '{"largest count", "random count", "count 0 after empty", "count 0"};
+  logic [31:0] value;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  u_apb.write_ctrl(1'b1, 1'b1);
+
+  // Directed layouts, noise off, erased qubits without errors
+  set_traffic(0);
+  u_ctrl.noise.erase_random = 1'b0;
+  for (int b = 0; b < 2; b++) begin
+    s = new_session(17, b[0], 2 * words + 30, 17, 17);
+    mark_envelope(s);
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      int unsigned empty = r < 2 * words ? r % words : 5 + r % 3;
+      // One flag a round, in an erasure word after the empty ones
+      int unsigned first_flag_word = empty > 2 * event_words(17) ?
+          empty - 2 * event_words(17) : 0;
+      int unsigned flag_word = first_flag_word + r % (data_words(17) - first_flag_word);
+      int unsigned flag_row = 2 * flag_word + (flag_word < 8 ? r % 2 : 0);
+      u_ctrl.noise.inject_erase[DataStride*flag_row+(5*r%17)] = 1'b1;
+      for (int unsigned k = 0; k < words; k++) u_ctrl.noise.count_plan.push_back(k < empty ? -1 : 0);
+      u_ctrl.send_round(r == s.rounds - 1);
+      if (!worst_empty.exists(empty)) begin
+        worst_empty[empty] = 0;
+        stalled_empty[empty] = 0;
+      end
+      if (u_ctrl.last_stalls > worst_empty[empty]) worst_empty[empty] = u_ctrl.last_stalls;
+      if (u_ctrl.last_stalls != 0) stalled_empty[empty]++;
+    end
+    u_ctrl.send_readout();
+    planned += s.windows();
+  end
+  u_ctrl.noise.erase_random = 1'b1;
+
+  // Random mix of layouts
+  set_traffic(5_000, 0, 600, 3_000);
+  foreach (distances[i]) begin
+    int unsigned d = distances[i];
+    s = new_session(d, i[0], d == 17 ? 80 : 40, d, d);
+    mark_envelope(s);
+    open_tracked(s);
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      int unsigned layout = u_ctrl.rng.below(4);
+      u_ctrl.noise.shrink_codes = layout == LayoutShrunk;
+      u_ctrl.noise.zero_after_empty = layout == LayoutZeroAfterEmpty;
+      if (layout == LayoutAllZero)
+        repeat (2 * event_words(d) + data_words(d)) u_ctrl.noise.count_plan.push_back(0);
+      u_ctrl.send_round(r == s.rounds - 1);
+      rounds_layout[layout]++;
+      if (u_ctrl.last_stalls > worst_layout[layout]) worst_layout[layout] = u_ctrl.last_stalls;
+      if (u_ctrl.last_stalls != 0) stalled_layout[layout]++;
+    end
+    u_ctrl.noise.shrink_codes = 1'b0;
+    u_ctrl.noise.zero_after_empty = 1'b0;
+    u_ctrl.send_readout();
+    planned += s.windows();
+  end
+  drain();
+  print_windows();
+
+  // Stalls by layout
+  $display("ingress_tready_erasure: d = 17 rounds with k empty words, then count 0");
+  foreach (worst_empty[k])
+    $display("  k = %2d: %0d rounds stalled, at most %0d cycles", k, stalled_empty[k],
+             worst_empty[k]);
+  $display("ingress_tready_erasure: random layouts at d = 5 to 17");
+  foreach (names[k])
+    $display("  %-20s %4d rounds, %0d stalled, at most %0d cycles", names[k], rounds_layout[k],
+             stalled_layout[k], worst_layout[k]);
+  $display("ingress_tready_erasure: %0d stall cycles on s_axis", u_ctrl.stall_cycles);
+  if (u_ctrl.stall_cycles != 0)
+    fail($sformatf("%0d stall cycles on s_axis with one round every 600 cycles",
+                   u_ctrl.stall_cycles));
+  if (CfgDefault.stats) begin
+    u_apb.read_stalls(value);
+    if (value != u_ctrl.stall_cycles)
+      fail($sformatf("STALLS %0d, stream %0d", value, u_ctrl.stall_cycles));
+  end
+  foreach (rounds_layout[k])
+    if (rounds_layout[k] == 0) fail($sformatf("no round of layout %s", names[k]));
+  min_windows = planned;
+endtask
+
+// PAIRS after a window lost to the pair list. The first session fills the
+// pair list exactly, and window 0 of the second holds pair_cap + 1 isolated
+// pairs and is lost at load with reason 3. After each session PAIRS must
+// equal the pairs the model counts in the windows of that session.
+task automatic test_pair_count_lost();
+  tb_session            s;
+  bsq_model_pkg::work_t work;
+  int unsigned          cap = CfgDefault.pair_cap;
+  if (!CfgDefault.stats || !CfgDefault.predecode)
+    fail("this test needs a build with statistics and the predecoder");
+  set_traffic(0, 0, 2_000);
+  allowed_lost = 1 << LostFrontier;
+  for (int k = 0; k < 2; k++) begin
+    int          first;
+    int unsigned model_pairs = 0;
+    logic [31:0] value;
+    u_apb.write_ctrl(1'b1, 1'b1);
+    first = u_scoreboard.work_log.size();
+    pair_burst(k[0], cap + k, s);
+    drain();
+    for (int i = first; i < u_scoreboard.work_log.size(); i++)
+      model_pairs += u_scoreboard.work_log[i].pairs;
+    u_apb.read_pairs(value);
+    $display("pair_count_lost: %0d pairs placed, window 0 %s, PAIRS %0d, model %0d", cap + k,
+             s.outcome[k].size() != 0 && s.outcome[k][0] != 0 ? "lost" : "decoded", value,
+             model_pairs);
+    if (model_work(s, k[0], 0, work) && work.pairs != int'(cap) + k)
+      fail($sformatf("the model counts %0d pairs in window 0, the burst holds %0d", work.pairs,
+                     cap + k));
+    if (value != model_pairs)
+      fail($sformatf("PAIRS %0d after %0d pairs, the model counts %0d", value, cap + k,
+                     model_pairs));
+  end
+  if (lost_seen[LostFrontier] != 1)
+    fail($sformatf("%0d windows lost to the pair list, expected 1", lost_seen[LostFrontier]));
+  expect_fault(FaultFrontier, 1'b1, "pairs at capacity + 1");
+  min_windows = 10;
+endtask
+
 // Test selection
 // Each test body sits in its own process, which keeps every generated
 // function small enough to compile quickly.
@@ -2109,7 +2308,8 @@ function automatic bit known_test(string name);
       "early_load_start", "no_predecode_d17", "session_end_d17", "round_zero_meas",
       "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
-      "pair_full", "erased_middle"
+      "pair_full", "erased_middle", "overload_no_stall", "ingress_tready_erasure",
+      "pair_count_lost"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -2400,6 +2600,27 @@ initial begin
     "pair_claims": test_pair_claims();
     "pair_full": test_pair_full();
     "erased_middle": test_erased_middle();
+    default: finished = 1'b0;
+  endcase
+  if (finished) test_finished = 1'b1;
+end
+
+initial begin
+  int unsigned p_ppm = 15_000;
+  int unsigned rounds = 1_000;
+  int unsigned commit = 17;
+  int unsigned weight = 2;
+  bit finished;
+  wait (test_started);
+  void'($value$plusargs("P_PPM=%d", p_ppm));
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  void'($value$plusargs("COMMIT=%d", commit));
+  void'($value$plusargs("WEIGHT=%d", weight));
+  finished = 1'b1;
+  case (test_name)
+    "overload_no_stall": test_overload_no_stall(p_ppm, rounds, commit, weight);
+    "ingress_tready_erasure": test_ingress_tready_erasure();
+    "pair_count_lost": test_pair_count_lost();
     default: finished = 1'b0;
   endcase
   if (finished) test_finished = 1'b1;
