@@ -620,7 +620,7 @@ design review table that the test addresses.
      - A5
    * - ``overload_no_stall``
      - default
-     - d = 17, C = B = 17, p = 1.5 % without erasures, one round every 600
+     - d = 17, C = B = 4, p = 2 % without erasures, one round every 600
        cycles, 1,000 rounds in sessions of 100. Decode falls behind the
        rounds, so the window queues fill
      - no stall on ``s_axis`` and STALLS zero, at least one window lost to
@@ -664,7 +664,10 @@ TREADY low, so ``ingress_tready_erasure`` and ``overload_no_stall`` send one
 round every 600 cycles and fail on any stalled cycle. A round of d = 17 with
 erasure words is 15 words. With k leading zero words coded in two nibbles
 each and count 0 (17 nibbles) on the rest, it holds 2k + 17(15 - k) nibbles,
-for example 180 nibbles or 12 beats at k = 5.
+for example 180 nibbles or 12 beats at k = 5. ``overload_no_stall`` uses
+C = B = 4, because at C = B = 17 the ring guard loses a waiting window long
+before a third one waits, and an error rate high enough to fall behind loses
+many windows to the frontier list instead.
 
 Targets
 -------

@@ -2090,10 +2090,12 @@ task automatic test_erased_middle();
   min_windows = 20;
 endtask
 
-// Overload at the round rate. At d = 17, C = B = 17 and an error rate above
-// the envelope the engine decodes slower than the rounds arrive, so the
-// window queues fill. Windows may then be lost to the ring guard or the
-// queue, but the stream must never stall.
+// Overload at the round rate. At d = 17, C = B = 4 and p = 2 % the engine
+// decodes slower than the rounds arrive, so the window queues fill. Windows
+// may then be lost to the ring guard or the queue, but the stream must
+// never stall. We use short windows because with C = B = 17 the ring guard
+// takes a waiting window long before a third one waits, and an error rate
+// high enough to fall behind loses many windows to the frontier list.
 task automatic test_overload_no_stall(int unsigned p_ppm, int unsigned rounds,
                                       int unsigned commit, int unsigned weight);
   tb_session   s;
@@ -2606,9 +2608,9 @@ initial begin
 end
 
 initial begin
-  int unsigned p_ppm = 15_000;
+  int unsigned p_ppm = 20_000;
   int unsigned rounds = 1_000;
-  int unsigned commit = 17;
+  int unsigned commit = 4;
   int unsigned weight = 2;
   bit finished;
   wait (test_started);
