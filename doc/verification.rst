@@ -646,6 +646,12 @@ design review table that the test addresses.
      - PAIRS after each session equal to the pairs the model counts in that
        session's windows, one loss with reason 3 and the frontier fault
      - R3
+   * - ``high_rate_d17``
+     - default
+     - d = 17, C = B = 17, p = 1.5 % without erasures, one round every 600
+       cycles, 1,000 rounds in sessions of 100
+     - common checks, losses of every reason but 1 and 4 allowed and printed
+     - none
 
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the

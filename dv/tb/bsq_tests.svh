@@ -2147,6 +2147,34 @@ task automatic test_overload_no_stall(int unsigned p_ppm, int unsigned rounds,
   min_windows = planned - lost_total;
 endtask
 
+// Decoding above the envelope's error rate. At d = 17, C = B = 17 and
+// p = 1.5 % windows are lost to the cluster table and the frontier list, and
+// every window that is decoded must still match the model and leave no
+// wrong frame.
+task automatic test_high_rate_d17(int unsigned p_ppm, int unsigned rounds);
+  tb_session   s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  int unsigned lost_total = 0;
+  set_traffic(p_ppm);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier) | (1 << LostRingGuard) |
+      (1 << LostQueue);
+  u_apb.write_ctrl(1'b1, 1'b1);
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, rounds - done < 100 ? rounds - done : 100, 17, 17);
+    mark_envelope(s);
+    run_session(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  foreach (lost_seen[k]) lost_total += lost_seen[k];
+  $display("high rate: p = %0d ppm, %0d rounds, %0d windows planned, %0d decoded, lost to the cluster table %0d, frontier %0d, ring guard %0d, queue %0d",
+           p_ppm, rounds, planned, windows_checked, lost_seen[LostClusters],
+           lost_seen[LostFrontier], lost_seen[LostRingGuard], lost_seen[LostQueue]);
+  min_windows = planned - lost_total;
+endtask
+
 // Erasure rounds at the ingress line rate. The directed rounds at d = 17
 // have k leading empty words (two nibbles each) and count 0 on every later
 // word, for k = 0 to 14 and then 5 to 7 again. The random mix draws a
@@ -2311,7 +2339,7 @@ function automatic bit known_test(string name);
       "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
       "pair_full", "erased_middle", "overload_no_stall", "ingress_tready_erasure",
-      "pair_count_lost"
+      "pair_count_lost", "high_rate_d17"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -2608,13 +2636,13 @@ initial begin
 end
 
 initial begin
-  int unsigned p_ppm = 20_000;
+  int unsigned p_ppm;
   int unsigned rounds = 1_000;
   int unsigned commit = 4;
   int unsigned weight = 2;
   bit finished;
   wait (test_started);
-  void'($value$plusargs("P_PPM=%d", p_ppm));
+  if (!$value$plusargs("P_PPM=%d", p_ppm)) p_ppm = test_name == "high_rate_d17" ? 15_000 : 20_000;
   void'($value$plusargs("ROUNDS=%d", rounds));
   void'($value$plusargs("COMMIT=%d", commit));
   void'($value$plusargs("WEIGHT=%d", weight));
@@ -2623,6 +2651,7 @@ initial begin
     "overload_no_stall": test_overload_no_stall(p_ppm, rounds, commit, weight);
     "ingress_tready_erasure": test_ingress_tready_erasure();
     "pair_count_lost": test_pair_count_lost();
+    "high_rate_d17": test_high_rate_d17(p_ppm, rounds);
     default: finished = 1'b0;
   endcase
   if (finished) test_finished = 1'b1;

@@ -43,8 +43,8 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+WINDOW_LOG` | one line per record with its latency at the ports |
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
-| `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000) and `overload_no_stall` (default 20,000) |
-| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), and of `overload_no_stall` (default 1,000) |
+| `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
+| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), and of `overload_no_stall` and `high_rate_d17` (default 1,000) |
 | `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
@@ -164,6 +164,7 @@ All tests run with assertions on and random initial state.
 | `overload_no_stall` | default | d = 17, C = B = 4, p = 2 %, one round every 600 cycles, decode slower than the rounds, no stall, at least one loss to the ring guard or the queue, losses by reason printed, LOST and STALLS checked |
 | `ingress_tready_erasure` | default | d = 17 erasure rounds with k leading empty words and count 0 after them, then random word layouts at d = 5 to 17, one round every 600 cycles, no stall |
 | `pair_count_lost` | default | the `pair_full` bursts of 256 and 257 pairs, PAIRS after each session against the model's pair count |
+| `high_rate_d17` | default | d = 17, C = B = 17, p = 1.5 %, one round every 600 cycles, losses to capacity and timing allowed, every decoded window checked |
 
 The random tests allow windows lost to the cluster table or frontier, which
 the model predicts. Each session is marked inside or outside the operating
