@@ -646,11 +646,13 @@ design review table that the test addresses.
      - PAIRS after each session equal to the pairs the model counts in that
        session's windows, one loss with reason 3 and the frontier fault
      - R3
-   * - ``high_rate_d17``
+   * - ``high_rate_d17``, ``high_rate_d17_frontier``
      - default
      - d = 17, C = B = 17, p = 1.5 % without erasures, one round every 600
-       cycles, 1,000 rounds in sessions of 100
-     - common checks, losses of every reason but 1 and 4 allowed and printed
+       cycles, 1,000 rounds in sessions of 100, on two seeds
+     - common checks, losses of every reason but 1 and 4 allowed and printed.
+       Prints the model's labels, pairs, largest frontier and fusion lists
+       and largest cluster of every window beside its outcome at the ports
      - none
 
 The ring guard on the window in the engine is reached with fast rounds.

@@ -2168,6 +2168,16 @@ task automatic test_high_rate_d17(int unsigned p_ppm, int unsigned rounds);
     planned += s.windows();
   end
   drain();
+
+  // Model's list and cluster figures of every window beside its outcome
+  $display("window  basis index  labels pairs frontier fusion cluster  lost reason at the ports");
+  foreach (u_scoreboard.work_log[k]) begin
+    bsq_model_pkg::work_t w = u_scoreboard.work_log[k];
+    $display("%6d  %5d %5d  %6d %5d %8d %6d %7d  %0d", k, w.basis, w.index, w.labels, w.pairs,
+             w.peak_frontier, w.peak_fusion, w.largest_cluster, k < record_reasons.size() ?
+             record_reasons[k] : -1);
+  end
+
   foreach (lost_seen[k]) lost_total += lost_seen[k];
   $display("high rate: p = %0d ppm, %0d rounds, %0d windows planned, %0d decoded, lost to the cluster table %0d, frontier %0d, ring guard %0d, queue %0d",
            p_ppm, rounds, planned, windows_checked, lost_seen[LostClusters],

@@ -196,6 +196,7 @@ module tb_top;
   int              late_seen = 0;
   int              late_bits = 0;
   int              min_windows = 1;
+  int              record_reasons       [$];
 
   // Operating envelope
   // A session that starts while windows of a session outside the envelope
@@ -469,6 +470,7 @@ module tb_top;
     frame_t carry_out;
     string where;
 
+    record_reasons.push_back(st_lost(rec.status) ? int'(st_reason(rec.status)) : 0);
     if (rec_seq(rec.header) != (expected_seq & 16'hffff))
       fail($sformatf("sequence %0d, expected %0d", rec_seq(rec.header), expected_seq & 16'hffff));
     expected_seq++;

@@ -164,7 +164,7 @@ All tests run with assertions on and random initial state.
 | `overload_no_stall` | default | d = 17, C = B = 4, p = 2 %, one round every 600 cycles, decode slower than the rounds, no stall, at least one loss to the ring guard or the queue, losses by reason printed, LOST and STALLS checked |
 | `ingress_tready_erasure` | default | d = 17 erasure rounds with k leading empty words and count 0 after them, then random word layouts at d = 5 to 17, one round every 600 cycles, no stall |
 | `pair_count_lost` | default | the `pair_full` bursts of 256 and 257 pairs, PAIRS after each session against the model's pair count |
-| `high_rate_d17` | default | d = 17, C = B = 17, p = 1.5 %, one round every 600 cycles, losses to capacity and timing allowed, every decoded window checked |
+| `high_rate_d17`, `high_rate_d17_frontier` | default | two seeds of d = 17, C = B = 17, p = 1.5 %, one round every 600 cycles, losses to capacity and timing allowed, every decoded window checked, the model's capacity figures printed by window |
 
 The random tests allow windows lost to the cluster table or frontier, which
 the model predicts. Each session is marked inside or outside the operating
