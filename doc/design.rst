@@ -351,7 +351,7 @@ tainted round tells whether one of them was tainted. The session-basis
 final is lost when any round of the session was tainted or the readout
 reports the session tainted.
 
-Queue. Each basis has a queue of two entries, with the head always in
+Queue. Each basis has a queue of three entries, with the head always in
 entry 0, so its ready time drives ``cand_time`` straight from the flops.
 An entry holds only the ready time and the lost state (22 bits). Only the
 newest entry of a basis can be its final window, so one flag per basis
@@ -360,14 +360,32 @@ cursor of its basis, which is the window that is dispatched next. The
 cursor holds the first round, the index (15 bits, as in the record header),
 the event and erasure slots and a flag for the first window of the basis.
 It steps by the commit length at each dispatch and restarts with each
-session. A second entry is needed at a
+session. Two good windows of a basis may wait. The second is needed at a
 session end, where a regular window that became ready two rounds before the
 last can still wait when the final window of its basis becomes ready.
 Inside the operating envelope no basis has more than those two windows
-waiting, so a round event that would make a third window of a basis waits
-(``round_ready`` low) until the queue head leaves. The ready term is
-decided from the event flags, the session basis and registered state,
-because the ingress holds the event in flops.
+waiting.
+
+A round event that makes a third good window of a basis is still taken in
+its cycle. The oldest good window of that basis is marked lost with reason
+6 and raises the ring-guard fault, and the new window goes into the third
+entry. We drop the oldest window because it is the one that is already
+late and the next to meet the ring guard, while the newer windows can
+still make their bound. The lost window keeps its entry and ready time
+until the lost path sends its record, and the next window of the basis
+then decodes with a time boundary below, as after every lost window. Each
+record needs its own ready time for the late bit, so the queue cannot
+shrink lost windows to a count. A round event waits (``round_ready`` low)
+only when its basis already has three windows waiting, which takes a lost
+window whose record the busy engine or record sink holds back while two
+more windows of its basis become ready. The ready term is decided from the
+event flags, the session basis and registered state, because the ingress
+holds the event in flops.
+
+For example, at d = 5 with C = B = 2 and the engine held, X makes windows
+at rounds 3, 5 and 7. The event of round 7 is taken at once, the X window
+of round 3 goes out lost with reason 6 once the engine lets the lost path
+run, and the X window of round 5 decodes with an open bottom.
 
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
@@ -469,7 +487,7 @@ windows would leave.
 
 Ring guard. The ingress is never held, ``begin_ready`` is tied high. Every
 begin compares its event slot with the first slot of each good waiting
-window (the cursor's slot for the head, a commit length on for the entry
+window (the cursor's slot for the head, a commit length on for each entry
 behind it), and a hit marks that window lost with reason 5. The erasure
 ring is deeper, so a waiting window always loses its first event slot
 first. A round 39 or more after the first round of the window being loaded

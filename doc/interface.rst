@@ -473,10 +473,13 @@ Faults and lost windows
        rounds) holds a round of the window being decoded
      - ring-guard fault, that window is lost with reason 5, the stream never
        stalls
-   * - a round event that would make a third waiting window of a basis
-     - the round event waits until a window leaves, so ``s_axis_tready`` can
-       drop; reason 6 is not given. This happens only outside the operating
-       envelope.
+   * - a round event that would make a third good waiting window of a
+       basis
+     - ring-guard fault, the oldest good waiting window of that basis is lost
+       with reason 6 and the round event is taken. Only a round event whose
+       basis already has three windows waiting, one of them lost, waits
+       until a window leaves, so ``s_axis_tready`` can drop. Both happen only
+       outside the operating envelope.
    * - record later than the latency bound
      - late fault, record still sent
 

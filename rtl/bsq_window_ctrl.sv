@@ -50,7 +50,7 @@ module bsq_window_ctrl
     output event_t                          event_o
 );
 
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned CountdownW = WinLenW + 1;
   localparam int unsigned TaintAgeW = WinLenW;
   // The record header carries 15 bits of the window index, so the cursor
@@ -60,7 +60,8 @@ module bsq_window_ctrl
   typedef enum logic [1:0] {
     EntryGood      = 2'd0,
     EntryMalformed = 2'd1,
-    EntryRingGuard = 2'd2
+    EntryRingGuard = 2'd2,
+    EntryQueue     = 2'd3
   } entry_lost_e;
 
   // A queued window keeps only its ready time and lost state. Its place in
@@ -100,6 +101,7 @@ module bsq_window_ctrl
     unique case (code)
       EntryMalformed: return LostMalformed;
       EntryRingGuard: return LostRingGuard;
+      EntryQueue:     return LostQueue;
       default:        return LostNone;
     endcase
   endfunction
@@ -165,7 +167,7 @@ module bsq_window_ctrl
   sess_cfg_t       cfg_q;
 
   // Round events are taken and decided in one cycle. An event waits only when
-  // it would make a window of a basis whose queue is full, or while windows
+  // it would make a window of a basis whose three entries are taken, or while windows
   // of the previous session wait and it would make a window of the next one
   // or start yet another session. Its ready term depends on the event, which
   // the ingress holds in flops.
@@ -397,10 +399,12 @@ module bsq_window_ctrl
   // A load that completes in this cycle no longer needs the ring
   assign guard_abort = load_conflict && !load_done_i;
 
-  // Queue per basis, head in entry 0. Both entries may hold good windows,
-  // because at a session end a regular window two rounds before the last can
-  // still wait when the final of its basis becomes ready. A third window of a
-  // basis holds the round event until the head leaves.
+  // Queue per basis, head in entry 0. Two good windows may wait, because at
+  // a session end a regular window two rounds before the last can still wait
+  // when the final of its basis becomes ready. A third good window makes the
+  // oldest good one lost to the queue, so the round event is taken. The third
+  // entry keeps that window and its ready time until its lost record can
+  // leave. Only a window that would need a fourth entry holds the round event.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
   entry_lost_e [1:0] head_lost;
@@ -408,42 +412,52 @@ module bsq_window_ctrl
   logic        [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
-    entry_lost_e [QueueDepth-1:0] lost_q;
-    entry_lost_e [QueueDepth-1:0] lost_hit;
-    logic        [     TimeW-1:0] tail_time_q;
-    logic        [QueueDepth-1:0] valid_q;
-    logic        [QueueDepth-1:0] kept;
-    logic                         final_q;
-    logic                         push;
-    logic                         push_tail;
-    logic                         empty_final;
-    logic        [   WinLenW-1:0] head_commit;
-    logic        [     SlotW-1:0] slot        [QueueDepth];
-    logic        [QueueDepth-1:0] is_final;
-    logic        [QueueDepth-1:0] guarded;
-    logic        [QueueDepth-1:0] guard_hit;
+    entry_lost_e [QueueDepth-1:0]            lost_q;
+    entry_lost_e [QueueDepth-1:0]            lost_hit;
+    entry_lost_e [QueueDepth-1:0]            shift_lost;
+    logic        [QueueDepth-1:1][TimeW-1:0] time_q;
+    logic        [QueueDepth-1:0][TimeW-1:0] shift_time;
+    logic        [QueueDepth-1:0]            valid_q;
+    logic        [QueueDepth-1:0]            kept;
+    logic        [QueueDepth-1:0]            push_at;
+    logic                                    final_q;
+    logic                                    push;
+    logic                                    overflow;
+    logic                                    empty_final;
+    logic        [   WinLenW-1:0]            head_commit;
+    logic        [     SlotW-1:0]            slot        [QueueDepth];
+    logic        [QueueDepth-1:0]            is_final;
+    logic        [QueueDepth-1:0]            guarded;
+    logic        [QueueDepth-1:0]            guard_hit;
 
-    assign pop[b]    = grant_valid_i && grant_basis_i == 1'(b);
-    assign push      = make[b] && !early_taken[b];
-    assign kept      = pop[b] ? {1'b0, valid_q[1]} : valid_q;
-    assign push_tail = kept[0];
+    assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
+    assign push = make[b] && !early_taken[b];
+    assign kept = pop[b] ? valid_q >> 1 : valid_q;
+
+    // First free entry after the pop
+    assign push_at = push ? ~kept & {kept[QueueDepth-2:0], 1'b1} : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) valid_q <= '0;
-      else valid_q <= kept | (push ? (push_tail ? 2'b10 : 2'b01) : 2'b00);
+      else valid_q <= kept | push_at;
     end
 
     // Every begin moves the event ring on by one slot, so a waiting window
     // first loses data when the round of its first event slot comes around
     // again. The erasure ring is deeper, so comparing event slots is enough.
-    // The head window starts at the cursor and the one behind it a commit
+    // The head window starts at the cursor and each one behind it a commit
     // length later. An empty final window has nothing to lose.
     assign empty_final = final_layers_q[b] == '0;
     assign head_commit = (cursor_q[b].first && cfg_q.basis != 1'(b)) ?
         half_commit : cfg_q.commit_len;
     assign slot[0] = cursor_q[b].slot;
     assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
-    assign is_final = final_q ? (valid_q[1] ? 2'b10 : 2'b01) : 2'b00;
+    assign slot[2] = slot_step(slot[1], cfg_q.commit_len);
+
+    always_comb begin
+      is_final = '0;
+      if (final_q) is_final = valid_q & ~(valid_q >> 1);
+    end
 
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
       assign guarded[i]   = valid_q[i] && lost_q[i] == EntryGood && !(is_final[i] && empty_final);
@@ -454,21 +468,29 @@ module bsq_window_ctrl
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (push && !push_tail) begin
-        lost_q[0]      <= make_lost[b];
-        cand_time_o[b] <= round_i.arrival;
-      end else if (pop[b]) begin
-        lost_q[0]      <= lost_hit[1];
-        cand_time_o[b] <= tail_time_q;
-      end else begin
-        lost_q[0] <= lost_hit[0];
+    // Entries as they stand after the pop
+    always_comb begin
+      shift_lost = lost_hit;
+      shift_time = {time_q, cand_time_o[b]};
+      if (pop[b]) begin
+        shift_lost = {EntryGood, lost_hit[QueueDepth-1:1]};
+        shift_time = {time_q[QueueDepth-1], time_q};
       end
-      if (push && push_tail) begin
-        lost_q[1]   <= make_lost[b];
-        tail_time_q <= round_i.arrival;
-      end else begin
-        lost_q[1] <= lost_hit[1];
+    end
+
+    // Three good windows: the oldest goes out lost
+    assign overflow = push && make_lost[b] == EntryGood && kept[1] &&
+        shift_lost[0] == EntryGood && shift_lost[1] == EntryGood;
+
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (push_at[i]) lost_q[i] <= make_lost[b];
+        else if (i == 0 && overflow) lost_q[i] <= EntryQueue;
+        else lost_q[i] <= shift_lost[i];
+      end
+      cand_time_o[b] <= push_at[0] ? round_i.arrival : shift_time[0];
+      for (int i = 1; i < QueueDepth; i++) begin
+        time_q[i] <= push_at[i] ? round_i.arrival : shift_time[i];
       end
       if (push) final_q <= make_closing[b];
     end
@@ -477,7 +499,7 @@ module bsq_window_ctrl
     assign queue_empty[b] = !valid_q[0];
     assign head_lost[b]   = lost_hit[0];
     assign head_final[b]  = is_final[0];
-    assign fault_guard[b] = |guard_hit;
+    assign fault_guard[b] = |guard_hit || overflow;
   end
 
   // Early load: the next window of the basis that is ready first, started

@@ -120,6 +120,7 @@ module tb_window_ctrl;
     int          order_taint_layer;
     int unsigned engine_lost_pct;
     int          cut_after;
+    int          release_layer;
   } plan_t;
 
   // Expected window, from the rules of the window schedule
@@ -155,6 +156,7 @@ module tb_window_ctrl;
   int unsigned begun_prev = 0;
   bit begun_any = 1'b0;
   int unsigned rounds_done = 0;
+  int unsigned last_held = 0;
 
   // Coverage counters
   int unsigned n_started = 0;
@@ -292,6 +294,12 @@ module tb_window_ctrl;
         desc.session_final == e.session_final && desc.cfg == e.cfg;
   endfunction
 
+  // Outcomes of the windows of one watched session
+  int unsigned watch_sess = '1;
+  lost_e watch_lost[2][int unsigned];
+  bit watch_bottom[2][int unsigned];
+  bit watch_started[2][int unsigned];
+
   // Dispatch checks
   bit prev_lost[2] = '{1'b0, 1'b0};
   bit sess_lost[2] = '{1'b0, 1'b0};
@@ -396,6 +404,20 @@ module tb_window_ctrl;
             fail($sformatf(
                  "basis %0d window %0d: ring guard without a conflict", desc.basis, desc.index));
         end
+        LostQueue: begin
+          // The two windows behind it were made while it waited
+          if (exp_q[desc.basis].size() < QueueWait || e.final_win || !taken_at.exists(
+                  exp_q[desc.basis][0].ready_round
+              ) || !taken_at.exists(
+                  exp_q[desc.basis][1].ready_round
+              ))
+            fail($sformatf(
+                 "basis %0d window %0d: lost to the queue with fewer than %0d windows behind it",
+                 desc.basis,
+                 desc.index,
+                 QueueWait
+                 ));
+        end
         default:
         fail($sformatf(
              "basis %0d window %0d: unexpected reason %0d", desc.basis, desc.index, desc.lost));
@@ -437,6 +459,11 @@ module tb_window_ctrl;
              exp_invalid
              ));
       end
+    end
+    if (e.sess == watch_sess) begin
+      watch_lost[desc.basis][e.index] = desc.lost;
+      watch_bottom[desc.basis][e.index] = desc.open_bottom;
+      watch_started[desc.basis][e.index] = started;
     end
     prev_lost[desc.basis] = is_lost;
     if (is_lost) sess_lost[desc.basis] = 1'b1;
@@ -562,13 +589,13 @@ module tb_window_ctrl;
              ));
       end
     end else begin
-      // A started window never had more than QueueWait windows waiting
-      // behind it, because a full queue holds the round events. Only windows
+      // A started window never had QueueWait good windows waiting behind
+      // it, because the next one makes it lost to the queue. Only windows
       // whose round was taken three cycles ago surely exist already.
       int unsigned behind = 0;
       foreach (exp_q[desc.basis][i]) begin
         exp_t n = exp_q[desc.basis][i];
-        if (i == 0) continue;
+        if (i == 0 || n.malformed) continue;
         if (taken_at.exists(n.ready_round) && taken_at[n.ready_round] + 3 <= cycle) behind++;
       end
       if (behind >= QueueWait) begin
@@ -605,7 +632,10 @@ module tb_window_ctrl;
   plan_t cur_plan;
   int unsigned eng_sweep = 0;
 
-  assign engine_idle = !eng_busy && !lost_busy;
+  // The directed queue case keeps the engine from taking windows
+  bit engine_hold = 1'b0;
+
+  assign engine_idle = !eng_busy && !lost_busy && !engine_hold;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -903,6 +933,7 @@ module tb_window_ctrl;
       if (!round_ready) held++;
     end while (!round_ready);
     if (held != 0) n_round_hold++;
+    last_held   = held;
     taken_at[r] = cycle;
     last_taken  = r;
     taken_any   = 1'b1;
@@ -931,6 +962,9 @@ module tb_window_ctrl;
       if (l == p.cut_after) return;
       if (tainted || (p.order_taint_layer >= 0 && l >= p.order_taint_layer)) sess_tainted = 1'b1;
       send_round(p, l, l == 0, l == int'(p.r) - 1, 1'b0, tainted, sess_tainted, raw_obs, cfg);
+      if (l <= p.release_layer && last_held != 0)
+        fail($sformatf("round %0d held %0d cycles with the engine held", l, last_held));
+      if (l == p.release_layer) engine_hold <= 1'b0;
     end
     send_round(p, p.r, 1'b0, 1'b0, 1'b1, 1'b0, sess_tainted, raw_obs, cfg);
   endtask
@@ -950,6 +984,7 @@ module tb_window_ctrl;
     p.order_taint_layer = -1;
     p.engine_lost_pct = 0;
     p.cut_after = -1;
+    p.release_layer = -1;
     return p;
   endfunction
 
@@ -1110,8 +1145,9 @@ module tb_window_ctrl;
     end
     drain();
 
-    // Slow engine: full queues hold the round events, and the ring guard
-    // reaches the second of two waiting windows of a basis
+    // Slow engine: windows are lost to the queue and the ring guard, the
+    // ring guard reaches the second of two waiting windows of a basis, and
+    // three waiting windows, two of them lost, hold a round event
     p = mk(9, 0, 30, 3, 150);
     p.decode_max = 6000;
     run_session(p);
@@ -1125,6 +1161,30 @@ module tb_window_ctrl;
     p.decode_max = 1500;
     run_session(p);
     drain();
+
+    // Full queues with the engine held: the round event that makes the third
+    // good window of each basis is taken at once, window 0 of each basis is
+    // lost to the queue, and window 1 decodes with a time boundary below it.
+    // The engine is released once that round is in.
+    p = mk(5, 0, 2, 2, 20);
+    p.gap = 60;
+    p.decode_max = 10;
+    watch_sess = n_sessions;
+    engine_hold <= 1'b1;
+    p.release_layer = 7;
+    run_session(p);
+    drain();
+    for (int b = 0; b < 2; b++) begin
+      if (!watch_lost[b].exists(0) || watch_lost[b][0] != LostQueue)
+        fail($sformatf("basis %0d window 0 not lost to the queue", b));
+      if (!watch_started[b].exists(1) || !watch_started[b][1] || !watch_bottom[b][1])
+        fail($sformatf("basis %0d window 1 not started open at the bottom", b));
+      for (int unsigned i = 2; i < 8; i++) begin
+        if (!watch_lost[b].exists(i) || watch_lost[b][i] != LostNone)
+          fail($sformatf("basis %0d window %0d lost or missing", b, i));
+      end
+    end
+    watch_sess = '1;
 
     // Slow load of a long window: the ring guard drops the load and the
     // window goes out lost
@@ -1178,7 +1238,8 @@ module tb_window_ctrl;
     $display("sessions %0d, started %0d, empty finals %0d", n_sessions, n_started, n_empty);
     $display("resets %0d, engine busy %0d, load running %0d, early load %0d, windows queued %0d",
              n_resets, n_reset_busy, n_reset_loading, n_reset_early, n_reset_queued);
-    $display("lost: malformed %0d, ring guard %0d", n_lost_reason[1], n_lost_reason[5]);
+    $display("lost: malformed %0d, ring guard %0d, queue %0d", n_lost_reason[1], n_lost_reason[5],
+             n_lost_reason[6]);
     $display("early starts %0d, dropped %0d, redone %0d, early finals %0d", n_early, n_early_drop,
              n_early_redone, n_early_final);
     $display("load guard aborts %0d, abandoned %0d, open bottom after loss %0d", n_guard_abort,
@@ -1187,7 +1248,8 @@ module tb_window_ctrl;
              n_two_waiting, n_round_hold, n_begin_stall);
     $display("ring guard hits on a second waiting window %0d, sessions started behind windows %0d",
              n_tail_guard, n_pending);
-    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_empty == 0 || n_open_after_lost == 0 ||
+    if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] < 2 || n_empty == 0 ||
+        n_open_after_lost == 0 ||
         n_reset_busy == 0 || n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 ||
         n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
         n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0 ||
