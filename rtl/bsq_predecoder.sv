@@ -35,38 +35,43 @@ module bsq_predecoder
     output logic     idle_o
 );
 
-  localparam int unsigned Entries = 4;
+  localparam int unsigned Entries = 5;
   localparam int unsigned IndexW = $clog2(Entries);
 
   typedef logic [IndexW-1:0] index_t;
 
-  // A judged item is always a defect with no erased slot, so its flag bits
-  // are free while it waits and hold the partner slot
-  typedef enum logic [2:0] {
-    StPlain  = 3'd0,
-    StAlone  = 3'd1,
-    StPaired = 3'd2,
-    StIssue  = 3'd3,
-    StWait   = 3'd4,
-    StCheck  = 3'd5
-  } state_e;
+  // A judged item is always a defect with no erased slot, so the four
+  // erased-slot bits of its entry are free while it waits. They hold its
+  // state, and the partner slot once the first answer has named one. Slot
+  // codes 6 and 7 are no slot, so they name the states without a partner.
+  typedef enum logic [3:0] {
+    CodeIssue = 4'b0110,
+    CodeWait  = 4'b0111,
+    CodeAlone = 4'b1110
+  } code_e;
+
+  localparam logic CodeCheck = 1'b0;
+  localparam logic CodePaired = 1'b1;
 
   typedef struct packed {
     vtx_t       vtx;
-    logic [5:0] flags;
+    logic       defect;
+    logic       erased;
+    logic [3:0] code;
     logic       layer_end;
     logic       last;
   } entry_t;
 
+  // An entry has one read out at a time, so its state tells a first answer
+  // from a partner answer
   typedef struct packed {
     logic   epoch;
-    logic   partner;
     index_t index;
   } tag_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic judged(item_t item);
-    return item.defect && !item.erased;
+  function automatic logic judged(logic defect, logic erased);
+    return defect && !erased;
   endfunction
 
   // Vertex in a neighbor slot of a vertex inside the window
@@ -117,147 +122,168 @@ module bsq_predecoder
     end
     return sole;
   endfunction
+
+  function automatic index_t step(index_t index);
+    return (index == index_t'(Entries - 1)) ? '0 : index + 1'b1;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                 basis_q;
   logic                 epoch_q;
   entry_t [Entries-1:0] entry_q;
-  state_e [Entries-1:0] state_q;
   index_t               head_q;
   index_t               tail_q;
-  logic   [   IndexW:0] count_q;
+  logic                 full_q;
 
   always_ff @(posedge clk_i) begin
     if (geom_valid_i) basis_q <= geom_i.basis;
   end
 
   // Answers from the port
-  tag_t   rsp_tag;
-  logic   rsp_ours;
-  sole_t  rsp_sole;
-  logic   rsp_clear;
-  logic   rsp_partner;
-  state_e rsp_state;
+  tag_t        rsp_tag;
+  logic        rsp_ours;
+  logic        rsp_second;
+  sole_t       rsp_sole;
+  logic        rsp_clear;
+  logic        rsp_partner;
+  logic  [3:0] rsp_code;
 
   assign rsp_tag = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
   assign rsp_ours = nbr_valid_i && rsp_tag.epoch == epoch_q && !flush_i;
+  assign rsp_second = entry_q[rsp_tag.index].code != CodeWait;
   assign rsp_sole = sole_defect(nbr_rsp_i);
   assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
-  assign rsp_partner = rsp_ours && !rsp_tag.partner && rsp_sole.one && rsp_clear &&
+  assign rsp_partner = rsp_ours && !rsp_second && rsp_sole.one && rsp_clear &&
       !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
-  assign rsp_state = rsp_tag.partner && rsp_sole.one && rsp_clear ? StPaired : StAlone;
 
-  // Port requests: a partner read in the cycle the first answer asks for
-  // it, else a first read, oldest first, else the first read of an
-  // arriving item
-  logic                 in_fire;
-  logic   [Entries-1:0] want_first;
-  logic                 issue;
-  logic                 issue_input;
-  index_t               issue_index;
-  index_t               slot_index;
-  vtx_t                 issue_vtx;
-
+  // New code of the answered entry
   always_comb begin
-    for (int i = 0; i < Entries; i++) want_first[i] = state_q[i] == StIssue;
-    issue       = 1'b0;
-    issue_input = 1'b0;
-    issue_index = '0;
-    for (int age = Entries - 1; age >= 0; age--) begin
-      slot_index = head_q + index_t'(age);
-      if (want_first[slot_index] && !rsp_partner) begin
-        issue       = 1'b1;
-        issue_index = slot_index;
-      end
-    end
-    // A read that leaves with a flush carries the old epoch and is dropped
-    if (!issue && !rsp_partner && in_valid_i && in_ready_o && judged(in_item_i)) begin
-      issue       = 1'b1;
-      issue_input = 1'b1;
-      issue_index = tail_q;
-    end
-    if (rsp_partner) issue_vtx = neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
-    else if (issue_input) issue_vtx = in_item_i.vtx;
-    else issue_vtx = entry_q[issue_index].vtx;
+    if (rsp_partner) rsp_code = {CodeCheck, rsp_sole.slot};
+    else if (rsp_second && rsp_sole.one && rsp_clear)
+      rsp_code = {CodePaired, entry_q[rsp_tag.index].code[2:0]};
+    else rsp_code = CodeAlone;
   end
 
-  assign nbr_valid_o = issue || rsp_partner;
-  assign nbr_req_o.vtx = issue_vtx;
-  assign nbr_req_o.tag = VpTagW'({epoch_q, rsp_partner, rsp_partner ? rsp_tag.index : issue_index});
+  // Port requests: a partner read in the cycle the first answer asks for
+  // it, else a waiting first read, else the first read of an arriving item.
+  // The partner read is chosen last, so the answer only drives the final
+  // multiplexer.
+  logic                 in_fire;
+  logic                 in_judged;
+  logic   [Entries-1:0] want_first;
+  logic                 first_valid;
+  logic                 first_input;
+  index_t               first_index;
+  vtx_t                 first_vtx;
+  logic                 issue;
+  logic                 issue_input;
+
+  assign in_judged = judged(in_item_i.defect, in_item_i.erased);
+
+  // A flush clears the defect bits, so no waiting first read outlives it
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      want_first[i] = judged(entry_q[i].defect, entry_q[i].erased) && entry_q[i].code == CodeIssue;
+    end
+    first_valid = 1'b0;
+    first_input = 1'b0;
+    first_index = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (want_first[i]) begin
+        first_valid = 1'b1;
+        first_index = index_t'(i);
+      end
+    end
+    if (!first_valid && in_valid_i && in_ready_o && in_judged) begin
+      first_valid = 1'b1;
+      first_input = 1'b1;
+      first_index = tail_q;
+    end
+    first_vtx = first_input ? in_item_i.vtx : entry_q[first_index].vtx;
+  end
+
+  assign issue = first_valid && !rsp_partner;
+  assign issue_input = first_input && !rsp_partner;
+  assign nbr_valid_o = first_valid || rsp_partner;
+  assign nbr_req_o.vtx = rsp_partner ? neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q) : first_vtx;
+  assign nbr_req_o.tag = VpTagW'({epoch_q, rsp_partner ? rsp_tag.index : first_index});
 
   // Queue
   entry_t head;
-  state_e head_state;
+  logic   head_done;
+  logic   empty;
   logic   out_fire;
   entry_t in_entry;
 
-  assign in_ready_o = count_q != (IndexW + 1)'(Entries);
+  assign empty = head_q == tail_q && !full_q;
+  assign in_ready_o = !full_q;
   assign in_fire = in_valid_i && in_ready_o && !flush_i;
-  assign out_valid_o = count_q != '0 &&
-      (head_state == StPlain || head_state == StAlone || head_state == StPaired);
+  assign out_valid_o = !empty && head_done;
   assign out_fire = out_valid_o && out_ready_i && !flush_i;
 
-  assign in_entry.vtx = in_item_i.vtx;
-  assign in_entry.flags = {in_item_i.defect, in_item_i.erased, in_item_i.erased_slots};
-  assign in_entry.layer_end = in_item_i.layer_end;
-  assign in_entry.last = in_item_i.last;
+  always_comb begin
+    in_entry.vtx       = in_item_i.vtx;
+    in_entry.defect    = in_item_i.defect;
+    in_entry.erased    = in_item_i.erased;
+    in_entry.code      = in_item_i.erased_slots;
+    in_entry.layer_end = in_item_i.layer_end;
+    in_entry.last      = in_item_i.last;
+    if (in_judged) in_entry.code = issue_input ? CodeWait : CodeIssue;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= 1'b0;
       head_q  <= '0;
       tail_q  <= '0;
-      count_q <= '0;
-      state_q <= '{default: StPlain};
+      full_q  <= 1'b0;
     end else if (flush_i) begin
       epoch_q <= !epoch_q;
       head_q  <= '0;
       tail_q  <= '0;
-      count_q <= '0;
-      state_q <= '{default: StPlain};
+      full_q  <= 1'b0;
     end else begin
-      if (issue && !issue_input) state_q[issue_index] <= StWait;
-      if (rsp_ours) state_q[rsp_tag.index] <= rsp_partner ? StCheck : rsp_state;
-      if (in_fire) state_q[tail_q] <= !judged(in_item_i) ? StPlain : issue_input ? StWait : StIssue;
-      if (in_fire) tail_q <= tail_q + 1'b1;
-      if (out_fire) head_q <= head_q + 1'b1;
-      count_q <= count_q + (IndexW + 1)'(in_fire) - (IndexW + 1)'(out_fire);
+      if (in_fire) tail_q <= step(tail_q);
+      if (out_fire) head_q <= step(head_q);
+      if (in_fire != out_fire) full_q <= in_fire && step(tail_q) == head_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (issue && !issue_input) entry_q[first_index].code <= CodeWait;
+    if (rsp_ours) entry_q[rsp_tag.index].code <= rsp_code;
     if (in_fire) entry_q[tail_q] <= in_entry;
-    if (rsp_ours && !rsp_tag.partner) entry_q[rsp_tag.index].flags[2:0] <= rsp_sole.slot;
+    if (flush_i) begin
+      for (int i = 0; i < Entries; i++) entry_q[i].defect <= 1'b0;
+    end
   end
 
   // Answer of the oldest item, taken from the port in the cycle it arrives
+  logic [3:0] head_code;
+  logic       head_judged;
+
   assign head = entry_q[head_q];
-  assign head_state = rsp_ours && !rsp_partner && rsp_tag.index == head_q ? rsp_state :
-      state_q[head_q];
+  assign head_judged = judged(head.defect, head.erased);
+  assign head_code = rsp_ours && !rsp_partner && rsp_tag.index == head_q ? rsp_code : head.code;
+  assign head_done = !head_judged || head_code[3] == CodePaired;
 
   always_comb begin
-    out_item_o.item.vtx       = head.vtx;
-    out_item_o.item.layer_end = head.layer_end;
-    out_item_o.item.last      = head.last;
-    out_item_o.pair           = PairNone;
-    out_item_o.partner        = SlotUpLeft;
-    if (head_state == StPlain) begin
-      out_item_o.item.defect       = head.flags[5];
-      out_item_o.item.erased       = head.flags[4];
-      out_item_o.item.erased_slots = head.flags[3:0];
-    end else begin
-      out_item_o.item.defect       = 1'b1;
-      out_item_o.item.erased       = 1'b0;
-      out_item_o.item.erased_slots = '0;
-    end
-    if (head_state == StPaired) begin
-      out_item_o.partner = slot_e'(head.flags[2:0]);
-      out_item_o.pair = (head.flags[2:0] == 3'(SlotDownLeft) || head.flags[2:0] == 3'(SlotDownRight) ||
-          head.flags[2:0] == 3'(SlotAbove)) ? PairFirst : PairSecond;
+    out_item_o.item.vtx          = head.vtx;
+    out_item_o.item.defect       = head.defect;
+    out_item_o.item.erased       = head.erased;
+    out_item_o.item.erased_slots = head_judged ? '0 : head.code;
+    out_item_o.item.layer_end    = head.layer_end;
+    out_item_o.item.last         = head.last;
+    out_item_o.pair              = PairNone;
+    out_item_o.partner           = SlotUpLeft;
+    if (head_judged && head_code != CodeAlone) begin
+      out_item_o.partner = slot_e'(head_code[2:0]);
+      out_item_o.pair = (head_code[2:0] == 3'(SlotDownLeft) || head_code[2:0] == 3'(SlotDownRight) ||
+          head_code[2:0] == 3'(SlotAbove)) ? PairFirst : PairSecond;
     end
   end
 
-  assign idle_o = count_q == '0;
+  assign idle_o = empty;
 
   logic unused_cfg;
   assign unused_cfg = ^{Cfg, geom_i};
@@ -266,17 +292,17 @@ module bsq_predecoder
 `ifndef SYNTHESIS
   vtx_t expected_vtx;
 
-  assign expected_vtx = rsp_tag.partner ? neighbor(
-      entry_q[rsp_tag.index].vtx, slot_e'(entry_q[rsp_tag.index].flags[2:0]), basis_q
+  assign expected_vtx = rsp_second ? neighbor(
+      entry_q[rsp_tag.index].vtx, slot_e'(entry_q[rsp_tag.index].code[2:0]), basis_q
   ) : entry_q[rsp_tag.index].vtx;
 
   a_answer_waited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_ours |-> state_q[rsp_tag.index] == (rsp_tag.partner ? StCheck : StWait));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> judged(
+      entry_q[rsp_tag.index].defect, entry_q[rsp_tag.index].erased
+  ) && (entry_q[rsp_tag.index].code == CodeWait ||
+        entry_q[rsp_tag.index].code[3] == CodeCheck && entry_q[rsp_tag.index].code[2:1] != 2'b11));
   a_answer_vertex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> nbr_rsp_i.vtx == expected_vtx);
-  a_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (IndexW + 1)'(Entries));
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
@@ -288,9 +314,8 @@ module bsq_predecoder
       in_item_i
   ));
   a_judged_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire && judged(
-      in_item_i
-  ) |-> in_item_i.erased_slots == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire && in_judged |->
+      in_item_i.erased_slots == '0);
 `endif
 
 endmodule
