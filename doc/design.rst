@@ -536,11 +536,11 @@ stored round and its valid flag                            17
 session values and first round, pending flag, observable   41
 taint age and taint flags                                  8
 countdowns, open and first-window flags, final sizes       30
-queues (two entries and a final flag per basis)            94
+queues (three entries and a final flag per basis)          140
 cursors (first flag, first round, index, two slots)        88
 descriptor register                                        99
 handshake and dispatch flags                               18
-total                                                      415
+total                                                      461
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
@@ -551,17 +551,28 @@ residue of the session length modulo 17 (34 to 50 rounds at one round per
 600 cycles, where every session-basis final must be loaded early, and 51 to
 67 rounds with a slow engine), tainted rounds, engine losses, the ring guard
 on waiting and loading windows including the second waiting window of a
-basis, abandon, full queues, sessions that start while the previous one's
-windows wait, resets and random sessions. The store is not part of the test,
+basis, abandon, windows lost to the queue, round events held by three
+waiting windows, sessions that start while the previous one's windows
+wait, resets and random sessions. A window lost to the queue must have had
+the next two windows of its basis made while it waited, and a started
+window must never have had two good windows behind it. One directed case
+holds the engine at d = 5 with C = B = 2 until round 7 is taken. It checks
+that no round event up to then waits, that window 0 of each basis goes out
+with reason 6, that window 1 starts with an open bottom and that windows 2
+to 7 are decoded. A copy of the controller that marks the second entry
+instead of the head fails the test in its first sessions, on the check of
+started windows. The store is not part of the test,
 because its load interface changes in this revision, so the test does not
 check layer data, carry or erasure bitmaps. Assertions in the controller
 check the slot-based guard against the round difference and each taint flag
 against the age of the last tainted round whenever a window is made.
 
-Each unit was synthesized as the top with ``make synth UNIT=...``, run on
-a copy of the tree whose file list holds only the package, the RAM wrappers
-and the two units, because the store and the engine units do not build
-against the present package:
+Each unit was synthesized as the top with ``make synth UNIT=...``. The
+first three rows were run on a copy of the tree whose file list held only
+the package, the RAM wrappers and the two units, because the store and the
+engine units did not build against the package of that time. The rows with
+reason 6 and the scheduler's row were run in this tree (the scheduler's
+figure is the same in both).
 
 ==========================================  ========  ========  ==========
 ``make synth UNIT=``                        Cells     Flops     Slack (ps)
@@ -569,13 +580,15 @@ against the present package:
 ``bsq_window_ctrl``, before the rebuild     7,379     1,091     176
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
 ``bsq_window_ctrl``, after the area pass    3,776     417       201
+``bsq_window_ctrl``, with reason 6          4,336     464       76
 ``bsq_basis_sched``, unchanged              80        2         845
 both, after the area pass                   3,856     419
+both, with reason 6                         4,416     466
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report. It has
-417 for the controller against the 415 of the register table, because two
+464 for the controller against the 461 of the register table, because three
 flops of the netlist carry no register name and we have not traced them.
 The slack is at the slow corner before placement, with 30 % of the period
 taken outside the unit on every port. The worst path of the controller runs
@@ -584,12 +597,15 @@ to the cursor slots. The path from the round event to ``round_ready``,
 which gets only the 40 % of the period left between the two ports, is no
 longer among the ten worst endpoints of the report.
 
-The controller still misses both budgets, by about 860 cells and 19
-flops. Most of the cells are the arithmetic on the round event (window
-lengths, countdowns, the slots of a new session) and the descriptor with
-its dispatch multiplexers. Most of the flops are the descriptor register
-(99), whose fields the interface specification gives every unit, the two
-cursors (88) and the queues (94). The descriptor's session values (23 bits)
+The controller misses both budgets, by about 1,420 cells and 66 flops.
+The third queue entry of each basis, which keeps a window lost to the
+queue until its record leaves, costs 46 flops and about 560 cells, of
+which the ready times and their shift multiplexers are most. Most of the
+other cells are the arithmetic on the round event (window lengths,
+countdowns, the slots of a new session) and the descriptor with its
+dispatch multiplexers. Most of the flops are the descriptor register (99),
+whose fields the interface specification gives every unit, the two cursors
+(88) and the queues (140). The descriptor's session values (23 bits)
 are held only because the frame accumulator reads them until the window
 retires. If every unit took them at ``start``, the register would keep just
 the session-basis flag and the commit length of them, 16 flops fewer, which
@@ -626,19 +642,39 @@ the pair out, and two reads otherwise. The test reads only defect and
 erased bits, which the growth engine's label writes during the same load
 leave alone, so the answers do not depend on the timing of those writes.
 
-Items wait in a queue of four entries. Each entry holds the item and a
-state (waiting for its first read, first read out, partner read out,
-answered). A judged item is always a defect with no erased slot, so its
-flag bits are free while it waits and hold the partner's slot. Every cycle
-the port takes one read. A first answer that asks for a partner read sends
-that read in the cycle it arrives, with the partner's vertex worked out from
-the vertex and slot in the answer. Otherwise the oldest entry waiting for
-its first read goes, and when none waits, the first read of the item taken
-in that cycle. The tag of a read is {epoch, partner read, entry}, and an
-answer is matched to its entry by the tag. The oldest entry leaves as soon
-as it is answered, in the very cycle its last read returns. ``flush_i``
-empties the queue and flips the epoch, so that reads still in the port are
-dropped when they return.
+Items wait in a ring of five entries. An entry holds the item (22 bits)
+and nothing else. A judged item is always a defect with no erased slot, so
+its four erased-slot bits are free while it waits, and they hold its state
+and, once the first answer has named one, the partner's slot:
+
+===========  ======================================
+Code         State
+===========  ======================================
+0110         waiting for its first read
+0111         first read out
+0sss         partner read out, partner in slot sss
+1sss         answered as a pair with slot sss
+1110         answered, no pair
+===========  ======================================
+
+Slot codes 6 and 7 name no slot, so the three states without a partner use
+them. The output rebuilds the item's flags, which are known for a judged
+item. Every cycle the port takes one read. A first answer that asks for a
+partner read sends that read in the cycle it arrives, with the partner's
+vertex worked out from the vertex and slot in the answer. Otherwise the
+lowest entry waiting for its first read goes, and when none waits, the
+first read of the item taken in that cycle. The partner read is chosen in
+the last multiplexer before the port, so the answer does not pass through
+the choice of the other reads.
+
+The tag of a read is {epoch, entry}. An entry has at most one read out, so
+its state tells whether an answer is its first or its partner answer, and
+the tag needs no partner bit. That leaves three bits for the entry within
+the four-bit port tag. The oldest entry leaves as soon as it is answered,
+in the very cycle its last read returns. ``flush_i`` empties the ring,
+clears the defect bit of every entry, so no waiting first read survives,
+and flips the epoch, so that reads still in the port are dropped when they
+return.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
@@ -678,25 +714,41 @@ and answered ``PairSecond`` with slot 4.
      - out
      - queue empty
 
-``in_ready_o`` is the queue's room flag. ``nbr_valid_o`` and ``nbr_req_o``
+``in_ready_o`` is the ring's room flag, a register. ``nbr_valid_o`` and ``nbr_req_o``
 depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
 engine must drive the items from flops. They also depend on ``nbr_rsp_i``
 when a partner read leaves, and ``out_valid_o`` and ``out_item_o`` depend
 on ``nbr_rsp_i`` in the cycle an answer arrives. The plane registers a
 request before it uses it, so the path from answer to request ends there.
 
-The queue bounds the rate. A candidate stays about four cycles and a pair
-vertex about seven, so with four entries the unit passes about one item a
-cycle when no candidate has a partner to read and about 0.5 when every one
-does, which is also the port's limit for two reads an item. The unit test
-loads 20 windows at d = 17 ahead of the predecoder and measures 5,976 items
-in 7,524 cycles with 3,588 port reads (``make test``, ``unit_predecoder``),
-or 0.79 items a cycle. Sending the partner read a
-cycle later, from the entry's state, gave 7,846 cycles (0.76 items a cycle)
-with the same reads. A deeper queue needs a wider tag, because the port's
-tag has four bits, and more flops than the budget has. The later vertex of
-a pair still reads its own neighborhood and its partner's, because the
-earlier vertex's answer is not kept.
+The ring and the port bound the rate. A candidate stays about four cycles
+and a vertex with a partner to read about seven, and answers leave in
+order, so an item with a partner read holds up the items behind it. Where
+candidates are dense, an item costs up to two reads, and the port's one
+read a cycle limits the rate to about 0.5. The unit test loads 20 windows
+at d = 17 ahead of the predecoder and counts the cycles from the first item
+to the last answer, with no backpressure (``make test``,
+``unit_predecoder``):
+
+=============================================  =====  ======  =====  ============
+Predecoder                                     Items  Cycles  Reads  Items/cycle
+=============================================  =====  ======  =====  ============
+four entries with a state register, before     5,976  7,524   3,588  0.79
+five entries, state in the erased-slot bits    5,976  7,097   3,588  0.84
+=============================================  =====  ======  =====  ============
+
+A probe in a copy of the testbench counted where the cycles go. In the
+first row every lost cycle had an item offered and the queue full (1,466
+cycles). A five-entry version that sent waiting first reads oldest first
+took 7,087 cycles, and 1,010 full cycles remained. The state code saves the
+three state flops of each entry, which pays for the fifth entry within the
+flop budget. An eight-entry version, which would not fit the budget, still
+took 6,711 cycles (0.89 items a cycle), because dense runs of candidates
+ask for more than one read a cycle. One item a cycle needs
+fewer reads as well as a deeper ring. The later vertex of a pair still
+reads its own neighborhood and its partner's, because the earlier vertex's
+answer is not kept, and keeping it would make the read count depend on
+timing.
 
 .. list-table::
    :header-rows: 1
@@ -714,20 +766,25 @@ earlier vertex's answer is not kept.
      - 1,071
      - 109
      - 125.5
-   * - this predecoder
+   * - four entries, before this revision
      - 987
      - 109
      - 229.1
+   * - five entries, state in the erased-slot bits
+     - 1,111
+     - 119
+     - 209.7
    * - budget
      - 1,200
      - 120
      - 0
 
 The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each, on a copy of the tree whose file list holds
-only the package, the RAM wrappers, the plane and the predecoder, because
-the full file list did not elaborate. The worst path runs from ``nbr_rsp_i``
-to ``nbr_req_o``.
+at 30 % of the period each. The last two rows come from ``make synth
+UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
+before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
+entry's state then lay between the answer and the request. The worst path
+runs from the answer's vertex to ``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
