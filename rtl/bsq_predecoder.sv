@@ -139,6 +139,17 @@ module bsq_predecoder
     if (geom_valid_i) basis_q <= geom_i.basis;
   end
 
+  // Entries from the head up to the tail
+  logic [Entries-1:0] live;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      if (head_q <= tail_q) live[i] = index_t'(i) >= head_q && index_t'(i) < tail_q;
+      else live[i] = index_t'(i) >= head_q || index_t'(i) < tail_q;
+      live[i] = live[i] || full_q;
+    end
+  end
+
   // Answers from the port
   tag_t        rsp_tag;
   logic        rsp_ours;
@@ -180,10 +191,12 @@ module bsq_predecoder
 
   assign in_judged = judged(in_item_i.defect, in_item_i.erased);
 
-  // A flush clears the defect bits, so no waiting first read outlives it
+  // Entries outside the ring keep stale or power-up contents, so only live
+  // ones may ask for a read
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      want_first[i] = judged(entry_q[i].defect, entry_q[i].erased) && entry_q[i].code == CodeIssue;
+      want_first[i] = live[i] && judged(entry_q[i].defect, entry_q[i].erased) &&
+          entry_q[i].code == CodeIssue;
     end
     first_valid = 1'b0;
     first_input = 1'b0;
@@ -253,9 +266,6 @@ module bsq_predecoder
     if (issue && !issue_input) entry_q[first_index].code <= CodeWait;
     if (rsp_ours) entry_q[rsp_tag.index].code <= rsp_code;
     if (in_fire) entry_q[tail_q] <= in_entry;
-    if (flush_i) begin
-      for (int i = 0; i < Entries; i++) entry_q[i].defect <= 1'b0;
-    end
   end
 
   // Answer of the oldest item, taken from the port in the cycle it arrives
