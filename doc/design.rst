@@ -671,10 +671,10 @@ The tag of a read is {epoch, entry}. An entry has at most one read out, so
 its state tells whether an answer is its first or its partner answer, and
 the tag needs no partner bit. That leaves three bits for the entry within
 the four-bit port tag. The oldest entry leaves as soon as it is answered,
-in the very cycle its last read returns. ``flush_i`` empties the ring,
-clears the defect bit of every entry, so no waiting first read survives,
-and flips the epoch, so that reads still in the port are dropped when they
-return.
+in the very cycle its last read returns. ``flush_i`` empties the ring and
+flips the epoch, so that reads still in the port are dropped when they
+return. The entries carry no reset, so only those between the head and the
+tail may ask for a read, and a stale or power-up code never sends one.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
@@ -771,9 +771,9 @@ timing.
      - 109
      - 229.1
    * - five entries, state in the erased-slot bits
-     - 1,111
+     - 1,192
      - 119
-     - 209.7
+     - 175.8
    * - budget
      - 1,200
      - 120
@@ -783,8 +783,10 @@ The figures were taken before placement on the unit alone, with its ports
 at 30 % of the period each. The last two rows come from ``make synth
 UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
 before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
-entry's state then lay between the answer and the request. The worst path
-runs from the answer's vertex to ``nbr_req_o``.
+entry's state then lay between the answer and the request. Limiting first
+reads to live entries costs about 80 cells (1,111 without it), which leaves
+8 cells of the budget. The worst path runs from the answer's slots to
+``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
