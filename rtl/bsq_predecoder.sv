@@ -55,7 +55,6 @@ module bsq_predecoder
 
   typedef struct packed {
     vtx_t       vtx;
-    logic       defect;
     logic       erased;
     logic [3:0] code;
     logic       layer_end;
@@ -134,20 +133,10 @@ module bsq_predecoder
   index_t               head_q;
   index_t               tail_q;
   logic                 full_q;
+  logic   [Entries-1:0] defect_q;
 
   always_ff @(posedge clk_i) begin
     if (geom_valid_i) basis_q <= geom_i.basis;
-  end
-
-  // Entries from the head up to the tail
-  logic [Entries-1:0] live;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      if (head_q <= tail_q) live[i] = index_t'(i) >= head_q && index_t'(i) < tail_q;
-      else live[i] = index_t'(i) >= head_q || index_t'(i) < tail_q;
-      live[i] = live[i] || full_q;
-    end
   end
 
   // Answers from the port
@@ -191,12 +180,9 @@ module bsq_predecoder
 
   assign in_judged = judged(in_item_i.defect, in_item_i.erased);
 
-  // Entries outside the ring keep stale or power-up contents, so only live
-  // ones may ask for a read
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      want_first[i] = live[i] && judged(entry_q[i].defect, entry_q[i].erased) &&
-          entry_q[i].code == CodeIssue;
+      want_first[i] = judged(defect_q[i], entry_q[i].erased) && entry_q[i].code == CodeIssue;
     end
     first_valid = 1'b0;
     first_input = 1'b0;
@@ -236,7 +222,6 @@ module bsq_predecoder
 
   always_comb begin
     in_entry.vtx       = in_item_i.vtx;
-    in_entry.defect    = in_item_i.defect;
     in_entry.erased    = in_item_i.erased;
     in_entry.code      = in_item_i.erased_slots;
     in_entry.layer_end = in_item_i.layer_end;
@@ -244,18 +229,24 @@ module bsq_predecoder
     if (in_judged) in_entry.code = issue_input ? CodeWait : CodeIssue;
   end
 
+  // The defect bits are kept apart with a reset, because they also decide
+  // which entries may ask for a read. Clearing them at reset and flush keeps
+  // a power-up or stale entry from ever sending one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= 1'b0;
-      head_q  <= '0;
-      tail_q  <= '0;
-      full_q  <= 1'b0;
+      epoch_q  <= 1'b0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      full_q   <= 1'b0;
+      defect_q <= '0;
     end else if (flush_i) begin
-      epoch_q <= !epoch_q;
-      head_q  <= '0;
-      tail_q  <= '0;
-      full_q  <= 1'b0;
+      epoch_q  <= !epoch_q;
+      head_q   <= '0;
+      tail_q   <= '0;
+      full_q   <= 1'b0;
+      defect_q <= '0;
     end else begin
+      if (in_fire) defect_q[tail_q] <= in_item_i.defect;
       if (in_fire) tail_q <= step(tail_q);
       if (out_fire) head_q <= step(head_q);
       if (in_fire != out_fire) full_q <= in_fire && step(tail_q) == head_q;
@@ -273,13 +264,13 @@ module bsq_predecoder
   logic       head_judged;
 
   assign head = entry_q[head_q];
-  assign head_judged = judged(head.defect, head.erased);
+  assign head_judged = judged(defect_q[head_q], head.erased);
   assign head_code = rsp_ours && !rsp_partner && rsp_tag.index == head_q ? rsp_code : head.code;
   assign head_done = !head_judged || head_code[3] == CodePaired;
 
   always_comb begin
     out_item_o.item.vtx          = head.vtx;
-    out_item_o.item.defect       = head.defect;
+    out_item_o.item.defect       = defect_q[head_q];
     out_item_o.item.erased       = head.erased;
     out_item_o.item.erased_slots = head_judged ? '0 : head.code;
     out_item_o.item.layer_end    = head.layer_end;
@@ -308,7 +299,7 @@ module bsq_predecoder
 
   a_answer_waited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> judged(
-      entry_q[rsp_tag.index].defect, entry_q[rsp_tag.index].erased
+      defect_q[rsp_tag.index], entry_q[rsp_tag.index].erased
   ) && (entry_q[rsp_tag.index].code == CodeWait ||
         entry_q[rsp_tag.index].code[3] == CodeCheck && entry_q[rsp_tag.index].code[2:1] != 2'b11));
   a_answer_vertex :
