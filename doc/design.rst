@@ -572,7 +572,8 @@ first three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
 engine units did not build against the package of that time. The rows with
 reason 6 and the scheduler's row were run in this tree (the scheduler's
-figure is the same in both).
+figure is the same in both), and the whole-block row comes from ``make
+synth``.
 
 ==========================================  ========  ========  ==========
 ``make synth UNIT=``                        Cells     Flops     Slack (ps)
@@ -584,6 +585,7 @@ figure is the same in both).
 ``bsq_basis_sched``, unchanged              80        2         845
 both, after the area pass                   3,856     419
 both, with reason 6                         4,416     466
+both, in the whole block, with reason 6     4,463     466
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
@@ -673,8 +675,9 @@ the tag needs no partner bit. That leaves three bits for the entry within
 the four-bit port tag. The oldest entry leaves as soon as it is answered,
 in the very cycle its last read returns. ``flush_i`` empties the ring and
 flips the epoch, so that reads still in the port are dropped when they
-return. The entries carry no reset, so only those between the head and the
-tail may ask for a read, and a stale or power-up code never sends one.
+return. The entries carry no reset, except their defect bits, which are
+kept apart and cleared at reset and at a flush. Only a judged entry can ask
+for a read, so a stale or power-up code never sends one.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
@@ -744,7 +747,12 @@ took 7,087 cycles, and 1,010 full cycles remained. The state code saves the
 three state flops of each entry, which pays for the fifth entry within the
 flop budget. An eight-entry version, which would not fit the budget, still
 took 6,711 cycles (0.89 items a cycle), because dense runs of candidates
-ask for more than one read a cycle. One item a cycle needs
+ask for more than one read a cycle. Letting a full ring take an item in the
+cycle its head leaves gave 6,901 cycles (0.87 items a cycle), but then
+``in_ready_o`` follows ``out_ready_i``, which joins the label stage's answer
+to its candidate read. That path became the worst of the whole block in
+``make synth`` (+61.8 ps against +72.0 ps without it), so we keep the room
+flag a register. One item a cycle needs
 fewer reads as well as a deeper ring. The later vertex of a pair still
 reads its own neighborhood and its partner's, because the earlier vertex's
 answer is not kept, and keeping it would make the read count depend on
@@ -771,9 +779,9 @@ timing.
      - 109
      - 229.1
    * - five entries, state in the erased-slot bits
-     - 1,192
+     - 1,137
      - 119
-     - 175.8
+     - 161.3
    * - budget
      - 1,200
      - 120
@@ -783,10 +791,11 @@ The figures were taken before placement on the unit alone, with its ports
 at 30 % of the period each. The last two rows come from ``make synth
 UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
 before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
-entry's state then lay between the answer and the request. Limiting first
-reads to live entries costs about 80 cells (1,111 without it), which leaves
-8 cells of the budget. The worst path runs from the answer's slots to
-``nbr_req_o``.
+entry's state then lay between the answer and the request. A version that
+kept the defect bits in the entries and masked first reads to the entries
+between head and tail took 1,192 cells, and 1,227 in the whole block. In
+the whole block (``make synth``) the predecoder now counts 1,154 cells and
+119 flops. The worst path runs from the answer's slots to ``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
