@@ -401,7 +401,7 @@ Status beat:
    * - 7:4
      - reason
      - 0 none, 1 malformed, 2 cluster table full, 3 frontier full, 4
-       reserved, 5 ring guard, 6 reserved
+       reserved, 5 ring guard, 6 queue
    * - 3:1
      - zero
      -
