@@ -133,7 +133,10 @@ module bsq_growth_engine
   state_e state_q;
   desc_t desc_q;
   lost_e lost_q;
-  logic step_first_q;
+  logic sync_pend_q;
+  logic stop_q;
+  logic step_ok_q;
+  logic step_begun_q;
 
   // Load register: one item, written to the plane and appended as a candidate
   logic load_valid_q;
@@ -241,6 +244,7 @@ module bsq_growth_engine
   logic [CountW-1:0] gr_fusion_count;
   logic gr_lost;
   logic gr_busy;
+  logic gr_upd_busy;
 
   // Fusion phase
   logic fs_run;
@@ -262,11 +266,19 @@ module bsq_growth_engine
   logic loading;
   logic label_done;
   logic sync_answer;
+  logic sync_take;
+  logic sync_ok;
+  logic stop_now;
+  logic step_begin;
 
   assign loading = state_q == StLoad;
   assign gr_run = state_q == StGrow;
   assign fs_run = state_q == StFuse;
   assign sync_answer = uf_find_rsp_valid_i[0] && uf_find_rsp_i[0].tag == SyncTag;
+  assign sync_take = state_q == StSync && !gr_upd_busy && uf_find_ready_i[0];
+  assign sync_ok = sync_answer && uf_active_count_i != '0 && lost_q == LostNone;
+  assign stop_now = (sync_answer && !sync_ok) || (!sync_pend_q && stop_q);
+  assign step_begin = state_q == StStep && state_d == StGrow;
   assign label_done = load_done_q && !load_valid_q && fu_drained && !lab_busy;
 
   // Load: the label stage has the write port first
@@ -558,13 +570,16 @@ module bsq_growth_engine
       .ers_q_o         (ers_q_o),
       .ers_a_i         (ers_a_i),
       .lost_o          (gr_lost),
-      .busy_o          (gr_busy)
+      .busy_o          (gr_busy),
+      .upd_busy_o      (gr_upd_busy)
   );
 
   assign fr_eval   = gr_eval;
   assign fr_rewind = gr_rewind || (state_q == StStep && fr_push_idle);
 
-  // Fusion phase
+  // Fusion phase. Its entries never go back to the list.
+  assign fu_rewind = 1'b0;
+
   bsq_growth_fuse #(
       .Cfg        (Cfg),
       .merge_req_t(merge_req_t),
@@ -583,12 +598,11 @@ module bsq_growth_engine
       .entry_ready_o   (fs_entry_ready),
       .entry_i         (fu_out),
       .eval_o          (fu_eval),
-      .rewind_o        (fu_rewind),
       .merge_valid_o   (fs_merge_valid),
-      .merge_ready_i   (uf_merge_ready_i),
+      .merge_ready_i   (uf_merge_ready_i && !gr_upd_busy),
       .merge_o         (fs_merge),
       .update_valid_o  (fs_update_valid),
-      .update_ready_i  (uf_update_ready_i),
+      .update_ready_i  (uf_update_ready_i && !gr_upd_busy),
       .update_o        (fs_update),
       .nbr_valid_o     (fs_nbr_valid),
       .nbr_req_o       (fs_nbr),
@@ -654,7 +668,13 @@ module bsq_growth_engine
       wr_valid_o = fs_wr_valid;
       wr_o = fs_wr;
     end
-    if (state_q == StSync || (state_q == StAbort && labels != '0)) begin
+    // The grow phase's last size updates may still drain during the next
+    // phase, and the fusion phase waits for them
+    if (!loading && gr_upd_busy) begin
+      uf_update_valid_o = gr_update_valid;
+      uf_update_o = gr_update;
+    end
+    if ((state_q == StSync && !gr_upd_busy) || (state_q == StAbort && labels != '0)) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
       uf_find_o[0].tag   = SyncTag;
@@ -697,24 +717,32 @@ module bsq_growth_engine
         if (load_abort_i) state_d = StAbort;
         else if (label_done) state_d = (labels == '0) ? StDone : StSync;
       end
-      StSync: if (uf_find_ready_i[0]) state_d = StSyncWait;
+      // The next grow phase starts behind the sync find. Its answers come
+      // after the sync answer, so no entry is evaluated before we know that
+      // a cluster is still active.
+      StSync: if (sync_take) state_d = (lost_q != LostNone) ? StSyncWait : StStep;
       StSyncWait: begin
         // The answer comes after every earlier request, so the count is exact
         // and the table is quiet
-        if (sync_answer)
-          state_d = (uf_active_count_i == '0 || lost_q != LostNone) ? StDone : StStep;
+        if (sync_answer || !sync_pend_q) state_d = StDone;
       end
-      StStep: if (fr_push_idle) state_d = (fr_step_count == '0) ? StDone : StGrow;
+      StStep: begin
+        if (stop_now) state_d = StSyncWait;
+        else if (fr_push_idle) state_d = (fr_step_count == '0) ? StSyncWait : StGrow;
+      end
       StGrow: begin
-        if (lost_now != LostNone) state_d = StDrain;
-        else if (fr_drained && !gr_busy) state_d = StFuseStart;
+        if (lost_now != LostNone || stop_now) state_d = StDrain;
+        else if (fr_drained && !gr_busy && !sync_pend_q) state_d = StFuseStart;
       end
       StFuseStart: if (fu_push_idle) state_d = (fu_step_count == '0) ? StSync : StFuse;
       StFuse: begin
         if (lost_now != LostNone) state_d = StDrain;
         else if (fu_drained && !fs_busy) state_d = StSync;
       end
-      StDrain: if (!gr_busy && !fs_busy) state_d = StSync;
+      StDrain: begin
+        if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
+          state_d = stop_q ? StSyncWait : StSync;
+      end
       StDone: if (grown_ready_i) state_d = StIdle;
       StAbort: begin
         if (labels == '0) state_d = lab_busy ? StAbort : StSweep;
@@ -735,13 +763,27 @@ module bsq_growth_engine
       load_listed_q  <= 1'b0;
       layers_ended_q <= '0;
       load_done_q    <= 1'b0;
-      step_first_q   <= 1'b0;
+      sync_pend_q    <= 1'b0;
+      stop_q         <= 1'b0;
+      step_ok_q      <= 1'b0;
+      step_begun_q   <= 1'b0;
       occupancy_q    <= '0;
       sweep_seen_q   <= 1'b0;
     end else begin
       state_q <= state_d;
       sweep_seen_q <= state_q == StSweep;
-      step_first_q <= state_q == StStep && state_d == StGrow;
+      if (sync_take) begin
+        sync_pend_q  <= 1'b1;
+        stop_q       <= 1'b0;
+        step_ok_q    <= 1'b0;
+        step_begun_q <= 1'b0;
+      end
+      if (sync_answer && state_q != StAbortWait) begin
+        sync_pend_q <= 1'b0;
+        stop_q      <= !sync_ok;
+        step_ok_q   <= sync_ok;
+      end
+      if (step_begin) step_begun_q <= 1'b1;
       if (state_q == StIdle && start_i) begin
         lost_q         <= LostNone;
         layers_ended_q <= '0;
@@ -828,7 +870,7 @@ module bsq_growth_engine
     event_d.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
     event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
-    event_d.growth_step = state_q == StGrow && step_first_q;
+    event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) || (step_begin && step_ok_q);
     event_d.pair = pairs_left_q != '0;
     event_d.engine_busy = state_q != StIdle;
   end

@@ -1,9 +1,9 @@
 // Fusion phase of the growth engine, one fusion-list entry a cycle. Each
 // entry reads the label of the vertex it reached: a pair code claims the
 // pair for the entry's cluster, a label is united with it, and a boundary
-// entry sets the boundary flag. A claim written in the cycle before is
-// forwarded by vertex, and an entry whose table port is busy is squashed and
-// read again.
+// entry sets the boundary flag. The claims of the two entries ahead are
+// forwarded by vertex. An entry whose table port is busy waits in the issue
+// stage, and the entries behind it go round the read stages once more.
 module bsq_growth_fuse
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -29,7 +29,6 @@ module bsq_growth_fuse
     output logic                                 entry_ready_o,
     input  logic       [ EntryW-1:0]             entry_i,
     output logic                                 eval_o,
-    output logic                                 rewind_o,
     // Cluster table
     output logic                                 merge_valid_o,
     input  logic                                 merge_ready_i,
@@ -67,18 +66,23 @@ module bsq_growth_fuse
   // Stage 0 issues the read, the last stage meets the response
   stage_t [Stages-1:0] stage_q;
   logic   [Stages-1:0] valid_q;
+  logic   [Stages-1:0] stale_q;
   logic   [Stages-1:0] boundary_q;
   label_t [Stages-1:0] root_q;
   vtx_t                read_vtx_q;
-  logic                hold_q;
-  logic                rewind_q;
   logic                epoch_q;
-  logic                squash;
+  logic                u_wait;
   logic                take;
+  logic                recirc;
+  logic                turn_back;
+  logic                e_go;
   idx_t                entry_idx;
 
+  // An entry that cannot enter U goes round the stages again with a new
+  // read, and every entry behind it follows once, so the order holds. No
+  // entry is taken from the list while one of them is still going round.
   assign entry_idx     = entry_i[IdxW-1:0];
-  assign take          = run_i && entry_valid_i && !hold_q && !rewind_q;
+  assign take          = run_i && entry_valid_i && !recirc && stale_q == '0;
   assign entry_ready_o = take;
 
   always_comb begin
@@ -129,7 +133,7 @@ module bsq_growth_fuse
 
   always_comb begin
     e       = stage_q[Stages-1];
-    e_read  = e.valid && !e.boundary;
+    e_read  = e.valid && !stale_q[Stages-1] && !e.boundary;
     e_idx   = vtx_to_idx(nbr_rsp_i.vtx);
     e_rho   = idx_rho(e_idx, basis_i);
     e_label = nbr_rsp_i.center.label;
@@ -142,14 +146,55 @@ module bsq_growth_fuse
         (e_slot == SlotBelow && int'(nbr_rsp_i.vtx.t) <= int'(commit_layers_i));
   end
 
+  // Table requests of the last few entries. The two clusters on either
+  // side of a completed edge usually append it from both sides, so a merge
+  // of the same two labels follows soon after the first, and a cluster on
+  // the boundary sends several boundary entries. The repeats are dropped,
+  // because the second one would only go round in the table.
+  localparam int unsigned Recent = 4;
+
+  typedef struct packed {
+    logic   valid;
+    logic   boundary;
+    label_t a;
+    label_t b;
+  } recent_t;
+
+  recent_t [Recent:0] recent;
+  logic [Recent-1:0] recent_valid_q;
+  logic [Recent-1:0] recent_boundary_q;
+  label_t [Recent-1:0] recent_a_q;
+  label_t [Recent-1:0] recent_b_q;
+  logic e_repeat;
+
+  always_comb begin
+    recent[0] = '{valid: u_valid_q && (u_merge_q || u_boundary_q), boundary: u_boundary_q,
+                  a: u_root_q, b: u_label_q};
+    for (int k = 0; k < Recent; k++) begin
+      recent[k+1] = '{valid: recent_valid_q[k], boundary: recent_boundary_q[k], a: recent_a_q[k],
+                      b: recent_b_q[k]};
+    end
+    e_repeat = 1'b0;
+    for (int k = 0; k <= Recent; k++) begin
+      if (recent[k].valid && recent[k].boundary == e.boundary && (e.boundary ?
+          recent[k].a == e.root :
+          (recent[k].a == e.root && recent[k].b == e_label) ||
+          (recent[k].a == e_label && recent[k].b == e.root)))
+        e_repeat = 1'b1;
+    end
+  end
+
+  // U holds its entry while the table is busy
   always_comb begin
     u_ready = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
     u_go    = u_valid_q && u_ready;
-    squash  = u_valid_q && !u_ready;
+    u_wait  = u_valid_q && !u_ready;
+    e_go      = e.valid && !stale_q[Stages-1] && !u_wait;
+    turn_back = e.valid && !stale_q[Stages-1] && u_wait;
+    recirc    = e.valid && (stale_q[Stages-1] || u_wait);
   end
 
-  assign eval_o   = u_go;
-  assign rewind_o = rewind_q;
+  assign eval_o = u_go;
 
   always_comb begin
     merge_valid_o = u_go && u_merge_q;
@@ -187,46 +232,54 @@ module bsq_growth_fuse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
-      hold_q    <= 1'b0;
-      rewind_q  <= 1'b0;
+      stale_q   <= '0;
+      recent_valid_q <= '0;
       epoch_q   <= 1'b0;
       u_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
     end else begin
       w_valid_q <= u_go && u_claim_q;
-      valid_q   <= {valid_q[Stages-2:0], take};
-      u_valid_q <= e.valid;
-      rewind_q  <= squash;
-      if (squash) begin
-        valid_q   <= '0;
-        u_valid_q <= 1'b0;
-        epoch_q   <= !epoch_q;
-        hold_q    <= 1'b1;
-      end else if (hold_q && !rewind_q && merge_ready_i && update_ready_i) begin
-        hold_q <= 1'b0;
+      if (u_go && recent[0].valid) recent_valid_q <= {recent_valid_q[Recent-2:0], 1'b1};
+      if (!run_i) recent_valid_q <= '0;
+      valid_q   <= {valid_q[Stages-2:0], take || recirc};
+      stale_q   <= {stale_q[Stages-2:0], 1'b0};
+      if (e_go) u_valid_q <= 1'b1;
+      else if (u_go) u_valid_q <= 1'b0;
+
+      // A fresh entry turned back marks the reads behind it
+      if (turn_back) begin
+        stale_q[Stages-1:1] <= valid_q[Stages-2:0];
+        epoch_q <= !epoch_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    boundary_q   <= {boundary_q[Stages-2:0], entry_idx == BoundaryIdx};
-    root_q       <= {root_q[Stages-2:0], label_t'(entry_i[EntryW-1:IdxW])};
-    read_vtx_q   <= idx_to_vtx(entry_idx);
-    u_boundary_q <= e.boundary;
-    u_claim_q    <= e_read && e_pair;
-    u_merge_q    <= e_read && !e_pair && e_label != e.root;
-    u_root_q     <= e.root;
-    u_label_q    <= e_label;
-    u_vtx_q      <= nbr_rsp_i.vtx;
-    u_idx_q      <= e_idx;
-    u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
-    u_slot_q     <= e_slot;
-    u_commit_q   <= e_commit;
-    w_vtx_q      <= u_vtx_q;
-    w_idx_q      <= u_idx_q;
-    w_partner_q  <= u_partner_q;
-    w_slot_q     <= u_slot_q;
-    w_root_q     <= u_root_q;
+    boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
+    root_q     <= {root_q[Stages-2:0], recirc ? e.root : label_t'(entry_i[EntryW-1:IdxW])};
+    read_vtx_q <= recirc ? nbr_rsp_i.vtx : idx_to_vtx(entry_idx);
+    if (e_go) begin
+      u_boundary_q <= e.boundary && !e_repeat;
+      u_claim_q    <= e_read && e_pair;
+      u_merge_q    <= e_read && !e_pair && e_label != e.root && !e_repeat;
+      u_root_q     <= e.root;
+      u_label_q    <= e_label;
+      u_vtx_q      <= nbr_rsp_i.vtx;
+      u_idx_q      <= e_idx;
+      u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
+      u_slot_q     <= e_slot;
+      u_commit_q   <= e_commit;
+    end
+    if (u_go && recent[0].valid) begin
+      recent_boundary_q <= {recent_boundary_q[Recent-2:0], u_boundary_q};
+      recent_a_q        <= {recent_a_q[Recent-2:0], u_root_q};
+      recent_b_q        <= {recent_b_q[Recent-2:0], u_label_q};
+    end
+    w_vtx_q     <= u_vtx_q;
+    w_idx_q     <= u_idx_q;
+    w_partner_q <= u_partner_q;
+    w_slot_q    <= u_slot_q;
+    w_root_q    <= u_root_q;
   end
 
   // Responses are matched by stage, and only the center and slot kinds are read
@@ -234,7 +287,7 @@ module bsq_growth_fuse
   assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
   always_comb begin
-    busy_o = u_valid_q || w_valid_q || hold_q || rewind_q;
+    busy_o = u_valid_q || w_valid_q;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 
@@ -243,6 +296,8 @@ module bsq_growth_fuse
   a_response_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       e_read |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q);
+  a_turned_back_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recirc && !e.boundary |-> nbr_valid_i);
   a_one_table_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_valid_o && update_valid_o));
   a_claim_partner_exists :

@@ -71,7 +71,8 @@ module bsq_growth_grow
     output ers_query_t                            ers_q_o,
     input  ers_answer_t                           ers_a_i,
     output logic                                  lost_o,
-    output logic                                  busy_o
+    output logic                                  busy_o,
+    output logic                                  upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -100,7 +101,6 @@ module bsq_growth_grow
   // Fetch stages: find at F0, neighborhood read at F2
   logic squash;
   logic rewind_q;
-  logic hold_q;
   logic epoch_q;
   logic f0_take;
   // The read follows the find by the difference of the two latencies
@@ -115,7 +115,7 @@ module bsq_growth_grow
   logic                 answer_use;
 
   // An entry taken in the cycle of a squash is dropped with the others
-  assign f0_take       = run_i && entry_valid_i && !hold_q && !rewind_q && find_ready_i &&
+  assign f0_take       = run_i && entry_valid_i && !rewind_q && find_ready_i &&
       outstanding_q != '1;
   assign entry_ready_o = f0_take;
   assign find_valid_o = f0_take;
@@ -139,7 +139,8 @@ module bsq_growth_grow
   // Erasure state
   logic [3:0] ers_left_q;
   logic [3:0] ers_mask_q;
-  logic ers_known_q;
+  logic ers_open_q;
+  logic ers_known;
   vtx_t ers_vtx_q;
   logic [ErsLatency-1:0] ers_wait_q;
   logic [ErsLatency-1:0][1:0] ers_slot_q;
@@ -266,7 +267,8 @@ module bsq_growth_grow
       ers_need[s] = nbr_rsp_i.center.erased &&
           (nbr_bnd[s] || (nbr_vertex[s] && nbr_rsp_i.slot[s].field.erased));
     end
-    ers_match = ers_known_q && ers_vtx_q == e_vtx;
+    ers_known = ers_open_q && ers_left_q == '0 && ers_wait_q == '0;
+    ers_match = ers_known && ers_vtx_q == e_vtx;
     ers_edge = ers_match ? ers_mask_q & ers_need : '0;
 
     acted = '0;
@@ -306,8 +308,11 @@ module bsq_growth_grow
       e_push_count = seen;
     end
 
-    e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match;
-    e_squash  = e_valid && (e_late || e_query || !w_done || !push_room_i);
+    // The entry is read again while its queries are answered, and arrives
+    // after the last answer. A second entry waits until the first is done.
+    e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
+    e_squash  = e_valid && (e_late || (e_active && (ers_need != '0) && !ers_match) || !w_done ||
+                            !push_room_i);
     e_advance = e_valid && !e_squash;
   end
 
@@ -413,7 +418,6 @@ module bsq_growth_grow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q        <= 1'b0;
       rewind_q      <= 1'b0;
       epoch_q       <= 1'b0;
       f_valid_q     <= '0;
@@ -429,7 +433,7 @@ module bsq_growth_grow
       w_app_q       <= '0;
       ers_left_q    <= '0;
       ers_wait_q    <= '0;
-      ers_known_q   <= 1'b0;
+      ers_open_q    <= 1'b0;
       left_q        <= '0;
       next_q        <= '0;
       fusion_q      <= '0;
@@ -450,20 +454,16 @@ module bsq_growth_grow
         drop_q    <= outstanding_next;
       end
 
-      // An entry that needs erasure answers holds the fetch until they are in
+      // Erasure queries of one entry, one a cycle
       if (e_query) begin
-        hold_q      <= 1'b1;
-        ers_left_q  <= ers_query_slots;
-        ers_known_q <= 1'b0;
+        ers_left_q <= ers_query_slots;
+        ers_open_q <= 1'b1;
       end else if (ers_left_q != '0) begin
         ers_left_q[ers_pick] <= 1'b0;
       end
       ers_wait_q <= {ers_wait_q[ErsLatency-2:0], ers_q_valid_o};
-      if (hold_q && ers_left_q == '0 && ers_wait_q == '0 && !e_query) begin
-        hold_q      <= 1'b0;
-        ers_known_q <= 1'b1;
-      end
-      if (e_advance && ers_match) ers_known_q <= 1'b0;
+      if (e_advance && ers_match) ers_open_q <= 1'b0;
+      if (start_i) ers_open_q <= 1'b0;
 
       // Write stage
       if (w_done) begin
@@ -544,9 +544,9 @@ module bsq_growth_grow
   logic unused_answer;
   assign unused_answer = ^find_rsp_i.label;
 
-  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q || rewind_q ||
-      uq_count_q != '0 ||
-      hold_q || ers_left_q != '0 || ers_wait_q != '0;
+  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q ||
+      rewind_q || ers_left_q != '0 || ers_wait_q != '0;
+  assign upd_busy_o = uq_count_q != '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -554,9 +554,29 @@ module bsq_growth_grow
     assert (FindLatency > VpNbrLatency)
     else $fatal(1, "bsq_growth_grow: the find must take longer than the neighborhood read");
   end
-  a_answer_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid && answer_use |-> find_rsp_i.label == find_rsp_i.label);
+  // Finds in flight, so that an answer is checked against the entry it meets
+  typedef struct packed {
+    label_t label;
+    vtx_t   vtx;
+  } sent_t;
+  sent_t sent_q[$];
+  sent_t sent_head;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) sent_q.delete();
+    else begin
+      if (answer_grow) begin
+        sent_head = sent_q.pop_front();
+        a_answer_label :
+        assert (sent_head.label == find_rsp_i.label);
+        if (e_valid && answer_use) begin
+          a_answer_entry :
+          assert (sent_head.vtx == e_vtx);
+        end
+      end
+      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
+    end
+  end
   a_no_outstanding_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(outstanding_q == '1 && f0_take));
   a_response_expected :

@@ -430,7 +430,7 @@ module tb_growth;
       else if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
     end
-    if (rst_n && u_growth.u_fuse.squash) squash_fusion++;
+    if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
   end
 
   // Cycles by phase
@@ -511,6 +511,23 @@ module tb_growth;
     desc.cfg.weight_space = WeightW'(w.ws);
     desc.cfg.weight_time = WeightW'(w.wt);
     return desc;
+  endfunction
+
+  // Another window's descriptor, driven whenever start is low, so a
+  // descriptor taken outside the start cycle shows up as a wrong result
+  function automatic win_desc_t decoy_desc(win_desc_t d);
+    win_desc_t o = d;
+    o.basis = !d.basis;
+    o.cfg.basis = !d.cfg.basis;
+    o.first_round = d.first_round + RoundW'(77);
+    o.commit_layers = d.commit_layers + WinLenW'(1);
+    o.num_layers = d.num_layers - WinLenW'(1);
+    o.cfg.distance = (d.cfg.distance > DistW'(5)) ? d.cfg.distance - DistW'(2) : DistW'(9);
+    o.cfg.weight_space = WeightW'(int'(d.cfg.weight_space) % 3 + 1);
+    o.cfg.weight_time = WeightW'(int'(d.cfg.weight_time) % 3 + 1);
+    o.open_bottom = !d.open_bottom;
+    o.open_top = !d.open_top;
+    return o;
   endfunction
 
   // Roots and attributes of the design's labels through the peel find port
@@ -711,6 +728,7 @@ module tb_growth;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
+    start_desc = decoy_desc(cur_desc);
     t0 = cycle;
     while (!grown_valid) begin
       @(posedge clk);
@@ -779,6 +797,7 @@ module tb_growth;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
+    start_desc = decoy_desc(cur_desc);
     t0 = cycle;
     while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
              item_queue.size() != 0)) begin
@@ -1065,7 +1084,7 @@ module tb_growth;
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
-    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion squashes %0d",
+    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
              squash_late, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
