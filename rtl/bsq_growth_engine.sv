@@ -513,8 +513,9 @@ module bsq_growth_engine
   // rest of the tail word
   assign fu_room  = 4'(entries_per_word(Cfg));
 
-  // Grow phase
-  assign gr_start = fr_start;
+  // Grow phase. Its entries never go back to the list either.
+  assign gr_start  = fr_start;
+  assign gr_rewind = 1'b0;
 
   bsq_growth_grow #(
       .Cfg         (Cfg),
@@ -542,7 +543,6 @@ module bsq_growth_engine
       .entry_ready_o   (gr_entry_ready),
       .entry_i         (fr_out),
       .eval_o          (gr_eval),
-      .rewind_o        (gr_rewind),
       .find_valid_o    (gr_find_valid),
       .find_ready_i    (uf_find_ready_i[0]),
       .find_o          (gr_find),

@@ -1,11 +1,11 @@
 // Grow phase of the growth engine, one frontier entry a cycle. An entry's
-// find is issued a cycle or two before its neighborhood read, so the root and
-// the fields arrive together at evaluate. Evaluate forwards the previous
-// entry's write, which the plane has not yet seen, by the offset between the
-// two centers, so every entry sees the plane as if taken one at a time. An
-// entry that cannot finish in its cycle (root late after a go-round, erased
-// edges to look up, a busy write stage) is squashed with everything behind
-// it and read again from the list.
+// find is issued at least a cycle before its neighborhood read, so the root
+// is in hand when the fields arrive at evaluate. Evaluate forwards the
+// previous entry's write, which the plane has not yet seen, by the offset
+// between the two centers, so every entry sees the plane as if taken one at
+// a time. An entry that cannot finish in its cycle (root late after a
+// go-round, erased edges to look up, a busy write stage) is read again from
+// the plane with the entries behind it, keeping the answers it already has.
 module bsq_growth_grow
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -39,7 +39,6 @@ module bsq_growth_grow
     output logic                                  entry_ready_o,
     input  logic        [ EntryW-1:0]             entry_i,
     output logic                                  eval_o,
-    output logic                                  rewind_o,
     // Cluster table: finds on lane 0 and updates
     output logic                                  find_valid_o,
     input  logic                                  find_ready_i,
@@ -78,7 +77,6 @@ module bsq_growth_grow
   localparam int unsigned ErsLatency = 2;
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
-  localparam int unsigned OutstandW = 4;
   localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
 
   typedef logic [LabelW-1:0] short_label_t;
@@ -98,43 +96,56 @@ module bsq_growth_grow
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Fetch stages: find at F0, neighborhood read at F2
-  logic squash;
-  logic rewind_q;
-  logic epoch_q;
-  logic f0_take;
-  // The read follows the find by the difference of the two latencies
-  localparam int unsigned Lead = FindLatency - VpNbrLatency;
+  // Entries in flight from their find to evaluate, with the answers as
+  // they come. An entry turned back at evaluate is read again from the
+  // plane, three cycles later, and keeps its answer, so no find is repeated
+  // and the frontier list is never rewound.
+  localparam int unsigned Slots = 8;
+  localparam int unsigned SlotW = $clog2(Slots);
 
-  logic [       Lead:1] f_valid_q;
-  vtx_t [       Lead:1] f_vtx_q;
-  logic [OutstandW-1:0] outstanding_q;
-  logic [OutstandW-1:0] drop_q;
-  logic [          2:0] inflight_q;
-  logic                 answer_grow;
-  logic                 answer_use;
+  typedef logic [SlotW:0] ptr_t;
 
-  // An entry taken in the cycle of a squash is dropped with the others
-  assign f0_take       = run_i && entry_valid_i && !rewind_q && find_ready_i &&
-      outstanding_q != '1;
+  logic                    replay;
+  logic                    epoch_q;
+  logic                    f0_take;
+  logic                    read_go;
+  logic                    hold_reads;
+  logic                    answer_grow;
+  ptr_t                    tail_q;
+  ptr_t                    head_q;
+  ptr_t                    read_q;
+  ptr_t                    answered_q;
+  logic [VpNbrLatency-1:0] read_valid_q;
+  vtx_t   [Slots-1:0]      slot_vtx_q;
+  label_t [Slots-1:0]      slot_root_q;
+  logic   [Slots-1:0]      slot_active_q;
+  logic   [Slots-1:0]      slot_bnd_q;
+  logic   [SlotW-1:0]      head_slot;
+  logic                    head_answered;
+
+  assign f0_take       = run_i && entry_valid_i && find_ready_i && ptr_t'(tail_q - head_q) != ptr_t'(Slots);
   assign entry_ready_o = f0_take;
-  assign find_valid_o = f0_take;
+  assign find_valid_o  = f0_take;
   always_comb begin
     find_o       = '0;
     find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
     find_o.tag   = '0;
   end
 
-  assign nbr_valid_o = f_valid_q[Lead];
+  // An entry is read at least a cycle after its find, so the response
+  // does not come before the answer
+  assign read_go     = run_i && read_q != tail_q && !hold_reads;
+  assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = f_vtx_q[Lead];
+    nbr_req_o.vtx = slot_vtx_q[read_q[SlotW-1:0]];
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
   // Engine sync finds carry a nonzero tag and are never ours
-  assign answer_grow = find_rsp_valid_i && find_rsp_i.tag == '0;
-  assign answer_use  = answer_grow && drop_q == '0;
+  assign answer_grow   = find_rsp_valid_i && find_rsp_i.tag == '0;
+  assign head_slot     = head_q[SlotW-1:0];
+  assign head_answered = head_q != answered_q;
 
   // Erasure state
   logic [3:0] ers_left_q;
@@ -246,11 +257,12 @@ module bsq_growth_grow
   end
 
   always_comb begin
-    e_valid    = run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
-    e_late     = !answer_use;
-    e_root     = find_rsp_i.root;
-    e_bnd_root = find_rsp_i.attr.boundary;
-    e_active   = find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+    e_valid    = run_i && read_valid_q[VpNbrLatency-1];
+    e_late     = !head_answered && !answer_grow;
+    e_root     = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
+    e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
+    e_active   = head_answered ? slot_active_q[head_slot] :
+        find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
     g_before   = nbr_rsp_i.center.grow;
     g_new      = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
@@ -316,9 +328,12 @@ module bsq_growth_grow
     e_advance = e_valid && !e_squash;
   end
 
-  assign squash   = e_squash;
-  assign rewind_o = rewind_q;
-  assign eval_o   = e_advance;
+  assign replay = e_squash;
+  assign eval_o = e_advance;
+
+  // Reads wait while more than one erasure query is left, so the entry's
+  // read comes back after the last answer
+  assign hold_reads = (ers_left_q & (ers_left_q - 4'd1)) != '0;
 
   // Erasure queries of one entry, answered ErsLatency cycles later
 
@@ -418,12 +433,12 @@ module bsq_growth_grow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rewind_q      <= 1'b0;
       epoch_q       <= 1'b0;
-      f_valid_q     <= '0;
-      outstanding_q <= '0;
-      drop_q        <= '0;
-      inflight_q    <= '0;
+      tail_q        <= '0;
+      head_q        <= '0;
+      read_q        <= '0;
+      answered_q    <= '0;
+      read_valid_q  <= '0;
       w_valid_q     <= 1'b0;
       w_first_q     <= 1'b0;
       w_upd_q       <= '0;
@@ -438,20 +453,24 @@ module bsq_growth_grow
       next_q        <= '0;
       fusion_q      <= '0;
     end else begin
-      automatic logic [OutstandW-1:0] outstanding_next;
-      outstanding_next = outstanding_q + OutstandW'(f0_take) - OutstandW'(answer_grow);
-      outstanding_q <= outstanding_next;
-      if (answer_grow && drop_q != '0) drop_q <= drop_q - 1'b1;
+      automatic ptr_t answered_next;
+      answered_next = answered_q + ptr_t'(answer_grow);
+      answered_q <= answered_next;
+      if (f0_take) tail_q <= tail_q + 1'b1;
+      if (e_advance) head_q <= head_q + 1'b1;
+      if (read_go) read_q <= read_q + 1'b1;
+      read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
 
-      rewind_q     <= squash;
-      f_valid_q[1] <= f0_take;
-      for (int k = 2; k <= Lead; k++) f_valid_q[k] <= f_valid_q[k-1] && !squash;
-      inflight_q <= {inflight_q[1:0], nbr_valid_o};
+      if (replay) begin
+        epoch_q      <= !epoch_q;
+        read_q       <= head_q;
+        read_valid_q <= '0;
+      end
 
-      if (squash) begin
-        epoch_q   <= !epoch_q;
-        f_valid_q <= '0;
-        drop_q    <= outstanding_next;
+      // Out of the grow phase, entries are dropped as their answers come
+      if (!run_i) begin
+        head_q <= answered_next;
+        read_q <= answered_next;
       end
 
       // Erasure queries of one entry, one a cycle
@@ -496,8 +515,12 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    f_vtx_q[1] <= idx_to_vtx(entry_i[IdxW-1:0]);
-    for (int k = 2; k <= Lead; k++) f_vtx_q[k] <= f_vtx_q[k-1];
+    if (f0_take) slot_vtx_q[tail_q[SlotW-1:0]] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    if (answer_grow) begin
+      slot_root_q[answered_q[SlotW-1:0]]   <= find_rsp_i.root;
+      slot_active_q[answered_q[SlotW-1:0]] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+      slot_bnd_q[answered_q[SlotW-1:0]]    <= find_rsp_i.attr.boundary;
+    end
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -544,8 +567,8 @@ module bsq_growth_grow
   logic unused_answer;
   assign unused_answer = ^find_rsp_i.label;
 
-  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q ||
-      rewind_q || ers_left_q != '0 || ers_wait_q != '0;
+  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 || w_valid_q ||
+      ers_left_q != '0 || ers_wait_q != '0;
   assign upd_busy_o = uq_count_q != '0;
 
   // Assertions
@@ -569,19 +592,17 @@ module bsq_growth_grow
         sent_head = sent_q.pop_front();
         a_answer_label :
         assert (sent_head.label == find_rsp_i.label);
-        if (e_valid && answer_use) begin
-          a_answer_entry :
-          assert (sent_head.vtx == e_vtx);
-        end
+        a_answer_entry :
+        assert (sent_head.vtx == slot_vtx_q[answered_q[SlotW-1:0]]);
       end
       if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
     end
   end
-  a_no_outstanding_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(outstanding_q == '1 && f0_take));
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);
+      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[head_slot]);
+  a_answer_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_grow |-> answered_q != tail_q);
 `endif
 
 endmodule
