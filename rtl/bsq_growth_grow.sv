@@ -205,9 +205,12 @@ module bsq_growth_grow
   logic [5:0] app_take;
   logic upd_take;
 
-  // Size updates wait in a short queue, so an entry with many absorbs does
-  // not hold up the next one
+  // Size updates wait in a short queue, one slot an entry, so an entry with
+  // many absorbs does not hold up the next one. A slot holds up to 7 and
+  // leaves in steps of MaxAdd, and an entry of the same root as the last
+  // slot adds to it while it fits.
   localparam int unsigned UpdDepth = 4;
+  localparam int unsigned UpdMax = 7;
 
   typedef struct packed {
     label_t     label;
@@ -219,7 +222,8 @@ module bsq_growth_grow
   logic [1:0] uq_head_q;
   logic [1:0] uq_tail_q;
   logic [2:0] uq_count_q;
-  logic [1:0] upd_need;
+  logic [1:0] uq_last;
+  logic uq_merge;
   logic uq_pop;
 
   // Forwarding matches against the entry in its first write cycle
@@ -369,9 +373,11 @@ module bsq_growth_grow
     end
     app_take = '0;
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
-    upd_need = (w_upd_q == '0) ? 2'd0 : (int'(w_upd_q) > MaxAdd) ? 2'd2 : 2'd1;
-    uq_pop   = uq_count_q != '0 && update_ready_i;
-    upd_take = w_valid_q && w_upd_q != '0 && int'(uq_count_q) + int'(upd_need) <= UpdDepth;
+    uq_last  = uq_tail_q - 2'd1;
+    uq_pop   = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
+        int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
+    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth);
     w_done   = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
@@ -414,7 +420,8 @@ module bsq_growth_grow
     update_valid_o = uq_count_q != '0;
     update_o = '0;
     update_o.label = uq_q[uq_head_q].label;
-    update_o.add_size = $bits(update_o.add_size)'(uq_q[uq_head_q].size);
+    update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
+        $bits(update_o.add_size)'(uq_q[uq_head_q].size);
     update_o.set_commit = uq_q[uq_head_q].commit;
 
     // Lost when a push or an append finds its list full, counted as the
@@ -497,8 +504,8 @@ module bsq_growth_grow
       end
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
-      if (upd_take) uq_tail_q <= uq_tail_q + 2'(upd_need);
-      uq_count_q <= uq_count_q + 3'(upd_take ? upd_need : 2'd0) - 3'(uq_pop);
+      if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
+      uq_count_q <= uq_count_q + 3'(upd_take && !uq_merge) - 3'(uq_pop);
 
       // Counts for the capacity checks
       if (start_i) begin
@@ -530,18 +537,13 @@ module bsq_growth_grow
     if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
     if (e_query) ers_mask_q <= '0;
 
-    if (upd_take) begin
-      uq_q[uq_tail_q] <= '{
-          label: w_root_q,
-          size: (int'(w_upd_q) > MaxAdd) ? 3'(MaxAdd) : w_upd_q,
-          commit: w_commit_q
-      };
-      if (upd_need == 2'd2)
-        uq_q[uq_tail_q+1'b1] <= '{
-            label: w_root_q,
-            size: w_upd_q - 3'(MaxAdd),
-            commit: w_commit_q
-        };
+    if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
+      uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
+    if (upd_take && uq_merge) begin
+      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_q;
+      uq_q[uq_last].commit <= uq_q[uq_last].commit || w_commit_q;
+    end else if (upd_take) begin
+      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_q, commit: w_commit_q};
     end
     if (w_done) begin
       automatic logic commit = 1'b0;
