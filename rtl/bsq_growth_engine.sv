@@ -134,6 +134,7 @@ module bsq_growth_engine
   desc_t desc_q;
   lost_e lost_q;
   logic sync_pend_q;
+  logic sync_sent_q;
   logic stop_q;
   logic step_ok_q;
   logic step_begun_q;
@@ -275,7 +276,8 @@ module bsq_growth_engine
   assign gr_run = state_q == StGrow;
   assign fs_run = state_q == StFuse;
   assign sync_answer = uf_find_rsp_valid_i[0] && uf_find_rsp_i[0].tag == SyncTag;
-  assign sync_take = state_q == StSync && !gr_upd_busy && uf_find_ready_i[0];
+  assign sync_take = (state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy &&
+      uf_find_ready_i[0];
   assign sync_ok = sync_answer && uf_active_count_i != '0 && lost_q == LostNone;
   assign stop_now = (sync_answer && !sync_ok) || (!sync_pend_q && stop_q);
   assign step_begin = state_q == StStep && state_d == StGrow;
@@ -674,7 +676,8 @@ module bsq_growth_engine
       uf_update_valid_o = gr_update_valid;
       uf_update_o = gr_update;
     end
-    if ((state_q == StSync && !gr_upd_busy) || (state_q == StAbort && labels != '0)) begin
+    if (((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) ||
+        (state_q == StAbort && labels != '0)) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
       uf_find_o[0].tag   = SyncTag;
@@ -715,7 +718,7 @@ module bsq_growth_engine
       StIdle: if (start_i) state_d = StLoad;
       StLoad: begin
         if (load_abort_i) state_d = StAbort;
-        else if (label_done) state_d = (labels == '0) ? StDone : StSync;
+        else if (label_done) state_d = (labels == '0) ? StDone : StStep;
       end
       // The next grow phase starts behind the sync find. Its answers come
       // after the sync answer, so no entry is evaluated before we know that
@@ -728,16 +731,17 @@ module bsq_growth_engine
       end
       StStep: begin
         if (stop_now) state_d = StSyncWait;
-        else if (fr_push_idle) state_d = (fr_step_count == '0) ? StSyncWait : StGrow;
+        else if (fr_push_idle && (sync_sent_q || sync_take))
+          state_d = (fr_step_count == '0) ? StSyncWait : StGrow;
       end
       StGrow: begin
         if (lost_now != LostNone || stop_now) state_d = StDrain;
         else if (fr_drained && !gr_busy && !sync_pend_q) state_d = StFuseStart;
       end
-      StFuseStart: if (fu_push_idle) state_d = (fu_step_count == '0) ? StSync : StFuse;
+      StFuseStart: if (fu_push_idle) state_d = (fu_step_count == '0) ? StStep : StFuse;
       StFuse: begin
         if (lost_now != LostNone) state_d = StDrain;
-        else if (fu_drained && !fs_busy) state_d = StSync;
+        else if (fu_drained && !fs_busy) state_d = StStep;
       end
       StDrain: begin
         if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
@@ -764,6 +768,7 @@ module bsq_growth_engine
       layers_ended_q <= '0;
       load_done_q    <= 1'b0;
       sync_pend_q    <= 1'b0;
+      sync_sent_q    <= 1'b0;
       stop_q         <= 1'b0;
       step_ok_q      <= 1'b0;
       step_begun_q   <= 1'b0;
@@ -784,7 +789,11 @@ module bsq_growth_engine
         step_ok_q   <= sync_ok;
       end
       if (step_begin) step_begun_q <= 1'b1;
+      sync_sent_q <= state_d == StStep && (sync_sent_q || sync_take);
       if (state_q == StIdle && start_i) begin
+        stop_q         <= 1'b0;
+        step_ok_q      <= 1'b0;
+        step_begun_q   <= 1'b0;
         lost_q         <= LostNone;
         layers_ended_q <= '0;
         load_done_q    <= 1'b0;
@@ -870,7 +879,8 @@ module bsq_growth_engine
     event_d.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
     event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
         (grown_valid_o && grown_ready_i && oversize_lost);
-    event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) || (step_begin && step_ok_q);
+    event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) ||
+        (step_begin && sync_sent_q && step_ok_q);
     event_d.pair = pairs_left_q != '0;
     event_d.engine_busy = state_q != StIdle;
   end

@@ -287,7 +287,9 @@ module bsq_growth_fuse
   assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
   always_comb begin
-    busy_o = u_valid_q || w_valid_q;
+    // U's last cycle counts as idle unless it is a claim, whose write and
+    // pushes follow
+    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 

@@ -569,8 +569,10 @@ module bsq_growth_grow
   logic unused_answer;
   assign unused_answer = ^find_rsp_i.label;
 
-  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 || w_valid_q ||
-      ers_left_q != '0 || ers_wait_q != '0;
+  // The write stage's last cycle counts as idle, because its appends are in
+  // the fusion list by the next cycle
+  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 ||
+      (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0;
   assign upd_busy_o = uq_count_q != '0;
 
   // Assertions

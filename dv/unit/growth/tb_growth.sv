@@ -920,6 +920,7 @@ module tb_growth;
           u_growth.u_grow.fusion_q,
           u_growth.occupancy_q
       );
+    if (trace && growth_event.growth_step) $display("%0d growth step event", cycle);
     if (trace && u_growth.state_q != u_growth.state_d)
       $display(
           "%0d state %0d -> %0d labels %0d active %0d",
