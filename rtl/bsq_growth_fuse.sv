@@ -151,7 +151,7 @@ module bsq_growth_fuse
   // of the same two labels follows soon after the first, and a cluster on
   // the boundary sends several boundary entries. The repeats are dropped,
   // because the second one would only go round in the table.
-  localparam int unsigned Recent = 4;
+  localparam int unsigned Recent = 2;
 
   typedef struct packed {
     logic   valid;

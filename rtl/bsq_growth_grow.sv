@@ -100,10 +100,26 @@ module bsq_growth_grow
   // they come. An entry turned back at evaluate is read again from the
   // plane, three cycles later, and keeps its answer, so no find is repeated
   // and the frontier list is never rewound.
-  localparam int unsigned Slots = 8;
+  // Five slots keep one entry a cycle going, and the sixth takes up an
+  // answer that comes before its read
+  localparam int unsigned Slots = 6;
   localparam int unsigned SlotW = $clog2(Slots);
 
-  typedef logic [SlotW:0] ptr_t;
+  // Slot number and a wrap bit
+  typedef struct packed {
+    logic             wrap;
+    logic [SlotW-1:0] slot;
+  } ptr_t;
+
+  function automatic ptr_t ptr_next(ptr_t p);
+    ptr_t n;
+    n = p;
+    if (int'(p.slot) == Slots - 1) begin
+      n.slot = '0;
+      n.wrap = !p.wrap;
+    end else n.slot = p.slot + 1'b1;
+    return n;
+  endfunction
 
   logic                    replay;
   logic                    epoch_q;
@@ -123,7 +139,8 @@ module bsq_growth_grow
   logic   [SlotW-1:0]      head_slot;
   logic                    head_answered;
 
-  assign f0_take       = run_i && entry_valid_i && find_ready_i && ptr_t'(tail_q - head_q) != ptr_t'(Slots);
+  assign f0_take       = run_i && entry_valid_i && find_ready_i &&
+      !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
   assign entry_ready_o = f0_take;
   assign find_valid_o  = f0_take;
   always_comb begin
@@ -138,13 +155,13 @@ module bsq_growth_grow
   assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = slot_vtx_q[read_q[SlotW-1:0]];
+    nbr_req_o.vtx = slot_vtx_q[read_q.slot];
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
   // Engine sync finds carry a nonzero tag and are never ours
   assign answer_grow   = find_rsp_valid_i && find_rsp_i.tag == '0;
-  assign head_slot     = head_q[SlotW-1:0];
+  assign head_slot     = head_q.slot;
   assign head_answered = head_q != answered_q;
 
   // Erasure state
@@ -253,7 +270,7 @@ module bsq_growth_grow
         end
       end
     end
-    if (!(w_valid_q && w_first_q)) begin
+    if (!(w_first_q)) begin
       fwd_center = '0;
       fwd_label  = '0;
     end
@@ -382,7 +399,7 @@ module bsq_growth_grow
   end
 
   always_comb begin
-    wr_valid_o = w_valid_q && w_first_q && (w_grew_q || w_abs_q != '0);
+    wr_valid_o = w_first_q && (w_grew_q || w_abs_q != '0);
     wr_o = '0;
     wr_o.vtx = w_vtx_q;
     wr_o.center_en.grow = w_grew_q;
@@ -393,7 +410,7 @@ module bsq_growth_grow
     push_valid_o = '0;
     push_entry_o = '0;
     push_count = '0;
-    if (w_valid_q && w_first_q) begin
+    if (w_first_q) begin
       push_valid_o[6] = w_self_q;
       push_entry_o[6] = make_entry(w_root_q, w_idx_q);
       for (int s = 0; s < 6; s++) begin
@@ -426,7 +443,7 @@ module bsq_growth_grow
 
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
-    w_lost = w_valid_q && w_first_q &&
+    w_lost = w_first_q &&
         (int'(left_q) + int'(next_q) + int'(push_count) > FrontierCap ||
          int'(fusion_q) + int'(app_count) > FusionCap);
   end
@@ -461,11 +478,11 @@ module bsq_growth_grow
       fusion_q      <= '0;
     end else begin
       automatic ptr_t answered_next;
-      answered_next = answered_q + ptr_t'(answer_grow);
+      answered_next = answer_grow ? ptr_next(answered_q) : answered_q;
       answered_q <= answered_next;
-      if (f0_take) tail_q <= tail_q + 1'b1;
-      if (e_advance) head_q <= head_q + 1'b1;
-      if (read_go) read_q <= read_q + 1'b1;
+      if (f0_take) tail_q <= ptr_next(tail_q);
+      if (e_advance) head_q <= ptr_next(head_q);
+      if (read_go) read_q <= ptr_next(read_q);
       read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
 
       if (replay) begin
@@ -522,11 +539,11 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (f0_take) slot_vtx_q[tail_q[SlotW-1:0]] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    if (f0_take) slot_vtx_q[tail_q.slot] <= idx_to_vtx(entry_i[IdxW-1:0]);
     if (answer_grow) begin
-      slot_root_q[answered_q[SlotW-1:0]]   <= find_rsp_i.root;
-      slot_active_q[answered_q[SlotW-1:0]] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
-      slot_bnd_q[answered_q[SlotW-1:0]]    <= find_rsp_i.attr.boundary;
+      slot_root_q[answered_q.slot]   <= find_rsp_i.root;
+      slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+      slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
     end
 
     if (e_query) ers_vtx_q <= e_vtx;
@@ -597,7 +614,7 @@ module bsq_growth_grow
         a_answer_label :
         assert (sent_head.label == find_rsp_i.label);
         a_answer_entry :
-        assert (sent_head.vtx == slot_vtx_q[answered_q[SlotW-1:0]]);
+        assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
       end
       if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
     end
