@@ -28,8 +28,6 @@ module bsq_growth_engine
     parameter type geom_t = vp_geom_t,
     parameter type grown_t = bsq_pkg::grown_t,
     parameter type event_t = bsq_pkg::event_t,
-    // Cycles from an accepted find to its answer without a go-round
-    parameter int unsigned UfFindLatency = 4,
     localparam int unsigned ListDepth = list_bank_depth(Cfg),
     localparam int unsigned ListAddrW = $clog2(ListDepth)
 ) (
@@ -131,6 +129,7 @@ module bsq_growth_engine
   } state_e;
 
   state_e state_q;
+  state_e state_d;
   desc_t desc_q;
   lost_e lost_q;
   logic sync_pend_q;
@@ -513,7 +512,7 @@ module bsq_growth_engine
 
   // Entries the fusion list can take this cycle: its buffer room plus the
   // rest of the tail word
-  assign fu_room  = 4'(entries_per_word(Cfg));
+  assign fu_room   = 4'(entries_per_word(Cfg));
 
   // Grow phase. Its entries never go back to the list either.
   assign gr_start  = fr_start;
@@ -528,8 +527,7 @@ module bsq_growth_engine
       .ers_answer_t(ers_answer_t),
       .nbr_req_t   (nbr_req_t),
       .nbr_rsp_t   (nbr_rsp_t),
-      .wr_t        (wr_t),
-      .FindLatency (UfFindLatency)
+      .wr_t        (wr_t)
   ) u_grow (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -708,9 +706,8 @@ module bsq_growth_engine
   end
 
   // Control
-  state_e state_d;
-  logic   sweep_seen_q;
-  logic   oversize_lost;
+  logic sweep_seen_q;
+  logic oversize_lost;
 
   always_comb begin
     state_d = state_q;

@@ -168,11 +168,19 @@ module bsq_growth_fuse
   logic e_repeat;
 
   always_comb begin
-    recent[0] = '{valid: u_valid_q && (u_merge_q || u_boundary_q), boundary: u_boundary_q,
-                  a: u_root_q, b: u_label_q};
+    recent[0] = '{
+        valid: u_valid_q && (u_merge_q || u_boundary_q),
+        boundary: u_boundary_q,
+        a: u_root_q,
+        b: u_label_q
+    };
     for (int k = 0; k < Recent; k++) begin
-      recent[k+1] = '{valid: recent_valid_q[k], boundary: recent_boundary_q[k], a: recent_a_q[k],
-                      b: recent_b_q[k]};
+      recent[k+1] = '{
+          valid: recent_valid_q[k],
+          boundary: recent_boundary_q[k],
+          a: recent_a_q[k],
+          b: recent_b_q[k]
+      };
     end
     e_repeat = 1'b0;
     for (int k = 0; k <= Recent; k++) begin
@@ -186,9 +194,9 @@ module bsq_growth_fuse
 
   // U holds its entry while the table is busy
   always_comb begin
-    u_ready = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
-    u_go    = u_valid_q && u_ready;
-    u_wait  = u_valid_q && !u_ready;
+    u_ready   = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
+    u_go      = u_valid_q && u_ready;
+    u_wait    = u_valid_q && !u_ready;
     e_go      = e.valid && !stale_q[Stages-1] && !u_wait;
     turn_back = e.valid && !stale_q[Stages-1] && u_wait;
     recirc    = e.valid && (stale_q[Stages-1] || u_wait);
@@ -231,18 +239,18 @@ module bsq_growth_fuse
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      stale_q   <= '0;
+      valid_q <= '0;
+      stale_q <= '0;
       recent_valid_q <= '0;
-      epoch_q   <= 1'b0;
+      epoch_q <= 1'b0;
       u_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
     end else begin
       w_valid_q <= u_go && u_claim_q;
       if (u_go && recent[0].valid) recent_valid_q <= {recent_valid_q[Recent-2:0], 1'b1};
       if (!run_i) recent_valid_q <= '0;
-      valid_q   <= {valid_q[Stages-2:0], take || recirc};
-      stale_q   <= {stale_q[Stages-2:0], 1'b0};
+      valid_q <= {valid_q[Stages-2:0], take || recirc};
+      stale_q <= {stale_q[Stages-2:0], 1'b0};
       if (e_go) u_valid_q <= 1'b1;
       else if (u_go) u_valid_q <= 1'b0;
 

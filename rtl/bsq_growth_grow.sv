@@ -19,7 +19,6 @@ module bsq_growth_grow
     parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
-    parameter int unsigned FindLatency = 4,
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
@@ -102,47 +101,47 @@ module bsq_growth_grow
   // and the frontier list is never rewound.
   // Five slots keep one entry a cycle going, and the sixth takes up an
   // answer that comes before its read
-  localparam int unsigned Slots = 6;
-  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned EntrySlots = 6;
+  localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
   // Slot number and a wrap bit
   typedef struct packed {
-    logic             wrap;
-    logic [SlotW-1:0] slot;
+    logic                  wrap;
+    logic [EntrySlotW-1:0] slot;
   } ptr_t;
 
   function automatic ptr_t ptr_next(ptr_t p);
     ptr_t n;
     n = p;
-    if (int'(p.slot) == Slots - 1) begin
+    if (int'(p.slot) == EntrySlots - 1) begin
       n.slot = '0;
       n.wrap = !p.wrap;
     end else n.slot = p.slot + 1'b1;
     return n;
   endfunction
 
-  logic                    replay;
-  logic                    epoch_q;
-  logic                    f0_take;
-  logic                    read_go;
-  logic                    hold_reads;
-  logic                    answer_grow;
-  ptr_t                    tail_q;
-  ptr_t                    head_q;
-  ptr_t                    read_q;
-  ptr_t                    answered_q;
-  logic [VpNbrLatency-1:0] read_valid_q;
-  vtx_t   [Slots-1:0]      slot_vtx_q;
-  label_t [Slots-1:0]      slot_root_q;
-  logic   [Slots-1:0]      slot_active_q;
-  logic   [Slots-1:0]      slot_bnd_q;
-  logic   [SlotW-1:0]      head_slot;
-  logic                    head_answered;
+  logic                      replay;
+  logic                      epoch_q;
+  logic                      f0_take;
+  logic                      read_go;
+  logic                      hold_reads;
+  logic                      answer_grow;
+  ptr_t                      tail_q;
+  ptr_t                      head_q;
+  ptr_t                      read_q;
+  ptr_t                      answered_q;
+  logic   [VpNbrLatency-1:0] read_valid_q;
+  vtx_t   [  EntrySlots-1:0] slot_vtx_q;
+  label_t [  EntrySlots-1:0] slot_root_q;
+  logic   [  EntrySlots-1:0] slot_active_q;
+  logic   [  EntrySlots-1:0] slot_bnd_q;
+  logic   [  EntrySlotW-1:0] head_slot;
+  logic                      head_answered;
 
   assign f0_take       = run_i && entry_valid_i && find_ready_i &&
       !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
   assign entry_ready_o = f0_take;
-  assign find_valid_o  = f0_take;
+  assign find_valid_o = f0_take;
   always_comb begin
     find_o       = '0;
     find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
@@ -278,14 +277,14 @@ module bsq_growth_grow
   end
 
   always_comb begin
-    e_valid    = run_i && read_valid_q[VpNbrLatency-1];
-    e_late     = !head_answered && !answer_grow;
-    e_root     = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
+    e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
+    e_late = !head_answered && !answer_grow;
+    e_root = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
     e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
     e_active   = head_answered ? slot_active_q[head_slot] :
         find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
-    g_before   = nbr_rsp_i.center.grow;
-    g_new      = (g_before == '1) ? g_before : g_before + GrowW'(1);
+    g_before = nbr_rsp_i.center.grow;
+    g_new = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
     for (int s = 0; s < 6; s++) begin
       nbr_vertex[s] = nbr_rsp_i.slot[s].kind == SlotVertex;
@@ -343,7 +342,7 @@ module bsq_growth_grow
 
     // The entry is read again while its queries are answered, and arrives
     // after the last answer. A second entry waits until the first is done.
-    e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
+    e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
     e_squash  = e_valid && (e_late || (e_active && (ers_need != '0) && !ers_match) || !w_done ||
                             !push_room_i);
     e_advance = e_valid && !e_squash;
@@ -390,12 +389,12 @@ module bsq_growth_grow
     end
     app_take = '0;
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
-    uq_last  = uq_tail_q - 2'd1;
-    uq_pop   = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    uq_last = uq_tail_q - 2'd1;
+    uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
     upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth);
-    w_done   = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
   always_comb begin
@@ -457,25 +456,25 @@ module bsq_growth_grow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q       <= 1'b0;
-      tail_q        <= '0;
-      head_q        <= '0;
-      read_q        <= '0;
-      answered_q    <= '0;
-      read_valid_q  <= '0;
-      w_valid_q     <= 1'b0;
-      w_first_q     <= 1'b0;
-      w_upd_q       <= '0;
-      uq_head_q     <= '0;
-      uq_tail_q     <= '0;
-      uq_count_q    <= '0;
-      w_app_q       <= '0;
-      ers_left_q    <= '0;
-      ers_wait_q    <= '0;
-      ers_open_q    <= 1'b0;
-      left_q        <= '0;
-      next_q        <= '0;
-      fusion_q      <= '0;
+      epoch_q      <= 1'b0;
+      tail_q       <= '0;
+      head_q       <= '0;
+      read_q       <= '0;
+      answered_q   <= '0;
+      read_valid_q <= '0;
+      w_valid_q    <= 1'b0;
+      w_first_q    <= 1'b0;
+      w_upd_q      <= '0;
+      uq_head_q    <= '0;
+      uq_tail_q    <= '0;
+      uq_count_q   <= '0;
+      w_app_q      <= '0;
+      ers_left_q   <= '0;
+      ers_wait_q   <= '0;
+      ers_open_q   <= 1'b0;
+      left_q       <= '0;
+      next_q       <= '0;
+      fusion_q     <= '0;
     end else begin
       automatic ptr_t answered_next;
       answered_next = answer_grow ? ptr_next(answered_q) : answered_q;
@@ -594,27 +593,20 @@ module bsq_growth_grow
 
   // Assertions
 `ifndef SYNTHESIS
-  initial begin
-    assert (FindLatency > VpNbrLatency)
-    else $fatal(1, "bsq_growth_grow: the find must take longer than the neighborhood read");
-  end
   // Finds in flight, so that an answer is checked against the entry it meets
   typedef struct packed {
     label_t label;
     vtx_t   vtx;
   } sent_t;
   sent_t sent_q[$];
-  sent_t sent_head;
 
   always @(posedge clk_i) begin
     if (!rst_ni) sent_q.delete();
     else begin
       if (answer_grow) begin
-        sent_head = sent_q.pop_front();
-        a_answer_label :
-        assert (sent_head.label == find_rsp_i.label);
-        a_answer_entry :
-        assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
+        automatic sent_t sent_head = sent_q.pop_front();
+        a_answer_label : assert (sent_head.label == find_rsp_i.label);
+        a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
       end
       if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
     end

@@ -680,10 +680,10 @@ module tb_engine;
         $display(
             "fuse stale %b valid %b u %0d out %0d head %0d.%0d limit %0d.%0d tail %0d.%0d ready %0d %0d busy %0d",
             u_growth.u_fuse.stale_q, u_growth.u_fuse.valid_q, u_growth.u_fuse.u_valid_q,
-            u_growth.fu_out_valid, u_growth.u_fusion.head_q.word,
-            u_growth.u_fusion.head_q.lane, u_growth.u_fusion.limit_q.word,
-            u_growth.u_fusion.limit_q.lane, u_growth.u_fusion.tail_q.word,
-            u_growth.u_fusion.tail_q.lane, uf_merge_ready, uf_update_ready, u_growth.fs_busy);
+            u_growth.fu_out_valid, u_growth.u_fusion.head_q.word, u_growth.u_fusion.head_q.lane,
+            u_growth.u_fusion.limit_q.word, u_growth.u_fusion.limit_q.lane,
+            u_growth.u_fusion.tail_q.word, u_growth.u_fusion.tail_q.lane, uf_merge_ready,
+            uf_update_ready, u_growth.fs_busy);
         $display("TEST FAILED: %0d errors", errors);
         $finish;
       end

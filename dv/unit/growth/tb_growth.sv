@@ -695,6 +695,11 @@ module tb_growth;
   int unsigned total_grow_cycles;
   int unsigned bound_misses;
   int unsigned total_entries;
+  int unsigned rate_grow_cycles;
+  int unsigned rate_grow_entries;
+  int unsigned rate_fusion_cycles;
+  int unsigned rate_fusion_entries;
+  bit rate_window;
 
   task automatic run_window(string name, bsq_window w, int index);
     longint unsigned t0;
@@ -762,6 +767,12 @@ module tb_growth;
 `endif
     end
     total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
+    if (rate_window && cur.lost == LostNone && !busy_ports) begin
+      rate_grow_cycles += grow_cycles;
+      rate_grow_entries += cur.work.frontier_visits;
+      rate_fusion_cycles += fusion_cycles;
+      rate_fusion_entries += cur.work.fusion_entries;
+    end
     @(negedge clk);
     grown_ready = 1'b1;
     @(negedge clk);
@@ -1042,7 +1053,9 @@ module tb_growth;
             (k % 3 == 2) ? 20_000 : 0,
             k < 4
         );
+        rate_window = 1'b1;
         if (windows >= skip) run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
+        rate_window = 1'b0;
         windows++;
       end
     end
@@ -1085,8 +1098,16 @@ module tb_growth;
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
-    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
-             squash_late, squash_erasure, squash_busy, squash_fusion);
+    if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
+      $display(
+          "random windows with ready ports: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), fill included",
+          real'(rate_grow_cycles) / real'(rate_grow_entries), rate_grow_cycles, rate_grow_entries,
+          real'(rate_fusion_cycles) / real'(rate_fusion_entries), rate_fusion_cycles,
+          rate_fusion_entries);
+    end
+    $display(
+        "squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
+        squash_late, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
