@@ -1299,17 +1299,21 @@ with reason 3 too.
 Grow phase
 ^^^^^^^^^^
 
-An entry's find is issued one cycle before its neighborhood read, so that the
-table's answer (4 cycles) and the plane's response (3 cycles) arrive in the
-same cycle:
+An entry taken from the frontier list issues its find at once and goes into
+one of six entry slots, which hold its vertex until it is evaluated. Its
+neighborhood read leaves from the slot at least a cycle after the find, so
+that the table's answer (4 cycles) and the plane's response (3 cycles) arrive
+together when no go-round intervenes. The answers are written into the slots
+in order as they come:
 
 =====  ===========================================================================
 Stage  Work
 =====  ===========================================================================
 R      list word read, lane picked into the reader's output
-F0     find of the entry's label on lane 0, vertex from the index
-F1     neighborhood read
-E      root and fields arrive: forwarding, weights, completion, absorbs, appends
+F0     find of the entry's label on lane 0, vertex from the index into a slot
+F1     neighborhood read of the oldest slot not yet read
+E      fields arrive, root from the slot or from the answer of this cycle:
+       forwarding, weights, completion, absorbs, appends
 W      one plane write (absorbed labels by slot mask, the center's g), pushes,
        size updates, appends
 =====  ===========================================================================
@@ -1328,17 +1332,26 @@ when the row parity is 0: if the first absorbs it, the second sees the
 first's root on that slot and appends a fusion entry instead of a second
 absorb.
 
-An entry that cannot be finished in its cycle is squashed with everything
-behind it, and the reader is rewound to it a cycle later. That happens when
-its root is late (the table went round), when it has space edges between two
-erased-flag vertices or from an erased-flag vertex to the boundary (the
-engine then issues one erasure query a cycle, waits for the answers two
-cycles later, and evaluates the entry again with them), or when the write
-stage is still busy. The write stage puts an entry's size updates (one, or
-two for more than three absorbs) into a queue of four that drains one a
-cycle into the table, and is busy only while that queue is full or the
-fusion list cannot take all of an entry's appends. Even clusters are pushed back without a write and
-boundary clusters are dropped.
+An entry that cannot be finished at E is turned back, and the slots are read
+again from it onwards in the next cycle. The entry keeps its answer and no
+find is repeated, so a turn-back costs 4 cycles and the frontier list is
+never rewound. An entry is turned back when its root has not come (the table
+went round), when the write stage is still busy, or when it has space edges
+between two erased-flag vertices or from an erased-flag vertex to the
+boundary. In the last case the engine issues one erasure query a cycle, and
+the entry's read waits while more than one query is left, so that it comes
+back after the last answer (two cycles after its query). Finds of new entries
+go on while an entry is turned back, up to the six slots.
+
+The write stage puts an entry's size update into a queue of four slots, one
+slot an entry. A slot holds up to 7 and goes to the table in steps of at most
+3, one a cycle, and an entry whose root is that of the last slot adds to it
+while the sum fits. The write stage is busy only while the queue is full or
+the fusion list cannot take all of an entry's appends (three a cycle). Even
+clusters are pushed back without a write and boundary clusters are dropped.
+No unit reads a size during the grow phase, so the queue may still drain
+while the fusion phase starts, and the fusion phase sends nothing to the
+table until it is empty.
 
 Fusion phase
 ^^^^^^^^^^^^
@@ -1352,17 +1365,36 @@ lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
 boundary flag. The table request leaves from the issue stage U, and the
 claim's write and pushes leave from the stage after it, so the label read of
-an entry is corrected for the claims of the two entries ahead of it. An entry
-whose table port is busy (a go-round) is squashed and read again.
+an entry is corrected for the claims of the two entries ahead of it.
+
+U holds its entry while the table's ready is low (a go-round or its ghosts).
+The entry that reaches E in the meantime goes round the four read stages once
+more with a new read of its vertex, taken from its own response, and every
+entry behind it in the stages follows once, so the order is kept. No entry is
+taken from the list until all of them are fresh again. A go-round then costs
+the table's 3 cycles and one more, and the fusion list is never rewound.
+
+The two clusters on either side of a completed edge usually append the edge
+from both sides, and a cluster on the boundary sends several boundary
+entries. E compares its request with the one in U and the last two issued
+and drops an exact repeat (a merge of the same two labels or a boundary flag
+of the same root), because the repeat would only go round in the table.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^
 
 After the labels and after every fusion phase the engine issues a find with
 a tag of its own. Its answer comes after every earlier request, so the
-table's active count is exact then and the table is quiet. Growth ends when
-no cluster is active or the frontier list is empty. The result goes to the
-peeler as a ``grown_t`` with the label and pair counts and the lost reason:
+table's active count is exact then and the table is quiet. The step state
+issues this find and starts the frontier list in the same cycle, and the
+grow phase starts behind it without waiting for the answer. The grow
+phase's answers come after the sync answer, so no entry is evaluated before
+the count is known. When the count is zero the grow phase is stopped and
+drained (its entries are all inactive and write nothing) and the window
+ends, as it does when the frontier list is empty. A grow phase ends in the
+cycle its last write stage leaves, and a fusion phase in the cycle its last
+entry other than a claim leaves U. The result goes to the peeler as a
+``grown_t`` with the label and pair counts and the lost reason:
 
 ====================================================  ======
 Condition                                             Reason
@@ -1386,6 +1418,9 @@ The pair event is raised once for each pair of a window, one a cycle from
 the end of its labels, while growth goes on, so that the pairs of an aborted
 early load are not counted twice. The defect event is left to the defect
 extractor, which keeps the count of an aborted load out of it the same way.
+The growth-step event is raised once a step's grow phase has started and its
+sync answer has shown an active cluster, so a grow phase that is stopped is
+not counted.
 
 Connection
 ^^^^^^^^^^
@@ -1397,8 +1432,10 @@ with the predecoder's and the peeler's by valid. A neighborhood response must
 reach only the client that asked for it three cycles earlier, because the
 predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
-cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only), and
-``UfFindLatency`` (4) must match the table's answer latency.
+cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only). The
+grow phase reads a vertex a cycle after its find, which meets the table's
+answer latency of 4 cycles with the plane's 3. A later answer waits in its
+slot and costs a turn-back.
 
 Verification
 ^^^^^^^^^^^^
@@ -1418,9 +1455,15 @@ with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
 capacity, two windows found by the model to fill the frontier list, and four
 early loads aborted while a vertex is being labelled, each then loaded
-again and checked. The
-predecoder stand-in also checks that no candidate is handed over before its
-layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
+again and checked. Whenever ``start_i`` is low the testbench drives another
+window's descriptor (other basis, distance, weights, layers and first round)
+on ``start_desc_i``, so a descriptor taken outside the start cycle gives wrong
+results. The predecoder stand-in also checks that no candidate is handed over
+before its layer plus two has been loaded. In simulation the grow phase checks
+that every answer carries the label of the oldest find in flight and that
+every response at E is the vertex of the oldest slot. At the end the test
+prints the grow and fusion cycles an entry of the random windows with ready
+ports that are not lost, fill included, and the turn-backs by cause. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.

@@ -75,14 +75,35 @@ module bsq_growth_fuse
   logic                take;
   logic                recirc;
   logic                turn_back;
-  logic                e_go;
+  logic                e_fresh;
+  logic                e_accept;
+  logic                e_to_u;
+  logic                e_to_wait;
   idx_t                entry_idx;
 
-  // An entry that cannot enter U goes round the stages again with a new
+  // Merges and boundary flags that wait for U, in order. An entry is taken
+  // only while the stages and this list together hold fewer than Waiting,
+  // so every entry in the stages finds a place here however long U waits.
+  localparam int unsigned Waiting = 5;
+  localparam int unsigned WaitW = $clog2(Waiting + 1);
+
+  logic   [Waiting-1:0] wait_merge_q;
+  label_t [Waiting-1:0] wait_root_q;
+  label_t [Waiting-1:0] wait_label_q;
+  logic   [  WaitW-1:0] wait_count_q;
+  logic                 wait_pop;
+  logic   [  WaitW-1:0] in_flight;
+
+  always_comb begin
+    in_flight = wait_count_q;
+    for (int k = 0; k < Stages; k++) in_flight = in_flight + WaitW'(valid_q[k]);
+  end
+
+  // A claim that cannot enter U goes round the stages again with a new
   // read, and every entry behind it follows once, so the order holds. No
   // entry is taken from the list while one of them is still going round.
-  assign entry_idx     = entry_i[IdxW-1:0];
-  assign take          = run_i && entry_valid_i && !recirc && stale_q == '0;
+  assign entry_idx = entry_i[IdxW-1:0];
+  assign take = run_i && entry_valid_i && !recirc && stale_q == '0 && int'(in_flight) < Waiting;
   assign entry_ready_o = take;
 
   always_comb begin
@@ -192,17 +213,33 @@ module bsq_growth_fuse
     end
   end
 
-  // U holds its entry while the table is busy
+  // U holds its entry while the table is busy, and takes the oldest
+  // waiting request first. An entry that needs no request is dropped at E.
+  // A pair code read from the plane turns the entry back unless it can
+  // enter U at once. That decision uses the label before forwarding, so
+  // that the list's ready does not wait for the forwarding compares.
+  logic e_pair_read;
+
   always_comb begin
-    u_ready   = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
-    u_go      = u_valid_q && u_ready;
-    u_wait    = u_valid_q && !u_ready;
-    e_go      = e.valid && !stale_q[Stages-1] && !u_wait;
-    turn_back = e.valid && !stale_q[Stages-1] && u_wait;
-    recirc    = e.valid && (stale_q[Stages-1] || u_wait);
+    automatic logic free;
+    automatic logic e_request;
+    u_ready = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
+    u_go = u_valid_q && u_ready;
+    u_wait = u_valid_q && !u_ready;
+    free = !u_wait;
+    wait_pop = free && wait_count_q != '0;
+    e_fresh = e.valid && !stale_q[Stages-1];
+    e_pair_read = !e.boundary && nbr_rsp_i.center.label >= PairLow &&
+        nbr_rsp_i.center.label <= PairHigh;
+    turn_back = e_fresh && e_pair_read && !(free && wait_count_q == '0);
+    recirc = e.valid && (stale_q[Stages-1] || turn_back);
+    e_request = e.boundary ? !e_repeat : e_read && (e_pair || (e_label != e.root && !e_repeat));
+    e_accept = e_fresh && !turn_back;
+    e_to_u = e_accept && e_request && free && wait_count_q == '0;
+    e_to_wait = e_accept && e_request && !e_to_u;
   end
 
-  assign eval_o = u_go;
+  assign eval_o = e_accept;
 
   always_comb begin
     merge_valid_o = u_go && u_merge_q;
@@ -241,6 +278,7 @@ module bsq_growth_fuse
     if (!rst_ni) begin
       valid_q <= '0;
       stale_q <= '0;
+      wait_count_q <= '0;
       recent_valid_q <= '0;
       epoch_q <= 1'b0;
       u_valid_q <= 1'b0;
@@ -251,8 +289,9 @@ module bsq_growth_fuse
       if (!run_i) recent_valid_q <= '0;
       valid_q <= {valid_q[Stages-2:0], take || recirc};
       stale_q <= {stale_q[Stages-2:0], 1'b0};
-      if (e_go) u_valid_q <= 1'b1;
+      if (wait_pop || e_to_u) u_valid_q <= 1'b1;
       else if (u_go) u_valid_q <= 1'b0;
+      wait_count_q <= wait_count_q + WaitW'(e_to_wait) - WaitW'(wait_pop);
 
       // A fresh entry turned back marks the reads behind it
       if (turn_back) begin
@@ -266,10 +305,29 @@ module bsq_growth_fuse
     boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
     root_q     <= {root_q[Stages-2:0], recirc ? e.root : label_t'(entry_i[EntryW-1:IdxW])};
     read_vtx_q <= recirc ? nbr_rsp_i.vtx : idx_to_vtx(entry_idx);
-    if (e_go) begin
-      u_boundary_q <= e.boundary && !e_repeat;
+    // Waiting requests move up one place as the oldest enters U
+    for (int k = 0; k < Waiting; k++) begin
+      automatic int unsigned from = k + (wait_pop ? 1 : 0);
+      if (e_to_wait && int'(wait_count_q) == from) begin
+        wait_merge_q[k] <= !e.boundary;
+        wait_root_q[k]  <= e.root;
+        wait_label_q[k] <= e_label;
+      end else if (wait_pop && k + 1 < Waiting) begin
+        wait_merge_q[k] <= wait_merge_q[k+1];
+        wait_root_q[k]  <= wait_root_q[k+1];
+        wait_label_q[k] <= wait_label_q[k+1];
+      end
+    end
+    if (wait_pop) begin
+      u_boundary_q <= !wait_merge_q[0];
+      u_claim_q    <= 1'b0;
+      u_merge_q    <= wait_merge_q[0];
+      u_root_q     <= wait_root_q[0];
+      u_label_q    <= wait_label_q[0];
+    end else if (e_to_u) begin
+      u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
-      u_merge_q    <= e_read && !e_pair && e_label != e.root && !e_repeat;
+      u_merge_q    <= !e.boundary && !e_pair;
       u_root_q     <= e.root;
       u_label_q    <= e_label;
       u_vtx_q      <= nbr_rsp_i.vtx;
@@ -297,7 +355,7 @@ module bsq_growth_fuse
   always_comb begin
     // U's last cycle counts as idle unless it is a claim, whose write and
     // pushes follow
-    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q;
+    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q || wait_count_q != '0;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 
@@ -306,6 +364,11 @@ module bsq_growth_fuse
   a_response_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       e_read |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q);
+  a_wait_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_to_wait |-> int'(wait_count_q) < Waiting || wait_pop);
+  a_claim_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_to_wait |-> !(e_read && e_pair));
   a_turned_back_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) recirc && !e.boundary |-> nbr_valid_i);
   a_one_table_request :
