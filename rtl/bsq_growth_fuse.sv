@@ -187,6 +187,8 @@ module bsq_growth_fuse
   label_t [Recent-1:0] recent_a_q;
   label_t [Recent-1:0] recent_b_q;
   logic e_repeat;
+  label_t e_root_new;
+  label_t e_label_new;
 
   always_comb begin
     recent[0] = '{
@@ -203,12 +205,25 @@ module bsq_growth_fuse
           b: recent_b_q[k]
       };
     end
+    // A label that has just been united takes the label we expect to win
+    // (the smaller one, as in a tie), which names the same cluster. When
+    // the guess is right the request does not go round in the table.
+    e_root_new  = e.root;
+    e_label_new = e_label;
+    for (int k = 0; k <= Recent; k++) begin
+      automatic label_t low = (recent[k].a < recent[k].b) ? recent[k].a : recent[k].b;
+      automatic label_t high = (recent[k].a < recent[k].b) ? recent[k].b : recent[k].a;
+      if (recent[k].valid && !recent[k].boundary) begin
+        if (e.root == high) e_root_new = low;
+        if (e_label == high) e_label_new = low;
+      end
+    end
     e_repeat = 1'b0;
     for (int k = 0; k <= Recent; k++) begin
       if (recent[k].valid && recent[k].boundary == e.boundary && (e.boundary ?
-          recent[k].a == e.root :
-          (recent[k].a == e.root && recent[k].b == e_label) ||
-          (recent[k].a == e_label && recent[k].b == e.root)))
+          recent[k].a == e_root_new :
+          (recent[k].a == e_root_new && recent[k].b == e_label_new) ||
+          (recent[k].a == e_label_new && recent[k].b == e_root_new)))
         e_repeat = 1'b1;
     end
   end
@@ -233,7 +248,7 @@ module bsq_growth_fuse
         nbr_rsp_i.center.label <= PairHigh;
     turn_back = e_fresh && e_pair_read && !(free && wait_count_q == '0);
     recirc = e.valid && (stale_q[Stages-1] || turn_back);
-    e_request = e.boundary ? !e_repeat : e_read && (e_pair || (e_label != e.root && !e_repeat));
+    e_request = e.boundary ? !e_repeat : e_read && (e_pair || (e_label_new != e_root_new && !e_repeat));
     e_accept = e_fresh && !turn_back;
     e_to_u = e_accept && e_request && free && wait_count_q == '0;
     e_to_wait = e_accept && e_request && !e_to_u;
@@ -310,8 +325,8 @@ module bsq_growth_fuse
       automatic int unsigned from = k + (wait_pop ? 1 : 0);
       if (e_to_wait && int'(wait_count_q) == from) begin
         wait_merge_q[k] <= !e.boundary;
-        wait_root_q[k]  <= e.root;
-        wait_label_q[k] <= e_label;
+        wait_root_q[k]  <= e_root_new;
+        wait_label_q[k] <= e_label_new;
       end else if (wait_pop && k + 1 < Waiting) begin
         wait_merge_q[k] <= wait_merge_q[k+1];
         wait_root_q[k]  <= wait_root_q[k+1];
@@ -328,8 +343,8 @@ module bsq_growth_fuse
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
       u_merge_q    <= !e.boundary && !e_pair;
-      u_root_q     <= e.root;
-      u_label_q    <= e_label;
+      u_root_q     <= (e_read && e_pair) ? e.root : e_root_new;
+      u_label_q    <= e_label_new;
       u_vtx_q      <= nbr_rsp_i.vtx;
       u_idx_q      <= e_idx;
       u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
