@@ -218,6 +218,16 @@ module bsq_growth_fuse
         if (e_label == high) e_label_new = low;
       end
     end
+    for (int k = 0; k < Waiting; k++) begin
+      automatic label_t low = (wait_root_q[k] < wait_label_q[k]) ? wait_root_q[k] : wait_label_q[k];
+      automatic
+      label_t
+      high = (wait_root_q[k] < wait_label_q[k]) ? wait_label_q[k] : wait_root_q[k];
+      if (k < int'(wait_count_q) && wait_merge_q[k]) begin
+        if (e.root == high) e_root_new = low;
+        if (e_label == high) e_label_new = low;
+      end
+    end
     e_repeat = 1'b0;
     for (int k = 0; k <= Recent; k++) begin
       if (recent[k].valid && recent[k].boundary == e.boundary && (e.boundary ?
