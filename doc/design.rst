@@ -1367,18 +1367,32 @@ boundary flag. The table request leaves from the issue stage U, and the
 claim's write and pushes leave from the stage after it, so the label read of
 an entry is corrected for the claims of the two entries ahead of it.
 
-U holds its entry while the table's ready is low (a go-round or its ghosts).
-The entry that reaches E in the meantime goes round the four read stages once
-more with a new read of its vertex, taken from its own response, and every
-entry behind it in the stages follows once, so the order is kept. No entry is
-taken from the list until all of them are fresh again. A go-round then costs
-the table's 3 cycles and one more, and the fusion list is never rewound.
+U holds its entry while the table's ready is low (a go-round or its
+ghosts). Merges and boundary flags decided at E meanwhile wait in order in a
+list of five, and U takes the oldest of them first. An entry is taken from
+the fusion list only while the four read stages and the waiting list together
+hold fewer than five, so every entry in the stages finds a place however long
+U waits, and a go-round costs only the table's own cycles. A claim must enter
+U directly, because its write and pushes leave from the stage after U. A
+vertex read with a pair code while U waits or requests are waiting is turned
+back instead. It goes round the four read stages once more with a new read
+(of the vertex in its own response), and every entry behind it in the stages
+follows once, which keeps the order. That decision uses the label before
+forwarding, so that the fusion list's ready does not wait for the forwarding
+compares.
 
-The two clusters on either side of a completed edge usually append the edge
-from both sides, and a cluster on the boundary sends several boundary
-entries. E compares its request with the one in U and the last two issued
-and drops an exact repeat (a merge of the same two labels or a boundary flag
-of the same root), because the repeat would only go round in the table.
+Two rules keep requests from going round in the table. The two clusters on
+either side of a completed edge usually append the edge from both sides, and
+a cluster on the boundary sends several boundary entries, so E drops a
+request that repeats the one in U or one of the last two issued (a merge of
+the same two labels or a boundary flag of the same root). And a request that
+names a label just united (in U, in the last two issued or in the waiting
+list) gets the smaller label of that union instead, which names the same
+cluster. The table unites by size and a tie goes to the smaller label, so
+the smaller one is usually the new root, and the request then finds it at
+once. For example, with the merges (17, 16) and (18, 17) in successive
+cycles, the second is sent as (18, 16). A wrong guess costs one go-round
+that the request would otherwise have avoided.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^

@@ -2,8 +2,8 @@
 // entry reads the label of the vertex it reached: a pair code claims the
 // pair for the entry's cluster, a label is united with it, and a boundary
 // entry sets the boundary flag. The claims of the two entries ahead are
-// forwarded by vertex. An entry whose table port is busy waits in the issue
-// stage, and the entries behind it go round the read stages once more.
+// forwarded by vertex. While the table is busy the issue stage U holds its
+// request and the merges and boundary flags behind it wait in a short list.
 module bsq_growth_fuse
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -167,75 +167,45 @@ module bsq_growth_fuse
         (e_slot == SlotBelow && int'(nbr_rsp_i.vtx.t) <= int'(commit_layers_i));
   end
 
-  // Table requests of the last few entries. The two clusters on either
-  // side of a completed edge usually append it from both sides, so a merge
-  // of the same two labels follows soon after the first, and a cluster on
-  // the boundary sends several boundary entries. The repeats are dropped,
-  // because the second one would only go round in the table.
-  localparam int unsigned Recent = 2;
+  // Requests issued in the last three cycles, which the table may not
+  // have seen through yet. A label that one of them has just united is
+  // sent as the label we expect to win (the smaller one, as in a tie),
+  // which names the same cluster, so that the request does not go round
+  // when the guess is right. The two clusters on either side of a completed
+  // edge usually append it from both sides, and a cluster on the boundary
+  // sends several boundary entries, so a request that repeats one of them
+  // is not sent at all.
+  localparam int unsigned Recent = 3;
 
-  typedef struct packed {
-    logic   valid;
-    logic   boundary;
-    label_t a;
-    label_t b;
-  } recent_t;
-
-  recent_t [Recent:0] recent;
-  logic [Recent-1:0] recent_valid_q;
-  logic [Recent-1:0] recent_boundary_q;
+  logic   [Recent-1:0] recent_valid_q;
+  logic   [Recent-1:0] recent_boundary_q;
   label_t [Recent-1:0] recent_a_q;
   label_t [Recent-1:0] recent_b_q;
-  logic e_repeat;
-  label_t e_root_new;
-  label_t e_label_new;
+  label_t              u_a;
+  label_t              u_b;
+  logic                u_repeat;
+  logic                u_issue;
 
   always_comb begin
-    recent[0] = '{
-        valid: u_valid_q && (u_merge_q || u_boundary_q),
-        boundary: u_boundary_q,
-        a: u_root_q,
-        b: u_label_q
-    };
+    u_a = u_root_q;
+    u_b = u_label_q;
     for (int k = 0; k < Recent; k++) begin
-      recent[k+1] = '{
-          valid: recent_valid_q[k],
-          boundary: recent_boundary_q[k],
-          a: recent_a_q[k],
-          b: recent_b_q[k]
-      };
-    end
-    // A label that has just been united takes the label we expect to win
-    // (the smaller one, as in a tie), which names the same cluster. When
-    // the guess is right the request does not go round in the table.
-    e_root_new  = e.root;
-    e_label_new = e_label;
-    for (int k = 0; k <= Recent; k++) begin
-      automatic label_t low = (recent[k].a < recent[k].b) ? recent[k].a : recent[k].b;
-      automatic label_t high = (recent[k].a < recent[k].b) ? recent[k].b : recent[k].a;
-      if (recent[k].valid && !recent[k].boundary) begin
-        if (e.root == high) e_root_new = low;
-        if (e_label == high) e_label_new = low;
+      automatic label_t low = (recent_a_q[k] < recent_b_q[k]) ? recent_a_q[k] : recent_b_q[k];
+      automatic label_t high = (recent_a_q[k] < recent_b_q[k]) ? recent_b_q[k] : recent_a_q[k];
+      if (recent_valid_q[k] && !recent_boundary_q[k]) begin
+        if (u_root_q == high) u_a = low;
+        if (u_label_q == high) u_b = low;
       end
     end
-    for (int k = 0; k < Waiting; k++) begin
-      automatic label_t low = (wait_root_q[k] < wait_label_q[k]) ? wait_root_q[k] : wait_label_q[k];
-      automatic
-      label_t
-      high = (wait_root_q[k] < wait_label_q[k]) ? wait_label_q[k] : wait_root_q[k];
-      if (k < int'(wait_count_q) && wait_merge_q[k]) begin
-        if (e.root == high) e_root_new = low;
-        if (e_label == high) e_label_new = low;
-      end
+    u_repeat = u_merge_q && u_a == u_b;
+    for (int k = 0; k < Recent; k++) begin
+      if (recent_valid_q[k] && recent_boundary_q[k] == u_boundary_q && (u_boundary_q ?
+          recent_a_q[k] == u_a :
+          (recent_a_q[k] == u_a && recent_b_q[k] == u_b) ||
+          (recent_a_q[k] == u_b && recent_b_q[k] == u_a)))
+        u_repeat = 1'b1;
     end
-    e_repeat = 1'b0;
-    for (int k = 0; k <= Recent; k++) begin
-      if (recent[k].valid && recent[k].boundary == e.boundary && (e.boundary ?
-          recent[k].a == e_root_new :
-          (recent[k].a == e_root_new && recent[k].b == e_label_new) ||
-          (recent[k].a == e_label_new && recent[k].b == e_root_new)))
-        e_repeat = 1'b1;
-    end
+    u_issue = u_go && (u_claim_q || ((u_merge_q || u_boundary_q) && !u_repeat));
   end
 
   // U holds its entry while the table is busy, and takes the oldest
@@ -258,7 +228,7 @@ module bsq_growth_fuse
         nbr_rsp_i.center.label <= PairHigh;
     turn_back = e_fresh && e_pair_read && !(free && wait_count_q == '0);
     recirc = e.valid && (stale_q[Stages-1] || turn_back);
-    e_request = e.boundary ? !e_repeat : e_read && (e_pair || (e_label_new != e_root_new && !e_repeat));
+    e_request = e.boundary || (e_read && (e_pair || e_label != e.root));
     e_accept = e_fresh && !turn_back;
     e_to_u = e_accept && e_request && free && wait_count_q == '0;
     e_to_wait = e_accept && e_request && !e_to_u;
@@ -267,14 +237,14 @@ module bsq_growth_fuse
   assign eval_o = e_accept;
 
   always_comb begin
-    merge_valid_o = u_go && u_merge_q;
+    merge_valid_o = u_issue && u_merge_q;
     merge_o = '0;
-    merge_o.label_a = u_root_q;
-    merge_o.label_b = u_label_q;
+    merge_o.label_a = u_a;
+    merge_o.label_b = u_b;
 
-    update_valid_o = u_go && (u_boundary_q || u_claim_q);
+    update_valid_o = u_issue && (u_boundary_q || u_claim_q);
     update_o = '0;
-    update_o.label = u_root_q;
+    update_o.label = u_claim_q ? u_root_q : u_a;
     update_o.set_boundary = u_boundary_q;
     update_o.add_size = u_claim_q ? 2'd2 : 2'd0;
     update_o.set_commit = u_claim_q && u_commit_q;
@@ -310,7 +280,7 @@ module bsq_growth_fuse
       w_valid_q <= 1'b0;
     end else begin
       w_valid_q <= u_go && u_claim_q;
-      if (u_go && recent[0].valid) recent_valid_q <= {recent_valid_q[Recent-2:0], 1'b1};
+      recent_valid_q <= {recent_valid_q[Recent-2:0], u_issue && !u_claim_q};
       if (!run_i) recent_valid_q <= '0;
       valid_q <= {valid_q[Stages-2:0], take || recirc};
       stale_q <= {stale_q[Stages-2:0], 1'b0};
@@ -335,8 +305,8 @@ module bsq_growth_fuse
       automatic int unsigned from = k + (wait_pop ? 1 : 0);
       if (e_to_wait && int'(wait_count_q) == from) begin
         wait_merge_q[k] <= !e.boundary;
-        wait_root_q[k]  <= e_root_new;
-        wait_label_q[k] <= e_label_new;
+        wait_root_q[k]  <= e.root;
+        wait_label_q[k] <= e_label;
       end else if (wait_pop && k + 1 < Waiting) begin
         wait_merge_q[k] <= wait_merge_q[k+1];
         wait_root_q[k]  <= wait_root_q[k+1];
@@ -353,24 +323,22 @@ module bsq_growth_fuse
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
       u_merge_q    <= !e.boundary && !e_pair;
-      u_root_q     <= (e_read && e_pair) ? e.root : e_root_new;
-      u_label_q    <= e_label_new;
+      u_root_q     <= e.root;
+      u_label_q    <= e_label;
       u_vtx_q      <= nbr_rsp_i.vtx;
       u_idx_q      <= e_idx;
       u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
       u_slot_q     <= e_slot;
       u_commit_q   <= e_commit;
     end
-    if (u_go && recent[0].valid) begin
-      recent_boundary_q <= {recent_boundary_q[Recent-2:0], u_boundary_q};
-      recent_a_q        <= {recent_a_q[Recent-2:0], u_root_q};
-      recent_b_q        <= {recent_b_q[Recent-2:0], u_label_q};
-    end
-    w_vtx_q     <= u_vtx_q;
-    w_idx_q     <= u_idx_q;
-    w_partner_q <= u_partner_q;
-    w_slot_q    <= u_slot_q;
-    w_root_q    <= u_root_q;
+    recent_boundary_q <= {recent_boundary_q[Recent-2:0], u_boundary_q};
+    recent_a_q        <= {recent_a_q[Recent-2:0], u_a};
+    recent_b_q        <= {recent_b_q[Recent-2:0], u_b};
+    w_vtx_q           <= u_vtx_q;
+    w_idx_q           <= u_idx_q;
+    w_partner_q       <= u_partner_q;
+    w_slot_q          <= u_slot_q;
+    w_root_q          <= u_root_q;
   end
 
   // Responses are matched by stage, and only the center and slot kinds are read
