@@ -1381,18 +1381,20 @@ follows once, which keeps the order. That decision uses the label before
 forwarding, so that the fusion list's ready does not wait for the forwarding
 compares.
 
-Two rules keep requests from going round in the table. The two clusters on
-either side of a completed edge usually append the edge from both sides, and
-a cluster on the boundary sends several boundary entries, so E drops a
-request that repeats the one in U or one of the last two issued (a merge of
-the same two labels or a boundary flag of the same root). And a request that
-names a label just united (in U, in the last two issued or in the waiting
-list) gets the smaller label of that union instead, which names the same
+Two rules, applied in U to the requests issued in the last three cycles,
+keep requests from going round in the table. A label that one of them has
+just united is sent as the smaller label of that union, which names the same
 cluster. The table unites by size and a tie goes to the smaller label, so
 the smaller one is usually the new root, and the request then finds it at
 once. For example, with the merges (17, 16) and (18, 17) in successive
 cycles, the second is sent as (18, 16). A wrong guess costs one go-round
-that the request would otherwise have avoided.
+that the request would otherwise have avoided. And because the two clusters
+on either side of a completed edge usually append the edge from both sides,
+and a cluster on the boundary sends several boundary entries, a request that
+repeats one of them (a merge of the same two labels or a boundary flag of
+the same root) is not sent at all. Both rules work on flops in U, so the
+table's labels and valids leave U after a few compares and no path from the
+neighborhood response meets them.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^
@@ -1504,8 +1506,8 @@ Test                            Result
                                 loads included
 ``unit_growth_no_predecode``    every window matches the model, with the full frontier
                                 list at 1,024 entries
-``unit_growth_bound``           14 windows take more than one cycle an entry plus 24
-                                cycles a step
+``unit_growth_bound``           6 windows take more than one cycle an entry plus 24
+                                cycles a step (14 before this pass)
 ``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
                                 with reason 2 at label 249 and the engine with reason 3,
                                 because its candidates fill the fusion list first
@@ -1513,60 +1515,64 @@ Test                            Result
                                 model's edges
 ==============================  =========================================================
 
-In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
-grow-phase entry and 2.78 cycles a fusion entry, fill included. Six absorbs
-need two size updates of at most 3, and the table takes one a cycle, so a run
-of entries that absorb six fills the update queue (the "six absorbs" window
-takes 502 grow cycles for 336 entries). Fusion entries are squashed at every
-go-round of the table.
+``unit_growth`` prints the cycles an entry of its random windows that have
+ready ports and are not lost, fill included. The figures before this pass
+come from the same count added to the testbench of that revision:
+
+=========================  ===========  ===========
+Figure                     Before       After
+=========================  ===========  ===========
+grow cycles an entry       1.56         1.36
+fusion cycles an entry     2.52         1.55
+all windows, grow and      24,780 for   18,746 for
+fusion cycles              13,590       13,590
+=========================  ===========  ===========
+
+The grow phase still turns back an entry (4 cycles) for a late root, an
+erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
+for each go-round of the table, mostly on labels two unions or more from
+their root and on a union whose smaller label lost by size. The windows that
+miss the bound are those with 2 % erased qubits, where an entry next to an
+erased edge costs 4 to 7 cycles for its lookups, and those with p = 3 %, where
+both causes add up (the worst, d = 13, takes 665 cycles against 539). Six
+absorbs still need two size updates, so the "six absorbs" window takes 404
+grow cycles for 336 entries.
 Label assignment takes two cycles a vertex, plus the predecoder's latency, so
 a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
 labels against the 150 of the cold-load budget.
 
-``make synth UNIT=bsq_growth_engine`` gives the figures below for the earlier
-engine, which held whole plane words, and for this one, against a budget of
-6,500 cells and 700 flops:
+``make synth UNIT=bsq_growth_engine`` gives these figures before and after
+this pass, against a budget of 6,500 cells and 700 flops:
 
-==============================  ==========  =========
+==============================  ==========  ==========
 Figure                          Before      After
-==============================  ==========  =========
-cells                           89,401      12,968
-flops                           5,779       987
-worst setup slack               -236.3 ps   -24.6 ps
-failing endpoints               886         2
-SRAM                            3.9 kbit    4 kbit
-==============================  ==========  =========
+==============================  ==========  ==========
+cells                           13,012      16,140
+flops                           1,015       1,332
+worst setup slack               53.2 ps     62.5 ps
+failing endpoints               0           0
+SRAM                            4 kbit      4 kbit
+==============================  ==========  ==========
 
-The two failing endpoints are ``w_push_count_q`` bits of the grow phase's
-write stage, reached from the neighborhood response. They appeared when
-the pair-event count (11 flops) was added, which leaves the grow phase
-untouched, while the same run without it gave 12,923 cells, 976 flops and
-93.8 ps of slack. The split by module below is from an earlier run.
+==============================  ==============  ==============
+Module                          Before          After
+==============================  ==============  ==============
+engine (load, control, ports)   BEFORE_ENGINE   2,002 / 201
+label stage                     BEFORE_LABEL    1,693 / 206
+frontier list                   BEFORE_FRONT    3,206 / 118
+fusion list                     BEFORE_FUSLIST  1,919 / 107
+grow phase                      BEFORE_GROW     4,278 / 369
+fusion phase                    BEFORE_FUSE     3,042 / 331
+==============================  ==============  ==============
 
-=============================  =======  =====
-Module                         Cells    Flops
-=============================  =======  =====
-engine (load, control, ports)  1,813    187
-label stage                    1,515    178
-frontier list                  3,256    118
-fusion list                    2,060    107
-grow phase                     3,119    224
-fusion phase                   1,196    163
-total                          12,959   977
-=============================  =======  =====
-
-The ports are timed against the 30 % of the period that the SDC leaves to
-the logic outside the unit. In the earlier run every path met 600 MHz at the
-slow corner before placement, and the worst path (84 ps of slack) ran from the write stage
-through the neighbor index, the selection of a push by its place in the
-group and the lane placement to the frontier list's write data. The plane
-wires these ports straight into the list banks, so the top's merge of the
-engine's and the peeler's list writes adds to this path.
-
-Both budgets are missed, the cells by about a factor of two. The two list
-instances take 40 % of the cells, most of it the selection of up to seven
-push inputs into six lanes (only the vertex index is selected, because the
-pushes of one group share their label) and the lane selection of the reader.
+The speed was bought with area. The grow phase's six entry slots with their
+answers take 138 flops, and the fusion phase's waiting list and its record
+of recent requests take 142. Both budgets are missed, the cells by a factor
+of 2.5. The ports are timed against the 30 % of the period that the SDC
+leaves to the logic outside the unit. Every path meets 600 MHz at the slow
+corner before placement, and the worst path (62.5 ps of slack) runs from the
+neighborhood response through the grow phase's evaluation into the count of
+the write stage's pushes.
 
 Peeler
 ~~~~~~

@@ -198,8 +198,8 @@ weaknesses we know of.
   registers had one pass each in this round.
 - Latency. The 20,000-round `latency` run gives a worst window of 1,964
   cycles with 84 late, and the session-basis final misses 1,200 cycles from
-  the readout in 74 of 216 sessions. The grow stage takes about 1.5 cycles
-  an entry and the fusion stage about 2.8 (`unit_growth_bound`), the
+  the readout in 74 of 216 sessions. The grow stage takes about 1.4 cycles
+  an entry and the fusion stage about 1.6 (`unit_growth_bound`), the
   predecoder about 0.79 items a cycle, and load and labels about 400 cycles
   at d = 17, p = 1%, against the budgets' one a cycle and 150. The engine is
   busy 98.9% of the time in the throughput run, so it only just keeps pace
