@@ -1555,14 +1555,14 @@ SRAM                            4 kbit      4 kbit
 ==============================  ==========  ==========
 
 ==============================  ==============  ==============
-Module                          Before          After
+Module (cells / flops)          Before          After
 ==============================  ==============  ==============
-engine (load, control, ports)   BEFORE_ENGINE   2,002 / 201
-label stage                     BEFORE_LABEL    1,693 / 206
-frontier list                   BEFORE_FRONT    3,206 / 118
-fusion list                     BEFORE_FUSLIST  1,919 / 107
-grow phase                      BEFORE_GROW     4,278 / 369
-fusion phase                    BEFORE_FUSE     3,042 / 331
+engine (load, control, ports)   1,979 / 197     2,002 / 201
+label stage                     1,707 / 206     1,693 / 206
+frontier list                   3,165 / 118     3,206 / 118
+fusion list                     1,882 / 107     1,919 / 107
+grow phase                      3,083 / 224     4,278 / 369
+fusion phase                    1,196 / 163     3,042 / 331
 ==============================  ==============  ==============
 
 The speed was bought with area. The grow phase's six entry slots with their
