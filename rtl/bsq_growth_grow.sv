@@ -98,9 +98,8 @@ module bsq_growth_grow
   // Entries in flight from their find to evaluate, with the answers as
   // they come. An entry turned back at evaluate is read again from the
   // plane, three cycles later, and keeps its answer, so no find is repeated
-  // and the frontier list is never rewound.
-  // Five slots keep one entry a cycle going, and the sixth takes up an
-  // answer that comes before its read
+  // and the frontier list is never rewound. Five slots keep one entry a
+  // cycle going, and the sixth lets the finds go on during a turn-back.
   localparam int unsigned EntrySlots = 6;
   localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
