@@ -1456,17 +1456,21 @@ with reason 3 too.
 Grow phase
 ^^^^^^^^^^
 
-An entry's find is issued one cycle before its neighborhood read, so that the
-table's answer (4 cycles) and the plane's response (3 cycles) arrive in the
-same cycle:
+An entry taken from the frontier list issues its find at once and goes into
+one of six entry slots, which hold its vertex until it is evaluated. Its
+neighborhood read leaves from the slot at least a cycle after the find, so
+that the table's answer (4 cycles) and the plane's response (3 cycles) arrive
+together when no go-round intervenes. The answers are written into the slots
+in order as they come:
 
 =====  ===========================================================================
 Stage  Work
 =====  ===========================================================================
 R      list word read, lane picked into the reader's output
-F0     find of the entry's label on lane 0, vertex from the index
-F1     neighborhood read
-E      root and fields arrive: forwarding, weights, completion, absorbs, appends
+F0     find of the entry's label on lane 0, vertex from the index into a slot
+F1     neighborhood read of the oldest slot not yet read
+E      fields arrive, root from the slot or from the answer of this cycle:
+       forwarding, weights, completion, absorbs, appends
 W      one plane write (absorbed labels by slot mask, the center's g), pushes,
        size updates, appends
 =====  ===========================================================================
@@ -1485,17 +1489,26 @@ when the row parity is 0: if the first absorbs it, the second sees the
 first's root on that slot and appends a fusion entry instead of a second
 absorb.
 
-An entry that cannot be finished in its cycle is squashed with everything
-behind it, and the reader is rewound to it a cycle later. That happens when
-its root is late (the table went round), when it has space edges between two
-erased-flag vertices or from an erased-flag vertex to the boundary (the
-engine then issues one erasure query a cycle, waits for the answers two
-cycles later, and evaluates the entry again with them), or when the write
-stage is still busy. The write stage puts an entry's size updates (one, or
-two for more than three absorbs) into a queue of four that drains one a
-cycle into the table, and is busy only while that queue is full or the
-fusion list cannot take all of an entry's appends. Even clusters are pushed back without a write and
-boundary clusters are dropped.
+An entry that cannot be finished at E is turned back, and the slots are read
+again from it onwards in the next cycle. The entry keeps its answer and no
+find is repeated, so a turn-back costs 4 cycles and the frontier list is
+never rewound. An entry is turned back when its root has not come (the table
+went round), when the write stage is still busy, or when it has space edges
+between two erased-flag vertices or from an erased-flag vertex to the
+boundary. In the last case the engine issues one erasure query a cycle, and
+the entry's read waits while more than one query is left, so that it comes
+back after the last answer (two cycles after its query). Finds of new entries
+go on while an entry is turned back, up to the six slots.
+
+The write stage puts an entry's size update into a queue of four slots, one
+slot an entry. A slot holds up to 7 and goes to the table in steps of at most
+3, one a cycle, and an entry whose root is that of the last slot adds to it
+while the sum fits. The write stage is busy only while the queue is full or
+the fusion list cannot take all of an entry's appends (three a cycle). Even
+clusters are pushed back without a write and boundary clusters are dropped.
+No unit reads a size during the grow phase, so the queue may still drain
+while the fusion phase starts, and the fusion phase sends nothing to the
+table until it is empty.
 
 Fusion phase
 ^^^^^^^^^^^^
@@ -1509,17 +1522,52 @@ lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
 boundary flag. The table request leaves from the issue stage U, and the
 claim's write and pushes leave from the stage after it, so the label read of
-an entry is corrected for the claims of the two entries ahead of it. An entry
-whose table port is busy (a go-round) is squashed and read again.
+an entry is corrected for the claims of the two entries ahead of it.
+
+U holds its entry while the table's ready is low (a go-round or its
+ghosts). Merges and boundary flags decided at E meanwhile wait in order in a
+list of five, and U takes the oldest of them first. An entry is taken from
+the fusion list only while the four read stages and the waiting list together
+hold fewer than five, so every entry in the stages finds a place however long
+U waits, and a go-round costs only the table's own cycles. A claim must enter
+U directly, because its write and pushes leave from the stage after U. A
+vertex read with a pair code while U waits or requests are waiting is turned
+back instead. It goes round the four read stages once more with a new read
+(of the vertex in its own response), and every entry behind it in the stages
+follows once, which keeps the order. That decision uses the label before
+forwarding, so that the fusion list's ready does not wait for the forwarding
+compares.
+
+Two rules, applied in U to the requests issued in the last three cycles,
+keep requests from going round in the table. A label that one of them has
+just united is sent as the smaller label of that union, which names the same
+cluster. The table unites by size and a tie goes to the smaller label, so
+the smaller one is usually the new root, and the request then finds it at
+once. For example, with the merges (17, 16) and (18, 17) in successive
+cycles, the second is sent as (18, 16). A wrong guess costs one go-round
+that the request would otherwise have avoided. And because the two clusters
+on either side of a completed edge usually append the edge from both sides,
+and a cluster on the boundary sends several boundary entries, a request that
+repeats one of them (a merge of the same two labels or a boundary flag of
+the same root) is not sent at all. Both rules work on flops in U, so the
+table's labels and valids leave U after a few compares and no path from the
+neighborhood response meets them.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^
 
 After the labels and after every fusion phase the engine issues a find with
 a tag of its own. Its answer comes after every earlier request, so the
-table's active count is exact then and the table is quiet. Growth ends when
-no cluster is active or the frontier list is empty. The result goes to the
-peeler as a ``grown_t`` with the label and pair counts and the lost reason:
+table's active count is exact then and the table is quiet. The step state
+issues this find and starts the frontier list in the same cycle, and the
+grow phase starts behind it without waiting for the answer. The grow
+phase's answers come after the sync answer, so no entry is evaluated before
+the count is known. When the count is zero the grow phase is stopped and
+drained (its entries are all inactive and write nothing) and the window
+ends, as it does when the frontier list is empty. A grow phase ends in the
+cycle its last write stage leaves, and a fusion phase in the cycle its last
+entry other than a claim leaves U. The result goes to the peeler as a
+``grown_t`` with the label and pair counts and the lost reason:
 
 ====================================================  ======
 Condition                                             Reason
@@ -1543,6 +1591,9 @@ The pair event is raised once for each pair of a window, one a cycle from
 the end of its labels, while growth goes on, so that the pairs of an aborted
 early load are not counted twice. The defect event is left to the defect
 extractor, which keeps the count of an aborted load out of it the same way.
+The growth-step event is raised once a step's grow phase has started and its
+sync answer has shown an active cluster, so a grow phase that is stopped is
+not counted.
 
 Connection
 ^^^^^^^^^^
@@ -1554,8 +1605,10 @@ with the predecoder's and the peeler's by valid. A neighborhood response must
 reach only the client that asked for it three cycles earlier, because the
 predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
-cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only), and
-``UfFindLatency`` (4) must match the table's answer latency.
+cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only). The
+grow phase reads a vertex a cycle after its find, which meets the table's
+answer latency of 4 cycles with the plane's 3. A later answer waits in its
+slot and costs a turn-back.
 
 Verification
 ^^^^^^^^^^^^
@@ -1575,9 +1628,15 @@ with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
 capacity, two windows found by the model to fill the frontier list, and four
 early loads aborted while a vertex is being labelled, each then loaded
-again and checked. The
-predecoder stand-in also checks that no candidate is handed over before its
-layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
+again and checked. Whenever ``start_i`` is low the testbench drives another
+window's descriptor (other basis, distance, weights, layers and first round)
+on ``start_desc_i``, so a descriptor taken outside the start cycle gives wrong
+results. The predecoder stand-in also checks that no candidate is handed over
+before its layer plus two has been loaded. In simulation the grow phase checks
+that every answer carries the label of the oldest find in flight and that
+every response at E is the vertex of the oldest slot. At the end the test
+prints the grow and fusion cycles an entry of the random windows with ready
+ports that are not lost, fill included, and the turn-backs by cause. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.
@@ -1604,8 +1663,8 @@ Test                            Result
                                 loads included
 ``unit_growth_no_predecode``    every window matches the model, with the full frontier
                                 list at 1,024 entries
-``unit_growth_bound``           14 windows take more than one cycle an entry plus 24
-                                cycles a step
+``unit_growth_bound``           6 windows take more than one cycle an entry plus 24
+                                cycles a step (14 before this pass)
 ``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
                                 with reason 2 at label 249 and the engine with reason 3,
                                 because its candidates fill the fusion list first
@@ -1613,60 +1672,64 @@ Test                            Result
                                 model's edges
 ==============================  =========================================================
 
-In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
-grow-phase entry and 2.78 cycles a fusion entry, fill included. Six absorbs
-need two size updates of at most 3, and the table takes one a cycle, so a run
-of entries that absorb six fills the update queue (the "six absorbs" window
-takes 502 grow cycles for 336 entries). Fusion entries are squashed at every
-go-round of the table.
+``unit_growth`` prints the cycles an entry of its random windows that have
+ready ports and are not lost, fill included. The figures before this pass
+come from the same count added to the testbench of that revision:
+
+=========================  ===========  ===========
+Figure                     Before       After
+=========================  ===========  ===========
+grow cycles an entry       1.56         1.36
+fusion cycles an entry     2.52         1.55
+all windows, grow and      24,780 for   18,746 for
+fusion cycles              13,590       13,590
+=========================  ===========  ===========
+
+The grow phase still turns back an entry (4 cycles) for a late root, an
+erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
+for each go-round of the table, mostly on labels two unions or more from
+their root and on a union whose smaller label lost by size. The windows that
+miss the bound are those with 2 % erased qubits, where an entry next to an
+erased edge costs 4 to 7 cycles for its lookups, and those with p = 3 %, where
+both causes add up (the worst, d = 13, takes 665 cycles against 539). Six
+absorbs still need two size updates, so the "six absorbs" window takes 404
+grow cycles for 336 entries.
 Label assignment takes two cycles a vertex, plus the predecoder's latency, so
 a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
 labels against the 150 of the cold-load budget.
 
-``make synth UNIT=bsq_growth_engine`` gives the figures below for the earlier
-engine, which held whole plane words, and for this one, against a budget of
-6,500 cells and 700 flops:
+``make synth UNIT=bsq_growth_engine`` gives these figures before and after
+this pass, against a budget of 6,500 cells and 700 flops:
 
-==============================  ==========  =========
+==============================  ==========  ==========
 Figure                          Before      After
-==============================  ==========  =========
-cells                           89,401      12,968
-flops                           5,779       987
-worst setup slack               -236.3 ps   -24.6 ps
-failing endpoints               886         2
-SRAM                            3.9 kbit    4 kbit
-==============================  ==========  =========
+==============================  ==========  ==========
+cells                           13,012      16,140
+flops                           1,015       1,332
+worst setup slack               53.2 ps     62.5 ps
+failing endpoints               0           0
+SRAM                            4 kbit      4 kbit
+==============================  ==========  ==========
 
-The two failing endpoints are ``w_push_count_q`` bits of the grow phase's
-write stage, reached from the neighborhood response. They appeared when
-the pair-event count (11 flops) was added, which leaves the grow phase
-untouched, while the same run without it gave 12,923 cells, 976 flops and
-93.8 ps of slack. The split by module below is from an earlier run.
+==============================  ==============  ==============
+Module (cells / flops)          Before          After
+==============================  ==============  ==============
+engine (load, control, ports)   1,979 / 197     2,002 / 201
+label stage                     1,707 / 206     1,693 / 206
+frontier list                   3,165 / 118     3,206 / 118
+fusion list                     1,882 / 107     1,919 / 107
+grow phase                      3,083 / 224     4,278 / 369
+fusion phase                    1,196 / 163     3,042 / 331
+==============================  ==============  ==============
 
-=============================  =======  =====
-Module                         Cells    Flops
-=============================  =======  =====
-engine (load, control, ports)  1,813    187
-label stage                    1,515    178
-frontier list                  3,256    118
-fusion list                    2,060    107
-grow phase                     3,119    224
-fusion phase                   1,196    163
-total                          12,959   977
-=============================  =======  =====
-
-The ports are timed against the 30 % of the period that the SDC leaves to
-the logic outside the unit. In the earlier run every path met 600 MHz at the
-slow corner before placement, and the worst path (84 ps of slack) ran from the write stage
-through the neighbor index, the selection of a push by its place in the
-group and the lane placement to the frontier list's write data. The plane
-wires these ports straight into the list banks, so the top's merge of the
-engine's and the peeler's list writes adds to this path.
-
-Both budgets are missed, the cells by about a factor of two. The two list
-instances take 40 % of the cells, most of it the selection of up to seven
-push inputs into six lanes (only the vertex index is selected, because the
-pushes of one group share their label) and the lane selection of the reader.
+The speed was bought with area. The grow phase's six entry slots with their
+answers take 138 flops, and the fusion phase's waiting list and its record
+of recent requests take 142. Both budgets are missed, the cells by a factor
+of 2.5. The ports are timed against the 30 % of the period that the SDC
+leaves to the logic outside the unit. Every path meets 600 MHz at the slow
+corner before placement, and the worst path (62.5 ps of slack) runs from the
+neighborhood response through the grow phase's evaluation into the count of
+the write stage's pushes.
 
 Peeler
 ~~~~~~
