@@ -1,4 +1,5 @@
-// Root flag per cluster label, two lookups and one write a cycle
+// Lost flag per cluster label, set when the label loses a union and cleared
+// for a new window, two lookups and one write a cycle
 module bsq_uf_root_flags #(
     parameter int unsigned LabelW = 8,
     parameter int unsigned Labels = 1 << LabelW,
@@ -6,9 +7,9 @@ module bsq_uf_root_flags #(
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic                          write_i,
-    input  logic [LabelW-1:0]             write_label_i,
-    input  logic                          write_value_i,
+    input  logic                          clear_i,
+    input  logic                          lose_i,
+    input  logic [LabelW-1:0]             lose_label_i,
     input  logic [ Ports-1:0][LabelW-1:0] label_i,
     output logic [ Ports-1:0]             root_o
 );
@@ -37,19 +38,21 @@ module bsq_uf_root_flags #(
     return lines;
   endfunction
 
-  logic  [Labels-1:0] flag_q;
-  low_t               write_low;
-  high_t              write_high;
+  logic  [Labels-1:0] lost_q;
+  low_t               lose_low;
+  high_t              lose_high;
 
-  assign write_low  = low_lines(write_label_i[LowW-1:0]);
-  assign write_high = high_lines(write_label_i[LabelW-1:LowW]);
+  assign lose_low  = low_lines(lose_label_i[LowW-1:0]);
+  assign lose_high = high_lines(lose_label_i[LabelW-1:LowW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flag_q <= '0;
-    end else if (write_i) begin
+      lost_q <= '0;
+    end else if (clear_i) begin
+      lost_q <= '0;
+    end else if (lose_i) begin
       for (int unsigned label = 0; label < Labels; label++) begin
-        if (write_high[label/Lows] && write_low[label%Lows]) flag_q[label] <= write_value_i;
+        if (lose_high[label/Lows] && lose_low[label%Lows]) lost_q[label] <= 1'b1;
       end
     end
   end
@@ -63,19 +66,19 @@ module bsq_uf_root_flags #(
     assign high = high_lines(label_i[port][LabelW-1:LowW]);
 
     for (genvar label = 0; label < Labels; label++) begin : g_hit
-      assign hit[label] = flag_q[label] && high[label/Lows] && low[label%Lows];
+      assign hit[label] = lost_q[label] && high[label/Lows] && low[label%Lows];
     end
 
-    assign root_o[port] = |hit;
+    assign root_o[port] = !(|hit);
   end
 
 `ifndef SYNTHESIS
-  a_write_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown(
-      {write_label_i, write_value_i}
-  ));
-  a_write_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> int'(write_label_i) < Labels);
+  a_lose_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lose_i |-> !$isunknown(lose_label_i));
+  a_lose_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lose_i |-> int'(lose_label_i) < Labels);
+  a_lose_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lose_i |-> !lost_q[lose_label_i]);
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
 // Cluster table of the decode engine: union-find over the cluster labels of a
 // window. Parents and root attributes sit in register files, four labels a
-// word, two lockstep copies each, written one label at a time by bit mask, with
-// a root flag per label in flops. Every operation takes the same four stages
-// (parent read, attribute read, root flag, execute in order), and one whose
-// parent is not yet its root goes round again with the younger operations
-// following it round as ghosts, so answers keep their order.
+// word, two lockstep copies each, written one label at a time by bit mask,
+// with a lost flag per label in flops. Every operation takes the same four
+// stages (parent read, attribute read, root test, execute in order), and one
+// whose parent is not yet its root goes round again with the younger
+// operations following it round as ghosts, so answers keep their order.
 module bsq_uf_table
   import bsq_pkg::*;
 #(
@@ -164,14 +164,12 @@ module bsq_uf_table
   logic                    s2_ghost_q;
   op_t                     s2_op_q;
   entry_t      [Lanes-1:0] s2_parent_q;
-  logic        [Lanes-1:0] s2_fresh_q;
   logic        [Lanes-1:0] s2_dirty_q;
   logic                    s3_valid_q;
   logic                    s3_ghost_q;
   op_t                     s3_op_q;
   entry_t      [Lanes-1:0] s3_parent_q;
-  logic        [Lanes-1:0] s3_root_q;
-  logic        [Lanes-1:0] s3_dirty_q;
+  logic        [Lanes-1:0] s3_ok_q;
   attr_t       [Lanes-1:0] s3_attr_q;
   logic                    round_next_q;
   logic                    go_round;
@@ -334,15 +332,30 @@ module bsq_uf_table
     end
   end
 
-  // Stage 2: attribute out of the word, root flag of the parent. The
+  // Stage 2: attribute out of the word, lost flag of the parent. The
   // attribute writes are taken as in stage 1.
+  //
+  // A parent that lost the union of the last cycle (moved) or of this cycle
+  // (joined) is seen neither by the parent read nor by the flags, so the
+  // lane moves on to the survivor here instead of going round. The survivor
+  // of the last union is the label of the attribute write in flight, with
+  // its merged attributes.
+  logic               union_q;
+  logic               union_now;
   logic   [Lanes-1:0] s2_root;
   attr_t  [Lanes-1:0] s2_attr;
   logic   [Lanes-1:0] s2_dirty;
   logic   [Lanes-1:0] s2_taken;
-  logic               flag_write;
-  logic               flag_value;
-  entry_t             flag_label;
+  logic   [Lanes-1:0] s2_moved;
+  logic   [Lanes-1:0] s2_joined;
+  logic   [Lanes-1:0] s2_flag_root;
+  entry_t [Lanes-1:0] s2_parent;
+  entry_t [Lanes-1:0] s3_parent_next;
+  logic   [Lanes-1:0] ok_next;
+  entry_t             winner;
+  entry_t             loser;
+
+  assign union_q = merge_rsp_valid_q && joined_q;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -350,26 +363,38 @@ module bsq_uf_table
       automatic logic   own_new = attr_wr_live_q && attr_wr_label_q == parent;
       automatic logic   own_old = attr_old_live_q && attr_old_label_q == parent;
       automatic logic   met = attr_old_live_q && word_of(attr_old_label_q) == word_of(parent);
-      s2_attr[lane] = attr_in(attr_rd_data[lane], parent);
+      s2_moved[lane] = union_q && par_wr_label_q == parent;
+      s2_attr[lane]  = attr_in(attr_rd_data[lane], parent);
       if (own_old) s2_attr[lane] = attr_old_value_q;
       if (own_new) s2_attr[lane] = attr_wr_value_q;
+      if (s2_moved[lane]) s2_attr[lane] = attr_wr_value_q;
+      s2_parent[lane] = s2_moved[lane] ? attr_wr_label_q : parent;
       s2_taken[lane] = own_new || own_old;
-      s2_dirty[lane] = s2_dirty_q[lane] || (met && !s2_taken[lane] && s2_op_q.kind != OpAlloc);
+      s2_dirty[lane] = s2_dirty_q[lane] ||
+          (met && !s2_taken[lane] && !s2_moved[lane] && s2_op_q.kind != OpAlloc);
+      s2_root[lane] = s2_moved[lane] || s2_flag_root[lane];
+      s2_joined[lane] = union_now && (s2_parent[lane] == s3_parent_q[LaneA] ||
+                                      s2_parent[lane] == s3_parent_q[LaneB]);
+      s3_parent_next[lane] = s2_joined[lane] ? winner : s2_parent[lane];
+      ok_next[lane] = !s2_op_q.lane[lane].valid ||
+          ((s2_root[lane] || s2_joined[lane]) && !s2_dirty[lane]);
     end
   end
 
+  // The flag is set from the loser write in flight, a cycle after the
+  // union, which the moved test covers
   bsq_uf_root_flags #(
       .LabelW(LabelW),
       .Labels(int'(Cfg.cluster_cap)),
       .Ports (Lanes)
   ) u_root_flags (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .write_i      (flag_write),
-      .write_label_i(flag_label),
-      .write_value_i(flag_value),
-      .label_i      (s2_parent_q),
-      .root_o       (s2_root)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .lose_i      (union_q),
+      .lose_label_i(par_wr_label_q),
+      .label_i     (s2_parent_q),
+      .root_o      (s2_flag_root)
   );
 
   // Register files, written one label at a time
@@ -420,29 +445,23 @@ module bsq_uf_table
   end
 
   // Stage 3: execute in order
-  // Loser of the union executed while the operation now here read its flags
-  logic                      loser_valid_q;
-  entry_t                    loser_label_q;
-  logic                      s3_live;
-  attr_t  [       Lanes-1:0] attr;
-  logic   [       Lanes-1:0] stale;
-  logic   [       Lanes-1:0] lane_ok;
-  logic   [       Lanes-1:0] walked;
-  logic                      same_root;
-  logic                      a_wins;
-  logic                      win_lane;
-  logic                      lose_lane;
-  entry_t                    winner;
-  entry_t                    loser;
-  attr_t                     merged;
-  attr_t                     updated;
-  attr_t                     find_attr;
-  logic                      done;
-  logic                      joined;
-  logic                      compress;
-  logic                      compress_lane;
-  logic   [ClusterSizeW-1:0] active_q;
-  logic   [ClusterSizeW-1:0] active_next;
+  logic                     s3_live;
+  attr_t [       Lanes-1:0] attr;
+  logic  [       Lanes-1:0] lane_ok;
+  logic  [       Lanes-1:0] walked;
+  logic                     same_root;
+  logic                     a_wins;
+  logic                     win_lane;
+  logic                     lose_lane;
+  attr_t                    merged;
+  attr_t                    updated;
+  attr_t                    find_attr;
+  logic                     done;
+  logic                     joined;
+  logic                     compress;
+  logic                     compress_lane;
+  logic  [ClusterSizeW-1:0] active_q;
+  logic  [ClusterSizeW-1:0] active_next;
 
   always_comb begin
     s3_live = s3_valid_q && !s3_ghost_q;
@@ -450,9 +469,7 @@ module bsq_uf_table
       // The write executed in the cycle after the read
       attr[lane] = s3_attr_q[lane];
       if (attr_wr_live_q && attr_wr_label_q == s3_parent_q[lane]) attr[lane] = attr_wr_value_q;
-      stale[lane] = loser_valid_q && loser_label_q == s3_parent_q[lane];
-      lane_ok[lane] = !s3_op_q.lane[lane].valid ||
-          (s3_root_q[lane] && !stale[lane] && !s3_dirty_q[lane]);
+      lane_ok[lane] = !s3_op_q.lane[lane].valid || s3_ok_q[lane];
       walked[lane] = s3_op_q.lane[lane].valid && s3_op_q.lane[lane].label != s3_op_q.lane[lane].orig;
     end
 
@@ -483,11 +500,13 @@ module bsq_uf_table
     go_round = s3_live && s3_op_q.kind != OpAlloc && !(&lane_ok);
     done = s3_live && !go_round;
     joined = s3_op_q.kind == OpMerge && !same_root;
+    union_now = done && joined;
 
-    // A lane that went round points its original label at the root. Merges
-    // write the loser's parent instead, so their chains wait for a find.
+    // A lane that went round points its original label at the root. A union
+    // writes the loser's parent instead, so its chains wait for a later
+    // operation.
     compress_lane = !walked[LaneA];
-    compress = s3_op_q.kind != OpAlloc && s3_op_q.kind != OpMerge && (|walked);
+    compress = s3_op_q.kind != OpAlloc && !joined && (|walked);
 
     par_wr = '{
         en: 1'b0,
@@ -500,27 +519,22 @@ module bsq_uf_table
       par_wr.value  = s3_op_q.lane[LaneA].label;
       attr_wr.label = s3_op_q.lane[LaneA].label;
       attr_wr.value = s3_op_q.info.attr;
-    end else if (s3_op_q.kind == OpMerge) begin
+    end else if (joined) begin
       par_wr.label  = loser;
       par_wr.value  = winner;
       attr_wr.label = winner;
       attr_wr.value = merged;
     end
 
-    flag_write = 1'b0;
-    flag_value = s3_op_q.kind == OpAlloc;
-    flag_label = s3_op_q.kind == OpAlloc ? s3_op_q.lane[LaneA].label : loser;
     if (done) begin
       unique case (s3_op_q.kind)
         OpAlloc: begin
           par_wr.en  = !s3_op_q.full;
           attr_wr.en = !s3_op_q.full;
-          flag_write = !s3_op_q.full;
         end
         OpMerge: begin
-          par_wr.en  = joined;
+          par_wr.en  = joined || compress;
           attr_wr.en = joined;
-          flag_write = joined;
         end
         OpUpdate, OpFindUpdate: begin
           par_wr.en  = compress;
@@ -531,30 +545,20 @@ module bsq_uf_table
     end
   end
 
-  // Round trip: walk on from the parents read, or read again after a write
-  // met the word
+  // Round trip: walk on from the parents read. A lane whose parent read met
+  // a write carries its own label as the parent, so it reads again.
   always_comb begin
     round_op = s3_op_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (s3_op_q.lane[lane].valid && !s3_dirty_q[lane]) begin
-        round_op.lane[lane].label = s3_parent_q[lane];
-      end
+      if (s3_op_q.lane[lane].valid) round_op.lane[lane].label = s3_parent_q[lane];
     end
     flush = go_round;
   end
 
   // Go-round forecast for the operation in stage 2
-  logic             round_next;
-  logic [Lanes-1:0] ok_next;
+  logic round_next;
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      ok_next[lane] = !s2_op_q.lane[lane].valid ||
-          ((s2_root[lane] || s2_fresh_q[lane]) && !s2_dirty[lane] &&
-           !(flag_write && !flag_value && loser == s2_parent_q[lane]));
-    end
-    round_next = s2_valid_q && !s2_ghost_q && s2_op_q.kind != OpAlloc && !(&ok_next);
-  end
+  assign round_next = s2_valid_q && !s2_ghost_q && s2_op_q.kind != OpAlloc && !(&ok_next);
 
   // Pipeline registers. An operation that goes round issues again in the same
   // cycle, and the two behind it turn into ghosts, which issue again
@@ -574,7 +578,6 @@ module bsq_uf_table
       par_old_live_q  <= 1'b0;
       attr_wr_live_q  <= 1'b0;
       attr_old_live_q <= 1'b0;
-      loser_valid_q   <= 1'b0;
     end else begin
       s1_valid_q      <= s0_valid;
       s2_valid_q      <= s1_valid_q;
@@ -586,20 +589,19 @@ module bsq_uf_table
       par_old_live_q  <= par_wr_live_q;
       attr_wr_live_q  <= attr_wr.en;
       attr_old_live_q <= attr_wr_live_q;
-      loser_valid_q   <= flag_write && !flag_value;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_op_q          <= s0_op;
-    s2_op_q          <= s1_op_q;
-    s2_parent_q      <= s1_parent;
-    s2_fresh_q       <= s1_fresh;
+    s1_op_q <= s0_op;
+    s2_op_q <= s1_op_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s2_parent_q[lane] <= s1_dirty[lane] ? s1_op_q.lane[lane].label : s1_parent[lane];
+    end
     s2_dirty_q       <= s1_dirty;
     s3_op_q          <= s2_op_q;
-    s3_parent_q      <= s2_parent_q;
-    s3_root_q        <= s2_root | s2_fresh_q;
-    s3_dirty_q       <= s2_dirty;
+    s3_parent_q      <= s3_parent_next;
+    s3_ok_q          <= ok_next;
     s3_attr_q        <= s2_attr;
     par_wr_label_q   <= par_wr.label;
     par_wr_value_q   <= par_wr.value;
@@ -613,11 +615,10 @@ module bsq_uf_table
       par_wr_slot_q[slot]  <= slot_of(par_wr.label) == slot_t'(slot);
       attr_wr_slot_q[slot] <= slot_of(attr_wr.label) == slot_t'(slot);
     end
-    loser_label_q <= loser;
   end
 
-  // Counters. Every attribute write replaces the roots it read: none for an
-  // allocation, lane b for an update, both lanes for a merge.
+  // Counters. Every attribute write of an operation replaces the roots it
+  // read: none for an allocation, lane b for an update, both lanes for a merge.
   logic oversize_q;
 
   always_comb begin
@@ -733,7 +734,7 @@ module bsq_uf_table
     if (rst_ni) begin
       assert (!(done && joined) || {1'b0, merged.size} == size_sum);
       assert (!(done && joined) || merged.parity == (attr[LaneA].parity ^ attr[LaneB].parity));
-      assert (!(done && joined) || (s3_root_q[LaneA] && s3_root_q[LaneB]));
+      assert (!(done && joined) || (s3_ok_q[LaneA] && s3_ok_q[LaneB]));
       assert (!(done && joined) || winner != loser);
       assert (!(done && compress) || s3_parent_q[compress_lane] !=
               s3_op_q.lane[compress_lane].orig);
@@ -759,14 +760,14 @@ module bsq_uf_table
       update_ready_o == peel_find_ready_o && find_ready_o == {2{peel_find_ready_o}});
   a_root_merge_no_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_live && s3_op_q.kind == OpMerge && &s3_root_q && !(|stale) && !(|s3_dirty_q) |->
-      !go_round);
+      s3_live && s3_op_q.kind == OpMerge && &s3_ok_q |-> !go_round);
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go_round |-> !par_wr.en && !attr_wr.en && !flag_write);
+      go_round |-> !par_wr.en && !attr_wr.en && !union_now);
   a_ghost_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_ghost_q |-> !par_wr.en && !attr_wr.en && !done);
+
   a_alloc_never_rounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_live && s3_op_q.kind == OpAlloc |-> !go_round);

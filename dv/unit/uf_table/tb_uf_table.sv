@@ -448,8 +448,36 @@ module tb_uf_table;
   int unsigned attr_collisions;
   int unsigned late_forwards;
   int unsigned fresh_reads;
-  int unsigned stale_roots;
+  int unsigned moved_roots;
   int unsigned compressions;
+
+  // Go-rounds in the random windows, by the kind of operation in stage 3
+  localparam int KindMerge = 3;
+
+  bit          random_phase;
+  int unsigned random_ops;
+  int unsigned random_finds;
+  int unsigned random_merges;
+  int unsigned random_rounds;
+  int unsigned random_find_rounds;
+  int unsigned random_merge_rounds;
+  int unsigned random_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && random_phase) begin
+      random_cycles++;
+      if (ready && (alloc_valid || merge_valid || update_valid || |find_valid || peel_valid)) begin
+        random_ops++;
+        if (merge_valid) random_merges++;
+        else if (!alloc_valid) random_finds++;
+      end
+      if (u_dut.go_round) begin
+        random_rounds++;
+        if (int'(u_dut.s3_op_q.kind) == KindMerge) random_merge_rounds++;
+        else random_find_rounds++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -470,7 +498,11 @@ module tb_uf_table;
           late_forwards++;
       end
       if (u_dut.s1_valid_q && |u_dut.s1_fresh) fresh_reads++;
-      if (u_dut.s3_live && |u_dut.stale) stale_roots++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_dut.s2_valid_q && !u_dut.s2_ghost_q && u_dut.s2_op_q.lane[lane].valid &&
+            (u_dut.s2_moved[lane] || u_dut.s2_parent[lane] != u_dut.s3_parent_next[lane]))
+          moved_roots++;
+      end
       if (u_dut.done && u_dut.compress) compressions++;
     end
   end
@@ -597,6 +629,7 @@ module tb_uf_table;
     cycle          = 0;
     driving_script = 1'b0;
     rate_check     = 1'b0;
+    random_phase   = 1'b0;
     void'($urandom(32'h5eed_0001));
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -718,6 +751,7 @@ module tb_uf_table;
     check_active("after grow phase");
 
     // Random windows, full rate and with gaps, wide and hot label sets
+    random_phase = 1'b1;
     for (window = 0; window < 24; window++) begin
       start_window();
       alloc_burst(8 + $urandom % 40, 1'b0);
@@ -742,6 +776,8 @@ module tb_uf_table;
       check_active($sformatf("shared window %0d grow", window));
     end
 
+    random_phase = 1'b0;
+
     // Capacity: the request past the configured count reports full
     start_window();
     alloc_burst(Capacity + 1, 1'b0);
@@ -756,15 +792,19 @@ module tb_uf_table;
     $display("responses checked: alloc %0d find0 %0d find1 %0d merge %0d peel %0d", checked[0],
              checked[1], checked[2], checked[3], checked[4]);
     $display(
-        "round trips %0d, forwards %0d/%0d/%0d, collisions %0d/%0d, fresh %0d, stale %0d, compressions %0d",
+        "round trips %0d, forwards %0d/%0d/%0d, collisions %0d/%0d, fresh %0d, moved %0d, compressions %0d",
         rounds, parent_forwards, attr_forwards, late_forwards, parent_collisions, attr_collisions,
-        fresh_reads, stale_roots, compressions);
+        fresh_reads, moved_roots, compressions);
+    $display(
+        "random windows: %0d operations in %0d cycles, %0d go-rounds (%0d of %0d finds and updates, %0d of %0d merges)",
+        random_ops, random_cycles, random_rounds, random_find_rounds, random_finds,
+        random_merge_rounds, random_merges);
     for (int port = 0; port < 5; port++) begin
       check(checked[port] > (port == 4 ? 300 : 500), "too few responses checked");
     end
     check(
         rounds > 100 && parent_forwards > 50 && attr_forwards > 50 && late_forwards > 50 &&
-          parent_collisions > 50 && attr_collisions > 50 && fresh_reads > 30 && stale_roots > 20 &&
+          parent_collisions > 50 && attr_collisions > 50 && fresh_reads > 30 && moved_roots > 20 &&
           compressions > 100,
         "pipeline cases not reached");
     if (errors == 0) begin
