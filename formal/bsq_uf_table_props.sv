@@ -111,8 +111,7 @@ module bsq_uf_table_props
       .attr_wr_value_i(attr_wr.value),
       .exec_live_i(s3_live),
       .exec_round_i(go_round),
-      .exec_root_merge_i(s3_live && s3_op_q.kind == OpMerge && &s3_root_q && !(|stale) &&
-                         !(|s3_dirty_q)),
+      .exec_root_merge_i(s3_live && s3_op_q.kind == OpMerge && &s3_ok_q),
       .exec_ok_i({2{s3_op_q.kind != OpAlloc}} &
                  {s3_op_q.lane[1].valid && lane_ok[1], s3_op_q.lane[0].valid && lane_ok[0]}),
       .exec_parent_i({label_t'(s3_parent_q[1]), label_t'(s3_parent_q[0])}),

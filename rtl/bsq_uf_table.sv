@@ -445,23 +445,31 @@ module bsq_uf_table
   end
 
   // Stage 3: execute in order
-  logic                     s3_live;
-  attr_t [       Lanes-1:0] attr;
-  logic  [       Lanes-1:0] lane_ok;
-  logic  [       Lanes-1:0] walked;
-  logic                     same_root;
-  logic                     a_wins;
-  logic                     win_lane;
-  logic                     lose_lane;
-  attr_t                    merged;
-  attr_t                    updated;
-  attr_t                    find_attr;
-  logic                     done;
-  logic                     joined;
-  logic                     compress;
-  logic                     compress_lane;
-  logic  [ClusterSizeW-1:0] active_q;
-  logic  [ClusterSizeW-1:0] active_next;
+  logic                      s3_live;
+  attr_t  [       Lanes-1:0] attr;
+  logic   [       Lanes-1:0] lane_ok;
+  logic   [       Lanes-1:0] walked;
+  logic                      same_root;
+  logic                      a_wins;
+  logic                      win_lane;
+  logic                      lose_lane;
+  attr_t                     merged;
+  attr_t                     updated;
+  attr_t                     find_attr;
+  logic                      done;
+  logic                      joined;
+  logic                      compress;
+  logic                      compress_lane;
+  logic                      par_op_en;
+  logic                      spare_take;
+  logic                      spare_write;
+  logic                      spare_valid_q;
+  entry_t                    spare_label;
+  entry_t                    spare_value;
+  entry_t                    spare_label_q;
+  entry_t                    spare_value_q;
+  logic   [ClusterSizeW-1:0] active_q;
+  logic   [ClusterSizeW-1:0] active_next;
 
   always_comb begin
     s3_live = s3_valid_q && !s3_ghost_q;
@@ -542,6 +550,34 @@ module bsq_uf_table
         end
         default: par_wr.en = compress;
       endcase
+    end
+    par_op_en   = par_wr.en;
+
+    // A compression that finds the parent port taken, by the loser of a
+    // union or by lane a, waits for a cycle in which it is free
+    spare_take  = done && s3_op_q.kind != OpAlloc && (joined ? |walked : &walked);
+    spare_label = joined ? s3_op_q.lane[compress_lane].orig : s3_op_q.lane[LaneB].orig;
+    spare_value = joined ? winner : s3_parent_q[LaneB];
+    spare_write = !par_op_en && spare_valid_q;
+    if (spare_write) par_wr = '{en: 1'b1, label: spare_label_q, value: spare_value_q};
+  end
+
+  // Held compression. Its root may lose a union while it waits, which is
+  // harmless, because any ancestor is a valid parent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      spare_valid_q <= 1'b0;
+    end else begin
+      spare_valid_q <= spare_take || (spare_valid_q && !spare_write);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spare_take) begin
+      spare_label_q <= spare_label;
+      spare_value_q <= spare_value;
     end
   end
 
@@ -738,6 +774,7 @@ module bsq_uf_table
       assert (!(done && joined) || winner != loser);
       assert (!(done && compress) || s3_parent_q[compress_lane] !=
               s3_op_q.lane[compress_lane].orig);
+      assert (!spare_take || spare_value != spare_label);
       assert (!(done && s3_op_q.kind == OpUpdate) || {1'b0, updated.size} ==
           {1'b0, attr[LaneB].size} + (ClusterSizeW + 1)'(s3_op_q.info.request.change.add_size));
     end
@@ -763,10 +800,10 @@ module bsq_uf_table
       s3_live && s3_op_q.kind == OpMerge && &s3_ok_q |-> !go_round);
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go_round |-> !par_wr.en && !attr_wr.en && !union_now);
+      go_round |-> !par_op_en && !attr_wr.en && !union_now);
   a_ghost_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q && s3_ghost_q |-> !par_wr.en && !attr_wr.en && !done);
+      s3_valid_q && s3_ghost_q |-> !par_op_en && !attr_wr.en && !done);
 
   a_alloc_never_rounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
