@@ -716,23 +716,24 @@ module bsq_uf_table
     end
   end
 
+  // Answer fields load in every cycle, so they hold only beside their valid
   always_ff @(posedge clk_i) begin
-    if (done) begin
-      full_q <= s3_op_q.full;
-      joined_q <= joined;
-      rsp_tag_q[LaneA] <= s3_op_q.info.request.tag_a;
-      rsp_tag_q[LaneB] <= s3_op_q.info.request.tag_b;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        rsp_label_q[lane] <= s3_op_q.lane[lane].orig;
-      end
-      rsp_root_q <= s3_parent_q;
-      rsp_attr_q[LaneA] <= find_attr;
-      rsp_attr_q[LaneB] <= attr[LaneB];
-      if (s3_op_q.kind == OpMerge) begin
-        rsp_root_q[LaneA] <= joined ? winner : s3_parent_q[LaneA];
-        rsp_root_q[LaneB] <= joined ? loser : s3_parent_q[LaneA];
-        rsp_attr_q[LaneA] <= joined ? merged : attr[LaneA];
-      end
+    full_q <= s3_op_q.full;
+    joined_q <= joined;
+    rsp_tag_q[LaneA] <= s3_op_q.info.request.tag_a;
+    rsp_tag_q[LaneB] <= s3_op_q.info.request.tag_b;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      rsp_label_q[lane] <= s3_op_q.lane[lane].orig;
+    end
+    rsp_root_q <= s3_parent_q;
+    rsp_attr_q[LaneA] <= find_attr;
+    rsp_attr_q[LaneB] <= attr[LaneB];
+    // Both lanes of a merge that does not join hold the same root, which
+    // then is winner and loser at once
+    if (s3_op_q.kind == OpMerge) begin
+      rsp_root_q[LaneA] <= winner;
+      rsp_root_q[LaneB] <= loser;
+      rsp_attr_q[LaneA] <= joined ? merged : attr[LaneA];
     end
   end
 
@@ -772,6 +773,8 @@ module bsq_uf_table
       assert (!(done && joined) || merged.parity == (attr[LaneA].parity ^ attr[LaneB].parity));
       assert (!(done && joined) || (s3_ok_q[LaneA] && s3_ok_q[LaneB]));
       assert (!(done && joined) || winner != loser);
+      assert (!(done && s3_op_q.kind == OpMerge && !joined) || winner == s3_parent_q[LaneA] &&
+              loser == s3_parent_q[LaneA]);
       assert (!(done && compress) || s3_parent_q[compress_lane] !=
               s3_op_q.lane[compress_lane].orig);
       assert (!spare_take || spare_value != spare_label);
