@@ -728,11 +728,9 @@ module bsq_uf_table
     rsp_root_q <= s3_parent_q;
     rsp_attr_q[LaneA] <= find_attr;
     rsp_attr_q[LaneB] <= attr[LaneB];
-    // Both lanes of a merge that does not join hold the same root, which
-    // then is winner and loser at once
     if (s3_op_q.kind == OpMerge) begin
-      rsp_root_q[LaneA] <= winner;
-      rsp_root_q[LaneB] <= loser;
+      rsp_root_q[LaneA] <= joined ? winner : s3_parent_q[LaneA];
+      rsp_root_q[LaneB] <= joined ? loser : s3_parent_q[LaneA];
       rsp_attr_q[LaneA] <= joined ? merged : attr[LaneA];
     end
   end
