@@ -341,6 +341,8 @@ module bsq_uf_table
   // of the last union is the label of the attribute write in flight, with
   // its merged attributes.
   logic               union_q;
+  logic               merge_rsp_valid_q;
+  logic               joined_q;
   logic               union_now;
   logic   [Lanes-1:0] s2_root;
   attr_t  [Lanes-1:0] s2_attr;
@@ -686,10 +688,8 @@ module bsq_uf_table
   // the survivor and in lane b with the absorbed root.
   logic                         alloc_rsp_valid_q;
   logic   [Lanes-1:0]           find_rsp_valid_q;
-  logic                         merge_rsp_valid_q;
   logic                         peel_rsp_valid_q;
   logic                         full_q;
-  logic                         joined_q;
   entry_t [Lanes-1:0]           rsp_label_q;
   entry_t [Lanes-1:0]           rsp_root_q;
   attr_t  [Lanes-1:0]           rsp_attr_q;
