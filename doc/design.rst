@@ -1028,10 +1028,13 @@ keeps them in three places:
 ==================  ======================================  ==================================
 Store               Organization (default build)            Implementation
 ==================  ======================================  ==================================
-root flags          248 bits, one per usable label          flops (``bsq_uf_root_flags``)
+lost flags          248 bits, one per usable label          flops (``bsq_uf_root_flags``)
 parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregfile_64x64``
 attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
 ==================  ======================================  ==================================
+
+A lost flag is set when its label loses a union, and ``clear`` clears every
+flag for the next window, so a label is a root when its flag is clear.
 
 Label L sits in word L mod 64, slot L / 64 (word L mod 128 with 9-bit
 labels), so labels 0 to 63 lie in 64 different words. Neighbouring clusters
@@ -1050,22 +1053,22 @@ Stage    Work
 =======  ================================================================
 0        issue, read the parent word of each lane's label
 1        pick the parent P out of the word, read the attribute word of P
-2        pick the attributes of P, read the root flag of P
+2        pick the attributes of P, read the lost flag of P, decide whether
+         each lane is finished
 3        execute in order: answer, union, update, allocation, compression
 =======  ================================================================
 
-An operation is finished in stage 3 when the parent P of each lane is a root
-(its flag is set). The root is P, and its attributes are the ones read. A
-label that is itself a root gives P = label. If P is not a root, the
-operation goes round again with P as the new label. It issues again in
-stage 0 in the same cycle, so a go-round costs 3 cycles. The two operations
-behind it in stages 1 and 2 are then turned into ghosts. A ghost does nothing
-and issues again unchanged from stage 3, right behind the operation that went
-round, so answers still come back in acceptance order. The table takes no new
-request in the cycle of a go-round or while a ghost is in stage 2 or 3. The
-go-round is foreseen one cycle ahead from the operation in stage 2 (its root
-flags, its corrections and the union executing in that cycle), so the ready
-still comes from a flop.
+A lane is finished when its parent P is a root. The root is P, and its
+attributes are the ones read. A label that is itself a root gives P = label.
+If P is not a root, the operation goes round again with P as the new label.
+It issues again in stage 0 in the same cycle, so a go-round costs 3 cycles.
+The two operations behind it in stages 1 and 2 are then turned into ghosts.
+A ghost does nothing and issues again unchanged from stage 3, right behind
+the operation that went round, so answers still come back in acceptance
+order. The table takes no new request in the cycle of a go-round or while a
+ghost is in stage 2 or 3. Stage 2 makes the decision and keeps it in flops,
+so both the go-round in stage 3 and the ready of the cycle before it come
+from flops.
 
 Writes set one label of a word through the register files' bit mask: the
 data is the value repeated in the four slots, and the mask picks the slot.
@@ -1078,11 +1081,13 @@ more cycle after that, as the old write. A read then needs these corrections:
 * A parent read meets the old write when both are in the same word in the
   same cycle. The register file returns an undefined word then. If the write
   is to the lane's own label, the lane takes the written value. Otherwise
-  the lane goes round and reads again.
+  the lane carries its own label on as its parent and goes round to read it
+  again.
 * A parent read does not see the write made in the cycle after it. The lane
   takes that value when the write is to its own label. Parent writes made
   later need no correction, because a label that lost a union is caught by
-  its root flag (below) and a compression only shortens the path.
+  its lost flag or moves to the survivor (below), and a compression only
+  points a label at one of its ancestors.
 * Attribute reads in stage 1 are corrected in the same two ways, and stage 3
   takes the attributes written in the cycle before it, so every operation
   executes with the effect of every operation ahead of it.
@@ -1096,43 +1101,70 @@ the merge was accepted. A find of 64 issued in that cycle takes its new parent
 from the write, and a find of 128 issued then goes round once.
 
 A merge of two roots writes the parent of the loser and the attributes of
-the winner, and clears the loser's root flag. Union is by size, the smaller
-root label winning a tie, with parity XOR, boundary and commit OR and the
-sizes added. Root flags are read in stage 2, so a union executed in the cycle
-before an operation's stage 3 is not yet seen in its flags. Stage 3
-therefore keeps the loser of the last union and sends an operation round
-whose root is that label.
+the winner. Union is by size, the smaller root label winning a tie, with
+parity XOR, boundary and commit OR and the sizes added. The loser's lost flag
+is set from its parent write while that write waits in its flops, so stage 2
+sees the flag from the second cycle after the union. For the two cycles
+before that, stage 2 compares P with the union itself. A lane whose P lost
+the union executing in stage 3 in the same cycle moves on to the winner, and
+stage 3 then takes the merged attributes from the attribute write as usual.
+A lane whose P lost the union of the cycle before moves on to the label of
+the attribute write in flight, which is that union's winner, and takes the
+write's value, which is the merged attributes. Such a lane is finished, so a
+merge whose operand lost one of the two unions right ahead of it runs at one
+a cycle. For example, the merges (4, 5), (6, 7) and (5, 7) on successive
+cycles, with clusters of one label each, make 5 and 7 the losers, because the
+smaller label wins a tie. The third merge is in stage 2 when the second
+executes, so it moves from 5 to 4 as the loser of the union of the cycle
+before, and from 7 to 6 as the loser of the union in stage 3, and unites 4
+and 6 without going round.
 
-The root flags cover the usable labels only (248 in the default build). A
+The lost flags cover the usable labels only (248 in the default build). A
 lookup decodes its label as two halves of four bits and ORs the flags whose
 two decode lines are both high, and a write uses the same decode. That is
 smaller in ASAP7 than a 248-to-1 multiplexer per lookup and a full write
 decoder.
 
-An allocation writes the self pointer, the attributes and the root flag in
-stage 3. A request that names a label still being allocated ahead of it would
-read the parent before the self pointer is written, so stage 1 compares each
-label with the allocations in stages 2 and 3 and takes such a label as its
-own root. A merge right behind the allocations of its two labels therefore
-runs at full rate.
+We looked at keeping the root flag in the spare upper 32 bits of the parent
+words, or marking a root by a parent that points at itself, so that the
+flops would go. Neither keeps up with one union a cycle. The flag of P is
+needed in the same pass as the parent read of the lane's label, and the two
+parent copies already serve the two lanes' parent reads in every cycle, so a
+read of the word of P would need two more read ports. Keeping the mark in the
+attribute slot of P instead (a size of zero for a label that lost) needs two
+attribute writes in every union, the winner's attributes and the loser's
+mark, to two different words, while each copy has one write port. A trial
+that held the loser marks in a list of four and wrote them when the
+attribute port was free failed the full-rate lists of the unit testbench,
+because back-to-back unions leave the port no free cycle, so the list filled
+and the merges had to wait. The flags therefore stay in flops.
 
-Path compression: every lane carries its original label. When a find, a
-peel find or an update finishes after a go-round, stage 3 points the
-original label of lane a (or of lane b, when lane a did not go round)
-straight at the root. Merges write the loser's parent instead and leave
-their chains to a later find.
+An allocation writes the self pointer and the attributes in stage 3, and its
+lost flag is already clear. A request that names a label still being
+allocated ahead of it would read the parent before the self pointer is
+written, so stage 1 compares each label with the allocations in stages 2 and
+3 and takes such a label as its own parent. A merge right behind the
+allocations of its two labels therefore runs at full rate.
+
+Path compression: every lane carries its original label. When an operation
+finishes after a go-round, stage 3 points the original label of lane a (or
+of lane b, when lane a did not go round) straight at the root. A merge of
+two labels of the same cluster compresses in the same way. A union needs the
+parent port for the loser, and a find whose two lanes both went round can
+write only one of them, so the compression left over is held in one register
+and written in the next cycle in which the parent port is free. A newer
+left-over replaces a held one that has not been written yet. The held root
+may lose a union while it waits, which does no harm, because any ancestor of
+a label is a valid parent for it.
 
 The ports keep their list and request and response types. All readies are
 one flop-driven signal, independent of every valid, so the engine must offer
 one kind of request a cycle (alloc, merge, find, update or peel find), or an
 update together with a find on lane 0 alone. The table asserts this. The
 request label goes to the register file address and into flops and meets
-no comparator in the cycle it arrives. In the unit's synthesis (below) the
-worst path from a request label now ends at a parent read address with
-949.2 ps of slack, where the five-stage table had 824.7 ps into its
-first-stage bypass compare and 809.9 ps into its allocation compare, and the
-worst path from a request valid ends at the label counter with 813.6 ps
-(764.3 ps before).
+no comparator in the cycle it arrives. Answer fields are loaded in every
+cycle and hold their value only in the cycle of their valid, which is how
+the growth engine and the peeler read them.
 
 ====================  =========================================================
 Port                  Timing
@@ -1141,8 +1173,9 @@ all readies           low in the cycle of a go-round and while a ghost is in
                       stage 2 or 3
 answers               4 cycles after acceptance, plus 3 a go-round, in order,
                       with no ready
-merge                 one a cycle when both labels are roots or fresh labels
-                      and no read meets a write to another label of its word
+merge                 one a cycle when both labels are roots, fresh labels or
+                      losers of the two unions right ahead, and no read meets
+                      a write to another label of its word
 find, peel find       one a cycle when each label is a root or points at one,
                       with the same condition on words
 update                applied to the label's root, before a find of the same
@@ -1153,17 +1186,18 @@ oversize              set when a root grows past the frontier capacity
 clear                 one cycle with the table idle and no request
 ====================  =========================================================
 
-Answers come one cycle earlier than in the earlier five-stage table (5
-cycles, and 5 a go-round). A read that meets a write to another label of its
-word costs one go-round. The word condition holds whenever the labels of the
-operations in flight differ from each other's by less than 64 (128 with 9-bit
-labels), so that stretches of the fusion list and of the grow phase run at one
-a cycle. In the grow phase there are no unions, and the first find of each
-label that walks compresses it. In the fusion phase a merge whose operand lost
-the union right before it costs one go-round. The capacity is 248 labels in
-the default build, because the top eight label codes are reserved for the
-untouched mark and the peel marks. An allocation past it answers with the full
-flag and writes nothing.
+A read that meets a write to another label of its word costs one go-round.
+The word condition holds whenever the labels of the operations in flight
+differ from each other's by less than 64 (128 with 9-bit labels), so that
+stretches of the fusion list and of the grow phase run at one a cycle. In
+the grow phase there are no unions, and the first find of each label that
+walks compresses it. In the fusion phase a label that itself lost a union
+reads its new parent, the winner, and needs no go-round. A label whose parent
+lost a union three or more cycles earlier finds the parent's lost flag and
+goes round once, and the compression of that operation keeps the next
+operations on the same label from going round again. The capacity is 248 labels in the default build, because
+the top eight label codes are reserved for the untouched mark and the peel
+marks. An allocation past it answers with the full flag and writes nothing.
 
 The unit testbench (``dv/unit/uf_table``) checks every answer and the active
 count against a behavioural union-find. It runs back-to-back merges of roots
@@ -1178,32 +1212,54 @@ words, clears between windows, and allocates one past the capacity. Random
 windows run on wide and hot label sets and on labels that share words, with
 sizes added 0 to 3. The register file model returns X for a word read in the
 cycle it is written, so a missing go-round shows up as a wrong answer. The
-same testbench runs with 9-bit labels and 496 clusters as
-``dv/unit/uf_table_wide``. The formal harness and its properties are described
-in *Cluster table proofs*.
+testbench also counts the pipeline cases it reached (forwards, collisions,
+fresh labels, moves to a survivor, compressions and held compressions) and
+fails when one of them stays below its floor. The same testbench runs with
+9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
+harness and its properties are described in *Cluster table proofs*.
+
+The testbench prints the go-rounds of its random windows. The seed is fixed,
+so the request streams of two versions agree until their timing first
+differs. These are the counts of
+``make build/test/results/unit_uf_table.result``:
+
+==========================================  ==========  =========  ======================  ===================
+Table                                       Operations  Go-rounds  Finds and updates       Merges
+==========================================  ==========  =========  ======================  ===================
+root flags set by stage 3                   64,257      1,005      672 of 44,273 (1.5 %)   333 of 12,819 (2.6 %)
+lost flags, moves, compressing merges       64,928      769        531 of 44,649 (1.2 %)   238 of 12,943 (1.8 %)
+and held compressions                       65,151      623        432 of 44,798 (1.0 %)   191 of 12,960 (1.5 %)
+==========================================  ==========  =========  ======================  ===================
+
+The wide build (``make build/test/results/unit_uf_table_wide.result``) went
+from 870 go-rounds in 67,245 operations to 510 in 68,094. Allocations never
+go round and are counted in the operations only.
 
 Synthesis of the table as the top (``make synth UNIT=bsq_uf_table``), at the
 slow corner before placement with 30 % of the period outside the unit on
 every port, gives these figures:
 
-=====================================  =======  =======  ============
-``make synth UNIT=bsq_uf_table``       Cells    Flops    Slack (ps)
-=====================================  =======  =======  ============
-five-stage table, whole-word writes    6,499    1,132    616.4
-four-stage table, label writes         4,693    690      466.4
-budget                                 3,000    450
-=====================================  =======  =======  ============
+==============================================  =======  =======  ============
+``make synth UNIT=bsq_uf_table``                Cells    Flops    Slack (ps)
+==============================================  =======  =======  ============
+five-stage table, whole-word writes             6,499    1,132    616.4
+four-stage table, root flags set by stage 3     4,548    690      472.0
+lost flags, moves, compressing merges           4,431    677      711.9
+and held compressions                           4,624    694      785.6
+and answer fields without load enable           4,366    694      770.1
+budget                                          3,000    450
+==============================================  =======  =======  ============
 
-The table misses its cell and flop budgets. The root flags alone take 1,887
+The table misses its cell and flop budgets. The lost flags alone take 1,630
 cells (248 flops, the write decode and two lookups of 248 flags), and the
-pipeline holds 54-bit operations in three stages, both lanes' parents and
-attributes, the write and old-write registers and the answers, 442 flops. A
-lookup written as row selects under the low decode and then under the high
-decode synthesized to 76 more cells and was not kept. The worst path runs from
-the execute stage's attribute correction through the union decision into the
-root flag write. Both runs read only the table's own files (``VERILOG_FILES``
-set on the make command line), because the block's file list does not
-elaborate as a whole in this revision.
+rest of the table holds 446 flops: 54-bit operations in three stages, both
+lanes' parents and attributes, the write and old-write registers, the held
+compression and the answers. Setting the flags from the loser write in
+flight, a cycle after the union, took the union decision off the flag
+inputs, which had been the worst path. The worst path now runs from the
+attribute write label through the stage 3 correction into the parent write
+registers. The four-stage row was measured again in this revision's flow
+before the change (the earlier measurement gave 4,693 cells and 466.4 ps).
 
 Growth engine
 ~~~~~~~~~~~~~

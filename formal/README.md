@@ -22,22 +22,23 @@ each task reports PASS. The same harness runs in simulation as the unit test
 | --- | --- |
 | Label width | 8 bits, the smallest the table elaborates with |
 | Cluster capacity | 4 labels in the proof, 10 in the simulation |
-| Root flags | one per label of the capacity, so 4 in the proof |
+| Lost flags | one per label of the capacity, so 4 in the proof |
 | Engine | smtbmc with Bitwuzla |
 | Task `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 |
 | Task `cover` | every cover statement reached within 14 steps |
 
 The proof is bounded. Each step costs about three times the previous one.
-On this version of the table (four stages, label writes) the `bmc` task
-passed in 599 seconds (about 7 minutes of them for the last step) and the
-`cover` task in 27 seconds, run side by side by `make formal` on a loaded
-machine. The covers show a merge of two roots in stage 3 (step 6), a
-go-round and a joined merge (step 8), a drained table after merges (step 10)
-and a find that answers with a root other than its label (step 11), so the
-last five steps check states after a go-round. The five-stage table before
-it passed the same 14 steps in 26 minutes. This version also passed the `bmc`
-task at 15 steps (depth 15 in a copy of the `.sby` file) in 27 minutes, and the
-default stays at 14 to keep `make formal` near ten minutes.
+On this version of the table (lost flags set from the loser write in flight,
+moves to the survivor of the two unions ahead, held compressions) the `bmc`
+task passed in 712 seconds and the `cover` task in 35 seconds, run side by
+side by `make formal` on a loaded machine. The covers show a merge of two
+roots in stage 3 (step 6), a go-round and a joined merge (step 8), a find
+that answers with a root other than its label (step 9) and a drained table
+after merges (step 10), so the last five steps check states after a
+go-round. The table with root flags set by stage 3 passed the same 14 steps
+in 599 seconds, and at 15 steps in 27 minutes. The 15-step run has not been
+repeated on this version, and the default stays at 14 to keep `make formal`
+near ten minutes.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
@@ -55,7 +56,7 @@ An unbounded proof (k-induction or abc pdr) was not attempted.
 | `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
 | `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
 | `a_root_current`, `a_attr_current` | shadow | a lane that the execute stage takes as finished names a root of the store, and holds that root's current attributes, so every correction of a read is right |
-| `a_root_merge_no_round` | shadow | a merge whose two labels are roots, with set root flags that the last union did not clear and reads that met no write to another label, never goes round, so such merges run at one a cycle |
+| `a_root_merge_no_round` | shadow | a merge whose two lanes stage 2 found finished never goes round in stage 3, so such merges run at one a cycle |
 
 Every property is written once as a clocked assertion of a single expression,
 which Yosys takes, and again as an implication (the `s_` names) for
@@ -115,10 +116,12 @@ and expect a failing check. They never touch `rtl/`.
 | `no_late_forward` | stage 3 misses the attribute write made in the cycle before it |
 | `no_parent_collision` | a parent read that met a write to another label of its word is taken as read |
 | `no_attr_collision` | an attribute read that met a write to another label of its word is taken as read |
-| `no_stale_check` | a root that lost the last union is taken as a root |
+| `no_moved_check` | a parent that lost the union of the cycle before is taken as a root |
+| `no_joined_check` | a parent that loses the union in stage 3 in the same cycle is taken as a root |
 | `no_fresh_check` | a label allocated just ahead is read as if its self pointer were written |
 | `ghost_executes` | a ghost executes in stage 3 like a live operation |
-| `loser_stays_root` | a union leaves the loser's root flag set |
+| `loser_stays_root` | a union never sets the loser's lost flag |
+| `spare_self` | a held compression makes the label its own root |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
