@@ -82,8 +82,10 @@ engine uses a find as a fence.
   written in the same cycle returns the old word rather than X. With label
   writes the old word holds the right values of the other labels, so the
   proof cannot see a missing go-round after such a read. The simulation runs
-  the X model, and it catches the mutants `no_parent_collision` and
-  `no_attr_collision` below.
+  the X model, but that model puts X only in the bits being written and
+  keeps the other labels of the word, so it cannot see a missing go-round
+  either. The mutants `no_parent_collision` and `no_attr_collision` below
+  survive for this reason.
 * With four labels every label sits in parent word 0 and attribute word 0,
   so every read meets every write, but hazards between different words are
   not reached in the proof. The simulation with 10 labels reaches them.
@@ -125,11 +127,15 @@ and expect a failing check. They never touch `rtl/`.
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
-`formal/mutants.sh sim` catches every one of them on this version of the
-table. `parity` and `size_drop` are caught first by the table's own
-assertions, `no_parent_forward`, `no_parent_met`, `no_parent_collision`,
-`no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
-`ghost_executes` by the table's `a_ghost_quiet`, `active_drop` by
-`a_active_count`, and the other attribute and root bugs by `a_attr_current`
-and `a_root_current`. The formal mode has not been run on this version.
+`formal/mutants.sh sim` catches 15 of the 17 on this version of the table.
+`parity`, `size_drop` and `spare_self` are caught first by the table's own
+assertions, `compress_self` by the answer latency bound, because the wrong
+parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
+`no_parent_met` and `no_fresh_check` by `a_find_rsp_0`, `ghost_executes` by
+the table's `a_ghost_quiet`, `active_drop` by `a_active_count`, and the
+other attribute and root bugs by `a_attr_current` and `a_root_current`.
+`no_parent_collision` and `no_attr_collision` survive (see the known limits
+above). They also survive when applied to the table before this version,
+with root flags set by stage 3, so the earlier statement that the simulation
+caught them did not hold in this flow. The formal mode has not been run on
+this version.
