@@ -1202,8 +1202,9 @@ marks. An allocation past it answers with the full flag and writes nothing.
 The unit testbench (``dv/unit/uf_table``) checks every answer and the active
 count against a behavioural union-find. It runs back-to-back merges of roots
 in different words and of neighbouring roots whose survivors merge again at
-once, merges right behind allocations, a grow phase of finds and absorbs, and
-merges that pair up all 248 labels at capacity, each list checked to be taken
+once, merges of the losers of the two unions right ahead (the example
+above), merges right behind allocations, a grow phase of finds and absorbs,
+and merges that pair up all 248 labels at capacity, each list checked to be taken
 one request a cycle with every merge answering exactly 4 cycles after
 acceptance. It also walks chains of three to five hops and checks that the
 second find of a label takes 4 cycles, runs updates and finds right behind the

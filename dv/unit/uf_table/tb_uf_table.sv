@@ -780,6 +780,20 @@ module tb_uf_table;
 
     random_phase = 1'b0;
 
+    // Merges whose operands lost the two unions right ahead of them: the
+    // third merge of each group finds one loser in the flags' blind cycle
+    // and the other in the union executing beside it
+    start_window();
+    alloc_burst(64, 1'b1);
+    for (int unsigned base = 0; base < 64; base += 4) begin
+      script.push_back(make_req(ReqMerge, base, base + 1));
+      script.push_back(make_req(ReqMerge, base + 2, base + 3));
+      script.push_back(make_req(ReqMerge, base + 1, base + 3));
+    end
+    run_script("survivor merges", 1'b1);
+    check_active("after survivor merges");
+    check(model_root(1) == 0 && model_root(3) == 0, "survivor merges: labels 1 and 3 not under 0");
+
     // Capacity: the request past the configured count reports full
     start_window();
     alloc_burst(Capacity + 1, 1'b0);
