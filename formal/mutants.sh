@@ -25,7 +25,7 @@ bugs=(
   "no_fresh_check|return valid && !ghost && op.kind == OpAlloc && !op.full && op.lane[LaneA].label == label;|return 1'b0;"
   "ghost_executes|s3_live = s3_valid_q && !s3_ghost_q;|s3_live = s3_valid_q;"
   "loser_stays_root|.lose_i      (union_q),|.lose_i      (1'b0),"
-  "spare_self|spare_value = joined ? winner : s3_parent_q[LaneB];|spare_value = spare_label;"
+  "held_self|held_value = joined ? winner : s3_parent_q[LaneB];|held_value = held_label;"
   "compress_self|value: s3_parent_q[compress_lane]|value: s3_op_q.lane[compress_lane].orig"
   "active_drop|active_q + ClusterSizeW'(active(attr_wr.value))|active_q + ClusterSizeW'(s3_op_q.kind != OpAlloc && active(attr_wr.value))"
 )

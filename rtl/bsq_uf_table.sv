@@ -463,13 +463,13 @@ module bsq_uf_table
   logic                      compress;
   logic                      compress_lane;
   logic                      par_op_en;
-  logic                      spare_take;
-  logic                      spare_write;
-  logic                      spare_valid_q;
-  entry_t                    spare_label;
-  entry_t                    spare_value;
-  entry_t                    spare_label_q;
-  entry_t                    spare_value_q;
+  logic                      held_take;
+  logic                      held_write;
+  logic                      held_valid_q;
+  entry_t                    held_label;
+  entry_t                    held_value;
+  entry_t                    held_label_q;
+  entry_t                    held_value_q;
   logic   [ClusterSizeW-1:0] active_q;
   logic   [ClusterSizeW-1:0] active_next;
 
@@ -553,33 +553,33 @@ module bsq_uf_table
         default: par_wr.en = compress;
       endcase
     end
-    par_op_en   = par_wr.en;
+    par_op_en  = par_wr.en;
 
     // A compression that finds the parent port taken, by the loser of a
     // union or by lane a, waits for a cycle in which it is free
-    spare_take  = done && s3_op_q.kind != OpAlloc && (joined ? |walked : &walked);
-    spare_label = joined ? s3_op_q.lane[compress_lane].orig : s3_op_q.lane[LaneB].orig;
-    spare_value = joined ? winner : s3_parent_q[LaneB];
-    spare_write = !par_op_en && spare_valid_q;
-    if (spare_write) par_wr = '{en: 1'b1, label: spare_label_q, value: spare_value_q};
+    held_take  = done && s3_op_q.kind != OpAlloc && (joined ? |walked : &walked);
+    held_label = joined ? s3_op_q.lane[compress_lane].orig : s3_op_q.lane[LaneB].orig;
+    held_value = joined ? winner : s3_parent_q[LaneB];
+    held_write = !par_op_en && held_valid_q;
+    if (held_write) par_wr = '{en: 1'b1, label: held_label_q, value: held_value_q};
   end
 
   // Held compression. Its root may lose a union while it waits, which is
   // harmless, because any ancestor is a valid parent.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spare_valid_q <= 1'b0;
+      held_valid_q <= 1'b0;
     end else if (clear_i) begin
-      spare_valid_q <= 1'b0;
+      held_valid_q <= 1'b0;
     end else begin
-      spare_valid_q <= spare_take || (spare_valid_q && !spare_write);
+      held_valid_q <= held_take || (held_valid_q && !held_write);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (spare_take) begin
-      spare_label_q <= spare_label;
-      spare_value_q <= spare_value;
+    if (held_take) begin
+      held_label_q <= held_label;
+      held_value_q <= held_value;
     end
   end
 
@@ -775,7 +775,7 @@ module bsq_uf_table
               loser == s3_parent_q[LaneA]);
       assert (!(done && compress) || s3_parent_q[compress_lane] !=
               s3_op_q.lane[compress_lane].orig);
-      assert (!spare_take || spare_value != spare_label);
+      assert (!held_take || held_value != held_label);
       assert (!(done && s3_op_q.kind == OpUpdate) || {1'b0, updated.size} ==
           {1'b0, attr[LaneB].size} + (ClusterSizeW + 1)'(s3_op_q.info.request.change.add_size));
     end

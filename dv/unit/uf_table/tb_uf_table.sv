@@ -449,10 +449,11 @@ module tb_uf_table;
   int unsigned late_forwards;
   int unsigned fresh_reads;
   int unsigned moved_roots;
-  int unsigned spare_writes;
+  int unsigned held_writes;
   int unsigned compressions;
 
   // Go-rounds in the random windows, by the kind of operation in stage 3
+  // Position of OpMerge in the table's operation kinds
   localparam int KindMerge = 3;
 
   bit          random_phase;
@@ -505,7 +506,7 @@ module tb_uf_table;
           moved_roots++;
       end
       if (u_dut.done && u_dut.compress) compressions++;
-      if (u_dut.spare_write) spare_writes++;
+      if (u_dut.held_write) held_writes++;
     end
   end
 
@@ -810,7 +811,7 @@ module tb_uf_table;
     $display(
         "round trips %0d, forwards %0d/%0d/%0d, collisions %0d/%0d, fresh %0d, moved %0d, compressions %0d/%0d",
         rounds, parent_forwards, attr_forwards, late_forwards, parent_collisions, attr_collisions,
-        fresh_reads, moved_roots, compressions, spare_writes);
+        fresh_reads, moved_roots, compressions, held_writes);
     $display(
         "random windows: %0d operations in %0d cycles, %0d go-rounds (%0d of %0d finds and updates, %0d of %0d merges)",
         random_ops, random_cycles, random_rounds, random_find_rounds, random_finds,
@@ -821,7 +822,7 @@ module tb_uf_table;
     check(
         rounds > 100 && parent_forwards > 50 && attr_forwards > 50 && late_forwards > 50 &&
           parent_collisions > 50 && attr_collisions > 50 && fresh_reads > 30 && moved_roots > 20 &&
-          compressions > 100 && spare_writes > 20,
+          compressions > 100 && held_writes > 20,
         "pipeline cases not reached");
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -123,12 +123,12 @@ and expect a failing check. They never touch `rtl/`.
 | `no_fresh_check` | a label allocated just ahead is read as if its self pointer were written |
 | `ghost_executes` | a ghost executes in stage 3 like a live operation |
 | `loser_stays_root` | a union never sets the loser's lost flag |
-| `spare_self` | a held compression makes the label its own root |
+| `held_self` | a held compression makes the label its own root |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
 `formal/mutants.sh sim` catches 15 of the 17 on this version of the table.
-`parity`, `size_drop` and `spare_self` are caught first by the table's own
+`parity`, `size_drop` and `held_self` are caught first by the table's own
 assertions, `compress_self` by the answer latency bound, because the wrong
 parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
 `no_parent_met` and `no_fresh_check` by `a_find_rsp_0`, `ghost_executes` by
