@@ -1236,6 +1236,13 @@ The wide build (``make build/test/results/unit_uf_table_wide.result``) went
 from 870 go-rounds in 67,245 operations to 510 in 68,094. Allocations never
 go round and are counted in the operations only.
 
+The growth engine feels this in its fusion phase. Summed over the cases of
+``make build/test/results/unit_growth.result``, which prints the cycles and
+entries of every phase, the fusion phase took 7,986 cycles for 3,135 entries
+with the table before this change and 4,747 cycles for the same entries
+after it. The sums include the fill and drain of each case, so they are not
+the sustained rate.
+
 Synthesis of the table as the top (``make synth UNIT=bsq_uf_table``), at the
 slow corner before placement with 30 % of the period outside the unit on
 every port, gives these figures:
@@ -1247,7 +1254,7 @@ five-stage table, whole-word writes             6,499    1,132    616.4
 four-stage table, root flags set by stage 3     4,548    690      472.0
 lost flags, moves, compressing merges           4,431    677      711.9
 and held compressions                           4,624    694      785.6
-and answer fields without load enable           4,366    694      770.1
+and answer fields without load enable           4,369    694      792.8
 budget                                          3,000    450
 ==============================================  =======  =======  ============
 
@@ -1261,6 +1268,9 @@ inputs, which had been the worst path. The worst path now runs from the
 attribute write label through the stage 3 correction into the parent write
 registers. The four-stage row was measured again in this revision's flow
 before the change (the earlier measurement gave 4,693 cells and 466.4 ps).
+The last row is the committed table. The same logic before a rename of the
+held-compression signals gave 4,366 cells and 770.1 ps, which shows how far
+these figures move between runs of equal logic.
 
 Growth engine
 ~~~~~~~~~~~~~
