@@ -30,7 +30,7 @@ each task reports PASS. The same harness runs in simulation as the unit test
 The proof is bounded. Each step costs about three times the previous one.
 On this version of the table (lost flags set from the loser write in flight,
 moves to the survivor of the two unions ahead, held compressions) the `bmc`
-task passed in 712 seconds and the `cover` task in 35 seconds, run side by
+task passed in 679 seconds and the `cover` task in 42 seconds, run side by
 side by `make formal` on a loaded machine. The covers show a merge of two
 roots in stage 3 (step 6), a go-round and a joined merge (step 8), a find
 that answers with a root other than its label (step 9) and a drained table
