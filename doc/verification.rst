@@ -625,7 +625,7 @@ design review table that the test addresses.
        rounds, so the window queues fill
      - no stall on ``s_axis`` and STALLS zero, at least one window lost to
        the ring guard or the queue, LOST against the lost records at the
-       ports, the ring-guard fault set exactly when reason 5 is seen. Prints
+       ports, the ring-guard fault set exactly when reason 5 or 6 is seen. Prints
        the losses by reason
      - R2
    * - ``ingress_tready_erasure``

@@ -2136,7 +2136,7 @@ task automatic test_overload_no_stall(int unsigned p_ppm, int unsigned rounds,
                    u_ctrl.stall_cycles));
   if (timing_lost == 0)
     fail("no window lost to the ring guard or the queue, so the queues never filled");
-  expect_fault(FaultRingGuard, lost_seen[LostRingGuard] != 0, "ring-guard fault after overload");
+  expect_fault(FaultRingGuard, timing_lost != 0, "ring-guard fault after overload");
   if (CfgDefault.stats) begin
     u_apb.read_stalls(value);
     if (value != 0) fail($sformatf("STALLS %0d", value));
