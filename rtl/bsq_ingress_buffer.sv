@@ -1,14 +1,13 @@
-// Ingress elastic buffer: a few stream beats plus the values of the packet in flight.
-// The decompressor retires one word a cycle and a word costs 8 to 68 bits, so
-// a round at one beat a cycle runs ahead of it most when its short codes come
-// first. Eight beats cover rounds of random counts but not that worst order.
-// The two oldest beats are the decompressor's window, and the kind bits,
-// session values and arrival time of a packet each have one register.
+// Ingress elastic buffer: ten stream beats plus the values of the packet in flight.
+// The sequencer passes on one word a cycle and a word costs 8 to 68 bits, so
+// a round at one beat a cycle runs furthest ahead of it when its short codes
+// come first. Ten beats hold the worst such round with the room flag counting
+// same-cycle pops. The two oldest beats are the decompressor's window.
 module bsq_ingress_buffer
   import bsq_pkg::*;
 #(
     parameter type sess_t = bsq_pkg::sess_cfg_t,
-    parameter int unsigned Depth = 8
+    parameter int unsigned Depth = 10
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -100,8 +99,9 @@ module bsq_ingress_buffer
     end
   end
 
-  // Room is registered and ignores the pops of the same cycle, so TREADY only
-  // drives a flop. It can drop one cycle early when the buffer is nearly full.
+  // Room is registered, so TREADY comes straight from a flop. It counts the
+  // pops of the same cycle, because a beat freed late is a beat of depth lost
+  // in the worst round.
   logic [CountW-1:0] beats_next;
   logic              in_packet_next;
   logic              start_held_next;
@@ -134,7 +134,7 @@ module bsq_ingress_buffer
       arrival_held_q <= arrival_held_next;
       if (pop_i[1] || (pop_i[0] && read_odd_q)) read_addr_q <= bank_next(read_addr_q);
       if (pop_i[0]) read_odd_q <= !read_odd_q;
-      room_q <= beats_next < CountW'(Depth) && !arrival_held_next &&
+      room_q <= beats_next - CountW'(pop_i) < CountW'(Depth) && !arrival_held_next &&
           (in_packet_next || !start_held_next);
     end
   end

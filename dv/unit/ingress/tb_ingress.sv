@@ -6,6 +6,7 @@ module tb_ingress;
   localparam cfg_t Cfg = CfgDefault;
   localparam bit ErasureOn = Cfg.erasure;
   localparam int Slots = RingSlots;
+  localparam int RoundPeriod = 600;
 
   // Clock, reset and shared inputs
   logic clk = 1'b0;
@@ -62,7 +63,13 @@ module tb_ingress;
       .event_o         (events)
   );
 
-  always @(posedge clk) now <= now + 1'b1;
+  // The cycle counter of the DUT wraps, so the round period is timed by our own
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    now   <= now + 1'b1;
+    cycle <= cycle + 1;
+  end
 
   // Random numbers: xorshift64, one generator for stimulus and one for sinks
   longint unsigned stim_state = 64'h0123_4567_89ab_cdef;
@@ -105,6 +112,7 @@ module tb_ingress;
   tx_beat_t tx_q                   [ $];
   tx_beat_t drv_cur;
   bit       drv_busy;
+  int       last_packet_beats;
 
   // Stimulus coverage
   int       count_seen             [16];
@@ -157,6 +165,7 @@ module tb_ingress;
       for (int i = 0; i < 16 * extra; i++) nibbles.push_back(4'(stim(16)));
       beats += extra;
     end
+    last_packet_beats = beats;
     for (int b = 0; b < beats; b++) begin
       tx_beat_t beat;
       for (int i = 0; i < 16; i++) beat.data[63-4*i-:4] = nibbles[16*b+i];
@@ -229,6 +238,41 @@ module tb_ingress;
     end
     encode_packet(words, readout ? 4'b0001 : {erasure, last, start, 1'b0}, 0, forced, Normal, gap);
   endtask
+
+  // Words of a packet, each coded with its own count and as long as that
+  // count allows
+  function automatic int packet_words(int d, bit readout, bit erasure);
+    return readout ? (d + 1) / 2 : 2 * ((d + 8) / 8) + (erasure ? (d + 1) / 2 : 0);
+  endfunction
+
+  task automatic send_counts(bit readout, bit start, bit last, bit erasure, int counts[$], int gap);
+    logic [63:0] words[$];
+    foreach (counts[i]) words.push_back(stim64() & (64'hffff_ffff_ffff_ffff >> (4 * counts[i])));
+    encode_packet(words, readout ? 4'b0001 : {erasure, last, start, 1'b0}, 0, counts, Normal, gap);
+  endtask
+
+  // Short codes first, long codes after: k codes of 2 nibbles with extra
+  // nibbles spread over them, then count 0 (17 nibbles) to the end
+  function automatic void short_first(int total, int k, int extra, output int counts[$]);
+    counts.delete();
+    for (int i = 0; i < total; i++) begin
+      if (i < k) counts.push_back(15 - extra / k - int'(i < extra % k));
+      else counts.push_back(0);
+    end
+  endfunction
+
+  function automatic void random_counts(int total, output int counts[$]);
+    counts.delete();
+    for (int i = 0; i < total; i++) begin
+      automatic int pick = int'(stim(10));
+      counts.push_back((pick < 3) ? 15 : (pick < 6) ? 0 : int'(stim(16)));
+    end
+  endfunction
+
+  // Next packet one round period after the start of the last one
+  function automatic int period_gap();
+    return RoundPeriod - last_packet_beats;
+  endfunction
 
   // Ingress model
   typedef enum int {
@@ -516,6 +560,9 @@ module tb_ingress;
   tx_beat_t in_beats[$];
   sess_cfg_t in_cfg;
   int stall_cycles;
+  bit paced;
+  int paced_start = -1;
+  int paced_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -529,7 +576,14 @@ module tb_ingress;
         beat.data = s_tdata;
         beat.last = s_tlast;
         beat.user = s_tuser;
-        if (in_beats.size() == 0) in_cfg = reg_cfg;
+        if (in_beats.size() == 0) begin
+          in_cfg = reg_cfg;
+          if (paced && paced_start >= 0) begin
+            if (cycle - paced_start < RoundPeriod) fail("paced packets faster than a round period");
+            if (cycle - paced_start == RoundPeriod) paced_full++;
+          end
+          paced_start = cycle;
+        end
         in_beats.push_back(beat);
         if (s_tlast) begin
           model_packet(in_beats, in_cfg, int'(now));
@@ -900,6 +954,88 @@ module tb_ingress;
       send_fixed_count(d, 0, 0, 0, c, 600, 1);
     end
     drain("worst_words_mixed");
+
+    // Short codes first and long codes after, one beat a cycle and one round
+    // a period, at every distance and every number of leading short codes.
+    // The short codes take 0 to 15 extra nibbles between them, so the beat
+    // boundaries fall at every place in the long codes.
+    start_phase(1, 0);
+    paced = 1;
+    for (int d = 3; d <= 17; d += 2) begin
+      int shape_k[$];
+      int shape_extra[$];
+      bit shape_erasure[$];
+      int counts[$];
+      automatic int step = (d >= 15) ? 1 : 5;
+      automatic int paced_before = paced_full;
+      automatic int paced_sent = 0;
+      for (int e = 0; e < 2; e++) begin
+        for (int k = 0; k <= packet_words(d, 0, 1'(e)); k++) begin
+          for (int extra = 0; extra < ((k == 0) ? 1 : 16); extra += step) begin
+            shape_k.push_back(k);
+            shape_extra.push_back(extra);
+            shape_erasure.push_back(1'(e));
+          end
+        end
+      end
+      set_cfg(d, 1'(d % 4 == 1), 1 + int'(stim(17)), 1 + int'(stim(17)));
+      paced_start = -1;
+      foreach (shape_k[i]) begin
+        short_first(packet_words(d, 0, shape_erasure[i]), shape_k[i], shape_extra[i], counts);
+        send_counts(0, i == 0, i == shape_k.size() - 1, shape_erasure[i], counts,
+                    (i == 0) ? 20 : period_gap());
+        paced_sent += int'(i != 0);
+      end
+      // Readouts of every shape, each closing a one-round session
+      for (int k = 0; k <= packet_words(d, 1, 0); k++) begin
+        short_first(packet_words(d, 1, 0), k, (k == 0) ? 0 : int'(stim(16)), counts);
+        send_counts(1, 0, 0, 0, counts, period_gap());
+        short_first(packet_words(d, 0, 1), k, int'(stim(16)), counts);
+        if (k < packet_words(d, 1, 0)) send_counts(0, 1, 1, 1, counts, period_gap());
+        paced_sent += 1 + int'(k < packet_words(d, 1, 0));
+      end
+      drain($sformatf("short_first_d%0d", d), RoundPeriod * (paced_sent + 4));
+      if (paced_full - paced_before != paced_sent) begin
+        fail($sformatf(
+             "short_first_d%0d: %0d of %0d packets one period apart",
+             d,
+             paced_full - paced_before,
+             paced_sent
+             ));
+      end
+    end
+
+    // Random legal rounds at one beat a cycle and one round a period, with
+    // counts 15 and 0 favored
+    begin
+      int counts[$];
+      automatic int paced_before = paced_full;
+      automatic int paced_sent = 0;
+      for (int s = 0; s < 40; s++) begin
+        automatic int d = 3 + 2 * int'(stim(8));
+        automatic int rounds = 1 + int'(stim(16));
+        set_cfg(d, 1'(stim(2)), 1 + int'(stim(17)), 1 + int'(stim(17)));
+        paced_start = -1;
+        for (int r = 0; r < rounds; r++) begin
+          automatic bit erasure = 1'(stim(2));
+          random_counts(packet_words(d, 0, erasure), counts);
+          send_counts(0, r == 0, r == rounds - 1, erasure, counts, (r == 0) ? 20 : period_gap());
+          paced_sent += int'(r != 0);
+        end
+        random_counts(packet_words(d, 1, 0), counts);
+        send_counts(1, 0, 0, 0, counts, period_gap());
+        paced_sent++;
+      end
+      drain("random_mix_paced", RoundPeriod * (paced_sent + 80));
+      if (paced_full - paced_before != paced_sent) begin
+        fail($sformatf(
+             "random_mix_paced: %0d of %0d packets one period apart",
+             paced_full - paced_before,
+             paced_sent
+             ));
+      end
+    end
+    paced = 0;
 
     // Malformed packets of every kind
     start_phase(1, 0);
