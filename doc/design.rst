@@ -95,18 +95,45 @@ the c nibbles above it. The shift is at most 30 nibbles, so it takes its
 16-nibble step first and each later stage keeps only the nibbles that the
 smaller steps can still reach.
 
-The buffer holds eight beats in two banks of four, so each head is one small
-multiplexer. ``s_axis_tready`` comes from a registered room flag and stays
-low until the clear sweep after reset has ended. A word costs 8 to 68 bits
-and the decompressor retires one a cycle, so the backlog is largest when the
+The buffer holds ten beats in two banks of five, so each head is one small
+multiplexer. The write side keeps a bank address and a bank bit, and the
+read side one address per bank, so each head is read straight from flops.
+``s_axis_tready`` comes from a registered room flag and stays low until the
+clear sweep after reset has ended. The flag counts the beats that the
+decompressor pops in the same cycle, so a freed place takes a beat in the
+next cycle.
+
+The sequencer passes on one word a cycle, because the word port and the
+erasure port each take one word a cycle and share one data register. A word
+costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
 short codes of a round come first and its long codes after them. For
 example, a d = 17 round with erasure whose first seven words are empty (8
 bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. When its last beat arrives, the decompressor has retired
-little more than the seven empty words. Eight beats therefore do not cover
-every legal round (see the end of this section). The ingress relies on the store and the controller taking its words
-and round events at once, because a held port backs up the short buffer
-within a few cycles.
+ten beats, long. Its first word is decoded two cycles after its first beat is
+taken, because the begin step takes the cycle in between. The eighth word,
+the first long one, frees the first beat nine cycles after it arrived, and by
+then all ten beats are in.
+
+Any other legal round fills the buffer less. After w words the pointer has
+passed at least 2w nibbles, and beats arrive one a cycle only until the
+packet ends. For a given number of words retired the buffer is therefore
+fullest when those words are as short as possible and the rest use count 0.
+Below d = 17 each basis also has zero-fill words, which take a cycle each
+without a code, and the test shapes include them. Ten beats hold every such
+shape at every distance. Eight beats with the same room flag leave TREADY low
+for up to two cycles at d = 13, 15 and 17, and with the earlier room flag,
+which ignored the pops of the same cycle, for up to nine.
+
+Taking two short words a cycle out of the decompressor would not help. The
+ports still take one word a cycle, so the extra words would wait in registers
+of their own, and at the peak those hold as many bits as the beats they free.
+
+The ingress relies on the store and the controller taking its words and round
+events at once. The store drops its word ready for one cycle for each seam
+carry word, three a retired window. Each such cycle holds the decompressor and
+adds a beat to the backlog, so a window that retires while a short-first
+round arrives can still drop TREADY for a cycle or two. The depth does not
+cover that case.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
