@@ -96,8 +96,7 @@ the c nibbles above it. The shift is at most 30 nibbles, so it takes its
 smaller steps can still reach.
 
 The buffer holds ten beats in two banks of five, so each head is one small
-multiplexer. The write side keeps a bank address and a bank bit, and the
-read side one address per bank, so each head is read straight from flops.
+multiplexer.
 ``s_axis_tready`` comes from a registered room flag and stays low until the
 clear sweep after reset has ended. The flag counts the beats that the
 decompressor pops in the same cycle, so a freed place takes a beat in the
@@ -189,24 +188,32 @@ carry word, and the ingress holds its word meanwhile.
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
-present design                 7,487       916         163
+eight beats                    7,487       916         163
+ten beats (present design)     8,021       1,047       67
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The unit is still over
-its budget. Of its cells the buffer takes 3,368, the decompressor 1,204 and
-the readout unit 408. The beat buffer alone is 512 flops, and the raw frame
-144, so the flop budget cannot be met with the beats in flops. The buffer would need a
-register-file macro with the two head beats in flops.
+The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
+cost 131 flops and about 530 cells, and the worst path is still the one from
+the buffer's read address through a head and the decompressor's shift into the
+raw frame. The unit is further over its budget than before. With eight beats
+the buffer took 3,368 of its cells, the decompressor 1,204 and the readout
+unit 408. The beat buffer alone is now 640 flops, and the raw frame 144, so
+the flop budget cannot be met with the beats in flops. The buffer would need
+a register-file macro with the two head beats in flops, and the SRAM is at
+its limit. We also tried one read address per bank, which takes the wrap
+adder off the head path. It gained 19 ps of slack for about 220 more cells,
+so we kept the shared address.
 
-Known issue. Eight beats do not keep ``s_axis_tready`` high for every legal
-round. At d = 17 with one round a period, a round with erasure whose first
-five words are empty and whose other ten use count 0 sees TREADY low for 3
-cycles, and with seven empty words for 9 cycles. With ten beats, rounds with
-seven and nine empty words still see 2 and 4 cycles, and twelve beats keep
-TREADY high for five, seven and nine. These figures come from the ingress
-unit testbench with such rounds added as a legal phase. The committed
-testbench does not contain that phase, because it fails with eight beats.
+``unit_ingress`` sends rounds at one beat a cycle and one round a period,
+which it checks as 600 cycles from first beat to first beat. At every odd d
+from 3 to 17, with and without erasure, it sends every number of leading
+short codes followed by count 0, with 0 to 15 extra nibbles spread over the
+short codes (every fifth extra count below d = 15), and readouts of each such
+shape. It then sends 40 sessions of random rounds whose counts favor 15 and
+0. TREADY must stay high after the clear sweep, and every word is checked
+against the testbench's own decoder. With eight beats and the earlier room
+flag this part fails at d = 13.
 
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

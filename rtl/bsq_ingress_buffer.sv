@@ -50,14 +50,12 @@ module bsq_ingress_buffer
   endfunction
 
   // Beats sit in an even and an odd bank, so each head is one small
-  // multiplexer. The write pointer is a bank address and a bank bit, and the
-  // read side keeps one address per bank, so a depth of five a bank wraps
-  // without arithmetic on a whole pointer.
+  // multiplexer. Pointers are a bank address and a bank bit, so a depth that
+  // is not a power of two wraps without arithmetic on the whole pointer.
   beat_t                   bank           [2][BankDepth];
   bank_addr_t              write_addr_q;
   logic                    write_odd_q;
-  bank_addr_t              even_read_q;
-  bank_addr_t              odd_read_q;
+  bank_addr_t              read_addr_q;
   logic                    read_odd_q;
   logic       [CountW-1:0] beat_count_q;
   logic                    room_q;
@@ -118,8 +116,7 @@ module bsq_ingress_buffer
     if (!rst_ni) begin
       write_addr_q <= '0;
       write_odd_q <= 1'b0;
-      even_read_q <= '0;
-      odd_read_q <= '0;
+      read_addr_q <= '0;
       read_odd_q <= 1'b0;
       beat_count_q <= '0;
       start_held_q <= 1'b0;
@@ -135,22 +132,21 @@ module bsq_ingress_buffer
       in_packet_q <= in_packet_next;
       start_held_q <= start_held_next;
       arrival_held_q <= arrival_held_next;
-      if (pop_i[1] || (pop_i[0] && !read_odd_q)) even_read_q <= bank_next(even_read_q);
-      if (pop_i[1] || (pop_i[0] && read_odd_q)) odd_read_q <= bank_next(odd_read_q);
+      if (pop_i[1] || (pop_i[0] && read_odd_q)) read_addr_q <= bank_next(read_addr_q);
       if (pop_i[0]) read_odd_q <= !read_odd_q;
       room_q <= beats_next - CountW'(pop_i) < CountW'(Depth) && !arrival_held_next &&
           (in_packet_next || !start_held_next);
     end
   end
 
-  // Heads. Each bank keeps its own read address, so a head is one bank
-  // read straight from a flop, without a wrap adder in front of it.
-  beat_t even_beat;
-  beat_t odd_beat;
-  logic  last_at_read;
+  // Heads
+  bank_addr_t even_addr;
+  beat_t      even_beat;
+  beat_t      odd_beat;
 
-  assign even_beat = bank[0][even_read_q];
-  assign odd_beat = bank[1][odd_read_q];
+  assign even_addr = read_odd_q ? bank_next(read_addr_q) : read_addr_q;
+  assign even_beat = bank[0][even_addr];
+  assign odd_beat = bank[1][read_addr_q];
   assign head_one_o = beat_count_q != '0;
   assign head_two_o = beat_count_q > CountW'(1);
   assign head0_data_o = read_odd_q ? odd_beat : even_beat;
@@ -159,10 +155,8 @@ module bsq_ingress_buffer
   // TLAST beats. A packet's TLAST beat holds the arrival register until the
   // packet's end is decoded, and no beat is taken meanwhile, so the buffer
   // never holds two of them and one position replaces a TLAST bit a beat.
-  // Held in the buffer at its bank's read address, it is one of the heads.
-  assign last_at_read = last_addr_q == (last_odd_q ? odd_read_q : even_read_q);
-  assign head0_last_o = arrival_held_q && last_at_read && last_odd_q == read_odd_q;
-  assign head1_last_o = arrival_held_q && last_at_read && last_odd_q != read_odd_q;
+  assign head0_last_o = arrival_held_q && last_odd_q == read_odd_q && last_addr_q == read_addr_q;
+  assign head1_last_o = arrival_held_q && last_odd_q != read_odd_q && last_addr_q == even_addr;
   assign packet_user_o = user_q;
   assign packet_cfg_o = cfg_q;
   assign packet_arrival_o = arrival_q;
@@ -190,13 +184,8 @@ module bsq_ingress_buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_i || !s_tready_o);
   a_pointers_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (32'(write_addr_q) * 2 + 32'(write_odd_q) + Depth -
-       (read_odd_q ? 32'(odd_read_q) * 2 + 1 : 32'(even_read_q) * 2)) % Depth ==
-      32'(beat_count_q) % Depth);
-  a_banks_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) even_read_q == (read_odd_q ? bank_next(
-      odd_read_q
-  ) : odd_read_q));
+      (32'(write_addr_q) * 2 + 32'(write_odd_q) - 32'(read_addr_q) * 2 - 32'(read_odd_q) +
+       Depth) % Depth == 32'(beat_count_q) % Depth);
 `endif
 
 endmodule
