@@ -96,11 +96,10 @@ the c nibbles above it. The shift is at most 30 nibbles, so it takes its
 smaller steps can still reach.
 
 The buffer holds ten beats in two banks of five, so each head is one small
-multiplexer.
-``s_axis_tready`` comes from a registered room flag and stays low until the
-clear sweep after reset has ended. The flag counts the beats that the
-decompressor pops in the same cycle, so a freed place takes a beat in the
-next cycle.
+multiplexer. ``s_axis_tready`` comes from a registered room flag and stays
+low until the clear sweep after reset has ended. The flag counts the beats
+that the decompressor pops in the same cycle, so a freed place takes a beat
+in the next cycle.
 
 The sequencer passes on one word a cycle, because the word port and the
 erasure port each take one word a cycle and share one data register. A word
@@ -119,9 +118,10 @@ packet ends. For a given number of words retired the buffer is therefore
 fullest when those words are as short as possible and the rest use count 0.
 Below d = 17 each basis also has zero-fill words, which take a cycle each
 without a code, and the test shapes include them. Ten beats hold every such
-shape at every distance. Eight beats with the same room flag leave TREADY low
-for up to two cycles at d = 13, 15 and 17, and with the earlier room flag,
-which ignored the pops of the same cycle, for up to nine.
+shape at every distance (``unit_ingress``). Run on a copy of the buffer with
+eight beats and the same room flag, the test sees TREADY low for up to two
+cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
+pops of the same cycle, eight beats gave up to nine.
 
 Taking two short words a cycle out of the decompressor would not help. The
 ports still take one word a cycle, so the extra words would wait in registers
@@ -130,9 +130,9 @@ of their own, and at the peak those hold as many bits as the beats they free.
 The ingress relies on the store and the controller taking its words and round
 events at once. The store drops its word ready for one cycle for each seam
 carry word, three a retired window. Each such cycle holds the decompressor and
-adds a beat to the backlog, so a window that retires while a short-first
-round arrives can still drop TREADY for a cycle or two. The depth does not
-cover that case.
+adds a beat to the backlog. The worst shapes fill all ten beats, so a window
+that retires while such a round arrives can still drop TREADY for up to three
+cycles. The depth does not cover that case.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
