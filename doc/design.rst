@@ -131,8 +131,8 @@ The ingress relies on the store and the controller taking its words and round
 events at once. The store drops its word ready for one cycle for each seam
 carry word, three a retired window. Each such cycle holds the decompressor and
 adds a beat to the backlog. The worst shapes fill all ten beats, so a window
-that retires while such a round arrives can still drop TREADY for up to three
-cycles. The depth does not cover that case.
+that retires while such a round arrives can still drop TREADY. The depth does
+not cover that case.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -196,12 +196,12 @@ budget                         3,500       450
 The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
 cost 131 flops and about 530 cells, and the worst path is still the one from
 the buffer's read address through a head and the decompressor's shift into the
-raw frame. The unit is further over its budget than before. With eight beats
-the buffer took 3,368 of its cells, the decompressor 1,204 and the readout
-unit 408. The beat buffer alone is now 640 flops, and the raw frame 144, so
-the flop budget cannot be met with the beats in flops. The buffer would need
-a register-file macro with the two head beats in flops, and the SRAM is at
-its limit. We also tried one read address per bank, which takes the wrap
+raw frame. The unit is further over its budget than before. Of its cells the
+buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
+(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
+flops, and the raw frame 144, so the flop budget cannot be met with the beats
+in flops. The buffer would need a register-file macro with the two head beats
+in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
 adder off the head path. It gained 19 ps of slack for about 220 more cells,
 so we kept the shared address.
 
@@ -211,9 +211,9 @@ from 3 to 17, with and without erasure, it sends every number of leading
 short codes followed by count 0, with 0 to 15 extra nibbles spread over the
 short codes (every fifth extra count below d = 15), and readouts of each such
 shape. It then sends 40 sessions of random rounds whose counts favor 15 and
-0. TREADY must stay high after the clear sweep, and every word is checked
-against the testbench's own decoder. With eight beats and the earlier room
-flag this part fails at d = 13.
+0. After the clear sweep no beat may wait with TVALID high and TREADY low,
+and every word is checked against the testbench's own decoder. With eight
+beats and the earlier room flag this part fails at d = 13.
 
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

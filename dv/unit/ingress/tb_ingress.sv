@@ -957,8 +957,8 @@ module tb_ingress;
 
     // Short codes first and long codes after, one beat a cycle and one round
     // a period, at every distance and every number of leading short codes.
-    // The short codes take 0 to 15 extra nibbles between them, so the beat
-    // boundaries fall at every place in the long codes.
+    // The short codes share 0 to 15 extra nibbles, so the beat boundaries fall
+    // at every place in the long codes (every fifth extra count below d = 15).
     start_phase(1, 0);
     paced = 1;
     for (int d = 3; d <= 17; d += 2) begin
@@ -986,7 +986,8 @@ module tb_ingress;
                     (i == 0) ? 20 : period_gap());
         paced_sent += int'(i != 0);
       end
-      // Readouts of every shape, each closing a one-round session
+      // Readouts of every shape, each closing the session before it and
+      // followed by a one-round session
       for (int k = 0; k <= packet_words(d, 1, 0); k++) begin
         short_first(packet_words(d, 1, 0), k, (k == 0) ? 0 : int'(stim(16)), counts);
         send_counts(1, 0, 0, 0, counts, period_gap());
