@@ -95,18 +95,44 @@ the c nibbles above it. The shift is at most 30 nibbles, so it takes its
 16-nibble step first and each later stage keeps only the nibbles that the
 smaller steps can still reach.
 
-The buffer holds eight beats in two banks of four, so each head is one small
+The buffer holds ten beats in two banks of five, so each head is one small
 multiplexer. ``s_axis_tready`` comes from a registered room flag and stays
-low until the clear sweep after reset has ended. A word costs 8 to 68 bits
-and the decompressor retires one a cycle, so the backlog is largest when the
+low until the clear sweep after reset has ended. The flag counts the beats
+that the decompressor pops in the same cycle, so a freed place takes a beat
+in the next cycle.
+
+The sequencer passes on one word a cycle, because the word port and the
+erasure port each take one word a cycle and share one data register. A word
+costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
 short codes of a round come first and its long codes after them. For
 example, a d = 17 round with erasure whose first seven words are empty (8
 bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. When its last beat arrives, the decompressor has retired
-little more than the seven empty words. Eight beats therefore do not cover
-every legal round (see the end of this section). The ingress relies on the store and the controller taking its words
-and round events at once, because a held port backs up the short buffer
-within a few cycles.
+ten beats, long. Its first word is decoded two cycles after its first beat is
+taken, because the begin step takes the cycle in between. The eighth word,
+the first long one, frees the first beat nine cycles after it arrived, and by
+then all ten beats are in.
+
+Any other legal round fills the buffer less. After w words the pointer has
+passed at least 2w nibbles, and beats arrive one a cycle only until the
+packet ends. For a given number of words retired the buffer is therefore
+fullest when those words are as short as possible and the rest use count 0.
+Below d = 17 each basis also has zero-fill words, which take a cycle each
+without a code, and the test shapes include them. Ten beats hold every such
+shape at every distance (``unit_ingress``). Run on a copy of the buffer with
+eight beats and the same room flag, the test sees TREADY low for up to two
+cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
+pops of the same cycle, eight beats gave up to nine.
+
+Taking two short words a cycle out of the decompressor would not help. The
+ports still take one word a cycle, so the extra words would wait in registers
+of their own, and at the peak those hold as many bits as the beats they free.
+
+The ingress relies on the store and the controller taking its words and round
+events at once. The store drops its word ready for one cycle for each seam
+carry word, three a retired window. Each such cycle holds the decompressor and
+adds a beat to the backlog. The worst shapes fill all ten beats, so a window
+that retires while such a round arrives can still drop TREADY. The depth does
+not cover that case.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -162,24 +188,32 @@ carry word, and the ingress holds its word meanwhile.
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
-present design                 7,487       916         163
+eight beats                    7,487       916         163
+ten beats (present design)     8,021       1,047       67
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The unit is still over
-its budget. Of its cells the buffer takes 3,368, the decompressor 1,204 and
-the readout unit 408. The beat buffer alone is 512 flops, and the raw frame
-144, so the flop budget cannot be met with the beats in flops. The buffer would need a
-register-file macro with the two head beats in flops.
+The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
+cost 131 flops and about 530 cells, and the worst path is still the one from
+the buffer's read address through a head and the decompressor's shift into the
+raw frame. The unit is further over its budget than before. Of its cells the
+buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
+(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
+flops, and the raw frame 144, so the flop budget cannot be met with the beats
+in flops. The buffer would need a register-file macro with the two head beats
+in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
+adder off the head path. It gained 19 ps of slack for about 220 more cells,
+so we kept the shared address.
 
-Known issue. Eight beats do not keep ``s_axis_tready`` high for every legal
-round. At d = 17 with one round a period, a round with erasure whose first
-five words are empty and whose other ten use count 0 sees TREADY low for 3
-cycles, and with seven empty words for 9 cycles. With ten beats, rounds with
-seven and nine empty words still see 2 and 4 cycles, and twelve beats keep
-TREADY high for five, seven and nine. These figures come from the ingress
-unit testbench with such rounds added as a legal phase. The committed
-testbench does not contain that phase, because it fails with eight beats.
+``unit_ingress`` sends rounds at one beat a cycle and one round a period,
+which it checks as 600 cycles from first beat to first beat. At every odd d
+from 3 to 17, with and without erasure, it sends every number of leading
+short codes followed by count 0, with 0 to 15 extra nibbles spread over the
+short codes (every fifth extra count below d = 15), and readouts of each such
+shape. It then sends 40 sessions of random rounds whose counts favor 15 and
+0. After the clear sweep no beat may wait with TVALID high and TREADY low,
+and every word is checked against the testbench's own decoder. With eight
+beats and the earlier room flag this part fails at d = 13.
 
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
