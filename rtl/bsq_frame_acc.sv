@@ -1,10 +1,9 @@
 // Frame accumulator and record source. Committed edges of the engine's window
-// flip the frame, the logical parity and the seam carry, and go out two to a
-// beat in a record built into a two-entry output queue, with the carry sent to
-// the store as three words after the end item. The lost path sends window-lost
-// records and empty final windows between engine records, and a window that
-// the ring guard abandons goes out lost, or is cut short once its header has
-// left.
+// flip the frame, the logical parity and the seam carry, and the carry goes to
+// the store as three words after the end item. We send each record from a
+// two-entry queue that holds only the kind of each waiting beat, and build the
+// header, frame and status beats at the output from state that holds still
+// until the retire, so only edge entries are kept in flops.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -54,7 +53,26 @@ module bsq_frame_acc #(
     RecDrain
   } rec_state_e;
 
-  typedef logic [EdgeEntryW-1:0] entry_t;
+  typedef enum logic [1:0] {
+    BeatHeader,
+    BeatEdges,
+    BeatFrame,
+    BeatStatus
+  } beat_e;
+
+  // Edge entry without its valid bit and zero tail
+  typedef struct packed {
+    edge_kind_e        kind;
+    logic [RoundW-1:0] layer;
+    logic [YW-1:0]     row;
+    logic [YW-1:0]     col;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  function automatic logic [31:0] entry_word(logic valid, entry_t value);
+    return {valid, value, 3'b000};
+  endfunction
 
   function automatic logic [15:0] saturate(logic [TimeW-1:0] value);
     return |value[TimeW-1:16] ? 16'hffff : value[15:0];
@@ -68,161 +86,77 @@ module bsq_frame_acc #(
   logic                    abandoned_q;
   logic                    src_lost_q;
   logic                    rec_lost_q;
+  logic                    type_lost_q;
   lost_e                   rec_reason_q;
-  logic                    rec_empty_q;
   logic       [       3:0] word_q;
-  logic       [CountW-1:0] beats_q;
   logic       [CountW-1:0] edges_q;
   logic       [CountW-1:0] sequence_q;
   logic       [       1:0] obs_acc_q;
-  logic       [      15:0] retire_latency_q;
-  logic                    retire_late_q;
   desc_t                   desc;
+  logic                    rec_empty;
 
   assign desc = src_lost_q ? lost_desc_i : start_desc_i;
+  assign rec_empty = src_lost_q && !rec_lost_q;
 
   // Window correction
   logic   [     Dist-1:0][Dist-1:0] frame_q;
   logic   [FrameBits-1:0]           carry_q;
   logic                             parity_q;
-  entry_t                           held_q;
+
+  // Edge entries. The held entry waits for its pair, and the pair is the edge
+  // beat at the head of the queue.
+  logic   [   EntryW-1:0]           held_q;
   logic                             held_valid_q;
+  entry_t                           low_q;
+  entry_t                           high_q;
+  logic                             high_valid_q;
+  entry_t                           entry;
+
+  assign entry = '{kind: edge_i.kind, layer: edge_i.layer, row: edge_i.row, col: edge_i.col};
 
   // Two-entry output queue. Its room is a register, so the sink's ready only
-  // reaches flops. The head holds a whole beat. The tail holds only frame
-  // words and the status beat, by their index, because their data stay put
-  // until the record ends, so they are built again as they move to the head.
-  // The header and edge beats wait for an empty head instead, which still
-  // takes one edge a cycle.
+  // reaches flops. The tail takes only frame words and the status beat. The
+  // header and edge beats wait for an empty head instead, which still takes
+  // one edge a cycle.
   logic   [          1:0]           out_valid_q;
-  logic   [         64:0]           head_q;
+  beat_e                            head_kind_q;
+  logic   [          3:0]           head_index_q;
   logic                             tail_status_q;
   logic   [          3:0]           tail_index_q;
+  logic                             late_q;
   logic                             head_free;
   logic                             tail_free;
   logic                             out_pop;
   logic                             last_taken;
+  logic                             head_load;
+  logic                             tail_load;
 
-  assign head_free = !out_valid_q[0];
-  assign tail_free = !out_valid_q[1];
-  assign out_pop = out_valid_q[0] && m_tready_i;
-  assign last_taken = out_pop && head_q[64];
+  assign head_free  = !out_valid_q[0];
+  assign tail_free  = !out_valid_q[1];
+  assign out_pop    = out_valid_q[0] && m_tready_i;
+  assign last_taken = out_pop && head_kind_q == BeatStatus;
 
-  // The late bit is set as the status beat enters the head, one cycle before
-  // it is first offered, from the latency it will have then.
-  function automatic logic [64:0] offered(logic [64:0] entry, logic late);
-    logic [64:0] result;
-    result = entry;
-    if (entry[64]) result[11] = late;
-    return result;
-  endfunction
-
-  // Header and edge entry
+  // Beat selection
   logic          engine_head;
   logic          first_lost;
-  desc_t         head_desc;
-  logic          head_lost;
-  logic   [63:0] header_word;
-  entry_t        entry;
+  logic          first_item;
+  logic          lost_start;
+  logic          edge_take;
+  logic          done_take;
+  logic          pair_load;
+  logic          list_en;
+  logic          beat_load;
+  beat_e         beat_kind;
+  logic   [ 3:0] word_index;
+  logic   [ 3:0] last_word;
+  logic          retire_fire;
+  rec_state_e    state_d;
 
   assign engine_head = eng_pending_q && edge_valid_i;
   assign first_lost  = edge_i.done && edge_i.lost != LostNone;
-  assign head_desc   = engine_head ? start_desc_i : lost_desc_i;
-  assign head_lost   = engine_head ? first_lost || abandoned_q : lost_desc_i.lost != LostNone;
-
-  always_comb begin
-    header_word = '0;
-    header_word[63:62] = head_lost ? RecLost : RecWindow;
-    header_word[61] = head_desc.basis;
-    header_word[60] = head_desc.final_win;
-    header_word[59] = head_desc.basis == head_desc.cfg.basis;
-    header_word[46:32] = head_desc.index[14:0];
-    header_word[31:16] = head_desc.first_layer;
-    header_word[15:0] = sequence_q;
-    // An empty final window comes from the lost path with no reason
-    if (!head_lost && !engine_head) begin
-      header_word[58:53] = '0;
-      header_word[52:47] = '0;
-    end else begin
-      header_word[58:53] = head_desc.num_layers;
-      header_word[52:47] = head_desc.commit_layers;
-    end
-  end
-
-  always_comb begin
-    entry = '0;
-    entry[31] = 1'b1;
-    entry[30:29] = edge_i.kind;
-    entry[28:13] = edge_i.layer;
-    entry[12:8] = edge_i.row;
-    entry[7:3] = edge_i.col;
-  end
-
-  // Beat selection
-  logic              first_item;
-  logic              lost_start;
-  logic              edge_take;
-  logic              done_take;
-  logic              list_en;
-  logic              beat_load;
-  logic              beat_last;
-  logic       [63:0] beat;
-  logic       [ 3:0] word_index;
-  logic       [ 3:0] frame_index;
-  logic       [ 3:0] last_word;
-  logic       [63:0] frame_word;
-  logic              retire_fire;
-  rec_state_e        state_d;
-
-  assign list_en = start_desc_i.cfg.edge_list_en;
-  assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
+  assign list_en     = start_desc_i.cfg.edge_list_en;
+  assign last_word   = 4'(desc.cfg.distance[DistW-1:1]);
   assign retire_fire = state_q == RecRetire;
-
-  // One frame word a cycle: the tail's when it holds one, else the next
-  assign frame_index = out_valid_q[1] ? tail_index_q : word_index;
-
-  always_comb begin
-    frame_word = '0;
-    if (!rec_empty_q) begin
-      for (int k = 0; k <= int'(Dist) / 2; k++) begin
-        if (frame_index == 4'(k)) begin
-          frame_word[Dist-1:0] = frame_q[2*k];
-          if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
-        end
-      end
-    end
-  end
-
-  // Latency of the record now
-  logic [TimeW-1:0] latency;
-
-  assign latency = now_i - desc.ready_time;
-
-  // Status word
-  logic        session_basis;
-  logic        rec_parity;
-  logic        obs_base;
-  logic        obs_next;
-  logic [63:0] status_word;
-  logic        late_now;
-
-  assign session_basis = desc.basis == desc.cfg.basis;
-  assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
-  assign rec_parity = !src_lost_q && !rec_lost_q && parity_q;
-  assign obs_next = obs_base ^ rec_parity;
-  assign late_now = latency >= TimeW'(latency_bound_i);
-
-  always_comb begin
-    status_word = '0;
-    // Once loaded, the status beat is counted in the length
-    status_word[63:48] = state_q == RecDone ? beats_q : beats_q + 1'b1;
-    status_word[47:32] = rec_lost_q ? '0 : edges_q;
-    status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
-    status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
-    status_word[8] = rec_parity;
-    status_word[7:4] = rec_lost_q ? rec_reason_q : LostNone;
-    status_word[0] = rec_lost_q;
-  end
 
   always_comb begin
     state_d      = state_q;
@@ -230,10 +164,10 @@ module bsq_frame_acc #(
     lost_start   = 1'b0;
     edge_take    = 1'b0;
     done_take    = 1'b0;
+    pair_load    = 1'b0;
     edge_ready_o = 1'b0;
     beat_load    = 1'b0;
-    beat_last    = 1'b0;
-    beat         = '0;
+    beat_kind    = BeatHeader;
     word_index   = word_q;
 
     unique case (state_q)
@@ -245,7 +179,6 @@ module bsq_frame_acc #(
             edge_take    = !edge_i.done && !abandoned_q;
             done_take    = edge_i.done;
             beat_load    = 1'b1;
-            beat         = header_word;
             if (abandoned_q) state_d = edge_i.done ? RecStatus : RecDrain;
             else if (first_lost) state_d = RecStatus;
             else if (edge_i.done) state_d = RecFrame;
@@ -254,7 +187,6 @@ module bsq_frame_acc #(
         end else if (lost_valid_i && head_free) begin
           lost_start = 1'b1;
           beat_load  = 1'b1;
-          beat       = header_word;
           state_d    = lost_desc_i.lost != LostNone ? RecStatus : RecFrame;
         end
       end
@@ -269,13 +201,14 @@ module bsq_frame_acc #(
             if (first_lost) begin
               state_d = RecStatus;
             end else if (held_valid_q) begin
+              pair_load = 1'b1;
               beat_load = 1'b1;
-              beat      = {32'b0, held_q};
+              beat_kind = BeatEdges;
               state_d   = RecFrame;
             end else begin
               beat_load  = 1'b1;
+              beat_kind  = BeatFrame;
               word_index = '0;
-              beat       = frame_word;
               state_d    = RecFrame;
             end
           end
@@ -284,8 +217,9 @@ module bsq_frame_acc #(
           if (edge_valid_i && edge_ready_o) begin
             edge_take = 1'b1;
             if (list_en && held_valid_q) begin
+              pair_load = 1'b1;
               beat_load = 1'b1;
-              beat      = {entry, held_q};
+              beat_kind = BeatEdges;
             end
           end
         end
@@ -294,7 +228,7 @@ module bsq_frame_acc #(
       RecFrame: begin
         if (tail_free) begin
           beat_load = 1'b1;
-          beat      = frame_word;
+          beat_kind = BeatFrame;
           if (word_q == last_word) state_d = RecStatus;
         end
       end
@@ -302,8 +236,7 @@ module bsq_frame_acc #(
       RecStatus: begin
         if (tail_free) begin
           beat_load = 1'b1;
-          beat_last = 1'b1;
-          beat      = status_word;
+          beat_kind = BeatStatus;
           state_d   = RecDone;
         end
       end
@@ -327,11 +260,14 @@ module bsq_frame_acc #(
     endcase
   end
 
+  assign head_load = (out_pop && out_valid_q[1]) || (beat_load && (out_pop || head_free));
+  assign tail_load = beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0]);
+
   // Ring guard on the window in the engine. An end item taken in the same
   // cycle wins, because the engine has then read everything it needs. Before
-  // the header leaves, the record becomes a two-beat lost record. After it, the
-  // header cannot be taken back, so the record is cut short: the remaining
-  // items are dropped and the status beat carries the loss.
+  // the header is queued, the record becomes a two-beat lost record. After
+  // that the header cannot be taken back, so the remaining items are dropped
+  // and the status beat carries the loss.
   logic abandon_live;
   logic abandon_cut;
 
@@ -339,27 +275,42 @@ module bsq_frame_acc #(
   assign abandon_cut  = abandon_live && (eng_head_q || first_item);
   assign abandoned_o  = abandoned_q;
 
+  // Latency of the record now
+  logic [TimeW-1:0] latency;
+  logic             late_now;
+
+  assign latency  = now_i - desc.ready_time;
+  assign late_now = latency >= TimeW'(latency_bound_i);
+
+  // Session observable
+  logic session_basis;
+  logic rec_parity;
+  logic obs_base;
+  logic obs_next;
+
+  assign session_basis = desc.basis == desc.cfg.basis;
+  assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
+  assign rec_parity = !rec_lost_q && parity_q;
+  assign obs_next = obs_base ^ rec_parity;
+
   // Record control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= RecIdle;
-      eng_pending_q    <= 1'b0;
-      eng_head_q       <= 1'b0;
-      eng_done_q       <= 1'b0;
-      abandoned_q      <= 1'b0;
-      src_lost_q       <= 1'b0;
-      rec_lost_q       <= 1'b0;
-      rec_reason_q     <= LostNone;
-      rec_empty_q      <= 1'b0;
-      word_q           <= '0;
-      beats_q          <= '0;
-      edges_q          <= '0;
-      sequence_q       <= '0;
-      obs_acc_q        <= '0;
-      held_valid_q     <= 1'b0;
-      out_valid_q      <= '0;
-      retire_latency_q <= '0;
-      retire_late_q    <= 1'b0;
+      state_q       <= RecIdle;
+      eng_pending_q <= 1'b0;
+      eng_head_q    <= 1'b0;
+      eng_done_q    <= 1'b0;
+      abandoned_q   <= 1'b0;
+      src_lost_q    <= 1'b0;
+      rec_lost_q    <= 1'b0;
+      type_lost_q   <= 1'b0;
+      rec_reason_q  <= LostNone;
+      word_q        <= '0;
+      edges_q       <= '0;
+      sequence_q    <= '0;
+      obs_acc_q     <= '0;
+      held_valid_q  <= 1'b0;
+      out_valid_q   <= '0;
     end else begin
       state_q <= state_d;
 
@@ -380,17 +331,9 @@ module bsq_frame_acc #(
       if (first_item || lost_start) begin
         src_lost_q   <= lost_start;
         rec_lost_q   <= lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
+        type_lost_q  <= lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
         rec_reason_q <= lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard : edge_i.lost;
-        rec_empty_q  <= lost_start && lost_desc_i.lost == LostNone;
-        beats_q      <= CountW'(1);
-        sequence_q   <= sequence_q + 1'b1;
-      end else if (beat_load) begin
-        beats_q <= beats_q + 1'b1;
       end
-
-      if (first_item || lost_start) edges_q <= CountW'(edge_take && list_en);
-      else if (edge_take && list_en) edges_q <= edges_q + 1'b1;
-
       if (state_q == RecEdges && done_take && first_lost) begin
         rec_lost_q   <= 1'b1;
         rec_reason_q <= edge_i.lost;
@@ -399,6 +342,11 @@ module bsq_frame_acc #(
         rec_lost_q   <= 1'b1;
         rec_reason_q <= LostRingGuard;
       end
+
+      if (retire_fire) sequence_q <= sequence_q + 1'b1;
+
+      if (first_item || lost_start) edges_q <= CountW'(edge_take && list_en);
+      else if (edge_take && list_en) edges_q <= edges_q + 1'b1;
 
       if (edge_take && list_en) held_valid_q <= !held_valid_q;
       else if (done_take || abandoned_q) held_valid_q <= 1'b0;
@@ -416,25 +364,96 @@ module bsq_frame_acc #(
         2'b01:   out_valid_q <= {1'b0, out_valid_q[1]};
         default: ;
       endcase
+    end
+  end
 
-      if (last_taken) begin
-        retire_latency_q <= saturate(latency);
-        retire_late_q    <= latency > TimeW'(latency_bound_i);
+  // Queue entries and edge data. The status late bit is judged as the status
+  // beat enters the head, one cycle before it is first offered, from the
+  // latency it will have then. After the last beat the held entry is free, so
+  // it keeps the latency and late flag of the retire a cycle later.
+  always_ff @(posedge clk_i) begin
+    if (out_pop && out_valid_q[1]) begin
+      head_kind_q  <= tail_status_q ? BeatStatus : BeatFrame;
+      head_index_q <= tail_index_q;
+    end else if (head_load) begin
+      head_kind_q  <= beat_kind;
+      head_index_q <= word_index;
+    end
+    if (head_load) late_q <= late_now;
+    if (tail_load) begin
+      tail_status_q <= beat_kind == BeatStatus;
+      tail_index_q  <= word_index;
+    end
+
+    if (edge_take && list_en && !held_valid_q) held_q <= entry;
+    else if (last_taken) held_q <= EntryW'({latency > TimeW'(latency_bound_i), saturate(latency)});
+
+    // The end item's edge fields are zero, so it fills an empty second entry
+    if (pair_load) begin
+      low_q        <= entry_t'(held_q);
+      high_q       <= entry;
+      high_valid_q <= !edge_i.done;
+    end
+  end
+
+  // Beats at the head
+  logic [15:0] edge_beats;
+  logic [ 4:0] fixed_beats;
+  logic [63:0] header_word;
+  logic [63:0] frame_word;
+  logic [63:0] status_word;
+
+  // Length: header and status, the frame words of a record that is not lost,
+  // and the edge beats, whose last one is dropped when half full in a record
+  // cut short
+  assign edge_beats = 16'(({1'b0, edges_q} + 17'(!rec_lost_q)) >> 1);
+  assign fixed_beats = rec_lost_q ? 5'd2 : 5'd3 + 5'(last_word);
+
+  always_comb begin
+    header_word = '0;
+    header_word[63:62] = type_lost_q ? RecLost : RecWindow;
+    header_word[61] = desc.basis;
+    header_word[60] = desc.final_win;
+    header_word[59] = session_basis;
+    header_word[46:32] = desc.index[14:0];
+    header_word[31:16] = desc.first_layer;
+    header_word[15:0] = sequence_q;
+    // An empty final window comes from the lost path with no reason
+    if (!rec_empty) begin
+      header_word[58:53] = desc.num_layers;
+      header_word[52:47] = desc.commit_layers;
+    end
+  end
+
+  always_comb begin
+    frame_word = '0;
+    for (int k = 0; k <= int'(Dist) / 2; k++) begin
+      if (head_index_q == 4'(k)) begin
+        frame_word[Dist-1:0] = frame_q[2*k];
+        if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (edge_take && list_en && !held_valid_q) held_q <= entry;
-    if (out_pop && out_valid_q[1]) begin
-      head_q <= offered({tail_status_q, tail_status_q ? status_word : frame_word}, late_now);
-    end else if (beat_load && (out_pop || !out_valid_q[0])) begin
-      head_q <= offered({beat_last, beat}, late_now);
-    end
-    if (beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0])) begin
-      tail_status_q <= beat_last;
-      tail_index_q  <= word_index;
-    end
+  always_comb begin
+    status_word = '0;
+    status_word[63:48] = edge_beats + 16'(fixed_beats);
+    status_word[47:32] = rec_lost_q ? '0 : edges_q;
+    status_word[11] = late_q;
+    status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
+    status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
+    status_word[8] = rec_parity;
+    status_word[7:4] = rec_lost_q ? rec_reason_q : LostNone;
+    status_word[0] = rec_lost_q;
+  end
+
+  always_comb begin
+    unique case (head_kind_q)
+      BeatHeader: m_tdata_o = header_word;
+      BeatEdges: m_tdata_o = {entry_word(high_valid_q, high_q), entry_word(1'b1, low_q)};
+      BeatFrame: m_tdata_o = frame_word;
+      default: m_tdata_o = status_word;
+    endcase
   end
 
   // Frame, logical parity and carry. An edge selects its bit by the AND of
@@ -460,22 +479,32 @@ module bsq_frame_acc #(
     for (int c = 0; c < RowStride; c++) carry_cols[c] = edge_i.col[XW-1:0] == XW'(c);
   end
 
+  // A lost-path record clears the frame and parity as well, so an empty final
+  // window sends zero frame words. No engine edge has been taken then.
+  logic frame_clear;
+
+  assign frame_clear = start_i || lost_start;
+
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (frame_clear) begin
       frame_q  <= '0;
-      carry_q  <= '0;
       parity_q <= 1'b0;
     end else begin
       for (int r = 0; r < Dist; r++) begin
         for (int c = 0; c < Dist; c++)
         frame_q[r][c] <= frame_q[r][c] ^ (frame_rows[r] && frame_cols[c]);
       end
+      parity_q <= parity_q ^ (edge_take && edge_i.left_boundary);
+    end
+
+    if (start_i) begin
+      carry_q <= '0;
+    end else begin
       for (int r = 0; r < RowsMax; r++) begin
         for (int c = 0; c < RowStride; c++) begin
           carry_q[r*RowStride+c] <= carry_q[r*RowStride+c] ^ (carry_rows[r] && carry_cols[c]);
         end
       end
-      parity_q <= parity_q ^ (edge_take && edge_i.left_boundary);
     end
   end
 
@@ -517,11 +546,9 @@ module bsq_frame_acc #(
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
   assign m_tvalid_o = out_valid_q[0] && rst_ni;
-  assign m_tdata_o = head_q[63:0];
-  assign m_tlast_o = head_q[64];
+  assign m_tlast_o = head_kind_q == BeatStatus;
 
   assign lost_ready_o = retire_fire && src_lost_q;
-
 
   assign retire_valid_o = retire_fire;
   always_comb begin
@@ -530,22 +557,22 @@ module bsq_frame_acc #(
     retire_o.index = desc.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost_q;
-    retire_o.late = retire_late_q;
-    retire_o.latency = retire_latency_q;
+    retire_o.late = held_q[16];
+    retire_o.latency = held_q[15:0];
   end
 
   always_comb begin
     event_o = '0;
     event_o.window_done = retire_fire;
     event_o.window_lost = retire_fire && rec_lost_q;
-    event_o.fault_late = retire_fire && retire_late_q;
+    event_o.fault_late = retire_fire && held_q[16];
     event_o.fault_ring_guard = abandon_live;
   end
 
   assign idle_o = !eng_pending_q && state_q == RecIdle && !out_valid_q[0];
 
   logic unused;
-  assign unused = ^{Cfg, start_desc_i, head_desc, desc, edge_i};
+  assign unused = ^{Cfg, start_desc_i, desc, edge_i, held_q};
 
 `ifndef SYNTHESIS
   a_m_hold :
@@ -575,6 +602,14 @@ module bsq_frame_acc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0]) |->
       state_q == RecFrame || state_q == RecStatus || (state_q == RecEdges && !held_valid_q));
+  a_pair_to_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_load |-> head_free);
+  a_header_to_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_item || lost_start |-> head_free && !out_valid_q[1]);
+  a_done_fields_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      edge_valid_i && edge_i.done |-> entry == '0 && !edge_i.carry && !edge_i.left_boundary);
   a_held_in_edges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_valid_q || state_q == RecEdges);
   a_desc_held :
