@@ -81,8 +81,8 @@ module bsq_frame_acc #(
   // Record state
   rec_state_e              state_q;
   logic                    eng_pending_q;
-  logic                    eng_head_q;
-  logic                    eng_done_q;
+  logic                    eng_head;
+  logic                    eng_done;
   logic                    abandoned_q;
   logic                    src_lost_q;
   logic                    rec_lost_q;
@@ -103,35 +103,35 @@ module bsq_frame_acc #(
   logic   [FrameBits-1:0]           carry_q;
   logic                             parity_q;
 
-  // Edge entries. The held entry waits for its pair, and the pair is the edge
-  // beat at the head of the queue.
-  logic   [   EntryW-1:0]           held_q;
+  // Edge entries. The first entry of a pair waits alone, and the pair is the
+  // edge beat at the head of the queue.
+  logic   [   EntryW-1:0]           first_q;
   logic                             held_valid_q;
-  entry_t                           low_q;
-  entry_t                           high_q;
-  logic                             high_valid_q;
+  logic   [   EntryW-1:0]           second_q;
+  logic                             second_valid_q;
   entry_t                           entry;
 
   assign entry = '{kind: edge_i.kind, layer: edge_i.layer, row: edge_i.row, col: edge_i.col};
 
-  // Two-entry output queue. Its room is a register, so the sink's ready only
-  // reaches flops. The tail takes only frame words and the status beat. The
-  // header and edge beats wait for an empty head instead, which still takes
-  // one edge a cycle.
+  // Two-entry output queue. The tail takes only frame words and the status
+  // beat, and the header and edge beats wait for an empty head. The edge
+  // handshake sees the sink's ready, so a pair slot is taken again in the
+  // cycle its beat leaves and the two slots still take one edge a cycle.
   logic   [          1:0]           out_valid_q;
   beat_e                            head_kind_q;
-  logic   [          3:0]           head_index_q;
   logic                             tail_status_q;
-  logic   [          3:0]           tail_index_q;
-  logic                             late_q;
   logic                             head_free;
   logic                             tail_free;
+  logic                             head_room;
+  logic                             first_room;
   logic                             out_pop;
   logic                             last_taken;
   logic                             head_load;
   logic                             tail_load;
 
   assign head_free  = !out_valid_q[0];
+  assign head_room  = head_free || m_tready_i;
+  assign first_room = head_room || head_kind_q != BeatEdges;
   assign tail_free  = !out_valid_q[1];
   assign out_pop    = out_valid_q[0] && m_tready_i;
   assign last_taken = out_pop && head_kind_q == BeatStatus;
@@ -147,7 +147,6 @@ module bsq_frame_acc #(
   logic          list_en;
   logic          beat_load;
   beat_e         beat_kind;
-  logic   [ 3:0] word_index;
   logic   [ 3:0] last_word;
   logic          retire_fire;
   rec_state_e    state_d;
@@ -168,7 +167,6 @@ module bsq_frame_acc #(
     edge_ready_o = 1'b0;
     beat_load    = 1'b0;
     beat_kind    = BeatHeader;
-    word_index   = word_q;
 
     unique case (state_q)
       RecIdle: begin
@@ -195,7 +193,7 @@ module bsq_frame_acc #(
         if (abandoned_q) begin
           state_d = RecDrain;
         end else if (edge_i.done) begin
-          edge_ready_o = held_valid_q ? head_free : tail_free;
+          edge_ready_o = held_valid_q ? head_room : tail_free;
           if (edge_valid_i && edge_ready_o) begin
             done_take = 1'b1;
             if (first_lost) begin
@@ -208,12 +206,11 @@ module bsq_frame_acc #(
             end else begin
               beat_load  = 1'b1;
               beat_kind  = BeatFrame;
-              word_index = '0;
               state_d    = RecFrame;
             end
           end
         end else begin
-          edge_ready_o = !list_en || !held_valid_q || head_free;
+          edge_ready_o = !list_en || (held_valid_q ? head_room : first_room);
           if (edge_valid_i && edge_ready_o) begin
             edge_take = 1'b1;
             if (list_en && held_valid_q) begin
@@ -271,16 +268,25 @@ module bsq_frame_acc #(
   logic abandon_live;
   logic abandon_cut;
 
-  assign abandon_live = abandon_i && eng_pending_q && !eng_done_q && !done_take;
-  assign abandon_cut  = abandon_live && (eng_head_q || first_item);
+  // The engine window's header is queued once its record has begun, and its
+  // end item is taken once the record is past its edges. The engine reads the
+  // erasure ring until its end item, so an abandon after that is ignored.
+  assign eng_head = eng_pending_q && !src_lost_q && state_q != RecIdle;
+  assign eng_done = !src_lost_q && (state_q == RecFrame || state_q == RecStatus ||
+      state_q == RecDone || state_q == RecRetire);
+
+  assign abandon_live = abandon_i && eng_pending_q && !eng_done && !done_take;
+  assign abandon_cut  = abandon_live && (eng_head || first_item);
   assign abandoned_o  = abandoned_q;
 
   // Latency of the record now
   logic [TimeW-1:0] latency;
   logic             late_now;
+  logic             late_after;
 
-  assign latency  = now_i - desc.ready_time;
-  assign late_now = latency >= TimeW'(latency_bound_i);
+  assign latency    = now_i - desc.ready_time;
+  assign late_now   = latency >= TimeW'(latency_bound_i);
+  assign late_after = late_now && latency != TimeW'(latency_bound_i);
 
   // Session observable
   logic session_basis;
@@ -298,8 +304,6 @@ module bsq_frame_acc #(
     if (!rst_ni) begin
       state_q       <= RecIdle;
       eng_pending_q <= 1'b0;
-      eng_head_q    <= 1'b0;
-      eng_done_q    <= 1'b0;
       abandoned_q   <= 1'b0;
       src_lost_q    <= 1'b0;
       rec_lost_q    <= 1'b0;
@@ -316,14 +320,6 @@ module bsq_frame_acc #(
 
       if (start_i) eng_pending_q <= 1'b1;
       else if (retire_fire && !src_lost_q) eng_pending_q <= 1'b0;
-
-      // The engine reads the erasure ring until its end item, so an abandon
-      // after that changes nothing and is ignored
-      if (start_i) eng_head_q <= 1'b0;
-      else if (first_item) eng_head_q <= 1'b1;
-
-      if (start_i) eng_done_q <= 1'b0;
-      else if (done_take) eng_done_q <= 1'b1;
 
       if (start_i) abandoned_q <= 1'b0;
       else if (abandon_live) abandoned_q <= 1'b1;
@@ -351,9 +347,8 @@ module bsq_frame_acc #(
       if (edge_take && list_en) held_valid_q <= !held_valid_q;
       else if (done_take || abandoned_q) held_valid_q <= 1'b0;
 
-      if (state_q == RecEdges && done_take && !held_valid_q) word_q <= 4'd1;
-      else if (state_q != RecFrame) word_q <= '0;
-      else if (beat_load) word_q <= word_q + 1'b1;
+      if (first_item || lost_start) word_q <= '0;
+      else if (beat_load && beat_kind == BeatFrame) word_q <= word_q + 1'b1;
 
       if (retire_fire && session_basis) obs_acc_q[desc.basis] <= obs_next;
 
@@ -367,47 +362,44 @@ module bsq_frame_acc #(
     end
   end
 
-  // Queue entries and edge data. The status late bit is judged as the status
-  // beat enters the head, one cycle before it is first offered, from the
-  // latency it will have then. After the last beat the held entry is free, so
-  // it keeps the latency and late flag of the retire a cycle later.
-  always_ff @(posedge clk_i) begin
-    if (out_pop && out_valid_q[1]) begin
-      head_kind_q  <= tail_status_q ? BeatStatus : BeatFrame;
-      head_index_q <= tail_index_q;
-    end else if (head_load) begin
-      head_kind_q  <= beat_kind;
-      head_index_q <= word_index;
-    end
-    if (head_load) late_q <= late_now;
-    if (tail_load) begin
-      tail_status_q <= beat_kind == BeatStatus;
-      tail_index_q  <= word_index;
-    end
+  // Length: header and status, the frame words of a record that is not lost,
+  // and the edge beats, whose last one is dropped when half full in a record
+  // cut short. The half-full beat enters as the carry into bit 1.
+  logic [ 4:0] fixed_beats;
+  logic [16:0] length_sum;
+  logic        status_to_head;
 
-    if (edge_take && list_en && !held_valid_q) held_q <= entry;
-    else if (last_taken) held_q <= EntryW'({latency > TimeW'(latency_bound_i), saturate(latency)});
+  assign fixed_beats = rec_lost_q ? 5'd2 : 5'd3 + 5'(last_word);
+  assign length_sum = {1'b0, edges_q[CountW-1:1], 1'b1} +
+      {11'b0, fixed_beats, edges_q[0] && !rec_lost_q};
+  assign status_to_head = head_load &&
+      (out_pop && out_valid_q[1] ? tail_status_q : beat_kind == BeatStatus);
+
+  // Queue entries and pair slots. The second slot is free while the status
+  // beat is at the head, so it holds the beat's length and late bit, and the
+  // first slot is free after the last beat, so it holds the latency and late
+  // flag of the retire a cycle later. The status late bit is judged as the
+  // beat enters the head, one cycle before it is first offered, from the
+  // latency it will have then.
+  always_ff @(posedge clk_i) begin
+    if (out_pop && out_valid_q[1]) head_kind_q <= tail_status_q ? BeatStatus : BeatFrame;
+    else if (head_load) head_kind_q <= beat_kind;
+    if (tail_load) tail_status_q <= beat_kind == BeatStatus;
+
+    if (edge_take && list_en && !held_valid_q) first_q <= entry;
+    else if (last_taken) first_q <= EntryW'({late_after, saturate(latency)});
 
     // The end item's edge fields are zero, so it fills an empty second entry
-    if (pair_load) begin
-      low_q        <= entry_t'(held_q);
-      high_q       <= entry;
-      high_valid_q <= !edge_i.done;
-    end
+    if (pair_load) second_q <= entry;
+    else if (status_to_head) second_q <= EntryW'({late_now, length_sum[16:1]});
+    if (pair_load) second_valid_q <= !edge_i.done;
   end
 
   // Beats at the head
-  logic [15:0] edge_beats;
-  logic [ 4:0] fixed_beats;
   logic [63:0] header_word;
   logic [63:0] frame_word;
   logic [63:0] status_word;
 
-  // Length: header and status, the frame words of a record that is not lost,
-  // and the edge beats, whose last one is dropped when half full in a record
-  // cut short
-  assign edge_beats = 16'(({1'b0, edges_q} + 17'(!rec_lost_q)) >> 1);
-  assign fixed_beats = rec_lost_q ? 5'd2 : 5'd3 + 5'(last_word);
 
   always_comb begin
     header_word = '0;
@@ -425,10 +417,16 @@ module bsq_frame_acc #(
     end
   end
 
+  // Frame words are queued in order and word_q counts them, so the word at
+  // the head is the one loaded before any frame word in the tail.
+  logic [3:0] head_word;
+
+  assign head_word = word_q - 4'd1 - 4'(out_valid_q[1] && !tail_status_q);
+
   always_comb begin
     frame_word = '0;
     for (int k = 0; k <= int'(Dist) / 2; k++) begin
-      if (head_index_q == 4'(k)) begin
+      if (head_word == 4'(k)) begin
         frame_word[Dist-1:0] = frame_q[2*k];
         if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
       end
@@ -437,9 +435,9 @@ module bsq_frame_acc #(
 
   always_comb begin
     status_word = '0;
-    status_word[63:48] = edge_beats + 16'(fixed_beats);
+    status_word[63:48] = second_q[15:0];
     status_word[47:32] = rec_lost_q ? '0 : edges_q;
-    status_word[11] = late_q;
+    status_word[11] = second_q[16];
     status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
     status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
     status_word[8] = rec_parity;
@@ -450,7 +448,7 @@ module bsq_frame_acc #(
   always_comb begin
     unique case (head_kind_q)
       BeatHeader: m_tdata_o = header_word;
-      BeatEdges: m_tdata_o = {entry_word(high_valid_q, high_q), entry_word(1'b1, low_q)};
+      BeatEdges: m_tdata_o = {entry_word(second_valid_q, entry_t'(second_q)), entry_word(1'b1, first_q)};
       BeatFrame: m_tdata_o = frame_word;
       default: m_tdata_o = status_word;
     endcase
@@ -557,22 +555,22 @@ module bsq_frame_acc #(
     retire_o.index = desc.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost_q;
-    retire_o.late = held_q[16];
-    retire_o.latency = held_q[15:0];
+    retire_o.late = first_q[16];
+    retire_o.latency = first_q[15:0];
   end
 
   always_comb begin
     event_o = '0;
     event_o.window_done = retire_fire;
     event_o.window_lost = retire_fire && rec_lost_q;
-    event_o.fault_late = retire_fire && held_q[16];
+    event_o.fault_late = retire_fire && first_q[16];
     event_o.fault_ring_guard = abandon_live;
   end
 
   assign idle_o = !eng_pending_q && state_q == RecIdle && !out_valid_q[0];
 
   logic unused;
-  assign unused = ^{Cfg, start_desc_i, desc, edge_i, held_q};
+  assign unused = ^{Cfg, start_desc_i, desc, edge_i, first_q, length_sum[0]};
 
 `ifndef SYNTHESIS
   a_m_hold :
@@ -603,7 +601,12 @@ module bsq_frame_acc #(
       beat_load && (out_pop ? out_valid_q[1] : out_valid_q[0]) |->
       state_q == RecFrame || state_q == RecStatus || (state_q == RecEdges && !held_valid_q));
   a_pair_to_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_load |-> head_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_load |-> (head_free || out_pop) && !out_valid_q[1]);
+  a_first_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      edge_take && list_en && !held_valid_q |->
+      !out_valid_q[0] || out_pop || head_kind_q != BeatEdges);
   a_header_to_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_item || lost_start |-> head_free && !out_valid_q[1]);
