@@ -282,41 +282,40 @@ module bsq_regs #(
   assign count_event[CntStalls] = event_i.ingress_stall;
   assign count_event[CntCycles] = 1'b1;
 
-  // Each counter is split into two 16-bit halves with registered all-ones
-  // flags, so the high half steps in the same cycle as the low half wraps
-  // without a 32-bit carry chain.
+  // Each counter steps through a ripple chain of toggle enables and wraps.
+  // The carry out of its top bit sets a sticky full flag, which reads as all
+  // ones, so the counter still saturates without a 32-bit all-ones test.
   for (genvar k = 0; k < NumCounters; k++) begin : g_counter
     if (k == CntLate || Cfg.stats) begin : g_on
-      logic [15:0] low_q;
-      logic [15:0] high_q;
-      logic        low_full_q;
-      logic        high_full_q;
-      logic        step;
+      logic [31:0] value_q;
+      logic [31:0] toggle;
+      logic        wrap;
+      logic        full_q;
 
-      assign step = count_event[k] && !(low_full_q && high_full_q);
+      always_comb begin
+        logic carry;
+        carry = count_event[k];
+        for (int i = 0; i < 32; i++) begin
+          toggle[i] = carry;
+          carry = carry && value_q[i];
+        end
+        wrap = carry;
+      end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          low_q       <= '0;
-          high_q      <= '0;
-          low_full_q  <= 1'b0;
-          high_full_q <= 1'b0;
+          value_q <= '0;
+          full_q  <= 1'b0;
         end else if (clear) begin
-          low_q       <= '0;
-          high_q      <= '0;
-          low_full_q  <= 1'b0;
-          high_full_q <= 1'b0;
-        end else if (step) begin
-          low_q      <= low_q + 16'd1;
-          low_full_q <= low_q == 16'hFFFE;
-          if (low_full_q) begin
-            high_q      <= high_q + 16'd1;
-            high_full_q <= high_q == 16'hFFFE;
-          end
+          value_q <= '0;
+          full_q  <= 1'b0;
+        end else begin
+          value_q <= value_q ^ toggle;
+          full_q  <= full_q || wrap;
         end
       end
 
-      assign count_value[k] = {high_q, low_q};
+      assign count_value[k] = value_q | {32{full_q}};
     end else begin : g_off
       logic unused_event;
       assign unused_event   = count_event[k];
@@ -379,6 +378,17 @@ module bsq_regs #(
   a_weight_legal:      assert property (weight_space_q != '0 && weight_time_q != '0);
   a_bound_legal:       assert property (lat_bound_q != '0);
   // verilog_format: on
+
+  // Counters against a plain saturating adder
+  for (genvar k = 0; k < NumCounters; k++) begin : g_count_check
+    if (k == CntLate || Cfg.stats) begin : g_on
+      a_count_step :
+      assert property (!clear |=> count_value[k] == ($past(count_value[k]) == '1 ? '1 :
+          $past(count_value[k]) + 32'($past(count_event[k]))));
+      a_count_clear :
+      assert property (clear |=> count_value[k] == '0);
+    end
+  end
 `endif
 
 endmodule
