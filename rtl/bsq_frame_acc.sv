@@ -86,8 +86,7 @@ module bsq_frame_acc #(
   logic                    abandoned_q;
   logic                    src_lost_q;
   logic                    rec_lost_q;
-  logic                    type_lost_q;
-  lost_e                   rec_reason_q;
+  logic       [       2:0] rec_reason_q;
   logic       [       3:0] word_q;
   logic       [CountW-1:0] edges_q;
   logic       [CountW-1:0] sequence_q;
@@ -151,11 +150,16 @@ module bsq_frame_acc #(
   logic          retire_fire;
   rec_state_e    state_d;
 
+  // A record is lost from its start when the lost path gives a reason, or
+  // the engine's first item is a lost end or its window was abandoned
+  logic rec_lost_d;
+
   assign engine_head = eng_pending_q && edge_valid_i;
   assign first_lost  = edge_i.done && edge_i.lost != LostNone;
   assign list_en     = start_desc_i.cfg.edge_list_en;
   assign last_word   = 4'(desc.cfg.distance[DistW-1:1]);
   assign retire_fire = state_q == RecRetire;
+  assign rec_lost_d  = lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
 
   always_comb begin
     state_d      = state_q;
@@ -307,8 +311,7 @@ module bsq_frame_acc #(
       abandoned_q   <= 1'b0;
       src_lost_q    <= 1'b0;
       rec_lost_q    <= 1'b0;
-      type_lost_q   <= 1'b0;
-      rec_reason_q  <= LostNone;
+      rec_reason_q  <= '0;
       word_q        <= '0;
       edges_q       <= '0;
       sequence_q    <= '0;
@@ -326,17 +329,16 @@ module bsq_frame_acc #(
 
       if (first_item || lost_start) begin
         src_lost_q   <= lost_start;
-        rec_lost_q   <= lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
-        type_lost_q  <= lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
-        rec_reason_q <= lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard : edge_i.lost;
+        rec_lost_q   <= rec_lost_d;
+        rec_reason_q <= 3'(lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard : edge_i.lost);
       end
       if (state_q == RecEdges && done_take && first_lost) begin
         rec_lost_q   <= 1'b1;
-        rec_reason_q <= edge_i.lost;
+        rec_reason_q <= 3'(edge_i.lost);
       end
       if (abandon_cut) begin
         rec_lost_q   <= 1'b1;
-        rec_reason_q <= LostRingGuard;
+        rec_reason_q <= 3'(LostRingGuard);
       end
 
       if (retire_fire) sequence_q <= sequence_q + 1'b1;
@@ -375,12 +377,12 @@ module bsq_frame_acc #(
   assign status_to_head = head_load &&
       (out_pop && out_valid_q[1] ? tail_status_q : beat_kind == BeatStatus);
 
-  // Queue entries and pair slots. The second slot is free while the status
-  // beat is at the head, so it holds the beat's length and late bit, and the
-  // first slot is free after the last beat, so it holds the latency and late
-  // flag of the retire a cycle later. The status late bit is judged as the
-  // beat enters the head, one cycle before it is first offered, from the
-  // latency it will have then.
+  // Queue entries and pair slots. The second slot is free while the header or
+  // the status beat is at the head, so it holds the header's type and then the
+  // status length and late bit. The first slot is free after the last beat,
+  // so it holds the latency and late flag of the retire a cycle later. The
+  // status late bit is judged as the beat enters the head, one cycle before
+  // it is first offered, from the latency it will have then.
   always_ff @(posedge clk_i) begin
     if (out_pop && out_valid_q[1]) head_kind_q <= tail_status_q ? BeatStatus : BeatFrame;
     else if (head_load) head_kind_q <= beat_kind;
@@ -392,6 +394,7 @@ module bsq_frame_acc #(
     // The end item's edge fields are zero, so it fills an empty second entry
     if (pair_load) second_q <= entry;
     else if (status_to_head) second_q <= EntryW'({late_now, length_sum[16:1]});
+    else if (first_item || lost_start) second_q[EntryW-1] <= rec_lost_d;
     if (pair_load) second_valid_q <= !edge_i.done;
   end
 
@@ -403,7 +406,7 @@ module bsq_frame_acc #(
 
   always_comb begin
     header_word = '0;
-    header_word[63:62] = type_lost_q ? RecLost : RecWindow;
+    header_word[63:62] = second_q[EntryW-1] ? RecLost : RecWindow;
     header_word[61] = desc.basis;
     header_word[60] = desc.final_win;
     header_word[59] = session_basis;
@@ -441,7 +444,7 @@ module bsq_frame_acc #(
     status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost_q;
     status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
     status_word[8] = rec_parity;
-    status_word[7:4] = rec_lost_q ? rec_reason_q : LostNone;
+    status_word[7:4] = rec_lost_q ? lost_e'(rec_reason_q) : LostNone;
     status_word[0] = rec_lost_q;
   end
 
@@ -613,6 +616,10 @@ module bsq_frame_acc #(
   a_done_fields_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_i && edge_i.done |-> entry == '0 && !edge_i.carry && !edge_i.left_boundary);
+  // Every reason is below eight, so three bits hold it
+  a_reason_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(lost_valid_i && lost_desc_i.lost[3]) && !(edge_valid_i && edge_i.lost[3]));
   a_held_in_edges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_valid_q || state_q == RecEdges);
   a_desc_held :
