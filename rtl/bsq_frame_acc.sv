@@ -116,17 +116,17 @@ module bsq_frame_acc #(
   // beat, and the header and edge beats wait for an empty head. The edge
   // handshake sees the sink's ready, so a pair slot is taken again in the
   // cycle its beat leaves and the two slots still take one edge a cycle.
-  logic   [          1:0]           out_valid_q;
-  beat_e                            head_kind_q;
-  logic                             tail_status_q;
-  logic                             head_free;
-  logic                             tail_free;
-  logic                             head_room;
-  logic                             first_room;
-  logic                             out_pop;
-  logic                             last_taken;
-  logic                             head_load;
-  logic                             tail_load;
+  logic  [1:0] out_valid_q;
+  beat_e       head_kind_q;
+  logic        tail_status_q;
+  logic        head_free;
+  logic        tail_free;
+  logic        head_room;
+  logic        first_room;
+  logic        out_pop;
+  logic        last_taken;
+  logic        head_load;
+  logic        tail_load;
 
   assign head_free  = !out_valid_q[0];
   assign head_room  = head_free || m_tready_i;
@@ -136,23 +136,23 @@ module bsq_frame_acc #(
   assign last_taken = out_pop && head_kind_q == BeatStatus;
 
   // Beat selection
-  logic          engine_head;
-  logic          first_lost;
-  logic          first_item;
-  logic          lost_start;
-  logic          edge_take;
-  logic          done_take;
-  logic          pair_load;
-  logic          list_en;
-  logic          beat_load;
-  beat_e         beat_kind;
-  logic   [ 3:0] last_word;
-  logic          retire_fire;
-  rec_state_e    state_d;
+  logic             engine_head;
+  logic             first_lost;
+  logic             first_item;
+  logic             lost_start;
+  logic             edge_take;
+  logic             done_take;
+  logic             pair_load;
+  logic             list_en;
+  logic             beat_load;
+  beat_e            beat_kind;
+  logic       [3:0] last_word;
+  logic             retire_fire;
+  rec_state_e       state_d;
 
   // A record is lost from its start when the lost path gives a reason, or
   // the engine's first item is a lost end or its window was abandoned
-  logic rec_lost_d;
+  logic             rec_lost_d;
 
   assign engine_head = eng_pending_q && edge_valid_i;
   assign first_lost  = edge_i.done && edge_i.lost != LostNone;
@@ -208,9 +208,9 @@ module bsq_frame_acc #(
               beat_kind = BeatEdges;
               state_d   = RecFrame;
             end else begin
-              beat_load  = 1'b1;
-              beat_kind  = BeatFrame;
-              state_d    = RecFrame;
+              beat_load = 1'b1;
+              beat_kind = BeatFrame;
+              state_d   = RecFrame;
             end
           end
         end else begin
@@ -280,8 +280,8 @@ module bsq_frame_acc #(
       state_q == RecDone || state_q == RecRetire);
 
   assign abandon_live = abandon_i && eng_pending_q && !eng_done && !done_take;
-  assign abandon_cut  = abandon_live && (eng_head || first_item);
-  assign abandoned_o  = abandoned_q;
+  assign abandon_cut = abandon_live && (eng_head || first_item);
+  assign abandoned_o = abandoned_q;
 
   // Latency of the record now
   logic [TimeW-1:0] latency;
@@ -328,8 +328,8 @@ module bsq_frame_acc #(
       else if (abandon_live) abandoned_q <= 1'b1;
 
       if (first_item || lost_start) begin
-        src_lost_q   <= lost_start;
-        rec_lost_q   <= rec_lost_d;
+        src_lost_q <= lost_start;
+        rec_lost_q <= rec_lost_d;
         rec_reason_q <= 3'(lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard : edge_i.lost);
       end
       if (state_q == RecEdges && done_take && first_lost) begin
@@ -451,7 +451,8 @@ module bsq_frame_acc #(
   always_comb begin
     unique case (head_kind_q)
       BeatHeader: m_tdata_o = header_word;
-      BeatEdges: m_tdata_o = {entry_word(second_valid_q, entry_t'(second_q)), entry_word(1'b1, first_q)};
+      BeatEdges:
+      m_tdata_o = {entry_word(second_valid_q, entry_t'(second_q)), entry_word(1'b1, first_q)};
       BeatFrame: m_tdata_o = frame_word;
       default: m_tdata_o = status_word;
     endcase

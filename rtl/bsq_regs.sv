@@ -377,7 +377,6 @@ module bsq_regs #(
   a_buffer_legal:      assert property (buffer_q != '0 && buffer_q <= BufferMax);
   a_weight_legal:      assert property (weight_space_q != '0 && weight_time_q != '0);
   a_bound_legal:       assert property (lat_bound_q != '0);
-  // verilog_format: on
 
   // Counters against a plain saturating adder
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_check
@@ -389,6 +388,7 @@ module bsq_regs #(
       assert property (clear |=> count_value[k] == '0);
     end
   end
+  // verilog_format: on
 `endif
 
 endmodule
