@@ -1799,34 +1799,64 @@ clusters, and its budget point measures 851 cycles worst and 598 mean
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
 
-The frame accumulator builds each record beat by beat into a two-entry output
-queue. Its room is a register, so ``m_axis_tready`` only pops the queue and
-never reaches the edge or lost handshakes. The header goes out with the first
-item of the window, then edge entries two to a beat when the session's edge
-list is on, then ceil(d/2) frame words and the status beat. The head of the
-queue holds a whole beat, and the tail holds only a frame word or the status
-beat, by its index, because their data do not change until the record ends.
-Such a beat is built again when it moves to the head. The header and the edge
-beats wait for an empty head instead. One edge beat every other cycle is
-still one edge a cycle, and the frame words and the status go out one a cycle
-(for example, 9 frame words and the status in 10 cycles at d = 17 when the
-sink is always ready). The frame (17 x 17
-flops), the 144-bit carry and the logical parity are flipped as edges arrive.
-An edge selects its frame bit by the AND of a row line and a column line,
-and its carry bit the same way (18 rows of 8), so no bit has its own
-comparator. The descriptor of the engine window is read from the controller's
-register, which holds from ``start`` to the retire. The unit itself can send a
+The frame accumulator flips the frame (17 x 17 flops), the 144-bit seam carry
+and the logical parity as the engine's committed edges arrive, and sends the
+record through a two-entry output queue. An edge selects its frame bit by the
+AND of a row line and a column line, and its carry bit the same way (18 rows
+of 8), so no bit has its own comparator.
+
+The queue holds only the kind of each waiting beat: header, edge beat, frame
+word or status. The header, the frame words and the status beat are built at
+the output from state that does not change until the window retires, which is
+the descriptor, the frame, the edge count and the record flags. Only the edge
+entries are kept, in two pair slots of 28 bits each (an entry without its
+valid bit and its three zero bits). The first entry of a pair waits in the
+first slot, and the second one completes the edge beat at the head of the
+queue. The edge handshake sees ``m_axis_tready``, so a slot whose beat leaves
+in a cycle takes a new entry in that same cycle, and the two slots still take
+one edge a cycle. The header and the edge beats wait for a head that is empty
+or leaving. The tail takes only frame words and the status beat, so these go
+out one a cycle (9 frame words and the status in 10 cycles at d = 17 when the
+sink is always ready).
+
+The two slots also hold a few fields while they carry no edge:
+
+========  ==============================  ======================================
+Slot      Holds                           While
+========  ==============================  ======================================
+first     first entry of a pair           the record's edges arrive
+first     retire latency and late flag    from the TLAST handshake to the retire
+second    header type (bit 27)            the header is at the head
+second    second entry of a pair          an edge beat is at the head
+second    status length and late bit      the status beat is at the head
+========  ==============================  ======================================
+
+The length in the status beat is computed from the edge count e when the
+status reaches the head. A record that is not lost has the header, the
+status, ceil(e/2) edge beats and (d + 1)/2 frame words. A lost record has the
+header, the status and floor(e/2) edge beats, because a record cut short
+drops its half-full last beat. The last edge beat of an odd count is completed
+by the end item, whose edge fields are zero, so it fills the empty second
+entry. The frame words are counted once per record, and the word at the head
+is found from that count and the kind of beat in the tail. A lost-path record
+clears the frame and the parity as it starts, so an empty final window sends
+zero frame words. Lost reasons are below eight and are kept in three bits.
+
+The descriptor of the engine window is read from the controller's register,
+which holds from ``start`` to the retire. The unit itself can send a
 lost-path record before the engine's first item, and once the engine header
-is out the lost path waits for that record to retire. In the block both
+is queued the lost path waits for that record to retire. In the block both
 descriptor inputs come from the same register, and the controller dispatches
 nothing while the engine holds a window, so the two never overlap. A new
 record starts only after the status beat of the previous one has been taken
-and its window has retired. The status late bit is judged when the status beat
-is first offered, while the retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late
-fault use the latency at the TLAST handshake. Both are taken from the cycle
-counter when they are used, as its value less the window's ready time, so no
-latency is kept in flops. The retire follows one cycle after that handshake
-with the basis, index, lost and late flags and the latency.
+and its window has retired, and the sequence number advances at the retire.
+
+The status late bit is judged when the status beat enters the head, one cycle
+before it is first offered, from the latency it will have then. The retire,
+LAT_MAX, LAT_LAST, LATE_COUNT and the late fault use the latency at the TLAST
+handshake. Both are taken from the cycle counter as its value less the
+window's ready time. The retire follows one cycle after that handshake with
+the basis, index, lost and late flags and the latency.
 
 The seam carry goes to the window store as three ``carry_word_t`` words
 (basis, index, 64 data bits), one a cycle with ``carry_valid`` in index
@@ -1848,19 +1878,19 @@ Port                  Use
 
 Abandoned windows. The controller's ``abandon`` pulse closes the engine
 window as lost with reason 5, whatever the engine reports at its end, as long
-as the window's header has not left. The record then goes out as a normal
-window-lost record (header of type 1 and a status beat, length 2) when the
-engine's first item comes, and every item up to the end item is taken and
+as the window's header has not been queued. The record then goes out as a
+normal window-lost record (header of type 1 and a status beat, length 2) when
+the engine's first item comes, and every item up to the end item is taken and
 dropped. The frame accumulator raises the ring-guard fault, gives no carry
 and retires the window as lost.
 
 The engine reads the erasure ring until the peeler's end item, so a pulse in
 the cycle that takes the end item, or later, is ignored and raises no fault.
-A pulse that comes after the header has left but before the end item cuts the
-record short. The held edge entry and every later item up to the end item are
-dropped, no frame word follows, and the status beat carries the lost bit,
-reason 5, zero edges and the length of what was sent. The header keeps type 0,
-which the interface specification allows for this case only.
+A pulse that comes after the header has been queued but before the end item
+cuts the record short. The waiting first entry and every later item up to the
+end item are dropped, no frame word follows, and the status beat carries the
+lost bit, reason 5, zero edges and the length of what was sent. The header
+keeps type 0, which the interface specification allows for this case only.
 
 For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
 window of the other basis (layers 1 to 26) is ready at round 26 and its
@@ -1871,19 +1901,28 @@ Synthesis of the unit as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
 =========================================  =======  =======  ============
-``make synth UNIT=bsq_frame_acc``        Cells    Flops    Slack (ps)
-=======================================  =======  =======  ============
-144-bit carry port, latency in flops     4,284    704      378.5
-carry words, latency from the counter    4,189    687      386.5
-tail of the queue by index               4,004    627      324.3
-budget                                   3,300    550
-=======================================  =======  =======  ============
+``make synth UNIT=bsq_frame_acc``          Cells    Flops    Slack (ps)
+=========================================  =======  =======  ============
+144-bit carry port, latency in flops       4,284    704      378.5
+carry words, latency from the counter      4,189    687      386.5
+tail of the queue by index                 4,004    627      324.3
+beat kinds in the queue, length computed   3,934    595      101.7
+two pair slots freed by the sink's ready   3,782    567      110.0
+status length and late bit in a slot       3,775    552      257.6
+header type in a slot, 3-bit reasons       3,845    550      293.0
+budget                                     3,300    550
+=========================================  =======  =======  ============
 
-The unit misses its budgets. The frame and carry bits alone are 433 flops,
-each with its flip and clear (about four cells a bit), the head of the queue
-holds a 65-bit beat and the edge waiting for its pair another 32 bits, and
-the length, edge count and sequence number take 16 flops each. The worst path
-runs from the edge input to the ring-guard fault event.
+The unit meets its flop budget and misses its cell budget by 545 cells. The
+frame and carry bits are 433 flops, and each has a NAND of its row and column
+lines, an XNOR for the flip and an AND for the clear, so they take about
+1,730 cells before any line driver. Ripple adders and counters for the
+latency, the late test, the edge count and the sequence number were also
+synthesized the same way and came out larger (3,871 cells), so they were not
+kept. The last step adds 70 cells to save two flops. The worst path
+runs from the descriptor input to the status bits of ``m_axis_tdata``. In the
+block that input comes from the controller's register, so the path is shorter
+there than in the unit run.
 
 Registers
 ~~~~~~~~~
@@ -1892,27 +1931,37 @@ The register block decodes every access combinationally in the access phase,
 so an access completes in its first cycle once the synchronized reset is
 released. PREADY is low before that. A write that fails its checks (range,
 read-only, unmapped address, partial strobe) gets PSLVERR and changes
-nothing. Each counter is split into two 16-bit halves with registered
-all-ones flags, so that no 32-bit carry chain is needed, and saturates.
+nothing.
+
+Each counter steps through a ripple chain of toggle enables, where bit i
+toggles when the event is present and bits 0 to i - 1 are all ones. The chain
+of 32 gates fits the clock period and is smaller than the adder the synthesis
+builds for an increment. A counter wraps, and the carry out of its top bit
+sets a sticky full flag that reads as all ones, so the counter saturates
+without a 32-bit all-ones test. For example, LATE_COUNT at 0xFFFF_FFFE reads
+0xFFFF_FFFF after the next late record and keeps that value until CLEAR. In
+simulation, assertions compare every counter with a saturating adder.
 
 Synthesis of the block as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
-==============================  =======  =======  ============
-``make synth UNIT=bsq_regs``    Cells    Flops    Slack (ps)
-==============================  =======  =======  ============
-register block                  2,482    392      239.8
-budget                          2,300    400
-==============================  =======  =======  ============
+=============================================  =======  =======  ============
+``make synth UNIT=bsq_regs``                   Cells    Flops    Slack (ps)
+=============================================  =======  =======  ============
+16-bit halves with registered all-ones flags   2,482    392      239.8
+ripple chains with a sticky full flag          2,265    383      229.8
+budget                                         2,300    400
+=============================================  =======  =======  ============
 
-The block meets its flop budget and misses its cell budget by 182 cells. The
-nine 32-bit counters take 306 of the flops, and the read multiplexer chooses
-among 13 registers of up to 32 bits in the access cycle. Three variants were
-synthesized the same way and came out larger, so the block is unchanged:
-all-ones flags taken from the counter halves instead of flops (2,555 cells,
-374 flops), PRDATA not forced to zero outside reads (2,527 cells) and plain
-32-bit counters (2,545 cells, 374 flops). The worst path runs from PADDR to
-PRDATA.
+The block meets both budgets. The nine 32-bit counters take 297 of the
+flops. Other variants were synthesized the same way and came out larger:
+LATE_COUNT, WINDOWS and LOST taking turns on one incrementer (2,678 cells),
+the read multiplexer decoded in two stages by address bit 6 (2,593), ripple
+chains with a 32-bit all-ones test (2,605), CLEAR registered for one cycle
+with the split counters (2,565) and with the ripple chains (2,384). Earlier,
+all-ones flags taken from the counter halves (2,555 cells, 374 flops), PRDATA
+not forced to zero outside reads (2,527) and plain 32-bit counters (2,545,
+374 flops) were also larger. The worst path runs from PADDR to PRDATA.
 
 Build options
 -------------
