@@ -511,39 +511,29 @@ module bsq_frame_acc #(
   end
 
   // Seam carry, three words in the cycles after the end item, so always
-  // before the retire. A lost or final window gives none.
-  logic       carry_busy_q;
-  logic [1:0] carry_index_q;
+  // before the retire. A lost or final window gives none. The word select is
+  // one-hot, so the data multiplexer is a plain and-or of flops.
+  logic [FrameWords-1:0] carry_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_busy_q  <= 1'b0;
-      carry_index_q <= '0;
-    end else if (done_take) begin
-      carry_busy_q  <= 1'b1;
-      carry_index_q <= '0;
-    end else if (carry_busy_q) begin
-      carry_busy_q  <= carry_index_q != 2'(FrameWords - 1);
-      carry_index_q <= carry_index_q + 1'b1;
-    end
+    if (!rst_ni) carry_word_q <= '0;
+    else carry_word_q <= {carry_word_q[FrameWords-2:0], done_take};
   end
 
   always_comb begin
     carry_o = '0;
     carry_o.basis = start_desc_i.basis;
-    carry_o.index = carry_index_q;
     for (int word = 0; word < FrameWords; word++) begin
-      if (carry_index_q == 2'(word)) begin
-        for (
-            int bit_index = 0; bit_index < 64 && 64 * word + bit_index < FrameBits; bit_index++
-        ) begin
-          carry_o.data[bit_index] = carry_q[64*word+bit_index];
-        end
+      if (carry_word_q[word]) carry_o.index |= 2'(word);
+      for (
+          int bit_index = 0; bit_index < 64 && 64 * word + bit_index < FrameBits; bit_index++
+      ) begin
+        carry_o.data[bit_index] |= carry_word_q[word] && carry_q[64*word+bit_index];
       end
     end
   end
 
-  assign carry_valid_o = carry_busy_q && !rec_lost_q && !start_desc_i.final_win;
+  assign carry_valid_o = |carry_word_q && !rec_lost_q && !start_desc_i.final_win;
 
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
