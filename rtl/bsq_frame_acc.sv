@@ -377,6 +377,30 @@ module bsq_frame_acc #(
   assign status_to_head = head_load &&
       (out_pop && out_valid_q[1] ? tail_status_q : beat_kind == BeatStatus);
 
+  // Each slot takes one of its sources or holds, by one-hot selects, so each
+  // bit is a single and-or. The end item's edge fields are zero, so it fills
+  // an empty second entry.
+  logic              first_entry;
+  logic              second_status;
+  logic              second_type;
+  logic [EntryW-1:0] first_d;
+  logic [EntryW-1:0] second_d;
+
+  assign first_entry = edge_take && list_en && !held_valid_q;
+  assign first_d = {EntryW{first_entry}} & entry |
+      {EntryW{last_taken}} & EntryW'({late_after, saturate(latency)}) |
+      {EntryW{!first_entry && !last_taken}} & first_q;
+
+  assign second_status = status_to_head && !pair_load;
+  assign second_type = (first_item || lost_start) && !pair_load && !status_to_head;
+
+  always_comb begin
+    second_d = {EntryW{pair_load}} & entry |
+        {EntryW{second_status}} & EntryW'({late_now, length_sum[16:1]}) |
+        {EntryW{!pair_load && !second_status}} & second_q;
+    if (second_type) second_d[EntryW-1] = rec_lost_d;
+  end
+
   // Queue entries and pair slots. The second slot is free while the header or
   // the status beat is at the head, so it holds the header's type and then the
   // status length and late bit. The first slot is free after the last beat,
@@ -388,13 +412,8 @@ module bsq_frame_acc #(
     else if (head_load) head_kind_q <= beat_kind;
     if (tail_load) tail_status_q <= beat_kind == BeatStatus;
 
-    if (edge_take && list_en && !held_valid_q) first_q <= entry;
-    else if (last_taken) first_q <= EntryW'({late_after, saturate(latency)});
-
-    // The end item's edge fields are zero, so it fills an empty second entry
-    if (pair_load) second_q <= entry;
-    else if (status_to_head) second_q <= EntryW'({late_now, length_sum[16:1]});
-    else if (first_item || lost_start) second_q[EntryW-1] <= rec_lost_d;
+    first_q <= first_d;
+    second_q <= second_d;
     if (pair_load) second_valid_q <= !edge_i.done;
   end
 
