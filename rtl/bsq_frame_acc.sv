@@ -388,8 +388,9 @@ module bsq_frame_acc #(
 
   assign first_entry = edge_take && list_en && !held_valid_q;
   assign first_d = {EntryW{first_entry}} & entry |
-      {EntryW{last_taken}} & EntryW'({late_after, saturate(latency)}) |
-      {EntryW{!first_entry && !last_taken}} & first_q;
+      {EntryW{last_taken}} & EntryW'({late_after, saturate(
+      latency
+  )}) | {EntryW{!first_entry && !last_taken}} & first_q;
 
   assign second_status = status_to_head && !pair_load;
   assign second_type = (first_item || lost_start) && !pair_load && !status_to_head;
@@ -412,7 +413,7 @@ module bsq_frame_acc #(
     else if (head_load) head_kind_q <= beat_kind;
     if (tail_load) tail_status_q <= beat_kind == BeatStatus;
 
-    first_q <= first_d;
+    first_q  <= first_d;
     second_q <= second_d;
     if (pair_load) second_valid_q <= !edge_i.done;
   end
@@ -448,10 +449,9 @@ module bsq_frame_acc #(
   always_comb begin
     frame_word = '0;
     for (int k = 0; k <= int'(Dist) / 2; k++) begin
-      if (head_word == 4'(k)) begin
-        frame_word[Dist-1:0] = frame_q[2*k];
-        if (2 * k + 1 < int'(Dist)) frame_word[32+:Dist] = frame_q[2*k+1];
-      end
+      frame_word[Dist-1:0] |= {Dist{head_word == 4'(k)}} & frame_q[2*k];
+      if (2 * k + 1 < int'(Dist))
+        frame_word[32+:Dist] |= {Dist{head_word == 4'(k)}} & frame_q[2*k+1];
     end
   end
 
@@ -468,13 +468,10 @@ module bsq_frame_acc #(
   end
 
   always_comb begin
-    unique case (head_kind_q)
-      BeatHeader: m_tdata_o = header_word;
-      BeatEdges:
-      m_tdata_o = {entry_word(second_valid_q, entry_t'(second_q)), entry_word(1'b1, first_q)};
-      BeatFrame: m_tdata_o = frame_word;
-      default: m_tdata_o = status_word;
-    endcase
+    m_tdata_o = {64{head_kind_q == BeatHeader}} & header_word |
+        {64{head_kind_q == BeatEdges}} &
+        {entry_word(second_valid_q, entry_t'(second_q)), entry_word(1'b1, first_q)} |
+        {64{head_kind_q == BeatFrame}} & frame_word | {64{head_kind_q == BeatStatus}} & status_word;
   end
 
   // Frame, logical parity and carry. An edge selects its bit by the AND of
