@@ -1860,7 +1860,8 @@ the basis, index, lost and late flags and the latency.
 
 The seam carry goes to the window store as three ``carry_word_t`` words
 (basis, index, 64 data bits), one a cycle with ``carry_valid`` in index
-order, in the three cycles after the engine's end item is taken. The edges
+order, in the three cycles after the engine's end item is taken. A one-hot
+shift register selects the word. The edges
 are all in by then, and the record is at least three beats from its end, so
 the words always arrive before the retire. Word k holds carry bits 64k to
 64k + 63 (frame row 8k to 8k + 7), and word 2 holds bits 128 to 143 with zeros
@@ -1910,19 +1911,29 @@ beat kinds in the queue, length computed   3,934    595      101.7
 two pair slots freed by the sink's ready   3,782    567      110.0
 status length and late bit in a slot       3,775    552      257.6
 header type in a slot, 3-bit reasons       3,845    550      293.0
+one-hot carry word select                  3,725    550      257.4
+and-or next values of the pair slots       3,690    550      228.6
+and-or output beat and frame word          3,568    550      257.5
 budget                                     3,300    550
 =========================================  =======  =======  ============
 
-The unit meets its flop budget and misses its cell budget by 545 cells. The
+The output beat, the frame word, the carry word and the next values of the
+pair slots are written as and-or terms of one-hot selects, which the
+synthesis maps to fewer cells than the same choices written as case
+statements or indexed reads.
+
+The unit meets its flop budget and misses its cell budget by 268 cells. The
 frame and carry bits are 433 flops, and each has a NAND of its row and column
 lines, an XNOR for the flip and an AND for the clear, so they take about
-1,730 cells before any line driver. Ripple adders and counters for the
-latency, the late test, the edge count and the sequence number were also
-synthesized the same way and came out larger (3,871 cells), so they were not
-kept. The last step adds 70 cells to save two flops. The worst path
-runs from the descriptor input to the status bits of ``m_axis_tdata``. In the
-block that input comes from the controller's register, so the path is shorter
-there than in the unit run.
+1,730 cells before any line driver. Some variants were synthesized the same
+way and came out larger, so they were not kept: ripple adders and counters
+for the latency, the late test, the edge count and the sequence number (11
+cells more than without them), and, on the last design, the descriptor
+multiplexer as and-or terms (3,606 cells), the clear folded into the flip as
+a mask (3,716) and one row and one column decoder shared by the frame and
+the carry (3,651). The worst path runs from the descriptor input to the
+status bits of ``m_axis_tdata``. In the block that input comes from the
+controller's register, so the path is shorter there than in the unit run.
 
 Registers
 ~~~~~~~~~
@@ -1958,7 +1969,8 @@ flops. Other variants were synthesized the same way and came out larger:
 LATE_COUNT, WINDOWS and LOST taking turns on one incrementer (2,678 cells),
 the read multiplexer decoded in two stages by address bit 6 (2,593), ripple
 chains with a 32-bit all-ones test (2,605), CLEAR registered for one cycle
-with the split counters (2,565) and with the ripple chains (2,384). Earlier,
+with the split counters (2,565) and with the ripple chains (2,384), and the
+counter read as and-or terms with the final counters (2,280). Earlier,
 all-ones flags taken from the counter halves (2,555 cells, 374 flops), PRDATA
 not forced to zero outside reads (2,527) and plain 32-bit counters (2,545,
 374 flops) were also larger. The worst path runs from PADDR to PRDATA.
