@@ -1931,8 +1931,10 @@ for the latency, the late test, the edge count and the sequence number (11
 cells more than without them), and, on the last design, the descriptor
 multiplexer as and-or terms (3,606 cells), the clear folded into the flip as
 a mask (3,716) and one row and one column decoder shared by the frame and
-the carry (3,651). The worst path runs from the descriptor input to the
-status bits of ``m_axis_tdata``. In the block that input comes from the
+the carry (3,651). A change that only gave the first slot's retire value a
+net of its own measured 3,685 cells, so differences of about 120 cells
+between variants lie within the spread of the synthesis. The worst path runs
+from the descriptor input to the status bits of ``m_axis_tdata``. In the block that input comes from the
 controller's register, so the path is shorter there than in the unit run.
 
 Registers
