@@ -464,7 +464,7 @@ module bsq_growth_engine
       .push_idle_o  (fu_push_idle),
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),
-      .live_i       (loading),
+      .live_i       (1'b1),
       .start_i      (fu_start),
       .eval_i       (loading ? fu_out_valid && lab_cand_ready : fu_eval),
       .rewind_i     (fu_rewind && fs_run),

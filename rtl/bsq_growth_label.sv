@@ -1,7 +1,9 @@
-// Label assignment of the growth engine. Candidates of layer t go to the
-// predecoder once layer t+2 is loaded, and each answer, in load order, makes
-// the vertex half of an unclaimed pair or gives it a label: the label of an
-// erased up-neighbor, or a new one. Labels of erased vertices of the row
+// Label assignment of the growth engine, one vertex a cycle. Candidates of
+// layer t go to the predecoder once layer t+2 is loaded, and each answer, in
+// load order, is decided in the cycle it arrives: the vertex becomes half of
+// an unclaimed pair or takes a label, that of an erased up-neighbor or a new
+// one. The decision then issues its table, union, plane and aux requests
+// while the next answer is decided. Labels of erased vertices of the row
 // above are kept in a row buffer, because the plane's read port belongs to
 // the predecoder during load.
 module bsq_growth_label
@@ -71,6 +73,8 @@ module bsq_growth_label
   localparam int unsigned ClusterCap = int'(Cfg.cluster_cap);
   localparam int unsigned PairCap = int'(Cfg.pair_cap);
   localparam int unsigned Cols = 1 << XW;
+  localparam int unsigned LabelCountW = $clog2(ClusterCap + 1);
+  localparam int unsigned PairCountW = (PairCap > 0) ? $clog2(PairCap + 1) : 1;
 
   typedef logic [LabelW-1:0] short_label_t;
 
@@ -126,8 +130,27 @@ module bsq_growth_label
     end
   end
 
-  // Geometry of the judged vertex
+  // Act stage registers, loaded by each decision
   state_e state_q;
+  logic a_first_q;
+  logic pair_q;
+  logic first_q;
+  logic new_q;
+  logic join_q;
+  short_label_t label_q;
+  short_label_t other_q;
+  vtx_t vtx_q;
+  logic defect_q;
+  logic boundary_q;
+  logic commit_q;
+  slot_e partner_q;
+  logic table_done_q;
+  logic merge_done_q;
+  logic aux_done_q;
+  logic orphan_q;
+  logic finish;
+
+  // Geometry of the judged vertex
   item_t item;
   logic rho;
   logic [XW-1:0] x_last;
@@ -135,26 +158,25 @@ module bsq_growth_label
   logic [3:0] slot_bound;
   logic [XW-1:0] up_x[2];
   logic [1:0] up_erased;
-  label_t up_label[2];
+  short_label_t up_label[2];
   logic boundary;
   logic commit;
-  logic [RowIdxW-1:0] row;
+  logic new_row;
 
-  // Row buffer of erased-vertex labels, written one vertex late so that a
-  // vertex can still read the row above at the column its left neighbor
-  // has just taken
+  // Row buffer of erased-vertex labels. A label goes in one decision late,
+  // because with odd row parity the next vertex of the row still reads the
+  // row above at the column just taken. A vertex of a new row sees the
+  // pending label through a bypass.
   short_label_t [Cols-1:0] row_label_q;
-  logic [RowIdxW-1:0] row_q;
   logic pend_valid_q;
   logic [XW-1:0] pend_x_q;
   short_label_t pend_label_q;
-  short_label_t [Cols-1:0] row_view;
 
   always_comb begin
     item = judge.item;
     rho = item.vtx.y[0] ^ basis_i;
     x_last = XW'((distance_i - DistW'(3)) >> 1);
-    row = RowIdxW'(vtx_to_idx(item.vtx) >> XW);
+    new_row = {item.vtx.t, item.vtx.y} != {vtx_q.t, vtx_q.y};
     for (int s = 0; s < 4; s++) begin
       automatic logic up = s < 2;
       automatic logic left = s == 0 || s == 2;
@@ -162,69 +184,52 @@ module bsq_growth_label
       slot_bound[s]  = exists && (left ? rho && item.vtx.x == '0 : !rho && item.vtx.x == x_last);
       slot_vertex[s] = exists && !slot_bound[s];
     end
-    up_x[0]  = rho ? item.vtx.x - XW'(1) : item.vtx.x;
-    up_x[1]  = rho ? item.vtx.x : item.vtx.x + XW'(1);
-    row_view = row_label_q;
-    if (row != row_q && pend_valid_q) row_view[pend_x_q] = pend_label_q;
+    up_x[0] = rho ? item.vtx.x - XW'(1) : item.vtx.x;
+    up_x[1] = rho ? item.vtx.x : item.vtx.x + XW'(1);
     for (int s = 0; s < 2; s++) begin
       up_erased[s] = item.erased_slots[s] && slot_vertex[s];
-      up_label[s]  = label_t'(row_view[up_x[s]]);
+      up_label[s]  = row_label_q[up_x[s]];
+      if (new_row && pend_valid_q && pend_x_q == up_x[s]) up_label[s] = pend_label_q;
     end
     boundary = (item.erased_slots & slot_bound) != '0;
     commit   = int'(item.vtx.t) < int'(commit_layers_i);
   end
 
-  // Decision registers of the item in hand
-  logic pair_q;
-  logic first_q;
-  idx_t idx_q;
-  logic new_q;
-  logic join_q;
-  label_t label_q;
-  label_t other_q;
-  logic [9:0] labels_q;
-  logic [9:0] pairs_q;
+  // Decision
+  logic [LabelCountW-1:0] labels_q;
+  logic [PairCountW-1:0] pairs_q;
   lost_e lost_q;
   logic decide;
-  logic finish;
+  logic accept;
   logic lost_cluster;
   logic lost_pair;
+  logic is_pair;
+  logic is_new;
+  short_label_t label_d;
 
-  assign decide = state_q == StIdle && judge_valid && !discard_i && lost_q == LostNone;
-  assign lost_cluster = decide && judge.pair == PairNone && up_erased == '0 &&
-      int'(labels_q) >= ClusterCap;
+  assign is_pair = judge.pair != PairNone;
+  assign is_new = !is_pair && up_erased == '0;
+  assign label_d = up_erased[0] ? up_label[0] : up_erased[1] ? up_label[1] :
+      short_label_t'(labels_q);
+  assign decide = judge_valid && (state_q == StIdle || finish) && !orphan_q && !discard_i &&
+      lost_q == LostNone;
+  assign lost_cluster = decide && is_new && int'(labels_q) >= ClusterCap;
   // Without the predecoder no pair is ever judged and the cap is zero
   /* verilator lint_off UNSIGNED */
   assign lost_pair = decide && judge.pair == PairFirst && int'(pairs_q) >= PairCap;
   /* verilator lint_on UNSIGNED */
-  assign judge_take = finish ||
-      (state_q == StIdle && judge_valid && (discard_i || lost_q != LostNone || lost_cluster || lost_pair));
+  assign accept = decide && !lost_cluster && !lost_pair;
+  assign judge_take = decide || (judge_valid && (discard_i || lost_q != LostNone));
 
-  // Requests of the item in hand, all from flops. The write and the push go
-  // out in the first cycle, the table, union and aux requests as their
-  // ports take them.
-  vtx_t vtx_q;
-  logic defect_q;
-  logic erased_q;
-  logic boundary_q;
-  logic commit_q;
-  label_t code_q;
-  logic [GrowW-1:0] grow_q;
-  logic [1:0] pair_code_q;
-  logic act_first_q;
-  logic table_done_q;
-  logic merge_done_q;
-  logic aux_done_q;
+  // Requests of the vertex in hand, all from flops. The write and the push
+  // go out in its first cycle, the table, union and aux requests as their
+  // ports take them. A new label goes to the label table, the first vertex
+  // of a pair to the pair list, whose index the decision kept in other_q.
   logic table_go;
   logic merge_go;
   logic aux_go;
   logic aux_want;
-  aux_req_t aux_own;
-  logic aux_orphan_q;
-  aux_req_t aux_orphan_req_q;
 
-  // A new label goes to the label table, the first vertex of a pair to the
-  // pair list. The second vertex of a pair writes neither.
   assign aux_want = pair_q ? first_q : new_q;
 
   always_comb begin
@@ -237,7 +242,7 @@ module bsq_growth_label
 
     update_valid_o = state_q == StAct && !pair_q && !new_q && !table_done_q;
     update_o = '0;
-    update_o.label = label_q;
+    update_o.label = label_t'(label_q);
     update_o.add_size = 2'd1;
     update_o.flip_parity = defect_q;
     update_o.set_boundary = boundary_q;
@@ -246,79 +251,79 @@ module bsq_growth_label
     // One table request a cycle: the union follows the update
     merge_valid_o = state_q == StAct && join_q && table_done_q && !merge_done_q;
     merge_o = '0;
-    merge_o.label_a = label_q;
-    merge_o.label_b = other_q;
+    merge_o.label_a = label_t'(label_q);
+    merge_o.label_b = label_t'(other_q);
 
-    aux_own = '0;
-    aux_own.write = 1'b1;
-    aux_own.pair_list = pair_q;
-    aux_own.index = pair_q ? AuxIndexW'(pairs_q) : AuxIndexW'(label_q);
-    aux_own.data = pair_q ? AuxDataW'({pair_code_q, vtx_q}) : AuxDataW'(vtx_q);
-    aux_valid_o = aux_orphan_q || (state_q == StAct && aux_want && !aux_done_q);
-    aux_req_o = aux_orphan_q ? aux_orphan_req_q : aux_own;
+    aux_valid_o = orphan_q || (state_q == StAct && aux_want && !aux_done_q);
+    aux_req_o = '0;
+    aux_req_o.write = 1'b1;
+    aux_req_o.pair_list = pair_q;
+    aux_req_o.index = pair_q ? AuxIndexW'(other_q) : AuxIndexW'(label_q);
+    aux_req_o.data = AuxDataW'(vtx_q);
+    if (pair_q) begin
+      aux_req_o.data[$bits(vtx_t)+:2] = (partner_q == SlotDownLeft) ?
+          2'd0 : (partner_q == SlotDownRight) ? 2'd1 : 2'd2;
+    end
 
-    wr_valid_o = state_q == StAct && act_first_q;
+    wr_valid_o = state_q == StAct && a_first_q;
     wr_o = '0;
     wr_o.vtx = vtx_q;
     wr_o.center_en.label = 1'b1;
     wr_o.center_en.grow = pair_q;
-    wr_o.value.label = pair_q ? code_q : label_q;
-    wr_o.value.grow = grow_q;
+    wr_o.value.label = pair_q ? label_mark(Cfg, int'(partner_q)) : label_t'(label_q);
+    wr_o.value.grow = (partner_q == SlotBelow || partner_q == SlotAbove) ? half_up(weight_time_i) :
+        half_up(weight_space_i);
 
-    push_valid_o = state_q == StAct && act_first_q && !pair_q;
-    push_entry_o = {short_label_t'(label_q), idx_q};
+    push_valid_o = state_q == StAct && a_first_q && !pair_q;
+    push_entry_o = {label_q, vtx_to_idx(vtx_q)};
 
     table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
     merge_go = merge_valid_o && merge_ready_i;
-    aux_go = !aux_orphan_q && aux_valid_o && aux_ready_i;
+    aux_go = !orphan_q && aux_valid_o && aux_ready_i;
     finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
         (!join_q || merge_done_q || merge_go) && (!aux_want || aux_done_q || aux_go);
   end
 
-  assign labels_o = labels_q;
-  assign pairs_o  = pairs_q;
+  assign labels_o = 10'(labels_q);
+  assign pairs_o  = 10'(pairs_q);
   assign pair_o   = finish && pair_q && first_q;
   assign lost_o   = lost_q;
-  assign busy_o   = state_q != StIdle || in_flight_q != '0;
+  assign busy_o   = state_q == StAct || in_flight_q != '0;
 
   logic unused_item;
   assign unused_item = ^{item.layer_end, item.last};
 
   // An abort does not withdraw a label-table write the plane has not taken,
-  // because the port holds a request until it is taken. The stale entry is
+  // because the port holds a request until it is taken. We keep the act
+  // registers and take no decision until it goes. The stale entry is
   // harmless: the next window writes every label it uses before the peel.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) aux_orphan_q <= 1'b0;
-    else if (aux_orphan_q) aux_orphan_q <= !aux_ready_i;
-    else aux_orphan_q <= clear_i && aux_valid_o && !aux_ready_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!aux_orphan_q) aux_orphan_req_q <= aux_own;
+    if (!rst_ni) orphan_q <= 1'b0;
+    else if (orphan_q) orphan_q <= !aux_ready_i;
+    else orphan_q <= clear_i && aux_valid_o && !aux_ready_i;
   end
 
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
-      labels_q     <= '0;
-      pairs_q      <= '0;
-      lost_q       <= LostNone;
-      in_flight_q  <= '0;
-      pend_valid_q <= 1'b0;
-      row_q        <= '0;
-      act_first_q  <= 1'b0;
+      a_first_q    <= 1'b0;
       table_done_q <= 1'b0;
       merge_done_q <= 1'b0;
       aux_done_q   <= 1'b0;
-    end else if (clear_i) begin
-      state_q      <= StIdle;
       labels_q     <= '0;
       pairs_q      <= '0;
       lost_q       <= LostNone;
       in_flight_q  <= '0;
       pend_valid_q <= 1'b0;
-      row_q        <= '1;
+    end else if (clear_i) begin
+      state_q      <= StIdle;
+      a_first_q    <= 1'b0;
+      labels_q     <= '0;
+      pairs_q      <= '0;
+      lost_q       <= LostNone;
+      in_flight_q  <= '0;
+      pend_valid_q <= 1'b0;
     end else begin
       if (Cfg.predecode) begin
         in_flight_q <= in_flight_q + 10'(pd_in_valid_o && pd_in_ready_i) -
@@ -326,71 +331,56 @@ module bsq_growth_label
       end
       if (lost_cluster) lost_q <= LostClusters;
       if (lost_pair) lost_q <= LostFrontier;
-      if (state_q == StIdle) begin
-        if (decide && !lost_cluster && !lost_pair) begin
-          if (row != row_q) begin
-            row_q        <= row;
-            pend_valid_q <= 1'b0;
-          end
-          state_q      <= StAct;
-          act_first_q  <= 1'b1;
-          table_done_q <= 1'b0;
-          merge_done_q <= 1'b0;
-          aux_done_q   <= 1'b0;
-          if (judge.pair == PairNone && up_erased == '0) labels_q <= labels_q + 1'b1;
-        end
+
+      a_first_q <= accept;
+      if (accept) begin
+        state_q      <= StAct;
+        table_done_q <= 1'b0;
+        merge_done_q <= 1'b0;
+        aux_done_q   <= 1'b0;
+        pend_valid_q <= !is_pair && item.erased;
+        if (is_new) labels_q <= labels_q + 1'b1;
+        if (judge.pair == PairFirst) pairs_q <= pairs_q + 1'b1;
       end else begin
-        act_first_q <= 1'b0;
+        if (finish) state_q <= StIdle;
         if (table_go) table_done_q <= 1'b1;
         if (merge_go) merge_done_q <= 1'b1;
         if (aux_go) aux_done_q <= 1'b1;
-        if (finish) begin
-          state_q <= StIdle;
-          if (pair_q && first_q) pairs_q <= pairs_q + 1'b1;
-          if (!pair_q && erased_q) pend_valid_q <= 1'b1;
-        end
       end
     end
   end
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (decide) begin
-      pair_q <= judge.pair != PairNone;
-      idx_q <= vtx_to_idx(item.vtx);
+    if (accept) begin
+      pair_q <= is_pair;
       first_q <= judge.pair == PairFirst;
-      new_q <= up_erased == '0;
-      join_q <= judge.pair == PairNone && up_erased == 2'b11 && up_label[0] != up_label[1];
-      label_q <= up_erased[0] ? up_label[0] : up_erased[1] ? up_label[1] : label_t'(labels_q);
-      other_q <= up_label[1];
+      new_q <= is_new;
+      join_q <= !is_pair && up_erased == 2'b11 && up_label[0] != up_label[1];
+      label_q <= label_d;
+      other_q <= is_pair ? short_label_t'(pairs_q) : up_label[1];
       vtx_q <= item.vtx;
       defect_q <= item.defect;
-      erased_q <= item.erased;
       boundary_q <= boundary;
       commit_q <= commit;
-      code_q <= label_mark(Cfg, int'(judge.partner));
-      grow_q <= (judge.partner == SlotBelow || judge.partner == SlotAbove) ? half_up(
-          weight_time_i
-      ) : half_up(
-          weight_space_i
-      );
-      pair_code_q <= (judge.partner == SlotDownLeft) ? 2'd0 :
-          (judge.partner == SlotDownRight) ? 2'd1 : 2'd2;
-      if (row != row_q) row_label_q <= row_view;
-    end
-    if (finish && !pair_q && erased_q) begin
-      if (pend_valid_q && idx_q[IdxW-1:XW] == row_q) row_label_q[pend_x_q] <= pend_label_q;
-      pend_x_q     <= vtx_q.x;
-      pend_label_q <= short_label_t'(label_q);
+      partner_q <= judge.partner;
+      if (pend_valid_q) row_label_q[pend_x_q] <= pend_label_q;
+      pend_x_q <= item.vtx.x;
+      pend_label_q <= label_d;
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert (PairCap <= (1 << LabelW))
+    else $fatal(1, "bsq_growth_label: a pair index must fit a label register");
+  end
   a_alloc_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> label_q < label_t'(ClusterCap));
-  a_judge_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> judge_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o |-> int'(label_q) < ClusterCap);
+  a_one_vertex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == StIdle || finish);
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // Packed list of the growth engine on one or two 64-bit 1R1W banks, several
-// entries a word written by lane mask. A push group goes out in one cycle as
-// the tail word and the word after it, and what does not fit waits in a short
-// buffer. The reader streams one entry a cycle up to a limit (the tail in
-// live mode) and can be rewound to the oldest entry not yet evaluated.
+// entries a word written by lane mask. Each push goes straight to its slot in
+// the tail word or the word after it, and the few that do not fit wait in a
+// short buffer that shares one label. The reader streams one entry a cycle up
+// to a limit (the tail in live mode) and can be rewound to the oldest entry
+// not yet evaluated.
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
@@ -54,14 +55,16 @@ module bsq_growth_list #(
 );
 
   localparam int unsigned Slots = Banks * PerWord;
-  localparam int unsigned SeqLen = BufCap + MaxPush;
-  localparam int unsigned SeqW = $clog2(SeqLen + 1);
+  localparam int unsigned KeyW = SharedTag ? EntryW - TagW : EntryW;
+  localparam int unsigned PlaceW = $clog2(Slots + BufCap + MaxPush + 1);
+  localparam int unsigned FillW = $clog2(BufCap + 1);
 
   typedef struct packed {
     logic [WordW-1:0] word;
     logic [LaneW-1:0] lane;
   } pos_t;
 
+  typedef logic [KeyW-1:0] key_t;
   typedef logic [EntryW-1:0] entry_t;
 
   // The bank picker reads only the low bit of a word number
@@ -85,101 +88,96 @@ module bsq_growth_list #(
     return n;
   endfunction
 
-  // Tail and push buffer
-  pos_t                                tail_q;
-  entry_t      [ BufCap-1:0]           buf_q;
-  logic        [   SeqW-1:0]           buf_n_q;
+  // Tail and overflow buffer
+  pos_t                           tail_q;
+  key_t [ BufCap-1:0]             buf_q;
+  logic [   TagW-1:0]             buf_tag_q;
+  logic [  FillW-1:0]             buf_n_q;
 
-  logic        [MaxPush-1:0][SeqW-1:0] earlier;
-  entry_t      [MaxPush-1:0]           packed_in;
-  logic        [   SeqW-1:0]           push_n;
-  entry_t      [ SeqLen-1:0]           seq;
-  logic        [   SeqW-1:0]           seq_n;
-  logic        [  Banks-1:0]           word_used;
-  int unsigned                         room;
+  // Places of the pushes, counted from lane 0 of the tail word
+  logic [MaxPush-1:0][PlaceW-1:0] place;
+  logic [ PlaceW-1:0]             push_n;
+  logic [ PlaceW-1:0]             offset;
+  logic [ PlaceW-1:0]             total;
+  key_t [MaxPush-1:0]             push_key;
 
-  // Compaction of the valid push inputs
   always_comb begin
-    push_n = '0;
+    automatic logic [PlaceW-1:0] seen = '0;
+    offset = PlaceW'(tail_q.lane) + PlaceW'(buf_n_q);
     for (int i = 0; i < MaxPush; i++) begin
-      earlier[i] = push_n;
-      push_n = push_n + SeqW'(push_valid_i[i]);
+      push_key[i] = key_t'(push_entry_i[i]);
+      place[i] = offset + (PosGiven ? PlaceW'(push_pos_i[i]) : seen);
+      seen = seen + PlaceW'(push_valid_i[i]);
     end
-    if (PosGiven) begin
-      for (int i = 0; i < MaxPush; i++) earlier[i] = SeqW'(push_pos_i[i]);
-      push_n = SeqW'(push_count_i);
-    end
-    packed_in = '0;
-    for (int k = 0; k < MaxPush; k++) begin
-      for (int i = k; i < MaxPush; i++) begin
-        if (push_valid_i[i] && int'(earlier[i]) == k) packed_in[k] = push_entry_i[i];
-      end
-      if (SharedTag) packed_in[k][EntryW-1-:TagW] = push_tag_i;
-    end
+    push_n = PosGiven ? PlaceW'(push_count_i) : seen;
+    total  = offset + push_n;
   end
 
-  // Buffer first, then this cycle's pushes. The buffer is only ever
-  // non-empty with the tail at lane 0.
-  always_comb begin
-    seq = '0;
-    for (int i = 0; i < SeqLen; i++) begin
-      if (i < int'(buf_n_q)) seq[i] = buf_q[i];
-      else if (i - int'(buf_n_q) < MaxPush) seq[i] = packed_in[i-int'(buf_n_q)];
-    end
-    seq_n = buf_n_q + push_n;
-    room  = Slots - int'(tail_q.lane);
-  end
+  // Word writes. Slot s is lane s mod PerWord of word tail + s / PerWord,
+  // so a bank holds the slots of the tail word or those of the word after
+  // it. The buffer fills slots from 0 up, because it only holds entries
+  // while the tail is at lane 0. A push of input i lands at most OffsetMax
+  // slots past i, because no input is placed ahead of an earlier one.
+  localparam int unsigned OffsetMax = (PerWord - 1 > BufCap) ? PerWord - 1 : BufCap;
 
-  // Word writes
   logic [Banks-1:0][63:0] wr_data;
   logic [Banks-1:0][63:0] wr_mask;
   logic [Banks-1:0][AddrW-1:0] wr_addr;
+  logic [Banks-1:0] word_used;
 
   always_comb begin
     wr_data   = '0;
     wr_mask   = '0;
-    wr_addr   = '0;
     word_used = '0;
-    for (int j = 0; j < Banks; j++) begin
-      automatic logic [WordW-1:0] word = tail_q.word + WordW'(j);
-      automatic int unsigned bank = bank_of(word);
-      wr_addr[bank] = addr_of(word);
+    for (int b = 0; b < Banks; b++) begin
+      automatic logic ahead = Banks > 1 && b != bank_of(tail_q.word);
+      wr_addr[b] = addr_of(tail_q.word + WordW'(ahead));
       for (int lane = 0; lane < PerWord; lane++) begin
-        automatic int src = j * PerWord + lane - int'(tail_q.lane);
-        if (src >= 0 && src < int'(seq_n)) begin
-          wr_data[bank][lane*EntryW+:EntryW] = seq[src];
-          wr_mask[bank][lane*EntryW+:EntryW] = '1;
-          word_used[bank] = 1'b1;
+        automatic logic [PlaceW-1:0] s = ahead ? PlaceW'(PerWord + lane) : PlaceW'(lane);
+        automatic key_t key = '0;
+        automatic logic [TagW-1:0] tag = push_tag_i;
+        automatic logic used = s >= PlaceW'(tail_q.lane) && s < total;
+        if (lane < BufCap && !ahead && PlaceW'(lane) < PlaceW'(buf_n_q)) begin
+          key = buf_q[lane];
+          tag = buf_tag_q;
         end
+        for (int i = 0; i < MaxPush; i++) begin
+          if (int'(s) <= i + OffsetMax && push_valid_i[i] && place[i] == s) key |= push_key[i];
+        end
+        if (SharedTag) wr_data[b][lane*EntryW+:EntryW] = EntryW'({tag, key});
+        else wr_data[b][lane*EntryW+:EntryW] = EntryW'(key);
+        wr_mask[b][lane*EntryW+:EntryW] = {EntryW{used}};
+        word_used[b] |= used;
       end
     end
   end
 
-  // Tail advance
+  // Tail advance and the entries past the last slot
   pos_t tail_next;
-  logic [SeqW-1:0] left_n;
-  entry_t [BufCap-1:0] left;
+  logic [FillW-1:0] left_n;
+  key_t [BufCap-1:0] left;
 
   always_comb begin
-    automatic int unsigned lane_sum = int'(tail_q.lane) + int'(seq_n);
     tail_next = tail_q;
     left_n = '0;
-    left = buf_q;
-    if (int'(seq_n) <= room) begin
-      tail_next.lane = LaneW'(lane_sum);
-      for (int j = Banks; j >= 1; j--) begin
-        if (lane_sum >= j * PerWord) begin
-          tail_next.word = tail_q.word + WordW'(j);
-          tail_next.lane = LaneW'(lane_sum - j * PerWord);
-          break;
-        end
+    for (int k = 0; k < BufCap; k++) begin
+      left[k] = '0;
+      if (Slots + k < BufCap) left[k] = buf_q[Slots+k];
+      for (int i = 0; i < MaxPush; i++) begin
+        if (Slots + k <= i + OffsetMax && push_valid_i[i] && place[i] == PlaceW'(Slots + k))
+          left[k] |= push_key[i];
       end
-    end else begin
+    end
+    if (total >= PlaceW'(Slots)) begin
       tail_next.word = tail_q.word + WordW'(Banks);
       tail_next.lane = '0;
-      left_n = seq_n - SeqW'(room);
-      for (int k = 0; k < BufCap; k++) begin
-        if (k + room < SeqLen) left[k] = seq[k+room];
+      left_n = FillW'(total - PlaceW'(Slots));
+    end else begin
+      for (int j = 0; j < Banks; j++) begin
+        if (total >= PlaceW'(j * PerWord)) begin
+          tail_next.word = tail_q.word + WordW'(j);
+          tail_next.lane = LaneW'(total - PlaceW'(j * PerWord));
+        end
       end
     end
   end
@@ -188,26 +186,24 @@ module bsq_growth_list #(
   // buffer can take two more groups while it holds two or fewer.
   localparam int unsigned RoomLimit = (PerWord >= 3) ? BufCap : 2;
 
-  assign push_idle_o = buf_n_q == '0;
-  assign push_room_o = int'(buf_n_q) <= RoomLimit;
+  assign push_idle_o   = buf_n_q == '0;
+  assign push_room_o   = int'(buf_n_q) <= RoomLimit;
+  assign ram_wr_en_o   = word_used;
+  assign ram_wr_addr_o = wr_addr;
+  assign ram_wr_data_o = wr_data;
+  assign ram_wr_mask_o = wr_mask;
 
-  always_comb begin
-    ram_wr_en_o   = word_used;
-    ram_wr_addr_o = wr_addr;
-    ram_wr_data_o = wr_data;
-    ram_wr_mask_o = wr_mask;
-  end
-
-  // Reader
+  // Reader. Each bank's read data stays until its next read, and a lane of it
+  // counts as held until that lane is written. A read that meets a write to
+  // its word goes ahead, and only the written lanes have to be read again.
   pos_t head_q;
   pos_t limit_q;
   pos_t eval_q;
   pos_t limit;
-  logic [Banks-1:0] held_valid_q;
   logic [Banks-1:0][AddrW-1:0] held_addr_q;
+  logic [Banks-1:0][PerWord-1:0] held_lanes_q;
   logic out_valid_q;
   entry_t out_entry_q;
-  logic [CountW-1:0] step_count_q;
 
   int unsigned head_bank;
   logic [AddrW-1:0] head_addr;
@@ -218,13 +214,16 @@ module bsq_growth_list #(
   int unsigned next_bank;
   logic [Banks-1:0] rd_en;
   logic [Banks-1:0][AddrW-1:0] rd_addr;
+  logic [Banks-1:0][PerWord-1:0] wr_lanes;
+  logic [Banks-1:0] wr_held;
+  logic [Banks-1:0] rd_hit;
   entry_t lane_entry;
 
   always_comb begin
     limit     = live_i ? tail_q : limit_q;
     head_bank = bank_of(head_q.word);
     head_addr = addr_of(head_q.word);
-    have      = held_valid_q[head_bank] && held_addr_q[head_bank] == head_addr;
+    have      = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];
     want      = run_i && !rewind_i && head_q != limit && (!out_valid_q || out_ready_i);
     deliver   = want && have;
     next_word = head_q.word + WordW'(1);
@@ -238,25 +237,23 @@ module bsq_growth_list #(
       rd_en[next_bank]   = 1'b1;
       rd_addr[next_bank] = addr_of(next_word);
     end
-
-    // A read of the word being written returns garbage, so it waits
     for (int b = 0; b < Banks; b++) begin
-      if (ram_wr_en_o[b] && ram_wr_addr_o[b] == rd_addr[b]) rd_en[b] = 1'b0;
+      for (int lane = 0; lane < PerWord; lane++) wr_lanes[b][lane] = wr_mask[b][lane*EntryW];
+      wr_held[b] = word_used[b] && wr_addr[b] == held_addr_q[b];
+      rd_hit[b]  = word_used[b] && wr_addr[b] == rd_addr[b];
     end
     lane_entry = ram_rd_data_i[head_bank][int'(head_q.lane)*EntryW+:EntryW];
   end
 
-  assign ram_rd_en_o   = rd_en;
+  assign ram_rd_en_o = rd_en;
   assign ram_rd_addr_o = rd_addr;
-  assign out_valid_o   = out_valid_q;
-  assign out_entry_o   = out_entry_q;
-  assign drained_o     = head_q == limit && !out_valid_q;
+  assign out_valid_o = out_valid_q;
+  assign out_entry_o = out_entry_q;
+  assign drained_o = head_q == limit && !out_valid_q;
+
   // Entries from the oldest one not yet taken to the tail
-  always_comb begin
-    step_count_q = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
-        CountW'(tail_q.lane) - CountW'(eval_q.lane);
-  end
-  assign step_count_o = step_count_q;
+  assign step_count_o = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
+      CountW'(tail_q.lane) - CountW'(eval_q.lane);
 
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,7 +263,7 @@ module bsq_growth_list #(
       head_q       <= '0;
       limit_q      <= '0;
       eval_q       <= '0;
-      held_valid_q <= '0;
+      held_lanes_q <= '0;
       out_valid_q  <= 1'b0;
     end else if (clear_i) begin
       tail_q       <= '0;
@@ -274,15 +271,15 @@ module bsq_growth_list #(
       head_q       <= '0;
       limit_q      <= '0;
       eval_q       <= '0;
-      held_valid_q <= '0;
+      held_lanes_q <= '0;
       out_valid_q  <= 1'b0;
     end else begin
       tail_q  <= tail_next;
       buf_n_q <= left_n;
 
       for (int b = 0; b < Banks; b++) begin
-        if (ram_wr_en_o[b] && ram_wr_addr_o[b] == held_addr_q[b]) held_valid_q[b] <= 1'b0;
-        if (rd_en[b]) held_valid_q[b] <= 1'b1;
+        if (rd_en[b]) held_lanes_q[b] <= rd_hit[b] ? ~wr_lanes[b] : '1;
+        else if (wr_held[b]) held_lanes_q[b] <= held_lanes_q[b] & ~wr_lanes[b];
       end
 
       if (start_i) limit_q <= tail_q;
@@ -302,22 +299,35 @@ module bsq_growth_list #(
   // Datapath registers
   always_ff @(posedge clk_i) begin
     buf_q <= left;
+    if (push_n != '0) buf_tag_q <= push_tag_i;
     for (int b = 0; b < Banks; b++) if (rd_en[b]) held_addr_q[b] <= rd_addr[b];
     if (deliver) out_entry_q <= lane_entry;
   end
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [MaxPush-1:0] order_ok;
+  always_comb for (int i = 0; i < MaxPush; i++) order_ok[i] = int'(push_pos_i[i]) <= i;
+
   initial begin
     assert (PerWord >= 1 && (Words & (Words - 1)) == 0)
     else $fatal(1, "bsq_growth_list: list words must be a power of two");
   end
   a_buffer_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(left_n) <= BufCap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(total) <= Slots + BufCap);
   a_buffer_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_n_q != '0 |-> tail_q.lane == '0);
+  a_push_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      PosGiven |-> (push_valid_i & ~order_ok) == '0);
   a_lane_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(tail_q.lane) < PerWord);
+  // A group may join the buffer only while every buffered entry fits this
+  // cycle, so the buffer never holds two groups and one label serves it
+  /* verilator lint_off CMPCONST */
+  a_buffer_one_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_n != '0 |-> int'(buf_n_q) <= Slots);
+  /* verilator lint_on CMPCONST */
 `endif
 
 endmodule
