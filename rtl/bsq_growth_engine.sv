@@ -196,8 +196,8 @@ module bsq_growth_engine
   logic [EntryW-1:0] cand_entry;
 
   // Fusion list
-  logic [6:0] fu_push_valid;
-  logic [6:0][EntryW-1:0] fu_push_entry;
+  logic [5:0] fu_push_valid;
+  logic [5:0][EntryW-1:0] fu_push_entry;
   logic fu_push_idle;
   logic fu_run;
   logic fu_start;
@@ -407,7 +407,6 @@ module bsq_growth_engine
       .push_idle_o  (fr_push_idle),
       .push_room_o  (fr_push_room),
       .run_i        (fr_run),
-      .live_i       (1'b0),
       .start_i      (fr_start),
       .eval_i       (fr_eval),
       .rewind_i     (fr_rewind),
@@ -428,12 +427,12 @@ module bsq_growth_engine
   // Fusion list in its own register file
 
   always_comb begin
-    fu_push_valid = {1'b0, gr_app_valid};
-    fu_push_entry = {EntryW'(0), gr_app_entry};
+    fu_push_valid = gr_app_valid;
+    fu_push_entry = gr_app_entry;
     fu_push_tag   = gr_app_entry[0][EntryW-1-:LabelW];
     if (loading) begin
-      fu_push_valid = {6'b0, load_list_go && lost_q == LostNone};
-      fu_push_entry = {{6{EntryW'(0)}}, cand_entry};
+      fu_push_valid = {5'b0, load_list_go && lost_q == LostNone};
+      fu_push_entry = {{5{EntryW'(0)}}, cand_entry};
       fu_push_tag   = cand_entry[EntryW-1-:LabelW];
     end
   end
@@ -447,11 +446,12 @@ module bsq_growth_engine
       .EntryW   (EntryW),
       .Banks    (1),
       .BankDepth(FusionWords),
-      .MaxPush  (7),
+      .MaxPush  (6),
       .BufCap   (2),
       .CountW   (CountW),
       .SharedTag(1'b1),
-      .TagW     (LabelW)
+      .TagW     (LabelW),
+      .Live     (1'b1)
   ) u_fusion (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -464,7 +464,6 @@ module bsq_growth_engine
       .push_idle_o  (fu_push_idle),
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),
-      .live_i       (1'b1),
       .start_i      (fu_start),
       .eval_i       (loading ? fu_out_valid && lab_cand_ready : fu_eval),
       .rewind_i     (fu_rewind && fs_run),

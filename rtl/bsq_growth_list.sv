@@ -16,6 +16,9 @@ module bsq_growth_list #(
     // The pushes of one group share the top TagW bits of their entries
     parameter bit SharedTag = 1'b0,
     parameter int unsigned TagW = 8,
+    // The reader's limit is always the tail, for a list that takes no push
+    // while it is read past the entries of the step
+    parameter bit Live = 1'b0,
     localparam int unsigned PerWord = 64 / EntryW,
     localparam int unsigned Words = Banks * BankDepth,
     localparam int unsigned WordW = $clog2(Words),
@@ -35,7 +38,6 @@ module bsq_growth_list #(
     output logic                           push_room_o,
     // Reader
     input  logic                           run_i,
-    input  logic                           live_i,
     input  logic                           start_i,
     input  logic                           eval_i,
     input  logic                           rewind_i,
@@ -220,7 +222,7 @@ module bsq_growth_list #(
   entry_t lane_entry;
 
   always_comb begin
-    limit     = live_i ? tail_q : limit_q;
+    limit     = Live ? tail_q : limit_q;
     head_bank = bank_of(head_q.word);
     head_addr = addr_of(head_q.word);
     have      = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];
