@@ -1,11 +1,11 @@
 // Label assignment of the growth engine, one vertex a cycle. Candidates of
 // layer t go to the predecoder once layer t+2 is loaded, and each answer, in
-// load order, is decided in the cycle it arrives: the vertex becomes half of
+// load order, is decided in the cycle it arrives. The vertex becomes half of
 // an unclaimed pair or takes a label, that of an erased up-neighbor or a new
-// one. The decision then issues its table, union, plane and aux requests
-// while the next answer is decided. Labels of erased vertices of the row
-// above are kept in a row buffer, because the plane's read port belongs to
-// the predecoder during load.
+// one, and its table, union, plane and aux requests go out while the next
+// answer is decided. Labels of erased vertices of the row above are kept in
+// a row buffer, because the plane's read port belongs to the predecoder
+// during load.
 module bsq_growth_label
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -166,7 +166,9 @@ module bsq_growth_label
   // Row buffer of erased-vertex labels. A label goes in one decision late,
   // because with odd row parity the next vertex of the row still reads the
   // row above at the column just taken. A vertex of a new row sees the
-  // pending label through a bypass.
+  // pending label through a bypass. The row is compared with the last
+  // decided vertex, which is stale after a clear, and that is safe because
+  // an erased up-neighbor is always decided before the vertex below it.
   short_label_t [Cols-1:0] row_label_q;
   logic pend_valid_q;
   logic [XW-1:0] pend_x_q;

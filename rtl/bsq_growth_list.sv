@@ -2,8 +2,8 @@
 // entries a word written by lane mask. Each push goes straight to its slot in
 // the tail word or the word after it, and the few that do not fit wait in a
 // short buffer that shares one label. The reader streams one entry a cycle up
-// to a limit (the tail in live mode) and can be rewound to the oldest entry
-// not yet evaluated.
+// to a limit (always the tail for a live list) and can be rewound to the
+// oldest entry not yet evaluated.
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
@@ -116,12 +116,9 @@ module bsq_growth_list #(
   end
 
   // Word writes. Slot s is lane s mod PerWord of word tail + s / PerWord,
-  // so a bank holds the slots of the tail word or those of the word after
+  // so a bank takes the slots of the tail word or those of the word after
   // it. The buffer fills slots from 0 up, because it only holds entries
-  // while the tail is at lane 0. A push of input i lands at most OffsetMax
-  // slots past i, because no input is placed ahead of an earlier one.
-  localparam int unsigned OffsetMax = (PerWord - 1 > BufCap) ? PerWord - 1 : BufCap;
-
+  // while the tail is at lane 0.
   logic [Banks-1:0][63:0] wr_data;
   logic [Banks-1:0][63:0] wr_mask;
   logic [Banks-1:0][AddrW-1:0] wr_addr;
@@ -144,7 +141,7 @@ module bsq_growth_list #(
           tag = buf_tag_q;
         end
         for (int i = 0; i < MaxPush; i++) begin
-          if (int'(s) <= i + OffsetMax && push_valid_i[i] && place[i] == s) key |= push_key[i];
+          if (push_valid_i[i] && place[i] == s) key |= push_key[i];
         end
         if (SharedTag) wr_data[b][lane*EntryW+:EntryW] = EntryW'({tag, key});
         else wr_data[b][lane*EntryW+:EntryW] = EntryW'(key);
@@ -154,7 +151,11 @@ module bsq_growth_list #(
     end
   end
 
-  // Tail advance and the entries past the last slot
+  // Tail advance and the entries past the last slot. Input i lands at most
+  // OffsetMax places past i, because no input is placed ahead of an earlier
+  // one, so only the last inputs can reach the buffer.
+  localparam int unsigned OffsetMax = (PerWord - 1 > BufCap) ? PerWord - 1 : BufCap;
+
   pos_t tail_next;
   logic [FillW-1:0] left_n;
   key_t [BufCap-1:0] left;
@@ -166,8 +167,9 @@ module bsq_growth_list #(
       left[k] = '0;
       if (Slots + k < BufCap) left[k] = buf_q[Slots+k];
       for (int i = 0; i < MaxPush; i++) begin
-        if (Slots + k <= i + OffsetMax && push_valid_i[i] && place[i] == PlaceW'(Slots + k))
+        if (Slots + k <= i + OffsetMax && push_valid_i[i] && place[i] == PlaceW'(Slots + k)) begin
           left[k] |= push_key[i];
+        end
       end
     end
     if (total >= PlaceW'(Slots)) begin
