@@ -116,9 +116,13 @@ module bsq_growth_list #(
   end
 
   // Word writes. Slot s is lane s mod PerWord of word tail + s / PerWord,
-  // so a bank takes the slots of the tail word or those of the word after
+  // so a bank holds the slots of the tail word or those of the word after
   // it. The buffer fills slots from 0 up, because it only holds entries
-  // while the tail is at lane 0.
+  // while the tail is at lane 0. Input i lands at most OffsetMax places past
+  // i, because no input is placed ahead of an earlier one, and we build only
+  // the selections that can happen.
+  localparam int unsigned OffsetMax = (PerWord - 1 > BufCap) ? PerWord - 1 : BufCap;
+
   logic [Banks-1:0][63:0] wr_data;
   logic [Banks-1:0][63:0] wr_mask;
   logic [Banks-1:0][AddrW-1:0] wr_addr;
@@ -141,7 +145,7 @@ module bsq_growth_list #(
           tag = buf_tag_q;
         end
         for (int i = 0; i < MaxPush; i++) begin
-          if (push_valid_i[i] && place[i] == s) key |= push_key[i];
+          if (int'(s) <= i + OffsetMax && push_valid_i[i] && place[i] == s) key |= push_key[i];
         end
         if (SharedTag) wr_data[b][lane*EntryW+:EntryW] = EntryW'({tag, key});
         else wr_data[b][lane*EntryW+:EntryW] = EntryW'(key);
@@ -151,11 +155,7 @@ module bsq_growth_list #(
     end
   end
 
-  // Tail advance and the entries past the last slot. Input i lands at most
-  // OffsetMax places past i, because no input is placed ahead of an earlier
-  // one, so only the last inputs can reach the buffer.
-  localparam int unsigned OffsetMax = (PerWord - 1 > BufCap) ? PerWord - 1 : BufCap;
-
+  // Tail advance and the entries past the last slot
   pos_t tail_next;
   logic [FillW-1:0] left_n;
   key_t [BufCap-1:0] left;
@@ -167,9 +167,8 @@ module bsq_growth_list #(
       left[k] = '0;
       if (Slots + k < BufCap) left[k] = buf_q[Slots+k];
       for (int i = 0; i < MaxPush; i++) begin
-        if (Slots + k <= i + OffsetMax && push_valid_i[i] && place[i] == PlaceW'(Slots + k)) begin
+        if (Slots + k <= i + OffsetMax && push_valid_i[i] && place[i] == PlaceW'(Slots + k))
           left[k] |= push_key[i];
-        end
       end
     end
     if (total >= PlaceW'(Slots)) begin
