@@ -310,7 +310,7 @@ module bsq_growth_list #(
   // Assertions
 `ifndef SYNTHESIS
   logic [MaxPush-1:0] order_ok;
-  always_comb for (int i = 0; i < MaxPush; i++) order_ok[i] = int'(push_pos_i[i]) <= i;
+  always_comb for (int i = 0; i < MaxPush; i++) order_ok[i] = !PosGiven || int'(push_pos_i[i]) <= i;
 
   initial begin
     assert (PerWord >= 1 && (Words & (Words - 1)) == 0)
@@ -321,8 +321,7 @@ module bsq_growth_list #(
   a_buffer_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_n_q != '0 |-> tail_q.lane == '0);
   a_push_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      PosGiven |-> (push_valid_i & ~order_ok) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_valid_i & ~order_ok) == '0);
   a_lane_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(tail_q.lane) < PerWord);
   // A group may join the buffer only while every buffered entry fits this
