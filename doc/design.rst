@@ -1245,39 +1245,98 @@ first, so a load write waits a cycle when both fall together.
 
 The label stage reads the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
-item has been written. The answers come back in order. A pair vertex gets
-the pair code of its partner's slot and g = ceil(w/2) in one write, and the
-first vertex of a pair goes on the pair list through the aux port. Any other
-vertex takes the label of its erased up-neighbor (slot 0 first) or a new
-label. The new label is counted by the engine and allocated in the cluster
-table, and its first vertex goes into the label table. An inherited label is
-an update of size 1, parity and commit, followed by a union when both
-up-neighbors are erased and carry different labels. An erased boundary edge
-in slots 0 to 3 sets the boundary flag. The labelled vertex is then pushed
-onto the frontier list.
+item has been written. The answers come back in order, and each one is
+decided in the cycle it arrives. A pair vertex gets the pair code of its
+partner's slot and g = ceil(w/2) in one write, and the first vertex of a pair
+goes on the pair list through the aux port. Any other vertex takes the label
+of its erased up-neighbor (slot 0 first) or a new label. The new label is
+counted by the engine and allocated in the cluster table, and its first
+vertex goes into the label table. An inherited label is an update of size 1,
+parity and commit, followed by a union when both up-neighbors are erased and
+carry different labels. An erased boundary edge in slots 0 to 3 sets the
+boundary flag. The labelled vertex is then pushed onto the frontier list.
+
+The decision is registered into an act stage, which sends the plane write
+and the frontier push in its first cycle and the table request and the aux
+write as soon as their ports take them. The next answer is decided in the
+cycle the act stage finishes, so with ready ports we label one vertex a
+cycle. A vertex stays a second cycle only when it needs a union, because the
+table takes one request a cycle, or when a port is busy.
 
 The labels of erased vertices of the row above are kept in a row buffer of
 eight labels, because the predecoder owns the plane's read side during load.
-A vertex's own label is written into the buffer one vertex late. With odd row
-parity the vertex to the right still needs the old entry at the column just
-written, so the delay keeps exactly one pending label.
+A vertex's own label waits as the pending label and goes into the buffer when
+the next vertex is decided. With odd row parity the next vertex of the same
+row still needs the old entry at the column just decided, which is why the
+write waits. The first vertex of a new row reads the pending label through a
+bypass, so the buffer then holds the whole row above. As an example, with
+row parity 1 the erased vertices (t 3, y 6, x 2) and (t 3, y 6, x 3) both read
+column 2 of row 5, and the label of x 2 reaches column 2 only when x 3 is
+decided.
+
+An early-load abort clears the stage. An aux write the plane has not taken
+yet is kept in the act registers until it goes, and no vertex is decided
+meanwhile. The stale entry is harmless, because the next window writes every
+label it uses before the peel.
+
+``dv/unit/growth_load`` runs the windows of ``dv/unit/growth`` with a
+predecoder stand-in that can answer every cycle. With ready ports it fails a
+window in which answers wait more cycles than the label stage's unions plus
+the cycles in which the cluster table takes no request.
+It also prints the load items, candidates and label stalls of each window.
+The figures below are the load and label cycles of the window at d = 17 and
+p = 1 % with ready ports (``random d=17 k=0``), from
+``make build/test/results/unit_growth.result`` and
+``make build/test/results/unit_growth_load.result``:
+
+===============================================  ======  =====
+Run                                              Before  After
+===============================================  ======  =====
+``unit_growth`` (an answer every other cycle)    396     277
+``unit_growth_load`` (an answer every cycle)             248
+===============================================  ======  =====
+
+The cold-load budget is 150 cycles, and it is missed. The labels are no
+longer the limit. That window has 122 candidates and no answer waited in it,
+but every candidate needs a load write and a label write, and both go
+through the plane's one write port, so load and labels cannot take fewer
+than 244 cycles.
 
 Packed lists
 ^^^^^^^^^^^^
 
-``bsq_growth_list`` keeps a circular list of packed entries. A push group of
+``bsq_growth_list`` keeps a circular list of packed entries. A push group has
 up to seven inputs (an entry's own pushback and six absorbed neighbors, of
-which at most six are valid) is compacted and written as the tail word and
-the word after it, one in each bank, by lane mask. What does not fit waits in
-a buffer of two entries, which is only ever non-empty when the tail is at lane
-0, so a group of six always fits with three entries a word. The reader
-delivers one entry a cycle from its head to a limit set at the start of a
-phase, and reads the next word in the cycle it delivers the last lane of the
-current one. A register file holds its output until the next read, so no word
-is copied into flops. A read that meets a write to the same word waits a
-cycle, because the register file returns garbage then. The reader can be
-rewound to the oldest entry not yet evaluated, and in live mode its limit is
-the tail, so the candidates are read while the load writes them.
+which at most six are valid). Each valid input has a place in the group,
+given by the client or counted by the list, and goes to slot
+offset + place, where the offset is the tail lane plus the number of
+buffered entries. Slots 0 to 2 are the lanes of the tail word and slots 3 to
+5 those of the next word, which lies in the other bank, so a group is
+written in one cycle as at most two masked words. Because no input is placed
+ahead of an earlier one, input i can only reach slots 0 to i + 2, and we
+build only those selections. Places past the last slot go to a buffer of two
+entries. The buffer is only ever non-empty when the tail is at lane 0, so a
+group of six always fits with three entries a word. A group joins the buffer
+only while every entry already in it fits the current cycle, so the buffer
+never holds entries of two groups. It keeps their vertex indices and one
+label.
+
+The reader delivers one entry a cycle from its head to a limit set at the
+start of a phase, and reads the next word in the cycle it delivers the last
+lane of the current one. A register file holds its output until the next
+read, so no word is copied into flops. For each bank the reader keeps the
+address of its last read and which lanes of that output are still good. A
+lane stops being good when it is written, because the output still shows
+the old value. A read that meets a write to the same word goes ahead,
+because the register file returns garbage only in the written lanes, and
+those lanes are marked as not good. The word is read again only if the
+reader comes to one of them. In the frontier list this happens in the word
+where the previous step's entries end, and the reader never needs those
+lanes there. The reader can be rewound to the oldest entry not yet
+evaluated. The fusion list is built with ``Live`` set, so its limit is
+always the tail. The candidates are then read while the load writes them,
+and in the fusion phase the tail stands still, because the list takes no
+appends then.
 
 ==============  ============================  ===================================
 Instance        Storage                       Use
@@ -1289,12 +1348,28 @@ Instance        Storage                       Use
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
 banks hold, which is ``frontier_depth`` in both builds (64 words a bank at
-three entries a word, 256 words a bank at two without the predecoder). A grow entry is lost (reason 3) when the entries not yet taken
-plus the pushes so far would pass it, counted as the model counts them, one
-entry at a time. Appends past ``fusion_depth`` lose the window the same way.
-A window whose oldest candidate waits for layers that cannot be loaded
-because the candidates fill the fusion list (more than 189 in hand) is lost
-with reason 3 too.
+three entries a word, 256 words a bank at two without the predecoder). A
+grow entry is lost (reason 3) when the entries not yet taken plus the pushes
+so far would pass it, counted as the model counts them, one entry at a time.
+Appends past ``fusion_depth`` lose the window the same way. A window whose
+oldest candidate waits for layers that cannot be loaded because the
+candidates fill the fusion list (more than 189 in hand) is lost with reason 3
+too.
+
+``make synth UNIT=bsq_growth_engine`` gives the figures below for the two
+lists and the label stage, read from the hierarchy of the synthesis report,
+before and after this pass. Most of a list's cells select the write data,
+six lanes of 21 bits from up to seven inputs, and buffer the 64-bit masks of
+the register-file ports.
+
+==================  ============  ============  ===========  ===========
+Module              Cells before  Flops before  Cells after  Flops after
+==================  ============  ============  ===========  ===========
+frontier list       3,165         118           1,892        112
+fusion list         1,882         107           1,173        91
+label stage         1,707         206           1,407        140
+all three           6,754         431           4,472        343
+==================  ============  ============  ===========  ===========
 
 Grow phase
 ^^^^^^^^^^

@@ -1,0 +1,1101 @@
+// Growth engine as in the growth test, with a predecoder stand-in that can
+// answer every cycle, to check that labels are given one vertex a cycle
+module tb_growth_load;
+  import bsq_pkg::*;
+  import bsq_model_pkg::*;
+  import bsq_tb_pkg::tb_rng;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int unsigned LabelW = int'(Cfg.label_w);
+  localparam int unsigned ListDepth = list_bank_depth(Cfg);
+  localparam int unsigned ListAddrW = $clog2(ListDepth);
+  localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned FirstRound = 500;
+  localparam int unsigned PlaneSize = 8192;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  bsq_window cur;
+  win_desc_t cur_desc;
+  tb_rng rng;
+  int errors = 0;
+  bit busy_ports = 1'b0;
+
+  // Design ports
+  logic start;
+  win_desc_t start_desc;
+  logic load_abort;
+  logic item_valid;
+  logic item_ready;
+  load_item_t item;
+  logic pd_in_valid;
+  logic pd_in_ready;
+  load_item_t pd_in;
+  logic pd_out_valid;
+  logic pd_out_ready;
+  pd_item_t pd_out;
+  logic geom_valid;
+  vp_geom_t geom;
+  logic nbr_valid;
+  vp_nbr_req_t nbr_req;
+  logic nbr_rsp_valid;
+  vp_nbr_rsp_t nbr_rsp;
+  logic wr_valid;
+  vp_wr_t wr;
+  logic aux_valid;
+  logic aux_ready;
+  vp_aux_req_t aux_req;
+  logic sweep_start;
+  logic sweep_busy;
+  logic [ListBanks-1:0] list_rd_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_rd_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_rd_data;
+  logic [ListBanks-1:0] list_wr_en;
+  logic [ListBanks-1:0][ListAddrW-1:0] list_wr_addr;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_data;
+  logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
+  logic uf_clear;
+  logic uf_alloc_valid;
+  logic uf_alloc_ready;
+  uf_alloc_req_t uf_alloc_req;
+  logic uf_alloc_rsp_valid;
+  uf_alloc_rsp_t uf_alloc_rsp;
+  logic [1:0] uf_find_valid;
+  logic [1:0] uf_find_ready;
+  uf_find_req_t [1:0] uf_find_req;
+  logic [1:0] uf_find_rsp_valid;
+  uf_find_rsp_t [1:0] uf_find_rsp;
+  logic uf_merge_valid;
+  logic uf_merge_ready;
+  uf_merge_req_t uf_merge_req;
+  logic uf_merge_rsp_valid;
+  uf_merge_rsp_t uf_merge_rsp;
+  logic uf_update_valid;
+  logic uf_update_ready;
+  uf_update_t uf_update;
+  logic [ClusterSizeW-1:0] uf_active_count;
+  logic uf_oversize;
+  logic peel_find_valid;
+  logic peel_find_ready;
+  uf_find_req_t peel_find_req;
+  logic peel_find_rsp_valid;
+  uf_find_rsp_t peel_find_rsp;
+  logic ers_q_valid;
+  ers_query_t ers_q;
+  ers_answer_t ers_a;
+  logic grown_valid;
+  logic grown_ready;
+  grown_t grown;
+  engine_phase_e phase;
+  logic idle;
+  event_t growth_event;
+
+  bsq_growth_engine #(
+      .Cfg(Cfg)
+  ) u_growth (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .start_i             (start),
+      .start_desc_i        (start_desc),
+      .load_abort_i        (load_abort),
+      .item_valid_i        (item_valid),
+      .item_ready_o        (item_ready),
+      .item_i              (item),
+      .pd_in_valid_o       (pd_in_valid),
+      .pd_in_ready_i       (pd_in_ready),
+      .pd_in_o             (pd_in),
+      .pd_out_valid_i      (pd_out_valid),
+      .pd_out_ready_o      (pd_out_ready),
+      .pd_out_i            (pd_out),
+      .geom_valid_o        (geom_valid),
+      .geom_o              (geom),
+      .nbr_valid_o         (nbr_valid),
+      .nbr_req_o           (nbr_req),
+      .nbr_valid_i         (nbr_rsp_valid),
+      .nbr_rsp_i           (nbr_rsp),
+      .wr_valid_o          (wr_valid),
+      .wr_o                (wr),
+      .aux_valid_o         (aux_valid),
+      .aux_ready_i         (aux_ready),
+      .aux_req_o           (aux_req),
+      .sweep_start_o       (sweep_start),
+      .sweep_busy_i        (sweep_busy),
+      .list_rd_en_o        (list_rd_en),
+      .list_rd_addr_o      (list_rd_addr),
+      .list_rd_data_i      (list_rd_data),
+      .list_wr_en_o        (list_wr_en),
+      .list_wr_addr_o      (list_wr_addr),
+      .list_wr_data_o      (list_wr_data),
+      .list_wr_mask_o      (list_wr_mask),
+      .uf_clear_o          (uf_clear),
+      .uf_alloc_valid_o    (uf_alloc_valid),
+      .uf_alloc_ready_i    (uf_alloc_ready),
+      .uf_alloc_o          (uf_alloc_req),
+      .uf_alloc_rsp_valid_i(uf_alloc_rsp_valid),
+      .uf_alloc_rsp_i      (uf_alloc_rsp),
+      .uf_find_valid_o     (uf_find_valid),
+      .uf_find_ready_i     (uf_find_ready),
+      .uf_find_o           (uf_find_req),
+      .uf_find_rsp_valid_i (uf_find_rsp_valid),
+      .uf_find_rsp_i       (uf_find_rsp),
+      .uf_merge_valid_o    (uf_merge_valid),
+      .uf_merge_ready_i    (uf_merge_ready),
+      .uf_merge_o          (uf_merge_req),
+      .uf_merge_rsp_valid_i(uf_merge_rsp_valid),
+      .uf_merge_rsp_i      (uf_merge_rsp),
+      .uf_update_valid_o   (uf_update_valid),
+      .uf_update_ready_i   (uf_update_ready),
+      .uf_update_o         (uf_update),
+      .uf_active_count_i   (uf_active_count),
+      .uf_oversize_i       (uf_oversize),
+      .ers_q_valid_o       (ers_q_valid),
+      .ers_q_o             (ers_q),
+      .ers_a_i             (ers_a),
+      .grown_valid_o       (grown_valid),
+      .grown_ready_i       (grown_ready),
+      .grown_o             (grown),
+      .phase_o             (phase),
+      .idle_o              (idle),
+      .event_o             (growth_event)
+  );
+
+  bsq_uf_table #(
+      .Cfg(Cfg)
+  ) u_uf_table (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .clear_i              (uf_clear),
+      .alloc_valid_i        (uf_alloc_valid),
+      .alloc_ready_o        (uf_alloc_ready),
+      .alloc_i              (uf_alloc_req),
+      .alloc_rsp_valid_o    (uf_alloc_rsp_valid),
+      .alloc_rsp_o          (uf_alloc_rsp),
+      .find_valid_i         (uf_find_valid),
+      .find_ready_o         (uf_find_ready),
+      .find_i               (uf_find_req),
+      .find_rsp_valid_o     (uf_find_rsp_valid),
+      .find_rsp_o           (uf_find_rsp),
+      .merge_valid_i        (uf_merge_valid),
+      .merge_ready_o        (uf_merge_ready),
+      .merge_i              (uf_merge_req),
+      .merge_rsp_valid_o    (uf_merge_rsp_valid),
+      .merge_rsp_o          (uf_merge_rsp),
+      .update_valid_i       (uf_update_valid),
+      .update_ready_o       (uf_update_ready),
+      .update_i             (uf_update),
+      .peel_find_valid_i    (peel_find_valid),
+      .peel_find_ready_o    (peel_find_ready),
+      .peel_find_i          (peel_find_req),
+      .peel_find_rsp_valid_o(peel_find_rsp_valid),
+      .peel_find_rsp_o      (peel_find_rsp),
+      .active_count_o       (uf_active_count),
+      .oversize_o           (uf_oversize)
+  );
+
+  // List banks of the plane
+  for (genvar bank = 0; bank < ListBanks; bank++) begin : g_list
+    bsq_ram_1r1w #(
+        .Depth(ListDepth),
+        .Width(ListWordW)
+    ) u_bank (
+        .clk_i    (clk),
+        .rd_en_i  (list_rd_en[bank]),
+        .rd_addr_i(list_rd_addr[bank]),
+        .rd_data_o(list_rd_data[bank]),
+        .wr_en_i  (list_wr_en[bank]),
+        .wr_addr_i(list_wr_addr[bank]),
+        .wr_data_i(list_wr_data[bank]),
+        .wr_mask_i(list_wr_mask[bank])
+    );
+  end
+
+  // Plane stand-in: fields by vertex index {t * 18 + y, x}
+  vp_field_t plane[PlaneSize];
+  vp_geom_t geom_q;
+  vp_nbr_req_t nbr_pipe[2];
+  logic [1:0] nbr_pipe_valid;
+  logic [15:0] label_table[512];
+  logic [15:0] pair_table[512];
+  int sweep_left;
+
+  function automatic int pidx(int t, int y, int x);
+    return (t * RowsMax + y) * RowStride + x;
+  endfunction
+
+  function automatic vp_field_t swept();
+    vp_field_t f;
+    f = '0;
+    f.label = label_mark(Cfg, MarkUntouched);
+    return f;
+  endfunction
+
+  function automatic slot_end_t geom_slot(vtx_t v, int slot);
+    return slot_end(
+        int'(geom_q.distance),
+        geom_q.basis,
+        int'(geom_q.num_layers),
+        geom_q.open_bottom,
+        geom_q.open_top,
+        int'(v.t),
+        int'(v.y),
+        int'(v.x),
+        slot
+    );
+  endfunction
+
+  function automatic vp_nbr_rsp_t neighborhood(vp_nbr_req_t req);
+    vp_nbr_rsp_t r;
+    r = '0;
+    r.vtx = req.vtx;
+    r.tag = req.tag;
+    r.center = plane[pidx(int'(req.vtx.t), int'(req.vtx.y), int'(req.vtx.x))];
+    for (int s = 0; s < 6; s++) begin
+      slot_end_t e = geom_slot(req.vtx, s);
+      r.slot[s].kind = (e.kind == EndNone) ? SlotAbsent : (e.kind == EndVertex) ? SlotVertex :
+          SlotBoundary;
+      r.slot[s].left = e.kind == EndLeft;
+      if (e.kind == EndVertex) r.slot[s].field = plane[pidx(e.t, e.y, e.x)];
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nbr_pipe_valid <= '0;
+      nbr_rsp_valid <= 1'b0;
+      sweep_left <= 0;
+    end else begin
+      if (geom_valid) geom_q = geom;
+      if (wr_valid) begin
+        automatic int c = pidx(int'(wr.vtx.t), int'(wr.vtx.y), int'(wr.vtx.x));
+        if (wr.center_en.label) plane[c].label = wr.value.label;
+        if (wr.center_en.grow) plane[c].grow = wr.value.grow;
+        if (wr.center_en.defect) plane[c].defect = wr.value.defect;
+        if (wr.center_en.erased) plane[c].erased = wr.value.erased;
+        for (int s = 0; s < 6; s++) begin
+          if (wr.slot_label_en[s]) begin
+            automatic slot_end_t e = geom_slot(wr.vtx, s);
+            if (e.kind != EndVertex) begin
+              $display("ERROR plane write to slot %0d of (%0d,%0d,%0d), which has no vertex", s,
+                       wr.vtx.t, wr.vtx.y, wr.vtx.x);
+              errors++;
+            end else plane[pidx(e.t, e.y, e.x)].label = wr.value.label;
+          end
+        end
+      end
+      nbr_rsp_valid <= nbr_pipe_valid[1];
+      if (nbr_pipe_valid[1]) nbr_rsp <= neighborhood(nbr_pipe[1]);
+      nbr_pipe_valid <= {nbr_pipe_valid[0], nbr_valid};
+      nbr_pipe[1] <= nbr_pipe[0];
+      nbr_pipe[0] <= nbr_req;
+      if (aux_valid && aux_ready) begin
+        if (aux_req.pair_list) pair_table[aux_req.index] = aux_req.data;
+        else label_table[aux_req.index] = aux_req.data;
+      end
+      if (sweep_start) begin
+        foreach (plane[i]) plane[i] = swept();
+        sweep_left <= 20;
+      end else if (sweep_left > 0) sweep_left <= sweep_left - 1;
+    end
+  end
+
+  assign sweep_busy = sweep_left > 0;
+
+  always @(posedge clk) aux_ready <= !busy_ports || ($urandom % 10) < 6;
+
+  // Predecoder stand-in: the model's isolated pairs, in order, after a delay
+  pd_item_t pd_queue[$];
+  int pd_delay;
+  int loaded_count;
+  int loaded_layers;
+  bit loaded_last;
+
+  function automatic pd_item_t judge(load_item_t it);
+    pd_item_t p;
+    int v;
+    int q;
+    p = '0;
+    p.item = it;
+    p.pair = PairNone;
+    v = cur.vid(int'(it.vtx.t), int'(it.vtx.y), int'(it.vtx.x));
+    q = cur.partner[v];
+    if (q >= 0) begin
+      p.pair = (q > v) ? PairFirst : PairSecond;
+      p.partner = slot_e'(cur.slot_to(v, q));
+    end
+    return p;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pd_out_valid <= 1'b0;
+      pd_in_ready <= 1'b0;
+      pd_delay <= 0;
+    end else begin
+      pd_in_ready <= !busy_ports || ($urandom % 10) < 7;
+      if (load_abort) begin
+        pd_queue.delete();
+        pd_out_valid <= 1'b0;
+      end else if (pd_in_valid && pd_in_ready) begin
+        if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
+          $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
+                   loaded_layers);
+          errors++;
+        end
+        pd_queue.push_back(judge(pd_in));
+      end
+      if (load_abort) begin
+      end else if (pd_out_valid && pd_out_ready) begin
+        void'(pd_queue.pop_front());
+        pd_out_valid <= 1'b0;
+        pd_delay <= busy_ports ? int'($urandom % 4) : 0;
+        if (!busy_ports && pd_queue.size() != 0) begin
+          pd_out_valid <= 1'b1;
+          pd_out <= pd_queue[0];
+        end
+      end else if (!pd_out_valid && pd_queue.size() != 0) begin
+        if (pd_delay > 0) pd_delay <= pd_delay - 1;
+        else begin
+          pd_out_valid <= 1'b1;
+          pd_out <= pd_queue[0];
+        end
+      end
+    end
+  end
+
+  // Erasure store stand-in: answers two cycles after the query
+  ers_answer_t ers_early;
+  int ers_queries;
+
+  always @(posedge clk) ers_a.hit <= ers_early.hit;
+
+  always @(posedge clk) begin
+    ers_early.hit <= 1'b0;
+    if (rst_n && ers_q_valid) begin
+      automatic int t = int'(ers_q.round) - int'(cur_desc.first_round);
+      ers_queries++;
+      if (ers_q.basis != cur.basis) begin
+        $display("ERROR erasure query of the wrong basis");
+        errors++;
+      end
+      if (t < 0 || t >= cur.num_layers || int'(ers_q.row) >= cur.d || int'(ers_q.col) >= cur.d) begin
+        $display("ERROR erasure query off the window: round %0d (%0d, %0d)", ers_q.round,
+                 ers_q.row, ers_q.col);
+        errors++;
+      end else begin
+        ers_early.hit <=
+            cur.erased[t][frame_qubit_bit(cur.basis, int'(ers_q.row), int'(ers_q.col))];
+      end
+    end
+  end
+
+  // Load items, offered with random gaps when the ports are busy
+  load_item_t item_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      item_valid <= 1'b0;
+    end else if (load_abort) begin
+      item_queue.delete();
+      item_valid <= 1'b0;
+    end else begin
+      if (item_valid && item_ready) begin
+        void'(item_queue.pop_front());
+        loaded_count++;
+        if (item.layer_end) loaded_layers++;
+        if (item.last) loaded_last = 1'b1;
+      end
+      if (!item_valid || item_ready) begin
+        if (item_queue.size() != 0 && (!busy_ports || ($urandom % 10) < 8)) begin
+          item_valid <= 1'b1;
+          item <= item_queue[0];
+        end else begin
+          item_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Squashed entries by cause
+  int unsigned squash_late;
+  int unsigned squash_erasure;
+  int unsigned squash_busy;
+  int unsigned squash_fusion;
+
+  always @(posedge clk) begin
+    if (rst_n && u_growth.u_grow.e_squash) begin
+      if (u_growth.u_grow.e_late) squash_late++;
+      else if (u_growth.u_grow.e_query) squash_erasure++;
+      else squash_busy++;
+    end
+    if (rst_n && u_growth.u_fuse.squash) squash_fusion++;
+  end
+
+  // Cycles by phase
+  int unsigned steps_seen;
+  int unsigned pairs_seen;
+  bit pairs_kept;
+  int unsigned grow_cycles;
+  int unsigned fusion_cycles;
+  int unsigned load_cycles;
+
+  // Label stalls: an answer offered and not taken during load. With ready
+  // ports only a union (a second table request) or a table that takes no
+  // request may hold the next answer back, one cycle each.
+  int unsigned label_stalls;
+  int unsigned label_unions;
+  int unsigned table_shut;
+  int unsigned total_stalls;
+  int unsigned total_answers;
+
+  always @(posedge clk) begin
+    if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) begin
+      if (pd_out_valid && !pd_out_ready) label_stalls++;
+      if (pd_out_valid && pd_out_ready) total_answers++;
+      if (uf_merge_valid && uf_merge_ready) label_unions++;
+      if (!uf_alloc_ready) table_shut++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && growth_event.growth_step) steps_seen++;
+    if (rst_n && growth_event.pair) pairs_seen++;
+    if (rst_n && phase == PhaseGrow) grow_cycles++;
+    if (rst_n && phase == PhaseFusion) fusion_cycles++;
+    if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) load_cycles++;
+  end
+
+  // Stimulus
+  function automatic frame_bits_t random_frame(int d, int unsigned ppm);
+    frame_bits_t f = '0;
+    for (int y = 0; y <= d; y++) begin
+      for (int x = 0; x < stab_cols(d); x++) f[frame_bit(y, x)] = rng.chance(ppm);
+    end
+    return f;
+  endfunction
+
+  // Phenomenological noise, with erased data qubits of which half flip
+  function automatic bsq_window random_window(int d, bit basis, int layers, int commit,
+                                              bit open_bottom, bit open_top, int unsigned p_ppm,
+                                              int unsigned e_ppm, bit default_weights);
+    bsq_window   w = new(d, basis, layers, commit, open_bottom, open_top, 40);
+    frame_bits_t meas_prev;
+    w.ws = default_weights ? 2 : int'(rng.range(1, 3));
+    w.wt = default_weights ? 2 : int'(rng.range(1, 3));
+    meas_prev = open_bottom ? random_frame(d, p_ppm) : '0;
+    for (int t = 0; t < layers; t++) begin
+      data_bits_t  flips = '0;
+      data_bits_t  ers = '0;
+      frame_bits_t meas;
+      for (int r = 0; r < d; r++) begin
+        for (int c = 0; c < d; c++) begin
+          if (Cfg.erasure && rng.chance(e_ppm)) begin
+            ers[data_bit(r, c)]   = 1'b1;
+            flips[data_bit(r, c)] = rng.chance(500_000);
+          end else begin
+            flips[data_bit(r, c)] = rng.chance(p_ppm);
+          end
+        end
+      end
+      meas = (t == layers - 1 && !open_top) ? '0 : random_frame(d, p_ppm);
+      w.events[t] = stab_parity(d, basis, flips) ^ meas ^ meas_prev;
+      w.erased[t] = ers;
+      meas_prev = meas;
+    end
+    return w;
+  endfunction
+
+  function automatic bsq_window empty_window(int d, int layers, int commit);
+    bsq_window w = new(d, 1'b0, layers, commit, 1'b1, 1'b1, 40);
+    return w;
+  endfunction
+
+  function automatic win_desc_t window_desc(bsq_window w, int index);
+    win_desc_t desc = '0;
+    desc.basis = w.basis;
+    desc.index = WinIdxW'(index);
+    desc.first_round = RoundW'(FirstRound + 5 * index);
+    desc.first_layer = RoundW'(w.first_layer);
+    desc.num_layers = WinLenW'(w.num_layers);
+    desc.commit_layers = WinLenW'(w.commit_layers);
+    desc.open_bottom = w.open_bottom;
+    desc.open_top = w.open_top;
+    desc.cfg.distance = DistW'(w.d);
+    desc.cfg.basis = w.basis;
+    desc.cfg.commit_len = WinLenW'(w.commit_layers);
+    desc.cfg.buffer_len = WinLenW'(w.num_layers - w.commit_layers);
+    desc.cfg.weight_space = WeightW'(w.ws);
+    desc.cfg.weight_time = WeightW'(w.wt);
+    return desc;
+  endfunction
+
+  // Roots and attributes of the design's labels through the peel find port
+  task automatic read_roots(int labels, ref int root[], ref uf_attr_t attr[]);
+    root = new[labels];
+    attr = new[labels];
+    for (int l = 0; l < labels; l++) begin
+      @(negedge clk);
+      peel_find_valid = 1'b1;
+      peel_find_req = '0;
+      peel_find_req.label = label_t'(l);
+      do @(posedge clk); while (!peel_find_ready);
+      #1 peel_find_valid = 1'b0;
+      while (!peel_find_rsp_valid) @(posedge clk);
+      root[l] = int'(peel_find_rsp.root);
+      attr[l] = peel_find_rsp.attr;
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic void fail(string what);
+    $display("ERROR %s: %s", what, cur.describe());
+    errors++;
+  endfunction
+
+  // State after growth against the model
+  task automatic check_window(string name);
+    int root[];
+    uf_attr_t attr[];
+    int map_model[int];
+    int map_design[int];
+    int labels = cur.label_first.size();
+    if (grown.lost != cur.lost) begin
+      fail($sformatf(
+           "%s: lost %0d, model %0d (model peak frontier %0d, peak fusion %0d, largest cluster %0d)",
+           name,
+           grown.lost,
+           cur.lost,
+           cur.work.peak_frontier,
+           cur.work.peak_fusion,
+           cur.work.largest_cluster
+           ));
+      return;
+    end
+    if (cur.lost != LostNone) return;
+    if (int'(grown.labels) != labels || int'(grown.pairs) != cur.pair_list.size()) begin
+      fail($sformatf(
+           "%s: %0d labels and %0d pairs, model %0d and %0d",
+           name,
+           grown.labels,
+           grown.pairs,
+           labels,
+           cur.pair_list.size()
+           ));
+      return;
+    end
+    if (steps_seen != cur.work.growth_steps) begin
+      fail($sformatf("%s: %0d growth steps, model %0d", name, steps_seen, cur.work.growth_steps));
+    end
+    for (int l = 0; l < labels; l++) begin
+      if (label_table[l][$bits(vtx_t)-1:0] != cur.vtx(cur.label_first[l])) begin
+        fail($sformatf("%s: label table entry %0d", name, l));
+        return;
+      end
+    end
+    foreach (cur.pair_list[i]) begin
+      int f = cur.pair_list[i];
+      int s = cur.slot_to(f, cur.partner[f]);
+      logic [1:0] code = (s == 2) ? 2'd0 : (s == 3) ? 2'd1 : 2'd2;
+      if (pair_table[i] != {code, cur.vtx(f)}) begin
+        fail($sformatf("%s: pair list entry %0d", name, i));
+        return;
+      end
+    end
+    read_roots(labels, root, attr);
+    for (int v = 0; v < cur.num_vertices(); v++) begin
+      int t, y, x;
+      vp_field_t f;
+      cur.vcoord(v, t, y, x);
+      f = plane[pidx(t, y, x)];
+      if (f.grow != GrowW'(cur.grow[v]) || f.defect != cur.defect[v] ||
+          f.erased != cur.touches_erased[v]) begin
+        fail($sformatf(
+             "%s: vertex (%0d,%0d,%0d) g %0d defect %0d erased %0d, model %0d %0d %0d",
+             name,
+             t,
+             y,
+             x,
+             f.grow,
+             f.defect,
+             f.erased,
+             cur.grow[v],
+             cur.defect[v],
+             cur.touches_erased[v]
+             ));
+        return;
+      end
+      if (cur.label[v] < 0) begin
+        if (f.label != cur.label_field(Cfg, v)) begin
+          fail($sformatf(
+               "%s: vertex (%0d,%0d,%0d) label %0h, model code %0h",
+               name,
+               t,
+               y,
+               x,
+               f.label,
+               cur.label_field(
+                   Cfg, v
+               )
+               ));
+          return;
+        end
+      end else begin
+        int mr = cur.find(cur.label[v]);
+        int dr;
+        if (int'(f.label) >= labels) begin
+          fail($sformatf(
+               "%s: vertex (%0d,%0d,%0d) label %0h, model label %0d",
+               name,
+               t,
+               y,
+               x,
+               f.label,
+               cur.label[v]
+               ));
+          return;
+        end
+        dr = root[f.label];
+        if (map_model.exists(
+                mr
+            ) && map_model[mr] != dr || map_design.exists(
+                dr
+            ) && map_design[dr] != mr) begin
+          fail($sformatf("%s: vertex (%0d,%0d,%0d) in another cluster", name, t, y, x));
+          return;
+        end
+        map_model[mr]  = dr;
+        map_design[dr] = mr;
+      end
+    end
+    foreach (map_model[mr]) begin
+      uf_attr_t a = attr[map_model[mr]];
+      if (int'(a.size) != cur.cl_size[mr] || a.parity != cur.cl_parity[mr] ||
+          a.boundary != cur.cl_boundary[mr] || a.commit != cur.cl_commit[mr]) begin
+        fail($sformatf(
+             "%s: cluster %0d size %0d parity %0d boundary %0d commit %0d, model %0d %0d %0d %0d",
+             name,
+             mr,
+             a.size,
+             a.parity,
+             a.boundary,
+             a.commit,
+             cur.cl_size[mr],
+             cur.cl_parity[mr],
+             cur.cl_boundary[mr],
+             cur.cl_commit[mr]
+             ));
+        return;
+      end
+    end
+  endtask
+
+  // One window through the engine
+  localparam int unsigned StepFill = 24;
+  int unsigned total_grow_cycles;
+  int unsigned bound_misses;
+  int unsigned total_entries;
+
+  task automatic run_window(string name, bsq_window w, int index);
+    longint unsigned t0;
+    cur = w;
+    if (trace) begin
+      bsq_window c = w.copy();
+      void'(c.load_window());
+      for (int st = 0; st < 8 && c.any_active(); st++) begin
+        int act = 0;
+        void'(c.grow_step());
+        foreach (c.cl_parent[l]) if (c.cl_parent[l] == l && c.active(l)) act++;
+        $display("model step %0d: %0d entries, %0d fusion entries, %0d active after", st,
+                 c.step_entries[st], c.step_fusions[st], act);
+      end
+    end
+    w.decode();
+    cur_desc = window_desc(w, index);
+    loaded_count = 0;
+    loaded_layers = 0;
+    loaded_last = 1'b0;
+    steps_seen = 0;
+    if (!pairs_kept) pairs_seen = 0;
+    pairs_kept = 1'b0;
+    grow_cycles = 0;
+    fusion_cycles = 0;
+    load_cycles = 0;
+    label_stalls = 0;
+    label_unions = 0;
+    table_shut = 0;
+    foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
+    foreach (plane[i]) plane[i] = swept();
+    @(negedge clk);
+    start = 1'b1;
+    start_desc = cur_desc;
+    @(negedge clk);
+    start = 1'b0;
+    t0 = cycle;
+    while (!grown_valid) begin
+      @(posedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no result after %0d cycles", name, Watchdog));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    check_window(name);
+    $display(
+        "%s: load %0d, grow %0d for %0d entries, fusion %0d for %0d entries, %0d steps, %0d absorbs, lost %0d",
+        name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
+        cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
+    begin
+      int candidates = 0;
+      foreach (cur.load_items[i]) candidates += cur.load_items[i].defect || cur.load_items[i].erased;
+      $display("%s: %0d load items, %0d candidates, %0d label stalls, %0d unions", name,
+               cur.load_items.size(), candidates, label_stalls, label_unions);
+    end
+    total_grow_cycles += grow_cycles + fusion_cycles;
+    total_stalls += label_stalls;
+    if (!busy_ports && label_stalls > label_unions + table_shut) begin
+      fail($sformatf("%s: %0d label stalls with ready ports, %0d unions and %0d shut table cycles",
+                     name, label_stalls, label_unions, table_shut));
+    end
+
+    // Grow and fusion phases at one entry a cycle each, with a fill of
+    // StepFill cycles a step for the pipelines and the table's sync find
+    if (cur.lost == LostNone && !busy_ports &&
+        grow_cycles + fusion_cycles > cur.work.frontier_visits + cur.work.fusion_entries +
+        StepFill * (cur.work.growth_steps + 1)) begin
+      bound_misses++;
+    end
+    total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
+    @(negedge clk);
+    grown_ready = 1'b1;
+    @(negedge clk);
+    grown_ready = 1'b0;
+
+    // Pair events, counted over an aborted load too
+    t0 = cycle;
+    while (u_growth.pairs_left_q != '0 && cycle - t0 < Watchdog) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (cur.lost == LostNone && pairs_seen != cur.pair_list.size()) begin
+      fail($sformatf("%s: %0d pair events, model %0d pairs", name, pairs_seen, cur.pair_list.size()
+           ));
+    end
+  endtask
+
+  // A load aborted while a vertex is being labelled and stays so past the
+  // abort, then the same window loaded again and checked
+  task automatic run_aborted(string name, bsq_window w, int index);
+    longint unsigned t0;
+    bsq_window first = w.copy();
+    pairs_seen = 0;
+    pairs_kept = 1'b1;
+    cur = first;
+    first.decode();
+    cur_desc = window_desc(first, index);
+    loaded_count = 0;
+    loaded_layers = 0;
+    loaded_last = 1'b0;
+    foreach (first.load_items[i]) item_queue.push_back(first.load_items[i]);
+    foreach (plane[i]) plane[i] = swept();
+    @(negedge clk);
+    start = 1'b1;
+    start_desc = cur_desc;
+    @(negedge clk);
+    start = 1'b0;
+    t0 = cycle;
+    while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
+             item_queue.size() != 0)) begin
+      @(negedge clk);
+      if (item_queue.size() == 0 || cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no vertex in labelling at an abort point", name));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    load_abort = 1'b1;
+    @(negedge clk);
+    load_abort = 1'b0;
+    t0 = cycle;
+    while (!idle || sweep_busy) begin
+      @(negedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: engine not idle %0d cycles after the abort", name, Watchdog));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    run_window(name, w, index);
+  endtask
+
+  // Directed windows
+  function automatic void defect_at(bsq_window w, int t, int y, int x);
+    w.events[t][frame_bit(y, x)] = 1'b1;
+  endfunction
+
+  task automatic directed_runs();
+    bsq_window w;
+
+    // Runs of adjacent entries and seeds at distance one (no pair: three in a row)
+    w = empty_window(9, 6, 3);
+    for (int x = 0; x < 4; x++) defect_at(w, 2, 4, x);
+    defect_at(w, 2, 5, 1);
+    run_window("adjacent run", w, 1);
+
+    // Entries sharing an untouched neighbor
+    w = empty_window(9, 6, 3);
+    defect_at(w, 1, 4, 1);
+    defect_at(w, 1, 6, 1);
+    defect_at(w, 3, 4, 1);
+    run_window("shared neighbor", w, 2);
+
+    // Consecutive seeds at distance one along time
+    w = empty_window(7, 8, 4);
+    for (int t = 1; t < 6; t++) defect_at(w, t, 3, 1);
+    run_window("time run", w, 3);
+
+    // Two clusters reaching one pair in the same step, then in different steps
+    w = empty_window(11, 8, 4);
+    defect_at(w, 3, 5, 2);
+    defect_at(w, 3, 6, 2);
+    defect_at(w, 3, 3, 2);
+    defect_at(w, 3, 8, 2);
+    run_window("pair reached in one step", w, 4);
+    w = empty_window(11, 8, 4);
+    defect_at(w, 3, 5, 2);
+    defect_at(w, 3, 6, 2);
+    defect_at(w, 3, 3, 2);
+    defect_at(w, 3, 9, 3);
+    run_window("pair reached in two steps", w, 5);
+
+    // A weight-3 error whose middle edge is erased, at d = 5 and 7: the two
+    // middle vertices form an erased cluster without a seed
+    for (int d = 5; d <= 7; d += 2) begin
+      w = empty_window(d, 4, 2);
+      defect_at(w, 1, 1, 0);
+      defect_at(w, 1, 4, 1);
+      w.set_erased_frame(1, 2, 2);
+      run_window($sformatf("erased middle edge d=%0d", d), w, 6);
+      if (w.work.frontier_visits == 0) begin
+        $display("ERROR erased middle edge d=%0d: the model grew nothing", d);
+        errors++;
+      end
+    end
+
+    // Chains of three to six seeds along a space diagonal
+    for (int n = 3; n <= 6; n++) begin
+      int y = 2;
+      int x = 1;
+      w = empty_window(13, 4, 2);
+      for (int k = 0; k < n; k++) begin
+        slot_end_t e;
+        defect_at(w, 1, y, x);
+        e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, 1, y, x, 3);
+        if (e.kind != EndVertex) break;
+        y = e.y;
+        x = e.x;
+      end
+      run_window($sformatf("space chain %0d", n), w, 9);
+    end
+
+    // Six absorbs an entry: isolated seeds far apart at weight 2
+    w = empty_window(17, 12, 6);
+    for (int t = 2; t < 10; t += 3)
+      for (int y = 3; y < 16; y += 4) for (int x = 1; x < 7; x += 3) defect_at(w, t, y, x);
+    run_window("six absorbs", w, 7);
+
+    // A merge chain: a line of seeds two apart, every pair of them joined in one fusion phase
+    w = empty_window(17, 6, 3);
+    for (int y = 1; y < 17; y += 2) defect_at(w, 2, y, 3);
+    for (int x = 0; x < 8; x += 2) defect_at(w, 2, 0, x);
+    run_window("merge chain", w, 8);
+  endtask
+
+  bit trace;
+  always @(posedge clk) begin
+    if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
+      $display(
+          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d left %0d next %0d fusion %0d occ %0d",
+          cycle,
+          u_growth.lost_now,
+          u_growth.lab_lost,
+          u_growth.cand_full,
+          u_growth.gr_lost,
+          u_growth.fs_lost,
+          u_growth.u_grow.left_q,
+          u_growth.u_grow.next_q,
+          u_growth.u_grow.fusion_q,
+          u_growth.occupancy_q
+      );
+    if (trace && u_growth.state_q != u_growth.state_d)
+      $display(
+          "%0d state %0d -> %0d labels %0d active %0d",
+          cycle,
+          u_growth.state_q,
+          u_growth.state_d,
+          u_growth.labels,
+          uf_active_count
+      );
+  end
+
+  int skip = 0;
+
+  always @(posedge clk) begin
+    if (trace && u_growth.u_fuse.u_valid_q)
+      $display(
+          "%0d U root %0d bnd %0d claim %0d merge %0d label %0d go %0d vtx (%0d,%0d,%0d)",
+          cycle,
+          u_growth.u_fuse.u_root_q,
+          u_growth.u_fuse.u_boundary_q,
+          u_growth.u_fuse.u_claim_q,
+          u_growth.u_fuse.u_merge_q,
+          u_growth.u_fuse.u_label_q,
+          u_growth.u_fuse.u_go,
+          u_growth.u_fuse.u_vtx_q.t,
+          u_growth.u_fuse.u_vtx_q.y,
+          u_growth.u_fuse.u_vtx_q.x
+      );
+    if (trace && u_growth.fu_wr_en)
+      $display(
+          "%0d FW addr %0d data %h mask %h tail %0d.%0d buf %0d",
+          cycle,
+          u_growth.fu_wr_addr,
+          u_growth.fu_wr_data,
+          u_growth.fu_wr_mask,
+          u_growth.u_fusion.tail_q.word,
+          u_growth.u_fusion.tail_q.lane,
+          u_growth.u_fusion.buf_n_q
+      );
+    if (trace && u_growth.fu_rd_en)
+      $display(
+          "%0d FR addr %0d head %0d.%0d",
+          cycle,
+          u_growth.fu_rd_addr,
+          u_growth.u_fusion.head_q.word,
+          u_growth.u_fusion.head_q.lane
+      );
+    if (trace && u_growth.u_grow.w_valid_q && u_growth.u_grow.app_take != 0)
+      $display(
+          "%0d A root %0d take %b bnd %b",
+          cycle,
+          u_growth.u_grow.w_root_q,
+          u_growth.u_grow.app_take,
+          u_growth.u_grow.w_app_bnd_q
+      );
+  end
+
+  always @(posedge clk) begin
+    if (trace && u_growth.u_grow.e_valid)
+      $display(
+          "%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
+          cycle,
+          u_growth.u_grow.e_vtx.t,
+          u_growth.u_grow.e_vtx.y,
+          u_growth.u_grow.e_vtx.x,
+          u_growth.u_grow.e_root,
+          u_growth.u_grow.e_active,
+          u_growth.u_grow.e_late,
+          u_growth.u_grow.e_squash,
+          u_growth.u_grow.g_before,
+          u_growth.u_grow.absorb,
+          u_growth.u_grow.append,
+          u_growth.u_grow.fwd_center,
+          u_growth.u_grow.fwd_label
+      );
+  end
+
+  initial begin
+    int windows = 0;
+    int seed = 1;
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("SKIP=%d", skip));
+    if (skip != 0) begin
+      $display("skipping the directed windows and %0d random ones", skip);
+    end
+    void'($value$plusargs("SEED=%d", seed));
+    rng = new(seed);
+    start = 1'b0;
+    load_abort = 1'b0;
+    grown_ready = 1'b0;
+    peel_find_valid = 1'b0;
+    peel_find_req = '0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    if (skip == 0) begin
+      directed_runs();
+      busy_ports = 1'b1;
+      directed_runs();
+      busy_ports = 1'b0;
+    end
+
+    // Random windows at every distance
+    for (int d = 3; d <= 17; d += 2) begin
+      for (int k = 0; k < 6; k++) begin
+        bsq_window w;
+        busy_ports = k % 2;
+        w = random_window(
+            d,
+            k % 2,
+            d + int'(rng.below(
+                3
+            )),
+            (d + 1) / 2,
+            k != 0,
+            k != 1,
+            (k < 3) ? 10_000 : 30_000,
+            (k % 3 == 2) ? 20_000 : 0,
+            k < 4
+        );
+        if (windows >= skip) run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
+        windows++;
+      end
+    end
+
+    // A dense window past the candidate capacity, and a full frontier list:
+    // sparse seeds whose shells overflow the list, found by the model
+    begin
+      bsq_window w;
+      int found = 0;
+      w = random_window(17, 0, 20, 10, 1'b1, 1'b1, 120_000, 0, 1'b1);
+      run_window("dense window", w, 90);
+      for (int k = 0; k < 40 && found < 2; k++) begin
+        int step = 3 + k % 3;
+        w = empty_window(17, 24, 12);
+        for (int t = 1 + k % 2; t < 23; t += step)
+        for (int y = 1 + k % 4; y < 17; y += step)
+        for (int x = k % 2; x < 8; x += 3) if (rng.chance(800_000)) defect_at(w, t, y, x);
+        w.decode();
+        if (w.lost == LostFrontier && w.work.peak_frontier >= int'(Cfg.frontier_depth) - 6) begin
+          run_window($sformatf("full frontier %0d", found), w, 91 + k);
+          $display("full frontier: model peak %0d, lost %0d", w.work.peak_frontier, w.lost);
+          found++;
+        end
+      end
+      if (found == 0) begin
+        $display("ERROR no window with a full frontier list found");
+        errors++;
+      end
+    end
+
+    // Aborted loads, each window then loaded again. The ports are busy, so
+    // that a vertex stays in labelling past the abort.
+    for (int k = 0; k < 4; k++) begin
+      bsq_window w;
+      busy_ports = 1'b1;
+      w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k >= 2) ? 20_000 : 0, 1'b1);
+      run_aborted($sformatf("aborted load %0d", k), w, 95 + k);
+    end
+    busy_ports = 1'b0;
+
+    $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
+    $display("label stalls %0d for %0d predecoder answers", total_stalls, total_answers);
+    $display("windows over the cycle bound: %0d", bound_misses);
+    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion squashes %0d",
+             squash_late, squash_erasure, squash_busy, squash_fusion);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
