@@ -61,8 +61,12 @@ module bsq_growth_list #(
   localparam int unsigned PlaceW = $clog2(Slots + BufCap + MaxPush + 1);
   localparam int unsigned FillW = $clog2(BufCap + 1);
 
+  // Word numbers carry one bit more than the banks need, so that a list
+  // holding every entry it can is told apart from an empty one
+  localparam int unsigned NumW = WordW + 1;
+
   typedef struct packed {
-    logic [WordW-1:0] word;
+    logic [NumW-1:0]  word;
     logic [LaneW-1:0] lane;
   } pos_t;
 
@@ -71,11 +75,11 @@ module bsq_growth_list #(
 
   // The bank picker reads only the low bit of a word number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [AddrW-1:0] addr_of(logic [WordW-1:0] word);
+  function automatic logic [AddrW-1:0] addr_of(logic [NumW-1:0] word);
     return AddrW'(word >> $clog2(Banks));
   endfunction
 
-  function automatic int unsigned bank_of(logic [WordW-1:0] word);
+  function automatic int unsigned bank_of(logic [NumW-1:0] word);
     return (Banks == 1) ? 0 : int'(word[0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -85,7 +89,7 @@ module bsq_growth_list #(
     n = p;
     if (int'(p.lane) == PerWord - 1) begin
       n.lane = '0;
-      n.word = p.word + WordW'(1);
+      n.word = p.word + NumW'(1);
     end else n.lane = p.lane + LaneW'(1);
     return n;
   endfunction
@@ -134,7 +138,7 @@ module bsq_growth_list #(
     word_used = '0;
     for (int b = 0; b < Banks; b++) begin
       automatic logic ahead = Banks > 1 && b != bank_of(tail_q.word);
-      wr_addr[b] = addr_of(tail_q.word + WordW'(ahead));
+      wr_addr[b] = addr_of(tail_q.word + NumW'(ahead));
       for (int lane = 0; lane < PerWord; lane++) begin
         automatic logic [PlaceW-1:0] s = ahead ? PlaceW'(PerWord + lane) : PlaceW'(lane);
         automatic key_t key = '0;
@@ -172,13 +176,13 @@ module bsq_growth_list #(
       end
     end
     if (total >= PlaceW'(Slots)) begin
-      tail_next.word = tail_q.word + WordW'(Banks);
+      tail_next.word = tail_q.word + NumW'(Banks);
       tail_next.lane = '0;
       left_n = FillW'(total - PlaceW'(Slots));
     end else begin
       for (int j = 0; j < Banks; j++) begin
         if (total >= PlaceW'(j * PerWord)) begin
-          tail_next.word = tail_q.word + WordW'(j);
+          tail_next.word = tail_q.word + NumW'(j);
           tail_next.lane = LaneW'(total - PlaceW'(j * PerWord));
         end
       end
@@ -213,7 +217,7 @@ module bsq_growth_list #(
   logic have;
   logic want;
   logic deliver;
-  logic [WordW-1:0] next_word;
+  logic [NumW-1:0] next_word;
   int unsigned next_bank;
   logic [Banks-1:0] rd_en;
   logic [Banks-1:0][AddrW-1:0] rd_addr;
@@ -229,7 +233,7 @@ module bsq_growth_list #(
     have      = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];
     want      = run_i && !rewind_i && head_q != limit && (!out_valid_q || out_ready_i);
     deliver   = want && have;
-    next_word = head_q.word + WordW'(1);
+    next_word = head_q.word + NumW'(1);
     next_bank = bank_of(next_word);
     rd_en     = '0;
     rd_addr   = '0;
@@ -255,7 +259,7 @@ module bsq_growth_list #(
   assign drained_o = head_q == limit && !out_valid_q;
 
   // Entries from the oldest one not yet taken to the tail
-  assign step_count_o = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
+  assign step_count_o = CountW'(NumW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
       CountW'(tail_q.lane) - CountW'(eval_q.lane);
 
   // Control state
