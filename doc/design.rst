@@ -1348,7 +1348,10 @@ Instance        Storage                       Use
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
 banks hold, which is ``frontier_depth`` in both builds (64 words a bank at
-three entries a word, 256 words a bank at two without the predecoder). A
+three entries a word, 256 words a bank at two without the predecoder). The
+list positions carry one word bit more than the banks need, so a list that
+holds all 384 entries at the start of a step is not taken for an empty one,
+and the same goes for a fusion list of 192 appends. A
 grow entry is lost (reason 3) when the entries not yet taken plus the pushes
 so far would pass it, counted as the model counts them, one entry at a time.
 Appends past ``fusion_depth`` lose the window the same way. A window whose
