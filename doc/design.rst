@@ -1293,8 +1293,12 @@ p = 1 % with ready ports (``random d=17 k=0``), from
 Run                                              Before  After
 ===============================================  ======  =====
 ``unit_growth`` (an answer every other cycle)    396     277
-``unit_growth_load`` (an answer every cycle)             248
+``unit_growth_load`` (an answer every cycle)    275     248
 ===============================================  ======  =====
+
+The before figure of ``unit_growth_load`` comes from a copy of the design
+with the earlier label stage, which this test fails in 35 windows (the d = 17
+window above has 122 label stalls).
 
 The cold-load budget is 150 cycles, and it is missed. The labels are no
 longer the limit. That window has 122 candidates and no answer waited in it,
