@@ -144,9 +144,12 @@ module bsq_growth_list #(
         automatic key_t key = '0;
         automatic logic [TagW-1:0] tag = push_tag_i;
         automatic logic used = s >= PlaceW'(tail_q.lane) && s < total;
-        if (lane < BufCap && !ahead && PlaceW'(lane) < PlaceW'(buf_n_q)) begin
-          key = buf_q[lane];
-          tag = buf_tag_q;
+        for (int j = 0; j < Banks; j++) begin
+          if (j * PerWord + lane < BufCap && ahead == (j == 1) &&
+              PlaceW'(j * PerWord + lane) < PlaceW'(buf_n_q)) begin
+            key = buf_q[j*PerWord+lane];
+            tag = buf_tag_q;
+          end
         end
         for (int i = 0; i < MaxPush; i++) begin
           if (int'(s) <= i + OffsetMax && push_valid_i[i] && place[i] == s) key |= push_key[i];
