@@ -1372,10 +1372,10 @@ the register-file ports.
 ==================  ============  ============  ===========  ===========
 Module              Cells before  Flops before  Cells after  Flops after
 ==================  ============  ============  ===========  ===========
-frontier list       3,165         118           1,859        116
-fusion list         1,882         107           1,112        94
+frontier list       3,165         118           1,883        116
+fusion list         1,882         107           1,186        94
 label stage         1,707         206           1,407        140
-all three           6,754         431           4,378        350
+all three           6,754         431           4,476        350
 ==================  ============  ============  ===========  ===========
 
 Grow phase
