@@ -189,6 +189,11 @@ count the special cases they reach and fail when one is never reached.
        exactly and exceeded by one, heavy erasure, and no more than three
        growth cycles a frontier visit over 20 windows at d = 17,
        p = 0.5 %
+   * - ``growth_load``
+     - growth engine, cluster table
+     - the windows of ``growth`` with a predecoder stand-in that answers
+       every cycle: with ready ports no answer waits longer than the label
+       stage's unions and the cycles in which the table takes no request
    * - ``engine``
      - growth engine, cluster table, vertex plane, peeler
      - committed edges modulo two, frame, logical parity, carry and lost

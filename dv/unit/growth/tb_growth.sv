@@ -355,6 +355,12 @@ module tb_growth;
         void'(pd_queue.pop_front());
         pd_out_valid <= 1'b0;
         pd_delay <= busy_ports ? int'($urandom % 4) : 0;
+`ifdef TB_GROWTH_LOAD
+        if (!busy_ports && pd_queue.size() != 0) begin
+          pd_out_valid <= 1'b1;
+          pd_out <= pd_queue[0];
+        end
+`endif
       end else if (!pd_out_valid && pd_queue.size() != 0) begin
         if (pd_delay > 0) pd_delay <= pd_delay - 1;
         else begin
@@ -432,6 +438,26 @@ module tb_growth;
     end
     if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
   end
+
+`ifdef TB_GROWTH_LOAD
+  // Label stalls: an answer offered and not taken during load. With ready
+  // ports only a union (a second table request) or a table that takes no
+  // request may hold the next answer back, one cycle each.
+  int unsigned label_stalls;
+  int unsigned label_unions;
+  int unsigned table_shut;
+  int unsigned total_stalls;
+  int unsigned total_answers;
+
+  always @(posedge clk) begin
+    if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) begin
+      if (pd_out_valid && !pd_out_ready) label_stalls++;
+      if (pd_out_valid && pd_out_ready) total_answers++;
+      if (uf_merge_valid && uf_merge_ready) label_unions++;
+      if (!uf_alloc_ready) table_shut++;
+    end
+  end
+`endif
 
   // Cycles by phase
   int unsigned steps_seen;
@@ -726,6 +752,11 @@ module tb_growth;
     grow_cycles = 0;
     fusion_cycles = 0;
     load_cycles = 0;
+`ifdef TB_GROWTH_LOAD
+    label_stalls = 0;
+    label_unions = 0;
+    table_shut = 0;
+`endif
     foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
     foreach (plane[i]) plane[i] = swept();
     @(negedge clk);
@@ -748,6 +779,19 @@ module tb_growth;
         name, load_cycles, grow_cycles, cur.work.frontier_visits, fusion_cycles,
         cur.work.fusion_entries, cur.work.growth_steps, cur.work.absorbs, cur.lost);
     total_grow_cycles += grow_cycles + fusion_cycles;
+`ifdef TB_GROWTH_LOAD
+    begin
+      int candidates = 0;
+      foreach (cur.load_items[i]) candidates += cur.load_items[i].defect || cur.load_items[i].erased;
+      $display("%s: %0d load items, %0d candidates, %0d label stalls, %0d unions", name,
+               cur.load_items.size(), candidates, label_stalls, label_unions);
+    end
+    total_stalls += label_stalls;
+    if (!busy_ports && label_stalls > label_unions + table_shut) begin
+      fail($sformatf("%s: %0d label stalls with ready ports, %0d unions and %0d shut table cycles",
+                     name, label_stalls, label_unions, table_shut));
+    end
+`endif
 
     // Grow and fusion phases at one entry a cycle each, with a fill of
     // StepFill cycles a step for the pipelines and the table's sync find
@@ -1098,6 +1142,9 @@ module tb_growth;
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
+`ifdef TB_GROWTH_LOAD
+    $display("label stalls %0d for %0d predecoder answers", total_stalls, total_answers);
+`endif
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(
           "random windows with ready ports: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), fill included",

@@ -1,3 +1,4 @@
++define+TB_GROWTH_LOAD
 rtl/bsq_pkg.sv
 rtl/bsq_growth_pkg.sv
 rtl/bsq_ram_1p.sv
@@ -11,4 +12,4 @@ rtl/bsq_growth_fuse.sv
 rtl/bsq_growth_engine.sv
 dv/model/bsq_model_pkg.sv
 dv/tb/bsq_tb_pkg.sv
-dv/unit/growth_load/tb_growth_load.sv
+dv/unit/growth/tb_growth.sv
