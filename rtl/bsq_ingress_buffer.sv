@@ -57,6 +57,7 @@ module bsq_ingress_buffer
   logic                    write_odd_q;
   bank_addr_t              read_addr_q;
   logic                    read_odd_q;
+  bank_addr_t              even_addr_q;
   logic       [CountW-1:0] beat_count_q;
   logic                    room_q;
   logic                    push;
@@ -102,12 +103,18 @@ module bsq_ingress_buffer
   // Room is registered, so TREADY comes straight from a flop. It counts the
   // pops of the same cycle, because a beat freed late is a beat of depth lost
   // in the worst round.
-  logic [CountW-1:0] beats_next;
-  logic              in_packet_next;
-  logic              start_held_next;
-  logic              arrival_held_next;
+  logic       [CountW-1:0] beats_next;
+  bank_addr_t              read_addr_next;
+  logic                    read_odd_next;
+  logic                    in_packet_next;
+  logic                    start_held_next;
+  logic                    arrival_held_next;
 
   assign beats_next = beat_count_q + CountW'(push);
+  assign read_addr_next = (pop_i[1] || (pop_i[0] && read_odd_q)) ? bank_next(
+      read_addr_q
+  ) : read_addr_q;
+  assign read_odd_next = read_odd_q ^ pop_i[0];
   assign in_packet_next = push ? !s_tlast_i : in_packet_q;
   assign start_held_next = (push && !in_packet_q) || (start_held_q && !packet_start_i);
   assign arrival_held_next = (push && s_tlast_i) || (arrival_held_q && !packet_pop_i);
@@ -118,6 +125,7 @@ module bsq_ingress_buffer
       write_odd_q <= 1'b0;
       read_addr_q <= '0;
       read_odd_q <= 1'b0;
+      even_addr_q <= '0;
       beat_count_q <= '0;
       start_held_q <= 1'b0;
       arrival_held_q <= 1'b0;
@@ -132,20 +140,20 @@ module bsq_ingress_buffer
       in_packet_q <= in_packet_next;
       start_held_q <= start_held_next;
       arrival_held_q <= arrival_held_next;
-      if (pop_i[1] || (pop_i[0] && read_odd_q)) read_addr_q <= bank_next(read_addr_q);
-      if (pop_i[0]) read_odd_q <= !read_odd_q;
+      read_addr_q <= read_addr_next;
+      read_odd_q <= read_odd_next;
+      even_addr_q <= read_odd_next ? bank_next(read_addr_next) : read_addr_next;
       room_q <= beats_next - CountW'(pop_i) < CountW'(Depth) && !arrival_held_next &&
           (in_packet_next || !start_held_next);
     end
   end
 
-  // Heads
-  bank_addr_t even_addr;
-  beat_t      even_beat;
-  beat_t      odd_beat;
+  // Heads. The even bank's address is kept in its own register, so the
+  // head multiplexers start from flops and not from the pointer increment.
+  beat_t even_beat;
+  beat_t odd_beat;
 
-  assign even_addr = read_odd_q ? bank_next(read_addr_q) : read_addr_q;
-  assign even_beat = bank[0][even_addr];
+  assign even_beat = bank[0][even_addr_q];
   assign odd_beat = bank[1][read_addr_q];
   assign head_one_o = beat_count_q != '0;
   assign head_two_o = beat_count_q > CountW'(1);
@@ -156,7 +164,7 @@ module bsq_ingress_buffer
   // packet's end is decoded, and no beat is taken meanwhile, so the buffer
   // never holds two of them and one position replaces a TLAST bit a beat.
   assign head0_last_o = arrival_held_q && last_odd_q == read_odd_q && last_addr_q == read_addr_q;
-  assign head1_last_o = arrival_held_q && last_odd_q != read_odd_q && last_addr_q == even_addr;
+  assign head1_last_o = arrival_held_q && last_odd_q != read_odd_q && last_addr_q == even_addr_q;
   assign packet_user_o = user_q;
   assign packet_cfg_o = cfg_q;
   assign packet_arrival_o = arrival_q;
@@ -182,6 +190,10 @@ module bsq_ingress_buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) !packet_pop_i || arrival_held_q);
   a_no_ready_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_i || !s_tready_o);
+  a_even_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) even_addr_q == (read_odd_q ? bank_next(
+      read_addr_q
+  ) : read_addr_q));
   a_pointers_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (32'(write_addr_q) * 2 + 32'(write_odd_q) - 32'(read_addr_q) * 2 - 32'(read_odd_q) +
