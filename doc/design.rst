@@ -1551,7 +1551,7 @@ p = 1 % with ready ports (``random d=17 k=0``), from
 Run                                              Before  After
 ===============================================  ======  =====
 ``unit_growth`` (an answer every other cycle)    396     277
-``unit_growth_load`` (an answer every cycle)    275     248
+``unit_growth_load`` (an answer every cycle)     275     248
 ===============================================  ======  =====
 
 The before figure of ``unit_growth_load`` comes from a copy of the design
@@ -1856,33 +1856,30 @@ Test                            Result
 ==============================  =========================================================
 
 ``unit_growth`` prints the cycles an entry of its random windows that have
-ready ports and are not lost, fill included. The figures before this pass
-come from the same count added to the testbench of that revision:
+ready ports and are not lost, fill included. The figures before this round
+come from the same count added to the testbench of that revision. The
+middle column is the grow and fusion rework alone, and the last one adds the
+list, label and cluster-table reworks of the same round:
 
-=========================  ===========  ===========
-Figure                     Before       After
-=========================  ===========  ===========
-grow cycles an entry       1.56         1.36
-fusion cycles an entry     2.52         1.55
-all windows, grow and      24,780 for   18,746 for
-fusion cycles              13,590       13,590
-=========================  ===========  ===========
+=========================  ===========  ===========  ===========
+Figure                     Before       Grow, fuse   All
+=========================  ===========  ===========  ===========
+grow cycles an entry       1.56         1.36         1.34
+fusion cycles an entry     2.52         1.55         1.41
+=========================  ===========  ===========  ===========
 
 The grow phase still turns back an entry (4 cycles) for a late root, an
 erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
-for each go-round of the table, mostly on labels two unions or more from
-their root and on a union whose smaller label lost by size. The windows that
-miss the bound are those with 2 % erased qubits, where an entry next to an
-erased edge costs 4 to 7 cycles for its lookups, and those with p = 3 %, where
-both causes add up (the worst, d = 13, takes 665 cycles against 539). Six
-absorbs still need two size updates, so the "six absorbs" window takes 404
-grow cycles for 336 entries.
-Label assignment takes two cycles a vertex, plus the predecoder's latency, so
-a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
-labels against the 150 of the cold-load budget.
+for each go-round of the table, which now happens mostly on labels two
+unions or more from their root. The windows that miss the bound of
+``unit_growth_bound`` are those with 2 % erased qubits, where an entry next
+to an erased edge costs 4 to 7 cycles for its lookups, and those with
+p = 3 %, where both causes add up. Six absorbs still need two size updates.
+Labels are given one vertex a cycle (see Load and labels), so load and labels
+are limited by the plane's one write port.
 
 ``make synth UNIT=bsq_growth_engine`` gives these figures before and after
-this pass, against a budget of 6,500 cells and 700 flops:
+the grow and fusion rework, against a budget of 6,500 cells and 700 flops:
 
 ==============================  ==========  ==========
 Figure                          Before      After
@@ -1898,21 +1895,19 @@ SRAM                            4 kbit      4 kbit
 Module (cells / flops)          Before          After
 ==============================  ==============  ==============
 engine (load, control, ports)   1,979 / 197     2,002 / 201
-label stage                     1,707 / 206     1,693 / 206
-frontier list                   3,165 / 118     3,206 / 118
-fusion list                     1,882 / 107     1,919 / 107
 grow phase                      3,083 / 224     4,278 / 369
 fusion phase                    1,196 / 163     3,042 / 331
 ==============================  ==============  ==============
 
 The speed was bought with area. The grow phase's six entry slots with their
 answers take 138 flops, and the fusion phase's waiting list and its record
-of recent requests take 142. Both budgets are missed, the cells by a factor
-of 2.5. The ports are timed against the 30 % of the period that the SDC
-leaves to the logic outside the unit. Every path meets 600 MHz at the slow
-corner before placement, and the worst path (62.5 ps of slack) runs from the
-neighborhood response through the grow phase's evaluation into the count of
-the write stage's pushes.
+of recent requests take 142. The list and label rework of the same round
+took the lists and the label stage from 6,754 cells and 431 flops to 4,476
+and 350 (Packed lists), so the whole engine measures 13,818 cells and 1,251
+flops in ``make synth`` of the whole block, against 6,500 and 700. Both
+budgets are missed after two passes. The ports are timed against the 30 %
+of the period that the SDC leaves to the logic outside the unit, and every
+path meets 600 MHz at the slow corner before placement.
 
 Peeler
 ~~~~~~
