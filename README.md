@@ -37,7 +37,7 @@ counters sit on an APB4 slave.
   a 4-bit count of 4-bit leading-zero groups and the remaining nibbles.
   Syndrome words are already XORed with the previous round. First-round
   forcing, the closed final layer from the data readout, erasure words,
-  malformed-packet and session checks, and an eight-beat elastic buffer.
+  malformed-packet and session checks, and a ten-beat elastic buffer.
 - Windows of C committed and B buffer layers per basis (registers, default d
   each), seam carry between windows, final windows, an earliest-deadline
   scheduler sharing one engine between X and Z, early load of the window
@@ -56,7 +56,7 @@ counters sit on an APB4 slave.
   cluster of its erased up-neighbor. Growth runs in two-phase steps (a
   pipelined grow phase with no union, then a fusion phase), so its result
   does not depend on the order of the frontier list. The cluster table keeps
-  parents and attributes in register files with root flags in flops.
+  parents and attributes in register files with a lost flag a label in flops.
 - Predecoder on the plane that finds isolated defect pairs. A pair takes no
   label, is loaded with its edge complete, and is claimed by the first
   cluster that reaches it.
