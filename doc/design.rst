@@ -1350,6 +1350,12 @@ cycle, because the register file returns garbage then. The reader can be
 rewound to the oldest entry not yet evaluated, and in live mode its limit is
 the tail, so the candidates are read while the load writes them.
 
+List positions carry one bit more than the word number needs. Without it a
+list holding exactly its capacity (384 frontier entries, for example) looks
+empty, and a list of 382 or 383 entries whose tail has come round to the word
+of its oldest entry, at a lower lane, gives a negative count. The step count
+and the capacity checks below use the difference of these positions.
+
 ==============  ============================  ===================================
 Instance        Storage                       Use
 ==============  ============================  ===================================
@@ -1487,7 +1493,9 @@ pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
 absorbs an entry, a merge chain, space chains of three to six seeds), first
 with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
-capacity, two windows found by the model to fill the frontier list, and four
+capacity, two windows found by the model to fill the frontier list, two
+windows whose third step starts with 384 and 383 entries (pairs of defects
+three layers apart, whose shells fill the list), and four
 early loads aborted while a vertex is being labelled, each then loaded
 again and checked. The
 predecoder stand-in also checks that no candidate is handed over before its

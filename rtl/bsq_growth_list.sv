@@ -57,8 +57,12 @@ module bsq_growth_list #(
   localparam int unsigned SeqLen = BufCap + MaxPush;
   localparam int unsigned SeqW = $clog2(SeqLen + 1);
 
+  // Word numbers carry a lap bit. Without it a full list looks empty, and a
+  // tail that has come round to the oldest entry's word gives a negative count.
+  localparam int unsigned NumW = WordW + 1;
+
   typedef struct packed {
-    logic [WordW-1:0] word;
+    logic [NumW-1:0]  word;
     logic [LaneW-1:0] lane;
   } pos_t;
 
@@ -66,11 +70,11 @@ module bsq_growth_list #(
 
   // The bank picker reads only the low bit of a word number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [AddrW-1:0] addr_of(logic [WordW-1:0] word);
+  function automatic logic [AddrW-1:0] addr_of(logic [NumW-1:0] word);
     return AddrW'(word >> $clog2(Banks));
   endfunction
 
-  function automatic int unsigned bank_of(logic [WordW-1:0] word);
+  function automatic int unsigned bank_of(logic [NumW-1:0] word);
     return (Banks == 1) ? 0 : int'(word[0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -80,7 +84,7 @@ module bsq_growth_list #(
     n = p;
     if (int'(p.lane) == PerWord - 1) begin
       n.lane = '0;
-      n.word = p.word + WordW'(1);
+      n.word = p.word + NumW'(1);
     end else n.lane = p.lane + LaneW'(1);
     return n;
   endfunction
@@ -141,7 +145,7 @@ module bsq_growth_list #(
     wr_addr   = '0;
     word_used = '0;
     for (int j = 0; j < Banks; j++) begin
-      automatic logic [WordW-1:0] word = tail_q.word + WordW'(j);
+      automatic logic [NumW-1:0] word = tail_q.word + NumW'(j);
       automatic int unsigned bank = bank_of(word);
       wr_addr[bank] = addr_of(word);
       for (int lane = 0; lane < PerWord; lane++) begin
@@ -169,13 +173,13 @@ module bsq_growth_list #(
       tail_next.lane = LaneW'(lane_sum);
       for (int j = Banks; j >= 1; j--) begin
         if (lane_sum >= j * PerWord) begin
-          tail_next.word = tail_q.word + WordW'(j);
+          tail_next.word = tail_q.word + NumW'(j);
           tail_next.lane = LaneW'(lane_sum - j * PerWord);
           break;
         end
       end
     end else begin
-      tail_next.word = tail_q.word + WordW'(Banks);
+      tail_next.word = tail_q.word + NumW'(Banks);
       tail_next.lane = '0;
       left_n = seq_n - SeqW'(room);
       for (int k = 0; k < BufCap; k++) begin
@@ -214,7 +218,7 @@ module bsq_growth_list #(
   logic have;
   logic want;
   logic deliver;
-  logic [WordW-1:0] next_word;
+  logic [NumW-1:0] next_word;
   int unsigned next_bank;
   logic [Banks-1:0] rd_en;
   logic [Banks-1:0][AddrW-1:0] rd_addr;
@@ -227,7 +231,7 @@ module bsq_growth_list #(
     have      = held_valid_q[head_bank] && held_addr_q[head_bank] == head_addr;
     want      = run_i && !rewind_i && head_q != limit && (!out_valid_q || out_ready_i);
     deliver   = want && have;
-    next_word = head_q.word + WordW'(1);
+    next_word = head_q.word + NumW'(1);
     next_bank = bank_of(next_word);
     rd_en     = '0;
     rd_addr   = '0;
@@ -253,7 +257,7 @@ module bsq_growth_list #(
   assign drained_o     = head_q == limit && !out_valid_q;
   // Entries from the oldest one not yet taken to the tail
   always_comb begin
-    step_count_q = CountW'(WordW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
+    step_count_q = CountW'(NumW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
         CountW'(tail_q.lane) - CountW'(eval_q.lane);
   end
   assign step_count_o = step_count_q;
