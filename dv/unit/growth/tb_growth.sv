@@ -1053,6 +1053,33 @@ module tb_growth;
       end
     end
 
+    // Lists at their capacity at a step start. Each pair of defects three
+    // layers apart absorbs two shells of six in step 2, so step 3 starts with
+    // 384 entries from lane 2 of a word. With one pair starting in layer 0 it
+    // starts with 383, and the tail lane is then below the oldest entry's lane.
+    for (int k = 0; k < 2; k++) begin
+      bsq_window w;
+      int n;
+      w = new(17, 1'b0, 18, 9, 1'b0, 1'b0, 40);
+      n = 0;
+      for (int t = 1; t < 17 && n < 64; t += 6)
+      for (int y = 2; y < 17 && n < 64; y += 4)
+      for (int x = 1; x < 7 && n < 64; x += 2) begin
+        int first;
+        first = (k == 1 && n == 0) ? 0 : t;
+        defect_at(w, first, y, x);
+        defect_at(w, first + 3, y, x);
+        n += 2;
+      end
+      w.decode();
+      if (w.step_entries.size() < 3 || w.step_entries[2] != 384 - k) begin
+        $display("ERROR full list %0d: step 3 of the model takes %0d entries, not %0d", k,
+                 w.step_entries.size() < 3 ? 0 : w.step_entries[2], 384 - k);
+        errors++;
+      end
+      run_window($sformatf("full list %0d", k), w, 100 + k);
+    end
+
     // Aborted loads, each window then loaded again. The ports are busy, so
     // that a vertex stays in labelling past the abort.
     for (int k = 0; k < 4; k++) begin
