@@ -95,18 +95,44 @@ the c nibbles above it. The shift is at most 30 nibbles, so it takes its
 16-nibble step first and each later stage keeps only the nibbles that the
 smaller steps can still reach.
 
-The buffer holds eight beats in two banks of four, so each head is one small
+The buffer holds ten beats in two banks of five, so each head is one small
 multiplexer. ``s_axis_tready`` comes from a registered room flag and stays
-low until the clear sweep after reset has ended. A word costs 8 to 68 bits
-and the decompressor retires one a cycle, so the backlog is largest when the
+low until the clear sweep after reset has ended. The flag counts the beats
+that the decompressor pops in the same cycle, so a freed place takes a beat
+in the next cycle.
+
+The sequencer passes on one word a cycle, because the word port and the
+erasure port each take one word a cycle and share one data register. A word
+costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
 short codes of a round come first and its long codes after them. For
 example, a d = 17 round with erasure whose first seven words are empty (8
 bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. When its last beat arrives, the decompressor has retired
-little more than the seven empty words. Eight beats therefore do not cover
-every legal round (see the end of this section). The ingress relies on the store and the controller taking its words
-and round events at once, because a held port backs up the short buffer
-within a few cycles.
+ten beats, long. Its first word is decoded two cycles after its first beat is
+taken, because the begin step takes the cycle in between. The eighth word,
+the first long one, frees the first beat nine cycles after it arrived, and by
+then all ten beats are in.
+
+Any other legal round fills the buffer less. After w words the pointer has
+passed at least 2w nibbles, and beats arrive one a cycle only until the
+packet ends. For a given number of words retired the buffer is therefore
+fullest when those words are as short as possible and the rest use count 0.
+Below d = 17 each basis also has zero-fill words, which take a cycle each
+without a code, and the test shapes include them. Ten beats hold every such
+shape at every distance (``unit_ingress``). Run on a copy of the buffer with
+eight beats and the same room flag, the test sees TREADY low for up to two
+cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
+pops of the same cycle, eight beats gave up to nine.
+
+Taking two short words a cycle out of the decompressor would not help. The
+ports still take one word a cycle, so the extra words would wait in registers
+of their own, and at the peak those hold as many bits as the beats they free.
+
+The ingress relies on the store and the controller taking its words and round
+events at once. The store drops its word ready for one cycle for each seam
+carry word, three a retired window. Each such cycle holds the decompressor and
+adds a beat to the backlog. The worst shapes fill all ten beats, so a window
+that retires while such a round arrives can still drop TREADY. The depth does
+not cover that case.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -162,24 +188,32 @@ carry word, and the ingress holds its word meanwhile.
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
-present design                 7,487       916         163
+eight beats                    7,487       916         163
+ten beats (present design)     8,021       1,047       67
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The unit is still over
-its budget. Of its cells the buffer takes 3,368, the decompressor 1,204 and
-the readout unit 408. The beat buffer alone is 512 flops, and the raw frame
-144, so the flop budget cannot be met with the beats in flops. The buffer would need a
-register-file macro with the two head beats in flops.
+The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
+cost 131 flops and about 530 cells, and the worst path is still the one from
+the buffer's read address through a head and the decompressor's shift into the
+raw frame. The unit is further over its budget than before. Of its cells the
+buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
+(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
+flops, and the raw frame 144, so the flop budget cannot be met with the beats
+in flops. The buffer would need a register-file macro with the two head beats
+in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
+adder off the head path. It gained 19 ps of slack for about 220 more cells,
+so we kept the shared address.
 
-Known issue. Eight beats do not keep ``s_axis_tready`` high for every legal
-round. At d = 17 with one round a period, a round with erasure whose first
-five words are empty and whose other ten use count 0 sees TREADY low for 3
-cycles, and with seven empty words for 9 cycles. With ten beats, rounds with
-seven and nine empty words still see 2 and 4 cycles, and twelve beats keep
-TREADY high for five, seven and nine. These figures come from the ingress
-unit testbench with such rounds added as a legal phase. The committed
-testbench does not contain that phase, because it fails with eight beats.
+``unit_ingress`` sends rounds at one beat a cycle and one round a period,
+which it checks as 600 cycles from first beat to first beat. At every odd d
+from 3 to 17, with and without erasure, it sends every number of leading
+short codes followed by count 0, with 0 to 15 extra nibbles spread over the
+short codes (every fifth extra count below d = 15), and readouts of each such
+shape. It then sends 40 sessions of random rounds whose counts favor 15 and
+0. After the clear sweep no beat may wait with TVALID high and TREADY low,
+and every word is checked against the testbench's own decoder. With eight
+beats and the earlier room flag this part fails at d = 13.
 
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,7 +424,7 @@ tainted round tells whether one of them was tainted. The session-basis
 final is lost when any round of the session was tainted or the readout
 reports the session tainted.
 
-Queue. Each basis has a queue of two entries, with the head always in
+Queue. Each basis has a queue of three entries, with the head always in
 entry 0, so its ready time drives ``cand_time`` straight from the flops.
 An entry holds only the ready time and the lost state (22 bits). Only the
 newest entry of a basis can be its final window, so one flag per basis
@@ -399,14 +433,32 @@ cursor of its basis, which is the window that is dispatched next. The
 cursor holds the first round, the index (15 bits, as in the record header),
 the event and erasure slots and a flag for the first window of the basis.
 It steps by the commit length at each dispatch and restarts with each
-session. A second entry is needed at a
+session. Two good windows of a basis may wait. The second is needed at a
 session end, where a regular window that became ready two rounds before the
 last can still wait when the final window of its basis becomes ready.
 Inside the operating envelope no basis has more than those two windows
-waiting, so a round event that would make a third window of a basis waits
-(``round_ready`` low) until the queue head leaves. The ready term is
-decided from the event flags, the session basis and registered state,
-because the ingress holds the event in flops.
+waiting.
+
+A round event that makes a third good window of a basis is still taken in
+its cycle. The oldest good window of that basis is marked lost with reason
+6 and raises the ring-guard fault, and the new window goes into the third
+entry. We drop the oldest window because it is the one that is already
+late and the next to meet the ring guard, while the newer windows can
+still make their bound. The lost window keeps its entry and ready time
+until the lost path sends its record, and the next window of the basis
+then decodes with a time boundary below, as after every lost window. Each
+record needs its own ready time for the late bit, so the queue cannot
+shrink lost windows to a count. A round event waits (``round_ready`` low)
+only when its basis already has three windows waiting, which takes a lost
+window whose record the busy engine or record sink holds back while two
+more windows of its basis become ready. The ready term is decided from the
+event flags, the session basis and registered state, because the ingress
+holds the event in flops.
+
+For example, at d = 5 with C = B = 2 and the engine held, X makes windows
+at rounds 3, 5 and 7. The event of round 7 is taken at once, the X window
+of round 3 goes out lost with reason 6 once the engine lets the lost path
+run, and the X window of round 5 decodes with an open bottom.
 
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
@@ -508,7 +560,7 @@ windows would leave.
 
 Ring guard. The ingress is never held, ``begin_ready`` is tied high. Every
 begin compares its event slot with the first slot of each good waiting
-window (the cursor's slot for the head, a commit length on for the entry
+window (the cursor's slot for the head, a commit length on for each entry
 behind it), and a hit marks that window lost with reason 5. The erasure
 ring is deeper, so a waiting window always loses its first event slot
 first. A round 39 or more after the first round of the window being loaded
@@ -557,11 +609,11 @@ stored round and its valid flag                            17
 session values and first round, pending flag, observable   41
 taint age and taint flags                                  8
 countdowns, open and first-window flags, final sizes       30
-queues (two entries and a final flag per basis)            94
+queues (three entries and a final flag per basis)          140
 cursors (first flag, first round, index, two slots)        88
 descriptor register                                        99
 handshake and dispatch flags                               18
-total                                                      415
+total                                                      461
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
@@ -572,17 +624,29 @@ residue of the session length modulo 17 (34 to 50 rounds at one round per
 600 cycles, where every session-basis final must be loaded early, and 51 to
 67 rounds with a slow engine), tainted rounds, engine losses, the ring guard
 on waiting and loading windows including the second waiting window of a
-basis, abandon, full queues, sessions that start while the previous one's
-windows wait, resets and random sessions. The store is not part of the test,
+basis, abandon, windows lost to the queue, round events held by three
+waiting windows, sessions that start while the previous one's windows
+wait, resets and random sessions. A window lost to the queue must have had
+the next two windows of its basis made while it waited, and a started
+window must never have had two good windows behind it. One directed case
+holds the engine at d = 5 with C = B = 2 until round 7 is taken. It checks
+that no round event up to then waits, that window 0 of each basis goes out
+with reason 6, that window 1 starts with an open bottom and that windows 2
+to 7 are decoded. A copy of the controller that marks the second entry
+instead of the head fails the test in its first sessions, on the check of
+started windows. The store is not part of the test,
 because its load interface changes in this revision, so the test does not
 check layer data, carry or erasure bitmaps. Assertions in the controller
 check the slot-based guard against the round difference and each taint flag
 against the age of the last tainted round whenever a window is made.
 
-Each unit was synthesized as the top with ``make synth UNIT=...``, run on
-a copy of the tree whose file list holds only the package, the RAM wrappers
-and the two units, because the store and the engine units do not build
-against the present package:
+Each unit was synthesized as the top with ``make synth UNIT=...``. The
+first three rows were run on a copy of the tree whose file list held only
+the package, the RAM wrappers and the two units, because the store and the
+engine units did not build against the package of that time. The rows with
+reason 6 and the scheduler's row were run in this tree (the scheduler's
+figure is the same in both), and the whole-block row comes from ``make
+synth``.
 
 ==========================================  ========  ========  ==========
 ``make synth UNIT=``                        Cells     Flops     Slack (ps)
@@ -590,13 +654,16 @@ against the present package:
 ``bsq_window_ctrl``, before the rebuild     7,379     1,091     176
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
 ``bsq_window_ctrl``, after the area pass    3,776     417       201
+``bsq_window_ctrl``, with reason 6          4,336     464       76
 ``bsq_basis_sched``, unchanged              80        2         845
 both, after the area pass                   3,856     419
+both, with reason 6                         4,416     466
+both, in the whole block, with reason 6     4,463     466
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report. It has
-417 for the controller against the 415 of the register table, because two
+464 for the controller against the 461 of the register table, because three
 flops of the netlist carry no register name and we have not traced them.
 The slack is at the slow corner before placement, with 30 % of the period
 taken outside the unit on every port. The worst path of the controller runs
@@ -605,12 +672,15 @@ to the cursor slots. The path from the round event to ``round_ready``,
 which gets only the 40 % of the period left between the two ports, is no
 longer among the ten worst endpoints of the report.
 
-The controller still misses both budgets, by about 860 cells and 19
-flops. Most of the cells are the arithmetic on the round event (window
-lengths, countdowns, the slots of a new session) and the descriptor with
-its dispatch multiplexers. Most of the flops are the descriptor register
-(99), whose fields the interface specification gives every unit, the two
-cursors (88) and the queues (94). The descriptor's session values (23 bits)
+The controller misses both budgets, by about 1,420 cells and 66 flops.
+The third queue entry of each basis, which keeps a window lost to the
+queue until its record leaves, costs 46 flops and about 560 cells, of
+which the ready times and their shift multiplexers are most. Most of the
+other cells are the arithmetic on the round event (window lengths,
+countdowns, the slots of a new session) and the descriptor with its
+dispatch multiplexers. Most of the flops are the descriptor register (99),
+whose fields the interface specification gives every unit, the two cursors
+(88) and the queues (140). The descriptor's session values (23 bits)
 are held only because the frame accumulator reads them until the window
 retires. If every unit took them at ``start``, the register would keep just
 the session-basis flag and the commit length of them, 16 flops fewer, which
@@ -647,19 +717,40 @@ the pair out, and two reads otherwise. The test reads only defect and
 erased bits, which the growth engine's label writes during the same load
 leave alone, so the answers do not depend on the timing of those writes.
 
-Items wait in a queue of four entries. Each entry holds the item and a
-state (waiting for its first read, first read out, partner read out,
-answered). A judged item is always a defect with no erased slot, so its
-flag bits are free while it waits and hold the partner's slot. Every cycle
-the port takes one read. A first answer that asks for a partner read sends
-that read in the cycle it arrives, with the partner's vertex worked out from
-the vertex and slot in the answer. Otherwise the oldest entry waiting for
-its first read goes, and when none waits, the first read of the item taken
-in that cycle. The tag of a read is {epoch, partner read, entry}, and an
-answer is matched to its entry by the tag. The oldest entry leaves as soon
-as it is answered, in the very cycle its last read returns. ``flush_i``
-empties the queue and flips the epoch, so that reads still in the port are
-dropped when they return.
+Items wait in a ring of five entries. An entry holds the item (22 bits)
+and nothing else. A judged item is always a defect with no erased slot, so
+its four erased-slot bits are free while it waits, and they hold its state
+and, once the first answer has named one, the partner's slot:
+
+===========  ======================================
+Code         State
+===========  ======================================
+0110         waiting for its first read
+0111         first read out
+0sss         partner read out, partner in slot sss
+1sss         answered as a pair with slot sss
+1110         answered, no pair
+===========  ======================================
+
+Slot codes 6 and 7 name no slot, so the three states without a partner use
+them. The output rebuilds the item's flags, which are known for a judged
+item. Every cycle the port takes one read. A first answer that asks for a
+partner read sends that read in the cycle it arrives, with the partner's
+vertex worked out from the vertex and slot in the answer. Otherwise the
+lowest entry waiting for its first read goes, and when none waits, the
+first read of the item taken in that cycle. The partner read is chosen in
+the last multiplexer before the port, so the answer does not pass through
+the choice of the other reads.
+
+The tag of a read is {epoch, entry}. An entry has at most one read out, so
+its state tells whether an answer is its first or its partner answer, and
+the tag needs no partner bit. That leaves three bits for the entry within
+the four-bit port tag. The oldest entry leaves as soon as it is answered,
+in the very cycle its last read returns. ``flush_i`` empties the ring and
+flips the epoch, so that reads still in the port are dropped when they
+return. The entries carry no reset, except their defect bits, which are
+kept apart and cleared at reset and at a flush. Only a judged entry can ask
+for a read, so a stale or power-up code never sends one.
 
 As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
 by a time edge and with no other defect around them. The first read of
@@ -699,25 +790,46 @@ and answered ``PairSecond`` with slot 4.
      - out
      - queue empty
 
-``in_ready_o`` is the queue's room flag. ``nbr_valid_o`` and ``nbr_req_o``
+``in_ready_o`` is the ring's room flag, a register. ``nbr_valid_o`` and ``nbr_req_o``
 depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
 engine must drive the items from flops. They also depend on ``nbr_rsp_i``
 when a partner read leaves, and ``out_valid_o`` and ``out_item_o`` depend
 on ``nbr_rsp_i`` in the cycle an answer arrives. The plane registers a
 request before it uses it, so the path from answer to request ends there.
 
-The queue bounds the rate. A candidate stays about four cycles and a pair
-vertex about seven, so with four entries the unit passes about one item a
-cycle when no candidate has a partner to read and about 0.5 when every one
-does, which is also the port's limit for two reads an item. The unit test
-loads 20 windows at d = 17 ahead of the predecoder and measures 5,976 items
-in 7,524 cycles with 3,588 port reads (``make test``, ``unit_predecoder``),
-or 0.79 items a cycle. Sending the partner read a
-cycle later, from the entry's state, gave 7,846 cycles (0.76 items a cycle)
-with the same reads. A deeper queue needs a wider tag, because the port's
-tag has four bits, and more flops than the budget has. The later vertex of
-a pair still reads its own neighborhood and its partner's, because the
-earlier vertex's answer is not kept.
+The ring and the port bound the rate. A candidate stays about four cycles
+and a vertex with a partner to read about seven, and answers leave in
+order, so an item with a partner read holds up the items behind it. Where
+candidates are dense, an item costs up to two reads, and the port's one
+read a cycle limits the rate to about 0.5. The unit test loads 20 windows
+at d = 17 ahead of the predecoder and counts the cycles from the first item
+to the last answer, with no backpressure (``make test``,
+``unit_predecoder``):
+
+=============================================  =====  ======  =====  ============
+Predecoder                                     Items  Cycles  Reads  Items/cycle
+=============================================  =====  ======  =====  ============
+four entries with a state register, before     5,976  7,524   3,588  0.79
+five entries, state in the erased-slot bits    5,976  7,097   3,588  0.84
+=============================================  =====  ======  =====  ============
+
+A probe in a copy of the testbench counted where the cycles go. In the
+first row every lost cycle had an item offered and the queue full (1,466
+cycles). A five-entry version that sent waiting first reads oldest first
+took 7,087 cycles, and 1,010 full cycles remained. The state code saves the
+three state flops of each entry, which pays for the fifth entry within the
+flop budget. An eight-entry version, which would not fit the budget, still
+took 6,711 cycles (0.89 items a cycle), because dense runs of candidates
+ask for more than one read a cycle. Letting a full ring take an item in the
+cycle its head leaves gave 6,901 cycles (0.87 items a cycle), but then
+``in_ready_o`` follows ``out_ready_i``, which joins the label stage's answer
+to its candidate read. That path became the worst of the whole block in
+``make synth`` (+61.8 ps against +72.0 ps without it), so we keep the room
+flag a register. One item a cycle needs
+fewer reads as well as a deeper ring. The later vertex of a pair still
+reads its own neighborhood and its partner's, because the earlier vertex's
+answer is not kept, and keeping it would make the read count depend on
+timing.
 
 .. list-table::
    :header-rows: 1
@@ -735,20 +847,28 @@ earlier vertex's answer is not kept.
      - 1,071
      - 109
      - 125.5
-   * - this predecoder
+   * - four entries, before this revision
      - 987
      - 109
      - 229.1
+   * - five entries, state in the erased-slot bits
+     - 1,137
+     - 119
+     - 161.3
    * - budget
      - 1,200
      - 120
      - 0
 
 The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each, on a copy of the tree whose file list holds
-only the package, the RAM wrappers, the plane and the predecoder, because
-the full file list did not elaborate. The worst path runs from ``nbr_rsp_i``
-to ``nbr_req_o``.
+at 30 % of the period each. The last two rows come from ``make synth
+UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
+before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
+entry's state then lay between the answer and the request. A version that
+kept the defect bits in the entries and masked first reads to the entries
+between head and tail took 1,192 cells, and 1,227 in the whole block. In
+the whole block (``make synth``) the predecoder now counts 1,154 cells and
+119 flops. The worst path runs from the answer's slots to ``nbr_req_o``.
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -1099,10 +1219,13 @@ keeps them in three places:
 ==================  ======================================  ==================================
 Store               Organization (default build)            Implementation
 ==================  ======================================  ==================================
-root flags          248 bits, one per usable label          flops (``bsq_uf_root_flags``)
+lost flags          248 bits, one per usable label          flops (``bsq_uf_root_flags``)
 parents             4 labels a word, 64 x 32 bits           2 copies, ``fakeregfile_64x64``
 attributes          4 labels a word, 64 x 64 bits           2 copies, ``fakeregfile_64x64``
 ==================  ======================================  ==================================
+
+A lost flag is set when its label loses a union, and ``clear`` clears every
+flag for the next window, so a label is a root when its flag is clear.
 
 Label L sits in word L mod 64, slot L / 64 (word L mod 128 with 9-bit
 labels), so labels 0 to 63 lie in 64 different words. Neighbouring clusters
@@ -1121,22 +1244,22 @@ Stage    Work
 =======  ================================================================
 0        issue, read the parent word of each lane's label
 1        pick the parent P out of the word, read the attribute word of P
-2        pick the attributes of P, read the root flag of P
+2        pick the attributes of P, read the lost flag of P, decide whether
+         each lane is finished
 3        execute in order: answer, union, update, allocation, compression
 =======  ================================================================
 
-An operation is finished in stage 3 when the parent P of each lane is a root
-(its flag is set). The root is P, and its attributes are the ones read. A
-label that is itself a root gives P = label. If P is not a root, the
-operation goes round again with P as the new label. It issues again in
-stage 0 in the same cycle, so a go-round costs 3 cycles. The two operations
-behind it in stages 1 and 2 are then turned into ghosts. A ghost does nothing
-and issues again unchanged from stage 3, right behind the operation that went
-round, so answers still come back in acceptance order. The table takes no new
-request in the cycle of a go-round or while a ghost is in stage 2 or 3. The
-go-round is foreseen one cycle ahead from the operation in stage 2 (its root
-flags, its corrections and the union executing in that cycle), so the ready
-still comes from a flop.
+A lane is finished when its parent P is a root. The root is P, and its
+attributes are the ones read. A label that is itself a root gives P = label.
+If P is not a root, the operation goes round again with P as the new label.
+It issues again in stage 0 in the same cycle, so a go-round costs 3 cycles.
+The two operations behind it in stages 1 and 2 are then turned into ghosts.
+A ghost does nothing and issues again unchanged from stage 3, right behind
+the operation that went round, so answers still come back in acceptance
+order. The table takes no new request in the cycle of a go-round or while a
+ghost is in stage 2 or 3. Stage 2 makes the decision and keeps it in flops,
+so both the go-round in stage 3 and the ready of the cycle before it come
+from flops.
 
 Writes set one label of a word through the register files' bit mask: the
 data is the value repeated in the four slots, and the mask picks the slot.
@@ -1149,11 +1272,13 @@ more cycle after that, as the old write. A read then needs these corrections:
 * A parent read meets the old write when both are in the same word in the
   same cycle. The register file returns an undefined word then. If the write
   is to the lane's own label, the lane takes the written value. Otherwise
-  the lane goes round and reads again.
+  the lane carries its own label on as its parent and goes round to read it
+  again.
 * A parent read does not see the write made in the cycle after it. The lane
   takes that value when the write is to its own label. Parent writes made
   later need no correction, because a label that lost a union is caught by
-  its root flag (below) and a compression only shortens the path.
+  its lost flag or moves to the survivor (below), and a compression only
+  points a label at one of its ancestors.
 * Attribute reads in stage 1 are corrected in the same two ways, and stage 3
   takes the attributes written in the cycle before it, so every operation
   executes with the effect of every operation ahead of it.
@@ -1167,43 +1292,70 @@ the merge was accepted. A find of 64 issued in that cycle takes its new parent
 from the write, and a find of 128 issued then goes round once.
 
 A merge of two roots writes the parent of the loser and the attributes of
-the winner, and clears the loser's root flag. Union is by size, the smaller
-root label winning a tie, with parity XOR, boundary and commit OR and the
-sizes added. Root flags are read in stage 2, so a union executed in the cycle
-before an operation's stage 3 is not yet seen in its flags. Stage 3
-therefore keeps the loser of the last union and sends an operation round
-whose root is that label.
+the winner. Union is by size, the smaller root label winning a tie, with
+parity XOR, boundary and commit OR and the sizes added. The loser's lost flag
+is set from its parent write while that write waits in its flops, so stage 2
+sees the flag from the second cycle after the union. For the two cycles
+before that, stage 2 compares P with the union itself. A lane whose P lost
+the union executing in stage 3 in the same cycle moves on to the winner, and
+stage 3 then takes the merged attributes from the attribute write as usual.
+A lane whose P lost the union of the cycle before moves on to the label of
+the attribute write in flight, which is that union's winner, and takes the
+write's value, which is the merged attributes. Such a lane is finished, so a
+merge whose operand lost one of the two unions right ahead of it runs at one
+a cycle. For example, the merges (4, 5), (6, 7) and (5, 7) on successive
+cycles, with clusters of one label each, make 5 and 7 the losers, because the
+smaller label wins a tie. The third merge is in stage 2 when the second
+executes, so it moves from 5 to 4 as the loser of the union of the cycle
+before, and from 7 to 6 as the loser of the union in stage 3, and unites 4
+and 6 without going round.
 
-The root flags cover the usable labels only (248 in the default build). A
+The lost flags cover the usable labels only (248 in the default build). A
 lookup decodes its label as two halves of four bits and ORs the flags whose
 two decode lines are both high, and a write uses the same decode. That is
 smaller in ASAP7 than a 248-to-1 multiplexer per lookup and a full write
 decoder.
 
-An allocation writes the self pointer, the attributes and the root flag in
-stage 3. A request that names a label still being allocated ahead of it would
-read the parent before the self pointer is written, so stage 1 compares each
-label with the allocations in stages 2 and 3 and takes such a label as its
-own root. A merge right behind the allocations of its two labels therefore
-runs at full rate.
+We looked at keeping the root flag in the spare upper 32 bits of the parent
+words, or marking a root by a parent that points at itself, so that the
+flops would go. Neither keeps up with one union a cycle. The flag of P is
+needed in the same pass as the parent read of the lane's label, and the two
+parent copies already serve the two lanes' parent reads in every cycle, so a
+read of the word of P would need two more read ports. Keeping the mark in the
+attribute slot of P instead (a size of zero for a label that lost) needs two
+attribute writes in every union, the winner's attributes and the loser's
+mark, to two different words, while each copy has one write port. A trial
+that held the loser marks in a list of four and wrote them when the
+attribute port was free failed the full-rate lists of the unit testbench,
+because back-to-back unions leave the port no free cycle, so the list filled
+and the merges had to wait. The flags therefore stay in flops.
 
-Path compression: every lane carries its original label. When a find, a
-peel find or an update finishes after a go-round, stage 3 points the
-original label of lane a (or of lane b, when lane a did not go round)
-straight at the root. Merges write the loser's parent instead and leave
-their chains to a later find.
+An allocation writes the self pointer and the attributes in stage 3, and its
+lost flag is already clear. A request that names a label still being
+allocated ahead of it would read the parent before the self pointer is
+written, so stage 1 compares each label with the allocations in stages 2 and
+3 and takes such a label as its own parent. A merge right behind the
+allocations of its two labels therefore runs at full rate.
+
+Path compression: every lane carries its original label. When an operation
+finishes after a go-round, stage 3 points the original label of lane a (or
+of lane b, when lane a did not go round) straight at the root. A merge of
+two labels of the same cluster compresses in the same way. A union needs the
+parent port for the loser, and a find whose two lanes both went round can
+write only one of them, so the compression left over is held in one register
+and written in the next cycle in which the parent port is free. A newer
+left-over replaces a held one that has not been written yet. The held root
+may lose a union while it waits, which does no harm, because any ancestor of
+a label is a valid parent for it.
 
 The ports keep their list and request and response types. All readies are
 one flop-driven signal, independent of every valid, so the engine must offer
 one kind of request a cycle (alloc, merge, find, update or peel find), or an
 update together with a find on lane 0 alone. The table asserts this. The
 request label goes to the register file address and into flops and meets
-no comparator in the cycle it arrives. In the unit's synthesis (below) the
-worst path from a request label now ends at a parent read address with
-949.2 ps of slack, where the five-stage table had 824.7 ps into its
-first-stage bypass compare and 809.9 ps into its allocation compare, and the
-worst path from a request valid ends at the label counter with 813.6 ps
-(764.3 ps before).
+no comparator in the cycle it arrives. Answer fields are loaded in every
+cycle and hold their value only in the cycle of their valid, which is how
+the growth engine and the peeler read them.
 
 ====================  =========================================================
 Port                  Timing
@@ -1212,8 +1364,9 @@ all readies           low in the cycle of a go-round and while a ghost is in
                       stage 2 or 3
 answers               4 cycles after acceptance, plus 3 a go-round, in order,
                       with no ready
-merge                 one a cycle when both labels are roots or fresh labels
-                      and no read meets a write to another label of its word
+merge                 one a cycle when both labels are roots, fresh labels or
+                      losers of the two unions right ahead, and no read meets
+                      a write to another label of its word
 find, peel find       one a cycle when each label is a root or points at one,
                       with the same condition on words
 update                applied to the label's root, before a find of the same
@@ -1224,23 +1377,25 @@ oversize              set when a root grows past the frontier capacity
 clear                 one cycle with the table idle and no request
 ====================  =========================================================
 
-Answers come one cycle earlier than in the earlier five-stage table (5
-cycles, and 5 a go-round). A read that meets a write to another label of its
-word costs one go-round. The word condition holds whenever the labels of the
-operations in flight differ from each other's by less than 64 (128 with 9-bit
-labels), so that stretches of the fusion list and of the grow phase run at one
-a cycle. In the grow phase there are no unions, and the first find of each
-label that walks compresses it. In the fusion phase a merge whose operand lost
-the union right before it costs one go-round. The capacity is 248 labels in
-the default build, because the top eight label codes are reserved for the
-untouched mark and the peel marks. An allocation past it answers with the full
-flag and writes nothing.
+A read that meets a write to another label of its word costs one go-round.
+The word condition holds whenever the labels of the operations in flight
+differ from each other's by less than 64 (128 with 9-bit labels), so that
+stretches of the fusion list and of the grow phase run at one a cycle. In
+the grow phase there are no unions, and the first find of each label that
+walks compresses it. In the fusion phase a label that itself lost a union
+reads its new parent, the winner, and needs no go-round. A label whose parent
+lost a union three or more cycles earlier finds the parent's lost flag and
+goes round once, and the compression of that operation keeps the next
+operations on the same label from going round again. The capacity is 248 labels in the default build, because
+the top eight label codes are reserved for the untouched mark and the peel
+marks. An allocation past it answers with the full flag and writes nothing.
 
 The unit testbench (``dv/unit/uf_table``) checks every answer and the active
 count against a behavioural union-find. It runs back-to-back merges of roots
 in different words and of neighbouring roots whose survivors merge again at
-once, merges right behind allocations, a grow phase of finds and absorbs, and
-merges that pair up all 248 labels at capacity, each list checked to be taken
+once, merges of the losers of the two unions right ahead (the example
+above), merges right behind allocations, a grow phase of finds and absorbs,
+and merges that pair up all 248 labels at capacity, each list checked to be taken
 one request a cycle with every merge answering exactly 4 cycles after
 acceptance. It also walks chains of three to five hops and checks that the
 second find of a label takes 4 cycles, runs updates and finds right behind the
@@ -1249,32 +1404,64 @@ words, clears between windows, and allocates one past the capacity. Random
 windows run on wide and hot label sets and on labels that share words, with
 sizes added 0 to 3. The register file model returns X for a word read in the
 cycle it is written, so a missing go-round shows up as a wrong answer. The
-same testbench runs with 9-bit labels and 496 clusters as
-``dv/unit/uf_table_wide``. The formal harness and its properties are described
-in *Cluster table proofs*.
+testbench also counts the pipeline cases it reached (forwards, collisions,
+fresh labels, moves to a survivor, compressions and held compressions) and
+fails when one of them stays below its floor. The same testbench runs with
+9-bit labels and 496 clusters as ``dv/unit/uf_table_wide``. The formal
+harness and its properties are described in *Cluster table proofs*.
+
+The testbench prints the go-rounds of its random windows. The seed is fixed,
+so the request streams of two versions agree until their timing first
+differs. These are the counts of
+``make build/test/results/unit_uf_table.result``:
+
+==========================================  ==========  =========  ======================  ===================
+Table                                       Operations  Go-rounds  Finds and updates       Merges
+==========================================  ==========  =========  ======================  ===================
+root flags set by stage 3                   64,257      1,005      672 of 44,273 (1.5 %)   333 of 12,819 (2.6 %)
+lost flags, moves, compressing merges       64,928      769        531 of 44,649 (1.2 %)   238 of 12,943 (1.8 %)
+and held compressions                       65,151      623        432 of 44,798 (1.0 %)   191 of 12,960 (1.5 %)
+==========================================  ==========  =========  ======================  ===================
+
+The wide build (``make build/test/results/unit_uf_table_wide.result``) went
+from 870 go-rounds in 67,245 operations to 510 in 68,094. Allocations never
+go round and are counted in the operations only.
+
+The growth engine feels this in its fusion phase. Summed over the cases of
+``make build/test/results/unit_growth.result``, which prints the cycles and
+entries of every phase, the fusion phase took 7,986 cycles for 3,135 entries
+with the table before this change and 4,747 cycles for the same entries
+after it. The sums include the fill and drain of each case, so they are not
+the sustained rate.
 
 Synthesis of the table as the top (``make synth UNIT=bsq_uf_table``), at the
 slow corner before placement with 30 % of the period outside the unit on
 every port, gives these figures:
 
-=====================================  =======  =======  ============
-``make synth UNIT=bsq_uf_table``       Cells    Flops    Slack (ps)
-=====================================  =======  =======  ============
-five-stage table, whole-word writes    6,499    1,132    616.4
-four-stage table, label writes         4,693    690      466.4
-budget                                 3,000    450
-=====================================  =======  =======  ============
+==============================================  =======  =======  ============
+``make synth UNIT=bsq_uf_table``                Cells    Flops    Slack (ps)
+==============================================  =======  =======  ============
+five-stage table, whole-word writes             6,499    1,132    616.4
+four-stage table, root flags set by stage 3     4,548    690      472.0
+lost flags, moves, compressing merges           4,431    677      711.9
+and held compressions                           4,624    694      785.6
+and answer fields without load enable           4,369    694      792.8
+budget                                          3,000    450
+==============================================  =======  =======  ============
 
-The table misses its cell and flop budgets. The root flags alone take 1,887
+The table misses its cell and flop budgets. The lost flags alone take 1,630
 cells (248 flops, the write decode and two lookups of 248 flags), and the
-pipeline holds 54-bit operations in three stages, both lanes' parents and
-attributes, the write and old-write registers and the answers, 442 flops. A
-lookup written as row selects under the low decode and then under the high
-decode synthesized to 76 more cells and was not kept. The worst path runs from
-the execute stage's attribute correction through the union decision into the
-root flag write. Both runs read only the table's own files (``VERILOG_FILES``
-set on the make command line), because the block's file list does not
-elaborate as a whole in this revision.
+rest of the table holds 446 flops: 54-bit operations in three stages, both
+lanes' parents and attributes, the write and old-write registers, the held
+compression and the answers. Setting the flags from the loser write in
+flight, a cycle after the union, took the union decision off the flag
+inputs, which had been the worst path. The worst path now runs from the
+attribute write label through the stage 3 correction into the parent write
+registers. The four-stage row was measured again in this revision's flow
+before the change (the earlier measurement gave 4,693 cells and 466.4 ps).
+The last row is the committed table. The same logic before a rename of the
+held-compression signals gave 4,366 cells and 770.1 ps, which shows how far
+these figures move between runs of equal logic.
 
 Growth engine
 ~~~~~~~~~~~~~
@@ -1376,17 +1563,21 @@ with reason 3 too.
 Grow phase
 ^^^^^^^^^^
 
-An entry's find is issued one cycle before its neighborhood read, so that the
-table's answer (4 cycles) and the plane's response (3 cycles) arrive in the
-same cycle:
+An entry taken from the frontier list issues its find at once and goes into
+one of six entry slots, which hold its vertex until it is evaluated. Its
+neighborhood read leaves from the slot at least a cycle after the find, so
+that the table's answer (4 cycles) and the plane's response (3 cycles) arrive
+together when no go-round intervenes. The answers are written into the slots
+in order as they come:
 
 =====  ===========================================================================
 Stage  Work
 =====  ===========================================================================
 R      list word read, lane picked into the reader's output
-F0     find of the entry's label on lane 0, vertex from the index
-F1     neighborhood read
-E      root and fields arrive: forwarding, weights, completion, absorbs, appends
+F0     find of the entry's label on lane 0, vertex from the index into a slot
+F1     neighborhood read of the oldest slot not yet read
+E      fields arrive, root from the slot or from the answer of this cycle:
+       forwarding, weights, completion, absorbs, appends
 W      one plane write (absorbed labels by slot mask, the center's g), pushes,
        size updates, appends
 =====  ===========================================================================
@@ -1405,17 +1596,26 @@ when the row parity is 0: if the first absorbs it, the second sees the
 first's root on that slot and appends a fusion entry instead of a second
 absorb.
 
-An entry that cannot be finished in its cycle is squashed with everything
-behind it, and the reader is rewound to it a cycle later. That happens when
-its root is late (the table went round), when it has space edges between two
-erased-flag vertices or from an erased-flag vertex to the boundary (the
-engine then issues one erasure query a cycle, waits for the answers two
-cycles later, and evaluates the entry again with them), or when the write
-stage is still busy. The write stage puts an entry's size updates (one, or
-two for more than three absorbs) into a queue of four that drains one a
-cycle into the table, and is busy only while that queue is full or the
-fusion list cannot take all of an entry's appends. Even clusters are pushed back without a write and
-boundary clusters are dropped.
+An entry that cannot be finished at E is turned back, and the slots are read
+again from it onwards in the next cycle. The entry keeps its answer and no
+find is repeated, so a turn-back costs 4 cycles and the frontier list is
+never rewound. An entry is turned back when its root has not come (the table
+went round), when the write stage is still busy, or when it has space edges
+between two erased-flag vertices or from an erased-flag vertex to the
+boundary. In the last case the engine issues one erasure query a cycle, and
+the entry's read waits while more than one query is left, so that it comes
+back after the last answer (two cycles after its query). Finds of new entries
+go on while an entry is turned back, up to the six slots.
+
+The write stage puts an entry's size update into a queue of four slots, one
+slot an entry. A slot holds up to 7 and goes to the table in steps of at most
+3, one a cycle, and an entry whose root is that of the last slot adds to it
+while the sum fits. The write stage is busy only while the queue is full or
+the fusion list cannot take all of an entry's appends (three a cycle). Even
+clusters are pushed back without a write and boundary clusters are dropped.
+No unit reads a size during the grow phase, so the queue may still drain
+while the fusion phase starts, and the fusion phase sends nothing to the
+table until it is empty.
 
 Fusion phase
 ^^^^^^^^^^^^
@@ -1429,17 +1629,52 @@ lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
 boundary flag. The table request leaves from the issue stage U, and the
 claim's write and pushes leave from the stage after it, so the label read of
-an entry is corrected for the claims of the two entries ahead of it. An entry
-whose table port is busy (a go-round) is squashed and read again.
+an entry is corrected for the claims of the two entries ahead of it.
+
+U holds its entry while the table's ready is low (a go-round or its
+ghosts). Merges and boundary flags decided at E meanwhile wait in order in a
+list of five, and U takes the oldest of them first. An entry is taken from
+the fusion list only while the four read stages and the waiting list together
+hold fewer than five, so every entry in the stages finds a place however long
+U waits, and a go-round costs only the table's own cycles. A claim must enter
+U directly, because its write and pushes leave from the stage after U. A
+vertex read with a pair code while U waits or requests are waiting is turned
+back instead. It goes round the four read stages once more with a new read
+(of the vertex in its own response), and every entry behind it in the stages
+follows once, which keeps the order. That decision uses the label before
+forwarding, so that the fusion list's ready does not wait for the forwarding
+compares.
+
+Two rules, applied in U to the requests issued in the last three cycles,
+keep requests from going round in the table. A label that one of them has
+just united is sent as the smaller label of that union, which names the same
+cluster. The table unites by size and a tie goes to the smaller label, so
+the smaller one is usually the new root, and the request then finds it at
+once. For example, with the merges (17, 16) and (18, 17) in successive
+cycles, the second is sent as (18, 16). A wrong guess costs one go-round
+that the request would otherwise have avoided. And because the two clusters
+on either side of a completed edge usually append the edge from both sides,
+and a cluster on the boundary sends several boundary entries, a request that
+repeats one of them (a merge of the same two labels or a boundary flag of
+the same root) is not sent at all. Both rules work on flops in U, so the
+table's labels and valids leave U after a few compares and no path from the
+neighborhood response meets them.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^
 
 After the labels and after every fusion phase the engine issues a find with
 a tag of its own. Its answer comes after every earlier request, so the
-table's active count is exact then and the table is quiet. Growth ends when
-no cluster is active or the frontier list is empty. The result goes to the
-peeler as a ``grown_t`` with the label and pair counts and the lost reason:
+table's active count is exact then and the table is quiet. The step state
+issues this find and starts the frontier list in the same cycle, and the
+grow phase starts behind it without waiting for the answer. The grow
+phase's answers come after the sync answer, so no entry is evaluated before
+the count is known. When the count is zero the grow phase is stopped and
+drained (its entries are all inactive and write nothing) and the window
+ends, as it does when the frontier list is empty. A grow phase ends in the
+cycle its last write stage leaves, and a fusion phase in the cycle its last
+entry other than a claim leaves U. The result goes to the peeler as a
+``grown_t`` with the label and pair counts and the lost reason:
 
 ====================================================  ======
 Condition                                             Reason
@@ -1463,6 +1698,9 @@ The pair event is raised once for each pair of a window, one a cycle from
 the end of its labels, while growth goes on, so that the pairs of an aborted
 early load are not counted twice. The defect event is left to the defect
 extractor, which keeps the count of an aborted load out of it the same way.
+The growth-step event is raised once a step's grow phase has started and its
+sync answer has shown an active cluster, so a grow phase that is stopped is
+not counted.
 
 Connection
 ^^^^^^^^^^
@@ -1474,8 +1712,10 @@ with the predecoder's and the peeler's by valid. A neighborhood response must
 reach only the client that asked for it three cycles earlier, because the
 predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
-cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only), and
-``UfFindLatency`` (4) must match the table's answer latency.
+cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only). The
+grow phase reads a vertex a cycle after its find, which meets the table's
+answer latency of 4 cycles with the plane's 3. A later answer waits in its
+slot and costs a turn-back.
 
 Verification
 ^^^^^^^^^^^^
@@ -1497,9 +1737,15 @@ capacity, two windows found by the model to fill the frontier list, two
 windows whose third step starts with 384 and 383 entries (pairs of defects
 three layers apart, whose shells fill the list), and four
 early loads aborted while a vertex is being labelled, each then loaded
-again and checked. The
-predecoder stand-in also checks that no candidate is handed over before its
-layer plus two has been loaded. ``dv/unit/growth_no_predecode`` runs the same
+again and checked. Whenever ``start_i`` is low the testbench drives another
+window's descriptor (other basis, distance, weights, layers and first round)
+on ``start_desc_i``, so a descriptor taken outside the start cycle gives wrong
+results. The predecoder stand-in also checks that no candidate is handed over
+before its layer plus two has been loaded. In simulation the grow phase checks
+that every answer carries the label of the oldest find in flight and that
+every response at E is the vertex of the oldest slot. At the end the test
+prints the grow and fusion cycles an entry of the random windows with ready
+ports that are not lost, fill included, and the turn-backs by cause. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.
@@ -1526,8 +1772,8 @@ Test                            Result
                                 loads included
 ``unit_growth_no_predecode``    every window matches the model, with the full frontier
                                 list at 1,024 entries
-``unit_growth_bound``           14 windows take more than one cycle an entry plus 24
-                                cycles a step
+``unit_growth_bound``           6 windows take more than one cycle an entry plus 24
+                                cycles a step (14 before this pass)
 ``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
                                 with reason 2 at label 249 and the engine with reason 3,
                                 because its candidates fill the fusion list first
@@ -1535,60 +1781,64 @@ Test                            Result
                                 model's edges
 ==============================  =========================================================
 
-In ``unit_growth`` the random windows with ready ports take 1.53 cycles a
-grow-phase entry and 2.78 cycles a fusion entry, fill included. Six absorbs
-need two size updates of at most 3, and the table takes one a cycle, so a run
-of entries that absorb six fills the update queue (the "six absorbs" window
-takes 502 grow cycles for 336 entries). Fusion entries are squashed at every
-go-round of the table.
+``unit_growth`` prints the cycles an entry of its random windows that have
+ready ports and are not lost, fill included. The figures before this pass
+come from the same count added to the testbench of that revision:
+
+=========================  ===========  ===========
+Figure                     Before       After
+=========================  ===========  ===========
+grow cycles an entry       1.56         1.36
+fusion cycles an entry     2.52         1.55
+all windows, grow and      24,780 for   18,746 for
+fusion cycles              13,590       13,590
+=========================  ===========  ===========
+
+The grow phase still turns back an entry (4 cycles) for a late root, an
+erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
+for each go-round of the table, mostly on labels two unions or more from
+their root and on a union whose smaller label lost by size. The windows that
+miss the bound are those with 2 % erased qubits, where an entry next to an
+erased edge costs 4 to 7 cycles for its lookups, and those with p = 3 %, where
+both causes add up (the worst, d = 13, takes 665 cycles against 539). Six
+absorbs still need two size updates, so the "six absorbs" window takes 404
+grow cycles for 336 entries.
 Label assignment takes two cycles a vertex, plus the predecoder's latency, so
 a cold window at d = 17 and p = 1 % spends about 400 cycles in load and
 labels against the 150 of the cold-load budget.
 
-``make synth UNIT=bsq_growth_engine`` gives the figures below for the earlier
-engine, which held whole plane words, and for this one, against a budget of
-6,500 cells and 700 flops:
+``make synth UNIT=bsq_growth_engine`` gives these figures before and after
+this pass, against a budget of 6,500 cells and 700 flops:
 
-==============================  ==========  =========
+==============================  ==========  ==========
 Figure                          Before      After
-==============================  ==========  =========
-cells                           89,401      12,968
-flops                           5,779       987
-worst setup slack               -236.3 ps   -24.6 ps
-failing endpoints               886         2
-SRAM                            3.9 kbit    4 kbit
-==============================  ==========  =========
+==============================  ==========  ==========
+cells                           13,012      16,140
+flops                           1,015       1,332
+worst setup slack               53.2 ps     62.5 ps
+failing endpoints               0           0
+SRAM                            4 kbit      4 kbit
+==============================  ==========  ==========
 
-The two failing endpoints are ``w_push_count_q`` bits of the grow phase's
-write stage, reached from the neighborhood response. They appeared when
-the pair-event count (11 flops) was added, which leaves the grow phase
-untouched, while the same run without it gave 12,923 cells, 976 flops and
-93.8 ps of slack. The split by module below is from an earlier run.
+==============================  ==============  ==============
+Module (cells / flops)          Before          After
+==============================  ==============  ==============
+engine (load, control, ports)   1,979 / 197     2,002 / 201
+label stage                     1,707 / 206     1,693 / 206
+frontier list                   3,165 / 118     3,206 / 118
+fusion list                     1,882 / 107     1,919 / 107
+grow phase                      3,083 / 224     4,278 / 369
+fusion phase                    1,196 / 163     3,042 / 331
+==============================  ==============  ==============
 
-=============================  =======  =====
-Module                         Cells    Flops
-=============================  =======  =====
-engine (load, control, ports)  1,813    187
-label stage                    1,515    178
-frontier list                  3,256    118
-fusion list                    2,060    107
-grow phase                     3,119    224
-fusion phase                   1,196    163
-total                          12,959   977
-=============================  =======  =====
-
-The ports are timed against the 30 % of the period that the SDC leaves to
-the logic outside the unit. In the earlier run every path met 600 MHz at the
-slow corner before placement, and the worst path (84 ps of slack) ran from the write stage
-through the neighbor index, the selection of a push by its place in the
-group and the lane placement to the frontier list's write data. The plane
-wires these ports straight into the list banks, so the top's merge of the
-engine's and the peeler's list writes adds to this path.
-
-Both budgets are missed, the cells by about a factor of two. The two list
-instances take 40 % of the cells, most of it the selection of up to seven
-push inputs into six lanes (only the vertex index is selected, because the
-pushes of one group share their label) and the lane selection of the reader.
+The speed was bought with area. The grow phase's six entry slots with their
+answers take 138 flops, and the fusion phase's waiting list and its record
+of recent requests take 142. Both budgets are missed, the cells by a factor
+of 2.5. The ports are timed against the 30 % of the period that the SDC
+leaves to the logic outside the unit. Every path meets 600 MHz at the slow
+corner before placement, and the worst path (62.5 ps of slack) runs from the
+neighborhood response through the grow phase's evaluation into the count of
+the write stage's pushes.
 
 Peeler
 ~~~~~~

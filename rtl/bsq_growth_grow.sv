@@ -1,11 +1,11 @@
 // Grow phase of the growth engine, one frontier entry a cycle. An entry's
-// find is issued a cycle or two before its neighborhood read, so the root and
-// the fields arrive together at evaluate. Evaluate forwards the previous
-// entry's write, which the plane has not yet seen, by the offset between the
-// two centers, so every entry sees the plane as if taken one at a time. An
-// entry that cannot finish in its cycle (root late after a go-round, erased
-// edges to look up, a busy write stage) is squashed with everything behind
-// it and read again from the list.
+// find is issued at least a cycle before its neighborhood read, so the root
+// is in hand when the fields arrive at evaluate. Evaluate forwards the
+// previous entry's write, which the plane has not yet seen, by the offset
+// between the two centers, so every entry sees the plane as if taken one at
+// a time. An entry that cannot finish in its cycle (root late after a
+// go-round, erased edges to look up, a busy write stage) is read again from
+// the plane with the entries behind it, keeping the answers it already has.
 module bsq_growth_grow
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -19,7 +19,6 @@ module bsq_growth_grow
     parameter type nbr_req_t = vp_nbr_req_t,
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
-    parameter int unsigned FindLatency = 4,
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
@@ -39,7 +38,6 @@ module bsq_growth_grow
     output logic                                  entry_ready_o,
     input  logic        [ EntryW-1:0]             entry_i,
     output logic                                  eval_o,
-    output logic                                  rewind_o,
     // Cluster table: finds on lane 0 and updates
     output logic                                  find_valid_o,
     input  logic                                  find_ready_i,
@@ -71,13 +69,13 @@ module bsq_growth_grow
     output ers_query_t                            ers_q_o,
     input  ers_answer_t                           ers_a_i,
     output logic                                  lost_o,
-    output logic                                  busy_o
+    output logic                                  busy_o,
+    output logic                                  upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
-  localparam int unsigned OutstandW = 4;
   localparam label_t Untouched = label_mark(Cfg, MarkUntouched);
 
   typedef logic [LabelW-1:0] short_label_t;
@@ -97,26 +95,50 @@ module bsq_growth_grow
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Fetch stages: find at F0, neighborhood read at F2
-  logic squash;
-  logic rewind_q;
-  logic hold_q;
-  logic epoch_q;
-  logic f0_take;
-  // The read follows the find by the difference of the two latencies
-  localparam int unsigned Lead = FindLatency - VpNbrLatency;
+  // Entries in flight from their find to evaluate, with the answers as
+  // they come. An entry turned back at evaluate is read again from the
+  // plane, three cycles later, and keeps its answer, so no find is repeated
+  // and the frontier list is never rewound. Five slots keep one entry a
+  // cycle going, and the sixth lets the finds go on during a turn-back.
+  localparam int unsigned EntrySlots = 6;
+  localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
-  logic [       Lead:1] f_valid_q;
-  vtx_t [       Lead:1] f_vtx_q;
-  logic [OutstandW-1:0] outstanding_q;
-  logic [OutstandW-1:0] drop_q;
-  logic [          2:0] inflight_q;
-  logic                 answer_grow;
-  logic                 answer_use;
+  // Slot number and a wrap bit
+  typedef struct packed {
+    logic                  wrap;
+    logic [EntrySlotW-1:0] slot;
+  } ptr_t;
 
-  // An entry taken in the cycle of a squash is dropped with the others
-  assign f0_take       = run_i && entry_valid_i && !hold_q && !rewind_q && find_ready_i &&
-      outstanding_q != '1;
+  function automatic ptr_t ptr_next(ptr_t p);
+    ptr_t n;
+    n = p;
+    if (int'(p.slot) == EntrySlots - 1) begin
+      n.slot = '0;
+      n.wrap = !p.wrap;
+    end else n.slot = p.slot + 1'b1;
+    return n;
+  endfunction
+
+  logic                      replay;
+  logic                      epoch_q;
+  logic                      f0_take;
+  logic                      read_go;
+  logic                      hold_reads;
+  logic                      answer_grow;
+  ptr_t                      tail_q;
+  ptr_t                      head_q;
+  ptr_t                      read_q;
+  ptr_t                      answered_q;
+  logic   [VpNbrLatency-1:0] read_valid_q;
+  vtx_t   [  EntrySlots-1:0] slot_vtx_q;
+  label_t [  EntrySlots-1:0] slot_root_q;
+  logic   [  EntrySlots-1:0] slot_active_q;
+  logic   [  EntrySlots-1:0] slot_bnd_q;
+  logic   [  EntrySlotW-1:0] head_slot;
+  logic                      head_answered;
+
+  assign f0_take       = run_i && entry_valid_i && find_ready_i &&
+      !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
   assign entry_ready_o = f0_take;
   assign find_valid_o = f0_take;
   always_comb begin
@@ -125,21 +147,26 @@ module bsq_growth_grow
     find_o.tag   = '0;
   end
 
-  assign nbr_valid_o = f_valid_q[Lead];
+  // An entry is read at least a cycle after its find, so the response
+  // does not come before the answer
+  assign read_go     = run_i && read_q != tail_q && !hold_reads;
+  assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = f_vtx_q[Lead];
+    nbr_req_o.vtx = slot_vtx_q[read_q.slot];
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
   // Engine sync finds carry a nonzero tag and are never ours
-  assign answer_grow = find_rsp_valid_i && find_rsp_i.tag == '0;
-  assign answer_use  = answer_grow && drop_q == '0;
+  assign answer_grow   = find_rsp_valid_i && find_rsp_i.tag == '0;
+  assign head_slot     = head_q.slot;
+  assign head_answered = head_q != answered_q;
 
   // Erasure state
   logic [3:0] ers_left_q;
   logic [3:0] ers_mask_q;
-  logic ers_known_q;
+  logic ers_open_q;
+  logic ers_known;
   vtx_t ers_vtx_q;
   logic [ErsLatency-1:0] ers_wait_q;
   logic [ErsLatency-1:0][1:0] ers_slot_q;
@@ -193,9 +220,12 @@ module bsq_growth_grow
   logic [5:0] app_take;
   logic upd_take;
 
-  // Size updates wait in a short queue, so an entry with many absorbs does
-  // not hold up the next one
+  // Size updates wait in a short queue, one slot an entry, so an entry with
+  // many absorbs does not hold up the next one. A slot holds up to 7 and
+  // leaves in steps of MaxAdd, and an entry of the same root as the last
+  // slot adds to it while it fits.
   localparam int unsigned UpdDepth = 4;
+  localparam int unsigned UpdMax = 7;
 
   typedef struct packed {
     label_t     label;
@@ -207,7 +237,8 @@ module bsq_growth_grow
   logic [1:0] uq_head_q;
   logic [1:0] uq_tail_q;
   logic [2:0] uq_count_q;
-  logic [1:0] upd_need;
+  logic [1:0] uq_last;
+  logic uq_merge;
   logic uq_pop;
 
   // Forwarding matches against the entry in its first write cycle
@@ -237,7 +268,7 @@ module bsq_growth_grow
         end
       end
     end
-    if (!(w_valid_q && w_first_q)) begin
+    if (!(w_first_q)) begin
       fwd_center = '0;
       fwd_label  = '0;
     end
@@ -245,13 +276,14 @@ module bsq_growth_grow
   end
 
   always_comb begin
-    e_valid    = run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
-    e_late     = !answer_use;
-    e_root     = find_rsp_i.root;
-    e_bnd_root = find_rsp_i.attr.boundary;
-    e_active   = find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
-    g_before   = nbr_rsp_i.center.grow;
-    g_new      = (g_before == '1) ? g_before : g_before + GrowW'(1);
+    e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
+    e_late = !head_answered && !answer_grow;
+    e_root = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
+    e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
+    e_active   = head_answered ? slot_active_q[head_slot] :
+        find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+    g_before = nbr_rsp_i.center.grow;
+    g_new = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
     for (int s = 0; s < 6; s++) begin
       nbr_vertex[s] = nbr_rsp_i.slot[s].kind == SlotVertex;
@@ -266,7 +298,8 @@ module bsq_growth_grow
       ers_need[s] = nbr_rsp_i.center.erased &&
           (nbr_bnd[s] || (nbr_vertex[s] && nbr_rsp_i.slot[s].field.erased));
     end
-    ers_match = ers_known_q && ers_vtx_q == e_vtx;
+    ers_known = ers_open_q && ers_left_q == '0 && ers_wait_q == '0;
+    ers_match = ers_known && ers_vtx_q == e_vtx;
     ers_edge = ers_match ? ers_mask_q & ers_need : '0;
 
     acted = '0;
@@ -306,14 +339,20 @@ module bsq_growth_grow
       e_push_count = seen;
     end
 
-    e_query   = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match;
-    e_squash  = e_valid && (e_late || e_query || !w_done || !push_room_i);
+    // The entry is read again while its queries are answered, and arrives
+    // after the last answer. A second entry waits until the first is done.
+    e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
+    e_squash  = e_valid && (e_late || (e_active && (ers_need != '0) && !ers_match) || !w_done ||
+                            !push_room_i);
     e_advance = e_valid && !e_squash;
   end
 
-  assign squash   = e_squash;
-  assign rewind_o = rewind_q;
-  assign eval_o   = e_advance;
+  assign replay = e_squash;
+  assign eval_o = e_advance;
+
+  // Reads wait while more than one erasure query is left, so the entry's
+  // read comes back after the last answer
+  assign hold_reads = (ers_left_q & (ers_left_q - 4'd1)) != '0;
 
   // Erasure queries of one entry, answered ErsLatency cycles later
 
@@ -349,14 +388,16 @@ module bsq_growth_grow
     end
     app_take = '0;
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
-    upd_need = (w_upd_q == '0) ? 2'd0 : (int'(w_upd_q) > MaxAdd) ? 2'd2 : 2'd1;
-    uq_pop   = uq_count_q != '0 && update_ready_i;
-    upd_take = w_valid_q && w_upd_q != '0 && int'(uq_count_q) + int'(upd_need) <= UpdDepth;
-    w_done   = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+    uq_last = uq_tail_q - 2'd1;
+    uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
+        int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
+    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth);
+    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
   always_comb begin
-    wr_valid_o = w_valid_q && w_first_q && (w_grew_q || w_abs_q != '0);
+    wr_valid_o = w_first_q && (w_grew_q || w_abs_q != '0);
     wr_o = '0;
     wr_o.vtx = w_vtx_q;
     wr_o.center_en.grow = w_grew_q;
@@ -367,7 +408,7 @@ module bsq_growth_grow
     push_valid_o = '0;
     push_entry_o = '0;
     push_count = '0;
-    if (w_valid_q && w_first_q) begin
+    if (w_first_q) begin
       push_valid_o[6] = w_self_q;
       push_entry_o[6] = make_entry(w_root_q, w_idx_q);
       for (int s = 0; s < 6; s++) begin
@@ -394,12 +435,13 @@ module bsq_growth_grow
     update_valid_o = uq_count_q != '0;
     update_o = '0;
     update_o.label = uq_q[uq_head_q].label;
-    update_o.add_size = $bits(update_o.add_size)'(uq_q[uq_head_q].size);
+    update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
+        $bits(update_o.add_size)'(uq_q[uq_head_q].size);
     update_o.set_commit = uq_q[uq_head_q].commit;
 
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
-    w_lost = w_valid_q && w_first_q &&
+    w_lost = w_first_q &&
         (int'(left_q) + int'(next_q) + int'(push_count) > FrontierCap ||
          int'(fusion_q) + int'(app_count) > FusionCap);
   end
@@ -413,57 +455,56 @@ module bsq_growth_grow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q        <= 1'b0;
-      rewind_q      <= 1'b0;
-      epoch_q       <= 1'b0;
-      f_valid_q     <= '0;
-      outstanding_q <= '0;
-      drop_q        <= '0;
-      inflight_q    <= '0;
-      w_valid_q     <= 1'b0;
-      w_first_q     <= 1'b0;
-      w_upd_q       <= '0;
-      uq_head_q     <= '0;
-      uq_tail_q     <= '0;
-      uq_count_q    <= '0;
-      w_app_q       <= '0;
-      ers_left_q    <= '0;
-      ers_wait_q    <= '0;
-      ers_known_q   <= 1'b0;
-      left_q        <= '0;
-      next_q        <= '0;
-      fusion_q      <= '0;
+      epoch_q      <= 1'b0;
+      tail_q       <= '0;
+      head_q       <= '0;
+      read_q       <= '0;
+      answered_q   <= '0;
+      read_valid_q <= '0;
+      w_valid_q    <= 1'b0;
+      w_first_q    <= 1'b0;
+      w_upd_q      <= '0;
+      uq_head_q    <= '0;
+      uq_tail_q    <= '0;
+      uq_count_q   <= '0;
+      w_app_q      <= '0;
+      ers_left_q   <= '0;
+      ers_wait_q   <= '0;
+      ers_open_q   <= 1'b0;
+      left_q       <= '0;
+      next_q       <= '0;
+      fusion_q     <= '0;
     end else begin
-      automatic logic [OutstandW-1:0] outstanding_next;
-      outstanding_next = outstanding_q + OutstandW'(f0_take) - OutstandW'(answer_grow);
-      outstanding_q <= outstanding_next;
-      if (answer_grow && drop_q != '0) drop_q <= drop_q - 1'b1;
+      automatic ptr_t answered_next;
+      answered_next = answer_grow ? ptr_next(answered_q) : answered_q;
+      answered_q <= answered_next;
+      if (f0_take) tail_q <= ptr_next(tail_q);
+      if (e_advance) head_q <= ptr_next(head_q);
+      if (read_go) read_q <= ptr_next(read_q);
+      read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
 
-      rewind_q     <= squash;
-      f_valid_q[1] <= f0_take;
-      for (int k = 2; k <= Lead; k++) f_valid_q[k] <= f_valid_q[k-1] && !squash;
-      inflight_q <= {inflight_q[1:0], nbr_valid_o};
-
-      if (squash) begin
-        epoch_q   <= !epoch_q;
-        f_valid_q <= '0;
-        drop_q    <= outstanding_next;
+      if (replay) begin
+        epoch_q      <= !epoch_q;
+        read_q       <= head_q;
+        read_valid_q <= '0;
       end
 
-      // An entry that needs erasure answers holds the fetch until they are in
+      // Out of the grow phase, entries are dropped as their answers come
+      if (!run_i) begin
+        head_q <= answered_next;
+        read_q <= answered_next;
+      end
+
+      // Erasure queries of one entry, one a cycle
       if (e_query) begin
-        hold_q      <= 1'b1;
-        ers_left_q  <= ers_query_slots;
-        ers_known_q <= 1'b0;
+        ers_left_q <= ers_query_slots;
+        ers_open_q <= 1'b1;
       end else if (ers_left_q != '0) begin
         ers_left_q[ers_pick] <= 1'b0;
       end
       ers_wait_q <= {ers_wait_q[ErsLatency-2:0], ers_q_valid_o};
-      if (hold_q && ers_left_q == '0 && ers_wait_q == '0 && !e_query) begin
-        hold_q      <= 1'b0;
-        ers_known_q <= 1'b1;
-      end
-      if (e_advance && ers_match) ers_known_q <= 1'b0;
+      if (e_advance && ers_match) ers_open_q <= 1'b0;
+      if (start_i) ers_open_q <= 1'b0;
 
       // Write stage
       if (w_done) begin
@@ -478,8 +519,8 @@ module bsq_growth_grow
       end
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
-      if (upd_take) uq_tail_q <= uq_tail_q + 2'(upd_need);
-      uq_count_q <= uq_count_q + 3'(upd_take ? upd_need : 2'd0) - 3'(uq_pop);
+      if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
+      uq_count_q <= uq_count_q + 3'(upd_take && !uq_merge) - 3'(uq_pop);
 
       // Counts for the capacity checks
       if (start_i) begin
@@ -496,8 +537,12 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    f_vtx_q[1] <= idx_to_vtx(entry_i[IdxW-1:0]);
-    for (int k = 2; k <= Lead; k++) f_vtx_q[k] <= f_vtx_q[k-1];
+    if (f0_take) slot_vtx_q[tail_q.slot] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    if (answer_grow) begin
+      slot_root_q[answered_q.slot]   <= find_rsp_i.root;
+      slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+      slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
+    end
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -507,18 +552,13 @@ module bsq_growth_grow
     if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
     if (e_query) ers_mask_q <= '0;
 
-    if (upd_take) begin
-      uq_q[uq_tail_q] <= '{
-          label: w_root_q,
-          size: (int'(w_upd_q) > MaxAdd) ? 3'(MaxAdd) : w_upd_q,
-          commit: w_commit_q
-      };
-      if (upd_need == 2'd2)
-        uq_q[uq_tail_q+1'b1] <= '{
-            label: w_root_q,
-            size: w_upd_q - 3'(MaxAdd),
-            commit: w_commit_q
-        };
+    if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
+      uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
+    if (upd_take && uq_merge) begin
+      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_q;
+      uq_q[uq_last].commit <= uq_q[uq_last].commit || w_commit_q;
+    end else if (upd_take) begin
+      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_q, commit: w_commit_q};
     end
     if (w_done) begin
       automatic logic commit = 1'b0;
@@ -544,24 +584,37 @@ module bsq_growth_grow
   logic unused_answer;
   assign unused_answer = ^find_rsp_i.label;
 
-  assign busy_o = f_valid_q != '0 || inflight_q != '0 || outstanding_q != '0 || w_valid_q || rewind_q ||
-      uq_count_q != '0 ||
-      hold_q || ers_left_q != '0 || ers_wait_q != '0;
+  // The write stage's last cycle counts as idle, because its appends are in
+  // the fusion list by the next cycle
+  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 ||
+      (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0;
+  assign upd_busy_o = uq_count_q != '0;
 
   // Assertions
 `ifndef SYNTHESIS
-  initial begin
-    assert (FindLatency > VpNbrLatency)
-    else $fatal(1, "bsq_growth_grow: the find must take longer than the neighborhood read");
+  // Finds in flight, so that an answer is checked against the entry it meets
+  typedef struct packed {
+    label_t label;
+    vtx_t   vtx;
+  } sent_t;
+  sent_t sent_q[$];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) sent_q.delete();
+    else begin
+      if (answer_grow) begin
+        automatic sent_t sent_head = sent_q.pop_front();
+        a_answer_label : assert (sent_head.label == find_rsp_i.label);
+        a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
+      end
+      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
+    end
   end
-  a_answer_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid && answer_use |-> find_rsp_i.label == find_rsp_i.label);
-  a_no_outstanding_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(outstanding_q == '1 && f0_take));
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_i && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q |-> inflight_q[2]);
+      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[head_slot]);
+  a_answer_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_grow |-> answered_q != tail_q);
 `endif
 
 endmodule

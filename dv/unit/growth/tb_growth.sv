@@ -430,7 +430,7 @@ module tb_growth;
       else if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
     end
-    if (rst_n && u_growth.u_fuse.squash) squash_fusion++;
+    if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
   end
 
   // Cycles by phase
@@ -511,6 +511,23 @@ module tb_growth;
     desc.cfg.weight_space = WeightW'(w.ws);
     desc.cfg.weight_time = WeightW'(w.wt);
     return desc;
+  endfunction
+
+  // Another window's descriptor, driven whenever start is low, so a
+  // descriptor taken outside the start cycle shows up as a wrong result
+  function automatic win_desc_t decoy_desc(win_desc_t d);
+    win_desc_t o = d;
+    o.basis = !d.basis;
+    o.cfg.basis = !d.cfg.basis;
+    o.first_round = d.first_round + RoundW'(77);
+    o.commit_layers = d.commit_layers + WinLenW'(1);
+    o.num_layers = d.num_layers - WinLenW'(1);
+    o.cfg.distance = (d.cfg.distance > DistW'(5)) ? d.cfg.distance - DistW'(2) : DistW'(9);
+    o.cfg.weight_space = WeightW'(int'(d.cfg.weight_space) % 3 + 1);
+    o.cfg.weight_time = WeightW'(int'(d.cfg.weight_time) % 3 + 1);
+    o.open_bottom = !d.open_bottom;
+    o.open_top = !d.open_top;
+    return o;
   endfunction
 
   // Roots and attributes of the design's labels through the peel find port
@@ -678,6 +695,11 @@ module tb_growth;
   int unsigned total_grow_cycles;
   int unsigned bound_misses;
   int unsigned total_entries;
+  int unsigned rate_grow_cycles;
+  int unsigned rate_grow_entries;
+  int unsigned rate_fusion_cycles;
+  int unsigned rate_fusion_entries;
+  bit rate_window;
 
   task automatic run_window(string name, bsq_window w, int index);
     longint unsigned t0;
@@ -711,6 +733,7 @@ module tb_growth;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
+    start_desc = decoy_desc(cur_desc);
     t0 = cycle;
     while (!grown_valid) begin
       @(posedge clk);
@@ -744,6 +767,12 @@ module tb_growth;
 `endif
     end
     total_entries += cur.work.frontier_visits + cur.work.fusion_entries;
+    if (rate_window && cur.lost == LostNone && !busy_ports) begin
+      rate_grow_cycles += grow_cycles;
+      rate_grow_entries += cur.work.frontier_visits;
+      rate_fusion_cycles += fusion_cycles;
+      rate_fusion_entries += cur.work.fusion_entries;
+    end
     @(negedge clk);
     grown_ready = 1'b1;
     @(negedge clk);
@@ -779,6 +808,7 @@ module tb_growth;
     start_desc = cur_desc;
     @(negedge clk);
     start = 1'b0;
+    start_desc = decoy_desc(cur_desc);
     t0 = cycle;
     while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
              item_queue.size() != 0)) begin
@@ -901,6 +931,7 @@ module tb_growth;
           u_growth.u_grow.fusion_q,
           u_growth.occupancy_q
       );
+    if (trace && growth_event.growth_step) $display("%0d growth step event", cycle);
     if (trace && u_growth.state_q != u_growth.state_d)
       $display(
           "%0d state %0d -> %0d labels %0d active %0d",
@@ -1022,7 +1053,9 @@ module tb_growth;
             (k % 3 == 2) ? 20_000 : 0,
             k < 4
         );
+        rate_window = 1'b1;
         if (windows >= skip) run_window($sformatf("random d=%0d k=%0d", d, k), w, 10 + windows);
+        rate_window = 1'b0;
         windows++;
       end
     end
@@ -1092,8 +1125,16 @@ module tb_growth;
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
-    $display("squashes: late root %0d, erasure %0d, write stage busy %0d; fusion squashes %0d",
-             squash_late, squash_erasure, squash_busy, squash_fusion);
+    if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
+      $display(
+          "random windows with ready ports: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), fill included",
+          real'(rate_grow_cycles) / real'(rate_grow_entries), rate_grow_cycles, rate_grow_entries,
+          real'(rate_fusion_cycles) / real'(rate_fusion_entries), rate_fusion_cycles,
+          rate_fusion_entries);
+    end
+    $display(
+        "squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
+        squash_late, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

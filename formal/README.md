@@ -22,22 +22,23 @@ each task reports PASS. The same harness runs in simulation as the unit test
 | --- | --- |
 | Label width | 8 bits, the smallest the table elaborates with |
 | Cluster capacity | 4 labels in the proof, 10 in the simulation |
-| Root flags | one per label of the capacity, so 4 in the proof |
+| Lost flags | one per label of the capacity, so 4 in the proof |
 | Engine | smtbmc with Bitwuzla |
 | Task `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 |
 | Task `cover` | every cover statement reached within 14 steps |
 
 The proof is bounded. Each step costs about three times the previous one.
-On this version of the table (four stages, label writes) the `bmc` task
-passed in 599 seconds (about 7 minutes of them for the last step) and the
-`cover` task in 27 seconds, run side by side by `make formal` on a loaded
-machine. The covers show a merge of two roots in stage 3 (step 6), a
-go-round and a joined merge (step 8), a drained table after merges (step 10)
-and a find that answers with a root other than its label (step 11), so the
-last five steps check states after a go-round. The five-stage table before
-it passed the same 14 steps in 26 minutes. This version also passed the `bmc`
-task at 15 steps (depth 15 in a copy of the `.sby` file) in 27 minutes, and the
-default stays at 14 to keep `make formal` near ten minutes.
+On this version of the table (lost flags set from the loser write in flight,
+moves to the survivor of the two unions ahead, held compressions) the `bmc`
+task passed in 679 seconds and the `cover` task in 42 seconds, run side by
+side by `make formal` on a loaded machine. The covers show a merge of two
+roots in stage 3 (step 6), a go-round and a joined merge (step 8), a find
+that answers with a root other than its label (step 9) and a drained table
+after merges (step 10), so the last five steps check states after a
+go-round. The table with root flags set by stage 3 passed the same 14 steps
+in 599 seconds, and at 15 steps in 27 minutes. The 15-step run has not been
+repeated on this version, and the default stays at 14 to keep `make formal`
+near ten minutes.
 An unbounded proof (k-induction or abc pdr) was not attempted.
 
 ## Properties
@@ -55,7 +56,7 @@ An unbounded proof (k-induction or abc pdr) was not attempted.
 | `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
 | `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
 | `a_root_current`, `a_attr_current` | shadow | a lane that the execute stage takes as finished names a root of the store, and holds that root's current attributes, so every correction of a read is right |
-| `a_root_merge_no_round` | shadow | a merge whose two labels are roots, with set root flags that the last union did not clear and reads that met no write to another label, never goes round, so such merges run at one a cycle |
+| `a_root_merge_no_round` | shadow | a merge whose two lanes stage 2 found finished never goes round in stage 3, so such merges run at one a cycle |
 
 Every property is written once as a clocked assertion of a single expression,
 which Yosys takes, and again as an implication (the `s_` names) for
@@ -81,8 +82,10 @@ engine uses a find as a fence.
   written in the same cycle returns the old word rather than X. With label
   writes the old word holds the right values of the other labels, so the
   proof cannot see a missing go-round after such a read. The simulation runs
-  the X model, and it catches the mutants `no_parent_collision` and
-  `no_attr_collision` below.
+  the X model, but that model puts X only in the bits being written and
+  keeps the other labels of the word, so it cannot see a missing go-round
+  either. The mutants `no_parent_collision` and `no_attr_collision` below
+  survive for this reason.
 * With four labels every label sits in parent word 0 and attribute word 0,
   so every read meets every write, but hazards between different words are
   not reached in the proof. The simulation with 10 labels reaches them.
@@ -115,18 +118,24 @@ and expect a failing check. They never touch `rtl/`.
 | `no_late_forward` | stage 3 misses the attribute write made in the cycle before it |
 | `no_parent_collision` | a parent read that met a write to another label of its word is taken as read |
 | `no_attr_collision` | an attribute read that met a write to another label of its word is taken as read |
-| `no_stale_check` | a root that lost the last union is taken as a root |
+| `no_moved_check` | a parent that lost the union of the cycle before is taken as a root |
+| `no_joined_check` | a parent that loses the union in stage 3 in the same cycle is taken as a root |
 | `no_fresh_check` | a label allocated just ahead is read as if its self pointer were written |
 | `ghost_executes` | a ghost executes in stage 3 like a live operation |
-| `loser_stays_root` | a union leaves the loser's root flag set |
+| `loser_stays_root` | a union never sets the loser's lost flag |
+| `held_self` | a held compression makes the label its own root |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
 
-`formal/mutants.sh sim` catches every one of them on this version of the
-table. `parity` and `size_drop` are caught first by the table's own
-assertions, `no_parent_forward`, `no_parent_met`, `no_parent_collision`,
-`no_fresh_check` and `compress_self` by the answer latency bound, because the
-wrong parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
-`ghost_executes` by the table's `a_ghost_quiet`, `active_drop` by
-`a_active_count`, and the other attribute and root bugs by `a_attr_current`
-and `a_root_current`. The formal mode has not been run on this version.
+`formal/mutants.sh sim` catches 15 of the 17 on this version of the table.
+`parity`, `size_drop` and `held_self` are caught first by the table's own
+assertions, `compress_self` by the answer latency bound, because the wrong
+parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
+`no_parent_met` and `no_fresh_check` by `a_find_rsp_0`, `ghost_executes` by
+the table's `a_ghost_quiet`, `active_drop` by `a_active_count`, and the
+other attribute and root bugs by `a_attr_current` and `a_root_current`.
+`no_parent_collision` and `no_attr_collision` survive (see the known limits
+above). They also survive when applied to the table before this version,
+with root flags set by stage 3, so the earlier statement that the simulation
+caught them did not hold in this flow. The formal mode has not been run on
+this version.
