@@ -1613,7 +1613,9 @@ banks hold, which is ``frontier_depth`` in both builds (64 words a bank at
 three entries a word, 256 words a bank at two without the predecoder). The
 list positions carry one word bit more than the banks need, so a list that
 holds all 384 entries at the start of a step is not taken for an empty one,
-and the same goes for a fusion list of 192 appends. A
+and the same goes for a fusion list of 192 appends. The bit also keeps the
+count right for 382 or 383 entries, when the tail has come round to the word
+of the oldest entry at a lower lane. A
 grow entry is lost (reason 3) when the entries not yet taken plus the pushes
 so far would pass it, counted as the model counts them, one entry at a time.
 Appends past ``fusion_depth`` lose the window the same way. A window whose
@@ -1809,7 +1811,9 @@ pair in one step and in two steps, an erased middle edge at d = 5 and 7, six
 absorbs an entry, a merge chain, space chains of three to six seeds), first
 with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
-capacity, two windows found by the model to fill the frontier list, and four
+capacity, two windows found by the model to fill the frontier list, two
+windows whose third step starts with 384 and 383 entries (pairs of defects
+three layers apart, whose shells fill the list), and four
 early loads aborted while a vertex is being labelled, each then loaded
 again and checked. Whenever ``start_i`` is low the testbench drives another
 window's descriptor (other basis, distance, weights, layers and first round)
