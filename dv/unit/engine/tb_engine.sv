@@ -769,8 +769,10 @@ module tb_engine;
       run_window($sformatf("time chain %0d", n), w, windows++);
       w = empty_window(13, 4, 2);
       begin
-        int y = 2;
-        int x = 1;
+        int y;
+        int x;
+        y = 2;
+        x = 1;
         for (int k = 0; k < n; k++) begin
           slot_end_t e;
           defect_at(w, 1, y, x);

@@ -1112,7 +1112,8 @@ module tb_growth;
       w = random_window(17, 0, 20, 10, 1'b1, 1'b1, 120_000, 0, 1'b1);
       run_window("dense window", w, 90);
       for (int k = 0; k < 40 && found < 2; k++) begin
-        int step = 3 + k % 3;
+        int step;
+        step = 3 + k % 3;
         w = empty_window(17, 24, 12);
         for (int t = 1 + k % 2; t < 23; t += step)
         for (int y = 1 + k % 4; y < 17; y += step)
