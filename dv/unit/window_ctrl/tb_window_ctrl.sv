@@ -287,6 +287,24 @@ module tb_window_ctrl;
     );
   endfunction
 
+  function automatic string shapes_str(win_desc_t desc, exp_t e);
+    return $sformatf(
+        "%s, expected %s",
+        shape_str(
+            desc.index,
+            desc.first_layer,
+            desc.num_layers,
+            desc.commit_layers,
+            desc.open_top,
+            desc.final_win,
+            desc.session_final
+        ),
+        shape_str(
+            e.index, e.first_layer, e.num_layers, e.commit, e.open_top, e.final_win, e.session_final
+        )
+    );
+  endfunction
+
   function automatic bit same_shape(win_desc_t desc, exp_t e);
     return desc.index == WinIdxW'(e.index) && desc.first_layer == RoundW'(e.first_layer) &&
         desc.num_layers == WinLenW'(e.num_layers) && desc.commit_layers == WinLenW'(e.commit) &&
@@ -326,28 +344,7 @@ module tb_window_ctrl;
            ));
     end
     if (!same_shape(desc, e)) begin
-      fail($sformatf(
-           "basis %0d: got %s, expected %s",
-           desc.basis,
-           shape_str(
-               desc.index,
-               desc.first_layer,
-               desc.num_layers,
-               desc.commit_layers,
-               desc.open_top,
-               desc.final_win,
-               desc.session_final
-           ),
-           shape_str(
-               e.index,
-               e.first_layer,
-               e.num_layers,
-               e.commit,
-               e.open_top,
-               e.final_win,
-               e.session_final
-           )
-           ));
+      fail($sformatf("basis %0d: got %s", desc.basis, shapes_str(desc, e)));
     end
     if (e.num_layers != 0 && (desc.first_round != RoundW'(e.first_round) ||
                               desc.first_slot != SlotW'(e.first_round % Ring) ||
@@ -557,27 +554,7 @@ module tb_window_ctrl;
       // then exactly in that shape
       if (desc.final_win) begin
         if (!e.session_final || !taken_at.exists(e.ready_round - 1) || !same_shape(desc, e))
-          fail($sformatf(
-               "early start of a final of basis %0d: %s, expected %s",
-               desc.basis,
-               shape_str(
-                   desc.index,
-                   desc.first_layer,
-                   desc.num_layers,
-                   desc.commit_layers,
-                   desc.open_top,
-                   desc.final_win,
-                   desc.session_final
-               ),
-               shape_str(
-                   e.index,
-                   e.first_layer,
-                   e.num_layers,
-                   e.commit,
-                   e.open_top,
-                   e.final_win,
-                   e.session_final
-               )
+          fail($sformatf("early start of a final of basis %0d: %s", desc.basis, shapes_str(desc, e)
                ));
       end else if (!e.final_win && !same_shape(desc, e)) begin
         fail($sformatf(
