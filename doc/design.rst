@@ -1860,10 +1860,10 @@ Test                            Result
 ==============================  =========================================================
 
 ``unit_growth`` prints the cycles an entry of its random windows that have
-ready ports and are not lost, fill included. The figures before this round
+ready ports and are not lost, fill included. The figures before the second pass
 come from the same count added to the testbench of that revision. The
 middle column is the grow and fusion rework alone, and the last one adds the
-list, label and cluster-table reworks of the same round:
+list, label and cluster-table reworks of the same pass:
 
 =========================  ===========  ===========  ===========
 Figure                     Before       Grow, fuse   All
@@ -1905,7 +1905,7 @@ fusion phase                    1,196 / 163     3,042 / 331
 
 The speed was bought with area. The grow phase's six entry slots with their
 answers take 138 flops, and the fusion phase's waiting list and its record
-of recent requests take 142. The list and label rework of the same round
+of recent requests take 142. The list and label rework of the same pass
 took the lists and the label stage from 6,754 cells and 431 flops to 4,476
 and 350 (Packed lists), so the whole engine measures 13,818 cells and 1,251
 flops in ``make synth`` of the whole block, against 6,500 and 700. Both
