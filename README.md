@@ -111,22 +111,22 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 69 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 26 of 30 rows killed, 4 known survivors (rows 49, 57, 60 and 64) | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,457 cycles, 9 of 222 late; session-basis final over 1,200 cycles from the readout in 9 of 22 sessions | `make test` (`latency_short`, known failure) |
-| Latency, as above, 20,000 rounds | as above | worst window 1,964 cycles, 84 late; session-basis final over 1,200 from the readout in 74 of 216 sessions (worst 1,964), non-session final over 1,200 from the last syndrome round in 9 (worst 1,609) | `make test LONG=1` (`latency`, fails) |
-| Throughput, d = 17, p = 1%, 20,000 rounds | no ingress stall | no stall, no window lost, engine busy 98.9%, 1,726 of 2,340 records late (worst 4,099 cycles) | `make test LONG=1` (`throughput`) |
-| Throughput, as above, 2,000 rounds | as above | no stall, one window lost to the frontier list, engine busy 98.9%, 179 of 234 records late | `make test` (`throughput_short`) |
+| Unit and top-level tests | all pass | 75 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 29 of 30 rows killed, 1 known survivor (row 49) | `make mutants` |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,292 cycles, 4 of 222 late, all of them session-basis finals (4 of 22 sessions) | `make test` (`latency_short`, known failure) |
+| Latency, as above, 20,000 rounds | as above | worst window 1,782 cycles, 34 late; session-basis final over 1,200 from the readout in 30 of 216 sessions (worst 1,782), non-session final over 1,200 from the last syndrome round in 4 (worst 1,501) | `make test LONG=1` (`latency`, fails) |
+| Throughput, d = 17, p = 1%, 20,000 rounds | no ingress stall | no stall, no window lost, engine busy 98.9%, 1,050 of 2,340 records late (worst 3,663 cycles) | `make test LONG=1` (`throughput`) |
 | Accuracy, p = 1%, 20,000 rounds, default build | d = 9 at most half the failures of d = 5 | d = 5: 28 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
 | Accuracy, as above, build without the predecoder | as above | d = 5: 27 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy_no_predecode`) |
-| Flagged against unflagged erasures, d = 5, p = 2.5% and d = 9, p = 3%, 2,000 rounds | fewer failures flagged, at least 20 unflagged | passes (`erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`) | `make test` |
+| Flagged against unflagged erasures, d = 5, p = 2.5% and d = 9, p = 3%, 20,000 rounds | fewer failures flagged, at least 20 unflagged | d = 5: unflagged 277 in 1,000 sessions, flagged 23; d = 9: unflagged 223 in 542, flagged 5 | `make test LONG=1` (`erasure_gain_d5_high`, `erasure_gain_d9_high`) |
 | Flagged against unflagged erasures, p = 1%, d = 9, 20,000 rounds | fewer failures flagged | unflagged 2, flagged 0 in 556 sessions | `make test LONG=1` (`erasure_gain_d9`) |
-| Erasures at the stated rate, d = 17, p = 1%, 0.5% flagged | no timing loss | 2 windows lost to the frontier list (as the model decides), 7 to the ring guard | `make test` (`erasure_rate_d17`, known failure) |
-| Cells, default build at d = 17 | under 40,000 | 55,664 (177,426 before this rework) | `make synth` |
-| Flops, default build | 4,640 in the unit budgets | 5,503 (16,737 before) | `make synth` |
+| Flagged against unflagged erasures, p = 1%, d = 17, 20,000 rounds | fewer failures flagged | undecided: unflagged 0 failures in 295 sessions; every flagged session loses a window (787 to the frontier list, 294 to the ring guard), so no flagged observable is valid | `make test LONG=1` (`erasure_gain_d17`, fails) |
+| Erasures at the stated rate, d = 17, p = 1%, 0.5% flagged | no timing loss | 2 windows lost to the frontier list (as the model decides), 8 to the ring guard | `make test` (`erasure_rate_d17`, known failure) |
+| Cells, default build at d = 17 | under 40,000 | 55,600 (55,664 after the first pass, 177,426 before this rework) | `make synth` |
+| Flops, default build | 4,640 in the unit budgets | 5,820 (5,503, 16,737) | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +71.8 ps worst slack, no failing endpoint (-41.1 ps before) | `make synth` |
-| CI | about ten minutes | 114 passed, 0 failed; the checks took 517 s with eight jobs, reusing models built earlier in the same build folder (a run from an empty build folder was not timed in this round; the last one took 842 s) | `.ci/run` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +19.9 ps worst slack, no failing endpoint | `make synth` |
+| CI | about ten minutes | 123 passed, 0 failed; 11 min 26 s from an empty build folder (checks 685 s, eight jobs), 5 min 17 s when the compiler cache of an earlier run is kept | `.ci/run` |
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -135,76 +135,85 @@ until placement. Cells are standard cells, with the SRAM macros counted
 apart, and a submodule counts toward the unit that instantiates it
 (`syn/budget.tsv`). Flops are the flip-flop cells among them.
 
-| Unit | Cells before | Cells now | Cell budget | Flops before | Flops now | Flop budget |
-| --- | --- | --- | --- | --- | --- | --- |
-| ingress | 8,418 | 7,715 | 3,500 | 993 | 916 | 450 |
-| window store with both rings | 5,370 | 3,850 | 2,200 | 617 | 247 | 250 |
-| window controller and basis scheduler | 7,463 | 4,088 | 3,000 | 1,093 | 419 | 400 |
-| predecoder | 6,281 | 951 | 1,200 | 907 | 109 | 120 |
-| defect extractor | 2,458 | 1,723 | 1,200 | 129 | 169 | 120 |
-| vertex plane with neighborhood port and sweep | 6,404 | 7,305 | 5,500 | 8 | 389 | 650 |
-| growth engine | 88,467 | 13,129 | 6,500 | 5,779 | 987 | 700 |
-| cluster table with root flags | 6,484 | 4,626 | 3,000 | 1,132 | 690 | 450 |
-| peeler | 39,222 | 4,840 | 4,500 | 4,981 | 547 | 550 |
-| frame accumulator and record source | 4,275 | 4,109 | 3,300 | 704 | 627 | 550 |
-| registers and counters | 2,484 | 2,484 | 2,300 | 392 | 392 | 400 |
-| top level (reset synchronizer, plane port routing) | 100 | 844 | | 2 | 11 | |
-| total | 177,426 | 55,664 | 40,000 | 16,737 | 5,503 | 4,640 |
+| Unit | Cells before | Cells, first pass | Cells now | Cell budget | Flops, first pass | Flops now | Flop budget |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| ingress | 8,418 | 7,715 | 8,134 | 3,500 | 916 | 1,050 | 450 |
+| window store with both rings | 5,370 | 3,850 | 4,110 | 2,200 | 247 | 269 | 250 |
+| window controller and basis scheduler | 7,463 | 4,088 | 4,412 | 3,000 | 419 | 466 | 400 |
+| predecoder | 6,281 | 951 | 1,177 | 1,200 | 109 | 119 | 120 |
+| defect extractor | 2,458 | 1,723 | 1,306 | 1,200 | 169 | 112 | 120 |
+| vertex plane with neighborhood port and sweep | 6,404 | 7,305 | 7,211 | 5,500 | 389 | 389 | 650 |
+| growth engine | 88,467 | 13,129 | 13,818 | 6,500 | 987 | 1,251 | 700 |
+| cluster table with its flags | 6,484 | 4,626 | 4,332 | 3,000 | 690 | 694 | 450 |
+| peeler | 39,222 | 4,840 | 4,301 | 4,500 | 547 | 526 | 550 |
+| frame accumulator and record source | 4,275 | 4,109 | 3,569 | 3,300 | 627 | 550 | 550 |
+| registers and counters | 2,484 | 2,484 | 2,386 | 2,300 | 392 | 383 | 400 |
+| top level (reset synchronizer, plane port routing) | 100 | 844 | 844 | | 11 | 11 | |
+| total | 177,426 | 55,664 | 55,600 | 40,000 | 5,503 | 5,820 | 4,640 |
 
-"Before" is commit 9cdb308, the last release. "Now" is commit 747c94d,
-whose RTL differs from the tip only in the label stage's hold of an aux
-write across an abort. Every unit meets 600 MHz in that run. The flow's
-results move by about a hundred cells between runs of unchanged RTL. The
-SRAM is the event ring (fakeram_256x64) and erasure ring (three
-fakeregfile_64x64) in the window store, 18 fakeregfile_64x64 for the plane
-banks and two for the list banks, four fakeregfile_64x64 in the cluster
-table and one for the fusion list. The three other builds were not
-synthesized in this round, and the build without the predecoder needs more
-SRAM (256-word list banks, 9-bit labels).
+"Before" is commit 9cdb308, the release before this rework, "first pass"
+is commit 747c94d and "now" is commit f727e10, whose RTL is that of the tip.
+Every unit meets 600 MHz in that run. The flow's results move by about a
+hundred cells between runs of unchanged RTL. The SRAM is the event ring
+(fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
+store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
+four fakeregfile_64x64 in the cluster table and one for the fusion list. The
+three other builds were not synthesized in either pass, and the build without
+the predecoder needs more SRAM (256-word list banks, 9-bit labels).
 
-The lint, test, elaboration, mutant and CI figures come from `.ci/run` on
-the tip. The 2,000-round figures come from `make test` there. The
-20,000-round latency, throughput, `accuracy_no_predecode` and
-`erasure_gain_d9` runs were taken on commit 747c94d, and the 20,000-round
-`accuracy` run on commit 651a703, whose engine differs from the tip in the
-event counts and the abort handling of the label stage. Records are matched
-with the model, so failure counts do not depend on the RTL's timing. The
-20,000-round `erasure_gain_d17`, `erasure_gain_d5_high` and
-`erasure_gain_d9_high` runs were not repeated on the rebuilt design.
+The lint, test, elaboration and mutant figures come from `.ci/run` on
+commit c704682, whose tree differs from the tip only in the README. The
+CI time is that of the first run from an empty build folder, on commit
+e26c483, which gave 122 passed and 1 failed, the failure being
+`early_load_end`, which passed while it was still on the known-failure
+list. The 2,000-round figures come from `make test` in those runs. The 20,000-round latency, throughput, `accuracy`,
+`accuracy_no_predecode`, `erasure_gain_d9` and `erasure_gain_d17` runs and
+the 2,000-round `latency_short` run were taken on commit 456100e, whose RTL
+is that of the tip. The `erasure_gain_d5_high` and `erasure_gain_d9_high`
+runs were taken on commit 78f1fb0, before the second pass. Records
+are matched with the model, so failure counts do not depend on the RTL's
+timing.
 
 The proof of the cluster table is run by `make formal`, outside CI. It
 proves, to a depth of 14 steps with four labels, that a union never loses
 size or parity, that root chains stay acyclic, that a merge of two roots
 never goes round and that every find answer matches a reference union-find
-(`formal/README.md`). It was last run on the cluster table of this round.
+(`formal/README.md`). It was last run on the cluster table of the tip (bmc
+and cover pass).
 
 ## Known issues
 
-The release misses the area, flop and latency targets, and CI takes longer
-than ten minutes. Each miss is listed with its best figure, after two passes
-on the units named, followed by the tests on the known-failure list and the
-weaknesses we know of.
+The release misses the area, flop and latency targets. Two passes have now
+been made on every unit, so each miss is listed with its best figure,
+followed by the tests on the known-failure list and the weaknesses we know
+of.
 
-- Area. `make synth` gives 55,664 cells and 5,503 flops against 40,000 and
-  4,640. Every unit but the predecoder is over its cell budget (table
-  above). Two passes were made on the vertex plane (7,305 against 5,500; its
-  lane picks across six 192-bit words are about 2,800 and-or terms), the
-  window controller (4,088 against 3,000; the descriptor register and
-  cursors) and the ingress (7,715 against 3,500; its eight beats in flops
-  alone pass the flop budget, and a register-file beat buffer was not
-  built). The growth engine (13,129 against 6,500; the two packed lists are
-  about 40% of it), cluster table (4,626 against 3,000; the root flags alone
-  are about 1,900 cells), store, extractor, peeler, frame accumulator and
-  registers had one pass each in this round.
-- Latency. The 20,000-round `latency` run gives a worst window of 1,964
-  cycles with 84 late, and the session-basis final misses 1,200 cycles from
-  the readout in 74 of 216 sessions. The grow stage takes about 1.4 cycles
-  an entry and the fusion stage about 1.6 (`unit_growth_bound`), the
-  predecoder about 0.79 items a cycle, and load and labels about 400 cycles
-  at d = 17, p = 1%, against the budgets' one a cycle and 150. The engine is
-  busy 98.9% of the time in the throughput run, so it only just keeps pace
-  at d = 17, p = 1%. `latency_short`, `session_end_d17`, `early_load_end`
-  and `early_load_start` fail on these bounds.
+- Area. `make synth` gives 55,600 cells and 5,820 flops against 40,000 and
+  4,640. The peeler and the predecoder meet both budgets, the defect
+  extractor, frame accumulator and registers meet their flop budgets, and
+  every other figure is over. In the second pass the growth engine, ingress,
+  window controller and store gave area for speed or function: the grow and
+  fusion phases went from 1.56 and 2.52 to 1.34 and 1.41 cycles an entry for
+  about 3,100 cells, of which the lists and label stage returned about 2,300;
+  the ingress buffer went to ten beats so that TREADY stays high for every
+  legal round; the controller keeps a third entry a basis so that a full
+  queue loses a window instead of holding the stream; and the store has an
+  output register so that the extractor can read ahead. The best figures of
+  the two passes are in the table above. The cluster table keeps its lost
+  flags in flops (1,630 cells), because the flag of a label's parent is
+  needed in the same pass as the parent read and both register-file copies
+  already serve the two lanes.
+- Latency. The 20,000-round `latency` run gives a worst window of 1,782
+  cycles with 34 late, and the session-basis final misses 1,200 cycles from
+  the readout in 30 of 216 sessions. The grow phase takes 1.34 cycles an
+  entry and the fusion phase 1.41 (`unit_growth_bound` fails 5 windows),
+  the predecoder 0.84 items a cycle, and load and labels 248 cycles at
+  d = 17, p = 1% (`unit_growth_load`) against the budgets' one a cycle and
+  150. Each candidate needs a load write and a label write through the
+  plane's one write port, so load and labels cannot go below two cycles a
+  candidate. The engine is busy 98.9% of the time in the throughput run.
+  `latency_short`, `session_end_d17`, `early_load_end` and
+  `early_load_start` fail on these bounds.
 - Session end. A regular window that becomes ready in the round before the
   last syndrome round is not folded into its final window, because the
   last-round bit arrives one round later and no causal rule keeps every
@@ -218,39 +227,53 @@ weaknesses we know of.
   at its limit, so the list was not enlarged. Erasure windows also decode
   slowly enough that the ring guard abandons some inside the operating
   envelope (`erasure_rate_d17`, `erasure_flag_all`,
-  `erasure_gain_d17_short`).
+  `erasure_gain_d17_short`), and the 20,000-round `erasure_gain_d17` run
+  decides nothing, because every flagged session loses a window.
 - The erasure gain comparison at d = 9 and p = 1% stays undecided in 2,000
   rounds (`erasure_gain_d9_short`); the comparisons at higher p decide it.
-- Ingress buffer. Eight beats do not keep TREADY high for every legal round:
-  at d = 17 a round with erasure whose first five to seven words are empty
-  and whose other words use count 0 sees TREADY low for 3 to 9 cycles. Twelve
-  beats would cover those cases. The committed testbench does not contain
-  that phase. The store also drops the ingress word ready for one cycle per
-  seam carry word (three cycles a retired window).
+- Ingress. Ten beats keep TREADY high for every legal round in
+  `unit_ingress` and `ingress_tready_erasure`, but the store drops the
+  ingress word ready for one cycle per seam carry word (three cycles a
+  retired window). In probe runs that dropped it at every offset of a
+  d = 17 erasure round with its short codes first, 102 of about 5,800
+  packets saw TREADY low for one or two cycles. Twelve beats covered every
+  probe. The committed tests do not contain that phase.
+- Queue. A round event that would make a third good waiting window of a
+  basis loses the oldest one with reason 6 (`overload_no_stall` passes),
+  but a round event whose basis already has three windows waiting, one of
+  them lost, still waits until the lost record has left, so outside the
+  operating envelope the ingress can still stall.
 - The peeler makes a membership find only for the complete edges that can
-  join two clusters next to a preloaded pair. This rests on an argument from
-  the growth rules, checked against the model in `unit_peel`, not a proof.
+  join two clusters next to a preloaded pair. The argument is written out in
+  the design document and `unit_peel` checks its cases against the model in
+  every window and in directed windows, but it has not been proved with a
+  formal tool.
 - The plane relies on the register files keeping the unwritten bits of a
   word that is read in the cycle it is written (the RAM wrapper's model does
-  this and gives X in the written bits).
+  this and gives X in the written bits). The cluster table assumes the
+  whole word is undefined then and pays a go-round for it. Two planted bugs
+  of the cluster table's formal harness (`no_parent_collision`,
+  `no_attr_collision`) survive its simulation for the same reason.
 - A window lost with more than 256 pairs reports 256 pairs to PAIRS where
-  the model counts 257, and no test reads PAIRS for such a window.
+  the model counts 257 (`pair_count_lost`).
+- The frame accumulator's edge ready depends on `m_axis_tready` in the same
+  cycle. It meets timing in `make synth`, where the port is given 30% of the
+  period.
 - An abandoned window is decoded to its end, because the growth engine and
   the peeler have no abort outside the load. The uf table's alloc, update and
   merge requests are withdrawn at a load abort without a handshake check.
-- The window controller no longer gives lost reason 6 (queue). A round
-  event that would make a third waiting window of a basis waits instead, so
-  outside the operating envelope the ingress can stall, where the
-  architecture asks that it never does.
-- Mutants 49, 57, 60 and 64 (`dv/mutants/mutants.tsv`) survive their tests
-  and are marked known, with reasons in the table. None was proved
-  equivalent with eqy or mcy, and 57, 60 and 64 need a new test.
+- No test reaches a fusion step of exactly 192 entries, where the list's lap
+  bit keeps a full fusion list from being taken for an empty one.
+- Mutant 49 (`dv/mutants/mutants.tsv`) survives its test and is marked
+  known, with its reason in the table. It was not proved equivalent with eqy
+  or mcy.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- CI time from an empty build folder was not measured on this design. The
-  last such run took 842 s against about ten minutes, and the run here took
-  517 s only because it reused models built earlier. The compile of the four
-  top-level models and the mutant models is most of it.
+- CI time. From an empty build folder `.ci/run` took 11 min 26 s (its
+  checks 685 s with eight jobs), against about ten minutes, while a
+  20,000-round test ran beside it on the same machine for part of the time.
+  The compile of the four top-level models (200 to 240 s each) and the
+  mutant models is most of it.
 
 The memory macros are the ASAP7 fakeram and fakeregfile models of the
 OpenROAD flow scripts. They have no simulation models, so the RAM wrappers
