@@ -192,14 +192,14 @@ of.
   4,640. The peeler and the predecoder meet both budgets, the defect
   extractor, frame accumulator and registers meet their flop budgets, and
   every other figure is over. In the second pass the growth engine, ingress,
-  window controller and store gave area for speed or function: the grow and
+  window controller and store gave area for speed or function. The grow and
   fusion phases went from 1.56 and 2.52 to 1.34 and 1.41 cycles an entry for
-  about 3,100 cells, of which the lists and label stage returned about 2,300;
-  the ingress buffer went to ten beats so that TREADY stays high for every
-  legal round; the controller keeps a third entry a basis so that a full
-  queue loses a window instead of holding the stream; and the store has an
-  output register so that the extractor can read ahead. The best figures of
-  the two passes are in the table above. The cluster table keeps its lost
+  about 3,100 cells, and the lists and label stage gave back about 2,300.
+  The ingress buffer went to ten beats, so that TREADY stays high for every
+  legal round. The controller keeps a third entry a basis, so that a full
+  queue loses a window instead of holding the stream. The store has an
+  output register, so that the extractor can read ahead. The figures of
+  both passes are in the table above. The cluster table keeps its lost
   flags in flops (1,630 cells), because the flag of a label's parent is
   needed in the same pass as the parent read and both register-file copies
   already serve the two lanes.
@@ -212,8 +212,8 @@ of.
   150. Each candidate needs a load write and a label write through the
   plane's one write port, so load and labels cannot go below two cycles a
   candidate. The engine is busy 98.9% of the time in the throughput run.
-  `latency_short`, `session_end_d17`, `early_load_end` and
-  `early_load_start` fail on these bounds.
+  `latency_short`, `session_end_d17` and `early_load_start` fail on these
+  bounds.
 - Session end. A regular window that becomes ready in the round before the
   last syndrome round is not folded into its final window, because the
   last-round bit arrives one round later and no causal rule keeps every
