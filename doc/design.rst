@@ -2549,5 +2549,5 @@ words and 9-bit labels, so it needs more SRAM. The area limits apply to the
 default build only.
 
 Other state sits in flop arrays. The largest are the ingress beat buffer
-(8 x 64 bits), the running raw frame (144 bits), the frame accumulator's
-frame and carry bits, and the cluster table's root flags (256 bits).
+(10 x 64 bits), the running raw frame (144 bits), the frame accumulator's
+frame and carry bits, and the cluster table's lost flags (one a label).

@@ -213,7 +213,7 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        the root's attributes), which cannot run at one entry a cycle at
        600 MHz.
      - serious
-     - A find reads the parent from one copy, then the root flags (flops)
+     - A find reads the parent from one copy, then the lost flags (flops)
        and the attribute copy. Longer chains go round again and compress. A
        union uses one parent and one attribute copy per operand.
      - ``unit_uf_table`` (chains of three to five hops, back-to-back merges of roots at one merge a cycle, asserted), ``make synth UNIT=bsq_uf_table`` slack.
