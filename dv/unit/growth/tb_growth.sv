@@ -556,6 +556,16 @@ module tb_growth;
     return o;
   endfunction
 
+  // Start pulse with the window's descriptor, then the decoy
+  task automatic start_window();
+    @(negedge clk);
+    start = 1'b1;
+    start_desc = cur_desc;
+    @(negedge clk);
+    start = 1'b0;
+    start_desc = decoy_desc(cur_desc);
+  endtask
+
   // Roots and attributes of the design's labels through the peel find port
   task automatic read_roots(int labels, ref int root[], ref uf_attr_t attr[]);
     root = new[labels];
@@ -755,16 +765,11 @@ module tb_growth;
 `ifdef TB_GROWTH_LOAD
     label_stalls = 0;
     label_unions = 0;
-    table_shut = 0;
+    table_shut   = 0;
 `endif
     foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
     foreach (plane[i]) plane[i] = swept();
-    @(negedge clk);
-    start = 1'b1;
-    start_desc = cur_desc;
-    @(negedge clk);
-    start = 1'b0;
-    start_desc = decoy_desc(cur_desc);
+    start_window();
     t0 = cycle;
     while (!grown_valid) begin
       @(posedge clk);
@@ -782,14 +787,20 @@ module tb_growth;
 `ifdef TB_GROWTH_LOAD
     begin
       int candidates = 0;
-      foreach (cur.load_items[i]) candidates += cur.load_items[i].defect || cur.load_items[i].erased;
+      foreach (cur.load_items[i])
+      candidates += cur.load_items[i].defect || cur.load_items[i].erased;
       $display("%s: %0d load items, %0d candidates, %0d label stalls, %0d unions", name,
                cur.load_items.size(), candidates, label_stalls, label_unions);
     end
     total_stalls += label_stalls;
     if (!busy_ports && label_stalls > label_unions + table_shut) begin
-      fail($sformatf("%s: %0d label stalls with ready ports, %0d unions and %0d shut table cycles",
-                     name, label_stalls, label_unions, table_shut));
+      fail($sformatf(
+           "%s: %0d label stalls with ready ports, %0d unions and %0d shut table cycles",
+           name,
+           label_stalls,
+           label_unions,
+           table_shut
+           ));
     end
 `endif
 
@@ -847,12 +858,7 @@ module tb_growth;
     loaded_last = 1'b0;
     foreach (first.load_items[i]) item_queue.push_back(first.load_items[i]);
     foreach (plane[i]) plane[i] = swept();
-    @(negedge clk);
-    start = 1'b1;
-    start_desc = cur_desc;
-    @(negedge clk);
-    start = 1'b0;
-    start_desc = decoy_desc(cur_desc);
+    start_window();
     t0 = cycle;
     while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
              item_queue.size() != 0)) begin
