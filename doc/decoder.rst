@@ -63,7 +63,7 @@ slot 4 or 5 joins two vertices of the window.
 
 Weights are integers. A space edge and a space boundary edge weigh the space
 weight ws. A time edge and a time boundary edge weigh the time weight wt.
-Both come from the session's WEIGHT register (1 to 3). A space or space
+Both come from the session's WEIGHT register (2 or 3). A space or space
 boundary edge whose data qubit is erased in that layer's round weighs 0.
 
 Windows
@@ -128,7 +128,11 @@ The predecoder, present in the default build, finds isolated pairs. Two
 defects u and v of a window form an isolated pair when they are joined by a
 space or time edge of the window, v is the only defect among the vertices
 joined to u by an edge of the window, u is the only such defect for v, and
-neither u nor v touches an erased edge. Boundary edges play no part.
+neither u nor v touches an erased edge. Boundary edges play no part. When the
+space and time weights differ, the edge joining u and v must be of the
+smaller weight. A pair across the heavier edge would be loaded with a growth
+count that completes the lighter edges around it from one side alone, and a
+cluster that absorbs such a neighbor would never claim the pair.
 
 An isolated pair is not removed, and it takes no label. Both of its vertices
 are loaded with the growth count that growth would have given them when it
@@ -282,12 +286,10 @@ is the only difference it may show.
 
 Weights and the second invariant. With space and time weights of 2 or 3,
 every error of weight up to (d-1)/2 inside a window is corrected, which is
-the second invariant. With a
-weight of 1 a whole edge completes in one increment, so two clusters that
-grow in the same step can both cross it, and an error of weight (d-1)/2 can
-be matched to the wrong boundary. The second invariant is therefore stated
-for weights 2 and 3 only, and a weight of 1 decodes by the same rules
-without that guarantee.
+the second invariant. With a weight of 1 a whole edge completes in one
+increment, so two clusters that grow in the same step can both cross it, and
+an error of weight (d-1)/2 can be matched to the wrong boundary. The WEIGHT
+register therefore refuses any weight other than 2 or 3.
 
 Capacities. The build fixes the sizes below (``cfg_t`` in the package,
 default build and the build without the predecoder). A window that needs more
@@ -364,18 +366,19 @@ in the frame. A committed left-boundary edge flips the window's logical
 parity. A committed time edge from layer K-1 to layer K flips the carry bit
 of its vertex.
 
-Edge order. The record lists the emitted edges in the order in which the peel
-emits them: clusters in their start order, inside a cluster the boundary edge
-first and then the edges of the reverse pass, and after the clusters the
-unclaimed pairs in pair-list order. This order is a tie-break rule.
+Edge order. The set of emitted edges follows from the rules above: the start
+vertex of each cluster, the search order that builds its tree, and the
+boundary vertex it chooses. The order of the edges inside a record is free.
+The block interleaves the searches of several clusters and sends unclaimed
+pairs as soon as growth ends, so a checker compares edge sets.
 
 For example, at d = 5 in the X basis, two defects at (y2, x0) and (y2, x1) of
-a single closed layer with both weights 1 get labels 0 and 1, and grow in one
-step into a cluster that also holds (y1, x0), (y1, x1), (y3, x0) and
+a single closed layer with both weights 2 get labels 0 and 1, and grow in two
+steps into a cluster that also holds (y1, x0), (y1, x1), (y3, x0) and
 (y3, x1). Its search starts at (y2, x0), the first vertex of label 0, and the
-record lists the edge from (y2, x1) to (y1, x1) and then the edge from
-(y1, x1) to (y2, x0). An isolated pair elsewhere in the layer that no
-cluster claims would be listed after these two edges.
+record holds the edge from (y2, x1) to (y1, x1) and the edge from (y1, x1)
+to (y2, x0), in either order. An isolated pair elsewhere in the layer that no
+cluster claims would add its own edge to the record.
 
 Records
 -------

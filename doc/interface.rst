@@ -326,9 +326,10 @@ Header beat:
      - record count since reset, from 0, wrapping
 
 Edge beats, only in a window record of a session whose edge-list bit was set:
-two entries a beat, the first in bits 31:0 and the second in bits 63:32. An
-entry with bit 31 clear is empty and only fills the second half of the last
-edge beat.
+three entries a beat, the first in bits 20:0, the second in bits 41:21 and
+the third in bits 62:42. Bit 63 is zero. An entry with its valid bit clear is
+empty and only fills the rest of the last edge beat, so a record with n edges
+has ceil(n/3) edge beats.
 
 .. list-table::
    :header-rows: 1
@@ -337,30 +338,32 @@ edge beat.
    * - Bits
      - Field
      - Meaning
-   * - 31
+   * - 20
      - valid
      - the entry holds an edge
-   * - 30:29
+   * - 19:18
      - kind
      - 0 space, 1 time, 2 time boundary below, 3 time boundary above
-   * - 28:13
+   * - 17:12
      - layer
-     - session layer of the edge (a time edge names its lower layer)
-   * - 12:8
+     - window layer of the edge, 0 to 34, counted from the header's first
+       layer (a time edge names its lower layer, a time boundary edge the
+       layer of its vertex)
+   * - 11:7
      - row
      - space: frame data row r. Time kinds: stabilizer row y
-   * - 7:3
+   * - 6:2
      - col
      - space: frame data column c. Time kinds: stabilizer column x
-   * - 2:0
+   * - 1:0
      - zero
      -
 
-The correction of the window is the XOR of its listed edges. The order of
-the entries is fixed by the decoding algorithm (Peel, Edge order): clusters
-in the scan order of their start vertices, and inside a cluster the boundary
-edge first, then the edges of the reverse pass. A checker can compare the
-list entry by entry.
+The correction of the window is the XOR of its listed edges. The set of
+edges is fixed by the decoding algorithm, but their order inside the record
+is free: the block interleaves the searches of several clusters and sends
+the unclaimed pairs while the peel runs. A checker compares the record's
+edges as a set. No edge is listed twice in one record.
 
 Frame beats, only in a window record: ceil(d/2) words of the data-qubit bit
 map (physical coordinates, stride 32). A set bit means the window's committed
@@ -540,7 +543,7 @@ PSLVERR and returns zero.
      - WEIGHT
      - RW
      - 0x202
-     - [1:0] space edge weight, [9:8] time edge weight, each 1 to 3
+     - [1:0] space edge weight, [9:8] time edge weight, each 2 or 3
    * - 0x01C
      - LAT_BOUND
      - RW
@@ -606,7 +609,10 @@ PSLVERR and returns zero.
      - BUSY
      - RO
      - 0
-     - cycles with a window in the engine
+     - cycles in which the engine works on a window: load after the window
+       is ready, predecode, labels, growth, peel, record and the clear sweep
+       after it. Cycles in which an early-loaded window waits for its last
+       round do not count
    * - 0x058
      - STALLS
      - RO
