@@ -109,12 +109,14 @@ module bsq_window_store
   logic [        63:0] ram_rd_data;
 
   // Carry words wait here for a cycle without an ingress word. A burst of
-  // three can meet the six event words of a round, so every word of the
-  // frame has its own register, and the last word holds only the frame's
-  // last 16 bits.
+  // three can meet the six event words of a round, so each word of the frame
+  // has a register. Word 0 waits in the output register, which is empty
+  // because no load runs while a record leaves, and word 2 holds only the
+  // frame's last 16 bits.
   localparam int unsigned CarryTailW = FrameBits - 2 * 64;
 
-  logic [          63:0] carry_word_q  [2];
+  logic [          63:0] out_q;
+  logic [          63:0] carry_word_q;
   logic [CarryTailW-1:0] carry_tail_q;
   logic [           2:0] carry_wait_q;
   logic [           2:0] carry_basis_q;
@@ -132,17 +134,12 @@ module bsq_window_store
   assign carry_write = |carry_wait_q && (!word_valid_i || carry_force);
   assign carry_pick = carry_force ? carry_i.index : carry_wait_q[0] ? 2'd0 :
       carry_wait_q[1] ? 2'd1 : 2'd2;
-  assign carry_data = (carry_pick == 2'd0) ? carry_word_q[0] :
-      (carry_pick == 2'd1) ? carry_word_q[1] : 64'(carry_tail_q);
+  assign carry_data = (carry_pick == 2'd0) ? out_q : (carry_pick == 2'd1) ? carry_word_q :
+      64'(carry_tail_q);
 
   always_ff @(posedge clk_i) begin
-    if (carry_valid_i) begin
-      unique case (carry_i.index)
-        2'd0: carry_word_q[0] <= carry_i.data;
-        2'd1: carry_word_q[1] <= carry_i.data;
-        default: carry_tail_q <= carry_i.data[CarryTailW-1:0];
-      endcase
-    end
+    if (carry_valid_i && carry_i.index == 2'd1) carry_word_q <= carry_i.data;
+    if (carry_valid_i && carry_i.index == 2'd2) carry_tail_q <= carry_i.data[CarryTailW-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,12 +247,11 @@ module bsq_window_store
   // carries data row y in bits 0 to 16 and data row y-1 from bit 32.
   localparam int unsigned PrevBase = 32;
 
-  logic        out_valid_q;
-  logic        out_row_q;
-  logic        out_erasure_q;
-  logic        xor_q;
-  logic [63:0] out_q;
-  logic        out_free;
+  logic out_valid_q;
+  logic out_row_q;
+  logic out_erasure_q;
+  logic xor_q;
+  logic out_free;
 
   assign out_free = !out_valid_q || out_ready_i;
 
@@ -272,6 +268,7 @@ module bsq_window_store
   logic row_land_hidden_q;
   logic row_land_first_q;
   logic capture;
+  logic load_go;
   logic layer_erasure;
   logic flag_ok;
   logic ram_ok;
@@ -288,18 +285,19 @@ module bsq_window_store
   logic window_done;
 
   assign capture = land_q && out_free;
+  assign load_go = active_q && !carry_wait_q[0];
   assign layer_erasure = first_q ? flag_value_q : erasure_q;
   assign flag_ok = !first_q || flag_known_q;
   assign ram_ok = port_free && (!land_q || capture);
   assign pseudo_row = row_q == YW'(distance);
   assign row_index = prev_q ? row_q - 1'b1 : row_q;
 
-  assign carry_step = active_q && carry_next_q && flag_ok && ram_ok && carry_wait_q == '0;
-  assign event_step = active_q && !carry_next_q && !rows_q && flag_ok && ram_ok &&
+  assign carry_step = load_go && carry_next_q && flag_ok && ram_ok && carry_wait_q == '0;
+  assign event_step = load_go && !carry_next_q && !rows_q && flag_ok && ram_ok &&
       (!layer_erasure || k_q != '0 || edge_free);
-  assign half_step = active_q && rows_q && !pseudo_row && !half_q && row_free;
-  assign row_step = active_q && rows_q && !pseudo_row && half_q && row_free && !land_q && out_free;
-  assign blank_step = active_q && rows_q && pseudo_row && !land_q && !row_land_q && out_free;
+  assign half_step = load_go && rows_q && !pseudo_row && !half_q && row_free;
+  assign row_step = load_go && rows_q && !pseudo_row && half_q && row_free && !land_q && out_free;
+  assign blank_step = load_go && rows_q && pseudo_row && !land_q && !row_land_q && out_free;
   assign first_step = carry_step || event_step;
 
   assign ram_read = carry_step || event_step;
@@ -505,7 +503,9 @@ module bsq_window_store
       row_land_hidden_q <= prev_q;
       row_land_first_q  <= row_q == '0;
     end
-    if (capture) begin
+    if (carry_valid_i && carry_i.index == 2'd0) begin
+      out_q <= carry_i.data;
+    end else if (capture) begin
       out_q         <= (ram_rd_data ^ (xor_q ? out_q : '0)) & land_mask;
       out_row_q     <= 1'b0;
       out_erasure_q <= land_erasure_q;
@@ -562,6 +562,9 @@ module bsq_window_store
       !(ram_read && read_addr >= RamAddrW'(CarryBase + 2 * SlotWords)));
   a_carry_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) carry_valid_i |-> carry_i.index != 2'd3);
+  a_carry_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      carry_valid_i && carry_i.index == 2'd0 |-> !land_q && !row_land_q && !out_valid_q);
   a_carry_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       carry_valid_i && carry_i.index == 2'd2 |-> carry_i.data[63:CarryTailW] == '0);
