@@ -210,10 +210,25 @@ synth:
 		$(if $(UNIT),,--budget syn/budget.tsv $(if $(filter default,$(BUILD)),--require-all)) | \
 		tee $(SYNTH_DIR)/summary.txt
 
+# make pnr takes the default build through the whole flow, times the routed
+# block at both corners with its extracted parasitics and prints cells, area,
+# slack, DRC count and power against the limits
+PNR_DIR = $(B)/pnr
+PNR_LOGS = $(PNR_DIR)/logs/asap7/boneset_qec/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/boneset_qec/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	BSQ_BUILD=default BSQ_TOP=$(TOP) NUM_CORES=$(NUM_CORES) WORK_HOME=$(abspath $(PNR_DIR))
+
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(B)/pnr
-	$(FLOW) WORK_HOME=$(CURDIR)/$(B)/pnr
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || \
+		{ tail -n 30 $(PNR_DIR)/flow.log; echo "FAIL layout, see $(PNR_DIR)/flow.log"; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing \
+		> $(PNR_DIR)/timing.log 2>&1 || \
+		{ tail -n 30 $(PNR_DIR)/timing.log; echo "FAIL timing, see $(PNR_DIR)/timing.log"; exit 1; }
+	set -o pipefail; scripts/pnr_report.py $(PNR_LOGS) $(PNR_REPORTS) | tee $(PNR_DIR)/summary.txt
 
 clean:
 	rm -rf $(B)
