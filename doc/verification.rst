@@ -52,8 +52,10 @@ PSLVERR and applies it, so a session start takes the register values of the
 previous cycle. A reset flushes everything in flight. For each record it
 checks:
 
-* every header and status field, the edge list as a set modulo two, and the
-  frame words against the model's record,
+* every header and status field and the frame words against the model's
+  record, and the edge entries as a multiset in any order: no edge twice,
+  and exactly the model's edges. A record cut short by the ring guard may
+  carry only edges of the model's set,
 * the first invariant of the listed edges (``check_invariant``),
 * the sequence number, from 0 after reset, and the length against the beats
   received, keeping only the last beats of a record cut short by a reset,
@@ -230,8 +232,10 @@ count the special cases they reach and fail when one is never reached.
        engine items and random backpressure
    * - ``model``
      - reference model
-     - hand-worked windows at d = 3 and 7, among them a pair reached by two
-       clusters in the fusion phase of its claim and in a later step, the
+     - hand-worked windows at d = 3, 5 and 7, among them a pair reached by
+       two clusters in the fusion phase of its claim and in a later step,
+       pairs across the lighter and the heavier edge when the weights
+       differ, the record entry layout (three to a beat, window layers), the
        first invariant and settled clusters on random windows, correction of
        random errors of weight up to (d-1)/2, the d = 9 row case of the
        predecoder, erasure-only errors, nibble coding, commit coverage of a
@@ -255,7 +259,11 @@ count the special cases they reach and fail when one is never reached.
    * - ``scoreboard``
      - scoreboard
      - a behavioral stand-in of the block with planted faults, which the
-       scoreboard must report, a reset that cuts a record, and a second
+       scoreboard must report (among them a dropped, a changed and a
+       repeated edge, and a record cut short with an edge outside the
+       model's set), records with their edges shuffled and records cut short
+       by the ring guard, which it must accept, a reset that cuts a record,
+       and a second
        scoreboard whose model must take the predecoder and erasure options
        and the capacities of a configuration unlike any build
 
@@ -283,8 +291,9 @@ design review table that the test addresses.
      - R9
    * - ``registers``
      - default
-     - every register and field, illegal values, partial strobes,
-       read-only and unmapped addresses
+     - every register and field, illegal values (among them a weight of 0
+       or 1 in either WEIGHT field), partial strobes, read-only and unmapped
+       addresses
      - reset values, PSLVERR, RW1C, IRQ, CLEAR, counters against the ports
        and the model, STATUS, LAT_MAX, LATE_COUNT, and LAT_LAST against the
        latency of the last record at the ports
@@ -292,7 +301,7 @@ design review table that the test addresses.
    * - ``random_d3``, ``random_d5``, ``random_d9``, ``random_d17``,
        ``random_mix``
      - default
-     - random sessions with random C, B, weights, p from 0.1 to 2 %, basis,
+     - random sessions with random C, B, weights of 2 or 3, p from 0.1 to 2 %, basis,
        length, erasures, shorter codes, idle beats and 10 to 50 %
        backpressure
      - each session marked inside or outside the operating envelope, no
@@ -561,8 +570,8 @@ design review table that the test addresses.
      - p = 1 %, sessions at d = 5, 9 and 17 (C = B = d, 14, 22 and 36
        rounds, some with 0.2 % erasures), run twice on one noise seed, first
        with rounds 3,000 cycles apart and then with back-to-back rounds
-     - the records of the two runs are equal beat by beat apart from the
-       sequence number and the late bit, and both match the model. With the
+     - the records of the two runs have equal headers, status beats (late
+       bit aside), edge sets and frames, and both match the model. With the
        phase probe, at least one early load in the spaced run and one cold
        load in the burst run
      - A4

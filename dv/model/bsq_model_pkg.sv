@@ -4,7 +4,7 @@
 //
 //   bsq_window w = new(d, basis, num_layers, commit_layers, open_bottom,
 //                      open_top, first_layer);
-//   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 1 to 3
+//   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 2 or 3 (1 also runs)
 //   w.predecode = 1;                    // and cluster_cap, frontier_cap,
 //                                       // fusion_depth, bfs_depth, pair_cap
 //   w.events[t] = ...;                  // 144-bit frame per window layer t,
@@ -16,7 +16,7 @@
 //   w.decode();
 //
 // Results after decode(): lost (LostNone, LostClusters or LostFrontier),
-// edges (committed edges in record order; layer is the session layer
+// edges (committed edges in peel order; layer is the session layer
 // first_layer + t), frame (physical, stride 32), logical_parity, carry_out
 // (144-bit frame) and work. w.build_load() gives load_items alone, and
 // w.load_window() stops after load with the first step's frontier list;
@@ -316,24 +316,46 @@ package bsq_model_pkg;
     return m;
   endfunction
 
-  // Record edge entry
-  function automatic logic [31:0] edge_entry(model_edge_t e);
-    logic [31:0] w = '0;
-    w[31] = 1'b1;
-    w[30:29] = e.kind;
-    w[28:13] = 16'(e.layer);
-    w[12:8] = 5'(e.row);
-    w[7:3] = 5'(e.col);
+  // Record edge entries, three to a beat, layer counted from the window's first layer
+  localparam int EntryBits = 21;
+  localparam int EntriesPerBeat = 3;
+  typedef logic [EntryBits-1:0] entry_t;
+
+  function automatic entry_t edge_entry(model_edge_t e, int first_layer);
+    entry_t w = '0;
+    w[20] = 1'b1;
+    w[19:18] = e.kind;
+    w[17:12] = 6'(e.layer - first_layer);
+    w[11:7] = 5'(e.row);
+    w[6:2] = 5'(e.col);
     return w;
   endfunction
 
-  function automatic model_edge_t entry_edge(logic [31:0] w);
+  function automatic model_edge_t entry_edge(entry_t w, int first_layer);
     model_edge_t e;
-    e.kind  = edge_kind_e'(w[30:29]);
-    e.layer = int'(w[28:13]);
-    e.row   = int'(w[12:8]);
-    e.col   = int'(w[7:3]);
+    e.kind  = edge_kind_e'(w[19:18]);
+    e.layer = first_layer + int'(w[17:12]);
+    e.row   = int'(w[11:7]);
+    e.col   = int'(w[6:2]);
     return e;
+  endfunction
+
+  function automatic entry_t beat_entry(logic [63:0] beat, int position);
+    return beat[EntryBits*position+:EntryBits];
+  endfunction
+
+  // Edge beats of a list of entries, empty entries filling the last beat
+  function automatic void pack_entries(entry_t entries[$], ref logic [63:0] beats[$]);
+    for (int i = 0; i < entries.size(); i += EntriesPerBeat) begin
+      logic [63:0] beat = '0;
+      for (int k = 0; k < EntriesPerBeat && i + k < entries.size(); k++)
+      beat[EntryBits*k+:EntryBits] = entries[i+k];
+      beats.push_back(beat);
+    end
+  endfunction
+
+  function automatic int entry_beats(int edges);
+    return (edges + EntriesPerBeat - 1) / EntriesPerBeat;
   endfunction
 
   function automatic string edge_str(model_edge_t e);
@@ -718,7 +740,11 @@ package bsq_model_pkg;
         if (!defect[v] || touches_erased[v]) continue;
         only = sole_defect_neighbor(v);
         if (only < 0 || touches_erased[only]) continue;
-        if (sole_defect_neighbor(only) == v) partner[v] = only;
+        if (sole_defect_neighbor(only) != v) continue;
+
+        // With unequal weights only the lighter kind of edge joins a pair
+        if (ws != wt && (slot_to(v, only) >= 4) != (wt < ws)) continue;
+        partner[v] = only;
       end
     endfunction
 
@@ -1273,7 +1299,7 @@ package bsq_model_pkg;
     int          index;
     int          first_layer;
     int          seq;
-    logic [31:0] entries[$];
+    entry_t      entries[$];
     logic [63:0] frame_words[$];
     int          length;
     int          edges;
@@ -1761,6 +1787,7 @@ package bsq_model_pkg;
                               ));
         if (rec.rtype == RecLost && rec.beats != 2)
           ck.errors.push_back($sformatf("lost record of %0d beats", rec.beats));
+        if (rec.rtype == RecWindow && rec.beats > 2) cut_short(w, win, beats, ck.errors);
         if (rec.edges != 0 || rec.parity || rec.obs_valid || (!w.final_win && rec.obs))
           ck.errors.push_back($sformatf("lost record status %h", rec.status));
         win.free_state();
@@ -1803,22 +1830,35 @@ package bsq_model_pkg;
               "%0d edge beats and edge count %0d with the edge list off", edge_beats, rec.edges));
       end else begin
         int valid = 0;
-        for (int i = 0; i < 2 * edge_beats; i++) begin
-          logic [31:0] e = beats[1+i/2][32*(i%2)+:32];
-          if (e[31]) begin
-            if (e[2:0] != 0)
-              ck.errors.push_back($sformatf("edge entry %h has its zero bits set", e));
-            rec.entries.push_back(e);
-            valid++;
-          end else if (i != 2 * edge_beats - 1)
-            ck.errors.push_back($sformatf("empty edge entry at position %0d", i));
+        for (int b = 0; b < edge_beats; b++) begin
+          if (beats[1+b][63]) ck.errors.push_back($sformatf("edge beat %0d has bit 63 set", b));
+          for (int k = 0; k < EntriesPerBeat; k++) begin
+            entry_t e = beat_entry(beats[1+b], k);
+            if (e[20]) begin
+              if (e[1:0] != 0)
+                ck.errors.push_back($sformatf("edge entry %h has its zero bits set", e));
+              rec.entries.push_back(e);
+              valid++;
+            end else begin
+              if (b != edge_beats - 1)
+                ck.errors.push_back($sformatf("empty edge entry in edge beat %0d", b));
+              if (e != '0) ck.errors.push_back($sformatf("empty edge entry %h is not zero", e));
+            end
+          end
+          // Empty entries only close the last beat
+          if (b == edge_beats - 1 && beat_entry(beats[1+b], 0) == '0)
+            ck.errors.push_back("last edge beat holds no edge");
+          for (int k = 1; k < EntriesPerBeat; k++)
+          if (beat_entry(beats[1+b], k) [20] && !beat_entry(beats[1+b], k - 1) [20])
+            ck.errors.push_back($sformatf("edge entry after an empty one in edge beat %0d", b));
         end
         if (rec.edges != valid)
           ck.errors.push_back($sformatf("edge count %0d, %0d entries listed", rec.edges, valid));
         if (valid != win.edges.size())
           ck.errors.push_back($sformatf("%0d edges listed, expected %0d", valid, win.edges.size()));
-        if (edge_beats != (win.edges.size() + 1) / 2)
-          ck.errors.push_back($sformatf("%0d edge beats", edge_beats));
+        if (edge_beats != entry_beats(win.edges.size()))
+          ck.errors.push_back($sformatf(
+                              "%0d edge beats for %0d model edges", edge_beats, win.edges.size()));
         compare_edges(win, rec.entries, ck.errors);
       end
       for (int k = 0; k < dw; k++) begin
@@ -1854,12 +1894,9 @@ package bsq_model_pkg;
         status[0]   = 1'b1;
       end else begin
         if (w.cfg.edge_list_en) begin
-          for (int i = 0; i < win.edges.size(); i += 2) begin
-            logic [63:0] pair = '0;
-            pair[31:0] = edge_entry(win.edges[i]);
-            if (i + 1 < win.edges.size()) pair[63:32] = edge_entry(win.edges[i+1]);
-            beats.push_back(pair);
-          end
+          entry_t entries[$];
+          foreach (win.edges[i]) entries.push_back(edge_entry(win.edges[i], w.first_layer));
+          pack_entries(entries, beats);
           status[47:32] = 16'(win.edges.size());
         end
         for (int k = 0; k < data_words(int'(w.cfg.distance)); k++)
@@ -1872,47 +1909,98 @@ package bsq_model_pkg;
       beats.push_back(status);
     endfunction
 
-    // Listed edges against the model, as sets modulo two, then in order, and
-    // the first invariant
-    function void compare_edges(bsq_window win, logic [31:0] entries[$], ref string errors[$]);
-      int count[logic [31:0]];
+    // Listed edges against the model as multisets, no edge twice, and the
+    // first invariant
+    function void compare_edges(bsq_window win, entry_t entries[$], ref string errors[$]);
+      int listed_count[entry_t];
+      int model_count[entry_t];
       model_edge_t listed[$];
       string inv;
-      bit same_set = 1'b1;
       foreach (entries[i]) begin
-        logic [31:0] key = {1'b1, entries[i][30:3], 3'b000};
-        count[key] = count.exists(key) ? count[key] + 1 : 1;
-        listed.push_back(entry_edge(entries[i]));
+        entry_t key = {entries[i][20:2], 2'b00};
+        listed_count[key] = listed_count.exists(key) ? listed_count[key] + 1 : 1;
+        listed.push_back(entry_edge(entries[i], win.first_layer));
       end
       foreach (win.edges[i]) begin
-        logic [31:0] key = edge_entry(win.edges[i]);
-        count[key] = count.exists(key) ? count[key] + 1 : 1;
+        entry_t key = edge_entry(win.edges[i], win.first_layer);
+        model_count[key] = model_count.exists(key) ? model_count[key] + 1 : 1;
       end
-      foreach (count[key]) begin
-        if (count[key] % 2 != 0) begin
-          errors.push_back($sformatf("edge %s differs from the model", edge_str(entry_edge(key))));
-          same_set = 1'b0;
-        end
+      foreach (listed_count[key]) begin
+        if (listed_count[key] > 1)
+          errors.push_back($sformatf(
+                           "edge %s listed %0d times",
+                           edge_str(
+                               entry_edge(key, win.first_layer)
+                           ),
+                           listed_count[key]
+                           ));
+        if (!model_count.exists(key))
+          errors.push_back(
+              $sformatf(
+              "edge %s is not in the model's set", edge_str(entry_edge(key, win.first_layer))));
+        else if (model_count[key] != listed_count[key] && listed_count[key] == 1)
+          errors.push_back($sformatf(
+                           "edge %s listed once, the model has it %0d times",
+                           edge_str(
+                               entry_edge(key, win.first_layer)
+                           ),
+                           model_count[key]
+                           ));
       end
-      if (same_set && entries.size() == win.edges.size()) begin
-        foreach (entries[i]) begin
-          if (edge_entry(listed[i]) != edge_entry(win.edges[i])) begin
-            errors.push_back($sformatf(
-                             "edge %0d is %s, the model's order has %s there",
-                             i,
-                             edge_str(
-                                 listed[i]
-                             ),
-                             edge_str(
-                                 win.edges[i]
-                             )
-                             ));
-            break;
-          end
-        end
-      end
+      foreach (model_count[key])
+      if (!listed_count.exists(key))
+        errors.push_back($sformatf(
+                         "model edge %s is missing", edge_str(entry_edge(key, win.first_layer))));
       inv = check_invariant(win, listed);
       if (inv != "") errors.push_back({"first invariant: ", inv});
+    endfunction
+
+    // A record the ring guard cut short after its header: edge beats only,
+    // each entry an edge of the model's set, no frame word
+    function void cut_short(window_desc_t w, bsq_window win, logic [63:0] beats[$],
+                            ref string errors[$]);
+      int seen[entry_t];
+      int model_count[entry_t];
+      int body = beats.size() - 2;
+      if (!w.cfg.edge_list_en) begin
+        errors.push_back($sformatf(
+                         "cut-short record of %0d beats with the edge list off", beats.size()));
+        return;
+      end
+      if (win.lost != LostNone) begin
+        errors.push_back($sformatf(
+                         "cut-short record of %0d beats for a window the model loses (reason %0d)",
+                         beats.size(),
+                         win.lost
+                         ));
+        return;
+      end
+      if (body > entry_beats(win.edges.size()))
+        errors.push_back($sformatf(
+                         "cut-short record of %0d beats, more than the %0d edge beats of the window",
+                         beats.size(),
+                         entry_beats(
+                             win.edges.size()
+                         )
+                         ));
+      foreach (win.edges[i]) model_count[edge_entry(win.edges[i], w.first_layer)] = 1;
+      for (int b = 1; b <= body; b++) begin
+        if (beats[b][63])
+          errors.push_back($sformatf("cut-short record beat %0d has bit 63 set", b));
+        for (int k = 0; k < EntriesPerBeat; k++) begin
+          entry_t e = beat_entry(beats[b], k);
+          if (!e[20]) begin
+            if (e != '0)
+              errors.push_back($sformatf("cut-short record: empty entry %h is not zero", e));
+            continue;
+          end
+          if (!model_count.exists(e))
+            errors.push_back($sformatf("cut-short record: entry %h is no edge of the model's set", e
+                             ));
+          if (seen.exists(e)) errors.push_back($sformatf("cut-short record: edge %h twice", e));
+          seen[e] = 1;
+        end
+      end
     endfunction
   endclass
 

@@ -140,7 +140,7 @@ module bsq_scoreboard
       12'h018: begin
         next.weight_space = pwdata[1:0];
         next.weight_time  = pwdata[9:8];
-        if (pwdata[1:0] == 2'd0 || pwdata[9:8] == 2'd0) bad = 1'b1;
+        if (pwdata[1:0] < 2'd2 || pwdata[9:8] < 2'd2) bad = 1'b1;
       end
       12'h01C: begin
         bound = int'(pwdata[15:0]);

@@ -304,30 +304,30 @@ package bsq_tb_pkg;
   // and an erased qubit takes a random error of each type.
   class tb_noise;
     tb_rng       rng;
-    int unsigned p_data_ppm        = 0;
-    int unsigned p_meas_ppm        = 0;
-    int unsigned p_erase_ppm       = 0;
-    bit          shrink_codes      = 1'b0;
-    bit          flag_errors       = 1'b0;
-    bit          erase_random      = 1'b1;
-    bit          zero_after_empty  = 1'b0;
+    int unsigned p_data_ppm           = 0;
+    int unsigned p_meas_ppm           = 0;
+    int unsigned p_erase_ppm          = 0;
+    bit          shrink_codes         = 1'b0;
+    bit          flag_errors          = 1'b0;
+    bit          erase_random         = 1'b1;
+    bit          zero_after_empty     = 1'b0;
 
-    int unsigned d                 = 3;
-    bit          basis             = 1'b0;
-    int unsigned round_index       = 0;
-    bit          logical_in        = 1'b0;
-    qubits_t     errors       [2];
-    qubits_t     errors_seen  [2];
-    frame_t      measured     [2];
+    int unsigned d                    = 3;
+    bit          basis                = 1'b0;
+    int unsigned round_index          = 0;
+    bit          logical_in           = 1'b0;
+    qubits_t     errors          [2];
+    qubits_t     errors_seen     [2];
+    frame_t      measured        [2];
     frame_t      gauge;
 
     // Directed extras for the next round or readout, cleared after use
-    qubits_t     inject       [2];
-    frame_t      inject_meas  [2];
+    qubits_t     inject          [2];
+    frame_t      inject_meas     [2];
     qubits_t     inject_erase;
 
     // Counts of the words of the next packet, -1 for the largest, used once
-    int          count_plan   [$];
+    int          count_plan      [$];
 
     function new(tb_rng rng);
       this.rng = rng;
@@ -444,7 +444,7 @@ package bsq_tb_pkg;
     logic [63:0] header;
     logic [63:0] status;
     logic [63:0] body[$];
-    logic [31:0] edges[$];
+    logic [20:0] edges[$];
     qubits_t     frame_bits;
     int unsigned beats;
     longint      done_cycle;
@@ -528,7 +528,7 @@ package bsq_tb_pkg;
     int unsigned        outcome            [2] [$];
     int                 record_seq         [2] [$];
     longint             latency            [2] [$];
-    logic        [31:0] first_edges        [2] [$];
+    logic        [20:0] first_edges        [2] [$];
     record_t            records            [2] [$];
 
     function new(int id, int unsigned d, bit basis, int unsigned rounds, int unsigned commit,

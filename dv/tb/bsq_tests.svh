@@ -102,8 +102,8 @@ task automatic test_registers();
   rw_field(RegBasis, 0, 32'h1, "BASIS");
   for (int unsigned c = 1; c <= 32; c++) rw_field(RegCommit, c, 32'h3f, "COMMIT");
   for (int unsigned b = 1; b <= 32; b++) rw_field(RegBuffer, b, 32'h3f, "BUFFER");
-  for (int unsigned ws = 1; ws <= 3; ws++)
-    for (int unsigned wt = 1; wt <= 3; wt++) rw_field(RegWeight, (wt << 8) | ws, 32'h303, "WEIGHT");
+  for (int unsigned ws = 2; ws <= 3; ws++)
+    for (int unsigned wt = 2; wt <= 3; wt++) rw_field(RegWeight, (wt << 8) | ws, 32'h303, "WEIGHT");
   bounds = '{1, 2, 600, 1200, 40000, 65535};
   foreach (bounds[k]) rw_field(RegLatBound, bounds[k], 32'hffff, "LAT_BOUND");
   for (int unsigned k = 0; k < 7; k++) rw_field(RegIrqEn, 1 << k, 32'h7f, "IRQ_EN");
@@ -118,7 +118,12 @@ task automatic test_registers();
     rw_refused(RegCommit, values[k], 4'hf, "COMMIT after illegal value");
     rw_refused(RegBuffer, values[k], 4'hf, "BUFFER after illegal value");
   end
-  values = '{32'h000, 32'h001, 32'h100, 32'h200, 32'h002, 32'h300};
+  // Weights of 0 or 1 in either field
+  values.delete();
+  for (int unsigned ws = 0; ws <= 3; ws++)
+    for (int unsigned wt = 0; wt <= 3; wt++) if (ws < 2 || wt < 2) values.push_back((wt << 8) | ws);
+  foreach (values[k]) rw_refused(RegWeight, values[k], 4'hf, "WEIGHT after illegal value");
+  rw_field(RegWeight, 32'h202, 32'h303, "WEIGHT");
   foreach (values[k]) rw_refused(RegWeight, values[k], 4'hf, "WEIGHT after illegal value");
   rw_refused(RegLatBound, 32'h0, 4'hf, "LAT_BOUND after zero");
   rw_refused(RegLatBound, 32'hffff_0000, 4'hf, "LAT_BOUND after zero field");
@@ -310,8 +315,8 @@ task automatic test_random(int unsigned distances[$], int unsigned target, int u
         1_000 : 0;
     u_ctrl.noise.shrink_codes = u_ctrl.rng.below(4) == 0;
     u_ctrl.gap_ppm = u_ctrl.rng.below(4) == 0 ? 200_000 : 0;
-    space = u_ctrl.rng.range(1, envelope_only ? 2 : 3);
-    time_weight = u_ctrl.rng.range(1, envelope_only ? 2 : 3);
+    space = u_ctrl.rng.range(2, envelope_only ? 2 : 3);
+    time_weight = u_ctrl.rng.range(2, envelope_only ? 2 : 3);
     // A session inside the envelope starts on an empty queue
     if (backlog && inside_envelope(traffic_now(s, space, time_weight))) drain();
     mark_envelope(s, space, time_weight);
@@ -1483,9 +1488,9 @@ task automatic test_round_zero_meas();
     bit other = !s.basis;
     int unsigned x = (s.d - 3) / 4;
     int unsigned y = (s.d + 1) / 2 + ((s.d + 1) / 2 + other) % 2;
-    logic [31:0] expected = {1'b1, 2'd2, 16'd1, 5'(y), 5'(x), 3'd0};
+    logic [20:0] expected = {1'b1, 2'd2, 6'd0, 5'(y), 5'(x), 2'd0};
     if (s.first_edges[other].size() != 1 || s.first_edges[other][0] != expected)
-      fail($sformatf("session %0d d = %0d: first window of basis %0d lists %0d edges, expected only 0x%08x",
+      fail($sformatf("session %0d d = %0d: first window of basis %0d lists %0d edges, expected only 0x%06x",
                      s.id, s.d, other, s.first_edges[other].size(), expected));
     else
       $display("session %0d d = %0d: basis %0d window 0 commits the time boundary below (%0d, %0d, 1)",
@@ -1662,9 +1667,12 @@ task automatic test_early_cold();
           fail($sformatf("%s: header %016x early, %016x cold", where, x.header, y.header));
         if ((x.status & ~64'h800) != (y.status & ~64'h800))
           fail($sformatf("%s: status %016x early, %016x cold", where, x.status, y.status));
-        if (x.body != y.body)
-          fail($sformatf("%s: %0d body beats early, %0d cold, or their contents differ", where,
-                         x.body.size(), y.body.size()));
+        // Edges in any order, the frame word by word
+        x.edges.sort();
+        y.edges.sort();
+        if (x.body.size() != y.body.size() || x.edges != y.edges || x.frame_bits != y.frame_bits)
+          fail($sformatf("%s: %0d body beats early, %0d cold, or their edges or frames differ",
+                         where, x.body.size(), y.body.size()));
       end
     end
   end
@@ -2656,6 +2664,7 @@ initial begin
   void'($value$plusargs("ROUNDS=%d", rounds));
   void'($value$plusargs("COMMIT=%d", commit));
   void'($value$plusargs("WEIGHT=%d", weight));
+  if (weight < 2 || weight > 3) fail($sformatf("+WEIGHT=%0d, the WEIGHT register takes 2 or 3", weight));
   finished = 1'b1;
   case (test_name)
     "overload_no_stall": test_overload_no_stall(p_ppm, rounds, commit, weight);

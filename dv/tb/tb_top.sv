@@ -177,7 +177,7 @@ module tb_top;
   string           test_name;
   longint unsigned seed = 1;
   int              errors = 0;
-  tb_session       pending              [ 2] [$];
+  tb_session       pending               [ 2] [$];
   int              next_session = 0;
   int              expected_seq = 0;
   int unsigned     lat_bound = 1200;
@@ -186,7 +186,7 @@ module tb_top;
 
   // Results
   int              windows_checked = 0;
-  int              lost_seen            [16];
+  int              lost_seen             [16];
   int              sessions_done = 0;
   int              obs_checked = 0;
   int              obs_invalid = 0;
@@ -196,7 +196,7 @@ module tb_top;
   int              late_seen = 0;
   int              late_bits = 0;
   int              min_windows = 1;
-  int              record_reasons       [$];
+  int              record_reasons        [ $];
 
   // Operating envelope
   // A session that starts while windows of a session outside the envelope
@@ -238,8 +238,8 @@ module tb_top;
     int unsigned fusion_phases;
   } phase_row_t;
 
-  byte unsigned phase_log  [$];
-  phase_row_t   phase_rows [$];
+  byte unsigned phase_log             [$];
+  phase_row_t   phase_rows            [$];
   longint       last_record_done = -1;
   bit           phases_sampled = 1'b0;
 
@@ -280,7 +280,7 @@ module tb_top;
     for (longint c = ready + 1; c <= done; c++) begin
       byte unsigned code = phase_log[c];
       if (c <= last_record_done) row.cycles[SlotWait]++;
-      else if (code == byte'(SlotWait)) row.cycles[started ? SlotTail : SlotWait]++;
+      else if (code == byte'(SlotWait)) row.cycles[started?SlotTail : SlotWait]++;
       else begin
         started = 1'b1;
         row.cycles[code]++;
@@ -298,8 +298,8 @@ module tb_top;
   function automatic frame_t layer_events(tb_session s, bit basis, int unsigned layer);
     longint key = u_ctrl.layer_key(s.id, basis, layer);
     if (!u_ctrl.layer_events.exists(key)) begin
-      fail($sformatf("session %0d basis %0d has no events logged for layer %0d", s.id, basis,
-                     layer));
+      fail($sformatf("session %0d basis %0d has no events logged for layer %0d", s.id, basis, layer
+           ));
       return '0;
     end
     return u_ctrl.layer_events[key];
@@ -317,21 +317,24 @@ module tb_top;
     frame_t ends[int];
     qubits_t flips = '0;
     bit parity = 1'b0;
+    bit listed[logic [20:0]];
     int unsigned last_layer = plan.first + plan.layers - 1;
 
     for (int unsigned layer = plan.first; layer <= plan.first + plan.commit; layer++)
     ends[int'(layer)] = '0;
 
     foreach (rec.edges[k]) begin
-      logic [31:0] entry = rec.edges[k];
-      int unsigned kind = entry[30:29];
-      int unsigned layer = entry[28:13];
-      int unsigned row = entry[12:8];
-      int unsigned col = entry[7:3];
-      string where = $sformatf("basis %0d window %0d edge 0x%08x", basis, s.seen[basis], entry);
+      logic [20:0] entry = rec.edges[k];
+      int unsigned kind = entry[19:18];
+      int unsigned layer = plan.first + entry[17:12];
+      int unsigned row = entry[11:7];
+      int unsigned col = entry[6:2];
+      string where = $sformatf("basis %0d window %0d edge 0x%06x", basis, s.seen[basis], entry);
       frame_t stab = '0;
 
-      if (entry[2:0] != 3'd0) fail({where, ": zero bits set"});
+      if (entry[1:0] != 2'd0) fail({where, ": zero bits set"});
+      if (listed.exists(entry)) fail({where, ": listed twice"});
+      listed[entry] = 1'b1;
       if (layer < plan.first || layer >= plan.first + plan.commit) begin
         fail({where, ": layer outside the committed layers"});
         continue;
@@ -376,17 +379,30 @@ module tb_top;
       frame_t expected = layer_events(s, basis, layer);
       if (layer == plan.first && !open_bottom) expected ^= s.carry[basis];
       if (ends[int'(layer)] != expected)
-        fail($sformatf("basis %0d window %0d layer %0d: edge ends 0x%036x, events 0x%036x", basis,
-                       s.seen[basis], layer, ends[int'(layer)], expected));
+        fail($sformatf(
+             "basis %0d window %0d layer %0d: edge ends 0x%036x, events 0x%036x",
+             basis,
+             s.seen[basis],
+             layer,
+             ends[int'(layer)],
+             expected
+             ));
     end
     carry_out = (plan.commit < plan.layers) ? ends[int'(plan.first+plan.commit)] : '0;
 
     if (flips != rec.frame_bits)
-      fail($sformatf("basis %0d window %0d: frame does not match the space edges", basis,
-                     s.seen[basis]));
+      fail($sformatf(
+           "basis %0d window %0d: frame does not match the space edges", basis, s.seen[basis]));
     if (parity != st_parity(rec.status))
-      fail($sformatf("basis %0d window %0d: logical parity %0d, left-boundary edges give %0d",
-                     basis, s.seen[basis], st_parity(rec.status), parity));
+      fail($sformatf(
+           "basis %0d window %0d: logical parity %0d, left-boundary edges give %0d",
+           basis,
+           s.seen[basis],
+           st_parity(
+               rec.status
+           ),
+           parity
+           ));
   endfunction
 
   // Splits the body into edge and frame beats
@@ -395,21 +411,24 @@ module tb_top;
     int unsigned edge_beats;
     int unsigned count = st_edges(rec.status);
     if (rec.body.size() < frame_beats) begin
-      fail($sformatf("window record of %0d beats has no room for %0d frame words", rec.beats,
-                     frame_beats));
+      fail($sformatf(
+           "window record of %0d beats has no room for %0d frame words", rec.beats, frame_beats));
       return 1'b0;
     end
     edge_beats = rec.body.size() - frame_beats;
     if (!s.edge_list && edge_beats != 0) fail("edge beats in a session without the edge list");
-    if (s.edge_list && edge_beats != (count + 1) / 2)
+    if (s.edge_list && edge_beats != (count + 2) / 3)
       fail($sformatf("%0d edge beats for %0d edges", edge_beats, count));
     for (int unsigned k = 0; k < edge_beats; k++) begin
-      for (int half = 0; half < 2; half++) begin
-        logic [31:0] entry = rec.body[k][32*half+:32];
-        if (entry[31]) rec.edges.push_back(entry);
-        else if (!(k == edge_beats - 1 && half == 1))
-          fail("empty edge entry before the last half beat");
-        else if (entry != 32'h0) fail($sformatf("empty edge entry 0x%08x is not zero", entry));
+      if (rec.body[k][63]) fail($sformatf("edge beat %0d has bit 63 set", k));
+      for (int third = 0; third < 3; third++) begin
+        logic [20:0] entry = rec.body[k][21*third+:21];
+        if (entry[20]) begin
+          if (third > 0 && !rec.body[k][21*third-1]) fail("edge entry after an empty one");
+          rec.edges.push_back(entry);
+        end else if (k != edge_beats - 1 || third == 0)
+          fail("empty edge entry before the last beat's tail");
+        else if (entry != 21'h0) fail($sformatf("empty edge entry 0x%06x is not zero", entry));
       end
     end
     if (s.edge_list && rec.edges.size() != count)
@@ -428,16 +447,29 @@ module tb_top;
 
     if (basis == s.basis) begin
       if (st_obs_valid(rec.status) != obs_ok)
-        fail($sformatf("session %0d: observable valid %0d, expected %0d", s.id,
-                       st_obs_valid(rec.status), obs_ok));
+        fail($sformatf(
+             "session %0d: observable valid %0d, expected %0d",
+             s.id,
+             st_obs_valid(
+                 rec.status
+             ),
+             obs_ok
+             ));
       if (!obs_ok) begin
         obs_invalid++;
         return;
       end
       obs_checked++;
       if (st_obs(rec.status) != (u_ctrl.raw_observable[s.id] ^ s.parity_total[basis]))
-        fail($sformatf("session %0d: observable %0d is not raw %0d XOR window parities %0d", s.id,
-                       st_obs(rec.status), u_ctrl.raw_observable[s.id], s.parity_total[basis]));
+        fail($sformatf(
+             "session %0d: observable %0d is not raw %0d XOR window parities %0d",
+             s.id,
+             st_obs(
+                 rec.status
+             ),
+             u_ctrl.raw_observable[s.id],
+             s.parity_total[basis]
+             ));
 
       // Second invariant: the corrected frame leaves no syndrome
       residual = u_ctrl.sess_final_errors[s.id] ^ s.frame_total[basis];
@@ -452,10 +484,10 @@ module tb_top;
         fail($sformatf("session %0d: observable disagrees with the residual error", s.id));
     end else if (s.check_other && !s.any_lost[basis] && !s.tainted) begin
       residual = u_ctrl.sess_other_errors[s.id] ^ s.frame_total[basis];
-      flipped = ^(residual & lattice::logical_mask(s.d, basis));
+      flipped  = ^(residual & lattice::logical_mask(s.d, basis));
       if (lattice::syndrome(s.d, basis, residual) != '0 || flipped)
-        fail($sformatf("session %0d basis %0d: correction of the other basis is wrong", s.id,
-                       basis));
+        fail($sformatf("session %0d basis %0d: correction of the other basis is wrong", s.id, basis
+             ));
     end
   endfunction
 
@@ -492,11 +524,35 @@ module tb_top;
     if (rec_sbasis(rec.header) != (basis == s.basis)) fail({where, ": session-basis bit"});
     if (rec_index(rec.header) != (s.seen[basis] & 15'h7fff))
       fail($sformatf("%s: index %0d", where, rec_index(rec.header)));
-    if (rec_first(rec.header) != plan.first || rec_layers(rec.header) != plan.layers ||
-        rec_commit(rec.header) != plan.commit || rec_final(rec.header) != plan.final_win)
-      fail($sformatf("%s: first %0d layers %0d commit %0d final %0d, schedule %0d %0d %0d %0d",
-                     where, rec_first(rec.header), rec_layers(rec.header), rec_commit(rec.header),
-                     rec_final(rec.header), plan.first, plan.layers, plan.commit, plan.final_win));
+    if (rec_first(
+            rec.header
+        ) != plan.first || rec_layers(
+            rec.header
+        ) != plan.layers || rec_commit(
+            rec.header
+        ) != plan.commit || rec_final(
+            rec.header
+        ) != plan.final_win)
+      fail($sformatf(
+           "%s: first %0d layers %0d commit %0d final %0d, schedule %0d %0d %0d %0d",
+           where,
+           rec_first(
+               rec.header
+           ),
+           rec_layers(
+               rec.header
+           ),
+           rec_commit(
+               rec.header
+           ),
+           rec_final(
+               rec.header
+           ),
+           plan.first,
+           plan.layers,
+           plan.commit,
+           plan.final_win
+           ));
     if (rec.status[31:12] != 0 || rec.status[3:1] != 0) fail({where, ": status zero bits set"});
 
     // Latency from the ports
@@ -512,20 +568,26 @@ module tb_top;
       if (latency > longint'(lat_bound)) late_seen++;
       if (st_late(rec.status)) late_bits++;
       if (st_late(rec.status) != late)
-        fail($sformatf("%s: late bit %0d, offered at latency %0d", where, st_late(rec.status),
-                       offered));
+        fail($sformatf(
+             "%s: late bit %0d, offered at latency %0d", where, st_late(rec.status), offered));
       s.latency[basis].push_back(latency);
       if (phases_sampled) begin
         phase_row_t row = phase_row(u_ctrl.packet_done[key], rec.done_cycle);
-        row.basis = basis;
+        row.basis   = basis;
         row.session = s.id;
-        row.index = s.seen[basis];
+        row.index   = s.seen[basis];
         row.latency = latency;
         phase_rows.push_back(row);
       end
       if (window_log)
-        $display("window basis %0d session %0d index %0d layers %0d latency %0d", basis, s.id,
-                 s.seen[basis], plan.layers, latency);
+        $display(
+            "window basis %0d session %0d index %0d layers %0d latency %0d",
+            basis,
+            s.id,
+            s.seen[basis],
+            plan.layers,
+            latency
+        );
     end else fail({where, ": ready packet not logged"});
 
     expect_taint = window_tainted(s, basis, plan);
@@ -537,8 +599,7 @@ module tb_top;
       int unsigned reason = st_reason(rec.status);
       // A record cut short by the ring guard after its header left keeps
       // type 0 and ends in a lost status
-      if (!st_lost(rec.status))
-        fail({where, ": type and lost bit disagree"});
+      if (!st_lost(rec.status)) fail({where, ": type and lost bit disagree"});
       else if (rec_type(rec.header) == 1 && rec.beats != 2)
         fail($sformatf("%s: window-lost record of %0d beats", where, rec.beats));
       else if (rec_type(rec.header) == 0 && reason != LostRingGuard)
@@ -571,8 +632,11 @@ module tb_top;
         if (s.edge_list) begin
           check_edges(s, basis, plan, rec, s.open_bottom[basis], open_top, carry_out);
           s.carry[basis] = carry_out;
-        end else if (st_parity(rec.status) != ^(rec.frame_bits & lattice::logical_mask(s.d, basis)))
-        begin
+        end else if (st_parity(
+                rec.status
+            ) != ^(rec.frame_bits & lattice::logical_mask(
+                s.d, basis
+            ))) begin
           fail({where, ": logical parity does not match the frame"});
         end
         s.frame_total[basis] ^= rec.frame_bits;
@@ -661,8 +725,11 @@ module tb_top;
            cycle - start < limit)
       @(posedge clk);
     if (pending[0].size() != 0 || pending[1].size() != 0)
-      fail($sformatf("drain: %0d X and %0d Z sessions still wait for records", pending[0].size(),
-                     pending[1].size()));
+      fail($sformatf(
+           "drain: %0d X and %0d Z sessions still wait for records",
+           pending[0].size(),
+           pending[1].size()
+           ));
     if (u_scoreboard.pending() != 0)
       fail($sformatf("drain: the model still expects %0d windows", u_scoreboard.pending()));
     wait_cycles(20);
@@ -706,22 +773,26 @@ module tb_top;
       return;
     end
     foreach (phase_rows[k])
-      for (int unsigned slot = SlotLoad; slot < SlotTail; slot++) busy += phase_rows[k].cycles[slot];
+      for (int unsigned slot = SlotLoad; slot < SlotTail; slot++)
+        busy += phase_rows[k].cycles[slot];
     if (phase_rows.size() != 0 && busy == 0) fail("engine_phase never left idle in a window");
-    $display("phases  basis index latency  wait kind  load  label  grow fusion   bfs reverse  tail | grows fusions | model: defects pairs clusters steps visits merges fusions  bfs edges");
+    $display(
+        "phases  basis index latency  wait kind  load  label  grow fusion   bfs reverse  tail | grows fusions | model: defects pairs clusters steps visits merges fusions  bfs edges");
     foreach (phase_rows[k]) begin
       phase_row_t r = phase_rows[k];
       bsq_model_pkg::work_t w = '{default: 0};
       if (k < u_scoreboard.work_log.size()) w = u_scoreboard.work_log[k];
       if (w.basis != int'(r.basis))
-        $display("phases: window %0d of the testbench and the model's work log disagree on the basis",
-                 k);
-      $display("%6d  %5d %5d %7d %5d %s %5d %6d %5d %6d %5d %7d %5d | %5d %7d |        %7d %5d %8d %5d %6d %6d %7d %4d %5d",
-               k, r.basis, r.index, r.latency, r.cycles[SlotWait], r.early ? "tail" : "cold",
-               r.cycles[SlotLoad], r.cycles[SlotLabel], r.cycles[SlotGrow], r.cycles[SlotFusion],
-               r.cycles[SlotBfs], r.cycles[SlotReverse], r.cycles[SlotTail], r.grow_phases,
-               r.fusion_phases, w.defects, w.pairs, w.clusters, w.growth_steps, w.frontier_visits,
-               w.merges, w.fusion_entries, w.bfs_vertices, w.edges);
+        $display(
+            "phases: window %0d of the testbench and the model's work log disagree on the basis", k
+        );
+      $display(
+          "%6d  %5d %5d %7d %5d %s %5d %6d %5d %6d %5d %7d %5d | %5d %7d |        %7d %5d %8d %5d %6d %6d %7d %4d %5d",
+          k, r.basis, r.index, r.latency, r.cycles[SlotWait], r.early ? "tail" : "cold",
+          r.cycles[SlotLoad], r.cycles[SlotLabel], r.cycles[SlotGrow], r.cycles[SlotFusion],
+          r.cycles[SlotBfs], r.cycles[SlotReverse], r.cycles[SlotTail], r.grow_phases,
+          r.fusion_phases, w.defects, w.pairs, w.clusters, w.growth_steps, w.frontier_visits,
+          w.merges, w.fusion_entries, w.bfs_vertices, w.edges);
     end
   endtask
 
@@ -739,14 +810,19 @@ module tb_top;
     int total;
     $display("---- %s seed %0d at cycle %0d", test_name, seed, cycle);
     $display("windows checked %0d, sessions closed %0d", windows_checked, sessions_done);
-    $display("observables checked %0d (invalid %0d), logical failures %0d", obs_checked, obs_invalid,
-             logical_failures);
+    $display("observables checked %0d (invalid %0d), logical failures %0d", obs_checked,
+             obs_invalid, logical_failures);
     $display("worst latency %0d cycles, late %0d", worst_latency, late_seen);
     $display("lost by reason 1 to 6: %0d %0d %0d %0d %0d %0d", lost_seen[1], lost_seen[2],
              lost_seen[3], lost_seen[4], lost_seen[5], lost_seen[6]);
     if (envelope_sessions + outside_sessions != 0)
-      $display("envelope: %0d sessions inside, %0d outside; ring-guard and queue losses %0d inside, %0d outside",
-               envelope_sessions, outside_sessions, envelope_lost, outside_lost);
+      $display(
+          "envelope: %0d sessions inside, %0d outside; ring-guard and queue losses %0d inside, %0d outside",
+          envelope_sessions,
+          outside_sessions,
+          envelope_lost,
+          outside_lost
+      );
     $display("controller: %0d packets, %0d stall cycles; sink: %0d records, %0d truncated",
              u_ctrl.packets_sent, u_ctrl.stall_cycles, u_sink.received, u_sink.truncated);
     u_scoreboard.summary();

@@ -17,15 +17,20 @@ module tb_model;
     return s;
   endfunction
 
+  // Edge with its session layer, as a comparison key
+  function automatic logic [31:0] edge_key(model_edge_t e);
+    return {2'(e.kind), 16'(e.layer), 5'(e.row), 5'(e.col), 4'd0};
+  endfunction
+
   // Edge lists as sets modulo two
   function automatic bit same_edges(model_edge_t got[$], model_edge_t want[$]);
     int count[logic [31:0]];
     foreach (got[i]) begin
-      logic [31:0] key = edge_entry(got[i]);
+      logic [31:0] key = edge_key(got[i]);
       count[key] = count.exists(key) ? count[key] + 1 : 1;
     end
     foreach (want[i]) begin
-      logic [31:0] key = edge_entry(want[i]);
+      logic [31:0] key = edge_key(want[i]);
       count[key] = count.exists(key) ? count[key] + 1 : 1;
     end
     foreach (count[key]) if (count[key] % 2 != 0) return 1'b0;
@@ -65,18 +70,20 @@ module tb_model;
       if (int'(item.vtx.t) != layer || v < next)
         fail($sformatf("%s load item %0d out of order", tag, i));
       for (int u = next; u < v; u++)
-        if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
+      if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
       if (!bare && (item.defect != w.defect[v] || item.erased != w.touches_erased[v] ||
                     item.erased != |item.erased_slots))
         fail($sformatf("%s load item %0d flags", tag, i));
-      if (bare && (!item.layer_end || item.erased_slots != 0 || v != w.vid(layer, w.d, stab_cols(w.d) - 1)))
+      if (bare && (!item.layer_end || item.erased_slots != 0 || v != w.vid(
+              layer, w.d, stab_cols(w.d) - 1
+          )))
         fail($sformatf("%s bare marker %0d", tag, i));
       if (item.last != (i == w.load_items.size() - 1))
         fail($sformatf("%s last flag on item %0d", tag, i));
       next = v + 1;
       if (item.layer_end) begin
         for (int u = next; u < w.vid(layer + 1, 0, 0); u++)
-          if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
+        if (w.defect[u] || w.touches_erased[u]) fail($sformatf("%s vertex %0d not loaded", tag, u));
         layer++;
         next = w.vid(layer, 0, 0);
       end
@@ -149,14 +156,16 @@ module tb_model;
   // membership, cluster attributes and g, and next lists that differ only by
   // vertices whose edges are all complete
   function automatic string compare_step(bsq_window a, bsq_window b);
-    int to_b[int];
-    int to_a[int];
+    int to_b [int];
+    int to_a [int];
     int count[int];
     if (a.lost != b.lost) return $sformatf("lost %0d against %0d", a.lost, b.lost);
     for (int v = 0; v < a.num_vertices(); v++) begin
       int ra, rb;
-      if (a.grow[v] != b.grow[v]) return $sformatf("vertex %0d g %0d against %0d", v, a.grow[v], b.grow[v]);
-      if ((a.label[v] < 0) != (b.label[v] < 0)) return $sformatf("vertex %0d absorbed in one order only", v);
+      if (a.grow[v] != b.grow[v])
+        return $sformatf("vertex %0d g %0d against %0d", v, a.grow[v], b.grow[v]);
+      if ((a.label[v] < 0) != (b.label[v] < 0))
+        return $sformatf("vertex %0d absorbed in one order only", v);
       if (a.label[v] < 0) continue;
       ra = a.find(a.label[v]);
       rb = b.find(b.label[v]);
@@ -168,8 +177,10 @@ module tb_model;
           a.cl_boundary[ra] != b.cl_boundary[rb] || a.cl_commit[ra] != b.cl_commit[rb])
         return $sformatf("cluster of vertex %0d has other attributes", v);
     end
-    foreach (a.frontier[i]) count[a.frontier[i]] = count.exists(a.frontier[i]) ? count[a.frontier[i]] + 1 : 1;
-    foreach (b.frontier[i]) count[b.frontier[i]] = count.exists(b.frontier[i]) ? count[b.frontier[i]] - 1 : -1;
+    foreach (a.frontier[i])
+    count[a.frontier[i]] = count.exists(a.frontier[i]) ? count[a.frontier[i]] + 1 : 1;
+    foreach (b.frontier[i])
+    count[b.frontier[i]] = count.exists(b.frontier[i]) ? count[b.frontier[i]] - 1 : -1;
     foreach (count[v]) begin
       if (count[v] == 0) continue;
       for (int s = 0; s < 6; s++) begin
@@ -187,8 +198,9 @@ module tb_model;
     int differing_lists = 0;
     for (int n = 0; n < count; n++) begin
       int layers = $urandom_range(6, 1);
-      bsq_window w = new(d, 1'($urandom), layers, $urandom_range(layers, 1), 1'($urandom),
-                         1'($urandom), 0);
+      bsq_window w = new(
+          d, 1'($urandom), layers, $urandom_range(layers, 1), 1'($urandom), 1'($urandom), 0
+      );
       int density = $urandom_range(12, 1);
       string tag = $sformatf("permuted d=%0d n=%0d", d, n);
       w.ws = $urandom_range(3, 1);
@@ -227,8 +239,9 @@ module tb_model;
       end
       if (w.any_active()) fail({tag, " growth does not end"});
     end
-    $display("permuted grow phases at d=%0d: %0d steps compared, %0d with next lists of other length",
-             d, compared, differing_lists);
+    $display(
+        "permuted grow phases at d=%0d: %0d steps compared, %0d with next lists of other length",
+        d, compared, differing_lists);
     if (compared == 0) fail($sformatf("permuted d=%0d: no step compared", d));
   endtask
 
@@ -256,8 +269,14 @@ module tb_model;
       if (w.work.growth_steps != want_steps || w.work.fusion_entries != want_fusions ||
           w.work.merges != 1 || w.step_fusions[want_steps-1] != want_fusions)
         fail($sformatf(
-             "%s: %0d steps, fusion entries%s, %0d merges", tag, w.work.growth_steps,
-             ints_str(w.step_fusions), w.work.merges));
+             "%s: %0d steps, fusion entries%s, %0d merges",
+             tag,
+             w.work.growth_steps,
+             ints_str(
+                 w.step_fusions
+             ),
+             w.work.merges
+             ));
       if (w.work.absorbs != (wgt == 1 ? 6 : 0))
         fail($sformatf("%s: %0d absorbs", tag, w.work.absorbs));
       want = '{mk_edge(EdgeSpace, 0, 3, 3)};
@@ -287,21 +306,35 @@ module tb_model;
     void'(other.grow_step());
     if (w.label[vertex(w, 0, 1, 1)] != w.label[a] || w.label[vertex(w, 0, 3, 1)] != w.label[a])
       fail("contested vertex: the first entry did not absorb (y1, x1) and (y3, x1)");
-    if (other.label[vertex(w, 0, 1, 1)] != other.label[b] ||
-        other.label[vertex(w, 0, 3, 1)] != other.label[b])
+    if (other.label[vertex(
+            w, 0, 1, 1
+        )] != other.label[b] || other.label[vertex(
+            w, 0, 3, 1
+        )] != other.label[b])
       fail("contested vertex, swapped list: the first entry did not absorb");
     if (w.step_fusions[0] != 4 || other.step_fusions[0] != 4 || w.work.absorbs != 4 ||
         other.work.absorbs != 4)
       fail($sformatf(
            "contested vertex: fusion entries %0d and %0d, absorbs %0d and %0d",
-           w.step_fusions[0], other.step_fusions[0], w.work.absorbs, other.work.absorbs));
+           w.step_fusions[0],
+           other.step_fusions[0],
+           w.work.absorbs,
+           other.work.absorbs
+           ));
     diff = compare_step(w, other);
     if (diff != "") fail({"contested vertex, swapped list: ", diff});
     if (w.any_active() || other.any_active()) fail("contested vertex: a cluster is still active");
     w.decode();
     want = '{mk_edge(EdgeSpace, 0, 1, 3), mk_edge(EdgeSpace, 0, 1, 2)};
-    if (w.edges.size() != 2 || edge_entry(w.edges[0]) != edge_entry(want[0]) ||
-        edge_entry(w.edges[1]) != edge_entry(want[1]))
+    if (w.edges.size() != 2 || edge_key(
+            w.edges[0]
+        ) != edge_key(
+            want[0]
+        ) || edge_key(
+            w.edges[1]
+        ) != edge_key(
+            want[1]
+        ))
       fail($sformatf("contested vertex edge order:%s", edges_str(w.edges)));
     if (w.work.bfs_vertices != 6 || w.work.peeled != 1)
       fail($sformatf("contested vertex peel: %0d BFS vertices", w.work.bfs_vertices));
@@ -320,19 +353,33 @@ module tb_model;
     if (!w.load_window()) fail("pair lost at load");
     p1 = vertex(w, 0, 3, 1);
     p2 = vertex(w, 0, 4, 1);
-    f = vertex(w, 0, 6, 1);
+    f  = vertex(w, 0, 6, 1);
     if (w.work.pairs != 1 || w.frontier.size() != 1 || w.frontier[0] != f)
       fail($sformatf("pair: list after load%s", ints_str(w.frontier)));
     for (int step = 1; step <= 3; step++) begin
       void'(w.grow_step());
-      if (step < 3 && (on_list(w, p1) || on_list(w, p2) || !is_pair_code(w.label[p1]) ||
-                       w.label[p2] != pair_code(int'(SlotUpLeft))))
+      if (step < 3 && (on_list(
+              w, p1
+          ) || on_list(
+              w, p2
+          ) || !is_pair_code(
+              w.label[p1]
+          ) || w.label[p2] != pair_code(
+              int'(SlotUpLeft)
+          )))
         fail($sformatf("pair on the list or claimed after step %0d", step));
     end
     if (w.step_fusions[2] != 2 || w.step_claims[2] != 1 || w.pair_list.size() != 1 || w.frontier.size() < 2 || w.frontier[$] != p2 ||
         w.frontier[$-1] != p1)
-      fail($sformatf("pair after its merge: fusion entries%s, list%s", ints_str(w.step_fusions),
-                     ints_str(w.frontier)));
+      fail($sformatf(
+           "pair after its merge: fusion entries%s, list%s",
+           ints_str(
+               w.step_fusions
+           ),
+           ints_str(
+               w.frontier
+           )
+           ));
     if (w.find(w.label[p1]) != w.find(w.label[f]) || !w.any_active())
       fail("pair: not merged into the active cluster");
     void'(w.grow_step());
@@ -353,12 +400,28 @@ module tb_model;
     if (!is_pair_code(w.label[p1]) || !is_pair_code(w.label[p2]) || w.step_fusions[0] != 0)
       fail("pair at weight 1 claimed in step 1");
     void'(w.grow_step());
-    if (is_pair_code(w.label[p1]) || w.find(w.label[p1]) != w.find(w.label[f]) ||
+    if (is_pair_code(
+            w.label[p1]
+        ) || w.find(
+        w.label[p1]
+        ) != w.find(
+        w.label[f]
+        ) ||
         w.label[p2] != w.label[p1] || w.step_claims[1] != 1 || w.step_fusions[1] < 2 ||
-        !on_list(w, p1) ||
-        !on_list(w, p2))
-      fail($sformatf("pair at weight 1 not merged at first growth: fusion entries%s, list%s",
-                     ints_str(w.step_fusions), ints_str(w.frontier)));
+        !on_list(
+            w, p1
+        ) || !on_list(
+            w, p2
+        ))
+      fail($sformatf(
+           "pair at weight 1 not merged at first growth: fusion entries%s, list%s",
+           ints_str(
+               w.step_fusions
+           ),
+           ints_str(
+               w.frontier
+           )
+           ));
 
     // Two defects reach the pair (y3, x1)-(y4, x1) at d = 7. From (y1, x1)
     // and (y6, x1) both claim entries fall in step 3, the first names
@@ -373,13 +436,18 @@ module tb_model;
       w.events[0][frame_bit(1, 1)] = 1'b1;
       w.events[0][frame_bit(3, 1)] = 1'b1;
       w.events[0][frame_bit(4, 1)] = 1'b1;
-      w.events[0][frame_bit(far ? 7 : 6, 1)] = 1'b1;
+      w.events[0][frame_bit(far?7 : 6, 1)] = 1'b1;
       w.decode();
       if (w.work.claims != 1 || w.work.claims_one_phase != 1 - far ||
           w.work.claims_two_phases != far || w.work.growth_steps != 3 + far)
-        fail($sformatf("pair reached from (y1, x1) and (y%0d, x1): %0d claims, %0d in one phase, %0d in two, %0d steps",
-                       far ? 7 : 6, w.work.claims, w.work.claims_one_phase,
-                       w.work.claims_two_phases, w.work.growth_steps));
+        fail($sformatf(
+             "pair reached from (y1, x1) and (y%0d, x1): %0d claims, %0d in one phase, %0d in two, %0d steps",
+             far ? 7 : 6,
+             w.work.claims,
+             w.work.claims_one_phase,
+             w.work.claims_two_phases,
+             w.work.growth_steps
+             ));
       check_window(w, "pair reached twice");
     end
 
@@ -390,8 +458,13 @@ module tb_model;
     w.decode();
     if (w.work.growth_steps != 0 || w.work.frontier_visits != 0 || w.work.pair_fast != 1 ||
         w.work.bfs_vertices != 0 || w.edges.size() != 1)
-      fail($sformatf("lone pair: %0d steps, %0d visits, %0d fast, %0d BFS", w.work.growth_steps,
-                     w.work.frontier_visits, w.work.pair_fast, w.work.bfs_vertices));
+      fail($sformatf(
+           "lone pair: %0d steps, %0d visits, %0d fast, %0d BFS",
+           w.work.growth_steps,
+           w.work.frontier_visits,
+           w.work.pair_fast,
+           w.work.bfs_vertices
+           ));
 
     // Boundary cluster (y1, x0) at d = 7, weight 2: it touches the left
     // boundary in step 2, and its two absorbed vertices are dropped in step 3
@@ -453,11 +526,16 @@ module tb_model;
       w[0].decode();
       w[1].decode();
       if (w[0].edges.size() != w[1].edges.size())
-        fail($sformatf("pair path d=%0d n=%0d: %0d edges, %0d by search", d, n,
-                       w[0].edges.size(), w[1].edges.size()));
+        fail($sformatf(
+             "pair path d=%0d n=%0d: %0d edges, %0d by search",
+             d,
+             n,
+             w[0].edges.size(),
+             w[1].edges.size()
+             ));
       else
         foreach (w[0].edges[i])
-        if (edge_entry(w[0].edges[i]) != edge_entry(w[1].edges[i])) begin
+        if (edge_key(w[0].edges[i]) != edge_key(w[1].edges[i])) begin
           fail($sformatf("pair path d=%0d n=%0d: edge %0d differs", d, n, i));
           break;
         end
@@ -522,18 +600,30 @@ module tb_model;
       fail($sformatf("hand pair:%s", edges_str(w.edges)));
     if (w.frame != (data_bits_t'(1) << 32)) fail("hand pair frame");
     if (w.work.pairs != 1 || w.work.growth_steps != 0 || w.work.labels != 0 ||
-        w.pair_list.size() != 1 || w.pair_list[0] != vertex(w, 0, 0, 0))
+        w.pair_list.size() != 1 || w.pair_list[0] != vertex(
+            w, 0, 0, 0
+        ))
       fail($sformatf(
            "hand pair work pairs %0d steps %0d labels %0d",
            w.work.pairs,
            w.work.growth_steps,
            w.work.labels
            ));
-    if (w.label[vertex(w, 0, 0, 0)] != pair_code(int'(SlotDownRight)) ||
-        w.label[vertex(w, 0, 1, 0)] != pair_code(int'(SlotUpLeft)) ||
-        w.grow[vertex(w, 0, 0, 0)] != 1 || w.grow[vertex(w, 0, 1, 0)] != 1)
-      fail($sformatf("hand pair codes %0d %0d", w.label[vertex(w, 0, 0, 0)],
-                     w.label[vertex(w, 0, 1, 0)]));
+    if (w.label[vertex(
+            w, 0, 0, 0
+        )] != pair_code(
+            int'(SlotDownRight)
+        ) || w.label[vertex(
+            w, 0, 1, 0
+        )] != pair_code(
+            int'(SlotUpLeft)
+        ) || w.grow[vertex(
+            w, 0, 0, 0
+        )] != 1 || w.grow[vertex(
+            w, 0, 1, 0
+        )] != 1)
+      fail($sformatf(
+           "hand pair codes %0d %0d", w.label[vertex(w, 0, 0, 0)], w.label[vertex(w, 0, 1, 0)]));
     if (w.load_items.size() != 2 || !w.load_items[0].defect || w.load_items[0].layer_end ||
         w.load_items[0].last || !w.load_items[1].defect || !w.load_items[1].layer_end ||
         !w.load_items[1].last || w.load_items[1].vtx.y != 1)
@@ -572,13 +662,75 @@ module tb_model;
     if (!same_edges(
             w.edges, want
         ) || w.work.growth_steps != 0 || w.work.pairs != 0 || w.work.labels != 1 ||
-        w.work.merges != 0)
-      fail($sformatf("hand erasure:%s steps %0d labels %0d", edges_str(w.edges),
-                     w.work.growth_steps, w.work.labels));
+            w.work.merges != 0)
+      fail($sformatf(
+           "hand erasure:%s steps %0d labels %0d",
+           edges_str(
+               w.edges
+           ),
+           w.work.growth_steps,
+           w.work.labels
+           ));
     if (w.load_items.size() != 2 || w.load_items[0].erased_slots != 4'b1000 ||
         w.load_items[1].erased_slots != 4'b0001 || !w.load_items[1].last)
       fail("hand erasure load items");
     check_window(w, "hand erasure");
+  endtask
+
+  // With unequal weights a pair forms only across an edge of the smaller
+  // weight: a data error (2, 2) and a measurement error of (y2, x0) at d = 5
+  task automatic unequal_weight_cases();
+    for (int k = 0; k < 3; k++) begin
+      int ws = (k == 1) ? 3 : 2;
+      int wt = (k == 2) ? 3 : 2;
+      for (int time_pair = 0; time_pair < 2; time_pair++) begin
+        string tag = $sformatf(
+            "unequal weights ws=%0d wt=%0d %s pair", ws, wt, time_pair ? "time" : "space"
+        );
+        bsq_window w = new(5, 1'b0, 2, 2, 1'b0, 1'b0, 0);
+        int want_pairs = (ws == wt || (time_pair ? wt < ws : ws < wt)) ? 1 : 0;
+        w.ws = ws;
+        w.wt = wt;
+        w.predecode = 1'b1;
+        if (time_pair) apply_time(w, 0, 2, 0);
+        else apply_space(w, 0, 2, 2);
+        w.decode();
+        if (w.work.pairs != want_pairs || w.work.labels != 2 * (1 - want_pairs))
+          fail($sformatf("%s: %0d pairs, %0d labels", tag, w.work.pairs, w.work.labels));
+        if (w.edges.size() != 1 || w.logical_parity)
+          fail($sformatf("%s:%s", tag, edges_str(w.edges)));
+        check_window(w, tag);
+      end
+    end
+  endtask
+
+  // Record entries: window layers, three to a beat, bit 63 clear
+  task automatic entry_cases();
+    model_edge_t list[$];
+    entry_t entries[$];
+    logic [63:0] beats[$];
+    for (int n = 0; n < 7; n++) begin
+      model_edge_t e;
+      e.kind  = edge_kind_e'(n % 4);
+      e.layer = 40 + 5 * n;
+      e.row   = 17 - n;
+      e.col   = n;
+      list.push_back(e);
+      entries.push_back(edge_entry(e, 40));
+      if (edge_key(entry_edge(entries[n], 40)) != edge_key(e))
+        fail($sformatf("entry round trip %s", edge_str(e)));
+      if (entries[n] != {1'b1, 2'(n % 4), 6'(5 * n), 5'(17 - n), 5'(n), 2'b00})
+        fail($sformatf("entry of %s is %h", edge_str(e), entries[n]));
+    end
+    pack_entries(entries, beats);
+    if (beats.size() != entry_beats(7) || beats.size() != 3)
+      fail($sformatf("%0d beats for 7 entries", beats.size()));
+    else begin
+      if (beats[0] != {1'b0, entries[2], entries[1], entries[0]} || beats[2] != {43'h0, entries[6]})
+        fail($sformatf("entry beats %h %h", beats[0], beats[2]));
+      for (int n = 0; n < 7; n++)
+      if (beat_entry(beats[n/3], n % 3) != entries[n]) fail($sformatf("entry %0d misplaced", n));
+    end
   endtask
 
   // One defect in a long closed d = 17 window grows a cluster past the search
@@ -684,11 +836,13 @@ module tb_model;
       end
       for (int pd = 0; pd < 2; pd++) begin
         string tag = $sformatf(
-            "low weight d=%0d ws=%0d wt=%0d n=%0d pd=%0d", d, space_weight, time_weight, n, pd);
+            "low weight d=%0d ws=%0d wt=%0d n=%0d pd=%0d", d, space_weight, time_weight, n, pd
+        );
         w[pd].decode();
         if (w[pd].lost != LostNone) fail({tag, " window lost"});
         check_window(w[pd], tag);
-        if (w[pd].logical_parity != error_parity) fail({tag, " logical failure: ", w[pd].describe()});
+        if (w[pd].logical_parity != error_parity)
+          fail({tag, " logical failure: ", w[pd].describe()});
       end
     end
   endtask
@@ -915,6 +1069,8 @@ module tb_model;
     end
 `else
     hand_cases();
+    unequal_weight_cases();
+    entry_cases();
     two_phase_cases();
     pair_path_cases(5, 1000);
     pair_path_cases(9, 300);

@@ -105,7 +105,8 @@ module tb_scoreboard;
     FaultIndex,
     FaultClusters,
     FaultSwapEdge,
-    FaultEdgeOrder,
+    FaultDuplicateEdge,
+    FaultCutForeign,
     FaultCount
   } fault_e;
 
@@ -118,6 +119,8 @@ module tb_scoreboard;
   int planted_kind[FaultCount];
   int faults_caught = 0;
   int ring_guard_planted = 0;
+  int cut_short_sent = 0;
+  int shuffled_sent = 0;
   bit inject = 1'b0;
   bit stop_producer = 1'b0;
   bit producer_idle = 1'b1;
@@ -258,6 +261,26 @@ module tb_scoreboard;
     m_axis_tlast  = 1'b0;
   endtask
 
+  // Valid edge entries of a full window record
+  function automatic void record_entries(logic [63:0] beats[$], int edges, ref entry_t entries[$]);
+    for (int i = 0; i < edges; i++)
+    entries.push_back(beat_entry(beats[1+i/EntriesPerBeat], i % EntriesPerBeat));
+  endfunction
+
+  // Header, edge beats of the entries, frame words and status, with the
+  // status length and edge count made to fit
+  function automatic void rebuild(logic [63:0] header, entry_t entries[$],
+                                  logic [63:0] frame_words[$], logic [63:0] status, bit count_edges,
+                                  ref logic [63:0] beats[$]);
+    beats.delete();
+    beats.push_back(header);
+    pack_entries(entries, beats);
+    foreach (frame_words[k]) beats.push_back(frame_words[k]);
+    if (count_edges) status[47:32] = 16'(entries.size());
+    status[63:48] = 16'(beats.size() + 1);
+    beats.push_back(status);
+  endfunction
+
   int seq = 0;
   int cut_at = -1;
   int lat_bound_now = 1200;
@@ -272,6 +295,8 @@ module tb_scoreboard;
       bit obs_valid, obs;
       fault_e fault = FaultNone;
       int errors_before;
+      bit cut_short;
+      int dw;
 
       @(negedge clk);
       if (stop_producer) begin
@@ -292,12 +317,52 @@ module tb_scoreboard;
       reason = win.lost;
       if (inject && $urandom_range(3, 0) == 0) fault = fault_e'($urandom_range(FaultCount - 1, 1));
       if (fault == FaultRingGuard) reason = LostRingGuard;
+
+      // A ring-guard loss after the header keeps type 0 and the edges sent
+      cut_short = (fault == FaultRingGuard || fault == FaultCutForeign) && win.lost == LostNone &&
+          w.cfg.edge_list_en && win.edges.size() > 0 && $urandom_range(3, 0) != 0;
+      if (fault == FaultCutForeign && !cut_short) fault = FaultNone;
+      if (fault == FaultCutForeign) reason = LostRingGuard;
       stand_in.settle(w, win, reason != LostNone, obs_valid, obs);
 
       // Records with an observable are rare, so half of them get that fault
       if (inject && fault == FaultNone && obs_valid && $urandom_range(1, 0) == 0)
         fault = FaultObservable;
-      stand_in.make_record(w, win, reason, obs_valid, obs, seq, 1'b0, beats);
+      stand_in.make_record(w, win, cut_short ? LostNone : reason, obs_valid, obs, seq, 1'b0, beats);
+      dw = data_words(int'(w.cfg.distance));
+
+      if (cut_short) begin
+        entry_t entries[$];
+        entry_t kept[$];
+        logic [63:0] no_frame[$];
+        logic [63:0] status = '0;
+        int sent_beats = $urandom_range(entry_beats(win.edges.size()), 0);
+        record_entries(beats, win.edges.size(), entries);
+        for (int i = 0; i < entries.size() && i < EntriesPerBeat * sent_beats; i++)
+        kept.push_back(entries[i]);
+        if (fault == FaultCutForeign) begin
+          if (kept.size() == 0) kept.push_back(entries[0]);
+          kept[$][6:2] = 5'd31;
+        end
+        status[7:4] = LostRingGuard;
+        status[0]   = 1'b1;
+        rebuild(beats[0], kept, no_frame, status, 1'b0, beats);
+        cut_short_sent++;
+      end
+
+      // Any order of the entries is a correct record
+      if (!cut_short && reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 1 &&
+          $urandom_range(
+              1, 0
+          ) == 0) begin
+        entry_t entries[$];
+        logic [63:0] frame_words[$];
+        record_entries(beats, win.edges.size(), entries);
+        entries.shuffle();
+        for (int k = 0; k < dw; k++) frame_words.push_back(beats[beats.size()-1-dw+k]);
+        rebuild(beats[0], entries, frame_words, beats[$], 1'b1, beats);
+        shuffled_sent++;
+      end
 
       case (fault)
         // Index drawn first, because a compound assignment may evaluate a
@@ -308,25 +373,16 @@ module tb_scoreboard;
           beats[beats.size()-2][frame_bit_index] ^= 1'b1;
         end else fault = FaultNone;
         FaultSequence: beats[0][15:0] ^= 16'h1;
-        FaultDropEdge:
-        if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 0) begin
-          logic [31:0] keep[$];
-          logic [63:0] rebuilt[$];
-          logic [63:0] status = beats[$];
-          int dw = data_words(int'(w.cfg.distance));
-          for (int i = 1; i < 1 + (win.edges.size() + 1) / 2; i++) begin
-            if (beats[i][31]) keep.push_back(beats[i][31:0]);
-            if (beats[i][63]) keep.push_back(beats[i][63:32]);
-          end
-          void'(keep.pop_front());
-          rebuilt.push_back(beats[0]);
-          for (int i = 0; i < keep.size(); i += 2)
-          rebuilt.push_back({(i + 1 < keep.size()) ? keep[i+1] : 32'h0, keep[i]});
-          for (int k = 0; k < dw; k++) rebuilt.push_back(beats[beats.size()-1-dw+k]);
-          status[47:32] = 16'(keep.size());
-          status[63:48] = 16'(rebuilt.size() + 1);
-          rebuilt.push_back(status);
-          beats = rebuilt;
+        FaultDropEdge, FaultDuplicateEdge:
+        if (reason == LostNone && w.cfg.edge_list_en &&
+            win.edges.size() > (fault == FaultDropEdge ? 0 : 1)) begin
+          entry_t entries[$];
+          logic [63:0] frame_words[$];
+          record_entries(beats, win.edges.size(), entries);
+          if (fault == FaultDropEdge) void'(entries.pop_front());
+          else entries[1] = entries[0];
+          for (int k = 0; k < dw; k++) frame_words.push_back(beats[beats.size()-1-dw+k]);
+          rebuild(beats[0], entries, frame_words, beats[$], 1'b1, beats);
         end else fault = FaultNone;
         FaultObservable:
         if (reason == LostNone && obs_valid) beats[$][9] ^= 1'b1;
@@ -342,12 +398,7 @@ module tb_scoreboard;
         end else fault = FaultNone;
         FaultSwapEdge:
         if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 0)
-          beats[1][12:8] ^= 5'h1;
-        else fault = FaultNone;
-        FaultEdgeOrder:
-        if (reason == LostNone && w.cfg.edge_list_en && win.edges.size() > 1 &&
-            edge_entry(win.edges[0]) != edge_entry(win.edges[1]))
-          beats[1] = {beats[1][31:0], beats[1][63:32]};
+          beats[1][11:7] ^= 5'h1;
         else fault = FaultNone;
         default: ;
       endcase
@@ -363,7 +414,7 @@ module tb_scoreboard;
       @(negedge clk);
       records_sent++;
       seq++;
-      if (fault == FaultRingGuard) ring_guard_planted++;
+      if (fault == FaultRingGuard || fault == FaultCutForeign) ring_guard_planted++;
       if (fault != FaultNone && fault != FaultRingGuard) begin
         faults_planted++;
         planted_kind[fault]++;
@@ -412,7 +463,7 @@ module tb_scoreboard;
         commit = 20;
         buffer = 20;
       end
-      set_session(d, 1'($urandom), commit, buffer, $urandom_range(3, 1), $urandom_range(3, 1),
+      set_session(d, 1'($urandom), commit, buffer, $urandom_range(3, 2), $urandom_range(3, 2),
                   1'($urandom_range(3, 0) != 0));
       send_session($urandom_range(24, 1), malformed);
     end
@@ -438,11 +489,16 @@ module tb_scoreboard;
         u_other_config.model.fusion_depth != int'(CfgOther.fusion_depth) ||
         u_other_config.model.bfs_depth != int'(CfgOther.bfs_depth) ||
         u_other_config.model.pair_cap != int'(CfgOther.pair_cap))
-      fail($sformatf("the scoreboard's model runs with predecode %0d, erasure %0d, capacities %0d %0d %0d %0d %0d",
-                     u_other_config.model.predecode, u_other_config.model.erasure,
-                     u_other_config.model.cluster_cap, u_other_config.model.frontier_cap,
-                     u_other_config.model.fusion_depth, u_other_config.model.bfs_depth,
-                     u_other_config.model.pair_cap));
+      fail($sformatf(
+           "the scoreboard's model runs with predecode %0d, erasure %0d, capacities %0d %0d %0d %0d %0d",
+           u_other_config.model.predecode,
+           u_other_config.model.erasure,
+           u_other_config.model.cluster_cap,
+           u_other_config.model.frontier_cap,
+           u_other_config.model.fusion_depth,
+           u_other_config.model.bfs_depth,
+           u_other_config.model.pair_cap
+           ));
 
     // Clean traffic, then planted faults
     random_sessions(40, 1'b0);
@@ -476,16 +532,24 @@ module tb_scoreboard;
 
     expected_lost5 = ring_guard_planted;
     u_scoreboard.summary();
-    $display("stand-in: %0d records, %0d faults planted, %0d caught, %0d ring-guard losses",
-             records_sent, faults_planted, faults_caught, ring_guard_planted);
+    $display(
+        "stand-in: %0d records, %0d faults planted, %0d caught, %0d ring-guard losses, %0d of them cut short, %0d records with shuffled edges",
+        records_sent, faults_planted, faults_caught, ring_guard_planted, cut_short_sent,
+        shuffled_sent);
     if (u_scoreboard.lost_count[5] != expected_lost5 || u_scoreboard.timing_lost != expected_lost5)
       fail($sformatf(
            "ring-guard losses counted %0d, planted %0d", u_scoreboard.lost_count[5], expected_lost5
            ));
     if (u_scoreboard.records_checked != records_sent)
       fail($sformatf("%0d records checked, %0d sent", u_scoreboard.records_checked, records_sent));
-    if (faults_planted < 60 || records_sent < 800)
-      fail($sformatf("too little traffic: %0d records, %0d faults", records_sent, faults_planted));
+    if (faults_planted < 60 || records_sent < 800 || cut_short_sent < 5 || shuffled_sent < 50)
+      fail($sformatf(
+           "too little traffic: %0d records, %0d faults, %0d cut short, %0d shuffled",
+           records_sent,
+           faults_planted,
+           cut_short_sent,
+           shuffled_sent
+           ));
     for (int k = FaultFrame; k < FaultCount; k++) begin
       fault_e kind;
       kind = fault_e'(k);

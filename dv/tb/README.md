@@ -45,7 +45,7 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
 | `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
 | `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), and of `overload_no_stall` and `high_rate_d17` (default 1,000) |
-| `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2) |
+| `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2, the weight 2 or 3) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
 Built with `+define+BSQ_ENGINE_PHASE`, the testbench samples the top's
@@ -81,10 +81,12 @@ long (one extra beat), out of sequence, and a readout with the erasure bit.
 
 | Check | Where | Independent of the model |
 |---|---|---|
-| record equals the model's record | scoreboard | no |
+| record equals the model's record, its edges compared as a multiset in any order | scoreboard | no |
+| a record cut short by the ring guard carries only edges of the model's set and no frame | scoreboard | no |
 | header against the window schedule (first layer, layers, commit, final, index, session-basis bit) | `tb_top` | yes |
 | sequence numbers from 0 after reset | `tb_top`, scoreboard | yes |
-| status length, edge count, empty entries, zero fields, frame bits outside the patch | sink, `tb_top` | yes |
+| status length, edge count, three entries a beat with empty entries only at the end of the last edge beat, zero fields, frame bits outside the patch | sink, `tb_top` | yes |
+| no edge listed twice in a record | `tb_top`, scoreboard | yes |
 | frame equals the XOR of the listed space edges | `tb_top` | yes |
 | logical parity equals the parity of left-boundary edges | `tb_top` | yes |
 | edges lie in committed layers, time boundaries only at open ends | `tb_top` | yes |
@@ -118,7 +120,7 @@ All tests run with assertions on and random initial state.
 |---|---|---|
 | `smoke` | default | d = 3, one ten-round session of each basis, p = 1 % |
 | `registers` | default | reset values, every field, illegal values, partial strobes, read-only and unmapped addresses, RW1C, IRQ, CLEAR, counters against the ports and the model, STATUS, LAT_MAX, LAT_LAST, LATE_COUNT |
-| `random_d3`, `random_d5`, `random_d9`, `random_d17`, `random_mix` | default | random sessions with random C, B, weights, p (0.1 % to 2 %), basis, length, erasures, shrunk codes, idle beats and 10 % to 50 % backpressure (2,325 windows checked together in `make test`) |
+| `random_d3`, `random_d5`, `random_d9`, `random_d17`, `random_mix` | default | random sessions with random C, B, weights (2 or 3), p (0.1 % to 2 %), basis, length, erasures, shrunk codes, idle beats and 10 % to 50 % backpressure (2,325 windows checked together in `make test`) |
 | `seam` | default | measurement errors across the seam of both bases (carry), strict |
 | `final_boundary` | default | a readout flip next to the left boundary, reachable only in the closed final layer, strict |
 | `one_round` | default | one-round sessions at d = 3, 9 and 17 |
@@ -154,7 +156,7 @@ All tests run with assertions on and random initial state.
 | `session_end_d17` | default | d = 17, C = B = 17, sessions of 34 to 50 rounds (every residue mod C) and of 51 and 68 rounds, folded session-basis final on a multiple of C, non-session final within 1,200 cycles of the last syndrome round, session-basis final within 1,200 cycles of the readout |
 | `round_zero_meas` | default | d = 5 and 17, a round-0 measurement error of the non-session basis, which must be committed as the time boundary below layer 1, strict |
 | `ring_guard_decode` | default | d = 17, p = 0.5 %, rounds 51 to 59 every 20 cycles, so the second session-basis window is still decoded when round 59 reuses its erasure slot and must be lost with reason 5, the next window without its carry, faults and counters checked |
-| `early_cold` | default | the same sessions at d = 5, 9 and 17 with rounds 3,000 cycles apart (early loads) and back to back (cold loads), records equal beat by beat apart from sequence and late bit |
+| `early_cold` | default | the same sessions at d = 5, 9 and 17 with rounds 3,000 cycles apart (early loads) and back to back (cold loads), header, status (late bit aside), edge set and frame equal |
 | `erasure_rate_d17` | default | d = 17, p = 1 %, random erasure flags on 0.5 % of the data qubits a round, no window lost |
 | `erasure_overflow` | default | d = 17, 4 % random flags and side-column flags over one window span, capacity losses with their faults, an X window lost to the cluster table |
 | `erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`, `erasure_gain_d5_high`, `erasure_gain_d9_high` | default | erasure gain at d = 5, p = 2.5 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
