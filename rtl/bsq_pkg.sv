@@ -61,7 +61,7 @@ package bsq_pkg;
   localparam int unsigned TuserW = 4;
   localparam int unsigned ApbAddrW = 8;
   localparam int unsigned TimeW = 20;
-  localparam int unsigned EdgeEntryW = 32;
+  localparam int unsigned EdgeEntryW = 21;
 
   // Build configuration
   typedef struct packed {

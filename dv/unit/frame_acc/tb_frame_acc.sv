@@ -1,14 +1,13 @@
-// Frame accumulator records against a model of the record format. Edge
-// entries and frame bits come from the reference model's helpers.
+// Frame accumulator records against a model of the record format, with the
+// edge entries packed here from the interface specification
 module tb_frame_acc;
   import bsq_pkg::*;
-  import bsq_model_pkg::edge_entry;
   import bsq_model_pkg::frame_qubit_bit;
-  import bsq_model_pkg::model_edge_t;
   import bsq_model_pkg::data_bits_t;
 
   localparam int unsigned Steps = 600;
   localparam int unsigned Watchdog = 3_000_000;
+  localparam int unsigned TailMax = 20;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -25,6 +24,8 @@ module tb_frame_acc;
   edge_t                   edge_item;
   logic                    m_tvalid;
   logic                    m_tready;
+  logic                    sink_ready;
+  logic                    probe_flip;
   logic        [     63:0] m_tdata;
   logic                    m_tlast;
   logic                    carry_valid;
@@ -35,6 +36,9 @@ module tb_frame_acc;
   event_t                  events;
 
   always #5 clk = !clk;
+
+  // The sink's ready, flipped for a moment in every cycle by the probe below
+  assign m_tready = sink_ready ^ probe_flip;
 
   bsq_frame_acc u_frame_acc (
       .clk_i          (clk),
@@ -74,7 +78,7 @@ module tb_frame_acc;
     logic                      obs_before;
   endclass
 
-  record_c        expected           [$];
+  record_c        expected              [$];
   int             errors;
   int             records_checked;
   int             lost_records;
@@ -89,24 +93,49 @@ module tb_frame_acc;
   int             abandoned_clean;
   int             abandoned_late;
   int             abandoned_ignored;
+  int             abandoned_at_once;
+  int             abandoned_after_edges;
   int             tready_percent;
   bit             tight;
+  bit             full_rate;
+  int             edge_stalls;
+  int             full_rate_records;
+  int             tail_max;
+  int             ready_probes;
+  int             size_records          [6];
+  int             sizes_missing;
   logic    [15:0] model_sequence;
   logic    [ 1:0] model_obs;
+
+  // Edge entry of the interface specification: valid, kind, window layer,
+  // row and column
+  function automatic logic [20:0] pack_entry(win_desc_t desc, edge_t item);
+    logic [20:0] value;
+    value = '0;
+    value[20] = 1'b1;
+    value[19:18] = item.kind;
+    value[17:12] = 6'(item.layer - desc.first_layer);
+    value[11:7] = item.row;
+    value[6:2] = item.col;
+    return value;
+  endfunction
+
+  // Records by edge count: 0, 1, 2, 3, 4 and more
+  function automatic int size_class(int count);
+    return count < 5 ? count : 5;
+  endfunction
 
   // Model of one record from its descriptor and committed edges
   function automatic record_c model_record(win_desc_t desc, logic engine, lost_e lost,
                                            edge_t edges[$]);
     record_c rec;
     data_bits_t frame;
-    model_edge_t listed;
     logic [FrameBits-1:0] carry_bits;
     logic [63:0] word;
     logic parity;
     logic obs;
     logic empty;
-    int count;
-    logic [31:0] entries[$];
+    logic [20:0] entries[$];
 
     rec = new();
     rec.desc = desc;
@@ -125,13 +154,7 @@ module tb_frame_acc;
         end
         if (edges[i].carry) carry_bits[8*edges[i].row+edges[i].col] ^= 1'b1;
         parity ^= edges[i].left_boundary;
-        if (desc.cfg.edge_list_en) begin
-          listed.kind  = edges[i].kind;
-          listed.layer = int'(edges[i].layer);
-          listed.row   = int'(edges[i].row);
-          listed.col   = int'(edges[i].col);
-          entries.push_back(edge_entry(listed));
-        end
+        if (desc.cfg.edge_list_en) entries.push_back(pack_entry(desc, edges[i]));
       end
     end
 
@@ -149,10 +172,11 @@ module tb_frame_acc;
     rec.beats.push_back(word);
 
     if (!rec.lost) begin
-      for (int i = 0; i < entries.size(); i += 2) begin
+      for (int i = 0; i < entries.size(); i += 3) begin
         word = '0;
-        word[31:0] = entries[i];
-        if (i + 1 < entries.size()) word[63:32] = entries[i+1];
+        for (int lane = 0; lane < 3; lane++) begin
+          if (i + lane < entries.size()) word[21*lane+:21] = entries[i+lane];
+        end
         rec.beats.push_back(word);
       end
       for (int k = 0; k < (desc.cfg.distance + 1) / 2; k++) begin
@@ -199,8 +223,8 @@ module tb_frame_acc;
   endfunction
 
   // After its header has left, an abandoned record is cut short: the header,
-  // the edge beats of the first taken edges in pairs, then the status beat of
-  // a lost window with the length of what was sent.
+  // the full edge beats of the edges taken up to the abandon, then the status
+  // beat of a lost window with the length of what was sent.
   function automatic void cut_record(record_c rec, int taken);
     record_c lost_rec;
     edge_t none[$];
@@ -214,7 +238,7 @@ module tb_frame_acc;
     model_sequence = sequence_after;
     beats.push_back(rec.beats[0]);
     if (rec.desc.cfg.edge_list_en) begin
-      for (int i = 0; i < taken / 2; i++) beats.push_back(rec.beats[1+i]);
+      for (int i = 0; i < taken / 3; i++) beats.push_back(rec.beats[1+i]);
     end
     status = lost_rec.beats[$];
     status[63:48] = 16'(beats.size() + 1);
@@ -255,7 +279,7 @@ module tb_frame_acc;
     d = desc.cfg.distance;
     item = '0;
     item.kind = edge_kind_e'($urandom % 4);
-    item.layer = $urandom;
+    item.layer = desc.first_layer + RoundW'($urandom % WindowLayersMax);
     if (item.kind == EdgeSpace) begin
       item.row = YW'($urandom % d);
       item.col = YW'($urandom % d);
@@ -282,8 +306,13 @@ module tb_frame_acc;
     #1;
   endtask
 
+  // An item with a random gap before it, or none at full rate
   task automatic send_edge(edge_t item);
-    while ($urandom % 4 == 0) tick();
+    if (!full_rate) while ($urandom % 4 == 0) tick();
+    send_now(item);
+  endtask
+
+  task automatic send_now(edge_t item);
     edge_valid = 1'b1;
     edge_item  = item;
     do tick(); while (!edge_fire_q);
@@ -339,7 +368,7 @@ module tb_frame_acc;
 
     desc  = random_desc();
     lost  = $urandom % 8 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
-    count = lost != LostNone ? 0 : ($urandom % 3 == 0 ? 0 : $urandom % 70);
+    count = lost != LostNone ? 0 : random_count();
     for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
     done = '0;
     done.done = 1'b1;
@@ -354,6 +383,7 @@ module tb_frame_acc;
     end
     rec = model_record(desc, 1'b1, lost, edges);
     expected.push_back(rec);
+    if (lost == LostNone && desc.cfg.edge_list_en) size_records[size_class(count)]++;
     if (mode == 2) begin
       lost_rec = model_record(other, 1'b0, other.lost, edges);
       expected.push_back(lost_rec);
@@ -375,12 +405,33 @@ module tb_frame_acc;
       end
     join
     wait_idle();
+
+    // At full rate every item is taken when offered, and only the frame and
+    // status beats follow the last one
+    if (full_rate && mode == 0) begin
+      full_rate_records++;
+      if (last_tlast_time - last_item_time > TailMax) begin
+        $display("ERROR: record tail of %0d cycles at d = %0d", last_tlast_time - last_item_time,
+                 desc.cfg.distance);
+        errors++;
+      end
+      if (last_tlast_time - last_item_time > TimeW'(tail_max))
+        tail_max = int'(last_tlast_time - last_item_time);
+    end
   endtask
 
-  // An engine window abandoned by the ring guard before its first item, after
-  // some of its edges, together with its end item or after its end item. The
-  // first gives a lost record, the second and an end item left waiting in the
-  // third a record cut short with a lost status, and the last nothing.
+  function automatic int random_count();
+    int pick;
+    pick = $urandom % 8;
+    return pick < 5 ? pick : 5 + $urandom % 80;
+  endfunction
+
+  // An engine window abandoned by the ring guard before its first item,
+  // during its edges, together with its end item, after its end item or after
+  // its last edge while the end item is still out. The first gives a lost
+  // record, the middle ones a record cut short with a lost status when the
+  // end item is not taken with the abandon, and the fourth nothing. The
+  // engine sends its end item soon after an abandon, often at once.
   task automatic abandon_step(int mode);
     win_desc_t desc;
     edge_t edges[$];
@@ -389,12 +440,13 @@ module tb_frame_acc;
     record_c rec;
     int count;
     int split;
+    int more;
     bit taken;
 
     desc  = random_desc();
-    lost  = mode != 1 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
-    count = lost != LostNone ? 0 : $urandom % 40;
-    if (mode == 1 && count < 2) count = 2;
+    lost  = mode != 1 && mode != 4 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
+    count = lost != LostNone ? 0 : random_count();
+    if (mode == 1 && count < 2) count = 2 + $urandom % 12;
     for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
     done = '0;
     done.done = 1'b1;
@@ -410,18 +462,26 @@ module tb_frame_acc;
         abandon_record(rec);
         abandoned_clean++;
         pulse_abandon();
-        repeat ($urandom % 5) tick();
-        foreach (edges[i]) send_edge(edges[i]);
-        send_edge(done);
+        if ($urandom % 2) begin
+          abandoned_at_once++;
+          send_now(done);
+        end else begin
+          repeat ($urandom % 5) tick();
+          foreach (edges[i]) send_edge(edges[i]);
+          send_edge(done);
+        end
       end
       1: begin
         split = 1 + $urandom % (count - 1);
         for (int i = 0; i < split; i++) send_edge(edges[i]);
+        if ($urandom % 2) repeat ($urandom % 12) tick();
         cut_record(rec, split);
         abandoned_late++;
         pulse_abandon();
-        for (int i = split; i < count; i++) send_edge(edges[i]);
-        send_edge(done);
+        more = $urandom % 3 == 0 ? 0 : $urandom % 2 ? count - split : $urandom % (count - split);
+        if (more == 0) abandoned_at_once++;
+        for (int i = split; i < split + more; i++) send_edge(edges[i]);
+        send_now(done);
       end
       2: begin
         foreach (edges[i]) send_edge(edges[i]);
@@ -445,11 +505,26 @@ module tb_frame_acc;
           abandoned_clean++;
         end
       end
-      default: begin
+      3: begin
         foreach (edges[i]) send_edge(edges[i]);
         send_edge(done);
         pulse_abandon();
         abandoned_ignored++;
+      end
+      default: begin
+        foreach (edges[i]) send_edge(edges[i]);
+        repeat ($urandom % 16) tick();
+        if (count != 0) begin
+          cut_record(rec, count);
+          abandoned_late++;
+          abandoned_after_edges++;
+        end else begin
+          abandon_record(rec);
+          abandoned_clean++;
+        end
+        pulse_abandon();
+        abandoned_at_once++;
+        send_now(done);
       end
     endcase
     wait_idle();
@@ -483,11 +558,34 @@ module tb_frame_acc;
   logic                            carry_basis_seen;
   logic        [        TimeW-1:0] due_taken;
   logic        [             15:0] due_bound;
+  logic        [        TimeW-1:0] last_item_time;
+  logic        [        TimeW-1:0] last_tlast_time;
+
+  // The edge ready must not follow m_tready within a cycle, so the probe
+  // flips m_tready half a cycle after each edge and looks at the ready
+  logic                            ready_seen;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      ready_seen = edge_ready;
+      probe_flip = 1'b1;
+      #1;
+      if (edge_ready !== ready_seen) begin
+        $display("ERROR: edge ready follows m_tready");
+        errors++;
+      end
+      if (edge_valid && m_tvalid) ready_probes++;
+      probe_flip = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     now <= now + 1'b1;
     if (rst_n) begin
-      m_tready <= $urandom % 100 < tready_percent;
+      sink_ready <= $urandom % 100 < tready_percent;
+      if (edge_valid && edge_ready) last_item_time <= now;
+      if (m_tvalid && m_tready && m_tlast) last_tlast_time <= now;
+      if (full_rate && edge_valid && !edge_ready) edge_stalls++;
 
       if (held_valid && !(m_tvalid && m_tdata == held_data && m_tlast == held_last)) begin
         $display("ERROR: record beat changed before it was taken");
@@ -611,7 +709,17 @@ module tb_frame_acc;
     abandon = 1'b0;
     edge_valid = 1'b0;
     edge_item = '0;
-    m_tready = 1'b0;
+    sink_ready = 1'b0;
+    probe_flip = 1'b0;
+    full_rate = 1'b0;
+    edge_stalls = 0;
+    full_rate_records = 0;
+    tail_max = 0;
+    ready_probes = 0;
+    abandoned_at_once = 0;
+    abandoned_after_edges = 0;
+    foreach (size_records[i]) size_records[i] = 0;
+    sizes_missing = 0;
     errors = 0;
     records_checked = 0;
     lost_records = 0;
@@ -637,15 +745,18 @@ module tb_frame_acc;
     next_index[1] = '0;
     repeat (3) tick();
     rst_n = 1'b1;
-    repeat (3) tick();
+    // The frame and carry are shifted clear after reset
+    while (!idle) tick();
 
     for (int step = 0; step < Steps; step++) begin
       tready_percent = step % 5 == 0 ? 100 : 10 + $urandom % 91;
+      full_rate = step % 5 == 0 && step % 2 == 0;
       // Tight steps put the latency near the bound, so the boundary case is hit
       tight = step % 3 == 0;
       latency_bound = tight ? 16'(20 + $urandom % 31) : 16'(1 + $urandom % 300);
       if ($urandom % 4 == 0) lost_step();
-      else if ($urandom % 5 == 0) abandon_step($urandom % 4);
+      else if (full_rate) engine_step(0);
+      else if ($urandom % 5 == 0) abandon_step($urandom % 5);
       else engine_step($urandom % 3);
       if (errors > 20) break;
     end
@@ -666,14 +777,26 @@ module tb_frame_acc;
       $display("ERROR: %0d records never came", expected.size());
       errors++;
     end
-    $display("abandoned: %0d before the header, %0d after it, %0d ignored after the end item",
-             abandoned_clean, abandoned_late, abandoned_ignored);
+    if (edge_stalls != 0) begin
+      $display("ERROR: %0d edge stalls at full rate with the sink always ready", edge_stalls);
+      errors++;
+    end
+    $display("abandoned: %0d before the header, %0d after it (%0d after the last edge)",
+             abandoned_clean, abandoned_late, abandoned_after_edges);
+    $display("abandoned: %0d ignored after the end item, %0d with the end item at once",
+             abandoned_ignored, abandoned_at_once);
+    foreach (size_records[i]) if (size_records[i] == 0) sizes_missing++;
+    $display("records by edge count 0 to 4 and more: %0d %0d %0d %0d %0d %0d", size_records[0],
+             size_records[1], size_records[2], size_records[3], size_records[4], size_records[5]);
+    $display("full rate records %0d, longest tail %0d cycles, ready probes with both valid %0d",
+             full_rate_records, tail_max, ready_probes);
     $display("records %0d, lost %0d, late %0d, with carry %0d, observable valid %0d, errors %0d",
              records_checked, lost_records, late_records, carry_records, observable_records,
              errors);
     if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
         carry_records > 0 && observable_records > 0 && abandoned_clean > 0 && abandoned_late > 0 &&
-        abandoned_ignored > 0)
+        abandoned_ignored > 0 && abandoned_at_once > 0 && abandoned_after_edges > 0 &&
+        full_rate_records > 0 && ready_probes > 0 && sizes_missing == 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
