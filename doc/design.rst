@@ -101,16 +101,16 @@ low until the clear sweep after reset has ended. The flag counts the beats
 that the decompressor pops in the same cycle, so a freed place takes a beat
 in the next cycle.
 
-The sequencer passes on one word a cycle, because the word port and the
-erasure port each take one word a cycle and share one data register. A word
-costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
-short codes of a round come first and its long codes after them. For
-example, a d = 17 round with erasure whose first seven words are empty (8
-bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. Its first word is decoded two cycles after its first beat is
-taken, because the begin step takes the cycle in between. The eighth word,
-the first long one, frees the first beat nine cycles after it arrived, and by
-then all ten beats are in.
+The depth follows from the decompressor's rate. It retires one word a cycle
+and a word costs 8 to 68 bits, so at one beat a cycle the buffer is fullest
+when a round's short codes come first and its long codes after them, and ten
+beats are what the worst such round at d = 17 needs. For example, a d = 17
+round with erasure whose first seven words are empty (8 bits each) and whose
+other eight use count 0 (68 bits each) is 600 bits, or ten beats, long. Its
+first word is decoded two cycles after its first beat is taken, because the
+begin step takes the cycle in between. The eighth word, the first long one,
+frees the first beat nine cycles after it arrived, and by then all ten beats
+are in.
 
 Any other legal round fills the buffer less. After w words the pointer has
 passed at least 2w nibbles, and beats arrive one a cycle only until the
@@ -123,16 +123,26 @@ eight beats and the same room flag, the test sees TREADY low for up to two
 cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
 pops of the same cycle, eight beats gave up to nine.
 
-Taking two short words a cycle out of the decompressor would not help. The
-ports still take one word a cycle, so the extra words would wait in registers
-of their own, and at the peak those hold as many bits as the beats they free.
+A decompressor that retired two words a cycle would halve the buffer only if
+its words could leave two a cycle. They cannot, because the event words go
+through the store's one-port RAM at one write a cycle and the erasure words
+of a round fill the tiles of the erasure ring one word a cycle. Words that
+wait for a port need registers of their own, and a decoded short word in a
+64-bit register frees only a few bits of a beat, so the buffer would not
+shrink. The second decoder would also cost about as much as the present one
+(1,276 cells), chained behind it on a path that already has the least slack
+in the unit. We therefore build the one-word decompressor with ten beats.
+Halving the buffer would save at most about 1,200 of its 3,848 cells and 320
+of its flops (eight beats measured 3,368 cells), but it needs a second write
+port on both rings, which the RAM allocation does not give.
 
 The ingress relies on the store and the controller taking its words and round
-events at once. The store drops its word ready for one cycle for each seam
-carry word, three a retired window. Each such cycle holds the decompressor and
-adds a beat to the backlog. The worst shapes fill all ten beats, so a window
-that retires while such a round arrives can still drop TREADY. The depth does
-not cover that case.
+events at once. The store keeps its word ready high: ingress writes win the
+event RAM's port, and the seam carry words of a retiring window wait in the
+store for the cycles the ingress leaves free (see the store below). A carry
+burst therefore never holds the decompressor, and the ten beats cover every
+legal round whenever a window retires. ``unit_ingress_store`` checks this
+with the ingress and the store together.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -181,29 +191,31 @@ read-modify-write of one word per event step, and through the ring's one
 port that conflicts with the way the store holds a pending word. We
 therefore keep it in flops, which the design rules allow for the running
 stabilizer values of the session basis.
-The store's word port has a ready, which drops for the cycle of each seam
-carry word, and the ingress holds its word meanwhile.
+The store's word port keeps a ready, which stays high in the block. The
+ingress holds its word while the ready is low, so a store that is driven
+differently in a testbench still gets every word.
 
 =============================  ==========  ==========  ==========
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
 eight beats                    7,487       916         163
-ten beats (present design)     8,021       1,047       67
+ten beats (present design)     8,039       1,050       58
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
-cost 131 flops and about 530 cells, and the worst path is still the one from
-the buffer's read address through a head and the decompressor's shift into the
-raw frame. The unit is further over its budget than before. Of its cells the
-buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
-(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
-flops, and the raw frame 144, so the flop budget cannot be met with the beats
-in flops. The buffer would need a register-file macro with the two head beats
-in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
-adder off the head path. It gained 19 ps of slack for about 220 more cells,
-so we kept the shared address.
+The figures are from ``make synth UNIT=bsq_ingress NUM_CORES=1``. The two
+extra beats cost 131 flops and about 530 cells, and the worst path is still
+the one from the buffer's read address through a head and the decompressor's
+shift into the raw frame. Of the unit's cells the buffer takes 3,848, the
+decompressor 1,276, the readout unit 408 and the sequencer with the raw frame
+and the output registers 2,507 (3,368, 1,204 and 408 with eight beats). The
+beat buffer alone is 640 flops and the raw frame 144, so neither budget can
+be met with the beats in flops. The buffer would need a register-file macro
+with the two head beats in flops, and the SRAM is at its limit. We also tried
+one read address per bank, which takes the wrap adder off the head path. It
+gained 19 ps of slack for about 220 more cells, so we kept the shared
+address.
 
 ``unit_ingress`` sends rounds at one beat a cycle and one round a period,
 which it checks as 600 cycles from first beat to first beat. At every odd d
@@ -215,19 +227,47 @@ shape. It then sends 40 sessions of random rounds whose counts favor 15 and
 and every word is checked against the testbench's own decoder. With eight
 beats and the earlier room flag this part fails at d = 13.
 
+``unit_ingress_store`` runs the ingress and the window store together at
+d = 17 with X as the session basis. It sends erasure rounds whose first 1 to
+14 words use short codes and the rest count 0, with 0, 1, 2, 3, 7, 11 or 15
+extra nibbles spread over the short codes, one round a period at one beat a
+cycle, and a readout after every 30 rounds. Each packet meets a burst of
+three carry words, as the frame accumulator sends them, starting at one
+offset from four cycles before its first beat to 36 cycles after it, and
+every shape meets every offset (98 shapes, 4,153 packets). Eight sessions of
+random counts, with and without erasure, and random offsets follow. TREADY
+must never be low while a beat waits, the event words of every syndrome
+round are read back from the RAM at its round event and compared with the
+words sent, and every carry burst must be in the RAM 16 cycles after its last
+word. Readout packets are not compared in the RAM, because their words are
+the closed final layer, which ``unit_ingress`` checks at the port. Run with
+the earlier store, which dropped the word ready for each carry word, the
+test sees TREADY low at packet 1,194.
+
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The event words live in one single-port RAM of 256 words of 64 bits. Words 0
 to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
-239 hold the seam carry of each basis. Carry writes win the port, ingress
-writes come next, and a load read takes a cycle that neither uses. The
-ingress word port has a ready for that reason: it drops for the cycle of each
-carry word, so a retired window costs the ingress three cycles at most. We
-kept that drop in this revision. The carry port has no ready, so taking
-both words in one cycle needs a holding register of a whole word (67 flops
-with its basis, index and valid), and the store is already above its flop
-budget.
+239 hold the seam carry of each basis. Ingress writes win the port, a
+waiting carry word takes a cycle without one, and a load read takes a cycle
+that neither uses. The ingress word port therefore never waits, and its
+ready stays high.
+
+The carry port has no ready, and the frame accumulator sends the three carry
+words of a window on consecutive cycles, so each word waits in a register of
+its own until the port is free. Word 0 waits in the store's output register,
+which is empty because no load runs while a record leaves, word 1 in a 64-bit
+register and word 2, which holds only the frame's last 16 bits, in a 16-bit
+register. The ingress writes at most six words in a row (the event words of
+a round) and then leaves at least two cycles free, so at one round a period
+a burst is in the RAM within nine cycles of its first word. Load steps wait
+while word 0 is in the output register, and a load's carry read waits until
+all three are written. A burst that came while an earlier one still waited
+would write the waiting word of the same index in that cycle and drop the
+ingress ready for it. The frame accumulator never does that, because it sends
+a burst only once per decoded window, and only a testbench that drives the
+store directly can.
 
 A load hands the extractor the words of its window one at a time, with valid
 and ready (``store_word_t``), through a 64-bit output register. For each
