@@ -399,34 +399,54 @@ compares them with the geometry of the reference model, and checks about
 cycles so that they meet the writes of the edge word. The extractor
 testbench below runs store and extractor together.
 
-The figures are from ``make synth UNIT=bsq_window_store NUM_CORES=2``. The
+The figures are from ``make synth UNIT=bsq_window_store`` (``NUM_CORES=2``
+for the first two rows and ``NUM_CORES=1`` for the present design). The
 slack is at the slow corner before placement, with 30 % of the period taken
 outside the unit on every port.
 
 =================================  ==========  ==========  ==========
 ``bsq_window_store``               Cells       Flops       Slack (ps)
 =================================  ==========  ==========  ==========
-before this revision               3,772       247         278.7
+before the output register         3,772       247         278.7
 of which erasure ring              2,612
-output register (now)              4,067       269         189.1
+output register                    4,067       269         189.1
 of which erasure ring              2,697
+carry registers (present design)   4,475       355         180.6
+of which erasure ring              2,715
 budget                             2,200       250
 =================================  ==========  ==========  ==========
 
-The store misses both budgets, and it is larger than before. The output
-register adds 64 flops and its capture path (carry XOR, mask, row move),
-and in exchange the extractor gives up its data rows, its carry XOR, its
-mask and its copy of the geometry (see below). Store and extractor
-together now take 5,397 cells and 381 flops, against 5,549 and 416 before.
-The ring's code is unchanged, but it now maps the round of a query from the
-descriptor port rather than from the store's flops. In the unit synthesis a
-port arrives 30 % into the cycle, so the same logic is mapped for speed
-with about 85 more cells (2,697 against 2,612 with the earlier ring code in
-the same store). We tried a rewrite of the ring's row extraction (byte and
-column selects) and one shared decoder for the flag and corner masks. Each
-mapped to about 55 cells more than the present code, so neither was kept.
-Reaching the budget needs a different storage arrangement for the ring,
-which this revision does not attempt.
+The store misses both budgets. The output register added 64 flops and its
+capture path (carry XOR, mask, row move), and in exchange the extractor gave
+up its data rows, its carry XOR, its mask and its copy of the geometry (see
+below). Store and extractor together then took 5,397 cells and 381 flops,
+against 5,549 and 416 before. The carry registers add 86 flops and about
+400 cells, which is the price of a word ready that never drops. Keeping word
+0 in the output register saved 64 of them.
+
+The ring's code is unchanged in this revision. To see where its cells go we
+synthesized copies of the ring alone (``make synth UNIT=bsq_erasure_ring
+NUM_CORES=1``) with one path tied off at a time.
+
+==============================================  ==========  ==========
+``bsq_erasure_ring``                            Cells       Flops
+==============================================  ==========  ==========
+whole ring                                      2,712       151
+without point queries                           2,515       139
+without the store's layer reads                 1,982       100
+without both                                    1,779       82
+without both, the flag and the corner writes    1,501       74
+==============================================  ==========  ==========
+
+The write side (tile quarters on a shared bus, the edge word with its tail
+register, slot clears and the column register) thus takes about 1,500 cells,
+more than half of the ring, and the layer reads about 730. Much of the write
+side is the 64-bit bus and the 192 mask bits that fan out to the three
+macros. We tried a rewrite of the ring's row extraction (byte and column
+selects) and one shared decoder for the flag and corner masks. Each mapped
+to about 55 cells more than the present code, so neither was kept. Reaching
+the budget needs a different storage arrangement for the ring, which this
+revision does not attempt.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
