@@ -257,17 +257,17 @@ ready stays high.
 The carry port has no ready, and the frame accumulator sends the three carry
 words of a window on consecutive cycles, so each word waits in a register of
 its own until the port is free. Word 0 waits in the store's output register,
-which is empty because no load runs while a record leaves, word 1 in a 64-bit
-register and word 2, which holds only the frame's last 16 bits, in a 16-bit
-register. The ingress writes at most six words in a row (the event words of
-a round) and then leaves at least two cycles free, so at one round a period
-a burst is in the RAM within nine cycles of its first word. Load steps wait
-while word 0 is in the output register, and a load's carry read waits until
-all three are written. A burst that came while an earlier one still waited
-would write the waiting word of the same index in that cycle and drop the
-ingress ready for it. The frame accumulator never does that, because it sends
-a burst only once per decoded window, and only a testbench that drives the
-store directly can.
+which is empty because no load runs while a record leaves, word 1 in a
+64-bit register and word 2, which holds only the frame's last 16 bits, in a
+16-bit register. A legal round writes its six event words in a row and then
+leaves the port free for many cycles, so a burst is in the RAM within nine
+cycles of its first word (a malformed packet can add a run of six zero words
+after one free cycle). Load steps wait while word 0 is in the output
+register, and a load's carry read waits until all three are written. A burst
+that came while an earlier one still waited would write the waiting word of
+the same index in that cycle and drop the ingress ready for it. The frame
+accumulator never does that, because it sends a burst only once per decoded
+window, and only a testbench that drives the store directly can.
 
 A load hands the extractor the words of its window one at a time, with valid
 and ready (``store_word_t``), through a 64-bit output register. For each

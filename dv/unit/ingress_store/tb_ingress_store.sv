@@ -199,6 +199,7 @@ module tb_ingress_store;
   int         tready_low;
   int         carry_bursts;
   int         carry_checks;
+  int         carry_clashes;
   int         rounds_checked;
 
   task automatic send_packet(logic [63:0] words[$], int counts[$], logic [3:0] user,
@@ -242,6 +243,7 @@ module tb_ingress_store;
       fail($sformatf("TREADY low for a legal round (packet %0d)", packets));
     end
     if (!word_ready) fail("store dropped the word ready");
+    if (carry_valid && word_valid) carry_clashes++;
   end
 
   // Carry driver: three words on consecutive cycles, as the frame
@@ -459,9 +461,12 @@ module tb_ingress_store;
     settle();
 
     if (tready_low != 0) fail($sformatf("TREADY low for %0d cycles", tready_low));
-    if (rounds_checked < 2500 || carry_checks != carry_bursts) fail("too few checks");
+    if (rounds_checked < 2500 || carry_checks != carry_bursts || carry_clashes < 1000) begin
+      fail("too few checks");
+    end
     $display("%0d packets, %0d rounds checked in the RAM, %0d carry bursts checked", packets,
              rounds_checked, carry_checks);
+    $display("%0d carry words met an ingress word", carry_clashes);
     $display("TEST PASSED");
     $finish;
   end
