@@ -115,7 +115,6 @@ module bsq_erasure_ring
   logic [ErsSlotW-2:0] in_pair;
   logic                in_odd;
   logic                in_edge;
-  logic [         3:0] in_word;
   logic [         1:0] in_quarter;
   logic [        15:0] in_left;
   logic [        15:0] in_right;
@@ -125,7 +124,6 @@ module bsq_erasure_ring
   assign in_pair    = word_i.slot[ErsSlotW-1:1];
   assign in_odd     = word_i.slot[0];
   assign in_edge    = word_i.index[3];
-  assign in_word    = {1'b0, in_odd, word_i.index[2], 1'b0};
   assign in_quarter = word_i.index[1:0];
   assign in_left    = {word_i.data[DataStride+:TileRows], word_i.data[0+:TileRows]};
   assign in_right   = {word_i.data[DataStride+TileRows+:TileRows], word_i.data[TileRows+:TileRows]};
@@ -230,57 +228,87 @@ module bsq_erasure_ring
   assign other_write  = word_valid_i || flush_q || clear_a_q || clear_b_q || begin_valid_i;
   assign corner_write = corner_pending_q && !other_write && !query_on_corner;
 
-  always_comb begin
-    wr_en    = '0;
-    wr_line  = '0;
-    quarters = '0;
-    bus      = '0;
+  // Every write of a cycle lies in one pair, so its three lines are worked
+  // out once and each bank takes one of them or line 63
+  localparam logic [1:0] TopLine = 2'd3;
 
-    if (word_valid_i && !in_edge) begin
+  logic                     tile_write;
+  logic                     edge_write;
+  logic [         1:0]      tile_code;
+  logic [         3:0]      quarter_one;
+  logic [         3:0]      quarter_other;
+  logic [ErsSlotW-2:0]      write_pair;
+  logic [   LineW-1:0]      write_base;
+  logic [   Banks-1:0][1:0] write_offset;
+
+  assign tile_write = word_valid_i && !in_edge;
+  assign edge_write = odd_edge || flush_q;
+  assign tile_code = {in_odd, word_i.index[2]};
+  assign quarter_one = 4'b0001 << in_quarter;
+  assign quarter_other = 4'b0001 << (in_quarter ^ 2'd1);
+  assign write_pair = word_valid_i ? in_pair : clear_pair;
+  assign write_base = pair_line(write_pair);
+
+  always_comb begin
+    wr_en = '0;
+    write_offset = '0;
+    quarters = '1;
+    bus = '0;
+
+    if (tile_write) begin
       bus = in_quarter[0] ? {in_left, in_right, in_left, in_right} :
           {in_right, in_left, in_right, in_left};
-      wr_en[word_bank(in_word)] = 1'b1;
-      wr_line[word_bank(in_word)] = word_addr(in_pair, in_word);
-      quarters[word_bank(in_word)] = 4'b0001 << in_quarter;
-      wr_en[word_bank(in_word+1'b1)] = 1'b1;
-      wr_line[word_bank(in_word+1'b1)] = word_addr(in_pair, in_word + 1'b1);
-      quarters[word_bank(in_word+1'b1)] = 4'b0001 << (in_quarter ^ 2'd1);
-    end else if (odd_edge || flush_q) begin
+      quarters = '0;
+      unique case (tile_code)
+        2'd0: begin
+          wr_en = 3'b011;
+          write_offset = '{2'd0, 2'd0, 2'd0};
+          quarters[0] = quarter_one;
+          quarters[1] = quarter_other;
+        end
+        2'd1: begin
+          wr_en = 3'b101;
+          write_offset = '{2'd0, 2'd0, 2'd1};
+          quarters[2] = quarter_one;
+          quarters[0] = quarter_other;
+        end
+        2'd2: begin
+          wr_en = 3'b110;
+          write_offset = '{2'd1, 2'd1, 2'd0};
+          quarters[1] = quarter_one;
+          quarters[2] = quarter_other;
+        end
+        default: begin
+          wr_en = 3'b011;
+          write_offset = '{2'd0, 2'd2, 2'd2};
+          quarters[0] = quarter_one;
+          quarters[1] = quarter_other;
+        end
+      endcase
+    end else if (edge_write) begin
       bus = {odd_edge ? in_half : '0, tail_q};
-      wr_en[2] = 1'b1;
-      wr_line[2] = word_addr(odd_edge ? in_pair : clear_pair, 4'(EdgeWord));
-      quarters[2] = '1;
+      wr_en = 3'b100;
+      write_offset = '{2'd2, 2'd0, 2'd0};
     end else if (clear_a_q) begin
       // Even slot: words 0 to 2, then word 3. Odd slot: words 4 to 6, then 7.
       wr_en = 3'b111;
-      quarters = '1;
-      if (!clear_slot_q[0]) begin
-        for (int bank = 0; bank < int'(Banks); bank++) wr_line[bank] = pair_line(clear_pair);
-      end else begin
-        wr_line[0] = pair_line(clear_pair) + LineW'(2);
-        wr_line[1] = pair_line(clear_pair) + LineW'(1);
-        wr_line[2] = pair_line(clear_pair) + LineW'(1);
-      end
+      write_offset = clear_slot_q[0] ? '{2'd1, 2'd1, 2'd2} : '{2'd0, 2'd0, 2'd0};
     end else if (clear_b_q) begin
-      quarters = '1;
-      if (!clear_slot_q[0]) begin
-        wr_en[0]   = 1'b1;
-        wr_line[0] = pair_line(clear_pair) + LineW'(1);
-      end else begin
-        wr_en[1]   = 1'b1;
-        wr_line[1] = pair_line(clear_pair) + LineW'(2);
-      end
+      wr_en = clear_slot_q[0] ? 3'b010 : 3'b001;
+      write_offset = clear_slot_q[0] ? '{2'd0, 2'd2, 2'd0} : '{2'd0, 2'd0, 2'd1};
     end else if (flag_write) begin
       bus = {64{begin_i.erasure}};
-      wr_en[0] = 1'b1;
-      wr_line[0] = LineW'(FlagLine);
+      wr_en = 3'b001;
+      write_offset = '{2'd0, 2'd0, TopLine};
     end else if (corner_write) begin
       bus = {64{corner_value_q}};
-      wr_en[1] = 1'b1;
-      wr_line[1] = LineW'(CornerLine);
+      wr_en = 3'b010;
+      write_offset = '{2'd0, TopLine, 2'd0};
     end
 
     for (int bank = 0; bank < int'(Banks); bank++) begin
+      wr_line[bank] = (write_offset[bank] == TopLine) ? LineW'(FlagLine) :
+          write_base + LineW'(write_offset[bank]);
       wr_data[bank] = bus;
       for (int q = 0; q < 4; q++) wr_mask[bank][16*q+:16] = {16{quarters[bank][q]}};
     end
