@@ -400,7 +400,7 @@ cycles so that they meet the writes of the edge word. The extractor
 testbench below runs store and extractor together.
 
 The figures are from ``make synth UNIT=bsq_window_store`` (``NUM_CORES=2``
-for the first two rows and ``NUM_CORES=1`` for the present design). The
+for the first two rows and ``NUM_CORES=1`` for the others). The
 slack is at the slow corner before placement, with 30 % of the period taken
 outside the unit on every port.
 
@@ -411,8 +411,10 @@ before the output register         3,772       247         278.7
 of which erasure ring              2,612
 output register                    4,067       269         189.1
 of which erasure ring              2,697
-carry registers (present design)   4,475       355         180.6
+carry registers                    4,475       355         180.6
 of which erasure ring              2,715
+write lines per pair (present)     4,331       355         208.2
+of which erasure ring              2,509
 budget                             2,200       250
 =================================  ==========  ==========  ==========
 
@@ -424,9 +426,9 @@ against 5,549 and 416 before. The carry registers add 86 flops and about
 400 cells, which is the price of a word ready that never drops. Keeping word
 0 in the output register saved 64 of them.
 
-The ring's code is unchanged in this revision. To see where its cells go we
-synthesized copies of the ring alone (``make synth UNIT=bsq_erasure_ring
-NUM_CORES=1``) with one path tied off at a time.
+To see where the ring's cells go we synthesized copies of the ring alone
+(``make synth UNIT=bsq_erasure_ring NUM_CORES=1``), before the change below,
+with one path tied off at a time.
 
 ==============================================  ==========  ==========
 ``bsq_erasure_ring``                            Cells       Flops
@@ -442,7 +444,9 @@ The write side (tile quarters on a shared bus, the edge word with its tail
 register, slot clears and the column register) thus takes about 1,500 cells,
 more than half of the ring, and the layer reads about 730. Much of the write
 side is the 64-bit bus and the 192 mask bits that fan out to the three
-macros. We tried a rewrite of the ring's row extraction (byte and column
+macros. Every write of a cycle lies in one pair, so the ring now works out
+that pair's first line once, and each bank adds its offset (0, 1 or 2) or
+takes line 63. That saved about 200 cells and 28 ps of slack. We tried a rewrite of the ring's row extraction (byte and column
 selects) and one shared decoder for the flag and corner masks. Each mapped
 to about 55 cells more than the present code, so neither was kept. Reaching
 the budget needs a different storage arrangement for the ring, which this
