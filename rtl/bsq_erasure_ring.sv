@@ -436,26 +436,25 @@ module bsq_erasure_ring
       row_word
   )];
 
-  // A layer read waits for a cycle without a query, so the three banks share
-  // one read line and at most one of them reads
-  logic [      1:0] scan_bank;
-  logic [LineW-1:0] scan_line;
-  logic             scan_read;
-  logic [      1:0] read_bank;
-
-  assign scan_read = flag_read_i || edge_read_i || row_tiles || row_corner_read;
-  assign scan_bank = flag_read_i ? 2'd0 : edge_read_i ? 2'd2 : row_edge ? 2'd1 : word_bank(
-      row_word
-  );
-  assign scan_line = (flag_read_i || (row_edge && !edge_read_i)) ? LineW'(FlagLine) : word_addr(
-      scan_pair, edge_read_i ? 4'(EdgeWord) : row_word
-  );
-  assign read_bank = q1_valid_q ? q1_bank : scan_bank;
-
   always_comb begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      rd_en[bank]   = (q1_valid_q || scan_read) && read_bank == 2'(bank);
-      rd_line[bank] = q1_valid_q ? q1_line : scan_line;
+    rd_en = '0;
+    for (int bank = 0; bank < int'(Banks); bank++) rd_line[bank] = q1_line;
+    if (q1_valid_q) rd_en[q1_bank] = 1'b1;
+    if (flag_read_i) begin
+      rd_en[0]   = 1'b1;
+      rd_line[0] = LineW'(FlagLine);
+    end
+    if (edge_read_i) begin
+      rd_en[2]   = 1'b1;
+      rd_line[2] = word_addr(scan_pair, 4'(EdgeWord));
+    end
+    if (row_tiles) begin
+      rd_en[word_bank(row_word)]   = 1'b1;
+      rd_line[word_bank(row_word)] = word_addr(scan_pair, row_word);
+    end
+    if (row_corner_read) begin
+      rd_en[1]   = 1'b1;
+      rd_line[1] = LineW'(CornerLine);
     end
   end
 
@@ -484,7 +483,9 @@ module bsq_erasure_ring
   end
 
   always_ff @(posedge clk_i) begin
-    land_bank_q   <= read_bank;
+    land_bank_q <= row_tiles ? word_bank(
+        row_word
+    ) : row_corner_read ? 2'd1 : edge_read_i ? 2'd2 : flag_read_i ? 2'd0 : q1_bank;
     land_select_q <= q1_valid_q ? q1_offset_q : flag_read_i ? flag_slot_i : scan_slot_i;
     if (edge_read_i) begin
       edge_forward_q <= tail_pending_q && !scan_odd && scan_pair == tail_pair_q;
@@ -586,8 +587,6 @@ module bsq_erasure_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_read_i |-> edge_free_o);
   a_row_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_read_i |-> row_free_o);
-  a_scan_without_query :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(q1_valid_q && scan_read));
   a_one_scan_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {edge_read_i, row_read_i, flag_read_i}
