@@ -191,9 +191,9 @@ read-modify-write of one word per event step, and through the ring's one
 port that conflicts with the way the store holds a pending word. We
 therefore keep it in flops, which the design rules allow for the running
 stabilizer values of the session basis.
-The store's word port keeps a ready, which stays high in the block. The
-ingress holds its word while the ready is low, so a store that is driven
-differently in a testbench still gets every word.
+The store's word port keeps its ready. The ready stays high in the block
+and drops only in a case that a testbench of the store alone can make (see
+the store below), and the ingress holds its word while it is low.
 
 =============================  ==========  ==========  ==========
 ``bsq_ingress``                Cells       Flops       Slack (ps)
@@ -446,7 +446,10 @@ more than half of the ring, and the layer reads about 730. Much of the write
 side is the 64-bit bus and the 192 mask bits that fan out to the three
 macros. Every write of a cycle lies in one pair, so the ring now works out
 that pair's first line once, and each bank adds its offset (0, 1 or 2) or
-takes line 63. That saved about 200 cells and 28 ps of slack. We tried a rewrite of the ring's row extraction (byte and column
+takes line 63. That saved about 200 cells and 28 ps of slack. Sharing one
+read line among the banks, which is possible because a layer read never
+meets a query, saved another 200 cells in the ring alone but mapped to 37
+more inside the store, so it was not kept. We tried a rewrite of the ring's row extraction (byte and column
 selects) and one shared decoder for the flag and corner masks. Each mapped
 to about 55 cells more than the present code, so neither was kept. Reaching
 the budget needs a different storage arrangement for the ring, which this
