@@ -121,6 +121,7 @@ module bsq_window_store
   logic [           2:0] carry_wait_q;
   logic [           2:0] carry_basis_q;
   logic                  carry_force;
+  logic                  ingress_write;
   logic                  carry_write;
   logic [           1:0] carry_pick;
   logic [          63:0] carry_data;
@@ -161,16 +162,17 @@ module bsq_window_store
   assign port_free = !carry_write && !word_valid_i;
   assign write_addr = (word_i.basis ? RamAddrW'(BasisWords) : '0) +
       RamAddrW'(word_i.slot) * RamAddrW'(SlotWords) + RamAddrW'(word_i.index);
-  assign carry_addr = RamAddrW'(CarryBase) + (carry_basis_q[carry_pick] ? RamAddrW'(SlotWords) : '0) +
-      RamAddrW'(carry_pick);
+  assign carry_addr = RamAddrW'(CarryBase) + RamAddrW'(carry_pick) +
+      (carry_basis_q[carry_pick] ? RamAddrW'(SlotWords) : '0);
   assign read_addr = carry_next_q ?
       RamAddrW'(CarryBase) + (basis ? RamAddrW'(SlotWords) : '0) + RamAddrW'(k_q) :
       slot_addr_q + RamAddrW'(k_q);
 
   assign ram_en = carry_write || word_valid_i || ram_read;
   assign ram_we = carry_write || word_valid_i;
-  assign ram_addr = (word_valid_i && !carry_force) ? write_addr : carry_write ? carry_addr : read_addr;
-  assign ram_wr_data = (word_valid_i && !carry_force) ? word_i.data : carry_data;
+  assign ingress_write = word_valid_i && !carry_force;
+  assign ram_addr = ingress_write ? write_addr : carry_write ? carry_addr : read_addr;
+  assign ram_wr_data = ingress_write ? word_i.data : carry_data;
 
   bsq_ram_1p #(
       .Depth(RamDepth),
