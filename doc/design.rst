@@ -413,8 +413,8 @@ output register                    4,067       269         189.1
 of which erasure ring              2,697
 carry registers                    4,475       355         180.6
 of which erasure ring              2,715
-write lines per pair (present)     4,331       355         208.2
-of which erasure ring              2,509
+write lines per pair (present)     4,285       355         297.8
+of which erasure ring              2,543
 budget                             2,200       250
 =================================  ==========  ==========  ==========
 
@@ -446,14 +446,18 @@ more than half of the ring, and the layer reads about 730. Much of the write
 side is the 64-bit bus and the 192 mask bits that fan out to the three
 macros. Every write of a cycle lies in one pair, so the ring now works out
 that pair's first line once, and each bank adds its offset (0, 1 or 2) or
-takes line 63. That saved about 200 cells and 28 ps of slack. Sharing one
-read line among the banks, which is possible because a layer read never
-meets a query, saved another 200 cells in the ring alone but mapped to 37
-more inside the store, so it was not kept. We tried a rewrite of the ring's row extraction (byte and column
-selects) and one shared decoder for the flag and corner masks. Each mapped
-to about 55 cells more than the present code, so neither was kept. Reaching
-the budget needs a different storage arrangement for the ring, which this
-revision does not attempt.
+takes line 63. The store then measured 4,285 cells and 297.8 ps of slack
+against 4,475 and 180.6. An earlier run with the same ring code, before the
+store's RAM port lines were rewritten without a change of logic, gave 4,331
+and 208.2, so about 50 cells and 90 ps of the gain are the spread between
+synthesis runs. Sharing one read line among the banks, which is possible
+because a layer read never meets a query, saved another 200 cells in the
+ring alone but mapped to 37 more inside the store, so it was not kept. We
+tried a rewrite of the ring's row extraction (byte and column selects) and
+one shared decoder for the flag and corner masks. Each mapped to about 55
+cells more than the present code, so neither was kept. Reaching the budget
+needs a different storage arrangement for the ring, which this revision does
+not attempt.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
