@@ -33,10 +33,7 @@ module bsq_window_ctrl
     input  logic                            grant_basis_i,
     input  logic                            engine_idle_i,
     output logic                            start_o,
-    // Some descriptor fields follow from others in the same port
-    /* verilator lint_off UNOPTFLAT */
     output desc_t                           desc_o,
-    /* verilator lint_on UNOPTFLAT */
     output logic                            load_abort_o,
     input  logic                            load_done_i,
     output logic                            record_start_o,
@@ -50,7 +47,7 @@ module bsq_window_ctrl
     output event_t                          event_o
 );
 
-  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned CountdownW = WinLenW + 1;
   localparam int unsigned TaintAgeW = WinLenW;
   // The record header carries 15 bits of the window index, so the cursor
@@ -94,7 +91,6 @@ module bsq_window_ctrl
     logic                raw_observable;
     entry_lost_e         lost;
     logic [TimeW-1:0]    ready_time;
-    sess_cfg_t           cfg;
   } held_t;
 
   function automatic lost_e entry_reason(entry_lost_e code);
@@ -167,16 +163,19 @@ module bsq_window_ctrl
   sess_cfg_t       cfg_q;
 
   // Round events are taken and decided in one cycle. An event waits only when
-  // it would make a window of a basis whose three entries are taken, or while windows
-  // of the previous session wait and it would make a window of the next one
-  // or start yet another session. Its ready term depends on the event, which
-  // the ingress holds in flops.
+  // it would make a window of a basis whose four entries are taken, or while
+  // windows of the previous session wait or are out and it would make a
+  // window of the next one or start yet another session. Its ready term
+  // depends on the event, which the ingress holds in flops.
   logic            round_take;
   logic            sess_start;
+  logic            old_busy;
   logic            old_waiting;
+  logic            window_out;
 
   assign sess_start = round_i.session_start;
-  assign old_waiting = !(&queue_empty) && (pending_q || sess_start);
+  assign old_busy = !(&queue_empty) || window_out;
+  assign old_waiting = old_busy && (pending_q || sess_start);
   assign round_ready_o = !(|(ready_make & queue_full)) &&
       !(old_waiting && (|ready_make || (pending_q && sess_start)));
   assign round_take = round_valid_i && round_ready_o;
@@ -192,11 +191,13 @@ module bsq_window_ctrl
   assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
 
   // Session values. A session that starts while windows of the previous one
-  // wait stays pending, and its values are taken from the first of its round
-  // events that finds the queues empty. The cursors restart then, at the
-  // first round of each basis. Every round event carries the session values,
-  // and the session-basis countdown gives the event's layer, because no
-  // window of the session is made before.
+  // wait or are out stays pending, and its values are taken from the first of
+  // its round events that finds the queues empty and no window out. The
+  // cursors restart then, at the first round of each basis. Every round event
+  // carries the session values, and the session-basis countdown gives the
+  // event's layer, because no window of the session is made before. The
+  // descriptor reads the session values from here, so they must not change
+  // while a window is out.
   logic [  RoundW-1:0] start_round_q;
   logic                raw_observable_q;
   logic                load_session;
@@ -205,7 +206,7 @@ module bsq_window_ctrl
   logic [   SlotW-1:0] load_slot;
   logic [ErsSlotW-1:0] load_ers_slot;
 
-  assign load_session = round_take && (sess_start || pending_q) && &queue_empty;
+  assign load_session = round_take && (sess_start || pending_q) && !old_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,7 +224,10 @@ module bsq_window_ctrl
       stored_round_o <= round_i.round;
       if (round_i.readout) raw_observable_q <= round_i.raw_observable;
     end
-    if (load_session) cfg_q <= round_i.cfg;
+    if (load_session) begin
+      cfg_q         <= round_i.cfg;
+      start_round_q <= load_round;
+    end
   end
 
   // Bad rounds of the session: rounds since the last one, saturating one
@@ -357,17 +361,20 @@ module bsq_window_ctrl
   logic          early_ready_q;
   logic          early_pending;
   logic          abandoned_q;
+  logic          sweep_owed_q;
   logic          ers_passed_q;
   logic    [1:0] wait_retire_q;
   logic    [1:0] prev_lost_q;
   logic    [1:0] sess_lost_q;
   cursor_t       cursor_q      [2];
+  held_t         desc_q;
   logic          desc_session;
   logic          desc_valid;
 
   assign desc_valid    = start_o || lost_valid_o;
+  assign window_out    = engine_busy_q || desc_valid;
   assign early_pending = early_q && !early_ready_q;
-  assign desc_session  = desc_o.basis == desc_o.cfg.basis;
+  assign desc_session  = desc_q.basis == cfg_q.basis;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -391,9 +398,9 @@ module bsq_window_ctrl
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
   assign load_conflict = begin_take && loading_q && !early_pending &&
-      begin_i.slot == desc_o.first_slot;
+      begin_i.slot == desc_q.first_slot;
   assign ers_hit = begin_take && engine_busy_q && !early_pending &&
-      begin_i.ers_slot == desc_o.first_ers_slot;
+      begin_i.ers_slot == desc_q.first_ers_slot;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
       erased_i && !retire_engine && (ers_hit || ers_passed_q);
   // A load that completes in this cycle no longer needs the ring
@@ -402,9 +409,11 @@ module bsq_window_ctrl
   // Queue per basis, head in entry 0. Two good windows may wait, because at
   // a session end a regular window two rounds before the last can still wait
   // when the final of its basis becomes ready. A third good window makes the
-  // oldest good one lost to the queue, so the round event is taken. The third
-  // entry keeps that window and its ready time until its lost record can
-  // leave. Only a window that would need a fourth entry holds the round event.
+  // oldest good one lost to the queue, so the round event is taken. The lost
+  // windows keep their entries and ready times until their records can leave,
+  // and the fourth entry lets one of them wait beside two good windows and a
+  // new one. Only a window that would need a fifth entry holds the round
+  // event, which takes two lost windows held back by the engine.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
   entry_lost_e [1:0] head_lost;
@@ -429,6 +438,8 @@ module bsq_window_ctrl
     logic        [QueueDepth-1:0]            is_final;
     logic        [QueueDepth-1:0]            guarded;
     logic        [QueueDepth-1:0]            guard_hit;
+    logic        [QueueDepth-1:0]            good;
+    logic        [QueueDepth-1:0]            oldest_good;
 
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
     assign push = make[b] && !early_taken[b];
@@ -452,7 +463,9 @@ module bsq_window_ctrl
         half_commit : cfg_q.commit_len;
     assign slot[0] = cursor_q[b].slot;
     assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
-    assign slot[2] = slot_step(slot[1], cfg_q.commit_len);
+    for (genvar i = 2; i < QueueDepth; i++) begin : g_slot
+      assign slot[i] = slot_step(slot[i-1], cfg_q.commit_len);
+    end
 
     always_comb begin
       is_final = '0;
@@ -478,14 +491,23 @@ module bsq_window_ctrl
       end
     end
 
-    // Three good windows: the oldest goes out lost
-    assign overflow = push && make_lost[b] == EntryGood && kept[1] &&
-        shift_lost[0] == EntryGood && shift_lost[1] == EntryGood;
+    // Three good windows: the oldest goes out lost. No more than two good
+    // ones wait, so the second good entry tells.
+    always_comb begin
+      logic [1:0] seen;
+      seen = '0;
+      for (int i = 0; i < QueueDepth; i++) begin
+        good[i] = kept[i] && shift_lost[i] == EntryGood;
+        oldest_good[i] = good[i] && seen == '0;
+        if (good[i]) seen = {seen[0], 1'b1};
+      end
+      overflow = push && make_lost[b] == EntryGood && seen[1];
+    end
 
     always_ff @(posedge clk_i) begin
       for (int i = 0; i < QueueDepth; i++) begin
         if (push_at[i]) lost_q[i] <= make_lost[b];
-        else if (i == 0 && overflow) lost_q[i] <= EntryQueue;
+        else if (overflow && oldest_good[i]) lost_q[i] <= EntryQueue;
         else lost_q[i] <= shift_lost[i];
       end
       cand_time_o[b] <= push_at[0] ? round_i.arrival : shift_time[0];
@@ -573,7 +595,6 @@ module bsq_window_ctrl
     pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
     pick_desc.lost = pick_lost;
     pick_desc.ready_time = cand_time_o[pick_basis];
-    pick_desc.cfg = cfg_q;
   end
 
   // The early window becomes ready with the predicted shape, or the load is
@@ -581,13 +602,13 @@ module bsq_window_ctrl
   logic early_match;
   logic early_miss;
 
-  assign early_match = early_pending && make[desc_o.basis] &&
-      make_lost[desc_o.basis] == EntryGood && make_closing[desc_o.basis] == desc_o.final_win;
+  assign early_match = early_pending && make[desc_q.basis] &&
+      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_o.basis] = early_match;
+    early_taken[desc_q.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
@@ -604,9 +625,9 @@ module bsq_window_ctrl
   cursor_t               load_cursor;
 
   assign step_valid           = grant_valid_i || early_match;
-  assign step_basis           = grant_valid_i ? grant_basis_i : desc_o.basis;
+  assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
   assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
-  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_o.basis];
+  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
   assign step_late            = step_cursor.first && step_basis != cfg_q.basis;
 
   assign step_next.round      = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
@@ -646,7 +667,7 @@ module bsq_window_ctrl
   // window or a lost descriptor waits. A basis has at most one window out
   // until it retires, so the basis alone names the engine's window.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_o.basis;
+      retire_i.basis == desc_q.basis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -691,9 +712,9 @@ module bsq_window_ctrl
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[desc_o.basis] <= 1'b1;
-        prev_lost_q[desc_o.basis]   <= 1'b0;
-        sess_lost_q[desc_o.basis]   <= sess_lost_q[desc_o.basis] && !cursor_q[desc_o.basis].first;
+        wait_retire_q[desc_q.basis] <= 1'b1;
+        prev_lost_q[desc_q.basis]   <= 1'b0;
+        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && !cursor_q[desc_q.basis].first;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -740,55 +761,59 @@ module bsq_window_ctrl
 
   // Descriptor register, qualified by start, record_start and lost_valid.
   // Every path that raises them writes it first, and it holds while the engine
-  // or the lost path has the window. The port is the register, so the record
-  // source and the engine units read the flops.
+  // or the lost path has the window. The port is the register with the
+  // session values, so the record source and the engine units read flops
+  // through a few gates at most.
   always_ff @(posedge clk_i) begin
     if (grant_valid_i || early_go) begin
-      desc_o.basis          <= pick_desc.basis;
-      desc_o.index          <= WinIdxW'(pick_desc.index);
-      desc_o.first_round    <= pick_desc.first_round;
-      desc_o.first_slot     <= pick_desc.first_slot;
-      desc_o.first_ers_slot <= pick_desc.first_ers_slot;
-      desc_o.num_layers     <= pick_desc.num_layers;
-      desc_o.open_bottom    <= pick_desc.open_bottom;
-      desc_o.final_win      <= pick_desc.final_win;
-      desc_o.obs_invalid    <= pick_desc.obs_invalid;
-      desc_o.raw_observable <= pick_desc.raw_observable;
-      desc_o.lost           <= entry_reason(pick_desc.lost);
-      desc_o.ready_time     <= pick_desc.ready_time;
-      desc_o.cfg            <= pick_desc.cfg;
+      desc_q <= pick_desc;
     end else begin
       if (early_match) begin
-        desc_o.ready_time     <= round_i.arrival;
-        desc_o.raw_observable <= desc_o.final_win && round_i.raw_observable;
+        desc_q.ready_time     <= round_i.arrival;
+        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        desc_o.lost        <= LostRingGuard;
-        desc_o.obs_invalid <= desc_o.final_win && desc_session;
+        desc_q.lost        <= EntryRingGuard;
+        desc_q.obs_invalid <= desc_q.final_win && desc_session;
       end
     end
   end
 
-  // Start round of the session of the window that is out. It is taken at a
-  // dispatch while the session basis has not dispatched yet, because a new
-  // session is loaded while the window of the last one can still be out.
-  always_ff @(posedge clk_i) begin
-    if ((grant_valid_i || early_go) && cursor_q[cfg_q.basis].first) begin
-      start_round_q <= cursor_q[cfg_q.basis].round;
-    end
-  end
-
-  // Fields that follow from the register. A regular window commits all but
-  // its buffer layers.
+  // Fields that follow from the register and the session values. A regular
+  // window commits all but its buffer layers.
   always_comb begin
-    desc_o.first_layer = ripple_add(desc_o.first_round, ~start_round_q, 1'b1);
-    desc_o.commit_layers = desc_o.final_win ? desc_o.num_layers :
-        desc_o.num_layers - desc_o.cfg.buffer_len;
-    desc_o.open_top = !(desc_o.final_win && desc_session);
-    desc_o.session_final = desc_o.final_win && desc_session;
+    desc_o.basis = desc_q.basis;
+    desc_o.index = WinIdxW'(desc_q.index);
+    desc_o.first_round = desc_q.first_round;
+    desc_o.first_layer = ripple_add(desc_q.first_round, ~start_round_q, 1'b1);
+    desc_o.first_slot = desc_q.first_slot;
+    desc_o.first_ers_slot = desc_q.first_ers_slot;
+    desc_o.num_layers = desc_q.num_layers;
+    desc_o.commit_layers  = desc_q.final_win ? desc_q.num_layers :
+        desc_q.num_layers - cfg_q.buffer_len;
+    desc_o.open_bottom = desc_q.open_bottom;
+    desc_o.open_top = !(desc_q.final_win && desc_session);
+    desc_o.final_win = desc_q.final_win;
+    desc_o.session_final = desc_q.final_win && desc_session;
+    desc_o.obs_invalid = desc_q.obs_invalid;
+    desc_o.raw_observable = desc_q.raw_observable;
+    desc_o.lost = entry_reason(desc_q.lost);
+    desc_o.ready_time = desc_q.ready_time;
+    desc_o.cfg = cfg_q;
   end
 
-  assign engine_busy_o = engine_busy_q && (!early_q || early_ready_q);
+  // Engine work for the busy count: a window from its start, or an early
+  // window from its ready round, until it retires or its load is dropped by
+  // the ring guard, and then until the engine is idle again after the sweep.
+  // The sweep after an early load that is dropped before it is ready belongs
+  // to no decode and is not counted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_owed_q <= 1'b0;
+    else if (retire_engine || guard_abort) sweep_owed_q <= 1'b1;
+    else if (engine_idle_i) sweep_owed_q <= 1'b0;
+  end
+
+  assign engine_busy_o = (engine_busy_q && !early_pending) || (sweep_owed_q && !engine_idle_i);
 
   // Events
   logic fault_guard_q;

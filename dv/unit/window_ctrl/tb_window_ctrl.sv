@@ -121,6 +121,7 @@ module tb_window_ctrl;
     int unsigned engine_lost_pct;
     int          cut_after;
     int          release_layer;
+    int unsigned tail_max;
   } plan_t;
 
   // Expected window, from the rules of the window schedule
@@ -171,6 +172,9 @@ module tb_window_ctrl;
   int unsigned n_early_final = 0;
   int unsigned n_guard_abort = 0;
   int unsigned n_abandon = 0;
+  int unsigned n_abandon_loaded = 0;
+  int unsigned n_abandon_decode = 0;
+  int unsigned n_abandon_tail = 0;
   int unsigned n_reset_early = 0;
   int unsigned n_sessions = 0;
   int unsigned n_resets = 0;
@@ -608,6 +612,7 @@ module tb_window_ctrl;
   int unsigned lost_wait = 0;
   plan_t cur_plan;
   int unsigned eng_sweep = 0;
+  int unsigned eng_tail = 0;
 
   // The directed queue case keeps the engine from taking windows
   bit engine_hold = 1'b0;
@@ -667,6 +672,10 @@ module tb_window_ctrl;
         eng_sweep <= eng_sweep - 1;
         if (eng_sweep == 1) eng_busy <= 1'b0;
       end
+      if (eng_tail != 0) begin
+        eng_tail <= eng_tail - 1;
+        if (eng_tail == 1) eng_busy <= 1'b0;
+      end
 
       // Newest round begun before the load completed. A round begun in the
       // same cycle is written only after the last read.
@@ -706,6 +715,9 @@ module tb_window_ctrl;
         if (want) begin
           cur_abandoned = 1'b1;
           n_abandon++;
+          if (!cur_record) n_abandon_loaded++;
+          else if (eng_wait != 0) n_abandon_decode++;
+          else n_abandon_tail++;
           foreach (retire_q[i]) begin
             if (retire_q[i].engine && retire_q[i].basis == cur_desc.basis &&
                 retire_q[i].index == cur_desc.index) begin
@@ -736,12 +748,12 @@ module tb_window_ctrl;
       if (eng_busy && !eng_loading && eng_wait > 0 && cur_record) begin
         eng_wait <= eng_wait - 1;
 
-        // The engine goes idle before its record has left, so the retire
-        // comes some cycles after the engine is free again.
+        // The engine sweeps the plane while the record tail leaves, and
+        // either can end first
         if (eng_wait == 1) begin
           retire_item_t item;
-          eng_busy <= 1'b0;
-          item.due    = cycle + 1 + $urandom_range(20);
+          eng_tail <= 1 + $urandom_range(80);
+          item.due    = cycle + 1 + $urandom_range(cur_plan.tail_max);
           item.basis  = cur_desc.basis;
           item.index  = cur_desc.index;
           item.engine = 1'b1;
@@ -793,6 +805,7 @@ module tb_window_ctrl;
       eng_loading  <= 1'b0;
       eng_wait     <= 0;
       eng_sweep    <= 0;
+      eng_tail     <= 0;
       load_done    <= 1'b0;
       abandon_want <= 1'b0;
       cur_loaded = 1'b0;
@@ -806,6 +819,86 @@ module tb_window_ctrl;
       prev_lost   = '{1'b0, 1'b0};
       sess_lost   = '{1'b0, 1'b0};
       outstanding = '{1'b0, 1'b0};
+    end
+  end
+
+  // Busy rule. The engine works on a window from its start when it is ready
+  // then, or else from the cycle after the round that makes it ready, until
+  // its record retires or its load is dropped by the ring guard, and then
+  // until the engine is idle after the sweep. An early load dropped before
+  // its window is ready counts for nothing. The ready round of every window
+  // is its first round plus its layers less one, the readout for the
+  // session-basis final.
+  bit busy_win = 1'b0;
+  bit busy_work = 1'b0;
+  bit busy_tail = 1'b0;
+  bit busy_ready_seen = 1'b0;
+  bit busy_basis;
+  logic [WinIdxW-1:0] busy_index;
+  logic [RoundW-1:0] busy_ready;
+  bit busy_taken[logic [RoundW-1:0]];
+  int unsigned n_busy_work = 0;
+  int unsigned n_busy_wait = 0;
+  int unsigned n_busy_tail = 0;
+  int unsigned n_busy_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_win = 1'b0;
+      busy_work = 1'b0;
+      busy_tail = 1'b0;
+      busy_ready_seen = 1'b0;
+      busy_taken.delete();
+    end else begin
+      bit want;
+
+      // An early window whose ready round was taken last cycle works from
+      // now on, unless the controller drops it for a changed shape
+      if (busy_ready_seen) begin
+        busy_ready_seen = 1'b0;
+        if (busy_win && !load_abort) busy_work = 1'b1;
+      end
+      if (start) begin
+        busy_win   = 1'b1;
+        busy_basis = start_desc.basis;
+        busy_index = start_desc.index;
+        busy_ready = start_desc.first_round + RoundW'(start_desc.num_layers) - 1'b1;
+        busy_work  = busy_taken.exists(busy_ready);
+      end
+      if (load_abort && busy_win) begin
+        busy_tail = busy_work;
+        busy_win  = 1'b0;
+        busy_work = 1'b0;
+      end
+
+      want = busy_work || (busy_tail && !engine_idle);
+      if (engine_busy != want) begin
+        n_busy_errors++;
+        if (n_busy_errors <= 5)
+          fail($sformatf(
+               "engine busy %0d, expected %0d (window %0d, working %0d, sweep %0d)",
+               engine_busy,
+               want,
+               busy_win,
+               busy_work,
+               busy_tail
+               ));
+      end
+      if (want && busy_tail && !busy_work) n_busy_tail++;
+      else if (want) n_busy_work++;
+      else if (busy_win) n_busy_wait++;
+
+      if (busy_tail && engine_idle) busy_tail = 1'b0;
+      if (retire_valid && retire.engine && busy_win && retire.basis == busy_basis &&
+          retire.index == busy_index) begin
+        busy_win  = 1'b0;
+        busy_work = 1'b0;
+        busy_tail = 1'b1;
+      end
+      if (round_valid && round_ready) begin
+        busy_taken[round_evt.round] = 1'b1;
+        if (busy_win && !busy_work && round_evt.round == busy_ready) busy_ready_seen = 1'b1;
+      end
     end
   end
 
@@ -962,6 +1055,7 @@ module tb_window_ctrl;
     p.engine_lost_pct = 0;
     p.cut_after = -1;
     p.release_layer = -1;
+    p.tail_max = 20;
     return p;
   endfunction
 
@@ -1118,13 +1212,14 @@ module tb_window_ctrl;
       p = mk(9, 1'(i), 17, 17, 200);
       p.decode_max = 1500 + 500 * i;
       p.gap = 100;
+      p.tail_max = 400;
       run_session(p);
     end
     drain();
 
     // Slow engine: windows are lost to the queue and the ring guard, the
     // ring guard reaches the second of two waiting windows of a basis, and
-    // three waiting windows, two of them lost, hold a round event
+    // four waiting windows, two of them lost, hold a round event
     p = mk(9, 0, 30, 3, 150);
     p.decode_max = 6000;
     run_session(p);
@@ -1144,7 +1239,7 @@ module tb_window_ctrl;
     // lost to the queue, and window 1 decodes with a time boundary below it.
     // The engine is released once that round is in.
     p = mk(5, 0, 2, 2, 20);
-    p.gap = 60;
+    p.gap = 400;
     p.decode_max = 10;
     watch_sess = n_sessions;
     engine_hold <= 1'b1;
@@ -1157,6 +1252,46 @@ module tb_window_ctrl;
       if (!watch_started[b].exists(1) || !watch_started[b][1] || !watch_bottom[b][1])
         fail($sformatf("basis %0d window 1 not started open at the bottom", b));
       for (int unsigned i = 2; i < 8; i++) begin
+        if (!watch_lost[b].exists(i) || watch_lost[b][i] != LostNone)
+          fail($sformatf("basis %0d window %0d lost or missing", b, i));
+      end
+    end
+    watch_sess = '1;
+
+    // The same with window 0 of each basis tainted: at round 9 each basis has
+    // three windows waiting, one of them lost. The round event is taken at
+    // once, window 1 is lost to the queue and window 2 decodes with a time
+    // boundary below it. The rounds come slowly enough for the engine to
+    // drain the queues once it is released.
+    p = mk(5, 1, 2, 2, 20);
+    p.gap = 400;
+    p.decode_max = 10;
+    p.taint_layer = 1;
+    watch_sess = n_sessions;
+    engine_hold <= 1'b1;
+    p.release_layer = 9;
+    run_session(p);
+    drain();
+    for (int b = 0; b < 2; b++) begin
+      if (!watch_lost[b].exists(0) || watch_lost[b][0] != LostMalformed)
+        fail($sformatf("basis %0d window 0 not lost as malformed", b));
+      if (!watch_lost[b].exists(1) || watch_lost[b][1] != LostQueue)
+        fail($sformatf("basis %0d window 1 not lost to the queue", b));
+      if (!watch_started[b].exists(2) || !watch_started[b][2] || !watch_bottom[b][2])
+        fail($sformatf(
+             "basis %0d window 2 not started open at the bottom (%0d %0d %0d)",
+             b,
+             watch_started[b].exists(
+                 2
+             ) ? watch_started[b][2] : 2,
+             watch_bottom[b].exists(
+                 2
+             ) ? watch_bottom[b][2] : 2,
+             watch_lost[b].exists(
+                 2
+             ) ? watch_lost[b][2] : 99
+             ));
+      for (int unsigned i = 3; i < 8; i++) begin
         if (!watch_lost[b].exists(i) || watch_lost[b][i] != LostNone)
           fail($sformatf("basis %0d window %0d lost or missing", b, i));
       end
@@ -1225,12 +1360,17 @@ module tb_window_ctrl;
              n_two_waiting, n_round_hold, n_begin_stall);
     $display("ring guard hits on a second waiting window %0d, sessions started behind windows %0d",
              n_tail_guard, n_pending);
+    $display("abandoned before the record %0d, while decoding %0d, in the record tail %0d",
+             n_abandon_loaded, n_abandon_decode, n_abandon_tail);
+    $display("busy cycles: working %0d, early window waiting %0d, sweep after a window %0d",
+             n_busy_work, n_busy_wait, n_busy_tail);
     if (n_lost_reason[1] == 0 || n_lost_reason[5] == 0 || n_lost_reason[6] < 2 || n_empty == 0 ||
         n_open_after_lost == 0 ||
         n_reset_busy == 0 || n_reset_loading == 0 || n_reset_queued == 0 || n_reset_early == 0 ||
         n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
         n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0 ||
-        n_tail_guard == 0 || n_pending == 0) begin
+        n_tail_guard == 0 || n_pending == 0 || n_abandon_decode == 0 || n_abandon_tail == 0 ||
+        n_busy_wait == 0 || n_busy_tail == 0) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
