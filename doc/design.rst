@@ -424,7 +424,7 @@ tainted round tells whether one of them was tainted. The session-basis
 final is lost when any round of the session was tainted or the readout
 reports the session tainted.
 
-Queue. Each basis has a queue of three entries, with the head always in
+Queue. Each basis has a queue of four entries, with the head always in
 entry 0, so its ready time drives ``cand_time`` straight from the flops.
 An entry holds only the ready time and the lost state (22 bits). Only the
 newest entry of a basis can be its final window, so one flag per basis
@@ -441,62 +441,68 @@ waiting.
 
 A round event that makes a third good window of a basis is still taken in
 its cycle. The oldest good window of that basis is marked lost with reason
-6 and raises the ring-guard fault, and the new window goes into the third
+6 and raises the ring-guard fault, and the new window takes the next free
 entry. We drop the oldest window because it is the one that is already
 late and the next to meet the ring guard, while the newer windows can
 still make their bound. The lost window keeps its entry and ready time
 until the lost path sends its record, and the next window of the basis
 then decodes with a time boundary below, as after every lost window. Each
 record needs its own ready time for the late bit, so the queue cannot
-shrink lost windows to a count. A round event waits (``round_ready`` low)
-only when its basis already has three windows waiting, which takes a lost
-window whose record the busy engine or record sink holds back while two
-more windows of its basis become ready. The ready term is decided from the
-event flags, the session basis and registered state, because the ingress
-holds the event in flops.
+shrink lost windows to a count. The fourth entry is there for a lost
+window whose record the busy engine or record sink holds back: two good
+windows can wait behind it and a third still finds an entry, so that event
+is taken too. A round event waits (``round_ready`` low) only when its basis
+already has four windows waiting, which takes two lost windows held back
+while two more of the basis wait. The ready term is decided from the event
+flags, the session basis and registered state, because the ingress holds
+the event in flops.
 
 For example, at d = 5 with C = B = 2 and the engine held, X makes windows
 at rounds 3, 5 and 7. The event of round 7 is taken at once, the X window
 of round 3 goes out lost with reason 6 once the engine lets the lost path
-run, and the X window of round 5 decodes with an open bottom.
+run, and the X window of round 5 decodes with an open bottom. When the
+window of round 3 is already lost (a tainted round 1, say), the windows of
+rounds 3, 5 and 7 all wait at round 7, the event of round 9 is still taken,
+and the window of round 5 goes out with reason 6.
 
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
 take the new session at once but mark it pending, because the queued
-windows still need the old session values and cursors. The first round
-event of the new session that finds the queues empty loads its session
-values, which every round event carries, and restarts the cursors. The
-event's layer, and from it the session's first round and slots, follows
-from the session-basis countdown, since no window of the new session has
-been made yet. Both cursors restart at the session's first round, and the
-other basis adds the one round by which it starts later as the carry into
-the cursor adder until its first window has gone. A round event that would
-make a window while the old session's windows wait, or a further session
-start, waits. The first window of a session ends ceil(C/2) + B rounds after
-its start at the earliest (26 at d = 17), so inside the envelope nothing
-waits there.
+windows and the window that is out still need the old session values and
+cursors. The first round event of the new session that finds the queues
+empty and no window out loads its session values, which every round event
+carries, and restarts the cursors. A small counter of the rounds since the
+newest session start gives the event's layer, and from it the session's
+first round and slots. Both cursors restart at the session's first round,
+and the other basis adds the one round by which it starts later as the
+carry into the cursor adder until its first window has gone. A round
+event that would make a window while the old session's windows wait or are
+out, or a further session start, waits. The first window of a session ends
+ceil(C/2) + B rounds after its start at the earliest (26 at d = 17), so
+inside the envelope nothing waits there.
 
 Dispatch. At a grant the controller fills its descriptor register from the
 head entry, the cursor and the session values: layers (C + B, ceil(C/2) + B
 for the first window of the other basis, or the final's layers), open
 bottom and observable-invalid flag. A window of a basis is dispatched only
 after the previous window of that basis has retired, so its carry is always
-in place. The register is the ``desc`` port and serves the start, record
-and lost handshakes. Nothing is dispatched while the engine holds a window,
-so it stays unchanged from ``start`` until that window retires, and the
-frame accumulator reads it there instead of keeping a copy.
+in place. The register and the session values make up the ``desc`` port,
+which serves the start, record and lost handshakes. Nothing is dispatched
+while the engine holds a window, so the port stays unchanged from ``start``
+until that window retires, and the frame accumulator reads it there instead
+of keeping a copy.
 
-The register holds 99 of the 126 descriptor bits. The other fields follow
-from it with a few gates: the commit length (all layers of a final, the
+The register holds 76 of the 126 descriptor bits. The session values (23
+bits) are not copied into it, the port shows the controller's own. The
+other fields follow with a few gates: the commit length (all layers of a final, the
 layers less B otherwise), the open top and session-final flags, the top bit
 of the index, and the first layer, which is the first round less the
-session's first round. We keep the session's first round in its own
-register and set it at each dispatch while the session basis has not yet
-dispatched, when its cursor still holds that round. A new session can be
-loaded while the last window of the previous one is still out, and the
-register keeps its value until then. The cursor and first-layer sums are
-written as ripple chains, because the synthesis maps a plain adder for
-speed at about twice the cells and these sums have slack to spare.
+session's first round. The session's first round is kept in its own
+register and set when the session is loaded. Because a new session is
+loaded only with no window out, none of these change under a window. The
+cursor and first-layer sums are written as ripple chains, because the
+synthesis maps a plain adder for speed at about twice the cells and these
+sums have slack to spare.
 
 Early load. When the engine is idle, no window is queued and the basis has
 no record outstanding, the controller starts the window that will be ready
@@ -588,16 +594,31 @@ or has no erased qubit yet, is abandoned at a later begin exactly as the
 rule says. Assertions compare both tests with the round difference in
 simulation.
 
-We let the engine finish an abandoned window instead of stopping it. The
-growth engine and the peeler have no abort outside the load, and a window is
-abandoned only outside the operating envelope, where the few hundred cycles
-of engine time it keeps do not matter. The peel of such a window can read a
-later round's flags, so the peeler's assertions that hold only for intact
-erasure rows are switched off for it (``abandoned`` from the frame
-accumulator). Nothing of its result leaves the block. The record source
-drops its items, sends no frame words and gives no carry to the store, and
-the window retires as lost, so the next window of that basis starts with an
-open bottom.
+The guard reaches the window in the engine in every phase. From ``start``
+to ``load_done`` it is the load abort above. From there to the end of the
+record it is ``abandon``, which the frame accumulator turns into its
+``abandoned`` level, and the growth engine and the peeler stop on that level
+in whichever phase they are (predecode, labels, growth, fusion, search,
+reverse pass, record). Nothing of the window's result leaves the block. The
+record source drops its items, sends no frame words and gives no carry to
+the store, and the window retires as lost, so the next window of that basis
+starts with an open bottom. The window was dispatched before, so the guard
+watches only the windows after it, and its retire frees the basis for the
+next dispatch. The engine sweeps the plane, and the next window is
+dispatched once the engine reports idle after that sweep. An abandon that comes after the record source has taken the
+engine's end item is ignored there, because the engine has read everything
+it needs by then.
+
+Busy count. The controller drives the ``engine_busy`` field of the
+statistics event, which the BUSY counter counts, and the top level takes
+that field from the controller alone. A window counts from its start when
+it is ready then, and an early window from the cycle after the round event
+that makes it ready, until its record retires or the ring guard drops its
+load. The sweep after it counts too: a flag set at that point keeps the
+field high until the engine reports idle. The cycles in which an early
+window waits for its last round do not count, and neither does the sweep
+after an early load that is dropped before its window is ready, because no
+decode stands behind it. The same signal drives the busy bit of STATUS.
 
 Registers. The controller holds these flops:
 

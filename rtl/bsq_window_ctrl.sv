@@ -206,7 +206,10 @@ module bsq_window_ctrl
   logic [   SlotW-1:0] load_slot;
   logic [ErsSlotW-1:0] load_ers_slot;
 
-  assign load_session = round_take && (sess_start || pending_q) && !old_busy;
+  // With nothing of the last session waiting or out the event is always
+  // taken, so its valid alone decides, which keeps the ready term off the
+  // cursor loads.
+  assign load_session = round_valid_i && (sess_start || pending_q) && !old_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,11 +350,21 @@ module bsq_window_ctrl
     end
   end
 
-  // Layer of the round event in its session, and the slots of its layer 0
-  assign load_layer    = WinLenW'(CountdownW'(make_full_len) - 1'b1 - (round_i.cfg.basis ?
-      g_schedule[1].count : g_schedule[0].count));
+  // Layer of the round event in its session, and the slots of its layer 0.
+  // The rounds of the newest session are counted, because a pending session
+  // is loaded before its first window, while the count is still below the
+  // window length.
+  logic [WinLenW-1:0] sess_layer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sess_layer_q <= '0;
+    else if (round_take && sess_start) sess_layer_q <= WinLenW'(1);
+    else if (round_take && sess_layer_q != '1) sess_layer_q <= sess_layer_q + 1'b1;
+  end
+
+  assign load_layer = sess_start ? '0 : sess_layer_q;
   assign load_slot = slot_back(round_i.slot, load_layer);
-  assign load_round = round_i.round - RoundW'(load_layer);
+  assign load_round = ripple_add(round_i.round, ~RoundW'(load_layer), 1'b1);
   assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
@@ -875,6 +888,12 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_take && engine_busy_q && !loading_q && !early_pending |->
       (ers_hit || ers_passed_q) == gap_erasure);
+  a_load_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_session |-> round_ready_o);
+  a_load_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_session |-> CountdownW'(load_layer) == CountdownW'(make_full_len) - 1'b1 -
+      (round_i.cfg.basis ? g_schedule[1].count : g_schedule[0].count));
   a_retire_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_engine |-> retire_i.index == desc_o.index);
