@@ -628,13 +628,14 @@ State                                                      Flops
 cycle counter                                              20
 stored round and its valid flag                            17
 session values and first round, pending flag, observable   41
+rounds of the newest session                               6
 taint age and taint flags                                  8
 countdowns, open and first-window flags, final sizes       30
-queues (three entries and a final flag per basis)          140
+queues (four entries and a final flag per basis)           186
 cursors (first flag, first round, index, two slots)        88
-descriptor register                                        99
-handshake and dispatch flags                               18
-total                                                      461
+descriptor register                                        76
+handshake, dispatch and busy flags                         20
+total                                                      492
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the

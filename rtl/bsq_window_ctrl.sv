@@ -91,6 +91,7 @@ module bsq_window_ctrl
     logic                raw_observable;
     entry_lost_e         lost;
     logic [TimeW-1:0]    ready_time;
+    sess_cfg_t           cfg;
   } held_t;
 
   function automatic lost_e entry_reason(entry_lost_e code);
@@ -164,18 +165,15 @@ module bsq_window_ctrl
 
   // Round events are taken and decided in one cycle. An event waits only when
   // it would make a window of a basis whose four entries are taken, or while
-  // windows of the previous session wait or are out and it would make a
-  // window of the next one or start yet another session. Its ready term
-  // depends on the event, which the ingress holds in flops.
+  // windows of the previous session wait and it would make a window of the
+  // next one or start yet another session. Its ready term depends on the
+  // event, which the ingress holds in flops.
   logic            round_take;
   logic            sess_start;
-  logic            old_busy;
   logic            old_waiting;
-  logic            window_out;
 
   assign sess_start = round_i.session_start;
-  assign old_busy = !(&queue_empty) || window_out;
-  assign old_waiting = old_busy && (pending_q || sess_start);
+  assign old_waiting = !(&queue_empty) && (pending_q || sess_start);
   assign round_ready_o = !(|(ready_make & queue_full)) &&
       !(old_waiting && (|ready_make || (pending_q && sess_start)));
   assign round_take = round_valid_i && round_ready_o;
@@ -191,13 +189,11 @@ module bsq_window_ctrl
   assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
 
   // Session values. A session that starts while windows of the previous one
-  // wait or are out stays pending, and its values are taken from the first of
-  // its round events that finds the queues empty and no window out. The
-  // cursors restart then, at the first round of each basis. Every round event
-  // carries the session values, and the session-basis countdown gives the
-  // event's layer, because no window of the session is made before. The
-  // descriptor reads the session values from here, so they must not change
-  // while a window is out.
+  // wait stays pending, and its values are taken from the first of its round
+  // events that finds the queues empty. The cursors restart then, at the
+  // first round of each basis. Every round event carries the session values.
+  // The window that is out keeps its own copy in the descriptor, because a
+  // new session can be loaded under it.
   logic [  RoundW-1:0] start_round_q;
   logic                raw_observable_q;
   logic                load_session;
@@ -206,10 +202,9 @@ module bsq_window_ctrl
   logic [   SlotW-1:0] load_slot;
   logic [ErsSlotW-1:0] load_ers_slot;
 
-  // With nothing of the last session waiting or out the event is always
-  // taken, so its valid alone decides, which keeps the ready term off the
-  // cursor loads.
-  assign load_session = round_valid_i && (sess_start || pending_q) && !old_busy;
+  // With nothing of the last session waiting the event is always taken, so
+  // its valid alone decides, which keeps the ready term off the cursor loads.
+  assign load_session = round_valid_i && (sess_start || pending_q) && &queue_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,10 +222,7 @@ module bsq_window_ctrl
       stored_round_o <= round_i.round;
       if (round_i.readout) raw_observable_q <= round_i.raw_observable;
     end
-    if (load_session) begin
-      cfg_q         <= round_i.cfg;
-      start_round_q <= load_round;
-    end
+    if (load_session) cfg_q <= round_i.cfg;
   end
 
   // Bad rounds of the session: rounds since the last one, saturating one
@@ -385,9 +377,8 @@ module bsq_window_ctrl
   logic          desc_valid;
 
   assign desc_valid    = start_o || lost_valid_o;
-  assign window_out    = engine_busy_q || desc_valid;
   assign early_pending = early_q && !early_ready_q;
-  assign desc_session  = desc_q.basis == cfg_q.basis;
+  assign desc_session  = desc_q.basis == desc_q.cfg.basis;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -608,6 +599,7 @@ module bsq_window_ctrl
     pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
     pick_desc.lost = pick_lost;
     pick_desc.ready_time = cand_time_o[pick_basis];
+    pick_desc.cfg = cfg_q;
   end
 
   // The early window becomes ready with the predicted shape, or the load is
@@ -628,8 +620,11 @@ module bsq_window_ctrl
   assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
 
   // Cursor step of a dispatched window, one datapath for both bases. The
-  // early window steps its cursor when it becomes ready.
+  // early window steps its cursor in the cycle after it becomes ready, to
+  // keep the round event's decision off the cursor adders. Its basis has
+  // nothing queued or dispatched before then.
   logic                  step_valid;
+  logic                  early_step_q;
   logic                  step_basis;
   logic    [WinLenW-1:0] step_commit;
   cursor_t               step_cursor;
@@ -637,7 +632,7 @@ module bsq_window_ctrl
   cursor_t               step_next;
   cursor_t               load_cursor;
 
-  assign step_valid           = grant_valid_i || early_match;
+  assign step_valid           = grant_valid_i || early_step_q;
   assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
   assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
   assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
@@ -656,6 +651,11 @@ module bsq_window_ctrl
   assign load_cursor.index    = '0;
   assign load_cursor.slot     = load_slot;
   assign load_cursor.ers_slot = load_ers_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) early_step_q <= 1'b0;
+    else early_step_q <= early_match;
+  end
 
   for (genvar b = 0; b < 2; b++) begin : g_cursor
     always_ff @(posedge clk_i) begin
@@ -792,8 +792,17 @@ module bsq_window_ctrl
     end
   end
 
-  // Fields that follow from the register and the session values. A regular
-  // window commits all but its buffer layers.
+  // Start round of the session of the window that is out. It is taken at a
+  // dispatch while the session basis has not dispatched yet, because a new
+  // session is loaded while the window of the last one can still be out.
+  always_ff @(posedge clk_i) begin
+    if ((grant_valid_i || early_go) && cursor_q[cfg_q.basis].first) begin
+      start_round_q <= cursor_q[cfg_q.basis].round;
+    end
+  end
+
+  // Fields that follow from the register. A regular window commits all but
+  // its buffer layers.
   always_comb begin
     desc_o.basis = desc_q.basis;
     desc_o.index = WinIdxW'(desc_q.index);
@@ -803,7 +812,7 @@ module bsq_window_ctrl
     desc_o.first_ers_slot = desc_q.first_ers_slot;
     desc_o.num_layers = desc_q.num_layers;
     desc_o.commit_layers  = desc_q.final_win ? desc_q.num_layers :
-        desc_q.num_layers - cfg_q.buffer_len;
+        desc_q.num_layers - desc_q.cfg.buffer_len;
     desc_o.open_bottom = desc_q.open_bottom;
     desc_o.open_top = !(desc_q.final_win && desc_session);
     desc_o.final_win = desc_q.final_win;
@@ -812,7 +821,7 @@ module bsq_window_ctrl
     desc_o.raw_observable = desc_q.raw_observable;
     desc_o.lost = entry_reason(desc_q.lost);
     desc_o.ready_time = desc_q.ready_time;
-    desc_o.cfg = cfg_q;
+    desc_o.cfg = desc_q.cfg;
   end
 
   // Engine work for the busy count: a window from its start, or an early
@@ -888,6 +897,8 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_take && engine_busy_q && !loading_q && !early_pending |->
       (ers_hit || ers_passed_q) == gap_erasure);
+  a_early_step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_step_q |-> !grant_valid_i);
   a_load_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_session |-> round_ready_o);
   a_load_layer :
