@@ -297,11 +297,11 @@ module bsq_window_ctrl
     // start the other basis has none.
     assign tainted = sess_start ? is_session && round_i.tainted : round_i.tainted || taint_q[b];
 
-    // The same decision from few inputs, for the ready term. No regular
-    // window ends on a session start.
+    // The same decision from few inputs, for the ready term and the queue
+    // push. No regular window ends on a session start.
     assign ready_make[b] = (!sess_start && open_q[b] && countdown_q[b] == '0 &&
                             !round_i.readout && !round_i.last_round) || closing;
-    assign make[b] = round_take && (regular || closing);
+    assign make[b] = round_take && ready_make[b];
     assign make_closing[b] = round_take && closing;
 
     always_comb begin
