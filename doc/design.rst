@@ -468,16 +468,15 @@ and the window of round 5 goes out with reason 6.
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
 take the new session at once but mark it pending, because the queued
-windows and the window that is out still need the old session values and
-cursors. The first round event of the new session that finds the queues
-empty and no window out loads its session values, which every round event
-carries, and restarts the cursors. A small counter of the rounds since the
+windows still need the old session values and cursors. The first round
+event of the new session that finds the queues empty loads its session
+values, which every round event carries, and restarts the cursors. A small counter of the rounds since the
 newest session start gives the event's layer, and from it the session's
 first round and slots. Both cursors restart at the session's first round,
 and the other basis adds the one round by which it starts later as the
 carry into the cursor adder until its first window has gone. A round
-event that would make a window while the old session's windows wait or are
-out, or a further session start, waits. The first window of a session ends
+event that would make a window while the old session's windows wait, or a
+further session start, waits. The first window of a session ends
 ceil(C/2) + B rounds after its start at the earliest (26 at d = 17), so
 inside the envelope nothing waits there.
 
@@ -486,21 +485,22 @@ head entry, the cursor and the session values: layers (C + B, ceil(C/2) + B
 for the first window of the other basis, or the final's layers), open
 bottom and observable-invalid flag. A window of a basis is dispatched only
 after the previous window of that basis has retired, so its carry is always
-in place. The register and the session values make up the ``desc`` port,
-which serves the start, record and lost handshakes. Nothing is dispatched
-while the engine holds a window, so the port stays unchanged from ``start``
-until that window retires, and the frame accumulator reads it there instead
-of keeping a copy.
+in place. The register is the ``desc`` port and serves the start, record
+and lost handshakes. Nothing is dispatched while the engine holds a window,
+so it stays unchanged from ``start`` until that window retires, and the
+frame accumulator reads it there instead of keeping a copy.
 
-The register holds 76 of the 126 descriptor bits. The session values (23
-bits) are not copied into it, the port shows the controller's own. The
-other fields follow with a few gates: the commit length (all layers of a final, the
+The register holds 99 of the 126 descriptor bits. The other fields follow
+from it with a few gates: the commit length (all layers of a final, the
 layers less B otherwise), the open top and session-final flags, the top bit
 of the index, and the first layer, which is the first round less the
-session's first round. The session's first round is kept in its own
-register and set when the session is loaded. Because a new session is
-loaded only with no window out, none of these change under a window. The
-cursor and first-layer sums are written as ripple chains, because the
+session's first round. We keep the session's first round in its own
+register and set it at each dispatch while the session basis has not yet
+dispatched, when its cursor still holds that round. A new session can be
+loaded while the last window of the previous one is still out, and the
+register keeps its value until then. The register also keeps its own copy
+of the session values for the same reason (see Results below). The cursor
+and first-layer sums are written as ripple chains, because the
 synthesis maps a plain adder for speed at about twice the cells and these
 sums have slack to spare.
 
@@ -633,41 +633,63 @@ taint age and taint flags                                  8
 countdowns, open and first-window flags, final sizes       30
 queues (four entries and a final flag per basis)           186
 cursors (first flag, first round, index, two slots)        88
-descriptor register                                        76
+descriptor register                                        99
 handshake, dispatch and busy flags                         20
-total                                                      492
+total                                                      515
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
 scheduler against the window rules with a behavioral load model that reads
-a layer only once its round is reported stored. It covers short and
-one-round sessions, the session end at d = 17 with C = B = 17 for every
-residue of the session length modulo 17 (34 to 50 rounds at one round per
-600 cycles, where every session-basis final must be loaded early, and 51 to
-67 rounds with a slow engine), tainted rounds, engine losses, the ring guard
-on waiting and loading windows including the second waiting window of a
-basis, abandon, windows lost to the queue, round events held by three
-waiting windows, sessions that start while the previous one's windows
-wait, resets and random sessions. A window lost to the queue must have had
-the next two windows of its basis made while it waited, and a started
-window must never have had two good windows behind it. One directed case
-holds the engine at d = 5 with C = B = 2 until round 7 is taken. It checks
-that no round event up to then waits, that window 0 of each basis goes out
-with reason 6, that window 1 starts with an open bottom and that windows 2
-to 7 are decoded. A copy of the controller that marks the second entry
-instead of the head fails the test in its first sessions, on the check of
-started windows. The store is not part of the test,
-because its load interface changes in this revision, so the test does not
-check layer data, carry or erasure bitmaps. Assertions in the controller
-check the slot-based guard against the round difference and each taint flag
-against the age of the last tainted round whenever a window is made.
+a layer only once its round is reported stored. Its engine model sweeps for
+1 to 80 cycles after each decode while the record tail leaves, and either
+can end first. It covers short and one-round sessions, the session end at
+d = 17 with C = B = 17 for every residue of the session length modulo 17 (34
+to 50 rounds at one round per 600 cycles, where every session-basis final
+must be loaded early, and 51 to 67 rounds with a slow engine), tainted
+rounds, engine losses, the ring guard on waiting and loading windows
+including the second waiting window of a basis, abandon, windows lost to
+the queue, round events held by four waiting windows, sessions that start
+while the previous one's windows wait, resets and random sessions. Each
+expected window, its shape, first round, slots, ready time, lost reason,
+open bottom and observable flags come from the testbench's own model of the
+window rules. A window lost to the queue must have had the next two windows
+of its basis made while it waited, and a started window must never have had
+two good windows behind it.
+
+Two directed cases hold the engine at d = 5 with C = B = 2. In the first the
+engine is released once round 7 is taken. The test checks that no round
+event up to then waits, that window 0 of each basis goes out with reason 6,
+that window 1 starts with an open bottom and that windows 2 to 7 are
+decoded. In the second, round 1 is tainted, so window 0 of each basis is
+lost when it is made, and the engine is released once round 9 is taken. At
+round 9 each basis has three windows waiting, one of them lost. The event
+must be taken at once, window 1 must go out with reason 6, window 2 must
+start with an open bottom and windows 3 to 7 must be decoded. The
+controller of the previous revision holds that event and the test stops at
+its cycle watchdog.
+
+The busy signal is compared with the testbench's own account of the rule in
+every cycle. A window counts from its start when its ready round has been
+taken, or else from the cycle after that round, unless the load is dropped
+then, until its retire or a ring-guard abort, and then while the engine is
+not idle. The run counts 274,745 cycles of work, 23,177 cycles of sweep
+after a window and 613,108 cycles in which an early window waits, and it
+fails unless the last two are reached. The controller of the previous
+revision fails this check at the first sweep. The abandon after load is
+reached while the engine decodes (23 times) and in the record tail (6
+times), and both are required. During the load the guard drops the load
+instead (7 times). The store is not part of the test, so it does not check
+layer data, carry or erasure bitmaps. Assertions in the controller check
+the slot-based guard against the round difference, each taint flag against
+the age of the last tainted round whenever a window is made, the layer of a
+new session against the session-basis countdown, and that no more than two
+good windows of a basis wait.
 
 Each unit was synthesized as the top with ``make synth UNIT=...``. The
 first three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
-engine units did not build against the package of that time. The rows with
-reason 6 and the scheduler's row were run in this tree (the scheduler's
-figure is the same in both), and the whole-block row comes from ``make
+engine units did not build against the package of that time. The other
+rows were run in this tree, and the whole-block row comes from ``make
 synth``.
 
 ==========================================  ========  ========  ==========
@@ -677,36 +699,43 @@ synth``.
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
 ``bsq_window_ctrl``, after the area pass    3,776     417       201
 ``bsq_window_ctrl``, with reason 6          4,336     464       76
+``bsq_window_ctrl``, now                    4,935     517       146
 ``bsq_basis_sched``, unchanged              80        2         845
-both, after the area pass                   3,856     419
 both, with reason 6                         4,416     466
 both, in the whole block, with reason 6     4,463     466
+both, now                                   5,015     519
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
-The flops are counted from the flop cells of the synthesis report. It has
-464 for the controller against the 461 of the register table, because three
-flops of the netlist carry no register name and we have not traced them.
-The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The worst path of the controller runs
-from the commit length of a round event through the layer of a new session
-to the cursor slots. The path from the round event to ``round_ready``,
-which gets only the 40 % of the period left between the two ports, is no
-longer among the ten worst endpoints of the report.
+The flops are counted from the flop cells of the synthesis report, which
+has two more for the controller than the register table. The slack is at the slow corner before placement, with 30 % of the period
+taken outside the unit on every port. The worst paths of the controller run
+from the round event to the queues and the cursors. Two changes keep them
+inside the period. A pending session takes its layer from a counter of the
+rounds since the newest session start instead of the session-basis
+countdown, and a queued window is pushed on the ready term's decision,
+which does not wait for the window lengths of the round event. The cursor
+of an early window steps in the cycle after it becomes ready for the same
+reason.
 
-The controller misses both budgets, by about 1,420 cells and 66 flops.
-The third queue entry of each basis, which keeps a window lost to the
-queue until its record leaves, costs 46 flops and about 560 cells, of
-which the ready times and their shift multiplexers are most. Most of the
-other cells are the arithmetic on the round event (window lengths,
-countdowns, the slots of a new session) and the descriptor with its
-dispatch multiplexers. Most of the flops are the descriptor register (99),
-whose fields the interface specification gives every unit, the two cursors
-(88) and the queues (140). The descriptor's session values (23 bits)
-are held only because the frame accumulator reads them until the window
-retires. If every unit took them at ``start``, the register would keep just
-the session-basis flag and the commit length of them, 16 flops fewer, which
-would change the interface.
+The controller and scheduler miss both budgets, by about 2,015 cells and
+119 flops. The fourth queue entry of each basis costs 46 flops and, from
+the runs before and after it, which also differ in smaller changes, about
+400 cells. A version that dropped the session values from the
+descriptor register (23 flops) and loaded a new session only once no
+window was out measured 4,719 cells and 493 flops, but it holds the round
+events of a new session while the last window of the previous one decodes.
+Outside the operating envelope that stalled the ingress
+(``overload_no_stall``, 594 stall cycles), so the register keeps its copy.
+A version whose cursor stood on the window that is out until it retired,
+so that the register did not copy its index, first round and slots (37
+flops fewer), measured 5,128 cells and 449 flops with the ring guard of
+the queue 317 ps over the period, because the guard then needs one more
+slot adder in series. Most of the other cells are the arithmetic on the
+round event (window lengths, countdowns, the slots of a new session), the
+queue's ready times and their shift multiplexers, and the descriptor with
+its dispatch multiplexers. Most of the flops are the queues (186), the
+descriptor register (99) and the two cursors (88).
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -992,8 +1021,12 @@ now                                1,330       112         85.2
 budget                             1,200       120
 =================================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_defect_extractor NUM_CORES=2``.
-The extractor now meets its flop budget. Most of its flops are the word
+The figures are from ``make synth UNIT=bsq_defect_extractor NUM_CORES=2``,
+and the run with ``NUM_CORES=1`` in this tree gives the same 1,330 cells and
+112 flops. A variant that hid a stale word register behind a valid flag
+instead of clearing its 64 bits at a start, an abort and the end of an
+erasure layer measured 1,334 cells with 17.7 ps of slack, so it was not
+kept. The extractor now meets its flop budget. Most of its flops are the word
 register (64), the pending item (14) and the defect counter (13). It still
 misses its cell budget. The worst path runs from the distance on the
 descriptor port through the erasure candidates to ``word_ready``.
