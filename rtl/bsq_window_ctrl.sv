@@ -521,6 +521,13 @@ module bsq_window_ctrl
       if (push) final_q <= make_closing[b];
     end
 
+`ifndef SYNTHESIS
+    logic [QueueDepth-1:0] good_q;
+    for (genvar i = 0; i < QueueDepth; i++) begin : g_good
+      assign good_q[i] = valid_q[i] && lost_q[i] == EntryGood;
+    end
+`endif
+
     assign queue_full[b]  = &valid_q;
     assign queue_empty[b] = !valid_q[0];
     assign head_lost[b]   = lost_hit[0];
@@ -874,6 +881,8 @@ module bsq_window_ctrl
     a_queue_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(g_queue[b].push && !pop[b] && queue_full[b]));
+    a_two_good :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(g_queue[b].good_q) <= 2);
     a_desc_layers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(make[b] && g_schedule[b].layers > WinLenW'(WindowLayersMax)));
