@@ -33,10 +33,7 @@ module bsq_window_ctrl
     input  logic                            grant_basis_i,
     input  logic                            engine_idle_i,
     output logic                            start_o,
-    // Some descriptor fields follow from others in the same port
-    /* verilator lint_off UNOPTFLAT */
     output desc_t                           desc_o,
-    /* verilator lint_on UNOPTFLAT */
     output logic                            load_abort_o,
     input  logic                            load_done_i,
     output logic                            record_start_o,
@@ -50,7 +47,7 @@ module bsq_window_ctrl
     output event_t                          event_o
 );
 
-  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned CountdownW = WinLenW + 1;
   localparam int unsigned TaintAgeW = WinLenW;
   // The record header carries 15 bits of the window index, so the cursor
@@ -167,10 +164,10 @@ module bsq_window_ctrl
   sess_cfg_t       cfg_q;
 
   // Round events are taken and decided in one cycle. An event waits only when
-  // it would make a window of a basis whose three entries are taken, or while windows
-  // of the previous session wait and it would make a window of the next one
-  // or start yet another session. Its ready term depends on the event, which
-  // the ingress holds in flops.
+  // it would make a window of a basis whose four entries are taken, or while
+  // windows of the previous session wait and it would make a window of the
+  // next one or start yet another session. Its ready term depends on the
+  // event, which the ingress holds in flops.
   logic            round_take;
   logic            sess_start;
   logic            old_waiting;
@@ -194,9 +191,9 @@ module bsq_window_ctrl
   // Session values. A session that starts while windows of the previous one
   // wait stays pending, and its values are taken from the first of its round
   // events that finds the queues empty. The cursors restart then, at the
-  // first round of each basis. Every round event carries the session values,
-  // and the session-basis countdown gives the event's layer, because no
-  // window of the session is made before.
+  // first round of each basis. Every round event carries the session values.
+  // The window that is out keeps its own copy in the descriptor, because a
+  // new session can be loaded under it.
   logic [  RoundW-1:0] start_round_q;
   logic                raw_observable_q;
   logic                load_session;
@@ -205,7 +202,9 @@ module bsq_window_ctrl
   logic [   SlotW-1:0] load_slot;
   logic [ErsSlotW-1:0] load_ers_slot;
 
-  assign load_session = round_take && (sess_start || pending_q) && &queue_empty;
+  // With nothing of the last session waiting the event is always taken, so
+  // its valid alone decides, which keeps the ready term off the cursor loads.
+  assign load_session = round_valid_i && (sess_start || pending_q) && &queue_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,11 +297,11 @@ module bsq_window_ctrl
     // start the other basis has none.
     assign tainted = sess_start ? is_session && round_i.tainted : round_i.tainted || taint_q[b];
 
-    // The same decision from few inputs, for the ready term. No regular
-    // window ends on a session start.
+    // The same decision from few inputs, for the ready term and the queue
+    // push. No regular window ends on a session start.
     assign ready_make[b] = (!sess_start && open_q[b] && countdown_q[b] == '0 &&
                             !round_i.readout && !round_i.last_round) || closing;
-    assign make[b] = round_take && (regular || closing);
+    assign make[b] = round_take && ready_make[b];
     assign make_closing[b] = round_take && closing;
 
     always_comb begin
@@ -343,11 +342,21 @@ module bsq_window_ctrl
     end
   end
 
-  // Layer of the round event in its session, and the slots of its layer 0
-  assign load_layer    = WinLenW'(CountdownW'(make_full_len) - 1'b1 - (round_i.cfg.basis ?
-      g_schedule[1].count : g_schedule[0].count));
+  // Layer of the round event in its session, and the slots of its layer 0.
+  // The rounds of the newest session are counted, because a pending session
+  // is loaded before its first window, while the count is still below the
+  // window length.
+  logic [WinLenW-1:0] sess_layer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sess_layer_q <= '0;
+    else if (round_take && sess_start) sess_layer_q <= WinLenW'(1);
+    else if (round_take && sess_layer_q != '1) sess_layer_q <= sess_layer_q + 1'b1;
+  end
+
+  assign load_layer = sess_start ? '0 : sess_layer_q;
   assign load_slot = slot_back(round_i.slot, load_layer);
-  assign load_round = round_i.round - RoundW'(load_layer);
+  assign load_round = ripple_add(round_i.round, ~RoundW'(load_layer), 1'b1);
   assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
@@ -357,17 +366,19 @@ module bsq_window_ctrl
   logic          early_ready_q;
   logic          early_pending;
   logic          abandoned_q;
+  logic          sweep_owed_q;
   logic          ers_passed_q;
   logic    [1:0] wait_retire_q;
   logic    [1:0] prev_lost_q;
   logic    [1:0] sess_lost_q;
   cursor_t       cursor_q      [2];
+  held_t         desc_q;
   logic          desc_session;
   logic          desc_valid;
 
   assign desc_valid    = start_o || lost_valid_o;
   assign early_pending = early_q && !early_ready_q;
-  assign desc_session  = desc_o.basis == desc_o.cfg.basis;
+  assign desc_session  = desc_q.basis == desc_q.cfg.basis;
 
   // Ring guard on the window in the engine. While it loads, a round that
   // would overwrite its events aborts the load and the window goes out lost.
@@ -391,9 +402,9 @@ module bsq_window_ctrl
   assign begin_ready_o = 1'b1;
   assign begin_take = begin_valid_i;
   assign load_conflict = begin_take && loading_q && !early_pending &&
-      begin_i.slot == desc_o.first_slot;
+      begin_i.slot == desc_q.first_slot;
   assign ers_hit = begin_take && engine_busy_q && !early_pending &&
-      begin_i.ers_slot == desc_o.first_ers_slot;
+      begin_i.ers_slot == desc_q.first_ers_slot;
   assign decode_conflict = begin_take && engine_busy_q && !loading_q && !abandoned_q &&
       erased_i && !retire_engine && (ers_hit || ers_passed_q);
   // A load that completes in this cycle no longer needs the ring
@@ -402,9 +413,11 @@ module bsq_window_ctrl
   // Queue per basis, head in entry 0. Two good windows may wait, because at
   // a session end a regular window two rounds before the last can still wait
   // when the final of its basis becomes ready. A third good window makes the
-  // oldest good one lost to the queue, so the round event is taken. The third
-  // entry keeps that window and its ready time until its lost record can
-  // leave. Only a window that would need a fourth entry holds the round event.
+  // oldest good one lost to the queue, so the round event is taken. The lost
+  // windows keep their entries and ready times until their records can leave,
+  // and the fourth entry lets one of them wait beside two good windows and a
+  // new one. Only a window that would need a fifth entry holds the round
+  // event, which takes two lost windows held back by the engine.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
   entry_lost_e [1:0] head_lost;
@@ -429,6 +442,8 @@ module bsq_window_ctrl
     logic        [QueueDepth-1:0]            is_final;
     logic        [QueueDepth-1:0]            guarded;
     logic        [QueueDepth-1:0]            guard_hit;
+    logic        [QueueDepth-1:0]            good;
+    logic        [QueueDepth-1:0]            oldest_good;
 
     assign pop[b] = grant_valid_i && grant_basis_i == 1'(b);
     assign push = make[b] && !early_taken[b];
@@ -452,7 +467,9 @@ module bsq_window_ctrl
         half_commit : cfg_q.commit_len;
     assign slot[0] = cursor_q[b].slot;
     assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
-    assign slot[2] = slot_step(slot[1], cfg_q.commit_len);
+    for (genvar i = 2; i < QueueDepth; i++) begin : g_slot
+      assign slot[i] = slot_step(slot[i-1], cfg_q.commit_len);
+    end
 
     always_comb begin
       is_final = '0;
@@ -478,14 +495,23 @@ module bsq_window_ctrl
       end
     end
 
-    // Three good windows: the oldest goes out lost
-    assign overflow = push && make_lost[b] == EntryGood && kept[1] &&
-        shift_lost[0] == EntryGood && shift_lost[1] == EntryGood;
+    // Three good windows: the oldest goes out lost. No more than two good
+    // ones wait, so the second good entry tells.
+    always_comb begin
+      logic [1:0] seen;
+      seen = '0;
+      for (int i = 0; i < QueueDepth; i++) begin
+        good[i] = kept[i] && shift_lost[i] == EntryGood;
+        oldest_good[i] = good[i] && seen == '0;
+        if (good[i]) seen = {seen[0], 1'b1};
+      end
+      overflow = push && make_lost[b] == EntryGood && seen[1];
+    end
 
     always_ff @(posedge clk_i) begin
       for (int i = 0; i < QueueDepth; i++) begin
         if (push_at[i]) lost_q[i] <= make_lost[b];
-        else if (i == 0 && overflow) lost_q[i] <= EntryQueue;
+        else if (overflow && oldest_good[i]) lost_q[i] <= EntryQueue;
         else lost_q[i] <= shift_lost[i];
       end
       cand_time_o[b] <= push_at[0] ? round_i.arrival : shift_time[0];
@@ -494,6 +520,13 @@ module bsq_window_ctrl
       end
       if (push) final_q <= make_closing[b];
     end
+
+`ifndef SYNTHESIS
+    logic [QueueDepth-1:0] good_q;
+    for (genvar i = 0; i < QueueDepth; i++) begin : g_good
+      assign good_q[i] = valid_q[i] && lost_q[i] == EntryGood;
+    end
+`endif
 
     assign queue_full[b]  = &valid_q;
     assign queue_empty[b] = !valid_q[0];
@@ -581,21 +614,24 @@ module bsq_window_ctrl
   logic early_match;
   logic early_miss;
 
-  assign early_match = early_pending && make[desc_o.basis] &&
-      make_lost[desc_o.basis] == EntryGood && make_closing[desc_o.basis] == desc_o.final_win;
+  assign early_match = early_pending && make[desc_q.basis] &&
+      make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
   assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_o.basis] = early_match;
+    early_taken[desc_q.basis] = early_match;
   end
 
   // Candidates for the basis scheduler
   assign cand_valid_o = dispatch_free ? ~queue_empty & ~wait_retire_q : 2'b00;
 
   // Cursor step of a dispatched window, one datapath for both bases. The
-  // early window steps its cursor when it becomes ready.
+  // early window steps its cursor in the cycle after it becomes ready, to
+  // keep the round event's decision off the cursor adders. Its basis has
+  // nothing queued or dispatched before then.
   logic                  step_valid;
+  logic                  early_step_q;
   logic                  step_basis;
   logic    [WinLenW-1:0] step_commit;
   cursor_t               step_cursor;
@@ -603,10 +639,10 @@ module bsq_window_ctrl
   cursor_t               step_next;
   cursor_t               load_cursor;
 
-  assign step_valid           = grant_valid_i || early_match;
-  assign step_basis           = grant_valid_i ? grant_basis_i : desc_o.basis;
+  assign step_valid           = grant_valid_i || early_step_q;
+  assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
   assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
-  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_o.basis];
+  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
   assign step_late            = step_cursor.first && step_basis != cfg_q.basis;
 
   assign step_next.round      = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
@@ -622,6 +658,11 @@ module bsq_window_ctrl
   assign load_cursor.index    = '0;
   assign load_cursor.slot     = load_slot;
   assign load_cursor.ers_slot = load_ers_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) early_step_q <= 1'b0;
+    else early_step_q <= early_match;
+  end
 
   for (genvar b = 0; b < 2; b++) begin : g_cursor
     always_ff @(posedge clk_i) begin
@@ -646,7 +687,7 @@ module bsq_window_ctrl
   // window or a lost descriptor waits. A basis has at most one window out
   // until it retires, so the basis alone names the engine's window.
   assign retire_engine = retire_valid_i && engine_busy_q && !loading_q &&
-      retire_i.basis == desc_o.basis;
+      retire_i.basis == desc_q.basis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -691,9 +732,9 @@ module bsq_window_ctrl
       // The early window became ready as predicted
       if (early_match) begin
         early_ready_q               <= 1'b1;
-        wait_retire_q[desc_o.basis] <= 1'b1;
-        prev_lost_q[desc_o.basis]   <= 1'b0;
-        sess_lost_q[desc_o.basis]   <= sess_lost_q[desc_o.basis] && !cursor_q[desc_o.basis].first;
+        wait_retire_q[desc_q.basis] <= 1'b1;
+        prev_lost_q[desc_q.basis]   <= 1'b0;
+        sess_lost_q[desc_q.basis]   <= sess_lost_q[desc_q.basis] && !cursor_q[desc_q.basis].first;
       end
 
       // Drop the early window. Nothing of it has reached the record source.
@@ -740,31 +781,20 @@ module bsq_window_ctrl
 
   // Descriptor register, qualified by start, record_start and lost_valid.
   // Every path that raises them writes it first, and it holds while the engine
-  // or the lost path has the window. The port is the register, so the record
-  // source and the engine units read the flops.
+  // or the lost path has the window. The port is the register with the
+  // session values, so the record source and the engine units read flops
+  // through a few gates at most.
   always_ff @(posedge clk_i) begin
     if (grant_valid_i || early_go) begin
-      desc_o.basis          <= pick_desc.basis;
-      desc_o.index          <= WinIdxW'(pick_desc.index);
-      desc_o.first_round    <= pick_desc.first_round;
-      desc_o.first_slot     <= pick_desc.first_slot;
-      desc_o.first_ers_slot <= pick_desc.first_ers_slot;
-      desc_o.num_layers     <= pick_desc.num_layers;
-      desc_o.open_bottom    <= pick_desc.open_bottom;
-      desc_o.final_win      <= pick_desc.final_win;
-      desc_o.obs_invalid    <= pick_desc.obs_invalid;
-      desc_o.raw_observable <= pick_desc.raw_observable;
-      desc_o.lost           <= entry_reason(pick_desc.lost);
-      desc_o.ready_time     <= pick_desc.ready_time;
-      desc_o.cfg            <= pick_desc.cfg;
+      desc_q <= pick_desc;
     end else begin
       if (early_match) begin
-        desc_o.ready_time     <= round_i.arrival;
-        desc_o.raw_observable <= desc_o.final_win && round_i.raw_observable;
+        desc_q.ready_time     <= round_i.arrival;
+        desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
       end
       if (!early_miss && guard_abort) begin
-        desc_o.lost        <= LostRingGuard;
-        desc_o.obs_invalid <= desc_o.final_win && desc_session;
+        desc_q.lost        <= EntryRingGuard;
+        desc_q.obs_invalid <= desc_q.final_win && desc_session;
       end
     end
   end
@@ -781,14 +811,38 @@ module bsq_window_ctrl
   // Fields that follow from the register. A regular window commits all but
   // its buffer layers.
   always_comb begin
-    desc_o.first_layer = ripple_add(desc_o.first_round, ~start_round_q, 1'b1);
-    desc_o.commit_layers = desc_o.final_win ? desc_o.num_layers :
-        desc_o.num_layers - desc_o.cfg.buffer_len;
-    desc_o.open_top = !(desc_o.final_win && desc_session);
-    desc_o.session_final = desc_o.final_win && desc_session;
+    desc_o.basis = desc_q.basis;
+    desc_o.index = WinIdxW'(desc_q.index);
+    desc_o.first_round = desc_q.first_round;
+    desc_o.first_layer = ripple_add(desc_q.first_round, ~start_round_q, 1'b1);
+    desc_o.first_slot = desc_q.first_slot;
+    desc_o.first_ers_slot = desc_q.first_ers_slot;
+    desc_o.num_layers = desc_q.num_layers;
+    desc_o.commit_layers  = desc_q.final_win ? desc_q.num_layers :
+        desc_q.num_layers - desc_q.cfg.buffer_len;
+    desc_o.open_bottom = desc_q.open_bottom;
+    desc_o.open_top = !(desc_q.final_win && desc_session);
+    desc_o.final_win = desc_q.final_win;
+    desc_o.session_final = desc_q.final_win && desc_session;
+    desc_o.obs_invalid = desc_q.obs_invalid;
+    desc_o.raw_observable = desc_q.raw_observable;
+    desc_o.lost = entry_reason(desc_q.lost);
+    desc_o.ready_time = desc_q.ready_time;
+    desc_o.cfg = desc_q.cfg;
   end
 
-  assign engine_busy_o = engine_busy_q && (!early_q || early_ready_q);
+  // Engine work for the busy count: a window from its start, or an early
+  // window from its ready round, until it retires or its load is dropped by
+  // the ring guard, and then until the engine is idle again after the sweep.
+  // The sweep after an early load that is dropped before it is ready belongs
+  // to no decode and is not counted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_owed_q <= 1'b0;
+    else if (retire_engine || guard_abort) sweep_owed_q <= 1'b1;
+    else if (engine_idle_i) sweep_owed_q <= 1'b0;
+  end
+
+  assign engine_busy_o = (engine_busy_q && !early_pending) || (sweep_owed_q && !engine_idle_i);
 
   // Events
   logic fault_guard_q;
@@ -827,6 +881,8 @@ module bsq_window_ctrl
     a_queue_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(g_queue[b].push && !pop[b] && queue_full[b]));
+    a_two_good :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(g_queue[b].good_q) <= 2);
     a_desc_layers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(make[b] && g_schedule[b].layers > WinLenW'(WindowLayersMax)));
@@ -850,6 +906,14 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_take && engine_busy_q && !loading_q && !early_pending |->
       (ers_hit || ers_passed_q) == gap_erasure);
+  a_early_step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_step_q |-> !grant_valid_i);
+  a_load_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_session |-> round_ready_o);
+  a_load_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_session |-> CountdownW'(load_layer) == CountdownW'(make_full_len) - 1'b1 -
+      (round_i.cfg.basis ? g_schedule[1].count : g_schedule[0].count));
   a_retire_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_engine |-> retire_i.index == desc_o.index);
