@@ -3,8 +3,7 @@
 // to an edge beat as they arrive. The header, frame and status beats are built
 // at the output from state that holds still until the retire, so the only
 // buffer is three entry slots for the edge beat at the output and one more
-// for the edge that arrives while that beat waits. The frame and the carry are
-// shifted out word by word, which also leaves them zero for the next window.
+// for the edge that arrives while that beat waits.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -44,8 +43,6 @@ module bsq_frame_acc #(
   localparam int unsigned Dist = DistMax;
   localparam int unsigned Lanes = 3;
   localparam int unsigned LaneW = EdgeEntryW;
-  localparam logic [3:0] FlushWords = 4'((DistMax - 1) / 2);
-  localparam int unsigned CarryRows = 64 / RowStride;
 
   // A window has at most 35 layers of 144 vertices, and it commits at most one
   // edge a vertex, so 5,040 edges, 1,680 edge beats and records of 1,692
@@ -62,16 +59,14 @@ module bsq_frame_acc #(
     InClosed
   } in_state_e;
 
-  // Beat at the output. Flush shifts the frame and carry out without a beat,
-  // after reset and for a lost engine window.
+  // Beat at the output. The top bit tells that a beat is offered.
   typedef enum logic [2:0] {
-    HeadNone,
-    HeadHeader,
-    HeadEdges,
-    HeadFrame,
-    HeadFlush,
-    HeadStatus,
-    HeadRetire
+    HeadNone   = 3'b000,
+    HeadRetire = 3'b001,
+    HeadHeader = 3'b100,
+    HeadEdges  = 3'b101,
+    HeadFrame  = 3'b110,
+    HeadStatus = 3'b111
   } head_e;
 
   // Edge entry as kept in a slot. A time edge's column is below 8, so its
@@ -148,11 +143,10 @@ module bsq_frame_acc #(
   logic head_load;
   logic pop_edges;
 
-  assign head_shown = head_q == HeadHeader || head_q == HeadEdges || head_q == HeadFrame ||
-      head_q == HeadStatus;
-  assign head_pop = head_shown ? m_tready_i : head_q == HeadFlush || head_q == HeadRetire;
-  assign head_load = head_q == HeadNone || head_pop;
-  assign pop_edges = head_q == HeadEdges && m_tready_i;
+  assign head_shown = head_q[2];
+  assign head_pop   = head_shown ? m_tready_i : head_q == HeadRetire;
+  assign head_load  = head_q == HeadNone || head_pop;
+  assign pop_edges  = head_q == HeadEdges && m_tready_i;
 
   // Input handshake. The ready comes from flops and the session values only.
   logic list_en;
@@ -244,8 +238,8 @@ module bsq_frame_acc #(
   assign closed = in_state_q == InClosed;
   assign slots_fill = store && !slots_full_q && rest_q == 2'd2;
   assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
-  assign last_word_now = beats_q[3:0] == (in_state_q == InIdle ? FlushWords : last_word);
-  assign tail_first = rec_lost ? (src_lost_q ? HeadStatus : HeadFlush) : HeadFrame;
+  assign last_word_now = beats_q[3:0] == last_word;
+  assign tail_first = rec_lost ? HeadStatus : HeadFrame;
   assign partial_left = !rec_lost && (head_q == HeadEdges ? spare_valid :
       !slots_full_q && rest_q != 2'd0);
 
@@ -261,17 +255,15 @@ module bsq_frame_acc #(
         else head_d = tail_first;
       end
       HeadFrame: head_d = last_word_now ? HeadStatus : HeadFrame;
-      HeadFlush: head_d = !last_word_now ? HeadFlush : closed ? HeadStatus : HeadNone;
       HeadStatus: head_d = HeadRetire;
       default: head_d = HeadNone;
     endcase
   end
 
   assign tail_enter = head_load && (head_q == HeadNone || head_q == HeadHeader ||
-      head_q == HeadEdges) && (head_d == HeadFrame || head_d == HeadFlush ||
-      head_d == HeadStatus);
+      head_q == HeadEdges) && (head_d == HeadFrame || head_d == HeadStatus);
   assign status_enter = head_load && head_d == HeadStatus && head_q != HeadStatus;
-  assign word_step = head_pop && (head_q == HeadFrame || head_q == HeadFlush);
+  assign word_step = head_pop && head_q == HeadFrame;
 
   // Latency of the record now
   logic [TimeW-1:0] latency;
@@ -297,7 +289,7 @@ module bsq_frame_acc #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_state_q    <= InIdle;
-      head_q        <= HeadFlush;
+      head_q        <= HeadNone;
       eng_pending_q <= 1'b0;
       abandoned_q   <= 1'b0;
       src_lost_q    <= 1'b0;
@@ -432,10 +424,15 @@ module bsq_frame_acc #(
     end
   end
 
+  // The beat count is the frame word index in the tail
   always_comb begin
     frame_word = '0;
-    frame_word[Dist-1:0] = frame_q[0];
-    frame_word[32+:Dist] = frame_q[1];
+    for (int k = 0; k <= int'(Dist) / 2; k++) begin
+      frame_word[Dist-1:0] |= {Dist{beats_q[3:0] == 4'(k)}} & frame_q[2*k];
+      if (2 * k + 1 < int'(Dist)) begin
+        frame_word[32+:Dist] |= {Dist{beats_q[3:0] == 4'(k)}} & frame_q[(2*k+1)%Dist];
+      end
+    end
   end
 
   always_comb begin
@@ -479,58 +476,52 @@ module bsq_frame_acc #(
     for (int c = 0; c < RowStride; c++) carry_cols[c] = edge_i.col[XW-1:0] == XW'(c);
   end
 
-  // Each frame word shifts the frame down by two rows and each carry word the
-  // carry by eight, with zeros from above. Both are zero again when the record
-  // is done, so a window never clears them. Flips and shifts never meet.
-  logic [FrameWords-1:0] carry_word_q;
-  logic                  frame_shift;
-  logic                  carry_shift;
+  // A lost-path record clears the frame and parity as well, so an empty final
+  // window sends zero frame words. No engine edge has been taken then. A
+  // seam carry bit is flipped at most once a window, because no edge comes
+  // twice, so it is set rather than toggled.
+  logic frame_clear;
 
-  assign frame_shift = word_step;
-  assign carry_shift = |carry_word_q || head_q == HeadFlush;
+  assign frame_clear = start_i || lost_start;
 
-  logic [   Dist-1:0][     Dist-1:0] frame_d;
-  logic [RowsMax-1:0][RowStride-1:0] carry_d;
-
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int r = 0; r < Dist; r++) begin
       for (int c = 0; c < Dist; c++) begin
-        frame_d[r][c] = frame_q[r][c];
-        if (frame_shift) frame_d[r][c] = r + 2 < Dist ? frame_q[(r+2)%Dist][c] : 1'b0;
-        frame_d[r][c] ^= frame_rows[r] && frame_cols[c];
+        frame_q[r][c] <= !frame_clear && (frame_q[r][c] ^ (frame_rows[r] && frame_cols[c]));
       end
     end
 
     for (int r = 0; r < RowsMax; r++) begin
       for (int c = 0; c < RowStride; c++) begin
-        carry_d[r][c] = carry_q[r][c];
-        if (carry_shift) begin
-          carry_d[r][c] = r + CarryRows < RowsMax ? carry_q[(r+CarryRows)%RowsMax][c] : 1'b0;
-        end
-        carry_d[r][c] ^= carry_rows[r] && carry_cols[c];
+        carry_q[r][c] <= !start_i && (carry_q[r][c] || (carry_rows[r] && carry_cols[c]));
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    frame_q <= frame_d;
-    carry_q <= carry_d;
-    if (start_i || lost_start) parity_q <= 1'b0;
+    if (frame_clear) parity_q <= 1'b0;
     else parity_q <= parity_q ^ (edge_take && edge_i.left_boundary);
   end
 
   // Seam carry, three words in the cycles after the end item, so always
   // before the retire. A lost or final window gives none.
+  logic [FrameWords-1:0] carry_word_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) carry_word_q <= '0;
     else carry_word_q <= {carry_word_q[FrameWords-2:0], done_take};
   end
 
+  // The word select is one-hot, so the data multiplexer is a plain and-or
+  logic [FrameWords*64-1:0] carry_flat;
+
+  assign carry_flat = (FrameWords * 64)'(carry_q);
+
   always_comb begin
     carry_o       = '0;
     carry_o.basis = start_desc_i.basis;
     carry_o.index = {carry_word_q[2], carry_word_q[1]};
-    carry_o.data  = carry_q[CarryRows-1:0];
+    for (int word = 0; word < FrameWords; word++) begin
+      carry_o.data |= {64{carry_word_q[word]}} & carry_flat[64*word+:64];
+    end
   end
 
   assign carry_valid_o = |carry_word_q && !rec_lost && !start_desc_i.final_win;
@@ -636,9 +627,9 @@ module bsq_frame_acc #(
   a_layer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store |-> edge_i.layer - start_desc_i.first_layer < RoundW'(WindowLayersMax));
-  a_flip_not_shift :
+  a_carry_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(edge_take && (frame_shift || carry_shift)));
+      carry_flip |-> !carry_q[edge_i.row][edge_i.col[XW-1:0]]);
   a_beats_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&beats_q));
   // Latency and the late bit assume that now_i advances by one every cycle

@@ -70,7 +70,7 @@ module bsq_regs #(
   localparam logic [bsq_pkg::DistW-1:0] DistanceReset = bsq_pkg::DistW'(bsq_pkg::DistMax);
   localparam logic [bsq_pkg::WinLenW-1:0] CommitReset = bsq_pkg::WinLenW'(17);
   localparam logic [bsq_pkg::WinLenW-1:0] BufferReset = bsq_pkg::WinLenW'(17);
-  localparam logic [bsq_pkg::WeightW-1:0] WeightReset = bsq_pkg::WeightW'(2);
+  localparam logic WeightLowReset = 1'b0;
   localparam logic [15:0] LatBoundReset = 16'(bsq_pkg::LatencyBoundReset);
 
   // Legal ranges
@@ -85,8 +85,9 @@ module bsq_regs #(
   logic                              basis_q;
   logic [bsq_pkg::WinLenW-1:0]       commit_q;
   logic [bsq_pkg::WinLenW-1:0]       buffer_q;
-  logic [bsq_pkg::WeightW-1:0]       weight_space_q;
-  logic [bsq_pkg::WeightW-1:0]       weight_time_q;
+  // A weight is 2 or 3, so only its low bit is kept
+  logic                              weight_space_q;
+  logic                              weight_time_q;
   logic [                15:0]       lat_bound_q;
   logic [          FaultW-1:0]       fault_q;
   logic [          FaultW-1:0]       fault_d;
@@ -146,9 +147,9 @@ module bsq_regs #(
       end
       AddrWeight: begin
         addr_writable = 1'b1;
-        value_legal = pwdata_i[1:0] != '0 && pwdata_i[9:8] != '0;
-        read_data[1:0] = weight_space_q;
-        read_data[9:8] = weight_time_q;
+        value_legal = pwdata_i[1] && pwdata_i[9];
+        read_data[1:0] = {1'b1, weight_space_q};
+        read_data[9:8] = {1'b1, weight_time_q};
       end
       AddrLatBound: begin
         addr_writable = 1'b1;
@@ -192,8 +193,8 @@ module bsq_regs #(
       basis_q        <= 1'b0;
       commit_q       <= CommitReset;
       buffer_q       <= BufferReset;
-      weight_space_q <= WeightReset;
-      weight_time_q  <= WeightReset;
+      weight_space_q <= WeightLowReset;
+      weight_time_q  <= WeightLowReset;
       lat_bound_q    <= LatBoundReset;
     end else if (write_ok) begin
       unique case (word_addr)
@@ -203,8 +204,8 @@ module bsq_regs #(
         AddrCommit: commit_q <= pwdata_i[bsq_pkg::WinLenW-1:0];
         AddrBuffer: buffer_q <= pwdata_i[bsq_pkg::WinLenW-1:0];
         AddrWeight: begin
-          weight_space_q <= pwdata_i[1:0];
-          weight_time_q  <= pwdata_i[9:8];
+          weight_space_q <= pwdata_i[0];
+          weight_time_q  <= pwdata_i[8];
         end
         AddrLatBound: lat_bound_q <= pwdata_i[15:0];
         default: ;
@@ -217,8 +218,8 @@ module bsq_regs #(
           basis: basis_q,
           commit_len: commit_q,
           buffer_len: buffer_q,
-          weight_space: weight_space_q,
-          weight_time: weight_time_q,
+          weight_space: {1'b1, weight_space_q},
+          weight_time: {1'b1, weight_time_q},
           edge_list_en: edge_list_q
       };
   assign latency_bound_o = lat_bound_q;
@@ -375,7 +376,8 @@ module bsq_regs #(
   a_distance_max:      assert property (distance_q <= DistanceMax);
   a_commit_legal:      assert property (commit_q != '0 && commit_q <= CommitMax);
   a_buffer_legal:      assert property (buffer_q != '0 && buffer_q <= BufferMax);
-  a_weight_legal:      assert property (weight_space_q != '0 && weight_time_q != '0);
+  a_weight_refused:    assert property (apb_access && pwrite_i && word_addr == AddrWeight &&
+                                        !(pwdata_i[1] && pwdata_i[9]) |-> pslverr_o);
   a_bound_legal:       assert property (lat_bound_q != '0);
 
   // Counters against a plain saturating adder

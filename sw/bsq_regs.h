@@ -72,12 +72,12 @@
 #define BSQ_BUFFER_MAX 32u
 #define BSQ_WINDOW_SUM_MAX 34u
 
-/* WEIGHT: each field 1 to 3 */
+/* WEIGHT: each field 2 or 3 */
 #define BSQ_WEIGHT_SPACE_SHIFT 0u
 #define BSQ_WEIGHT_SPACE_MASK 0x3u
 #define BSQ_WEIGHT_TIME_SHIFT 8u
 #define BSQ_WEIGHT_TIME_MASK 0x300u
-#define BSQ_WEIGHT_MIN 1u
+#define BSQ_WEIGHT_MIN 2u
 #define BSQ_WEIGHT_MAX 3u
 
 /* LAT_BOUND: 1 to 65535 cycles */

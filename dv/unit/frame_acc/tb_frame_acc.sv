@@ -8,6 +8,8 @@ module tb_frame_acc;
   localparam int unsigned Steps = 600;
   localparam int unsigned Watchdog = 3_000_000;
   localparam int unsigned TailMax = 20;
+  // Time edges of this window layer cross the seam and flip carry bits
+  localparam logic [RoundW-1:0] SeamLayer = 16'd21;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -25,6 +27,7 @@ module tb_frame_acc;
   logic                    m_tvalid;
   logic                    m_tready;
   logic                    sink_ready;
+  logic                    sink_hold;
   logic                    probe_flip;
   logic        [     63:0] m_tdata;
   logic                    m_tlast;
@@ -78,7 +81,7 @@ module tb_frame_acc;
     logic                      obs_before;
   endclass
 
-  record_c        expected              [$];
+  record_c        expected                [$];
   int             errors;
   int             records_checked;
   int             lost_records;
@@ -94,6 +97,7 @@ module tb_frame_acc;
   int             abandoned_late;
   int             abandoned_ignored;
   int             abandoned_at_once;
+  int             abandoned_behind_header;
   int             abandoned_after_edges;
   int             tready_percent;
   bit             tight;
@@ -102,7 +106,7 @@ module tb_frame_acc;
   int             full_rate_records;
   int             tail_max;
   int             ready_probes;
-  int             size_records          [6];
+  int             size_records            [6];
   int             sizes_missing;
   logic    [15:0] model_sequence;
   logic    [ 1:0] model_obs;
@@ -269,7 +273,7 @@ module tb_frame_acc;
     desc.raw_observable = $urandom % 2;
     desc.cfg.distance = DistW'(3 + 2 * ($urandom % 8));
     desc.cfg.edge_list_en = $urandom % 4 != 0;
-    desc.ready_time = now - TimeW'(tight ? $urandom % 16 : $urandom % 400);
+    desc.ready_time = now - TimeW'(tight ? $urandom_range(15, 0) : $urandom_range(399, 0));
     return desc;
   endfunction
 
@@ -280,6 +284,7 @@ module tb_frame_acc;
     item = '0;
     item.kind = edge_kind_e'($urandom % 4);
     item.layer = desc.first_layer + RoundW'($urandom % WindowLayersMax);
+    if (item.kind == EdgeTime && $urandom % 3 == 0) item.layer = desc.first_layer + SeamLayer;
     if (item.kind == EdgeSpace) begin
       item.row = YW'($urandom % d);
       item.col = YW'($urandom % d);
@@ -287,9 +292,22 @@ module tb_frame_acc;
     end else begin
       item.row   = YW'($urandom % (d + 1));
       item.col   = YW'($urandom % ((d - 1) / 2));
-      item.carry = item.kind == EdgeTime && $urandom % 2;
+      item.carry = item.kind == EdgeTime && item.layer == desc.first_layer + SeamLayer;
     end
     return item;
+  endfunction
+
+  // Edges of one record, none twice, as the interface specifies
+  function automatic void random_edges(win_desc_t desc, int count, ref edge_t edges[$]);
+    bit seen[logic [27:0]];
+    edge_t item;
+    while (edges.size() < count) begin
+      item = random_edge(desc);
+      if (!seen.exists({item.kind, item.layer, item.row, item.col})) begin
+        seen[{item.kind, item.layer, item.row, item.col}] = 1'b1;
+        edges.push_back(item);
+      end
+    end
   endfunction
 
   // Drivers change inputs one time unit after the clock edge
@@ -369,7 +387,7 @@ module tb_frame_acc;
     desc  = random_desc();
     lost  = $urandom % 8 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
     count = lost != LostNone ? 0 : random_count();
-    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    random_edges(desc, count, edges);
     done = '0;
     done.done = 1'b1;
     done.lost = lost;
@@ -442,12 +460,13 @@ module tb_frame_acc;
     int split;
     int more;
     bit taken;
+    bit held;
 
     desc  = random_desc();
     lost  = mode != 1 && mode != 4 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
     count = lost != LostNone ? 0 : random_count();
     if (mode == 1 && count < 2) count = 2 + $urandom % 12;
-    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    random_edges(desc, count, edges);
     done = '0;
     done.done = 1'b1;
     done.lost = lost;
@@ -472,12 +491,17 @@ module tb_frame_acc;
         end
       end
       1: begin
-        split = 1 + $urandom % (count - 1);
+        // With the sink held, the header and up to three edges wait
+        held = count > 4 && $urandom % 2 == 0;
+        sink_hold = held;
+        split = held ? 3 - $urandom % 2 * ($urandom % 3) : 1 + $urandom % (count - 1);
         for (int i = 0; i < split; i++) send_edge(edges[i]);
         if ($urandom % 2) repeat ($urandom % 12) tick();
         cut_record(rec, split);
         abandoned_late++;
+        if (held && split >= 3) abandoned_behind_header++;
         pulse_abandon();
+        sink_hold = 1'b0;
         more = $urandom % 3 == 0 ? 0 : $urandom % 2 ? count - split : $urandom % (count - split);
         if (more == 0) abandoned_at_once++;
         for (int i = split; i < split + more; i++) send_edge(edges[i]);
@@ -582,7 +606,7 @@ module tb_frame_acc;
   always @(posedge clk) begin
     now <= now + 1'b1;
     if (rst_n) begin
-      sink_ready <= $urandom % 100 < tready_percent;
+      sink_ready <= !sink_hold && $urandom % 100 < tready_percent;
       if (edge_valid && edge_ready) last_item_time <= now;
       if (m_tvalid && m_tready && m_tlast) last_tlast_time <= now;
       if (full_rate && edge_valid && !edge_ready) edge_stalls++;
@@ -710,6 +734,7 @@ module tb_frame_acc;
     edge_valid = 1'b0;
     edge_item = '0;
     sink_ready = 1'b0;
+    sink_hold = 1'b0;
     probe_flip = 1'b0;
     full_rate = 1'b0;
     edge_stalls = 0;
@@ -717,6 +742,7 @@ module tb_frame_acc;
     tail_max = 0;
     ready_probes = 0;
     abandoned_at_once = 0;
+    abandoned_behind_header = 0;
     abandoned_after_edges = 0;
     foreach (size_records[i]) size_records[i] = 0;
     sizes_missing = 0;
@@ -785,6 +811,7 @@ module tb_frame_acc;
              abandoned_clean, abandoned_late, abandoned_after_edges);
     $display("abandoned: %0d ignored after the end item, %0d with the end item at once",
              abandoned_ignored, abandoned_at_once);
+    $display("abandoned: %0d with a full edge beat behind the header", abandoned_behind_header);
     foreach (size_records[i]) if (size_records[i] == 0) sizes_missing++;
     $display("records by edge count 0 to 4 and more: %0d %0d %0d %0d %0d %0d", size_records[0],
              size_records[1], size_records[2], size_records[3], size_records[4], size_records[5]);
@@ -796,6 +823,7 @@ module tb_frame_acc;
     if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
         carry_records > 0 && observable_records > 0 && abandoned_clean > 0 && abandoned_late > 0 &&
         abandoned_ignored > 0 && abandoned_at_once > 0 && abandoned_after_edges > 0 &&
+        abandoned_behind_header > 0 &&
         full_rate_records > 0 && ready_probes > 0 && sizes_missing == 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
