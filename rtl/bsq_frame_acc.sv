@@ -3,7 +3,8 @@
 // to an edge beat as they arrive. The header, frame and status beats are built
 // at the output from state that holds still until the retire, so the only
 // buffer is three entry slots for the edge beat at the output and one more
-// for the edge that arrives while that beat waits.
+// for the edge that arrives while that beat waits. The engine window and the
+// lost path share the controller's descriptor and never overlap.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -17,10 +18,9 @@ module bsq_frame_acc #(
     input  logic        [bsq_pkg::TimeW-1:0] now_i,
     input  logic        [              15:0] latency_bound_i,
     input  logic                             start_i,
-    input  desc_t                            start_desc_i,
+    input  desc_t                            desc_i,
     input  logic                             lost_valid_i,
     output logic                             lost_ready_o,
-    input  desc_t                            lost_desc_i,
     input  logic                             abandon_i,
     output logic                             abandoned_o,
     input  logic                             edge_valid_i,
@@ -105,11 +105,9 @@ module bsq_frame_acc #(
   logic      [ SeqW-1:0] sequence_q;
   logic      [      1:0] obs_acc_q;
   logic                  rec_lost;
-  desc_t                 desc;
   logic                  rec_empty;
 
   assign rec_lost  = |reason_q;
-  assign desc      = src_lost_q ? lost_desc_i : start_desc_i;
   assign rec_empty = src_lost_q && !rec_lost;
 
   // Window correction
@@ -128,7 +126,7 @@ module bsq_frame_acc #(
   logic   [ LayerW-1:0]                window_layer;
 
   assign spare_valid = slots_full_q && rest_q == 2'd1;
-  assign window_layer = LayerW'(edge_i.layer - start_desc_i.first_layer);
+  assign window_layer = LayerW'(edge_i.layer - desc_i.first_layer);
   assign entry = '{
           layer: window_layer,
           row: edge_i.row,
@@ -150,7 +148,6 @@ module bsq_frame_acc #(
 
   // Input handshake. The ready comes from flops and the session values only.
   logic list_en;
-  logic engine_item;
   logic first_item;
   logic first_lost;
   logic lost_start;
@@ -161,7 +158,7 @@ module bsq_frame_acc #(
   logic store;
   logic rec_lost_d;
 
-  assign list_en = start_desc_i.cfg.edge_list_en;
+  assign list_en = desc_i.cfg.edge_list_en;
 
   always_comb begin
     unique case (in_state_q)
@@ -172,17 +169,16 @@ module bsq_frame_acc #(
     endcase
   end
 
-  assign engine_item = edge_valid_i && eng_pending_q;
   assign item_take = edge_valid_i && edge_ready_o;
   assign first_item = in_state_q == InIdle && item_take;
   assign first_lost = edge_i.done && edge_i.lost != LostNone;
-  assign lost_start = in_state_q == InIdle && head_q == HeadNone && lost_valid_i && !engine_item;
+  assign lost_start = in_state_q == InIdle && head_q == HeadNone && lost_valid_i;
   assign rec_begin = first_item || lost_start;
   assign edge_take = item_take && !edge_i.done &&
       (in_state_q == InEdges || (in_state_q == InIdle && !abandoned_q));
   assign done_take = item_take && edge_i.done;
   assign store = edge_take && list_en;
-  assign rec_lost_d = lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
+  assign rec_lost_d = lost_start ? desc_i.lost != LostNone : first_lost || abandoned_q;
 
   // Ring guard on the window in the engine. An end item taken in the same
   // cycle wins, because the engine has then read everything it needs. Before
@@ -237,7 +233,7 @@ module bsq_frame_acc #(
 
   assign closed = in_state_q == InClosed;
   assign slots_fill = store && !slots_full_q && rest_q == 2'd2;
-  assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
+  assign last_word = 4'(desc_i.cfg.distance[DistW-1:1]);
   assign last_word_now = beats_q[3:0] == last_word;
   assign tail_first = rec_lost ? HeadStatus : HeadFrame;
   assign partial_left = !rec_lost && (head_q == HeadEdges ? spare_valid :
@@ -270,7 +266,7 @@ module bsq_frame_acc #(
   logic             late_now;
   logic             late_after;
 
-  assign latency    = now_i - desc.ready_time;
+  assign latency    = now_i - desc_i.ready_time;
   assign late_now   = latency >= TimeW'(latency_bound_i);
   assign late_after = late_now && latency != TimeW'(latency_bound_i);
 
@@ -280,8 +276,8 @@ module bsq_frame_acc #(
   logic obs_base;
   logic obs_next;
 
-  assign session_basis = desc.basis == desc.cfg.basis;
-  assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
+  assign session_basis = desc_i.basis == desc_i.cfg.basis;
+  assign obs_base = desc_i.index != '0 && obs_acc_q[desc_i.basis];
   assign rec_parity = !rec_lost && parity_q;
   assign obs_next = obs_base ^ rec_parity;
 
@@ -311,7 +307,7 @@ module bsq_frame_acc #(
 
       if (rec_begin) begin
         src_lost_q <= lost_start;
-        reason_q <= 3'(lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard :
+        reason_q <= 3'(lost_start ? desc_i.lost : abandoned_q ? LostRingGuard :
             first_lost ? edge_i.lost : LostNone);
       end
       if (abandon_cut) reason_q <= 3'(LostRingGuard);
@@ -332,7 +328,7 @@ module bsq_frame_acc #(
       else if (pop_edges) slots_full_q <= 1'b0;
 
       if (head_q == HeadRetire) sequence_q <= sequence_q + 1'b1;
-      if (head_q == HeadRetire && session_basis) obs_acc_q[desc.basis] <= obs_next;
+      if (head_q == HeadRetire && session_basis) obs_acc_q[desc_i.basis] <= obs_next;
     end
   end
 
@@ -402,16 +398,16 @@ module bsq_frame_acc #(
   always_comb begin
     header_word = '0;
     header_word[63:62] = spare_q[0] ? RecLost : RecWindow;
-    header_word[61] = desc.basis;
-    header_word[60] = desc.final_win;
+    header_word[61] = desc_i.basis;
+    header_word[60] = desc_i.final_win;
     header_word[59] = session_basis;
-    header_word[46:32] = desc.index[14:0];
-    header_word[31:16] = desc.first_layer;
+    header_word[46:32] = desc_i.index[14:0];
+    header_word[31:16] = desc_i.first_layer;
     header_word[15:0] = sequence_q;
     // An empty final window comes from the lost path with no reason
     if (!rec_empty) begin
-      header_word[58:53] = desc.num_layers;
-      header_word[52:47] = desc.commit_layers;
+      header_word[58:53] = desc_i.num_layers;
+      header_word[52:47] = desc_i.commit_layers;
     end
   end
 
@@ -440,8 +436,8 @@ module bsq_frame_acc #(
     status_word[48+:LengthW] = slot_q[1][LengthW-1:0];
     status_word[32+:CountW] = slot_q[2][CountW-1:0];
     status_word[11] = slot_q[1][EntryW-1];
-    status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost;
-    status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
+    status_word[10] = desc_i.session_final && !desc_i.obs_invalid && !rec_lost;
+    status_word[9] = desc_i.session_final && (desc_i.raw_observable ^ obs_next);
     status_word[8] = rec_parity;
     status_word[6:4] = reason_q;
     status_word[0] = rec_lost;
@@ -464,8 +460,8 @@ module bsq_frame_acc #(
   logic [  RowsMax-1:0] carry_rows;
   logic [RowStride-1:0] carry_cols;
 
-  assign phys_row   = start_desc_i.basis ? edge_i.col : edge_i.row;
-  assign phys_col   = start_desc_i.basis ? edge_i.row : edge_i.col;
+  assign phys_row   = desc_i.basis ? edge_i.col : edge_i.row;
+  assign phys_col   = desc_i.basis ? edge_i.row : edge_i.col;
   assign space_flip = edge_take && edge_i.kind == EdgeSpace;
   assign carry_flip = edge_take && edge_i.carry;
 
@@ -517,14 +513,14 @@ module bsq_frame_acc #(
 
   always_comb begin
     carry_o       = '0;
-    carry_o.basis = start_desc_i.basis;
+    carry_o.basis = desc_i.basis;
     carry_o.index = {carry_word_q[2], carry_word_q[1]};
     for (int word = 0; word < FrameWords; word++) begin
       carry_o.data |= {64{carry_word_q[word]}} & carry_flat[64*word+:64];
     end
   end
 
-  assign carry_valid_o = |carry_word_q && !rec_lost && !start_desc_i.final_win;
+  assign carry_valid_o = |carry_word_q && !rec_lost && !desc_i.final_win;
 
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
@@ -536,8 +532,8 @@ module bsq_frame_acc #(
   assign retire_valid_o = head_q == HeadRetire;
   always_comb begin
     retire_o = '0;
-    retire_o.basis = desc.basis;
-    retire_o.index = desc.index;
+    retire_o.basis = desc_i.basis;
+    retire_o.index = desc_i.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost;
     retire_o.late = slot_q[2][16];
@@ -555,7 +551,7 @@ module bsq_frame_acc #(
   assign idle_o = !eng_pending_q && in_state_q == InIdle && head_q == HeadNone;
 
   logic unused;
-  assign unused = ^{Cfg, start_desc_i, desc, edge_i, spare_q};
+  assign unused = ^{Cfg, desc_i, edge_i, spare_q};
 
 `ifndef SYNTHESIS
   a_m_hold :
@@ -568,13 +564,15 @@ module bsq_frame_acc #(
   a_lost_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lost_valid_i && !lost_ready_o |=> lost_valid_i && $stable(
-      lost_desc_i
+      desc_i
   ));
   a_edge_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_i && !edge_ready_o |=> edge_valid_i && $stable(
       edge_i
   ));
+  a_lost_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_valid_i |-> !eng_pending_q);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
   a_begin_free :
@@ -599,11 +597,11 @@ module bsq_frame_acc #(
   // Every reason is below eight, so three bits hold it
   a_reason_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(lost_valid_i && lost_desc_i.lost[3]) && !(edge_valid_i && edge_i.lost[3]));
+      !(lost_valid_i && desc_i.lost[3]) && !(edge_valid_i && edge_i.lost[3]));
   a_desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eng_pending_q |=> !eng_pending_q || $stable(
-      start_desc_i
+      desc_i
   ));
   a_abandon_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_i |-> eng_pending_q);
@@ -617,7 +615,7 @@ module bsq_frame_acc #(
       in_state_q == InEdges && edge_valid_i && edge_i.done |-> edge_i.lost == LostNone);
   a_frame_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      space_flip |-> edge_i.row < start_desc_i.cfg.distance && edge_i.col < start_desc_i.cfg.distance);
+      space_flip |-> edge_i.row < desc_i.cfg.distance && edge_i.col < desc_i.cfg.distance);
   a_carry_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       carry_flip |-> edge_i.row <= YW'(RowsMax - 1) && edge_i.col < YW'(RowStride));
@@ -626,7 +624,7 @@ module bsq_frame_acc #(
       edge_take && edge_i.kind != EdgeSpace |-> edge_i.col < YW'(1 << XW));
   a_layer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store |-> edge_i.layer - start_desc_i.first_layer < RoundW'(WindowLayersMax));
+      store |-> edge_i.layer - desc_i.first_layer < RoundW'(WindowLayersMax));
   a_carry_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       carry_flip |-> !carry_q[edge_i.row][edge_i.col[XW-1:0]]);

@@ -97,7 +97,10 @@ module bsq_regs #(
   logic [                15:0]       lat_max_q;
   logic [                15:0]       lat_last_q;
   logic [     NumCounters-1:0]       count_event;
-  logic [     NumCounters-1:0][31:0] count_value;
+  logic [     NumCounters-1:0][31:0] count_raw;
+  logic [     NumCounters-1:0]       count_full;
+  logic [     NumCounters-1:0]       count_select;
+  logic [                31:0]       count_read;
 
   // Access decode
   logic                              apb_access;
@@ -167,9 +170,9 @@ module bsq_regs #(
       AddrStatus: read_data[1:0] = {engine_busy_i, session_open_i};
       AddrLatMax: read_data[15:0] = lat_max_q;
       AddrLatLast: read_data[15:0] = lat_last_q;
-      AddrLateCount: read_data = count_value[CntLate];
+      AddrLateCount: read_data = count_read;
       default: begin
-        if (stats_addr) read_data = count_value[CntWindows+int'(word_addr[4:2])];
+        if (stats_addr) read_data = count_read;
         else addr_hit = 1'b0;
       end
     endcase
@@ -316,12 +319,27 @@ module bsq_regs #(
         end
       end
 
-      assign count_value[k] = value_q | {32{full_q}};
+      assign count_raw[k]  = value_q;
+      assign count_full[k] = full_q;
     end else begin : g_off
       logic unused_event;
-      assign unused_event   = count_event[k];
-      assign count_value[k] = '0;
+      assign unused_event  = count_event[k];
+      assign count_raw[k]  = '0;
+      assign count_full[k] = 1'b0;
     end
+  end
+
+  // Counter read. The full flag of the selected counter is ORed in once,
+  // after the select, rather than into every counter.
+  always_comb begin
+    count_select = '0;
+    count_select[CntLate] = word_addr == AddrLateCount;
+    for (int k = CntWindows; k < NumCounters; k++) begin
+      count_select[k] = stats_addr && word_addr[4:2] == 3'(k - CntWindows);
+    end
+    count_read = '0;
+    for (int k = 0; k < NumCounters; k++) count_read |= {32{count_select[k]}} & count_raw[k];
+    count_read |= {32{|(count_select & count_full)}};
   end
 
   // Ignored inputs
@@ -331,6 +349,12 @@ module bsq_regs #(
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [NumCounters-1:0][31:0] count_value;
+
+  always_comb begin
+    for (int k = 0; k < NumCounters; k++) count_value[k] = count_raw[k] | {32{count_full[k]}};
+  end
+
   logic write_error;
   logic [FaultW-1:0] fault_kept;
   logic [FaultW-1:0] fault_dropped;

@@ -16,10 +16,9 @@ module tb_frame_acc;
   logic        [TimeW-1:0] now;
   logic        [     15:0] latency_bound;
   logic                    start;
-  win_desc_t               start_desc;
+  win_desc_t               window_desc;
   logic                    lost_valid;
   logic                    lost_ready;
-  win_desc_t               lost_desc;
   logic                    abandon;
   logic                    edge_valid;
   logic                    edge_ready;
@@ -49,10 +48,9 @@ module tb_frame_acc;
       .now_i          (now),
       .latency_bound_i(latency_bound),
       .start_i        (start),
-      .start_desc_i   (start_desc),
+      .desc_i         (window_desc),
       .lost_valid_i   (lost_valid),
       .lost_ready_o   (lost_ready),
-      .lost_desc_i    (lost_desc),
       .abandon_i      (abandon),
       .edge_valid_i   (edge_valid),
       .edge_ready_o   (edge_ready),
@@ -339,11 +337,11 @@ module tb_frame_acc;
   endtask
 
   task automatic send_lost(win_desc_t desc);
-    lost_valid = 1'b1;
-    lost_desc  = desc;
+    lost_valid  = 1'b1;
+    window_desc = desc;
     do tick(); while (!lost_fire_q);
-    lost_valid = 1'b0;
-    lost_desc  = 'x;
+    lost_valid  = 1'b0;
+    window_desc = 'x;
   endtask
 
   task automatic wait_idle();
@@ -368,12 +366,13 @@ module tb_frame_acc;
 
   task automatic start_window(win_desc_t desc);
     start = 1'b1;
-    start_desc = desc;
+    window_desc = desc;
     tick();
     start = 1'b0;
   endtask
 
-  // One engine window; a lost-path record goes before its first item or after it
+  // One engine window, with a lost-path record just before its start or just
+  // after its retire. The two share the descriptor and never overlap.
   task automatic engine_step(int mode);
     win_desc_t desc;
     win_desc_t other;
@@ -407,21 +406,15 @@ module tb_frame_acc;
       expected.push_back(lost_rec);
     end
 
+    if (mode == 1) send_lost(other);
     start_window(desc);
     repeat ($urandom % 5) tick();
-    if (mode == 1) send_lost(other);
-    fork
-      begin
-        foreach (edges[i]) send_edge(edges[i]);
-        send_edge(done);
-      end
-      begin
-        if (mode == 2) begin
-          while (!(edge_fire_q)) tick();
-          send_lost(other);
-        end
-      end
-    join
+    foreach (edges[i]) send_edge(edges[i]);
+    send_edge(done);
+    if (mode == 2) begin
+      while (!idle) tick();
+      send_lost(other);
+    end
     wait_idle();
 
     // At full rate every item is taken when offered, and only the frame and
@@ -727,9 +720,8 @@ module tb_frame_acc;
     now = TimeW'(-3000);
     latency_bound = 16'd100;
     start = 1'b0;
-    start_desc = '0;
+    window_desc = '0;
     lost_valid = 1'b0;
-    lost_desc = '0;
     abandon = 1'b0;
     edge_valid = 1'b0;
     edge_item = '0;
