@@ -349,12 +349,6 @@ module bsq_regs #(
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NumCounters-1:0][31:0] count_value;
-
-  always_comb begin
-    for (int k = 0; k < NumCounters; k++) count_value[k] = count_raw[k] | {32{count_full[k]}};
-  end
-
   logic write_error;
   logic [FaultW-1:0] fault_kept;
   logic [FaultW-1:0] fault_dropped;
@@ -407,11 +401,13 @@ module bsq_regs #(
   // Counters against a plain saturating adder
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_check
     if (k == CntLate || Cfg.stats) begin : g_on
+      logic [31:0] count_value;
+      assign count_value = count_raw[k] | {32{count_full[k]}};
       a_count_step :
-      assert property (!clear |=> count_value[k] == ($past(count_value[k]) == '1 ? '1 :
-          $past(count_value[k]) + 32'($past(count_event[k]))));
+      assert property (!clear |=> count_value == ($past(count_value) == '1 ? '1 :
+          $past(count_value) + 32'($past(count_event[k]))));
       a_count_clear :
-      assert property (clear |=> count_value[k] == '0);
+      assert property (clear |=> count_value == '0);
     end
   end
   // verilog_format: on
