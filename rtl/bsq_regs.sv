@@ -401,13 +401,12 @@ module bsq_regs #(
   // Counters against a plain saturating adder
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_check
     if (k == CntLate || Cfg.stats) begin : g_on
-      logic [31:0] count_value;
-      assign count_value = count_raw[k] | {32{count_full[k]}};
       a_count_step :
-      assert property (!clear |=> count_value == ($past(count_value) == '1 ? '1 :
-          $past(count_value) + 32'($past(count_event[k]))));
+      assert property (disable iff (!rst_ni) !clear |=> (count_raw[k] | {32{count_full[k]}}) ==
+          ($past(count_raw[k] | {32{count_full[k]}}) == '1 ? '1 :
+          $past(count_raw[k] | {32{count_full[k]}}) + 32'($past(count_event[k]))));
       a_count_clear :
-      assert property (clear |=> count_value == '0);
+      assert property (disable iff (!rst_ni) clear |=> count_raw[k] == '0 && !count_full[k]);
     end
   end
   // verilog_format: on
