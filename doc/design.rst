@@ -2262,78 +2262,99 @@ Frame accumulator
 
 The frame accumulator flips the frame (17 x 17 flops), the 144-bit seam carry
 and the logical parity as the engine's committed edges arrive, and sends the
-record through a two-entry output queue. An edge selects its frame bit by the
-AND of a row line and a column line, and its carry bit the same way (18 rows
-of 8), so no bit has its own comparator.
+record. An edge selects its frame bit by the AND of a row line and a column
+line, and its carry bit the same way (18 rows of 8), so no bit has its own
+comparator. Edges are packed three to an edge beat in the order they arrive,
+so the record leaves while the peel runs and only the frame words and the
+status beat follow the end item.
 
-The queue holds only the kind of each waiting beat: header, edge beat, frame
-word or status. The header, the frame words and the status beat are built at
-the output from state that does not change until the window retires, which is
-the descriptor, the frame, the edge count and the record flags. Only the edge
-entries are kept, in two pair slots of 28 bits each (an entry without its
-valid bit and its three zero bits). The first entry of a pair waits in the
-first slot, and the second one completes the edge beat at the head of the
-queue. The edge handshake sees ``m_axis_tready``, so a slot whose beat leaves
-in a cycle takes a new entry in that same cycle, and the two slots still take
-one edge a cycle. The header and the edge beats wait for a head that is empty
-or leaving. The tail takes only frame words and the status beat, so these go
-out one a cycle (9 frame words and the status in 10 cycles at d = 17 when the
-sink is always ready).
+The header, frame and status beats are built at the output from state that
+holds until the retire: the descriptor, the frame, the counts and a few
+flags. The only buffer is four entry slots. Three of them form the edge beat
+at the output and fill in order, and the spare takes the next edge while a
+full beat waits for the sink. A slot keeps an entry in 17 bits: the window
+layer (6), the row (5), a time flag and five column bits. A time edge's
+column is below 8, so its kind takes the two column bits that a space edge
+needs and a time edge does not. The output turns a slot back into the 21-bit
+entry of the interface specification. The peeler sends session layers, and
+the slot takes the layer less the window's first layer, which is 0 to 34.
 
-The two slots also hold a few fields while they carry no edge:
+A full beat goes to the output in the cycle that fills it, and a partial
+beat only after the end item, padded with empty entries whose bits are all
+zero. The edge ready comes from flops and the session values only, never
+from ``m_axis_tready``. It is low in these cases:
 
-========  ==============================  ======================================
-Slot      Holds                           While
-========  ==============================  ======================================
-first     first entry of a pair           the record's edges arrive
-first     retire latency and late flag    from the TLAST handshake to the retire
-second    header type (bit 27)            the header is at the head
-second    second entry of a pair          an edge beat is at the head
-second    status length and late bit      the status beat is at the head
-========  ==============================  ======================================
+* the three slots hold a full beat and the spare holds an edge,
+* the three slots are full and the header is still at the output, because
+  the spare then holds the header's type,
+* from the end item to the retire, and while no engine window has started.
 
-The length in the status beat is computed from the edge count e when the
-status reaches the head. A record that is not lost has the header, the
-status, ceil(e/2) edge beats and (d + 1)/2 frame words. A lost record has the
-header, the status and floor(e/2) edge beats, because a record cut short
-drops its half-full last beat. The last edge beat of an odd count is completed
-by the end item, whose edge fields are zero, so it fills the empty second
-entry. The frame words are counted once per record, and the word at the head
-is found from that count and the kind of beat in the tail. A lost-path record
-clears the frame and the parity as it starts, so an empty final window sends
-zero frame words. Lost reasons are below eight and are kept in three bits.
+With a sink that is always ready the unit therefore takes one edge a cycle,
+and it keeps that rate as long as the sink takes one beat in three cycles.
+After the last edge the record needs the end item, the partial beat if any,
+(d + 1)/2 frame words and the status beat. The unit testbench measures this
+tail on every full-rate record and fails it above the 20 cycles that the
+latency budget allows, and its longest tail was 12 cycles
+(``make build/test/results/unit_frame_acc.result``).
 
-The descriptor of the engine window is read from the controller's register,
-which holds from ``start`` to the retire. The unit itself can send a
-lost-path record before the engine's first item, and once the engine header
-is queued the lost path waits for that record to retire. In the block both
-descriptor inputs come from the same register, and the controller dispatches
-nothing while the engine holds a window, so the two never overlap. A new
-record starts only after the status beat of the previous one has been taken
-and its window has retired, and the sequence number advances at the retire.
+The edge count is kept as full beats (11 bits) and the rest (0 to 2). The rest
+is also the fill of the slots below a full beat, and with the spare it is 1
+while the spare holds an edge. A window has at most 35 layers of 144
+vertices and commits at most one edge a vertex, so 5,040 edges and 1,680 beats
+bound the counts. When the record leaves its edge beats, the status fields
+are taken into the slots, which are free from then on:
 
-The status late bit is judged when the status beat enters the head, one cycle
-before it is first offered, from the latency it will have then. The retire,
-LAT_MAX, LAT_LAST, LATE_COUNT and the late fault use the latency at the TLAST
-handshake. Both are taken from the cycle counter as its value less the
-window's ready time. The retire follows one cycle after that handshake with
-the basis, index, lost and late flags and the latency.
+========  =================================  ==========================================
+Slot      Holds                              While
+========  =================================  ==========================================
+1 to 3    edge entries                       the record's edges arrive
+spare     the next edge                      a full beat waits at the output
+spare     header type (bit 0)                the header is at the output
+2         status length and late bit         from the last edge beat to the status beat
+3         edge count, 3 x beats + rest       from the last edge beat to the status beat
+3         retire latency and late flag       from the TLAST handshake to the retire
+========  =================================  ==========================================
+
+A record that is not lost has the header, the status, ceil(e/3) edge beats
+and (d + 1)/2 frame words. A lost record has the header, the status and its
+full edge beats only. The beat count then counts the frame words, so the word
+at the output is a one-hot decode of it. A lost-path record clears the frame
+and the parity as it starts, so an empty final window sends zero frame words.
+Lost reasons are below eight and are kept in three bits, and a record is lost
+when its reason is not zero.
+
+The engine window and the lost path share the controller's descriptor
+register, which holds from ``start`` or ``lost_valid`` to the retire. The
+controller offers a lost record only while the engine holds no window, and
+an assertion checks that. A new record starts only after the status beat of
+the previous one has been taken and its window has retired, and the sequence
+number advances at the retire.
+
+The status late bit is judged when the status beat enters the output, one
+cycle before it is first offered, from the latency it will have then. The
+retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late fault use the latency at
+the TLAST handshake. Both are taken from the cycle counter as its value less
+the window's ready time. The retire follows one cycle after that handshake
+with the basis, index, lost and late flags and the latency.
 
 The seam carry goes to the window store as three ``carry_word_t`` words
 (basis, index, 64 data bits), one a cycle with ``carry_valid`` in index
 order, in the three cycles after the engine's end item is taken. A one-hot
-shift register selects the word. The edges
-are all in by then, and the record is at least three beats from its end, so
-the words always arrive before the retire. Word k holds carry bits 64k to
-64k + 63 (frame row 8k to 8k + 7), and word 2 holds bits 128 to 143 with zeros
-above them. A lost window, a final window and a lost-path record give no
-words. For example, an engine window of the X basis at d = 5 whose only seam
-edge flips the carry bit of row 3, column 1 sends words 0, 1 and 2 with data
-0x0200_0000 (bit 25), 0 and 0.
+shift register selects the word. The edges are all in by then, and the
+record is at least three beats from its end, so the words always arrive
+before the retire. Word k holds carry bits 64k to 64k + 63 (frame row 8k to
+8k + 7), and word 2 holds bits 128 to 143 with zeros above them. A lost
+window, a final window and a lost-path record give no words. No edge comes
+twice in a window, so each carry bit is set at most once, and we set it
+rather than toggle it, which saves a gate a bit. An assertion checks that no
+carry edge meets a set bit. For example, an engine window of the X basis at
+d = 5 whose only seam edge flips the carry bit of row 3, column 1 sends words
+0, 1 and 2 with data 0x0200_0000 (bit 25), 0 and 0.
 
 ====================  ======================================================
 Port                  Use
 ====================  ======================================================
+``desc_i``            descriptor of the engine window or the lost record
 ``carry_valid_o``     one carry word this cycle, three a window in a row
 ``carry_o``           ``carry_word_t``: basis, index 0 to 2, 64 data bits
 ====================  ======================================================
@@ -2349,10 +2370,14 @@ and retires the window as lost.
 The engine reads the erasure ring until the peeler's end item, so a pulse in
 the cycle that takes the end item, or later, is ignored and raises no fault.
 A pulse that comes after the header has been queued but before the end item
-cuts the record short. The waiting first entry and every later item up to the
-end item are dropped, no frame word follows, and the status beat carries the
-lost bit, reason 5, zero edges and the length of what was sent. The header
-keeps type 0, which the interface specification allows for this case only.
+cuts the record short. Every full edge beat of the edges taken up to the
+pulse is still sent, including one that waits behind the header, because it
+may already be on the bus. The partial beat, the spare and every later item
+up to the end item are dropped, no frame word follows, and the status beat
+carries the lost bit, reason 5, zero edges and the length of what was sent.
+The header keeps type 0, which the interface specification allows for this
+case only. The engine stops within a few cycles of ``abandoned_o`` and may
+send its end item in the very next cycle, which closes the record at once.
 
 For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
 window of the other basis (layers 1 to 26) is ready at round 26 and its
@@ -2362,41 +2387,31 @@ decode that is still growing then gives a two-beat lost record.
 Synthesis of the unit as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
-=========================================  =======  =======  ============
-``make synth UNIT=bsq_frame_acc``          Cells    Flops    Slack (ps)
-=========================================  =======  =======  ============
-144-bit carry port, latency in flops       4,284    704      378.5
-carry words, latency from the counter      4,189    687      386.5
-tail of the queue by index                 4,004    627      324.3
-beat kinds in the queue, length computed   3,934    595      101.7
-two pair slots freed by the sink's ready   3,782    567      110.0
-status length and late bit in a slot       3,775    552      257.6
-header type in a slot, 3-bit reasons       3,845    550      293.0
-one-hot carry word select                  3,725    550      257.4
-and-or next values of the pair slots       3,690    550      228.6
-and-or output beat and frame word          3,568    550      257.5
-budget                                     3,300    550
-=========================================  =======  =======  ============
+=============================================  =======  =======  ============
+``make synth UNIT=bsq_frame_acc``              Cells    Flops    Slack (ps)
+=============================================  =======  =======  ============
+two entries a beat in two pair slots           3,568    550      257.5
+three slots and a spare, frame shifted out     3,927    552      226.7
+frame cleared at the start, carry set once     3,546    548      293.6
+one descriptor input                           3,424    548      361.5
+budget                                         3,300    550
+=============================================  =======  =======  ============
 
-The output beat, the frame word, the carry word and the next values of the
-pair slots are written as and-or terms of one-hot selects, which the
-synthesis maps to fewer cells than the same choices written as case
-statements or indexed reads.
+The first row is the previous record format, two entries a beat, which held
+the edges of a pair in two 28-bit slots and took its edge ready from
+``m_axis_tready``. Shifting the frame and carry out word by word removes the
+frame word multiplexer and the clear, but every bit then needs a
+multiplexer, which the synthesis maps to two cells, so it measured 381 cells
+more than the cleared frame. Masking the frame of a lost-path record at the
+output instead of clearing it measured 3,468 cells. Differences of about 120
+cells between variants lie within the spread of the synthesis.
 
-The unit meets its flop budget and misses its cell budget by 268 cells. The
-frame and carry bits are 433 flops, and each has a NAND of its row and column
-lines, an XNOR for the flip and an AND for the clear, so they take about
-1,730 cells before any line driver. Some variants were synthesized the same
-way and came out larger, so they were not kept: ripple adders and counters
-for the latency, the late test, the edge count and the sequence number (11
-cells more than without them), and, on the last design, the descriptor
-multiplexer as and-or terms (3,606 cells), the clear folded into the flip as
-a mask (3,716) and one row and one column decoder shared by the frame and
-the carry (3,651). A change that only gave the first slot's retire value a
-net of its own measured 3,685 cells, so differences of about 120 cells
-between variants lie within the spread of the synthesis. The worst path runs
-from the descriptor input to the status bits of ``m_axis_tdata``. In the block that input comes from the
-controller's register, so the path is shorter there than in the unit run.
+The unit meets its flop budget and misses its cell budget by 124 cells. The
+frame bits take about 1,160 cells (a flop, a NAND of the row and column lines,
+an XNOR for the flip and an AND for the clear) and the carry bits about 430.
+The worst path runs from the descriptor input to the status bits of
+``m_axis_tdata``. In the block that input comes from the controller's
+register, so the path is shorter there than in the unit run.
 
 Registers
 ~~~~~~~~~
@@ -2405,7 +2420,9 @@ The register block decodes every access combinationally in the access phase,
 so an access completes in its first cycle once the synchronized reset is
 released. PREADY is low before that. A write that fails its checks (range,
 read-only, unmapped address, partial strobe) gets PSLVERR and changes
-nothing.
+nothing. A weight is 2 or 3, so WEIGHT keeps only the low bit of each field,
+reads bit 1 of each field as one and refuses a write in which either field
+has bit 1 clear.
 
 Each counter steps through a ripple chain of toggle enables, where bit i
 toggles when the event is present and bits 0 to i - 1 are all ones. The chain
@@ -2413,8 +2430,10 @@ of 32 gates fits the clock period and is smaller than the adder the synthesis
 builds for an increment. A counter wraps, and the carry out of its top bit
 sets a sticky full flag that reads as all ones, so the counter saturates
 without a 32-bit all-ones test. For example, LATE_COUNT at 0xFFFF_FFFE reads
-0xFFFF_FFFF after the next late record and keeps that value until CLEAR. In
-simulation, assertions compare every counter with a saturating adder.
+0xFFFF_FFFF after the next late record and keeps that value until CLEAR. The
+read selects the counter's raw value and ORs in the full flag of the
+selected counter once, so no counter has 32 gates of its own for the flag.
+In simulation, assertions compare every counter with a saturating adder.
 
 Synthesis of the block as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
@@ -2424,6 +2443,8 @@ cluster table, at the slow corner before placement, gives these figures:
 =============================================  =======  =======  ============
 16-bit halves with registered all-ones flags   2,482    392      239.8
 ripple chains with a sticky full flag          2,265    383      229.8
+weights of 2 or 3 in one bit each              2,282    381      250.6
+full flag ORed in after the counter select     2,115    381      175.9
 budget                                         2,300    400
 =============================================  =======  =======  ============
 

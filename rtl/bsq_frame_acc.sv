@@ -217,9 +217,8 @@ module bsq_frame_acc #(
 
   // Next beat. A full edge beat goes out as soon as the output is free, from
   // the cycle that fills it, and a partial one only once the end item has
-  // closed the record. A record cut
-  // short still sends a full beat, which may already be on the bus, and
-  // drops the rest.
+  // closed the record. A record cut short still sends a full beat, which may
+  // already be on the bus, and drops the rest.
   logic closed;
   logic slots_fill;
   logic last_word_now;
@@ -342,10 +341,10 @@ module bsq_frame_acc #(
       LengthW'(last_word) + LengthW'(3) + LengthW'(rest_q != 2'd0));
   assign edge_count = rec_lost ? '0 : CountW'({beats_q, 1'b0}) + CountW'(beats_q) + CountW'(rest_q);
 
-  // Slot inputs by one-hot selects, so each bit is a single and-or. The
-  // first and second slots also keep the status length and late bit and the
-  // edge count once the edges have left, and the third the retire latency
-  // and late flag after the last beat.
+  // Slot inputs by one-hot selects, so each bit is a single and-or. Once the
+  // edges have left, the second slot keeps the status length and late bit
+  // and the third the edge count, and after the last beat the third keeps
+  // the retire latency and late flag.
   logic [Lanes-1:0] slot_in;
   logic             slot_from_spare;
   logic             spare_in;
