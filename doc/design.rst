@@ -2394,6 +2394,7 @@ two entries a beat in two pair slots           3,568    550      257.5
 three slots and a spare, frame shifted out     3,927    552      226.7
 frame cleared at the start, carry set once     3,546    548      293.6
 one descriptor input                           3,424    548      361.5
+selects folded into the output and-or          3,362    548      313.3
 budget                                         3,300    550
 =============================================  =======  =======  ============
 
@@ -2403,10 +2404,16 @@ the edges of a pair in two 28-bit slots and took its edge ready from
 frame word multiplexer and the clear, but every bit then needs a
 multiplexer, which the synthesis maps to two cells, so it measured 381 cells
 more than the cleared frame. Masking the frame of a lost-path record at the
-output instead of clearing it measured 3,468 cells. Differences of about 120
-cells between variants lie within the spread of the synthesis.
+output instead of clearing it measured 3,468 cells. Every output bit is one
+and-or of its sources, each gated by a select that already holds the kind of
+beat, the lane's valid bit or the frame word, because the synthesis keeps the
+structure of the expressions. On top of that, the edge count gated at the
+output and the layer difference taken in six bits measured 3,414 cells, and
+with them the late tests taken from one 21-bit subtraction 3,491, so neither
+was kept. Differences of about 120 cells between variants lie within the
+spread of the synthesis.
 
-The unit meets its flop budget and misses its cell budget by 124 cells. The
+The unit meets its flop budget and misses its cell budget by 62 cells. The
 frame bits take about 1,160 cells (a flop, a NAND of the row and column lines,
 an XNOR for the flip and an AND for the clear) and the carry bits about 430.
 The worst path runs from the descriptor input to the status bits of

@@ -81,13 +81,6 @@ module bsq_frame_acc #(
 
   localparam int unsigned EntryW = $bits(entry_t);
 
-  function automatic logic [LaneW-1:0] lane_word(entry_t value);
-    logic [1:0] kind;
-    logic [1:0] col_high;
-    kind     = value.shared & {2{value.timelike}};
-    col_high = value.shared & {2{!value.timelike}};
-    return {1'b1, kind, value.layer, value.row, col_high, value.col, 2'b00};
-  endfunction
 
   function automatic logic [15:0] saturate(logic [TimeW-1:0] value);
     return |value[TimeW-1:16] ? 16'hffff : value[15:0];
@@ -387,66 +380,93 @@ module bsq_frame_acc #(
     spare_q <= spare_d;
   end
 
-  // Beats at the output
-  logic [     63:0] header_word;
-  logic [     63:0] edge_word;
-  logic [     63:0] frame_word;
-  logic [     63:0] status_word;
-  logic [Lanes-1:0] lane_valid;
+  // Beats at the output. Each source is gated by its own select, which
+  // already holds the kind of beat, the lane's valid bit or the frame word,
+  // so every output bit is a single and-or.
+  entry_t [     Lanes-1:0] lane_entry;
+  logic   [     Lanes-1:0] lane_valid;
+  logic   [     Lanes-1:0] lane_select;
+  logic   [     Lanes-1:0] lane_time;
+  logic   [     Lanes-1:0] lane_space;
+  logic   [(Dist+1)/2-1:0] word_select;
+  logic                    header_select;
+  logic                    layers_select;
+  logic                    status_select;
+  logic   [          63:0] header_word;
+  logic   [          63:0] edge_word;
+  logic   [          63:0] frame_word;
+  logic   [          63:0] status_word;
+
+  assign lane_entry = slot_q;
+  assign lane_valid = slots_full_q ? '1 : {1'b0, rest_q == 2'd2, rest_q != 2'd0};
+  assign header_select = head_q == HeadHeader;
+  assign layers_select = header_select && !rec_empty;
+  assign status_select = head_q == HeadStatus;
 
   always_comb begin
-    header_word = '0;
-    header_word[63:62] = spare_q[0] ? RecLost : RecWindow;
-    header_word[61] = desc_i.basis;
-    header_word[60] = desc_i.final_win;
-    header_word[59] = session_basis;
-    header_word[46:32] = desc_i.index[14:0];
-    header_word[31:16] = desc_i.first_layer;
-    header_word[15:0] = sequence_q;
-    // An empty final window comes from the lost path with no reason
-    if (!rec_empty) begin
-      header_word[58:53] = desc_i.num_layers;
-      header_word[52:47] = desc_i.commit_layers;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_select[lane] = head_q == HeadEdges && lane_valid[lane];
+      lane_time[lane]   = lane_select[lane] && lane_entry[lane].timelike;
+      lane_space[lane]  = lane_select[lane] && !lane_entry[lane].timelike;
+    end
+    for (int k = 0; k < (Dist + 1) / 2; k++) begin
+      word_select[k] = head_q == HeadFrame && beats_q[3:0] == 4'(k);
     end
   end
 
-  assign lane_valid = slots_full_q ? '1 : {1'b0, rest_q == 2'd2, rest_q != 2'd0};
+  // An empty final window comes from the lost path with no reason
+  always_comb begin
+    header_word = '0;
+    header_word[62] = header_select && spare_q[0];
+    header_word[61] = header_select && desc_i.basis;
+    header_word[60] = header_select && desc_i.final_win;
+    header_word[59] = header_select && session_basis;
+    header_word[58:53] = {WinLenW{layers_select}} & desc_i.num_layers;
+    header_word[52:47] = {WinLenW{layers_select}} & desc_i.commit_layers;
+    header_word[46:32] = {15{header_select}} & desc_i.index[14:0];
+    header_word[31:16] = {RoundW{header_select}} & desc_i.first_layer;
+    header_word[15:0] = {SeqW{header_select}} & sequence_q;
+  end
 
   always_comb begin
     edge_word = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      edge_word[LaneW*lane+:LaneW] = {LaneW{lane_valid[lane]}} & lane_word(slot_q[lane]);
+      edge_word[LaneW*lane+:LaneW] = {
+        lane_select[lane],
+        lane_entry[lane].shared & {2{lane_time[lane]}},
+        lane_entry[lane].layer & {LayerW{lane_select[lane]}},
+        lane_entry[lane].row & {YW{lane_select[lane]}},
+        lane_entry[lane].shared & {2{lane_space[lane]}},
+        lane_entry[lane].col & {XW{lane_select[lane]}},
+        2'b00
+      };
     end
   end
 
   // The beat count is the frame word index in the tail
   always_comb begin
     frame_word = '0;
-    for (int k = 0; k <= int'(Dist) / 2; k++) begin
-      frame_word[Dist-1:0] |= {Dist{beats_q[3:0] == 4'(k)}} & frame_q[2*k];
+    for (int k = 0; k < (Dist + 1) / 2; k++) begin
+      frame_word[Dist-1:0] |= {Dist{word_select[k]}} & frame_q[2*k];
       if (2 * k + 1 < int'(Dist)) begin
-        frame_word[32+:Dist] |= {Dist{beats_q[3:0] == 4'(k)}} & frame_q[(2*k+1)%Dist];
+        frame_word[32+:Dist] |= {Dist{word_select[k]}} & frame_q[(2*k+1)%Dist];
       end
     end
   end
 
   always_comb begin
     status_word = '0;
-    status_word[48+:LengthW] = slot_q[1][LengthW-1:0];
-    status_word[32+:CountW] = slot_q[2][CountW-1:0];
-    status_word[11] = slot_q[1][EntryW-1];
-    status_word[10] = desc_i.session_final && !desc_i.obs_invalid && !rec_lost;
-    status_word[9] = desc_i.session_final && (desc_i.raw_observable ^ obs_next);
-    status_word[8] = rec_parity;
-    status_word[6:4] = reason_q;
-    status_word[0] = rec_lost;
+    status_word[48+:LengthW] = {LengthW{status_select}} & slot_q[1][LengthW-1:0];
+    status_word[32+:CountW] = {CountW{status_select}} & slot_q[2][CountW-1:0];
+    status_word[11] = status_select && slot_q[1][EntryW-1];
+    status_word[10] = status_select && desc_i.session_final && !desc_i.obs_invalid && !rec_lost;
+    status_word[9] = status_select && desc_i.session_final && (desc_i.raw_observable ^ obs_next);
+    status_word[8] = status_select && rec_parity;
+    status_word[6:4] = {3{status_select}} & reason_q;
+    status_word[0] = status_select && rec_lost;
   end
 
-  always_comb begin
-    m_tdata_o = {64{head_q == HeadHeader}} & header_word |
-        {64{head_q == HeadEdges}} & edge_word | {64{head_q == HeadFrame}} & frame_word |
-        {64{head_q == HeadStatus}} & status_word;
-  end
+  assign m_tdata_o = header_word | edge_word | frame_word | status_word;
 
   // Frame, logical parity and carry. An edge selects its bit by the AND of
   // one row and one column line.
