@@ -101,16 +101,16 @@ low until the clear sweep after reset has ended. The flag counts the beats
 that the decompressor pops in the same cycle, so a freed place takes a beat
 in the next cycle.
 
-The sequencer passes on one word a cycle, because the word port and the
-erasure port each take one word a cycle and share one data register. A word
-costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
-short codes of a round come first and its long codes after them. For
-example, a d = 17 round with erasure whose first seven words are empty (8
-bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. Its first word is decoded two cycles after its first beat is
-taken, because the begin step takes the cycle in between. The eighth word,
-the first long one, frees the first beat nine cycles after it arrived, and by
-then all ten beats are in.
+The depth follows from the decompressor's rate. It retires one word a cycle
+and a word costs 8 to 68 bits, so at one beat a cycle the buffer is fullest
+when a round's short codes come first and its long codes after them, and ten
+beats are what the worst such round at d = 17 needs. For example, a d = 17
+round with erasure whose first seven words are empty (8 bits each) and whose
+other eight use count 0 (68 bits each) is 600 bits, or ten beats, long. Its
+first word is decoded two cycles after its first beat is taken, because the
+begin step takes the cycle in between. The eighth word, the first long one,
+frees the first beat nine cycles after it arrived, and by then all ten beats
+are in.
 
 Any other legal round fills the buffer less. After w words the pointer has
 passed at least 2w nibbles, and beats arrive one a cycle only until the
@@ -123,16 +123,26 @@ eight beats and the same room flag, the test sees TREADY low for up to two
 cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
 pops of the same cycle, eight beats gave up to nine.
 
-Taking two short words a cycle out of the decompressor would not help. The
-ports still take one word a cycle, so the extra words would wait in registers
-of their own, and at the peak those hold as many bits as the beats they free.
+A decompressor that retired two words a cycle would halve the buffer only if
+its words could leave two a cycle. They cannot, because the event words go
+through the store's one-port RAM at one write a cycle and the erasure words
+of a round fill the tiles of the erasure ring one word a cycle. Words that
+wait for a port need registers of their own, and a decoded short word in a
+64-bit register frees only a few bits of a beat, so the buffer would not
+shrink. The second decoder would also cost about as much as the present one
+(1,276 cells), chained behind it on a path that already has the least slack
+in the unit. We therefore build the one-word decompressor with ten beats.
+Halving the buffer would save at most about 1,200 of its 3,848 cells and 320
+of its flops (eight beats measured 3,368 cells), but it needs a second write
+port on both rings, which the RAM allocation does not give.
 
 The ingress relies on the store and the controller taking its words and round
-events at once. The store drops its word ready for one cycle for each seam
-carry word, three a retired window. Each such cycle holds the decompressor and
-adds a beat to the backlog. The worst shapes fill all ten beats, so a window
-that retires while such a round arrives can still drop TREADY. The depth does
-not cover that case.
+events at once. The store keeps its word ready high: ingress writes win the
+event RAM's port, and the seam carry words of a retiring window wait in the
+store for the cycles the ingress leaves free (see the store below). A carry
+burst therefore never holds the decompressor, and the ten beats cover every
+legal round whenever a window retires. ``unit_ingress_store`` checks this
+with the ingress and the store together.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -181,29 +191,31 @@ read-modify-write of one word per event step, and through the ring's one
 port that conflicts with the way the store holds a pending word. We
 therefore keep it in flops, which the design rules allow for the running
 stabilizer values of the session basis.
-The store's word port has a ready, which drops for the cycle of each seam
-carry word, and the ingress holds its word meanwhile.
+The store's word port keeps its ready. The ready stays high in the block
+and drops only in a case that a testbench of the store alone can make (see
+the store below), and the ingress holds its word while it is low.
 
 =============================  ==========  ==========  ==========
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
 eight beats                    7,487       916         163
-ten beats (present design)     8,021       1,047       67
+ten beats (present design)     8,039       1,050       58
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
-cost 131 flops and about 530 cells, and the worst path is still the one from
-the buffer's read address through a head and the decompressor's shift into the
-raw frame. The unit is further over its budget than before. Of its cells the
-buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
-(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
-flops, and the raw frame 144, so the flop budget cannot be met with the beats
-in flops. The buffer would need a register-file macro with the two head beats
-in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
-adder off the head path. It gained 19 ps of slack for about 220 more cells,
-so we kept the shared address.
+The figures are from ``make synth UNIT=bsq_ingress NUM_CORES=1``. The two
+extra beats cost 131 flops and about 530 cells, and the worst path is still
+the one from the buffer's read address through a head and the decompressor's
+shift into the raw frame. Of the unit's cells the buffer takes 3,848, the
+decompressor 1,276, the readout unit 408 and the sequencer with the raw frame
+and the output registers 2,507 (3,368, 1,204 and 408 with eight beats). The
+beat buffer alone is 640 flops and the raw frame 144, so neither budget can
+be met with the beats in flops. The buffer would need a register-file macro
+with the two head beats in flops, and the SRAM is at its limit. We also tried
+one read address per bank, which takes the wrap adder off the head path. It
+gained 19 ps of slack for about 220 more cells, so we kept the shared
+address.
 
 ``unit_ingress`` sends rounds at one beat a cycle and one round a period,
 which it checks as 600 cycles from first beat to first beat. At every odd d
@@ -215,19 +227,47 @@ shape. It then sends 40 sessions of random rounds whose counts favor 15 and
 and every word is checked against the testbench's own decoder. With eight
 beats and the earlier room flag this part fails at d = 13.
 
+``unit_ingress_store`` runs the ingress and the window store together at
+d = 17 with X as the session basis. It sends erasure rounds whose first 1 to
+14 words use short codes and the rest count 0, with 0, 1, 2, 3, 7, 11 or 15
+extra nibbles spread over the short codes, one round a period at one beat a
+cycle, and a readout after every 30 rounds. Each packet meets a burst of
+three carry words, as the frame accumulator sends them, starting at one
+offset from four cycles before its first beat to 36 cycles after it, and
+every shape meets every offset (98 shapes, 4,153 packets). Eight sessions of
+random counts, with and without erasure, and random offsets follow. TREADY
+must never be low while a beat waits, the event words of every syndrome
+round are read back from the RAM at its round event and compared with the
+words sent, and every carry burst must be in the RAM 16 cycles after its last
+word. Readout packets are not compared in the RAM, because their words are
+the closed final layer, which ``unit_ingress`` checks at the port. Run with
+the earlier store, which dropped the word ready for each carry word, the
+test sees TREADY low at packet 1,194.
+
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The event words live in one single-port RAM of 256 words of 64 bits. Words 0
 to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
-239 hold the seam carry of each basis. Carry writes win the port, ingress
-writes come next, and a load read takes a cycle that neither uses. The
-ingress word port has a ready for that reason: it drops for the cycle of each
-carry word, so a retired window costs the ingress three cycles at most. We
-kept that drop in this revision. The carry port has no ready, so taking
-both words in one cycle needs a holding register of a whole word (67 flops
-with its basis, index and valid), and the store is already above its flop
-budget.
+239 hold the seam carry of each basis. Ingress writes win the port, a
+waiting carry word takes a cycle without one, and a load read takes a cycle
+that neither uses. The ingress word port therefore never waits, and its
+ready stays high.
+
+The carry port has no ready, and the frame accumulator sends the three carry
+words of a window on consecutive cycles, so each word waits in a register of
+its own until the port is free. Word 0 waits in the store's output register,
+which is empty because no load runs while a record leaves, word 1 in a
+64-bit register and word 2, which holds only the frame's last 16 bits, in a
+16-bit register. A legal round writes its six event words in a row and then
+leaves the port free for many cycles, so a burst is in the RAM within nine
+cycles of its first word (a malformed packet can add a run of six zero words
+after one free cycle). Load steps wait while word 0 is in the output
+register, and a load's carry read waits until all three are written. A burst
+that came while an earlier one still waited would write the waiting word of
+the same index in that cycle and drop the ingress ready for it. The frame
+accumulator never does that, because it sends a burst only once per decoded
+window, and only a testbench that drives the store directly can.
 
 A load hands the extractor the words of its window one at a time, with valid
 and ready (``store_word_t``), through a 64-bit output register. For each
@@ -359,34 +399,65 @@ compares them with the geometry of the reference model, and checks about
 cycles so that they meet the writes of the edge word. The extractor
 testbench below runs store and extractor together.
 
-The figures are from ``make synth UNIT=bsq_window_store NUM_CORES=2``. The
+The figures are from ``make synth UNIT=bsq_window_store`` (``NUM_CORES=2``
+for the first two rows and ``NUM_CORES=1`` for the others). The
 slack is at the slow corner before placement, with 30 % of the period taken
 outside the unit on every port.
 
 =================================  ==========  ==========  ==========
 ``bsq_window_store``               Cells       Flops       Slack (ps)
 =================================  ==========  ==========  ==========
-before this revision               3,772       247         278.7
+before the output register         3,772       247         278.7
 of which erasure ring              2,612
-output register (now)              4,067       269         189.1
+output register                    4,067       269         189.1
 of which erasure ring              2,697
+carry registers                    4,475       355         180.6
+of which erasure ring              2,715
+write lines per pair (present)     4,285       355         297.8
+of which erasure ring              2,543
 budget                             2,200       250
 =================================  ==========  ==========  ==========
 
-The store misses both budgets, and it is larger than before. The output
-register adds 64 flops and its capture path (carry XOR, mask, row move),
-and in exchange the extractor gives up its data rows, its carry XOR, its
-mask and its copy of the geometry (see below). Store and extractor
-together now take 5,397 cells and 381 flops, against 5,549 and 416 before.
-The ring's code is unchanged, but it now maps the round of a query from the
-descriptor port rather than from the store's flops. In the unit synthesis a
-port arrives 30 % into the cycle, so the same logic is mapped for speed
-with about 85 more cells (2,697 against 2,612 with the earlier ring code in
-the same store). We tried a rewrite of the ring's row extraction (byte and
-column selects) and one shared decoder for the flag and corner masks. Each
-mapped to about 55 cells more than the present code, so neither was kept.
-Reaching the budget needs a different storage arrangement for the ring,
-which this revision does not attempt.
+The store misses both budgets. The output register added 64 flops and its
+capture path (carry XOR, mask, row move), and in exchange the extractor gave
+up its data rows, its carry XOR, its mask and its copy of the geometry (see
+below). Store and extractor together then took 5,397 cells and 381 flops,
+against 5,549 and 416 before. The carry registers add 86 flops and about
+400 cells, which is the price of a word ready that never drops. Keeping word
+0 in the output register saved 64 of them.
+
+To see where the ring's cells go we synthesized copies of the ring alone
+(``make synth UNIT=bsq_erasure_ring NUM_CORES=1``), before the change below,
+with one path tied off at a time.
+
+==============================================  ==========  ==========
+``bsq_erasure_ring``                            Cells       Flops
+==============================================  ==========  ==========
+whole ring                                      2,712       151
+without point queries                           2,515       139
+without the store's layer reads                 1,982       100
+without both                                    1,779       82
+without both, the flag and the corner writes    1,501       74
+==============================================  ==========  ==========
+
+The write side (tile quarters on a shared bus, the edge word with its tail
+register, slot clears and the column register) thus takes about 1,500 cells,
+more than half of the ring, and the layer reads about 730. Much of the write
+side is the 64-bit bus and the 192 mask bits that fan out to the three
+macros. Every write of a cycle lies in one pair, so the ring now works out
+that pair's first line once, and each bank adds its offset (0, 1 or 2) or
+takes line 63. The store then measured 4,285 cells and 297.8 ps of slack
+against 4,475 and 180.6. An earlier run with the same ring code, before the
+store's RAM port lines were rewritten without a change of logic, gave 4,331
+and 208.2, so about 50 cells and 90 ps of the gain are the spread between
+synthesis runs. Sharing one read line among the banks, which is possible
+because a layer read never meets a query, saved another 200 cells in the
+ring alone but mapped to 37 more inside the store, so it was not kept. We
+tried a rewrite of the ring's row extraction (byte and column selects) and
+one shared decoder for the flag and corner masks. Each mapped to about 55
+cells more than the present code, so neither was kept. Reaching the budget
+needs a different storage arrangement for the ring, which this revision does
+not attempt.
 
 Window controller
 ~~~~~~~~~~~~~~~~~

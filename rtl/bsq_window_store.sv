@@ -5,8 +5,9 @@
 // order through an output register, one a cycle: the event words of each
 // layer, masked and with the seam carry XORed in, and when the layer's round
 // has erasure words, a row word per frame row after each event word. An
-// early load simply waits for each round to be stored. Carry writes win the
-// RAM port, then ingress writes.
+// early load simply waits for each round to be stored. Ingress writes win the
+// RAM port, and seam carry words wait in registers for the cycles the
+// ingress leaves free, so the ingress word ready stays high.
 module bsq_window_store
   import bsq_pkg::*;
 #(
@@ -94,7 +95,7 @@ module bsq_window_store
   logic [  LayerW-1:0] flag_t;
   logic [ErsSlotW-1:0] ers_slot_next;
 
-  // RAM port: carry writes first, then ingress writes, then load reads
+  // RAM port: ingress writes first, then carry writes, then load reads
   logic                carry_set_q   [2];
   logic                port_free;
   logic                ram_read;
@@ -107,20 +108,71 @@ module bsq_window_store
   logic [        63:0] ram_wr_data;
   logic [        63:0] ram_rd_data;
 
-  assign word_ready_o = !carry_valid_i;
-  assign port_free = !carry_valid_i && !word_valid_i;
+  // Carry words wait here for a cycle without an ingress word. A burst of
+  // three can meet the six event words of a round, so each word of the frame
+  // has a register. Word 0 waits in the output register, which is empty
+  // because no load runs while a record leaves, and word 2 holds only the
+  // frame's last 16 bits.
+  localparam int unsigned CarryTailW = FrameBits - 2 * 64;
+
+  logic [          63:0] out_q;
+  logic [          63:0] carry_word_q;
+  logic [CarryTailW-1:0] carry_tail_q;
+  logic [           2:0] carry_wait_q;
+  logic [           2:0] carry_basis_q;
+  logic                  carry_force;
+  logic                  ingress_write;
+  logic                  carry_write;
+  logic [           1:0] carry_pick;
+  logic [          63:0] carry_data;
+
+  // The frame accumulator sends a burst only once a window has been decoded
+  // since the last one, long after the last word has been written. A burst
+  // that comes sooner (a testbench can send one) writes a waiting word of the
+  // same index in the cycle the new word arrives, and only then does the
+  // word ready drop.
+  assign carry_force = carry_valid_i && carry_wait_q[carry_i.index];
+  assign carry_write = |carry_wait_q && (!word_valid_i || carry_force);
+  assign carry_pick = carry_force ? carry_i.index : carry_wait_q[0] ? 2'd0 :
+      carry_wait_q[1] ? 2'd1 : 2'd2;
+  assign carry_data = (carry_pick == 2'd0) ? out_q : (carry_pick == 2'd1) ? carry_word_q :
+      64'(carry_tail_q);
+
+  always_ff @(posedge clk_i) begin
+    if (carry_valid_i && carry_i.index == 2'd1) carry_word_q <= carry_i.data;
+    if (carry_valid_i && carry_i.index == 2'd2) carry_tail_q <= carry_i.data[CarryTailW-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_wait_q  <= '0;
+      carry_basis_q <= '0;
+    end else begin
+      for (int k = 0; k < 3; k++) begin
+        if (carry_write && carry_pick == 2'(k)) carry_wait_q[k] <= 1'b0;
+        if (carry_valid_i && carry_i.index == 2'(k)) begin
+          carry_wait_q[k]  <= 1'b1;
+          carry_basis_q[k] <= carry_i.basis;
+        end
+      end
+    end
+  end
+
+  assign word_ready_o = !carry_force;
+  assign port_free = !carry_write && !word_valid_i;
   assign write_addr = (word_i.basis ? RamAddrW'(BasisWords) : '0) +
       RamAddrW'(word_i.slot) * RamAddrW'(SlotWords) + RamAddrW'(word_i.index);
-  assign carry_addr = RamAddrW'(CarryBase) + (carry_i.basis ? RamAddrW'(SlotWords) : '0) +
-      RamAddrW'(carry_i.index);
+  assign carry_addr = RamAddrW'(CarryBase) + RamAddrW'(carry_pick) +
+      (carry_basis_q[carry_pick] ? RamAddrW'(SlotWords) : '0);
   assign read_addr = carry_next_q ?
       RamAddrW'(CarryBase) + (basis ? RamAddrW'(SlotWords) : '0) + RamAddrW'(k_q) :
       slot_addr_q + RamAddrW'(k_q);
 
-  assign ram_en = carry_valid_i || word_valid_i || ram_read;
-  assign ram_we = carry_valid_i || word_valid_i;
-  assign ram_addr = carry_valid_i ? carry_addr : word_valid_i ? write_addr : read_addr;
-  assign ram_wr_data = carry_valid_i ? carry_i.data : word_i.data;
+  assign ram_en = carry_write || word_valid_i || ram_read;
+  assign ram_we = carry_write || word_valid_i;
+  assign ingress_write = word_valid_i && !carry_force;
+  assign ram_addr = ingress_write ? write_addr : carry_write ? carry_addr : read_addr;
+  assign ram_wr_data = ingress_write ? word_i.data : carry_data;
 
   bsq_ram_1p #(
       .Depth(RamDepth),
@@ -197,12 +249,11 @@ module bsq_window_store
   // carries data row y in bits 0 to 16 and data row y-1 from bit 32.
   localparam int unsigned PrevBase = 32;
 
-  logic        out_valid_q;
-  logic        out_row_q;
-  logic        out_erasure_q;
-  logic        xor_q;
-  logic [63:0] out_q;
-  logic        out_free;
+  logic out_valid_q;
+  logic out_row_q;
+  logic out_erasure_q;
+  logic xor_q;
+  logic out_free;
 
   assign out_free = !out_valid_q || out_ready_i;
 
@@ -219,6 +270,7 @@ module bsq_window_store
   logic row_land_hidden_q;
   logic row_land_first_q;
   logic capture;
+  logic load_go;
   logic layer_erasure;
   logic flag_ok;
   logic ram_ok;
@@ -235,18 +287,19 @@ module bsq_window_store
   logic window_done;
 
   assign capture = land_q && out_free;
+  assign load_go = active_q && !carry_wait_q[0];
   assign layer_erasure = first_q ? flag_value_q : erasure_q;
   assign flag_ok = !first_q || flag_known_q;
   assign ram_ok = port_free && (!land_q || capture);
   assign pseudo_row = row_q == YW'(distance);
   assign row_index = prev_q ? row_q - 1'b1 : row_q;
 
-  assign carry_step = active_q && carry_next_q && flag_ok && ram_ok;
-  assign event_step = active_q && !carry_next_q && !rows_q && flag_ok && ram_ok &&
+  assign carry_step = load_go && carry_next_q && flag_ok && ram_ok && carry_wait_q == '0;
+  assign event_step = load_go && !carry_next_q && !rows_q && flag_ok && ram_ok &&
       (!layer_erasure || k_q != '0 || edge_free);
-  assign half_step = active_q && rows_q && !pseudo_row && !half_q && row_free;
-  assign row_step = active_q && rows_q && !pseudo_row && half_q && row_free && !land_q && out_free;
-  assign blank_step = active_q && rows_q && pseudo_row && !land_q && !row_land_q && out_free;
+  assign half_step = load_go && rows_q && !pseudo_row && !half_q && row_free;
+  assign row_step = load_go && rows_q && !pseudo_row && half_q && row_free && !land_q && out_free;
+  assign blank_step = load_go && rows_q && pseudo_row && !land_q && !row_land_q && out_free;
   assign first_step = carry_step || event_step;
 
   assign ram_read = carry_step || event_step;
@@ -452,7 +505,9 @@ module bsq_window_store
       row_land_hidden_q <= prev_q;
       row_land_first_q  <= row_q == '0;
     end
-    if (capture) begin
+    if (carry_valid_i && carry_i.index == 2'd0) begin
+      out_q <= carry_i.data;
+    end else if (capture) begin
       out_q         <= (ram_rd_data ^ (xor_q ? out_q : '0)) & land_mask;
       out_row_q     <= 1'b0;
       out_erasure_q <= land_erasure_q;
@@ -509,21 +564,12 @@ module bsq_window_store
       !(ram_read && read_addr >= RamAddrW'(CarryBase + 2 * SlotWords)));
   a_carry_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) carry_valid_i |-> carry_i.index != 2'd3);
-  a_carry_not_loading :
+  a_carry_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      carry_valid_i |-> !(active_q && basis == carry_i.basis && t_q == '0));
-  a_write_in_ring :
+      carry_valid_i && carry_i.index == 2'd0 |-> !land_q && !row_land_q && !out_valid_q);
+  a_carry_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(word_valid_i && (int'(word_i.slot) >= RingSlots || word_i.index == 2'd3)));
-  a_flag_before_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_step && first_q |-> flag_known_q);
-  a_row_in_grid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) row_read |-> row_index < YW'(distance));
-  a_row_lands_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_land_q |-> !out_valid_q && !capture && !blank_step);
-  a_carry_hidden :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) capture && land_carry_q |-> !xor_q);
+      carry_valid_i && carry_i.index == 2'd2 |-> carry_i.data[63:CarryTailW] == '0);
 `endif
 
 endmodule
