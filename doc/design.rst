@@ -2361,8 +2361,8 @@ from ``m_axis_tready``. It is low in these cases:
 * from the end item to the retire, and while no engine window has started.
 
 With a sink that is always ready the unit therefore takes one edge a cycle,
-and it keeps that rate as long as the sink takes one beat in three cycles.
-After the last edge the record needs the end item, the partial beat if any,
+and under backpressure it holds the peeler only while a full beat and the
+spare both wait for the sink. After the last edge the record needs the end item, the partial beat if any,
 (d + 1)/2 frame words and the status beat. The unit testbench measures this
 tail on every full-rate record and fails it above the 20 cycles that the
 latency budget allows, and its longest tail was 12 cycles
