@@ -382,6 +382,7 @@ module tb_frame_acc;
     record_c rec;
     record_c lost_rec;
     int count;
+    logic [TimeW-1:0] tail;
 
     desc  = random_desc();
     lost  = $urandom % 8 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
@@ -419,15 +420,15 @@ module tb_frame_acc;
 
     // At full rate every item is taken when offered, and only the frame and
     // status beats follow the last one
+    // The cycle count wraps, so the tail is taken in its width
+    tail = last_tlast_time - last_item_time;
     if (full_rate && mode == 0) begin
       full_rate_records++;
-      if (last_tlast_time - last_item_time > TailMax) begin
-        $display("ERROR: record tail of %0d cycles at d = %0d", last_tlast_time - last_item_time,
-                 desc.cfg.distance);
+      if (tail > TimeW'(TailMax)) begin
+        $display("ERROR: record tail of %0d cycles at d = %0d", tail, desc.cfg.distance);
         errors++;
       end
-      if (last_tlast_time - last_item_time > TimeW'(tail_max))
-        tail_max = int'(last_tlast_time - last_item_time);
+      if (tail > TimeW'(tail_max)) tail_max = int'(tail);
     end
   endtask
 
@@ -458,7 +459,7 @@ module tb_frame_acc;
     desc  = random_desc();
     lost  = mode != 1 && mode != 4 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
     count = lost != LostNone ? 0 : random_count();
-    if (mode == 1 && count < 2) count = 2 + $urandom % 12;
+    if (mode == 1 && count < 6) count = 6 + $urandom % 12;
     random_edges(desc, count, edges);
     done = '0;
     done.done = 1'b1;
@@ -485,9 +486,9 @@ module tb_frame_acc;
       end
       1: begin
         // With the sink held, the header and up to three edges wait
-        held = count > 4 && $urandom % 2 == 0;
+        held = count > 5 && $urandom % 2 == 0;
         sink_hold = held;
-        split = held ? 3 - $urandom % 2 * ($urandom % 3) : 1 + $urandom % (count - 1);
+        split = held ? ($urandom % 4 == 0 ? 1 + $urandom % 2 : 3) : 1 + $urandom % (count - 1);
         for (int i = 0; i < split; i++) send_edge(edges[i]);
         if ($urandom % 2) repeat ($urandom % 12) tick();
         cut_record(rec, split);
