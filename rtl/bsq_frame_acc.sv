@@ -3,8 +3,8 @@
 // to an edge beat as they arrive. The header, frame and status beats are built
 // at the output from state that holds still until the retire, so the only
 // buffer is three entry slots for the edge beat at the output and one more
-// for the edge that arrives while that beat waits. The frame and the carry are
-// shifted out word by word, which also leaves them zero for the next window.
+// for the edge that arrives while that beat waits. The engine window and the
+// lost path share the controller's descriptor and never overlap.
 module bsq_frame_acc #(
     parameter bsq_pkg::cfg_t Cfg = bsq_pkg::CfgDefault,
     parameter type desc_t = bsq_pkg::win_desc_t,
@@ -18,10 +18,9 @@ module bsq_frame_acc #(
     input  logic        [bsq_pkg::TimeW-1:0] now_i,
     input  logic        [              15:0] latency_bound_i,
     input  logic                             start_i,
-    input  desc_t                            start_desc_i,
+    input  desc_t                            desc_i,
     input  logic                             lost_valid_i,
     output logic                             lost_ready_o,
-    input  desc_t                            lost_desc_i,
     input  logic                             abandon_i,
     output logic                             abandoned_o,
     input  logic                             edge_valid_i,
@@ -44,8 +43,6 @@ module bsq_frame_acc #(
   localparam int unsigned Dist = DistMax;
   localparam int unsigned Lanes = 3;
   localparam int unsigned LaneW = EdgeEntryW;
-  localparam logic [3:0] FlushWords = 4'((DistMax - 1) / 2);
-  localparam int unsigned CarryRows = 64 / RowStride;
 
   // A window has at most 35 layers of 144 vertices, and it commits at most one
   // edge a vertex, so 5,040 edges, 1,680 edge beats and records of 1,692
@@ -62,16 +59,14 @@ module bsq_frame_acc #(
     InClosed
   } in_state_e;
 
-  // Beat at the output. Flush shifts the frame and carry out without a beat,
-  // after reset and for a lost engine window.
+  // Beat at the output. The top bit tells that a beat is offered.
   typedef enum logic [2:0] {
-    HeadNone,
-    HeadHeader,
-    HeadEdges,
-    HeadFrame,
-    HeadFlush,
-    HeadStatus,
-    HeadRetire
+    HeadNone   = 3'b000,
+    HeadRetire = 3'b001,
+    HeadHeader = 3'b100,
+    HeadEdges  = 3'b101,
+    HeadFrame  = 3'b110,
+    HeadStatus = 3'b111
   } head_e;
 
   // Edge entry as kept in a slot. A time edge's column is below 8, so its
@@ -86,13 +81,6 @@ module bsq_frame_acc #(
 
   localparam int unsigned EntryW = $bits(entry_t);
 
-  function automatic logic [LaneW-1:0] lane_word(entry_t value);
-    logic [1:0] kind;
-    logic [1:0] col_high;
-    kind     = value.shared & {2{value.timelike}};
-    col_high = value.shared & {2{!value.timelike}};
-    return {1'b1, kind, value.layer, value.row, col_high, value.col, 2'b00};
-  endfunction
 
   function automatic logic [15:0] saturate(logic [TimeW-1:0] value);
     return |value[TimeW-1:16] ? 16'hffff : value[15:0];
@@ -110,11 +98,9 @@ module bsq_frame_acc #(
   logic      [ SeqW-1:0] sequence_q;
   logic      [      1:0] obs_acc_q;
   logic                  rec_lost;
-  desc_t                 desc;
   logic                  rec_empty;
 
   assign rec_lost  = |reason_q;
-  assign desc      = src_lost_q ? lost_desc_i : start_desc_i;
   assign rec_empty = src_lost_q && !rec_lost;
 
   // Window correction
@@ -133,7 +119,7 @@ module bsq_frame_acc #(
   logic   [ LayerW-1:0]                window_layer;
 
   assign spare_valid = slots_full_q && rest_q == 2'd1;
-  assign window_layer = LayerW'(edge_i.layer - start_desc_i.first_layer);
+  assign window_layer = LayerW'(edge_i.layer - desc_i.first_layer);
   assign entry = '{
           layer: window_layer,
           row: edge_i.row,
@@ -148,15 +134,13 @@ module bsq_frame_acc #(
   logic head_load;
   logic pop_edges;
 
-  assign head_shown = head_q == HeadHeader || head_q == HeadEdges || head_q == HeadFrame ||
-      head_q == HeadStatus;
-  assign head_pop = head_shown ? m_tready_i : head_q == HeadFlush || head_q == HeadRetire;
-  assign head_load = head_q == HeadNone || head_pop;
-  assign pop_edges = head_q == HeadEdges && m_tready_i;
+  assign head_shown = head_q[2];
+  assign head_pop   = head_shown ? m_tready_i : head_q == HeadRetire;
+  assign head_load  = head_q == HeadNone || head_pop;
+  assign pop_edges  = head_q == HeadEdges && m_tready_i;
 
   // Input handshake. The ready comes from flops and the session values only.
   logic list_en;
-  logic engine_item;
   logic first_item;
   logic first_lost;
   logic lost_start;
@@ -167,7 +151,7 @@ module bsq_frame_acc #(
   logic store;
   logic rec_lost_d;
 
-  assign list_en = start_desc_i.cfg.edge_list_en;
+  assign list_en = desc_i.cfg.edge_list_en;
 
   always_comb begin
     unique case (in_state_q)
@@ -178,17 +162,16 @@ module bsq_frame_acc #(
     endcase
   end
 
-  assign engine_item = edge_valid_i && eng_pending_q;
   assign item_take = edge_valid_i && edge_ready_o;
   assign first_item = in_state_q == InIdle && item_take;
   assign first_lost = edge_i.done && edge_i.lost != LostNone;
-  assign lost_start = in_state_q == InIdle && head_q == HeadNone && lost_valid_i && !engine_item;
+  assign lost_start = in_state_q == InIdle && head_q == HeadNone && lost_valid_i;
   assign rec_begin = first_item || lost_start;
   assign edge_take = item_take && !edge_i.done &&
       (in_state_q == InEdges || (in_state_q == InIdle && !abandoned_q));
   assign done_take = item_take && edge_i.done;
   assign store = edge_take && list_en;
-  assign rec_lost_d = lost_start ? lost_desc_i.lost != LostNone : first_lost || abandoned_q;
+  assign rec_lost_d = lost_start ? desc_i.lost != LostNone : first_lost || abandoned_q;
 
   // Ring guard on the window in the engine. An end item taken in the same
   // cycle wins, because the engine has then read everything it needs. Before
@@ -227,9 +210,8 @@ module bsq_frame_acc #(
 
   // Next beat. A full edge beat goes out as soon as the output is free, from
   // the cycle that fills it, and a partial one only once the end item has
-  // closed the record. A record cut
-  // short still sends a full beat, which may already be on the bus, and
-  // drops the rest.
+  // closed the record. A record cut short still sends a full beat, which may
+  // already be on the bus, and drops the rest.
   logic closed;
   logic slots_fill;
   logic last_word_now;
@@ -243,9 +225,9 @@ module bsq_frame_acc #(
 
   assign closed = in_state_q == InClosed;
   assign slots_fill = store && !slots_full_q && rest_q == 2'd2;
-  assign last_word = 4'(desc.cfg.distance[DistW-1:1]);
-  assign last_word_now = beats_q[3:0] == (in_state_q == InIdle ? FlushWords : last_word);
-  assign tail_first = rec_lost ? (src_lost_q ? HeadStatus : HeadFlush) : HeadFrame;
+  assign last_word = 4'(desc_i.cfg.distance[DistW-1:1]);
+  assign last_word_now = beats_q[3:0] == last_word;
+  assign tail_first = rec_lost ? HeadStatus : HeadFrame;
   assign partial_left = !rec_lost && (head_q == HeadEdges ? spare_valid :
       !slots_full_q && rest_q != 2'd0);
 
@@ -261,24 +243,22 @@ module bsq_frame_acc #(
         else head_d = tail_first;
       end
       HeadFrame: head_d = last_word_now ? HeadStatus : HeadFrame;
-      HeadFlush: head_d = !last_word_now ? HeadFlush : closed ? HeadStatus : HeadNone;
       HeadStatus: head_d = HeadRetire;
       default: head_d = HeadNone;
     endcase
   end
 
   assign tail_enter = head_load && (head_q == HeadNone || head_q == HeadHeader ||
-      head_q == HeadEdges) && (head_d == HeadFrame || head_d == HeadFlush ||
-      head_d == HeadStatus);
+      head_q == HeadEdges) && (head_d == HeadFrame || head_d == HeadStatus);
   assign status_enter = head_load && head_d == HeadStatus && head_q != HeadStatus;
-  assign word_step = head_pop && (head_q == HeadFrame || head_q == HeadFlush);
+  assign word_step = head_pop && head_q == HeadFrame;
 
   // Latency of the record now
   logic [TimeW-1:0] latency;
   logic             late_now;
   logic             late_after;
 
-  assign latency    = now_i - desc.ready_time;
+  assign latency    = now_i - desc_i.ready_time;
   assign late_now   = latency >= TimeW'(latency_bound_i);
   assign late_after = late_now && latency != TimeW'(latency_bound_i);
 
@@ -288,8 +268,8 @@ module bsq_frame_acc #(
   logic obs_base;
   logic obs_next;
 
-  assign session_basis = desc.basis == desc.cfg.basis;
-  assign obs_base = desc.index != '0 && obs_acc_q[desc.basis];
+  assign session_basis = desc_i.basis == desc_i.cfg.basis;
+  assign obs_base = desc_i.index != '0 && obs_acc_q[desc_i.basis];
   assign rec_parity = !rec_lost && parity_q;
   assign obs_next = obs_base ^ rec_parity;
 
@@ -297,7 +277,7 @@ module bsq_frame_acc #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_state_q    <= InIdle;
-      head_q        <= HeadFlush;
+      head_q        <= HeadNone;
       eng_pending_q <= 1'b0;
       abandoned_q   <= 1'b0;
       src_lost_q    <= 1'b0;
@@ -319,7 +299,7 @@ module bsq_frame_acc #(
 
       if (rec_begin) begin
         src_lost_q <= lost_start;
-        reason_q <= 3'(lost_start ? lost_desc_i.lost : abandoned_q ? LostRingGuard :
+        reason_q <= 3'(lost_start ? desc_i.lost : abandoned_q ? LostRingGuard :
             first_lost ? edge_i.lost : LostNone);
       end
       if (abandon_cut) reason_q <= 3'(LostRingGuard);
@@ -340,7 +320,7 @@ module bsq_frame_acc #(
       else if (pop_edges) slots_full_q <= 1'b0;
 
       if (head_q == HeadRetire) sequence_q <= sequence_q + 1'b1;
-      if (head_q == HeadRetire && session_basis) obs_acc_q[desc.basis] <= obs_next;
+      if (head_q == HeadRetire && session_basis) obs_acc_q[desc_i.basis] <= obs_next;
     end
   end
 
@@ -354,10 +334,10 @@ module bsq_frame_acc #(
       LengthW'(last_word) + LengthW'(3) + LengthW'(rest_q != 2'd0));
   assign edge_count = rec_lost ? '0 : CountW'({beats_q, 1'b0}) + CountW'(beats_q) + CountW'(rest_q);
 
-  // Slot inputs by one-hot selects, so each bit is a single and-or. The
-  // first and second slots also keep the status length and late bit and the
-  // edge count once the edges have left, and the third the retire latency
-  // and late flag after the last beat.
+  // Slot inputs by one-hot selects, so each bit is a single and-or. Once the
+  // edges have left, the second slot keeps the status length and late bit
+  // and the third the edge count, and after the last beat the third keeps
+  // the retire latency and late flag.
   logic [Lanes-1:0] slot_in;
   logic             slot_from_spare;
   logic             spare_in;
@@ -400,61 +380,93 @@ module bsq_frame_acc #(
     spare_q <= spare_d;
   end
 
-  // Beats at the output
-  logic [     63:0] header_word;
-  logic [     63:0] edge_word;
-  logic [     63:0] frame_word;
-  logic [     63:0] status_word;
-  logic [Lanes-1:0] lane_valid;
+  // Beats at the output. Each source is gated by its own select, which
+  // already holds the kind of beat, the lane's valid bit or the frame word,
+  // so every output bit is a single and-or.
+  entry_t [     Lanes-1:0] lane_entry;
+  logic   [     Lanes-1:0] lane_valid;
+  logic   [     Lanes-1:0] lane_select;
+  logic   [     Lanes-1:0] lane_time;
+  logic   [     Lanes-1:0] lane_space;
+  logic   [(Dist+1)/2-1:0] word_select;
+  logic                    header_select;
+  logic                    layers_select;
+  logic                    status_select;
+  logic   [          63:0] header_word;
+  logic   [          63:0] edge_word;
+  logic   [          63:0] frame_word;
+  logic   [          63:0] status_word;
+
+  assign lane_entry = slot_q;
+  assign lane_valid = slots_full_q ? '1 : {1'b0, rest_q == 2'd2, rest_q != 2'd0};
+  assign header_select = head_q == HeadHeader;
+  assign layers_select = header_select && !rec_empty;
+  assign status_select = head_q == HeadStatus;
 
   always_comb begin
-    header_word = '0;
-    header_word[63:62] = spare_q[0] ? RecLost : RecWindow;
-    header_word[61] = desc.basis;
-    header_word[60] = desc.final_win;
-    header_word[59] = session_basis;
-    header_word[46:32] = desc.index[14:0];
-    header_word[31:16] = desc.first_layer;
-    header_word[15:0] = sequence_q;
-    // An empty final window comes from the lost path with no reason
-    if (!rec_empty) begin
-      header_word[58:53] = desc.num_layers;
-      header_word[52:47] = desc.commit_layers;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_select[lane] = head_q == HeadEdges && lane_valid[lane];
+      lane_time[lane]   = lane_select[lane] && lane_entry[lane].timelike;
+      lane_space[lane]  = lane_select[lane] && !lane_entry[lane].timelike;
+    end
+    for (int k = 0; k < (Dist + 1) / 2; k++) begin
+      word_select[k] = head_q == HeadFrame && beats_q[3:0] == 4'(k);
     end
   end
 
-  assign lane_valid = slots_full_q ? '1 : {1'b0, rest_q == 2'd2, rest_q != 2'd0};
+  // An empty final window comes from the lost path with no reason
+  always_comb begin
+    header_word = '0;
+    header_word[62] = header_select && spare_q[0];
+    header_word[61] = header_select && desc_i.basis;
+    header_word[60] = header_select && desc_i.final_win;
+    header_word[59] = header_select && session_basis;
+    header_word[58:53] = {WinLenW{layers_select}} & desc_i.num_layers;
+    header_word[52:47] = {WinLenW{layers_select}} & desc_i.commit_layers;
+    header_word[46:32] = {15{header_select}} & desc_i.index[14:0];
+    header_word[31:16] = {RoundW{header_select}} & desc_i.first_layer;
+    header_word[15:0] = {SeqW{header_select}} & sequence_q;
+  end
 
   always_comb begin
     edge_word = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      edge_word[LaneW*lane+:LaneW] = {LaneW{lane_valid[lane]}} & lane_word(slot_q[lane]);
+      edge_word[LaneW*lane+:LaneW] = {
+        lane_select[lane],
+        lane_entry[lane].shared & {2{lane_time[lane]}},
+        lane_entry[lane].layer & {LayerW{lane_select[lane]}},
+        lane_entry[lane].row & {YW{lane_select[lane]}},
+        lane_entry[lane].shared & {2{lane_space[lane]}},
+        lane_entry[lane].col & {XW{lane_select[lane]}},
+        2'b00
+      };
+    end
+  end
+
+  // The beat count is the frame word index in the tail
+  always_comb begin
+    frame_word = '0;
+    for (int k = 0; k < (Dist + 1) / 2; k++) begin
+      frame_word[Dist-1:0] |= {Dist{word_select[k]}} & frame_q[2*k];
+      if (2 * k + 1 < int'(Dist)) begin
+        frame_word[32+:Dist] |= {Dist{word_select[k]}} & frame_q[(2*k+1)%Dist];
+      end
     end
   end
 
   always_comb begin
-    frame_word = '0;
-    frame_word[Dist-1:0] = frame_q[0];
-    frame_word[32+:Dist] = frame_q[1];
-  end
-
-  always_comb begin
     status_word = '0;
-    status_word[48+:LengthW] = slot_q[1][LengthW-1:0];
-    status_word[32+:CountW] = slot_q[2][CountW-1:0];
-    status_word[11] = slot_q[1][EntryW-1];
-    status_word[10] = desc.session_final && !desc.obs_invalid && !rec_lost;
-    status_word[9] = desc.session_final && (desc.raw_observable ^ obs_next);
-    status_word[8] = rec_parity;
-    status_word[6:4] = reason_q;
-    status_word[0] = rec_lost;
+    status_word[48+:LengthW] = {LengthW{status_select}} & slot_q[1][LengthW-1:0];
+    status_word[32+:CountW] = {CountW{status_select}} & slot_q[2][CountW-1:0];
+    status_word[11] = status_select && slot_q[1][EntryW-1];
+    status_word[10] = status_select && desc_i.session_final && !desc_i.obs_invalid && !rec_lost;
+    status_word[9] = status_select && desc_i.session_final && (desc_i.raw_observable ^ obs_next);
+    status_word[8] = status_select && rec_parity;
+    status_word[6:4] = {3{status_select}} & reason_q;
+    status_word[0] = status_select && rec_lost;
   end
 
-  always_comb begin
-    m_tdata_o = {64{head_q == HeadHeader}} & header_word |
-        {64{head_q == HeadEdges}} & edge_word | {64{head_q == HeadFrame}} & frame_word |
-        {64{head_q == HeadStatus}} & status_word;
-  end
+  assign m_tdata_o = header_word | edge_word | frame_word | status_word;
 
   // Frame, logical parity and carry. An edge selects its bit by the AND of
   // one row and one column line.
@@ -467,8 +479,8 @@ module bsq_frame_acc #(
   logic [  RowsMax-1:0] carry_rows;
   logic [RowStride-1:0] carry_cols;
 
-  assign phys_row   = start_desc_i.basis ? edge_i.col : edge_i.row;
-  assign phys_col   = start_desc_i.basis ? edge_i.row : edge_i.col;
+  assign phys_row   = desc_i.basis ? edge_i.col : edge_i.row;
+  assign phys_col   = desc_i.basis ? edge_i.row : edge_i.col;
   assign space_flip = edge_take && edge_i.kind == EdgeSpace;
   assign carry_flip = edge_take && edge_i.carry;
 
@@ -479,61 +491,55 @@ module bsq_frame_acc #(
     for (int c = 0; c < RowStride; c++) carry_cols[c] = edge_i.col[XW-1:0] == XW'(c);
   end
 
-  // Each frame word shifts the frame down by two rows and each carry word the
-  // carry by eight, with zeros from above. Both are zero again when the record
-  // is done, so a window never clears them. Flips and shifts never meet.
-  logic [FrameWords-1:0] carry_word_q;
-  logic                  frame_shift;
-  logic                  carry_shift;
+  // A lost-path record clears the frame and parity as well, so an empty final
+  // window sends zero frame words. No engine edge has been taken then. A
+  // seam carry bit is flipped at most once a window, because no edge comes
+  // twice, so it is set rather than toggled.
+  logic frame_clear;
 
-  assign frame_shift = word_step;
-  assign carry_shift = |carry_word_q || head_q == HeadFlush;
+  assign frame_clear = start_i || lost_start;
 
-  logic [   Dist-1:0][     Dist-1:0] frame_d;
-  logic [RowsMax-1:0][RowStride-1:0] carry_d;
-
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int r = 0; r < Dist; r++) begin
       for (int c = 0; c < Dist; c++) begin
-        frame_d[r][c] = frame_q[r][c];
-        if (frame_shift) frame_d[r][c] = r + 2 < Dist ? frame_q[(r+2)%Dist][c] : 1'b0;
-        frame_d[r][c] ^= frame_rows[r] && frame_cols[c];
+        frame_q[r][c] <= !frame_clear && (frame_q[r][c] ^ (frame_rows[r] && frame_cols[c]));
       end
     end
 
     for (int r = 0; r < RowsMax; r++) begin
       for (int c = 0; c < RowStride; c++) begin
-        carry_d[r][c] = carry_q[r][c];
-        if (carry_shift) begin
-          carry_d[r][c] = r + CarryRows < RowsMax ? carry_q[(r+CarryRows)%RowsMax][c] : 1'b0;
-        end
-        carry_d[r][c] ^= carry_rows[r] && carry_cols[c];
+        carry_q[r][c] <= !start_i && (carry_q[r][c] || (carry_rows[r] && carry_cols[c]));
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    frame_q <= frame_d;
-    carry_q <= carry_d;
-    if (start_i || lost_start) parity_q <= 1'b0;
+    if (frame_clear) parity_q <= 1'b0;
     else parity_q <= parity_q ^ (edge_take && edge_i.left_boundary);
   end
 
   // Seam carry, three words in the cycles after the end item, so always
   // before the retire. A lost or final window gives none.
+  logic [FrameWords-1:0] carry_word_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) carry_word_q <= '0;
     else carry_word_q <= {carry_word_q[FrameWords-2:0], done_take};
   end
 
+  // The word select is one-hot, so the data multiplexer is a plain and-or
+  logic [FrameWords*64-1:0] carry_flat;
+
+  assign carry_flat = (FrameWords * 64)'(carry_q);
+
   always_comb begin
     carry_o       = '0;
-    carry_o.basis = start_desc_i.basis;
+    carry_o.basis = desc_i.basis;
     carry_o.index = {carry_word_q[2], carry_word_q[1]};
-    carry_o.data  = carry_q[CarryRows-1:0];
+    for (int word = 0; word < FrameWords; word++) begin
+      carry_o.data |= {64{carry_word_q[word]}} & carry_flat[64*word+:64];
+    end
   end
 
-  assign carry_valid_o = |carry_word_q && !rec_lost && !start_desc_i.final_win;
+  assign carry_valid_o = |carry_word_q && !rec_lost && !desc_i.final_win;
 
   // Outputs
   // Reset gates the valid directly, as for the ingress ready
@@ -545,8 +551,8 @@ module bsq_frame_acc #(
   assign retire_valid_o = head_q == HeadRetire;
   always_comb begin
     retire_o = '0;
-    retire_o.basis = desc.basis;
-    retire_o.index = desc.index;
+    retire_o.basis = desc_i.basis;
+    retire_o.index = desc_i.index;
     retire_o.engine = !src_lost_q;
     retire_o.lost = rec_lost;
     retire_o.late = slot_q[2][16];
@@ -564,7 +570,7 @@ module bsq_frame_acc #(
   assign idle_o = !eng_pending_q && in_state_q == InIdle && head_q == HeadNone;
 
   logic unused;
-  assign unused = ^{Cfg, start_desc_i, desc, edge_i, spare_q};
+  assign unused = ^{Cfg, desc_i, edge_i, spare_q};
 
 `ifndef SYNTHESIS
   a_m_hold :
@@ -577,13 +583,15 @@ module bsq_frame_acc #(
   a_lost_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lost_valid_i && !lost_ready_o |=> lost_valid_i && $stable(
-      lost_desc_i
+      desc_i
   ));
   a_edge_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_i && !edge_ready_o |=> edge_valid_i && $stable(
       edge_i
   ));
+  a_lost_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_valid_i |-> !eng_pending_q);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
   a_begin_free :
@@ -608,11 +616,11 @@ module bsq_frame_acc #(
   // Every reason is below eight, so three bits hold it
   a_reason_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(lost_valid_i && lost_desc_i.lost[3]) && !(edge_valid_i && edge_i.lost[3]));
+      !(lost_valid_i && desc_i.lost[3]) && !(edge_valid_i && edge_i.lost[3]));
   a_desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eng_pending_q |=> !eng_pending_q || $stable(
-      start_desc_i
+      desc_i
   ));
   a_abandon_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_i |-> eng_pending_q);
@@ -626,7 +634,7 @@ module bsq_frame_acc #(
       in_state_q == InEdges && edge_valid_i && edge_i.done |-> edge_i.lost == LostNone);
   a_frame_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      space_flip |-> edge_i.row < start_desc_i.cfg.distance && edge_i.col < start_desc_i.cfg.distance);
+      space_flip |-> edge_i.row < desc_i.cfg.distance && edge_i.col < desc_i.cfg.distance);
   a_carry_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       carry_flip |-> edge_i.row <= YW'(RowsMax - 1) && edge_i.col < YW'(RowStride));
@@ -635,10 +643,10 @@ module bsq_frame_acc #(
       edge_take && edge_i.kind != EdgeSpace |-> edge_i.col < YW'(1 << XW));
   a_layer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store |-> edge_i.layer - start_desc_i.first_layer < RoundW'(WindowLayersMax));
-  a_flip_not_shift :
+      store |-> edge_i.layer - desc_i.first_layer < RoundW'(WindowLayersMax));
+  a_carry_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(edge_take && (frame_shift || carry_shift)));
+      carry_flip |-> !carry_q[edge_i.row][edge_i.col[XW-1:0]]);
   a_beats_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&beats_q));
   // Latency and the late bit assume that now_i advances by one every cycle

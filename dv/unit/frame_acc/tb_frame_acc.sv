@@ -8,16 +8,17 @@ module tb_frame_acc;
   localparam int unsigned Steps = 600;
   localparam int unsigned Watchdog = 3_000_000;
   localparam int unsigned TailMax = 20;
+  // Time edges of this window layer cross the seam and flip carry bits
+  localparam logic [RoundW-1:0] SeamLayer = 16'd21;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
   logic        [TimeW-1:0] now;
   logic        [     15:0] latency_bound;
   logic                    start;
-  win_desc_t               start_desc;
+  win_desc_t               window_desc;
   logic                    lost_valid;
   logic                    lost_ready;
-  win_desc_t               lost_desc;
   logic                    abandon;
   logic                    edge_valid;
   logic                    edge_ready;
@@ -25,6 +26,7 @@ module tb_frame_acc;
   logic                    m_tvalid;
   logic                    m_tready;
   logic                    sink_ready;
+  logic                    sink_hold;
   logic                    probe_flip;
   logic        [     63:0] m_tdata;
   logic                    m_tlast;
@@ -46,10 +48,9 @@ module tb_frame_acc;
       .now_i          (now),
       .latency_bound_i(latency_bound),
       .start_i        (start),
-      .start_desc_i   (start_desc),
+      .desc_i         (window_desc),
       .lost_valid_i   (lost_valid),
       .lost_ready_o   (lost_ready),
-      .lost_desc_i    (lost_desc),
       .abandon_i      (abandon),
       .edge_valid_i   (edge_valid),
       .edge_ready_o   (edge_ready),
@@ -78,7 +79,7 @@ module tb_frame_acc;
     logic                      obs_before;
   endclass
 
-  record_c        expected              [$];
+  record_c        expected                [$];
   int             errors;
   int             records_checked;
   int             lost_records;
@@ -94,6 +95,7 @@ module tb_frame_acc;
   int             abandoned_late;
   int             abandoned_ignored;
   int             abandoned_at_once;
+  int             abandoned_behind_header;
   int             abandoned_after_edges;
   int             tready_percent;
   bit             tight;
@@ -102,7 +104,7 @@ module tb_frame_acc;
   int             full_rate_records;
   int             tail_max;
   int             ready_probes;
-  int             size_records          [6];
+  int             size_records            [6];
   int             sizes_missing;
   logic    [15:0] model_sequence;
   logic    [ 1:0] model_obs;
@@ -269,7 +271,7 @@ module tb_frame_acc;
     desc.raw_observable = $urandom % 2;
     desc.cfg.distance = DistW'(3 + 2 * ($urandom % 8));
     desc.cfg.edge_list_en = $urandom % 4 != 0;
-    desc.ready_time = now - TimeW'(tight ? $urandom % 16 : $urandom % 400);
+    desc.ready_time = now - TimeW'(tight ? $urandom_range(15, 0) : $urandom_range(399, 0));
     return desc;
   endfunction
 
@@ -280,6 +282,7 @@ module tb_frame_acc;
     item = '0;
     item.kind = edge_kind_e'($urandom % 4);
     item.layer = desc.first_layer + RoundW'($urandom % WindowLayersMax);
+    if (item.kind == EdgeTime && $urandom % 3 == 0) item.layer = desc.first_layer + SeamLayer;
     if (item.kind == EdgeSpace) begin
       item.row = YW'($urandom % d);
       item.col = YW'($urandom % d);
@@ -287,9 +290,22 @@ module tb_frame_acc;
     end else begin
       item.row   = YW'($urandom % (d + 1));
       item.col   = YW'($urandom % ((d - 1) / 2));
-      item.carry = item.kind == EdgeTime && $urandom % 2;
+      item.carry = item.kind == EdgeTime && item.layer == desc.first_layer + SeamLayer;
     end
     return item;
+  endfunction
+
+  // Edges of one record, none twice, as the interface specifies
+  function automatic void random_edges(win_desc_t desc, int count, ref edge_t edges[$]);
+    bit seen[logic [27:0]];
+    edge_t item;
+    while (edges.size() < count) begin
+      item = random_edge(desc);
+      if (!seen.exists({item.kind, item.layer, item.row, item.col})) begin
+        seen[{item.kind, item.layer, item.row, item.col}] = 1'b1;
+        edges.push_back(item);
+      end
+    end
   endfunction
 
   // Drivers change inputs one time unit after the clock edge
@@ -321,11 +337,11 @@ module tb_frame_acc;
   endtask
 
   task automatic send_lost(win_desc_t desc);
-    lost_valid = 1'b1;
-    lost_desc  = desc;
+    lost_valid  = 1'b1;
+    window_desc = desc;
     do tick(); while (!lost_fire_q);
-    lost_valid = 1'b0;
-    lost_desc  = 'x;
+    lost_valid  = 1'b0;
+    window_desc = 'x;
   endtask
 
   task automatic wait_idle();
@@ -350,12 +366,13 @@ module tb_frame_acc;
 
   task automatic start_window(win_desc_t desc);
     start = 1'b1;
-    start_desc = desc;
+    window_desc = desc;
     tick();
     start = 1'b0;
   endtask
 
-  // One engine window; a lost-path record goes before its first item or after it
+  // One engine window, with a lost-path record just before its start or just
+  // after its retire. The two share the descriptor and never overlap.
   task automatic engine_step(int mode);
     win_desc_t desc;
     win_desc_t other;
@@ -365,11 +382,12 @@ module tb_frame_acc;
     record_c rec;
     record_c lost_rec;
     int count;
+    logic [TimeW-1:0] tail;
 
     desc  = random_desc();
     lost  = $urandom % 8 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
     count = lost != LostNone ? 0 : random_count();
-    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    random_edges(desc, count, edges);
     done = '0;
     done.done = 1'b1;
     done.lost = lost;
@@ -389,34 +407,28 @@ module tb_frame_acc;
       expected.push_back(lost_rec);
     end
 
+    if (mode == 1) send_lost(other);
     start_window(desc);
     repeat ($urandom % 5) tick();
-    if (mode == 1) send_lost(other);
-    fork
-      begin
-        foreach (edges[i]) send_edge(edges[i]);
-        send_edge(done);
-      end
-      begin
-        if (mode == 2) begin
-          while (!(edge_fire_q)) tick();
-          send_lost(other);
-        end
-      end
-    join
+    foreach (edges[i]) send_edge(edges[i]);
+    send_edge(done);
+    if (mode == 2) begin
+      while (!idle) tick();
+      send_lost(other);
+    end
     wait_idle();
 
     // At full rate every item is taken when offered, and only the frame and
     // status beats follow the last one
+    // The cycle count wraps, so the tail is taken in its width
+    tail = last_tlast_time - last_item_time;
     if (full_rate && mode == 0) begin
       full_rate_records++;
-      if (last_tlast_time - last_item_time > TailMax) begin
-        $display("ERROR: record tail of %0d cycles at d = %0d", last_tlast_time - last_item_time,
-                 desc.cfg.distance);
+      if (tail > TimeW'(TailMax)) begin
+        $display("ERROR: record tail of %0d cycles at d = %0d", tail, desc.cfg.distance);
         errors++;
       end
-      if (last_tlast_time - last_item_time > TimeW'(tail_max))
-        tail_max = int'(last_tlast_time - last_item_time);
+      if (tail > TimeW'(tail_max)) tail_max = int'(tail);
     end
   endtask
 
@@ -442,12 +454,13 @@ module tb_frame_acc;
     int split;
     int more;
     bit taken;
+    bit held;
 
     desc  = random_desc();
     lost  = mode != 1 && mode != 4 && $urandom % 4 == 0 ? lost_e'(2 + $urandom % 2) : LostNone;
     count = lost != LostNone ? 0 : random_count();
-    if (mode == 1 && count < 2) count = 2 + $urandom % 12;
-    for (int i = 0; i < count; i++) edges.push_back(random_edge(desc));
+    if (mode == 1 && count < 6) count = 6 + $urandom % 12;
+    random_edges(desc, count, edges);
     done = '0;
     done.done = 1'b1;
     done.lost = lost;
@@ -472,12 +485,17 @@ module tb_frame_acc;
         end
       end
       1: begin
-        split = 1 + $urandom % (count - 1);
+        // With the sink held, the header and up to three edges wait
+        held = count > 5 && $urandom % 2 == 0;
+        sink_hold = held;
+        split = held ? ($urandom % 4 == 0 ? 1 + $urandom % 2 : 3) : 1 + $urandom % (count - 1);
         for (int i = 0; i < split; i++) send_edge(edges[i]);
         if ($urandom % 2) repeat ($urandom % 12) tick();
         cut_record(rec, split);
         abandoned_late++;
+        if (held && split >= 3) abandoned_behind_header++;
         pulse_abandon();
+        sink_hold = 1'b0;
         more = $urandom % 3 == 0 ? 0 : $urandom % 2 ? count - split : $urandom % (count - split);
         if (more == 0) abandoned_at_once++;
         for (int i = split; i < split + more; i++) send_edge(edges[i]);
@@ -582,7 +600,7 @@ module tb_frame_acc;
   always @(posedge clk) begin
     now <= now + 1'b1;
     if (rst_n) begin
-      sink_ready <= $urandom % 100 < tready_percent;
+      sink_ready <= !sink_hold && $urandom % 100 < tready_percent;
       if (edge_valid && edge_ready) last_item_time <= now;
       if (m_tvalid && m_tready && m_tlast) last_tlast_time <= now;
       if (full_rate && edge_valid && !edge_ready) edge_stalls++;
@@ -703,13 +721,13 @@ module tb_frame_acc;
     now = TimeW'(-3000);
     latency_bound = 16'd100;
     start = 1'b0;
-    start_desc = '0;
+    window_desc = '0;
     lost_valid = 1'b0;
-    lost_desc = '0;
     abandon = 1'b0;
     edge_valid = 1'b0;
     edge_item = '0;
     sink_ready = 1'b0;
+    sink_hold = 1'b0;
     probe_flip = 1'b0;
     full_rate = 1'b0;
     edge_stalls = 0;
@@ -717,6 +735,7 @@ module tb_frame_acc;
     tail_max = 0;
     ready_probes = 0;
     abandoned_at_once = 0;
+    abandoned_behind_header = 0;
     abandoned_after_edges = 0;
     foreach (size_records[i]) size_records[i] = 0;
     sizes_missing = 0;
@@ -785,6 +804,7 @@ module tb_frame_acc;
              abandoned_clean, abandoned_late, abandoned_after_edges);
     $display("abandoned: %0d ignored after the end item, %0d with the end item at once",
              abandoned_ignored, abandoned_at_once);
+    $display("abandoned: %0d with a full edge beat behind the header", abandoned_behind_header);
     foreach (size_records[i]) if (size_records[i] == 0) sizes_missing++;
     $display("records by edge count 0 to 4 and more: %0d %0d %0d %0d %0d %0d", size_records[0],
              size_records[1], size_records[2], size_records[3], size_records[4], size_records[5]);
@@ -796,6 +816,7 @@ module tb_frame_acc;
     if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
         carry_records > 0 && observable_records > 0 && abandoned_clean > 0 && abandoned_late > 0 &&
         abandoned_ignored > 0 && abandoned_at_once > 0 && abandoned_after_edges > 0 &&
+        abandoned_behind_header > 0 &&
         full_rate_records > 0 && ready_probes > 0 && sizes_missing == 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
