@@ -19,6 +19,8 @@ TOP_OPT ?= -O1
 
 # The window controller testbench takes 39 CPU seconds at -O0 and 4 at -O1
 UNIT_OPT_window_ctrl ?= -O1
+# The erasure rate run takes 104 CPU seconds at -O0 and 9 at -O1
+UNIT_OPT_model_erasure_rate ?= -O1
 export TEST_TIMEOUT
 
 # Wall and CPU seconds of every model build, compile, test and check

@@ -485,6 +485,19 @@ The frontier list of the default build is too small for the erasure limit:
 with 0.5 % of the data qubits flagged, 7 of the 398 windows need more than
 384 entries, and ``model_capacity_erasure`` fails on them.
 
+The erasure rate that the default capacities do cover is 0.1 % of the data
+qubits a round, at d = 17, C = B = 17 and error rates of 1 %. We ran the
+reference model over 20,000 rounds (2,350 windows) on each of nine seeds at
+that rate, and no window needed more than 384 frontier entries or 248 labels
+(the largest were 384 and 218). At 0.125 % and at 0.15 % one seed of five
+loses a window to the frontier list, and at 0.2 % the seed of the unit test
+loses two. The frontier list, not the label count, sets this rate. The
+``model_erasure_rate`` unit test of ``make test`` repeats the 20,000-round
+run at 0.1 % with a fixed seed and fails when a window exceeds any capacity.
+Above the covered rate windows are lost to the frontier list or the cluster
+table, each as a window-lost record with its fault, and never with a wrong
+frame (``erasure_above_d17``).
+
 The random top-level tests mark every session inside or outside these limits
 and fail on a ring-guard or queue loss inside them (``make test``). They
 print the losses outside them.

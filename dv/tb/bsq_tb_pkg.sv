@@ -559,6 +559,8 @@ package bsq_tb_pkg;
   // at which no window may be lost to the ring guard or the queue. The
   // erasure limit is the rate the cluster table covers at d = 17, p = 1 %.
   localparam int unsigned EnvelopeErasurePpm = 5_000;
+  // Erasure flags the default capacities cover at d = 17, p = 1 %
+  localparam int unsigned CoveredErasurePpm = 1_000;
 
   typedef struct {
     int unsigned d;

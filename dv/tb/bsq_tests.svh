@@ -1695,16 +1695,19 @@ task automatic test_early_cold();
   min_windows = compared;
 endtask
 
-// Erasure flags at the rate the cluster table covers: d = 17, C = B = 17,
-// p = 1 %, random flags on 0.5 % of the data qubits a round, no window lost
-task automatic test_erasure_rate_d17(int unsigned rounds);
+// Erasure flags at a rate the capacities cover: d = 17, C = B = 17, p = 1 %,
+// random flags on erase_ppm of the data qubits a round, no window lost. The
+// default is the covered rate of the decoding algorithm specification, and
+// the envelope's 0.5 % runs the same body.
+task automatic test_erasure_rate_d17(int unsigned rounds, int unsigned erase_ppm);
   tb_session   s;
   int unsigned done = 0;
   int unsigned planned = 0;
   logic [31:0] fault;
   if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
-  set_traffic(10_000, 0, 600, EnvelopeErasurePpm);
+  set_traffic(10_000, 0, 600, erase_ppm);
   allowed_lost = 0;
+  $display("erasure_rate_d17: flags on %0d ppm of the data qubits a round", erase_ppm);
   while (done < rounds) begin
     s = new_session(17, done / 100 % 2, 100, 17, 17);
     mark_envelope(s);
@@ -1717,6 +1720,52 @@ task automatic test_erasure_rate_d17(int unsigned rounds);
   u_apb.read_fault(fault);
   if (fault[5:0] != 0) fail($sformatf("FAULT 0x%02x at the stated erasure rate", fault));
   min_windows = planned;
+endtask
+
+// Erasure flags above the covered rate: d = 17, C = B = 17, p = 1 %, random
+// flags on 1 % of the data qubits a round, outside the operating envelope.
+// Windows lost to the cluster table or the frontier list must come as
+// window-lost records with their fault bits, every decoded window must match
+// the model and the true error, and losses to the ring guard or the queue are
+// printed.
+task automatic test_erasure_above_d17(int unsigned rounds);
+  tb_session   s;
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  int unsigned lost_total = 0;
+  logic [31:0] fault;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(10_000, 0, 600, 10_000);
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier) | (1 << LostRingGuard) | (1 << LostQueue);
+  u_apb.clear_fault(7'h7f);
+  while (done < rounds) begin
+    s = new_session(17, done / 100 % 2, 100, 17, 17);
+    mark_envelope(s);
+    if (s.envelope) fail($sformatf("session %0d is inside the operating envelope", s.id));
+    run_session(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  foreach (lost_seen[k]) lost_total += lost_seen[k];
+  $display("erasure_above_d17: %0d windows planned, %0d decoded, lost to the cluster table %0d, frontier %0d, ring guard %0d, queue %0d",
+           planned, windows_checked, lost_seen[LostClusters], lost_seen[LostFrontier],
+           lost_seen[LostRingGuard], lost_seen[LostQueue]);
+  if (lost_seen[LostClusters] + lost_seen[LostFrontier] == 0)
+    fail("no window lost to the capacities, the case is not reached");
+  u_apb.read_fault(fault);
+  if (fault[FaultClusters] != (lost_seen[LostClusters] != 0) ||
+      fault[FaultFrontier] != (lost_seen[LostFrontier] != 0) ||
+      fault[FaultRingGuard] != (lost_seen[LostRingGuard] + lost_seen[LostQueue] != 0) ||
+      fault[FaultMalformed] || fault[FaultRefused])
+    fail($sformatf("FAULT 0x%02x for the losses seen", fault));
+  if (CfgDefault.stats) begin
+    u_apb.read_lost(fault);
+    if (fault != lost_total) fail($sformatf("LOST %0d, lost records at the ports %0d", fault,
+                                            lost_total));
+  end
+  u_apb.clear_fault(7'h7f);
+  min_windows = planned - lost_total;
 endtask
 
 // Erasure flags above the covered rate. First random flags on 4 % of the data
@@ -2357,7 +2406,7 @@ function automatic bit known_test(string name);
       "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
       "pair_full", "erased_middle", "overload_no_stall", "ingress_tready_erasure",
-      "pair_count_lost", "high_rate_d17"
+      "pair_count_lost", "high_rate_d17", "erasure_above_d17"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -2631,15 +2680,18 @@ initial begin
   int unsigned distance = 5;
   int unsigned p_ppm = 25_000;
   int unsigned rounds = 0;
+  int unsigned erase_ppm = CoveredErasurePpm;
   bit finished;
   wait (test_started);
   void'($value$plusargs("DISTANCE=%d", distance));
+  void'($value$plusargs("ERASE_PPM=%d", erase_ppm));
   void'($value$plusargs("P_PPM=%d", p_ppm));
   void'($value$plusargs("ROUNDS=%d", rounds));
   finished = 1'b1;
   case (test_name)
     "early_cold": test_early_cold();
-    "erasure_rate_d17": test_erasure_rate_d17(1_000);
+    "erasure_rate_d17": test_erasure_rate_d17(1_000, erase_ppm);
+    "erasure_above_d17": test_erasure_above_d17(1_000);
     "erasure_overflow": test_erasure_overflow();
     "erasure_gain_decided": test_erasure_gain_decided(distance, p_ppm, rounds != 0 ? rounds : 20_000);
     "erasure_gain_decided_short":

@@ -8,29 +8,29 @@ module tb_model_capacity;
 
   // Largest and mean figure of one run, and windows past each capacity
   typedef struct {
-    int    windows;
-    int    max_items;
-    int    max_defects;
-    int    max_pairs;
-    int    max_labels;
-    int    max_frontier;
-    int    max_fusion;
-    int    max_cluster;
-    int    max_steps;
-    int    max_claims;
-    int    max_bfs;
-    real   sum_pairs;
-    real   sum_labels;
-    real   sum_frontier;
-    real   sum_fusion;
-    real   sum_cluster;
-    real   sum_steps;
-    int    over_labels;
-    int    over_pairs;
-    int    over_frontier;
-    int    over_fusion;
-    int    over_cluster;
-    int    lost_windows;
+    int  windows;
+    int  max_items;
+    int  max_defects;
+    int  max_pairs;
+    int  max_labels;
+    int  max_frontier;
+    int  max_fusion;
+    int  max_cluster;
+    int  max_steps;
+    int  max_claims;
+    int  max_bfs;
+    real sum_pairs;
+    real sum_labels;
+    real sum_frontier;
+    real sum_fusion;
+    real sum_cluster;
+    real sum_steps;
+    int  over_labels;
+    int  over_pairs;
+    int  over_frontier;
+    int  over_fusion;
+    int  over_cluster;
+    int  lost_windows;
   } run_t;
 
   int failures = 0;
@@ -100,7 +100,7 @@ module tb_model_capacity;
     regs.commit_len = 6'(Distance);
     regs.buffer_len = 6'(Distance);
     for (int b = 0; b < 2; b++) begin
-      errors[b] = '0;
+      errors[b]   = '0;
       measured[b] = '0;
     end
     for (int r = 0; r < rounds; r++) begin
@@ -115,7 +115,7 @@ module tb_model_capacity;
         value = stab_parity(Distance, b[0], errors[b]);
         for (int y = 0; y <= Distance; y++)
         for (int x = 0; x < stab_cols(Distance); x++) value[frame_bit(y, x)] ^= chance(p_ppm);
-        events[b] = value ^ measured[b];
+        events[b]   = value ^ measured[b];
         measured[b] = value;
       end
       for (int b = 0; b < 2; b++) begin
@@ -160,29 +160,49 @@ module tb_model_capacity;
     if (run.windows < windows) fail($sformatf("%s: %0d windows decoded", tag, run.windows));
     if (run.lost_windows != 0) fail($sformatf("%s: %0d windows lost", tag, run.lost_windows));
     if (run.max_labels > int'(CfgDefault.cluster_cap))
-      fail($sformatf("%s: %0d labels, cluster_cap %0d", tag, run.max_labels, CfgDefault.cluster_cap));
+      fail($sformatf("%s: %0d labels, cluster_cap %0d", tag, run.max_labels, CfgDefault.cluster_cap
+           ));
     if (run.max_pairs > int'(CfgDefault.pair_cap))
       fail($sformatf("%s: %0d pairs, pair_cap %0d", tag, run.max_pairs, CfgDefault.pair_cap));
     if (run.max_frontier > int'(CfgDefault.frontier_depth))
-      fail($sformatf("%s: frontier %0d, frontier_depth %0d", tag, run.max_frontier,
-                     CfgDefault.frontier_depth));
+      fail($sformatf(
+           "%s: frontier %0d, frontier_depth %0d", tag, run.max_frontier, CfgDefault.frontier_depth
+           ));
     if (run.max_fusion > int'(CfgDefault.fusion_depth))
-      fail($sformatf("%s: fusion list %0d, fusion_depth %0d", tag, run.max_fusion,
-                     CfgDefault.fusion_depth));
+      fail($sformatf(
+           "%s: fusion list %0d, fusion_depth %0d", tag, run.max_fusion, CfgDefault.fusion_depth));
     if (run.max_cluster > int'(CfgDefault.bfs_depth))
-      fail($sformatf("%s: cluster of %0d, bfs_depth %0d", tag, run.max_cluster,
-                     CfgDefault.bfs_depth));
+      fail($sformatf("%s: cluster of %0d, bfs_depth %0d", tag, run.max_cluster, CfgDefault.bfs_depth
+           ));
   endfunction
 
-  // Erasure flags inside the operating envelope, and fractions above it that
-  // are only printed (ppm of the data qubits a round)
+  // Erasure flags of the operating envelope, the rate the capacities cover,
+  // and fractions above the envelope that are only printed (ppm of the data
+  // qubits a round)
   localparam int EnvelopeErased = 5_000;
+  localparam int CoveredErased = 1_000;
   int sweep[] = '{7_500, 10_000, 15_000, 20_000};
 
   initial begin
     run_t run;
     void'($urandom(32'd17001));
-`ifdef CAPACITY_ERASURE
+`ifdef CAPACITY_ERASURE_RATE
+    // The erasure rate the capacities cover over a 20,000-round run. The
+    // plusargs repeat the run at other rates and seeds.
+    begin
+      int erase_ppm = CoveredErased;
+      int rounds = 20_000;
+      int seed = 17001;
+      void'($value$plusargs("ERASE_PPM=%d", erase_ppm));
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      void'($value$plusargs("SEED=%d", seed));
+      void'($urandom(seed));
+      run = '{default: 0};
+      session(10_000, erase_ppm, rounds, run);
+      report("covered", 10_000, erase_ppm, run);
+      require_fit($sformatf("p=1%% erased=%s seed %0d", ppm_str(erase_ppm), seed), run, rounds / 9);
+    end
+`elsif CAPACITY_ERASURE
     run = '{default: 0};
     session(10_000, EnvelopeErased, 3_400, run);
     report("envelope", 10_000, EnvelopeErased, run);
