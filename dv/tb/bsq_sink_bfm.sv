@@ -81,10 +81,24 @@ module bsq_sink_bfm
   end
 
   // Backpressure
+  // Tests can hold a record at its header (hold_header) or stop every beat
+  // (hold_all), so that a record leaves on a cycle of their choice.
+  bit   hold_header = 1'b0;
+  bit   hold_all = 1'b0;
+  bit   at_header = 1'b1;
+  logic ready_q;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) m_axis_tready <= 1'b0;
-    else m_axis_tready <= (stall_ppm == 0) ? 1'b1 : !rng.chance(stall_ppm);
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= (stall_ppm == 0) ? 1'b1 : !rng.chance(stall_ppm);
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) at_header <= 1'b1;
+    else if (m_axis_tvalid && m_axis_tready) at_header <= m_axis_tlast;
+  end
+
+  assign m_axis_tready = ready_q && !hold_all && !(hold_header && at_header && m_axis_tvalid);
 
   // Waits for a record, returns it in order
   task automatic next_record(output record_t rec);

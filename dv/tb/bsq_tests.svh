@@ -930,6 +930,111 @@ task automatic test_latency(int unsigned rounds);
   min_windows = planned;
 endtask
 
+// BUSY beside the model's work and the phase probe. BUSY leaves out the
+// cycles in which an early-loaded window waits for its last round, so it
+// must cover at least every probe cycle of labels, growth and peel.
+task automatic print_busy(logic [31:0] busy, logic [31:0] cycles, longint from);
+  longint phase_cycles[PhaseSlots];
+  longint work_cycles = 0;
+  bsq_model_pkg::work_t total = '{default: 0};
+  foreach (phase_cycles[k]) phase_cycles[k] = 0;
+  foreach (u_scoreboard.work_log[k]) begin
+    bsq_model_pkg::work_t w = u_scoreboard.work_log[k];
+    total.load_items += w.load_items;
+    total.defects += w.defects;
+    total.labels += w.labels;
+    total.growth_steps += w.growth_steps;
+    total.frontier_visits += w.frontier_visits;
+    total.fusion_entries += w.fusion_entries;
+    total.bfs_vertices += w.bfs_vertices;
+    total.reverse_entries += w.reverse_entries;
+    total.edges += w.edges;
+  end
+  $display("busy: BUSY %0d of %0d cycles (%0.1f %%) over %0d windows, %0.1f cycles a window", busy,
+           cycles, 100.0 * real'(busy) / real'(cycles), u_scoreboard.work_log.size(),
+           real'(busy) / real'(u_scoreboard.work_log.size() == 0 ? 1 : u_scoreboard.work_log.size()));
+  $display("busy: model work in total: %0d load items, %0d defects, %0d labels, %0d growth steps, %0d frontier visits, %0d fusion entries, %0d BFS vertices, %0d reverse entries, %0d edges",
+           total.load_items, total.defects, total.labels, total.growth_steps,
+           total.frontier_visits, total.fusion_entries, total.bfs_vertices,
+           total.reverse_entries, total.edges);
+  if (!phases_sampled) begin
+    $display("busy: engine phases not sampled, the testbench was built without BSQ_ENGINE_PHASE");
+    return;
+  end
+  for (longint c = from; c < phase_log.size(); c++) phase_cycles[phase_log[c]]++;
+  for (int k = SlotLabel; k <= SlotReverse; k++) work_cycles += phase_cycles[k];
+  $display("busy: probe cycles load %0d, label %0d, grow %0d, fusion %0d, bfs %0d, reverse %0d, tail %0d, idle %0d",
+           phase_cycles[SlotLoad], phase_cycles[SlotLabel], phase_cycles[SlotGrow],
+           phase_cycles[SlotFusion], phase_cycles[SlotBfs], phase_cycles[SlotReverse],
+           phase_cycles[SlotTail], phase_cycles[SlotWait]);
+  if (longint'(busy) < work_cycles)
+    fail($sformatf("BUSY %0d is below the %0d probe cycles of labels, growth and peel", busy,
+                   work_cycles));
+  if (busy > cycles) fail($sformatf("BUSY %0d exceeds CYCLES %0d", busy, cycles));
+endtask
+
+// BUSY against early loads: d = 17, C = B = 17, p = 1 %, one round every 600
+// cycles, so most windows are loaded early. A cycle in which the probe shows
+// a load while no window is ready (its last packet taken and its record not
+// yet) belongs to an early-loaded window that waits for its last round, which
+// BUSY must leave out. BUSY may exceed the other cycles by a few a window for
+// the hand-over at the ready and the retire.
+task automatic test_busy_early(int unsigned rounds);
+  localparam int unsigned SlackPerWindow = 16;
+  tb_session   sessions[$];
+  int unsigned done = 0;
+  int unsigned planned = 0;
+  int          change[longint];
+  longint      clear_cycle;
+  longint      early_wait = 0;
+  longint      limit;
+  int          ready = 0;
+  logic [31:0] busy;
+  logic [31:0] cycles;
+  if (!CfgDefault.stats) fail("this test needs a build with statistics");
+  if (!phases_sampled) fail("this test needs the engine phase probe (BSQ_ENGINE_PHASE)");
+  allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
+  set_traffic(10_000);
+  u_apb.write_ctrl(1'b1, 1'b1);
+  clear_cycle = cycle;
+  while (done < rounds) begin
+    tb_session s = new_session(17, sessions.size() % 2, 100, 17, 17);
+    mark_envelope(s);
+    run_session(s);
+    sessions.push_back(s);
+    done += s.rounds;
+    planned += s.windows();
+  end
+  drain();
+  u_apb.read_busy(busy);
+  u_apb.read_cycles(cycles);
+
+  // Windows ready at the ports, cycle by cycle
+  foreach (sessions[i]) begin
+    tb_session s = sessions[i];
+    for (int b = 0; b < 2; b++) begin
+      foreach (s.records[b][k]) begin
+        longint key = u_ctrl.layer_key(s.id, 1'b0, s.plan[b][k].ready_layer);
+        longint from = u_ctrl.packet_done[key];
+        longint to = s.records[b][k].done_cycle;
+        change[from] = change.exists(from) ? change[from] + 1 : 1;
+        change[to] = change.exists(to) ? change[to] - 1 : -1;
+      end
+    end
+  end
+  limit = phase_log.size();
+  for (longint c = clear_cycle; c < limit; c++) begin
+    if (change.exists(c)) ready += change[c];
+    if (ready == 0 && phase_log[c] == SlotLoad) early_wait++;
+  end
+  print_busy(busy, cycles, clear_cycle);
+  $display("busy_early: %0d probe cycles of loads while no window was ready", early_wait);
+  if (longint'(busy) > longint'(cycles) - early_wait + longint'(SlackPerWindow * planned))
+    fail($sformatf("BUSY %0d counts early-load waits: CYCLES %0d less %0d waiting cycles leaves %0d",
+                   busy, cycles, early_wait, longint'(cycles) - early_wait));
+  min_windows = planned - lost_seen[LostClusters] - lost_seen[LostFrontier];
+endtask
+
 // Throughput at d = 17, p = 1 %
 task automatic test_throughput(int unsigned rounds);
   tb_session s;
@@ -940,9 +1045,11 @@ task automatic test_throughput(int unsigned rounds);
   int unsigned capacity_lost;
   int unsigned lost_total = 0;
   logic [31:0] value;
+  longint clear_cycle;
   allowed_lost = (1 << LostClusters) | (1 << LostFrontier);
   set_traffic(10_000);
   u_apb.write_ctrl(1'b1, 1'b1);
+  clear_cycle = cycle;
   while (done < rounds) begin
     s = new_session(17, done / 1000 % 2, rounds - done < 1000 ? rounds - done : 1000, 17, 17);
     mark_envelope(s);
@@ -971,6 +1078,7 @@ task automatic test_throughput(int unsigned rounds);
     $display("throughput: engine busy %0d of %0d cycles (%0.1f %%), %0d cluster, %0d frontier loss",
              busy, cycles, 100.0 * real'(busy) / real'(cycles), lost_seen[LostClusters],
              lost_seen[LostFrontier]);
+    print_busy(busy, cycles, clear_cycle);
     u_apb.read_lost(value);
     if (value != lost_total)
       fail($sformatf("LOST %0d, lost records at the ports %0d", value, lost_total));
@@ -2392,6 +2500,329 @@ endtask
 bit test_started = 1'b0;
 bit test_finished = 1'b0;
 
+// Engine phase of the last sampled cycle, idle without the phase probe
+function automatic engine_phase_e phase_now();
+  if (phase_log.size() == 0) return PhaseIdle;
+  return engine_phase_e'(phase_log[$]);
+endfunction
+
+// Ring guard on the window in the engine, in growth or in the peel. The
+// victim is the second session-basis window (layers 17 to 50) of a d = 17
+// session with C = B = 17, p = 1 % and a flagged qubit in every round.
+// Rounds 51 to 58 come 20 cycles apart, and round 59, which reuses the
+// erasure slot of the victim's first round, begins once the phase probe shows
+// growth, or, for the peel, once the sink has taken the victim's header and
+// three edge beats and holds the rest of its record. The victim must be lost
+// with reason 5, and every other window must be decoded and match the model.
+task automatic test_ring_guard_phase(bit peel);
+  localparam int unsigned ErasureRounds = 42;
+  localparam int unsigned FastPeriod = 20;
+  localparam longint WaitLimit = 20_000;
+  localparam int unsigned EdgeBeatsTaken = 3;
+  tb_session     s;
+  win_plan_t     victim;
+  int unsigned   reuse;
+  int unsigned   expected;
+  int unsigned   lost_total = 0;
+  longint        begin_cycle;
+  longint        ready_cycle;
+  longint        start;
+  bit            header_taken = 1'b0;
+  int unsigned   taken = 0;
+  bit            placed = 1'b0;
+  engine_phase_e phase;
+  string         what = peel ? "peel" : "growth";
+  logic [31:0]   value;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  if (!phases_sampled) fail("this test needs the engine phase probe (BSQ_ENGINE_PHASE)");
+  set_traffic(10_000);
+  allowed_lost = 1 << LostRingGuard;
+  u_apb.write_ctrl(1'b1, 1'b1);
+
+  s = new_session(17, peel, 80, 17, 17);
+  victim = s.plan[s.basis][1];
+  reuse = victim.first + ErasureRounds;
+  if (victim.first != 17 || victim.ready_layer != 50 || s.plan[!s.basis][2].ready_layer <= reuse)
+    fail("the schedule does not give the planned windows");
+  open_tracked(s);
+
+  for (int unsigned r = 0; r < s.rounds; r++) begin
+    u_ctrl.period = (r >= victim.ready_layer && r < reuse) ? FastPeriod : 600;
+    u_ctrl.noise.inject_erase[DataStride*(r%17)+(5*r)%17] = 1'b1;
+
+    // Place the reuse round
+    if (r == reuse) begin
+      start = cycle;
+      if (peel) begin
+        while (!header_taken && cycle - start < WaitLimit) @(posedge clk);
+      end else begin
+        while (!(phase_now() inside {PhaseLoad, PhaseLabel, PhaseGrow, PhaseFusion}) &&
+               cycle - start < WaitLimit)
+          @(posedge clk);
+        while (phase_now() inside {PhaseLoad, PhaseLabel} && cycle - start < WaitLimit)
+          @(posedge clk);
+      end
+    end
+
+    u_ctrl.send_round(r == s.rounds - 1);
+
+    // The sink holds every beat from the victim's ready round on, and lets
+    // its header and first edge beats through
+    if (peel && r == victim.ready_layer) begin
+      fork
+        begin
+          @(negedge clk);
+          u_sink.hold_all = 1'b1;
+          while (!m_axis_tvalid) @(posedge clk);
+          if (rec_basis(m_axis_tdata) != s.basis || rec_index(m_axis_tdata) != 1 ||
+              rec_type(m_axis_tdata) != 0)
+            fail($sformatf("the beat offered after the victim's ready round is 0x%016x", m_axis_tdata
+                 ));
+          @(negedge clk);
+          u_sink.hold_all = 1'b0;
+          while (taken < 1 + EdgeBeatsTaken) begin
+            @(posedge clk);
+            if (m_axis_tvalid && m_axis_tready) taken++;
+          end
+          @(negedge clk);
+          u_sink.hold_all = 1'b1;
+          header_taken = 1'b1;
+        end
+      join_none
+    end
+
+    if (r == reuse) begin
+      begin_cycle = u_ctrl.packet_begin[u_ctrl.layer_key(s.id, 1'b0, r)];
+      ready_cycle = u_ctrl.packet_done[u_ctrl.layer_key(s.id, 1'b0, victim.ready_layer)];
+      phase = engine_phase_e'(phase_log[begin_cycle]);
+      placed = peel ? header_taken : phase inside {PhaseGrow, PhaseFusion};
+      $display("ring_guard_%s: round %0d began %0d cycles after the victim was ready, engine phase %s",
+               what, r, begin_cycle - ready_cycle, phase.name());
+      if (!placed) fail($sformatf("round %0d did not begin in the victim's %s", r, what));
+      @(negedge clk);
+      u_sink.hold_all = 1'b0;
+    end
+  end
+  u_ctrl.send_readout();
+  drain();
+
+  // Outcome of every window
+  for (int b = 0; b < 2; b++) begin
+    if (s.outcome[b].size() != s.plan[b].size()) begin
+      fail($sformatf("basis %0d: %0d records for %0d windows", b, s.outcome[b].size(),
+                     s.plan[b].size()));
+      continue;
+    end
+    foreach (s.plan[b][k]) begin
+      expected = (b[0] == s.basis && k == 1) ? LostRingGuard : 0;
+      if (s.outcome[b][k] != expected)
+        fail($sformatf("basis %0d window %0d (layers %0d to %0d): outcome %0d, expected %0d", b, k,
+                       s.plan[b][k].first, s.plan[b][k].first + s.plan[b][k].layers - 1,
+                       s.outcome[b][k], expected));
+      if (expected != 0) lost_total++;
+    end
+  end
+  if (s.records[s.basis].size() > 1) begin
+    record_t rec = s.records[s.basis][1];
+    $display("ring_guard_%s: victim record of type %0d, %0d beats, reason %0d", what,
+             rec_type(rec.header), rec.beats, st_reason(rec.status));
+    if (peel && (rec_type(rec.header) != 0 || rec.beats < 2 + EdgeBeatsTaken))
+      fail($sformatf("the victim's header and %0d edge beats had left, but its record is not cut short after them",
+                     EdgeBeatsTaken));
+  end
+
+  u_apb.read_fault(value);
+  if (value[5:0] != 6'h20) fail($sformatf("FAULT 0x%02x, expected the ring guard only", value));
+  if (CfgDefault.stats) begin
+    u_apb.read_lost(value);
+    if (value != lost_total) fail($sformatf("LOST %0d, expected %0d", value, lost_total));
+  end
+  u_apb.clear_fault(7'h7f);
+  min_windows = s.windows() - lost_total;
+endtask
+
+// TREADY against the carry words of a retiring window. A d = 17 erasure
+// round of the worst shape (its seven leading words empty, count 0 on the
+// other eight, no event) is placed at every offset from -40 to 0 cycles
+// between its first beat and the TLAST handshake of a record of a regular
+// window, whose carry words go to the store while the record is sent. The
+// sink holds each record at its header until the trial round is due and then
+// releases it. The errors repeat with the commit length, so every regular
+// window of a basis has the same defects and its record takes the same time
+// from its release, which the test measures on the first trial of each basis
+// and uses to aim the others. Rounds start at least 600 cycles apart and the
+// stream never pauses inside a round, so every round is legal and any cycle
+// with TREADY low fails the test.
+task automatic test_ingress_tready_retire();
+  localparam int OffsetFirst = -40;
+  localparam int OffsetLast = 0;
+  localparam int unsigned EmptyWords = 7;
+  localparam int unsigned SessionRounds = 170;
+  localparam int unsigned MaxSessions = 8;
+  localparam int DecideLead = 80;
+  int unsigned words = 2 * event_words(17) + data_words(17);
+  int          stalls[int];
+  int          tried[int];
+  int          flow[2] = '{-1, -1};
+  int          trials = 0;
+  int          missing = OffsetLast - OffsetFirst + 1;
+  int          stalled_rounds = 0;
+  int unsigned planned = 0;
+  int unsigned sessions = 0;
+  longint      begin_cycle = -1;
+  longint      tlast_cycle = -1;
+  bit          watch_begin = 1'b0;
+  logic [31:0] value;
+  if (!CfgDefault.erasure) fail("this test needs a build with erasure support");
+  set_traffic(0);
+  u_ctrl.noise.erase_random = 1'b0;
+  allowed_lost = 0;
+  u_apb.write_ctrl(1'b1, 1'b1);
+
+  // First beat of a watched round and TLAST of every record
+  fork
+    forever begin
+      @(posedge clk);
+      if (watch_begin && s_axis_tvalid && s_axis_tready) begin
+        begin_cycle = cycle;
+        watch_begin = 1'b0;
+      end
+      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) tlast_cycle = cycle;
+    end
+  join_none
+
+  while (missing > 0 && sessions < MaxSessions) begin
+    tb_session s = new_session(17, sessions[0], SessionRounds, 17, 17);
+    sessions++;
+    mark_envelope(s);
+    open_tracked(s);
+    @(negedge clk);
+    u_sink.hold_header = 1'b1;
+    for (int unsigned r = 0; r < s.rounds; r++) begin
+      // Trial rounds follow the ready round of a regular window: layer
+      // 17k + 33 of the session basis, 17k + 26 of the other
+      int unsigned phase = r % 17;
+      bit          trial_round = (phase == 0 || phase == 10) && r >= 34 && r < s.rounds - 1;
+      bit          trial = 1'b0;
+      int          wanted = OffsetFirst;
+      int          length = 0;
+      int          basis = 0;
+      int          lead;
+      longint      start;
+      longint      release_at;
+      logic [63:0] header;
+
+      // Some cycles before the round is due, pick the held record
+      while (cycle + DecideLead < u_ctrl.next_start) @(posedge clk);
+      header = m_axis_tdata;
+      if (trial_round && m_axis_tvalid && !m_axis_tready && rec_type(header) == 0 &&
+          !rec_final(header) && missing > 0) begin
+        bsq_model_pkg::window_desc_t desc;
+        bsq_model_pkg::bsq_window    win;
+        basis = rec_basis(header);
+        desc = u_scoreboard.model.queue[basis][0];
+        win = u_scoreboard.model.build(desc);
+        win.decode();
+        length = 2 + bsq_model_pkg::entry_beats(win.edges.size()) + data_words(17);
+        win.free_state();
+        for (int o = OffsetFirst; o <= OffsetLast; o++)
+          if (!tried.exists(o)) begin
+            wanted = o;
+            break;
+          end
+        trial = 1'b1;
+      end
+
+      if (!trial) begin
+        // A held record that is not used leaves now. The errors depend on the
+        // round's place in the commit period only, and trial rounds carry none.
+        @(negedge clk);
+        u_sink.hold_header = 1'b0;
+        if (!(phase == 0 || phase == 10))
+          for (int b = 0; b < 2; b++)
+            for (int k = 0; k < 2; k++)
+              u_ctrl.noise.inject[b][DataStride*((5*phase+7*k+3*b)%17)+(3*phase+11*k+b)%17] ^= 1'b1;
+        u_ctrl.send_round(r == s.rounds - 1);
+        @(negedge clk);
+        u_sink.hold_header = r < s.rounds - 2;
+        continue;
+      end
+
+      // The record ends flow cycles after its release, the model's length
+      // less one until the first trial of the basis has measured it
+      lead = (flow[basis] < 0 ? length - 1 : flow[basis]) + wanted;
+      start = u_ctrl.next_start + 2;
+      if (start - lead < cycle + 4) start = cycle + 4 + lead;
+      release_at = start - lead;
+
+      // A flag in each erasure word but the first, and count 0 after the
+      // seven empty words
+      for (int unsigned k = 1; k < data_words(17); k++)
+        u_ctrl.noise.inject_erase[DataStride*(2*k)+(3*k+phase)%17] = 1'b1;
+      for (int unsigned k = 0; k < words; k++)
+        u_ctrl.noise.count_plan.push_back(k < EmptyWords ? -1 : 0);
+      tlast_cycle = -1;
+      fork
+        begin
+          while (cycle + 1 < release_at) @(posedge clk);
+          @(negedge clk);
+          u_sink.hold_header = 1'b0;
+        end
+        begin
+          while (cycle + 1 < start) @(posedge clk);
+          watch_begin = 1'b1;
+          u_ctrl.send_round(1'b0);
+        end
+      join
+      while (tlast_cycle < 0) @(posedge clk);
+      begin
+        int realized = int'(begin_cycle - tlast_cycle);
+        trials++;
+        flow[basis] = int'(tlast_cycle - release_at);
+        if (!tried.exists(realized)) begin
+          tried[realized] = 0;
+          stalls[realized] = 0;
+          if (realized >= OffsetFirst && realized <= OffsetLast) missing--;
+        end
+        tried[realized]++;
+        if (u_ctrl.last_stalls != 0) begin
+          stalls[realized] += u_ctrl.last_stalls;
+          stalled_rounds++;
+          fail($sformatf("round %0d of session %0d, %0d cycles after the TLAST of record 0x%016x, saw TREADY low for %0d cycles",
+                         r, s.id, realized, header, u_ctrl.last_stalls));
+        end
+        if (realized != wanted)
+          $display("ingress_tready_retire: aimed at offset %0d, reached %0d, the record took %0d cycles from its release",
+                   wanted, realized, flow[basis]);
+      end
+      @(negedge clk);
+      u_sink.hold_header = 1'b1;
+    end
+    @(negedge clk);
+    u_sink.hold_header = 1'b0;
+    u_ctrl.send_readout();
+    drain();
+    planned += s.windows();
+  end
+
+  // Offsets reached and stalls
+  $display("ingress_tready_retire: %0d trials in %0d sessions", trials, sessions);
+  foreach (tried[o])
+    $display("  offset %4d: %0d round(s), %0d stall cycles", o, tried[o], stalls[o]);
+  for (int o = OffsetFirst; o <= OffsetLast; o++)
+    if (!tried.exists(o)) fail($sformatf("offset %0d was never reached", o));
+  if (u_ctrl.stall_cycles != 0)
+    fail($sformatf("%0d stall cycles on s_axis in %0d rounds", u_ctrl.stall_cycles,
+                   stalled_rounds));
+  if (CfgDefault.stats) begin
+    u_apb.read_stalls(value);
+    if (value != u_ctrl.stall_cycles)
+      fail($sformatf("STALLS %0d, stream %0d", value, u_ctrl.stall_cycles));
+  end
+  u_ctrl.noise.erase_random = 1'b1;
+  min_windows = planned;
+endtask
+
 function automatic bit known_test(string name);
   string names[$] = '{
       "smoke", "registers", "random_d3", "random_d5", "random_d9", "random_d17", "random_mix",
@@ -2406,7 +2837,8 @@ function automatic bit known_test(string name);
       "ring_guard_decode", "early_cold", "erasure_rate_d17", "erasure_overflow",
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
       "pair_full", "erased_middle", "overload_no_stall", "ingress_tready_erasure",
-      "pair_count_lost", "high_rate_d17", "erasure_above_d17"
+      "pair_count_lost", "high_rate_d17", "ring_guard_growth", "ring_guard_peel",
+      "ingress_tready_retire", "erasure_above_d17", "busy_early"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return 1'b0;
@@ -2723,6 +3155,10 @@ initial begin
     "ingress_tready_erasure": test_ingress_tready_erasure();
     "pair_count_lost": test_pair_count_lost();
     "high_rate_d17": test_high_rate_d17(p_ppm, rounds);
+    "ring_guard_growth": test_ring_guard_phase(1'b0);
+    "ring_guard_peel": test_ring_guard_phase(1'b1);
+    "ingress_tready_retire": test_ingress_tready_retire();
+    "busy_early": test_busy_early(1_000);
     default: finished = 1'b0;
   endcase
   if (finished) test_finished = 1'b1;
