@@ -251,6 +251,13 @@ count the special cases they reach and fail when one is never reached.
        cluster over 3,400 rounds at d = 17, p = 0.5 % and 1 %, decoded with
        unlimited capacities. It fails when a figure exceeds the capacity of
        the default build
+   * - ``model_erasure_rate``
+     - reference model
+     - 20,000 rounds at d = 17, C = B = 17, p = 1 % with 0.1 % of the data
+       qubits flagged a round, the erasure rate the default capacities
+       cover. It fails when a window exceeds a capacity of the default
+       build, and ``+ERASE_PPM`` and ``+SEED`` repeat the run at other rates
+       and seeds
    * - ``model_capacity_erasure``
      - reference model
      - as ``model_capacity`` at p = 1 % with 0.5 % of the data qubits
@@ -422,8 +429,10 @@ design review table that the test addresses.
      - d = 17, C = B = 17, p = 1 %, no backpressure, 2,000 and 20,000 rounds
      - no stall on ``s_axis``, every session inside the operating envelope,
        no loss with reason 5 or 6, LOST against the lost records and STALLS
-       zero. Prints the losses by reason, the late records and BUSY over
-       CYCLES
+       zero. Prints the losses by reason, the late records, BUSY over
+       CYCLES beside the model's work counts of all windows and the cycles
+       of each engine phase, and fails when BUSY is below the phase-probe
+       cycles of labels, growth and peel, which BUSY must count
      - R2, S4
    * - ``accuracy_short``, ``accuracy``
      - default
@@ -575,13 +584,60 @@ design review table that the test addresses.
        phase probe, at least one early load in the spaced run and one cold
        load in the burst run
      - A4
-   * - ``erasure_rate_d17``
+   * - ``erasure_rate_d17``, ``erasure_rate_d17_envelope``
      - default
-     - d = 17, C = B = 17, p = 1 %, random erasure flags on 0.5 % of the
-       data qubits a round, 1,000 rounds
+     - d = 17, C = B = 17, p = 1 %, random erasure flags on 0.1 % of the
+       data qubits a round (the rate the capacities cover, ``+ERASE_PPM``)
+       and on 0.5 % (the erasure limit of the operating envelope), 1,000
+       rounds
      - every session inside the envelope, no window lost for any reason, no
        capacity or ring-guard fault
      - A7
+   * - ``erasure_above_d17``
+     - default
+     - d = 17, C = B = 17, p = 1 %, random erasure flags on 1 % of the data
+       qubits a round, 1,000 rounds, outside the envelope
+     - at least one window lost to the cluster table or the frontier list,
+       each loss a window-lost record, the FAULT bits of exactly the reasons
+       seen, LOST against the lost records, every decoded window checked
+       against the model and the true error. Prints the losses by reason
+     - A7
+   * - ``ring_guard_growth``, ``ring_guard_peel``
+     - default
+     - d = 17, C = B = 17, p = 1 %, a flagged qubit in every round, rounds
+       51 to 58 every 20 cycles, then round 59, which reuses the erasure
+       slot of the window of layers 17 to 50. It begins when the phase probe
+       shows that window in growth, or, for the peel, after the sink has
+       taken the window's header and three edge beats and holds the rest
+     - that window lost with reason 5, cut short after the beats already
+       taken in the peel case, every other window decoded and checked
+       against the model, FAULT and LOST
+     - R2, R5
+   * - ``busy_early``
+     - default
+     - d = 17, C = B = 17, p = 1 %, one round every 600 cycles, 1,000
+       rounds, so most windows are loaded early
+     - BUSY at least the phase-probe cycles of labels, growth and peel, and
+       at most CYCLES less the probe's load cycles in which no window was
+       ready (last packet taken, record not yet), with 16 cycles a window of
+       slack for the hand-overs. Prints BUSY beside the model's work counts
+     - none
+   * - ``ingress_tready_retire``
+     - default
+     - d = 17, C = B = 17, erasure rounds whose seven leading words are
+       empty and whose other eight use count 0, each placed at one offset
+       from -40 to 0 cycles between its first beat and the TLAST of the
+       record of a regular window, while that window's carry words go to
+       the store. The sink holds each record at its header and releases it
+       so that its TLAST falls where the test wants. The other rounds carry
+       two data errors a basis in a pattern that repeats every C rounds, so
+       every regular window of a basis takes the same time from its
+       release, which the first trial of each basis measures. Rounds start
+       at least 600 cycles apart
+     - no cycle with ``s_axis_tready`` low, every offset reached, STALLS
+       equal to the stalled cycles of the stream. Prints the rounds and
+       stalled cycles of each offset
+     - none
    * - ``erasure_overflow``
      - default
      - d = 17, p = 0.1 %, random flags on 4 % of the data qubits for two
@@ -675,10 +731,13 @@ second session-basis window 20 cycles apart, so the round that reuses the
 erasure slot of its first round begins while it still grows. The test fails
 when a record beat is offered between that window's ready round and the
 reuse round, or when STATUS shows no window in the engine three rounds
-before, because the case would then not be reached. A held sink cannot be
-used for this. It stops the window's own record with the header already
-offered, and AXI4-Stream does not let the block withdraw an offered beat, so
-that case has no outcome that meets the interface specification.
+before, because the case would then not be reached. ``ring_guard_growth``
+places the reuse round by the phase probe instead and fails when it does
+not begin in growth. ``ring_guard_peel`` holds the sink after the window's
+header and first edge beats, so the window stays in the engine until the
+reuse round has begun. Its record must then be cut short, with type 0 and a
+lost status of reason 5, and the scoreboard checks that every edge it
+carries belongs to the model's set for that window.
 
 The interface promises TREADY only for rounds that come at least one round
 period apart, each at one beat a cycle. Rounds sent closer together may see

@@ -16,7 +16,7 @@ model still fails.
 | `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
 | `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, record and APB types |
 | `bsq_ctrl_bfm.sv` | controller model and syndrome stream sender |
-| `bsq_sink_bfm.sv` | record sink with backpressure |
+| `bsq_sink_bfm.sv` | record sink with random backpressure, and holds at a record's header or on every beat for tests that place a record in time |
 | `bsq_apb_bfm.sv` | APB4 master with a task for every register |
 | `bsq_protocol_checks.sv` | stream, APB and reset assertions |
 | `bsq_scoreboard.sv` | record comparison with the reference model (`dv/model`) |
@@ -45,6 +45,7 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
 | `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
 | `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), and of `overload_no_stall` and `high_rate_d17` (default 1,000) |
+| `+ERASE_PPM=n` | erasure flags of `erasure_rate_d17` in parts per million of the data qubits (default 1,000) |
 | `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2, the weight 2 or 3) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
@@ -138,7 +139,7 @@ All tests run with assertions on and random initial state.
 | `predecode_row` | default | d = 9, errors on row edges 0-1, 2-3, 3-4 and 4-5 in rows 0, 4 and 8, strict |
 | `invariant` | default | 40 sessions with random errors of weight at most (d-1)/2 inside one window span, strict |
 | `latency_short`, `latency` | default | d = 17, p = 0.5 %, 10 % backpressure, 2,000 and 20,000 rounds in sessions of 85 to 101 rounds (every length residue mod C), every window within 1,200 cycles, and on every session the non-session final within 1,200 and the session-basis final within 1,800 cycles of the last syndrome round |
-| `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, every session inside the envelope, no stall, no ring-guard or queue loss, losses by reason and late records printed, LOST and STALLS checked, busy fraction from BUSY and CYCLES |
+| `throughput_short`, `throughput` | default | d = 17, p = 1 %, 2,000 and 20,000 rounds, every session inside the envelope, no stall, no ring-guard or queue loss, losses by reason and late records printed, LOST and STALLS checked, BUSY over CYCLES beside the model's work and the phase-probe cycles, BUSY at least the probe's label, growth and peel cycles |
 | `accuracy_short`, `accuracy` | default | p = 1 %, 2,000 and 20,000 rounds of each of d = 5 and d = 9, failures of d = 9 at most half those of d = 5 |
 | `build_no_predecode`, `build_no_erasure`, `build_no_stats` | named build | random traffic on that build, and unmapped counters without statistics |
 | `random_envelope` | default | random sessions drawn only inside the operating envelope, d from 3 to 17 |
@@ -157,7 +158,11 @@ All tests run with assertions on and random initial state.
 | `round_zero_meas` | default | d = 5 and 17, a round-0 measurement error of the non-session basis, which must be committed as the time boundary below layer 1, strict |
 | `ring_guard_decode` | default | d = 17, p = 0.5 %, rounds 51 to 59 every 20 cycles, so the second session-basis window is still decoded when round 59 reuses its erasure slot and must be lost with reason 5, the next window without its carry, faults and counters checked |
 | `early_cold` | default | the same sessions at d = 5, 9 and 17 with rounds 3,000 cycles apart (early loads) and back to back (cold loads), header, status (late bit aside), edge set and frame equal |
-| `erasure_rate_d17` | default | d = 17, p = 1 %, random erasure flags on 0.5 % of the data qubits a round, no window lost |
+| `erasure_rate_d17`, `erasure_rate_d17_envelope` | default | d = 17, p = 1 %, random erasure flags on 0.1 % (the covered rate) and 0.5 % (the envelope) of the data qubits a round, no window lost |
+| `erasure_above_d17` | default | d = 17, p = 1 %, flags on 1 % of the data qubits, capacity losses as window-lost records with their faults, every decoded window checked |
+| `ring_guard_growth`, `ring_guard_peel` | default | d = 17, rounds 51 to 58 every 20 cycles, round 59 placed in the growth of the window of layers 17 to 50 by the phase probe, or after its header and three edge beats with the sink held, that window lost with reason 5 (cut short in the peel case), every other window decoded |
+| `busy_early` | default | d = 17, p = 1 %, 1,000 rounds 600 cycles apart, BUSY between the probe's label, growth and peel cycles and CYCLES less the probe's load cycles with no window ready |
+| `ingress_tready_retire` | default | d = 17 erasure rounds with seven empty words and count 0 after them, each at an offset from -40 to 0 cycles to the TLAST of a regular window's record, which the held sink releases on time (errors repeat every C rounds, so each basis's records take the same time), no stall |
 | `erasure_overflow` | default | d = 17, 4 % random flags and side-column flags over one window span, capacity losses with their faults, an X window lost to the cluster table |
 | `erasure_gain_d5_high_short`, `erasure_gain_d9_high_short`, `erasure_gain_d5_high`, `erasure_gain_d9_high` | default | erasure gain at d = 5, p = 2.5 % and d = 9, p = 3 %, at least 20 unflagged failures, flagged fewer |
 | `lost_observable` | default | bursts of isolated single defects that lose session-basis windows (middle and final) or only windows of the other basis, observable-valid bit of the final record |
