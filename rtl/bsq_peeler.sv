@@ -1,9 +1,10 @@
 // Peeler of the decode engine. The label walk finds the committed clusters
-// in label order, the search builds each one's spanning tree in the search
-// list, and the reverse pass peels it from that list while the next cluster
-// is searched, the two using the list banks in turn. After every cluster the
-// unclaimed pairs are read from the pair list, and the window ends with a
-// done item that also starts the plane sweep.
+// in label order, the search builds the spanning trees of several clusters
+// at once in the search list, and the reverse pass peels one batch of
+// clusters from one list bank while the next batch is searched in the other.
+// The unclaimed pairs are read from the pair list from the start, in the
+// cycles the search leaves the port free, and the window ends with a done
+// item that also starts the plane sweep.
 module bsq_peeler
   import bsq_pkg::*;
 #(
@@ -73,16 +74,21 @@ module bsq_peeler
   localparam int unsigned PairCountW = $clog2(int'(Cfg.pair_cap) + 2);
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
+  localparam int unsigned RootSlots = 4;
+  localparam int unsigned RootW = $clog2(RootSlots);
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
+  localparam int unsigned PairDepth = 2;
+  localparam int unsigned PairRoomW = $clog2(PairDepth + 1);
+  localparam int unsigned DrainCycles = VpNbrLatency + 1;
   localparam logic [3:0] ScanTag = 4'h0;
   localparam logic [3:0] WalkTag = 4'h1;
 
   typedef enum logic [1:0] {
     StIdle,
     StRun,
-    StTail,
+    StDrain,
     StEnd
   } state_e;
 
@@ -95,6 +101,12 @@ module bsq_peeler
     logic       bound;
   } pending_t;
   localparam logic [2:0] SlotDone = 3'd7;
+
+  // Pair list entry: the first vertex and the code of its partner's slot
+  typedef struct packed {
+    vtx_t       vtx;
+    logic [1:0] code;
+  } pair_t;
 
   // Window fields the peel uses
   typedef struct packed {
@@ -113,40 +125,50 @@ module bsq_peeler
   window_t win_q;
   logic begin_window;
   logic run_begin_q;
+  logic stop;
+  logic [$clog2(DrainCycles+1)-1:0] drain_q;
 
   // Label walk
   logic scan_find_valid;
   label_t scan_find_label;
   logic scan_aux_valid;
+  logic scan_aux_ready;
   label_t scan_aux_label;
+  logic scan_aux_rsp_valid;
+  logic insert_valid;
+  logic insert_ready;
+  label_t insert_root;
+  logic insert_odd;
+  logic insert_big;
+  logic [RootW-1:0] insert_slot;
+  logic query_hit;
   logic start_valid;
+  logic [RootW-1:0] start_slot;
   vtx_t start_vtx;
-  label_t start_label;
-  logic start_odd;
-  logic start_take;
   logic scan_done;
+  logic scan_quiet;
 
   // Search
   logic walk_nbr_valid;
   vtx_t walk_nbr_vtx;
-  logic walk_nbr_epoch;
+  logic [VpTagW-1:0] walk_nbr_tag;
   logic [ListBanks-1:0] walk_rd_en;
   logic [ListAddrW-1:0] walk_rd_addr;
   logic [ListBanks-1:0] walk_wr_en;
   logic [ListAddrW-1:0] walk_wr_addr;
   logic [ListWordW-1:0] walk_wr_data;
-  logic [1:0] walk_wr_half;
+  logic [ListWordW-1:0] walk_wr_mask;
   logic walk_find_valid;
   label_t walk_find_label;
-  logic walk_done;
-  logic walk_busy;
-  logic [CountW-1:0] walk_count;
-  logic walk_bank;
-  logic walk_odd;
-  logic bound_found;
-  logic [IndexW-1:0] bound_index;
+  logic bound_valid;
   vtx_t bound_vtx;
   logic [2:0] bound_slot;
+  logic bound_take;
+  logic walk_done;
+  logic walk_busy;
+  logic walk_quiet;
+  logic [CountW-1:0] walk_count;
+  logic walk_bank;
   logic hand_over;
 
   // Reverse pass
@@ -157,6 +179,7 @@ module bsq_peeler
   logic rev_wr_parity;
   logic [1:0] rev_wr_half;
   logic [ListBanks-1:0] bank_held;
+  logic [1:0] rev_reserve;
   logic rev_edge_valid;
   vtx_t rev_edge_vtx;
   logic [2:0] rev_edge_slot;
@@ -164,50 +187,71 @@ module bsq_peeler
 
   // Unclaimed pairs
   logic [PairCountW-1:0] pair_next_q;
+  logic pair_offer_q;
+  logic [PairRoomW-1:0] pair_reads_q;
+  pair_t [PairDepth-1:0] pair_fifo_q;
+  logic [PairRoomW-1:0] pair_held_q;
+  logic pair_rd_q;
+  logic pair_wr_q;
   logic [RoomW-1:0] pair_flight_q;
-  logic pair_ask_q;
-  logic pair_take;
+  logic [VpAuxLatency-1:0] aux_pair_q;
   logic pair_raise;
-  logic pair_back;
-  logic pair_read;
+  logic pair_answer;
   logic pair_keep;
+  logic pair_port;
+  logic pair_back;
   logic pair_live;
+  logic pair_edge;
+  logic pairs_done;
   logic [2:0] pair_slot;
 
-  // Edge queue
+  // Edge queue, two entries a cycle: the reverse pass, and a pair, a
+  // boundary edge or the end
   pending_t [EdgeDepth-1:0] queue_q;
   logic [EdgePtrW-1:0] queue_rd_q;
   logic [EdgePtrW-1:0] queue_wr_q;
   logic [RoomW-1:0] queue_used_q;
-  logic cand_valid;
-  pending_t cand;
-  pending_t cand_up;
-  logic push;
+  logic [RoomW:0] reserved;
+  pending_t rev_cand;
+  pending_t other_cand;
+  logic push_rev;
+  logic push_other;
   logic pop;
   logic end_push;
 
-  // Window sequencing
+  // Window sequencing. An abandoned window stops its requests, waits for
+  // the answers it is owed, and ends with the done item alone.
   assign begin_window = state_q == StIdle && grown_valid_i;
+  assign stop = state_q == StDrain || (state_q == StRun && abandoned_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
       lost_q <= LostNone;
       run_begin_q <= 1'b0;
+      drain_q <= '0;
     end else begin
       run_begin_q <= begin_window && grown_i.lost == LostNone;
+      if (drain_q != '0) drain_q <= drain_q - 1'b1;
       unique case (state_q)
         StIdle: begin
           if (grown_valid_i) begin
             lost_q  <= grown_i.lost;
-            state_q <= (grown_i.lost != LostNone) ? StEnd : StRun;
+            state_q <= (grown_i.lost != LostNone || abandoned_i) ? StEnd : StRun;
           end
         end
         StRun: begin
-          if (!run_begin_q && scan_done && !walk_busy && !rev_busy) state_q <= StTail;
+          if (abandoned_i) begin
+            state_q <= StDrain;
+            drain_q <= ($bits(drain_q))'(DrainCycles);
+          end else if (!run_begin_q && scan_done && !walk_busy && !rev_busy && pairs_done) begin
+            state_q <= StEnd;
+          end
         end
-        StTail: begin
-          if (pair_next_q >= win_q.pairs && pair_flight_q == '0 && !pair_ask_q) state_q <= StEnd;
+        StDrain: begin
+          if (drain_q == '0 && scan_quiet && walk_quiet && !rev_busy && !pair_offer_q &&
+              pair_reads_q == '0)
+            state_q <= StEnd;
         end
         StEnd:   if (end_push) state_q <= StIdle;
         default: state_q <= StIdle;
@@ -234,12 +278,14 @@ module bsq_peeler
   bsq_peeler_scan #(
       .Cfg       (Cfg),
       .find_rsp_t(find_rsp_t),
-      .FindTag   (ScanTag)
+      .FindTag   (ScanTag),
+      .RootSlots (RootSlots)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .begin_i         (begin_window),
       .run_i           (state_q == StRun),
+      .stop_i          (stop),
       .labels_i        (win_q.labels),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
@@ -247,19 +293,25 @@ module bsq_peeler
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
       .aux_valid_o     (scan_aux_valid),
-      .aux_ready_i     (aux_ready_i && state_q == StRun),
+      .aux_ready_i     (scan_aux_ready),
       .aux_label_o     (scan_aux_label),
-      .aux_rsp_valid_i (aux_rsp_valid_i && state_q == StRun),
+      .aux_rsp_valid_i (scan_aux_rsp_valid),
       .aux_rsp_i       (aux_rsp_i),
+      .insert_valid_o  (insert_valid),
+      .insert_ready_i  (insert_ready),
+      .insert_root_o   (insert_root),
+      .insert_odd_o    (insert_odd),
+      .insert_big_o    (insert_big),
+      .insert_slot_i   (insert_slot),
+      .query_hit_i     (query_hit),
       .start_valid_o   (start_valid),
+      .start_slot_o    (start_slot),
       .start_vtx_o     (start_vtx),
-      .start_label_o   (start_label),
-      .start_odd_o     (start_odd),
-      .start_take_i    (start_take),
-      .done_o          (scan_done)
+      .done_o          (scan_done),
+      .quiet_o         (scan_quiet)
   );
 
-  // Search
+  // Searches
   bsq_peeler_walk #(
       .Cfg       (Cfg),
       .nbr_rsp_t (nbr_rsp_t),
@@ -267,24 +319,32 @@ module bsq_peeler
       .find_rsp_t(find_rsp_t),
       .query_t   (query_t),
       .answer_t  (answer_t),
-      .FindTag   (WalkTag)
+      .FindTag   (WalkTag),
+      .RootSlots (RootSlots)
   ) u_walk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
+      .stop_i          (stop),
       .abandoned_i     (abandoned_i),
       .basis_i         (win_q.basis),
       .weight_space_i  (win_q.weight_space),
       .weight_time_i   (win_q.weight_time),
       .first_round_i   (win_q.first_round),
-      .start_valid_i   (start_valid && state_q == StRun),
+      .insert_valid_i  (insert_valid),
+      .insert_ready_o  (insert_ready),
+      .insert_root_i   (insert_root),
+      .insert_odd_i    (insert_odd),
+      .insert_big_i    (insert_big),
+      .insert_slot_o   (insert_slot),
+      .query_hit_o     (query_hit),
+      .start_valid_i   (start_valid),
+      .start_slot_i    (start_slot),
       .start_vtx_i     (start_vtx),
-      .start_label_i   (start_label),
-      .start_odd_i     (start_odd),
-      .start_take_o    (start_take),
+      .last_i          (scan_done),
       .nbr_valid_o     (walk_nbr_valid),
       .nbr_vtx_o       (walk_nbr_vtx),
-      .nbr_epoch_o     (walk_nbr_epoch),
+      .nbr_tag_o       (walk_nbr_tag),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
       .wr_valid_o      (wr_valid_o),
@@ -295,7 +355,7 @@ module bsq_peeler
       .list_wr_en_o    (walk_wr_en),
       .list_wr_addr_o  (walk_wr_addr),
       .list_wr_data_o  (walk_wr_data),
-      .list_wr_half_o  (walk_wr_half),
+      .list_wr_mask_o  (walk_wr_mask),
       .bank_held_i     (bank_held),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
@@ -305,21 +365,21 @@ module bsq_peeler
       .find_label_o    (walk_find_label),
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
+      .bound_valid_o   (bound_valid),
+      .bound_vtx_o     (bound_vtx),
+      .bound_slot_o    (bound_slot),
+      .bound_take_i    (bound_take),
       .done_o          (walk_done),
       .done_take_i     (hand_over),
       .count_o         (walk_count),
       .bank_o          (walk_bank),
-      .odd_o           (walk_odd),
-      .bound_found_o   (bound_found),
-      .bound_index_o   (bound_index),
-      .bound_vtx_o     (bound_vtx),
-      .bound_slot_o    (bound_slot),
-      .busy_o          (walk_busy)
+      .busy_o          (walk_busy),
+      .quiet_o         (walk_quiet)
   );
 
-  // A finished search goes to the reverse pass once the cluster before is
-  // peeled, with its boundary edge first when it is odd
-  assign hand_over = walk_done && !rev_busy && 32'(queue_used_q) < EdgeDepth;
+  // A finished batch goes to the reverse pass once the batch before is
+  // peeled
+  assign hand_over = walk_done && !rev_busy && !stop;
 
   bsq_peeler_order #(
       .Cfg      (Cfg),
@@ -328,11 +388,10 @@ module bsq_peeler
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
+      .stop_i          (stop),
       .start_i         (hand_over),
       .count_i         (walk_count),
       .bank_i          (walk_bank),
-      .bound_i         (walk_odd && bound_found),
-      .bound_index_i   (bound_index),
       .list_rd_en_o    (rev_rd_en),
       .list_rd_addr_o  (rev_rd_addr),
       .list_rd_data_i  (list_rd_data_i),
@@ -341,7 +400,8 @@ module bsq_peeler
       .list_wr_parity_o(rev_wr_parity),
       .list_wr_half_o  (rev_wr_half),
       .bank_held_o     (bank_held),
-      .used_i          (queue_used_q),
+      .used_i          (RoomW'(queue_used_q + pair_flight_q)),
+      .reserve_o       (rev_reserve),
       .edge_valid_o    (rev_edge_valid),
       .edge_vtx_o      (rev_edge_vtx),
       .edge_slot_o     (rev_edge_slot),
@@ -349,49 +409,42 @@ module bsq_peeler
   );
 
   // The search and the reverse pass never use one bank at once. The search
-  // writes whole entries (bits 27 to 0 of a half word), the reverse pass only
-  // the parity bit 27, which is zero in every entry the search writes, so
-  // the reverse pass's bit is ORed into the search's data.
+  // writes the parity bit (27 of a half word) only as zero, so the reverse
+  // pass's bit is ORed into its data.
   for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    logic [1:0] walk_half;
-    logic [1:0] rev_half;
+    logic [ListWordW-1:0] rev_mask;
 
-    assign walk_half = walk_wr_en[b] ? walk_wr_half : 2'b00;
-    assign rev_half = rev_wr_en[b] ? rev_wr_half : 2'b00;
+    assign rev_mask = {
+      4'b0000, rev_wr_en[b] && rev_wr_half[1], 27'd0, 4'b0000, rev_wr_en[b] && rev_wr_half[0], 27'd0
+    };
     assign list_rd_en_o[b] = walk_rd_en[b] || rev_rd_en[b];
     assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr : rev_rd_addr;
     assign list_wr_en_o[b] = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
-
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      assign list_wr_mask_o[b][h*32+:32] = {
-        4'b0000, walk_half[h] || rev_half[h], {27{walk_half[h]}}
-      };
-      assign list_wr_data_o[b][h*32+:32] = {
-        walk_wr_data[h*32+28+:4],
-        walk_wr_data[h*32+27] || (rev_half[h] && rev_wr_parity),
-        walk_wr_data[h*32+:27]
-      };
-    end
+    assign list_wr_mask_o[b] = walk_wr_en[b] ? walk_wr_mask : rev_mask;
+    assign list_wr_data_o[b] = walk_wr_data | ({ListWordW{rev_wr_parity}} & rev_mask);
   end
 
-  // Unclaimed pairs: read the pair list, then the first vertex's label.
-  // A vertex that still holds a pair code sends the pair edge.
-  // A read is offered with a queue entry kept for it and stays offered until
-  // it is taken. The count in flight runs from the offer to the answer.
-  assign pair_take = pair_ask_q && aux_ready_i;
-  assign pair_raise = state_q == StTail && (!pair_ask_q || pair_take) &&
-      32'(pair_next_q) + 32'(pair_take) < 32'(win_q.pairs) &&
-      32'(queue_used_q) + 32'(pair_flight_q) < EdgeDepth;
-  assign pair_back = nbr_valid_i && state_q == StTail;
-
+  // Unclaimed pairs, from the start of the peel. A pair list read is
+  // offered when the label walk does not read the label table, and stays
+  // offered until it is taken. Its answer waits in a small queue for a cycle
+  // in which the search leaves the port free, and a port read goes out only
+  // with an edge queue entry kept for it.
+  assign pair_raise = state_q == StRun && !stop && !pair_offer_q && !scan_aux_valid &&
+      pair_next_q < win_q.pairs && 32'(pair_held_q) + 32'(pair_reads_q) < PairDepth;
+  assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
-  assign pair_read = aux_rsp_valid_i && state_q == StTail;
-  assign pair_keep = pair_read && aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
+  assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
+  assign pair_port = state_q == StRun && !stop && pair_held_q != '0 && !walk_nbr_valid &&
+      32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) < EdgeDepth;
+  assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
+  assign pair_edge = pair_back && pair_live && state_q == StRun;
+  assign pairs_done = pair_next_q >= win_q.pairs && !pair_offer_q && pair_reads_q == '0 &&
+      pair_held_q == '0 && pair_flight_q == '0;
 
   always_comb begin
-    unique case (nbr_rsp_i.tag[1:0])
+    unique case (nbr_rsp_i.tag[2:1])
       2'd0:    pair_slot = 3'd2;
       2'd1:    pair_slot = 3'd3;
       default: pair_slot = 3'd5;
@@ -401,34 +454,59 @@ module bsq_peeler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_next_q <= '0;
+      pair_offer_q <= 1'b0;
+      pair_reads_q <= '0;
+      pair_held_q <= '0;
+      pair_rd_q <= 1'b0;
+      pair_wr_q <= 1'b0;
       pair_flight_q <= '0;
-      pair_ask_q <= 1'b0;
+      aux_pair_q <= '0;
     end else if (begin_window) begin
       pair_next_q <= '0;
+      pair_offer_q <= 1'b0;
+      pair_reads_q <= '0;
+      pair_held_q <= '0;
+      pair_rd_q <= 1'b0;
+      pair_wr_q <= 1'b0;
       pair_flight_q <= '0;
-      pair_ask_q <= 1'b0;
+      aux_pair_q <= '0;
     end else begin
-      if (pair_take) pair_next_q <= pair_next_q + 1'b1;
-      if (pair_raise) pair_ask_q <= 1'b1;
-      else if (pair_take) pair_ask_q <= 1'b0;
-      pair_flight_q <= pair_flight_q + RoomW'(pair_raise) - RoomW'(pair_back) -
-          RoomW'(pair_read && !pair_keep);
+      aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_offer_q && aux_ready_i};
+      if (pair_offer_q && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
+      if (pair_raise) pair_offer_q <= 1'b1;
+      else if (aux_ready_i) pair_offer_q <= 1'b0;
+      pair_reads_q <= pair_reads_q + PairRoomW'(pair_offer_q && aux_ready_i) -
+          PairRoomW'(pair_answer);
+      pair_held_q <= pair_held_q + PairRoomW'(pair_answer && pair_keep) - PairRoomW'(pair_port);
+      if (pair_answer && pair_keep) pair_wr_q <= !pair_wr_q;
+      if (pair_port) pair_rd_q <= !pair_rd_q;
+      pair_flight_q <= pair_flight_q + RoomW'(pair_port) - RoomW'(pair_back);
     end
   end
 
-  // Port sharing: the label walk and the pairs never run together, and the
-  // search's lookups go ahead of the label walk's finds. A pair list entry
-  // goes to the neighbourhood port in the cycle it arrives, because the
-  // plane answers aux reads from a register.
-  assign nbr_valid_o = (state_q == StTail) ? pair_keep : walk_nbr_valid;
-  assign nbr_req_o = (state_q == StTail) ?
-      '{vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]), tag: VpTagW'(aux_rsp_i[AuxDataW-1:AuxDataW-2])}
-      : '{vtx: walk_nbr_vtx, tag: VpTagW'(walk_nbr_epoch)};
-  assign aux_valid_o = (state_q == StTail) ? pair_ask_q : scan_aux_valid && state_q == StRun;
+  always_ff @(posedge clk_i) begin
+    if (pair_answer && pair_keep) begin
+      pair_fifo_q[pair_wr_q] <= '{
+          vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]),
+          code: aux_rsp_i[AuxDataW-1:AuxDataW-2]
+      };
+    end
+  end
+
+  // Port sharing: the search goes first on the neighbourhood port, a pair
+  // read that holds the aux port keeps it, and the search's lookups go
+  // ahead of the label walk's finds
+  assign nbr_valid_o = walk_nbr_valid || pair_port;
+  assign nbr_req_o = walk_nbr_valid ?
+      '{vtx: walk_nbr_vtx, tag: walk_nbr_tag} :
+      '{vtx: pair_fifo_q[pair_rd_q].vtx, tag: VpTagW'({1'b1, pair_fifo_q[pair_rd_q].code, 1'b0})};
+  assign aux_valid_o = pair_offer_q || scan_aux_valid;
+  assign scan_aux_ready = aux_ready_i && !pair_offer_q;
+  assign scan_aux_rsp_valid = aux_rsp_valid_i && !aux_pair_q[VpAuxLatency-1];
   assign aux_req_o = '{
           write: 1'b0,
-          pair_list: state_q == StTail,
-          index: (state_q == StTail) ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
+          pair_list: pair_offer_q,
+          index: pair_offer_q ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
           data: '0
       };
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
@@ -437,30 +515,28 @@ module bsq_peeler
           tag: walk_find_valid ? WalkTag : ScanTag
       };
 
-  // Edges in record order: a boundary edge at hand-over, the reverse pass,
-  // then the pairs. Only committed edges are queued.
+  // Edges. The reverse pass has an entry kept for each of its reads, and
+  // so does each pair read. A boundary edge takes the queue when a free
+  // entry is left after those. Only committed edges are queued.
   always_comb begin
-    cand_valid = 1'b0;
-    cand = '0;
-    if (hand_over && walk_odd && bound_found) begin
-      cand_valid = 1'b1;
-      cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
-    end else if (rev_edge_valid) begin
-      cand_valid = 1'b1;
-      cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
-    end else if (pair_back && pair_live) begin
-      cand_valid = 1'b1;
-      cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+    rev_cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
+    if (rev_edge_slot == 3'd4) begin
+      rev_cand.vtx.t = rev_edge_vtx.t - LayerW'(1);
+      rev_cand.slot  = 3'd5;
     end
-    cand_up = cand;
-    if (cand.slot == 3'd4 && !cand.bound) begin
-      cand_up.vtx.t = cand.vtx.t - LayerW'(1);
-      cand_up.slot  = 3'd5;
-    end
+    if (state_q == StEnd) other_cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
+    else if (pair_edge) other_cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+    else other_cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
   end
 
+  assign reserved = (RoomW + 1)'(queue_used_q) + (RoomW + 1)'(pair_flight_q) +
+      (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port);
+  assign bound_take = state_q == StRun && bound_valid && !pair_edge && 32'(reserved) < EdgeDepth;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
-  assign push = end_push || (cand_valid && cand_up.vtx.t < LayerW'(win_q.commit_layers));
+  assign push_rev = state_q == StRun && rev_edge_valid &&
+      rev_cand.vtx.t < LayerW'(win_q.commit_layers);
+  assign push_other = end_push || pair_edge ||
+      (bound_take && bound_vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,17 +545,15 @@ module bsq_peeler
       queue_wr_q   <= '0;
       queue_used_q <= '0;
     end else begin
-      if (push) queue_wr_q <= queue_wr_q + 1'b1;
+      queue_wr_q <= queue_wr_q + EdgePtrW'(push_rev) + EdgePtrW'(push_other);
       if (pop) queue_rd_q <= queue_rd_q + 1'b1;
-      queue_used_q <= queue_used_q + RoomW'(push) - RoomW'(pop);
+      queue_used_q <= queue_used_q + RoomW'(push_rev) + RoomW'(push_other) - RoomW'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[queue_wr_q] <= cand_up;
-      if (end_push) queue_q[queue_wr_q].slot <= SlotDone;
-    end
+    if (push_rev) queue_q[queue_wr_q] <= rev_cand;
+    if (push_other) queue_q[queue_wr_q+EdgePtrW'(push_rev)] <= other_cand;
   end
 
   // Edge of the queue head
@@ -527,7 +601,11 @@ module bsq_peeler
   always_comb begin
     unique case (state_q)
       StIdle:  phase_o = PhaseIdle;
-      StRun:   phase_o = (!walk_busy && rev_busy) ? PhaseReverse : PhaseBfs;
+      StRun: begin
+        if (walk_busy || !scan_done) phase_o = PhaseBfs;
+        else if (rev_busy) phase_o = PhaseReverse;
+        else phase_o = PhaseTail;
+      end
       default: phase_o = PhaseTail;
     endcase
   end
@@ -535,35 +613,39 @@ module bsq_peeler
   // Assertions
 `ifndef SYNTHESIS
   // The queue pointers wrap by overflow
-  initial assert ((EdgeDepth & (EdgeDepth - 1)) == 0);
+  initial assert ((EdgeDepth & (EdgeDepth - 1)) == 0 && PairDepth == 2);
   a_edge_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(
       edge_o
   ));
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
-  a_one_edge_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(queue_used_q) + 32'(push_rev) + 32'(push_other) <= EdgeDepth + 32'(pop));
+  a_reservations :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(queue_used_q) + 32'(pair_flight_q) <= EdgeDepth);
+  a_one_other_edge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {hand_over && walk_odd && bound_found, rev_edge_valid, pair_back && pair_live, end_push}
+      {end_push, pair_edge, bound_take}
   ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (walk_rd_en & rev_rd_en) == '0 && (walk_wr_en & rev_wr_en) == '0);
   a_one_find :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_find_valid && state_q != StRun));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_find_valid && state_q == StIdle));
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_o |-> !wr_valid_o && list_wr_en_o == '0);
-  a_end_entry_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_push |-> !cand_valid && cand == '0);
+  a_pair_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pair_held_q) <= PairDepth);
   a_window_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_window && grown_i.lost == LostNone |->
       32'(grown_i.labels) <= int'(Cfg.cluster_cap) && 32'(grown_i.pairs) <= int'(Cfg.pair_cap));
-  a_pair_code_walk :
+  a_end_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StTail |-> !walk_busy && !rev_busy);
+      state_q == StEnd |-> !walk_nbr_valid && !pair_port && !uf_find_valid_o && !aux_valid_o);
 `endif
 
 endmodule

@@ -1,8 +1,8 @@
-// Reverse pass of the peeler. We read the search list of one cluster
-// backwards, one entry a cycle, and never touch the plane. The children of a
-// vertex sit together in the list, so one accumulator folds the parity of a
-// run of siblings and writes it into their parent's entry once. A vertex of
-// odd parity sends the edge to its parent.
+// Reverse pass of the peeler. We read the search list of one batch of
+// clusters backwards, one entry a cycle, and never touch the plane. The
+// children of a vertex sit together in the list, so one accumulator folds the
+// parity of a run of siblings and writes it into their parent's entry once. A
+// vertex of odd parity sends the edge to its parent.
 module bsq_peeler_order
   import bsq_pkg::*;
 #(
@@ -16,12 +16,11 @@ module bsq_peeler_order
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                clear_i,
-    // Cluster handed over by the search
+    input  logic                                stop_i,
+    // Batch handed over by the search
     input  logic                                start_i,
     input  logic [   CountW-1:0]                count_i,
     input  logic                                bank_i,
-    input  logic                                bound_i,
-    input  logic [   IndexW-1:0]                bound_index_i,
     // Search list
     output logic [ListBanks-1:0]                list_rd_en_o,
     output logic [ListAddrW-1:0]                list_rd_addr_o,
@@ -33,6 +32,7 @@ module bsq_peeler_order
     output logic [ListBanks-1:0]                bank_held_o,
     // Edges to the parent
     input  logic [    RoomW-1:0]                used_i,
+    output logic [          1:0]                reserve_o,
     output logic                                edge_valid_o,
     output vtx_t                                edge_vtx_o,
     output logic [          2:0]                edge_slot_o,
@@ -41,8 +41,10 @@ module bsq_peeler_order
 
   localparam int unsigned EntryW = ListWordW / 2;
 
+  // The search's entry; the cluster field is not used here
   typedef struct packed {
-    logic [EntryW-29:0] spare;
+    logic [EntryW-30:0] spare;
+    logic               mark;
     logic               parity;
     logic               defect;
     logic [2:0]         dir;
@@ -54,9 +56,8 @@ module bsq_peeler_order
   logic active_q;
   logic bank_q;
   logic spill_q;
-  logic bound_q;
-  logic [IndexW-1:0] bound_index_q;
-  logic [IndexW-1:0] next_q;
+  logic [CountW-1:0] left_q;
+  logic [IndexW-1:0] next;
 
   // Read and fetch
   logic issue;
@@ -73,6 +74,7 @@ module bsq_peeler_order
   entry_t proc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [IndexW-1:0] parent;
+  logic root;
   logic close;
   logic fold;
   logic [IndexW-1:0] distance;
@@ -81,6 +83,7 @@ module bsq_peeler_order
 
   // Sibling run and parities forwarded to the next three entries
   logic run_valid_q;
+  logic run_root_q;
   logic [IndexW-1:0] run_parent_q;
   logic run_parity_q;
   logic [2:0] forward_q;
@@ -88,34 +91,38 @@ module bsq_peeler_order
 
   // Reads stay ahead only as far as the edge queue has room for every entry
   // in flight
-  assign issue = active_q && next_q != '0 &&
+  assign next = IndexW'(left_q - 1'b1);
+  assign issue = active_q && !stop_i && left_q != '0 &&
       32'(used_i) + 32'(read_valid_q) + 32'(proc_valid_q) < EdgeDepth;
-  assign read_bank = bank_q ^ next_q[IndexW-1];
+  assign read_bank = bank_q ^ next[IndexW-1];
+  assign reserve_o = 2'(read_valid_q) + 2'(proc_valid_q) + 2'(issue);
 
   always_comb begin
     list_rd_en_o = '0;
     list_rd_en_o[read_bank] = issue;
   end
-  assign list_rd_addr_o = ListAddrW'(next_q[IndexW-2:1]);
+  assign list_rd_addr_o = ListAddrW'(next[IndexW-2:1]);
 
   assign read_entry = entry_t'(read_index_q[0] ? list_rd_data_i[read_bank_q][ListWordW-1:EntryW] :
                                                  list_rd_data_i[read_bank_q][EntryW-1:0]);
 
   // Parity of the processed entry: its defect, its children by the list or
-  // by forwarding, and the boundary flip
+  // by forwarding, and the boundary mark. The children of start vertices
+  // form runs whose parity goes nowhere, because a start is not in the list.
   assign parent = proc_q.parent[IndexW-1:0];
-  assign close = run_valid_q && run_parent_q != parent;
-  assign fold = close && run_parent_q == proc_index_q;
+  assign root = proc_q.parent == '1;
+  assign close = run_valid_q && (run_root_q != root || (!root && run_parent_q != parent));
+  assign fold = close && !run_root_q && run_parent_q == proc_index_q;
   assign distance = proc_index_q - run_parent_q;
-  assign parity = proc_q.defect ^ proc_q.parity ^ forward_q[0] ^
-      (bound_q && proc_index_q == bound_index_q) ^ (fold && run_parity_q);
+  assign parity = proc_q.defect ^ proc_q.parity ^ proc_q.mark ^ forward_q[0] ^
+      (fold && run_parity_q);
 
   // A closed run whose parent is read within the next three entries is
   // forwarded, because its read may already be out or would meet the write
   always_comb begin
     forward_d   = {1'b0, forward_q[2:1]};
     spill_write = 1'b0;
-    if (close && !fold) begin
+    if (close && !fold && !run_root_q) begin
       if (distance <= IndexW'(3)) forward_d[distance-1] = forward_d[distance-1] ^ run_parity_q;
       else spill_write = 1'b1;
     end
@@ -157,22 +164,21 @@ module bsq_peeler_order
         forward_q   <= forward_d;
         run_valid_q <= 1'b1;
       end
-      if (active_q && next_q == '0 && !read_valid_q && !proc_valid_q) active_q <= 1'b0;
+      if (active_q && (left_q == '0 || stop_i) && !read_valid_q && !proc_valid_q) active_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      bank_q <= bank_i;
+      bank_q  <= bank_i;
       spill_q <= count_i > CountW'(int'(Cfg.bfs_depth) / 2);
-      bound_q <= bound_i;
-      bound_index_q <= bound_index_i;
-      next_q <= IndexW'(count_i - 1'b1);
+      left_q  <= count_i;
     end else if (issue) begin
-      next_q <= next_q - 1'b1;
+      left_q <= left_q - 1'b1;
     end
     if (proc_valid_q) begin
       if (!run_valid_q || close) begin
+        run_root_q   <= root;
         run_parent_q <= parent;
         run_parity_q <= parity;
       end else begin
@@ -185,7 +191,7 @@ module bsq_peeler_order
   // say whether they hold an entry
   always_ff @(posedge clk_i) begin
     read_bank_q  <= read_bank;
-    read_index_q <= next_q;
+    read_index_q <= next;
     proc_q       <= read_entry;
     proc_index_q <= read_index_q;
   end
@@ -207,10 +213,11 @@ module bsq_peeler_order
   a_start_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> count_i != '0);
   a_parent_before :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) proc_valid_q |-> parent < proc_index_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      proc_valid_q && !root |-> parent < proc_index_q);
   a_runs_descend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      proc_valid_q && run_valid_q |-> parent <= run_parent_q);
+      proc_valid_q && run_valid_q && !root && !run_root_q |-> parent <= run_parent_q);
   a_edge_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_o |-> 32'(used_i) < EdgeDepth);
   a_no_write_read_clash :

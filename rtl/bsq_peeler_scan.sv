@@ -1,24 +1,25 @@
 // Label walk of the peeler. We ask the cluster table for the root of every
-// label in label order and queue each label of a committed cluster, with the
-// start vertex from the label table read one start ahead of the search. The
-// search drops a label whose start vertex it has already visited, so only
-// the first label of each cluster starts it, and no flag per label is kept.
+// label, a few labels ahead, and retire the answers strictly in label order
+// whatever order they come back in. A label of a committed cluster whose root
+// is not in the search's root table hands its cluster over, and its first
+// vertex is then read from the label table for the search to start from.
 module bsq_peeler_scan
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter logic [3:0] FindTag = 4'h0,
-    parameter int unsigned QueueDepth = 4,
-    // Without the predecoder every pair is a cluster of two labels, so more
-    // repeats follow each other
-    parameter int unsigned RecentDepth = Cfg.predecode ? 2 : 4,
+    parameter int unsigned Depth = 4,
+    parameter int unsigned RootSlots = 4,
+    parameter int unsigned SmallSize = 16,
+    localparam int unsigned RootW = $clog2(RootSlots),
     localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        begin_i,
     input  logic                        run_i,
+    input  logic                        stop_i,
     input  logic      [LabelCountW-1:0] labels_i,
     // Cluster table
     output logic                        find_valid_o,
@@ -38,160 +39,152 @@ module bsq_peeler_scan
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [   AuxDataW-1:0] aux_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Next cluster start
+    // Clusters handed to the search
+    output logic                        insert_valid_o,
+    input  logic                        insert_ready_i,
+    output label_t                      insert_root_o,
+    output logic                        insert_odd_o,
+    output logic                        insert_big_o,
+    input  logic      [      RootW-1:0] insert_slot_i,
+    input  logic                        query_hit_i,
     output logic                        start_valid_o,
+    output logic      [      RootW-1:0] start_slot_o,
     output vtx_t                        start_vtx_o,
-    output label_t                      start_label_o,
-    output logic                        start_odd_o,
-    input  logic                        start_take_i,
-    output logic                        done_o
+    output logic                        done_o,
+    output logic                        quiet_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
-  // Only the assertions use the label count
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned Labels = int'(Cfg.cluster_cap);
-  /* verilator lint_on UNUSEDPARAM */
-  localparam int unsigned PtrW = $clog2(QueueDepth);
-  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
 
   typedef struct packed {
-    logic [LabelW-1:0] label;
+    logic [LabelW-1:0] root;
     logic              odd;
-  } start_t;
+    logic              keep;
+    logic              big;
+  } answer_t;
 
-  // Finds in label order
+  // Finds a few labels ahead of the oldest label not yet retired
   logic [LabelCountW-1:0] next_label_q;
-  logic more;
+  logic [LabelCountW-1:0] retire_label_q;
   logic [CountW-1:0] outstanding_q;
-  logic [CountW-1:0] queued_q;
   logic issue;
   logic answer;
+  logic [PtrW-1:0] answer_ptr;
 
-  logic push;
+  // Answers by label
+  answer_t [Depth-1:0] answer_q;
+  logic [Depth-1:0] answered_q;
+  answer_t head;
+  logic head_valid;
+  logic drop;
+  logic retire;
 
-  // Roots of the labels queued last
-  logic [RecentDepth-1:0][LabelW-1:0] recent_q;
-  logic [RecentDepth-1:0] recent_valid_q;
-  logic [$clog2(RecentDepth)-1:0] recent_ptr_q;
-  logic recent_hit;
+  // Label table read of the cluster handed over last
+  logic read_offer_q;
+  logic read_wait_q;
+  label_t read_label_q;
+  logic [RootW-1:0] read_slot_q;
+  logic read_free;
 
-  // Start queue
-  start_t [QueueDepth-1:0] queue_q;
-  logic [PtrW-1:0] head_q;
-  logic [PtrW-1:0] tail_q;
-  logic pop;
-
-  // Start handed to the search
-  logic ready_valid_q;
-  logic ready_wait_q;
-  start_t ready_q;
-  vtx_t ready_vtx_q;
-
-  // Finds go out while every answer has a queue entry to go to
   assign issue = find_valid_o && find_ready_i;
-  assign more = next_label_q < labels_i;
-  assign find_valid_o = run_i && more && 32'(outstanding_q) + 32'(queued_q) < QueueDepth;
+  assign find_valid_o = run_i && !stop_i && next_label_q < labels_i &&
+      32'(next_label_q - retire_label_q) < Depth;
   assign find_label_o = label_t'(next_label_q);
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
+  assign answer_ptr = PtrW'(find_rsp_i.label);
 
-  // A cluster of one vertex and even parity holds no defect, so its label
-  // is dropped here, and so is a label of a root queued lately. The labels of
-  // one cluster often follow each other, and every other repeat is dropped
-  // by the search.
-  always_comb begin
-    recent_hit = 1'b0;
-    for (int i = 0; i < RecentDepth; i++) begin
-      if (recent_valid_q[i] && recent_q[i] == find_rsp_i.root[LabelW-1:0]) recent_hit = 1'b1;
-    end
-  end
-
-  assign push = answer && find_rsp_i.attr.commit && !recent_hit &&
-      !(find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_valid_q <= '0;
-      recent_ptr_q   <= '0;
-    end else if (begin_i) begin
-      recent_valid_q <= '0;
-      recent_ptr_q   <= '0;
-    end else if (push) begin
-      recent_valid_q[recent_ptr_q] <= 1'b1;
-      recent_ptr_q <= recent_ptr_q + 1'b1;
-    end
-  end
-
+  // A committed cluster is kept, except one of one vertex and even parity,
+  // which holds no defect
   always_ff @(posedge clk_i) begin
-    if (push) recent_q[recent_ptr_q] <= find_rsp_i.root[LabelW-1:0];
+    if (answer) begin
+      answer_q[answer_ptr] <= '{
+          root: find_rsp_i.root[LabelW-1:0],
+          odd: find_rsp_i.attr.parity,
+          keep:
+          find_rsp_i.attr.commit
+          && !(
+          find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity
+          ),
+          big: find_rsp_i.attr.size > ClusterSizeW'(SmallSize)
+      };
+    end
   end
+
+  // Retire in label order. A label whose root has a search in flight is
+  // dropped here, and one whose cluster has finished is dropped by the
+  // search at its visited start vertex.
+  assign head = answer_q[PtrW'(retire_label_q)];
+  assign head_valid = answered_q[PtrW'(retire_label_q)];
+  assign read_free = !read_offer_q && (!read_wait_q || aux_rsp_valid_i);
+  assign drop = head_valid && (!head.keep || query_hit_i);
+  assign insert_valid_o = head_valid && head.keep && !query_hit_i && read_free && !stop_i;
+  assign insert_root_o = label_t'(head.root);
+  assign insert_odd_o = head.odd;
+  assign insert_big_o = head.big;
+  assign retire = drop || (insert_valid_o && insert_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_label_q  <= '0;
+      next_label_q <= '0;
+      retire_label_q <= '0;
       outstanding_q <= '0;
+      answered_q <= '0;
+      read_offer_q <= 1'b0;
+      read_wait_q <= 1'b0;
     end else if (begin_i) begin
-      next_label_q  <= '0;
+      next_label_q <= '0;
+      retire_label_q <= '0;
       outstanding_q <= '0;
+      answered_q <= '0;
+      read_offer_q <= 1'b0;
+      read_wait_q <= 1'b0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
+      if (retire) retire_label_q <= retire_label_q + 1'b1;
       outstanding_q <= outstanding_q + CountW'(issue) - CountW'(answer);
-    end
-  end
+      if (retire) answered_q[PtrW'(retire_label_q)] <= 1'b0;
+      if (answer) answered_q[answer_ptr] <= 1'b1;
 
-  // Start queue, then one label table read per start
-  assign pop = queued_q != '0 && !ready_valid_q && !ready_wait_q && aux_ready_i;
-  assign aux_valid_o = queued_q != '0 && !ready_valid_q && !ready_wait_q;
-  assign aux_label_o = label_t'(queue_q[head_q].label);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      queued_q <= '0;
-      ready_valid_q <= 1'b0;
-      ready_wait_q <= 1'b0;
-    end else if (begin_i) begin
-      head_q <= '0;
-      tail_q <= '0;
-      queued_q <= '0;
-      ready_valid_q <= 1'b0;
-      ready_wait_q <= 1'b0;
-    end else begin
-      if (push) tail_q <= (32'(tail_q) == QueueDepth - 1) ? '0 : tail_q + 1'b1;
-      if (pop) head_q <= (32'(head_q) == QueueDepth - 1) ? '0 : head_q + 1'b1;
-      queued_q <= queued_q + CountW'(push) - CountW'(pop);
-      if (pop) ready_wait_q <= 1'b1;
-      else if (aux_rsp_valid_i && ready_wait_q) ready_wait_q <= 1'b0;
-      if (aux_rsp_valid_i && ready_wait_q) ready_valid_q <= 1'b1;
-      else if (start_take_i) ready_valid_q <= 1'b0;
+      // An offered read stays offered until it is taken, also when the
+      // window is abandoned
+      if (insert_valid_o && insert_ready_i) read_offer_q <= 1'b1;
+      else if (aux_ready_i) read_offer_q <= 1'b0;
+      if (read_offer_q && aux_ready_i) read_wait_q <= 1'b1;
+      else if (aux_rsp_valid_i) read_wait_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push)
-      queue_q[tail_q] <= '{label: find_rsp_i.label[LabelW-1:0], odd: find_rsp_i.attr.parity};
-    if (pop) ready_q <= queue_q[head_q];
-    if (aux_rsp_valid_i && ready_wait_q) ready_vtx_q <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+    if (insert_valid_o && insert_ready_i) begin
+      read_label_q <= label_t'(retire_label_q);
+      read_slot_q  <= insert_slot_i;
+    end
   end
 
-  assign start_valid_o = ready_valid_q;
-  assign start_vtx_o = ready_vtx_q;
-  assign start_label_o = label_t'(ready_q.label);
-  assign start_odd_o = ready_q.odd;
-  assign done_o = !more && outstanding_q == '0 && queued_q == '0 && !ready_valid_q && !ready_wait_q;
+  assign aux_valid_o = read_offer_q;
+  assign aux_label_o = read_label_q;
+  assign start_valid_o = read_wait_q && aux_rsp_valid_i;
+  assign start_slot_o = read_slot_q;
+  assign start_vtx_o = vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+  assign done_o = retire_label_q == labels_i && !read_offer_q && !read_wait_q;
+  assign quiet_o = outstanding_q == '0 && !read_offer_q && !read_wait_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> 32'(queued_q) < QueueDepth || pop);
-  a_root_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> 32'(find_rsp_i.root) < Labels);
+  initial assert (Depth == 1 << PtrW);
   a_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> outstanding_q != '0);
-  a_take_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_take_i |-> ready_valid_q);
+  a_answer_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer |-> find_rsp_i.label[LabelW-1:0] - retire_label_q[LabelW-1:0] < LabelW'(Depth) &&
+      !answered_q[answer_ptr]);
+  a_root_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer |-> 32'(find_rsp_i.root) < int'(Cfg.cluster_cap));
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aux_rsp_valid_i |-> read_wait_q);
 `endif
 
 endmodule

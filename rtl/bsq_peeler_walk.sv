@@ -1,10 +1,12 @@
-// Breadth-first search of one cluster through the plane's neighbourhood
-// port, one list entry a cycle. Each answer is judged in the cycle it
-// arrives, and its visit marks go out on the plane write port in that cycle,
-// so the next answer already sees them. Children are appended to the search
-// list, two entries a list word. An entry that needs a lookup, or that finds
-// the appender still busy, is sent back and requested again together with
-// every younger entry.
+// Breadth-first searches of several clusters at once through the plane's
+// neighbourhood port, one request a cycle. Each cluster holds a slot of a
+// small root table from its hand-over by the label walk until its last list
+// entry is judged. The starts and the list entries of every slot share the
+// port and one search list, so a batch of clusters fills a list bank while
+// the reverse pass peels the batch before it from the other. An answer is
+// judged in the cycle it arrives and its visit marks go out in that cycle;
+// an entry that needs a lookup, or finds the appender busy, is sent back and
+// requested again with every younger request.
 module bsq_peeler_walk
   import bsq_pkg::*;
 #(
@@ -15,6 +17,11 @@ module bsq_peeler_walk
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
     parameter logic [3:0] FindTag = 4'h1,
+    parameter int unsigned RootSlots = 4,
+    // A cluster of at most this many vertices is small. A small one reserves
+    // that many entries of its batch, a larger one runs alone in its batch.
+    parameter int unsigned SmallSize = 16,
+    localparam int unsigned RootW = $clog2(RootSlots),
     localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth)),
     localparam int unsigned CountW = IndexW + 1,
     localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
@@ -22,22 +29,32 @@ module bsq_peeler_walk
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     clear_i,
+    input  logic                                     stop_i,
     input  logic                                     abandoned_i,
     // Window
     input  logic                                     basis_i,
     input  logic      [  WeightW-1:0]                weight_space_i,
     input  logic      [  WeightW-1:0]                weight_time_i,
     input  logic      [   RoundW-1:0]                first_round_i,
-    // Next cluster from the label walk
+    // Clusters from the label walk
+    input  logic                                     insert_valid_i,
+    output logic                                     insert_ready_o,
+    // Roots fit the build's label width
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  label_t                                   insert_root_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     insert_odd_i,
+    input  logic                                     insert_big_i,
+    output logic      [    RootW-1:0]                insert_slot_o,
+    output logic                                     query_hit_o,
     input  logic                                     start_valid_i,
+    input  logic      [    RootW-1:0]                start_slot_i,
     input  vtx_t                                     start_vtx_i,
-    input  label_t                                   start_label_i,
-    input  logic                                     start_odd_i,
-    output logic                                     start_take_o,
+    input  logic                                     last_i,
     // Plane
     output logic                                     nbr_valid_o,
     output vtx_t                                     nbr_vtx_o,
-    output logic                                     nbr_epoch_o,
+    output logic      [   VpTagW-1:0]                nbr_tag_o,
     input  logic                                     nbr_valid_i,
     input  nbr_rsp_t                                 nbr_rsp_i,
     output logic                                     wr_valid_o,
@@ -49,7 +66,7 @@ module bsq_peeler_walk
     output logic      [ListBanks-1:0]                list_wr_en_o,
     output logic      [ListAddrW-1:0]                list_wr_addr_o,
     output logic      [ListWordW-1:0]                list_wr_data_o,
-    output logic      [          1:0]                list_wr_half_o,
+    output logic      [ListWordW-1:0]                list_wr_mask_o,
     input  logic      [ListBanks-1:0]                bank_held_i,
     // Lookups
     output logic                                     ers_q_valid_o,
@@ -60,30 +77,40 @@ module bsq_peeler_walk
     output label_t                                   find_label_o,
     input  logic                                     find_rsp_valid_i,
     input  find_rsp_t                                find_rsp_i,
-    // Finished search, handed to the reverse pass
+    // Boundary edge of an odd cluster
+    output logic                                     bound_valid_o,
+    output vtx_t                                     bound_vtx_o,
+    output logic      [          2:0]                bound_slot_o,
+    input  logic                                     bound_take_i,
+    // Finished batch, handed to the reverse pass
     output logic                                     done_o,
     input  logic                                     done_take_i,
     output logic      [   CountW-1:0]                count_o,
     output logic                                     bank_o,
-    output logic                                     odd_o,
-    output logic                                     bound_found_o,
-    output logic      [   IndexW-1:0]                bound_index_o,
-    output vtx_t                                     bound_vtx_o,
-    output logic      [          2:0]                bound_slot_o,
-    output logic                                     busy_o
+    output logic                                     busy_o,
+    output logic                                     quiet_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned EntryW = ListWordW / 2;
+  localparam int unsigned BankEntries = int'(Cfg.bfs_depth) / 2;
+  localparam int unsigned MarkBit = 28;
+  localparam logic [8:0] ParentRoot = '1;
+  // Every field up to the cluster, with the parity and mark cleared
+  localparam logic [EntryW-1:0] EntryMask = EntryW'((64'd1 << (MarkBit + 1 + RootW)) - 1);
 
-  // Search list entry; the parity bit is written by the reverse pass
+  // Search list entry. A child of a start vertex has the parent ParentRoot,
+  // because the start itself is never written. The reverse pass writes the
+  // parity bit, and the mark bit flips the boundary vertex of an odd cluster.
   typedef struct packed {
-    logic [EntryW-29:0] spare;
-    logic               parity;
-    logic               defect;
-    logic [2:0]         dir;
-    logic [8:0]         parent;
-    vtx_t               vtx;
+    logic [EntryW-30-RootW:0] spare;
+    logic [RootW-1:0]         cluster;
+    logic                     mark;
+    logic                     parity;
+    logic                     defect;
+    logic [2:0]               dir;
+    logic [8:0]               parent;
+    vtx_t                     vtx;
   } entry_t;
 
   // Vertex through slot s
@@ -113,14 +140,27 @@ module bsq_peeler_walk
     return (s < 3'd4) ? 3'd3 - s : 3'(4'd9 - 4'(s));
   endfunction
 
-  // Cluster
-  logic busy_q;
-  logic start_wait_q;
-  label_t label_q;
-  logic odd_q;
-  logic bank_q;
+  // Root table. The data field holds the start vertex until the start is
+  // judged, and then the count of the cluster's entries not yet judged.
+  logic [RootSlots-1:0] slot_valid_q;
+  logic [RootSlots-1:0] slot_started_q;
+  logic [RootSlots-1:0] slot_known_q;
+  logic [RootSlots-1:0] slot_asked_q;
+  logic [RootSlots-1:0] slot_odd_q;
+  logic [RootSlots-1:0] slot_bound_q;
+  logic [RootSlots-1:0][LabelW-1:0] slot_root_q;
+  logic [RootSlots-1:0][$bits(vtx_t)-1:0] slot_data_q;
+  logic [RootW-1:0] free_slot;
+  logic any_free;
+  logic [RootW:0] in_use;
+  logic fits_small;
+  logic batch_empty;
+  logic insert;
+  logic need_close;
+  logic big_q;
 
-  // List positions: next request, next answer, written
+  // List positions of the batch: next read, next judged, written
+  logic bank_q;
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] judge_q;
   logic [CountW-1:0] written_q;
@@ -132,17 +172,28 @@ module bsq_peeler_walk
   logic read_half_q;
   logic req_valid_q;
   vtx_t req_vtx_q;
+  logic [RootW-1:0] req_slot_q;
   logic issue_start;
   logic issue_read;
   logic issue_bypass;
+  logic [RootW-1:0] start_pick;
+  logic start_ready;
   logic read_bank;
-  // Only the vertex of an entry is requested
+  logic mark_clash;
+  // Only the vertex and the cluster of an entry are requested
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t read_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Send-back and replay of the entry sent back
+  logic replay_q;
+  logic replay_start_q;
+  logic [RootW-1:0] replay_slot_q;
+  label_t lookup_root_q;
+
   // Judge
   vp_field_t center;
+  logic [RootW-1:0] cluster;
   logic arrive;
   logic first;
   logic lookup_busy;
@@ -151,7 +202,6 @@ module bsq_peeler_walk
   logic [3:0] ers_hit;
   logic [5:0] member_known;
   logic [5:0] member_hit;
-  logic lookup_match;
   logic [WeightW-1:0] weight_max;
   logic [WeightW-1:0] preload;
   logic [5:0] vertex;
@@ -163,6 +213,7 @@ module bsq_peeler_walk
   logic [5:0] take;
   logic bound_wanted;
   logic bound_hit;
+  logic bound_busy;
   logic [2:0] bound_slot;
   logic [2:0] member_slot;
   logic skip;
@@ -170,10 +221,19 @@ module bsq_peeler_walk
   logic accept;
   logic squash;
 
+  // Count update a cycle after the judge
+  logic count_valid_q;
+  logic count_first_q;
+  logic [RootW-1:0] count_slot_q;
+  logic [5:0] count_take_q;
+  logic [2:0] count_children;
+  logic [CountW-1:0] count_next;
+
   // Appender
   logic app_valid_q;
   vtx_t app_vtx_q;
-  logic [IndexW-1:0] app_index_q;
+  logic [8:0] app_parent_q;
+  logic [RootW-1:0] app_slot_q;
   logic [5:0] app_take_q;
   logic [5:0] app_defect_q;
   logic app_two;
@@ -191,24 +251,74 @@ module bsq_peeler_walk
   entry_t entry_low;
   entry_t entry_high;
 
-  // Boundary edge of the cluster
-  logic bound_found_q;
-  logic [IndexW-1:0] bound_index_q;
+  // Boundary edge waiting for the edge queue, and its list mark
+  logic bound_valid_q;
+  logic bound_mark_q;
   vtx_t bound_vtx_q;
   logic [2:0] bound_slot_q;
+  logic [IndexW-1:0] bound_index_q;
 
-  // Requests: the start vertex first, then list entries in order. A word
-  // the appender may write in this cycle is not read. A request issued in
-  // the cycle of a send-back is dropped, so the list read enable and address
-  // come from flops only.
-  assign issue_start = busy_q && start_wait_q && head_q == '0 && !lookup_busy;
-  assign issue_read = busy_q && !start_wait_q && head_q < written_q && !lookup_busy &&
+  // Root table
+  always_comb begin
+    free_slot = '0;
+    any_free = 1'b0;
+    in_use = '0;
+    for (int s = RootSlots - 1; s >= 0; s--) begin
+      if (!slot_valid_q[s]) begin
+        free_slot = RootW'(s);
+        any_free  = 1'b1;
+      end
+    end
+    for (int s = 0; s < RootSlots; s++) in_use = in_use + (RootW + 1)'(slot_valid_q[s]);
+  end
+
+  always_comb begin
+    query_hit_o = 1'b0;
+    for (int s = 0; s < RootSlots; s++) begin
+      if (slot_valid_q[s] && slot_root_q[s] == insert_root_i[LabelW-1:0]) query_hit_o = 1'b1;
+    end
+  end
+
+  // A batch takes small clusters while their reservations fit one bank, and
+  // a large cluster only when it is empty. A cluster that does not fit
+  // closes the batch.
+  assign batch_empty = written_q == '0 && slot_valid_q == '0 && !app_valid_q;
+  assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
+  assign insert_ready_o = any_free && !big_q && !stop_i && (insert_big_i ? batch_empty : fits_small);
+  assign insert = insert_valid_i && insert_ready_o;
+  assign insert_slot_o = free_slot;
+  assign need_close = insert_valid_i && any_free && !(insert_big_i ? batch_empty : fits_small);
+
+  // Requests: list entries in order first, starts in the free cycles. A
+  // word the appender or the boundary mark may write in this cycle is not
+  // read. After a send-back the entry sent back goes first, so the lookup
+  // answers kept for it meet it.
+  always_comb begin
+    start_pick  = '0;
+    start_ready = 1'b0;
+    for (int s = RootSlots - 1; s >= 0; s--) begin
+      if (slot_valid_q[s] && slot_known_q[s] && !slot_started_q[s] && !slot_asked_q[s]) begin
+        start_pick  = RootW'(s);
+        start_ready = 1'b1;
+      end
+    end
+    if (replay_q && replay_start_q) begin
+      start_pick  = replay_slot_q;
+      start_ready = slot_known_q[replay_slot_q] && !slot_asked_q[replay_slot_q];
+    end
+  end
+
+  assign mark_clash = bound_mark_q && head_q[IndexW-1:1] == bound_index_q[IndexW-1:1];
+  assign issue_read = !stop_i && !lookup_busy && !(replay_q && replay_start_q) &&
+      head_q < written_q && !mark_clash &&
       !(app_valid_q && head_q[CountW-1:1] == written_q[CountW-1:1]);
 
   // An entry the appender writes in this cycle is requested from the
   // appender, a cycle and a list read earlier
-  assign issue_bypass = busy_q && !start_wait_q && !lookup_busy && app_write && !read_valid_q &&
-      (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
+  assign issue_bypass = !stop_i && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
+      !read_valid_q && (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
+  assign issue_start = !stop_i && !lookup_busy && !(replay_q && !replay_start_q) &&
+      start_ready && !read_valid_q && !issue_bypass;
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
   always_comb begin
@@ -233,19 +343,25 @@ module bsq_peeler_walk
     end
   end
 
-  // The request vertex is loaded every cycle, and it matters only while the
-  // request is valid
+  // The request registers load every cycle and matter only while valid
   always_ff @(posedge clk_i) begin
     read_bank_q <= read_bank;
     read_half_q <= head_q[0];
-    if (issue_start) req_vtx_q <= start_vtx_i;
-    else if (issue_bypass) req_vtx_q <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
-    else req_vtx_q <= read_entry.vtx;
+    if (issue_start) begin
+      req_vtx_q  <= vtx_t'(slot_data_q[start_pick]);
+      req_slot_q <= start_pick;
+    end else if (issue_bypass) begin
+      req_vtx_q  <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
+      req_slot_q <= app_slot_q;
+    end else begin
+      req_vtx_q  <= read_entry.vtx;
+      req_slot_q <= read_entry.cluster;
+    end
   end
 
   assign nbr_valid_o = req_valid_q;
   assign nbr_vtx_o = req_vtx_q;
-  assign nbr_epoch_o = epoch_q;
+  assign nbr_tag_o = VpTagW'({req_slot_q, epoch_q});
 
   // Judge the answer. A complete edge to a live label is followed when both
   // ends are in the cluster. That holds for every complete edge except one
@@ -254,12 +370,12 @@ module bsq_peeler_walk
   // with a weight no larger than a pair's load g, and it is checked with a
   // find.
   assign center = nbr_rsp_i.center;
-  assign arrive = nbr_valid_i && busy_q && nbr_rsp_i.tag == VpTagW'(epoch_q);
-  assign first = judge_q == '0;
-  assign lookup_match = lookup_valid;
+  assign cluster = nbr_rsp_i.tag[RootW:1];
+  assign arrive = nbr_valid_i && !stop_i && !nbr_rsp_i.tag[VpTagW-1] && nbr_rsp_i.tag[0] == epoch_q;
+  assign first = !slot_started_q[cluster];
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
-  assign bound_wanted = odd_q && !bound_found_q;
+  assign bound_wanted = slot_odd_q[cluster] && !slot_bound_q[cluster];
 
   // The left flag of a slot is not needed, the edge builder derives it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -280,14 +396,14 @@ module bsq_peeler_walk
       plain = (vertex[s] || bound[s]) && sum >= (GrowW + 1)'(weight);
       maybe = s < 4 && (vertex[s] || bound[s]) && center.erased && (bound[s] || slot.field.erased) &&
           !plain;
-      known = (s < 4) ? lookup_match && ers_known[s%4] : 1'b0;
+      known = (s < 4) ? lookup_valid && ers_known[s%4] : 1'b0;
       complete[s] = plain || (maybe && known && ers_hit[s%4]);
       live[s] = vertex[s] && slot.field.label[LabelW-1:3] != '1;
       doubt = Cfg.predecode && plain && live[s] && weight <= preload &&
           ((center.grow == '0 && slot.field.defect && !slot.field.erased) ||
            (slot.field.grow == '0 && center.defect && !center.erased));
       need_ers[s] = maybe && !known && (live[s] || (bound[s] && bound_wanted));
-      need_member[s] = doubt && !(lookup_match && member_known[s]);
+      need_member[s] = doubt && !(lookup_valid && member_known[s]);
       take[s] = live[s] && complete[s] && (!doubt || member_hit[s]);
     end
 
@@ -306,14 +422,17 @@ module bsq_peeler_walk
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A start vertex that already holds the visit mark lies in a cluster
-  // searched before, from a smaller label, so that label is dropped
+  // A start vertex that already holds the visit mark lies in a cluster that
+  // has finished its search, started from a smaller label, so its slot is
+  // given back. A boundary edge found while the last one still waits for
+  // the edge queue sends the entry back.
   assign skip = arrive && first && center.label[LabelW-1:3] == '1;
   assign need = need_ers != '0 || need_member != '0;
-  assign accept = arrive && !skip && !need && (take == '0 || app_free);
+  assign bound_busy = bound_wanted && bound_hit && bound_valid_q;
+  assign accept = arrive && !skip && !need && !bound_busy && (take == '0 || app_free);
   assign squash = arrive && !skip && !accept;
 
-  // Visit marks: the children, and the start vertex itself
+  // Visit marks: the children, and a start vertex itself
   assign wr_valid_o = accept && (take != '0 || first);
   always_comb begin
     wr_o = '0;
@@ -322,8 +441,6 @@ module bsq_peeler_walk
     wr_o.slot_label_en = take;
     wr_o.value.label = label_mark(Cfg, MarkVisited);
   end
-
-  assign start_take_o = (accept && first) || skip;
 
   // Lookups
   bsq_peeler_lookup #(
@@ -334,12 +451,12 @@ module bsq_peeler_walk
   ) u_lookup (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (clear_i || (!busy_q && start_valid_i)),
+      .clear_i         (clear_i),
       .basis_i         (basis_i),
       .first_round_i   (first_round_i),
-      .cluster_label_i (label_q),
+      .cluster_label_i (lookup_root_q),
       .start_i         (squash && need),
-      .taken_i         (accept),
+      .taken_i         (accept || skip),
       .vtx_i           (nbr_rsp_i.vtx),
       .ers_need_i      (need_ers[3:0]),
       .member_need_i   (need_member != '0),
@@ -361,9 +478,7 @@ module bsq_peeler_walk
       .find_rsp_i      (find_rsp_i)
   );
 
-  // Appender: the children in slot order, at most one list word a cycle.
-  // Entry 0, the start vertex, is never written, because the search requests
-  // it from the start register and the reverse pass stops at entry 1.
+  // Appender: the children in slot order, at most one list word a cycle
   always_comb begin
     slot_first = '0;
     for (int s = 5; s >= 0; s--) begin
@@ -382,10 +497,12 @@ module bsq_peeler_walk
     app_three = take_third != '0;
   end
 
+  // The boundary mark takes the write port for one cycle, ahead of the
+  // appender
   assign app_room  = written_q[0] ? 2'd1 : 2'd2;
   assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
   assign app_bank  = bank_q ^ written_q[IndexW-1];
-  assign app_write = app_valid_q && !bank_held_i[app_bank];
+  assign app_write = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
   assign app_last  = app_write && !((app_room == 2'd2) ? app_three : app_two);
   assign app_free  = !app_valid_q || app_last;
 
@@ -394,20 +511,18 @@ module bsq_peeler_walk
     entry_t child_second;
     child_first = '{
         spare: '0,
+        cluster: app_slot_q,
+        mark: 1'b0,
         parity: 1'b0,
         defect: app_defect_q[slot_first],
         dir: back_slot(slot_first),
-        parent: 9'(app_index_q),
+        parent: app_parent_q,
         vtx: slot_vtx(app_vtx_q, slot_first, basis_i)
     };
-    child_second = '{
-        spare: '0,
-        parity: 1'b0,
-        defect: app_defect_q[slot_second],
-        dir: back_slot(slot_second),
-        parent: 9'(app_index_q),
-        vtx: slot_vtx(app_vtx_q, slot_second, basis_i)
-    };
+    child_second = child_first;
+    child_second.defect = app_defect_q[slot_second];
+    child_second.dir = back_slot(slot_second);
+    child_second.vtx = slot_vtx(app_vtx_q, slot_second, basis_i);
     entry_low = child_first;
     // An odd position takes the first entry in the high half
     entry_high = written_q[0] ? child_first : child_second;
@@ -415,111 +530,188 @@ module bsq_peeler_walk
 
   always_comb begin
     list_wr_en_o = '0;
-    list_wr_en_o[app_bank] = app_write;
+    if (bound_mark_q) begin
+      list_wr_en_o[bank_q^bound_index_q[IndexW-1]] = 1'b1;
+      list_wr_addr_o = ListAddrW'(bound_index_q[IndexW-2:1]);
+      list_wr_data_o = {2{EntryW'(1) << MarkBit}};
+      list_wr_mask_o = bound_index_q[0] ? {EntryW'(1) << MarkBit, EntryW'(0)} :
+                                          {EntryW'(0), EntryW'(1) << MarkBit};
+    end else begin
+      list_wr_en_o[app_bank] = app_write;
+      list_wr_addr_o = ListAddrW'(written_q[IndexW-2:1]);
+      list_wr_data_o = {entry_high, entry_low};
+      list_wr_mask_o = {
+        {EntryW{written_q[0] || app_count == 2'd2}} & EntryMask, {EntryW{!written_q[0]}} & EntryMask
+      };
+    end
   end
-  assign list_wr_addr_o = ListAddrW'(written_q[IndexW-2:1]);
-  assign list_wr_data_o = {entry_high, entry_low};
-  assign list_wr_half_o = {written_q[0] || app_count == 2'd2, !written_q[0]};
 
-  // Cluster and list positions
+  // Children counted a cycle after the judge
+  always_comb begin
+    count_children = '0;
+    for (int s = 0; s < 6; s++) count_children = count_children + 3'(count_take_q[s]);
+    count_next = count_first_q ? CountW'(count_children) :
+        CountW'(slot_data_q[count_slot_q]) + CountW'(count_children) - 1'b1;
+  end
+
+  // Root table and list positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      start_wait_q <= 1'b0;
+      slot_valid_q <= '0;
+      slot_started_q <= '0;
+      slot_known_q <= '0;
+      slot_asked_q <= '0;
+      slot_bound_q <= '0;
+      big_q <= 1'b0;
       bank_q <= 1'b0;
       head_q <= '0;
       judge_q <= '0;
       written_q <= '0;
       epoch_q <= 1'b0;
+      replay_q <= 1'b0;
+      count_valid_q <= 1'b0;
       app_valid_q <= 1'b0;
-      bound_found_q <= 1'b0;
+      bound_valid_q <= 1'b0;
+      bound_mark_q <= 1'b0;
     end else if (clear_i) begin
-      busy_q <= 1'b0;
-      start_wait_q <= 1'b0;
+      slot_valid_q <= '0;
+      big_q <= 1'b0;
       bank_q <= 1'b0;
+      head_q <= '0;
+      judge_q <= '0;
+      written_q <= '0;
+      replay_q <= 1'b0;
+      count_valid_q <= 1'b0;
       app_valid_q <= 1'b0;
+      bound_valid_q <= 1'b0;
+      bound_mark_q <= 1'b0;
     end else begin
-      if (!busy_q && start_valid_i) begin
-        busy_q <= 1'b1;
-        start_wait_q <= 1'b1;
+      if (insert) begin
+        slot_valid_q[free_slot]   <= 1'b1;
+        slot_started_q[free_slot] <= 1'b0;
+        slot_known_q[free_slot]   <= 1'b0;
+        slot_asked_q[free_slot]   <= 1'b0;
+        slot_bound_q[free_slot]   <= 1'b0;
+        if (insert_big_i) big_q <= 1'b1;
+      end
+      if (start_valid_i) slot_known_q[start_slot_i] <= 1'b1;
+      if (squash) slot_asked_q <= '0;
+      else if (issue_start) slot_asked_q[start_pick] <= 1'b1;
+      if (accept && first) slot_started_q[cluster] <= 1'b1;
+      if (accept && bound_wanted && bound_hit) slot_bound_q[cluster] <= 1'b1;
+      if (skip) slot_valid_q[cluster] <= 1'b0;
+      if (count_valid_q && count_next == '0) slot_valid_q[count_slot_q] <= 1'b0;
+
+      count_valid_q <= accept;
+
+      if (squash) begin
+        head_q   <= judge_q;
+        replay_q <= 1'b1;
+      end else begin
+        if (issue_read || issue_bypass) head_q <= head_q + 1'b1;
+        if (issue_read || issue_start) replay_q <= 1'b0;
+      end
+      if (squash) epoch_q <= !epoch_q;
+      if (accept && !first) judge_q <= judge_q + 1'b1;
+      if (app_write) written_q <= written_q + CountW'(app_count);
+
+      if (accept && take != '0) app_valid_q <= 1'b1;
+      else if (app_last) app_valid_q <= 1'b0;
+
+      if (accept && bound_wanted && bound_hit) begin
+        bound_valid_q <= 1'b1;
+        bound_mark_q  <= !first;
+      end else begin
+        if (bound_take_i) bound_valid_q <= 1'b0;
+        bound_mark_q <= 1'b0;
+      end
+
+      // A large cluster whose start was dropped leaves its batch empty
+      if (big_q && batch_empty) big_q <= 1'b0;
+
+      // The next batch takes the other bank
+      if (done_take_i) begin
+        big_q <= 1'b0;
+        bank_q <= !bank_q;
         head_q <= '0;
         judge_q <= '0;
         written_q <= '0;
-        bound_found_q <= 1'b0;
-      end else begin
-        // The next cluster takes the other bank
-        if (done_take_i) begin
-          busy_q <= 1'b0;
-          bank_q <= !bank_q;
-        end
-        if (skip) busy_q <= 1'b0;
-        if (start_take_o) start_wait_q <= 1'b0;
-        if (squash) head_q <= judge_q;
-        else if (issue_start || issue_read || issue_bypass) head_q <= head_q + 1'b1;
-        if (accept) judge_q <= judge_q + 1'b1;
-        if (accept && first) written_q <= CountW'(1);
-        else if (app_write) written_q <= written_q + CountW'(app_count);
-        if (accept && bound_wanted && bound_hit) bound_found_q <= 1'b1;
       end
-      if (squash) epoch_q <= !epoch_q;
-      if (accept && take != '0) app_valid_q <= 1'b1;
-      else if (app_last) app_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!busy_q && start_valid_i) begin
-      label_q <= start_label_i;
-      odd_q   <= start_odd_i;
+    if (insert) begin
+      slot_root_q[free_slot] <= insert_root_i[LabelW-1:0];
+      slot_odd_q[free_slot]  <= insert_odd_i;
     end
+    if (start_valid_i) slot_data_q[start_slot_i] <= start_vtx_i;
+    if (count_valid_q) slot_data_q[count_slot_q] <= $bits(vtx_t)'(count_next);
+    if (squash) begin
+      replay_start_q <= first;
+      replay_slot_q  <= cluster;
+      lookup_root_q  <= label_t'(slot_root_q[cluster]);
+    end
+    count_first_q <= first;
+    count_slot_q  <= cluster;
+    count_take_q  <= take;
     if (accept && take != '0) begin
-      app_vtx_q   <= nbr_rsp_i.vtx;
-      app_index_q <= judge_q[IndexW-1:0];
-      app_take_q  <= take;
+      app_vtx_q    <= nbr_rsp_i.vtx;
+      app_parent_q <= first ? ParentRoot : 9'(judge_q[IndexW-1:0]);
+      app_slot_q   <= cluster;
+      app_take_q   <= take;
       for (int s = 0; s < 6; s++) app_defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
     end else if (app_write) begin
       app_take_q[slot_first] <= 1'b0;
       if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
     if (accept && bound_wanted && bound_hit) begin
-      bound_index_q <= judge_q[IndexW-1:0];
       bound_vtx_q   <= nbr_rsp_i.vtx;
       bound_slot_q  <= bound_slot;
+      bound_index_q <= judge_q[IndexW-1:0];
     end
   end
 
-  // Every entry written has been judged, and none is left to write
-  assign done_o = busy_q && !start_wait_q && judge_q == written_q && !app_valid_q && !lookup_busy;
+  // A batch is handed over once it is closed, every slot has finished and
+  // the boundary marks are written
+  assign done_o = (big_q || last_i || need_close) && slot_valid_q == '0 && !app_valid_q &&
+      !bound_mark_q && written_q != '0;
   assign count_o = written_q;
   assign bank_o = bank_q;
-  assign odd_o = odd_q;
-  assign bound_found_o = bound_found_q;
-  assign bound_index_o = bound_index_q;
+  assign bound_valid_o = bound_valid_q;
   assign bound_vtx_o = bound_vtx_q;
   assign bound_slot_o = bound_slot_q;
-  assign busy_o = busy_q;
+  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q;
+  assign quiet_o = !lookup_busy;
 
   // Assertions
 `ifndef SYNTHESIS
+  initial assert (RootSlots == 1 << RootW && RootW + 2 <= VpTagW);
   a_list_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(written_q) <= int'(Cfg.bfs_depth));
-  a_written_behind :
+  a_positions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       judge_q <= written_q && head_q <= written_q + 1'b1);
   a_answer_in_cluster :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> judge_q < written_q || first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive |-> slot_valid_q[cluster] && (first ? slot_known_q[cluster] : judge_q < written_q));
   a_take_only_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (take & ~live) == '0);
   // An odd cluster meets a boundary only when its erasure rows are intact
   a_odd_has_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
-      done_o && odd_q |-> bound_found_q);
+      count_valid_q && count_next == '0 && slot_odd_q[count_slot_q] |->
+      slot_bound_q[count_slot_q]);
   a_done_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_take_i |-> done_o);
   a_skip_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip |-> center.label == label_mark(
       Cfg, MarkVisited
   ));
+  a_mark_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bound_mark_q |-> !app_write);
+  a_small_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !big_q |-> 32'(written_q) <= BankEntries);
 `else
   logic unused_abandoned;
   assign unused_abandoned = abandoned_i;

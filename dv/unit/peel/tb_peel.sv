@@ -1,5 +1,5 @@
-// Peeler unit test: post-growth state from the reference model, edges
-// compared in record order
+// Peeler unit test: post-growth state from the reference model, edge sets
+// compared with the model's record
 module tb_peel;
   import bsq_pkg::*;
   import bsq_model_pkg::*;
@@ -414,6 +414,7 @@ module tb_peel;
   int run_folded = 0;
   int run_forwarded[3];
   int run_written = 0;
+  int run_of_start = 0;
   int sent_back = 0;
   int starts_dropped = 0;
   int member_finds = 0;
@@ -425,21 +426,59 @@ module tb_peel;
   always @(posedge clk) begin
     if (trace && u_dut.u_walk.accept)
       $display(
-          "%0d judge %0d (t%0d,y%0d,x%0d) take %b label %0d",
+          "%0d judge %0d (t%0d,y%0d,x%0d) take %b root %0d first %0d",
           cycle,
           u_dut.u_walk.judge_q,
           nbr_rsp.vtx.t,
           nbr_rsp.vtx.y,
           nbr_rsp.vtx.x,
           u_dut.u_walk.take,
-          u_dut.u_walk.label_q
+          u_dut.u_walk.slot_root_q[u_dut.u_walk.cluster],
+          u_dut.u_walk.first
+      );
+    if (trace && u_dut.u_order.proc_valid_q)
+      $display(
+          "%0d reverse %0d parent %h defect %0d parity %0d mark %0d fwd %b -> %0d",
+          cycle,
+          u_dut.u_order.proc_index_q,
+          u_dut.u_order.proc_q.parent,
+          u_dut.u_order.proc_q.defect,
+          u_dut.u_order.proc_q.parity,
+          u_dut.u_order.proc_q.mark,
+          u_dut.u_order.forward_q,
+          u_dut.u_order.parity
+      );
+    if (trace && (u_dut.u_walk.issue_read || u_dut.u_walk.issue_bypass || u_dut.u_walk.issue_start || u_dut.u_walk.app_write))
+      $display(
+          "%0d issue read %0d bypass %0d start %0d head %0d written %0d app write %0d count %0d held %b squash %0d",
+          cycle,
+          u_dut.u_walk.issue_read,
+          u_dut.u_walk.issue_bypass,
+          u_dut.u_walk.issue_start,
+          u_dut.u_walk.head_q,
+          u_dut.u_walk.written_q,
+          u_dut.u_walk.app_write,
+          u_dut.u_walk.app_count,
+          u_dut.bank_held,
+          u_dut.u_walk.squash
+      );
+    if (trace && u_dut.hand_over)
+      $display("%0d hand over %0d entries bank %0d", cycle, u_dut.walk_count, u_dut.walk_bank);
+    if (trace && u_dut.list_wr_en_o != 0)
+      $display(
+          "%0d list write %b addr %0d data %h mask %h",
+          cycle,
+          u_dut.list_wr_en_o,
+          u_dut.list_wr_addr_o[u_dut.list_wr_en_o[1]],
+          u_dut.list_wr_data_o[u_dut.list_wr_en_o[1]],
+          u_dut.list_wr_mask_o[u_dut.list_wr_en_o[1]]
       );
     // Every vertex the search takes is in the cluster it searches
     if (u_dut.u_walk.accept) begin
       int v;
       int root;
       v = cur.vid(int'(nbr_rsp.vtx.t), int'(nbr_rsp.vtx.y), int'(nbr_rsp.vtx.x));
-      root = cur.find(int'(u_dut.u_walk.label_q));
+      root = cur.find(int'(u_dut.u_walk.slot_root_q[u_dut.u_walk.cluster]));
       for (int s = 0; s < 6; s++) begin
         slot_end_t e;
         int n;
@@ -448,8 +487,8 @@ module tb_peel;
         n = cur.vid(e.t, e.y, e.x);
         if (cur.label[n] < 0 || cur.find(cur.label[n]) != root)
           fail($sformatf(
-               "search of label %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
-               u_dut.u_walk.label_q,
+               "search of root %0d took (t%0d,y%0d,x%0d) g %0d defect %0d label %0d from (t%0d,y%0d,x%0d) g %0d defect %0d label %0d, slot %0d",
+               root,
                e.t,
                e.y,
                e.x,
@@ -467,7 +506,8 @@ module tb_peel;
       end
     end
     if (u_dut.u_order.proc_valid_q && u_dut.u_order.close) begin
-      if (u_dut.u_order.fold) run_folded++;
+      if (u_dut.u_order.run_root_q) run_of_start++;
+      else if (u_dut.u_order.fold) run_folded++;
       else if (u_dut.u_order.spill_write) run_written++;
       else run_forwarded[int'(u_dut.u_order.distance)-1]++;
     end
@@ -476,6 +516,11 @@ module tb_peel;
     if (find_valid && find_ready && find_req.tag == 4'h1) member_finds++;
     if (u_dut.walk_busy && u_dut.rev_busy) overlap_cycles++;
   end
+
+  // An edge with its carry and left-boundary bits, for the set compare
+  function automatic string edge_key(model_edge_t m, bit carry, bit left);
+    return $sformatf("%s carry %0d left %0d", edge_str(m), carry, left);
+  endfunction
 
   function automatic logic [AuxDataW-1:0] vtx_word(int v);
     int t, y, x;
@@ -611,6 +656,22 @@ module tb_peel;
     cycles = cycle - begin_cycle;
     if (!seen_done) begin
       fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
+      $display(
+          "  state %0d, labels retired %0d of %0d, slots %b started %b known %b asked %b, replay %0d, lookups %0d, pairs %0d, batch %0d, reverse %0d",
+          u_dut.state_q, u_dut.u_scan.retire_label_q, u_dut.win_q.labels,
+          u_dut.u_walk.slot_valid_q, u_dut.u_walk.slot_started_q, u_dut.u_walk.slot_known_q,
+          u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q, u_dut.u_walk.lookup_busy,
+          u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
+      $display("  head %0d judge %0d written %0d app %0d bound %0d count %0d %0d %0d %0d",
+               u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
+               u_dut.u_walk.app_valid_q, u_dut.u_walk.bound_valid_q, u_dut.u_walk.slot_data_q[0],
+               u_dut.u_walk.slot_data_q[1], u_dut.u_walk.slot_data_q[2],
+               u_dut.u_walk.slot_data_q[3]);
+      $display(
+          "  scan next %0d answered %b offer %0d wait %0d outstanding %0d insert %0d ready %0d hit %0d",
+          u_dut.u_scan.next_label_q, u_dut.u_scan.answered_q, u_dut.u_scan.read_offer_q,
+          u_dut.u_scan.read_wait_q, u_dut.u_scan.outstanding_q, u_dut.insert_valid,
+          u_dut.insert_ready, u_dut.query_hit);
       $display("  window: %s", cur.describe());
       $display("TEST FAILED: %0d errors", errors);
       $finish;
@@ -632,36 +693,35 @@ module tb_peel;
     end
     if (seen.size() != expected.size())
       fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
-    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
-      model_edge_t m;
-      model_edge_t got;
-      bit carry;
-      m = expected[i];
-      got = '{
-          kind: seen[i].kind,
-          layer: int'(seen[i].layer),
-          row: int'(seen[i].row),
-          col: int'(seen[i].col)
-      };
-      carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
-      if (got != m || seen[i].carry != carry ||
-          seen[i].left_boundary != (m.kind == EdgeSpace && m.col == 0)) begin
-        fail($sformatf(
-             "%s: edge %0d is %s carry %0d left %0d, model %s carry %0d",
-             name,
-             i,
-             edge_str(
-                 got
-             ),
-             seen[i].carry,
-             seen[i].left_boundary,
-             edge_str(
-                 m
-             ),
-             carry
-             ));
+    begin
+      int unmatched[string];
+      foreach (expected[i]) begin
+        model_edge_t m;
+        bit carry;
+        m = expected[i];
+        carry = m.kind == EdgeTime && m.layer - cur.first_layer == cur.commit_layers - 1;
+        unmatched[edge_key(m, carry, m.kind==EdgeSpace&&m.col==0)]++;
       end
-      edges_checked++;
+      foreach (seen[i]) begin
+        string key;
+        key = edge_key(
+            '{
+                kind: seen[i].kind,
+                layer: int'(seen[i].layer),
+                row: int'(seen[i].row),
+                col: int'(seen[i].col)
+            },
+            seen[i].carry,
+            seen[i].left_boundary
+        );
+        if (unmatched.exists(key) && unmatched[key] > 0) unmatched[key]--;
+        else fail($sformatf("%s: edge %s is not in the model's record", name, key));
+        edges_checked++;
+      end
+      foreach (unmatched[key]) begin
+        if (unmatched[key] != 0)
+          fail($sformatf("%s: the model's edge %s is missing (%0d)", name, key, unmatched[key]));
+      end
     end
     if (u_shadow.errors != 0) begin
       fail($sformatf("%s: plane writes: %s (%0d)", name, u_shadow.first_error, u_shadow.errors));
