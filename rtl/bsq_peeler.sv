@@ -74,13 +74,11 @@ module bsq_peeler
   localparam int unsigned PairCountW = $clog2(int'(Cfg.pair_cap) + 2);
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
-  localparam int unsigned RootSlots = 4;
+  localparam int unsigned RootSlots = 2;
   localparam int unsigned RootW = $clog2(RootSlots);
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
-  localparam int unsigned PairDepth = 2;
-  localparam int unsigned PairRoomW = $clog2(PairDepth + 1);
   localparam int unsigned DrainCycles = VpNbrLatency + 1;
   localparam logic [3:0] ScanTag = 4'h0;
   localparam logic [3:0] WalkTag = 4'h1;
@@ -126,13 +124,13 @@ module bsq_peeler
   logic begin_window;
   logic run_begin_q;
   logic stop;
+  logic abandoned_q;
   logic [$clog2(DrainCycles+1)-1:0] drain_q;
 
   // Label walk
   logic scan_find_valid;
   label_t scan_find_label;
   logic scan_aux_valid;
-  logic scan_aux_ready;
   label_t scan_aux_label;
   logic scan_aux_rsp_valid;
   logic insert_valid;
@@ -145,6 +143,7 @@ module bsq_peeler
   logic start_valid;
   logic [RootW-1:0] start_slot;
   vtx_t start_vtx;
+  logic scan_yield;
   logic scan_done;
   logic scan_quiet;
 
@@ -156,8 +155,12 @@ module bsq_peeler
   logic [ListAddrW-1:0] walk_rd_addr;
   logic [ListBanks-1:0] walk_wr_en;
   logic [ListAddrW-1:0] walk_wr_addr;
+  // The parity bits of the search's data are always clear
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ListWordW-1:0] walk_wr_data;
-  logic [ListWordW-1:0] walk_wr_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] walk_wr_half;
+  logic walk_wr_mark;
   logic walk_find_valid;
   label_t walk_find_label;
   logic bound_valid;
@@ -187,15 +190,13 @@ module bsq_peeler
 
   // Unclaimed pairs
   logic [PairCountW-1:0] pair_next_q;
-  logic pair_offer_q;
-  logic [PairRoomW-1:0] pair_reads_q;
-  pair_t [PairDepth-1:0] pair_fifo_q;
-  logic [PairRoomW-1:0] pair_held_q;
-  logic pair_rd_q;
-  logic pair_wr_q;
+  logic pair_read_q;
+  logic pair_held_q;
+  pair_t pair_q;
   logic [RoomW-1:0] pair_flight_q;
+  logic pair_port_q;
   logic [VpAuxLatency-1:0] aux_pair_q;
-  logic pair_raise;
+  logic pair_aux_valid;
   logic pair_answer;
   logic pair_keep;
   logic pair_port;
@@ -205,24 +206,23 @@ module bsq_peeler
   logic pairs_done;
   logic [2:0] pair_slot;
 
-  // Edge queue, two entries a cycle: the reverse pass, and a pair, a
-  // boundary edge or the end
+  // Edge queue. The reverse pass has an entry kept for each of its reads,
+  // and so does each pair read.
   pending_t [EdgeDepth-1:0] queue_q;
   logic [EdgePtrW-1:0] queue_rd_q;
   logic [EdgePtrW-1:0] queue_wr_q;
   logic [RoomW-1:0] queue_used_q;
   logic [RoomW:0] reserved;
-  pending_t rev_cand;
-  pending_t other_cand;
+  pending_t cand;
   logic push_rev;
-  logic push_other;
+  logic push;
   logic pop;
   logic end_push;
 
   // Window sequencing. An abandoned window stops its requests, waits for
   // the answers it is owed, and ends with the done item alone.
   assign begin_window = state_q == StIdle && grown_valid_i;
-  assign stop = state_q == StDrain || (state_q == StRun && abandoned_i);
+  assign stop = state_q != StRun || abandoned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,7 +230,9 @@ module bsq_peeler
       lost_q <= LostNone;
       run_begin_q <= 1'b0;
       drain_q <= '0;
+      abandoned_q <= 1'b0;
     end else begin
+      abandoned_q <= abandoned_i;
       run_begin_q <= begin_window && grown_i.lost == LostNone;
       if (drain_q != '0) drain_q <= drain_q - 1'b1;
       unique case (state_q)
@@ -241,7 +243,7 @@ module bsq_peeler
           end
         end
         StRun: begin
-          if (abandoned_i) begin
+          if (abandoned_q) begin
             state_q <= StDrain;
             drain_q <= ($bits(drain_q))'(DrainCycles);
           end else if (!run_begin_q && scan_done && !walk_busy && !rev_busy && pairs_done) begin
@@ -249,8 +251,7 @@ module bsq_peeler
           end
         end
         StDrain: begin
-          if (drain_q == '0 && scan_quiet && walk_quiet && !rev_busy && !pair_offer_q &&
-              pair_reads_q == '0)
+          if (drain_q == '0 && scan_quiet && walk_quiet && !rev_busy && !pair_read_q)
             state_q <= StEnd;
         end
         StEnd:   if (end_push) state_q <= StIdle;
@@ -293,7 +294,7 @@ module bsq_peeler
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
       .aux_valid_o     (scan_aux_valid),
-      .aux_ready_i     (scan_aux_ready),
+      .aux_ready_i     (aux_ready_i),
       .aux_label_o     (scan_aux_label),
       .aux_rsp_valid_i (scan_aux_rsp_valid),
       .aux_rsp_i       (aux_rsp_i),
@@ -307,6 +308,7 @@ module bsq_peeler
       .start_valid_o   (start_valid),
       .start_slot_o    (start_slot),
       .start_vtx_o     (start_vtx),
+      .yield_o         (scan_yield),
       .done_o          (scan_done),
       .quiet_o         (scan_quiet)
   );
@@ -326,6 +328,7 @@ module bsq_peeler
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
       .stop_i          (stop),
+      .yield_i         (scan_yield),
       .abandoned_i     (abandoned_i),
       .basis_i         (win_q.basis),
       .weight_space_i  (win_q.weight_space),
@@ -333,6 +336,7 @@ module bsq_peeler
       .first_round_i   (win_q.first_round),
       .insert_valid_i  (insert_valid),
       .insert_ready_o  (insert_ready),
+      .insert_go_i     (aux_ready_i),
       .insert_root_i   (insert_root),
       .insert_odd_i    (insert_odd),
       .insert_big_i    (insert_big),
@@ -355,7 +359,8 @@ module bsq_peeler
       .list_wr_en_o    (walk_wr_en),
       .list_wr_addr_o  (walk_wr_addr),
       .list_wr_data_o  (walk_wr_data),
-      .list_wr_mask_o  (walk_wr_mask),
+      .list_wr_half_o  (walk_wr_half),
+      .list_wr_mark_o  (walk_wr_mark),
       .bank_held_i     (bank_held),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
@@ -389,6 +394,7 @@ module bsq_peeler
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
       .stop_i          (stop),
+      .hold_i          (pair_port_q),
       .start_i         (hand_over),
       .count_i         (walk_count),
       .bank_i          (walk_bank),
@@ -409,39 +415,49 @@ module bsq_peeler
   );
 
   // The search and the reverse pass never use one bank at once. The search
-  // writes the parity bit (27 of a half word) only as zero, so the reverse
-  // pass's bit is ORed into its data.
+  // writes whole entries with the parity bit clear, or the mark bit alone,
+  // and the reverse pass writes the parity bit, which is ORed into the data.
   for (genvar b = 0; b < ListBanks; b++) begin : g_list
-    logic [ListWordW-1:0] rev_mask;
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      logic entry;
+      logic mark;
+      logic parity;
 
-    assign rev_mask = {
-      4'b0000, rev_wr_en[b] && rev_wr_half[1], 27'd0, 4'b0000, rev_wr_en[b] && rev_wr_half[0], 27'd0
-    };
-    assign list_rd_en_o[b] = walk_rd_en[b] || rev_rd_en[b];
+      assign entry = walk_wr_en[b] && walk_wr_half[h] && !walk_wr_mark;
+      assign mark = walk_wr_en[b] && walk_wr_half[h];
+      assign parity = rev_wr_en[b] && rev_wr_half[h];
+      assign list_wr_mask_o[b][h*32+:32] = {
+        {(3 - RootW) {1'b0}}, {RootW{entry}}, mark, entry || parity, {27{entry}}
+      };
+      assign list_wr_data_o[b][h*32+:32] = {
+        walk_wr_data[h*32+28+:4], parity && rev_wr_parity, walk_wr_data[h*32+:27]
+      };
+    end
+    assign list_rd_en_o[b]   = walk_rd_en[b] || rev_rd_en[b];
     assign list_rd_addr_o[b] = walk_rd_en[b] ? walk_rd_addr : rev_rd_addr;
-    assign list_wr_en_o[b] = walk_wr_en[b] || rev_wr_en[b];
+    assign list_wr_en_o[b]   = walk_wr_en[b] || rev_wr_en[b];
     assign list_wr_addr_o[b] = walk_wr_en[b] ? walk_wr_addr : rev_wr_addr;
-    assign list_wr_mask_o[b] = walk_wr_en[b] ? walk_wr_mask : rev_mask;
-    assign list_wr_data_o[b] = walk_wr_data | ({ListWordW{rev_wr_parity}} & rev_mask);
   end
 
-  // Unclaimed pairs, from the start of the peel. A pair list read is
-  // offered when the label walk does not read the label table, and stays
-  // offered until it is taken. Its answer waits in a small queue for a cycle
-  // in which the search leaves the port free, and a port read goes out only
-  // with an edge queue entry kept for it.
-  assign pair_raise = state_q == StRun && !stop && !pair_offer_q && !scan_aux_valid &&
-      pair_next_q < win_q.pairs && 32'(pair_held_q) + 32'(pair_reads_q) < PairDepth;
+  // Unclaimed pairs, from the start of the peel, one at a time. A pair list
+  // read goes out when the label walk does not read the label table and the
+  // port can take it. Its answer waits for a cycle in which the search
+  // leaves the neighbourhood port free, and a port read goes out only with
+  // an edge queue entry kept for it. The reverse pass reads nothing in the
+  // cycle after a port read, so the pair's answer and the reverse pass never
+  // queue an edge in one cycle.
+  assign pair_aux_valid = state_q == StRun && !stop && !scan_aux_valid && aux_ready_i &&
+      pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
   assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
   assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
-  assign pair_port = state_q == StRun && !stop && pair_held_q != '0 && !walk_nbr_valid &&
+  assign pair_port = state_q == StRun && !stop && pair_held_q && !walk_nbr_valid &&
       32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) < EdgeDepth;
   assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
   assign pair_edge = pair_back && pair_live && state_q == StRun;
-  assign pairs_done = pair_next_q >= win_q.pairs && !pair_offer_q && pair_reads_q == '0 &&
-      pair_held_q == '0 && pair_flight_q == '0;
+  assign pairs_done = pair_next_q >= win_q.pairs && !pair_read_q && !pair_held_q &&
+      pair_flight_q == '0;
 
   always_comb begin
     unique case (nbr_rsp_i.tag[2:1])
@@ -454,59 +470,52 @@ module bsq_peeler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_next_q <= '0;
-      pair_offer_q <= 1'b0;
-      pair_reads_q <= '0;
-      pair_held_q <= '0;
-      pair_rd_q <= 1'b0;
-      pair_wr_q <= 1'b0;
+      pair_read_q <= 1'b0;
+      pair_held_q <= 1'b0;
       pair_flight_q <= '0;
+      pair_port_q <= 1'b0;
       aux_pair_q <= '0;
     end else if (begin_window) begin
       pair_next_q <= '0;
-      pair_offer_q <= 1'b0;
-      pair_reads_q <= '0;
-      pair_held_q <= '0;
-      pair_rd_q <= 1'b0;
-      pair_wr_q <= 1'b0;
+      pair_read_q <= 1'b0;
+      pair_held_q <= 1'b0;
       pair_flight_q <= '0;
+      pair_port_q <= 1'b0;
       aux_pair_q <= '0;
     end else begin
-      aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_offer_q && aux_ready_i};
-      if (pair_offer_q && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
-      if (pair_raise) pair_offer_q <= 1'b1;
-      else if (aux_ready_i) pair_offer_q <= 1'b0;
-      pair_reads_q <= pair_reads_q + PairRoomW'(pair_offer_q && aux_ready_i) -
-          PairRoomW'(pair_answer);
-      pair_held_q <= pair_held_q + PairRoomW'(pair_answer && pair_keep) - PairRoomW'(pair_port);
-      if (pair_answer && pair_keep) pair_wr_q <= !pair_wr_q;
-      if (pair_port) pair_rd_q <= !pair_rd_q;
+      aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_aux_valid};
+      if (pair_aux_valid) pair_next_q <= pair_next_q + 1'b1;
+      if (pair_aux_valid) pair_read_q <= 1'b1;
+      else if (pair_answer) pair_read_q <= 1'b0;
+      if (pair_answer && pair_keep) pair_held_q <= 1'b1;
+      else if (pair_port) pair_held_q <= 1'b0;
+      pair_port_q   <= pair_port;
       pair_flight_q <= pair_flight_q + RoomW'(pair_port) - RoomW'(pair_back);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_answer && pair_keep) begin
-      pair_fifo_q[pair_wr_q] <= '{
+    if (pair_answer) begin
+      pair_q <= '{
           vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]),
           code: aux_rsp_i[AuxDataW-1:AuxDataW-2]
       };
     end
   end
 
-  // Port sharing: the search goes first on the neighbourhood port, a pair
-  // read that holds the aux port keeps it, and the search's lookups go
-  // ahead of the label walk's finds
+  // Port sharing: the search goes first on the neighbourhood port and the
+  // label walk on the aux port, and the search's lookups go ahead of the
+  // label walk's finds
   assign nbr_valid_o = walk_nbr_valid || pair_port;
   assign nbr_req_o = walk_nbr_valid ?
       '{vtx: walk_nbr_vtx, tag: walk_nbr_tag} :
-      '{vtx: pair_fifo_q[pair_rd_q].vtx, tag: VpTagW'({1'b1, pair_fifo_q[pair_rd_q].code, 1'b0})};
-  assign aux_valid_o = pair_offer_q || scan_aux_valid;
-  assign scan_aux_ready = aux_ready_i && !pair_offer_q;
+      '{vtx: pair_q.vtx, tag: VpTagW'({1'b1, pair_q.code, 1'b0})};
+  assign aux_valid_o = pair_aux_valid || scan_aux_valid;
   assign scan_aux_rsp_valid = aux_rsp_valid_i && !aux_pair_q[VpAuxLatency-1];
   assign aux_req_o = '{
           write: 1'b0,
-          pair_list: pair_offer_q,
-          index: pair_offer_q ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
+          pair_list: pair_aux_valid,
+          index: pair_aux_valid ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
           data: '0
       };
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
@@ -515,28 +524,34 @@ module bsq_peeler
           tag: walk_find_valid ? WalkTag : ScanTag
       };
 
-  // Edges. The reverse pass has an entry kept for each of its reads, and
-  // so does each pair read. A boundary edge takes the queue when a free
-  // entry is left after those. Only committed edges are queued.
+  // Edges, one a cycle: the reverse pass first, then a pair's answer, whose
+  // cycle the reverse pass leaves free, then a boundary edge when an entry is
+  // left after every reservation, then the end. Only committed edges are
+  // queued.
   always_comb begin
-    rev_cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
-    if (rev_edge_slot == 3'd4) begin
-      rev_cand.vtx.t = rev_edge_vtx.t - LayerW'(1);
-      rev_cand.slot  = 3'd5;
+    cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
+    if (rev_edge_valid) begin
+      if (rev_edge_slot == 3'd4) begin
+        cand.vtx.t = rev_edge_vtx.t - LayerW'(1);
+        cand.slot  = 3'd5;
+      end
+    end else if (pair_edge) begin
+      cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+    end else if (state_q == StEnd) begin
+      cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
+    end else begin
+      cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
     end
-    if (state_q == StEnd) other_cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
-    else if (pair_edge) other_cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
-    else other_cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
   end
 
   assign reserved = (RoomW + 1)'(queue_used_q) + (RoomW + 1)'(pair_flight_q) +
       (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port);
-  assign bound_take = state_q == StRun && bound_valid && !pair_edge && 32'(reserved) < EdgeDepth;
+  assign bound_take = state_q == StRun && bound_valid && !rev_edge_valid && !pair_edge &&
+      32'(reserved) < EdgeDepth;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
-  assign push_rev = state_q == StRun && rev_edge_valid &&
-      rev_cand.vtx.t < LayerW'(win_q.commit_layers);
-  assign push_other = end_push || pair_edge ||
-      (bound_take && bound_vtx.t < LayerW'(win_q.commit_layers));
+  assign push_rev = state_q == StRun && rev_edge_valid;
+  assign push = end_push || pair_edge ||
+      ((push_rev || bound_take) && cand.vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -545,15 +560,14 @@ module bsq_peeler
       queue_wr_q   <= '0;
       queue_used_q <= '0;
     end else begin
-      queue_wr_q <= queue_wr_q + EdgePtrW'(push_rev) + EdgePtrW'(push_other);
+      if (push) queue_wr_q <= queue_wr_q + 1'b1;
       if (pop) queue_rd_q <= queue_rd_q + 1'b1;
-      queue_used_q <= queue_used_q + RoomW'(push_rev) + RoomW'(push_other) - RoomW'(pop);
+      queue_used_q <= queue_used_q + RoomW'(push) - RoomW'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_rev) queue_q[queue_wr_q] <= rev_cand;
-    if (push_other) queue_q[queue_wr_q+EdgePtrW'(push_rev)] <= other_cand;
+    if (push) queue_q[queue_wr_q] <= cand;
   end
 
   // Edge of the queue head
@@ -613,21 +627,22 @@ module bsq_peeler
   // Assertions
 `ifndef SYNTHESIS
   // The queue pointers wrap by overflow
-  initial assert ((EdgeDepth & (EdgeDepth - 1)) == 0 && PairDepth == 2);
+  initial assert ((EdgeDepth & (EdgeDepth - 1)) == 0);
   a_edge_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(
       edge_o
   ));
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(queue_used_q) + 32'(push_rev) + 32'(push_other) <= EdgeDepth + 32'(pop));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
+  a_pair_answer_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_back |-> !rev_edge_valid);
   a_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(queue_used_q) + 32'(pair_flight_q) <= EdgeDepth);
-  a_one_other_edge :
+  a_one_edge_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {end_push, pair_edge, bound_take}
+      {end_push, pair_edge, bound_take, rev_edge_valid}
   ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -637,8 +652,6 @@ module bsq_peeler
   a_no_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_o |-> !wr_valid_o && list_wr_en_o == '0);
-  a_pair_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pair_held_q) <= PairDepth);
   a_window_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_window && grown_i.lost == LostNone |->

@@ -17,6 +17,7 @@ module bsq_peeler_order
     input  logic                                rst_ni,
     input  logic                                clear_i,
     input  logic                                stop_i,
+    input  logic                                hold_i,
     // Batch handed over by the search
     input  logic                                start_i,
     input  logic [   CountW-1:0]                count_i,
@@ -92,7 +93,7 @@ module bsq_peeler_order
   // Reads stay ahead only as far as the edge queue has room for every entry
   // in flight
   assign next = IndexW'(left_q - 1'b1);
-  assign issue = active_q && !stop_i && left_q != '0 &&
+  assign issue = active_q && !stop_i && !hold_i && left_q != '0 &&
       32'(used_i) + 32'(read_valid_q) + 32'(proc_valid_q) < EdgeDepth;
   assign read_bank = bank_q ^ next[IndexW-1];
   assign reserve_o = 2'(read_valid_q) + 2'(proc_valid_q) + 2'(issue);

@@ -17,7 +17,7 @@ module bsq_peeler_walk
     parameter type query_t = ers_query_t,
     parameter type answer_t = ers_answer_t,
     parameter logic [3:0] FindTag = 4'h1,
-    parameter int unsigned RootSlots = 4,
+    parameter int unsigned RootSlots = 2,
     // A cluster of at most this many vertices is small. A small one reserves
     // that many entries of its batch, a larger one runs alone in its batch.
     parameter int unsigned SmallSize = 16,
@@ -30,6 +30,7 @@ module bsq_peeler_walk
     input  logic                                     rst_ni,
     input  logic                                     clear_i,
     input  logic                                     stop_i,
+    input  logic                                     yield_i,
     input  logic                                     abandoned_i,
     // Window
     input  logic                                     basis_i,
@@ -39,6 +40,7 @@ module bsq_peeler_walk
     // Clusters from the label walk
     input  logic                                     insert_valid_i,
     output logic                                     insert_ready_o,
+    input  logic                                     insert_go_i,
     // Roots fit the build's label width
     /* verilator lint_off UNUSEDSIGNAL */
     input  label_t                                   insert_root_i,
@@ -66,7 +68,8 @@ module bsq_peeler_walk
     output logic      [ListBanks-1:0]                list_wr_en_o,
     output logic      [ListAddrW-1:0]                list_wr_addr_o,
     output logic      [ListWordW-1:0]                list_wr_data_o,
-    output logic      [ListWordW-1:0]                list_wr_mask_o,
+    output logic      [          1:0]                list_wr_half_o,
+    output logic                                     list_wr_mark_o,
     input  logic      [ListBanks-1:0]                bank_held_i,
     // Lookups
     output logic                                     ers_q_valid_o,
@@ -94,10 +97,7 @@ module bsq_peeler_walk
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned EntryW = ListWordW / 2;
   localparam int unsigned BankEntries = int'(Cfg.bfs_depth) / 2;
-  localparam int unsigned MarkBit = 28;
   localparam logic [8:0] ParentRoot = '1;
-  // Every field up to the cluster, with the parity and mark cleared
-  localparam logic [EntryW-1:0] EntryMask = EntryW'((64'd1 << (MarkBit + 1 + RootW)) - 1);
 
   // Search list entry. A child of a start vertex has the parent ParentRoot,
   // because the start itself is never written. The reverse pass writes the
@@ -189,7 +189,6 @@ module bsq_peeler_walk
   logic replay_q;
   logic replay_start_q;
   logic [RootW-1:0] replay_slot_q;
-  label_t lookup_root_q;
 
   // Judge
   vp_field_t center;
@@ -256,7 +255,7 @@ module bsq_peeler_walk
   logic bound_mark_q;
   vtx_t bound_vtx_q;
   logic [2:0] bound_slot_q;
-  logic [IndexW-1:0] bound_index_q;
+  logic [CountW-1:0] bound_index;
 
   // Root table
   always_comb begin
@@ -285,7 +284,7 @@ module bsq_peeler_walk
   assign batch_empty = written_q == '0 && slot_valid_q == '0 && !app_valid_q;
   assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
   assign insert_ready_o = any_free && !big_q && !stop_i && (insert_big_i ? batch_empty : fits_small);
-  assign insert = insert_valid_i && insert_ready_o;
+  assign insert = insert_valid_i && insert_ready_o && insert_go_i;
   assign insert_slot_o = free_slot;
   assign need_close = insert_valid_i && any_free && !(insert_big_i ? batch_empty : fits_small);
 
@@ -308,16 +307,19 @@ module bsq_peeler_walk
     end
   end
 
-  assign mark_clash = bound_mark_q && head_q[IndexW-1:1] == bound_index_q[IndexW-1:1];
-  assign issue_read = !stop_i && !lookup_busy && !(replay_q && replay_start_q) &&
+  // The mark goes out in the cycle after its entry was judged, when the
+  // judge has moved on by exactly that entry
+  assign bound_index = judge_q - 1'b1;
+  assign mark_clash = bound_mark_q && head_q[CountW-1:1] == bound_index[CountW-1:1];
+  assign issue_read = !stop_i && !yield_i && !lookup_busy && !(replay_q && replay_start_q) &&
       head_q < written_q && !mark_clash &&
       !(app_valid_q && head_q[CountW-1:1] == written_q[CountW-1:1]);
 
   // An entry the appender writes in this cycle is requested from the
   // appender, a cycle and a list read earlier
-  assign issue_bypass = !stop_i && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
+  assign issue_bypass = !stop_i && !yield_i && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
       !read_valid_q && (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
-  assign issue_start = !stop_i && !lookup_busy && !(replay_q && !replay_start_q) &&
+  assign issue_start = !stop_i && !yield_i && !lookup_busy && !(replay_q && !replay_start_q) &&
       start_ready && !read_valid_q && !issue_bypass;
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
@@ -454,7 +456,7 @@ module bsq_peeler_walk
       .clear_i         (clear_i),
       .basis_i         (basis_i),
       .first_round_i   (first_round_i),
-      .cluster_label_i (lookup_root_q),
+      .cluster_label_i (label_t'(slot_root_q[replay_slot_q])),
       .start_i         (squash && need),
       .taken_i         (accept || skip),
       .vtx_i           (nbr_rsp_i.vtx),
@@ -528,23 +530,29 @@ module bsq_peeler_walk
     entry_high = written_q[0] ? child_first : child_second;
   end
 
+  // The top forms the masks: the whole entry of each half written, or the
+  // mark bit alone. The mark bit of the data is the mark flag itself, so an
+  // entry is written with it clear.
   always_comb begin
+    entry_t high;
+    entry_t low;
+    high = entry_high;
+    low = entry_low;
+    high.mark = bound_mark_q;
+    low.mark = bound_mark_q;
     list_wr_en_o = '0;
     if (bound_mark_q) begin
-      list_wr_en_o[bank_q^bound_index_q[IndexW-1]] = 1'b1;
-      list_wr_addr_o = ListAddrW'(bound_index_q[IndexW-2:1]);
-      list_wr_data_o = {2{EntryW'(1) << MarkBit}};
-      list_wr_mask_o = bound_index_q[0] ? {EntryW'(1) << MarkBit, EntryW'(0)} :
-                                          {EntryW'(0), EntryW'(1) << MarkBit};
+      list_wr_en_o[bank_q^bound_index[IndexW-1]] = 1'b1;
+      list_wr_addr_o = ListAddrW'(bound_index[IndexW-2:1]);
+      list_wr_half_o = {bound_index[0], !bound_index[0]};
     end else begin
       list_wr_en_o[app_bank] = app_write;
       list_wr_addr_o = ListAddrW'(written_q[IndexW-2:1]);
-      list_wr_data_o = {entry_high, entry_low};
-      list_wr_mask_o = {
-        {EntryW{written_q[0] || app_count == 2'd2}} & EntryMask, {EntryW{!written_q[0]}} & EntryMask
-      };
+      list_wr_half_o = {written_q[0] || app_count == 2'd2, !written_q[0]};
     end
+    list_wr_data_o = {high, low};
   end
+  assign list_wr_mark_o = bound_mark_q;
 
   // Children counted a cycle after the judge
   always_comb begin
@@ -650,7 +658,6 @@ module bsq_peeler_walk
     if (squash) begin
       replay_start_q <= first;
       replay_slot_q  <= cluster;
-      lookup_root_q  <= label_t'(slot_root_q[cluster]);
     end
     count_first_q <= first;
     count_slot_q  <= cluster;
@@ -666,9 +673,8 @@ module bsq_peeler_walk
       if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
     if (accept && bound_wanted && bound_hit) begin
-      bound_vtx_q   <= nbr_rsp_i.vtx;
-      bound_slot_q  <= bound_slot;
-      bound_index_q <= judge_q[IndexW-1:0];
+      bound_vtx_q  <= nbr_rsp_i.vtx;
+      bound_slot_q <= bound_slot;
     end
   end
 

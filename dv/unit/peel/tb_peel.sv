@@ -245,7 +245,7 @@ module tb_peel;
 
   function automatic void fail(string message);
     errors++;
-    if (errors <= 10) $display("ERROR %s", message);
+    if (errors <= 40) $display("ERROR %s", message);
   endfunction
 
   function automatic string field_str(vp_field_t f);
@@ -308,8 +308,11 @@ module tb_peel;
     end
   end
 
-  // Cluster table: answers in acceptance order, five cycles after it and
-  // five more for each go-round, from the model's table after growth
+  // Cluster table: answers five cycles after acceptance and five more for a
+  // go-round, from the model's table after growth. Answers come back in
+  // acceptance order, as the cluster table gives them, unless
+  // find_in_order is cleared: then a slow answer lets later ones pass it.
+  // slow_label names a label whose find always takes the second pass.
   typedef struct {
     longint unsigned due;
     uf_find_rsp_t rsp;
@@ -318,6 +321,9 @@ module tb_peel;
   find_pending_t find_queue[$];
   longint unsigned find_last_due = 0;
   int finds = 0;
+  bit find_in_order = 1'b1;
+  int slow_label = -1;
+  int overtaken = 0;
 
   always @(posedge clk) begin
     find_rsp_valid <= 1'b0;
@@ -340,10 +346,21 @@ module tb_peel;
         p.rsp.attr.boundary = cur.cl_boundary[root];
         p.rsp.attr.commit = cur.cl_commit[root];
       end
-      p.due = cycle + 5 + ((rnd() % 100 < slow_find_pct) ? 5 : 0);
-      if (p.due <= find_last_due) p.due = find_last_due + 1;
-      find_last_due = p.due;
-      find_queue.push_back(p);
+      p.due = cycle + 5 + ((rnd() % 100 < slow_find_pct || label == slow_label) ? 5 : 0);
+      if (find_in_order) begin
+        if (p.due <= find_last_due) p.due = find_last_due + 1;
+        find_last_due = p.due;
+        find_queue.push_back(p);
+      end else begin
+        int at;
+        at = find_queue.size();
+        for (int i = 0; i < find_queue.size(); i++) begin
+          if (find_queue[i].due == p.due) p.due++;
+        end
+        for (int i = find_queue.size() - 1; i >= 0 && find_queue[i].due > p.due; i--) at = i;
+        if (at != find_queue.size()) overtaken++;
+        find_queue.insert(at, p);
+      end
     end
     if (find_queue.size() != 0 && find_queue[0].due <= cycle + 1) begin
       find_rsp_valid <= 1'b1;
@@ -422,6 +439,63 @@ module tb_peel;
 
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
+
+  // Per-window counts of the directed cases: searches started and not
+  // finished at once, labels dropped by the root table, batches handed to
+  // the reverse pass, boundary marks, and the last cycle of the label walk,
+  // searches or reverse pass
+  int window_in_flight;
+  int window_table_drops;
+  int window_batches;
+  int window_marks;
+  longint unsigned window_search_end;
+
+  always @(posedge clk) begin
+    int started;
+    started = 0;
+    for (int k = 0; k < $size(u_dut.u_walk.slot_valid_q); k++) begin
+      if (u_dut.u_walk.slot_valid_q[k] && u_dut.u_walk.slot_started_q[k]) started++;
+    end
+    if (started > window_in_flight) window_in_flight = started;
+    if (u_dut.u_scan.head_valid && u_dut.u_scan.head.keep && u_dut.query_hit) window_table_drops++;
+    if (u_dut.hand_over) window_batches++;
+    if (u_dut.u_walk.bound_mark_q) window_marks++;
+    if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
+  end
+
+  // Abandon: raised in the chosen phase of the peel, held until the window
+  // has ended, as the frame accumulator holds it
+  localparam int AbortWalk = 0;
+  localparam int AbortSearch = 1;
+  localparam int AbortReverse = 2;
+  localparam int AbortPairs = 3;
+  int abort_phase = -1;
+  longint unsigned abort_cycle;
+  int abort_writes;
+
+  always @(posedge clk) begin
+    bit hit;
+    hit = 1'b0;
+    if (active && !abandoned && u_dut.state_q == 1) begin
+      unique case (abort_phase)
+        AbortWalk:
+        hit = u_dut.u_scan.outstanding_q != 0 &&
+            (u_dut.u_walk.slot_valid_q & u_dut.u_walk.slot_started_q) == 0;
+        AbortSearch:
+        hit = u_dut.u_walk.req_valid_q &&
+            (u_dut.u_walk.slot_valid_q & u_dut.u_walk.slot_started_q) != 0;
+        AbortReverse: hit = u_dut.rev_busy && u_dut.u_order.proc_valid_q;
+        AbortPairs: hit = u_dut.pair_flight_q != 0;
+        default: hit = 1'b0;
+      endcase
+    end
+    if (hit) begin
+      abandoned <= 1'b1;
+      abort_cycle = cycle;
+    end
+    // Two cycles after the abandon no visit mark goes out
+    if (abandoned && cycle > abort_cycle + 1 && wr_valid) abort_writes++;
+  end
 
   always @(posedge clk) begin
     if (trace && u_dut.u_walk.accept)
@@ -615,6 +689,87 @@ module tb_peel;
     end
   endtask
 
+  // An abandoned window: the done item within AbortLimit cycles of the
+  // abandon, with the lost status of the window, after every find, label
+  // table and pair list answer owed, and no visit mark after the stop. The
+  // abandon is then dropped, as the next record's start drops it.
+  localparam int AbortLimit = 40;
+  int abort_worst = 0;
+  int aborts_done[4];
+
+  task automatic check_abort(string name, longint unsigned cycles);
+    edge_t last;
+    longint unsigned took;
+    if (!abandoned) begin
+      fail($sformatf("%s: the window ended before the abandon in phase %0d", name, abort_phase));
+    end else begin
+      took = (cycle > abort_cycle) ? cycle - abort_cycle : 0;
+      last = seen[$];
+      if (!last.done) fail($sformatf("%s: no done item after the abandon", name));
+      if (find_queue.size() != 0)
+        fail($sformatf("%s: %0d finds still owed at the end", name, find_queue.size()));
+      if (u_shadow.aux_valid_1 || aux_rsp_valid)
+        fail($sformatf(
+             "%s: a label table or pair list answer still owed at the end (%0d %0d)",
+             name,
+             u_shadow.aux_valid_1,
+             aux_rsp_valid
+             ));
+      if (abort_writes != 0)
+        fail($sformatf("%s: %0d visit marks after the abandon", name, abort_writes));
+      if (u_dut.state_q != 0) fail($sformatf("%s: the peeler is not idle after its end", name));
+      $display("%s: abandoned in phase %0d, idle %0d cycles later, window %0d cycles", name,
+               abort_phase, took, cycles);
+      if (took > AbortLimit)
+        fail($sformatf("%s: idle %0d cycles after the abandon, limit %0d", name, took, AbortLimit));
+      if (took > abort_worst) abort_worst = int'(took);
+      aborts_done[abort_phase]++;
+    end
+    @(negedge clk);
+    abandoned   = 1'b0;
+    abort_phase = -1;
+    sweep_start = RtlPlane;
+    @(negedge clk);
+    sweep_start = 1'b0;
+    windows++;
+  endtask
+
+  // Committed labels of the window: labels whose root is committed
+  function automatic int committed_labels();
+    int n;
+    n = 0;
+    foreach (cur.label_first[l]) begin
+      if (cur.cl_commit[cur.find(l)]) n++;
+    end
+    return n;
+  endfunction
+
+  // The peel bound: the label walk, the searches and the last reverse pass
+  // take at most one cycle a searched vertex plus one a committed label plus
+  // PeelConstant
+  localparam int PeelConstant = 48;
+  int bound_windows = 0;
+  int bound_misses = 0;
+  int bound_worst_excess = -1_000_000;
+
+  task automatic check_bound(string name, longint unsigned cycles, longint unsigned begin_cycle);
+    int search_cycles, vertices, labels, limit;
+    search_cycles = (window_search_end > begin_cycle) ? int'(window_search_end - begin_cycle) : 0;
+    vertices = cur.work.bfs_vertices;
+    labels = committed_labels();
+    limit = vertices + labels + PeelConstant;
+    $display(
+        "%s: peel %0d cycles to the done item, %0d to the end of the searches and reverse pass; model %0d searched vertices, %0d committed labels, %0d pairs; bound %0d",
+        name, cycles, search_cycles, vertices, labels, cur.pair_list.size(), limit);
+    bound_windows++;
+    if (search_cycles - (vertices + labels) > bound_worst_excess)
+      bound_worst_excess = search_cycles - (vertices + labels);
+    if (search_cycles > limit) begin
+      bound_misses++;
+      fail($sformatf("%s: %0d peel cycles, bound %0d", name, search_cycles, limit));
+    end
+  endtask
+
   task automatic run_window(string name);
     longint unsigned begin_cycle;
     longint unsigned cycles;
@@ -629,6 +784,12 @@ module tb_peel;
     load_plane();
     seen.delete();
     seen_done = 1'b0;
+    window_in_flight = 0;
+    window_table_drops = 0;
+    window_batches = 0;
+    window_marks = 0;
+    window_search_end = 0;
+    abort_writes = 0;
 
     grown = '0;
     grown.desc.basis = cur.basis;
@@ -662,21 +823,21 @@ module tb_peel;
           u_dut.u_walk.slot_valid_q, u_dut.u_walk.slot_started_q, u_dut.u_walk.slot_known_q,
           u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q, u_dut.u_walk.lookup_busy,
           u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
-      $display("  head %0d judge %0d written %0d app %0d bound %0d count %0d %0d %0d %0d",
-               u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
-               u_dut.u_walk.app_valid_q, u_dut.u_walk.bound_valid_q, u_dut.u_walk.slot_data_q[0],
-               u_dut.u_walk.slot_data_q[1], u_dut.u_walk.slot_data_q[2],
-               u_dut.u_walk.slot_data_q[3]);
       $display(
-          "  scan next %0d answered %b offer %0d wait %0d outstanding %0d insert %0d ready %0d hit %0d",
-          u_dut.u_scan.next_label_q, u_dut.u_scan.answered_q, u_dut.u_scan.read_offer_q,
-          u_dut.u_scan.read_wait_q, u_dut.u_scan.outstanding_q, u_dut.insert_valid,
-          u_dut.insert_ready, u_dut.query_hit);
+          "  head %0d judge %0d written %0d app %0d bound %0d, scan next %0d answered %b wait %0d outstanding %0d insert %0d ready %0d hit %0d",
+          u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
+          u_dut.u_walk.app_valid_q, u_dut.u_walk.bound_valid_q, u_dut.u_scan.next_label_q,
+          u_dut.u_scan.answered_q, u_dut.u_scan.read_wait_q, u_dut.u_scan.outstanding_q,
+          u_dut.insert_valid, u_dut.insert_ready, u_dut.query_hit);
       $display("  window: %s", cur.describe());
       $display("TEST FAILED: %0d errors", errors);
       $finish;
     end
     while (!idle && cycle - begin_cycle < Watchdog + 100) @(posedge clk);
+    if (abort_phase >= 0) begin
+      check_abort(name, cycles);
+      return;
+    end
     @(negedge clk);
     sweep_start = RtlPlane;
     @(negedge clk);
@@ -748,6 +909,9 @@ module tb_peel;
       $display("  peeler edges:%s", line);
     end
 
+`ifdef TB_PEEL_BOUND
+    check_bound(name, cycles, begin_cycle);
+`endif
     windows++;
     if (lost != LostNone) lost_windows++;
     peel_cycles_sum += cycles;
@@ -938,6 +1102,162 @@ module tb_peel;
     end
   endtask
 
+  // A row of the given rho (y + basis mod 2) at or below y
+  function automatic int rho_row(bsq_window w, int y, int rho);
+    return ((y + int'(w.basis)) % 2 == rho) ? y : y + 1;
+  endfunction
+
+  // Two defects that meet in one cluster: (t, y, x) and the down-left
+  // neighbour of the vertex above it. The search from the first reaches the
+  // second through its own down-left neighbour, the search from the second
+  // through the vertex above the first, so the two starts give different
+  // edges.
+  function automatic bit put_cross_pair(bsq_window w, int t, int y, int x);
+    slot_end_t e;
+    e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t + 1, y, x, 2);
+    if (e.kind != EndVertex) return 1'b0;
+    set_event(w, t, y, x);
+    set_event(w, e.t, e.y, e.x);
+    return 1'b1;
+  endfunction
+
+  // Two defects joined by a chain of erased edges through slot 3
+  function automatic bit put_erased_chain(bsq_window w, int t, int y, int x, int edges);
+    set_event(w, t, y, x);
+    for (int i = 0; i < edges; i++) begin
+      slot_end_t e;
+      e = slot_end(w.d, w.basis, w.num_layers, w.open_bottom, w.open_top, t, y, x, 3);
+      if (e.kind != EndVertex) return 1'b0;
+      w.set_erased_frame(t, e.row, e.col);
+      y = e.y;
+      x = e.x;
+    end
+    set_event(w, t, y, x);
+    return 1'b1;
+  endfunction
+
+  // Budget point window: d = 17, C = B = 17, independent errors of 0.5 %
+  function automatic void budget_window();
+    cur = new_window(17, 34, 17, 2, 2);
+    cur.open_bottom = 1'b1;
+    cur.open_top = 1'b1;
+    fill_edges(cur, 5_000);
+    cur.decode();
+  endfunction
+
+  task automatic expect_case(bit ok, string what);
+    if (!ok)
+      fail($sformatf(
+           "%s: %s (%0d searches in flight at most, %0d table drops, %0d batches, %0d marks, %0d clusters)",
+           cur_name,
+           what,
+           window_in_flight,
+           window_table_drops,
+           window_batches,
+           window_marks,
+           cur.work.peeled
+           ));
+  endtask
+
+  // Directed windows of the interleaved searches
+  task automatic directed_windows();
+    bit placed;
+
+    // Two clusters searched together
+    cur = new_window(11, 6, 5, 2, 2);
+    placed = put_cross_pair(cur, 1, 2, 1) && put_cross_pair(cur, 1, 8, 3);
+    cur.decode();
+    run_window("two clusters");
+    expect_case(placed && window_in_flight >= 2, "the two searches were never in flight together");
+
+    // A label whose find takes the second pass, ahead of a later label of
+    // the same cluster whose answer passes it
+    cur = new_window(11, 6, 5, 2, 2);
+    placed = put_cross_pair(cur, 1, 4, 2);
+    cur.decode();
+    find_in_order = 1'b0;
+    slow_label = 0;
+    overtaken = 0;
+    run_window("slow first label");
+    expect_case(placed && overtaken != 0, "the answer of label 1 never passed label 0's");
+    find_in_order = 1'b1;
+    slow_label = -1;
+
+    // A second label of a cluster while the cluster's search is in flight
+    cur = new_window(11, 6, 5, 2, 2);
+    placed = put_cross_pair(cur, 2, 3, 1) && put_cross_pair(cur, 1, 9, 2);
+    cur.decode();
+    run_window("second label in flight");
+    expect_case(placed && window_table_drops != 0, "no label was dropped by the root table");
+
+    // Chain clusters of two to six vertices, time-like and space-like,
+    // searched together in one batch. Chains of an even number of defects
+    // and chains of erased edges between two defects are even from the
+    // start, so each cluster is the chain alone.
+    for (int k = 0; k < 2; k++) begin
+      cur = new_window(13, 12, 10, 2, 2);
+      placed = put_chain(cur, 1, 1, k, 5, 4) && put_chain(cur, 2 + k, 1, 4, 5, 6) &&
+          put_chain(cur, 3, 5, k, 3, 4) && put_chain(cur, 9, 12, 2 + k, 1, 6) &&
+          put_chain(cur, 6, 4, 3 + k, 5, 2) && put_erased_chain(cur, 6, 9, k, 2) &&
+          put_erased_chain(cur, 10, 2, 1, 4);
+      cur.decode();
+      run_window($sformatf("chains in one batch #%0d", k));
+      expect_case(
+          placed && window_in_flight >= 2 && window_batches == 1 && cur.work.peeled >= 5 &&
+                      cur.work.largest_cluster <= 6,
+          "the chain clusters were not searched together in one batch");
+    end
+
+    // An odd cluster that ends at a boundary through a list entry, in one
+    // batch with two others: a defect at the left end of a row of rho 0,
+    // an erased edge to its down-left neighbour and that neighbour's erased
+    // left boundary edge. The cluster touches the boundary from load, so it
+    // stays at two vertices, and the search starts at the defect.
+    cur = new_window(13, 8, 6, 2, 2);
+    placed = put_cross_pair(cur, 4, 9, 4) && put_chain(cur, 1, 12, 2, 5, 4);
+    begin
+      int y;
+      y = rho_row(cur, 2, 0);
+      set_event(cur, 2, y, 0);
+      cur.set_erased_frame(2, y, 1);
+      cur.set_erased_frame(2, y + 1, 0);
+    end
+    cur.decode();
+    run_window("odd boundary cluster in a batch");
+    expect_case(placed && window_marks != 0 && window_batches == 1 && cur.work.peeled >= 3,
+                "no boundary mark in a batch of three clusters");
+
+    // A run of small clusters over more than one batch
+    cur = new_window(17, 20, 18, 2, 2);
+    for (int t = 1; t <= 16; t += 5) begin
+      for (int y = 2; y <= 12; y += 5) begin
+        for (int x = 1; x <= 5; x += 4) begin
+          set_event(cur, t, y, x);
+          set_event(cur, t + 2, y, x);
+        end
+      end
+    end
+    cur.decode();
+    run_window("small clusters over two batches");
+    expect_case(window_batches >= 2 && cur.work.peeled >= 12 && cur.work.largest_cluster <= 16,
+                "the small clusters did not run over a batch boundary");
+  endtask
+
+  // Abandoned windows in each phase, each followed by a window checked
+  // against the model
+  task automatic abort_windows();
+    // The build without the predecoder has no pairs to abandon
+    for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
+      budget_window();
+      abort_phase = phase;
+      run_window($sformatf("abandon in phase %0d", phase));
+      cur = new_window(9 + 2 * int'(below(5)), 8, 6, 2, 2);
+      fill_random(cur, 15_000, 5_000);
+      cur.decode();
+      run_window($sformatf("window after the abandon in phase %0d", phase));
+    end
+  endtask
+
   int cross_found[3];
   int cross_met[3];
   longint unsigned budget_max;
@@ -949,6 +1269,25 @@ module tb_peel;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+`ifdef TB_PEEL_BOUND
+    // Bound windows: the budget point, the directed interleaved windows and
+    // random windows at d = 9 to 17
+    find_ready_pct = 100;
+    u_shadow.aux_ready_pct = 100;
+    for (int k = 0; k < 20; k++) begin
+      budget_window();
+      run_window($sformatf("budget point #%0d", k));
+    end
+    directed_windows();
+    random_windows(20, 9, 17, 5_000, 5_000, 1'b0);
+    $display(
+        "bound: %0d windows, %0d over the bound, worst excess over vertices and labels %0d, constant %0d",
+        bound_windows, bound_misses, bound_worst_excess, PeelConstant);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+`endif
 
     // Directed chains of two to six defects, time-like and space-like,
     // each alone in its window so that its search list is a chain
@@ -1125,6 +1464,14 @@ module tb_peel;
       if (cross_met[c] == 0)
         fail($sformatf("no window of argument case %0d made a membership find", c));
     end
+
+    // Interleaved searches and abandoned windows
+    directed_windows();
+    abort_windows();
+    for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
+      if (aborts_done[phase] == 0) fail($sformatf("no window was abandoned in phase %0d", phase));
+    end
+    $display("abandoned windows idle at most %0d cycles after the abandon", abort_worst);
 
     $display("windows with a complete edge between two clusters: %0d", crossing);
     $display(

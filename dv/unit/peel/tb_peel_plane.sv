@@ -198,7 +198,9 @@ module tb_peel_plane
     aux_data_1 <= data;
     aux_rsp_valid_o <= aux_valid_1;
     aux_rsp_o <= aux_data_1;
-    aux_ready_o <= (rnd() % 100) < aux_ready_pct;
+    // An aux read waits while the port holds a neighbourhood request, as in
+    // the plane
+    aux_ready_o <= (rnd() % 100) < aux_ready_pct && !nbr_valid_i;
   end
 
 endmodule
