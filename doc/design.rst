@@ -1917,51 +1917,82 @@ Peeler
 ~~~~~~
 
 The peeler turns the grown window into its committed edges. A label walk
-(``bsq_peeler_scan``) finds the committed clusters in label order, a search
-(``bsq_peeler_walk``) builds the spanning tree of one cluster in the search
-list by breadth-first search through the plane's neighbourhood port, and a
-reverse pass (``bsq_peeler_order``) peels that tree from the list while the
-next cluster is searched. After the last cluster the top (``bsq_peeler``)
-reads the pair list and emits every unclaimed committed pair, and the window
-ends with a done item. The peeler holds no plane word. It writes only visit
-marks, by field write, and its reverse pass reads the search list only.
+(``bsq_peeler_scan``) finds the committed clusters in label order, the search
+(``bsq_peeler_walk``) builds the spanning trees of several clusters at once
+in the search list by breadth-first search through the plane's neighbourhood
+port, and a reverse pass (``bsq_peeler_order``) peels one batch of clusters
+from one list bank while the next batch is searched in the other. The
+unclaimed pairs are read from the pair list from the start of the peel, in
+the cycles the search leaves the port free, and the window ends with a done
+item. The peeler holds no plane word. It writes only visit marks, by field
+write.
 
 Label walk
 ^^^^^^^^^^
 
 The walk asks the cluster table's peel find port for the root of every label,
-0 to ``labels`` - 1, and keeps up to four finds in flight, as many as the
-start queue has free entries. An answer whose root is committed queues the
-label with the cluster's parity. Two kinds of label are dropped at once: a
-cluster of one vertex with even parity, which holds no defect, and a root
-equal to one of the last two roots queued (four without the predecoder),
-because the labels of one cluster often follow each other. The head of the
-queue is read from the label table, and its first vertex waits in a start
-register for the search, so the label table read of the next cluster is done
-while the current one is searched.
+0 to ``labels`` - 1, up to four labels ahead of the oldest label it has not
+retired. Answers are written into a four-entry table by label (label mod 4)
+and retired strictly in label order, so a label whose find goes round in the
+table can never be overtaken by a later label of its cluster. The cluster
+table answers in acceptance order anyway, and the unit test also runs a
+stand-in that lets a slow answer be passed. A retired label is dropped when
+its cluster is not committed, when it is a cluster of one vertex with even
+parity (no defect), or when its root is in the search's root table. Any other
+label hands its cluster to the search, together with its parity and whether
+it has more than 16 vertices, in the cycle its label table read is taken. The
+read is offered only in a cycle in which the plane can take it, so it is never
+held, and the first vertex comes back two cycles later as the cluster's start.
 
-The peeler keeps no started flag per label. A cluster has started exactly
-when its search has visited the first vertex of the label at hand. Every
-vertex of a cluster is reachable from any of its vertices through complete
-edges inside the cluster (growth joins vertices only across complete edges),
-so a finished search has marked all of them, and the searches run one at a
-time in label order. The search therefore reads the start vertex as usual
-and drops the label when it already holds the visit mark. A dropped label
-costs the search about eight cycles (label table read, request and answer),
-and the filter of the last two roots keeps most repeats away from it.
+The plane gives an aux read the bank read port only in a cycle after one
+without a neighbourhood request. While a label table read waits for such a
+cycle the search issues no request, so a start is never held back by a busy
+port for more than a few cycles.
+
+Root table and batches
+^^^^^^^^^^^^^^^^^^^^^^
+
+The search has two root slots. A slot holds the cluster's root, its parity,
+whether its boundary edge has been found, and a data field that holds the
+start vertex until the start is judged and then the number of the cluster's
+list entries not yet judged. The slot is freed when that count reaches zero.
+Because a label of a cluster whose search is in flight finds its root in the
+table, no cluster is started twice. A label of a cluster that has finished
+reaches the search and is dropped there, because its first vertex already
+holds the visit mark (every vertex of a cluster is reachable from any other
+through complete edges inside the cluster, so a finished search has marked all
+of them). No flag per label is kept.
+
+Clusters share one search list per batch. A cluster of at most 16 vertices
+joins the current batch while the entries written so far plus 16 for each
+cluster in flight and for the new one fit one bank (128 entries, 256 without
+the predecoder). A larger cluster waits for an empty batch and runs alone in
+it, and its list may run on into the other bank as before (entry i of a batch
+that starts in bank b lies in bank b XOR i[7], or i[8] without the
+predecoder). A cluster that does not fit closes the batch. Once every slot of
+a closed batch has finished and its boundary marks are written, the batch goes
+to the reverse pass as soon as the pass has finished the batch before, and the
+next batch takes the other bank.
 
 Search
 ^^^^^^
 
-Each list entry goes to the neighbourhood port as one request, one a cycle.
-The start vertex comes from the start register, an entry the appender writes
-in the same cycle comes straight from the appender, and any other entry is
-read from the search list a cycle before. The answer is judged in the cycle it
-arrives. A slot is followed when its neighbour holds a live label (below the
-reserved codes), the edge is complete and both ends are in the cluster, and
-the visit marks of all followed slots, plus the start vertex's own mark, go
-out as one field write in that same cycle. The next answer then already shows
-them, so the search forwards nothing.
+The port takes one request a cycle. List entries go first, in list order,
+and starts fill the cycles in which no list entry is ready. A list entry is
+read from the list a cycle before its request, and an entry the appender
+writes in that cycle comes straight from the appender. The request tag holds
+the slot and an epoch bit, so the answer names its cluster. An answer is a
+start when its slot has not started yet.
+
+An answer is judged in the cycle it arrives. A slot is followed when its
+neighbour holds a live label (below the reserved codes), the edge is complete
+and both ends are in the cluster. The visit marks of all followed slots, plus
+the start vertex's own mark, go out as one field write in that same cycle, so
+the next answer already shows them and the search forwards nothing. The
+children of one answer are appended together, two entries a list word by bit
+mask, and the next answer with children waits for the appender. The children
+of one vertex are therefore contiguous in the list, and each cluster's entries
+are in its own breadth-first order, however the clusters interleave.
 
 An edge is complete when the two g values reach its weight. A space edge
 between two vertices with the erased flag, or from a flagged vertex to a
@@ -2005,108 +2036,123 @@ vertex is one), and the edge weight is at most the largest g a pair gets at
 load (ceil(max(ws, wt) / 2)). This test is wider than the argument needs,
 which costs at most a few extra finds. Such an edge gets two finds on the peel
 find port, for the cluster's first label and for the neighbour's label, and
-is followed when the roots agree. With the default weights (2 and 2) no edge
-qualifies. As an example, take ws = 2 and wt = 3. A time pair gets g = 2, so a
-space neighbour absorbed with g = 0 by a cluster that then stopped growing is
+is followed when the roots agree. With the weights the WEIGHT register allows
+(2 or 3, and pairs only across the lighter edge) a pair's load g is below every
+weight, so no edge qualifies. The unit test still runs windows with a weight of
+1, where the case occurs: with ws = 1 a space pair gets g = 1, so a space
+neighbour absorbed with g = 0 by a cluster that then stopped growing is
 complete to the pair although it belongs to another cluster.
 
 The argument has not been checked by a formal tool. The unit test checks it
 against the model on every window it runs, and it puts such edges in each of
 the three cases of step 3 (see Verification below).
 
-An entry that needs a lookup, or whose children find the appender still busy,
-is sent back: its answer and every younger one in flight are dropped (the
-request tag carries an epoch bit), the lookups are made, and the requests
-start again at that entry. The lookup answers are kept for that entry, so the
-second judgement succeeds. The first complete boundary edge met in search
-order, in slot order within a vertex, is kept with its list index when the
-cluster is odd. A boundary slot still waiting for an erasure answer holds the
-entry back as long as no boundary edge has been found.
+An answer that needs a lookup, whose children find the appender still busy,
+or that finds a boundary edge while the last one still waits for the edge
+queue, is sent back: it and every younger answer in flight are dropped by the
+epoch bit, the lookups are made, and the requests start again with the
+answer sent back, ahead of any other start or list entry. The lookup answers
+are kept for it, so the second judgement succeeds.
 
-The appender writes the children in slot order, two entries a list word, by
-bit mask. Entry 0 (the start vertex) is never written, because the search
-takes the start vertex from its register and the reverse pass stops at entry
-1. The search of a cluster ends when every written entry has been judged and
-no child is left to write. A list entry is 32 bits:
+A start is never written to the list. Its children carry the parent index
+511 (all ones), which no entry can have as a real parent, and the reverse pass
+lets the parity of their run go. In an odd cluster the first complete
+boundary edge met in search order, in slot order within a vertex, is the
+cluster's boundary edge. It goes to the edge queue at once, and when its
+vertex is a list entry the entry's mark bit is set by a mask write in the next
+cycle, ahead of the appender. The reverse pass then flips that entry's parity,
+which flips the path to the start as the parities go up the tree. A list entry
+is 32 bits:
 
 ============  ==========  ========================================================
 Bits          Field       Content
 ============  ==========  ========================================================
 13:0          vertex      ``vtx_t`` of the entry
-22:14         parent      list index of the parent (0 for the start)
+22:14         parent      list index of the parent, or 511 for a child of a start
 25:23         direction   slot from the entry back to its parent
 26            defect      defect bit of the vertex
 27            parity      parity of the children, written by the reverse pass
-31:28                     not written
+28            mark        set on the boundary vertex of an odd cluster
+29            cluster     root slot of the entry's cluster
+31:30                     not written
 ============  ==========  ========================================================
-
-A list bank holds 128 entries (256 without the predecoder), half the
-``bfs_depth`` of the build. The clusters use the two banks in turn, so the
-search writes one bank while the reverse pass reads the other. Entry i of a
-cluster that starts in bank b lies in bank b XOR i[7] (i[8] without the
-predecoder), so a cluster larger than one bank runs on into the other. The
-reverse pass holds its bank, or both banks for such a large cluster, until it
-ends, and the appender waits for a held bank.
 
 Reverse pass
 ^^^^^^^^^^^^
 
-The reverse pass takes a cluster when its search has ended and the previous
-cluster's reverse pass is done. An odd cluster's boundary edge is queued in
-that cycle, and the boundary vertex's parity is flipped by its list index
-during the pass, which flips the path to the start as the parities go up the
-tree. The pass then reads entries n - 1 down to 1, one a cycle. The parity of
-an entry is its defect bit, its parity bit, the parities forwarded to it and
-the boundary flip. An odd entry emits the edge to its parent.
-
-The children of a vertex are contiguous in the list, so they form a run of
-entries with the same parent. One accumulator folds the parities of the run,
-and when the run closes (at the first entry with another parent) its parity
-goes to the parent once. Where the parent is depends on how far it lies
-below the entry just read:
+The reverse pass reads the entries of a batch from the last down to entry 0,
+one a cycle. The parity of an entry is its defect bit, its parity bit, its
+mark bit and the parities forwarded to it. An odd entry emits the edge to its
+parent. The children of a vertex form a run of entries with the same parent.
+One accumulator folds the parities of the run, and when the run closes (at the
+first entry with another parent) its parity goes to the parent once:
 
 ==================  ==============================================================
 Parent              Delivery
 ==================  ==============================================================
+a start             dropped, because a start is not in the list
 the entry itself    folded into its own parity in the same cycle
 1 to 3 entries on   forwarded in a three-bit shift register that moves with the
                     reads, because its read is out or would meet the write
 further             written into the parent's parity bit by bit mask
 ==================  ==============================================================
 
-In a chain every parent is the entry right below its only child, which is the
-case the forwarding exists for. The reads go out only while the edge queue
-has room for every entry in flight, so the pass never stalls between read and
-emit.
+With interleaved searches a chain's parent lies a few entries below its child
+rather than right below it, which the forwarding by index covers. The reads go
+out only while the edge queue has room for every entry in flight, so the pass
+never stalls between read and emit.
 
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Once every cluster is peeled, the pair list is read in order. A pair whose
-first vertex lies at or above the commit region cannot emit and is dropped at
-once. For the others the first vertex is read through the neighbourhood port,
-and a vertex that still holds a pair code emits the pair edge (slot 2, 3 or 5
-from its code). A read is offered only with a queue entry kept for it.
+The pair list is read from the first cycle of the peel, one pair at a time,
+in cycles in which the label walk does not read the label table. A pair whose
+first vertex lies at or above the commit region is dropped at once. For the
+others the first vertex is read through the neighbourhood port in a cycle the
+search leaves free, and a vertex that still holds a pair code emits the pair
+edge (slot 2, 3 or 5 from its code). A port read goes out only with an edge
+queue entry kept for it, and the reverse pass issues no read in the next
+cycle, so the pair's answer never meets a reverse-pass edge.
 
-Edges wait in a four-entry queue as vertex, slot and boundary bit, and only
-committed ones are queued. A time edge down from layer t is queued as the edge
-up from layer t - 1, so every queued edge belongs to the layer of its vertex,
-and the done item is queued as slot 7 with vertex 0. The edge of the queue head (``edge_t``) is formed
-at the output: the frame qubit of a space edge, the lower layer of a time
-edge, the left-boundary bit and the carry bit of a time edge from layer C - 1
-to layer C. The done item follows the last edge and starts the plane sweep. A
-lost window (``grown_t.lost`` set) is answered by the done item alone, with
-its reason. A window the ring guard abandons runs on to its done item as
-usual, and its result is dropped by the frame accumulator. The checks that
-assume intact erasure rows are then switched off (``abandoned_i``).
+Edges wait in a four-entry queue as vertex, slot and boundary bit, one a
+cycle, and only committed ones are queued. The reverse pass goes first, then
+a pair's answer, then a boundary edge when an entry is left after every
+reservation, then the done item. Pair edges therefore interleave with the
+edges of the searches. A time edge down from layer t is queued as the edge up
+from layer t - 1, so every queued edge belongs to the layer of its vertex,
+and the done item is queued as slot 7 with vertex 0. The edge of the queue
+head (``edge_t``) is formed at the output: the frame qubit of a space edge,
+the lower layer of a time edge, the left-boundary bit and the carry bit of a
+time edge from layer C - 1 to layer C. The done item follows the last edge and
+starts the plane sweep. A lost window (``grown_t.lost`` set) is answered by the
+done item alone, with its reason.
+
+Abandoned windows
+^^^^^^^^^^^^^^^^^
+
+The frame accumulator raises ``abandoned_i`` when the ring guard abandons the
+window, and holds it until the next record starts. The peeler registers it
+and stops in every phase. The label walk issues no new find, the search no
+request and no mark, the reverse pass no read, and no pair read goes out. The
+peeler then waits for the answers it is owed: every find it has handed to the
+cluster table, a membership lookup that has started (its second find is
+offered once the first is taken, and an offered find stays offered until
+taken), and the label table and pair list reads, which were only offered when
+they could be taken. After four cycles, enough for the neighbourhood answers
+in flight, it queues the done item, with the lost status of its window, and
+returns to idle, so the sweep follows. The edges already queued drain first,
+and the frame accumulator drops them. A window whose abandon is already
+raised when it arrives is answered by the done item alone. In the unit test
+every abandoned window was idle at most 13 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
 =============  ==============================================================
 Idle           no window
-Bfs            a cluster is searched, or the label walk looks for the next
+Bfs            the label walk or a search runs
 Reverse        only a reverse pass runs
-Tail           the pairs are read, and the done item waits
+Tail           only pairs run, the peel stops after an abandon, or the done
+               item waits
 =============  ==============================================================
 
 Ports
@@ -2118,12 +2164,13 @@ Group                 Signals                                     Use
 growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, taken in Idle
                       ``grown_i``
 neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
-                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 is the search
-                                                                  epoch, tag bits 1:0 the pair code
-                                                                  while pairs are read
+                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 the epoch and
+                                                                  bit 1 the slot of a search, tag
+                                                                  bit 3 a pair read with its code
+                                                                  in bits 2:1
 field write           ``wr_valid_o``, ``wr_o``                    visit marks only
-label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
-                      ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
+label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, offered only with
+                      ``aux_req_o``, ``aux_rsp_valid_i``,         ready, answer 2 cycles after
                       ``aux_rsp_i``
 search list           ``list_rd_*``, ``list_wr_*`` per bank       read data the next cycle
 cluster table         ``uf_find_*``                               tag 0 label walk, tag 1
@@ -2140,13 +2187,15 @@ Timing
 ^^^^^^
 
 Every list read address and enable and every port request comes from flops,
-with two exceptions. A pair list entry goes to the neighbourhood port in the
-cycle the plane's aux answer register delivers it, through a layer compare.
-The visit-mark write (``wr_valid_o`` and the slot enables of ``wr_o``) is
-decided from ``nbr_rsp_i`` in the cycle it arrives, because the next answer
-must see the marks. With 30 % of the period taken outside the
-unit on each side, that path is the worst of the unit, with 109.7 ps of
-slack.
+with three exceptions. The visit-mark write (``wr_valid_o`` and the slot
+enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
+because the next answer must see the marks. The label table and pair list
+reads are offered from ``aux_ready_i``, and the search's requests yield to a
+waiting label table read, so ``aux_ready_i`` reaches the list read enables. A
+label table answer goes into the root table in the cycle it arrives. With 30 %
+of the period taken outside the unit on each side, the worst path is from
+``aux_rsp_valid_i`` to ``aux_req_o``, with 151.0 ps of slack, and the mark
+write has 157.7 ps.
 
 Verification
 ^^^^^^^^^^^^
@@ -2154,41 +2203,60 @@ Verification
 The unit test (``dv/unit/peel``) sets up the state after growth from the
 reference model (plane fields, label table, pair list, and a cluster table
 that answers finds from the model's table five cycles after acceptance, or
-ten for a tenth of them) and compares every edge of every window with the
-model's record edges in order, with the carry and left-boundary bits and the
-lost reason of the done item. A behavioural plane plays the plane. It checks
-that every peeler write sets the visit mark on a live label and nothing else,
-and the test checks that every vertex the search takes belongs to the
-searched cluster. The windows are: chains of two to six defects through
-slots 1, 3 and 5 (space-like and time-like) at d = 7, 9 and 11, chains of
-erased edges of two to six edges, single defects next to every boundary,
-windows of isolated pairs with and without a nearby cluster, windows with a
-complete edge between two clusters next to a claimed pair (found by search
-over random windows with mixed weights), 220 random windows at d = 3 to 17
-with and without erasures and with weights 1 to 3, dense windows at d = 17
-whose clusters span both banks, and random windows with slow cluster-table,
-label-table and edge handshakes. The test fails unless every way of
-delivering a run parity (fold, forward one, two and three ahead, write) was
-taken, a membership find was made, an unclaimed pair was emitted, a cluster
-spanned both banks and the search overlapped the reverse pass.
+ten for a tenth of them) and compares the edge set of every window with the
+model's record edges, with the carry and left-boundary bits of each edge and
+the lost reason of the done item. A behavioural plane plays the plane, and it
+refuses an aux read in the cycle after a neighbourhood request, as the plane
+does. It checks that every peeler write sets the visit mark on a live label
+and nothing else, and the test checks that every vertex a search takes
+belongs to the searched cluster. The windows are the ones of the previous
+peeler (chains of two to six defects through slots 1, 3 and 5 at d = 7, 9 and
+11, chains of erased edges, single defects next to every boundary, isolated
+pairs, complete edges between two clusters next to a claimed pair, 220 random
+windows at d = 3 to 17 with and without erasures and mixed weights, dense
+windows whose clusters span both banks, slow handshakes, and the windows of
+the three cases of the membership argument) and these directed windows:
 
-Before every window the test looks through the model's state after growth
-for complete edges between labelled vertices of two clusters, and it fails
-on any that lies outside the three cases of the membership argument above.
-After the other windows it runs four windows for each case (the end with g =
-0 absorbed across a space edge, absorbed across a time edge, or loaded for an
-erased edge), picked from small dense windows with weights 1 to 3 and, for
-the third case, 4 % erased qubits, where the edge touches a committed
-cluster. It fails unless every case ran its four windows and made at least
-one membership find.
+- two clusters of two defects each, which must be in flight together;
+- a cluster of two labels whose first label's find takes a second pass and
+  is passed by the second label's answer, where the two starts give different
+  edges;
+- a second label of a cluster that must be dropped by the root table;
+- two windows of chain clusters of two to six vertices, time-like and
+  space-like, from chains of defects and chains of erased edges, which must
+  be searched together in one batch;
+- an odd cluster that reaches the left boundary through a list entry, in one
+  batch with two other clusters, which must set a boundary mark;
+- 24 small clusters that must run over at least two batches;
+- budget-point windows abandoned in the label walk, in a search, in the
+  reverse pass and while pairs are read (the last only with the predecoder),
+  each followed by a random window checked against the model.
+
+The test fails unless every way of delivering a run parity (fold, forward one,
+two and three ahead, write) was taken, a membership find was made, an
+unclaimed pair was emitted, a cluster spanned both banks, the search overlapped
+the reverse pass and the search dropped a start at a visited vertex. An
+abandoned window fails unless the peeler is idle within 40 cycles of the
+abandon, with its done item, no find and no aux answer still owed, and no visit
+mark after the stop. The argument case windows are unchanged.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
-predecoder, which replaces the former test of that build. Its check of label
-writes that straddle plane columns is gone with the word hold it was written
-for. ``dv/unit/peel_plane`` runs the test on the plane RTL instead of the
+predecoder. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
 behavioural plane, loading it through its write and aux ports and comparing
-every answer with the behavioural plane. It passes on the plane of this
-round.
+every answer with the behavioural plane.
+
+``dv/unit/peel_bound`` checks the peel bound. It runs the 20 budget-point
+windows, the directed windows above and 20 random windows at d = 9 to 17 with
+0.5 % defects and erasures, with the cluster table and the label table always
+ready, and prints for every window its peel cycles beside the model's
+searched vertices (``work.bfs_vertices``) and committed labels (labels whose
+root is committed). It fails on a window whose label walk, searches and last
+reverse pass take more cycles than one a searched vertex plus one a committed
+label plus 48. The constant covers the start of the walk (a find of 5 cycles,
+the label table read and the first start's port read, about 13 cycles), the
+breadth-first levels of the last cluster at 6 cycles each (about 24 for the
+small clusters of the budget point) and the end (count, hand-over and the
+reverse pass pipeline, about 6).
 
 Results
 ^^^^^^^
@@ -2197,65 +2265,54 @@ Results
 ``make synth UNIT=bsq_peeler``                      Cells      Flops   Slack (ps)
 ==================================================  =========  ======  ==========
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
-peeler at the start of the second area pass         4,747      547     80.5
-this peeler                                         4,304      526     109.7
+one search at a time                                4,304      526     109.7
+searches in flight, first build                     5,825      674     103.4
+searches in flight, two root slots (this peeler)    4,967      569     151.0
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
-=========================================  ============  ============  =========  =========
-Part                                       Cells before  Flops before  Cells now  Flops now
-=========================================  ============  ============  =========  =========
-top (edge queue and output, pairs, ports)  1,528         167           1,423      159
-label walk                                 557           100           523        98
-search                                     1,617         131           1,390      120
-lookups                                    386           70            381        70
-reverse pass                               659           79            587        79
-=========================================  ============  ============  =========  =========
+=========================================  ==================  =================
+Part (cells / flops)                       One search          Searches in flight
+=========================================  ==================  =================
+top (edge queue and output, pairs, ports)  1,423 / 159         1,537 / 183
+label walk                                 523 / 98            567 / 69
+search with the root table                 1,390 / 120         1,911 / 173
+lookups                                    381 / 70            381 / 70
+reverse pass                               587 / 79            571 / 74
+=========================================  ==================  =================
 
-The peeler meets its cell and flop budgets. The second pass changed no rate
-and no port. Most of the 443 cells came from five changes:
+This peeler misses its cell budget by 467 cells and its flop budget by 19
+flops. The first build with four root slots, a two-entry pair queue and two
+edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
+single pair register, one edge a cycle, reads offered only with ready and an
+index derived from the judge instead of stored removed 858 cells and 105
+flops. A trial with four slots ran the bound windows at nearly the same speed
+(651 instead of 683 cycles for the 24 small clusters).
 
-- The search counts its list by the entries written alone, and the appender
-  tells its last word from the children left rather than from their number,
-  which removed a counter and two population counts.
-- The start entry is no longer written, which removed a multiplexer in front
-  of both halves of the list word.
-- The read and process stages of the reverse pass and the search's request
-  register load in every cycle, so they need no hold multiplexer.
-- The label walk, the lookups and the search hand the top only the fields
-  that vary (a label, a vertex and an epoch bit), and the top forms the find,
-  aux and neighbourhood requests once.
-- The done item leaves the queue with vertex 0, so only its kind, carry and
-  layer need clearing, and a time edge is queued in its own layer, so the
-  output needs no layer correction.
+=====================================================  ========  ======
+Peel cycles                                            Worst     Mean
+=====================================================  ========  ======
+``unit_peel``, budget point, one search at a time      382       263
+``unit_peel``, budget point, searches in flight        337       246
+``unit_peel_no_predecode``, budget point               706       543
+``top_latency_short``, bfs, reverse and tail phases    457       261
+latency budget                                         300
+=====================================================  ========  ======
 
-Of the top's cells, 182 are still buffers that copy the list write mask and
-data onto the ports of both banks.
-
-A started flag per label, as first built, cost 248 flops and about 1,000
-cells (``make synth UNIT=bsq_peeler`` gave 6,553 cells and 801 flops with
-the flags). The visit-mark check above replaced them, and the peel cycles at
-the budget point stayed about the same (378 worst and 267 mean with the
-flags).
-
-The budget point of the unit test runs 20 windows at d = 17, C = B = 17, with
-independent errors of 0.5 % on every edge (38 to 64 pairs and 12 to 64
-labels a window), a tenth of the edge output cycles refused and a tenth of
-the finds taking a second round. The second pass left its cycle counts
-unchanged:
-
-=====================================  ========  ======
-Peel cycles (``make test``)            Worst     Mean
-=====================================  ========  ======
-unit_peel, budget point, seed 1        382       263
-latency budget                         400
-=====================================  ========  ======
-
-About a third of the cycles go to the pairs, because a pair read keeps a
-queue entry for the five cycles from its offer to its answer and the queue has
-four. The build without the predecoder has no pairs but about twice the
-clusters, and its budget point measures 851 cycles worst and 598 mean
-(``unit_peel_no_predecode``).
+The budget point is the one of the previous peeler (20 windows at d = 17,
+C = B = 17, 0.5 % independent errors, a tenth of the edge output refused and
+a tenth of the finds slow), now with the plane's rule that an aux read waits
+for a cycle without a neighbourhood request, which the old behavioural plane
+did not model. ``top_latency_short`` now passes, with a worst latency of
+1,159 cycles. ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
+bound, the worst by 323 cycles over its searched vertices and committed labels
+(the 24 small clusters take 683 cycles against a bound of 408). Two causes
+stand out in its traces. When both slots finish together the next starts wait
+for their label table reads, which need a cycle without a port request, and
+the search of a small cluster spends most of its time in the 6 cycles of each
+breadth-first level, which two slots do not cover. The pairs, which the bound
+does not count, take another 50 to 150 cycles at the budget point, because
+they read the port only in cycles the search leaves free.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

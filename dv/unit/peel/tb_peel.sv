@@ -1157,6 +1157,7 @@ module tb_peel;
            window_marks,
            cur.work.peeled
            ));
+    if (!ok) $display("  window: %s", cur.describe());
   endtask
 
   // Directed windows of the interleaved searches
@@ -1178,7 +1179,9 @@ module tb_peel;
     find_in_order = 1'b0;
     slow_label = 0;
     overtaken = 0;
+    find_ready_pct = 100;
     run_window("slow first label");
+    find_ready_pct = 80;
     expect_case(placed && overtaken != 0, "the answer of label 1 never passed label 0's");
     find_in_order = 1'b1;
     slow_label = -1;
@@ -1197,7 +1200,7 @@ module tb_peel;
     for (int k = 0; k < 2; k++) begin
       cur = new_window(13, 12, 10, 2, 2);
       placed = put_chain(cur, 1, 1, k, 5, 4) && put_chain(cur, 2 + k, 1, 4, 5, 6) &&
-          put_chain(cur, 3, 5, k, 3, 4) && put_chain(cur, 9, 12, 2 + k, 1, 6) &&
+          put_chain(cur, 3, 5, k, 3, 4) && put_chain(cur, 9, 12, 1, 1, 6) &&
           put_chain(cur, 6, 4, 3 + k, 5, 2) && put_erased_chain(cur, 6, 9, k, 2) &&
           put_erased_chain(cur, 10, 2, 1, 4);
       cur.decode();
