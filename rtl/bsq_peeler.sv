@@ -143,6 +143,7 @@ module bsq_peeler
   logic start_valid;
   logic [RootW-1:0] start_slot;
   vtx_t start_vtx;
+  logic scan_want;
   logic scan_yield;
   logic scan_done;
   logic scan_quiet;
@@ -190,13 +191,14 @@ module bsq_peeler
 
   // Unclaimed pairs
   logic [PairCountW-1:0] pair_next_q;
+  logic pair_offer_q;
   logic pair_read_q;
   logic pair_held_q;
   pair_t pair_q;
   logic [RoomW-1:0] pair_flight_q;
   logic pair_port_q;
   logic [VpAuxLatency-1:0] aux_pair_q;
-  logic pair_aux_valid;
+  logic pair_raise;
   logic pair_answer;
   logic pair_keep;
   logic pair_port;
@@ -251,7 +253,7 @@ module bsq_peeler
           end
         end
         StDrain: begin
-          if (drain_q == '0 && scan_quiet && walk_quiet && !rev_busy && !pair_read_q)
+          if (drain_q == '0 && scan_quiet && walk_quiet && !rev_busy && !pair_offer_q && !pair_read_q)
             state_q <= StEnd;
         end
         StEnd:   if (end_push) state_q <= StIdle;
@@ -287,6 +289,7 @@ module bsq_peeler
       .begin_i         (begin_window),
       .run_i           (state_q == StRun),
       .stop_i          (stop),
+      .block_i         (pair_offer_q),
       .labels_i        (win_q.labels),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
@@ -294,7 +297,7 @@ module bsq_peeler
       .find_rsp_valid_i(uf_find_rsp_valid_i),
       .find_rsp_i      (uf_find_rsp_i),
       .aux_valid_o     (scan_aux_valid),
-      .aux_ready_i     (aux_ready_i),
+      .aux_ready_i     (aux_ready_i && !pair_offer_q),
       .aux_label_o     (scan_aux_label),
       .aux_rsp_valid_i (scan_aux_rsp_valid),
       .aux_rsp_i       (aux_rsp_i),
@@ -308,6 +311,7 @@ module bsq_peeler
       .start_valid_o   (start_valid),
       .start_slot_o    (start_slot),
       .start_vtx_o     (start_vtx),
+      .want_o          (scan_want),
       .yield_o         (scan_yield),
       .done_o          (scan_done),
       .quiet_o         (scan_quiet)
@@ -328,7 +332,7 @@ module bsq_peeler
       .rst_ni          (rst_ni),
       .clear_i         (begin_window),
       .stop_i          (stop),
-      .yield_i         (scan_yield),
+      .yield_i         (scan_yield || (pair_offer_q && scan_want && !aux_ready_i)),
       .abandoned_i     (abandoned_i),
       .basis_i         (win_q.basis),
       .weight_space_i  (win_q.weight_space),
@@ -336,7 +340,7 @@ module bsq_peeler
       .first_round_i   (win_q.first_round),
       .insert_valid_i  (insert_valid),
       .insert_ready_o  (insert_ready),
-      .insert_go_i     (aux_ready_i),
+      .insert_go_i     (1'b1),
       .insert_root_i   (insert_root),
       .insert_odd_i    (insert_odd),
       .insert_big_i    (insert_big),
@@ -440,14 +444,17 @@ module bsq_peeler
   end
 
   // Unclaimed pairs, from the start of the peel, one at a time. A pair list
-  // read goes out when the label walk does not read the label table and the
-  // port can take it. Its answer waits for a cycle in which the search
+  // read is offered when the label walk neither offers a label table read nor
+  // hands a cluster over, after a cycle without a port request, so the plane
+  // can take it at once. It stays offered until it is taken. Its answer waits
+  // for a cycle in
+  // which the search
   // leaves the neighbourhood port free, and a port read goes out only with
   // an edge queue entry kept for it. The reverse pass reads nothing in the
   // cycle after a port read, so the pair's answer and the reverse pass never
   // queue an edge in one cycle.
-  assign pair_aux_valid = state_q == StRun && !stop && !scan_aux_valid && aux_ready_i &&
-      pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
+  assign pair_raise = state_q == StRun && !stop && !pair_offer_q && !scan_aux_valid &&
+      !insert_valid && !nbr_valid_o && pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
   assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
   assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
@@ -456,7 +463,7 @@ module bsq_peeler
   assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
   assign pair_edge = pair_back && pair_live && state_q == StRun;
-  assign pairs_done = pair_next_q >= win_q.pairs && !pair_read_q && !pair_held_q &&
+  assign pairs_done = pair_next_q >= win_q.pairs && !pair_offer_q && !pair_read_q && !pair_held_q &&
       pair_flight_q == '0;
 
   always_comb begin
@@ -470,6 +477,7 @@ module bsq_peeler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_next_q <= '0;
+      pair_offer_q <= 1'b0;
       pair_read_q <= 1'b0;
       pair_held_q <= 1'b0;
       pair_flight_q <= '0;
@@ -477,15 +485,18 @@ module bsq_peeler
       aux_pair_q <= '0;
     end else if (begin_window) begin
       pair_next_q <= '0;
+      pair_offer_q <= 1'b0;
       pair_read_q <= 1'b0;
       pair_held_q <= 1'b0;
       pair_flight_q <= '0;
       pair_port_q <= 1'b0;
       aux_pair_q <= '0;
     end else begin
-      aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_aux_valid};
-      if (pair_aux_valid) pair_next_q <= pair_next_q + 1'b1;
-      if (pair_aux_valid) pair_read_q <= 1'b1;
+      aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_offer_q && aux_ready_i};
+      if (pair_raise) pair_offer_q <= 1'b1;
+      else if (aux_ready_i) pair_offer_q <= 1'b0;
+      if (pair_offer_q && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
+      if (pair_offer_q && aux_ready_i) pair_read_q <= 1'b1;
       else if (pair_answer) pair_read_q <= 1'b0;
       if (pair_answer && pair_keep) pair_held_q <= 1'b1;
       else if (pair_port) pair_held_q <= 1'b0;
@@ -510,12 +521,12 @@ module bsq_peeler
   assign nbr_req_o = walk_nbr_valid ?
       '{vtx: walk_nbr_vtx, tag: walk_nbr_tag} :
       '{vtx: pair_q.vtx, tag: VpTagW'({1'b1, pair_q.code, 1'b0})};
-  assign aux_valid_o = pair_aux_valid || scan_aux_valid;
+  assign aux_valid_o = pair_offer_q || scan_aux_valid;
   assign scan_aux_rsp_valid = aux_rsp_valid_i && !aux_pair_q[VpAuxLatency-1];
   assign aux_req_o = '{
           write: 1'b0,
-          pair_list: pair_aux_valid,
-          index: pair_aux_valid ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
+          pair_list: pair_offer_q,
+          index: pair_offer_q ? AuxIndexW'(pair_next_q) : AuxIndexW'(scan_aux_label),
           data: '0
       };
   assign uf_find_valid_o = walk_find_valid || scan_find_valid;
@@ -656,6 +667,8 @@ module bsq_peeler
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_window && grown_i.lost == LostNone |->
       32'(grown_i.labels) <= int'(Cfg.cluster_cap) && 32'(grown_i.pairs) <= int'(Cfg.pair_cap));
+  a_one_aux_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pair_offer_q && scan_aux_valid));
   a_end_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StEnd |-> !walk_nbr_valid && !pair_port && !uf_find_valid_o && !aux_valid_o);

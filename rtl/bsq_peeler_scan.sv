@@ -20,6 +20,7 @@ module bsq_peeler_scan
     input  logic                        begin_i,
     input  logic                        run_i,
     input  logic                        stop_i,
+    input  logic                        block_i,
     input  logic      [LabelCountW-1:0] labels_i,
     // Cluster table
     output logic                        find_valid_o,
@@ -50,6 +51,7 @@ module bsq_peeler_scan
     output logic                        start_valid_o,
     output logic      [      RootW-1:0] start_slot_o,
     output vtx_t                        start_vtx_o,
+    output logic                        want_o,
     output logic                        yield_o,
     output logic                        done_o,
     output logic                        quiet_o
@@ -83,10 +85,12 @@ module bsq_peeler_scan
   logic retire;
 
   // Label table read of the cluster handed over last
+  logic read_offer_q;
   logic read_wait_q;
+  label_t read_label_q;
   logic [RootW-1:0] read_slot_q;
   logic read_free;
-  logic read;
+  logic insert;
 
   assign issue = find_valid_o && find_ready_i;
   assign find_valid_o = run_i && !stop_i && next_label_q < labels_i &&
@@ -117,19 +121,20 @@ module bsq_peeler_scan
   // search at its visited start vertex.
   assign head = answer_q[PtrW'(retire_label_q)];
   assign head_valid = answered_q[PtrW'(retire_label_q)];
-  // A cluster is handed over in the cycle its label table read is taken.
-  // The read is offered only when the port can take it, so it is never
-  // held.
-  assign read_free = !read_wait_q || aux_rsp_valid_i;
+  // A cluster handed over offers its label table read in the next cycle,
+  // and the read stays offered until it is taken, also when the window is
+  // abandoned
+  assign read_free = !read_offer_q && (!read_wait_q || aux_rsp_valid_i);
   assign drop = head_valid && (!head.keep || query_hit_i);
-  assign insert_valid_o = head_valid && head.keep && !query_hit_i && read_free && !stop_i;
+  assign want_o = head_valid && head.keep && !query_hit_i && read_free && !stop_i;
+  assign insert_valid_o = want_o && !block_i;
   assign insert_root_o = label_t'(head.root);
   assign insert_odd_o = head.odd;
   assign insert_big_o = head.big;
-  assign aux_valid_o = insert_valid_o && insert_ready_i && aux_ready_i;
-  assign yield_o = insert_valid_o && insert_ready_i && !aux_ready_i;
-  assign read = aux_valid_o;
-  assign retire = drop || read;
+  assign insert = insert_valid_o && insert_ready_i;
+  assign aux_valid_o = read_offer_q;
+  assign yield_o = read_offer_q && !aux_ready_i;
+  assign retire = drop || insert;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,12 +142,14 @@ module bsq_peeler_scan
       retire_label_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
+      read_offer_q <= 1'b0;
       read_wait_q <= 1'b0;
     end else if (begin_i) begin
       next_label_q <= '0;
       retire_label_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
+      read_offer_q <= 1'b0;
       read_wait_q <= 1'b0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
@@ -151,21 +158,26 @@ module bsq_peeler_scan
       if (retire) answered_q[PtrW'(retire_label_q)] <= 1'b0;
       if (answer) answered_q[answer_ptr] <= 1'b1;
 
-      if (read) read_wait_q <= 1'b1;
+      if (insert) read_offer_q <= 1'b1;
+      else if (aux_ready_i) read_offer_q <= 1'b0;
+      if (read_offer_q && aux_ready_i) read_wait_q <= 1'b1;
       else if (aux_rsp_valid_i) read_wait_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read) read_slot_q <= insert_slot_i;
+    if (insert) begin
+      read_label_q <= label_t'(retire_label_q);
+      read_slot_q  <= insert_slot_i;
+    end
   end
 
-  assign aux_label_o = label_t'(retire_label_q);
+  assign aux_label_o = read_label_q;
   assign start_valid_o = read_wait_q && aux_rsp_valid_i;
   assign start_slot_o = read_slot_q;
   assign start_vtx_o = vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
-  assign done_o = retire_label_q == labels_i && !read_wait_q;
-  assign quiet_o = outstanding_q == '0 && !read_wait_q;
+  assign done_o = retire_label_q == labels_i && !read_offer_q && !read_wait_q;
+  assign quiet_o = outstanding_q == '0 && !read_offer_q && !read_wait_q;
 
   // Assertions
 `ifndef SYNTHESIS
