@@ -1940,9 +1940,9 @@ stand-in that lets a slow answer be passed. A retired label is dropped when
 its cluster is not committed, when it is a cluster of one vertex with even
 parity (no defect), or when its root is in the search's root table. Any other
 label hands its cluster to the search, together with its parity and whether
-it has more than 16 vertices, in the cycle its label table read is taken. The
-read is offered only in a cycle in which the plane can take it, so it is never
-held, and the first vertex comes back two cycles later as the cluster's start.
+it has more than 16 vertices, and offers the label table read of its first
+vertex in the next cycle. The read stays offered until it is taken, and the
+first vertex comes back two cycles later as the cluster's start.
 
 The plane gives an aux read the bank read port only in a cycle after one
 without a neighbourhood request. While a label table read waits for such a
@@ -2105,8 +2105,10 @@ never stalls between read and emit.
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The pair list is read from the first cycle of the peel, one pair at a time,
-in cycles in which the label walk does not read the label table. A pair whose
+The pair list is read from the first cycle of the peel, one pair at a time. A
+pair list read is offered after a cycle without a port request, when the label
+walk neither offers a label table read nor hands a cluster over, so the plane
+mostly takes it at once, and it stays offered until it is taken. A pair whose
 first vertex lies at or above the commit region is dropped at once. For the
 others the first vertex is read through the neighbourhood port in a cycle the
 search leaves free, and a vertex that still holds a pair code emits the pair
@@ -2137,13 +2139,13 @@ request and no mark, the reverse pass no read, and no pair read goes out. The
 peeler then waits for the answers it is owed: every find it has handed to the
 cluster table, a membership lookup that has started (its second find is
 offered once the first is taken, and an offered find stays offered until
-taken), and the label table and pair list reads, which were only offered when
-they could be taken. After four cycles, enough for the neighbourhood answers
+taken), and the label table and pair list reads it has offered. After four
+cycles, enough for the neighbourhood answers
 in flight, it queues the done item, with the lost status of its window, and
 returns to idle, so the sweep follows. The edges already queued drain first,
 and the frame accumulator drops them. A window whose abandon is already
 raised when it arrives is answered by the done item alone. In the unit test
-every abandoned window was idle at most 13 cycles after the abandon.
+every abandoned window was idle at most 11 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
@@ -2169,8 +2171,8 @@ neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycle
                                                                   bit 3 a pair read with its code
                                                                   in bits 2:1
 field write           ``wr_valid_o``, ``wr_o``                    visit marks only
-label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, offered only with
-                      ``aux_req_o``, ``aux_rsp_valid_i``,         ready, answer 2 cycles after
+label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
+                      ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
                       ``aux_rsp_i``
 search list           ``list_rd_*``, ``list_wr_*`` per bank       read data the next cycle
 cluster table         ``uf_find_*``                               tag 0 label walk, tag 1
@@ -2189,13 +2191,14 @@ Timing
 Every list read address and enable and every port request comes from flops,
 with three exceptions. The visit-mark write (``wr_valid_o`` and the slot
 enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
-because the next answer must see the marks. The label table and pair list
-reads are offered from ``aux_ready_i``, and the search's requests yield to a
-waiting label table read, so ``aux_ready_i`` reaches the list read enables. A
-label table answer goes into the root table in the cycle it arrives. With 30 %
-of the period taken outside the unit on each side, the worst path is from
-``aux_rsp_valid_i`` to ``aux_req_o``, with 151.0 ps of slack, and the mark
-write has 157.7 ps.
+because the next answer must see the marks. The search's requests yield to a
+label table read that waits for ``aux_ready_i``, so that input reaches the
+list read enables. A label table answer goes into the root table in the cycle
+it arrives. The aux request itself comes from flops, so no valid depends on
+``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
+of the period taken outside the unit on each side, the worst path runs from
+``aux_rsp_valid_i`` through the root table to a list read address, with
+165.0 ps of slack. The visit-mark write is not among the ten worst paths.
 
 Verification
 ^^^^^^^^^^^^
@@ -2267,34 +2270,35 @@ Results
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
 one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
-searches in flight, two root slots (this peeler)    4,967      569     151.0
+searches in flight, two root slots (this peeler)    4,959      579     165.0
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
 =========================================  ==================  =================
 Part (cells / flops)                       One search          Searches in flight
 =========================================  ==================  =================
-top (edge queue and output, pairs, ports)  1,423 / 159         1,537 / 183
-label walk                                 523 / 98            567 / 69
-search with the root table                 1,390 / 120         1,911 / 173
+top (edge queue and output, pairs, ports)  1,423 / 159         1,550 / 184
+label walk                                 523 / 98            553 / 78
+search with the root table                 1,390 / 120         1,887 / 173
 lookups                                    381 / 70            381 / 70
-reverse pass                               587 / 79            571 / 74
+reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 467 cells and its flop budget by 19
+This peeler misses its cell budget by 459 cells and its flop budget by 29
 flops. The first build with four root slots, a two-entry pair queue and two
 edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
-single pair register, one edge a cycle, reads offered only with ready and an
-index derived from the judge instead of stored removed 858 cells and 105
-flops. A trial with four slots ran the bound windows at nearly the same speed
-(651 instead of 683 cycles for the 24 small clusters).
+single pair register, one edge a cycle, list masks formed from half enables
+and the boundary index derived from the judge instead of stored removed 866
+cells and 95 flops. A trial with four slots, made on the build before the label table and
+pair list reads were held again, ran the 24 small clusters in 651 cycles
+instead of 683.
 
 =====================================================  ========  ======
 Peel cycles                                            Worst     Mean
 =====================================================  ========  ======
 ``unit_peel``, budget point, one search at a time      382       263
-``unit_peel``, budget point, searches in flight        337       246
-``unit_peel_no_predecode``, budget point               706       543
+``unit_peel``, budget point, searches in flight        466       308
+``unit_peel_no_predecode``, budget point               748       559
 ``top_latency_short``, bfs, reverse and tail phases    457       261
 latency budget                                         300
 =====================================================  ========  ======
@@ -2305,14 +2309,16 @@ a tenth of the finds slow), now with the plane's rule that an aux read waits
 for a cycle without a neighbourhood request, which the old behavioural plane
 did not model. ``top_latency_short`` now passes, with a worst latency of
 1,159 cycles. ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
-bound, the worst by 323 cycles over its searched vertices and committed labels
-(the 24 small clusters take 683 cycles against a bound of 408). Two causes
+bound, the worst by 329 cycles over its searched vertices and committed labels
+(the 24 small clusters take 678 cycles against a bound of 408). Two causes
 stand out in its traces. When both slots finish together the next starts wait
 for their label table reads, which need a cycle without a port request, and
 the search of a small cluster spends most of its time in the 6 cycles of each
 breadth-first level, which two slots do not cover. The pairs, which the bound
 does not count, take another 50 to 150 cycles at the budget point, because
-they read the port only in cycles the search leaves free.
+they read the port only in cycles the search leaves free and one pair at a
+time (about 5 cycles a pair once the searches have ended). Window 0 of the
+budget point spends 159 of its 339 cycles on pairs alone.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
