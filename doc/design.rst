@@ -2299,7 +2299,7 @@ Peel cycles                                            Worst     Mean
 ``unit_peel``, budget point, one search at a time      382       263
 ``unit_peel``, budget point, searches in flight        466       308
 ``unit_peel_no_predecode``, budget point               748       559
-``top_latency_short``, bfs, reverse and tail phases    457       261
+``top_latency_short``, bfs, reverse and tail phases    529       315
 latency budget                                         300
 =====================================================  ========  ======
 
@@ -2307,8 +2307,9 @@ The budget point is the one of the previous peeler (20 windows at d = 17,
 C = B = 17, 0.5 % independent errors, a tenth of the edge output refused and
 a tenth of the finds slow), now with the plane's rule that an aux read waits
 for a cycle without a neighbourhood request, which the old behavioural plane
-did not model. ``top_latency_short`` now passes, with a worst latency of
-1,159 cycles. ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
+did not model. ``top_latency_short`` still misses the latency target, with a
+worst latency of 1,244 cycles (1,292 with one search at a time), all four late
+records being session-basis finals. ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
 bound, the worst by 329 cycles over its searched vertices and committed labels
 (the 24 small clusters take 678 cycles against a bound of 408). Two causes
 stand out in its traces. When both slots finish together the next starts wait
