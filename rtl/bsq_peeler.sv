@@ -202,6 +202,8 @@ module bsq_peeler
   logic pair_answer;
   logic pair_keep;
   logic pair_port;
+  logic pair_direct;
+  logic pair_room;
   logic pair_back;
   logic pair_live;
   logic pair_edge;
@@ -458,8 +460,12 @@ module bsq_peeler
   assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
   assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
-  assign pair_port = state_q == StRun && !stop && pair_held_q && !walk_nbr_valid &&
+  // A pair answer goes to the port in the cycle it arrives when it can, and
+  // waits in the pair register otherwise
+  assign pair_room = state_q == StRun && !stop && !walk_nbr_valid &&
       32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) < EdgeDepth;
+  assign pair_direct = pair_answer && pair_keep && !pair_held_q && pair_room;
+  assign pair_port = pair_direct || (pair_held_q && pair_room);
   assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
   assign pair_edge = pair_back && pair_live && state_q == StRun;
@@ -498,7 +504,7 @@ module bsq_peeler
       if (pair_offer_q && aux_ready_i) pair_next_q <= pair_next_q + 1'b1;
       if (pair_offer_q && aux_ready_i) pair_read_q <= 1'b1;
       else if (pair_answer) pair_read_q <= 1'b0;
-      if (pair_answer && pair_keep) pair_held_q <= 1'b1;
+      if (pair_answer && pair_keep && !pair_direct) pair_held_q <= 1'b1;
       else if (pair_port) pair_held_q <= 1'b0;
       pair_port_q   <= pair_port;
       pair_flight_q <= pair_flight_q + RoomW'(pair_port) - RoomW'(pair_back);
@@ -518,9 +524,17 @@ module bsq_peeler
   // label walk on the aux port, and the search's lookups go ahead of the
   // label walk's finds
   assign nbr_valid_o = walk_nbr_valid || pair_port;
-  assign nbr_req_o = walk_nbr_valid ?
-      '{vtx: walk_nbr_vtx, tag: walk_nbr_tag} :
-      '{vtx: pair_q.vtx, tag: VpTagW'({1'b1, pair_q.code, 1'b0})};
+  always_comb begin
+    pair_t pair;
+    pair = pair_held_q ? pair_q : '{
+        vtx: vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]),
+        code: aux_rsp_i[AuxDataW-1:AuxDataW-2]
+    };
+    nbr_req_o = walk_nbr_valid ?
+    '{vtx: walk_nbr_vtx, tag: walk_nbr_tag}
+    :
+    '{vtx: pair.vtx, tag: VpTagW'({1'b1, pair.code, 1'b0})};
+  end
   assign aux_valid_o = pair_offer_q || scan_aux_valid;
   assign scan_aux_rsp_valid = aux_rsp_valid_i && !aux_pair_q[VpAuxLatency-1];
   assign aux_req_o = '{
