@@ -2111,7 +2111,7 @@ walk neither offers a label table read nor hands a cluster over, so the plane
 mostly takes it at once, and it stays offered until it is taken. A pair whose
 first vertex lies at or above the commit region is dropped at once. For the
 others the first vertex is read through the neighbourhood port in a cycle the
-search leaves free, and a vertex that still holds a pair code emits the pair
+search leaves free, in the cycle its answer arrives when it can, and a vertex that still holds a pair code emits the pair
 edge (slot 2, 3 or 5 from its code). A port read goes out only with an edge
 queue entry kept for it, and the reverse pass issues no read in the next
 cycle, so the pair's answer never meets a reverse-pass edge.
@@ -2197,8 +2197,8 @@ list read enables. A label table answer goes into the root table in the cycle
 it arrives. The aux request itself comes from flops, so no valid depends on
 ``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
 of the period taken outside the unit on each side, the worst path runs from
-``aux_rsp_valid_i`` through the root table to a list read address, with
-165.0 ps of slack. The visit-mark write is not among the ten worst paths.
+``aux_rsp_valid_i`` through the label walk's yield to a list read address,
+with 83.4 ps of slack. The visit-mark write is not among the ten worst paths.
 
 Verification
 ^^^^^^^^^^^^
@@ -2270,26 +2270,27 @@ Results
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
 one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
-searches in flight, two root slots (this peeler)    4,959      579     165.0
+searches in flight, two root slots (this peeler)    5,024      579     83.4
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
 =========================================  ==================  =================
 Part (cells / flops)                       One search          Searches in flight
 =========================================  ==================  =================
-top (edge queue and output, pairs, ports)  1,423 / 159         1,550 / 184
+top (edge queue and output, pairs, ports)  1,423 / 159         1,571 / 184
 label walk                                 523 / 98            553 / 78
-search with the root table                 1,390 / 120         1,887 / 173
+search with the root table                 1,390 / 120         1,931 / 173
 lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 459 cells and its flop budget by 29
+This peeler misses its cell budget by 524 cells and its flop budget by 29
 flops. The first build with four root slots, a two-entry pair queue and two
 edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
 single pair register, one edge a cycle, list masks formed from half enables
 and the boundary index derived from the judge instead of stored removed 866
-cells and 95 flops. A trial with four slots, made on the build before the label table and
+cells and 95 flops, and sending a pair answer straight to the port added 65
+cells. A trial with four slots, made on the build before the label table and
 pair list reads were held again, ran the 24 small clusters in 651 cycles
 instead of 683.
 
@@ -2297,9 +2298,9 @@ instead of 683.
 Peel cycles                                            Worst     Mean
 =====================================================  ========  ======
 ``unit_peel``, budget point, one search at a time      382       263
-``unit_peel``, budget point, searches in flight        466       308
+``unit_peel``, budget point, searches in flight        453       291
 ``unit_peel_no_predecode``, budget point               748       559
-``top_latency_short``, bfs, reverse and tail phases    529       315
+``top_latency_short``, bfs, reverse and tail phases    503       298
 latency budget                                         300
 =====================================================  ========  ======
 
@@ -2308,18 +2309,18 @@ C = B = 17, 0.5 % independent errors, a tenth of the edge output refused and
 a tenth of the finds slow), now with the plane's rule that an aux read waits
 for a cycle without a neighbourhood request, which the old behavioural plane
 did not model. ``top_latency_short`` still misses the latency target, with a
-worst latency of 1,244 cycles (1,292 with one search at a time), all four late
-records being session-basis finals. ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
+worst latency of 1,205 cycles and one late record, a session-basis final
+(1,292 and four late records with one search at a time). ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
 bound, the worst by 329 cycles over its searched vertices and committed labels
-(the 24 small clusters take 678 cycles against a bound of 408). Two causes
+(the 24 small clusters take 676 cycles against a bound of 408). Two causes
 stand out in its traces. When both slots finish together the next starts wait
 for their label table reads, which need a cycle without a port request, and
 the search of a small cluster spends most of its time in the 6 cycles of each
 breadth-first level, which two slots do not cover. The pairs, which the bound
 does not count, take another 50 to 150 cycles at the budget point, because
 they read the port only in cycles the search leaves free and one pair at a
-time (about 5 cycles a pair once the searches have ended). Window 0 of the
-budget point spends 159 of its 339 cycles on pairs alone.
+time (about 4 cycles a pair once the searches have ended). Window 0 of the
+budget point spends 137 of its 320 cycles on pairs alone.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
