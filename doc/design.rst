@@ -2189,7 +2189,9 @@ Timing
 ^^^^^^
 
 Every list read address and enable and every port request comes from flops,
-with three exceptions. The visit-mark write (``wr_valid_o`` and the slot
+with three exceptions. A pair list answer goes to the neighbourhood port in
+the cycle the plane's aux answer register delivers it, through a layer
+compare. The visit-mark write (``wr_valid_o`` and the slot
 enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
 because the next answer must see the marks. The search's requests yield to a
 label table read that waits for ``aux_ready_i``, so that input reaches the
