@@ -2189,7 +2189,7 @@ Timing
 ^^^^^^
 
 Every list read address and enable and every port request comes from flops,
-with three exceptions. A pair list answer goes to the neighbourhood port in
+with these exceptions. A pair list answer goes to the neighbourhood port in
 the cycle the plane's aux answer register delivers it, through a layer
 compare. The visit-mark write (``wr_valid_o`` and the slot
 enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
