@@ -127,6 +127,8 @@ module bsq_decoder
   vp_wr_t                                          wr;
   logic                                            grow_wr_valid;
   vp_wr_t                                          grow_wr;
+  logic                                            load_wr_valid;
+  vp_wr_t                                          load_wr;
   logic                                            peel_wr_valid;
   vp_wr_t                                          peel_wr;
   logic                                            aux_valid;
@@ -458,6 +460,8 @@ module bsq_decoder
       .nbr_rsp_o      (nbr_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
       .aux_valid_i    (aux_valid),
       .aux_ready_o    (aux_ready),
       .aux_req_i      (aux_req),
@@ -501,6 +505,8 @@ module bsq_decoder
       .nbr_rsp_i           (nbr_rsp),
       .wr_valid_o          (grow_wr_valid),
       .wr_o                (grow_wr),
+      .load_wr_valid_o     (load_wr_valid),
+      .load_wr_o           (load_wr),
       .aux_valid_o         (grow_aux_valid),
       .aux_ready_i         (aux_ready),
       .aux_req_o           (grow_aux_req),

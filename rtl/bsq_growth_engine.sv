@@ -57,6 +57,8 @@ module bsq_growth_engine
     input  nbr_rsp_t                                        nbr_rsp_i,
     output logic                                            wr_valid_o,
     output wr_t                                             wr_o,
+    output logic                                            load_wr_valid_o,
+    output wr_t                                             load_wr_o,
     output logic                                            aux_valid_o,
     input  logic                                            aux_ready_i,
     output aux_req_t                                        aux_req_o,
@@ -282,9 +284,10 @@ module bsq_growth_engine
   assign step_begin = state_q == StStep && state_d == StGrow;
   assign label_done = load_done_q && !load_valid_q && fu_drained && !lab_busy;
 
-  // Load: the label stage has the write port first
+  // Load: its writes have the plane's second channel, and a label write on
+  // the same bank waits
   assign load_real = load_q.defect || load_q.erased;
-  assign load_wr_go = load_valid_q && load_real && !load_wrote_q && !lab_wr_valid;
+  assign load_wr_go = load_valid_q && load_real && !load_wrote_q;
   assign load_list_go = load_valid_q && load_real && !load_listed_q && (cand_ready || lost_q != LostNone);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
@@ -355,6 +358,8 @@ module bsq_growth_engine
       .merge_o        (lab_merge),
       .wr_valid_o     (lab_wr_valid),
       .wr_o           (lab_wr),
+      .load_wr_valid_i(load_wr_go),
+      .load_wr_vtx_i  (load_q.vtx),
       .aux_valid_o    (aux_valid_o),
       .aux_ready_i    (aux_ready_i),
       .aux_req_o      (aux_req_o),
@@ -634,18 +639,8 @@ module bsq_growth_engine
     if (loading) begin
       uf_merge_valid_o  = lab_merge_valid;
       uf_update_valid_o = lab_update_valid;
-      if (lab_wr_valid) begin
-        wr_valid_o = 1'b1;
-        wr_o = lab_wr;
-      end else if (load_wr_go) begin
-        wr_valid_o = 1'b1;
-        wr_o = '0;
-        wr_o.vtx = load_q.vtx;
-        wr_o.center_en.defect = 1'b1;
-        wr_o.center_en.erased = 1'b1;
-        wr_o.value.defect = load_q.defect;
-        wr_o.value.erased = load_q.erased;
-      end
+      wr_valid_o        = lab_wr_valid;
+      wr_o              = lab_wr;
     end
     if (state_q == StGrow || state_q == StDrain) begin
       uf_find_valid_o[0] = gr_find_valid;
@@ -681,6 +676,17 @@ module bsq_growth_engine
     end
   end
 
+  // Load writes
+  always_comb begin
+    load_wr_valid_o = loading && load_wr_go;
+    load_wr_o = '0;
+    load_wr_o.vtx = load_q.vtx;
+    load_wr_o.center_en.defect = 1'b1;
+    load_wr_o.center_en.erased = 1'b1;
+    load_wr_o.value.defect = load_q.defect;
+    load_wr_o.value.erased = load_q.erased;
+  end
+
   // Geometry for the plane's slot kinds
   assign geom_valid_o = state_q == StIdle && start_i;
   always_comb begin
@@ -690,6 +696,8 @@ module bsq_growth_engine
     geom_o.num_layers = start_desc_i.num_layers;
     geom_o.open_bottom = start_desc_i.open_bottom;
     geom_o.open_top = start_desc_i.open_top;
+    geom_o.weight_space = start_desc_i.cfg.weight_space;
+    geom_o.weight_time = start_desc_i.cfg.weight_time;
   end
 
   // Lost outcomes
@@ -895,8 +903,6 @@ module bsq_growth_engine
       grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(
       grown_o
   ));
-  a_one_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(loading && lab_wr_valid && load_wr_go));
 `endif
 
 endmodule

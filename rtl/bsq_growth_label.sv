@@ -3,7 +3,8 @@
 // load order, is decided in the cycle it arrives. The vertex becomes half of
 // an unclaimed pair or takes a label, that of an erased up-neighbor or a new
 // one, and its table, union, plane and aux requests go out while the next
-// answer is decided. Labels of erased vertices of the row above are kept in
+// answer is decided. The label write waits a cycle when the load writes the
+// same plane bank. Labels of erased vertices of the row above are kept in
 // a row buffer, because the plane's read port belongs to the predecoder
 // during load.
 module bsq_growth_label
@@ -57,6 +58,8 @@ module bsq_growth_label
     // Plane write, label table and pair list
     output logic                     wr_valid_o,
     output wr_t                      wr_o,
+    input  logic                     load_wr_valid_i,
+    input  vtx_t                     load_wr_vtx_i,
     output logic                     aux_valid_o,
     input  logic                     aux_ready_i,
     output aux_req_t                 aux_req_o,
@@ -93,6 +96,25 @@ module bsq_growth_label
     item.defect = entry[$bits(vtx_t)+4];
     item.erased = item.erased_slots != '0;
     return item;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Plane bank of a vertex: layer residue by 3 and row-pair parity
+  localparam int unsigned Layers = 1 << LayerW;
+
+  typedef logic [Layers-1:0][1:0] residue_table_t;
+
+  function automatic residue_table_t residue_table();
+    residue_table_t table_out;
+    for (int t = 0; t < int'(Layers); t++) table_out[t] = 2'(t % 3);
+    return table_out;
+  endfunction
+
+  localparam residue_table_t Residue = residue_table();
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] plane_bank(vtx_t vtx);
+    return {Residue[vtx.t], vtx.y[1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -147,6 +169,7 @@ module bsq_growth_label
   logic table_done_q;
   logic merge_done_q;
   logic aux_done_q;
+  logic wr_done_q;
   logic orphan_q;
   logic finish;
 
@@ -231,6 +254,8 @@ module bsq_growth_label
   logic merge_go;
   logic aux_go;
   logic aux_want;
+  logic wr_want;
+  logic wr_go;
 
   assign aux_want = pair_q ? first_q : new_q;
 
@@ -267,7 +292,7 @@ module bsq_growth_label
           2'd0 : (partner_q == SlotDownRight) ? 2'd1 : 2'd2;
     end
 
-    wr_valid_o = state_q == StAct && a_first_q;
+    wr_want = state_q == StAct && !wr_done_q;
     wr_o = '0;
     wr_o.vtx = vtx_q;
     wr_o.center_en.label = 1'b1;
@@ -282,8 +307,11 @@ module bsq_growth_label
     table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
     merge_go = merge_valid_o && merge_ready_i;
     aux_go = !orphan_q && aux_valid_o && aux_ready_i;
+    wr_go = wr_want && !(load_wr_valid_i && plane_bank(load_wr_vtx_i) == plane_bank(vtx_q));
+    wr_valid_o = wr_go;
     finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
-        (!join_q || merge_done_q || merge_go) && (!aux_want || aux_done_q || aux_go);
+        (!join_q || merge_done_q || merge_go) && (!aux_want || aux_done_q || aux_go) &&
+        (wr_done_q || wr_go);
   end
 
   assign labels_o = 10'(labels_q);
@@ -313,6 +341,7 @@ module bsq_growth_label
       table_done_q <= 1'b0;
       merge_done_q <= 1'b0;
       aux_done_q   <= 1'b0;
+      wr_done_q    <= 1'b0;
       labels_q     <= '0;
       pairs_q      <= '0;
       lost_q       <= LostNone;
@@ -340,6 +369,7 @@ module bsq_growth_label
         table_done_q <= 1'b0;
         merge_done_q <= 1'b0;
         aux_done_q   <= 1'b0;
+        wr_done_q    <= 1'b0;
         pend_valid_q <= !is_pair && item.erased;
         if (is_new) labels_q <= labels_q + 1'b1;
         if (judge.pair == PairFirst) pairs_q <= pairs_q + 1'b1;
@@ -348,6 +378,7 @@ module bsq_growth_label
         if (table_go) table_done_q <= 1'b1;
         if (merge_go) merge_done_q <= 1'b1;
         if (aux_go) aux_done_q <= 1'b1;
+        if (wr_go) wr_done_q <= 1'b1;
       end
     end
   end
@@ -383,6 +414,9 @@ module bsq_growth_label
       alloc_valid_o |-> int'(label_q) < ClusterCap);
   a_one_vertex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == StIdle || finish);
+  a_write_off_load_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_go && load_wr_valid_i |-> plane_bank(load_wr_vtx_i) != plane_bank(vtx_q));
 `endif
 
 endmodule

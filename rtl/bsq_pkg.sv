@@ -347,13 +347,16 @@ package bsq_pkg;
     vp_field_t    value;
   } vp_wr_t;
 
-  // Window geometry the plane needs for slot kinds
+  // Window geometry the plane needs for slot kinds, and the weights the
+  // predecoder needs to pick the lighter edge
   typedef struct packed {
     logic [DistW-1:0]   distance;
     logic               basis;
     logic [WinLenW-1:0] num_layers;
     logic               open_bottom;
     logic               open_top;
+    logic [WeightW-1:0] weight_space;
+    logic [WeightW-1:0] weight_time;
   } vp_geom_t;
 
   // Label table and pair list in the spare words of the plane

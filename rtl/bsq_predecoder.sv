@@ -3,7 +3,8 @@
 // neighborhood, and when it has exactly one defect neighbor over a window
 // edge and that neighbor is not erased, the neighbor's neighborhood is read
 // too. The two are a pair when the neighbor's only defect neighbor is the
-// first. Answers leave in item order, and reads of different items overlap.
+// first. With unequal weights only a neighbor across the lighter edge is
+// read. Answers leave in item order, and reads of different items overlap.
 module bsq_predecoder
   import bsq_pkg::*;
 #(
@@ -128,6 +129,8 @@ module bsq_predecoder
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                 basis_q;
+  logic                 space_ok_q;
+  logic                 time_ok_q;
   logic                 epoch_q;
   entry_t [Entries-1:0] entry_q;
   index_t               head_q;
@@ -135,8 +138,14 @@ module bsq_predecoder
   logic                 full_q;
   logic   [Entries-1:0] defect_q;
 
+  // A pair across the heavier edge would take a g that completes the lighter
+  // edges around it from one side, so only the lighter kind may pair
   always_ff @(posedge clk_i) begin
-    if (geom_valid_i) basis_q <= geom_i.basis;
+    if (geom_valid_i) begin
+      basis_q    <= geom_i.basis;
+      space_ok_q <= geom_i.weight_space <= geom_i.weight_time;
+      time_ok_q  <= geom_i.weight_time <= geom_i.weight_space;
+    end
   end
 
   // Answers from the port
@@ -146,6 +155,7 @@ module bsq_predecoder
   sole_t       rsp_sole;
   logic        rsp_clear;
   logic        rsp_partner;
+  logic        rsp_light;
   logic  [3:0] rsp_code;
 
   assign rsp_tag = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
@@ -153,7 +163,9 @@ module bsq_predecoder
   assign rsp_second = entry_q[rsp_tag.index].code != CodeWait;
   assign rsp_sole = sole_defect(nbr_rsp_i);
   assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
-  assign rsp_partner = rsp_ours && !rsp_second && rsp_sole.one && rsp_clear &&
+  assign rsp_light = (rsp_sole.slot == SlotBelow || rsp_sole.slot == SlotAbove) ? time_ok_q :
+      space_ok_q;
+  assign rsp_partner = rsp_ours && !rsp_second && rsp_sole.one && rsp_clear && rsp_light &&
       !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
 
   // New code of the answered entry

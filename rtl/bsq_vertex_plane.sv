@@ -3,7 +3,9 @@
 // of one layer a word, and every write sets only its fields and lanes through
 // the bit mask. The neighborhood port reads the four words around a center in
 // the cycle after the request and answers two cycles later with fields,
-// corrected for the writes presented meanwhile. The spare words of the odd banks hold the label
+// corrected for the writes presented meanwhile. A second write channel sets
+// center fields only, for the load, and lands beside the first when the two
+// fall in different banks. The spare words of the odd banks hold the label
 // table and the pair list, and a sweep clears every word after reset and
 // after each window.
 module bsq_vertex_plane
@@ -31,6 +33,8 @@ module bsq_vertex_plane
     // Field writes
     input  logic                                    wr_valid_i,
     input  wr_t                                     wr_i,
+    input  logic                                    load_wr_valid_i,
+    input  wr_t                                     load_wr_i,
     // Label table and pair list
     input  logic                                    aux_valid_i,
     output logic                                    aux_ready_o,
@@ -106,6 +110,9 @@ module bsq_vertex_plane
     end
   end
 
+  logic unused_geom;
+  assign unused_geom = ^{geom_i.weight_space, geom_i.weight_time};
+
   // Neighborhood read. The request is registered first and reads the banks
   // the cycle after it is presented, so the read misses only the writes of
   // the last three cycles. A geometry presented in that next cycle is
@@ -165,23 +172,42 @@ module bsq_vertex_plane
 
   // Recent writes. A write is registered first and reaches its banks the
   // cycle after it is presented, because its value fans out to every lane of
-  // six banks. The read correction takes the two registered writes.
+  // six banks. The read correction takes the two registered writes of each
+  // channel. The second channel carries center fields only.
   logic [1:0] recent_valid_q;
   wr_t  [1:0] recent_q;
   logic       wr_valid;
   wr_t        wr;
+  logic [1:0] load_recent_valid_q;
+  wr_t  [1:0] load_recent_q;
+  wr_t        load_wr_in;
+  logic       load_valid;
+  wr_t        load_wr;
+
+  always_comb begin
+    load_wr_in = load_wr_i;
+    load_wr_in.slot_label_en = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) recent_valid_q <= '0;
-    else recent_valid_q <= {recent_valid_q[0], wr_valid_i};
+    if (!rst_ni) begin
+      recent_valid_q      <= '0;
+      load_recent_valid_q <= '0;
+    end else begin
+      recent_valid_q      <= {recent_valid_q[0], wr_valid_i};
+      load_recent_valid_q <= {load_recent_valid_q[0], load_wr_valid_i};
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_q <= {recent_q[0], wr_i};
+    recent_q      <= {recent_q[0], wr_i};
+    load_recent_q <= {load_recent_q[0], load_wr_in};
   end
 
-  assign wr_valid = recent_valid_q[0];
-  assign wr       = recent_q[0];
+  assign wr_valid   = recent_valid_q[0];
+  assign wr         = recent_q[0];
+  assign load_valid = load_recent_valid_q[0];
+  assign load_wr    = load_recent_q[0];
 
   // Field write. The data are the value in every lane, and the mask picks
   // the lanes and fields.
@@ -260,6 +286,51 @@ module bsq_vertex_plane
 
   assign wr_vert = {wr.value.label[LabelW-1:0], wr.value.grow, wr.value.defect, wr.value.erased};
 
+  // Second channel: the center's word only
+  slot_kind_e [   5:0]              load_kind;
+  logic                             load_half;
+  logic       [XW-1:0]              load_left_x;
+  logic       [XW-1:0]              load_right_x;
+  logic       [   3:0]              load_word_en;
+  logic       [   3:0][        2:0] load_word_bank;
+  logic       [   3:0][VpAddrW-1:0] load_word_addr;
+
+  bsq_vertex_plane_locate u_load_locate (
+      .vtx_i        (load_wr.vtx),
+      .basis_i      (basis_q),
+      .distance_i   (distance_q),
+      .last_col_i   (last_col_q),
+      .last_layer_i (last_layer_q),
+      .open_bottom_i(open_bottom_q),
+      .open_top_i   (open_top_q),
+      .kind_o       (load_kind),
+      .half_o       (load_half),
+      .left_x_o     (load_left_x),
+      .right_x_o    (load_right_x),
+      .word_en_o    (load_word_en),
+      .word_bank_o  (load_word_bank),
+      .word_addr_o  (load_word_addr)
+  );
+
+  logic  [VpBanks-1:0] load_bank_en;
+  logic  [PairVerts-1:0] load_lane;
+  vert_t                 load_vert;
+
+  always_comb begin
+    for (int bank = 0; bank < VpBanks; bank++) begin
+      load_bank_en[bank] = load_valid && load_word_bank[0] == 3'(bank);
+    end
+  end
+
+  assign load_lane = PairVerts'(1) << {load_half, load_wr.vtx.x};
+  assign load_vert = {
+    load_wr.value.label[LabelW-1:0], load_wr.value.grow, load_wr.value.defect, load_wr.value.erased
+  };
+
+  logic unused_load_place;
+  assign unused_load_place = ^{load_kind, load_left_x, load_right_x, load_word_en,
+                               load_word_bank[3:1], load_word_addr[3:1], load_wr.slot_label_en};
+
   // Label table and pair list. An entry number picks an odd bank, a spare
   // word and a slot of that word. A label slot holds the low byte of an
   // entry in the label field of lane x and the high byte in lane x + 8, and
@@ -320,7 +391,8 @@ module bsq_vertex_plane
   // the sweep clears the table of the window it belongs to.
   assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
   assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
-  assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)];
+  assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)] &&
+      !load_bank_en[odd_bank(aux_wr_place.residue)];
   assign aux_wr_go = (aux_held_q || aux_wr_fire) && aux_in_free && !sweeping_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,10 +428,12 @@ module bsq_vertex_plane
   logic [VpBanks-1:0]                bank_wr_en;
   logic [VpBanks-1:0][  VpAddrW-1:0] bank_wr_addr;
   logic [VpBanks-1:0]                bank_aux_wr;
+  logic [VpBanks-1:0]                bank_load_wr;
 
   always_comb begin
     for (int bank = 0; bank < VpBanks; bank++) begin
       bank_aux_wr[bank] = bank % 2 == 1 && aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
+      bank_load_wr[bank] = load_bank_en[bank] && !plane_wr_en[bank];
       if (sweeping_q) begin
         bank_wr_en[bank]         = 1'b1;
         bank_wr_addr[bank]       = sweep_addr_q;
@@ -374,6 +448,15 @@ module bsq_vertex_plane
         bank_wr_other[bank]      = aux_other_lanes(aux_wr_place);
         bank_wr_label_bits[bank] = LabelW'(8'hff);
         bank_wr_other_en[bank]   = '1;
+      end else if (bank_load_wr[bank]) begin
+        bank_wr_en[bank]         = 1'b1;
+        bank_wr_addr[bank]       = load_word_addr[0];
+        bank_wr_label[bank]      = load_wr.center_en.label ? load_lane : '0;
+        bank_wr_other[bank]      = load_lane;
+        bank_wr_label_bits[bank] = '1;
+        bank_wr_other_en[bank]   = {
+          load_wr.center_en.grow, load_wr.center_en.defect, load_wr.center_en.erased
+        };
       end else begin
         bank_wr_en[bank] = plane_wr_en[bank];
         bank_wr_addr[bank] = plane_wr_addr[bank];
@@ -437,7 +520,7 @@ module bsq_vertex_plane
       assign aux_label = LabelW'(lane < RowStride ? aux_wr_data[7:0] : aux_wr_data[15:8]);
       assign aux_other = aux_wr_data[(lane%4)*4+:4];
       assign wr_data[lane*VertW+:VertW] = sweeping_q ? ClearVert :
-          bank_aux_wr[bank] ? {aux_label, aux_other} : wr_vert;
+          bank_aux_wr[bank] ? {aux_label, aux_other} : bank_load_wr[bank] ? load_vert : wr_vert;
       assign wr_mask[lane*VertW+:VertW] = {
         bank_wr_label_bits[bank] & {LabelW{bank_wr_label[bank][lane]}},
         {GrowW{bank_wr_other[bank][lane] && bank_wr_other_en[bank][2]}},
@@ -506,7 +589,8 @@ module bsq_vertex_plane
       .Cfg      (Cfg),
       .nbr_req_t(nbr_req_t),
       .nbr_rsp_t(nbr_rsp_t),
-      .wr_t     (wr_t)
+      .wr_t     (wr_t),
+      .Ages     (6)
   ) u_read (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -519,8 +603,15 @@ module bsq_vertex_plane
       .req_right_x_i(rd_right_x),
       .req_bank_i   (rd_word_bank[0]),
       .bank_data_i  (bank_rd_data),
-      .wr_valid_i   ({recent_valid_q, wr_valid_i}),
-      .wr_i         ({recent_q, wr_i}),
+      .wr_valid_i   ({
+        recent_valid_q[1],
+        load_recent_valid_q[1],
+        recent_valid_q[0],
+        load_recent_valid_q[0],
+        wr_valid_i,
+        load_wr_valid_i
+      }),
+      .wr_i         ({recent_q[1], load_recent_q[1], recent_q[0], load_recent_q[0], wr_i, load_wr_in}),
       .rsp_valid_o  (nbr_valid_o),
       .rsp_o        (nbr_rsp_o)
   );
@@ -548,7 +639,15 @@ module bsq_vertex_plane
   a_no_read_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !nbr_valid_i);
   a_no_write_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !wr_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !wr_valid_i && !load_wr_valid_i);
+  a_load_center_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_wr_valid_i |-> load_wr_i.slot_label_en == '0);
+  a_load_own_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (load_bank_en & plane_wr_en) == '0);
+  a_load_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_wr_valid_i |-> load_wr_i.vtx.t <= last_layer_q && load_wr_i.vtx.y <= YW'(distance_q) &&
+      load_wr_i.vtx.x <= last_col_q);
   a_sweep_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweeping_q && sweep_addr_q == LastAddr |=> !sweeping_q);
@@ -576,7 +675,7 @@ module bsq_vertex_plane
   ));
   a_aux_no_geom_change :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      geom_valid_i |-> !nbr_valid_i && !wr_valid_i);
+      geom_valid_i |-> !nbr_valid_i && !wr_valid_i && !load_wr_valid_i);
 `endif
 
 endmodule

@@ -43,6 +43,8 @@ module tb_engine;
   vp_nbr_req_t eng_nbr_req;
   logic eng_wr_valid;
   vp_wr_t eng_wr;
+  logic load_wr_valid;
+  vp_wr_t load_wr;
   logic eng_aux_valid;
   vp_aux_req_t eng_aux_req;
   logic eng_sweep;
@@ -165,6 +167,8 @@ module tb_engine;
       .nbr_rsp_i           (nbr_rsp),
       .wr_valid_o          (eng_wr_valid),
       .wr_o                (eng_wr),
+      .load_wr_valid_o     (load_wr_valid),
+      .load_wr_o           (load_wr),
       .aux_valid_o         (eng_aux_valid),
       .aux_ready_i         (aux_ready),
       .aux_req_o           (eng_aux_req),
@@ -333,6 +337,11 @@ module tb_engine;
           end
         end
       end
+      if (load_wr_valid) begin
+        automatic int c = pidx(int'(load_wr.vtx.t), int'(load_wr.vtx.y), int'(load_wr.vtx.x));
+        if (load_wr.center_en.defect) shadow[c].defect = load_wr.value.defect;
+        if (load_wr.center_en.erased) shadow[c].erased = load_wr.value.erased;
+      end
       expect_valid <= req_pipe_valid[1];
       if (req_pipe_valid[1]) expect_rsp <= shadow_read(req_pipe[1]);
       req_pipe_valid <= {req_pipe_valid[0], nbr_valid};
@@ -392,6 +401,8 @@ module tb_engine;
       .nbr_rsp_o      (nbr_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
       .aux_valid_i    (aux_valid),
       .aux_ready_o    (aux_ready),
       .aux_req_i      (aux_req),

@@ -48,6 +48,8 @@ module tb_growth;
   vp_nbr_rsp_t nbr_rsp;
   logic wr_valid;
   vp_wr_t wr;
+  logic load_wr_valid;
+  vp_wr_t load_wr;
   logic aux_valid;
   logic aux_ready;
   vp_aux_req_t aux_req;
@@ -121,6 +123,8 @@ module tb_growth;
       .nbr_rsp_i           (nbr_rsp),
       .wr_valid_o          (wr_valid),
       .wr_o                (wr),
+      .load_wr_valid_o     (load_wr_valid),
+      .load_wr_o           (load_wr),
       .aux_valid_o         (aux_valid),
       .aux_ready_i         (aux_ready),
       .aux_req_o           (aux_req),
@@ -289,6 +293,11 @@ module tb_growth;
           end
         end
       end
+      if (load_wr_valid) begin
+        automatic int c = pidx(int'(load_wr.vtx.t), int'(load_wr.vtx.y), int'(load_wr.vtx.x));
+        if (load_wr.center_en.defect) plane[c].defect = load_wr.value.defect;
+        if (load_wr.center_en.erased) plane[c].erased = load_wr.value.erased;
+      end
       nbr_rsp_valid <= nbr_pipe_valid[1];
       if (nbr_pipe_valid[1]) nbr_rsp <= neighborhood(nbr_pipe[1]);
       nbr_pipe_valid <= {nbr_pipe_valid[0], nbr_valid};
@@ -309,12 +318,103 @@ module tb_growth;
 
   always @(posedge clk) aux_ready <= !busy_ports || ($urandom % 10) < 6;
 
-  // Predecoder stand-in: the model's isolated pairs, in order, after a delay
-  pd_item_t pd_queue[$];
-  int pd_delay;
   int loaded_count;
   int loaded_layers;
   bit loaded_last;
+
+`ifdef TB_GROWTH_LOAD
+  // The load rate is measured with the predecoder and the vertex plane of the
+  // design. The plane takes every write and serves the predecoder's reads,
+  // and the stand-in plane serves the growth phases.
+  logic pd_nbr_valid;
+  vp_nbr_req_t pd_nbr_req;
+  logic pd_rsp_valid;
+  vp_nbr_rsp_t pd_rsp;
+  logic real_sweep = 1'b0;
+  logic real_sweep_busy;
+  logic real_init_done;
+  logic real_aux_ready;
+  logic real_aux_rsp_valid;
+  logic [AuxDataW-1:0] real_aux_rsp;
+  logic [ListBanks-1:0][ListWordW-1:0] real_list_rd_data;
+  logic pd_idle;
+
+  bsq_vertex_plane #(
+      .Cfg(Cfg)
+  ) u_plane (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .geom_valid_i   (geom_valid),
+      .geom_i         (geom),
+      .nbr_valid_i    (pd_nbr_valid),
+      .nbr_req_i      (pd_nbr_req),
+      .nbr_valid_o    (pd_rsp_valid),
+      .nbr_rsp_o      (pd_rsp),
+      .wr_valid_i     (wr_valid),
+      .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
+      .aux_valid_i    (1'b0),
+      .aux_ready_o    (real_aux_ready),
+      .aux_req_i      ('0),
+      .aux_rsp_valid_o(real_aux_rsp_valid),
+      .aux_rsp_o      (real_aux_rsp),
+      .list_rd_en_i   ('0),
+      .list_rd_addr_i ('0),
+      .list_rd_data_o (real_list_rd_data),
+      .list_wr_en_i   ('0),
+      .list_wr_addr_i ('0),
+      .list_wr_data_i ('0),
+      .list_wr_mask_i ('0),
+      .sweep_start_i  (real_sweep || sweep_start),
+      .sweep_busy_o   (real_sweep_busy),
+      .init_done_o    (real_init_done)
+  );
+
+  bsq_predecoder #(
+      .Cfg(Cfg)
+  ) u_predecoder (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .geom_valid_i(geom_valid),
+      .geom_i      (geom),
+      .flush_i     (load_abort),
+      .in_valid_i  (pd_in_valid),
+      .in_ready_o  (pd_in_ready),
+      .in_item_i   (pd_in),
+      .out_valid_o (pd_out_valid),
+      .out_ready_i (pd_out_ready),
+      .out_item_o  (pd_out),
+      .nbr_valid_o (pd_nbr_valid),
+      .nbr_req_o   (pd_nbr_req),
+      .nbr_valid_i (pd_rsp_valid),
+      .nbr_rsp_i   (pd_rsp),
+      .idle_o      (pd_idle)
+  );
+
+  // Reads a candidate takes from the port, and the layer rule at its input
+  int unsigned pd_reads;
+  int unsigned pd_seeds;
+
+  always @(posedge clk) begin
+    if (rst_n && pd_nbr_valid) pd_reads++;
+    if (rst_n && pd_in_valid && pd_in_ready && !load_abort) begin
+      if (pd_in.defect && !pd_in.erased) pd_seeds++;
+      if (!loaded_last && int'(pd_in.vtx.t) + 3 > loaded_layers) begin
+        $display("ERROR layer %0d handed to the predecoder with %0d layers loaded", pd_in.vtx.t,
+                 loaded_layers);
+        errors++;
+      end
+    end
+  end
+
+  logic unused_real;
+  assign unused_real = ^{real_init_done, real_aux_ready, real_aux_rsp_valid, real_aux_rsp,
+                         real_list_rd_data, pd_idle};
+`else
+  // Predecoder stand-in: the model's isolated pairs, in order, after a delay
+  pd_item_t pd_queue[$];
+  int pd_delay;
 
   function automatic pd_item_t judge(load_item_t it);
     pd_item_t p;
@@ -355,12 +455,6 @@ module tb_growth;
         void'(pd_queue.pop_front());
         pd_out_valid <= 1'b0;
         pd_delay <= busy_ports ? int'($urandom % 4) : 0;
-`ifdef TB_GROWTH_LOAD
-        if (!busy_ports && pd_queue.size() != 0) begin
-          pd_out_valid <= 1'b1;
-          pd_out <= pd_queue[0];
-        end
-`endif
       end else if (!pd_out_valid && pd_queue.size() != 0) begin
         if (pd_delay > 0) pd_delay <= pd_delay - 1;
         else begin
@@ -370,6 +464,8 @@ module tb_growth;
       end
     end
   end
+
+`endif
 
   // Erasure store stand-in: answers two cycles after the query
   ers_answer_t ers_early;
@@ -443,11 +539,15 @@ module tb_growth;
   // Label stalls: an answer offered and not taken during load. With ready
   // ports only a union (a second table request) or a table that takes no
   // request may hold the next answer back, one cycle each.
+  // A label write that meets a load write on its bank waits a cycle, and
+  // that may hold an answer back too.
   int unsigned label_stalls;
   int unsigned label_unions;
   int unsigned table_shut;
+  int unsigned write_waits;
   int unsigned total_stalls;
   int unsigned total_answers;
+  int unsigned total_write_waits;
 
   always @(posedge clk) begin
     if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) begin
@@ -455,6 +555,10 @@ module tb_growth;
       if (pd_out_valid && pd_out_ready) total_answers++;
       if (uf_merge_valid && uf_merge_ready) label_unions++;
       if (!uf_alloc_ready) table_shut++;
+      if (u_growth.u_label.wr_want && !u_growth.u_label.wr_go) begin
+        write_waits++;
+        total_write_waits++;
+      end
     end
   end
 `endif
@@ -766,6 +870,14 @@ module tb_growth;
     label_stalls = 0;
     label_unions = 0;
     table_shut   = 0;
+    write_waits  = 0;
+    pd_reads     = 0;
+    pd_seeds     = 0;
+    @(negedge clk);
+    real_sweep = 1'b1;
+    @(negedge clk);
+    real_sweep = 1'b0;
+    while (real_sweep_busy) @(negedge clk);
 `endif
     foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
     foreach (plane[i]) plane[i] = swept();
@@ -789,17 +901,20 @@ module tb_growth;
       int candidates = 0;
       foreach (cur.load_items[i])
       candidates += cur.load_items[i].defect || cur.load_items[i].erased;
-      $display("%s: %0d load items, %0d candidates, %0d label stalls, %0d unions", name,
-               cur.load_items.size(), candidates, label_stalls, label_unions);
+      $display(
+          "%s: %0d load items, %0d candidates, %0d label stalls, %0d unions, %0d label writes waiting, %0d port reads for %0d seeds",
+          name, cur.load_items.size(), candidates, label_stalls, label_unions, write_waits,
+          pd_reads, pd_seeds);
     end
     total_stalls += label_stalls;
-    if (!busy_ports && label_stalls > label_unions + table_shut) begin
+    if (!busy_ports && label_stalls > label_unions + table_shut + write_waits) begin
       fail($sformatf(
-           "%s: %0d label stalls with ready ports, %0d unions and %0d shut table cycles",
+           "%s: %0d label stalls with ready ports, %0d unions, %0d shut table cycles and %0d waiting writes",
            name,
            label_stalls,
            label_unions,
-           table_shut
+           table_shut,
+           write_waits
            ));
     end
 `endif
@@ -1177,7 +1292,27 @@ module tb_growth;
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
 `ifdef TB_GROWTH_LOAD
-    $display("label stalls %0d for %0d predecoder answers", total_stalls, total_answers);
+    // Cold loads of whole windows at d = 17, p = 0.5 %, items offered one a
+    // cycle: cycles from start to the last label
+    begin
+      int unsigned cold_total = 0;
+      int unsigned cold_worst = 0;
+      int unsigned cold_items = 0;
+      for (int k = 0; k < 20; k++) begin
+        bsq_window w;
+        w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
+        run_window($sformatf("cold d=17 %0d", k), w, 120 + k);
+        $display("cold load d=17 window %0d: %0d cycles for %0d load items", k, load_cycles,
+                 w.load_items.size());
+        cold_total += load_cycles;
+        cold_items += w.load_items.size();
+        if (load_cycles > cold_worst) cold_worst = load_cycles;
+      end
+      $display("cold load d=17, p=0.5%%: mean %0.1f cycles, worst %0d, for %0.1f items a window",
+               real'(cold_total) / 20.0, cold_worst, real'(cold_items) / 20.0);
+    end
+    $display("label stalls %0d for %0d predecoder answers, %0d label writes waiting", total_stalls,
+             total_answers, total_write_waits);
 `endif
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(

@@ -5,6 +5,10 @@ rtl/bsq_ram_1p.sv
 rtl/bsq_ram_1r1w.sv
 rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
+rtl/bsq_vertex_plane_locate.sv
+rtl/bsq_vertex_plane_read.sv
+rtl/bsq_vertex_plane.sv
+rtl/bsq_predecoder.sv
 rtl/bsq_growth_list.sv
 rtl/bsq_growth_label.sv
 rtl/bsq_growth_grow.sv

@@ -30,6 +30,8 @@ module tb_plane;
   vp_nbr_rsp_t                                nbr_rsp;
   logic                                       wr_valid;
   vp_wr_t                                     wr;
+  logic                                       load_wr_valid;
+  vp_wr_t                                     load_wr;
   logic                                       aux_valid;
   logic                                       aux_ready;
   vp_aux_req_t                                aux_req;
@@ -59,6 +61,8 @@ module tb_plane;
       .nbr_rsp_o      (nbr_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
       .aux_valid_i    (aux_valid),
       .aux_ready_o    (aux_ready),
       .aux_req_i      (aux_req),
@@ -286,6 +290,34 @@ module tb_plane;
     return w;
   endfunction
 
+  // Banks by (layer mod 3, row-pair parity)
+  function automatic int vertex_bank(int t, int y);
+    return 2 * (t % 3) + (y / 2) % 2;
+  endfunction
+
+  // Banks a first-channel write may touch
+  function automatic logic [VpBanks-1:0] write_banks(vp_wr_t w);
+    logic [VpBanks-1:0] banks;
+    int t;
+    int y;
+    t = int'(w.vtx.t);
+    y = int'(w.vtx.y);
+    banks = '0;
+    banks[vertex_bank(t, y)] = 1'b1;
+    if (w.slot_label_en[3:0] != '0) banks[vertex_bank(t, y) ^ 1] = 1'b1;
+    if (w.slot_label_en[4] && t > 0) banks[vertex_bank(t - 1, y)] = 1'b1;
+    if (w.slot_label_en[5] && t < layers - 1) banks[vertex_bank(t + 1, y)] = 1'b1;
+    return banks;
+  endfunction
+
+  // Second channel: center fields only, on a bank the first channel leaves free
+  function automatic vp_wr_t random_load_write();
+    vp_wr_t w;
+    w = random_write();
+    w.slot_label_en = '0;
+    return w;
+  endfunction
+
   // Label table and pair list
   logic [AuxDataW-1:0] aux_model[AuxEntries];
   bit aux_known[AuxEntries];
@@ -348,6 +380,12 @@ module tb_plane;
   int list_reads;
   int distances[18];
   bit traffic;
+  int load_writes;
+  int both_writes;
+  int bank_handovers;
+  int same_word_reads;
+  logic [VpBanks-1:0] load_bank_q;
+  logic [VpBanks-1:0] write_bank_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,10 +432,29 @@ module tb_plane;
       end
       foreach (pending[i]) pending[i].seen = expected_rsp(pending[i].req);
       if (wr_valid) apply_write(wr);
+      if (load_wr_valid) apply_write(load_wr);
       foreach (pending[i]) begin
         if (expected_rsp(pending[i].req) != pending[i].seen) begin
           corrected[VpNbrLatency-(pending[i].due-cycle)]++;
         end
+      end
+
+      // Second channel: writes beside the first, a bank handed from one
+      // channel to the other in the next cycle, and reads of a word written
+      // in the cycle the banks are read
+      if (load_wr_valid) load_writes++;
+      if (load_wr_valid && wr_valid) both_writes++;
+      if (((load_bank_q & (wr_valid ? write_banks(wr) : '0)) |
+           (write_bank_q & (load_wr_valid ? write_banks(load_wr) : '0))) != '0) begin
+        bank_handovers++;
+      end
+      load_bank_q  = load_wr_valid ? write_banks(load_wr) : '0;
+      write_bank_q = wr_valid ? write_banks(wr) : '0;
+      if (nbr_valid && ((wr_valid && int'(wr.vtx.t) == int'(nbr_req.vtx.t) &&
+                         int'(wr.vtx.y) / 2 == int'(nbr_req.vtx.y) / 2) ||
+                        (load_wr_valid && int'(load_wr.vtx.t) == int'(nbr_req.vtx.t) &&
+                         int'(load_wr.vtx.y) / 2 == int'(nbr_req.vtx.y) / 2))) begin
+        same_word_reads++;
       end
 
       // Label table and pair list
@@ -473,6 +530,8 @@ module tb_plane;
     nbr_req = 'x;
     wr_valid = 1'b0;
     wr = 'x;
+    load_wr_valid = 1'b0;
+    load_wr = 'x;
     aux_valid = 1'b0;
     aux_req = 'x;
     list_rd_en = '0;
@@ -488,6 +547,9 @@ module tb_plane;
     nbr_req.tag = VpTagW'($urandom);
     wr_valid = $urandom % 100 < write_percent;
     wr = random_write();
+    load_wr = random_load_write();
+    load_wr_valid = $urandom % 100 < write_percent &&
+        (!wr_valid || (write_banks(load_wr) & write_banks(wr)) == '0);
     if (!aux_hold) begin
       aux_valid = $urandom % 100 < 30;
       aux_req   = random_aux();
@@ -565,6 +627,7 @@ module tb_plane;
     // Drain, keeping a stalled aux request until it is taken
     nbr_valid  = 1'b0;
     wr_valid   = 1'b0;
+    load_wr_valid = 1'b0;
     list_rd_en = '0;
     list_wr_en = '0;
     while (aux_valid) begin
@@ -621,6 +684,10 @@ module tb_plane;
              kinds[SlotVertex], kinds[SlotBoundary], left_boundaries, time_boundaries);
     $display("aux writes %0d, reads %0d, stalls %0d, list reads %0d", aux_writes, aux_reads,
              aux_stalls, list_reads);
+    $display(
+        "second channel: %0d writes, %0d beside a first-channel write, %0d banks handed over between channels in consecutive cycles",
+        load_writes, both_writes, bank_handovers);
+    $display("reads of a word written in the cycle its banks are read: %0d", same_word_reads);
     for (int d = 3; d <= 17; d += 2) begin
       if (distances[d] == 0) begin
         $display("ERROR: no window at d = %0d", d);
@@ -629,7 +696,9 @@ module tb_plane;
     end
     if (responses < 10000 || corrected[0] == 0 || corrected[1] == 0 || corrected[2] == 0 ||
         kinds[SlotAbsent] == 0 || kinds[SlotBoundary] == 0 || left_boundaries == 0 ||
-        time_boundaries == 0 || aux_reads < 1000 || aux_stalls == 0 || list_reads < 1000) begin
+        time_boundaries == 0 || aux_reads < 1000 || aux_stalls == 0 || list_reads < 1000 ||
+        load_writes < 10000 || both_writes < 5000 || bank_handovers < 1000 ||
+        same_word_reads < 1000) begin
       $display("ERROR: stimulus missed a case");
       errors++;
     end

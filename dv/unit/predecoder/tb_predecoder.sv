@@ -25,6 +25,8 @@ module tb_predecoder;
   vp_nbr_rsp_t                                nbr_rsp;
   logic                                       wr_valid;
   vp_wr_t                                     wr;
+  logic                                       load_wr_valid;
+  vp_wr_t                                     load_wr;
   logic                                       aux_ready;
   logic                                       aux_rsp_valid;
   logic        [ AuxDataW-1:0]                aux_rsp;
@@ -56,6 +58,8 @@ module tb_predecoder;
       .nbr_rsp_o      (nbr_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
       .aux_valid_i    (1'b0),
       .aux_ready_o    (aux_ready),
       .aux_req_i      ('0),
@@ -100,6 +104,8 @@ module tb_predecoder;
   int layers;
   bit open_bottom;
   bit open_top;
+  int weight_space;
+  int weight_time;
   bit defect[LayersMax][RowsMax][RowStride];
   bit erased_edge[LayersMax][RowsMax][RowStride * 2 + 1];
 
@@ -189,14 +195,20 @@ module tb_predecoder;
   endfunction
 
   // Isolated-pair rule: partner slot or -1
-  function automatic int pair_slot(int t, int y, int x, bit use_erasure = 1'b1);
+  // With unequal weights only the lighter kind of edge may join a pair
+  function automatic bit light_slot(int s);
+    return (s < 4) ? weight_space <= weight_time : weight_time <= weight_space;
+  endfunction
+
+  function automatic int pair_slot(int t, int y, int x, bit use_erasure = 1'b1,
+                                   bit use_weight = 1'b1);
     int s;
     neighbor_t n;
     int back;
     neighbor_t m;
     if (!defect[t][y][x] || (use_erasure && touches_erased(t, y, x))) return -1;
     s = sole_defect_slot(t, y, x);
-    if (s < 0) return -1;
+    if (s < 0 || (use_weight && !light_slot(s))) return -1;
     n = neighbor(t, y, x, s);
     if (use_erasure && touches_erased(n.t, n.y, n.x)) return -1;
     back = sole_defect_slot(n.t, n.y, n.x);
@@ -211,6 +223,8 @@ module tb_predecoder;
   int errors;
   int expected_reads;
   int erased_blocks;
+  int heavy_blocks;
+  int unequal_pairs[2][2];
   load_item_t items[$];
   pd_item_t expected[$];
   int item_layer_count[LayersMax];
@@ -223,6 +237,8 @@ module tb_predecoder;
     layers = (window % 7 == 0) ? LayersMax : 1 + $urandom % LayersMax;
     open_bottom = $urandom % 2;
     open_top = $urandom % 2;
+    weight_space = (window % 3 == 1) ? 3 : 2;
+    weight_time = (window % 3 == 2) ? 3 : 2;
     density = ($urandom % 5 == 0) ? 0 : 1 + $urandom % 80;
     erase_density = ($urandom % 3 == 0) ? 0 : $urandom % 40;
     foreach (defect[t, y, x]) begin
@@ -252,6 +268,8 @@ module tb_predecoder;
     // column geometry above
     model_window = new(distance, basis[0], layers, layers, open_bottom, open_top, 0);
     model_window.predecode = 1'b1;
+    model_window.ws = weight_space;
+    model_window.wt = weight_time;
     for (int t = 0; t < layers; t++) begin
       for (int y = 0; y <= distance; y++) begin
         for (int x = 0; x < cols(); x++) model_window.events[t][frame_bit(y, x)] = defect[t][y][x];
@@ -298,13 +316,17 @@ module tb_predecoder;
         answer.pair = model_window.partner[v] > v ? PairFirst : PairSecond;
       end
       if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b0) >= 0) erased_blocks++;
+      if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b1, 1'b0) >= 0) heavy_blocks++;
+      if (weight_space != weight_time && pair_slot(t, y, x) >= 0) begin
+        unequal_pairs[weight_space < weight_time][pair_slot(t, y, x) >= 4]++;
+      end
 
       // One read for a candidate, two when its own neighborhood leaves the pair open
       if (defect[t][y][x] && !touches_erased(t, y, x)) begin
         int only;
         expected_reads++;
         only = sole_defect_slot(t, y, x);
-        if (only >= 0) begin
+        if (only >= 0 && light_slot(only)) begin
           neighbor_t n;
           n = neighbor(t, y, x, only);
           if (!touches_erased(n.t, n.y, n.x)) expected_reads++;
@@ -363,21 +385,29 @@ module tb_predecoder;
   int loaded;
   int judged_next;
 
+  function automatic int vertex_bank(vtx_t vtx);
+    return 2 * (int'(vtx.t) % 3) + (int'(vtx.y) / 2) % 2;
+  endfunction
+
   task automatic drive_cycle(int ready_percent, int valid_percent);
     wr_valid = 1'b0;
     wr = 'x;
+    load_wr_valid = 1'b0;
+    load_wr = 'x;
     if (loaded < items.size() && $urandom % 100 < 80) begin
       load_item_t item;
       item = items[loaded];
-      wr_valid = item.defect || item.erased;
-      wr = '0;
-      wr.vtx = item.vtx;
-      wr.center_en.defect = 1'b1;
-      wr.center_en.erased = 1'b1;
-      wr.value.defect = item.defect;
-      wr.value.erased = item.erased;
+      load_wr_valid = item.defect || item.erased;
+      load_wr = '0;
+      load_wr.vtx = item.vtx;
+      load_wr.center_en.defect = 1'b1;
+      load_wr.center_en.erased = 1'b1;
+      load_wr.value.defect = item.defect;
+      load_wr.value.erased = item.erased;
       loaded++;
-    end else if (label_writes.size() != 0) begin
+    end
+    if (label_writes.size() != 0 &&
+        (!load_wr_valid || vertex_bank(label_writes[0].vtx) != vertex_bank(load_wr.vtx))) begin
       wr_valid = 1'b1;
       wr = label_writes.pop_front();
     end
@@ -421,6 +451,8 @@ module tb_predecoder;
     geom.num_layers = WinLenW'(layers);
     geom.open_bottom = open_bottom;
     geom.open_top = open_top;
+    geom.weight_space = WeightW'(weight_space);
+    geom.weight_time = WeightW'(weight_time);
     @(posedge clk);
     #1;
     geom_valid  = 1'b0;
@@ -468,12 +500,14 @@ module tb_predecoder;
     checking = 1'b0;
     in_valid = 1'b0;
     wr_valid = 1'b0;
+    load_wr_valid = 1'b0;
     while (label_writes.size() != 0 || loaded < items.size()) begin
       drive_cycle(0, 0);
       @(posedge clk);
       #1;
     end
     wr_valid = 1'b0;
+    load_wr_valid = 1'b0;
     if (flush_after == 0 && reads - start_reads != expected_reads) begin
       $display("ERROR: d=%0d window took %0d port reads, want %0d", distance, reads - start_reads,
                expected_reads);
@@ -493,6 +527,7 @@ module tb_predecoder;
     int reads_before;
     errors = 0;
     erased_blocks = 0;
+    heavy_blocks = 0;
     cycle = 0;
     geom_valid = 1'b0;
     sweep_start = 1'b0;
@@ -500,6 +535,7 @@ module tb_predecoder;
     in_valid = 1'b0;
     out_ready = 1'b0;
     wr_valid = 1'b0;
+    load_wr_valid = 1'b0;
     checking = 1'b0;
     repeat (3) @(posedge clk);
     #1;
@@ -537,6 +573,7 @@ module tb_predecoder;
         #1;
       end
       wr_valid = 1'b0;
+      load_wr_valid = 1'b0;
       reads_before = reads;
       run_window(100, 100, 0, cycles);
       fast_items += items.size();
@@ -550,7 +587,11 @@ module tb_predecoder;
     $display("d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads",
              fast_items, fast_cycles, fast_reads);
     $display("vertices of a pair that an erased edge keeps apart: %0d", erased_blocks);
-    if (answers < 10000 || pairs_seen < 500 || erased_blocks < 100) begin
+    $display("vertices of a pair across the heavier edge, not paired: %0d", heavy_blocks);
+    $display("pair vertices at weights (2, 3): %0d space, %0d time; at (3, 2): %0d space, %0d time",
+             unequal_pairs[1][0], unequal_pairs[1][1], unequal_pairs[0][0], unequal_pairs[0][1]);
+    if (answers < 10000 || pairs_seen < 500 || erased_blocks < 100 || heavy_blocks < 100 ||
+        unequal_pairs[1][0] < 100 || unequal_pairs[0][1] < 100) begin
       $display("ERROR: stimulus missed a case");
       errors++;
     end
