@@ -1,10 +1,10 @@
 // Isolated-pair predecoder on the vertex plane's neighborhood port.
-// Items wait in a short in-order queue. A defect that is not erased reads its
-// neighborhood, and when it has exactly one defect neighbor over a window
-// edge and that neighbor is not erased, the neighbor's neighborhood is read
-// too. The two are a pair when the neighbor's only defect neighbor is the
-// first. With unequal weights only a neighbor across the lighter edge is
-// read. Answers leave in item order, and reads of different items overlap.
+// Items wait in a short in-order queue, and every seed (a defect with no
+// erased slot) reads its neighborhood once, in item order. A seed whose only
+// seed neighbor comes later waits for that neighbor's own read when the
+// neighbor is already queued, and otherwise reads it ahead and keeps its
+// answer in a small table until it arrives, so every pair is decided from
+// the later seed's read. Answers leave in item order.
 module bsq_predecoder
   import bsq_pkg::*;
 #(
@@ -38,20 +38,22 @@ module bsq_predecoder
 
   localparam int unsigned Entries = 5;
   localparam int unsigned IndexW = $clog2(Entries);
+  localparam int unsigned KeptEntries = 2;
 
   typedef logic [IndexW-1:0] index_t;
 
   // A judged item is always a defect with no erased slot, so the four
   // erased-slot bits of its entry are free while it waits. They hold its
-  // state, and the partner slot once the first answer has named one. Slot
-  // codes 6 and 7 are no slot, so they name the states without a partner.
+  // state and partner slot. Slot codes 6 and 7 are no slot, so they name the
+  // states without a partner.
   typedef enum logic [3:0] {
     CodeIssue = 4'b0110,
     CodeWait  = 4'b0111,
-    CodeAlone = 4'b1110
+    CodeAlone = 4'b1110,
+    CodeKept  = 4'b1111
   } code_e;
 
-  localparam logic CodeCheck = 1'b0;
+  localparam logic CodeLinked = 1'b0;
   localparam logic CodePaired = 1'b1;
 
   typedef struct packed {
@@ -62,8 +64,14 @@ module bsq_predecoder
     logic       last;
   } entry_t;
 
-  // An entry has one read out at a time, so its state tells a first answer
-  // from a partner answer
+  // A read-ahead answer waiting for its seed to arrive
+  typedef struct packed {
+    vtx_t       vtx;
+    logic [3:0] code;
+  } kept_t;
+
+  // An entry has one read out at a time, so its state tells an answer to its
+  // own read from an answer to a partner read
   typedef struct packed {
     logic   epoch;
     index_t index;
@@ -75,38 +83,47 @@ module bsq_predecoder
   endfunction
 
   // Vertex in a neighbor slot of a vertex inside the window
-  function automatic vtx_t neighbor(vtx_t vtx, slot_e slot, logic basis);
+  function automatic vtx_t neighbor(vtx_t vtx, logic [2:0] slot, logic basis);
     vtx_t next;
     logic flip;
     flip = vtx.y[0] ^ basis;
     next = vtx;
     case (slot)
-      SlotUpLeft: begin
+      3'(SlotUpLeft): begin
         next.y = vtx.y - 1'b1;
         next.x = flip ? vtx.x - 1'b1 : vtx.x;
       end
-      SlotUpRight: begin
+      3'(SlotUpRight): begin
         next.y = vtx.y - 1'b1;
         next.x = flip ? vtx.x : vtx.x + 1'b1;
       end
-      SlotDownLeft: begin
+      3'(SlotDownLeft): begin
         next.y = vtx.y + 1'b1;
         next.x = flip ? vtx.x - 1'b1 : vtx.x;
       end
-      SlotDownRight: begin
+      3'(SlotDownRight): begin
         next.y = vtx.y + 1'b1;
         next.x = flip ? vtx.x : vtx.x + 1'b1;
       end
-      SlotBelow: next.t = vtx.t - 1'b1;
-      default:   next.t = vtx.t + 1'b1;
+      3'(SlotBelow): next.t = vtx.t - 1'b1;
+      default: next.t = vtx.t + 1'b1;
     endcase
     return next;
   endfunction
 
+  // Slot of the way back, and slots that lead to a later item
+  function automatic logic [2:0] opposite(logic [2:0] slot);
+    return (slot[2]) ? {2'b10, !slot[0]} : 3'd3 - slot;
+  endfunction
+
+  function automatic logic later(logic [2:0] slot);
+    return slot == 3'(SlotDownLeft) || slot == 3'(SlotDownRight) || slot == 3'(SlotAbove);
+  endfunction
+
   // Defect neighbors over window edges: none, one (and which), or more
   typedef struct packed {
-    logic  one;
-    slot_e slot;
+    logic       one;
+    logic [2:0] slot;
   } sole_t;
 
   function automatic sole_t sole_defect(nbr_rsp_t rsp);
@@ -116,9 +133,9 @@ module bsq_predecoder
       hit[slot] = rsp.slot[slot].kind == SlotVertex && rsp.slot[slot].field.defect;
     end
     sole.one  = hit != '0 && (hit & (hit - 1'b1)) == '0;
-    sole.slot = SlotUpLeft;
+    sole.slot = '0;
     for (int slot = 5; slot >= 0; slot--) begin
-      if (hit[slot]) sole.slot = slot_e'(slot);
+      if (hit[slot]) sole.slot = 3'(slot);
     end
     return sole;
   endfunction
@@ -128,15 +145,21 @@ module bsq_predecoder
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                 basis_q;
-  logic                 space_ok_q;
-  logic                 time_ok_q;
-  logic                 epoch_q;
-  entry_t [Entries-1:0] entry_q;
-  index_t               head_q;
-  index_t               tail_q;
-  logic                 full_q;
-  logic   [Entries-1:0] defect_q;
+  logic                     basis_q;
+  logic                     space_ok_q;
+  logic                     time_ok_q;
+  logic                     epoch_q;
+  entry_t [    Entries-1:0] entry_q;
+  index_t                   head_q;
+  index_t                   tail_q;
+  logic                     full_q;
+  logic   [    Entries-1:0] defect_q;
+  logic   [    Entries-1:0] partner_out_q;
+  logic                     probe_q;
+  index_t                   probe_index_q;
+  logic   [KeptEntries-1:0] kept_valid_q;
+  kept_t  [KeptEntries-1:0] kept_q;
+  logic                     degraded_q;
 
   // A pair across the heavier edge would take a g that completes the lighter
   // edges around it from one side, so only the lighter kind may pair
@@ -148,38 +171,102 @@ module bsq_predecoder
     end
   end
 
-  // Answers from the port
+  // Occupied and judged entries
+  logic [Entries-1:0] occupied;
+  logic [Entries-1:0] seed;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      automatic index_t idx = index_t'(i);
+      if (full_q) occupied[i] = 1'b1;
+      else if (tail_q >= head_q) occupied[i] = idx >= head_q && idx < tail_q;
+      else occupied[i] = idx >= head_q || idx < tail_q;
+      seed[i] = occupied[i] && judged(defect_q[i], entry_q[i].erased);
+    end
+  end
+
+  // Answers from the port. An own answer with one light, unerased seed
+  // neighbor links the entry to it, and the probe a cycle later looks for the
+  // neighbor. A partner answer decides the pair.
   tag_t        rsp_tag;
   logic        rsp_ours;
-  logic        rsp_second;
-  sole_t       rsp_sole;
-  logic        rsp_clear;
+  logic        rsp_own;
   logic        rsp_partner;
+  sole_t       rsp_sole;
   logic        rsp_light;
+  logic        rsp_ok;
   logic  [3:0] rsp_code;
 
   assign rsp_tag = tag_t'(nbr_rsp_i.tag[$bits(tag_t)-1:0]);
   assign rsp_ours = nbr_valid_i && rsp_tag.epoch == epoch_q && !flush_i;
-  assign rsp_second = entry_q[rsp_tag.index].code != CodeWait;
+  assign rsp_own = rsp_ours && entry_q[rsp_tag.index].code == CodeWait;
+  assign rsp_partner = rsp_ours && !rsp_own;
   assign rsp_sole = sole_defect(nbr_rsp_i);
-  assign rsp_clear = !nbr_rsp_i.center.erased && nbr_rsp_i.center.defect;
-  assign rsp_light = (rsp_sole.slot == SlotBelow || rsp_sole.slot == SlotAbove) ? time_ok_q :
-      space_ok_q;
-  assign rsp_partner = rsp_ours && !rsp_second && rsp_sole.one && rsp_clear && rsp_light &&
-      !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
+  assign rsp_light = (rsp_sole.slot[2]) ? time_ok_q : space_ok_q;
+  assign rsp_ok = rsp_sole.one && rsp_light && nbr_rsp_i.center.defect &&
+      !nbr_rsp_i.center.erased && !nbr_rsp_i.slot[rsp_sole.slot].field.erased;
 
-  // New code of the answered entry
   always_comb begin
-    if (rsp_partner) rsp_code = {CodeCheck, rsp_sole.slot};
-    else if (rsp_second && rsp_sole.one && rsp_clear)
-      rsp_code = {CodePaired, entry_q[rsp_tag.index].code[2:0]};
-    else rsp_code = CodeAlone;
+    if (rsp_own) rsp_code = rsp_ok ? {CodeLinked, rsp_sole.slot} : CodeAlone;
+    else rsp_code = rsp_ok ? {CodePaired, entry_q[rsp_tag.index].code[2:0]} : CodeAlone;
   end
 
-  // Port requests: a partner read in the cycle the first answer asks for
-  // it, else a waiting first read, else the first read of an arriving item.
-  // The partner read is chosen last, so the answer only drives the final
-  // multiplexer.
+  // Kept answers that a partner answer completes
+  logic [KeptEntries-1:0] kept_answer;
+
+  always_comb begin
+    for (int m = 0; m < KeptEntries; m++) begin
+      kept_answer[m] = rsp_partner && kept_valid_q[m] && kept_q[m].code == CodeKept &&
+          kept_q[m].vtx == nbr_rsp_i.vtx;
+    end
+  end
+
+  // Probe of a linked entry, from flops. A later neighbor already queued is
+  // left to its own answer, one already kept has another seed neighbor, and
+  // any other later neighbor is read ahead. An earlier neighbor still linked
+  // to this entry makes a pair. The earlier neighbor's state is changed here
+  // unless its own read-ahead of this entry is out and will decide it.
+  logic [            2:0] probe_slot;
+  vtx_t                   probe_vtx;
+  logic [    Entries-1:0] probe_queued;
+  logic [    Entries-1:0] probe_linked;
+  logic [    Entries-1:0] probe_waiting;
+  logic [KeptEntries-1:0] probe_kept;
+  logic                   probe_later;
+  logic                   probe_ahead;
+  logic                   probe_back;
+  logic                   probe_pair;
+  logic [KeptEntries-1:0] kept_free;
+  logic [KeptEntries-1:0] kept_alloc;
+
+  assign probe_slot  = entry_q[probe_index_q].code[2:0];
+  assign probe_vtx   = neighbor(entry_q[probe_index_q].vtx, probe_slot, basis_q);
+  assign probe_later = later(probe_slot);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      probe_queued[i]  = seed[i] && index_t'(i) != probe_index_q && entry_q[i].vtx == probe_vtx;
+      probe_linked[i]  = probe_queued[i] && entry_q[i].code == {CodeLinked, opposite(probe_slot)};
+      probe_waiting[i] = probe_linked[i] && !partner_out_q[i];
+    end
+    for (int m = 0; m < KeptEntries; m++) begin
+      probe_kept[m] = kept_valid_q[m] && kept_q[m].vtx == probe_vtx;
+    end
+    probe_ahead = probe_q && probe_later && probe_kept == '0 && probe_queued == '0;
+    probe_pair  = probe_q && !probe_later && probe_linked != '0;
+    probe_back  = probe_q && !probe_later && probe_queued == '0 && degraded_q;
+
+    // First free slot for a read-ahead
+    kept_free   = ~kept_valid_q;
+    kept_alloc  = '0;
+    for (int m = KeptEntries - 1; m >= 0; m--) begin
+      if (kept_free[m]) kept_alloc = KeptEntries'(1) << m;
+    end
+    if (!probe_ahead) kept_alloc = '0;
+  end
+
+  // Port requests: the probe's read first, then the oldest entry waiting for
+  // its first read, else the first read of an arriving item
   logic                 in_fire;
   logic                 in_judged;
   logic   [Entries-1:0] want_first;
@@ -189,20 +276,24 @@ module bsq_predecoder
   vtx_t                 first_vtx;
   logic                 issue;
   logic                 issue_input;
+  logic                 probe_read;
 
-  assign in_judged = judged(in_item_i.defect, in_item_i.erased);
+  assign in_judged  = judged(in_item_i.defect, in_item_i.erased);
+  assign probe_read = probe_ahead || probe_back;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      want_first[i] = judged(defect_q[i], entry_q[i].erased) && entry_q[i].code == CodeIssue;
+      want_first[i] = seed[i] && entry_q[i].code == CodeIssue;
     end
     first_valid = 1'b0;
     first_input = 1'b0;
     first_index = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (want_first[i]) begin
+    for (int d = Entries - 1; d >= 0; d--) begin
+      automatic int unsigned slot = int'(head_q) + d;
+      if (slot >= Entries) slot -= Entries;
+      if (want_first[slot]) begin
         first_valid = 1'b1;
-        first_index = index_t'(i);
+        first_index = index_t'(slot);
       end
     end
     if (!first_valid && in_valid_i && in_ready_o && in_judged) begin
@@ -213,72 +304,174 @@ module bsq_predecoder
     first_vtx = first_input ? in_item_i.vtx : entry_q[first_index].vtx;
   end
 
-  assign issue = first_valid && !rsp_partner;
-  assign issue_input = first_input && !rsp_partner;
-  assign nbr_valid_o = first_valid || rsp_partner;
-  assign nbr_req_o.vtx = rsp_partner ? neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q) : first_vtx;
-  assign nbr_req_o.tag = VpTagW'({epoch_q, rsp_partner ? rsp_tag.index : first_index});
+  assign issue = first_valid && !probe_read;
+  assign issue_input = first_input && !probe_read;
+  assign nbr_valid_o = first_valid || probe_read;
+  assign nbr_req_o.vtx = probe_read ? probe_vtx : first_vtx;
+  assign nbr_req_o.tag = VpTagW'({epoch_q, probe_read ? probe_index_q : first_index});
 
   // Queue
-  entry_t head;
-  logic   head_done;
-  logic   empty;
-  logic   out_fire;
-  entry_t in_entry;
+  entry_t                   head;
+  logic                     head_judged;
+  logic   [            3:0] head_code;
+  logic                     head_out;
+  logic                     head_done;
+  logic                     empty;
+  logic                     out_fire;
+  entry_t                   in_entry;
+  logic   [KeptEntries-1:0] in_kept;
+  logic   [KeptEntries-1:0] head_kept;
+  logic   [            3:0] head_kept_code;
 
   assign empty = head_q == tail_q && !full_q;
   assign in_ready_o = !full_q;
   assign in_fire = in_valid_i && in_ready_o && !flush_i;
-  assign out_valid_o = !empty && head_done;
-  assign out_fire = out_valid_o && out_ready_i && !flush_i;
 
+  // An arriving seed takes a kept answer, or waits for a read-ahead in flight
   always_comb begin
+    for (int m = 0; m < KeptEntries; m++) begin
+      in_kept[m] = kept_valid_q[m] && kept_q[m].vtx == in_item_i.vtx;
+    end
     in_entry.vtx       = in_item_i.vtx;
     in_entry.erased    = in_item_i.erased;
     in_entry.code      = in_item_i.erased_slots;
     in_entry.layer_end = in_item_i.layer_end;
     in_entry.last      = in_item_i.last;
-    if (in_judged) in_entry.code = issue_input ? CodeWait : CodeIssue;
+    if (in_judged) begin
+      in_entry.code = issue_input ? CodeWait : CodeIssue;
+      for (int m = 0; m < KeptEntries; m++) begin
+        if (in_kept[m]) in_entry.code = kept_q[m].code;
+      end
+      if (kept_alloc != '0 && in_item_i.vtx == probe_vtx) in_entry.code = CodeKept;
+    end
   end
 
-  // The defect bits are kept apart with a reset, because they also decide
-  // which entries may ask for a read. Clearing them at reset and flush keeps
-  // a power-up or stale entry from ever sending one.
+  // Head of the queue. A kept head takes its answer from the table, and a head
+  // linked to a queued later neighbor follows that neighbor's answer.
+  vtx_t               head_next;
+  logic [Entries-1:0] head_queued;
+  logic [        3:0] head_partner_code;
+  logic               head_linked;
+  logic               head_follow;
+
+  assign head = entry_q[head_q];
+  assign head_judged = judged(defect_q[head_q], head.erased);
+  assign head_next = neighbor(head.vtx, head.code[2:0], basis_q);
+  assign head_linked = head_judged && head.code[3] == CodeLinked && head.code[2:1] != 2'b11 &&
+      later(
+      head.code[2:0]
+  ) && !partner_out_q[head_q] && !(probe_q && probe_index_q == head_q);
+
+  always_comb begin
+    head_partner_code = CodeIssue;
+    for (int i = 0; i < Entries; i++) begin
+      head_queued[i] = seed[i] && index_t'(i) != head_q && entry_q[i].vtx == head_next;
+      if (head_queued[i]) head_partner_code = entry_q[i].code;
+    end
+    head_follow = head_linked && head_queued != '0 && head_partner_code[3] &&
+        head_partner_code != CodeKept;
+    for (int m = 0; m < KeptEntries; m++) begin
+      head_kept[m] = kept_valid_q[m] && kept_q[m].code != CodeKept && kept_q[m].vtx == head.vtx &&
+          head_judged && head.code == CodeKept;
+    end
+    head_kept_code = CodeKept;
+    for (int m = 0; m < KeptEntries; m++) begin
+      if (head_kept[m]) head_kept_code = kept_q[m].code;
+    end
+  end
+
+  assign head_out = partner_out_q[head_q] && !(rsp_partner && rsp_tag.index == head_q);
+  assign head_code = (rsp_ours && rsp_tag.index == head_q && !rsp_own) ||
+      (rsp_own && rsp_tag.index == head_q && !rsp_ok) ? rsp_code : head.code;
+  assign head_done = !head_judged || (head_code[3] == CodePaired && head_code != CodeKept && !head_out);
+  assign out_valid_o = !empty && head_done;
+  assign out_fire = out_valid_o && out_ready_i && !flush_i;
+
+  // Control state. The defect bits are kept apart with a reset, because they
+  // also decide which entries may ask for a read, and clearing them at reset
+  // and flush keeps a stale entry from ever sending one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q  <= 1'b0;
-      head_q   <= '0;
-      tail_q   <= '0;
-      full_q   <= 1'b0;
-      defect_q <= '0;
+      epoch_q       <= 1'b0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      full_q        <= 1'b0;
+      defect_q      <= '0;
+      partner_out_q <= '0;
+      probe_q       <= 1'b0;
+      kept_valid_q  <= '0;
+      degraded_q    <= 1'b0;
     end else if (flush_i) begin
-      epoch_q  <= !epoch_q;
-      head_q   <= '0;
-      tail_q   <= '0;
-      full_q   <= 1'b0;
-      defect_q <= '0;
+      epoch_q       <= !epoch_q;
+      head_q        <= '0;
+      tail_q        <= '0;
+      full_q        <= 1'b0;
+      defect_q      <= '0;
+      partner_out_q <= '0;
+      probe_q       <= 1'b0;
+      kept_valid_q  <= '0;
+      degraded_q    <= 1'b0;
     end else begin
       if (in_fire) defect_q[tail_q] <= in_item_i.defect;
       if (in_fire) tail_q <= step(tail_q);
       if (out_fire) head_q <= step(head_q);
       if (in_fire != out_fire) full_q <= in_fire && step(tail_q) == head_q;
+
+      probe_q <= rsp_own && rsp_ok;
+      if (rsp_partner) partner_out_q[rsp_tag.index] <= 1'b0;
+      if (probe_read) partner_out_q[probe_index_q] <= 1'b1;
+
+      // Kept answers: a read-ahead takes a slot, its answer fills it, and the
+      // seed takes it on arrival or at the head. A read-ahead with no free
+      // slot leaves its seed to read itself, and from then on a seed whose
+      // earlier neighbor has left reads that neighbor again.
+      for (int m = 0; m < KeptEntries; m++) begin
+        if (kept_alloc[m]) kept_valid_q[m] <= 1'b1;
+        if (in_fire && in_judged && in_kept[m] && kept_q[m].code != CodeKept) begin
+          kept_valid_q[m] <= 1'b0;
+        end
+        if (out_fire && head_kept[m]) kept_valid_q[m] <= 1'b0;
+      end
+      if (probe_ahead && kept_free == '0) degraded_q <= 1'b1;
+      if (geom_valid_i) begin
+        kept_valid_q <= '0;
+        degraded_q   <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue && !issue_input) entry_q[first_index].code <= CodeWait;
-    if (rsp_ours) entry_q[rsp_tag.index].code <= rsp_code;
-    if (in_fire) entry_q[tail_q] <= in_entry;
+    if (rsp_own && rsp_ok) probe_index_q <= rsp_tag.index;
+    for (int m = 0; m < KeptEntries; m++) begin
+      if (kept_alloc[m]) kept_q[m] <= '{vtx: probe_vtx, code: CodeKept};
+      if (kept_answer[m]) begin
+        kept_q[m].code <= rsp_ok ? {CodePaired, opposite(entry_q[rsp_tag.index].code[2:0])} :
+            CodeAlone;
+      end
+    end
   end
 
-  // Answer of the oldest item, taken from the port in the cycle it arrives
-  logic [3:0] head_code;
-  logic       head_judged;
-
-  assign head = entry_q[head_q];
-  assign head_judged = judged(defect_q[head_q], head.erased);
-  assign head_code = rsp_ours && !rsp_partner && rsp_tag.index == head_q ? rsp_code : head.code;
-  assign head_done = !head_judged || head_code[3] == CodePaired;
+  // Entry state. The writers below change entries in different states, so at
+  // most one of them changes an entry in a cycle.
+  always_ff @(posedge clk_i) begin
+    if (issue && !issue_input) entry_q[first_index].code <= CodeWait;
+    if (rsp_ours) entry_q[rsp_tag.index].code <= rsp_code;
+    if (probe_q && probe_later && probe_kept != '0) entry_q[probe_index_q].code <= CodeAlone;
+    if (probe_q && !probe_later && !probe_back) begin
+      entry_q[probe_index_q].code <= probe_pair ? {CodePaired, probe_slot} : CodeAlone;
+    end
+    for (int i = 0; i < Entries; i++) begin
+      if (probe_q && !probe_later && probe_waiting[i]) begin
+        entry_q[i].code <= {CodePaired, opposite(probe_slot)};
+      end
+    end
+    if (head_follow) begin
+      entry_q[head_q].code <= head_partner_code == {CodePaired, opposite(head.code[2:0])} ?
+          {CodePaired, head.code[2:0]} : CodeAlone;
+    end
+    if (head_kept != '0) entry_q[head_q].code <= head_kept_code;
+    if (in_fire) entry_q[tail_q] <= in_entry;
+  end
 
   always_comb begin
     out_item_o.item.vtx          = head.vtx;
@@ -291,8 +484,7 @@ module bsq_predecoder
     out_item_o.partner           = SlotUpLeft;
     if (head_judged && head_code != CodeAlone) begin
       out_item_o.partner = slot_e'(head_code[2:0]);
-      out_item_o.pair = (head_code[2:0] == 3'(SlotDownLeft) || head_code[2:0] == 3'(SlotDownRight) ||
-          head_code[2:0] == 3'(SlotAbove)) ? PairFirst : PairSecond;
+      out_item_o.pair    = later(head_code[2:0]) ? PairFirst : PairSecond;
     end
   end
 
@@ -303,19 +495,25 @@ module bsq_predecoder
 
   // Assertions
 `ifndef SYNTHESIS
-  vtx_t expected_vtx;
-
-  assign expected_vtx = rsp_second ? neighbor(
-      entry_q[rsp_tag.index].vtx, slot_e'(entry_q[rsp_tag.index].code[2:0]), basis_q
-  ) : entry_q[rsp_tag.index].vtx;
-
   a_answer_waited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> judged(
-      defect_q[rsp_tag.index], entry_q[rsp_tag.index].erased
-  ) && (entry_q[rsp_tag.index].code == CodeWait ||
-        entry_q[rsp_tag.index].code[3] == CodeCheck && entry_q[rsp_tag.index].code[2:1] != 2'b11));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> seed[rsp_tag.index] &&
+      (entry_q[rsp_tag.index].code == CodeWait || partner_out_q[rsp_tag.index]));
   a_answer_vertex :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> nbr_rsp_i.vtx == expected_vtx);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> nbr_rsp_i.vtx == (rsp_own ?
+      entry_q[rsp_tag.index].vtx :
+      neighbor(
+      entry_q[rsp_tag.index].vtx, entry_q[rsp_tag.index].code[2:0], basis_q
+  )));
+  a_probe_linked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_q |-> seed[probe_index_q] &&
+      entry_q[probe_index_q].code[3] == CodeLinked && entry_q[probe_index_q].code[2:1] != 2'b11 &&
+      !partner_out_q[probe_index_q]);
+  a_kept_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_partner && later(
+      entry_q[rsp_tag.index].code[2:0]
+  ) |-> $countones(
+      kept_answer
+  ) <= 1);
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(

@@ -223,6 +223,7 @@ module tb_predecoder;
   int errors;
   int expected_reads;
   int erased_blocks;
+  int degraded_windows;
   int heavy_blocks;
   int unequal_pairs[2][2];
   load_item_t items[$];
@@ -321,20 +322,12 @@ module tb_predecoder;
         unequal_pairs[weight_space < weight_time][pair_slot(t, y, x) >= 4]++;
       end
 
-      // One read for a candidate, two when its own neighborhood leaves the pair open
-      if (defect[t][y][x] && !touches_erased(t, y, x)) begin
-        int only;
-        expected_reads++;
-        only = sole_defect_slot(t, y, x);
-        if (only >= 0 && light_slot(only)) begin
-          neighbor_t n;
-          n = neighbor(t, y, x, only);
-          if (!touches_erased(n.t, n.y, n.x)) expected_reads++;
-        end
-      end
+      // One read for every seed
+      if (defect[t][y][x] && !touches_erased(t, y, x)) expected_reads++;
       if (pair_slot(t, y, x) != (model_window.partner[v] >= 0 ? s : -1)) begin
-        $display("ERROR: d=%0d (%0d, %0d, %0d) model partner slot %0d, geometry %0d", distance, t,
-                 y, x, model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
+        $display("ERROR: d=%0d weights (%0d, %0d) (%0d, %0d, %0d) model partner slot %0d, geometry %0d",
+                 distance, weight_space, weight_time, t, y, x,
+                 model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
         errors++;
       end
       expected.push_back(answer);
@@ -369,8 +362,8 @@ module tb_predecoder;
             pair_slots[want.partner]++;
           end
           if (out_item !== want) begin
-            $display("ERROR: d=%0d basis=%0d layers=%0d answer %p", distance, basis, layers,
-                     out_item);
+            $display("ERROR: d=%0d basis=%0d layers=%0d weights (%0d, %0d) answer %p", distance, basis,
+                     layers, weight_space, weight_time, out_item);
             $display("       want %p", want);
             errors++;
           end
@@ -508,7 +501,16 @@ module tb_predecoder;
     end
     wr_valid = 1'b0;
     load_wr_valid = 1'b0;
-    if (flush_after == 0 && reads - start_reads != expected_reads) begin
+    // A window whose read-ahead table ran full reads some seeds again, and is
+    // counted apart
+    if (flush_after == 0 && u_dut.degraded_q) begin
+      degraded_windows++;
+      if (reads - start_reads < expected_reads) begin
+        $display("ERROR: d=%0d window took %0d port reads for %0d seeds", distance,
+                 reads - start_reads, expected_reads);
+        errors++;
+      end
+    end else if (flush_after == 0 && reads - start_reads != expected_reads) begin
       $display("ERROR: d=%0d window took %0d port reads, want %0d", distance, reads - start_reads,
                expected_reads);
       errors++;
@@ -524,9 +526,11 @@ module tb_predecoder;
     int fast_items;
     int fast_cycles;
     int fast_reads;
+    int fast_seeds;
     int reads_before;
     errors = 0;
     erased_blocks = 0;
+    degraded_windows = 0;
     heavy_blocks = 0;
     cycle = 0;
     geom_valid = 1'b0;
@@ -562,6 +566,7 @@ module tb_predecoder;
     fast_items  = 0;
     fast_cycles = 0;
     fast_reads  = 0;
+    fast_seeds  = 0;
     for (int window = 0; window < 20; window++) begin
       // Same windows whatever the timing of the windows before
       void'($urandom(1000 + window));
@@ -579,14 +584,16 @@ module tb_predecoder;
       fast_items += items.size();
       fast_cycles += cycles;
       fast_reads += reads - reads_before;
+      fast_seeds += expected_reads;
     end
 
     $display("answers %0d, pairs %0d (slots %0d %0d %0d %0d %0d %0d)", answers, pairs_seen,
              pair_slots[0], pair_slots[1], pair_slots[2], pair_slots[3], pair_slots[4],
              pair_slots[5]);
-    $display("d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads",
-             fast_items, fast_cycles, fast_reads);
+    $display("d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads for %0d seeds",
+             fast_items, fast_cycles, fast_reads, fast_seeds);
     $display("vertices of a pair that an erased edge keeps apart: %0d", erased_blocks);
+    $display("windows whose read-ahead table ran full: %0d", degraded_windows);
     $display("vertices of a pair across the heavier edge, not paired: %0d", heavy_blocks);
     $display("pair vertices at weights (2, 3): %0d space, %0d time; at (3, 2): %0d space, %0d time",
              unequal_pairs[1][0], unequal_pairs[1][1], unequal_pairs[0][0], unequal_pairs[0][1]);
