@@ -415,8 +415,11 @@ module bsq_growth_label
   a_one_vertex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == StIdle || finish);
   a_write_off_load_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_go && load_wr_valid_i |-> plane_bank(load_wr_vtx_i) != plane_bank(vtx_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go && load_wr_valid_i |-> plane_bank(
+      load_wr_vtx_i
+  ) != plane_bank(
+      vtx_q
+  ));
 `endif
 
 endmodule

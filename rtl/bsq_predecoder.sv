@@ -223,9 +223,9 @@ module bsq_predecoder
 
   // Probe of a linked entry, from flops. A later neighbor already queued is
   // left to its own answer, one already kept has another seed neighbor, and
-  // any other later neighbor is read ahead. An earlier neighbor still linked
-  // to this entry makes a pair. The earlier neighbor's state is changed here
-  // unless its own read-ahead of this entry is out and will decide it.
+  // any other later neighbor is read ahead. An earlier neighbor linked or
+  // paired to this entry makes a pair. The earlier neighbor's state is
+  // changed here unless its own read-ahead of this entry decides it.
   logic [            2:0] probe_slot;
   vtx_t                   probe_vtx;
   logic [    Entries-1:0] probe_queued;
@@ -246,8 +246,8 @@ module bsq_predecoder
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       probe_queued[i]  = seed[i] && index_t'(i) != probe_index_q && entry_q[i].vtx == probe_vtx;
-      probe_linked[i]  = probe_queued[i] && entry_q[i].code == {CodeLinked, opposite(probe_slot)};
-      probe_waiting[i] = probe_linked[i] && !partner_out_q[i];
+      probe_linked[i]  = probe_queued[i] && entry_q[i].code[2:0] == opposite(probe_slot);
+      probe_waiting[i] = probe_linked[i] && entry_q[i].code[3] == CodeLinked && !partner_out_q[i];
     end
     for (int m = 0; m < KeptEntries; m++) begin
       probe_kept[m] = kept_valid_q[m] && kept_q[m].vtx == probe_vtx;
@@ -278,7 +278,18 @@ module bsq_predecoder
   logic                 issue_input;
   logic                 probe_read;
 
-  assign in_judged  = judged(in_item_i.defect, in_item_i.erased);
+  assign in_judged = judged(in_item_i.defect, in_item_i.erased);
+
+  // An arriving seed that was read ahead takes its answer from the table
+  logic [KeptEntries-1:0] in_kept;
+  logic                   in_told;
+
+  always_comb begin
+    for (int m = 0; m < KeptEntries; m++) begin
+      in_kept[m] = kept_valid_q[m] && kept_q[m].vtx == in_item_i.vtx;
+    end
+    in_told = in_kept != '0 || (kept_alloc != '0 && in_item_i.vtx == probe_vtx);
+  end
   assign probe_read = probe_ahead || probe_back;
 
   always_comb begin
@@ -296,7 +307,7 @@ module bsq_predecoder
         first_index = index_t'(slot);
       end
     end
-    if (!first_valid && in_valid_i && in_ready_o && in_judged) begin
+    if (!first_valid && in_valid_i && in_ready_o && in_judged && !in_told) begin
       first_valid = 1'b1;
       first_input = 1'b1;
       first_index = tail_q;
@@ -319,7 +330,6 @@ module bsq_predecoder
   logic                     empty;
   logic                     out_fire;
   entry_t                   in_entry;
-  logic   [KeptEntries-1:0] in_kept;
   logic   [KeptEntries-1:0] head_kept;
   logic   [            3:0] head_kept_code;
 
@@ -329,9 +339,6 @@ module bsq_predecoder
 
   // An arriving seed takes a kept answer, or waits for a read-ahead in flight
   always_comb begin
-    for (int m = 0; m < KeptEntries; m++) begin
-      in_kept[m] = kept_valid_q[m] && kept_q[m].vtx == in_item_i.vtx;
-    end
     in_entry.vtx       = in_item_i.vtx;
     in_entry.erased    = in_item_i.erased;
     in_entry.code      = in_item_i.erased_slots;

@@ -173,7 +173,8 @@ module bsq_vertex_plane
   // Recent writes. A write is registered first and reaches its banks the
   // cycle after it is presented, because its value fans out to every lane of
   // six banks. The read correction takes the two registered writes of each
-  // channel. The second channel carries center fields only.
+  // channel. The second channel sets the defect and erased fields of its
+  // center only.
   logic [1:0] recent_valid_q;
   wr_t  [1:0] recent_q;
   logic       wr_valid;
@@ -187,6 +188,10 @@ module bsq_vertex_plane
   always_comb begin
     load_wr_in = load_wr_i;
     load_wr_in.slot_label_en = '0;
+    load_wr_in.center_en.label = 1'b0;
+    load_wr_in.center_en.grow = 1'b0;
+    load_wr_in.value.label = '0;
+    load_wr_in.value.grow = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,7 +317,7 @@ module bsq_vertex_plane
       .word_addr_o  (load_word_addr)
   );
 
-  logic  [VpBanks-1:0] load_bank_en;
+  logic  [  VpBanks-1:0] load_bank_en;
   logic  [PairVerts-1:0] load_lane;
   vert_t                 load_vert;
 
@@ -323,13 +328,13 @@ module bsq_vertex_plane
   end
 
   assign load_lane = PairVerts'(1) << {load_half, load_wr.vtx.x};
-  assign load_vert = {
-    load_wr.value.label[LabelW-1:0], load_wr.value.grow, load_wr.value.defect, load_wr.value.erased
-  };
+  assign load_vert = {{(LabelW + GrowW) {1'b0}}, load_wr.value.defect, load_wr.value.erased};
 
   logic unused_load_place;
   assign unused_load_place = ^{load_kind, load_left_x, load_right_x, load_word_en,
-                               load_word_bank[3:1], load_word_addr[3:1], load_wr.slot_label_en};
+                               load_word_bank[3:1], load_word_addr[3:1], load_wr.slot_label_en,
+                               load_wr.center_en.label, load_wr.center_en.grow, load_wr.value.label,
+                               load_wr.value.grow};
 
   // Label table and pair list. An entry number picks an odd bank, a spare
   // word and a slot of that word. A label slot holds the low byte of an
@@ -391,8 +396,11 @@ module bsq_vertex_plane
   // the sweep clears the table of the window it belongs to.
   assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
   assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
-  assign aux_in_free = !plane_wr_en[odd_bank(aux_wr_place.residue)] &&
-      !load_bank_en[odd_bank(aux_wr_place.residue)];
+  assign aux_in_free = !plane_wr_en[odd_bank(
+      aux_wr_place.residue
+  )] && !load_bank_en[odd_bank(
+      aux_wr_place.residue
+  )];
   assign aux_wr_go = (aux_held_q || aux_wr_fire) && aux_in_free && !sweeping_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,7 +440,7 @@ module bsq_vertex_plane
 
   always_comb begin
     for (int bank = 0; bank < VpBanks; bank++) begin
-      bank_aux_wr[bank] = bank % 2 == 1 && aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
+      bank_aux_wr[bank]  = bank % 2 == 1 && aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
       bank_load_wr[bank] = load_bank_en[bank] && !plane_wr_en[bank];
       if (sweeping_q) begin
         bank_wr_en[bank]         = 1'b1;
@@ -451,12 +459,10 @@ module bsq_vertex_plane
       end else if (bank_load_wr[bank]) begin
         bank_wr_en[bank]         = 1'b1;
         bank_wr_addr[bank]       = load_word_addr[0];
-        bank_wr_label[bank]      = load_wr.center_en.label ? load_lane : '0;
+        bank_wr_label[bank]      = '0;
         bank_wr_other[bank]      = load_lane;
         bank_wr_label_bits[bank] = '1;
-        bank_wr_other_en[bank]   = {
-          load_wr.center_en.grow, load_wr.center_en.defect, load_wr.center_en.erased
-        };
+        bank_wr_other_en[bank]   = {1'b0, load_wr.center_en.defect, load_wr.center_en.erased};
       end else begin
         bank_wr_en[bank] = plane_wr_en[bank];
         bank_wr_addr[bank] = plane_wr_addr[bank];
@@ -592,18 +598,18 @@ module bsq_vertex_plane
       .wr_t     (wr_t),
       .Ages     (6)
   ) u_read (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .basis_i      (basis_q),
-      .req_valid_i  (req_valid_q),
-      .req_i        (req_q),
-      .req_kind_i   (rd_kind),
-      .req_half_i   (rd_half),
-      .req_left_x_i (rd_left_x),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .basis_i(basis_q),
+      .req_valid_i(req_valid_q),
+      .req_i(req_q),
+      .req_kind_i(rd_kind),
+      .req_half_i(rd_half),
+      .req_left_x_i(rd_left_x),
       .req_right_x_i(rd_right_x),
-      .req_bank_i   (rd_word_bank[0]),
-      .bank_data_i  (bank_rd_data),
-      .wr_valid_i   ({
+      .req_bank_i(rd_word_bank[0]),
+      .bank_data_i(bank_rd_data),
+      .wr_valid_i({
         recent_valid_q[1],
         load_recent_valid_q[1],
         recent_valid_q[0],
@@ -611,9 +617,9 @@ module bsq_vertex_plane
         wr_valid_i,
         load_wr_valid_i
       }),
-      .wr_i         ({recent_q[1], load_recent_q[1], recent_q[0], load_recent_q[0], wr_i, load_wr_in}),
-      .rsp_valid_o  (nbr_valid_o),
-      .rsp_o        (nbr_rsp_o)
+      .wr_i({recent_q[1], load_recent_q[1], recent_q[0], load_recent_q[0], wr_i, load_wr_in}),
+      .rsp_valid_o(nbr_valid_o),
+      .rsp_o(nbr_rsp_o)
   );
 
   // List banks
@@ -641,7 +647,9 @@ module bsq_vertex_plane
   a_no_write_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !wr_valid_i && !load_wr_valid_i);
   a_load_center_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_wr_valid_i |-> load_wr_i.slot_label_en == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_wr_valid_i |-> load_wr_i.slot_label_en == '0 && !load_wr_i.center_en.label &&
+      !load_wr_i.center_en.grow);
   a_load_own_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (load_bank_en & plane_wr_en) == '0);
   a_load_in_window :

@@ -304,17 +304,20 @@ module tb_plane;
     y = int'(w.vtx.y);
     banks = '0;
     banks[vertex_bank(t, y)] = 1'b1;
-    if (w.slot_label_en[3:0] != '0) banks[vertex_bank(t, y) ^ 1] = 1'b1;
-    if (w.slot_label_en[4] && t > 0) banks[vertex_bank(t - 1, y)] = 1'b1;
-    if (w.slot_label_en[5] && t < layers - 1) banks[vertex_bank(t + 1, y)] = 1'b1;
+    if (w.slot_label_en[3:0] != '0) banks[vertex_bank(t, y)^1] = 1'b1;
+    if (w.slot_label_en[4] && t > 0) banks[vertex_bank(t-1, y)] = 1'b1;
+    if (w.slot_label_en[5] && t < layers - 1) banks[vertex_bank(t+1, y)] = 1'b1;
     return banks;
   endfunction
 
-  // Second channel: center fields only, on a bank the first channel leaves free
+  // Second channel: the defect and erased fields of the center, on a bank the
+  // first channel leaves free
   function automatic vp_wr_t random_load_write();
     vp_wr_t w;
     w = random_write();
     w.slot_label_en = '0;
+    w.center_en.label = 1'b0;
+    w.center_en.grow = 1'b0;
     return w;
   endfunction
 
@@ -444,8 +447,11 @@ module tb_plane;
       // in the cycle the banks are read
       if (load_wr_valid) load_writes++;
       if (load_wr_valid && wr_valid) both_writes++;
-      if (((load_bank_q & (wr_valid ? write_banks(wr) : '0)) |
-           (write_bank_q & (load_wr_valid ? write_banks(load_wr) : '0))) != '0) begin
+      if (((load_bank_q & (wr_valid ? write_banks(
+              wr
+          ) : '0)) | (write_bank_q & (load_wr_valid ? write_banks(
+              load_wr
+          ) : '0))) != '0) begin
         bank_handovers++;
       end
       load_bank_q  = load_wr_valid ? write_banks(load_wr) : '0;
@@ -625,8 +631,8 @@ module tb_plane;
       #1;
     end
     // Drain, keeping a stalled aux request until it is taken
-    nbr_valid  = 1'b0;
-    wr_valid   = 1'b0;
+    nbr_valid = 1'b0;
+    wr_valid = 1'b0;
     load_wr_valid = 1'b0;
     list_rd_en = '0;
     list_wr_en = '0;

@@ -319,20 +319,75 @@ module tb_predecoder;
       if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b0) >= 0) erased_blocks++;
       if (pair_slot(t, y, x) < 0 && pair_slot(t, y, x, 1'b1, 1'b0) >= 0) heavy_blocks++;
       if (weight_space != weight_time && pair_slot(t, y, x) >= 0) begin
-        unequal_pairs[weight_space < weight_time][pair_slot(t, y, x) >= 4]++;
+        unequal_pairs[weight_space<weight_time][pair_slot(t, y, x)>=4]++;
       end
 
       // One read for every seed
       if (defect[t][y][x] && !touches_erased(t, y, x)) expected_reads++;
       if (pair_slot(t, y, x) != (model_window.partner[v] >= 0 ? s : -1)) begin
-        $display("ERROR: d=%0d weights (%0d, %0d) (%0d, %0d, %0d) model partner slot %0d, geometry %0d",
-                 distance, weight_space, weight_time, t, y, x,
-                 model_window.partner[v] >= 0 ? s : -1, pair_slot(t, y, x));
+        $display(
+            "ERROR: d=%0d weights (%0d, %0d) (%0d, %0d, %0d) model partner slot %0d, geometry %0d",
+            distance, weight_space, weight_time, t, y, x, model_window.partner[v] >= 0 ? s : -1,
+            pair_slot(t, y, x));
         errors++;
       end
       expected.push_back(answer);
     end
   endtask
+
+  // Trace of the predecoder's reads and answers
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (nbr_valid)
+        $display(
+            "%0d read (%0d,%0d,%0d) tag %0d",
+            cycle,
+            nbr_req.vtx.t,
+            nbr_req.vtx.y,
+            nbr_req.vtx.x,
+            nbr_req.tag
+        );
+      if (nbr_rsp_valid)
+        $display(
+            "%0d answer (%0d,%0d,%0d) tag %0d",
+            cycle,
+            nbr_rsp.vtx.t,
+            nbr_rsp.vtx.y,
+            nbr_rsp.vtx.x,
+            nbr_rsp.tag
+        );
+      if (in_valid && in_ready)
+        $display(
+            "%0d in (%0d,%0d,%0d) d %0d e %0d",
+            cycle,
+            in_item.vtx.t,
+            in_item.vtx.y,
+            in_item.vtx.x,
+            in_item.defect,
+            in_item.erased
+        );
+      if (out_valid && out_ready)
+        $display(
+            "%0d out (%0d,%0d,%0d) pair %0d slot %0d",
+            cycle,
+            out_item.item.vtx.t,
+            out_item.item.vtx.y,
+            out_item.item.vtx.x,
+            out_item.pair,
+            out_item.partner
+        );
+      if (u_dut.probe_q)
+        $display(
+            "%0d probe %0d code %b",
+            cycle,
+            u_dut.probe_index_q,
+            u_dut.entry_q[u_dut.probe_index_q].code
+        );
+    end
+  end
 
   // Answer checks
   int answers;
@@ -362,10 +417,11 @@ module tb_predecoder;
             pair_slots[want.partner]++;
           end
           if (out_item !== want) begin
-            $display("ERROR: d=%0d basis=%0d layers=%0d weights (%0d, %0d) answer %p", distance, basis,
-                     layers, weight_space, weight_time, out_item);
+            $display("ERROR: d=%0d basis=%0d layers=%0d weights (%0d, %0d) answer %p", distance,
+                     basis, layers, weight_space, weight_time, out_item);
             $display("       want %p", want);
             errors++;
+            if (trace) $finish;
           end
         end
       end
@@ -399,8 +455,11 @@ module tb_predecoder;
       load_wr.value.erased = item.erased;
       loaded++;
     end
-    if (label_writes.size() != 0 &&
-        (!load_wr_valid || vertex_bank(label_writes[0].vtx) != vertex_bank(load_wr.vtx))) begin
+    if (label_writes.size() != 0 && (!load_wr_valid || vertex_bank(
+            label_writes[0].vtx
+        ) != vertex_bank(
+            load_wr.vtx
+        ))) begin
       wr_valid = 1'b1;
       wr = label_writes.pop_front();
     end
@@ -489,7 +548,7 @@ module tb_predecoder;
         break;
       end
     end
-    cycles   = cycle - start;
+    cycles = cycle - start;
     checking = 1'b0;
     in_valid = 1'b0;
     wr_valid = 1'b0;
@@ -590,8 +649,9 @@ module tb_predecoder;
     $display("answers %0d, pairs %0d (slots %0d %0d %0d %0d %0d %0d)", answers, pairs_seen,
              pair_slots[0], pair_slots[1], pair_slots[2], pair_slots[3], pair_slots[4],
              pair_slots[5]);
-    $display("d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads for %0d seeds",
-             fast_items, fast_cycles, fast_reads, fast_seeds);
+    $display(
+        "d = 17 windows loaded ahead: %0d items in %0d cycles with %0d port reads for %0d seeds",
+        fast_items, fast_cycles, fast_reads, fast_seeds);
     $display("vertices of a pair that an erased edge keeps apart: %0d", erased_blocks);
     $display("windows whose read-ahead table ran full: %0d", degraded_windows);
     $display("vertices of a pair across the heavier edge, not paired: %0d", heavy_blocks);
