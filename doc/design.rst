@@ -1052,12 +1052,25 @@ it is presented and reaches its banks in the next cycle, because its value
 fans out to every lane of six banks, and from the input port that path
 missed timing by 222 ps.
 
+A second channel (``load_wr_valid_i``, ``load_wr_i``) carries the load's
+writes. It sets only the defect and erased fields of its center, so it
+touches one bank, and it is registered and placed like the first channel
+with its own placing block. Each bank is its own register file with its own
+write port, so the two writes land in the same cycle when they fall in
+different banks. The client keeps them apart: the label stage holds a label
+write for a cycle when the load writes the same bank (the same layer
+residue and row-pair parity), and an assertion checks that the two never
+meet. An aux write waits while either channel writes its bank.
+
 An answer reflects every write presented up to the cycle before it, so the
 answer to a request presented in cycle c reflects the writes up to c + 2.
 The bank read takes place in cycle c + 1 and sees the writes presented up
-to c - 1. The pipeline keeps the last two writes (37 bits each) and takes
-the one presented in the current cycle as well, and in cycle c + 2 it
-corrects the seven fields with the writes of cycles c to c + 2. A write
+to c - 1. The pipeline keeps the last two writes of each channel (37 bits
+each) and takes the ones presented in the current cycle as well, and in
+cycle c + 2 it corrects the seven fields with the writes of cycles c to
+c + 2 of both channels. Writes of the second channel only ever hit the
+center field of their own vertex, and its label and g inputs are tied off,
+so their share of the correction is small. A write
 hits a field when the distance between the two vertices, in layers, rows
 and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
 the field's offset and the write target's offset, because both vertices
@@ -1069,9 +1082,17 @@ in the bits it sets, and the correction replaces exactly those bits. A
 client still forwards its own results that it has not yet presented as
 writes.
 
-The plane depends on that behavior of the register file, and the flop model
-in ``bsq_ram_1r1w`` keeps it: such a read returns X in the written bits only.
-The plane and predecoder unit tests run on that model.
+The plane still depends on that behavior of the register file, for both
+channels, and the flop model in ``bsq_ram_1r1w`` keeps it: such a read
+returns X in the written bits only. The plane and predecoder unit tests run
+on that model, and the plane test counts the reads whose center word is
+written in the cycle its banks are read. Neither the Liberty nor the LEF of
+the register file states what such a read returns, so this is an open
+issue. Keeping the read and the write a cycle apart needs the write to wait
+at its bank, and the write after it then also waits, so a bank needs a queue
+of writes and the correction one more age per queue entry. Treating the
+whole word as unknown is not enough on its own, because the record holds
+only the written fields, not the rest of the word.
 
 Label table and pair list
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1129,6 +1150,10 @@ No read or write may be presented during a sweep.
    * - ``wr_valid_i``, ``wr_i``
      - in
      - field write (``vp_wr_t``), one a cycle
+   * - ``load_wr_valid_i``, ``load_wr_i``
+     - in
+     - defect and erased write of one vertex (``vp_wr_t``), one a cycle, on
+       a bank the first channel does not write in that cycle
    * - ``aux_valid_i``, ``aux_ready_o``, ``aux_req_i``
      - in
      - label table and pair list access (``vp_aux_req_t``)

@@ -36,7 +36,7 @@ module bsq_predecoder
     output logic     idle_o
 );
 
-  localparam int unsigned Entries = 5;
+  localparam int unsigned Entries = 8;
   localparam int unsigned IndexW = $clog2(Entries);
   localparam int unsigned KeptEntries = 2;
 
@@ -437,7 +437,7 @@ module bsq_predecoder
         if (in_fire && in_judged && in_kept[m] && kept_q[m].code != CodeKept) begin
           kept_valid_q[m] <= 1'b0;
         end
-        if (out_fire && head_kept[m]) kept_valid_q[m] <= 1'b0;
+        if (head_kept[m]) kept_valid_q[m] <= 1'b0;
       end
       if (probe_ahead && kept_free == '0) degraded_q <= 1'b1;
       if (geom_valid_i) begin

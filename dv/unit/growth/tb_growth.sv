@@ -548,6 +548,9 @@ module tb_growth;
   int unsigned total_stalls;
   int unsigned total_answers;
   int unsigned total_write_waits;
+  int unsigned items_cycles;
+  int unsigned queue_full;
+  int unsigned layer_waits;
 
   always @(posedge clk) begin
     if (rst_n && (phase == PhaseLoad || phase == PhaseLabel)) begin
@@ -559,6 +562,9 @@ module tb_growth;
         write_waits++;
         total_write_waits++;
       end
+      if (phase == PhaseLoad) items_cycles++;
+      if (pd_in_valid && !pd_in_ready) queue_full++;
+      if (u_growth.u_label.cand_wait_o) layer_waits++;
     end
   end
 `endif
@@ -871,6 +877,9 @@ module tb_growth;
     label_unions = 0;
     table_shut   = 0;
     write_waits  = 0;
+    items_cycles = 0;
+    queue_full   = 0;
+    layer_waits  = 0;
     pd_reads     = 0;
     pd_seeds     = 0;
     @(negedge clk);
@@ -1302,8 +1311,9 @@ module tb_growth;
         bsq_window w;
         w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
         run_window($sformatf("cold d=17 %0d", k), w, 120 + k);
-        $display("cold load d=17 window %0d: %0d cycles for %0d load items", k, load_cycles,
-                 w.load_items.size());
+        $display(
+            "cold load d=17 window %0d: %0d cycles for %0d load items, %0d until the last item, %0d with the predecoder full, %0d with a candidate waiting for its layers",
+            k, load_cycles, w.load_items.size(), items_cycles, queue_full, layer_waits);
         cold_total += load_cycles;
         cold_items += w.load_items.size();
         if (load_cycles > cold_worst) cold_worst = load_cycles;
