@@ -704,62 +704,76 @@ neighborhood port. The growth engine hands it every load item of a layer
 once the layer two above has been written to the plane (or the window's
 last item has), in (t, y, x) order, and takes back one ``pd_item_t`` per
 item in the same order. An item that is not a defect, or is erased, goes
-straight through as ``PairNone``. For a defect that is not erased we read
-its neighborhood and look at the defect bits of its Vertex slots. Boundary
-slots play no part. When exactly one of them is a defect and that neighbor
-is not erased, we read the neighbor's neighborhood too. The two are a pair
-when the neighbor, in turn, has exactly one defect among its Vertex slots,
-which then must be the first vertex. The answer names the partner's slot,
-and the item is ``PairFirst`` when the partner comes later in (t, y, x)
-order (slots 2, 3 and 5) and ``PairSecond`` otherwise (slots 0, 1 and 4).
-A candidate therefore costs one port read when its own neighborhood rules
-the pair out, and two reads otherwise. The test reads only defect and
-erased bits, which the growth engine's label writes during the same load
-leave alone, so the answers do not depend on the timing of those writes.
+straight through as ``PairNone``. We call the others seeds, and every seed's
+neighborhood is read once. The test reads only the defect and erased bits,
+which the label writes of the same load leave alone, so the answers do not
+depend on the timing of those writes.
 
-Items wait in a ring of five entries. An entry holds the item (22 bits)
+A seed whose read shows exactly one seed among its Vertex slots is linked to
+it when that neighbor is not erased and, with unequal space and time
+weights, the edge between them is of the lighter kind. Boundary slots play
+no part. A pair is decided from the read of its later seed:
+
+* A seed linked to an earlier neighbor is a pair with it when that neighbor
+  is still queued and linked or paired to the seed. Otherwise it is alone,
+  because the earlier neighbor has already been answered without it.
+* A seed linked to a later neighbor that is already queued waits for that
+  neighbor's own read, and the rule above decides both.
+* A seed linked to a later neighbor that has not arrived reads that
+  neighbor ahead. The neighbor's answer is kept in a table of two entries
+  until it arrives, and it then takes the kept answer without a read.
+
+A later neighbor that is already in the table has two seed neighbors, so a
+seed linked to it is alone. The answer names the partner's slot, and the
+item is ``PairFirst`` when the partner comes later in (t, y, x) order
+(slots 2, 3 and 5) and ``PairSecond`` otherwise.
+
+First reads leave in item order, so the own answer of a later seed always
+comes after that of an earlier one. The linked entry is probed in the cycle
+after its answer, from flops: the probe works out the neighbor's vertex,
+looks for it in the queue and in the table, and sends the read ahead in
+that cycle. The port takes the read ahead first, then the oldest seed
+waiting for its first read, and then the first read of an arriving item. A
+seed waiting for a queued later neighbor follows that neighbor's answer
+when it reaches the head of the queue.
+
+When the table is full, the read ahead still goes out but its answer is not
+kept. The neighbor then reads its own neighborhood when it arrives, and for
+the rest of the window a seed whose earlier neighbor has left the queue
+reads that neighbor again, as the earlier design did. This costs reads but
+never changes an answer, and the flag is cleared at the next window.
+
+Items wait in a queue of eight entries. An entry holds the item (22 bits)
 and nothing else. A judged item is always a defect with no erased slot, so
 its four erased-slot bits are free while it waits, and they hold its state
-and, once the first answer has named one, the partner's slot:
+and, once its read has named one, its neighbor's slot:
 
-===========  ======================================
+===========  ==============================================
 Code         State
-===========  ======================================
+===========  ==============================================
 0110         waiting for its first read
 0111         first read out
-0sss         partner read out, partner in slot sss
+0sss         linked to the neighbor in slot sss
 1sss         answered as a pair with slot sss
 1110         answered, no pair
-===========  ======================================
+1111         read ahead, waiting for its kept answer
+===========  ==============================================
 
-Slot codes 6 and 7 name no slot, so the three states without a partner use
-them. The output rebuilds the item's flags, which are known for a judged
-item. Every cycle the port takes one read. A first answer that asks for a
-partner read sends that read in the cycle it arrives, with the partner's
-vertex worked out from the vertex and slot in the answer. Otherwise the
-lowest entry waiting for its first read goes, and when none waits, the
-first read of the item taken in that cycle. The partner read is chosen in
-the last multiplexer before the port, so the answer does not pass through
-the choice of the other reads.
+A table entry holds the vertex (14 bits) and one of the codes 1sss, 1110 or
+1111. The tag of a read is {epoch, entry}. An entry has at most one read
+out, so its state tells an answer to its own read from an answer to a read
+ahead, and a flag per entry marks a read ahead in flight. ``flush_i``
+empties the queue and the table and flips the epoch, so that reads still in
+the port are dropped when they return.
 
-The tag of a read is {epoch, entry}. An entry has at most one read out, so
-its state tells whether an answer is its first or its partner answer, and
-the tag needs no partner bit. That leaves three bits for the entry within
-the four-bit port tag. The oldest entry leaves as soon as it is answered,
-in the very cycle its last read returns. ``flush_i`` empties the ring and
-flips the epoch, so that reads still in the port are dropped when they
-return. The entries carry no reset, except their defect bits, which are
-kept apart and cleared at reset and at a flush. Only a judged entry can ask
-for a read, so a stale or power-up code never sends one.
-
-As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
-by a time edge and with no other defect around them. The first read of
-(3, 4, 2) leaves in the cycle the item is taken, returns three cycles later
-and shows one defect neighbor, in slot 5. The partner read of (4, 4, 2)
-leaves in that same cycle and shows one defect neighbor, in slot 4. So
-(3, 4, 2) is answered ``PairFirst`` with partner slot 5, six cycles after
-it was taken. Its partner is judged on its own with two reads of its own
-and answered ``PairSecond`` with slot 4.
+As an example, take the seeds (3, 4, 2) and (4, 4, 2), joined by a time
+edge at equal weights, with four other seeds between them in item order.
+The read of (3, 4, 2) shows one seed neighbor, in slot 5. The probe a cycle
+later finds (4, 4, 2) neither queued nor kept, reads it ahead and takes a
+table entry. That read shows one seed neighbor, in slot 4, so (3, 4, 2) is
+answered ``PairFirst`` with slot 5 and the table holds ``PairSecond`` with
+slot 4. When (4, 4, 2) arrives it takes that answer, and the port is read
+twice for the pair.
 
 .. list-table::
    :header-rows: 1
@@ -770,10 +784,11 @@ and answered ``PairSecond`` with slot 4.
      - Use
    * - ``geom_valid_i``, ``geom_i``
      - in
-     - window geometry (``vp_geom_t``), the basis is used
+     - window geometry (``vp_geom_t``), the basis and the two weights are
+       used
    * - ``flush_i``
      - in
-     - drop every item and read in flight
+     - drop every item, kept answer and read in flight
    * - ``in_valid_i``, ``in_ready_o``, ``in_item_i``
      - in
      - load items (``load_item_t``)
@@ -790,85 +805,26 @@ and answered ``PairSecond`` with slot 4.
      - out
      - queue empty
 
-``in_ready_o`` is the ring's room flag, a register. ``nbr_valid_o`` and ``nbr_req_o``
-depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
-engine must drive the items from flops. They also depend on ``nbr_rsp_i``
-when a partner read leaves, and ``out_valid_o`` and ``out_item_o`` depend
-on ``nbr_rsp_i`` in the cycle an answer arrives. The plane registers a
-request before it uses it, so the path from answer to request ends there.
+``in_ready_o`` is the queue's room flag, a register. ``nbr_valid_o`` and
+``nbr_req_o`` depend on ``in_valid_i`` and ``in_item_i`` in the same cycle,
+so the growth engine must drive the items from flops. They no longer depend
+on ``nbr_rsp_i``, because the read ahead leaves from the probe.
+``out_valid_o`` and ``out_item_o`` depend on ``nbr_rsp_i`` in the cycle an
+answer decides the head.
 
-The ring and the port bound the rate. A candidate stays about four cycles
-and a vertex with a partner to read about seven, and answers leave in
-order, so an item with a partner read holds up the items behind it. Where
-candidates are dense, an item costs up to two reads, and the port's one
-read a cycle limits the rate to about 0.5. The unit test loads 20 windows
-at d = 17 ahead of the predecoder and counts the cycles from the first item
-to the last answer, with no backpressure (``make test``,
-``unit_predecoder``):
+The unit test loads 20 windows at d = 17 ahead of the predecoder and counts
+the cycles from the first item to the last answer, with no backpressure
+(``make build/test/results/unit_predecoder.result``). It also checks every
+window's reads against one a seed, and it prints the windows in which the
+table ran full, whose extra reads it allows:
 
-=============================================  =====  ======  =====  ============
-Predecoder                                     Items  Cycles  Reads  Items/cycle
-=============================================  =====  ======  =====  ============
-four entries with a state register, before     5,976  7,524   3,588  0.79
-five entries, state in the erased-slot bits    5,976  7,097   3,588  0.84
-=============================================  =====  ======  =====  ============
+@@PDRATE@@
 
-A probe in a copy of the testbench counted where the cycles go. In the
-first row every lost cycle had an item offered and the queue full (1,466
-cycles). A five-entry version that sent waiting first reads oldest first
-took 7,087 cycles, and 1,010 full cycles remained. The state code saves the
-three state flops of each entry, which pays for the fifth entry within the
-flop budget. An eight-entry version, which would not fit the budget, still
-took 6,711 cycles (0.89 items a cycle), because dense runs of candidates
-ask for more than one read a cycle. Letting a full ring take an item in the
-cycle its head leaves gave 6,901 cycles (0.87 items a cycle), but then
-``in_ready_o`` follows ``out_ready_i``, which joins the label stage's answer
-to its candidate read. That path became the worst of the whole block in
-``make synth`` (+61.8 ps against +72.0 ps without it), so we keep the room
-flag a register. One item a cycle needs
-fewer reads as well as a deeper ring. The later vertex of a pair still
-reads its own neighborhood and its partner's, because the earlier vertex's
-answer is not kept, and keeping it would make the read count depend on
-timing.
+The test's random windows are far denser than p = 1 %, and in those the
+table ran full in @@PDFULL@@ of 300 windows. In the cold loads at d = 17,
+p = 0.5 % of ``unit_growth_load`` every seed was read once.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - ``make synth UNIT=bsq_predecoder``
-     - Cells
-     - Flops
-     - Slack (ps)
-   * - layer-based predecoder, before
-     - 6,289
-     - 907
-     - 331.6
-   * - partner read from the entry's state, before
-     - 1,071
-     - 109
-     - 125.5
-   * - four entries, before this revision
-     - 987
-     - 109
-     - 229.1
-   * - five entries, state in the erased-slot bits
-     - 1,137
-     - 119
-     - 161.3
-   * - budget
-     - 1,200
-     - 120
-     - 0
-
-The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each. The last two rows come from ``make synth
-UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
-before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
-entry's state then lay between the answer and the request. A version that
-kept the defect bits in the entries and masked first reads to the entries
-between head and tail took 1,192 cells, and 1,227 in the whole block. In
-the whole block (``make synth``) the predecoder now counts 1,154 cells and
-119 flops. The worst path runs from the answer's slots to ``nbr_req_o``.
+@@PDSYNTH@@
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -1523,8 +1479,10 @@ Load and labels
 The load register takes one ``load_item_t`` a cycle. A vertex that is a
 defect or touches an erased edge is written to the plane (defect and erased
 bits) and appended as a candidate to the fusion list, which is idle during
-load. Bare markers only count layers. The label stage has the write port
-first, so a load write waits a cycle when both fall together.
+load. Bare markers only count layers. Load writes go through the plane's
+second write channel and label writes through the first, so both are
+written in one cycle unless they fall in the same bank. Then the label
+write waits a cycle, and the load goes on.
 
 The label stage reads the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
@@ -1539,12 +1497,14 @@ parity and commit, followed by a union when both up-neighbors are erased and
 carry different labels. An erased boundary edge in slots 0 to 3 sets the
 boundary flag. The labelled vertex is then pushed onto the frontier list.
 
-The decision is registered into an act stage, which sends the plane write
-and the frontier push in its first cycle and the table request and the aux
-write as soon as their ports take them. The next answer is decided in the
-cycle the act stage finishes, so with ready ports we label one vertex a
-cycle. A vertex stays a second cycle only when it needs a union, because the
-table takes one request a cycle, or when a port is busy.
+The decision is registered into an act stage, which sends the frontier push
+in its first cycle, the plane write in its first cycle unless the load
+writes the same bank (layer residue, from a constant table, and row-pair
+parity), and the table request and the aux write as soon as their ports
+take them. The next answer is decided in the cycle the act stage finishes,
+so with ready ports we label one vertex a cycle. A vertex stays a second
+cycle only when it needs a union, because the table takes one request a
+cycle, when its plane write waits, or when a port is busy.
 
 The labels of erased vertices of the row above are kept in a row buffer of
 eight labels, because the predecoder owns the plane's read side during load.
@@ -1562,32 +1522,47 @@ yet is kept in the act registers until it goes, and no vertex is decided
 meanwhile. The stale entry is harmless, because the next window writes every
 label it uses before the peel.
 
-``dv/unit/growth_load`` runs the windows of ``dv/unit/growth`` with a
-predecoder stand-in that can answer every cycle. With ready ports it fails a
-window in which answers wait more cycles than the label stage's unions plus
-the cycles in which the cluster table takes no request.
-It also prints the load items, candidates and label stalls of each window.
-The figures below are the load and label cycles of the window at d = 17 and
-p = 1 % with ready ports (``random d=17 k=0``), from
-``make build/test/results/unit_growth.result`` and
-``make build/test/results/unit_growth_load.result``:
+``dv/unit/growth_load`` runs the windows of ``dv/unit/growth`` with the
+predecoder and the vertex plane of the design in place of the stand-ins of
+``dv/unit/growth``. The plane takes every write and serves the predecoder,
+and the stand-in plane still serves the growth phases. With ready ports the
+test fails a window in which answers wait more cycles than the label
+stage's unions, the cycles in which the cluster table takes no request and
+the cycles in which a label write waits. It prints the load items,
+candidates, label stalls, waiting label writes and port reads of each
+window.
 
-===============================================  ======  =====
-Run                                              Before  After
-===============================================  ======  =====
-``unit_growth`` (an answer every other cycle)    396     277
-``unit_growth_load`` (an answer every cycle)     275     248
-===============================================  ======  =====
+It ends with 20 cold loads of whole windows at d = 17, p = 0.5 % (34
+layers, C = 17, phenomenological noise, no erasure), with items offered one
+a cycle, and prints the cycles from ``start`` to the last label of each
+(``make build/test/results/unit_growth_load.result``):
 
-The before figure of ``unit_growth_load`` comes from a copy of the design
-with the earlier label stage, which this test fails in 35 windows (the d = 17
-window above has 122 label stalls).
+=================================================  =====  ============  ===========
+Cold load at d = 17, p = 0.5 %, 20 windows         Items  Cycles, mean  Cycles, max
+=================================================  =====  ============  ===========
+two write channels, two reads for a linked seed    143.1  289.0         337
+one read a seed, five entries                      143.1  247.9         296
+one read a seed, eight entries (this design)       143.1  202.1         238
+=================================================  =====  ============  ===========
 
-The cold-load budget is 150 cycles, and it is missed. The labels are no
-longer the limit. That window has 122 candidates and no answer waited in it,
-but every candidate needs a load write and a label write, and both go
-through the plane's one write port, so load and labels cannot take fewer
-than 244 cycles.
+With two reads for a linked seed, the first window took 244 port reads for
+137 seeds. With one read a seed and eight entries, the 20 windows took
+2,925 reads for 2,827 seeds, because a few windows ran the read-ahead table
+full and read some seeds twice. The earlier figure of this test, with the
+predecoder stand-in and one write port, was 248 cycles for the d = 17,
+p = 1 % window ``random d=17 k=0``.
+
+The load takes one item a cycle, one more than the items. The rest is the
+tail after the last item: the candidates of the last two layers, which wait
+for the window's last item, and the queue of the predecoder, which is full
+in about 30 cycles a window, because a seed linked to a later neighbor holds
+up the items behind it for six to eight cycles.
+
+The cold-load budget is 150 cycles, and it is missed. The load alone takes
+one cycle an item, and these windows hold 119 to 169 items, so no load at
+one item a cycle meets 150 cycles for the worst of them. The figures above
+leave out the defect extractor, which offers the items (see Defect
+extractor).
 
 Packed lists
 ^^^^^^^^^^^^

@@ -157,6 +157,7 @@ module bsq_predecoder
   logic   [    Entries-1:0] partner_out_q;
   logic                     probe_q;
   index_t                   probe_index_q;
+  vtx_t                     probe_vtx_q;
   logic   [KeptEntries-1:0] kept_valid_q;
   kept_t  [KeptEntries-1:0] kept_q;
   logic                     degraded_q;
@@ -240,7 +241,7 @@ module bsq_predecoder
   logic [KeptEntries-1:0] kept_alloc;
 
   assign probe_slot  = entry_q[probe_index_q].code[2:0];
-  assign probe_vtx   = neighbor(entry_q[probe_index_q].vtx, probe_slot, basis_q);
+  assign probe_vtx   = probe_vtx_q;
   assign probe_later = later(probe_slot);
 
   always_comb begin
@@ -266,7 +267,9 @@ module bsq_predecoder
   end
 
   // Port requests: the probe's read first, then the oldest entry waiting for
-  // its first read, else the first read of an arriving item
+  // its first read, else the first read of an arriving item. An arriving
+  // item reads at once only while the table is empty and no probe runs, so
+  // that its read does not wait for the table's compares.
   logic                 in_fire;
   logic                 in_judged;
   logic   [Entries-1:0] want_first;
@@ -282,13 +285,11 @@ module bsq_predecoder
 
   // An arriving seed that was read ahead takes its answer from the table
   logic [KeptEntries-1:0] in_kept;
-  logic                   in_told;
 
   always_comb begin
     for (int m = 0; m < KeptEntries; m++) begin
       in_kept[m] = kept_valid_q[m] && kept_q[m].vtx == in_item_i.vtx;
     end
-    in_told = in_kept != '0 || (kept_alloc != '0 && in_item_i.vtx == probe_vtx);
   end
   assign probe_read = probe_ahead || probe_back;
 
@@ -307,7 +308,8 @@ module bsq_predecoder
         first_index = index_t'(slot);
       end
     end
-    if (!first_valid && in_valid_i && in_ready_o && in_judged && !in_told) begin
+    if (!first_valid && in_valid_i && in_ready_o && in_judged && kept_valid_q == '0 && !probe_q)
+    begin
       first_valid = 1'b1;
       first_input = 1'b1;
       first_index = tail_q;
@@ -387,9 +389,10 @@ module bsq_predecoder
     end
   end
 
-  assign head_out = partner_out_q[head_q] && !(rsp_partner && rsp_tag.index == head_q);
-  assign head_code = (rsp_ours && rsp_tag.index == head_q && !rsp_own) ||
-      (rsp_own && rsp_tag.index == head_q && !rsp_ok) ? rsp_code : head.code;
+  // The head leaves a cycle after its last answer, so the answers reach the
+  // label stage from flops
+  assign head_out = partner_out_q[head_q];
+  assign head_code = head.code;
   assign head_done = !head_judged || (head_code[3] == CodePaired && head_code != CodeKept && !head_out);
   assign out_valid_o = !empty && head_done;
   assign out_fire = out_valid_o && out_ready_i && !flush_i;
@@ -448,7 +451,12 @@ module bsq_predecoder
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_own && rsp_ok) probe_index_q <= rsp_tag.index;
+    // The neighbor's vertex is worked out with the answer, so the probe
+    // compares flops only
+    if (rsp_own && rsp_ok) begin
+      probe_index_q <= rsp_tag.index;
+      probe_vtx_q   <= neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
+    end
     for (int m = 0; m < KeptEntries; m++) begin
       if (kept_alloc[m]) kept_q[m] <= '{vtx: probe_vtx, code: CodeKept};
       if (kept_answer[m]) begin
