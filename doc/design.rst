@@ -818,13 +818,62 @@ the cycles from the first item to the last answer, with no backpressure
 window's reads against one a seed, and it prints the windows in which the
 table ran full, whose extra reads it allows:
 
-@@PDRATE@@
+=============================================  =====  ======  =====  ============
+Predecoder                                     Items  Cycles  Reads  Items/cycle
+=============================================  =====  ======  =====  ============
+five entries, two reads for a linked seed      5,976  7,097   3,588  0.84
+one read a seed, eight entries                 5,976  @@C8@@   @@R8@@  @@I8@@
+=============================================  =====  ======  =====  ============
 
-The test's random windows are far denser than p = 1 %, and in those the
-table ran full in @@PDFULL@@ of 300 windows. In the cold loads at d = 17,
-p = 0.5 % of ``unit_growth_load`` every seed was read once.
+These windows hold 2,756 seeds.
 
-@@PDSYNTH@@
+The test's random windows reach 8 % defects, far denser than p = 1 %, and
+in those the table ran full in @@PDFULL@@ of 300 windows. Each seed is checked against the reference
+model's pairs, at weights (2, 2), (3, 2) and (2, 3), and the test counts the
+pairs across the heavier edge that are left unpaired.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``make synth UNIT=bsq_predecoder``
+     - Cells
+     - Flops
+     - Slack (ps)
+   * - layer-based predecoder, before
+     - 6,289
+     - 907
+     - 331.6
+   * - five entries, two reads for a linked seed, before
+     - 1,137
+     - 119
+     - 161.3
+   * - one read a seed, read ahead from the answer
+     - 4,415
+     - 236
+     - -58.4
+   * - one read a seed, probe and answers from flops (this design)
+     - 3,572
+     - 250
+     - 32.9
+   * - budget
+     - 1,200
+     - 120
+     - 0
+
+The figures were taken before placement on the unit alone, with its ports
+at 30 % of the period each. The predecoder misses its cell budget by a
+factor of three and its flop budget by a factor of two. Most of the cells
+are the vertex compares: the probe and the head compare a vertex with every
+queued entry, and the arriving item, the probe, the answer and the head
+each compare one with the table. The flops are the eight entries (176), the
+two table entries (38), the probe's vertex and the per-entry read-ahead
+flags. In the first version the read ahead left in the cycle of the answer,
+and the answer's neighbor vertex and its compares lay between the port's
+answer and the next request. The worst path now runs from ``in_item_i`` to
+``nbr_req_o``.
+
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
