@@ -822,16 +822,16 @@ table ran full, whose extra reads it allows:
 Predecoder                                     Items  Cycles  Reads  Items/cycle
 =============================================  =====  ======  =====  ============
 five entries, two reads for a linked seed      5,976  7,097   3,588  0.84
-one read a seed, eight entries                 5,976  @@C8@@   @@R8@@  @@I8@@
+one read a seed, eight entries                 5,976  6,310   2,776  0.95
 =============================================  =====  ======  =====  ============
 
 These windows hold 2,756 seeds.
 
 The test's random windows reach 8 % defects, far denser than p = 1 %, and
-in those the table ran full in @@PDFULL@@ of 300 windows. Each seed is checked against the reference
-model's pairs, at weights (2, 2), (3, 2) and (2, 3), and the test counts the
-pairs across the heavier edge that are left unpaired.
-
+in those the table ran full in 6 of 300 windows. Each answer is checked
+against the reference model's pairs, at weights (2, 2), (3, 2) and (2, 3),
+and the test counts the pairs across the heavier edge that are left
+unpaired.
 
 .. list-table::
    :header-rows: 1
@@ -1067,15 +1067,23 @@ write for a cycle when the load writes the same bank (the same layer
 residue and row-pair parity), and an assertion checks that the two never
 meet. An aux write waits while either channel writes its bank.
 
-An answer reflects every write presented up to the cycle before it, so the
-answer to a request presented in cycle c reflects the writes up to c + 2.
-The bank read takes place in cycle c + 1 and sees the writes presented up
-to c - 1. The pipeline keeps the last two writes of each channel (37 bits
-each) and takes the ones presented in the current cycle as well, and in
-cycle c + 2 it corrects the seven fields with the writes of cycles c to
-c + 2 of both channels. Writes of the second channel only ever hit the
-center field of their own vertex, and its label and g inputs are tied off,
-so their share of the correction is small. A write
+An answer reflects every write of the first channel presented up to the
+cycle before it, so the answer to a request presented in cycle c reflects
+those writes up to c + 2. The bank read takes place in cycle c + 1 and sees
+the writes presented up to c - 1. The pipeline keeps the last two writes of
+the first channel (37 bits each) and takes the one presented in the current
+cycle as well, and in cycle c + 2 it corrects the seven fields with the
+writes of cycles c to c + 2.
+
+Writes of the second channel are not corrected, so a request presented in
+cycle c sees them only when they were presented up to cycle c - 1, and the
+fields they set are undefined in an answer to a request of the cycle they
+are presented. The load has one reader, the predecoder, and the growth
+engine hands it a layer only once the load has written the two layers
+above it (or the whole window), one cycle or more after the last of those
+writes, so the predecoder never reads a vertex the load has written since.
+Correcting these writes as well took three more writes in the correction
+and 1,390 cells in ``make synth UNIT=bsq_vertex_plane``. A write
 hits a field when the distance between the two vertices, in layers, rows
 and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
 the field's offset and the write target's offset, because both vertices
@@ -1158,7 +1166,8 @@ No read or write may be presented during a sweep.
    * - ``load_wr_valid_i``, ``load_wr_i``
      - in
      - defect and erased write of one vertex (``vp_wr_t``), one a cycle, on
-       a bank the first channel does not write in that cycle
+       a bank the first channel does not write in that cycle, seen by
+       requests of the next cycle on and not corrected
    * - ``aux_valid_i``, ``aux_ready_o``, ``aux_req_i``
      - in
      - label table and pair list access (``vp_aux_req_t``)
@@ -1206,19 +1215,33 @@ Area and timing
      - 7,296
      - 382
      - 160.0
-   * - this plane (center row picked per residue)
+   * - center row picked per residue, before
      - 7,159
      - 389
      - 134.3
+   * - second write channel, corrected like the first
+     - 9,089
+     - 427
+     - 245.5
+   * - second write channel, not corrected (this plane)
+     - 7,788
+     - 408
+     - 204.7
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget by 1,659 cells. Of the 7,159, the read
-pipeline takes 3,864 (212 flops), the write and aux masks, the bank ports
-and the write record 2,649 (177 flops), and the two blocks that place a
-vertex in the banks 322 and 324. In the read pipeline the lane picks take
+The plane misses its cell budget by 2,288 cells. The second channel adds
+its placing block (335 cells), its write stage and the bank data and masks.
+Corrected like the first channel, its three writes made the correction of
+the read pipeline 1,270 cells larger, because each is checked against all
+seven fields although it sets two bits of one of them.
+
+Before the second channel, of the 7,159 cells the read pipeline took 3,864
+(212 flops), the write and aux masks, the bank ports and the write record
+2,649 (177 flops), and the two blocks that place a vertex in the banks 322
+and 324. In the read pipeline the lane picks take
 about 2,800 and-or terms (1,152 for the center row, 1,536 for the far rows
 and about 100 for the role selects), and the correction with three writes
 takes most of the remainder. Reading the banks a cycle after the request
@@ -1591,21 +1614,23 @@ Cold load at d = 17, p = 0.5 %, 20 windows         Items  Cycles, mean  Cycles, 
 =================================================  =====  ============  ===========
 two write channels, two reads for a linked seed    143.1  289.0         337
 one read a seed, five entries                      143.1  247.9         296
-one read a seed, eight entries (this design)       143.1  202.1         238
+one read a seed, eight entries (this design)       143.1  211.7         256
 =================================================  =====  ============  ===========
 
 With two reads for a linked seed, the first window took 244 port reads for
 137 seeds. With one read a seed and eight entries, the 20 windows took
-2,925 reads for 2,827 seeds, because a few windows ran the read-ahead table
-full and read some seeds twice. The earlier figure of this test, with the
+2,898 reads for 2,827 seeds, because a few windows ran the read-ahead table
+full and read some seeds twice. The eight-entry figures before the answers
+were taken from flops were 202.1 and 238 cycles. The earlier figure of this test, with the
 predecoder stand-in and one write port, was 248 cycles for the d = 17,
 p = 1 % window ``random d=17 k=0``.
 
 The load takes one item a cycle, one more than the items. The rest is the
 tail after the last item: the candidates of the last two layers, which wait
-for the window's last item, and the queue of the predecoder, which is full
-in about 30 cycles a window, because a seed linked to a later neighbor holds
-up the items behind it for six to eight cycles.
+for the window's last item (15 cycles a window with a candidate waiting for
+its layers), and the queue of the predecoder, which is full in 41 cycles a
+window, because a seed linked to a later neighbor holds up the items behind
+it for six to eight cycles.
 
 The cold-load budget is 150 cycles, and it is missed. The load alone takes
 one cycle an item, and these windows hold 119 to 169 items, so no load at
@@ -1928,8 +1953,8 @@ unions or more from their root. The windows that miss the bound of
 ``unit_growth_bound`` are those with 2 % erased qubits, where an entry next
 to an erased edge costs 4 to 7 cycles for its lookups, and those with
 p = 3 %, where both causes add up. Six absorbs still need two size updates.
-Labels are given one vertex a cycle (see Load and labels), so load and labels
-are limited by the plane's one write port.
+Labels are given one vertex a cycle, and load and label writes take the
+plane's two write channels (see Load and labels).
 
 ``make synth UNIT=bsq_growth_engine`` gives these figures before and after
 the grow and fusion rework, against a budget of 6,500 cells and 700 flops:

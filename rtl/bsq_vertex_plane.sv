@@ -4,8 +4,8 @@
 // the bit mask. The neighborhood port reads the four words around a center in
 // the cycle after the request and answers two cycles later with fields,
 // corrected for the writes presented meanwhile. A second write channel sets
-// center fields only, for the load, and lands beside the first when the two
-// fall in different banks. The spare words of the odd banks hold the label
+// the defect and erased fields of a center for the load, without correction,
+// and lands beside the first when the two fall in different banks. The spare words of the odd banks hold the label
 // table and the pair list, and a sweep clears every word after reset and
 // after each window.
 module bsq_vertex_plane
@@ -172,47 +172,43 @@ module bsq_vertex_plane
 
   // Recent writes. A write is registered first and reaches its banks the
   // cycle after it is presented, because its value fans out to every lane of
-  // six banks. The read correction takes the two registered writes of each
-  // channel. The second channel sets the defect and erased fields of its
-  // center only.
+  // six banks. The read correction takes the two registered writes of the
+  // first channel.
+  //
+  // The second channel sets the defect and erased fields of its center only,
+  // and its writes are not corrected. A read presented in cycle c sees them
+  // when they were presented up to cycle c - 1. The load's only reader is the
+  // predecoder, which reads a layer once the load has written two more, so
+  // it never needs a fresher one, and leaving them out of the correction
+  // saves three of its six writes.
   logic [1:0] recent_valid_q;
   wr_t  [1:0] recent_q;
   logic       wr_valid;
   wr_t        wr;
-  logic [1:0] load_recent_valid_q;
-  wr_t  [1:0] load_recent_q;
-  wr_t        load_wr_in;
+  logic       load_valid_q;
+  wr_t        load_wr_q;
   logic       load_valid;
   wr_t        load_wr;
 
-  always_comb begin
-    load_wr_in = load_wr_i;
-    load_wr_in.slot_label_en = '0;
-    load_wr_in.center_en.label = 1'b0;
-    load_wr_in.center_en.grow = 1'b0;
-    load_wr_in.value.label = '0;
-    load_wr_in.value.grow = '0;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      recent_valid_q      <= '0;
-      load_recent_valid_q <= '0;
+      recent_valid_q <= '0;
+      load_valid_q   <= 1'b0;
     end else begin
-      recent_valid_q      <= {recent_valid_q[0], wr_valid_i};
-      load_recent_valid_q <= {load_recent_valid_q[0], load_wr_valid_i};
+      recent_valid_q <= {recent_valid_q[0], wr_valid_i};
+      load_valid_q   <= load_wr_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_q      <= {recent_q[0], wr_i};
-    load_recent_q <= {load_recent_q[0], load_wr_in};
+    recent_q  <= {recent_q[0], wr_i};
+    load_wr_q <= load_wr_i;
   end
 
   assign wr_valid   = recent_valid_q[0];
   assign wr         = recent_q[0];
-  assign load_valid = load_recent_valid_q[0];
-  assign load_wr    = load_recent_q[0];
+  assign load_valid = load_valid_q;
+  assign load_wr    = load_wr_q;
 
   // Field write. The data are the value in every lane, and the mask picks
   // the lanes and fields.
@@ -595,8 +591,7 @@ module bsq_vertex_plane
       .Cfg      (Cfg),
       .nbr_req_t(nbr_req_t),
       .nbr_rsp_t(nbr_rsp_t),
-      .wr_t     (wr_t),
-      .Ages     (6)
+      .wr_t     (wr_t)
   ) u_read (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -609,15 +604,8 @@ module bsq_vertex_plane
       .req_right_x_i(rd_right_x),
       .req_bank_i(rd_word_bank[0]),
       .bank_data_i(bank_rd_data),
-      .wr_valid_i({
-        recent_valid_q[1],
-        load_recent_valid_q[1],
-        recent_valid_q[0],
-        load_recent_valid_q[0],
-        wr_valid_i,
-        load_wr_valid_i
-      }),
-      .wr_i({recent_q[1], load_recent_q[1], recent_q[0], load_recent_q[0], wr_i, load_wr_in}),
+      .wr_valid_i({recent_valid_q, wr_valid_i}),
+      .wr_i({recent_q, wr_i}),
       .rsp_valid_o(nbr_valid_o),
       .rsp_o(nbr_rsp_o)
   );

@@ -310,6 +310,19 @@ module tb_plane;
     return banks;
   endfunction
 
+  // A vertex among the center and the six slots of a read
+  function automatic bit in_neighborhood(vtx_t center, vtx_t vtx);
+    if (center == vtx) return 1'b1;
+    for (int s = 0; s < 6; s++) begin
+      neighbor_t n;
+      n = neighbor(int'(center.t), int'(center.y), int'(center.x), s);
+      if (n.kind == SlotVertex && n.t == int'(vtx.t) && n.y == int'(vtx.y) && n.x == int'(vtx.x)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Second channel: the defect and erased fields of the center, on a bank the
   // first channel leaves free
   function automatic vp_wr_t random_load_write();
@@ -556,6 +569,15 @@ module tb_plane;
     load_wr = random_load_write();
     load_wr_valid = $urandom % 100 < write_percent &&
         (!wr_valid || (write_banks(load_wr) & write_banks(wr)) == '0);
+
+    // The second channel is not corrected, so its writes stay out of the
+    // neighborhoods of the reads still in the port
+    if (load_wr_valid && nbr_valid && in_neighborhood(nbr_req.vtx, load_wr.vtx)) begin
+      load_wr_valid = 1'b0;
+    end
+    foreach (pending[i]) begin
+      if (load_wr_valid && in_neighborhood(pending[i].req.vtx, load_wr.vtx)) load_wr_valid = 1'b0;
+    end
     if (!aux_hold) begin
       aux_valid = $urandom % 100 < 30;
       aux_req   = random_aux();

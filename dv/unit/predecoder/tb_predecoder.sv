@@ -439,6 +439,8 @@ module tb_predecoder;
   endfunction
 
   task automatic drive_cycle(int ready_percent, int valid_percent);
+    int loaded_before;
+    loaded_before = loaded;
     wr_valid = 1'b0;
     wr = 'x;
     load_wr_valid = 1'b0;
@@ -471,7 +473,9 @@ module tb_predecoder;
       if (judged_next < items.size() && $urandom % 100 < valid_percent) begin
         int t;
         t = int'(items[judged_next].vtx.t);
-        if (loaded == items.size() || (t + 2 < layers && loaded >= item_layer_count[t+2])) begin
+        // Load writes are seen by reads of the next cycle on
+        if (loaded_before == items.size() ||
+            (t + 2 < layers && loaded >= item_layer_count[t+2])) begin
           in_valid = 1'b1;
           in_item  = items[judged_next];
           judged_next++;
