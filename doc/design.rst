@@ -808,9 +808,10 @@ twice for the pair.
 ``in_ready_o`` is the queue's room flag, a register. ``nbr_valid_o`` and
 ``nbr_req_o`` depend on ``in_valid_i`` and ``in_item_i`` in the same cycle,
 so the growth engine must drive the items from flops. They no longer depend
-on ``nbr_rsp_i``, because the read ahead leaves from the probe.
-``out_valid_o`` and ``out_item_o`` depend on ``nbr_rsp_i`` in the cycle an
-answer decides the head.
+on ``nbr_rsp_i``, because the read ahead leaves from the probe, and an
+arriving item reads at once only while the table is empty and no probe
+runs. ``out_valid_o`` and ``out_item_o`` come from the entries, so the head
+leaves a cycle after the answer that decides it.
 
 The unit test loads 20 windows at d = 17 ahead of the predecoder and counts
 the cycles from the first item to the last answer, with no backpressure
