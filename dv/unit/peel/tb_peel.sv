@@ -545,7 +545,9 @@ module tb_peel;
         basis: cur.basis,
         num_layers: WinLenW'(cur.num_layers),
         open_bottom: cur.open_bottom,
-        open_top: cur.open_top
+        open_top: cur.open_top,
+        weight_space: WeightW'(cur.ws),
+        weight_time: WeightW'(cur.wt)
     };
     geom_valid = 1'b1;
     @(negedge clk);
