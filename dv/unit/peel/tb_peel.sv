@@ -191,6 +191,8 @@ module tb_peel;
         .nbr_rsp_o      (nbr_rsp),
         .wr_valid_i     (plane_wr_valid),
         .wr_i           (plane_wr),
+        .load_wr_valid_i(1'b0),
+        .load_wr_i      ('0),
         .aux_valid_i    (plane_aux_valid),
         .aux_ready_o    (plane_aux_ready),
         .aux_req_i      (plane_aux),
