@@ -564,7 +564,8 @@ PSLVERR and returns zero.
      - STATUS
      - RO
      - 0
-     - [0] session open, [1] engine busy
+     - [0] session open, [1] engine busy: the engine works on a window, in
+       the cycles that BUSY counts
    * - 0x02C
      - LAT_MAX
      - RO

@@ -209,6 +209,9 @@ task automatic test_registers();
   end
   u_ctrl.send_readout();
   drain();
+  // The clear sweep after the last record is engine work, so STATUS and BUSY
+  // settle only once its 64 cycles are over
+  wait_cycles(64);
   u_apb.read_status(value);
   if (value != 0) fail($sformatf("STATUS = 0x%x after the session drained", value));
   u_apb.read_lat_last(value);
