@@ -36,7 +36,7 @@ RTL_F := $(wildcard rtl/*.f)
 DV_SRC := $(shell find -L dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
-.PHONY: all lint test elab checks mutants formal synth pnr clean
+.PHONY: all lint test elab checks mutants formal coverage synth pnr clean
 .SECONDARY:
 .PHONY: lint-results test-results elab-results mutant-results
 
@@ -182,6 +182,12 @@ checks:
 
 formal:
 	formal/run.sh
+
+# Line, toggle and functional coverage of the default build's top-level
+# tests, outside CI because the coverage model runs the whole list again
+
+coverage:
+	scripts/coverage.sh $(B)/coverage $(JOBS)
 
 # Synthesis and layout
 
