@@ -439,6 +439,8 @@ module bsq_uf_table_props
                    head.kind == KindMerge && merge_rsp == head.merge);
 `endif
 
+  `include "bsq_uf_table_invariants.svh"
+
   // Reachability
   c_merge_joined :
   cover property (@(posedge clk_i) rst_ni && merge_rsp_valid && merge_rsp.joined);

@@ -106,7 +106,16 @@ module bsq_uf_table_shadow
     end
   end
 
-  // Root walk of every label, and root totals
+  function automatic logic written_at(label_t label);
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned index = 0; index < Labels; index++) begin
+      if (label == label_t'(index)) seen = written[index];
+    end
+    return seen;
+  endfunction
+
+  // Root walk of every written label, and root totals
   logic                    parents_in_range;
   logic                    chains_end_at_roots;
   logic [  ClusterSizeW:0] root_size;
@@ -123,8 +132,8 @@ module bsq_uf_table_shadow
     first_is_root = parent[0] == label_t'(0);
     for (int unsigned index = 0; index < Labels; index++) begin
       automatic label_t node = label_t'(index);
-      if (CountW'(index) < live_q) begin
-        if (CountW'(parent[index]) >= live_q) parents_in_range = 1'b0;
+      if (written[index]) begin
+        if (!written_at(parent[index])) parents_in_range = 1'b0;
         for (int unsigned step = 1; step < Labels; step++) begin
           for (int unsigned other = 0; other < Labels; other++) begin
             if (node == label_t'(other)) node = parent[other];

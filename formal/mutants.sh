@@ -1,10 +1,16 @@
 #!/usr/bin/env bash
-# Deliberate test bugs in copies of the cluster table: mutants.sh [sim | formal DEPTH]
+# Deliberate test bugs in copies of the cluster table: mutants.sh [sim | formal DEPTH] [NAME...]
 # Each bug is applied to a copy under build/formal/mutants and must be caught.
 set -u
 cd "$(dirname "$0")/.."
 mode=${1:-sim}
-depth=${2:-13}
+shift
+depth=13
+if [ "$mode" = formal ]; then
+  depth=${1:-13}
+  shift
+fi
+only=" $* "
 out=build/formal/mutants
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -33,6 +39,9 @@ bugs=(
 survived=0
 for bug in "${bugs[@]}"; do
   IFS='|' read -r name from to <<<"$bug"
+  if [ "$only" != "  " ] && [[ "$only" != *" $name "* ]]; then
+    continue
+  fi
   dir=$out/$name
   mkdir -p "$dir"
   if ! python3 - "$from" "$to" rtl/bsq_uf_table.sv "$dir/bsq_uf_table.sv" <<'PY'; then
@@ -52,7 +61,7 @@ PY
 
   if [ "$mode" = formal ]; then
     sed -e "s#^\.\./rtl/bsq_uf_table.sv#$name/bsq_uf_table.sv#" -e "s#^\.\./rtl/#../../../rtl/#" \
-      -e "s#^bsq_uf_table_\(shadow\|props\).sv#../../../formal/&#" -e "s/^depth .*/depth $depth/" \
+      -e "s#^\(bsq_uf_table_\|model/\)#../../../formal/\1#" -e "s/^bmc: depth .*/bmc: depth $depth/" \
       formal/bsq_uf_table.sby >"$out/$name.sby"
     (cd "$out" && sby -f "$name.sby" bmc >"$name.formal.log" 2>&1)
     seen=$(grep -m1 -o "Assert failed in .*" "$out/$name.formal.log")

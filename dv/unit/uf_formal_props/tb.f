@@ -1,5 +1,6 @@
++incdir+formal
 rtl/bsq_pkg.sv
-rtl/bsq_ram_1r1w.sv
+formal/model/bsq_ram_1r1w.sv
 rtl/bsq_uf_root_flags.sv
 rtl/bsq_uf_table.sv
 formal/bsq_uf_table_shadow.sv

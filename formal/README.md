@@ -6,40 +6,43 @@ drives the table's request ports as free inputs, computes every expected
 response when the request is accepted and compares it with the response when
 it comes back. A second module, `bsq_uf_table_shadow`, is bound into the table
 and keeps a copy of the parent and attribute entries, written from the
-execute stage's label writes, so we can look at the store directly without
-hierarchical references. The harness builds the table with `Interleave` off,
-so that labels 4k to 4k + 3 share a word and every read of the proof's four
-labels meets every write.
+execute stage's label writes, so we can look at the store directly. The
+harness builds the table with `Interleave` off, so that labels 4k to 4k + 3
+share a word and every read of the proof's four labels meets every write.
 
-Run it with `formal/run.sh` from anywhere. The script runs every task of
-`bsq_uf_table.sby` side by side, writes to `build/formal/` and fails unless
-each task reports PASS. The same harness runs in simulation as the unit test
-`dv/unit/uf_formal_props` (200,000 cycles of random requests, 10 labels).
+Run it with `make formal` (that is, `formal/run.sh`). The script runs every
+task of `bsq_uf_table.sby` side by side, writes to `build/formal/` and fails
+unless each task reports PASS, so an undecided induction fails the target.
+The same harness runs in simulation as the unit test `dv/unit/uf_formal_props`
+(200,000 cycles of random requests, 10 labels), with every invariant below
+as a concurrent assertion.
 
-## Configuration and depth
+## Tasks
 
-| Item | Value |
-| --- | --- |
-| Label width | 8 bits, the smallest the table elaborates with |
-| Cluster capacity | 4 labels in the proof, 10 in the simulation |
-| Lost flags | one per label of the capacity, so 4 in the proof |
-| Engine | smtbmc with Bitwuzla |
-| Task `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 |
-| Task `cover` | every cover statement reached within 14 steps |
+| Task | Mode | Result |
+| --- | --- | --- |
+| `prove` | k-induction of depth 1, smtbmc with Bitwuzla | unbounded: every property and invariant below, except the answer checks |
+| `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 | every property, the answer checks included, within 14 steps only |
+| `cover` | cover, 14 steps | every cover statement reached |
 
-The proof is bounded. Each step costs about three times the previous one.
-On this version of the table (lost flags set from the loser write in flight,
-moves to the survivor of the two unions ahead, held compressions) the `bmc`
-task passed in 679 seconds and the `cover` task in 42 seconds, run side by
-side by `make formal` on a loaded machine. The covers show a merge of two
-roots in stage 3 (step 6), a go-round and a joined merge (step 8), a find
-that answers with a root other than its label (step 9) and a drained table
-after merges (step 10), so the last five steps check states after a
-go-round. The table with root flags set by stage 3 passed the same 14 steps
-in 599 seconds, and at 15 steps in 27 minutes. The 15-step run has not been
-repeated on this version, and the default stays at 14 to keep `make formal`
-near ten minutes.
-An unbounded proof (k-induction or abc pdr) was not attempted.
+The answer checks (`a_find_rsp_*`, `a_peel_rsp`, `a_merge_rsp`, `a_alloc_rsp`,
+`a_rsp_latency`) compare the table with the reference union-find through
+the queue of expected answers, which no invariant ties to the pipeline yet.
+They are removed from the `prove` task and hold only within the 14 steps of
+`bmc`. The run times of each task are printed by `make formal`.
+
+## Register file model
+
+The proof and the unit test read the table with their own model of
+`bsq_ram_1r1w` (`model/bsq_ram_1r1w.sv`) in place of the RTL wrapper. The
+Liberty and LEF of the register files leave open what a read returns for a
+word written in the same cycle, the bits outside the write mask included, so
+the model returns any value for the whole word (a free input in the proof, a
+random word in simulation). The RTL wrapper keeps the other labels of the
+word, which hid a table that takes such a read as valid. The proof keeps only
+word 0 of each memory (`BSQ_RAM_KEPT=1`), which holds all four labels, and a
+read of any other word returns any value, so the smaller model can only make
+the proof harder.
 
 ## Properties
 
@@ -53,18 +56,47 @@ An unbounded proof (k-induction or abc pdr) was not attempted.
 | `a_one_accept`, `a_ready_same`, `a_queue_room` | props | one operation is accepted a cycle (an update may come with a lane-0 find), every ready is the same signal, at most seven answers are outstanding |
 | `a_size_kept`, `a_parity_kept` | shadow | once drained, the sizes of the roots add up to the sizes allocated and added, and their parities XOR to the parities allocated and flipped |
 | `a_active_count` | shadow | once drained, `active_count_o` equals the roots with odd parity and no boundary |
-| `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any allocated label reaches a root within (labels - 1) steps and never leaves the allocated labels |
+| `a_chains_acyclic`, `a_parents_in_range` | shadow | in every cycle, following parents from any written label reaches a root within (labels - 1) steps and never leaves the written labels |
 | `a_writes_allocated`, `a_all_written` | shadow | allocations write allocated labels only, and every allocation is written |
 | `a_root_current`, `a_attr_current` | shadow | a lane that the execute stage takes as finished names a root of the store, and holds that root's current attributes, so every correction of a read is right |
 | `a_root_merge_no_round` | shadow | a merge whose two lanes stage 2 found finished never goes round in stage 3, so such merges run at one a cycle |
 
-Every property is written once as a clocked assertion of a single expression,
-which Yosys takes, and again as an implication (the `s_` names) for
-simulation only.
-
 The table is "drained" when every operation that answers has answered and
 no update was accepted after the last of them, which is how the growth
 engine uses a find as a fence.
+
+## Invariants
+
+The properties alone are not inductive, so `bsq_uf_table_invariants.svh`
+(included by the harness) adds the invariants below. They reach into the
+table, the shadow, the root flags and the register file model by
+hierarchical reference, so they must follow renames there. The proof takes
+them as immediate assertions of one expression each, which hold in the state
+that the next one is built from. Simulation takes the same expressions as
+concurrent assertions.
+
+| Name | Holds in every cycle |
+| --- | --- |
+| `a_inv_shape` | every valid stage holds a known operation with the lanes its kind uses |
+| `a_inv_count` | the table, the shadow and the reference agree on the labels allocated, at most the capacity, and the labels written are those answered plus the answer in flight |
+| `a_inv_alloc` | a label is allocated exactly when it is written or its allocation is in a stage, never both, and allocations in flight name distinct labels |
+| `a_inv_store` | the parent of a written label is written, and its root is a root |
+| `a_inv_ram`, `a_inv_ram_attr` | both copies of word 0 hold the store, but for the label written in this cycle |
+| `a_inv_writes`, `a_inv_writes_attr` | the writes in flight (this cycle's and the one before) are in the store unless replaced, name written labels, and their slot masks match their labels |
+| `a_inv_flags` | the lost flag of a label is set exactly when it is written and not its own root, but for the loser of the union in flight |
+| `a_inv_union` | the union in flight wrote its loser's parent and its survivor's attributes, and the survivor is a root |
+| `a_inv_lanes` | every lane in a stage, ghosts included, names allocated labels of one cluster, a label not yet written has its allocation in an older stage, and a lane that has walked starts at a label that is not a root |
+| `a_inv_stage1` | a parent read that met no foreign write equals the store's parent, or the label itself for a fresh allocation |
+| `a_inv_stage2`, `a_inv_stage2_attr` | the parent held in stage 2 is in the lane's cluster (the label itself after a foreign write), and its attributes equal the store's |
+| `a_inv_stage3`, `a_inv_stage3_attr` | a lane finished in stage 3 holds a root and its attributes, the others a label of their cluster |
+| `a_inv_held` | a held compression points its label into its own cluster and never at a label below it |
+| `a_inv_totals` | the sizes and parities of the roots plus those of the operations in flight equal the totals accepted, and `active_count_o` counts the roots that are odd and off the boundary |
+| `a_inv_order` | answers owed equal the answering operations in the stages plus the answer registers, the youngest operation in flight decides whether the last request was an update, a go-round was foreseen, ghosts follow a go-round, a held compression means the table is not drained, and one answer register is valid at most |
+
+The age of the stages is what makes "drained" provable. Stage 3 holds the
+oldest operation unless ghosts wait. In the cycle after a go-round stage 1
+holds the operation that went round (the oldest) and stage 2 the youngest
+ghost, and a cycle later stage 2 holds the oldest and stage 3 the youngest.
 
 ## Assumptions
 
@@ -78,34 +110,24 @@ engine uses a find as a fence.
 
 ## Known limits
 
-* Yosys reads the RAM wrapper with `SYNTHESIS` defined, so a read of a word
-  written in the same cycle returns the old word rather than X. With label
-  writes the old word holds the right values of the other labels, so the
-  proof cannot see a missing go-round after such a read. The simulation runs
-  the X model, but that model puts X only in the bits being written and
-  keeps the other labels of the word, so it cannot see a missing go-round
-  either. The mutants `no_parent_collision` and `no_attr_collision` below
-  survive for this reason.
-* With four labels every label sits in parent word 0 and attribute word 0,
-  so every read meets every write, but hazards between different words are
-  not reached in the proof. The simulation with 10 labels reaches them.
-* An operation answers 4 cycles after acceptance and 3 more a go-round, so
-  within the bound only the first few operations can go round, and chains of
-  more than two hops cannot occur with four labels.
-* The shadow is connected to internal names of the table (writes, execute
-  stage), so it must follow renames there.
+* Four labels fill one parent word and one attribute word, so every read
+  meets every write, but hazards between different words are not reached in
+  the proof. The simulation with 10 labels reaches them, and checks the
+  register file invariants only for word 0.
+* The answer checks are bounded (see the tasks above).
 * Yosys defines `SYNTHESIS`, so the table's own assertions (its invariants
-  and handshake properties) run in simulation only. The properties above
-  are the ones proved.
+  and handshake properties) run in simulation only.
 * The expected-answer queue holds eight entries. A table that keeps more
   than seven answers outstanding fails `a_queue_room`, and the queue must
   then be made deeper.
 
 ## Deliberate test bugs
 
-`formal/mutants.sh sim` and `formal/mutants.sh formal DEPTH` apply each of
-these deliberate test bugs to a copy of the table in `build/formal/mutants`
-and expect a failing check. They never touch `rtl/`.
+`formal/mutants.sh sim [NAME...]` and `formal/mutants.sh formal DEPTH
+[NAME...]` apply each of these deliberate test bugs (or the named ones) to a
+copy of the table in `build/formal/mutants` and expect a failing check. The
+formal mode runs the `bmc` task to the given depth, so a kill is a real
+trace from reset. They never touch `rtl/`.
 
 | Name | Bug |
 | --- | --- |
@@ -126,16 +148,3 @@ and expect a failing check. They never touch `rtl/`.
 | `held_self` | a held compression makes the label its own root |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
-
-`formal/mutants.sh sim` catches 15 of the 17 on this version of the table.
-`parity`, `size_drop` and `held_self` are caught first by the table's own
-assertions, `compress_self` by the answer latency bound, because the wrong
-parent sends the walk round for good, `tie_break` by `a_merge_rsp`,
-`no_parent_met` and `no_fresh_check` by `a_find_rsp_0`, `ghost_executes` by
-the table's `a_ghost_quiet`, `active_drop` by `a_active_count`, and the
-other attribute and root bugs by `a_attr_current` and `a_root_current`.
-`no_parent_collision` and `no_attr_collision` survive (see the known limits
-above). They also survive when applied to the table before this version,
-with root flags set by stage 3, so the earlier statement that the simulation
-caught them did not hold in this flow. The formal mode has not been run on
-this version.
