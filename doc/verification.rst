@@ -792,6 +792,227 @@ reached.
 * A11: ``lost_observable``, ``ring_guard_decode`` (ring-guard loss of a
   session-basis window, observable checked by the common record checks)
 
+Formal
+------
+
+The cluster table is proved with SymbiYosys at four labels (8-bit labels,
+``cluster_cap`` 4) against a reference union-find and a shadow copy of its
+parent and attribute store. The harness, its properties, invariants and
+assumptions are described beside it in ``formal/``. The register files are
+replaced by a model that returns any value for a word that is read and
+written in the same cycle, the bits outside the write mask included, because
+the register file's Liberty leaves that read open.
+
+``make formal`` runs the tasks below and fails unless each reports PASS. A
+``prove`` task that ends undecided fails the target, and a bounded task is
+reported with its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Task
+     - Mode
+     - Shows
+   * - ``prove_structure``
+     - unbounded, k-induction (depth 1, Bitwuzla)
+     - root chains stay acyclic and inside the written labels, a lane the
+       execute stage takes as finished names a root, allocations write
+       allocated labels, one operation is accepted a cycle and answers come
+       back in order
+   * - ``prove_attributes``
+     - unbounded, k-induction (depth 1), assuming the invariants of
+       ``prove_structure``
+     - a finished lane holds its root's current attributes, and the register
+       files and writes in flight hold the store's attributes
+   * - ``prove_totals``
+     - unbounded, k-induction (depth 1), assuming the invariants of the two
+       proofs above
+     - a union never loses size or parity: the roots and the operations in
+       flight always make up every size and parity accepted, so once drained
+       the roots alone do, and the active count follows the roots
+   * - ``bmc``
+     - bounded, 12 steps from reset
+     - every property, the answer checks against the reference union-find
+       included
+   * - ``cover``
+     - 14 steps
+     - a merge of two roots in stage 3, a go-round, a find answered through a
+       hop and a drained table after merges
+
+Each proof assumes only invariants that an earlier task proved without
+them, so the three together are unbounded. The answer checks (every find,
+merge and allocation answer equal to the reference) are bounded to the 12
+steps of ``bmc``, because no invariant yet ties the harness's queue of
+expected answers to the pipeline.
+
+The three proofs passed in a run of ``make formal`` with the tasks side by
+side on a loaded machine. ``prove_structure`` took 86 s of wall time
+(23 s of CPU), ``prove_attributes`` 36 s (12 s) and ``prove_totals``
+1,044 s (382 s), all with smtbmc and Bitwuzla. The ``cover`` task reached its
+five cover points by step 10 in 82 s. In that run ``bmc`` was set to 14
+steps. It passed steps 0 to 11 in 1,377 s and was stopped after 38 minutes
+in step 12, because each step costs about twice the one before, so the task
+is now set to 12 steps. With Yices the structural
+induction was still undecided after 15 minutes, and abc pdr, run for 20
+minutes on the properties without the invariants, did not converge, so
+Bitwuzla is the engine.
+
+The same harness runs in simulation as ``uf_formal_props``, with every
+invariant as a concurrent assertion. The deliberate test bugs of the harness
+(``formal/mutants.sh``) are applied to copies of the table. With the register
+file model, ``no_parent_collision`` and ``no_attr_collision`` are caught in
+simulation by ``a_inv_stage1`` and ``a_inv_stage2_attr``, which the RTL
+wrapper's model had hidden, because it kept the other labels of the word.
+
+Coverage
+--------
+
+``make coverage`` builds one coverage model of the default build and runs
+every line of ``dv/tests/tests.list`` that uses the default build and is not
+tagged ``+LONG`` (53 tests), two at a time with ``JOBS=2``. The model is
+compiled with Verilator line, toggle and user coverage. The testbench and
+the reference model are left out of line and toggle coverage
+(``dv/coverage/coverage.vlt``). Each test writes its own data file, also
+when it ends with ``$fatal``, and ``verilator_coverage`` merges them. The
+report gives the line, branch and toggle figures of every file under
+``rtl/`` and in total, and the hit count of every covergroup bin. The target
+fails when lines or branches are below 90 % of the RTL, when a test leaves no
+data or when the exclusion list has a line without its reason. A line counts
+as hit when any coverage block that contains it is hit, and a branch is one
+arm of an ``if``, a ``case`` or a ``?:``. The data of a test counts whether
+the test passed or not, and the report lists every test that did not pass.
+
+The covergroups are in ``bsq_coverage`` (``dv/coverage/bsq_coverage.sv``),
+which is bound into ``bsq_decoder`` and samples its ports and top-level
+signals, and a few registers of the window controller and the ingress by
+hierarchical reference. Verilator returns 0 from ``get_coverage()``, so the
+report reads the bins from the data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``cg_record``
+     - the status beat of every record on ``m_axis``
+     - kind (window, lost, empty final, cut short by the ring guard), basis
+       and their cross, and each loss reason (1, 2, 3, 5 and 6)
+   * - ``cg_backpressure``
+     - every cycle with TVALID high and TREADY low on ``m_axis``
+     - the beat held: header, body or status
+   * - ``cg_window``
+     - ``record_start`` of every window the engine decodes
+     - every distance 3 to 17, both bases and their cross, and an erased
+       qubit in the window
+   * - ``cg_load``
+     - the start of a load, an early load becoming ready, ``load_abort``
+     - cold load, early load, early load ready as predicted, aborted load
+   * - ``cg_erasure``
+     - every round begin
+     - a round with and without erasure words
+   * - ``cg_reset``
+     - the first cycle of every reset after the first
+     - the engine phase of the cycle before it, each of the eight
+   * - ``cg_corner``
+     - as each case occurs
+     - a committed edge across the seam (a cluster that straddles it), a
+       committed space edge in the closed layer of a session-basis final
+       window (an odd cluster that reaches a boundary only through the
+       readout), a full answer of the cluster table, a record lost with
+       reason 2, a new session with another distance while windows of the
+       last one are queued, and an erasure word with a whole row flagged
+
+Measured with ``make coverage`` on the merged design (53 tests, RTL
+files under ``rtl/`` only, after the exclusions below):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Figure
+     - Measured
+     - Target
+   * - RTL lines
+     - 2,131 of 2,135 (99.8 %)
+     - 90 %
+   * - RTL branches
+     - 1,465 of 1,490 (98.3 %)
+     - 90 %
+   * - RTL toggles
+     - 68,040 of 71,606 (95.0 %)
+     - none
+   * - covergroup bins
+     - 63 of 70
+     - every bin, or a written reason
+
+Of the 53 tests, 39 passed, 8 failed as listed in
+``dv/tests/known_failures.list`` and 6 failed on the coverage model:
+``registers`` (a WEIGHT write of 1 completes without PSLVERR, which the
+testbench expects) and ``random_d3``, ``random_d5``, ``random_d9``,
+``random_d17`` and ``random_mix`` (records with fewer edges than the model,
+for example 1 edge listed where the model has 3). Whether they also fail on
+the plain simulation model of this version was not run. Their data is in the
+figures.
+
+Every distance from 3 to 17 was decoded in both bases, every record kind and
+every loss reason was seen, and so were both load kinds, aborted and
+predicted early loads, backpressure on every beat of a record, rounds and
+windows with erasures, and five of the six corner cases: 5,508 committed
+edges across the seam, 1,036 committed edges in the closed layer of a
+session-basis final window, 21 windows lost to a full cluster table, 9 new
+sessions with another distance while windows of the last one were queued,
+and 52 erasure words with a whole row flagged.
+
+Holes and what would close them:
+
+* ``cg_reset``: a reset was seen only in the idle and load phases. A test
+  that asserts reset in each of label, grow, fusion, BFS, reverse and tail,
+  waiting for the phase with the phase probe (``BSQ_ENGINE_PHASE``), would
+  cover the other six bins.
+* ``cg_corner`` table full: the full answer of the cluster table never comes
+  at the top, because the label stage stops at ``cluster_cap`` labels and
+  loses the window with reason 2 before it asks for one more. The burst that
+  fills the table is seen as the 21 windows lost with reason 2, and the full
+  answer itself is checked by the ``uf_table`` and ``uf_formal_props`` unit
+  tests.
+* Growth engine, 4 lines and 12 branches: an early load aborted while the
+  label stage holds labels (``StAbort`` and ``StAbortWait``, lines 748 to
+  753), a stop in ``StStep`` (line 729), a step without frontier entries
+  (line 731), a loss in the fusion phase (lines 704 and 739), a frontier loss
+  while the label stage waits on a full candidate list (line 702), a sync
+  request that waits for the table in ``StSync`` (line 722), a finished
+  window that waits for the peeler in ``StDone`` (line 746) and the load's
+  plane write flag (line 807). An ``early_load_*`` case whose early layers
+  hold defects when the load is dropped, and an ``erasure_overflow`` case
+  that overflows the fusion list, would reach most of them.
+* Ingress, 6 branches: a refused session start whose packet is also the
+  last one (line 309), the arms of the session state machine in which a
+  packet is not the readout or neither the readout nor a start (lines 333,
+  352 and 359), and a step that finds the step port busy (lines 445 and
+  458). ``malformed`` and ``refused`` cases with these packet kinds in each
+  session state, and packets back to back while a step waits, would cover
+  them.
+* Single branches: the erasure ring's corner value taken from a pending
+  corner write (line 475), the fusion stage waiting on a merge ready
+  (``bsq_growth_fuse`` line 221), a full growth list buffer (line 175) and an
+  evaluation step of its head (line 299), the unpacker consuming one word
+  after a last word (line 148), the peeler waiting in ``StEnd`` for the end
+  marker to be taken (line 212) and the walk's bypass from the high entry
+  (line 242). These are timing cases that the random tests reach only by
+  chance, and were not reached here.
+
+``dv/coverage/exclusions.tsv`` gives the reason of every exclusion. They are
+property declarations, which are not statements, bodies of functions that
+Verilator inlines into continuous logic without counting them (their callers
+are covered), a constant table built at elaboration, default arms of state
+cases that only an encoding outside the state enum could reach, arms of
+assertion code that are taken only on a fault, and arms of build parameters
+that the default build never takes (``Interleave``, ``SharedTag`` and the
+build without the predecoder).
+
 Running
 -------
 
@@ -830,10 +1051,10 @@ its reason in the table, and a row marked known is a survivor listed in the
 README, which still runs and must still survive. A row is killed only when
 its test fails in simulation, by a check, an assertion or the cycle
 watchdog. A mutant model that does not build or a wall-clock time-out fails
-the row instead. The bounded proofs of the
+the row instead. The proofs of the
 cluster table (``formal/bsq_uf_table.sby``) run with ``make formal`` (that
 is, ``formal/run.sh``), which fails unless every task reports PASS. CI does
-not run them.
+not run them, nor ``make coverage``.
 
 What is not checked
 -------------------
@@ -845,7 +1066,9 @@ What is not checked
   syndrome near the end of a session.
 * Unit testbenches run in the default build with one seed. The other builds
   are exercised only by the three ``build_*`` tests.
-* The proofs of the cluster table are bounded and add no result to CI.
+* The proofs of the cluster table add no result to CI. Their answer checks
+  against the reference union-find are bounded to 12 steps, and the proofs
+  cover four labels in one register file word.
 * Timing before placement and the ASAP7 cell count come from ``make synth``
   and timing after placement from ``make pnr``. Neither is part of CI, and
   ``make pnr`` was not run.

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 12
 cover: mode cover
 cover: depth 14
 

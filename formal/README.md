@@ -21,14 +21,22 @@ as a concurrent assertion.
 
 | Task | Mode | Result |
 | --- | --- | --- |
-| `prove` | k-induction of depth 1, smtbmc with Bitwuzla | unbounded: every property and invariant below, except the answer checks |
-| `bmc` | bounded model check, 14 steps (0 to 13), reset in step 0 | every property, the answer checks included, within 14 steps only |
+| `prove_structure` | k-induction of depth 1 | unbounded: the invariants and properties of the store's shape, the pipeline and the handshakes |
+| `prove_attributes` | k-induction of depth 1, assuming the invariants of `prove_structure` | unbounded: `a_attr_current` and the attribute invariants |
+| `prove_totals` | k-induction of depth 1, assuming the invariants of both proofs above | unbounded: `a_size_kept`, `a_parity_kept`, `a_active_count` and the total invariants |
+| `bmc` | bounded model check, 12 steps (0 to 11), reset in step 0 | every property, the answer checks included, within 12 steps only |
 | `cover` | cover, 14 steps | every cover statement reached |
+
+Every task uses smtbmc with Bitwuzla. A proof assumes only invariants that
+an earlier proof has shown without them, so the three proofs together are
+unbounded. The split keeps each induction small enough to decide: one task
+with all of them was still open after six minutes, while the structural part
+alone takes under two.
 
 The answer checks (`a_find_rsp_*`, `a_peel_rsp`, `a_merge_rsp`, `a_alloc_rsp`,
 `a_rsp_latency`) compare the table with the reference union-find through
 the queue of expected answers, which no invariant ties to the pipeline yet.
-They are removed from the `prove` task and hold only within the 14 steps of
+They are removed from the proofs and hold only within the 12 steps of
 `bmc`. The run times of each task are printed by `make formal`.
 
 ## Register file model
@@ -114,7 +122,8 @@ ghost, and a cycle later stage 2 holds the oldest and stage 3 the youngest.
   meets every write, but hazards between different words are not reached in
   the proof. The simulation with 10 labels reaches them, and checks the
   register file invariants only for word 0.
-* The answer checks are bounded (see the tasks above).
+* The answer checks are bounded (see the tasks above). Each bmc step costs
+  about twice the one before, and step 12 was still open after 15 minutes.
 * Yosys defines `SYNTHESIS`, so the table's own assertions (its invariants
   and handshake properties) run in simulation only.
 * The expected-answer queue holds eight entries. A table that keeps more
@@ -148,3 +157,17 @@ trace from reset. They never touch `rtl/`.
 | `held_self` | a held compression makes the label its own root |
 | `compress_self` | path compression makes the label its own root |
 | `active_drop` | an allocation does not count as active |
+
+On this version of the table every bug is caught. `formal/mutants.sh formal
+8` kills 11 of them: `parity` and `size_drop` by `a_inv_parity` and
+`a_inv_size`, `no_parent_forward`, `no_parent_met`, `no_fresh_check` and
+`no_parent_collision` by `a_inv_stage1`, `no_attr_forward` and
+`no_attr_collision` by `a_inv_stage2_attr`, `no_late_forward` by
+`a_inv_stage3_attr`, `no_joined_check` by `a_inv_stage3` and `active_drop`
+by `a_inv_active`. The other six need more than 8 steps and are caught by
+`formal/mutants.sh sim`: `tie_break` by `a_merge_rsp`, `no_moved_check` by
+`a_root_current`, `ghost_executes` by the table's `a_ghost_quiet`,
+`loser_stays_root` and `compress_self` by `a_inv_flags`, and `held_self` by
+the table's own assertion on held compressions. The two collision bugs
+survived before, because the RTL wrapper's model keeps the other labels of a
+word that is read and written in the same cycle.
