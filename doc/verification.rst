@@ -846,14 +846,13 @@ merge and allocation answer equal to the reference) are bounded to the 12
 steps of ``bmc``, because no invariant yet ties the harness's queue of
 expected answers to the pipeline.
 
-The three proofs passed in a run of ``make formal`` with the tasks side by
-side on a loaded machine. ``prove_structure`` took 86 s of wall time
-(23 s of CPU), ``prove_attributes`` 36 s (12 s) and ``prove_totals``
-1,044 s (382 s), all with smtbmc and Bitwuzla. The ``cover`` task reached its
-five cover points by step 10 in 82 s. In that run ``bmc`` was set to 14
-steps. It passed steps 0 to 11 in 1,377 s and was stopped after 38 minutes
-in step 12, because each step costs about twice the one before, so the task
-is now set to 12 steps. With Yices the structural
+``make formal`` passed every task, run side by side on a shared machine
+with smtbmc and Bitwuzla: ``prove_structure`` in 44 s of wall time,
+``prove_attributes`` in 28 s, ``prove_totals`` in 337 s, ``bmc`` (steps 0
+to 11) in 461 s and ``cover`` in 43 s, with its five cover points reached by
+step 10. An earlier run with ``bmc`` set to 14 steps was stopped after 38
+minutes in step 12, because each step costs about twice the one before, so
+the task is set to 12 steps. With Yices the structural
 induction was still undecided after 15 minutes, and abc pdr, run for 20
 minutes on the properties without the invariants, did not converge, so
 Bitwuzla is the engine.
