@@ -177,8 +177,8 @@ checks:
 	done; \
 	exit $$status
 
-# Bounded proof of the cluster table, outside CI because it takes about
-# twenty minutes
+# Unbounded proofs and a bounded check of the cluster table, outside CI
+# because they take about ten minutes
 
 formal:
 	formal/run.sh
