@@ -484,6 +484,7 @@ module bsq_decoder
       .start_i             (start),
       .start_desc_i        (window_desc),
       .load_abort_i        (load_abort),
+      .abandoned_i         (engine_abandoned),
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),

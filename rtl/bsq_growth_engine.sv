@@ -33,10 +33,11 @@ module bsq_growth_engine
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Window start and early-load abort
+    // Window start, early-load abort and abandoned window
     input  logic                                            start_i,
     input  desc_t                                           start_desc_i,
     input  logic                                            load_abort_i,
+    input  logic                                            abandoned_i,
     // Load items from the defect extractor
     input  logic                                            item_valid_i,
     output logic                                            item_ready_o,
@@ -124,19 +125,57 @@ module bsq_growth_engine
     StDrain,
     StDone,
     StAbort,
-    StAbortWait,
     StSweep
   } state_e;
 
   state_e state_q;
   state_e state_d;
-  desc_t desc_q;
-  lost_e lost_q;
-  logic sync_pend_q;
-  logic sync_sent_q;
-  logic stop_q;
-  logic step_ok_q;
-  logic step_begun_q;
+  desc_t  desc_q;
+  lost_e  lost_q;
+  logic   sync_pend_q;
+  logic   sync_sent_q;
+  logic   stop_q;
+  logic   step_ok_q;
+  logic   step_begun_q;
+
+  // Abandoned window
+  logic   abort_q;
+  logic   abandoned_seen_q;
+  logic   decoding;
+
+  // A table request in hand at an early-load abort
+  typedef enum logic [1:0] {
+    HoldNone,
+    HoldAlloc,
+    HoldUpdate,
+    HoldMerge
+  } hold_e;
+
+  localparam int unsigned HoldW = ($bits(
+      alloc_req_t
+  ) > $bits(
+      update_t
+  )) ? (($bits(
+      alloc_req_t
+  ) > $bits(
+      merge_req_t
+  )) ? $bits(
+      alloc_req_t
+  ) : $bits(
+      merge_req_t
+  )) : (($bits(
+      update_t
+  ) > $bits(
+      merge_req_t
+  )) ? $bits(
+      update_t
+  ) : $bits(
+      merge_req_t
+  ));
+
+  hold_e hold_q;
+  logic [HoldW-1:0] hold_data_q;
+  logic hold_taken;
 
   // Load register: one item, written to the plane and appended as a candidate
   logic load_valid_q;
@@ -285,7 +324,8 @@ module bsq_growth_engine
   // Load: the label stage has the write port first
   assign load_real = load_q.defect || load_q.erased;
   assign load_wr_go = load_valid_q && load_real && !load_wrote_q && !lab_wr_valid;
-  assign load_list_go = load_valid_q && load_real && !load_listed_q && (cand_ready || lost_q != LostNone);
+  assign load_list_go = load_valid_q && load_real && !load_listed_q &&
+      (cand_ready || lost_q != LostNone || abort_q);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
   assign item_ready_o = loading && (!load_valid_q || load_finish);
@@ -306,9 +346,9 @@ module bsq_growth_engine
 
   assign cand_full = cand_full_q;
   assign cand_ready = !cand_full;
-  assign lab_cand_valid = loading && fu_out_valid;
+  assign lab_cand_valid = loading && fu_out_valid && !abort_q;
   assign lab_cand = fu_out;
-  assign lab_discard = lost_q != LostNone;
+  assign lab_discard = lost_q != LostNone || abort_q;
 
   // An abort drops the item in hand and the predecoder's answers with it,
   // because the predecoder is flushed in the same cycle and the window is
@@ -444,7 +484,7 @@ module bsq_growth_engine
     fu_push_entry = gr_app_entry;
     fu_push_tag   = gr_app_entry[0][EntryW-1-:LabelW];
     if (loading) begin
-      fu_push_valid = {5'b0, load_list_go && lost_q == LostNone};
+      fu_push_valid = {5'b0, load_list_go && lost_q == LostNone && !abort_q};
       fu_push_entry = {{5{EntryW'(0)}}, cand_entry};
       fu_push_tag   = cand_entry[EntryW-1-:LabelW];
     end
@@ -531,6 +571,7 @@ module bsq_growth_engine
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .run_i           (gr_run),
+      .abort_i         (abort_q),
       .start_i         (gr_start),
       .step_count_i    (fr_step_count),
       .basis_i         (desc_q.basis),
@@ -590,6 +631,7 @@ module bsq_growth_engine
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .run_i           (fs_run),
+      .abort_i         (abort_q),
       .basis_i         (desc_q.basis),
       .commit_layers_i (desc_q.commit_layers),
       .frontier_count_i(occupancy_q),
@@ -673,13 +715,27 @@ module bsq_growth_engine
       uf_update_valid_o = gr_update_valid;
       uf_update_o = gr_update;
     end
-    if (((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) ||
-        (state_q == StAbort && labels != '0)) begin
+    if ((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
       uf_find_o[0].tag   = SyncTag;
     end
+
+    // The label stage is cleared at an early-load abort, so we present a
+    // request it had not yet handed over until the table takes it
+    if (state_q == StAbort) begin
+      uf_alloc_valid_o  = hold_q == HoldAlloc;
+      uf_alloc_o        = alloc_req_t'(hold_data_q[$bits(alloc_req_t)-1:0]);
+      uf_update_valid_o = hold_q == HoldUpdate;
+      uf_update_o       = update_t'(hold_data_q[$bits(update_t)-1:0]);
+      uf_merge_valid_o  = hold_q == HoldMerge;
+      uf_merge_o        = merge_req_t'(hold_data_q[$bits(merge_req_t)-1:0]);
+    end
   end
+
+  assign hold_taken = state_q == StAbort &&
+      ((hold_q == HoldAlloc && uf_alloc_ready_i) || (hold_q == HoldUpdate && uf_update_ready_i) ||
+       (hold_q == HoldMerge && uf_merge_ready_i));
 
   // Geometry for the plane's slot kinds
   assign geom_valid_o = state_q == StIdle && start_i;
@@ -702,6 +758,7 @@ module bsq_growth_engine
     if (loading && cand_valid && cand_full && lab_cand_wait && !lab_busy) lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
+    if (abort_q) lost_now = LostNone;
   end
 
   // Control
@@ -711,44 +768,48 @@ module bsq_growth_engine
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StIdle: if (start_i) state_d = StLoad;
+      StIdle:  if (start_i) state_d = StLoad;
       StLoad: begin
         if (load_abort_i) state_d = StAbort;
-        else if (label_done) state_d = (labels == '0) ? StDone : StStep;
+        else if (abort_q) begin
+          // The remaining items are taken and dropped, and the answers the
+          // predecoder still owes are discarded
+          if (load_done_q && !load_valid_q && !lab_busy) state_d = (labels == '0) ? StDone : StSync;
+        end else if (label_done) state_d = (labels == '0) ? StDone : StStep;
       end
       // The next grow phase starts behind the sync find. Its answers come
       // after the sync answer, so no entry is evaluated before we know that
       // a cluster is still active.
-      StSync: if (sync_take) state_d = (lost_q != LostNone) ? StSyncWait : StStep;
+      StSync:  if (sync_take) state_d = (lost_q != LostNone || abort_q) ? StSyncWait : StStep;
       StSyncWait: begin
         // The answer comes after every earlier request, so the count is exact
         // and the table is quiet
         if (sync_answer || !sync_pend_q) state_d = StDone;
       end
       StStep: begin
-        if (stop_now) state_d = StSyncWait;
+        if (abort_q) state_d = (sync_sent_q || sync_take || sync_pend_q) ? StSyncWait : StSync;
+        else if (stop_now) state_d = StSyncWait;
         else if (fr_push_idle && (sync_sent_q || sync_take))
           state_d = (fr_step_count == '0) ? StSyncWait : StGrow;
       end
       StGrow: begin
-        if (lost_now != LostNone || stop_now) state_d = StDrain;
+        if (abort_q || lost_now != LostNone || stop_now) state_d = StDrain;
         else if (fr_drained && !gr_busy && !sync_pend_q) state_d = StFuseStart;
       end
-      StFuseStart: if (fu_push_idle) state_d = (fu_step_count == '0) ? StStep : StFuse;
+      StFuseStart: begin
+        if (abort_q) state_d = StDrain;
+        else if (fu_push_idle) state_d = (fu_step_count == '0) ? StStep : StFuse;
+      end
       StFuse: begin
-        if (lost_now != LostNone) state_d = StDrain;
+        if (abort_q || lost_now != LostNone) state_d = StDrain;
         else if (fu_drained && !fs_busy) state_d = StStep;
       end
       StDrain: begin
         if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
           state_d = stop_q ? StSyncWait : StSync;
       end
-      StDone: if (grown_ready_i) state_d = StIdle;
-      StAbort: begin
-        if (labels == '0) state_d = lab_busy ? StAbort : StSweep;
-        else if (uf_find_ready_i[0]) state_d = StAbortWait;
-      end
-      StAbortWait: if (sync_answer && !lab_busy) state_d = StSweep;
+      StDone:  if (grown_ready_i) state_d = StIdle;
+      StAbort: if (hold_q == HoldNone && !lab_busy) state_d = StSweep;
       StSweep: if (sweep_seen_q && !sweep_busy_i) state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -756,21 +817,38 @@ module bsq_growth_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
-      lost_q         <= LostNone;
-      load_valid_q   <= 1'b0;
-      load_wrote_q   <= 1'b0;
-      load_listed_q  <= 1'b0;
-      layers_ended_q <= '0;
-      load_done_q    <= 1'b0;
-      sync_pend_q    <= 1'b0;
-      sync_sent_q    <= 1'b0;
-      stop_q         <= 1'b0;
-      step_ok_q      <= 1'b0;
-      step_begun_q   <= 1'b0;
-      occupancy_q    <= '0;
-      sweep_seen_q   <= 1'b0;
+      state_q          <= StIdle;
+      lost_q           <= LostNone;
+      load_valid_q     <= 1'b0;
+      load_wrote_q     <= 1'b0;
+      load_listed_q    <= 1'b0;
+      layers_ended_q   <= '0;
+      load_done_q      <= 1'b0;
+      sync_pend_q      <= 1'b0;
+      sync_sent_q      <= 1'b0;
+      stop_q           <= 1'b0;
+      step_ok_q        <= 1'b0;
+      step_begun_q     <= 1'b0;
+      occupancy_q      <= '0;
+      sweep_seen_q     <= 1'b0;
+      abort_q          <= 1'b0;
+      abandoned_seen_q <= 1'b0;
+      hold_q           <= HoldNone;
     end else begin
+      // The abandoned level of the window before may still be high when a
+      // window starts, so only a rise counts
+      abandoned_seen_q <= abandoned_i;
+      if (abandoned_i && !abandoned_seen_q && decoding) abort_q <= 1'b1;
+      if (state_q == StIdle && start_i) abort_q <= 1'b0;
+
+      if (loading && load_abort_i) begin
+        if (uf_alloc_valid_o && !uf_alloc_ready_i) hold_q <= HoldAlloc;
+        else if (uf_update_valid_o && !uf_update_ready_i) hold_q <= HoldUpdate;
+        else if (uf_merge_valid_o && !uf_merge_ready_i) hold_q <= HoldMerge;
+      end else if (hold_taken) begin
+        hold_q <= HoldNone;
+      end
+
       state_q <= state_d;
       sweep_seen_q <= state_q == StSweep;
       if (sync_take) begin
@@ -779,7 +857,7 @@ module bsq_growth_engine
         step_ok_q    <= 1'b0;
         step_begun_q <= 1'b0;
       end
-      if (sync_answer && state_q != StAbortWait) begin
+      if (sync_answer) begin
         sync_pend_q <= 1'b0;
         stop_q      <= !sync_ok;
         step_ok_q   <= sync_ok;
@@ -822,24 +900,32 @@ module bsq_growth_engine
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) desc_q <= start_desc_i;
     if (item_valid_i && item_ready_o) load_q <= item_i;
+    if (loading && load_abort_i) begin
+      if (uf_alloc_valid_o) hold_data_q <= HoldW'(uf_alloc_o);
+      else if (uf_update_valid_o) hold_data_q <= HoldW'(uf_update_o);
+      else hold_data_q <= HoldW'(uf_merge_o);
+    end
   end
+
+  assign decoding = state_q inside {StLoad, StSync, StSyncWait, StStep, StGrow, StFuseStart, StFuse,
+                                    StDrain};
 
   assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
 
   // Result
-  assign oversize_lost = lost_q == LostNone && uf_oversize_i;
+  assign oversize_lost = lost_q == LostNone && !abort_q && uf_oversize_i;
   assign grown_valid_o = state_q == StDone;
   always_comb begin
     grown_o = '0;
     grown_o.desc = desc_q;
     grown_o.labels = labels;
     grown_o.pairs = pairs;
-    grown_o.lost = oversize_lost ? LostFrontier : lost_q;
+    grown_o.lost = abort_q ? LostRingGuard : oversize_lost ? LostFrontier : lost_q;
   end
 
   always_comb begin
     unique case (state_q)
-      StIdle, StAbort, StAbortWait, StSweep, StDone: phase_o = PhaseIdle;
+      StIdle, StAbort, StSweep, StDone: phase_o = PhaseIdle;
       StLoad: phase_o = load_done_q ? PhaseLabel : PhaseLoad;
       StFuseStart, StFuse: phase_o = PhaseFusion;
       default: phase_o = PhaseGrow;
@@ -895,6 +981,10 @@ module bsq_growth_engine
       grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(
       grown_o
   ));
+  a_hold_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q != HoldNone |-> state_q == StAbort);
+  a_abort_in_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |-> state_q != StAbort);
   a_one_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(loading && lab_wr_valid && load_wr_go));
 `endif

@@ -21,6 +21,7 @@ module bsq_growth_fuse
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 run_i,
+    input  logic                                 abort_i,
     input  logic                                 basis_i,
     input  logic       [WinLenW-1:0]             commit_layers_i,
     input  logic       [ CountW-1:0]             frontier_count_i,
@@ -292,6 +293,17 @@ module bsq_growth_fuse
       if (turn_back) begin
         stale_q[Stages-1:1] <= valid_q[Stages-2:0];
         epoch_q <= !epoch_q;
+      end
+
+      // An abandoned window drops every entry. A table request is only
+      // ever offered in a cycle in which it is taken, so none is withdrawn.
+      if (abort_i) begin
+        valid_q        <= '0;
+        stale_q        <= '0;
+        wait_count_q   <= '0;
+        recent_valid_q <= '0;
+        u_valid_q      <= 1'b0;
+        w_valid_q      <= 1'b0;
       end
     end
   end

@@ -26,6 +26,7 @@ module bsq_growth_grow
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  run_i,
+    input  logic                                  abort_i,
     input  logic                                  start_i,
     input  logic        [ CountW-1:0]             step_count_i,
     input  logic                                  basis_i,
@@ -387,13 +388,13 @@ module bsq_growth_grow
       seen = seen + 4'(w_app_q[s]);
     end
     app_take = '0;
-    for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
+    for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i && !abort_i;
     uq_last = uq_tail_q - 2'd1;
     uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
-    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth);
-    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
+    w_done = !w_valid_q || abort_i || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
   end
 
   always_comb begin
@@ -521,6 +522,15 @@ module bsq_growth_grow
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
       if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
       uq_count_q <= uq_count_q + 3'(upd_take && !uq_merge) - 3'(uq_pop);
+
+      // An abandoned window keeps only the update the table is offered,
+      // which must stay until it is taken, and drops its erasure queries
+      if (abort_i) begin
+        uq_tail_q  <= uq_head_q + 2'(uq_count_q != '0 && (!update_ready_i || uq_pop));
+        uq_count_q <= (uq_count_q != '0 && !update_ready_i) ? 3'd1 : 3'd0;
+        ers_left_q <= '0;
+        ers_open_q <= 1'b0;
+      end
 
       // Counts for the capacity checks
       if (start_i) begin

@@ -148,6 +148,7 @@ module tb_engine;
       .start_i             (start),
       .start_desc_i        (start_desc),
       .load_abort_i        (1'b0),
+      .abandoned_i         (1'b0),
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),

@@ -31,6 +31,7 @@ module tb_growth;
   logic start;
   win_desc_t start_desc;
   logic load_abort;
+  logic abandoned;
   logic item_valid;
   logic item_ready;
   load_item_t item;
@@ -81,6 +82,20 @@ module tb_growth;
   uf_update_t uf_update;
   logic [ClusterSizeW-1:0] uf_active_count;
   logic uf_oversize;
+
+  // Stalls between the engine and the table, in the tests that ask for them,
+  // keep table requests waiting
+  bit table_stalls = 1'b0;
+  logic table_stall;
+  logic eng_alloc_ready;
+  logic [1:0] eng_find_ready;
+  logic eng_merge_ready;
+  logic eng_update_ready;
+
+  assign eng_alloc_ready  = uf_alloc_ready && !table_stall;
+  assign eng_find_ready   = uf_find_ready & {2{!table_stall}};
+  assign eng_merge_ready  = uf_merge_ready && !table_stall;
+  assign eng_update_ready = uf_update_ready && !table_stall;
   logic peel_find_valid;
   logic peel_find_ready;
   uf_find_req_t peel_find_req;
@@ -104,6 +119,7 @@ module tb_growth;
       .start_i             (start),
       .start_desc_i        (start_desc),
       .load_abort_i        (load_abort),
+      .abandoned_i         (abandoned),
       .item_valid_i        (item_valid),
       .item_ready_o        (item_ready),
       .item_i              (item),
@@ -135,22 +151,22 @@ module tb_growth;
       .list_wr_mask_o      (list_wr_mask),
       .uf_clear_o          (uf_clear),
       .uf_alloc_valid_o    (uf_alloc_valid),
-      .uf_alloc_ready_i    (uf_alloc_ready),
+      .uf_alloc_ready_i    (eng_alloc_ready),
       .uf_alloc_o          (uf_alloc_req),
       .uf_alloc_rsp_valid_i(uf_alloc_rsp_valid),
       .uf_alloc_rsp_i      (uf_alloc_rsp),
       .uf_find_valid_o     (uf_find_valid),
-      .uf_find_ready_i     (uf_find_ready),
+      .uf_find_ready_i     (eng_find_ready),
       .uf_find_o           (uf_find_req),
       .uf_find_rsp_valid_i (uf_find_rsp_valid),
       .uf_find_rsp_i       (uf_find_rsp),
       .uf_merge_valid_o    (uf_merge_valid),
-      .uf_merge_ready_i    (uf_merge_ready),
+      .uf_merge_ready_i    (eng_merge_ready),
       .uf_merge_o          (uf_merge_req),
       .uf_merge_rsp_valid_i(uf_merge_rsp_valid),
       .uf_merge_rsp_i      (uf_merge_rsp),
       .uf_update_valid_o   (uf_update_valid),
-      .uf_update_ready_i   (uf_update_ready),
+      .uf_update_ready_i   (eng_update_ready),
       .uf_update_o         (uf_update),
       .uf_active_count_i   (uf_active_count),
       .uf_oversize_i       (uf_oversize),
@@ -171,22 +187,22 @@ module tb_growth;
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .clear_i              (uf_clear),
-      .alloc_valid_i        (uf_alloc_valid),
+      .alloc_valid_i        (uf_alloc_valid && !table_stall),
       .alloc_ready_o        (uf_alloc_ready),
       .alloc_i              (uf_alloc_req),
       .alloc_rsp_valid_o    (uf_alloc_rsp_valid),
       .alloc_rsp_o          (uf_alloc_rsp),
-      .find_valid_i         (uf_find_valid),
+      .find_valid_i         (uf_find_valid & {2{!table_stall}}),
       .find_ready_o         (uf_find_ready),
       .find_i               (uf_find_req),
       .find_rsp_valid_o     (uf_find_rsp_valid),
       .find_rsp_o           (uf_find_rsp),
-      .merge_valid_i        (uf_merge_valid),
+      .merge_valid_i        (uf_merge_valid && !table_stall),
       .merge_ready_o        (uf_merge_ready),
       .merge_i              (uf_merge_req),
       .merge_rsp_valid_o    (uf_merge_rsp_valid),
       .merge_rsp_o          (uf_merge_rsp),
-      .update_valid_i       (uf_update_valid),
+      .update_valid_i       (uf_update_valid && !table_stall),
       .update_ready_o       (uf_update_ready),
       .update_i             (uf_update),
       .peel_find_valid_i    (peel_find_valid),
@@ -309,6 +325,8 @@ module tb_growth;
 
   always @(posedge clk) aux_ready <= !busy_ports || ($urandom % 10) < 6;
 
+  always @(posedge clk) table_stall <= table_stalls && ($urandom % 10) < 4;
+
   // Predecoder stand-in: the model's isolated pairs, in order, after a delay
   pd_item_t pd_queue[$];
   int pd_delay;
@@ -421,6 +439,64 @@ module tb_growth;
           item_valid <= 1'b0;
         end
       end
+    end
+  end
+
+  // Table requests are never withdrawn: one offered and not taken is offered
+  // again, unchanged, in the next cycle
+  logic held_alloc_q;
+  logic held_update_q;
+  logic held_merge_q;
+  logic held_find_q;
+  uf_alloc_req_t held_alloc_req_q;
+  uf_update_t held_update_req_q;
+  uf_merge_req_t held_merge_req_q;
+  uf_find_req_t held_find_req_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_alloc_q  <= 1'b0;
+      held_update_q <= 1'b0;
+      held_merge_q  <= 1'b0;
+      held_find_q   <= 1'b0;
+    end else begin
+      if (held_alloc_q && !(uf_alloc_valid && uf_alloc_req == held_alloc_req_q)) begin
+        $display("ERROR %0d: allocation withdrawn or changed before it was taken", cycle);
+        errors++;
+      end
+      if (held_update_q && !(uf_update_valid && uf_update == held_update_req_q)) begin
+        $display("ERROR %0d: update withdrawn or changed before it was taken", cycle);
+        errors++;
+      end
+      if (held_merge_q && !(uf_merge_valid && uf_merge_req == held_merge_req_q)) begin
+        $display("ERROR %0d: merge withdrawn or changed before it was taken", cycle);
+        errors++;
+      end
+      if (held_find_q && !(uf_find_valid[0] && uf_find_req[0] == held_find_req_q)) begin
+        $display("ERROR %0d: find withdrawn or changed before it was taken", cycle);
+        errors++;
+      end
+      held_alloc_q      <= uf_alloc_valid && !eng_alloc_ready;
+      held_update_q     <= uf_update_valid && !eng_update_ready;
+      held_merge_q      <= uf_merge_valid && !eng_merge_ready;
+      held_find_q       <= uf_find_valid[0] && !eng_find_ready[0];
+      held_alloc_req_q  <= uf_alloc_req;
+      held_update_req_q <= uf_update;
+      held_merge_req_q  <= uf_merge_req;
+      held_find_req_q   <= uf_find_req[0];
+    end
+  end
+
+  // Abandoned level, dropped some cycles into the next window as the record
+  // source drops it once that window's load is done
+  int abandon_hold;
+
+  always @(posedge clk) if (start && abandoned) abandon_hold = 20;
+
+  always @(negedge clk) begin
+    if (abandon_hold > 0) begin
+      abandon_hold--;
+      if (abandon_hold == 0) abandoned = 1'b0;
     end
   end
 
@@ -845,7 +921,7 @@ module tb_growth;
 
   // A load aborted while a vertex is being labelled and stays so past the
   // abort, then the same window loaded again and checked
-  task automatic run_aborted(string name, bsq_window w, int index);
+  task automatic run_aborted(string name, bsq_window w, int index, bit pending = 1'b0);
     longint unsigned t0;
     bsq_window first = w.copy();
     pairs_seen = 0;
@@ -861,7 +937,8 @@ module tb_growth;
     start_window();
     t0 = cycle;
     while (!(u_growth.u_label.state_q != '0 && !u_growth.u_label.finish && u_growth.labels != '0 &&
-             item_queue.size() != 0)) begin
+             item_queue.size() != 0 && (!pending || (uf_alloc_valid && !eng_alloc_ready) ||
+             (uf_update_valid && !eng_update_ready) || (uf_merge_valid && !eng_merge_ready)))) begin
       @(negedge clk);
       if (item_queue.size() == 0 || cycle - t0 > Watchdog) begin
         fail($sformatf("%s: no vertex in labelling at an abort point", name));
@@ -880,6 +957,83 @@ module tb_growth;
       end
     end
     run_window(name, w, index);
+  endtask
+
+  // A window abandoned in the given phase, a few cycles in. The engine must
+  // hand over a ring-guard result within AbandonBound cycles of the abandon
+  // or of the last answer the predecoder still owed it, whichever is later.
+  // The stand-in keeps any number of answers, the predecoder only a few. The
+  // next window is checked against the model.
+  localparam int unsigned AbandonBound = 32;
+  int unsigned abandon_worst;
+
+  task automatic run_abandoned(string name, bsq_window w, int index, engine_phase_e at, int delay,
+                               bsq_window next);
+    longint unsigned t0;
+    int owed;
+    int spent;
+    longint unsigned t_owed;
+    cur = w;
+    w.decode();
+    cur_desc = window_desc(w, index);
+    loaded_count = 0;
+    loaded_layers = 0;
+    loaded_last = 1'b0;
+    foreach (w.load_items[i]) item_queue.push_back(w.load_items[i]);
+    foreach (plane[i]) plane[i] = swept();
+    start_window();
+    t0 = cycle;
+    while (phase != at) begin
+      @(negedge clk);
+      if (grown_valid || cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: the window never reached phase %s", name, at.name()));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    for (int k = 0; k < delay && phase == at; k++) @(negedge clk);
+    if (phase != at) begin
+      fail($sformatf("%s: phase %s left before the abandon", name, at.name()));
+      $fatal(1, "TEST FAILED");
+    end
+    abandoned = 1'b1;
+    owed = pd_queue.size() + int'(pd_out_valid);
+    t0 = cycle;
+    t_owed = cycle;
+    while (!grown_valid) begin
+      @(negedge clk);
+      if (pd_queue.size() != 0 || pd_out_valid) t_owed = cycle;
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no result after %0d cycles", name, Watchdog));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    spent = int'(cycle - t_owed);
+    $display(
+        "%s: result %0d cycles after the abandon in %s and %0d after the last of %0d answers owed",
+        name, cycle - t0, at.name(), spent, owed);
+    if (spent > abandon_worst) abandon_worst = spent;
+    if (grown.lost != LostRingGuard) begin
+      fail($sformatf("%s: lost reason %0d after the abandon", name, grown.lost));
+    end
+    if (spent > int'(AbandonBound)) begin
+      fail($sformatf("%s: %0d cycles from the abandon to the result", name, spent));
+    end
+    @(negedge clk);
+    grown_ready = 1'b1;
+    @(negedge clk);
+    grown_ready = 1'b0;
+    t0 = cycle;
+    while (!idle || u_growth.pairs_left_q != '0 || pd_queue.size() != 0 || pd_out_valid) begin
+      @(negedge clk);
+      if (cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: engine not idle %0d cycles after the result", name, Watchdog));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    if (item_queue.size() != 0) fail($sformatf("%s: load items left after the abandon", name));
+    repeat (2) @(negedge clk);
+    pairs_kept = 1'b0;
+    run_window({name, ", next window"}, next, index + 1);
   endtask
 
   // Directed windows
@@ -1071,6 +1225,7 @@ module tb_growth;
     rng = new(seed);
     start = 1'b0;
     load_abort = 1'b0;
+    abandoned = 1'b0;
     grown_ready = 1'b0;
     peel_find_valid = 1'b0;
     peel_find_req = '0;
@@ -1172,7 +1327,31 @@ module tb_growth;
       w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k >= 2) ? 20_000 : 0, 1'b1);
       run_aborted($sformatf("aborted load %0d", k), w, 95 + k);
     end
+
+    // Aborted loads with a table request waiting to be taken, which the
+    // engine must keep offering
+    table_stalls = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      bsq_window w;
+      w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k == 1) ? 20_000 : 0, 1'b1);
+      run_aborted($sformatf("aborted load with a request waiting %0d", k), w, 120 + k, 1'b1);
+    end
+    table_stalls = 1'b0;
+    busy_ports   = 1'b0;
+
+    // Windows abandoned in labels, grow and fusion, with ready and busy ports
+    for (int k = 0; k < 6; k++) begin
+      bsq_window w;
+      bsq_window next;
+      engine_phase_e at;
+      at = (k % 3 == 0) ? PhaseLabel : (k % 3 == 1) ? PhaseGrow : PhaseFusion;
+      busy_ports = k >= 3;
+      w = random_window(13, k % 2, 14, 7, 1'b1, 1'b1, 30_000, (k == 4) ? 20_000 : 0, 1'b1);
+      next = random_window(11, !(k % 2), 12, 6, 1'b1, 1'b1, 20_000, (k == 1) ? 20_000 : 0, 1'b1);
+      run_abandoned($sformatf("abandoned %0d", k), w, 110 + 2 * k, at, 1 + k, next);
+    end
     busy_ports = 1'b0;
+    $display("abandoned windows: result at most %0d cycles after the abandon", abandon_worst);
 
     $display("grow and fusion cycles %0d for %0d entries", total_grow_cycles, total_entries);
     $display("windows over the cycle bound: %0d", bound_misses);
