@@ -3,7 +3,7 @@
 // pair for the entry's cluster, a label is united with it, and a boundary
 // entry sets the boundary flag. The claims of the two entries ahead are
 // forwarded by vertex. While the table is busy the issue stage U holds its
-// request and the merges and boundary flags behind it wait in a short list.
+// request, and the entries behind it go round the read stages again.
 module bsq_growth_fuse
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -79,32 +79,13 @@ module bsq_growth_fuse
   logic                e_fresh;
   logic                e_accept;
   logic                e_to_u;
-  logic                e_to_wait;
   idx_t                entry_idx;
 
-  // Merges and boundary flags that wait for U, in order. An entry is taken
-  // only while the stages and this list together hold fewer than Waiting,
-  // so every entry in the stages finds a place here however long U waits.
-  localparam int unsigned Waiting = 5;
-  localparam int unsigned WaitW = $clog2(Waiting + 1);
-
-  logic   [Waiting-1:0] wait_merge_q;
-  label_t [Waiting-1:0] wait_root_q;
-  label_t [Waiting-1:0] wait_label_q;
-  logic   [  WaitW-1:0] wait_count_q;
-  logic                 wait_pop;
-  logic   [  WaitW-1:0] in_flight;
-
-  always_comb begin
-    in_flight = wait_count_q;
-    for (int k = 0; k < Stages; k++) in_flight = in_flight + WaitW'(valid_q[k]);
-  end
-
-  // A claim that cannot enter U goes round the stages again with a new
+  // An entry that meets a waiting U goes round the stages again with a new
   // read, and every entry behind it follows once, so the order holds. No
   // entry is taken from the list while one of them is still going round.
   assign entry_idx = entry_i[IdxW-1:0];
-  assign take = run_i && entry_valid_i && !recirc && stale_q == '0 && int'(in_flight) < Waiting;
+  assign take = run_i && entry_valid_i && !recirc && stale_q == '0;
   assign entry_ready_o = take;
 
   always_comb begin
@@ -168,71 +149,27 @@ module bsq_growth_fuse
         (e_slot == SlotBelow && int'(nbr_rsp_i.vtx.t) <= int'(commit_layers_i));
   end
 
-  // Requests issued in the last three cycles, which the table may not
-  // have seen through yet. A label that one of them has just united is
-  // sent as the label we expect to win (the smaller one, as in a tie),
-  // which names the same cluster, so that the request does not go round
-  // when the guess is right. The two clusters on either side of a completed
-  // edge usually append it from both sides, and a cluster on the boundary
-  // sends several boundary entries, so a request that repeats one of them
-  // is not sent at all.
-  localparam int unsigned Recent = 3;
+  logic u_issue;
 
-  logic   [Recent-1:0] recent_valid_q;
-  logic   [Recent-1:0] recent_boundary_q;
-  label_t [Recent-1:0] recent_a_q;
-  label_t [Recent-1:0] recent_b_q;
-  label_t              u_a;
-  label_t              u_b;
-  logic                u_repeat;
-  logic                u_issue;
+  // A merge of two labels of one cluster is still sent, because the table
+  // answers it as a find of both
+  assign u_issue = u_go && (u_claim_q || u_merge_q || u_boundary_q);
 
+  // U holds its entry while the table is busy, and every fresh entry that
+  // meets it then is turned back, whether it needs a request or not, so
+  // that the list's ready waits for no compare of the response. An entry
+  // that needs no request is dropped at E.
   always_comb begin
-    u_a = u_root_q;
-    u_b = u_label_q;
-    for (int k = 0; k < Recent; k++) begin
-      automatic label_t low = (recent_a_q[k] < recent_b_q[k]) ? recent_a_q[k] : recent_b_q[k];
-      automatic label_t high = (recent_a_q[k] < recent_b_q[k]) ? recent_b_q[k] : recent_a_q[k];
-      if (recent_valid_q[k] && !recent_boundary_q[k]) begin
-        if (u_root_q == high) u_a = low;
-        if (u_label_q == high) u_b = low;
-      end
-    end
-    u_repeat = u_merge_q && u_a == u_b;
-    for (int k = 0; k < Recent; k++) begin
-      if (recent_valid_q[k] && recent_boundary_q[k] == u_boundary_q && (u_boundary_q ?
-          recent_a_q[k] == u_a :
-          (recent_a_q[k] == u_a && recent_b_q[k] == u_b) ||
-          (recent_a_q[k] == u_b && recent_b_q[k] == u_a)))
-        u_repeat = 1'b1;
-    end
-    u_issue = u_go && (u_claim_q || ((u_merge_q || u_boundary_q) && !u_repeat));
-  end
-
-  // U holds its entry while the table is busy, and takes the oldest
-  // waiting request first. An entry that needs no request is dropped at E.
-  // A pair code read from the plane turns the entry back unless it can
-  // enter U at once. That decision uses the label before forwarding, so
-  // that the list's ready does not wait for the forwarding compares.
-  logic e_pair_read;
-
-  always_comb begin
-    automatic logic free;
     automatic logic e_request;
     u_ready = (u_boundary_q || u_claim_q) ? update_ready_i : u_merge_q ? merge_ready_i : 1'b1;
     u_go = u_valid_q && u_ready;
     u_wait = u_valid_q && !u_ready;
-    free = !u_wait;
-    wait_pop = free && wait_count_q != '0;
     e_fresh = e.valid && !stale_q[Stages-1];
-    e_pair_read = !e.boundary && nbr_rsp_i.center.label >= PairLow &&
-        nbr_rsp_i.center.label <= PairHigh;
-    turn_back = e_fresh && e_pair_read && !(free && wait_count_q == '0);
+    turn_back = e_fresh && u_wait;
     recirc = e.valid && (stale_q[Stages-1] || turn_back);
     e_request = e.boundary || (e_read && (e_pair || e_label != e.root));
     e_accept = e_fresh && !turn_back;
-    e_to_u = e_accept && e_request && free && wait_count_q == '0;
-    e_to_wait = e_accept && e_request && !e_to_u;
+    e_to_u = e_accept && e_request;
   end
 
   assign eval_o = e_accept;
@@ -240,12 +177,12 @@ module bsq_growth_fuse
   always_comb begin
     merge_valid_o = u_issue && u_merge_q;
     merge_o = '0;
-    merge_o.label_a = u_a;
-    merge_o.label_b = u_b;
+    merge_o.label_a = u_root_q;
+    merge_o.label_b = u_label_q;
 
     update_valid_o = u_issue && (u_boundary_q || u_claim_q);
     update_o = '0;
-    update_o.label = u_claim_q ? u_root_q : u_a;
+    update_o.label = u_root_q;
     update_o.set_boundary = u_boundary_q;
     update_o.add_size = u_claim_q ? 2'd2 : 2'd0;
     update_o.set_commit = u_claim_q && u_commit_q;
@@ -272,22 +209,17 @@ module bsq_growth_fuse
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      stale_q <= '0;
-      wait_count_q <= '0;
-      recent_valid_q <= '0;
-      epoch_q <= 1'b0;
+      valid_q   <= '0;
+      stale_q   <= '0;
+      epoch_q   <= 1'b0;
       u_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
     end else begin
       w_valid_q <= u_go && u_claim_q;
-      recent_valid_q <= {recent_valid_q[Recent-2:0], u_issue && !u_claim_q};
-      if (!run_i) recent_valid_q <= '0;
-      valid_q <= {valid_q[Stages-2:0], take || recirc};
-      stale_q <= {stale_q[Stages-2:0], 1'b0};
-      if (wait_pop || e_to_u) u_valid_q <= 1'b1;
+      valid_q   <= {valid_q[Stages-2:0], take || recirc};
+      stale_q   <= {stale_q[Stages-2:0], 1'b0};
+      if (e_to_u) u_valid_q <= 1'b1;
       else if (u_go) u_valid_q <= 1'b0;
-      wait_count_q <= wait_count_q + WaitW'(e_to_wait) - WaitW'(wait_pop);
 
       // A fresh entry turned back marks the reads behind it
       if (turn_back) begin
@@ -298,12 +230,10 @@ module bsq_growth_fuse
       // An abandoned window drops every entry. A table request is only
       // ever offered in a cycle in which it is taken, so none is withdrawn.
       if (abort_i) begin
-        valid_q        <= '0;
-        stale_q        <= '0;
-        wait_count_q   <= '0;
-        recent_valid_q <= '0;
-        u_valid_q      <= 1'b0;
-        w_valid_q      <= 1'b0;
+        valid_q   <= '0;
+        stale_q   <= '0;
+        u_valid_q <= 1'b0;
+        w_valid_q <= 1'b0;
       end
     end
   end
@@ -312,26 +242,7 @@ module bsq_growth_fuse
     boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
     root_q     <= {root_q[Stages-2:0], recirc ? e.root : label_t'(entry_i[EntryW-1:IdxW])};
     read_vtx_q <= recirc ? nbr_rsp_i.vtx : idx_to_vtx(entry_idx);
-    // Waiting requests move up one place as the oldest enters U
-    for (int k = 0; k < Waiting; k++) begin
-      automatic int unsigned from = k + (wait_pop ? 1 : 0);
-      if (e_to_wait && int'(wait_count_q) == from) begin
-        wait_merge_q[k] <= !e.boundary;
-        wait_root_q[k]  <= e.root;
-        wait_label_q[k] <= e_label;
-      end else if (wait_pop && k + 1 < Waiting) begin
-        wait_merge_q[k] <= wait_merge_q[k+1];
-        wait_root_q[k]  <= wait_root_q[k+1];
-        wait_label_q[k] <= wait_label_q[k+1];
-      end
-    end
-    if (wait_pop) begin
-      u_boundary_q <= !wait_merge_q[0];
-      u_claim_q    <= 1'b0;
-      u_merge_q    <= wait_merge_q[0];
-      u_root_q     <= wait_root_q[0];
-      u_label_q    <= wait_label_q[0];
-    end else if (e_to_u) begin
+    if (e_to_u) begin
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
       u_merge_q    <= !e.boundary && !e_pair;
@@ -343,14 +254,11 @@ module bsq_growth_fuse
       u_slot_q     <= e_slot;
       u_commit_q   <= e_commit;
     end
-    recent_boundary_q <= {recent_boundary_q[Recent-2:0], u_boundary_q};
-    recent_a_q        <= {recent_a_q[Recent-2:0], u_a};
-    recent_b_q        <= {recent_b_q[Recent-2:0], u_b};
-    w_vtx_q           <= u_vtx_q;
-    w_idx_q           <= u_idx_q;
-    w_partner_q       <= u_partner_q;
-    w_slot_q          <= u_slot_q;
-    w_root_q          <= u_root_q;
+    w_vtx_q     <= u_vtx_q;
+    w_idx_q     <= u_idx_q;
+    w_partner_q <= u_partner_q;
+    w_slot_q    <= u_slot_q;
+    w_root_q    <= u_root_q;
   end
 
   // Responses are matched by stage, and only the center and slot kinds are read
@@ -360,7 +268,7 @@ module bsq_growth_fuse
   always_comb begin
     // U's last cycle counts as idle unless it is a claim, whose write and
     // pushes follow
-    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q || wait_count_q != '0;
+    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 
@@ -369,11 +277,8 @@ module bsq_growth_fuse
   a_response_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       e_read |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q);
-  a_wait_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_to_wait |-> int'(wait_count_q) < Waiting || wait_pop);
-  a_claim_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_to_wait |-> !(e_read && e_pair));
+  a_u_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_to_u |-> !u_wait);
   a_turned_back_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) recirc && !e.boundary |-> nbr_valid_i);
   a_one_table_request :
