@@ -100,8 +100,8 @@ module bsq_growth_grow
   // they come. An entry turned back at evaluate is read again from the
   // plane, three cycles later, and keeps its answer, so no find is repeated
   // and the frontier list is never rewound. Five slots keep one entry a
-  // cycle going, and the sixth lets the finds go on during a turn-back.
-  localparam int unsigned EntrySlots = 6;
+  // cycle going.
+  localparam int unsigned EntrySlots = 5;
   localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
   // Slot number and a wrap bit
@@ -175,8 +175,6 @@ module bsq_growth_grow
   logic [YW-1:0] ers_j;
 
   // Evaluate
-  logic [6:0][2:0] e_pos;
-  logic [2:0] e_push_count;
   logic e_valid;
   logic e_late;
   vtx_t e_vtx;
@@ -215,7 +213,8 @@ module bsq_growth_grow
   logic [5:0] w_abs_q;
   logic [5:0] w_app_q;
   logic [5:0] w_app_bnd_q;
-  logic [2:0] w_upd_q;
+  logic w_upd_q;
+  logic [2:0] w_upd_size;
   logic w_commit_q;
   logic w_done;
   logic [5:0] app_take;
@@ -327,19 +326,6 @@ module bsq_growth_grow
       end
     end
 
-    // Places of the pushes in their group, so the list needs no count
-    begin
-      automatic logic [6:0] pushes;
-      automatic logic [2:0] seen;
-      pushes = {!e_active || !all_complete, e_active ? absorb : 6'b0};
-      seen   = '0;
-      for (int i = 0; i < 7; i++) begin
-        e_pos[i] = seen;
-        seen = seen + 3'(pushes[i]);
-      end
-      e_push_count = seen;
-    end
-
     // The entry is read again while its queries are answered, and arrives
     // after the last answer. A second entry waits until the first is done.
     e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
@@ -372,8 +358,7 @@ module bsq_growth_grow
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
   logic [2:0] push_count;
-  logic [6:0][2:0] w_pos_q;
-  logic [2:0] w_push_count_q;
+  logic [6:0][2:0] w_pos;
   logic [2:0] app_count;
   logic [3:0] app_before[6];
   logic [CountW-1:0] left_q;
@@ -391,10 +376,11 @@ module bsq_growth_grow
     for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i && !abort_i;
     uq_last = uq_tail_q - 2'd1;
     uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    w_upd_size = 3'($countones(w_abs_q));
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
-        int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
-    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
-    w_done = !w_valid_q || abort_i || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+        int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
+    upd_take = w_valid_q && w_upd_q && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
+    w_done = !w_valid_q || abort_i || ((w_app_q & ~app_take) == '0 && (!w_upd_q || upd_take));
   end
 
   always_comb begin
@@ -406,9 +392,19 @@ module bsq_growth_grow
     wr_o.value.label = w_root_q;
     wr_o.value.grow = w_g_q;
 
+    // Places of the pushes in their group, so the list needs no count
+    begin
+      automatic logic [6:0] pushes = {w_self_q, w_abs_q};
+      automatic logic [2:0] seen = '0;
+      for (int i = 0; i < 7; i++) begin
+        w_pos[i] = seen;
+        seen = seen + 3'(pushes[i]);
+      end
+      push_count = w_first_q ? seen : '0;
+    end
+
     push_valid_o = '0;
     push_entry_o = '0;
-    push_count = '0;
     if (w_first_q) begin
       push_valid_o[6] = w_self_q;
       push_entry_o[6] = make_entry(w_root_q, w_idx_q);
@@ -416,9 +412,8 @@ module bsq_growth_grow
         push_valid_o[s] = w_abs_q[s];
         push_entry_o[s] = make_entry(w_root_q, nbr_idx(w_idx_q, s, w_rho_q));
       end
-      push_count = w_push_count_q;
     end
-    push_pos_o = w_pos_q;
+    push_pos_o = w_pos;
     push_count_o = {1'b0, push_count};
 
     app_valid_o = '0;
@@ -464,7 +459,7 @@ module bsq_growth_grow
       read_valid_q <= '0;
       w_valid_q    <= 1'b0;
       w_first_q    <= 1'b0;
-      w_upd_q      <= '0;
+      w_upd_q      <= 1'b0;
       uq_head_q    <= '0;
       uq_tail_q    <= '0;
       uq_count_q   <= '0;
@@ -511,12 +506,12 @@ module bsq_growth_grow
       if (w_done) begin
         w_valid_q <= e_advance && !e_bnd_root;
         w_first_q <= e_advance && !e_bnd_root;
-        w_upd_q   <= (e_advance && e_active) ? 3'($countones(absorb)) : '0;
+        w_upd_q   <= e_advance && e_active && absorb != '0;
         w_app_q   <= (e_advance && e_active) ? append : '0;
       end else begin
         w_first_q <= 1'b0;
         w_app_q   <= w_app_q & ~app_take;
-        if (upd_take) w_upd_q <= '0;
+        if (upd_take) w_upd_q <= 1'b0;
       end
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
@@ -565,10 +560,10 @@ module bsq_growth_grow
     if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
       uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
     if (upd_take && uq_merge) begin
-      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_q;
+      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_size;
       uq_q[uq_last].commit <= uq_q[uq_last].commit || w_commit_q;
     end else if (upd_take) begin
-      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_q, commit: w_commit_q};
+      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_size, commit: w_commit_q};
     end
     if (w_done) begin
       automatic logic commit = 1'b0;
@@ -576,18 +571,16 @@ module bsq_growth_grow
         automatic int unsigned layer = int'(e_vtx.t) + ((s == 4) ? -1 : (s == 5) ? 1 : 0);
         if (absorb[s] && layer < int'(commit_layers_i)) commit = 1'b1;
       end
-      w_vtx_q        <= e_vtx;
-      w_idx_q        <= e_idx;
-      w_rho_q        <= e_rho;
-      w_root_q       <= e_root;
-      w_g_q          <= e_active ? g_new : g_before;
-      w_grew_q       <= e_active && g_new != g_before;
-      w_self_q       <= !e_active || !all_complete;
-      w_abs_q        <= e_active ? absorb : '0;
-      w_app_bnd_q    <= nbr_bnd;
-      w_commit_q     <= commit;
-      w_pos_q        <= e_pos;
-      w_push_count_q <= e_push_count;
+      w_vtx_q     <= e_vtx;
+      w_idx_q     <= e_idx;
+      w_rho_q     <= e_rho;
+      w_root_q    <= e_root;
+      w_g_q       <= e_active ? g_new : g_before;
+      w_grew_q    <= e_active && g_new != g_before;
+      w_self_q    <= !e_active || !all_complete;
+      w_abs_q     <= e_active ? absorb : '0;
+      w_app_bnd_q <= nbr_bnd;
+      w_commit_q  <= commit;
     end
   end
 
