@@ -278,6 +278,9 @@ module bsq_growth_engine
   wr_t gr_wr;
   logic [6:0] gr_push_valid;
   logic [6:0][EntryW-1:0] gr_push_entry;
+  logic [LabelW-1:0] gr_push_label;
+  idx_t [6:0] gr_push_idx;
+  idx_t [5:0] gr_app_idx;
   logic [5:0] gr_app_valid;
   logic [5:0][EntryW-1:0] gr_app_entry;
   logic [CountW-1:0] gr_fusion_count;
@@ -407,11 +410,17 @@ module bsq_growth_engine
       .busy_o         (lab_busy)
   );
 
-  // Frontier list and candidates on the plane's list banks
+  always_comb begin
+    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label, gr_push_idx[i]};
+    for (int i = 0; i < 6; i++) gr_app_entry[i] = {gr_push_label, gr_app_idx[i]};
+  end
+
+  // Frontier list and candidates on the plane's list banks. Entries are
+  // picked by phase without gating, because their valids are.
   always_comb begin
     fr_push_valid = '0;
-    fr_push_entry = '0;
-    fr_push_tag   = gr_push_entry[6][EntryW-1-:LabelW];
+    fr_push_entry = gr_push_entry;
+    fr_push_tag   = gr_push_label;
     fr_push_pos   = '0;
     fr_push_count = '0;
     if (loading) begin
@@ -427,7 +436,6 @@ module bsq_growth_engine
       fr_push_tag        = fs_push_entry[0][EntryW-1-:LabelW];
     end else begin
       fr_push_valid = gr_push_valid;
-      fr_push_entry = gr_push_entry;
       fr_push_pos   = gr_push_pos;
       fr_push_count = gr_push_count;
     end
@@ -482,11 +490,11 @@ module bsq_growth_engine
   always_comb begin
     fu_push_valid = gr_app_valid;
     fu_push_entry = gr_app_entry;
-    fu_push_tag   = gr_app_entry[0][EntryW-1-:LabelW];
+    fu_push_tag   = gr_push_label;
     if (loading) begin
       fu_push_valid = {5'b0, load_list_go && lost_q == LostNone && !abort_q};
-      fu_push_entry = {{5{EntryW'(0)}}, cand_entry};
-      fu_push_tag   = cand_entry[EntryW-1-:LabelW];
+      fu_push_entry[0] = cand_entry;
+      fu_push_tag = cand_entry[EntryW-1-:LabelW];
     end
   end
 
@@ -598,11 +606,12 @@ module bsq_growth_engine
       .wr_valid_o      (gr_wr_valid),
       .wr_o            (gr_wr),
       .push_valid_o    (gr_push_valid),
-      .push_entry_o    (gr_push_entry),
+      .push_label_o    (gr_push_label),
+      .push_idx_o      (gr_push_idx),
       .push_pos_o      (gr_push_pos),
       .push_count_o    (gr_push_count),
       .app_valid_o     (gr_app_valid),
-      .app_entry_o     (gr_app_entry),
+      .app_idx_o       (gr_app_idx),
       .app_room_i      (fu_room),
       .push_room_i     (fr_push_room),
       .fusion_count_o  (gr_fusion_count),

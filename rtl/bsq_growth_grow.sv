@@ -23,55 +23,56 @@ module bsq_growth_grow
     localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  run_i,
-    input  logic                                  abort_i,
-    input  logic                                  start_i,
-    input  logic        [ CountW-1:0]             step_count_i,
-    input  logic                                  basis_i,
-    input  logic        [WeightW-1:0]             weight_space_i,
-    input  logic        [WeightW-1:0]             weight_time_i,
-    input  logic        [WinLenW-1:0]             commit_layers_i,
-    input  logic        [ RoundW-1:0]             first_round_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           run_i,
+    input  logic                           abort_i,
+    input  logic                           start_i,
+    input  logic        [ CountW-1:0]      step_count_i,
+    input  logic                           basis_i,
+    input  logic        [WeightW-1:0]      weight_space_i,
+    input  logic        [WeightW-1:0]      weight_time_i,
+    input  logic        [WinLenW-1:0]      commit_layers_i,
+    input  logic        [ RoundW-1:0]      first_round_i,
     // Frontier entries
-    input  logic                                  entry_valid_i,
-    output logic                                  entry_ready_o,
-    input  logic        [ EntryW-1:0]             entry_i,
-    output logic                                  eval_o,
+    input  logic                           entry_valid_i,
+    output logic                           entry_ready_o,
+    input  logic        [ EntryW-1:0]      entry_i,
+    output logic                           eval_o,
     // Cluster table: finds on lane 0 and updates
-    output logic                                  find_valid_o,
-    input  logic                                  find_ready_i,
-    output find_req_t                             find_o,
-    input  logic                                  find_rsp_valid_i,
-    input  find_rsp_t                             find_rsp_i,
-    output logic                                  update_valid_o,
-    input  logic                                  update_ready_i,
-    output update_t                               update_o,
+    output logic                           find_valid_o,
+    input  logic                           find_ready_i,
+    output find_req_t                      find_o,
+    input  logic                           find_rsp_valid_i,
+    input  find_rsp_t                      find_rsp_i,
+    output logic                           update_valid_o,
+    input  logic                           update_ready_i,
+    output update_t                        update_o,
     // Plane
-    output logic                                  nbr_valid_o,
-    output nbr_req_t                              nbr_req_o,
-    input  logic                                  nbr_valid_i,
-    input  nbr_rsp_t                              nbr_rsp_i,
-    output logic                                  wr_valid_o,
-    output wr_t                                   wr_o,
+    output logic                           nbr_valid_o,
+    output nbr_req_t                       nbr_req_o,
+    input  logic                           nbr_valid_i,
+    input  nbr_rsp_t                       nbr_rsp_i,
+    output logic                           wr_valid_o,
+    output wr_t                            wr_o,
     // Frontier pushes and fusion appends
-    output logic        [        6:0]             push_valid_o,
-    output logic        [        6:0][EntryW-1:0] push_entry_o,
-    output logic        [        6:0][       2:0] push_pos_o,
-    output logic        [        3:0]             push_count_o,
-    output logic        [        5:0]             app_valid_o,
-    output logic        [        5:0][EntryW-1:0] app_entry_o,
-    input  logic        [        3:0]             app_room_i,
-    input  logic                                  push_room_i,
-    output logic        [ CountW-1:0]             fusion_count_o,
+    output logic        [        6:0]      push_valid_o,
+    output logic        [ LabelW-1:0]      push_label_o,
+    output idx_t        [        6:0]      push_idx_o,
+    output logic        [        6:0][2:0] push_pos_o,
+    output logic        [        3:0]      push_count_o,
+    output logic        [        5:0]      app_valid_o,
+    output idx_t        [        5:0]      app_idx_o,
+    input  logic        [        3:0]      app_room_i,
+    input  logic                           push_room_i,
+    output logic        [ CountW-1:0]      fusion_count_o,
     // Erasure point queries
-    output logic                                  ers_q_valid_o,
-    output ers_query_t                            ers_q_o,
-    input  ers_answer_t                           ers_a_i,
-    output logic                                  lost_o,
-    output logic                                  busy_o,
-    output logic                                  upd_busy_o
+    output logic                           ers_q_valid_o,
+    output ers_query_t                     ers_q_o,
+    input  ers_answer_t                    ers_a_i,
+    output logic                           lost_o,
+    output logic                           busy_o,
+    output logic                           upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -90,11 +91,6 @@ module bsq_growth_grow
     return nbr_idx(idx_t'(0), slot, rho);
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [EntryW-1:0] make_entry(label_t label, idx_t idx);
-    return {short_label_t'(label), idx};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Entries in flight from their find to evaluate, with the answers as
   // they come. An entry turned back at evaluate is read again from the
@@ -403,30 +399,17 @@ module bsq_growth_grow
       push_count = w_first_q ? seen : '0;
     end
 
-    push_valid_o = '0;
-    push_entry_o = '0;
-    if (w_first_q) begin
-      push_valid_o[6] = w_self_q;
-      push_entry_o[6] = make_entry(w_root_q, w_idx_q);
-      for (int s = 0; s < 6; s++) begin
-        push_valid_o[s] = w_abs_q[s];
-        push_entry_o[s] = make_entry(w_root_q, nbr_idx(w_idx_q, s, w_rho_q));
-      end
-    end
+    // The entries share one label and are not gated, their valids are
+    push_label_o  = short_label_t'(w_root_q);
+    push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
+    push_idx_o[6] = w_idx_q;
+    for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
     push_pos_o = w_pos;
     push_count_o = {1'b0, push_count};
 
-    app_valid_o = '0;
-    app_entry_o = '0;
-    app_count = '0;
-    if (w_valid_q) begin
-      for (int s = 0; s < 6; s++) begin
-        app_valid_o[s] = app_take[s];
-        app_entry_o[s] =
-            make_entry(w_root_q, w_app_bnd_q[s] ? BoundaryIdx : nbr_idx(w_idx_q, s, w_rho_q));
-      end
-      app_count = 3'($countones(w_app_q));
-    end
+    app_valid_o = w_valid_q ? app_take : '0;
+    app_count = w_valid_q ? 3'($countones(w_app_q)) : '0;
+    for (int s = 0; s < 6; s++) app_idx_o[s] = w_app_bnd_q[s] ? BoundaryIdx : push_idx_o[s];
 
     update_valid_o = uq_count_q != '0;
     update_o = '0;
