@@ -59,27 +59,27 @@ module bsq_growth_fuse
   typedef logic [LabelW-1:0] short_label_t;
 
   typedef struct packed {
-    logic   valid;
-    logic   boundary;
-    label_t root;
+    logic valid;
+    logic boundary;
+    short_label_t root;
   } stage_t;
 
   // Stage 0 issues the read, the last stage meets the response
-  stage_t [Stages-1:0] stage_q;
-  logic   [Stages-1:0] valid_q;
-  logic   [Stages-1:0] stale_q;
-  logic   [Stages-1:0] boundary_q;
-  label_t [Stages-1:0] root_q;
-  vtx_t                read_vtx_q;
-  logic                epoch_q;
-  logic                u_wait;
-  logic                take;
-  logic                recirc;
-  logic                turn_back;
-  logic                e_fresh;
-  logic                e_accept;
-  logic                e_to_u;
-  idx_t                entry_idx;
+  stage_t       [Stages-1:0] stage_q;
+  logic         [Stages-1:0] valid_q;
+  logic         [Stages-1:0] stale_q;
+  logic         [Stages-1:0] boundary_q;
+  short_label_t [Stages-1:0] root_q;
+  vtx_t                      read_vtx_q;
+  logic                      epoch_q;
+  logic                      u_wait;
+  logic                      take;
+  logic                      recirc;
+  logic                      turn_back;
+  logic                      e_fresh;
+  logic                      e_accept;
+  logic                      e_to_u;
+  idx_t                      entry_idx;
 
   // An entry that meets a waiting U goes round the stages again with a new
   // read, and every entry behind it follows once, so the order holds. No
@@ -102,37 +102,30 @@ module bsq_growth_fuse
 
   // Decide at the response
   stage_t e;
-  logic   e_read;
-  idx_t   e_idx;
-  logic   e_rho;
+  logic e_read;
+  idx_t e_idx;
+  logic e_rho;
   label_t e_label;
-  logic   e_pair;
-  slot_e  e_slot;
-  logic   e_commit;
+  logic e_pair;
+  slot_e e_slot;
+  logic e_commit;
 
   // Issue stage: one table request, and for a claim the plane write and
   // the two pushes
-  logic   u_valid_q;
-  logic   u_boundary_q;
-  logic   u_claim_q;
-  logic   u_merge_q;
-  label_t u_root_q;
-  label_t u_label_q;
-  vtx_t   u_vtx_q;
-  idx_t   u_idx_q;
-  idx_t   u_partner_q;
-  slot_e  u_slot_q;
-  logic   u_commit_q;
-  logic   u_ready;
-  logic   u_go;
+  logic u_valid_q;
+  logic u_boundary_q;
+  logic u_claim_q;
+  logic u_merge_q;
+  short_label_t u_root_q;
+  short_label_t u_label_q;
+  vtx_t u_vtx_q;
+  idx_t u_idx_q;
+  idx_t u_partner_q;
+  slot_e u_slot_q;
+  logic u_commit_q;
+  logic u_ready;
+  logic u_go;
 
-  // Write stage of a claim: its plane write and pushes leave from flops
-  logic   w_valid_q;
-  vtx_t   w_vtx_q;
-  idx_t   w_idx_q;
-  idx_t   w_partner_q;
-  slot_e  w_slot_q;
-  label_t w_root_q;
 
   always_comb begin
     e       = stage_q[Stages-1];
@@ -140,9 +133,9 @@ module bsq_growth_fuse
     e_idx   = vtx_to_idx(nbr_rsp_i.vtx);
     e_rho   = idx_rho(e_idx, basis_i);
     e_label = nbr_rsp_i.center.label;
-    // The plane has not seen the claims of the two entries ahead
-    if (w_valid_q && (e_idx == w_idx_q || e_idx == w_partner_q)) e_label = w_root_q;
-    if (u_valid_q && u_claim_q && (e_idx == u_idx_q || e_idx == u_partner_q)) e_label = u_root_q;
+    // The plane has not seen the claim in U, which writes as it leaves
+    if (u_valid_q && u_claim_q && (e_idx == u_idx_q || e_idx == u_partner_q))
+      e_label = label_t'(u_root_q);
     e_pair = e_label >= PairLow && e_label <= PairHigh;
     e_slot = slot_e'(3'(e_label - PairLow));
     e_commit = int'(nbr_rsp_i.vtx.t) < int'(commit_layers_i) ||
@@ -167,7 +160,7 @@ module bsq_growth_fuse
     e_fresh = e.valid && !stale_q[Stages-1];
     turn_back = e_fresh && u_wait;
     recirc = e.valid && (stale_q[Stages-1] || turn_back);
-    e_request = e.boundary || (e_read && (e_pair || e_label != e.root));
+    e_request = e.boundary || (e_read && (e_pair || e_label != label_t'(e.root)));
     e_accept = e_fresh && !turn_back;
     e_to_u = e_accept && e_request;
   end
@@ -177,35 +170,39 @@ module bsq_growth_fuse
   always_comb begin
     merge_valid_o = u_issue && u_merge_q;
     merge_o = '0;
-    merge_o.label_a = u_root_q;
-    merge_o.label_b = u_label_q;
+    merge_o.label_a = label_t'(u_root_q);
+    merge_o.label_b = label_t'(u_label_q);
 
     update_valid_o = u_issue && (u_boundary_q || u_claim_q);
     update_o = '0;
-    update_o.label = u_root_q;
+    update_o.label = label_t'(u_root_q);
     update_o.set_boundary = u_boundary_q;
     update_o.add_size = u_claim_q ? 2'd2 : 2'd0;
     update_o.set_commit = u_claim_q && u_commit_q;
   end
 
-  // Claim write and pushes, the earlier vertex first
+  // Claim write and pushes leave with the table update, the earlier vertex
+  // first
   logic partner_first;
-  assign partner_first = w_slot_q == SlotUpLeft || w_slot_q == SlotUpRight || w_slot_q == SlotBelow;
+  logic claim_go;
+
+  assign partner_first = u_slot_q == SlotUpLeft || u_slot_q == SlotUpRight || u_slot_q == SlotBelow;
+  assign claim_go = u_go && u_claim_q;
 
   always_comb begin
-    wr_valid_o = w_valid_q;
+    wr_valid_o = claim_go;
     wr_o = '0;
-    wr_o.vtx = w_vtx_q;
+    wr_o.vtx = u_vtx_q;
     wr_o.center_en.label = 1'b1;
-    wr_o.slot_label_en[w_slot_q] = 1'b1;
-    wr_o.value.label = w_root_q;
+    wr_o.slot_label_en[u_slot_q] = 1'b1;
+    wr_o.value.label = label_t'(u_root_q);
 
-    push_valid_o = {2{w_valid_q}};
-    push_entry_o[0] = {short_label_t'(w_root_q), partner_first ? w_partner_q : w_idx_q};
-    push_entry_o[1] = {short_label_t'(w_root_q), partner_first ? w_idx_q : w_partner_q};
+    push_valid_o = {2{claim_go}};
+    push_entry_o[0] = {u_root_q, partner_first ? u_partner_q : u_idx_q};
+    push_entry_o[1] = {u_root_q, partner_first ? u_idx_q : u_partner_q};
   end
 
-  assign lost_o = w_valid_q && int'(frontier_count_i) + 2 > FrontierCap;
+  assign lost_o = claim_go && int'(frontier_count_i) + 2 > FrontierCap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,11 +210,9 @@ module bsq_growth_fuse
       stale_q   <= '0;
       epoch_q   <= 1'b0;
       u_valid_q <= 1'b0;
-      w_valid_q <= 1'b0;
     end else begin
-      w_valid_q <= u_go && u_claim_q;
-      valid_q   <= {valid_q[Stages-2:0], take || recirc};
-      stale_q   <= {stale_q[Stages-2:0], 1'b0};
+      valid_q <= {valid_q[Stages-2:0], take || recirc};
+      stale_q <= {stale_q[Stages-2:0], 1'b0};
       if (e_to_u) u_valid_q <= 1'b1;
       else if (u_go) u_valid_q <= 1'b0;
 
@@ -233,32 +228,26 @@ module bsq_growth_fuse
         valid_q   <= '0;
         stale_q   <= '0;
         u_valid_q <= 1'b0;
-        w_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
-    root_q     <= {root_q[Stages-2:0], recirc ? e.root : label_t'(entry_i[EntryW-1:IdxW])};
+    root_q     <= {root_q[Stages-2:0], recirc ? e.root : short_label_t'(entry_i[EntryW-1:IdxW])};
     read_vtx_q <= recirc ? nbr_rsp_i.vtx : idx_to_vtx(entry_idx);
     if (e_to_u) begin
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
       u_merge_q    <= !e.boundary && !e_pair;
       u_root_q     <= e.root;
-      u_label_q    <= e_label;
+      u_label_q    <= short_label_t'(e_label);
       u_vtx_q      <= nbr_rsp_i.vtx;
       u_idx_q      <= e_idx;
       u_partner_q  <= nbr_idx(e_idx, int'(e_slot), e_rho);
       u_slot_q     <= e_slot;
       u_commit_q   <= e_commit;
     end
-    w_vtx_q     <= u_vtx_q;
-    w_idx_q     <= u_idx_q;
-    w_partner_q <= u_partner_q;
-    w_slot_q    <= u_slot_q;
-    w_root_q    <= u_root_q;
   end
 
   // Responses are matched by stage, and only the center and slot kinds are read
@@ -266,9 +255,8 @@ module bsq_growth_fuse
   assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
   always_comb begin
-    // U's last cycle counts as idle unless it is a claim, whose write and
-    // pushes follow
-    busy_o = (u_valid_q && !(u_go && !u_claim_q)) || w_valid_q;
+    // U's last cycle counts as idle
+    busy_o = u_valid_q && !u_go;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 

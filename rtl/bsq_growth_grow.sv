@@ -116,23 +116,23 @@ module bsq_growth_grow
     return n;
   endfunction
 
-  logic                      replay;
-  logic                      epoch_q;
-  logic                      f0_take;
-  logic                      read_go;
-  logic                      hold_reads;
-  logic                      answer_grow;
-  ptr_t                      tail_q;
-  ptr_t                      head_q;
-  ptr_t                      read_q;
-  ptr_t                      answered_q;
-  logic   [VpNbrLatency-1:0] read_valid_q;
-  vtx_t   [  EntrySlots-1:0] slot_vtx_q;
-  label_t [  EntrySlots-1:0] slot_root_q;
-  logic   [  EntrySlots-1:0] slot_active_q;
-  logic   [  EntrySlots-1:0] slot_bnd_q;
-  logic   [  EntrySlotW-1:0] head_slot;
-  logic                      head_answered;
+  logic                            replay;
+  logic                            epoch_q;
+  logic                            f0_take;
+  logic                            read_go;
+  logic                            hold_reads;
+  logic                            answer_grow;
+  ptr_t                            tail_q;
+  ptr_t                            head_q;
+  ptr_t                            read_q;
+  ptr_t                            answered_q;
+  logic         [VpNbrLatency-1:0] read_valid_q;
+  vtx_t         [  EntrySlots-1:0] slot_vtx_q;
+  short_label_t [  EntrySlots-1:0] slot_root_q;
+  logic         [  EntrySlots-1:0] slot_active_q;
+  logic         [  EntrySlots-1:0] slot_bnd_q;
+  logic         [  EntrySlotW-1:0] head_slot;
+  logic                            head_answered;
 
   assign f0_take       = run_i && entry_valid_i && find_ready_i &&
       !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
@@ -202,7 +202,7 @@ module bsq_growth_grow
   vtx_t w_vtx_q;
   idx_t w_idx_q;
   logic w_rho_q;
-  label_t w_root_q;
+  short_label_t w_root_q;
   logic [GrowW-1:0] w_g_q;
   logic w_grew_q;
   logic w_self_q;
@@ -224,9 +224,9 @@ module bsq_growth_grow
   localparam int unsigned UpdMax = 7;
 
   typedef struct packed {
-    label_t     label;
-    logic [2:0] size;
-    logic       commit;
+    short_label_t label;
+    logic [2:0]   size;
+    logic         commit;
   } upd_t;
 
   upd_t [UpdDepth-1:0] uq_q;
@@ -274,7 +274,7 @@ module bsq_growth_grow
   always_comb begin
     e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
     e_late = !head_answered && !answer_grow;
-    e_root = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
+    e_root = head_answered ? label_t'(slot_root_q[head_slot]) : find_rsp_i.root;
     e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
     e_active   = head_answered ? slot_active_q[head_slot] :
         find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
@@ -285,7 +285,7 @@ module bsq_growth_grow
       nbr_vertex[s] = nbr_rsp_i.slot[s].kind == SlotVertex;
       nbr_bnd[s]    = nbr_rsp_i.slot[s].kind == SlotBoundary;
       nbr_g[s]      = fwd_center[s] ? w_g_q : nbr_rsp_i.slot[s].field.grow;
-      nbr_label[s]  = fwd_label[s] ? w_root_q : nbr_rsp_i.slot[s].field.label;
+      nbr_label[s]  = fwd_label[s] ? label_t'(w_root_q) : nbr_rsp_i.slot[s].field.label;
     end
 
     // Space edges between two erased-flag vertices, or from an erased-flag
@@ -385,7 +385,7 @@ module bsq_growth_grow
     wr_o.vtx = w_vtx_q;
     wr_o.center_en.grow = w_grew_q;
     wr_o.slot_label_en = w_abs_q;
-    wr_o.value.label = w_root_q;
+    wr_o.value.label = label_t'(w_root_q);
     wr_o.value.grow = w_g_q;
 
     // Places of the pushes in their group, so the list needs no count
@@ -400,7 +400,7 @@ module bsq_growth_grow
     end
 
     // The entries share one label and are not gated, their valids are
-    push_label_o  = short_label_t'(w_root_q);
+    push_label_o  = w_root_q;
     push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
     push_idx_o[6] = w_idx_q;
     for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
@@ -413,7 +413,7 @@ module bsq_growth_grow
 
     update_valid_o = uq_count_q != '0;
     update_o = '0;
-    update_o.label = uq_q[uq_head_q].label;
+    update_o.label = label_t'(uq_q[uq_head_q].label);
     update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
         $bits(update_o.add_size)'(uq_q[uq_head_q].size);
     update_o.set_commit = uq_q[uq_head_q].commit;
@@ -527,7 +527,7 @@ module bsq_growth_grow
   always_ff @(posedge clk_i) begin
     if (f0_take) slot_vtx_q[tail_q.slot] <= idx_to_vtx(entry_i[IdxW-1:0]);
     if (answer_grow) begin
-      slot_root_q[answered_q.slot]   <= find_rsp_i.root;
+      slot_root_q[answered_q.slot]   <= short_label_t'(find_rsp_i.root);
       slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
       slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
     end
@@ -557,7 +557,7 @@ module bsq_growth_grow
       w_vtx_q     <= e_vtx;
       w_idx_q     <= e_idx;
       w_rho_q     <= e_rho;
-      w_root_q    <= e_root;
+      w_root_q    <= short_label_t'(e_root);
       w_g_q       <= e_active ? g_new : g_before;
       w_grew_q    <= e_active && g_new != g_before;
       w_self_q    <= !e_active || !all_complete;
