@@ -111,6 +111,7 @@ module bsq_growth_engine
   localparam int unsigned CountW = 11;
   localparam int unsigned FusionWords = fusion_words(Cfg);
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
+  localparam int unsigned AppLanes = entries_per_word(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
 
   typedef enum logic [3:0] {
@@ -238,8 +239,8 @@ module bsq_growth_engine
   logic [EntryW-1:0] cand_entry;
 
   // Fusion list
-  logic [5:0] fu_push_valid;
-  logic [5:0][EntryW-1:0] fu_push_entry;
+  logic [AppLanes-1:0] fu_push_valid;
+  logic [AppLanes-1:0][EntryW-1:0] fu_push_entry;
   logic fu_push_idle;
   logic fu_run;
   logic fu_start;
@@ -251,7 +252,6 @@ module bsq_growth_engine
   logic [EntryW-1:0] fu_out;
   logic fu_drained;
   logic fu_clear;
-  logic [3:0] fu_room;
   logic fu_rd_en;
   logic [$clog2(FusionWords)-1:0] fu_rd_addr;
   logic [63:0] fu_rd_data;
@@ -280,9 +280,9 @@ module bsq_growth_engine
   logic [6:0][EntryW-1:0] gr_push_entry;
   logic [LabelW-1:0] gr_push_label;
   idx_t [6:0] gr_push_idx;
-  idx_t [5:0] gr_app_idx;
-  logic [5:0] gr_app_valid;
-  logic [5:0][EntryW-1:0] gr_app_entry;
+  idx_t [AppLanes-1:0] gr_app_idx;
+  logic [AppLanes-1:0] gr_app_valid;
+  logic [AppLanes-1:0][EntryW-1:0] gr_app_entry;
   logic [CountW-1:0] gr_fusion_count;
   logic gr_lost;
   logic gr_busy;
@@ -412,7 +412,7 @@ module bsq_growth_engine
 
   always_comb begin
     for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label, gr_push_idx[i]};
-    for (int i = 0; i < 6; i++) gr_app_entry[i] = {gr_push_label, gr_app_idx[i]};
+    for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_push_label, gr_app_idx[i]};
   end
 
   // Frontier list and candidates on the plane's list banks. Entries are
@@ -492,7 +492,8 @@ module bsq_growth_engine
     fu_push_entry = gr_app_entry;
     fu_push_tag   = gr_push_label;
     if (loading) begin
-      fu_push_valid = {5'b0, load_list_go && lost_q == LostNone && !abort_q};
+      fu_push_valid    = '0;
+      fu_push_valid[0] = load_list_go && lost_q == LostNone && !abort_q;
       fu_push_entry[0] = cand_entry;
       fu_push_tag = cand_entry[EntryW-1-:LabelW];
     end
@@ -507,7 +508,7 @@ module bsq_growth_engine
       .EntryW   (EntryW),
       .Banks    (1),
       .BankDepth(FusionWords),
-      .MaxPush  (6),
+      .MaxPush  (AppLanes),
       .BufCap   (2),
       .CountW   (CountW),
       .SharedTag(1'b1),
@@ -557,9 +558,6 @@ module bsq_growth_engine
       .wr_mask_i(fu_wr_mask)
   );
 
-  // Entries the fusion list can take this cycle: its buffer room plus the
-  // rest of the tail word
-  assign fu_room   = 4'(entries_per_word(Cfg));
 
   // Grow phase. Its entries never go back to the list either.
   assign gr_start  = fr_start;
@@ -612,7 +610,6 @@ module bsq_growth_engine
       .push_count_o    (gr_push_count),
       .app_valid_o     (gr_app_valid),
       .app_idx_o       (gr_app_idx),
-      .app_room_i      (fu_room),
       .push_room_i     (fr_push_room),
       .fusion_count_o  (gr_fusion_count),
       .ers_q_valid_o   (ers_q_valid_o),

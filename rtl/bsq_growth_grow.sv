@@ -21,58 +21,59 @@ module bsq_growth_grow
     parameter type wr_t = vp_wr_t,
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW,
-    localparam int unsigned CountW = 11
+    localparam int unsigned CountW = 11,
+    // Appends a cycle, one list word
+    localparam int unsigned AppLanes = entries_per_word(Cfg)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           run_i,
-    input  logic                           abort_i,
-    input  logic                           start_i,
-    input  logic        [ CountW-1:0]      step_count_i,
-    input  logic                           basis_i,
-    input  logic        [WeightW-1:0]      weight_space_i,
-    input  logic        [WeightW-1:0]      weight_time_i,
-    input  logic        [WinLenW-1:0]      commit_layers_i,
-    input  logic        [ RoundW-1:0]      first_round_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            run_i,
+    input  logic                            abort_i,
+    input  logic                            start_i,
+    input  logic        [  CountW-1:0]      step_count_i,
+    input  logic                            basis_i,
+    input  logic        [ WeightW-1:0]      weight_space_i,
+    input  logic        [ WeightW-1:0]      weight_time_i,
+    input  logic        [ WinLenW-1:0]      commit_layers_i,
+    input  logic        [  RoundW-1:0]      first_round_i,
     // Frontier entries
-    input  logic                           entry_valid_i,
-    output logic                           entry_ready_o,
-    input  logic        [ EntryW-1:0]      entry_i,
-    output logic                           eval_o,
+    input  logic                            entry_valid_i,
+    output logic                            entry_ready_o,
+    input  logic        [  EntryW-1:0]      entry_i,
+    output logic                            eval_o,
     // Cluster table: finds on lane 0 and updates
-    output logic                           find_valid_o,
-    input  logic                           find_ready_i,
-    output find_req_t                      find_o,
-    input  logic                           find_rsp_valid_i,
-    input  find_rsp_t                      find_rsp_i,
-    output logic                           update_valid_o,
-    input  logic                           update_ready_i,
-    output update_t                        update_o,
+    output logic                            find_valid_o,
+    input  logic                            find_ready_i,
+    output find_req_t                       find_o,
+    input  logic                            find_rsp_valid_i,
+    input  find_rsp_t                       find_rsp_i,
+    output logic                            update_valid_o,
+    input  logic                            update_ready_i,
+    output update_t                         update_o,
     // Plane
-    output logic                           nbr_valid_o,
-    output nbr_req_t                       nbr_req_o,
-    input  logic                           nbr_valid_i,
-    input  nbr_rsp_t                       nbr_rsp_i,
-    output logic                           wr_valid_o,
-    output wr_t                            wr_o,
+    output logic                            nbr_valid_o,
+    output nbr_req_t                        nbr_req_o,
+    input  logic                            nbr_valid_i,
+    input  nbr_rsp_t                        nbr_rsp_i,
+    output logic                            wr_valid_o,
+    output wr_t                             wr_o,
     // Frontier pushes and fusion appends
-    output logic        [        6:0]      push_valid_o,
-    output logic        [ LabelW-1:0]      push_label_o,
-    output idx_t        [        6:0]      push_idx_o,
-    output logic        [        6:0][2:0] push_pos_o,
-    output logic        [        3:0]      push_count_o,
-    output logic        [        5:0]      app_valid_o,
-    output idx_t        [        5:0]      app_idx_o,
-    input  logic        [        3:0]      app_room_i,
-    input  logic                           push_room_i,
-    output logic        [ CountW-1:0]      fusion_count_o,
+    output logic        [         6:0]      push_valid_o,
+    output logic        [  LabelW-1:0]      push_label_o,
+    output idx_t        [         6:0]      push_idx_o,
+    output logic        [         6:0][2:0] push_pos_o,
+    output logic        [         3:0]      push_count_o,
+    output logic        [AppLanes-1:0]      app_valid_o,
+    output idx_t        [AppLanes-1:0]      app_idx_o,
+    input  logic                            push_room_i,
+    output logic        [  CountW-1:0]      fusion_count_o,
     // Erasure point queries
-    output logic                           ers_q_valid_o,
-    output ers_query_t                     ers_q_o,
-    input  ers_answer_t                    ers_a_i,
-    output logic                           lost_o,
-    output logic                           busy_o,
-    output logic                           upd_busy_o
+    output logic                            ers_q_valid_o,
+    output ers_query_t                      ers_q_o,
+    input  ers_answer_t                     ers_a_i,
+    output logic                            lost_o,
+    output logic                            busy_o,
+    output logic                            upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -356,20 +357,26 @@ module bsq_growth_grow
   logic [2:0] push_count;
   logic [6:0][2:0] w_pos;
   logic [2:0] app_count;
-  logic [3:0] app_before[6];
+  logic [AppLanes-1:0][2:0] app_slot;
+  logic [AppLanes-1:0] app_lane;
   logic [CountW-1:0] left_q;
   logic [CountW-1:0] next_q;
   logic [CountW-1:0] fusion_q;
   logic w_lost;
 
   always_comb begin
-    automatic logic [3:0] seen = '0;
-    for (int s = 0; s < 6; s++) begin
-      app_before[s] = seen;
-      seen = seen + 4'(w_app_q[s]);
+    // The first appends of the mask, lowest slot first, one list word a cycle
+    begin
+      automatic logic [5:0] left = w_app_q;
+      app_take = '0;
+      app_slot = '0;
+      for (int k = 0; k < AppLanes; k++) begin
+        for (int s = 5; s >= 0; s--) if (left[s]) app_slot[k] = 3'(s);
+        app_lane[k] = w_valid_q && left != '0 && !abort_i;
+        if (app_lane[k]) app_take[app_slot[k]] = 1'b1;
+        left[app_slot[k]] = 1'b0;
+      end
     end
-    app_take = '0;
-    for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i && !abort_i;
     uq_last = uq_tail_q - 2'd1;
     uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     w_upd_size = 3'($countones(w_abs_q));
@@ -407,9 +414,11 @@ module bsq_growth_grow
     push_pos_o = w_pos;
     push_count_o = {1'b0, push_count};
 
-    app_valid_o = w_valid_q ? app_take : '0;
     app_count = w_valid_q ? 3'($countones(w_app_q)) : '0;
-    for (int s = 0; s < 6; s++) app_idx_o[s] = w_app_bnd_q[s] ? BoundaryIdx : push_idx_o[s];
+    for (int k = 0; k < AppLanes; k++) begin
+      app_valid_o[k] = app_lane[k];
+      app_idx_o[k]   = w_app_bnd_q[app_slot[k]] ? BoundaryIdx : push_idx_o[app_slot[k]];
+    end
 
     update_valid_o = uq_count_q != '0;
     update_o = '0;
