@@ -559,6 +559,13 @@ module bsq_growth_engine
   );
 
 
+  // One index conversion each way, shared by the two phases
+  vtx_t list_vtx;
+  idx_t rsp_idx;
+
+  assign list_vtx  = idx_to_vtx(gr_run ? fr_out[IdxW-1:0] : fu_out[IdxW-1:0]);
+  assign rsp_idx   = vtx_to_idx(nbr_rsp_i.vtx);
+
   // Grow phase. Its entries never go back to the list either.
   assign gr_start  = fr_start;
   assign gr_rewind = 1'b0;
@@ -587,7 +594,8 @@ module bsq_growth_engine
       .first_round_i   (desc_q.first_round),
       .entry_valid_i   (gr_run && fr_out_valid),
       .entry_ready_o   (gr_entry_ready),
-      .entry_i         (fr_out),
+      .entry_label_i   (fr_out[EntryW-1:IdxW]),
+      .entry_vtx_i     (list_vtx),
       .eval_o          (gr_eval),
       .find_valid_o    (gr_find_valid),
       .find_ready_i    (uf_find_ready_i[0]),
@@ -601,6 +609,7 @@ module bsq_growth_engine
       .nbr_req_o       (gr_nbr),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
+      .nbr_idx_i       (rsp_idx),
       .wr_valid_o      (gr_wr_valid),
       .wr_o            (gr_wr),
       .push_valid_o    (gr_push_valid),
@@ -644,6 +653,7 @@ module bsq_growth_engine
       .entry_valid_i   (fs_run && fu_out_valid),
       .entry_ready_o   (fs_entry_ready),
       .entry_i         (fu_out),
+      .entry_vtx_i     (list_vtx),
       .eval_o          (fu_eval),
       .merge_valid_o   (fs_merge_valid),
       .merge_ready_i   (uf_merge_ready_i && !gr_upd_busy),
@@ -655,6 +665,7 @@ module bsq_growth_engine
       .nbr_req_o       (fs_nbr),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
+      .nbr_idx_i       (rsp_idx),
       .wr_valid_o      (fs_wr_valid),
       .wr_o            (fs_wr),
       .push_valid_o    (fs_push_valid),

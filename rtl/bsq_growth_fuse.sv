@@ -29,6 +29,7 @@ module bsq_growth_fuse
     input  logic                                 entry_valid_i,
     output logic                                 entry_ready_o,
     input  logic       [ EntryW-1:0]             entry_i,
+    input  vtx_t                                 entry_vtx_i,
     output logic                                 eval_o,
     // Cluster table
     output logic                                 merge_valid_o,
@@ -42,6 +43,7 @@ module bsq_growth_fuse
     output nbr_req_t                             nbr_req_o,
     input  logic                                 nbr_valid_i,
     input  nbr_rsp_t                             nbr_rsp_i,
+    input  idx_t                                 nbr_idx_i,
     output logic                                 wr_valid_o,
     output wr_t                                  wr_o,
     // Claimed pairs go on the next step's list
@@ -130,7 +132,7 @@ module bsq_growth_fuse
   always_comb begin
     e       = stage_q[Stages-1];
     e_read  = e.valid && !stale_q[Stages-1] && !e.boundary;
-    e_idx   = vtx_to_idx(nbr_rsp_i.vtx);
+    e_idx   = nbr_idx_i;
     e_rho   = idx_rho(e_idx, basis_i);
     e_label = nbr_rsp_i.center.label;
     // The plane has not seen the claim in U, which writes as it leaves
@@ -235,7 +237,7 @@ module bsq_growth_fuse
   always_ff @(posedge clk_i) begin
     boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
     root_q     <= {root_q[Stages-2:0], recirc ? e.root : short_label_t'(entry_i[EntryW-1:IdxW])};
-    read_vtx_q <= recirc ? nbr_rsp_i.vtx : idx_to_vtx(entry_idx);
+    read_vtx_q <= recirc ? nbr_rsp_i.vtx : entry_vtx_i;
     if (e_to_u) begin
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;

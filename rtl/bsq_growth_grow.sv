@@ -20,7 +20,6 @@ module bsq_growth_grow
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
     localparam int unsigned LabelW = int'(Cfg.label_w),
-    localparam int unsigned EntryW = LabelW + IdxW,
     localparam int unsigned CountW = 11,
     // Appends a cycle, one list word
     localparam int unsigned AppLanes = entries_per_word(Cfg)
@@ -39,7 +38,8 @@ module bsq_growth_grow
     // Frontier entries
     input  logic                            entry_valid_i,
     output logic                            entry_ready_o,
-    input  logic        [  EntryW-1:0]      entry_i,
+    input  logic        [  LabelW-1:0]      entry_label_i,
+    input  vtx_t                            entry_vtx_i,
     output logic                            eval_o,
     // Cluster table: finds on lane 0 and updates
     output logic                            find_valid_o,
@@ -55,6 +55,7 @@ module bsq_growth_grow
     output nbr_req_t                        nbr_req_o,
     input  logic                            nbr_valid_i,
     input  nbr_rsp_t                        nbr_rsp_i,
+    input  idx_t                            nbr_idx_i,
     output logic                            wr_valid_o,
     output wr_t                             wr_o,
     // Frontier pushes and fusion appends
@@ -141,7 +142,7 @@ module bsq_growth_grow
   assign find_valid_o = f0_take;
   always_comb begin
     find_o       = '0;
-    find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
+    find_o.label = label_t'(entry_label_i);
     find_o.tag   = '0;
   end
 
@@ -245,7 +246,7 @@ module bsq_growth_grow
 
   always_comb begin
     e_vtx = nbr_rsp_i.vtx;
-    e_idx = vtx_to_idx(e_vtx);
+    e_idx = nbr_idx_i;
     e_rho = idx_rho(e_idx, basis_i);
     delta = w_idx_q - e_idx;
     fwd_center = '0;
@@ -534,7 +535,7 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (f0_take) slot_vtx_q[tail_q.slot] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    if (f0_take) slot_vtx_q[tail_q.slot] <= entry_vtx_i;
     if (answer_grow) begin
       slot_root_q[answered_q.slot]   <= short_label_t'(find_rsp_i.root);
       slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
@@ -602,7 +603,7 @@ module bsq_growth_grow
         a_answer_label : assert (sent_head.label == find_rsp_i.label);
         a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
       end
-      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
+      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: entry_vtx_i});
     end
   end
   a_response_expected :

@@ -106,6 +106,7 @@ module bsq_growth_list #(
   logic [ PlaceW-1:0]             offset;
   logic [ PlaceW-1:0]             total;
   key_t [MaxPush-1:0]             push_key;
+  logic                           unused_count;
 
   always_comb begin
     automatic logic [PlaceW-1:0] seen = '0;
@@ -116,7 +117,9 @@ module bsq_growth_list #(
       seen = seen + PlaceW'(push_valid_i[i]);
     end
     push_n = PosGiven ? PlaceW'(push_count_i) : seen;
-    total  = offset + push_n;
+    // A short list needs fewer count bits
+    unused_count = ^push_count_i;
+    total = offset + push_n;
   end
 
   // Word writes. Slot s is lane s mod PerWord of word tail + s / PerWord,
