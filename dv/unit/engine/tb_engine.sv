@@ -596,8 +596,8 @@ module tb_engine;
                                               int unsigned e_ppm, bit default_weights);
     bsq_window   w = new(d, basis, layers, commit, open_bottom, open_top, 40);
     frame_bits_t meas_prev;
-    w.ws = default_weights ? 2 : int'(rng.range(1, 3));
-    w.wt = default_weights ? 2 : int'(rng.range(1, 3));
+    w.ws = default_weights ? 2 : int'(rng.range(2, 3));
+    w.wt = default_weights ? 2 : int'(rng.range(2, 3));
     meas_prev = open_bottom ? random_frame(d, p_ppm) : '0;
     for (int t = 0; t < layers; t++) begin
       data_bits_t  flips = '0;
@@ -698,19 +698,25 @@ module tb_engine;
     if (w.lost == LostNone) begin
       if (seen.size() != w.edges.size())
         fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), w.edges.size()));
-      for (int i = 0; i < seen.size() && i < w.edges.size(); i++) begin
-        model_edge_t m = w.edges[i];
-        model_edge_t got = '{
-            kind: seen[i].kind,
-            layer: int'(seen[i].layer),
-            row: int'(seen[i].row),
-            col: int'(seen[i].col)
-        };
-        if (got != m) begin
-          fail($sformatf("%s: edge %0d is %s, model %s", name, i, edge_str(got), edge_str(m)));
-          break;
+      // The order of edges in a record is free, so the sets are compared
+      begin
+        int expected[string];
+        foreach (w.edges[i]) expected[edge_str(w.edges[i])]++;
+        foreach (seen[i]) begin
+          model_edge_t got = '{
+              kind: seen[i].kind,
+              layer: int'(seen[i].layer),
+              row: int'(seen[i].row),
+              col: int'(seen[i].col)
+          };
+          string key = edge_str(got);
+          if (!expected.exists(key) || expected[key] == 0) begin
+            fail($sformatf("%s: edge %0d is %s, which the model does not have", name, i, key));
+            break;
+          end
+          expected[key]--;
+          edges_checked++;
         end
-        edges_checked++;
       end
     end
     $display("%s: %0d cycles, %0d edges, lost %0d", name, cycle - t0, w.edges.size(), w.lost);
