@@ -1642,7 +1642,9 @@ Grow phase
 ^^^^^^^^^^
 
 An entry taken from the frontier list issues its find at once and goes into
-one of six entry slots, which hold its vertex until it is evaluated. Its
+one of five entry slots, which hold its vertex until it is evaluated. One
+converter turns list indices into vertices for both phases, and one turns
+the responses' vertices back into indices. Its
 neighborhood read leaves from the slot at least a cycle after the find, so
 that the table's answer (4 cycles) and the plane's response (3 cycles) arrive
 together when no go-round intervenes. The answers are written into the slots
@@ -1683,13 +1685,17 @@ between two erased-flag vertices or from an erased-flag vertex to the
 boundary. In the last case the engine issues one erasure query a cycle, and
 the entry's read waits while more than one query is left, so that it comes
 back after the last answer (two cycles after its query). Finds of new entries
-go on while an entry is turned back, up to the six slots.
+go on while an entry is turned back, up to the five slots.
 
-The write stage puts an entry's size update into a queue of four slots, one
+The write stage counts the places of its pushes from its absorb mask and
+hands the list one label and the vertex indices, without gating them, since
+the valids say which ones count. It sends the first appends of its mask, as
+many as a list word holds (three a cycle), and keeps the rest for the next
+cycle. It puts an entry's size update into a queue of four slots, one
 slot an entry. A slot holds up to 7 and goes to the table in steps of at most
 3, one a cycle, and an entry whose root is that of the last slot adds to it
 while the sum fits. The write stage is busy only while the queue is full or
-the fusion list cannot take all of an entry's appends (three a cycle). Even
+an entry has more appends than one list word holds. Even
 clusters are pushed back without a write and boundary clusters are dropped.
 No unit reads a size during the grow phase, so the queue may still drain
 while the fusion phase starts, and the fusion phase sends nothing to the
@@ -1705,38 +1711,24 @@ pair: the pair vertex and its partner take the root's label in one write
 (center and partner slot), the root grows by two, commit is set if either
 lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
-boundary flag. The table request leaves from the issue stage U, and the
-claim's write and pushes leave from the stage after it, so the label read of
-an entry is corrected for the claims of the two entries ahead of it.
+boundary flag. The table request leaves from the issue stage U, and a
+claim's write and pushes leave with it, so the label read of an entry is
+corrected only for a claim that is still waiting in U. The plane corrects
+every later response for the write.
 
-U holds its entry while the table's ready is low (a go-round or its
-ghosts). Merges and boundary flags decided at E meanwhile wait in order in a
-list of five, and U takes the oldest of them first. An entry is taken from
-the fusion list only while the four read stages and the waiting list together
-hold fewer than five, so every entry in the stages finds a place however long
-U waits, and a go-round costs only the table's own cycles. A claim must enter
-U directly, because its write and pushes leave from the stage after U. A
-vertex read with a pair code while U waits or requests are waiting is turned
-back instead. It goes round the four read stages once more with a new read
-(of the vertex in its own response), and every entry behind it in the stages
-follows once, which keeps the order. That decision uses the label before
-forwarding, so that the fusion list's ready does not wait for the forwarding
-compares.
+U offers its request only in a cycle in which the table's ready is high, and
+holds it while the ready is low (a go-round or its ghosts). Every entry that
+reaches E meanwhile is turned back, whether it needs a request or not. It
+goes round the four read stages once more with a new read (of the vertex in
+its own response), and every entry behind it in the stages follows once,
+which keeps the order. The decision looks only at U and the table's ready,
+so the fusion list's ready does not wait for any compare of the response. A
+go-round thus costs the table's 3 cycles and a turn-back of 4.
 
-Two rules, applied in U to the requests issued in the last three cycles,
-keep requests from going round in the table. A label that one of them has
-just united is sent as the smaller label of that union, which names the same
-cluster. The table unites by size and a tie goes to the smaller label, so
-the smaller one is usually the new root, and the request then finds it at
-once. For example, with the merges (17, 16) and (18, 17) in successive
-cycles, the second is sent as (18, 16). A wrong guess costs one go-round
-that the request would otherwise have avoided. And because the two clusters
-on either side of a completed edge usually append the edge from both sides,
-and a cluster on the boundary sends several boundary entries, a request that
-repeats one of them (a merge of the same two labels or a boundary flag of
-the same root) is not sent at all. Both rules work on flops in U, so the
-table's labels and valids leave U after a few compares and no path from the
-neighborhood response meets them.
+Every merge and boundary flag is sent as it was appended. A merge of two
+labels of one cluster, which the two sides of a completed edge often both
+append, is answered by the table like a find, and a repeated boundary flag
+changes nothing.
 
 Steps and the result
 ^^^^^^^^^^^^^^^^^^^^
@@ -1762,6 +1754,7 @@ a pair past ``pair_cap``                              3
 a frontier push or a fusion append past its capacity  3
 candidates that fill the fusion list during load      3
 the table's oversize flag at the end of growth        3
+an abandoned window (ring guard)                      5
 ====================================================  ======
 
 ``phase_o`` reports Load while items arrive, Label after the last item until
@@ -1769,8 +1762,34 @@ the labels are done, then Grow and Fusion by phase. The top ORs it with the
 peeler's phase into ``engine_phase``. An early-load abort (``load_abort_i``)
 clears the label stage in its own cycle, dropping the vertex in hand and
 the count of candidates at the predecoder, because the predecoder is flushed
-in the same cycle and the window is loaded again from its start. The engine
-then waits for the table to be quiet and sweeps the plane.
+in the same cycle and the window is loaded again from its start. A table
+request that the label stage offered and the table had not yet taken is kept
+in the engine and offered unchanged until the table takes it, because a
+request is never withdrawn. The engine then sweeps the plane. Requests the
+table has taken answer within a few cycles, well inside the sweep.
+
+A window that the window controller abandons (ring guard) is stopped in
+whichever phase it is in. The record source holds ``engine_abandoned`` high
+from the abandon until the next window's load is done, so the engine
+(``abandoned_i``) acts on its rise only, while it works on a window after
+its start. From then on:
+
+* In Load and Label, the remaining load items are taken and dropped, no
+  candidate goes to the predecoder, and the answers it still owes are taken
+  and discarded. The vertex in the act stage finishes its table requests.
+* In Grow, no entry is taken from the list or evaluated, the finds in flight
+  are answered and dropped, the write stage and the erasure queries are
+  dropped, and the size-update queue keeps only the update the table is
+  being offered until it is taken.
+* In Fusion, every entry in the stages and in U is dropped. U offers a
+  request only in a cycle in which the table takes it, so nothing is
+  withdrawn.
+
+The engine then issues its sync find, so the table is quiet, and hands the
+peeler a ``grown_t`` with reason 5, which ends the window at once. The
+engine goes idle when the peeler takes it, and the sweep follows the
+peeler's end as usual. In ``dv/unit/growth`` the result comes 8 to 19 cycles
+after the abandon, counted from the predecoder's last owed answer in Label.
 
 The pair event is raised once for each pair of a window, one a cycle from
 the end of its labels, while growth goes on, so that the pairs of an aborted
@@ -1790,7 +1809,8 @@ with the predecoder's and the peeler's by valid. A neighborhood response must
 reach only the client that asked for it three cycles earlier, because the
 predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
-cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only). The
+cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only).
+``abandoned_i`` takes the record source's ``engine_abandoned``. The
 grow phase reads a vertex a cycle after its find, which meets the table's
 answer latency of 4 cycles with the plane's 3. A later answer waits in its
 slot and costs a turn-back.
@@ -1813,9 +1833,19 @@ with ready ports and then with random gaps, 48 random windows at d = 3 to 17
 with and without erasures and with weights 1 to 3, a window past the cluster
 capacity, two windows found by the model to fill the frontier list, two
 windows whose third step starts with 384 and 383 entries (pairs of defects
-three layers apart, whose shells fill the list), and four
-early loads aborted while a vertex is being labelled, each then loaded
-again and checked. Whenever ``start_i`` is low the testbench drives another
+three layers apart, whose shells fill the list), four
+early loads aborted while a vertex is being labelled, three more aborted
+while a table request waits to be taken, and six windows abandoned in
+Label, Grow and Fusion, with ready and with busy ports. Every aborted load
+is loaded again and checked, and every abandoned window must end with
+reason 5 within 32 cycles of the abandon (in Label, of the last answer the
+predecoder owed, because the stand-in keeps any number of them) and is
+followed by another window that is checked. The abandoned level stays high
+into the next window, as the record source keeps it. For the waiting
+requests the testbench stalls the table's readies and valids at random
+between the engine and the table, and throughout the run it fails any
+allocation, update, merge or lane 0 find that is withdrawn or changed
+before it is taken. Whenever ``start_i`` is low the testbench drives another
 window's descriptor (other basis, distance, weights, layers and first round)
 on ``start_desc_i``, so a descriptor taken outside the start cycle gives wrong
 results. The predecoder stand-in also checks that no candidate is handed over
@@ -1830,7 +1860,8 @@ cycles a step.
 
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
-model's record edges. It uses ``bsq_ram_1r1w``, which keeps the unwritten
+model's record edges as a set, because the order of a record's edges is
+free. Its random windows take weights of 2 or 3. It uses ``bsq_ram_1r1w``, which keeps the unwritten
 bits of a word read in the cycle it is written, because the plane relies on
 that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
@@ -1846,12 +1877,13 @@ The tests were run with ``make build/test/results/unit_<name>.result``.
 ==============================  =========================================================
 Test                            Result
 ==============================  =========================================================
-``unit_growth``                 every window matches the model, the four aborted
-                                loads included
+``unit_growth``                 every window matches the model, the seven aborted
+                                loads and the windows after the six abandoned ones
+                                included, and no table request is withdrawn
 ``unit_growth_no_predecode``    every window matches the model, with the full frontier
                                 list at 1,024 entries
-``unit_growth_bound``           6 windows take more than one cycle an entry plus 24
-                                cycles a step (14 before this pass)
+``unit_growth_bound``           7 windows take more than one cycle an entry plus 24
+                                cycles a step (the worst 751 cycles against 693)
 ``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
                                 with reason 2 at label 249 and the engine with reason 3,
                                 because its candidates fill the fusion list first
@@ -1872,6 +1904,10 @@ grow cycles an entry       1.56         1.36         1.34
 fusion cycles an entry     2.52         1.55         1.41
 =========================  ===========  ===========  ===========
 
+The area pass that followed kept these figures with the same model and
+windows (1.34 and 1.42). With the present model, whose windows differ, it
+gives 1.33 and 1.41.
+
 The grow phase still turns back an entry (4 cycles) for a late root, an
 erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
 for each go-round of the table, which now happens mostly on labels two
@@ -1882,36 +1918,46 @@ p = 3 %, where both causes add up. Six absorbs still need two size updates.
 Labels are given one vertex a cycle (see Load and labels), so load and labels
 are limited by the plane's one write port.
 
-``make synth UNIT=bsq_growth_engine`` gives these figures before and after
-the grow and fusion rework, against a budget of 6,500 cells and 700 flops:
+``make synth UNIT=bsq_growth_engine NUM_CORES=1`` gives these figures,
+against a budget of 6,500 cells and 700 flops. The first column is the build
+before the grow and fusion rework, the second the build after it and after
+the list and label rework, and the third the present build:
 
-==============================  ==========  ==========
-Figure                          Before      After
-==============================  ==========  ==========
-cells                           13,012      16,140
-flops                           1,015       1,332
-worst setup slack               53.2 ps     62.5 ps
-failing endpoints               0           0
-SRAM                            4 kbit      4 kbit
-==============================  ==========  ==========
+==============================  ==========  ==========  ==========
+Figure                          Rework      Then        Now
+==============================  ==========  ==========  ==========
+cells                           13,012      13,716      11,198
+flops                           1,015       1,251       1,013
+worst setup slack               53.2 ps     11.6 ps     90.9 ps
+failing endpoints               0           0           0
+SRAM                            4 kbit      4 kbit      4 kbit
+==============================  ==========  ==========  ==========
 
-==============================  ==============  ==============
-Module (cells / flops)          Before          After
-==============================  ==============  ==============
-engine (load, control, ports)   1,979 / 197     2,002 / 201
-grow phase                      3,083 / 224     4,278 / 369
-fusion phase                    1,196 / 163     3,042 / 331
-==============================  ==============  ==============
+=================================  ==============  ==============
+Module (cells / flops)             Then            Now
+=================================  ==============  ==============
+engine (load, control, ports)      2,067 / 201     2,450 / 225
+grow phase                         4,140 / 369     3,629 / 319
+fusion phase                       3,033 / 331     762 / 119
+frontier list                      1,869 / 116     1,874 / 116
+fusion list                        1,124 / 94      994 / 94
+label stage                        1,483 / 140     1,489 / 140
+=================================  ==============  ==============
 
-The speed was bought with area. The grow phase's six entry slots with their
-answers take 138 flops, and the fusion phase's waiting list and its record
-of recent requests take 142. The list and label rework of the same pass
-took the lists and the label stage from 6,754 cells and 431 flops to 4,476
-and 350 (Packed lists), so the whole engine measures 13,818 cells and 1,251
-flops in ``make synth`` of the whole block, against 6,500 and 700. Both
-budgets are missed after two passes. The ports are timed against the 30 %
-of the period that the SDC leaves to the logic outside the unit, and every
-path meets 600 MHz at the slow corner before placement.
+The fusion phase gave back its waiting list and its record of recent
+requests, and its claims write from U. It now turns an entry back whenever U
+waits, which costs little, because U waits only for a go-round. The grow
+phase keeps five entry slots and hands its pushes and appends over as
+indices with one label, without gating, and the two phases share one index
+converter each way. Many of the cells that went were buffers that split a
+net driving several output ports and AND gates that cleared entries whose
+valids were low. The engine's own share grew by the converters, the held
+request and the abort. Both budgets are still missed. What remains is
+mostly the grow phase's evaluate and write stages, the lists' lane packing
+with its 7-input push group, the descriptor the engine keeps for the peeler
+(126 flops) and the label stage. The ports are timed against the 30 % of the
+period that the SDC leaves to the logic outside the unit, and every path
+meets 600 MHz at the slow corner before placement.
 
 Peeler
 ~~~~~~
