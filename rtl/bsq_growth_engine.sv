@@ -586,7 +586,7 @@ module bsq_growth_engine
       .run_i           (gr_run),
       .abort_i         (abort_q),
       .start_i         (gr_start),
-      .step_count_i    (fr_step_count),
+      .frontier_count_i(occupancy_q),
       .basis_i         (desc_q.basis),
       .weight_space_i  (desc_q.cfg.weight_space),
       .weight_time_i   (desc_q.cfg.weight_time),

@@ -29,7 +29,7 @@ module bsq_growth_grow
     input  logic                            run_i,
     input  logic                            abort_i,
     input  logic                            start_i,
-    input  logic        [  CountW-1:0]      step_count_i,
+    input  logic        [  CountW-1:0]      frontier_count_i,
     input  logic                            basis_i,
     input  logic        [ WeightW-1:0]      weight_space_i,
     input  logic        [ WeightW-1:0]      weight_time_i,
@@ -360,8 +360,6 @@ module bsq_growth_grow
   logic [2:0] app_count;
   logic [AppLanes-1:0][2:0] app_slot;
   logic [AppLanes-1:0] app_lane;
-  logic [CountW-1:0] left_q;
-  logic [CountW-1:0] next_q;
   logic [CountW-1:0] fusion_q;
   logic w_lost;
 
@@ -431,7 +429,7 @@ module bsq_growth_grow
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
     w_lost = w_first_q &&
-        (int'(left_q) + int'(next_q) + int'(push_count) > FrontierCap ||
+        (int'(frontier_count_i) + int'(push_count) > FrontierCap ||
          int'(fusion_q) + int'(app_count) > FusionCap);
   end
 
@@ -460,8 +458,6 @@ module bsq_growth_grow
       ers_left_q   <= '0;
       ers_wait_q   <= '0;
       ers_open_q   <= 1'b0;
-      left_q       <= '0;
-      next_q       <= '0;
       fusion_q     <= '0;
     end else begin
       automatic ptr_t answered_next;
@@ -522,12 +518,8 @@ module bsq_growth_grow
 
       // Counts for the capacity checks
       if (start_i) begin
-        left_q   <= step_count_i;
-        next_q   <= '0;
         fusion_q <= '0;
       end else begin
-        if (e_advance) left_q <= left_q - 1'b1;
-        next_q   <= next_q + CountW'(push_count);
         fusion_q <= fusion_q + CountW'($countones(app_take));
       end
     end

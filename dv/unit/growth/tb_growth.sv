@@ -1123,15 +1123,13 @@ module tb_growth;
   always @(posedge clk) begin
     if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
       $display(
-          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d left %0d next %0d fusion %0d occ %0d",
+          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d fusion %0d occ %0d",
           cycle,
           u_growth.lost_now,
           u_growth.lab_lost,
           u_growth.cand_full,
           u_growth.gr_lost,
           u_growth.fs_lost,
-          u_growth.u_grow.left_q,
-          u_growth.u_grow.next_q,
           u_growth.u_grow.fusion_q,
           u_growth.occupancy_q
       );
