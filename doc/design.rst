@@ -1926,9 +1926,9 @@ the list and label rework, and the third the present build:
 ==============================  ==========  ==========  ==========
 Figure                          Rework      Then        Now
 ==============================  ==========  ==========  ==========
-cells                           13,012      13,716      11,198
-flops                           1,015       1,251       1,013
-worst setup slack               53.2 ps     11.6 ps     90.9 ps
+cells                           13,012      13,716      11,025
+flops                           1,015       1,251       991
+worst setup slack               53.2 ps     11.6 ps     101.6 ps
 failing endpoints               0           0           0
 SRAM                            4 kbit      4 kbit      4 kbit
 ==============================  ==========  ==========  ==========
@@ -1937,10 +1937,10 @@ SRAM                            4 kbit      4 kbit      4 kbit
 Module (cells / flops)             Then            Now
 =================================  ==============  ==============
 engine (load, control, ports)      2,067 / 201     2,450 / 225
-grow phase                         4,140 / 369     3,629 / 319
+grow phase                         4,140 / 369     3,513 / 297
 fusion phase                       3,033 / 331     762 / 119
 frontier list                      1,869 / 116     1,874 / 116
-fusion list                        1,124 / 94      994 / 94
+fusion list                        1,124 / 94      937 / 94
 label stage                        1,483 / 140     1,489 / 140
 =================================  ==============  ==============
 
@@ -1948,8 +1948,9 @@ The fusion phase gave back its waiting list and its record of recent
 requests, and its claims write from U. It now turns an entry back whenever U
 waits, which costs little, because U waits only for a go-round. The grow
 phase keeps five entry slots and hands its pushes and appends over as
-indices with one label, without gating, and the two phases share one index
-converter each way. Many of the cells that went were buffers that split a
+indices with one label, without gating, checks the frontier capacity
+against the engine's list occupancy instead of counts of its own, and the
+two phases share one index converter each way. Many of the cells that went were buffers that split a
 net driving several output ports and AND gates that cleared entries whose
 valids were low. The engine's own share grew by the converters, the held
 request and the abort. Both budgets are still missed. What remains is
