@@ -1788,7 +1788,7 @@ its start. From then on:
 The engine then issues its sync find, so the table is quiet, and hands the
 peeler a ``grown_t`` with reason 5, which ends the window at once. The
 engine goes idle when the peeler takes it, and the sweep follows the
-peeler's end as usual. In ``dv/unit/growth`` the result comes 8 to 19 cycles
+peeler's end as usual. In ``dv/unit/growth`` the result comes 7 to 12 cycles
 after the abandon, counted from the predecoder's last owed answer in Label.
 
 The pair event is raised once for each pair of a window, one a cycle from
