@@ -101,16 +101,16 @@ low until the clear sweep after reset has ended. The flag counts the beats
 that the decompressor pops in the same cycle, so a freed place takes a beat
 in the next cycle.
 
-The sequencer passes on one word a cycle, because the word port and the
-erasure port each take one word a cycle and share one data register. A word
-costs 8 to 68 bits, so at one beat a cycle the buffer is fullest when the
-short codes of a round come first and its long codes after them. For
-example, a d = 17 round with erasure whose first seven words are empty (8
-bits each) and whose other eight use count 0 (68 bits each) is 600 bits, or
-ten beats, long. Its first word is decoded two cycles after its first beat is
-taken, because the begin step takes the cycle in between. The eighth word,
-the first long one, frees the first beat nine cycles after it arrived, and by
-then all ten beats are in.
+The depth follows from the decompressor's rate. It retires one word a cycle
+and a word costs 8 to 68 bits, so at one beat a cycle the buffer is fullest
+when a round's short codes come first and its long codes after them, and ten
+beats are what the worst such round at d = 17 needs. For example, a d = 17
+round with erasure whose first seven words are empty (8 bits each) and whose
+other eight use count 0 (68 bits each) is 600 bits, or ten beats, long. Its
+first word is decoded two cycles after its first beat is taken, because the
+begin step takes the cycle in between. The eighth word, the first long one,
+frees the first beat nine cycles after it arrived, and by then all ten beats
+are in.
 
 Any other legal round fills the buffer less. After w words the pointer has
 passed at least 2w nibbles, and beats arrive one a cycle only until the
@@ -123,16 +123,26 @@ eight beats and the same room flag, the test sees TREADY low for up to two
 cycles at d = 13, 15 and 17. With the earlier room flag, which ignored the
 pops of the same cycle, eight beats gave up to nine.
 
-Taking two short words a cycle out of the decompressor would not help. The
-ports still take one word a cycle, so the extra words would wait in registers
-of their own, and at the peak those hold as many bits as the beats they free.
+A decompressor that retired two words a cycle would halve the buffer only if
+its words could leave two a cycle. They cannot, because the event words go
+through the store's one-port RAM at one write a cycle and the erasure words
+of a round fill the tiles of the erasure ring one word a cycle. Words that
+wait for a port need registers of their own, and a decoded short word in a
+64-bit register frees only a few bits of a beat, so the buffer would not
+shrink. The second decoder would also cost about as much as the present one
+(1,276 cells), chained behind it on a path that already has the least slack
+in the unit. We therefore build the one-word decompressor with ten beats.
+Halving the buffer would save at most about 1,200 of its 3,848 cells and 320
+of its flops (eight beats measured 3,368 cells), but it needs a second write
+port on both rings, which the RAM allocation does not give.
 
 The ingress relies on the store and the controller taking its words and round
-events at once. The store drops its word ready for one cycle for each seam
-carry word, three a retired window. Each such cycle holds the decompressor and
-adds a beat to the backlog. The worst shapes fill all ten beats, so a window
-that retires while such a round arrives can still drop TREADY. The depth does
-not cover that case.
+events at once. The store keeps its word ready high: ingress writes win the
+event RAM's port, and the seam carry words of a retiring window wait in the
+store for the cycles the ingress leaves free (see the store below). A carry
+burst therefore never holds the decompressor, and the ten beats cover every
+legal round whenever a window retires. ``unit_ingress_store`` checks this
+with the ingress and the store together.
 
 The kind bits and session values of a packet are latched with its first
 beat, and its arrival time with its TLAST beat, each in one register. The
@@ -181,29 +191,31 @@ read-modify-write of one word per event step, and through the ring's one
 port that conflicts with the way the store holds a pending word. We
 therefore keep it in flops, which the design rules allow for the running
 stabilizer values of the session basis.
-The store's word port has a ready, which drops for the cycle of each seam
-carry word, and the ingress holds its word meanwhile.
+The store's word port keeps its ready. The ready stays high in the block
+and drops only in a case that a testbench of the store alone can make (see
+the store below), and the ingress holds its word while it is low.
 
 =============================  ==========  ==========  ==========
 ``bsq_ingress``                Cells       Flops       Slack (ps)
 =============================  ==========  ==========  ==========
 before the area rework         8,418       993         279
 eight beats                    7,487       916         163
-ten beats (present design)     8,021       1,047       67
+ten beats (present design)     8,039       1,050       58
 budget                         3,500       450
 =============================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_ingress``. The two extra beats
-cost 131 flops and about 530 cells, and the worst path is still the one from
-the buffer's read address through a head and the decompressor's shift into the
-raw frame. The unit is further over its budget than before. Of its cells the
-buffer now takes 3,830, the decompressor 1,276 and the readout unit 408
-(3,368, 1,204 and 408 with eight beats). The beat buffer alone is now 640
-flops, and the raw frame 144, so the flop budget cannot be met with the beats
-in flops. The buffer would need a register-file macro with the two head beats
-in flops, and the SRAM is at its limit. We also tried one read address per bank, which takes the wrap
-adder off the head path. It gained 19 ps of slack for about 220 more cells,
-so we kept the shared address.
+The figures are from ``make synth UNIT=bsq_ingress NUM_CORES=1``. The two
+extra beats cost 131 flops and about 530 cells, and the worst path is still
+the one from the buffer's read address through a head and the decompressor's
+shift into the raw frame. Of the unit's cells the buffer takes 3,848, the
+decompressor 1,276, the readout unit 408 and the sequencer with the raw frame
+and the output registers 2,507 (3,368, 1,204 and 408 with eight beats). The
+beat buffer alone is 640 flops and the raw frame 144, so neither budget can
+be met with the beats in flops. The buffer would need a register-file macro
+with the two head beats in flops, and the SRAM is at its limit. We also tried
+one read address per bank, which takes the wrap adder off the head path. It
+gained 19 ps of slack for about 220 more cells, so we kept the shared
+address.
 
 ``unit_ingress`` sends rounds at one beat a cycle and one round a period,
 which it checks as 600 cycles from first beat to first beat. At every odd d
@@ -215,19 +227,47 @@ shape. It then sends 40 sessions of random rounds whose counts favor 15 and
 and every word is checked against the testbench's own decoder. With eight
 beats and the earlier room flag this part fails at d = 13.
 
+``unit_ingress_store`` runs the ingress and the window store together at
+d = 17 with X as the session basis. It sends erasure rounds whose first 1 to
+14 words use short codes and the rest count 0, with 0, 1, 2, 3, 7, 11 or 15
+extra nibbles spread over the short codes, one round a period at one beat a
+cycle, and a readout after every 30 rounds. Each packet meets a burst of
+three carry words, as the frame accumulator sends them, starting at one
+offset from four cycles before its first beat to 36 cycles after it, and
+every shape meets every offset (98 shapes, 4,153 packets). Eight sessions of
+random counts, with and without erasure, and random offsets follow. TREADY
+must never be low while a beat waits, the event words of every syndrome
+round are read back from the RAM at its round event and compared with the
+words sent, and every carry burst must be in the RAM 16 cycles after its last
+word. Readout packets are not compared in the RAM, because their words are
+the closed final layer, which ``unit_ingress`` checks at the port. Run with
+the earlier store, which dropped the word ready for each carry word, the
+test sees TREADY low at packet 1,194.
+
 Window store and erasure ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The event words live in one single-port RAM of 256 words of 64 bits. Words 0
 to 233 hold the rings (2 x 39 x 3, by basis, slot and word), and words 234 to
-239 hold the seam carry of each basis. Carry writes win the port, ingress
-writes come next, and a load read takes a cycle that neither uses. The
-ingress word port has a ready for that reason: it drops for the cycle of each
-carry word, so a retired window costs the ingress three cycles at most. We
-kept that drop in this revision. The carry port has no ready, so taking
-both words in one cycle needs a holding register of a whole word (67 flops
-with its basis, index and valid), and the store is already above its flop
-budget.
+239 hold the seam carry of each basis. Ingress writes win the port, a
+waiting carry word takes a cycle without one, and a load read takes a cycle
+that neither uses. The ingress word port therefore never waits, and its
+ready stays high.
+
+The carry port has no ready, and the frame accumulator sends the three carry
+words of a window on consecutive cycles, so each word waits in a register of
+its own until the port is free. Word 0 waits in the store's output register,
+which is empty because no load runs while a record leaves, word 1 in a
+64-bit register and word 2, which holds only the frame's last 16 bits, in a
+16-bit register. A legal round writes its six event words in a row and then
+leaves the port free for many cycles, so a burst is in the RAM within nine
+cycles of its first word (a malformed packet can add a run of six zero words
+after one free cycle). Load steps wait while word 0 is in the output
+register, and a load's carry read waits until all three are written. A burst
+that came while an earlier one still waited would write the waiting word of
+the same index in that cycle and drop the ingress ready for it. The frame
+accumulator never does that, because it sends a burst only once per decoded
+window, and only a testbench that drives the store directly can.
 
 A load hands the extractor the words of its window one at a time, with valid
 and ready (``store_word_t``), through a 64-bit output register. For each
@@ -359,34 +399,65 @@ compares them with the geometry of the reference model, and checks about
 cycles so that they meet the writes of the edge word. The extractor
 testbench below runs store and extractor together.
 
-The figures are from ``make synth UNIT=bsq_window_store NUM_CORES=2``. The
+The figures are from ``make synth UNIT=bsq_window_store`` (``NUM_CORES=2``
+for the first two rows and ``NUM_CORES=1`` for the others). The
 slack is at the slow corner before placement, with 30 % of the period taken
 outside the unit on every port.
 
 =================================  ==========  ==========  ==========
 ``bsq_window_store``               Cells       Flops       Slack (ps)
 =================================  ==========  ==========  ==========
-before this revision               3,772       247         278.7
+before the output register         3,772       247         278.7
 of which erasure ring              2,612
-output register (now)              4,067       269         189.1
+output register                    4,067       269         189.1
 of which erasure ring              2,697
+carry registers                    4,475       355         180.6
+of which erasure ring              2,715
+write lines per pair (present)     4,285       355         297.8
+of which erasure ring              2,543
 budget                             2,200       250
 =================================  ==========  ==========  ==========
 
-The store misses both budgets, and it is larger than before. The output
-register adds 64 flops and its capture path (carry XOR, mask, row move),
-and in exchange the extractor gives up its data rows, its carry XOR, its
-mask and its copy of the geometry (see below). Store and extractor
-together now take 5,397 cells and 381 flops, against 5,549 and 416 before.
-The ring's code is unchanged, but it now maps the round of a query from the
-descriptor port rather than from the store's flops. In the unit synthesis a
-port arrives 30 % into the cycle, so the same logic is mapped for speed
-with about 85 more cells (2,697 against 2,612 with the earlier ring code in
-the same store). We tried a rewrite of the ring's row extraction (byte and
-column selects) and one shared decoder for the flag and corner masks. Each
-mapped to about 55 cells more than the present code, so neither was kept.
-Reaching the budget needs a different storage arrangement for the ring,
-which this revision does not attempt.
+The store misses both budgets. The output register added 64 flops and its
+capture path (carry XOR, mask, row move), and in exchange the extractor gave
+up its data rows, its carry XOR, its mask and its copy of the geometry (see
+below). Store and extractor together then took 5,397 cells and 381 flops,
+against 5,549 and 416 before. The carry registers add 86 flops and about
+400 cells, which is the price of a word ready that never drops. Keeping word
+0 in the output register saved 64 of them.
+
+To see where the ring's cells go we synthesized copies of the ring alone
+(``make synth UNIT=bsq_erasure_ring NUM_CORES=1``), before the change below,
+with one path tied off at a time.
+
+==============================================  ==========  ==========
+``bsq_erasure_ring``                            Cells       Flops
+==============================================  ==========  ==========
+whole ring                                      2,712       151
+without point queries                           2,515       139
+without the store's layer reads                 1,982       100
+without both                                    1,779       82
+without both, the flag and the corner writes    1,501       74
+==============================================  ==========  ==========
+
+The write side (tile quarters on a shared bus, the edge word with its tail
+register, slot clears and the column register) thus takes about 1,500 cells,
+more than half of the ring, and the layer reads about 730. Much of the write
+side is the 64-bit bus and the 192 mask bits that fan out to the three
+macros. Every write of a cycle lies in one pair, so the ring now works out
+that pair's first line once, and each bank adds its offset (0, 1 or 2) or
+takes line 63. The store then measured 4,285 cells and 297.8 ps of slack
+against 4,475 and 180.6. An earlier run with the same ring code, before the
+store's RAM port lines were rewritten without a change of logic, gave 4,331
+and 208.2, so about 50 cells and 90 ps of the gain are the spread between
+synthesis runs. Sharing one read line among the banks, which is possible
+because a layer read never meets a query, saved another 200 cells in the
+ring alone but mapped to 37 more inside the store, so it was not kept. We
+tried a rewrite of the ring's row extraction (byte and column selects) and
+one shared decoder for the flag and corner masks. Each mapped to about 55
+cells more than the present code, so neither was kept. Reaching the budget
+needs a different storage arrangement for the ring, which this revision does
+not attempt.
 
 Window controller
 ~~~~~~~~~~~~~~~~~
@@ -424,7 +495,7 @@ tainted round tells whether one of them was tainted. The session-basis
 final is lost when any round of the session was tainted or the readout
 reports the session tainted.
 
-Queue. Each basis has a queue of three entries, with the head always in
+Queue. Each basis has a queue of four entries, with the head always in
 entry 0, so its ready time drives ``cand_time`` straight from the flops.
 An entry holds only the ready time and the lost state (22 bits). Only the
 newest entry of a basis can be its final window, so one flag per basis
@@ -441,40 +512,44 @@ waiting.
 
 A round event that makes a third good window of a basis is still taken in
 its cycle. The oldest good window of that basis is marked lost with reason
-6 and raises the ring-guard fault, and the new window goes into the third
+6 and raises the ring-guard fault, and the new window takes the next free
 entry. We drop the oldest window because it is the one that is already
 late and the next to meet the ring guard, while the newer windows can
 still make their bound. The lost window keeps its entry and ready time
 until the lost path sends its record, and the next window of the basis
 then decodes with a time boundary below, as after every lost window. Each
 record needs its own ready time for the late bit, so the queue cannot
-shrink lost windows to a count. A round event waits (``round_ready`` low)
-only when its basis already has three windows waiting, which takes a lost
-window whose record the busy engine or record sink holds back while two
-more windows of its basis become ready. The ready term is decided from the
-event flags, the session basis and registered state, because the ingress
-holds the event in flops.
+shrink lost windows to a count. The fourth entry is there for a lost
+window whose record the busy engine or record sink holds back: two good
+windows can wait behind it and a third still finds an entry, so that event
+is taken too. A round event waits (``round_ready`` low) only when its basis
+already has four windows waiting, which takes two lost windows held back
+while two more of the basis wait. The ready term is decided from the event
+flags, the session basis and registered state, because the ingress holds
+the event in flops.
 
 For example, at d = 5 with C = B = 2 and the engine held, X makes windows
 at rounds 3, 5 and 7. The event of round 7 is taken at once, the X window
 of round 3 goes out lost with reason 6 once the engine lets the lost path
-run, and the X window of round 5 decodes with an open bottom.
+run, and the X window of round 5 decodes with an open bottom. When the
+window of round 3 is already lost (a tainted round 1, say), the windows of
+rounds 3, 5 and 7 all wait at round 7, the event of round 9 is still taken,
+and the window of round 5 goes out with reason 6.
 
 Session boundary. The next session's round 0 arrives one round after the
 readout, when the session-basis final often still waits for the engine. We
 take the new session at once but mark it pending, because the queued
 windows still need the old session values and cursors. The first round
 event of the new session that finds the queues empty loads its session
-values, which every round event carries, and restarts the cursors. The
-event's layer, and from it the session's first round and slots, follows
-from the session-basis countdown, since no window of the new session has
-been made yet. Both cursors restart at the session's first round, and the
-other basis adds the one round by which it starts later as the carry into
-the cursor adder until its first window has gone. A round event that would
-make a window while the old session's windows wait, or a further session
-start, waits. The first window of a session ends ceil(C/2) + B rounds after
-its start at the earliest (26 at d = 17), so inside the envelope nothing
-waits there.
+values, which every round event carries, and restarts the cursors. A small counter of the rounds since the
+newest session start gives the event's layer, and from it the session's
+first round and slots. Both cursors restart at the session's first round,
+and the other basis adds the one round by which it starts later as the
+carry into the cursor adder until its first window has gone. A round
+event that would make a window while the old session's windows wait, or a
+further session start, waits. The first window of a session ends
+ceil(C/2) + B rounds after its start at the earliest (26 at d = 17), so
+inside the envelope nothing waits there.
 
 Dispatch. At a grant the controller fills its descriptor register from the
 head entry, the cursor and the session values: layers (C + B, ceil(C/2) + B
@@ -494,9 +569,11 @@ session's first round. We keep the session's first round in its own
 register and set it at each dispatch while the session basis has not yet
 dispatched, when its cursor still holds that round. A new session can be
 loaded while the last window of the previous one is still out, and the
-register keeps its value until then. The cursor and first-layer sums are
-written as ripple chains, because the synthesis maps a plain adder for
-speed at about twice the cells and these sums have slack to spare.
+register keeps its value until then. The register also keeps its own copy
+of the session values for the same reason (see Results below). The cursor
+and first-layer sums are written as ripple chains, because the
+synthesis maps a plain adder for speed at about twice the cells and these
+sums have slack to spare.
 
 Early load. When the engine is idle, no window is queued and the basis has
 no record outstanding, the controller starts the window that will be ready
@@ -588,16 +665,31 @@ or has no erased qubit yet, is abandoned at a later begin exactly as the
 rule says. Assertions compare both tests with the round difference in
 simulation.
 
-We let the engine finish an abandoned window instead of stopping it. The
-growth engine and the peeler have no abort outside the load, and a window is
-abandoned only outside the operating envelope, where the few hundred cycles
-of engine time it keeps do not matter. The peel of such a window can read a
-later round's flags, so the peeler's assertions that hold only for intact
-erasure rows are switched off for it (``abandoned`` from the frame
-accumulator). Nothing of its result leaves the block. The record source
-drops its items, sends no frame words and gives no carry to the store, and
-the window retires as lost, so the next window of that basis starts with an
-open bottom.
+The guard reaches the window in the engine in every phase. From ``start``
+to ``load_done`` it is the load abort above. From there to the end of the
+record it is ``abandon``, which the frame accumulator turns into its
+``abandoned`` level, and the growth engine and the peeler stop on that level
+in whichever phase they are (predecode, labels, growth, fusion, search,
+reverse pass, record). Nothing of the window's result leaves the block. The
+record source drops its items, sends no frame words and gives no carry to
+the store, and the window retires as lost, so the next window of that basis
+starts with an open bottom. The window was dispatched before, so the guard
+watches only the windows after it, and its retire frees the basis for the
+next dispatch. The engine sweeps the plane, and the next window is
+dispatched once the engine reports idle after that sweep. An abandon that comes after the record source has taken the
+engine's end item is ignored there, because the engine has read everything
+it needs by then.
+
+Busy count. The controller drives the ``engine_busy`` field of the
+statistics event, which the BUSY counter counts, and the top level takes
+that field from the controller alone. A window counts from its start when
+it is ready then, and an early window from the cycle after the round event
+that makes it ready, until its record retires or the ring guard drops its
+load. The sweep after it counts too: a flag set at that point keeps the
+field high until the engine reports idle. The cycles in which an early
+window waits for its last round do not count, and neither does the sweep
+after an early load that is dropped before its window is ready, because no
+decode stands behind it. The same signal drives the busy bit of STATUS.
 
 Registers. The controller holds these flops:
 
@@ -607,45 +699,68 @@ State                                                      Flops
 cycle counter                                              20
 stored round and its valid flag                            17
 session values and first round, pending flag, observable   41
+rounds of the newest session                               6
 taint age and taint flags                                  8
 countdowns, open and first-window flags, final sizes       30
-queues (three entries and a final flag per basis)          140
+queues (four entries and a final flag per basis)           186
 cursors (first flag, first round, index, two slots)        88
 descriptor register                                        99
-handshake and dispatch flags                               18
-total                                                      461
+handshake, dispatch and busy flags                         20
+total                                                      515
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
 scheduler against the window rules with a behavioral load model that reads
-a layer only once its round is reported stored. It covers short and
-one-round sessions, the session end at d = 17 with C = B = 17 for every
-residue of the session length modulo 17 (34 to 50 rounds at one round per
-600 cycles, where every session-basis final must be loaded early, and 51 to
-67 rounds with a slow engine), tainted rounds, engine losses, the ring guard
-on waiting and loading windows including the second waiting window of a
-basis, abandon, windows lost to the queue, round events held by three
-waiting windows, sessions that start while the previous one's windows
-wait, resets and random sessions. A window lost to the queue must have had
-the next two windows of its basis made while it waited, and a started
-window must never have had two good windows behind it. One directed case
-holds the engine at d = 5 with C = B = 2 until round 7 is taken. It checks
-that no round event up to then waits, that window 0 of each basis goes out
-with reason 6, that window 1 starts with an open bottom and that windows 2
-to 7 are decoded. A copy of the controller that marks the second entry
-instead of the head fails the test in its first sessions, on the check of
-started windows. The store is not part of the test,
-because its load interface changes in this revision, so the test does not
-check layer data, carry or erasure bitmaps. Assertions in the controller
-check the slot-based guard against the round difference and each taint flag
-against the age of the last tainted round whenever a window is made.
+a layer only once its round is reported stored. Its engine model sweeps for
+1 to 80 cycles after each decode while the record tail leaves, and either
+can end first. It covers short and one-round sessions, the session end at
+d = 17 with C = B = 17 for every residue of the session length modulo 17 (34
+to 50 rounds at one round per 600 cycles, where every session-basis final
+must be loaded early, and 51 to 67 rounds with a slow engine), tainted
+rounds, engine losses, the ring guard on waiting and loading windows
+including the second waiting window of a basis, abandon, windows lost to
+the queue, round events held by four waiting windows, sessions that start
+while the previous one's windows wait, resets and random sessions. Each
+expected window, its shape, first round, slots, ready time, lost reason,
+open bottom and observable flags come from the testbench's own model of the
+window rules. A window lost to the queue must have had the next two windows
+of its basis made while it waited, and a started window must never have had
+two good windows behind it.
+
+Two directed cases hold the engine at d = 5 with C = B = 2. In the first the
+engine is released once round 7 is taken. The test checks that no round
+event up to then waits, that window 0 of each basis goes out with reason 6,
+that window 1 starts with an open bottom and that windows 2 to 7 are
+decoded. In the second, round 1 is tainted, so window 0 of each basis is
+lost when it is made, and the engine is released once round 9 is taken. At
+round 9 each basis has three windows waiting, one of them lost. The event
+must be taken at once, window 1 must go out with reason 6, window 2 must
+start with an open bottom and windows 3 to 7 must be decoded. The
+controller of the previous revision holds that event and the test stops at
+its cycle watchdog.
+
+The busy signal is compared with the testbench's own account of the rule in
+every cycle. A window counts from its start when its ready round has been
+taken, or else from the cycle after that round, unless the load is dropped
+then, until its retire or a ring-guard abort, and then while the engine is
+not idle. The run counts 274,745 cycles of work, 23,177 cycles of sweep
+after a window and 613,108 cycles in which an early window waits, and it
+fails unless the last two are reached. The controller of the previous
+revision fails this check at the first sweep. The abandon after load is
+reached while the engine decodes (23 times) and in the record tail (6
+times), and both are required. During the load the guard drops the load
+instead (7 times). The store is not part of the test, so it does not check
+layer data, carry or erasure bitmaps. Assertions in the controller check
+the slot-based guard against the round difference, each taint flag against
+the age of the last tainted round whenever a window is made, the layer of a
+new session against the session-basis countdown, and that no more than two
+good windows of a basis wait.
 
 Each unit was synthesized as the top with ``make synth UNIT=...``. The
 first three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
-engine units did not build against the package of that time. The rows with
-reason 6 and the scheduler's row were run in this tree (the scheduler's
-figure is the same in both), and the whole-block row comes from ``make
+engine units did not build against the package of that time. The other
+rows were run in this tree, and the whole-block row comes from ``make
 synth``.
 
 ==========================================  ========  ========  ==========
@@ -655,36 +770,43 @@ synth``.
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
 ``bsq_window_ctrl``, after the area pass    3,776     417       201
 ``bsq_window_ctrl``, with reason 6          4,336     464       76
+``bsq_window_ctrl``, now                    4,935     517       146
 ``bsq_basis_sched``, unchanged              80        2         845
-both, after the area pass                   3,856     419
 both, with reason 6                         4,416     466
 both, in the whole block, with reason 6     4,463     466
+both, now                                   5,015     519
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
-The flops are counted from the flop cells of the synthesis report. It has
-464 for the controller against the 461 of the register table, because three
-flops of the netlist carry no register name and we have not traced them.
-The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The worst path of the controller runs
-from the commit length of a round event through the layer of a new session
-to the cursor slots. The path from the round event to ``round_ready``,
-which gets only the 40 % of the period left between the two ports, is no
-longer among the ten worst endpoints of the report.
+The flops are counted from the flop cells of the synthesis report, which
+has two more for the controller than the register table. The slack is at the slow corner before placement, with 30 % of the period
+taken outside the unit on every port. The worst paths of the controller run
+from the round event to the queues and the cursors. Two changes keep them
+inside the period. A pending session takes its layer from a counter of the
+rounds since the newest session start instead of the session-basis
+countdown, and a queued window is pushed on the ready term's decision,
+which does not wait for the window lengths of the round event. The cursor
+of an early window steps in the cycle after it becomes ready for the same
+reason.
 
-The controller misses both budgets, by about 1,420 cells and 66 flops.
-The third queue entry of each basis, which keeps a window lost to the
-queue until its record leaves, costs 46 flops and about 560 cells, of
-which the ready times and their shift multiplexers are most. Most of the
-other cells are the arithmetic on the round event (window lengths,
-countdowns, the slots of a new session) and the descriptor with its
-dispatch multiplexers. Most of the flops are the descriptor register (99),
-whose fields the interface specification gives every unit, the two cursors
-(88) and the queues (140). The descriptor's session values (23 bits)
-are held only because the frame accumulator reads them until the window
-retires. If every unit took them at ``start``, the register would keep just
-the session-basis flag and the commit length of them, 16 flops fewer, which
-would change the interface.
+The controller and scheduler miss both budgets, by about 2,015 cells and
+119 flops. The fourth queue entry of each basis costs 46 flops and, from
+the runs before and after it, which also differ in smaller changes, about
+400 cells. A version that dropped the session values from the
+descriptor register (23 flops) and loaded a new session only once no
+window was out measured 4,719 cells and 493 flops, but it holds the round
+events of a new session while the last window of the previous one decodes.
+Outside the operating envelope that stalled the ingress
+(``overload_no_stall``, 594 stall cycles), so the register keeps its copy.
+A version whose cursor stood on the window that is out until it retired,
+so that the register did not copy its index, first round and slots (37
+flops fewer), measured 5,128 cells and 449 flops with the ring guard of
+the queue 317 ps over the period, because the guard then needs one more
+slot adder in series. Most of the other cells are the arithmetic on the
+round event (window lengths, countdowns, the slots of a new session), the
+queue's ready times and their shift multiplexers, and the descriptor with
+its dispatch multiplexers. Most of the flops are the queues (186), the
+descriptor register (99) and the two cursors (88).
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -704,62 +826,76 @@ neighborhood port. The growth engine hands it every load item of a layer
 once the layer two above has been written to the plane (or the window's
 last item has), in (t, y, x) order, and takes back one ``pd_item_t`` per
 item in the same order. An item that is not a defect, or is erased, goes
-straight through as ``PairNone``. For a defect that is not erased we read
-its neighborhood and look at the defect bits of its Vertex slots. Boundary
-slots play no part. When exactly one of them is a defect and that neighbor
-is not erased, we read the neighbor's neighborhood too. The two are a pair
-when the neighbor, in turn, has exactly one defect among its Vertex slots,
-which then must be the first vertex. The answer names the partner's slot,
-and the item is ``PairFirst`` when the partner comes later in (t, y, x)
-order (slots 2, 3 and 5) and ``PairSecond`` otherwise (slots 0, 1 and 4).
-A candidate therefore costs one port read when its own neighborhood rules
-the pair out, and two reads otherwise. The test reads only defect and
-erased bits, which the growth engine's label writes during the same load
-leave alone, so the answers do not depend on the timing of those writes.
+straight through as ``PairNone``. We call the others seeds, and every seed's
+neighborhood is read once. The test reads only the defect and erased bits,
+which the label writes of the same load leave alone, so the answers do not
+depend on the timing of those writes.
 
-Items wait in a ring of five entries. An entry holds the item (22 bits)
+A seed whose read shows exactly one seed among its Vertex slots is linked to
+it when that neighbor is not erased and, with unequal space and time
+weights, the edge between them is of the lighter kind. Boundary slots play
+no part. A pair is decided from the read of its later seed:
+
+* A seed linked to an earlier neighbor is a pair with it when that neighbor
+  is still queued and linked or paired to the seed. Otherwise it is alone,
+  because the earlier neighbor has already been answered without it.
+* A seed linked to a later neighbor that is already queued waits for that
+  neighbor's own read, and the rule above decides both.
+* A seed linked to a later neighbor that has not arrived reads that
+  neighbor ahead. The neighbor's answer is kept in a table of two entries
+  until it arrives, and it then takes the kept answer without a read.
+
+A later neighbor that is already in the table has two seed neighbors, so a
+seed linked to it is alone. The answer names the partner's slot, and the
+item is ``PairFirst`` when the partner comes later in (t, y, x) order
+(slots 2, 3 and 5) and ``PairSecond`` otherwise.
+
+First reads leave in item order, so the own answer of a later seed always
+comes after that of an earlier one. The linked entry is probed in the cycle
+after its answer, from flops: the probe works out the neighbor's vertex,
+looks for it in the queue and in the table, and sends the read ahead in
+that cycle. The port takes the read ahead first, then the oldest seed
+waiting for its first read, and then the first read of an arriving item. A
+seed waiting for a queued later neighbor follows that neighbor's answer
+when it reaches the head of the queue.
+
+When the table is full, the read ahead still goes out but its answer is not
+kept. The neighbor then reads its own neighborhood when it arrives, and for
+the rest of the window a seed whose earlier neighbor has left the queue
+reads that neighbor again, as the earlier design did. This costs reads but
+never changes an answer, and the flag is cleared at the next window.
+
+Items wait in a queue of eight entries. An entry holds the item (22 bits)
 and nothing else. A judged item is always a defect with no erased slot, so
 its four erased-slot bits are free while it waits, and they hold its state
-and, once the first answer has named one, the partner's slot:
+and, once its read has named one, its neighbor's slot:
 
-===========  ======================================
+===========  ==============================================
 Code         State
-===========  ======================================
+===========  ==============================================
 0110         waiting for its first read
 0111         first read out
-0sss         partner read out, partner in slot sss
+0sss         linked to the neighbor in slot sss
 1sss         answered as a pair with slot sss
 1110         answered, no pair
-===========  ======================================
+1111         read ahead, waiting for its kept answer
+===========  ==============================================
 
-Slot codes 6 and 7 name no slot, so the three states without a partner use
-them. The output rebuilds the item's flags, which are known for a judged
-item. Every cycle the port takes one read. A first answer that asks for a
-partner read sends that read in the cycle it arrives, with the partner's
-vertex worked out from the vertex and slot in the answer. Otherwise the
-lowest entry waiting for its first read goes, and when none waits, the
-first read of the item taken in that cycle. The partner read is chosen in
-the last multiplexer before the port, so the answer does not pass through
-the choice of the other reads.
+A table entry holds the vertex (14 bits) and one of the codes 1sss, 1110 or
+1111. The tag of a read is {epoch, entry}. An entry has at most one read
+out, so its state tells an answer to its own read from an answer to a read
+ahead, and a flag per entry marks a read ahead in flight. ``flush_i``
+empties the queue and the table and flips the epoch, so that reads still in
+the port are dropped when they return.
 
-The tag of a read is {epoch, entry}. An entry has at most one read out, so
-its state tells whether an answer is its first or its partner answer, and
-the tag needs no partner bit. That leaves three bits for the entry within
-the four-bit port tag. The oldest entry leaves as soon as it is answered,
-in the very cycle its last read returns. ``flush_i`` empties the ring and
-flips the epoch, so that reads still in the port are dropped when they
-return. The entries carry no reset, except their defect bits, which are
-kept apart and cleared at reset and at a flush. Only a judged entry can ask
-for a read, so a stale or power-up code never sends one.
-
-As an example, take the items (3, 4, 2) and (4, 4, 2), two defects joined
-by a time edge and with no other defect around them. The first read of
-(3, 4, 2) leaves in the cycle the item is taken, returns three cycles later
-and shows one defect neighbor, in slot 5. The partner read of (4, 4, 2)
-leaves in that same cycle and shows one defect neighbor, in slot 4. So
-(3, 4, 2) is answered ``PairFirst`` with partner slot 5, six cycles after
-it was taken. Its partner is judged on its own with two reads of its own
-and answered ``PairSecond`` with slot 4.
+As an example, take the seeds (3, 4, 2) and (4, 4, 2), joined by a time
+edge at equal weights, with four other seeds between them in item order.
+The read of (3, 4, 2) shows one seed neighbor, in slot 5. The probe a cycle
+later finds (4, 4, 2) neither queued nor kept, reads it ahead and takes a
+table entry. That read shows one seed neighbor, in slot 4, so (3, 4, 2) is
+answered ``PairFirst`` with slot 5 and the table holds ``PairSecond`` with
+slot 4. When (4, 4, 2) arrives it takes that answer, and the port is read
+twice for the pair.
 
 .. list-table::
    :header-rows: 1
@@ -770,10 +906,11 @@ and answered ``PairSecond`` with slot 4.
      - Use
    * - ``geom_valid_i``, ``geom_i``
      - in
-     - window geometry (``vp_geom_t``), the basis is used
+     - window geometry (``vp_geom_t``), the basis and the two weights are
+       used
    * - ``flush_i``
      - in
-     - drop every item and read in flight
+     - drop every item, kept answer and read in flight
    * - ``in_valid_i``, ``in_ready_o``, ``in_item_i``
      - in
      - load items (``load_item_t``)
@@ -790,46 +927,34 @@ and answered ``PairSecond`` with slot 4.
      - out
      - queue empty
 
-``in_ready_o`` is the ring's room flag, a register. ``nbr_valid_o`` and ``nbr_req_o``
-depend on ``in_valid_i`` and ``in_item_i`` in the same cycle, so the growth
-engine must drive the items from flops. They also depend on ``nbr_rsp_i``
-when a partner read leaves, and ``out_valid_o`` and ``out_item_o`` depend
-on ``nbr_rsp_i`` in the cycle an answer arrives. The plane registers a
-request before it uses it, so the path from answer to request ends there.
+``in_ready_o`` is the queue's room flag, a register. ``nbr_valid_o`` and
+``nbr_req_o`` depend on ``in_valid_i`` and ``in_item_i`` in the same cycle,
+so the growth engine must drive the items from flops. They no longer depend
+on ``nbr_rsp_i``, because the read ahead leaves from the probe, and an
+arriving item reads at once only while the table is empty and no probe
+runs. ``out_valid_o`` and ``out_item_o`` come from the entries, so the head
+leaves a cycle after the answer that decides it.
 
-The ring and the port bound the rate. A candidate stays about four cycles
-and a vertex with a partner to read about seven, and answers leave in
-order, so an item with a partner read holds up the items behind it. Where
-candidates are dense, an item costs up to two reads, and the port's one
-read a cycle limits the rate to about 0.5. The unit test loads 20 windows
-at d = 17 ahead of the predecoder and counts the cycles from the first item
-to the last answer, with no backpressure (``make test``,
-``unit_predecoder``):
+The unit test loads 20 windows at d = 17 ahead of the predecoder and counts
+the cycles from the first item to the last answer, with no backpressure
+(``make build/test/results/unit_predecoder.result``). It also checks every
+window's reads against one a seed, and it prints the windows in which the
+table ran full, whose extra reads it allows:
 
 =============================================  =====  ======  =====  ============
 Predecoder                                     Items  Cycles  Reads  Items/cycle
 =============================================  =====  ======  =====  ============
-four entries with a state register, before     5,976  7,524   3,588  0.79
-five entries, state in the erased-slot bits    5,976  7,097   3,588  0.84
+five entries, two reads for a linked seed      5,976  7,097   3,588  0.84
+one read a seed, eight entries                 5,976  6,310   2,776  0.95
 =============================================  =====  ======  =====  ============
 
-A probe in a copy of the testbench counted where the cycles go. In the
-first row every lost cycle had an item offered and the queue full (1,466
-cycles). A five-entry version that sent waiting first reads oldest first
-took 7,087 cycles, and 1,010 full cycles remained. The state code saves the
-three state flops of each entry, which pays for the fifth entry within the
-flop budget. An eight-entry version, which would not fit the budget, still
-took 6,711 cycles (0.89 items a cycle), because dense runs of candidates
-ask for more than one read a cycle. Letting a full ring take an item in the
-cycle its head leaves gave 6,901 cycles (0.87 items a cycle), but then
-``in_ready_o`` follows ``out_ready_i``, which joins the label stage's answer
-to its candidate read. That path became the worst of the whole block in
-``make synth`` (+61.8 ps against +72.0 ps without it), so we keep the room
-flag a register. One item a cycle needs
-fewer reads as well as a deeper ring. The later vertex of a pair still
-reads its own neighborhood and its partner's, because the earlier vertex's
-answer is not kept, and keeping it would make the read count depend on
-timing.
+These windows hold 2,756 seeds.
+
+The test's random windows reach 8 % defects, far denser than p = 1 %, and
+in those the table ran full in 6 of 300 windows. Each answer is checked
+against the reference model's pairs, at weights (2, 2), (3, 2) and (2, 3),
+and the test counts the pairs across the heavier edge that are left
+unpaired.
 
 .. list-table::
    :header-rows: 1
@@ -843,32 +968,35 @@ timing.
      - 6,289
      - 907
      - 331.6
-   * - partner read from the entry's state, before
-     - 1,071
-     - 109
-     - 125.5
-   * - four entries, before this revision
-     - 987
-     - 109
-     - 229.1
-   * - five entries, state in the erased-slot bits
+   * - five entries, two reads for a linked seed, before
      - 1,137
      - 119
      - 161.3
+   * - one read a seed, read ahead from the answer
+     - 4,415
+     - 236
+     - -58.4
+   * - one read a seed, probe and answers from flops (this design)
+     - 3,572
+     - 250
+     - 32.9
    * - budget
      - 1,200
      - 120
      - 0
 
 The figures were taken before placement on the unit alone, with its ports
-at 30 % of the period each. The last two rows come from ``make synth
-UNIT=bsq_predecoder`` in this tree. With the partner read chosen first, as
-before, the five-entry ring gave 1,271 cells and -16.4 ps, because the
-entry's state then lay between the answer and the request. A version that
-kept the defect bits in the entries and masked first reads to the entries
-between head and tail took 1,192 cells, and 1,227 in the whole block. In
-the whole block (``make synth``) the predecoder now counts 1,154 cells and
-119 flops. The worst path runs from the answer's slots to ``nbr_req_o``.
+at 30 % of the period each. The predecoder misses its cell budget by a
+factor of three and its flop budget by a factor of two. Most of the cells
+are the vertex compares: the probe and the head compare a vertex with every
+queued entry, and the arriving item, the probe, the answer and the head
+each compare one with the table. The flops are the eight entries (176), the
+two table entries (38), the probe's vertex and the per-entry read-ahead
+flags. In the first version the read ahead left in the cycle of the answer,
+and the answer's neighbor vertex and its compares lay between the port's
+answer and the next request. The worst path now runs from ``in_item_i`` to
+``nbr_req_o``.
+
 
 Defect extractor
 ~~~~~~~~~~~~~~~~
@@ -970,8 +1098,12 @@ now                                1,330       112         85.2
 budget                             1,200       120
 =================================  ==========  ==========  ==========
 
-The figures are from ``make synth UNIT=bsq_defect_extractor NUM_CORES=2``.
-The extractor now meets its flop budget. Most of its flops are the word
+The figures are from ``make synth UNIT=bsq_defect_extractor NUM_CORES=2``,
+and the run with ``NUM_CORES=1`` in this tree gives the same 1,330 cells and
+112 flops. A variant that hid a stale word register behind a valid flag
+instead of clearing its 64 bits at a start, an abort and the end of an
+erasure layer measured 1,334 cells with 17.7 ps of slack, so it was not
+kept. The extractor now meets its flop budget. Most of its flops are the word
 register (64), the pending item (14) and the defect counter (13). It still
 misses its cell budget. The worst path runs from the distance on the
 descriptor port through the erasure candidates to ``word_ready``.
@@ -1052,12 +1184,33 @@ it is presented and reaches its banks in the next cycle, because its value
 fans out to every lane of six banks, and from the input port that path
 missed timing by 222 ps.
 
-An answer reflects every write presented up to the cycle before it, so the
-answer to a request presented in cycle c reflects the writes up to c + 2.
-The bank read takes place in cycle c + 1 and sees the writes presented up
-to c - 1. The pipeline keeps the last two writes (37 bits each) and takes
-the one presented in the current cycle as well, and in cycle c + 2 it
-corrects the seven fields with the writes of cycles c to c + 2. A write
+A second channel (``load_wr_valid_i``, ``load_wr_i``) carries the load's
+writes. It sets only the defect and erased fields of its center, so it
+touches one bank, and it is registered and placed like the first channel
+with its own placing block. Each bank is its own register file with its own
+write port, so the two writes land in the same cycle when they fall in
+different banks. The client keeps them apart: the label stage holds a label
+write for a cycle when the load writes the same bank (the same layer
+residue and row-pair parity), and an assertion checks that the two never
+meet. An aux write waits while either channel writes its bank.
+
+An answer reflects every write of the first channel presented up to the
+cycle before it, so the answer to a request presented in cycle c reflects
+those writes up to c + 2. The bank read takes place in cycle c + 1 and sees
+the writes presented up to c - 1. The pipeline keeps the last two writes of
+the first channel (37 bits each) and takes the one presented in the current
+cycle as well, and in cycle c + 2 it corrects the seven fields with the
+writes of cycles c to c + 2.
+
+Writes of the second channel are not corrected, so a request presented in
+cycle c sees them only when they were presented up to cycle c - 1, and the
+fields they set are undefined in an answer to a request of the cycle they
+are presented. The load has one reader, the predecoder, and the growth
+engine hands it a layer only once the load has written the two layers
+above it (or the whole window), one cycle or more after the last of those
+writes, so the predecoder never reads a vertex the load has written since.
+Correcting these writes as well took three more writes in the correction
+and 1,390 cells in ``make synth UNIT=bsq_vertex_plane``. A write
 hits a field when the distance between the two vertices, in layers, rows
 and corner columns (2x + 2 - ((y + basis) mod 2)), equals the difference of
 the field's offset and the write target's offset, because both vertices
@@ -1069,9 +1222,17 @@ in the bits it sets, and the correction replaces exactly those bits. A
 client still forwards its own results that it has not yet presented as
 writes.
 
-The plane depends on that behavior of the register file, and the flop model
-in ``bsq_ram_1r1w`` keeps it: such a read returns X in the written bits only.
-The plane and predecoder unit tests run on that model.
+The plane still depends on that behavior of the register file, for both
+channels, and the flop model in ``bsq_ram_1r1w`` keeps it: such a read
+returns X in the written bits only. The plane and predecoder unit tests run
+on that model, and the plane test counts the reads whose center word is
+written in the cycle its banks are read. Neither the Liberty nor the LEF of
+the register file states what such a read returns, so this is an open
+issue. Keeping the read and the write a cycle apart needs the write to wait
+at its bank, and the write after it then also waits, so a bank needs a queue
+of writes and the correction one more age per queue entry. Treating the
+whole word as unknown is not enough on its own, because the record holds
+only the written fields, not the rest of the word.
 
 Label table and pair list
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1129,6 +1290,11 @@ No read or write may be presented during a sweep.
    * - ``wr_valid_i``, ``wr_i``
      - in
      - field write (``vp_wr_t``), one a cycle
+   * - ``load_wr_valid_i``, ``load_wr_i``
+     - in
+     - defect and erased write of one vertex (``vp_wr_t``), one a cycle, on
+       a bank the first channel does not write in that cycle, seen by
+       requests of the next cycle on and not corrected
    * - ``aux_valid_i``, ``aux_ready_o``, ``aux_req_i``
      - in
      - label table and pair list access (``vp_aux_req_t``)
@@ -1176,19 +1342,33 @@ Area and timing
      - 7,296
      - 382
      - 160.0
-   * - this plane (center row picked per residue)
+   * - center row picked per residue, before
      - 7,159
      - 389
      - 134.3
+   * - second write channel, corrected like the first
+     - 9,089
+     - 427
+     - 245.5
+   * - second write channel, not corrected (this plane)
+     - 7,788
+     - 408
+     - 204.7
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget by 1,659 cells. Of the 7,159, the read
-pipeline takes 3,864 (212 flops), the write and aux masks, the bank ports
-and the write record 2,649 (177 flops), and the two blocks that place a
-vertex in the banks 322 and 324. In the read pipeline the lane picks take
+The plane misses its cell budget by 2,288 cells. The second channel adds
+its placing block (335 cells), its write stage and the bank data and masks.
+Corrected like the first channel, its three writes made the correction of
+the read pipeline 1,270 cells larger, because each is checked against all
+seven fields although it sets two bits of one of them.
+
+Before the second channel, of the 7,159 cells the read pipeline took 3,864
+(212 flops), the write and aux masks, the bank ports and the write record
+2,649 (177 flops), and the two blocks that place a vertex in the banks 322
+and 324. In the read pipeline the lane picks take
 about 2,800 and-or terms (1,152 for the center row, 1,536 for the far rows
 and about 100 for the role selects), and the correction with three writes
 takes most of the remainder. Reading the banks a cycle after the request
@@ -1498,8 +1678,10 @@ Load and labels
 The load register takes one ``load_item_t`` a cycle. A vertex that is a
 defect or touches an erased edge is written to the plane (defect and erased
 bits) and appended as a candidate to the fusion list, which is idle during
-load. Bare markers only count layers. The label stage has the write port
-first, so a load write waits a cycle when both fall together.
+load. Bare markers only count layers. Load writes go through the plane's
+second write channel and label writes through the first, so both are
+written in one cycle unless they fall in the same bank. Then the label
+write waits a cycle, and the load goes on.
 
 The label stage reads the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
@@ -1514,12 +1696,14 @@ parity and commit, followed by a union when both up-neighbors are erased and
 carry different labels. An erased boundary edge in slots 0 to 3 sets the
 boundary flag. The labelled vertex is then pushed onto the frontier list.
 
-The decision is registered into an act stage, which sends the plane write
-and the frontier push in its first cycle and the table request and the aux
-write as soon as their ports take them. The next answer is decided in the
-cycle the act stage finishes, so with ready ports we label one vertex a
-cycle. A vertex stays a second cycle only when it needs a union, because the
-table takes one request a cycle, or when a port is busy.
+The decision is registered into an act stage, which sends the frontier push
+in its first cycle, the plane write in its first cycle unless the load
+writes the same bank (layer residue, from a constant table, and row-pair
+parity), and the table request and the aux write as soon as their ports
+take them. The next answer is decided in the cycle the act stage finishes,
+so with ready ports we label one vertex a cycle. A vertex stays a second
+cycle only when it needs a union, because the table takes one request a
+cycle, when its plane write waits, or when a port is busy.
 
 The labels of erased vertices of the row above are kept in a row buffer of
 eight labels, because the predecoder owns the plane's read side during load.
@@ -1537,32 +1721,49 @@ yet is kept in the act registers until it goes, and no vertex is decided
 meanwhile. The stale entry is harmless, because the next window writes every
 label it uses before the peel.
 
-``dv/unit/growth_load`` runs the windows of ``dv/unit/growth`` with a
-predecoder stand-in that can answer every cycle. With ready ports it fails a
-window in which answers wait more cycles than the label stage's unions plus
-the cycles in which the cluster table takes no request.
-It also prints the load items, candidates and label stalls of each window.
-The figures below are the load and label cycles of the window at d = 17 and
-p = 1 % with ready ports (``random d=17 k=0``), from
-``make build/test/results/unit_growth.result`` and
-``make build/test/results/unit_growth_load.result``:
+``dv/unit/growth_load`` runs the windows of ``dv/unit/growth`` with the
+predecoder and the vertex plane of the design in place of the stand-ins of
+``dv/unit/growth``. The plane takes every write and serves the predecoder,
+and the stand-in plane still serves the growth phases. With ready ports the
+test fails a window in which answers wait more cycles than the label
+stage's unions, the cycles in which the cluster table takes no request and
+the cycles in which a label write waits. It prints the load items,
+candidates, label stalls, waiting label writes and port reads of each
+window.
 
-===============================================  ======  =====
-Run                                              Before  After
-===============================================  ======  =====
-``unit_growth`` (an answer every other cycle)    396     277
-``unit_growth_load`` (an answer every cycle)     275     248
-===============================================  ======  =====
+It ends with 20 cold loads of whole windows at d = 17, p = 0.5 % (34
+layers, C = 17, phenomenological noise, no erasure), with items offered one
+a cycle, and prints the cycles from ``start`` to the last label of each
+(``make build/test/results/unit_growth_load.result``):
 
-The before figure of ``unit_growth_load`` comes from a copy of the design
-with the earlier label stage, which this test fails in 35 windows (the d = 17
-window above has 122 label stalls).
+=================================================  =====  ============  ===========
+Cold load at d = 17, p = 0.5 %, 20 windows         Items  Cycles, mean  Cycles, max
+=================================================  =====  ============  ===========
+two write channels, two reads for a linked seed    143.1  289.0         337
+one read a seed, five entries                      143.1  247.9         296
+one read a seed, eight entries (this design)       143.1  211.7         256
+=================================================  =====  ============  ===========
 
-The cold-load budget is 150 cycles, and it is missed. The labels are no
-longer the limit. That window has 122 candidates and no answer waited in it,
-but every candidate needs a load write and a label write, and both go
-through the plane's one write port, so load and labels cannot take fewer
-than 244 cycles.
+With two reads for a linked seed, the first window took 244 port reads for
+137 seeds. With one read a seed and eight entries, the 20 windows took
+2,898 reads for 2,827 seeds, because a few windows ran the read-ahead table
+full and read some seeds twice. The eight-entry figures before the answers
+were taken from flops were 202.1 and 238 cycles. The earlier figure of this test, with the
+predecoder stand-in and one write port, was 248 cycles for the d = 17,
+p = 1 % window ``random d=17 k=0``.
+
+The load takes one item a cycle, one more than the items. The rest is the
+tail after the last item: the candidates of the last two layers, which wait
+for the window's last item (15 cycles a window with a candidate waiting for
+its layers), and the queue of the predecoder, which is full in 41 cycles a
+window, because a seed linked to a later neighbor holds up the items behind
+it for six to eight cycles.
+
+The cold-load budget is 150 cycles, and it is missed. The load alone takes
+one cycle an item, and these windows hold 119 to 169 items, so no load at
+one item a cycle meets 150 cycles for the worst of them. The figures above
+leave out the defect extractor, which offers the items (see Defect
+extractor).
 
 Packed lists
 ^^^^^^^^^^^^
@@ -1915,8 +2116,8 @@ unions or more from their root. The windows that miss the bound of
 ``unit_growth_bound`` are those with 2 % erased qubits, where an entry next
 to an erased edge costs 4 to 7 cycles for its lookups, and those with
 p = 3 %, where both causes add up. Six absorbs still need two size updates.
-Labels are given one vertex a cycle (see Load and labels), so load and labels
-are limited by the plane's one write port.
+Labels are given one vertex a cycle, and load and label writes take the
+plane's two write channels (see Load and labels).
 
 ``make synth UNIT=bsq_growth_engine NUM_CORES=1`` gives these figures,
 against a budget of 6,500 cells and 700 flops. The first column is the build
@@ -1964,51 +2165,82 @@ Peeler
 ~~~~~~
 
 The peeler turns the grown window into its committed edges. A label walk
-(``bsq_peeler_scan``) finds the committed clusters in label order, a search
-(``bsq_peeler_walk``) builds the spanning tree of one cluster in the search
-list by breadth-first search through the plane's neighbourhood port, and a
-reverse pass (``bsq_peeler_order``) peels that tree from the list while the
-next cluster is searched. After the last cluster the top (``bsq_peeler``)
-reads the pair list and emits every unclaimed committed pair, and the window
-ends with a done item. The peeler holds no plane word. It writes only visit
-marks, by field write, and its reverse pass reads the search list only.
+(``bsq_peeler_scan``) finds the committed clusters in label order, the search
+(``bsq_peeler_walk``) builds the spanning trees of several clusters at once
+in the search list by breadth-first search through the plane's neighbourhood
+port, and a reverse pass (``bsq_peeler_order``) peels one batch of clusters
+from one list bank while the next batch is searched in the other. The
+unclaimed pairs are read from the pair list from the start of the peel, in
+the cycles the search leaves the port free, and the window ends with a done
+item. The peeler holds no plane word. It writes only visit marks, by field
+write.
 
 Label walk
 ^^^^^^^^^^
 
 The walk asks the cluster table's peel find port for the root of every label,
-0 to ``labels`` - 1, and keeps up to four finds in flight, as many as the
-start queue has free entries. An answer whose root is committed queues the
-label with the cluster's parity. Two kinds of label are dropped at once: a
-cluster of one vertex with even parity, which holds no defect, and a root
-equal to one of the last two roots queued (four without the predecoder),
-because the labels of one cluster often follow each other. The head of the
-queue is read from the label table, and its first vertex waits in a start
-register for the search, so the label table read of the next cluster is done
-while the current one is searched.
+0 to ``labels`` - 1, up to four labels ahead of the oldest label it has not
+retired. Answers are written into a four-entry table by label (label mod 4)
+and retired strictly in label order, so a label whose find goes round in the
+table can never be overtaken by a later label of its cluster. The cluster
+table answers in acceptance order anyway, and the unit test also runs a
+stand-in that lets a slow answer be passed. A retired label is dropped when
+its cluster is not committed, when it is a cluster of one vertex with even
+parity (no defect), or when its root is in the search's root table. Any other
+label hands its cluster to the search, together with its parity and whether
+it has more than 16 vertices, and offers the label table read of its first
+vertex in the next cycle. The read stays offered until it is taken, and the
+first vertex comes back two cycles later as the cluster's start.
 
-The peeler keeps no started flag per label. A cluster has started exactly
-when its search has visited the first vertex of the label at hand. Every
-vertex of a cluster is reachable from any of its vertices through complete
-edges inside the cluster (growth joins vertices only across complete edges),
-so a finished search has marked all of them, and the searches run one at a
-time in label order. The search therefore reads the start vertex as usual
-and drops the label when it already holds the visit mark. A dropped label
-costs the search about eight cycles (label table read, request and answer),
-and the filter of the last two roots keeps most repeats away from it.
+The plane gives an aux read the bank read port only in a cycle after one
+without a neighbourhood request. While a label table read waits for such a
+cycle the search issues no request, so a start is never held back by a busy
+port for more than a few cycles.
+
+Root table and batches
+^^^^^^^^^^^^^^^^^^^^^^
+
+The search has two root slots. A slot holds the cluster's root, its parity,
+whether its boundary edge has been found, and a data field that holds the
+start vertex until the start is judged and then the number of the cluster's
+list entries not yet judged. The slot is freed when that count reaches zero.
+Because a label of a cluster whose search is in flight finds its root in the
+table, no cluster is started twice. A label of a cluster that has finished
+reaches the search and is dropped there, because its first vertex already
+holds the visit mark (every vertex of a cluster is reachable from any other
+through complete edges inside the cluster, so a finished search has marked all
+of them). No flag per label is kept.
+
+Clusters share one search list per batch. A cluster of at most 16 vertices
+joins the current batch while the entries written so far plus 16 for each
+cluster in flight and for the new one fit one bank (128 entries, 256 without
+the predecoder). A larger cluster waits for an empty batch and runs alone in
+it, and its list may run on into the other bank as before (entry i of a batch
+that starts in bank b lies in bank b XOR i[7], or i[8] without the
+predecoder). A cluster that does not fit closes the batch. Once every slot of
+a closed batch has finished and its boundary marks are written, the batch goes
+to the reverse pass as soon as the pass has finished the batch before, and the
+next batch takes the other bank.
 
 Search
 ^^^^^^
 
-Each list entry goes to the neighbourhood port as one request, one a cycle.
-The start vertex comes from the start register, an entry the appender writes
-in the same cycle comes straight from the appender, and any other entry is
-read from the search list a cycle before. The answer is judged in the cycle it
-arrives. A slot is followed when its neighbour holds a live label (below the
-reserved codes), the edge is complete and both ends are in the cluster, and
-the visit marks of all followed slots, plus the start vertex's own mark, go
-out as one field write in that same cycle. The next answer then already shows
-them, so the search forwards nothing.
+The port takes one request a cycle. List entries go first, in list order,
+and starts fill the cycles in which no list entry is ready. A list entry is
+read from the list a cycle before its request, and an entry the appender
+writes in that cycle comes straight from the appender. The request tag holds
+the slot and an epoch bit, so the answer names its cluster. An answer is a
+start when its slot has not started yet.
+
+An answer is judged in the cycle it arrives. A slot is followed when its
+neighbour holds a live label (below the reserved codes), the edge is complete
+and both ends are in the cluster. The visit marks of all followed slots, plus
+the start vertex's own mark, go out as one field write in that same cycle, so
+the next answer already shows them and the search forwards nothing. The
+children of one answer are appended together, two entries a list word by bit
+mask, and the next answer with children waits for the appender. The children
+of one vertex are therefore contiguous in the list, and each cluster's entries
+are in its own breadth-first order, however the clusters interleave.
 
 An edge is complete when the two g values reach its weight. A space edge
 between two vertices with the erased flag, or from a flagged vertex to a
@@ -2052,108 +2284,125 @@ vertex is one), and the edge weight is at most the largest g a pair gets at
 load (ceil(max(ws, wt) / 2)). This test is wider than the argument needs,
 which costs at most a few extra finds. Such an edge gets two finds on the peel
 find port, for the cluster's first label and for the neighbour's label, and
-is followed when the roots agree. With the default weights (2 and 2) no edge
-qualifies. As an example, take ws = 2 and wt = 3. A time pair gets g = 2, so a
-space neighbour absorbed with g = 0 by a cluster that then stopped growing is
+is followed when the roots agree. With the weights the WEIGHT register allows
+(2 or 3, and pairs only across the lighter edge) a pair's load g is below every
+weight, so no edge qualifies. The unit test still runs windows with a weight of
+1, where the case occurs: with ws = 1 a space pair gets g = 1, so a space
+neighbour absorbed with g = 0 by a cluster that then stopped growing is
 complete to the pair although it belongs to another cluster.
 
 The argument has not been checked by a formal tool. The unit test checks it
 against the model on every window it runs, and it puts such edges in each of
 the three cases of step 3 (see Verification below).
 
-An entry that needs a lookup, or whose children find the appender still busy,
-is sent back: its answer and every younger one in flight are dropped (the
-request tag carries an epoch bit), the lookups are made, and the requests
-start again at that entry. The lookup answers are kept for that entry, so the
-second judgement succeeds. The first complete boundary edge met in search
-order, in slot order within a vertex, is kept with its list index when the
-cluster is odd. A boundary slot still waiting for an erasure answer holds the
-entry back as long as no boundary edge has been found.
+An answer that needs a lookup, whose children find the appender still busy,
+or that finds a boundary edge while the last one still waits for the edge
+queue, is sent back: it and every younger answer in flight are dropped by the
+epoch bit, the lookups are made, and the requests start again with the
+answer sent back, ahead of any other start or list entry. The lookup answers
+are kept for it, so the second judgement succeeds.
 
-The appender writes the children in slot order, two entries a list word, by
-bit mask. Entry 0 (the start vertex) is never written, because the search
-takes the start vertex from its register and the reverse pass stops at entry
-1. The search of a cluster ends when every written entry has been judged and
-no child is left to write. A list entry is 32 bits:
+A start is never written to the list. Its children carry the parent index
+511 (all ones), which no entry can have as a real parent, and the reverse pass
+lets the parity of their run go. In an odd cluster the first complete
+boundary edge met in search order, in slot order within a vertex, is the
+cluster's boundary edge. It goes to the edge queue at once, and when its
+vertex is a list entry the entry's mark bit is set by a mask write in the next
+cycle, ahead of the appender. The reverse pass then flips that entry's parity,
+which flips the path to the start as the parities go up the tree. A list entry
+is 32 bits:
 
 ============  ==========  ========================================================
 Bits          Field       Content
 ============  ==========  ========================================================
 13:0          vertex      ``vtx_t`` of the entry
-22:14         parent      list index of the parent (0 for the start)
+22:14         parent      list index of the parent, or 511 for a child of a start
 25:23         direction   slot from the entry back to its parent
 26            defect      defect bit of the vertex
 27            parity      parity of the children, written by the reverse pass
-31:28                     not written
+28            mark        set on the boundary vertex of an odd cluster
+29            cluster     root slot of the entry's cluster
+31:30                     not written
 ============  ==========  ========================================================
-
-A list bank holds 128 entries (256 without the predecoder), half the
-``bfs_depth`` of the build. The clusters use the two banks in turn, so the
-search writes one bank while the reverse pass reads the other. Entry i of a
-cluster that starts in bank b lies in bank b XOR i[7] (i[8] without the
-predecoder), so a cluster larger than one bank runs on into the other. The
-reverse pass holds its bank, or both banks for such a large cluster, until it
-ends, and the appender waits for a held bank.
 
 Reverse pass
 ^^^^^^^^^^^^
 
-The reverse pass takes a cluster when its search has ended and the previous
-cluster's reverse pass is done. An odd cluster's boundary edge is queued in
-that cycle, and the boundary vertex's parity is flipped by its list index
-during the pass, which flips the path to the start as the parities go up the
-tree. The pass then reads entries n - 1 down to 1, one a cycle. The parity of
-an entry is its defect bit, its parity bit, the parities forwarded to it and
-the boundary flip. An odd entry emits the edge to its parent.
-
-The children of a vertex are contiguous in the list, so they form a run of
-entries with the same parent. One accumulator folds the parities of the run,
-and when the run closes (at the first entry with another parent) its parity
-goes to the parent once. Where the parent is depends on how far it lies
-below the entry just read:
+The reverse pass reads the entries of a batch from the last down to entry 0,
+one a cycle. The parity of an entry is its defect bit, its parity bit, its
+mark bit and the parities forwarded to it. An odd entry emits the edge to its
+parent. The children of a vertex form a run of entries with the same parent.
+One accumulator folds the parities of the run, and when the run closes (at the
+first entry with another parent) its parity goes to the parent once:
 
 ==================  ==============================================================
 Parent              Delivery
 ==================  ==============================================================
+a start             dropped, because a start is not in the list
 the entry itself    folded into its own parity in the same cycle
 1 to 3 entries on   forwarded in a three-bit shift register that moves with the
                     reads, because its read is out or would meet the write
 further             written into the parent's parity bit by bit mask
 ==================  ==============================================================
 
-In a chain every parent is the entry right below its only child, which is the
-case the forwarding exists for. The reads go out only while the edge queue
-has room for every entry in flight, so the pass never stalls between read and
-emit.
+With interleaved searches a chain's parent lies a few entries below its child
+rather than right below it, which the forwarding by index covers. The reads go
+out only while the edge queue has room for every entry in flight, so the pass
+never stalls between read and emit.
 
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Once every cluster is peeled, the pair list is read in order. A pair whose
-first vertex lies at or above the commit region cannot emit and is dropped at
-once. For the others the first vertex is read through the neighbourhood port,
-and a vertex that still holds a pair code emits the pair edge (slot 2, 3 or 5
-from its code). A read is offered only with a queue entry kept for it.
+The pair list is read from the first cycle of the peel, one pair at a time. A
+pair list read is offered after a cycle without a port request, when the label
+walk neither offers a label table read nor hands a cluster over, so the plane
+mostly takes it at once, and it stays offered until it is taken. A pair whose
+first vertex lies at or above the commit region is dropped at once. For the
+others the first vertex is read through the neighbourhood port in a cycle the
+search leaves free, in the cycle its answer arrives when it can, and a vertex that still holds a pair code emits the pair
+edge (slot 2, 3 or 5 from its code). A port read goes out only with an edge
+queue entry kept for it, and the reverse pass issues no read in the next
+cycle, so the pair's answer never meets a reverse-pass edge.
 
-Edges wait in a four-entry queue as vertex, slot and boundary bit, and only
-committed ones are queued. A time edge down from layer t is queued as the edge
-up from layer t - 1, so every queued edge belongs to the layer of its vertex,
-and the done item is queued as slot 7 with vertex 0. The edge of the queue head (``edge_t``) is formed
-at the output: the frame qubit of a space edge, the lower layer of a time
-edge, the left-boundary bit and the carry bit of a time edge from layer C - 1
-to layer C. The done item follows the last edge and starts the plane sweep. A
-lost window (``grown_t.lost`` set) is answered by the done item alone, with
-its reason. A window the ring guard abandons runs on to its done item as
-usual, and its result is dropped by the frame accumulator. The checks that
-assume intact erasure rows are then switched off (``abandoned_i``).
+Edges wait in a four-entry queue as vertex, slot and boundary bit, one a
+cycle, and only committed ones are queued. The reverse pass goes first, then
+a pair's answer, then a boundary edge when an entry is left after every
+reservation, then the done item. Pair edges therefore interleave with the
+edges of the searches. A time edge down from layer t is queued as the edge up
+from layer t - 1, so every queued edge belongs to the layer of its vertex,
+and the done item is queued as slot 7 with vertex 0. The edge of the queue
+head (``edge_t``) is formed at the output: the frame qubit of a space edge,
+the lower layer of a time edge, the left-boundary bit and the carry bit of a
+time edge from layer C - 1 to layer C. The done item follows the last edge and
+starts the plane sweep. A lost window (``grown_t.lost`` set) is answered by the
+done item alone, with its reason.
+
+Abandoned windows
+^^^^^^^^^^^^^^^^^
+
+The frame accumulator raises ``abandoned_i`` when the ring guard abandons the
+window, and holds it until the next record starts. The peeler registers it
+and stops in every phase. The label walk issues no new find, the search no
+request and no mark, the reverse pass no read, and no pair read goes out. The
+peeler then waits for the answers it is owed: every find it has handed to the
+cluster table, a membership lookup that has started (its second find is
+offered once the first is taken, and an offered find stays offered until
+taken), and the label table and pair list reads it has offered. After four
+cycles, enough for the neighbourhood answers
+in flight, it queues the done item, with the lost status of its window, and
+returns to idle, so the sweep follows. The edges already queued drain first,
+and the frame accumulator drops them. A window whose abandon is already
+raised when it arrives is answered by the done item alone. In the unit test
+every abandoned window was idle at most 11 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
 =============  ==============================================================
 Idle           no window
-Bfs            a cluster is searched, or the label walk looks for the next
+Bfs            the label walk or a search runs
 Reverse        only a reverse pass runs
-Tail           the pairs are read, and the done item waits
+Tail           only pairs run, the peel stops after an abandon, or the done
+               item waits
 =============  ==============================================================
 
 Ports
@@ -2165,9 +2414,10 @@ Group                 Signals                                     Use
 growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, taken in Idle
                       ``grown_i``
 neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
-                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 is the search
-                                                                  epoch, tag bits 1:0 the pair code
-                                                                  while pairs are read
+                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 the epoch and
+                                                                  bit 1 the slot of a search, tag
+                                                                  bit 3 a pair read with its code
+                                                                  in bits 2:1
 field write           ``wr_valid_o``, ``wr_o``                    visit marks only
 label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
                       ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
@@ -2187,13 +2437,18 @@ Timing
 ^^^^^^
 
 Every list read address and enable and every port request comes from flops,
-with two exceptions. A pair list entry goes to the neighbourhood port in the
-cycle the plane's aux answer register delivers it, through a layer compare.
-The visit-mark write (``wr_valid_o`` and the slot enables of ``wr_o``) is
-decided from ``nbr_rsp_i`` in the cycle it arrives, because the next answer
-must see the marks. With 30 % of the period taken outside the
-unit on each side, that path is the worst of the unit, with 109.7 ps of
-slack.
+with these exceptions. A pair list answer goes to the neighbourhood port in
+the cycle the plane's aux answer register delivers it, through a layer
+compare. The visit-mark write (``wr_valid_o`` and the slot
+enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
+because the next answer must see the marks. The search's requests yield to a
+label table read that waits for ``aux_ready_i``, so that input reaches the
+list read enables. A label table answer goes into the root table in the cycle
+it arrives. The aux request itself comes from flops, so no valid depends on
+``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
+of the period taken outside the unit on each side, the worst path runs from
+``aux_rsp_valid_i`` through the label walk's yield to a list read address,
+with 83.4 ps of slack. The visit-mark write is not among the ten worst paths.
 
 Verification
 ^^^^^^^^^^^^
@@ -2201,41 +2456,60 @@ Verification
 The unit test (``dv/unit/peel``) sets up the state after growth from the
 reference model (plane fields, label table, pair list, and a cluster table
 that answers finds from the model's table five cycles after acceptance, or
-ten for a tenth of them) and compares every edge of every window with the
-model's record edges in order, with the carry and left-boundary bits and the
-lost reason of the done item. A behavioural plane plays the plane. It checks
-that every peeler write sets the visit mark on a live label and nothing else,
-and the test checks that every vertex the search takes belongs to the
-searched cluster. The windows are: chains of two to six defects through
-slots 1, 3 and 5 (space-like and time-like) at d = 7, 9 and 11, chains of
-erased edges of two to six edges, single defects next to every boundary,
-windows of isolated pairs with and without a nearby cluster, windows with a
-complete edge between two clusters next to a claimed pair (found by search
-over random windows with mixed weights), 220 random windows at d = 3 to 17
-with and without erasures and with weights 1 to 3, dense windows at d = 17
-whose clusters span both banks, and random windows with slow cluster-table,
-label-table and edge handshakes. The test fails unless every way of
-delivering a run parity (fold, forward one, two and three ahead, write) was
-taken, a membership find was made, an unclaimed pair was emitted, a cluster
-spanned both banks and the search overlapped the reverse pass.
+ten for a tenth of them) and compares the edge set of every window with the
+model's record edges, with the carry and left-boundary bits of each edge and
+the lost reason of the done item. A behavioural plane plays the plane, and it
+refuses an aux read in the cycle after a neighbourhood request, as the plane
+does. It checks that every peeler write sets the visit mark on a live label
+and nothing else, and the test checks that every vertex a search takes
+belongs to the searched cluster. The windows are the ones of the previous
+peeler (chains of two to six defects through slots 1, 3 and 5 at d = 7, 9 and
+11, chains of erased edges, single defects next to every boundary, isolated
+pairs, complete edges between two clusters next to a claimed pair, 220 random
+windows at d = 3 to 17 with and without erasures and mixed weights, dense
+windows whose clusters span both banks, slow handshakes, and the windows of
+the three cases of the membership argument) and these directed windows:
 
-Before every window the test looks through the model's state after growth
-for complete edges between labelled vertices of two clusters, and it fails
-on any that lies outside the three cases of the membership argument above.
-After the other windows it runs four windows for each case (the end with g =
-0 absorbed across a space edge, absorbed across a time edge, or loaded for an
-erased edge), picked from small dense windows with weights 1 to 3 and, for
-the third case, 4 % erased qubits, where the edge touches a committed
-cluster. It fails unless every case ran its four windows and made at least
-one membership find.
+- two clusters of two defects each, which must be in flight together;
+- a cluster of two labels whose first label's find takes a second pass and
+  is passed by the second label's answer, where the two starts give different
+  edges;
+- a second label of a cluster that must be dropped by the root table;
+- two windows of chain clusters of two to six vertices, time-like and
+  space-like, from chains of defects and chains of erased edges, which must
+  be searched together in one batch;
+- an odd cluster that reaches the left boundary through a list entry, in one
+  batch with two other clusters, which must set a boundary mark;
+- 24 small clusters that must run over at least two batches;
+- budget-point windows abandoned in the label walk, in a search, in the
+  reverse pass and while pairs are read (the last only with the predecoder),
+  each followed by a random window checked against the model.
+
+The test fails unless every way of delivering a run parity (fold, forward one,
+two and three ahead, write) was taken, a membership find was made, an
+unclaimed pair was emitted, a cluster spanned both banks, the search overlapped
+the reverse pass and the search dropped a start at a visited vertex. An
+abandoned window fails unless the peeler is idle within 40 cycles of the
+abandon, with its done item, no find and no aux answer still owed, and no visit
+mark after the stop. The argument case windows are unchanged.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
-predecoder, which replaces the former test of that build. Its check of label
-writes that straddle plane columns is gone with the word hold it was written
-for. ``dv/unit/peel_plane`` runs the test on the plane RTL instead of the
+predecoder. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
 behavioural plane, loading it through its write and aux ports and comparing
-every answer with the behavioural plane. It passes on the plane of this
-round.
+every answer with the behavioural plane.
+
+``dv/unit/peel_bound`` checks the peel bound. It runs the 20 budget-point
+windows, the directed windows above and 20 random windows at d = 9 to 17 with
+0.5 % defects and erasures, with the cluster table and the label table always
+ready, and prints for every window its peel cycles beside the model's
+searched vertices (``work.bfs_vertices``) and committed labels (labels whose
+root is committed). It fails on a window whose label walk, searches and last
+reverse pass take more cycles than one a searched vertex plus one a committed
+label plus 48. The constant covers the start of the walk (a find of 5 cycles,
+the label table read and the first start's port read, about 13 cycles), the
+breadth-first levels of the last cluster at 6 cycles each (about 24 for the
+small clusters of the budget point) and the end (count, hand-over and the
+reverse pass pipeline, about 6).
 
 Results
 ^^^^^^^
@@ -2244,143 +2518,158 @@ Results
 ``make synth UNIT=bsq_peeler``                      Cells      Flops   Slack (ps)
 ==================================================  =========  ======  ==========
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
-peeler at the start of the second area pass         4,747      547     80.5
-this peeler                                         4,304      526     109.7
+one search at a time                                4,304      526     109.7
+searches in flight, first build                     5,825      674     103.4
+searches in flight, two root slots (this peeler)    5,024      579     83.4
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
-=========================================  ============  ============  =========  =========
-Part                                       Cells before  Flops before  Cells now  Flops now
-=========================================  ============  ============  =========  =========
-top (edge queue and output, pairs, ports)  1,528         167           1,423      159
-label walk                                 557           100           523        98
-search                                     1,617         131           1,390      120
-lookups                                    386           70            381        70
-reverse pass                               659           79            587        79
-=========================================  ============  ============  =========  =========
+=========================================  ==================  =================
+Part (cells / flops)                       One search          Searches in flight
+=========================================  ==================  =================
+top (edge queue and output, pairs, ports)  1,423 / 159         1,571 / 184
+label walk                                 523 / 98            553 / 78
+search with the root table                 1,390 / 120         1,931 / 173
+lookups                                    381 / 70            381 / 70
+reverse pass                               587 / 79            588 / 74
+=========================================  ==================  =================
 
-The peeler meets its cell and flop budgets. The second pass changed no rate
-and no port. Most of the 443 cells came from five changes:
+This peeler misses its cell budget by 524 cells and its flop budget by 29
+flops. The first build with four root slots, a two-entry pair queue and two
+edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
+single pair register, one edge a cycle, list masks formed from half enables
+and the boundary index derived from the judge instead of stored removed 866
+cells and 95 flops, and sending a pair answer straight to the port added 65
+cells. A trial with four slots, made on the build before the label table and
+pair list reads were held again, ran the 24 small clusters in 651 cycles
+instead of 683.
 
-- The search counts its list by the entries written alone, and the appender
-  tells its last word from the children left rather than from their number,
-  which removed a counter and two population counts.
-- The start entry is no longer written, which removed a multiplexer in front
-  of both halves of the list word.
-- The read and process stages of the reverse pass and the search's request
-  register load in every cycle, so they need no hold multiplexer.
-- The label walk, the lookups and the search hand the top only the fields
-  that vary (a label, a vertex and an epoch bit), and the top forms the find,
-  aux and neighbourhood requests once.
-- The done item leaves the queue with vertex 0, so only its kind, carry and
-  layer need clearing, and a time edge is queued in its own layer, so the
-  output needs no layer correction.
+=====================================================  ========  ======
+Peel cycles                                            Worst     Mean
+=====================================================  ========  ======
+``unit_peel``, budget point, one search at a time      382       263
+``unit_peel``, budget point, searches in flight        453       291
+``unit_peel_no_predecode``, budget point               748       559
+``top_latency_short``, bfs, reverse and tail phases    503       298
+latency budget                                         300
+=====================================================  ========  ======
 
-Of the top's cells, 182 are still buffers that copy the list write mask and
-data onto the ports of both banks.
-
-A started flag per label, as first built, cost 248 flops and about 1,000
-cells (``make synth UNIT=bsq_peeler`` gave 6,553 cells and 801 flops with
-the flags). The visit-mark check above replaced them, and the peel cycles at
-the budget point stayed about the same (378 worst and 267 mean with the
-flags).
-
-The budget point of the unit test runs 20 windows at d = 17, C = B = 17, with
-independent errors of 0.5 % on every edge (38 to 64 pairs and 12 to 64
-labels a window), a tenth of the edge output cycles refused and a tenth of
-the finds taking a second round. The second pass left its cycle counts
-unchanged:
-
-=====================================  ========  ======
-Peel cycles (``make test``)            Worst     Mean
-=====================================  ========  ======
-unit_peel, budget point, seed 1        382       263
-latency budget                         400
-=====================================  ========  ======
-
-About a third of the cycles go to the pairs, because a pair read keeps a
-queue entry for the five cycles from its offer to its answer and the queue has
-four. The build without the predecoder has no pairs but about twice the
-clusters, and its budget point measures 851 cycles worst and 598 mean
-(``unit_peel_no_predecode``).
+The budget point is the one of the previous peeler (20 windows at d = 17,
+C = B = 17, 0.5 % independent errors, a tenth of the edge output refused and
+a tenth of the finds slow), now with the plane's rule that an aux read waits
+for a cycle without a neighbourhood request, which the old behavioural plane
+did not model. ``top_latency_short`` still misses the latency target, with a
+worst latency of 1,205 cycles and one late record, a session-basis final
+(1,292 and four late records with one search at a time). ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
+bound, the worst by 329 cycles over its searched vertices and committed labels
+(the 24 small clusters take 676 cycles against a bound of 408). Two causes
+stand out in its traces. When both slots finish together the next starts wait
+for their label table reads, which need a cycle without a port request, and
+the search of a small cluster spends most of its time in the 6 cycles of each
+breadth-first level, which two slots do not cover. The pairs, which the bound
+does not count, take another 50 to 150 cycles at the budget point, because
+they read the port only in cycles the search leaves free and one pair at a
+time (about 4 cycles a pair once the searches have ended). Window 0 of the
+budget point spends 137 of its 320 cycles on pairs alone.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
 
 The frame accumulator flips the frame (17 x 17 flops), the 144-bit seam carry
 and the logical parity as the engine's committed edges arrive, and sends the
-record through a two-entry output queue. An edge selects its frame bit by the
-AND of a row line and a column line, and its carry bit the same way (18 rows
-of 8), so no bit has its own comparator.
+record. An edge selects its frame bit by the AND of a row line and a column
+line, and its carry bit the same way (18 rows of 8), so no bit has its own
+comparator. Edges are packed three to an edge beat in the order they arrive,
+so the record leaves while the peel runs and only the frame words and the
+status beat follow the end item.
 
-The queue holds only the kind of each waiting beat: header, edge beat, frame
-word or status. The header, the frame words and the status beat are built at
-the output from state that does not change until the window retires, which is
-the descriptor, the frame, the edge count and the record flags. Only the edge
-entries are kept, in two pair slots of 28 bits each (an entry without its
-valid bit and its three zero bits). The first entry of a pair waits in the
-first slot, and the second one completes the edge beat at the head of the
-queue. The edge handshake sees ``m_axis_tready``, so a slot whose beat leaves
-in a cycle takes a new entry in that same cycle, and the two slots still take
-one edge a cycle. The header and the edge beats wait for a head that is empty
-or leaving. The tail takes only frame words and the status beat, so these go
-out one a cycle (9 frame words and the status in 10 cycles at d = 17 when the
-sink is always ready).
+The header, frame and status beats are built at the output from state that
+holds until the retire: the descriptor, the frame, the counts and a few
+flags. The only buffer is four entry slots. Three of them form the edge beat
+at the output and fill in order, and the spare takes the next edge while a
+full beat waits for the sink. A slot keeps an entry in 17 bits: the window
+layer (6), the row (5), a time flag and five column bits. A time edge's
+column is below 8, so its kind takes the two column bits that a space edge
+needs and a time edge does not. The output turns a slot back into the 21-bit
+entry of the interface specification. The peeler sends session layers, and
+the slot takes the layer less the window's first layer, which is 0 to 34.
 
-The two slots also hold a few fields while they carry no edge:
+A full beat goes to the output in the cycle that fills it, and a partial
+beat only after the end item, padded with empty entries whose bits are all
+zero. The edge ready comes from flops and the session values only, never
+from ``m_axis_tready``. It is low in these cases:
 
-========  ==============================  ======================================
-Slot      Holds                           While
-========  ==============================  ======================================
-first     first entry of a pair           the record's edges arrive
-first     retire latency and late flag    from the TLAST handshake to the retire
-second    header type (bit 27)            the header is at the head
-second    second entry of a pair          an edge beat is at the head
-second    status length and late bit      the status beat is at the head
-========  ==============================  ======================================
+* the three slots hold a full beat and the spare holds an edge,
+* the three slots are full and the header is still at the output, because
+  the spare then holds the header's type,
+* from the end item to the retire, and while no engine window has started.
 
-The length in the status beat is computed from the edge count e when the
-status reaches the head. A record that is not lost has the header, the
-status, ceil(e/2) edge beats and (d + 1)/2 frame words. A lost record has the
-header, the status and floor(e/2) edge beats, because a record cut short
-drops its half-full last beat. The last edge beat of an odd count is completed
-by the end item, whose edge fields are zero, so it fills the empty second
-entry. The frame words are counted once per record, and the word at the head
-is found from that count and the kind of beat in the tail. A lost-path record
-clears the frame and the parity as it starts, so an empty final window sends
-zero frame words. Lost reasons are below eight and are kept in three bits.
+With a sink that is always ready the unit therefore takes one edge a cycle,
+and under backpressure it holds the peeler only while a full beat and the
+spare both wait for the sink. After the last edge the record needs the end item, the partial beat if any,
+(d + 1)/2 frame words and the status beat. The unit testbench measures this
+tail on every full-rate record and fails it above the 20 cycles that the
+latency budget allows, and its longest tail was 12 cycles
+(``make build/test/results/unit_frame_acc.result``).
 
-The descriptor of the engine window is read from the controller's register,
-which holds from ``start`` to the retire. The unit itself can send a
-lost-path record before the engine's first item, and once the engine header
-is queued the lost path waits for that record to retire. In the block both
-descriptor inputs come from the same register, and the controller dispatches
-nothing while the engine holds a window, so the two never overlap. A new
-record starts only after the status beat of the previous one has been taken
-and its window has retired, and the sequence number advances at the retire.
+The edge count is kept as full beats (11 bits) and the rest (0 to 2). The rest
+is also the fill of the slots below a full beat, and with the spare it is 1
+while the spare holds an edge. A window has at most 35 layers of 144
+vertices and commits at most one edge a vertex, so 5,040 edges and 1,680 beats
+bound the counts. When the record leaves its edge beats, the status fields
+are taken into the slots, which are free from then on:
 
-The status late bit is judged when the status beat enters the head, one cycle
-before it is first offered, from the latency it will have then. The retire,
-LAT_MAX, LAT_LAST, LATE_COUNT and the late fault use the latency at the TLAST
-handshake. Both are taken from the cycle counter as its value less the
-window's ready time. The retire follows one cycle after that handshake with
-the basis, index, lost and late flags and the latency.
+========  =================================  ==========================================
+Slot      Holds                              While
+========  =================================  ==========================================
+1 to 3    edge entries                       the record's edges arrive
+spare     the next edge                      a full beat waits at the output
+spare     header type (bit 0)                the header is at the output
+2         status length and late bit         from the last edge beat to the status beat
+3         edge count, 3 x beats + rest       from the last edge beat to the status beat
+3         retire latency and late flag       from the TLAST handshake to the retire
+========  =================================  ==========================================
+
+A record that is not lost has the header, the status, ceil(e/3) edge beats
+and (d + 1)/2 frame words. A lost record has the header, the status and its
+full edge beats only. The beat count then counts the frame words, so the word
+at the output is a one-hot decode of it. A lost-path record clears the frame
+and the parity as it starts, so an empty final window sends zero frame words.
+Lost reasons are below eight and are kept in three bits, and a record is lost
+when its reason is not zero.
+
+The engine window and the lost path share the controller's descriptor
+register, which holds from ``start`` or ``lost_valid`` to the retire. The
+controller offers a lost record only while the engine holds no window, and
+an assertion checks that. A new record starts only after the status beat of
+the previous one has been taken and its window has retired, and the sequence
+number advances at the retire.
+
+The status late bit is judged when the status beat enters the output, one
+cycle before it is first offered, from the latency it will have then. The
+retire, LAT_MAX, LAT_LAST, LATE_COUNT and the late fault use the latency at
+the TLAST handshake. Both are taken from the cycle counter as its value less
+the window's ready time. The retire follows one cycle after that handshake
+with the basis, index, lost and late flags and the latency.
 
 The seam carry goes to the window store as three ``carry_word_t`` words
 (basis, index, 64 data bits), one a cycle with ``carry_valid`` in index
 order, in the three cycles after the engine's end item is taken. A one-hot
-shift register selects the word. The edges
-are all in by then, and the record is at least three beats from its end, so
-the words always arrive before the retire. Word k holds carry bits 64k to
-64k + 63 (frame row 8k to 8k + 7), and word 2 holds bits 128 to 143 with zeros
-above them. A lost window, a final window and a lost-path record give no
-words. For example, an engine window of the X basis at d = 5 whose only seam
-edge flips the carry bit of row 3, column 1 sends words 0, 1 and 2 with data
-0x0200_0000 (bit 25), 0 and 0.
+shift register selects the word. The edges are all in by then, and the
+record is at least three beats from its end, so the words always arrive
+before the retire. Word k holds carry bits 64k to 64k + 63 (frame row 8k to
+8k + 7), and word 2 holds bits 128 to 143 with zeros above them. A lost
+window, a final window and a lost-path record give no words. No edge comes
+twice in a window, so each carry bit is set at most once, and we set it
+rather than toggle it, which saves a gate a bit. An assertion checks that no
+carry edge meets a set bit. For example, an engine window of the X basis at
+d = 5 whose only seam edge flips the carry bit of row 3, column 1 sends words
+0, 1 and 2 with data 0x0200_0000 (bit 25), 0 and 0.
 
 ====================  ======================================================
 Port                  Use
 ====================  ======================================================
+``desc_i``            descriptor of the engine window or the lost record
 ``carry_valid_o``     one carry word this cycle, three a window in a row
 ``carry_o``           ``carry_word_t``: basis, index 0 to 2, 64 data bits
 ====================  ======================================================
@@ -2396,10 +2685,14 @@ and retires the window as lost.
 The engine reads the erasure ring until the peeler's end item, so a pulse in
 the cycle that takes the end item, or later, is ignored and raises no fault.
 A pulse that comes after the header has been queued but before the end item
-cuts the record short. The waiting first entry and every later item up to the
-end item are dropped, no frame word follows, and the status beat carries the
-lost bit, reason 5, zero edges and the length of what was sent. The header
-keeps type 0, which the interface specification allows for this case only.
+cuts the record short. Every full edge beat of the edges taken up to the
+pulse is still sent, including one that waits behind the header, because it
+may already be on the bus. The partial beat, the spare and every later item
+up to the end item are dropped, no frame word follows, and the status beat
+carries the lost bit, reason 5, zero edges and the length of what was sent.
+The header keeps type 0, which the interface specification allows for this
+case only. The engine stops within a few cycles of ``abandoned_o`` and may
+send its end item in the very next cycle, which closes the record at once.
 
 For example, at d = 17 with C = B = 17 and rounds every 24 cycles, the first
 window of the other basis (layers 1 to 26) is ready at round 26 and its
@@ -2409,41 +2702,38 @@ decode that is still growing then gives a two-beat lost record.
 Synthesis of the unit as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
 
-=========================================  =======  =======  ============
-``make synth UNIT=bsq_frame_acc``          Cells    Flops    Slack (ps)
-=========================================  =======  =======  ============
-144-bit carry port, latency in flops       4,284    704      378.5
-carry words, latency from the counter      4,189    687      386.5
-tail of the queue by index                 4,004    627      324.3
-beat kinds in the queue, length computed   3,934    595      101.7
-two pair slots freed by the sink's ready   3,782    567      110.0
-status length and late bit in a slot       3,775    552      257.6
-header type in a slot, 3-bit reasons       3,845    550      293.0
-one-hot carry word select                  3,725    550      257.4
-and-or next values of the pair slots       3,690    550      228.6
-and-or output beat and frame word          3,568    550      257.5
-budget                                     3,300    550
-=========================================  =======  =======  ============
+=============================================  =======  =======  ============
+``make synth UNIT=bsq_frame_acc``              Cells    Flops    Slack (ps)
+=============================================  =======  =======  ============
+two entries a beat in two pair slots           3,568    550      257.5
+three slots and a spare, frame shifted out     3,927    552      226.7
+frame cleared at the start, carry set once     3,546    548      293.6
+one descriptor input                           3,424    548      361.5
+selects folded into the output and-or          3,362    548      313.3
+budget                                         3,300    550
+=============================================  =======  =======  ============
 
-The output beat, the frame word, the carry word and the next values of the
-pair slots are written as and-or terms of one-hot selects, which the
-synthesis maps to fewer cells than the same choices written as case
-statements or indexed reads.
+The first row is the previous record format, two entries a beat, which held
+the edges of a pair in two 28-bit slots and took its edge ready from
+``m_axis_tready``. Shifting the frame and carry out word by word removes the
+frame word multiplexer and the clear, but every bit then needs a
+multiplexer, which the synthesis maps to two cells, so it measured 381 cells
+more than the cleared frame. Masking the frame of a lost-path record at the
+output instead of clearing it measured 3,468 cells. Every output bit is one
+and-or of its sources, each gated by a select that already holds the kind of
+beat, the lane's valid bit or the frame word, because the synthesis keeps the
+structure of the expressions. On top of that, the edge count gated at the
+output and the layer difference taken in six bits measured 3,414 cells, and
+with them the late tests taken from one 21-bit subtraction 3,491, so neither
+was kept. Differences of about 120 cells between variants lie within the
+spread of the synthesis.
 
-The unit meets its flop budget and misses its cell budget by 268 cells. The
-frame and carry bits are 433 flops, and each has a NAND of its row and column
-lines, an XNOR for the flip and an AND for the clear, so they take about
-1,730 cells before any line driver. Some variants were synthesized the same
-way and came out larger, so they were not kept: ripple adders and counters
-for the latency, the late test, the edge count and the sequence number (11
-cells more than without them), and, on the last design, the descriptor
-multiplexer as and-or terms (3,606 cells), the clear folded into the flip as
-a mask (3,716) and one row and one column decoder shared by the frame and
-the carry (3,651). A change that only gave the first slot's retire value a
-net of its own measured 3,685 cells, so differences of about 120 cells
-between variants lie within the spread of the synthesis. The worst path runs
-from the descriptor input to the status bits of ``m_axis_tdata``. In the block that input comes from the
-controller's register, so the path is shorter there than in the unit run.
+The unit meets its flop budget and misses its cell budget by 62 cells. The
+frame bits take about 1,160 cells (a flop, a NAND of the row and column lines,
+an XNOR for the flip and an AND for the clear) and the carry bits about 430.
+The worst path runs from the descriptor input to the status bits of
+``m_axis_tdata``. In the block that input comes from the controller's
+register, so the path is shorter there than in the unit run.
 
 Registers
 ~~~~~~~~~
@@ -2452,7 +2742,9 @@ The register block decodes every access combinationally in the access phase,
 so an access completes in its first cycle once the synchronized reset is
 released. PREADY is low before that. A write that fails its checks (range,
 read-only, unmapped address, partial strobe) gets PSLVERR and changes
-nothing.
+nothing. A weight is 2 or 3, so WEIGHT keeps only the low bit of each field,
+reads bit 1 of each field as one and refuses a write in which either field
+has bit 1 clear.
 
 Each counter steps through a ripple chain of toggle enables, where bit i
 toggles when the event is present and bits 0 to i - 1 are all ones. The chain
@@ -2460,8 +2752,10 @@ of 32 gates fits the clock period and is smaller than the adder the synthesis
 builds for an increment. A counter wraps, and the carry out of its top bit
 sets a sticky full flag that reads as all ones, so the counter saturates
 without a 32-bit all-ones test. For example, LATE_COUNT at 0xFFFF_FFFE reads
-0xFFFF_FFFF after the next late record and keeps that value until CLEAR. In
-simulation, assertions compare every counter with a saturating adder.
+0xFFFF_FFFF after the next late record and keeps that value until CLEAR. The
+read selects the counter's raw value and ORs in the full flag of the
+selected counter once, so no counter has 32 gates of its own for the flag.
+In simulation, assertions compare every counter with a saturating adder.
 
 Synthesis of the block as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
@@ -2471,6 +2765,8 @@ cluster table, at the slow corner before placement, gives these figures:
 =============================================  =======  =======  ============
 16-bit halves with registered all-ones flags   2,482    392      239.8
 ripple chains with a sticky full flag          2,265    383      229.8
+weights of 2 or 3 in one bit each              2,282    381      250.6
+full flag ORed in after the counter select     2,115    381      175.9
 budget                                         2,300    400
 =============================================  =======  =======  ============
 

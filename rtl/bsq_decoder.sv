@@ -127,6 +127,8 @@ module bsq_decoder
   vp_wr_t                                          wr;
   logic                                            grow_wr_valid;
   vp_wr_t                                          grow_wr;
+  logic                                            load_wr_valid;
+  vp_wr_t                                          load_wr;
   logic                                            peel_wr_valid;
   vp_wr_t                                          peel_wr;
   logic                                            aux_valid;
@@ -247,7 +249,12 @@ module bsq_decoder
       .irq_o          (irq)
   );
 
-  assign ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
+  // The busy count follows the window controller alone, which leaves out the
+  // cycles in which an early-loaded window waits for its last round
+  always_comb begin
+    ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
+    ev_all.engine_busy = engine_busy;
+  end
 
   // Ingress
   bsq_ingress #(
@@ -458,6 +465,8 @@ module bsq_decoder
       .nbr_rsp_o      (nbr_rsp),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i      (load_wr),
       .aux_valid_i    (aux_valid),
       .aux_ready_o    (aux_ready),
       .aux_req_i      (aux_req),
@@ -502,6 +511,8 @@ module bsq_decoder
       .nbr_rsp_i           (nbr_rsp),
       .wr_valid_o          (grow_wr_valid),
       .wr_o                (grow_wr),
+      .load_wr_valid_o     (load_wr_valid),
+      .load_wr_o           (load_wr),
       .aux_valid_o         (grow_aux_valid),
       .aux_ready_i         (aux_ready),
       .aux_req_o           (grow_aux_req),
@@ -644,10 +655,9 @@ module bsq_decoder
       .now_i          (now),
       .latency_bound_i(latency_bound),
       .start_i        (record_start),
-      .start_desc_i   (window_desc),
+      .desc_i         (window_desc),
       .lost_valid_i   (lost_valid),
       .lost_ready_o   (lost_ready),
-      .lost_desc_i    (window_desc),
       .abandon_i      (engine_abandon),
       .abandoned_o    (engine_abandoned),
       .edge_valid_i   (edge_valid),
