@@ -1120,12 +1120,12 @@ module tb_growth;
       $fatal(1, "TEST FAILED");
     end
     abandoned = 1'b1;
-    owed = pd_queue.size() + int'(pd_out_valid);
+    owed = int'(u_growth.u_label.in_flight_q);
     t0 = cycle;
     t_owed = cycle;
     while (!grown_valid) begin
       @(negedge clk);
-      if (pd_queue.size() != 0 || pd_out_valid) t_owed = cycle;
+      if (u_growth.u_label.in_flight_q != '0) t_owed = cycle;
       if (cycle - t0 > Watchdog) begin
         fail($sformatf("%s: no result after %0d cycles", name, Watchdog));
         $fatal(1, "TEST FAILED");
@@ -1147,7 +1147,7 @@ module tb_growth;
     @(negedge clk);
     grown_ready = 1'b0;
     t0 = cycle;
-    while (!idle || u_growth.pairs_left_q != '0 || pd_queue.size() != 0 || pd_out_valid) begin
+    while (!idle || u_growth.pairs_left_q != '0 || u_growth.u_label.in_flight_q != '0) begin
       @(negedge clk);
       if (cycle - t0 > Watchdog) begin
         fail($sformatf("%s: engine not idle %0d cycles after the result", name, Watchdog));
