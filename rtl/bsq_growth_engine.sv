@@ -33,10 +33,11 @@ module bsq_growth_engine
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Window start and early-load abort
+    // Window start, early-load abort and abandoned window
     input  logic                                            start_i,
     input  desc_t                                           start_desc_i,
     input  logic                                            load_abort_i,
+    input  logic                                            abandoned_i,
     // Load items from the defect extractor
     input  logic                                            item_valid_i,
     output logic                                            item_ready_o,
@@ -112,6 +113,7 @@ module bsq_growth_engine
   localparam int unsigned CountW = 11;
   localparam int unsigned FusionWords = fusion_words(Cfg);
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
+  localparam int unsigned AppLanes = entries_per_word(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
 
   typedef enum logic [3:0] {
@@ -126,19 +128,57 @@ module bsq_growth_engine
     StDrain,
     StDone,
     StAbort,
-    StAbortWait,
     StSweep
   } state_e;
 
   state_e state_q;
   state_e state_d;
-  desc_t desc_q;
-  lost_e lost_q;
-  logic sync_pend_q;
-  logic sync_sent_q;
-  logic stop_q;
-  logic step_ok_q;
-  logic step_begun_q;
+  desc_t  desc_q;
+  lost_e  lost_q;
+  logic   sync_pend_q;
+  logic   sync_sent_q;
+  logic   stop_q;
+  logic   step_ok_q;
+  logic   step_begun_q;
+
+  // Abandoned window
+  logic   abort_q;
+  logic   abandoned_seen_q;
+  logic   decoding;
+
+  // A table request in hand at an early-load abort
+  typedef enum logic [1:0] {
+    HoldNone,
+    HoldAlloc,
+    HoldUpdate,
+    HoldMerge
+  } hold_e;
+
+  localparam int unsigned HoldW = ($bits(
+      alloc_req_t
+  ) > $bits(
+      update_t
+  )) ? (($bits(
+      alloc_req_t
+  ) > $bits(
+      merge_req_t
+  )) ? $bits(
+      alloc_req_t
+  ) : $bits(
+      merge_req_t
+  )) : (($bits(
+      update_t
+  ) > $bits(
+      merge_req_t
+  )) ? $bits(
+      update_t
+  ) : $bits(
+      merge_req_t
+  ));
+
+  hold_e hold_q;
+  logic [HoldW-1:0] hold_data_q;
+  logic hold_taken;
 
   // Load register: one item, written to the plane and appended as a candidate
   logic load_valid_q;
@@ -201,8 +241,8 @@ module bsq_growth_engine
   logic [EntryW-1:0] cand_entry;
 
   // Fusion list
-  logic [5:0] fu_push_valid;
-  logic [5:0][EntryW-1:0] fu_push_entry;
+  logic [AppLanes-1:0] fu_push_valid;
+  logic [AppLanes-1:0][EntryW-1:0] fu_push_entry;
   logic fu_push_idle;
   logic fu_run;
   logic fu_start;
@@ -214,7 +254,6 @@ module bsq_growth_engine
   logic [EntryW-1:0] fu_out;
   logic fu_drained;
   logic fu_clear;
-  logic [3:0] fu_room;
   logic fu_rd_en;
   logic [$clog2(FusionWords)-1:0] fu_rd_addr;
   logic [63:0] fu_rd_data;
@@ -241,8 +280,11 @@ module bsq_growth_engine
   wr_t gr_wr;
   logic [6:0] gr_push_valid;
   logic [6:0][EntryW-1:0] gr_push_entry;
-  logic [5:0] gr_app_valid;
-  logic [5:0][EntryW-1:0] gr_app_entry;
+  logic [LabelW-1:0] gr_push_label;
+  idx_t [6:0] gr_push_idx;
+  idx_t [AppLanes-1:0] gr_app_idx;
+  logic [AppLanes-1:0] gr_app_valid;
+  logic [AppLanes-1:0][EntryW-1:0] gr_app_entry;
   logic [CountW-1:0] gr_fusion_count;
   logic gr_lost;
   logic gr_busy;
@@ -288,7 +330,8 @@ module bsq_growth_engine
   // the same bank waits
   assign load_real = load_q.defect || load_q.erased;
   assign load_wr_go = load_valid_q && load_real && !load_wrote_q;
-  assign load_list_go = load_valid_q && load_real && !load_listed_q && (cand_ready || lost_q != LostNone);
+  assign load_list_go = load_valid_q && load_real && !load_listed_q &&
+      (cand_ready || lost_q != LostNone || abort_q);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
   assign item_ready_o = loading && (!load_valid_q || load_finish);
@@ -309,9 +352,9 @@ module bsq_growth_engine
 
   assign cand_full = cand_full_q;
   assign cand_ready = !cand_full;
-  assign lab_cand_valid = loading && fu_out_valid;
+  assign lab_cand_valid = loading && fu_out_valid && !abort_q;
   assign lab_cand = fu_out;
-  assign lab_discard = lost_q != LostNone;
+  assign lab_discard = lost_q != LostNone || abort_q;
 
   // An abort drops the item in hand and the predecoder's answers with it,
   // because the predecoder is flushed in the same cycle and the window is
@@ -372,11 +415,17 @@ module bsq_growth_engine
       .busy_o         (lab_busy)
   );
 
-  // Frontier list and candidates on the plane's list banks
+  always_comb begin
+    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label, gr_push_idx[i]};
+    for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_push_label, gr_app_idx[i]};
+  end
+
+  // Frontier list and candidates on the plane's list banks. Entries are
+  // picked by phase without gating, because their valids are.
   always_comb begin
     fr_push_valid = '0;
-    fr_push_entry = '0;
-    fr_push_tag   = gr_push_entry[6][EntryW-1-:LabelW];
+    fr_push_entry = gr_push_entry;
+    fr_push_tag   = gr_push_label;
     fr_push_pos   = '0;
     fr_push_count = '0;
     if (loading) begin
@@ -392,7 +441,6 @@ module bsq_growth_engine
       fr_push_tag        = fs_push_entry[0][EntryW-1-:LabelW];
     end else begin
       fr_push_valid = gr_push_valid;
-      fr_push_entry = gr_push_entry;
       fr_push_pos   = gr_push_pos;
       fr_push_count = gr_push_count;
     end
@@ -447,11 +495,12 @@ module bsq_growth_engine
   always_comb begin
     fu_push_valid = gr_app_valid;
     fu_push_entry = gr_app_entry;
-    fu_push_tag   = gr_app_entry[0][EntryW-1-:LabelW];
+    fu_push_tag   = gr_push_label;
     if (loading) begin
-      fu_push_valid = {5'b0, load_list_go && lost_q == LostNone};
-      fu_push_entry = {{5{EntryW'(0)}}, cand_entry};
-      fu_push_tag   = cand_entry[EntryW-1-:LabelW];
+      fu_push_valid    = '0;
+      fu_push_valid[0] = load_list_go && lost_q == LostNone && !abort_q;
+      fu_push_entry[0] = cand_entry;
+      fu_push_tag = cand_entry[EntryW-1-:LabelW];
     end
   end
 
@@ -464,7 +513,7 @@ module bsq_growth_engine
       .EntryW   (EntryW),
       .Banks    (1),
       .BankDepth(FusionWords),
-      .MaxPush  (6),
+      .MaxPush  (AppLanes),
       .BufCap   (2),
       .CountW   (CountW),
       .SharedTag(1'b1),
@@ -514,9 +563,13 @@ module bsq_growth_engine
       .wr_mask_i(fu_wr_mask)
   );
 
-  // Entries the fusion list can take this cycle: its buffer room plus the
-  // rest of the tail word
-  assign fu_room   = 4'(entries_per_word(Cfg));
+
+  // One index conversion each way, shared by the two phases
+  vtx_t list_vtx;
+  idx_t rsp_idx;
+
+  assign list_vtx  = idx_to_vtx(gr_run ? fr_out[IdxW-1:0] : fu_out[IdxW-1:0]);
+  assign rsp_idx   = vtx_to_idx(nbr_rsp_i.vtx);
 
   // Grow phase. Its entries never go back to the list either.
   assign gr_start  = fr_start;
@@ -536,8 +589,9 @@ module bsq_growth_engine
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .run_i           (gr_run),
+      .abort_i         (abort_q),
       .start_i         (gr_start),
-      .step_count_i    (fr_step_count),
+      .frontier_count_i(occupancy_q),
       .basis_i         (desc_q.basis),
       .weight_space_i  (desc_q.cfg.weight_space),
       .weight_time_i   (desc_q.cfg.weight_time),
@@ -545,7 +599,8 @@ module bsq_growth_engine
       .first_round_i   (desc_q.first_round),
       .entry_valid_i   (gr_run && fr_out_valid),
       .entry_ready_o   (gr_entry_ready),
-      .entry_i         (fr_out),
+      .entry_label_i   (fr_out[EntryW-1:IdxW]),
+      .entry_vtx_i     (list_vtx),
       .eval_o          (gr_eval),
       .find_valid_o    (gr_find_valid),
       .find_ready_i    (uf_find_ready_i[0]),
@@ -559,15 +614,16 @@ module bsq_growth_engine
       .nbr_req_o       (gr_nbr),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
+      .nbr_idx_i       (rsp_idx),
       .wr_valid_o      (gr_wr_valid),
       .wr_o            (gr_wr),
       .push_valid_o    (gr_push_valid),
-      .push_entry_o    (gr_push_entry),
+      .push_label_o    (gr_push_label),
+      .push_idx_o      (gr_push_idx),
       .push_pos_o      (gr_push_pos),
       .push_count_o    (gr_push_count),
       .app_valid_o     (gr_app_valid),
-      .app_entry_o     (gr_app_entry),
-      .app_room_i      (fu_room),
+      .app_idx_o       (gr_app_idx),
       .push_room_i     (fr_push_room),
       .fusion_count_o  (gr_fusion_count),
       .ers_q_valid_o   (ers_q_valid_o),
@@ -595,12 +651,14 @@ module bsq_growth_engine
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .run_i           (fs_run),
+      .abort_i         (abort_q),
       .basis_i         (desc_q.basis),
       .commit_layers_i (desc_q.commit_layers),
       .frontier_count_i(occupancy_q),
       .entry_valid_i   (fs_run && fu_out_valid),
       .entry_ready_o   (fs_entry_ready),
       .entry_i         (fu_out),
+      .entry_vtx_i     (list_vtx),
       .eval_o          (fu_eval),
       .merge_valid_o   (fs_merge_valid),
       .merge_ready_i   (uf_merge_ready_i && !gr_upd_busy),
@@ -612,6 +670,7 @@ module bsq_growth_engine
       .nbr_req_o       (fs_nbr),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
+      .nbr_idx_i       (rsp_idx),
       .wr_valid_o      (fs_wr_valid),
       .wr_o            (fs_wr),
       .push_valid_o    (fs_push_valid),
@@ -668,13 +727,27 @@ module bsq_growth_engine
       uf_update_valid_o = gr_update_valid;
       uf_update_o = gr_update;
     end
-    if (((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) ||
-        (state_q == StAbort && labels != '0)) begin
+    if ((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
       uf_find_o[0].tag   = SyncTag;
     end
+
+    // The label stage is cleared at an early-load abort, so we present a
+    // request it had not yet handed over until the table takes it
+    if (state_q == StAbort) begin
+      uf_alloc_valid_o  = hold_q == HoldAlloc;
+      uf_alloc_o        = alloc_req_t'(hold_data_q[$bits(alloc_req_t)-1:0]);
+      uf_update_valid_o = hold_q == HoldUpdate;
+      uf_update_o       = update_t'(hold_data_q[$bits(update_t)-1:0]);
+      uf_merge_valid_o  = hold_q == HoldMerge;
+      uf_merge_o        = merge_req_t'(hold_data_q[$bits(merge_req_t)-1:0]);
+    end
   end
+
+  assign hold_taken = state_q == StAbort &&
+      ((hold_q == HoldAlloc && uf_alloc_ready_i) || (hold_q == HoldUpdate && uf_update_ready_i) ||
+       (hold_q == HoldMerge && uf_merge_ready_i));
 
   // Load writes
   always_comb begin
@@ -710,6 +783,7 @@ module bsq_growth_engine
     if (loading && cand_valid && cand_full && lab_cand_wait && !lab_busy) lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
+    if (abort_q) lost_now = LostNone;
   end
 
   // Control
@@ -719,44 +793,48 @@ module bsq_growth_engine
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StIdle: if (start_i) state_d = StLoad;
+      StIdle:  if (start_i) state_d = StLoad;
       StLoad: begin
         if (load_abort_i) state_d = StAbort;
-        else if (label_done) state_d = (labels == '0) ? StDone : StStep;
+        else if (abort_q) begin
+          // The remaining items are taken and dropped, and the answers the
+          // predecoder still owes are discarded
+          if (load_done_q && !load_valid_q && !lab_busy) state_d = (labels == '0) ? StDone : StSync;
+        end else if (label_done) state_d = (labels == '0) ? StDone : StStep;
       end
       // The next grow phase starts behind the sync find. Its answers come
       // after the sync answer, so no entry is evaluated before we know that
       // a cluster is still active.
-      StSync: if (sync_take) state_d = (lost_q != LostNone) ? StSyncWait : StStep;
+      StSync:  if (sync_take) state_d = (lost_q != LostNone || abort_q) ? StSyncWait : StStep;
       StSyncWait: begin
         // The answer comes after every earlier request, so the count is exact
         // and the table is quiet
         if (sync_answer || !sync_pend_q) state_d = StDone;
       end
       StStep: begin
-        if (stop_now) state_d = StSyncWait;
+        if (abort_q) state_d = (sync_sent_q || sync_take || sync_pend_q) ? StSyncWait : StSync;
+        else if (stop_now) state_d = StSyncWait;
         else if (fr_push_idle && (sync_sent_q || sync_take))
           state_d = (fr_step_count == '0) ? StSyncWait : StGrow;
       end
       StGrow: begin
-        if (lost_now != LostNone || stop_now) state_d = StDrain;
+        if (abort_q || lost_now != LostNone || stop_now) state_d = StDrain;
         else if (fr_drained && !gr_busy && !sync_pend_q) state_d = StFuseStart;
       end
-      StFuseStart: if (fu_push_idle) state_d = (fu_step_count == '0) ? StStep : StFuse;
+      StFuseStart: begin
+        if (abort_q) state_d = StDrain;
+        else if (fu_push_idle) state_d = (fu_step_count == '0) ? StStep : StFuse;
+      end
       StFuse: begin
-        if (lost_now != LostNone) state_d = StDrain;
+        if (abort_q || lost_now != LostNone) state_d = StDrain;
         else if (fu_drained && !fs_busy) state_d = StStep;
       end
       StDrain: begin
         if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
           state_d = stop_q ? StSyncWait : StSync;
       end
-      StDone: if (grown_ready_i) state_d = StIdle;
-      StAbort: begin
-        if (labels == '0) state_d = lab_busy ? StAbort : StSweep;
-        else if (uf_find_ready_i[0]) state_d = StAbortWait;
-      end
-      StAbortWait: if (sync_answer && !lab_busy) state_d = StSweep;
+      StDone:  if (grown_ready_i) state_d = StIdle;
+      StAbort: if (hold_q == HoldNone && !lab_busy) state_d = StSweep;
       StSweep: if (sweep_seen_q && !sweep_busy_i) state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -764,21 +842,38 @@ module bsq_growth_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
-      lost_q         <= LostNone;
-      load_valid_q   <= 1'b0;
-      load_wrote_q   <= 1'b0;
-      load_listed_q  <= 1'b0;
-      layers_ended_q <= '0;
-      load_done_q    <= 1'b0;
-      sync_pend_q    <= 1'b0;
-      sync_sent_q    <= 1'b0;
-      stop_q         <= 1'b0;
-      step_ok_q      <= 1'b0;
-      step_begun_q   <= 1'b0;
-      occupancy_q    <= '0;
-      sweep_seen_q   <= 1'b0;
+      state_q          <= StIdle;
+      lost_q           <= LostNone;
+      load_valid_q     <= 1'b0;
+      load_wrote_q     <= 1'b0;
+      load_listed_q    <= 1'b0;
+      layers_ended_q   <= '0;
+      load_done_q      <= 1'b0;
+      sync_pend_q      <= 1'b0;
+      sync_sent_q      <= 1'b0;
+      stop_q           <= 1'b0;
+      step_ok_q        <= 1'b0;
+      step_begun_q     <= 1'b0;
+      occupancy_q      <= '0;
+      sweep_seen_q     <= 1'b0;
+      abort_q          <= 1'b0;
+      abandoned_seen_q <= 1'b0;
+      hold_q           <= HoldNone;
     end else begin
+      // The abandoned level of the window before may still be high when a
+      // window starts, so only a rise counts
+      abandoned_seen_q <= abandoned_i;
+      if (abandoned_i && !abandoned_seen_q && decoding) abort_q <= 1'b1;
+      if (state_q == StIdle && start_i) abort_q <= 1'b0;
+
+      if (loading && load_abort_i) begin
+        if (uf_alloc_valid_o && !uf_alloc_ready_i) hold_q <= HoldAlloc;
+        else if (uf_update_valid_o && !uf_update_ready_i) hold_q <= HoldUpdate;
+        else if (uf_merge_valid_o && !uf_merge_ready_i) hold_q <= HoldMerge;
+      end else if (hold_taken) begin
+        hold_q <= HoldNone;
+      end
+
       state_q <= state_d;
       sweep_seen_q <= state_q == StSweep;
       if (sync_take) begin
@@ -787,7 +882,7 @@ module bsq_growth_engine
         step_ok_q    <= 1'b0;
         step_begun_q <= 1'b0;
       end
-      if (sync_answer && state_q != StAbortWait) begin
+      if (sync_answer) begin
         sync_pend_q <= 1'b0;
         stop_q      <= !sync_ok;
         step_ok_q   <= sync_ok;
@@ -830,24 +925,32 @@ module bsq_growth_engine
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) desc_q <= start_desc_i;
     if (item_valid_i && item_ready_o) load_q <= item_i;
+    if (loading && load_abort_i) begin
+      if (uf_alloc_valid_o) hold_data_q <= HoldW'(uf_alloc_o);
+      else if (uf_update_valid_o) hold_data_q <= HoldW'(uf_update_o);
+      else hold_data_q <= HoldW'(uf_merge_o);
+    end
   end
+
+  assign decoding = state_q inside {StLoad, StSync, StSyncWait, StStep, StGrow, StFuseStart, StFuse,
+                                    StDrain};
 
   assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
 
   // Result
-  assign oversize_lost = lost_q == LostNone && uf_oversize_i;
+  assign oversize_lost = lost_q == LostNone && !abort_q && uf_oversize_i;
   assign grown_valid_o = state_q == StDone;
   always_comb begin
     grown_o = '0;
     grown_o.desc = desc_q;
     grown_o.labels = labels;
     grown_o.pairs = pairs;
-    grown_o.lost = oversize_lost ? LostFrontier : lost_q;
+    grown_o.lost = abort_q ? LostRingGuard : oversize_lost ? LostFrontier : lost_q;
   end
 
   always_comb begin
     unique case (state_q)
-      StIdle, StAbort, StAbortWait, StSweep, StDone: phase_o = PhaseIdle;
+      StIdle, StAbort, StSweep, StDone: phase_o = PhaseIdle;
       StLoad: phase_o = load_done_q ? PhaseLabel : PhaseLoad;
       StFuseStart, StFuse: phase_o = PhaseFusion;
       default: phase_o = PhaseGrow;
@@ -903,6 +1006,10 @@ module bsq_growth_engine
       grown_valid_o && !grown_ready_i |=> grown_valid_o && $stable(
       grown_o
   ));
+  a_hold_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q != HoldNone |-> state_q == StAbort);
+  a_abort_in_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |-> state_q != StAbort);
 `endif
 
 endmodule

@@ -20,57 +20,61 @@ module bsq_growth_grow
     parameter type nbr_rsp_t = vp_nbr_rsp_t,
     parameter type wr_t = vp_wr_t,
     localparam int unsigned LabelW = int'(Cfg.label_w),
-    localparam int unsigned EntryW = LabelW + IdxW,
-    localparam int unsigned CountW = 11
+    localparam int unsigned CountW = 11,
+    // Appends a cycle, one list word
+    localparam int unsigned AppLanes = entries_per_word(Cfg)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  run_i,
-    input  logic                                  start_i,
-    input  logic        [ CountW-1:0]             step_count_i,
-    input  logic                                  basis_i,
-    input  logic        [WeightW-1:0]             weight_space_i,
-    input  logic        [WeightW-1:0]             weight_time_i,
-    input  logic        [WinLenW-1:0]             commit_layers_i,
-    input  logic        [ RoundW-1:0]             first_round_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            run_i,
+    input  logic                            abort_i,
+    input  logic                            start_i,
+    input  logic        [  CountW-1:0]      frontier_count_i,
+    input  logic                            basis_i,
+    input  logic        [ WeightW-1:0]      weight_space_i,
+    input  logic        [ WeightW-1:0]      weight_time_i,
+    input  logic        [ WinLenW-1:0]      commit_layers_i,
+    input  logic        [  RoundW-1:0]      first_round_i,
     // Frontier entries
-    input  logic                                  entry_valid_i,
-    output logic                                  entry_ready_o,
-    input  logic        [ EntryW-1:0]             entry_i,
-    output logic                                  eval_o,
+    input  logic                            entry_valid_i,
+    output logic                            entry_ready_o,
+    input  logic        [  LabelW-1:0]      entry_label_i,
+    input  vtx_t                            entry_vtx_i,
+    output logic                            eval_o,
     // Cluster table: finds on lane 0 and updates
-    output logic                                  find_valid_o,
-    input  logic                                  find_ready_i,
-    output find_req_t                             find_o,
-    input  logic                                  find_rsp_valid_i,
-    input  find_rsp_t                             find_rsp_i,
-    output logic                                  update_valid_o,
-    input  logic                                  update_ready_i,
-    output update_t                               update_o,
+    output logic                            find_valid_o,
+    input  logic                            find_ready_i,
+    output find_req_t                       find_o,
+    input  logic                            find_rsp_valid_i,
+    input  find_rsp_t                       find_rsp_i,
+    output logic                            update_valid_o,
+    input  logic                            update_ready_i,
+    output update_t                         update_o,
     // Plane
-    output logic                                  nbr_valid_o,
-    output nbr_req_t                              nbr_req_o,
-    input  logic                                  nbr_valid_i,
-    input  nbr_rsp_t                              nbr_rsp_i,
-    output logic                                  wr_valid_o,
-    output wr_t                                   wr_o,
+    output logic                            nbr_valid_o,
+    output nbr_req_t                        nbr_req_o,
+    input  logic                            nbr_valid_i,
+    input  nbr_rsp_t                        nbr_rsp_i,
+    input  idx_t                            nbr_idx_i,
+    output logic                            wr_valid_o,
+    output wr_t                             wr_o,
     // Frontier pushes and fusion appends
-    output logic        [        6:0]             push_valid_o,
-    output logic        [        6:0][EntryW-1:0] push_entry_o,
-    output logic        [        6:0][       2:0] push_pos_o,
-    output logic        [        3:0]             push_count_o,
-    output logic        [        5:0]             app_valid_o,
-    output logic        [        5:0][EntryW-1:0] app_entry_o,
-    input  logic        [        3:0]             app_room_i,
-    input  logic                                  push_room_i,
-    output logic        [ CountW-1:0]             fusion_count_o,
+    output logic        [         6:0]      push_valid_o,
+    output logic        [  LabelW-1:0]      push_label_o,
+    output idx_t        [         6:0]      push_idx_o,
+    output logic        [         6:0][2:0] push_pos_o,
+    output logic        [         3:0]      push_count_o,
+    output logic        [AppLanes-1:0]      app_valid_o,
+    output idx_t        [AppLanes-1:0]      app_idx_o,
+    input  logic                            push_room_i,
+    output logic        [  CountW-1:0]      fusion_count_o,
     // Erasure point queries
-    output logic                                  ers_q_valid_o,
-    output ers_query_t                            ers_q_o,
-    input  ers_answer_t                           ers_a_i,
-    output logic                                  lost_o,
-    output logic                                  busy_o,
-    output logic                                  upd_busy_o
+    output logic                            ers_q_valid_o,
+    output ers_query_t                      ers_q_o,
+    input  ers_answer_t                     ers_a_i,
+    output logic                            lost_o,
+    output logic                            busy_o,
+    output logic                            upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -89,18 +93,13 @@ module bsq_growth_grow
     return nbr_idx(idx_t'(0), slot, rho);
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [EntryW-1:0] make_entry(label_t label, idx_t idx);
-    return {short_label_t'(label), idx};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Entries in flight from their find to evaluate, with the answers as
   // they come. An entry turned back at evaluate is read again from the
   // plane, three cycles later, and keeps its answer, so no find is repeated
   // and the frontier list is never rewound. Five slots keep one entry a
-  // cycle going, and the sixth lets the finds go on during a turn-back.
-  localparam int unsigned EntrySlots = 6;
+  // cycle going.
+  localparam int unsigned EntrySlots = 5;
   localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
   // Slot number and a wrap bit
@@ -119,23 +118,23 @@ module bsq_growth_grow
     return n;
   endfunction
 
-  logic                      replay;
-  logic                      epoch_q;
-  logic                      f0_take;
-  logic                      read_go;
-  logic                      hold_reads;
-  logic                      answer_grow;
-  ptr_t                      tail_q;
-  ptr_t                      head_q;
-  ptr_t                      read_q;
-  ptr_t                      answered_q;
-  logic   [VpNbrLatency-1:0] read_valid_q;
-  vtx_t   [  EntrySlots-1:0] slot_vtx_q;
-  label_t [  EntrySlots-1:0] slot_root_q;
-  logic   [  EntrySlots-1:0] slot_active_q;
-  logic   [  EntrySlots-1:0] slot_bnd_q;
-  logic   [  EntrySlotW-1:0] head_slot;
-  logic                      head_answered;
+  logic                            replay;
+  logic                            epoch_q;
+  logic                            f0_take;
+  logic                            read_go;
+  logic                            hold_reads;
+  logic                            answer_grow;
+  ptr_t                            tail_q;
+  ptr_t                            head_q;
+  ptr_t                            read_q;
+  ptr_t                            answered_q;
+  logic         [VpNbrLatency-1:0] read_valid_q;
+  vtx_t         [  EntrySlots-1:0] slot_vtx_q;
+  short_label_t [  EntrySlots-1:0] slot_root_q;
+  logic         [  EntrySlots-1:0] slot_active_q;
+  logic         [  EntrySlots-1:0] slot_bnd_q;
+  logic         [  EntrySlotW-1:0] head_slot;
+  logic                            head_answered;
 
   assign f0_take       = run_i && entry_valid_i && find_ready_i &&
       !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
@@ -143,7 +142,7 @@ module bsq_growth_grow
   assign find_valid_o = f0_take;
   always_comb begin
     find_o       = '0;
-    find_o.label = label_t'(entry_i[EntryW-1:IdxW]);
+    find_o.label = label_t'(entry_label_i);
     find_o.tag   = '0;
   end
 
@@ -174,8 +173,6 @@ module bsq_growth_grow
   logic [YW-1:0] ers_j;
 
   // Evaluate
-  logic [6:0][2:0] e_pos;
-  logic [2:0] e_push_count;
   logic e_valid;
   logic e_late;
   vtx_t e_vtx;
@@ -207,14 +204,15 @@ module bsq_growth_grow
   vtx_t w_vtx_q;
   idx_t w_idx_q;
   logic w_rho_q;
-  label_t w_root_q;
+  short_label_t w_root_q;
   logic [GrowW-1:0] w_g_q;
   logic w_grew_q;
   logic w_self_q;
   logic [5:0] w_abs_q;
   logic [5:0] w_app_q;
   logic [5:0] w_app_bnd_q;
-  logic [2:0] w_upd_q;
+  logic w_upd_q;
+  logic [2:0] w_upd_size;
   logic w_commit_q;
   logic w_done;
   logic [5:0] app_take;
@@ -228,9 +226,9 @@ module bsq_growth_grow
   localparam int unsigned UpdMax = 7;
 
   typedef struct packed {
-    label_t     label;
-    logic [2:0] size;
-    logic       commit;
+    short_label_t label;
+    logic [2:0]   size;
+    logic         commit;
   } upd_t;
 
   upd_t [UpdDepth-1:0] uq_q;
@@ -248,7 +246,7 @@ module bsq_growth_grow
 
   always_comb begin
     e_vtx = nbr_rsp_i.vtx;
-    e_idx = vtx_to_idx(e_vtx);
+    e_idx = nbr_idx_i;
     e_rho = idx_rho(e_idx, basis_i);
     delta = w_idx_q - e_idx;
     fwd_center = '0;
@@ -278,7 +276,7 @@ module bsq_growth_grow
   always_comb begin
     e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
     e_late = !head_answered && !answer_grow;
-    e_root = head_answered ? slot_root_q[head_slot] : find_rsp_i.root;
+    e_root = head_answered ? label_t'(slot_root_q[head_slot]) : find_rsp_i.root;
     e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
     e_active   = head_answered ? slot_active_q[head_slot] :
         find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
@@ -289,7 +287,7 @@ module bsq_growth_grow
       nbr_vertex[s] = nbr_rsp_i.slot[s].kind == SlotVertex;
       nbr_bnd[s]    = nbr_rsp_i.slot[s].kind == SlotBoundary;
       nbr_g[s]      = fwd_center[s] ? w_g_q : nbr_rsp_i.slot[s].field.grow;
-      nbr_label[s]  = fwd_label[s] ? w_root_q : nbr_rsp_i.slot[s].field.label;
+      nbr_label[s]  = fwd_label[s] ? label_t'(w_root_q) : nbr_rsp_i.slot[s].field.label;
     end
 
     // Space edges between two erased-flag vertices, or from an erased-flag
@@ -326,19 +324,6 @@ module bsq_growth_grow
       end
     end
 
-    // Places of the pushes in their group, so the list needs no count
-    begin
-      automatic logic [6:0] pushes;
-      automatic logic [2:0] seen;
-      pushes = {!e_active || !all_complete, e_active ? absorb : 6'b0};
-      seen   = '0;
-      for (int i = 0; i < 7; i++) begin
-        e_pos[i] = seen;
-        seen = seen + 3'(pushes[i]);
-      end
-      e_push_count = seen;
-    end
-
     // The entry is read again while its queries are answered, and arrives
     // after the last answer. A second entry waits until the first is done.
     e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
@@ -371,29 +356,33 @@ module bsq_growth_grow
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
   logic [2:0] push_count;
-  logic [6:0][2:0] w_pos_q;
-  logic [2:0] w_push_count_q;
+  logic [6:0][2:0] w_pos;
   logic [2:0] app_count;
-  logic [3:0] app_before[6];
-  logic [CountW-1:0] left_q;
-  logic [CountW-1:0] next_q;
+  logic [AppLanes-1:0][2:0] app_slot;
+  logic [AppLanes-1:0] app_lane;
   logic [CountW-1:0] fusion_q;
   logic w_lost;
 
   always_comb begin
-    automatic logic [3:0] seen = '0;
-    for (int s = 0; s < 6; s++) begin
-      app_before[s] = seen;
-      seen = seen + 4'(w_app_q[s]);
+    // The first appends of the mask, lowest slot first, one list word a cycle
+    begin
+      automatic logic [5:0] left = w_app_q;
+      app_take = '0;
+      app_slot = '0;
+      for (int k = 0; k < AppLanes; k++) begin
+        for (int s = 5; s >= 0; s--) if (left[s]) app_slot[k] = 3'(s);
+        app_lane[k] = w_valid_q && left != '0 && !abort_i;
+        if (app_lane[k]) app_take[app_slot[k]] = 1'b1;
+        left[app_slot[k]] = 1'b0;
+      end
     end
-    app_take = '0;
-    for (int s = 0; s < 6; s++) app_take[s] = w_app_q[s] && app_before[s] < app_room_i;
     uq_last = uq_tail_q - 2'd1;
     uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    w_upd_size = 3'($countones(w_abs_q));
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
-        int'(uq_q[uq_last].size) + int'(w_upd_q) <= UpdMax;
-    upd_take = w_valid_q && w_upd_q != '0 && (uq_merge || int'(uq_count_q) < UpdDepth);
-    w_done = !w_valid_q || ((w_app_q & ~app_take) == '0 && (w_upd_q == '0 || upd_take));
+        int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
+    upd_take = w_valid_q && w_upd_q && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
+    w_done = !w_valid_q || abort_i || ((w_app_q & ~app_take) == '0 && (!w_upd_q || upd_take));
   end
 
   always_comb begin
@@ -402,39 +391,37 @@ module bsq_growth_grow
     wr_o.vtx = w_vtx_q;
     wr_o.center_en.grow = w_grew_q;
     wr_o.slot_label_en = w_abs_q;
-    wr_o.value.label = w_root_q;
+    wr_o.value.label = label_t'(w_root_q);
     wr_o.value.grow = w_g_q;
 
-    push_valid_o = '0;
-    push_entry_o = '0;
-    push_count = '0;
-    if (w_first_q) begin
-      push_valid_o[6] = w_self_q;
-      push_entry_o[6] = make_entry(w_root_q, w_idx_q);
-      for (int s = 0; s < 6; s++) begin
-        push_valid_o[s] = w_abs_q[s];
-        push_entry_o[s] = make_entry(w_root_q, nbr_idx(w_idx_q, s, w_rho_q));
+    // Places of the pushes in their group, so the list needs no count
+    begin
+      automatic logic [6:0] pushes = {w_self_q, w_abs_q};
+      automatic logic [2:0] seen = '0;
+      for (int i = 0; i < 7; i++) begin
+        w_pos[i] = seen;
+        seen = seen + 3'(pushes[i]);
       end
-      push_count = w_push_count_q;
+      push_count = w_first_q ? seen : '0;
     end
-    push_pos_o = w_pos_q;
+
+    // The entries share one label and are not gated, their valids are
+    push_label_o  = w_root_q;
+    push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
+    push_idx_o[6] = w_idx_q;
+    for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
+    push_pos_o = w_pos;
     push_count_o = {1'b0, push_count};
 
-    app_valid_o = '0;
-    app_entry_o = '0;
-    app_count = '0;
-    if (w_valid_q) begin
-      for (int s = 0; s < 6; s++) begin
-        app_valid_o[s] = app_take[s];
-        app_entry_o[s] =
-            make_entry(w_root_q, w_app_bnd_q[s] ? BoundaryIdx : nbr_idx(w_idx_q, s, w_rho_q));
-      end
-      app_count = 3'($countones(w_app_q));
+    app_count = w_valid_q ? 3'($countones(w_app_q)) : '0;
+    for (int k = 0; k < AppLanes; k++) begin
+      app_valid_o[k] = app_lane[k];
+      app_idx_o[k]   = w_app_bnd_q[app_slot[k]] ? BoundaryIdx : push_idx_o[app_slot[k]];
     end
 
     update_valid_o = uq_count_q != '0;
     update_o = '0;
-    update_o.label = uq_q[uq_head_q].label;
+    update_o.label = label_t'(uq_q[uq_head_q].label);
     update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
         $bits(update_o.add_size)'(uq_q[uq_head_q].size);
     update_o.set_commit = uq_q[uq_head_q].commit;
@@ -442,7 +429,7 @@ module bsq_growth_grow
     // Lost when a push or an append finds its list full, counted as the
     // entries are taken one at a time
     w_lost = w_first_q &&
-        (int'(left_q) + int'(next_q) + int'(push_count) > FrontierCap ||
+        (int'(frontier_count_i) + int'(push_count) > FrontierCap ||
          int'(fusion_q) + int'(app_count) > FusionCap);
   end
 
@@ -463,7 +450,7 @@ module bsq_growth_grow
       read_valid_q <= '0;
       w_valid_q    <= 1'b0;
       w_first_q    <= 1'b0;
-      w_upd_q      <= '0;
+      w_upd_q      <= 1'b0;
       uq_head_q    <= '0;
       uq_tail_q    <= '0;
       uq_count_q   <= '0;
@@ -471,8 +458,6 @@ module bsq_growth_grow
       ers_left_q   <= '0;
       ers_wait_q   <= '0;
       ers_open_q   <= 1'b0;
-      left_q       <= '0;
-      next_q       <= '0;
       fusion_q     <= '0;
     end else begin
       automatic ptr_t answered_next;
@@ -510,26 +495,31 @@ module bsq_growth_grow
       if (w_done) begin
         w_valid_q <= e_advance && !e_bnd_root;
         w_first_q <= e_advance && !e_bnd_root;
-        w_upd_q   <= (e_advance && e_active) ? 3'($countones(absorb)) : '0;
+        w_upd_q   <= e_advance && e_active && absorb != '0;
         w_app_q   <= (e_advance && e_active) ? append : '0;
       end else begin
         w_first_q <= 1'b0;
         w_app_q   <= w_app_q & ~app_take;
-        if (upd_take) w_upd_q <= '0;
+        if (upd_take) w_upd_q <= 1'b0;
       end
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
       if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
       uq_count_q <= uq_count_q + 3'(upd_take && !uq_merge) - 3'(uq_pop);
 
+      // An abandoned window keeps only the update the table is offered,
+      // which must stay until it is taken, and drops its erasure queries
+      if (abort_i) begin
+        uq_tail_q  <= uq_head_q + 2'(uq_count_q != '0 && (!update_ready_i || uq_pop));
+        uq_count_q <= (uq_count_q != '0 && !update_ready_i) ? 3'd1 : 3'd0;
+        ers_left_q <= '0;
+        ers_open_q <= 1'b0;
+      end
+
       // Counts for the capacity checks
       if (start_i) begin
-        left_q   <= step_count_i;
-        next_q   <= '0;
         fusion_q <= '0;
       end else begin
-        if (e_advance) left_q <= left_q - 1'b1;
-        next_q   <= next_q + CountW'(push_count);
         fusion_q <= fusion_q + CountW'($countones(app_take));
       end
     end
@@ -537,9 +527,9 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (f0_take) slot_vtx_q[tail_q.slot] <= idx_to_vtx(entry_i[IdxW-1:0]);
+    if (f0_take) slot_vtx_q[tail_q.slot] <= entry_vtx_i;
     if (answer_grow) begin
-      slot_root_q[answered_q.slot]   <= find_rsp_i.root;
+      slot_root_q[answered_q.slot]   <= short_label_t'(find_rsp_i.root);
       slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
       slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
     end
@@ -555,10 +545,10 @@ module bsq_growth_grow
     if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
       uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
     if (upd_take && uq_merge) begin
-      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_q;
+      uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_size;
       uq_q[uq_last].commit <= uq_q[uq_last].commit || w_commit_q;
     end else if (upd_take) begin
-      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_q, commit: w_commit_q};
+      uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_size, commit: w_commit_q};
     end
     if (w_done) begin
       automatic logic commit = 1'b0;
@@ -566,18 +556,16 @@ module bsq_growth_grow
         automatic int unsigned layer = int'(e_vtx.t) + ((s == 4) ? -1 : (s == 5) ? 1 : 0);
         if (absorb[s] && layer < int'(commit_layers_i)) commit = 1'b1;
       end
-      w_vtx_q        <= e_vtx;
-      w_idx_q        <= e_idx;
-      w_rho_q        <= e_rho;
-      w_root_q       <= e_root;
-      w_g_q          <= e_active ? g_new : g_before;
-      w_grew_q       <= e_active && g_new != g_before;
-      w_self_q       <= !e_active || !all_complete;
-      w_abs_q        <= e_active ? absorb : '0;
-      w_app_bnd_q    <= nbr_bnd;
-      w_commit_q     <= commit;
-      w_pos_q        <= e_pos;
-      w_push_count_q <= e_push_count;
+      w_vtx_q     <= e_vtx;
+      w_idx_q     <= e_idx;
+      w_rho_q     <= e_rho;
+      w_root_q    <= short_label_t'(e_root);
+      w_g_q       <= e_active ? g_new : g_before;
+      w_grew_q    <= e_active && g_new != g_before;
+      w_self_q    <= !e_active || !all_complete;
+      w_abs_q     <= e_active ? absorb : '0;
+      w_app_bnd_q <= nbr_bnd;
+      w_commit_q  <= commit;
     end
   end
 
@@ -607,7 +595,7 @@ module bsq_growth_grow
         a_answer_label : assert (sent_head.label == find_rsp_i.label);
         a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
       end
-      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: idx_to_vtx(entry_i[IdxW-1:0])});
+      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: entry_vtx_i});
     end
   end
   a_response_expected :
