@@ -10,7 +10,10 @@ growth, register-file cluster table, scan-started peel, erasure ring, early
 load) added rows D1 to D5. The area revision (field writes by mask, one
 neighborhood port on the plane, the predecoder on the plane, unlabeled pairs,
 label-order peel starts, no layer frames between units) added rows A1 to
-A11. Every row below gives the failing case, its
+A11. The latency revision (searches of several clusters in flight, records
+with packed edges in a free order, two plane writes a cycle, an abort in
+every engine phase, a busy count of real work, weights of 2 or 3, and the
+area target taken after layout) added rows L1 to L7. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -329,3 +332,70 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - minor
      - The observable-valid bit of the final record is cleared.
      - ``lost_observable``.
+   * - L1
+     - Labels 2 and 3 share root 7 through a chain 2, 3, 7 that the last
+       fusion phase left uncompressed. The find of label 2 takes two passes
+       and that of label 3 one, so label 3 answered first and started the
+       search at its own first vertex, which changed the tree and the
+       boundary vertex.
+     - serious
+     - The label walk keeps up to four finds out and retires their answers
+       in label order before it decides a start.
+     - ``unit_peel`` (a two-pass find ahead of a later label of the same
+       cluster, edge set checked against the model).
+   * - L2
+     - Space weight 2, time weight 3. A predecoded time pair got g = 2 at
+       both ends, which completes every space edge around it from one side
+       at load, so a cluster that absorbed a space neighbor never claimed
+       the pair and two clusters could share a complete edge.
+     - serious
+     - With unequal weights a pair is made only across an edge of the
+       smaller weight.
+     - ``unit_predecoder`` (weights 2 and 2, 2 and 3, 3 and 2),
+       ``random_d5`` and ``random_d17`` (weights drawn from 2 and 3).
+   * - L3
+     - The unit budgets summed to 36,200 synthesized cells, which left about
+       180 cells under the limit once layout added its share.
+     - serious
+     - Group budgets of 19,500 cells (engine) and 14,500 (front end and
+       record path), 1,000 at the top and a reserve for layout. The first
+       layout run measured what layout adds (about 4%).
+     - ``make synth`` per unit, ``make pnr`` (cells after global routing).
+       Both groups are over their budgets (known issue).
+   * - L4
+     - With interleaved searches a chain's parent sits about a port latency
+       back, and its list read was issued before the sibling-run parity
+       was written.
+     - minor
+     - The parity accumulator is forwarded by index to every list read
+       issued within the write latency.
+     - ``unit_peel`` (chain clusters of two to six vertices interleaved
+       with other searches in one batch).
+   * - L5
+     - The predecoder read each seed's neighborhood and then its partner's,
+       about 230 port reads for 130 candidates, so a cold load took about
+       250 cycles.
+     - minor
+     - Each seed is read once. A later neighbor that can still pair is read
+       ahead and its answer kept until its turn, so a pair is decided at its
+       later seed.
+     - ``unit_predecoder`` (port reads per seed), ``unit_growth_load``
+       (cold-load cycles at d = 17, still over 150, known issue).
+   * - L6
+     - The last-round bit arrives with the last syndrome round, so a regular
+       window ready one round earlier has already started and three windows
+       run from that round.
+     - minor
+     - Only a regular window ready on the last syndrome round is folded into
+       its final window, and the session-basis final is loaded early while
+       the engine waits for the readout.
+     - ``session_end_d17`` (every residue of the session length modulo C,
+       both limits), ``unit_window_ctrl``.
+   * - L7
+     - The busy count left out the sweep after each window, and it counted
+       the cycles in which an early-loaded window waits for its last round.
+     - minor
+     - BUSY counts from a window's start, or from its ready round when it was
+       loaded early, to the end of the sweep after it.
+     - ``unit_window_ctrl`` (busy rule every cycle), ``busy_early``,
+       ``throughput_short`` (BUSY beside the model's work counts).

@@ -37,7 +37,9 @@ counters sit on an APB4 slave.
   a 4-bit count of 4-bit leading-zero groups and the remaining nibbles.
   Syndrome words are already XORed with the previous round. First-round
   forcing, the closed final layer from the data readout, erasure words,
-  malformed-packet and session checks, and a ten-beat elastic buffer.
+  malformed-packet and session checks, and a ten-beat elastic buffer. The
+  store writes seam carry words in cycles the ingress leaves free, so it
+  never holds the ingress.
 - Windows of C committed and B buffer layers per basis (registers, default d
   each), seam carry between windows, final windows, an earliest-deadline
   scheduler sharing one engine between X and Z, early load of the window
@@ -49,27 +51,34 @@ counters sit on an APB4 slave.
 - Vertex plane of 12 bits a vertex in six register-file banks written field
   by field through the bit mask, with one neighborhood read port (a vertex
   and its six slots as fields, corrected by recent writes) shared by the
-  predecoder, the growth engine and the peeler. No unit holds a plane word.
+  predecoder, the growth engine and the peeler, and a second write channel
+  that lets load writes and label writes of different banks land in one
+  cycle. No unit holds a plane word.
 - Union-find decoding with weighted half-edge growth on the spacetime graph
-  (space, time and boundary edges, integer weights 1 to 3, erased edges of
-  weight 0). Labels are given in load order, and an erased vertex joins the
+  (space, time and boundary edges, integer weights of 2 or 3, erased edges
+  of weight 0). Labels are given in load order, and an erased vertex joins the
   cluster of its erased up-neighbor. Growth runs in two-phase steps (a
   pipelined grow phase with no union, then a fusion phase), so its result
   does not depend on the order of the frontier list. The cluster table keeps
   parents and attributes in register files with a lost flag a label in flops.
-- Predecoder on the plane that finds isolated defect pairs. A pair takes no
-  label, is loaded with its edge complete, and is claimed by the first
-  cluster that reaches it.
+- Predecoder on the plane that finds isolated defect pairs with one port
+  read a seed, and with unequal weights only across the lighter edge. A pair
+  takes no label, is loaded with its edge complete, and is claimed by the
+  first cluster that reaches it.
 - Peel by breadth-first search started in label order at each committed
-  cluster's first vertex, a reverse pass over the search list, unclaimed
-  pairs emitted from the pair list, restricted to the commit region.
-- Records carry the committed edge list in a specified order, so the first
-  invariant is checkable at the port, plus a length and a sequence number for
-  truncation after reset.
+  cluster's first vertex, with the searches of two clusters in flight, the
+  reverse pass of one batch of clusters overlapping the searches of the
+  next, and unclaimed pairs sent while the peel runs, restricted to the
+  commit region.
+- Records carry the committed edge list, three edges a beat in a free order,
+  so the first invariant is checkable at the port, plus a length and a
+  sequence number for truncation after reset.
 - Lost windows (cluster table, pair, frontier, fusion or search list full,
-  ring guard, malformed round) give window-lost records. A window the ring
-  guard abandons after its record has started is cut short with a lost
-  status.
+  ring guard, malformed round) give window-lost records. A window that the
+  ring guard abandons stops the engine within a few cycles in every phase,
+  and a record already started is cut short with a lost status.
+- BUSY counts the cycles of real engine work (load after ready, predecode,
+  labels, growth, peel, record and the sweep after it).
 - Build options PREDECODE, ERASURE and STATS as fields of one configuration
   struct (`bsq_pkg::cfg_t`), all on by default.
 
@@ -88,11 +97,12 @@ make elab          # Yosys read_slang: no latch, loop, undriven or multiply driv
 make mutants       # one-line RTL faults of dv/mutants/mutants.tsv against their tests
 .ci/run            # the four above, ending with an "N passed, N failed" line
 make test LONG=1   # adds the 20,000-round runs
-make formal        # bounded proof of the cluster table
+make formal        # unbounded proof of the cluster table (k-induction), with bmc and cover runs
+make coverage      # line, branch, toggle and functional coverage of the default build's top-level tests
 make synth         # flow synthesis of the default build on ASAP7: cells and flops per unit, SRAM, slack at 600 MHz
 make synth BUILD=no_predecode   # the same for another build
 make synth UNIT=bsq_peeler      # one module of the default build as the top: cells, flops and slack
-make pnr           # OpenROAD flow on ASAP7 (syn/config.mk), not run
+make pnr           # OpenROAD flow on ASAP7 (syn/config.mk): routed cells, area, slack per corner, DRC, power
 ```
 
 The four builds are the default one and one each without the predecoder,
