@@ -690,13 +690,20 @@ design review table that the test addresses.
      - A5
    * - ``overload_no_stall``
      - default
-     - d = 17, C = B = 4, p = 2 % without erasures, one round every 600
-       cycles, 1,000 rounds in sessions of 100. Decode falls behind the
+     - d = 17, C = B = 4, weights of 3, p = 2 % without erasures, one
+       round every 600 cycles, 1,000 rounds in sessions of 100. Decode falls behind the
        rounds, so the window queues fill
      - no stall on ``s_axis`` and STALLS zero, at least one window lost to
        the ring guard or the queue, LOST against the lost records at the
        ports, the ring-guard fault set exactly when reason 5 or 6 is seen. Prints
        the losses by reason
+     - R2
+   * - ``overload_no_stall_p3``
+     - default
+     - as ``overload_no_stall`` with weights of 2 and p = 3 %, so the queues
+       lose many windows in a row
+     - the same checks (known failure: round events wait behind lost
+       windows and TREADY falls)
      - R2
    * - ``ingress_tready_erasure``
      - default
@@ -983,8 +990,10 @@ report reads the bins from the data file.
        reason 2, a new session with another distance while windows of the
        last one are queued, and an erasure word with a whole row flagged
 
-Measured with ``make coverage`` on the merged design (53 tests, RTL
-files under ``rtl/`` only, after the exclusions below):
+Measured with ``make coverage`` on commit 5486d12 (53 tests, RTL files
+under ``rtl/`` only, after the exclusions below). That commit has the packed
+records but not yet the reworked peeler, load path, growth engine and window
+controller, and the figures were not taken again on the later RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1011,9 +1020,9 @@ Of the 53 tests, 39 passed, 8 failed as listed in
 ``registers`` (a WEIGHT write of 1 completes without PSLVERR, which the
 testbench expects) and ``random_d3``, ``random_d5``, ``random_d9``,
 ``random_d17`` and ``random_mix`` (records with fewer edges than the model,
-for example 1 edge listed where the model has 3). Whether they also fail on
-the plain simulation model of this version was not run. Their data is in the
-figures.
+for example 1 edge listed where the model has 3). They failed because the
+model and the register test had moved to the revised rules before the RTL,
+and they pass on the later RTL. Their data is in the figures.
 
 Every distance from 3 to 17 was decoded in both bases, every record kind and
 every loss reason was seen, and so were both load kinds, aborted and
