@@ -121,22 +121,23 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 75 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 29 of 30 rows killed, 1 known survivor (row 49) | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,292 cycles, 4 of 222 late, all of them session-basis finals (4 of 22 sessions) | `make test` (`latency_short`, known failure) |
-| Latency, as above, 20,000 rounds | as above | worst window 1,782 cycles, 34 late; session-basis final over 1,200 from the readout in 30 of 216 sessions (worst 1,782), non-session final over 1,200 from the last syndrome round in 4 (worst 1,501) | `make test LONG=1` (`latency`, fails) |
-| Throughput, d = 17, p = 1%, 20,000 rounds | no ingress stall | no stall, no window lost, engine busy 98.9%, 1,050 of 2,340 records late (worst 3,663 cycles) | `make test LONG=1` (`throughput`) |
-| Accuracy, p = 1%, 20,000 rounds, default build | d = 9 at most half the failures of d = 5 | d = 5: 28 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy`) |
-| Accuracy, as above, build without the predecoder | as above | d = 5: 27 failures in 1,000 sessions, d = 9: 1 | `make test LONG=1` (`accuracy_no_predecode`) |
-| Flagged against unflagged erasures, d = 5, p = 2.5% and d = 9, p = 3%, 20,000 rounds | fewer failures flagged, at least 20 unflagged | d = 5: unflagged 277 in 1,000 sessions, flagged 23; d = 9: unflagged 223 in 542, flagged 5 | `make test LONG=1` (`erasure_gain_d5_high`, `erasure_gain_d9_high`) |
-| Flagged against unflagged erasures, p = 1%, d = 9, 20,000 rounds | fewer failures flagged | unflagged 2, flagged 0 in 556 sessions | `make test LONG=1` (`erasure_gain_d9`) |
-| Flagged against unflagged erasures, p = 1%, d = 17, 20,000 rounds | fewer failures flagged | undecided: unflagged 0 failures in 295 sessions; every flagged session loses a window (787 to the frontier list, 294 to the ring guard), so no flagged observable is valid | `make test LONG=1` (`erasure_gain_d17`, fails) |
-| Erasures at the stated rate, d = 17, p = 1%, 0.5% flagged | no timing loss | 2 windows lost to the frontier list (as the model decides), 8 to the ring guard | `make test` (`erasure_rate_d17`, known failure) |
-| Cells, default build at d = 17 | under 40,000 | 55,600 (55,664 after the first pass, 177,426 before this rework) | `make synth` |
-| Flops, default build | 4,640 in the unit budgets | 5,820 (5,503, 16,737) | `make synth` |
+| Unit and top-level tests | all pass | 85 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,051 cycles, none late (222 windows) | `make test` (`latency_short`) |
+| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,161 cycles, none late (38 sessions) | `make test` (`session_end_d17`) |
+| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,656 cycles, 14 late | `make test` (`early_load_start`, known failure) |
+| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.6% of the cycles (234 windows) | `make test` (`throughput_short`) |
+| Latency and throughput, 20,000 rounds | as above | not run on this build (see below) | `make test LONG=1` |
+| Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 56,818 (55,600 before this revision) | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 31,634 cells, 2,925 flops (30,839 before) | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 24,341 cells, 2,965 flops (23,917 before) | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +19.9 ps worst slack, no failing endpoint | `make synth` |
-| CI | about ten minutes | 123 passed, 0 failed; 11 min 26 s from an empty build folder (checks 685 s, eight jobs), 5 min 17 s when the compiler cache of an earlier run is kept | `.ci/run` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +21.1 ps worst slack, no failing endpoint | `make synth` |
+| Cells added by layout | measured once | 55,629 after synthesis, 57,862 after global routing (+4.0%, with 3,527 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing) |
+| Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
+| Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins | `make coverage` |
+| CI | about ten minutes | 137 passed, 0 failed; 11 min 52 s from an empty build folder and compiler cache (checks 701 s, eight jobs), 5 min 24 s with the compiler cache of that run | `.ci/run` |
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -145,146 +146,129 @@ until placement. Cells are standard cells, with the SRAM macros counted
 apart, and a submodule counts toward the unit that instantiates it
 (`syn/budget.tsv`). Flops are the flip-flop cells among them.
 
-| Unit | Cells before | Cells, first pass | Cells now | Cell budget | Flops, first pass | Flops now | Flop budget |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| ingress | 8,418 | 7,715 | 8,134 | 3,500 | 916 | 1,050 | 450 |
-| window store with both rings | 5,370 | 3,850 | 4,110 | 2,200 | 247 | 269 | 250 |
-| window controller and basis scheduler | 7,463 | 4,088 | 4,412 | 3,000 | 419 | 466 | 400 |
-| predecoder | 6,281 | 951 | 1,177 | 1,200 | 109 | 119 | 120 |
-| defect extractor | 2,458 | 1,723 | 1,306 | 1,200 | 169 | 112 | 120 |
-| vertex plane with neighborhood port and sweep | 6,404 | 7,305 | 7,211 | 5,500 | 389 | 389 | 650 |
-| growth engine | 88,467 | 13,129 | 13,818 | 6,500 | 987 | 1,251 | 700 |
-| cluster table with its flags | 6,484 | 4,626 | 4,332 | 3,000 | 690 | 694 | 450 |
-| peeler | 39,222 | 4,840 | 4,301 | 4,500 | 547 | 526 | 550 |
-| frame accumulator and record source | 4,275 | 4,109 | 3,569 | 3,300 | 627 | 550 | 550 |
-| registers and counters | 2,484 | 2,484 | 2,386 | 2,300 | 392 | 383 | 400 |
-| top level (reset synchronizer, plane port routing) | 100 | 844 | 844 | | 11 | 11 | |
-| total | 177,426 | 55,664 | 55,600 | 40,000 | 5,503 | 5,820 | 4,640 |
+| Unit | Cells, last revision | Cells now | Cell budget | Flops, last revision | Flops now | Flop budget |
+| --- | --- | --- | --- | --- | --- | --- |
+| ingress | 8,134 | 7,923 | 3,300 | 1,050 | 1,050 | 450 |
+| window store with both rings | 4,110 | 4,244 | 2,100 | 269 | 355 | 250 |
+| window controller and basis scheduler | 4,412 | 5,183 | 2,800 | 466 | 519 | 350 |
+| predecoder | 1,177 | 3,592 | 1,200 | 119 | 250 | 120 |
+| defect extractor | 1,306 | 1,352 | 1,100 | 112 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 7,211 | 7,592 | 5,000 | 389 | 408 | 650 |
+| growth engine | 13,818 | 11,031 | 6,000 | 1,251 | 994 | 700 |
+| cluster table with its flags | 4,332 | 4,437 | 2,900 | 694 | 694 | 450 |
+| peeler | 4,301 | 4,982 | 4,400 | 526 | 579 | 550 |
+| frame accumulator and record source | 3,569 | 3,304 | 3,300 | 550 | 548 | 500 |
+| registers and counters | 2,386 | 2,335 | 1,900 | 383 | 381 | 340 |
+| top level (reset synchronizer, plane port routing) | 844 | 843 | | 11 | 11 | |
+| total | 55,600 | 56,818 | 34,000 of the 40,000 | 5,820 | 5,901 | 4,470 |
 
-"Before" is commit 9cdb308, the release before this rework, "first pass"
-is commit 747c94d and "now" is commit f727e10, whose RTL is that of the tip.
-Every unit meets 600 MHz in that run. The flow's results move by about a
-hundred cells between runs of unchanged RTL. The SRAM is the event ring
-(fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
-store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
-four fakeregfile_64x64 in the cluster table and one for the fusion list. The
-three other builds were not synthesized in either pass, and the build without
-the predecoder needs more SRAM (256-word list banks, 9-bit labels).
+"Last revision" is commit f727e10 and "now" is commit c3c5709, whose RTL is
+that of the tip. Every unit meets 600 MHz in that run. The flow's results
+move by about a hundred cells between runs of unchanged RTL. The SRAM is the
+event ring (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the
+window store, 18 fakeregfile_64x64 for the plane banks and two for the list
+banks, four fakeregfile_64x64 in the cluster table and one for the fusion
+list. The three other builds were not synthesized.
+
+The layout run took commit 71a97d1 (the RTL of the last revision) through
+the stock flow with `syn/config.mk` and `syn/constraint.sdc` on a copy of
+the tree: 29 macros placed with a 2 um halo in a 193 um square die at 40%
+utilization, placement density 0.60, 600 MHz at both corners. After
+clock-tree synthesis and global routing it held 57,862 standard cells
+(3,269 tap and endcap cells left out) against 55,629 synthesized, so layout
+added 4.0%, nearly all of it hold buffers, and synthesis must stay under
+about 38,400 cells for the 40,000 limit. Setup slack after global routing
+was -195 ps and hold slack +8.7 ps (worst of both corners). Detailed
+routing ran for 31 minutes in 17 GB and reached 70% of its first pass with
+8,821 violations, and it was stopped there to free the memory for the test
+runs, so no routed netlist, DRC count, post-route slack or power figure
+exists yet, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit c704682, whose tree differs from the tip only in the README. The
-CI time is that of the first run from an empty build folder, on commit
-e26c483, which gave 122 passed and 1 failed, the failure being
-`early_load_end`, which passed while it was still on the known-failure
-list. The 2,000-round figures come from `make test` in those runs. The 20,000-round latency, throughput, `accuracy`,
-`accuracy_no_predecode`, `erasure_gain_d9` and `erasure_gain_d17` runs and
-the 2,000-round `latency_short` run were taken on commit 456100e, whose RTL
-is that of the tip. The `erasure_gain_d5_high` and `erasure_gain_d9_high`
-runs were taken on commit 78f1fb0, before the second pass. Records
-are matched with the model, so failure counts do not depend on the RTL's
-timing.
-
-The proof of the cluster table is run by `make formal`, outside CI. It
-proves, to a depth of 14 steps with four labels, that a union never loses
-size or parity, that root chains stay acyclic, that a merge of two roots
-never goes round and that every find answer matches a reference union-find
-(`formal/README.md`). It was last run on the cluster table of the tip (bmc
-and cover pass).
+commit 5a1a011, whose tree differs from the tip only in the README. The run
+from an empty build folder was on commit 56a4d61 and gave 136 passed and 1
+failed, the failure being `overload_no_stall` before its stimulus moved to
+weights of 3. The 2,000-round figures come from `make test` in those runs. The 20,000-round runs were not repeated on
+this build; on commit 456100e of the last revision `latency` gave a worst
+window of 1,782 cycles with 34 late, `throughput` passed with no stall,
+`accuracy` gave 28 failures at d = 5 and 1 at d = 9 (27 and 1 without the
+predecoder), and the erasure comparisons at d = 5, p = 2.5% and d = 9,
+p = 3% passed. The proof ran on commit ed98e8e, whose cluster table is that
+of the tip. Coverage was measured on commit 5486d12, before the reworked
+peeler, load path, growth engine and window controller were merged
+(`doc/verification.rst`, Coverage).
 
 ## Known issues
 
-The release misses the area, flop and latency targets. Two passes have now
-been made on every unit, so each miss is listed with its best figure,
-followed by the tests on the known-failure list and the weaknesses we know
-of.
+This revision is the first pass at the latency revision. It meets the
+latency target in the 2,000-round runs and at session end, and misses the
+area targets.
 
-- Area. `make synth` gives 55,600 cells and 5,820 flops against 40,000 and
-  4,640. The peeler and the predecoder meet both budgets, the defect
-  extractor, frame accumulator and registers meet their flop budgets, and
-  every other figure is over. In the second pass the growth engine, ingress,
-  window controller and store gave area for speed or function. The grow and
-  fusion phases went from 1.56 and 2.52 to 1.34 and 1.41 cycles an entry for
-  about 3,100 cells, and the lists and label stage gave back about 2,300.
-  The ingress buffer went to ten beats, so that TREADY stays high for every
-  legal round. The controller keeps a third entry a basis, so that a full
-  queue loses a window instead of holding the stream. The store has an
-  output register, so that the extractor can read ahead. The figures of
-  both passes are in the table above. The cluster table keeps its lost
-  flags in flops (1,630 cells), because the flag of a label's parent is
-  needed in the same pass as the parent read and both register-file copies
-  already serve the two lanes.
-- Latency. The 20,000-round `latency` run gives a worst window of 1,782
-  cycles with 34 late, and the session-basis final misses 1,200 cycles from
-  the readout in 30 of 216 sessions. The grow phase takes 1.34 cycles an
-  entry and the fusion phase 1.41 (`unit_growth_bound` fails 5 windows),
-  the predecoder 0.84 items a cycle, and load and labels 248 cycles at
-  d = 17, p = 1% (`unit_growth_load`) against the budgets' one a cycle and
-  150. Each candidate needs a load write and a label write through the
-  plane's one write port, so load and labels cannot go below two cycles a
-  candidate. The engine is busy 98.9% of the time in the throughput run.
-  `latency_short`, `session_end_d17` and `early_load_start` fail on these
-  bounds.
-- Session end. A regular window that becomes ready in the round before the
-  last syndrome round is not folded into its final window, because the
-  last-round bit arrives one round later and no causal rule keeps every
-  latency bound. The window on the last syndrome round is folded, and the
-  session-basis final is loaded early while the engine waits for the
-  readout.
-- Erasure capacity. The 248 labels cover 0.5% erased data qubits a round at
-  d = 17 and p = 1%, which the specification states, but the 384-entry
-  frontier list reaches 450 entries at that rate (`unit_model_capacity_erasure`),
-  so some windows inside the stated rate are lost with reason 3. The SRAM is
-  at its limit, so the list was not enlarged. Erasure windows also decode
-  slowly enough that the ring guard abandons some inside the operating
-  envelope (`erasure_rate_d17`, `erasure_flag_all`,
-  `erasure_gain_d17_short`), and the 20,000-round `erasure_gain_d17` run
-  decides nothing, because every flagged session loses a window.
+- Area. `make synth` gives 56,818 cells and 5,901 flops. With the 4.0% that
+  layout adds, synthesis must stay under about 38,400. The engine units
+  measure 31,634 against 19,500 and the front end 24,341 against 14,500.
+  The unit budgets now add up to the group budgets (`syn/budget.tsv`), and
+  only the plane's flops meet theirs. This pass gave area for latency: the
+  read-once predecoder keeps an eight-item queue and two read-ahead
+  answers (3,592 cells against 1,200), the interleaved searches cost the
+  peeler 680 cells, the store's carry registers cost 86 flops, and a fourth
+  queue entry a basis costs the controller about 400 cells. The growth
+  engine gave back 2,790 cells (fusion waiting list, one grow slot, index
+  pushes) at unchanged speed. The ingress keeps its ten beats in flops (640
+  of its 1,050), because no SRAM is left for them.
+- Latency. `early_load_start` fails: 14 windows leave up to 2,656 cycles
+  after their last round when a dropped early load is loaded again. A cold
+  load of a whole window at d = 17, p = 0.5% takes 212 cycles on average and
+  256 at worst (`unit_growth_load`) against 150, because the windows hold up
+  to 169 items and the predecoder queue fills. The peel misses its bound of
+  one cycle a searched vertex plus one a label plus 48 in 38 of 47 windows
+  (`unit_peel_bound`, worst 329 cycles over), because each search level costs
+  about six cycles and starts wait for label-table reads. Growth misses its
+  bound in 7 windows (`unit_growth_bound`, worst 751 cycles against 693).
+  The 20,000-round latency run was not repeated on this build.
+- Erasure capacity. The frontier list covers 0.1% erased data qubits a round
+  at d = 17 and p = 1%, not the planned 0.5%. At 0.5% windows are lost to the
+  384-entry list and to the ring guard (`erasure_rate_d17_envelope`,
+  `unit_model_capacity_erasure`, `erasure_flag_all`,
+  `erasure_gain_d17_short`). The SRAM is at its limit, so the list was not
+  enlarged. Above the covered rate, windows are lost with their faults and
+  never give a wrong frame (`erasure_above_d17`).
 - The erasure gain comparison at d = 9 and p = 1% stays undecided in 2,000
   rounds (`erasure_gain_d9_short`); the comparisons at higher p decide it.
-- Ingress. Ten beats keep TREADY high for every legal round in
-  `unit_ingress` and `ingress_tready_erasure`, but the store drops the
-  ingress word ready for one cycle per seam carry word (three cycles a
-  retired window). In probe runs that dropped it at every offset of a
-  d = 17 erasure round with its short codes first, 102 of about 5,800
-  packets saw TREADY low for one or two cycles. Twelve beats covered every
-  probe. The committed tests do not contain that phase.
-- Queue. A round event that would make a third good waiting window of a
-  basis loses the oldest one with reason 6 (`overload_no_stall` passes),
-  but a round event whose basis already has three windows waiting, one of
-  them lost, still waits until the lost record has left, so outside the
-  operating envelope the ingress can still stall.
-- The peeler makes a membership find only for the complete edges that can
-  join two clusters next to a preloaded pair. The argument is written out in
-  the design document and `unit_peel` checks its cases against the model in
-  every window and in directed windows, but it has not been proved with a
-  formal tool.
-- The plane relies on the register files keeping the unwritten bits of a
-  word that is read in the cycle it is written (the RAM wrapper's model does
-  this and gives X in the written bits). The cluster table assumes the
-  whole word is undefined then and pays a go-round for it. Two planted bugs
-  of the cluster table's formal harness (`no_parent_collision`,
-  `no_attr_collision`) survive its simulation for the same reason.
+- The plane relies on a register file keeping the unwritten bits of a word
+  that is read in the cycle it is written, now on both write channels
+  (`unit_plane` counts 2,639 such reads). The Liberty does not say what such
+  a read returns. Keeping the two a cycle apart needs a write queue at each
+  bank.
+- Queue. A round event waits when its basis has four windows waiting, two of
+  them lost, so far outside the operating envelope the ingress can still
+  stall. The window descriptor keeps its own copy of the session values,
+  because dropping it stalled the ingress when a new session arrived while
+  the last window was decoding.
+- The store drops the ingress word ready for a cycle when a second carry
+  burst arrives while the first still waits. The frame accumulator never
+  sends two so close, but `unit_extractor` does.
 - A window lost with more than 256 pairs reports 256 pairs to PAIRS where
   the model counts 257 (`pair_count_lost`).
-- The frame accumulator's edge ready depends on `m_axis_tready` in the same
-  cycle. It meets timing in `make synth`, where the port is given 30% of the
-  period.
-- An abandoned window is decoded to its end, because the growth engine and
-  the peeler have no abort outside the load. The uf table's alloc, update and
-  merge requests are withdrawn at a load abort without a handshake check.
 - No test reaches a fusion step of exactly 192 entries, where the list's lap
   bit keeps a full fusion list from being taken for an empty one.
-- Mutant 49 (`dv/mutants/mutants.tsv`) survives its test and is marked
-  known, with its reason in the table. It was not proved equivalent with eqy
-  or mcy.
+- Mutant 49 survives its test and is marked known. Mutant 83 makes the
+  extractor testbench run into the wall-clock time-out before its cycle
+  watchdog, which is no kill, so it stays inactive.
+- Coverage has no reset in the label, grow, fusion, search, reverse or tail
+  phases, and the cluster table's full answer never reaches the top
+  (`doc/verification.rst`, Coverage). The proof's answer checks (finds and
+  merges against a reference union-find) are bounded to 12 steps.
+- The early-load abort sweeps the plane without waiting for cluster-table
+  answers already in flight. The sweep is far longer than the table's
+  answer time, but nothing checks it.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- CI time. From an empty build folder `.ci/run` took 11 min 26 s (its
-  checks 685 s with eight jobs), against about ten minutes, while a
-  20,000-round test ran beside it on the same machine for part of the time.
-  The compile of the four top-level models (200 to 240 s each) and the
-  mutant models is most of it.
-
-The memory macros are the ASAP7 fakeram and fakeregfile models of the
-OpenROAD flow scripts. They have no simulation models, so the RAM wrappers
-carry their own behavioural ones.
+- Layout. The routed figures, the netlist smoke test and a layout of this
+  build are still to come (see above).
+- Overload. At d = 17, C = B = 4 and p = 3%, far outside the operating
+  envelope, round events wait behind lost windows and `s_axis_tready` falls
+  for 10,886 cycles (`overload_no_stall_p3`). The overload test at p = 2%
+  now runs with weights of 3, because with weights of 2 this build keeps up
+  well enough that no window was lost to the queue or the ring guard, which
+  the test needs.
