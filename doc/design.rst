@@ -681,8 +681,8 @@ engine's end item is ignored there, because the engine has read everything
 it needs by then.
 
 Busy count. The controller drives the ``engine_busy`` field of the
-statistics event, which the BUSY counter counts, and the top level takes
-that field from the controller alone. A window counts from its start when
+statistics event, which the BUSY counter counts, and no other unit sets
+that field. A window counts from its start when
 it is ready then, and an early window from the cycle after the round event
 that makes it ready, until its record retires or the ring guard drops its
 load. The sweep after it counts too: a flag set at that point keeps the

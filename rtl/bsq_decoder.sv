@@ -249,12 +249,8 @@ module bsq_decoder
       .irq_o          (irq)
   );
 
-  // The busy count follows the window controller alone, which leaves out the
-  // cycles in which an early-loaded window waits for its last round
-  always_comb begin
-    ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
-    ev_all.engine_busy = engine_busy;
-  end
+  // The window controller alone raises the busy event
+  assign ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
 
   // Ingress
   bsq_ingress #(

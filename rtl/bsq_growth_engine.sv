@@ -989,7 +989,6 @@ module bsq_growth_engine
     event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) ||
         (step_begin && sync_sent_q && step_ok_q);
     event_d.pair = pairs_left_q != '0;
-    event_d.engine_busy = state_q != StIdle;
   end
 
   logic unused_inputs;
