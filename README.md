@@ -185,7 +185,12 @@ runs, so no routed netlist, DRC count, post-route slack or power figure
 exists yet, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit 5a1a011, whose tree differs from the tip only in the README. The run
+commit 5a1a011. The tip differs from it in the README and in one change
+that moves the busy event to the window controller alone, after which
+`make lint`, `make elab`, `top_smoke`, `top_registers`,
+`top_throughput_short` (BUSY 24.6% as before), `top_busy_early`,
+`unit_growth` and `unit_engine` were run again and pass; the whole of
+`.ci/run` was not. The run
 from an empty build folder was on commit 56a4d61 and gave 136 passed and 1
 failed, the failure being `overload_no_stall` before its stimulus moved to
 weights of 3. The 2,000-round figures come from `make test` in those runs. The 20,000-round runs were not repeated on
