@@ -17,6 +17,9 @@ COUNTED = {"clock_buffer", "clock_inverter", "timing_repair_buffer", "buffer", "
 PHYSICAL = {"fill_cell", "tap_cell", "endcap_cell", "decap_cell", "welltap_cell"}
 MACRO = {"macro", "block"}
 
+# Setup and hold are both judged at the slow and the fast corner
+CORNER_CHECKS = (("max", "WC"), ("min", "WC"), ("max", "BC"), ("min", "BC"))
+
 
 def fail(message):
     print(f"FAIL pnr report: {message}")
@@ -95,11 +98,9 @@ def main():
     antenna = int(metric(route, "detailedroute__antenna__violating__nets", route_path))
 
     slacks = corner_slacks(args.reports / "bsq_corners.txt")
-    for section in (("max", "WC"), ("min", "BC")):
+    for section in CORNER_CHECKS:
         if section not in slacks:
             fail(f"no {section[0]} slack at corner {section[1]}")
-    setup = slacks[("max", "WC")]
-    hold = slacks[("min", "BC")]
 
     print("Standard cells of the routed block (tap, fill and decap cells left out)")
     for name in sorted(classes):
@@ -121,10 +122,11 @@ def main():
     misses = []
     if cells >= CELL_LIMIT:
         misses.append(f"{cells:,} cells, limit {CELL_LIMIT:,}")
-    if setup < 0:
-        misses.append(f"setup slack {setup:.1f} ps at WC")
-    if hold < 0:
-        misses.append(f"hold slack {hold:.1f} ps at BC")
+    for delay, corner in CORNER_CHECKS:
+        slack = slacks[(delay, corner)]
+        if slack < 0:
+            kind = "setup" if delay == "max" else "hold"
+            misses.append(f"{kind} slack {slack:.1f} ps at {corner}")
     if drc:
         misses.append(f"{drc} DRC violations")
     if misses:

@@ -1,7 +1,7 @@
-# Boneset-QEC timing constraints, 600 MHz (times in ps)
+# Boneset-QEC timing constraints, 600 MHz (times in ps, loads in fF)
 # The same file constrains a single unit as the top, whose ports are clk_i
 # and rst_ni.
-set clk_period 1667
+set clk_period 1666.667
 if {[llength [get_ports -quiet clk]]} {
   set clock_port clk
   set reset_port rst_n
@@ -22,6 +22,11 @@ set_input_delay -max $input_max -clock core_clock [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock core_clock [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
+
+# Every input is driven by a small buffer of the library, and every output
+# sees the input pins of about four such buffers (fF)
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4.0 [all_outputs]
 
 # rst_n is asserted asynchronously and only reaches the two-flop reset
 # synchronizer, which releases it on the clock, so no path from it is timed.
