@@ -38,7 +38,7 @@ RTL_F := $(wildcard rtl/*.f)
 DV_SRC := $(shell find -L dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
-.PHONY: all lint test elab checks mutants formal coverage synth pnr clean
+.PHONY: all lint test elab checks mutants formal coverage coverage-exclusions synth pnr clean
 .SECONDARY:
 .PHONY: lint-results test-results elab-results mutant-results
 
@@ -190,6 +190,10 @@ formal:
 
 coverage:
 	scripts/coverage.sh $(B)/coverage $(JOBS)
+
+# The exclusion rows against the present source, in a second
+coverage-exclusions:
+	scripts/coverage_exclusions.py dv/coverage/exclusions.tsv
 
 # Synthesis and layout
 

@@ -11,6 +11,9 @@ mkdir -p "$out"
 rm -rf "$out/results" "$out/data"
 mkdir -p "$out/results" "$out/data"
 
+# Exclusions first, because a moved row would otherwise only show after the whole run
+scripts/coverage_exclusions.py dv/coverage/exclusions.tsv || exit 1
+
 # Model
 MAKEFLAGS=-j$jobs OPT=${OPT:--O1} scripts/vl_build.sh "$model" --top-module tb_top \
   --coverage-line --coverage-toggle --coverage-user dv/coverage/coverage.vlt \

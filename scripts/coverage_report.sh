@@ -2,35 +2,25 @@
 # Coverage report of a merged run: coverage_report.sh OUT_DIR EXCLUSIONS
 # Prints the RTL line, branch and toggle figures, the covergroup bins and the
 # test results. Fails below the line or branch target, on a test without
-# data or on an unreadable line of the data or the exclusion list.
+# data, on an unreadable line of the data or the exclusion list, and on an
+# exclusion whose lines no longer read as the row says.
 set -u
-python3 - "$1" "${2:-dv/coverage/exclusions.tsv}" <<'PY'
-import collections, glob, os, re, sys
+PYTHONPATH=$(dirname "$0") python3 - "$1" "${2:-dv/coverage/exclusions.tsv}" <<'PY'
+import collections, glob, os, pathlib, re, sys
 
 out, excl_path = sys.argv[1:]
 target = 90.0
 status = 0
 
-# Exclusions: file, lines (a-b, n or *), kind (line, branch, toggle or all), reason
-exclusions = []
-for number, text in enumerate(open(excl_path), 1):
-    text = text.rstrip('\n')
-    if not text.strip() or text.startswith('#'):
-        continue
-    cols = text.split('\t')
-    if len(cols) != 4 or not cols[3].strip() or cols[2] not in ('line', 'branch', 'toggle', 'all'):
-        print(f'FAIL {excl_path} line {number}: needs file, lines, kind and reason')
-        status = 1
-        continue
-    if cols[1] == '*':
-        low, high = 0, 1 << 30
-    else:
-        low, _, high = cols[1].partition('-')
-        low, high = int(low), int(high or low)
-    exclusions.append((cols[0], low, high, cols[2]))
+# Exclusions, each still on the code its reason names
+from coverage_exclusions import read as read_exclusions
+exclusions, problems = read_exclusions(pathlib.Path(excl_path))
+for problem in problems:
+    print(f'FAIL {problem}')
+    status = 1
 
 def excluded(path, line, kind):
-    return any(path.endswith(f) and low <= line <= high and k in (kind, 'all')
+    return any(path == f and low <= line <= high and k in (kind, 'all')
                for f, low, high, k in exclusions)
 
 # Points of the merged data
