@@ -62,7 +62,8 @@ def corner_slacks(path):
         if not row:
             fail(f"{path}: unparsed line '{text}'")
         slacks[section] = min(slacks.get(section, float("inf")), float(row.group(2)))
-    if "end" not in path.read_text().split("== ")[-1]:
+    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
+    if not lines or lines[-1] != "== end":
         fail(f"{path} is cut short")
     return slacks
 
