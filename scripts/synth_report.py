@@ -8,6 +8,7 @@ from collections import defaultdict
 from pathlib import Path
 
 MACRO = re.compile(r"fake\w*_(\d+)x(\d+)$")
+SUMMARY = re.compile(r"(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)")
 FLOP = re.compile(r"(ASYNC_)?DFF|SDF|DHL|DLL")
 STAT_IGNORED = re.compile(r"(\d+|-)\s+(\S+\s+)?-\s+(wires|wire bits|public wires|public wire bits|ports|port bits|"
                           r"memories|memory bits|processes)$|[+|]|Chip area|of which used|Found gzip magic|"
@@ -91,7 +92,7 @@ def read_budget(path):
 
 
 def read_timing(path):
-    """Worst slack, the ten worst paths, the failing endpoints and the worst path in full."""
+    """Worst slack, the ten worst paths, the failing endpoints and the worst path of each port."""
     sections = defaultdict(list)
     name = None
     for line in read(path):
@@ -100,7 +101,8 @@ def read_timing(path):
             sections[name]
         elif name:
             sections[name].append(line)
-    for name in ("worst setup slack", "ten worst paths", "failing endpoints", "worst path", "end"):
+    for name in ("worst setup slack", "ten worst paths", "failing endpoints", "worst path", "input ports",
+                 "output ports", "port to port paths", "end"):
         if name not in sections:
             fail(f"{path}: no '{name}' section")
 
@@ -109,14 +111,18 @@ def read_timing(path):
         fail(f"{path}: unparsed worst slack: {sections['worst setup slack']}")
     worst = float(match.group(1))
 
-    paths = []
-    for line in sections["ten worst paths"]:
-        if not line.strip() or line.startswith(("Startpoint", "---")):
-            continue
-        match = re.fullmatch(r"(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)", line.strip())
-        if not match:
-            fail(f"{path}: unparsed path line: {line}")
-        paths.append((match.group(1), match.group(2), float(match.group(3))))
+    def summary_lines(lines):
+        found = []
+        for line in lines:
+            if not line.strip() or line.startswith(("Startpoint", "---")) or line.strip() == "No paths found.":
+                continue
+            match = SUMMARY.fullmatch(line.strip())
+            if not match:
+                fail(f"{path}: unparsed path line: {line}")
+            found.append((match.group(1), match.group(2), float(match.group(3))))
+        return found
+
+    paths = summary_lines(sections["ten worst paths"])
     if not paths:
         fail(f"{path}: no paths reported")
 
@@ -129,7 +135,32 @@ def read_timing(path):
         if not match:
             fail(f"{path}: unparsed endpoint line: {line}")
         endpoints.append((match.group(1), float(match.group(2))))
-    return worst, paths[:10], endpoints
+
+    # One worst path per bus, or none when the bus has no timed path
+    ports = {}
+    for kind in ("input ports", "output ports"):
+        bus = None
+        lines = defaultdict(list)
+        for line in sections[kind]:
+            header = re.fullmatch(r"port (\S+)", line.strip())
+            if header:
+                bus = header.group(1)
+                lines[bus]
+            elif line.strip() == "No paths found.":
+                continue
+            elif bus is not None:
+                lines[bus].append(line)
+            elif line.strip():
+                fail(f"{path}: line before the first port of '{kind}': {line}")
+        if not lines:
+            fail(f"{path}: no ports in '{kind}'")
+        for bus, text in lines.items():
+            found = summary_lines(text)
+            if len(found) > 1:
+                fail(f"{path}: more than one path for port {bus}")
+            ports[(kind.split()[0], bus)] = found[0] if found else None
+    port_to_port = summary_lines(sections["port to port paths"])
+    return worst, paths[:10], endpoints, ports, port_to_port
 
 
 def main():
@@ -141,7 +172,7 @@ def main():
 
     cells, children, (top, hierarchy_total) = read_stat(args.reports / "synth_stat.txt")
     units, limits = read_budget(args.budget) if args.budget else ([], {})
-    worst, paths, endpoints = read_timing(args.reports / "synth_timing.txt")
+    worst, paths, endpoints, ports, port_to_port = read_timing(args.reports / "synth_timing.txt")
     check = read(args.reports / "synth_check.txt")
     if not any(re.search(r"Found and reported 0 problems", line) for line in check):
         fail("synth_check.txt does not report 0 problems")
@@ -230,6 +261,20 @@ def main():
     print(f"{'Slack ps':>9}  Startpoint -> Endpoint")
     for start, end, slack in paths:
         print(f"{slack:>9.1f}  {start} -> {end}")
+
+    # Ports
+    print()
+    print("Worst path of each port, with the input and output delays and the driving cell of the SDC")
+    print(f"{'Slack ps':>9}  {'Port':24} Startpoint -> Endpoint")
+    for (kind, bus), found in sorted(ports.items()):
+        if found:
+            start, end, slack = found
+            print(f"{slack:>9.1f}  {bus + ' (' + kind + ')':24} {start} -> {end}")
+        else:
+            print(f"{'-':>9}  {bus + ' (' + kind + ')':24} no timed path")
+    if port_to_port:
+        start, end, slack = port_to_port[0]
+        print(f"Worst path from an input to an output: {slack:.1f} ps, {start} -> {end}")
 
 
 if __name__ == "__main__":

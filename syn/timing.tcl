@@ -30,5 +30,30 @@ report_checks -path_delay max -group_path_count 1000000 -slack_max 0 -sort_by_sl
 puts "== worst path"
 report_checks -path_delay max -fields {fanout capacitance slew} -digits 1
 
+# Port paths, the worst one of each bus, so every interface is judged apart
+proc port_buses {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    dict lappend buses [regsub {\[\d+\]$} [get_full_name $port] ""] $port
+  }
+  return $buses
+}
+
+puts "== input ports"
+dict for {bus ports} [port_buses [all_inputs -no_clocks]] {
+  puts "port $bus"
+  report_checks -path_delay max -from $ports -format summary -digits 1
+}
+
+puts "== output ports"
+dict for {bus ports} [port_buses [all_outputs]] {
+  puts "port $bus"
+  report_checks -path_delay max -to $ports -format summary -digits 1
+}
+
+puts "== port to port paths"
+report_checks -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 20 \
+  -sort_by_slack -format summary -digits 1
+
 puts "== end"
 sta::redirect_file_end
