@@ -100,10 +100,12 @@ test:
 # Top-level tests first, so the long default model build starts first
 test-results: $(TEST_DIR)/tests_list.result $(TOP_RESULTS) $(UNIT_RESULTS)
 
-# A missing or unreadable test list fails
+# A missing or unreadable test list fails, and so does a known-failure
+# entry that is unreadable, pins nothing or names no test
 $(TEST_DIR)/tests_list.result:
 	scripts/check.sh $@ bash -c 'test -f $(TEST_LIST) && test -z "$(TEST_LIST_BAD)" || \
-		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }'
+		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }; \
+		scripts/known_failures.py check'
 
 # A unit model depends only on the files its list names
 .SECONDEXPANSION:

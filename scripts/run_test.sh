@@ -19,6 +19,13 @@ TIMEFORMAT="%0R %0U %0S run $name"
   </dev/null >"$log" 2>&1; } 2>>"${TIME_LOG:-/dev/null}"
 code=$?
 
+# A listed test must fail exactly as its entry pins it
+if scripts/known_failures.py listed "$name"; then
+  scripts/known_failures.py judge "$name" "$log" "$code" >"$result"
+  [ -s "$result" ] || echo "FAIL $name: no verdict on its known failure" >"$result"
+  exit 0
+fi
+
 if [ "$code" -eq 124 ]; then
   echo "FAIL $name: wall-clock time-out after ${TEST_TIMEOUT:-300} s" >"$result"
 elif [ "$code" -ne 0 ]; then
@@ -29,15 +36,5 @@ elif ! grep -q "TEST PASSED" "$log"; then
   echo "FAIL $name: no TEST PASSED line (see $log)" >"$result"
 else
   echo "PASS $name" >"$result"
-fi
-
-# A test on the known-failure list must still fail, with its reason
-known=$(sed -n "s/^$name[[:space:]]*#[[:space:]]*//p" dv/tests/known_failures.list 2>/dev/null)
-if [ -n "$known" ]; then
-  if grep -q '^PASS' "$result"; then
-    echo "FAIL $name: passed but is listed in dv/tests/known_failures.list" >"$result"
-  else
-    echo "KNOWN $name: $known" >"$result"
-  fi
 fi
 exit 0
