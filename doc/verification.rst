@@ -1071,7 +1071,14 @@ Holes and what would close them:
   (line 242). These are timing cases that the random tests reach only by
   chance, and were not reached here.
 
-``dv/coverage/exclusions.tsv`` gives the reason of every exclusion. They are
+``dv/coverage/exclusions.tsv`` gives the reason of every exclusion, and each
+row carries the text of the first and the last line of its range as well as
+the line numbers. ``make coverage`` stops before it builds its model when a
+row no longer reads as written, and it prints where the text now stands, so
+an edit that moves the code fails the run instead of excluding other code.
+``make coverage-exclusions`` runs that check alone in about a second. To move
+a row after an edit, set its line numbers to the ones printed and run the
+check again. The exclusions are
 property declarations, which are not statements, bodies of functions that
 Verilator inlines into continuous logic without counting them (their callers
 are covered), a constant table built at elaboration, default arms of state
@@ -1090,11 +1097,37 @@ are reported as skipped. ``make test LONG=1`` runs them too, with a time-out
 of 7,200 s a test instead of 300 s. The run ends with the count of passed,
 failed and skipped checks, and each skip is printed by name.
 
-A test named in ``dv/tests/known_failures.list`` (result name and reason)
-still runs. While it fails it is reported as known with its reason and
-counted apart from the passed and failed checks, so it does not fail CI.
-When it passes it counts as failed until its line is removed. The README
-gives the reason of each listed test.
+A test named in ``dv/tests/known_failures.list`` still runs, and it must
+fail in exactly the way its entry says. An entry is the result name and the
+reason on one line, followed by the indented lines that the failing run
+prints. Every line of the log that reports an error, a failed verdict or a
+simulator message (it contains ``ERROR``, ``FAIL``, ``WATCHDOG``, ``%Error``,
+``%Fatal``, ``%Warning`` or ``Assertion failed``) must match one pinned line
+of its own, and every pinned line must be printed. The other pinned lines,
+for example the error counts of the top-level testbench and the figures that
+the reason quotes, must appear anywhere in the log. The cycle stamp and the
+line number of a simulator message are left out of the comparison, and a
+pinned line that ends in ``...`` matches any line that starts with its text.
+For example, ``pair_count_lost`` is pinned as follows::
+
+    top_pair_count_lost # a window lost with 257 isolated pairs, ...
+        TB ERROR PAIRS 256 after 257 pairs, the model counts 257
+        pair_count_lost: 257 pairs placed, window 0 lost, PAIRS 256, model 257
+        errors: testbench 1, sink 0, APB 0, protocol 0, scoreboard 0
+        TEST FAILED
+        %Fatal: tb_top.sv: Assertion failed in tb_top.end_test: pair_count_lost failed
+        %Error: dv/tb/tb_top.sv: Verilog $stop
+
+When the run matches its entry, it is reported as known with its reason and
+counted apart from the passed and failed checks, so it does not fail CI. A
+scoreboard or assertion error that is not pinned, a pinned line that is
+missing, a crash, a wall-clock time-out, a failed model build and a pass
+all count as failures. A pass stays a failure until the entry is removed.
+``scripts/known_failures.py pins LOG`` prints the alarm lines of a failing
+log as a draft of a new entry, which must then be read against the reason.
+The test-list check of ``make test`` also fails when an entry cannot be
+read, pins no line or names a test that does not exist. The README gives
+the reason of each listed test.
 
 A test passes when its simulation exits with status 0, prints
 ``TEST PASSED`` and prints no ``TEST FAILED``. A model that fails to build,
@@ -1138,7 +1171,10 @@ What is not checked
   cover four labels in one register file word.
 * Timing before placement and the ASAP7 cell count come from ``make synth``
   and timing after placement from ``make pnr``. Neither is part of CI, and
-  ``make pnr`` was not run.
+  ``make pnr`` was not run. Before placement the ports are timed with the
+  input and output delays, driving cell and load of the SDC, and
+  ``make synth`` prints the worst path of every port. The path from the
+  synchronized reset to ``pready`` is left to ``make pnr``.
 * At p = 1 % the unflagged errors give few logical failures at d = 9 and
   almost none at d = 17, so the erasure gain tests at those distances can
   end undecided, which fails them. ``erasure_gain_d5_short`` and the two
