@@ -38,7 +38,7 @@ RTL_F := $(wildcard rtl/*.f)
 DV_SRC := $(shell find -L dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
 DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
-.PHONY: all lint test elab checks mutants formal coverage synth pnr clean
+.PHONY: all lint test elab checks mutants formal coverage coverage-exclusions synth pnr clean
 .SECONDARY:
 .PHONY: lint-results test-results elab-results mutant-results
 
@@ -100,10 +100,12 @@ test:
 # Top-level tests first, so the long default model build starts first
 test-results: $(TEST_DIR)/tests_list.result $(TOP_RESULTS) $(UNIT_RESULTS)
 
-# A missing or unreadable test list fails
+# A missing or unreadable test list fails, and so does a known-failure
+# entry that is unreadable, pins nothing or names no test
 $(TEST_DIR)/tests_list.result:
 	scripts/check.sh $@ bash -c 'test -f $(TEST_LIST) && test -z "$(TEST_LIST_BAD)" || \
-		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }'
+		{ echo "missing $(TEST_LIST) or bad lines:$(TEST_LIST_BAD)"; exit 1; }; \
+		scripts/known_failures.py check'
 
 # A unit model depends only on the files its list names
 .SECONDEXPANSION:
@@ -190,6 +192,10 @@ formal:
 
 coverage:
 	scripts/coverage.sh $(B)/coverage $(JOBS)
+
+# The exclusion rows against the present source, in a second
+coverage-exclusions:
+	scripts/coverage_exclusions.py dv/coverage/exclusions.tsv
 
 # Synthesis and layout
 
