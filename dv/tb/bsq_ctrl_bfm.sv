@@ -152,8 +152,10 @@ module bsq_ctrl_bfm
   endfunction
 
   // Sends the next round of the open session. A malformed round is logged as
-  // the all-zero tainted round that the block stores in its place.
-  task automatic send_round(bit last, malform_e malform = MalNone);
+  // the all-zero tainted round that the block stores in its place. With
+  // queue_only the packet is queued and the task returns at once, so that
+  // rounds queued together leave back to back.
+  task automatic send_round(bit last, malform_e malform = MalNone, bit queue_only = 1'b0);
     ctrl_packet p = new();
     frame_t events[2];
     qubits_t erased;
@@ -182,7 +184,10 @@ module bsq_ctrl_bfm
     if (round == 0) events[!noise.basis] = '0;
     layer_events[layer_key(sess_id, 1'b0, round)] = events[0];
     layer_events[layer_key(sess_id, 1'b1, round)] = events[1];
-    send(p);
+    if (queue_only) begin
+      outbox.push_back(p);
+      ->kick;
+    end else send(p);
   endtask
 
   task automatic send_readout(malform_e malform = MalNone);

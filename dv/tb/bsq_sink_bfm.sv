@@ -81,15 +81,20 @@ module bsq_sink_bfm
   end
 
   // Backpressure
-  // Tests can hold a record at its header (hold_header) or stop every beat
-  // (hold_all), so that a record leaves on a cycle of their choice.
+  // Tests can hold a record at its header (hold_header) or its status beat
+  // (hold_last), or stop every beat (hold_all), so that a record leaves on a
+  // cycle of their choice. With alternate set the sink is ready every other
+  // cycle whatever stall_ppm says.
   bit   hold_header = 1'b0;
+  bit   hold_last = 1'b0;
   bit   hold_all = 1'b0;
+  bit   alternate = 1'b0;
   bit   at_header = 1'b1;
   logic ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_q <= 1'b0;
+    else if (alternate) ready_q <= !ready_q;
     else ready_q <= (stall_ppm == 0) ? 1'b1 : !rng.chance(stall_ppm);
   end
 
@@ -98,7 +103,8 @@ module bsq_sink_bfm
     else if (m_axis_tvalid && m_axis_tready) at_header <= m_axis_tlast;
   end
 
-  assign m_axis_tready = ready_q && !hold_all && !(hold_header && at_header && m_axis_tvalid);
+  assign m_axis_tready = ready_q && !hold_all && !(hold_header && at_header && m_axis_tvalid) &&
+      !(hold_last && m_axis_tvalid && m_axis_tlast);
 
   // Waits for a record, returns it in order
   task automatic next_record(output record_t rec);
