@@ -306,14 +306,17 @@ task automatic test_clear_events();
       sessions_done = 1'b1;
     end
     while (!sessions_done || pending[0].size() != 0 || pending[1].size() != 0) begin
-      longint release_edge;
-      longint clear_at;
-      longint latency;
-      int     offset;
-      bit     kind;
-      bit     counted;
-      int     expected_stalls;
-      string  where;
+      longint        release_edge;
+      longint        clear_at;
+      longint        latency;
+      int            offset;
+      bit            kind;
+      bit            counted;
+      logic   [31:0] expected_windows;
+      logic   [31:0] expected_lost;
+      logic   [31:0] expected_late;
+      logic   [31:0] expected_stalls;
+      string         where;
       @(posedge clk);
       if (!(m_axis_tvalid && m_axis_tlast && !m_axis_tready)) continue;
       kind = m_axis_tdata[0];
@@ -358,28 +361,25 @@ task automatic test_clear_events();
         fail($sformatf("%s: the status beat was not taken at edge %0d", where, release_edge));
       counted = clear_edge < release_edge;
       latency = counted ? last_latency : 0;
-      expected_stalls = count_between(stall_edges, clear_edge, stalls_edge);
+      expected_windows = 32'(counted);
+      expected_lost = 32'(counted && kind);
+      expected_late = 32'(counted && last_latency > longint'(lat_bound));
+      expected_stalls = 32'(count_between(stall_edges, clear_edge, stalls_edge));
       $display(
           "clear_events: %s: WINDOWS %0d LOST %0d LATE_COUNT %0d STALLS %0d, expected %0d %0d %0d %0d, LAT_LAST %0d LAT_MAX %0d, latency %0d",
-          where, windows, lost, late, stalls, counted, counted && kind,
-          counted && last_latency > longint'(lat_bound), expected_stalls, lat_last, lat_max,
-          last_latency);
-      if (windows != 32'(counted))
-        fail($sformatf("%s: WINDOWS %0d, expected %0d", where, windows, counted));
-      if (lost != (counted && kind))
-        fail($sformatf("%s: LOST %0d, expected %0d", where, lost, counted && kind));
-      if (late != (counted && last_latency > longint'(lat_bound)))
-        fail($sformatf(
-             "%s: LATE_COUNT %0d, expected %0d",
-             where,
-             late,
-             counted && last_latency > longint'(lat_bound)
-             ));
+          where, windows, lost, late, stalls, expected_windows, expected_lost, expected_late,
+          expected_stalls, lat_last, lat_max, last_latency);
+      if (windows != expected_windows)
+        fail($sformatf("%s: WINDOWS %0d, expected %0d", where, windows, expected_windows));
+      if (lost != expected_lost)
+        fail($sformatf("%s: LOST %0d, expected %0d", where, lost, expected_lost));
+      if (late != expected_late)
+        fail($sformatf("%s: LATE_COUNT %0d, expected %0d", where, late, expected_late));
       if (stalls != expected_stalls)
         fail($sformatf("%s: STALLS %0d, expected %0d", where, stalls, expected_stalls));
       // No rule covers the latency registers when CLEAR meets the record's
       // acceptance, so they are judged only on the cycles either side
-      if (offset != 0 && (lat_last != latency[15:0] || lat_max != latency[15:0]))
+      if (offset != 0 && (lat_last != 32'(latency[15:0]) || lat_max != 32'(latency[15:0])))
         fail($sformatf(
              "%s: LAT_LAST %0d and LAT_MAX %0d, expected %0d", where, lat_last, lat_max, latency));
     end
@@ -392,7 +392,7 @@ task automatic test_clear_events();
       fail($sformatf(
            "%0d offsets left without a %s record",
            remaining[kind].size(),
-           kind ? string'("lost") : string'("decoded")
+           kind != 0 ? string'("lost") : string'("decoded")
            ));
   min_windows = decoded;
 endtask
