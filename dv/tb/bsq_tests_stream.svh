@@ -7,26 +7,31 @@ function automatic void envelope_lengths(int unsigned d, output int unsigned com
   buffer = u_ctrl.rng.range(d, commit < WindowSumMax - commit ? commit : WindowSumMax - commit);
 endfunction
 
-// Runs one tracked session and fails on every packet that saw TREADY low
+// Runs one tracked session and fails on every packet that saw TREADY low.
+// The message gives the earlier sessions that still owe records of each
+// basis once the packet is in.
 task automatic stream_session(tb_session s, ref int unsigned stalled_packets,
                               ref int unsigned planned);
   mark_envelope(s);
   open_tracked(s);
   planned += s.windows();
   for (int unsigned r = 0; r <= s.rounds; r++) begin
+    string packet = r < s.rounds ? $sformatf("round %0d", r) : "readout";
     if (r < s.rounds) u_ctrl.send_round(r == s.rounds - 1);
     else u_ctrl.send_readout();
     if (u_ctrl.last_stalls != 0) begin
+      int earlier[2] = '{0, 0};
+      for (int b = 0; b < 2; b++) foreach (pending[b][k]) if (pending[b][k].id < s.id) earlier[b]++;
       stalled_packets++;
       fail($sformatf(
-           "session %0d (d = %0d, %0d rounds) %s: s_axis_tready low for %0d cycles",
+           "session %0d (d = %0d, %0d rounds) %s: s_axis_tready low for %0d cycles, %0d and %0d earlier sessions owe X and Z records",
            s.id,
            s.d,
            s.rounds,
-           r < s.rounds ? $sformatf(
-               "round %0d", r
-           ) : "readout",
-           u_ctrl.last_stalls
+           packet,
+           u_ctrl.last_stalls,
+           earlier[0],
+           earlier[1]
            ));
     end
   end
