@@ -31,11 +31,8 @@ module bsq_apb_bfm
   endfunction
 
   function automatic void check(apb_request r);
-    string name = r.write ? $sformatf(
-        "write of 0x%08x strobe %b at 0x%03x", r.data, r.strb, r.addr
-    ) : $sformatf(
-        "read at 0x%03x", r.addr
-    );
+    string name = r.write ? $sformatf("write of 0x%08x strobe %b at 0x%03x", r.data, r.strb, r.addr)
+                          : $sformatf("read at 0x%03x", r.addr);
     case (r.expect_kind)
       ExpectError: begin
         if (!r.err) fail({name, " completed without PSLVERR"});
@@ -111,9 +108,9 @@ module bsq_apb_bfm
     ->kick;
   endfunction
 
-  // Write whose access phase completes at the rising edge at which cycle
-  // reads at_edge. The setup phase starts on the falling edge two edges before,
-  // so the driver must be idle by then.
+  // Write whose access phase completes at the rising edge numbered at_edge,
+  // the value of cycle sampled there. The setup phase starts on the falling
+  // edge before the rising edge at_edge - 1, so the driver must be idle then.
   task automatic write_at(logic [11:0] addr, logic [31:0] data, longint at_edge);
     apb_request r = request(1'b1, addr, data, 4'hf, ExpectOk);
     if (clk) @(negedge clk);
