@@ -108,6 +108,20 @@ module bsq_apb_bfm
     ->kick;
   endfunction
 
+  // Write whose access phase completes at the rising edge numbered at_edge,
+  // the value of cycle sampled there. The setup phase starts on the falling
+  // edge before the rising edge at_edge - 1, so the driver must be idle then.
+  task automatic write_at(logic [11:0] addr, logic [31:0] data, longint at_edge);
+    apb_request r = request(1'b1, addr, data, 4'hf, ExpectOk);
+    if (clk) @(negedge clk);
+    if (cycle > at_edge - 1 || requests.size() != 0) begin
+      fail($sformatf("write at 0x%03x cannot complete at edge %0d", addr, at_edge));
+      return;
+    end
+    while (cycle < at_edge - 1) @(negedge clk);
+    run(r);
+  endtask
+
   task automatic run(apb_request r);
     post(r);
     while (!r.done) @(posedge clk);
