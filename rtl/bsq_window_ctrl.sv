@@ -1,10 +1,11 @@
 // Each round event steps a countdown per basis to its next regular window,
-// and every window that becomes ready is queued, lost already when it holds a
-// bad round. A grant of the basis scheduler turns the queue head into a
-// descriptor from the session values and the cursor of its basis, and starts
-// it on the engine or sends it on the lost path. While the engine is idle the
-// window that will be ready first is started early, after the last syndrome
-// round the session-basis final.
+// and every window that becomes ready is queued with its first slot and the
+// tag of its session, lost already when it holds a bad round. A grant of the
+// basis scheduler turns the queue head into a descriptor from its session's
+// values and the cursor of its basis, and starts it on the engine or sends it
+// on the lost path. While the engine is idle the window that will be ready
+// first is started early, after the last syndrome round the session-basis
+// final.
 module bsq_window_ctrl
   import bsq_pkg::*;
 #(
@@ -48,6 +49,11 @@ module bsq_window_ctrl
 );
 
   localparam int unsigned QueueDepth = 4;
+  // Every session older than the newest one that still has a window queued
+  // has one in the queue of the basis with the oldest window, so one more
+  // slot than a queue has entries is never short.
+  localparam int unsigned SessSlots = QueueDepth + 1;
+  localparam int unsigned SessW = $clog2(SessSlots);
   localparam int unsigned CountdownW = WinLenW + 1;
   localparam int unsigned TaintAgeW = WinLenW;
   // The record header carries 15 bits of the window index, so the cursor
@@ -61,18 +67,35 @@ module bsq_window_ctrl
     EntryQueue     = 2'd3
   } entry_lost_e;
 
-  // A queued window keeps only its ready time and lost state. Its place in
-  // the session comes from the cursor of its basis, and only the newest entry
-  // of a basis can be a final window.
+  // Values of a session that windows still need after the next session has
+  // started. The other basis starts one round later, so it has its own first
+  // erasure slot.
+  typedef struct packed {
+    sess_cfg_t                cfg;
+    logic [RoundW-1:0]        start_round;
+    logic [1:0][ErsSlotW-1:0] start_ers_slot;
+    logic                     raw_observable;
+  } sess_t;
 
-  // Next window of a basis. Both cursors restart at the session's first
-  // round, and the other basis adds the round it starts later as a carry
-  // until its first window has gone.
+  // A queued window keeps its ready time, lost state, session tag, first
+  // event slot and the layers of a final. The rest of its place in the
+  // session comes from the cursor of its basis, or from its session's values
+  // when it is the first window of its basis in the session.
+  typedef struct packed {
+    logic [SessW-1:0]   sess;
+    logic               first;
+    logic               final_win;
+    logic [WinLenW-1:0] final_layers;
+    logic [SlotW-1:0]   slot;
+  } entry_t;
+
+  // Next window of a basis to dispatch. A cursor restarts at the session's
+  // first round, and the other basis adds the round it starts later as a
+  // carry until its first window has gone.
   typedef struct packed {
     logic                first;
     logic [RoundW-1:0]   round;
     logic [IndexW-1:0]   index;
-    logic [SlotW-1:0]    slot;
     logic [ErsSlotW-1:0] ers_slot;
   } cursor_t;
 
@@ -91,6 +114,7 @@ module bsq_window_ctrl
     logic                raw_observable;
     entry_lost_e         lost;
     logic [TimeW-1:0]    ready_time;
+    logic [RoundW-1:0]   start_round;
     sess_cfg_t           cfg;
   } held_t;
 
@@ -103,27 +127,12 @@ module bsq_window_ctrl
     endcase
   endfunction
 
-  // Slot a number of rounds on or back, for steps below one ring
+  // Slot a number of rounds on, for steps below one ring
   function automatic logic [SlotW-1:0] slot_step(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
     logic [SlotW:0] sum;
     sum = {1'b0, slot} + (SlotW + 1)'(step);
     if (sum >= (SlotW + 1)'(RingSlots)) return SlotW'(sum - (SlotW + 1)'(RingSlots));
     else return sum[SlotW-1:0];
-  endfunction
-
-  function automatic logic [SlotW-1:0] slot_back(logic [SlotW-1:0] slot, logic [WinLenW-1:0] step);
-    logic [SlotW:0] diff;
-    diff = {1'b0, slot} - (SlotW + 1)'(step);
-    if (diff[SlotW]) return SlotW'(diff + (SlotW + 1)'(RingSlots));
-    else return diff[SlotW-1:0];
-  endfunction
-
-  function automatic logic [ErsSlotW-1:0] ers_back(logic [ErsSlotW-1:0] slot,
-                                                   logic [WinLenW-1:0] step);
-    logic [ErsSlotW:0] diff;
-    diff = {1'b0, slot} - (ErsSlotW + 1)'(step);
-    if (diff[ErsSlotW]) return ErsSlotW'(diff + (ErsSlotW + 1)'(ErsDepth));
-    else return diff[ErsSlotW-1:0];
   endfunction
 
   function automatic logic [ErsSlotW-1:0] ers_step(logic [ErsSlotW-1:0] slot,
@@ -156,73 +165,67 @@ module bsq_window_ctrl
   end
 
   // Queue occupancy and schedule state, declared early for the ready term
-  logic      [1:0] queue_full;
-  logic      [1:0] queue_empty;
-  logic      [1:0] open_q;
-  logic      [1:0] ready_make;
-  logic            pending_q;
-  sess_cfg_t       cfg_q;
+  logic [1:0] queue_full;
+  logic [1:0] queue_empty;
+  logic [1:0] open_q;
+  logic [1:0] made_q;
+  logic [1:0] ready_make;
 
   // Round events are taken and decided in one cycle. An event waits only when
-  // it would make a window of a basis whose four entries are taken, or while
-  // windows of the previous session wait and it would make a window of the
-  // next one or start yet another session. Its ready term depends on the
-  // event, which the ingress holds in flops.
-  logic            round_take;
-  logic            sess_start;
-  logic            old_waiting;
+  // it would make a window of a basis whose four entries are taken. Its ready
+  // term depends on the event, which the ingress holds in flops.
+  logic       round_take;
+  logic       sess_start;
 
   assign sess_start = round_i.session_start;
-  assign old_waiting = !(&queue_empty) && (pending_q || sess_start);
-  assign round_ready_o = !(|(ready_make & queue_full)) &&
-      !(old_waiting && (|ready_make || (pending_q && sess_start)));
+  assign round_ready_o = !(|(ready_make & queue_full));
   assign round_take = round_valid_i && round_ready_o;
 
-  // Window lengths, of the session the round event belongs to and of the
-  // session of the queued windows
+  // Window lengths of the session the round event belongs to
   logic [WinLenW-1:0] make_full_len;
   logic [WinLenW-1:0] make_first_len;
-  logic [WinLenW-1:0] half_commit;
+  logic [WinLenW-1:0] make_half_commit;
 
-  assign make_full_len  = round_i.cfg.commit_len + round_i.cfg.buffer_len;
-  assign make_first_len = ((round_i.cfg.commit_len + 1'b1) >> 1) + round_i.cfg.buffer_len;
-  assign half_commit    = (cfg_q.commit_len + 1'b1) >> 1;
+  assign make_half_commit = (round_i.cfg.commit_len + 1'b1) >> 1;
+  assign make_full_len    = round_i.cfg.commit_len + round_i.cfg.buffer_len;
+  assign make_first_len   = make_half_commit + round_i.cfg.buffer_len;
 
-  // Session values. A session that starts while windows of the previous one
-  // wait stays pending, and its values are taken from the first of its round
-  // events that finds the queues empty. The cursors restart then, at the
-  // first round of each basis. Every round event carries the session values.
-  // The window that is out keeps its own copy in the descriptor, because a
-  // new session can be loaded under it.
-  logic [  RoundW-1:0] start_round_q;
-  logic                raw_observable_q;
-  logic                load_session;
-  logic [ WinLenW-1:0] load_layer;
-  logic [  RoundW-1:0] load_round;
-  logic [   SlotW-1:0] load_slot;
-  logic [ErsSlotW-1:0] load_ers_slot;
+  // Session table. A session start takes the next slot at once, whatever
+  // still waits, because every queued window and the descriptor register
+  // name their own session. Every round event carries the session values.
+  sess_t             sess_q     [SessSlots];
+  logic  [SessW-1:0] sess_now_q;
+  logic  [SessW-1:0] sess_next;
+  logic  [SessW-1:0] make_sess;
+  sess_t             sess_now;
 
-  // With nothing of the last session waiting the event is always taken, so
-  // its valid alone decides, which keeps the ready term off the cursor loads.
-  assign load_session = round_valid_i && (sess_start || pending_q) && &queue_empty;
+  assign sess_next = (sess_now_q == SessW'(SessSlots - 1)) ? '0 : sess_now_q + 1'b1;
+  assign make_sess = sess_start ? sess_next : sess_now_q;
+  assign sess_now  = sess_q[sess_now_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_valid_o <= 1'b0;
-      pending_q      <= 1'b0;
-    end else begin
-      if (round_take) stored_valid_o <= 1'b1;
-      if (round_take && sess_start && !load_session) pending_q <= 1'b1;
-      else if (load_session) pending_q <= 1'b0;
+      sess_now_q     <= '0;
+    end else if (round_take) begin
+      stored_valid_o <= 1'b1;
+      if (sess_start) sess_now_q <= sess_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (round_take) begin
       stored_round_o <= round_i.round;
-      if (round_i.readout) raw_observable_q <= round_i.raw_observable;
+      if (sess_start) begin
+        sess_q[sess_next].cfg <= round_i.cfg;
+        sess_q[sess_next].start_round <= round_i.round;
+        sess_q[sess_next].start_ers_slot[round_i.cfg.basis] <= round_i.ers_slot;
+        sess_q[sess_next].start_ers_slot[!round_i.cfg.basis] <= ers_step(
+            round_i.ers_slot, WinLenW'(1)
+        );
+      end
+      if (round_i.readout) sess_q[sess_now_q].raw_observable <= round_i.raw_observable;
     end
-    if (load_session) cfg_q <= round_i.cfg;
   end
 
   // Bad rounds of the session: rounds since the last one, saturating one
@@ -250,13 +253,13 @@ module bsq_window_ctrl
   // Window schedule per basis. The countdown reaches zero on the round that
   // completes the next regular window, and it steps to -1 when the session
   // basis folds that window into its final.
-  logic        [           1:0] made_q;
   logic        [           1:0] taint_q;
-  logic        [   WinLenW-1:0] final_layers_q[2];
-  logic        [CountdownW-1:0] countdown_q   [2];
+  logic        [CountdownW-1:0] countdown_q  [2];
+  logic        [     SlotW-1:0] next_slot_q  [2];
   logic        [           1:0] make;
   logic        [           1:0] make_closing;
   entry_lost_e [           1:0] make_lost;
+  entry_t      [           1:0] make_entry;
 
   for (genvar b = 0; b < 2; b++) begin : g_schedule
     logic                  is_session;
@@ -268,6 +271,7 @@ module bsq_window_ctrl
     logic                  closing;
     logic [   WinLenW-1:0] final_layers;
     logic                  tainted;
+    logic [     SlotW-1:0] start_slot;
 
     assign is_session = round_i.cfg.basis == 1'(b);
     assign made       = made_q[b] && !sess_start;
@@ -338,26 +342,32 @@ module bsq_window_ctrl
         if (regular) countdown_q[b] <= CountdownW'(round_i.cfg.commit_len) - 1'b1;
         else countdown_q[b] <= count - 1'b1;
       end
-      if (make_closing[b]) final_layers_q[b] <= final_layers;
+    end
+
+    // First event slot of the next window to be made. It steps when a window
+    // is made, from flops and the session values of the event, so the ready
+    // decision only enables it.
+    assign start_slot = is_session ? round_i.slot : slot_step(round_i.slot, WinLenW'(1));
+
+    always_ff @(posedge clk_i) begin
+      if (round_take && sess_start) begin
+        next_slot_q[b] <= start_slot;
+      end else if (make[b]) begin
+        next_slot_q[b] <= slot_step(
+            next_slot_q[b], (is_session || made) ? round_i.cfg.commit_len : make_half_commit);
+      end
+    end
+
+    // Queue entry of a window made by this event. Only the other basis can
+    // make one on a session start, its empty final in a one-round session.
+    always_comb begin
+      make_entry[b].sess         = make_sess;
+      make_entry[b].first        = !made;
+      make_entry[b].final_win    = closing;
+      make_entry[b].final_layers = final_layers;
+      make_entry[b].slot         = sess_start ? start_slot : next_slot_q[b];
     end
   end
-
-  // Layer of the round event in its session, and the slots of its layer 0.
-  // The rounds of the newest session are counted, because a pending session
-  // is loaded before its first window, while the count is still below the
-  // window length.
-  logic [WinLenW-1:0] sess_layer_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sess_layer_q <= '0;
-    else if (round_take && sess_start) sess_layer_q <= WinLenW'(1);
-    else if (round_take && sess_layer_q != '1) sess_layer_q <= sess_layer_q + 1'b1;
-  end
-
-  assign load_layer = sess_start ? '0 : sess_layer_q;
-  assign load_slot = slot_back(round_i.slot, load_layer);
-  assign load_round = ripple_add(round_i.round, ~RoundW'(load_layer), 1'b1);
-  assign load_ers_slot = ers_back(round_i.ers_slot, load_layer);
 
   // Dispatch state
   logic          engine_busy_q;
@@ -417,29 +427,27 @@ module bsq_window_ctrl
   // windows keep their entries and ready times until their records can leave,
   // and the fourth entry lets one of them wait beside two good windows and a
   // new one. Only a window that would need a fifth entry holds the round
-  // event, which takes two lost windows held back by the engine.
+  // event, which takes two lost windows held back by the engine. Windows of
+  // several sessions can wait in one queue, each with its own session tag.
   logic        [1:0] pop;
   logic        [1:0] early_taken;
   entry_lost_e [1:0] head_lost;
-  logic        [1:0] head_final;
+  entry_t      [1:0] head;
   logic        [1:0] fault_guard;
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
     entry_lost_e [QueueDepth-1:0]            lost_q;
     entry_lost_e [QueueDepth-1:0]            lost_hit;
     entry_lost_e [QueueDepth-1:0]            shift_lost;
+    entry_t      [QueueDepth-1:0]            entry_q;
+    entry_t      [QueueDepth-1:0]            shift_entry;
     logic        [QueueDepth-1:1][TimeW-1:0] time_q;
     logic        [QueueDepth-1:0][TimeW-1:0] shift_time;
     logic        [QueueDepth-1:0]            valid_q;
     logic        [QueueDepth-1:0]            kept;
     logic        [QueueDepth-1:0]            push_at;
-    logic                                    final_q;
     logic                                    push;
     logic                                    overflow;
-    logic                                    empty_final;
-    logic        [   WinLenW-1:0]            head_commit;
-    logic        [     SlotW-1:0]            slot        [QueueDepth];
-    logic        [QueueDepth-1:0]            is_final;
     logic        [QueueDepth-1:0]            guarded;
     logic        [QueueDepth-1:0]            guard_hit;
     logic        [QueueDepth-1:0]            good;
@@ -460,25 +468,11 @@ module bsq_window_ctrl
     // Every begin moves the event ring on by one slot, so a waiting window
     // first loses data when the round of its first event slot comes around
     // again. The erasure ring is deeper, so comparing event slots is enough.
-    // The head window starts at the cursor and each one behind it a commit
-    // length later. An empty final window has nothing to lose.
-    assign empty_final = final_layers_q[b] == '0;
-    assign head_commit = (cursor_q[b].first && cfg_q.basis != 1'(b)) ?
-        half_commit : cfg_q.commit_len;
-    assign slot[0] = cursor_q[b].slot;
-    assign slot[1] = slot_step(cursor_q[b].slot, head_commit);
-    for (genvar i = 2; i < QueueDepth; i++) begin : g_slot
-      assign slot[i] = slot_step(slot[i-1], cfg_q.commit_len);
-    end
-
-    always_comb begin
-      is_final = '0;
-      if (final_q) is_final = valid_q & ~(valid_q >> 1);
-    end
-
+    // An empty final window has nothing to lose.
     for (genvar i = 0; i < QueueDepth; i++) begin : g_entry
-      assign guarded[i]   = valid_q[i] && lost_q[i] == EntryGood && !(is_final[i] && empty_final);
-      assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == slot[i];
+      assign guarded[i] = valid_q[i] && lost_q[i] == EntryGood &&
+          !(entry_q[i].final_win && entry_q[i].final_layers == '0);
+      assign guard_hit[i] = begin_take && guarded[i] && begin_i.slot == entry_q[i].slot;
 
       always_comb begin
         lost_hit[i] = guard_hit[i] ? EntryRingGuard : lost_q[i];
@@ -487,11 +481,13 @@ module bsq_window_ctrl
 
     // Entries as they stand after the pop
     always_comb begin
-      shift_lost = lost_hit;
-      shift_time = {time_q, cand_time_o[b]};
+      shift_lost  = lost_hit;
+      shift_entry = entry_q;
+      shift_time  = {time_q, cand_time_o[b]};
       if (pop[b]) begin
-        shift_lost = {EntryGood, lost_hit[QueueDepth-1:1]};
-        shift_time = {time_q[QueueDepth-1], time_q};
+        shift_lost  = {EntryGood, lost_hit[QueueDepth-1:1]};
+        shift_entry = {entry_q[QueueDepth-1], entry_q[QueueDepth-1:1]};
+        shift_time  = {time_q[QueueDepth-1], time_q};
       end
     end
 
@@ -513,25 +509,27 @@ module bsq_window_ctrl
         if (push_at[i]) lost_q[i] <= make_lost[b];
         else if (overflow && oldest_good[i]) lost_q[i] <= EntryQueue;
         else lost_q[i] <= shift_lost[i];
+        entry_q[i] <= push_at[i] ? make_entry[b] : shift_entry[i];
       end
       cand_time_o[b] <= push_at[0] ? round_i.arrival : shift_time[0];
       for (int i = 1; i < QueueDepth; i++) begin
         time_q[i] <= push_at[i] ? round_i.arrival : shift_time[i];
       end
-      if (push) final_q <= make_closing[b];
     end
 
 `ifndef SYNTHESIS
     logic [QueueDepth-1:0] good_q;
+    logic [QueueDepth-1:0] sess_hit;
     for (genvar i = 0; i < QueueDepth; i++) begin : g_good
-      assign good_q[i] = valid_q[i] && lost_q[i] == EntryGood;
+      assign good_q[i]   = valid_q[i] && lost_q[i] == EntryGood;
+      assign sess_hit[i] = valid_q[i] && entry_q[i].sess == sess_next;
     end
 `endif
 
     assign queue_full[b]  = &valid_q;
     assign queue_empty[b] = !valid_q[0];
     assign head_lost[b]   = lost_hit[0];
-    assign head_final[b]  = is_final[0];
+    assign head[b]        = entry_q[0];
     assign fault_guard[b] = |guard_hit || overflow;
   end
 
@@ -556,18 +554,24 @@ module bsq_window_ctrl
   end
 
   // A round taken in this cycle may complete the window, so the start waits
-  assign early_go = dispatch_free && engine_idle_i && &queue_empty && !pending_q &&
+  assign early_go = dispatch_free && engine_idle_i && &queue_empty &&
       !round_valid_i && |open_q && !wait_retire_q[early_basis];
 
   // The granted head or the early window as a descriptor, from the cursor of
-  // its basis. A final window holds the layers from the cursor to the round
-  // at which the countdown stopped.
+  // its basis and the values of its session. The first window of a basis in
+  // a session takes a fresh cursor from those values instead. A final window
+  // holds the layers from the cursor to the round at which the countdown
+  // stopped. The early window is always of the newest session.
   logic                      pick_basis;
+  sess_t                     pick_sess;
+  logic                      pick_restart;
+  cursor_t                   restart_cursor;
   cursor_t                   pick_cursor;
   logic                      pick_first;
   logic                      pick_late;
   logic                      pick_session;
   logic                      pick_final;
+  logic        [WinLenW-1:0] pick_half_commit;
   logic        [WinLenW-1:0] pick_stride;
   logic        [WinLenW-1:0] pick_len;
   logic        [WinLenW-1:0] pick_rest;
@@ -578,14 +582,23 @@ module bsq_window_ctrl
   held_t                     pick_desc;
 
   assign pick_basis = grant_valid_i ? grant_basis_i : early_basis;
-  assign pick_cursor = cursor_q[pick_basis];
+  assign pick_sess = grant_valid_i ? sess_q[head[pick_basis].sess] : sess_now;
+  assign pick_restart = grant_valid_i ? head[pick_basis].first : !made_q[pick_basis];
+
+  assign restart_cursor.first = 1'b1;
+  assign restart_cursor.round = pick_sess.start_round;
+  assign restart_cursor.index = '0;
+  assign restart_cursor.ers_slot = pick_sess.start_ers_slot[pick_basis];
+
+  assign pick_cursor = pick_restart ? restart_cursor : cursor_q[pick_basis];
   assign pick_first = pick_cursor.first;
   assign pick_late = pick_first && !pick_session;
-  assign pick_session = cfg_q.basis == pick_basis;
-  assign pick_final = grant_valid_i ? head_final[pick_basis] : open_q != 2'b11;
-  assign pick_stride = (pick_session || !pick_first) ? cfg_q.commit_len : half_commit;
-  assign pick_len = pick_stride + cfg_q.buffer_len;
-  assign pick_rest = grant_valid_i ? final_layers_q[pick_basis] :
+  assign pick_session = pick_sess.cfg.basis == pick_basis;
+  assign pick_final = grant_valid_i ? head[pick_basis].final_win : open_q != 2'b11;
+  assign pick_half_commit = (pick_sess.cfg.commit_len + 1'b1) >> 1;
+  assign pick_stride = (pick_session || !pick_first) ? pick_sess.cfg.commit_len : pick_half_commit;
+  assign pick_len = pick_stride + pick_sess.cfg.buffer_len;
+  assign pick_rest = grant_valid_i ? head[pick_basis].final_layers :
       WinLenW'(CountdownW'(pick_len) - countdown_q[pick_basis]);
   assign pick_layers = pick_final ? pick_rest : pick_len;
   assign pick_commit = pick_final ? pick_rest : pick_stride;
@@ -596,17 +609,19 @@ module bsq_window_ctrl
     pick_desc.basis = pick_basis;
     pick_desc.index = pick_cursor.index;
     pick_desc.first_round = ripple_add(pick_cursor.round, '0, pick_late);
-    pick_desc.first_slot = pick_cursor.slot;
+    pick_desc.first_slot = grant_valid_i ? head[pick_basis].slot : next_slot_q[pick_basis];
     pick_desc.first_ers_slot = pick_cursor.ers_slot;
     pick_desc.num_layers = pick_layers;
     pick_desc.open_bottom = pick_first ? !pick_session : prev_lost_q[pick_basis];
     pick_desc.final_win = pick_final;
     pick_desc.obs_invalid    = pick_final && pick_session &&
         (pick_lost != EntryGood || (sess_lost_q[pick_basis] && !pick_first));
-    pick_desc.raw_observable = grant_valid_i && pick_final && pick_session && raw_observable_q;
+    pick_desc.raw_observable = grant_valid_i && pick_final && pick_session &&
+        pick_sess.raw_observable;
     pick_desc.lost = pick_lost;
     pick_desc.ready_time = cand_time_o[pick_basis];
-    pick_desc.cfg = cfg_q;
+    pick_desc.start_round = pick_sess.start_round;
+    pick_desc.cfg = pick_sess.cfg;
   end
 
   // The early window becomes ready with the predicted shape, or the load is
@@ -629,7 +644,8 @@ module bsq_window_ctrl
   // Cursor step of a dispatched window, one datapath for both bases. The
   // early window steps its cursor in the cycle after it becomes ready, to
   // keep the round event's decision off the cursor adders. Its basis has
-  // nothing queued or dispatched before then.
+  // nothing queued or dispatched before then. An early start writes its
+  // cursor back, so a fresh cursor of a new session is in place for the step.
   logic                  step_valid;
   logic                  early_step_q;
   logic                  step_basis;
@@ -637,27 +653,17 @@ module bsq_window_ctrl
   cursor_t               step_cursor;
   logic                  step_late;
   cursor_t               step_next;
-  cursor_t               load_cursor;
 
-  assign step_valid           = grant_valid_i || early_step_q;
-  assign step_basis           = grant_valid_i ? grant_basis_i : desc_q.basis;
-  assign step_commit          = grant_valid_i ? pick_commit : desc_o.commit_layers;
-  assign step_cursor          = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
-  assign step_late            = step_cursor.first && step_basis != cfg_q.basis;
+  assign step_valid         = grant_valid_i || early_step_q;
+  assign step_basis         = grant_valid_i ? grant_basis_i : desc_q.basis;
+  assign step_commit        = grant_valid_i ? pick_commit : desc_o.commit_layers;
+  assign step_cursor        = grant_valid_i ? pick_cursor : cursor_q[desc_q.basis];
+  assign step_late          = step_cursor.first && !(grant_valid_i ? pick_session : desc_session);
 
-  assign step_next.round      = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
-  assign step_next.first      = 1'b0;
-  assign step_next.index      = step_cursor.index + 1'b1;
-  assign step_next.slot       = slot_step(step_cursor.slot, step_commit);
-  assign step_next.ers_slot   = ers_step(step_cursor.ers_slot, step_commit);
-
-  // New session values: the cursors restart, the queues being empty. The
-  // other basis starts one round later.
-  assign load_cursor.first    = 1'b1;
-  assign load_cursor.round    = load_round;
-  assign load_cursor.index    = '0;
-  assign load_cursor.slot     = load_slot;
-  assign load_cursor.ers_slot = load_ers_slot;
+  assign step_next.round    = ripple_add(step_cursor.round, RoundW'(step_commit), step_late);
+  assign step_next.first    = 1'b0;
+  assign step_next.index    = step_cursor.index + 1'b1;
+  assign step_next.ers_slot = ers_step(step_cursor.ers_slot, step_commit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) early_step_q <= 1'b0;
@@ -666,19 +672,8 @@ module bsq_window_ctrl
 
   for (genvar b = 0; b < 2; b++) begin : g_cursor
     always_ff @(posedge clk_i) begin
-      if (load_session) begin
-        if (round_i.cfg.basis == 1'(b)) begin
-          cursor_q[b] <= load_cursor;
-        end else begin
-          cursor_q[b].first    <= 1'b1;
-          cursor_q[b].round    <= load_round;
-          cursor_q[b].index    <= '0;
-          cursor_q[b].slot     <= slot_step(load_slot, WinLenW'(1));
-          cursor_q[b].ers_slot <= ers_step(load_ers_slot, WinLenW'(1));
-        end
-      end else if (step_valid && step_basis == 1'(b)) begin
-        cursor_q[b] <= step_next;
-      end
+      if (step_valid && step_basis == 1'(b)) cursor_q[b] <= step_next;
+      else if (early_go && early_basis == 1'(b)) cursor_q[b] <= pick_cursor;
     end
   end
 
@@ -799,22 +794,13 @@ module bsq_window_ctrl
     end
   end
 
-  // Start round of the session of the window that is out. It is taken at a
-  // dispatch while the session basis has not dispatched yet, because a new
-  // session is loaded while the window of the last one can still be out.
-  always_ff @(posedge clk_i) begin
-    if ((grant_valid_i || early_go) && cursor_q[cfg_q.basis].first) begin
-      start_round_q <= cursor_q[cfg_q.basis].round;
-    end
-  end
-
   // Fields that follow from the register. A regular window commits all but
   // its buffer layers.
   always_comb begin
     desc_o.basis = desc_q.basis;
     desc_o.index = WinIdxW'(desc_q.index);
     desc_o.first_round = desc_q.first_round;
-    desc_o.first_layer = ripple_add(desc_q.first_round, ~start_round_q, 1'b1);
+    desc_o.first_layer = ripple_add(desc_q.first_round, ~desc_q.start_round, 1'b1);
     desc_o.first_slot = desc_q.first_slot;
     desc_o.first_ers_slot = desc_q.first_ers_slot;
     desc_o.num_layers = desc_q.num_layers;
@@ -908,20 +894,17 @@ module bsq_window_ctrl
       (ers_hit || ers_passed_q) == gap_erasure);
   a_early_step_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_step_q |-> !grant_valid_i);
-  a_load_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_session |-> round_ready_o);
-  a_load_layer :
+  a_session_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_session |-> CountdownW'(load_layer) == CountdownW'(make_full_len) - 1'b1 -
-      (round_i.cfg.basis ? g_schedule[1].count : g_schedule[0].count));
+      round_take && sess_start |-> !(|{g_queue[1].sess_hit, g_queue[0].sess_hit}));
+  a_restart_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (grant_valid_i || early_go) && !pick_restart |-> !cursor_q[pick_basis].first);
   a_retire_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_engine |-> retire_i.index == desc_o.index);
   a_begin_after_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_take && round_take));
-  a_load_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(load_session && (step_valid || early_pending)));
   a_start_no_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(round_take && sess_start && early_pending));

@@ -122,6 +122,9 @@ module tb_window_ctrl;
     int          cut_after;
     int          release_layer;
     int unsigned tail_max;
+    bit          hold_at_end;
+    bit          release_at_readout;
+    bit          no_hold;
   } plan_t;
 
   // Expected window, from the rules of the window schedule
@@ -406,8 +409,9 @@ module tb_window_ctrl;
                  "basis %0d window %0d: ring guard without a conflict", desc.basis, desc.index));
         end
         LostQueue: begin
-          // The two windows behind it were made while it waited
-          if (exp_q[desc.basis].size() < QueueWait || e.final_win || !taken_at.exists(
+          // The two windows behind it were made while it waited. Behind a
+          // final window they belong to later sessions.
+          if (exp_q[desc.basis].size() < QueueWait || !taken_at.exists(
                   exp_q[desc.basis][0].ready_round
               ) || !taken_at.exists(
                   exp_q[desc.basis][1].ready_round
@@ -1000,7 +1004,14 @@ module tb_window_ctrl;
     round_evt.cfg <= cfg;
     do begin
       @(posedge clk);
-      if (!round_ready) held++;
+      if (!round_ready) begin
+        held++;
+        // Fail once and let the engine go, so the run goes on
+        if (p.no_hold && held == 1) begin
+          fail($sformatf("round %0d held", r));
+          engine_hold <= 1'b0;
+        end
+      end
     end while (!round_ready);
     if (held != 0) n_round_hold++;
     last_held   = held;
@@ -1031,12 +1042,14 @@ module tb_window_ctrl;
       bit tainted = l == p.taint_layer;
       if (l == p.cut_after) return;
       if (tainted || (p.order_taint_layer >= 0 && l >= p.order_taint_layer)) sess_tainted = 1'b1;
+      if (p.hold_at_end && l == int'(p.r) - 1) engine_hold <= 1'b1;
       send_round(p, l, l == 0, l == int'(p.r) - 1, 1'b0, tainted, sess_tainted, raw_obs, cfg);
       if (l <= p.release_layer && last_held != 0)
         fail($sformatf("round %0d held %0d cycles with the engine held", l, last_held));
       if (l == p.release_layer) engine_hold <= 1'b0;
     end
     send_round(p, p.r, 1'b0, 1'b0, 1'b1, 1'b0, sess_tainted, raw_obs, cfg);
+    if (p.release_at_readout) engine_hold <= 1'b0;
   endtask
 
   function automatic plan_t mk(int unsigned d, bit sb, int unsigned c, int unsigned b,
@@ -1056,6 +1069,23 @@ module tb_window_ctrl;
     p.cut_after = -1;
     p.release_layer = -1;
     p.tail_max = 20;
+    p.hold_at_end = 1'b0;
+    p.release_at_readout = 1'b0;
+    p.no_hold = 1'b0;
+    return p;
+  endfunction
+
+  // Session at one round a period with C = B = d, an engine of the envelope's
+  // pace, and the engine held from its last syndrome round or released once
+  // its readout is taken
+  function automatic plan_t b2b(int unsigned d, bit sb, int unsigned r, bit hold, bit let_go);
+    plan_t p;
+    p = mk(d, sb, d, d, r);
+    p.gap = 560;
+    p.decode_max = 300;
+    p.hold_at_end = hold;
+    p.release_at_readout = let_go;
+    p.no_hold = 1'b1;
     return p;
   endfunction
 
@@ -1108,6 +1138,9 @@ module tb_window_ctrl;
     plan_t p;
     int unsigned seed;
     int unsigned early_finals;
+    int unsigned lost_guard;
+    int unsigned lost_queue;
+    int unsigned behind_sessions;
     begin_valid  = 1'b0;
     begin_req    = '0;
     round_valid  = 1'b0;
@@ -1331,6 +1364,44 @@ module tb_window_ctrl;
     run_session(mk(9, 1, 4, 4, 30));
     run_session(mk(3, 0, 2, 2, 1));
     drain();
+
+    // Back-to-back sessions at one round a period, with one- and two-round
+    // sessions between long ones. The engine is held from the end of a
+    // session to the readout of the short one behind it, so the finals of the
+    // earlier session still wait when the next sessions start. No round event
+    // may wait and no window may be lost to the ring guard or the queue.
+    lost_guard = n_lost_reason[LostRingGuard];
+    lost_queue = n_lost_reason[LostQueue];
+    behind_sessions = n_pending;
+    run_session(b2b(17, 1, 57, 1'b1, 1'b0));
+    run_session(b2b(15, 1, 1, 1'b0, 1'b1));
+    run_session(b2b(13, 1, 45, 1'b1, 1'b0));
+    run_session(b2b(13, 0, 2, 1'b0, 1'b1));
+    run_session(b2b(17, 0, 40, 1'b1, 1'b0));
+    run_session(b2b(3, 1, 2, 1'b0, 1'b1));
+    run_session(b2b(11, 1, 30, 1'b1, 1'b0));
+    run_session(b2b(9, 0, 1, 1'b0, 1'b1));
+    run_session(b2b(17, 1, 51, 1'b0, 1'b0));
+    drain();
+    if (n_lost_reason[LostRingGuard] != lost_guard || n_lost_reason[LostQueue] != lost_queue)
+      fail("back-to-back sessions lost windows to the ring guard or the queue");
+    if (n_pending < behind_sessions + 4)
+      fail($sformatf("only %0d sessions started behind waiting windows", n_pending - behind_sessions
+           ));
+
+    // The same with three one-round sessions behind a long one and the engine
+    // held throughout. Windows of four sessions wait in each queue, the
+    // oldest good ones go out lost to the queue, and still no round event
+    // waits.
+    lost_queue = n_lost_reason[LostQueue];
+    run_session(b2b(17, 0, 60, 1'b1, 1'b0));
+    run_session(b2b(7, 1, 1, 1'b0, 1'b0));
+    run_session(b2b(5, 0, 1, 1'b0, 1'b0));
+    run_session(b2b(3, 1, 1, 1'b0, 1'b1));
+    run_session(b2b(13, 1, 30, 1'b0, 1'b0));
+    drain();
+    if (n_lost_reason[LostQueue] < lost_queue + 4)
+      fail("windows of four sessions never filled a queue");
 
     // Random sessions
     for (int i = 0; i < 40; i++) begin
