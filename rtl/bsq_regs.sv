@@ -66,6 +66,13 @@ module bsq_regs #(
   } counter_e;
   localparam int unsigned NumCounters = 9;
 
+  // Counters whose event reaches the block a cycle after it happens: the
+  // retire state of the record source follows the accepted status beat, and
+  // the growth engine and the ingress send their events from flops
+  localparam logic [NumCounters-1:0] EventLate = NumCounters'(
+      (1 << CntLate) | (1 << CntWindows) | (1 << CntLost) | (1 << CntGrowthSteps) |
+      (1 << CntStalls));
+
   // Reset values
   localparam logic [bsq_pkg::DistW-1:0] DistanceReset = bsq_pkg::DistW'(bsq_pkg::DistMax);
   localparam logic [bsq_pkg::WinLenW-1:0] CommitReset = bsq_pkg::WinLenW'(17);
@@ -97,6 +104,7 @@ module bsq_regs #(
   logic [                15:0]       lat_max_q;
   logic [                15:0]       lat_last_q;
   logic [     NumCounters-1:0]       count_event;
+  logic [     NumCounters-1:0]       count_step;
   logic [     NumCounters-1:0][31:0] count_raw;
   logic [     NumCounters-1:0]       count_full;
   logic [     NumCounters-1:0]       count_select;
@@ -113,6 +121,7 @@ module bsq_regs #(
   logic                              access_error;
   logic [                31:0]       read_data;
   logic                              clear;
+  logic                              clear_q;
 
   assign apb_access = psel_i && penable_i;
   assign word_addr  = {paddr_i[11:2], 2'b00};
@@ -261,6 +270,13 @@ module bsq_regs #(
   // Reset gates the interrupt directly, as for the stream ports
   assign irq_o = irq_q && rst_ni;
 
+  // A CLEAR also drops the late events that arrive in the next cycle, because
+  // they happened in the cycle of the write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   // Latency registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,7 +285,7 @@ module bsq_regs #(
     end else if (clear) begin
       lat_max_q  <= '0;
       lat_last_q <= '0;
-    end else if (retire_valid_i) begin
+    end else if (retire_valid_i && !clear_q) begin
       lat_last_q <= retire_i.latency;
       if (retire_i.latency > lat_max_q) lat_max_q <= retire_i.latency;
     end
@@ -285,6 +301,7 @@ module bsq_regs #(
   assign count_event[CntBusy] = event_i.engine_busy;
   assign count_event[CntStalls] = event_i.ingress_stall;
   assign count_event[CntCycles] = 1'b1;
+  assign count_step = count_event & ~(EventLate &{NumCounters{clear_q}});
 
   // Each counter steps through a ripple chain of toggle enables and wraps.
   // The carry out of its top bit sets a sticky full flag, which reads as all
@@ -298,7 +315,7 @@ module bsq_regs #(
 
       always_comb begin
         logic carry;
-        carry = count_event[k];
+        carry = count_step[k];
         for (int i = 0; i < 32; i++) begin
           toggle[i] = carry;
           carry = carry && value_q[i];
@@ -398,13 +415,20 @@ module bsq_regs #(
                                         !(pwdata_i[1] && pwdata_i[9]) |-> pslverr_o);
   a_bound_legal:       assert property (lat_bound_q != '0);
 
-  // Counters against a plain saturating adder
+  // Counters against a plain saturating adder, with the late events of the
+  // cycle after a CLEAR dropped
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_check
     if (k == CntLate || Cfg.stats) begin : g_on
       a_count_step :
       assert property (disable iff (!rst_ni) !clear |=> (count_raw[k] | {32{count_full[k]}}) ==
           ($past(count_raw[k] | {32{count_full[k]}}) == '1 ? '1 :
-          $past(count_raw[k] | {32{count_full[k]}}) + 32'($past(count_event[k]))));
+          $past(count_raw[k] | {32{count_full[k]}}) +
+          32'($past(count_event[k]) && !(EventLate[k] && $past(clear, 2)))));
+      if (EventLate[k]) begin : g_late
+        a_count_late_drop :
+        assert property (disable iff (!rst_ni)
+            clear ##1 !clear |=> count_raw[k] == '0 && !count_full[k]);
+      end
       a_count_clear :
       assert property (disable iff (!rst_ni) clear |=> count_raw[k] == '0 && !count_full[k]);
     end

@@ -1,0 +1,3 @@
+rtl/bsq_pkg.sv
+rtl/bsq_regs.sv
+dv/unit/regs/tb_regs.sv
