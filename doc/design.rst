@@ -497,36 +497,46 @@ reports the session tainted.
 
 Queue. Each basis has a queue of four entries, with the head always in
 entry 0, so its ready time drives ``cand_time`` straight from the flops.
-An entry holds only the ready time and the lost state (22 bits). Only the
-newest entry of a basis can be its final window, so one flag per basis
-marks it. The first round, index and slots of the head come from the
-cursor of its basis, which is the window that is dispatched next. The
-cursor holds the first round, the index (15 bits, as in the record header),
-the event and erasure slots and a flag for the first window of the basis.
-It steps by the commit length at each dispatch and restarts with each
-session. Two good windows of a basis may wait. The second is needed at a
+An entry holds the ready time, the lost state, the tag of its session, a
+flag for the first window of its basis in that session, a final flag with
+the final's layers, and its first event slot (39 bits). The event slot is
+taken from a small cursor per basis that stands on the next window to be
+made. It loads from the round event at a session start and steps by the
+commit length whenever a window is made. The first round, index and
+erasure slot of the head come from the dispatch cursor of its basis, which
+stands on the window that is dispatched next. That cursor holds the first
+round, the index (15 bits, as in the record header), the erasure slot and
+a flag for the first window of the basis. It steps by the commit length at
+each dispatch. For the first window of a basis in a session the dispatch
+takes a fresh cursor from the session's values instead, so windows of
+several sessions can follow each other in one queue. Two good windows of a
+basis may wait. The second is needed at a
 session end, where a regular window that became ready two rounds before the
 last can still wait when the final window of its basis becomes ready.
 Inside the operating envelope no basis has more than those two windows
 waiting.
 
 A round event that makes a third good window of a basis is still taken in
-its cycle. The oldest good window of that basis is marked lost with reason
-6 and raises the ring-guard fault, and the new window takes the next free
-entry. We drop the oldest window because it is the one that is already
-late and the next to meet the ring guard, while the newer windows can
-still make their bound. The lost window keeps its entry and ready time
-until the lost path sends its record, and the next window of the basis
-then decodes with a time boundary below, as after every lost window. Each
-record needs its own ready time for the late bit, so the queue cannot
-shrink lost windows to a count. The fourth entry is there for a lost
-window whose record the busy engine or record sink holds back: two good
-windows can wait behind it and a third still finds an entry, so that event
-is taken too. A round event waits (``round_ready`` low) only when its basis
-already has four windows waiting, which takes two lost windows held back
-while two more of the basis wait. The ready term is decided from the event
-flags, the session basis and registered state, because the ingress holds
-the event in flops.
+its cycle. The oldest good window of that basis is marked lost with reason 6
+and raises the ring-guard fault, and the new window takes the next free
+entry. We drop the oldest window because it is the one that is already late
+and the next to meet the ring guard, while the newer windows can still make
+their bound. The lost window keeps its entry and ready time until the lost
+path sends its record, and the next window of the basis then decodes with a
+time boundary below, as after every lost window. Each record needs its own
+ready time for the late bit, so the queue cannot shrink lost windows to a
+count. The fourth entry is there for a lost window whose record the busy
+engine or record sink holds back: two good windows can wait behind it and a
+third still finds an entry, so that event is taken too. A round event waits
+(``round_ready`` low) only when the four queue entries of the basis it would
+make a window for are all taken, which takes two lost windows held back
+while two more of the basis wait. The windows may belong to different
+sessions. For example, with the engine held from the last syndrome round of
+a long session through three one-round sessions, each queue holds windows of
+all four sessions, the two oldest of them lost to the queue, and the next
+window of that basis would wait. The ready term is decided from the event
+flags, the session basis and registered state, because the ingress holds the
+event in flops.
 
 For example, at d = 5 with C = B = 2 and the engine held, X makes windows
 at rounds 3, 5 and 7. The event of round 7 is taken at once, the X window
@@ -537,40 +547,44 @@ rounds 3, 5 and 7 all wait at round 7, the event of round 9 is still taken,
 and the window of round 5 goes out with reason 6.
 
 Session boundary. The next session's round 0 arrives one round after the
-readout, when the session-basis final often still waits for the engine. We
-take the new session at once but mark it pending, because the queued
-windows still need the old session values and cursors. The first round
-event of the new session that finds the queues empty loads its session
-values, which every round event carries, and restarts the cursors. A small counter of the rounds since the
-newest session start gives the event's layer, and from it the session's
-first round and slots. Both cursors restart at the session's first round,
+readout, when the finals of the session often still wait for the engine.
+We take the new session at once. Its start writes the next slot of a
+session table with the session values, which every round event carries,
+the session's first round, the first erasure slot of each basis and, at
+its readout, the raw observable. Every window made from then on is tagged
+with that slot, so a queued window finds its own session's values however
+many sessions have started since. The table has five slots. Every session
+older than the newest one that still has a window queued has one in the
+queue of the basis with the oldest waiting window, so at most four such
+sessions and the newest one are live, and an assertion checks that a
+session start never reuses a slot that a queued window still names. The
+window that is out carries its session values and first round in the
+descriptor register. A fresh cursor starts at the session's first round,
 and the other basis adds the one round by which it starts later as the
-carry into the cursor adder until its first window has gone. A round
-event that would make a window while the old session's windows wait, or a
-further session start, waits. The first window of a session ends
-ceil(C/2) + B rounds after its start at the earliest (26 at d = 17), so
-inside the envelope nothing waits there.
+carry into the cursor adder until its first window has gone.
+
+For example, a session of 57 rounds at d = 17 can be followed, one round
+period after its readout, by a one-round session at d = 15 and then by a
+session at d = 13. If the engine still holds the two finals of the first
+session when the third one starts, the queues hold windows of the first two
+sessions and the table holds the values of all three, and every round
+event is still taken in its cycle.
 
 Dispatch. At a grant the controller fills its descriptor register from the
-head entry, the cursor and the session values: layers (C + B, ceil(C/2) + B
-for the first window of the other basis, or the final's layers), open
-bottom and observable-invalid flag. A window of a basis is dispatched only
-after the previous window of that basis has retired, so its carry is always
-in place. The register is the ``desc`` port and serves the start, record
-and lost handshakes. Nothing is dispatched while the engine holds a window,
-so it stays unchanged from ``start`` until that window retires, and the
-frame accumulator reads it there instead of keeping a copy.
+head entry, the cursor and the values of the head's session: layers (C + B,
+ceil(C/2) + B for the first window of the other basis, or the final's
+layers), open bottom and observable-invalid flag. A window of a basis is
+dispatched only after the previous window of that basis has retired, so its
+carry is always in place. The register is the ``desc`` port and serves the
+start, record and lost handshakes. Nothing is dispatched while the engine
+holds a window, so it stays unchanged from ``start`` until that window
+retires, and the frame accumulator reads it there instead of keeping a copy.
 
-The register holds 99 of the 126 descriptor bits. The other fields follow
-from it with a few gates: the commit length (all layers of a final, the
-layers less B otherwise), the open top and session-final flags, the top bit
-of the index, and the first layer, which is the first round less the
-session's first round. We keep the session's first round in its own
-register and set it at each dispatch while the session basis has not yet
-dispatched, when its cursor still holds that round. A new session can be
-loaded while the last window of the previous one is still out, and the
-register keeps its value until then. The register also keeps its own copy
-of the session values for the same reason (see Results below). The cursor
+The register holds 99 of the 126 descriptor bits and the session's first
+round. The other fields follow from it with a few gates: the commit length
+(all layers of a final, the layers less B otherwise), the open top and
+session-final flags, the top bit of the index, and the first layer, which
+is the first round less the session's first round. The cursor
 and first-layer sums are written as ripple chains, because the
 synthesis maps a plain adder for speed at about twice the cells and these
 sums have slack to spare.
@@ -578,7 +592,9 @@ sums have slack to spare.
 Early load. When the engine is idle, no window is queued and the basis has
 no record outstanding, the controller starts the window that will be ready
 first (the smaller countdown, X on a tie) with the shape that the cursor
-predicts. The store, extractor and engine then load it layer by layer as
+predicts. That window always belongs to the newest session. The start
+writes its cursor back, so that a fresh cursor is in place when the window
+steps it. The store, extractor and engine then load it layer by layer as
 its rounds arrive. When the window becomes ready with the predicted shape,
 the controller notes its ready time and the load finishes with the last
 layer. When another window becomes ready first, the window turns out to be
@@ -636,23 +652,22 @@ last syndrome round and 1,200 from the readout, with less margin than two
 windows would leave.
 
 Ring guard. The ingress is never held, ``begin_ready`` is tied high. Every
-begin compares its event slot with the first slot of each good waiting
-window (the cursor's slot for the head, a commit length on for each entry
-behind it), and a hit marks that window lost with reason 5. The erasure
-ring is deeper, so a waiting window always loses its first event slot
-first. A round 39 or more after the first round of the window being loaded
-aborts the load, and the window goes out on the lost path with reason 5,
-unless its load completes in that cycle. An early window that is not yet
-ready spans at most 35 rounds and never meets this case. After the load
-only the erasure rows matter. A round 42 or more after the first round of
-the window in the engine raises ``abandon`` once, in the cycle after its
-begin, unless the window's record retires in the cycle of that begin or
-the window has no erased qubit. The store tells the latter (``erased``,
-set by any loaded layer with an erased stabilizer), because the engine
-queries the erasure ring only for flagged vertices. The frame accumulator
-then closes the record as lost with reason 5, or cuts it short with a lost
-status if its header has already left, and raises the ring-guard fault
-(see Frame accumulator below).
+begin compares its event slot with the first slot that each good waiting
+window keeps in its entry, and a hit marks that window lost with reason 5.
+The erasure ring is deeper, so a waiting window always loses its first event
+slot first. A round 39 or more after the first round of the window being
+loaded aborts the load, and the window goes out on the lost path with reason
+5, unless its load completes in that cycle. An early window that is not yet
+ready spans at most 35 rounds and never meets this case. After the load only
+the erasure rows matter. A round 42 or more after the first round of the
+window in the engine raises ``abandon`` once, in the cycle after its begin,
+unless the window's record retires in the cycle of that begin or the window
+has no erased qubit. The store tells the latter (``erased``, set by any
+loaded layer with an erased stabilizer), because the engine queries the
+erasure ring only for flagged vertices. The frame accumulator then closes
+the record as lost with reason 5, or cuts it short with a lost status if its
+header has already left, and raises the ring-guard fault (see Frame
+accumulator below).
 
 The guard on the window in the engine compares slots rather than round
 numbers. Each begin moves both rings on by one slot, and a window is less
@@ -665,8 +680,8 @@ or has no erased qubit yet, is abandoned at a later begin exactly as the
 rule says. Assertions compare both tests with the round difference in
 simulation.
 
-The guard reaches the window in the engine in every phase. From ``start``
-to ``load_done`` it is the load abort above. From there to the end of the
+The guard reaches the window in the engine in every phase. From ``start`` to
+``load_done`` it is the load abort above. From there to the end of the
 record it is ``abandon``, which the frame accumulator turns into its
 ``abandoned`` level, and the growth engine and the peeler stop on that level
 in whichever phase they are (predecode, labels, growth, fusion, search,
@@ -676,9 +691,9 @@ the store, and the window retires as lost, so the next window of that basis
 starts with an open bottom. The window was dispatched before, so the guard
 watches only the windows after it, and its retire frees the basis for the
 next dispatch. The engine sweeps the plane, and the next window is
-dispatched once the engine reports idle after that sweep. An abandon that comes after the record source has taken the
-engine's end item is ignored there, because the engine has read everything
-it needs by then.
+dispatched once the engine reports idle after that sweep. An abandon that
+comes after the record source has taken the engine's end item is ignored
+there, because the engine has read everything it needs by then.
 
 Busy count. The controller drives the ``engine_busy`` field of the
 statistics event, which the BUSY counter counts, and no other unit sets
@@ -698,15 +713,14 @@ State                                                      Flops
 =========================================================  =======
 cycle counter                                              20
 stored round and its valid flag                            17
-session values and first round, pending flag, observable   41
-rounds of the newest session                               6
+session table (five slots of 52 bits) and its pointer      263
 taint age and taint flags                                  8
-countdowns, open and first-window flags, final sizes       30
-queues (four entries and a final flag per basis)           186
-cursors (first flag, first round, index, two slots)        88
-descriptor register                                        99
+countdowns, open and first-window flags, next event slots  30
+queues (four entries of 39 bits and their valid flags)     320
+cursors (first flag, first round, index, erasure slot)     76
+descriptor register with the session's first round         115
 handshake, dispatch and busy flags                         20
-total                                                      515
+total                                                      869
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
@@ -735,29 +749,42 @@ decoded. In the second, round 1 is tainted, so window 0 of each basis is
 lost when it is made, and the engine is released once round 9 is taken. At
 round 9 each basis has three windows waiting, one of them lost. The event
 must be taken at once, window 1 must go out with reason 6, window 2 must
-start with an open bottom and windows 3 to 7 must be decoded. The
-controller of the previous revision holds that event and the test stops at
-its cycle watchdog.
+start with an open bottom and windows 3 to 7 must be decoded.
+
+Two directed runs send back-to-back sessions at one round a period (a round
+every 600 cycles, C = B = d). In the first, one- and two-round sessions sit
+between long ones (d = 17 with 57 rounds, then d = 15 with one round, d = 13
+with 45 rounds and with 2 rounds, and so on), and the engine is held from
+the last syndrome round of each long session until the short session behind
+it has sent its readout. No round event may wait, no window may be lost to
+the ring guard or the queue, and at least four sessions must start while
+windows of an earlier one wait. In the second run the engine is held from
+the end of a long session through three one-round sessions. Each queue then
+holds windows of four sessions, at least four windows go out lost to the
+queue, and no round event may wait. A final window lost to the queue must
+have had two windows of later sessions made behind it.
 
 The busy signal is compared with the testbench's own account of the rule in
 every cycle. A window counts from its start when its ready round has been
 taken, or else from the cycle after that round, unless the load is dropped
 then, until its retire or a ring-guard abort, and then while the engine is
-not idle. The run counts 274,745 cycles of work, 23,177 cycles of sweep
-after a window and 613,108 cycles in which an early window waits, and it
-fails unless the last two are reached. The controller of the previous
-revision fails this check at the first sweep. The abandon after load is
-reached while the engine decodes (23 times) and in the record tail (6
-times), and both are required. During the load the guard drops the load
-instead (7 times). The store is not part of the test, so it does not check
+not idle. The run counts 258,601 cycles of work, 23,542 cycles of sweep
+after a window and 775,806 cycles in which an early window waits, and it
+fails unless the last two are reached. The abandon after load is reached
+while the engine decodes (26 times) and in the record tail (4 times), and
+both are required. During the load the guard drops the load instead (12
+times). The store is not part of the test, so it does not check
 layer data, carry or erasure bitmaps. Assertions in the controller check
 the slot-based guard against the round difference, each taint flag against
-the age of the last tainted round whenever a window is made, the layer of a
-new session against the session-basis countdown, and that no more than two
-good windows of a basis wait.
+the age of the last tainted round whenever a window is made, that a session
+start never takes a table slot that a queued window still names, that a
+window which is not the first of its basis in a session finds a stepped
+cursor, and that no more than two good windows of a basis wait.
 
 Each unit was synthesized as the top with ``make synth UNIT=...``. The
-first three rows were run on a copy of the tree whose file list held only
+rows were measured before the session table and the tagged queue entries
+were added, and the controller has not been synthesized since. The first
+three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
 engine units did not build against the package of that time. The other
 rows were run in this tree, and the whole-block row comes from ``make
@@ -779,25 +806,29 @@ budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report, which
-has two more for the controller than the register table. The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The worst paths of the controller run
-from the round event to the queues and the cursors. Two changes keep them
-inside the period. A pending session takes its layer from a counter of the
-rounds since the newest session start instead of the session-basis
-countdown, and a queued window is pushed on the ready term's decision,
-which does not wait for the window lengths of the round event. The cursor
-of an early window steps in the cycle after it becomes ready for the same
-reason.
+had two more for the controller than the register table of that revision.
+The slack is at the slow corner before placement, with 30 % of the period
+taken outside the unit on every port. The worst paths of the controller ran
+from the round event to the queues and the cursors. A queued window is
+pushed on the ready term's decision, which does not wait for the window
+lengths of the round event, and the cursor of an early window steps in the
+cycle after it becomes ready for the same reason. The make-side event slot
+steps from flops and the session values of the event, with the ready
+decision only as its enable. The new paths run from a head's session tag
+through the five-slot table into the descriptor and the dispatch cursor,
+where a select of five slots takes the place of the session register.
 
-The controller and scheduler miss both budgets, by about 2,015 cells and
-119 flops. The fourth queue entry of each basis costs 46 flops and, from
-the runs before and after it, which also differ in smaller changes, about
-400 cells. A version that dropped the session values from the
-descriptor register (23 flops) and loaded a new session only once no
-window was out measured 4,719 cells and 493 flops, but it holds the round
-events of a new session while the last window of the previous one decodes.
-Outside the operating envelope that stalled the ingress
-(``overload_no_stall``, 594 stall cycles), so the register keeps its copy.
+The controller and scheduler miss both budgets. In the last synthesized
+revision they missed them by about 2,015 cells and 119 flops, and the
+session table and tagged entries add 354 flops by the register table. The
+fourth queue entry of each basis costs 46 flops and, from the runs before
+and after it, which also differ in smaller changes, about 400 cells. A
+version that dropped the session values from the descriptor register (23
+flops) and loaded a new session only once no window was out measured 4,719
+cells and 493 flops, but it holds the round events of a new session while
+the last window of the previous one decodes. Outside the operating envelope
+that stalled the ingress (``overload_no_stall``, 594 stall cycles), so the
+register keeps its copy.
 A version whose cursor stood on the window that is out until it retired,
 so that the register did not copy its index, first round and slots (37
 flops fewer), measured 5,128 cells and 449 flops with the ring guard of
@@ -805,8 +836,9 @@ the queue 317 ps over the period, because the guard then needs one more
 slot adder in series. Most of the other cells are the arithmetic on the
 round event (window lengths, countdowns, the slots of a new session), the
 queue's ready times and their shift multiplexers, and the descriptor with
-its dispatch multiplexers. Most of the flops are the queues (186), the
-descriptor register (99) and the two cursors (88).
+its dispatch multiplexers. Most of the flops are now the queues (320), the
+session table (263), the descriptor register (115) and the two cursors
+(76).
 
 Basis scheduler
 ~~~~~~~~~~~~~~~
@@ -2756,6 +2788,29 @@ without a 32-bit all-ones test. For example, LATE_COUNT at 0xFFFF_FFFE reads
 read selects the counter's raw value and ORs in the full flag of the
 selected counter once, so no counter has 32 gates of its own for the flag.
 In simulation, assertions compare every counter with a saturating adder.
+
+A counter event is lost when CLEAR is written in the cycle it happens. Some
+events reach the block a cycle after they happen: WINDOWS, LOST and
+LATE_COUNT come from the record source's retire state, which follows the
+cycle in which the status beat is accepted, GROWTH_STEPS leaves the growth
+engine from flops, and STALLS comes from the ingress's registered stall
+flag. So the block keeps the CLEAR for one more cycle (``clear_q``) and
+drops those events, and the update of LAT_MAX and LAT_LAST, in the cycle
+after the write. For example, when the sink accepts the status beat of a
+record at the same clock edge at which a CLEAR write completes, WINDOWS
+reads zero afterwards, and it reads one when the write completes an edge
+earlier. DEFECTS and PAIRS are counted out one event a cycle after their
+load or label phase, and BUSY is the controller's own level, so their
+events count in the cycle they arrive. A CLEAR during a count-out of
+DEFECTS or PAIRS therefore leaves the rest of that count to be counted
+after it.
+
+The unit test (``dv/unit/regs``) places the event of each counter from
+three cycles before to three cycles after the access cycle of a CLEAR
+write, with one more event well before and one well after, and checks the
+count against the rule above with the arrival delay of each event source.
+It also checks that a record retired in the cycle after the write leaves
+LAT_MAX and LAT_LAST at zero.
 
 Synthesis of the block as the top, read with only its own files as for the
 cluster table, at the slow corner before placement, gives these figures:
