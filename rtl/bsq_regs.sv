@@ -340,7 +340,7 @@ module bsq_regs #(
       assign count_full[k] = full_q;
     end else begin : g_off
       logic unused_event;
-      assign unused_event  = count_event[k];
+      assign unused_event  = count_step[k];
       assign count_raw[k]  = '0;
       assign count_full[k] = 1'b0;
     end
