@@ -6,7 +6,7 @@
 //                      open_top, first_layer);
 //   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 2 or 3 (1 also runs)
 //   w.predecode = 1;                    // and cluster_cap, frontier_cap,
-//                                       // fusion_depth, bfs_depth, pair_cap
+//                                       // fusion_depth, pair_cap
 //   w.events[t] = ...;                  // 144-bit frame per window layer t,
 //                                       // carry-in already XORed into t = 0
 //   w.erased[t] = ...;                  // data-qubit map of the round of
@@ -385,9 +385,13 @@ package bsq_model_pkg;
     int cluster_cap;
     int frontier_cap;
     int fusion_depth;
-    int bfs_depth;
     int pair_cap;
     bit search_pairs;
+
+    // Search list depth of the build, kept for callers that set it. A
+    // cluster of any size is searched, so it limits nothing.
+    int bfs_depth;
+
     frame_bits_t events[];
     data_bits_t erased[];
 
@@ -1086,8 +1090,10 @@ package bsq_model_pkg;
         prepare();
         return;
       end
-      if (load_window() && grow_clusters() && peel_fits()) peel();
-      else begin
+      if (load_window() && grow_clusters()) begin
+        measure_clusters();
+        peel();
+      end else begin
         edges.delete();
         frame = '0;
         logical_parity = 1'b0;
@@ -1098,18 +1104,13 @@ package bsq_model_pkg;
       work.edges = edges.size();
     endfunction
 
-    // The peel keeps a cluster's search list in the list memory, so a
-    // cluster larger than the search depth loses the window, committed or not
-    local function bit peel_fits();
+    // Largest cluster at the end of growth. The peel searches a cluster of
+    // any size, so this is a figure only and never loses the window.
+    local function void measure_clusters();
       foreach (cl_parent[l]) begin
         if (cl_parent[l] != l) continue;
         if (cl_size[l] > work.largest_cluster) work.largest_cluster = cl_size[l];
       end
-      if (work.largest_cluster > bfs_depth) begin
-        lost = LostFrontier;
-        return 1'b0;
-      end
-      return 1'b1;
     endfunction
 
     // One-line account of the window input and the model's answer
@@ -1355,10 +1356,12 @@ package bsq_model_pkg;
     int           cluster_cap;
     int           frontier_cap;
     int           fusion_depth;
-    int           bfs_depth;
     int           pair_cap;
     bit           allow_erasure_loss;
     bit           debug;
+
+    // Search list depth, which limits nothing, as in bsq_window
+    int           bfs_depth;
 
     // Session in progress
     sess_state_e  state;

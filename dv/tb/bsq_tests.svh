@@ -2844,7 +2844,7 @@ function automatic bit known_test(string name);
       "ingress_tready_retire", "erasure_above_d17", "busy_early"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
-  return 1'b0;
+  return capacity_test(name);
 endfunction
 
 // Random traffic settings by test name: distances, windows, stall ppm, erasures, long windows
@@ -3166,3 +3166,5 @@ initial begin
   endcase
   if (finished) test_finished = 1'b1;
 end
+
+`include "bsq_tests_capacity.svh"

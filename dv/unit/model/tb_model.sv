@@ -209,7 +209,6 @@ module tb_model;
       w.cluster_cap = 4096;
       w.frontier_cap = 8192;
       w.fusion_depth = 8192;
-      w.bfs_depth = 8192;
       w.pair_cap = 8192;
       for (int t = 0; t < layers; t++) begin
         for (int y = 0; y <= d; y++)
@@ -506,7 +505,6 @@ module tb_model;
         w[k].cluster_cap = 4096;
         w[k].frontier_cap = 8192;
         w[k].fusion_depth = 8192;
-        w[k].bfs_depth = 8192;
         w[k].pair_cap = 8192;
         w[k].search_pairs = k[0];
       end
@@ -733,9 +731,8 @@ module tb_model;
     end
   endtask
 
-  // One defect in a long closed d = 17 window grows a cluster past the search
-  // depth, which loses the window because the peel must hold the cluster's
-  // whole search list
+  // One defect in a long closed d = 17 window grows a cluster far past the
+  // build's search depth, and the window still decodes whatever bfs_depth says
   task automatic big_cluster_case();
     bsq_window w[2];
     for (int k = 0; k < 2; k++) begin
@@ -756,8 +753,18 @@ module tb_model;
            w[1].work.largest_cluster,
            w[1].work.peak_frontier
            ));
-    if (w[0].lost != LostFrontier || w[0].edges.size() != 0)
-      fail($sformatf("big cluster with a search depth of 512: lost %0d", w[0].lost));
+    if (w[0].lost != LostNone || edges_str(w[0].edges) != edges_str(w[1].edges))
+      fail($sformatf(
+           "big cluster with a search depth of 512: lost %0d, edges%s, expected%s",
+           w[0].lost,
+           edges_str(
+               w[0].edges
+           ),
+           edges_str(
+               w[1].edges
+           )
+           ));
+    check_window(w[0], "big cluster");
     check_window(w[1], "big cluster");
   endtask
 
@@ -785,7 +792,6 @@ module tb_model;
       w.cluster_cap = 4096;
       w.frontier_cap = 8192;
       w.fusion_depth = 8192;
-      w.bfs_depth = 8192;
       w.pair_cap = 8192;
       for (int t = 0; t < layers; t++) begin
         w.events[t] = '0;

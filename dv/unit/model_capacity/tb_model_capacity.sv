@@ -29,7 +29,6 @@ module tb_model_capacity;
     int  over_pairs;
     int  over_frontier;
     int  over_fusion;
-    int  over_cluster;
     int  lost_windows;
   } run_t;
 
@@ -77,7 +76,6 @@ module tb_model_capacity;
     if (k.pairs > int'(CfgDefault.pair_cap)) run.over_pairs++;
     if (k.peak_frontier > int'(CfgDefault.frontier_depth)) run.over_frontier++;
     if (fusion > int'(CfgDefault.fusion_depth)) run.over_fusion++;
-    if (k.largest_cluster > int'(CfgDefault.bfs_depth)) run.over_cluster++;
   endfunction
 
   // One session of phenomenological noise at p (data and measurement errors
@@ -93,7 +91,6 @@ module tb_model_capacity;
     m.cluster_cap = Capacity;
     m.frontier_cap = Capacity;
     m.fusion_depth = Capacity;
-    m.bfs_depth = Capacity;
     m.pair_cap = Capacity;
     regs.distance = 5'(Distance);
     regs.basis = 1'($urandom);
@@ -147,12 +144,12 @@ module tb_model_capacity;
   function automatic void report(string tag, int p_ppm, int erase_ppm, run_t run);
     real n = (run.windows == 0) ? 1.0 : real'(run.windows);
     $display(
-        "%-8s p=%s erased=%s windows %0d: pairs %0d (mean %0.1f), labels %0d (%0.1f), frontier %0d (%0.1f), fusion per step %0d (%0.1f), largest cluster %0d (%0.1f), steps %0d (%0.1f), items %0d, defects %0d, claims %0d, BFS %0d; over cluster_cap %0d, pair_cap %0d, frontier_depth %0d, fusion_depth %0d, bfs_depth %0d",
+        "%-8s p=%s erased=%s windows %0d: pairs %0d (mean %0.1f), labels %0d (%0.1f), frontier %0d (%0.1f), fusion per step %0d (%0.1f), largest cluster %0d (%0.1f), steps %0d (%0.1f), items %0d, defects %0d, claims %0d, BFS %0d; over cluster_cap %0d, pair_cap %0d, frontier_depth %0d, fusion_depth %0d",
         tag, ppm_str(p_ppm), ppm_str(erase_ppm), run.windows, run.max_pairs, run.sum_pairs / n,
         run.max_labels, run.sum_labels / n, run.max_frontier, run.sum_frontier / n, run.max_fusion,
         run.sum_fusion / n, run.max_cluster, run.sum_cluster / n, run.max_steps, run.sum_steps / n,
         run.max_items, run.max_defects, run.max_claims, run.max_bfs, run.over_labels,
-        run.over_pairs, run.over_frontier, run.over_fusion, run.over_cluster);
+        run.over_pairs, run.over_frontier, run.over_fusion);
   endfunction
 
   // A run inside the operating envelope must fit every capacity of the build
@@ -171,9 +168,6 @@ module tb_model_capacity;
     if (run.max_fusion > int'(CfgDefault.fusion_depth))
       fail($sformatf(
            "%s: fusion list %0d, fusion_depth %0d", tag, run.max_fusion, CfgDefault.fusion_depth));
-    if (run.max_cluster > int'(CfgDefault.bfs_depth))
-      fail($sformatf("%s: cluster of %0d, bfs_depth %0d", tag, run.max_cluster, CfgDefault.bfs_depth
-           ));
   endfunction
 
   // Erasure flags of the operating envelope, the rate the capacities cover,
