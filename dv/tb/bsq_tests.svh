@@ -1091,10 +1091,13 @@ task automatic test_throughput(int unsigned rounds);
   min_windows = planned - capacity_lost;
 endtask
 
-// Logical failures of d = 9 at most half those of d = 5
+// Logical failures of d = 9 at most half those of d = 5, each decoded with
+// the reset window C = B = d. Sessions of 40 rounds give both bases four or
+// more windows at d = 9, so commit seams and carries are part of every run.
 task automatic test_accuracy(int unsigned rounds);
   tb_session   s;
   int unsigned distances[$] = '{5, 9};
+  int unsigned session_rounds = 40;
   int unsigned failures [2];
   int unsigned sessions [2];
   int unsigned invalid  [2];
@@ -1103,20 +1106,27 @@ task automatic test_accuracy(int unsigned rounds);
   foreach (distances[k]) begin
     int unsigned d = distances[k];
     int unsigned done = 0;
+    int unsigned count = 0;
     int failures_before = logical_failures;
     int invalid_before = obs_invalid;
     int sessions_before = obs_checked;
+    int windows_before = windows_checked;
+    int lost_before = lost_seen[LostClusters] + lost_seen[LostFrontier];
     while (done < rounds) begin
-      s = new_session(d, done / 20 % 2, 20, 10, 10);
+      s = new_session(d, 1'(count % 2), session_rounds, d, d);
       run_session(s);
       done += s.rounds;
+      count++;
     end
     drain();
     failures[k] = logical_failures - failures_before;
     sessions[k] = obs_checked - sessions_before;
     invalid[k]  = obs_invalid - invalid_before;
-    $display("accuracy: d = %0d, %0d rounds, %0d logical failures in %0d sessions, %0d invalid", d,
-             rounds, failures[k], sessions[k], invalid[k]);
+    $display(
+        "accuracy: d = %0d, C = B = %0d, p = 1%%, %0d-round sessions, %0d rounds: %0d logical failures in %0d sessions, %0d invalid, %0d windows decoded, %0d lost",
+        d, d, session_rounds, done, failures[k], sessions[k], invalid[k],
+        windows_checked - windows_before,
+        lost_seen[LostClusters] + lost_seen[LostFrontier] - lost_before);
   end
   if (failures[0] == 0) fail("d = 5 gave no logical failure, so the comparison decides nothing");
   if (2 * (failures[1] + invalid[1]) > failures[0])
