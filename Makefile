@@ -21,6 +21,9 @@ TOP_OPT ?= -O1
 UNIT_OPT_window_ctrl ?= -O1
 # The erasure rate run takes 104 CPU seconds at -O0 and 9 at -O1
 UNIT_OPT_model_erasure_rate ?= -O1
+# The lone-defect sweeps take about a minute each at -O0
+UNIT_OPT_model_lone_defect ?= -O1
+UNIT_OPT_model_lone_defect_no_predecode ?= -O1
 export TEST_TIMEOUT
 
 # Wall and CPU seconds of every model build, compile, test and check
