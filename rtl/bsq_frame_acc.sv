@@ -148,6 +148,7 @@ module bsq_frame_acc #(
   logic item_take;
   logic edge_take;
   logic done_take;
+  logic late_lost;
   logic store;
   logic rec_lost_d;
 
@@ -170,6 +171,7 @@ module bsq_frame_acc #(
   assign edge_take = item_take && !edge_i.done &&
       (in_state_q == InEdges || (in_state_q == InIdle && !abandoned_q));
   assign done_take = item_take && edge_i.done;
+  assign late_lost = done_take && in_state_q != InIdle && edge_i.lost != LostNone;
   assign store = edge_take && list_en;
   assign rec_lost_d = lost_start ? desc_i.lost != LostNone : first_lost || abandoned_q;
 
@@ -303,6 +305,10 @@ module bsq_frame_acc #(
             first_lost ? edge_i.lost : LostNone);
       end
       if (abandon_cut) reason_q <= 3'(LostRingGuard);
+
+      // A loss that the peel finds after edges have left cuts the record
+      // short, as an abandon does, so that no frame leaves from a partial peel
+      if (late_lost && reason_q == '0) reason_q <= 3'(edge_i.lost);
 
       // Edge count in beats and the rest, which is also the fill of the
       // slots below a full beat. The frame words reuse the beat count.
@@ -565,6 +571,7 @@ module bsq_frame_acc #(
     event_o.window_lost = head_q == HeadRetire && rec_lost;
     event_o.fault_late = head_q == HeadRetire && slot_q[2][16];
     event_o.fault_ring_guard = abandon_live;
+    event_o.fault_frontier = done_take && edge_i.lost == LostFrontier;
   end
 
   assign idle_o = !eng_pending_q && in_state_q == InIdle && head_q == HeadNone;
@@ -629,9 +636,11 @@ module bsq_frame_acc #(
       in_state_q == InDrain |-> abandoned_q && !src_lost_q && rec_lost);
   a_edge_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_valid_i |-> eng_pending_q);
-  a_lost_first :
+  // Only the peel's search ring can lose a window after its edges have begun
+  a_lost_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_state_q == InEdges && edge_valid_i && edge_i.done |-> edge_i.lost == LostNone);
+      in_state_q == InEdges && edge_valid_i && edge_i.done |->
+      edge_i.lost == LostNone || edge_i.lost == LostFrontier);
   a_frame_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       space_flip |-> edge_i.row < desc_i.cfg.distance && edge_i.col < desc_i.cfg.distance);

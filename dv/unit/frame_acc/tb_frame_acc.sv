@@ -91,6 +91,9 @@ module tb_frame_acc;
   int             lost_events;
   int             late_events;
   int             guard_events;
+  int             frontier_events;
+  int             frontier_records;
+  int             cut_by_peel;
   int             abandoned_clean;
   int             abandoned_late;
   int             abandoned_ignored;
@@ -227,7 +230,7 @@ module tb_frame_acc;
   // After its header has left, an abandoned record is cut short: the header,
   // the full edge beats of the edges taken up to the abandon, then the status
   // beat of a lost window with the length of what was sent.
-  function automatic void cut_record(record_c rec, int taken);
+  function automatic void cut_record(record_c rec, int taken, lost_e reason = LostRingGuard);
     record_c lost_rec;
     edge_t none[$];
     logic [15:0] sequence_after;
@@ -236,7 +239,7 @@ module tb_frame_acc;
     sequence_after = model_sequence;
     model_sequence = rec.sequence_number;
     model_obs[rec.desc.basis] = rec.obs_before;
-    lost_rec = model_record(rec.desc, 1'b1, LostRingGuard, none);
+    lost_rec = model_record(rec.desc, 1'b1, reason, none);
     model_sequence = sequence_after;
     beats.push_back(rec.beats[0]);
     if (rec.desc.cfg.edge_list_en) begin
@@ -401,6 +404,7 @@ module tb_frame_acc;
     end
     rec = model_record(desc, 1'b1, lost, edges);
     expected.push_back(rec);
+    if (lost == LostFrontier) frontier_records++;
     if (lost == LostNone && desc.cfg.edge_list_en) size_records[size_class(count)]++;
     if (mode == 2) begin
       lost_rec = model_record(other, 1'b0, other.lost, edges);
@@ -466,6 +470,7 @@ module tb_frame_acc;
     done.lost = lost;
     rec = model_record(desc, 1'b1, lost, edges);
     expected.push_back(rec);
+    if (lost == LostFrontier) frontier_records++;
 
     start_window(desc);
     repeat ($urandom % 5) tick();
@@ -548,6 +553,36 @@ module tb_frame_acc;
     wait_idle();
   endtask
 
+  // The peel can lose its window after edges have left (its search ring
+  // full). The end item then carries the reason, and the record is cut
+  // short as after an abandon, with the full edge beats already sent.
+  task automatic late_loss_step();
+    win_desc_t desc;
+    edge_t edges[$];
+    edge_t done;
+    record_c rec;
+    int count;
+
+    desc  = random_desc();
+    count = 1 + random_count();
+    random_edges(desc, count, edges);
+    done = '0;
+    done.done = 1'b1;
+    done.lost = LostFrontier;
+    rec = model_record(desc, 1'b1, LostNone, edges);
+    expected.push_back(rec);
+
+    start_window(desc);
+    repeat ($urandom % 5) tick();
+    foreach (edges[i]) send_edge(edges[i]);
+    repeat ($urandom % 8) tick();
+    cut_record(rec, count, LostFrontier);
+    cut_by_peel++;
+    frontier_records++;
+    send_edge(done);
+    wait_idle();
+  endtask
+
   task automatic lost_step();
     win_desc_t desc;
     record_c rec;
@@ -622,6 +657,7 @@ module tb_frame_acc;
       if (events.window_lost) lost_events++;
       if (events.fault_late) late_events++;
       if (events.fault_ring_guard) guard_events++;
+      if (events.fault_frontier) frontier_events++;
 
       // Carry words come in index order, before the retire or with it
       if (carry_valid) begin
@@ -750,6 +786,9 @@ module tb_frame_acc;
     lost_events = 0;
     late_events = 0;
     guard_events = 0;
+    frontier_events = 0;
+    frontier_records = 0;
+    cut_by_peel = 0;
     abandoned_clean = 0;
     abandoned_late = 0;
     abandoned_ignored = 0;
@@ -776,6 +815,7 @@ module tb_frame_acc;
       if ($urandom % 4 == 0) lost_step();
       else if (full_rate) engine_step(0);
       else if ($urandom % 5 == 0) abandon_step($urandom % 5);
+      else if ($urandom % 12 == 0) late_loss_step();
       else engine_step($urandom % 3);
       if (errors > 20) break;
     end
@@ -792,6 +832,10 @@ module tb_frame_acc;
                abandoned_clean + abandoned_late);
       errors++;
     end
+    if (frontier_events != frontier_records) begin
+      $display("ERROR: %0d frontier fault events, want %0d", frontier_events, frontier_records);
+      errors++;
+    end
     if (expected.size() != 0) begin
       $display("ERROR: %0d records never came", expected.size());
       errors++;
@@ -805,6 +849,7 @@ module tb_frame_acc;
     $display("abandoned: %0d ignored after the end item, %0d with the end item at once",
              abandoned_ignored, abandoned_at_once);
     $display("abandoned: %0d with a full edge beat behind the header", abandoned_behind_header);
+    $display("cut short by a loss of the peel: %0d", cut_by_peel);
     foreach (size_records[i]) if (size_records[i] == 0) sizes_missing++;
     $display("records by edge count 0 to 4 and more: %0d %0d %0d %0d %0d %0d", size_records[0],
              size_records[1], size_records[2], size_records[3], size_records[4], size_records[5]);
@@ -816,7 +861,7 @@ module tb_frame_acc;
     if (errors == 0 && records_checked > Steps && lost_records > 0 && late_records > 0 &&
         carry_records > 0 && observable_records > 0 && abandoned_clean > 0 && abandoned_late > 0 &&
         abandoned_ignored > 0 && abandoned_at_once > 0 && abandoned_after_edges > 0 &&
-        abandoned_behind_header > 0 &&
+        abandoned_behind_header > 0 && cut_by_peel > 0 &&
         full_rate_records > 0 && ready_probes > 0 && sizes_missing == 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
