@@ -118,8 +118,10 @@ its last round.
 Erasure data. The erasure flags of a round are kept for 42 rounds. A window
 whose first round is 42 or more rounds older than a round that begins while
 it is still being decoded is lost with reason 5 (ring guard), so no window is
-decoded with flags of a later round. There is no other limit on the number of
-erased qubits, and reason 4 is not used.
+decoded with flags of a later round. The cycle in which a round begins is
+given in *Boneset-QEC interface specification*, Faults and lost windows.
+There is no other limit on the number of erased qubits, and reason 4 is not
+used.
 
 Predecoder
 ----------
@@ -268,7 +270,9 @@ their edges to (y4, x1), which gives two claim entries. The first gives the
 pair the cluster's label, and the second finds it labelled and has no
 effect. The pair's vertices close the list of step 4.
 
-Steps repeat until, at a step boundary, no cluster is active.
+Steps repeat until, at a step boundary, no cluster is active. When no
+cluster is active after load, no step runs and GROWTH_STEPS counts none for
+the window.
 
 Order within a step. Cluster membership, the parity, boundary flag and size
 of every cluster, and every g after a step do not depend on the order of the
@@ -294,7 +298,9 @@ register therefore refuses any weight other than 2 or 3.
 Capacities. The build fixes the sizes below (``cfg_t`` in the package,
 default build and the build without the predecoder). A window that needs more
 than any of them is lost with the reason given, at the point where the rules
-above first pass a limit.
+above first pass a limit. When the load of one vertex passes two limits at
+once (the labels and the frontier list or the pair list), either reason may
+be given, with its fault.
 
 .. list-table::
    :header-rows: 1
@@ -400,8 +406,9 @@ Operating envelope
 
 The engine must keep pace with the round stream for every session inside
 the limits below. Inside them no window is lost to the ring guard (reason 5)
-or the queue (reason 6). Windows lost to the cluster table or the frontier
-are decided by the rules above and are not timing losses.
+or the queue (reason 6), and the ingress does not stall. Windows lost to the
+cluster table or the frontier are decided by the rules above and are not
+timing losses.
 
 .. list-table::
    :header-rows: 1
@@ -428,10 +435,19 @@ are decided by the rules above and are not timing losses.
 
 The smallest windows allowed, C = B = d, are the hardest case at each
 distance, because they give the most windows per round. Outside the
-envelope windows can be lost to the ring guard or the queue, but the ingress
-never stalls a legal stream and no wrong frame is sent. A session that
-starts while windows of a session outside the envelope still wait counts as
-outside too, until those windows have left.
+envelope windows can be lost to the ring guard or the queue, and no wrong
+frame is sent. A legal stream is stalled only there, by a round event that
+waits for a queue entry or by rounds that arrive faster than one a round
+period (*Boneset-QEC interface specification*, Sessions and Faults and lost
+windows). A session that starts while windows of a session outside
+the envelope still wait counts as outside too, until those windows have
+left.
+
+The latency bound of 1,200 cycles is promised at the conditions of the
+latency target: d = 17, data and measurement error rates of 0.5 % and a
+record sink that is not ready in 10 % of the cycles. Elsewhere inside the
+envelope a record can leave later than the bound, and it is then counted
+late with the late fault.
 
 Inside the envelope every window must also fit the capacities given under
 Growth, so no window is lost to the cluster table or the frontier either.

@@ -71,8 +71,9 @@ only its last layer is left to load when its last round arrives.
 As an example, take d = 17 with C = B = 17. A regular window then holds 34
 layers of 144 frame bits, and each basis makes one window every 17 rounds, or
 every 10,200 cycles at one round per 600 cycles. The engine thus has to
-finish two windows in that time on average, and each of them within the
-1,200-cycle latency bound of its last round.
+finish two windows in that time on average. At error rates of 0.5 % and with
+a sink that is not ready in 10 % of the cycles, each of them must also leave
+within the 1,200-cycle latency bound of its last round.
 
 The register block (``bsq_regs``) sits on APB4. The ingress latches the
 session registers (``sess_cfg_t``) when it takes the first beat of a
@@ -2798,7 +2799,7 @@ elaborated and simulated by the make targets.
    * - ``default``
      - none
      - predecoder, erasure ring and statistics counters present. 8-bit
-       labels, 248 clusters, 512 frontier entries.
+       labels, 248 clusters, 384 frontier entries.
    * - ``no_predecode``
      - ``BSQ_NO_PREDECODE``
      - no predecoder, no pair marks. 9-bit labels, 496 clusters, 1,024

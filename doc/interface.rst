@@ -107,6 +107,33 @@ released inside the block through a two-flop synchronizer.
 Both streams follow AXI4-Stream. A transfer happens on a rising clock edge
 with TVALID and TREADY both high. TKEEP, TSTRB, TID and TDEST are absent.
 
+The block is timed at 600 MHz (a period of 1,666.7 ps) with the port budgets
+below, and the logic around it must stay inside them. Times are counted from
+the rising edge of ``clk`` at the block's pin, and no clock uncertainty is
+set aside.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Budget
+     - Inputs
+     - Outputs
+   * - setup
+     - valid at most 500 ps (30 % of the period) after the edge
+     - valid at most 1,167 ps after the edge, which leaves 500 ps (30 % of
+       the period) outside the block
+   * - hold
+     - changing no earlier than 50 ps after the edge
+     - changing no earlier than 50 ps after the edge, for receiving flops
+       with 50 ps of hold
+   * - drive and load
+     - driven by a ``BUFx2_ASAP7_75t_R`` cell
+     - a 4 fF load
+
+``rst_n`` is not timed, because it is asserted asynchronously and reaches
+only the reset synchronizer.
+
 Lattice and indexing
 --------------------
 
@@ -129,7 +156,7 @@ basis b (0 for X, 1 for Z) at row y and column x sits at corner (y, j) with
 
 A frame of one basis round is 144 bits, 18 rows with a stride of 8: the
 stabilizer (x, y) is bit 8y + x. Bits outside the d+1 by (d-1)/2 corner
-carry no stabilizer.
+carry no stabilizer and are ignored on input.
 
 The detector graph of a basis has these edges, each named by what it stands
 for:
@@ -261,14 +288,19 @@ on a readout packet.
 
 A refused session keeps the normal packet sequence. Its rounds, its last
 round and its readout are dropped, and the session ends at its readout.
+Inside a refused session only the packet sequence and the erasure bit of the
+readout are checked, and either sets the malformed fault. Packet lengths are
+not checked there.
 
-The ingress never stalls a legal round stream. After the clear sweep it keeps
-``s_axis_tready`` high for packets that arrive at one beat a cycle, one round
-every round period (600 cycles at 600 MHz), whatever the counts of their
-words. Its buffer holds a few beats, not a whole packet, so rounds that
-arrive faster than one a period (back to back, for example) may see
-``s_axis_tready`` low, as AXI4-Stream allows. Those cycles are counted in
-STALLS.
+After the clear sweep the ingress keeps ``s_axis_tready`` high for packets
+that arrive at one beat a cycle, one round every round period (600 cycles at
+600 MHz), whatever the counts of their words. Its buffer holds a few beats,
+not a whole packet, so rounds that arrive faster than one a period (back to
+back, for example) may see ``s_axis_tready`` low, as AXI4-Stream allows. The
+only other stall of a legal round stream is a round event that waits for a
+queue entry (see Faults and lost windows). Both occur only outside the
+operating envelope (*Boneset-QEC decoding algorithm*, Operating envelope).
+Stall cycles are counted in STALLS.
 
 Windows
 -------
@@ -397,7 +429,8 @@ Status beat:
    * - 9
      - observable
      - session-basis final window: raw observable XOR the logical parity of
-       every committed window of the session basis in the session
+       every committed window of the session basis in the session. Its value
+       is free when bit 10 is clear
    * - 8
      - logical parity
      - parity of committed left-boundary edges in this window
@@ -455,6 +488,11 @@ clear.
 Faults and lost windows
 -----------------------
 
+The ring guard judges a round when the round begins. A round begins two
+cycles after the cycle that accepts the first beat of its packet, or later
+when the previous packet is still being decoded or its round event waits.
+A dropped packet does not begin a round.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -474,15 +512,17 @@ Faults and lost windows
    * - a round begins whose event slot (39 rounds a basis) holds a round of a
        window that waits or is being loaded, or whose erasure slot (42
        rounds) holds a round of the window being decoded
-     - ring-guard fault, that window is lost with reason 5, the stream never
-       stalls
+     - ring-guard fault, that window is lost with reason 5 and the round is
+       taken
    * - a round event that would make a third good waiting window of a
        basis
      - ring-guard fault, the oldest good waiting window of that basis is lost
-       with reason 6 and the round event is taken. Only a round event whose
-       basis already has three windows waiting, one of them lost, waits
-       until a window leaves, so ``s_axis_tready`` can drop. Both happen only
-       outside the operating envelope.
+       with reason 6 and the round event is taken
+   * - a round event that would make a window of a basis whose four queue
+       entries are all taken by waiting windows, lost ones included
+     - the round event waits until the oldest of them leaves the queue, and
+       ``s_axis_tready`` can drop meanwhile. No other round event waits, and
+       this happens only outside the operating envelope.
    * - record later than the latency bound
      - late fault, record still sent
 
@@ -564,8 +604,8 @@ PSLVERR and returns zero.
      - STATUS
      - RO
      - 0
-     - [0] session open, [1] engine busy: the engine works on a window, in
-       the cycles that BUSY counts
+     - [0] session open, 0 during a refused session. [1] engine busy: the
+       engine works on a window, in the cycles that BUSY counts
    * - 0x02C
      - LAT_MAX
      - RO
@@ -575,7 +615,7 @@ PSLVERR and returns zero.
      - LAT_LAST
      - RO
      - 0
-     - [15:0] latency of the last record
+     - [15:0] latency of the last record, saturating
    * - 0x034
      - LATE_COUNT
      - RO
@@ -590,7 +630,7 @@ PSLVERR and returns zero.
      - LOST
      - RO
      - 0
-     - window-lost records sent
+     - records sent with the lost bit, cut-short records included
    * - 0x048
      - DEFECTS
      - RO
@@ -612,8 +652,9 @@ PSLVERR and returns zero.
      - 0
      - cycles in which the engine works on a window: load after the window
        is ready, predecode, labels, growth, peel, record and the clear sweep
-       after it. Cycles in which an early-loaded window waits for its last
-       round do not count
+       after it. A lost window counts until the engine has finished with it
+       and its sweep, which can be after its record has left. Cycles in which
+       an early-loaded window waits for its last round do not count
    * - 0x058
      - STALLS
      - RO
@@ -630,7 +671,11 @@ The counters from 0x040 to 0x05C exist only in builds with statistics. In a
 build without them these addresses are unmapped, and CLEAR still clears
 LAT_MAX, LAT_LAST and LATE_COUNT. Counters saturate at
 0xFFFFFFFF. In the same cycle, a fault event wins over a W1C write of its bit,
-and a counter event is lost if CLEAR is written in that cycle.
+and a counter event is lost if CLEAR is written in that cycle. A read in the
+cycle of an event of that counter may or may not include the event.
+
+What a lost window or a dropped early load adds to DEFECTS, PAIRS and
+GROWTH_STEPS is free, from zero up to the full count of that window.
 
 DISTANCE, BASIS, COMMIT, BUFFER, WEIGHT and CTRL.EDGE_LIST are session
 registers. A write changes the register at once, but a session uses the
@@ -689,3 +734,5 @@ Meeting requests
        change
    * - CLEAR and a counter event in one cycle
      - the counter reads zero afterwards
+   * - CLEAR and the acceptance of a record's TLAST beat in one cycle
+     - LAT_MAX and LAT_LAST may or may not hold that record's latency
