@@ -490,8 +490,9 @@ Faults and lost windows
 
 The ring guard judges a round when the round begins. A round begins two
 cycles after the cycle that accepts the first beat of its packet, or later
-when the previous packet is still being decoded or its round event waits.
-A dropped packet does not begin a round.
+while the round event of the previous packet waits for a queue entry (see
+the table below). For example, a first beat accepted in cycle 100 begins its round
+in cycle 102. A dropped packet begins no round.
 
 .. list-table::
    :header-rows: 1
@@ -513,7 +514,7 @@ A dropped packet does not begin a round.
        window that waits or is being loaded, or whose erasure slot (42
        rounds) holds a round of the window being decoded
      - ring-guard fault, that window is lost with reason 5 and the round is
-       taken
+       stored
    * - a round event that would make a third good waiting window of a
        basis
      - ring-guard fault, the oldest good waiting window of that basis is lost

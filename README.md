@@ -125,6 +125,7 @@ below the tables.
 | Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,051 cycles, none late (222 windows) | `make test` (`latency_short`) |
 | Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,161 cycles, none late (38 sessions) | `make test` (`session_end_d17`) |
+| Session end as above, seeds 1 to 40 in place of the listed seed | as above | 22 of 40 runs fail: 28 session-basis finals late, worst 1,521 cycles after the readout, and 4 non-session finals late, worst 1,396 | `session_end_d17` through `scripts/run_test.sh` with `+SEED=1` to `+SEED=40` |
 | Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,656 cycles, 14 late | `make test` (`early_load_start`, known failure) |
 | Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.6% of the cycles (234 windows) | `make test` (`throughput_short`) |
 | Latency and throughput, 20,000 rounds | as above | not run on this build (see below) | `make test LONG=1` |
@@ -206,8 +207,8 @@ peeler, load path, growth engine and window controller were merged
 ## Known issues
 
 This revision is the first pass at the latency revision. It meets the
-latency target in the 2,000-round runs and at session end, and misses the
-area targets.
+latency target in the 2,000-round run, misses it where a dropped early load
+is loaded again, at session end too, and misses the area targets.
 
 - Area. `make synth` gives 56,818 cells and 5,901 flops. With the 4.0% that
   layout adds, synthesis must stay under about 38,400. The engine units
@@ -222,7 +223,16 @@ area targets.
   pushes) at unchanged speed. The ingress keeps its ten beats in flops (640
   of its 1,050), because no SRAM is left for them.
 - Latency. `early_load_start` fails: 14 windows leave up to 2,656 cycles
-  after their last round when a dropped early load is loaded again. A cold
+  after their last round when a dropped early load is loaded again. The
+  session end meets the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
+  backpressure the early load of the session-basis window that becomes the
+  final at the last syndrome round is dropped then, and the final loads cold
+  behind the other basis' final once the readout arrives.
+  `session_end_d17` passes at its listed seed, but with seeds 1 to 40 it
+  fails in 22 runs, and 28 such finals leave up to 1,521 cycles after the
+  readout. In the same runs 4 non-session finals leave up to 1,396 cycles
+  after the last syndrome round without a cold load, because their growth
+  and search run long. A cold
   load of a whole window at d = 17, p = 0.5% takes 212 cycles on average and
   256 at worst (`unit_growth_load`) against 150, because the windows hold up
   to 169 items and the predecoder queue fills. The peel misses its bound of
@@ -245,11 +255,11 @@ area targets.
   (`unit_plane` counts 2,639 such reads). The Liberty does not say what such
   a read returns. Keeping the two a cycle apart needs a write queue at each
   bank.
-- Queue. A round event waits when its basis has four windows waiting, two of
-  them lost, so far outside the operating envelope the ingress can still
-  stall. The window descriptor keeps its own copy of the session values,
-  because dropping it stalled the ingress when a new session arrived while
-  the last window was decoding.
+- Queue. A round event that would make a window waits while the four queue
+  entries of its basis are taken, which happens only outside the operating
+  envelope, so there the ingress can still stall. The window descriptor
+  keeps its own copy of the session values, because a new session can be
+  loaded while the last window of the previous one is decoding.
 - The store drops the ingress word ready for a cycle when a second carry
   burst arrives while the first still waits. The frame accumulator never
   sends two so close, but `unit_extractor` does.
