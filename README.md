@@ -140,6 +140,23 @@ below the tables.
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins | `make coverage` |
 | CI | about ten minutes | 137 passed, 0 failed; 11 min 52 s from an empty build folder and compiler cache (checks 701 s, eight jobs), 5 min 24 s with the compiler cache of that run | `.ci/run` |
 
+The requirements name a build only for the area target, so the latency and
+throughput targets hold for every build. `make test` runs the latency,
+session-end and throughput tests on the default build only. For the table
+below the same tests, with their listed seeds, were run on the model of
+each build (`make build/test/top_<build>/build.done`, then
+`scripts/run_test.sh` with the test's plusargs) on commit 5bfe13f, whose RTL
+is that of the tip, and so were the session-end runs with seeds 1 to 40. The
+throughput run is at p = 1%, where the latency bound is not promised, so
+its late records count against no target.
+
+| Build | `latency_short` | `session_end_d17` | `throughput_short` |
+| --- | --- | --- | --- |
+| default | worst window 1,051 cycles, none late (222 windows) | worst 1,161 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,655 cycles) |
+| `no_predecode` | misses: worst window 2,471 cycles, 51 of 222 late | misses: worst 2,457 cycles, 62 late | no stall, BUSY 43.6%, 233 of 234 records late (worst 4,894 cycles) |
+| `no_erasure` | worst window 1,049 cycles, none late | worst 1,162 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,637 cycles) |
+| `no_stats` | worst window 1,051 cycles, none late | worst 1,161 cycles, none late | no stall, BUSY not mapped, 100 of 234 records late (worst 2,655 cycles) |
+
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
 Only data pins are timed there, because the reset tree is not buffered
@@ -206,9 +223,10 @@ peeler, load path, growth engine and window controller were merged
 
 ## Known issues
 
-This revision is the first pass at the latency revision. It meets the
-latency target in the 2,000-round run, misses it where a dropped early load
-is loaded again, at session end too, and misses the area targets.
+This revision is the first pass at the latency revision. The default build
+meets the latency target in the 2,000-round run. The target is missed where
+a dropped early load is loaded again, at session end too, and in the build
+without the predecoder, and the area targets are missed.
 
 - Area. `make synth` gives 56,818 cells and 5,901 flops. With the 4.0% that
   layout adds, synthesis must stay under about 38,400. The engine units
@@ -224,23 +242,26 @@ is loaded again, at session end too, and misses the area targets.
   of its 1,050), because no SRAM is left for them.
 - Latency. `early_load_start` fails: 14 windows leave up to 2,656 cycles
   after their last round when a dropped early load is loaded again. The
-  session end meets the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
-  backpressure the early load of the session-basis window that becomes the
-  final at the last syndrome round is dropped then, and the final loads cold
-  behind the other basis' final once the readout arrives.
-  `session_end_d17` passes at its listed seed, but with seeds 1 to 40 it
-  fails in 22 runs, and 28 such finals leave up to 1,521 cycles after the
-  readout. In the same runs 4 non-session finals leave up to 1,396 cycles
-  after the last syndrome round without a cold load, because their growth
-  and search run long. A cold
-  load of a whole window at d = 17, p = 0.5% takes 212 cycles on average and
-  256 at worst (`unit_growth_load`) against 150, because the windows hold up
-  to 169 items and the predecoder queue fills. The peel misses its bound of
-  one cycle a searched vertex plus one a label plus 48 in 38 of 47 windows
-  (`unit_peel_bound`, worst 329 cycles over), because each search level costs
-  about six cycles and starts wait for label-table reads. Growth misses its
-  bound in 7 windows (`unit_growth_bound`, worst 751 cycles against 693).
-  The 20,000-round latency run was not repeated on this build.
+  session end has the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
+  backpressure, the session-basis window that becomes the final at the last
+  syndrome round loses its early load then, and the final loads cold behind
+  the other basis' final once the readout arrives. `session_end_d17` passes
+  at its listed seed, but with seeds 1 to 40 such finals leave up to 1,521
+  cycles after the readout. In the same runs a few non-session finals are
+  late without a cold load, because their growth and search run long. A
+  cold load of a whole window at d = 17, p = 0.5% takes 212 cycles on
+  average and 256 at worst (`unit_growth_load`) against 150, because the
+  windows hold up to 169 items and the predecoder queue fills. The peel
+  misses its bound of one cycle a searched vertex plus one a label plus 48
+  in 38 of 47 windows (`unit_peel_bound`, worst 329 cycles over), because
+  each search level costs about six cycles and starts wait for label-table
+  reads. Growth misses its bound in 7 windows (`unit_growth_bound`, worst
+  751 cycles against 693). The 20,000-round latency run was not repeated on
+  this build.
+- Latency without the predecoder. The build without the predecoder misses
+  the latency target in `latency_short` and `session_end_d17` (see the
+  table by build under Measured results). `make test` runs neither test on
+  that build, so no listed test fails on it.
 - Erasure capacity. The frontier list covers 0.1% erased data qubits a round
   at d = 17 and p = 1%, not the planned 0.5%. At 0.5% windows are lost to the
   384-entry list and to the ring guard (`erasure_rate_d17_envelope`,
