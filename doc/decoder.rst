@@ -435,19 +435,18 @@ timing losses.
 
 The smallest windows allowed, C = B = d, are the hardest case at each
 distance, because they give the most windows per round. Outside the
-envelope windows can be lost to the ring guard or the queue, and no wrong
+envelope windows can be lost to the ring guard or the queue, but no wrong
 frame is sent. A legal stream is stalled only there, by a round event that
 waits for a queue entry or by rounds that arrive faster than one a round
 period (*Boneset-QEC interface specification*, Sessions and Faults and lost
-windows). A session that starts while windows of a session outside
-the envelope still wait counts as outside too, until those windows have
-left.
+windows). A session that starts while windows of a session outside the
+envelope still wait counts as outside too, until those windows have left.
 
-The latency bound of 1,200 cycles is promised at the conditions of the
-latency target: d = 17, data and measurement error rates of 0.5 % and a
-record sink that is not ready in 10 % of the cycles. Elsewhere inside the
-envelope a record can leave later than the bound, and it is then counted
-late with the late fault.
+The latency bound (1,200 cycles, the reset value of LAT_BOUND) is promised
+at the conditions of the latency target: d = 17, data and measurement error
+rates of 0.5 % and a record sink that is not ready in 10 % of the cycles.
+Elsewhere inside the envelope a record can leave later than the bound, and
+it is then counted late with the late fault.
 
 Inside the envelope every window must also fit the capacities given under
 Growth, so no window is lost to the cluster table or the frontier either.
