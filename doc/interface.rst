@@ -491,8 +491,8 @@ Faults and lost windows
 The ring guard judges a round when the round begins. A round begins two
 cycles after the cycle that accepts the first beat of its packet, or later
 while the round event of the previous packet waits for a queue entry (see
-the table below). For example, a first beat accepted in cycle 100 begins its round
-in cycle 102. A dropped packet begins no round.
+the table below). For example, a first beat accepted in cycle 100 begins its
+round in cycle 102. A dropped packet begins no round.
 
 .. list-table::
    :header-rows: 1
