@@ -125,6 +125,7 @@ below the tables.
 | Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,051 cycles, none late (222 windows) | `make test` (`latency_short`) |
 | Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,161 cycles, none late (38 sessions) | `make test` (`session_end_d17`) |
+| Session end as above, seeds 1 to 40 in place of the listed seed | as above | 22 of 40 runs fail: 28 session-basis finals late, worst 1,521 cycles after the readout, and 4 non-session finals late, worst 1,396 | `session_end_d17` through `scripts/run_test.sh` with `+SEED=1` to `+SEED=40` |
 | Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,656 cycles, 14 late | `make test` (`early_load_start`, known failure) |
 | Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.6% of the cycles (234 windows) | `make test` (`throughput_short`) |
 | Latency and throughput, 20,000 rounds | as above | not run on this build (see below) | `make test LONG=1` |
@@ -138,6 +139,23 @@ below the tables.
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins | `make coverage` |
 | CI | about ten minutes | 137 passed, 0 failed; 11 min 52 s from an empty build folder and compiler cache (checks 701 s, eight jobs), 5 min 24 s with the compiler cache of that run | `.ci/run` |
+
+The requirements name a build only for the area target, so the latency and
+throughput targets hold for every build. `make test` runs the latency,
+session-end and throughput tests on the default build only. For the table
+below the same tests, with their listed seeds, were run on the model of
+each build (`make build/test/top_<build>/build.done`, then
+`scripts/run_test.sh` with the test's plusargs) on commit 5bfe13f, whose RTL
+is that of the tip, and so were the session-end runs with seeds 1 to 40. The
+throughput run is at p = 1%, where the latency bound is not promised, so
+its late records count against no target.
+
+| Build | `latency_short` | `session_end_d17` | `throughput_short` |
+| --- | --- | --- | --- |
+| default | worst window 1,051 cycles, none late (222 windows) | worst 1,161 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,655 cycles) |
+| `no_predecode` | misses: worst window 2,471 cycles, 51 of 222 late | misses: worst 2,457 cycles, 62 late | no stall, BUSY 43.6%, 233 of 234 records late (worst 4,894 cycles) |
+| `no_erasure` | worst window 1,049 cycles, none late | worst 1,162 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,637 cycles) |
+| `no_stats` | worst window 1,051 cycles, none late | worst 1,161 cycles, none late | no stall, BUSY not mapped, 100 of 234 records late (worst 2,655 cycles) |
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -205,9 +223,10 @@ peeler, load path, growth engine and window controller were merged
 
 ## Known issues
 
-This revision is the first pass at the latency revision. It meets the
-latency target in the 2,000-round runs and at session end, and misses the
-area targets.
+This revision is the first pass at the latency revision. The default build
+meets the latency target in the 2,000-round run. The target is missed where
+a dropped early load is loaded again, at session end too, and in the build
+without the predecoder, and the area targets are missed.
 
 - Area. `make synth` gives 56,818 cells and 5,901 flops. With the 4.0% that
   layout adds, synthesis must stay under about 38,400. The engine units
@@ -222,15 +241,27 @@ area targets.
   pushes) at unchanged speed. The ingress keeps its ten beats in flops (640
   of its 1,050), because no SRAM is left for them.
 - Latency. `early_load_start` fails: 14 windows leave up to 2,656 cycles
-  after their last round when a dropped early load is loaded again. A cold
-  load of a whole window at d = 17, p = 0.5% takes 212 cycles on average and
-  256 at worst (`unit_growth_load`) against 150, because the windows hold up
-  to 169 items and the predecoder queue fills. The peel misses its bound of
-  one cycle a searched vertex plus one a label plus 48 in 38 of 47 windows
-  (`unit_peel_bound`, worst 329 cycles over), because each search level costs
-  about six cycles and starts wait for label-table reads. Growth misses its
-  bound in 7 windows (`unit_growth_bound`, worst 751 cycles against 693).
-  The 20,000-round latency run was not repeated on this build.
+  after their last round when a dropped early load is loaded again. The
+  session end has the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
+  backpressure, the session-basis window that becomes the final at the last
+  syndrome round loses its early load then, and the final loads cold behind
+  the other basis' final once the readout arrives. `session_end_d17` passes
+  at its listed seed, but with seeds 1 to 40 such finals leave up to 1,521
+  cycles after the readout. In the same runs a few non-session finals are
+  late without a cold load, because their growth and search run long. A
+  cold load of a whole window at d = 17, p = 0.5% takes 212 cycles on
+  average and 256 at worst (`unit_growth_load`) against 150, because the
+  windows hold up to 169 items and the predecoder queue fills. The peel
+  misses its bound of one cycle a searched vertex plus one a label plus 48
+  in 38 of 47 windows (`unit_peel_bound`, worst 329 cycles over), because
+  each search level costs about six cycles and starts wait for label-table
+  reads. Growth misses its bound in 7 windows (`unit_growth_bound`, worst
+  751 cycles against 693). The 20,000-round latency run was not repeated on
+  this build.
+- Latency without the predecoder. The build without the predecoder misses
+  the latency target in `latency_short` and `session_end_d17` (see the
+  table by build under Measured results). `make test` runs neither test on
+  that build, so no listed test fails on it.
 - Erasure capacity. The frontier list covers 0.1% erased data qubits a round
   at d = 17 and p = 1%, not the planned 0.5%. At 0.5% windows are lost to the
   384-entry list and to the ring guard (`erasure_rate_d17_envelope`,
@@ -245,11 +276,11 @@ area targets.
   (`unit_plane` counts 2,639 such reads). The Liberty does not say what such
   a read returns. Keeping the two a cycle apart needs a write queue at each
   bank.
-- Queue. A round event waits when its basis has four windows waiting, two of
-  them lost, so far outside the operating envelope the ingress can still
-  stall. The window descriptor keeps its own copy of the session values,
-  because dropping it stalled the ingress when a new session arrived while
-  the last window was decoding.
+- Queue. A round event that would make a window waits while the four queue
+  entries of its basis are taken, which happens only outside the operating
+  envelope, so there the ingress can still stall. The window descriptor
+  keeps its own copy of the session values, because a new session can be
+  loaded while the last window of the previous one is decoding.
 - The store drops the ingress word ready for a cycle when a second carry
   burst arrives while the first still waits. The frame accumulator never
   sends two so close, but `unit_extractor` does.
