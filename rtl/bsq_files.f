@@ -16,6 +16,7 @@ rtl/bsq_ingress_readout.sv
 rtl/bsq_ingress_unpack.sv
 rtl/bsq_peeler.sv
 rtl/bsq_peeler_lookup.sv
+rtl/bsq_peeler_climb.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_walk.sv

@@ -2,8 +2,9 @@
 // in label order, the search builds the spanning trees of several clusters
 // at once in the search list, and the reverse pass peels one batch of
 // clusters from one list bank while the next batch is searched in the other.
-// The unclaimed pairs are read from the pair list from the start, in the
-// cycles the search leaves the port free, and the window ends with a done
+// A cluster larger than the list is searched alone with its tree kept in the
+// plane. The unclaimed pairs are read from the pair list from the start, in
+// the cycles the search leaves the port free, and the window ends with a done
 // item that also starts the plane sweep.
 module bsq_peeler
   import bsq_pkg::*;
@@ -138,6 +139,7 @@ module bsq_peeler
   label_t insert_root;
   logic insert_odd;
   logic insert_big;
+  logic insert_huge;
   logic [RootW-1:0] insert_slot;
   logic query_hit;
   logic start_valid;
@@ -174,6 +176,11 @@ module bsq_peeler
   logic [CountW-1:0] walk_count;
   logic walk_bank;
   logic hand_over;
+  logic tree_edge_valid;
+  vtx_t tree_edge_vtx;
+  logic [2:0] tree_edge_slot;
+  logic overflow;
+  logic edge_room;
 
   // Reverse pass
   logic [ListBanks-1:0] rev_rd_en;
@@ -226,7 +233,7 @@ module bsq_peeler
   // Window sequencing. An abandoned window stops its requests, waits for
   // the answers it is owed, and ends with the done item alone.
   assign begin_window = state_q == StIdle && grown_valid_i;
-  assign stop = state_q != StRun || abandoned_q;
+  assign stop = state_q != StRun || abandoned_q || overflow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,9 +254,11 @@ module bsq_peeler
           end
         end
         StRun: begin
-          if (abandoned_q) begin
+          // A tree search whose wavefront passes the list loses the window
+          if (abandoned_q || overflow) begin
             state_q <= StDrain;
             drain_q <= ($bits(drain_q))'(DrainCycles);
+            if (overflow && !abandoned_q) lost_q <= LostFrontier;
           end else if (!run_begin_q && scan_done && !walk_busy && !rev_busy && pairs_done) begin
             state_q <= StEnd;
           end
@@ -308,6 +317,7 @@ module bsq_peeler
       .insert_root_o   (insert_root),
       .insert_odd_o    (insert_odd),
       .insert_big_o    (insert_big),
+      .insert_huge_o   (insert_huge),
       .insert_slot_i   (insert_slot),
       .query_hit_i     (query_hit),
       .start_valid_o   (start_valid),
@@ -330,62 +340,68 @@ module bsq_peeler
       .FindTag   (WalkTag),
       .RootSlots (RootSlots)
   ) u_walk (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (begin_window),
-      .stop_i          (stop),
-      .yield_i         (scan_yield || (pair_offer_q && scan_want && !aux_ready_i)),
-      .abandoned_i     (abandoned_i),
-      .basis_i         (win_q.basis),
-      .weight_space_i  (win_q.weight_space),
-      .weight_time_i   (win_q.weight_time),
-      .first_round_i   (win_q.first_round),
-      .insert_valid_i  (insert_valid),
-      .insert_ready_o  (insert_ready),
-      .insert_go_i     (1'b1),
-      .insert_root_i   (insert_root),
-      .insert_odd_i    (insert_odd),
-      .insert_big_i    (insert_big),
-      .insert_slot_o   (insert_slot),
-      .query_hit_o     (query_hit),
-      .start_valid_i   (start_valid),
-      .start_slot_i    (start_slot),
-      .start_vtx_i     (start_vtx),
-      .last_i          (scan_done),
-      .nbr_valid_o     (walk_nbr_valid),
-      .nbr_vtx_o       (walk_nbr_vtx),
-      .nbr_tag_o       (walk_nbr_tag),
-      .nbr_valid_i     (nbr_valid_i),
-      .nbr_rsp_i       (nbr_rsp_i),
-      .wr_valid_o      (wr_valid_o),
-      .wr_o            (wr_o),
-      .list_rd_en_o    (walk_rd_en),
-      .list_rd_addr_o  (walk_rd_addr),
-      .list_rd_data_i  (list_rd_data_i),
-      .list_wr_en_o    (walk_wr_en),
-      .list_wr_addr_o  (walk_wr_addr),
-      .list_wr_data_o  (walk_wr_data),
-      .list_wr_half_o  (walk_wr_half),
-      .list_wr_mark_o  (walk_wr_mark),
-      .bank_held_i     (bank_held),
-      .ers_q_valid_o   (ers_q_valid_o),
-      .ers_q_o         (ers_q_o),
-      .ers_a_i         (ers_a_i),
-      .find_valid_o    (walk_find_valid),
-      .find_ready_i    (uf_find_ready_i),
-      .find_label_o    (walk_find_label),
-      .find_rsp_valid_i(uf_find_rsp_valid_i),
-      .find_rsp_i      (uf_find_rsp_i),
-      .bound_valid_o   (bound_valid),
-      .bound_vtx_o     (bound_vtx),
-      .bound_slot_o    (bound_slot),
-      .bound_take_i    (bound_take),
-      .done_o          (walk_done),
-      .done_take_i     (hand_over),
-      .count_o         (walk_count),
-      .bank_o          (walk_bank),
-      .busy_o          (walk_busy),
-      .quiet_o         (walk_quiet)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (begin_window),
+      .stop_i           (stop),
+      .yield_i          (scan_yield || (pair_offer_q && scan_want && !aux_ready_i)),
+      .abandoned_i      (abandoned_i),
+      .basis_i          (win_q.basis),
+      .weight_space_i   (win_q.weight_space),
+      .weight_time_i    (win_q.weight_time),
+      .first_round_i    (win_q.first_round),
+      .insert_valid_i   (insert_valid),
+      .insert_ready_o   (insert_ready),
+      .insert_go_i      (1'b1),
+      .insert_root_i    (insert_root),
+      .insert_odd_i     (insert_odd),
+      .insert_big_i     (insert_big),
+      .insert_huge_i    (insert_huge),
+      .insert_slot_o    (insert_slot),
+      .query_hit_o      (query_hit),
+      .start_valid_i    (start_valid),
+      .start_slot_i     (start_slot),
+      .start_vtx_i      (start_vtx),
+      .last_i           (scan_done),
+      .nbr_valid_o      (walk_nbr_valid),
+      .nbr_vtx_o        (walk_nbr_vtx),
+      .nbr_tag_o        (walk_nbr_tag),
+      .nbr_valid_i      (nbr_valid_i),
+      .nbr_rsp_i        (nbr_rsp_i),
+      .wr_valid_o       (wr_valid_o),
+      .wr_o             (wr_o),
+      .list_rd_en_o     (walk_rd_en),
+      .list_rd_addr_o   (walk_rd_addr),
+      .list_rd_data_i   (list_rd_data_i),
+      .list_wr_en_o     (walk_wr_en),
+      .list_wr_addr_o   (walk_wr_addr),
+      .list_wr_data_o   (walk_wr_data),
+      .list_wr_half_o   (walk_wr_half),
+      .list_wr_mark_o   (walk_wr_mark),
+      .bank_held_i      (bank_held),
+      .ers_q_valid_o    (ers_q_valid_o),
+      .ers_q_o          (ers_q_o),
+      .ers_a_i          (ers_a_i),
+      .find_valid_o     (walk_find_valid),
+      .find_ready_i     (uf_find_ready_i),
+      .find_label_o     (walk_find_label),
+      .find_rsp_valid_i (uf_find_rsp_valid_i),
+      .find_rsp_i       (uf_find_rsp_i),
+      .bound_valid_o    (bound_valid),
+      .bound_vtx_o      (bound_vtx),
+      .bound_slot_o     (bound_slot),
+      .bound_take_i     (bound_take),
+      .edge_room_i      (edge_room),
+      .tree_edge_valid_o(tree_edge_valid),
+      .tree_edge_vtx_o  (tree_edge_vtx),
+      .tree_edge_slot_o (tree_edge_slot),
+      .overflow_o       (overflow),
+      .done_o           (walk_done),
+      .done_take_i      (hand_over),
+      .count_o          (walk_count),
+      .bank_o           (walk_bank),
+      .busy_o           (walk_busy),
+      .quiet_o          (walk_quiet)
   );
 
   // A finished batch goes to the reverse pass once the batch before is
@@ -549,15 +565,16 @@ module bsq_peeler
           tag: walk_find_valid ? WalkTag : ScanTag
       };
 
-  // Edges, one a cycle: the reverse pass first, then a pair's answer, whose
-  // cycle the reverse pass leaves free, then a boundary edge when an entry is
-  // left after every reservation, then the end. Only committed edges are
-  // queued.
+  // Edges, one a cycle: the reverse pass or the emit pass of a tree, which
+  // never run together, then a pair's answer, whose cycle they leave free,
+  // then a boundary edge when an entry is left after every reservation, then
+  // the end. Only committed edges are queued.
   always_comb begin
     cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
-    if (rev_edge_valid) begin
-      if (rev_edge_slot == 3'd4) begin
-        cand.vtx.t = rev_edge_vtx.t - LayerW'(1);
+    if (tree_edge_valid) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
+    if (rev_edge_valid || tree_edge_valid) begin
+      if (cand.slot == 3'd4) begin
+        cand.vtx.t = cand.vtx.t - LayerW'(1);
         cand.slot  = 3'd5;
       end
     end else if (pair_edge) begin
@@ -571,12 +588,14 @@ module bsq_peeler
 
   assign reserved = (RoomW + 1)'(queue_used_q) + (RoomW + 1)'(pair_flight_q) +
       (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port);
+  assign edge_room = 32'(reserved) < EdgeDepth;
   assign bound_take = state_q == StRun && bound_valid && !rev_edge_valid && !pair_edge &&
-      32'(reserved) < EdgeDepth;
+      !tree_edge_valid && edge_room;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||
-      ((push_rev || bound_take) && cand.vtx.t < LayerW'(win_q.commit_layers));
+      ((push_rev || bound_take || (state_q == StRun && tree_edge_valid)) &&
+       cand.vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -661,13 +680,14 @@ module bsq_peeler
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
   a_pair_answer_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_back |-> !rev_edge_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_back |-> !rev_edge_valid && !tree_edge_valid);
   a_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(queue_used_q) + 32'(pair_flight_q) <= EdgeDepth);
   a_one_edge_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {end_push, pair_edge, bound_take, rev_edge_valid}
+      {end_push, pair_edge, bound_take, rev_edge_valid, tree_edge_valid}
   ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,6 +46,7 @@ module bsq_peeler_scan
     output label_t                      insert_root_o,
     output logic                        insert_odd_o,
     output logic                        insert_big_o,
+    output logic                        insert_huge_o,
     input  logic      [      RootW-1:0] insert_slot_i,
     input  logic                        query_hit_i,
     output logic                        start_valid_o,
@@ -66,6 +67,7 @@ module bsq_peeler_scan
     logic              odd;
     logic              keep;
     logic              big;
+    logic              oversize;
   } answer_t;
 
   // Finds a few labels ahead of the oldest label not yet retired
@@ -111,7 +113,8 @@ module bsq_peeler_scan
           && !(
           find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity
           ),
-          big: find_rsp_i.attr.size > ClusterSizeW'(SmallSize)
+          big: find_rsp_i.attr.size > ClusterSizeW'(SmallSize),
+          oversize: find_rsp_i.attr.size > ClusterSizeW'(Cfg.bfs_depth)
       };
     end
   end
@@ -131,6 +134,7 @@ module bsq_peeler_scan
   assign insert_root_o = label_t'(head.root);
   assign insert_odd_o = head.odd;
   assign insert_big_o = head.big;
+  assign insert_huge_o = head.oversize;
   assign insert = insert_valid_o && insert_ready_i;
   assign aux_valid_o = read_offer_q;
   assign yield_o = read_offer_q && !aux_ready_i;

@@ -6,7 +6,9 @@
 // the reverse pass peels the batch before it from the other. An answer is
 // judged in the cycle it arrives and its visit marks go out in that cycle;
 // an entry that needs a lookup, or finds the appender busy, is sent back and
-// requested again with every younger request.
+// requested again with every younger request. A cluster larger than the
+// list is searched alone and keeps its tree in the plane, so the list holds
+// only its wavefront, and a second search of that tree emits its edges.
 module bsq_peeler_walk
   import bsq_pkg::*;
 #(
@@ -47,6 +49,7 @@ module bsq_peeler_walk
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     insert_odd_i,
     input  logic                                     insert_big_i,
+    input  logic                                     insert_huge_i,
     output logic      [    RootW-1:0]                insert_slot_o,
     output logic                                     query_hit_o,
     input  logic                                     start_valid_i,
@@ -85,6 +88,12 @@ module bsq_peeler_walk
     output vtx_t                                     bound_vtx_o,
     output logic      [          2:0]                bound_slot_o,
     input  logic                                     bound_take_i,
+    // Edge of a cluster searched in the plane, and the search list passed
+    input  logic                                     edge_room_i,
+    output logic                                     tree_edge_valid_o,
+    output vtx_t                                     tree_edge_vtx_o,
+    output logic      [          2:0]                tree_edge_slot_o,
+    output logic                                     overflow_o,
     // Finished batch, handed to the reverse pass
     output logic                                     done_o,
     input  logic                                     done_take_i,
@@ -98,6 +107,15 @@ module bsq_peeler_walk
   localparam int unsigned EntryW = ListWordW / 2;
   localparam int unsigned BankEntries = int'(Cfg.bfs_depth) / 2;
   localparam logic [8:0] ParentRoot = '1;
+  localparam int unsigned PosW = ClusterSizeW;
+  localparam logic [VpTagW-1:0] ClimbTag = VpTagW'(1 << (RootW + 1));
+
+  // A vertex of a tree in the plane holds the tree mark, and once expanded,
+  // the slot to its parent plus one in its erased and g fields (seven at the
+  // start) and its edge bit in its defect field. Code 0 never occurs, so a
+  // vertex no search reached never reads as a child.
+  localparam label_t TreeMark = label_mark(Cfg, MarkUntouched);
+  localparam logic [2:0] CodeStart = 3'd7;
 
   // Search list entry. A child of a start vertex has the parent ParentRoot,
   // because the start itself is never written. The reverse pass writes the
@@ -161,9 +179,22 @@ module bsq_peeler_walk
 
   // List positions of the batch: next read, next judged, written
   logic bank_q;
-  logic [CountW-1:0] head_q;
-  logic [CountW-1:0] judge_q;
-  logic [CountW-1:0] written_q;
+  logic [PosW-1:0] head_q;
+  logic [PosW-1:0] judge_q;
+  logic [PosW-1:0] written_q;
+
+  // Cluster searched in the plane: the search, then the emit pass over its
+  // tree
+  logic tree_q;
+  logic tree_emit_q;
+  logic tree_started_q;
+  logic [RootW-1:0] tree_slot_q;
+  vtx_t tree_start_q;
+  logic tree_searched;
+  logic tree_finished;
+  logic overflow_q;
+  logic overflow_now;
+  logic pause;
 
   // Requests
   logic epoch_q;
@@ -173,6 +204,8 @@ module bsq_peeler_walk
   logic req_valid_q;
   vtx_t req_vtx_q;
   logic [RootW-1:0] req_slot_q;
+  logic [2:0] req_dir_q;
+  logic [VpNbrLatency-1:0][2:0] dir_line_q;
   logic issue_start;
   logic issue_read;
   logic issue_bypass;
@@ -210,6 +243,21 @@ module bsq_peeler_walk
   logic [5:0] need_ers;
   logic [5:0] need_member;
   logic [5:0] take;
+  logic [5:0] child;
+  logic [2:0] answer_dir;
+  logic [2:0] code;
+  logic pend;
+  logic emit;
+  logic climb_start;
+  logic climb_busy;
+  logic climb_quiet;
+  logic climb_nbr_valid;
+  vtx_t climb_nbr_vtx;
+  logic [VpTagW-1:0] climb_nbr_tag;
+  logic climb_wr_valid;
+  wr_req_t climb_wr;
+  logic search_wr_valid;
+  wr_req_t search_wr;
   logic bound_wanted;
   logic bound_hit;
   logic bound_busy;
@@ -240,6 +288,7 @@ module bsq_peeler_walk
   logic [1:0] app_room;
   logic [1:0] app_count;
   logic app_bank;
+  logic app_try;
   logic app_write;
   logic app_last;
   logic app_free;
@@ -255,7 +304,7 @@ module bsq_peeler_walk
   logic bound_mark_q;
   vtx_t bound_vtx_q;
   logic [2:0] bound_slot_q;
-  logic [CountW-1:0] bound_index;
+  logic [PosW-1:0] bound_index;
 
   // Root table
   always_comb begin
@@ -283,7 +332,10 @@ module bsq_peeler_walk
   // closes the batch.
   assign batch_empty = written_q == '0 && slot_valid_q == '0 && !app_valid_q;
   assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
-  assign insert_ready_o = any_free && !big_q && !stop_i && (insert_big_i ? batch_empty : fits_small);
+  // A cluster larger than the list also waits for the reverse pass, because
+  // its wavefront may take both banks
+  assign insert_ready_o = any_free && !big_q && !stop_i &&
+      (insert_huge_i ? batch_empty && bank_held_i == '0 : insert_big_i ? batch_empty : fits_small);
   assign insert = insert_valid_i && insert_ready_o && insert_go_i;
   assign insert_slot_o = free_slot;
   assign need_close = insert_valid_i && any_free && !(insert_big_i ? batch_empty : fits_small);
@@ -311,15 +363,16 @@ module bsq_peeler_walk
   // judge has moved on by exactly that entry
   assign bound_index = judge_q - 1'b1;
   assign mark_clash = bound_mark_q && head_q[CountW-1:1] == bound_index[CountW-1:1];
-  assign issue_read = !stop_i && !yield_i && !lookup_busy && !(replay_q && replay_start_q) &&
+  assign pause = yield_i || climb_busy;
+  assign issue_read = !stop_i && !pause && !lookup_busy && !(replay_q && replay_start_q) &&
       head_q < written_q && !mark_clash &&
       !(app_valid_q && head_q[CountW-1:1] == written_q[CountW-1:1]);
 
   // An entry the appender writes in this cycle is requested from the
   // appender, a cycle and a list read earlier
-  assign issue_bypass = !stop_i && !yield_i && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
+  assign issue_bypass = !stop_i && !pause && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
       !read_valid_q && (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
-  assign issue_start = !stop_i && !yield_i && !lookup_busy && !(replay_q && !replay_start_q) &&
+  assign issue_start = !stop_i && !pause && !lookup_busy && !(replay_q && !replay_start_q) &&
       start_ready && !read_valid_q && !issue_bypass;
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
@@ -352,18 +405,24 @@ module bsq_peeler_walk
     if (issue_start) begin
       req_vtx_q  <= vtx_t'(slot_data_q[start_pick]);
       req_slot_q <= start_pick;
+      req_dir_q  <= '0;
     end else if (issue_bypass) begin
       req_vtx_q  <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
       req_slot_q <= app_slot_q;
+      req_dir_q  <= (head_q == written_q) ? entry_low.dir : entry_high.dir;
     end else begin
       req_vtx_q  <= read_entry.vtx;
       req_slot_q <= read_entry.cluster;
+      req_dir_q  <= read_entry.dir;
     end
+    dir_line_q <= {dir_line_q[VpNbrLatency-2:0], req_dir_q};
   end
 
-  assign nbr_valid_o = req_valid_q;
-  assign nbr_vtx_o = req_vtx_q;
-  assign nbr_tag_o = VpTagW'({req_slot_q, epoch_q});
+  // The path walk takes the port in the cycles the search leaves free, and
+  // the search pauses while a walk runs
+  assign nbr_valid_o = req_valid_q || climb_nbr_valid;
+  assign nbr_vtx_o = req_valid_q ? req_vtx_q : climb_nbr_vtx;
+  assign nbr_tag_o = req_valid_q ? VpTagW'({req_slot_q, epoch_q}) : climb_nbr_tag;
 
   // Judge the answer. A complete edge to a live label is followed when both
   // ends are in the cluster. That holds for every complete edge except one
@@ -373,7 +432,8 @@ module bsq_peeler_walk
   // find.
   assign center = nbr_rsp_i.center;
   assign cluster = nbr_rsp_i.tag[RootW:1];
-  assign arrive = nbr_valid_i && !stop_i && !nbr_rsp_i.tag[VpTagW-1] && nbr_rsp_i.tag[0] == epoch_q;
+  assign arrive = nbr_valid_i && !stop_i && !nbr_rsp_i.tag[VpTagW-1] && !nbr_rsp_i.tag[RootW+1] &&
+      nbr_rsp_i.tag[0] == epoch_q;
   assign first = !slot_started_q[cluster];
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
@@ -404,9 +464,13 @@ module bsq_peeler_walk
       doubt = Cfg.predecode && plain && live[s] && weight <= preload &&
           ((center.grow == '0 && slot.field.defect && !slot.field.erased) ||
            (slot.field.grow == '0 && center.defect && !center.erased));
-      need_ers[s] = maybe && !known && (live[s] || (bound[s] && bound_wanted));
-      need_member[s] = doubt && !(lookup_valid && member_known[s]);
-      take[s] = live[s] && complete[s] && (!doubt || member_hit[s]);
+      // The emit pass follows the parent codes alone, because the g and
+      // erased fields of an expanded vertex hold its code
+      need_ers[s] = !tree_emit_q && maybe && !known && (live[s] || (bound[s] && bound_wanted));
+      need_member[s] = !tree_emit_q && doubt && !(lookup_valid && member_known[s]);
+      child[s] = vertex[s] && slot.field.label == TreeMark &&
+          {slot.field.erased, slot.field.grow} == back_slot(3'(s)) + 3'd1;
+      take[s] = tree_emit_q ? child[s] : live[s] && complete[s] && (!doubt || member_hit[s]);
     end
 
     bound_hit  = 1'b0;
@@ -428,21 +492,75 @@ module bsq_peeler_walk
   // has finished its search, started from a smaller label, so its slot is
   // given back. A boundary edge found while the last one still waits for
   // the edge queue sends the entry back.
-  assign skip = arrive && first && center.label[LabelW-1:3] == '1;
+  assign skip = arrive && first && center.label[LabelW-1:3] == '1 && !tree_emit_q;
   assign need = need_ers != '0 || need_member != '0;
   assign bound_busy = bound_wanted && bound_hit && bound_valid_q;
-  assign accept = arrive && !skip && !need && !bound_busy && (take == '0 || app_free);
-  assign squash = arrive && !skip && !accept;
 
-  // Visit marks: the children, and a start vertex itself
-  assign wr_valid_o = accept && (take != '0 || first);
+  // In a tree search a vertex is pending when it is a defect or the
+  // boundary vertex of an odd cluster, and below the start it needs a
+  // path walk from its parent. An answer that would start a second walk is
+  // sent back.
+  assign answer_dir = dir_line_q[VpNbrLatency-1];
+  assign code = first ? CodeStart : answer_dir + 3'd1;
+  assign pend = center.defect ^ (bound_wanted && bound_hit);
+  assign emit = tree_emit_q && !first && center.defect;
+  assign accept = arrive && !skip && !need && !bound_busy && (take == '0 || app_free) &&
+      !(tree_q && !tree_emit_q && pend && !first && climb_busy) && (!emit || edge_room_i);
+  assign squash = arrive && !skip && !accept;
+  assign climb_start = accept && tree_q && !tree_emit_q && pend && !first;
+
+  // Visit marks: the children, and a start vertex itself. A tree search
+  // also writes the parent code and edge bit of the vertex it expands.
+  assign search_wr_valid = accept && (tree_q ? !tree_emit_q : (take != '0 || first));
   always_comb begin
-    wr_o = '0;
-    wr_o.vtx = nbr_rsp_i.vtx;
-    wr_o.center_en.label = first;
-    wr_o.slot_label_en = take;
-    wr_o.value.label = label_mark(Cfg, MarkVisited);
+    search_wr = '0;
+    search_wr.vtx = nbr_rsp_i.vtx;
+    search_wr.center_en.label = first;
+    search_wr.slot_label_en = take;
+    search_wr.value.label = tree_q ? TreeMark : label_mark(Cfg, MarkVisited);
+    if (tree_q) begin
+      search_wr.center_en.grow = 1'b1;
+      search_wr.center_en.erased = 1'b1;
+      search_wr.center_en.defect = 1'b1;
+      search_wr.value.grow = code[GrowW-1:0];
+      search_wr.value.erased = code[2];
+      search_wr.value.defect = pend;
+    end
   end
+
+  // Path walks of the tree search
+  bsq_peeler_climb #(
+      .nbr_rsp_t(nbr_rsp_t),
+      .wr_req_t (wr_req_t),
+      .Tag      (ClimbTag)
+  ) u_climb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .stop_i     (stop_i),
+      .basis_i    (basis_i),
+      .start_i    (climb_start),
+      .start_vtx_i(slot_vtx(nbr_rsp_i.vtx, answer_dir, basis_i)),
+      .port_free_i(!req_valid_q),
+      .nbr_valid_o(climb_nbr_valid),
+      .nbr_vtx_o  (climb_nbr_vtx),
+      .nbr_tag_o  (climb_nbr_tag),
+      .nbr_valid_i(nbr_valid_i),
+      .nbr_rsp_i  (nbr_rsp_i),
+      .wr_valid_o (climb_wr_valid),
+      .wr_o       (climb_wr),
+      .busy_o     (climb_busy),
+      .quiet_o    (climb_quiet)
+  );
+
+  // The search and the walk write in the cycles of their own answers
+  assign wr_valid_o = search_wr_valid || climb_wr_valid;
+  assign wr_o = search_wr_valid ? search_wr : climb_wr;
+
+  // Edge to the parent of an expanded vertex whose edge bit is set
+  assign tree_edge_valid_o = accept && emit;
+  assign tree_edge_vtx_o = nbr_rsp_i.vtx;
+  assign tree_edge_slot_o = {center.erased, center.grow} - 3'd1;
 
   // Lookups
   bsq_peeler_lookup #(
@@ -501,12 +619,17 @@ module bsq_peeler_walk
 
   // The boundary mark takes the write port for one cycle, ahead of the
   // appender
-  assign app_room  = written_q[0] ? 2'd1 : 2'd2;
+  assign app_room = written_q[0] ? 2'd1 : 2'd2;
   assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
-  assign app_bank  = bank_q ^ written_q[IndexW-1];
-  assign app_write = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
-  assign app_last  = app_write && !((app_room == 2'd2) ? app_three : app_two);
-  assign app_free  = !app_valid_q || app_last;
+  assign app_bank = bank_q ^ written_q[IndexW-1];
+  assign app_try = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
+  // The wavefront of a tree search wraps around the list and may overwrite
+  // only entries already judged
+  assign overflow_now = tree_q && app_try &&
+      32'(written_q) + 32'(app_count) - 32'(judge_q) > int'(Cfg.bfs_depth);
+  assign app_write = app_try && !overflow_now;
+  assign app_last = app_write && !((app_room == 2'd2) ? app_three : app_two);
+  assign app_free = !app_valid_q || app_last;
 
   always_comb begin
     entry_t child_first;
@@ -562,6 +685,13 @@ module bsq_peeler_walk
         CountW'(slot_data_q[count_slot_q]) + CountW'(count_children) - 1'b1;
   end
 
+  // The tree search ends when its last entry is judged and its last walk is
+  // done, and the emit pass when its last entry is judged
+  assign tree_searched = tree_q && !tree_emit_q && slot_valid_q == '0 && !app_valid_q &&
+      !climb_busy && !count_valid_q;
+  assign tree_finished = tree_q && tree_emit_q && slot_valid_q == '0 && !app_valid_q &&
+      !count_valid_q;
+
   // Root table and list positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,6 +711,10 @@ module bsq_peeler_walk
       app_valid_q <= 1'b0;
       bound_valid_q <= 1'b0;
       bound_mark_q <= 1'b0;
+      tree_q <= 1'b0;
+      tree_emit_q <= 1'b0;
+      tree_started_q <= 1'b0;
+      overflow_q <= 1'b0;
     end else if (clear_i) begin
       slot_valid_q <= '0;
       big_q <= 1'b0;
@@ -593,6 +727,10 @@ module bsq_peeler_walk
       app_valid_q <= 1'b0;
       bound_valid_q <= 1'b0;
       bound_mark_q <= 1'b0;
+      tree_q <= 1'b0;
+      tree_emit_q <= 1'b0;
+      tree_started_q <= 1'b0;
+      overflow_q <= 1'b0;
     end else begin
       if (insert) begin
         slot_valid_q[free_slot]   <= 1'b1;
@@ -601,7 +739,13 @@ module bsq_peeler_walk
         slot_asked_q[free_slot]   <= 1'b0;
         slot_bound_q[free_slot]   <= 1'b0;
         if (insert_big_i) big_q <= 1'b1;
+        if (insert_huge_i) begin
+          tree_q <= 1'b1;
+          tree_started_q <= 1'b0;
+        end
       end
+      if (accept && first && tree_q) tree_started_q <= 1'b1;
+      if (overflow_now) overflow_q <= 1'b1;
       if (start_valid_i) slot_known_q[start_slot_i] <= 1'b1;
       if (squash) slot_asked_q <= '0;
       else if (issue_start) slot_asked_q[start_pick] <= 1'b1;
@@ -621,21 +765,44 @@ module bsq_peeler_walk
       end
       if (squash) epoch_q <= !epoch_q;
       if (accept && !first) judge_q <= judge_q + 1'b1;
-      if (app_write) written_q <= written_q + CountW'(app_count);
+      if (app_write) written_q <= written_q + PosW'(app_count);
 
       if (accept && take != '0) app_valid_q <= 1'b1;
       else if (app_last) app_valid_q <= 1'b0;
 
       if (accept && bound_wanted && bound_hit) begin
         bound_valid_q <= 1'b1;
-        bound_mark_q  <= !first;
+        bound_mark_q  <= !first && !tree_q;
       end else begin
         if (bound_take_i) bound_valid_q <= 1'b0;
         bound_mark_q <= 1'b0;
       end
 
       // A large cluster whose start was dropped leaves its batch empty
-      if (big_q && batch_empty) big_q <= 1'b0;
+      if (big_q && !tree_q && batch_empty) big_q <= 1'b0;
+
+      // After its search a tree is searched again from its start to emit
+      // its edges. A tree whose start was dropped ends at once.
+      if (tree_searched && tree_started_q) begin
+        tree_emit_q <= 1'b1;
+        head_q <= '0;
+        judge_q <= '0;
+        written_q <= '0;
+        replay_q <= 1'b0;
+        slot_valid_q[tree_slot_q] <= 1'b1;
+        slot_started_q[tree_slot_q] <= 1'b0;
+        slot_known_q[tree_slot_q] <= 1'b1;
+        slot_asked_q[tree_slot_q] <= 1'b0;
+        slot_bound_q[tree_slot_q] <= 1'b0;
+      end
+      if ((tree_searched && !tree_started_q) || tree_finished) begin
+        tree_q <= 1'b0;
+        tree_emit_q <= 1'b0;
+        big_q <= 1'b0;
+        head_q <= '0;
+        judge_q <= '0;
+        written_q <= '0;
+      end
 
       // The next batch takes the other bank
       if (done_take_i) begin
@@ -653,8 +820,14 @@ module bsq_peeler_walk
       slot_root_q[free_slot] <= insert_root_i[LabelW-1:0];
       slot_odd_q[free_slot]  <= insert_odd_i;
     end
+    if (insert && insert_huge_i) tree_slot_q <= free_slot;
+    if (accept && first && tree_q) tree_start_q <= nbr_rsp_i.vtx;
     if (start_valid_i) slot_data_q[start_slot_i] <= start_vtx_i;
     if (count_valid_q) slot_data_q[count_slot_q] <= $bits(vtx_t)'(count_next);
+    if (tree_searched && tree_started_q) begin
+      slot_odd_q[tree_slot_q]  <= 1'b0;
+      slot_data_q[tree_slot_q] <= tree_start_q;
+    end
     if (squash) begin
       replay_start_q <= first;
       replay_slot_q  <= cluster;
@@ -680,21 +853,26 @@ module bsq_peeler_walk
 
   // A batch is handed over once it is closed, every slot has finished and
   // the boundary marks are written
-  assign done_o = (big_q || last_i || need_close) && slot_valid_q == '0 && !app_valid_q &&
-      !bound_mark_q && written_q != '0;
-  assign count_o = written_q;
+  assign done_o = !tree_q && (big_q || last_i || need_close) && slot_valid_q == '0 &&
+      !app_valid_q && !bound_mark_q && written_q != '0;
+  assign count_o = CountW'(written_q);
   assign bank_o = bank_q;
   assign bound_valid_o = bound_valid_q;
   assign bound_vtx_o = bound_vtx_q;
   assign bound_slot_o = bound_slot_q;
-  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q;
-  assign quiet_o = !lookup_busy;
+  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q || tree_q;
+  assign quiet_o = !lookup_busy && climb_quiet;
+  assign overflow_o = overflow_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  initial assert (RootSlots == 1 << RootW && RootW + 2 <= VpTagW);
+  initial assert (RootSlots == 1 << RootW && RootW + 3 <= VpTagW);
   a_list_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(written_q) <= int'(Cfg.bfs_depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !tree_q |-> 32'(written_q) <= int'(Cfg.bfs_depth));
+  a_wavefront :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(written_q) - 32'(judge_q) <= int'(Cfg.bfs_depth));
   a_positions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       judge_q <= written_q && head_q <= written_q + 1'b1);
@@ -702,7 +880,14 @@ module bsq_peeler_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrive |-> slot_valid_q[cluster] && (first ? slot_known_q[cluster] : judge_q < written_q));
   a_take_only_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (take & ~live) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && !tree_emit_q |-> (take & ~live) == '0);
+  a_tree_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_q |-> (slot_valid_q & ~(RootSlots'(1) << tree_slot_q)) == '0);
+  a_emit_parent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive && tree_emit_q && !first |-> {center.erased, center.grow} inside {[3'd1 : 3'd6]});
   // An odd cluster meets a boundary only when its erasure rows are intact
   a_odd_has_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abandoned_i)
@@ -713,7 +898,7 @@ module bsq_peeler_walk
   a_skip_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip |-> center.label == label_mark(
       Cfg, MarkVisited
-  ));
+  ) || center.label == TreeMark);
   a_mark_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bound_mark_q |-> !app_write);
   a_small_fits :

@@ -54,7 +54,7 @@ module bsq_uf_table
     output find_rsp_t                     peel_find_rsp_o,
     // Clusters that are odd and off the boundary
     output logic       [ClusterSizeW-1:0] active_count_o,
-    // Some cluster has outgrown the frontier memory
+    // A cluster too large for the peel, which takes any size
     output logic                          oversize_o
 );
 
@@ -657,7 +657,6 @@ module bsq_uf_table
 
   // Counters. Every attribute write of an operation replaces the roots it
   // read: none for an allocation, lane b for an update, both lanes for a merge.
-  logic oversize_q;
 
   always_comb begin
     active_next = active_q;
@@ -670,19 +669,18 @@ module bsq_uf_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= '0;
-      oversize_q <= 1'b0;
+      active_q <= '0;
     end else if (clear_i) begin
-      active_q   <= '0;
-      oversize_q <= 1'b0;
+      active_q <= '0;
     end else begin
       active_q <= active_next;
-      if (attr_wr.en && attr_wr.value.size > ClusterSizeW'(Cfg.bfs_depth)) oversize_q <= 1'b1;
     end
   end
 
+  // The peel searches a cluster of any size, so no cluster size loses the
+  // window here
   assign active_count_o = active_q;
-  assign oversize_o     = oversize_q;
+  assign oversize_o     = 1'b0;
 
   // Responses share one set of registers. A merge answers in lane a with
   // the survivor and in lane b with the absorbed root.

@@ -15,6 +15,7 @@ rtl/bsq_growth_fuse.sv
 rtl/bsq_growth_engine.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_lookup.sv
+rtl/bsq_peeler_climb.sv
 rtl/bsq_peeler_walk.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler.sv

@@ -450,6 +450,7 @@ module tb_peel;
   int window_table_drops;
   int window_batches;
   int window_marks;
+  int window_trees;
   longint unsigned window_search_end;
 
   always @(posedge clk) begin
@@ -462,6 +463,7 @@ module tb_peel;
     if (u_dut.u_scan.head_valid && u_dut.u_scan.head.keep && u_dut.query_hit) window_table_drops++;
     if (u_dut.hand_over) window_batches++;
     if (u_dut.u_walk.bound_mark_q) window_marks++;
+    if (u_dut.u_walk.tree_searched && u_dut.u_walk.tree_started_q) window_trees++;
     if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
   end
 
@@ -792,6 +794,7 @@ module tb_peel;
     window_table_drops = 0;
     window_batches = 0;
     window_marks = 0;
+    window_trees = 0;
     window_search_end = 0;
     abort_writes = 0;
 
@@ -1252,6 +1255,104 @@ module tb_peel;
                 "the small clusters did not run over a batch boundary");
   endtask
 
+  // Lone defects whose cluster outgrows the search list. A defect far from
+  // the side boundaries grows as a ball in space and time until it meets
+  // one, so the cluster holds a few hundred vertices. The model gets a list
+  // deep enough for any cluster, and the peel must search the cluster in
+  // the plane. The first case is a window of a d = 13 session (the first X
+  // window, commit and buffer of 13) with one event in round 6 at (y7, x3).
+  int large_trees = 0;
+  int large_largest = 0;
+  longint unsigned large_cycles_max = 0;
+
+  task automatic large_window(string name, bsq_window w);
+    longint unsigned cycles_before;
+    cur = w;
+    cur.bfs_depth = 1 << ClusterSizeW;
+    cur.decode();
+    cycles_before = peel_cycles_sum;
+    run_window(name);
+    $display(
+        "%s: cluster of %0d vertices, %0d defects, %0d edges, %0d peel cycles, searched in the plane %0d",
+        name, cur.work.largest_cluster, cur.work.defects, cur.edges.size(),
+        peel_cycles_sum - cycles_before, window_trees);
+    if (peel_cycles_sum - cycles_before > large_cycles_max)
+      large_cycles_max = peel_cycles_sum - cycles_before;
+    if (cur.work.largest_cluster > large_largest) large_largest = cur.work.largest_cluster;
+    if (cur.work.largest_cluster > int'(Cfg.bfs_depth) && window_trees == 0)
+      fail($sformatf(
+           "%s: the cluster of %0d vertices was not searched in the plane",
+           name,
+           cur.work.largest_cluster
+           ));
+    large_trees += window_trees;
+  endtask
+
+  // The lone defect of the middle layer with the largest cluster
+  function automatic bsq_window largest_lone(int d, int ws, int wt);
+    bsq_window best;
+    int best_size;
+    best_size = -1;
+    for (int y = 0; y <= d; y++) begin
+      for (int x = 0; x < (d - 1) / 2; x++) begin
+        bsq_window w;
+        int size;
+        if (!stab_exists(d, y, x)) continue;
+        w = lone_window(d, ws, wt, d / 2, y, x);
+        w.bfs_depth = 1 << ClusterSizeW;
+        w.decode();
+        size = w.work.largest_cluster;
+        if (size > best_size) begin
+          best_size = size;
+          best = lone_window(d, ws, wt, d / 2, y, x);
+        end
+        w.free_state();
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic large_windows();
+    int distances[2] = '{13, 17};
+    large_window("lone defect d=13 round 6", lone_window(13, 2, 2, 6, 7, 3));
+    foreach (distances[i]) begin
+      for (int k = 0; k < 4; k++) begin
+        int d, ws, wt;
+        d  = distances[i];
+        ws = 2 + k % 2;
+        wt = 2 + k / 2;
+        large_window($sformatf("lone defect d=%0d ws=%0d wt=%0d", d, ws, wt), largest_lone(d, ws, wt
+                     ));
+      end
+    end
+
+    // Several pending vertices: a lone defect with a few more defects inside
+    // its ball, in windows with small clusters and pairs around it
+    for (int k = 0; k < 6; k++) begin
+      bsq_window w;
+      int d;
+      d = 17;
+      w = lone_window(d, 3, 2 + k % 2, 8, 9, 4);
+      for (int n = 0; n < 2 + k % 3; n++)
+      set_event(w, 6 + int'(below(5)), 5 + int'(below(9)), 2 + int'(below(4)));
+      for (int n = 0; n < 4; n++)
+      void'(put_chain(
+          w, 20 + int'(below(10)), int'(below(16)), int'(below(8)), 1 + 2 * int'(below(3)), 2
+      ));
+      if (k % 2 == 1) set_event(w, 28, 3, 1);
+      large_window($sformatf("lone defect with company #%0d", k), w);
+    end
+  endtask
+
+  function automatic bsq_window lone_window(int d, int ws, int wt, int t, int y, int x);
+    bsq_window w;
+    w = new(d, 1'b0, 2 * d, d, 1'b0, 1'b1, 0);
+    w.ws = ws;
+    w.wt = wt;
+    set_event(w, t, y, x);
+    return w;
+  endfunction
+
   // Abandoned windows in each phase, each followed by a window checked
   // against the model
   task automatic abort_windows();
@@ -1380,6 +1481,13 @@ module tb_peel;
     end
     if (Cfg.predecode && crossing == 0)
       fail("no window with a complete edge between two clusters was found");
+
+    // Clusters larger than the search list
+    large_windows();
+    if (large_trees < 4)
+      fail($sformatf("only %0d clusters were searched in the plane", large_trees));
+    $display("clusters searched in the plane: %0d, largest %0d vertices, worst %0d peel cycles",
+             large_trees, large_largest, large_cycles_max);
 
     // Random windows at every distance, with erasures and mixed weights
     random_windows(60, 3, 7, 20_000, 0, 1'b0);

@@ -39,6 +39,7 @@ module tb_peel_plane
   string first_error = "";
   int writes = 0;
   int marks = 0;
+  int tree_writes = 0;
   int reads = 0;
 
   function automatic int unsigned rnd();
@@ -106,23 +107,36 @@ module tb_peel_plane
     return rsp;
   endfunction
 
-  // A peel write sets visit marks on live labels and changes nothing else
+  // A peel write sets visit marks or tree marks on live labels, and only a
+  // vertex with the tree mark gets its other fields written
   function automatic void apply(vp_wr_t wr);
     int v;
+    bit labels;
     writes++;
     if (!inside_window(wr.vtx)) begin
       fail("write outside the window");
       return;
     end
-    if (wr.center_en.grow || wr.center_en.defect || wr.center_en.erased)
-      fail("write of a field other than the label");
-    if (wr.value.label != label_mark(Cfg, MarkVisited))
-      fail("write of a label other than the visit mark");
+    labels = wr.center_en.label || wr.slot_label_en != '0;
+    if (labels && wr.value.label != label_mark(
+            Cfg, MarkVisited
+        ) && wr.value.label != label_mark(
+            Cfg, MarkUntouched
+        ))
+      fail("write of a label other than the visit mark or the tree mark");
     v = vnum(int'(wr.vtx.t), int'(wr.vtx.y), int'(wr.vtx.x));
     if (wr.center_en.label) begin
       if (!live(field[v].label)) fail("visit mark on a vertex without a live label");
       field[v].label = wr.value.label;
       marks++;
+    end
+    if (wr.center_en.grow || wr.center_en.defect || wr.center_en.erased) begin
+      if (field[v].label != label_mark(Cfg, MarkUntouched))
+        fail("write of a field other than the label on a vertex without the tree mark");
+      if (wr.center_en.grow) field[v].grow = wr.value.grow;
+      if (wr.center_en.erased) field[v].erased = wr.value.erased;
+      if (wr.center_en.defect) field[v].defect = wr.value.defect;
+      tree_writes++;
     end
     for (int s = 0; s < 6; s++) begin
       slot_end_t e;

@@ -6,6 +6,7 @@ rtl/bsq_vertex_plane_read.sv
 rtl/bsq_vertex_plane.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_lookup.sv
+rtl/bsq_peeler_climb.sv
 rtl/bsq_peeler_walk.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler.sv
