@@ -2172,7 +2172,9 @@ port, and a reverse pass (``bsq_peeler_order``) peels one batch of clusters
 from one list bank while the next batch is searched in the other. The
 unclaimed pairs are read from the pair list from the start of the peel, in
 the cycles the search leaves the port free, and the window ends with a done
-item. The peeler holds no plane word. It writes only visit marks, by field
+item. A cluster larger than the search list is searched alone with its tree
+kept in the plane (see Clusters larger than the list below). The peeler holds
+no plane word. It writes visit marks, and the fields of a tree, by field
 write.
 
 Label walk
@@ -2187,8 +2189,9 @@ table answers in acceptance order anyway, and the unit test also runs a
 stand-in that lets a slow answer be passed. A retired label is dropped when
 its cluster is not committed, when it is a cluster of one vertex with even
 parity (no defect), or when its root is in the search's root table. Any other
-label hands its cluster to the search, together with its parity and whether
-it has more than 16 vertices, and offers the label table read of its first
+label hands its cluster to the search, together with its parity, whether it
+has more than 16 vertices and whether it has more than ``bfs_depth``, and
+offers the label table read of its first
 vertex in the next cycle. The read stays offered until it is taken, and the
 first vertex comes back two cycles later as the cluster's start.
 
@@ -2220,7 +2223,9 @@ that starts in bank b lies in bank b XOR i[7], or i[8] without the
 predecoder). A cluster that does not fit closes the batch. Once every slot of
 a closed batch has finished and its boundary marks are written, the batch goes
 to the reverse pass as soon as the pass has finished the batch before, and the
-next batch takes the other bank.
+next batch takes the other bank. A cluster of more than ``bfs_depth``
+vertices also waits for the reverse pass to finish, because its search may
+use both banks.
 
 Search
 ^^^^^^
@@ -2350,6 +2355,80 @@ rather than right below it, which the forwarding by index covers. The reads go
 out only while the edge queue has room for every entry in flight, so the pass
 never stalls between read and emit.
 
+Clusters larger than the list
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A lone defect far from the side boundaries grows as a ball in space and time
+until it meets one, so one defect can leave a cluster of several hundred
+vertices, far more than the list holds. We do not need its whole search list,
+only its tree and the order of its search. A cluster whose size at the end of
+growth is above ``bfs_depth`` (256, or 512 without the predecoder) runs alone
+as a tree search, which is the search above with three changes.
+
+1. The list is a ring over both banks (entry i in bank b XOR i[7] at word
+   i[6:1], as for a large cluster) that holds only the entries not yet
+   judged, because a judged entry is never read again. The appender may
+   overwrite a judged entry, and an append that would overwrite one not yet
+   judged loses the window with reason 3.
+2. The field write of an expanded vertex also writes its own fields. Its
+   label takes the tree mark, its erased and g fields take its code (the slot
+   back to its parent plus one, or 7 at the start), and its defect field takes
+   its edge bit. The search never reads those fields of a visited vertex
+   again, since it only looks at the fields of neighbours with a live label.
+   The tree mark is the untouched code, which is no live label.
+3. The edge bit starts as the vertex's pending bit, that is its defect bit
+   XOR the boundary toggle of an odd cluster. Each pending vertex below the
+   start then starts a path walk (``bsq_peeler_climb``) at its parent. The
+   walk reads one vertex at a time through the neighbourhood port (tag bit 2
+   set), flips its edge bit with a field write and moves to its parent, until
+   it reads the code 7 of the start. One walk runs at a time, the search
+   issues no request while it runs, and an answer that would start a second
+   walk is sent back. The parent's code is read 3 cycles after the request
+   and the walk needs about 4 cycles a vertex.
+
+The direction of a list entry travels with its request in a three-stage
+delay line, so the judge knows the code of the answer it expands. Once the
+last entry is judged and the last walk has ended, the tree is searched again
+from its start. This emit pass takes a neighbour as a child when it holds the
+tree mark and its code points back through the slot, with no completeness
+test and no lookup, and it writes nothing. Code 0 never occurs in a tree and
+an untouched vertex holds g 0 and no erased flag, so no vertex outside the
+tree is taken for a child. The emit pass visits the tree in the order of the
+first search, so its ring fill is the same. A vertex whose edge bit is set
+emits the edge through its code, and an answer with such an edge waits like a
+boundary edge until the edge queue has room.
+
+The edge bit of a vertex ends as the XOR of the walks through it, which is the
+parity of the pending vertices in its subtree. A vertex emits its parent edge
+exactly when that parity is odd, so the tree search gives the same edges as
+the reverse pass would for the same tree. The pending vertices need no storage,
+which leaves the ring as the only limit:
+
+=============================  ==============  ==================  ===================
+Limit                          Default build   Without predecoder  Lone defect, d = 17
+=============================  ==============  ==================  ===================
+ring of entries not judged     256             512                 249
+pending vertices, path walks   no limit        no limit            1 or 2 a cluster
+=============================  ==============  ==================  ===================
+
+The last column is the largest ring fill of the lone-defect windows of
+``unit_peel`` (d = 17 with space and time weights of 2 and 3, the defect in
+the middle layer at the position with the largest cluster). The default
+build's ring is nearly full there. For example, the first X window of a
+d = 13 session (commit and buffer of 13, weights of 2) with one event in round
+6 at (y7, x3) grows a cluster of 370 vertices. Its tree search fills the ring
+to 139 entries, the defect is the start, the boundary vertex starts the one
+path walk, and the emit pass sends the six edges of the model's record.
+
+A window lost to the ring stops like an abandoned one and ends with the done
+item, with reason 3, once the edges already queued have drained. No pair read
+starts during the first search of a tree and its boundary edge waits for the
+emit pass, so when the tree is the first source of edges in its window the
+lost record holds no edge. The frame accumulator takes the reason of a done
+item only when it is the record's first item. A tree search that passes the
+ring after an earlier edge has left therefore gives a record that is not
+marked lost, and the peeler raises no fault event of its own.
+
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2399,7 +2478,8 @@ every abandoned window was idle at most 11 cycles after the abandon.
 ``phase_o``    While
 =============  ==============================================================
 Idle           no window
-Bfs            the label walk or a search runs
+Bfs            the label walk or a search runs, or a tree is searched, walked
+               or emitted
 Reverse        only a reverse pass runs
 Tail           only pairs run, the peel stops after an abandon, or the done
                item waits
@@ -2416,9 +2496,12 @@ growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, ta
 neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
                       ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 the epoch and
                                                                   bit 1 the slot of a search, tag
-                                                                  bit 3 a pair read with its code
-                                                                  in bits 2:1
-field write           ``wr_valid_o``, ``wr_o``                    visit marks only
+                                                                  bit 2 a path walk, tag bit 3 a
+                                                                  pair read with its code in bits
+                                                                  2:1
+field write           ``wr_valid_o``, ``wr_o``                    visit marks, and the label,
+                                                                  erased, g and defect fields of a
+                                                                  tree
 label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
                       ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
                       ``aux_rsp_i``
@@ -2460,8 +2543,11 @@ ten for a tenth of them) and compares the edge set of every window with the
 model's record edges, with the carry and left-boundary bits of each edge and
 the lost reason of the done item. A behavioural plane plays the plane, and it
 refuses an aux read in the cycle after a neighbourhood request, as the plane
-does. It checks that every peeler write sets the visit mark on a live label
-and nothing else, and the test checks that every vertex a search takes
+does. It checks that every peeler write sets the visit mark or the tree mark
+on a live label, and that only a vertex with the tree mark has its other
+fields written. The test checks that every untouched vertex holds g 0 and no
+erased flag, which the emit pass of a tree relies on, and that every vertex a
+search takes
 belongs to the searched cluster. The windows are the ones of the previous
 peeler (chains of two to six defects through slots 1, 3 and 5 at d = 7, 9 and
 11, chains of erased edges, single defects next to every boundary, isolated
@@ -2483,7 +2569,19 @@ the three cases of the membership argument) and these directed windows:
 - 24 small clusters that must run over at least two batches;
 - budget-point windows abandoned in the label walk, in a search, in the
   reverse pass and while pairs are read (the last only with the predecoder),
-  each followed by a random window checked against the model.
+  each followed by a random window checked against the model;
+- lone defects whose clusters outgrow the list: the first X window of a
+  d = 13 session with one event in round 6 at (y7, x3), the largest
+  lone-defect cluster at d = 17 (1,104 vertices, layer 12 at (y8, x3) with
+  weights of 3 and 2), the middle-layer defect with the largest cluster at
+  d = 13 and 17 for each pair of space and time weights of 2 and 3, and six
+  d = 17 windows that add two to four defects inside the ball and small
+  clusters and pairs in later layers.
+
+For the lone-defect windows the model is given a search list deeper than
+any cluster, because it still loses a window whose cluster passes
+``bfs_depth``. Every such window whose cluster is larger than ``bfs_depth``
+must be searched in the plane, and at least four must be.
 
 The test fails unless every way of delivering a run parity (fold, forward one,
 two and three ahead, write) was taken, a membership find was made, an
@@ -2494,7 +2592,14 @@ abandon, with its done item, no find and no aux answer still owed, and no visit
 mark after the stop. The argument case windows are unchanged.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
-predecoder. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
+predecoder. ``dv/unit/peel_small_list`` runs it with a list of 128 entries
+and a model list deeper than any cluster, so the clusters of 129 to 256
+vertices in the random windows are searched as trees as well. Its expected
+result comes from the model's state after growth. When a tree search of the
+window would fill the ring past 128 entries, counting the vertices found and
+not yet expanded in the model's search order, the done item must carry
+reason 3 and the edges are not compared. The test fails unless some window
+was lost this way. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
 behavioural plane, loading it through its write and aux ports and comparing
 every answer with the behavioural plane.
 

@@ -180,6 +180,7 @@ module bsq_peeler
   vtx_t tree_edge_vtx;
   logic [2:0] tree_edge_slot;
   logic overflow;
+  logic tree_search;
   logic edge_room;
 
   // Reverse pass
@@ -396,6 +397,7 @@ module bsq_peeler
       .tree_edge_vtx_o  (tree_edge_vtx),
       .tree_edge_slot_o (tree_edge_slot),
       .overflow_o       (overflow),
+      .tree_search_o    (tree_search),
       .done_o           (walk_done),
       .done_take_i      (hand_over),
       .count_o          (walk_count),
@@ -471,8 +473,11 @@ module bsq_peeler
   // an edge queue entry kept for it. The reverse pass reads nothing in the
   // cycle after a port read, so the pair's answer and the reverse pass never
   // queue an edge in one cycle.
-  assign pair_raise = state_q == StRun && !stop && !pair_offer_q && !scan_aux_valid &&
-      !insert_valid && !nbr_valid_o && pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
+  // No pair read starts during the first search of a tree, and its boundary
+  // edge waits for the emit pass, so a tree that passes the list before any
+  // other edge has left loses a record that holds no edge
+  assign pair_raise = state_q == StRun && !stop && !tree_search && !pair_offer_q &&
+      !scan_aux_valid && !insert_valid && !nbr_valid_o && pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
   assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
   assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
@@ -588,9 +593,12 @@ module bsq_peeler
 
   assign reserved = (RoomW + 1)'(queue_used_q) + (RoomW + 1)'(pair_flight_q) +
       (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port);
-  assign edge_room = 32'(reserved) < EdgeDepth;
+  // The emit pass of a tree checks its room from flops alone and leaves an
+  // entry for a pair read of the same cycle, because its answer is judged in
+  // the cycle it arrives
+  assign edge_room = 32'(queue_used_q) + 32'(pair_flight_q) + 2 <= EdgeDepth;
   assign bound_take = state_q == StRun && bound_valid && !rev_edge_valid && !pair_edge &&
-      !tree_edge_valid && edge_room;
+      !tree_edge_valid && !tree_search && 32'(reserved) < EdgeDepth;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||

@@ -94,6 +94,7 @@ module bsq_peeler_walk
     output vtx_t                                     tree_edge_vtx_o,
     output logic      [          2:0]                tree_edge_slot_o,
     output logic                                     overflow_o,
+    output logic                                     tree_search_o,
     // Finished batch, handed to the reverse pass
     output logic                                     done_o,
     input  logic                                     done_take_i,
@@ -194,6 +195,7 @@ module bsq_peeler_walk
   logic tree_finished;
   logic overflow_q;
   logic overflow_now;
+  logic [PosW-1:0] app_judged_q;
   logic pause;
 
   // Requests
@@ -623,10 +625,11 @@ module bsq_peeler_walk
   assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
   assign app_bank = bank_q ^ written_q[IndexW-1];
   assign app_try = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
-  // The wavefront of a tree search wraps around the list and may overwrite
-  // only entries already judged
+  // The wavefront of a tree search wraps around the list. The children of
+  // an entry may overwrite only entries judged up to and including it, so the
+  // limit does not depend on how far the judge has moved on meanwhile.
   assign overflow_now = tree_q && app_try &&
-      32'(written_q) + 32'(app_count) - 32'(judge_q) > int'(Cfg.bfs_depth);
+      32'(written_q) + 32'(app_count) - 32'(app_judged_q) > int'(Cfg.bfs_depth);
   assign app_write = app_try && !overflow_now;
   assign app_last = app_write && !((app_room == 2'd2) ? app_three : app_two);
   assign app_free = !app_valid_q || app_last;
@@ -838,6 +841,7 @@ module bsq_peeler_walk
     if (accept && take != '0) begin
       app_vtx_q    <= nbr_rsp_i.vtx;
       app_parent_q <= first ? ParentRoot : 9'(judge_q[IndexW-1:0]);
+      app_judged_q <= first ? judge_q : judge_q + 1'b1;
       app_slot_q   <= cluster;
       app_take_q   <= take;
       for (int s = 0; s < 6; s++) app_defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
@@ -863,6 +867,7 @@ module bsq_peeler_walk
   assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q || tree_q;
   assign quiet_o = !lookup_busy && climb_quiet;
   assign overflow_o = overflow_q;
+  assign tree_search_o = tree_q && !tree_emit_q;
 
   // Assertions
 `ifndef SYNTHESIS

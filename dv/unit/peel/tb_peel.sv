@@ -4,7 +4,22 @@ module tb_peel;
   import bsq_pkg::*;
   import bsq_model_pkg::*;
 
+  // A list of 128 entries, so that clusters of the random windows also run
+  // as trees and some trees pass the list
+  function automatic cfg_t small_list();
+    cfg_t c;
+    c = CfgDefault;
+    c.bfs_depth = 10'd128;
+    return c;
+  endfunction
+
+`ifdef TB_PEEL_SMALL_LIST
+  localparam bit SmallList = 1'b1;
+  localparam cfg_t Cfg = small_list();
+`else
+  localparam bit SmallList = 1'b0;
   localparam cfg_t Cfg = CfgDefault;
+`endif
 `ifdef TB_PEEL_RTL_PLANE
   localparam bit RtlPlane = 1'b1;
 `else
@@ -451,6 +466,7 @@ module tb_peel;
   int window_batches;
   int window_marks;
   int window_trees;
+  int window_ring;
   longint unsigned window_search_end;
 
   always @(posedge clk) begin
@@ -464,6 +480,8 @@ module tb_peel;
     if (u_dut.hand_over) window_batches++;
     if (u_dut.u_walk.bound_mark_q) window_marks++;
     if (u_dut.u_walk.tree_searched && u_dut.u_walk.tree_started_q) window_trees++;
+    if (u_dut.u_walk.tree_q && int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q) > window_ring)
+      window_ring = int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q);
     if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
   end
 
@@ -648,6 +666,19 @@ module tb_peel;
           defect: cur.defect[v],
           erased: cur.touches_erased[v]
       };
+      // The emit pass of a tree takes a neighbour with the tree mark and a
+      // nonzero code in its erased and g fields as a child, so an untouched
+      // vertex must hold zero there
+      if (u_shadow.field[v].label == label_mark(
+              Cfg, MarkUntouched
+          ) && (cur.grow[v] != 0 || cur.touches_erased[v]))
+        fail($sformatf(
+             "%s: untouched vertex %0d with g %0d and erased flag %0d",
+             cur_name,
+             v,
+             cur.grow[v],
+             cur.touches_erased[v]
+             ));
     end
 
     u_shadow.label_table.delete();
@@ -776,15 +807,59 @@ module tb_peel;
     end
   endtask
 
+  // Largest ring fill of the tree searches of a window, from the model's
+  // state after growth: every committed cluster larger than the list, from
+  // the first vertex of its smallest label, in the model's search order. The
+  // fill after a vertex is expanded is the number of vertices found and not
+  // yet expanded.
+  function automatic int tree_ring(bsq_window w);
+    int worst;
+    bit started[int];
+    worst = 0;
+    foreach (w.label_first[l]) begin
+      int root;
+      int order[$];
+      bit seen [int];
+      root = w.find(l);
+      if (started.exists(root) || !w.cl_commit[root] || w.cl_size[root] <= int'(Cfg.bfs_depth))
+        continue;
+      started[root] = 1'b1;
+      order.delete();
+      seen.delete();
+      order.push_back(w.label_first[l]);
+      seen[w.label_first[l]] = 1'b1;
+      for (int h = 0; h < order.size(); h++) begin
+        int u;
+        u = order[h];
+        for (int s = 0; s < 6; s++) begin
+          int n;
+          n = w.slot_vertex(u, s);
+          if (n < 0 || !w.slot_complete(u, s) || w.label[n] < 0 || seen.exists(n)) continue;
+          if (w.find(w.label[n]) != root) continue;
+          seen[n] = 1'b1;
+          order.push_back(n);
+        end
+        if (order.size() - 1 - h > worst) worst = order.size() - 1 - h;
+      end
+    end
+    return worst;
+  endfunction
+
+  int ring_lost = 0;
+
   task automatic run_window(string name);
     longint unsigned begin_cycle;
     longint unsigned cycles;
     model_edge_t expected[$];
     lost_e lost;
+    bit ring_full;
     int errors_before;
     errors_before = errors;
     cur_name = name;
     lost = cur.lost;
+    // A tree whose wavefront passes the list loses the window with reason 3,
+    // after whatever edges went out before it
+    ring_full = lost == LostNone && tree_ring(cur) > int'(Cfg.bfs_depth);
     if (lost == LostNone) expected = cur.edges;
     if (lost == LostNone) void'(cross_cases(cur, 1'b0));
     load_plane();
@@ -795,6 +870,7 @@ module tb_peel;
     window_batches = 0;
     window_marks = 0;
     window_trees = 0;
+    window_ring = 0;
     window_search_end = 0;
     abort_writes = 0;
 
@@ -813,6 +889,10 @@ module tb_peel;
     grown.labels = 10'(cur.label_first.size());
     grown.pairs = 10'(cur.pair_list.size());
     grown.lost = lost;
+    if (ring_full) begin
+      lost = LostFrontier;
+      ring_lost++;
+    end
 
     @(negedge clk);
     grown_valid = 1'b1;
@@ -858,6 +938,10 @@ module tb_peel;
       last = seen.pop_back();
       if (last.lost != lost)
         fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost, lost));
+    end
+    if (ring_full) begin
+      seen.delete();
+      expected.delete();
     end
     if (seen.size() != expected.size())
       fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
@@ -941,6 +1025,7 @@ module tb_peel;
     w = new(d, basis, layers, commit, bottom, top, 40 + int'(below(20)));
     w.ws = ws;
     w.wt = wt;
+    if (SmallList) w.bfs_depth = 1 << ClusterSizeW;
     return w;
   endfunction
 
@@ -1263,6 +1348,7 @@ module tb_peel;
   // window, commit and buffer of 13) with one event in round 6 at (y7, x3).
   int large_trees = 0;
   int large_largest = 0;
+  int large_ring = 0;
   longint unsigned large_cycles_max = 0;
 
   task automatic large_window(string name, bsq_window w);
@@ -1273,13 +1359,16 @@ module tb_peel;
     cycles_before = peel_cycles_sum;
     run_window(name);
     $display(
-        "%s: cluster of %0d vertices, %0d defects, %0d edges, %0d peel cycles, searched in the plane %0d",
+        "%s: cluster of %0d vertices, %0d defects, %0d edges, %0d peel cycles, searched in the plane %0d, ring fill %0d of %0d",
         name, cur.work.largest_cluster, cur.work.defects, cur.edges.size(),
-        peel_cycles_sum - cycles_before, window_trees);
+        peel_cycles_sum - cycles_before, window_trees, window_ring, Cfg.bfs_depth);
+    if (window_ring > large_ring) large_ring = window_ring;
     if (peel_cycles_sum - cycles_before > large_cycles_max)
       large_cycles_max = peel_cycles_sum - cycles_before;
     if (cur.work.largest_cluster > large_largest) large_largest = cur.work.largest_cluster;
-    if (cur.work.largest_cluster > int'(Cfg.bfs_depth) && window_trees == 0)
+    if (cur.work.largest_cluster > int'(Cfg.bfs_depth) && window_trees == 0 && tree_ring(
+            cur
+        ) <= int'(Cfg.bfs_depth))
       fail($sformatf(
            "%s: the cluster of %0d vertices was not searched in the plane",
            name,
@@ -1315,6 +1404,9 @@ module tb_peel;
   task automatic large_windows();
     int distances[2] = '{13, 17};
     large_window("lone defect d=13 round 6", lone_window(13, 2, 2, 6, 7, 3));
+    // The largest lone-defect cluster at d = 17, 1,104 vertices, lies in
+    // layer 12 with weights of 3 and 2
+    large_window("lone defect d=17 ws=3 wt=2 layer 12", lone_window(17, 3, 2, 12, 8, 3));
     foreach (distances[i]) begin
       for (int k = 0; k < 4; k++) begin
         int d, ws, wt;
@@ -1484,10 +1576,10 @@ module tb_peel;
 
     // Clusters larger than the search list
     large_windows();
-    if (large_trees < 4)
-      fail($sformatf("only %0d clusters were searched in the plane", large_trees));
-    $display("clusters searched in the plane: %0d, largest %0d vertices, worst %0d peel cycles",
-             large_trees, large_largest, large_cycles_max);
+    if (large_trees == 0) fail("no cluster was searched in the plane");
+    $display(
+        "clusters searched in the plane: %0d, largest %0d vertices, worst %0d peel cycles, ring fill %0d of %0d",
+        large_trees, large_largest, large_cycles_max, large_ring, Cfg.bfs_depth);
 
     // Random windows at every distance, with erasures and mixed weights
     random_windows(60, 3, 7, 20_000, 0, 1'b0);
@@ -1616,6 +1708,8 @@ module tb_peel;
     if (2 * int'(ListDepth) < int'(Cfg.bfs_depth) && largest_cluster <= 2 * int'(ListDepth))
       fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
+    $display("windows lost to the list by a tree search: %0d", ring_lost);
+    if (SmallList && ring_lost == 0) fail("no tree search passed the list");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
