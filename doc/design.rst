@@ -2365,11 +2365,12 @@ only its tree and the order of its search. A cluster whose size at the end of
 growth is above ``bfs_depth`` (256, or 512 without the predecoder) runs alone
 as a tree search, which is the search above with three changes.
 
-1. The list is a ring over both banks (entry i in bank b XOR i[7] at word
-   i[6:1], as for a large cluster) that holds only the entries not yet
-   judged, because a judged entry is never read again. The appender may
-   overwrite a judged entry, and an append that would overwrite one not yet
-   judged loses the window with reason 3.
+1. The list is a ring over both banks, addressed like the list of a large
+   cluster by the entry index modulo ``bfs_depth``, and it holds only the
+   entries not yet judged, because a judged entry is never read again. The
+   children of an entry may overwrite the entries judged up to and including
+   it. An append that would overwrite one not yet judged loses the window
+   with reason 3.
 2. The field write of an expanded vertex also writes its own fields. Its
    label takes the tree mark, its erased and g fields take its code (the slot
    back to its parent plus one, or 7 at the start), and its defect field takes
@@ -2395,8 +2396,8 @@ test and no lookup, and it writes nothing. Code 0 never occurs in a tree and
 an untouched vertex holds g 0 and no erased flag, so no vertex outside the
 tree is taken for a child. The emit pass visits the tree in the order of the
 first search, so its ring fill is the same. A vertex whose edge bit is set
-emits the edge through its code, and an answer with such an edge waits like a
-boundary edge until the edge queue has room.
+emits the edge through its code. Its answer is sent back while the edge
+queue lacks room for the edge and for a pair read of the same cycle.
 
 The edge bit of a vertex ends as the XOR of the walks through it, which is the
 parity of the pending vertices in its subtree. A vertex emits its parent edge
@@ -2408,13 +2409,13 @@ which leaves the ring as the only limit:
 Limit                          Default build   Without predecoder  Lone defect, d = 17
 =============================  ==============  ==================  ===================
 ring of entries not judged     256             512                 249
-pending vertices, path walks   no limit        no limit            1 or 2 a cluster
+pending vertices, path walks   no limit        no limit            1 walk
 =============================  ==============  ==================  ===================
 
 The last column is the largest ring fill of the lone-defect windows of
-``unit_peel`` (d = 17 with space and time weights of 2 and 3, the defect in
-the middle layer at the position with the largest cluster). The default
-build's ring is nearly full there. For example, the first X window of a
+``unit_peel`` at d = 17 (space and time weights of 2 and 3, the defect in the
+middle layer at the position with the largest cluster, and the largest
+cluster of all in layer 12). The default build's ring is nearly full there. For example, the first X window of a
 d = 13 session (commit and buffer of 13, weights of 2) with one event in round
 6 at (y7, x3) grows a cluster of 370 vertices. Its tree search fills the ring
 to 139 entries, the defect is the start, the boundary vertex starts the one
@@ -2676,6 +2677,22 @@ does not count, take another 50 to 150 cycles at the budget point, because
 they read the port only in cycles the search leaves free and one pair at a
 time (about 4 cycles a pair once the searches have ended). Window 0 of the
 budget point spends 137 of its 320 cycles on pairs alone.
+
+A tree search takes about 3 cycles a vertex for its two searches and walks.
+The windows of ``unit_peel`` below are the largest of its lone-defect cases.
+``top_latency_short`` has no cluster larger than the list, and its worst
+window took 1,051 cycles before and after the tree search was added.
+
+=================================================  ========  =========  ===========
+Tree search (``unit_peel``, default build)         Vertices  Ring fill  Peel cycles
+=================================================  ========  =========  ===========
+d = 13, round 6 at (y7, x3), weights of 2          370       139        1,516
+d = 17, middle layer, weights of 2                 824       249        3,020
+d = 17, layer 12 at (y8, x3), weights of 3 and 2   1,104     249        3,587
+=================================================  ========  =========  ===========
+
+The cell and flop figures above were measured before the tree search and
+the path walk were added, and the unit has not been synthesized since.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~
