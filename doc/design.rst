@@ -2472,8 +2472,9 @@ cycles, enough for the neighbourhood answers
 in flight, it queues the done item, with the lost status of its window, and
 returns to idle, so the sweep follows. The edges already queued drain first,
 and the frame accumulator drops them. A window whose abandon is already
-raised when it arrives is answered by the done item alone. In the unit test
-every abandoned window was idle at most 11 cycles after the abandon.
+raised when it arrives is answered by the done item alone. A path walk stops
+after the answer it waits for, without its write. In ``unit_peel`` every
+abandoned window was idle at most 10 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
@@ -2570,7 +2571,8 @@ the three cases of the membership argument) and these directed windows:
 - 24 small clusters that must run over at least two batches;
 - budget-point windows abandoned in the label walk, in a search, in the
   reverse pass and while pairs are read (the last only with the predecoder),
-  each followed by a random window checked against the model;
+  and lone-defect trees abandoned while a path walk runs and in their emit
+  pass, each followed by a random window checked against the model;
 - lone defects whose clusters outgrow the list: the first X window of a
   d = 13 session with one event in round 6 at (y7, x3), the largest
   lone-defect cluster at d = 17 (1,104 vertices, layer 12 at (y8, x3) with

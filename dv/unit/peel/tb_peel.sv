@@ -491,6 +491,8 @@ module tb_peel;
   localparam int AbortSearch = 1;
   localparam int AbortReverse = 2;
   localparam int AbortPairs = 3;
+  localparam int AbortTreeWalk = 4;
+  localparam int AbortTreeEmit = 5;
   int abort_phase = -1;
   longint unsigned abort_cycle;
   int abort_writes;
@@ -508,6 +510,8 @@ module tb_peel;
             (u_dut.u_walk.slot_valid_q & u_dut.u_walk.slot_started_q) != 0;
         AbortReverse: hit = u_dut.rev_busy && u_dut.u_order.proc_valid_q;
         AbortPairs: hit = u_dut.pair_flight_q != 0;
+        AbortTreeWalk: hit = u_dut.u_walk.climb_busy;
+        AbortTreeEmit: hit = u_dut.u_walk.tree_emit_q && u_dut.u_walk.req_valid_q;
         default: hit = 1'b0;
       endcase
     end
@@ -732,7 +736,7 @@ module tb_peel;
   // abandon is then dropped, as the next record's start drops it.
   localparam int AbortLimit = 40;
   int abort_worst = 0;
-  int aborts_done[4];
+  int aborts_done[6];
 
   task automatic check_abort(string name, longint unsigned cycles);
     edge_t last;
@@ -1458,6 +1462,23 @@ module tb_peel;
       cur.decode();
       run_window($sformatf("window after the abandon in phase %0d", phase));
     end
+
+    // A tree abandoned while a path walk runs and in its emit pass. The lone
+    // defect's cluster must be larger than the list, and its wavefront must
+    // fit it.
+    for (int phase = AbortTreeWalk; phase <= AbortTreeEmit; phase++) begin
+      if (Cfg.bfs_depth < 256) cur = largest_lone(13, 2, 3);
+      else if (Cfg.bfs_depth < 512) cur = lone_window(13, 2, 2, 6, 7, 3);
+      else cur = largest_lone(17, 2, 2);
+      cur.bfs_depth = 1 << ClusterSizeW;
+      cur.decode();
+      abort_phase = phase;
+      run_window($sformatf("abandon in phase %0d", phase));
+      cur = new_window(9 + 2 * int'(below(5)), 8, 6, 2, 2);
+      fill_random(cur, 15_000, 5_000);
+      cur.decode();
+      run_window($sformatf("window after the abandon in phase %0d", phase));
+    end
   endtask
 
   int cross_found[3];
@@ -1677,7 +1698,8 @@ module tb_peel;
     // Interleaved searches and abandoned windows
     directed_windows();
     abort_windows();
-    for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
+    for (int phase = AbortWalk; phase <= AbortTreeEmit; phase++) begin
+      if (!Cfg.predecode && phase == AbortPairs) continue;
       if (aborts_done[phase] == 0) fail($sformatf("no window was abandoned in phase %0d", phase));
     end
     $display("abandoned windows idle at most %0d cycles after the abandon", abort_worst);
