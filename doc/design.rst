@@ -2382,10 +2382,11 @@ as a tree search, which is the search above with three changes.
    start then starts a path walk (``bsq_peeler_climb``) at its parent. The
    walk reads one vertex at a time through the neighbourhood port (tag bit 2
    set), flips its edge bit with a field write and moves to its parent, until
-   it reads the code 7 of the start. One walk runs at a time, the search
-   issues no request while it runs, and an answer that would start a second
-   walk is sent back. The parent's code is read 3 cycles after the request
-   and the walk needs about 4 cycles a vertex.
+   it reads the code 7 of the start. One walk runs at a time. The search
+   issues no request while it runs, and an answer that arrives meanwhile is
+   sent back, so the pending test stays off the accept path. The parent's
+   code is read 3 cycles after the request and the walk needs about 4 cycles
+   a vertex.
 
 The direction of a list entry travels with its request in a three-stage
 delay line, so the judge knows the code of the answer it expands. Once the
@@ -2396,8 +2397,10 @@ test and no lookup, and it writes nothing. Code 0 never occurs in a tree and
 an untouched vertex holds g 0 and no erased flag, so no vertex outside the
 tree is taken for a child. The emit pass visits the tree in the order of the
 first search, so its ring fill is the same. A vertex whose edge bit is set
-emits the edge through its code. Its answer is sent back while the edge
-queue lacks room for the edge and for a pair read of the same cycle.
+emits the edge through its code. The edge is registered and goes to the edge
+queue in the next cycle, after a pair's answer of that cycle. Its answer is
+sent back while the last edge still waits or the queue lacks room for the
+edge and a pair read of the same cycle.
 
 The edge bit of a vertex ends as the XOR of the walks through it, which is the
 parity of the pending vertices in its subtree. A vertex emits its parent edge
@@ -2532,8 +2535,11 @@ list read enables. A label table answer goes into the root table in the cycle
 it arrives. The aux request itself comes from flops, so no valid depends on
 ``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
 of the period taken outside the unit on each side, the worst path runs from
-``aux_rsp_valid_i`` through the label walk's yield to a list read address,
-with 83.4 ps of slack. The visit-mark write is not among the ten worst paths.
+``nbr_rsp_i`` through the judge to ``wr_valid_o``, with 18.2 ps of slack, and
+the next from ``aux_rsp_valid_i`` through the label walk's yield to a list
+read address, with 43.9 ps. The edge of a tree's emit pass is registered
+before the edge queue, and the write of a path walk selects ``wr_o`` from
+its tag compare, so neither waits for the judge.
 
 Verification
 ^^^^^^^^^^^^
@@ -2628,7 +2634,8 @@ Results
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
 one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
-searches in flight, two root slots (this peeler)    5,024      579     83.4
+searches in flight, two root slots                  5,024      579     83.4
+tree search and path walk (this peeler)             6,019      674     18.2
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -2642,8 +2649,9 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 524 cells and its flop budget by 29
-flops. The first build with four root slots, a two-entry pair queue and two
+This peeler misses its cell budget by 1,519 cells and its flop budget by 124
+flops. The tree search and the path walk added 995 cells and 95 flops, and
+the part figures above are of the build before them. The first build with four root slots, a two-entry pair queue and two
 edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
 single pair register, one edge a cycle, list masks formed from half enables
 and the boundary index derived from the judge instead of stored removed 866
@@ -2692,9 +2700,6 @@ d = 13, round 6 at (y7, x3), weights of 2          370       139        1,516
 d = 17, middle layer, weights of 2                 824       249        3,020
 d = 17, layer 12 at (y8, x3), weights of 3 and 2   1,104     249        3,587
 =================================================  ========  =========  ===========
-
-The cell and flop figures above were measured before the tree search and
-the path walk were added, and the unit has not been synthesized since.
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

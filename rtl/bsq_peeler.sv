@@ -177,6 +177,7 @@ module bsq_peeler
   logic walk_bank;
   logic hand_over;
   logic tree_edge_valid;
+  logic tree_push;
   vtx_t tree_edge_vtx;
   logic [2:0] tree_edge_slot;
   logic overflow;
@@ -393,6 +394,7 @@ module bsq_peeler
       .bound_slot_o     (bound_slot),
       .bound_take_i     (bound_take),
       .edge_room_i      (edge_room),
+      .tree_edge_take_i (tree_push),
       .tree_edge_valid_o(tree_edge_valid),
       .tree_edge_vtx_o  (tree_edge_vtx),
       .tree_edge_slot_o (tree_edge_slot),
@@ -484,7 +486,7 @@ module bsq_peeler
   // A pair answer goes to the port in the cycle it arrives when it can, and
   // waits in the pair register otherwise
   assign pair_room = state_q == StRun && !stop && !walk_nbr_valid &&
-      32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) < EdgeDepth;
+      32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) + 32'(tree_edge_valid) < EdgeDepth;
   assign pair_direct = pair_answer && pair_keep && !pair_held_q && pair_room;
   assign pair_port = pair_direct || (pair_held_q && pair_room);
   assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
@@ -576,8 +578,8 @@ module bsq_peeler
   // the end. Only committed edges are queued.
   always_comb begin
     cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
-    if (tree_edge_valid) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
-    if (rev_edge_valid || tree_edge_valid) begin
+    if (tree_push) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
+    if (rev_edge_valid || tree_push) begin
       if (cand.slot == 3'd4) begin
         cand.vtx.t = cand.vtx.t - LayerW'(1);
         cand.slot  = 3'd5;
@@ -592,17 +594,18 @@ module bsq_peeler
   end
 
   assign reserved = (RoomW + 1)'(queue_used_q) + (RoomW + 1)'(pair_flight_q) +
-      (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port);
-  // The emit pass of a tree checks its room from flops alone and leaves an
-  // entry for a pair read of the same cycle, because its answer is judged in
-  // the cycle it arrives
+      (RoomW + 1)'(rev_reserve) + (RoomW + 1)'(pair_port) + (RoomW + 1)'(tree_edge_valid);
+  // The emit pass of a tree checks its room from flops alone, for its
+  // registered edge and a pair read of the same cycle. The registered edge
+  // goes after a pair's answer.
   assign edge_room = 32'(queue_used_q) + 32'(pair_flight_q) + 2 <= EdgeDepth;
+  assign tree_push = state_q == StRun && tree_edge_valid && !pair_edge;
   assign bound_take = state_q == StRun && bound_valid && !rev_edge_valid && !pair_edge &&
       !tree_edge_valid && !tree_search && 32'(reserved) < EdgeDepth;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||
-      ((push_rev || bound_take || (state_q == StRun && tree_edge_valid)) &&
+      ((push_rev || bound_take || tree_push) &&
        cand.vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
@@ -688,14 +691,13 @@ module bsq_peeler
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(queue_used_q) < EdgeDepth);
   a_pair_answer_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_back |-> !rev_edge_valid && !tree_edge_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_back |-> !rev_edge_valid);
   a_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(queue_used_q) + 32'(pair_flight_q) <= EdgeDepth);
   a_one_edge_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {end_push, pair_edge, bound_take, rev_edge_valid, tree_edge_valid}
+      {end_push, pair_edge, bound_take, rev_edge_valid, tree_push}
   ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

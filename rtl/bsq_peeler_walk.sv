@@ -90,6 +90,7 @@ module bsq_peeler_walk
     input  logic                                     bound_take_i,
     // Edge of a cluster searched in the plane, and the search list passed
     input  logic                                     edge_room_i,
+    input  logic                                     tree_edge_take_i,
     output logic                                     tree_edge_valid_o,
     output vtx_t                                     tree_edge_vtx_o,
     output logic      [          2:0]                tree_edge_slot_o,
@@ -260,6 +261,9 @@ module bsq_peeler_walk
   wr_req_t climb_wr;
   logic search_wr_valid;
   wr_req_t search_wr;
+  logic tree_edge_q;
+  vtx_t tree_edge_vtx_q;
+  logic [2:0] tree_edge_slot_q;
   logic bound_wanted;
   logic bound_hit;
   logic bound_busy;
@@ -500,14 +504,15 @@ module bsq_peeler_walk
 
   // In a tree search a vertex is pending when it is a defect or the
   // boundary vertex of an odd cluster, and below the start it needs a
-  // path walk from its parent. An answer that would start a second walk is
-  // sent back.
+  // path walk from its parent. Every answer that arrives while a walk runs
+  // is sent back, which keeps the pending test off the accept path. An emit
+  // pass answer with an edge waits until the last edge has gone.
   assign answer_dir = dir_line_q[VpNbrLatency-1];
   assign code = first ? CodeStart : answer_dir + 3'd1;
   assign pend = center.defect ^ (bound_wanted && bound_hit);
   assign emit = tree_emit_q && !first && center.defect;
   assign accept = arrive && !skip && !need && !bound_busy && (take == '0 || app_free) &&
-      !(tree_q && !tree_emit_q && pend && !first && climb_busy) && (!emit || edge_room_i);
+      !(tree_q && !tree_emit_q && climb_busy) && (!emit || (edge_room_i && !tree_edge_q));
   assign squash = arrive && !skip && !accept;
   assign climb_start = accept && tree_q && !tree_emit_q && pend && !first;
 
@@ -555,14 +560,30 @@ module bsq_peeler_walk
       .quiet_o    (climb_quiet)
   );
 
-  // The search and the walk write in the cycles of their own answers
+  // The search and the walk write in the cycles of their own answers. The
+  // walk's answer selects, because it is known early.
   assign wr_valid_o = search_wr_valid || climb_wr_valid;
-  assign wr_o = search_wr_valid ? search_wr : climb_wr;
+  assign wr_o = climb_wr_valid ? climb_wr : search_wr;
 
-  // Edge to the parent of an expanded vertex whose edge bit is set
-  assign tree_edge_valid_o = accept && emit;
-  assign tree_edge_vtx_o = nbr_rsp_i.vtx;
-  assign tree_edge_slot_o = {center.erased, center.grow} - 3'd1;
+  // Edge to the parent of an expanded vertex whose edge bit is set,
+  // registered, because the judge is too late for the edge queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tree_edge_q <= 1'b0;
+    else if (clear_i) tree_edge_q <= 1'b0;
+    else if (accept && emit) tree_edge_q <= 1'b1;
+    else if (tree_edge_take_i) tree_edge_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && emit) begin
+      tree_edge_vtx_q  <= nbr_rsp_i.vtx;
+      tree_edge_slot_q <= {center.erased, center.grow} - 3'd1;
+    end
+  end
+
+  assign tree_edge_valid_o = tree_edge_q;
+  assign tree_edge_vtx_o   = tree_edge_vtx_q;
+  assign tree_edge_slot_o  = tree_edge_slot_q;
 
   // Lookups
   bsq_peeler_lookup #(
@@ -864,7 +885,7 @@ module bsq_peeler_walk
   assign bound_valid_o = bound_valid_q;
   assign bound_vtx_o = bound_vtx_q;
   assign bound_slot_o = bound_slot_q;
-  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q || tree_q;
+  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q || tree_q || tree_edge_q;
   assign quiet_o = !lookup_busy && climb_quiet;
   assign overflow_o = overflow_q;
   assign tree_search_o = tree_q && !tree_emit_q;
