@@ -2205,7 +2205,9 @@ port, and a reverse pass (``bsq_peeler_order``) peels one batch of clusters
 from one list bank while the next batch is searched in the other. The
 unclaimed pairs are read from the pair list from the start of the peel, in
 the cycles the search leaves the port free, and the window ends with a done
-item. The peeler holds no plane word. It writes only visit marks, by field
+item. A cluster larger than the search list is searched alone with its tree
+kept in the plane (see Clusters larger than the list below). The peeler holds
+no plane word. It writes visit marks, and the fields of a tree, by field
 write.
 
 Label walk
@@ -2220,8 +2222,9 @@ table answers in acceptance order anyway, and the unit test also runs a
 stand-in that lets a slow answer be passed. A retired label is dropped when
 its cluster is not committed, when it is a cluster of one vertex with even
 parity (no defect), or when its root is in the search's root table. Any other
-label hands its cluster to the search, together with its parity and whether
-it has more than 16 vertices, and offers the label table read of its first
+label hands its cluster to the search, together with its parity, whether it
+has more than 16 vertices and whether it has more than ``bfs_depth``, and
+offers the label table read of its first
 vertex in the next cycle. The read stays offered until it is taken, and the
 first vertex comes back two cycles later as the cluster's start.
 
@@ -2253,7 +2256,9 @@ that starts in bank b lies in bank b XOR i[7], or i[8] without the
 predecoder). A cluster that does not fit closes the batch. Once every slot of
 a closed batch has finished and its boundary marks are written, the batch goes
 to the reverse pass as soon as the pass has finished the batch before, and the
-next batch takes the other bank.
+next batch takes the other bank. A cluster of more than ``bfs_depth``
+vertices also waits for the reverse pass to finish, because its search may
+use both banks.
 
 Search
 ^^^^^^
@@ -2383,6 +2388,84 @@ rather than right below it, which the forwarding by index covers. The reads go
 out only while the edge queue has room for every entry in flight, so the pass
 never stalls between read and emit.
 
+Clusters larger than the list
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A lone defect far from the side boundaries grows as a ball in space and time
+until it meets one, so one defect can leave a cluster of several hundred
+vertices, far more than the list holds. We do not need its whole search list,
+only its tree and the order of its search. A cluster whose size at the end of
+growth is above ``bfs_depth`` (256, or 512 without the predecoder) runs alone
+as a tree search, which is the search above with three changes.
+
+1. The list is a ring over both banks, addressed like the list of a large
+   cluster by the entry index modulo ``bfs_depth``, and it holds only the
+   entries not yet judged, because a judged entry is never read again. The
+   children of an entry may overwrite the entries judged up to and including
+   it. An append that would overwrite one not yet judged loses the window
+   with reason 3.
+2. The field write of an expanded vertex also writes its own fields. Its
+   label takes the tree mark, its erased and g fields take its code (the slot
+   back to its parent plus one, or 7 at the start), and its defect field takes
+   its edge bit. The search never reads those fields of a visited vertex
+   again, since it only looks at the fields of neighbours with a live label.
+   The tree mark is the untouched code, which is no live label.
+3. The edge bit starts as the vertex's pending bit, that is its defect bit
+   XOR the boundary toggle of an odd cluster. Each pending vertex below the
+   start then starts a path walk (``bsq_peeler_climb``) at its parent. The
+   walk reads one vertex at a time through the neighbourhood port (tag bit 2
+   set), flips its edge bit with a field write and moves to its parent, until
+   it reads the code 7 of the start. One walk runs at a time. The search
+   issues no request while it runs, and an answer that arrives meanwhile is
+   sent back, so the pending test stays off the accept path. The parent's
+   code is read 3 cycles after the request and the walk needs about 4 cycles
+   a vertex.
+
+The direction of a list entry travels with its request in a three-stage
+delay line, so the judge knows the code of the answer it expands. Once the
+last entry is judged and the last walk has ended, the tree is searched again
+from its start. This emit pass takes a neighbour as a child when it holds the
+tree mark and its code points back through the slot, with no completeness
+test and no lookup, and it writes nothing. Code 0 never occurs in a tree and
+an untouched vertex holds g 0 and no erased flag, so no vertex outside the
+tree is taken for a child. The emit pass visits the tree in the order of the
+first search, so its ring fill is the same. A vertex whose edge bit is set
+emits the edge through its code. The edge is registered and goes to the edge
+queue in the next cycle, after a pair's answer of that cycle. Its answer is
+sent back while the last edge still waits or the queue lacks room for the
+edge and a pair read of the same cycle.
+
+The edge bit of a vertex ends as the XOR of the walks through it, which is the
+parity of the pending vertices in its subtree. A vertex emits its parent edge
+exactly when that parity is odd, so the tree search gives the same edges as
+the reverse pass would for the same tree. The pending vertices need no storage,
+which leaves the ring as the only limit:
+
+=============================  ==============  ==================  ===================
+Limit                          Default build   Without predecoder  Lone defect, d = 17
+=============================  ==============  ==================  ===================
+ring of entries not judged     256             512                 249
+pending vertices, path walks   no limit        no limit            1 walk
+=============================  ==============  ==================  ===================
+
+The last column is the largest ring fill of the lone-defect windows of
+``unit_peel`` at d = 17 (space and time weights of 2 and 3, the defect in the
+middle layer at the position with the largest cluster, and the largest
+cluster of all in layer 12). The default build's ring is nearly full there. For example, the first X window of a
+d = 13 session (commit and buffer of 13, weights of 2) with one event in round
+6 at (y7, x3) grows a cluster of 370 vertices. Its tree search fills the ring
+to 139 entries, the defect is the start, the boundary vertex starts the one
+path walk, and the emit pass sends the six edges of the model's record.
+
+A window lost to the ring stops like an abandoned one and ends with the done
+item, with reason 3, once the edges already queued have drained. No pair read
+starts during the first search of a tree and its boundary edge waits for the
+emit pass, so when the tree is the first source of edges in its window the
+lost record holds no edge. The frame accumulator takes the reason of a done
+item only when it is the record's first item. A tree search that passes the
+ring after an earlier edge has left therefore gives a record that is not
+marked lost, and the peeler raises no fault event of its own.
+
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2425,14 +2508,16 @@ cycles, enough for the neighbourhood answers
 in flight, it queues the done item, with the lost status of its window, and
 returns to idle, so the sweep follows. The edges already queued drain first,
 and the frame accumulator drops them. A window whose abandon is already
-raised when it arrives is answered by the done item alone. In the unit test
-every abandoned window was idle at most 11 cycles after the abandon.
+raised when it arrives is answered by the done item alone. A path walk stops
+after the answer it waits for, without its write. In ``unit_peel`` every
+abandoned window was idle at most 10 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
 =============  ==============================================================
 Idle           no window
-Bfs            the label walk or a search runs
+Bfs            the label walk or a search runs, or a tree is searched, walked
+               or emitted
 Reverse        only a reverse pass runs
 Tail           only pairs run, the peel stops after an abandon, or the done
                item waits
@@ -2449,9 +2534,12 @@ growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, ta
 neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
                       ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 the epoch and
                                                                   bit 1 the slot of a search, tag
-                                                                  bit 3 a pair read with its code
-                                                                  in bits 2:1
-field write           ``wr_valid_o``, ``wr_o``                    visit marks only
+                                                                  bit 2 a path walk, tag bit 3 a
+                                                                  pair read with its code in bits
+                                                                  2:1
+field write           ``wr_valid_o``, ``wr_o``                    visit marks, and the label,
+                                                                  erased, g and defect fields of a
+                                                                  tree
 label table, pairs    ``aux_valid_o``, ``aux_ready_i``,           reads only, held until taken,
                       ``aux_req_o``, ``aux_rsp_valid_i``,         answer 2 cycles after
                       ``aux_rsp_i``
@@ -2480,8 +2568,11 @@ list read enables. A label table answer goes into the root table in the cycle
 it arrives. The aux request itself comes from flops, so no valid depends on
 ``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
 of the period taken outside the unit on each side, the worst path runs from
-``aux_rsp_valid_i`` through the label walk's yield to a list read address,
-with 83.4 ps of slack. The visit-mark write is not among the ten worst paths.
+``nbr_rsp_i`` through the judge to ``wr_valid_o``, with 18.2 ps of slack, and
+the next from ``aux_rsp_valid_i`` through the label walk's yield to a list
+read address, with 43.9 ps. The edge of a tree's emit pass is registered
+before the edge queue, and the write of a path walk selects ``wr_o`` from
+its tag compare, so neither waits for the judge.
 
 Verification
 ^^^^^^^^^^^^
@@ -2493,8 +2584,11 @@ ten for a tenth of them) and compares the edge set of every window with the
 model's record edges, with the carry and left-boundary bits of each edge and
 the lost reason of the done item. A behavioural plane plays the plane, and it
 refuses an aux read in the cycle after a neighbourhood request, as the plane
-does. It checks that every peeler write sets the visit mark on a live label
-and nothing else, and the test checks that every vertex a search takes
+does. It checks that every peeler write sets the visit mark or the tree mark
+on a live label, and that only a vertex with the tree mark has its other
+fields written. The test checks that every untouched vertex holds g 0 and no
+erased flag, which the emit pass of a tree relies on, and that every vertex a
+search takes
 belongs to the searched cluster. The windows are the ones of the previous
 peeler (chains of two to six defects through slots 1, 3 and 5 at d = 7, 9 and
 11, chains of erased edges, single defects next to every boundary, isolated
@@ -2516,7 +2610,20 @@ the three cases of the membership argument) and these directed windows:
 - 24 small clusters that must run over at least two batches;
 - budget-point windows abandoned in the label walk, in a search, in the
   reverse pass and while pairs are read (the last only with the predecoder),
-  each followed by a random window checked against the model.
+  and lone-defect trees abandoned while a path walk runs and in their emit
+  pass, each followed by a random window checked against the model;
+- lone defects whose clusters outgrow the list: the first X window of a
+  d = 13 session with one event in round 6 at (y7, x3), the largest
+  lone-defect cluster at d = 17 (1,104 vertices, layer 12 at (y8, x3) with
+  weights of 3 and 2), the middle-layer defect with the largest cluster at
+  d = 13 and 17 for each pair of space and time weights of 2 and 3, and six
+  d = 17 windows that add two to four defects inside the ball and small
+  clusters and pairs in later layers.
+
+For the lone-defect windows the model is given a search list deeper than
+any cluster, because it still loses a window whose cluster passes
+``bfs_depth``. Every such window whose cluster is larger than ``bfs_depth``
+must be searched in the plane, and at least four must be.
 
 The test fails unless every way of delivering a run parity (fold, forward one,
 two and three ahead, write) was taken, a membership find was made, an
@@ -2527,7 +2634,14 @@ abandon, with its done item, no find and no aux answer still owed, and no visit
 mark after the stop. The argument case windows are unchanged.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
-predecoder. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
+predecoder. ``dv/unit/peel_small_list`` runs it with a list of 128 entries
+and a model list deeper than any cluster, so the clusters of 129 to 256
+vertices in the random windows are searched as trees as well. Its expected
+result comes from the model's state after growth. When a tree search of the
+window would fill the ring past 128 entries, counting the vertices found and
+not yet expanded in the model's search order, the done item must carry
+reason 3 and the edges are not compared. The test fails unless some window
+was lost this way. ``dv/unit/peel_plane`` runs it on the plane RTL instead of the
 behavioural plane, loading it through its write and aux ports and comparing
 every answer with the behavioural plane.
 
@@ -2553,7 +2667,8 @@ Results
 first peeler (scan, walker, word hold)              40,455     4,981   144.6
 one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
-searches in flight, two root slots (this peeler)    5,024      579     83.4
+searches in flight, two root slots                  5,024      579     83.4
+tree search and path walk (this peeler)             6,019      674     18.2
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -2567,8 +2682,9 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 524 cells and its flop budget by 29
-flops. The first build with four root slots, a two-entry pair queue and two
+This peeler misses its cell budget by 1,519 cells and its flop budget by 124
+flops. The tree search and the path walk added 995 cells and 95 flops, and
+the part figures above are of the build before them. The first build with four root slots, a two-entry pair queue and two
 edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
 single pair register, one edge a cycle, list masks formed from half enables
 and the boundary index derived from the judge instead of stored removed 866
@@ -2604,6 +2720,19 @@ does not count, take another 50 to 150 cycles at the budget point, because
 they read the port only in cycles the search leaves free and one pair at a
 time (about 4 cycles a pair once the searches have ended). Window 0 of the
 budget point spends 137 of its 320 cycles on pairs alone.
+
+A tree search takes about 3 cycles a vertex for its two searches and walks.
+The windows of ``unit_peel`` below are the largest of its lone-defect cases.
+``top_latency_short`` has no cluster larger than the list, and its worst
+window took 1,051 cycles before and after the tree search was added.
+
+=================================================  ========  =========  ===========
+Tree search (``unit_peel``, default build)         Vertices  Ring fill  Peel cycles
+=================================================  ========  =========  ===========
+d = 13, round 6 at (y7, x3), weights of 2          370       139        1,516
+d = 17, middle layer, weights of 2                 824       249        3,020
+d = 17, layer 12 at (y8, x3), weights of 3 and 2   1,104     249        3,587
+=================================================  ========  =========  ===========
 
 Frame accumulator
 ~~~~~~~~~~~~~~~~~

@@ -4,7 +4,22 @@ module tb_peel;
   import bsq_pkg::*;
   import bsq_model_pkg::*;
 
+  // A list of 128 entries, so that clusters of the random windows also run
+  // as trees and some trees pass the list
+  function automatic cfg_t small_list();
+    cfg_t c;
+    c = CfgDefault;
+    c.bfs_depth = 10'd128;
+    return c;
+  endfunction
+
+`ifdef TB_PEEL_SMALL_LIST
+  localparam bit SmallList = 1'b1;
+  localparam cfg_t Cfg = small_list();
+`else
+  localparam bit SmallList = 1'b0;
   localparam cfg_t Cfg = CfgDefault;
+`endif
 `ifdef TB_PEEL_RTL_PLANE
   localparam bit RtlPlane = 1'b1;
 `else
@@ -450,6 +465,8 @@ module tb_peel;
   int window_table_drops;
   int window_batches;
   int window_marks;
+  int window_trees;
+  int window_ring;
   longint unsigned window_search_end;
 
   always @(posedge clk) begin
@@ -462,6 +479,9 @@ module tb_peel;
     if (u_dut.u_scan.head_valid && u_dut.u_scan.head.keep && u_dut.query_hit) window_table_drops++;
     if (u_dut.hand_over) window_batches++;
     if (u_dut.u_walk.bound_mark_q) window_marks++;
+    if (u_dut.u_walk.tree_searched && u_dut.u_walk.tree_started_q) window_trees++;
+    if (u_dut.u_walk.tree_q && int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q) > window_ring)
+      window_ring = int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q);
     if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
   end
 
@@ -471,6 +491,8 @@ module tb_peel;
   localparam int AbortSearch = 1;
   localparam int AbortReverse = 2;
   localparam int AbortPairs = 3;
+  localparam int AbortTreeWalk = 4;
+  localparam int AbortTreeEmit = 5;
   int abort_phase = -1;
   longint unsigned abort_cycle;
   int abort_writes;
@@ -488,6 +510,8 @@ module tb_peel;
             (u_dut.u_walk.slot_valid_q & u_dut.u_walk.slot_started_q) != 0;
         AbortReverse: hit = u_dut.rev_busy && u_dut.u_order.proc_valid_q;
         AbortPairs: hit = u_dut.pair_flight_q != 0;
+        AbortTreeWalk: hit = u_dut.u_walk.climb_busy;
+        AbortTreeEmit: hit = u_dut.u_walk.tree_emit_q && u_dut.u_walk.req_valid_q;
         default: hit = 1'b0;
       endcase
     end
@@ -646,6 +670,19 @@ module tb_peel;
           defect: cur.defect[v],
           erased: cur.touches_erased[v]
       };
+      // The emit pass of a tree takes a neighbour with the tree mark and a
+      // nonzero code in its erased and g fields as a child, so an untouched
+      // vertex must hold zero there
+      if (u_shadow.field[v].label == label_mark(
+              Cfg, MarkUntouched
+          ) && (cur.grow[v] != 0 || cur.touches_erased[v]))
+        fail($sformatf(
+             "%s: untouched vertex %0d with g %0d and erased flag %0d",
+             cur_name,
+             v,
+             cur.grow[v],
+             cur.touches_erased[v]
+             ));
     end
 
     u_shadow.label_table.delete();
@@ -699,7 +736,7 @@ module tb_peel;
   // abandon is then dropped, as the next record's start drops it.
   localparam int AbortLimit = 40;
   int abort_worst = 0;
-  int aborts_done[4];
+  int aborts_done[6];
 
   task automatic check_abort(string name, longint unsigned cycles);
     edge_t last;
@@ -774,15 +811,59 @@ module tb_peel;
     end
   endtask
 
+  // Largest ring fill of the tree searches of a window, from the model's
+  // state after growth: every committed cluster larger than the list, from
+  // the first vertex of its smallest label, in the model's search order. The
+  // fill after a vertex is expanded is the number of vertices found and not
+  // yet expanded.
+  function automatic int tree_ring(bsq_window w);
+    int worst;
+    bit started[int];
+    worst = 0;
+    foreach (w.label_first[l]) begin
+      int root;
+      int order[$];
+      bit seen [int];
+      root = w.find(l);
+      if (started.exists(root) || !w.cl_commit[root] || w.cl_size[root] <= int'(Cfg.bfs_depth))
+        continue;
+      started[root] = 1'b1;
+      order.delete();
+      seen.delete();
+      order.push_back(w.label_first[l]);
+      seen[w.label_first[l]] = 1'b1;
+      for (int h = 0; h < order.size(); h++) begin
+        int u;
+        u = order[h];
+        for (int s = 0; s < 6; s++) begin
+          int n;
+          n = w.slot_vertex(u, s);
+          if (n < 0 || !w.slot_complete(u, s) || w.label[n] < 0 || seen.exists(n)) continue;
+          if (w.find(w.label[n]) != root) continue;
+          seen[n] = 1'b1;
+          order.push_back(n);
+        end
+        if (order.size() - 1 - h > worst) worst = order.size() - 1 - h;
+      end
+    end
+    return worst;
+  endfunction
+
+  int ring_lost = 0;
+
   task automatic run_window(string name);
     longint unsigned begin_cycle;
     longint unsigned cycles;
     model_edge_t expected[$];
     lost_e lost;
+    bit ring_full;
     int errors_before;
     errors_before = errors;
     cur_name = name;
     lost = cur.lost;
+    // A tree whose wavefront passes the list loses the window with reason 3,
+    // after whatever edges went out before it
+    ring_full = lost == LostNone && tree_ring(cur) > int'(Cfg.bfs_depth);
     if (lost == LostNone) expected = cur.edges;
     if (lost == LostNone) void'(cross_cases(cur, 1'b0));
     load_plane();
@@ -792,6 +873,8 @@ module tb_peel;
     window_table_drops = 0;
     window_batches = 0;
     window_marks = 0;
+    window_trees = 0;
+    window_ring = 0;
     window_search_end = 0;
     abort_writes = 0;
 
@@ -810,6 +893,10 @@ module tb_peel;
     grown.labels = 10'(cur.label_first.size());
     grown.pairs = 10'(cur.pair_list.size());
     grown.lost = lost;
+    if (ring_full) begin
+      lost = LostFrontier;
+      ring_lost++;
+    end
 
     @(negedge clk);
     grown_valid = 1'b1;
@@ -855,6 +942,10 @@ module tb_peel;
       last = seen.pop_back();
       if (last.lost != lost)
         fail($sformatf("%s: done item lost %0d, model %0d", name, last.lost, lost));
+    end
+    if (ring_full) begin
+      seen.delete();
+      expected.delete();
     end
     if (seen.size() != expected.size())
       fail($sformatf("%s: %0d edges, model %0d", name, seen.size(), expected.size()));
@@ -938,6 +1029,7 @@ module tb_peel;
     w = new(d, basis, layers, commit, bottom, top, 40 + int'(below(20)));
     w.ws = ws;
     w.wt = wt;
+    if (SmallList) w.bfs_depth = 1 << ClusterSizeW;
     return w;
   endfunction
 
@@ -1252,12 +1344,134 @@ module tb_peel;
                 "the small clusters did not run over a batch boundary");
   endtask
 
+  // Lone defects whose cluster outgrows the search list. A defect far from
+  // the side boundaries grows as a ball in space and time until it meets
+  // one, so the cluster holds a few hundred vertices. The model gets a list
+  // deep enough for any cluster, and the peel must search the cluster in
+  // the plane. The first case is a window of a d = 13 session (the first X
+  // window, commit and buffer of 13) with one event in round 6 at (y7, x3).
+  int large_trees = 0;
+  int large_largest = 0;
+  int large_ring = 0;
+  longint unsigned large_cycles_max = 0;
+
+  task automatic large_window(string name, bsq_window w);
+    longint unsigned cycles_before;
+    cur = w;
+    cur.bfs_depth = 1 << ClusterSizeW;
+    cur.decode();
+    cycles_before = peel_cycles_sum;
+    run_window(name);
+    $display(
+        "%s: cluster of %0d vertices, %0d defects, %0d edges, %0d peel cycles, searched in the plane %0d, ring fill %0d of %0d",
+        name, cur.work.largest_cluster, cur.work.defects, cur.edges.size(),
+        peel_cycles_sum - cycles_before, window_trees, window_ring, Cfg.bfs_depth);
+    if (window_ring > large_ring) large_ring = window_ring;
+    if (peel_cycles_sum - cycles_before > large_cycles_max)
+      large_cycles_max = peel_cycles_sum - cycles_before;
+    if (cur.work.largest_cluster > large_largest) large_largest = cur.work.largest_cluster;
+    if (cur.work.largest_cluster > int'(Cfg.bfs_depth) && window_trees == 0 && tree_ring(
+            cur
+        ) <= int'(Cfg.bfs_depth))
+      fail($sformatf(
+           "%s: the cluster of %0d vertices was not searched in the plane",
+           name,
+           cur.work.largest_cluster
+           ));
+    large_trees += window_trees;
+  endtask
+
+  // The lone defect of the middle layer with the largest cluster
+  function automatic bsq_window largest_lone(int d, int ws, int wt);
+    bsq_window best;
+    int best_size;
+    best_size = -1;
+    for (int y = 0; y <= d; y++) begin
+      for (int x = 0; x < (d - 1) / 2; x++) begin
+        bsq_window w;
+        int size;
+        if (!stab_exists(d, y, x)) continue;
+        w = lone_window(d, ws, wt, d / 2, y, x);
+        w.bfs_depth = 1 << ClusterSizeW;
+        w.decode();
+        size = w.work.largest_cluster;
+        if (size > best_size) begin
+          best_size = size;
+          best = lone_window(d, ws, wt, d / 2, y, x);
+        end
+        w.free_state();
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic large_windows();
+    int distances[2] = '{13, 17};
+    large_window("lone defect d=13 round 6", lone_window(13, 2, 2, 6, 7, 3));
+    // The largest lone-defect cluster at d = 17, 1,104 vertices, lies in
+    // layer 12 with weights of 3 and 2
+    large_window("lone defect d=17 ws=3 wt=2 layer 12", lone_window(17, 3, 2, 12, 8, 3));
+    foreach (distances[i]) begin
+      for (int k = 0; k < 4; k++) begin
+        int d, ws, wt;
+        d  = distances[i];
+        ws = 2 + k % 2;
+        wt = 2 + k / 2;
+        large_window($sformatf("lone defect d=%0d ws=%0d wt=%0d", d, ws, wt), largest_lone(d, ws, wt
+                     ));
+      end
+    end
+
+    // Several pending vertices: a lone defect with a few more defects inside
+    // its ball, in windows with small clusters and pairs around it
+    for (int k = 0; k < 6; k++) begin
+      bsq_window w;
+      int d;
+      d = 17;
+      w = lone_window(d, 3, 2 + k % 2, 8, 9, 4);
+      for (int n = 0; n < 2 + k % 3; n++)
+      set_event(w, 6 + int'(below(5)), 5 + int'(below(9)), 2 + int'(below(4)));
+      for (int n = 0; n < 4; n++)
+      void'(put_chain(
+          w, 20 + int'(below(10)), int'(below(16)), int'(below(8)), 1 + 2 * int'(below(3)), 2
+      ));
+      if (k % 2 == 1) set_event(w, 28, 3, 1);
+      large_window($sformatf("lone defect with company #%0d", k), w);
+    end
+  endtask
+
+  function automatic bsq_window lone_window(int d, int ws, int wt, int t, int y, int x);
+    bsq_window w;
+    w = new(d, 1'b0, 2 * d, d, 1'b0, 1'b1, 0);
+    w.ws = ws;
+    w.wt = wt;
+    set_event(w, t, y, x);
+    return w;
+  endfunction
+
   // Abandoned windows in each phase, each followed by a window checked
   // against the model
   task automatic abort_windows();
     // The build without the predecoder has no pairs to abandon
     for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
       budget_window();
+      abort_phase = phase;
+      run_window($sformatf("abandon in phase %0d", phase));
+      cur = new_window(9 + 2 * int'(below(5)), 8, 6, 2, 2);
+      fill_random(cur, 15_000, 5_000);
+      cur.decode();
+      run_window($sformatf("window after the abandon in phase %0d", phase));
+    end
+
+    // A tree abandoned while a path walk runs and in its emit pass. The lone
+    // defect's cluster must be larger than the list, and its wavefront must
+    // fit it.
+    for (int phase = AbortTreeWalk; phase <= AbortTreeEmit; phase++) begin
+      if (Cfg.bfs_depth < 256) cur = largest_lone(13, 2, 3);
+      else if (Cfg.bfs_depth < 512) cur = lone_window(13, 2, 2, 6, 7, 3);
+      else cur = largest_lone(17, 2, 2);
+      cur.bfs_depth = 1 << ClusterSizeW;
+      cur.decode();
       abort_phase = phase;
       run_window($sformatf("abandon in phase %0d", phase));
       cur = new_window(9 + 2 * int'(below(5)), 8, 6, 2, 2);
@@ -1381,6 +1595,13 @@ module tb_peel;
     if (Cfg.predecode && crossing == 0)
       fail("no window with a complete edge between two clusters was found");
 
+    // Clusters larger than the search list
+    large_windows();
+    if (large_trees == 0) fail("no cluster was searched in the plane");
+    $display(
+        "clusters searched in the plane: %0d, largest %0d vertices, worst %0d peel cycles, ring fill %0d of %0d",
+        large_trees, large_largest, large_cycles_max, large_ring, Cfg.bfs_depth);
+
     // Random windows at every distance, with erasures and mixed weights
     random_windows(60, 3, 7, 20_000, 0, 1'b0);
     random_windows(60, 3, 17, 10_000, 0, 1'b1);
@@ -1477,7 +1698,8 @@ module tb_peel;
     // Interleaved searches and abandoned windows
     directed_windows();
     abort_windows();
-    for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
+    for (int phase = AbortWalk; phase <= AbortTreeEmit; phase++) begin
+      if (!Cfg.predecode && phase == AbortPairs) continue;
       if (aborts_done[phase] == 0) fail($sformatf("no window was abandoned in phase %0d", phase));
     end
     $display("abandoned windows idle at most %0d cycles after the abandon", abort_worst);
@@ -1508,6 +1730,8 @@ module tb_peel;
     if (2 * int'(ListDepth) < int'(Cfg.bfs_depth) && largest_cluster <= 2 * int'(ListDepth))
       fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
+    $display("windows lost to the list by a tree search: %0d", ring_lost);
+    if (SmallList && ring_lost == 0) fail("no tree search passed the list");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
