@@ -327,12 +327,23 @@ be given, with its fault.
      - 192
      - 320
      - entries of one step, an append past it loses the window with reason 3
-   * - search list (``bfs_depth``)
+   * - search ring (``bfs_depth``)
      - 256
      - 512
-     - a window in which any cluster is larger at the end of growth, committed
-       or not, is lost with reason 3, because the peel holds a cluster's whole
-       search list
+     - a committed cluster larger than this at the end of growth is searched
+       with a ring of this many entries. When a vertex of that cluster is
+       expanded and its children are added, the window is lost with reason 3
+       if the list then holds more vertices found and not yet expanded, the
+       expanded vertex left out. A smaller cluster is never lost to the list
+
+A cluster can hold any number of vertices. A lone defect grows as a ball
+until it touches a side boundary, so the error chain of weight (d-1)/2 that
+leaves one defect in the middle of the lattice gives the largest cluster of
+any error the second invariant covers. With C = B = d its cluster reaches
+824 vertices at d = 17 with both weights 2, and 1,104 with a space weight of
+3 and a time weight of 2. It needs at most 354 frontier entries, 16
+fusion entries in a step and 249 entries of the search ring, so every such
+error is corrected in both builds (``model_lone_defect`` in ``make test``).
 
 Peel
 ----
@@ -494,7 +505,7 @@ flags at error rates of 1 % and 0.5 %.
      - 45
      - 131
      - 139
-     - 256
+     - any
 
 The frontier list of the default build is too small for the erasure limit:
 with 0.5 % of the data qubits flagged, 7 of the 398 windows need more than

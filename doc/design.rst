@@ -2461,10 +2461,11 @@ A window lost to the ring stops like an abandoned one and ends with the done
 item, with reason 3, once the edges already queued have drained. No pair read
 starts during the first search of a tree and its boundary edge waits for the
 emit pass, so when the tree is the first source of edges in its window the
-lost record holds no edge. The frame accumulator takes the reason of a done
-item only when it is the record's first item. A tree search that passes the
-ring after an earlier edge has left therefore gives a record that is not
-marked lost, and the peeler raises no fault event of its own.
+lost record holds no edge. When an earlier cluster of the window has already
+sent edges, the frame accumulator cuts the record short with reason 3, as it
+does after an abandon, and sends no frame word and no carry. It raises the
+frontier fault for every done item that carries reason 3, so the peeler needs
+no fault event of its own.
 
 Unclaimed pairs and edges
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2621,8 +2622,7 @@ the three cases of the membership argument) and these directed windows:
   clusters and pairs in later layers.
 
 For the lone-defect windows the model is given a search list deeper than
-any cluster, because it still loses a window whose cluster passes
-``bfs_depth``. Every such window whose cluster is larger than ``bfs_depth``
+any cluster, so that its search ring never decides. Every such window whose cluster is larger than ``bfs_depth``
 must be searched in the plane, and at least four must be.
 
 The test fails unless every way of delivering a run parity (fold, forward one,
@@ -2798,7 +2798,10 @@ full edge beats only. The beat count then counts the frame words, so the word
 at the output is a one-hot decode of it. A lost-path record clears the frame
 and the parity as it starts, so an empty final window sends zero frame words.
 Lost reasons are below eight and are kept in three bits, and a record is lost
-when its reason is not zero.
+when its reason is not zero. The reason is taken from the first item, from an
+abandon, or from a done item with reason 3 that follows edges, which the peel
+sends when the search ring of a large cluster fills. The last two cut the
+record short.
 
 The engine window and the lost path share the controller's descriptor
 register, which holds from ``start`` or ``lost_valid`` to the retire. The

@@ -461,8 +461,11 @@ because the peel of a slow window still reads the erasure ring. The header
 cannot be taken back, so that record is cut short: it keeps type 0, no further
 edge entry and no frame word follow, and a status beat with the lost bit and
 reason 5 ends it. Its length counts the beats sent, and the edge entries it
-carries give no correction. A sink therefore treats a record as lost when its
-status has the lost bit, whatever the header type. The observable-valid bit is clear in the session-basis
+carries give no correction. The search ring of a large cluster (reason 3, see
+the decoding algorithm, Capacities) can also fill after edges of the window
+have left, and that record is cut short the same way with reason 3. A sink
+therefore treats a record as lost when its status has the lost bit, whatever
+the header type. The observable-valid bit is clear in the session-basis
 final record when that window or any earlier session-basis window of the
 session was lost, or the session was tainted, because the logical parity of
 the lost correction is unknown.
@@ -506,9 +509,10 @@ round in cycle 102. A dropped packet begins no round.
      - refused fault, session dropped
    * - more than the configured clusters in a window (248 in the default build)
      - cluster fault, the window is lost with reason 2
-   * - frontier list, fusion list, search list or pair list full (384
-       frontier entries, 192 fusion entries a step, 256 vertices in one
-       cluster and 256 pairs in the default build)
+   * - frontier list, fusion list, search ring or pair list full (384
+       frontier entries, 192 fusion entries a step, 256 vertices found and
+       not yet expanded in the search of a cluster larger than 256, and 256
+       pairs in the default build)
      - frontier fault, the window is lost with reason 3
    * - a round begins whose event slot (39 rounds a basis) holds a round of a
        window that waits or is being loaded, or whose erasure slot (42
