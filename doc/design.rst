@@ -1677,13 +1677,13 @@ Load and labels
 
 The load register takes one ``load_item_t`` a cycle. A vertex that is a
 defect or touches an erased edge is written to the plane (defect and erased
-bits) and appended as a candidate to the fusion list, which is idle during
-load. Bare markers only count layers. Load writes go through the plane's
+bits) and kept as a candidate in the candidate store described below. Bare
+markers only count layers. Load writes go through the plane's
 second write channel and label writes through the first, so both are
 written in one cycle unless they fall in the same bank. Then the label
 write waits a cycle, and the load goes on.
 
-The label stage reads the candidates back in order and hands a candidate of
+The label stage takes the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
 item has been written. The answers come back in order, and each one is
 decided in the cycle it arrives. A pair vertex gets the pair code of its
@@ -1715,6 +1715,35 @@ bypass, so the buffer then holds the whole row above. As an example, with
 row parity 1 the erased vertices (t 3, y 6, x 2) and (t 3, y 6, x 3) both read
 column 2 of row 5, and the label of x 2 reaches column 2 only when x 3 is
 decided.
+
+The candidate store uses the fusion list's register file, which is idle
+during load. It keeps one 64-bit word for every row (t, y) that has a
+candidate: the layer and row in the low 11 bits and, for each of the eight
+columns, a field of the defect bit and the four erased slots. The first
+candidate of a row writes the whole word, so no stale lane survives, and
+later candidates of the row write only their own lane through the mask. A
+word is read once a later row has been opened, or once its own layer may be
+labelled, because no later item can fall in that row then. The reader keeps
+the word in flops and hands out its candidates lowest column first from a
+register, one a cycle, and the next word is read while the last candidate
+of the current one goes out.
+
+The store never holds the load back for a layer. A candidate of layer t
+waits only until layer t + 2 has ended, so while the oldest candidate
+waits, the store holds rows of three layers at most, which is 54 words at
+d = 17. The load waits for a free word only when 63 of the 64 words are in
+use (255 of 256 without the predecoder), and the oldest row can be labelled
+by then. The remaining limits of load are therefore the documented ones,
+labels, pairs and frontier entries. An assertion (``a_store_no_wait``)
+checks that the load never waits for room while the label stage waits for a
+layer. For example, 95 erased data qubits, each on its own, in the first
+three rounds of a d = 17 window give 190 candidates in 54 rows, and the
+window decodes. The same 189 qubits a round at seven columns give 378
+candidates in the same 54 rows.
+
+A candidate that the predecoder has been offered but not yet taken stays
+offered when the window is abandoned, because the predecoder's input must
+not be withdrawn. Its answer is then taken and discarded with the others.
 
 An early-load abort clears the stage. An aux write the plane has not taken
 yet is kept in the act registers until it goes, and no vertex is decided
@@ -1750,7 +1779,45 @@ With two reads for a linked seed, the first window took 244 port reads for
 full and read some seeds twice. The eight-entry figures before the answers
 were taken from flops were 202.1 and 238 cycles. The earlier figure of this test, with the
 predecoder stand-in and one write port, was 248 cycles for the d = 17,
-p = 1 % window ``random d=17 k=0``.
+p = 1 % window ``random d=17 k=0``. With the present model's windows (140.3
+items a window) the test gives a mean of 206.9 cycles and a worst of 255,
+both with the candidate store and with the fusion list it replaced.
+
+The growth testbenches also load windows of erased data qubits, each on its
+own, in a d = 17 window of 34 layers (C = 17, closed bottom, weights of 2,
+no defect). Every qubit gives two candidates and one label, so these windows
+push the label, frontier and store limits without any growth. They run with
+ready and with busy ports, and each is compared with the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 16 28
+
+   * - Erased qubits
+     - Candidates
+     - Model and engine
+   * - 94, 95, 96 and 108 at columns 2, 6, 10 and 14, rounds 0 to 2
+     - 188 to 216
+     - decoded, no growth
+   * - 150 and 192 at the same columns, rounds 0 to 5
+     - 300 and 384
+     - decoded
+   * - 193 at the same columns
+     - 386
+     - lost, reason 3
+   * - 189 at columns 2 to 14 (even), rounds 0 to 2
+     - 378
+     - decoded
+   * - the same with columns 0 and 16, every vertex of layers 0 to 2
+     - 432
+     - lost, reason 3
+   * - 126 at columns 2 to 14, rounds 0 and 1, with columns 0 and 16 in
+       rounds 0 to 6
+     - 378
+     - lost, reason 2
+
+Without the predecoder the larger capacities decode every one of them
+(``unit_growth_no_predecode``).
 
 The load takes one item a cycle, one more than the items. The rest is the
 tail after the last item: the candidates of the last two layers, which wait
@@ -1797,16 +1864,15 @@ reader comes to one of them. In the frontier list this happens in the word
 where the previous step's entries end, and the reader never needs those
 lanes there. The reader can be rewound to the oldest entry not yet
 evaluated. The fusion list is built with ``Live`` set, so its limit is
-always the tail. The candidates are then read while the load writes them,
-and in the fusion phase the tail stands still, because the list takes no
-appends then.
+always the tail. In the fusion phase the tail stands still, because the list
+takes no appends then.
 
 ==============  ============================  ===================================
 Instance        Storage                       Use
 ==============  ============================  ===================================
 ``u_frontier``  the plane's two list banks    frontier list, 384 entries
                                               (1,024 without the predecoder)
-``u_fusion``    ``fakeregfile_64x64``         candidates during load, fusion list
+``u_fusion``    ``fakeregfile_64x64``         fusion list, candidate store during load
 ==============  ============================  ===================================
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
@@ -1819,10 +1885,7 @@ count right for 382 or 383 entries, when the tail has come round to the word
 of the oldest entry at a lower lane. A
 grow entry is lost (reason 3) when the entries not yet taken plus the pushes
 so far would pass it, counted as the model counts them, one entry at a time.
-Appends past ``fusion_depth`` lose the window the same way. A window whose
-oldest candidate waits for layers that cannot be loaded because the
-candidates fill the fusion list (more than 189 in hand) is lost with reason 3
-too.
+Appends past ``fusion_depth`` lose the window the same way.
 
 ``make synth UNIT=bsq_growth_engine`` gives the figures below for the two
 lists and the label stage, read from the hierarchy of the synthesis report,
@@ -1953,7 +2016,6 @@ Condition                                             Reason
 a label past ``cluster_cap``                          2
 a pair past ``pair_cap``                              3
 a frontier push or a fusion append past its capacity  3
-candidates that fill the fusion list during load      3
 the table's oversize flag at the end of growth        3
 an abandoned window (ring guard)                      5
 ====================================================  ======
@@ -2085,9 +2147,10 @@ Test                            Result
                                 list at 1,024 entries
 ``unit_growth_bound``           7 windows take more than one cycle an entry plus 24
                                 cycles a step (the worst 751 cycles against 693)
-``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
-                                with reason 2 at label 249 and the engine with reason 3,
-                                because its candidates fill the fusion list first
+``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model and
+                                the engine both lose with reason 2 at label 249
+``unit_growth_load``            the erased-qubit windows below match the model, with
+                                the predecoder and the plane of the design
 ``unit_engine``                 the 13 directed windows and the 32 random ones match the
                                 model's edges
 ==============================  =========================================================

@@ -1,9 +1,9 @@
 // Growth engine: loads a window into the vertex plane, labels its vertices
 // two layers behind the load, and grows the clusters in steps of a grow
 // phase and a fusion phase until no cluster is active. The frontier list is
-// packed into the plane's two list banks, the fusion list has its own
-// register file, which holds the load's candidates while the window loads,
-// and no plane word is held anywhere. The result goes to the peeler.
+// packed into the plane's two list banks and the fusion list has its own
+// register file, which holds the load's candidates a row to a word while the
+// window loads. No plane word is held anywhere. The result goes to the peeler.
 module bsq_growth_engine
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -237,8 +237,7 @@ module bsq_growth_engine
   logic fr_clear;
   logic cand_valid;
   logic cand_ready;
-  logic cand_full;
-  logic [EntryW-1:0] cand_entry;
+  logic st_drained;
 
   // Fusion list
   logic [AppLanes-1:0] fu_push_valid;
@@ -324,36 +323,174 @@ module bsq_growth_engine
   assign sync_ok = sync_answer && uf_active_count_i != '0 && lost_q == LostNone;
   assign stop_now = (sync_answer && !sync_ok) || (!sync_pend_q && stop_q);
   assign step_begin = state_q == StStep && state_d == StGrow;
-  assign label_done = load_done_q && !load_valid_q && fu_drained && !lab_busy;
+  assign label_done = load_done_q && !load_valid_q && st_drained && !lab_busy;
 
   // Load: its writes have the plane's second channel, and a label write on
   // the same bank waits
   assign load_real = load_q.defect || load_q.erased;
   assign load_wr_go = load_valid_q && load_real && !load_wrote_q;
-  assign load_list_go = load_valid_q && load_real && !load_listed_q &&
-      (cand_ready || lost_q != LostNone || abort_q);
+  assign load_list_go = cand_valid && (cand_ready || lost_q != LostNone || abort_q);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
   assign item_ready_o = loading && (!load_valid_q || load_finish);
 
   assign cand_valid = load_valid_q && load_real && !load_listed_q;
-  assign cand_entry = EntryW'({load_q.defect, load_q.erased_slots, load_q.vtx});
 
-  // Candidates wait in the fusion list until their layer can be judged. The
-  // load waits while the list is full, and the window is lost only when the
-  // oldest candidate must wait for layers that cannot be loaded.
-  // From a flop, one entry early, because a candidate may go in meanwhile
-  logic cand_full_q;
+  // Candidate store in the fusion list's register file, which is idle during
+  // load. Each word holds one row (t, y) that has candidates, with a field of
+  // defect and erased slots for each of its eight columns. A candidate waits
+  // until two more layers are loaded, so at most three layers of rows (54 at
+  // d = 17) are held while the oldest waits, and the store is never full
+  // then. The load only waits for room while the oldest row can be labelled.
+  localparam int unsigned LaneW = 5;
+  localparam int unsigned StoreAddrW = $clog2(FusionWords);
+  localparam int unsigned StoreNumW = StoreAddrW + 1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cand_full_q <= 1'b0;
-    else cand_full_q <= int'(fu_step_count) >= entries_per_word(Cfg) * (FusionWords - 1) - 1;
+  typedef struct packed {
+    logic [ListWordW-RowStride*LaneW-LayerW-YW-1:0] spare;
+    logic [RowStride-1:0][LaneW-1:0]                lanes;
+    logic [LayerW-1:0]                              t;
+    logic [YW-1:0]                                  y;
+  } cand_word_t;
+
+  logic [StoreNumW-1:0] st_head_q;
+  logic [StoreNumW-1:0] st_tail_q;
+  logic st_open_q;
+  logic [LayerW-1:0] st_row_t_q;
+  logic [YW-1:0] st_row_y_q;
+  logic st_full_q;
+  logic st_word_q;
+  logic [RowStride-1:0][LaneW-1:0] st_cur_lanes_q;
+  logic [LayerW-1:0] st_cur_t_q;
+  logic [YW-1:0] st_cur_y_q;
+  logic [RowStride-1:0] st_left_q;
+  logic st_out_valid_q;
+  logic [EntryW-1:0] st_out_q;
+
+  logic st_new_row;
+  logic st_write;
+  logic st_open_done;
+  logic st_readable;
+  logic st_take;
+  logic st_step;
+  logic st_last;
+  logic st_load;
+  logic st_rd_en;
+  logic [XW-1:0] st_lane;
+  cand_word_t st_wr_data;
+  cand_word_t st_wr_mask;
+  cand_word_t st_rd_word;
+  logic [RowStride-1:0] st_rd_lanes;
+  vtx_t st_vtx;
+
+  // Fusion register file ports
+  logic fu_ram_rd_en;
+  logic [$clog2(FusionWords)-1:0] fu_ram_rd_addr;
+  logic [63:0] fu_ram_rd_data;
+  logic fu_ram_wr_en;
+  logic [$clog2(FusionWords)-1:0] fu_ram_wr_addr;
+  logic [63:0] fu_ram_wr_data;
+  logic [63:0] fu_ram_wr_mask;
+
+  // Writes: a new row writes its whole word, a row already open only its lane
+  assign st_new_row = !st_open_q || load_q.vtx.t != st_row_t_q || load_q.vtx.y != st_row_y_q;
+  assign cand_ready = !st_new_row || !st_full_q;
+  assign st_write   = loading && load_list_go && lost_q == LostNone && !abort_q;
+
+  always_comb begin
+    st_wr_data = '0;
+    st_wr_data.t = load_q.vtx.t;
+    st_wr_data.y = load_q.vtx.y;
+    st_wr_data.lanes[load_q.vtx.x] = {load_q.defect, load_q.erased_slots};
+    st_wr_mask = '0;
+    st_wr_mask.lanes[load_q.vtx.x] = '1;
+    if (st_new_row) st_wr_mask = '1;
   end
 
-  assign cand_full = cand_full_q;
-  assign cand_ready = !cand_full;
-  assign lab_cand_valid = loading && fu_out_valid && !abort_q;
-  assign lab_cand = fu_out;
+  // Reads. The open row is read once its layer can be labelled, because no
+  // later item can join it then.
+  assign st_open_done = load_done_q ||
+      (LayerW + 1)'(st_row_t_q) + (LayerW + 1)'(3) <= layers_ended_q;
+  assign st_readable = st_head_q != st_tail_q &&
+      !(st_open_q && !st_open_done && st_head_q + StoreNumW'(1) == st_tail_q);
+
+  always_comb begin
+    st_lane = '0;
+    for (int x = RowStride - 1; x >= 0; x--) if (st_left_q[x]) st_lane = XW'(x);
+    st_last = (st_left_q & ~(RowStride'(1) << st_lane)) == '0;
+    st_vtx.t = st_cur_t_q;
+    st_vtx.y = st_cur_y_q;
+    st_vtx.x = st_lane;
+    st_rd_word = cand_word_t'(fu_ram_rd_data);
+    for (int x = 0; x < RowStride; x++) st_rd_lanes[x] = st_rd_word.lanes[x] != '0;
+  end
+
+  // Hand-out: RAM output word, word in hand, then one candidate register
+  assign st_take = lab_cand_valid && lab_cand_ready;
+  assign st_step = (!st_out_valid_q || st_take) && st_left_q != '0;
+  assign st_load = st_word_q && (st_left_q == '0 || (st_step && st_last));
+  assign st_rd_en = loading && st_readable && (!st_word_q || st_load);
+  assign st_drained = st_head_q == st_tail_q && !st_word_q && st_left_q == '0 && !st_out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_head_q      <= '0;
+      st_tail_q      <= '0;
+      st_open_q      <= 1'b0;
+      st_full_q      <= 1'b0;
+      st_word_q      <= 1'b0;
+      st_left_q      <= '0;
+      st_out_valid_q <= 1'b0;
+    end else if (state_q == StIdle) begin
+      st_head_q      <= '0;
+      st_tail_q      <= '0;
+      st_open_q      <= 1'b0;
+      st_full_q      <= 1'b0;
+      st_word_q      <= 1'b0;
+      st_left_q      <= '0;
+      st_out_valid_q <= 1'b0;
+    end else if (loading) begin
+      if (st_write && st_new_row) begin
+        st_tail_q <= st_tail_q + StoreNumW'(1);
+        st_open_q <= 1'b1;
+      end
+      if (st_rd_en) st_head_q <= st_head_q + StoreNumW'(1);
+      // One word early, because a word may be opened meanwhile
+      st_full_q <= st_tail_q - st_head_q >= StoreNumW'(FusionWords - 1);
+
+      if (st_rd_en) st_word_q <= 1'b1;
+      else if (st_load) st_word_q <= 1'b0;
+      if (st_load) st_left_q <= st_rd_lanes;
+      else if (st_step) st_left_q <= st_left_q & ~(RowStride'(1) << st_lane);
+      if (st_step) st_out_valid_q <= 1'b1;
+      else if (st_take) st_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_write && st_new_row) begin
+      st_row_t_q <= load_q.vtx.t;
+      st_row_y_q <= load_q.vtx.y;
+    end
+    if (st_load) begin
+      st_cur_lanes_q <= st_rd_word.lanes;
+      st_cur_t_q <= st_rd_word.t;
+      st_cur_y_q <= st_rd_word.y;
+    end
+    if (st_step) st_out_q <= EntryW'({st_cur_lanes_q[st_lane], st_vtx});
+  end
+
+  // A candidate offered to the predecoder stays offered through an abandon
+  // until it is taken, because the predecoder's input must not be withdrawn
+  logic st_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) st_offered_q <= 1'b0;
+    else st_offered_q <= loading && !load_abort_i && pd_in_valid_o && !pd_in_ready_i;
+  end
+
+  assign lab_cand_valid = loading && st_out_valid_q && (!abort_q || st_offered_q);
+  assign lab_cand = st_out_q;
   assign lab_discard = lost_q != LostNone || abort_q;
 
   // An abort drops the item in hand and the predecoder's answers with it,
@@ -492,22 +629,13 @@ module bsq_growth_engine
 
   // Fusion list in its own register file
 
-  always_comb begin
-    fu_push_valid = gr_app_valid;
-    fu_push_entry = gr_app_entry;
-    fu_push_tag   = gr_push_label;
-    if (loading) begin
-      fu_push_valid    = '0;
-      fu_push_valid[0] = load_list_go && lost_q == LostNone && !abort_q;
-      fu_push_entry[0] = cand_entry;
-      fu_push_tag = cand_entry[EntryW-1-:LabelW];
-    end
-  end
-
+  assign fu_push_valid = gr_app_valid;
+  assign fu_push_entry = gr_app_entry;
+  assign fu_push_tag = gr_push_label;
   assign fu_clear = state_q == StIdle || state_q == StStep;
-  assign fu_run = fs_run || loading;
+  assign fu_run = fs_run;
   assign fu_start = state_q == StFuseStart && fu_push_idle;
-  assign fu_out_take = loading ? lab_cand_ready : fs_entry_ready;
+  assign fu_out_take = fs_entry_ready;
 
   bsq_growth_list #(
       .EntryW   (EntryW),
@@ -532,7 +660,7 @@ module bsq_growth_engine
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),
       .start_i      (fu_start),
-      .eval_i       (loading ? fu_out_valid && lab_cand_ready : fu_eval),
+      .eval_i       (fu_eval),
       .rewind_i     (fu_rewind && fs_run),
       .out_valid_o  (fu_out_valid),
       .out_ready_i  (fu_out_take),
@@ -548,19 +676,40 @@ module bsq_growth_engine
       .ram_wr_mask_o(fu_wr_mask)
   );
 
+  // The candidate store has the register file during load
+  always_comb begin
+    fu_ram_rd_en   = fu_rd_en;
+    fu_ram_rd_addr = fu_rd_addr;
+    fu_ram_wr_en   = fu_wr_en;
+    fu_ram_wr_addr = fu_wr_addr;
+    fu_ram_wr_data = fu_wr_data;
+    fu_ram_wr_mask = fu_wr_mask;
+    if (loading) begin
+      fu_ram_rd_en = st_rd_en;
+      fu_ram_rd_addr = st_head_q[StoreAddrW-1:0];
+      fu_ram_wr_en = st_write;
+      fu_ram_wr_addr = st_new_row ? st_tail_q[StoreAddrW-1:0] :
+          st_tail_q[StoreAddrW-1:0] - StoreAddrW'(1);
+      fu_ram_wr_data = st_wr_data;
+      fu_ram_wr_mask = st_wr_mask;
+    end
+  end
+
+  assign fu_rd_data = fu_ram_rd_data;
+
   bsq_ram_1r1w #(
       .Depth(FusionWords),
       .Width(64),
       .Macro(1'b1)
   ) u_fusion_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (fu_rd_en),
-      .rd_addr_i(fu_rd_addr),
-      .rd_data_o(fu_rd_data),
-      .wr_en_i  (fu_wr_en),
-      .wr_addr_i(fu_wr_addr),
-      .wr_data_i(fu_wr_data),
-      .wr_mask_i(fu_wr_mask)
+      .rd_en_i  (fu_ram_rd_en),
+      .rd_addr_i(fu_ram_rd_addr),
+      .rd_data_o(fu_ram_rd_data),
+      .wr_en_i  (fu_ram_wr_en),
+      .wr_addr_i(fu_ram_wr_addr),
+      .wr_data_i(fu_ram_wr_data),
+      .wr_mask_i(fu_ram_wr_mask)
   );
 
 
@@ -780,7 +929,6 @@ module bsq_growth_engine
     lost_now = LostNone;
     if (loading && lab_lost != LostNone) lost_now = lab_lost;
     if (loading && lab_push_valid && int'(occupancy_q) >= FrontierCap) lost_now = LostFrontier;
-    if (loading && cand_valid && cand_full && lab_cand_wait && !lab_busy) lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
     if (abort_q) lost_now = LostNone;
@@ -992,9 +1140,9 @@ module bsq_growth_engine
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
+  assign unused_inputs = ^{st_rd_word.spare, uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
                            uf_find_ready_i[1], uf_find_rsp_valid_i[1], uf_find_rsp_i[1],
-                           gr_fusion_count, lab_pair};
+                           gr_fusion_count, lab_pair, lab_cand_wait};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -1009,6 +1157,17 @@ module bsq_growth_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q != HoldNone |-> state_q == StAbort);
   a_abort_in_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |-> state_q != StAbort);
+  initial begin
+    assert (FusionWords - 1 >= 3 * RowsMax)
+    else $fatal(1, "bsq_growth_engine: the candidate store must hold three layers of rows");
+  end
+  // The load waits for store room only while the oldest candidate can be labelled
+  a_store_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loading && cand_valid && !cand_ready && !lab_discard |-> !lab_cand_wait);
+  a_store_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_write && st_new_row |-> st_tail_q - st_head_q < StoreNumW'(FusionWords));
 `endif
 
 endmodule

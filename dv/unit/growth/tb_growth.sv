@@ -1243,15 +1243,73 @@ module tb_growth;
     run_window("merge chain", w, 8);
   endtask
 
+  // Erased data qubits, each on its own, in the first layers of a d = 17
+  // window of 34 layers. The qubits of a round are taken row by row from
+  // rows 0, 2, ..., 16 and the given columns, full rounds first, and the
+  // last round gets what is left of count. With boundary set, columns 0 and
+  // 16 of the same rows are erased too, in rounds first to last.
+  function automatic bsq_window erased_rows(int count, int columns[], int boundary_first = -1,
+                                            int boundary_last = -1);
+    bsq_window w = new(17, 1'b0, 34, 17, 1'b0, 1'b1, 0);
+    int left = count;
+    for (int t = 0; left > 0; t++) begin
+      for (int r = 0; r <= 16 && left > 0; r += 2) begin
+        foreach (columns[i]) begin
+          if (left > 0) w.set_erased_frame(t, r, columns[i]);
+          left--;
+        end
+      end
+    end
+    for (int t = boundary_first; t >= 0 && t <= boundary_last; t++) begin
+      for (int r = 0; r <= 16; r += 2) begin
+        w.set_erased_frame(t, r, 0);
+        w.set_erased_frame(t, r, 16);
+      end
+    end
+    return w;
+  endfunction
+
+  // A layer's candidates wait for the two layers above it, so a window whose
+  // first three layers are full of candidates holds every row of them at once
+  task automatic erased_row_runs();
+    int sparse[] = '{2, 6, 10, 14};
+    int dense[] = '{2, 4, 6, 8, 10, 12, 14};
+    int counts[] = '{94, 95, 96, 108, 150, 192, 193};
+    bsq_window w;
+    foreach (counts[i]) begin
+      w = erased_rows(counts[i], sparse);
+      run_window($sformatf("erased qubits %0d", counts[i]), w, 130 + i);
+      $display("erased qubits %0d: model %0d labels, frontier peak %0d, lost %0d", counts[i],
+               w.work.labels, w.work.peak_frontier, w.lost);
+      if (counts[i] == 95 && (w.work.labels != 95 || w.work.peak_frontier != 190)) begin
+        $display("ERROR erased qubits 95: the model loads %0d labels and %0d frontier entries",
+                 w.work.labels, w.work.peak_frontier);
+        errors++;
+      end
+    end
+    w = erased_rows(189, dense);
+    run_window("erased qubits 189 in three layers", w, 140);
+    $display("erased qubits 189 in three layers: model %0d labels, frontier peak %0d, lost %0d",
+             w.work.labels, w.work.peak_frontier, w.lost);
+    w = erased_rows(189, dense, 0, 2);
+    run_window("three erased layers", w, 141);
+    $display("three erased layers: model %0d load items, frontier peak %0d, lost %0d",
+             w.work.load_items, w.work.peak_frontier, w.lost);
+    w = erased_rows(126, dense, 0, 6);
+    run_window("erased layers past the labels", w, 142);
+    $display("erased layers past the labels: model %0d labels, frontier peak %0d, lost %0d",
+             w.work.labels, w.work.peak_frontier, w.lost);
+  endtask
+
   bit trace;
   always @(posedge clk) begin
     if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
       $display(
-          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d fusion %0d occ %0d",
+          "%0d lost %0d: label %0d room %0d grow %0d fuse %0d fusion %0d occ %0d",
           cycle,
           u_growth.lost_now,
           u_growth.lab_lost,
-          u_growth.cand_full,
+          u_growth.cand_ready,
           u_growth.gr_lost,
           u_growth.fs_lost,
           u_growth.u_grow.fusion_q,
@@ -1440,6 +1498,11 @@ module tb_growth;
       end
       run_window($sformatf("full list %0d", k), w, 100 + k);
     end
+
+    erased_row_runs();
+    busy_ports = 1'b1;
+    erased_row_runs();
+    busy_ports = 1'b0;
 
     // Aborted loads, each window then loaded again. The ports are busy, so
     // that a vertex stays in labelling past the abort.
