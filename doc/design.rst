@@ -1887,6 +1887,36 @@ grow entry is lost (reason 3) when the entries not yet taken plus the pushes
 so far would pass it, counted as the model counts them, one entry at a time.
 Appends past ``fusion_depth`` lose the window the same way.
 
+A lone defect at the end of an error chain of weight (d-1)/2 grows as a
+ball until it touches the side boundary the chain starts from. Its lists
+stay far below their capacities. ``unit_growth_lone`` and
+``unit_growth_lone_no_predecode`` grow such a defect for every d from 3 to
+17, every WEIGHT with space and time weights of 2 or 3, both bases, every
+frame row, both sides and layers 0 and d-1 of a first session-basis window
+(C = B = d), 2,560 windows for each build. Each window is compared with the
+model in full after growth, with the model's search-list rule lifted so
+that the large clusters are compared too. The engine must not lose any of
+them itself, and a cluster past ``bfs_depth`` must raise only the cluster
+table's oversize flag. The worst windows at d = 17 are the same in both
+builds (``make build/test/results/unit_growth_lone.result``):
+
+=====  =====  =======  ===============  ================  ============
+ws     wt     Cluster  Frontier, model  Frontier, engine  Fusion list
+=====  =====  =======  ===============  ================  ============
+2      2      824      249              249               16
+2      3      506      221              221               16
+3      2      1,104    354              353               16
+3      3      824      249              249               16
+=====  =====  =======  ===============  ================  ============
+
+The engine's frontier figure is its own count, in which an entry leaves
+when it is evaluated. The peak fusion list of a step is 16 at d = 17 and
+d - 1 below it. The label stage gives one label, and the counts of the
+grow phase (11 bits) and the cluster sizes (13 bits) hold every window
+vertex. The clusters pass ``bfs_depth`` from d = 11 (ws = 3, wt = 2) in the
+default build and from d = 15 without the predecoder, which is the search
+list's limit and not one of the growth engine.
+
 ``make synth UNIT=bsq_growth_engine`` gives the figures below for the two
 lists and the label stage, read from the hierarchy of the synthesis report,
 before and after this pass. Most of a list's cells select the write data,
@@ -2137,23 +2167,26 @@ Results
 
 The tests were run with ``make build/test/results/unit_<name>.result``.
 
-==============================  =========================================================
-Test                            Result
-==============================  =========================================================
-``unit_growth``                 every window matches the model, the seven aborted
-                                loads and the windows after the six abandoned ones
-                                included, and no table request is withdrawn
-``unit_growth_no_predecode``    every window matches the model, with the full frontier
-                                list at 1,024 entries
-``unit_growth_bound``           7 windows take more than one cycle an entry plus 24
-                                cycles a step (the worst 751 cycles against 693)
-``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model and
-                                the engine both lose with reason 2 at label 249
-``unit_growth_load``            the erased-qubit windows below match the model, with
-                                the predecoder and the plane of the design
-``unit_engine``                 the 13 directed windows and the 32 random ones match the
-                                model's edges
-==============================  =========================================================
+==================================  =========================================================
+Test                                Result
+==================================  =========================================================
+``unit_growth``                     every window matches the model, the seven aborted
+                                    loads and the windows after the six abandoned ones
+                                    included, and no table request is withdrawn
+``unit_growth_no_predecode``        every window matches the model, with the full frontier
+                                    list at 1,024 entries
+``unit_growth_bound``               7 windows take more than one cycle an entry plus 24
+                                    cycles a step (the worst 751 cycles against 693)
+``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
+                                    the engine both lose with reason 2 at label 249
+``unit_growth_load``                the erased-qubit windows below match the model, with
+                                    the predecoder and the plane of the design
+``unit_growth_lone``                the 2,560 lone-defect windows match the model, and the
+                                    engine loses none of them
+``unit_growth_lone_no_predecode``   the same without the predecoder
+``unit_engine``                     the 13 directed windows and the 32 random ones match the
+                                    model's edges
+==================================  =========================================================
 
 ``unit_growth`` prints the cycles an entry of its random windows that have
 ready ports and are not lost, fill included. The figures before the second pass

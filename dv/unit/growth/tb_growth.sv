@@ -775,6 +775,22 @@ module tb_growth;
     errors++;
   endfunction
 
+  // With the model's search-list rule lifted, a cluster past bfs_depth is
+  // expected to raise only the table's oversize flag, and the state after
+  // growth is still compared
+  bit oversize_allowed = 1'b0;
+
+  // Largest frontier occupancy and fusion list of the design in a window
+  int unsigned peak_occupancy;
+  int unsigned peak_fusion_list;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_growth.occupancy_q) > peak_occupancy)
+      peak_occupancy = int'(u_growth.occupancy_q);
+    if (rst_n && phase == PhaseFusion && int'(u_growth.fu_step_count) > peak_fusion_list)
+      peak_fusion_list = int'(u_growth.fu_step_count);
+  end
+
   // State after growth against the model
   task automatic check_window(string name);
     int root[];
@@ -782,12 +798,22 @@ module tb_growth;
     int map_model[int];
     int map_design[int];
     int labels = cur.label_first.size();
-    if (grown.lost != cur.lost) begin
+    lost_e expected = cur.lost;
+    if (expected == LostNone && oversize_allowed &&
+        cur.work.largest_cluster > int'(Cfg.bfs_depth)) begin
+      expected = LostFrontier;
+      if (u_growth.lost_q != LostNone) begin
+        fail($sformatf("%s: the engine lost the window itself (reason %0d)", name, u_growth.lost_q
+             ));
+        return;
+      end
+    end
+    if (grown.lost != expected) begin
       fail($sformatf(
            "%s: lost %0d, model %0d (model peak frontier %0d, peak fusion %0d, largest cluster %0d)",
            name,
            grown.lost,
-           cur.lost,
+           expected,
            cur.work.peak_frontier,
            cur.work.peak_fusion,
            cur.work.largest_cluster
@@ -948,6 +974,8 @@ module tb_growth;
     grow_cycles = 0;
     fusion_cycles = 0;
     load_cycles = 0;
+    peak_occupancy = 0;
+    peak_fusion_list = 0;
 `ifdef TB_GROWTH_LOAD
     label_stalls = 0;
     label_unions = 0;
@@ -1301,6 +1329,71 @@ module tb_growth;
              w.work.labels, w.work.peak_frontier, w.lost);
   endtask
 
+  // Lone defects of weight-(d-1)/2 chains: a straight chain of (d-1)/2 data
+  // errors on frame row r from the left or right side boundary, in layer t of
+  // a first session-basis window (C = B = d). The search-list rule of the
+  // model is lifted, so that the whole growth is compared.
+  task automatic lone_defect_runs();
+    int index = 200;
+    for (int d = 3; d <= 17; d += 2) begin
+      for (int weights = 0; weights < 4; weights++) begin
+        int worst_cluster = 0;
+        int worst_frontier = 0;
+        int worst_fusion = 0;
+        int unsigned worst_occupancy = 0;
+        int unsigned worst_fusion_list = 0;
+        int windows = 0;
+        for (int basis = 0; basis < 2; basis++) begin
+          for (int r = 0; r < d; r++) begin
+            for (int side = 0; side < 2; side++) begin
+              for (int k = 0; k < 2; k++) begin
+                bsq_window w;
+                data_bits_t flips = '0;
+                int t = (k == 0) ? 0 : d - 1;
+                int events = 0;
+                w = new(d, basis[0], 2 * d, d, 1'b0, 1'b1, 0);
+                w.ws = 2 + weights / 2;
+                w.wt = 2 + weights % 2;
+                w.bfs_depth = 1 << 16;
+                for (int i = 0; i < (d - 1) / 2; i++)
+                flips[frame_qubit_bit(basis[0], r, side?d-1-i : i)] = 1'b1;
+                w.events[t] = stab_parity(d, basis[0], flips);
+                for (int b = 0; b < FrameBits; b++) events += w.events[t][b];
+                if (events != 1) begin
+                  $display("ERROR lone defect d=%0d row %0d side %0d: %0d events", d, r, side,
+                           events);
+                  errors++;
+                end
+                oversize_allowed = 1'b1;
+                run_window($sformatf(
+                           "lone defect d=%0d ws=%0d wt=%0d basis %0d row %0d side %0d t %0d",
+                           d,
+                           w.ws,
+                           w.wt,
+                           basis,
+                           r,
+                           side,
+                           t
+                           ), w, index++);
+                oversize_allowed = 1'b0;
+                windows++;
+                if (w.work.largest_cluster > worst_cluster) worst_cluster = w.work.largest_cluster;
+                if (w.work.peak_frontier > worst_frontier) worst_frontier = w.work.peak_frontier;
+                if (w.work.peak_fusion > worst_fusion) worst_fusion = w.work.peak_fusion;
+                if (peak_occupancy > worst_occupancy) worst_occupancy = peak_occupancy;
+                if (peak_fusion_list > worst_fusion_list) worst_fusion_list = peak_fusion_list;
+              end
+            end
+          end
+        end
+        $display(
+            "lone defects d=%0d ws=%0d wt=%0d: %0d windows, largest cluster %0d, model frontier %0d, fusion %0d, design frontier %0d, fusion %0d",
+            d, 2 + weights / 2, 2 + weights % 2, windows, worst_cluster, worst_frontier,
+            worst_fusion, worst_occupancy, worst_fusion_list);
+      end
+    end
+  endtask
+
   bit trace;
   always @(posedge clk) begin
     if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
@@ -1412,6 +1505,13 @@ module tb_growth;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+`ifdef TB_GROWTH_LONE
+    lone_defect_runs();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+`endif
 
     if (skip == 0) begin
       directed_runs();
