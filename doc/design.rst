@@ -1853,7 +1853,9 @@ label.
 
 The reader delivers one entry a cycle from its head to a limit set at the
 start of a phase, and reads the next word in the cycle it delivers the last
-lane of the current one. A register file holds its output until the next
+lane of the current one. The engine also runs the reader in the start cycle
+of a phase, with the new limit, so the first word is read then and the first
+entry is delivered in the phase's first cycle. A register file holds its output until the next
 read, so no word is copied into flops. For each bank the reader keeps the
 address of its last read and which lanes of that output are still good. A
 lane stops being good when it is written, because the output still shows
@@ -1983,13 +1985,19 @@ go on while an entry is turned back, up to the five slots.
 
 The write stage counts the places of its pushes from its absorb mask and
 hands the list one label and the vertex indices, without gating them, since
-the valids say which ones count. It sends the first appends of its mask, as
-many as a list word holds (three a cycle), and keeps the rest for the next
-cycle. It puts an entry's size update into a queue of four slots, one
+the valids say which ones count. Its appends go through an append queue of
+two entries, each with the root, the center and the slot mask. The head of
+the queue sends its first appends, as many as a list word holds (three a
+cycle, two without the predecoder), and an empty queue passes the write
+stage's mask straight on and keeps only what is left over. The appends of
+one entry therefore stay together and in slot order, and no entry's appends
+overtake those of an earlier one. The capacity check counts an entry's
+appends when it enters the write stage, as the model counts them. The write
+stage puts an entry's size update into a queue of four slots, one
 slot an entry. A slot holds up to 7 and goes to the table in steps of at most
 3, one a cycle, and an entry whose root is that of the last slot adds to it
-while the sum fits. The write stage is busy only while the queue is full or
-an entry has more appends than one list word holds. Even
+while the sum fits. The write stage is busy only while the size queue is
+full or the append queue has no room. Even
 clusters are pushed back without a write and boundary clusters are dropped.
 No unit reads a size during the grow phase, so the queue may still drain
 while the fusion phase starts, and the fusion phase sends nothing to the
@@ -2006,9 +2014,13 @@ pair: the pair vertex and its partner take the root's label in one write
 lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
 boundary flag. The table request leaves from the issue stage U, and a
-claim's write and pushes leave with it, so the label read of an entry is
-corrected only for a claim that is still waiting in U. The plane corrects
-every later response for the write.
+claim's write leaves with it, so the label read of an entry is corrected
+only for a claim that is still waiting in U. The plane corrects every later
+response for the write. The claim's two pushes leave a cycle later from
+registers, so the table's ready does not run on into the frontier list's
+write mask. The capacity check of a claim counts the two pushes of the
+claim before it, which are not in the engine's count yet, and a phase that
+ends with a claim stays one cycle longer for its pushes.
 
 U offers its request only in a cycle in which the table's ready is high, and
 holds it while the ready is low (a go-round or its ghosts). Every entry that
@@ -2037,7 +2049,7 @@ the count is known. When the count is zero the grow phase is stopped and
 drained (its entries are all inactive and write nothing) and the window
 ends, as it does when the frontier list is empty. A grow phase ends in the
 cycle its last write stage leaves, and a fusion phase in the cycle its last
-entry other than a claim leaves U. The result goes to the peeler as a
+entry other than a claim leaves U, or the cycle after a claim leaves it. The result goes to the peeler as a
 ``grown_t`` with the label and pair counts and the lost reason:
 
 ====================================================  ======
@@ -2175,8 +2187,8 @@ Test                                Result
                                     included, and no table request is withdrawn
 ``unit_growth_no_predecode``        every window matches the model, with the full frontier
                                     list at 1,024 entries
-``unit_growth_bound``               7 windows take more than one cycle an entry plus 24
-                                    cycles a step (the worst 751 cycles against 693)
+``unit_growth_bound``               4 windows take more than one cycle an entry plus 24
+                                    cycles a step (the worst 744 cycles against 693)
 ``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
                                     the engine both lose with reason 2 at label 249
 ``unit_growth_load``                the erased-qubit windows below match the model, with
@@ -2204,6 +2216,39 @@ fusion cycles an entry     2.52         1.55         1.41
 The area pass that followed kept these figures with the same model and
 windows (1.34 and 1.42). With the present model, whose windows differ, it
 gives 1.33 and 1.41.
+
+The append queue and the readers' start in the phase's first cycle came
+after these figures. The testbenches also grow 20 whole windows at d = 17,
+p = 0.5 % (34 layers, C = 17, no erasure, ready ports) and print their
+rates. The figures below are from ``make build/test/results/unit_growth.result``
+and ``make build/test/results/unit_growth_no_predecode.result`` before and
+after that change, cycles for entries:
+
+================================================  ==============  ==============
+Figure                                            Before          After
+================================================  ==============  ==============
+random windows, grow                              1.33 (3,496)    1.31 (3,432)
+random windows, fusion                            1.41 (1,170)    1.37 (1,133)
+d = 17 windows, grow                              1.42 (2,206)    1.40 (2,178)
+d = 17 windows, fusion                            1.43 (1,141)    1.37 (1,099)
+random windows without the predecoder, grow       1.23 (7,333)    1.17 (6,986)
+random windows without the predecoder, fusion     1.27 (2,047)    1.25 (2,005)
+d = 17 windows without the predecoder, grow       1.12 (6,201)    1.12 (6,156)
+d = 17 windows without the predecoder, fusion     1.19 (2,064)    1.16 (2,024)
+================================================  ==============  ==============
+
+Without the predecoder an entry has up to six appends and a list word holds
+two, so before the queue an entry with three or more turned back the entry
+behind it (4 cycles). In the d = 17 windows the rest of the cost is the
+start of each phase. Of the 642 grow cycles above one an entry without the
+predecoder, 480 come before the first entry of a phase is evaluated (the
+step's sync find, the list read, the find and the plane read, 6 cycles
+after the phase starts), 120 between entries and 42 after the last. These
+windows take two steps each, so the start of a phase weighs as much as the
+entries' turn-backs. At the top the change moves the worst window of
+``top_latency_short`` from 1,051 to 1,041 cycles and that of
+``top_build_no_predecode`` from 1,303 to 1,300 cycles, which is still one
+record over 1,200.
 
 The grow phase still turns back an entry (4 cycles) for a late root, an
 erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
@@ -2256,6 +2301,26 @@ with its 7-input push group, the descriptor the engine keeps for the peeler
 (126 flops) and the label stage. The ports are timed against the 30 % of the
 period that the SDC leaves to the logic outside the unit, and every path
 meets 600 MHz at the slow corner before placement.
+
+The present constraints put a driving cell and an external delay on every
+port of the unit, which the figures above predate. With them the same
+target gives:
+
+==============================================  ======  =====  ===========  ========
+Build                                           Cells   Flops  Worst slack  Failing
+==============================================  ======  =====  ===========  ========
+before the candidate store                      11,093  1,001  17.2 ps      0
+candidate store                                 11,700  1,108  -66.1 ps     63
+append queue, early readers, registered claims  12,525  1,214  1.4 ps       0
+==============================================  ======  =====  ===========  ========
+
+The 63 failing endpoints of the middle build are the path from the table's
+update ready through the fusion phase's claim pushes to the frontier list's
+write mask (``list_wr_en_o``, ``list_wr_mask_o``) and one write-stage
+register. The logic on that path did not change, and synthesis mapped it
+about 80 ps slower. Registering the claim pushes takes it off the path, and
+the worst path of the last build runs from the plane's response to the
+write stage's append mask.
 
 Peeler
 ~~~~~~

@@ -280,6 +280,7 @@ module bsq_growth_engine
   logic [6:0] gr_push_valid;
   logic [6:0][EntryW-1:0] gr_push_entry;
   logic [LabelW-1:0] gr_push_label;
+  logic [LabelW-1:0] gr_app_label;
   idx_t [6:0] gr_push_idx;
   idx_t [AppLanes-1:0] gr_app_idx;
   logic [AppLanes-1:0] gr_app_valid;
@@ -554,11 +555,11 @@ module bsq_growth_engine
 
   always_comb begin
     for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label, gr_push_idx[i]};
-    for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_push_label, gr_app_idx[i]};
+    for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_app_label, gr_app_idx[i]};
   end
 
-  // Frontier list and candidates on the plane's list banks. Entries are
-  // picked by phase without gating, because their valids are.
+  // Frontier list on the plane's list banks. Entries are picked by phase
+  // without gating, because their valids are.
   always_comb begin
     fr_push_valid = '0;
     fr_push_entry = gr_push_entry;
@@ -584,7 +585,9 @@ module bsq_growth_engine
   end
 
   assign fr_clear     = state_q == StIdle;
-  assign fr_run       = gr_run;
+  // Both readers run in their phase's start cycle too, so the first word is
+  // read while the phase starts
+  assign fr_run       = gr_run || fr_start;
   assign fr_out_ready = gr_run && gr_entry_ready;
   assign fr_start     = state_q == StStep && fr_push_idle;
 
@@ -631,9 +634,9 @@ module bsq_growth_engine
 
   assign fu_push_valid = gr_app_valid;
   assign fu_push_entry = gr_app_entry;
-  assign fu_push_tag = gr_push_label;
+  assign fu_push_tag = gr_app_label;
   assign fu_clear = state_q == StIdle || state_q == StStep;
-  assign fu_run = fs_run;
+  assign fu_run = fs_run || fu_start;
   assign fu_start = state_q == StFuseStart && fu_push_idle;
   assign fu_out_take = fs_entry_ready;
 
@@ -772,6 +775,7 @@ module bsq_growth_engine
       .push_pos_o      (gr_push_pos),
       .push_count_o    (gr_push_count),
       .app_valid_o     (gr_app_valid),
+      .app_label_o     (gr_app_label),
       .app_idx_o       (gr_app_idx),
       .push_room_i     (fr_push_room),
       .fusion_count_o  (gr_fusion_count),

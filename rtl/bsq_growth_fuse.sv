@@ -183,10 +183,13 @@ module bsq_growth_fuse
     update_o.set_commit = u_claim_q && u_commit_q;
   end
 
-  // Claim write and pushes leave with the table update, the earlier vertex
-  // first
+  // The claim's write leaves with the table update and its pushes a cycle
+  // later, the earlier vertex first. The pushes come from flops because the
+  // table's ready would otherwise run on into the list's write mask.
   logic partner_first;
   logic claim_go;
+  logic push_q;
+  logic [1:0][EntryW-1:0] push_entry_q;
 
   assign partner_first = u_slot_q == SlotUpLeft || u_slot_q == SlotUpRight || u_slot_q == SlotBelow;
   assign claim_go = u_go && u_claim_q;
@@ -199,12 +202,12 @@ module bsq_growth_fuse
     wr_o.slot_label_en[u_slot_q] = 1'b1;
     wr_o.value.label = label_t'(u_root_q);
 
-    push_valid_o = {2{claim_go}};
-    push_entry_o[0] = {u_root_q, partner_first ? u_partner_q : u_idx_q};
-    push_entry_o[1] = {u_root_q, partner_first ? u_idx_q : u_partner_q};
+    push_valid_o = {2{push_q}};
+    push_entry_o = push_entry_q;
   end
 
-  assign lost_o = claim_go && int'(frontier_count_i) + 2 > FrontierCap;
+  // The pushes of the claim before are not counted yet
+  assign lost_o = claim_go && int'(frontier_count_i) + (push_q ? 4 : 2) > FrontierCap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +215,9 @@ module bsq_growth_fuse
       stale_q   <= '0;
       epoch_q   <= 1'b0;
       u_valid_q <= 1'b0;
+      push_q    <= 1'b0;
     end else begin
+      push_q  <= claim_go && !abort_i;
       valid_q <= {valid_q[Stages-2:0], take || recirc};
       stale_q <= {stale_q[Stages-2:0], 1'b0};
       if (e_to_u) u_valid_q <= 1'b1;
@@ -238,6 +243,10 @@ module bsq_growth_fuse
     boundary_q <= {boundary_q[Stages-2:0], recirc ? e.boundary : entry_idx == BoundaryIdx};
     root_q     <= {root_q[Stages-2:0], recirc ? e.root : short_label_t'(entry_i[EntryW-1:IdxW])};
     read_vtx_q <= recirc ? nbr_rsp_i.vtx : entry_vtx_i;
+    if (claim_go) begin
+      push_entry_q[0] <= {u_root_q, partner_first ? u_partner_q : u_idx_q};
+      push_entry_q[1] <= {u_root_q, partner_first ? u_idx_q : u_partner_q};
+    end
     if (e_to_u) begin
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
@@ -257,8 +266,9 @@ module bsq_growth_fuse
   assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
   always_comb begin
-    // U's last cycle counts as idle
-    busy_o = u_valid_q && !u_go;
+    // U's last cycle counts as idle unless it claims, because the claim's
+    // pushes leave in the next cycle, which then counts as idle
+    busy_o = (u_valid_q && !u_go) || claim_go;
     for (int k = 0; k < Stages; k++) if (stage_q[k].valid) busy_o = 1'b1;
   end
 

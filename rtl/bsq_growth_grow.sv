@@ -3,7 +3,9 @@
 // is in hand when the fields arrive at evaluate. Evaluate forwards the
 // previous entry's write, which the plane has not yet seen, by the offset
 // between the two centers, so every entry sees the plane as if taken one at
-// a time. An entry that cannot finish in its cycle (root late after a
+// a time. The fusion-list appends of an entry leave from a short queue, so
+// an entry with more appends than a list word holds does not hold the write
+// stage. An entry that cannot finish in its cycle (root late after a
 // go-round, erased edges to look up, a busy write stage) is read again from
 // the plane with the entries behind it, keeping the answers it already has.
 module bsq_growth_grow
@@ -65,6 +67,7 @@ module bsq_growth_grow
     output logic        [         6:0][2:0] push_pos_o,
     output logic        [         3:0]      push_count_o,
     output logic        [AppLanes-1:0]      app_valid_o,
+    output logic        [  LabelW-1:0]      app_label_o,
     output idx_t        [AppLanes-1:0]      app_idx_o,
     input  logic                            push_room_i,
     output logic        [  CountW-1:0]      fusion_count_o,
@@ -211,11 +214,11 @@ module bsq_growth_grow
   logic [5:0] w_abs_q;
   logic [5:0] w_app_q;
   logic [5:0] w_app_bnd_q;
+  logic w_app_wait;
   logic w_upd_q;
   logic [2:0] w_upd_size;
   logic w_commit_q;
   logic w_done;
-  logic [5:0] app_take;
   logic upd_take;
 
   // Size updates wait in a short queue, one slot an entry, so an entry with
@@ -230,6 +233,30 @@ module bsq_growth_grow
     logic [2:0]   size;
     logic         commit;
   } upd_t;
+
+  // Append queue: an entry's appends, its root and its vertex, taken from
+  // the head a list word a cycle in slot order
+  localparam int unsigned AppDepth = 2;
+
+  typedef struct packed {
+    short_label_t root;
+    idx_t         idx;
+    logic         rho;
+    logic [5:0]   slots;
+    logic [5:0]   bnd;
+  } app_t;
+
+  app_t [AppDepth-1:0] aq_q;
+  logic aq_head_q;
+  logic [1:0] aq_count_q;
+  app_t aq_head;
+  logic aq_bypass;
+  logic [5:0] aq_left;
+  logic aq_pop;
+  logic aq_room;
+  logic aq_push;
+  logic aq_store;
+  idx_t [5:0] aq_nbr;
 
   upd_t [UpdDepth-1:0] uq_q;
   logic [1:0] uq_head_q;
@@ -363,26 +390,50 @@ module bsq_growth_grow
   logic [CountW-1:0] fusion_q;
   logic w_lost;
 
+  // An empty queue passes the write stage's group straight on. The write
+  // stage's mask is cleared once it has left, so that no reduction of the
+  // evaluated appends sits in front of a flop.
+  assign w_app_wait = w_app_q != '0;
+  assign aq_bypass  = aq_count_q == '0 && w_valid_q && w_app_wait;
+
   always_comb begin
-    // The first appends of the mask, lowest slot first, one list word a cycle
+    aq_head = aq_q[aq_head_q];
+    if (aq_count_q == '0) begin
+      aq_head.root  = w_root_q;
+      aq_head.idx   = w_idx_q;
+      aq_head.rho   = w_rho_q;
+      aq_head.slots = w_app_wait ? w_app_q : '0;
+      aq_head.bnd   = w_app_bnd_q;
+    end
+  end
+
+  always_comb begin
+    // The first appends of the head's mask, lowest slot first, one list word
+    // a cycle
     begin
-      automatic logic [5:0] left = w_app_q;
-      app_take = '0;
+      automatic logic [5:0] left;
+      left = aq_head.slots;
       app_slot = '0;
       for (int k = 0; k < AppLanes; k++) begin
         for (int s = 5; s >= 0; s--) if (left[s]) app_slot[k] = 3'(s);
-        app_lane[k] = w_valid_q && left != '0 && !abort_i;
-        if (app_lane[k]) app_take[app_slot[k]] = 1'b1;
+        app_lane[k] = (aq_count_q != '0 || aq_bypass) && left != '0 && !abort_i;
         left[app_slot[k]] = 1'b0;
       end
+      aq_left = left;
     end
+    aq_pop   = aq_count_q != '0 && aq_left == '0;
+    aq_room  = int'(aq_count_q) < AppDepth;
+    aq_push  = w_valid_q && w_app_wait && aq_room && !abort_i;
+    // What a bypassed group leaves over, or a whole group behind the head
+    aq_store = aq_push && (!aq_bypass || aq_left != '0);
+    for (int s = 0; s < 6; s++) aq_nbr[s] = nbr_idx(aq_head.idx, s, aq_head.rho);
     uq_last = uq_tail_q - 2'd1;
     uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     w_upd_size = 3'($countones(w_abs_q));
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
     upd_take = w_valid_q && w_upd_q && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
-    w_done = !w_valid_q || abort_i || ((w_app_q & ~app_take) == '0 && (!w_upd_q || upd_take));
+    w_done = !w_valid_q || abort_i || ((!w_app_wait || aq_push) && (!w_upd_q || upd_take));
   end
 
   always_comb begin
@@ -413,10 +464,11 @@ module bsq_growth_grow
     push_pos_o = w_pos;
     push_count_o = {1'b0, push_count};
 
-    app_count = w_valid_q ? 3'($countones(w_app_q)) : '0;
+    app_count = w_first_q ? 3'($countones(w_app_q)) : '0;
+    app_label_o = aq_head.root;
     for (int k = 0; k < AppLanes; k++) begin
       app_valid_o[k] = app_lane[k];
-      app_idx_o[k]   = w_app_bnd_q[app_slot[k]] ? BoundaryIdx : push_idx_o[app_slot[k]];
+      app_idx_o[k]   = aq_head.bnd[app_slot[k]] ? BoundaryIdx : aq_nbr[app_slot[k]];
     end
 
     update_valid_o = uq_count_q != '0;
@@ -455,6 +507,8 @@ module bsq_growth_grow
       uq_tail_q    <= '0;
       uq_count_q   <= '0;
       w_app_q      <= '0;
+      aq_head_q    <= 1'b0;
+      aq_count_q   <= '0;
       ers_left_q   <= '0;
       ers_wait_q   <= '0;
       ers_open_q   <= 1'b0;
@@ -499,9 +553,12 @@ module bsq_growth_grow
         w_app_q   <= (e_advance && e_active) ? append : '0;
       end else begin
         w_first_q <= 1'b0;
-        w_app_q   <= w_app_q & ~app_take;
+        if (aq_push) w_app_q <= '0;
         if (upd_take) w_upd_q <= 1'b0;
       end
+
+      if (aq_pop) aq_head_q <= !aq_head_q;
+      aq_count_q <= aq_count_q + 2'(aq_store) - 2'(aq_pop);
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
       if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
@@ -514,13 +571,14 @@ module bsq_growth_grow
         uq_count_q <= (uq_count_q != '0 && !update_ready_i) ? 3'd1 : 3'd0;
         ers_left_q <= '0;
         ers_open_q <= 1'b0;
+        aq_count_q <= '0;
       end
 
       // Counts for the capacity checks
       if (start_i) begin
         fusion_q <= '0;
       end else begin
-        fusion_q <= fusion_q + CountW'($countones(app_take));
+        fusion_q <= fusion_q + CountW'(app_count);
       end
     end
   end
@@ -550,6 +608,16 @@ module bsq_growth_grow
     end else if (upd_take) begin
       uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_size, commit: w_commit_q};
     end
+    if (aq_store) begin
+      aq_q[aq_head_q^aq_count_q[0]] <= '{
+          root: w_root_q,
+          idx: w_idx_q,
+          rho: w_rho_q,
+          slots: aq_bypass ? aq_left : w_app_q,
+          bnd: w_app_bnd_q
+      };
+    end
+    if (!aq_pop && aq_count_q != '0) aq_q[aq_head_q].slots <= aq_left;
     if (w_done) begin
       automatic logic commit = 1'b0;
       for (int s = 0; s < 6; s++) begin
@@ -575,7 +643,8 @@ module bsq_growth_grow
   // The write stage's last cycle counts as idle, because its appends are in
   // the fusion list by the next cycle
   assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 ||
-      (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0;
+      (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0 ||
+      (aq_count_q != '0 && !(aq_pop && aq_count_q == 2'd1)) || aq_store;
   assign upd_busy_o = uq_count_q != '0;
 
   // Assertions

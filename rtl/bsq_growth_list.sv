@@ -209,6 +209,8 @@ module bsq_growth_list #(
   // Reader. Each bank's read data stays until its next read, and a lane of it
   // counts as held until that lane is written. A read that meets a write to
   // its word goes ahead, and only the written lanes have to be read again.
+  // The client may run the reader in the cycle it starts a phase, with the
+  // new limit, so that the first word is read then.
   pos_t head_q;
   pos_t limit_q;
   pos_t eval_q;
@@ -233,7 +235,7 @@ module bsq_growth_list #(
   entry_t lane_entry;
 
   always_comb begin
-    limit     = Live ? tail_q : limit_q;
+    limit     = (Live || start_i) ? tail_q : limit_q;
     head_bank = bank_of(head_q.word);
     head_addr = addr_of(head_q.word);
     have      = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];

@@ -602,13 +602,49 @@ module tb_growth;
   int unsigned squash_busy;
   int unsigned squash_fusion;
 
+  // Busy write stage squashes by what holds the stage, and fusion cycles in
+  // which the issue stage waits for the table
+  int unsigned squash_appends;
+  int unsigned squash_update;
+  int unsigned squash_room;
+  int unsigned fusion_waits;
+
+  // Grow-phase cycles without an evaluated entry: before the first of the
+  // phase, between entries, and after the last
+  int unsigned grow_head_idle;
+  int unsigned grow_mid_idle;
+  int unsigned grow_tail_idle;
+  int unsigned grow_idle_run;
+  bit grow_seen_eval;
+
+  always @(posedge clk) begin
+    if (rst_n && phase == PhaseGrow) begin
+      if (u_growth.u_grow.e_advance) begin
+        if (grow_seen_eval) grow_mid_idle += grow_idle_run;
+        else grow_head_idle += grow_idle_run;
+        grow_idle_run  = 0;
+        grow_seen_eval = 1'b1;
+      end else grow_idle_run++;
+    end else if (rst_n && (grow_idle_run != 0 || grow_seen_eval)) begin
+      if (grow_seen_eval) grow_tail_idle += grow_idle_run;
+      else grow_head_idle += grow_idle_run;
+      grow_idle_run  = 0;
+      grow_seen_eval = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_growth.u_grow.e_squash) begin
       if (u_growth.u_grow.e_late) squash_late++;
       else if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
+      if (!u_growth.u_grow.e_late && !u_growth.u_grow.w_done) begin
+        if (u_growth.u_grow.w_upd_q && !u_growth.u_grow.upd_take) squash_update++;
+        else squash_appends++;
+      end else if (!u_growth.u_grow.e_late && !u_growth.fr_push_room) squash_room++;
     end
     if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
+    if (rst_n && u_growth.u_fuse.u_wait) fusion_waits++;
   end
 
 `ifdef TB_GROWTH_LOAD
@@ -1456,14 +1492,8 @@ module tb_growth;
           u_growth.u_fusion.head_q.word,
           u_growth.u_fusion.head_q.lane
       );
-    if (trace && u_growth.u_grow.w_valid_q && u_growth.u_grow.app_take != 0)
-      $display(
-          "%0d A root %0d take %b bnd %b",
-          cycle,
-          u_growth.u_grow.w_root_q,
-          u_growth.u_grow.app_take,
-          u_growth.u_grow.w_app_bnd_q
-      );
+    if (trace && u_growth.gr_app_valid != 0)
+      $display("%0d A root %0d lanes %b", cycle, u_growth.gr_app_label, u_growth.gr_app_valid);
   end
 
   always @(posedge clk) begin
@@ -1663,6 +1693,61 @@ module tb_growth;
     end
     $display("label stalls %0d for %0d predecoder answers, %0d label writes waiting", total_stalls,
              total_answers, total_write_waits);
+`endif
+`ifndef TB_GROWTH_BOUND
+    // Grow and fusion rates of whole windows at d = 17, p = 0.5 %, ready ports
+    begin
+      int unsigned grow_sum;
+      int unsigned grow_entries;
+      int unsigned fusion_sum;
+      int unsigned fusion_entries;
+      int unsigned late0;
+      int unsigned appends0;
+      int unsigned update0;
+      int unsigned room0;
+      int unsigned turned0;
+      int unsigned waits0;
+      int unsigned steps;
+      int unsigned head0;
+      int unsigned mid0;
+      int unsigned tail0;
+
+      grow_sum = 0;
+      grow_entries = 0;
+      fusion_sum = 0;
+      fusion_entries = 0;
+      late0 = squash_late;
+      appends0 = squash_appends;
+      update0 = squash_update;
+      room0 = squash_room;
+      turned0 = squash_fusion;
+      waits0 = fusion_waits;
+      steps = 0;
+      head0 = grow_head_idle;
+      mid0 = grow_mid_idle;
+      tail0 = grow_tail_idle;
+      for (int k = 0; k < 20; k++) begin
+        bsq_window w;
+        w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
+        run_window($sformatf("rate d=17 %0d", k), w, 160 + k);
+        grow_sum += grow_cycles;
+        fusion_sum += fusion_cycles;
+        grow_entries += w.work.frontier_visits;
+        fusion_entries += w.work.fusion_entries;
+        steps += w.work.growth_steps;
+      end
+      $display(
+          "d=17, p=0.5%%: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), %0d steps",
+          real'(grow_sum) / real'(grow_entries), grow_sum, grow_entries,
+          real'(fusion_sum) / real'(fusion_entries), fusion_sum, fusion_entries, steps);
+      $display(
+          "d=17, p=0.5%%: squashes for a late root %0d, appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
+          squash_late - late0, squash_appends - appends0, squash_update - update0,
+          squash_room - room0, squash_fusion - turned0, fusion_waits - waits0);
+      $display(
+          "d=17, p=0.5%%: grow cycles without an entry %0d before the first, %0d between, %0d after the last",
+          grow_head_idle - head0, grow_mid_idle - mid0, grow_tail_idle - tail0);
+    end
 `endif
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(
