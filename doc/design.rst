@@ -1710,13 +1710,13 @@ Load and labels
 
 The load register takes one ``load_item_t`` a cycle. A vertex that is a
 defect or touches an erased edge is written to the plane (defect and erased
-bits) and appended as a candidate to the fusion list, which is idle during
-load. Bare markers only count layers. Load writes go through the plane's
+bits) and kept as a candidate in the candidate store described below. Bare
+markers only count layers. Load writes go through the plane's
 second write channel and label writes through the first, so both are
 written in one cycle unless they fall in the same bank. Then the label
 write waits a cycle, and the load goes on.
 
-The label stage reads the candidates back in order and hands a candidate of
+The label stage takes the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
 item has been written. The answers come back in order, and each one is
 decided in the cycle it arrives. A pair vertex gets the pair code of its
@@ -1748,6 +1748,35 @@ bypass, so the buffer then holds the whole row above. As an example, with
 row parity 1 the erased vertices (t 3, y 6, x 2) and (t 3, y 6, x 3) both read
 column 2 of row 5, and the label of x 2 reaches column 2 only when x 3 is
 decided.
+
+The candidate store uses the fusion list's register file, which is idle
+during load. It keeps one 64-bit word for every row (t, y) that has a
+candidate: the layer and row in the low 11 bits and, for each of the eight
+columns, a field of the defect bit and the four erased slots. The first
+candidate of a row writes the whole word, so no stale lane survives, and
+later candidates of the row write only their own lane through the mask. A
+word is read once a later row has been opened, or once its own layer may be
+labelled, because no later item can fall in that row then. The reader keeps
+the word in flops and hands out its candidates lowest column first from a
+register, one a cycle, and the next word is read while the last candidate
+of the current one goes out.
+
+The store never holds the load back for a layer. A candidate of layer t
+waits only until layer t + 2 has ended, so while the oldest candidate
+waits, the store holds rows of three layers at most, which is 54 words at
+d = 17. The load waits for a free word only when 63 of the 64 words are in
+use (255 of 256 without the predecoder), and the oldest row can be labelled
+by then. The remaining limits of load are therefore the documented ones,
+labels, pairs and frontier entries. An assertion (``a_store_no_wait``)
+checks that the load never waits for room while the label stage waits for a
+layer. For example, 95 erased data qubits, each on its own, in the first
+three rounds of a d = 17 window give 190 candidates in 54 rows, and the
+window decodes. The same 189 qubits a round at seven columns give 378
+candidates in the same 54 rows.
+
+A candidate that the predecoder has been offered but not yet taken stays
+offered when the window is abandoned, because the predecoder's input must
+not be withdrawn. Its answer is then taken and discarded with the others.
 
 An early-load abort clears the stage. An aux write the plane has not taken
 yet is kept in the act registers until it goes, and no vertex is decided
@@ -1783,7 +1812,45 @@ With two reads for a linked seed, the first window took 244 port reads for
 full and read some seeds twice. The eight-entry figures before the answers
 were taken from flops were 202.1 and 238 cycles. The earlier figure of this test, with the
 predecoder stand-in and one write port, was 248 cycles for the d = 17,
-p = 1 % window ``random d=17 k=0``.
+p = 1 % window ``random d=17 k=0``. With the present model's windows (140.3
+items a window) the test gives a mean of 206.9 cycles and a worst of 255,
+both with the candidate store and with the fusion list it replaced.
+
+The growth testbenches also load windows of erased data qubits, each on its
+own, in a d = 17 window of 34 layers (C = 17, closed bottom, weights of 2,
+no defect). Every qubit gives two candidates and one label, so these windows
+push the label, frontier and store limits without any growth. They run with
+ready and with busy ports, and each is compared with the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 16 28
+
+   * - Erased qubits
+     - Candidates
+     - Model and engine
+   * - 94, 95, 96 and 108 at columns 2, 6, 10 and 14, rounds 0 to 2
+     - 188 to 216
+     - decoded, no growth
+   * - 150 and 192 at the same columns, rounds 0 to 5
+     - 300 and 384
+     - decoded
+   * - 193 at the same columns
+     - 386
+     - lost, reason 3
+   * - 189 at columns 2 to 14 (even), rounds 0 to 2
+     - 378
+     - decoded
+   * - the same with columns 0 and 16, every vertex of layers 0 to 2
+     - 432
+     - lost, reason 3
+   * - 126 at columns 2 to 14, rounds 0 and 1, with columns 0 and 16 in
+       rounds 0 to 6
+     - 378
+     - lost, reason 2
+
+Without the predecoder the larger capacities decode every one of them
+(``unit_growth_no_predecode``).
 
 The load takes one item a cycle, one more than the items. The rest is the
 tail after the last item: the candidates of the last two layers, which wait
@@ -1819,7 +1886,9 @@ label.
 
 The reader delivers one entry a cycle from its head to a limit set at the
 start of a phase, and reads the next word in the cycle it delivers the last
-lane of the current one. A register file holds its output until the next
+lane of the current one. The engine also runs the reader in the start cycle
+of a phase, with the new limit, so the first word is read then and the first
+entry is delivered in the phase's first cycle. A register file holds its output until the next
 read, so no word is copied into flops. For each bank the reader keeps the
 address of its last read and which lanes of that output are still good. A
 lane stops being good when it is written, because the output still shows
@@ -1830,16 +1899,15 @@ reader comes to one of them. In the frontier list this happens in the word
 where the previous step's entries end, and the reader never needs those
 lanes there. The reader can be rewound to the oldest entry not yet
 evaluated. The fusion list is built with ``Live`` set, so its limit is
-always the tail. The candidates are then read while the load writes them,
-and in the fusion phase the tail stands still, because the list takes no
-appends then.
+always the tail. In the fusion phase the tail stands still, because the list
+takes no appends then.
 
 ==============  ============================  ===================================
 Instance        Storage                       Use
 ==============  ============================  ===================================
 ``u_frontier``  the plane's two list banks    frontier list, 384 entries
                                               (1,024 without the predecoder)
-``u_fusion``    ``fakeregfile_64x64``         candidates during load, fusion list
+``u_fusion``    ``fakeregfile_64x64``         fusion list, candidate store during load
 ==============  ============================  ===================================
 
 The frontier capacity is the smaller of ``frontier_depth`` and what the
@@ -1852,10 +1920,37 @@ count right for 382 or 383 entries, when the tail has come round to the word
 of the oldest entry at a lower lane. A
 grow entry is lost (reason 3) when the entries not yet taken plus the pushes
 so far would pass it, counted as the model counts them, one entry at a time.
-Appends past ``fusion_depth`` lose the window the same way. A window whose
-oldest candidate waits for layers that cannot be loaded because the
-candidates fill the fusion list (more than 189 in hand) is lost with reason 3
-too.
+Appends past ``fusion_depth`` lose the window the same way.
+
+A lone defect at the end of an error chain of weight (d-1)/2 grows as a
+ball until it touches the side boundary the chain starts from. Its lists
+stay far below their capacities. ``unit_growth_lone`` and
+``unit_growth_lone_no_predecode`` grow such a defect for every d from 3 to
+17, every WEIGHT with space and time weights of 2 or 3, both bases, every
+frame row, both sides and layers 0 and d-1 of a first session-basis window
+(C = B = d), 2,560 windows for each build. Each window is compared with the
+model in full after growth, with the model's search-list rule lifted so
+that the large clusters are compared too. The engine must not lose any of
+them itself, and a cluster past ``bfs_depth`` must raise only the cluster
+table's oversize flag. The worst windows at d = 17 are the same in both
+builds (``make build/test/results/unit_growth_lone.result``):
+
+=====  =====  =======  ===============  ================  ============
+ws     wt     Cluster  Frontier, model  Frontier, engine  Fusion list
+=====  =====  =======  ===============  ================  ============
+2      2      824      249              249               16
+2      3      506      221              221               16
+3      2      1,104    354              353               16
+3      3      824      249              249               16
+=====  =====  =======  ===============  ================  ============
+
+The engine's frontier figure is its own count, in which an entry leaves
+when it is evaluated. The peak fusion list of a step is 16 at d = 17 and
+d - 1 below it. The label stage gives one label, and the counts of the
+grow phase (11 bits) and the cluster sizes (13 bits) hold every window
+vertex. The clusters pass ``bfs_depth`` from d = 11 (ws = 3, wt = 2) in the
+default build and from d = 15 without the predecoder, which is the search
+list's limit and not one of the growth engine.
 
 ``make synth UNIT=bsq_growth_engine`` gives the figures below for the two
 lists and the label stage, read from the hierarchy of the synthesis report,
@@ -1923,13 +2018,19 @@ go on while an entry is turned back, up to the five slots.
 
 The write stage counts the places of its pushes from its absorb mask and
 hands the list one label and the vertex indices, without gating them, since
-the valids say which ones count. It sends the first appends of its mask, as
-many as a list word holds (three a cycle), and keeps the rest for the next
-cycle. It puts an entry's size update into a queue of four slots, one
+the valids say which ones count. Its appends go through an append queue of
+two entries, each with the root, the center and the slot mask. The head of
+the queue sends its first appends, as many as a list word holds (three a
+cycle, two without the predecoder), and an empty queue passes the write
+stage's mask straight on and keeps only what is left over. The appends of
+one entry therefore stay together and in slot order, and no entry's appends
+overtake those of an earlier one. The capacity check counts an entry's
+appends when it enters the write stage, as the model counts them. The write
+stage puts an entry's size update into a queue of four slots, one
 slot an entry. A slot holds up to 7 and goes to the table in steps of at most
 3, one a cycle, and an entry whose root is that of the last slot adds to it
-while the sum fits. The write stage is busy only while the queue is full or
-an entry has more appends than one list word holds. Even
+while the sum fits. The write stage is busy only while the size queue is
+full or the append queue has no room. Even
 clusters are pushed back without a write and boundary clusters are dropped.
 No unit reads a size during the grow phase, so the queue may still drain
 while the fusion phase starts, and the fusion phase sends nothing to the
@@ -1946,9 +2047,13 @@ pair: the pair vertex and its partner take the root's label in one write
 lies in a committed layer, and both go on the next step's list, the earlier
 first. A label is united with the root, and a boundary entry sets the
 boundary flag. The table request leaves from the issue stage U, and a
-claim's write and pushes leave with it, so the label read of an entry is
-corrected only for a claim that is still waiting in U. The plane corrects
-every later response for the write.
+claim's write leaves with it, so the label read of an entry is corrected
+only for a claim that is still waiting in U. The plane corrects every later
+response for the write. The claim's two pushes leave a cycle later from
+registers, so the table's ready does not run on into the frontier list's
+write mask. The capacity check of a claim counts the two pushes of the
+claim before it, which are not in the engine's count yet, and a phase that
+ends with a claim stays one cycle longer for its pushes.
 
 U offers its request only in a cycle in which the table's ready is high, and
 holds it while the ready is low (a go-round or its ghosts). Every entry that
@@ -1977,7 +2082,7 @@ the count is known. When the count is zero the grow phase is stopped and
 drained (its entries are all inactive and write nothing) and the window
 ends, as it does when the frontier list is empty. A grow phase ends in the
 cycle its last write stage leaves, and a fusion phase in the cycle its last
-entry other than a claim leaves U. The result goes to the peeler as a
+entry other than a claim leaves U, or the cycle after a claim leaves it. The result goes to the peeler as a
 ``grown_t`` with the label and pair counts and the lost reason:
 
 ====================================================  ======
@@ -1986,7 +2091,6 @@ Condition                                             Reason
 a label past ``cluster_cap``                          2
 a pair past ``pair_cap``                              3
 a frontier push or a fusion append past its capacity  3
-candidates that fill the fusion list during load      3
 the table's oversize flag at the end of growth        3
 an abandoned window (ring guard)                      5
 ====================================================  ======
@@ -2108,22 +2212,26 @@ Results
 
 The tests were run with ``make build/test/results/unit_<name>.result``.
 
-==============================  =========================================================
-Test                            Result
-==============================  =========================================================
-``unit_growth``                 every window matches the model, the seven aborted
-                                loads and the windows after the six abandoned ones
-                                included, and no table request is withdrawn
-``unit_growth_no_predecode``    every window matches the model, with the full frontier
-                                list at 1,024 entries
-``unit_growth_bound``           7 windows take more than one cycle an entry plus 24
-                                cycles a step (the worst 751 cycles against 693)
-``unit_growth``, seed 3         the "dense window" (p = 12 %), which the model loses
-                                with reason 2 at label 249 and the engine with reason 3,
-                                because its candidates fill the fusion list first
-``unit_engine``                 the 13 directed windows and the 32 random ones match the
-                                model's edges
-==============================  =========================================================
+==================================  =========================================================
+Test                                Result
+==================================  =========================================================
+``unit_growth``                     every window matches the model, the seven aborted
+                                    loads and the windows after the six abandoned ones
+                                    included, and no table request is withdrawn
+``unit_growth_no_predecode``        every window matches the model, with the full frontier
+                                    list at 1,024 entries
+``unit_growth_bound``               4 windows take more than one cycle an entry plus 24
+                                    cycles a step (the worst 744 cycles against 693)
+``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
+                                    the engine both lose with reason 2 at label 249
+``unit_growth_load``                the erased-qubit windows below match the model, with
+                                    the predecoder and the plane of the design
+``unit_growth_lone``                the 2,560 lone-defect windows match the model, and the
+                                    engine loses none of them
+``unit_growth_lone_no_predecode``   the same without the predecoder
+``unit_engine``                     the 13 directed windows and the 32 random ones match the
+                                    model's edges
+==================================  =========================================================
 
 ``unit_growth`` prints the cycles an entry of its random windows that have
 ready ports and are not lost, fill included. The figures before the second pass
@@ -2141,6 +2249,39 @@ fusion cycles an entry     2.52         1.55         1.41
 The area pass that followed kept these figures with the same model and
 windows (1.34 and 1.42). With the present model, whose windows differ, it
 gives 1.33 and 1.41.
+
+The append queue and the readers' start in the phase's first cycle came
+after these figures. The testbenches also grow 20 whole windows at d = 17,
+p = 0.5 % (34 layers, C = 17, no erasure, ready ports) and print their
+rates. The figures below are from ``make build/test/results/unit_growth.result``
+and ``make build/test/results/unit_growth_no_predecode.result`` before and
+after that change, cycles for entries:
+
+================================================  ==============  ==============
+Figure                                            Before          After
+================================================  ==============  ==============
+random windows, grow                              1.33 (3,496)    1.31 (3,432)
+random windows, fusion                            1.41 (1,170)    1.37 (1,133)
+d = 17 windows, grow                              1.42 (2,206)    1.40 (2,178)
+d = 17 windows, fusion                            1.43 (1,141)    1.37 (1,099)
+random windows without the predecoder, grow       1.23 (7,333)    1.17 (6,986)
+random windows without the predecoder, fusion     1.27 (2,047)    1.25 (2,005)
+d = 17 windows without the predecoder, grow       1.12 (6,201)    1.12 (6,156)
+d = 17 windows without the predecoder, fusion     1.19 (2,064)    1.16 (2,024)
+================================================  ==============  ==============
+
+Without the predecoder an entry has up to six appends and a list word holds
+two, so before the queue an entry with three or more turned back the entry
+behind it (4 cycles). In the d = 17 windows the rest of the cost is the
+start of each phase. Of the 642 grow cycles above one an entry without the
+predecoder, 480 come before the first entry of a phase is evaluated (the
+step's sync find, the list read, the find and the plane read, 6 cycles
+after the phase starts), 120 between entries and 42 after the last. These
+windows take two steps each, so the start of a phase weighs as much as the
+entries' turn-backs. At the top the change moves the worst window of
+``top_latency_short`` from 1,051 to 1,041 cycles and that of
+``top_build_no_predecode`` from 1,303 to 1,300 cycles, which is still one
+record over 1,200.
 
 The grow phase still turns back an entry (4 cycles) for a late root, an
 erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
@@ -2193,6 +2334,26 @@ with its 7-input push group, the descriptor the engine keeps for the peeler
 (126 flops) and the label stage. The ports are timed against the 30 % of the
 period that the SDC leaves to the logic outside the unit, and every path
 meets 600 MHz at the slow corner before placement.
+
+The present constraints put a driving cell and an external delay on every
+port of the unit, which the figures above predate. With them the same
+target gives:
+
+==============================================  ======  =====  ===========  ========
+Build                                           Cells   Flops  Worst slack  Failing
+==============================================  ======  =====  ===========  ========
+before the candidate store                      11,093  1,001  17.2 ps      0
+candidate store                                 11,700  1,108  -66.1 ps     63
+append queue, early readers, registered claims  12,525  1,214  1.4 ps       0
+==============================================  ======  =====  ===========  ========
+
+The 63 failing endpoints of the middle build are the path from the table's
+update ready through the fusion phase's claim pushes to the frontier list's
+write mask (``list_wr_en_o``, ``list_wr_mask_o``) and one write-stage
+register. The logic on that path did not change, and synthesis mapped it
+about 80 ps slower. Registering the claim pushes takes it off the path, and
+the worst path of the last build runs from the plane's response to the
+write stage's append mask.
 
 Peeler
 ~~~~~~

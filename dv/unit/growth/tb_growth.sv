@@ -602,13 +602,49 @@ module tb_growth;
   int unsigned squash_busy;
   int unsigned squash_fusion;
 
+  // Busy write stage squashes by what holds the stage, and fusion cycles in
+  // which the issue stage waits for the table
+  int unsigned squash_appends;
+  int unsigned squash_update;
+  int unsigned squash_room;
+  int unsigned fusion_waits;
+
+  // Grow-phase cycles without an evaluated entry: before the first of the
+  // phase, between entries, and after the last
+  int unsigned grow_head_idle;
+  int unsigned grow_mid_idle;
+  int unsigned grow_tail_idle;
+  int unsigned grow_idle_run;
+  bit grow_seen_eval;
+
+  always @(posedge clk) begin
+    if (rst_n && phase == PhaseGrow) begin
+      if (u_growth.u_grow.e_advance) begin
+        if (grow_seen_eval) grow_mid_idle += grow_idle_run;
+        else grow_head_idle += grow_idle_run;
+        grow_idle_run  = 0;
+        grow_seen_eval = 1'b1;
+      end else grow_idle_run++;
+    end else if (rst_n && (grow_idle_run != 0 || grow_seen_eval)) begin
+      if (grow_seen_eval) grow_tail_idle += grow_idle_run;
+      else grow_head_idle += grow_idle_run;
+      grow_idle_run  = 0;
+      grow_seen_eval = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_growth.u_grow.e_squash) begin
       if (u_growth.u_grow.e_late) squash_late++;
       else if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
+      if (!u_growth.u_grow.e_late && !u_growth.u_grow.w_done) begin
+        if (u_growth.u_grow.w_upd_q && !u_growth.u_grow.upd_take) squash_update++;
+        else squash_appends++;
+      end else if (!u_growth.u_grow.e_late && !u_growth.fr_push_room) squash_room++;
     end
     if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
+    if (rst_n && u_growth.u_fuse.u_wait) fusion_waits++;
   end
 
 `ifdef TB_GROWTH_LOAD
@@ -775,6 +811,22 @@ module tb_growth;
     errors++;
   endfunction
 
+  // With the model's search-list rule lifted, a cluster past bfs_depth is
+  // expected to raise only the table's oversize flag, and the state after
+  // growth is still compared
+  bit oversize_allowed = 1'b0;
+
+  // Largest frontier occupancy and fusion list of the design in a window
+  int unsigned peak_occupancy;
+  int unsigned peak_fusion_list;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_growth.occupancy_q) > peak_occupancy)
+      peak_occupancy = int'(u_growth.occupancy_q);
+    if (rst_n && phase == PhaseFusion && int'(u_growth.fu_step_count) > peak_fusion_list)
+      peak_fusion_list = int'(u_growth.fu_step_count);
+  end
+
   // State after growth against the model
   task automatic check_window(string name);
     int root[];
@@ -782,12 +834,22 @@ module tb_growth;
     int map_model[int];
     int map_design[int];
     int labels = cur.label_first.size();
-    if (grown.lost != cur.lost) begin
+    lost_e expected = cur.lost;
+    if (expected == LostNone && oversize_allowed &&
+        cur.work.largest_cluster > int'(Cfg.bfs_depth)) begin
+      expected = LostFrontier;
+      if (u_growth.lost_q != LostNone) begin
+        fail($sformatf("%s: the engine lost the window itself (reason %0d)", name, u_growth.lost_q
+             ));
+        return;
+      end
+    end
+    if (grown.lost != expected) begin
       fail($sformatf(
            "%s: lost %0d, model %0d (model peak frontier %0d, peak fusion %0d, largest cluster %0d)",
            name,
            grown.lost,
-           cur.lost,
+           expected,
            cur.work.peak_frontier,
            cur.work.peak_fusion,
            cur.work.largest_cluster
@@ -948,6 +1010,8 @@ module tb_growth;
     grow_cycles = 0;
     fusion_cycles = 0;
     load_cycles = 0;
+    peak_occupancy = 0;
+    peak_fusion_list = 0;
 `ifdef TB_GROWTH_LOAD
     label_stalls = 0;
     label_unions = 0;
@@ -1243,15 +1307,138 @@ module tb_growth;
     run_window("merge chain", w, 8);
   endtask
 
+  // Erased data qubits, each on its own, in the first layers of a d = 17
+  // window of 34 layers. The qubits of a round are taken row by row from
+  // rows 0, 2, ..., 16 and the given columns, full rounds first, and the
+  // last round gets what is left of count. With boundary set, columns 0 and
+  // 16 of the same rows are erased too, in rounds first to last.
+  function automatic bsq_window erased_rows(int count, int columns[], int boundary_first = -1,
+                                            int boundary_last = -1);
+    bsq_window w = new(17, 1'b0, 34, 17, 1'b0, 1'b1, 0);
+    int left = count;
+    for (int t = 0; left > 0; t++) begin
+      for (int r = 0; r <= 16 && left > 0; r += 2) begin
+        foreach (columns[i]) begin
+          if (left > 0) w.set_erased_frame(t, r, columns[i]);
+          left--;
+        end
+      end
+    end
+    for (int t = boundary_first; t >= 0 && t <= boundary_last; t++) begin
+      for (int r = 0; r <= 16; r += 2) begin
+        w.set_erased_frame(t, r, 0);
+        w.set_erased_frame(t, r, 16);
+      end
+    end
+    return w;
+  endfunction
+
+  // A layer's candidates wait for the two layers above it, so a window whose
+  // first three layers are full of candidates holds every row of them at once
+  task automatic erased_row_runs();
+    int sparse[] = '{2, 6, 10, 14};
+    int dense[] = '{2, 4, 6, 8, 10, 12, 14};
+    int counts[] = '{94, 95, 96, 108, 150, 192, 193};
+    bsq_window w;
+    foreach (counts[i]) begin
+      w = erased_rows(counts[i], sparse);
+      run_window($sformatf("erased qubits %0d", counts[i]), w, 130 + i);
+      $display("erased qubits %0d: model %0d labels, frontier peak %0d, lost %0d", counts[i],
+               w.work.labels, w.work.peak_frontier, w.lost);
+      if (counts[i] == 95 && (w.work.labels != 95 || w.work.peak_frontier != 190)) begin
+        $display("ERROR erased qubits 95: the model loads %0d labels and %0d frontier entries",
+                 w.work.labels, w.work.peak_frontier);
+        errors++;
+      end
+    end
+    w = erased_rows(189, dense);
+    run_window("erased qubits 189 in three layers", w, 140);
+    $display("erased qubits 189 in three layers: model %0d labels, frontier peak %0d, lost %0d",
+             w.work.labels, w.work.peak_frontier, w.lost);
+    w = erased_rows(189, dense, 0, 2);
+    run_window("three erased layers", w, 141);
+    $display("three erased layers: model %0d load items, frontier peak %0d, lost %0d",
+             w.work.load_items, w.work.peak_frontier, w.lost);
+    w = erased_rows(126, dense, 0, 6);
+    run_window("erased layers past the labels", w, 142);
+    $display("erased layers past the labels: model %0d labels, frontier peak %0d, lost %0d",
+             w.work.labels, w.work.peak_frontier, w.lost);
+  endtask
+
+  // Lone defects of weight-(d-1)/2 chains: a straight chain of (d-1)/2 data
+  // errors on frame row r from the left or right side boundary, in layer t of
+  // a first session-basis window (C = B = d). The search-list rule of the
+  // model is lifted, so that the whole growth is compared.
+  task automatic lone_defect_runs();
+    int index = 200;
+    for (int d = 3; d <= 17; d += 2) begin
+      for (int weights = 0; weights < 4; weights++) begin
+        int worst_cluster = 0;
+        int worst_frontier = 0;
+        int worst_fusion = 0;
+        int unsigned worst_occupancy = 0;
+        int unsigned worst_fusion_list = 0;
+        int windows = 0;
+        for (int basis = 0; basis < 2; basis++) begin
+          for (int r = 0; r < d; r++) begin
+            for (int side = 0; side < 2; side++) begin
+              for (int k = 0; k < 2; k++) begin
+                bsq_window w;
+                data_bits_t flips = '0;
+                int t = (k == 0) ? 0 : d - 1;
+                int events = 0;
+                w = new(d, basis[0], 2 * d, d, 1'b0, 1'b1, 0);
+                w.ws = 2 + weights / 2;
+                w.wt = 2 + weights % 2;
+                w.bfs_depth = 1 << 16;
+                for (int i = 0; i < (d - 1) / 2; i++)
+                flips[frame_qubit_bit(basis[0], r, side?d-1-i : i)] = 1'b1;
+                w.events[t] = stab_parity(d, basis[0], flips);
+                for (int b = 0; b < FrameBits; b++) events += w.events[t][b];
+                if (events != 1) begin
+                  $display("ERROR lone defect d=%0d row %0d side %0d: %0d events", d, r, side,
+                           events);
+                  errors++;
+                end
+                oversize_allowed = 1'b1;
+                run_window($sformatf(
+                           "lone defect d=%0d ws=%0d wt=%0d basis %0d row %0d side %0d t %0d",
+                           d,
+                           w.ws,
+                           w.wt,
+                           basis,
+                           r,
+                           side,
+                           t
+                           ), w, index++);
+                oversize_allowed = 1'b0;
+                windows++;
+                if (w.work.largest_cluster > worst_cluster) worst_cluster = w.work.largest_cluster;
+                if (w.work.peak_frontier > worst_frontier) worst_frontier = w.work.peak_frontier;
+                if (w.work.peak_fusion > worst_fusion) worst_fusion = w.work.peak_fusion;
+                if (peak_occupancy > worst_occupancy) worst_occupancy = peak_occupancy;
+                if (peak_fusion_list > worst_fusion_list) worst_fusion_list = peak_fusion_list;
+              end
+            end
+          end
+        end
+        $display(
+            "lone defects d=%0d ws=%0d wt=%0d: %0d windows, largest cluster %0d, model frontier %0d, fusion %0d, design frontier %0d, fusion %0d",
+            d, 2 + weights / 2, 2 + weights % 2, windows, worst_cluster, worst_frontier,
+            worst_fusion, worst_occupancy, worst_fusion_list);
+      end
+    end
+  endtask
+
   bit trace;
   always @(posedge clk) begin
     if (u_growth.lost_now != LostNone && u_growth.lost_q == LostNone)
       $display(
-          "%0d lost %0d: label %0d full %0d grow %0d fuse %0d fusion %0d occ %0d",
+          "%0d lost %0d: label %0d room %0d grow %0d fuse %0d fusion %0d occ %0d",
           cycle,
           u_growth.lost_now,
           u_growth.lab_lost,
-          u_growth.cand_full,
+          u_growth.cand_ready,
           u_growth.gr_lost,
           u_growth.fs_lost,
           u_growth.u_grow.fusion_q,
@@ -1305,14 +1492,8 @@ module tb_growth;
           u_growth.u_fusion.head_q.word,
           u_growth.u_fusion.head_q.lane
       );
-    if (trace && u_growth.u_grow.w_valid_q && u_growth.u_grow.app_take != 0)
-      $display(
-          "%0d A root %0d take %b bnd %b",
-          cycle,
-          u_growth.u_grow.w_root_q,
-          u_growth.u_grow.app_take,
-          u_growth.u_grow.w_app_bnd_q
-      );
+    if (trace && u_growth.gr_app_valid != 0)
+      $display("%0d A root %0d lanes %b", cycle, u_growth.gr_app_label, u_growth.gr_app_valid);
   end
 
   always @(posedge clk) begin
@@ -1354,6 +1535,13 @@ module tb_growth;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+`ifdef TB_GROWTH_LONE
+    lone_defect_runs();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+`endif
 
     if (skip == 0) begin
       directed_runs();
@@ -1441,6 +1629,11 @@ module tb_growth;
       run_window($sformatf("full list %0d", k), w, 100 + k);
     end
 
+    erased_row_runs();
+    busy_ports = 1'b1;
+    erased_row_runs();
+    busy_ports = 1'b0;
+
     // Aborted loads, each window then loaded again. The ports are busy, so
     // that a vertex stays in labelling past the abort.
     for (int k = 0; k < 4; k++) begin
@@ -1500,6 +1693,61 @@ module tb_growth;
     end
     $display("label stalls %0d for %0d predecoder answers, %0d label writes waiting", total_stalls,
              total_answers, total_write_waits);
+`endif
+`ifndef TB_GROWTH_BOUND
+    // Grow and fusion rates of whole windows at d = 17, p = 0.5 %, ready ports
+    begin
+      int unsigned grow_sum;
+      int unsigned grow_entries;
+      int unsigned fusion_sum;
+      int unsigned fusion_entries;
+      int unsigned late0;
+      int unsigned appends0;
+      int unsigned update0;
+      int unsigned room0;
+      int unsigned turned0;
+      int unsigned waits0;
+      int unsigned steps;
+      int unsigned head0;
+      int unsigned mid0;
+      int unsigned tail0;
+
+      grow_sum = 0;
+      grow_entries = 0;
+      fusion_sum = 0;
+      fusion_entries = 0;
+      late0 = squash_late;
+      appends0 = squash_appends;
+      update0 = squash_update;
+      room0 = squash_room;
+      turned0 = squash_fusion;
+      waits0 = fusion_waits;
+      steps = 0;
+      head0 = grow_head_idle;
+      mid0 = grow_mid_idle;
+      tail0 = grow_tail_idle;
+      for (int k = 0; k < 20; k++) begin
+        bsq_window w;
+        w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, 0, 1'b1);
+        run_window($sformatf("rate d=17 %0d", k), w, 160 + k);
+        grow_sum += grow_cycles;
+        fusion_sum += fusion_cycles;
+        grow_entries += w.work.frontier_visits;
+        fusion_entries += w.work.fusion_entries;
+        steps += w.work.growth_steps;
+      end
+      $display(
+          "d=17, p=0.5%%: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), %0d steps",
+          real'(grow_sum) / real'(grow_entries), grow_sum, grow_entries,
+          real'(fusion_sum) / real'(fusion_entries), fusion_sum, fusion_entries, steps);
+      $display(
+          "d=17, p=0.5%%: squashes for a late root %0d, appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
+          squash_late - late0, squash_appends - appends0, squash_update - update0,
+          squash_room - room0, squash_fusion - turned0, fusion_waits - waits0);
+      $display(
+          "d=17, p=0.5%%: grow cycles without an entry %0d before the first, %0d between, %0d after the last",
+          grow_head_idle - head0, grow_mid_idle - mid0, grow_tail_idle - tail0);
+    end
 `endif
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(
