@@ -185,7 +185,6 @@ module bsq_decoder
   logic                                            uf_update_ready;
   uf_update_t                                      uf_update;
   logic          [ClusterSizeW-1:0]                uf_active_count;
-  logic                                            uf_oversize;
   logic                                            uf_peel_find_valid;
   logic                                            uf_peel_find_ready;
   uf_find_req_t                                    uf_peel_find_req;
@@ -541,7 +540,6 @@ module bsq_decoder
       .uf_update_ready_i   (uf_update_ready),
       .uf_update_o         (uf_update),
       .uf_active_count_i   (uf_active_count),
-      .uf_oversize_i       (uf_oversize),
       .ers_q_valid_o       (grow_ers_q_valid),
       .ers_q_o             (grow_ers_q),
       .ers_a_i             (ers_a),
@@ -583,8 +581,7 @@ module bsq_decoder
       .peel_find_i          (uf_peel_find_req),
       .peel_find_rsp_valid_o(uf_peel_find_rsp_valid),
       .peel_find_rsp_o      (uf_peel_find_rsp),
-      .active_count_o       (uf_active_count),
-      .oversize_o           (uf_oversize)
+      .active_count_o       (uf_active_count)
   );
 
   // Peeler

@@ -94,7 +94,6 @@ module bsq_growth_engine
     input  logic                                            uf_update_ready_i,
     output update_t                                         uf_update_o,
     input  logic          [ClusterSizeW-1:0]                uf_active_count_i,
-    input  logic                                            uf_oversize_i,
     // Erasure point queries
     output logic                                            ers_q_valid_o,
     output ers_query_t                                      ers_q_o,
@@ -940,7 +939,6 @@ module bsq_growth_engine
 
   // Control
   logic sweep_seen_q;
-  logic oversize_lost;
 
   always_comb begin
     state_d = state_q;
@@ -1090,14 +1088,13 @@ module bsq_growth_engine
   assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
 
   // Result
-  assign oversize_lost = lost_q == LostNone && !abort_q && uf_oversize_i;
   assign grown_valid_o = state_q == StDone;
   always_comb begin
     grown_o = '0;
     grown_o.desc = desc_q;
     grown_o.labels = labels;
     grown_o.pairs = pairs;
-    grown_o.lost = abort_q ? LostRingGuard : oversize_lost ? LostFrontier : lost_q;
+    grown_o.lost = abort_q ? LostRingGuard : lost_q;
   end
 
   always_comb begin
@@ -1136,8 +1133,7 @@ module bsq_growth_engine
   always_comb begin
     event_d = '0;
     event_d.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
-    event_d.fault_frontier = (lost_now == LostFrontier && lost_q == LostNone) ||
-        (grown_valid_o && grown_ready_i && oversize_lost);
+    event_d.fault_frontier = lost_now == LostFrontier && lost_q == LostNone;
     event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) ||
         (step_begin && sync_sent_q && step_ok_q);
     event_d.pair = pairs_left_q != '0;

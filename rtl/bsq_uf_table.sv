@@ -53,9 +53,7 @@ module bsq_uf_table
     output logic                          peel_find_rsp_valid_o,
     output find_rsp_t                     peel_find_rsp_o,
     // Clusters that are odd and off the boundary
-    output logic       [ClusterSizeW-1:0] active_count_o,
-    // A cluster too large for the peel, which takes any size
-    output logic                          oversize_o
+    output logic       [ClusterSizeW-1:0] active_count_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
@@ -677,10 +675,7 @@ module bsq_uf_table
     end
   end
 
-  // The peel searches a cluster of any size, so no cluster size loses the
-  // window here
   assign active_count_o = active_q;
-  assign oversize_o     = 1'b0;
 
   // Responses share one set of registers. A merge answers in lane a with
   // the survivor and in lane b with the absorbed root.

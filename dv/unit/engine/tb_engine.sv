@@ -74,7 +74,6 @@ module tb_engine;
   logic uf_update_ready;
   uf_update_t uf_update;
   logic [ClusterSizeW-1:0] uf_active_count;
-  logic uf_oversize;
   logic eng_ers_valid;
   ers_query_t eng_ers_q;
   ers_answer_t eng_ers_a;
@@ -202,7 +201,6 @@ module tb_engine;
       .uf_update_ready_i   (uf_update_ready),
       .uf_update_o         (uf_update),
       .uf_active_count_i   (uf_active_count),
-      .uf_oversize_i       (uf_oversize),
       .ers_q_valid_o       (eng_ers_valid),
       .ers_q_o             (eng_ers_q),
       .ers_a_i             (eng_ers_a),
@@ -450,8 +448,7 @@ module tb_engine;
       .peel_find_i          (peel_find_req),
       .peel_find_rsp_valid_o(peel_find_rsp_valid),
       .peel_find_rsp_o      (peel_find_rsp),
-      .active_count_o       (uf_active_count),
-      .oversize_o           (uf_oversize)
+      .active_count_o       (uf_active_count)
   );
 
   bsq_peeler #(

@@ -83,7 +83,6 @@ module tb_growth;
   logic uf_update_ready;
   uf_update_t uf_update;
   logic [ClusterSizeW-1:0] uf_active_count;
-  logic uf_oversize;
 
   // Stalls between the engine and the table, in the tests that ask for them,
   // keep table requests waiting
@@ -173,7 +172,6 @@ module tb_growth;
       .uf_update_ready_i   (eng_update_ready),
       .uf_update_o         (uf_update),
       .uf_active_count_i   (uf_active_count),
-      .uf_oversize_i       (uf_oversize),
       .ers_q_valid_o       (ers_q_valid),
       .ers_q_o             (ers_q),
       .ers_a_i             (ers_a),
@@ -214,8 +212,7 @@ module tb_growth;
       .peel_find_i          (peel_find_req),
       .peel_find_rsp_valid_o(peel_find_rsp_valid),
       .peel_find_rsp_o      (peel_find_rsp),
-      .active_count_o       (uf_active_count),
-      .oversize_o           (uf_oversize)
+      .active_count_o       (uf_active_count)
   );
 
   // List banks of the plane
@@ -811,11 +808,6 @@ module tb_growth;
     errors++;
   endfunction
 
-  // With the model's search-list rule lifted, a cluster past bfs_depth is
-  // expected to raise only the table's oversize flag, and the state after
-  // growth is still compared
-  bit oversize_allowed = 1'b0;
-
   // Largest frontier occupancy and fusion list of the design in a window
   int unsigned peak_occupancy;
   int unsigned peak_fusion_list;
@@ -835,15 +827,6 @@ module tb_growth;
     int map_design[int];
     int labels = cur.label_first.size();
     lost_e expected = cur.lost;
-    if (expected == LostNone && oversize_allowed &&
-        cur.work.largest_cluster > int'(Cfg.bfs_depth)) begin
-      expected = LostFrontier;
-      if (u_growth.lost_q != LostNone) begin
-        fail($sformatf("%s: the engine lost the window itself (reason %0d)", name, u_growth.lost_q
-             ));
-        return;
-      end
-    end
     if (grown.lost != expected) begin
       fail($sformatf(
            "%s: lost %0d, model %0d (model peak frontier %0d, peak fusion %0d, largest cluster %0d)",
@@ -1367,8 +1350,8 @@ module tb_growth;
 
   // Lone defects of weight-(d-1)/2 chains: a straight chain of (d-1)/2 data
   // errors on frame row r from the left or right side boundary, in layer t of
-  // a first session-basis window (C = B = d). The search-list rule of the
-  // model is lifted, so that the whole growth is compared.
+  // a first session-basis window (C = B = d). The model's search ring is
+  // made deep enough that only growth decides.
   task automatic lone_defect_runs();
     int index = 200;
     for (int d = 3; d <= 17; d += 2) begin
@@ -1400,7 +1383,6 @@ module tb_growth;
                            events);
                   errors++;
                 end
-                oversize_allowed = 1'b1;
                 run_window($sformatf(
                            "lone defect d=%0d ws=%0d wt=%0d basis %0d row %0d side %0d t %0d",
                            d,
@@ -1411,7 +1393,6 @@ module tb_growth;
                            side,
                            t
                            ), w, index++);
-                oversize_allowed = 1'b0;
                 windows++;
                 if (w.work.largest_cluster > worst_cluster) worst_cluster = w.work.largest_cluster;
                 if (w.work.peak_frontier > worst_frontier) worst_frontier = w.work.peak_frontier;

@@ -41,7 +41,6 @@ module tb_uf_table;
   logic                             peel_rsp_valid;
   uf_find_rsp_t                     peel_rsp;
   logic          [ClusterSizeW-1:0] active_count;
-  logic                             oversize;
 
   bsq_uf_table #(
       .Cfg(Cfg)
@@ -72,8 +71,7 @@ module tb_uf_table;
       .peel_find_i          (peel_req),
       .peel_find_rsp_valid_o(peel_rsp_valid),
       .peel_find_rsp_o      (peel_rsp),
-      .active_count_o       (active_count),
-      .oversize_o           (oversize)
+      .active_count_o       (active_count)
   );
 
   // Behavioural union-find
