@@ -1586,7 +1586,6 @@ update                applied to the label's root, before a find of the same
                       cycle, one a cycle beside the finds, size added 0 to 3
 active count          number of odd roots off the boundary, updated by the
                       execute stage, in step with the answers
-oversize              set when a root grows past the frontier capacity
 clear                 one cycle with the table idle and no request
 ====================  =========================================================
 
@@ -1929,10 +1928,9 @@ stay far below their capacities. ``unit_growth_lone`` and
 17, every WEIGHT with space and time weights of 2 or 3, both bases, every
 frame row, both sides and layers 0 and d-1 of a first session-basis window
 (C = B = d), 2,560 windows for each build. Each window is compared with the
-model in full after growth, with the model's search-list rule lifted so
-that the large clusters are compared too. The engine must not lose any of
-them itself, and a cluster past ``bfs_depth`` must raise only the cluster
-table's oversize flag. The worst windows at d = 17 are the same in both
+model in full after growth, with the model's search ring made deep enough
+that only growth decides, and the engine must not lose any of them. The
+worst windows at d = 17 are the same in both
 builds (``make build/test/results/unit_growth_lone.result``):
 
 =====  =====  =======  ===============  ================  ============
@@ -2091,7 +2089,6 @@ Condition                                             Reason
 a label past ``cluster_cap``                          2
 a pair past ``pair_cap``                              3
 a frontier push or a fusion append past its capacity  3
-the table's oversize flag at the end of growth        3
 an abandoned window (ring guard)                      5
 ====================================================  ======
 
