@@ -206,6 +206,7 @@ task automatic test_erased_load();
   int unsigned  labels = int'(CfgDefault.cluster_cap);
   erased_plan_t plans[$];
   tb_session    sessions[$];
+  int unsigned  over_capacity;
   plans.push_back('{94, 0, 0, "94 narrow"});
   plans.push_back('{95, 0, 0, "95 narrow"});
   plans.push_back('{96, 0, 0, "96 narrow"});
@@ -236,7 +237,10 @@ task automatic test_erased_load();
   drain();
   u_ctrl.noise.erase_random = 1'b1;
 
-  // The model's window 0 must be what the plan builds
+  // The model's window 0 must be what the plan builds. A window past a
+  // capacity gives a lost record, which the scoreboard compares but does not
+  // count as checked.
+  over_capacity = 0;
   foreach (sessions[k]) begin
     bsq_model_pkg::work_t work;
     int unsigned interior = plans[k].narrow + plans[k].wide;
@@ -255,6 +259,7 @@ task automatic test_erased_load();
       fail($sformatf(
            "erased load %s: %0d defects, %0d steps", plans[k].what, work.defects, work.growth_steps
            ));
+    if (want_labels > labels || want_frontier > frontier) over_capacity++;
     if (want_labels > labels) begin
       if (work.labels != int'(labels))
         fail($sformatf("erased load %s: %0d labels at the loss", plans[k].what, work.labels));
@@ -272,7 +277,7 @@ task automatic test_erased_load();
            want_frontier
            ));
   end
-  min_windows = 4 * plans.size();
+  min_windows = 4 * plans.size() - over_capacity;
 endtask
 
 initial begin
