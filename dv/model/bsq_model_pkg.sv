@@ -6,7 +6,7 @@
 //                      open_top, first_layer);
 //   w.ws = 2; w.wt = 2;                 // WEIGHT fields, 2 or 3 (1 also runs)
 //   w.predecode = 1;                    // and cluster_cap, frontier_cap,
-//                                       // fusion_depth, pair_cap
+//                                       // fusion_depth, bfs_depth, pair_cap
 //   w.events[t] = ...;                  // 144-bit frame per window layer t,
 //                                       // carry-in already XORed into t = 0
 //   w.erased[t] = ...;                  // data-qubit map of the round of
@@ -54,6 +54,9 @@
 //   peak_frontier    largest frontier list (entries not yet taken plus pushes)
 //   peak_step_entries, peak_fusion  largest grow phase and fusion list
 //   largest_cluster  largest cluster at the end of growth
+//   peak_ring        largest search list after a vertex's children are added,
+//                    vertices found and not yet expanded, the vertex itself
+//                    not counted
 //   peeled           clusters whose search ran
 //   bfs_vertices     vertices visited by those searches
 //   reverse_entries  search-list entries taken by the reverse passes
@@ -122,6 +125,7 @@ package bsq_model_pkg;
     int fusion_entries;
     int peak_fusion;
     int largest_cluster;
+    int peak_ring;
     int peeled;
     int pair_fast;
     int bfs_vertices;
@@ -388,8 +392,9 @@ package bsq_model_pkg;
     int pair_cap;
     bit search_pairs;
 
-    // Search list depth of the build, kept for callers that set it. A
-    // cluster of any size is searched, so it limits nothing.
+    // A cluster larger than bfs_depth is searched through a ring of
+    // bfs_depth entries, which loses the window when it overflows. Smaller
+    // clusters never reach the limit.
     int bfs_depth;
 
     frame_bits_t events[];
@@ -996,12 +1001,13 @@ package bsq_model_pkg;
     endfunction
 
     // Breadth-first search from start, boundary edge and reverse pass
-    local function void peel_cluster(int start, int root, bit parity, ref int stamp[],
-                                     ref int parent_v[], ref int parent_slot[]);
+    local function bit peel_cluster(int start, int root, bit parity, ref int stamp[],
+                                    ref int parent_v[], ref int parent_slot[]);
       int order[$];
       int bnd_v = -1;
       int bnd_slot = -1;
       int mark = (root < 0) ? -2 - start : root;
+      bit ring = root >= 0 && cl_size[root] > bfs_depth;
       order.push_back(start);
       stamp[start] = mark;
       parent_v[start] = -1;
@@ -1025,6 +1031,13 @@ package bsq_model_pkg;
           parent_slot[nb] = s;
           order.push_back(nb);
         end
+
+        // Ring fill once the children are in
+        if (order.size() - head - 1 > work.peak_ring) work.peak_ring = order.size() - head - 1;
+        if (ring && order.size() - head - 1 > bfs_depth) begin
+          lost = LostFrontier;
+          return 1'b0;
+        end
       end
       work.bfs_vertices += order.size();
       work.reverse_entries += order.size();
@@ -1042,9 +1055,10 @@ package bsq_model_pkg;
         emit(parent_v[u], parent_slot[u]);
       end
       if (pending[start]) $fatal(1, "bsq_window: start vertex %0d still pending", start);
+      return 1'b1;
     endfunction
 
-    local function void peel();
+    local function bit peel();
       int stamp[];
       int parent_v[];
       int parent_slot[];
@@ -1066,7 +1080,8 @@ package bsq_model_pkg;
         if (started[r] || !cl_commit[r] || !holds_defect[r]) continue;
         started[r] = 1'b1;
         work.peeled++;
-        peel_cluster(label_first[l], r, cl_parity[r], stamp, parent_v, parent_slot);
+        if (!peel_cluster(label_first[l], r, cl_parity[r], stamp, parent_v, parent_slot))
+          return 1'b0;
       end
 
       // Unclaimed pairs after every cluster
@@ -1076,24 +1091,28 @@ package bsq_model_pkg;
         if (!is_pair_code(label[f])) continue;
         if (vlayer(f) >= commit_layers) continue;
         work.pair_fast++;
-        if (search_pairs) peel_cluster(f, -1, 1'b0, stamp, parent_v, parent_slot);
+        if (search_pairs) void'(peel_cluster(f, -1, 1'b0, stamp, parent_v, parent_slot));
         else begin
           pending[f] = 1'b0;
           pending[p] = 1'b0;
           emit(f, slot_to(f, p));
         end
       end
+      return 1'b1;
     endfunction
 
     function void decode();
+      bit decoded;
       if (num_layers == 0) begin
         prepare();
         return;
       end
-      if (load_window() && grow_clusters()) begin
+      decoded = load_window() && grow_clusters();
+      if (decoded) begin
         measure_clusters();
-        peel();
-      end else begin
+        decoded = peel();
+      end
+      if (!decoded) begin
         edges.delete();
         frame = '0;
         logical_parity = 1'b0;
@@ -1104,8 +1123,7 @@ package bsq_model_pkg;
       work.edges = edges.size();
     endfunction
 
-    // Largest cluster at the end of growth. The peel searches a cluster of
-    // any size, so this is a figure only and never loses the window.
+    // Largest cluster at the end of growth, a figure only
     local function void measure_clusters();
       foreach (cl_parent[l]) begin
         if (cl_parent[l] != l) continue;
@@ -1360,7 +1378,7 @@ package bsq_model_pkg;
     bit           allow_erasure_loss;
     bit           debug;
 
-    // Search list depth, which limits nothing, as in bsq_window
+    // Search ring depth, as in bsq_window
     int           bfs_depth;
 
     // Session in progress

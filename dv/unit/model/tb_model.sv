@@ -768,6 +768,53 @@ module tb_model;
     check_window(w[1], "big cluster");
   endtask
 
+  // Lone defect at d = 13 from a right-boundary chain of (d-1)/2 errors in
+  // the middle of the commit region, decoded at several search ring depths
+  function automatic bsq_window ring_window(int depth, ref data_bits_t flips);
+    bsq_window w = new(13, 1'b0, 26, 13, 1'b0, 1'b1, 0);
+    flips = '0;
+    for (int c = 7; c < 13; c++) flips[frame_qubit_bit(1'b0, 6, c)] = 1'b1;
+    w.events[6] = stab_parity(13, 1'b0, flips);
+    w.bfs_depth = depth;
+    w.decode();
+    return w;
+  endfunction
+
+  // The unlimited search gives the ring fill. Any depth below it loses the
+  // window with reason 3, and any depth from it up decodes as without a limit.
+  task automatic ring_cases();
+    data_bits_t flips;
+    bsq_window free = ring_window(1 << 16, flips);
+    int fill = free.work.peak_ring;
+    int depths[] = '{128, fill - 1, fill, 140};
+    check_window(free, "ring unlimited");
+    $display("ring case d=13: cluster %0d, ring fill %0d, %0d BFS vertices, %0d edges",
+             free.work.largest_cluster, fill, free.work.bfs_vertices, free.edges.size());
+    if (free.lost != LostNone || free.work.defects != 1 ||
+        logical_of_data(13, 1'b0, flips ^ free.frame))
+      fail($sformatf("ring unlimited: lost %0d, %0d defects", free.lost, free.work.defects));
+    if (free.work.largest_cluster <= 140 || fill >= free.work.largest_cluster)
+      fail($sformatf("ring unlimited: cluster %0d, ring fill %0d", free.work.largest_cluster,
+                     fill));
+    foreach (depths[i]) begin
+      bsq_window w = ring_window(depths[i], flips);
+      bit overflow = fill > depths[i];
+      string tag = $sformatf("ring depth %0d", depths[i]);
+      check_window(w, tag);
+      $display("%s: lost %0d, ring fill %0d, %0d edges", tag, w.lost, w.work.peak_ring,
+               w.edges.size());
+      if (overflow && (w.lost != LostFrontier || w.edges.size() != 0 || w.frame != 0))
+        fail($sformatf("%s: lost %0d with %0d edges, expected a loss to the ring", tag, w.lost,
+                       w.edges.size()));
+      if (overflow && (w.work.peak_ring <= depths[i] || w.work.peak_ring > depths[i] + 6))
+        fail($sformatf("%s: ring fill %0d at the loss", tag, w.work.peak_ring));
+      if (!overflow && (w.lost != LostNone || !same_edges(w.edges, free.edges) ||
+                        w.work.peak_ring != fill))
+        fail($sformatf("%s: lost %0d, edges%s, expected%s", tag, w.lost, edges_str(w.edges),
+                       edges_str(free.edges)));
+    end
+  endtask
+
   // Random windows: invariant, settled clusters, frame
   task automatic random_windows(int d, int count);
     for (int n = 0; n < count; n++) begin
@@ -1088,6 +1135,7 @@ module tb_model;
     schedule_cases();
     closed_layer_cases();
     big_cluster_case();
+    ring_cases();
     row_case();
     random_windows(3, 2000);
     random_windows(5, 1000);

@@ -19,6 +19,7 @@ module tb_model_capacity;
     int  max_steps;
     int  max_claims;
     int  max_bfs;
+    int  max_ring;
     real sum_pairs;
     real sum_labels;
     real sum_frontier;
@@ -29,6 +30,7 @@ module tb_model_capacity;
     int  over_pairs;
     int  over_frontier;
     int  over_fusion;
+    int  over_ring;
     int  lost_windows;
   } run_t;
 
@@ -66,6 +68,7 @@ module tb_model_capacity;
     run.max_steps = k.growth_steps > run.max_steps ? k.growth_steps : run.max_steps;
     run.max_claims = k.claims > run.max_claims ? k.claims : run.max_claims;
     run.max_bfs = k.bfs_vertices > run.max_bfs ? k.bfs_vertices : run.max_bfs;
+    run.max_ring = k.peak_ring > run.max_ring ? k.peak_ring : run.max_ring;
     run.sum_pairs += k.pairs;
     run.sum_labels += k.labels;
     run.sum_frontier += k.peak_frontier;
@@ -76,6 +79,9 @@ module tb_model_capacity;
     if (k.pairs > int'(CfgDefault.pair_cap)) run.over_pairs++;
     if (k.peak_frontier > int'(CfgDefault.frontier_depth)) run.over_frontier++;
     if (fusion > int'(CfgDefault.fusion_depth)) run.over_fusion++;
+
+    // Only a cluster larger than the depth can fill the ring past it
+    if (k.peak_ring > int'(CfgDefault.bfs_depth)) run.over_ring++;
   endfunction
 
   // One session of phenomenological noise at p (data and measurement errors
@@ -91,6 +97,7 @@ module tb_model_capacity;
     m.cluster_cap = Capacity;
     m.frontier_cap = Capacity;
     m.fusion_depth = Capacity;
+    m.bfs_depth = Capacity;
     m.pair_cap = Capacity;
     regs.distance = 5'(Distance);
     regs.basis = 1'($urandom);
@@ -144,12 +151,14 @@ module tb_model_capacity;
   function automatic void report(string tag, int p_ppm, int erase_ppm, run_t run);
     real n = (run.windows == 0) ? 1.0 : real'(run.windows);
     $display(
-        "%-8s p=%s erased=%s windows %0d: pairs %0d (mean %0.1f), labels %0d (%0.1f), frontier %0d (%0.1f), fusion per step %0d (%0.1f), largest cluster %0d (%0.1f), steps %0d (%0.1f), items %0d, defects %0d, claims %0d, BFS %0d; over cluster_cap %0d, pair_cap %0d, frontier_depth %0d, fusion_depth %0d",
+        "%-8s p=%s erased=%s windows %0d: pairs %0d (mean %0.1f), labels %0d (%0.1f), frontier %0d (%0.1f), fusion per step %0d (%0.1f), largest cluster %0d (%0.1f), steps %0d (%0.1f), items %0d, defects %0d, claims %0d, BFS %0d; over cluster_cap %0d, pair_cap %0d, frontier_depth %0d, fusion_depth %0d, bfs_depth %0d",
         tag, ppm_str(p_ppm), ppm_str(erase_ppm), run.windows, run.max_pairs, run.sum_pairs / n,
         run.max_labels, run.sum_labels / n, run.max_frontier, run.sum_frontier / n, run.max_fusion,
         run.sum_fusion / n, run.max_cluster, run.sum_cluster / n, run.max_steps, run.sum_steps / n,
         run.max_items, run.max_defects, run.max_claims, run.max_bfs, run.over_labels,
-        run.over_pairs, run.over_frontier, run.over_fusion);
+        run.over_pairs, run.over_frontier, run.over_fusion, run.over_ring);
+    $display("%-8s p=%s erased=%s search ring %0d, bfs_depth %0d", tag, ppm_str(p_ppm),
+             ppm_str(erase_ppm), run.max_ring, CfgDefault.bfs_depth);
   endfunction
 
   // A run inside the operating envelope must fit every capacity of the build
@@ -168,6 +177,9 @@ module tb_model_capacity;
     if (run.max_fusion > int'(CfgDefault.fusion_depth))
       fail($sformatf(
            "%s: fusion list %0d, fusion_depth %0d", tag, run.max_fusion, CfgDefault.fusion_depth));
+    if (run.max_ring > int'(CfgDefault.bfs_depth))
+      fail($sformatf(
+           "%s: search ring %0d, bfs_depth %0d", tag, run.max_ring, CfgDefault.bfs_depth));
   endfunction
 
   // Erasure flags of the operating envelope, the rate the capacities cover,

@@ -9,6 +9,7 @@ module tb_model_lone_defect;
     int windows;
     int lost;
     int max_cluster;
+    int max_ring;
     int max_frontier;
     int max_fusion;
     int max_labels;
@@ -17,6 +18,7 @@ module tb_model_lone_defect;
   } sweep_t;
 
   int failures = 0;
+  int lost_windows = 0;
   bit full_sweep;
 
   function automatic void fail(string msg);
@@ -41,6 +43,7 @@ module tb_model_lone_defect;
       w.cluster_cap = Unlimited;
       w.frontier_cap = Unlimited;
       w.fusion_depth = Unlimited;
+      w.bfs_depth = Unlimited;
       w.pair_cap = Unlimited;
     end
     w.events[t] = stab_parity(d, basis, flips);
@@ -59,6 +62,7 @@ module tb_model_lone_defect;
         windows: 0,
         lost: 0,
         max_cluster: 0,
+        max_ring: 0,
         max_frontier: 0,
         max_fusion: 0,
         max_labels: 0,
@@ -96,6 +100,7 @@ module tb_model_lone_defect;
               s.max_cluster = free.work.largest_cluster;
               s.worst = defect;
             end
+            if (free.work.peak_ring > s.max_ring) s.max_ring = free.work.peak_ring;
             if (free.work.peak_frontier > s.max_frontier) s.max_frontier = free.work.peak_frontier;
             if (free.work.peak_fusion > s.max_fusion) s.max_fusion = free.work.peak_fusion;
             if (free.work.labels > s.max_labels) s.max_labels = free.work.labels;
@@ -105,11 +110,12 @@ module tb_model_lone_defect;
             if (build.lost != LostNone) begin
               s.lost++;
               fail($sformatf(
-                   "%s: window lost with reason %0d (peak frontier %0d, fusion %0d)",
+                   "%s: window lost with reason %0d (peak frontier %0d, fusion %0d, ring %0d)",
                    tag,
                    build.lost,
                    build.work.peak_frontier,
-                   build.work.peak_fusion
+                   build.work.peak_fusion,
+                   build.work.peak_ring
                    ));
             end else begin
               string inv = check_invariant(build, build.edges);
@@ -126,21 +132,25 @@ module tb_model_lone_defect;
 
   initial begin
     full_sweep = $test$plusargs("FULL");
-    $display("build predecode=%0d cluster_cap %0d frontier_depth %0d fusion_depth %0d, %s sweep",
-             CfgDefault.predecode, CfgDefault.cluster_cap, CfgDefault.frontier_depth,
-             CfgDefault.fusion_depth, full_sweep ? "full" : "quick");
+    $display(
+        "build predecode=%0d cluster_cap %0d frontier_depth %0d fusion_depth %0d bfs_depth %0d, %s sweep",
+        CfgDefault.predecode, CfgDefault.cluster_cap, CfgDefault.frontier_depth,
+        CfgDefault.fusion_depth, CfgDefault.bfs_depth, full_sweep ? "full" : "quick");
     for (int d = 3; d <= 17; d += 2) begin
       for (int ws = 2; ws <= 3; ws++) begin
         for (int wt = 2; wt <= 3; wt++) begin
           sweep_t s;
           sweep(d, ws, wt, s);
           $display(
-              "d=%0d ws=%0d wt=%0d windows %0d: largest cluster %0d at %s, frontier %0d, fusion per step %0d, labels %0d, growth steps %0d, lost %0d",
-              d, ws, wt, s.windows, s.max_cluster, s.worst, s.max_frontier, s.max_fusion,
-              s.max_labels, s.max_steps, s.lost);
+              "d=%0d ws=%0d wt=%0d windows %0d: largest cluster %0d at %s, ring %0d, frontier %0d, fusion per step %0d, labels %0d, growth steps %0d, lost %0d",
+              d, ws, wt, s.windows, s.max_cluster, s.worst, s.max_ring, s.max_frontier,
+              s.max_fusion, s.max_labels, s.max_steps, s.lost);
+          lost_windows += s.lost;
         end
       end
     end
+    $display("windows lost with the capacities of the build: %0d", lost_windows);
+    if (lost_windows != 0) fail("the build loses lone-defect windows");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);
     $finish;
