@@ -13,7 +13,9 @@ label-order peel starts, no layer frames between units) added rows A1 to
 A11. The latency revision (searches of several clusters in flight, records
 with packed edges in a free order, two plane writes a cycle, an abort in
 every engine phase, a busy count of real work, weights of 2 or 3, and the
-area target taken after layout) added rows L1 to L7. Every row below gives the failing case, its
+area target taken after layout) added rows L1 to L7. The review of the
+tree search for large clusters, the session table of the window controller
+and the candidate store of the load added rows V1 to V3. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -399,3 +401,38 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        loaded early, to the end of the sweep after it.
      - ``unit_window_ctrl`` (busy rule every cycle), ``busy_early``,
        ``throughput_short`` (BUSY beside the model's work counts).
+   * - V1
+     - A cluster larger than the search list is searched as a tree with a
+       ring of the vertices found and not yet expanded. With a 128-entry
+       list at d = 13, an unclaimed pair in round 0 sends its edge and the
+       header, and a lone defect in round 14 then fills the ring. The frame
+       accumulator took a loss only from the first item, so the record went
+       out as an ordinary window with the pair's qubit in its frame and no
+       fault.
+     - serious
+     - A done item with reason 3 after edges cuts the record short as an
+       abandon does (type 0, lost bit, reason 3, no frame word, no carry),
+       the window retires as lost, and every done item with reason 3 raises
+       FAULT.frontier.
+     - ``unit_frame_acc`` (windows lost by the peel after 1 to 85 edges,
+       frontier fault events counted), ``unit_peel_small_list``.
+   * - V2
+     - The cluster table still flagged a root that grew past the frontier
+       capacity, and the growth engine lost the window on that flag, so the
+       824-vertex cluster of a lone defect at d = 17 never reached the tree
+       search.
+     - moderate
+     - The flag and the loss on it are removed. Only the search ring can
+       lose a window for a large cluster.
+     - ``lone_defect_d17``, ``lone_defect_d17_no_predecode``,
+       ``lone_sweep_d17``, ``unit_growth_lone``.
+   * - V3
+     - The specification still lost every window whose cluster passed the
+       search list, while the block decodes it, and the ring limit that now
+       decides was stated nowhere, so a model could not predict a loss.
+     - moderate
+     - The decoding algorithm states the search ring in its Capacities table
+       in the search order, and the reference model applies it.
+     - ``unit_model`` (the d = 13 lone defect with rings of 128, 138, 139
+       and 140 entries), ``unit_model_lone_defect`` (largest fill 249 at
+       d = 17), ``lone_defect_d13``.
