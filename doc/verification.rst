@@ -175,6 +175,25 @@ count the special cases they reach and fail when one is never reached.
        first, X on a tie), keep round, begin stalls behind a load, reset
        with windows waiting, loading and decoding, abandon of a decoding
        window only when it has an erased qubit
+   * - ``regs``
+     - register block
+     - the event of every counter from three cycles before to three after a
+       CLEAR write, the latency registers
+   * - ``growth_lone``, ``growth_lone_no_predecode``
+     - growth engine, cluster table, vertex plane
+     - state after growth of a lone defect of a weight-(d-1)/2 chain at every
+       d from 3 to 17, every weight pair, both bases, every row and both
+       sides, against the model, with the frontier and fusion list peaks
+   * - ``peel_small_list``
+     - peeler, cluster table, vertex plane
+     - the ``peel`` windows with a 128-entry search list, so that clusters of
+       129 to 256 vertices are searched as trees, and windows lost to the
+       ring with reason 3
+   * - ``model_lone_defect``, ``model_lone_defect_no_predecode``
+     - reference model
+     - every lone-defect position at every d and weight pair: no window
+       lost, both invariants, and the largest cluster, frontier, fusion list
+       and search ring
    * - ``uf_table``
      - cluster table
      - every response against a behavioral union-find, directed merges on
@@ -621,6 +640,60 @@ design review table that the test addresses.
        at most CYCLES less the probe's load cycles in which no window was
        ready (last packet taken, record not yet), with 16 cycles a window of
        slack for the hand-overs. Prints BUSY beside the model's work counts
+     - none
+   * - ``back_to_back``, ``back_to_back_no_predecode``
+     - default, no_predecode
+     - back-to-back sessions at one packet every 600 cycles, long sessions
+       of d = 13 to 17 with one- and two-round sessions between them, both
+       bases, p = 1 %, a sink that takes every other beat, 2,000 rounds
+     - no cycle with ``s_axis_tready`` low while a beat waits, STALLS zero
+       at the end, no window lost inside the envelope, every record against
+       the model
+     - V2
+   * - ``clear_events``
+     - default
+     - a CTRL write with CLEAR whose access phase completes from three cycles
+       before to three after the acceptance of a record's status beat (a
+       decoded and a lost record, LAT_BOUND 1 so both are late) and the
+       first and last stall cycles of six uncompressed d = 17 packets sent
+       back to back
+     - WINDOWS, LOST, LATE_COUNT and STALLS afterwards: the event of the
+       CLEAR cycle is lost and later events count
+     - none
+   * - ``lone_defect_d13``, ``lone_defect_d17`` and their no_predecode lines
+     - default, no_predecode
+     - one chain of (d-1)/2 data errors on one row from the right boundary
+       in round 6 (d = 13) or the middle round (d = 17), C = B = d, weights
+       of 2
+     - the first window decoded, its edges correct the chain (logical
+       parity 0), a valid corrected observable of 0
+     - V2, V3
+   * - ``lone_sweep_d13``, ``lone_sweep_d17`` and their no_predecode lines
+     - default, no_predecode
+     - a lone defect of a weight-(d-1)/2 chain swept over the rows, sides
+       and commit layers of a window, space and time weights of 2 and 3
+     - no window lost, residual syndrome zero and logical parity zero for
+       every window, every record against the model
+     - V2, V3
+   * - ``erased_load``
+     - default
+     - d = 17, C = B = 17, 94, 95, 96, 150 and 192 isolated erased inner
+       qubits in rounds 0 to 2, then one over the frontier list and one over
+       the label table
+     - the block decodes every window below a capacity and loses the two
+       above it with the model's reason, the model's labels and frontier
+       count match the plan
+     - none
+   * - ``latency_short_no_predecode``, ``latency_no_predecode``,
+       ``session_end_d17_no_predecode``
+     - no_predecode
+     - the ``latency_short``, ``latency`` and ``session_end_d17`` bodies
+     - as ``latency_short`` and ``session_end_d17``
+     - none
+   * - ``session_end_d17_seed1``
+     - default
+     - the ``session_end_d17`` body with seed 1
+     - as ``session_end_d17``
      - none
    * - ``ingress_tready_retire``
      - default
