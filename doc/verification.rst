@@ -649,7 +649,7 @@ design review table that the test addresses.
      - no cycle with ``s_axis_tready`` low while a beat waits, STALLS zero
        at the end, no window lost inside the envelope, every record against
        the model
-     - V2
+     - none
    * - ``clear_events``
      - default
      - a CTRL write with CLEAR whose access phase completes from three cycles
