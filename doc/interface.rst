@@ -681,6 +681,10 @@ cycle of an event of that counter may or may not include the event.
 
 What a lost window or a dropped early load adds to DEFECTS, PAIRS and
 GROWTH_STEPS is free, from zero up to the full count of that window.
+DEFECTS counts the defects of a window one a cycle once the window's items
+have been read from the store, and PAIRS counts its pairs one a cycle once
+its labels are done. A CLEAR written while a window is being counted this
+way clears what was counted before it, and the rest of that window counts.
 
 DISTANCE, BASIS, COMMIT, BUFFER, WEIGHT and CTRL.EDGE_LIST are session
 registers. A write changes the register at once, but a session uses the
