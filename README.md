@@ -44,7 +44,9 @@ counters sit on an APB4 slave.
   each), seam carry between windows, final windows, an earliest-deadline
   scheduler sharing one engine between X and Z, early load of the window
   that will be ready first, and early load of the session-basis final while
-  the engine waits for the readout.
+  the engine waits for the readout. Queued windows name their session in a
+  five-entry session table, so a session can start while windows of earlier
+  sessions still wait.
 - Erasure ring: each round's data-qubit erasure bitmap in register files,
   read by round slot and data row, with the ring guard covering it as well
   as the event ring.
@@ -69,14 +71,18 @@ counters sit on an APB4 slave.
   cluster's first vertex, with the searches of two clusters in flight, the
   reverse pass of one batch of clusters overlapping the searches of the
   next, and unclaimed pairs sent while the peel runs, restricted to the
-  commit region.
+  commit region. A cluster larger than the search list (such as the ball
+  that one defect grows to before it meets a side boundary, 1,104 vertices
+  at d = 17) is searched alone with its tree kept in the plane, the list
+  holding only the vertices found and not yet expanded.
 - Records carry the committed edge list, three edges a beat in a free order,
   so the first invariant is checkable at the port, plus a length and a
   sequence number for truncation after reset.
-- Lost windows (cluster table, pair, frontier, fusion or search list full,
-  ring guard, malformed round) give window-lost records. A window that the
-  ring guard abandons stops the engine within a few cycles in every phase,
-  and a record already started is cut short with a lost status.
+- Lost windows (cluster table, pair, frontier, fusion list or search ring
+  full, ring guard, malformed round) give window-lost records. A window that
+  the ring guard abandons stops the engine within a few cycles in every
+  phase, and a record already started is cut short with a lost status, as
+  is one whose search ring fills after its first edges.
 - BUSY counts the cycles of real engine work (load after ready, predecode,
   labels, growth, peel, record and the sweep after it).
 - Build options PREDECODE, ERASURE and STATS as fields of one configuration
