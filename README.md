@@ -113,8 +113,9 @@ make pnr           # OpenROAD flow on ASAP7 (syn/config.mk): routed cells, area,
 
 The four builds are the default one and one each without the predecoder,
 erasure support or statistics counters (`rtl/bsq_*.f`). Tests that fail on a
-known issue are listed in `dv/tests/known_failures.list` and reported apart,
-so they do not fail CI. `make synth` and `make pnr` need `FLOW_HOME` to
+known issue are listed in `dv/tests/known_failures.list` with the lines their
+runs must print, and are reported apart, so they do not fail CI. Any other
+failure of a listed test, a pass among them, fails. `make synth` and `make pnr` need `FLOW_HOME` to
 point at the OpenROAD flow scripts.
 
 ## Measured results
@@ -127,34 +128,43 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 85 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 8 long runs left to `LONG=1` | `make test` |
+| Unit and top-level tests | all pass | CI_TEST | `make test` |
 | Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,051 cycles, none late (222 windows) | `make test` (`latency_short`) |
-| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,161 cycles, none late (38 sessions) | `make test` (`session_end_d17`) |
-| Session end as above, seeds 1 to 40 in place of the listed seed | as above | 22 of 40 runs fail: 28 session-basis finals late, worst 1,521 cycles after the readout, and 4 non-session finals late, worst 1,396 | `session_end_d17` through `scripts/run_test.sh` with `+SEED=1` to `+SEED=40` |
-| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,656 cycles, 14 late | `make test` (`early_load_start`, known failure) |
-| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.6% of the cycles (234 windows) | `make test` (`throughput_short`) |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,041 cycles, none late (222 windows) | `make test` (`latency_short`) |
+| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,154 cycles, none late (170 records) | `make test` (`session_end_d17`) |
+| Session end as above, seed 1 | as above | the session-basis final of one session leaves 1,492 cycles after the readout | `make test` (`session_end_d17_seed1`, known failure) |
+| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,648 cycles, 14 late | `make test` (`early_load_start`, known failure) |
+| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.9% of the cycles (234 windows) | `make test` (`throughput_short`) |
+| Back-to-back sessions, d = 13 to 17 with one- and two-round sessions between long ones, p = 1%, sink ready every other cycle | no ingress stall | no stall, STALLS 0, no window lost (318 windows) | `make test` (`back_to_back`) |
+| Second invariant, lone defect of a weight-(d-1)/2 chain at every row, side and commit layer, d = 3 to 17, weights of 2 and 3, both builds | no window lost, no logical failure | none lost, residual syndrome and logical parity zero; largest cluster 1,104 vertices, search ring 249 of 256 | `make test` (`unit_model_lone_defect`, `lone_defect_d13`, `lone_defect_d17`, `lone_sweep_d13`, `lone_sweep_d17` and their no_predecode lines) |
+| Accuracy, p = 1%, C = B = d, 40-round sessions, 20,000 rounds at each of d = 5 and 9 | d = 9 at most half the failures of d = 5 | default build 30 and 4, without the predecoder 29 and 4 (500 sessions, 7,500 and 4,000 windows each, none lost) | `make test LONG=1` (`accuracy`, `accuracy_no_predecode`) |
 | Latency and throughput, 20,000 rounds | as above | not run on this build (see below) | `make test LONG=1` |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 56,818 (55,600 before this revision) | `make synth` |
-| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 31,634 cells, 2,925 flops (30,839 before) | `make synth` |
-| Front end and record path | 14,500 cells, 2,000 flops | 24,341 cells, 2,965 flops (23,917 before) | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 59,903 (56,818 before this revision) | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 33,592 cells, 3,239 flops | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 25,467 cells, 3,319 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +21.1 ps worst slack, no failing endpoint | `make synth` |
-| Cells added by layout | measured once | 55,629 after synthesis, 57,862 after global routing (+4.0%, with 3,527 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing) |
-| Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
-| Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins | `make coverage` |
-| CI | about ten minutes | 137 passed, 0 failed; 11 min 52 s from an empty build folder and compiler cache (checks 701 s, eight jobs), 5 min 24 s with the compiler cache of that run | `.ci/run` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | -28.3 ps worst slack, 12 failing endpoints | `make synth` |
+| Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
+| Cells added by layout | measured | 56,929 after synthesis, 58,503 after clock-tree synthesis and global routing (+2.8%, with 3,304 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
+| Proof of the cluster table | unbounded | PROOF_RESULT | `make formal` |
+| Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
+| CI | about ten minutes | CI_RESULT | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
-throughput targets hold for every build. `make test` runs the latency,
-session-end and throughput tests on the default build only. For the table
-below the same tests, with their listed seeds, were run on the model of
-each build (`make build/test/top_<build>/build.done`, then
-`scripts/run_test.sh` with the test's plusargs) on commit 5bfe13f, whose RTL
-is that of the tip, and so were the session-end runs with seeds 1 to 40. The
-throughput run is at p = 1%, where the latency bound is not promised, so
-its late records count against no target.
+throughput targets hold for every build. `make test` runs the 2,000-round
+latency and session-end tests on the default build and on the build without
+the predecoder, which misses them (known failures). The build without the
+predecoder gives a worst window of 2,464 cycles with 51 of 222 records late
+in `latency_short_no_predecode`, and 61 late records, the worst 2,455 cycles,
+in `session_end_d17_no_predecode`. The table below was taken on commit
+5bfe13f, before this revision's RTL changes, with the listed seeds on the
+model of each build (`make build/test/top_<build>/build.done`, then
+`scripts/run_test.sh` with the test's plusargs), and so were the
+session-end runs with seeds 1 to 40 (22 of 40 runs fail: 28 session-basis
+finals late, the worst 1,521 cycles after the readout, and 4 non-session
+finals late, the worst 1,396). The throughput run is at p = 1%, where the
+latency bound is not promised, so its late records count against no target.
 
 | Build | `latency_short` | `session_end_d17` | `throughput_short` |
 | --- | --- | --- | --- |
@@ -172,102 +182,126 @@ apart, and a submodule counts toward the unit that instantiates it
 
 | Unit | Cells, last revision | Cells now | Cell budget | Flops, last revision | Flops now | Flop budget |
 | --- | --- | --- | --- | --- | --- | --- |
-| ingress | 8,134 | 7,923 | 3,300 | 1,050 | 1,050 | 450 |
-| window store with both rings | 4,110 | 4,244 | 2,100 | 269 | 355 | 250 |
-| window controller and basis scheduler | 4,412 | 5,183 | 2,800 | 466 | 519 | 350 |
-| predecoder | 1,177 | 3,592 | 1,200 | 119 | 250 | 120 |
-| defect extractor | 1,306 | 1,352 | 1,100 | 112 | 112 | 110 |
-| vertex plane with neighborhood port and sweep | 7,211 | 7,592 | 5,000 | 389 | 408 | 650 |
-| growth engine | 13,818 | 11,031 | 6,000 | 1,251 | 994 | 700 |
-| cluster table with its flags | 4,332 | 4,437 | 2,900 | 694 | 694 | 450 |
-| peeler | 4,301 | 4,982 | 4,400 | 526 | 579 | 550 |
-| frame accumulator and record source | 3,569 | 3,304 | 3,300 | 550 | 548 | 500 |
-| registers and counters | 2,386 | 2,335 | 1,900 | 383 | 381 | 340 |
-| top level (reset synchronizer, plane port routing) | 844 | 843 | | 11 | 11 | |
-| total | 55,600 | 56,818 | 34,000 of the 40,000 | 5,820 | 5,901 | 4,470 |
+| ingress | 7,923 | 8,043 | 3,300 | 1,050 | 1,050 | 450 |
+| window store with both rings | 4,244 | 4,355 | 2,100 | 355 | 355 | 250 |
+| window controller and basis scheduler | 5,183 | 6,159 | 2,800 | 519 | 872 | 350 |
+| predecoder | 3,592 | 3,474 | 1,200 | 250 | 250 | 120 |
+| defect extractor | 1,352 | 1,293 | 1,100 | 112 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 7,592 | 7,639 | 5,000 | 408 | 408 | 650 |
+| growth engine | 11,031 | 12,122 | 6,000 | 994 | 1,214 | 700 |
+| cluster table with root flags | 4,437 | 4,301 | 2,900 | 694 | 693 | 450 |
+| peeler | 4,982 | 6,056 | 4,400 | 579 | 674 | 550 |
+| frame accumulator and record source | 3,304 | 3,439 | 3,300 | 548 | 548 | 500 |
+| registers and counters | 2,335 | 2,178 | 1,900 | 381 | 382 | 340 |
+| top level (reset synchronizer, plane port routing) | 843 | 844 | | 11 | 11 | |
+| total | 56,818 | 59,903 | 34,000 of the 40,000 | 5,901 | 6,569 | 4,470 |
 
-"Last revision" is commit f727e10 and "now" is commit c3c5709, whose RTL is
-that of the tip. Every unit meets 600 MHz in that run. The flow's results
-move by about a hundred cells between runs of unchanged RTL. The SRAM is the
-event ring (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the
-window store, 18 fakeregfile_64x64 for the plane banks and two for the list
-banks, four fakeregfile_64x64 in the cluster table and one for the fusion
-list. The three other builds were not synthesized.
+"Last revision" is commit c3c5709 and "now" is commit 4135536, whose RTL is
+that of the tip. The window controller's session table, the growth
+engine's candidate rows and faster list appends, and the peeler's tree
+search account for the growth. The flow's results move by about a hundred
+cells between runs of unchanged RTL. The SRAM is the event ring
+(fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
+store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
+four fakeregfile_64x64 in the cluster table and one for the fusion list. The
+three other builds were not synthesized.
 
-The layout run took commit 71a97d1 (the RTL of the last revision) through
-the stock flow with `syn/config.mk` and `syn/constraint.sdc` on a copy of
-the tree: 29 macros placed with a 2 um halo in a 193 um square die at 40%
-utilization, placement density 0.60, 600 MHz at both corners. After
-clock-tree synthesis and global routing it held 57,862 standard cells
-(3,269 tap and endcap cells left out) against 55,629 synthesized, so layout
-added 4.0%, nearly all of it hold buffers, and synthesis must stay under
-about 38,400 cells for the 40,000 limit. Setup slack after global routing
-was -195 ps and hold slack +8.7 ps (worst of both corners). Detailed
-routing ran for 31 minutes in 17 GB and reached 70% of its first pass with
-8,821 violations, and it was stopped there to free the memory for the test
-runs, so no routed netlist, DRC count, post-route slack or power figure
-exists yet, and the netlist smoke test has not been run.
+The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
+the block on every input and output, a BUFx2 driving every input and 4 fF on
+every output. Twelve endpoints fail at the slow corner. Two are in the
+ingress (buffer read address to the raw-value register, -28.3 ps), whose RTL
+is unchanged in this revision and which met with +56.5 ps in a run on
+commit 5bfe13f. Ten are the plane's read-response register behind the
+peeler's write request (-19.7 ps), which the tree search's wider field
+writes lengthened.
+
+The layout ran on commit 5bfe13f (the RTL of the last revision with the
+present constraints) through the stock flow with `syn/config.mk` on a copy
+of the tree, with 29 macros placed with a 2 um halo in a 193 um square die at
+40% utilization. Its first run stopped after global routing, where detailed
+placement could not place one repair buffer on a net of the cluster table's
+attribute RAM (DPL-0036). The second run skipped the repair after global
+routing (`SKIP_INCREMENTAL_REPAIR=1`). After clock-tree synthesis and global
+routing the block held 58,503 standard cells (3,016 tap and endcap cells
+left out) against 56,929 synthesized, so layout added 2.8%, nearly all of it
+hold buffers. Without that repair, setup slack after global routing was
+-175.8 ps and hold slack -82.4 ps (worst of both corners). Detailed routing
+ran for about 80 minutes in up to 21 GB. Its violations fell from 22,014
+after the first pass to 3,723 after the second optimization pass, and it
+was stopped in the third, at 2,931, to free the memory for the test runs.
+So no routed netlist, DRC count, post-route slack or power figure exists,
+and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit 5a1a011. The tip differs from it in the README and in one change
-that moves the busy event to the window controller alone, after which
-`make lint`, `make elab`, `top_smoke`, `top_registers`,
-`top_throughput_short` (BUSY 24.6% as before), `top_busy_early`,
-`unit_growth` and `unit_engine` were run again and pass; the whole of
-`.ci/run` was not. The run
-from an empty build folder was on commit 56a4d61 and gave 136 passed and 1
-failed, the failure being `overload_no_stall` before its stimulus moved to
-weights of 3. The 2,000-round figures come from `make test` in those runs. The 20,000-round runs were not repeated on
-this build; on commit 456100e of the last revision `latency` gave a worst
-window of 1,782 cycles with 34 late, `throughput` passed with no stall,
-`accuracy` gave 28 failures at d = 5 and 1 at d = 9 (27 and 1 without the
-predecoder), and the erasure comparisons at d = 5, p = 2.5% and d = 9,
-p = 3% passed. The proof ran on commit ed98e8e, whose cluster table is that
-of the tip. Coverage was measured on commit 5486d12, before the reworked
-peeler, load path, growth engine and window controller were merged
+commit CI_COMMIT. The accuracy figures come from `make test LONG=1` on
+commit d797655, whose RTL is that of 5bfe13f. The other 20,000-round runs
+were not repeated on this build. On commit 456100e, two revisions back,
+`latency` gave a worst window of 1,782 cycles with 34 late and `throughput`
+passed with no stall. The proof ran on commit PROOF_COMMIT. Coverage was
+measured on commit 5486d12, two revisions back, and was not measured again
 (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
-This revision is the first pass at the latency revision. The default build
-meets the latency target in the 2,000-round run. The target is missed where
-a dropped early load is loaded again, at session end too, and in the build
-without the predecoder, and the area targets are missed.
+This revision corrects every error of weight up to (d-1)/2 at every distance
+and weight setting in both builds, keeps the ingress ready for back-to-back
+sessions of any length, and drops counter events in the cycle of a CLEAR.
+The default build meets the latency target in the 2,000-round run. The
+target is missed where a dropped early load is loaded again, at session end
+at some seeds, and in the build without the predecoder, and the area and
+clock targets are missed.
 
-- Area. `make synth` gives 56,818 cells and 5,901 flops. With the 4.0% that
-  layout adds, synthesis must stay under about 38,400. The engine units
-  measure 31,634 against 19,500 and the front end 24,341 against 14,500.
-  The unit budgets now add up to the group budgets (`syn/budget.tsv`), and
-  only the plane's flops meet theirs. This pass gave area for latency: the
-  read-once predecoder keeps an eight-item queue and two read-ahead
-  answers (3,592 cells against 1,200), the interleaved searches cost the
-  peeler 680 cells, the store's carry registers cost 86 flops, and a fourth
-  queue entry a basis costs the controller about 400 cells. The growth
-  engine gave back 2,790 cells (fusion waiting list, one grow slot, index
-  pushes) at unchanged speed. The ingress keeps its ten beats in flops (640
-  of its 1,050), because no SRAM is left for them.
-- Latency. `early_load_start` fails: 14 windows leave up to 2,656 cycles
+- Area. `make synth` gives 59,903 cells and 6,569 flops. With the 2.8% that
+  layout added in its last run, synthesis must stay under about 38,900. The
+  engine units measure 33,592 against 19,500 and the front end 25,467
+  against 14,500, and only the plane's flops meet their budget
+  (`syn/budget.tsv`). This revision gave area for correctness and for the
+  stall: the session table costs the controller about 1,000 cells and 350
+  flops, the tree search and path walk cost the peeler about 1,100 cells, and
+  the growth engine's candidate rows and two-entry append queue cost about
+  1,100 cells and 220 flops. The predecoder keeps an eight-item queue and
+  two read-ahead answers (3,474 cells against 1,200), and the ingress keeps
+  its ten beats in flops (640 of its 1,050), because no SRAM is left.
+- Clock. `make synth` fails 12 endpoints at the slow corner: the ingress
+  path from the buffer's read address to the raw-value register (-28.3 ps,
+  unchanged RTL that met in an earlier run) and the plane's read-response
+  register behind the peeler's write request (-19.7 ps). Both must be fixed
+  in the RTL before a release.
+- Latency. `early_load_start` fails: 14 windows leave up to 2,648 cycles
   after their last round when a dropped early load is loaded again. The
   session end has the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
-  backpressure, the session-basis window that becomes the final at the last
-  syndrome round loses its early load then, and the final loads cold behind
-  the other basis' final once the readout arrives. `session_end_d17` passes
-  at its listed seed, but with seeds 1 to 40 such finals leave up to 1,521
-  cycles after the readout. In the same runs a few non-session finals are
-  late without a cold load, because their growth and search run long. A
-  cold load of a whole window at d = 17, p = 0.5% takes 212 cycles on
-  average and 256 at worst (`unit_growth_load`) against 150, because the
-  windows hold up to 169 items and the predecoder queue fills. The peel
-  misses its bound of one cycle a searched vertex plus one a label plus 48
-  in 38 of 47 windows (`unit_peel_bound`, worst 329 cycles over), because
-  each search level costs about six cycles and starts wait for label-table
-  reads. Growth misses its bound in 7 windows (`unit_growth_bound`, worst
-  751 cycles against 693). The 20,000-round latency run was not repeated on
-  this build.
-- Latency without the predecoder. The build without the predecoder misses
-  the latency target in `latency_short` and `session_end_d17` (see the
-  table by build under Measured results). `make test` runs neither test on
-  that build, so no listed test fails on it.
+  backpressure, a session-basis final that loads cold behind the other
+  basis' final can leave more than 1,200 cycles after the readout.
+  `session_end_d17` passes at its listed seed, but `session_end_d17_seed1`
+  fails (1,492 cycles), and with seeds 1 to 40 on the last revision 22 runs
+  failed, the worst final 1,521 cycles after the readout. A cold load of a
+  whole window at d = 17, p = 0.5% takes about 207 cycles on average and 255
+  at worst (`unit_growth_load`) against 150. The peel misses its bound of one
+  cycle a searched vertex plus one a label plus 48 in 40 of 47 windows
+  (`unit_peel_bound`), because each search level of a small cluster costs
+  about six cycles and starts wait for label-table reads. Growth misses its
+  bound in 4 windows (`unit_growth_bound`, worst 744 cycles against 693).
+  The 20,000-round latency run was not repeated on this build.
+- Latency without the predecoder. That build misses the latency target:
+  `latency_short_no_predecode` gives a worst window of 2,464 cycles with 51
+  of 222 records late, `session_end_d17_no_predecode` 61 late records, and
+  the 20,000-round `latency_no_predecode` gave 3,258 cycles with 475 of 2,213
+  late on commit 5bfe13f. Every adjacent defect pair takes two labels, grows
+  and is searched there. One attempt this revision (faster list appends in
+  growth, 1.23 to 1.17 cycles a grow entry) moved the figures little. The
+  same build falls behind a run of short sessions at p = 1% with a sink that
+  takes every other beat, and loses one window to the queue inside the
+  operating envelope (`back_to_back_no_predecode`, STALLS 0).
+- Large clusters. A cluster larger than the search list is searched as a
+  tree in the plane at about 3 cycles a vertex for its two searches and path
+  walks (1,516 peel cycles for
+  the 370-vertex cluster of d = 13, 3,587 for 1,104 vertices at d = 17), so
+  such a window is late. The search ring of the default build needs 249 of
+  its 256 entries for the worst lone defect at d = 17. The reference model
+  applies the ring only to clusters that hold a defect, while the block also
+  searches a committed cluster of erased vertices without a defect, so a
+  window whose defect-free erased cluster passes the ring would be lost in
+  the block alone. No test reaches that.
 - Erasure capacity. The frontier list covers 0.1% erased data qubits a round
   at d = 17 and p = 1%, not the planned 0.5%. At 0.5% windows are lost to the
   384-entry list and to the ring guard (`erasure_rate_d17_envelope`,
@@ -284,9 +318,13 @@ without the predecoder, and the area targets are missed.
   bank.
 - Queue. A round event that would make a window waits while the four queue
   entries of its basis are taken, which happens only outside the operating
-  envelope, so there the ingress can still stall. The window descriptor
-  keeps its own copy of the session values, because a new session can be
-  loaded while the last window of the previous one is decoding.
+  envelope, so there the ingress can still stall (`overload_no_stall_p3`,
+  7,819 stall cycles at d = 17, C = B = 4, p = 3%).
+- DEFECTS and PAIRS count a window's events one a cycle after its load and
+  labels, so a CLEAR in that count keeps the rest of the window
+  (specified in the interface specification, Registers). `clear_events`
+  sweeps CLEAR around the record and stall events only, because the ports
+  cannot place the others to the cycle.
 - The store drops the ingress word ready for a cycle when a second carry
   burst arrives while the first still waits. The frame accumulator never
   sends two so close, but `unit_extractor` does.
@@ -296,21 +334,18 @@ without the predecoder, and the area targets are missed.
   bit keeps a full fusion list from being taken for an empty one.
 - Mutant 49 survives its test and is marked known. Mutant 83 makes the
   extractor testbench run into the wall-clock time-out before its cycle
-  watchdog, which is no kill, so it stays inactive.
-- Coverage has no reset in the label, grow, fusion, search, reverse or tail
-  phases, and the cluster table's full answer never reaches the top
-  (`doc/verification.rst`, Coverage). The proof's answer checks (finds and
-  merges against a reference union-find) are bounded to 12 steps.
+  watchdog, which is no kill, so it stays inactive. No rows were drawn over
+  the new path walk (`bsq_peeler_climb.sv`) or the session table.
+- Coverage was not measured on this revision. On an earlier one it had no
+  reset in the label, grow, fusion, search, reverse or tail phases, and the
+  cluster table's full answer never reached the top (`doc/verification.rst`,
+  Coverage). The proof's answer checks (finds and merges against a
+  reference union-find) are bounded to 12 steps.
 - The early-load abort sweeps the plane without waiting for cluster-table
   answers already in flight. The sweep is far longer than the table's
   answer time, but nothing checks it.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- Layout. The routed figures, the netlist smoke test and a layout of this
-  build are still to come (see above).
-- Overload. At d = 17, C = B = 4 and p = 3%, far outside the operating
-  envelope, round events wait behind lost windows and `s_axis_tready` falls
-  for 10,886 cycles (`overload_no_stall_p3`). The overload test at p = 2%
-  now runs with weights of 3, because with weights of 2 this build keeps up
-  well enough that no window was lost to the queue or the ring guard, which
-  the test needs.
+- Layout. No routed netlist exists: detailed routing was stopped with 2,931
+  violations left (see above), so the routed figures and the netlist smoke
+  test are still to come.
