@@ -37,25 +37,6 @@ module bsq_peeler_climb
   localparam logic [2:0] CodeStart = 3'd7;
 
   // Vertex through slot s
-  function automatic vtx_t slot_vtx(vtx_t v, logic [2:0] s, logic basis);
-    vtx_t n;
-    logic rho;
-    n   = v;
-    rho = v.y[0] ^ basis;
-    unique case (s)
-      3'd0, 3'd1: n.y = v.y - YW'(1);
-      3'd2, 3'd3: n.y = v.y + YW'(1);
-      default: ;
-    endcase
-    if (s < 3'd4) begin
-      if (rho) n.x = s[0] ? v.x : v.x - XW'(1);
-      else n.x = s[0] ? v.x + XW'(1) : v.x;
-    end
-    if (s == 3'd4) n.t = v.t - LayerW'(1);
-    if (s == 3'd5) n.t = v.t + LayerW'(1);
-    return n;
-  endfunction
-
   logic busy_q;
   logic want_q;
   logic wait_q;

@@ -134,27 +134,6 @@ module bsq_peeler_walk
   } entry_t;
 
   // Vertex through slot s
-  function automatic vtx_t slot_vtx(vtx_t v, logic [2:0] s, logic basis);
-    vtx_t n;
-    logic rho;
-    logic right;
-    n = v;
-    rho = v.y[0] ^ basis;
-    right = s[0];
-    unique case (s)
-      3'd0, 3'd1: n.y = v.y - YW'(1);
-      3'd2, 3'd3: n.y = v.y + YW'(1);
-      default: ;
-    endcase
-    if (s < 3'd4) begin
-      if (rho) n.x = right ? v.x : v.x - XW'(1);
-      else n.x = right ? v.x + XW'(1) : v.x;
-    end
-    if (s == 3'd4) n.t = v.t - LayerW'(1);
-    if (s == 3'd5) n.t = v.t + LayerW'(1);
-    return n;
-  endfunction
-
   // Slot that leads back from the vertex reached through slot s
   function automatic logic [2:0] back_slot(logic [2:0] s);
     return (s < 3'd4) ? 3'd3 - s : 3'(4'd9 - 4'(s));

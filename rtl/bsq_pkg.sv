@@ -250,6 +250,26 @@ package bsq_pkg;
     logic [XW-1:0]     x;
   } vtx_t;
 
+  // Vertex reached through a neighbor slot
+  function automatic vtx_t slot_vtx(vtx_t v, logic [2:0] s, logic basis);
+    vtx_t n;
+    logic rho;
+    n   = v;
+    rho = v.y[0] ^ basis;
+    unique case (s)
+      3'd0, 3'd1: n.y = v.y - YW'(1);
+      3'd2, 3'd3: n.y = v.y + YW'(1);
+      default: ;
+    endcase
+    if (s < 3'd4) begin
+      if (rho) n.x = s[0] ? v.x : v.x - XW'(1);
+      else n.x = s[0] ? v.x + XW'(1) : v.x;
+    end
+    if (s == 3'd4) n.t = v.t - LayerW'(1);
+    if (s == 3'd5) n.t = v.t + LayerW'(1);
+    return n;
+  endfunction
+
   // Extractor to growth engine: one vertex of the window in (t, y, x) order
   // that is a defect or touches an erased edge. An item with neither defect
   // nor erased set is a bare marker that only ends its layer or the window.

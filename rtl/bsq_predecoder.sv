@@ -82,35 +82,6 @@ module bsq_predecoder
     return defect && !erased;
   endfunction
 
-  // Vertex in a neighbor slot of a vertex inside the window
-  function automatic vtx_t neighbor(vtx_t vtx, logic [2:0] slot, logic basis);
-    vtx_t next;
-    logic flip;
-    flip = vtx.y[0] ^ basis;
-    next = vtx;
-    case (slot)
-      3'(SlotUpLeft): begin
-        next.y = vtx.y - 1'b1;
-        next.x = flip ? vtx.x - 1'b1 : vtx.x;
-      end
-      3'(SlotUpRight): begin
-        next.y = vtx.y - 1'b1;
-        next.x = flip ? vtx.x : vtx.x + 1'b1;
-      end
-      3'(SlotDownLeft): begin
-        next.y = vtx.y + 1'b1;
-        next.x = flip ? vtx.x - 1'b1 : vtx.x;
-      end
-      3'(SlotDownRight): begin
-        next.y = vtx.y + 1'b1;
-        next.x = flip ? vtx.x : vtx.x + 1'b1;
-      end
-      3'(SlotBelow): next.t = vtx.t - 1'b1;
-      default: next.t = vtx.t + 1'b1;
-    endcase
-    return next;
-  endfunction
-
   // Slot of the way back, and slots that lead to a later item
   function automatic logic [2:0] opposite(logic [2:0] slot);
     return (slot[2]) ? {2'b10, !slot[0]} : 3'd3 - slot;
@@ -365,7 +336,7 @@ module bsq_predecoder
 
   assign head = entry_q[head_q];
   assign head_judged = judged(defect_q[head_q], head.erased);
-  assign head_next = neighbor(head.vtx, head.code[2:0], basis_q);
+  assign head_next = slot_vtx(head.vtx, head.code[2:0], basis_q);
   assign head_linked = head_judged && head.code[3] == CodeLinked && head.code[2:1] != 2'b11 &&
       later(
       head.code[2:0]
@@ -455,7 +426,7 @@ module bsq_predecoder
     // compares flops only
     if (rsp_own && rsp_ok) begin
       probe_index_q <= rsp_tag.index;
-      probe_vtx_q   <= neighbor(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
+      probe_vtx_q   <= slot_vtx(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
     end
     for (int m = 0; m < KeptEntries; m++) begin
       if (kept_alloc[m]) kept_q[m] <= '{vtx: probe_vtx, code: CodeKept};
@@ -516,7 +487,7 @@ module bsq_predecoder
   a_answer_vertex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ours |-> nbr_rsp_i.vtx == (rsp_own ?
       entry_q[rsp_tag.index].vtx :
-      neighbor(
+      slot_vtx(
       entry_q[rsp_tag.index].vtx, entry_q[rsp_tag.index].code[2:0], basis_q
   )));
   a_probe_linked :
