@@ -147,7 +147,7 @@ below the tables.
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | -28.3 ps worst slack, 12 failing endpoints | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
 | Cells added by layout | measured | 56,929 after synthesis, 58,503 after clock-tree synthesis and global routing (+2.8%, with 3,304 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
-| Proof of the cluster table | unbounded | PROOF_RESULT | `make formal` |
+| Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
 | CI | about ten minutes | CI_RESULT | `.ci/run` |
 
@@ -237,7 +237,7 @@ commit CI_COMMIT. The accuracy figures come from `make test LONG=1` on
 commit d797655, whose RTL is that of 5bfe13f. The other 20,000-round runs
 were not repeated on this build. On commit 456100e, two revisions back,
 `latency` gave a worst window of 1,782 cycles with 34 late and `throughput`
-passed with no stall. The proof ran on commit PROOF_COMMIT. Coverage was
+passed with no stall. The proof ran on commit 0f844b0, whose cluster table is that of the tip. Coverage was
 measured on commit 5486d12, two revisions back, and was not measured again
 (`doc/verification.rst`, Coverage).
 
