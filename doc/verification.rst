@@ -1121,13 +1121,11 @@ Holes and what would close them:
 * Growth engine, 4 lines and 12 branches: an early load aborted while the
   label stage holds labels (``StAbort`` and ``StAbortWait``, lines 748 to
   753), a stop in ``StStep`` (line 729), a step without frontier entries
-  (line 731), a loss in the fusion phase (lines 704 and 739), a frontier loss
-  while the label stage waits on a full candidate list (line 702), a sync
+  (line 731), a loss in the fusion phase (lines 704 and 739), a sync
   request that waits for the table in ``StSync`` (line 722), a finished
   window that waits for the peeler in ``StDone`` (line 746) and the load's
   plane write flag (line 807). An ``early_load_*`` case whose early layers
-  hold defects when the load is dropped, and an ``erasure_overflow`` case
-  that overflows the fusion list, would reach most of them.
+  hold defects when the load is dropped would reach most of them.
 * Ingress, 6 branches: a refused session start whose packet is also the
   last one (line 309), the arms of the session state machine in which a
   packet is not the readout or neither the readout nor a start (lines 333,
