@@ -128,7 +128,7 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | CI_TEST | `make test` |
+| Unit and top-level tests | all pass | 102 passed, 0 failed, 14 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
 | Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,041 cycles, none late (222 windows) | `make test` (`latency_short`) |
 | Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,154 cycles, none late (170 records) | `make test` (`session_end_d17`) |
@@ -149,7 +149,7 @@ below the tables.
 | Cells added by layout | measured | 56,929 after synthesis, 58,503 after clock-tree synthesis and global routing (+2.8%, with 3,304 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | CI_RESULT | `.ci/run` |
+| CI | about ten minutes | 154 passed, 0 failed; checks 382 s with the compiler cache of an earlier run, 671 s with an empty cache (eight jobs) | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -233,7 +233,7 @@ So no routed netlist, DRC count, post-route slack or power figure exists,
 and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit CI_COMMIT. The accuracy figures come from `make test LONG=1` on
+commit b868cb6, whose tree differs from the tip in documents only. The accuracy figures come from `make test LONG=1` on
 commit d797655, whose RTL is that of 5bfe13f. The other 20,000-round runs
 were not repeated on this build. On commit 456100e, two revisions back,
 `latency` gave a worst window of 1,782 cycles with 34 late and `throughput`
