@@ -149,7 +149,7 @@ below the tables.
 | Cells added by layout | measured | 56,929 after synthesis, 58,503 after clock-tree synthesis and global routing (+2.8%, with 3,304 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 154 passed, 0 failed; checks 382 s with the compiler cache of an earlier run, 671 s with an empty cache (eight jobs) | `.ci/run` |
+| CI | about ten minutes | 154 passed, 0 failed; checks 382 s with the compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
