@@ -782,13 +782,12 @@ window which is not the first of its basis in a session finds a stepped
 cursor, and that no more than two good windows of a basis wait.
 
 Each unit was synthesized as the top with ``make synth UNIT=...``. The
-rows were measured before the session table and the tagged queue entries
-were added, and the controller has not been synthesized since. The first
-three rows were run on a copy of the tree whose file list held only
+first three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
 engine units did not build against the package of that time. The other
 rows were run in this tree, and the whole-block row comes from ``make
-synth``.
+synth``. The scheduler was not synthesized again, so the last row for both
+adds its earlier figures to the controller's.
 
 ==========================================  ========  ========  ==========
 ``make synth UNIT=``                        Cells     Flops     Slack (ps)
@@ -797,31 +796,34 @@ synth``.
 ``bsq_window_ctrl``, after the rebuild      4,311     441       142
 ``bsq_window_ctrl``, after the area pass    3,776     417       201
 ``bsq_window_ctrl``, with reason 6          4,336     464       76
-``bsq_window_ctrl``, now                    4,935     517       146
+``bsq_window_ctrl``, pending sessions       4,935     517       146
+``bsq_window_ctrl``, session table          6,094     870       240
 ``bsq_basis_sched``, unchanged              80        2         845
 both, with reason 6                         4,416     466
 both, in the whole block, with reason 6     4,463     466
-both, now                                   5,015     519
+both, pending sessions                      5,015     519
+both, session table                         6,174     872
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report, which
-had two more for the controller than the register table of that revision.
-The slack is at the slow corner before placement, with 30 % of the period
-taken outside the unit on every port. The worst paths of the controller ran
-from the round event to the queues and the cursors. A queued window is
-pushed on the ready term's decision, which does not wait for the window
-lengths of the round event, and the cursor of an early window steps in the
-cycle after it becomes ready for the same reason. The make-side event slot
-steps from flops and the session values of the event, with the ready
-decision only as its enable. The new paths run from a head's session tag
-through the five-slot table into the descriptor and the dispatch cursor,
-where a select of five slots takes the place of the session register.
+has one more for the controller than the register table. The slack is at
+the slow corner before placement, with 30 % of the period taken outside
+the unit on every port. The worst path of the controller runs from the
+round event to ``round_ready`` (240 ps), and the next ones from the grant
+through a head's session tag and the session table into the dispatch
+cursors (262 ps). A queued window is pushed on the ready term's decision,
+which does not wait for the window lengths of the round event, and the
+cursor of an early window steps in the cycle after it becomes ready for the
+same reason. The event slot of the next window to be made steps from flops
+and the session values of the event, with the ready decision only as its
+enable. Because each entry keeps its own first slot, the ring guard of the
+queue no longer chains slot adders from the cursor, which is where the
+slack of the pending-session version ran out.
 
-The controller and scheduler miss both budgets. In the last synthesized
-revision they missed them by about 2,015 cells and 119 flops, and the
-session table and tagged entries add 354 flops by the register table. The
-fourth queue entry of each basis costs 46 flops and, from the runs before
+The controller and scheduler miss both budgets, by about 3,174 cells and
+472 flops. The session table and the tagged entries cost 1,159 cells and
+353 flops against the pending-session version. The fourth queue entry of each basis costs 46 flops and, from the runs before
 and after it, which also differ in smaller changes, about 400 cells. A
 version that dropped the session values from the descriptor register (23
 flops) and loaded a new session only once no window was out measured 4,719
@@ -834,9 +836,9 @@ so that the register did not copy its index, first round and slots (37
 flops fewer), measured 5,128 cells and 449 flops with the ring guard of
 the queue 317 ps over the period, because the guard then needs one more
 slot adder in series. Most of the other cells are the arithmetic on the
-round event (window lengths, countdowns, the slots of a new session), the
-queue's ready times and their shift multiplexers, and the descriptor with
-its dispatch multiplexers. Most of the flops are now the queues (320), the
+round event (window lengths, countdowns, the next event slots), the
+queue entries and their shift multiplexers, the select of the session
+table, and the descriptor with its dispatch multiplexers. Most of the flops are now the queues (320), the
 session table (263), the descriptor register (115) and the two cursors
 (76).
 
