@@ -77,6 +77,7 @@ module bsq_peeler
   localparam int unsigned CountW = IndexW + 1;
   localparam int unsigned RootSlots = 2;
   localparam int unsigned RootW = $clog2(RootSlots);
+  localparam int unsigned FindsAhead = 8;
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
@@ -140,11 +141,10 @@ module bsq_peeler
   logic insert_odd;
   logic insert_big;
   logic insert_huge;
-  logic [RootW-1:0] insert_slot;
+  logic insert_duo;
+  vtx_t insert_vtx;
   logic query_hit;
-  logic start_valid;
-  logic [RootW-1:0] start_slot;
-  vtx_t start_vtx;
+  logic slot_free;
   logic scan_want;
   logic scan_yield;
   logic scan_done;
@@ -166,10 +166,11 @@ module bsq_peeler
   logic walk_wr_mark;
   logic walk_find_valid;
   label_t walk_find_label;
-  logic bound_valid;
-  vtx_t bound_vtx;
-  logic [2:0] bound_slot;
-  logic bound_take;
+  logic side_valid;
+  vtx_t side_vtx;
+  logic [2:0] side_slot;
+  logic side_bound;
+  logic side_take;
   logic walk_done;
   logic walk_busy;
   logic walk_quiet;
@@ -295,7 +296,7 @@ module bsq_peeler
       .Cfg       (Cfg),
       .find_rsp_t(find_rsp_t),
       .FindTag   (ScanTag),
-      .RootSlots (RootSlots)
+      .Depth     (FindsAhead)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -303,6 +304,7 @@ module bsq_peeler
       .run_i           (state_q == StRun),
       .stop_i          (stop),
       .block_i         (pair_offer_q),
+      .slot_free_i     (slot_free),
       .labels_i        (win_q.labels),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
@@ -320,11 +322,9 @@ module bsq_peeler
       .insert_odd_o    (insert_odd),
       .insert_big_o    (insert_big),
       .insert_huge_o   (insert_huge),
-      .insert_slot_i   (insert_slot),
+      .insert_duo_o    (insert_duo),
+      .insert_vtx_o    (insert_vtx),
       .query_hit_i     (query_hit),
-      .start_valid_o   (start_valid),
-      .start_slot_o    (start_slot),
-      .start_vtx_o     (start_vtx),
       .want_o          (scan_want),
       .yield_o         (scan_yield),
       .done_o          (scan_done),
@@ -346,7 +346,7 @@ module bsq_peeler
       .rst_ni           (rst_ni),
       .clear_i          (begin_window),
       .stop_i           (stop),
-      .yield_i          (scan_yield || (pair_offer_q && scan_want && !aux_ready_i)),
+      .yield_i          (scan_yield || (pair_offer_q && scan_want && !aux_ready_i && slot_free)),
       .abandoned_i      (abandoned_i),
       .basis_i          (win_q.basis),
       .weight_space_i   (win_q.weight_space),
@@ -359,11 +359,10 @@ module bsq_peeler
       .insert_odd_i     (insert_odd),
       .insert_big_i     (insert_big),
       .insert_huge_i    (insert_huge),
-      .insert_slot_o    (insert_slot),
+      .insert_duo_i     (insert_duo),
+      .insert_vtx_i     (insert_vtx),
       .query_hit_o      (query_hit),
-      .start_valid_i    (start_valid),
-      .start_slot_i     (start_slot),
-      .start_vtx_i      (start_vtx),
+      .slot_free_o      (slot_free),
       .last_i           (scan_done),
       .nbr_valid_o      (walk_nbr_valid),
       .nbr_vtx_o        (walk_nbr_vtx),
@@ -389,10 +388,11 @@ module bsq_peeler
       .find_label_o     (walk_find_label),
       .find_rsp_valid_i (uf_find_rsp_valid_i),
       .find_rsp_i       (uf_find_rsp_i),
-      .bound_valid_o    (bound_valid),
-      .bound_vtx_o      (bound_vtx),
-      .bound_slot_o     (bound_slot),
-      .bound_take_i     (bound_take),
+      .side_valid_o     (side_valid),
+      .side_vtx_o       (side_vtx),
+      .side_slot_o      (side_slot),
+      .side_bound_o     (side_bound),
+      .side_take_i      (side_take),
       .edge_room_i      (edge_room),
       .tree_edge_take_i (tree_push),
       .tree_edge_valid_o(tree_edge_valid),
@@ -466,8 +466,8 @@ module bsq_peeler
   end
 
   // Unclaimed pairs, from the start of the peel, one at a time. A pair list
-  // read is offered when the label walk neither offers a label table read nor
-  // hands a cluster over, after a cycle without a port request, so the plane
+  // read is offered when the label walk neither offers nor wants a label
+  // table read, after a cycle without a port request, so the plane
   // can take it at once. It stays offered until it is taken. Its answer waits
   // for a cycle in
   // which the search
@@ -479,7 +479,7 @@ module bsq_peeler
   // edge waits for the emit pass, so a tree that passes the list before any
   // other edge has left loses a record that holds no edge
   assign pair_raise = state_q == StRun && !stop && !tree_search && !pair_offer_q &&
-      !scan_aux_valid && !insert_valid && !nbr_valid_o && pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
+      !scan_aux_valid && !scan_want && !nbr_valid_o && pair_next_q < win_q.pairs && !pair_read_q && !pair_held_q;
   assign pair_answer = aux_rsp_valid_i && aux_pair_q[VpAuxLatency-1];
   // A pair whose edge lies above the commit region is not looked at
   assign pair_keep = aux_rsp_i[$bits(vtx_t)-1-:LayerW] < LayerW'(win_q.commit_layers);
@@ -574,22 +574,19 @@ module bsq_peeler
 
   // Edges, one a cycle: the reverse pass or the emit pass of a tree, which
   // never run together, then a pair's answer, whose cycle they leave free,
-  // then a boundary edge when an entry is left after every reservation, then
-  // the end. Only committed edges are queued.
+  // then a boundary or two-vertex edge when an entry is left after every
+  // reservation, then the end. Only committed edges are queued.
   always_comb begin
     cand = '{vtx: rev_edge_vtx, slot: rev_edge_slot, bound: 1'b0};
     if (tree_push) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
-    if (rev_edge_valid || tree_push) begin
-      if (cand.slot == 3'd4) begin
-        cand.vtx.t = cand.vtx.t - LayerW'(1);
-        cand.slot  = 3'd5;
-      end
-    end else if (pair_edge) begin
-      cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
-    end else if (state_q == StEnd) begin
-      cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
-    end else begin
-      cand = '{vtx: bound_vtx, slot: bound_slot, bound: 1'b1};
+    else if (!rev_edge_valid) begin
+      if (pair_edge) cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
+      else if (state_q == StEnd) cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
+      else cand = '{vtx: side_vtx, slot: side_slot, bound: side_bound};
+    end
+    if (!cand.bound && cand.slot == 3'd4) begin
+      cand.vtx.t = cand.vtx.t - LayerW'(1);
+      cand.slot  = 3'd5;
     end
   end
 
@@ -600,12 +597,12 @@ module bsq_peeler
   // goes after a pair's answer.
   assign edge_room = 32'(queue_used_q) + 32'(pair_flight_q) + 2 <= EdgeDepth;
   assign tree_push = state_q == StRun && tree_edge_valid && !pair_edge;
-  assign bound_take = state_q == StRun && bound_valid && !rev_edge_valid && !pair_edge &&
+  assign side_take = state_q == StRun && side_valid && !rev_edge_valid && !pair_edge &&
       !tree_edge_valid && !tree_search && 32'(reserved) < EdgeDepth;
   assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||
-      ((push_rev || bound_take || tree_push) &&
+      ((push_rev || side_take || tree_push) &&
        cand.vtx.t < LayerW'(win_q.commit_layers));
   assign pop = edge_valid_o && edge_ready_i;
 
@@ -697,7 +694,7 @@ module bsq_peeler
       32'(queue_used_q) + 32'(pair_flight_q) <= EdgeDepth);
   a_one_edge_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {end_push, pair_edge, bound_take, rev_edge_valid, tree_push}
+      {end_push, pair_edge, side_take, rev_edge_valid, tree_push}
   ));
   a_banks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,18 +1,16 @@
 // Label walk of the peeler. We ask the cluster table for the root of every
 // label, a few labels ahead, and retire the answers strictly in label order
-// whatever order they come back in. A label of a committed cluster whose root
-// is not in the search's root table hands its cluster over, and its first
-// vertex is then read from the label table for the search to start from.
+// whatever order they come back in. The first vertex of the oldest label is
+// read from the label table before a root slot is free, so a cluster handed
+// to the search comes with its start vertex.
 module bsq_peeler_scan
   import bsq_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter logic [3:0] FindTag = 4'h0,
-    parameter int unsigned Depth = 4,
-    parameter int unsigned RootSlots = 2,
+    parameter int unsigned Depth = 8,
     parameter int unsigned SmallSize = 16,
-    localparam int unsigned RootW = $clog2(RootSlots),
     localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
 ) (
     input  logic                        clk_i,
@@ -21,6 +19,7 @@ module bsq_peeler_scan
     input  logic                        run_i,
     input  logic                        stop_i,
     input  logic                        block_i,
+    input  logic                        slot_free_i,
     input  logic      [LabelCountW-1:0] labels_i,
     // Cluster table
     output logic                        find_valid_o,
@@ -47,11 +46,9 @@ module bsq_peeler_scan
     output logic                        insert_odd_o,
     output logic                        insert_big_o,
     output logic                        insert_huge_o,
-    input  logic      [      RootW-1:0] insert_slot_i,
+    output logic                        insert_duo_o,
+    output vtx_t                        insert_vtx_o,
     input  logic                        query_hit_i,
-    output logic                        start_valid_o,
-    output logic      [      RootW-1:0] start_slot_o,
-    output vtx_t                        start_vtx_o,
     output logic                        want_o,
     output logic                        yield_o,
     output logic                        done_o,
@@ -68,6 +65,7 @@ module bsq_peeler_scan
     logic              keep;
     logic              big;
     logic              oversize;
+    logic              duo;
   } answer_t;
 
   // Finds a few labels ahead of the oldest label not yet retired
@@ -77,22 +75,25 @@ module bsq_peeler_scan
   logic issue;
   logic answer;
   logic [PtrW-1:0] answer_ptr;
+  logic two;
 
   // Answers by label
   answer_t [Depth-1:0] answer_q;
   logic [Depth-1:0] answered_q;
   answer_t head;
   logic head_valid;
+  logic head_wanted;
   logic drop;
   logic retire;
 
-  // Label table read of the cluster handed over last
+  // Label table read of the oldest label
   logic read_offer_q;
   logic read_wait_q;
-  label_t read_label_q;
-  logic [RootW-1:0] read_slot_q;
-  logic read_free;
-  logic insert;
+  logic read_have_q;
+  vtx_t read_vtx_q;
+  logic read_idle;
+  logic read_back;
+  logic have;
 
   assign issue = find_valid_o && find_ready_i;
   assign find_valid_o = run_i && !stop_i && next_label_q < labels_i &&
@@ -100,9 +101,12 @@ module bsq_peeler_scan
   assign find_label_o = label_t'(next_label_q);
   assign answer = find_rsp_valid_i && find_rsp_i.tag == FindTag;
   assign answer_ptr = PtrW'(find_rsp_i.label);
+  assign two = find_rsp_i.attr.size == ClusterSizeW'(2);
 
   // A committed cluster is kept, except one of one vertex and even parity,
-  // which holds no defect
+  // which holds no defect. A cluster of two vertices with two labels was
+  // united from two clusters of one, so its root is the smaller label and it
+  // was handed over at its root.
   always_ff @(posedge clk_i) begin
     if (answer) begin
       answer_q[answer_ptr] <= '{
@@ -112,33 +116,43 @@ module bsq_peeler_scan
           find_rsp_i.attr.commit
           && !(
           find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity
+          ) && !(
+          two && find_rsp_i.root[LabelW-1:0] != find_rsp_i.label[LabelW-1:0]
           ),
           big: find_rsp_i.attr.size > ClusterSizeW'(SmallSize),
-          oversize: find_rsp_i.attr.size > ClusterSizeW'(Cfg.bfs_depth)
+          oversize: find_rsp_i.attr.size > ClusterSizeW'(Cfg.bfs_depth),
+          duo: two && !find_rsp_i.attr.parity
       };
     end
   end
 
   // Retire in label order. A label whose root has a search in flight is
-  // dropped here, and one whose cluster has finished is dropped by the
-  // search at its visited start vertex.
+  // dropped here once its label table read is over, and one whose cluster has
+  // finished is dropped by the search at its visited start vertex.
   assign head = answer_q[PtrW'(retire_label_q)];
   assign head_valid = answered_q[PtrW'(retire_label_q)];
-  // A cluster handed over offers its label table read in the next cycle,
-  // and the read stays offered until it is taken, also when the window is
-  // abandoned
-  assign read_free = !read_offer_q && (!read_wait_q || aux_rsp_valid_i);
-  assign drop = head_valid && (!head.keep || query_hit_i);
-  assign want_o = head_valid && head.keep && !query_hit_i && read_free && !stop_i;
-  assign insert_valid_o = want_o && !block_i;
+  assign head_wanted = head_valid && head.keep && !query_hit_i;
+  assign read_idle = !read_offer_q && !read_wait_q;
+  assign read_back = read_wait_q && aux_rsp_valid_i;
+  assign have = read_have_q || read_back;
+  assign drop = head_valid && (!head.keep || (query_hit_i && read_idle));
+  assign insert_valid_o = head_wanted && have && !stop_i;
   assign insert_root_o = label_t'(head.root);
   assign insert_odd_o = head.odd;
   assign insert_big_o = head.big;
   assign insert_huge_o = head.oversize;
-  assign insert = insert_valid_o && insert_ready_i;
+  assign insert_duo_o = head.duo;
+  assign insert_vtx_o = read_have_q ? read_vtx_q : vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+  assign retire = drop || (insert_valid_o && insert_ready_i);
+
+  // The read of the oldest label goes out as soon as its answer is kept and
+  // stays offered until taken, also when the window is abandoned. It waits
+  // for a pair list read already offered, and the search yields to it only
+  // when a root slot is free.
+  assign want_o = head_wanted && read_idle && !read_have_q && !stop_i;
   assign aux_valid_o = read_offer_q;
-  assign yield_o = read_offer_q && !aux_ready_i;
-  assign retire = drop || insert;
+  assign aux_label_o = label_t'(retire_label_q);
+  assign yield_o = read_offer_q && !aux_ready_i && slot_free_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,6 +162,7 @@ module bsq_peeler_scan
       answered_q <= '0;
       read_offer_q <= 1'b0;
       read_wait_q <= 1'b0;
+      read_have_q <= 1'b0;
     end else if (begin_i) begin
       next_label_q <= '0;
       retire_label_q <= '0;
@@ -155,6 +170,7 @@ module bsq_peeler_scan
       answered_q <= '0;
       read_offer_q <= 1'b0;
       read_wait_q <= 1'b0;
+      read_have_q <= 1'b0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
       if (retire) retire_label_q <= retire_label_q + 1'b1;
@@ -162,26 +178,21 @@ module bsq_peeler_scan
       if (retire) answered_q[PtrW'(retire_label_q)] <= 1'b0;
       if (answer) answered_q[answer_ptr] <= 1'b1;
 
-      if (insert) read_offer_q <= 1'b1;
+      if (want_o && !block_i) read_offer_q <= 1'b1;
       else if (aux_ready_i) read_offer_q <= 1'b0;
       if (read_offer_q && aux_ready_i) read_wait_q <= 1'b1;
       else if (aux_rsp_valid_i) read_wait_q <= 1'b0;
+      if (retire) read_have_q <= 1'b0;
+      else if (read_back) read_have_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert) begin
-      read_label_q <= label_t'(retire_label_q);
-      read_slot_q  <= insert_slot_i;
-    end
+    if (read_back) read_vtx_q <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
   end
 
-  assign aux_label_o = read_label_q;
-  assign start_valid_o = read_wait_q && aux_rsp_valid_i;
-  assign start_slot_o = read_slot_q;
-  assign start_vtx_o = vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
-  assign done_o = retire_label_q == labels_i && !read_offer_q && !read_wait_q;
-  assign quiet_o = outstanding_q == '0 && !read_offer_q && !read_wait_q;
+  assign done_o  = retire_label_q == labels_i && read_idle;
+  assign quiet_o = outstanding_q == '0 && read_idle;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -197,6 +208,12 @@ module bsq_peeler_scan
       answer |-> 32'(find_rsp_i.root) < int'(Cfg.cluster_cap));
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aux_rsp_valid_i |-> read_wait_q);
+  a_read_of_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !read_idle |-> head_valid && head.keep && !read_have_q);
+  a_two_root_smaller :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer && two |-> find_rsp_i.root[LabelW-1:0] <= find_rsp_i.label[LabelW-1:0]);
 `endif
 
 endmodule

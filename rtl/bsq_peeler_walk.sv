@@ -4,11 +4,13 @@
 // entry is judged. The starts and the list entries of every slot share the
 // port and one search list, so a batch of clusters fills a list bank while
 // the reverse pass peels the batch before it from the other. An answer is
-// judged in the cycle it arrives and its visit marks go out in that cycle;
-// an entry that needs a lookup, or finds the appender busy, is sent back and
-// requested again with every younger request. A cluster larger than the
-// list is searched alone and keeps its tree in the plane, so the list holds
-// only its wavefront, and a second search of that tree emits its edges.
+// judged in the cycle it arrives and its visit marks go out in that cycle.
+// An entry that needs a lookup, or finds the appender busy, is sent back and
+// requested again with every younger request. An even cluster of two
+// vertices ends at its start's answer, which emits its one edge. A cluster
+// larger than the list is searched alone and keeps its tree in the plane, so
+// the list holds only its wavefront, and a second search of that tree emits
+// its edges.
 module bsq_peeler_walk
   import bsq_pkg::*;
 #(
@@ -50,11 +52,10 @@ module bsq_peeler_walk
     input  logic                                     insert_odd_i,
     input  logic                                     insert_big_i,
     input  logic                                     insert_huge_i,
-    output logic      [    RootW-1:0]                insert_slot_o,
+    input  logic                                     insert_duo_i,
+    input  vtx_t                                     insert_vtx_i,
     output logic                                     query_hit_o,
-    input  logic                                     start_valid_i,
-    input  logic      [    RootW-1:0]                start_slot_i,
-    input  vtx_t                                     start_vtx_i,
+    output logic                                     slot_free_o,
     input  logic                                     last_i,
     // Plane
     output logic                                     nbr_valid_o,
@@ -83,11 +84,12 @@ module bsq_peeler_walk
     output label_t                                   find_label_o,
     input  logic                                     find_rsp_valid_i,
     input  find_rsp_t                                find_rsp_i,
-    // Boundary edge of an odd cluster
-    output logic                                     bound_valid_o,
-    output vtx_t                                     bound_vtx_o,
-    output logic      [          2:0]                bound_slot_o,
-    input  logic                                     bound_take_i,
+    // Boundary edge of an odd cluster, or the edge of an even cluster of two
+    output logic                                     side_valid_o,
+    output vtx_t                                     side_vtx_o,
+    output logic      [          2:0]                side_slot_o,
+    output logic                                     side_bound_o,
+    input  logic                                     side_take_i,
     // Edge of a cluster searched in the plane, and the search list passed
     input  logic                                     edge_room_i,
     input  logic                                     tree_edge_take_i,
@@ -118,6 +120,13 @@ module bsq_peeler_walk
   // vertex no search reached never reads as a child.
   localparam label_t TreeMark = label_mark(Cfg, MarkUntouched);
   localparam logic [2:0] CodeStart = 3'd7;
+  localparam int unsigned SideDepth = 2;
+
+  typedef struct packed {
+    vtx_t       vtx;
+    logic [2:0] slot;
+    logic       bound;
+  } side_t;
 
   // Search list entry. A child of a start vertex has the parent ParentRoot,
   // because the start itself is never written. The reverse pass writes the
@@ -146,6 +155,7 @@ module bsq_peeler_walk
   logic [RootSlots-1:0] slot_known_q;
   logic [RootSlots-1:0] slot_asked_q;
   logic [RootSlots-1:0] slot_odd_q;
+  logic [RootSlots-1:0] slot_duo_q;
   logic [RootSlots-1:0] slot_bound_q;
   logic [RootSlots-1:0][LabelW-1:0] slot_root_q;
   logic [RootSlots-1:0][$bits(vtx_t)-1:0] slot_data_q;
@@ -247,6 +257,9 @@ module bsq_peeler_walk
   logic bound_hit;
   logic bound_busy;
   logic [2:0] bound_slot;
+  logic duo;
+  logic duo_busy;
+  logic [2:0] take_slot;
   logic [2:0] member_slot;
   logic skip;
   logic need;
@@ -284,11 +297,15 @@ module bsq_peeler_walk
   entry_t entry_low;
   entry_t entry_high;
 
-  // Boundary edge waiting for the edge queue, and its list mark
-  logic bound_valid_q;
+  // Boundary and two-vertex edges waiting for the edge queue, and the list
+  // mark of a boundary vertex
+  side_t [SideDepth-1:0] side_q;
+  logic side_head_q;
+  logic [1:0] side_count_q;
+  logic side_push;
+  logic side_full;
+  side_t side_in;
   logic bound_mark_q;
-  vtx_t bound_vtx_q;
-  logic [2:0] bound_slot_q;
   logic [PosW-1:0] bound_index;
 
   // Root table
@@ -322,7 +339,7 @@ module bsq_peeler_walk
   assign insert_ready_o = any_free && !big_q && !stop_i &&
       (insert_huge_i ? batch_empty && bank_held_i == '0 : insert_big_i ? batch_empty : fits_small);
   assign insert = insert_valid_i && insert_ready_o && insert_go_i;
-  assign insert_slot_o = free_slot;
+  assign slot_free_o = any_free && !big_q;
   assign need_close = insert_valid_i && any_free && !(insert_big_i ? batch_empty : fits_small);
 
   // Requests: list entries in order first, starts in the free cycles. A
@@ -479,7 +496,20 @@ module bsq_peeler_walk
   // the edge queue sends the entry back.
   assign skip = arrive && first && center.label[LabelW-1:3] == '1 && !tree_emit_q;
   assign need = need_ers != '0 || need_member != '0;
-  assign bound_busy = bound_wanted && bound_hit && bound_valid_q;
+  assign side_full = side_count_q == 2'(SideDepth);
+  assign bound_busy = bound_wanted && bound_hit && side_full;
+
+  // The start of an even cluster of two vertices follows exactly one slot,
+  // to its partner, which has no child. Its marks finish the search, and
+  // the partner's edge is the cluster's only edge when both are defects.
+  assign duo = first && slot_duo_q[cluster] && !tree_q;
+  assign duo_busy = duo && side_full;
+  always_comb begin
+    take_slot = '0;
+    for (int s = 5; s >= 0; s--) begin
+      if (take[s]) take_slot = 3'(s);
+    end
+  end
 
   // In a tree search a vertex is pending when it is a defect or the
   // boundary vertex of an odd cluster, and below the start it needs a
@@ -490,7 +520,8 @@ module bsq_peeler_walk
   assign code = first ? CodeStart : answer_dir + 3'd1;
   assign pend = center.defect ^ (bound_wanted && bound_hit);
   assign emit = tree_emit_q && !first && center.defect;
-  assign accept = arrive && !skip && !need && !bound_busy && (take == '0 || app_free) &&
+  assign accept = arrive && !skip && !need && !bound_busy && !duo_busy &&
+      (take == '0 || duo || app_free) &&
       !(tree_q && !tree_emit_q && climb_busy) && (!emit || (edge_room_i && !tree_edge_q));
   assign squash = arrive && !skip && !accept;
   assign climb_start = accept && tree_q && !tree_emit_q && pend && !first;
@@ -712,7 +743,8 @@ module bsq_peeler_walk
       replay_q <= 1'b0;
       count_valid_q <= 1'b0;
       app_valid_q <= 1'b0;
-      bound_valid_q <= 1'b0;
+      side_head_q <= 1'b0;
+      side_count_q <= '0;
       bound_mark_q <= 1'b0;
       tree_q <= 1'b0;
       tree_emit_q <= 1'b0;
@@ -728,7 +760,8 @@ module bsq_peeler_walk
       replay_q <= 1'b0;
       count_valid_q <= 1'b0;
       app_valid_q <= 1'b0;
-      bound_valid_q <= 1'b0;
+      side_head_q <= 1'b0;
+      side_count_q <= '0;
       bound_mark_q <= 1'b0;
       tree_q <= 1'b0;
       tree_emit_q <= 1'b0;
@@ -738,7 +771,7 @@ module bsq_peeler_walk
       if (insert) begin
         slot_valid_q[free_slot]   <= 1'b1;
         slot_started_q[free_slot] <= 1'b0;
-        slot_known_q[free_slot]   <= 1'b0;
+        slot_known_q[free_slot]   <= 1'b1;
         slot_asked_q[free_slot]   <= 1'b0;
         slot_bound_q[free_slot]   <= 1'b0;
         if (insert_big_i) big_q <= 1'b1;
@@ -749,15 +782,14 @@ module bsq_peeler_walk
       end
       if (accept && first && tree_q) tree_started_q <= 1'b1;
       if (overflow_now) overflow_q <= 1'b1;
-      if (start_valid_i) slot_known_q[start_slot_i] <= 1'b1;
       if (squash) slot_asked_q <= '0;
       else if (issue_start) slot_asked_q[start_pick] <= 1'b1;
       if (accept && first) slot_started_q[cluster] <= 1'b1;
       if (accept && bound_wanted && bound_hit) slot_bound_q[cluster] <= 1'b1;
-      if (skip) slot_valid_q[cluster] <= 1'b0;
+      if (skip || (accept && duo)) slot_valid_q[cluster] <= 1'b0;
       if (count_valid_q && count_next == '0) slot_valid_q[count_slot_q] <= 1'b0;
 
-      count_valid_q <= accept;
+      count_valid_q <= accept && !duo;
 
       if (squash) begin
         head_q   <= judge_q;
@@ -770,16 +802,13 @@ module bsq_peeler_walk
       if (accept && !first) judge_q <= judge_q + 1'b1;
       if (app_write) written_q <= written_q + PosW'(app_count);
 
-      if (accept && take != '0) app_valid_q <= 1'b1;
+      if (accept && take != '0 && !duo) app_valid_q <= 1'b1;
       else if (app_last) app_valid_q <= 1'b0;
 
-      if (accept && bound_wanted && bound_hit) begin
-        bound_valid_q <= 1'b1;
-        bound_mark_q  <= !first && !tree_q;
-      end else begin
-        if (bound_take_i) bound_valid_q <= 1'b0;
-        bound_mark_q <= 1'b0;
-      end
+      if (side_push) side_count_q <= side_count_q + 1'b1 - 2'(side_take_i);
+      else if (side_take_i) side_count_q <= side_count_q - 1'b1;
+      if (side_take_i) side_head_q <= !side_head_q;
+      bound_mark_q <= accept && bound_wanted && bound_hit && !first && !tree_q;
 
       // A large cluster whose start was dropped leaves its batch empty
       if (big_q && !tree_q && batch_empty) big_q <= 1'b0;
@@ -822,10 +851,11 @@ module bsq_peeler_walk
     if (insert) begin
       slot_root_q[free_slot] <= insert_root_i[LabelW-1:0];
       slot_odd_q[free_slot]  <= insert_odd_i;
+      slot_duo_q[free_slot]  <= insert_duo_i;
+      slot_data_q[free_slot] <= insert_vtx_i;
     end
     if (insert && insert_huge_i) tree_slot_q <= free_slot;
     if (accept && first && tree_q) tree_start_q <= nbr_rsp_i.vtx;
-    if (start_valid_i) slot_data_q[start_slot_i] <= start_vtx_i;
     if (count_valid_q) slot_data_q[count_slot_q] <= $bits(vtx_t)'(count_next);
     if (tree_searched && tree_started_q) begin
       slot_odd_q[tree_slot_q]  <= 1'b0;
@@ -838,7 +868,7 @@ module bsq_peeler_walk
     count_first_q <= first;
     count_slot_q  <= cluster;
     count_take_q  <= take;
-    if (accept && take != '0) begin
+    if (accept && take != '0 && !duo) begin
       app_vtx_q    <= nbr_rsp_i.vtx;
       app_parent_q <= first ? ParentRoot : 9'(judge_q[IndexW-1:0]);
       app_judged_q <= first ? judge_q : judge_q + 1'b1;
@@ -849,11 +879,15 @@ module bsq_peeler_walk
       app_take_q[slot_first] <= 1'b0;
       if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
-    if (accept && bound_wanted && bound_hit) begin
-      bound_vtx_q  <= nbr_rsp_i.vtx;
-      bound_slot_q <= bound_slot;
-    end
+    if (side_push) side_q[side_head_q^side_count_q[0]] <= side_in;
   end
+
+  // Side edges in arrival order. A two-vertex edge of a non-defect start is
+  // dropped, because its partner is no defect either.
+  assign side_push = accept && ((bound_wanted && bound_hit) || (duo && center.defect));
+  assign side_in = duo ?
+      '{vtx: nbr_rsp_i.vtx, slot: take_slot, bound: 1'b0} :
+      '{vtx: nbr_rsp_i.vtx, slot: bound_slot, bound: 1'b1};
 
   // A batch is handed over once it is closed, every slot has finished and
   // the boundary marks are written
@@ -861,10 +895,11 @@ module bsq_peeler_walk
       !app_valid_q && !bound_mark_q && written_q != '0;
   assign count_o = CountW'(written_q);
   assign bank_o = bank_q;
-  assign bound_valid_o = bound_valid_q;
-  assign bound_vtx_o = bound_vtx_q;
-  assign bound_slot_o = bound_slot_q;
-  assign busy_o = slot_valid_q != '0 || written_q != '0 || bound_valid_q || tree_q || tree_edge_q;
+  assign side_valid_o = side_count_q != '0;
+  assign side_vtx_o = side_q[side_head_q].vtx;
+  assign side_slot_o = side_q[side_head_q].slot;
+  assign side_bound_o = side_q[side_head_q].bound;
+  assign busy_o = slot_valid_q != '0 || written_q != '0 || side_count_q != '0 || tree_q || tree_edge_q;
   assign quiet_o = !lookup_busy && climb_quiet;
   assign overflow_o = overflow_q;
   assign tree_search_o = tree_q && !tree_emit_q;
@@ -906,6 +941,10 @@ module bsq_peeler_walk
   ) || center.label == TreeMark);
   a_mark_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bound_mark_q |-> !app_write);
+  a_duo_one_child :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && duo |-> $onehot(take));
+  a_side_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_take_i |-> side_count_q != '0);
   a_small_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !big_q |-> 32'(written_q) <= BankEntries);
 `else

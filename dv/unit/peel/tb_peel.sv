@@ -467,7 +467,14 @@ module tb_peel;
   int window_marks;
   int window_trees;
   int window_ring;
+  int window_duos;
+  int window_sent_back;
   longint unsigned window_search_end;
+
+  // Even clusters of two vertices finished at their start's answer, and the
+  // slots their starts followed
+  int duos = 0;
+  bit [5:0] duo_slots = '0;
 
   always @(posedge clk) begin
     int started;
@@ -482,6 +489,12 @@ module tb_peel;
     if (u_dut.u_walk.tree_searched && u_dut.u_walk.tree_started_q) window_trees++;
     if (u_dut.u_walk.tree_q && int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q) > window_ring)
       window_ring = int'(u_dut.u_walk.written_q - u_dut.u_walk.judge_q);
+    if (u_dut.u_walk.accept && u_dut.u_walk.duo) begin
+      window_duos++;
+      duos++;
+      duo_slots |= u_dut.u_walk.take;
+    end
+    if (u_dut.u_walk.squash) window_sent_back++;
     if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
   end
 
@@ -493,6 +506,7 @@ module tb_peel;
   localparam int AbortPairs = 3;
   localparam int AbortTreeWalk = 4;
   localparam int AbortTreeEmit = 5;
+  localparam int AbortDuo = 6;
   int abort_phase = -1;
   longint unsigned abort_cycle;
   int abort_writes;
@@ -512,6 +526,7 @@ module tb_peel;
         AbortPairs: hit = u_dut.pair_flight_q != 0;
         AbortTreeWalk: hit = u_dut.u_walk.climb_busy;
         AbortTreeEmit: hit = u_dut.u_walk.tree_emit_q && u_dut.u_walk.req_valid_q;
+        AbortDuo: hit = u_dut.u_walk.arrive && u_dut.u_walk.duo;
         default: hit = 1'b0;
       endcase
     end
@@ -736,7 +751,7 @@ module tb_peel;
   // abandon is then dropped, as the next record's start drops it.
   localparam int AbortLimit = 40;
   int abort_worst = 0;
-  int aborts_done[6];
+  int aborts_done[7];
 
   task automatic check_abort(string name, longint unsigned cycles);
     edge_t last;
@@ -875,6 +890,8 @@ module tb_peel;
     window_marks = 0;
     window_trees = 0;
     window_ring = 0;
+    window_duos = 0;
+    window_sent_back = 0;
     window_search_end = 0;
     abort_writes = 0;
 
@@ -915,9 +932,9 @@ module tb_peel;
           u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q, u_dut.u_walk.lookup_busy,
           u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
       $display(
-          "  head %0d judge %0d written %0d app %0d bound %0d, scan next %0d answered %b wait %0d outstanding %0d insert %0d ready %0d hit %0d",
+          "  head %0d judge %0d written %0d app %0d side %0d, scan next %0d answered %b wait %0d outstanding %0d insert %0d ready %0d hit %0d",
           u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
-          u_dut.u_walk.app_valid_q, u_dut.u_walk.bound_valid_q, u_dut.u_scan.next_label_q,
+          u_dut.u_walk.app_valid_q, u_dut.u_walk.side_count_q, u_dut.u_scan.next_label_q,
           u_dut.u_scan.answered_q, u_dut.u_scan.read_wait_q, u_dut.u_scan.outstanding_q,
           u_dut.insert_valid, u_dut.insert_ready, u_dut.query_hit);
       $display("  window: %s", cur.describe());
@@ -1342,6 +1359,64 @@ module tb_peel;
     run_window("small clusters over two batches");
     expect_case(window_batches >= 2 && cur.work.peeled >= 12 && cur.work.largest_cluster <= 16,
                 "the small clusters did not run over a batch boundary");
+
+    duo_windows();
+  endtask
+
+  // Even clusters of two vertices, which end at their start's answer. The
+  // predecoder takes an isolated defect pair as a pair, so there only the
+  // clusters joined by an erased edge are searched.
+  task automatic duo_windows();
+    bit placed;
+    int y;
+
+    // A defect pair through each slot
+    for (int s = 0; s < 6; s++) begin
+      cur = new_window(11, 8, 6, 2, 2);
+      placed = put_chain(cur, 2, 5, 2, s, 2);
+      cur.decode();
+      run_window($sformatf("two vertices through slot %0d", s));
+      expect_case(placed && (Cfg.predecode || window_duos == 1),
+                  "the pair was not finished at its start");
+    end
+
+    // Time pairs from layer C - 1 to C, which carries, and from C to C + 1,
+    // which is not committed, and a space pair in layer C
+    cur = new_window(11, 8, 6, 2, 2);
+    placed = put_chain(cur, 5, 3, 1, 5, 2) && put_chain(cur, 6, 8, 3, 5, 2) &&
+        put_chain(cur, 6, 2, 3, 3, 2);
+    cur.decode();
+    run_window("two vertices across the commit boundary");
+    expect_case(placed && (Cfg.predecode || window_duos == 1),
+                "the committed pair was not finished at its start");
+
+    // Defects joined by an erased edge, which needs a lookup
+    cur = new_window(11, 6, 4, 2, 2);
+    placed = put_erased_chain(cur, 1, 4, 1, 1) && put_erased_chain(cur, 3, 8, 2, 1);
+    cur.decode();
+    run_window("two vertices joined by an erased edge");
+    expect_case(placed && window_duos == 2 && window_sent_back >= 2 && cur.edges.size() == 2,
+                "the erased pairs were not finished at their starts after a lookup");
+
+    // An erased edge without a defect, which emits nothing
+    cur = new_window(11, 6, 4, 2, 2);
+    cur.set_erased_frame(2, 5, 5);
+    cur.decode();
+    run_window("two vertices without a defect");
+    expect_case(window_duos == 1 && cur.edges.size() == 0,
+                "the erased edge alone was not finished at its start");
+
+    // A defect and the vertex it absorbed through an erased edge, at an
+    // erased boundary edge: odd, so it takes the list
+    cur = new_window(13, 8, 6, 2, 2);
+    y   = rho_row(cur, 2, 0);
+    set_event(cur, 2, y, 0);
+    cur.set_erased_frame(2, y, 1);
+    cur.set_erased_frame(2, y + 1, 0);
+    cur.decode();
+    run_window("odd cluster of two vertices");
+    expect_case(window_duos == 0 && window_marks != 0 && cur.work.largest_cluster == 2,
+                "the odd cluster of two vertices did not take the list");
   endtask
 
   // Lone defects whose cluster outgrows the search list. A defect far from
@@ -1452,6 +1527,17 @@ module tb_peel;
   // Abandoned windows in each phase, each followed by a window checked
   // against the model
   task automatic abort_windows();
+    // Abandoned at the answer of a two-vertex start
+    cur = new_window(11, 8, 6, 2, 2);
+    for (int k = 0; k < 4; k++) void'(put_erased_chain(cur, 1 + k, 2 + 2 * k, 1 + k % 3, 1));
+    cur.decode();
+    abort_phase = AbortDuo;
+    run_window("abandon at a two-vertex start");
+    cur = new_window(9 + 2 * int'(below(5)), 8, 6, 2, 2);
+    fill_random(cur, 15_000, 5_000);
+    cur.decode();
+    run_window("window after the abandon at a two-vertex start");
+
     // The build without the predecoder has no pairs to abandon
     for (int phase = AbortWalk; phase <= (Cfg.predecode ? AbortPairs : AbortReverse); phase++) begin
       budget_window();
@@ -1698,7 +1784,7 @@ module tb_peel;
     // Interleaved searches and abandoned windows
     directed_windows();
     abort_windows();
-    for (int phase = AbortWalk; phase <= AbortTreeEmit; phase++) begin
+    for (int phase = AbortWalk; phase <= AbortDuo; phase++) begin
       if (!Cfg.predecode && phase == AbortPairs) continue;
       if (aborts_done[phase] == 0) fail($sformatf("no window was abandoned in phase %0d", phase));
     end
@@ -1719,6 +1805,9 @@ module tb_peel;
     $display("sent back %0d, membership finds %0d, search and reverse pass overlapped %0d cycles",
              sent_back, member_finds, overlap_cycles);
     $display("starts dropped by the search at a visited start vertex: %0d", starts_dropped);
+    $display("two-vertex clusters finished at their start: %0d, slots followed %b", duos,
+             duo_slots);
+    if (duos == 0) fail("no two-vertex cluster was finished at its start");
     if (starts_dropped == 0)
       fail("the search never dropped the start of a cluster searched before");
     if (run_folded == 0 || run_forwarded[0] == 0 || run_forwarded[1] == 0 || run_written == 0)
