@@ -75,9 +75,9 @@ module bsq_peeler
   localparam int unsigned PairCountW = $clog2(int'(Cfg.pair_cap) + 2);
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
-  localparam int unsigned RootSlots = 2;
+  localparam int unsigned RootSlots = 4;
   localparam int unsigned RootW = $clog2(RootSlots);
-  localparam int unsigned FindsAhead = 8;
+  localparam int unsigned FindsAhead = 16;
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
@@ -304,7 +304,6 @@ module bsq_peeler
       .run_i           (state_q == StRun),
       .stop_i          (stop),
       .block_i         (pair_offer_q),
-      .slot_free_i     (slot_free),
       .labels_i        (win_q.labels),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
@@ -489,7 +488,7 @@ module bsq_peeler
       32'(queue_used_q) + 32'(pair_flight_q) + 32'(rev_reserve) + 32'(tree_edge_valid) < EdgeDepth;
   assign pair_direct = pair_answer && pair_keep && !pair_held_q && pair_room;
   assign pair_port = pair_direct || (pair_held_q && pair_room);
-  assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1];
+  assign pair_back = nbr_valid_i && nbr_rsp_i.tag[VpTagW-1] && !nbr_rsp_i.tag[0];
   assign pair_live = nbr_rsp_i.center.label[LabelW-1:3] == '1 && nbr_rsp_i.center.label[2:0] < 3'd6;
   assign pair_edge = pair_back && pair_live && state_q == StRun;
   assign pairs_done = pair_next_q >= win_q.pairs && !pair_offer_q && !pair_read_q && !pair_held_q &&

@@ -1,8 +1,8 @@
 // Label walk of the peeler. We ask the cluster table for the root of every
 // label, a few labels ahead, and retire the answers strictly in label order
-// whatever order they come back in. The first vertex of the oldest label is
-// read from the label table before a root slot is free, so a cluster handed
-// to the search comes with its start vertex.
+// whatever order they come back in. A read pointer runs between the oldest
+// label and the finds, and reads the first vertex of every kept label from the
+// label table, so a cluster is handed to the search with its start vertex.
 module bsq_peeler_scan
   import bsq_pkg::*;
 #(
@@ -10,6 +10,7 @@ module bsq_peeler_scan
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter logic [3:0] FindTag = 4'h0,
     parameter int unsigned Depth = 8,
+    parameter int unsigned Reads = 4,
     parameter int unsigned SmallSize = 16,
     localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
 ) (
@@ -19,7 +20,6 @@ module bsq_peeler_scan
     input  logic                        run_i,
     input  logic                        stop_i,
     input  logic                        block_i,
-    input  logic                        slot_free_i,
     input  logic      [LabelCountW-1:0] labels_i,
     // Cluster table
     output logic                        find_valid_o,
@@ -58,6 +58,8 @@ module bsq_peeler_scan
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned ReadPtrW = $clog2(Reads);
+  localparam int unsigned ReadCountW = $clog2(Reads + 1);
 
   typedef struct packed {
     logic [LabelW-1:0] root;
@@ -86,14 +88,28 @@ module bsq_peeler_scan
   logic drop;
   logic retire;
 
-  // Label table read of the oldest label
+  // Label table reads ahead of the oldest label: the label under the read
+  // pointer, reads in flight and first vertices held, in label order
+  logic [LabelCountW-1:0] read_label_q;
   logic read_offer_q;
-  logic read_wait_q;
-  logic read_have_q;
-  vtx_t read_vtx_q;
-  logic read_idle;
+  logic [ReadCountW-1:0] read_flight_q;
+  logic [ReadCountW-1:0] held_q;
+  logic [ReadPtrW-1:0] held_head_q;
+  vtx_t [Reads-1:0] held_vtx_q;
+  logic read_keep;
+  logic [LabelCountW-1:0] read_after;
+  logic read_next_keep;
+  logic read_more;
+  logic read_answered;
+  logic read_skip;
+  logic read_take;
   logic read_back;
+  logic read_room;
+  logic read_idle;
+  logic head_read;
+  logic head_open;
   logic have;
+  logic pop;
 
   assign issue = find_valid_o && find_ready_i;
   assign find_valid_o = run_i && !stop_i && next_label_q < labels_i &&
@@ -126,33 +142,53 @@ module bsq_peeler_scan
     end
   end
 
-  // Retire in label order. A label whose root has a search in flight is
-  // dropped here once its label table read is over, and one whose cluster has
-  // finished is dropped by the search at its visited start vertex.
+  // Reads in label order. A label that is not kept is passed over, and a
+  // kept one is offered once there is room for its vertex. An offer stays
+  // until taken, also when the window is abandoned. The next label's offer
+  // follows a taken offer or a label passed over at once when it is kept.
+  assign read_keep = answer_q[PtrW'(read_label_q)].keep;
+  assign read_answered = read_label_q != next_label_q && answered_q[PtrW'(read_label_q)];
+  assign read_room = 32'(read_flight_q) + 32'(held_q) < Reads;
+  assign read_skip = read_answered && !read_keep && !read_offer_q;
+  assign read_take = read_offer_q && aux_ready_i;
+  assign read_back = aux_rsp_valid_i;
+  assign read_idle = !read_offer_q && read_flight_q == '0;
+  assign read_after = read_label_q + 1'b1;
+  assign read_next_keep = read_after != next_label_q && answered_q[PtrW'(read_after)] &&
+      answer_q[PtrW'(read_after)].keep;
+  assign read_more = read_next_keep && 32'(read_flight_q) + 32'(held_q) + 1 < Reads && !stop_i &&
+      !block_i;
+  assign want_o = !read_offer_q && read_room && !stop_i &&
+      ((read_answered && read_keep && !(drop && !head_read)) || (read_skip && read_next_keep));
+
+  // Retire in label order. The read pointer has passed the oldest label once
+  // its read is taken, and the oldest read not yet held is its read. A kept
+  // label whose root has a search in flight is dropped here when its read is
+  // not owed, and one whose cluster has finished is dropped by the search at
+  // its visited start vertex.
   assign head = answer_q[PtrW'(retire_label_q)];
   assign head_valid = answered_q[PtrW'(retire_label_q)];
+  assign head_read = read_label_q != retire_label_q;
+  assign head_open = !head_read && !read_offer_q;
+  assign have = head_read && (held_q != '0 || read_back);
   assign head_wanted = head_valid && head.keep && !query_hit_i;
-  assign read_idle = !read_offer_q && !read_wait_q;
-  assign read_back = read_wait_q && aux_rsp_valid_i;
-  assign have = read_have_q || read_back;
-  assign drop = head_valid && (!head.keep || (query_hit_i && read_idle));
+  assign drop = head_valid && (!head.keep || (query_hit_i && (head_open || have)));
   assign insert_valid_o = head_wanted && have && !stop_i;
   assign insert_root_o = label_t'(head.root);
   assign insert_odd_o = head.odd;
   assign insert_big_o = head.big;
   assign insert_huge_o = head.oversize;
   assign insert_duo_o = head.duo;
-  assign insert_vtx_o = read_have_q ? read_vtx_q : vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+  assign insert_vtx_o = (held_q != '0) ? held_vtx_q[held_head_q] : vtx_t'(aux_rsp_i[$bits(
+      vtx_t
+  )-1:0]);
   assign retire = drop || (insert_valid_o && insert_ready_i);
+  assign pop = retire && head_read && head.keep;
 
-  // The read of the oldest label goes out as soon as its answer is kept and
-  // stays offered until taken, also when the window is abandoned. It waits
-  // for a pair list read already offered, and the search yields to it only
-  // when a root slot is free.
-  assign want_o = head_wanted && read_idle && !read_have_q && !stop_i;
+  // The search yields only to the oldest label's read
   assign aux_valid_o = read_offer_q;
-  assign aux_label_o = label_t'(retire_label_q);
-  assign yield_o = read_offer_q && !aux_ready_i && slot_free_i;
+  assign aux_label_o = label_t'(read_label_q);
+  assign yield_o = read_offer_q && !aux_ready_i && !head_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,17 +196,21 @@ module bsq_peeler_scan
       retire_label_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
+      read_label_q <= '0;
       read_offer_q <= 1'b0;
-      read_wait_q <= 1'b0;
-      read_have_q <= 1'b0;
+      read_flight_q <= '0;
+      held_q <= '0;
+      held_head_q <= '0;
     end else if (begin_i) begin
       next_label_q <= '0;
       retire_label_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
+      read_label_q <= '0;
       read_offer_q <= 1'b0;
-      read_wait_q <= 1'b0;
-      read_have_q <= 1'b0;
+      read_flight_q <= '0;
+      held_q <= '0;
+      held_head_q <= '0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
       if (retire) retire_label_q <= retire_label_q + 1'b1;
@@ -178,20 +218,22 @@ module bsq_peeler_scan
       if (retire) answered_q[PtrW'(retire_label_q)] <= 1'b0;
       if (answer) answered_q[answer_ptr] <= 1'b1;
 
+      // A label dropped before the pointer reached it is passed over too
+      if (read_skip || read_take || (retire && !head_read)) read_label_q <= read_label_q + 1'b1;
       if (want_o && !block_i) read_offer_q <= 1'b1;
-      else if (aux_ready_i) read_offer_q <= 1'b0;
-      if (read_offer_q && aux_ready_i) read_wait_q <= 1'b1;
-      else if (aux_rsp_valid_i) read_wait_q <= 1'b0;
-      if (retire) read_have_q <= 1'b0;
-      else if (read_back) read_have_q <= 1'b1;
+      else if (read_take) read_offer_q <= read_more;
+      read_flight_q <= read_flight_q + ReadCountW'(read_take) - ReadCountW'(read_back);
+      held_q <= held_q + ReadCountW'(read_back) - ReadCountW'(pop);
+      if (pop && held_q != '0) held_head_q <= held_head_q + 1'b1;
     end
   end
 
+  // A vertex taken in the cycle it arrives is not held
   always_ff @(posedge clk_i) begin
-    if (read_back) read_vtx_q <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
+    if (read_back) held_vtx_q[held_head_q+ReadPtrW'(held_q)] <= vtx_t'(aux_rsp_i[$bits(vtx_t)-1:0]);
   end
 
-  assign done_o  = retire_label_q == labels_i && read_idle;
+  assign done_o  = retire_label_q == labels_i && read_idle && held_q == '0;
   assign quiet_o = outstanding_q == '0 && read_idle;
 
   // Assertions
@@ -206,11 +248,14 @@ module bsq_peeler_scan
   a_root_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       answer |-> 32'(find_rsp_i.root) < int'(Cfg.cluster_cap));
-  a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aux_rsp_valid_i |-> read_wait_q);
-  a_read_of_head :
+  a_read_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aux_rsp_valid_i |-> read_flight_q != '0);
+  a_read_behind_finds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_idle |-> head_valid && head.keep && !read_have_q);
+      read_label_q - retire_label_q <= next_label_q - retire_label_q);
+  a_held_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(read_flight_q) + 32'(held_q) <= Reads);
   a_two_root_smaller :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       answer && two |-> find_rsp_i.root[LabelW-1:0] <= find_rsp_i.label[LabelW-1:0]);

@@ -112,7 +112,9 @@ module bsq_peeler_walk
   localparam int unsigned BankEntries = int'(Cfg.bfs_depth) / 2;
   localparam logic [8:0] ParentRoot = '1;
   localparam int unsigned PosW = ClusterSizeW;
-  localparam logic [VpTagW-1:0] ClimbTag = VpTagW'(1 << (RootW + 1));
+  // A search's tag is its slot and epoch with the top bit clear. A pair read
+  // has the top bit set and bit 0 clear, so a path walk takes all ones.
+  localparam logic [VpTagW-1:0] ClimbTag = '1;
 
   // A vertex of a tree in the plane holds the tree mark, and once expanded,
   // the slot to its parent plus one in its erased and g fields (seven at the
@@ -434,8 +436,7 @@ module bsq_peeler_walk
   // find.
   assign center = nbr_rsp_i.center;
   assign cluster = nbr_rsp_i.tag[RootW:1];
-  assign arrive = nbr_valid_i && !stop_i && !nbr_rsp_i.tag[VpTagW-1] && !nbr_rsp_i.tag[RootW+1] &&
-      nbr_rsp_i.tag[0] == epoch_q;
+  assign arrive = nbr_valid_i && !stop_i && !nbr_rsp_i.tag[VpTagW-1] && nbr_rsp_i.tag[0] == epoch_q;
   assign first = !slot_started_q[cluster];
   assign weight_max = (weight_space_i > weight_time_i) ? weight_space_i : weight_time_i;
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
@@ -906,7 +907,7 @@ module bsq_peeler_walk
 
   // Assertions
 `ifndef SYNTHESIS
-  initial assert (RootSlots == 1 << RootW && RootW + 3 <= VpTagW);
+  initial assert (RootSlots == 1 << RootW && RootW + 2 <= VpTagW);
   a_list_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !tree_q |-> 32'(written_q) <= int'(Cfg.bfs_depth));

@@ -469,6 +469,9 @@ module tb_peel;
   int window_ring;
   int window_duos;
   int window_sent_back;
+  // Label walk cycles: retiring, waiting for a find, for a label table read
+  // and for a root slot
+  int walk_stall[4];
   longint unsigned window_search_end;
 
   // Even clusters of two vertices finished at their start's answer, and the
@@ -495,6 +498,12 @@ module tb_peel;
       duo_slots |= u_dut.u_walk.take;
     end
     if (u_dut.u_walk.squash) window_sent_back++;
+    if (active && u_dut.state_q == 1 && !u_dut.scan_done) begin
+      if (u_dut.u_scan.retire) walk_stall[0]++;
+      else if (!u_dut.u_scan.head_valid) walk_stall[1]++;
+      else if (!u_dut.u_scan.have) walk_stall[2]++;
+      else walk_stall[3]++;
+    end
     if (active && (phase == PhaseBfs || phase == PhaseReverse)) window_search_end = cycle + 1;
   end
 
@@ -892,6 +901,7 @@ module tb_peel;
     window_ring = 0;
     window_duos = 0;
     window_sent_back = 0;
+    walk_stall = '{default: 0};
     window_search_end = 0;
     abort_writes = 0;
 
@@ -932,10 +942,10 @@ module tb_peel;
           u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q, u_dut.u_walk.lookup_busy,
           u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
       $display(
-          "  head %0d judge %0d written %0d app %0d side %0d, scan next %0d answered %b wait %0d outstanding %0d insert %0d ready %0d hit %0d",
+          "  head %0d judge %0d written %0d app %0d side %0d, scan next %0d answered %b reads %0d outstanding %0d insert %0d ready %0d hit %0d",
           u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
           u_dut.u_walk.app_valid_q, u_dut.u_walk.side_count_q, u_dut.u_scan.next_label_q,
-          u_dut.u_scan.answered_q, u_dut.u_scan.read_wait_q, u_dut.u_scan.outstanding_q,
+          u_dut.u_scan.answered_q, u_dut.u_scan.read_flight_q, u_dut.u_scan.outstanding_q,
           u_dut.insert_valid, u_dut.insert_ready, u_dut.query_hit);
       $display("  window: %s", cur.describe());
       $display("TEST FAILED: %0d errors", errors);
@@ -1723,10 +1733,11 @@ module tb_peel;
       sent_before   = sent_back;
       run_window($sformatf("budget point #%0d", k));
       $display(
-          "budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges",
+          "budget point #%0d: %0d peel cycles (%0d pairs and end), %0d labels, %0d pairs, %0d clusters peeled, %0d search entries, %0d sent back, %0d edges, label walk %0d/%0d/%0d/%0d cycles retiring/find/read/slot",
           k, peel_cycles_sum - cycles_before, phase_seen[PhaseTail] - tail_before,
           cur.label_first.size(), cur.pair_list.size(), cur.work.peeled, cur.work.bfs_vertices,
-          sent_back - sent_before, cur.edges.size());
+          sent_back - sent_before, cur.edges.size(), walk_stall[0], walk_stall[1], walk_stall[2],
+          walk_stall[3]);
       if (peel_cycles_sum - cycles_before > budget_max)
         budget_max = peel_cycles_sum - cycles_before;
       budget_sum += peel_cycles_sum - cycles_before;
