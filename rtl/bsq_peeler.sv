@@ -146,6 +146,7 @@ module bsq_peeler
   logic query_hit;
   logic slot_free;
   logic scan_want;
+  logic scan_want_q;
   logic scan_yield;
   logic scan_done;
   logic scan_quiet;
@@ -345,7 +346,7 @@ module bsq_peeler
       .rst_ni           (rst_ni),
       .clear_i          (begin_window),
       .stop_i           (stop),
-      .yield_i          (scan_yield || (pair_offer_q && scan_want && !aux_ready_i && slot_free)),
+      .yield_i          (scan_yield || (pair_offer_q && scan_want_q && !aux_ready_i && slot_free)),
       .abandoned_i      (abandoned_i),
       .basis_i          (win_q.basis),
       .weight_space_i   (win_q.weight_space),
@@ -511,6 +512,7 @@ module bsq_peeler
       pair_flight_q <= '0;
       pair_port_q <= 1'b0;
       aux_pair_q <= '0;
+      scan_want_q <= 1'b0;
     end else if (begin_window) begin
       pair_next_q <= '0;
       pair_offer_q <= 1'b0;
@@ -519,6 +521,7 @@ module bsq_peeler
       pair_flight_q <= '0;
       pair_port_q <= 1'b0;
       aux_pair_q <= '0;
+      scan_want_q <= 1'b0;
     end else begin
       aux_pair_q <= {aux_pair_q[VpAuxLatency-2:0], pair_offer_q && aux_ready_i};
       if (pair_raise) pair_offer_q <= 1'b1;
@@ -529,6 +532,7 @@ module bsq_peeler
       if (pair_answer && pair_keep && !pair_direct) pair_held_q <= 1'b1;
       else if (pair_port) pair_held_q <= 1'b0;
       pair_port_q   <= pair_port;
+      scan_want_q   <= scan_want;
       pair_flight_q <= pair_flight_q + RoomW'(pair_port) - RoomW'(pair_back);
     end
   end

@@ -107,6 +107,8 @@ module bsq_peeler_scan
   logic read_room;
   logic read_idle;
   logic head_read;
+  logic [CountW-1:0] lead_q;
+  logic advance;
   logic head_open;
   logic have;
   logic pop;
@@ -168,7 +170,9 @@ module bsq_peeler_scan
   // its visited start vertex.
   assign head = answer_q[PtrW'(retire_label_q)];
   assign head_valid = answered_q[PtrW'(retire_label_q)];
-  assign head_read = read_label_q != retire_label_q;
+  // The pointer's lead over the oldest label is counted, because a compare of
+  // the two labels would sit on the path from the yield to the list reads
+  assign head_read = lead_q != '0;
   assign head_open = !head_read && !read_offer_q;
   assign have = head_read && (held_q != '0 || read_back);
   assign head_wanted = head_valid && head.keep && !query_hit_i;
@@ -184,6 +188,7 @@ module bsq_peeler_scan
   )-1:0]);
   assign retire = drop || (insert_valid_o && insert_ready_i);
   assign pop = retire && head_read && head.keep;
+  assign advance = read_skip || read_take || (retire && !head_read);
 
   // The search yields only to the oldest label's read
   assign aux_valid_o = read_offer_q;
@@ -194,6 +199,7 @@ module bsq_peeler_scan
     if (!rst_ni) begin
       next_label_q <= '0;
       retire_label_q <= '0;
+      lead_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
       read_label_q <= '0;
@@ -204,6 +210,7 @@ module bsq_peeler_scan
     end else if (begin_i) begin
       next_label_q <= '0;
       retire_label_q <= '0;
+      lead_q <= '0;
       outstanding_q <= '0;
       answered_q <= '0;
       read_label_q <= '0;
@@ -219,7 +226,8 @@ module bsq_peeler_scan
       if (answer) answered_q[answer_ptr] <= 1'b1;
 
       // A label dropped before the pointer reached it is passed over too
-      if (read_skip || read_take || (retire && !head_read)) read_label_q <= read_label_q + 1'b1;
+      if (advance) read_label_q <= read_label_q + 1'b1;
+      lead_q <= lead_q + CountW'(advance) - CountW'(retire);
       if (want_o && !block_i) read_offer_q <= 1'b1;
       else if (read_take) read_offer_q <= read_more;
       read_flight_q <= read_flight_q + ReadCountW'(read_take) - ReadCountW'(read_back);
@@ -252,7 +260,8 @@ module bsq_peeler_scan
   assert property (@(posedge clk_i) disable iff (!rst_ni) aux_rsp_valid_i |-> read_flight_q != '0);
   a_read_behind_finds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_label_q - retire_label_q <= next_label_q - retire_label_q);
+      read_label_q - retire_label_q <= next_label_q - retire_label_q &&
+      read_label_q - retire_label_q == LabelCountW'(lead_q));
   a_held_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(read_flight_q) + 32'(held_q) <= Reads);
