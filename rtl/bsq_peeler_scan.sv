@@ -10,7 +10,7 @@ module bsq_peeler_scan
     parameter type find_rsp_t = uf_find_rsp_t,
     parameter logic [3:0] FindTag = 4'h0,
     parameter int unsigned Depth = 8,
-    parameter int unsigned Reads = 4,
+    parameter int unsigned Reads = 2,
     parameter int unsigned SmallSize = 16,
     localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
 ) (
