@@ -2362,7 +2362,8 @@ The peeler turns the grown window into its committed edges. A label walk
 (``bsq_peeler_walk``) builds the spanning trees of several clusters at once
 in the search list by breadth-first search through the plane's neighbourhood
 port, and a reverse pass (``bsq_peeler_order``) peels one batch of clusters
-from one list bank while the next batch is searched in the other. The
+from one list bank while the next batch is searched in the other. An even
+cluster of two vertices is finished by its start's answer alone. The
 unclaimed pairs are read from the pair list from the start of the peel, in
 the cycles the search leaves the port free, and the window ends with a done
 item. A cluster larger than the search list is searched alone with its tree
@@ -2374,32 +2375,51 @@ Label walk
 ^^^^^^^^^^
 
 The walk asks the cluster table's peel find port for the root of every label,
-0 to ``labels`` - 1, up to four labels ahead of the oldest label it has not
-retired. Answers are written into a four-entry table by label (label mod 4)
+0 to ``labels`` - 1, up to 16 labels ahead of the oldest label it has not
+retired. Answers are written into a 16-entry table by label (label mod 16)
 and retired strictly in label order, so a label whose find goes round in the
 table can never be overtaken by a later label of its cluster. The cluster
 table answers in acceptance order anyway, and the unit test also runs a
-stand-in that lets a slow answer be passed. A retired label is dropped when
-its cluster is not committed, when it is a cluster of one vertex with even
-parity (no defect), or when its root is in the search's root table. Any other
-label hands its cluster to the search, together with its parity, whether it
-has more than 16 vertices and whether it has more than ``bfs_depth``, and
-offers the label table read of its first
-vertex in the next cycle. The read stays offered until it is taken, and the
-first vertex comes back two cycles later as the cluster's start.
+stand-in that lets a slow answer be passed. With a find latency of about five
+cycles, four finds ahead let the walk retire only about 0.8 labels a cycle,
+and 16 keep it from waiting for a find almost entirely.
+
+A label is kept when its cluster is committed, is not a cluster of one vertex
+with even parity (no defect) and is not the second label of a cluster of two
+vertices. The last test is exact. A cluster of two vertices with two labels
+was united from two clusters of one vertex each, and the union rule keeps the
+smaller label as the root on equal size. So a label of a two-vertex cluster
+whose root is another label comes after the root in label order, and the
+root's own label has already handed the cluster over. An assertion checks
+the rule on every find answer.
+
+A read pointer runs between the oldest label and the finds. It passes over a
+label that is not kept and reads the first vertex of a kept one from the
+label table, up to two reads ahead (in flight or held). The vertices come
+back in label order into a two-entry queue. The read of the next kept label
+is offered in the cycle after a read is taken or a label is passed over, so
+the pointer moves faster than the labels retire and the oldest label
+usually finds its vertex waiting. The oldest label then hands its cluster to
+the search with its start vertex, its parity, whether it has more than 16
+vertices, whether it has more than ``bfs_depth`` and whether it is an even
+cluster of two vertices. A kept label whose root is in the search's root
+table is dropped, and its vertex with it, once its read is no longer owed.
 
 The plane gives an aux read the bank read port only in a cycle after one
-without a neighbourhood request. While a label table read waits for such a
-cycle the search issues no request, so a start is never held back by a busy
-port for more than a few cycles.
+without a neighbourhood request. The search issues no request while the
+oldest label's read waits for such a cycle, so a start is never held back by a
+busy port for more than a few cycles. Reads further ahead wait for the gaps
+the search leaves. A read stays offered until it is taken, also when the
+window is abandoned.
 
 Root table and batches
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The search has two root slots. A slot holds the cluster's root, its parity,
-whether its boundary edge has been found, and a data field that holds the
-start vertex until the start is judged and then the number of the cluster's
-list entries not yet judged. The slot is freed when that count reaches zero.
+The search has four root slots. A slot holds the cluster's root, its parity,
+whether it is an even cluster of two vertices, whether its boundary edge has
+been found, and a data field that holds the start vertex from the hand-over
+until the start is judged and then the number of the cluster's list entries
+not yet judged. The slot is freed when that count reaches zero.
 Because a label of a cluster whose search is in flight finds its root in the
 table, no cluster is started twice. A label of a cluster that has finished
 reaches the search and is dropped there, because its first vertex already
@@ -2494,11 +2514,39 @@ against the model on every window it runs, and it puts such edges in each of
 the three cases of step 3 (see Verification below).
 
 An answer that needs a lookup, whose children find the appender still busy,
-or that finds a boundary edge while the last one still waits for the edge
-queue, is sent back: it and every younger answer in flight are dropped by the
+or whose boundary or two-vertex edge finds the side queue full, is sent back: it and every younger answer in flight are dropped by the
 epoch bit, the lookups are made, and the requests start again with the
 answer sent back, ahead of any other start or list entry. The lookup answers
 are kept for it, so the second judgement succeeds.
+
+Clusters of two vertices
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Without the predecoder every adjacent defect pair takes two labels, grows,
+merges into a cluster of two vertices and is searched, and such clusters are
+most of the searched ones at the budget point. Their search is short. The
+start's answer follows exactly one slot, to the partner, and the partner's
+own answer would find nothing new, because its only neighbour in the cluster
+is the start. The judge therefore ends an even committed two-vertex cluster
+at its start. It writes the visit marks of both vertices in that cycle, as it
+does for any start, writes no list entry and frees the slot. When the start
+is a defect, it queues the edge through the followed slot.
+
+This is the edge set of the specification. The tree has two vertices, the
+start and the partner as its child, and no boundary edge is chosen because
+the cluster is even. The partner emits the edge to its parent exactly when
+its pending bit is set, which is its defect bit. Even parity with two
+vertices means both are defects or neither is, so the start's defect bit
+decides. A start whose edge needs a lookup (an erased edge, weight 0) is
+sent back and judged again as before. An odd two-vertex cluster, such as a
+defect with a vertex it absorbed at a boundary, takes the list as before,
+because its boundary edge and the path to it go through the reverse pass.
+Only committed edges are queued, so a time edge from layer C - 1 to layer C
+is queued with its carry, and a space edge above the commit region is not.
+
+Boundary edges and two-vertex edges wait in one two-entry side queue, and an
+answer that would add to a full queue is sent back. The unit test counts the
+clusters finished this way and fails if there are none.
 
 A start is never written to the list. Its children carry the parent index
 511 (all ones), which no entry can have as a real parent, and the reverse pass
@@ -2632,7 +2680,7 @@ Unclaimed pairs and edges
 
 The pair list is read from the first cycle of the peel, one pair at a time. A
 pair list read is offered after a cycle without a port request, when the label
-walk neither offers a label table read nor hands a cluster over, so the plane
+walk neither offers nor wants a label table read, so the plane
 mostly takes it at once, and it stays offered until it is taken. A pair whose
 first vertex lies at or above the commit region is dropped at once. For the
 others the first vertex is read through the neighbourhood port in a cycle the
@@ -2643,8 +2691,9 @@ cycle, so the pair's answer never meets a reverse-pass edge.
 
 Edges wait in a four-entry queue as vertex, slot and boundary bit, one a
 cycle, and only committed ones are queued. The reverse pass goes first, then
-a pair's answer, then a boundary edge when an entry is left after every
-reservation, then the done item. Pair edges therefore interleave with the
+a pair's answer, then the head of the side queue (a boundary edge or the edge
+of a two-vertex cluster) when an entry is left after every reservation, then
+the done item. Pair edges therefore interleave with the
 edges of the searches. A time edge down from layer t is queued as the edge up
 from layer t - 1, so every queued edge belongs to the layer of its vertex,
 and the done item is queued as slot 7 with vertex 0. The edge of the queue
@@ -2693,11 +2742,12 @@ Group                 Signals                                     Use
 growth engine         ``grown_valid_i``, ``grown_ready_o``,       one window, taken in Idle
                       ``grown_i``
 neighbourhood         ``nbr_valid_o``, ``nbr_req_o``,             answer 3 cycles after the
-                      ``nbr_valid_i``, ``nbr_rsp_i``              request; tag bit 0 the epoch and
-                                                                  bit 1 the slot of a search, tag
-                                                                  bit 2 a path walk, tag bit 3 a
-                                                                  pair read with its code in bits
-                                                                  2:1
+                      ``nbr_valid_i``, ``nbr_rsp_i``              request; a search has tag bit 3
+                                                                  clear, its slot in bits 2:1 and
+                                                                  its epoch in bit 0, a pair read
+                                                                  has bit 3 set, its code in bits
+                                                                  2:1 and bit 0 clear, and a path
+                                                                  walk has all ones
 field write           ``wr_valid_o``, ``wr_o``                    visit marks, and the label,
                                                                   erased, g and defect fields of a
                                                                   tree
@@ -2723,15 +2773,19 @@ with these exceptions. A pair list answer goes to the neighbourhood port in
 the cycle the plane's aux answer register delivers it, through a layer
 compare. The visit-mark write (``wr_valid_o`` and the slot
 enables of ``wr_o``) is decided from ``nbr_rsp_i`` in the cycle it arrives,
-because the next answer must see the marks. The search's requests yield to a
-label table read that waits for ``aux_ready_i``, so that input reaches the
-list read enables. A label table answer goes into the root table in the cycle
-it arrives. The aux request itself comes from flops, so no valid depends on
-``aux_ready_i``, because the plane's aux ready depends on the request. With 30 %
-of the period taken outside the unit on each side, the worst path runs from
-``nbr_rsp_i`` through the judge to ``wr_valid_o``, with 18.2 ps of slack, and
-the next from ``aux_rsp_valid_i`` through the label walk's yield to a list
-read address, with 43.9 ps. The edge of a tree's emit pass is registered
+because the next answer must see the marks. The search's requests yield to
+the oldest label's table read while it waits for ``aux_ready_i``, so that
+input reaches the list read enables. A label table answer can hand its
+cluster over, and goes into the root table, in the cycle it arrives. The aux
+request itself comes from flops, so no valid depends on ``aux_ready_i``,
+because the plane's aux ready depends on the request. The label walk counts
+the read pointer's lead over the oldest label, and the yield to a waiting
+pair list read uses the walk's registered want, so no label compare or root
+table match reaches the list read enables. With 30 % of the period taken
+outside the unit on each side, the worst path runs from ``nbr_rsp_i``
+through the judge to ``wr_valid_o``, with 53.3 ps of slack, and the next from
+``aux_ready_i`` through the yield to a list read address, with 167.6 ps
+(``make synth UNIT=bsq_peeler``). The edge of a tree's emit pass is registered
 before the edge queue, and the write of a path walk selects ``wr_o`` from
 its tag compare, so neither waits for the judge.
 
@@ -2769,8 +2823,18 @@ the three cases of the membership argument) and these directed windows:
 - an odd cluster that reaches the left boundary through a list entry, in one
   batch with two other clusters, which must set a boundary mark;
 - 24 small clusters that must run over at least two batches;
-- budget-point windows abandoned in the label walk, in a search, in the
-  reverse pass and while pairs are read (the last only with the predecoder),
+- a defect pair through each of the six slots, time pairs from layer C - 1
+  to C (with the carry) and from C to C + 1 (not committed) with a space pair
+  in layer C, two defect pairs joined by an erased edge (each needs a lookup),
+  an erased edge without a defect, and an odd cluster of a defect and a
+  vertex it absorbed at an erased boundary edge. Without the predecoder every
+  even pair must be finished at its start, with the predecoder (which takes
+  the isolated pairs) only the two joined by an erased edge, and the odd
+  cluster must take the list with its boundary mark;
+- a window of two-vertex clusters joined by erased edges, abandoned at the
+  answer of a two-vertex start, and budget-point windows abandoned in the
+  label walk, in a search, in the reverse pass and while pairs are read (the
+  last only with the predecoder),
   and lone-defect trees abandoned while a path walk runs and in their emit
   pass, each followed by a random window checked against the model;
 - lone defects whose clusters outgrow the list: the first X window of a
@@ -2788,7 +2852,8 @@ must be searched in the plane, and at least four must be.
 The test fails unless every way of delivering a run parity (fold, forward one,
 two and three ahead, write) was taken, a membership find was made, an
 unclaimed pair was emitted, a cluster spanned both banks, the search overlapped
-the reverse pass and the search dropped a start at a visited vertex. An
+the reverse pass, the search dropped a start at a visited vertex and a
+two-vertex cluster was finished at its start. An
 abandoned window fails unless the peeler is idle within 40 cycles of the
 abandon, with its done item, no find and no aux answer still owed, and no visit
 mark after the stop. The argument case windows are unchanged.
@@ -2828,7 +2893,8 @@ first peeler (scan, walker, word hold)              40,455     4,981   144.6
 one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
 searches in flight, two root slots                  5,024      579     83.4
-tree search and path walk (this peeler)             6,019      674     18.2
+tree search and path walk                           6,019      674     18.2
+two-vertex clusters and reads ahead (this peeler)   8,200      971     53.3
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -2842,56 +2908,88 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 1,519 cells and its flop budget by 124
-flops. The tree search and the path walk added 995 cells and 95 flops, and
-the part figures above are of the build before them. The first build with four root slots, a two-entry pair queue and two
-edges queued a cycle measured 5,825 cells and 674 flops. Two root slots, a
-single pair register, one edge a cycle, list masks formed from half enables
-and the boundary index derived from the judge instead of stored removed 866
-cells and 95 flops, and sending a pair answer straight to the port added 65
-cells. A trial with four slots, made on the build before the label table and
-pair list reads were held again, ran the 24 small clusters in 651 cycles
-instead of 683.
+This peeler misses its cell budget by 3,700 cells and its flop budget by 421
+flops. The part figures above are of the builds before the tree search. The
+tree search and the path walk added 995 cells and 95 flops, and the last row
+added 2,181 cells and 297 flops. We measured its sizes one at a time against
+a build with four label table reads ahead, with the mean peel cycles of the
+no-predecode budget point:
 
-=====================================================  ========  ======
-Peel cycles                                            Worst     Mean
-=====================================================  ========  ======
-``unit_peel``, budget point, one search at a time      382       263
-``unit_peel``, budget point, searches in flight        453       291
-``unit_peel_no_predecode``, budget point               748       559
-``top_latency_short``, bfs, reverse and tail phases    503       298
-latency budget                                         300
-=====================================================  ========  ======
+=================================================  ===============  ===========
+Change from four reads ahead (8,375 / 1,002)       Cells / flops    Mean cycles
+=================================================  ===============  ===========
+none                                               0 / 0            259
+2 reads ahead (this peeler)                        -175 / -31       265
+8 finds ahead instead of 16                        -729 / -114      283
+2 root slots instead of 4                          -484 / -63       298
+2 reads, 8 finds and 2 slots                       -1,485 / -208    320
+=================================================  ===============  ===========
 
-The budget point is the one of the previous peeler (20 windows at d = 17,
-C = B = 17, 0.5 % independent errors, a tenth of the edge output refused and
-a tenth of the finds slow), now with the plane's rule that an aux read waits
-for a cycle without a neighbourhood request, which the old behavioural plane
-did not model. ``top_latency_short`` still misses the latency target, with a
-worst latency of 1,205 cycles and one late record, a session-basis final
-(1,292 and four late records with one search at a time). ``unit_peel_bound`` fails: 38 of its 47 windows exceed the
-bound, the worst by 329 cycles over its searched vertices and committed labels
-(the 24 small clusters take 676 cycles against a bound of 408). Two causes
-stand out in its traces. When both slots finish together the next starts wait
-for their label table reads, which need a cycle without a port request, and
-the search of a small cluster spends most of its time in the 6 cycles of each
-breadth-first level, which two slots do not cover. The pairs, which the bound
-does not count, take another 50 to 150 cycles at the budget point, because
-they read the port only in cycles the search leaves free and one pair at a
-time (about 4 cycles a pair once the searches have ended). Window 0 of the
-budget point spends 137 of its 320 cycles on pairs alone.
+The rest of the last row, about 970 cells and 120 flops, is the two-vertex
+path, the read pointer with its queue and the side queue. We kept 16 finds and
+four slots because the build without the predecoder still misses the latency
+target, and dropped to two reads, which cost only 6 cycles.
+
+=====================================================  ===============  ===============
+Peel cycles at the budget point (worst / mean)         Previous peeler  This peeler
+=====================================================  ===============  ===============
+``unit_peel``                                          445 / 298        384 / 291
+``unit_peel_no_predecode``                             648 / 563        312 / 265
+``unit_peel_bound``, to the end of the searches        364 / 171        280 / 141
+latency budget                                         300              300
+=====================================================  ===============  ===============
+
+The budget point is 20 windows at d = 17, C = B = 17, 0.5 % independent
+errors, a tenth of the edge output refused and a tenth of the finds slow, with
+the plane's rule that an aux read waits for a cycle without a neighbourhood
+request. The previous peeler's figures were measured with the same targets on
+the revision before the two-vertex path. Without the predecoder a budget
+window holds about 140 labels and 35 committed clusters, most of them of two
+vertices, and 922 clusters of the unit test's windows ended at their start.
+The label walk now sets the pace there. It retires at most one label a cycle
+and every committed cluster needs a label table read, which takes the plane's
+bank port from the search for a cycle. With the predecoder the pairs set it.
+They read the port one pair at a time, in the cycles the search leaves free,
+so the pairs and the end take 80 to 220 cycles of a budget window.
+
+The figures below are from ``top_latency_short`` and
+``top_latency_short_no_predecode`` (``make build/test/results/<test>.result``),
+222 windows each. The phase columns are the cycles of each window in the
+bfs and reverse phases of the engine.
+
+=================================================  ===============  ===============
+Latency test                                       Previous peeler  This peeler
+=================================================  ===============  ===============
+no predecoder, worst latency                       2,464            1,586
+no predecoder, late records                        51               12
+no predecoder, bfs phase mean / largest            442 / 881        209 / 419
+no predecoder, reverse phase mean / largest        55 / 124         30 / 78
+default build, worst latency                       1,041            1,002
+default build, bfs, reverse and tail phase means   123, 36, 139     102, 36, 149
+latency target                                     1,200            1,200
+=================================================  ===============  ===============
+
+The build without the predecoder still misses the target. Its late windows
+spend 200 to 750 cycles in growth and 200 to 420 in the peel, and most of
+them first wait for the engine behind the window before.
+
+``unit_peel_bound`` still fails: 36 of its 57 windows exceed the bound (40 of
+47 before the ten two-vertex windows were added), and the 24 small clusters
+take 604 cycles against a bound of 408 (676 before). These clusters have
+about 13 vertices each, and each breadth-first level still costs about 6
+cycles, which four slots do not cover. The random windows with clusters of
+more than 256 vertices are searched as trees, at about 3 cycles a vertex.
 
 A tree search takes about 3 cycles a vertex for its two searches and walks.
 The windows of ``unit_peel`` below are the largest of its lone-defect cases.
-``top_latency_short`` has no cluster larger than the list, and its worst
-window took 1,051 cycles before and after the tree search was added.
+``top_latency_short`` has no cluster larger than the list.
 
 =================================================  ========  =========  ===========
 Tree search (``unit_peel``, default build)         Vertices  Ring fill  Peel cycles
 =================================================  ========  =========  ===========
-d = 13, round 6 at (y7, x3), weights of 2          370       139        1,516
+d = 13, round 6 at (y7, x3), weights of 2          370       139        1,522
 d = 17, middle layer, weights of 2                 824       249        3,020
-d = 17, layer 12 at (y8, x3), weights of 3 and 2   1,104     249        3,587
+d = 17, layer 12 at (y8, x3), weights of 3 and 2   1,104     249        3,586
 =================================================  ========  =========  ===========
 
 Frame accumulator
