@@ -154,7 +154,6 @@ module bsq_peeler_walk
   // judged, and then the count of the cluster's entries not yet judged.
   logic [RootSlots-1:0] slot_valid_q;
   logic [RootSlots-1:0] slot_started_q;
-  logic [RootSlots-1:0] slot_known_q;
   logic [RootSlots-1:0] slot_asked_q;
   logic [RootSlots-1:0] slot_odd_q;
   logic [RootSlots-1:0] slot_duo_q;
@@ -352,14 +351,14 @@ module bsq_peeler_walk
     start_pick  = '0;
     start_ready = 1'b0;
     for (int s = RootSlots - 1; s >= 0; s--) begin
-      if (slot_valid_q[s] && slot_known_q[s] && !slot_started_q[s] && !slot_asked_q[s]) begin
+      if (slot_valid_q[s] && !slot_started_q[s] && !slot_asked_q[s]) begin
         start_pick  = RootW'(s);
         start_ready = 1'b1;
       end
     end
     if (replay_q && replay_start_q) begin
       start_pick  = replay_slot_q;
-      start_ready = slot_known_q[replay_slot_q] && !slot_asked_q[replay_slot_q];
+      start_ready = !slot_asked_q[replay_slot_q];
     end
   end
 
@@ -732,7 +731,6 @@ module bsq_peeler_walk
     if (!rst_ni) begin
       slot_valid_q <= '0;
       slot_started_q <= '0;
-      slot_known_q <= '0;
       slot_asked_q <= '0;
       slot_bound_q <= '0;
       big_q <= 1'b0;
@@ -772,7 +770,6 @@ module bsq_peeler_walk
       if (insert) begin
         slot_valid_q[free_slot]   <= 1'b1;
         slot_started_q[free_slot] <= 1'b0;
-        slot_known_q[free_slot]   <= 1'b1;
         slot_asked_q[free_slot]   <= 1'b0;
         slot_bound_q[free_slot]   <= 1'b0;
         if (insert_big_i) big_q <= 1'b1;
@@ -824,7 +821,6 @@ module bsq_peeler_walk
         replay_q <= 1'b0;
         slot_valid_q[tree_slot_q] <= 1'b1;
         slot_started_q[tree_slot_q] <= 1'b0;
-        slot_known_q[tree_slot_q] <= 1'b1;
         slot_asked_q[tree_slot_q] <= 1'b0;
         slot_bound_q[tree_slot_q] <= 1'b0;
       end
@@ -919,7 +915,7 @@ module bsq_peeler_walk
       judge_q <= written_q && head_q <= written_q + 1'b1);
   a_answer_in_cluster :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrive |-> slot_valid_q[cluster] && (first ? slot_known_q[cluster] : judge_q < written_q));
+      arrive |-> slot_valid_q[cluster] && (first || judge_q < written_q));
   a_take_only_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && !tree_emit_q |-> (take & ~live) == '0);

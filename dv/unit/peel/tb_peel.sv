@@ -936,11 +936,10 @@ module tb_peel;
     if (!seen_done) begin
       fail($sformatf("%s: no done item after %0d cycles", name, Watchdog));
       $display(
-          "  state %0d, labels retired %0d of %0d, slots %b started %b known %b asked %b, replay %0d, lookups %0d, pairs %0d, batch %0d, reverse %0d",
-          u_dut.state_q, u_dut.u_scan.retire_label_q, u_dut.win_q.labels,
-          u_dut.u_walk.slot_valid_q, u_dut.u_walk.slot_started_q, u_dut.u_walk.slot_known_q,
-          u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q, u_dut.u_walk.lookup_busy,
-          u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
+          "  state %0d, labels retired %0d of %0d, slots %b started %b asked %b, replay %0d, lookups %0d, pairs %0d, batch %0d, reverse %0d",
+          u_dut.state_q, u_dut.u_scan.retire_label_q, u_dut.win_q.labels, u_dut.u_walk.slot_valid_q,
+          u_dut.u_walk.slot_started_q, u_dut.u_walk.slot_asked_q, u_dut.u_walk.replay_q,
+          u_dut.u_walk.lookup_busy, u_dut.pairs_done, u_dut.u_walk.written_q, u_dut.rev_busy);
       $display(
           "  head %0d judge %0d written %0d app %0d side %0d, scan next %0d answered %b reads %0d outstanding %0d insert %0d ready %0d hit %0d",
           u_dut.u_walk.head_q, u_dut.u_walk.judge_q, u_dut.u_walk.written_q,
