@@ -2783,8 +2783,8 @@ the read pointer's lead over the oldest label, and the yield to a waiting
 pair list read uses the walk's registered want, so no label compare or root
 table match reaches the list read enables. With 30 % of the period taken
 outside the unit on each side, the worst path runs from ``nbr_rsp_i``
-through the judge to ``wr_valid_o``, with 53.3 ps of slack, and the next from
-``aux_ready_i`` through the yield to a list read address, with 167.6 ps
+through the judge to ``wr_valid_o``, with 55.5 ps of slack, and the next from
+``aux_ready_i`` through the yield to a list read address, with 191.5 ps
 (``make synth UNIT=bsq_peeler``). The edge of a tree's emit pass is registered
 before the edge queue, and the write of a path walk selects ``wr_o`` from
 its tag compare, so neither waits for the judge.
@@ -2830,7 +2830,9 @@ the three cases of the membership argument) and these directed windows:
   vertex it absorbed at an erased boundary edge. Without the predecoder every
   even pair must be finished at its start, with the predecoder (which takes
   the isolated pairs) only the two joined by an erased edge, and the odd
-  cluster must take the list with its boundary mark;
+  cluster must take the list with its boundary mark. The starts of all the
+  unit test's two-vertex clusters follow only slots 2, 3 and 5, because the
+  smaller label belongs to the vertex loaded first;
 - a window of two-vertex clusters joined by erased edges, abandoned at the
   answer of a two-vertex start, and budget-point windows abandoned in the
   label walk, in a search, in the reverse pass and while pairs are read (the
@@ -2894,7 +2896,7 @@ one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
 searches in flight, two root slots                  5,024      579     83.4
 tree search and path walk                           6,019      674     18.2
-two-vertex clusters and reads ahead (this peeler)   8,200      971     53.3
+two-vertex clusters and reads ahead (this peeler)   8,065      967     55.5
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -2908,10 +2910,10 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 3,700 cells and its flop budget by 421
+This peeler misses its cell budget by 3,565 cells and its flop budget by 417
 flops. The part figures above are of the builds before the tree search. The
 tree search and the path walk added 995 cells and 95 flops, and the last row
-added 2,181 cells and 297 flops. We measured its sizes one at a time against
+added 2,046 cells and 293 flops. We measured its sizes one at a time against
 a build with four label table reads ahead, with the mean peel cycles of the
 no-predecode budget point:
 
@@ -2919,16 +2921,20 @@ no-predecode budget point:
 Change from four reads ahead (8,375 / 1,002)       Cells / flops    Mean cycles
 =================================================  ===============  ===========
 none                                               0 / 0            259
-2 reads ahead (this peeler)                        -175 / -31       265
+2 reads ahead                                      -175 / -31       265
 8 finds ahead instead of 16                        -729 / -114      283
 2 root slots instead of 4                          -484 / -63       298
 2 reads, 8 finds and 2 slots                       -1,485 / -208    320
 =================================================  ===============  ===========
 
-The rest of the last row, about 970 cells and 120 flops, is the two-vertex
+This peeler is the build with two reads ahead, without the root table's
+start-known flags and with a side queue whose free entry loads every cycle.
+The rest of the last row, about 830 cells and 115 flops, is the two-vertex
 path, the read pointer with its queue and the side queue. We kept 16 finds and
 four slots because the build without the predecoder still misses the latency
-target, and dropped to two reads, which cost only 6 cycles.
+target, and dropped to two reads, which cost only 6 cycles. The slack of the
+judge's path to ``wr_valid_o`` moved between -37 and 87 ps across these
+builds, with no change to the judge itself.
 
 =====================================================  ===============  ===============
 Peel cycles at the budget point (worst / mean)         Previous peeler  This peeler

@@ -876,7 +876,9 @@ module bsq_peeler_walk
       app_take_q[slot_first] <= 1'b0;
       if (!written_q[0]) app_take_q[slot_second] <= 1'b0;
     end
-    if (side_push) side_q[side_head_q^side_count_q[0]] <= side_in;
+    // The free tail entry loads every cycle, so the judge reaches only the
+    // count and not the enables of the entry
+    if (!side_full) side_q[side_head_q^side_count_q[0]] <= side_in;
   end
 
   // Side edges in arrival order. A two-vertex edge of a non-defect start is
