@@ -419,13 +419,24 @@ module tb_peel;
   edge_t seen[$];
   bit seen_done = 1'b0;
 
+  // Edge output held off from the window's start until a tree is offered
+  // with every earlier cluster finished
+  bit edge_hold = 1'b0;
+  int hold_side = -1;
+
   always @(posedge clk) begin
+    bit draw;
     if (edge_valid && edge_ready) begin
       if (seen_done) fail("edge after the done item");
       if (edge_item.done) seen_done <= 1'b1;
       seen.push_back(edge_item);
     end
-    edge_ready <= (rnd() % 100) < edge_ready_pct;
+    draw = (rnd() % 100) < edge_ready_pct;
+    edge_ready <= draw && !edge_hold;
+    if (edge_hold && u_dut.insert_valid && u_dut.insert_huge && u_dut.u_walk.slot_valid_q == '0) begin
+      edge_hold <= 1'b0;
+      hold_side = int'(u_dut.u_walk.side_count_q);
+    end
   end
 
   // Peel cycles per window
@@ -1533,6 +1544,30 @@ module tb_peel;
     return w;
   endfunction
 
+  // A tree handed over while two edges wait in the side queue. Six even
+  // pairs joined by erased edges (the predecoder leaves them alone) finish
+  // at their starts in layers 0 and 1 with the edge output refused, which
+  // fills the edge queue and then the side queue. The lone defect's odd
+  // tree must still place its boundary edge.
+  task automatic side_full_tree();
+    bit placed;
+    cur = largest_lone(17, 2, 2);
+    cur.bfs_depth = 1 << ClusterSizeW;
+    placed = 1'b1;
+    for (int k = 0; k < 6; k++) placed &= put_erased_chain(cur, k % 2, 2 + 3 * (k / 2), k % 2, 1);
+    cur.decode();
+    hold_side = -1;
+    edge_hold = 1'b1;
+    run_window("tree after a full side queue");
+    edge_hold = 1'b0;
+    $display("tree after a full side queue: cluster of %0d vertices, side queue %0d at the offer",
+             cur.work.largest_cluster, hold_side);
+    expect_case(
+        placed && window_duos == 6 && hold_side == 2 &&
+                cur.work.largest_cluster > int'(Cfg.bfs_depth),
+        "the tree was not offered with a full side queue");
+  endtask
+
   // Abandoned windows in each phase, each followed by a window checked
   // against the model
   task automatic abort_windows();
@@ -1794,6 +1829,7 @@ module tb_peel;
     // Interleaved searches and abandoned windows
     directed_windows();
     abort_windows();
+    side_full_tree();
     for (int phase = AbortWalk; phase <= AbortDuo; phase++) begin
       if (!Cfg.predecode && phase == AbortPairs) continue;
       if (aborts_done[phase] == 0) fail($sformatf("no window was abandoned in phase %0d", phase));
