@@ -2438,7 +2438,10 @@ a closed batch has finished and its boundary marks are written, the batch goes
 to the reverse pass as soon as the pass has finished the batch before, and the
 next batch takes the other bank. A cluster of more than ``bfs_depth``
 vertices also waits for the reverse pass to finish, because its search may
-use both banks.
+use both banks, and for the side queue to empty. The side queue does not
+drain during the first search of a tree, and an odd tree needs an entry for
+its boundary edge, so a tree handed over behind two waiting edges would send
+its boundary vertex back for ever.
 
 Search
 ^^^^^^
@@ -2845,7 +2848,12 @@ the three cases of the membership argument) and these directed windows:
   weights of 3 and 2), the middle-layer defect with the largest cluster at
   d = 13 and 17 for each pair of space and time weights of 2 and 3, and six
   d = 17 windows that add two to four defects inside the ball and small
-  clusters and pairs in later layers.
+  clusters and pairs in later layers;
+- the middle-layer lone defect at d = 17 with weights of 2 (824 vertices)
+  behind six two-vertex clusters joined by erased edges in layers 0 and 1,
+  with the edge output refused from the window's start until the tree is
+  offered after the last of them has finished. The side queue must hold two
+  edges at that point, and the window must end with the model's edges.
 
 For the lone-defect windows the model is given a search list deeper than
 any cluster, so that its search ring never decides. Every such window whose cluster is larger than ``bfs_depth``

@@ -336,9 +336,12 @@ module bsq_peeler_walk
   assign batch_empty = written_q == '0 && slot_valid_q == '0 && !app_valid_q;
   assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
   // A cluster larger than the list also waits for the reverse pass, because
-  // its wavefront may take both banks
+  // its wavefront may take both banks. It waits for an empty side queue as
+  // well, because the queue does not drain during the first tree search and
+  // the tree's boundary edge needs an entry.
   assign insert_ready_o = any_free && !big_q && !stop_i &&
-      (insert_huge_i ? batch_empty && bank_held_i == '0 : insert_big_i ? batch_empty : fits_small);
+      (insert_huge_i ? batch_empty && bank_held_i == '0 && side_count_q == '0 :
+       insert_big_i ? batch_empty : fits_small);
   assign insert = insert_valid_i && insert_ready_o && insert_go_i;
   assign slot_free_o = any_free && !big_q;
   assign need_close = insert_valid_i && any_free && !(insert_big_i ? batch_empty : fits_small);
@@ -944,6 +947,8 @@ module bsq_peeler_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && duo |-> $onehot(take));
   a_side_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_take_i |-> side_count_q != '0);
+  a_tree_side_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_push && tree_q |-> side_count_q == '0);
   a_small_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !big_q |-> 32'(written_q) <= BankEntries);
 `else
