@@ -2723,7 +2723,7 @@ returns to idle, so the sweep follows. The edges already queued drain first,
 and the frame accumulator drops them. A window whose abandon is already
 raised when it arrives is answered by the done item alone. A path walk stops
 after the answer it waits for, without its write. In ``unit_peel`` every
-abandoned window was idle at most 10 cycles after the abandon.
+abandoned window was idle at most 15 cycles after the abandon.
 
 =============  ==============================================================
 ``phase_o``    While
