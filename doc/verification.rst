@@ -804,6 +804,74 @@ design review table that the test addresses.
        Prints the model's labels, pairs, largest frontier and fusion lists
        and largest cluster of every window beside its outcome at the ports
      - none
+   * - ``latency_session``, ``latency_session_no_predecode``
+     - default, no_predecode
+     - one session of 1,000 rounds at d = 17, C = B = 17, weights of 2,
+       p = 0.5 %, one round every 600 cycles, the readout 600 to 1,200
+       cycles after the last round (826 at the listed seed), a sink that is
+       not ready in 10 % of the cycles
+     - every record within 1,200 cycles of its last packet, no stall.
+       Prints the cycles of each window by engine phase
+     - R10
+   * - ``pair_windows``, ``pair_windows_no_predecode``
+     - default, no_predecode
+     - 18 sessions of 2d + 4 rounds with C = B = d (12 at d = 17 with space
+       and time weights of 2/2, 3/2, 2/3 and 3/3, six at d = 9 with 2/2 and
+       3/2), no noise, errors placed in both bases so that each group of
+       defects is at least two edges from every other: windows full of
+       adjacent time pairs or of space pairs in all four space slots, time
+       pairs from layer K-1 to K at every seam and pairs in the layers around
+       it, pairs on the side columns and in the first and last rows, and a
+       mixed kind with pairs joined by an erased edge, erased edges without a
+       defect, pairs whose vertex has another edge or its boundary edge
+       erased, two defects two edges apart in space, in time and in both,
+       single defects on a side boundary, and lone defects three edges from
+       the sides with pairs two and three edges from them
+     - every record against the model, no window lost. Each layout is thinned
+       until the model decodes every window of its basis within the
+       capacities of the build, because pairs that are not predecoded take
+       labels and absorb neighbours
+     - R9
+   * - ``pair_growth``, ``pair_growth_no_predecode``
+     - default, no_predecode
+     - 16 sessions at d = 17 and 9 with the four weight pairs: a lone defect
+       five edges (three at d = 9) from the side boundaries in the middle
+       layer of window 0's commit region, and adjacent time and space pairs,
+       time pairs two layers apart and single defects on the side boundaries
+       kept at least eight (six) edges from it. Every other session adds a
+       time pair three edges from the lone defect
+     - the testbench decodes window 0 with the model before it sends the
+       session and draws the layout again (thinner every other time) until
+       the window grows in at least three steps, holds every placed defect,
+       fits the capacities in every window, and has at least 24 (12 at
+       d = 9) waiting groups. With the near pair, its vertices must end in
+       the lone defect's cluster with higher growth counts than the same
+       layout gives without the lone defect. The scoreboard's model must
+       give window 0 the same number of steps, and every record must match
+       the model
+     - R9
+   * - ``pair_reset``, ``pair_reset_no_predecode``
+     - default, no_predecode
+     - d = 17, C = B = 17, weights of 2, 60-round sessions with the
+       ``pair_growth`` layout and its near pair in the session basis and the
+       mixed ``pair_windows`` layout in the other, one round every 1,500
+       cycles. Reset once the phase probe shows growth after session-basis
+       window 0 is ready, then in the search of the next session, then a
+       third session to its end
+     - both resets placed in the phase, every record against the model, no
+       window of the last session lost
+     - R11
+   * - ``pair_ring_guard_growth``, ``pair_ring_guard_peel`` and their
+       no_predecode lines
+     - default, no_predecode
+     - d = 17, C = B = 17, an 80-round session with a lone defect in layer 25
+       and pairs kept eight edges from it, an erased qubit in every round,
+       one round every 1,500 cycles. Rounds 51 to 58 come 20 cycles apart and
+       round 59 begins once the phase probe shows growth, or the search, of
+       the second session-basis window (layers 17 to 50)
+     - that window lost with reason 5 (a record cut short carries only edges
+       of the model's set), every other window decoded and matching the model
+     - R2
 
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the

@@ -649,4 +649,360 @@ package bsq_tb_pkg;
   localparam int unsigned FaultRingGuard = 5;
   localparam int unsigned FaultLate = 6;
 
+  // Error layouts of the engine tests. Every group of errors (a pair, a
+  // lone defect, an erased edge) keeps its vertices one edge clear of the
+  // vertices of every other group, so it forms its own cluster unless a test
+  // places it within reach of another on purpose. Layer numbers are rounds.
+  typedef struct {
+    int unsigned round;
+    bit          meas;
+    bit          erase;
+    int          qubit;
+    int          stab;
+  } layout_error_t;
+
+  typedef enum int {
+    GroupTimePair,
+    GroupSpacePair,
+    GroupErasedPair,
+    GroupErasedEdge,
+    GroupTouchingErased,
+    GroupTouchingBoundary,
+    GroupFarSpace,
+    GroupFarTime,
+    GroupFarMixed,
+    GroupBoundarySingle,
+    GroupLone
+  } group_e;
+
+  class pair_layout;
+    stab_graph     graph;
+    tb_rng         rng;
+    int unsigned   d;
+    int            first_layer;
+    int            last_layer;
+    layout_error_t errors          [$];
+    bit            used[int];
+    int            defect_layer    [$];
+    int            defect_stab     [$];
+    group_e        group_kind      [$];
+    int            group_layer     [$];
+    int            group_stab      [$];
+    int            away_space[int];
+    int            away_layer           = 0;
+    int            away_reach           = 0;
+
+    function new(int unsigned distance, bit basis, int first, int last, longint unsigned seed);
+      d = distance;
+      graph = new(distance, basis);
+      rng = new(seed);
+      first_layer = first;
+      last_layer = last;
+    endfunction
+
+    function int key(int layer, int stab);
+      return layer * int'(FrameBits) + stab;
+    endfunction
+
+    function bit at_side(int stab);
+      return graph.boundary_qubit.exists(stab) || stab < int'(RowStride) ||
+          stab / int'(RowStride) == int'(d);
+    endfunction
+
+    // A vertex may join a new group when it and its neighbours are clear
+    function bit free(int layer, int stab);
+      int dt = layer > away_layer ? layer - away_layer : away_layer - layer;
+      if (layer < first_layer || layer > last_layer) return 1'b0;
+      if (used.exists(
+              key(layer, stab)
+          ) || used.exists(
+              key(layer - 1, stab)
+          ) || used.exists(
+              key(layer + 1, stab)
+          ))
+        return 1'b0;
+      foreach (graph.nbr[stab][k]) if (used.exists(key(layer, graph.nbr[stab][k]))) return 1'b0;
+      if (away_reach > 0 && away_space[stab] + dt < away_reach) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void take(int layer, int stab);
+      used[key(layer, stab)] = 1'b1;
+    endfunction
+
+    function void defect(int layer, int stab);
+      take(layer, stab);
+      defect_layer.push_back(layer);
+      defect_stab.push_back(stab);
+    endfunction
+
+    function void add_error(int round, bit meas, bit erase, int qubit, int stab);
+      errors.push_back('{unsigned'(round), meas, erase, qubit, stab});
+    endfunction
+
+    function void note(group_e kind, int layer, int stab);
+      group_kind.push_back(kind);
+      group_layer.push_back(layer);
+      group_stab.push_back(stab);
+    endfunction
+
+    // Later groups stay at least reach edges (space plus time) from a vertex
+    function void keep_away(int layer, int stab, int reach);
+      int path[$];
+      away_layer = layer;
+      away_reach = reach;
+      foreach (graph.nodes[k])
+      away_space[graph.nodes[k]] = graph.distance(stab, graph.nodes[k], path);
+    endfunction
+
+    // Adjacent pairs
+    function bit time_pair(int r, int n);
+      if (!free(r, n) || !free(r + 1, n)) return 1'b0;
+      defect(r, n);
+      defect(r + 1, n);
+      add_error(r, 1'b1, 1'b0, 0, n);
+      note(GroupTimePair, r, n);
+      return 1'b1;
+    endfunction
+
+    function bit space_pair(int r, int n, int k, bit erased);
+      int m = graph.nbr[n][k];
+      int q = graph.nbr_qubit[n][k];
+      if (!free(r, n) || !free(r, m)) return 1'b0;
+      defect(r, n);
+      defect(r, m);
+      add_error(r, 1'b0, 1'b0, q, 0);
+      if (erased) add_error(r, 1'b0, 1'b1, q, 0);
+      note(erased ? GroupErasedPair : GroupSpacePair, r, n);
+      return 1'b1;
+    endfunction
+
+    // An erased qubit without an error gives two vertices and no defect
+    function bit erased_edge(int r, int n, int k);
+      int m = graph.nbr[n][k];
+      if (!free(r, n) || !free(r, m)) return 1'b0;
+      take(r, n);
+      take(r, m);
+      add_error(r, 1'b0, 1'b1, graph.nbr_qubit[n][k], 0);
+      note(GroupErasedEdge, r, n);
+      return 1'b1;
+    endfunction
+
+    // A space pair (slot k of n) or a time pair (k < 0) whose vertex n also
+    // has its edge to neighbour j erased, or its boundary edge when j < 0
+    function bit touching_erased(int r, int n, int k, int j);
+      int m;
+      if (k >= 0 && j == k) return 1'b0;
+      if (j < 0 && !graph.boundary_qubit.exists(n)) return 1'b0;
+      if (!free(r, n)) return 1'b0;
+      if (k >= 0) begin
+        m = graph.nbr[n][k];
+        if (!free(r, m)) return 1'b0;
+      end else if (!free(r + 1, n)) return 1'b0;
+      if (j >= 0 && !free(r, graph.nbr[n][j])) return 1'b0;
+      defect(r, n);
+      if (k >= 0) begin
+        defect(r, m);
+        add_error(r, 1'b0, 1'b0, graph.nbr_qubit[n][k], 0);
+      end else begin
+        defect(r + 1, n);
+        add_error(r, 1'b1, 1'b0, 0, n);
+      end
+      if (j >= 0) begin
+        take(r, graph.nbr[n][j]);
+        add_error(r, 1'b0, 1'b1, graph.nbr_qubit[n][j], 0);
+      end else add_error(r, 1'b0, 1'b1, graph.boundary_qubit[n], 0);
+      note(j >= 0 ? GroupTouchingErased : GroupTouchingBoundary, r, n);
+      return 1'b1;
+    endfunction
+
+    // Two defects two edges apart: in space, in time, or one of each
+    function bit far_space(int r, int n, int k, int k2);
+      int m = graph.nbr[n][k];
+      int p;
+      if (k2 >= graph.nbr[m].size()) return 1'b0;
+      p = graph.nbr[m][k2];
+      if (p == n || graph.adjacent(n, p)) return 1'b0;
+      if (!free(r, n) || !free(r, m) || !free(r, p)) return 1'b0;
+      defect(r, n);
+      take(r, m);
+      defect(r, p);
+      add_error(r, 1'b0, 1'b0, graph.nbr_qubit[n][k], 0);
+      add_error(r, 1'b0, 1'b0, graph.nbr_qubit[m][k2], 0);
+      note(GroupFarSpace, r, n);
+      return 1'b1;
+    endfunction
+
+    function bit far_time(int r, int n);
+      if (!free(r, n) || !free(r + 1, n) || !free(r + 2, n)) return 1'b0;
+      defect(r, n);
+      take(r + 1, n);
+      defect(r + 2, n);
+      add_error(r, 1'b1, 1'b0, 0, n);
+      add_error(r + 1, 1'b1, 1'b0, 0, n);
+      note(GroupFarTime, r, n);
+      return 1'b1;
+    endfunction
+
+    function bit far_mixed(int r, int n, int k);
+      int m = graph.nbr[n][k];
+      if (!free(r, n) || !free(r, m) || !free(r + 1, m)) return 1'b0;
+      defect(r, n);
+      take(r, m);
+      defect(r + 1, m);
+      add_error(r, 1'b0, 1'b0, graph.nbr_qubit[n][k], 0);
+      add_error(r, 1'b1, 1'b0, 0, m);
+      note(GroupFarMixed, r, n);
+      return 1'b1;
+    endfunction
+
+    // One defect at a side boundary, from an error on its boundary qubit
+    function bit boundary_single(int r, int n);
+      if (!graph.boundary_qubit.exists(n) || !free(r, n)) return 1'b0;
+      defect(r, n);
+      add_error(r, 1'b0, 1'b0, graph.boundary_qubit[n], 0);
+      note(GroupBoundarySingle, r, n);
+      return 1'b1;
+    endfunction
+
+    // A chain from n to its nearest side boundary leaves one defect at n.
+    // The stabilizers along the chain are kept clear, so that no later group
+    // cancels one of its errors.
+    function bit lone(int r, int n);
+      int path[$];
+      int at;
+      if (!free(r, n)) return 1'b0;
+      graph.boundary_path(n, path);
+      at = n;
+      foreach (path[k]) begin
+        foreach (graph.nbr[at][i]) begin
+          if (graph.nbr_qubit[at][i] == path[k]) begin
+            at = graph.nbr[at][i];
+            break;
+          end
+        end
+        if (at != n && !free(r, at)) return 1'b0;
+      end
+      at = n;
+      foreach (path[k]) begin
+        foreach (graph.nbr[at][i]) begin
+          if (graph.nbr_qubit[at][i] == path[k]) begin
+            at = graph.nbr[at][i];
+            break;
+          end
+        end
+        take(r, at);
+        add_error(r, 1'b0, 1'b0, path[k], 0);
+      end
+      defect(r, n);
+      note(GroupLone, r, n);
+      return 1'b1;
+    endfunction
+
+    // One group of a kind at (r, n), its slots drawn at random
+    function bit place(group_e kind, int r, int n);
+      int k = int'(rng.below(graph.nbr[n].size()));
+      int j = int'(rng.below(graph.nbr[n].size()));
+      bit as_time = rng.below(2) == 0;
+      case (kind)
+        GroupTimePair: return time_pair(r, n);
+        GroupSpacePair: return space_pair(r, n, k, 1'b0);
+        GroupErasedPair: return space_pair(r, n, k, 1'b1);
+        GroupErasedEdge: return erased_edge(r, n, k);
+        GroupTouchingErased: return touching_erased(r, n, as_time ? -1 : k, j);
+        GroupTouchingBoundary: return touching_erased(r, n, as_time ? -1 : k, -1);
+        GroupFarSpace: return far_space(r, n, k, int'(rng.below(4)));
+        GroupFarTime: return far_time(r, n);
+        GroupFarMixed: return far_mixed(r, n, k);
+        GroupBoundarySingle: return boundary_single(r, n);
+        default: return lone(r, n);
+      endcase
+    endfunction
+
+    function void shuffled(ref int order[$]);
+      order = graph.nodes;
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int j = int'(rng.below(unsigned'(i + 1)));
+        int swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+      end
+    endfunction
+
+    // Up to count groups of a kind in every step-th layer from first to last
+    function int fill(group_e kind, int count, int first = -1, int last = -1, int step = 1);
+      int made = 0;
+      if (first < 0) first = first_layer;
+      if (last < 0) last = last_layer;
+      for (int r = first; r <= last; r += step) begin
+        int order[$];
+        int placed = 0;
+        shuffled(order);
+        foreach (order[i]) begin
+          if (placed >= count) break;
+          if (place(kind, r, order[i])) placed++;
+        end
+        made += placed;
+      end
+      return made;
+    endfunction
+
+    // Up to count groups of a kind on stabilizers at a side boundary or in
+    // the first or last row, in random layers
+    function int fill_sides(group_e kind, int count);
+      int made = 0;
+      int order[$];
+      shuffled(order);
+      foreach (order[i]) begin
+        int r = first_layer + int'(rng.below(unsigned'(last_layer - first_layer)));
+        if (made >= count) break;
+        if (at_side(order[i]) && place(kind, r, order[i])) made++;
+      end
+      return made;
+    endfunction
+
+    // Up to count adjacent pairs whose first vertex lies reach edges from
+    // stabilizer n in layer r
+    function int fill_near(int r, int n, int reach, int count);
+      int made = 0;
+      int path[$];
+      int order[$];
+      shuffled(order);
+      foreach (order[i]) begin
+        if (made >= count) break;
+        if (graph.distance(n, order[i], path) != reach) continue;
+        if (rng.below(
+                2
+            ) == 0 ? time_pair(
+                r, order[i]
+            ) : space_pair(
+                r, order[i], int'(rng.below(graph.nbr[order[i]].size())), 1'b0
+            ))
+          made++;
+      end
+      return made;
+    endfunction
+
+    // Stabilizers at a given distance from the side boundaries, in random order
+    function void at_depth(int depth, ref int found[$]);
+      int order[$];
+      found.delete();
+      shuffled(order);
+      foreach (order[i]) if (graph.bdist[order[i]] == depth) found.push_back(order[i]);
+    endfunction
+
+    function int defects_in(int first, int last);
+      int count = 0;
+      foreach (defect_layer[k]) if (defect_layer[k] >= first && defect_layer[k] <= last) count++;
+      return count;
+    endfunction
+
+    function int groups_in(group_e kind, int first, int last);
+      int count = 0;
+      foreach (group_kind[k])
+      if (group_kind[k] == kind && group_layer[k] >= first && group_layer[k] <= last) count++;
+      return count;
+    endfunction
+  endclass
+
 endpackage

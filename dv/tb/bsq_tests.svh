@@ -2854,7 +2854,7 @@ function automatic bit known_test(string name);
       "ingress_tready_retire", "erasure_above_d17", "busy_early"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
-  return stream_test(name) || capacity_test(name);
+  return stream_test(name) || capacity_test(name) || engine_test(name);
 endfunction
 
 // Random traffic settings by test name: distances, windows, stall ppm, erasures, long windows
@@ -2941,7 +2941,7 @@ initial begin
     "latency", "latency_short": test_latency(test_name == "latency" ? 20_000 : 2_000);
     default: ;
   endcase
-  if (test_name.substr(0, 6) == "latency") test_finished = 1'b1;
+  if (test_name == "latency" || test_name == "latency_short") test_finished = 1'b1;
 end
 
 initial begin
@@ -3179,3 +3179,4 @@ end
 
 `include "bsq_tests_stream.svh"
 `include "bsq_tests_capacity.svh"
+`include "bsq_tests_engine.svh"

@@ -15,7 +15,8 @@ model still fails.
 | `tb_top.sv` | clock, reset, DUT and BFM instances, cycle watchdog, session tracking, record checks, verdict |
 | `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
 | `bsq_tests_stream.svh` | back-to-back session and CLEAR tests, included by `bsq_tests.svh` |
-| `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, record and APB types |
+| `bsq_tests_engine.svh` | the one-session latency test and the pair, growth, reset and ring-guard cases built from error layouts, included by `bsq_tests.svh` |
+| `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, error layouts, record and APB types |
 | `bsq_ctrl_bfm.sv` | controller model and syndrome stream sender |
 | `bsq_sink_bfm.sv` | record sink with random backpressure or a beat every other cycle, and holds at a record's header, at its status beat or on every beat for tests that place a record in time |
 | `bsq_apb_bfm.sv` | APB4 master with a task for every register, and a write whose access phase completes at a chosen edge |
@@ -45,7 +46,7 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
 | `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
-| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall` and `high_rate_d17` (default 1,000), and of `back_to_back` (default 2,000) |
+| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall`, `high_rate_d17` and `latency_session` (default 1,000), and of `back_to_back` (default 2,000) |
 | `+ERASE_PPM=n` | erasure flags of `erasure_rate_d17` in parts per million of the data qubits (default 1,000) |
 | `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2, the weight 2 or 3) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
@@ -176,6 +177,11 @@ All tests run with assertions on and random initial state.
 | `back_to_back`, `back_to_back_no_predecode` | default, no_predecode | sessions of 30 to 70 rounds at d = 13 to 17 with one or two sessions of one or two rounds between them, starting with d = 17, 15 and 13 of 57, 1 and 45 Z rounds, C and B inside the envelope, p = 1 %, one packet every 600 cycles, the sink ready every other cycle, no cycle with TREADY low, STALLS zero, LOST against the lost records |
 | `clear_events` | default | CLEAR completing from three cycles before to three after an ingress stall cycle of six uncompressed back-to-back d = 17 rounds after reset, and around the acceptance of the status beat of a decoded and of a lost record with LAT_BOUND 1, WINDOWS, LOST, LATE_COUNT and STALLS against the events after the CLEAR edge, LAT_LAST and LAT_MAX off the meeting edge |
 | `latency_short_no_predecode`, `latency_no_predecode`, `session_end_d17_no_predecode` | no_predecode | the latency and session-end bodies on the build without the predecoder |
+| `latency_session`, `latency_session_no_predecode` | default, no_predecode | one session of 1,000 rounds at d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, the readout 600 to 1,200 cycles after the last round, every record within 1,200 cycles |
+| `pair_windows`, `pair_windows_no_predecode` | default, no_predecode | d = 17 and 9, weights 2 and 3, no noise, windows of both bases full of isolated time and space pairs, at the seams, on the side columns and the first and last rows, joined by or touching erased edges, two defects two edges apart, and lone defects with pairs in reach, each layout thinned until the model decodes every window within the capacities |
+| `pair_growth`, `pair_growth_no_predecode` | default, no_predecode | a lone defect far from the boundaries grows for three or more steps while dozens of groups wait, with and without a pair in its reach that must grow again, d = 17 and 9, the four weight pairs, the shape checked on the model's decode of window 0 first |
+| `pair_reset`, `pair_reset_no_predecode` | default, no_predecode | reset in growth and then in the search of such windows, then a full session |
+| `pair_ring_guard_growth`, `pair_ring_guard_peel` and their no_predecode lines | default, no_predecode | the second session-basis window of such a layout lost to the ring guard in growth or in the search, placed by the phase probe, every other window decoded |
 
 The random tests allow windows lost to the cluster table or frontier, which
 the model predicts. Each session is marked inside or outside the operating
