@@ -911,8 +911,8 @@ Targets
    * - latency
      - every record within 1,200 cycles of its last packet at d = 17,
        C = B = 17, p = 0.5 %
-     - ``latency_short`` in ``make test``, ``latency`` in
-       ``make test LONG=1``
+     - ``latency_short`` and ``latency_session`` (one session of 1,000
+       rounds) in ``make test``, ``latency`` in ``make test LONG=1``
    * - session end
      - at d = 17, C = B = 17, p = 0.5 %, for every residue of the session
        length mod C, the non-session final within 1,200 cycles of the last
@@ -959,7 +959,7 @@ reached.
   ``session_end_d17``, ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
   ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``,
-  ``overload_no_stall``
+  ``overload_no_stall``, ``pair_ring_guard_growth``, ``pair_ring_guard_peel``
 * R3, R17: ``cluster_full``, ``pair_full``, ``pair_count_lost``,
   ``build_no_predecode``, ``no_predecode_d17``
 * R4: ``uf_table`` (merges on roots sharing a word), ``uf_formal_props``
@@ -971,8 +971,8 @@ reached.
 * R8: ``predecoder``, ``erasure_row``
 * R9: every top-level test, with ``invariant`` and ``seam`` as directed
   cases
-* R10: ``latency_short``, ``latency``
-* R11, R12: ``reset``, ``scoreboard``, the APB assertions
+* R10: ``latency_short``, ``latency``, ``latency_session``
+* R11, R12: ``reset``, ``pair_reset``, ``scoreboard``, the APB assertions
 * R14: ``one_round``
 * R15: ``early_load_start``, ``early_load_end``, ``early_load_reset``,
   ``early_load_distance``. The ports cannot show which window the engine
