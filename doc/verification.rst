@@ -826,7 +826,8 @@ design review table that the test addresses.
        defect, pairs whose vertex has another edge or its boundary edge
        erased, two defects two edges apart in space, in time and in both,
        single defects on a side boundary, and lone defects three edges from
-       the sides with pairs two and three edges from them
+       the sides with pairs two and three edges from them. One round every
+       1,200 cycles, a sink that is not ready in 20 % of the cycles
      - every record against the model, no window lost. Each layout is thinned
        until the model decodes every window of its basis within the
        capacities of the build, because pairs that are not predecoded take
@@ -839,7 +840,8 @@ design review table that the test addresses.
        layer of window 0's commit region, and adjacent time and space pairs,
        time pairs two layers apart and single defects on the side boundaries
        kept at least eight (six) edges from it. Every other session adds a
-       time pair three edges from the lone defect
+       time pair three edges from the lone defect. One round every 1,200
+       cycles, a sink that is not ready in 10 % of the cycles
      - the testbench decodes window 0 with the model before it sends the
        session and draws the layout again (thinner every other time) until
        the window grows in at least three steps, holds every placed defect,

@@ -208,14 +208,14 @@ endfunction
 // in both bases. A pair across the heavier of two weights is not predecoded
 // and its clusters absorb their lighter neighbours, so each layout is thinned
 // until the model decodes every window of its basis within the capacities.
-// Noise is off, so the records hold exactly these corrections, and rounds
-// come every 1,200 cycles. d = 17 runs every kind at the four weight pairs,
-// d = 9 at weights 2 and 3.
+// Noise is off, so the records hold exactly these corrections. Rounds come
+// every 1,200 cycles and the sink is not ready in 20 % of the cycles. d = 17
+// runs every kind at the four weight pairs, d = 9 at weights 2 and 3.
 task automatic test_pair_windows();
   int unsigned weights[4][2] = '{'{2, 2}, '{3, 2}, '{2, 3}, '{3, 3}};
   int unsigned planned = 0;
   int unsigned groups[2] = '{0, 0};
-  set_traffic(0, 0, 1_200);
+  set_traffic(0, 200_000, 1_200);
   u_ctrl.noise.erase_random = 1'b0;
   allowed_lost = 0;
   for (int unsigned k = 0; k < 18; k++) begin
@@ -369,12 +369,13 @@ endfunction
 // is decoded by the model beforehand, and a layout that does not give this
 // shape or does not fit the capacities of the build is drawn again, up to
 // eight times and thinner every other time.
+// The sink is not ready in 10 % of the cycles.
 task automatic test_pair_growth();
   int unsigned weights     [4] [2] = '{'{2, 2}, '{3, 3}, '{2, 3}, '{3, 2}};
   tb_session   sessions    [$];
   int          steps       [$];
   int unsigned planned = 0;
-  set_traffic(0, 0, 1_200);
+  set_traffic(0, 100_000, 1_200);
   allowed_lost = 0;
   for (int unsigned k = 0; k < 16; k++) begin
     int unsigned d = k < 8 ? 17 : 9;
