@@ -2376,13 +2376,15 @@ Label walk
 
 The walk asks the cluster table's peel find port for the root of every label,
 0 to ``labels`` - 1, up to 16 labels ahead of the oldest label it has not
-retired. Answers are written into a 16-entry table by label (label mod 16)
-and retired strictly in label order, so a label whose find goes round in the
+retired (8 in the default build). Answers are written into a table of as
+many entries by label (label mod 16, or mod 8) and retired strictly in label order, so a label whose find goes round in the
 table can never be overtaken by a later label of its cluster. The cluster
 table answers in acceptance order anyway, and the unit test also runs a
 stand-in that lets a slow answer be passed. With a find latency of about five
 cycles, four finds ahead let the walk retire only about 0.8 labels a cycle,
-and 16 keep it from waiting for a find almost entirely.
+and 16 keep it from waiting for a find almost entirely. The default build
+has about a third as many labels, because the predecoder takes the isolated
+pairs, and 8 finds are enough there.
 
 A label is kept when its cluster is committed, is not a cluster of one vertex
 with even parity (no defect) and is not the second label of a cluster of two
@@ -2415,7 +2417,8 @@ window is abandoned.
 Root table and batches
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The search has four root slots. A slot holds the cluster's root, its parity,
+The search has four root slots without the predecoder and two in the
+default build. A slot holds the cluster's root, its parity,
 whether it is an even cluster of two vertices, whether its boundary edge has
 been found, and a data field that holds the start vertex from the hand-over
 until the start is judged and then the number of the cluster's list entries
@@ -2939,8 +2942,12 @@ This peeler is the build with two reads ahead, without the root table's
 start-known flags and with a side queue whose free entry loads every cycle.
 The rest of the last row, about 830 cells and 115 flops, is the two-vertex
 path, the read pointer with its queue and the side queue. We kept 16 finds and
-four slots because the build without the predecoder still misses the latency
-target, and dropped to two reads, which cost only 6 cycles. The slack of the
+four slots in the build without the predecoder, because it still misses the
+latency target, and dropped to two reads, which cost only 6 cycles. The
+default build takes 8 finds and two slots, which its windows of about 40
+labels hardly notice: ``top_latency_short`` gives a worst window of 980
+cycles and a mean bfs phase of 114 cycles with them, against 1,002 and 102
+with 16 finds and four slots (1,041 and 123 before this peeler). The slack of the
 judge's path to ``wr_valid_o`` moved between -37 and 87 ps across these
 builds, with no change to the judge itself.
 

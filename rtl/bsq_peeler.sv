@@ -75,9 +75,11 @@ module bsq_peeler
   localparam int unsigned PairCountW = $clog2(int'(Cfg.pair_cap) + 2);
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
-  localparam int unsigned RootSlots = 4;
+  // Without the predecoder every defect pair is a cluster of its own, so that
+  // build keeps twice the searches and label finds in flight
+  localparam int unsigned RootSlots = Cfg.predecode ? 2 : 4;
   localparam int unsigned RootW = $clog2(RootSlots);
-  localparam int unsigned FindsAhead = 16;
+  localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 16;
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
