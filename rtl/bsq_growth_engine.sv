@@ -226,11 +226,11 @@ module bsq_growth_engine
   logic fr_push_room;
   logic fr_run;
   logic fr_start;
-  logic fr_eval;
+  logic [1:0] fr_eval;
   logic fr_rewind;
-  logic fr_out_valid;
-  logic fr_out_ready;
-  logic [EntryW-1:0] fr_out;
+  logic [1:0] fr_out_valid;
+  logic [1:0] fr_out_take;
+  logic [1:0][EntryW-1:0] fr_out;
   logic fr_drained;
   logic [CountW-1:0] fr_step_count;
   logic fr_clear;
@@ -263,13 +263,13 @@ module bsq_growth_engine
   logic unused_fu_push_room;
 
   // Grow phase
-  logic gr_entry_ready;
-  logic gr_eval;
+  logic [1:0] gr_entry_take;
+  logic [1:0] gr_eval;
   logic gr_rewind;
   logic gr_run;
   logic gr_start;
-  logic gr_find_valid;
-  find_req_t gr_find;
+  logic [1:0] gr_find_valid;
+  find_req_t [1:0] gr_find;
   logic gr_update_valid;
   update_t gr_update;
   logic gr_nbr_valid;
@@ -278,7 +278,7 @@ module bsq_growth_engine
   wr_t gr_wr;
   logic [6:0] gr_push_valid;
   logic [6:0][EntryW-1:0] gr_push_entry;
-  logic [LabelW-1:0] gr_push_label;
+  logic [6:0][LabelW-1:0] gr_push_label;
   logic [LabelW-1:0] gr_app_label;
   idx_t [6:0] gr_push_idx;
   idx_t [AppLanes-1:0] gr_app_idx;
@@ -553,7 +553,7 @@ module bsq_growth_engine
   );
 
   always_comb begin
-    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label, gr_push_idx[i]};
+    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label[i], gr_push_idx[i]};
     for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_app_label, gr_app_idx[i]};
   end
 
@@ -562,7 +562,7 @@ module bsq_growth_engine
   always_comb begin
     fr_push_valid = '0;
     fr_push_entry = gr_push_entry;
-    fr_push_tag   = gr_push_label;
+    fr_push_tag   = gr_push_label[0];
     fr_push_pos   = '0;
     fr_push_count = '0;
     if (loading) begin
@@ -583,12 +583,12 @@ module bsq_growth_engine
     end
   end
 
-  assign fr_clear     = state_q == StIdle;
+  assign fr_clear    = state_q == StIdle;
   // Both readers run in their phase's start cycle too, so the first word is
   // read while the phase starts
-  assign fr_run       = gr_run || fr_start;
-  assign fr_out_ready = gr_run && gr_entry_ready;
-  assign fr_start     = state_q == StStep && fr_push_idle;
+  assign fr_run      = gr_run || fr_start;
+  assign fr_out_take = gr_run ? gr_entry_take : 2'b00;
+  assign fr_start    = state_q == StStep && fr_push_idle;
 
   bsq_growth_list #(
       .EntryW   (EntryW),
@@ -598,8 +598,9 @@ module bsq_growth_engine
       .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
       .CountW   (CountW),
       .PosGiven (1'b1),
-      .SharedTag(1'b1),
-      .TagW     (LabelW)
+      .SharedTag(1'b0),
+      .TagW     (LabelW),
+      .OutLanes (2)
   ) u_frontier (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -616,7 +617,7 @@ module bsq_growth_engine
       .eval_i       (fr_eval),
       .rewind_i     (fr_rewind),
       .out_valid_o  (fr_out_valid),
-      .out_ready_i  (fr_out_ready),
+      .out_take_i   (fr_out_take),
       .out_entry_o  (fr_out),
       .drained_o    (fr_drained),
       .step_count_o (fr_step_count),
@@ -662,10 +663,10 @@ module bsq_growth_engine
       .push_room_o  (unused_fu_push_room),
       .run_i        (fu_run),
       .start_i      (fu_start),
-      .eval_i       (fu_eval),
+      .eval_i       ({1'b0, fu_eval}),
       .rewind_i     (fu_rewind && fs_run),
       .out_valid_o  (fu_out_valid),
-      .out_ready_i  (fu_out_take),
+      .out_take_i   (fu_out_take),
       .out_entry_o  (fu_out),
       .drained_o    (fu_drained),
       .step_count_o (fu_step_count),
@@ -719,11 +720,15 @@ module bsq_growth_engine
   vtx_t list_vtx;
   idx_t rsp_idx;
 
-  assign list_vtx  = idx_to_vtx(gr_run ? fr_out[IdxW-1:0] : fu_out[IdxW-1:0]);
-  assign rsp_idx   = vtx_to_idx(nbr_rsp_i.vtx);
+  assign list_vtx = idx_to_vtx(gr_run ? fr_out[0][IdxW-1:0] : fu_out[IdxW-1:0]);
+
+  // The grow phase takes a second entry a cycle, with a converter of its own
+  vtx_t list_vtx_second;
+  assign list_vtx_second = idx_to_vtx(fr_out[1][IdxW-1:0]);
+  assign rsp_idx = vtx_to_idx(nbr_rsp_i.vtx);
 
   // Grow phase. Its entries never go back to the list either.
-  assign gr_start  = fr_start;
+  assign gr_start = fr_start;
   assign gr_rewind = 1'b0;
 
   bsq_growth_grow #(
@@ -748,16 +753,16 @@ module bsq_growth_engine
       .weight_time_i   (desc_q.cfg.weight_time),
       .commit_layers_i (desc_q.commit_layers),
       .first_round_i   (desc_q.first_round),
-      .entry_valid_i   (gr_run && fr_out_valid),
-      .entry_ready_o   (gr_entry_ready),
-      .entry_label_i   (fr_out[EntryW-1:IdxW]),
-      .entry_vtx_i     (list_vtx),
+      .entry_valid_i   (fr_out_valid & {2{gr_run}}),
+      .entry_take_o    (gr_entry_take),
+      .entry_label_i   ({fr_out[1][EntryW-1:IdxW], fr_out[0][EntryW-1:IdxW]}),
+      .entry_vtx_i     ({list_vtx_second, list_vtx}),
       .eval_o          (gr_eval),
       .find_valid_o    (gr_find_valid),
       .find_ready_i    (uf_find_ready_i[0]),
       .find_o          (gr_find),
-      .find_rsp_valid_i(uf_find_rsp_valid_i[0]),
-      .find_rsp_i      (uf_find_rsp_i[0]),
+      .find_rsp_valid_i(uf_find_rsp_valid_i),
+      .find_rsp_i      (uf_find_rsp_i),
       .update_valid_o  (gr_update_valid),
       .update_ready_i  (uf_update_ready_i),
       .update_o        (gr_update),
@@ -854,8 +859,8 @@ module bsq_growth_engine
       wr_o              = lab_wr;
     end
     if (state_q == StGrow || state_q == StDrain) begin
-      uf_find_valid_o[0] = gr_find_valid;
-      uf_find_o[0] = gr_find;
+      uf_find_valid_o = gr_find_valid;
+      uf_find_o = gr_find;
       uf_update_valid_o = gr_update_valid;
       uf_update_o = gr_update;
       nbr_valid_o = gr_nbr_valid;
@@ -1141,7 +1146,7 @@ module bsq_growth_engine
 
   logic unused_inputs;
   assign unused_inputs = ^{st_rd_word.spare, uf_alloc_rsp_valid_i, uf_alloc_rsp_i, uf_merge_rsp_valid_i, uf_merge_rsp_i,
-                           uf_find_ready_i[1], uf_find_rsp_valid_i[1], uf_find_rsp_i[1],
+                           uf_find_ready_i[1],
                            gr_fusion_count, lab_pair, lab_cand_wait};
 
   // Assertions

@@ -1,13 +1,11 @@
-// Grow phase of the growth engine, one frontier entry a cycle. An entry's
-// find is issued at least a cycle before its neighborhood read, so the root
-// is in hand when the fields arrive at evaluate. Evaluate forwards the
-// previous entry's write, which the plane has not yet seen, by the offset
-// between the two centers, so every entry sees the plane as if taken one at
-// a time. The fusion-list appends of an entry leave from a short queue, so
-// an entry with more appends than a list word holds does not hold the write
-// stage. An entry that cannot finish in its cycle (root late after a
-// go-round, erased edges to look up, a busy write stage) is read again from
-// the plane with the entries behind it, keeping the answers it already has.
+// Grow phase of the growth engine. Entries come off the frontier list two a
+// cycle with a find each, and only an entry whose root turns out active (or on
+// the boundary) is read from the plane, one a cycle. The others go straight
+// back to the list. Evaluate forwards the previous entry's write, which the
+// plane has not yet seen, by the offset between the two centers, so every
+// entry sees the plane as if taken one at a time. An entry that cannot finish
+// in its cycle (erased edges to look up, a busy write stage) is read again with
+// the entries behind it, keeping the answers it already has.
 module bsq_growth_grow
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -26,58 +24,58 @@ module bsq_growth_grow
     // Appends a cycle, one list word
     localparam int unsigned AppLanes = entries_per_word(Cfg)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            run_i,
-    input  logic                            abort_i,
-    input  logic                            start_i,
-    input  logic        [  CountW-1:0]      frontier_count_i,
-    input  logic                            basis_i,
-    input  logic        [ WeightW-1:0]      weight_space_i,
-    input  logic        [ WeightW-1:0]      weight_time_i,
-    input  logic        [ WinLenW-1:0]      commit_layers_i,
-    input  logic        [  RoundW-1:0]      first_round_i,
-    // Frontier entries
-    input  logic                            entry_valid_i,
-    output logic                            entry_ready_o,
-    input  logic        [  LabelW-1:0]      entry_label_i,
-    input  vtx_t                            entry_vtx_i,
-    output logic                            eval_o,
-    // Cluster table: finds on lane 0 and updates
-    output logic                            find_valid_o,
-    input  logic                            find_ready_i,
-    output find_req_t                       find_o,
-    input  logic                            find_rsp_valid_i,
-    input  find_rsp_t                       find_rsp_i,
-    output logic                            update_valid_o,
-    input  logic                            update_ready_i,
-    output update_t                         update_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   run_i,
+    input  logic                                   abort_i,
+    input  logic                                   start_i,
+    input  logic        [  CountW-1:0]             frontier_count_i,
+    input  logic                                   basis_i,
+    input  logic        [ WeightW-1:0]             weight_space_i,
+    input  logic        [ WeightW-1:0]             weight_time_i,
+    input  logic        [ WinLenW-1:0]             commit_layers_i,
+    input  logic        [  RoundW-1:0]             first_round_i,
+    // Frontier entries, the older one on lane 0
+    input  logic        [         1:0]             entry_valid_i,
+    output logic        [         1:0]             entry_take_o,
+    input  logic        [         1:0][LabelW-1:0] entry_label_i,
+    input  vtx_t        [         1:0]             entry_vtx_i,
+    output logic        [         1:0]             eval_o,
+    // Cluster table: finds on both lanes and updates
+    output logic        [         1:0]             find_valid_o,
+    input  logic                                   find_ready_i,
+    output find_req_t   [         1:0]             find_o,
+    input  logic        [         1:0]             find_rsp_valid_i,
+    input  find_rsp_t   [         1:0]             find_rsp_i,
+    output logic                                   update_valid_o,
+    input  logic                                   update_ready_i,
+    output update_t                                update_o,
     // Plane
-    output logic                            nbr_valid_o,
-    output nbr_req_t                        nbr_req_o,
-    input  logic                            nbr_valid_i,
-    input  nbr_rsp_t                        nbr_rsp_i,
-    input  idx_t                            nbr_idx_i,
-    output logic                            wr_valid_o,
-    output wr_t                             wr_o,
+    output logic                                   nbr_valid_o,
+    output nbr_req_t                               nbr_req_o,
+    input  logic                                   nbr_valid_i,
+    input  nbr_rsp_t                               nbr_rsp_i,
+    input  idx_t                                   nbr_idx_i,
+    output logic                                   wr_valid_o,
+    output wr_t                                    wr_o,
     // Frontier pushes and fusion appends
-    output logic        [         6:0]      push_valid_o,
-    output logic        [  LabelW-1:0]      push_label_o,
-    output idx_t        [         6:0]      push_idx_o,
-    output logic        [         6:0][2:0] push_pos_o,
-    output logic        [         3:0]      push_count_o,
-    output logic        [AppLanes-1:0]      app_valid_o,
-    output logic        [  LabelW-1:0]      app_label_o,
-    output idx_t        [AppLanes-1:0]      app_idx_o,
-    input  logic                            push_room_i,
-    output logic        [  CountW-1:0]      fusion_count_o,
+    output logic        [         6:0]             push_valid_o,
+    output logic        [         6:0][LabelW-1:0] push_label_o,
+    output idx_t        [         6:0]             push_idx_o,
+    output logic        [         6:0][       2:0] push_pos_o,
+    output logic        [         3:0]             push_count_o,
+    output logic        [AppLanes-1:0]             app_valid_o,
+    output logic        [  LabelW-1:0]             app_label_o,
+    output idx_t        [AppLanes-1:0]             app_idx_o,
+    input  logic                                   push_room_i,
+    output logic        [  CountW-1:0]             fusion_count_o,
     // Erasure point queries
-    output logic                            ers_q_valid_o,
-    output ers_query_t                      ers_q_o,
-    input  ers_answer_t                     ers_a_i,
-    output logic                            lost_o,
-    output logic                            busy_o,
-    output logic                            upd_busy_o
+    output logic                                   ers_q_valid_o,
+    output ers_query_t                             ers_q_o,
+    input  ers_answer_t                            ers_a_i,
+    output logic                                   lost_o,
+    output logic                                   busy_o,
+    output logic                                   upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -97,72 +95,150 @@ module bsq_growth_grow
   endfunction
 
 
-  // Entries in flight from their find to evaluate, with the answers as
-  // they come. An entry turned back at evaluate is read again from the
-  // plane, three cycles later, and keeps its answer, so no find is repeated
-  // and the frontier list is never rewound. Five slots keep one entry a
-  // cycle going.
-  localparam int unsigned EntrySlots = 5;
+  // Entries in flight from their find to evaluate or to their pushback. An
+  // entry is dispatched once its answer is in: an active or boundary one is
+  // read from the plane, an inactive one is skipped and pushed back, and a
+  // skipped slot stays as gone until the head passes it. An entry turned back
+  // at evaluate is read again three cycles later and keeps its answer, so no
+  // find is repeated and the frontier list is never rewound. Eight slots
+  // cover the find and the read of one active entry a cycle.
+  localparam int unsigned EntrySlots = 8;
   localparam int unsigned EntrySlotW = $clog2(EntrySlots);
 
   // Slot number and a wrap bit
-  typedef struct packed {
-    logic                  wrap;
-    logic [EntrySlotW-1:0] slot;
-  } ptr_t;
-
-  function automatic ptr_t ptr_next(ptr_t p);
-    ptr_t n;
-    n = p;
-    if (int'(p.slot) == EntrySlots - 1) begin
-      n.slot = '0;
-      n.wrap = !p.wrap;
-    end else n.slot = p.slot + 1'b1;
-    return n;
-  endfunction
+  typedef logic [EntrySlotW:0] ptr_t;
 
   logic                            replay;
   logic                            epoch_q;
-  logic                            f0_take;
+  logic         [             1:0] f0_take;
   logic                            read_go;
   logic                            hold_reads;
-  logic                            answer_grow;
+  logic         [             1:0] answer_lane;
   ptr_t                            tail_q;
   ptr_t                            head_q;
   ptr_t                            read_q;
   ptr_t                            answered_q;
+  ptr_t                            answered_next;
+  ptr_t                            in_use;
   logic         [VpNbrLatency-1:0] read_valid_q;
   vtx_t         [  EntrySlots-1:0] slot_vtx_q;
   short_label_t [  EntrySlots-1:0] slot_root_q;
   logic         [  EntrySlots-1:0] slot_active_q;
   logic         [  EntrySlots-1:0] slot_bnd_q;
-  logic         [  EntrySlotW-1:0] head_slot;
-  logic                            head_answered;
+  logic         [  EntrySlots-1:0] slot_gone_q;
 
-  assign f0_take       = run_i && entry_valid_i && find_ready_i &&
-      !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
-  assign entry_ready_o = f0_take;
+  function automatic logic [EntrySlotW-1:0] slot_of(ptr_t p);
+    return p[EntrySlotW-1:0];
+  endfunction
+
+  // Finds, the second only when no size update shares the cycle
+  assign in_use = tail_q - head_q;
+  assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < EntrySlots;
+  assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < EntrySlots - 1 &&
+      !update_valid_o;
+  assign entry_take_o = f0_take;
   assign find_valid_o = f0_take;
   always_comb begin
-    find_o       = '0;
-    find_o.label = label_t'(entry_label_i);
-    find_o.tag   = '0;
+    find_o = '0;
+    for (int lane = 0; lane < 2; lane++) find_o[lane].label = label_t'(entry_label_i[lane]);
   end
 
-  // An entry is read at least a cycle after its find, so the response
-  // does not come before the answer
-  assign read_go     = run_i && read_q != tail_q && !hold_reads;
+  // Engine sync finds carry a nonzero tag and are never ours, and lane 1
+  // answers only our finds
+  assign answer_lane[0] = find_rsp_valid_i[0] && find_rsp_i[0].tag == '0;
+  assign answer_lane[1] = find_rsp_valid_i[1];
+  assign answered_next  = answered_q + ptr_t'(answer_lane[0]) + ptr_t'(answer_lane[1]);
+
+  // Dispatch of the two oldest entries not yet dispatched. An answer of this
+  // cycle is used as it arrives.
+  localparam int unsigned SkipCap = 2;
+
+  logic [1:0] cand_known;
+  logic [1:0] cand_read;
+  logic [1:0] cand_skip;
+  logic [1:0] cand_gone;
+  short_label_t [1:0] cand_root;
+  logic [1:0][EntrySlotW-1:0] cand_slot;
+  logic [1:0] go;
+  logic [1:0] skip;
+  logic [EntrySlotW-1:0] read_slot;
+  logic [1:0] skip_n_q;
+  short_label_t [SkipCap-1:0] skip_root_q;
+  idx_t [SkipCap-1:0] skip_idx_q;
+  logic skip_push;
+  logic skip_room;
+  short_label_t [SkipCap-1:0] skip_root_d;
+  idx_t [SkipCap-1:0] skip_idx_d;
+
+
+  always_comb begin
+    automatic ptr_t gap = answered_q - read_q;
+    automatic ptr_t pending = tail_q - read_q;
+    automatic logic read_taken = 1'b0;
+    for (int j = 0; j < 2; j++) begin
+      automatic ptr_t p = read_q + ptr_t'(j);
+      automatic logic active;
+      automatic logic bnd;
+      cand_slot[j] = slot_of(p);
+      cand_gone[j] = 1'b0;
+      if (int'(gap) > j) begin
+        cand_known[j] = 1'b1;
+        cand_gone[j] = slot_gone_q[cand_slot[j]];
+        active = slot_active_q[cand_slot[j]];
+        bnd = slot_bnd_q[cand_slot[j]];
+        cand_root[j] = slot_root_q[cand_slot[j]];
+      end else begin
+        automatic int lane = j - int'(gap);
+        cand_known[j] = answer_lane[lane];
+        active = find_rsp_i[lane].attr.parity && !find_rsp_i[lane].attr.boundary;
+        bnd = find_rsp_i[lane].attr.boundary;
+        cand_root[j] = short_label_t'(find_rsp_i[lane].root);
+      end
+      cand_known[j] = cand_known[j] && int'(pending) > j;
+      cand_read[j]  = !cand_gone[j] && (active || bnd);
+      cand_skip[j]  = !cand_gone[j] && !active && !bnd;
+    end
+
+    go   = '0;
+    skip = '0;
+    for (int j = 0; j < 2; j++) begin
+      if ((j == 0 || go[0]) && cand_known[j] && run_i && !hold_reads &&
+          (cand_gone[j] || (cand_read[j] && !read_taken) || (cand_skip[j] && skip_room))) begin
+        go[j]   = 1'b1;
+        skip[j] = cand_skip[j];
+        if (cand_read[j]) read_taken = 1'b1;
+      end
+    end
+    read_go = (go[0] && cand_read[0]) || (go[1] && cand_read[1]);
+    read_slot = (go[0] && cand_read[0]) ? cand_slot[0] : cand_slot[1];
+
+    // Skipped entries leave in order, lane 0 first
+    skip_root_d = skip_root_q;
+    skip_idx_d = skip_idx_q;
+    if (skip_room) begin
+      automatic int n = 0;
+      for (int j = 0; j < 2; j++) begin
+        if (skip[j]) begin
+          skip_root_d[n] = cand_root[j];
+          skip_idx_d[n]  = vtx_to_idx(slot_vtx_q[cand_slot[j]]);
+          n++;
+        end
+      end
+    end
+  end
+
   assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = slot_vtx_q[read_q.slot];
+    nbr_req_o.vtx = slot_vtx_q[read_slot];
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
-  // Engine sync finds carry a nonzero tag and are never ours
-  assign answer_grow   = find_rsp_valid_i && find_rsp_i.tag == '0;
-  assign head_slot     = head_q.slot;
-  assign head_answered = head_q != answered_q;
+  // Oldest slot not gone, which is the entry at evaluate, and the head after
+  // this cycle's skips and evaluation
+  ptr_t e_ptr;
+  ptr_t head_next;
+  logic [EntrySlotW-1:0] e_slot;
 
   // Erasure state
   logic [3:0] ers_left_q;
@@ -177,7 +253,6 @@ module bsq_growth_grow
 
   // Evaluate
   logic e_valid;
-  logic e_late;
   vtx_t e_vtx;
   idx_t e_idx;
   logic e_rho;
@@ -302,11 +377,9 @@ module bsq_growth_grow
 
   always_comb begin
     e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
-    e_late = !head_answered && !answer_grow;
-    e_root = head_answered ? label_t'(slot_root_q[head_slot]) : find_rsp_i.root;
-    e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
-    e_active   = head_answered ? slot_active_q[head_slot] :
-        find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+    e_root = label_t'(slot_root_q[e_slot]);
+    e_bnd_root = slot_bnd_q[e_slot];
+    e_active = slot_active_q[e_slot];
     g_before = nbr_rsp_i.center.grow;
     g_new = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
@@ -353,14 +426,40 @@ module bsq_growth_grow
 
     // The entry is read again while its queries are answered, and arrives
     // after the last answer. A second entry waits until the first is done.
-    e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
-    e_squash  = e_valid && (e_late || (e_active && (ers_need != '0) && !ers_match) || !w_done ||
-                            !push_room_i);
+    e_query = e_valid && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
+    e_squash = e_valid && ((e_active && (ers_need != '0) && !ers_match) || !w_done || !push_room_i);
     e_advance = e_valid && !e_squash;
   end
 
+  assign skip_push = skip_n_q != '0 && !w_first_q && push_room_i && run_i && !abort_i;
+  assign skip_room = skip_n_q == '0 || skip_push;
+
+  always_comb begin
+    automatic ptr_t used = tail_q - head_q;
+    automatic logic found = 1'b0;
+    automatic logic found_next = 1'b0;
+    automatic logic [EntrySlots-1:0] gone_next = slot_gone_q;
+    for (int j = 0; j < 2; j++) if (skip[j]) gone_next[cand_slot[j]] = 1'b1;
+    e_ptr = tail_q;
+    head_next = tail_q;
+    for (int k = 0; k < EntrySlots; k++) begin
+      automatic ptr_t p = head_q + ptr_t'(k);
+      if (k < int'(used) && !found && !slot_gone_q[slot_of(p)]) begin
+        e_ptr = p;
+        found = 1'b1;
+      end
+      if (k < int'(used) && !found_next && !gone_next[slot_of(
+              p
+          )] && !(e_advance && p == e_ptr)) begin
+        head_next  = p;
+        found_next = 1'b1;
+      end
+    end
+    e_slot = slot_of(e_ptr);
+  end
+
   assign replay = e_squash;
-  assign eval_o = e_advance;
+  assign eval_o = 2'(e_advance) + (skip_push ? skip_n_q : 2'd0);
 
   // Reads wait while more than one erasure query is left, so the entry's
   // read comes back after the last answer
@@ -456,15 +555,25 @@ module bsq_growth_grow
       push_count = w_first_q ? seen : '0;
     end
 
-    // The entries share one label and are not gated, their valids are
-    push_label_o  = w_root_q;
+    // The entries of the write stage share one label and are not gated,
+    // their valids are. Skipped entries go in a cycle without them.
+    push_label_o  = {7{w_root_q}};
     push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
     push_idx_o[6] = w_idx_q;
     for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
-    push_pos_o = w_pos;
+    push_pos_o   = w_pos;
     push_count_o = {1'b0, push_count};
+    if (skip_push) begin
+      push_valid_o = {5'b0, skip_n_q == 2'd2, 1'b1};
+      for (int k = 0; k < SkipCap; k++) begin
+        push_label_o[k] = skip_root_q[k];
+        push_idx_o[k]   = skip_idx_q[k];
+        push_pos_o[k]   = 3'(k);
+      end
+      push_count_o = 4'(skip_n_q);
+    end
 
-    app_count = w_first_q ? 3'($countones(w_app_q)) : '0;
+    app_count   = w_first_q ? 3'($countones(w_app_q)) : '0;
     app_label_o = aq_head.root;
     for (int k = 0; k < AppLanes; k++) begin
       app_valid_o[k] = app_lane[k];
@@ -500,6 +609,8 @@ module bsq_growth_grow
       read_q       <= '0;
       answered_q   <= '0;
       read_valid_q <= '0;
+      slot_gone_q  <= '0;
+      skip_n_q     <= '0;
       w_valid_q    <= 1'b0;
       w_first_q    <= 1'b0;
       w_upd_q      <= 1'b0;
@@ -514,24 +625,26 @@ module bsq_growth_grow
       ers_open_q   <= 1'b0;
       fusion_q     <= '0;
     end else begin
-      automatic ptr_t answered_next;
-      answered_next = answer_grow ? ptr_next(answered_q) : answered_q;
       answered_q <= answered_next;
-      if (f0_take) tail_q <= ptr_next(tail_q);
-      if (e_advance) head_q <= ptr_next(head_q);
-      if (read_go) read_q <= ptr_next(read_q);
+      tail_q <= tail_q + ptr_t'(f0_take[0]) + ptr_t'(f0_take[1]);
+      head_q <= head_next;
+      read_q <= read_q + ptr_t'(go[0]) + ptr_t'(go[1]);
       read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
+      for (int j = 0; j < 2; j++) if (skip[j]) slot_gone_q[cand_slot[j]] <= 1'b1;
+      for (int k = 0; k < 2; k++) if (f0_take[k]) slot_gone_q[slot_of(tail_q+ptr_t'(k))] <= 1'b0;
+      if (skip_room) skip_n_q <= 2'(skip[0]) + 2'(skip[1]);
 
       if (replay) begin
         epoch_q      <= !epoch_q;
-        read_q       <= head_q;
+        read_q       <= e_ptr;
         read_valid_q <= '0;
       end
 
       // Out of the grow phase, entries are dropped as their answers come
       if (!run_i) begin
-        head_q <= answered_next;
-        read_q <= answered_next;
+        head_q   <= answered_next;
+        read_q   <= answered_next;
+        skip_n_q <= '0;
       end
 
       // Erasure queries of one entry, one a cycle
@@ -572,6 +685,7 @@ module bsq_growth_grow
         ers_left_q <= '0;
         ers_open_q <= 1'b0;
         aq_count_q <= '0;
+        skip_n_q   <= '0;
       end
 
       // Counts for the capacity checks
@@ -585,12 +699,18 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (f0_take) slot_vtx_q[tail_q.slot] <= entry_vtx_i;
-    if (answer_grow) begin
-      slot_root_q[answered_q.slot]   <= short_label_t'(find_rsp_i.root);
-      slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
-      slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
+    for (int k = 0; k < 2; k++) begin
+      automatic logic [EntrySlotW-1:0] slot = slot_of(tail_q + ptr_t'(k));
+      automatic logic [EntrySlotW-1:0] answered_slot = slot_of(answered_q + ptr_t'(k));
+      if (f0_take[k]) slot_vtx_q[slot] <= entry_vtx_i[k];
+      if (answer_lane[k]) begin
+        slot_root_q[answered_slot]   <= short_label_t'(find_rsp_i[k].root);
+        slot_active_q[answered_slot] <= find_rsp_i[k].attr.parity && !find_rsp_i[k].attr.boundary;
+        slot_bnd_q[answered_slot]    <= find_rsp_i[k].attr.boundary;
+      end
     end
+    skip_root_q <= skip_root_d;
+    skip_idx_q  <= skip_idx_d;
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -638,11 +758,11 @@ module bsq_growth_grow
   end
 
   logic unused_answer;
-  assign unused_answer = ^find_rsp_i.label;
+  assign unused_answer = ^{find_rsp_i[0].label, find_rsp_i[1].label, find_rsp_i[1].tag};
 
   // The write stage's last cycle counts as idle, because its appends are in
   // the fusion list by the next cycle
-  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 ||
+  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 || skip_n_q != '0 ||
       (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0 ||
       (aq_count_q != '0 && !(aq_pop && aq_count_q == 2'd1)) || aq_store;
   assign upd_busy_o = uq_count_q != '0;
@@ -659,19 +779,26 @@ module bsq_growth_grow
   always @(posedge clk_i) begin
     if (!rst_ni) sent_q.delete();
     else begin
-      if (answer_grow) begin
-        automatic sent_t sent_head = sent_q.pop_front();
-        a_answer_label : assert (sent_head.label == find_rsp_i.label);
-        a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
+      for (int k = 0; k < 2; k++) begin
+        if (answer_lane[k]) begin
+          automatic sent_t sent_head = sent_q.pop_front();
+          a_answer_label : assert (sent_head.label == find_rsp_i[k].label);
+          a_answer_entry : assert (sent_head.vtx == slot_vtx_q[slot_of(answered_q+ptr_t'(k))]);
+        end
       end
-      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: entry_vtx_i});
+      for (int k = 0; k < 2; k++)
+      if (f0_take[k]) sent_q.push_back('{label: find_o[k].label, vtx: entry_vtx_i[k]});
     end
   end
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[head_slot]);
+      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[e_slot]);
   a_answer_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_grow |-> answered_q != tail_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[0] |-> answered_q != tail_q);
+  a_answer_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[1] |-> answer_lane[0]);
+  a_skip_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip_push && w_first_q));
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 // Packed list of the growth engine on one or two 64-bit 1R1W banks, several
 // entries a word written by lane mask. Each push goes straight to its slot in
 // the tail word or the word after it, and the few that do not fit wait in a
-// short buffer that shares one label. The reader streams one entry a cycle up
-// to a limit (always the tail for a live list) and can be rewound to the
-// oldest entry not yet evaluated.
+// short buffer that shares one label. The reader streams one or two entries a
+// cycle up to a limit (always the tail for a live list) and can be rewound to
+// the oldest entry not yet evaluated.
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
@@ -19,41 +19,44 @@ module bsq_growth_list #(
     // The reader's limit is always the tail, for a list that takes no push
     // while it is read past the entries of the step
     parameter bit Live = 1'b0,
+    // Entries the reader hands out a cycle, 1 or 2. With two, the next word
+    // is read as soon as the head's word is in hand.
+    parameter int unsigned OutLanes = 1,
     localparam int unsigned PerWord = 64 / EntryW,
     localparam int unsigned Words = Banks * BankDepth,
     localparam int unsigned WordW = $clog2(Words),
     localparam int unsigned AddrW = $clog2(BankDepth),
     localparam int unsigned LaneW = $clog2(PerWord)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
     // Push group
-    input  logic [MaxPush-1:0]             push_valid_i,
-    input  logic [MaxPush-1:0][EntryW-1:0] push_entry_i,
-    input  logic [MaxPush-1:0][       2:0] push_pos_i,
-    input  logic [        3:0]             push_count_i,
-    input  logic [   TagW-1:0]             push_tag_i,
-    output logic                           push_idle_o,
-    output logic                           push_room_o,
+    input  logic [ MaxPush-1:0]             push_valid_i,
+    input  logic [ MaxPush-1:0][EntryW-1:0] push_entry_i,
+    input  logic [ MaxPush-1:0][       2:0] push_pos_i,
+    input  logic [         3:0]             push_count_i,
+    input  logic [    TagW-1:0]             push_tag_i,
+    output logic                            push_idle_o,
+    output logic                            push_room_o,
     // Reader
-    input  logic                           run_i,
-    input  logic                           start_i,
-    input  logic                           eval_i,
-    input  logic                           rewind_i,
-    output logic                           out_valid_o,
-    input  logic                           out_ready_i,
-    output logic [ EntryW-1:0]             out_entry_o,
-    output logic                           drained_o,
-    output logic [ CountW-1:0]             step_count_o,
+    input  logic                            run_i,
+    input  logic                            start_i,
+    input  logic [         1:0]             eval_i,
+    input  logic                            rewind_i,
+    output logic [OutLanes-1:0]             out_valid_o,
+    input  logic [OutLanes-1:0]             out_take_i,
+    output logic [OutLanes-1:0][EntryW-1:0] out_entry_o,
+    output logic                            drained_o,
+    output logic [  CountW-1:0]             step_count_o,
     // RAM banks
-    output logic [  Banks-1:0]             ram_rd_en_o,
-    output logic [  Banks-1:0][ AddrW-1:0] ram_rd_addr_o,
-    input  logic [  Banks-1:0][      63:0] ram_rd_data_i,
-    output logic [  Banks-1:0]             ram_wr_en_o,
-    output logic [  Banks-1:0][ AddrW-1:0] ram_wr_addr_o,
-    output logic [  Banks-1:0][      63:0] ram_wr_data_o,
-    output logic [  Banks-1:0][      63:0] ram_wr_mask_o
+    output logic [   Banks-1:0]             ram_rd_en_o,
+    output logic [   Banks-1:0][ AddrW-1:0] ram_rd_addr_o,
+    input  logic [   Banks-1:0][      63:0] ram_rd_data_i,
+    output logic [   Banks-1:0]             ram_wr_en_o,
+    output logic [   Banks-1:0][ AddrW-1:0] ram_wr_addr_o,
+    output logic [   Banks-1:0][      63:0] ram_wr_data_o,
+    output logic [   Banks-1:0][      63:0] ram_wr_mask_o
 );
 
   localparam int unsigned Slots = Banks * PerWord;
@@ -91,6 +94,13 @@ module bsq_growth_list #(
       n.lane = '0;
       n.word = p.word + NumW'(1);
     end else n.lane = p.lane + LaneW'(1);
+    return n;
+  endfunction
+
+  function automatic pos_t step_by(pos_t p, logic [1:0] count);
+    pos_t n;
+    n = p;
+    for (int k = 0; k < 3; k++) if (k < int'(count)) n = step_up(n);
     return n;
   endfunction
 
@@ -217,14 +227,19 @@ module bsq_growth_list #(
   pos_t limit;
   logic [Banks-1:0][AddrW-1:0] held_addr_q;
   logic [Banks-1:0][PerWord-1:0] held_lanes_q;
-  logic out_valid_q;
-  entry_t out_entry_q;
+  logic [OutLanes-1:0] out_valid_q;
+  entry_t [OutLanes-1:0] out_entry_q;
 
   int unsigned head_bank;
   logic [AddrW-1:0] head_addr;
+  pos_t second;
+  int unsigned second_bank;
   logic have;
+  logic have_second;
+  logic next_held;
   logic want;
   logic deliver;
+  logic deliver_second;
   logic [NumW-1:0] next_word;
   int unsigned next_bank;
   logic [Banks-1:0] rd_en;
@@ -233,22 +248,46 @@ module bsq_growth_list #(
   logic [Banks-1:0] wr_held;
   logic [Banks-1:0] rd_hit;
   entry_t lane_entry;
+  entry_t second_entry;
+  logic [OutLanes-1:0] kept;
+  logic [OutLanes-1:0] out_valid_d;
+  entry_t [OutLanes-1:0] out_entry_d;
 
   always_comb begin
-    limit     = (Live || start_i) ? tail_q : limit_q;
+    limit = (Live || start_i) ? tail_q : limit_q;
     head_bank = bank_of(head_q.word);
     head_addr = addr_of(head_q.word);
-    have      = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];
-    want      = run_i && !rewind_i && head_q != limit && (!out_valid_q || out_ready_i);
-    deliver   = want && have;
+    second = step_up(head_q);
+    second_bank = bank_of(second.word);
+    have = held_addr_q[head_bank] == head_addr && held_lanes_q[head_bank][head_q.lane];
+    have_second = held_addr_q[second_bank] == addr_of(second.word) &&
+        held_lanes_q[second_bank][second.lane];
     next_word = head_q.word + NumW'(1);
     next_bank = bank_of(next_word);
-    rd_en     = '0;
-    rd_addr   = '0;
+    next_held = held_addr_q[next_bank] == addr_of(next_word) && held_lanes_q[next_bank][0];
+
+    // Entries left in the output after this cycle's takes, moved down
+    kept = out_valid_q & ~out_take_i;
+    out_valid_d = '0;
+    out_entry_d = out_entry_q;
+    if (OutLanes > 1 && !out_take_i[0] && out_valid_q[0]) out_valid_d = out_valid_q;
+    else if (OutLanes > 1 && out_valid_q[OutLanes-1] && kept[OutLanes-1]) begin
+      out_valid_d[0] = 1'b1;
+      out_entry_d[0] = out_entry_q[OutLanes-1];
+    end else if (OutLanes == 1) out_valid_d = kept;
+
+    want = run_i && !rewind_i && head_q != limit && !out_valid_d[OutLanes-1];
+    deliver = want && have;
+    deliver_second = OutLanes > 1 && deliver && !out_valid_d[0] && have_second && second != limit;
+    rd_en = '0;
+    rd_addr = '0;
     if (run_i && head_q != limit && !have) begin
       rd_en[head_bank]   = 1'b1;
       rd_addr[head_bank] = head_addr;
-    end else if (deliver && int'(head_q.lane) == PerWord - 1) begin
+    end else if (OutLanes == 1 && deliver && int'(head_q.lane) == PerWord - 1) begin
+      rd_en[next_bank]   = 1'b1;
+      rd_addr[next_bank] = addr_of(next_word);
+    end else if (OutLanes > 1 && run_i && have && !next_held && limit.word != head_q.word) begin
       rd_en[next_bank]   = 1'b1;
       rd_addr[next_bank] = addr_of(next_word);
     end
@@ -257,14 +296,30 @@ module bsq_growth_list #(
       wr_held[b] = word_used[b] && wr_addr[b] == held_addr_q[b];
       rd_hit[b]  = word_used[b] && wr_addr[b] == rd_addr[b];
     end
-    lane_entry = ram_rd_data_i[head_bank][int'(head_q.lane)*EntryW+:EntryW];
+    lane_entry   = ram_rd_data_i[head_bank][int'(head_q.lane)*EntryW+:EntryW];
+    second_entry = ram_rd_data_i[second_bank][int'(second.lane)*EntryW+:EntryW];
+
+    // New entries behind the kept ones
+    if (deliver) begin
+      if (OutLanes > 1 && out_valid_d[0]) begin
+        out_valid_d[OutLanes-1] = 1'b1;
+        out_entry_d[OutLanes-1] = lane_entry;
+      end else begin
+        out_valid_d[0] = 1'b1;
+        out_entry_d[0] = lane_entry;
+      end
+    end
+    if (deliver_second) begin
+      out_valid_d[OutLanes-1] = 1'b1;
+      out_entry_d[OutLanes-1] = second_entry;
+    end
   end
 
   assign ram_rd_en_o = rd_en;
   assign ram_rd_addr_o = rd_addr;
   assign out_valid_o = out_valid_q;
   assign out_entry_o = out_entry_q;
-  assign drained_o = head_q == limit && !out_valid_q;
+  assign drained_o = head_q == limit && out_valid_q == '0;
 
   // Entries from the oldest one not yet taken to the tail
   assign step_count_o = CountW'(NumW'(tail_q.word - eval_q.word)) * CountW'(PerWord) +
@@ -298,15 +353,15 @@ module bsq_growth_list #(
       end
 
       if (start_i) limit_q <= tail_q;
-      if (eval_i) eval_q <= step_up(eval_q);
+      eval_q <= step_by(eval_q, eval_i);
 
       if (rewind_i) begin
-        head_q      <= eval_i ? step_up(eval_q) : eval_q;
-        out_valid_q <= 1'b0;
+        head_q      <= step_by(eval_q, eval_i);
+        out_valid_q <= '0;
       end else begin
-        if (deliver) head_q <= step_up(head_q);
-        if (deliver) out_valid_q <= 1'b1;
-        else if (out_ready_i) out_valid_q <= 1'b0;
+        if (deliver_second) head_q <= step_up(second);
+        else if (deliver) head_q <= second;
+        out_valid_q <= out_valid_d;
       end
     end
   end
@@ -316,7 +371,7 @@ module bsq_growth_list #(
     buf_q <= left;
     if (push_n != '0) buf_tag_q <= push_tag_i;
     for (int b = 0; b < Banks; b++) if (rd_en[b]) held_addr_q[b] <= rd_addr[b];
-    if (deliver) out_entry_q <= lane_entry;
+    out_entry_q <= out_entry_d;
   end
 
   // Assertions
@@ -327,7 +382,12 @@ module bsq_growth_list #(
   initial begin
     assert (PerWord >= 1 && (Words & (Words - 1)) == 0)
     else $fatal(1, "bsq_growth_list: list words must be a power of two");
+    assert (OutLanes == 1 || (OutLanes == 2 && Banks == 2 && PerWord >= 2))
+    else $fatal(1, "bsq_growth_list: two output lanes need two banks");
   end
+  a_take_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      OutLanes == 1 || (out_take_i & ~out_valid_q) == '0 && !(out_take_i[OutLanes-1] && !out_take_i[0]));
   a_buffer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(total) <= Slots + BufCap);
   a_buffer_lane :

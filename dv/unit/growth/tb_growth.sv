@@ -594,7 +594,7 @@ module tb_growth;
   end
 
   // Squashed entries by cause
-  int unsigned squash_late;
+  int unsigned skipped;
   int unsigned squash_erasure;
   int unsigned squash_busy;
   int unsigned squash_fusion;
@@ -632,14 +632,14 @@ module tb_growth;
 
   always @(posedge clk) begin
     if (rst_n && u_growth.u_grow.e_squash) begin
-      if (u_growth.u_grow.e_late) squash_late++;
-      else if (u_growth.u_grow.e_query) squash_erasure++;
+      if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
-      if (!u_growth.u_grow.e_late && !u_growth.u_grow.w_done) begin
+      if (!u_growth.u_grow.w_done) begin
         if (u_growth.u_grow.w_upd_q && !u_growth.u_grow.upd_take) squash_update++;
         else squash_appends++;
-      end else if (!u_growth.u_grow.e_late && !u_growth.fr_push_room) squash_room++;
+      end else if (!u_growth.fr_push_room) squash_room++;
     end
+    if (rst_n) skipped += $countones(u_growth.u_grow.skip);
     if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
     if (rst_n && u_growth.u_fuse.u_wait) fusion_waits++;
   end
@@ -677,6 +677,34 @@ module tb_growth;
     end
   end
 `endif
+
+  // List lane of each entry in the grow slots, so that skips are counted by
+  // the lane of the list word they came from
+  localparam int unsigned GrowSlots = 8;
+  int unsigned lane_skips[3];
+  int out_lane[2];
+  int slot_lane[GrowSlots];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int tail = int'(u_growth.u_grow.tail_q) % GrowSlots;
+      automatic int next_lane[2] = out_lane;
+      for (int k = 0; k < 2; k++)
+      if (u_growth.u_grow.f0_take[k]) slot_lane[(tail+k)%GrowSlots] = out_lane[k];
+      for (int j = 0; j < 2; j++)
+      if (u_growth.u_grow.skip[j]) lane_skips[slot_lane[u_growth.u_grow.cand_slot[j]]]++;
+      if (u_growth.fr_out_take[0] && !u_growth.fr_out_take[1]) next_lane[0] = out_lane[1];
+      if (u_growth.u_frontier.deliver_second) begin
+        next_lane[0] = int'(u_growth.u_frontier.head_q.lane);
+        next_lane[1] = int'(u_growth.u_frontier.second.lane);
+      end else if (u_growth.u_frontier.deliver) begin
+        if (u_growth.u_frontier.out_valid_d[1])
+          next_lane[1] = int'(u_growth.u_frontier.head_q.lane);
+        else next_lane[0] = int'(u_growth.u_frontier.head_q.lane);
+      end
+      out_lane = next_lane;
+    end
+  end
 
   // Cycles by phase
   int unsigned steps_seen;
@@ -1480,14 +1508,14 @@ module tb_growth;
   always @(posedge clk) begin
     if (trace && u_growth.u_grow.e_valid)
       $display(
-          "%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
+          "%0d E (%0d,%0d,%0d) root %0d act %0d slot %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
           cycle,
           u_growth.u_grow.e_vtx.t,
           u_growth.u_grow.e_vtx.y,
           u_growth.u_grow.e_vtx.x,
           u_growth.u_grow.e_root,
           u_growth.u_grow.e_active,
-          u_growth.u_grow.e_late,
+          u_growth.u_grow.e_slot,
           u_growth.u_grow.e_squash,
           u_growth.u_grow.g_before,
           u_growth.u_grow.absorb,
@@ -1682,7 +1710,7 @@ module tb_growth;
       int unsigned grow_entries;
       int unsigned fusion_sum;
       int unsigned fusion_entries;
-      int unsigned late0;
+      int unsigned skipped0;
       int unsigned appends0;
       int unsigned update0;
       int unsigned room0;
@@ -1697,7 +1725,7 @@ module tb_growth;
       grow_entries = 0;
       fusion_sum = 0;
       fusion_entries = 0;
-      late0 = squash_late;
+      skipped0 = skipped;
       appends0 = squash_appends;
       update0 = squash_update;
       room0 = squash_room;
@@ -1722,8 +1750,8 @@ module tb_growth;
           real'(grow_sum) / real'(grow_entries), grow_sum, grow_entries,
           real'(fusion_sum) / real'(fusion_entries), fusion_sum, fusion_entries, steps);
       $display(
-          "d=17, p=0.5%%: squashes for a late root %0d, appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
-          squash_late - late0, squash_appends - appends0, squash_update - update0,
+          "d=17, p=0.5%%: skipped entries %0d, squashes for appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
+          skipped - skipped0, squash_appends - appends0, squash_update - update0,
           squash_room - room0, squash_fusion - turned0, fusion_waits - waits0);
       $display(
           "d=17, p=0.5%%: grow cycles without an entry %0d before the first, %0d between, %0d after the last",
@@ -1738,8 +1766,8 @@ module tb_growth;
           rate_fusion_entries);
     end
     $display(
-        "squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
-        squash_late, squash_erasure, squash_busy, squash_fusion);
+        "skipped entries %0d, squashes: erasure %0d, write stage busy %0d; fusion entries turned back %0d",
+        skipped, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
