@@ -95,18 +95,29 @@ module bsq_growth_grow
   endfunction
 
 
-  // Entries in flight from their find to evaluate or to their pushback. An
-  // entry is dispatched once its answer is in: an active or boundary one is
-  // read from the plane, an inactive one is skipped and pushed back, and a
-  // skipped slot stays as gone until the head passes it. An entry turned back
-  // at evaluate is read again three cycles later and keeps its answer, so no
-  // find is repeated and the frontier list is never rewound. Eight slots
-  // cover the find and the read of one active entry a cycle.
-  localparam int unsigned EntrySlots = 8;
-  localparam int unsigned EntrySlotW = $clog2(EntrySlots);
+  // Entries wait for their answers in find slots and are dispatched in order
+  // once the answer is in, two a cycle. An active or boundary entry moves to a
+  // read slot and is read from the plane, one a cycle, and an inactive one goes
+  // to the skip stage and back to the list. An entry turned back at evaluate is
+  // read again from its read slot, with the ones behind it, and keeps its
+  // answer, so no find is repeated and the frontier list is never rewound.
+  // Eight find slots cover the answer latency at close to two entries a
+  // cycle, and four read slots the plane's latency at one.
+  localparam int unsigned FindSlots = 8;
+  localparam int unsigned FindSlotW = $clog2(FindSlots);
+  localparam int unsigned ReadSlots = 4;
+  localparam int unsigned ReadSlotW = $clog2(ReadSlots);
 
-  // Slot number and a wrap bit
-  typedef logic [EntrySlotW:0] ptr_t;
+  // Slot numbers with a wrap bit
+  typedef logic [FindSlotW:0] find_ptr_t;
+  typedef logic [ReadSlotW:0] read_ptr_t;
+
+  typedef struct packed {
+    vtx_t         vtx;
+    short_label_t root;
+    logic         active;
+    logic         bnd;
+  } slot_t;
 
   logic                            replay;
   logic                            epoch_q;
@@ -114,27 +125,37 @@ module bsq_growth_grow
   logic                            read_go;
   logic                            hold_reads;
   logic         [             1:0] answer_lane;
-  ptr_t                            tail_q;
-  ptr_t                            head_q;
-  ptr_t                            read_q;
-  ptr_t                            answered_q;
-  ptr_t                            answered_next;
-  ptr_t                            in_use;
+  find_ptr_t                       tail_q;
+  find_ptr_t                       dispatch_q;
+  find_ptr_t                       answered_q;
+  find_ptr_t                       answered_next;
+  find_ptr_t                       in_use;
+  read_ptr_t                       r_tail_q;
+  read_ptr_t                       r_read_q;
+  read_ptr_t                       r_head_q;
   logic         [VpNbrLatency-1:0] read_valid_q;
-  vtx_t         [  EntrySlots-1:0] slot_vtx_q;
-  short_label_t [  EntrySlots-1:0] slot_root_q;
-  logic         [  EntrySlots-1:0] slot_active_q;
-  logic         [  EntrySlots-1:0] slot_bnd_q;
-  logic         [  EntrySlots-1:0] slot_gone_q;
+  vtx_t         [   FindSlots-1:0] slot_vtx_q;
+  short_label_t [   FindSlots-1:0] slot_root_q;
+  logic         [   FindSlots-1:0] slot_active_q;
+  logic         [   FindSlots-1:0] slot_bnd_q;
+  slot_t        [   ReadSlots-1:0] r_slot_q;
+  logic                            upd_held_q;
+  logic                            upd_defer;
 
-  function automatic logic [EntrySlotW-1:0] slot_of(ptr_t p);
-    return p[EntrySlotW-1:0];
+  function automatic logic [FindSlotW-1:0] find_slot(find_ptr_t p);
+    return p[FindSlotW-1:0];
   endfunction
 
-  // Finds, the second only when no size update shares the cycle
-  assign in_use = tail_q - head_q;
-  assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < EntrySlots;
-  assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < EntrySlots - 1 &&
+  function automatic logic [ReadSlotW-1:0] read_slot(read_ptr_t p);
+    return p[ReadSlotW-1:0];
+  endfunction
+
+  // Finds on both lanes. A size update can only share the cycle with a lane 0
+  // find, so while a second entry waits the update queue is held back until
+  // it has two or more, and an update once offered stays offered.
+  assign in_use = tail_q - dispatch_q;
+  assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < FindSlots;
+  assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < FindSlots - 1 &&
       !update_valid_o;
   assign entry_take_o = f0_take;
   assign find_valid_o = f0_take;
@@ -147,21 +168,21 @@ module bsq_growth_grow
   // answers only our finds
   assign answer_lane[0] = find_rsp_valid_i[0] && find_rsp_i[0].tag == '0;
   assign answer_lane[1] = find_rsp_valid_i[1];
-  assign answered_next  = answered_q + ptr_t'(answer_lane[0]) + ptr_t'(answer_lane[1]);
+  assign answered_next  = answered_q + find_ptr_t'(answer_lane[0]) + find_ptr_t'(answer_lane[1]);
 
-  // Dispatch of the two oldest entries not yet dispatched. An answer of this
-  // cycle is used as it arrives.
+  // Dispatch of the two oldest entries, an answer of this cycle used as it
+  // arrives. Reads left over from a turn-back go first.
   localparam int unsigned SkipCap = 2;
 
   logic [1:0] cand_known;
   logic [1:0] cand_read;
-  logic [1:0] cand_skip;
-  logic [1:0] cand_gone;
-  short_label_t [1:0] cand_root;
-  logic [1:0][EntrySlotW-1:0] cand_slot;
+  slot_t [1:0] cand;
   logic [1:0] go;
   logic [1:0] skip;
-  logic [EntrySlotW-1:0] read_slot;
+  logic reread;
+  logic r_room;
+  logic dispatch_read;
+  slot_t read_entry;
   logic [1:0] skip_n_q;
   short_label_t [SkipCap-1:0] skip_root_q;
   idx_t [SkipCap-1:0] skip_idx_q;
@@ -170,47 +191,45 @@ module bsq_growth_grow
   short_label_t [SkipCap-1:0] skip_root_d;
   idx_t [SkipCap-1:0] skip_idx_d;
 
+  assign reread = r_read_q != r_tail_q;
+  assign r_room = int'(read_ptr_t'(r_tail_q - r_head_q)) < ReadSlots;
 
   always_comb begin
-    automatic ptr_t gap = answered_q - read_q;
-    automatic ptr_t pending = tail_q - read_q;
-    automatic logic read_taken = 1'b0;
+    automatic find_ptr_t gap = answered_q - dispatch_q;
+    automatic find_ptr_t pending = tail_q - dispatch_q;
+    automatic logic read_taken = reread || !r_room;
     for (int j = 0; j < 2; j++) begin
-      automatic ptr_t p = read_q + ptr_t'(j);
-      automatic logic active;
-      automatic logic bnd;
-      cand_slot[j] = slot_of(p);
-      cand_gone[j] = 1'b0;
+      automatic logic [FindSlotW-1:0] slot = find_slot(dispatch_q + find_ptr_t'(j));
+      cand[j].vtx = slot_vtx_q[slot];
       if (int'(gap) > j) begin
-        cand_known[j] = 1'b1;
-        cand_gone[j] = slot_gone_q[cand_slot[j]];
-        active = slot_active_q[cand_slot[j]];
-        bnd = slot_bnd_q[cand_slot[j]];
-        cand_root[j] = slot_root_q[cand_slot[j]];
+        cand_known[j]  = 1'b1;
+        cand[j].root   = slot_root_q[slot];
+        cand[j].active = slot_active_q[slot];
+        cand[j].bnd    = slot_bnd_q[slot];
       end else begin
         automatic int lane = j - int'(gap);
-        cand_known[j] = answer_lane[lane];
-        active = find_rsp_i[lane].attr.parity && !find_rsp_i[lane].attr.boundary;
-        bnd = find_rsp_i[lane].attr.boundary;
-        cand_root[j] = short_label_t'(find_rsp_i[lane].root);
+        cand_known[j]  = answer_lane[lane];
+        cand[j].root   = short_label_t'(find_rsp_i[lane].root);
+        cand[j].active = find_rsp_i[lane].attr.parity && !find_rsp_i[lane].attr.boundary;
+        cand[j].bnd    = find_rsp_i[lane].attr.boundary;
       end
       cand_known[j] = cand_known[j] && int'(pending) > j;
-      cand_read[j]  = !cand_gone[j] && (active || bnd);
-      cand_skip[j]  = !cand_gone[j] && !active && !bnd;
+      cand_read[j]  = cand[j].active || cand[j].bnd;
     end
 
     go   = '0;
     skip = '0;
     for (int j = 0; j < 2; j++) begin
       if ((j == 0 || go[0]) && cand_known[j] && run_i && !hold_reads &&
-          (cand_gone[j] || (cand_read[j] && !read_taken) || (cand_skip[j] && skip_room))) begin
+          (cand_read[j] ? !read_taken : skip_room)) begin
         go[j]   = 1'b1;
-        skip[j] = cand_skip[j];
+        skip[j] = !cand_read[j];
         if (cand_read[j]) read_taken = 1'b1;
       end
     end
-    read_go = (go[0] && cand_read[0]) || (go[1] && cand_read[1]);
-    read_slot = (go[0] && cand_read[0]) ? cand_slot[0] : cand_slot[1];
+    dispatch_read = (go[0] && cand_read[0]) || (go[1] && cand_read[1]);
+    read_entry = (go[0] && cand_read[0]) ? cand[0] : cand[1];
+    read_go = run_i && !hold_reads && (reread || dispatch_read);
 
     // Skipped entries leave in order, lane 0 first
     skip_root_d = skip_root_q;
@@ -219,8 +238,8 @@ module bsq_growth_grow
       automatic int n = 0;
       for (int j = 0; j < 2; j++) begin
         if (skip[j]) begin
-          skip_root_d[n] = cand_root[j];
-          skip_idx_d[n]  = vtx_to_idx(slot_vtx_q[cand_slot[j]]);
+          skip_root_d[n] = cand[j].root;
+          skip_idx_d[n]  = vtx_to_idx(cand[j].vtx);
           n++;
         end
       end
@@ -230,15 +249,13 @@ module bsq_growth_grow
   assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = slot_vtx_q[read_slot];
+    nbr_req_o.vtx = reread ? r_slot_q[read_slot(r_read_q)].vtx : read_entry.vtx;
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
-  // Oldest slot not gone, which is the entry at evaluate, and the head after
-  // this cycle's skips and evaluation
-  ptr_t e_ptr;
-  ptr_t head_next;
-  logic [EntrySlotW-1:0] e_slot;
+  // The entry at evaluate
+  logic [ReadSlotW-1:0] e_slot;
+  assign e_slot = read_slot(r_head_q);
 
   // Erasure state
   logic [3:0] ers_left_q;
@@ -377,9 +394,9 @@ module bsq_growth_grow
 
   always_comb begin
     e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
-    e_root = label_t'(slot_root_q[e_slot]);
-    e_bnd_root = slot_bnd_q[e_slot];
-    e_active = slot_active_q[e_slot];
+    e_root = label_t'(r_slot_q[e_slot].root);
+    e_bnd_root = r_slot_q[e_slot].bnd;
+    e_active = r_slot_q[e_slot].active;
     g_before = nbr_rsp_i.center.grow;
     g_new = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
@@ -434,30 +451,6 @@ module bsq_growth_grow
   assign skip_push = skip_n_q != '0 && !w_first_q && push_room_i && run_i && !abort_i;
   assign skip_room = skip_n_q == '0 || skip_push;
 
-  always_comb begin
-    automatic ptr_t used = tail_q - head_q;
-    automatic logic found = 1'b0;
-    automatic logic found_next = 1'b0;
-    automatic logic [EntrySlots-1:0] gone_next = slot_gone_q;
-    for (int j = 0; j < 2; j++) if (skip[j]) gone_next[cand_slot[j]] = 1'b1;
-    e_ptr = tail_q;
-    head_next = tail_q;
-    for (int k = 0; k < EntrySlots; k++) begin
-      automatic ptr_t p = head_q + ptr_t'(k);
-      if (k < int'(used) && !found && !slot_gone_q[slot_of(p)]) begin
-        e_ptr = p;
-        found = 1'b1;
-      end
-      if (k < int'(used) && !found_next && !gone_next[slot_of(
-              p
-          )] && !(e_advance && p == e_ptr)) begin
-        head_next  = p;
-        found_next = 1'b1;
-      end
-    end
-    e_slot = slot_of(e_ptr);
-  end
-
   assign replay = e_squash;
   assign eval_o = 2'(e_advance) + (skip_push ? skip_n_q : 2'd0);
 
@@ -478,6 +471,9 @@ module bsq_growth_grow
     ers_q_o.row = ers_pick[1] ? ers_vtx_q.y : ers_vtx_q.y - YW'(1);
     ers_q_o.col = ers_pick[0] ? ers_j : ers_j - YW'(1);
   end
+
+  assign upd_defer = run_i && !abort_i && entry_valid_i[1] && int'(in_use) < FindSlots - 1 && !upd_held_q &&
+      uq_count_q < 3'd2;
 
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
@@ -527,7 +523,7 @@ module bsq_growth_grow
     aq_store = aq_push && (!aq_bypass || aq_left != '0);
     for (int s = 0; s < 6; s++) aq_nbr[s] = nbr_idx(aq_head.idx, s, aq_head.rho);
     uq_last = uq_tail_q - 2'd1;
-    uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    uq_pop = uq_count_q != '0 && !upd_defer && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     w_upd_size = 3'($countones(w_abs_q));
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
@@ -580,7 +576,7 @@ module bsq_growth_grow
       app_idx_o[k]   = aq_head.bnd[app_slot[k]] ? BoundaryIdx : aq_nbr[app_slot[k]];
     end
 
-    update_valid_o = uq_count_q != '0;
+    update_valid_o = uq_count_q != '0 && !upd_defer;
     update_o = '0;
     update_o.label = label_t'(uq_q[uq_head_q].label);
     update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
@@ -605,12 +601,14 @@ module bsq_growth_grow
     if (!rst_ni) begin
       epoch_q      <= 1'b0;
       tail_q       <= '0;
-      head_q       <= '0;
-      read_q       <= '0;
+      dispatch_q   <= '0;
       answered_q   <= '0;
+      r_tail_q     <= '0;
+      r_read_q     <= '0;
+      r_head_q     <= '0;
       read_valid_q <= '0;
-      slot_gone_q  <= '0;
       skip_n_q     <= '0;
+      upd_held_q   <= 1'b0;
       w_valid_q    <= 1'b0;
       w_first_q    <= 1'b0;
       w_upd_q      <= 1'b0;
@@ -626,25 +624,27 @@ module bsq_growth_grow
       fusion_q     <= '0;
     end else begin
       answered_q <= answered_next;
-      tail_q <= tail_q + ptr_t'(f0_take[0]) + ptr_t'(f0_take[1]);
-      head_q <= head_next;
-      read_q <= read_q + ptr_t'(go[0]) + ptr_t'(go[1]);
+      tail_q <= tail_q + find_ptr_t'(f0_take[0]) + find_ptr_t'(f0_take[1]);
+      dispatch_q <= dispatch_q + find_ptr_t'(go[0]) + find_ptr_t'(go[1]);
+      if (dispatch_read) r_tail_q <= r_tail_q + 1'b1;
+      if (read_go) r_read_q <= r_read_q + 1'b1;
+      if (e_advance) r_head_q <= r_head_q + 1'b1;
       read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
-      for (int j = 0; j < 2; j++) if (skip[j]) slot_gone_q[cand_slot[j]] <= 1'b1;
-      for (int k = 0; k < 2; k++) if (f0_take[k]) slot_gone_q[slot_of(tail_q+ptr_t'(k))] <= 1'b0;
       if (skip_room) skip_n_q <= 2'(skip[0]) + 2'(skip[1]);
+      upd_held_q <= update_valid_o && !update_ready_i;
 
       if (replay) begin
         epoch_q      <= !epoch_q;
-        read_q       <= e_ptr;
+        r_read_q     <= r_head_q;
         read_valid_q <= '0;
       end
 
       // Out of the grow phase, entries are dropped as their answers come
       if (!run_i) begin
-        head_q   <= answered_next;
-        read_q   <= answered_next;
-        skip_n_q <= '0;
+        dispatch_q <= answered_next;
+        r_read_q   <= r_tail_q;
+        r_head_q   <= r_tail_q;
+        skip_n_q   <= '0;
       end
 
       // Erasure queries of one entry, one a cycle
@@ -700,8 +700,8 @@ module bsq_growth_grow
   // Datapath registers
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 2; k++) begin
-      automatic logic [EntrySlotW-1:0] slot = slot_of(tail_q + ptr_t'(k));
-      automatic logic [EntrySlotW-1:0] answered_slot = slot_of(answered_q + ptr_t'(k));
+      automatic logic [FindSlotW-1:0] slot = find_slot(tail_q + find_ptr_t'(k));
+      automatic logic [FindSlotW-1:0] answered_slot = find_slot(answered_q + find_ptr_t'(k));
       if (f0_take[k]) slot_vtx_q[slot] <= entry_vtx_i[k];
       if (answer_lane[k]) begin
         slot_root_q[answered_slot]   <= short_label_t'(find_rsp_i[k].root);
@@ -711,6 +711,7 @@ module bsq_growth_grow
     end
     skip_root_q <= skip_root_d;
     skip_idx_q  <= skip_idx_d;
+    if (dispatch_read) r_slot_q[read_slot(r_tail_q)] <= read_entry;
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -720,7 +721,7 @@ module bsq_growth_grow
     if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
     if (e_query) ers_mask_q <= '0;
 
-    if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
+    if (uq_count_q != '0 && !upd_defer && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
       uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
     if (upd_take && uq_merge) begin
       uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_size;
@@ -762,7 +763,8 @@ module bsq_growth_grow
 
   // The write stage's last cycle counts as idle, because its appends are in
   // the fusion list by the next cycle
-  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 || skip_n_q != '0 ||
+  assign busy_o = dispatch_q != tail_q || answered_q != tail_q || r_head_q != r_tail_q ||
+      read_valid_q != '0 || skip_n_q != '0 ||
       (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0 ||
       (aq_count_q != '0 && !(aq_pop && aq_count_q == 2'd1)) || aq_store;
   assign upd_busy_o = uq_count_q != '0;
@@ -783,7 +785,8 @@ module bsq_growth_grow
         if (answer_lane[k]) begin
           automatic sent_t sent_head = sent_q.pop_front();
           a_answer_label : assert (sent_head.label == find_rsp_i[k].label);
-          a_answer_entry : assert (sent_head.vtx == slot_vtx_q[slot_of(answered_q+ptr_t'(k))]);
+          a_answer_entry :
+          assert (sent_head.vtx == slot_vtx_q[find_slot(answered_q+find_ptr_t'(k))]);
         end
       end
       for (int k = 0; k < 2; k++)
@@ -792,7 +795,7 @@ module bsq_growth_grow
   end
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[e_slot]);
+      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == r_slot_q[e_slot].vtx);
   a_answer_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[0] |-> answered_q != tail_q);
   a_answer_lanes :

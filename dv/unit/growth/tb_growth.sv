@@ -692,7 +692,8 @@ module tb_growth;
       for (int k = 0; k < 2; k++)
       if (u_growth.u_grow.f0_take[k]) slot_lane[(tail+k)%GrowSlots] = out_lane[k];
       for (int j = 0; j < 2; j++)
-      if (u_growth.u_grow.skip[j]) lane_skips[slot_lane[u_growth.u_grow.cand_slot[j]]]++;
+      if (u_growth.u_grow.skip[j])
+        lane_skips[slot_lane[(int'(u_growth.u_grow.dispatch_q)+j)%GrowSlots]]++;
       if (u_growth.fr_out_take[0] && !u_growth.fr_out_take[1]) next_lane[0] = out_lane[1];
       if (u_growth.u_frontier.deliver_second) begin
         next_lane[0] = int'(u_growth.u_frontier.head_q.lane);
@@ -1167,7 +1168,7 @@ module tb_growth;
   int unsigned abandon_worst;
 
   task automatic run_abandoned(string name, bsq_window w, int index, engine_phase_e at, int delay,
-                               bsq_window next);
+                               bsq_window next, bit at_skip = 1'b0);
     longint unsigned t0;
     int owed;
     int spent;
@@ -1190,6 +1191,14 @@ module tb_growth;
       end
     end
     for (int k = 0; k < delay && phase == at; k++) @(negedge clk);
+    // Or once entries are being skipped, in a later grow phase if need be
+    while (at_skip && !(phase == at && u_growth.u_grow.skip != '0)) begin
+      @(negedge clk);
+      if (grown_valid || cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no entry skipped before the result", name));
+        $fatal(1, "TEST FAILED");
+      end
+    end
     if (phase != at) begin
       fail($sformatf("%s: phase %s left before the abandon", name, at.name()));
       $fatal(1, "TEST FAILED");
@@ -1316,6 +1325,81 @@ module tb_growth;
     for (int y = 1; y < 17; y += 2) defect_at(w, 2, y, 3);
     for (int x = 0; x < 8; x += 2) defect_at(w, 2, 0, x);
     run_window("merge chain", w, 8);
+  endtask
+
+  // Inactive entries, which the grow phase skips: even clusters (time runs of
+  // four seeds) around one seed that grows for several steps and makes some of
+  // them odd again, and random d = 17 windows of four steps or more, also with
+  // erasures, busy ports and table stalls, and abandoned while skipping
+  task automatic skip_runs();
+    bsq_window w;
+    bsq_window next;
+    int found;
+    int unsigned skipped_before;
+
+    for (int k = 0; k < 2; k++) begin
+      w = empty_window(17, 24, 12);
+      for (int t0 = 3; t0 < 20; t0 += 9)
+      for (int y = 0; y < 17; y += 5)
+      for (int x = 1; x < 8; x += 4) for (int t = t0; t < t0 + 4; t++) defect_at(w, t, y, x);
+      defect_at(w, 9 + k, 8, 3);
+      table_stalls = k == 1;
+      busy_ports = k == 1;
+      skipped_before = skipped;
+      run_window($sformatf("even runs around a seed %0d", k), w, 130 + k);
+      if (w.work.growth_steps < 4 || skipped == skipped_before) begin
+        $display("ERROR even runs around a seed %0d: %0d steps, %0d entries skipped", k,
+                 w.work.growth_steps, skipped - skipped_before);
+        errors++;
+      end
+    end
+    table_stalls = 1'b0;
+    busy_ports = 1'b0;
+
+    found = 0;
+    for (int k = 0; k < 400 && found < 6; k++) begin
+      w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, (found >= 4) ? 5_000 : 0, 1'b1);
+      w.decode();
+      if (w.lost == LostNone && w.work.growth_steps >= 4) begin
+        table_stalls = found == 2 || found == 5;
+        busy_ports = found >= 2;
+        skipped_before = skipped;
+        run_window($sformatf("four steps %0d", found), w, 140 + found);
+        if (skipped == skipped_before) begin
+          $display("ERROR four steps %0d: no entry skipped", found);
+          errors++;
+        end
+        found++;
+      end
+    end
+    table_stalls = 1'b0;
+    busy_ports   = 1'b0;
+    if (found < 6) begin
+      $display("ERROR only %0d random windows of four steps or more found", found);
+      errors++;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      w = empty_window(17, 24, 12);
+      for (int t0 = 3; t0 < 20; t0 += 9)
+      for (int y = 0; y < 17; y += 5)
+      for (int x = 1; x < 8; x += 4) for (int t = t0; t < t0 + 4; t++) defect_at(w, t, y, x);
+      defect_at(w, 9, 8, 3);
+      next = random_window(11, 1'b1, 12, 6, 1'b1, 1'b1, 20_000, 0, 1'b1);
+      busy_ports = k == 1;
+      run_abandoned($sformatf("abandoned while skipping %0d", k), w, 150 + 2 * k, PhaseGrow, 1,
+                    next, 1'b1);
+    end
+    busy_ports = 1'b0;
+
+    $display("skipped entries by list lane: %0d %0d %0d", lane_skips[0], lane_skips[1],
+             lane_skips[2]);
+    for (int lane = 0; lane < int'(bsq_growth_pkg::entries_per_word(Cfg)); lane++) begin
+      if (lane_skips[lane] == 0) begin
+        $display("ERROR no entry skipped from lane %0d of a list word", lane);
+        errors++;
+      end
+    end
   endtask
 
   // Erased data qubits, each on its own, in the first layers of a d = 17
@@ -1642,6 +1726,8 @@ module tb_growth;
     busy_ports = 1'b1;
     erased_row_runs();
     busy_ports = 1'b0;
+
+    skip_runs();
 
     // Aborted loads, each window then loaded again. The ports are busy, so
     // that a vertex stays in labelling past the abort.
