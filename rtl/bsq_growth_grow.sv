@@ -101,15 +101,17 @@ module bsq_growth_grow
   // to the skip stage and back to the list. An entry turned back at evaluate is
   // read again from its read slot, with the ones behind it, and keeps its
   // answer, so no find is repeated and the frontier list is never rewound.
-  // Eight find slots cover the answer latency at close to two entries a
-  // cycle, and four read slots the plane's latency at one.
-  localparam int unsigned FindSlots = 8;
+  // Ten find slots cover the answer latency at two entries a cycle, and four
+  // read slots the plane's latency at one.
+  localparam int unsigned FindSlots = 10;
   localparam int unsigned FindSlotW = $clog2(FindSlots);
   localparam int unsigned ReadSlots = 4;
   localparam int unsigned ReadSlotW = $clog2(ReadSlots);
 
-  // Slot numbers with a wrap bit
-  typedef logic [FindSlotW:0] find_ptr_t;
+  // Find positions count modulo twice the slots and read positions carry a
+  // wrap bit, so that a full ring differs from an empty one
+  localparam int unsigned FindPos = 2 * FindSlots;
+  typedef logic [$clog2(FindPos)-1:0] find_ptr_t;
   typedef logic [ReadSlotW:0] read_ptr_t;
 
   typedef struct packed {
@@ -142,8 +144,19 @@ module bsq_growth_grow
   logic                            upd_held_q;
   logic                            upd_defer;
 
+  function automatic find_ptr_t find_add(find_ptr_t p, logic [1:0] count);
+    int unsigned sum;
+    sum = int'(p) + int'(count);
+    return find_ptr_t'((sum >= FindPos) ? sum - FindPos : sum);
+  endfunction
+
+  function automatic find_ptr_t find_diff(find_ptr_t later, find_ptr_t earlier);
+    return find_ptr_t'((later >= earlier) ? int'(later) - int'(earlier) :
+                       int'(later) + FindPos - int'(earlier));
+  endfunction
+
   function automatic logic [FindSlotW-1:0] find_slot(find_ptr_t p);
-    return p[FindSlotW-1:0];
+    return FindSlotW'((int'(p) >= FindSlots) ? int'(p) - FindSlots : int'(p));
   endfunction
 
   function automatic logic [ReadSlotW-1:0] read_slot(read_ptr_t p);
@@ -153,7 +166,7 @@ module bsq_growth_grow
   // Finds on both lanes. A size update can only share the cycle with a lane 0
   // find, so while a second entry waits the update queue is held back until
   // it has two or more, and an update once offered stays offered.
-  assign in_use = tail_q - dispatch_q;
+  assign in_use = find_diff(tail_q, dispatch_q);
   assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < FindSlots;
   assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < FindSlots - 1 &&
       !update_valid_o;
@@ -168,7 +181,7 @@ module bsq_growth_grow
   // answers only our finds
   assign answer_lane[0] = find_rsp_valid_i[0] && find_rsp_i[0].tag == '0;
   assign answer_lane[1] = find_rsp_valid_i[1];
-  assign answered_next  = answered_q + find_ptr_t'(answer_lane[0]) + find_ptr_t'(answer_lane[1]);
+  assign answered_next  = find_add(answered_q, 2'(answer_lane[0]) + 2'(answer_lane[1]));
 
   // Dispatch of the two oldest entries, an answer of this cycle used as it
   // arrives. Reads left over from a turn-back go first.
@@ -195,11 +208,11 @@ module bsq_growth_grow
   assign r_room = int'(read_ptr_t'(r_tail_q - r_head_q)) < ReadSlots;
 
   always_comb begin
-    automatic find_ptr_t gap = answered_q - dispatch_q;
-    automatic find_ptr_t pending = tail_q - dispatch_q;
+    automatic find_ptr_t gap = find_diff(answered_q, dispatch_q);
+    automatic find_ptr_t pending = find_diff(tail_q, dispatch_q);
     automatic logic read_taken = reread || !r_room;
     for (int j = 0; j < 2; j++) begin
-      automatic logic [FindSlotW-1:0] slot = find_slot(dispatch_q + find_ptr_t'(j));
+      automatic logic [FindSlotW-1:0] slot = find_slot(find_add(dispatch_q, 2'(j)));
       cand[j].vtx = slot_vtx_q[slot];
       if (int'(gap) > j) begin
         cand_known[j]  = 1'b1;
@@ -624,8 +637,8 @@ module bsq_growth_grow
       fusion_q     <= '0;
     end else begin
       answered_q <= answered_next;
-      tail_q <= tail_q + find_ptr_t'(f0_take[0]) + find_ptr_t'(f0_take[1]);
-      dispatch_q <= dispatch_q + find_ptr_t'(go[0]) + find_ptr_t'(go[1]);
+      tail_q <= find_add(tail_q, 2'(f0_take[0]) + 2'(f0_take[1]));
+      dispatch_q <= find_add(dispatch_q, 2'(go[0]) + 2'(go[1]));
       if (dispatch_read) r_tail_q <= r_tail_q + 1'b1;
       if (read_go) r_read_q <= r_read_q + 1'b1;
       if (e_advance) r_head_q <= r_head_q + 1'b1;
@@ -700,8 +713,8 @@ module bsq_growth_grow
   // Datapath registers
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 2; k++) begin
-      automatic logic [FindSlotW-1:0] slot = find_slot(tail_q + find_ptr_t'(k));
-      automatic logic [FindSlotW-1:0] answered_slot = find_slot(answered_q + find_ptr_t'(k));
+      automatic logic [FindSlotW-1:0] slot = find_slot(find_add(tail_q, 2'(k)));
+      automatic logic [FindSlotW-1:0] answered_slot = find_slot(find_add(answered_q, 2'(k)));
       if (f0_take[k]) slot_vtx_q[slot] <= entry_vtx_i[k];
       if (answer_lane[k]) begin
         slot_root_q[answered_slot]   <= short_label_t'(find_rsp_i[k].root);
@@ -786,7 +799,7 @@ module bsq_growth_grow
           automatic sent_t sent_head = sent_q.pop_front();
           a_answer_label : assert (sent_head.label == find_rsp_i[k].label);
           a_answer_entry :
-          assert (sent_head.vtx == slot_vtx_q[find_slot(answered_q+find_ptr_t'(k))]);
+          assert (sent_head.vtx == slot_vtx_q[find_slot(find_add(answered_q, 2'(k)))]);
         end
       end
       for (int k = 0; k < 2; k++)

@@ -680,7 +680,7 @@ module tb_growth;
 
   // List lane of each entry in the grow slots, so that skips are counted by
   // the lane of the list word they came from
-  localparam int unsigned GrowSlots = 8;
+  localparam int unsigned GrowSlots = 10;
   int unsigned lane_skips[3];
   int out_lane[2];
   int slot_lane[GrowSlots];
@@ -1338,11 +1338,11 @@ module tb_growth;
     int unsigned skipped_before;
 
     for (int k = 0; k < 2; k++) begin
-      w = empty_window(17, 24, 12);
-      for (int t0 = 3; t0 < 20; t0 += 9)
+      w = empty_window(17, 12, 6);
+      for (int t0 = 1; t0 < 8; t0 += 6)
       for (int y = 0; y < 17; y += 5)
       for (int x = 1; x < 8; x += 4) for (int t = t0; t < t0 + 4; t++) defect_at(w, t, y, x);
-      defect_at(w, 9 + k, 8, 3);
+      defect_at(w, 5 + k, 8, 3);
       table_stalls = k == 1;
       busy_ports = k == 1;
       skipped_before = skipped;
@@ -1727,8 +1727,6 @@ module tb_growth;
     erased_row_runs();
     busy_ports = 1'b0;
 
-    skip_runs();
-
     // Aborted loads, each window then loaded again. The ports are busy, so
     // that a vertex stays in labelling past the abort.
     for (int k = 0; k < 4; k++) begin
@@ -1844,6 +1842,9 @@ module tb_growth;
           grow_head_idle - head0, grow_mid_idle - mid0, grow_tail_idle - tail0);
     end
 `endif
+    // After the rate windows, so that those stay the same windows
+    skip_runs();
+
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(
           "random windows with ready ports: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), fill included",
