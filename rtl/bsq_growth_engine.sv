@@ -770,7 +770,6 @@ module bsq_growth_engine
       .nbr_req_o       (gr_nbr),
       .nbr_valid_i     (nbr_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
-      .nbr_idx_i       (rsp_idx),
       .wr_valid_o      (gr_wr_valid),
       .wr_o            (gr_wr),
       .push_valid_o    (gr_push_valid),

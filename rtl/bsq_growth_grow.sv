@@ -55,7 +55,6 @@ module bsq_growth_grow
     output nbr_req_t                               nbr_req_o,
     input  logic                                   nbr_valid_i,
     input  nbr_rsp_t                               nbr_rsp_i,
-    input  idx_t                                   nbr_idx_i,
     output logic                                   wr_valid_o,
     output wr_t                                    wr_o,
     // Frontier pushes and fusion appends
@@ -377,8 +376,10 @@ module bsq_growth_grow
   idx_t delta;
 
   always_comb begin
-    e_vtx = nbr_rsp_i.vtx;
-    e_idx = nbr_idx_i;
+    // The center comes from the read slot, so that no index is formed from
+    // the response on the way to the forwarding compares
+    e_vtx = r_slot_q[e_slot].vtx;
+    e_idx = vtx_to_idx(e_vtx);
     e_rho = idx_rho(e_idx, basis_i);
     delta = w_idx_q - e_idx;
     fwd_center = '0;

@@ -1331,11 +1331,38 @@ module tb_growth;
   // four seeds) around one seed that grows for several steps and makes some of
   // them odd again, and random d = 17 windows of four steps or more, also with
   // erasures, busy ports and table stalls, and abandoned while skipping
+  // Labels of the model whose cluster was even at a step's start and
+  // active at a later one, and boundary clusters after growth
+  function automatic int reactivated(bsq_window w);
+    bsq_window c = w.copy();
+    bit was_even[int];
+    int count = 0;
+    void'(c.load_window());
+    while (c.any_active()) begin
+      foreach (c.cl_parent[l]) begin
+        automatic int r = c.find(l);
+        if (was_even.exists(l) && c.active(r)) count++;
+        if (!c.active(r) && !c.cl_boundary[r]) was_even[l] = 1'b1;
+        else was_even.delete(l);
+      end
+      if (!c.grow_step()) break;
+    end
+    return count;
+  endfunction
+
+  function automatic int boundary_clusters(bsq_window w);
+    int count = 0;
+    foreach (w.cl_parent[l]) if (w.cl_parent[l] == l && w.cl_boundary[l]) count++;
+    return count;
+  endfunction
+
   task automatic skip_runs();
     bsq_window w;
     bsq_window next;
     int found;
     int unsigned skipped_before;
+    int boundaries = 0;
+    int again;
 
     for (int k = 0; k < 2; k++) begin
       w = empty_window(17, 12, 6);
@@ -1345,12 +1372,17 @@ module tb_growth;
       defect_at(w, 5 + k, 8, 3);
       table_stalls = k == 1;
       busy_ports = k == 1;
+      again = reactivated(w);
       skipped_before = skipped;
       run_window($sformatf("even runs around a seed %0d", k), w, 130 + k);
-      if (w.work.growth_steps < 4 || skipped == skipped_before) begin
-        $display("ERROR even runs around a seed %0d: %0d steps, %0d entries skipped", k,
-                 w.work.growth_steps, skipped - skipped_before);
-        errors++;
+      begin
+        $display("even runs around a seed %0d: %0d labels even at a step's start and active later",
+                 k, again);
+        if (w.work.growth_steps < 4 || skipped == skipped_before || again == 0) begin
+          $display("ERROR even runs around a seed %0d: %0d steps, %0d entries skipped", k,
+                   w.work.growth_steps, skipped - skipped_before);
+          errors++;
+        end
       end
     end
     table_stalls = 1'b0;
@@ -1365,6 +1397,7 @@ module tb_growth;
         busy_ports = found >= 2;
         skipped_before = skipped;
         run_window($sformatf("four steps %0d", found), w, 140 + found);
+        boundaries += boundary_clusters(w);
         if (skipped == skipped_before) begin
           $display("ERROR four steps %0d: no entry skipped", found);
           errors++;
@@ -1374,7 +1407,8 @@ module tb_growth;
     end
     table_stalls = 1'b0;
     busy_ports   = 1'b0;
-    if (found < 6) begin
+    $display("four steps: %0d boundary clusters in %0d windows", boundaries, found);
+    if (found < 6 || boundaries == 0) begin
       $display("ERROR only %0d random windows of four steps or more found", found);
       errors++;
     end
