@@ -315,6 +315,7 @@ module bsq_growth_grow
   logic [GrowW-1:0] w_g_q;
   logic w_grew_q;
   logic w_self_q;
+  logic [2:0] w_push_n_q;
   logic [5:0] w_abs_q;
   logic [5:0] w_app_q;
   logic [5:0] w_app_bnd_q;
@@ -562,7 +563,9 @@ module bsq_growth_grow
         w_pos[i] = seen;
         seen = seen + 3'(pushes[i]);
       end
-      push_count = w_first_q ? seen : '0;
+      // The count comes from a flop set at evaluate, because it sets the
+      // list's write masks
+      push_count = w_first_q ? w_push_n_q : '0;
     end
 
     // The entries of the write stage share one label and are not gated,
@@ -766,6 +769,7 @@ module bsq_growth_grow
       w_g_q       <= e_active ? g_new : g_before;
       w_grew_q    <= e_active && g_new != g_before;
       w_self_q    <= !e_active || !all_complete;
+      w_push_n_q  <= 3'(!e_active || !all_complete) + (e_active ? 3'($countones(absorb)) : 3'd0);
       w_abs_q     <= e_active ? absorb : '0;
       w_app_bnd_q <= nbr_bnd;
       w_commit_q  <= commit;
@@ -814,6 +818,11 @@ module bsq_growth_grow
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[0] |-> answered_q != tail_q);
   a_answer_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[1] |-> answer_lane[0]);
+  a_push_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_first_q |-> int'(w_push_n_q) == $countones(
+      {w_self_q, w_abs_q}
+  ));
   a_skip_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip_push && w_first_q));
 `endif
