@@ -158,9 +158,12 @@ module bsq_growth_grow
     return FindSlotW'((int'(p) >= FindSlots) ? int'(p) - FindSlots : int'(p));
   endfunction
 
+  // The wrap bit is not part of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ReadSlotW-1:0] read_slot(read_ptr_t p);
     return p[ReadSlotW-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Finds on both lanes. A size update can only share the cycle with a lane 0
   // find, so while a second entry waits the update queue is held back until
@@ -777,7 +780,9 @@ module bsq_growth_grow
   end
 
   logic unused_answer;
-  assign unused_answer = ^{find_rsp_i[0].label, find_rsp_i[1].label, find_rsp_i[1].tag};
+  // The response's vertex is checked against the read slot in simulation only
+  assign unused_answer = ^{find_rsp_i[0].label, find_rsp_i[1].label, find_rsp_i[1].tag,
+                           nbr_rsp_i.vtx};
 
   // The write stage's last cycle counts as idle, because its appends are in
   // the fusion list by the next cycle

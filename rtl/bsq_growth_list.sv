@@ -334,7 +334,7 @@ module bsq_growth_list #(
       limit_q      <= '0;
       eval_q       <= '0;
       held_lanes_q <= '0;
-      out_valid_q  <= 1'b0;
+      out_valid_q  <= '0;
     end else if (clear_i) begin
       tail_q       <= '0;
       buf_n_q      <= '0;
@@ -342,7 +342,7 @@ module bsq_growth_list #(
       limit_q      <= '0;
       eval_q       <= '0;
       held_lanes_q <= '0;
-      out_valid_q  <= 1'b0;
+      out_valid_q  <= '0;
     end else begin
       tail_q  <= tail_next;
       buf_n_q <= left_n;
