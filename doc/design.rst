@@ -1694,7 +1694,7 @@ Module                     Work
 ``bsq_growth_engine``      load register, phase control, port sharing, result
 ``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer
 ``bsq_growth_list``        packed list on one or two banks, used twice
-``bsq_growth_grow``        grow phase, one frontier entry a cycle
+``bsq_growth_grow``        grow phase, two entries a cycle, one read a cycle
 ``bsq_growth_fuse``        fusion phase, one fusion-list entry a cycle
 ``bsq_growth_pkg``         vertex index arithmetic and list sizes
 =========================  =====================================================
@@ -1882,12 +1882,19 @@ build only those selections. Places past the last slot go to a buffer of two
 entries. The buffer is only ever non-empty when the tail is at lane 0, so a
 group of six always fits with three entries a word. A group joins the buffer
 only while every entry already in it fits the current cycle, so the buffer
-never holds entries of two groups. It keeps their vertex indices and one
-label.
+never holds entries of two groups. The fusion list keeps one label for a
+group and its buffer. The frontier list takes a label with every input,
+because the grow phase pushes back two skipped entries of different clusters
+in one group, so its buffer keeps whole entries.
 
-The reader delivers one entry a cycle from its head to a limit set at the
-start of a phase, and reads the next word in the cycle it delivers the last
-lane of the current one. The engine also runs the reader in the start cycle
+The reader delivers entries from its head to a limit set at the start of a
+phase. The fusion list's reader delivers one entry a cycle and reads the next
+word in the cycle it delivers the last lane of the current one. The frontier
+list's reader keeps two output registers and fills them lane by lane, two
+entries a cycle, and reads the next word as soon as the head's word is in
+hand, so that the two entries of a cycle can lie in two words. The grow phase
+says which of the two it took, and an entry left in the second register
+moves to the first. The engine also runs the reader in the start cycle
 of a phase, with the new limit, so the first word is read then and the first
 entry is delivered in the phase's first cycle. A register file holds its output until the next
 read, so no word is copied into flops. For each bank the reader keeps the
@@ -1899,7 +1906,8 @@ those lanes are marked as not good. The word is read again only if the
 reader comes to one of them. In the frontier list this happens in the word
 where the previous step's entries end, and the reader never needs those
 lanes there. The reader can be rewound to the oldest entry not yet
-evaluated. The fusion list is built with ``Live`` set, so its limit is
+evaluated, counted up to three a cycle (one entry evaluated and two
+skipped). The fusion list is built with ``Live`` set, so its limit is
 always the tail. In the fusion phase the tail stands still, because the list
 takes no appends then.
 
@@ -1970,26 +1978,43 @@ all three           6,754         431           4,476        350
 Grow phase
 ^^^^^^^^^^
 
-An entry taken from the frontier list issues its find at once and goes into
-one of five entry slots, which hold its vertex until it is evaluated. One
-converter turns list indices into vertices for both phases, and one turns
-the responses' vertices back into indices. Its
-neighborhood read leaves from the slot at least a cycle after the find, so
-that the table's answer (4 cycles) and the plane's response (3 cycles) arrive
-together when no go-round intervenes. The answers are written into the slots
-in order as they come:
+The grow phase takes up to two entries a cycle off the frontier list and
+issues a find for each, the older one on the table's lane a and the other on
+lane b. An entry waits in one of ten find slots until its answer is in, and
+the entries leave the find slots in list order, up to two a cycle, as soon as
+their answers are known. An answer is used in the cycle it arrives. What
+happens next depends on the entry's cluster:
+
+* An entry of an active cluster, or of a boundary cluster, moves to one of
+  four read slots and is read from the plane. At most one entry a cycle is
+  read, so the neighborhood port still sees one center a cycle.
+* An entry of an even cluster is skipped. It goes to a skip stage of two
+  entries with its root and its vertex index, and the stage pushes it back to
+  the frontier list in the next cycle in which the write stage pushes nothing.
+
+An even cluster keeps all of its entries on the list from step to step, and
+from the third step of a window at d = 17 they are most of the list.
+Skipped entries go through at up to two a cycle, and the plane never sees
+them. The stages are:
 
 =====  ===========================================================================
 Stage  Work
 =====  ===========================================================================
-R      list word read, lane picked into the reader's output
-F0     find of the entry's label on lane 0, vertex from the index into a slot
-F1     neighborhood read of the oldest slot not yet read
-E      fields arrive, root from the slot or from the answer of this cycle:
-       forwarding, weights, completion, absorbs, appends
+R      list words read, up to two entries into the reader's output registers
+F      up to two entries taken, a find for each, vertices into find slots
+D      answers in, up to two entries dispatched in order: at most one read,
+       the others skipped
+E      fields arrive, root from the read slot: forwarding, weights, completion,
+       absorbs, appends
 W      one plane write (absorbed labels by slot mask, the center's g), pushes,
        size updates, appends
 =====  ===========================================================================
+
+An entry is read only once its answer is in, so the first entry of a step
+reaches E 7 cycles after its find. Ten find slots cover the 5 cycles from a
+find to the dispatch at two entries a cycle, and four read slots cover the 4
+cycles from a read to E at one a cycle. The dispatch decision takes the
+table's answer straight from its output flops.
 
 The plane corrects a response for every write presented up to the cycle
 before it, so the only write an entry at E has not seen is the one of the
@@ -2005,16 +2030,48 @@ when the row parity is 0: if the first absorbs it, the second sees the
 first's root on that slot and appends a fusion entry instead of a second
 absorb.
 
-An entry that cannot be finished at E is turned back, and the slots are read
-again from it onwards in the next cycle. The entry keeps its answer and no
-find is repeated, so a turn-back costs 4 cycles and the frontier list is
-never rewound. An entry is turned back when its root has not come (the table
-went round), when the write stage is still busy, or when it has space edges
-between two erased-flag vertices or from an erased-flag vertex to the
-boundary. In the last case the engine issues one erasure query a cycle, and
-the entry's read waits while more than one query is left, so that it comes
-back after the last answer (two cycles after its query). Finds of new entries
-go on while an entry is turned back, up to the five slots.
+An entry that cannot be finished at E is turned back. It stays in its read
+slot, and the read slots are read again from it onwards before any new entry
+is dispatched to a read, so a turn-back costs 4 cycles and no find is
+repeated. An entry is turned back when the write stage is still busy, or
+when it has space edges between two erased-flag vertices or from an
+erased-flag vertex to the boundary. In the last case the engine issues one
+erasure query a cycle, and reads and dispatch wait while more than one query
+is left, so that the entry comes back after the last answer (two cycles after
+its query). Finds of new entries go on while an entry is turned back, up to
+the ten find slots.
+
+Skipping changes only the order of the frontier list, and cluster membership
+and every g after a step do not depend on that order (see *Boneset-QEC
+decoding algorithm*, Growth, Order within a step). We still have to keep the
+following intact:
+
+* Reads and forwarding. The entries that are read are read in list order, one
+  a cycle, exactly as before, and a skipped entry writes nothing. The plane's
+  correction and the forwarding between E and W therefore see the same
+  sequence of reads and writes as if every entry had been read.
+* Turn-backs. A turned-back entry and those behind it are read again from
+  their read slots. A skipped entry never enters a read slot, so it is never
+  read or pushed twice.
+* Abandon. An abandon drops the skip stage with the write stage, and the find
+  slots are emptied as their answers come.
+* Frontier capacity. A skipped entry leaves the count of entries not yet
+  taken in the same cycle in which its pushback enters it, so the count seen
+  by every later check is the model's count, which takes and pushes back an
+  entry one at a time. A boundary entry only leaves the count. Skipping it
+  would lower the count ahead of active entries that come before it in the
+  list and could hide a loss the model sees, so a boundary entry is read and
+  dropped at E in list order. It costs one cycle, once, because it is not
+  pushed back.
+* Size updates. The table takes an update only beside a lane a find, so while
+  a second entry is ready the size-update queue holds back until it has two
+  updates, and an update once offered stays offered until the table takes
+  it.
+
+The skip stage's two entries go in as the first two inputs of the push group,
+each with its own label, so the frontier list keeps a label for each entry
+(see Packed lists). The frontier reader hands out up to two entries a cycle
+and is told how many were taken.
 
 The write stage counts the places of its pushes from its absorb mask and
 hands the list one label and the vertex indices, without gating them, since
@@ -2030,8 +2087,7 @@ stage puts an entry's size update into a queue of four slots, one
 slot an entry. A slot holds up to 7 and goes to the table in steps of at most
 3, one a cycle, and an entry whose root is that of the last slot adds to it
 while the sum fits. The write stage is busy only while the size queue is
-full or the append queue has no room. Even
-clusters are pushed back without a write and boundary clusters are dropped.
+full or the append queue has no room. Boundary clusters are dropped at E.
 No unit reads a size during the grow phase, so the queue may still drain
 while the fusion phase starts, and the fusion phase sends nothing to the
 table until it is empty.
@@ -2115,8 +2171,8 @@ its start. From then on:
   candidate goes to the predecoder, and the answers it still owes are taken
   and discarded. The vertex in the act stage finishes its table requests.
 * In Grow, no entry is taken from the list or evaluated, the finds in flight
-  are answered and dropped, the write stage and the erasure queries are
-  dropped, and the size-update queue keeps only the update the table is
+  are answered and dropped, the write stage, the skip stage and the erasure
+  queries are dropped, and the size-update queue keeps only the update the table is
   being offered until it is taken.
 * In Fusion, every entry in the stages and in U is dropped. U offers a
   request only in a cycle in which the table takes it, so nothing is
@@ -2146,11 +2202,11 @@ with the predecoder's and the peeler's by valid. A neighborhood response must
 reach only the client that asked for it three cycles earlier, because the
 predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
-cluster-table ports are those of ``bsq_uf_table`` (finds on lane 0 only).
-``abandoned_i`` takes the record source's ``engine_abandoned``. The
-grow phase reads a vertex a cycle after its find, which meets the table's
-answer latency of 4 cycles with the plane's 3. A later answer waits in its
-slot and costs a turn-back.
+cluster-table ports are those of ``bsq_uf_table`` (finds on both lanes in
+the grow phase, the sync find on lane 0).
+``abandoned_i`` takes the record source's ``engine_abandoned``. The grow
+phase reads a vertex only once its find has been answered, so a go-round of
+the table delays the read and costs no turn-back.
 
 Verification
 ^^^^^^^^^^^^
@@ -2187,10 +2243,24 @@ window's descriptor (other basis, distance, weights, layers and first round)
 on ``start_desc_i``, so a descriptor taken outside the start cycle gives wrong
 results. The predecoder stand-in also checks that no candidate is handed over
 before its layer plus two has been loaded. In simulation the grow phase checks
-that every answer carries the label of the oldest find in flight and that
-every response at E is the vertex of the oldest slot. At the end the test
-prints the grow and fusion cycles an entry of the random windows with ready
-ports that are not lost, fill included, and the turn-backs by cause. ``dv/unit/growth_no_predecode`` runs the same
+that every answer carries the label of the oldest find in flight, that every
+response at E is the vertex of the oldest read slot, and that the skip stage
+never pushes beside the write stage.
+
+After the rate windows, so that the random windows stay the same, the test
+runs windows in which the grow phase skips entries. Two d = 17 windows of 12
+layers hold sixteen time runs of four seeds, which merge into even clusters
+in the first step (some of them at the side boundaries), and one seed that
+grows for ten steps and takes several runs in, which makes them odd and
+growing again. The first runs with ready ports, the second with busy ports
+and table stalls. Six random windows at d = 17, p = 0.5 %, found by the model
+to take four steps or more, follow, the last two with erased qubits
+(p_e = 0.5 %) and four with busy ports, two of them also with table stalls.
+Two more windows are abandoned in a grow phase in the cycle in which the
+first entry is skipped. Each window must skip entries, and the run must skip
+an entry from every lane of a list word. At the end the test prints the grow
+and fusion cycles an entry of the random windows with ready ports that are
+not lost, fill included, the skipped entries and the turn-backs by cause. ``dv/unit/growth_no_predecode`` runs the same
 in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.
@@ -2215,12 +2285,13 @@ The tests were run with ``make build/test/results/unit_<name>.result``.
 Test                                Result
 ==================================  =========================================================
 ``unit_growth``                     every window matches the model, the seven aborted
-                                    loads and the windows after the six abandoned ones
-                                    included, and no table request is withdrawn
+                                    loads, the windows after the eight abandoned ones and
+                                    the skip windows included, and no table request is
+                                    withdrawn
 ``unit_growth_no_predecode``        every window matches the model, with the full frontier
                                     list at 1,024 entries
-``unit_growth_bound``               4 windows take more than one cycle an entry plus 24
-                                    cycles a step (the worst 744 cycles against 693)
+``unit_growth_bound``               every window with ready ports takes at most one cycle
+                                    an entry plus 24 cycles a step
 ``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
                                     the engine both lose with reason 2 at label 249
 ``unit_growth_load``                the erased-qubit windows below match the model, with
@@ -2275,20 +2346,50 @@ behind it (4 cycles). In the d = 17 windows the rest of the cost is the
 start of each phase. Of the 642 grow cycles above one an entry without the
 predecoder, 480 come before the first entry of a phase is evaluated (the
 step's sync find, the list read, the find and the plane read, 6 cycles
-after the phase starts), 120 between entries and 42 after the last. These
+after the phase starts in that build), 120 between entries and 42 after the last. These
 windows take two steps each, so the start of a phase weighs as much as the
 entries' turn-backs. At the top the change moves the worst window of
 ``top_latency_short`` from 1,051 to 1,041 cycles and that of
 ``top_build_no_predecode`` from 1,303 to 1,300 cycles, which is still one
 record over 1,200.
 
-The grow phase still turns back an entry (4 cycles) for a late root, an
-erasure lookup or a busy write stage. The fusion phase still waits 3 cycles
-for each go-round of the table, which now happens mostly on labels two
-unions or more from their root. The windows that miss the bound of
-``unit_growth_bound`` are those with 2 % erased qubits, where an entry next
-to an erased edge costs 4 to 7 cycles for its lookups, and those with
-p = 3 %, where both causes add up. Six absorbs still need two size updates.
+The skipping grow phase was measured on the same windows as the figures
+above, because the testbench runs its skip windows after them. The figures
+are cycles for entries, from ``make build/test/results/unit_growth.result``
+and ``make build/test/results/unit_growth_no_predecode.result`` with one entry
+read a cycle (before) and with skipping (after):
+
+================================================  ==============  ==============
+Figure                                            Before          After
+================================================  ==============  ==============
+random windows, grow                              1.31 (3,434)    1.08 (2,818)
+d = 17 windows, grow                              1.40 (2,178)    1.33 (2,065)
+random windows without the predecoder, grow       1.16 (8,547)    0.96 (7,071)
+d = 17 windows without the predecoder, grow       1.12 (6,156)    0.92 (5,048)
+all windows, grow and fusion                      25,254          23,242
+all windows without the predecoder, same          50,088          42,799
+================================================  ==============  ==============
+
+The fusion figures do not change. The random windows have 2,619 grow entries
+(7,382 without the predecoder) and the d = 17 windows 1,551 (5,514). Those
+d = 17 windows take two steps each, and in the first step every entry is
+active, so they gain least. Without the predecoder the d = 17 windows skip
+2,546 of their 5,514 entries. A step now spends 17.6 cycles on average before
+its first entry is evaluated, against 12.0, because an entry is read only
+after its answer and the count runs up to the first entry read, past the
+entries skipped before it. The windows of four steps or more gain most. The
+random four-step windows of ``unit_growth_no_predecode`` take 0.85 and 0.79
+cycles a grow entry with ready ports (404 cycles for 475 entries, 552 for
+701) and up to 1.03 with busy ports, and the ten-step window of even runs
+takes 796 cycles for 918 entries. In an earlier run of the testbench a
+four-step window of 540 entries took 456 grow cycles with eight find slots
+and 417 with ten, which is why there are ten.
+
+The grow phase still turns back an entry (4 cycles) for an erasure lookup or
+a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
+for its lookups. The fusion phase still waits 3 cycles for each go-round of
+the table, which now happens mostly on labels two unions or more from their
+root. Six absorbs still need two size updates.
 Labels are given one vertex a cycle, and load and label writes take the
 plane's two write channels (see Load and labels).
 
@@ -2321,7 +2422,7 @@ label stage                        1,483 / 140     1,489 / 140
 The fusion phase gave back its waiting list and its record of recent
 requests, and its claims write from U. It now turns an entry back whenever U
 waits, which costs little, because U waits only for a go-round. The grow
-phase keeps five entry slots and hands its pushes and appends over as
+phase hands its pushes and appends over as
 indices with one label, without gating, checks the frontier capacity
 against the engine's list occupancy instead of counts of its own, and the
 two phases share one index converter each way. Many of the cells that went were buffers that split a
@@ -2344,15 +2445,39 @@ Build                                           Cells   Flops  Worst slack  Fail
 before the candidate store                      11,093  1,001  17.2 ps      0
 candidate store                                 11,700  1,108  -66.1 ps     63
 append queue, early readers, registered claims  12,525  1,214  1.4 ps       0
+the same, measured again before skipping        12,590  1,214  -13.8 ps     1
+skipping grow phase, ten find slots             16,491  1,512  69.1 ps      0
 ==============================================  ======  =====  ===========  ========
 
 The 63 failing endpoints of the middle build are the path from the table's
 update ready through the fusion phase's claim pushes to the frontier list's
 write mask (``list_wr_en_o``, ``list_wr_mask_o``) and one write-stage
 register. The logic on that path did not change, and synthesis mapped it
-about 80 ps slower. Registering the claim pushes takes it off the path, and
-the worst path of the last build runs from the plane's response to the
-write stage's append mask.
+about 80 ps slower. Registering the claim pushes takes it off the path. The
+last two rows are from ``make synth UNIT=bsq_growth_engine B=build_syn``. In
+the build before skipping the worst path ran from the plane's response
+through the index converter to the write stage's append mask. The skipping
+grow phase takes the center's index from its read slot and the push count
+from a flop, and its worst path now runs from the table's answer valid
+through the dispatch to ``nbr_valid_o``. Skipping costs 3,901 cells and 298
+flops:
+
+=================================  ================  ================
+Module (cells / flops)             Before skipping   Skipping
+=================================  ================  ================
+engine (load, control, ports)      3,254 / 339       3,617 / 339
+grow phase                         3,986 / 368       6,857 / 636
+frontier list                      1,895 / 116       2,555 / 146
+fusion list                        917 / 94          943 / 94
+label stage                        1,547 / 143       1,528 / 143
+fusion phase                       991 / 154         991 / 154
+=================================  ================  ================
+
+The grow phase holds ten find slots and four read slots of a vertex, a root
+and two flags each, the skip stage, and the selection of two candidates from
+the find slots or the table's two answers. The frontier list keeps a second
+output register and a label with every push input, and the engine has a
+second index converter for the second entry of a cycle.
 
 Peeler
 ~~~~~~
