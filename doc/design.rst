@@ -2406,8 +2406,9 @@ instead of 748 and leaves 1,502 cycles after its last round instead of
 1,724. The latency target is still missed. The four-step windows still pass
 the growth budget of 300 cycles a window, and the worst window (174, two
 steps) waits 669 cycles for the engine and spends 880 in the search. The
-worst window of ``top_build_no_predecode`` goes from 1,300 to 1,271 cycles,
-still one record over 1,200.
+worst window of ``top_build_no_predecode`` is now 1,271 cycles, with one
+record over 1,200 (the 1,300 cycles above were not measured again before
+this change).
 
 The grow phase still turns back an entry (4 cycles) for an erasure lookup or
 a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
