@@ -2370,7 +2370,9 @@ all windows, grow and fusion                      25,254          23,242
 all windows without the predecoder, same          50,088          42,799
 ================================================  ==============  ==============
 
-The fusion figures do not change. The random windows have 2,619 grow entries
+The fusion figures hardly change (2,623 to 2,628 cycles in the random
+windows without the predecoder, the others equal). The random windows have
+2,619 grow entries
 (7,382 without the predecoder) and the d = 17 windows 1,551 (5,514). Those
 d = 17 windows take two steps each, and in the first step every entry is
 active, so they gain least. Without the predecoder the d = 17 windows skip
