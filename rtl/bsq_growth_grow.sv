@@ -1,11 +1,10 @@
 // Grow phase of the growth engine. Entries come off the frontier list two a
-// cycle with a find each, and only an entry whose root turns out active (or on
-// the boundary) is read from the plane, one a cycle. The others go straight
-// back to the list. Evaluate forwards the previous entry's write, which the
-// plane has not yet seen, by the offset between the two centers, so every
-// entry sees the plane as if taken one at a time. An entry that cannot finish
-// in its cycle (erased edges to look up, a busy write stage) is read again with
-// the entries behind it, keeping the answers it already has.
+// cycle with a find each, and only those of active or boundary clusters are
+// read from the plane, one a cycle, while the others go straight back to the
+// list. Evaluate forwards the previous entry's write, which the plane has not
+// yet seen, so every entry sees the plane as if taken one at a time. An entry
+// that cannot finish in its cycle (erased edges to look up, a busy write
+// stage) is read again with the entries behind it, keeping its answer.
 module bsq_growth_grow
   import bsq_pkg::*;
   import bsq_growth_pkg::*;

@@ -1,9 +1,9 @@
 // Packed list of the growth engine on one or two 64-bit 1R1W banks, several
 // entries a word written by lane mask. Each push goes straight to its slot in
 // the tail word or the word after it, and the few that do not fit wait in a
-// short buffer that shares one label. The reader streams one or two entries a
-// cycle up to a limit (always the tail for a live list) and can be rewound to
-// the oldest entry not yet evaluated.
+// short buffer. The reader streams one or two entries a cycle up to a limit
+// (always the tail for a live list) and can be rewound to the oldest entry not
+// yet evaluated.
 module bsq_growth_list #(
     parameter int unsigned EntryW = 21,
     parameter int unsigned Banks = 2,
