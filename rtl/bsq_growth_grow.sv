@@ -99,9 +99,11 @@ module bsq_growth_grow
   // to the skip stage and back to the list. An entry turned back at evaluate is
   // read again from its read slot, with the ones behind it, and keeps its
   // answer, so no find is repeated and the frontier list is never rewound.
-  // Ten find slots cover the answer latency at two entries a cycle, and four
-  // read slots the plane's latency at one.
-  localparam int unsigned FindSlots = 10;
+  // Four read slots cover the plane's latency at one entry a cycle. Eight
+  // find slots fall one cycle short of the answer latency at two a cycle,
+  // which costs a few percent of grow cycles and saves the area of two more
+  // slots and of pointers that are not a power of two.
+  localparam int unsigned FindSlots = 8;
   localparam int unsigned FindSlotW = $clog2(FindSlots);
   localparam int unsigned ReadSlots = 4;
   localparam int unsigned ReadSlotW = $clog2(ReadSlots);
@@ -241,7 +243,10 @@ module bsq_growth_grow
         if (cand_read[j]) read_taken = 1'b1;
       end
     end
-    dispatch_read = (go[0] && cand_read[0]) || (go[1] && cand_read[1]);
+    // The read is written out flat rather than from go, because it reaches
+    // the plane port in the cycle the answer arrives
+    dispatch_read = run_i && !hold_reads && !reread && r_room && cand_known[0] &&
+        (cand_read[0] || (skip_room && cand_known[1] && cand_read[1]));
     read_entry = (go[0] && cand_read[0]) ? cand[0] : cand[1];
     read_go = run_i && !hold_reads && (reread || dispatch_read);
 

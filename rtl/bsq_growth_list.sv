@@ -97,10 +97,19 @@ module bsq_growth_list #(
     return n;
   endfunction
 
+  // A step of up to three entries crosses at most two words
   function automatic pos_t step_by(pos_t p, logic [1:0] count);
+    logic [LaneW+1:0] sum;
     pos_t n;
-    n = p;
-    for (int k = 0; k < 3; k++) if (k < int'(count)) n = step_up(n);
+    sum = (LaneW + 2)'(p.lane) + (LaneW + 2)'(count);
+    n   = p;
+    if (sum >= (LaneW + 2)'(2 * PerWord)) begin
+      n.word = p.word + NumW'(2);
+      n.lane = LaneW'(sum - (LaneW + 2)'(2 * PerWord));
+    end else if (sum >= (LaneW + 2)'(PerWord)) begin
+      n.word = p.word + NumW'(1);
+      n.lane = LaneW'(sum - (LaneW + 2)'(PerWord));
+    end else n.lane = LaneW'(sum);
     return n;
   endfunction
 
