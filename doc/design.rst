@@ -1980,7 +1980,7 @@ Grow phase
 
 The grow phase takes up to two entries a cycle off the frontier list and
 issues a find for each, the older one on the table's lane a and the other on
-lane b. An entry waits in one of ten find slots until its answer is in, and
+lane b. An entry waits in one of eight find slots until its answer is in, and
 the entries leave the find slots in list order, up to two a cycle, as soon as
 their answers are known. An answer is used in the cycle it arrives. What
 happens next depends on the entry's cluster:
@@ -2011,10 +2011,15 @@ W      one plane write (absorbed labels by slot mask, the center's g), pushes,
 =====  ===========================================================================
 
 An entry is read only once its answer is in, so the first entry of a step
-reaches E 7 cycles after its find. Ten find slots cover the 5 cycles from a
-find to the dispatch at two entries a cycle, and four read slots cover the 4
-cycles from a read to E at one a cycle. The dispatch decision takes the
-table's answer straight from its output flops.
+reaches E 7 cycles after its find. A find slot is taken from the find to
+the cycle after the dispatch, 5 cycles, so two entries a cycle would need ten
+slots. Eight slots keep 1.6 entries a cycle going, which only a long run of
+skipped entries notices, and their pointers count modulo a power of two. Four
+read slots cover the 4 cycles from a read to E at one a cycle. The dispatch
+decision takes the table's answer straight from its output flops, and the
+read it gives goes to ``nbr_valid_o`` in the same cycle, so the read enable
+is formed from the candidates directly rather than from the dispatch
+decision.
 
 The plane corrects a response for every write presented up to the cycle
 before it, so the only write an entry at E has not seen is the one of the
@@ -2039,7 +2044,7 @@ erased-flag vertex to the boundary. In the last case the engine issues one
 erasure query a cycle, and reads and dispatch wait while more than one query
 is left, so that the entry comes back after the last answer (two cycles after
 its query). Finds of new entries go on while an entry is turned back, up to
-the ten find slots.
+the eight find slots.
 
 Skipping changes only the order of the frontier list, and cluster membership
 and every g after a step do not depend on that order (see *Boneset-QEC
@@ -2383,9 +2388,9 @@ entries skipped before it. The windows of four steps or more gain most. The
 random four-step windows of ``unit_growth_no_predecode`` take 0.85 and 0.79
 cycles a grow entry with ready ports (404 cycles for 475 entries, 552 for
 701) and up to 1.03 with busy ports, and the ten-step window of even runs
-takes 796 cycles for 918 entries. In an earlier run of the testbench a
-four-step window of 540 entries took 456 grow cycles with eight find slots
-and 417 with ten, which is why there are ten.
+takes 796 cycles for 918 entries. These figures are for ten find slots. The
+present build has eight, and its figures are given under the area trim
+below.
 
 At the top, ``make build/test/results/top_latency_short_no_predecode.result``
 (d = 17, C = B = 17, WEIGHT 0x202, p = 0.5 %, 10 % output backpressure, 222
@@ -2474,6 +2479,7 @@ candidate store                                 11,700  1,108  -66.1 ps     63
 append queue, early readers, registered claims  12,525  1,214  1.4 ps       0
 the same, measured again before skipping        12,590  1,214  -13.8 ps     1
 skipping grow phase, ten find slots             16,491  1,512  69.1 ps      0
+skipping grow phase, eight find slots           15,658  1,461  79.9 ps      0
 ==============================================  ======  =====  ===========  ========
 
 The 63 failing endpoints of the middle build are the path from the table's
@@ -2481,30 +2487,93 @@ update ready through the fusion phase's claim pushes to the frontier list's
 write mask (``list_wr_en_o``, ``list_wr_mask_o``) and one write-stage
 register. The logic on that path did not change, and synthesis mapped it
 about 80 ps slower. Registering the claim pushes takes it off the path. The
-last two rows are from ``make synth UNIT=bsq_growth_engine B=build_syn``. In
+last three rows are from ``make synth UNIT=bsq_growth_engine B=build_syn``. In
 the build before skipping the worst path ran from the plane's response
 through the index converter to the write stage's append mask. The skipping
 grow phase takes the center's index from its read slot and the push count
 from a flop, and its worst path now runs from the table's answer valid
-through the dispatch to ``nbr_valid_o``. Skipping costs 3,901 cells and 298
-flops:
+through the dispatch to ``nbr_valid_o``. Skipping cost 3,901 cells and 298
+flops with ten find slots and costs 3,068 cells and 247 flops with eight:
 
-=================================  ================  ================
-Module (cells / flops)             Before skipping   Skipping
-=================================  ================  ================
-engine (load, control, ports)      3,254 / 339       3,617 / 339
-grow phase                         3,986 / 368       6,857 / 636
-frontier list                      1,895 / 116       2,555 / 146
-fusion list                        917 / 94          943 / 94
-label stage                        1,547 / 143       1,528 / 143
-fusion phase                       991 / 154         991 / 154
-=================================  ================  ================
+=================================  ================  ================  ================
+Module (cells / flops)             Before skipping   Ten find slots    Eight find slots
+=================================  ================  ================  ================
+engine (load, control, ports)      3,254 / 339       3,617 / 339       3,617 / 339
+grow phase                         3,986 / 368       6,857 / 636       5,989 / 585
+frontier list                      1,895 / 116       2,555 / 146       2,499 / 146
+fusion list                        917 / 94          943 / 94          952 / 94
+label stage                        1,547 / 143       1,528 / 143       1,610 / 143
+fusion phase                       991 / 154         991 / 154         991 / 154
+=================================  ================  ================  ================
 
-The grow phase holds ten find slots and four read slots of a vertex, a root
+The grow phase holds eight find slots and four read slots of a vertex, a root
 and two flags each, the skip stage, and the selection of two candidates from
 the find slots or the table's two answers. The frontier list keeps a second
 output register and a label with every push input, and the engine has a
-second index converter for the second entry of a cycle.
+second index converter for the second entry of a cycle. Modules whose code
+did not change moved by up to about 120 cells from one run to the next (the
+fusion list between 913 and 1,038, the label stage between 1,528 and 1,610),
+so smaller differences between two runs mean little.
+
+To win back some of that area we measured the candidates below. Cells,
+flops and the worst slack come from ``make synth UNIT=bsq_growth_engine
+B=build_syn``. The grow cycles an entry come from
+``make build/test/results/unit_growth.result`` (random windows with ready
+ports, and the d = 17 windows) and from
+``make build/test/results/unit_growth_no_predecode.result`` (the same
+windows without the predecoder). "Flat" marks a build whose read enable is
+formed from the candidates (see Grow phase). The cycles of the rows left
+blank were not measured. A flat build runs cycle for cycle like the same
+build without it.
+
+====================================  ======  =====  ========  ======  ======  =======  =======
+Candidate                             Cells   Flops  Slack ps  Random  d = 17  Random,  d = 17,
+                                                                               no pd.   no pd.
+====================================  ======  =====  ========  ======  ======  =======  =======
+ten find slots                        16,491  1,512  69.1      1.08    1.33    0.96     0.92
+eight find slots                      15,663  1,461  -13.9     1.13    1.35    1.00     0.96
+eight, flat                           15,657  1,461  58.8
+eight, flat, one-add list step        15,658  1,461  79.9      1.13    1.35    1.00     0.96
+six, flat                             15,506  1,413  41.3      1.22    1.42    1.09     1.05
+ten, counted find slots               16,558  1,521  67.8
+eight, counted find slots             16,016  1,470  -10.5
+ten, flat, one label a push group     16,316  1,496  62.6      1.15    1.35    1.03     1.00
+eight, flat, one label a push group   15,555  1,445  61.3      1.18    1.36    1.04     1.01
+ten, flat, converter shared in a row  16,277  1,512  83.8      1.21    1.43    1.06     1.08
+====================================  ======  =====  ========  ======  ======  =======  =======
+
+The present build is the fourth row. Eight find slots save 833 cells and 51
+flops for 4 to 5 % more grow cycles an entry (1.5 % in the d = 17 windows
+with the predecoder). That is far more than the 48 flops of two slots
+suggest, and we did not trace where the rest of it goes. Counting the slots
+in use instead of comparing wrapping pointers added cells at both sizes, so
+it was dropped. Six slots cost up to 14 % in cycles. The flat read enable
+made no difference in area and brought the path from the table's answer to
+``nbr_valid_o`` back within the clock. The list now steps its eval position
+by up to three entries with one add instead of three chained steps, which
+moved its area by less than the spread above.
+
+The other candidates cost too many cycles:
+
+* One label a push group. The skip stage pushes two entries together only
+  when they have the same root, so the frontier list can keep one label for
+  each group again, as the fusion list does. It saves 175 cells and 16 flops
+  at ten slots but costs 2 to 9 % in cycles, because two skipped entries of
+  different roots now take two cycles.
+* One converter for both entries. The second entry of a cycle is taken only
+  when it lies in the row of the first and borrows its layer and row. This
+  saves the engine's second converter (about 400 cells at the top) and costs
+  8 to 17 % in cycles.
+
+The candidate rows with a label or converter change also took the read flag
+straight from the answer's parity and boundary bits. With eight slots and
+the flat read enable that variant gave 15,930 cells and 15.7 ps, so it was
+not kept. Two candidates were judged without building them. Find slots
+holding a list index would save one bit a slot and the skip stage's two
+index formations, but the plane is read by vertex, so the converter would
+move to the dispatch, on the path to ``nbr_req_o``, or cost a cycle and a
+fifth read slot. A skip stage of one entry would halve the rate of a run of
+skipped entries, which is where skipping gains.
 
 Peeler
 ~~~~~~
