@@ -2394,28 +2394,30 @@ below.
 
 At the top, ``make build/test/results/top_latency_short_no_predecode.result``
 (d = 17, C = B = 17, WEIGHT 0x202, p = 0.5 %, 10 % output backpressure, 222
-records) gives these figures before and after skipping. The grow and fusion
-cycles are the sums of the test's phase table:
+records) gives these figures before skipping and with skipping at ten and at
+eight find slots. The grow and fusion cycles are the sums of the test's phase
+table:
 
-========================================  ==================  ==================
-Figure                                    Before              After
-========================================  ==================  ==================
-worst window                              2,464 cycles        2,269 cycles
-records later than 1,200 cycles           51                  38
-grow cycles, all windows                  69,674              56,120
-fusion cycles, all windows                21,552              21,557
-grow cycles, two-step window, mean        287                 236
-grow cycles, four-step window, mean       602 (387 to 748)    429 (290 to 536)
-========================================  ==================  ==================
+========================================  ==================  ==================  ==================
+Figure                                    Before              Ten find slots      Eight find slots
+========================================  ==================  ==================  ==================
+worst window                              2,464 cycles        2,269 cycles        2,316 cycles
+records later than 1,200 cycles           51                  38                  41
+grow cycles, all windows                  69,674              56,120              59,009
+fusion cycles, all windows                21,552              21,557              21,557
+grow cycles, two-step window, mean        287                 236                 247
+grow cycles, four-step window, mean       602 (387 to 748)    429 (290 to 536)    469 (316 to 582)
+========================================  ==================  ==================  ==================
 
-Window 169 (four steps, 693 visits) now spends 527 cycles in grow phases
-instead of 748 and leaves 1,502 cycles after its last round instead of
-1,724. The latency target is still missed. The four-step windows still pass
-the growth budget of 300 cycles a window, and the worst window (174, two
-steps) waits 669 cycles for the engine and spends 880 in the search. The
-worst window of ``top_build_no_predecode`` is now 1,271 cycles, with one
-record over 1,200 (the 1,300 cycles above were not measured again before
-this change).
+With ten find slots window 169 (four steps, 693 visits) spends 527 cycles in
+grow phases instead of 748 and leaves 1,502 cycles after its last round
+instead of 1,724. With eight it spends 581. The latency target is still
+missed. The four-step windows still pass the growth budget of 300 cycles a
+window, and the worst window (174, two steps) waits 669 cycles for the engine
+(703 with eight find slots) and spends 880 in the search. The worst window
+of ``top_build_no_predecode`` is 1,271 cycles with ten find slots and 1,281
+with eight, with one record over 1,200 in both (the 1,300 cycles above were
+not measured again before skipping).
 
 The grow phase still turns back an entry (4 cycles) for an erasure lookup or
 a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
