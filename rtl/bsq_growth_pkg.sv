@@ -49,17 +49,19 @@ package bsq_growth_pkg;
     return {row, v.x};
   endfunction
 
-  // The layer comes back from the row with a multiply by 911 and a shift by
-  // 14, which is exact for every row of a window
+  // The layer is the row over 18, taken as half the row times 57 over 512
+  // with two adds. That is exact for every row of RowIdxW bits.
   function automatic vtx_t idx_to_vtx(idx_t i);
     logic [RowIdxW-1:0] row;
-    logic [RowIdxW+9:0] product;
+    logic [RowIdxW+5:0] half;
+    logic [RowIdxW+5:0] product;
     logic [RowIdxW-1:0] layer;
     logic [RowIdxW-1:0] rest;
     vtx_t v;
     row = i[IdxW-1:XW];
-    product = (RowIdxW + 10)'(row) * (RowIdxW + 10)'(911);
-    layer = RowIdxW'(product >> 14);
+    half = (RowIdxW + 6)'(row >> 1);
+    product = (half << 6) - (half << 3) + half;
+    layer = RowIdxW'(product >> 9);
     rest = row - ((layer << 4) + (layer << 1));
     v.t = LayerW'(layer);
     v.y = YW'(rest);
