@@ -1701,8 +1701,10 @@ Module                     Work
 
 A vertex index is {t * 18 + y, x}, 13 bits, so every neighbor is a constant
 offset away (8 rows up or down plus the row parity's column step, or 144 for
-the layers below and above). The layer comes back from the row with a
-multiply by 911 and a shift by 14, which is exact for every row of a window.
+the layers below and above). The layer comes back from the row as half the
+row times 57 (64 - 8 + 1, two adds) shifted down by 9, which is exact for
+every 10-bit row. As an example, row 615 gives 307 * 57 = 17,499, and
+17,499 / 512 rounds down to layer 34, so y is 615 - 612 = 3.
 A list entry is a label and an index, 21 bits with 8-bit labels, so a 64-bit
 word holds three of them, and 22 bits (two a word) without the predecoder.
 
@@ -2481,7 +2483,7 @@ candidate store                                 11,700  1,108  -66.1 ps     63
 append queue, early readers, registered claims  12,525  1,214  1.4 ps       0
 the same, measured again before skipping        12,590  1,214  -13.8 ps     1
 skipping grow phase, ten find slots             16,491  1,512  69.1 ps      0
-skipping grow phase, eight find slots           15,658  1,461  79.9 ps      0
+skipping grow phase, eight find slots           15,424  1,461  104.5 ps     0
 ==============================================  ======  =====  ===========  ========
 
 The 63 failing endpoints of the middle build are the path from the table's
@@ -2495,15 +2497,16 @@ through the index converter to the write stage's append mask. The skipping
 grow phase takes the center's index from its read slot and the push count
 from a flop, and its worst path now runs from the table's answer valid
 through the dispatch to ``nbr_valid_o``. Skipping cost 3,901 cells and 298
-flops with ten find slots and costs 3,068 cells and 247 flops with eight:
+flops with ten find slots and costs 2,834 cells and 247 flops with eight
+and the converter of two adds:
 
 =================================  ================  ================  ================
 Module (cells / flops)             Before skipping   Ten find slots    Eight find slots
 =================================  ================  ================  ================
-engine (load, control, ports)      3,254 / 339       3,617 / 339       3,617 / 339
-grow phase                         3,986 / 368       6,857 / 636       5,989 / 585
-frontier list                      1,895 / 116       2,555 / 146       2,499 / 146
-fusion list                        917 / 94          943 / 94          952 / 94
+engine (load, control, ports)      3,254 / 339       3,617 / 339       3,111 / 339
+grow phase                         3,986 / 368       6,857 / 636       6,075 / 585
+frontier list                      1,895 / 116       2,555 / 146       2,637 / 146
+fusion list                        917 / 94          943 / 94          1,000 / 94
 label stage                        1,547 / 143       1,528 / 143       1,610 / 143
 fusion phase                       991 / 154         991 / 154         991 / 154
 =================================  ================  ================  ================
@@ -2513,9 +2516,10 @@ and two flags each, the skip stage, and the selection of two candidates from
 the find slots or the table's two answers. The frontier list keeps a second
 output register and a label with every push input, and the engine has a
 second index converter for the second entry of a cycle. Modules whose code
-did not change moved by up to about 120 cells from one run to the next (the
-fusion list between 913 and 1,038, the label stage between 1,528 and 1,610),
-so smaller differences between two runs mean little.
+did not change moved by up to about 140 cells from one run to the next (the
+fusion list between 913 and 1,038, the label stage between 1,528 and 1,610,
+the frontier list between 2,499 and 2,637), so smaller differences between
+two runs mean little.
 
 To win back some of that area we measured the candidates below. Cells,
 flops and the worst slack come from ``make synth UNIT=bsq_growth_engine
@@ -2536,6 +2540,7 @@ ten find slots                        16,491  1,512  69.1      1.08    1.33    0
 eight find slots                      15,663  1,461  -13.9     1.13    1.35    1.00     0.96
 eight, flat                           15,657  1,461  58.8
 eight, flat, one-add list step        15,658  1,461  79.9      1.13    1.35    1.00     0.96
+the same, two-add converter           15,424  1,461  104.5     1.13    1.35    1.00     0.96
 six, flat                             15,506  1,413  41.3      1.22    1.42    1.09     1.05
 ten, counted find slots               16,558  1,521  67.8
 eight, counted find slots             16,016  1,470  -10.5
@@ -2544,16 +2549,19 @@ eight, flat, one label a push group   15,555  1,445  61.3      1.18    1.36    1
 ten, flat, converter shared in a row  16,277  1,512  83.8      1.21    1.43    1.06     1.08
 ====================================  ======  =====  ========  ======  ======  =======  =======
 
-The present build is the fourth row. Eight find slots save 833 cells and 51
+The present build is the fifth row. Eight find slots save 833 cells and 51
 flops for 4 to 5 % more grow cycles an entry (1.5 % in the d = 17 windows
-with the predecoder). That is far more than the 48 flops of two slots
+with the predecoder). That is far more than two slots of 24 flops each
 suggest, and we did not trace where the rest of it goes. Counting the slots
 in use instead of comparing wrapping pointers added cells at both sizes, so
 it was dropped. Six slots cost up to 14 % in cycles. The flat read enable
 made no difference in area and brought the path from the table's answer to
 ``nbr_valid_o`` back within the clock. The list now steps its eval position
 by up to three entries with one add instead of three chained steps, which
-moved its area by less than the spread above.
+moved its area by less than the spread above. The index converter forms the
+layer with two adds instead of a multiply by 911 (see the start of this
+section), which takes about 500 cells off the engine's two converters. Both
+forms give the same vertex for each index.
 
 The other candidates cost too many cycles:
 
@@ -2564,8 +2572,8 @@ The other candidates cost too many cycles:
   different roots now take two cycles.
 * One converter for both entries. The second entry of a cycle is taken only
   when it lies in the row of the first and borrows its layer and row. This
-  saves the engine's second converter (about 400 cells at the top) and costs
-  8 to 17 % in cycles.
+  saves the engine's second converter (about 400 cells at the top, with the
+  multiply by 911 of that time) and costs 8 to 17 % in cycles.
 
 The candidate rows with a label or converter change also took the read flag
 straight from the answer's parity and boundary bits. With eight slots and
