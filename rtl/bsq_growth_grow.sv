@@ -1,13 +1,10 @@
-// Grow phase of the growth engine, one frontier entry a cycle. An entry's
-// find is issued at least a cycle before its neighborhood read, so the root
-// is in hand when the fields arrive at evaluate. Evaluate forwards the
-// previous entry's write, which the plane has not yet seen, by the offset
-// between the two centers, so every entry sees the plane as if taken one at
-// a time. The fusion-list appends of an entry leave from a short queue, so
-// an entry with more appends than a list word holds does not hold the write
-// stage. An entry that cannot finish in its cycle (root late after a
-// go-round, erased edges to look up, a busy write stage) is read again from
-// the plane with the entries behind it, keeping the answers it already has.
+// Grow phase of the growth engine. Entries come off the frontier list two a
+// cycle with a find each, and only those of active or boundary clusters are
+// read from the plane, one a cycle, while the others go straight back to the
+// list. Evaluate forwards the previous entry's write, which the plane has not
+// yet seen, so every entry sees the plane as if taken one at a time. An entry
+// that cannot finish in its cycle (erased edges to look up, a busy write
+// stage) is read again with the entries behind it, keeping its answer.
 module bsq_growth_grow
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -26,58 +23,57 @@ module bsq_growth_grow
     // Appends a cycle, one list word
     localparam int unsigned AppLanes = entries_per_word(Cfg)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            run_i,
-    input  logic                            abort_i,
-    input  logic                            start_i,
-    input  logic        [  CountW-1:0]      frontier_count_i,
-    input  logic                            basis_i,
-    input  logic        [ WeightW-1:0]      weight_space_i,
-    input  logic        [ WeightW-1:0]      weight_time_i,
-    input  logic        [ WinLenW-1:0]      commit_layers_i,
-    input  logic        [  RoundW-1:0]      first_round_i,
-    // Frontier entries
-    input  logic                            entry_valid_i,
-    output logic                            entry_ready_o,
-    input  logic        [  LabelW-1:0]      entry_label_i,
-    input  vtx_t                            entry_vtx_i,
-    output logic                            eval_o,
-    // Cluster table: finds on lane 0 and updates
-    output logic                            find_valid_o,
-    input  logic                            find_ready_i,
-    output find_req_t                       find_o,
-    input  logic                            find_rsp_valid_i,
-    input  find_rsp_t                       find_rsp_i,
-    output logic                            update_valid_o,
-    input  logic                            update_ready_i,
-    output update_t                         update_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   run_i,
+    input  logic                                   abort_i,
+    input  logic                                   start_i,
+    input  logic        [  CountW-1:0]             frontier_count_i,
+    input  logic                                   basis_i,
+    input  logic        [ WeightW-1:0]             weight_space_i,
+    input  logic        [ WeightW-1:0]             weight_time_i,
+    input  logic        [ WinLenW-1:0]             commit_layers_i,
+    input  logic        [  RoundW-1:0]             first_round_i,
+    // Frontier entries, the older one on lane 0
+    input  logic        [         1:0]             entry_valid_i,
+    output logic        [         1:0]             entry_take_o,
+    input  logic        [         1:0][LabelW-1:0] entry_label_i,
+    input  vtx_t        [         1:0]             entry_vtx_i,
+    output logic        [         1:0]             eval_o,
+    // Cluster table: finds on both lanes and updates
+    output logic        [         1:0]             find_valid_o,
+    input  logic                                   find_ready_i,
+    output find_req_t   [         1:0]             find_o,
+    input  logic        [         1:0]             find_rsp_valid_i,
+    input  find_rsp_t   [         1:0]             find_rsp_i,
+    output logic                                   update_valid_o,
+    input  logic                                   update_ready_i,
+    output update_t                                update_o,
     // Plane
-    output logic                            nbr_valid_o,
-    output nbr_req_t                        nbr_req_o,
-    input  logic                            nbr_valid_i,
-    input  nbr_rsp_t                        nbr_rsp_i,
-    input  idx_t                            nbr_idx_i,
-    output logic                            wr_valid_o,
-    output wr_t                             wr_o,
+    output logic                                   nbr_valid_o,
+    output nbr_req_t                               nbr_req_o,
+    input  logic                                   nbr_valid_i,
+    input  nbr_rsp_t                               nbr_rsp_i,
+    output logic                                   wr_valid_o,
+    output wr_t                                    wr_o,
     // Frontier pushes and fusion appends
-    output logic        [         6:0]      push_valid_o,
-    output logic        [  LabelW-1:0]      push_label_o,
-    output idx_t        [         6:0]      push_idx_o,
-    output logic        [         6:0][2:0] push_pos_o,
-    output logic        [         3:0]      push_count_o,
-    output logic        [AppLanes-1:0]      app_valid_o,
-    output logic        [  LabelW-1:0]      app_label_o,
-    output idx_t        [AppLanes-1:0]      app_idx_o,
-    input  logic                            push_room_i,
-    output logic        [  CountW-1:0]      fusion_count_o,
+    output logic        [         6:0]             push_valid_o,
+    output logic        [         6:0][LabelW-1:0] push_label_o,
+    output idx_t        [         6:0]             push_idx_o,
+    output logic        [         6:0][       2:0] push_pos_o,
+    output logic        [         3:0]             push_count_o,
+    output logic        [AppLanes-1:0]             app_valid_o,
+    output logic        [  LabelW-1:0]             app_label_o,
+    output idx_t        [AppLanes-1:0]             app_idx_o,
+    input  logic                                   push_room_i,
+    output logic        [  CountW-1:0]             fusion_count_o,
     // Erasure point queries
-    output logic                            ers_q_valid_o,
-    output ers_query_t                      ers_q_o,
-    input  ers_answer_t                     ers_a_i,
-    output logic                            lost_o,
-    output logic                            busy_o,
-    output logic                            upd_busy_o
+    output logic                                   ers_q_valid_o,
+    output ers_query_t                             ers_q_o,
+    input  ers_answer_t                            ers_a_i,
+    output logic                                   lost_o,
+    output logic                                   busy_o,
+    output logic                                   upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -97,72 +93,188 @@ module bsq_growth_grow
   endfunction
 
 
-  // Entries in flight from their find to evaluate, with the answers as
-  // they come. An entry turned back at evaluate is read again from the
-  // plane, three cycles later, and keeps its answer, so no find is repeated
-  // and the frontier list is never rewound. Five slots keep one entry a
-  // cycle going.
-  localparam int unsigned EntrySlots = 5;
-  localparam int unsigned EntrySlotW = $clog2(EntrySlots);
+  // Entries wait for their answers in find slots and are dispatched in order
+  // once the answer is in, two a cycle. An active or boundary entry moves to a
+  // read slot and is read from the plane, one a cycle, and an inactive one goes
+  // to the skip stage and back to the list. An entry turned back at evaluate is
+  // read again from its read slot, with the ones behind it, and keeps its
+  // answer, so no find is repeated and the frontier list is never rewound.
+  // Four read slots cover the plane's latency at one entry a cycle. Eight
+  // find slots fall one cycle short of the answer latency at two a cycle,
+  // which costs a few percent of grow cycles and saves the area of two more
+  // slots and of pointers that are not a power of two.
+  localparam int unsigned FindSlots = 8;
+  localparam int unsigned FindSlotW = $clog2(FindSlots);
+  localparam int unsigned ReadSlots = 4;
+  localparam int unsigned ReadSlotW = $clog2(ReadSlots);
 
-  // Slot number and a wrap bit
+  // Find positions count modulo twice the slots and read positions carry a
+  // wrap bit, so that a full ring differs from an empty one
+  localparam int unsigned FindPos = 2 * FindSlots;
+  typedef logic [$clog2(FindPos)-1:0] find_ptr_t;
+  typedef logic [ReadSlotW:0] read_ptr_t;
+
   typedef struct packed {
-    logic                  wrap;
-    logic [EntrySlotW-1:0] slot;
-  } ptr_t;
-
-  function automatic ptr_t ptr_next(ptr_t p);
-    ptr_t n;
-    n = p;
-    if (int'(p.slot) == EntrySlots - 1) begin
-      n.slot = '0;
-      n.wrap = !p.wrap;
-    end else n.slot = p.slot + 1'b1;
-    return n;
-  endfunction
+    vtx_t         vtx;
+    short_label_t root;
+    logic         active;
+    logic         bnd;
+  } slot_t;
 
   logic                            replay;
   logic                            epoch_q;
-  logic                            f0_take;
+  logic         [             1:0] f0_take;
   logic                            read_go;
   logic                            hold_reads;
-  logic                            answer_grow;
-  ptr_t                            tail_q;
-  ptr_t                            head_q;
-  ptr_t                            read_q;
-  ptr_t                            answered_q;
+  logic         [             1:0] answer_lane;
+  find_ptr_t                       tail_q;
+  find_ptr_t                       dispatch_q;
+  find_ptr_t                       answered_q;
+  find_ptr_t                       answered_next;
+  find_ptr_t                       in_use;
+  read_ptr_t                       r_tail_q;
+  read_ptr_t                       r_read_q;
+  read_ptr_t                       r_head_q;
   logic         [VpNbrLatency-1:0] read_valid_q;
-  vtx_t         [  EntrySlots-1:0] slot_vtx_q;
-  short_label_t [  EntrySlots-1:0] slot_root_q;
-  logic         [  EntrySlots-1:0] slot_active_q;
-  logic         [  EntrySlots-1:0] slot_bnd_q;
-  logic         [  EntrySlotW-1:0] head_slot;
-  logic                            head_answered;
+  vtx_t         [   FindSlots-1:0] slot_vtx_q;
+  short_label_t [   FindSlots-1:0] slot_root_q;
+  logic         [   FindSlots-1:0] slot_active_q;
+  logic         [   FindSlots-1:0] slot_bnd_q;
+  slot_t        [   ReadSlots-1:0] r_slot_q;
+  logic                            upd_held_q;
+  logic                            upd_defer;
 
-  assign f0_take       = run_i && entry_valid_i && find_ready_i &&
-      !(tail_q.slot == head_q.slot && tail_q.wrap != head_q.wrap);
-  assign entry_ready_o = f0_take;
+  function automatic find_ptr_t find_add(find_ptr_t p, logic [1:0] count);
+    int unsigned sum;
+    sum = int'(p) + int'(count);
+    return find_ptr_t'((sum >= FindPos) ? sum - FindPos : sum);
+  endfunction
+
+  function automatic find_ptr_t find_diff(find_ptr_t later, find_ptr_t earlier);
+    return find_ptr_t'((later >= earlier) ? int'(later) - int'(earlier) :
+                       int'(later) + FindPos - int'(earlier));
+  endfunction
+
+  function automatic logic [FindSlotW-1:0] find_slot(find_ptr_t p);
+    return FindSlotW'((int'(p) >= FindSlots) ? int'(p) - FindSlots : int'(p));
+  endfunction
+
+  // The wrap bit is not part of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ReadSlotW-1:0] read_slot(read_ptr_t p);
+    return p[ReadSlotW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Finds on both lanes. A size update can only share the cycle with a lane 0
+  // find, so while a second entry waits the update queue is held back until
+  // it has two or more, and an update once offered stays offered.
+  assign in_use = find_diff(tail_q, dispatch_q);
+  assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < FindSlots;
+  assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < FindSlots - 1 &&
+      !update_valid_o;
+  assign entry_take_o = f0_take;
   assign find_valid_o = f0_take;
   always_comb begin
-    find_o       = '0;
-    find_o.label = label_t'(entry_label_i);
-    find_o.tag   = '0;
+    find_o = '0;
+    for (int lane = 0; lane < 2; lane++) find_o[lane].label = label_t'(entry_label_i[lane]);
   end
 
-  // An entry is read at least a cycle after its find, so the response
-  // does not come before the answer
-  assign read_go     = run_i && read_q != tail_q && !hold_reads;
+  // Engine sync finds carry a nonzero tag and are never ours, and lane 1
+  // answers only our finds
+  assign answer_lane[0] = find_rsp_valid_i[0] && find_rsp_i[0].tag == '0;
+  assign answer_lane[1] = find_rsp_valid_i[1];
+  assign answered_next  = find_add(answered_q, 2'(answer_lane[0]) + 2'(answer_lane[1]));
+
+  // Dispatch of the two oldest entries, an answer of this cycle used as it
+  // arrives. Reads left over from a turn-back go first.
+  localparam int unsigned SkipCap = 2;
+
+  logic [1:0] cand_known;
+  logic [1:0] cand_read;
+  slot_t [1:0] cand;
+  logic [1:0] go;
+  logic [1:0] skip;
+  logic reread;
+  logic r_room;
+  logic dispatch_read;
+  slot_t read_entry;
+  logic [1:0] skip_n_q;
+  short_label_t [SkipCap-1:0] skip_root_q;
+  idx_t [SkipCap-1:0] skip_idx_q;
+  logic skip_push;
+  logic skip_room;
+  short_label_t [SkipCap-1:0] skip_root_d;
+  idx_t [SkipCap-1:0] skip_idx_d;
+
+  assign reread = r_read_q != r_tail_q;
+  assign r_room = int'(read_ptr_t'(r_tail_q - r_head_q)) < ReadSlots;
+
+  always_comb begin
+    automatic find_ptr_t gap = find_diff(answered_q, dispatch_q);
+    automatic find_ptr_t pending = find_diff(tail_q, dispatch_q);
+    automatic logic read_taken = reread || !r_room;
+    for (int j = 0; j < 2; j++) begin
+      automatic logic [FindSlotW-1:0] slot = find_slot(find_add(dispatch_q, 2'(j)));
+      cand[j].vtx = slot_vtx_q[slot];
+      if (int'(gap) > j) begin
+        cand_known[j]  = 1'b1;
+        cand[j].root   = slot_root_q[slot];
+        cand[j].active = slot_active_q[slot];
+        cand[j].bnd    = slot_bnd_q[slot];
+      end else begin
+        automatic int lane = j - int'(gap);
+        cand_known[j]  = answer_lane[lane];
+        cand[j].root   = short_label_t'(find_rsp_i[lane].root);
+        cand[j].active = find_rsp_i[lane].attr.parity && !find_rsp_i[lane].attr.boundary;
+        cand[j].bnd    = find_rsp_i[lane].attr.boundary;
+      end
+      cand_known[j] = cand_known[j] && int'(pending) > j;
+      cand_read[j]  = cand[j].active || cand[j].bnd;
+    end
+
+    go   = '0;
+    skip = '0;
+    for (int j = 0; j < 2; j++) begin
+      if ((j == 0 || go[0]) && cand_known[j] && run_i && !hold_reads &&
+          (cand_read[j] ? !read_taken : skip_room)) begin
+        go[j]   = 1'b1;
+        skip[j] = !cand_read[j];
+        if (cand_read[j]) read_taken = 1'b1;
+      end
+    end
+    // The read is written out flat rather than from go, because it reaches
+    // the plane port in the cycle the answer arrives
+    dispatch_read = run_i && !hold_reads && !reread && r_room && cand_known[0] &&
+        (cand_read[0] || (skip_room && cand_known[1] && cand_read[1]));
+    read_entry = (go[0] && cand_read[0]) ? cand[0] : cand[1];
+    read_go = run_i && !hold_reads && (reread || dispatch_read);
+
+    // Skipped entries leave in order, lane 0 first
+    skip_root_d = skip_root_q;
+    skip_idx_d = skip_idx_q;
+    if (skip_room) begin
+      automatic int n = 0;
+      for (int j = 0; j < 2; j++) begin
+        if (skip[j]) begin
+          skip_root_d[n] = cand[j].root;
+          skip_idx_d[n]  = vtx_to_idx(cand[j].vtx);
+          n++;
+        end
+      end
+    end
+  end
+
   assign nbr_valid_o = read_go;
   always_comb begin
     nbr_req_o     = '0;
-    nbr_req_o.vtx = slot_vtx_q[read_q.slot];
+    nbr_req_o.vtx = reread ? r_slot_q[read_slot(r_read_q)].vtx : read_entry.vtx;
     nbr_req_o.tag = {{(VpTagW - 1) {1'b0}}, epoch_q};
   end
 
-  // Engine sync finds carry a nonzero tag and are never ours
-  assign answer_grow   = find_rsp_valid_i && find_rsp_i.tag == '0;
-  assign head_slot     = head_q.slot;
-  assign head_answered = head_q != answered_q;
+  // The entry at evaluate
+  logic [ReadSlotW-1:0] e_slot;
+  assign e_slot = read_slot(r_head_q);
 
   // Erasure state
   logic [3:0] ers_left_q;
@@ -177,7 +289,6 @@ module bsq_growth_grow
 
   // Evaluate
   logic e_valid;
-  logic e_late;
   vtx_t e_vtx;
   idx_t e_idx;
   logic e_rho;
@@ -211,6 +322,7 @@ module bsq_growth_grow
   logic [GrowW-1:0] w_g_q;
   logic w_grew_q;
   logic w_self_q;
+  logic [2:0] w_push_n_q;
   logic [5:0] w_abs_q;
   logic [5:0] w_app_q;
   logic [5:0] w_app_bnd_q;
@@ -272,8 +384,10 @@ module bsq_growth_grow
   idx_t delta;
 
   always_comb begin
-    e_vtx = nbr_rsp_i.vtx;
-    e_idx = nbr_idx_i;
+    // The center comes from the read slot, so that no index is formed from
+    // the response on the way to the forwarding compares
+    e_vtx = r_slot_q[e_slot].vtx;
+    e_idx = vtx_to_idx(e_vtx);
     e_rho = idx_rho(e_idx, basis_i);
     delta = w_idx_q - e_idx;
     fwd_center = '0;
@@ -302,11 +416,9 @@ module bsq_growth_grow
 
   always_comb begin
     e_valid = run_i && read_valid_q[VpNbrLatency-1] && nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q;
-    e_late = !head_answered && !answer_grow;
-    e_root = head_answered ? label_t'(slot_root_q[head_slot]) : find_rsp_i.root;
-    e_bnd_root = head_answered ? slot_bnd_q[head_slot] : find_rsp_i.attr.boundary;
-    e_active   = head_answered ? slot_active_q[head_slot] :
-        find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
+    e_root = label_t'(r_slot_q[e_slot].root);
+    e_bnd_root = r_slot_q[e_slot].bnd;
+    e_active = r_slot_q[e_slot].active;
     g_before = nbr_rsp_i.center.grow;
     g_new = (g_before == '1) ? g_before : g_before + GrowW'(1);
 
@@ -353,14 +465,16 @@ module bsq_growth_grow
 
     // The entry is read again while its queries are answered, and arrives
     // after the last answer. A second entry waits until the first is done.
-    e_query = e_valid && !e_late && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
-    e_squash  = e_valid && (e_late || (e_active && (ers_need != '0) && !ers_match) || !w_done ||
-                            !push_room_i);
+    e_query = e_valid && e_active && (ers_need != '0) && !ers_match && !ers_open_q;
+    e_squash = e_valid && ((e_active && (ers_need != '0) && !ers_match) || !w_done || !push_room_i);
     e_advance = e_valid && !e_squash;
   end
 
+  assign skip_push = skip_n_q != '0 && !w_first_q && push_room_i && run_i && !abort_i;
+  assign skip_room = skip_n_q == '0 || skip_push;
+
   assign replay = e_squash;
-  assign eval_o = e_advance;
+  assign eval_o = 2'(e_advance) + (skip_push ? skip_n_q : 2'd0);
 
   // Reads wait while more than one erasure query is left, so the entry's
   // read comes back after the last answer
@@ -379,6 +493,9 @@ module bsq_growth_grow
     ers_q_o.row = ers_pick[1] ? ers_vtx_q.y : ers_vtx_q.y - YW'(1);
     ers_q_o.col = ers_pick[0] ? ers_j : ers_j - YW'(1);
   end
+
+  assign upd_defer = run_i && !abort_i && entry_valid_i[1] && int'(in_use) < FindSlots - 1 && !upd_held_q &&
+      uq_count_q < 3'd2;
 
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
@@ -428,7 +545,7 @@ module bsq_growth_grow
     aq_store = aq_push && (!aq_bypass || aq_left != '0);
     for (int s = 0; s < 6; s++) aq_nbr[s] = nbr_idx(aq_head.idx, s, aq_head.rho);
     uq_last = uq_tail_q - 2'd1;
-    uq_pop = uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
+    uq_pop = uq_count_q != '0 && !upd_defer && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     w_upd_size = 3'($countones(w_abs_q));
     uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
@@ -453,25 +570,37 @@ module bsq_growth_grow
         w_pos[i] = seen;
         seen = seen + 3'(pushes[i]);
       end
-      push_count = w_first_q ? seen : '0;
+      // The count comes from a flop set at evaluate, because it sets the
+      // list's write masks
+      push_count = w_first_q ? w_push_n_q : '0;
     end
 
-    // The entries share one label and are not gated, their valids are
-    push_label_o  = w_root_q;
+    // The entries of the write stage share one label and are not gated,
+    // their valids are. Skipped entries go in a cycle without them.
+    push_label_o  = {7{w_root_q}};
     push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
     push_idx_o[6] = w_idx_q;
     for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
-    push_pos_o = w_pos;
+    push_pos_o   = w_pos;
     push_count_o = {1'b0, push_count};
+    if (skip_push) begin
+      push_valid_o = {5'b0, skip_n_q == 2'd2, 1'b1};
+      for (int k = 0; k < SkipCap; k++) begin
+        push_label_o[k] = skip_root_q[k];
+        push_idx_o[k]   = skip_idx_q[k];
+        push_pos_o[k]   = 3'(k);
+      end
+      push_count_o = 4'(skip_n_q);
+    end
 
-    app_count = w_first_q ? 3'($countones(w_app_q)) : '0;
+    app_count   = w_first_q ? 3'($countones(w_app_q)) : '0;
     app_label_o = aq_head.root;
     for (int k = 0; k < AppLanes; k++) begin
       app_valid_o[k] = app_lane[k];
       app_idx_o[k]   = aq_head.bnd[app_slot[k]] ? BoundaryIdx : aq_nbr[app_slot[k]];
     end
 
-    update_valid_o = uq_count_q != '0;
+    update_valid_o = uq_count_q != '0 && !upd_defer;
     update_o = '0;
     update_o.label = label_t'(uq_q[uq_head_q].label);
     update_o.add_size = (int'(uq_q[uq_head_q].size) > MaxAdd) ? $bits(update_o.add_size)'(MaxAdd) :
@@ -496,10 +625,14 @@ module bsq_growth_grow
     if (!rst_ni) begin
       epoch_q      <= 1'b0;
       tail_q       <= '0;
-      head_q       <= '0;
-      read_q       <= '0;
+      dispatch_q   <= '0;
       answered_q   <= '0;
+      r_tail_q     <= '0;
+      r_read_q     <= '0;
+      r_head_q     <= '0;
       read_valid_q <= '0;
+      skip_n_q     <= '0;
+      upd_held_q   <= 1'b0;
       w_valid_q    <= 1'b0;
       w_first_q    <= 1'b0;
       w_upd_q      <= 1'b0;
@@ -514,24 +647,28 @@ module bsq_growth_grow
       ers_open_q   <= 1'b0;
       fusion_q     <= '0;
     end else begin
-      automatic ptr_t answered_next;
-      answered_next = answer_grow ? ptr_next(answered_q) : answered_q;
       answered_q <= answered_next;
-      if (f0_take) tail_q <= ptr_next(tail_q);
-      if (e_advance) head_q <= ptr_next(head_q);
-      if (read_go) read_q <= ptr_next(read_q);
+      tail_q <= find_add(tail_q, 2'(f0_take[0]) + 2'(f0_take[1]));
+      dispatch_q <= find_add(dispatch_q, 2'(go[0]) + 2'(go[1]));
+      if (dispatch_read) r_tail_q <= r_tail_q + 1'b1;
+      if (read_go) r_read_q <= r_read_q + 1'b1;
+      if (e_advance) r_head_q <= r_head_q + 1'b1;
       read_valid_q <= {read_valid_q[VpNbrLatency-2:0], read_go};
+      if (skip_room) skip_n_q <= 2'(skip[0]) + 2'(skip[1]);
+      upd_held_q <= update_valid_o && !update_ready_i;
 
       if (replay) begin
         epoch_q      <= !epoch_q;
-        read_q       <= head_q;
+        r_read_q     <= r_head_q;
         read_valid_q <= '0;
       end
 
       // Out of the grow phase, entries are dropped as their answers come
       if (!run_i) begin
-        head_q <= answered_next;
-        read_q <= answered_next;
+        dispatch_q <= answered_next;
+        r_read_q   <= r_tail_q;
+        r_head_q   <= r_tail_q;
+        skip_n_q   <= '0;
       end
 
       // Erasure queries of one entry, one a cycle
@@ -572,6 +709,7 @@ module bsq_growth_grow
         ers_left_q <= '0;
         ers_open_q <= 1'b0;
         aq_count_q <= '0;
+        skip_n_q   <= '0;
       end
 
       // Counts for the capacity checks
@@ -585,12 +723,19 @@ module bsq_growth_grow
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (f0_take) slot_vtx_q[tail_q.slot] <= entry_vtx_i;
-    if (answer_grow) begin
-      slot_root_q[answered_q.slot]   <= short_label_t'(find_rsp_i.root);
-      slot_active_q[answered_q.slot] <= find_rsp_i.attr.parity && !find_rsp_i.attr.boundary;
-      slot_bnd_q[answered_q.slot]    <= find_rsp_i.attr.boundary;
+    for (int k = 0; k < 2; k++) begin
+      automatic logic [FindSlotW-1:0] slot = find_slot(find_add(tail_q, 2'(k)));
+      automatic logic [FindSlotW-1:0] answered_slot = find_slot(find_add(answered_q, 2'(k)));
+      if (f0_take[k]) slot_vtx_q[slot] <= entry_vtx_i[k];
+      if (answer_lane[k]) begin
+        slot_root_q[answered_slot]   <= short_label_t'(find_rsp_i[k].root);
+        slot_active_q[answered_slot] <= find_rsp_i[k].attr.parity && !find_rsp_i[k].attr.boundary;
+        slot_bnd_q[answered_slot]    <= find_rsp_i[k].attr.boundary;
+      end
     end
+    skip_root_q <= skip_root_d;
+    skip_idx_q  <= skip_idx_d;
+    if (dispatch_read) r_slot_q[read_slot(r_tail_q)] <= read_entry;
 
     if (e_query) ers_vtx_q <= e_vtx;
     for (int k = 0; k < ErsLatency; k++) begin
@@ -600,7 +745,7 @@ module bsq_growth_grow
     if (ers_wait_q[ErsLatency-1]) ers_mask_q[ers_slot_q[ErsLatency-1]] <= ers_a_i.hit;
     if (e_query) ers_mask_q <= '0;
 
-    if (uq_count_q != '0 && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
+    if (uq_count_q != '0 && !upd_defer && update_ready_i && int'(uq_q[uq_head_q].size) > MaxAdd)
       uq_q[uq_head_q].size <= uq_q[uq_head_q].size - 3'(MaxAdd);
     if (upd_take && uq_merge) begin
       uq_q[uq_last].size   <= uq_q[uq_last].size + w_upd_size;
@@ -631,6 +776,7 @@ module bsq_growth_grow
       w_g_q       <= e_active ? g_new : g_before;
       w_grew_q    <= e_active && g_new != g_before;
       w_self_q    <= !e_active || !all_complete;
+      w_push_n_q  <= 3'(!e_active || !all_complete) + (e_active ? 3'($countones(absorb)) : 3'd0);
       w_abs_q     <= e_active ? absorb : '0;
       w_app_bnd_q <= nbr_bnd;
       w_commit_q  <= commit;
@@ -638,11 +784,14 @@ module bsq_growth_grow
   end
 
   logic unused_answer;
-  assign unused_answer = ^find_rsp_i.label;
+  // The response's vertex is checked against the read slot in simulation only
+  assign unused_answer = ^{find_rsp_i[0].label, find_rsp_i[1].label, find_rsp_i[1].tag,
+                           nbr_rsp_i.vtx};
 
   // The write stage's last cycle counts as idle, because its appends are in
   // the fusion list by the next cycle
-  assign busy_o = head_q != tail_q || answered_q != tail_q || read_valid_q != '0 ||
+  assign busy_o = dispatch_q != tail_q || answered_q != tail_q || r_head_q != r_tail_q ||
+      read_valid_q != '0 || skip_n_q != '0 ||
       (w_valid_q && !(w_done && !e_advance)) || ers_left_q != '0 || ers_wait_q != '0 ||
       (aq_count_q != '0 && !(aq_pop && aq_count_q == 2'd1)) || aq_store;
   assign upd_busy_o = uq_count_q != '0;
@@ -659,19 +808,32 @@ module bsq_growth_grow
   always @(posedge clk_i) begin
     if (!rst_ni) sent_q.delete();
     else begin
-      if (answer_grow) begin
-        automatic sent_t sent_head = sent_q.pop_front();
-        a_answer_label : assert (sent_head.label == find_rsp_i.label);
-        a_answer_entry : assert (sent_head.vtx == slot_vtx_q[answered_q.slot]);
+      for (int k = 0; k < 2; k++) begin
+        if (answer_lane[k]) begin
+          automatic sent_t sent_head = sent_q.pop_front();
+          a_answer_label : assert (sent_head.label == find_rsp_i[k].label);
+          a_answer_entry :
+          assert (sent_head.vtx == slot_vtx_q[find_slot(find_add(answered_q, 2'(k)))]);
+        end
       end
-      if (f0_take) sent_q.push_back('{label: find_o.label, vtx: entry_vtx_i});
+      for (int k = 0; k < 2; k++)
+      if (f0_take[k]) sent_q.push_back('{label: find_o[k].label, vtx: entry_vtx_i[k]});
     end
   end
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == slot_vtx_q[head_slot]);
+      e_valid |-> nbr_valid_i && nbr_rsp_i.tag[0] == epoch_q && nbr_rsp_i.vtx == r_slot_q[e_slot].vtx);
   a_answer_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_grow |-> answered_q != tail_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[0] |-> answered_q != tail_q);
+  a_answer_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_lane[1] |-> answer_lane[0]);
+  a_push_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_first_q |-> int'(w_push_n_q) == $countones(
+      {w_self_q, w_abs_q}
+  ));
+  a_skip_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip_push && w_first_q));
 `endif
 
 endmodule

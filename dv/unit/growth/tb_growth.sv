@@ -594,7 +594,7 @@ module tb_growth;
   end
 
   // Squashed entries by cause
-  int unsigned squash_late;
+  int unsigned skipped;
   int unsigned squash_erasure;
   int unsigned squash_busy;
   int unsigned squash_fusion;
@@ -632,14 +632,14 @@ module tb_growth;
 
   always @(posedge clk) begin
     if (rst_n && u_growth.u_grow.e_squash) begin
-      if (u_growth.u_grow.e_late) squash_late++;
-      else if (u_growth.u_grow.e_query) squash_erasure++;
+      if (u_growth.u_grow.e_query) squash_erasure++;
       else squash_busy++;
-      if (!u_growth.u_grow.e_late && !u_growth.u_grow.w_done) begin
+      if (!u_growth.u_grow.w_done) begin
         if (u_growth.u_grow.w_upd_q && !u_growth.u_grow.upd_take) squash_update++;
         else squash_appends++;
-      end else if (!u_growth.u_grow.e_late && !u_growth.fr_push_room) squash_room++;
+      end else if (!u_growth.fr_push_room) squash_room++;
     end
+    if (rst_n) skipped += $countones(u_growth.u_grow.skip);
     if (rst_n && u_growth.u_fuse.turn_back) squash_fusion++;
     if (rst_n && u_growth.u_fuse.u_wait) fusion_waits++;
   end
@@ -677,6 +677,35 @@ module tb_growth;
     end
   end
 `endif
+
+  // List lane of each entry in the grow slots, so that skips are counted by
+  // the lane of the list word they came from
+  localparam int unsigned GrowSlots = 10;
+  int unsigned lane_skips[3];
+  int out_lane[2];
+  int slot_lane[GrowSlots];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int tail = int'(u_growth.u_grow.tail_q) % GrowSlots;
+      automatic int next_lane[2] = out_lane;
+      for (int k = 0; k < 2; k++)
+      if (u_growth.u_grow.f0_take[k]) slot_lane[(tail+k)%GrowSlots] = out_lane[k];
+      for (int j = 0; j < 2; j++)
+      if (u_growth.u_grow.skip[j])
+        lane_skips[slot_lane[(int'(u_growth.u_grow.dispatch_q)+j)%GrowSlots]]++;
+      if (u_growth.fr_out_take[0] && !u_growth.fr_out_take[1]) next_lane[0] = out_lane[1];
+      if (u_growth.u_frontier.deliver_second) begin
+        next_lane[0] = int'(u_growth.u_frontier.head_q.lane);
+        next_lane[1] = int'(u_growth.u_frontier.second.lane);
+      end else if (u_growth.u_frontier.deliver) begin
+        if (u_growth.u_frontier.out_valid_d[1])
+          next_lane[1] = int'(u_growth.u_frontier.head_q.lane);
+        else next_lane[0] = int'(u_growth.u_frontier.head_q.lane);
+      end
+      out_lane = next_lane;
+    end
+  end
 
   // Cycles by phase
   int unsigned steps_seen;
@@ -1139,7 +1168,7 @@ module tb_growth;
   int unsigned abandon_worst;
 
   task automatic run_abandoned(string name, bsq_window w, int index, engine_phase_e at, int delay,
-                               bsq_window next);
+                               bsq_window next, bit at_skip = 1'b0);
     longint unsigned t0;
     int owed;
     int spent;
@@ -1162,6 +1191,14 @@ module tb_growth;
       end
     end
     for (int k = 0; k < delay && phase == at; k++) @(negedge clk);
+    // Or once entries are being skipped, in a later grow phase if need be
+    while (at_skip && !(phase == at && u_growth.u_grow.skip != '0)) begin
+      @(negedge clk);
+      if (grown_valid || cycle - t0 > Watchdog) begin
+        fail($sformatf("%s: no entry skipped before the result", name));
+        $fatal(1, "TEST FAILED");
+      end
+    end
     if (phase != at) begin
       fail($sformatf("%s: phase %s left before the abandon", name, at.name()));
       $fatal(1, "TEST FAILED");
@@ -1288,6 +1325,115 @@ module tb_growth;
     for (int y = 1; y < 17; y += 2) defect_at(w, 2, y, 3);
     for (int x = 0; x < 8; x += 2) defect_at(w, 2, 0, x);
     run_window("merge chain", w, 8);
+  endtask
+
+  // Inactive entries, which the grow phase skips: even clusters (time runs of
+  // four seeds) around one seed that grows for several steps and makes some of
+  // them odd again, and random d = 17 windows of four steps or more, also with
+  // erasures, busy ports and table stalls, and abandoned while skipping
+  // Labels of the model whose cluster was even at a step's start and
+  // active at a later one, and boundary clusters after growth
+  function automatic int reactivated(bsq_window w);
+    bsq_window c = w.copy();
+    bit was_even[int];
+    int count = 0;
+    void'(c.load_window());
+    while (c.any_active()) begin
+      foreach (c.cl_parent[l]) begin
+        automatic int r = c.find(l);
+        if (was_even.exists(l) && c.active(r)) count++;
+        if (!c.active(r) && !c.cl_boundary[r]) was_even[l] = 1'b1;
+        else was_even.delete(l);
+      end
+      if (!c.grow_step()) break;
+    end
+    return count;
+  endfunction
+
+  function automatic int boundary_clusters(bsq_window w);
+    int count = 0;
+    foreach (w.cl_parent[l]) if (w.cl_parent[l] == l && w.cl_boundary[l]) count++;
+    return count;
+  endfunction
+
+  task automatic skip_runs();
+    bsq_window w;
+    bsq_window next;
+    int found;
+    int unsigned skipped_before;
+    int boundaries = 0;
+    int again;
+
+    for (int k = 0; k < 2; k++) begin
+      w = empty_window(17, 12, 6);
+      for (int t0 = 1; t0 < 8; t0 += 6)
+      for (int y = 0; y < 17; y += 5)
+      for (int x = 1; x < 8; x += 4) for (int t = t0; t < t0 + 4; t++) defect_at(w, t, y, x);
+      defect_at(w, 5 + k, 8, 3);
+      table_stalls = k == 1;
+      busy_ports = k == 1;
+      again = reactivated(w);
+      skipped_before = skipped;
+      run_window($sformatf("even runs around a seed %0d", k), w, 130 + k);
+      begin
+        $display("even runs around a seed %0d: %0d labels even at a step's start and active later",
+                 k, again);
+        if (w.work.growth_steps < 4 || skipped == skipped_before || again == 0) begin
+          $display("ERROR even runs around a seed %0d: %0d steps, %0d entries skipped", k,
+                   w.work.growth_steps, skipped - skipped_before);
+          errors++;
+        end
+      end
+    end
+    table_stalls = 1'b0;
+    busy_ports = 1'b0;
+
+    found = 0;
+    for (int k = 0; k < 400 && found < 6; k++) begin
+      w = random_window(17, k % 2, 34, 17, 1'b1, 1'b1, 5_000, (found >= 4) ? 5_000 : 0, 1'b1);
+      w.decode();
+      if (w.lost == LostNone && w.work.growth_steps >= 4) begin
+        table_stalls = found == 2 || found == 5;
+        busy_ports = found >= 2;
+        skipped_before = skipped;
+        run_window($sformatf("four steps %0d", found), w, 140 + found);
+        boundaries += boundary_clusters(w);
+        if (skipped == skipped_before) begin
+          $display("ERROR four steps %0d: no entry skipped", found);
+          errors++;
+        end
+        found++;
+      end
+    end
+    table_stalls = 1'b0;
+    busy_ports   = 1'b0;
+    $display("four steps: %0d boundary clusters in %0d windows", boundaries, found);
+    if (found < 6 || boundaries == 0) begin
+      $display("ERROR only %0d random windows of four steps or more found", found);
+      errors++;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      w = empty_window(17, 24, 12);
+      for (int t0 = 3; t0 < 20; t0 += 9)
+      for (int y = 0; y < 17; y += 5)
+      for (int x = 1; x < 8; x += 4) for (int t = t0; t < t0 + 4; t++) defect_at(w, t, y, x);
+      defect_at(w, 9, 8, 3);
+      next = random_window(11, 1'b1, 12, 6, 1'b1, 1'b1, 20_000, 0, 1'b1);
+      busy_ports = k == 1;
+      run_abandoned($sformatf("abandoned while skipping %0d", k), w, 150 + 2 * k, PhaseGrow, 1,
+                    next, 1'b1);
+    end
+    busy_ports = 1'b0;
+
+    $display("skipped entries by list lane: %0d %0d %0d", lane_skips[0], lane_skips[1],
+             lane_skips[2]);
+    for (int lane = 0; lane < int'(bsq_growth_pkg::entries_per_word(Cfg)); lane++) begin
+      if (lane_skips[lane] == 0) begin
+        $display("ERROR no entry skipped from lane %0d of a list word", lane);
+        errors++;
+      end
+    end
   endtask
 
   // Erased data qubits, each on its own, in the first layers of a d = 17
@@ -1480,14 +1626,14 @@ module tb_growth;
   always @(posedge clk) begin
     if (trace && u_growth.u_grow.e_valid)
       $display(
-          "%0d E (%0d,%0d,%0d) root %0d act %0d late %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
+          "%0d E (%0d,%0d,%0d) root %0d act %0d slot %0d sq %0d g %0d abs %b app %b fwdc %b fwdl %b",
           cycle,
           u_growth.u_grow.e_vtx.t,
           u_growth.u_grow.e_vtx.y,
           u_growth.u_grow.e_vtx.x,
           u_growth.u_grow.e_root,
           u_growth.u_grow.e_active,
-          u_growth.u_grow.e_late,
+          u_growth.u_grow.e_slot,
           u_growth.u_grow.e_squash,
           u_growth.u_grow.g_before,
           u_growth.u_grow.absorb,
@@ -1682,7 +1828,7 @@ module tb_growth;
       int unsigned grow_entries;
       int unsigned fusion_sum;
       int unsigned fusion_entries;
-      int unsigned late0;
+      int unsigned skipped0;
       int unsigned appends0;
       int unsigned update0;
       int unsigned room0;
@@ -1697,7 +1843,7 @@ module tb_growth;
       grow_entries = 0;
       fusion_sum = 0;
       fusion_entries = 0;
-      late0 = squash_late;
+      skipped0 = skipped;
       appends0 = squash_appends;
       update0 = squash_update;
       room0 = squash_room;
@@ -1722,14 +1868,17 @@ module tb_growth;
           real'(grow_sum) / real'(grow_entries), grow_sum, grow_entries,
           real'(fusion_sum) / real'(fusion_entries), fusion_sum, fusion_entries, steps);
       $display(
-          "d=17, p=0.5%%: squashes for a late root %0d, appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
-          squash_late - late0, squash_appends - appends0, squash_update - update0,
+          "d=17, p=0.5%%: skipped entries %0d, squashes for appends %0d, size updates %0d, list room %0d; fusion entries turned back %0d, cycles U waits %0d",
+          skipped - skipped0, squash_appends - appends0, squash_update - update0,
           squash_room - room0, squash_fusion - turned0, fusion_waits - waits0);
       $display(
           "d=17, p=0.5%%: grow cycles without an entry %0d before the first, %0d between, %0d after the last",
           grow_head_idle - head0, grow_mid_idle - mid0, grow_tail_idle - tail0);
     end
 `endif
+    // After the rate windows, so that those stay the same windows
+    skip_runs();
+
     if (rate_grow_entries != 0 && rate_fusion_entries != 0) begin
       $display(
           "random windows with ready ports: %0.2f cycles a grow entry (%0d for %0d), %0.2f a fusion entry (%0d for %0d), fill included",
@@ -1738,8 +1887,8 @@ module tb_growth;
           rate_fusion_entries);
     end
     $display(
-        "squashes: late root %0d, erasure %0d, write stage busy %0d; fusion entries turned back %0d",
-        squash_late, squash_erasure, squash_busy, squash_fusion);
+        "skipped entries %0d, squashes: erasure %0d, write stage busy %0d; fusion entries turned back %0d",
+        skipped, squash_erasure, squash_busy, squash_fusion);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
