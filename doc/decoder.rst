@@ -283,10 +283,15 @@ next list can differ only by vertices whose edges are all complete at the end
 of the phase: such a vertex is pushed back when it is taken before the
 neighbor that completes its last edge, and is dropped otherwise. When its
 cluster grows in a later step its g rises once more and completes nothing.
-The block processes the list in list order, and its growth counts, labels and
-fusion list equal those of the rule above. An implementation that reorders
-entries inside a phase must give the same membership and g, and this caveat
-is the only difference it may show.
+An implementation that reorders entries inside a phase must give the same
+membership and g, and this caveat is the only difference it may show. The
+block evaluates the entries it reads in list order, but it pushes the entries
+of even clusters back without reading them, out of order with the pushes of
+the entries it evaluates. Its next list therefore has the same entries in
+another order, and from the next step on its labels, fusion list and growth
+counts can show the differences above. A window whose frontier or fusion list
+ends within an entry of its capacity can then be lost by the block and not by
+the model, or the reverse. No test has shown such a difference.
 
 Weights and the second invariant. With space and time weights of 2 or 3,
 every error of weight up to (d-1)/2 inside a window is corrected, which is
