@@ -15,7 +15,9 @@ with packed edges in a free order, two plane writes a cycle, an abort in
 every engine phase, a busy count of real work, weights of 2 or 3, and the
 area target taken after layout) added rows L1 to L7. The review of the
 tree search for large clusters, the session table of the window controller
-and the candidate store of the load added rows V1 to V3. Every row below gives the failing case, its
+and the candidate store of the load added rows V1 to V3. The review of the
+faster peel of small clusters and of the grow phase that skips the entries of
+even clusters added rows W1 to W4. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -436,3 +438,55 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - ``unit_model`` (the d = 13 lone defect with rings of 128, 138, 139
        and 140 entries), ``unit_model_lone_defect`` (largest fill 249 at
        d = 17), ``lone_defect_d13``.
+   * - W1
+     - Two edges wait in the peel's two-entry side queue (edges of two-vertex
+       clusters or boundary edges, held while the output is refused), and a
+       cluster larger than the search list is then handed over. The side
+       queue cannot drain during the tree's first search, so the answer of
+       the tree's boundary vertex is sent back for ever and only the ring
+       guard ends the window.
+     - serious
+     - A cluster larger than the search list is handed over only when the
+       side queue is empty, and an assertion checks that a tree's boundary
+       edge finds the queue empty.
+     - ``unit_peel`` and ``unit_peel_no_predecode`` (a tree after a full
+       side queue: six two-vertex clusters joined by erased edges, then the
+       824-vertex lone defect at d = 17, with the output refused until the
+       hand-over).
+   * - W2
+     - Without the predecoder the session-basis final waits for the other
+       basis' final and then loads cold, so its latency holds most of both
+       finals' engine time. With both changes the worst such final leaves
+       1,400 cycles after its readout, and capping every grow and search
+       phase at its budget of 300 cycles still leaves finals late, so the
+       budgets do not cover the session end of that build.
+     - serious
+     - None in this revision. The miss is in the known issues with its
+       figures.
+     - ``latency_short_no_predecode``, ``session_end_d17_no_predecode``,
+       ``latency_no_predecode`` (all known failures).
+   * - W3
+     - The grow phase pushes a skipped entry back as soon as the write stage
+       leaves a cycle free, so it can land ahead of an older entry that is
+       still being evaluated. The next step's list is then in another order
+       than the model's, and a vertex whose edges are all complete can be
+       pushed back in the block and dropped in the model, so its g rises once
+       more in a later step.
+     - moderate
+     - Taken as the reordering that the decoding algorithm allows (Growth,
+       Order within a step), which now states the differences it can show,
+       including a window lost at a list capacity in one of the two only.
+       Keeping the order would hold each skipped entry until every older
+       evaluated entry has pushed.
+     - No test compares the order of the lists. The growth unit tests
+       compare every window with the model after growth and have shown no
+       difference.
+   * - W4
+     - Both changes went into the default build, which carries the area
+       target and already met the latency target, for a small gain there.
+     - moderate
+     - The peel's root slots and finds ahead depend on the build (two slots
+       and 8 finds with the predecoder, four and 16 without). The grow phase
+       keeps its skipping in both builds, at 2,834 cells over the grow phase
+       that read every entry, and the area miss is in the known issues.
+     - ``make synth`` (growth engine and peeler rows).
