@@ -2414,9 +2414,10 @@ grow cycles, four-step window, mean       602 (387 to 748)    429 (290 to 536)  
 With ten find slots window 169 (four steps, 693 visits) spends 527 cycles in
 grow phases instead of 748 and leaves 1,502 cycles after its last round
 instead of 1,724. With eight it spends 581. The latency target is still
-missed. The four-step windows still pass the growth budget of 300 cycles a
-window, and the worst window (174, two steps) waits 669 cycles for the engine
-(703 with eight find slots) and spends 880 in the search. The worst window
+missed. The four-step windows still exceed the growth budget of 300 cycles a
+window, and the worst window of these growth-only runs (174, two steps)
+waits 669 cycles for the engine (703 with eight find slots) and spends 880 in
+the search, which the faster peel (see Peeler) brings to about 340. The worst window
 of ``top_build_no_predecode`` is 1,271 cycles with ten find slots and 1,281
 with eight, with one record over 1,200 in both (the 1,300 cycles above were
 not measured again before skipping).

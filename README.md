@@ -61,15 +61,17 @@ counters sit on an APB4 slave.
   of weight 0). Labels are given in load order, and an erased vertex joins the
   cluster of its erased up-neighbor. Growth runs in two-phase steps (a
   pipelined grow phase with no union, then a fusion phase), so its result
-  does not depend on the order of the frontier list. The cluster table keeps
+  does not depend on the order of the frontier list. The grow phase takes two
+  entries a cycle and reads the plane only for those of active clusters. The cluster table keeps
   parents and attributes in register files with a lost flag a label in flops.
 - Predecoder on the plane that finds isolated defect pairs with one port
   read a seed, and with unequal weights only across the lighter edge. A pair
   takes no label, is loaded with its edge complete, and is claimed by the
   first cluster that reaches it.
 - Peel by breadth-first search started in label order at each committed
-  cluster's first vertex, with the searches of two clusters in flight, the
-  reverse pass of one batch of clusters overlapping the searches of the
+  cluster's first vertex, with the searches of two clusters in flight (four
+  without the predecoder), an even cluster of two vertices finished at its
+  start's answer, the reverse pass of one batch of clusters overlapping the searches of the
   next, and unclaimed pairs sent while the peel runs, restricted to the
   commit region. A cluster larger than the search list (such as the ball
   that one defect grows to before it meets a side boundary, 1,104 vertices
@@ -130,48 +132,42 @@ below the tables.
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
 | Unit and top-level tests | all pass | 102 passed, 0 failed, 14 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
 | Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 1,041 cycles, none late (222 windows) | `make test` (`latency_short`) |
-| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,154 cycles, none late (170 records) | `make test` (`session_end_d17`) |
-| Session end as above, seed 1 | as above | the session-basis final of one session leaves 1,492 cycles after the readout | `make test` (`session_end_d17_seed1`, known failure) |
-| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,648 cycles, 14 late | `make test` (`early_load_start`, known failure) |
-| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 24.9% of the cycles (234 windows) | `make test` (`throughput_short`) |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 970 cycles, none late (222 windows) | `make test` (`latency_short`) |
+| Latency as above, one session of 1,000 rounds | every window within 1,200 cycles | worst window 706 cycles, none late (117 windows); without the predecoder 1,084 cycles, none late | `make test` (`latency_session`, `latency_session_no_predecode`) |
+| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,051 cycles, none late (170 records) | `make test` (`session_end_d17`) |
+| Session end as above, seed 1 | as above | the session-basis final of one session leaves 1,231 cycles after the readout | `make test` (`session_end_d17_seed1`, known failure) |
+| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,365 cycles, 13 late | `make test` (`early_load_start`, known failure) |
+| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 22.0% of the cycles (234 windows) | `make test` (`throughput_short`) |
 | Back-to-back sessions, d = 13 to 17 with one- and two-round sessions between long ones, p = 1%, sink ready every other cycle | no ingress stall | no stall, STALLS 0, no window lost (318 windows) | `make test` (`back_to_back`) |
 | Second invariant, lone defect of a weight-(d-1)/2 chain at every row, side and commit layer, d = 3 to 17, weights of 2 and 3, both builds | no window lost, no logical failure | none lost, residual syndrome and logical parity zero; largest cluster 1,104 vertices, search ring 249 of 256 | `make test` (`unit_model_lone_defect`, `lone_defect_d13`, `lone_defect_d17`, `lone_sweep_d13`, `lone_sweep_d17` and their no_predecode lines) |
 | Accuracy, p = 1%, C = B = d, 40-round sessions, 20,000 rounds at each of d = 5 and 9 | d = 9 at most half the failures of d = 5 | default build 30 and 4, without the predecoder 29 and 4 (500 sessions, 7,500 and 4,000 windows each, none lost) | `make test LONG=1` (`accuracy`, `accuracy_no_predecode`) |
-| Latency and throughput, 20,000 rounds | as above | not run on this build (see below) | `make test LONG=1` |
+| Latency, 20,000 rounds | as above | worst window 1,420 cycles, 5 of 2,213 late, all session-end finals; without the predecoder 2,036 cycles, 78 late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
+| Throughput, 20,000 rounds | as above | not run on this revision | `make test LONG=1` (`throughput`) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 59,903 (56,818 before this revision) | `make synth` |
-| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 33,592 cells, 3,239 flops | `make synth` |
-| Front end and record path | 14,500 cells, 2,000 flops | 25,467 cells, 3,319 flops | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 63,998 (59,903 before this revision) | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 37,719 cells, 3,604 flops | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 25,435 cells, 3,319 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | -28.3 ps worst slack, 12 failing endpoints | `make synth` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | -41.8 ps worst slack, 4 failing endpoints | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Cells added by layout | measured | 56,929 after synthesis, 58,503 after clock-tree synthesis and global routing (+2.8%, with 3,304 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
+| Cells added by layout | measured | 60,886 after floorplan, 64,246 after clock-tree synthesis and global routing (+5.5%, with 5,897 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
 | CI | about ten minutes | 154 passed, 0 failed; checks 382 s with the compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
-latency and session-end tests on the default build and on the build without
-the predecoder, which misses them (known failures). The build without the
-predecoder gives a worst window of 2,464 cycles with 51 of 222 records late
-in `latency_short_no_predecode`, and 61 late records, the worst 2,455 cycles,
-in `session_end_d17_no_predecode`. The table below was taken on commit
-5bfe13f, before this revision's RTL changes, with the listed seeds on the
-model of each build (`make build/test/top_<build>/build.done`, then
-`scripts/run_test.sh` with the test's plusargs), and so were the
-session-end runs with seeds 1 to 40 (22 of 40 runs fail: 28 session-basis
-finals late, the worst 1,521 cycles after the readout, and 4 non-session
-finals late, the worst 1,396). The throughput run is at p = 1%, where the
-latency bound is not promised, so its late records count against no target.
-
-| Build | `latency_short` | `session_end_d17` | `throughput_short` |
-| --- | --- | --- | --- |
-| default | worst window 1,051 cycles, none late (222 windows) | worst 1,161 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,655 cycles) |
-| `no_predecode` | misses: worst window 2,471 cycles, 51 of 222 late | misses: worst 2,457 cycles, 62 late | no stall, BUSY 43.6%, 233 of 234 records late (worst 4,894 cycles) |
-| `no_erasure` | worst window 1,049 cycles, none late | worst 1,162 cycles, none late | no stall, BUSY 24.6%, 100 of 234 records late (worst 2,637 cycles) |
-| `no_stats` | worst window 1,051 cycles, none late | worst 1,161 cycles, none late | no stall, BUSY not mapped, 100 of 234 records late (worst 2,655 cycles) |
+latency and session-end tests and the one-session latency test on the
+default build and on the build without the predecoder. The build without the
+predecoder misses the first two (known failures): `latency_short_no_predecode`
+gives a worst window of 1,447 cycles with 7 of 222 records late, and
+`session_end_d17_no_predecode` 10 late records, the worst 1,487 cycles. Its
+late records are session-basis finals that wait for the other basis' final
+and then load cold. The builds without erasure support or statistics counters
+were last run through these tests on commit 5bfe13f, where they gave the
+default build's figures to within a few cycles. The throughput run is at
+p = 1%, where the latency bound is not promised, so its late records (64 of
+234, the worst 4,355 cycles) count against no target.
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -182,25 +178,28 @@ apart, and a submodule counts toward the unit that instantiates it
 
 | Unit | Cells, last revision | Cells now | Cell budget | Flops, last revision | Flops now | Flop budget |
 | --- | --- | --- | --- | --- | --- | --- |
-| ingress | 7,923 | 8,043 | 3,300 | 1,050 | 1,050 | 450 |
-| window store with both rings | 4,244 | 4,355 | 2,100 | 355 | 355 | 250 |
-| window controller and basis scheduler | 5,183 | 6,159 | 2,800 | 519 | 872 | 350 |
-| predecoder | 3,592 | 3,474 | 1,200 | 250 | 250 | 120 |
-| defect extractor | 1,352 | 1,293 | 1,100 | 112 | 112 | 110 |
-| vertex plane with neighborhood port and sweep | 7,592 | 7,639 | 5,000 | 408 | 408 | 650 |
-| growth engine | 11,031 | 12,122 | 6,000 | 994 | 1,214 | 700 |
-| cluster table with root flags | 4,437 | 4,301 | 2,900 | 694 | 693 | 450 |
-| peeler | 4,982 | 6,056 | 4,400 | 579 | 674 | 550 |
-| frame accumulator and record source | 3,304 | 3,439 | 3,300 | 548 | 548 | 500 |
-| registers and counters | 2,335 | 2,178 | 1,900 | 381 | 382 | 340 |
-| top level (reset synchronizer, plane port routing) | 843 | 844 | | 11 | 11 | |
-| total | 56,818 | 59,903 | 34,000 of the 40,000 | 5,901 | 6,569 | 4,470 |
+| ingress | 8,043 | 8,027 | 3,300 | 1,050 | 1,050 | 450 |
+| window store with both rings | 4,355 | 4,348 | 2,100 | 355 | 355 | 250 |
+| window controller and basis scheduler | 6,159 | 6,150 | 2,800 | 872 | 872 | 350 |
+| predecoder | 3,474 | 3,692 | 1,200 | 250 | 250 | 120 |
+| defect extractor | 1,293 | 1,293 | 1,100 | 112 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 7,639 | 7,639 | 5,000 | 408 | 408 | 650 |
+| growth engine | 12,122 | 15,140 | 6,000 | 1,214 | 1,461 | 700 |
+| cluster table with root flags | 4,301 | 4,353 | 2,900 | 693 | 693 | 450 |
+| peeler | 6,056 | 6,895 | 4,400 | 674 | 792 | 550 |
+| frame accumulator and record source | 3,439 | 3,439 | 3,300 | 548 | 548 | 500 |
+| registers and counters | 2,178 | 2,178 | 1,900 | 382 | 382 | 340 |
+| top level (reset synchronizer, plane port routing) | 844 | 844 | | 11 | 11 | |
+| total | 59,903 | 63,998 | 34,000 of the 40,000 | 6,569 | 6,934 | 4,470 |
 
-"Last revision" is commit c3c5709 and "now" is commit 4135536, whose RTL is
-that of the tip. The window controller's session table, the growth
-engine's candidate rows and faster list appends, and the peeler's tree
-search account for the growth. The flow's results move by about a hundred
-cells between runs of unchanged RTL. The SRAM is the event ring
+"Last revision" is commit 4135536 and "now" is commit INTEGCOMMIT, whose RTL
+is that of the tip. The grow phase that takes two entries a cycle and skips
+the plane read of even clusters costs the growth engine about 3,000 cells
+and 250 flops, and the peeler's two-vertex path, label table reads ahead and
+deeper label walk about 840 cells and 120 flops in the default build (two
+root slots and 8 finds ahead there; four and 16 without the predecoder). The
+flow's results move by about a hundred cells between runs of unchanged RTL,
+as the predecoder's row shows. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
 four fakeregfile_64x64 in the cluster table and one for the fusion list. The
@@ -208,90 +207,106 @@ three other builds were not synthesized.
 
 The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
-every output. Twelve endpoints fail at the slow corner. Two are in the
-ingress (buffer read address to the raw-value register, -28.3 ps), whose RTL
-is unchanged in this revision and which met with +56.5 ps in a run on
-commit 5bfe13f. Ten are the plane's read-response register behind the
-peeler's write request (-19.7 ps), which the tree search's wider field
-writes lengthened.
+every output. Four endpoints fail at the slow corner, all in the ingress (buffer read
+address to the raw-value register, -41.8 ps), whose RTL has not changed
+since it met with +56.5 ps in a run on commit 5bfe13f. The plane's
+read-response path behind the peeler's write request, which failed in the
+last revision, meets.
 
-The layout ran on commit 5bfe13f (the RTL of the last revision with the
-present constraints) through the stock flow with `syn/config.mk` on a copy
-of the tree, with 29 macros placed with a 2 um halo in a 193 um square die at
-40% utilization. Its first run stopped after global routing, where detailed
-placement could not place one repair buffer on a net of the cluster table's
-attribute RAM (DPL-0036). The second run skipped the repair after global
-routing (`SKIP_INCREMENTAL_REPAIR=1`). After clock-tree synthesis and global
-routing the block held 58,503 standard cells (3,016 tap and endcap cells
-left out) against 56,929 synthesized, so layout added 2.8%, nearly all of it
-hold buffers. Without that repair, setup slack after global routing was
--175.8 ps and hold slack -82.4 ps (worst of both corners). Detailed routing
-ran for about 80 minutes in up to 21 GB. Its violations fell from 22,014
-after the first pass to 3,723 after the second optimization pass, and it
-was stopped in the third, at 2,931, to free the memory for the test runs.
-So no routed netlist, DRC count, post-route slack or power figure exists,
-and the netlist smoke test has not been run.
+The layout ran on commit 915547e, the RTL of the last revision, through the
+stock flow with `syn/config.mk` on a copy of the tree, with 29 macros placed
+with a 2 um halo in a 193 um square die at 40% utilization, and with the
+repair after global routing skipped (`SKIP_INCREMENTAL_REPAIR=1`), because
+that repair could not place a buffer in the run before (DPL-0036). After
+clock-tree synthesis and global routing the block held 64,246 standard cells
+(3,310 tap and endcap cells left out) against 60,886 at the floorplan, so
+layout added 5.5%, nearly all of it 5,897 hold buffers. Setup slack after
+global routing was -211.8 ps (the APB path from PADDR to PRDATA, which
+crosses the die between two ports) and hold slack -21.7 ps. Detailed routing
+had 14,101 violations at 90% of its first pass when it was stopped, at 21 GB
+of memory, to keep the memory for the test runs. So no routed netlist, DRC
+count, post-route slack or power figure exists, and the netlist smoke test
+has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit b868cb6, whose tree differs from the tip in documents only. The accuracy figures come from `make test LONG=1` on
-commit d797655, whose RTL is that of 5bfe13f. The other 20,000-round runs
-were not repeated on this build. On commit 456100e, two revisions back,
-`latency` gave a worst window of 1,782 cycles with 34 late and `throughput`
-passed with no stall. The proof ran on commit 0f844b0, whose cluster table is that of the tip. Coverage was
-measured on commit 5486d12, two revisions back, and was not measured again
-(`doc/verification.rst`, Coverage).
+commit CICOMMIT. The 20,000-round latency figures come from `make test LONG=1`
+runs of `latency` and `latency_no_predecode` on commit INTEGCOMMIT, and the
+accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
+throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
+with no stall). The proof ran on commit 0f844b0, whose cluster table is that
+of the tip. Coverage was measured on commit 5486d12 and was not measured
+again (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
-This revision corrects every error of weight up to (d-1)/2 at every distance
-and weight setting in both builds, keeps the ingress ready for back-to-back
-sessions of any length, and drops counter events in the cycle of a CLEAR.
-The default build meets the latency target in the 2,000-round run. The
-target is missed where a dropped early load is loaded again, at session end
-at some seeds, and in the build without the predecoder, and the area and
-clock targets are missed.
+This revision makes the search of small clusters and the grow phase faster.
+Every error of weight up to (d-1)/2 is corrected at every distance and
+weight setting in both builds, the ingress stays ready for back-to-back
+sessions of any length, and counter events in the cycle of a CLEAR are
+dropped. The default build meets the latency target in the 2,000-round run.
+The target is missed at session end at some seeds and where a dropped early
+load is loaded again, and in the build without the predecoder, and the area
+and clock targets are missed.
 
-- Area. `make synth` gives 59,903 cells and 6,569 flops. With the 2.8% that
-  layout added in its last run, synthesis must stay under about 38,900. The
-  engine units measure 33,592 against 19,500 and the front end 25,467
+- Area. `make synth` gives 63,998 cells and 6,934 flops. With the 5.5% that
+  layout added in its last run, synthesis must stay under about 37,900. The
+  engine units measure 37,719 against 19,500 and the front end 25,435
   against 14,500, and only the plane's flops meet their budget
-  (`syn/budget.tsv`). This revision gave area for correctness and for the
-  stall: the session table costs the controller about 1,000 cells and 350
-  flops, the tree search and path walk cost the peeler about 1,100 cells, and
-  the growth engine's candidate rows and two-entry append queue cost about
-  1,100 cells and 220 flops. The predecoder keeps an eight-item queue and
-  two read-ahead answers (3,474 cells against 1,200), and the ingress keeps
-  its ten beats in flops (640 of its 1,050), because no SRAM is left.
-- Clock. `make synth` fails 12 endpoints at the slow corner: the ingress
-  path from the buffer's read address to the raw-value register (-28.3 ps,
-  unchanged RTL that met in an earlier run) and the plane's read-response
-  register behind the peeler's write request (-19.7 ps). Both must be fixed
-  in the RTL before a release.
-- Latency. `early_load_start` fails: 14 windows leave up to 2,648 cycles
-  after their last round when a dropped early load is loaded again. The
-  session end has the same miss. At d = 17, C = B = 17, p = 0.5% and 10%
-  backpressure, a session-basis final that loads cold behind the other
-  basis' final can leave more than 1,200 cycles after the readout.
-  `session_end_d17` passes at its listed seed, but `session_end_d17_seed1`
-  fails (1,492 cycles), and with seeds 1 to 40 on the last revision 22 runs
-  failed, the worst final 1,521 cycles after the readout. A cold load of a
-  whole window at d = 17, p = 0.5% takes about 207 cycles on average and 255
-  at worst (`unit_growth_load`) against 150. The peel misses its bound of one
-  cycle a searched vertex plus one a label plus 48 in 40 of 47 windows
-  (`unit_peel_bound`), because each search level of a small cluster costs
-  about six cycles and starts wait for label-table reads. Growth misses its
-  bound in 4 windows (`unit_growth_bound`, worst 744 cycles against 693).
-  The 20,000-round latency run was not repeated on this build.
-- Latency without the predecoder. That build misses the latency target:
-  `latency_short_no_predecode` gives a worst window of 2,464 cycles with 51
-  of 222 records late, `session_end_d17_no_predecode` 61 late records, and
-  the 20,000-round `latency_no_predecode` gave 3,258 cycles with 475 of 2,213
-  late on commit 5bfe13f. Every adjacent defect pair takes two labels, grows
-  and is searched there. One attempt this revision (faster list appends in
-  growth, 1.23 to 1.17 cycles a grow entry) moved the figures little. The
-  same build falls behind a run of short sessions at p = 1% with a sink that
-  takes every other beat, and loses one window to the queue inside the
-  operating envelope (`back_to_back_no_predecode`, STALLS 0).
+  (`syn/budget.tsv`). This revision gave about 3,860 cells to latency: about
+  3,000 for the grow phase that skips even clusters and 840 for the faster
+  peel. The default build, which carries the area target, gains little from
+  the grow phase (its mean grow phase in `latency_short` went from 102 to
+  98 cycles), because its predecoder already takes the isolated pairs.
+  Making the skipping a choice of the build without the predecoder, as the
+  peel's slot and find counts are, would need the grow phase of one entry a
+  cycle beside it and was not done. The predecoder keeps an eight-item
+  queue and two read-ahead answers (3,692 cells against 1,200), and the
+  ingress keeps its ten beats in flops (640 of its 1,050), because no SRAM
+  is left.
+- Clock. `make synth` fails 4 endpoints at the slow corner, all on the
+  ingress path from the buffer's read address to the raw-value register
+  (-41.8 ps, unchanged RTL that met in an earlier run). It must be fixed in
+  the RTL before a release.
+- Latency. The session-basis final that loads cold behind the other basis'
+  final can leave more than 1,200 cycles after the readout at d = 17,
+  C = B = 17, p = 0.5% and 10% backpressure: the 20,000-round `latency` run
+  gives 5 of 2,213 records late, all session-end finals, the worst 1,420
+  cycles. `session_end_d17` passes at its listed seed, but
+  `session_end_d17_seed1` fails (1,231 cycles). With seeds 1 to 40 on
+  commit 5bfe13f 22 runs failed, which was not repeated. `early_load_start`
+  fails: 13 windows leave up to 2,365 cycles after their last round when a
+  dropped early load is loaded again. A cold load of a whole window at
+  d = 17, p = 0.5% takes about 207 cycles on average and 255 at worst
+  (`unit_growth_load`) against 150. The peel misses its bound of one cycle a
+  searched vertex plus one a label plus 48 in 39 of 57 windows
+  (`unit_peel_bound`), because each search level of a cluster of more than
+  two vertices costs about six cycles.
+- Latency without the predecoder. That build misses the latency target. The
+  20,000-round `latency_no_predecode` gives a worst window of 2,036 cycles
+  with 78 of 2,213 records late, `latency_short_no_predecode` 1,447 cycles
+  with 7 of 222 late and `session_end_d17_no_predecode` 10 late records, the
+  worst 1,487 cycles. The one-session case `latency_session_no_predecode`
+  meets it (1,084 cycles). Every adjacent defect pair takes two labels, grows
+  and is searched there, and the late records are now mostly session-basis
+  finals that wait for the other basis' final and then load cold, where the
+  architecture's budgets do not cover the two finals of this build. Two
+  attempts were made. The first (faster list appends in growth) moved the
+  figures little. The second finished even two-vertex clusters at their
+  start, read label table entries ahead with 16 finds and four root slots in
+  flight, and skipped the plane read of frontier entries of even clusters.
+  It cut the mean search phase of `latency_short_no_predecode` from 442 to
+  209 cycles and the mean grow phase from 314 to 266, and the
+  20,000-round figures from 3,247 cycles with 471 late (commit 915547e) to
+  the ones above, which are the best this build has reached.
+- Growth order. The grow phase pushes the skipped entries of even clusters
+  back out of order with the pushes of the entries it evaluates, so from the
+  next step on its frontier list is in another order than the model's. The
+  decoding algorithm allows that for a block that reorders (Growth, Order
+  within a step): labels, the fusion list and the g of a vertex whose edges
+  are all complete can differ, and a window whose frontier or fusion list
+  ends within an entry of its capacity can be lost by the block and not by
+  the model, or the reverse. No test compares the lists' order, and no test
+  has shown such a difference.
 - Large clusters. A cluster larger than the search list is searched as a
   tree in the plane at about 3 cycles a vertex for its two searches and path
   walks (1,516 peel cycles for
@@ -319,7 +334,9 @@ clock targets are missed.
 - Queue. A round event that would make a window waits while the four queue
   entries of its basis are taken, which happens only outside the operating
   envelope, so there the ingress can still stall (`overload_no_stall_p3`,
-  7,819 stall cycles at d = 17, C = B = 4, p = 3%).
+  14,282 stall cycles at d = 17, C = B = 4, p = 3%, against 7,819 in the
+  last revision, while the queue now loses 260 windows instead of 269; the
+  cause of the longer stall was not traced).
 - DEFECTS and PAIRS count a window's events one a cycle after its load and
   labels, so a CLEAR in that count keeps the rest of the window
   (specified in the interface specification, Registers). `clear_events`
@@ -334,8 +351,9 @@ clock targets are missed.
   bit keeps a full fusion list from being taken for an empty one.
 - Mutant 49 survives its test and is marked known. Mutant 83 makes the
   extractor testbench run into the wall-clock time-out before its cycle
-  watchdog, which is no kill, so it stays inactive. No rows were drawn over
-  the new path walk (`bsq_peeler_climb.sv`) or the session table.
+  watchdog, which is no kill, so it stays inactive. Rows 90 to 93 were drawn
+  over the changed peel and grow files, one of them on the path walk
+  (`bsq_peeler_climb.sv`). No row was drawn over the session table.
 - Coverage was not measured on this revision. On an earlier one it had no
   reset in the label, grow, fusion, search, reverse or tail phases, and the
   cluster table's full answer never reached the top (`doc/verification.rst`,
@@ -346,6 +364,6 @@ clock targets are missed.
   answer time, but nothing checks it.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- Layout. No routed netlist exists: detailed routing was stopped with 2,931
-  violations left (see above), so the routed figures and the netlist smoke
-  test are still to come.
+- Layout. No routed netlist exists: detailed routing was stopped in its
+  first pass with 14,101 violations (see above), so the routed figures and
+  the netlist smoke test are still to come.
