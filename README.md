@@ -192,7 +192,7 @@ apart, and a submodule counts toward the unit that instantiates it
 | top level (reset synchronizer, plane port routing) | 844 | 844 | | 11 | 11 | |
 | total | 59,903 | 63,998 | 34,000 of the 40,000 | 6,569 | 6,934 | 4,470 |
 
-"Last revision" is commit 4135536 and "now" is commit INTEGCOMMIT, whose RTL
+"Last revision" is commit 4135536 and "now" is commit 2416c2c, whose RTL
 is that of the tip. The grow phase that takes two entries a cycle and skips
 the plane read of even clusters costs the growth engine about 3,000 cells
 and 250 flops, and the peeler's two-vertex path, label table reads ahead and
@@ -230,7 +230,7 @@ has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
 commit CICOMMIT. The 20,000-round latency figures come from `make test LONG=1`
-runs of `latency` and `latency_no_predecode` on commit INTEGCOMMIT, and the
+runs of `latency` and `latency_no_predecode` on commit 2416c2c, and the
 accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
 throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
 with no stall). The proof ran on commit 0f844b0, whose cluster table is that
