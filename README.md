@@ -130,8 +130,8 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 102 passed, 0 failed, 14 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 34 active rows: 33 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
+| Unit and top-level tests | all pass | 116 passed, 0 failed, 12 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 37 active rows: 36 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 970 cycles, none late (222 windows) | `make test` (`latency_short`) |
 | Latency as above, one session of 1,000 rounds | every window within 1,200 cycles | worst window 706 cycles, none late (117 windows); without the predecoder 1,084 cycles, none late | `make test` (`latency_session`, `latency_session_no_predecode`) |
 | Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,051 cycles, none late (170 records) | `make test` (`session_end_d17`) |
@@ -153,7 +153,7 @@ below the tables.
 | Cells added by layout | measured | 60,886 after floorplan, 64,246 after clock-tree synthesis and global routing (+5.5%, with 5,897 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 154 passed, 0 failed; checks 382 s with the compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
+| CI | about ten minutes | 170 passed, 0 failed in 4 min 25 s with the build folder and compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -229,7 +229,7 @@ count, post-route slack or power figure exists, and the netlist smoke test
 has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit CICOMMIT. The 20,000-round latency figures come from `make test LONG=1`
+commit bd5bba7, whose tree differs from the tip in documents only. The 20,000-round latency figures come from `make test LONG=1`
 runs of `latency` and `latency_no_predecode` on commit 2416c2c, and the
 accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
 throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
