@@ -229,7 +229,7 @@ count, post-route slack or power figure exists, and the netlist smoke test
 has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit bd5bba7, whose tree differs from the tip in documents only. The 20,000-round latency figures come from `make test LONG=1`
+commit bd5bba7, whose tree differs from the tip in documents and in the reason text of one known failure only. The 20,000-round latency figures come from `make test LONG=1`
 runs of `latency` and `latency_no_predecode` on commit 2416c2c, and the
 accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
 throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
