@@ -870,10 +870,10 @@ package bsq_tb_pkg;
     // cancels one of its errors.
     function bit lone(int r, int n);
       int path[$];
-      int at;
+      int stops[$];
+      int at = n;
       if (!free(r, n)) return 1'b0;
       graph.boundary_path(n, path);
-      at = n;
       foreach (path[k]) begin
         foreach (graph.nbr[at][i]) begin
           if (graph.nbr_qubit[at][i] == path[k]) begin
@@ -882,16 +882,10 @@ package bsq_tb_pkg;
           end
         end
         if (at != n && !free(r, at)) return 1'b0;
+        stops.push_back(at);
       end
-      at = n;
       foreach (path[k]) begin
-        foreach (graph.nbr[at][i]) begin
-          if (graph.nbr_qubit[at][i] == path[k]) begin
-            at = graph.nbr[at][i];
-            break;
-          end
-        end
-        take(r, at);
+        take(r, stops[k]);
         add_error(r, 1'b0, 1'b0, path[k], 0);
       end
       defect(r, n);
