@@ -153,7 +153,7 @@ below the tables.
 | Cells added by layout | measured | 60,886 after floorplan, 64,246 after clock-tree synthesis and global routing (+5.5%, with 5,897 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 170 passed, 0 failed in 4 min 25 s with the build folder and compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
+| CI | about ten minutes | 170 passed, 0 failed in 4 min 30 s with the build folder and compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -229,7 +229,7 @@ count, post-route slack or power figure exists, and the netlist smoke test
 has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit bd5bba7, whose tree differs from the tip in documents and in the reason text of one known failure only. The 20,000-round latency figures come from `make test LONG=1`
+commit 7cbfec7, whose tree differs from the tip in this README only. The 20,000-round latency figures come from `make test LONG=1`
 runs of `latency` and `latency_no_predecode` on commit 2416c2c, and the
 accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
 throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
