@@ -144,7 +144,7 @@ below the tables.
 | Latency, 20,000 rounds | as above | worst window 1,420 cycles, 5 of 2,213 late, all session-end finals; without the predecoder 2,036 cycles, 78 late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
 | Throughput, 20,000 rounds | as above | not run on this revision | `make test LONG=1` (`throughput`) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 63,998 (59,903 before this revision) | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 63,998 | `make synth` |
 | Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 37,719 cells, 3,604 flops | `make synth` |
 | Front end and record path | 14,500 cells, 2,000 flops | 25,435 cells, 3,319 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
@@ -176,30 +176,24 @@ until placement. Cells are standard cells, with the SRAM macros counted
 apart, and a submodule counts toward the unit that instantiates it
 (`syn/budget.tsv`). Flops are the flip-flop cells among them.
 
-| Unit | Cells, last revision | Cells now | Cell budget | Flops, last revision | Flops now | Flop budget |
-| --- | --- | --- | --- | --- | --- | --- |
-| ingress | 8,043 | 8,027 | 3,300 | 1,050 | 1,050 | 450 |
-| window store with both rings | 4,355 | 4,348 | 2,100 | 355 | 355 | 250 |
-| window controller and basis scheduler | 6,159 | 6,150 | 2,800 | 872 | 872 | 350 |
-| predecoder | 3,474 | 3,692 | 1,200 | 250 | 250 | 120 |
-| defect extractor | 1,293 | 1,293 | 1,100 | 112 | 112 | 110 |
-| vertex plane with neighborhood port and sweep | 7,639 | 7,639 | 5,000 | 408 | 408 | 650 |
-| growth engine | 12,122 | 15,140 | 6,000 | 1,214 | 1,461 | 700 |
-| cluster table with root flags | 4,301 | 4,353 | 2,900 | 693 | 693 | 450 |
-| peeler | 6,056 | 6,895 | 4,400 | 674 | 792 | 550 |
-| frame accumulator and record source | 3,439 | 3,439 | 3,300 | 548 | 548 | 500 |
-| registers and counters | 2,178 | 2,178 | 1,900 | 382 | 382 | 340 |
-| top level (reset synchronizer, plane port routing) | 844 | 844 | | 11 | 11 | |
-| total | 59,903 | 63,998 | 34,000 of the 40,000 | 6,569 | 6,934 | 4,470 |
+| Unit | Cells | Cell budget | Flops | Flop budget |
+| --- | --- | --- | --- | --- |
+| ingress | 8,027 | 3,300 | 1,050 | 450 |
+| window store with both rings | 4,348 | 2,100 | 355 | 250 |
+| window controller and basis scheduler | 6,150 | 2,800 | 872 | 350 |
+| predecoder | 3,692 | 1,200 | 250 | 120 |
+| defect extractor | 1,293 | 1,100 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 7,639 | 5,000 | 408 | 650 |
+| growth engine | 15,140 | 6,000 | 1,461 | 700 |
+| cluster table with root flags | 4,353 | 2,900 | 693 | 450 |
+| peeler | 6,895 | 4,400 | 792 | 550 |
+| frame accumulator and record source | 3,439 | 3,300 | 548 | 500 |
+| registers and counters | 2,178 | 1,900 | 382 | 340 |
+| top level (reset synchronizer, plane port routing) | 844 |  | 11 |  |
+| total | 63,998 | 34,000 of the 40,000 | 6,934 | 4,470 |
 
-"Last revision" is commit 4135536 and "now" is commit 2416c2c, whose RTL
-is that of the tip. The grow phase that takes two entries a cycle and skips
-the plane read of even clusters costs the growth engine about 3,000 cells
-and 250 flops, and the peeler's two-vertex path, label table reads ahead and
-deeper label walk about 840 cells and 120 flops in the default build (two
-root slots and 8 finds ahead there; four and 16 without the predecoder). The
-flow's results move by about a hundred cells between runs of unchanged RTL,
-as the predecoder's row shows. The SRAM is the event ring
+The figures are those of commit 2416c2c, whose RTL is that of the tip.
+The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
 four fakeregfile_64x64 in the cluster table and one for the fusion list. The
@@ -207,11 +201,8 @@ three other builds were not synthesized.
 
 The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
-every output. Four endpoints fail at the slow corner, all in the ingress (buffer read
-address to the raw-value register, -41.8 ps), whose RTL has not changed
-since it met with +56.5 ps in a run on commit 5bfe13f. The plane's
-read-response path behind the peeler's write request, which failed in the
-last revision, meets.
+every output. Four endpoints fail at the slow corner, all in the ingress
+(buffer read address to the raw-value register, -41.8 ps).
 
 The layout ran on commit 915547e, the RTL of the last revision, through the
 stock flow with `syn/config.mk` on a copy of the tree, with 29 macros placed
@@ -239,11 +230,7 @@ again (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
-This revision makes the search of small clusters and the grow phase faster.
-Every error of weight up to (d-1)/2 is corrected at every distance and
-weight setting in both builds, the ingress stays ready for back-to-back
-sessions of any length, and counter events in the cycle of a CLEAR are
-dropped. The default build meets the latency target in the 2,000-round run.
+The default build meets the latency target in the 2,000-round run.
 The target is missed at session end at some seeds and where a dropped early
 load is loaded again, and in the build without the predecoder, and the area
 and clock targets are missed.
@@ -252,20 +239,20 @@ and clock targets are missed.
   layout added in its last run, synthesis must stay under about 37,900. The
   engine units measure 37,719 against 19,500 and the front end 25,435
   against 14,500, and only the plane's flops meet their budget
-  (`syn/budget.tsv`). This revision gave about 3,860 cells to latency: about
-  3,000 for the grow phase that skips even clusters and 840 for the faster
-  peel. The default build, which carries the area target, gains little from
-  the grow phase (its mean grow phase in `latency_short` went from 102 to
-  98 cycles), because its predecoder already takes the isolated pairs.
-  Making the skipping a choice of the build without the predecoder, as the
-  peel's slot and find counts are, would need the grow phase of one entry a
-  cycle beside it and was not done. The predecoder keeps an eight-item
+  (`syn/budget.tsv`). The grow phase that takes two entries a cycle and
+  skips the plane read of even clusters costs the growth engine about 3,000
+  cells and 250 flops, and the peel's two-vertex path, label table reads
+  ahead and label walk about 840 cells and 120 flops (two root slots and 8
+  finds ahead in the default build, four and 16 without the predecoder).
+  The default build, which carries the area target, gets little from the
+  grow phase's skipping, because its predecoder already takes the isolated
+  pairs. The predecoder keeps an eight-item
   queue and two read-ahead answers (3,692 cells against 1,200), and the
   ingress keeps its ten beats in flops (640 of its 1,050), because no SRAM
   is left.
 - Clock. `make synth` fails 4 endpoints at the slow corner, all on the
   ingress path from the buffer's read address to the raw-value register
-  (-41.8 ps, unchanged RTL that met in an earlier run). It must be fixed in
+  (-41.8 ps). It must be fixed in
   the RTL before a release.
 - Latency. The session-basis final that loads cold behind the other basis'
   final can leave more than 1,200 cycles after the readout at d = 17,
@@ -289,15 +276,7 @@ and clock targets are missed.
   meets it (1,084 cycles). Every adjacent defect pair takes two labels, grows
   and is searched there, and the late records are now mostly session-basis
   finals that wait for the other basis' final and then load cold, where the
-  architecture's budgets do not cover the two finals of this build. Two
-  attempts were made. The first (faster list appends in growth) moved the
-  figures little. The second finished even two-vertex clusters at their
-  start, read label table entries ahead with 16 finds and four root slots in
-  flight, and skipped the plane read of frontier entries of even clusters.
-  It cut the mean search phase of `latency_short_no_predecode` from 442 to
-  209 cycles and the mean grow phase from 314 to 266, and the
-  20,000-round figures from 3,247 cycles with 471 late (commit 915547e) to
-  the ones above, which are the best this build has reached.
+  architecture's budgets do not cover the two finals of this build.
 - Growth order. The grow phase pushes the skipped entries of even clusters
   back out of order with the pushes of the entries it evaluates, so from the
   next step on its frontier list is in another order than the model's. The
@@ -334,9 +313,8 @@ and clock targets are missed.
 - Queue. A round event that would make a window waits while the four queue
   entries of its basis are taken, which happens only outside the operating
   envelope, so there the ingress can still stall (`overload_no_stall_p3`,
-  14,282 stall cycles at d = 17, C = B = 4, p = 3%, against 7,819 in the
-  last revision, while the queue now loses 260 windows instead of 269; the
-  cause of the longer stall was not traced).
+  14,282 stall cycles and 260 windows lost to the queue at d = 17,
+  C = B = 4, p = 3%).
 - DEFECTS and PAIRS count a window's events one a cycle after its load and
   labels, so a CLEAR in that count keeps the rest of the window
   (specified in the interface specification, Registers). `clear_events`
