@@ -874,6 +874,77 @@ design review table that the test addresses.
      - that window lost with reason 5 (a record cut short carries only edges
        of the model's set), every other window decoded and matching the model
      - R2
+   * - ``latency_session_draws_short``, ``latency_session_draws`` and their
+       no_predecode lines
+     - default, no_predecode
+     - the ``latency_session`` conditions over several sessions of 1,000
+       rounds, each with its own noise draw and readout gap and with the
+       basis alternating, drained without a reset between them. Two draws
+       in ``make test``, 14 on another seed in ``make test LONG=1``
+       (``+DRAWS=n``)
+     - as ``latency_session``. Prints, for each draw, the readout gap, the
+       late records and both finals, and then the cycles of each window by
+       engine phase
+     - R10
+   * - ``session_end_sweep``, ``session_end_sweep_no_predecode``
+     - default, no_predecode
+     - d = 17, C = B = 17, p = 0.5 %, sessions of 17 to 50 rounds in the Z
+       basis and then in the X basis, each drained before the next, the
+       readout exactly 600 cycles after the last round, and a sink that is
+       not ready in every tenth cycle and in no other
+     - as ``session_end_d17``
+     - R1, D1
+   * - ``final_kept_layers``, ``final_kept_layers_no_predecode``
+     - default, no_predecode
+     - the ``session_end_sweep`` conditions with sessions of 1 to 27 and 44
+       to 62 rounds in each basis (see below)
+     - every window decoded and matching the model, the session-end bounds
+       of ``session_end_d17``, no stall. Prints the load cycles of both
+       finals
+     - R1, R14, R15, D1
+   * - ``final_kept_erased`` and ``final_kept_malformed``, and their
+       no_predecode lines
+     - default, no_predecode
+     - as ``final_kept_layers`` with 1, 2, 14, 27, 44, 48, 51, 55 and 61
+       rounds in each basis. Two erased data qubits in each of the last
+       three rounds, or a last round that is too short
+     - every window matching the model. With the short round, the windows
+       holding it and the session-basis final lost with reason 1, every
+       other window decoded, and the malformed fault after each session.
+       Latencies are printed and not held to the bound
+     - R6, R13, R15
+   * - ``final_kept_next``, ``final_kept_next_no_predecode``
+     - default, no_predecode
+     - the lengths of ``final_kept_erased`` without erasures, each session
+       started about five cycles after the readout of the one before. The
+       registers of the next session are written in the last round period
+     - every window decoded and matching the model, the session-end bounds
+     - R15
+   * - ``final_kept_reset``, ``final_kept_reset_no_predecode``
+     - default, no_predecode
+     - four sessions of 61, 51, 55 and 27 rounds, reset once the phase probe
+       shows growth or the search of the other final (before the readout) or
+       of the session-basis final (after it). A read of DISTANCE and a
+       40-round session start wait when ``rst_n`` rises
+     - the read waits for the internal reset and returns 17, BASIS,
+       COMMIT, BUFFER, WEIGHT and FAULT read their reset values, and every
+       window of the session after each reset is decoded and matches the
+       model. Its latencies are printed only
+     - R11, R12, R15
+
+The ``final_kept`` tests end sessions around the early load. At d = 17 and
+C = B = 17, window 0 of the other basis (layers 1 to 26) is loaded early
+from round 1, so sessions of 2 to 27 rounds end with 1 to 26 of its layers
+stored, and a session of one round gives that basis an empty final. The
+sessions of 44 to 62 rounds cover one commit period later on. There the
+other basis' final holds 18 to 34 layers and is the early load with 44 and
+52 to 61 rounds (44 and 61 fold a whole regular window into it). With 45 to
+51 rounds the early load is the session-basis window of layers 17 to 50,
+and 51 rounds fold it into a session-basis final of C + B + 1 layers.
+Whether a final was kept from its early load or loaded again cannot change
+its record, which the scoreboard compares with the model, and the ports do
+not show it. The load column of the phase table does, because a kept final
+has only its last layers left to load.
 
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the
@@ -913,8 +984,10 @@ Targets
    * - latency
      - every record within 1,200 cycles of its last packet at d = 17,
        C = B = 17, p = 0.5 %
-     - ``latency_short`` and ``latency_session`` (one session of 1,000
-       rounds) in ``make test``, ``latency`` in ``make test LONG=1``
+     - ``latency_short``, ``latency_session`` (one session of 1,000
+       rounds) and ``latency_session_draws_short`` (two) in ``make test``,
+       ``latency`` and ``latency_session_draws`` (14 sessions) in
+       ``make test LONG=1``
    * - session end
      - at d = 17, C = B = 17, p = 0.5 %, for every residue of the session
        length mod C, the non-session final within 1,200 cycles of the last
@@ -922,8 +995,9 @@ Targets
        readout. The readout comes one round period (600 cycles) after that
        round, so the session-basis final is also held to 1,800 cycles from
        the last syndrome round
-     - ``session_end_d17`` and ``latency_short`` in ``make test``,
-       ``latency`` in ``make test LONG=1``
+     - ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``
+       and ``latency_short`` in ``make test``, ``latency`` in
+       ``make test LONG=1``
    * - throughput
      - one round every 600 cycles at d = 17, C = B = 17, p = 1 %, with no
        stall and no window lost to the ring guard or the queue
@@ -958,7 +1032,8 @@ unit testbenches also fail when one of their counted cases is never
 reached.
 
 * R1: ``window_ctrl`` (finals and grant order), ``end_on_boundary``,
-  ``session_end_d17``, ``latency_short``, ``latency``
+  ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``,
+  ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
   ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``,
   ``overload_no_stall``, ``pair_ring_guard_growth``, ``pair_ring_guard_peel``
@@ -968,25 +1043,29 @@ reached.
 * R5: ``erasure_row``, ``erasure_ring_row``, ``erasure_flag_all``,
   ``ring_guard_erasure``, ``ring_guard_decode``, the random tests, full-list
   cases of ``ingress`` and ``window_ctrl``
-* R6, R13: ``malformed``, ``malformed_start``, ``window_ctrl``
+* R6, R13: ``malformed``, ``malformed_start``, ``final_kept_malformed``,
+  ``window_ctrl``
 * R7: ``registers``, ``refused``
 * R8: ``predecoder``, ``erasure_row``
 * R9: every top-level test, with ``invariant`` and ``seam`` as directed
   cases
-* R10: ``latency_short``, ``latency``, ``latency_session``
-* R11, R12: ``reset``, ``pair_reset``, ``scoreboard``, the APB assertions
-* R14: ``one_round``
+* R10: ``latency_short``, ``latency``, ``latency_session``,
+  ``latency_session_draws_short``, ``latency_session_draws``
+* R11, R12: ``reset``, ``pair_reset``, ``final_kept_reset``, ``scoreboard``,
+  the APB assertions
+* R14: ``one_round``, ``final_kept_layers``
 * R15: ``early_load_start``, ``early_load_end``, ``early_load_reset``,
-  ``early_load_distance``. The ports cannot show which window the engine
-  loads early, so a wrong choice is caught only when its cost pushes a
-  record past the latency bound
+  ``early_load_distance``, the ``final_kept`` tests. The ports cannot show
+  which window the engine loads early, so a wrong choice is caught only
+  when its cost pushes a record past the latency bound
 * R16: ``first_windows``, ``window_ctrl``
 * S1: ``predecode_row``, ``invariant``, the d = 9 row case of ``model``
 * S2, S3: ``lost_open_bottom``, ``window_ctrl``
 * S4: ``throughput_short``, keep-round checks of ``window_ctrl``
 * S5: ``end_on_boundary``
 * S6: not fixed and not tested
-* D1: ``session_end_d17``, ``latency_short``, ``latency``, ``early_load_end``
+* D1: ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``,
+  ``latency_short``, ``latency``, ``early_load_end``
 * D2: ``round_zero_meas``
 * A2: ``pair_claims``. The ports do not show the growth step of a claim.
   The model's count of each window confirms that the placement reaches the

@@ -1,6 +1,10 @@
 // Latency of one long session, and engine cases of pairs and inactive clusters
 
 function automatic bit engine_test(string name);
+  return engine_body(name) || session_test(name);
+endfunction
+
+function automatic bit engine_body(string name);
   return name == "latency_session" || name == "pair_windows" || name == "pair_growth" ||
       name == "pair_reset" || name == "pair_ring_guard_growth" || name == "pair_ring_guard_peel";
 endfunction
@@ -631,7 +635,7 @@ endtask
 initial begin
   int unsigned rounds;
   wait (test_started);
-  if (engine_test(test_name)) begin
+  if (engine_body(test_name)) begin
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 1_000;
     case (test_name)
       "latency_session": test_latency_session(rounds);
@@ -644,3 +648,5 @@ initial begin
     test_finished = 1'b1;
   end
 end
+
+`include "bsq_tests_session.svh"
