@@ -598,13 +598,14 @@ writes its cursor back, so that a fresh cursor is in place when the window
 steps it. The store, extractor and engine then load it layer by layer as
 its rounds arrive. When the window becomes ready with the predicted shape,
 the controller notes its ready time and the load finishes with the last
-layer. When another window becomes ready first, the window turns out to be
-a final window or a new session starts, the controller pulses
-``load_abort``. Every load unit drops the window, the engine sweeps the
-plane, and the window is started again later from its queue entry, so the
-result is the same. The record source takes the descriptor with
-``record_start`` one cycle after ``load_done``, because only then are the
-ready time and the raw observable known. Latency is still measured from the
+layer. When the last syndrome round cuts it short, it becomes the final
+window of its basis (see Session end below). When another window becomes
+ready first, a new session starts or the window's own final is lost, the
+controller pulses ``load_abort``. Every load unit drops the window, the
+engine sweeps the plane, and the window is started again later from its
+queue entry, so the result is the same. The record source takes the
+descriptor with ``record_start`` one cycle after ``load_done``, because only
+then are the ready time and the raw observable known. Latency is still measured from the
 window's last round.
 
 At session start the first Z window (layers 1 to 26 in the example above)
@@ -613,10 +614,30 @@ started early and loads one layer a round from round 1 on. When round 26
 arrives only layer 26 is left to read.
 
 Session end. The last syndrome round makes the final window of the other
-basis, which is started cold. Any early load of a regular window is dropped
-on that round, because the engine units take the shape of a window only at
-its start. From then on only the session basis is open and its final window
-is known exactly, with every layer stored except the closed one. So when
+basis. That final starts where the basis' next regular window would have
+started and ends on the last syndrome round, so it never has more layers.
+When the engine holds an early load of that regular window, we keep the
+load and turn it into the final. In the cycle of the round event the
+controller takes the window as ready, as for a predicted one, and writes
+the final flag and the final's layers into the descriptor register. The
+layers are the predicted count less what the countdown still had, which
+comes from flops. One cycle later it pulses ``reshape``. The growth engine
+copies the descriptor again, the vertex plane takes the new last layer and
+the extractor works out again whether its current layer is the last. The
+store reads the descriptor in every cycle anyway. The new last layer is the
+round just reported stored, so no unit has loaded it yet. Labels made before
+the reshape carry the commit flag of the regular shape (0 from layer C on),
+so the peel keeps every cluster of a final window whatever its flag. A final
+that is lost to a tainted round still drops the load, and so does the round
+for an early load of the session basis, whose final comes only with the
+readout. Without an early load the other final is started cold. For
+example, in a session of 55 rounds with the numbers above, the Z window of
+layers 27 to 60 is loaded early once the X window of round 50 has left.
+Round 54, the last syndrome round, turns it into the Z final of layers 27
+to 54 (28 layers), of which only layer 54 is left to load.
+
+From then on only the session basis is open and its final window is known
+exactly, with every layer stored except the closed one. So when
 the engine becomes idle before the readout, the controller starts the
 session-basis final early, and at the readout only the closed layer and its
 predecode remain. If the readout marks the session tainted, that load is
@@ -624,7 +645,12 @@ dropped and the window goes out lost. With the lines of the latency budget,
 the other final leaves 770 cycles after the last syndrome round. The
 session-basis final then leaves 660 cycles after the readout when the other
 final was done before the readout and it could be loaded early, and 940
-cycles after the readout when it starts cold behind the other final.
+cycles after the readout when it starts cold behind the other final. In
+``make build/test/results/top_session_end_d17.result`` the 20 non-session
+finals that keep their early load (sessions of 35 to 44 rounds) leave 267 to
+647 cycles after the last syndrome round, with 15 to 20 cycles of load. The
+other 18 start cold after a dropped load of the session basis and leave 437
+to 680 cycles after it.
 
 A regular window that becomes ready on the last syndrome round is folded
 into its basis's final window (C + B + 1 layers at most). Folding a window
@@ -731,8 +757,9 @@ a layer only once its round is reported stored. Its engine model sweeps for
 can end first. It covers short and one-round sessions, the session end at
 d = 17 with C = B = 17 for every residue of the session length modulo 17 (34
 to 50 rounds at one round per 600 cycles, where every session-basis final
-must be loaded early, and 51 to 67 rounds with a slow engine), tainted
-rounds, engine losses, the ring guard on waiting and loading windows
+must be loaded early, and 51 to 67 rounds with a slow engine), early
+windows of the other basis that become its final, tainted rounds, engine
+losses, the ring guard on waiting and loading windows
 including the second waiting window of a basis, abandon, windows lost to
 the queue, round events held by four waiting windows, sessions that start
 while the previous one's windows wait, resets and random sessions. Each
@@ -741,6 +768,19 @@ open bottom and observable flags come from the testbench's own model of the
 window rules. A window lost to the queue must have had the next two windows
 of its basis made while it waited, and a started window must never have had
 two good windows behind it.
+
+The testbench expects ``reshape`` in the cycle after the last syndrome round
+exactly when an early regular window of the other basis is in the engine
+and that basis' final is neither lost nor empty. The descriptor must then
+show the final's shape, and a dropped load in that case is an error. Two
+two-round sessions at d = 5 with C = 4 and B = 2 turn the early first window
+of the other basis (four layers) into a final of one layer. Other sessions
+reach a final that keeps all the predicted layers, a session of 15 rounds
+with a slow load meets the ring guard after the reshape, and a tainted last
+syndrome round must still drop the load. The run fails unless each of these
+is reached (``make build/test/results/unit_window_ctrl.result`` counts 43
+reshapes, 2 of one layer, 3 of all layers, 1 ring-guard abort after a
+reshape and 3 loads dropped at a lost final).
 
 Two directed cases hold the engine at d = 5 with C = B = 2. In the first the
 engine is released once round 7 is taken. The test checks that no round
@@ -762,18 +802,20 @@ the ring guard or the queue, and at least four sessions must start while
 windows of an earlier one wait. In the second run the engine is held from
 the end of a long session through three one-round sessions. Each queue then
 holds windows of four sessions, at least four windows go out lost to the
-queue, and no round event may wait. A final window lost to the queue must
-have had two windows of later sessions made behind it.
+queue, and no round event may wait. The long session there has 47 rounds, so
+that the early load at its end is the X window, which is dropped, and the Z
+final waits in its queue. A final window lost to the queue must have had two
+windows of later sessions made behind it.
 
 The busy signal is compared with the testbench's own account of the rule in
 every cycle. A window counts from its start when its ready round has been
 taken, or else from the cycle after that round, unless the load is dropped
 then, until its retire or a ring-guard abort, and then while the engine is
-not idle. The run counts 258,601 cycles of work, 23,542 cycles of sweep
-after a window and 775,806 cycles in which an early window waits, and it
+not idle. The run counts 257,890 cycles of work, 38,079 cycles of sweep
+after a window and 764,525 cycles in which an early window waits, and it
 fails unless the last two are reached. The abandon after load is reached
-while the engine decodes (26 times) and in the record tail (4 times), and
-both are required. During the load the guard drops the load instead (12
+while the engine decodes (20 times) and in the record tail (5 times), and
+both are required. During the load the guard drops the load instead (14
 times). The store is not part of the test, so it does not check
 layer data, carry or erasure bitmaps. Assertions in the controller check
 the slot-based guard against the round difference, each taint flag against
@@ -1079,6 +1121,11 @@ done, and a layer without candidates ends with a bare marker. The pending
 item also tells where the search in its row goes on. An early-load abort
 drops the word, the row and the pending item.
 
+The flag for the window's last layer is worked out whenever the extractor
+moves on to the next layer, and again on ``reshape``, because the window may
+have become a final with fewer layers. The controller reshapes only before
+the new last layer reaches the extractor, and an assertion checks this.
+
 The extractor also raises the DEFECTS counter event. An aborted early load
 is loaded again later, so the count of a load must not be sent until the
 load has completed. A 13-bit counter counts the defects the engine takes
@@ -1316,6 +1363,10 @@ No read or write may be presented during a sweep.
      - in
      - window geometry (``vp_geom_t``), latched at window start with no
        read or write in that cycle
+   * - ``reshape_i``
+     - in
+     - an early window became a final, take the last layer from ``geom_i``
+       again
    * - ``nbr_valid_i``, ``nbr_req_i``
      - in
      - neighborhood read (``vp_nbr_req_t``), one a cycle
@@ -2211,9 +2262,12 @@ predecoder takes any response whose epoch bit matches its own. The
 predecoder ports are ``pd_in_*`` (candidates) and ``pd_out_*`` (answers). The
 cluster-table ports are those of ``bsq_uf_table`` (finds on both lanes in
 the grow phase, the sync find on lane 0).
-``abandoned_i`` takes the record source's ``engine_abandoned``. The grow
-phase reads a vertex only once its find has been answered, so a go-round of
-the table delays the read and costs no turn-back.
+``abandoned_i`` takes the record source's ``engine_abandoned``.
+``reshape_i`` takes the window controller's pulse for an early window that
+has become a final, and the engine copies the descriptor again on it, so the
+labels made from then on, growth, fusion and the peeler use the final's
+commit layers. The grow phase reads a vertex only once its find has been
+answered, so a go-round of the table delays the read and costs no turn-back.
 
 Verification
 ^^^^^^^^^^^^
@@ -2618,14 +2672,16 @@ and 16 keep it from waiting for a find almost entirely. The default build
 has about a third as many labels, because the predecoder takes the isolated
 pairs, and 8 finds are enough there.
 
-A label is kept when its cluster is committed, is not a cluster of one vertex
-with even parity (no defect) and is not the second label of a cluster of two
-vertices. The last test is exact. A cluster of two vertices with two labels
-was united from two clusters of one vertex each, and the union rule keeps the
-smaller label as the root on equal size. So a label of a two-vertex cluster
-whose root is another label comes after the root in label order, and the
-root's own label has already handed the cluster over. An assertion checks
-the rule on every find answer.
+A label is kept when its cluster is committed or the window is a final, is
+not a cluster of one vertex with even parity (no defect) and is not the
+second label of a cluster of two vertices. The last test is exact. A
+cluster of two vertices with two labels was united from two clusters of one
+vertex each, and the union rule keeps the smaller label as the root on equal
+size. So a label of a two-vertex cluster whose root is another label comes
+after the root in label order, and the root's own label has already handed
+the cluster over. An assertion checks the rule on every find answer. The
+final flag matters for an early window that became a final, whose labels
+made before that carry the commit flag of the regular shape.
 
 A read pointer runs between the oldest label and the finds. It passes over a
 label that is not kept and reads the first vertex of a kept one from the

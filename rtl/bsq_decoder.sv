@@ -84,6 +84,7 @@ module bsq_decoder
   win_desc_t                                       window_desc;
   logic                                            load_done;
   logic                                            load_abort;
+  logic                                            reshape;
   logic                                            stored_valid;
   logic          [      RoundW-1:0]                stored_round;
   logic                                            record_start;
@@ -335,6 +336,7 @@ module bsq_decoder
       .start_o       (start),
       .desc_o        (window_desc),
       .load_abort_o  (load_abort),
+      .reshape_o     (reshape),
       .load_done_i   (load_done),
       .record_start_o(record_start),
       .abandon_o     (engine_abandon),
@@ -366,6 +368,7 @@ module bsq_decoder
       .rst_ni      (rst_sync_n),
       .start_i     (start),
       .start_desc_i(window_desc),
+      .reshape_i   (reshape),
       .load_abort_i(load_abort),
       .word_valid_i(store_word_valid),
       .word_ready_o(store_word_ready),
@@ -454,6 +457,7 @@ module bsq_decoder
       .rst_ni         (rst_sync_n),
       .geom_valid_i   (geom_valid),
       .geom_i         (geom),
+      .reshape_i      (reshape),
       .nbr_valid_i    (nbr_valid),
       .nbr_req_i      (nbr_req),
       .nbr_valid_o    (nbr_rsp_valid),
@@ -487,6 +491,7 @@ module bsq_decoder
       .rst_ni              (rst_sync_n),
       .start_i             (start),
       .start_desc_i        (window_desc),
+      .reshape_i           (reshape),
       .load_abort_i        (load_abort),
       .abandoned_i         (engine_abandoned),
       .item_valid_i        (item_valid),

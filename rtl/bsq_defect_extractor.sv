@@ -17,6 +17,7 @@ module bsq_defect_extractor #(
     input  logic       rst_ni,
     input  logic       start_i,
     input  desc_t      start_desc_i,
+    input  logic       reshape_i,
     input  logic       load_abort_i,
     input  logic       word_valid_i,
     output logic       word_ready_o,
@@ -278,10 +279,13 @@ module bsq_defect_extractor #(
       pend_valid_q  <= 1'b0;
       pend_in_row_q <= 1'b0;
     end else begin
+      // A reshape shortens the window before its new last layer is sent
       if (ends) begin
         t_q <= t_q + 1'b1;
         last_layer_q <= WinLenW'(t_q) + WinLenW'(2) == start_desc_i.num_layers;
         if (item_o.last) active_q <= 1'b0;
+      end else if (reshape_i) begin
+        last_layer_q <= WinLenW'(t_q) + 1'b1 == start_desc_i.num_layers;
       end
 
       if (!erasure_q) begin
@@ -381,7 +385,11 @@ module bsq_defect_extractor #(
       in_event && !erasure_q |-> active_q && ahead_k_q <= last_word_q);
   a_last_layer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> last_layer_q == (WinLenW'(t_q) + 1'b1 == start_desc_i.num_layers));
+      active_q && !reshape_i |-> last_layer_q == (WinLenW'(t_q) + 1'b1 == start_desc_i.num_layers));
+  a_reshape_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reshape_i |-> active_q && WinLenW'(t_q) < start_desc_i.num_layers &&
+      !(item_valid_o && WinLenW'(t_q) + 1'b1 == start_desc_i.num_layers));
   a_one_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({load, drop, row_step, enter}));
 `endif

@@ -33,9 +33,10 @@ module bsq_growth_engine
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Window start, early-load abort and abandoned window
+    // Window start, reshape, early-load abort and abandoned window
     input  logic                                            start_i,
     input  desc_t                                           start_desc_i,
+    input  logic                                            reshape_i,
     input  logic                                            load_abort_i,
     input  logic                                            abandoned_i,
     // Load items from the defect extractor
@@ -1077,7 +1078,9 @@ module bsq_growth_engine
   end
 
   always_ff @(posedge clk_i) begin
+    // An early window that becomes its basis' final takes the final's shape
     if (state_q == StIdle && start_i) desc_q <= start_desc_i;
+    else if (reshape_i) desc_q <= start_desc_i;
     if (item_valid_i && item_ready_o) load_q <= item_i;
     if (loading && load_abort_i) begin
       if (uf_alloc_valid_o) hold_data_q <= HoldW'(uf_alloc_o);

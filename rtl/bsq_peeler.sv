@@ -114,6 +114,7 @@ module bsq_peeler
   typedef struct packed {
     logic                   basis;
     logic [WinLenW-1:0]     commit_layers;
+    logic                   final_win;
     logic [RoundW-1:0]      first_layer;
     logic [RoundW-1:0]      first_round;
     logic [WeightW-1:0]     weight_space;
@@ -284,6 +285,7 @@ module bsq_peeler
       win_q <= '{
           basis: grown_i.desc.basis,
           commit_layers: grown_i.desc.commit_layers,
+          final_win: grown_i.desc.final_win,
           first_layer: grown_i.desc.first_layer,
           first_round: grown_i.desc.first_round,
           weight_space: grown_i.desc.cfg.weight_space,
@@ -308,6 +310,7 @@ module bsq_peeler
       .stop_i          (stop),
       .block_i         (pair_offer_q),
       .labels_i        (win_q.labels),
+      .commit_all_i    (win_q.final_win),
       .find_valid_o    (scan_find_valid),
       .find_ready_i    (uf_find_ready_i && !walk_find_valid),
       .find_label_o    (scan_find_label),

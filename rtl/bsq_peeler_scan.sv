@@ -21,6 +21,7 @@ module bsq_peeler_scan
     input  logic                        stop_i,
     input  logic                        block_i,
     input  logic      [LabelCountW-1:0] labels_i,
+    input  logic                        commit_all_i,
     // Cluster table
     output logic                        find_valid_o,
     input  logic                        find_ready_i,
@@ -124,14 +125,20 @@ module bsq_peeler_scan
   // A committed cluster is kept, except one of one vertex and even parity,
   // which holds no defect. A cluster of two vertices with two labels was
   // united from two clusters of one, so its root is the smaller label and it
-  // was handed over at its root.
+  // was handed over at its root. Every cluster of a final window is
+  // committed, also one whose labels were made while an early window still
+  // had the regular shape and carry commit 0.
+  logic committed;
+
+  assign committed = find_rsp_i.attr.commit || commit_all_i;
+
   always_ff @(posedge clk_i) begin
     if (answer) begin
       answer_q[answer_ptr] <= '{
           root: find_rsp_i.root[LabelW-1:0],
           odd: find_rsp_i.attr.parity,
           keep:
-          find_rsp_i.attr.commit
+          committed
           && !(
           find_rsp_i.attr.size == ClusterSizeW'(1) && !find_rsp_i.attr.parity
           ) && !(

@@ -25,6 +25,7 @@ module bsq_vertex_plane
     // Window geometry
     input  logic                                    geom_valid_i,
     input  geom_t                                   geom_i,
+    input  logic                                    reshape_i,
     // Neighborhood port
     input  logic                                    nbr_valid_i,
     input  nbr_req_t                                nbr_req_i,
@@ -107,6 +108,10 @@ module bsq_vertex_plane
       last_layer_q  <= LayerW'(geom_i.num_layers - 1'b1);
       open_bottom_q <= geom_i.open_bottom;
       open_top_q    <= geom_i.open_top;
+    end else if (reshape_i) begin
+      // An early window became a final. The geometry follows the descriptor
+      // in every cycle, so it shows the final's layers.
+      last_layer_q <= LayerW'(geom_i.num_layers - 1'b1);
     end
   end
 

@@ -36,6 +36,7 @@ module bsq_window_ctrl
     output logic                            start_o,
     output desc_t                           desc_o,
     output logic                            load_abort_o,
+    output logic                            reshape_o,
     input  logic                            load_done_i,
     output logic                            record_start_o,
     output logic                            abandon_o,
@@ -624,18 +625,29 @@ module bsq_window_ctrl
     pick_desc.cfg = pick_sess.cfg;
   end
 
-  // The early window becomes ready with the predicted shape, or the load is
-  // dropped
-  logic early_match;
-  logic early_miss;
+  // The early window becomes ready with the predicted shape, or as the final
+  // of its basis when the last syndrome round cuts its regular window short,
+  // or the load is dropped. The final starts at the same layer and ends no
+  // later, so only its layer count and final flag differ. Its layers come
+  // from flops, the predicted count less the rounds the countdown still had,
+  // to keep the round event off that subtract.
+  logic               early_match;
+  logic               early_reshape;
+  logic               early_ready;
+  logic               early_miss;
+  logic [WinLenW-1:0] reshape_layers;
 
   assign early_match = early_pending && make[desc_q.basis] &&
       make_lost[desc_q.basis] == EntryGood && make_closing[desc_q.basis] == desc_q.final_win;
-  assign early_miss = early_pending && round_take && !early_match && (|make || sess_start);
+  assign reshape_layers = desc_q.num_layers - WinLenW'(countdown_q[desc_q.basis]);
+  assign early_reshape = early_pending && !sess_start && make_closing[desc_q.basis] &&
+      !desc_q.final_win && make_lost[desc_q.basis] == EntryGood && reshape_layers != '0;
+  assign early_ready = early_match || early_reshape;
+  assign early_miss = early_pending && round_take && !early_ready && (|make || sess_start);
 
   always_comb begin
     early_taken = '0;
-    early_taken[desc_q.basis] = early_match;
+    early_taken[desc_q.basis] = early_ready;
   end
 
   // Candidates for the basis scheduler
@@ -667,7 +679,7 @@ module bsq_window_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) early_step_q <= 1'b0;
-    else early_step_q <= early_match;
+    else early_step_q <= early_ready;
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_cursor
@@ -689,6 +701,7 @@ module bsq_window_ctrl
       start_o        <= 1'b0;
       lost_valid_o   <= 1'b0;
       load_abort_o   <= 1'b0;
+      reshape_o      <= 1'b0;
       abandon_o      <= 1'b0;
       record_start_o <= 1'b0;
       engine_busy_q  <= 1'b0;
@@ -703,6 +716,7 @@ module bsq_window_ctrl
     end else begin
       start_o        <= 1'b0;
       load_abort_o   <= 1'b0;
+      reshape_o      <= early_reshape;
       abandon_o      <= decode_conflict;
       record_start_o <= 1'b0;
       if (lost_valid_o && lost_ready_i) lost_valid_o <= 1'b0;
@@ -724,8 +738,8 @@ module bsq_window_ctrl
         record_start_o <= 1'b1;
       end
 
-      // The early window became ready as predicted
-      if (early_match) begin
+      // The early window became ready
+      if (early_ready) begin
         early_ready_q               <= 1'b1;
         wait_retire_q[desc_q.basis] <= 1'b1;
         prev_lost_q[desc_q.basis]   <= 1'b0;
@@ -783,9 +797,13 @@ module bsq_window_ctrl
     if (grant_valid_i || early_go) begin
       desc_q <= pick_desc;
     end else begin
-      if (early_match) begin
+      if (early_ready) begin
         desc_q.ready_time     <= round_i.arrival;
         desc_q.raw_observable <= desc_q.final_win && round_i.raw_observable;
+      end
+      if (early_reshape) begin
+        desc_q.final_win  <= 1'b1;
+        desc_q.num_layers <= reshape_layers;
       end
       if (!early_miss && guard_abort) begin
         desc_q.lost        <= EntryRingGuard;
@@ -892,6 +910,13 @@ module bsq_window_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_take && engine_busy_q && !loading_q && !early_pending |->
       (ers_hit || ers_passed_q) == gap_erasure);
+  a_reshape_layers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_reshape |-> !desc_session && reshape_layers <= desc_q.num_layers &&
+      reshape_layers == make_entry[desc_q.basis].final_layers);
+  a_reshape_loading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_reshape |-> loading_q && !load_done_i && !guard_abort && !grant_valid_i);
   a_early_step_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_step_q |-> !grant_valid_i);
   a_session_slot_free :

@@ -74,6 +74,7 @@ module tb_extractor;
       .rst_ni      (rst_n),
       .start_i     (start),
       .start_desc_i(desc),
+      .reshape_i   (1'b0),
       .load_abort_i(load_abort),
       .word_valid_i(out_valid),
       .word_ready_o(out_ready),

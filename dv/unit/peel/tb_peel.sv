@@ -200,6 +200,7 @@ module tb_peel;
         .rst_ni         (rst_n),
         .geom_valid_i   (geom_valid),
         .geom_i         (geom),
+        .reshape_i      (1'b0),
         .nbr_valid_i    (nbr_valid_req),
         .nbr_req_i      (nbr_req),
         .nbr_valid_o    (nbr_valid_rsp),

@@ -30,6 +30,7 @@ module tb_window_ctrl;
   win_desc_t                            start_desc;
   logic                                 load_done;
   logic                                 load_abort;
+  logic                                 reshape;
   logic                                 stored_valid;
   logic         [RoundW-1:0]            stored_round;
   logic                                 record_start;
@@ -67,6 +68,7 @@ module tb_window_ctrl;
       .start_o       (start),
       .desc_o        (start_desc),
       .load_abort_o  (load_abort),
+      .reshape_o     (reshape),
       .load_done_i   (load_done),
       .record_start_o(record_start),
       .abandon_o     (abandon),
@@ -173,6 +175,11 @@ module tb_window_ctrl;
   int unsigned n_early_drop = 0;
   int unsigned n_early_redone = 0;
   int unsigned n_early_final = 0;
+  int unsigned n_reshape = 0;
+  int unsigned n_reshape_one = 0;
+  int unsigned n_reshape_full = 0;
+  int unsigned n_reshape_guard = 0;
+  int unsigned n_drop_lost_final = 0;
   int unsigned n_guard_abort = 0;
   int unsigned n_abandon = 0;
   int unsigned n_abandon_loaded = 0;
@@ -487,6 +494,7 @@ module tb_window_ctrl;
   bit cur_abandoned = 1'b0;
   bit dropped[logic [WinIdxW:0]];
   bit abandon_want = 1'b0;
+  bit reshape_want = 1'b0;
   bit cur_loaded = 1'b0;
   bit cur_retired = 1'b0;
 
@@ -634,6 +642,26 @@ module tb_window_ctrl;
         eng_t       <= 0;
       end
 
+      // The last syndrome round cuts the early regular window of the other
+      // basis short, and the window becomes that basis' final unless the
+      // final is lost or empty
+      if (reshape != reshape_want) begin
+        fail($sformatf("reshape %0d, expected %0d", reshape, reshape_want));
+      end
+      if (reshape_want && !same_shape(start_desc, cur_exp)) begin
+        fail($sformatf("reshaped to %s", shapes_str(start_desc, cur_exp)));
+      end
+      reshape_want <= 1'b0;
+      if (round_valid && round_ready && eng_busy && eng_sweep == 0 && cur_early && !cur_ready &&
+          !cur_desc.final_win && cur_exp.final_win && !cur_exp.session_final &&
+          !cur_exp.malformed && cur_exp.num_layers != 0 &&
+          round_evt.round == RoundW'(cur_exp.ready_round)) begin
+        reshape_want <= 1'b1;
+        n_reshape++;
+        if (cur_exp.num_layers == 1) n_reshape_one++;
+        if (cur_exp.num_layers == int'(cur_desc.num_layers)) n_reshape_full++;
+      end
+
       // Ready as predicted: nothing to do but note it
       if (eng_busy && cur_early && !cur_ready && taken_at.exists(cur_exp.ready_round)) begin
         cur_ready = 1'b1;
@@ -644,18 +672,28 @@ module tb_window_ctrl;
       // shape changed at the session end, or the ring guard hit its load
       if (load_abort) begin
         bit other_ready;
+        bit good_final;
         // A load whose last layer has gone but whose load_done is still to
         // come can be aborted by the ring guard
         if (!eng_busy || (!eng_loading && !load_done)) fail("load abort outside a load");
         other_ready = exp_q[!cur_desc.basis].size() != 0 &&
             taken_at.exists(exp_q[!cur_desc.basis][0].ready_round);
+        good_final = taken_at.exists(cur_exp.ready_round) && cur_exp.final_win &&
+            !cur_exp.session_final && !cur_exp.malformed && cur_exp.num_layers != 0;
         if (diff_ge(max_begun, cur_exp.first_round, Ring)) begin
           if (!taken_at.exists(cur_exp.ready_round)) fail("ring guard on a window not ready yet");
           n_guard_abort++;
+          if (cur_early && !cur_desc.final_win && start_desc.final_win) n_reshape_guard++;
         end else if (!cur_early) begin
           fail($sformatf("load of basis %0d window %0d dropped", cur_desc.basis, cur_desc.index));
         end else if (cur_desc.final_win && !cur_exp.malformed) begin
           fail($sformatf("early final of basis %0d dropped", cur_desc.basis));
+        end else if (good_final) begin
+          fail($sformatf(
+               "early load of basis %0d window %0d dropped, expected to become the final",
+               cur_desc.basis,
+               cur_desc.index
+               ));
         end else if (taken_at.exists(
                 cur_exp.ready_round
             ) ? !cur_exp.final_win && !cur_exp.malformed : !other_ready) begin
@@ -666,6 +704,7 @@ module tb_window_ctrl;
                ));
         end else begin
           n_early_drop++;
+          if (taken_at.exists(cur_exp.ready_round) && cur_exp.final_win) n_drop_lost_final++;
           dropped[{cur_desc.basis, cur_desc.index}] = 1'b1;
         end
         eng_loading <= 1'b0;
@@ -812,6 +851,7 @@ module tb_window_ctrl;
       eng_tail     <= 0;
       load_done    <= 1'b0;
       abandon_want <= 1'b0;
+      reshape_want <= 1'b0;
       cur_loaded = 1'b0;
       lost_busy    <= 1'b0;
       lost_wait    <= 0;
@@ -832,7 +872,9 @@ module tb_window_ctrl;
   // until the engine is idle after the sweep. An early load dropped before
   // its window is ready counts for nothing. The ready round of every window
   // is its first round plus its layers less one, the readout for the
-  // session-basis final.
+  // session-basis final. The last syndrome round ends every window of the
+  // other basis, so an early window of that basis works from then on unless
+  // it is dropped.
   bit busy_win = 1'b0;
   bit busy_work = 1'b0;
   bit busy_tail = 1'b0;
@@ -901,7 +943,9 @@ module tb_window_ctrl;
       end
       if (round_valid && round_ready) begin
         busy_taken[round_evt.round] = 1'b1;
-        if (busy_win && !busy_work && round_evt.round == busy_ready) busy_ready_seen = 1'b1;
+        if (busy_win && !busy_work && (round_evt.round == busy_ready || (round_evt.last_round &&
+            !round_evt.readout && busy_basis != round_evt.cfg.basis)))
+          busy_ready_seen = 1'b1;
       end
     end
   end
@@ -1141,6 +1185,7 @@ module tb_window_ctrl;
     int unsigned lost_guard;
     int unsigned lost_queue;
     int unsigned behind_sessions;
+    int unsigned reshapes;
     begin_valid  = 1'b0;
     begin_req    = '0;
     round_valid  = 1'b0;
@@ -1174,6 +1219,16 @@ module tb_window_ctrl;
     run_session(mk(15, 0, 5, 5, 16));
     run_session(mk(15, 1, 5, 5, 17));
     drain();
+
+    // Two-round sessions whose other basis is loaded early after the first
+    // round. Its regular window of four layers becomes a final of one.
+    for (int sb = 0; sb < 2; sb++) begin
+      reshapes = n_reshape;
+      run_session(mk(5, 1'(sb), 4, 2, 2));
+      drain();
+      if (n_reshape != reshapes + 1 || n_reshape_one == 0)
+        fail($sformatf("basis %0d: early window not made the one-layer final", !sb));
+    end
 
     // Session ends at d = 17 with C = B = 17, for every residue of the
     // session length modulo C, at one round per 600 cycles and with an
@@ -1340,6 +1395,20 @@ module tb_window_ctrl;
     run_session(p);
     drain();
 
+    // The same for an early Z window that became the final at round 14. Its
+    // load is still slow when the next session's rounds reach its first slot.
+    p = mk(17, 0, 32, 2, 15);
+    p.layer_pct = 1;
+    p.gap = 10;
+    p.decode_max = 10;
+    run_session(p);
+    p = mk(17, 1, 17, 17, 40);
+    p.layer_pct = 1;
+    p.gap = 10;
+    p.decode_max = 10;
+    run_session(p);
+    drain();
+
     // Reset with windows waiting, loading early, loading and decoding
     p = mk(9, 0, 2, 4, 60);
     p.decode_max = 800;
@@ -1392,9 +1461,12 @@ module tb_window_ctrl;
     // The same with three one-round sessions behind a long one and the engine
     // held throughout. Windows of four sessions wait in each queue, the
     // oldest good ones go out lost to the queue, and still no round event
-    // waits.
+    // waits. The long session ends at round 46, while the X window of round
+    // 50 is loaded early, so that load is dropped and the Z final is queued.
+    // A Z window loaded early would become the final and leave the queue
+    // one short.
     lost_queue = n_lost_reason[LostQueue];
-    run_session(b2b(17, 0, 60, 1'b1, 1'b0));
+    run_session(b2b(17, 0, 47, 1'b1, 1'b0));
     run_session(b2b(7, 1, 1, 1'b0, 1'b0));
     run_session(b2b(5, 0, 1, 1'b0, 1'b0));
     run_session(b2b(3, 1, 1, 1'b0, 1'b1));
@@ -1425,6 +1497,9 @@ module tb_window_ctrl;
              n_lost_reason[6]);
     $display("early starts %0d, dropped %0d, redone %0d, early finals %0d", n_early, n_early_drop,
              n_early_redone, n_early_final);
+    $display("reshaped %0d, of one layer %0d, of all layers %0d, ring guard after %0d", n_reshape,
+             n_reshape_one, n_reshape_full, n_reshape_guard);
+    $display("early loads dropped at a lost final %0d", n_drop_lost_final);
     $display("load guard aborts %0d, abandoned %0d, open bottom after loss %0d", n_guard_abort,
              n_abandon, n_open_after_lost);
     $display("starts with a window waiting behind %0d, round events held %0d, begin stalls %0d",
@@ -1441,7 +1516,8 @@ module tb_window_ctrl;
         n_early == 0 || n_early_drop == 0 || n_early_redone == 0 || n_early_final < 17 ||
         n_guard_abort == 0 || n_abandon < 10 || n_two_waiting == 0 || n_round_hold == 0 ||
         n_tail_guard == 0 || n_pending == 0 || n_abandon_decode == 0 || n_abandon_tail == 0 ||
-        n_busy_wait == 0 || n_busy_tail == 0) begin
+        n_busy_wait == 0 || n_busy_tail == 0 || n_reshape_one == 0 || n_reshape_full == 0 ||
+        n_reshape_guard == 0 || n_drop_lost_final == 0) begin
       fail("a special case was never reached");
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
