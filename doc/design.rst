@@ -746,8 +746,8 @@ countdowns, open and first-window flags, next event slots  30
 queues (four entries of 39 bits and their valid flags)     320
 cursors (first flag, first round, index, erasure slot)     76
 descriptor register with the session's first round         115
-handshake, dispatch and busy flags                         20
-total                                                      869
+handshake, dispatch, reshape and busy flags                21
+total                                                      870
 =========================================================  =======
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
@@ -829,8 +829,8 @@ first three rows were run on a copy of the tree whose file list held only
 the package, the RAM wrappers and the two units, because the store and the
 engine units did not build against the package of that time. The other
 rows were run in this tree, and the whole-block row comes from ``make
-synth``. The scheduler was not synthesized again, so the last row for both
-adds its earlier figures to the controller's.
+synth``. The scheduler was not synthesized again, so the last two rows for
+both add its earlier figures to the controller's.
 
 ==========================================  ========  ========  ==========
 ``make synth UNIT=``                        Cells     Flops     Slack (ps)
@@ -841,21 +841,24 @@ adds its earlier figures to the controller's.
 ``bsq_window_ctrl``, with reason 6          4,336     464       76
 ``bsq_window_ctrl``, pending sessions       4,935     517       146
 ``bsq_window_ctrl``, session table          6,094     870       240
+``bsq_window_ctrl``, reshape                6,204     871       224
 ``bsq_basis_sched``, unchanged              80        2         845
 both, with reason 6                         4,416     466
 both, in the whole block, with reason 6     4,463     466
 both, pending sessions                      5,015     519
 both, session table                         6,174     872
+both, reshape                               6,284     873
 budget for both                             3,000     400
 ==========================================  ========  ========  ==========
 
 The flops are counted from the flop cells of the synthesis report, which
 has one more for the controller than the register table. The slack is at
 the slow corner before placement, with 30 % of the period taken outside
-the unit on every port. The worst path of the controller runs from the
-round event to ``round_ready`` (240 ps), and the next ones from the grant
-through a head's session tag and the session table into the dispatch
-cursors (262 ps). A queued window is pushed on the ready term's decision,
+the unit on every port. The worst paths of the controller run from the
+grant through a head's session tag and the session table into the dispatch
+cursors (224 ps) and from the round event to ``round_ready`` (236 ps). The
+reshape of an early window takes the final's layers from the descriptor
+register and the countdown, so only its enable waits for the round event. A queued window is pushed on the ready term's decision,
 which does not wait for the window lengths of the round event, and the
 cursor of an early window steps in the cycle after it becomes ready for the
 same reason. The event slot of the next window to be made steps from flops
@@ -864,8 +867,8 @@ enable. Because each entry keeps its own first slot, the ring guard of the
 queue no longer chains slot adders from the cursor, which is where the
 slack of the pending-session version ran out.
 
-The controller and scheduler miss both budgets, by about 3,174 cells and
-472 flops. The session table and the tagged entries cost 1,159 cells and
+The controller and scheduler miss both budgets, by about 3,284 cells and
+473 flops. The session table and the tagged entries cost 1,159 cells and
 353 flops against the pending-session version. The fourth queue entry of each basis costs 46 flops and, from the runs before
 and after it, which also differ in smaller changes, about 400 cells. A
 version that dropped the session values from the descriptor register (23
