@@ -1,5 +1,5 @@
 // Growth engine: loads a window into the vertex plane, labels its vertices
-// two layers behind the load, and grows the clusters in steps of a grow
+// behind the load (two layers behind for the predecoder), and grows the clusters in steps of a grow
 // phase and a fusion phase until no cluster is active. The frontier list is
 // packed into the plane's two list banks and the fusion list has its own
 // register file, which holds the load's candidates a row to a word while the
@@ -339,7 +339,7 @@ module bsq_growth_engine
   // Candidate store in the fusion list's register file, which is idle during
   // load. Each word holds one row (t, y) that has candidates, with a field of
   // defect and erased slots for each of its eight columns. A candidate waits
-  // until two more layers are loaded, so at most three layers of rows (54 at
+  // at most until two more layers are loaded, so at most three layers of rows (54 at
   // d = 17) are held while the oldest waits, and the store is never full
   // then. The load only waits for room while the oldest row can be labelled.
   localparam int unsigned LaneW = 5;
@@ -408,9 +408,10 @@ module bsq_growth_engine
   end
 
   // Reads. The open row is read once its layer can be labelled, because no
-  // later item can join it then.
+  // later item can join it then. Without the predecoder that is as soon as
+  // its layer has ended.
   assign st_open_done = load_done_q ||
-      (LayerW + 1)'(st_row_t_q) + (LayerW + 1)'(3) <= layers_ended_q;
+      (LayerW + 1)'(st_row_t_q) + (LayerW + 1)'(Cfg.predecode ? 3 : 1) <= layers_ended_q;
   assign st_readable = st_head_q != st_tail_q &&
       !(st_open_q && !st_open_done && st_head_q + StoreNumW'(1) == st_tail_q);
 

@@ -1,6 +1,7 @@
 // Label assignment of the growth engine, one vertex a cycle. Candidates of
-// layer t go to the predecoder once layer t+2 is loaded, and each answer, in
-// load order, is decided in the cycle it arrives. The vertex becomes half of
+// layer t go to the predecoder once layer t+2 is loaded (without it, as soon
+// as their row is complete), and each answer, in load order, is decided in
+// the cycle it arrives. The vertex becomes half of
 // an unclaimed pair or takes a label, that of an erased up-neighbor or a new
 // one, and its table, union, plane and aux requests go out while the next
 // answer is decided. The label write waits a cycle when the load writes the
@@ -118,15 +119,17 @@ module bsq_growth_label
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Candidates of layer t wait until layer t+2 has ended
+  // Candidates of layer t wait until layer t+2 has ended, because the
+  // predecoder looks at the layers above. Without it the store hands out a
+  // row only once it is complete, and nothing else waits.
   logic cand_judge;
   item_t cand_view;
   logic [9:0] in_flight_q;
 
   assign cand_view = cand_item(cand_i);
   assign cand_wait_o = cand_valid_i && !cand_judge;
-  assign cand_judge = load_done_i || (LayerW + 1)'(cand_view.vtx.t) + (LayerW + 1)'(3) <=
-      layers_ended_i;
+  assign cand_judge = !Cfg.predecode || load_done_i ||
+      (LayerW + 1)'(cand_view.vtx.t) + (LayerW + 1)'(3) <= layers_ended_i;
 
   // Judged items, from the predecoder or straight from the list
   logic     judge_valid;
