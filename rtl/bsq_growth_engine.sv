@@ -113,6 +113,7 @@ module bsq_growth_engine
   localparam int unsigned FusionWords = fusion_words(Cfg);
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned AppLanes = entries_per_word(Cfg);
+  localparam int unsigned PushInputs = push_inputs(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
 
   typedef enum logic [3:0] {
@@ -212,15 +213,16 @@ module bsq_growth_engine
   lost_e lab_lost;
   logic lab_busy;
   logic lab_discard;
+  logic lab_load_hold;
 
   // Frontier list
-  logic [6:0] fr_push_valid;
-  logic [6:0][EntryW-1:0] fr_push_entry;
-  logic [6:0][2:0] fr_push_pos;
+  logic [PushInputs-1:0] fr_push_valid;
+  logic [PushInputs-1:0][EntryW-1:0] fr_push_entry;
+  logic [PushInputs-1:0][2:0] fr_push_pos;
   logic [3:0] fr_push_count;
   logic [LabelW-1:0] fr_push_tag;
   logic [LabelW-1:0] fu_push_tag;
-  logic [6:0][2:0] gr_push_pos;
+  logic [PushInputs-1:0][2:0] gr_push_pos;
   logic [3:0] gr_push_count;
   logic fr_push_idle;
   logic fr_push_room;
@@ -276,11 +278,11 @@ module bsq_growth_engine
   nbr_req_t gr_nbr;
   logic gr_wr_valid;
   wr_t gr_wr;
-  logic [6:0] gr_push_valid;
-  logic [6:0][EntryW-1:0] gr_push_entry;
-  logic [6:0][LabelW-1:0] gr_push_label;
+  logic [PushInputs-1:0] gr_push_valid;
+  logic [PushInputs-1:0][EntryW-1:0] gr_push_entry;
+  logic [PushInputs-1:0][LabelW-1:0] gr_push_label;
   logic [LabelW-1:0] gr_app_label;
-  idx_t [6:0] gr_push_idx;
+  idx_t [PushInputs-1:0] gr_push_idx;
   idx_t [AppLanes-1:0] gr_app_idx;
   logic [AppLanes-1:0] gr_app_valid;
   logic [AppLanes-1:0][EntryW-1:0] gr_app_entry;
@@ -326,9 +328,9 @@ module bsq_growth_engine
   assign label_done = load_done_q && !load_valid_q && st_drained && !lab_busy;
 
   // Load: its writes have the plane's second channel, and a label write on
-  // the same bank waits
+  // the same bank waits (without the predecoder the load waits instead)
   assign load_real = load_q.defect || load_q.erased;
-  assign load_wr_go = load_valid_q && load_real && !load_wrote_q;
+  assign load_wr_go = load_valid_q && load_real && !load_wrote_q && !lab_load_hold;
   assign load_list_go = cand_valid && (cand_ready || lost_q != LostNone || abort_q);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
@@ -541,6 +543,7 @@ module bsq_growth_engine
       .wr_o           (lab_wr),
       .load_wr_valid_i(load_wr_go),
       .load_wr_vtx_i  (load_q.vtx),
+      .load_wr_hold_o (lab_load_hold),
       .aux_valid_o    (aux_valid_o),
       .aux_ready_i    (aux_ready_i),
       .aux_req_o      (aux_req_o),
@@ -554,7 +557,7 @@ module bsq_growth_engine
   );
 
   always_comb begin
-    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label[i], gr_push_idx[i]};
+    for (int i = 0; i < PushInputs; i++) gr_push_entry[i] = {gr_push_label[i], gr_push_idx[i]};
     for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_app_label, gr_app_idx[i]};
   end
 
@@ -595,7 +598,7 @@ module bsq_growth_engine
       .EntryW   (EntryW),
       .Banks    (ListBanks),
       .BankDepth(ListDepth),
-      .MaxPush  (7),
+      .MaxPush  (PushInputs),
       .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
       .CountW   (CountW),
       .PosGiven (1'b1),
@@ -782,6 +785,7 @@ module bsq_growth_engine
       .app_label_o     (gr_app_label),
       .app_idx_o       (gr_app_idx),
       .push_room_i     (fr_push_room),
+      .push_idle_i     (fr_push_idle),
       .fusion_count_o  (gr_fusion_count),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),

@@ -3,7 +3,8 @@
 // pair for the entry's cluster, a label is united with it, and a boundary
 // entry sets the boundary flag. The claims of the two entries ahead are
 // forwarded by vertex. While the table is busy the issue stage U holds its
-// request, and the entries behind it go round the read stages again.
+// request, and the entries behind it go round the read stages again. Without
+// the predecoder an entry already carries the label and skips the read.
 module bsq_growth_fuse
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -83,12 +84,15 @@ module bsq_growth_fuse
   logic                      e_to_u;
   idx_t                      entry_idx;
 
+  // Without the predecoder an entry carries the label it reached instead of
+  // the vertex, because no label changes after growth has read it. It then
+  // goes straight to U, and U waiting only holds the list.
+  localparam bit Direct = !Cfg.predecode;
+
   // An entry that meets a waiting U goes round the stages again with a new
   // read, and every entry behind it follows once, so the order holds. No
   // entry is taken from the list while one of them is still going round.
   assign entry_idx = entry_i[IdxW-1:0];
-  assign take = run_i && entry_valid_i && !recirc && stale_q == '0;
-  assign entry_ready_o = take;
 
   always_comb begin
     for (int k = 0; k < Stages; k++)
@@ -146,6 +150,9 @@ module bsq_growth_fuse
 
   logic u_issue;
 
+  assign take = run_i && entry_valid_i && (Direct ? !u_valid_q || u_go : !recirc && stale_q == '0);
+  assign entry_ready_o = take;
+
   // A merge of two labels of one cluster is still sent, because the table
   // answers it as a find of both
   assign u_issue = u_go && (u_claim_q || u_merge_q || u_boundary_q);
@@ -165,6 +172,10 @@ module bsq_growth_fuse
     e_request = e.boundary || (e_read && (e_pair || e_label != label_t'(e.root)));
     e_accept = e_fresh && !turn_back;
     e_to_u = e_accept && e_request;
+    if (Direct) begin
+      e_accept = take;
+      e_to_u   = take;
+    end
   end
 
   assign eval_o = e_accept;
@@ -218,7 +229,7 @@ module bsq_growth_fuse
       push_q    <= 1'b0;
     end else begin
       push_q  <= claim_go && !abort_i;
-      valid_q <= {valid_q[Stages-2:0], take || recirc};
+      valid_q <= {valid_q[Stages-2:0], !Direct && (take || recirc)};
       stale_q <= {stale_q[Stages-2:0], 1'b0};
       if (e_to_u) u_valid_q <= 1'b1;
       else if (u_go) u_valid_q <= 1'b0;
@@ -247,7 +258,13 @@ module bsq_growth_fuse
       push_entry_q[0] <= {u_root_q, partner_first ? u_partner_q : u_idx_q};
       push_entry_q[1] <= {u_root_q, partner_first ? u_idx_q : u_partner_q};
     end
-    if (e_to_u) begin
+    if (e_to_u && Direct) begin
+      u_boundary_q <= entry_idx == BoundaryIdx;
+      u_claim_q    <= 1'b0;
+      u_merge_q    <= entry_idx != BoundaryIdx;
+      u_root_q     <= short_label_t'(entry_i[EntryW-1:IdxW]);
+      u_label_q    <= short_label_t'(entry_idx);
+    end else if (e_to_u) begin
       u_boundary_q <= e.boundary;
       u_claim_q    <= e_read && e_pair;
       u_merge_q    <= !e.boundary && !e_pair;

@@ -21,59 +21,61 @@ module bsq_growth_grow
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned CountW = 11,
     // Appends a cycle, one list word
-    localparam int unsigned AppLanes = entries_per_word(Cfg)
+    localparam int unsigned AppLanes = entries_per_word(Cfg),
+    localparam int unsigned PushInputs = push_inputs(Cfg)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   run_i,
-    input  logic                                   abort_i,
-    input  logic                                   start_i,
-    input  logic        [  CountW-1:0]             frontier_count_i,
-    input  logic                                   basis_i,
-    input  logic        [ WeightW-1:0]             weight_space_i,
-    input  logic        [ WeightW-1:0]             weight_time_i,
-    input  logic        [ WinLenW-1:0]             commit_layers_i,
-    input  logic        [  RoundW-1:0]             first_round_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     run_i,
+    input  logic                                     abort_i,
+    input  logic                                     start_i,
+    input  logic        [    CountW-1:0]             frontier_count_i,
+    input  logic                                     basis_i,
+    input  logic        [   WeightW-1:0]             weight_space_i,
+    input  logic        [   WeightW-1:0]             weight_time_i,
+    input  logic        [   WinLenW-1:0]             commit_layers_i,
+    input  logic        [    RoundW-1:0]             first_round_i,
     // Frontier entries, the older one on lane 0
-    input  logic        [         1:0]             entry_valid_i,
-    output logic        [         1:0]             entry_take_o,
-    input  logic        [         1:0][LabelW-1:0] entry_label_i,
-    input  vtx_t        [         1:0]             entry_vtx_i,
-    output logic        [         1:0]             eval_o,
+    input  logic        [           1:0]             entry_valid_i,
+    output logic        [           1:0]             entry_take_o,
+    input  logic        [           1:0][LabelW-1:0] entry_label_i,
+    input  vtx_t        [           1:0]             entry_vtx_i,
+    output logic        [           1:0]             eval_o,
     // Cluster table: finds on both lanes and updates
-    output logic        [         1:0]             find_valid_o,
-    input  logic                                   find_ready_i,
-    output find_req_t   [         1:0]             find_o,
-    input  logic        [         1:0]             find_rsp_valid_i,
-    input  find_rsp_t   [         1:0]             find_rsp_i,
-    output logic                                   update_valid_o,
-    input  logic                                   update_ready_i,
-    output update_t                                update_o,
+    output logic        [           1:0]             find_valid_o,
+    input  logic                                     find_ready_i,
+    output find_req_t   [           1:0]             find_o,
+    input  logic        [           1:0]             find_rsp_valid_i,
+    input  find_rsp_t   [           1:0]             find_rsp_i,
+    output logic                                     update_valid_o,
+    input  logic                                     update_ready_i,
+    output update_t                                  update_o,
     // Plane
-    output logic                                   nbr_valid_o,
-    output nbr_req_t                               nbr_req_o,
-    input  logic                                   nbr_valid_i,
-    input  nbr_rsp_t                               nbr_rsp_i,
-    output logic                                   wr_valid_o,
-    output wr_t                                    wr_o,
+    output logic                                     nbr_valid_o,
+    output nbr_req_t                                 nbr_req_o,
+    input  logic                                     nbr_valid_i,
+    input  nbr_rsp_t                                 nbr_rsp_i,
+    output logic                                     wr_valid_o,
+    output wr_t                                      wr_o,
     // Frontier pushes and fusion appends
-    output logic        [         6:0]             push_valid_o,
-    output logic        [         6:0][LabelW-1:0] push_label_o,
-    output idx_t        [         6:0]             push_idx_o,
-    output logic        [         6:0][       2:0] push_pos_o,
-    output logic        [         3:0]             push_count_o,
-    output logic        [AppLanes-1:0]             app_valid_o,
-    output logic        [  LabelW-1:0]             app_label_o,
-    output idx_t        [AppLanes-1:0]             app_idx_o,
-    input  logic                                   push_room_i,
-    output logic        [  CountW-1:0]             fusion_count_o,
+    output logic        [PushInputs-1:0]             push_valid_o,
+    output logic        [PushInputs-1:0][LabelW-1:0] push_label_o,
+    output idx_t        [PushInputs-1:0]             push_idx_o,
+    output logic        [PushInputs-1:0][       2:0] push_pos_o,
+    output logic        [           3:0]             push_count_o,
+    output logic        [  AppLanes-1:0]             app_valid_o,
+    output logic        [    LabelW-1:0]             app_label_o,
+    output idx_t        [  AppLanes-1:0]             app_idx_o,
+    input  logic                                     push_room_i,
+    input  logic                                     push_idle_i,
+    output logic        [    CountW-1:0]             fusion_count_o,
     // Erasure point queries
-    output logic                                   ers_q_valid_o,
-    output ers_query_t                             ers_q_o,
-    input  ers_answer_t                            ers_a_i,
-    output logic                                   lost_o,
-    output logic                                   busy_o,
-    output logic                                   upd_busy_o
+    output logic                                     ers_q_valid_o,
+    output ers_query_t                               ers_q_o,
+    input  ers_answer_t                              ers_a_i,
+    output logic                                     lost_o,
+    output logic                                     busy_o,
+    output logic                                     upd_busy_o
 );
 
   localparam int unsigned ErsLatency = 2;
@@ -103,7 +105,7 @@ module bsq_growth_grow
   // find slots fall one cycle short of the answer latency at two a cycle,
   // which costs a few percent of grow cycles and saves the area of two more
   // slots and of pointers that are not a power of two.
-  localparam int unsigned FindSlots = 8;
+  localparam int unsigned FindSlots = Cfg.predecode ? 8 : 12;
   localparam int unsigned FindSlotW = $clog2(FindSlots);
   localparam int unsigned ReadSlots = 4;
   localparam int unsigned ReadSlotW = $clog2(ReadSlots);
@@ -168,7 +170,7 @@ module bsq_growth_grow
 
   // Finds on both lanes. A size update can only share the cycle with a lane 0
   // find, so while a second entry waits the update queue is held back until
-  // it has two or more, and an update once offered stays offered.
+  // it has UpdHold or more, and an update once offered stays offered.
   assign in_use = find_diff(tail_q, dispatch_q);
   assign f0_take[0] = run_i && entry_valid_i[0] && find_ready_i && int'(in_use) < FindSlots;
   assign f0_take[1] = f0_take[0] && entry_valid_i[1] && int'(in_use) < FindSlots - 1 &&
@@ -336,8 +338,14 @@ module bsq_growth_grow
   // Size updates wait in a short queue, one slot an entry, so an entry with
   // many absorbs does not hold up the next one. A slot holds up to 7 and
   // leaves in steps of MaxAdd, and an entry of the same root as the last
-  // slot adds to it while it fits.
-  localparam int unsigned UpdDepth = 4;
+  // slot adds to it while it fits. An update takes the second find lane,
+  // so while a second entry waits the queue holds its updates back up to
+  // UpdHold. Without the predecoder the queue is deeper and holds back
+  // more, because runs of skipped entries need both lanes and the updates
+  // can drain at the end of the phase.
+  localparam int unsigned UpdDepth = Cfg.predecode ? 4 : 8;
+  localparam int unsigned UpdHold = Cfg.predecode ? 2 : 6;
+  localparam int unsigned UqW = $clog2(UpdDepth);
   localparam int unsigned UpdMax = 7;
 
   typedef struct packed {
@@ -360,6 +368,16 @@ module bsq_growth_grow
 
   app_t [AppDepth-1:0] aq_q;
   logic aq_head_q;
+
+  // Without the predecoder no label changes after it is read in a grow
+  // phase, because no pair can be claimed, so an append carries the label
+  // of the vertex it reached and the fusion phase needs no plane read. The
+  // labels are kept beside the queue, for every slot of the entry.
+  localparam bit AppLabels = !Cfg.predecode;
+
+  short_label_t [5:0] w_lab_q;
+  short_label_t [AppDepth-1:0][5:0] aq_lab_q;
+  short_label_t [5:0] aq_head_lab;
   logic [1:0] aq_count_q;
   app_t aq_head;
   logic aq_bypass;
@@ -371,10 +389,10 @@ module bsq_growth_grow
   idx_t [5:0] aq_nbr;
 
   upd_t [UpdDepth-1:0] uq_q;
-  logic [1:0] uq_head_q;
-  logic [1:0] uq_tail_q;
-  logic [2:0] uq_count_q;
-  logic [1:0] uq_last;
+  logic [UqW-1:0] uq_head_q;
+  logic [UqW-1:0] uq_tail_q;
+  logic [UqW:0] uq_count_q;
+  logic [UqW-1:0] uq_last;
   logic uq_merge;
   logic uq_pop;
 
@@ -470,7 +488,15 @@ module bsq_growth_grow
     e_advance = e_valid && !e_squash;
   end
 
-  assign skip_push = skip_n_q != '0 && !w_first_q && push_room_i && run_i && !abort_i;
+  // Without the predecoder the skipped entries also join a write-stage group
+  // of up to four pushes while the list's buffer is empty, because skipped
+  // entries between reads would otherwise wait for a cycle without a write.
+  // The buffer then holds at most four entries whenever a group arrives, as
+  // it does with the skipped entries alone.
+  localparam bit SkipBeside = !Cfg.predecode;
+
+  assign skip_push = skip_n_q != '0 && push_room_i && run_i && !abort_i &&
+      (!w_first_q || (SkipBeside && push_idle_i && w_push_n_q <= 3'd4));
   assign skip_room = skip_n_q == '0 || skip_push;
 
   assign replay = e_squash;
@@ -495,7 +521,7 @@ module bsq_growth_grow
   end
 
   assign upd_defer = run_i && !abort_i && entry_valid_i[1] && int'(in_use) < FindSlots - 1 && !upd_held_q &&
-      uq_count_q < 3'd2;
+      int'(uq_count_q) < UpdHold;
 
   // Write stage: plane write and pushes in the first cycle, then updates
   // and appends as the table and the fusion list take them
@@ -515,6 +541,7 @@ module bsq_growth_grow
 
   always_comb begin
     aq_head = aq_q[aq_head_q];
+    aq_head_lab = (aq_count_q == '0) ? w_lab_q : aq_lab_q[aq_head_q];
     if (aq_count_q == '0) begin
       aq_head.root  = w_root_q;
       aq_head.idx   = w_idx_q;
@@ -544,10 +571,10 @@ module bsq_growth_grow
     // What a bypassed group leaves over, or a whole group behind the head
     aq_store = aq_push && (!aq_bypass || aq_left != '0);
     for (int s = 0; s < 6; s++) aq_nbr[s] = nbr_idx(aq_head.idx, s, aq_head.rho);
-    uq_last = uq_tail_q - 2'd1;
+    uq_last = uq_tail_q - UqW'(1);
     uq_pop = uq_count_q != '0 && !upd_defer && update_ready_i && int'(uq_q[uq_head_q].size) <= MaxAdd;
     w_upd_size = 3'($countones(w_abs_q));
-    uq_merge = uq_count_q >= 3'd2 && uq_q[uq_last].label == w_root_q &&
+    uq_merge = uq_count_q >= (UqW + 1)'(2) && uq_q[uq_last].label == w_root_q &&
         int'(uq_q[uq_last].size) + int'(w_upd_size) <= UpdMax;
     upd_take = w_valid_q && w_upd_q && (uq_merge || int'(uq_count_q) < UpdDepth) && !abort_i;
     w_done = !w_valid_q || abort_i || ((!w_app_wait || aq_push) && (!w_upd_q || upd_take));
@@ -577,14 +604,26 @@ module bsq_growth_grow
 
     // The entries of the write stage share one label and are not gated,
     // their valids are. Skipped entries go in a cycle without them.
-    push_label_o  = {7{w_root_q}};
-    push_valid_o  = w_first_q ? {w_self_q, w_abs_q} : '0;
+    push_label_o = {PushInputs{w_root_q}};
+    push_valid_o = '0;
+    push_valid_o[6:0] = w_first_q ? {w_self_q, w_abs_q} : '0;
+    push_idx_o = '0;
     push_idx_o[6] = w_idx_q;
     for (int s = 0; s < 6; s++) push_idx_o[s] = nbr_idx(w_idx_q, s, w_rho_q);
-    push_pos_o   = w_pos;
+    push_pos_o = '0;
+    push_pos_o[6:0] = w_pos;
     push_count_o = {1'b0, push_count};
-    if (skip_push) begin
-      push_valid_o = {5'b0, skip_n_q == 2'd2, 1'b1};
+    if (skip_push && SkipBeside) begin
+      // Inputs 7 and 8, placed after the write stage's pushes
+      for (int k = 0; k < SkipCap; k++) begin
+        push_valid_o[PushInputs-SkipCap+k] = skip_n_q > 2'(k);
+        push_label_o[PushInputs-SkipCap+k] = skip_root_q[k];
+        push_idx_o[PushInputs-SkipCap+k]   = skip_idx_q[k];
+        push_pos_o[PushInputs-SkipCap+k]   = push_count + 3'(k);
+      end
+      push_count_o = {1'b0, push_count} + 4'(skip_n_q);
+    end else if (skip_push) begin
+      push_valid_o[6:0] = {5'b0, skip_n_q == 2'd2, 1'b1};
       for (int k = 0; k < SkipCap; k++) begin
         push_label_o[k] = skip_root_q[k];
         push_idx_o[k]   = skip_idx_q[k];
@@ -597,7 +636,8 @@ module bsq_growth_grow
     app_label_o = aq_head.root;
     for (int k = 0; k < AppLanes; k++) begin
       app_valid_o[k] = app_lane[k];
-      app_idx_o[k]   = aq_head.bnd[app_slot[k]] ? BoundaryIdx : aq_nbr[app_slot[k]];
+      app_idx_o[k]   = aq_head.bnd[app_slot[k]] ? BoundaryIdx :
+          AppLabels ? idx_t'(aq_head_lab[app_slot[k]]) : aq_nbr[app_slot[k]];
     end
 
     update_valid_o = uq_count_q != '0 && !upd_defer;
@@ -698,14 +738,14 @@ module bsq_growth_grow
       aq_count_q <= aq_count_q + 2'(aq_store) - 2'(aq_pop);
 
       if (uq_pop) uq_head_q <= uq_head_q + 1'b1;
-      if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + 2'd1;
-      uq_count_q <= uq_count_q + 3'(upd_take && !uq_merge) - 3'(uq_pop);
+      if (upd_take && !uq_merge) uq_tail_q <= uq_tail_q + UqW'(1);
+      uq_count_q <= uq_count_q + (UqW + 1)'(upd_take && !uq_merge) - (UqW + 1)'(uq_pop);
 
       // An abandoned window keeps only the update the table is offered,
       // which must stay until it is taken, and drops its erasure queries
       if (abort_i) begin
-        uq_tail_q  <= uq_head_q + 2'(uq_count_q != '0 && (!update_ready_i || uq_pop));
-        uq_count_q <= (uq_count_q != '0 && !update_ready_i) ? 3'd1 : 3'd0;
+        uq_tail_q  <= uq_head_q + UqW'(uq_count_q != '0 && (!update_ready_i || uq_pop));
+        uq_count_q <= (UqW + 1)'(uq_count_q != '0 && !update_ready_i);
         ers_left_q <= '0;
         ers_open_q <= 1'b0;
         aq_count_q <= '0;
@@ -753,6 +793,7 @@ module bsq_growth_grow
     end else if (upd_take) begin
       uq_q[uq_tail_q] <= '{label: w_root_q, size: w_upd_size, commit: w_commit_q};
     end
+    if (aq_store) aq_lab_q[aq_head_q^aq_count_q[0]] <= w_lab_q;
     if (aq_store) begin
       aq_q[aq_head_q^aq_count_q[0]] <= '{
           root: w_root_q,
@@ -780,6 +821,7 @@ module bsq_growth_grow
       w_abs_q     <= e_active ? absorb : '0;
       w_app_bnd_q <= nbr_bnd;
       w_commit_q  <= commit;
+      for (int s = 0; s < 6; s++) w_lab_q[s] <= short_label_t'(nbr_label[s]);
     end
   end
 
@@ -832,8 +874,14 @@ module bsq_growth_grow
       w_first_q |-> int'(w_push_n_q) == $countones(
       {w_self_q, w_abs_q}
   ));
-  a_skip_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip_push && w_first_q));
+  if (SkipBeside) begin : g_skip_beside
+    a_skip_beside :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skip_push && w_first_q |-> push_idle_i && w_push_n_q <= 3'd4);
+  end else begin : g_skip_alone
+    a_skip_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip_push && w_first_q));
+  end
 `endif
 
 endmodule

@@ -61,6 +61,7 @@ module bsq_growth_label
     output wr_t                      wr_o,
     input  logic                     load_wr_valid_i,
     input  vtx_t                     load_wr_vtx_i,
+    output logic                     load_wr_hold_o,
     output logic                     aux_valid_o,
     input  logic                     aux_ready_i,
     output aux_req_t                 aux_req_o,
@@ -259,6 +260,20 @@ module bsq_growth_label
   logic aux_want;
   logic wr_want;
   logic wr_go;
+  aux_req_t aux_req;
+
+  // Without the predecoder the label-table writes go through a queue of four,
+  // because the plane holds an aux write while its bank is written, and that
+  // would hold up every new label behind it. Only label-table writes use it.
+  localparam int unsigned AuxQueue = Cfg.predecode ? 0 : 8;
+  localparam int unsigned AuxPtrW = (AuxQueue > 1) ? $clog2(AuxQueue) : 1;
+
+  aux_req_t [(AuxQueue > 0 ? AuxQueue : 1)-1:0] auxq_q;
+  logic [AuxPtrW-1:0] auxq_head_q;
+  logic [AuxPtrW:0] auxq_count_q;
+  logic auxq_room;
+  logic auxq_push;
+  logic auxq_pop;
 
   assign aux_want = pair_q ? first_q : new_q;
 
@@ -284,15 +299,25 @@ module bsq_growth_label
     merge_o.label_a = label_t'(label_q);
     merge_o.label_b = label_t'(other_q);
 
-    aux_valid_o = orphan_q || (state_q == StAct && aux_want && !aux_done_q);
-    aux_req_o = '0;
-    aux_req_o.write = 1'b1;
-    aux_req_o.pair_list = pair_q;
-    aux_req_o.index = pair_q ? AuxIndexW'(other_q) : AuxIndexW'(label_q);
-    aux_req_o.data = AuxDataW'(vtx_q);
+    aux_req = '0;
+    aux_req.write = 1'b1;
+    aux_req.pair_list = pair_q;
+    aux_req.index = pair_q ? AuxIndexW'(other_q) : AuxIndexW'(label_q);
+    aux_req.data = AuxDataW'(vtx_q);
     if (pair_q) begin
-      aux_req_o.data[$bits(vtx_t)+:2] = (partner_q == SlotDownLeft) ?
+      aux_req.data[$bits(vtx_t)+:2] = (partner_q == SlotDownLeft) ?
           2'd0 : (partner_q == SlotDownRight) ? 2'd1 : 2'd2;
+    end
+    // The queue is absent with the predecoder
+    /* verilator lint_off UNSIGNED */
+    auxq_room = int'(auxq_count_q) < AuxQueue;
+    /* verilator lint_on UNSIGNED */
+    if (AuxQueue > 0) begin
+      aux_valid_o = auxq_count_q != '0;
+      aux_req_o   = auxq_q[auxq_head_q];
+    end else begin
+      aux_valid_o = orphan_q || (state_q == StAct && aux_want && !aux_done_q);
+      aux_req_o   = aux_req;
     end
 
     wr_want = state_q == StAct && !wr_done_q;
@@ -309,7 +334,14 @@ module bsq_growth_label
 
     table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
     merge_go = merge_valid_o && merge_ready_i;
-    aux_go = !orphan_q && aux_valid_o && aux_ready_i;
+    aux_go = (AuxQueue > 0) ? state_q == StAct && aux_want && !aux_done_q && auxq_room :
+        !orphan_q && aux_valid_o && aux_ready_i;
+    auxq_push = AuxQueue > 0 && aux_go;
+    auxq_pop = AuxQueue > 0 && aux_valid_o && aux_ready_i;
+    // Without the predecoder the labels follow the load in the same layer,
+    // so the two writes often meet on a bank. The load then waits instead,
+    // because it runs ahead of the labels.
+    load_wr_hold_o = !Cfg.predecode && wr_want && plane_bank(load_wr_vtx_i) == plane_bank(vtx_q);
     wr_go = wr_want && !(load_wr_valid_i && plane_bank(load_wr_vtx_i) == plane_bank(vtx_q));
     wr_valid_o = wr_go;
     finish = state_q == StAct && (pair_q || table_done_q || table_go) &&
@@ -321,7 +353,7 @@ module bsq_growth_label
   assign pairs_o  = 10'(pairs_q);
   assign pair_o   = finish && pair_q && first_q;
   assign lost_o   = lost_q;
-  assign busy_o   = state_q == StAct || in_flight_q != '0;
+  assign busy_o   = state_q == StAct || in_flight_q != '0 || (AuxQueue > 0 && auxq_count_q != '0);
 
   logic unused_item;
   assign unused_item = ^{item.layer_end, item.last};
@@ -333,7 +365,24 @@ module bsq_growth_label
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) orphan_q <= 1'b0;
     else if (orphan_q) orphan_q <= !aux_ready_i;
-    else orphan_q <= clear_i && aux_valid_o && !aux_ready_i;
+    else orphan_q <= AuxQueue == 0 && clear_i && aux_valid_o && !aux_ready_i;
+  end
+
+  // The queue drops its writes at a clear, except the one it offers, which
+  // stays until the plane takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      auxq_head_q  <= '0;
+      auxq_count_q <= '0;
+    end else if (AuxQueue > 0) begin
+      if (auxq_pop) auxq_head_q <= auxq_head_q + 1'b1;
+      if (clear_i) auxq_count_q <= (AuxPtrW + 1)'(aux_valid_o && !aux_ready_i);
+      else auxq_count_q <= auxq_count_q + (AuxPtrW + 1)'(auxq_push) - (AuxPtrW + 1)'(auxq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (auxq_push) auxq_q[AuxPtrW'(auxq_head_q+AuxPtrW'(auxq_count_q))] <= aux_req;
   end
 
   // Control state

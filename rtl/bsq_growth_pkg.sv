@@ -28,6 +28,12 @@ package bsq_growth_pkg;
     return (fits < int'(cfg.frontier_depth)) ? fits : int'(cfg.frontier_depth);
   endfunction
 
+  // Inputs of the frontier list's push group: an entry's pushback and six
+  // absorbs, and without the predecoder two skipped entries after them
+  function automatic int unsigned push_inputs(cfg_t cfg);
+    return cfg.predecode ? 7 : 9;
+  endfunction
+
   // Words of the fusion list's register file, a power of two
   function automatic int unsigned fusion_words(cfg_t cfg);
     int unsigned need;
