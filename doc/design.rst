@@ -1681,8 +1681,8 @@ Growth engine
 ~~~~~~~~~~~~~
 
 The growth engine (``bsq_growth_engine``) loads a window into the vertex
-plane, labels its vertices two layers behind the load, grows the clusters in
-steps until no cluster is active, and hands the result to the peeler. It
+plane, labels its vertices behind the load, grows the clusters in steps until
+no cluster is active, and hands the result to the peeler. It
 holds no plane word anywhere. Every plane access goes through the plane's
 neighborhood port and field writes, so the engine keeps only entries of a
 vertex index and a label, and the fields of the one neighborhood it is
@@ -1722,7 +1722,10 @@ write waits a cycle, and the load goes on.
 The label stage takes the candidates back in order and hands a candidate of
 layer t to the predecoder once layer t + 2 has ended or the window's last
 item has been written. The answers come back in order, and each one is
-decided in the cycle it arrives. A pair vertex gets the pair code of its
+decided in the cycle it arrives. Without the predecoder nothing waits for
+later layers, because rule 2 of Load looks only at the row above, so a
+candidate is decided as soon as the store hands it out, which is once a later
+row has opened or its layer has ended. A pair vertex gets the pair code of its
 partner's slot and g = ceil(w/2) in one write, and the first vertex of a pair
 goes on the pair list through the aux port. Any other vertex takes the label
 of its erased up-neighbor (slot 0 first) or a new label. The new label is
@@ -1740,6 +1743,14 @@ take them. The next answer is decided in the cycle the act stage finishes,
 so with ready ports we label one vertex a cycle. A vertex stays a second
 cycle only when it needs a union, because the table takes one request a
 cycle, when its plane write waits, or when a port is busy.
+
+Without the predecoder the labels follow the load in the same layer, and two
+things would hold them up. The plane holds an aux write while its bank is
+written, and the label table of labels 0 to 127 lies in one bank, so the
+label stage puts its label-table writes into a queue of eight and goes on.
+The label write and the load write also meet on a bank far more often than
+two layers apart, so the load write waits a cycle instead, because the load
+runs ahead of the labels. The labels are done when the queue is empty.
 
 The labels of erased vertices of the row above are kept in a row buffer of
 eight labels, because the predecoder owns the plane's read side during load.
@@ -1873,7 +1884,8 @@ Packed lists
 
 ``bsq_growth_list`` keeps a circular list of packed entries. A push group has
 up to seven inputs (an entry's own pushback and six absorbed neighbors, of
-which at most six are valid). Each valid input has a place in the group,
+which at most six are valid), and without the predecoder two more for
+skipped entries (see Grow phase). Each valid input has a place in the group,
 given by the client or counted by the list, and goes to slot
 offset + place, where the offset is the tail lane plus the number of
 buffered entries. Slots 0 to 2 are the lanes of the tail word and slots 3 to
@@ -1982,7 +1994,8 @@ Grow phase
 
 The grow phase takes up to two entries a cycle off the frontier list and
 issues a find for each, the older one on the table's lane a and the other on
-lane b. An entry waits in one of eight find slots until its answer is in, and
+lane b. An entry waits in one of eight find slots (twelve without the
+predecoder) until its answer is in, and
 the entries leave the find slots in list order, up to two a cycle, as soon as
 their answers are known. An answer is used in the cycle it arrives. What
 happens next depends on the entry's cluster:
@@ -1993,6 +2006,10 @@ happens next depends on the entry's cluster:
 * An entry of an even cluster is skipped. It goes to a skip stage of two
   entries with its root and its vertex index, and the stage pushes it back to
   the frontier list in the next cycle in which the write stage pushes nothing.
+  Without the predecoder the two also join a write-stage group of up to four
+  pushes while the frontier list's buffer is empty, as inputs 7 and 8 placed
+  after the group. The buffer then never holds more than four entries when a
+  group arrives, as before.
 
 An even cluster keeps all of its entries on the list from step to step, and
 from the third step of a window at d = 17 they are most of the list.
@@ -2016,7 +2033,9 @@ An entry is read only once its answer is in, so the first entry of a step
 reaches E 7 cycles after its find. A find slot is taken from the find to
 the cycle after the dispatch, 5 cycles, so two entries a cycle would need ten
 slots. Eight slots keep 1.6 entries a cycle going, which only a long run of
-skipped entries notices, and their pointers count modulo a power of two. Four
+skipped entries notices, and their pointers count modulo a power of two.
+Without the predecoder most entries of a late step are skipped, so that
+build has twelve slots, which keep two a cycle going. Four
 read slots cover the 4 cycles from a read to E at one a cycle. The dispatch
 decision takes the table's answer straight from its output flops, and the
 read it gives goes to ``nbr_valid_o`` in the same cycle, so the read enable
@@ -2075,9 +2094,9 @@ following intact:
   updates, and an update once offered stays offered until the table takes
   it.
 
-The skip stage's two entries go in as the first two inputs of the push group,
-each with its own label, so the frontier list keeps a label for each entry
-(see Packed lists). The frontier reader hands out up to two entries a cycle
+The skip stage's two entries go in as the first two inputs of the push group
+(inputs 7 and 8 without the predecoder), each with its own label, so the
+frontier list keeps a label for each entry (see Packed lists). The frontier reader hands out up to two entries a cycle
 and is told how many were taken.
 
 The write stage counts the places of its pushes from its absorb mask and
@@ -2090,10 +2109,14 @@ stage's mask straight on and keeps only what is left over. The appends of
 one entry therefore stay together and in slot order, and no entry's appends
 overtake those of an earlier one. The capacity check counts an entry's
 appends when it enters the write stage, as the model counts them. The write
-stage puts an entry's size update into a queue of four slots, one
+stage puts an entry's size update into a queue of four slots (eight without
+the predecoder), one
 slot an entry. A slot holds up to 7 and goes to the table in steps of at most
 3, one a cycle, and an entry whose root is that of the last slot adds to it
-while the sum fits. The write stage is busy only while the size queue is
+while the sum fits. An update takes the table's second find lane, so while a
+second entry waits to be found the queue holds its updates back until it
+has two of them (six without the predecoder, where runs of skipped entries
+need both lanes). The write stage is busy only while the size queue is
 full or the append queue has no room. Boundary clusters are dropped at E.
 No unit reads a size during the grow phase, so the queue may still drain
 while the fusion phase starts, and the fusion phase sends nothing to the
@@ -2117,6 +2140,14 @@ registers, so the table's ready does not run on into the frontier list's
 write mask. The capacity check of a claim counts the two pushes of the
 claim before it, which are not in the engine's count yet, and a phase that
 ends with a claim stays one cycle longer for its pushes.
+
+Without the predecoder there is no pair, so no label changes after growth
+has read it. The grow phase then appends the label it read on the slot
+(with the forwarding of the write stage) in place of the vertex index, and
+the fusion phase sends each entry from the list straight to U, with no plane
+read. U waiting for the table holds the list, and nothing is turned back.
+The write stage and the append queue keep the six labels of their entry for
+this.
 
 U offers its request only in a cycle in which the table's ready is high, and
 holds it while the ready is low (a go-round or its ghosts). Every entry that
@@ -2422,6 +2453,59 @@ of ``top_build_no_predecode`` is 1,271 cycles with ten find slots and 1,281
 with eight, with one record over 1,200 in both (the 1,300 cycles above were
 not measured again before skipping).
 
+Without the predecoder the phases then gained four changes of that build
+only: twelve find slots, skipped entries that join a write-stage group, a
+size-update queue of eight, and a fusion phase without plane reads (see Grow
+phase and Fusion phase). The labels follow the load there as well (see Load
+and labels). In a late step of a heavy window most entries are skipped and
+a few are read, and before these changes a skipped entry waited for a cycle
+without a write and only 1.6 entries a cycle could be found, so such a step
+took about one cycle for each read entry plus one for every two skipped
+ones. As an example, the third step of the second four-step window of
+``unit_growth_no_predecode`` reads 79 entries and skips 144, and it took 173
+cycles before and takes 149 now.
+``make build/test/results/unit_growth_no_predecode.result`` gives these
+figures in cycles for entries, and for the four-step windows in grow cycles
+of the whole window (the first two with ready ports):
+
+================================================  ==============  ==============
+Figure                                            Before          After
+================================================  ==============  ==============
+d = 17 windows, grow                              0.96 (5,272)    0.90 (4,937)
+d = 17 windows, fusion                            1.16 (2,024)    1.09 (1,889)
+random windows, grow                              1.00 (7,364)    0.89 (6,546)
+random windows, fusion                            1.28 (2,627)    1.18 (2,419)
+four-step windows, ready ports                    427, 598        383, 534
+four-step windows, busy ports                     589, 495,       537, 441,
+                                                  759, 875        584, 775
+================================================  ==============  ==============
+
+``make build/test/results/top_latency_short_no_predecode.result`` gives, from
+the sums and columns of its phase table (cycles, mean and worst of a window):
+
+========================================  ==================  ==================
+Figure                                    Before              After
+========================================  ==================  ==================
+worst window                              1,447 cycles        1,321 cycles
+records later than 1,200 cycles           7                   4
+label phase, all windows                  4,805               2,386
+label phase, cold window (25)             42.9, 69            19.6, 43
+grow cycles, all windows                  59,009              54,828
+grow cycles, two-step window, mean        247                 231
+grow cycles, four-step window (19)        469 (316 to 582)    416 (280 to 518)
+fusion cycles, all windows                21,557              19,921
+fusion cycles, window, mean and worst     97.1, 148           89.7, 138
+========================================  ==================  ==================
+
+``make build/test/results/top_session_end_d17_no_predecode.result`` went
+from 10 late records (worst 1,487 cycles) to 5 (worst 1,400), and the worst
+record of ``make build/test/results/top_latency_session_no_predecode.result``
+from 1,084 to 995 cycles. A cold window's labels still end about 20 cycles
+after its last item, which we have not traced further, and a step still
+spends 9 to 13 cycles before its first entry is evaluated. The grow phase
+that only finds that no cluster is active costs about 10 cycles at the end
+of every window.
+
 The grow phase still turns back an entry (4 cycles) for an erasure lookup or
 a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
 for its lookups. The fusion phase still waits 3 cycles for each go-round of
@@ -2585,6 +2669,30 @@ index formations, but the plane is read by vertex, so the converter would
 move to the dispatch, on the path to ``nbr_req_o``, or cost a cycle and a
 fifth read slot. A skip stage of one entry would halve the rate of a run of
 skipped entries, which is where skipping gains.
+
+The later changes for the build without the predecoder are built only in
+that build. ``make synth UNIT=bsq_growth_engine`` gives 15,383 cells, 1,461
+flops and 88.0 ps of slack for the default build after them, with the flops
+of every module as in the eight-slot column of the module table above, and
+``unit_growth`` runs cycle for cycle as before. The same target with
+``BUILD=no_predecode`` gives the figures below. That build was not
+synthesized before the changes. Counted from the
+RTL, they add about 540 flops there (four find slots, four size-update
+slots, the labels of the write stage and the append queue, and the
+label-table queue), and the fusion phase loses its read stages.
+
+=================================  ================  ================
+Module (cells / flops)             Default           No predecoder
+=================================  ================  ================
+engine (load, control, ports)      3,100 / 339       3,151 / 343
+grow phase                         6,340 / 585       8,460 / 898
+frontier list                      2,581 / 146       3,849 / 290
+fusion list                        973 / 94          845 / 100
+label stage                        1,525 / 143       2,324 / 320
+fusion phase                       864 / 154         210 / 35
+all, with worst slack              15,383 / 1,461,   18,928 / 1,988,
+                                   88.0 ps           75.6 ps
+=================================  ================  ================
 
 Peeler
 ~~~~~~
