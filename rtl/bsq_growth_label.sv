@@ -370,19 +370,27 @@ module bsq_growth_label
 
   // The queue drops its writes at a clear, except the one it offers, which
   // stays until the plane takes it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      auxq_head_q  <= '0;
-      auxq_count_q <= '0;
-    end else if (AuxQueue > 0) begin
-      if (auxq_pop) auxq_head_q <= auxq_head_q + 1'b1;
-      if (clear_i) auxq_count_q <= (AuxPtrW + 1)'(aux_valid_o && !aux_ready_i);
-      else auxq_count_q <= auxq_count_q + (AuxPtrW + 1)'(auxq_push) - (AuxPtrW + 1)'(auxq_pop);
+  if (AuxQueue > 0) begin : g_aux_queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        auxq_head_q  <= '0;
+        auxq_count_q <= '0;
+      end else begin
+        if (auxq_pop) auxq_head_q <= auxq_head_q + 1'b1;
+        if (clear_i) auxq_count_q <= (AuxPtrW + 1)'(aux_valid_o && !aux_ready_i);
+        else auxq_count_q <= auxq_count_q + (AuxPtrW + 1)'(auxq_push) - (AuxPtrW + 1)'(auxq_pop);
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (auxq_push) auxq_q[AuxPtrW'(auxq_head_q+AuxPtrW'(auxq_count_q))] <= aux_req;
+    always_ff @(posedge clk_i) begin
+      if (auxq_push) auxq_q[AuxPtrW'(auxq_head_q+AuxPtrW'(auxq_count_q))] <= aux_req;
+    end
+  end else begin : g_no_aux_queue
+    logic unused_queue;
+    assign auxq_head_q  = '0;
+    assign auxq_count_q = '0;
+    assign auxq_q       = '0;
+    assign unused_queue = auxq_push ^ auxq_pop;
   end
 
   // Control state
