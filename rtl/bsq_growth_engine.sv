@@ -212,6 +212,7 @@ module bsq_growth_engine
   logic lab_pair;
   lost_e lab_lost;
   logic lab_busy;
+  logic lab_aux_busy;
   logic lab_discard;
   logic lab_load_hold;
 
@@ -553,7 +554,8 @@ module bsq_growth_engine
       .pairs_o        (pairs),
       .pair_o         (lab_pair),
       .lost_o         (lab_lost),
-      .busy_o         (lab_busy)
+      .busy_o         (lab_busy),
+      .aux_busy_o     (lab_aux_busy)
   );
 
   always_comb begin
@@ -992,8 +994,8 @@ module bsq_growth_engine
         if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
           state_d = stop_q ? StSyncWait : StSync;
       end
-      StDone:  if (grown_ready_i) state_d = StIdle;
-      StAbort: if (hold_q == HoldNone && !lab_busy) state_d = StSweep;
+      StDone:  if (grown_valid_o && grown_ready_i) state_d = StIdle;
+      StAbort: if (hold_q == HoldNone && !lab_busy && !lab_aux_busy) state_d = StSweep;
       StSweep: if (sweep_seen_q && !sweep_busy_i) state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -1096,8 +1098,9 @@ module bsq_growth_engine
 
   assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
 
-  // Result
-  assign grown_valid_o = state_q == StDone;
+  // Result. Label-table writes still queued when the labels are done drain
+  // during growth, and the peeler, which reads the table, waits for them.
+  assign grown_valid_o = state_q == StDone && !lab_aux_busy;
   always_comb begin
     grown_o = '0;
     grown_o.desc = desc_q;

@@ -72,7 +72,8 @@ module bsq_growth_label
     output logic       [        9:0] pairs_o,
     output logic                     pair_o,
     output lost_e                    lost_o,
-    output logic                     busy_o
+    output logic                     busy_o,
+    output logic                     aux_busy_o
 );
 
   localparam int unsigned ClusterCap = int'(Cfg.cluster_cap);
@@ -350,10 +351,11 @@ module bsq_growth_label
   end
 
   assign labels_o = 10'(labels_q);
-  assign pairs_o  = 10'(pairs_q);
-  assign pair_o   = finish && pair_q && first_q;
-  assign lost_o   = lost_q;
-  assign busy_o   = state_q == StAct || in_flight_q != '0 || (AuxQueue > 0 && auxq_count_q != '0);
+  assign pairs_o = 10'(pairs_q);
+  assign pair_o = finish && pair_q && first_q;
+  assign lost_o = lost_q;
+  assign busy_o = state_q == StAct || in_flight_q != '0;
+  assign aux_busy_o = AuxQueue > 0 && auxq_count_q != '0;
 
   logic unused_item;
   assign unused_item = ^{item.layer_end, item.last};
