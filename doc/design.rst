@@ -1748,9 +1748,11 @@ Without the predecoder the labels follow the load in the same layer, and two
 things would hold them up. The plane holds an aux write while its bank is
 written, and the label table of labels 0 to 127 lies in one bank, so the
 label stage puts its label-table writes into a queue of eight and goes on.
-The label write and the load write also meet on a bank far more often than
-two layers apart, so the load write waits a cycle instead, because the load
-runs ahead of the labels. The labels are done when the queue is empty.
+Growth does not read the table, so the labels are done when the last vertex
+is, and the queue drains during growth. The result goes to the peeler,
+which reads the table, only once the queue is empty. The label write and the
+load write also meet on a bank far more often than two layers apart, so the
+load write waits a cycle instead, because the load runs ahead of the labels.
 
 The labels of erased vertices of the row above are kept in a row buffer of
 eight labels, because the predecoder owns the plane's read side during load.
@@ -2486,11 +2488,11 @@ the sums and columns of its phase table (cycles, mean and worst of a window):
 ========================================  ==================  ==================
 Figure                                    Before              After
 ========================================  ==================  ==================
-worst window                              1,447 cycles        1,321 cycles
+worst window                              1,447 cycles        1,305 cycles
 records later than 1,200 cycles           7                   4
-label phase, all windows                  4,805               2,386
-label phase, cold window (25)             42.9, 69            19.6, 43
-grow cycles, all windows                  59,009              54,828
+label phase, all windows                  4,805               1,823
+label phase, cold window (25)             42.9, 69            12.8, 34
+grow cycles, all windows                  59,009              54,852
 grow cycles, two-step window, mean        247                 231
 grow cycles, four-step window (19)        469 (316 to 582)    416 (280 to 518)
 fusion cycles, all windows                21,557              19,921
@@ -2498,11 +2500,13 @@ fusion cycles, window, mean and worst     97.1, 148           89.7, 138
 ========================================  ==================  ==================
 
 ``make build/test/results/top_session_end_d17_no_predecode.result`` went
-from 10 late records (worst 1,487 cycles) to 5 (worst 1,400), and the worst
+from 10 late records (worst 1,487 cycles) to 5 (worst 1,385), and the worst
 record of ``make build/test/results/top_latency_session_no_predecode.result``
-from 1,084 to 995 cycles. A cold window's labels still end about 20 cycles
-after its last item, which we have not traced further, and a step still
-spends 9 to 13 cycles before its first entry is evaluated. The grow phase
+from 1,084 to 995 cycles. A cold window's labels still end about 13 cycles
+after its last item. The label table of labels 0 to 127 shares a plane bank
+with the load and label writes of every third layer's odd row pairs, so in
+those rows the queue fills and the labels wait for it. A step still spends
+9 to 13 cycles before its first entry is evaluated. The grow phase
 that only finds that no cluster is active costs about 10 cycles at the end
 of every window.
 
