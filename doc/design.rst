@@ -2680,7 +2680,8 @@ flops and 88.0 ps of slack for the default build after them, with the flops
 of every module as in the eight-slot column of the module table above, and
 ``unit_growth`` runs cycle for cycle as before. The same target with
 ``BUILD=no_predecode`` gives the figures below. That build was not
-synthesized before the changes. Counted from the
+synthesized before the changes. Both runs came before the label-table queue
+was allowed to drain during growth, which adds no flop. Counted from the
 RTL, they add about 540 flops there (four find slots, four size-update
 slots, the labels of the write stage and the append queue, and the
 label-table queue), and the fusion phase loses its read stages.
