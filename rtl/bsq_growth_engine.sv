@@ -1,5 +1,5 @@
 // Growth engine: loads a window into the vertex plane, labels its vertices
-// two layers behind the load, and grows the clusters in steps of a grow
+// behind the load (two layers behind for the predecoder), and grows the clusters in steps of a grow
 // phase and a fusion phase until no cluster is active. The frontier list is
 // packed into the plane's two list banks and the fusion list has its own
 // register file, which holds the load's candidates a row to a word while the
@@ -114,6 +114,7 @@ module bsq_growth_engine
   localparam int unsigned FusionWords = fusion_words(Cfg);
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
   localparam int unsigned AppLanes = entries_per_word(Cfg);
+  localparam int unsigned PushInputs = push_inputs(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
 
   typedef enum logic [3:0] {
@@ -212,16 +213,18 @@ module bsq_growth_engine
   logic lab_pair;
   lost_e lab_lost;
   logic lab_busy;
+  logic lab_aux_busy;
   logic lab_discard;
+  logic lab_load_hold;
 
   // Frontier list
-  logic [6:0] fr_push_valid;
-  logic [6:0][EntryW-1:0] fr_push_entry;
-  logic [6:0][2:0] fr_push_pos;
+  logic [PushInputs-1:0] fr_push_valid;
+  logic [PushInputs-1:0][EntryW-1:0] fr_push_entry;
+  logic [PushInputs-1:0][2:0] fr_push_pos;
   logic [3:0] fr_push_count;
   logic [LabelW-1:0] fr_push_tag;
   logic [LabelW-1:0] fu_push_tag;
-  logic [6:0][2:0] gr_push_pos;
+  logic [PushInputs-1:0][2:0] gr_push_pos;
   logic [3:0] gr_push_count;
   logic fr_push_idle;
   logic fr_push_room;
@@ -277,11 +280,11 @@ module bsq_growth_engine
   nbr_req_t gr_nbr;
   logic gr_wr_valid;
   wr_t gr_wr;
-  logic [6:0] gr_push_valid;
-  logic [6:0][EntryW-1:0] gr_push_entry;
-  logic [6:0][LabelW-1:0] gr_push_label;
+  logic [PushInputs-1:0] gr_push_valid;
+  logic [PushInputs-1:0][EntryW-1:0] gr_push_entry;
+  logic [PushInputs-1:0][LabelW-1:0] gr_push_label;
   logic [LabelW-1:0] gr_app_label;
-  idx_t [6:0] gr_push_idx;
+  idx_t [PushInputs-1:0] gr_push_idx;
   idx_t [AppLanes-1:0] gr_app_idx;
   logic [AppLanes-1:0] gr_app_valid;
   logic [AppLanes-1:0][EntryW-1:0] gr_app_entry;
@@ -327,9 +330,9 @@ module bsq_growth_engine
   assign label_done = load_done_q && !load_valid_q && st_drained && !lab_busy;
 
   // Load: its writes have the plane's second channel, and a label write on
-  // the same bank waits
+  // the same bank waits (without the predecoder the load waits instead)
   assign load_real = load_q.defect || load_q.erased;
-  assign load_wr_go = load_valid_q && load_real && !load_wrote_q;
+  assign load_wr_go = load_valid_q && load_real && !load_wrote_q && !lab_load_hold;
   assign load_list_go = cand_valid && (cand_ready || lost_q != LostNone || abort_q);
   assign load_finish  = load_valid_q && (!load_real ||
                                          ((load_wrote_q || load_wr_go) && (load_listed_q || load_list_go)));
@@ -340,7 +343,7 @@ module bsq_growth_engine
   // Candidate store in the fusion list's register file, which is idle during
   // load. Each word holds one row (t, y) that has candidates, with a field of
   // defect and erased slots for each of its eight columns. A candidate waits
-  // until two more layers are loaded, so at most three layers of rows (54 at
+  // at most until two more layers are loaded, so at most three layers of rows (54 at
   // d = 17) are held while the oldest waits, and the store is never full
   // then. The load only waits for room while the oldest row can be labelled.
   localparam int unsigned LaneW = 5;
@@ -409,9 +412,10 @@ module bsq_growth_engine
   end
 
   // Reads. The open row is read once its layer can be labelled, because no
-  // later item can join it then.
+  // later item can join it then. Without the predecoder that is as soon as
+  // its layer has ended.
   assign st_open_done = load_done_q ||
-      (LayerW + 1)'(st_row_t_q) + (LayerW + 1)'(3) <= layers_ended_q;
+      (LayerW + 1)'(st_row_t_q) + (LayerW + 1)'(Cfg.predecode ? 3 : 1) <= layers_ended_q;
   assign st_readable = st_head_q != st_tail_q &&
       !(st_open_q && !st_open_done && st_head_q + StoreNumW'(1) == st_tail_q);
 
@@ -541,6 +545,7 @@ module bsq_growth_engine
       .wr_o           (lab_wr),
       .load_wr_valid_i(load_wr_go),
       .load_wr_vtx_i  (load_q.vtx),
+      .load_wr_hold_o (lab_load_hold),
       .aux_valid_o    (aux_valid_o),
       .aux_ready_i    (aux_ready_i),
       .aux_req_o      (aux_req_o),
@@ -550,11 +555,12 @@ module bsq_growth_engine
       .pairs_o        (pairs),
       .pair_o         (lab_pair),
       .lost_o         (lab_lost),
-      .busy_o         (lab_busy)
+      .busy_o         (lab_busy),
+      .aux_busy_o     (lab_aux_busy)
   );
 
   always_comb begin
-    for (int i = 0; i < 7; i++) gr_push_entry[i] = {gr_push_label[i], gr_push_idx[i]};
+    for (int i = 0; i < PushInputs; i++) gr_push_entry[i] = {gr_push_label[i], gr_push_idx[i]};
     for (int i = 0; i < AppLanes; i++) gr_app_entry[i] = {gr_app_label, gr_app_idx[i]};
   end
 
@@ -595,7 +601,7 @@ module bsq_growth_engine
       .EntryW   (EntryW),
       .Banks    (ListBanks),
       .BankDepth(ListDepth),
-      .MaxPush  (7),
+      .MaxPush  (PushInputs),
       .BufCap   ((entries_per_word(Cfg) >= 3) ? 2 : 8),
       .CountW   (CountW),
       .PosGiven (1'b1),
@@ -782,6 +788,7 @@ module bsq_growth_engine
       .app_label_o     (gr_app_label),
       .app_idx_o       (gr_app_idx),
       .push_room_i     (fr_push_room),
+      .push_idle_i     (fr_push_idle),
       .fusion_count_o  (gr_fusion_count),
       .ers_q_valid_o   (ers_q_valid_o),
       .ers_q_o         (ers_q_o),
@@ -988,8 +995,8 @@ module bsq_growth_engine
         if (!gr_busy && !gr_upd_busy && !fs_busy && !sync_pend_q)
           state_d = stop_q ? StSyncWait : StSync;
       end
-      StDone:  if (grown_ready_i) state_d = StIdle;
-      StAbort: if (hold_q == HoldNone && !lab_busy) state_d = StSweep;
+      StDone:  if (grown_valid_o && grown_ready_i) state_d = StIdle;
+      StAbort: if (hold_q == HoldNone && !lab_busy && !lab_aux_busy) state_d = StSweep;
       StSweep: if (sweep_seen_q && !sweep_busy_i) state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -1094,8 +1101,9 @@ module bsq_growth_engine
 
   assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
 
-  // Result
-  assign grown_valid_o = state_q == StDone;
+  // Result. Label-table writes still queued when the labels are done drain
+  // during growth, and the peeler, which reads the table, waits for them.
+  assign grown_valid_o = state_q == StDone && !lab_aux_busy;
   always_comb begin
     grown_o = '0;
     grown_o.desc = desc_q;
