@@ -80,6 +80,9 @@ module bsq_peeler
   localparam int unsigned RootSlots = Cfg.predecode ? 2 : 4;
   localparam int unsigned RootW = $clog2(RootSlots);
   localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 16;
+  localparam int unsigned ReadsAhead = Cfg.predecode ? 2 : 4;
+  localparam int unsigned SmallSize = 16;
+  localparam int unsigned UnitW = $clog2(int'(Cfg.bfs_depth) / 2 / SmallSize + 1);
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
@@ -144,6 +147,7 @@ module bsq_peeler
   logic insert_big;
   logic insert_huge;
   logic insert_duo;
+  logic [UnitW-1:0] insert_units;
   vtx_t insert_vtx;
   logic query_hit;
   logic slot_free;
@@ -299,7 +303,9 @@ module bsq_peeler
       .Cfg       (Cfg),
       .find_rsp_t(find_rsp_t),
       .FindTag   (ScanTag),
-      .Depth     (FindsAhead)
+      .Depth     (FindsAhead),
+      .Reads     (ReadsAhead),
+      .SmallSize (SmallSize)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -325,6 +331,7 @@ module bsq_peeler
       .insert_big_o    (insert_big),
       .insert_huge_o   (insert_huge),
       .insert_duo_o    (insert_duo),
+      .insert_units_o  (insert_units),
       .insert_vtx_o    (insert_vtx),
       .query_hit_i     (query_hit),
       .want_o          (scan_want),
@@ -342,7 +349,8 @@ module bsq_peeler
       .query_t   (query_t),
       .answer_t  (answer_t),
       .FindTag   (WalkTag),
-      .RootSlots (RootSlots)
+      .RootSlots (RootSlots),
+      .SmallSize (SmallSize)
   ) u_walk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -362,6 +370,7 @@ module bsq_peeler
       .insert_big_i     (insert_big),
       .insert_huge_i    (insert_huge),
       .insert_duo_i     (insert_duo),
+      .insert_units_i   (insert_units),
       .insert_vtx_i     (insert_vtx),
       .query_hit_o      (query_hit),
       .slot_free_o      (slot_free),

@@ -12,7 +12,8 @@ module bsq_peeler_scan
     parameter int unsigned Depth = 8,
     parameter int unsigned Reads = 2,
     parameter int unsigned SmallSize = 16,
-    localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1)
+    localparam int unsigned LabelCountW = $clog2(int'(Cfg.cluster_cap) + 1),
+    localparam int unsigned UnitW = $clog2(int'(Cfg.bfs_depth) / 2 / SmallSize + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -47,6 +48,7 @@ module bsq_peeler_scan
     output logic                        insert_big_o,
     output logic                        insert_huge_o,
     output logic                        insert_duo_o,
+    output logic      [      UnitW-1:0] insert_units_o,
     output vtx_t                        insert_vtx_o,
     input  logic                        query_hit_i,
     output logic                        want_o,
@@ -60,6 +62,10 @@ module bsq_peeler_scan
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned ReadPtrW = $clog2(Reads);
   localparam int unsigned ReadCountW = $clog2(Reads + 1);
+  // Without the predecoder a cluster joins a batch with its own size, so
+  // only one larger than a list bank runs alone
+  localparam int unsigned BankEntries = int'(Cfg.bfs_depth) / 2;
+  localparam int unsigned BigSize = Cfg.predecode ? SmallSize : BankEntries;
 
   typedef struct packed {
     logic [LabelW-1:0] root;
@@ -96,19 +102,17 @@ module bsq_peeler_scan
   logic [ReadCountW-1:0] held_q;
   logic [ReadPtrW-1:0] held_head_q;
   vtx_t [Reads-1:0] held_vtx_q;
-  logic read_keep;
-  logic [LabelCountW-1:0] read_after;
-  logic read_next_keep;
   logic read_more;
-  logic read_answered;
-  logic read_skip;
   logic read_take;
   logic read_back;
   logic read_room;
   logic read_idle;
   logic head_read;
   logic [CountW-1:0] lead_q;
-  logic advance;
+  logic retire_two;
+  logic [PtrW-1:0] second_ptr;
+  logic [LabelCountW-1:0] read_label_next;
+  logic [CountW-1:0] lead_next;
   logic head_open;
   logic have;
   logic pop;
@@ -137,31 +141,37 @@ module bsq_peeler_scan
           ) && !(
           two && find_rsp_i.root[LabelW-1:0] != find_rsp_i.label[LabelW-1:0]
           ),
-          big: find_rsp_i.attr.size > ClusterSizeW'(SmallSize),
+          big: find_rsp_i.attr.size > ClusterSizeW'(BigSize),
           oversize: find_rsp_i.attr.size > ClusterSizeW'(Cfg.bfs_depth),
           duo: two && !find_rsp_i.attr.parity
       };
     end
   end
 
+  // Size of a cluster that joins a batch, in units of SmallSize entries
+  if (Cfg.predecode) begin : g_unit_size
+    assign insert_units_o = UnitW'(1);
+  end else begin : g_sizes
+    logic [Depth-1:0][UnitW-1:0] units_q;
+
+    always_ff @(posedge clk_i) begin
+      if (answer) begin
+        units_q[answer_ptr] <= UnitW'((find_rsp_i.attr.size + ClusterSizeW'(SmallSize - 1)) >>
+                                      $clog2(SmallSize));
+      end
+    end
+
+    assign insert_units_o = units_q[PtrW'(retire_label_q)];
+  end
+
   // Reads in label order. A label that is not kept is passed over, and a
   // kept one is offered once there is room for its vertex. An offer stays
   // until taken, also when the window is abandoned. The next label's offer
   // follows a taken offer or a label passed over at once when it is kept.
-  assign read_keep = answer_q[PtrW'(read_label_q)].keep;
-  assign read_answered = read_label_q != next_label_q && answered_q[PtrW'(read_label_q)];
   assign read_room = 32'(read_flight_q) + 32'(held_q) < Reads;
-  assign read_skip = read_answered && !read_keep && !read_offer_q;
   assign read_take = read_offer_q && aux_ready_i;
   assign read_back = aux_rsp_valid_i;
   assign read_idle = !read_offer_q && read_flight_q == '0;
-  assign read_after = read_label_q + 1'b1;
-  assign read_next_keep = read_after != next_label_q && answered_q[PtrW'(read_after)] &&
-      answer_q[PtrW'(read_after)].keep;
-  assign read_more = read_next_keep && 32'(read_flight_q) + 32'(held_q) + 1 < Reads && !stop_i &&
-      !block_i;
-  assign want_o = !read_offer_q && read_room && !stop_i &&
-      ((read_answered && read_keep && !(drop && !head_read)) || (read_skip && read_next_keep));
 
   // Retire in label order. The read pointer has passed the oldest label once
   // its read is taken, and the oldest read not yet held is its read. A kept
@@ -188,7 +198,84 @@ module bsq_peeler_scan
   )-1:0]);
   assign retire = drop || (insert_valid_o && insert_ready_i);
   assign pop = retire && head_read && head.keep;
-  assign advance = read_skip || read_take || (retire && !head_read);
+
+  assign second_ptr = PtrW'(retire_label_q) + 1'b1;
+  if (Cfg.predecode) begin : g_step
+    logic read_keep;
+    logic read_answered;
+    logic read_skip;
+    logic advance;
+    logic [LabelCountW-1:0] read_after;
+    logic read_next_keep;
+
+    assign read_keep = answer_q[PtrW'(read_label_q)].keep;
+    assign read_answered = read_label_q != next_label_q && answered_q[PtrW'(read_label_q)];
+    assign read_skip = read_answered && !read_keep && !read_offer_q;
+    assign read_after = read_label_q + 1'b1;
+    assign read_next_keep = read_after != next_label_q && answered_q[PtrW'(read_after)] &&
+        answer_q[PtrW'(read_after)].keep;
+    assign read_more = read_next_keep && 32'(read_flight_q) + 32'(held_q) + 1 < Reads &&
+        !stop_i && !block_i;
+    assign want_o = !read_offer_q && read_room && !stop_i &&
+        ((read_answered && read_keep && !(drop && !head_read)) || (read_skip && read_next_keep));
+    assign advance = read_skip || read_take || (retire && !head_read);
+    assign retire_two = 1'b0;
+    assign read_label_next = read_label_q + LabelCountW'(advance);
+    assign lead_next = lead_q + CountW'(advance) - CountW'(retire);
+  end else begin : g_leap
+    // Without the predecoder most labels are passed over. The read pointer
+    // passes every answered label that is not kept in one cycle, up to the
+    // next kept or unanswered one, and a label that is not kept retires
+    // behind the oldest one in the same cycle. The walk then catches up
+    // with the finds after a wait. The pointer is carried along when the
+    // retired labels pass it.
+    logic [LabelCountW-1:0] ahead;
+    logic [LabelCountW-1:0] second_label;
+    logic [Depth:0] passable;
+    logic [Depth:0] kept;
+    logic [CountW-1:0] stop_here;
+    logic [CountW-1:0] stop_next;
+    logic [CountW:0] lead_moved;
+    logic [CountW:0] retired;
+    logic [CountW-1:0] moved;
+
+    // The labels from the pointer on, and the first one the pointer stops
+    // at, counted from the pointer and from the label after it. The offer
+    // moves on to the next kept label in the cycle its read is taken.
+    assign ahead = next_label_q - read_label_q;
+    always_comb begin
+      passable = '0;
+      kept = '0;
+      for (int k = 0; k < Depth; k++) begin
+        logic [PtrW-1:0] index;
+        index = PtrW'(read_label_q) + PtrW'(k);
+        passable[k] = LabelCountW'(k) < ahead && answered_q[index] && !answer_q[index].keep;
+        kept[k] = LabelCountW'(k) < ahead && answered_q[index] && answer_q[index].keep;
+      end
+      stop_here = CountW'(Depth);
+      for (int k = Depth - 1; k >= 0; k--) begin
+        if (!passable[k]) stop_here = CountW'(k);
+      end
+      stop_next = CountW'(Depth);
+      for (int k = Depth - 1; k >= 1; k--) begin
+        if (!passable[k]) stop_next = CountW'(k);
+      end
+    end
+    assign want_o = !read_offer_q && read_room && !stop_i && kept[stop_here] &&
+        !(drop && !head_read && stop_here == '0);
+    assign read_more = kept[stop_next] && 32'(read_flight_q) + 32'(held_q) + 1 < Reads &&
+        !stop_i && !block_i;
+    assign moved = read_take ? stop_next : read_offer_q ? '0 : stop_here;
+
+    assign second_label = retire_label_q + 1'b1;
+    assign retire_two = retire && second_label != next_label_q && answered_q[second_ptr] &&
+        !answer_q[second_ptr].keep;
+    assign lead_moved = (CountW + 1)'(lead_q) + (CountW + 1)'(moved);
+    assign retired = (CountW + 1)'(retire) + (CountW + 1)'(retire_two);
+    assign read_label_next = (lead_moved < retired) ? retire_label_q + LabelCountW'(retired) :
+        read_label_q + LabelCountW'(moved);
+    assign lead_next = (lead_moved < retired) ? '0 : CountW'(lead_moved - retired);
+  end
 
   // The search yields only to the oldest label's read
   assign aux_valid_o = read_offer_q;
@@ -220,14 +307,15 @@ module bsq_peeler_scan
       held_head_q <= '0;
     end else begin
       if (issue) next_label_q <= next_label_q + 1'b1;
-      if (retire) retire_label_q <= retire_label_q + 1'b1;
+      if (retire) retire_label_q <= retire_label_q + 1'b1 + LabelCountW'(retire_two);
       outstanding_q <= outstanding_q + CountW'(issue) - CountW'(answer);
       if (retire) answered_q[PtrW'(retire_label_q)] <= 1'b0;
+      if (retire_two) answered_q[second_ptr] <= 1'b0;
       if (answer) answered_q[answer_ptr] <= 1'b1;
 
       // A label dropped before the pointer reached it is passed over too
-      if (advance) read_label_q <= read_label_q + 1'b1;
-      lead_q <= lead_q + CountW'(advance) - CountW'(retire);
+      read_label_q <= read_label_next;
+      lead_q <= lead_next;
       if (want_o && !block_i) read_offer_q <= 1'b1;
       else if (read_take) read_offer_q <= read_more;
       read_flight_q <= read_flight_q + ReadCountW'(read_take) - ReadCountW'(read_back);
@@ -246,7 +334,7 @@ module bsq_peeler_scan
 
   // Assertions
 `ifndef SYNTHESIS
-  initial assert (Depth == 1 << PtrW);
+  initial assert (Depth == 1 << PtrW && SmallSize == 1 << $clog2(SmallSize));
   a_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> outstanding_q != '0);
   a_answer_window :

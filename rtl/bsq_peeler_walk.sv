@@ -25,10 +25,13 @@ module bsq_peeler_walk
     // A cluster of at most this many vertices is small. A small one reserves
     // that many entries of its batch, a larger one runs alone in its batch.
     parameter int unsigned SmallSize = 16,
+    // Without the predecoder a batch of this many entries is closed early
+    parameter int unsigned CutEntries = 32,
     localparam int unsigned RootW = $clog2(RootSlots),
     localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth)),
     localparam int unsigned CountW = IndexW + 1,
-    localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg))
+    localparam int unsigned ListAddrW = $clog2(list_bank_depth(Cfg)),
+    localparam int unsigned UnitW = $clog2(int'(Cfg.bfs_depth) / 2 / SmallSize + 1)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -53,6 +56,7 @@ module bsq_peeler_walk
     input  logic                                     insert_big_i,
     input  logic                                     insert_huge_i,
     input  logic                                     insert_duo_i,
+    input  logic      [    UnitW-1:0]                insert_units_i,
     input  vtx_t                                     insert_vtx_i,
     output logic                                     query_hit_o,
     output logic                                     slot_free_o,
@@ -167,6 +171,7 @@ module bsq_peeler_walk
   logic batch_empty;
   logic insert;
   logic need_close;
+  logic cut;
   logic big_q;
 
   // List positions of the batch: next read, next judged, written
@@ -202,6 +207,7 @@ module bsq_peeler_walk
   logic issue_start;
   logic issue_read;
   logic issue_bypass;
+  logic issue_direct;
   logic [RootW-1:0] start_pick;
   logic start_ready;
   logic read_bank;
@@ -334,12 +340,60 @@ module bsq_peeler_walk
   // a large cluster only when it is empty. A cluster that does not fit
   // closes the batch.
   assign batch_empty = written_q == '0 && slot_valid_q == '0 && !app_valid_q;
-  assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
+  if (Cfg.predecode) begin : g_fixed_reserve
+    assign cut = 1'b0;
+    assign fits_small = 32'(written_q) + SmallSize * (32'(in_use) + 1) <= BankEntries;
+    logic unused_units;
+    assign unused_units = ^insert_units_i;
+  end else begin : g_sized_reserve
+    // Each cluster in flight keeps the entries it may still write, its size
+    // rounded up to units less what it has written, and gives the rest back
+    // when it finishes. The claim is the written entries plus all of these.
+    logic [RootSlots-1:0][IndexW-1:0] slot_left_q;
+    logic [IndexW:0] claim_q;
+    logic [IndexW:0] units;
+    logic [IndexW:0] release_first;
+    logic [IndexW:0] release_last;
+    logic free_first;
+    logic free_last;
+
+    // A batch of CutEntries or more is closed while the reverse pass is
+    // idle, so its reverse pass overlaps the next batch's search and the
+    // window's last batch stays short. It takes no cluster until handed over.
+    assign cut = !big_q && !tree_q && bank_held_i == '0 && 32'(written_q) >= CutEntries;
+    assign units = (IndexW + 1)'(insert_units_i) << $clog2(SmallSize);
+    assign fits_small = 32'(claim_q) + 32'(units) <= BankEntries;
+    assign free_first = skip || (accept && duo);
+    assign free_last = count_valid_q && count_next == '0;
+    assign release_first = free_first ? (IndexW + 1)'(slot_left_q[cluster]) : '0;
+    assign release_last = free_last ? (IndexW + 1)'(slot_left_q[count_slot_q]) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) claim_q <= '0;
+      else if (clear_i || done_take_i || tree_q || big_q) claim_q <= '0;
+      else
+        claim_q <= claim_q + ((insert && !insert_big_i) ? units : '0) - release_first - release_last;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (app_write) slot_left_q[app_slot_q] <= slot_left_q[app_slot_q] - IndexW'(app_count);
+      if (insert) slot_left_q[free_slot] <= insert_big_i ? '0 : IndexW'(units);
+    end
+
+`ifndef SYNTHESIS
+    a_claim_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        app_write && !big_q && !tree_q |-> 32'(slot_left_q[app_slot_q]) >= 32'(app_count));
+    a_claim_covers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !big_q && !tree_q |-> claim_q >= (IndexW + 1)'(written_q) && 32'(claim_q) <= BankEntries);
+`endif
+  end
   // A cluster larger than the list also waits for the reverse pass, because
   // its wavefront may take both banks. It waits for an empty side queue as
   // well, because the queue does not drain during the first tree search and
   // the tree's boundary edge needs an entry.
-  assign insert_ready_o = any_free && !big_q && !stop_i &&
+  assign insert_ready_o = any_free && !big_q && !stop_i && !cut &&
       (insert_huge_i ? batch_empty && bank_held_i == '0 && side_count_q == '0 :
        insert_big_i ? batch_empty : fits_small);
   assign insert = insert_valid_i && insert_ready_o && insert_go_i;
@@ -378,8 +432,21 @@ module bsq_peeler_walk
   // appender, a cycle and a list read earlier
   assign issue_bypass = !stop_i && !pause && !lookup_busy && !(replay_q && replay_start_q) && app_write &&
       !read_valid_q && (head_q == written_q || (head_q == written_q + 1'b1 && app_count == 2'd2));
+  // Without the predecoder the first child of an answer is requested in the
+  // next cycle, straight from the judge, when every entry before it has
+  // gone. This takes a cycle off each breadth-first level. The appender must
+  // be free to write the child in the next cycle, or in the one after a
+  // boundary mark, so the entry is in the list before its answer is judged.
+  // A path walk that starts takes the port first.
+  if (Cfg.predecode) begin : g_no_direct
+    assign issue_direct = 1'b0;
+  end else begin : g_direct
+    assign issue_direct = accept && take != '0 && !duo && !climb_start && !stop_i && !pause &&
+        !lookup_busy && !replay_q && !app_valid_q && !read_valid_q && head_q == written_q &&
+        !bank_held_i[app_bank];
+  end
   assign issue_start = !stop_i && !pause && !lookup_busy && !(replay_q && !replay_start_q) &&
-      start_ready && !read_valid_q && !issue_bypass;
+      start_ready && !read_valid_q && !issue_bypass && !issue_direct;
   assign read_bank = bank_q ^ head_q[IndexW-1];
 
   always_comb begin
@@ -400,7 +467,7 @@ module bsq_peeler_walk
       req_valid_q  <= 1'b0;
     end else begin
       read_valid_q <= issue_read;
-      req_valid_q  <= issue_start || issue_bypass || read_valid_q;
+      req_valid_q  <= issue_start || issue_bypass || issue_direct || read_valid_q;
     end
   end
 
@@ -412,6 +479,10 @@ module bsq_peeler_walk
       req_vtx_q  <= vtx_t'(slot_data_q[start_pick]);
       req_slot_q <= start_pick;
       req_dir_q  <= '0;
+    end else if (issue_direct) begin
+      req_vtx_q  <= slot_vtx(nbr_rsp_i.vtx, take_slot, basis_i);
+      req_slot_q <= cluster;
+      req_dir_q  <= back_slot(take_slot);
     end else if (issue_bypass) begin
       req_vtx_q  <= (head_q == written_q) ? entry_low.vtx : entry_high.vtx;
       req_slot_q <= app_slot_q;
@@ -796,7 +867,7 @@ module bsq_peeler_walk
         head_q   <= judge_q;
         replay_q <= 1'b1;
       end else begin
-        if (issue_read || issue_bypass) head_q <= head_q + 1'b1;
+        if (issue_read || issue_bypass || issue_direct) head_q <= head_q + 1'b1;
         if (issue_read || issue_start) replay_q <= 1'b0;
       end
       if (squash) epoch_q <= !epoch_q;
@@ -893,7 +964,7 @@ module bsq_peeler_walk
 
   // A batch is handed over once it is closed, every slot has finished and
   // the boundary marks are written
-  assign done_o = !tree_q && (big_q || last_i || need_close) && slot_valid_q == '0 &&
+  assign done_o = !tree_q && (big_q || last_i || need_close || cut) && slot_valid_q == '0 &&
       !app_valid_q && !bound_mark_q && written_q != '0;
   assign count_o = CountW'(written_q);
   assign bank_o = bank_q;
