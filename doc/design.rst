@@ -2630,14 +2630,32 @@ the rule on every find answer.
 A read pointer runs between the oldest label and the finds. It passes over a
 label that is not kept and reads the first vertex of a kept one from the
 label table, up to two reads ahead (in flight or held). The vertices come
-back in label order into a two-entry queue. The read of the next kept label
+back in label order into a queue of as many entries. The read of the next kept label
 is offered in the cycle after a read is taken or a label is passed over, so
 the pointer moves faster than the labels retire and the oldest label
 usually finds its vertex waiting. The oldest label then hands its cluster to
-the search with its start vertex, its parity, whether it has more than 16
-vertices, whether it has more than ``bfs_depth`` and whether it is an even
+the search with its start vertex, its parity, its size class (below),
+whether it has more than ``bfs_depth`` vertices and whether it is an even
 cluster of two vertices. A kept label whose root is in the search's root
 table is dropped, and its vertex with it, once its read is no longer owed.
+
+Without the predecoder about three labels in four are passed over, and a
+walk that moves one label a cycle falls behind its reads. That build
+therefore walks faster in three ways:
+
+- The read pointer passes every answered label that is not kept in one
+  cycle and stops at the next kept or unanswered label. When a read is taken,
+  the offer moves on to the next kept label in that cycle.
+- It keeps four reads ahead.
+- A label that is not kept retires together with the oldest label, so two
+  labels can retire in a cycle. The walk then catches up with the finds after
+  it has waited for a read or a root slot. The read pointer is carried along
+  when both retired labels pass it.
+
+For example, with the labels 40 (kept), 41 and 42 (not kept) and 43 (kept)
+answered and the pointer at 41, the pointer moves to 43 and offers its read
+in the next cycle, while 40 retires as soon as its vertex is back and 41
+retires with it.
 
 The plane gives an aux read the bank read port only in a cycle after one
 without a neighbourhood request. The search issues no request while the
@@ -2662,13 +2680,23 @@ holds the visit mark (every vertex of a cluster is reachable from any other
 through complete edges inside the cluster, so a finished search has marked all
 of them). No flag per label is kept.
 
-Clusters share one search list per batch. A cluster of at most 16 vertices
-joins the current batch while the entries written so far plus 16 for each
-cluster in flight and for the new one fit one bank (128 entries, 256 without
-the predecoder). A larger cluster waits for an empty batch and runs alone in
-it, and its list may run on into the other bank as before (entry i of a batch
-that starts in bank b lies in bank b XOR i[7], or i[8] without the
-predecoder). A cluster that does not fit closes the batch. Once every slot of
+Clusters share one search list per batch. In the default build a cluster of
+at most 16 vertices joins the current batch while the entries written so far
+plus 16 for each cluster in flight and for the new one fit one bank (128
+entries). A larger cluster waits for an empty batch and runs alone in it, and
+its list may run on into the other bank (entry i of a batch that starts in
+bank b lies in bank b XOR i[7], or i[8] without the predecoder).
+
+Without the predecoder a cluster writes at most its size less one entries,
+so it reserves its size rounded up to 16 entries. A slot counts down the
+entries its cluster may still write, and gives the rest back when it is
+freed. A cluster joins the batch while the entries written plus those still
+reserved plus its own reservation fit one bank (256 entries), and only a
+cluster of more than 256 vertices runs alone. A batch of 32 or more entries
+is also closed while the reverse pass is idle, so that its reverse pass
+overlaps the next batch's search and the window's last batch stays short.
+
+A cluster that does not fit closes the batch. Once every slot of
 a closed batch has finished and its boundary marks are written, the batch goes
 to the reverse pass as soon as the pass has finished the batch before, and the
 next batch takes the other bank. A cluster of more than ``bfs_depth``
@@ -2684,7 +2712,15 @@ Search
 The port takes one request a cycle. List entries go first, in list order,
 and starts fill the cycles in which no list entry is ready. A list entry is
 read from the list a cycle before its request, and an entry the appender
-writes in that cycle comes straight from the appender. The request tag holds
+writes in that cycle comes straight from the appender. A breadth-first level
+of a chain thus takes five cycles: the answer is judged, the appender writes
+the child and hands it to the request register, and the plane answers three
+cycles after the request. Without the predecoder the judge loads the first
+child of an answer into the request register itself, when no older entry
+waits for the port and the appender is free, and a level takes four cycles.
+The appender still writes the child's entry in the next cycle, or in the one
+after a boundary mark, so the list is complete before the child's answer is
+judged. The request tag holds
 the slot and an epoch bit, so the answer names its cluster. An answer is a
 start when its slot has not started yet.
 

@@ -239,11 +239,14 @@ module bsq_peeler
   logic push;
   logic pop;
   logic end_push;
+  logic finish;
 
   // Window sequencing. An abandoned window stops its requests, waits for
   // the answers it is owed, and ends with the done item alone.
   assign begin_window = state_q == StIdle && grown_valid_i;
   assign stop = state_q != StRun || abandoned_q || overflow;
+  assign finish = state_q == StRun && !abandoned_q && !overflow && !run_begin_q && scan_done &&
+      !walk_busy && !rev_busy && pairs_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,8 +272,8 @@ module bsq_peeler
             state_q <= StDrain;
             drain_q <= ($bits(drain_q))'(DrainCycles);
             if (overflow && !abandoned_q) lost_q <= LostFrontier;
-          end else if (!run_begin_q && scan_done && !walk_busy && !rev_busy && pairs_done) begin
-            state_q <= StEnd;
+          end else if (finish) begin
+            state_q <= end_push ? StIdle : StEnd;
           end
         end
         StDrain: begin
@@ -595,7 +598,7 @@ module bsq_peeler
     if (tree_push) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
     else if (!rev_edge_valid) begin
       if (pair_edge) cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
-      else if (state_q == StEnd) cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
+      else if (end_push) cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
       else cand = '{vtx: side_vtx, slot: side_slot, bound: side_bound};
     end
     if (!cand.bound && cand.slot == 3'd4) begin
@@ -613,7 +616,10 @@ module bsq_peeler
   assign tree_push = state_q == StRun && tree_edge_valid && !pair_edge;
   assign side_take = state_q == StRun && side_valid && !rev_edge_valid && !pair_edge &&
       !tree_edge_valid && !tree_search && 32'(reserved) < EdgeDepth;
-  assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
+  // Without the predecoder the done item goes out in the cycle the last
+  // phase ends, a cycle before the end state
+  assign end_push = (state_q == StEnd || (!Cfg.predecode && finish)) &&
+      32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||
       ((push_rev || side_take || tree_push) &&
