@@ -347,11 +347,11 @@ module bsq_peeler_walk
     assign unused_units = ^insert_units_i;
   end else begin : g_sized_reserve
     // Each cluster in flight keeps the entries it may still write, its size
-    // rounded up to units less what it has written, and gives the rest back
+    // rounded up to 16 entries less what it has written, and gives the rest back
     // when it finishes. The claim is the written entries plus all of these.
     logic [RootSlots-1:0][IndexW-1:0] slot_left_q;
     logic [IndexW:0] claim_q;
-    logic [IndexW:0] units;
+    logic [IndexW:0] own_entries;
     logic [IndexW:0] release_first;
     logic [IndexW:0] release_last;
     logic free_first;
@@ -361,8 +361,8 @@ module bsq_peeler_walk
     // idle, so its reverse pass overlaps the next batch's search and the
     // window's last batch stays short. It takes no cluster until handed over.
     assign cut = !big_q && !tree_q && bank_held_i == '0 && 32'(written_q) >= CutEntries;
-    assign units = (IndexW + 1)'(insert_units_i) << $clog2(SmallSize);
-    assign fits_small = 32'(claim_q) + 32'(units) <= BankEntries;
+    assign own_entries = (IndexW + 1)'(insert_units_i) << $clog2(SmallSize);
+    assign fits_small = 32'(claim_q) + 32'(own_entries) <= BankEntries;
     assign free_first = skip || (accept && duo);
     assign free_last = count_valid_q && count_next == '0;
     assign release_first = free_first ? (IndexW + 1)'(slot_left_q[cluster]) : '0;
@@ -372,23 +372,16 @@ module bsq_peeler_walk
       if (!rst_ni) claim_q <= '0;
       else if (clear_i || done_take_i || tree_q || big_q) claim_q <= '0;
       else
-        claim_q <= claim_q + ((insert && !insert_big_i) ? units : '0) - release_first - release_last;
+        claim_q <= claim_q + ((insert && !insert_big_i) ? own_entries : '0) - release_first -
+            release_last;
     end
 
     always_ff @(posedge clk_i) begin
       if (app_write) slot_left_q[app_slot_q] <= slot_left_q[app_slot_q] - IndexW'(app_count);
-      if (insert) slot_left_q[free_slot] <= insert_big_i ? '0 : IndexW'(units);
+      if (insert) slot_left_q[free_slot] <= insert_big_i ? '0 : IndexW'(own_entries);
     end
-
-`ifndef SYNTHESIS
-    a_claim_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        app_write && !big_q && !tree_q |-> 32'(slot_left_q[app_slot_q]) >= 32'(app_count));
-    a_claim_covers :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !big_q && !tree_q |-> claim_q >= (IndexW + 1)'(written_q) && 32'(claim_q) <= BankEntries);
-`endif
   end
+
   // A cluster larger than the list also waits for the reverse pass, because
   // its wavefront may take both banks. It waits for an empty side queue as
   // well, because the queue does not drain during the first tree search and
@@ -1022,6 +1015,19 @@ module bsq_peeler_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_push && tree_q |-> side_count_q == '0);
   a_small_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !big_q |-> 32'(written_q) <= BankEntries);
+  if (!Cfg.predecode) begin : g_claim_checks
+    a_claim_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        app_write && !big_q && !tree_q |->
+        32'(g_sized_reserve.slot_left_q[app_slot_q]) >= 32'(app_count));
+    a_claim_covers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !big_q && !tree_q |-> g_sized_reserve.claim_q >= (IndexW + 1)'(written_q) &&
+        32'(g_sized_reserve.claim_q) <= BankEntries);
+    a_direct_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_direct |-> !issue_read && !issue_bypass && !issue_start && !read_valid_q);
+  end
 `else
   logic unused_abandoned;
   assign unused_abandoned = abandoned_i;

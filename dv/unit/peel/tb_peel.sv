@@ -489,6 +489,12 @@ module tb_peel;
   // slots their starts followed
   int duos = 0;
   bit [5:0] duo_slots = '0;
+  // Ways of the build without the predecoder
+  int direct_requests = 0;
+  int batches_cut = 0;
+  int labels_retired_two = 0;
+  int pointer_leaps = 0;
+  int large_shared = 0;
 
   always @(posedge clk) begin
     int started;
@@ -509,6 +515,14 @@ module tb_peel;
       duo_slots |= u_dut.u_walk.take;
     end
     if (u_dut.u_walk.squash) window_sent_back++;
+    if (u_dut.u_walk.issue_direct) direct_requests++;
+    if (u_dut.hand_over && u_dut.u_walk.cut) batches_cut++;
+    if (u_dut.u_scan.retire_two) labels_retired_two++;
+    if (u_dut.active_o && !u_dut.u_scan.retire_two &&
+        int'(u_dut.u_scan.read_label_next) - int'(u_dut.u_scan.read_label_q) >= 2)
+      pointer_leaps++;
+    if (u_dut.u_walk.insert && u_dut.insert_units > 1 && u_dut.u_walk.slot_valid_q != '0)
+      large_shared++;
     if (active && u_dut.state_q == 1 && !u_dut.scan_done) begin
       if (u_dut.u_scan.retire) walk_stall[0]++;
       else if (!u_dut.u_scan.head_valid) walk_stall[1]++;
@@ -1865,6 +1879,12 @@ module tb_peel;
     if (2 * int'(ListDepth) < int'(Cfg.bfs_depth) && largest_cluster <= 2 * int'(ListDepth))
       fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
+    $display(
+        "first children requested from the judge %0d, batches closed early %0d, labels retired in pairs %0d, read pointer leaps %0d, clusters of more than 16 vertices joining a busy batch %0d",
+        direct_requests, batches_cut, labels_retired_two, pointer_leaps, large_shared);
+    if (!Cfg.predecode && (direct_requests == 0 || batches_cut == 0 || labels_retired_two == 0 ||
+                           pointer_leaps == 0 || large_shared == 0))
+      fail("a way of the build without the predecoder was never taken");
     $display("windows lost to the list by a tree search: %0d", ring_lost);
     if (SmallList && ring_lost == 0) fail("no tree search passed the list");
     if (errors == 0) $display("TEST PASSED");
