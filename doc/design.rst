@@ -2730,7 +2730,12 @@ and both ends are in the cluster. The visit marks of all followed slots, plus
 the start vertex's own mark, go out as one field write in that same cycle, so
 the next answer already shows them and the search forwards nothing. The
 children of one answer are appended together, two entries a list word by bit
-mask, and the next answer with children waits for the appender. The children
+mask, and the next answer with children waits for the appender. Without the
+predecoder the children of one more answer wait in a second register, so an
+answer with children is sent back only when both are taken. In
+``unit_peel_no_predecode`` 2,754 answers are sent back with it and 6,704
+without, and the peel of a lone defect's cluster of 824 vertices at d = 17
+takes 2,295 cycles with it and 3,016 without. The children
 of one vertex are therefore contiguous in the list, and each cluster's entries
 are in its own breadth-first order, however the clusters interleave.
 
@@ -3140,7 +3145,12 @@ abandon, with its done item, no find and no aux answer still owed, and no visit
 mark after the stop. The argument case windows are unchanged.
 
 ``dv/unit/peel_no_predecode`` runs the same test in the build without the
-predecoder. ``dv/unit/peel_small_list`` runs it with a list of 128 entries
+predecoder. There it also fails unless a first child was requested from the
+judge, the children of an answer waited behind the appender, a batch was
+closed early, two labels retired in one cycle, the read pointer passed two
+or more labels in one cycle and a cluster of more than 16 vertices joined a
+batch with another cluster in flight. Note that ``peel_small_list`` and
+``peel_plane`` run the default build only. ``dv/unit/peel_small_list`` runs it with a list of 128 entries
 and a model list deeper than any cluster, so the clusters of 129 to 256
 vertices in the random windows are searched as trees as well. Its expected
 result comes from the model's state after growth. When a tree search of the

@@ -297,6 +297,16 @@ module bsq_peeler_walk
   logic app_write;
   logic app_last;
   logic app_free;
+  logic children;
+  logic app_from_judge;
+  logic app_from_pend;
+  logic pend_valid;
+  vtx_t pend_vtx;
+  logic [8:0] pend_parent;
+  logic [PosW-1:0] pend_judged;
+  logic [RootW-1:0] pend_slot;
+  logic [5:0] pend_take;
+  logic [5:0] pend_defect;
   logic [2:0] slot_first;
   logic [2:0] slot_second;
   logic [5:0] take_rest;
@@ -730,7 +740,60 @@ module bsq_peeler_walk
       32'(written_q) + 32'(app_count) - 32'(app_judged_q) > int'(Cfg.bfs_depth);
   assign app_write = app_try && !overflow_now;
   assign app_last = app_write && !((app_room == 2'd2) ? app_three : app_two);
-  assign app_free = !app_valid_q || app_last;
+  // Without the predecoder the children of one more answer wait behind the
+  // appender, so an answer with children that meets a busy appender is sent
+  // back only when that place is taken too
+  assign children = accept && take != '0 && !duo;
+  assign app_from_judge = children && (!app_valid_q || (app_last && !pend_valid));
+  assign app_from_pend = pend_valid && app_last;
+  if (Cfg.predecode) begin : g_no_pend
+    assign app_free = !app_valid_q || app_last;
+    assign pend_valid = 1'b0;
+    assign pend_vtx = '0;
+    assign pend_parent = '0;
+    assign pend_judged = '0;
+    assign pend_slot = '0;
+    assign pend_take = '0;
+    assign pend_defect = '0;
+  end else begin : g_pend
+    logic valid_q;
+    vtx_t vtx_q;
+    logic [8:0] parent_q;
+    logic [PosW-1:0] judged_q;
+    logic [RootW-1:0] slot_q;
+    logic [5:0] take_q;
+    logic [5:0] defect_q;
+    logic pend_load;
+
+    assign app_free  = !app_valid_q || app_last || !valid_q;
+    assign pend_load = children && !app_from_judge;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) valid_q <= 1'b0;
+      else if (clear_i) valid_q <= 1'b0;
+      else if (pend_load) valid_q <= 1'b1;
+      else if (app_from_pend) valid_q <= 1'b0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pend_load) begin
+        vtx_q    <= nbr_rsp_i.vtx;
+        parent_q <= first ? ParentRoot : 9'(judge_q[IndexW-1:0]);
+        judged_q <= first ? judge_q : judge_q + 1'b1;
+        slot_q   <= cluster;
+        take_q   <= take;
+        for (int s = 0; s < 6; s++) defect_q[s] <= nbr_rsp_i.slot[s].field.defect;
+      end
+    end
+
+    assign pend_valid = valid_q;
+    assign pend_vtx = vtx_q;
+    assign pend_parent = parent_q;
+    assign pend_judged = judged_q;
+    assign pend_slot = slot_q;
+    assign pend_take = take_q;
+    assign pend_defect = defect_q;
+  end
 
   always_comb begin
     entry_t child_first;
@@ -867,7 +930,7 @@ module bsq_peeler_walk
       if (accept && !first) judge_q <= judge_q + 1'b1;
       if (app_write) written_q <= written_q + PosW'(app_count);
 
-      if (accept && take != '0 && !duo) app_valid_q <= 1'b1;
+      if (app_from_judge || app_from_pend) app_valid_q <= 1'b1;
       else if (app_last) app_valid_q <= 1'b0;
 
       if (side_push) side_count_q <= side_count_q + 1'b1 - 2'(side_take_i);
@@ -932,7 +995,14 @@ module bsq_peeler_walk
     count_first_q <= first;
     count_slot_q  <= cluster;
     count_take_q  <= take;
-    if (accept && take != '0 && !duo) begin
+    if (app_from_pend) begin
+      app_vtx_q    <= pend_vtx;
+      app_parent_q <= pend_parent;
+      app_judged_q <= pend_judged;
+      app_slot_q   <= pend_slot;
+      app_take_q   <= pend_take;
+      app_defect_q <= pend_defect;
+    end else if (app_from_judge) begin
       app_vtx_q    <= nbr_rsp_i.vtx;
       app_parent_q <= first ? ParentRoot : 9'(judge_q[IndexW-1:0]);
       app_judged_q <= first ? judge_q : judge_q + 1'b1;

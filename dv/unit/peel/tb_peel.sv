@@ -495,6 +495,7 @@ module tb_peel;
   int labels_retired_two = 0;
   int pointer_leaps = 0;
   int large_shared = 0;
+  int children_held = 0;
 
   always @(posedge clk) begin
     int started;
@@ -516,6 +517,7 @@ module tb_peel;
     end
     if (u_dut.u_walk.squash) window_sent_back++;
     if (u_dut.u_walk.issue_direct) direct_requests++;
+    if (u_dut.u_walk.children && !u_dut.u_walk.app_from_judge) children_held++;
     if (u_dut.hand_over && u_dut.u_walk.cut) batches_cut++;
     if (u_dut.u_scan.retire_two) labels_retired_two++;
     if (u_dut.active_o && !u_dut.u_scan.retire_two &&
@@ -1880,10 +1882,11 @@ module tb_peel;
       fail("no cluster used both list banks");
     if (ers_queries == 0) fail("no erasure query was made");
     $display(
-        "first children requested from the judge %0d, batches closed early %0d, labels retired in pairs %0d, read pointer leaps %0d, clusters of more than 16 vertices joining a busy batch %0d",
-        direct_requests, batches_cut, labels_retired_two, pointer_leaps, large_shared);
-    if (!Cfg.predecode && (direct_requests == 0 || batches_cut == 0 || labels_retired_two == 0 ||
-                           pointer_leaps == 0 || large_shared == 0))
+        "first children requested from the judge %0d, children held behind the appender %0d, batches closed early %0d, labels retired in pairs %0d, read pointer leaps %0d, clusters of more than 16 vertices joining a busy batch %0d",
+        direct_requests, children_held, batches_cut, labels_retired_two, pointer_leaps,
+        large_shared);
+    if (!Cfg.predecode && (direct_requests == 0 || children_held == 0 || batches_cut == 0 ||
+                           labels_retired_two == 0 || pointer_leaps == 0 || large_shared == 0))
       fail("a way of the build without the predecoder was never taken");
     $display("windows lost to the list by a tree search: %0d", ring_lost);
     if (SmallList && ring_lost == 0) fail("no tree search passed the list");
