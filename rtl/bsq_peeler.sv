@@ -76,10 +76,10 @@ module bsq_peeler
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
   // Without the predecoder every defect pair is a cluster of its own, so that
-  // build keeps twice the searches and label finds in flight
+  // build keeps more searches, label finds and reads in flight
   localparam int unsigned RootSlots = Cfg.predecode ? 2 : 4;
   localparam int unsigned RootW = $clog2(RootSlots);
-  localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 16;
+  localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 32;
   localparam int unsigned ReadsAhead = Cfg.predecode ? 2 : 4;
   localparam int unsigned SmallSize = 16;
   localparam int unsigned UnitW = $clog2(int'(Cfg.bfs_depth) / 2 / SmallSize + 1);
