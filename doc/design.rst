@@ -2607,16 +2607,18 @@ Label walk
 ^^^^^^^^^^
 
 The walk asks the cluster table's peel find port for the root of every label,
-0 to ``labels`` - 1, up to 16 labels ahead of the oldest label it has not
+0 to ``labels`` - 1, up to 32 labels ahead of the oldest label it has not
 retired (8 in the default build). Answers are written into a table of as
-many entries by label (label mod 16, or mod 8) and retired strictly in label order, so a label whose find goes round in the
+many entries by label (label mod 32, or mod 8) and retired strictly in label order, so a label whose find goes round in the
 table can never be overtaken by a later label of its cluster. The cluster
 table answers in acceptance order anyway, and the unit test also runs a
 stand-in that lets a slow answer be passed. With a find latency of about five
 cycles, four finds ahead let the walk retire only about 0.8 labels a cycle,
-and 16 keep it from waiting for a find almost entirely. The default build
-has about a third as many labels, because the predecoder takes the isolated
-pairs, and 8 finds are enough there.
+and 16 keep it from waiting for a find almost entirely. Without the
+predecoder the walk can retire two labels a cycle (below), and 32 finds
+ahead let it catch up after longer waits. The default build has about a
+third as many labels, because the predecoder takes the isolated pairs, and
+8 finds are enough there.
 
 A label is kept when its cluster is committed, is not a cluster of one vertex
 with even parity (no defect) and is not the second label of a cluster of two
@@ -2629,7 +2631,8 @@ the rule on every find answer.
 
 A read pointer runs between the oldest label and the finds. It passes over a
 label that is not kept and reads the first vertex of a kept one from the
-label table, up to two reads ahead (in flight or held). The vertices come
+label table, up to two reads ahead (in flight or held), or four without the
+predecoder. The vertices come
 back in label order into a queue of as many entries. The read of the next kept label
 is offered in the cycle after a read is taken or a label is passed over, so
 the pointer moves faster than the labels retire and the oldest label
@@ -2641,12 +2644,11 @@ table is dropped, and its vertex with it, once its read is no longer owed.
 
 Without the predecoder about three labels in four are passed over, and a
 walk that moves one label a cycle falls behind its reads. That build
-therefore walks faster in three ways:
+therefore walks faster in two ways:
 
 - The read pointer passes every answered label that is not kept in one
   cycle and stops at the next kept or unanswered label. When a read is taken,
   the offer moves on to the next kept label in that cycle.
-- It keeps four reads ahead.
 - A label that is not kept retires together with the oldest label, so two
   labels can retire in a cycle. The walk then catches up with the finds after
   it has waited for a read or a root slot. The read pointer is carried along
@@ -3068,6 +3070,15 @@ through the judge to ``wr_valid_o``, with 55.5 ps of slack, and the next from
 before the edge queue, and the write of a path walk selects ``wr_o`` from
 its tag compare, so neither waits for the judge.
 
+Without the predecoder the judge also loads the request register of a first
+child and the second appender register, and the read pointer's leap runs
+from the answer table through a priority search of 32 labels into the
+pointer and the offer register. All of these end in flops. There the judge's
+path to ``wr_valid_o`` has -9.2 ps of slack before placement (``make synth
+BUILD=no_predecode UNIT=bsq_peeler``). That slack moved between -154 and 142
+ps across builds that changed only the loads of the judge's outputs, so the
+path needs the same care in layout as in the default build.
+
 Verification
 ^^^^^^^^^^^^
 
@@ -3185,7 +3196,8 @@ one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
 searches in flight, two root slots                  5,024      579     83.4
 tree search and path walk                           6,019      674     18.2
-two-vertex clusters and reads ahead (this peeler)   8,065      967     55.5
+two-vertex clusters and reads ahead (this peeler)   6,825      792     58.3
+this peeler without the predecoder                  13,121     1,509   -9.2
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -3199,8 +3211,9 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 3,565 cells and its flop budget by 417
-flops. The part figures above are of the builds before the tree search. The
+This peeler misses its cell budget by 2,325 cells and its flop budget by 242
+flops. The row without the predecoder is ``make synth BUILD=no_predecode
+UNIT=bsq_peeler``, where no budget applies. The part figures above are of the builds before the tree search. The
 tree search and the path walk added 995 cells and 95 flops, and the last row
 added 2,046 cells and 293 flops. We measured its sizes one at a time against
 a build with four label table reads ahead, with the mean peel cycles of the
@@ -3219,9 +3232,9 @@ none                                               0 / 0            259
 This peeler is the build with two reads ahead, without the root table's
 start-known flags and with a side queue whose free entry loads every cycle.
 The rest of the last row, about 830 cells and 115 flops, is the two-vertex
-path, the read pointer with its queue and the side queue. We kept 16 finds and
-four slots in the build without the predecoder, because it still misses the
-latency target, and dropped to two reads, which cost only 6 cycles. The
+path, the read pointer with its queue and the side queue. The build without
+the predecoder keeps four slots, 32 finds and four reads ahead, because it
+still misses the latency target (see Label walk). The
 default build takes 8 finds and two slots, which its windows of about 40
 labels hardly notice: ``top_latency_short`` gives a worst window of 980
 cycles and a mean bfs phase of 114 cycles with them, against 1,002 and 102
@@ -3232,9 +3245,9 @@ builds, with no change to the judge itself.
 =====================================================  ===============  ===============
 Peel cycles at the budget point (worst / mean)         Previous peeler  This peeler
 =====================================================  ===============  ===============
-``unit_peel``                                          445 / 298        384 / 291
-``unit_peel_no_predecode``                             648 / 563        312 / 265
-``unit_peel_bound``, to the end of the searches        364 / 171        280 / 141
+``unit_peel``                                          445 / 298        367 / 282
+``unit_peel_no_predecode``                             648 / 563        242 / 201
+``unit_peel_bound``, to the end of the searches        364 / 171        323 / 157
 latency budget                                         300              300
 =====================================================  ===============  ===============
 
@@ -3244,10 +3257,10 @@ the plane's rule that an aux read waits for a cycle without a neighbourhood
 request. The previous peeler's figures were measured with the same targets on
 the revision before the two-vertex path. Without the predecoder a budget
 window holds about 140 labels and 35 committed clusters, most of them of two
-vertices, and 922 clusters of the unit test's windows ended at their start.
-The label walk now sets the pace there. It retires at most one label a cycle
-and every committed cluster needs a label table read, which takes the plane's
-bank port from the search for a cycle. With the predecoder the pairs set it.
+vertices, and 928 clusters of the unit test's windows ended at their start.
+The label walk sets the pace there. Its finds go out one a cycle, and every
+committed cluster needs a label table read, which takes the plane's bank port
+from the search for a cycle. With the predecoder the pairs set it.
 They read the port one pair at a time, in the cycles the search leaves free,
 so the pairs and the end take 80 to 220 cycles of a budget window.
 
@@ -3259,25 +3272,29 @@ bfs and reverse phases of the engine.
 =================================================  ===============  ===============
 Latency test                                       Previous peeler  This peeler
 =================================================  ===============  ===============
-no predecoder, worst latency                       2,464            1,586
-no predecoder, late records                        51               12
-no predecoder, bfs phase mean / largest            442 / 881        209 / 419
-no predecoder, reverse phase mean / largest        55 / 124         30 / 78
-default build, worst latency                       1,041            1,002
-default build, bfs, reverse and tail phase means   123, 36, 139     102, 36, 149
+no predecoder, worst latency                       2,464            1,316
+no predecoder, late records                        51               2
+no predecoder, bfs phase mean / largest            442 / 881        163 / 326
+no predecoder, reverse phase mean / largest        55 / 124         18 / 44
+default build, worst latency                       1,041            970
+default build, bfs, reverse and tail phase means   123, 36, 139     114, 36, 132
 latency target                                     1,200            1,200
 =================================================  ===============  ===============
 
-The build without the predecoder still misses the target. Its late windows
-spend 200 to 750 cycles in growth and 200 to 420 in the peel, and most of
-them first wait for the engine behind the window before.
+The build without the predecoder still misses the target. Its two late
+windows are session-basis finals that wait about 360 cycles for the engine,
+load cold (170 to 180 cycles) and then spend about 400 cycles in growth and
+about 290 in the peel. In a window of the budget point the bfs phase is now
+mostly the label walk: about 130 labels, each found one a cycle, and the
+waits for the label table reads that share the plane's port with the search.
 
-``unit_peel_bound`` still fails: 36 of its 57 windows exceed the bound (40 of
-47 before the ten two-vertex windows were added), and the 24 small clusters
-take 604 cycles against a bound of 408 (676 before). These clusters have
-about 13 vertices each, and each breadth-first level still costs about 6
-cycles, which four slots do not cover. The random windows with clusters of
-more than 256 vertices are searched as trees, at about 3 cycles a vertex.
+``unit_peel_bound`` still fails: 39 of its 57 windows exceed the bound, and
+the 24 small clusters take 628 cycles against a bound of 408. These clusters
+have about 13 vertices each, and in the default build each breadth-first
+level costs five cycles, or six when the child is read from the list, which
+two slots do not cover. The random windows with clusters of more than 256
+vertices are searched as trees, at about 3 cycles a vertex. The test runs
+the default build only.
 
 A tree search takes about 3 cycles a vertex for its two searches and walks.
 The windows of ``unit_peel`` below are the largest of its lone-defect cases.
