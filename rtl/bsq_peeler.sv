@@ -76,10 +76,13 @@ module bsq_peeler
   localparam int unsigned IndexW = $clog2(int'(Cfg.bfs_depth));
   localparam int unsigned CountW = IndexW + 1;
   // Without the predecoder every defect pair is a cluster of its own, so that
-  // build keeps twice the searches and label finds in flight
+  // build keeps more searches, label finds and reads in flight
   localparam int unsigned RootSlots = Cfg.predecode ? 2 : 4;
   localparam int unsigned RootW = $clog2(RootSlots);
-  localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 16;
+  localparam int unsigned FindsAhead = Cfg.predecode ? 8 : 32;
+  localparam int unsigned ReadsAhead = Cfg.predecode ? 2 : 4;
+  localparam int unsigned SmallSize = 16;
+  localparam int unsigned UnitW = $clog2(int'(Cfg.bfs_depth) / 2 / SmallSize + 1);
   localparam int unsigned EdgeDepth = 4;
   localparam int unsigned EdgePtrW = $clog2(EdgeDepth);
   localparam int unsigned RoomW = $clog2(EdgeDepth + 1);
@@ -145,6 +148,7 @@ module bsq_peeler
   logic insert_big;
   logic insert_huge;
   logic insert_duo;
+  logic [UnitW-1:0] insert_units;
   vtx_t insert_vtx;
   logic query_hit;
   logic slot_free;
@@ -236,11 +240,14 @@ module bsq_peeler
   logic push;
   logic pop;
   logic end_push;
+  logic finish;
 
   // Window sequencing. An abandoned window stops its requests, waits for
   // the answers it is owed, and ends with the done item alone.
   assign begin_window = state_q == StIdle && grown_valid_i;
   assign stop = state_q != StRun || abandoned_q || overflow;
+  assign finish = state_q == StRun && !abandoned_q && !overflow && !run_begin_q && scan_done &&
+      !walk_busy && !rev_busy && pairs_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,8 +273,8 @@ module bsq_peeler
             state_q <= StDrain;
             drain_q <= ($bits(drain_q))'(DrainCycles);
             if (overflow && !abandoned_q) lost_q <= LostFrontier;
-          end else if (!run_begin_q && scan_done && !walk_busy && !rev_busy && pairs_done) begin
-            state_q <= StEnd;
+          end else if (finish) begin
+            state_q <= end_push ? StIdle : StEnd;
           end
         end
         StDrain: begin
@@ -301,7 +308,9 @@ module bsq_peeler
       .Cfg       (Cfg),
       .find_rsp_t(find_rsp_t),
       .FindTag   (ScanTag),
-      .Depth     (FindsAhead)
+      .Depth     (FindsAhead),
+      .Reads     (ReadsAhead),
+      .SmallSize (SmallSize)
   ) u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -328,6 +337,7 @@ module bsq_peeler
       .insert_big_o    (insert_big),
       .insert_huge_o   (insert_huge),
       .insert_duo_o    (insert_duo),
+      .insert_units_o  (insert_units),
       .insert_vtx_o    (insert_vtx),
       .query_hit_i     (query_hit),
       .want_o          (scan_want),
@@ -345,7 +355,8 @@ module bsq_peeler
       .query_t   (query_t),
       .answer_t  (answer_t),
       .FindTag   (WalkTag),
-      .RootSlots (RootSlots)
+      .RootSlots (RootSlots),
+      .SmallSize (SmallSize)
   ) u_walk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -365,6 +376,7 @@ module bsq_peeler
       .insert_big_i     (insert_big),
       .insert_huge_i    (insert_huge),
       .insert_duo_i     (insert_duo),
+      .insert_units_i   (insert_units),
       .insert_vtx_i     (insert_vtx),
       .query_hit_o      (query_hit),
       .slot_free_o      (slot_free),
@@ -589,7 +601,7 @@ module bsq_peeler
     if (tree_push) cand = '{vtx: tree_edge_vtx, slot: tree_edge_slot, bound: 1'b0};
     else if (!rev_edge_valid) begin
       if (pair_edge) cand = '{vtx: nbr_rsp_i.vtx, slot: pair_slot, bound: 1'b0};
-      else if (state_q == StEnd) cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
+      else if (end_push) cand = '{vtx: '0, slot: SlotDone, bound: 1'b0};
       else cand = '{vtx: side_vtx, slot: side_slot, bound: side_bound};
     end
     if (!cand.bound && cand.slot == 3'd4) begin
@@ -607,7 +619,10 @@ module bsq_peeler
   assign tree_push = state_q == StRun && tree_edge_valid && !pair_edge;
   assign side_take = state_q == StRun && side_valid && !rev_edge_valid && !pair_edge &&
       !tree_edge_valid && !tree_search && 32'(reserved) < EdgeDepth;
-  assign end_push = state_q == StEnd && 32'(queue_used_q) < EdgeDepth;
+  // Without the predecoder the done item goes out in the cycle the last
+  // phase ends, a cycle before the end state
+  assign end_push = (state_q == StEnd || (!Cfg.predecode && finish)) &&
+      32'(queue_used_q) < EdgeDepth;
   assign push_rev = state_q == StRun && rev_edge_valid;
   assign push = end_push || pair_edge ||
       ((push_rev || side_take || tree_push) &&
