@@ -61,12 +61,14 @@ by a three-cycle record of who asked. The testbench reads the engine's phase
 phases ORed) to count cycles by phase.
 
 Only one window is in the engine at a time. A window is started only when
-the engine is idle, which means the previous record has left, the vertex
-plane has finished its clear sweep and every engine unit reports idle. Load,
-growth, peel, sweep and record output of successive windows therefore never
-overlap. While the engine is idle and no window waits, the controller starts
-the window that will be ready first before it is ready (early load), so that
-only its last layer is left to load when its last round arrives.
+the engine is idle, which means the previous record has left and every
+engine unit reports idle. Load, growth, peel and record output of successive
+windows therefore never overlap. The clear sweep of the vertex plane after a
+window does overlap with the next one, whose load takes a layer only once
+the sweep has cleared it. While the engine is idle and no window waits, the
+controller starts the window that will be ready first before it is ready
+(early load), so that only its last layer is left to load when its last
+round arrives.
 
 As an example, take d = 17 with C = B = 17. A regular window then holds 34
 layers of 144 frame bits, and each basis makes one window every 17 rounds, or
@@ -1282,10 +1284,10 @@ nibbles in the {g, defect, erased} bits of lanes 4 * e[1:0] to
 4 * e[1:0] + 3. This keeps 512 entries in 576 slots with no divide, and an
 aux write uses the same lane and field masks as a plane write.
 
-``aux_ready_o`` is low during a sweep and while a write waits. A write is
-taken into a one-entry buffer and reaches its bank in the cycle it is taken
-when the plane does not write that bank, or later. A sweep drops a waiting
-write, since it clears the table the write belongs to. A read is taken only
+``aux_ready_o`` is low while a write waits. A write is taken into a
+one-entry buffer and reaches its bank in the cycle it is taken when the
+plane does not write that bank, or later. The sweep leaves the table alone,
+so the table can be written while the sweep runs. A read is taken only
 when no write waits and no neighborhood request was presented in the cycle
 before, because that request holds the bank read port, and its entry leaves
 on ``aux_rsp_o`` two cycles later. The growth engine writes the table during
@@ -1299,11 +1301,39 @@ predecoder), one ``bsq_ram_1r1w`` each with raw ports and the bit mask. The
 growth engine uses them as its frontier list and the peeler as its search
 list.
 
-The sweep writes every word of all six banks to untouched (all-ones label,
-g 0, no defect, not erased), including the spare words, in 64 cycles. It
-runs after reset and on ``sweep_start_i``, and ``sweep_busy_o`` is high
-meanwhile. ``init_done_o`` rises at the end of the first sweep and stays.
-No read or write may be presented during a sweep.
+The sweep writes the vertex words of all six banks to untouched (all-ones
+label, g 0, no defect, not erased). It runs after reset and on
+``sweep_start_i``, one address a cycle in each bank, and ``sweep_busy_o`` is
+high until every bank has passed word 63. The spare words of the odd banks
+are skipped, because the label stage writes every label table entry and
+pair list entry of a window before the peeler reads it. ``init_done_o``
+rises at the end of the first sweep and stays. A start during a sweep
+begins it again from word 0.
+
+The next window may read and write the plane while the sweep runs, as long
+as every word it touches has been swept in its bank. Each bank keeps its own
+sweep address, and a window write to a bank (either channel or the aux port)
+takes the bank's write port for that cycle while the sweep of that bank
+waits. The other banks go on, so a write is never held and the sweep of an
+undisturbed bank still takes 64 cycles. The plane reports on
+``clear_layers_o`` how many layers are clear in every bank. Layers 3q to
+3q + 2 sit in even-bank words 5q to 5q + 4 and odd-bank words 4q to 4q + 3,
+so they count as clear once the slowest bank has passed word 5q + 4, and
+the count is a cycle late. After a sweep it reads 36.
+
+The top holds a load item until its layer is below ``clear_layers_o``. That
+is enough for every client, because the predecoder and the label stage only
+touch layers the load has passed (up to one layer above the center), and
+growth and peel start after the load is done. Assertions check in each bank
+that no read, write or load write reaches a word the sweep has not passed,
+and that the sweep never takes a bank a window write uses.
+
+In ``top_latency_short`` (``make test``) a cold window of the default build
+loads in 132 cycles on average, against 129 when its load began after the
+sweep, so the load seldom catches up with the sweep. A single sweep address
+for all six banks, held for a cycle by every window write, was tried first.
+The load's own writes then stretched the sweep, and the mean cold load rose
+to 191 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1346,6 +1376,9 @@ No read or write may be presented during a sweep.
    * - ``sweep_start_i``, ``sweep_busy_o``, ``init_done_o``
      - in, out
      - clear sweep
+   * - ``clear_layers_o``
+     - out
+     - layers the sweep has cleared in every bank, 0 to 36
 
 ``aux_ready_o`` depends on ``aux_req_i`` in the same cycle and on the
 neighborhood request of the cycle before.
@@ -2165,8 +2198,10 @@ the count of candidates at the predecoder, because the predecoder is flushed
 in the same cycle and the window is loaded again from its start. A table
 request that the label stage offered and the table had not yet taken is kept
 in the engine and offered unchanged until the table takes it, because a
-request is never withdrawn. The engine then sweeps the plane. Requests the
-table has taken answer within a few cycles, well inside the sweep.
+request is never withdrawn. The engine then starts the plane sweep and
+sends a sync find, and goes idle when the find is answered, because the
+answer comes after every request the table has taken. It does not wait for
+the sweep.
 
 A window that the window controller abandons (ring guard) is stopped in
 whichever phase it is in. The record source holds ``engine_abandoned`` high
@@ -3519,16 +3554,24 @@ Reset and the clear sweep
 ``bsq_reset_sync`` releases the internal reset two cycles after ``rst_n``
 rises. No logic relies on initial values. Data registers that are always
 written before use and the RAM contents are not reset. Instead, the vertex
-plane writes every word of its
-six banks back to untouched in a sweep of 64 cycles, one address a cycle in
-all banks at once. The first sweep starts with the reset release and raises
-``init_done``. The ingress keeps ``s_axis_tready`` low and the controller
-grants nothing until then. The same sweep runs after every window, started
-by the peeler's ``done``, and the engine counts as busy until it ends, so a
-window waiting behind it starts up to 64 cycles later. The growth engine
-clears the cluster table at the start of each window. The event ring and the
-frontier RAM are not cleared, because a slot is written by its round before
-a load reads it and a list entry is pushed before it is read.
+plane writes the vertex words of its six banks back to untouched in a sweep
+of 64 cycles, one address a cycle in every bank. The first sweep starts with
+the reset release and raises ``init_done``. The ingress keeps
+``s_axis_tready`` low and the controller grants nothing until then.
+
+The same sweep runs after every window, started by the peeler's ``done`` or
+by the growth engine after an early-load abort. The engine does not wait for
+it. The next window starts as soon as the engine units are idle, and its
+load takes each layer only once the sweep has cleared it (see the vertex
+plane). A window write delays the sweep of its bank by a cycle, so a sweep
+under load lasts a little longer than 64 cycles. After an abort the growth
+engine sends a sync find and goes idle once it is answered, so the cluster
+table is quiet before the next window clears it.
+
+The growth engine clears the cluster table at the start of each window. The
+event ring, the frontier RAM, the label table and the pair list are not
+cleared, because a slot is written by its round before a load reads it and
+a list or table entry is written before it is read.
 
 Memories and budget
 -------------------

@@ -656,10 +656,11 @@ PSLVERR and returns zero.
      - RO
      - 0
      - cycles in which the engine works on a window: load after the window
-       is ready, predecode, labels, growth, peel, record and the clear sweep
-       after it. A lost window counts until the engine has finished with it
-       and its sweep, which can be after its record has left. Cycles in which
-       an early-loaded window waits for its last round do not count
+       is ready, predecode, labels, growth, peel and record. A lost window
+       counts until the engine has finished with it, which can be after its
+       record has left. Cycles in which an early-loaded window waits for its
+       last round do not count, and neither does the clear sweep, which runs
+       alongside the next window
    * - 0x058
      - STALLS
      - RO

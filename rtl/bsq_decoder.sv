@@ -142,6 +142,9 @@ module bsq_decoder
   vp_aux_req_t                                     peel_aux_req;
   logic                                            sweep_busy;
   logic                                            engine_sweep;
+  logic          [        LayerW:0]                clear_layers;
+  logic                                            item_clear;
+  logic                                            engine_item_ready;
 
   // Frontier and search list banks
   logic          [   ListBanks-1:0]                list_rd_en;
@@ -476,8 +479,15 @@ module bsq_decoder
       .list_wr_mask_i (list_wr_mask),
       .sweep_start_i  (peel_done || engine_sweep),
       .sweep_busy_o   (sweep_busy),
+      .clear_layers_o (clear_layers),
       .init_done_o    (init_done)
   );
+
+  // The next window starts while the sweep runs, and a load item waits until
+  // the sweep has cleared its layer. The predecoder, the labels and the
+  // growth only touch layers the load has passed.
+  assign item_clear = {1'b0, item.vtx.t} < clear_layers;
+  assign item_ready = engine_item_ready && item_clear;
 
   // Growth engine
   bsq_growth_engine #(
@@ -489,8 +499,8 @@ module bsq_decoder
       .start_desc_i        (window_desc),
       .load_abort_i        (load_abort),
       .abandoned_i         (engine_abandoned),
-      .item_valid_i        (item_valid),
-      .item_ready_o        (item_ready),
+      .item_valid_i        (item_valid && item_clear),
+      .item_ready_o        (engine_item_ready),
       .item_i              (item),
       .pd_in_valid_o       (pd_in_valid),
       .pd_in_ready_i       (pd_in_ready),
@@ -668,8 +678,8 @@ module bsq_decoder
       .event_o        (ev_frame_acc)
   );
 
-  assign engine_idle = !sweep_busy && init_done && idle_store && idle_predecoder &&
-      idle_extractor && idle_growth && idle_peeler && idle_frame_acc;
+  assign engine_idle = init_done && idle_store && idle_predecoder && idle_extractor &&
+      idle_growth && idle_peeler && idle_frame_acc;
 
   // Assertions
 `ifndef SYNTHESIS

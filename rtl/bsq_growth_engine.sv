@@ -127,7 +127,8 @@ module bsq_growth_engine
     StDrain,
     StDone,
     StAbort,
-    StSweep
+    StSweep,
+    StQuiet
   } state_e;
 
   state_e state_q;
@@ -318,8 +319,8 @@ module bsq_growth_engine
   assign gr_run = state_q == StGrow;
   assign fs_run = state_q == StFuse;
   assign sync_answer = uf_find_rsp_valid_i[0] && uf_find_rsp_i[0].tag == SyncTag;
-  assign sync_take = (state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy &&
-      uf_find_ready_i[0];
+  assign sync_take = (state_q == StSync || (state_q == StStep && !sync_sent_q) ||
+                     (state_q == StQuiet && !sync_pend_q)) && !gr_upd_busy && uf_find_ready_i[0];
   assign sync_ok = sync_answer && uf_active_count_i != '0 && lost_q == LostNone;
   assign stop_now = (sync_answer && !sync_ok) || (!sync_pend_q && stop_q);
   assign step_begin = state_q == StStep && state_d == StGrow;
@@ -883,7 +884,8 @@ module bsq_growth_engine
       uf_update_valid_o = gr_update_valid;
       uf_update_o = gr_update;
     end
-    if ((state_q == StSync || (state_q == StStep && !sync_sent_q)) && !gr_upd_busy) begin
+    if ((state_q == StSync || (state_q == StStep && !sync_sent_q) ||
+         (state_q == StQuiet && !sync_pend_q)) && !gr_upd_busy) begin
       uf_find_valid_o[0] = 1'b1;
       uf_find_o[0].label = '0;
       uf_find_o[0].tag   = SyncTag;
@@ -941,8 +943,11 @@ module bsq_growth_engine
     if (abort_q) lost_now = LostNone;
   end
 
-  // Control
-  logic sweep_seen_q;
+  // Control. After an abort the engine starts the sweep and goes idle once
+  // a sync find shows the table quiet. It does not wait for the sweep,
+  // because the next window's load waits for it layer by layer.
+  logic unused_sweep_busy;
+  assign unused_sweep_busy = sweep_busy_i;
 
   always_comb begin
     state_d = state_q;
@@ -989,7 +994,8 @@ module bsq_growth_engine
       end
       StDone:  if (grown_ready_i) state_d = StIdle;
       StAbort: if (hold_q == HoldNone && !lab_busy) state_d = StSweep;
-      StSweep: if (sweep_seen_q && !sweep_busy_i) state_d = StIdle;
+      StSweep: state_d = StQuiet;
+      StQuiet: if (sync_answer) state_d = StIdle;
       default: state_d = StIdle;
     endcase
   end
@@ -1009,7 +1015,6 @@ module bsq_growth_engine
       step_ok_q        <= 1'b0;
       step_begun_q     <= 1'b0;
       occupancy_q      <= '0;
-      sweep_seen_q     <= 1'b0;
       abort_q          <= 1'b0;
       abandoned_seen_q <= 1'b0;
       hold_q           <= HoldNone;
@@ -1029,7 +1034,6 @@ module bsq_growth_engine
       end
 
       state_q <= state_d;
-      sweep_seen_q <= state_q == StSweep;
       if (sync_take) begin
         sync_pend_q  <= 1'b1;
         stop_q       <= 1'b0;
@@ -1089,7 +1093,7 @@ module bsq_growth_engine
   assign decoding = state_q inside {StLoad, StSync, StSyncWait, StStep, StGrow, StFuseStart, StFuse,
                                     StDrain};
 
-  assign sweep_start_o = state_q == StSweep && !sweep_seen_q;
+  assign sweep_start_o = state_q == StSweep;
 
   // Result
   assign grown_valid_o = state_q == StDone;
@@ -1103,7 +1107,7 @@ module bsq_growth_engine
 
   always_comb begin
     unique case (state_q)
-      StIdle, StAbort, StSweep, StDone: phase_o = PhaseIdle;
+      StIdle, StAbort, StSweep, StQuiet, StDone: phase_o = PhaseIdle;
       StLoad: phase_o = load_done_q ? PhaseLabel : PhaseLoad;
       StFuseStart, StFuse: phase_o = PhaseFusion;
       default: phase_o = PhaseGrow;

@@ -5,9 +5,10 @@
 // the cycle after the request and answers two cycles later with fields,
 // corrected for the writes presented meanwhile. A second write channel sets
 // the defect and erased fields of a center for the load, without correction,
-// and lands beside the first when the two fall in different banks. The spare words of the odd banks hold the label
-// table and the pair list, and a sweep clears every word after reset and
-// after each window.
+// and lands beside the first when the two fall in different banks. The spare
+// words of the odd banks hold the label table and the pair list. A sweep
+// clears the vertex words after reset and after each window, and the next
+// window may start behind it, one layer quotient at a time.
 module bsq_vertex_plane
   import bsq_pkg::*;
 #(
@@ -52,13 +53,15 @@ module bsq_vertex_plane
     // Clear sweep
     input  logic                                    sweep_start_i,
     output logic                                    sweep_busy_o,
+    output logic     [     LayerW:0]                clear_layers_o,
     output logic                                    init_done_o
 );
 
   localparam int unsigned LabelW = int'(Cfg.label_w);
   localparam int unsigned VertW = vertex_bits(Cfg);
   localparam int unsigned WordW = PairVerts * VertW;
-  localparam logic [VpAddrW-1:0] LastAddr = VpAddrW'(VpDepth - 1);
+  localparam int unsigned MaxLayers = 36;
+  localparam logic [VpAddrW-1:0] SpareAddr = VpAddrW'(4 * ((MaxLayers + 2) / 3));
 
   typedef logic [VertW-1:0] vert_t;
   typedef logic [WordW-1:0] word_t;
@@ -66,30 +69,72 @@ module bsq_vertex_plane
   // Untouched label, g 0, no defect, not erased
   localparam vert_t ClearVert = {{LabelW{1'b1}}, 4'b0000};
 
-  // Sweep
-  logic               sweeping_q;
-  logic [VpAddrW-1:0] sweep_addr_q;
-  logic               init_done_q;
+  // Sweep. Each bank has its own sweep address and skips a cycle whenever a
+  // window write takes its write port, so window writes never wait. The odd
+  // banks' spare words are passed over, as every label table and pair list
+  // entry is written before it is read. Layers 3q to 3q + 2 are clear once
+  // every bank has passed word 5q + 4, which the low-water mark of the six
+  // banks gives a cycle late. A start while the sweep runs begins it again,
+  // as a short window may end before the sweep of the window before.
+  typedef logic [VpAddrW:0] sweep_count_t;
+  typedef logic [LayerW:0] layers_t;
+  typedef layers_t [VpDepth:0] clear_table_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweeping_q   <= 1'b1;
-      sweep_addr_q <= '0;
-      init_done_q  <= 1'b0;
-    end else if (sweeping_q) begin
-      sweep_addr_q <= sweep_addr_q + 1'b1;
-      if (sweep_addr_q == LastAddr) begin
-        sweeping_q  <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (sweep_start_i) begin
-      sweeping_q   <= 1'b1;
-      sweep_addr_q <= '0;
+  function automatic clear_table_t clear_table();
+    clear_table_t table_out;
+    for (int words = 0; words <= int'(VpDepth); words++) begin
+      table_out[words] = layers_t'(3 * (words / 5));
+    end
+    return table_out;
+  endfunction
+
+  localparam clear_table_t ClearBelow = clear_table();
+
+  sweep_count_t [VpBanks-1:0] swept_q;
+  logic         [VpBanks-1:0] sweep_owed;
+  logic         [VpBanks-1:0] sweep_wr;
+  logic         [VpBanks-1:0] sweep_step;
+  logic         [VpBanks-1:0] window_wr;
+  sweep_count_t               low_q;
+  logic         [VpBanks-1:0] past_low;
+  layers_t                    clear_layers_q;
+  logic                       init_done_q;
+
+  always_comb begin
+    for (int bank = 0; bank < VpBanks; bank++) begin
+      sweep_owed[bank] = !swept_q[bank][VpAddrW] &&
+          (bank % 2 == 0 || swept_q[bank][VpAddrW-1:0] < SpareAddr);
+      sweep_wr[bank] = sweep_owed[bank] && !window_wr[bank];
+      sweep_step[bank] = !swept_q[bank][VpAddrW] && !(sweep_owed[bank] && window_wr[bank]);
+      past_low[bank] = swept_q[bank] != low_q || sweep_step[bank];
     end
   end
 
-  assign sweep_busy_o = sweeping_q;
-  assign init_done_o  = init_done_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q        <= '0;
+      low_q          <= '0;
+      clear_layers_q <= '0;
+      init_done_q    <= 1'b0;
+    end else if (sweep_start_i) begin
+      swept_q        <= '0;
+      low_q          <= '0;
+      clear_layers_q <= '0;
+    end else begin
+      for (int bank = 0; bank < VpBanks; bank++) begin
+        if (sweep_step[bank]) swept_q[bank] <= swept_q[bank] + 1'b1;
+      end
+      if (&past_low && !low_q[VpAddrW]) begin
+        low_q <= low_q + 1'b1;
+        if (low_q[VpAddrW-1:0] == '1) init_done_q <= 1'b1;
+      end
+      clear_layers_q <= ClearBelow[low_q];
+    end
+  end
+
+  assign sweep_busy_o   = !low_q[VpAddrW];
+  assign clear_layers_o = clear_layers_q;
+  assign init_done_o    = init_done_q;
 
   // Window geometry
   logic              basis_q;
@@ -384,12 +429,11 @@ module bsq_vertex_plane
   // An aux read takes the bank read port, which a neighborhood request of
   // the cycle before holds
   assign aux_in_place = aux_place(aux_req_i);
-  assign aux_ready_o = !sweeping_q && !aux_held_q && (aux_req_i.write || !req_valid_q);
+  assign aux_ready_o = !aux_held_q && (aux_req_i.write || !req_valid_q);
   assign aux_wr_fire = aux_valid_i && aux_ready_o && aux_req_i.write;
   assign aux_rd_fire = aux_valid_i && aux_ready_o && !aux_req_i.write;
 
-  // A write waits while the plane writes its bank. A sweep drops it, because
-  // the sweep clears the table of the window it belongs to.
+  // A write waits while the plane writes its bank
   assign aux_wr_place = aux_held_q ? aux_held_place_q : aux_in_place;
   assign aux_wr_data = aux_held_q ? aux_held_data_q : aux_req_i.data;
   assign aux_in_free = !plane_wr_en[odd_bank(
@@ -397,11 +441,10 @@ module bsq_vertex_plane
   )] && !load_bank_en[odd_bank(
       aux_wr_place.residue
   )];
-  assign aux_wr_go = (aux_held_q || aux_wr_fire) && aux_in_free && !sweeping_q;
+  assign aux_wr_go = (aux_held_q || aux_wr_fire) && aux_in_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) aux_held_q <= 1'b0;
-    else if (sweeping_q) aux_held_q <= 1'b0;
     else if (aux_held_q) aux_held_q <= !aux_wr_go;
     else aux_held_q <= aux_wr_fire && !aux_wr_go;
   end
@@ -438,9 +481,10 @@ module bsq_vertex_plane
     for (int bank = 0; bank < VpBanks; bank++) begin
       bank_aux_wr[bank]  = bank % 2 == 1 && aux_wr_go && aux_wr_place.residue == 2'(bank / 2);
       bank_load_wr[bank] = load_bank_en[bank] && !plane_wr_en[bank];
-      if (sweeping_q) begin
+      window_wr[bank]    = plane_wr_en[bank] || load_bank_en[bank] || bank_aux_wr[bank];
+      if (sweep_wr[bank]) begin
         bank_wr_en[bank]         = 1'b1;
-        bank_wr_addr[bank]       = sweep_addr_q;
+        bank_wr_addr[bank]       = swept_q[bank][VpAddrW-1:0];
         bank_wr_label[bank]      = '1;
         bank_wr_other[bank]      = '1;
         bank_wr_label_bits[bank] = '1;
@@ -521,7 +565,7 @@ module bsq_vertex_plane
 
       assign aux_label = LabelW'(lane < RowStride ? aux_wr_data[7:0] : aux_wr_data[15:8]);
       assign aux_other = aux_wr_data[(lane%4)*4+:4];
-      assign wr_data[lane*VertW+:VertW] = sweeping_q ? ClearVert :
+      assign wr_data[lane*VertW+:VertW] = sweep_wr[bank] ? ClearVert :
           bank_aux_wr[bank] ? {aux_label, aux_other} : bank_load_wr[bank] ? load_vert : wr_vert;
       assign wr_mask[lane*VertW+:VertW] = {
         bank_wr_label_bits[bank] & {LabelW{bank_wr_label[bank][lane]}},
@@ -630,10 +674,34 @@ module bsq_vertex_plane
 
   // Assertions
 `ifndef SYNTHESIS
-  a_no_read_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !nbr_valid_i);
-  a_no_write_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweeping_q |-> !wr_valid_i && !load_wr_valid_i);
+  // A window reads and writes only words the sweep has passed in their
+  // bank, so the sweep never clears what it wrote
+  for (genvar word = 0; word < 4; word++) begin : g_swept_read
+    a_read_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_q && rd_word_en[word] |->
+        sweep_count_t'(rd_word_addr[word]) < swept_q[rd_word_bank[word]]);
+  end
+  for (genvar bank = 0; bank < VpBanks; bank++) begin : g_swept_write
+    a_write_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        plane_wr_en[bank] |-> sweep_count_t'(plane_wr_addr[bank]) < swept_q[bank]);
+    a_load_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_load_wr[bank] |-> sweep_count_t'(load_word_addr[0]) < swept_q[bank]);
+    a_no_write_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) window_wr[bank] |-> !sweep_wr[bank]);
+    a_sweep_no_spare :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sweep_wr[bank] && bank % 2 == 1 |-> swept_q[bank][VpAddrW-1:0] < SpareAddr);
+  end
+  a_no_window_in_reset_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_o |-> !nbr_valid_i && !wr_valid_i && !load_wr_valid_i && !aux_valid_i);
+  a_low_water :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swept_q[0] >= low_q && swept_q[1] >= low_q && swept_q[2] >= low_q && swept_q[3] >= low_q &&
+      swept_q[4] >= low_q && swept_q[5] >= low_q);
   a_load_center_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_wr_valid_i |-> load_wr_i.slot_label_en == '0 && !load_wr_i.center_en.label &&
@@ -644,9 +712,6 @@ module bsq_vertex_plane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_wr_valid_i |-> load_wr_i.vtx.t <= last_layer_q && load_wr_i.vtx.y <= YW'(distance_q) &&
       load_wr_i.vtx.x <= last_col_q);
-  a_sweep_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweeping_q && sweep_addr_q == LastAddr |=> !sweeping_q);
   a_init_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q);
   a_read_in_window :
@@ -659,7 +724,7 @@ module bsq_vertex_plane
       wr_i.vtx.x <= last_col_q);
   a_layers_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      geom_valid_i |-> geom_i.num_layers != '0 && geom_i.num_layers <= 36);
+      geom_valid_i |-> geom_i.num_layers != '0 && 32'(geom_i.num_layers) <= MaxLayers);
   if (!Cfg.predecode) begin : g_no_pairs
     a_aux_no_pair_list :
     assert property (@(posedge clk_i) disable iff (!rst_ni) aux_valid_i |-> !aux_req_i.pair_list);

@@ -24,6 +24,8 @@ module tb_engine;
   tb_rng rng;
   int errors = 0;
   int edges_checked = 0;
+  int swept_starts = 0;
+  int held_items = 0;
 
   // Engine
   logic start;
@@ -105,6 +107,7 @@ module tb_engine;
   logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
   logic sweep_start;
   logic sweep_busy;
+  logic [LayerW:0] clear_layers;
   logic init_done;
 
   // Predecoder
@@ -150,8 +153,8 @@ module tb_engine;
       .start_desc_i        (start_desc),
       .load_abort_i        (1'b0),
       .abandoned_i         (1'b0),
-      .item_valid_i        (item_valid),
-      .item_ready_o        (item_ready),
+      .item_valid_i        (item_valid && item_clear),
+      .item_ready_o        (engine_item_ready),
       .item_i              (item),
       .pd_in_valid_o       (pd_in_valid),
       .pd_in_ready_i       (pd_in_ready),
@@ -416,6 +419,7 @@ module tb_engine;
       .list_wr_mask_i (list_wr_mask),
       .sweep_start_i  (sweep_start || eng_sweep),
       .sweep_busy_o   (sweep_busy),
+      .clear_layers_o (clear_layers),
       .init_done_o    (init_done)
   );
 
@@ -559,13 +563,20 @@ module tb_engine;
       );
   end
 
-  // Load items
+  // Load items, each once the sweep has cleared its layer, as at the top
   load_item_t item_queue[$];
+  logic item_clear;
+  logic engine_item_ready;
+
+  assign item_clear = {1'b0, item.vtx.t} < clear_layers;
+  assign item_ready = engine_item_ready && item_clear;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
     end else begin
+      if (start && sweep_busy) swept_starts++;
+      if (item_valid && !item_clear && engine_item_ready) held_items++;
       if (item_valid && item_ready) void'(item_queue.pop_front());
       if (!item_valid || item_ready) begin
         if (item_queue.size() != 0) begin
@@ -746,13 +757,15 @@ module tb_engine;
       $display("  engine edges:%s", line);
     end
 
-    // Sweep before the next window
+    // Sweep, which the next window waits for only every fourth time
     @(negedge clk);
     sweep_start = 1'b1;
     @(negedge clk);
     sweep_start = 1'b0;
-    @(posedge clk);
-    while (sweep_busy) @(posedge clk);
+    if (index % 4 == 0) begin
+      @(posedge clk);
+      while (sweep_busy) @(posedge clk);
+    end
   endtask
 
   function automatic void defect_at(bsq_window w, int t, int y, int x);
@@ -840,6 +853,12 @@ module tb_engine;
     end
 
     $display("%0d windows, %0d edges checked", windows, edges_checked);
+    $display("%0d windows started during a sweep, %0d cycles with an item held for it",
+             swept_starts, held_items);
+    if (swept_starts < windows / 2 || held_items == 0) begin
+      $display("ERROR: too few windows overlap a sweep");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

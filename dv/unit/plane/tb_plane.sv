@@ -15,6 +15,8 @@ module tb_plane;
   localparam int unsigned WindowCycles = 500;
   localparam int unsigned LayersMax = 36;
   localparam int unsigned AuxEntries = 512;
+  // One address a cycle, through every word of the banks
+  localparam int unsigned SweepWords = VpDepth;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -46,6 +48,7 @@ module tb_plane;
   logic        [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
   logic                                       sweep_start;
   logic                                       sweep_busy;
+  logic        [     LayerW:0]                clear_layers;
   logic                                       init_done;
 
   bsq_vertex_plane #(
@@ -77,6 +80,7 @@ module tb_plane;
       .list_wr_mask_i (list_wr_mask),
       .sweep_start_i  (sweep_start),
       .sweep_busy_o   (sweep_busy),
+      .clear_layers_o (clear_layers),
       .init_done_o    (init_done)
   );
 
@@ -251,6 +255,8 @@ module tb_plane;
   int hot_t;
   int hot_y;
   int hot_x;
+  // Traffic under a sweep stays in the layers it has cleared
+  int layer_limit;
 
   function automatic vtx_t random_vertex();
     vtx_t vtx;
@@ -262,13 +268,13 @@ module tb_plane;
       y = hot_y + int'($urandom % 5) - 2;
       x = hot_x + int'($urandom % 3) - 1;
       if (t < 0) t = 0;
-      if (t > layers - 1) t = layers - 1;
+      if (t > layer_limit - 1) t = layer_limit - 1;
       if (y < 0) y = 0;
       if (y > distance) y = distance;
       if (x < 0) x = 0;
       if (x > cols() - 1) x = cols() - 1;
     end else begin
-      t = $urandom % layers;
+      t = $urandom % layer_limit;
       y = $urandom % (distance + 1);
       x = $urandom % cols();
     end
@@ -400,6 +406,9 @@ module tb_plane;
   int both_writes;
   int bank_handovers;
   int same_word_reads;
+  int swept_reads;
+  int swept_writes;
+  int sweep_stalls;
   logic [VpBanks-1:0] load_bank_q;
   logic [VpBanks-1:0] write_bank_q;
 
@@ -593,8 +602,15 @@ module tb_plane;
     end
   endtask
 
-  // A new window: geometry, then a sweep that clears the plane
+  // A new window: geometry, then the sweep after the window before. Every
+  // other window sends traffic while the sweep runs, in the layers the sweep
+  // has cleared, and the others check the pace of an undisturbed sweep. The
+  // label table and pair list are kept across the sweep.
   task automatic start_window(int window);
+    int cycles;
+    int writes;
+    bit overlap;
+    bit quiet;
     distance = 3 + 2 * (window % 8);
     basis = $urandom % 2;
     layers = (window % 5 == 0) ? LayersMax : 1 + $urandom % LayersMax;
@@ -616,26 +632,64 @@ module tb_plane;
     @(posedge clk);
     #1;
     sweep_start = 1'b0;
+    clear_plane();
     if (!sweep_busy) begin
       $display("ERROR: no sweep after sweep_start");
       errors++;
     end
-    for (int i = 0; i < VpDepth; i++) begin
-      if (!sweep_busy) begin
-        $display("ERROR: sweep ended after %0d cycles", i);
+
+    // A write holds the sweep of the banks it takes for a cycle
+    overlap = window % 2 == 1;
+    read_percent = 40 + $urandom % 61;
+    write_percent = 5 + $urandom % 56;
+    hot_percent = $urandom % 90;
+    hot_t = $urandom % layers;
+    hot_y = $urandom % (distance + 1);
+    hot_x = $urandom % cols();
+    cycles = 0;
+    writes = 0;
+    while (sweep_busy && cycles <= 8 * SweepWords) begin
+      // Clear layers after k cycles: 3 for every five words, at most a cycle late
+      if (int'(clear_layers) > 3 * (cycles / 5) ||
+          (!overlap && cycles > 0 && int'(clear_layers) < 3 * ((cycles - 1) / 5))) begin
+        $display("ERROR: %0d layers clear after %0d sweep cycles", clear_layers, cycles);
         errors++;
-        break;
+      end
+      if (overlap) begin
+        // A read or a write reaches one layer above its center
+        layer_limit = (int'(clear_layers) >= layers) ? layers : int'(clear_layers) - 1;
+        quiet = layer_limit <= 0;
+        if (quiet) layer_limit = 1;
+        drive_cycle();
+        if (quiet) begin
+          nbr_valid = 1'b0;
+          wr_valid = 1'b0;
+          load_wr_valid = 1'b0;
+        end
+        writes += int'(wr_valid) + int'(load_wr_valid) + int'(aux_valid && aux_req.write);
+        if (nbr_valid) swept_reads++;
+        if (wr_valid || load_wr_valid) swept_writes++;
       end
       @(posedge clk);
       #1;
+      cycles++;
     end
+    layer_limit = layers;
     if (sweep_busy) begin
-      $display("ERROR: sweep longer than %0d cycles", VpDepth);
+      $display("ERROR: sweep longer than %0d cycles", cycles);
+      errors++;
+    end else if (!overlap && cycles != SweepWords) begin
+      $display("ERROR: sweep took %0d cycles, want %0d", cycles, SweepWords);
+      errors++;
+    end else if (overlap && (cycles < SweepWords || cycles > SweepWords + 2 * writes + 1)) begin
+      $display("ERROR: sweep took %0d cycles under %0d writes", cycles, writes);
       errors++;
     end
-    clear_plane();
-    foreach (aux_known[i]) aux_known[i] = 1'b0;
-    aux_written.delete();
+    if (int'(clear_layers) < LayersMax) begin
+      $display("ERROR: %0d layers clear after the sweep", clear_layers);
+      errors++;
+    end
+    if (overlap) sweep_stalls += cycles - SweepWords;
   endtask
 
   task automatic run_window();
@@ -678,7 +732,7 @@ module tb_plane;
       $display("ERROR: init_done before the first sweep");
       errors++;
     end
-    for (int i = 0; i < VpDepth; i++) begin
+    for (int i = 0; i < SweepWords; i++) begin
       if (!sweep_busy || init_done) begin
         $display("ERROR: reset sweep ended after %0d cycles", i);
         errors++;
@@ -691,12 +745,18 @@ module tb_plane;
       $display("ERROR: no init_done after the reset sweep");
       errors++;
     end
+    foreach (aux_known[i]) aux_known[i] = 1'b0;
+    aux_written.delete();
   endtask
 
   initial begin
     errors = 0;
     cycle  = 0;
     idle_inputs();
+    layer_limit  = 1;
+    swept_reads  = 0;
+    swept_writes = 0;
+    sweep_stalls = 0;
     foreach (list_known[bank, addr]) list_known[bank][addr] = '0;
     reset_dut();
     for (int window = 0; window < Windows; window++) begin
@@ -716,6 +776,8 @@ module tb_plane;
         "second channel: %0d writes, %0d beside a first-channel write, %0d banks handed over between channels in consecutive cycles",
         load_writes, both_writes, bank_handovers);
     $display("reads of a word written in the cycle its banks are read: %0d", same_word_reads);
+    $display("under a sweep: %0d reads, %0d cycles with writes, %0d sweep cycles held",
+             swept_reads, swept_writes, sweep_stalls);
     for (int d = 3; d <= 17; d += 2) begin
       if (distances[d] == 0) begin
         $display("ERROR: no window at d = %0d", d);
@@ -726,7 +788,7 @@ module tb_plane;
         kinds[SlotAbsent] == 0 || kinds[SlotBoundary] == 0 || left_boundaries == 0 ||
         time_boundaries == 0 || aux_reads < 1000 || aux_stalls == 0 || list_reads < 1000 ||
         load_writes < 10000 || both_writes < 5000 || bank_handovers < 1000 ||
-        same_word_reads < 1000) begin
+        same_word_reads < 1000 || swept_reads < 500 || swept_writes < 500 || sweep_stalls < 500) begin
       $display("ERROR: stimulus missed a case");
       errors++;
     end
