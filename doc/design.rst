@@ -1418,20 +1418,35 @@ Area and timing
      - 9,089
      - 427
      - 245.5
-   * - second write channel, not corrected (this plane)
+   * - second write channel, not corrected, before
      - 7,788
      - 408
      - 204.7
+   * - sweep address per bank, under the next window (this plane)
+     - 8,060
+     - 456
+     - 159.8
    * - budget
      - 5,500
      - 650
      - 0
 
-The plane misses its cell budget by 2,288 cells. The second channel adds
-its placing block (335 cells), its write stage and the bank data and masks.
+The plane misses its cell budget by 2,560 cells. The second channel adds its
+placing block (335 cells), its write stage and the bank data and masks.
 Corrected like the first channel, its three writes made the correction of
 the read pipeline 1,270 cells larger, because each is checked against all
 seven fields although it sets two bits of one of them.
+
+The sweep under the next window added 272 cells and 48 flops: the six sweep
+addresses with their carry bit, the low-water mark and the clear-layer
+count. A single front address with each bank at most one word behind it
+saved 36 flops but came to 8,320 cells, and the mean cold load of
+``top_latency_short_no_predecode`` rose from 130 to 147 cycles with it. The
+bank write data picks the cleared value last, after the three window writes,
+because picking it first put the bank decode of the first channel on the
+data path (122.3 ps). These figures come from the full file list, which
+elaborates now and gives 7,788 cells, 408 flops and 204.3 ps for the plane
+before the change.
 
 Before the second channel, of the 7,159 cells the read pipeline took 3,864
 (212 flops), the write and aux masks, the bank ports and the write record

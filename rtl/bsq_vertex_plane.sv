@@ -565,8 +565,8 @@ module bsq_vertex_plane
 
       assign aux_label = LabelW'(lane < RowStride ? aux_wr_data[7:0] : aux_wr_data[15:8]);
       assign aux_other = aux_wr_data[(lane%4)*4+:4];
-      assign wr_data[lane*VertW+:VertW] = sweep_wr[bank] ? ClearVert :
-          bank_aux_wr[bank] ? {aux_label, aux_other} : bank_load_wr[bank] ? load_vert : wr_vert;
+      assign wr_data[lane*VertW+:VertW] = bank_aux_wr[bank] ? {aux_label, aux_other} :
+          bank_load_wr[bank] ? load_vert : plane_wr_en[bank] ? wr_vert : ClearVert;
       assign wr_mask[lane*VertW+:VertW] = {
         bank_wr_label_bits[bank] & {LabelW{bank_wr_label[bank][lane]}},
         {GrowW{bank_wr_other[bank][lane] && bank_wr_other_en[bank][2]}},
