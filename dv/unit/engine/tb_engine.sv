@@ -26,6 +26,7 @@ module tb_engine;
   int edges_checked = 0;
   int swept_starts = 0;
   int held_items = 0;
+  int sweep_restarts = 0;
 
   // Engine
   logic start;
@@ -576,6 +577,7 @@ module tb_engine;
       item_valid <= 1'b0;
     end else begin
       if (start && sweep_busy) swept_starts++;
+      if (sweep_start && sweep_busy) sweep_restarts++;
       if (item_valid && !item_clear && engine_item_ready) held_items++;
       if (item_valid && item_ready) void'(item_queue.pop_front());
       if (!item_valid || item_ready) begin
@@ -853,9 +855,10 @@ module tb_engine;
     end
 
     $display("%0d windows, %0d edges checked", windows, edges_checked);
-    $display("%0d windows started during a sweep, %0d cycles with an item held for it",
-             swept_starts, held_items);
-    if (swept_starts < windows / 2 || held_items == 0) begin
+    $display(
+        "%0d windows started during a sweep, %0d cycles with an item held for it, %0d sweeps restarted",
+        swept_starts, held_items, sweep_restarts);
+    if (swept_starts < windows / 2 || held_items == 0 || sweep_restarts == 0) begin
       $display("ERROR: too few windows overlap a sweep");
       errors++;
     end
