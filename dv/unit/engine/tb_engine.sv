@@ -24,6 +24,9 @@ module tb_engine;
   tb_rng rng;
   int errors = 0;
   int edges_checked = 0;
+  int swept_starts = 0;
+  int held_items = 0;
+  int sweep_restarts = 0;
 
   // Engine
   logic start;
@@ -105,6 +108,7 @@ module tb_engine;
   logic [ListBanks-1:0][ListWordW-1:0] list_wr_mask;
   logic sweep_start;
   logic sweep_busy;
+  logic [LayerW:0] clear_layers;
   logic init_done;
 
   // Predecoder
@@ -151,8 +155,8 @@ module tb_engine;
       .reshape_i           (1'b0),
       .load_abort_i        (1'b0),
       .abandoned_i         (1'b0),
-      .item_valid_i        (item_valid),
-      .item_ready_o        (item_ready),
+      .item_valid_i        (item_valid && item_clear),
+      .item_ready_o        (engine_item_ready),
       .item_i              (item),
       .pd_in_valid_o       (pd_in_valid),
       .pd_in_ready_i       (pd_in_ready),
@@ -418,6 +422,7 @@ module tb_engine;
       .list_wr_mask_i (list_wr_mask),
       .sweep_start_i  (sweep_start || eng_sweep),
       .sweep_busy_o   (sweep_busy),
+      .clear_layers_o (clear_layers),
       .init_done_o    (init_done)
   );
 
@@ -561,13 +566,21 @@ module tb_engine;
       );
   end
 
-  // Load items
+  // Load items, each once the sweep has cleared its layer, as at the top
   load_item_t item_queue[$];
+  logic item_clear;
+  logic engine_item_ready;
+
+  assign item_clear = {1'b0, item.vtx.t} < clear_layers;
+  assign item_ready = engine_item_ready && item_clear;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
     end else begin
+      if (start && sweep_busy) swept_starts++;
+      if (sweep_start && sweep_busy) sweep_restarts++;
+      if (item_valid && !item_clear && engine_item_ready) held_items++;
       if (item_valid && item_ready) void'(item_queue.pop_front());
       if (!item_valid || item_ready) begin
         if (item_queue.size() != 0) begin
@@ -748,13 +761,15 @@ module tb_engine;
       $display("  engine edges:%s", line);
     end
 
-    // Sweep before the next window
+    // Sweep, which the next window waits for only every fourth time
     @(negedge clk);
     sweep_start = 1'b1;
     @(negedge clk);
     sweep_start = 1'b0;
-    @(posedge clk);
-    while (sweep_busy) @(posedge clk);
+    if (index % 4 == 0) begin
+      @(posedge clk);
+      while (sweep_busy) @(posedge clk);
+    end
   endtask
 
   function automatic void defect_at(bsq_window w, int t, int y, int x);
@@ -842,6 +857,13 @@ module tb_engine;
     end
 
     $display("%0d windows, %0d edges checked", windows, edges_checked);
+    $display(
+        "%0d windows started during a sweep, %0d cycles with an item held for it, %0d sweeps restarted",
+        swept_starts, held_items, sweep_restarts);
+    if (swept_starts < windows / 2 || held_items == 0 || sweep_restarts == 0) begin
+      $display("ERROR: too few windows overlap a sweep");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
