@@ -720,7 +720,7 @@ the store, and the window retires as lost, so the next window of that basis
 starts with an open bottom. The window was dispatched before, so the guard
 watches only the windows after it, and its retire frees the basis for the
 next dispatch. The engine sweeps the plane, and the next window is
-dispatched once the engine reports idle after that sweep. An abandon that
+dispatched once the engine reports idle, while that sweep still runs. An abandon that
 comes after the record source has taken the engine's end item is ignored
 there, because the engine has read everything it needs by then.
 
@@ -729,11 +729,10 @@ statistics event, which the BUSY counter counts, and no other unit sets
 that field. A window counts from its start when
 it is ready then, and an early window from the cycle after the round event
 that makes it ready, until its record retires or the ring guard drops its
-load. The sweep after it counts too: a flag set at that point keeps the
-field high until the engine reports idle. The cycles in which an early
-window waits for its last round do not count, and neither does the sweep
-after an early load that is dropped before its window is ready, because no
-decode stands behind it. The same signal drives the busy bit of STATUS.
+load. A flag set at that point keeps the field high until every engine unit
+reports idle. The clear sweep runs under the next window and does not
+count. The cycles in which an early window waits for its last round do not
+count either. The same signal drives the busy bit of STATUS.
 
 Registers. The controller holds these flops:
 

@@ -377,7 +377,7 @@ module bsq_window_ctrl
   logic          early_ready_q;
   logic          early_pending;
   logic          abandoned_q;
-  logic          sweep_owed_q;
+  logic          finish_owed_q;
   logic          ers_passed_q;
   logic    [1:0] wait_retire_q;
   logic    [1:0] prev_lost_q;
@@ -837,16 +837,15 @@ module bsq_window_ctrl
 
   // Engine work for the busy count: a window from its start, or an early
   // window from its ready round, until it retires or its load is dropped by
-  // the ring guard, and then until the engine is idle again after the sweep.
-  // The sweep after an early load that is dropped before it is ready belongs
-  // to no decode and is not counted.
+  // the ring guard, and then until every engine unit is idle again. The clear
+  // sweep runs under the next window and is not counted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sweep_owed_q <= 1'b0;
-    else if (retire_engine || guard_abort) sweep_owed_q <= 1'b1;
-    else if (engine_idle_i) sweep_owed_q <= 1'b0;
+    if (!rst_ni) finish_owed_q <= 1'b0;
+    else if (retire_engine || guard_abort) finish_owed_q <= 1'b1;
+    else if (engine_idle_i) finish_owed_q <= 1'b0;
   end
 
-  assign engine_busy_o = (engine_busy_q && !early_pending) || (sweep_owed_q && !engine_idle_i);
+  assign engine_busy_o = (engine_busy_q && !early_pending) || (finish_owed_q && !engine_idle_i);
 
   // Events
   logic fault_guard_q;
