@@ -16,6 +16,7 @@ model still fails.
 | `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
 | `bsq_tests_stream.svh` | back-to-back session and CLEAR tests, included by `bsq_tests.svh` |
 | `bsq_tests_engine.svh` | the one-session latency test and the pair, growth, reset and ring-guard cases built from error layouts, included by `bsq_tests.svh` |
+| `bsq_tests_session.svh` | one-session latency over several noise draws, session ends of every length with the readout a round after the last syndrome round, and the session ends around an early load kept as the final, included by `bsq_tests_engine.svh` |
 | `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, error layouts, record and APB types |
 | `bsq_ctrl_bfm.sv` | controller model and syndrome stream sender |
 | `bsq_sink_bfm.sv` | record sink with random backpressure or a beat every other cycle, and holds at a record's header, at its status beat or on every beat for tests that place a record in time |
@@ -46,9 +47,11 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
 | `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
-| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall`, `high_rate_d17` and `latency_session` (default 1,000), and of `back_to_back` (default 2,000) |
+| `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall`, `high_rate_d17`, `latency_session` and `latency_session_draws` (default 1,000), and of `back_to_back` (default 2,000) |
 | `+ERASE_PPM=n` | erasure flags of `erasure_rate_d17` in parts per million of the data qubits (default 1,000) |
 | `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2, the weight 2 or 3) |
+| `+DRAWS=n` | noise draws of `latency_session_draws` (default 14), each a session of `+ROUNDS` rounds |
+| `+FIRST=n`, `+LAST=n` | shortest and longest session of `session_end_sweep` in syndrome rounds (defaults 17 and 50) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
 Built with `+define+BSQ_ENGINE_PHASE`, the testbench samples the top's
