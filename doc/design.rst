@@ -650,9 +650,9 @@ final was done before the readout and it could be loaded early, and 940
 cycles after the readout when it starts cold behind the other final. In
 ``make build/test/results/top_session_end_d17.result`` the 20 non-session
 finals that keep their early load (sessions of 35 to 44 rounds) leave 267 to
-647 cycles after the last syndrome round, with 15 to 20 cycles of load. The
-other 18 start cold after a dropped load of the session basis and leave 437
-to 680 cycles after it.
+647 cycles after the last syndrome round, with 15 to 21 cycles of load. The
+other 18 start after a dropped load of the session basis, load in about 90
+to 135 cycles and leave 375 to 619 cycles after it.
 
 A regular window that becomes ready on the last syndrome round is folded
 into its basis's final window (C + B + 1 layers at most). Folding a window
@@ -753,8 +753,8 @@ total                                                      870
 
 Results. The unit test (``dv/unit/window_ctrl``) runs the controller and the
 scheduler against the window rules with a behavioral load model that reads
-a layer only once its round is reported stored. Its engine model sweeps for
-1 to 80 cycles after each decode while the record tail leaves, and either
+a layer only once its round is reported stored. Its engine model stays busy
+for 1 to 80 cycles after each decode while the record tail leaves, and either
 can end first. It covers short and one-round sessions, the session end at
 d = 17 with C = B = 17 for every residue of the session length modulo 17 (34
 to 50 rounds at one round per 600 cycles, where every session-basis final
@@ -812,11 +812,11 @@ The busy signal is compared with the testbench's own account of the rule in
 every cycle. A window counts from its start when its ready round has been
 taken, or else from the cycle after that round, unless the load is dropped
 then, until its retire or a ring-guard abort, and then while the engine is
-not idle. The run counts 257,890 cycles of work, 38,079 cycles of sweep
-after a window and 764,525 cycles in which an early window waits, and it
-fails unless the last two are reached. The abandon after load is reached
-while the engine decodes (20 times) and in the record tail (5 times), and
-both are required. During the load the guard drops the load instead (14
+not idle. The run counts 257,890 cycles of work, 38,079 cycles after a
+retire or abort in which the engine model is not yet idle, and 764,525
+cycles in which an early window waits, and it fails unless the last two are
+reached. The abandon after load is reached while the engine decodes (20
+times) and in the record tail (5 times), and both are required. During the load the guard drops the load instead (14
 times). The store is not part of the test, so it does not check
 layer data, carry or erasure bitmaps. Assertions in the controller check
 the slot-based guard against the round difference, each taint flag against
@@ -1375,14 +1375,20 @@ is enough for every client, because the predecoder and the label stage only
 touch layers the load has passed (up to one layer above the center), and
 growth and peel start after the load is done. Assertions check in each bank
 that no read, write or load write reaches a word the sweep has not passed,
-and that the sweep never takes a bank a window write uses.
+and that the sweep never takes a bank a window write uses. The plane's unit
+test runs its traffic under sweeps as well, and fails unless each count
+below reaches 500. ``make build/test/results/unit_plane.result`` gives 3,761
+reads and 2,719 cycles with writes under a sweep, and 1,136 cycles in which
+the sweep of a bank waits for a window write.
 
-In ``top_latency_short`` (``make test``) a cold window of the default build
-loads in 132 cycles on average, against 129 when its load began after the
-sweep, so the load seldom catches up with the sweep. A single sweep address
-for all six banks, held for a cycle by every window write, was tried first.
-The load's own writes then stretched the sweep, and the mean cold load rose
-to 191 cycles.
+In ``make build/test/results/top_latency_short.result`` 3 of the 222
+windows load cold, in 174 cycles on average (11 windows and 174 cycles in
+``top_latency_short_no_predecode``). A cold load that began only after the
+sweep took 129 cycles on average in that test, against 132 under the sweep,
+so the load seldom catches up with the sweep. A single sweep address for all
+six banks, held for a cycle by every window write, gave 191 cycles, because
+the load's own writes stretched the sweep. These three means were measured
+together on an earlier tree, which had more cold windows.
 
 .. list-table::
    :header-rows: 1
@@ -1471,7 +1477,7 @@ Area and timing
      - 9,089
      - 427
      - 245.5
-   * - second write channel, not corrected, before
+   * - second write channel, not corrected
      - 7,788
      - 408
      - 204.7
@@ -1490,16 +1496,16 @@ Corrected like the first channel, its three writes made the correction of
 the read pipeline 1,270 cells larger, because each is checked against all
 seven fields although it sets two bits of one of them.
 
-The sweep under the next window added 272 cells and 48 flops: the six sweep
+The sweep under the next window takes 272 cells and 48 flops: the six sweep
 addresses with their carry bit, the low-water mark and the clear-layer
 count. A single front address with each bank at most one word behind it
-saved 36 flops but came to 8,320 cells, and the mean cold load of
-``top_latency_short_no_predecode`` rose from 130 to 147 cycles with it. The
-bank write data picks the cleared value last, after the three window writes,
-because picking it first put the bank decode of the first channel on the
-data path (122.3 ps). These figures come from the full file list, which
-elaborates now and gives 7,788 cells, 408 flops and 204.3 ps for the plane
-before the change.
+saves 36 flops but comes to 8,320 cells, and with it the mean cold load of
+``top_latency_short_no_predecode`` was 147 cycles, against 130 with an
+address per bank on the same tree. The bank write data picks the cleared
+value last, after the three window writes, because picking it first put the
+bank decode of the first channel on the data path (122.3 ps). These figures
+and the row of this plane come from the full file list, on which the
+uncorrected second channel gives 7,788 cells, 408 flops and 204.3 ps.
 
 Before the second channel, of the 7,159 cells the read pipeline took 3,864
 (212 flops), the write and aux masks, the bank ports and the write record
@@ -1971,8 +1977,8 @@ Without the predecoder the larger capacities decode every one of them
 
 The load takes one item a cycle, one more than the items. The rest is the
 tail after the last item: the candidates of the last two layers, which wait
-for the window's last item (15 cycles a window with a candidate waiting for
-its layers), and the queue of the predecoder, which is full in 41 cycles a
+for the window's last item (13 cycles a window with a candidate waiting for
+its layers), and the queue of the predecoder, which is full in 39 cycles a
 window, because a seed linked to a later neighbor holds up the items behind
 it for six to eight cycles.
 
@@ -2420,7 +2426,12 @@ that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked
-for it, as the top must.
+for it, as the top must. Each window starts as soon as the engine is idle,
+so its load runs under the sweep of the window before. The test fails unless
+half the windows start during a sweep, a load item is held for the sweep and
+a sweep is started again before it ends. ``make
+build/test/results/unit_engine.result`` gives 33 of 45 windows started
+during a sweep, 187 cycles with an item held and 3 restarted sweeps.
 
 Results
 ^^^^^^^
@@ -2494,10 +2505,9 @@ predecoder, 480 come before the first entry of a phase is evaluated (the
 step's sync find, the list read, the find and the plane read, 6 cycles
 after the phase starts in that build), 120 between entries and 42 after the last. These
 windows take two steps each, so the start of a phase weighs as much as the
-entries' turn-backs. At the top the change moves the worst window of
-``top_latency_short`` from 1,051 to 1,041 cycles and that of
-``top_build_no_predecode`` from 1,303 to 1,300 cycles, which is still one
-record over 1,200.
+entries' turn-backs. On the tree that added the queue it took 10 cycles off
+the worst window of ``top_latency_short`` and 3 off that of
+``top_build_no_predecode``.
 
 The skipping grow phase was measured on the same windows as the figures
 above, because the testbench runs its skip windows after them. The figures
@@ -2522,25 +2532,25 @@ windows without the predecoder, the others equal). The random windows have
 (7,382 without the predecoder) and the d = 17 windows 1,551 (5,514). Those
 d = 17 windows take two steps each, and in the first step every entry is
 active, so they gain least. Without the predecoder the d = 17 windows skip
-2,546 of their 5,514 entries. A step now spends 17.6 cycles on average before
-its first entry is evaluated, against 12.0, because an entry is read only
-after its answer and the count runs up to the first entry read, past the
-entries skipped before it. The windows of four steps or more gain most. The
-random four-step windows of ``unit_growth_no_predecode`` take 0.85 and 0.79
+2,546 of their 5,514 entries. With skipping a step spent 17.6 cycles on
+average before its first entry is evaluated, against 12.0 without, because
+an entry is read only after its answer and the count runs up to the first
+entry read, past the entries skipped before it. The windows of four steps or
+more gain most. The random four-step windows of ``unit_growth_no_predecode`` take 0.85 and 0.79
 cycles a grow entry with ready ports (404 cycles for 475 entries, 552 for
 701) and up to 1.03 with busy ports, and the ten-step window of even runs
 takes 796 cycles for 918 entries. These figures are for ten find slots. The
-present build has eight, and its figures are given under the area trim
-below.
+default build has eight (see the area trim below), and the figures of the
+present tree follow the top-level table below.
 
 At the top, ``make build/test/results/top_latency_short_no_predecode.result``
 (d = 17, C = B = 17, WEIGHT 0x202, p = 0.5 %, 10 % output backpressure, 222
-records) gives these figures before skipping and with skipping at ten and at
-eight find slots. The grow and fusion cycles are the sums of the test's phase
-table:
+records) gave these figures on the tree that added skipping, without it and
+with it at ten and at eight find slots. The grow and fusion cycles are the
+sums of the test's phase table:
 
 ========================================  ==================  ==================  ==================
-Figure                                    Before              Ten find slots      Eight find slots
+Figure                                    No skipping         Ten find slots      Eight find slots
 ========================================  ==================  ==================  ==================
 worst window                              2,464 cycles        2,269 cycles        2,316 cycles
 records later than 1,200 cycles           51                  38                  41
@@ -2550,71 +2560,74 @@ grow cycles, two-step window, mean        287                 236               
 grow cycles, four-step window, mean       602 (387 to 748)    429 (290 to 536)    469 (316 to 582)
 ========================================  ==================  ==================  ==================
 
-With ten find slots window 169 (four steps, 693 visits) spends 527 cycles in
-grow phases instead of 748 and leaves 1,502 cycles after its last round
-instead of 1,724. With eight it spends 581. The latency target is still
-missed. The four-step windows still exceed the growth budget of 300 cycles a
-window, and the worst window of these growth-only runs (174, two steps)
-waits 669 cycles for the engine (703 with eight find slots) and spends 880 in
-the search, which the faster peel (see Peeler) brings to about 340. The worst window
-of ``top_build_no_predecode`` is 1,271 cycles with ten find slots and 1,281
-with eight, with one record over 1,200 in both (the 1,300 cycles above were
-not measured again before skipping).
+With ten find slots window 169 (four steps, 693 visits) spent 527 cycles in
+grow phases instead of 748 and left 1,502 cycles after its last round
+instead of 1,724. With eight it spent 581. That tree still missed the
+latency target. Its worst window (174, two steps) waited 669 cycles for the
+engine (703 with eight find slots) and spent 880 in the search, and the worst
+window of ``top_build_no_predecode`` was 1,271 cycles with ten find slots and
+1,281 with eight. The four-step windows still exceed the growth budget of 300
+cycles a window (see the figures of the present tree below).
 
-Without the predecoder the phases then gained four changes of that build
-only: twelve find slots, skipped entries that join a write-stage group, a
+The build without the predecoder has four features of its own in the
+phases: twelve find slots, skipped entries that join a write-stage group, a
 size-update queue of eight, and a fusion phase without plane reads (see Grow
-phase and Fusion phase). The labels follow the load there as well (see Load
-and labels). In a late step of a heavy window most entries are skipped and
-a few are read, and before these changes a skipped entry waited for a cycle
-without a write and only 1.6 entries a cycle could be found, so such a step
-took about one cycle for each read entry plus one for every two skipped
-ones. As an example, the third step of the second four-step window of
-``unit_growth_no_predecode`` reads 79 entries and skips 144, and it took 173
-cycles before and takes 149 now.
-``make build/test/results/unit_growth_no_predecode.result`` gives these
-figures in cycles for entries, and for the four-step windows in grow cycles
-of the whole window (the first two with ready ports):
+phase and Fusion phase). Its labels also follow the load (see Load and
+labels). In a late step of a heavy window most entries are skipped and a few
+are read. With eight find slots and a skip stage that waits for a cycle
+without a write, only 1.6 entries a cycle are found, so such a step takes
+about one cycle for each read entry plus one for every two skipped ones. As
+an example, the third step of the second four-step window of
+``unit_growth_no_predecode`` reads 79 entries and skips 144. It took 173
+cycles with the default build's phases and takes 149 with these features.
 
-================================================  ==============  ==============
-Figure                                            Before          After
-================================================  ==============  ==============
-d = 17 windows, grow                              0.96 (5,272)    0.90 (4,937)
-d = 17 windows, fusion                            1.16 (2,024)    1.09 (1,889)
-random windows, grow                              1.00 (7,364)    0.89 (6,546)
-random windows, fusion                            1.28 (2,627)    1.18 (2,419)
-four-step windows, ready ports                    427, 598        383, 534
-four-step windows, busy ports                     589, 495,       537, 441,
-                                                  759, 875        584, 775
-================================================  ==============  ==============
+The figures of the present tree are given below, in cycles for entries, and
+for the four-step windows in grow cycles of the whole window (the first two
+with ready ports, the others with busy ports). They come from ``make
+build/test/results/unit_growth.result`` and ``make
+build/test/results/unit_growth_no_predecode.result``:
 
-``make build/test/results/top_latency_short_no_predecode.result`` gives, from
-the sums and columns of its phase table (cycles, mean and worst of a window):
+=======================================  ==============  ================
+Figure                                   Default         No predecoder
+=======================================  ==============  ================
+d = 17 windows, grow                     1.35 (2,101)    0.90 (4,937)
+d = 17 windows, fusion                   1.37 (1,099)    1.09 (1,889)
+random windows, grow                     1.13 (2,950)    0.89 (6,546)
+random windows, fusion                   1.37 (1,133)    1.18 (2,419)
+four-step windows, ready ports                           383, 534
+four-step windows, busy ports                            544, 441,
+                                                         584, 803
+=======================================  ==============  ================
 
-========================================  ==================  ==================
-Figure                                    Before              After
-========================================  ==================  ==================
-worst window                              1,447 cycles        1,305 cycles
-records later than 1,200 cycles           7                   4
-label phase, all windows                  4,805               1,823
-label phase, cold window (25)             42.9, 69            12.8, 34
-grow cycles, all windows                  59,009              54,852
-grow cycles, two-step window, mean        247                 231
-grow cycles, four-step window (19)        469 (316 to 582)    416 (280 to 518)
-fusion cycles, all windows                21,557              19,921
-fusion cycles, window, mean and worst     97.1, 148           89.7, 138
-========================================  ==================  ==================
+``make build/test/results/top_latency_short_no_predecode.result`` gives these
+figures, from the sums and columns of its phase table (cycles, mean and
+worst of a window):
 
-``make build/test/results/top_session_end_d17_no_predecode.result`` went
-from 10 late records (worst 1,487 cycles) to 5 (worst 1,385), and the worst
-record of ``make build/test/results/top_latency_session_no_predecode.result``
-from 1,084 to 995 cycles. A cold window's labels still end about 13 cycles
-after its last item. The label table of labels 0 to 127 shares a plane bank
-with the load and label writes of every third layer's odd row pairs, so in
-those rows the queue fills and the labels wait for it. A step still spends
-9 to 13 cycles before its first entry is evaluated. The grow phase
-that only finds that no cluster is active costs about 10 cycles at the end
-of every window.
+========================================  ==================
+Figure                                    No predecoder
+========================================  ==================
+worst window                              1,103 cycles
+records later than 1,200 cycles           0
+label phase, all windows                  1,570
+label phase, cold window (11)             10.0, 19
+grow cycles, all windows                  54,852
+grow cycles, two-step window (203)        231 (120 to 291)
+grow cycles, four-step window (19)        416 (280 to 518)
+fusion cycles, all windows                19,921
+fusion cycles, window, mean and worst     89.7, 138
+========================================  ==================
+
+In ``make build/test/results/top_session_end_d17_no_predecode.result`` the
+worst record leaves after 983 cycles, and in ``make
+build/test/results/top_latency_session_no_predecode.result`` after 914
+cycles. A cold window's labels end about 10 cycles after its last item. The
+label table of labels 0 to 127 shares a plane bank with the load and label
+writes of every third layer's odd row pairs, so in those rows the queue
+fills and the labels wait for it. In the d = 17 windows of
+``unit_growth_no_predecode`` a step spends 17.6 cycles on average before its
+first entry is evaluated (703 cycles in 40 steps). The grow phase that only
+finds that no cluster is active costs about 10 cycles at the end of every
+window.
 
 The grow phase still turns back an entry (4 cycles) for an erasure lookup or
 a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
@@ -2627,10 +2640,11 @@ plane's two write channels (see Load and labels).
 ``make synth UNIT=bsq_growth_engine NUM_CORES=1`` gives these figures,
 against a budget of 6,500 cells and 700 flops. The first column is the build
 before the grow and fusion rework, the second the build after it and after
-the list and label rework, and the third the present build:
+the list and label rework, and the third the build after the area pass that
+followed:
 
 ==============================  ==========  ==========  ==========
-Figure                          Rework      Then        Now
+Figure                          Rework      Then        Area pass
 ==============================  ==========  ==========  ==========
 cells                           13,012      13,716      11,025
 flops                           1,015       1,251       991
@@ -2640,7 +2654,7 @@ SRAM                            4 kbit      4 kbit      4 kbit
 ==============================  ==========  ==========  ==========
 
 =================================  ==============  ==============
-Module (cells / flops)             Then            Now
+Module (cells / flops)             Then            Area pass
 =================================  ==============  ==============
 engine (load, control, ports)      2,067 / 201     2,450 / 225
 grow phase                         4,140 / 369     3,513 / 297
@@ -2744,8 +2758,9 @@ eight, flat, one label a push group   15,555  1,445  61.3      1.18    1.36    1
 ten, flat, converter shared in a row  16,277  1,512  83.8      1.21    1.43    1.06     1.08
 ====================================  ======  =====  ========  ======  ======  =======  =======
 
-The present build is the fifth row. Eight find slots save 833 cells and 51
-flops for 4 to 5 % more grow cycles an entry (1.5 % in the d = 17 windows
+The default build is the fifth row. Its columns without the predecoder were
+measured before that build gained the features of its own described above.
+Eight find slots save 833 cells and 51 flops for 4 to 5 % more grow cycles an entry (1.5 % in the d = 17 windows
 with the predecoder). That is far more than two slots of 24 flops each
 suggest, and we did not trace where the rest of it goes. Counting the slots
 in use instead of comparing wrapping pointers added cells at both sizes, so
@@ -2780,15 +2795,13 @@ move to the dispatch, on the path to ``nbr_req_o``, or cost a cycle and a
 fifth read slot. A skip stage of one entry would halve the rate of a run of
 skipped entries, which is where skipping gains.
 
-The later changes for the build without the predecoder are built only in
-that build. ``make synth UNIT=bsq_growth_engine`` gives 15,383 cells, 1,461
-flops and 88.0 ps of slack for the default build after them, with the flops
-of every module as in the eight-slot column of the module table above, and
-``unit_growth`` runs cycle for cycle as before. The same target with
-``BUILD=no_predecode`` gives the figures below. That build was not
-synthesized before the changes. Both runs came before the label-table queue
-was allowed to drain during growth, which adds no flop. Counted from the
-RTL, they add about 540 flops there (four find slots, four size-update
+The features of the build without the predecoder are built only in that
+build. ``make synth UNIT=bsq_growth_engine`` gives 15,383 cells, 1,461 flops
+and 88.0 ps of slack for the default build, with the flops of every module as
+in the eight-slot column of the module table above. The same target with
+``BUILD=no_predecode`` gives the figures below. Both runs were made before the
+label-table queue could drain during growth, which adds no flop. Counted from
+the RTL, the features add about 540 flops (four find slots, four size-update
 slots, the labels of the write stage and the append queue, and the
 label-table queue), and the fusion phase loses its read stages.
 
