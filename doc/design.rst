@@ -2460,88 +2460,66 @@ Test                                Result
                                     model's edges
 ==================================  =========================================================
 
-``unit_growth`` prints the cycles an entry of its random windows that have
-ready ports and are not lost, fill included. The figures before the second pass
-come from the same count added to the testbench of that revision. The
-middle column is the grow and fusion rework alone, and the last one adds the
-list, label and cluster-table reworks of the same pass:
+The testbenches grow 20 whole windows at d = 17, p = 0.5 % (34 layers,
+C = 17, no erasure, ready ports) and random windows, and print the cycles an
+entry of the windows that have ready ports and are not lost, fill included.
+The random windows have 2,619 grow entries (7,382 without the predecoder)
+and the d = 17 windows 1,551 (5,514). The figures of the present tree are
+given below, in cycles for entries, and for the four-step windows in grow
+cycles of the whole window (the first two with ready ports, the others with
+busy ports). They come from ``make build/test/results/unit_growth.result``
+and ``make build/test/results/unit_growth_no_predecode.result``:
 
-=========================  ===========  ===========  ===========
-Figure                     Before       Grow, fuse   All
-=========================  ===========  ===========  ===========
-grow cycles an entry       1.56         1.36         1.34
-fusion cycles an entry     2.52         1.55         1.41
-=========================  ===========  ===========  ===========
+=======================================  ==============  ================
+Figure                                   Default         No predecoder
+=======================================  ==============  ================
+d = 17 windows, grow                     1.35 (2,101)    0.90 (4,937)
+d = 17 windows, fusion                   1.37 (1,099)    1.09 (1,889)
+random windows, grow                     1.13 (2,950)    0.89 (6,546)
+random windows, fusion                   1.37 (1,133)    1.18 (2,419)
+four-step windows, ready ports                           383, 534
+four-step windows, busy ports                            544, 441,
+                                                         584, 803
+=======================================  ==============  ================
 
-The area pass that followed kept these figures with the same model and
-windows (1.34 and 1.42). With the present model, whose windows differ, it
-gives 1.33 and 1.41.
+The figures of the design choices below were measured with the same
+testbenches on the tree that made each choice, whose windows and model
+differ a little from the present ones.
 
-The append queue and the readers' start in the phase's first cycle came
-after these figures. The testbenches also grow 20 whole windows at d = 17,
-p = 0.5 % (34 layers, C = 17, no erasure, ready ports) and print their
-rates. The figures below are from ``make build/test/results/unit_growth.result``
-and ``make build/test/results/unit_growth_no_predecode.result`` before and
-after that change, cycles for entries:
-
-================================================  ==============  ==============
-Figure                                            Before          After
-================================================  ==============  ==============
-random windows, grow                              1.33 (3,496)    1.31 (3,432)
-random windows, fusion                            1.41 (1,170)    1.37 (1,133)
-d = 17 windows, grow                              1.42 (2,206)    1.40 (2,178)
-d = 17 windows, fusion                            1.43 (1,141)    1.37 (1,099)
-random windows without the predecoder, grow       1.23 (7,333)    1.17 (6,986)
-random windows without the predecoder, fusion     1.27 (2,047)    1.25 (2,005)
-d = 17 windows without the predecoder, grow       1.12 (6,201)    1.12 (6,156)
-d = 17 windows without the predecoder, fusion     1.19 (2,064)    1.16 (2,024)
-================================================  ==============  ==============
-
-Without the predecoder an entry has up to six appends and a list word holds
-two, so before the queue an entry with three or more turned back the entry
-behind it (4 cycles). In the d = 17 windows the rest of the cost is the
-start of each phase. Of the 642 grow cycles above one an entry without the
-predecoder, 480 come before the first entry of a phase is evaluated (the
-step's sync find, the list read, the find and the plane read, 6 cycles
-after the phase starts in that build), 120 between entries and 42 after the last. These
-windows take two steps each, so the start of a phase weighs as much as the
-entries' turn-backs. On the tree that added the queue it took 10 cycles off
-the worst window of ``top_latency_short`` and 3 off that of
-``top_build_no_predecode``.
-
-The skipping grow phase was measured on the same windows as the figures
-above, because the testbench runs its skip windows after them. The figures
-are cycles for entries, from ``make build/test/results/unit_growth.result``
-and ``make build/test/results/unit_growth_no_predecode.result`` with one entry
-read a cycle (before) and with skipping (after):
-
-================================================  ==============  ==============
-Figure                                            Before          After
-================================================  ==============  ==============
-random windows, grow                              1.31 (3,434)    1.08 (2,818)
-d = 17 windows, grow                              1.40 (2,178)    1.33 (2,065)
-random windows without the predecoder, grow       1.16 (8,547)    0.96 (7,071)
-d = 17 windows without the predecoder, grow       1.12 (6,156)    0.92 (5,048)
-all windows, grow and fusion                      25,254          23,242
-all windows without the predecoder, same          50,088          42,799
-================================================  ==============  ==============
-
-The fusion figures hardly change (2,623 to 2,628 cycles in the random
-windows without the predecoder, the others equal). The random windows have
-2,619 grow entries
-(7,382 without the predecoder) and the d = 17 windows 1,551 (5,514). Those
-d = 17 windows take two steps each, and in the first step every entry is
-active, so they gain least. Without the predecoder the d = 17 windows skip
-2,546 of their 5,514 entries. With skipping a step spent 17.6 cycles on
-average before its first entry is evaluated, against 12.0 without, because
-an entry is read only after its answer and the count runs up to the first
-entry read, past the entries skipped before it. The windows of four steps or
-more gain most. The random four-step windows of ``unit_growth_no_predecode`` take 0.85 and 0.79
-cycles a grow entry with ready ports (404 cycles for 475 entries, 552 for
-701) and up to 1.03 with busy ports, and the ten-step window of even runs
-takes 796 cycles for 918 entries. These figures are for ten find slots. The
-default build has eight (see the area trim below), and the figures of the
-present tree follow the top-level table below.
+* Grow and fusion rework. The random windows took 1.56 grow and 2.52 fusion
+  cycles an entry without it, 1.36 and 1.55 with the grow and fusion rework
+  alone, and 1.34 and 1.41 with the list, label and cluster-table reworks of
+  the same pass. The area pass that followed kept these figures.
+* Append queue. Without the predecoder an entry has up to six appends and a
+  list word holds two, so without the queue an entry with three or more
+  turns back the entry behind it (4 cycles). Without the queue the d = 17
+  windows took 1.43 fusion cycles an entry, against 1.37 with it, and 1.19
+  against 1.16 without the predecoder. The random windows without the
+  predecoder took 1.23 grow cycles an entry, against 1.17. In the d = 17
+  windows without the predecoder the rest of the cost is the start of each
+  phase. Of their 642 grow cycles above one an entry, 480 came before the
+  first entry of a phase is evaluated (the step's sync find, the list read,
+  the find and the plane read, 6 cycles after the phase starts in that
+  build), 120 between entries and 42 after the last. At the top the queue
+  took 10 cycles off the worst window of ``top_latency_short`` and 3 off that
+  of ``top_build_no_predecode``.
+* Skipping, with ten find slots. One entry read a cycle gave 1.31 grow
+  cycles an entry in the random windows and 1.40 in the d = 17 windows,
+  against 1.08 and 1.33 with skipping. Without the predecoder the same
+  windows took 1.16 and 1.12, against 0.96 and 0.92, and all windows took
+  50,088 grow and fusion cycles, against 42,799 (25,254 against 23,242 with
+  the predecoder). The fusion figures hardly changed. The d = 17 windows
+  take two steps each, and in the first step every entry is active, so they
+  gain least. Without the predecoder they skip 2,546 of their 5,514
+  entries. With skipping a step spent 17.6 cycles on average before its
+  first entry is evaluated, against 12.0 without, because an entry is read
+  only after its answer and the count runs up to the first entry read, past
+  the entries skipped before it. The windows of four steps or more gain
+  most. The random four-step windows of ``unit_growth_no_predecode`` took
+  0.85 and 0.79 cycles a grow entry with ready ports (404 cycles for 475
+  entries, 552 for 701) and up to 1.03 with busy ports, and the ten-step
+  window of even runs took 796 cycles for 918 entries. The default build
+  has eight find slots (see the area trim below).
 
 At the top, ``make build/test/results/top_latency_short_no_predecode.result``
 (d = 17, C = B = 17, WEIGHT 0x202, p = 0.5 %, 10 % output backpressure, 222
@@ -2581,24 +2559,6 @@ an example, the third step of the second four-step window of
 ``unit_growth_no_predecode`` reads 79 entries and skips 144. It took 173
 cycles with the default build's phases and takes 149 with these features.
 
-The figures of the present tree are given below, in cycles for entries, and
-for the four-step windows in grow cycles of the whole window (the first two
-with ready ports, the others with busy ports). They come from ``make
-build/test/results/unit_growth.result`` and ``make
-build/test/results/unit_growth_no_predecode.result``:
-
-=======================================  ==============  ================
-Figure                                   Default         No predecoder
-=======================================  ==============  ================
-d = 17 windows, grow                     1.35 (2,101)    0.90 (4,937)
-d = 17 windows, fusion                   1.37 (1,099)    1.09 (1,889)
-random windows, grow                     1.13 (2,950)    0.89 (6,546)
-random windows, fusion                   1.37 (1,133)    1.18 (2,419)
-four-step windows, ready ports                           383, 534
-four-step windows, busy ports                            544, 441,
-                                                         584, 803
-=======================================  ==============  ================
-
 ``make build/test/results/top_latency_short_no_predecode.result`` gives these
 figures, from the sums and columns of its phase table (cycles, mean and
 worst of a window):
@@ -2629,11 +2589,11 @@ first entry is evaluated (703 cycles in 40 steps). The grow phase that only
 finds that no cluster is active costs about 10 cycles at the end of every
 window.
 
-The grow phase still turns back an entry (4 cycles) for an erasure lookup or
-a busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
-for its lookups. The fusion phase still waits 3 cycles for each go-round of
-the table, which now happens mostly on labels two unions or more from their
-root. Six absorbs still need two size updates.
+The grow phase turns back an entry (4 cycles) for an erasure lookup or a
+busy write stage, and an entry next to an erased edge costs 4 to 7 cycles
+for its lookups. The fusion phase waits 3 cycles for each go-round of the
+table, which happens mostly on labels two unions or more from their root.
+Six absorbs need two size updates.
 Labels are given one vertex a cycle, and load and label writes take the
 plane's two write channels (see Load and labels).
 
