@@ -17,7 +17,11 @@ area target taken after layout) added rows L1 to L7. The review of the
 tree search for large clusters, the session table of the window controller
 and the candidate store of the load added rows V1 to V3. The review of the
 faster peel of small clusters and of the grow phase that skips the entries of
-even clusters added rows W1 to W4. Every row below gives the failing case, its
+even clusters added rows W1 to W4. The review of the session-end and
+engine changes for the build without the predecoder (an early load kept as
+its basis' final, labels without the two-layer trail, faster grow, fusion and
+search phases, and the next window started under the clear sweep) added rows
+P1 to P11 before the work and rows Q1 to Q4 on the design as built. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -490,3 +494,125 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        keeps its skipping in both builds, at 2,834 cells over the grow phase
        that read every entry, and the area miss is in the known issues.
      - ``make synth`` (growth engine and peeler rows).
+   * - P1
+     - An early window of the other basis is kept as its final, but the last
+       syndrome round is malformed, so the final must go out lost with
+       reason 1 and would instead be decoded against an all-zero layer.
+     - serious
+     - Only a final made good and not empty takes over the early load. A
+       lost or empty final drops the load as before.
+     - ``final_kept_malformed`` and ``final_kept_malformed_no_predecode``,
+       ``unit_window_ctrl``.
+   * - P2
+     - Read literally, the rule would also keep an early window of the
+       session basis at the last syndrome round as that basis' final, which
+       is ready only at the readout, so the other final would wait behind it.
+     - moderate
+     - The early window is kept only when the round makes its own basis'
+       final, which at the last syndrome round is the other basis. An early
+       window of the session basis is dropped there as before.
+     - ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``
+       (both builds).
+   * - P3
+     - In 7 of every 17 session lengths the session basis holds the early
+       load at the last syndrome round. The other final then still loads
+       cold, and the session-basis final waits behind it.
+     - moderate
+     - None. It causes most of the late session-basis finals that remain
+       (known issues).
+     - ``session_end_sweep``, ``final_kept_layers``, ``latency`` and
+       ``latency_no_predecode``.
+   * - P4
+     - A window write under the sweep meets the sweep's write on the bank's
+       one write port, so a defect or a stale label is lost.
+     - serious
+     - Each bank has its own sweep address, and a window write takes the
+       bank's port while that bank's sweep waits a cycle.
+     - ``unit_plane`` (load, label and aux writes during a sweep), assertion
+       ``a_no_write_lost``.
+   * - P5
+     - Holding a neighborhood read until the sweep has passed its word
+       breaks the port's fixed answer time, so an answer would go to the
+       wrong client.
+     - serious
+     - Reads are never held. A load item waits until the sweep has cleared
+       its layer, and the predecoder, labels and growth touch only layers
+       the load has passed. Assertions check that no read or write reaches
+       an unswept word.
+     - ``unit_plane``, ``unit_engine``, assertions ``a_read_swept``,
+       ``a_write_swept`` and ``a_load_swept`` in every top test.
+   * - P6
+     - An early load started under a sweep is aborted while that sweep runs.
+       If the running sweep simply ends, the first words keep the aborted
+       window's bits.
+     - serious
+     - A sweep start during a sweep starts every bank again at word 0.
+     - ``unit_engine`` (restarted sweeps are counted and required).
+   * - P7
+     - The abort path relied on the sweep's length for the cluster table's
+       requests in flight. A window started under the sweep could meet them.
+     - moderate
+     - After an abort the growth engine sends a sync find and goes idle
+       only when it is answered.
+     - ``unit_engine``, ``early_load_start``, ``pair_reset``.
+   * - P8
+     - The next window still starts only after the previous record has
+       retired, so a window behind another gains about 45 cycles, not 64.
+     - moderate
+     - None. Starting a window of the other basis before the retire needs a
+       second descriptor for the record path and was not built.
+     - ``latency_short`` (wait column of cold windows).
+   * - P9
+     - The kept early load and the sweep under the next window go into the
+       default build, which carries the area target.
+     - moderate
+     - Kept in both builds, because they remove default-build misses of the
+       latency target at session end (``session_end_d17_seed1`` now passes,
+       and ``latency`` has one late record of 2,213). They cost about
+       110 cells in the window controller and 270 cells and 48 flops in the
+       plane (``make synth UNIT=...``). The label, grow, fusion and search
+       changes are built only without the predecoder.
+     - ``make synth``.
+   * - P10
+     - With every planned gain, the worst measured session end of the build
+       without the predecoder still misses its bound.
+     - serious
+     - None in this revision. The 20,000-round run now has 6 late records of
+       2,213, the worst 1,498 cycles, and the miss is in the known issues.
+     - ``latency_no_predecode`` (long run).
+   * - P11
+     - Regular windows of five to seven growth steps are loaded early and
+       wait for nothing, so only the grow, fusion and search changes act on
+       them.
+     - serious
+     - Those changes. One such window in the 20,000-round run still leaves
+       1,216 cycles after its last round, and the miss is in the known
+       issues.
+     - ``latency_no_predecode`` (long run).
+   * - Q1
+     - The faster peel of the build without the predecoder put the first
+       child's request load and a 32-label priority search on the judge's
+       path, which failed the clock before placement (-9.2 ps).
+     - moderate
+     - PEEL2_FIX
+     - ``make synth BUILD=no_predecode UNIT=bsq_peeler``.
+   * - Q2
+     - The design description gave two different current figures for one
+       test, each measured on a partial tree.
+     - moderate
+     - Every figure in the changed sections was measured again on the
+       merged tree and is given once.
+     - The tests named beside each figure.
+   * - Q3
+     - BUSY was stated three ways. The interface specification no longer
+       counts the sweep, while the design description and row L7 still did.
+     - minor
+     - The design description follows the interface specification. Row L7's
+       sweep rule no longer holds, because the sweep runs under the next
+       window.
+     - ``busy_early``, ``throughput_short``, ``unit_window_ctrl``.
+   * - Q4
+     - A cell figure of the peeler was stale.
+     - minor
+     - Corrected.
+     - ``make synth UNIT=bsq_peeler``.

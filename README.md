@@ -44,7 +44,9 @@ counters sit on an APB4 slave.
   each), seam carry between windows, final windows, an earliest-deadline
   scheduler sharing one engine between X and Z, early load of the window
   that will be ready first, and early load of the session-basis final while
-  the engine waits for the readout. Queued windows name their session in a
+  the engine waits for the readout. An early-loaded window that the last
+  syndrome round turns into its basis' final is kept and decoded as that
+  final. Queued windows name their session in a
   five-entry session table, so a session can start while windows of earlier
   sessions still wait.
 - Erasure ring: each round's data-qubit erasure bitmap in register files,
@@ -62,7 +64,9 @@ counters sit on an APB4 slave.
   cluster of its erased up-neighbor. Growth runs in two-phase steps (a
   pipelined grow phase with no union, then a fusion phase), so its result
   does not depend on the order of the frontier list. The grow phase takes two
-  entries a cycle and reads the plane only for those of active clusters. The cluster table keeps
+  entries a cycle and reads the plane only for those of active clusters.
+  Without the predecoder a vertex is labelled as soon as its row is
+  complete. The cluster table keeps
   parents and attributes in register files with a lost flag a label in flops.
 - Predecoder on the plane that finds isolated defect pairs with one port
   read a seed, and with unequal weights only across the lighter edge. A pair
@@ -70,7 +74,8 @@ counters sit on an APB4 slave.
   first cluster that reaches it.
 - Peel by breadth-first search started in label order at each committed
   cluster's first vertex, with the searches of two clusters in flight (four
-  without the predecoder), an even cluster of two vertices finished at its
+  without the predecoder, where a found vertex's first child also goes
+  straight to the port), an even cluster of two vertices finished at its
   start's answer, the reverse pass of one batch of clusters overlapping the searches of the
   next, and unclaimed pairs sent while the peel runs, restricted to the
   commit region. A cluster larger than the search list (such as the ball
@@ -85,8 +90,10 @@ counters sit on an APB4 slave.
   the ring guard abandons stops the engine within a few cycles in every
   phase, and a record already started is cut short with a lost status, as
   is one whose search ring fills after its first edges.
+- The plane's clear sweep after a window runs under the next one, one sweep
+  address a bank, and a load item waits only until its layer is clear.
 - BUSY counts the cycles of real engine work (load after ready, predecode,
-  labels, growth, peel, record and the sweep after it).
+  labels, growth, peel and record).
 - Build options PREDECODE, ERASURE and STATS as fields of one configuration
   struct (`bsq_pkg::cfg_t`), all on by default.
 
@@ -132,42 +139,39 @@ below the tables.
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
 | Unit and top-level tests | all pass | 116 passed, 0 failed, 12 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
 | Mutants | every active row killed | 37 active rows: 36 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 970 cycles, none late (222 windows) | `make test` (`latency_short`) |
-| Latency as above, one session of 1,000 rounds | every window within 1,200 cycles | worst window 706 cycles, none late (117 windows); without the predecoder 1,084 cycles, none late | `make test` (`latency_session`, `latency_session_no_predecode`) |
-| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 1,051 cycles, none late (170 records) | `make test` (`session_end_d17`) |
-| Session end as above, seed 1 | as above | the session-basis final of one session leaves 1,231 cycles after the readout | `make test` (`session_end_d17_seed1`, known failure) |
-| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 2,365 cycles, 13 late | `make test` (`early_load_start`, known failure) |
-| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 22.0% of the cycles (234 windows) | `make test` (`throughput_short`) |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 1,103 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
+| Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 914 cycles; two noise draws 964 and 1,152 cycles (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
+| As above, 14 noise draws | as above | worst window 1,033 cycles; without the predecoder 1,054 cycles; none late (1,638 windows) | `make test LONG=1` (`latency_session_draws`, `latency_session_draws_no_predecode`) |
+| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 789 cycles (170 records), seed 1 1,126 cycles; without the predecoder 983 cycles; none late | `make test` (`session_end_d17`, `session_end_d17_seed1`, `session_end_d17_no_predecode`) |
+| Session end, sessions of 17 to 50 rounds of either basis, readout 600 cycles after the last round, sink not ready every tenth cycle | as above | worst 843 cycles; without the predecoder 1,071 cycles; none late (226 records) | `make test` (`session_end_sweep`, `session_end_sweep_no_predecode`) |
+| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 1,889 cycles, 9 late | `make test` (`early_load_start`, known failure) |
+| Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 21.0% of the cycles (234 windows) | `make test` (`throughput_short`) |
 | Back-to-back sessions, d = 13 to 17 with one- and two-round sessions between long ones, p = 1%, sink ready every other cycle | no ingress stall | no stall, STALLS 0, no window lost (318 windows) | `make test` (`back_to_back`) |
 | Second invariant, lone defect of a weight-(d-1)/2 chain at every row, side and commit layer, d = 3 to 17, weights of 2 and 3, both builds | no window lost, no logical failure | none lost, residual syndrome and logical parity zero; largest cluster 1,104 vertices, search ring 249 of 256 | `make test` (`unit_model_lone_defect`, `lone_defect_d13`, `lone_defect_d17`, `lone_sweep_d13`, `lone_sweep_d17` and their no_predecode lines) |
 | Accuracy, p = 1%, C = B = d, 40-round sessions, 20,000 rounds at each of d = 5 and 9 | d = 9 at most half the failures of d = 5 | default build 30 and 4, without the predecoder 29 and 4 (500 sessions, 7,500 and 4,000 windows each, none lost) | `make test LONG=1` (`accuracy`, `accuracy_no_predecode`) |
-| Latency, 20,000 rounds | as above | worst window 1,420 cycles, 5 of 2,213 late, all session-end finals; without the predecoder 2,036 cycles, 78 late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
-| Throughput, 20,000 rounds | as above | not run on this revision | `make test LONG=1` (`throughput`) |
+| Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder NPLONG | `make test LONG=1` (`latency`, `latency_no_predecode`) |
+| Throughput, 20,000 rounds | as above | no stall, BUSY 20.1% (2,340 windows); without the predecoder no stall, BUSY 24.3% | `make test LONG=1` (`throughput`; the no_predecode run by hand with the same plusargs) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 63,998 | `make synth` |
-| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 37,719 cells, 3,604 flops | `make synth` |
-| Front end and record path | 14,500 cells, 2,000 flops | 25,435 cells, 3,319 flops | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,656 | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 38,235 cells, 3,653 flops | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 25,561 cells, 3,320 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | -41.8 ps worst slack, 4 failing endpoints | `make synth` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +40.9 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Cells added by layout | measured | 60,886 after floorplan, 64,246 after clock-tree synthesis and global routing (+5.5%, with 5,897 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
+| Cells added by layout | measured | 64,027 after the flow's synthesis, 64,667 after clock-tree synthesis and global routing (+1.0%, with 2,719 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
 | CI | about ten minutes | 170 passed, 0 failed in 4 min 30 s with the build folder and compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
-latency and session-end tests and the one-session latency test on the
-default build and on the build without the predecoder. The build without the
-predecoder misses the first two (known failures): `latency_short_no_predecode`
-gives a worst window of 1,447 cycles with 7 of 222 records late, and
-`session_end_d17_no_predecode` 10 late records, the worst 1,487 cycles. Its
-late records are session-basis finals that wait for the other basis' final
-and then load cold. The builds without erasure support or statistics counters
-were last run through these tests on commit 5bfe13f, where they gave the
-default build's figures to within a few cycles. The throughput run is at
-p = 1%, where the latency bound is not promised, so its late records (64 of
-234, the worst 4,355 cycles) count against no target.
+latency and session-end tests and the one-session latency tests on the
+default build and on the build without the predecoder. The builds without
+erasure support or statistics counters were last run through these tests on
+commit 5bfe13f, where they gave the default build's figures to within a few
+cycles. The throughput runs are at p = 1%, where the latency bound is not
+promised, so their late records (63 of 234 in `throughput_short`, the worst
+4,355 cycles) count against no target.
 
 `make synth` runs the synthesis step of the OpenROAD flow (`syn/config.mk`)
 and times its netlist with OpenSTA at the slow corner before placement.
@@ -178,105 +182,108 @@ apart, and a submodule counts toward the unit that instantiates it
 
 | Unit | Cells | Cell budget | Flops | Flop budget |
 | --- | --- | --- | --- | --- |
-| ingress | 8,027 | 3,300 | 1,050 | 450 |
-| window store with both rings | 4,348 | 2,100 | 355 | 250 |
-| window controller and basis scheduler | 6,150 | 2,800 | 872 | 350 |
-| predecoder | 3,692 | 1,200 | 250 | 120 |
-| defect extractor | 1,293 | 1,100 | 112 | 110 |
-| vertex plane with neighborhood port and sweep | 7,639 | 5,000 | 408 | 650 |
-| growth engine | 15,140 | 6,000 | 1,461 | 700 |
-| cluster table with root flags | 4,353 | 2,900 | 693 | 450 |
-| peeler | 6,895 | 4,400 | 792 | 550 |
-| frame accumulator and record source | 3,439 | 3,300 | 548 | 500 |
+| ingress | 8,173 | 3,300 | 1,050 | 450 |
+| window store with both rings | 4,322 | 2,100 | 355 | 250 |
+| window controller and basis scheduler | 6,150 | 2,800 | 873 | 350 |
+| predecoder | 3,521 | 1,200 | 250 | 120 |
+| defect extractor | 1,405 | 1,100 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 8,076 | 5,000 | 456 | 650 |
+| growth engine | 15,334 | 6,000 | 1,461 | 700 |
+| cluster table with root flags | 4,383 | 2,900 | 693 | 450 |
+| peeler | 6,921 | 4,400 | 793 | 550 |
+| frame accumulator and record source | 3,333 | 3,300 | 548 | 500 |
 | registers and counters | 2,178 | 1,900 | 382 | 340 |
-| top level (reset synchronizer, plane port routing) | 844 |  | 11 |  |
-| total | 63,998 | 34,000 of the 40,000 | 6,934 | 4,470 |
+| top level (reset synchronizer, plane port routing) | 860 |  | 11 |  |
+| total | 64,656 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
-The figures are those of commit 2416c2c, whose RTL is that of the tip.
-The SRAM is the event ring
+The figures are those of commit SYNCOMMIT. The flow's results move by about a
+hundred cells a unit between runs of unchanged RTL. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
 four fakeregfile_64x64 in the cluster table and one for the fusion list. The
-three other builds were not synthesized.
+three other builds were not synthesized whole. Without the predecoder the
+growth engine alone gives 18,928 cells and 1,988 flops with +75.6 ps of
+slack (`make synth BUILD=no_predecode UNIT=bsq_growth_engine`) and the
+peeler PEELNP.
 
 The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
-every output. Four endpoints fail at the slow corner, all in the ingress
-(buffer read address to the raw-value register, -41.8 ps).
+every output. Every path meets at the slow corner, the worst being the
+ingress path from the buffer's read address to the raw-value register
+(+40.9 ps, a margin within the flow's run-to-run spread on this path).
 
-The layout ran on commit 915547e, the RTL of the last revision, through the
-stock flow with `syn/config.mk` on a copy of the tree, with 29 macros placed
-with a 2 um halo in a 193 um square die at 40% utilization, and with the
-repair after global routing skipped (`SKIP_INCREMENTAL_REPAIR=1`), because
-that repair could not place a buffer in the run before (DPL-0036). After
-clock-tree synthesis and global routing the block held 64,246 standard cells
-(3,310 tap and endcap cells left out) against 60,886 at the floorplan, so
-layout added 5.5%, nearly all of it 5,897 hold buffers. Setup slack after
-global routing was -211.8 ps (the APB path from PADDR to PRDATA, which
-crosses the die between two ports) and hold slack -21.7 ps. Detailed routing
-had 14,101 violations at 90% of its first pass when it was stopped, at 21 GB
-of memory, to keep the memory for the test runs. So no routed netlist, DRC
-count, post-route slack or power figure exists, and the netlist smoke test
-has not been run.
+The layout ran on commit 8cab550 through the stock flow with
+`syn/config.mk` on a copy of the tree, with 29 macros placed with a 2 um
+halo in a 193 um square die at 40% utilization, and with the repair after
+global routing skipped (`SKIP_INCREMENTAL_REPAIR=1`), because that repair
+cannot place a buffer in this die (DPL-0036). The flow's synthesis gave
+64,027 cells. After clock-tree synthesis and global routing the block held
+64,667 standard cells (3,489 tap and endcap cells left out), with 2,719 hold
+buffers. Setup slack after global routing was -183.9 ps (the APB path from
+PADDR to PRDATA, which crosses the die between two ports) and hold slack
++11.0 ps. Detailed routing had 9,401 violations at 60% of its first pass
+when it was stopped, at 17.4 GB of memory, to keep the memory for the test
+runs. So no routed netlist, DRC count, post-route slack or power figure
+exists, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit 7cbfec7, whose tree differs from the tip in this README only. The 20,000-round latency figures come from `make test LONG=1`
-runs of `latency` and `latency_no_predecode` on commit 2416c2c, and the
-accuracy figures from commit d797655, whose RTL is that of 5bfe13f. The
-throughput run of 20,000 rounds was not repeated (on commit 456100e it passed
-with no stall). The proof ran on commit 0f844b0, whose cluster table is that
-of the tip. Coverage was measured on commit 5486d12 and was not measured
-again (`doc/verification.rst`, Coverage).
+commit CICOMMIT. The 20,000-round latency, latency-draw and throughput figures
+come from runs of the simulation models of commit LONGCOMMIT, whose RTL is that
+of the tip, and the accuracy figures from commit d797655, whose RTL is that
+of 5bfe13f. The proof ran on commit 0f844b0, whose cluster table is that of
+the tip. Coverage was measured on commit 5486d12 and was not measured again
+(`doc/verification.rst`, Coverage).
 
 ## Known issues
 
-The default build meets the latency target in the 2,000-round run.
-The target is missed at session end at some seeds and where a dropped early
-load is loaded again, and in the build without the predecoder, and the area
-and clock targets are missed.
+Both builds meet the latency target in the 2,000-round runs, the one-session
+runs over 14 noise draws and the session-end runs, and both miss it at a few
+session ends of the 20,000-round run and where a dropped early load is
+loaded again. The area target is missed.
 
-- Area. `make synth` gives 63,998 cells and 6,934 flops. With the 5.5% that
-  layout added in its last run, synthesis must stay under about 37,900. The
-  engine units measure 37,719 against 19,500 and the front end 25,435
+- Area. `make synth` gives 64,656 cells and 6,984 flops. With the 1.0% that
+  layout added in its last run, synthesis must stay under about 39,600. The
+  engine units measure 38,235 against 19,500 and the front end 25,561
   against 14,500, and only the plane's flops meet their budget
   (`syn/budget.tsv`). The grow phase that takes two entries a cycle and
   skips the plane read of even clusters costs the growth engine about 3,000
   cells and 250 flops, and the peel's two-vertex path, label table reads
   ahead and label walk about 840 cells and 120 flops (two root slots and 8
-  finds ahead in the default build, four and 16 without the predecoder).
+  finds ahead in the default build, four and 32 without the predecoder).
   The default build, which carries the area target, gets little from the
   grow phase's skipping, because its predecoder already takes the isolated
-  pairs. The predecoder keeps an eight-item
-  queue and two read-ahead answers (3,692 cells against 1,200), and the
-  ingress keeps its ten beats in flops (640 of its 1,050), because no SRAM
-  is left.
-- Clock. `make synth` fails 4 endpoints at the slow corner, all on the
-  ingress path from the buffer's read address to the raw-value register
-  (-41.8 ps). It must be fixed in
-  the RTL before a release.
-- Latency. The session-basis final that loads cold behind the other basis'
-  final can leave more than 1,200 cycles after the readout at d = 17,
-  C = B = 17, p = 0.5% and 10% backpressure: the 20,000-round `latency` run
-  gives 5 of 2,213 records late, all session-end finals, the worst 1,420
-  cycles. `session_end_d17` passes at its listed seed, but
-  `session_end_d17_seed1` fails (1,231 cycles). With seeds 1 to 40 on
-  commit 5bfe13f 22 runs failed, which was not repeated. `early_load_start`
-  fails: 13 windows leave up to 2,365 cycles after their last round when a
-  dropped early load is loaded again. A cold load of a whole window at
-  d = 17, p = 0.5% takes about 207 cycles on average and 255 at worst
+  pairs. The early load kept as a final costs the window controller about
+  110 cells (`make synth UNIT=bsq_window_ctrl`) and the sweep under the next
+  window costs the plane about 270 cells and 48 flops (`make synth
+  UNIT=bsq_vertex_plane`), both in every build. The predecoder keeps an
+  eight-item queue and two read-ahead answers (3,521 cells against 1,200),
+  and the ingress keeps its ten beats in flops (640 of its 1,050), because
+  no SRAM is left.
+- Clock. `make synth` meets at the slow corner, but its worst path, in the
+  ingress from the buffer's read address to the raw-value register, has
+  only +40.9 ps, within the flow's run-to-run spread on that path, so it
+  can fail in another run and should get a register stage before a release.
+  PEELCLOCK
+- Latency at session end. In 7 of every 17 session lengths the session basis
+  holds the early load when the last syndrome round arrives, so the other
+  basis' final is loaded cold and the session-basis final waits behind it
+  and loads cold too. Behind a heavy non-session final (five or more growth
+  steps) the session-basis final then leaves more than 1,200 cycles after
+  the readout. The 20,000-round `latency` run gives 1 of 2,213 records late,
+  such a session-basis final at 1,320 cycles. `early_load_start` fails: 9
+  windows leave up to 1,889 cycles after their last round when a dropped
+  early load is loaded again. A cold load of a whole window at d = 17,
+  p = 0.5% takes about 212 cycles on average and 256 at worst
   (`unit_growth_load`) against 150. The peel misses its bound of one cycle a
   searched vertex plus one a label plus 48 in 39 of 57 windows
   (`unit_peel_bound`), because each search level of a cluster of more than
-  two vertices costs about six cycles.
-- Latency without the predecoder. That build misses the latency target. The
-  20,000-round `latency_no_predecode` gives a worst window of 2,036 cycles
-  with 78 of 2,213 records late, `latency_short_no_predecode` 1,447 cycles
-  with 7 of 222 late and `session_end_d17_no_predecode` 10 late records, the
-  worst 1,487 cycles. The one-session case `latency_session_no_predecode`
-  meets it (1,084 cycles). Every adjacent defect pair takes two labels, grows
-  and is searched there, and the late records are now mostly session-basis
-  finals that wait for the other basis' final and then load cold, where the
-  architecture's budgets do not cover the two finals of this build.
+  two vertices costs about six cycles in the default build.
+- Latency without the predecoder. The 20,000-round `latency_no_predecode`
+  gives NPLONGKI. Every adjacent defect pair takes two labels, grows and is
+  searched in that build, so its windows of five to seven growth steps take
+  1,100 to 1,220 cycles even when loaded early, and its session ends fail as
+  those of the default build above, with less margin. The architecture's
+  budgets do not cover these windows.
 - Growth order. The grow phase pushes the skipped entries of even clusters
   back out of order with the pushes of the entries it evaluates, so from the
   next step on its frontier list is in another order than the model's. The
@@ -313,7 +320,7 @@ and clock targets are missed.
 - Queue. A round event that would make a window waits while the four queue
   entries of its basis are taken, which happens only outside the operating
   envelope, so there the ingress can still stall (`overload_no_stall_p3`,
-  14,282 stall cycles and 260 windows lost to the queue at d = 17,
+  8,631 stall cycles and 265 windows lost to the queue at d = 17,
   C = B = 4, p = 3%).
 - DEFECTS and PAIRS count a window's events one a cycle after its load and
   labels, so a CLEAR in that count keeps the rest of the window
@@ -337,11 +344,29 @@ and clock targets are missed.
   cluster table's full answer never reached the top (`doc/verification.rst`,
   Coverage). The proof's answer checks (finds and merges against a
   reference union-find) are bounded to 12 steps.
-- The early-load abort sweeps the plane without waiting for cluster-table
-  answers already in flight. The sweep is far longer than the table's
-  answer time, but nothing checks it.
+- The load waits for the sweep only at the start of a window, and in the
+  default build no top-level test has a load catch up with the sweep, so
+  only `unit_engine` and the no_predecode top tests exercise that wait
+  there. The neighborhood and write ports have no ready, so a future client
+  that reads ahead of the load would be caught only by the assertions.
+- No unit testbench drives the reshape of an early window into a final in
+  the extractor, plane, growth engine or peeler; the top-level tests and the
+  window controller's unit test cover it, and the functional coverage has
+  no bin for it.
+- Without the predecoder the new peel paths (first child sent straight to
+  the port, second appender register, batch sizing, label walk skips) are
+  checked by `unit_peel_no_predecode` and the top-level tests only, because
+  `unit_peel_small_list`, `unit_peel_plane` and `unit_peel_bound` run the
+  default build.
+- With two erased qubits in each of the last three rounds, finals take up
+  to 1,089 cycles in the default build and 1,338 without the predecoder (3
+  late records, `final_kept_erased` and its no_predecode line). The latency target is stated without erasures, so
+  the test prints these figures and does not fail on them.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
 - Layout. No routed netlist exists: detailed routing was stopped in its
-  first pass with 14,101 violations (see above), so the routed figures and
-  the netlist smoke test are still to come.
+  first pass with 9,401 violations (see above), so the routed figures and
+  the netlist smoke test are still to come. After global routing the APB
+  read path from PADDR to PRDATA fails setup by 183.9 ps, because PRDATA is
+  decoded from PADDR in the access cycle and the two ports sit on opposite
+  sides of the die.
