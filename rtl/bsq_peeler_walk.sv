@@ -270,6 +270,7 @@ module bsq_peeler_walk
   logic [2:0] member_slot;
   logic skip;
   logic need;
+  logic admit;
   logic accept;
   logic squash;
 
@@ -310,7 +311,6 @@ module bsq_peeler_walk
   logic [2:0] slot_first;
   logic [2:0] slot_second;
   logic [5:0] take_rest;
-  logic [5:0] take_third;
   entry_t entry_low;
   entry_t entry_high;
 
@@ -444,7 +444,8 @@ module bsq_peeler_walk
   if (Cfg.predecode) begin : g_no_direct
     assign issue_direct = 1'b0;
   end else begin : g_direct
-    assign issue_direct = accept && take != '0 && !duo && !climb_start && !stop_i && !pause &&
+    assign issue_direct = admit && take != '0 && !duo && !(tree_q && !tree_emit_q && pend && !first) &&
+        !stop_i && !pause &&
         !lookup_busy && !replay_q && !app_valid_q && !read_valid_q && head_q == written_q &&
         !bank_held_i[app_bank];
   end
@@ -518,6 +519,28 @@ module bsq_peeler_walk
   assign preload = WeightW'(({1'b0, weight_max} + 3'd1) >> 1);
   assign bound_wanted = slot_odd_q[cluster] && !slot_bound_q[cluster];
 
+  // Without the predecoder an edge's completeness by g is looked up in a
+  // table of every pair of g values, built from the window's weights, with
+  // the row of the center's g picked once for all slots. The sum and
+  // compare of the other build sit on the path from the answer to the
+  // field write.
+  localparam int unsigned GrowValues = 1 << GrowW;
+  logic [GrowValues-1:0][GrowValues-1:0] reach_space;
+  logic [GrowValues-1:0][GrowValues-1:0] reach_time;
+  logic [GrowValues-1:0] reach_space_row;
+  logic [GrowValues-1:0] reach_time_row;
+
+  always_comb begin
+    for (int c = 0; c < GrowValues; c++) begin
+      for (int g = 0; g < GrowValues; g++) begin
+        reach_space[c][g] = (GrowW + 1)'(c + g) >= (GrowW + 1)'(weight_space_i);
+        reach_time[c][g]  = (GrowW + 1)'(c + g) >= (GrowW + 1)'(weight_time_i);
+      end
+    end
+  end
+  assign reach_space_row = reach_space[center.grow];
+  assign reach_time_row  = reach_time[center.grow];
+
   // The left flag of a slot is not needed, the edge builder derives it
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
@@ -529,12 +552,15 @@ module bsq_peeler_walk
       logic maybe;
       logic known;
       logic doubt;
+      logic [GrowValues-1:0] row;
       slot = nbr_rsp_i.slot[s];
       weight = (s < 4) ? weight_space_i : weight_time_i;
       vertex[s] = slot.kind == SlotVertex;
       bound[s] = slot.kind == SlotBoundary;
       sum = (GrowW + 1)'(center.grow) + (vertex[s] ? (GrowW + 1)'(slot.field.grow) : '0);
-      plain = (vertex[s] || bound[s]) && sum >= (GrowW + 1)'(weight);
+      row = (s < 4) ? reach_space_row : reach_time_row;
+      if (Cfg.predecode) plain = (vertex[s] || bound[s]) && sum >= (GrowW + 1)'(weight);
+      else plain = (vertex[s] && row[slot.field.grow]) || (bound[s] && row[0]);
       maybe = s < 4 && (vertex[s] || bound[s]) && center.erased && (bound[s] || slot.field.erased) &&
           !plain;
       known = (s < 4) ? lookup_valid && ers_known[s%4] : 1'b0;
@@ -597,15 +623,22 @@ module bsq_peeler_walk
   assign code = first ? CodeStart : answer_dir + 3'd1;
   assign pend = center.defect ^ (bound_wanted && bound_hit);
   assign emit = tree_emit_q && !first && center.defect;
-  assign accept = arrive && !skip && !need && !bound_busy && !duo_busy &&
-      (take == '0 || duo || app_free) &&
+  assign admit = arrive && !skip && !need && !bound_busy && !duo_busy &&
       !(tree_q && !tree_emit_q && climb_busy) && (!emit || (edge_room_i && !tree_edge_q));
+  assign accept = admit && (take == '0 || duo || app_free);
   assign squash = arrive && !skip && !accept;
   assign climb_start = accept && tree_q && !tree_emit_q && pend && !first;
 
   // Visit marks: the children, and a start vertex itself. A tree search
   // also writes the parent code and edge bit of the vertex it expands.
-  assign search_wr_valid = accept && (tree_q ? !tree_emit_q : (take != '0 || first));
+  if (Cfg.predecode) begin : g_wr_accept
+    assign search_wr_valid = accept && (tree_q ? !tree_emit_q : (take != '0 || first));
+  end else begin : g_wr_admit
+    // The same condition with the children's room folded in after the
+    // admit, so the write enable does not wait behind the fanout of accept
+    assign search_wr_valid = admit && ((take != '0) ? (duo || app_free) && !tree_emit_q :
+                                                      (tree_q ? !tree_emit_q : first));
+  end
   always_comb begin
     search_wr = '0;
     search_wr.vtx = nbr_rsp_i.vtx;
@@ -720,24 +753,57 @@ module bsq_peeler_walk
     for (int s = 5; s >= 0; s--) begin
       if (take_rest[s]) slot_second = 3'(s);
     end
-    // At least two and at least three children left
-    take_third = take_rest;
-    take_third[slot_second] = 1'b0;
-    app_two = take_rest != '0;
-    app_three = take_third != '0;
+  end
+
+  // At least two and at least three children left. Without the predecoder
+  // these are taken from every pair and triple of the mask, because the
+  // chain through the first and second slot sits on the path from the mask
+  // to the list write enables.
+  if (Cfg.predecode) begin : g_count_chain
+    logic [5:0] take_third;
+
+    always_comb begin
+      take_third = take_rest;
+      take_third[slot_second] = 1'b0;
+    end
+    assign app_two   = take_rest != '0;
+    assign app_three = take_third != '0;
+  end else begin : g_count_flat
+    always_comb begin
+      app_two   = 1'b0;
+      app_three = 1'b0;
+      for (int i = 0; i < 6; i++) begin
+        for (int j = i + 1; j < 6; j++) begin
+          app_two = app_two || (app_take_q[i] && app_take_q[j]);
+          for (int k = j + 1; k < 6; k++) begin
+            app_three = app_three || (app_take_q[i] && app_take_q[j] && app_take_q[k]);
+          end
+        end
+      end
+    end
   end
 
   // The boundary mark takes the write port for one cycle, ahead of the
   // appender
-  assign app_room = written_q[0] ? 2'd1 : 2'd2;
+  assign app_room  = written_q[0] ? 2'd1 : 2'd2;
   assign app_count = (app_room == 2'd2 && app_two) ? 2'd2 : 2'd1;
-  assign app_bank = bank_q ^ written_q[IndexW-1];
-  assign app_try = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
+  assign app_bank  = bank_q ^ written_q[IndexW-1];
+  assign app_try   = app_valid_q && !bank_held_i[app_bank] && !bound_mark_q;
   // The wavefront of a tree search wraps around the list. The children of
   // an entry may overwrite only entries judged up to and including it, so the
   // limit does not depend on how far the judge has moved on meanwhile.
-  assign overflow_now = tree_q && app_try &&
-      32'(written_q) + 32'(app_count) - 32'(app_judged_q) > int'(Cfg.bfs_depth);
+  if (Cfg.predecode) begin : g_overflow_sum
+    assign overflow_now = tree_q && app_try &&
+        32'(written_q) + 32'(app_count) - 32'(app_judged_q) > int'(Cfg.bfs_depth);
+  end else begin : g_overflow_pick
+    // Both sums are formed from flops and the count only selects
+    logic over_one;
+    logic over_two;
+
+    assign over_one = 32'(written_q) + 1 - 32'(app_judged_q) > int'(Cfg.bfs_depth);
+    assign over_two = 32'(written_q) + 2 - 32'(app_judged_q) > int'(Cfg.bfs_depth);
+    assign overflow_now = tree_q && app_try && ((app_count == 2'd2) ? over_two : over_one);
+  end
   assign app_write = app_try && !overflow_now;
   assign app_last = app_write && !((app_room == 2'd2) ? app_three : app_two);
   // Without the predecoder the children of one more answer wait behind the
