@@ -3285,8 +3285,8 @@ the read pointer's lead over the oldest label, and the yield to a waiting
 pair list read uses the walk's registered want, so no label compare or root
 table match reaches the list read enables. With 30 % of the period taken
 outside the unit on each side, the worst path runs from ``nbr_rsp_i``
-through the judge to ``wr_valid_o``, with 55.5 ps of slack, and the next from
-``aux_ready_i`` through the yield to a list read address, with 191.5 ps
+through the judge to ``wr_valid_o``, with 4.8 ps of slack, and the next from
+``aux_ready_i`` through the yield to a list read address, with 142.6 ps
 (``make synth UNIT=bsq_peeler``). The edge of a tree's emit pass is registered
 before the edge queue, and the write of a path walk selects ``wr_o`` from
 its tag compare, so neither waits for the judge.
@@ -3294,11 +3294,28 @@ its tag compare, so neither waits for the judge.
 Without the predecoder the judge also loads the request register of a first
 child and the second appender register, and the read pointer's leap runs
 from the answer table through a priority search of 32 labels into the
-pointer and the offer register. All of these end in flops. There the judge's
-path to ``wr_valid_o`` has -9.2 ps of slack before placement (``make synth
-BUILD=no_predecode UNIT=bsq_peeler``). That slack moved between -154 and 142
-ps across builds that changed only the loads of the judge's outputs, so the
-path needs the same care in layout as in the default build.
+pointer and the offer register. All of these end in flops, and every path
+into the label walk's flops keeps more than 380 ps. That build shortens the two paths to outputs
+that the extra logic had pushed to the limit:
+
+- The judge looks up whether an edge is complete by g in a table of every
+  pair of g values, built from the window's weights, instead of adding and
+  comparing. The row of the center's g is picked once for all six slots.
+- The field write and the first child's request are decided from the
+  answer's admission (every term of accept except the appender's room),
+  with the room folded in afterwards, so they do not wait behind the
+  fanout of accept.
+- The appender's tests for two and three children left are formed from
+  every pair and triple of its mask rather than from its slot chain, and the
+  overflow test of a tree search selects between two sums formed from flops.
+
+The peel is cycle for cycle the same. Before placement the worst path is
+then the judge's path to ``wr_valid_o`` with 81.2 ps of slack, and the
+appender's path to ``list_wr_mask_o`` keeps 162.7 ps (``make synth
+BUILD=no_predecode UNIT=bsq_peeler``). The slack of the judge's path moved
+between -154 and 142 ps across earlier builds that changed only the loads of
+the judge's outputs, so the path needs the same care in layout as in the
+default build.
 
 Verification
 ^^^^^^^^^^^^
@@ -3417,8 +3434,8 @@ one search at a time                                4,304      526     109.7
 searches in flight, first build                     5,825      674     103.4
 searches in flight, two root slots                  5,024      579     83.4
 tree search and path walk                           6,019      674     18.2
-two-vertex clusters and reads ahead (this peeler)   6,825      792     58.3
-this peeler without the predecoder                  13,121     1,509   -9.2
+two-vertex clusters and reads ahead (this peeler)   6,883      793     4.8
+this peeler without the predecoder                  13,181     1,510   81.2
 budget                                              4,500      550
 ==================================================  =========  ======  ==========
 
@@ -3432,13 +3449,12 @@ lookups                                    381 / 70            381 / 70
 reverse pass                               587 / 79            588 / 74
 =========================================  ==================  =================
 
-This peeler misses its cell budget by 2,325 cells and its flop budget by 242
+This peeler misses its cell budget by 2,383 cells and its flop budget by 243
 flops. The row without the predecoder is ``make synth BUILD=no_predecode
 UNIT=bsq_peeler``, where no budget applies. The part figures above are of the builds before the tree search. The
-tree search and the path walk added 995 cells and 95 flops, and the last row
-added 2,046 cells and 293 flops. We measured its sizes one at a time against
-a build with four label table reads ahead, with the mean peel cycles of the
-no-predecode budget point:
+tree search and the path walk added 995 cells and 95 flops. We measured the
+sizes of this peeler one at a time against a build with four label table
+reads ahead, with the mean peel cycles of the no-predecode budget point:
 
 =================================================  ===============  ===========
 Change from four reads ahead (8,375 / 1,002)       Cells / flops    Mean cycles
@@ -3454,8 +3470,8 @@ This peeler is the build with two reads ahead, without the root table's
 start-known flags and with a side queue whose free entry loads every cycle.
 The rest of the last row, about 830 cells and 115 flops, is the two-vertex
 path, the read pointer with its queue and the side queue. The build without
-the predecoder keeps four slots, 32 finds and four reads ahead, because it
-still misses the latency target (see Label walk). The
+the predecoder keeps four slots, 32 finds and four reads ahead, because its
+windows hold about three times as many labels (see Label walk). The
 default build takes 8 finds and two slots, which its windows of about 40
 labels hardly notice: ``top_latency_short`` gives a worst window of 980
 cycles and a mean bfs phase of 114 cycles with them, against 1,002 and 102
@@ -3493,8 +3509,8 @@ bfs and reverse phases of the engine.
 =================================================  ===============  ===============
 Latency test                                       Previous peeler  This peeler
 =================================================  ===============  ===============
-no predecoder, worst latency                       2,464            1,316
-no predecoder, late records                        51               2
+no predecoder, worst latency                       2,464            1,103
+no predecoder, late records                        51               0
 no predecoder, bfs phase mean / largest            442 / 881        163 / 326
 no predecoder, reverse phase mean / largest        55 / 124         18 / 44
 default build, worst latency                       1,041            970
@@ -3502,10 +3518,9 @@ default build, bfs, reverse and tail phase means   123, 36, 139     114, 36, 132
 latency target                                     1,200            1,200
 =================================================  ===============  ===============
 
-The build without the predecoder still misses the target. Its two late
-windows are session-basis finals that wait about 360 cycles for the engine,
-load cold (170 to 180 cycles) and then spend about 400 cycles in growth and
-about 290 in the peel. In a window of the budget point the bfs phase is now
+The build without the predecoder now meets the target in this test, and
+``top_session_end_d17_no_predecode`` gives a worst window of 983 cycles with
+none late. In a window of the budget point the bfs phase is now
 mostly the label walk: about 130 labels, each found one a cycle, and the
 waits for the label table reads that share the plane's port with the search.
 

@@ -1127,6 +1127,9 @@ module bsq_peeler_walk
   a_tree_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tree_q |-> (slot_valid_q & ~(RootSlots'(1) << tree_slot_q)) == '0);
+  // The field write without the predecoder relies on this
+  a_emit_in_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tree_emit_q |-> tree_q);
   a_emit_parent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrive && tree_emit_q && !first |-> {center.erased, center.grow} inside {[3'd1 : 3'd6]});
