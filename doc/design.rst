@@ -3513,8 +3513,8 @@ no predecoder, worst latency                       2,464            1,103
 no predecoder, late records                        51               0
 no predecoder, bfs phase mean / largest            442 / 881        163 / 326
 no predecoder, reverse phase mean / largest        55 / 124         18 / 44
-default build, worst latency                       1,041            970
-default build, bfs, reverse and tail phase means   123, 36, 139     114, 36, 132
+default build, worst latency                       1,041            858
+default build, bfs, reverse and tail phase means   123, 36, 139     114, 36, 125
 latency target                                     1,200            1,200
 =================================================  ===============  ===============
 
