@@ -3295,8 +3295,8 @@ Without the predecoder the judge also loads the request register of a first
 child and the second appender register, and the read pointer's leap runs
 from the answer table through a priority search of 32 labels into the
 pointer and the offer register. All of these end in flops, and every path
-into the label walk's flops keeps more than 380 ps. That build shortens the two paths to outputs
-that the extra logic had pushed to the limit:
+into the label walk's flops keeps more than 380 ps. Two paths to outputs
+are built differently in that build:
 
 - The judge looks up whether an edge is complete by g in a table of every
   pair of g values, built from the window's weights, instead of adding and
@@ -3309,9 +3309,9 @@ that the extra logic had pushed to the limit:
   every pair and triple of its mask rather than from its slot chain, and the
   overflow test of a tree search selects between two sums formed from flops.
 
-The peel is cycle for cycle the same. Before placement the worst path is
-then the judge's path to ``wr_valid_o`` with 81.2 ps of slack, and the
-appender's path to ``list_wr_mask_o`` keeps 162.7 ps (``make synth
+Each form is equivalent to the one the default build uses. Before placement
+the worst path is the judge's path to ``wr_valid_o`` with 81.2 ps of slack,
+and the appender's path to ``list_wr_mask_o`` keeps 162.7 ps (``make synth
 BUILD=no_predecode UNIT=bsq_peeler``). The slack of the judge's path moved
 between -154 and 142 ps across earlier builds that changed only the loads of
 the judge's outputs, so the path needs the same care in layout as in the
