@@ -594,8 +594,13 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
        child's request load and a 32-label priority search on the judge's
        path, which failed the clock before placement (-9.2 ps).
      - moderate
-     - PEEL2_FIX
-     - ``make synth BUILD=no_predecode UNIT=bsq_peeler``.
+     - The judge decides the field write and the first child's request
+       without the appender's room term, looks edge completeness up in a
+       table of both growth counts, and the appender's tests come straight
+       from the child mask. The label walk's skip search was on no failing
+       path. That build's peeler now meets with +81.2 ps.
+     - ``make synth BUILD=no_predecode UNIT=bsq_peeler``, assertion
+       ``a_emit_in_tree``.
    * - Q2
      - The design description gave two different current figures for one
        test, each measured on a partial tree.

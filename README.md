@@ -149,7 +149,7 @@ below the tables.
 | Back-to-back sessions, d = 13 to 17 with one- and two-round sessions between long ones, p = 1%, sink ready every other cycle | no ingress stall | no stall, STALLS 0, no window lost (318 windows) | `make test` (`back_to_back`) |
 | Second invariant, lone defect of a weight-(d-1)/2 chain at every row, side and commit layer, d = 3 to 17, weights of 2 and 3, both builds | no window lost, no logical failure | none lost, residual syndrome and logical parity zero; largest cluster 1,104 vertices, search ring 249 of 256 | `make test` (`unit_model_lone_defect`, `lone_defect_d13`, `lone_defect_d17`, `lone_sweep_d13`, `lone_sweep_d17` and their no_predecode lines) |
 | Accuracy, p = 1%, C = B = d, 40-round sessions, 20,000 rounds at each of d = 5 and 9 | d = 9 at most half the failures of d = 5 | default build 30 and 4, without the predecoder 29 and 4 (500 sessions, 7,500 and 4,000 windows each, none lost) | `make test LONG=1` (`accuracy`, `accuracy_no_predecode`) |
-| Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder NPLONG | `make test LONG=1` (`latency`, `latency_no_predecode`) |
+| Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder 1,498 cycles, 6 late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
 | Throughput, 20,000 rounds | as above | no stall, BUSY 20.1% (2,340 windows); without the predecoder no stall, BUSY 24.3% | `make test LONG=1` (`throughput`; the no_predecode run by hand with the same plusargs) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
 | Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,656 | `make synth` |
@@ -196,7 +196,8 @@ apart, and a submodule counts toward the unit that instantiates it
 | top level (reset synchronizer, plane port routing) | 860 |  | 11 |  |
 | total | 64,656 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
-The figures are those of commit SYNCOMMIT. The flow's results move by about a
+The figures are those of commit c72364a, whose default-build RTL is logically
+that of the tip. The flow's results move by about a
 hundred cells a unit between runs of unchanged RTL. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
@@ -204,7 +205,8 @@ four fakeregfile_64x64 in the cluster table and one for the fusion list. The
 three other builds were not synthesized whole. Without the predecoder the
 growth engine alone gives 18,928 cells and 1,988 flops with +75.6 ps of
 slack (`make synth BUILD=no_predecode UNIT=bsq_growth_engine`) and the
-peeler PEELNP.
+peeler 13,181 cells and 1,510 flops with +81.2 ps (`make synth
+BUILD=no_predecode UNIT=bsq_peeler`).
 
 The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
@@ -228,8 +230,11 @@ exists, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
 commit CICOMMIT. The 20,000-round latency, latency-draw and throughput figures
-come from runs of the simulation models of commit LONGCOMMIT, whose RTL is that
-of the tip, and the accuracy figures from commit d797655, whose RTL is that
+come from runs of the simulation models of commit 3b8e41b (the build without
+the predecoder) and of commit 0c0292b (the default build, whose RTL is
+logically that of the tip, and the throughput run without the predecoder,
+before that build's peeler timing paths were reworked), and the accuracy
+figures from commit d797655, whose RTL is that
 of 5bfe13f. The proof ran on commit 0f844b0, whose cluster table is that of
 the tip. Coverage was measured on commit 5486d12 and was not measured again
 (`doc/verification.rst`, Coverage).
@@ -263,7 +268,8 @@ loaded again. The area target is missed.
   ingress from the buffer's read address to the raw-value register, has
   only +40.9 ps, within the flow's run-to-run spread on that path, so it
   can fail in another run and should get a register stage before a release.
-  PEELCLOCK
+  The default build's peeler, synthesized alone, has +4.8 ps on its judge's
+  path to the plane write (`make synth UNIT=bsq_peeler`), also too little.
 - Latency at session end. In 7 of every 17 session lengths the session basis
   holds the early load when the last syndrome round arrives, so the other
   basis' final is loaded cold and the session-basis final waits behind it
@@ -279,7 +285,11 @@ loaded again. The area target is missed.
   (`unit_peel_bound`), because each search level of a cluster of more than
   two vertices costs about six cycles in the default build.
 - Latency without the predecoder. The 20,000-round `latency_no_predecode`
-  gives NPLONGKI. Every adjacent defect pair takes two labels, grows and is
+  gives a worst window of 1,498 cycles with 6 of 2,213 records late: four
+  session-basis finals (two in sessions whose session basis held the early
+  load at the last syndrome round), a non-session final behind a regular
+  window of seven growth steps, and that window itself at 1,216 cycles.
+  Every adjacent defect pair takes two labels, grows and is
   searched in that build, so its windows of five to seven growth steps take
   1,100 to 1,220 cycles even when loaded early, and its session ends fail as
   those of the default build above, with less margin. The architecture's
