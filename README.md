@@ -137,8 +137,8 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 116 passed, 0 failed, 12 known failures (`dv/tests/known_failures.list`), 9 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 37 active rows: 36 killed, 1 known survivor (row 49); row 83 inactive | `make mutants` |
+| Unit and top-level tests | all pass | 133 passed, 0 failed, 9 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 39 active rows: 38 killed, 1 known survivor (row 49); row 83 inactive, row 97 waived as equivalent | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 1,103 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
 | Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 914 cycles; two noise draws 964 and 1,152 cycles (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
 | As above, 14 noise draws | as above | worst window 1,033 cycles; without the predecoder 1,054 cycles; none late (1,638 windows) | `make test LONG=1` (`latency_session_draws`, `latency_session_draws_no_predecode`) |
@@ -161,7 +161,7 @@ below the tables.
 | Cells added by layout | measured | 64,027 after the flow's synthesis, 64,667 after clock-tree synthesis and global routing (+1.0%, with 2,719 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 170 passed, 0 failed in 4 min 30 s with the build folder and compiler cache of an earlier run (eight jobs). A run from an empty build folder and cache was not timed on this revision | `.ci/run` |
+| CI | about ten minutes | 189 passed, 0 failed in 9 min 2 s with an empty HOME and so an empty compiler cache, in a build folder of an earlier run (eight jobs) | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -229,7 +229,7 @@ runs. So no routed netlist, DRC count, post-route slack or power figure
 exists, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit CICOMMIT. The 20,000-round latency, latency-draw and throughput figures
+commit 7e8b3c8, whose tree differs from the tip in this README only. The 20,000-round latency, latency-draw and throughput figures
 come from runs of the simulation models of commit 3b8e41b (the build without
 the predecoder) and of commit 0c0292b (the default build, whose RTL is
 logically that of the tip, and the throughput run without the predecoder,
@@ -346,9 +346,11 @@ loaded again. The area target is missed.
   bit keeps a full fusion list from being taken for an empty one.
 - Mutant 49 survives its test and is marked known. Mutant 83 makes the
   extractor testbench run into the wall-clock time-out before its cycle
-  watchdog, which is no kill, so it stays inactive. Rows 90 to 93 were drawn
-  over the changed peel and grow files, one of them on the path walk
-  (`bsq_peeler_climb.sv`). No row was drawn over the session table.
+  watchdog, which is no kill, so it stays inactive. Mutant 97 sets a bit
+  that no logic reads and is waived as equivalent (`dv/mutants/row97.eqy`).
+  No row lies over the session table, the reshape of an early window or the
+  sweep under the next window, because the draws over those files fell
+  elsewhere.
 - Coverage was not measured on this revision. On an earlier one it had no
   reset in the label, grow, fusion, search, reverse or tail phases, and the
   cluster table's full answer never reached the top (`doc/verification.rst`,
