@@ -263,7 +263,7 @@ module bsq_growth_label
   logic wr_go;
   aux_req_t aux_req;
 
-  // Without the predecoder the label-table writes go through a queue of four,
+  // Without the predecoder the label-table writes go through a queue of eight,
   // because the plane holds an aux write while its bank is written, and that
   // would hold up every new label behind it. Only label-table writes use it.
   localparam int unsigned AuxQueue = Cfg.predecode ? 0 : 8;
