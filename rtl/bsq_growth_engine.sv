@@ -1,6 +1,7 @@
 // Growth engine: loads a window into the vertex plane, labels its vertices
-// behind the load (two layers behind for the predecoder), and grows the clusters in steps of a grow
-// phase and a fusion phase until no cluster is active. The frontier list is
+// behind the load (two layers behind for the predecoder), and grows the
+// clusters in steps of a grow phase and a fusion phase until no cluster is
+// active. The frontier list is
 // packed into the plane's two list banks and the fusion list has its own
 // register file, which holds the load's candidates a row to a word while the
 // window loads. No plane word is held anywhere. The result goes to the peeler.
@@ -344,9 +345,10 @@ module bsq_growth_engine
   // Candidate store in the fusion list's register file, which is idle during
   // load. Each word holds one row (t, y) that has candidates, with a field of
   // defect and erased slots for each of its eight columns. A candidate waits
-  // at most until two more layers are loaded, so at most three layers of rows (54 at
-  // d = 17) are held while the oldest waits, and the store is never full
-  // then. The load only waits for room while the oldest row can be labelled.
+  // at most until two more layers are loaded, so at most three layers of
+  // rows (54 at d = 17) are held while the oldest waits, and the store is
+  // never full then. The load only waits for room while the oldest row can
+  // be labelled.
   localparam int unsigned LaneW = 5;
   localparam int unsigned StoreAddrW = $clog2(FusionWords);
   localparam int unsigned StoreNumW = StoreAddrW + 1;

@@ -229,8 +229,8 @@ runs. So no routed netlist, DRC count, post-route slack or power figure
 exists, and the netlist smoke test has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit 7e8b3c8, whose tree differs from the tip in this README and one RTL
-comment only. The 20,000-round latency, latency-draw and throughput figures
+commit 7e8b3c8, whose tree differs from the tip in this README and in RTL
+comments only. The 20,000-round latency, latency-draw and throughput figures
 come from runs of the simulation models of commit 3b8e41b (the build without
 the predecoder) and of commit 0c0292b (the default build, whose RTL is
 logically that of the tip, and the throughput run without the predecoder,
