@@ -894,6 +894,19 @@ design review table that the test addresses.
        not ready in every tenth cycle and in no other
      - as ``session_end_d17``
      - R1, D1
+   * - ``session_end_basis_early``, ``session_end_basis_early_no_predecode``
+     - default, no_predecode
+     - the ``session_end_sweep`` conditions on the sessions whose session
+       basis holds its early load at the last syndrome round (28 to 34 and
+       45 to 51 rounds, see below), four noise draws of each length in the
+       Z basis and then in the X basis, after one Z session of 49 rounds on
+       a fixed noise draw. CLEAR is written before each session
+     - the session-end bounds of ``session_end_d17``, every record within
+       1,200 cycles, no stall, and after each session LATE_COUNT and LAT_MAX
+       equal to its late records and worst latency at the ports and the late
+       fault set exactly when one was late. Prints the layers and load cycles
+       of both finals of each session
+     - R1, R15, D1
    * - ``final_kept_layers``, ``final_kept_layers_no_predecode``
      - default, no_predecode
      - the ``session_end_sweep`` conditions with sessions of 1 to 27 and 44
@@ -946,6 +959,27 @@ its record, which the scoreboard compares with the model, and the ports do
 not show it. The load column of the phase table does, because a kept final
 has only its last layers left to load.
 
+``session_end_basis_early`` takes the session ends where the early load at
+the last syndrome round belongs to the session basis. After the last regular
+windows of a session, the engine loads ahead the next window of the basis
+whose countdown is smaller, and at C = B = 17 that is the session basis in
+sessions of 28 to 34 rounds, of 45 to 51 rounds and so on, 7 lengths in
+every 17. The test works the lengths out from the window schedule and that
+rule. With 28 or 45 rounds the load is only in place when the other basis'
+window that became ready one round earlier has left before the last round.
+The last syndrome round drops the load, because the session-basis final
+comes only with the readout, and the other final is loaded cold. The
+session-basis final then starts cold once the other final has left. For
+example, in a Z session of 49 rounds the Z window of layers 17 to 50 is
+loaded early, round 48 makes the X final of layers 27 to 48 ready and drops
+that load, and the Z final of layers 17 to 49 waits after the readout for
+the X final before it loads all 33 layers. The first session of the test is
+this case on a noise draw whose X window of layers 10 to 43 and X final
+each grow in six steps, so the X final is still in the engine well after
+the readout. Every later session takes its noise from the seed, its basis,
+its length and its draw. CLEAR is written before each session, so that
+LATE_COUNT and LAT_MAX hold that session's records only.
+
 The ring guard on the window in the engine is reached with fast rounds.
 ``ring_guard_decode`` sends the nine rounds after the ready round of the
 second session-basis window 20 cycles apart, so the round that reuses the
@@ -995,9 +1029,9 @@ Targets
        readout. The readout comes one round period (600 cycles) after that
        round, so the session-basis final is also held to 1,800 cycles from
        the last syndrome round
-     - ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``
-       and ``latency_short`` in ``make test``, ``latency`` in
-       ``make test LONG=1``
+     - ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``,
+       ``session_end_basis_early`` and ``latency_short`` in ``make test``,
+       ``latency`` in ``make test LONG=1``
    * - throughput
      - one round every 600 cycles at d = 17, C = B = 17, p = 1 %, with no
        stall and no window lost to the ring guard or the queue
@@ -1032,8 +1066,8 @@ unit testbenches also fail when one of their counted cases is never
 reached.
 
 * R1: ``window_ctrl`` (finals and grant order), ``end_on_boundary``,
-  ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``,
-  ``latency_short``, ``latency``
+  ``session_end_d17``, ``session_end_sweep``, ``session_end_basis_early``,
+  ``final_kept_layers``, ``latency_short``, ``latency``
 * R2: ``window_ctrl`` (ring guard), ``latency_short``, ``throughput_short``,
   ``registers``, ``ring_guard_erasure``, ``ring_guard_decode``,
   ``overload_no_stall``, ``pair_ring_guard_growth``, ``pair_ring_guard_peel``
@@ -1055,17 +1089,18 @@ reached.
   the APB assertions
 * R14: ``one_round``, ``final_kept_layers``
 * R15: ``early_load_start``, ``early_load_end``, ``early_load_reset``,
-  ``early_load_distance``, the ``final_kept`` tests. The ports cannot show
-  which window the engine loads early, so a wrong choice is caught only
-  when its cost pushes a record past the latency bound
+  ``early_load_distance``, ``session_end_basis_early``, the ``final_kept``
+  tests. The ports cannot show which window the engine loads early, so a
+  wrong choice is caught only when its cost pushes a record past the
+  latency bound
 * R16: ``first_windows``, ``window_ctrl``
 * S1: ``predecode_row``, ``invariant``, the d = 9 row case of ``model``
 * S2, S3: ``lost_open_bottom``, ``window_ctrl``
 * S4: ``throughput_short``, keep-round checks of ``window_ctrl``
 * S5: ``end_on_boundary``
 * S6: not fixed and not tested
-* D1: ``session_end_d17``, ``session_end_sweep``, ``final_kept_layers``,
-  ``latency_short``, ``latency``, ``early_load_end``
+* D1: ``session_end_d17``, ``session_end_sweep``, ``session_end_basis_early``,
+  ``final_kept_layers``, ``latency_short``, ``latency``, ``early_load_end``
 * D2: ``round_zero_meas``
 * A2: ``pair_claims``. The ports do not show the growth step of a claim.
   The model's count of each window confirms that the placement reaches the

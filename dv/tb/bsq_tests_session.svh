@@ -2,7 +2,7 @@
 
 function automatic bit session_test(string name);
   return name == "latency_session_draws" || name == "session_end_sweep" ||
-      name.substr(0, 10) == "final_kept_";
+      name == "session_end_basis_early" || name.substr(0, 10) == "final_kept_";
 endfunction
 
 // Sink pattern
@@ -126,6 +126,117 @@ task automatic test_session_end_sweep(int unsigned first, int unsigned last);
       planned += s.windows();
     end
   end
+
+  print_latency_verdict();
+  foreach (sessions[i]) begin
+    check_session_end(sessions[i]);
+    print_late(sessions[i]);
+  end
+  if (late_seen != 0 || worst_latency > longint'(lat_bound))
+    fail($sformatf("%0d records over %0d cycles, worst %0d", late_seen, lat_bound, worst_latency));
+  if (u_ctrl.stall_cycles != 0) fail($sformatf("%0d stall cycles on s_axis", u_ctrl.stall_cycles));
+  min_windows = planned;
+endtask
+
+// Session basis early at the end
+// The engine loads ahead the window that will be ready first, which after
+// the last regular windows is the next window of the basis whose countdown
+// is smaller (X on a tie). When that is the session basis, the last
+// syndrome round drops the load, the other final runs, and the
+// session-basis final comes only with the readout. At C = B = 17 these are
+// the sessions of 28 to 34 rounds and of every 17 more.
+function automatic bit basis_early_at_end(bit basis, int unsigned rounds, int unsigned commit,
+                                          int unsigned buffer);
+  int unsigned next_ready[2];
+  for (int b = 0; b < 2; b++) begin
+    win_plan_t plan[$];
+    int unsigned len = commit;
+    lattice::plan_windows(b == int'(basis), rounds, commit, buffer, plan);
+    if (b != int'(basis) && plan.size() == 1) len = (commit + 1) / 2;
+    next_ready[b] = plan[$].first + len + buffer - 1;
+  end
+  if (next_ready[0] == next_ready[1]) return basis == 1'b0;
+  return next_ready[basis] < next_ready[!basis];
+endfunction
+
+// Noise seed of one draw of one session length and basis
+function automatic longint unsigned basis_early_noise(longint unsigned base, bit basis,
+                                                      int unsigned rounds, int unsigned draw);
+  return base ^ 64'h6261_7365_0000_0000 ^ (longint'(basis) << 40) ^ (longint'(rounds) << 24) ^
+      longint'(draw);
+endfunction
+
+// One session from its own noise, with the latency registers cleared first.
+// LATE_COUNT, LAT_MAX and the late fault must then agree with the records
+// at the ports.
+task automatic run_basis_early(tb_session s, longint unsigned noise, string draw);
+  logic [31:0] value;
+  longint worst;
+  int late;
+  u_apb.write_ctrl(1'b1, 1'b1);
+  u_apb.clear_fault(7'h7f);
+  u_ctrl.noise.rng = new(noise);
+  mark_envelope(s);
+  run_session(s);
+  drain();
+
+  worst = session_worst(s, late);
+  $display(
+      "session %0d %s noise 0x%016x: %s, readout %0d cycles after the last round, %s, worst %0d, %0d late",
+      s.id, draw, noise, end_shape(s), readout_gap(s), final_loads(s), worst, late);
+  u_apb.read_late_count(value);
+  if (value != late)
+    fail($sformatf("session %0d: LATE_COUNT %0d, %0d late at the ports", s.id, value, late));
+  u_apb.read_lat_max(value);
+  if (longint'(value) != worst)
+    fail($sformatf("session %0d: LAT_MAX %0d, worst latency at the ports %0d", s.id, value, worst));
+  u_apb.read_fault(value);
+  if (value[FaultLate] != (late != 0))
+    fail($sformatf("session %0d: FAULT 0x%02x with %0d late records", s.id, value, late));
+endtask
+
+// Session ends at the session_end_sweep conditions whose session basis holds
+// its early load at the last syndrome round, `draws` noise draws of every
+// such length from `first` to `last` rounds in the Z basis and then in the X
+// basis, each drained before the next. They follow a Z session of 49 rounds
+// with the noise of draw 31 on seed 1, which leaves the session-basis final
+// late in the build without the predecoder. It runs first, so its records
+// meet the sink pattern at the same cycles whatever the seed.
+task automatic test_session_end_basis_early(int unsigned draws, int unsigned first,
+                                            int unsigned last);
+  tb_session sessions[$];
+  tb_session s;
+  int unsigned lengths[2][$];
+  int unsigned planned = 0;
+  set_traffic(5_000);
+  tready_low_every(10);
+  allowed_lost = 0;
+  for (int b = 0; b < 2; b++) begin
+    string text = "";
+    for (int unsigned rounds = first; rounds <= last; rounds++)
+    if (basis_early_at_end(b[0], rounds, 17, 17)) begin
+      lengths[b].push_back(rounds);
+      text = {text, $sformatf(" %0d", rounds)};
+    end
+    $display("basis %0d holds its early load at the end of sessions of these rounds:%s", b, text);
+    if (lengths[b].size() == 0)
+      fail($sformatf("no session of %0d to %0d rounds in basis %0d", first, last, b));
+  end
+
+  s = new_session(17, 1'b1, 49, 17, 17);
+  run_basis_early(s, basis_early_noise(1, 1'b1, 49, 31), "case");
+  sessions.push_back(s);
+  planned += s.windows();
+
+  for (int b = 1; b >= 0; b--)
+    foreach (lengths[b][i])
+      for (int unsigned draw = 0; draw < draws; draw++) begin
+        longint unsigned noise = basis_early_noise(seed, b[0], lengths[b][i], draw);
+        s = new_session(17, b[0], lengths[b][i], 17, 17);
+        run_basis_early(s, noise, $sformatf("draw %0d", draw));
+        sessions.push_back(s);
+        planned += s.windows();
+      end
 
   print_latency_verdict();
   foreach (sessions[i]) begin
@@ -464,15 +575,18 @@ initial begin
   int unsigned rounds;
   int unsigned first;
   int unsigned last;
+  bit basis_early;
   wait (test_started);
   if (session_test(test_name)) begin
-    if (!$value$plusargs("DRAWS=%d", draws)) draws = 14;
+    basis_early = test_name == "session_end_basis_early";
+    if (!$value$plusargs("DRAWS=%d", draws)) draws = basis_early ? 4 : 14;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 1_000;
-    if (!$value$plusargs("FIRST=%d", first)) first = 17;
-    if (!$value$plusargs("LAST=%d", last)) last = 50;
+    if (!$value$plusargs("FIRST=%d", first)) first = basis_early ? 28 : 17;
+    if (!$value$plusargs("LAST=%d", last)) last = basis_early ? 51 : 50;
     case (test_name)
       "latency_session_draws": test_latency_session_draws(draws, rounds);
       "session_end_sweep": test_session_end_sweep(first, last);
+      "session_end_basis_early": test_session_end_basis_early(draws, first, last);
       "final_kept_layers": test_final_kept_ends(EndClean, 1'b1);
       "final_kept_erased": test_final_kept_ends(EndErased, 1'b0);
       "final_kept_malformed": test_final_kept_ends(EndMalformed, 1'b0);

@@ -16,7 +16,7 @@ model still fails.
 | `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
 | `bsq_tests_stream.svh` | back-to-back session and CLEAR tests, included by `bsq_tests.svh` |
 | `bsq_tests_engine.svh` | the one-session latency test and the pair, growth, reset and ring-guard cases built from error layouts, included by `bsq_tests.svh` |
-| `bsq_tests_session.svh` | one-session latency over several noise draws, session ends of every length with the readout a round after the last syndrome round, and the session ends around an early load kept as the final, included by `bsq_tests_engine.svh` |
+| `bsq_tests_session.svh` | one-session latency over several noise draws, session ends of every length with the readout a round after the last syndrome round, session ends whose session basis holds its early load at the last syndrome round, and the session ends around an early load kept as the final, included by `bsq_tests_engine.svh` |
 | `bsq_tb_pkg.sv` | random source, lattice helpers, nibble code, window schedule, noise model, error layouts, record and APB types |
 | `bsq_ctrl_bfm.sv` | controller model and syndrome stream sender |
 | `bsq_sink_bfm.sv` | record sink with random backpressure or a beat every other cycle, and holds at a record's header, at its status beat or on every beat for tests that place a record in time |
@@ -50,8 +50,8 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall`, `high_rate_d17`, `latency_session` and `latency_session_draws` (default 1,000), and of `back_to_back` (default 2,000) |
 | `+ERASE_PPM=n` | erasure flags of `erasure_rate_d17` in parts per million of the data qubits (default 1,000) |
 | `+COMMIT=n`, `+WEIGHT=n` | C = B and both edge weights of `overload_no_stall` (defaults 4 and 2, the weight 2 or 3) |
-| `+DRAWS=n` | noise draws of `latency_session_draws` (default 14), each a session of `+ROUNDS` rounds |
-| `+FIRST=n`, `+LAST=n` | shortest and longest session of `session_end_sweep` in syndrome rounds (defaults 17 and 50) |
+| `+DRAWS=n` | noise draws of `latency_session_draws` (default 14), each a session of `+ROUNDS` rounds, and of each session length of `session_end_basis_early` (default 4) |
+| `+FIRST=n`, `+LAST=n` | shortest and longest session of `session_end_sweep` in syndrome rounds (defaults 17 and 50), and the range from which `session_end_basis_early` takes its lengths (defaults 28 and 51) |
 | `+LONG` | marks the 20,000-round runs in the list, ignored by the simulation |
 
 Built with `+define+BSQ_ENGINE_PHASE`, the testbench samples the top's
@@ -181,6 +181,10 @@ All tests run with assertions on and random initial state.
 | `clear_events` | default | CLEAR completing from three cycles before to three after an ingress stall cycle of six uncompressed back-to-back d = 17 rounds after reset, and around the acceptance of the status beat of a decoded and of a lost record with LAT_BOUND 1, WINDOWS, LOST, LATE_COUNT and STALLS against the events after the CLEAR edge, LAT_LAST and LAT_MAX off the meeting edge |
 | `latency_short_no_predecode`, `latency_no_predecode`, `session_end_d17_no_predecode` | no_predecode | the latency and session-end bodies on the build without the predecoder |
 | `latency_session`, `latency_session_no_predecode` | default, no_predecode | one session of 1,000 rounds at d = 17, C = B = 17, p = 0.5 %, 10 % backpressure, the readout 600 to 1,200 cycles after the last round, every record within 1,200 cycles |
+| `latency_session_draws_short`, `latency_session_draws` and their no_predecode lines | default, no_predecode | the `latency_session` conditions over several sessions of 1,000 rounds, each with its own noise draw and readout gap, the basis alternating (two draws, or 14 on another seed in the long run), the readout gap, late records and both finals printed for each draw |
+| `session_end_sweep`, `session_end_sweep_no_predecode` | default, no_predecode | d = 17, C = B = 17, p = 0.5 %, sessions of 17 to 50 rounds in the Z basis and then in the X basis, each drained before the next, the readout 600 cycles after the last round, the sink not ready in every tenth cycle and in no other, the session-end bounds of `session_end_d17` |
+| `session_end_basis_early`, `session_end_basis_early_no_predecode` | default, no_predecode | the `session_end_sweep` conditions on the sessions whose session basis holds its early load at the last syndrome round (28 to 34 and 45 to 51 rounds of each basis), four noise draws each, after a Z session of 49 rounds whose noise leaves its session-basis final late without the predecoder; the session-end bounds, every record within 1,200 cycles, and LATE_COUNT, LAT_MAX and the late fault of each session against its records |
+| `final_kept_layers`, `final_kept_erased`, `final_kept_malformed`, `final_kept_next`, `final_kept_reset` and their no_predecode lines | default, no_predecode | session ends around an early load kept as the final (1 to 27 and 44 to 62 rounds, or a short list of them) at the `session_end_sweep` conditions, clean, with erased qubits in the last three rounds, with a short last round, with the next session started right after the readout, and with a reset in growth or search of either final |
 | `pair_windows`, `pair_windows_no_predecode` | default, no_predecode | d = 17 and 9, weights 2 and 3, no noise, windows of both bases full of isolated time and space pairs, at the seams, on the side columns and the first and last rows, joined by or touching erased edges, two defects two edges apart, and lone defects with pairs in reach, each layout thinned until the model decodes every window within the capacities |
 | `pair_growth`, `pair_growth_no_predecode` | default, no_predecode | a lone defect far from the boundaries grows for three or more steps while dozens of groups wait, with and without a pair in its reach that must grow again, d = 17 and 9, the four weight pairs, the shape checked on the model's decode of window 0 first |
 | `pair_reset`, `pair_reset_no_predecode` | default, no_predecode | reset in growth and then in the search of such windows, then a full session |
@@ -212,6 +216,12 @@ Other limits of the testbench:
 * The non-session basis is only checked against the true error in strict
   tests, because its open top lets a correct decoder leave a residual syndrome
   near the end of a session.
+* The phase table marks a window as loaded early (`tail`) when the engine is
+  in its load or label phase in the cycle that accepts the window's last
+  packet. A final that starts right after the last syndrome round drops an
+  early load of the session basis is marked so too, although it loads cold,
+  so the kind column and the early-load count of `early_cold` can count it as
+  early. Its load column still shows the cold load.
 * The accuracy test counts a session without a valid observable against d = 9
   and not against d = 5, and it fails when d = 5 shows no failure at all,
   because the comparison then decides nothing.
