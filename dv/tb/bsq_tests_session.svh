@@ -159,12 +159,19 @@ function automatic bit basis_early_at_end(bit basis, int unsigned rounds, int un
   return next_ready[basis] < next_ready[!basis];
 endfunction
 
-// Noise seed of one draw of one session length and basis
-function automatic longint unsigned basis_early_noise(longint unsigned base, bit basis,
-                                                      int unsigned rounds, int unsigned draw);
-  return base ^ 64'h6261_7365_0000_0000 ^ (longint'(basis) << 40) ^ (longint'(rounds) << 24) ^
-      longint'(draw);
+// Noise seed of one draw of one session length and basis. The draw is kept
+// clear of the low bits, so that seeds next to each other do not share
+// draws.
+function automatic longint unsigned basis_early_noise(int unsigned basis, int unsigned rounds,
+                                                      int unsigned draw);
+  return seed ^ 64'h6261_7365_0000_0000 ^ (longint'(basis) << 40) ^ (longint'(rounds) << 24) ^
+      (longint'(draw) << 44);
 endfunction
+
+// Noise of the first Z session of 49 rounds. Its X window of layers 10 to
+// 43 and its X final grow in six steps each, so the X final holds the
+// engine well after the readout.
+localparam longint unsigned BasisEarlyCaseNoise = 64'h6261_7265_3100_001e;
 
 // One session from its own noise, with the latency registers cleared first.
 // LATE_COUNT, LAT_MAX and the late fault must then agree with the records
@@ -198,10 +205,9 @@ endtask
 // Session ends at the session_end_sweep conditions whose session basis holds
 // its early load at the last syndrome round, `draws` noise draws of every
 // such length from `first` to `last` rounds in the Z basis and then in the X
-// basis, each drained before the next. They follow a Z session of 49 rounds
-// with the noise of draw 31 on seed 1, which leaves the session-basis final
-// late in the build without the predecoder. It runs first, so its records
-// meet the sink pattern at the same cycles whatever the seed.
+// basis, each drained before the next. They follow the Z session of 49
+// rounds on BasisEarlyCaseNoise. It runs first, so its records meet the sink
+// pattern at the same cycles whatever the seed.
 task automatic test_session_end_basis_early(int unsigned draws, int unsigned first,
                                             int unsigned last);
   tb_session sessions[$];
@@ -224,14 +230,14 @@ task automatic test_session_end_basis_early(int unsigned draws, int unsigned fir
   end
 
   s = new_session(17, 1'b1, 49, 17, 17);
-  run_basis_early(s, basis_early_noise(1, 1'b1, 49, 31), "case");
+  run_basis_early(s, BasisEarlyCaseNoise, "case");
   sessions.push_back(s);
   planned += s.windows();
 
   for (int b = 1; b >= 0; b--)
     foreach (lengths[b][i])
       for (int unsigned draw = 0; draw < draws; draw++) begin
-        longint unsigned noise = basis_early_noise(seed, b[0], lengths[b][i], draw);
+        longint unsigned noise = basis_early_noise(b, lengths[b][i], draw);
         s = new_session(17, b[0], lengths[b][i], 17, 17);
         run_basis_early(s, noise, $sformatf("draw %0d", draw));
         sessions.push_back(s);
