@@ -114,6 +114,7 @@ module bsq_growth_engine
   localparam int unsigned CountW = 11;
   localparam int unsigned FusionWords = fusion_words(Cfg);
   localparam int unsigned FrontierCap = frontier_cap(Cfg);
+  localparam int unsigned FusionCap = int'(Cfg.fusion_depth);
   localparam int unsigned AppLanes = entries_per_word(Cfg);
   localparam int unsigned PushInputs = push_inputs(Cfg);
   localparam logic [3:0] SyncTag = 4'b1000;
@@ -218,6 +219,19 @@ module bsq_growth_engine
   logic lab_aux_busy;
   logic lab_discard;
   logic lab_load_hold;
+  logic lab_nbr_valid;
+  nbr_req_t lab_nbr;
+  logic lab_drop;
+  logic lab_grown_any;
+  logic lab_deferred_any;
+  logic [CountW-1:0] lab_load_fusion;
+
+  // Step 1 done at load. With deferred entries the step still runs, and
+  // step1_q marks its grow phase and holds back its step event, which went
+  // out when the labels were done.
+  logic step1_q;
+  logic step1_counted;
+  logic [CountW-1:0] drops_q;
 
   // Frontier list
   logic [PushInputs-1:0] fr_push_valid;
@@ -512,7 +526,9 @@ module bsq_growth_engine
       .merge_req_t(merge_req_t),
       .update_t   (update_t),
       .wr_t       (wr_t),
-      .aux_req_t  (aux_req_t)
+      .aux_req_t  (aux_req_t),
+      .nbr_req_t  (nbr_req_t),
+      .nbr_rsp_t  (nbr_rsp_t)
   ) u_label (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -520,10 +536,14 @@ module bsq_growth_engine
       .basis_i        (desc_q.basis),
       .distance_i     (desc_q.cfg.distance),
       .commit_layers_i(desc_q.commit_layers),
+      .num_layers_i   (desc_q.num_layers),
+      .open_bottom_i  (desc_q.open_bottom),
+      .open_top_i     (desc_q.open_top),
       .weight_space_i (desc_q.cfg.weight_space),
       .weight_time_i  (desc_q.cfg.weight_time),
       .layers_ended_i (layers_ended_q),
       .load_done_i    (load_done_q),
+      .sweep_busy_i   (sweep_busy_i),
       .discard_i      (lab_discard),
       .cand_valid_i   (lab_cand_valid),
       .cand_ready_o   (lab_cand_ready),
@@ -552,8 +572,16 @@ module bsq_growth_engine
       .aux_valid_o    (aux_valid_o),
       .aux_ready_i    (aux_ready_i),
       .aux_req_o      (aux_req_o),
+      .nbr_valid_o    (lab_nbr_valid),
+      .nbr_req_o      (lab_nbr),
+      .nbr_valid_i    (nbr_valid_i),
+      .nbr_rsp_i      (nbr_rsp_i),
       .push_valid_o   (lab_push_valid),
       .push_entry_o   (lab_push),
+      .drop_o         (lab_drop),
+      .grown_any_o    (lab_grown_any),
+      .deferred_any_o (lab_deferred_any),
+      .load_fusion_o  (lab_load_fusion),
       .labels_o       (labels),
       .pairs_o        (pairs),
       .pair_o         (lab_pair),
@@ -757,7 +785,9 @@ module bsq_growth_engine
       .run_i           (gr_run),
       .abort_i         (abort_q),
       .start_i         (gr_start),
-      .frontier_count_i(occupancy_q),
+      .first_step_i    (step1_q),
+      .fusion_init_i   (step1_q ? lab_load_fusion : '0),
+      .frontier_count_i(step1_q ? occupancy_q + drops_q : occupancy_q),
       .basis_i         (desc_q.basis),
       .weight_space_i  (desc_q.cfg.weight_space),
       .weight_time_i   (desc_q.cfg.weight_time),
@@ -867,6 +897,8 @@ module bsq_growth_engine
       uf_update_valid_o = lab_update_valid;
       wr_valid_o        = lab_wr_valid;
       wr_o              = lab_wr;
+      nbr_valid_o       = lab_nbr_valid;
+      nbr_req_o         = lab_nbr;
     end
     if (state_q == StGrow || state_q == StDrain) begin
       uf_find_valid_o = gr_find_valid;
@@ -946,8 +978,10 @@ module bsq_growth_engine
 
   always_comb begin
     lost_now = LostNone;
+    if (loading && label_done && int'(lab_load_fusion) > FusionCap) lost_now = LostFrontier;
     if (loading && lab_lost != LostNone) lost_now = lab_lost;
-    if (loading && lab_push_valid && int'(occupancy_q) >= FrontierCap) lost_now = LostFrontier;
+    if (loading && (lab_push_valid || lab_drop) && int'(occupancy_q) + int'(drops_q) >= FrontierCap)
+      lost_now = LostFrontier;
     if (gr_run && gr_lost) lost_now = LostFrontier;
     if (fs_run && fs_lost) lost_now = LostFrontier;
     if (abort_q) lost_now = LostNone;
@@ -1025,6 +1059,8 @@ module bsq_growth_engine
       step_ok_q        <= 1'b0;
       step_begun_q     <= 1'b0;
       occupancy_q      <= '0;
+      drops_q          <= '0;
+      step1_q          <= 1'b0;
       abort_q          <= 1'b0;
       abandoned_seen_q <= 1'b0;
       hold_q           <= HoldNone;
@@ -1087,6 +1123,17 @@ module bsq_growth_engine
       // Frontier occupancy: pushes in, entries taken out
       occupancy_q <= occupancy_q + CountW'($countones(fr_push_valid)) - CountW'(fr_eval);
       if (state_q == StIdle) occupancy_q <= '0;
+
+      // Vertices grown at load that step 1 drops count against the frontier
+      // list through the load and step 1, as in the model until step 1
+      // reaches them. They all lie in the last row, so it reaches them last.
+      if (state_q == StIdle) drops_q <= '0;
+      else if (loading && lab_drop) drops_q <= drops_q + 1'b1;
+
+      if (step1_counted && lab_deferred_any) step1_q <= 1'b1;
+      if (state_q == StIdle || (state_q == StGrow && state_d != StGrow) ||
+          (state_q == StStep && state_d == StSyncWait))
+        step1_q <= 1'b0;
     end
   end
 
@@ -1135,6 +1182,9 @@ module bsq_growth_engine
   // count in hand stays below two windows' worth.
   logic [10:0] pairs_left_q;
 
+  assign step1_counted = loading && label_done && !load_abort_i && !abort_q && lab_grown_any &&
+      lost_q == LostNone && lab_lost == LostNone;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pairs_left_q <= '0;
     else begin
@@ -1155,8 +1205,9 @@ module bsq_growth_engine
     event_d = '0;
     event_d.fault_clusters = lost_now == LostClusters && lost_q == LostNone;
     event_d.fault_frontier = lost_now == LostFrontier && lost_q == LostNone;
-    event_d.growth_step = (sync_ok && (step_begun_q || step_begin)) ||
-        (step_begin && sync_sent_q && step_ok_q);
+    event_d.growth_step = ((sync_ok && (step_begun_q || step_begin)) ||
+                           (step_begin && sync_sent_q && step_ok_q)) && !step1_q ||
+        step1_counted;
     event_d.pair = pairs_left_q != '0;
   end
 

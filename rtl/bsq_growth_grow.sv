@@ -29,6 +29,9 @@ module bsq_growth_grow
     input  logic                                     run_i,
     input  logic                                     abort_i,
     input  logic                                     start_i,
+    // Step 1 after growth at load, and the fusion entries found at load
+    input  logic                                     first_step_i,
+    input  logic        [    CountW-1:0]             fusion_init_i,
     input  logic        [    CountW-1:0]             frontier_count_i,
     input  logic                                     basis_i,
     input  logic        [   WeightW-1:0]             weight_space_i,
@@ -313,6 +316,8 @@ module bsq_growth_grow
   logic e_advance;
   logic e_squash;
   logic e_query;
+  logic e_fresh;
+  logic e_grows;
 
   // Write stage
   logic w_valid_q;
@@ -374,6 +379,7 @@ module bsq_growth_grow
   // of the vertex it reached and the fusion phase needs no plane read. The
   // labels are kept beside the queue, for every slot of the entry.
   localparam bit AppLabels = !Cfg.predecode;
+  localparam bit LoadGrown = !Cfg.predecode;
 
   short_label_t [5:0] w_lab_q;
   short_label_t [AppDepth-1:0][5:0] aq_lab_q;
@@ -457,6 +463,14 @@ module bsq_growth_grow
     ers_match = ers_known && ers_vtx_q == e_vtx;
     ers_edge = ers_match ? ers_mask_q & ers_need : '0;
 
+    // Without the predecoder, step 1 after growth at load meets entries that
+    // already grew there and pushes them back unchanged. A later slot's
+    // vertex that grew at load has not grown yet in the model's order, so
+    // the push-back decision takes its g as 0. Its edge is still acted on
+    // here, because that vertex did not see this one grow.
+    e_fresh = LoadGrown && first_step_i && g_before != '0;
+    e_grows = e_active && !e_fresh;
+
     acted = '0;
     absorb = '0;
     append = '0;
@@ -465,13 +479,17 @@ module bsq_growth_grow
       automatic logic [2:0] weight;
       automatic logic [2:0] other;
       automatic logic now;
+      automatic logic now_in_order;
       automatic logic done_before;
       weight = (s < 4) ? (ers_edge[s%4] ? 3'd0 : 3'(weight_space_i)) : 3'(weight_time_i);
       other = nbr_vertex[s] ? 3'(nbr_g[s]) : 3'd0;
       now = 3'(g_new) + other >= weight;
+      now_in_order = now;
+      if (LoadGrown && first_step_i && (s == 2 || s == 3 || s == 5))
+        now_in_order = 3'(g_new) >= weight;
       done_before = g_before != '0 && 3'(g_before) + other >= weight;
       if (nbr_vertex[s] || nbr_bnd[s]) begin
-        if (!now) all_complete = 1'b0;
+        if (!now_in_order) all_complete = 1'b0;
         acted[s] = now && !done_before;
       end
       if (acted[s]) begin
@@ -726,8 +744,8 @@ module bsq_growth_grow
       if (w_done) begin
         w_valid_q <= e_advance && !e_bnd_root;
         w_first_q <= e_advance && !e_bnd_root;
-        w_upd_q   <= e_advance && e_active && absorb != '0;
-        w_app_q   <= (e_advance && e_active) ? append : '0;
+        w_upd_q   <= e_advance && e_grows && absorb != '0;
+        w_app_q   <= (e_advance && e_grows) ? append : '0;
       end else begin
         w_first_q <= 1'b0;
         if (aq_push) w_app_q <= '0;
@@ -754,7 +772,7 @@ module bsq_growth_grow
 
       // Counts for the capacity checks
       if (start_i) begin
-        fusion_q <= '0;
+        fusion_q <= LoadGrown ? fusion_init_i : '0;
       end else begin
         fusion_q <= fusion_q + CountW'(app_count);
       end
@@ -814,16 +832,20 @@ module bsq_growth_grow
       w_idx_q     <= e_idx;
       w_rho_q     <= e_rho;
       w_root_q    <= short_label_t'(e_root);
-      w_g_q       <= e_active ? g_new : g_before;
-      w_grew_q    <= e_active && g_new != g_before;
-      w_self_q    <= !e_active || !all_complete;
-      w_push_n_q  <= 3'(!e_active || !all_complete) + (e_active ? 3'($countones(absorb)) : 3'd0);
-      w_abs_q     <= e_active ? absorb : '0;
+      w_g_q       <= e_grows ? g_new : g_before;
+      w_grew_q    <= e_grows && g_new != g_before;
+      w_self_q    <= !e_grows || !all_complete;
+      w_push_n_q  <= 3'(!e_grows || !all_complete) + (e_grows ? 3'($countones(absorb)) : 3'd0);
+      w_abs_q     <= e_grows ? absorb : '0;
       w_app_bnd_q <= nbr_bnd;
       w_commit_q  <= commit;
       for (int s = 0; s < 6; s++) w_lab_q[s] <= short_label_t'(nbr_label[s]);
     end
   end
+
+  // The step 1 inputs are left over with the predecoder
+  logic unused_step;
+  assign unused_step = ^{first_step_i, fusion_init_i};
 
   logic unused_answer;
   // The response's vertex is checked against the read slot in simulation only

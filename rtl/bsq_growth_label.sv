@@ -7,7 +7,9 @@
 // answer is decided. The label write waits a cycle when the load writes the
 // same plane bank. Labels of erased vertices of the row above are kept in
 // a row buffer, because the plane's read port belongs to the predecoder
-// during load.
+// during load. Without the predecoder a defect with no erased slot also
+// takes its first growth with its label, and a read of its neighborhood
+// unites it with the earlier neighbors that grew the same way.
 module bsq_growth_label
   import bsq_pkg::*;
   import bsq_growth_pkg::*;
@@ -20,6 +22,8 @@ module bsq_growth_label
     parameter type update_t = uf_update_t,
     parameter type wr_t = vp_wr_t,
     parameter type aux_req_t = vp_aux_req_t,
+    parameter type nbr_req_t = vp_nbr_req_t,
+    parameter type nbr_rsp_t = vp_nbr_rsp_t,
     localparam int unsigned LabelW = int'(Cfg.label_w),
     localparam int unsigned EntryW = LabelW + IdxW
 ) (
@@ -29,10 +33,14 @@ module bsq_growth_label
     input  logic                     basis_i,
     input  logic       [  DistW-1:0] distance_i,
     input  logic       [WinLenW-1:0] commit_layers_i,
+    input  logic       [WinLenW-1:0] num_layers_i,
+    input  logic                     open_bottom_i,
+    input  logic                     open_top_i,
     input  logic       [WeightW-1:0] weight_space_i,
     input  logic       [WeightW-1:0] weight_time_i,
     input  logic       [   LayerW:0] layers_ended_i,
     input  logic                     load_done_i,
+    input  logic                     sweep_busy_i,
     input  logic                     discard_i,
     // Candidates from the list
     input  logic                     cand_valid_i,
@@ -65,9 +73,18 @@ module bsq_growth_label
     output logic                     aux_valid_o,
     input  logic                     aux_ready_i,
     output aux_req_t                 aux_req_o,
-    // Frontier push
+    // Neighborhood reads of vertices grown at load
+    output logic                     nbr_valid_o,
+    output nbr_req_t                 nbr_req_o,
+    input  logic                     nbr_valid_i,
+    input  nbr_rsp_t                 nbr_rsp_i,
+    // Frontier push, or a vertex grown at load that step 1 would drop
     output logic                     push_valid_o,
     output logic       [ EntryW-1:0] push_entry_o,
+    output logic                     drop_o,
+    output logic                     grown_any_o,
+    output logic                     deferred_any_o,
+    output logic       [       10:0] load_fusion_o,
     output logic       [        9:0] labels_o,
     output logic       [        9:0] pairs_o,
     output logic                     pair_o,
@@ -177,6 +194,8 @@ module bsq_growth_label
   logic wr_done_q;
   logic orphan_q;
   logic finish;
+  logic lg_q;
+  logic drop_q;
 
   // Geometry of the judged vertex
   item_t item;
@@ -237,12 +256,73 @@ module bsq_growth_label
   logic is_new;
   short_label_t label_d;
 
+  // Growth at load, without the predecoder. A defect with no erased slot is
+  // a singleton that step 1 grows to g = 1, so it takes that growth with its
+  // label. With weights of 2 or more the growth completes only the edges of
+  // weight 2 to earlier neighbors grown the same way, and those unions go
+  // out at load from the neighborhood read of the vertex. It stays on the
+  // frontier list unless every edge it has is complete then, which can only
+  // happen in row d of a closed top layer, and that case is judged here from
+  // two rows of flags. Such a vertex next to a deferred one is deferred too,
+  // because step 1 would judge it after that neighbor grows.
+  localparam bit LoadGrow = !Cfg.predecode;
+  localparam int unsigned GroupDepth = 8;
+  localparam int unsigned GroupW = $clog2(GroupDepth);
+
+  typedef struct packed {
+    logic              valid;
+    logic [LayerW-1:0] t;
+    logic [Cols-1:0]   grown;
+    logic [Cols-1:0]   deferred;
+  } flag_row_t;
+
+  flag_row_t row_above_q;
+  flag_row_t row_last_q;
+  flag_row_t row_prev_q;
+  flag_row_t below_row;
+  logic lg_item;
+  logic lg_top;
+  logic [1:0] up_grown;
+  logic [1:0] up_ok;
+  logic below_grown;
+  logic below_deferred;
+  logic below_ok;
+  logic near_deferred;
+  logic lg_d;
+  logic drop_d;
+  logic lg_room;
+  logic [LayerW-1:0] t_below;
+
+  always_comb begin
+    t_below = item.vtx.t - LayerW'(1);
+    below_row = (row_last_q.valid && row_last_q.t == t_below) ? row_last_q : row_prev_q;
+    lg_item = LoadGrow && item.defect && item.erased_slots == '0 && weight_space_i >= 2'd2 &&
+        weight_time_i >= 2'd2;
+    lg_top = YW'(item.vtx.y) == YW'(distance_i) && !open_top_i &&
+        (LayerW + 1)'(item.vtx.t) + (LayerW + 1)'(1) == (LayerW + 1)'(num_layers_i);
+    near_deferred = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      automatic logic same_layer = row_above_q.valid && row_above_q.t == item.vtx.t;
+      up_grown[s] = same_layer && row_above_q.grown[up_x[s]];
+      up_ok[s] = slot_vertex[s] && up_grown[s] && weight_space_i == 2'd2;
+      if (slot_vertex[s] && same_layer && row_above_q.deferred[up_x[s]]) near_deferred = 1'b1;
+    end
+    below_grown = item.vtx.t != '0 && below_row.valid && below_row.t == t_below &&
+        below_row.grown[item.vtx.x];
+    below_deferred = item.vtx.t != '0 && below_row.valid && below_row.t == t_below &&
+        below_row.deferred[item.vtx.x];
+    below_ok = (item.vtx.t == '0) ? !open_bottom_i : below_grown && weight_time_i == 2'd2;
+    if (below_deferred) near_deferred = 1'b1;
+    lg_d   = lg_item && !(lg_top && near_deferred);
+    drop_d = lg_d && lg_top && up_ok == 2'b11 && below_ok;
+  end
+
   assign is_pair = judge.pair != PairNone;
   assign is_new = !is_pair && up_erased == '0;
   assign label_d = up_erased[0] ? up_label[0] : up_erased[1] ? up_label[1] :
       short_label_t'(labels_q);
   assign decide = judge_valid && (state_q == StIdle || finish) && !orphan_q && !discard_i &&
-      lost_q == LostNone;
+      lost_q == LostNone && lg_room;
   assign lost_cluster = decide && is_new && int'(labels_q) >= ClusterCap;
   // Without the predecoder no pair is ever judged and the cap is zero
   /* verilator lint_off UNSIGNED */
@@ -278,15 +358,45 @@ module bsq_growth_label
 
   assign aux_want = pair_q ? first_q : new_q;
 
+  // Unions of vertices grown at load, a group of up to three per vertex in
+  // slot order, and a table request of the label stage waits behind them
+  logic [GroupDepth-1:0][LabelW-1:0] grp_root_q;
+  logic [GroupDepth-1:0][2:0][LabelW-1:0] grp_label_q;
+  logic [GroupDepth-1:0][2:0] grp_left_q;
+  logic [GroupW-1:0] grp_head_q;
+  logic [GroupW:0] grp_count_q;
+  logic grp_valid;
+  logic [1:0] grp_slot;
+  logic grp_take;
+  logic grp_pop;
+  logic own_merge_valid;
+  merge_req_t grp_merge;
+
+  // A request once offered stays offered, so the label stage's own request
+  // goes first unless a union was offered and not taken
+  logic grp_hold_q;
+  logic own_request;
+
   always_comb begin
-    alloc_valid_o = state_q == StAct && !pair_q && new_q && !table_done_q;
+    own_request = state_q == StAct && !pair_q && (!table_done_q || (join_q && !merge_done_q));
+    grp_valid = LoadGrow && grp_count_q != '0 && (grp_hold_q || !own_request);
+    grp_slot = grp_left_q[grp_head_q][0] ? 2'd0 : grp_left_q[grp_head_q][1] ? 2'd1 : 2'd2;
+    grp_merge = '0;
+    grp_merge.label_a = label_t'(grp_root_q[grp_head_q]);
+    grp_merge.label_b = label_t'(grp_label_q[grp_head_q][grp_slot]);
+    grp_take = grp_valid && merge_ready_i;
+    grp_pop = grp_take && (grp_left_q[grp_head_q] & ~(3'b001 << grp_slot)) == '0;
+  end
+
+  always_comb begin
+    alloc_valid_o = state_q == StAct && !pair_q && new_q && !table_done_q && !grp_valid;
     alloc_o = '0;
     alloc_o.attr.size = ClusterSizeW'(1);
     alloc_o.attr.parity = defect_q;
     alloc_o.attr.boundary = boundary_q;
     alloc_o.attr.commit = commit_q;
 
-    update_valid_o = state_q == StAct && !pair_q && !new_q && !table_done_q;
+    update_valid_o = state_q == StAct && !pair_q && !new_q && !table_done_q && !grp_valid;
     update_o = '0;
     update_o.label = label_t'(label_q);
     update_o.add_size = 2'd1;
@@ -295,10 +405,12 @@ module bsq_growth_label
     update_o.set_commit = commit_q;
 
     // One table request a cycle: the union follows the update
-    merge_valid_o = state_q == StAct && join_q && table_done_q && !merge_done_q;
+    own_merge_valid = state_q == StAct && join_q && table_done_q && !merge_done_q && !grp_valid;
+    merge_valid_o = own_merge_valid || grp_valid;
     merge_o = '0;
     merge_o.label_a = label_t'(label_q);
     merge_o.label_b = label_t'(other_q);
+    if (grp_valid) merge_o = grp_merge;
 
     aux_req = '0;
     aux_req.write = 1'b1;
@@ -325,16 +437,18 @@ module bsq_growth_label
     wr_o = '0;
     wr_o.vtx = vtx_q;
     wr_o.center_en.label = 1'b1;
-    wr_o.center_en.grow = pair_q;
+    wr_o.center_en.grow = pair_q || lg_q;
     wr_o.value.label = pair_q ? label_mark(Cfg, int'(partner_q)) : label_t'(label_q);
-    wr_o.value.grow = (partner_q == SlotBelow || partner_q == SlotAbove) ? half_up(weight_time_i) :
+    wr_o.value.grow = lg_q ? GrowW'(1) :
+        (partner_q == SlotBelow || partner_q == SlotAbove) ? half_up(weight_time_i) :
         half_up(weight_space_i);
 
-    push_valid_o = state_q == StAct && a_first_q && !pair_q;
+    push_valid_o = state_q == StAct && a_first_q && !pair_q && !drop_q;
     push_entry_o = {label_q, vtx_to_idx(vtx_q)};
+    drop_o = state_q == StAct && a_first_q && drop_q;
 
     table_go = (alloc_valid_o && alloc_ready_i) || (update_valid_o && update_ready_i);
-    merge_go = merge_valid_o && merge_ready_i;
+    merge_go = own_merge_valid && merge_ready_i;
     aux_go = (AuxQueue > 0) ? state_q == StAct && aux_want && !aux_done_q && auxq_room :
         !orphan_q && aux_valid_o && aux_ready_i;
     auxq_push = AuxQueue > 0 && aux_go;
@@ -351,10 +465,157 @@ module bsq_growth_label
   end
 
   assign labels_o = 10'(labels_q);
-  assign pairs_o = 10'(pairs_q);
-  assign pair_o = finish && pair_q && first_q;
-  assign lost_o = lost_q;
-  assign busy_o = state_q == StAct || in_flight_q != '0;
+  assign pairs_o  = 10'(pairs_q);
+  assign pair_o   = finish && pair_q && first_q;
+  assign lost_o   = lost_q;
+  // Reads of vertices grown at load wait in order from the cycle the vertex
+  // has finished, so its allocation is ahead of its unions in the table. A
+  // read also takes the word of the layer above, so while the sweep runs it
+  // waits until the load has ended that layer, which the sweep had cleared.
+  logic [GroupDepth-1:0][$bits(vtx_t)-1:0] rd_vtx_q;
+  logic [GroupW-1:0] rd_head_q;
+  logic [GroupW:0] rd_count_q;
+  vtx_t rd_head;
+  logic rd_valid;
+  logic [VpNbrLatency-1:0] rd_flight_q;
+  logic rsp_mine;
+  logic [2:0] rsp_mask;
+  logic [2:0][LabelW-1:0] rsp_label;
+  logic [10:0] load_fusion_q;
+  logic grown_any_q;
+  logic deferred_any_q;
+
+  assign rsp_mine = LoadGrow && rd_flight_q[VpNbrLatency-1];
+
+  always_comb begin
+    rd_head = rd_vtx_q[rd_head_q];
+    rd_valid = LoadGrow && rd_count_q != '0 && (!sweep_busy_i || load_done_i ||
+        (LayerW + 1)'(rd_head.t) + (LayerW + 1)'(2) <= layers_ended_i);
+    nbr_valid_o = rd_valid;
+    nbr_req_o = '0;
+    nbr_req_o.vtx = rd_head;
+    for (int k = 0; k < 3; k++) begin
+      automatic int s = (k == 2) ? 4 : k;
+      automatic logic [WeightW-1:0] weight = (k == 2) ? weight_time_i : weight_space_i;
+      rsp_mask[k] = nbr_rsp_i.slot[s].kind == SlotVertex && nbr_rsp_i.slot[s].field.grow != '0 &&
+          weight == 2'd2;
+      rsp_label[k] = short_label_t'(nbr_rsp_i.slot[s].field.label);
+    end
+    lg_room = !LoadGrow || int'(grp_count_q) + int'(rd_count_q) + $countones(rd_flight_q) +
+        int'(state_q == StAct && lg_q) < GroupDepth;
+  end
+
+  assign grown_any_o = grown_any_q;
+  assign deferred_any_o = deferred_any_q;
+  assign load_fusion_o = load_fusion_q;
+
+  if (LoadGrow) begin : g_load_grow
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_head_q         <= '0;
+        rd_count_q        <= '0;
+        grp_hold_q        <= 1'b0;
+        rd_flight_q       <= '0;
+        grp_head_q        <= '0;
+        grp_count_q       <= '0;
+        load_fusion_q     <= '0;
+        grown_any_q       <= 1'b0;
+        deferred_any_q    <= 1'b0;
+        row_above_q.valid <= 1'b0;
+        row_last_q.valid  <= 1'b0;
+        row_prev_q.valid  <= 1'b0;
+      end else if (clear_i) begin
+        rd_count_q        <= '0;
+        grp_hold_q        <= 1'b0;
+        rd_flight_q       <= '0;
+        grp_count_q       <= '0;
+        load_fusion_q     <= '0;
+        grown_any_q       <= 1'b0;
+        deferred_any_q    <= 1'b0;
+        row_above_q.valid <= 1'b0;
+        row_last_q.valid  <= 1'b0;
+        row_prev_q.valid  <= 1'b0;
+      end else begin
+        if (rd_valid) rd_head_q <= rd_head_q + 1'b1;
+        rd_count_q  <= rd_count_q + (GroupW + 1)'(finish && lg_q) - (GroupW + 1)'(rd_valid);
+        grp_hold_q  <= grp_valid && !merge_ready_i;
+        rd_flight_q <= {rd_flight_q[VpNbrLatency-2:0], nbr_valid_o};
+        if (grp_pop) grp_head_q <= grp_head_q + 1'b1;
+        grp_count_q <= grp_count_q + (GroupW + 1)'(rsp_mine && rsp_mask != '0) -
+            (GroupW + 1)'(grp_pop);
+        if (rsp_mine) load_fusion_q <= load_fusion_q + 11'($countones(rsp_mask));
+        if (accept && lg_d) grown_any_q <= 1'b1;
+        if (accept && !lg_d) deferred_any_q <= 1'b1;
+
+        // Flags of rows d-1 and d, for the vertices of row d
+        if (accept && YW'(item.vtx.y) + YW'(1) == YW'(distance_i)) begin
+          if (!row_above_q.valid || row_above_q.t != item.vtx.t) begin
+            row_above_q <= '{
+                valid: 1'b1,
+                t: item.vtx.t,
+                grown: Cols'(lg_d) << item.vtx.x,
+                deferred: Cols'(!lg_d) << item.vtx.x
+            };
+          end else begin
+            row_above_q.grown[item.vtx.x] <= lg_d;
+            row_above_q.deferred[item.vtx.x] <= !lg_d;
+          end
+        end
+        if (accept && YW'(item.vtx.y) == YW'(distance_i)) begin
+          if (!row_last_q.valid || row_last_q.t != item.vtx.t) begin
+            row_prev_q <= row_last_q;
+            row_last_q <= '{
+                valid: 1'b1,
+                t: item.vtx.t,
+                grown: Cols'(lg_d) << item.vtx.x,
+                deferred: Cols'(!lg_d) << item.vtx.x
+            };
+          end else begin
+            row_last_q.grown[item.vtx.x] <= lg_d;
+            row_last_q.deferred[item.vtx.x] <= !lg_d;
+          end
+        end
+      end
+    end
+
+    // The read's vertex, tag and center flags are not needed
+    logic unused_rsp;
+    assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
+
+    always_ff @(posedge clk_i) begin
+      if (finish && lg_q) rd_vtx_q[rd_head_q+GroupW'(rd_count_q)] <= vtx_q;
+      if (rsp_mine && rsp_mask != '0) begin
+        automatic logic [GroupW-1:0] tail = grp_head_q + GroupW'(grp_count_q);
+        grp_root_q[tail]  <= short_label_t'(nbr_rsp_i.center.label);
+        grp_label_q[tail] <= rsp_label;
+        grp_left_q[tail]  <= rsp_mask;
+      end
+      if (grp_take && !grp_pop) grp_left_q[grp_head_q][grp_slot] <= 1'b0;
+    end
+  end else begin : g_no_load_grow
+    logic unused_load_grow;
+    assign rd_head_q = '0;
+    assign rd_count_q = '0;
+    assign grp_hold_q = 1'b0;
+    assign rd_vtx_q = '0;
+    assign rd_flight_q = '0;
+    assign grp_head_q = '0;
+    assign grp_count_q = '0;
+    assign grp_root_q = '0;
+    assign grp_label_q = '0;
+    assign grp_left_q = '0;
+    assign load_fusion_q = '0;
+    assign grown_any_q = 1'b0;
+    assign deferred_any_q = 1'b0;
+    assign row_above_q = '0;
+    assign row_last_q = '0;
+    assign row_prev_q = '0;
+    assign unused_load_grow = ^{nbr_valid_i, nbr_rsp_i, num_layers_i, open_bottom_i, open_top_i,
+                                rsp_mask, rsp_label, rsp_mine, grp_pop, drop_d};
+  end
+
+  assign busy_o = state_q == StAct || in_flight_q != '0 || rd_count_q != '0 || rd_flight_q != '0 ||
+      grp_count_q != '0;
   assign aux_busy_o = AuxQueue > 0 && auxq_count_q != '0;
 
   logic unused_item;
@@ -459,6 +720,8 @@ module bsq_growth_label
       boundary_q <= boundary;
       commit_q <= commit;
       partner_q <= judge.partner;
+      lg_q <= lg_d;
+      drop_q <= drop_d;
       if (pend_valid_q) row_label_q[pend_x_q] <= pend_label_q;
       pend_x_q <= item.vtx.x;
       pend_label_q <= label_d;
@@ -476,6 +739,54 @@ module bsq_growth_label
       alloc_valid_o |-> int'(label_q) < ClusterCap);
   a_one_vertex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == StIdle || finish);
+  if (LoadGrow) begin : g_load_grow_checks
+    // The drop judged from the row flags against the read of the vertex
+    logic [VpNbrLatency-1:0] drop_flight_q;
+    logic drop_wait_q[$];
+    logic rsp_drop;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || clear_i) begin
+        drop_wait_q.delete();
+        drop_flight_q <= '0;
+      end else begin
+        automatic logic issued = 1'b0;
+        if (rd_valid) issued = drop_wait_q.pop_front();
+        if (finish && lg_q) drop_wait_q.push_back(drop_q);
+        drop_flight_q <= {drop_flight_q[VpNbrLatency-2:0], issued};
+      end
+    end
+
+    always_comb begin
+      rsp_drop = 1'b1;
+      for (int s = 0; s < 6; s++) begin
+        automatic logic [WeightW-1:0] weight = (s >= 4) ? weight_time_i : weight_space_i;
+        if (s == 2 || s == 3 || s == 5) begin
+          if (nbr_rsp_i.slot[s].kind != SlotAbsent) rsp_drop = 1'b0;
+        end else if (nbr_rsp_i.slot[s].kind == SlotBoundary ||
+                     (nbr_rsp_i.slot[s].kind == SlotVertex &&
+                      !(nbr_rsp_i.slot[s].field.grow != '0 && weight == 2'd2))) begin
+          rsp_drop = 1'b0;
+        end
+      end
+    end
+
+    a_read_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_mine |-> nbr_valid_i &&
+        nbr_rsp_i.vtx == $past(
+        rd_head, VpNbrLatency
+    ));
+    a_drop_as_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+        rsp_mine |-> rsp_drop == drop_flight_q[VpNbrLatency-1]);
+    a_group_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_mine && rsp_mask != '0 |-> int'(grp_count_q) < GroupDepth);
+    a_one_table_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {alloc_valid_o, update_valid_o, merge_valid_o}
+    ));
+  end
   a_write_off_load_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go && load_wr_valid_i |-> plane_bank(
       load_wr_vtx_i

@@ -1251,6 +1251,64 @@ module tb_growth;
     w.events[t][frame_bit(y, x)] = 1'b1;
   endfunction
 
+  // Windows whose first step the build without the predecoder takes at load:
+  // a weight-2 edge between two defects, row d of a closed top layer, where
+  // a defect can have every edge complete after its first growth, the same
+  // next to a deferred vertex, and fusion entries past the list at load
+  task automatic load_growth_runs();
+    bsq_window w;
+
+    w = new(5, 1'b1, 1, 1, 1'b0, 1'b1, 40);
+    defect_at(w, 0, 2, 1);
+    defect_at(w, 0, 3, 1);
+    run_window("diagonal pair", w, 60);
+
+    for (int top = 0; top < 2; top++) begin
+      w = new(5, 1'b1, 1, 1, 1'b0, top[0], 40);
+      defect_at(w, 0, 4, 0);
+      defect_at(w, 0, 4, 1);
+      defect_at(w, 0, 5, 0);
+      run_window(top ? "row d below an open top" : "row d below a closed top", w, 61 + top);
+    end
+
+    w = new(5, 1'b1, 2, 2, 1'b0, 1'b0, 40);
+    defect_at(w, 1, 4, 0);
+    defect_at(w, 1, 4, 1);
+    defect_at(w, 1, 5, 0);
+    defect_at(w, 0, 5, 0);
+    run_window("row d of two closed layers", w, 63);
+    if (w.work.step_fusion[0] != 3) begin
+      $display("ERROR row d of two closed layers: model step 1 has %0d fusion entries, not 3",
+               w.work.step_fusion[0]);
+      errors++;
+    end
+
+    if (Cfg.erasure) begin
+      w = new(5, 1'b1, 1, 1, 1'b0, 1'b0, 40);
+      defect_at(w, 0, 4, 0);
+      defect_at(w, 0, 4, 1);
+      defect_at(w, 0, 5, 0);
+      w.set_erased_frame(0, 3, 1);
+      run_window("row d next to an erased vertex", w, 64);
+    end
+
+    // Every stabilizer a defect: three layers fit the labels but not the
+    // fusion list, four do not fit the labels
+    for (int layers = 3; layers <= 4; layers++) begin
+      w = new(17, 1'b0, layers, layers, 1'b0, 1'b0, 40);
+      for (int t = 0; t < layers; t++) begin
+        for (int y = 0; y <= 17; y++) begin
+          for (int x = 0; x < stab_cols(17); x++) defect_at(w, t, y, x);
+        end
+      end
+      run_window($sformatf("all defects in %0d layers", layers), w, 65 + layers);
+      if (!Cfg.predecode && w.lost != ((layers == 3) ? LostFrontier : LostClusters)) begin
+        $display("ERROR all defects in %0d layers: model lost %0d", layers, w.lost);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic directed_runs();
     bsq_window w;
 
@@ -1676,6 +1734,10 @@ module tb_growth;
       directed_runs();
       busy_ports = 1'b1;
       directed_runs();
+      busy_ports = 1'b0;
+      load_growth_runs();
+      busy_ports = 1'b1;
+      load_growth_runs();
       busy_ports = 1'b0;
     end
 
