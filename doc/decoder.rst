@@ -293,6 +293,37 @@ counts can show the differences above. A window whose frontier or fusion list
 ends within an entry of its capacity can then be lost by the block and not by
 the model, or the reverse. No test has shown such a difference.
 
+Step 1 at load. Without the predecoder the block takes most of step 1 while
+it loads the window. A defect that touches no erased edge is a singleton
+cluster of parity 1 at the start of step 1, so it grows to g = 1. With
+weights of 2 or 3 that growth completes only the edges of weight 2 to
+earlier vertices in (t, y, x) order that grew the same way. It absorbs
+nothing and completes no boundary edge. The block therefore writes g = 1
+with the vertex's label, unites it with those earlier neighbors in slot
+order, and leaves it on the list unless every edge it has is complete. That
+happens only in row d of a closed top layer. We call every other labelled
+vertex deferred, and a vertex of that row next to a deferred one is deferred
+as well. When a window has no deferred vertex its step 1 is then complete,
+with the same unions in the same order and the same next list, and the
+engine starts at step 2. Otherwise the grow phase of step 1 runs over the
+whole list. An entry grown at load is pushed back unchanged, and a deferred
+entry judges its push-back with the later neighbors grown at load still at g
+= 0, as in list order, while it appends the fusion entries of those edges
+itself. Membership, g, the entries of the next list and the number of fusion
+entries of step 1 are then those of the model. The unions of step 1 are
+applied in another order, so which label becomes a root can differ, and with
+it the fusion entries of later steps (see Order within a step). The fusion-
+list capacity of step 1 is judged on all its entries, those found at load
+included, and a window that passes it at load is lost with reason 3 when the
+load ends without an earlier loss. A vertex grown at load that step 1 drops
+is never on the block's list, but it counts against the frontier list until
+step 1 ends. All such vertices lie in the last row of the window, so the
+count is the model's until step 1 reaches that row. A deferred vertex of
+that row that absorbs a vertex after the first dropped one can be judged
+against a count that is higher than the model's by the vertices dropped
+before it, so a window whose frontier list is that close to its capacity
+there can be lost by the block and not by the model.
+
 Weights and the second invariant. With space and time weights of 2 or 3,
 every error of weight up to (d-1)/2 inside a window is corrected, which is
 the second invariant. With a weight of 1 a whole edge completes in one

@@ -1799,7 +1799,8 @@ evaluating. The work is split over five submodules:
 Module                     Work
 =========================  =====================================================
 ``bsq_growth_engine``      load register, phase control, port sharing, result
-``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer
+``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer,
+                           growth at load without the predecoder
 ``bsq_growth_list``        packed list on one or two banks, used twice
 ``bsq_growth_grow``        grow phase, two entries a cycle, one read a cycle
 ``bsq_growth_fuse``        fusion phase, one fusion-list entry a cycle
@@ -1987,6 +1988,65 @@ one cycle an item, and these windows hold 119 to 169 items, so no load at
 one item a cycle meets 150 cycles for the worst of them. The figures above
 leave out the defect extractor, which offers the items (see Defect
 extractor).
+
+Growth at load
+^^^^^^^^^^^^^^
+
+Without the predecoder the neighborhood port is idle during load, and the
+label stage uses it to take the first grow step of most vertices while the
+window loads (see *Boneset-QEC decoding algorithm*, Growth, Step 1 at load).
+A judged vertex grows at load when it is a defect with no erased slot and
+both weights are 2 or more. Its label write then also sets g = 1, so the
+write costs nothing extra. Once the vertex has finished in the act stage,
+its table allocation has been taken, and its vertex goes into a read queue
+of eight. The queue reads one center a cycle, in order. The answer's slots
+0, 1 and 4 name the earlier neighbors, and each one that shows g = 1 across
+an edge of weight 2 gives a union of the two labels. Slots 2, 3 and 5 are
+never used for a union, because the plane corrects an answer for writes made
+after the read, so a later vertex can already show its g there.
+
+The unions of one vertex form a group of up to three, kept in slot order in
+a queue of eight groups, and the head group sends one union a cycle on the
+table's merge port. The label stage's own request goes first, unless a union
+is already on offer, because an offered request is never withdrawn. A
+vertex is decided only while the two queues, the reads in flight and the
+vertex in the act stage together hold fewer than eight, so a group always
+finds room. The unions leave in vertex order and slot order, which is the
+order of the fusion list of step 1, so the table gives the same roots.
+
+A read also takes the plane word of the layer above. While the sweep still
+runs, the head of the read queue waits until the load has ended that layer,
+whose items the load took only once the sweep had cleared it. After the
+sweep, reads go out at once.
+
+Whether a vertex stays on the frontier list is decided when it is judged,
+without the read. It can have every edge complete only in row d of a closed
+top layer, and then only when both up slots are vertices that grew at load
+with ws = 2, and the slot below is absent or such a vertex with wt = 2. The
+label stage keeps three rows of flags for this, each with its layer: row d-1
+of the newest layer seen and row d of the two newest. A flag pair says
+whether the vertex grew at load or was labelled otherwise (deferred). Such a
+vertex is not pushed, and ``drop_o`` tells the engine, which counts it
+against the frontier list as if it had been pushed. A row-d vertex of a
+closed top layer with a deferred earlier neighbor is deferred itself,
+because step 1 would take it after that neighbor grows. An assertion
+compares the decision with the read of the vertex.
+
+When the labels are done, the engine looks at two flags of the label stage.
+If any vertex grew at load, step 1 is counted at once (the growth-step
+event). If no vertex was deferred as well, the engine goes straight to the
+sync find of step 2. Otherwise step 1's grow phase runs with the first-step
+flag. In that phase an entry whose g is already 1 is pushed back unchanged,
+and a deferred entry takes the g of its slots 2, 3 and 5 as 0 for its own
+push-back, while it still acts on those edges. The grow phase's fusion
+count starts from the unions found at load, and a count past the fusion
+list at load loses the window with reason 3 once the labels are done, so
+that a label overflow later in the load still gives reason 2. The dropped
+vertices stay in the frontier count through step 1.
+
+The queues and the row flags take about 450 flops in the build without the
+predecoder. In the default build the predecoder owns the port, every one of
+these signals is a constant, and the label stage is unchanged.
 
 Packed lists
 ^^^^^^^^^^^^
@@ -2339,7 +2399,8 @@ early load are not counted twice. The defect event is left to the defect
 extractor, which keeps the count of an aborted load out of it the same way.
 The growth-step event is raised once a step's grow phase has started and its
 sync answer has shown an active cluster, so a grow phase that is stopped is
-not counted.
+not counted. Step 1 taken at load is counted when the labels are done (see
+Growth at load).
 
 Connection
 ^^^^^^^^^^

@@ -1059,8 +1059,6 @@ module bsq_growth_engine
       step_ok_q        <= 1'b0;
       step_begun_q     <= 1'b0;
       occupancy_q      <= '0;
-      drops_q          <= '0;
-      step1_q          <= 1'b0;
       abort_q          <= 1'b0;
       abandoned_seen_q <= 1'b0;
       hold_q           <= HoldNone;
@@ -1123,18 +1121,32 @@ module bsq_growth_engine
       // Frontier occupancy: pushes in, entries taken out
       occupancy_q <= occupancy_q + CountW'($countones(fr_push_valid)) - CountW'(fr_eval);
       if (state_q == StIdle) occupancy_q <= '0;
-
-      // Vertices grown at load that step 1 drops count against the frontier
-      // list through the load and step 1, as in the model until step 1
-      // reaches them. They all lie in the last row, so it reaches them last.
-      if (state_q == StIdle) drops_q <= '0;
-      else if (loading && lab_drop) drops_q <= drops_q + 1'b1;
-
-      if (step1_counted && lab_deferred_any) step1_q <= 1'b1;
-      if (state_q == StIdle || (state_q == StGrow && state_d != StGrow) ||
-          (state_q == StStep && state_d == StSyncWait))
-        step1_q <= 1'b0;
     end
+  end
+
+  if (!Cfg.predecode) begin : g_step1
+    // Vertices grown at load that step 1 drops count against the frontier
+    // list through the load and step 1, as in the model until step 1
+    // reaches them. They all lie in the last row, so it reaches them last.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drops_q <= '0;
+        step1_q <= 1'b0;
+      end else begin
+        if (state_q == StIdle) drops_q <= '0;
+        else if (loading && lab_drop) drops_q <= drops_q + 1'b1;
+
+        if (step1_counted && lab_deferred_any) step1_q <= 1'b1;
+        if (state_q == StIdle || (state_q == StGrow && state_d != StGrow) ||
+            (state_q == StStep && state_d == StSyncWait))
+          step1_q <= 1'b0;
+      end
+    end
+  end else begin : g_no_step1
+    logic unused_step1;
+    assign drops_q = '0;
+    assign step1_q = 1'b0;
+    assign unused_step1 = lab_deferred_any;
   end
 
   always_ff @(posedge clk_i) begin

@@ -266,7 +266,9 @@ module bsq_growth_label
   // two rows of flags. Such a vertex next to a deferred one is deferred too,
   // because step 1 would judge it after that neighbor grows.
   localparam bit LoadGrow = !Cfg.predecode;
-  localparam int unsigned GroupDepth = 8;
+  localparam int unsigned ReadDepth = 8;
+  localparam int unsigned ReadW = $clog2(ReadDepth);
+  localparam int unsigned GroupDepth = 4;
   localparam int unsigned GroupW = $clog2(GroupDepth);
 
   typedef struct packed {
@@ -470,11 +472,12 @@ module bsq_growth_label
   assign lost_o   = lost_q;
   // Reads of vertices grown at load wait in order from the cycle the vertex
   // has finished, so its allocation is ahead of its unions in the table. A
-  // read also takes the word of the layer above, so while the sweep runs it
-  // waits until the load has ended that layer, which the sweep had cleared.
-  logic [GroupDepth-1:0][$bits(vtx_t)-1:0] rd_vtx_q;
-  logic [GroupW-1:0] rd_head_q;
-  logic [GroupW:0] rd_count_q;
+  // read goes out only when its group will find room. It also takes the
+  // word of the layer above, so while the sweep runs it waits until the
+  // load has ended that layer, which the sweep had cleared.
+  logic [ReadDepth-1:0][$bits(vtx_t)-1:0] rd_vtx_q;
+  logic [ReadW-1:0] rd_head_q;
+  logic [ReadW:0] rd_count_q;
   vtx_t rd_head;
   logic rd_valid;
   logic [VpNbrLatency-1:0] rd_flight_q;
@@ -489,8 +492,9 @@ module bsq_growth_label
 
   always_comb begin
     rd_head = rd_vtx_q[rd_head_q];
-    rd_valid = LoadGrow && rd_count_q != '0 && (!sweep_busy_i || load_done_i ||
-        (LayerW + 1)'(rd_head.t) + (LayerW + 1)'(2) <= layers_ended_i);
+    rd_valid = LoadGrow && rd_count_q != '0 && int'(grp_count_q) + $countones(rd_flight_q) <
+        GroupDepth && (!sweep_busy_i || load_done_i ||
+                       (LayerW + 1)'(rd_head.t) + (LayerW + 1)'(2) <= layers_ended_i);
     nbr_valid_o = rd_valid;
     nbr_req_o = '0;
     nbr_req_o.vtx = rd_head;
@@ -501,8 +505,7 @@ module bsq_growth_label
           weight == 2'd2;
       rsp_label[k] = short_label_t'(nbr_rsp_i.slot[s].field.label);
     end
-    lg_room = !LoadGrow || int'(grp_count_q) + int'(rd_count_q) + $countones(rd_flight_q) +
-        int'(state_q == StAct && lg_q) < GroupDepth;
+    lg_room = !LoadGrow || int'(rd_count_q) + int'(state_q == StAct && lg_q) < ReadDepth;
   end
 
   assign grown_any_o = grown_any_q;
@@ -537,7 +540,7 @@ module bsq_growth_label
         row_prev_q.valid  <= 1'b0;
       end else begin
         if (rd_valid) rd_head_q <= rd_head_q + 1'b1;
-        rd_count_q  <= rd_count_q + (GroupW + 1)'(finish && lg_q) - (GroupW + 1)'(rd_valid);
+        rd_count_q  <= rd_count_q + (ReadW + 1)'(finish && lg_q) - (ReadW + 1)'(rd_valid);
         grp_hold_q  <= grp_valid && !merge_ready_i;
         rd_flight_q <= {rd_flight_q[VpNbrLatency-2:0], nbr_valid_o};
         if (grp_pop) grp_head_q <= grp_head_q + 1'b1;
@@ -583,7 +586,11 @@ module bsq_growth_label
     assign unused_rsp = ^{nbr_valid_i, nbr_rsp_i};
 
     always_ff @(posedge clk_i) begin
-      if (finish && lg_q) rd_vtx_q[rd_head_q+GroupW'(rd_count_q)] <= vtx_q;
+      if (accept) begin
+        lg_q   <= lg_d;
+        drop_q <= drop_d;
+      end
+      if (finish && lg_q) rd_vtx_q[rd_head_q+ReadW'(rd_count_q)] <= vtx_q;
       if (rsp_mine && rsp_mask != '0) begin
         automatic logic [GroupW-1:0] tail = grp_head_q + GroupW'(grp_count_q);
         grp_root_q[tail]  <= short_label_t'(nbr_rsp_i.center.label);
@@ -594,6 +601,8 @@ module bsq_growth_label
     end
   end else begin : g_no_load_grow
     logic unused_load_grow;
+    assign lg_q = 1'b0;
+    assign drop_q = 1'b0;
     assign rd_head_q = '0;
     assign rd_count_q = '0;
     assign grp_hold_q = 1'b0;
@@ -720,8 +729,6 @@ module bsq_growth_label
       boundary_q <= boundary;
       commit_q <= commit;
       partner_q <= judge.partner;
-      lg_q <= lg_d;
-      drop_q <= drop_d;
       if (pend_valid_q) row_label_q[pend_x_q] <= pend_label_q;
       pend_x_q <= item.vtx.x;
       pend_label_q <= label_d;

@@ -303,11 +303,34 @@ module tb_engine;
     return r;
   endfunction
 
-  function automatic bit same_rsp(vp_nbr_rsp_t a, vp_nbr_rsp_t b);
-    if (a.vtx != b.vtx || a.tag != b.tag || a.center != b.center) return 1'b0;
+  // The plane does not correct an answer for the load's writes, so the
+  // defect and erased fields of a vertex the load wrote in the cycle of the
+  // request or later are left out. Only the load-time reads without the
+  // predecoder meet such a vertex.
+  longint unsigned load_wr_cycle[PlaneSize];
+
+  function automatic vp_field_t settled(vp_field_t f, int t, int y, int x, longint unsigned asked);
+    vp_field_t o = f;
+    if (load_wr_cycle[pidx(t, y, x)] + 1 > asked) begin
+      o.defect = 1'b0;
+      o.erased = 1'b0;
+    end
+    return o;
+  endfunction
+
+  function automatic bit same_rsp(vp_nbr_rsp_t a, vp_nbr_rsp_t b, longint unsigned asked);
+    vtx_t v = b.vtx;
+    if (a.vtx != b.vtx || a.tag != b.tag ||
+        settled(a.center, int'(v.t), int'(v.y), int'(v.x), asked) !=
+        settled(b.center, int'(v.t), int'(v.y), int'(v.x), asked))
+      return 1'b0;
     for (int s = 0; s < 6; s++) begin
+      slot_end_t e = geom_slot(v, s);
       if (a.slot[s].kind != b.slot[s].kind || a.slot[s].left != b.slot[s].left) return 1'b0;
-      if (b.slot[s].kind == SlotVertex && a.slot[s].field != b.slot[s].field) return 1'b0;
+      if (b.slot[s].kind == SlotVertex &&
+          settled(a.slot[s].field, e.t, e.y, e.x, asked) !=
+          settled(b.slot[s].field, e.t, e.y, e.x, asked))
+        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -345,6 +368,7 @@ module tb_engine;
         automatic int c = pidx(int'(load_wr.vtx.t), int'(load_wr.vtx.y), int'(load_wr.vtx.x));
         if (load_wr.center_en.defect) shadow[c].defect = load_wr.value.defect;
         if (load_wr.center_en.erased) shadow[c].erased = load_wr.value.erased;
+        load_wr_cycle[c] = cycle;
       end
       expect_valid <= req_pipe_valid[1];
       if (req_pipe_valid[1]) expect_rsp <= shadow_read(req_pipe[1]);
@@ -352,7 +376,7 @@ module tb_engine;
       req_pipe[1] <= req_pipe[0];
       req_pipe[0] <= nbr_req;
       if (nbr_rsp_valid && expect_valid && !same_rsp(
-              nbr_rsp, expect_rsp
+              nbr_rsp, expect_rsp, cycle - VpNbrLatency
           ) && plane_mismatches < 5) begin
         plane_mismatches++;
         $display(
