@@ -2003,16 +2003,19 @@ of eight. The queue reads one center a cycle, in order. The answer's slots
 0, 1 and 4 name the earlier neighbors, and each one that shows g = 1 across
 an edge of weight 2 gives a union of the two labels. Slots 2, 3 and 5 are
 never used for a union, because the plane corrects an answer for writes made
-after the read, so a later vertex can already show its g there.
+after the read, so a later vertex can already show its g there. Their
+defect and erased fields can also be stale, because the load's writes are
+not corrected, and nothing reads them.
 
 The unions of one vertex form a group of up to three, kept in slot order in
-a queue of eight groups, and the head group sends one union a cycle on the
+a queue of four groups, and the head group sends one union a cycle on the
 table's merge port. The label stage's own request goes first, unless a union
-is already on offer, because an offered request is never withdrawn. A
-vertex is decided only while the two queues, the reads in flight and the
-vertex in the act stage together hold fewer than eight, so a group always
-finds room. The unions leave in vertex order and slot order, which is the
-order of the fusion list of step 1, so the table gives the same roots.
+is already on offer, because an offered request is never withdrawn. A read
+goes out only while the groups and the reads in flight are fewer than four,
+so every answer finds room, and a vertex is decided only while the read
+queue has room for it. The unions leave in vertex order and slot order,
+which is the order of the fusion list of step 1, so the table gives the
+same roots.
 
 A read also takes the plane word of the layer above. While the sweep still
 runs, the head of the read queue waits until the load has ended that layer,

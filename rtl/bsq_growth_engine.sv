@@ -1249,6 +1249,11 @@ module bsq_growth_engine
   a_store_no_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loading && cand_valid && !cand_ready && !lab_discard |-> !lab_cand_wait);
+  // Reads and unions of growth at load end with the load
+  a_load_read_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lab_nbr_valid |-> loading);
+  a_step1_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step1_q |-> !loading);
   a_store_no_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       st_write && st_new_row |-> st_tail_q - st_head_q < StoreNumW'(FusionWords));
