@@ -2481,6 +2481,19 @@ in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.
 
+Windows for growth at load follow the directed ones, with ready and with
+busy ports: two defects across a diagonal edge of weight 2, three defects
+in row d and row d-1 of one layer with a closed and with an open top (the
+closed top drops the row-d defect), the same in the upper of two closed
+layers with a fourth defect below (three fusion entries in step 1), the
+first of these with frame qubit (3, 1) erased, so that the row-d defect is
+deferred, and every stabilizer of d = 17 a defect in three and in four
+closed layers. The model loses the three-layer window to the fusion list
+in step 1 (reason 3) and the four-layer window to the labels (reason 2),
+and the test checks that it does, so the block must find the fusion
+overflow at load and still give reason 2 to the label overflow that comes
+later in the same load.
+
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
 model's record edges as a set, because the order of a record's edges is
@@ -2490,7 +2503,10 @@ that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked
-for it, as the top must. Each window starts as soon as the engine is idle,
+for it, as the top must. The defect and erased fields of a vertex that the
+load wrote in the cycle of the request or later are left out of that check,
+because the plane does not correct them. Only the reads of growth at load
+meet such fields, and they do not use them. Each window starts as soon as the engine is idle,
 so its load runs under the sweep of the window before. The test fails unless
 half the windows start during a sweep, a load item is held for the sweep and
 a sweep is started again before it ends. ``make

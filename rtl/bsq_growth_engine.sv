@@ -233,6 +233,22 @@ module bsq_growth_engine
   logic step1_counted;
   logic [CountW-1:0] drops_q;
 
+  // Growth at load exists only without the predecoder. Its outputs of the
+  // label stage are tied off here as well, because the units are
+  // synthesized apart and a constant does not cross a module port.
+  localparam bit LoadGrow = !Cfg.predecode;
+  logic lab_nbr_valid_raw;
+  logic lab_drop_raw;
+  logic lab_grown_any_raw;
+  logic lab_deferred_any_raw;
+  logic [CountW-1:0] lab_load_fusion_raw;
+
+  assign lab_nbr_valid = LoadGrow && lab_nbr_valid_raw;
+  assign lab_drop = LoadGrow && lab_drop_raw;
+  assign lab_grown_any = LoadGrow && lab_grown_any_raw;
+  assign lab_deferred_any = LoadGrow && lab_deferred_any_raw;
+  assign lab_load_fusion = LoadGrow ? lab_load_fusion_raw : '0;
+
   // Frontier list
   logic [PushInputs-1:0] fr_push_valid;
   logic [PushInputs-1:0][EntryW-1:0] fr_push_entry;
@@ -572,16 +588,16 @@ module bsq_growth_engine
       .aux_valid_o    (aux_valid_o),
       .aux_ready_i    (aux_ready_i),
       .aux_req_o      (aux_req_o),
-      .nbr_valid_o    (lab_nbr_valid),
+      .nbr_valid_o    (lab_nbr_valid_raw),
       .nbr_req_o      (lab_nbr),
       .nbr_valid_i    (nbr_valid_i),
       .nbr_rsp_i      (nbr_rsp_i),
       .push_valid_o   (lab_push_valid),
       .push_entry_o   (lab_push),
-      .drop_o         (lab_drop),
-      .grown_any_o    (lab_grown_any),
-      .deferred_any_o (lab_deferred_any),
-      .load_fusion_o  (lab_load_fusion),
+      .drop_o         (lab_drop_raw),
+      .grown_any_o    (lab_grown_any_raw),
+      .deferred_any_o (lab_deferred_any_raw),
+      .load_fusion_o  (lab_load_fusion_raw),
       .labels_o       (labels),
       .pairs_o        (pairs),
       .pair_o         (lab_pair),
@@ -897,8 +913,10 @@ module bsq_growth_engine
       uf_update_valid_o = lab_update_valid;
       wr_valid_o        = lab_wr_valid;
       wr_o              = lab_wr;
-      nbr_valid_o       = lab_nbr_valid;
-      nbr_req_o         = lab_nbr;
+    end
+    if (LoadGrow && loading) begin
+      nbr_valid_o = lab_nbr_valid;
+      nbr_req_o   = lab_nbr;
     end
     if (state_q == StGrow || state_q == StDrain) begin
       uf_find_valid_o = gr_find_valid;
