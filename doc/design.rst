@@ -2553,14 +2553,45 @@ and ``make build/test/results/unit_growth_no_predecode.result``:
 =======================================  ==============  ================
 Figure                                   Default         No predecoder
 =======================================  ==============  ================
-d = 17 windows, grow                     1.35 (2,101)    0.90 (4,937)
-d = 17 windows, fusion                   1.37 (1,099)    1.09 (1,889)
-random windows, grow                     1.13 (2,950)    0.89 (6,546)
-random windows, fusion                   1.37 (1,133)    1.18 (2,419)
-four-step windows, ready ports                           383, 534
-four-step windows, busy ports                            544, 441,
-                                                         584, 803
+d = 17 windows, grow                     1.35 (2,101)    0.36 (1,968)
+d = 17 windows, fusion                   1.37 (1,099)    0.22 (390)
+random windows, grow                     1.13 (2,950)    0.70 (5,131)
+random windows, fusion                   1.37 (1,133)    0.82 (1,674)
+four-step windows, ready ports                           272, 360
+four-step windows, busy ports                            392, 291,
+                                                         551, 715
 =======================================  ==============  ================
+
+The entries are still the model's, so without the predecoder step 1 counts
+its entries although the engine took them at load (see Growth at load).
+Before that change the same column read 0.90 (4,937), 1.09 (1,889), 0.89
+(6,546) and 1.18 (2,419), and the four-step windows took 383 and 534 grow
+cycles with ready ports and 544, 441, 584 and 803 with busy ports.
+
+The phase probe (testbench built with ``+define+BSQ_ENGINE_PHASE``, see
+*Top-level testbench*) gives these means a window without the predecoder,
+before and after growth at load. The runs are the lines
+``latency_short_no_predecode`` (222 windows, ``make test``) and
+``latency_no_predecode`` (2,213 windows, ``make test LONG=1``), started by
+hand on the probe build with the same plusargs:
+
+=====================================  ==============  ==============
+Cycles a window                        latency_short   latency
+=====================================  ==============  ==============
+load, before and after                 32.9, 25.9      33.7, 24.8
+label                                  7.1, 13.2       6.8, 12.6
+grow                                   247.1, 109.1    247.8, 108.7
+fusion                                 89.7, 20.3      89.9, 19.7
+latency, mean                          577.8, 366.4    583.2, 366.3
+latency, worst                         1,103, 738      1,498, 1,124
+records later than 1,200 cycles        0, 0            6, 0
+=====================================  ==============  ==============
+
+The label phase grows by about six cycles, because the reads and unions of
+the last vertices come after the last item. Search, reverse pass and tail
+are unchanged. The worst record of the long run, a session-basis final that
+waited 258 cycles for the engine, went from 1,498 to 1,124 cycles, and the
+regular window of seven growth steps from 1,216 to 967.
 
 The figures of the design choices below were measured with the same
 testbenches on the tree that made each choice, whose windows and model
