@@ -2037,19 +2037,40 @@ compares the decision with the read of the vertex.
 
 When the labels are done, the engine looks at two flags of the label stage.
 If any vertex grew at load, step 1 is counted at once (the growth-step
-event). If no vertex was deferred as well, the engine goes straight to the
-sync find of step 2. Otherwise step 1's grow phase runs with the first-step
-flag. In that phase an entry whose g is already 1 is pushed back unchanged,
+event). If in addition no vertex was deferred, the engine goes straight to
+the sync find of step 2. Otherwise step 1's grow phase runs with the
+first-step flag. In that phase an entry whose g is already 1 is pushed back unchanged,
 and a deferred entry takes the g of its slots 2, 3 and 5 as 0 for its own
 push-back, while it still acts on those edges. The grow phase's fusion
 count starts from the unions found at load, and a count past the fusion
 list at load loses the window with reason 3 once the labels are done, so
 that a label overflow later in the load still gives reason 2. The dropped
-vertices stay in the frontier count through step 1.
+vertices stay in the frontier count through step 1. A window with a single
+deferred vertex thus gains only its step-1 fusion entries, because its
+grow phase still reads every entry of an odd cluster, the singletons grown
+at load included, only to push them back.
 
-The queues and the row flags take about 450 flops in the build without the
-predecoder. In the default build the predecoder owns the port, every one of
-these signals is a constant, and the label stage is unchanged.
+In the default build the predecoder owns the port, and every one of these
+signals is a constant, in the label stage and again in the engine, because
+the units are synthesized apart. ``make synth UNIT=bsq_growth_engine`` and
+``make synth UNIT=bsq_growth_engine BUILD=no_predecode`` (``NUM_CORES=1``)
+give these figures before and after growth at load, with the slack at the
+slow corner before placement:
+
+==============================  ======================  ======================
+Figure                          Default                 No predecoder
+==============================  ======================  ======================
+engine cells                    15,474, 15,309          19,266, 21,541
+engine flops                    1,461, 1,461            1,988, 2,368
+label stage cells               1,589, 1,495            2,509, 4,541
+label stage flops               143, 143                320, 688
+worst setup slack               72.4 ps, 69.6 ps        79.9 ps, 55.1 ps
+==============================  ======================  ======================
+
+The default build keeps its flops, and its cells and slack move within the
+spread between synthesis runs. Without the predecoder the read queue
+(112 flops), the group queue (156), the row flags (69) and the counts take
+the 368 flops, and most of the 2,000 cells are the queues' selects.
 
 Packed lists
 ^^^^^^^^^^^^
