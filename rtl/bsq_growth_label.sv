@@ -263,7 +263,7 @@ module bsq_growth_label
   // out at load from the neighborhood read of the vertex. It stays on the
   // frontier list unless every edge it has is complete then, which can only
   // happen in row d of a closed top layer, and that case is judged here from
-  // two rows of flags. Such a vertex next to a deferred one is deferred too,
+  // flags of rows d-1 and d. Such a vertex next to a deferred one is deferred too,
   // because step 1 would judge it after that neighbor grows.
   localparam bit LoadGrow = !Cfg.predecode;
   localparam int unsigned ReadDepth = 8;
@@ -361,7 +361,7 @@ module bsq_growth_label
   assign aux_want = pair_q ? first_q : new_q;
 
   // Unions of vertices grown at load, a group of up to three per vertex in
-  // slot order, and a table request of the label stage waits behind them
+  // slot order
   logic [GroupDepth-1:0][LabelW-1:0] grp_root_q;
   logic [GroupDepth-1:0][2:0][LabelW-1:0] grp_label_q;
   logic [GroupDepth-1:0][2:0] grp_left_q;
