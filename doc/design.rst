@@ -2599,20 +2599,23 @@ hand on the probe build with the same plusargs:
 =====================================  ==============  ==============
 Cycles a window                        latency_short   latency
 =====================================  ==============  ==============
-load, before and after                 32.9, 25.9      33.7, 24.8
-label                                  7.1, 13.2       6.8, 12.6
+load, before and after                 32.9, 26.0      33.7, 25.1
+label                                  7.1, 13.8       6.8, 13.0
 grow                                   247.1, 109.1    247.8, 108.7
 fusion                                 89.7, 20.3      89.9, 19.7
-latency, mean                          577.8, 366.4    583.2, 366.3
-latency, worst                         1,103, 738      1,498, 1,124
+latency, mean                          577.8, 367.2    583.2, 367.0
+latency, worst                         1,103, 741      1,498, 1,137
 records later than 1,200 cycles        0, 0            6, 0
 =====================================  ==============  ==============
 
 The label phase grows by about six cycles, because the reads and unions of
 the last vertices come after the last item. Search, reverse pass and tail
 are unchanged. The worst record of the long run, a session-basis final that
-waited 258 cycles for the engine, went from 1,498 to 1,124 cycles, and the
-regular window of seven growth steps from 1,216 to 967.
+waited 263 cycles for the engine, went from 1,498 to 1,137 cycles, and the
+regular window of seven growth steps from 1,216 to 969. The session ends of
+``session_end_d17_no_predecode`` and ``session_end_sweep_no_predecode``
+(probe build, same plusargs) went from a worst of 983 and 1,071 cycles to
+706 and 683.
 
 The figures of the design choices below were measured with the same
 testbenches on the tree that made each choice, whose windows and model
