@@ -2610,7 +2610,7 @@ records later than 1,200 cycles        0, 0            6, 0
 
 The label phase grows by about six cycles, because the reads and unions of
 the last vertices come after the last item. Search, reverse pass and tail
-are unchanged. The worst record of the long run, a session-basis final that
+are unchanged. The worst record of the long run, a session-end final that
 waited 263 cycles for the engine, went from 1,498 to 1,137 cycles, and the
 regular window of seven growth steps from 1,216 to 969. The session ends of
 ``session_end_d17_no_predecode`` and ``session_end_sweep_no_predecode``
