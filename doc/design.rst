@@ -2547,7 +2547,8 @@ Test                                Result
                                     the skip windows included, and no table request is
                                     withdrawn
 ``unit_growth_no_predecode``        every window matches the model, with the full frontier
-                                    list at 1,024 entries
+                                    list at 1,024 entries and the windows for growth at
+                                    load
 ``unit_growth_bound``               every window with ready ports takes at most one cycle
                                     an entry plus 24 cycles a step
 ``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
