@@ -1799,7 +1799,8 @@ evaluating. The work is split over five submodules:
 Module                     Work
 =========================  =====================================================
 ``bsq_growth_engine``      load register, phase control, port sharing, result
-``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer
+``bsq_growth_label``       predecoder hand-off, pair codes, labels, row buffer,
+                           growth at load without the predecoder
 ``bsq_growth_list``        packed list on one or two banks, used twice
 ``bsq_growth_grow``        grow phase, two entries a cycle, one read a cycle
 ``bsq_growth_fuse``        fusion phase, one fusion-list entry a cycle
@@ -1987,6 +1988,89 @@ one cycle an item, and these windows hold 119 to 169 items, so no load at
 one item a cycle meets 150 cycles for the worst of them. The figures above
 leave out the defect extractor, which offers the items (see Defect
 extractor).
+
+Growth at load
+^^^^^^^^^^^^^^
+
+Without the predecoder the neighborhood port is idle during load, and the
+label stage uses it to take the first grow step of most vertices while the
+window loads (see *Boneset-QEC decoding algorithm*, Growth, Step 1 at load).
+A judged vertex grows at load when it is a defect with no erased slot and
+both weights are 2 or more. Its label write then also sets g = 1, so the
+write costs nothing extra. Once the vertex has finished in the act stage,
+its table allocation has been taken, and its vertex goes into a read queue
+of eight. The queue reads one center a cycle, in order. The answer's slots
+0, 1 and 4 name the earlier neighbors, and each one that shows g = 1 across
+an edge of weight 2 gives a union of the two labels. Slots 2, 3 and 5 are
+never used for a union, because the plane corrects an answer for writes made
+after the read, so a later vertex can already show its g there. Their
+defect and erased fields can also be stale, because the load's writes are
+not corrected, and nothing reads them.
+
+The unions of one vertex form a group of up to three, kept in slot order in
+a queue of four groups, and the head group sends one union a cycle on the
+table's merge port. The label stage's own request goes first, unless a union
+is already on offer, because an offered request is never withdrawn. A read
+goes out only while the groups and the reads in flight are fewer than four,
+so every answer finds room, and a vertex is decided only while the read
+queue has room for it. The unions leave in vertex order and slot order,
+which is the order of the fusion list of step 1, so the table gives the
+same roots.
+
+A read also takes the plane word of the layer above. While the sweep still
+runs, the head of the read queue waits until the load has ended that layer,
+whose items the load took only once the sweep had cleared it. After the
+sweep, reads go out at once.
+
+Whether a vertex stays on the frontier list is decided when it is judged,
+without the read. It can have every edge complete only in row d of a closed
+top layer, and then only when both up slots are vertices that grew at load
+with ws = 2, and the slot below is absent or such a vertex with wt = 2. The
+label stage keeps three rows of flags for this, each with its layer: row d-1
+of the newest layer seen and row d of the two newest. A flag pair says
+whether the vertex grew at load or was labelled otherwise (deferred). Such a
+vertex is not pushed, and ``drop_o`` tells the engine, which counts it
+against the frontier list as if it had been pushed. A row-d vertex of a
+closed top layer with a deferred earlier neighbor is deferred itself,
+because step 1 would take it after that neighbor grows. An assertion
+compares the decision with the read of the vertex.
+
+When the labels are done, the engine looks at two flags of the label stage.
+If any vertex grew at load, step 1 is counted at once (the growth-step
+event). If in addition no vertex was deferred, the engine goes straight to
+the sync find of step 2. Otherwise step 1's grow phase runs with the
+first-step flag. In that phase an entry whose g is already 1 is pushed back unchanged,
+and a deferred entry takes the g of its slots 2, 3 and 5 as 0 for its own
+push-back, while it still acts on those edges. The grow phase's fusion
+count starts from the unions found at load, and a count past the fusion
+list at load loses the window with reason 3 once the labels are done, so
+that a label overflow later in the load still gives reason 2. The dropped
+vertices stay in the frontier count through step 1. A window with a single
+deferred vertex thus gains only its step-1 fusion entries, because its
+grow phase still reads every entry of an odd cluster, the singletons grown
+at load included, only to push them back.
+
+In the default build the predecoder owns the port, and every one of these
+signals is a constant, in the label stage and again in the engine, because
+the units are synthesized apart. ``make synth UNIT=bsq_growth_engine`` and
+``make synth UNIT=bsq_growth_engine BUILD=no_predecode`` (``NUM_CORES=1``)
+give these figures before and after growth at load, with the slack at the
+slow corner before placement:
+
+==============================  ======================  ======================
+Figure                          Default                 No predecoder
+==============================  ======================  ======================
+engine cells                    15,474, 15,309          19,266, 21,541
+engine flops                    1,461, 1,461            1,988, 2,368
+label stage cells               1,589, 1,495            2,509, 4,541
+label stage flops               143, 143                320, 688
+worst setup slack               72.4 ps, 69.6 ps        79.9 ps, 55.1 ps
+==============================  ======================  ======================
+
+The default build keeps its flops, and its cells and slack move within the
+spread between synthesis runs. Without the predecoder the read queue
+(112 flops), the group queue (156), the row flags (69) and the counts take
+the 368 flops, and most of the 2,000 cells are the queues' selects.
 
 Packed lists
 ^^^^^^^^^^^^
@@ -2339,7 +2423,8 @@ early load are not counted twice. The defect event is left to the defect
 extractor, which keeps the count of an aborted load out of it the same way.
 The growth-step event is raised once a step's grow phase has started and its
 sync answer has shown an active cluster, so a grow phase that is stopped is
-not counted.
+not counted. Step 1 taken at load is counted when the labels are done (see
+Growth at load).
 
 Connection
 ^^^^^^^^^^
@@ -2417,6 +2502,19 @@ in the build without the predecoder, and ``dv/unit/growth_bound`` fails a
 window whose grow and fusion phases take more than one cycle an entry plus 24
 cycles a step.
 
+Windows for growth at load follow the directed ones, with ready and with
+busy ports: two defects across a diagonal edge of weight 2, three defects
+in row d and row d-1 of one layer with a closed and with an open top (the
+closed top drops the row-d defect), the same in the upper of two closed
+layers with a fourth defect below (three fusion entries in step 1), the
+first of these with frame qubit (3, 1) erased, so that the row-d defect is
+deferred, and every stabilizer of d = 17 a defect in three and in four
+closed layers. The model loses the three-layer window to the fusion list
+in step 1 (reason 3) and the four-layer window to the labels (reason 2),
+and the test checks that it does, so the block must find the fusion
+overflow at load and still give reason 2 to the label overflow that comes
+later in the same load.
+
 ``dv/unit/engine`` runs the engine with the plane, the predecoder, the
 cluster table and the peeler and compares the peeler's edges with the
 model's record edges as a set, because the order of a record's edges is
@@ -2426,7 +2524,10 @@ that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked
-for it, as the top must. Each window starts as soon as the engine is idle,
+for it, as the top must. The defect and erased fields of a vertex that the
+load wrote in the cycle of the request or later are left out of that check,
+because the plane does not correct them. Only the reads of growth at load
+meet such fields, and they do not use them. Each window starts as soon as the engine is idle,
 so its load runs under the sweep of the window before. The test fails unless
 half the windows start during a sweep, a load item is held for the sweep and
 a sweep is started again before it ends. ``make
@@ -2446,7 +2547,8 @@ Test                                Result
                                     the skip windows included, and no table request is
                                     withdrawn
 ``unit_growth_no_predecode``        every window matches the model, with the full frontier
-                                    list at 1,024 entries
+                                    list at 1,024 entries and the windows for growth at
+                                    load
 ``unit_growth_bound``               every window with ready ports takes at most one cycle
                                     an entry plus 24 cycles a step
 ``unit_growth``, seed 3             the "dense window" (p = 12 %), which the model and
@@ -2473,14 +2575,48 @@ and ``make build/test/results/unit_growth_no_predecode.result``:
 =======================================  ==============  ================
 Figure                                   Default         No predecoder
 =======================================  ==============  ================
-d = 17 windows, grow                     1.35 (2,101)    0.90 (4,937)
-d = 17 windows, fusion                   1.37 (1,099)    1.09 (1,889)
-random windows, grow                     1.13 (2,950)    0.89 (6,546)
-random windows, fusion                   1.37 (1,133)    1.18 (2,419)
-four-step windows, ready ports                           383, 534
-four-step windows, busy ports                            544, 441,
-                                                         584, 803
+d = 17 windows, grow                     1.35 (2,101)    0.36 (1,968)
+d = 17 windows, fusion                   1.37 (1,099)    0.22 (390)
+random windows, grow                     1.13 (2,950)    0.70 (5,131)
+random windows, fusion                   1.37 (1,133)    0.82 (1,674)
+four-step windows, ready ports                           272, 360
+four-step windows, busy ports                            392, 291,
+                                                         551, 715
 =======================================  ==============  ================
+
+The entries are still the model's, so without the predecoder step 1 counts
+its entries although the engine took them at load (see Growth at load).
+Before that change the same column read 0.90 (4,937), 1.09 (1,889), 0.89
+(6,546) and 1.18 (2,419), and the four-step windows took 383 and 534 grow
+cycles with ready ports and 544, 441, 584 and 803 with busy ports.
+
+The phase probe (testbench built with ``+define+BSQ_ENGINE_PHASE``, see
+*Top-level testbench*) gives these means a window without the predecoder,
+before and after growth at load. The runs are the lines
+``latency_short_no_predecode`` (222 windows, ``make test``) and
+``latency_no_predecode`` (2,213 windows, ``make test LONG=1``), started by
+hand on the probe build with the same plusargs:
+
+=====================================  ==============  ==============
+Cycles a window                        latency_short   latency
+=====================================  ==============  ==============
+load, before and after                 32.9, 26.0      33.7, 25.1
+label                                  7.1, 13.8       6.8, 13.0
+grow                                   247.1, 109.1    247.8, 108.7
+fusion                                 89.7, 20.3      89.9, 19.7
+latency, mean                          577.8, 367.2    583.2, 367.0
+latency, worst                         1,103, 741      1,498, 1,137
+records later than 1,200 cycles        0, 0            6, 0
+=====================================  ==============  ==============
+
+The label phase grows by about six cycles, because the reads and unions of
+the last vertices come after the last item. Search, reverse pass and tail
+are unchanged. The worst record of the long run, a session-end final that
+waited 263 cycles for the engine, went from 1,498 to 1,137 cycles, and the
+regular window of seven growth steps from 1,216 to 969. The session ends of
+``session_end_d17_no_predecode`` and ``session_end_sweep_no_predecode``
+(probe build, same plusargs) went from a worst of 983 and 1,071 cycles to
+706 and 683.
 
 The figures of the design choices below were measured with the same
 testbenches on the tree that made each choice, whose windows and model
