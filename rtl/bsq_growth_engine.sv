@@ -1008,8 +1008,6 @@ module bsq_growth_engine
   // Control. After an abort the engine starts the sweep and goes idle once
   // a sync find shows the table quiet. It does not wait for the sweep,
   // because the next window's load waits for it layer by layer.
-  logic unused_sweep_busy;
-  assign unused_sweep_busy = sweep_busy_i;
 
   always_comb begin
     state_d = state_q;

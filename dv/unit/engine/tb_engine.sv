@@ -306,12 +306,12 @@ module tb_engine;
   // The plane does not correct an answer for the load's writes, so the
   // defect and erased fields of a vertex the load wrote in the cycle of the
   // request or later are left out. Only the load-time reads without the
-  // predecoder meet such a vertex.
+  // predecoder meet such a vertex, so the default build compares every field.
   longint unsigned load_wr_cycle[PlaneSize];
 
   function automatic vp_field_t settled(vp_field_t f, int t, int y, int x, longint unsigned asked);
     vp_field_t o = f;
-    if (load_wr_cycle[pidx(t, y, x)] + 1 > asked) begin
+    if (!Cfg.predecode && load_wr_cycle[pidx(t, y, x)] + 1 > asked) begin
       o.defect = 1'b0;
       o.erased = 1'b0;
     end
