@@ -278,6 +278,20 @@ module bsq_growth_label
     logic [Cols-1:0]   deferred;
   } flag_row_t;
 
+  // A vertex of a new layer starts the row afresh
+  function automatic flag_row_t flag_row_next(flag_row_t row, logic [LayerW-1:0] t,
+                                              logic [XW-1:0] x, logic grown);
+    flag_row_t next = row;
+    if (!row.valid || row.t != t) begin
+      next = '0;
+      next.valid = 1'b1;
+      next.t = t;
+    end
+    next.grown[x] = grown;
+    next.deferred[x] = !grown;
+    return next;
+  endfunction
+
   flag_row_t row_above_q;
   flag_row_t row_last_q;
   flag_row_t row_prev_q;
@@ -551,32 +565,11 @@ module bsq_growth_label
         if (accept && !lg_d) deferred_any_q <= 1'b1;
 
         // Flags of rows d-1 and d, for the vertices of row d
-        if (accept && YW'(item.vtx.y) + YW'(1) == YW'(distance_i)) begin
-          if (!row_above_q.valid || row_above_q.t != item.vtx.t) begin
-            row_above_q <= '{
-                valid: 1'b1,
-                t: item.vtx.t,
-                grown: Cols'(lg_d) << item.vtx.x,
-                deferred: Cols'(!lg_d) << item.vtx.x
-            };
-          end else begin
-            row_above_q.grown[item.vtx.x] <= lg_d;
-            row_above_q.deferred[item.vtx.x] <= !lg_d;
-          end
-        end
+        if (accept && YW'(item.vtx.y) + YW'(1) == YW'(distance_i))
+          row_above_q <= flag_row_next(row_above_q, item.vtx.t, item.vtx.x, lg_d);
         if (accept && YW'(item.vtx.y) == YW'(distance_i)) begin
-          if (!row_last_q.valid || row_last_q.t != item.vtx.t) begin
-            row_prev_q <= row_last_q;
-            row_last_q <= '{
-                valid: 1'b1,
-                t: item.vtx.t,
-                grown: Cols'(lg_d) << item.vtx.x,
-                deferred: Cols'(!lg_d) << item.vtx.x
-            };
-          end else begin
-            row_last_q.grown[item.vtx.x] <= lg_d;
-            row_last_q.deferred[item.vtx.x] <= !lg_d;
-          end
+          if (!row_last_q.valid || row_last_q.t != item.vtx.t) row_prev_q <= row_last_q;
+          row_last_q <= flag_row_next(row_last_q, item.vtx.t, item.vtx.x, lg_d);
         end
       end
     end
