@@ -284,7 +284,9 @@ of the phase: such a vertex is pushed back when it is taken before the
 neighbor that completes its last edge, and is dropped otherwise. When its
 cluster grows in a later step its g rises once more and completes nothing.
 An implementation that reorders entries inside a phase must give the same
-membership and g, and this caveat is the only difference it may show. The
+membership, and the same g except at the vertices of this caveat. That is
+the only difference it may show, apart from the order of the unions of
+step 1 (see Step 1 at load). The
 block evaluates the entries it reads in list order, but it pushes the entries
 of even clusters back without reading them, out of order with the pushes of
 the entries it evaluates. Its next list therefore has the same entries in
@@ -314,8 +316,9 @@ entries of step 1 are then those of the model. The unions of step 1 are
 applied in another order, so which label becomes a root can differ, and with
 it the fusion entries of later steps (see Order within a step). The fusion-
 list capacity of step 1 is judged on all its entries, those found at load
-included, and a window that passes it at load is lost with reason 3 when the
-load ends without an earlier loss. A vertex grown at load that step 1 drops
+included. The model reaches step 1 only after the whole load, so a label
+overflow anywhere in the load comes first, and a window whose unions at load
+pass the capacity is lost with reason 3 only when its load ends without one. A vertex grown at load that step 1 drops
 is never on the block's list, but it counts against the frontier list until
 step 1 ends. All such vertices lie in the last row of the window, so the
 count is the model's until step 1 reaches that row. A deferred vertex of

@@ -53,8 +53,8 @@ A started window passes through the engine in this order:
 
 The vertex plane has one neighborhood read port and one field write port,
 which the top gives to one client at a time: the predecoder reads during
-load, the growth engine writes during load and reads and writes during
-growth, and the peeler reads and writes during the peel. The top merges the
+load (without it the growth engine does), the growth engine writes during
+load and reads and writes during growth, and the peeler reads and writes during the peel. The top merges the
 requests by valid and sends each answer back only to the client that asked,
 by a three-cycle record of who asked. The testbench reads the engine's phase
 (``engine_phase`` in ``bsq_decoder``, the growth engine's and the peeler's
@@ -2014,8 +2014,8 @@ is already on offer, because an offered request is never withdrawn. A read
 goes out only while the groups and the reads in flight are fewer than four,
 so every answer finds room, and a vertex is decided only while the read
 queue has room for it. The unions leave in vertex order and slot order,
-which is the order of the fusion list of step 1, so the table gives the
-same roots.
+which is the order of the fusion list of step 1, so in a window without a
+deferred vertex the table gives the model's roots.
 
 A read also takes the plane word of the layer above. While the sweep still
 runs, the head of the read queue waits until the load has ended that layer,
@@ -2042,9 +2042,8 @@ the sync find of step 2. Otherwise step 1's grow phase runs with the
 first-step flag. In that phase an entry whose g is already 1 is pushed back unchanged,
 and a deferred entry takes the g of its slots 2, 3 and 5 as 0 for its own
 push-back, while it still acts on those edges. The grow phase's fusion
-count starts from the unions found at load, and a count past the fusion
-list at load loses the window with reason 3 once the labels are done, so
-that a label overflow later in the load still gives reason 2. The dropped
+count starts from the unions found at load, and the capacity rule of step 1
+is that of the decoding algorithm (Step 1 at load). The dropped
 vertices stay in the frontier count through step 1. A window with a single
 deferred vertex thus gains only its step-1 fusion entries, because its
 grow phase still reads every entry of an odd cluster, the singletons grown
@@ -2052,25 +2051,26 @@ at load included, only to push them back.
 
 In the default build the predecoder owns the port, and every one of these
 signals is a constant, in the label stage and again in the engine, because
-the units are synthesized apart. ``make synth UNIT=bsq_growth_engine`` and
-``make synth UNIT=bsq_growth_engine BUILD=no_predecode`` (``NUM_CORES=1``)
-give these figures before and after growth at load, with the slack at the
-slow corner before placement:
+the units are synthesized apart. A yosys equivalence run (``equiv_simple``
+and ``equiv_induct`` over two cycles, flattened) proves the default build's
+growth engine equal to the one without growth at load in all its 8,826
+cells. ``make synth UNIT=bsq_growth_engine`` and ``make synth
+UNIT=bsq_growth_engine BUILD=no_predecode`` (``NUM_CORES=1``) give these
+figures, with the slack at the slow corner before placement:
 
 ==============================  ======================  ======================
 Figure                          Default                 No predecoder
 ==============================  ======================  ======================
-engine cells                    15,474, 15,309          19,266, 21,541
-engine flops                    1,461, 1,461            1,988, 2,368
-label stage cells               1,589, 1,495            2,509, 4,541
-label stage flops               143, 143                320, 688
-worst setup slack               72.4 ps, 69.6 ps        79.9 ps, 55.1 ps
+engine cells                    15,309                  21,541
+engine flops                    1,461                   2,368
+label stage cells               1,495                   4,541
+label stage flops               143                     688
+worst setup slack               69.6 ps                 55.1 ps
 ==============================  ======================  ======================
 
-The default build keeps its flops, and its cells and slack move within the
-spread between synthesis runs. Without the predecoder the read queue
-(112 flops), the group queue (156), the row flags (69) and the counts take
-the 368 flops, and most of the 2,000 cells are the queues' selects.
+Without the predecoder the read queue (112 flops), the group queue (156),
+the row flags (69) and the counts take 368 of the label stage's flops, and
+most of its cells are the queues' selects.
 
 Packed lists
 ^^^^^^^^^^^^
@@ -2591,32 +2591,28 @@ Before that change the same column read 0.90 (4,937), 1.09 (1,889), 0.89
 cycles with ready ports and 544, 441, 584 and 803 with busy ports.
 
 The phase probe (testbench built with ``+define+BSQ_ENGINE_PHASE``, see
-*Top-level testbench*) gives these means a window without the predecoder,
-before and after growth at load. The runs are the lines
-``latency_short_no_predecode`` (222 windows, ``make test``) and
-``latency_no_predecode`` (2,213 windows, ``make test LONG=1``), started by
-hand on the probe build with the same plusargs:
+*Top-level testbench*) gives these means a window without the predecoder in
+the lines ``latency_short_no_predecode`` (222 windows, ``make test``) and
+``latency_no_predecode`` (2,213 windows, ``make test LONG=1``), run on the
+probe build with the same plusargs:
 
 =====================================  ==============  ==============
 Cycles a window                        latency_short   latency
 =====================================  ==============  ==============
-load, before and after                 32.9, 26.0      33.7, 25.1
-label                                  7.1, 13.8       6.8, 13.0
-grow                                   247.1, 109.1    247.8, 108.7
-fusion                                 89.7, 20.3      89.9, 19.7
-latency, mean                          577.8, 367.2    583.2, 367.0
-latency, worst                         1,103, 741      1,498, 1,137
-records later than 1,200 cycles        0, 0            6, 0
+load                                   26.0            25.1
+label                                  13.8            13.0
+grow                                   109.1           108.7
+fusion                                 20.3            19.7
+latency, mean                          367.2           367.0
+latency, worst                         741             1,137
+records later than 1,200 cycles        0               0
 =====================================  ==============  ==============
 
-The label phase grows by about six cycles, because the reads and unions of
-the last vertices come after the last item. Search, reverse pass and tail
-are unchanged. The worst record of the long run, a session-end final that
-waited 263 cycles for the engine, went from 1,498 to 1,137 cycles, and the
-regular window of seven growth steps from 1,216 to 969. The session ends of
-``session_end_d17_no_predecode`` and ``session_end_sweep_no_predecode``
-(probe build, same plusargs) went from a worst of 983 and 1,071 cycles to
-706 and 683.
+The label phase ends about six cycles after the last item, because the
+reads and unions of the last vertices follow it. The worst record of the
+long run is a session-basis final that waits 263 cycles for the engine and
+loads cold, and the heaviest regular window (seven growth steps) leaves 969
+cycles after its last round.
 
 The figures of the design choices below were measured with the same
 testbenches on the tree that made each choice, whose windows and model
@@ -2696,28 +2692,26 @@ an example, the third step of the second four-step window of
 cycles with the default build's phases and takes 149 with these features.
 
 ``make build/test/results/top_latency_short_no_predecode.result`` gives these
-figures, from the sums and columns of its phase table (cycles, mean and
-worst of a window):
+figures, from the sums and columns of its phase table (probe build, cycles,
+mean and range of a window):
 
 ========================================  ==================
 Figure                                    No predecoder
 ========================================  ==================
-worst window                              1,103 cycles
+worst window                              741 cycles
 records later than 1,200 cycles           0
-label phase, all windows                  1,570
-label phase, cold window (11)             10.0, 19
-grow cycles, all windows                  54,852
-grow cycles, two-step window (203)        231 (120 to 291)
-grow cycles, four-step window (19)        416 (280 to 518)
-fusion cycles, all windows                19,921
-fusion cycles, window, mean and worst     89.7, 138
+label phase, all windows                  3,073
+grow cycles, all windows                  24,224
+grow cycles, two-step window (203)        93 (52 to 120)
+grow cycles, four-step window (19)        278 (188 to 351)
+fusion cycles, all windows                4,508
+fusion cycles, window, mean and worst     20.3, 56
 ========================================  ==================
 
 In ``make build/test/results/top_session_end_d17_no_predecode.result`` the
-worst record leaves after 983 cycles, and in ``make
-build/test/results/top_latency_session_no_predecode.result`` after 914
-cycles. A cold window's labels end about 10 cycles after its last item. The
-label table of labels 0 to 127 shares a plane bank with the load and label
+worst record leaves after 706 cycles, and in ``make
+build/test/results/top_latency_session_no_predecode.result`` after 646
+cycles. The label table of labels 0 to 127 shares a plane bank with the load and label
 writes of every third layer's odd row pairs, so in those rows the queue
 fills and the labels wait for it. In the d = 17 windows of
 ``unit_growth_no_predecode`` a step spends 17.6 cycles on average before its
@@ -3612,7 +3606,7 @@ so the pairs and the end take 80 to 220 cycles of a budget window.
 
 The figures below are from ``top_latency_short`` and
 ``top_latency_short_no_predecode`` (``make build/test/results/<test>.result``),
-222 windows each. The phase columns are the cycles of each window in the
+222 windows each, on the tree that made this choice, before growth at load. The phase columns are the cycles of each window in the
 bfs and reverse phases of the engine.
 
 =================================================  ===============  ===============
@@ -3627,9 +3621,7 @@ default build, bfs, reverse and tail phase means   123, 36, 139     114, 36, 125
 latency target                                     1,200            1,200
 =================================================  ===============  ===============
 
-The build without the predecoder now meets the target in this test, and
-``top_session_end_d17_no_predecode`` gives a worst window of 983 cycles with
-none late. In a window of the budget point the bfs phase is now
+In a window of the budget point the bfs phase is now
 mostly the label walk: about 130 labels, each found one a cycle, and the
 waits for the label table reads that share the plane's port with the search.
 

@@ -21,7 +21,9 @@ even clusters added rows W1 to W4. The review of the session-end and
 engine changes for the build without the predecoder (an early load kept as
 its basis' final, labels without the two-layer trail, faster grow, fusion and
 search phases, and the next window started under the clear sweep) added rows
-P1 to P11 before the work and rows Q1 to Q4 on the design as built. Every row below gives the failing case, its
+P1 to P11 before the work and rows Q1 to Q4 on the design as built. The
+review of growth at load in the build without the predecoder added rows G1
+to G12 before the work and rows H1 to H10 on the design as built. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -621,3 +623,152 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - minor
      - Corrected.
      - ``make synth UNIT=bsq_peeler``.
+   * - G1
+     - The plan put the unions found at load on the fusion list, whose
+       register file holds the load's waiting candidates and is cleared when
+       step 1 starts, so any two adjacent defects lost their entry.
+     - serious
+     - The unions at load go to the cluster table's merge port and never
+       touch the fusion list.
+     - ``unit_growth_no_predecode`` (adjacent pair windows).
+   * - G2
+     - The port corrects an answer for writes made after the read, so a later
+       neighbor can already show g = 1, and a diagonal pair loaded back to
+       back would be united twice.
+     - serious
+     - Only slots 0, 1 and 4, the earlier neighbors, give a union.
+     - ``unit_growth_no_predecode``.
+   * - G3
+     - A read also takes the word of the layer above, which the sweep may not
+       have cleared yet during a load under the sweep.
+     - serious
+     - While the sweep runs, a read waits until the load has ended the layer
+       above.
+     - Assertion ``a_read_swept`` in every top test; see H1.
+   * - G4
+     - A vertex grown at load whose edges are all complete is not pushed back
+       by the model, so an assertion that this cannot happen would fire (row
+       d of a closed top layer).
+     - moderate
+     - The label stage judges that case from flags of rows d-1 and d, drops
+       the vertex and counts it against the frontier list; a row-d vertex
+       next to a deferred one is deferred.
+     - ``unit_growth_no_predecode`` (directed window), assertion
+       ``a_drop_as_read``.
+   * - G5
+     - With deferred vertices, taking the load-grown ones first changes a
+       deferred vertex's push-back and so its g.
+     - moderate
+     - A deferred entry judges its push-back with later load-grown neighbors
+       at g = 0, as in list order, and still appends their edges.
+     - ``unit_growth_no_predecode`` (erasure windows, g compared).
+   * - G6
+     - A fusion-list overflow found at load would give reason 3 where the
+       model gives reason 2 for a later label overflow.
+     - moderate
+     - The load count is latched and judged only when the labels are done; a
+       label loss wins.
+     - ``unit_growth_no_predecode`` (directed window).
+   * - G7
+     - Reads and unions in flight at an early-load abort, a ring-guard
+       abandon or a lost label could outlive the window.
+     - moderate
+     - They count in the label stage's busy signal and are dropped on clear
+       or discard; an offered union is held until taken.
+     - ``early_load_*_no_predecode``, ``final_kept_*_no_predecode``.
+   * - G8
+     - A vertex can have three unions while the fusion list takes two a
+       cycle.
+     - minor
+     - Does not arise: the unions leave one a cycle from a group queue.
+     - ``unit_growth_no_predecode``.
+   * - G9
+     - Unions at load compete with the label stage's own table requests.
+     - moderate
+     - The label stage's request goes first unless a union is already on
+       offer.
+     - Assertion ``a_one_table_request``.
+   * - G10
+     - A window with any deferred vertex still reads every entry of step 1.
+     - minor
+     - None. Listed in the known issues.
+     - Phase probe.
+   * - G11
+     - The decoding algorithm required the same g from a reordering block
+       while the difference it allowed changes g.
+     - minor
+     - The paragraph Order within a step now states the exception.
+     - None (text).
+   * - G12
+     - Skipping step 1 would skip its growth-step event, so GROWTH_STEPS
+       would count one less than the model.
+     - moderate
+     - Step 1 is counted when the labels are done if any vertex grew at load.
+     - ``unit_growth_no_predecode``.
+   * - H1
+     - No unit test showed that the reads must wait for the sweep: the growth
+       testbench's plane clears at once and the engine testbench ran only
+       with the predecoder.
+     - moderate
+     - ``unit_engine_no_predecode`` runs the engine with the real plane in
+       this build. A copy without the wait still passed every test tried, so
+       the wait is listed as checked by assertions only.
+     - ``unit_engine_no_predecode``, ``a_read_swept``.
+   * - H2
+     - No test aborted an early load of this build with reads or unions in
+       flight.
+     - moderate
+     - The early-load tests now also run without the predecoder.
+     - ``early_load_end``, ``_reset``, ``_distance`` and ``_start`` with
+       no_predecode lines.
+   * - H3
+     - The design description said the unions at load give the model's roots
+       also in windows with deferred vertices.
+     - minor
+     - Qualified to windows without a deferred vertex.
+     - None (text).
+   * - H4
+     - Vertices dropped at load stay in the frontier count until step 1 ends,
+       where the model releases each one as it reaches it.
+     - minor
+     - None. Stated in the decoding algorithm and the known issues.
+     - None; no test builds such a window.
+   * - H5
+     - The union queue's selects now lie on the cluster table's parent
+       address path, which the engine's own synthesis does not include.
+     - minor
+     - Checked in the whole-build synthesis without the predecoder.
+     - ``make synth BUILD=no_predecode``.
+   * - H6
+     - The README and the design description gave different figures for the
+       same runs.
+     - minor
+     - The figures were taken again with the make targets and given once.
+     - The tests named beside each figure.
+   * - H7
+     - The default build's growth engine was argued unchanged by reading
+       only.
+     - minor
+     - Every new signal is a constant in that build; flops are equal and the
+       default figures of every test are unchanged. No equivalence proof was
+       run.
+     - ``make synth UNIT=bsq_growth_engine``.
+   * - H8
+     - ``a_step1_after_load`` cannot fail with the present state machine, and
+       the step-1 rule for entries grown at load has no assertion of its own.
+     - minor
+     - None. The rule is checked through g and the lists in the growth unit
+       test.
+     - ``unit_growth_no_predecode``.
+   * - H9
+     - The engine testbench's relaxed answer check applied in the default
+       build, where no reader needs it.
+     - minor
+     - It now applies only without the predecoder.
+     - ``unit_engine``, ``unit_engine_no_predecode``.
+   * - H10
+     - The engine kept a lint sink for ``sweep_busy_i``, which now feeds the
+       read wait.
+     - minor
+     - Removed.
+     - ``make lint``.

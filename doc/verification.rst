@@ -215,7 +215,7 @@ count the special cases they reach and fail when one is never reached.
      - the windows of ``growth`` with a predecoder stand-in that answers
        every cycle: with ready ports no answer waits longer than the label
        stage's unions and the cycles in which the table takes no request
-   * - ``engine``
+   * - ``engine``, ``engine_no_predecode``
      - growth engine, cluster table, vertex plane, peeler
      - committed edges modulo two, frame, logical parity, carry and lost
        reason against ``bsq_window`` over d = 3 to 17, p = 0.1 to 2 %, both
@@ -517,8 +517,8 @@ design review table that the test addresses.
        included, must be fewer than unflagged ones, and no unflagged
        failure at all fails the test as undecided
      - R8
-   * - ``early_load_end``
-     - default
+   * - ``early_load_end``, ``early_load_end_no_predecode``
+     - default, no_predecode
      - d = 5 and 17, C = B = d, sessions of (k + 1)C + B rounds (k = 1, 2),
        so the last syndrome round completes a session-basis window that is
        being loaded early
@@ -526,23 +526,23 @@ design review table that the test addresses.
        first, every record within 1,200 cycles, the session-end bounds, no
        stall
      - R1, R15, D1
-   * - ``early_load_reset``
-     - default
+   * - ``early_load_reset``, ``early_load_reset_no_predecode``
+     - default, no_predecode
      - d = 17, reset while the session-basis window 0 is loaded early (two
        rounds after the first record, and right after a first record), an
        APB access and a session start in the first cycle after each reset
      - APB waits until the internal reset is released, reset values,
        decoding from a clean state after reset, no lost or late record
      - R12, R15
-   * - ``early_load_distance``
-     - default
+   * - ``early_load_distance``, ``early_load_distance_no_predecode``
+     - default, no_predecode
      - d = 17, 5 and 9 in turn, each session ending on the ready round of a
        session-basis window, the next session's registers written three
        rounds before the end
      - no lost or late record, no stall
      - R15
-   * - ``early_load_start``
-     - default
+   * - ``early_load_start``, ``early_load_start_no_predecode``
+     - default, no_predecode
      - six 40-round sessions at d = 17, C = B = 17, p = 1 %
      - the first record of each session is window 0 of the other basis,
        LAT_LAST equals its latency at the ports, every record within
@@ -1419,8 +1419,10 @@ What is not checked
 * The non-session basis is compared with the true error only in strict
   tests, because its open top lets a correct decoder leave a residual
   syndrome near the end of a session.
-* Unit testbenches run in the default build with one seed. The other builds
-  are exercised only by the three ``build_*`` tests.
+* Unit testbenches run in the default build with one seed, except those
+  named ``*_no_predecode``, which run the build without the predecoder. The
+  builds without erasure support or statistics counters are exercised only
+  by their ``build_*`` and ``registers_*`` tests.
 * The proofs of the cluster table add no result to CI. Their answer checks
   against the reference union-find are bounded to 12 steps, and the proofs
   cover four labels in one register file word.

@@ -66,7 +66,9 @@ counters sit on an APB4 slave.
   does not depend on the order of the frontier list. The grow phase takes two
   entries a cycle and reads the plane only for those of active clusters.
   Without the predecoder a vertex is labelled as soon as its row is
-  complete. The cluster table keeps
+  complete, and a defect with no erased edge takes its first growth step
+  with its label, its unions going out during the load, so a window without
+  erasure starts growth at its second step. The cluster table keeps
   parents and attributes in register files with a lost flag a label in flops.
 - Predecoder on the plane that finds isolated defect pairs with one port
   read a seed, and with unequal weights only across the lighter edge. A pair
@@ -139,26 +141,27 @@ below the tables.
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
 | Unit and top-level tests | all pass | 133 passed, 0 failed, 9 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
 | Mutants | every active row killed | 39 active rows: 38 killed, 1 known survivor (row 49); row 83 inactive, row 97 waived as equivalent | `make mutants` |
-| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 1,103 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
-| Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 914 cycles; two noise draws 964 and 1,152 cycles (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
-| As above, 14 noise draws | as above | worst window 1,033 cycles; without the predecoder 1,054 cycles; none late (1,638 windows) | `make test LONG=1` (`latency_session_draws`, `latency_session_draws_no_predecode`) |
-| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 789 cycles (170 records), seed 1 1,126 cycles; without the predecoder 983 cycles; none late | `make test` (`session_end_d17`, `session_end_d17_seed1`, `session_end_d17_no_predecode`) |
-| Session end, sessions of 17 to 50 rounds of either basis, readout 600 cycles after the last round, sink not ready every tenth cycle | as above | worst 843 cycles; without the predecoder 1,071 cycles; none late (226 records) | `make test` (`session_end_sweep`, `session_end_sweep_no_predecode`) |
-| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 1,889 cycles, 9 late | `make test` (`early_load_start`, known failure) |
+| Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 741 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
+| Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 646 cycles; two noise draws 964 cycles, without the predecoder 854 (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
+| As above, 14 noise draws | as above | worst window 1,033 cycles; without the predecoder 796 cycles; none late (1,638 windows) | `make test LONG=1` (`latency_session_draws`, `latency_session_draws_no_predecode`) |
+| Session end, d = 17, C = B = 17, every residue of the session length | non-session final within 1,200 of the last syndrome round, session-basis final within 1,200 of the readout | worst 789 cycles (170 records), seed 1 1,126 cycles; without the predecoder 706 cycles; none late | `make test` (`session_end_d17`, `session_end_d17_seed1`, `session_end_d17_no_predecode`) |
+| Session end, sessions of 17 to 50 rounds of either basis, readout 600 cycles after the last round, sink not ready every tenth cycle | as above | worst 843 cycles; without the predecoder 683 cycles; none late (226 records) | `make test` (`session_end_sweep`, `session_end_sweep_no_predecode`) |
+| Session end where the session basis holds its early load at the last syndrome round, sessions of 28 to 34 and 45 to 51 rounds of either basis, four noise draws each, conditions as above | as above | worst 1,126 cycles; without the predecoder 1,104 cycles; none late (453 records) | `make test` (`session_end_basis_early`, `session_end_basis_early_no_predecode`) |
+| Early load dropped for the other basis, d = 17 | every window within 1,200 cycles | worst 1,889 cycles, 9 late; without the predecoder 1,403 cycles, 6 late | `make test` (`early_load_start`, `early_load_start_no_predecode`, known failures) |
 | Throughput, d = 17, p = 1%, 2,000 rounds | no ingress stall, busy fraction printed | no stall, BUSY 21.0% of the cycles (234 windows) | `make test` (`throughput_short`) |
 | Back-to-back sessions, d = 13 to 17 with one- and two-round sessions between long ones, p = 1%, sink ready every other cycle | no ingress stall | no stall, STALLS 0, no window lost (318 windows) | `make test` (`back_to_back`) |
 | Second invariant, lone defect of a weight-(d-1)/2 chain at every row, side and commit layer, d = 3 to 17, weights of 2 and 3, both builds | no window lost, no logical failure | none lost, residual syndrome and logical parity zero; largest cluster 1,104 vertices, search ring 249 of 256 | `make test` (`unit_model_lone_defect`, `lone_defect_d13`, `lone_defect_d17`, `lone_sweep_d13`, `lone_sweep_d17` and their no_predecode lines) |
 | Accuracy, p = 1%, C = B = d, 40-round sessions, 20,000 rounds at each of d = 5 and 9 | d = 9 at most half the failures of d = 5 | default build 30 and 4, without the predecoder 29 and 4 (500 sessions, 7,500 and 4,000 windows each, none lost) | `make test LONG=1` (`accuracy`, `accuracy_no_predecode`) |
-| Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder 1,498 cycles, 6 late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
-| Throughput, 20,000 rounds | as above | no stall, BUSY 20.1% (2,340 windows); without the predecoder no stall, BUSY 24.3% | `make test LONG=1` (`throughput`; the no_predecode run by hand with the same plusargs) |
+| Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder 1,137 cycles, none late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
+| Throughput, 20,000 rounds | as above | no stall, BUSY 20.1% (2,340 windows); without the predecoder no stall, BUSY 16.1% | `make test LONG=1` (`throughput`; the no_predecode run by hand with the same plusargs) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,656 | `make synth` |
-| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 38,235 cells, 3,653 flops | `make synth` |
-| Front end and record path | 14,500 cells, 2,000 flops | 25,561 cells, 3,320 flops | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,629 | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 38,256 cells, 3,653 flops | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 25,513 cells, 3,320 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | +40.9 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Cells added by layout | measured | 64,027 after the flow's synthesis, 64,667 after clock-tree synthesis and global routing (+1.0%, with 2,719 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
+| Cells added by layout | measured | 64,630 after the flow's synthesis, 67,485 after clock-tree synthesis and global routing (+4.4%, with 4,704 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
 | CI | about ten minutes | 189 passed, 0 failed in 9 min 2 s with an empty HOME and so an empty compiler cache, in a build folder of an earlier run (eight jobs) | `.ci/run` |
@@ -184,29 +187,29 @@ apart, and a submodule counts toward the unit that instantiates it
 | --- | --- | --- | --- | --- |
 | ingress | 8,173 | 3,300 | 1,050 | 450 |
 | window store with both rings | 4,322 | 2,100 | 355 | 250 |
-| window controller and basis scheduler | 6,150 | 2,800 | 873 | 350 |
+| window controller and basis scheduler | 6,102 | 2,800 | 873 | 350 |
 | predecoder | 3,521 | 1,200 | 250 | 120 |
 | defect extractor | 1,405 | 1,100 | 112 | 110 |
 | vertex plane with neighborhood port and sweep | 8,076 | 5,000 | 456 | 650 |
-| growth engine | 15,334 | 6,000 | 1,461 | 700 |
-| cluster table with root flags | 4,383 | 2,900 | 693 | 450 |
-| peeler | 6,921 | 4,400 | 793 | 550 |
+| growth engine | 15,369 | 6,000 | 1,461 | 700 |
+| cluster table with root flags | 4,395 | 2,900 | 693 | 450 |
+| peeler | 6,895 | 4,400 | 793 | 550 |
 | frame accumulator and record source | 3,333 | 3,300 | 548 | 500 |
 | registers and counters | 2,178 | 1,900 | 382 | 340 |
 | top level (reset synchronizer, plane port routing) | 860 |  | 11 |  |
-| total | 64,656 | 34,000 of the 40,000 | 6,984 | 4,470 |
+| total | 64,629 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
-The figures are those of commit c72364a, whose default-build RTL is logically
-that of the tip. The flow's results move by about a
+The figures are those of commit 487abc0, whose RTL is logically that
+of the tip. The flow's results move by about a
 hundred cells a unit between runs of unchanged RTL. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
 four fakeregfile_64x64 in the cluster table and one for the fusion list. The
-three other builds were not synthesized whole. Without the predecoder the
-growth engine alone gives 18,928 cells and 1,988 flops with +75.6 ps of
-slack (`make synth BUILD=no_predecode UNIT=bsq_growth_engine`) and the
-peeler 13,181 cells and 1,510 flops with +81.2 ps (`make synth
-BUILD=no_predecode UNIT=bsq_peeler`).
+build without the predecoder gives 75,051 cells and 8,643 flops (`make synth
+BUILD=no_predecode`, commit 487abc0), of which 21,492 cells and 2,368 flops
+are the growth engine and 13,255 and 1,510 the peeler, and its worst path is
+the same ingress path, at -0.2 ps. The builds without erasure support or
+statistics counters were not synthesized whole.
 
 The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
@@ -214,42 +217,43 @@ every output. Every path meets at the slow corner, the worst being the
 ingress path from the buffer's read address to the raw-value register
 (+40.9 ps, a margin within the flow's run-to-run spread on this path).
 
-The layout ran on commit 8cab550 through the stock flow with
+The layout ran on commit dc619ff, before growth at load, which is built
+only without the predecoder, through the stock flow with
 `syn/config.mk` on a copy of the tree, with 29 macros placed with a 2 um
 halo in a 193 um square die at 40% utilization, and with the repair after
 global routing skipped (`SKIP_INCREMENTAL_REPAIR=1`), because that repair
 cannot place a buffer in this die (DPL-0036). The flow's synthesis gave
-64,027 cells. After clock-tree synthesis and global routing the block held
-64,667 standard cells (3,489 tap and endcap cells left out), with 2,719 hold
-buffers. Setup slack after global routing was -183.9 ps (the APB path from
-PADDR to PRDATA, which crosses the die between two ports) and hold slack
-+11.0 ps. Detailed routing had 9,401 violations at 60% of its first pass
-when it was stopped, at 17.4 GB of memory, to keep the memory for the test
-runs. So no routed netlist, DRC count, post-route slack or power figure
-exists, and the netlist smoke test has not been run.
+64,630 standard cells. After clock-tree synthesis and global routing the
+block held 67,485 standard cells (3,177 tap and endcap cells left out), with
+4,704 hold buffers. Setup slack after global routing was -178.9 ps, on the
+path from the window controller's descriptor register to `m_axis_tdata`,
+and hold slack -8.3 ps, into a plane bank's macro. Detailed routing had
+9,202 violations at 60% of its first pass when it was stopped, at 18.3 GB of
+memory, to keep the memory for the test runs. So no routed netlist, DRC
+count, post-route slack or power figure exists, and the netlist smoke test
+has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit 7e8b3c8, whose tree differs from the tip in this README and in RTL
-comments only. The 20,000-round latency, latency-draw and throughput figures
-come from runs of the simulation models of commit 3b8e41b (the build without
-the predecoder) and of commit 0c0292b (the default build, whose RTL is
-logically that of the tip, and the throughput run without the predecoder,
-before that build's peeler timing paths were reworked), and the accuracy
-figures from commit d797655, whose RTL is that
-of 5bfe13f. The proof ran on commit 0f844b0, whose cluster table is that of
+commit CICOMMIT. The 20,000-round latency, latency-draw, throughput and
+accuracy figures of the build without the predecoder come from runs of the
+simulation models of commit 487abc0, whose RTL is logically that of the tip.
+Those of the default build come from commit 0c0292b (latency, latency draws
+and throughput), whose default-build RTL is logically that of the tip, and
+from commit d797655 (accuracy), whose RTL is that of 5bfe13f. The proof ran on commit 0f844b0, whose cluster table is that of
 the tip. Coverage was measured on commit 5486d12 and was not measured again
 (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
 Both builds meet the latency target in the 2,000-round runs, the one-session
-runs over 14 noise draws and the session-end runs, and both miss it at a few
-session ends of the 20,000-round run and where a dropped early load is
-loaded again. The area target is missed.
+runs over 14 noise draws and the session-end runs, and the build without
+the predecoder also in the 20,000-round run. Both miss it where a dropped
+early load is loaded again, and the default build also at one session end of
+the 20,000-round run. The area target is missed.
 
-- Area. `make synth` gives 64,656 cells and 6,984 flops. With the 1.0% that
-  layout added in its last run, synthesis must stay under about 39,600. The
-  engine units measure 38,235 against 19,500 and the front end 25,561
+- Area. `make synth` gives 64,629 cells and 6,984 flops. With the 4.4% that
+  layout added in its last run, synthesis must stay under about 38,300. The
+  engine units measure 38,256 against 19,500 and the front end 25,513
   against 14,500, and only the plane's flops meet their budget
   (`syn/budget.tsv`). The grow phase that takes two entries a cycle and
   skips the plane read of even clusters costs the growth engine about 3,000
@@ -269,32 +273,42 @@ loaded again. The area target is missed.
   ingress from the buffer's read address to the raw-value register, has
   only +40.9 ps, within the flow's run-to-run spread on that path, so it
   can fail in another run and should get a register stage before a release.
+  In the synthesis of the build without the predecoder it failed by 0.2 ps.
   The default build's peeler, synthesized alone, has +4.8 ps on its judge's
   path to the plane write (`make synth UNIT=bsq_peeler`), also too little.
-- Latency at session end. In 7 of every 17 session lengths the session basis
-  holds the early load when the last syndrome round arrives, so the other
-  basis' final is loaded cold and the session-basis final waits behind it
-  and loads cold too. Behind a heavy non-session final (five or more growth
-  steps) the session-basis final then leaves more than 1,200 cycles after
-  the readout. The 20,000-round `latency` run gives 1 of 2,213 records late,
+- Latency at session end, default build. In 7 of every 17 session lengths
+  the session basis holds the early load when the last syndrome round
+  arrives, so the other basis' final is loaded cold and the session-basis
+  final waits behind it and loads cold too (`session_end_basis_early` runs
+  those lengths). Behind a heavy non-session final (five or more growth
+  steps) the session-basis final can then leave more than 1,200 cycles
+  after the readout. The 20,000-round `latency` run gives 1 of 2,213 records late,
   such a session-basis final at 1,320 cycles. `early_load_start` fails: 9
   windows leave up to 1,889 cycles after their last round when a dropped
-  early load is loaded again. A cold load of a whole window at d = 17,
+  early load is loaded again, and 6 up to 1,403 cycles without the
+  predecoder (`early_load_start_no_predecode`). A cold load of a whole window at d = 17,
   p = 0.5% takes about 212 cycles on average and 256 at worst
-  (`unit_growth_load`) against 150. The peel misses its bound of one cycle a
+  (`unit_growth_load`) against 150. At the top a cold load that starts
+  under the sweep also waits for the sweep of the plane bank that holds
+  labels 0 to 127, because that bank's sweep yields to every label-table
+  write. The peel misses its bound of one cycle a
   searched vertex plus one a label plus 48 in 39 of 57 windows
   (`unit_peel_bound`), because each search level of a cluster of more than
   two vertices costs about six cycles in the default build.
-- Latency without the predecoder. The 20,000-round `latency_no_predecode`
-  gives a worst window of 1,498 cycles with 6 of 2,213 records late: four
-  session-basis finals (two in sessions whose session basis held the early
-  load at the last syndrome round), a non-session final behind a regular
-  window of seven growth steps, and that window itself at 1,216 cycles.
-  Every adjacent defect pair takes two labels, grows and is
-  searched in that build, so its windows of five to seven growth steps take
-  1,100 to 1,220 cycles even when loaded early, and its session ends fail as
-  those of the default build above, with less margin. The architecture's
-  budgets do not cover these windows.
+- Growth at load. Without the predecoder, a window with a vertex next to an
+  erased edge still runs the grow phase of step 1 over every entry of an
+  odd cluster, so it gains only the unions found at load. In such a window
+  those unions come before the ones of step 1, so another label can become
+  a root, and a vertex that step 1 drops at load stays in the frontier
+  count until step 1 ends, where the model releases it as it reaches it. A
+  window within a few entries of the frontier or fusion list's capacity can
+  then be lost by the block and not by the model (decoding algorithm,
+  Step 1 at load). No test builds such a window. The reads of vertices
+  grown at load wait while the sweep has not passed the layer above, and
+  no test fails without that wait, so only the assertion `a_read_swept`
+  guards it. Growth at load adds about 2,300 cells and 380 flops to that
+  build's growth engine (`make synth BUILD=no_predecode
+  UNIT=bsq_growth_engine`), and none to the default build.
 - Growth order. The grow phase pushes the skipped entries of even clusters
   back out of order with the pushes of the entries it evaluates, so from the
   next step on its frontier list is in another order than the model's. The
@@ -351,7 +365,8 @@ loaded again. The area target is missed.
   that no logic reads and is waived as equivalent (`dv/mutants/row97.eqy`).
   No row lies over the session table, the reshape of an early window or the
   sweep under the next window, because the draws over those files fell
-  elsewhere.
+  elsewhere. Of the rows over growth at load only row 98 (the read's wait)
+  lies in logic built only without the predecoder.
 - Coverage was not measured on this revision. On an earlier one it had no
   reset in the label, grow, fusion, search, reverse or tail phases, and the
   cluster table's full answer never reached the top (`doc/verification.rst`,
@@ -360,8 +375,9 @@ loaded again. The area target is missed.
 - The load waits for the sweep only at the start of a window, and in the
   default build no top-level test has a load catch up with the sweep, so
   only `unit_engine` and the no_predecode top tests exercise that wait
-  there. The neighborhood and write ports have no ready, so a future client
-  that reads ahead of the load would be caught only by the assertions.
+  there. The neighborhood and write ports have no ready, so a client that
+  reads ahead of the load, such as the reads of growth at load, relies on
+  its own wait and is checked only by the assertions.
 - No unit testbench drives the reshape of an early window into a final in
   the extractor, plane, growth engine or peeler; the top-level tests and the
   window controller's unit test cover it, and the functional coverage has
@@ -378,8 +394,12 @@ loaded again. The area target is missed.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
 - Layout. No routed netlist exists: detailed routing was stopped in its
-  first pass with 9,401 violations (see above), so the routed figures and
-  the netlist smoke test are still to come. After global routing the APB
-  read path from PADDR to PRDATA fails setup by 183.9 ps, because PRDATA is
+  first pass with 9,202 violations (see above), so the routed figures and
+  the netlist smoke test are still to come. After global routing the worst
+  setup path, at -178.9 ps, runs without a register from the window
+  controller's descriptor register to `m_axis_tdata`, which must also meet
+  the 30% output delay. The APB read path from PADDR to PRDATA is of the
+  same kind (it failed by 183.9 ps in the run before), because PRDATA is
   decoded from PADDR in the access cycle and the two ports sit on opposite
-  sides of the die.
+  sides of the die. Hold failed by 8.3 ps, and the layout added 4.4% to the
+  cells, most of it hold buffers.

@@ -152,10 +152,10 @@ All tests run with assertions on and random initial state.
 | `erasure_flag_all` | default | d = 17, p = 1 %, every data error flagged, 1,000 rounds, no loss to erasure capacity, the ring guard or the queue, at least 90 % of the windows decoded |
 | `ring_guard_erasure` | default | rounds every 24 cycles overrun the erasure ring while the first window of the other basis decodes, which must be lost with reason 5 |
 | `erasure_gain_d5_short`, `erasure_gain_d9_short`, `erasure_gain_d17_short`, `erasure_gain_d9`, `erasure_gain_d17` | default | the same errors on one seed unflagged and flagged, p = 1 %, 2,000 (500 at d = 17) or 20,000 rounds, flagged must fail less often |
-| `early_load_end` | default | sessions that end while a session-basis window is loaded early, the non-session final first and within the bound |
-| `early_load_reset` | default | reset during early load, APB access and session start in the first cycle after reset |
-| `early_load_distance` | default | distance changes 17 to 5 to 9, each session ending during an early load |
-| `early_load_start` | default | the first record of a session is window 0 of the other basis, LAT_LAST equals its latency |
+| `early_load_end` | default, no_predecode | sessions that end while a session-basis window is loaded early, the non-session final first and within the bound |
+| `early_load_reset` | default, no_predecode | reset during early load, APB access and session start in the first cycle after reset |
+| `early_load_distance` | default, no_predecode | distance changes 17 to 5 to 9, each session ending during an early load |
+| `early_load_start` | default, no_predecode | the first record of a session is window 0 of the other basis, LAT_LAST equals its latency |
 | `registers_no_predecode`, `registers_no_erasure`, `registers_no_stats` | named build | the `registers` body on the other builds |
 | `accuracy_short_no_predecode`, `accuracy_no_predecode` | no_predecode | the accuracy bodies on the build without the predecoder |
 | `no_predecode_d17` | no_predecode | d = 17, p = 1 %, 1,000 rounds, no loss to the cluster table or frontier |
