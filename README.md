@@ -139,8 +139,8 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 133 passed, 0 failed, 9 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
-| Mutants | every active row killed | 39 active rows: 38 killed, 1 known survivor (row 49); row 83 inactive, row 97 waived as equivalent | `make mutants` |
+| Unit and top-level tests | all pass | 139 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
+| Mutants | every active row killed | 43 active rows: 42 killed, 1 known survivor (row 49); row 83 inactive, row 97 waived as equivalent | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 741 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
 | Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 646 cycles; two noise draws 964 cycles, without the predecoder 854 (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
 | As above, 14 noise draws | as above | worst window 1,033 cycles; without the predecoder 796 cycles; none late (1,638 windows) | `make test LONG=1` (`latency_session_draws`, `latency_session_draws_no_predecode`) |
@@ -164,7 +164,7 @@ below the tables.
 | Cells added by layout | measured | 64,630 after the flow's synthesis, 67,485 after clock-tree synthesis and global routing (+4.4%, with 4,704 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 189 passed, 0 failed in 9 min 2 s with an empty HOME and so an empty compiler cache, in a build folder of an earlier run (eight jobs) | `.ci/run` |
+| CI | about ten minutes | 199 passed, 0 failed in 21 min 34 s with an empty HOME from an empty build folder, so with an empty compiler cache, and in 9 min 26 s when run again in that folder (eight jobs) | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -234,7 +234,9 @@ count, post-route slack or power figure exists, and the netlist smoke test
 has not been run.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit CICOMMIT. The 20,000-round latency, latency-draw, throughput and
+commit f330be9 from an empty build folder and on commit 5134622 again in
+that folder, with the same counts. Both trees differ from the tip in
+documents only. The 20,000-round latency, latency-draw, throughput and
 accuracy figures of the build without the predecoder come from runs of the
 simulation models of commit 487abc0, whose RTL is logically that of the tip.
 Those of the default build come from commit 0c0292b (latency, latency draws
@@ -367,6 +369,10 @@ the 20,000-round run. The area target is missed.
   sweep under the next window, because the draws over those files fell
   elsewhere. Of the rows over growth at load only row 98 (the read's wait)
   lies in logic built only without the predecoder.
+- CI. From an empty build folder `.ci/run` took 21 min 34 s with eight
+  jobs, most of it the 37 model compiles (about 4,000 CPU seconds), against
+  the aim of about ten minutes. A second run in that folder, which keeps its
+  compiler cache, took 9 min 26 s.
 - Coverage was not measured on this revision. On an earlier one it had no
   reset in the label, grow, fusion, search, reverse or tail phases, and the
   cluster table's full answer never reached the top (`doc/verification.rst`,
