@@ -52,11 +52,13 @@ A started window passes through the engine in this order:
    window to the controller and the registers.
 
 The vertex plane has one neighborhood read port and one field write port,
-which the top gives to one client at a time: the predecoder reads during
-load (without it the growth engine does), the growth engine writes during
-load and reads and writes during growth, and the peeler reads and writes during the peel. The top merges the
-requests by valid and sends each answer back only to the client that asked,
-by a three-cycle record of who asked. The testbench reads the engine's phase
+which the plane port (``bsq_plane_port``) gives to one client at a time: the
+predecoder reads during load (without it the growth engine does), the growth
+engine writes during load and reads and writes during growth, and the peeler
+reads and writes during the peel. The plane port merges the requests by valid
+and sends each answer back only to the client that asked, by a three-cycle
+record of who asked. It also holds the few gates between the other units,
+so the top (``bsq_decoder``) contains only instances and wiring. The testbench reads the engine's phase
 (``engine_phase`` in ``bsq_decoder``, the growth engine's and the peeler's
 phases ORed) to count cycles by phase.
 
@@ -81,8 +83,8 @@ The register block (``bsq_regs``) sits on APB4. The ingress latches the
 session registers (``sess_cfg_t``) when it takes the first beat of a
 session-start packet, and the latched values travel with every round event and
 window descriptor, so a register write never reaches a session in flight.
-Every unit reports faults and counter events on one ``event_t`` bus, which
-the top ORs together for the register block.
+Every unit reports faults and counter events on one ``event_t`` bus, and
+the plane port ORs these together for the register block.
 
 Units
 -----
@@ -1370,7 +1372,7 @@ undisturbed bank still takes 64 cycles. The plane reports on
 so they count as clear once the slowest bank has passed word 5q + 4, and
 the count is a cycle late. After a sweep it reads 36.
 
-The top holds a load item until its layer is below ``clear_layers_o``. That
+The plane port holds a load item until its layer is below ``clear_layers_o``. That
 is enough for every client, because the predecoder and the label stage only
 touch layers the load has passed (up to one layer above the center), and
 growth and peel start after the load is done. Assertions check in each bank
@@ -1529,6 +1531,60 @@ taken before placement on the unit alone, with its ports at 30 % of the
 period each, on a copy of the tree whose file list holds only the package,
 the RAM wrappers, the plane and the predecoder, because the full file list
 did not elaborate.
+
+Plane port
+~~~~~~~~~~
+
+The plane port (``bsq_plane_port``) sits between the engine units and the
+vertex plane, and it also takes the gates that join the other units. Its only
+state is the record of who asked for a neighborhood read, three stages of
+three client bits. Every other output is a merge or a multiplexer of its
+inputs, so it adds no cycle to any path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Signals
+     - From
+     - Rule
+   * - neighborhood reads
+     - predecoder, growth engine, peeler
+     - requests ORed by valid, the answer's valid to the client whose bit
+       leaves the record with it
+   * - field writes, aux requests
+     - growth engine, peeler
+     - ORed by valid
+   * - list banks, erasure queries
+     - growth engine, peeler
+     - the peeler's while ``peel_active`` is high, else the growth engine's
+   * - load items
+     - defect extractor
+     - passed to the growth engine once the item's layer is below
+       ``clear_layers_o``
+   * - sweep start
+     - peeler, growth engine
+     - ``done`` ORed with the growth engine's sweep request
+   * - round begin
+     - ingress, window controller
+     - the begin handshake to the window store
+   * - engine idle
+     - window store, engine units, frame accumulator, vertex plane
+     - AND of the idle flags and ``init_done``
+   * - events
+     - ingress, window controller, defect extractor, growth engine, frame
+       accumulator
+     - OR of the ``event_t`` buses to the registers
+
+The merges rely on the clients never asking in the same cycle, which
+assertions at the end of the module check for each port, together with the
+peeler being active only while the growth engine is idle.
+
+``make synth UNIT=bsq_plane_port`` gives 855 cells, 9 flops and a slack of
+487.3 ps at the slow corner before placement. The worst path runs from
+``peel_active_i`` to the list addresses, port to port, so in the block the
+timing is set by the paths in the peeler and the plane. The module has no
+row in the budget, so ``make synth`` counts it to the top level.
 
 Cluster table
 ~~~~~~~~~~~~~
@@ -2524,7 +2580,7 @@ that behavior. It runs chain clusters of two to six defects
 in time and in space, a pair reached by two clusters, the erased middle edge,
 and 32 random windows. It also checks every neighborhood response against the writes
 presented before it, and sends each response only to the client that asked
-for it, as the top must. The defect and erased fields of a vertex that the
+for it, as the plane port must. The defect and erased fields of a vertex that the
 load wrote in the cycle of the request or later are left out of that check,
 because the plane does not correct them. Only the reads of growth at load
 meet such fields, and they do not use them. Each window starts as soon as the engine is idle,

@@ -71,6 +71,7 @@ module bsq_decoder
   ev_word_t                                        word;
   logic                                            ers_word_valid;
   ers_word_t                                       ers_word;
+  logic                                            store_begin_valid;
   logic                                            round_valid;
   logic                                            round_ready;
   round_evt_t                                      round_evt;
@@ -144,8 +145,9 @@ module bsq_decoder
   logic                                            sweep_busy;
   logic                                            engine_sweep;
   logic          [        LayerW:0]                clear_layers;
-  logic                                            item_clear;
+  logic                                            engine_item_valid;
   logic                                            engine_item_ready;
+  logic                                            sweep_start;
 
   // Frontier and search list banks
   logic          [   ListBanks-1:0]                list_rd_en;
@@ -252,9 +254,6 @@ module bsq_decoder
       .irq_o          (irq)
   );
 
-  // The window controller alone raises the busy event
-  assign ev_all = ev_ingress | ev_window_ctrl | ev_extractor | ev_growth | ev_frame_acc;
-
   // Ingress
   bsq_ingress #(
       .Cfg(Cfg)
@@ -293,7 +292,7 @@ module bsq_decoder
       .word_valid_i    (word_valid),
       .word_ready_o    (word_ready),
       .word_i          (word),
-      .begin_valid_i   (begin_valid && begin_ready),
+      .begin_valid_i   (store_begin_valid),
       .begin_i         (round_begin),
       .ers_word_valid_i(ers_word_valid),
       .ers_word_i      (ers_word),
@@ -416,41 +415,88 @@ module bsq_decoder
     assign unused_pd = ^{pd_in_valid, pd_in, pd_out_ready, pd_rsp_valid};
   end
 
-  // Plane port: one client at a time, merged by valid. The answer goes back
-  // only to the client that asked, VpNbrLatency cycles later.
-  logic [VpNbrLatency-1:0][2:0] nbr_owner_q;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) nbr_owner_q <= '0;
-    else
-      nbr_owner_q <= {
-        nbr_owner_q[VpNbrLatency-2:0], {peel_nbr_valid, grow_nbr_valid, pd_nbr_valid}
-      };
-  end
-
-  assign pd_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][0];
-  assign grow_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][1];
-  assign peel_rsp_valid = nbr_rsp_valid && nbr_owner_q[VpNbrLatency-1][2];
-
-  assign nbr_valid = pd_nbr_valid || grow_nbr_valid || peel_nbr_valid;
-  assign nbr_req = (pd_nbr_valid ? pd_nbr_req : '0) | (grow_nbr_valid ? grow_nbr_req : '0) |
-      (peel_nbr_valid ? peel_nbr_req : '0);
-  assign wr_valid = grow_wr_valid || peel_wr_valid;
-  assign wr = (grow_wr_valid ? grow_wr : '0) | (peel_wr_valid ? peel_wr : '0);
-  assign aux_valid = grow_aux_valid || peel_aux_valid;
-  assign aux_req = (grow_aux_valid ? grow_aux_req : '0) | (peel_aux_valid ? peel_aux_req : '0);
-
-  // List banks follow the peeler while it runs
-  always_comb begin
-    for (int bank = 0; bank < ListBanks; bank++) begin
-      list_rd_en[bank]   = peel_active ? peel_list_rd_en[bank] : grow_list_rd_en[bank];
-      list_rd_addr[bank] = peel_active ? peel_list_rd_addr[bank] : grow_list_rd_addr[bank];
-      list_wr_en[bank]   = peel_active ? peel_list_wr_en[bank] : grow_list_wr_en[bank];
-      list_wr_addr[bank] = peel_active ? peel_list_wr_addr[bank] : grow_list_wr_addr[bank];
-      list_wr_data[bank] = peel_active ? peel_list_wr_data[bank] : grow_list_wr_data[bank];
-      list_wr_mask[bank] = peel_active ? peel_list_wr_mask[bank] : grow_list_wr_mask[bank];
-    end
-  end
+  // Plane port, list banks, erasure queries and the gates between units
+  bsq_plane_port #(
+      .Cfg(Cfg)
+  ) u_plane_port (
+      .clk_i                 (clk),
+      .rst_ni                (rst_sync_n),
+      .predecoder_nbr_valid_i(pd_nbr_valid),
+      .predecoder_nbr_req_i  (pd_nbr_req),
+      .growth_nbr_valid_i    (grow_nbr_valid),
+      .growth_nbr_req_i      (grow_nbr_req),
+      .peeler_nbr_valid_i    (peel_nbr_valid),
+      .peeler_nbr_req_i      (peel_nbr_req),
+      .plane_nbr_valid_o     (nbr_valid),
+      .plane_nbr_req_o       (nbr_req),
+      .plane_rsp_valid_i     (nbr_rsp_valid),
+      .predecoder_rsp_valid_o(pd_rsp_valid),
+      .growth_rsp_valid_o    (grow_rsp_valid),
+      .peeler_rsp_valid_o    (peel_rsp_valid),
+      .growth_wr_valid_i     (grow_wr_valid),
+      .growth_wr_i           (grow_wr),
+      .peeler_wr_valid_i     (peel_wr_valid),
+      .peeler_wr_i           (peel_wr),
+      .plane_wr_valid_o      (wr_valid),
+      .plane_wr_o            (wr),
+      .growth_aux_valid_i    (grow_aux_valid),
+      .growth_aux_req_i      (grow_aux_req),
+      .peeler_aux_valid_i    (peel_aux_valid),
+      .peeler_aux_req_i      (peel_aux_req),
+      .plane_aux_valid_o     (aux_valid),
+      .plane_aux_req_o       (aux_req),
+      .peel_active_i         (peel_active),
+      .growth_list_rd_en_i   (grow_list_rd_en),
+      .growth_list_rd_addr_i (grow_list_rd_addr),
+      .growth_list_wr_en_i   (grow_list_wr_en),
+      .growth_list_wr_addr_i (grow_list_wr_addr),
+      .growth_list_wr_data_i (grow_list_wr_data),
+      .growth_list_wr_mask_i (grow_list_wr_mask),
+      .peeler_list_rd_en_i   (peel_list_rd_en),
+      .peeler_list_rd_addr_i (peel_list_rd_addr),
+      .peeler_list_wr_en_i   (peel_list_wr_en),
+      .peeler_list_wr_addr_i (peel_list_wr_addr),
+      .peeler_list_wr_data_i (peel_list_wr_data),
+      .peeler_list_wr_mask_i (peel_list_wr_mask),
+      .plane_list_rd_en_o    (list_rd_en),
+      .plane_list_rd_addr_o  (list_rd_addr),
+      .plane_list_wr_en_o    (list_wr_en),
+      .plane_list_wr_addr_o  (list_wr_addr),
+      .plane_list_wr_data_o  (list_wr_data),
+      .plane_list_wr_mask_o  (list_wr_mask),
+      .growth_ers_q_valid_i  (grow_ers_q_valid),
+      .growth_ers_q_i        (grow_ers_q),
+      .peeler_ers_q_valid_i  (peel_ers_q_valid),
+      .peeler_ers_q_i        (peel_ers_q),
+      .store_ers_q_valid_o   (ers_q_valid),
+      .store_ers_q_o         (ers_q),
+      .peeler_done_i         (peel_done),
+      .growth_sweep_i        (engine_sweep),
+      .plane_sweep_start_o   (sweep_start),
+      .clear_layers_i        (clear_layers),
+      .item_valid_i          (item_valid),
+      .item_ready_o          (item_ready),
+      .item_layer_i          (item.vtx.t),
+      .growth_item_valid_o   (engine_item_valid),
+      .growth_item_ready_i   (engine_item_ready),
+      .begin_valid_i         (begin_valid),
+      .begin_ready_i         (begin_ready),
+      .store_begin_valid_o   (store_begin_valid),
+      .init_done_i           (init_done),
+      .store_idle_i          (idle_store),
+      .predecoder_idle_i     (idle_predecoder),
+      .extractor_idle_i      (idle_extractor),
+      .growth_idle_i         (idle_growth),
+      .peeler_idle_i         (idle_peeler),
+      .frame_idle_i          (idle_frame_acc),
+      .engine_idle_o         (engine_idle),
+      .ingress_event_i       (ev_ingress),
+      .controller_event_i    (ev_window_ctrl),
+      .extractor_event_i     (ev_extractor),
+      .growth_event_i        (ev_growth),
+      .frame_event_i         (ev_frame_acc),
+      .register_event_o      (ev_all)
+  );
 
   // Vertex plane with the list banks
   bsq_vertex_plane #(
@@ -481,17 +527,11 @@ module bsq_decoder
       .list_wr_addr_i (list_wr_addr),
       .list_wr_data_i (list_wr_data),
       .list_wr_mask_i (list_wr_mask),
-      .sweep_start_i  (peel_done || engine_sweep),
+      .sweep_start_i  (sweep_start),
       .sweep_busy_o   (sweep_busy),
       .clear_layers_o (clear_layers),
       .init_done_o    (init_done)
   );
-
-  // The next window starts while the sweep runs, and a load item waits until
-  // the sweep has cleared its layer. The predecoder, the labels and the
-  // growth only touch layers the load has passed.
-  assign item_clear = {1'b0, item.vtx.t} < clear_layers;
-  assign item_ready = engine_item_ready && item_clear;
 
   // Growth engine
   bsq_growth_engine #(
@@ -504,7 +544,7 @@ module bsq_decoder
       .reshape_i           (reshape),
       .load_abort_i        (load_abort),
       .abandoned_i         (engine_abandoned),
-      .item_valid_i        (item_valid && item_clear),
+      .item_valid_i        (engine_item_valid),
       .item_ready_o        (engine_item_ready),
       .item_i              (item),
       .pd_in_valid_o       (pd_in_valid),
@@ -644,10 +684,6 @@ module bsq_decoder
       .phase_o            (peel_phase)
   );
 
-  // The growth engine and the peeler never query erasures at once
-  assign ers_q_valid = peel_active ? peel_ers_q_valid : grow_ers_q_valid;
-  assign ers_q       = peel_active ? peel_ers_q : grow_ers_q;
-
   // Engine phase, read only by the testbench: one of the two is always idle
   /* verilator lint_off UNUSEDSIGNAL */
   engine_phase_e engine_phase;
@@ -683,9 +719,6 @@ module bsq_decoder
       .event_o        (ev_frame_acc)
   );
 
-  assign engine_idle = init_done && idle_store && idle_predecoder && idle_extractor &&
-      idle_growth && idle_peeler && idle_frame_acc;
-
   // Assertions
 `ifndef SYNTHESIS
   property p_m_axis_hold;
@@ -699,30 +732,13 @@ module bsq_decoder
   property p_no_ready_in_reset;
     @(posedge clk) !rst_sync_n |-> !s_axis_tready && !m_axis_tvalid;
   endproperty
-  property p_peel_while_growing;
-    @(posedge clk) disable iff (!rst_sync_n) peel_active |-> idle_growth;
-  endproperty
 
   a_m_axis_hold :
   assert property (p_m_axis_hold);
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);
-  a_peel_while_growing :
-  assert property (p_peel_while_growing);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_sync_n) start |-> engine_idle);
-  a_one_port_client :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
-      {pd_nbr_valid, grow_nbr_valid, peel_nbr_valid}
-  ));
-  a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
-      {grow_wr_valid, peel_wr_valid}
-  ));
-  a_one_aux_client :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(
-      {grow_aux_valid, peel_aux_valid}
-  ));
   a_one_phase :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       growth_phase == PhaseIdle || peel_phase == PhaseIdle);

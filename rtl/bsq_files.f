@@ -20,6 +20,7 @@ rtl/bsq_peeler_climb.sv
 rtl/bsq_peeler_order.sv
 rtl/bsq_peeler_scan.sv
 rtl/bsq_peeler_walk.sv
+rtl/bsq_plane_port.sv
 rtl/bsq_predecoder.sv
 rtl/bsq_ram_1p.sv
 rtl/bsq_ram_1r1w.sv

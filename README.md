@@ -196,7 +196,7 @@ apart, and a submodule counts toward the unit that instantiates it
 | peeler | 6,895 | 4,400 | 793 | 550 |
 | frame accumulator and record source | 3,333 | 3,300 | 548 | 500 |
 | registers and counters | 2,178 | 1,900 | 382 | 340 |
-| top level (reset synchronizer, plane port routing) | 860 |  | 11 |  |
+| top level (reset synchronizer, plane port `bsq_plane_port`) | 860 |  | 11 |  |
 | total | 64,629 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
 The figures are those of commit 487abc0, whose RTL is logically that
