@@ -227,25 +227,43 @@ synth:
 		$(if $(UNIT),,--budget syn/budget.tsv $(if $(filter default,$(BUILD)),--require-all)) | \
 		tee $(SYNTH_DIR)/summary.txt
 
-# make pnr takes the default build through the whole flow, times the routed
-# block at both corners with its extracted parasitics and prints cells, area,
-# slack, DRC count and power against the limits
+# make pnr lays out the default build unit by unit, because the block is
+# past the 40,000 cells within which it would be laid out whole. Every
+# module that the top instantiates is laid out alone as the top, with the
+# same config and constraints, through the whole flow, and its routed layout
+# is timed at both corners with its extracted parasitics. The synthesized
+# netlist of the whole block runs the netlist test beside them. Each unit writes a
+# PASS or the reason it failed to its result.txt, and the summary fails
+# unless every unit and the netlist test passed. The largest units come
+# first, so they start before the short ones.
+PNR_UNITS ?= bsq_growth_engine bsq_vertex_plane bsq_ingress bsq_peeler bsq_window_ctrl \
+	bsq_uf_table bsq_window_store bsq_predecoder bsq_frame_acc bsq_regs bsq_defect_extractor \
+	bsq_basis_sched bsq_plane_port bsq_reset_sync
+PNR_JOBS ?= 4
 PNR_DIR = $(B)/pnr
-PNR_LOGS = $(PNR_DIR)/logs/asap7/boneset_qec/base
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/boneset_qec/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	BSQ_BUILD=default BSQ_TOP=$(TOP) NUM_CORES=$(NUM_CORES) WORK_HOME=$(abspath $(PNR_DIR))
+	BSQ_BUILD=default NUM_CORES=$(NUM_CORES)
 
 pnr:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
-	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || \
-		{ tail -n 30 $(PNR_DIR)/flow.log; echo "FAIL layout, see $(PNR_DIR)/flow.log"; exit 1; }
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing \
-		> $(PNR_DIR)/timing.log 2>&1 || \
-		{ tail -n 30 $(PNR_DIR)/timing.log; echo "FAIL timing, see $(PNR_DIR)/timing.log"; exit 1; }
-	set -o pipefail; scripts/pnr_report.py $(PNR_LOGS) $(PNR_REPORTS) | tee $(PNR_DIR)/summary.txt
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) NETLIST_DIR=$(PNR_DIR)/netlist \
+		$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/result.txt) $(PNR_DIR)/netlist/result.txt; \
+	set -o pipefail; scripts/pnr_report.py summary $(PNR_DIR) $(PNR_UNITS) \
+		--checks $(PNR_DIR)/netlist/result.txt | tee $(PNR_DIR)/summary.txt
+
+$(PNR_DIR)/%/result.txt:
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(PNR_FLOW) BSQ_TOP=$* WORK_HOME=$(abspath $(@D)) > $(@D)/flow.log 2>&1 || \
+		{ echo "FAIL layout, see $(@D)/flow.log: $$(grep -m1 -E '\[ERROR|Error:' $(@D)/flow.log)" > $@; \
+		cat $@; exit 1; }
+	$(PNR_FLOW) BSQ_TOP=$* WORK_HOME=$(abspath $(@D)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl \
+		RUN_LOG_NAME_STEM=pnr_timing > $(@D)/timing.log 2>&1 || \
+		{ echo "FAIL timing, see $(@D)/timing.log" > $@; cat $@; exit 1; }
+	scripts/pnr_report.py unit $* $(@D) $(@D)/figures.json > $(@D)/report.txt; \
+		status=$$?; tail -n 1 $(@D)/report.txt > $@; echo "$*: $$(cat $@)"; exit $$status
 
 clean:
 	rm -rf $(B)

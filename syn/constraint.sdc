@@ -28,8 +28,11 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4.0 [all_outputs]
 
-# rst_n is asserted asynchronously and only reaches the two-flop reset
-# synchronizer, which releases it on the clock, so no path from it is timed.
-if {[llength [get_ports -quiet $reset_port]]} {
+# The block's rst_n is asserted asynchronously and only reaches the two-flop
+# reset synchronizer, which releases it on the clock, so no path from it is
+# timed, at the block or at the synchronizer laid out alone. Every other unit
+# takes its reset from the synchronizer's flop, so recovery and removal at
+# its flops are timed from its rst_ni like any other input.
+if {$::env(DESIGN_NAME) in {bsq_decoder bsq_reset_sync}} {
   set_false_path -from [get_ports $reset_port]
 }

@@ -15,5 +15,27 @@ puts "== worst setup path at WC"
 report_checks -path_delay max -scenes WC -fields {fanout capacitance slew} -digits 1
 puts "== worst hold path at BC"
 report_checks -path_delay min -scenes BC -digits 1
+puts "== routed nets"
+set signal_nets 0
+set routed_nets 0
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET SCAN} || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] ne "NULL" && [$net getWire] ne ""} {
+    incr routed_nets
+  } elseif {[llength $unrouted] < 10} {
+    lappend unrouted [$net getName]
+  }
+}
+puts "signal nets $routed_nets routed of $signal_nets"
+foreach name $unrouted {
+  puts "unrouted $name"
+}
 puts "== end"
 sta::redirect_file_end
