@@ -46,14 +46,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export PRE_FLOORPLAN_TCL = $(BSQ_HOME)/syn/floorplan.tcl
 
-# Hold repair may use the library's hold buffers (HB1xp67 to HB4xp67), which
-# the platform's list of cells left unused takes out with the other
-# fractional drive strengths. The list below keeps those others out.
-ASAP7_FRACTIONAL := $(sort $(filter-out HB%,$(shell zcat -f \
-	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_FF_nldm_2*.lib* | \
-	sed -n 's/^ *cell *. *\([A-Za-z0-9_]*xp[0-9]*_ASAP7_75t_R\).*/\1/p')))
-override export DONT_USE_CELLS = *x1p*_ASAP7* $(ASAP7_FRACTIONAL) SDF* ICG*
-
 # Timing repair before clock tree synthesis and global routing may insert as
 # many buffers as the design has instances (see syn/repair.tcl)
 export PRE_CTS_TCL = $(BSQ_HOME)/syn/repair.tcl
