@@ -202,6 +202,9 @@ coverage-exclusions:
 
 # Synthesis and layout
 
+# The flow's own make runs one step at a time, with no -j or -k passed
+# down, because its steps are not written for a parallel make.
+#
 # make synth runs the flow's own synthesis of one build (BUILD) or of one
 # module of the default build as the top (UNIT), times it at the slow
 # corner before placement and prints cells, SRAM and slack.
@@ -210,7 +213,7 @@ UNIT ?=
 NUM_CORES ?= 2
 SYNTH_DIR = $(B)/synth/$(or $(UNIT),$(BUILD))
 SYNTH_REPORTS = $(SYNTH_DIR)/reports/asap7/boneset_qec/base
-FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+FLOW = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	BSQ_BUILD=$(BUILD) BSQ_TOP=$(or $(UNIT),$(TOP)) NUM_CORES=$(NUM_CORES)
 
 synth:
@@ -241,7 +244,7 @@ PNR_UNITS ?= bsq_growth_engine bsq_vertex_plane bsq_ingress bsq_peeler bsq_windo
 	bsq_basis_sched bsq_plane_port bsq_reset_sync
 PNR_JOBS ?= 4
 PNR_DIR = $(B)/pnr
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	BSQ_BUILD=default NUM_CORES=$(NUM_CORES)
 
 pnr:
