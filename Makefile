@@ -268,5 +268,34 @@ $(PNR_DIR)/%/result.txt:
 	scripts/pnr_report.py unit $* $(@D) $(@D)/figures.json > $(@D)/report.txt; \
 		status=$$?; tail -n 1 $(@D)/report.txt > $@; echo "$*: $$(cat $@)"; exit $$status
 
+# Netlist test
+
+# make netlist synthesizes the default build with the flow, records the
+# netlist line of the test list on the RTL model (+TRACE) and replays it on
+# the netlist in Icarus from unknown flops and SRAM (dv/gate). It prints
+# result.txt and fails unless that says PASS.
+NETLIST_DIR ?= $(B)/netlist
+NETLIST_VERILOG = $(NETLIST_DIR)/synth/results/asap7/boneset_qec/base/1_2_yosys.v
+
+.PHONY: netlist
+
+netlist:
+	rm -rf $(NETLIST_DIR)
+	-$(MAKE) --no-print-directory -j$(JOBS) $(NETLIST_DIR)/result.txt
+	@cat $(NETLIST_DIR)/result.txt 2>/dev/null || echo "FAIL netlist: no result, see the make log"
+	@grep -qx PASS $(NETLIST_DIR)/result.txt
+
+# A later BSQ_BUILD or BSQ_TOP on the command line overrides the one in FLOW
+$(NETLIST_DIR)/result.txt: $(B)/test/top_default/build.done
+	mkdir -p $(NETLIST_DIR)/synth
+	if [ -z "$(FLOW_HOME)" ]; then \
+		echo "FAIL FLOW_HOME is not set" >$@; \
+	elif ! $(FLOW) BSQ_BUILD=default BSQ_TOP=$(TOP) WORK_HOME=$(abspath $(NETLIST_DIR)/synth) synth \
+		>$(NETLIST_DIR)/synth.log 2>&1; then \
+		echo "FAIL synthesis, see $(NETLIST_DIR)/synth.log" >$@; \
+	else \
+		scripts/netlist.sh $(NETLIST_DIR) $(NETLIST_VERILOG) $(B)/test/top_default; \
+	fi
+
 clean:
 	rm -rf $(B)

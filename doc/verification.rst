@@ -1342,6 +1342,162 @@ assertion code that are taken only on a fault, and arms of build parameters
 that the default build never takes (``Interleave``, ``SharedTag`` and the
 build without the predecoder).
 
+Netlist test
+------------
+
+``make netlist`` runs one top-level test on the netlist of the flow's
+synthesis in Icarus Verilog, with every flop and every SRAM word starting
+at X. It synthesizes the default build into ``$(B)/netlist/synth`` with the
+flow call of ``make synth``, runs the ``netlist`` line of the test list on
+the RTL model with ``+TRACE=file`` and replays that trace on the netlist
+with ``dv/gate/tb_gate.sv``. The verdict goes to ``$(B)/netlist/result.txt``
+as ``PASS`` or as a ``FAIL`` line with its reason, and the target fails
+unless it says ``PASS``. A missing tool or file, a failed trace run, a
+compile error, a replay of more than 900 s (``NETLIST_TIMEOUT``) and a log
+without a verdict all fail.
+
+The ``netlist`` test is short, because Icarus runs the netlist at about 50
+cycles a second. It reads the reset values, makes a refused write and a read
+of an unmapped address, raises and clears the malformed fault with its
+interrupt, and decodes one session at d = 3 and one at d = 5 (p = 3 %,
+rounds 150 cycles apart, the sink not ready in 20 % of the cycles). Then it
+reads STATUS, WINDOWS, LOST, DEFECTS and PAIRS against the model. That
+makes 4,100 cycles with 25 ingress beats, 47 APB accesses and 7 records.
+
+The trace holds the stimulus as the testbench samples it on each rising
+edge. That is the reset, every ingress beat with the cycles in which it was
+offered and taken, every APB access with its setup and completion cycles,
+and the sink's TREADY. With it go the outcome that the test expects of each
+APB access and each record as the reference model builds it, so no expected
+value comes from the design. The replay drives the same beats, accesses and
+TREADY in the same cycles and checks the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Rule
+   * - records
+     - as many as the model expects, each with the model's header, status
+       and frame words. The edge entries must be the model's as a set,
+       because their order is free. The late bit is computed from the
+       model's ready cycle, the bound and the cycle in which this run first
+       offers the status beat.
+   * - APB
+     - PSLVERR as the test expects, the read data equal where the test
+       gives a value and free of X otherwise
+   * - handshakes
+     - every ingress beat taken and every APB access completed in the cycle
+       of the RTL run
+   * - reset
+     - at least one control output unknown before ``rst_n`` first falls,
+       which shows that the flops start at X. While ``rst_n`` is low (two
+       cycles, as in the RTL run), ``s_axis_tready``, ``m_axis_tvalid``,
+       ``pready`` and ``irq`` at 0, as the interface specification requires.
+       From the cycle in which ``rst_n`` rises to the end of the run,
+       ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
+       ``pslverr`` and ``irq`` at 0 or 1 in every cycle.
+
+Inputs change 1 ns after the falling clock edge and outputs are sampled 1 ns
+before the rising edge, so no check races the zero-delay netlist. The ASAP7
+RVT cell models are read in place from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Their flops are UDPs that
+start at X, and the script fails if the cells, the netlist or the macro
+models hold an ``initial`` block. Icarus ignores the specify blocks and makes
+the delayed clock and data nets of ``$setuphold`` plain copies of the pins,
+so no define or option is needed. ``dv/gate/tb_cells.sv`` checks this at
+zero delay for the two flop types of the netlist (``DFFHQx4`` and
+``DFFASRHQNx1``). They must start at X, reset and set at once without a
+clock, take their input on the rising edge only and shift through chains of
+flops on one clock without skipping a stage. A flop model that updates its
+output before its neighbors have sampled it fails this check. A netlist with
+any other sequential cell fails until the check covers that cell too. The
+flow's ``dff.v`` is not read, because it would replace the UDP flops with
+behavioural ones, and ``empty.v`` is not needed, because the netlist has no
+tap or filler cells.
+
+The SRAM macros are modelled in ``dv/gate`` with the pins of their Liberty
+and LEF files. Their contents start at X.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Macro
+     - Behaviour
+   * - ``fakeram_256x64``, ``fakeram_64x20``, ``fakeram7_64x21``
+     - the word read appears after the rising edge and holds through idle
+       cycles. The output turns X in a write cycle, because the Liberty gives
+       no read data there.
+   * - ``fakeregfile_64x64``, ``fakeregfile_128x64``
+     - masked write, read as above. A read of the word written in the same
+       cycle returns X in all 64 bits, because the Liberty promises nothing
+       for it. The log names the first such read of each macro.
+
+In both kinds an unknown enable makes the read data unknown and, where it
+may write, the addressed word too. A write to an unknown address makes the
+whole array unknown.
+
+``make netlist`` took 5 min 24 s with the default RTL model already built,
+of which about 4 min were synthesis, 9 s the netlist compile and 73 s the
+replay. A rebuild of the RTL model adds about 2.5 min with two jobs.
+
+On this tree ``make netlist`` fails at cycle 915 with ``m_axis_tvalid``
+unknown. The reset part passes. The outputs are 0 while ``rst_n`` is low and
+known from the release until cycle 914, and every APB access up to then
+gives what the test expects. The X comes from the 5,380 of the 6,984 flops
+that have no reset. When the first window loads (cycle 757), the defect
+extractor's item valid is unknown, although the RTL masks it with the word
+valid and the active flag, because the synthesized logic lets the unknown
+store output word reach it. The extractor's own state then turns X, and the
+window store and the record stream follow. The following runs on scratch
+copies, which are not part of the target, separate the causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Scratch run
+     - Result
+   * - flops without reset at X, SRAM words random
+     - fails at cycle 915 as above
+   * - flops without reset random, SRAM words at X, register files keeping
+       the unwritten bits of a word read while it is written
+     - passes, 7 records and 47 accesses
+   * - flops without reset random, register files at X in the whole word of
+       such a read in the vertex plane only
+     - fails at cycle 3,629, because the plane relies on those bits (see
+       the known issues in the README)
+   * - the same in the cluster table only
+     - passes
+
+The test also fails on deliberate test bugs, each applied to a scratch copy
+of the netlist and never to the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Deliberate test bug
+     - Result
+   * - the ``OA31x2`` gate that drives ``prdata`` bit 0 replaced by an
+       ``AO31x2``
+     - APB read mismatch at cycle 79
+   * - reset pin of the vertex plane's ``init_done`` flop tied high
+     - ``s_axis_tready`` unknown at cycle 5, three cycles after the release
+   * - reset pin of the frame accumulator's ``head_q[2]`` flop tied high
+     - not caught, because the flop takes a known value at the first clock
+       edge in reset
+   * - one ``XOR2x2`` of the frame accumulator replaced by an ``XNOR2x2``
+     - status mismatch (late bit) in all 7 records
+   * - input of the frame accumulator's ``frame_q[34]`` flop tied to 0
+     - frame word mismatch in record 6
+
+The last two ran with the flops without reset and the SRAM words started
+at random values and with register files that keep the unwritten bits,
+where the unchanged netlist passes.
+
 Running
 -------
 
@@ -1414,8 +1570,9 @@ not run them, nor ``make coverage``.
 What is not checked
 -------------------
 
-* Verilator simulates two states, so no check looks for X or Z on the
-  outputs. Random initial state stands in for it.
+* Verilator simulates two states, so no RTL check looks for X or Z on the
+  outputs. Random initial state stands in for it, and only the netlist test
+  starts from X.
 * The non-session basis is compared with the true error only in strict
   tests, because its open top lets a correct decoder leave a residual
   syndrome near the end of a session.

@@ -1334,15 +1334,20 @@ package bsq_model_pkg;
 
   // Result of checking one record
   typedef struct {
-    string  errors[$];
-    work_t  work;
-    longint ready_cycle;
-    bit     known;
-    bit     timing_lost;
-    string  window;
-    int     reason;
-    bit     basis;
-    int     index;
+    string       errors[$];
+    work_t       work;
+    longint      ready_cycle;
+    bit          known;
+    bit          timing_lost;
+    string       window;
+    int          reason;
+    bit          basis;
+    int          index;
+    // The record the model expects, late bit clear, unless the ports alone
+    // decide part of it (predicted clear)
+    logic [63:0] expected[$];
+    int          frame_beats;
+    bit          predicted;
   } check_t;
 
   typedef enum int {
@@ -1706,6 +1711,8 @@ package bsq_model_pkg;
       ck.reason = 0;
       ck.basis = 1'b0;
       ck.index = -1;
+      ck.frame_beats = 0;
+      ck.predicted = 1'b0;
       if (beats.size() < 2) begin
         ck.errors.push_back($sformatf("record of %0d beat(s)", beats.size()));
         return ck;
@@ -1795,6 +1802,14 @@ package bsq_model_pkg;
         exp_reason = lost_e'(rec.reason);
       end
       settle(w, win, exp_lost, obs_valid, obs);
+
+      // Expected record. A timing loss comes from the ports, and the
+      // observable bit of a session-basis final without a valid observable
+      // is left open.
+      ck.frame_beats = exp_lost ? 0 : dw;
+      ck.predicted   = !ck.timing_lost && !(w.session_basis && w.final_win && !obs_valid);
+      make_record(w, win, exp_lost ? exp_reason : LostNone, obs_valid, obs, seq_expected, 1'b0,
+                  ck.expected);
 
       if (exp_lost) begin
         if (!rec.lost || rec.reason != int'(exp_reason) ||

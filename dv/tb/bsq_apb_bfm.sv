@@ -20,8 +20,12 @@ module bsq_apb_bfm
   int         accesses = 0;
   int         last_wait = 0;
   longint     cycle = 0;
-  apb_request requests      [$];
+  apb_request requests             [$];
   event       kick;
+
+  // Completed requests in order, kept only when the testbench asks
+  bit         keep_finished = 1'b0;
+  apb_request finished             [$];
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -89,6 +93,7 @@ module bsq_apb_bfm
       last_wait = r.waits;
       accesses++;
       check(r);
+      if (keep_finished) finished.push_back(r);
       r.done = 1'b1;
       @(negedge clk);
       penable = 1'b0;

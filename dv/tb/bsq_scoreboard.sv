@@ -68,6 +68,16 @@ module bsq_scoreboard
 
   bit debug;
 
+  // Expected records for the netlist trace, in output order, kept only when
+  // the testbench asks
+  bit keep_expected = 1'b0;
+  logic [63:0] expected_beats[$];
+  int expected_count[$];
+  int expected_frame_beats[$];
+  bit expected_predicted[$];
+  longint expected_ready[$];
+  int unsigned expected_bound[$];
+
   initial begin
     debug = $test$plusargs("sb_debug");
     model = new();
@@ -224,6 +234,14 @@ module bsq_scoreboard
     where = $sformatf("record seq %0d basis %0d index %0d", seq_expected & 32'hffff, ck.basis,
                       ck.index);
     foreach (ck.errors[i]) error({where, ": ", ck.errors[i]});
+    if (keep_expected) begin
+      foreach (ck.expected[i]) expected_beats.push_back(ck.expected[i]);
+      expected_count.push_back(ck.expected.size());
+      expected_frame_beats.push_back(ck.frame_beats);
+      expected_predicted.push_back(ck.known && ck.predicted);
+      expected_ready.push_back(ck.ready_cycle);
+      expected_bound.push_back(status_bound);
+    end
     if (ck.errors.size() != 0 || debug) $display("SB window %s: %s", where, ck.window);
     seq_expected++;
 

@@ -28,6 +28,48 @@ task automatic test_smoke();
   min_windows = 12;
 endtask
 
+// Short run for the netlist test: reset values, refused accesses, the
+// malformed fault and its interrupt, then sessions at d = 3 and 5 with
+// record backpressure, and the counters against the model
+task automatic test_netlist();
+  tb_session   s;
+  int unsigned defects = 0;
+  int unsigned pairs = 0;
+
+  check_reset_values();
+  rw_refused(RegDistance, 32'd4, 4'hf, "DISTANCE after illegal value");
+  u_apb.read_expect_error(12'h100);
+
+  u_apb.write_irq_en(7'h1);
+  u_ctrl.send_words(4'b0000, 2);
+  wait_cycles(50);
+  u_apb.read_expect(RegFault, 32'h1, "FAULT after a stray packet");
+  if (!irq) fail("irq low with FAULT.malformed set and enabled");
+  u_apb.clear_fault(7'h1);
+  u_apb.read_expect(RegFault, 32'h0, "FAULT after W1C");
+  u_apb.write_irq_en(7'h0);
+
+  set_traffic(30_000, 200_000, 150);
+  s = new_session(3, 1'b0, 8, 3, 3);
+  run_session(s);
+  s = new_session(5, 1'b1, 10, 5, 5);
+  run_session(s);
+  drain();
+  wait_cycles(64);
+  u_apb.read_expect(RegStatus, 32'h0, "STATUS after the sessions drained");
+  if (CfgDefault.stats) begin
+    foreach (u_scoreboard.work_log[k]) begin
+      defects += u_scoreboard.work_log[k].defects;
+      pairs += u_scoreboard.work_log[k].pairs;
+    end
+    u_apb.read_expect(RegWindows, u_scoreboard.work_log.size(), "WINDOWS");
+    u_apb.read_expect(RegLost, 32'h0, "LOST");
+    u_apb.read_expect(RegDefects, defects, "DEFECTS");
+    u_apb.read_expect(RegPairs, pairs, "PAIRS");
+  end
+  min_windows = 7;
+endtask
+
 // Registers
 task automatic check_reset_values();
   u_apb.read_expect(RegId, 32'h4253_5101, "ID");
@@ -2851,7 +2893,7 @@ function automatic bit known_test(string name);
       "erasure_gain_decided", "erasure_gain_decided_short", "lost_observable", "pair_claims",
       "pair_full", "erased_middle", "overload_no_stall", "ingress_tready_erasure",
       "pair_count_lost", "high_rate_d17", "ring_guard_growth", "ring_guard_peel",
-      "ingress_tready_retire", "erasure_above_d17", "busy_early"
+      "ingress_tready_retire", "erasure_above_d17", "busy_early", "netlist"
   };
   foreach (names[k]) if (names[k] == name) return 1'b1;
   return stream_test(name) || capacity_test(name) || engine_test(name);
@@ -2964,6 +3006,14 @@ initial begin
   wait (test_started);
   if (test_name == "smoke") begin
     test_smoke();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "netlist") begin
+    test_netlist();
     test_finished = 1'b1;
   end
 end

@@ -808,6 +808,7 @@ module tb_top;
   // Verdict
   task automatic end_test();
     int total;
+    if (tracing) trace_write();
     $display("---- %s seed %0d at cycle %0d", test_name, seed, cycle);
     $display("windows checked %0d, sessions closed %0d", windows_checked, sessions_done);
     $display("observables checked %0d (invalid %0d), logical failures %0d", obs_checked,
@@ -843,6 +844,7 @@ module tb_top;
   endtask
 
   `include "bsq_tests.svh"
+  `include "bsq_trace.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -120,6 +120,7 @@ make synth         # flow synthesis of the default build on ASAP7: cells and flo
 make synth BUILD=no_predecode   # the same for another build
 make synth UNIT=bsq_peeler      # one module of the default build as the top: cells, flops and slack
 make pnr           # OpenROAD flow on ASAP7 (syn/config.mk): routed cells, area, slack per corner, DRC, power
+make netlist       # netlist line of the test list replayed on the flow's netlist in Icarus from X, with the reset check
 ```
 
 The four builds are the default one and one each without the predecoder,

@@ -14,6 +14,7 @@ model still fails.
 |---|---|
 | `tb_top.sv` | clock, reset, DUT and BFM instances, cycle watchdog, session tracking, record checks, verdict |
 | `bsq_tests.svh` | test bodies, included by `tb_top.sv` and chosen with `+TEST` |
+| `bsq_trace.svh` | port trace for the netlist test, included by `tb_top.sv` and written with `+TRACE` |
 | `bsq_tests_stream.svh` | back-to-back session and CLEAR tests, included by `bsq_tests.svh` |
 | `bsq_tests_engine.svh` | the one-session latency test and the pair, growth, reset and ring-guard cases built from error layouts, included by `bsq_tests.svh` |
 | `bsq_tests_session.svh` | one-session latency over several noise draws, session ends of every length with the readout a round after the last syndrome round, session ends whose session basis holds its early load at the last syndrome round, and the session ends around an early load kept as the final, included by `bsq_tests_engine.svh` |
@@ -45,6 +46,7 @@ build/sim/sim +verilator+rand+reset+2 +TEST=smoke +SEED=1
 | `+WATCHDOG=n` | cycles without progress before the test fails (default 100,000) |
 | `+WINDOW_LOG` | one line per record with its latency at the ports |
 | `+PACKET_LOG` | the words of every packet sent, for writing up a case |
+| `+TRACE=file` | writes the stimulus at the ports, the expected APB outcomes and the model's records for `make netlist` (`dv/gate`) |
 | `+DISTANCE=n` | distance of the erasure gain tests (default 9, and 5 for `erasure_gain_decided`) |
 | `+P_PPM=n` | error rate in parts per million of `erasure_gain_decided` (default 25,000), `overload_no_stall` (default 20,000) and `high_rate_d17` (default 15,000) |
 | `+ROUNDS=n` | rounds of each run of `erasure_gain_decided` (default 2,000, or 20,000 for the long test), of `overload_no_stall`, `high_rate_d17`, `latency_session` and `latency_session_draws` (default 1,000), and of `back_to_back` (default 2,000) |
@@ -125,6 +127,7 @@ All tests run with assertions on and random initial state.
 | Test | Build | What it does |
 |---|---|---|
 | `smoke` | default | d = 3, one ten-round session of each basis, p = 1 % |
+| `netlist` | default | the short run that `make netlist` replays on the netlist: reset values, a refused write and an unmapped read, the malformed fault and its interrupt, one session at d = 3 and one at d = 5 with p = 3 % and 20 % backpressure, STATUS and counters against the model |
 | `registers` | default | reset values, every field, illegal values, partial strobes, read-only and unmapped addresses, RW1C, IRQ, CLEAR, counters against the ports and the model, STATUS, LAT_MAX, LAT_LAST, LATE_COUNT |
 | `random_d3`, `random_d5`, `random_d9`, `random_d17`, `random_mix` | default | random sessions with random C, B, weights (2 or 3), p (0.1 % to 2 %), basis, length, erasures, shrunk codes, idle beats and 10 % to 50 % backpressure (2,325 windows checked together in `make test`) |
 | `seam` | default | measurement errors across the seam of both bases (carry), strict |
