@@ -38,7 +38,7 @@ endif
 
 RTL_SV := $(wildcard rtl/*.sv)
 RTL_F := $(wildcard rtl/*.f)
-DV_SRC := $(shell find -L dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null)
+DV_SRC := $(shell find -L dv -path dv/gate -prune -o -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print 2>/dev/null)
 DV_INCLUDES := $(filter %.svh,$(DV_SRC))
 
 .PHONY: all lint test elab checks mutants formal coverage coverage-exclusions synth pnr clean
