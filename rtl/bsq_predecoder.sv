@@ -421,13 +421,18 @@ module bsq_predecoder
     end
   end
 
+  // The probe index has a reset although it is read only with probe_q. In
+  // the netlist an unknown index gets past probe_q through the table reads
+  // it selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) probe_index_q <= '0;
+    else if (rsp_own && rsp_ok) probe_index_q <= rsp_tag.index;
+  end
+
   always_ff @(posedge clk_i) begin
     // The neighbor's vertex is worked out with the answer, so the probe
     // compares flops only
-    if (rsp_own && rsp_ok) begin
-      probe_index_q <= rsp_tag.index;
-      probe_vtx_q   <= slot_vtx(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
-    end
+    if (rsp_own && rsp_ok) probe_vtx_q <= slot_vtx(nbr_rsp_i.vtx, rsp_sole.slot, basis_q);
     for (int m = 0; m < KeptEntries; m++) begin
       if (kept_alloc[m]) kept_q[m] <= '{vtx: probe_vtx, code: CodeKept};
       if (kept_answer[m]) begin

@@ -495,6 +495,11 @@ module bsq_window_store
     end
   end
 
+  // Carry word 0 waits in the output register
+  logic carry_to_out;
+
+  assign carry_to_out = carry_valid_i && carry_i.index == 2'd0;
+
   always_ff @(posedge clk_i) begin
     if (ram_read) begin
       land_carry_q   <= carry_step;
@@ -505,18 +510,31 @@ module bsq_window_store
       row_land_hidden_q <= prev_q;
       row_land_first_q  <= row_q == '0;
     end
-    if (carry_valid_i && carry_i.index == 2'd0) begin
+    if (!carry_to_out) begin
+      if (capture) begin
+        out_row_q     <= 1'b0;
+        out_erasure_q <= land_erasure_q;
+      end else if ((row_land_q || blank_step) && (!row_land_hidden_q || blank_step)) begin
+        out_row_q     <= 1'b1;
+        out_erasure_q <= 1'b1;
+      end
+    end
+  end
+
+  // The output word has a reset although no one uses it before the first
+  // capture. The extractor decodes its row bits while the valid is low, and
+  // in the netlist an unknown word gets past that valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (carry_to_out) begin
       out_q <= carry_i.data;
     end else if (capture) begin
-      out_q         <= (ram_rd_data ^ (xor_q ? out_q : '0)) & land_mask;
-      out_row_q     <= 1'b0;
-      out_erasure_q <= land_erasure_q;
+      out_q <= (ram_rd_data ^ (xor_q ? out_q : '0)) & land_mask;
     end else if (row_land_q || blank_step) begin
       if (!row_land_hidden_q || blank_step) begin
         out_q[PrevBase+:DataRowsMax] <= (row_land_q && row_land_first_q) ? '0 :
             out_q[DataRowsMax-1:0];
-        out_row_q <= 1'b1;
-        out_erasure_q <= 1'b1;
       end
       out_q[DataRowsMax-1:0] <= blank_step ? '0 : row_bits;
     end
