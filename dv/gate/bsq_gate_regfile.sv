@@ -24,6 +24,7 @@ module bsq_gate_regfile #(
   time             write_time = -1;
   reg  [AddrW-1:0] write_addr;
   reg              write_en;
+  reg  [Width-1:0] write_mask;
 
   // The first read of a word written in the same cycle is logged
   bit              hit_seen = 1'b0;
@@ -46,6 +47,7 @@ module bsq_gate_regfile #(
     write_time = $time;
     write_addr = waddr_in;
     write_en   = wen_in;
+    write_mask = wmask_in;
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end else if (wen_in !== 1'b0 && ^waddr_in !== 1'bx) begin
@@ -55,13 +57,15 @@ module bsq_gate_regfile #(
     end
     if (read_time == $time && write_en !== 1'b0 && same_word(read_addr, write_addr)) begin
       note_hit();
-      rdata_out <= 'x;
+      rdata_out <= mem[read_addr] & ~wmask_in | {Width{1'bx}} & wmask_in;
     end
   end
 
   // Read
-  // The Liberty does not say what a read of the word being written returns,
-  // so the whole word turns X, the bits outside the write mask as well.
+  // The Liberty does not say what a read of the word being written returns.
+  // As in the RAM wrapper's simulation model, the written bits turn X and the
+  // others keep their stored value, which the plane relies on (README, Known
+  // issues).
   always @(posedge rclk) begin
     if (ren_in === 1'b1) begin
       read_time = $time;
@@ -69,7 +73,7 @@ module bsq_gate_regfile #(
       if (^raddr_in === 1'bx) rdata_out <= 'x;
       else if (write_time == $time && write_en !== 1'b0 && same_word(raddr_in, write_addr)) begin
         note_hit();
-        rdata_out <= 'x;
+        rdata_out <= mem[raddr_in] & ~write_mask | {Width{1'bx}} & write_mask;
       end else rdata_out <= mem[raddr_in];
     end else if (ren_in !== 1'b0) begin
       read_time = $time;
