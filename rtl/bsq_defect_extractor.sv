@@ -81,12 +81,14 @@ module bsq_defect_extractor #(
   // d as it takes them from the RAM.
   logic [      63:0] in_bits;
   logic              in_event;
+  logic              in_any;
   logic              in_full;
   logic              in_last;
 
   assign in_bits  = word_i.data;
   assign in_event = word_valid_i && !word_i.row;
-  assign in_full  = word_i.erasure || in_bits != '0;
+  assign in_any   = |in_bits;
+  assign in_full  = word_i.erasure || in_any;
   assign in_last  = ahead_k_q == last_word_q;
 
   // First set bit of the word register: the first row that has one, then
@@ -226,13 +228,24 @@ module bsq_defect_extractor #(
   // word register once it has no bit left after this cycle, and an empty one
   // is dropped, except the last word of a layer that still needs its marker.
   // A layer with erasure is begun only from an empty word register.
-  logic word_free;
+  //
+  // The incoming word, the candidates of a row and item_ready_i come late, so
+  // each step is first worked out from the registers and they gate it last.
+  // This keeps word_ready_o a few gates from those ports.
+  logic load_ready;
+  logic drop_ready;
+  logic last_row_ready;
   logic load;
   logic drop;
   logic row_step;
   logic enter;
 
-  assign word_free = !word_any || (taken && !word_more);
+  // A full word next always lets the item of a busy register go
+  assign load_ready = word_any ? active_q && !word_more && item_ready_i : !ahead_q;
+  // The last empty word of a layer waits for its marker to be taken
+  assign drop_ready = !in_last || (!ahead_q && (word_any || (active_q && item_ready_i)));
+  // The last row waits for its item to be taken
+  assign last_row_ready = !row_last || item_ready_i;
 
   always_comb begin
     load = 1'b0;
@@ -240,14 +253,11 @@ module bsq_defect_extractor #(
     row_step = 1'b0;
     enter = 1'b0;
     if (!erasure_q) begin
-      if (in_event && in_full) begin
-        if (word_i.erasure) enter = !ahead_q && !word_any;
-        else load = word_free && (!ahead_q || ends);
-      end else if (in_event) begin
-        drop = !in_last || (!ahead_q && (word_any || ends));
-      end
+      if (in_event && word_i.erasure) enter = !ahead_q && !word_any;
+      else if (in_event && in_any) load = load_ready;
+      else if (in_event) drop = drop_ready;
     end else if (word_valid_i && word_i.row) begin
-      row_step = row_last ? ends : !cand_any;
+      row_step = last_row_ready && !cand_any;
     end else if (word_valid_i) begin
       load = 1'b1;
     end
