@@ -23,7 +23,8 @@ its basis' final, labels without the two-layer trail, faster grow, fusion and
 search phases, and the next window started under the clear sweep) added rows
 P1 to P11 before the work and rows Q1 to Q4 on the design as built. The
 review of growth at load in the build without the predecoder added rows G1
-to G12 before the work and rows H1 to H10 on the design as built. Every row below gives the failing case, its
+to G12 before the work and rows H1 to H10 on the design as built. The
+layout and netlist checks of the release added rows N1 to N4. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -772,3 +773,36 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - minor
      - Removed.
      - ``make lint``.
+   * - N1
+     - The whole block, at about 64,000 cells, could not be placed and
+       routed in the flow (detailed placement failed after global routing),
+       and it is past the 40,000 cells within which it must be laid out
+       whole.
+     - serious
+     - ``make pnr`` lays out every module that the top instantiates on its
+       own, with one config and SDC. The plane port glue moved from the top
+       into ``bsq_plane_port``, so the top holds no logic of its own.
+     - ``make pnr``.
+   * - N2
+     - A unit laid out alone needs about 250 ps of hold delay on every flop
+       fed from a port, and the flow stopped hold repair of the vertex plane
+       at its cap of 20 % new buffers.
+     - serious
+     - Timing repair may place the library's hold buffers and as many
+       buffers as the design has instances. The constraints are unchanged.
+     - ``make pnr`` (``bsq_vertex_plane``).
+   * - N3
+     - The defect extractor's word ready came from the incoming word through
+       the item handshake, and failed the port-to-port budget by 16 ps.
+     - minor
+     - The ready of each step is worked out from the registers and gated by
+       the word, the row's candidates and ``item_ready_i`` last.
+     - ``make pnr`` (``bsq_defect_extractor``), ``unit_extractor``.
+   * - N4
+     - Started from X, the netlist turned the record stream unknown when the
+       first window loaded, because the window store's output word and the
+       predecoder's probe index, both unreset and masked by valids in the
+       RTL, got past those valids in the synthesized logic.
+     - serious
+     - Both registers have a reset.
+     - ``make netlist``.

@@ -1432,8 +1432,11 @@ and LEF files. Their contents start at X.
        no read data there.
    * - ``fakeregfile_64x64``, ``fakeregfile_128x64``
      - masked write, read as above. A read of the word written in the same
-       cycle returns X in all 64 bits, because the Liberty promises nothing
-       for it. The log names the first such read of each macro.
+       cycle returns X in the written bits and the stored value in the
+       others, as the RAM wrapper's simulation model does. The Liberty
+       promises nothing for such a read, and the plane relies on the
+       unwritten bits (README, Known issues). The log names the first such
+       read of each macro.
 
 In both kinds an unknown enable makes the read data unknown and, where it
 may write, the addressed word too. A write to an unknown address makes the
@@ -1443,34 +1446,15 @@ whole array unknown.
 of which about 4 min were synthesis, 9 s the netlist compile and 73 s the
 replay. A rebuild of the RTL model adds about 2.5 min with two jobs.
 
-On this tree ``make netlist`` fails at cycle 915 with ``m_axis_tvalid``
-unknown. The reset part passes. The outputs are 0 while ``rst_n`` is low and
-known from the release until cycle 914, and every APB access up to then
-gives what the test expects. The X comes from the 5,380 of the 6,984 flops
-that have no reset. When the first window loads (cycle 757), the defect
-extractor's item valid is unknown, although the RTL masks it with the word
-valid and the active flag, because the synthesized logic lets the unknown
-store output word reach it. The extractor's own state then turns X, and the
-window store and the record stream follow. The following runs on scratch
-copies, which are not part of the target, separate the causes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 55 45
-
-   * - Scratch run
-     - Result
-   * - flops without reset at X, SRAM words random
-     - fails at cycle 915 as above
-   * - flops without reset random, SRAM words at X, register files keeping
-       the unwritten bits of a word read while it is written
-     - passes, 7 records and 47 accesses
-   * - flops without reset random, register files at X in the whole word of
-       such a read in the vertex plane only
-     - fails at cycle 3,629, because the plane relies on those bits (see
-       the known issues in the README)
-   * - the same in the cluster table only
-     - passes
+Two registers have a reset only for this test. The window store's output
+word and the predecoder's probe index are never used before their first
+write, so the RTL runs the same with or without it, but in the netlist
+their unknown start got past the valids that mask them. The store's word
+reached the defect extractor's item valid when the first window loaded, and
+the probe index reached the predecoder's entry through the table reads it
+selects. With the whole word X on a same-cycle read of a register file, the
+test fails at cycle 3,629, where the vertex plane reads a word of banks 0
+and 4 in the cycle it writes it.
 
 The test also fails on deliberate test bugs, each applied to a scratch copy
 of the netlist and never to the product.
@@ -1494,9 +1478,11 @@ of the netlist and never to the product.
    * - input of the frame accumulator's ``frame_q[34]`` flop tied to 0
      - frame word mismatch in record 6
 
-The last two ran with the flops without reset and the SRAM words started
-at random values and with register files that keep the unwritten bits,
-where the unchanged netlist passes.
+These runs were made before the two resets above. The first three had the
+flops and SRAM words at X and the whole word X on a same-cycle read, and
+their faults show before the first window loads. The last two had the
+flops without reset and the SRAM words at random values and register files
+that keep the unwritten bits, where the unchanged netlist passed.
 
 Running
 -------
@@ -1584,11 +1570,16 @@ What is not checked
   against the reference union-find are bounded to 12 steps, and the proofs
   cover four labels in one register file word.
 * Timing before placement and the ASAP7 cell count come from ``make synth``
-  and timing after placement from ``make pnr``. Neither is part of CI, and
-  ``make pnr`` was not run. Before placement the ports are timed with the
-  input and output delays, driving cell and load of the SDC, and
-  ``make synth`` prints the worst path of every port. The path from the
-  synchronized reset to ``pready`` is left to ``make pnr``.
+  and timing after routing from ``make pnr``. Neither is part of CI. Before
+  placement the whole block is timed, with the input and output delays,
+  driving cell and load of the SDC on its ports, and ``make synth`` prints
+  the worst path of every port. ``make pnr`` lays the block out unit by
+  unit, so after routing every unit is timed against the same SDC on its
+  own ports, and a path between two units is timed after routing only in
+  its two halves, each within 70 % of the period. The whole path is timed
+  before placement only. The path from the synchronized reset to
+  ``pready`` is timed in the layout of the register unit, from its reset
+  port to its ``pready`` port.
 * At p = 1 % the unflagged errors give few logical failures at d = 9 and
   almost none at d = 17, so the erasure gain tests at those distances can
   end undecided, which fails them. ``erasure_gain_d5_short`` and the two

@@ -46,7 +46,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export PRE_FLOORPLAN_TCL = $(BSQ_HOME)/syn/floorplan.tcl
 
-# Timing repair before clock tree synthesis and global routing may insert as
-# many buffers as the design has instances (see syn/repair.tcl)
+# Hold repair aims 10 ps above zero, because detailed routing can take a few
+# picoseconds off a path repaired on the global routes (a register-file
+# address in the cluster table ended at -0.4 ps). Timing repair before clock
+# tree synthesis and global routing may insert as many buffers as the design
+# has instances (see syn/repair.tcl).
+export HOLD_SLACK_MARGIN = 10
 export PRE_CTS_TCL = $(BSQ_HOME)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BSQ_HOME)/syn/repair.tcl

@@ -119,7 +119,7 @@ make coverage      # line, branch, toggle and functional coverage of the default
 make synth         # flow synthesis of the default build on ASAP7: cells and flops per unit, SRAM, slack at 600 MHz
 make synth BUILD=no_predecode   # the same for another build
 make synth UNIT=bsq_peeler      # one module of the default build as the top: cells, flops and slack
-make pnr           # OpenROAD flow on ASAP7 (syn/config.mk): routed cells, area, slack per corner, DRC, power
+make pnr           # every unit of the default build through the OpenROAD flow on ASAP7, and the netlist test
 make netlist       # netlist line of the test list replayed on the flow's netlist in Icarus from X, with the reset check
 ```
 
@@ -156,13 +156,14 @@ below the tables.
 | Latency, 20,000 rounds | as above | worst window 1,320 cycles, 1 of 2,213 late, a session-basis final; without the predecoder 1,137 cycles, none late | `make test LONG=1` (`latency`, `latency_no_predecode`) |
 | Throughput, 20,000 rounds | as above | no stall, BUSY 20.1% (2,340 windows); without the predecoder no stall, BUSY 16.1% | `make test LONG=1` (`throughput`; the no_predecode run by hand with the same plusargs) |
 | Erasure rate covered at d = 17, p = 1% | no window lost in 20,000 rounds (plan 0.5%) | 0.1% of the data qubits a round, frontier list at 384 of 384 entries | `make test` (`unit_model_erasure_rate`, `erasure_rate_d17`) |
-| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,629 | `make synth` |
-| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 38,256 cells, 3,653 flops | `make synth` |
-| Front end and record path | 14,500 cells, 2,000 flops | 25,513 cells, 3,320 flops | `make synth` |
+| Cells, default build at d = 17, after synthesis | 40,000 after layout, less the layout margin | 64,123 | `make synth` |
+| Engine units (plane, predecoder, growth engine, cluster table, peeler) | 19,500 cells, 2,500 flops | 38,184 cells, 3,653 flops | `make synth` |
+| Front end and record path | 14,500 cells, 2,000 flops | 25,079 cells, 3,320 flops | `make synth` |
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
-| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +40.9 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
+| Clock, slow corner, before placement | 600 MHz, no negative setup slack | +39.4 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Cells added by layout | measured | 64,630 after the flow's synthesis, 67,485 after clock-tree synthesis and global routing (+4.4%, with 4,704 hold buffers), tap and endcap cells left out | `make pnr` (stopped in detailed routing, see below) |
+| Layout of the default build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | @@LAYOUT@@ | `make pnr` |
+| Netlist test | one top-level test passes on the synthesized netlist, every control output known after reset from X | @@NETLIST@@ | `make netlist` (also run by `make pnr`) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
 | CI | about ten minutes | 199 passed, 0 failed in 21 min 34 s with an empty HOME from an empty build folder, so with an empty compiler cache, and in 9 min 26 s when run again in that folder (eight jobs) | `.ci/run` |
@@ -186,23 +187,23 @@ apart, and a submodule counts toward the unit that instantiates it
 
 | Unit | Cells | Cell budget | Flops | Flop budget |
 | --- | --- | --- | --- | --- |
-| ingress | 8,173 | 3,300 | 1,050 | 450 |
-| window store with both rings | 4,322 | 2,100 | 355 | 250 |
-| window controller and basis scheduler | 6,102 | 2,800 | 873 | 350 |
-| predecoder | 3,521 | 1,200 | 250 | 120 |
-| defect extractor | 1,405 | 1,100 | 112 | 110 |
-| vertex plane with neighborhood port and sweep | 8,076 | 5,000 | 456 | 650 |
-| growth engine | 15,369 | 6,000 | 1,461 | 700 |
-| cluster table with root flags | 4,395 | 2,900 | 693 | 450 |
-| peeler | 6,895 | 4,400 | 793 | 550 |
+| ingress | 7,848 | 3,300 | 1,050 | 450 |
+| window store with both rings | 4,298 | 2,100 | 355 | 250 |
+| window controller and basis scheduler | 6,066 | 2,800 | 873 | 350 |
+| predecoder | 3,811 | 1,200 | 250 | 120 |
+| defect extractor | 1,356 | 1,100 | 112 | 110 |
+| vertex plane with neighborhood port and sweep | 7,884 | 5,000 | 456 | 650 |
+| growth engine | 15,145 | 6,000 | 1,461 | 700 |
+| cluster table with root flags | 4,385 | 2,900 | 693 | 450 |
+| peeler | 6,959 | 4,400 | 793 | 550 |
 | frame accumulator and record source | 3,333 | 3,300 | 548 | 500 |
 | registers and counters | 2,178 | 1,900 | 382 | 340 |
 | top level (reset synchronizer, plane port `bsq_plane_port`) | 860 |  | 11 |  |
-| total | 64,629 | 34,000 of the 40,000 | 6,984 | 4,470 |
+| total | 64,123 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
-The figures are those of commit 487abc0, whose RTL is logically that
-of the tip. The flow's results move by about a
-hundred cells a unit between runs of unchanged RTL. The SRAM is the event ring
+The figures are those of commit 71e35ac, whose RTL is that of the tip.
+The flow's results move by about a hundred cells a unit between runs of
+unchanged RTL. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
 store, 18 fakeregfile_64x64 for the plane banks and two for the list banks,
 four fakeregfile_64x64 in the cluster table and one for the fusion list. The
@@ -216,23 +217,28 @@ The ports are timed with the period of 1,666.667 ps, 30% of it taken outside
 the block on every input and output, a BUFx2 driving every input and 4 fF on
 every output. Every path meets at the slow corner, the worst being the
 ingress path from the buffer's read address to the raw-value register
-(+40.9 ps, a margin within the flow's run-to-run spread on this path).
+(+39.4 ps, a margin within the flow's run-to-run spread on this path).
 
-The layout ran on commit dc619ff, before growth at load, which is built
-only without the predecoder, through the stock flow with
-`syn/config.mk` on a copy of the tree, with 29 macros placed with a 2 um
-halo in a 193 um square die at 40% utilization, and with the repair after
-global routing skipped (`SKIP_INCREMENTAL_REPAIR=1`), because that repair
-cannot place a buffer in this die (DPL-0036). The flow's synthesis gave
-64,630 standard cells. After clock-tree synthesis and global routing the
-block held 67,485 standard cells (3,177 tap and endcap cells left out), with
-4,704 hold buffers. Setup slack after global routing was -178.9 ps, on the
-path from the window controller's descriptor register to `m_axis_tdata`,
-and hold slack -8.3 ps, into a plane bank's macro. Detailed routing had
-9,202 violations at 60% of its first pass when it was stopped, at 18.3 GB of
-memory, to keep the memory for the test runs. So no routed netlist, DRC
-count, post-route slack or power figure exists, and the netlist smoke test
-has not been run.
+`make pnr` lays out the default build unit by unit, because at about
+64,000 cells it is past the 40,000 within which the block would be laid
+out whole. Every module that the top instantiates goes alone through the
+stock flow with `syn/config.mk` and `syn/constraint.sdc`, so each unit's
+ports carry the block's input and output delays, and the routed layout is
+timed at both corners with its extracted parasitics
+(`syn/pnr_timing.tcl`, judged by `scripts/pnr_report.py`). The plane port
+glue sits in its own module, `bsq_plane_port`, so the top holds no logic.
+Three flow settings differ from the platform's defaults. Timing repair may
+place the library's hold buffers (HB1xp67 to HB4xp67) and up to as many
+buffers as the unit has instances (`syn/repair.tcl`), because a unit alone
+sees its inputs 50 ps after the clock edge at its ports while its clock
+tree puts about 300 ps of latency on its flops. A unit with many more ports
+than cells gets a core large enough for its pins and at least 20 um a side
+(`syn/floorplan.tcl`). `make pnr` runs four units at a time
+(`PNR_JOBS=4`, two cores each, each unit's flow one step at a time). The
+netlist test of the whole block runs beside them (`doc/verification.rst`,
+Netlist test).
+
+@@TABLE@@
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
 commit f330be9 from an empty build folder and on commit 5134622 again in
@@ -254,10 +260,10 @@ the predecoder also in the 20,000-round run. Both miss it where a dropped
 early load is loaded again, and the default build also at one session end of
 the 20,000-round run. The area target is missed.
 
-- Area. `make synth` gives 64,629 cells and 6,984 flops. With the 4.4% that
-  layout added in its last run, synthesis must stay under about 38,300. The
-  engine units measure 38,256 against 19,500 and the front end 25,513
-  against 14,500, and only the plane's flops meet their budget
+- Area. `make synth` gives 64,123 cells and 6,984 flops. With the 4.4% that
+  the whole-block layout of commit dc619ff added up to global routing,
+  synthesis must stay under about 38,300. The engine units measure 38,184
+  against 19,500 and the front end 25,079 against 14,500, and only the plane's flops meet their budget
   (`syn/budget.tsv`). The grow phase that takes two entries a cycle and
   skips the plane read of even clusters costs the growth engine about 3,000
   cells and 250 flops, and the peel's two-vertex path, label table reads
@@ -269,13 +275,16 @@ the 20,000-round run. The area target is missed.
   110 cells (`make synth UNIT=bsq_window_ctrl`) and the sweep under the next
   window costs the plane about 270 cells and 48 flops (`make synth
   UNIT=bsq_vertex_plane`), both in every build. The predecoder keeps an
-  eight-item queue and two read-ahead answers (3,521 cells against 1,200),
+  eight-item queue and two read-ahead answers (3,811 cells against 1,200),
   and the ingress keeps its ten beats in flops (640 of its 1,050), because
   no SRAM is left.
 - Clock. `make synth` meets at the slow corner, but its worst path, in the
   ingress from the buffer's read address to the raw-value register, has
-  only +40.9 ps, within the flow's run-to-run spread on that path, so it
-  can fail in another run and should get a register stage before a release.
+  only +39.4 ps, within the flow's run-to-run spread on that path (+1.5 ps
+  in a run with flow settings, since undone, that let synthesis use the hold
+  buffers as logic buffers), so it can fail in another run
+  and should get a register stage before a release. Its unit layout in
+  `make pnr` has @@INGRESS@@ at the slow corner.
   In the synthesis of the build without the predecoder it failed by 0.2 ps.
   The default build's peeler, synthesized alone, has +4.8 ps on its judge's
   path to the plane write (`make synth UNIT=bsq_peeler`), also too little.
@@ -400,13 +409,22 @@ the 20,000-round run. The area target is missed.
   the test prints these figures and does not fail on them.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- Layout. No routed netlist exists: detailed routing was stopped in its
-  first pass with 9,202 violations (see above), so the routed figures and
-  the netlist smoke test are still to come. After global routing the worst
-  setup path, at -178.9 ps, runs without a register from the window
-  controller's descriptor register to `m_axis_tdata`, which must also meet
-  the 30% output delay. The APB read path from PADDR to PRDATA is of the
-  same kind (it failed by 183.9 ps in the run before), because PRDATA is
-  decoded from PADDR in the access cycle and the two ports sit on opposite
-  sides of the die. Hold failed by 8.3 ps, and the layout added 4.4% to the
-  cells, most of it hold buffers.
+- Layout. @@LAYOUTISSUE@@ The units are timed after routing only against
+  the SDC on their own ports, so a path between two units is checked there
+  in its two halves, each within 70% of the period, and as a whole only
+  before placement by `make synth`. In the whole-block layout that was
+  stopped in detailed routing (commit dc619ff), two such paths failed after
+  global routing, from the window controller's descriptor register to
+  `m_axis_tdata` (-178.9 ps) and from `paddr` to `prdata` (-183.9 ps in an
+  earlier run), because their ends sit on opposite sides of the die. A unit
+  alone takes its inputs 50 ps after the clock edge against about 300 ps of
+  clock latency on its flops, so much of the hold repair in the unit
+  layouts (@@HOLDBUF@@ repair buffers in all) would not be needed in the
+  block.
+- The netlist test models a read of a register-file word in the cycle it
+  is written as the RAM wrapper's simulation does, with the written bits X
+  and the others kept, because the plane relies on that (see the plane's
+  entry above). With the whole word X the test fails at cycle 3,629. The
+  window store's output word and the predecoder's probe index have a reset
+  only so that their unknown start does not get past the valids that mask
+  them in the netlist.
