@@ -128,7 +128,8 @@ erasure support or statistics counters (`rtl/bsq_*.f`). Tests that fail on a
 known issue are listed in `dv/tests/known_failures.list` with the lines their
 runs must print, and are reported apart, so they do not fail CI. Any other
 failure of a listed test, a pass among them, fails. `make synth` and `make pnr` need `FLOW_HOME` to
-point at the OpenROAD flow scripts.
+point at the OpenROAD flow scripts. `make pnr` runs for more than two
+hours on eight cores, most of it in the vertex plane's detailed routing.
 
 ## Measured results
 
@@ -140,7 +141,7 @@ below the tables.
 | --- | --- | --- | --- |
 | Lint, four builds | clean | 14 passed, 0 failed | `make lint` |
 | Elaboration, four builds | no latch, loop, undriven or multiply driven net | 4 passed, 0 failed | `make elab` |
-| Unit and top-level tests | all pass | 139 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
+| Unit and top-level tests | all pass | 140 passed, 0 failed, 10 known failures (`dv/tests/known_failures.list`), 11 long runs left to `LONG=1` | `make test` |
 | Mutants | every active row killed | 43 active rows: 42 killed, 1 known survivor (row 49); row 83 inactive, row 97 waived as equivalent | `make mutants` |
 | Latency, d = 17, p = 0.5%, 10% backpressure, 2,000 rounds | every window within 1,200 cycles, session-basis final within 1,200 of the readout | worst window 858 cycles, none late (222 windows); without the predecoder 741 cycles, none late | `make test` (`latency_short`, `latency_short_no_predecode`) |
 | Latency as above, one session of 1,000 rounds, readout 600 to 1,200 cycles after the last round | every window within 1,200 cycles | worst window 706 cycles (117 windows); without the predecoder 646 cycles; two noise draws 964 cycles, without the predecoder 854 (234 windows); none late | `make test` (`latency_session`, `latency_session_draws_short` and their no_predecode lines) |
@@ -162,11 +163,11 @@ below the tables.
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | +39.4 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Layout of the default build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | @@LAYOUT@@ | `make pnr` |
-| Netlist test | one top-level test passes on the synthesized netlist, every control output known after reset from X | @@NETLIST@@ | `make netlist` (also run by `make pnr`) |
+| Layout of the default build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 13 of 14 units routed with no DRC violation; 11 of them meet setup and hold at both corners in the run of commit 71e35ac and the cluster table in a second run with the hold margin; the predecoder misses setup by 4.7 ps (11.3 ps in the second run), and the vertex plane did not finish detailed routing (see below). `make pnr` fails | `make pnr` |
+| Netlist test | one top-level test passes on the synthesized netlist, every control output known after reset from X | PASS: 7 records and 47 APB accesses as the model expects, control outputs known from reset release on (commits 71e35ac and b3cf091) | `make netlist` (also run by `make pnr`) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 199 passed, 0 failed in 21 min 34 s with an empty HOME from an empty build folder, so with an empty compiler cache, and in 9 min 26 s when run again in that folder (eight jobs) | `.ci/run` |
+| CI | about ten minutes | 200 passed, 0 failed in 16 min 37 s with an empty HOME from an empty build folder (eight jobs, beside a two-thread layout run) | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -238,12 +239,53 @@ than cells gets a core large enough for its pins and at least 20 um a side
 netlist test of the whole block runs beside them (`doc/verification.rst`,
 Netlist test).
 
-@@TABLE@@
+| Unit | Cells | Flops | Repair buffers | Core um2 | Setup WC ps | Hold WC ps | Setup BC ps | Hold BC ps | Nets routed | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `bsq_growth_engine` | 16,298 | 1,461 | 2,287 | 5,248 | +31.1 | +41.3 | +355.7 | +25.5 | 16,748 of 16,748 | 0 | PASS |
+| `bsq_vertex_plane` | | | | | | | | | | | not finished, stopped in detailed routing (see below) |
+| `bsq_ingress` | 8,213 | 1,050 | 771 | 2,640 | +25.0 | +18.5 | +519.9 | +24.1 | 8,279 of 8,279 | 0 | PASS |
+| `bsq_peeler` | 7,517 | 793 | 1,120 | 2,122 | +38.5 | +10.4 | +375.2 | +21.5 | 7,839 of 7,839 | 0 | PASS |
+| `bsq_window_ctrl` | 6,297 | 871 | 509 | 2,045 | +81.3 | +18.9 | +394.9 | +20.2 | 6,355 of 6,355 | 0 | PASS |
+| `bsq_uf_table` | 4,934 | 693 | 492 | 3,866 | +587.1 | +8.2 | +891.5 | -0.4 | 5,181 of 5,181 | 0 | MISS hold slack -0.4 ps at BC |
+| `bsq_uf_table`, again with the hold margin | 4,968 | 693 | 526 | 3,866 | +573.9 | +27.1 | +892.0 | +18.0 | 5,215 of 5,215 | 0 | PASS |
+| `bsq_window_store` | 5,182 | 355 | 825 | 4,800 | +91.4 | +0.1 | +496.3 | +4.6 | 5,691 of 5,691 | 0 | PASS |
+| `bsq_predecoder` | 3,609 | 250 | 308 | 1,060 | -4.7 | +6.6 | +350.7 | +23.3 | 3,673 of 3,673 | 0 | MISS setup slack -4.7 ps at WC |
+| `bsq_predecoder`, again with the hold margin | 3,611 | 250 | 310 | 1,060 | -11.3 | +16.7 | +349.3 | +26.3 | 3,675 of 3,675 | 0 | MISS setup slack -11.3 ps at WC |
+| `bsq_frame_acc` | 3,639 | 548 | 432 | 1,224 | +174.0 | +10.9 | +442.2 | +24.6 | 3,757 of 3,757 | 0 | PASS |
+| `bsq_regs` | 2,634 | 382 | 237 | 796 | +43.5 | +11.4 | +380.6 | +22.7 | 2,685 of 2,685 | 0 | PASS |
+| `bsq_defect_extractor` | 1,409 | 112 | 162 | 393 | +39.6 | +8.3 | +382.2 | +28.7 | 1,487 of 1,487 | 0 | PASS |
+| `bsq_basis_sched` | 129 | 2 | 47 | 393 | +889.9 | +53.9 | +1039.8 | +45.4 | 174 of 174 | 0 | PASS |
+| `bsq_plane_port` | 2,127 | 9 | 1,348 | 4,248 | +244.4 | +41.1 | +426.9 | +30.3 | 3,039 of 3,039 | 0 | PASS |
+| `bsq_reset_sync` | 12 | 2 | 2 | 393 | +949.3 | +74.8 | +1065.5 | +34.1 | 14 of 14 | 0 | PASS |
+| total of the first run, without the vertex plane | 62,000 | | 8,540 | | | | | | | | |
+
+The table comes from a plain `make pnr` of commit 71e35ac from a clean
+tree on eight cores, which took 2 h 17 min with other flow runs beside it.
+Its vertex plane was stopped in the first pass of detailed routing, to give
+its cores to a run of the same unit that was an hour ahead (below). The
+summary ended `FAIL bsq_vertex_plane, bsq_uf_table, bsq_predecoder`, and
+the netlist test passed. The cluster table missed hold by 0.4 ps on a
+register-file write address after detailed routing, so commit b3cf091 makes
+hold repair aim 10 ps above zero (`HOLD_SLACK_MARGIN`). With it the cluster
+table passes (`make pnr PNR_UNITS=bsq_uf_table`, which also passed the
+netlist test again) and the predecoder still misses setup, by 11.3 ps. The
+other units were not laid out again with the margin. The vertex plane's
+run took its steps up to placement from an earlier `make pnr` whose
+settings up to placement are those of the tip, and ran from clock tree
+synthesis on with the tip's repair settings but without the hold margin.
+Clock tree synthesis gave it 2,259 hold buffers (8,754 with BUFx2 alone in
+the earlier run). Detailed routing went from 9,775 violations after its
+first pass to 147 after its seventeenth, and the run had not finished when these figures were
+written, so the vertex plane has no routed slack or DRC figure.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit f330be9 from an empty build folder and on commit 5134622 again in
-that folder, with the same counts. Both trees differ from the tip in
-documents only. The 20,000-round latency, latency-draw, throughput and
+commit b3cf091 from an empty build folder, with the same counts as before
+except the new `netlist` test. That tree differs from the tip in documents
+only. The RTL changes since the commits named below keep the block's
+behaviour cycle for cycle. The plane port module and the extractor's ready
+logic were proved equivalent to the logic they replace with Yosys
+(`equiv_induct`), and the two registers given a reset are never read
+before their first write. The 20,000-round latency, latency-draw, throughput and
 accuracy figures of the build without the predecoder come from runs of the
 simulation models of commit 487abc0, whose RTL is logically that of the tip.
 Those of the default build come from commit 0c0292b (latency, latency draws
@@ -284,7 +326,7 @@ the 20,000-round run. The area target is missed.
   in a run with flow settings, since undone, that let synthesis use the hold
   buffers as logic buffers), so it can fail in another run
   and should get a register stage before a release. Its unit layout in
-  `make pnr` has @@INGRESS@@ at the slow corner.
+  `make pnr` has +25.0 ps at the slow corner.
   In the synthesis of the build without the predecoder it failed by 0.2 ps.
   The default build's peeler, synthesized alone, has +4.8 ps on its judge's
   path to the plane write (`make synth UNIT=bsq_peeler`), also too little.
@@ -379,10 +421,11 @@ the 20,000-round run. The area target is missed.
   sweep under the next window, because the draws over those files fell
   elsewhere. Of the rows over growth at load only row 98 (the read's wait)
   lies in logic built only without the predecoder.
-- CI. From an empty build folder `.ci/run` took 21 min 34 s with eight
-  jobs, most of it the 37 model compiles (about 4,000 CPU seconds), against
-  the aim of about ten minutes. A second run in that folder, which keeps its
-  compiler cache, took 9 min 26 s.
+- CI. From an empty build folder `.ci/run` took 16 min 37 s with eight
+  jobs beside a two-thread layout run, most of it the 37 model compiles
+  (about 2,800 CPU seconds), against the aim of about ten minutes. A second
+  run in an earlier build folder, which kept its compiler cache, took
+  9 min 26 s.
 - Coverage was not measured on this revision. On an earlier one it had no
   reset in the label, grow, fusion, search, reverse or tail phases, and the
   cluster table's full answer never reached the top (`doc/verification.rst`,
@@ -409,7 +452,16 @@ the 20,000-round run. The area target is missed.
   the test prints these figures and does not fail on them.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- Layout. @@LAYOUTISSUE@@ The units are timed after routing only against
+- Layout. `make pnr` fails. The predecoder misses setup at the slow corner
+  on its path from `in_valid_i` through the item queue's bypass to
+  `nbr_req_o`, which must fit in the 40% of the period that the port delays
+  leave, by 4.7 ps and by 11.3 ps in a second run (fix in the RTL still to
+  come, as for the defect extractor's word ready). The vertex plane's
+  detailed routing converges slowly around its 20 register files, whose
+  210 pins each sit on one edge with 4 um channels between the macros, and
+  it runs for hours. The window store meets hold at the slow corner by only
+  +0.1 ps. The layouts of the units other than the cluster table and the
+  predecoder were not run again after the hold margin was added. The units are timed after routing only against
   the SDC on their own ports, so a path between two units is checked there
   in its two halves, each within 70% of the period, and as a whole only
   before placement by `make synth`. In the whole-block layout that was
@@ -419,7 +471,7 @@ the 20,000-round run. The area target is missed.
   earlier run), because their ends sit on opposite sides of the die. A unit
   alone takes its inputs 50 ps after the clock edge against about 300 ps of
   clock latency on its flops, so much of the hold repair in the unit
-  layouts (@@HOLDBUF@@ repair buffers in all) would not be needed in the
+  layouts (8,540 repair buffers in the 13 finished units) would not be needed in the
   block.
 - The netlist test models a read of a register-file word in the cycle it
   is written as the RAM wrapper's simulation does, with the written bits X
