@@ -6,7 +6,7 @@
 # buffers (HB1xp67 to HB4xp67), which the platform keeps out of every other
 # step with the other fractional drive strengths, and may insert as many
 # buffers as the design has instances rather than the flow's 20 %. No
-# constraint and no margin is changed.
+# constraint is changed.
 set ::bsq_hold_buffers [get_lib_cells {HB1xp67_ASAP7_75t_R HB2xp67_ASAP7_75t_R
   HB3xp67_ASAP7_75t_R HB4xp67_ASAP7_75t_R}]
 

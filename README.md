@@ -228,13 +228,15 @@ ports carry the block's input and output delays, and the routed layout is
 timed at both corners with its extracted parasitics
 (`syn/pnr_timing.tcl`, judged by `scripts/pnr_report.py`). The plane port
 glue sits in its own module, `bsq_plane_port`, so the top holds no logic.
-Three flow settings differ from the platform's defaults. Timing repair may
+Four flow settings differ from the platform's defaults. Timing repair may
 place the library's hold buffers (HB1xp67 to HB4xp67) and up to as many
 buffers as the unit has instances (`syn/repair.tcl`), because a unit alone
 sees its inputs 50 ps after the clock edge at its ports while its clock
 tree puts about 300 ps of latency on its flops. A unit with many more ports
 than cells gets a core large enough for its pins and at least 20 um a side
-(`syn/floorplan.tcl`). `make pnr` runs four units at a time
+(`syn/floorplan.tcl`). Hold repair aims 10 ps above zero
+(`HOLD_SLACK_MARGIN`), because detailed routing can take a few picoseconds
+off a repaired path. `make pnr` runs four units at a time
 (`PNR_JOBS=4`, two cores each, each unit's flow one step at a time). The
 netlist test of the whole block runs beside them (`doc/verification.rst`,
 Netlist test).
