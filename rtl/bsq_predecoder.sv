@@ -247,6 +247,7 @@ module bsq_predecoder
   logic                 first_valid;
   logic                 first_input;
   index_t               first_index;
+  index_t               queue_index;
   vtx_t                 first_vtx;
   logic                 issue;
   logic                 issue_input;
@@ -279,13 +280,17 @@ module bsq_predecoder
         first_index = index_t'(slot);
       end
     end
+    queue_index = first_index;
     if (!first_valid && in_valid_i && in_ready_o && in_judged && kept_valid_q == '0 && !probe_q)
     begin
       first_valid = 1'b1;
       first_input = 1'b1;
       first_index = tail_q;
     end
-    first_vtx = first_input ? in_item_i.vtx : entry_q[first_index].vtx;
+
+    // The queue's entry is read by the scan's index, so in_valid_i only picks
+    // between it and the input at the port
+    first_vtx = first_input ? in_item_i.vtx : entry_q[queue_index].vtx;
   end
 
   assign issue = first_valid && !probe_read;
