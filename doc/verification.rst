@@ -1445,7 +1445,7 @@ whole array unknown.
 ``make netlist`` took 5 min 24 s with the default RTL model already built,
 of which about 4 min were synthesis, 9 s the netlist compile and 73 s the
 replay. A rebuild of the RTL model adds about 2.5 min with two jobs.
-The test passes on commit 71e35ac and on commit b3cf091, both times run
+The test passes on commits 71e35ac and b3cf091, both times run
 by ``make pnr``.
 
 Two registers have a reset only for this test. The window store's output

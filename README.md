@@ -163,11 +163,11 @@ below the tables.
 | SRAM, default build | at most 128 kbit | 128 kbit (131,072 bits, 29 macros) | `make synth` |
 | Clock, slow corner, before placement | 600 MHz, no negative setup slack | +39.4 ps worst slack (ingress buffer read address to the raw-value register) | `make synth` |
 | Port paths, slow corner, before placement | 30% of the period outside the block, BUFx2 drive, 4 fF load | every port meets, worst PADDR to PRDATA +199.1 ps | `make synth` |
-| Layout of the default build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 13 of 14 units routed with no DRC violation; 11 of them meet setup and hold at both corners in the run of commit 71e35ac and the cluster table in a second run with the hold margin; the predecoder misses setup by 4.7 ps (11.3 ps in the second run), and the vertex plane did not finish detailed routing (see below). `make pnr` fails | `make pnr` |
+| Layout of the default build, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 13 of 14 units routed with no DRC violation and no negative slack at either corner: 11 in the run of commit 71e35ac, the cluster table again with the hold margin and the predecoder with its request path shortened (commit 8ff2fac); the vertex plane did not finish detailed routing (see below), so `make pnr` has not passed in one run | `make pnr` |
 | Netlist test | one top-level test passes on the synthesized netlist, every control output known after reset from X | PASS: 7 records and 47 APB accesses as the model expects, control outputs known from reset release on (commits 71e35ac and b3cf091) | `make netlist` (also run by `make pnr`) |
 | Proof of the cluster table | unbounded | union keeps size and parity, root chains acyclic: proved by k-induction at four labels; bmc 12 steps and cover pass | `make formal` |
 | Coverage of the default build's top-level tests | 90% of lines and branches | lines 99.8%, branches 98.3%, toggles 95.0%, 63 of 70 covergroup bins (an earlier revision) | `make coverage` |
-| CI | about ten minutes | 200 passed, 0 failed in 16 min 37 s with an empty HOME from an empty build folder (eight jobs, beside a two-thread layout run) | `.ci/run` |
+| CI | about ten minutes | 200 passed, 0 failed in 16 min 37 s with an empty HOME from an empty build folder (eight jobs, beside a two-thread layout run, commit b3cf091); 200 passed, 0 failed in 24 min 34 s on commit 8ff2fac beside two layout runs | `.ci/run` |
 
 The requirements name a build only for the area target, so the latency and
 throughput targets hold for every build. `make test` runs the 2,000-round
@@ -202,7 +202,8 @@ apart, and a submodule counts toward the unit that instantiates it
 | top level (reset synchronizer, plane port `bsq_plane_port`) | 860 |  | 11 |  |
 | total | 64,123 | 34,000 of the 40,000 | 6,984 | 4,470 |
 
-The figures are those of commit 71e35ac, whose RTL is that of the tip.
+The figures are those of commit 71e35ac, whose RTL differs from the tip's
+only in the predecoder's request read (commit 8ff2fac).
 The flow's results move by about a hundred cells a unit between runs of
 unchanged RTL. The SRAM is the event ring
 (fakeram_256x64) and erasure ring (three fakeregfile_64x64) in the window
@@ -253,6 +254,7 @@ Netlist test).
 | `bsq_window_store` | 5,182 | 355 | 825 | 4,800 | +91.4 | +0.1 | +496.3 | +4.6 | 5,691 of 5,691 | 0 | PASS |
 | `bsq_predecoder` | 3,609 | 250 | 308 | 1,060 | -4.7 | +6.6 | +350.7 | +23.3 | 3,673 of 3,673 | 0 | MISS setup slack -4.7 ps at WC |
 | `bsq_predecoder`, again with the hold margin | 3,611 | 250 | 310 | 1,060 | -11.3 | +16.7 | +349.3 | +26.3 | 3,675 of 3,675 | 0 | MISS setup slack -11.3 ps at WC |
+| `bsq_predecoder`, commit 8ff2fac | 3,560 | 250 | 338 | 1,036 | +20.3 | +14.2 | +380.9 | +27.0 | 3,626 of 3,626 | 0 | PASS |
 | `bsq_frame_acc` | 3,639 | 548 | 432 | 1,224 | +174.0 | +10.9 | +442.2 | +24.6 | 3,757 of 3,757 | 0 | PASS |
 | `bsq_regs` | 2,634 | 382 | 237 | 796 | +43.5 | +11.4 | +380.6 | +22.7 | 2,685 of 2,685 | 0 | PASS |
 | `bsq_defect_extractor` | 1,409 | 112 | 162 | 393 | +39.6 | +8.3 | +382.2 | +28.7 | 1,487 of 1,487 | 0 | PASS |
@@ -270,20 +272,25 @@ the netlist test passed. The cluster table missed hold by 0.4 ps on a
 register-file write address after detailed routing, so commit b3cf091 makes
 hold repair aim 10 ps above zero (`HOLD_SLACK_MARGIN`). With it the cluster
 table passes (`make pnr PNR_UNITS=bsq_uf_table`, which also passed the
-netlist test again) and the predecoder still misses setup, by 11.3 ps. The
-other units were not laid out again with the margin. The vertex plane's
+netlist test again) and the predecoder still missed setup, by 11.3 ps, on
+its path from `in_valid_i` to `nbr_req_o`. Commit 8ff2fac reads the queue
+entry for that request by the scan's index, so `in_valid_i` only picks
+between the entry and the input at the port (proved equivalent with Yosys),
+and the predecoder then passes with +20.3 ps (its result rule of `make
+pnr`). The other units were not laid out again with the margin or after
+that change, whose RTL is the predecoder's alone. The vertex plane's
 run took its steps up to placement from an earlier `make pnr` whose
 settings up to placement are those of the tip, and ran from clock tree
 synthesis on with the tip's repair settings but without the hold margin.
 Clock tree synthesis gave it 2,259 hold buffers (8,754 with BUFx2 alone in
 the earlier run). Detailed routing went from 9,775 violations after its
-first pass to 147 after its seventeenth, and the run had not finished when these figures were
-written, so the vertex plane has no routed slack or DRC figure.
+first pass to 23 after its 27th, and the run had not finished when these
+figures were written, so the vertex plane has no routed slack or DRC figure.
 
 The lint, test, elaboration and mutant figures come from `.ci/run` on
-commit b3cf091 from an empty build folder, with the same counts as before
-except the new `netlist` test. That tree differs from the tip in documents
-only. The RTL changes since the commits named below keep the block's
+commits b3cf091 and 8ff2fac from empty build folders, with the same counts
+as before except the new `netlist` test. The second tree differs from the
+tip in documents only. The RTL changes since the commits named below keep the block's
 behaviour cycle for cycle. The plane port module and the extractor's ready
 logic were proved equivalent to the logic they replace with Yosys
 (`equiv_induct`), and the two registers given a reset are never read
@@ -454,11 +461,9 @@ the 20,000-round run. The area target is missed.
   the test prints these figures and does not fail on them.
 - The ports cannot show which window was loaded early, so `early_cold`
   judges early and cold loads from the engine phase it probes.
-- Layout. `make pnr` fails. The predecoder misses setup at the slow corner
-  on its path from `in_valid_i` through the item queue's bypass to
-  `nbr_req_o`, which must fit in the 40% of the period that the port delays
-  leave, by 4.7 ps and by 11.3 ps in a second run (fix in the RTL still to
-  come, as for the defect extractor's word ready). The vertex plane's
+- Layout. `make pnr` has not passed in one run. Every unit but the vertex
+  plane passed on the tip's RTL, but the units were not all laid out with
+  the tip's settings in one run (see the layout figures above). The vertex plane's
   detailed routing converges slowly around its 20 register files, whose
   210 pins each sit on one edge with 4 um channels between the macros, and
   it runs for hours. The window store meets hold at the slow corner by only
