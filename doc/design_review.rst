@@ -24,7 +24,7 @@ search phases, and the next window started under the clear sweep) added rows
 P1 to P11 before the work and rows Q1 to Q4 on the design as built. The
 review of growth at load in the build without the predecoder added rows G1
 to G12 before the work and rows H1 to H10 on the design as built. The
-layout and netlist checks of the release added rows N1 to N4. Every row below gives the failing case, its
+layout and netlist checks of the release added rows N1 to N5. Every row below gives the failing case, its
 severity, the change made, and the test or run that covers it. Test names are
 those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
 
@@ -806,3 +806,11 @@ those of ``dv/tests/tests.list`` and the unit testbenches under ``dv/unit``.
      - serious
      - Both registers have a reset.
      - ``make netlist``.
+   * - N5
+     - The predecoder read its queue entry for a request by an index that
+       ``in_valid_i`` could switch to the tail, so the port-to-port path to
+       ``nbr_req_o`` missed its budget by up to 11.3 ps.
+     - minor
+     - The entry is read by the scan's index, and ``in_valid_i`` picks
+       between it and the input at the port.
+     - ``make pnr`` (``bsq_predecoder``), ``unit_predecoder``.
